@@ -1,0 +1,875 @@
+burgundy-eloran interface specification
+=======================================
+
+burgundy-eloran is an eLoran timing receiver for two crossed H-field loops. It
+samples both loops at 1 MSPS, tracks up to 32 station slots, and writes one
+32-byte record per tracked group into a ring in memory. Everything a user or a
+testbench sees is on the ports below and in the register map. The arithmetic of
+each unit is in the unit sections (``doc/units``), which this document names
+where they matter.
+
+All logic runs on one clock, ``clk``, at 320 MHz. There are no other clock
+domains.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - function and timing
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 320 MHz nominal; every port is sampled and driven on its
+       rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset; assertion resets the whole block at
+       once, release is synchronized inside (two flops), so logic leaves reset
+       on the second rising edge after ``rst_n`` rises
+   * - ``adc_sample_o``
+     - out
+     - 1
+     - convert strobe, high for one cycle every DIV cycles while
+       ``CTRL.ADC_EN`` is set
+   * - ``adc_valid_i``
+     - in
+     - 1
+     - converter data valid, expected ``ADC_LAT`` cycles after each strobe
+   * - ``adc_a_i``, ``adc_b_i``
+     - in
+     - 16
+     - loop A and loop B samples, two's complement, taken when
+       ``adc_valid_i`` is high
+   * - ``s_axil_*``
+     - --
+     - --
+     - AXI4-Lite slave: 16-bit byte address, 32-bit data, ``awprot`` and
+       ``arprot`` ignored
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - --
+     - --
+     - AXI4 write master: ``awid`` 4 bits (always 0), ``awaddr`` of
+       ``axi_addr_w`` bits, 64-bit data; the block never reads memory
+   * - ``pps_o``
+     - out
+     - 1
+     - pulse per second, high for ``PPS_WIDTH`` cycles
+   * - ``pps_fine_o``
+     - out
+     - 5
+     - fine delay code of the current PPS edge for an external delay line;
+       see the time-base section for when it changes
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while any enabled cause is pending
+
+The AXI4 master drives ``awlen`` 3, ``awsize`` 3 (8 bytes), ``awburst`` INCR,
+``awcache`` 4'b0011, ``awprot`` 0, ``wstrb`` all ones and ``wlast`` on the
+fourth beat. ``bready`` and the slave's ``*ready`` outputs are low while the
+block is in reset, so no transfer is accepted then.
+
+Build configuration
+-------------------
+
+``bg_top`` takes one parameter, ``CFG`` of type ``bg_pkg::bg_cfg_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - default
+     - meaning
+   * - ``notch_en``
+     - 1
+     - notch bank built; otherwise the notch hook is a wire and its registers
+       read as zero
+   * - ``cancel_en``
+     - 1
+     - canceller built; otherwise the correlator's sample feed is a wire and
+       cancel requests are turned into blanking
+   * - ``ppm_en``
+     - 1
+     - data-pulse demodulator built; otherwise data pulses are dropped after
+       tracking and the PPM registers read as zero
+   * - ``num_slots``
+     - 32
+     - station slots
+   * - ``fold_depth``
+     - 16,384
+     - acquisition fold buffer entries per bank (1,024 in the layout build)
+   * - ``axi_addr_w``
+     - 40
+     - ring master address width
+
+The reduced build has ``notch_en``, ``cancel_en`` and ``ppm_en`` cleared.
+
+Reset
+-----
+
+``rst_n`` low clears every control register to its reset value, empties every
+queue and FIFO, stops the ADC strobe, drops ``pps_o``, ``irq_o`` and all AXI
+valid outputs, and clears the time of day to zero with the nominal increment.
+Memories (templates, shadow words, loop state) are not cleared, so software
+must write a slot's shadow words and template before enabling it. The slave
+port holds ``awready``, ``wready`` and ``arready`` low from the assertion of
+``rst_n`` until the first cycle after the internal reset is released, and
+accepts a transfer in that first cycle. An AXI4 burst in flight at reset is
+abandoned without waiting for its response. There is only one reset domain.
+
+Sample timing
+-------------
+
+The strobe divider counts ``DIV`` cycles per sample (reset 320, legal 32 to
+1023). A new DIV value is taken at the next strobe. Each strobe gets a 64-bit
+sample index ``n``, counted from 0 after reset, and the timestamp of the time
+base in the strobe cycle. The converter answers ``ADC_LAT`` cycles after each
+strobe (0 to 4,095; a latency of 0 means ``adc_valid_i`` in the strobe cycle
+itself). Each valid is paired with the oldest unanswered strobe. A valid that
+arrives with no strobe outstanding is dropped, and a strobe still unanswered
+``ADC_LAT`` + 1 cycles after it was issued gets a zero sample. Both set
+``ADC_FRAME`` and count in ``ADC_ERR_COUNT``. So sample ``n`` always belongs to
+strobe ``n``, and its timestamp is exactly the time of day in the strobe
+cycle. The sample enters the front end a fixed ``BG_TB_SAMPLE_LAT`` cycles after
+``adc_valid_i`` (time-base section).
+
+The mixer phase of sample ``n`` is ``n mod 10``. The 250 kHz stream has index
+``m`` and the 62.5 kHz stream index ``k``. Front-end output ``m`` represents
+the baseband signal at input time ``4m - BG_FE_DELAY_Q4/16`` samples, and
+62.5 kHz output ``k`` the signal at ``16k - BG_FE_ACQ_DELAY_Q4/16``, both
+constants of the front-end section.
+
+Slot time and carrier phase
+---------------------------
+
+A slot's time ``G`` is a sample index with a 32-bit fraction (64.32, unsigned).
+``G`` is the time of the tracking point of the slot's first pulse in the
+current group. Pulse ``p`` of the group has its tracking point at
+``G + p * SPACING``. The template's tap 0 lies ``TRACK_PT`` samples before the
+tracking point, and tap ``j`` is ``4j`` samples after tap 0.
+
+The carrier reference is a cosine that peaks at every slot time, times the
+pulse's code sign. After the mixer (``exp(-j 2 pi n / 10)``) a carrier peaking at
+time ``t`` has baseband phase ``-2 pi t / 10``. So the expected phase of a pulse
+whose tracking point is at ``t`` is
+
+``phi(t) = -frac(t / 10)`` turns,
+
+computed as ``frac`` of ``((t_int mod 10) * 2^32 + t_frac) / 10`` with the
+quotient truncated to 32 fraction bits. A carrier phase error of ``e`` turns is
+a time error of ``10 e`` samples. Phase steps, rates and cycle shifts are all
+applied to ``G`` in samples, and a cycle shift of ``c`` moves ``G`` by exactly
+``10 c`` samples. Because the reference is recomputed from ``G`` in every
+group, carrier phase and slot time cannot drift apart.
+
+Window placement
+----------------
+
+For a pulse whose template tap 0 is at ``t0 = G + p*SPACING - TRACK_PT``, let
+``u = (t0 + BG_FE_DELAY_Q4/16) / 4`` in 250 kHz samples. The window starts at
+``m0 = floor(u) - 8`` and carries ``sub = frac(u)`` as 32 fraction bits. Delay
+point ``d`` (0 to 15) of loop ``l`` is
+
+``C_l[d] = sum over j < NTAPS of s_l[m0 + d + j] * code * h[j]``
+
+with complex multiplication, ``code`` the pulse's sign (+1 or -1) and ``h``
+the slot's template. With no timing error the pulse lies ``sub`` of a 250 kHz
+sample after delay point 8. A window is issued when the front end has written
+sample ``m0 + 15 + 63`` into the correlator's sample ring.
+
+Register access
+---------------
+
+Registers are 32 bits wide at word-aligned byte addresses. A write must have
+``wstrb`` 4'hF and a read or write must be word aligned; anything else
+returns SLVERR and changes nothing. Unmapped addresses, and registers of units
+left out of the build, read as zero; unmapped addresses return SLVERR, while
+the registers of a removed unit return OKAY. AW and W may arrive in any order
+and the write takes effect when both are held. At most one read and one write
+are in progress. When a read and a write to the same address are accepted in
+the same cycle, the write is performed first and the read returns the new
+value. Fields marked RO ignore writes; W1C bits clear where a 1 is written; a
+hardware set in the same cycle as a software clear leaves the bit set. A
+counter incremented by hardware in the cycle software clears it reads 1
+afterwards. Counters saturate at all ones.
+
+Register map
+------------
+
+Global (0x0000)
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value)
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x42474C4E
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - [0] notch_en, [1] cancel_en, [2] ppm_en, [14:8] num_slots,
+       [20:16] log2 of fold_depth
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - [0] ADC_EN, runs the strobe divider (0); [1] SCHED_EN, lets slots
+       schedule windows (0)
+   * - 0x014
+     - ``DIV``
+     - RW
+     - [9:0] cycles per sample (320); a value outside 32 to 1023 returns
+       SLVERR
+   * - 0x018
+     - ``ADC_LAT``
+     - RW
+     - [11:0] converter latency in cycles (0); writes while ``ADC_EN`` is set
+       return SLVERR
+   * - 0x01C
+     - ``FE_CTRL``
+     - RW
+     - [3:0] DC_SHIFT, DC removal time constant (10)
+   * - 0x020
+     - ``SAMPLE_LO``
+     - RO
+     - low word of the sample index of the last strobe; a read also copies
+       the high word into ``SAMPLE_HI``
+   * - 0x024
+     - ``SAMPLE_HI``
+     - RO
+     - high word captured by the last ``SAMPLE_LO`` read
+   * - 0x028
+     - ``LOST_COUNT``
+     - RO, write clears
+     - windows recorded as lost
+   * - 0x02C
+     - ``ADC_ERR_COUNT``
+     - RO, write clears
+     - ADC framing errors
+   * - 0x030
+     - ``LATE_COUNT``
+     - RO, write clears
+     - group updates applied one group late
+   * - 0x034
+     - ``START_LEAD``
+     - RW
+     - [23:0] minimum lead in samples of an enabling commit's start (2,000)
+
+Time base and PPS (0x0100)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value)
+   * - 0x100
+     - ``TB_CMD``
+     - WO
+     - one bit per write: [0] LOAD, [1] STEP, [2] SLEW, [3] INC_SET,
+       [4] SLEW_STOP; a write with no bit or several bits, a LOAD with
+       ``TB_LOAD_NS`` of 10^9 or more, or a STEP of 10^9 ns or more in
+       magnitude returns SLVERR
+   * - 0x104
+     - ``TB_INC_FRAC``
+     - RW
+     - low 32 bits of the increment in 2^-32 ns (0x20000000)
+   * - 0x108
+     - ``TB_INC_NS``
+     - RW
+     - [15:0] whole nanoseconds of the increment (3); INC_SET makes both
+       words the running increment
+   * - 0x110
+     - ``TB_LOAD_SEC_LO``
+     - RW
+     - seconds [31:0] for LOAD (0)
+   * - 0x114
+     - ``TB_LOAD_SEC_HI``
+     - RW
+     - [15:0] seconds [47:32] (0)
+   * - 0x118
+     - ``TB_LOAD_NS``
+     - RW
+     - nanoseconds for LOAD (0)
+   * - 0x11C
+     - ``TB_LOAD_FRAC``
+     - RW
+     - [15:0] 2^-16 ns for LOAD (0)
+   * - 0x120
+     - ``TB_STEP_NS``
+     - RW
+     - signed whole nanoseconds of the step (0)
+   * - 0x124
+     - ``TB_STEP_FRAC``
+     - RW
+     - [15:0] 2^-16 ns added to the step; the step is
+       ``TB_STEP_NS * 2^16 + TB_STEP_FRAC`` in 2^-16 ns (0)
+   * - 0x128
+     - ``TB_SLEW_FRAC``
+     - RW
+     - slew increment, 2^-32 ns (0)
+   * - 0x12C
+     - ``TB_SLEW_NS``
+     - RW
+     - [15:0] slew increment, whole ns (0)
+   * - 0x130
+     - ``TB_SLEW_CYCLES``
+     - RW
+     - cycles to run the slew increment (0)
+   * - 0x134
+     - ``TB_STATUS``
+     - RO
+     - [0] slew running, [1] a step, load or slew occurred since the last
+       read (cleared by the read)
+   * - 0x140
+     - ``TB_SNAP_SEC_LO``
+     - RO
+     - a read snapshots the whole time of day and returns seconds [31:0]
+   * - 0x144
+     - ``TB_SNAP_SEC_HI``
+     - RO
+     - [15:0] seconds [47:32] of the snapshot
+   * - 0x148
+     - ``TB_SNAP_NS``
+     - RO
+     - nanoseconds of the snapshot
+   * - 0x14C
+     - ``TB_SNAP_FRAC``
+     - RO
+     - [15:0] 2^-16 ns of the snapshot
+   * - 0x150
+     - ``PPS_CTRL``
+     - RW
+     - [0] enable (0)
+   * - 0x154
+     - ``PPS_OFFSET_NS``
+     - RW
+     - edge offset after each second, below 10^9, else SLVERR (0)
+   * - 0x158
+     - ``PPS_OFFSET_FRAC``
+     - RW
+     - [15:0] 2^-16 ns of the offset (0)
+   * - 0x15C
+     - ``PPS_WIDTH``
+     - RW
+     - [23:0] pulse width in cycles, at least 1 (3,200,000)
+
+Interrupts (0x0200)
+~~~~~~~~~~~~~~~~~~~
+
+``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. The LOCK and
+SLIP bits of ``IRQ_STATUS`` are not sticky of their own: they read as the OR
+of the per-slot events under their masks, and clear when those are cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value 0)
+   * - 0x200
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] LOCK, [1] SLIP, [2] RING_THRESH, [3] RING_ERR, [4] RING_OVF,
+       [5] ACQ_DONE, [6] ADC_FRAME, [7] LOST_WINDOW, [8] LATE_UPDATE,
+       [9] COMMIT_REFUSED, [10] HANDOFF_REFUSED
+   * - 0x204
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits
+   * - 0x208
+     - ``LOCK_EVENT``
+     - W1C
+     - per slot: lock state changed
+   * - 0x20C
+     - ``LOCK_MASK``
+     - RW
+     - per slot: lock event raises LOCK
+   * - 0x210
+     - ``SLIP_EVENT``
+     - W1C
+     - per slot: cycle slip reported
+   * - 0x214
+     - ``SLIP_MASK``
+     - RW
+     - per slot: slip event raises SLIP
+   * - 0x218
+     - ``COMMIT_ERR``
+     - W1C
+     - per slot: a commit was refused
+   * - 0x21C
+     - ``LOCK_STATE``
+     - RO
+     - per slot: current lock
+
+Ring writer (0x0300)
+~~~~~~~~~~~~~~~~~~~~
+
+The ring holds ``2^RING_SIZE`` records of 32 bytes at ``RING_BASE``. The
+write index ``RING_WR`` and software's read index ``RING_RD`` are free-running
+record counts; the record at index ``i`` is at
+``RING_BASE + 32 * (i mod 2^RING_SIZE)``. The ring is full when
+``RING_WR - RING_RD`` equals ``2^RING_SIZE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value 0)
+   * - 0x300
+     - ``RING_BASE_LO``
+     - RW
+     - base address [31:5]; bits [4:0] read 0
+   * - 0x304
+     - ``RING_BASE_HI``
+     - RW
+     - base address [axi_addr_w-1:32]
+   * - 0x308
+     - ``RING_SIZE``
+     - RW
+     - [4:0] log2 of the record count, 1 to 20
+   * - 0x30C
+     - ``RING_CTRL``
+     - RW
+     - [0] ENABLE; writing 1 when the writer is stopped by an error re-arms
+       it. Base, size and indices may be changed only while ENABLE is 0
+       (otherwise SLVERR)
+   * - 0x310
+     - ``RING_WR``
+     - RO
+     - records written and acknowledged OKAY
+   * - 0x314
+     - ``RING_RD``
+     - RW
+     - records consumed by software
+   * - 0x318
+     - ``RING_THRESH``
+     - RW
+     - RING_THRESH is raised when ``RING_WR - RING_RD`` reaches this count
+   * - 0x31C
+     - ``RING_FULL_DROP``
+     - RO, write clears
+     - records dropped because the ring was full
+   * - 0x320
+     - ``RING_OVF_DROP``
+     - RO, write clears
+     - records dropped because the record FIFO was full
+   * - 0x324
+     - ``RING_ERR_DROP``
+     - RO, write clears
+     - records dropped while the writer was stopped by an error
+   * - 0x328
+     - ``RING_STATUS``
+     - RO
+     - [0] running, [1] stopped by error, [4:2] bursts outstanding
+
+Acquisition (0x0400)
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value 0)
+   * - 0x400
+     - ``ACQ_CTRL``
+     - RW
+     - [0] START (self-clearing; restarts a running pass), [1] ABORT
+       (self-clearing), [9:8] taps (0: 16, 1: 8, 2: 4)
+   * - 0x404
+     - ``ACQ_GRI``
+     - RW
+     - [23:0] group repetition interval in samples
+   * - 0x408
+     - ``ACQ_GRI_FRAC``
+     - RW
+     - 2^-32 samples
+   * - 0x40C
+     - ``ACQ_FOLDS``
+     - RW
+     - [6:0] folds per pass, 16 to 64
+   * - 0x410
+     - ``ACQ_CODE_M``
+     - RW
+     - master hypothesis: [15:0] A code, [31:16] B code
+   * - 0x414
+     - ``ACQ_CODE_S``
+     - RW
+     - secondary hypothesis: [15:0] A code, [31:16] B code
+   * - 0x418
+     - ``ACQ_STATUS``
+     - RO
+     - [0] busy, [1] done, [2] depth error, [31:16] pass number
+   * - 0x440 + 4j
+     - ``ACQ_TAP[j]``
+     - RW
+     - j = 0..15, complex template tap {im[31:16], re[15:0]}
+   * - 0x480 + 16i
+     - ``PEAK[i]``
+     - RO
+     - i = 0..7: +0 offset (62.5 kHz samples from the fold origin),
+       +4 [0] code set, [1] valid, +8 energy [31:0], +12 energy [63:32]
+   * - 0x500
+     - ``PEAK_PASS``
+     - RO
+     - pass number of the frozen peak table
+   * - 0x504
+     - ``PEAK_GRI``
+     - RO
+     - GRI of that pass
+   * - 0x508
+     - ``PEAK_GRI_FRAC``
+     - RO
+     - its fraction
+   * - 0x50C
+     - ``PEAK_ORIGIN_LO``
+     - RO
+     - fold origin sample index [31:0]
+   * - 0x510
+     - ``PEAK_ORIGIN_HI``
+     - RO
+     - fold origin sample index [63:32]
+   * - 0x520
+     - ``HANDOFF``
+     - WO
+     - [15:0] pass, [18:16] peak, [28:24] slot; starts a handoff
+   * - 0x524
+     - ``HANDOFF_LEAD``
+     - RW
+     - [23:0] lead in samples of the handed-off start (2,000)
+
+Notch bank (0x0600)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value 0)
+   * - 0x600
+     - ``NOTCH_CTRL``
+     - RW
+     - [0] enable, [7:4] adaptation step shift
+   * - 0x640 + 8(8l+i)
+     - ``NOTCH_CFG[l][i]``
+     - RW
+     - loop l, notch i: [0] enable, [1] freeze, [15:8] depth,
+       [31:16] initial frequency in 2^-16 of the sample rate
+   * - 0x644 + 8(8l+i)
+     - ``NOTCH_FREQ[l][i]``
+     - RO
+     - adapted frequency in 2^-16 of the sample rate
+   * - 0x6F0
+     - ``NOTCH_PHASE_DLY0``
+     - RO
+     - loop 0 phase delay at 100 kHz, 2^-16 samples
+   * - 0x6F4
+     - ``NOTCH_PHASE_DLY1``
+     - RO
+     - loop 1
+   * - 0x6F8
+     - ``NOTCH_GROUP_DLY0``
+     - RO
+     - loop 0 group delay at 100 kHz, 2^-16 samples
+   * - 0x6FC
+     - ``NOTCH_GROUP_DLY1``
+     - RO
+     - loop 1
+
+Data pulses and ECD weights (0x0700, 0x0800)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value 0)
+   * - 0x700
+     - ``PPM_CTRL``
+     - RW
+     - [0] enable, [3:1] number of nominal offsets minus one
+   * - 0x720 + 4i
+     - ``PPM_OFFSET[i]``
+     - RW
+     - i = 0..7: [15:0] signed nominal offset in 2^-8 samples
+   * - 0x800 + 4j
+     - ``ECD_W0[j]``
+     - RW
+     - j = 0..15: [15:0] signed first fit weight of delay point j
+   * - 0x840 + 4j
+     - ``ECD_W1[j]``
+     - RW
+     - j = 0..15: [15:0] signed second fit weight of delay point j
+
+Slots (0x1000 to 0x5FFF)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
+``0x2000 + 32s`` and a template of 64 taps at ``0x4000 + 256s + 4j``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - word
+     - name
+     - fields
+   * - 0
+     - ``CTRL``
+     - [0] ENABLE, [1] RESTART (an enabled slot takes the new start),
+       [2] DATA_ACCUM (data pulses also enter the group accumulator),
+       [15:8] station id, [20:16] pulses per group (1 to 16)
+   * - 1
+     - ``START_LO``
+     - first group start, sample index [31:0]
+   * - 2
+     - ``START_HI``
+     - sample index [63:32]
+   * - 3
+     - ``START_FRAC``
+     - 2^-32 samples
+   * - 4
+     - ``GRI``
+     - [23:0] group repetition interval in samples
+   * - 5
+     - ``GRI_FRAC``
+     - 2^-32 samples
+   * - 6
+     - ``PULSES``
+     - [15:0] pulse spacing in samples (at least 320),
+       [31:16] data pulse mask, bit p for pulse p
+   * - 7
+     - ``CODE``
+     - [15:0] A code, [31:16] B code; bit p set makes pulse p negative
+   * - 8
+     - ``TRACK``
+     - [7:0] TRACK_PT in samples, [14:8] NTAPS, correlation taps 1 to 64
+       (0 means 64)
+   * - 9
+     - ``WEIGHT0``
+     - loop 0 bearing weight {im[31:16], re[15:0]}, signed Q1.15
+   * - 10
+     - ``WEIGHT1``
+     - loop 1 bearing weight
+   * - 11
+     - ``LOOP``
+     - loop gains, tracking section
+   * - 12
+     - ``LOCK``
+     - lock thresholds, tracking section
+   * - 13
+     - ``ECD``
+     - filter and hysteresis, ECD section
+   * - 14
+     - ``ECD_EXP``
+     - expected ECD, ECD section
+   * - 15
+     - ``XRATE``
+     - [7:0] blanking ratio in 2^-4 (a pulse is blanked when the other
+       station's amplitude exceeds this slot's times the ratio), [8] cancel
+       allowed
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x1800
+     - ``SLOT_COMMIT``
+     - RW
+     - write: bit s requests a commit of slot s; read: commits pending
+   * - 0x1804
+     - ``SLOT_ENABLED``
+     - RO
+     - bit s: slot s is enabled in the active settings
+   * - 0x2000 + 32s
+     - ``SLOT_STATE``
+     - RO
+     - [0] enabled, [1] lock, [15:8] cycle, [31:16] last group sequence
+   * - 0x2004 + 32s
+     - ``SLOT_SNR``
+     - RO
+     - [15:0] last SNR, 2^-8 dB
+   * - 0x2008 + 32s
+     - ``SLOT_ECD``
+     - RO
+     - [15:0] last filtered ECD, 0.25 ns
+   * - 0x200C + 32s
+     - ``SLOT_CTOA``
+     - RO
+     - last carrier TOA, 2^-8 ns
+   * - 0x2010 + 32s
+     - ``SLOT_ETOA``
+     - RO
+     - last envelope TOA, 2^-8 ns
+   * - 0x2014 + 32s
+     - ``SLOT_TIME_NS``
+     - RO
+     - last group time, ns
+   * - 0x4000 + 256s + 4j
+     - ``TEMPLATE[s][j]``
+     - RW
+     - tap j: {im[31:16], re[15:0]}; a written -32,768 is stored as -32,767
+
+Commit
+------
+
+A commit request sets the slot's pending bit. While it is pending, writes to
+that slot's shadow words return SLVERR. The commit takes effect at the slot's
+commit point: at once for a disabled slot, and otherwise after the slot's last
+group update has been applied and before its next group's first window. Then
+the shadow is checked and either every unit receives all 16 words, or the
+commit is refused: ``COMMIT_ERR`` bit s and ``COMMIT_REFUSED`` are set and the
+active settings stay as they were. A commit is refused when the pulses per
+group are 0 or above 16, the spacing is under 320, ``GRI`` is below
+``(pulses - 1) * spacing + 2000``, NTAPS is above 64, or, for a commit that
+enables a disabled slot (or has RESTART set), the start is not between
+``START_LEAD`` and 2^30 samples ahead of the current sample index. An enabling
+commit marks the slot's first group token with the start bit. Template writes
+to an enabled slot return SLVERR.
+
+Outcomes where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - read and write of one address in one cycle
+     - write first, read returns the new value
+   * - software write and hardware update of one register in one cycle
+     - W1C and sticky bits: the hardware set wins; counters: the write's
+       clear happens and the increment is kept; RW fields: software wins
+   * - commit request meeting its slot's commit point
+     - the commit point samples the pending bits in one cycle; a request
+       accepted after that cycle waits for the next commit point
+   * - handoff racing a software commit of the same slot
+     - whichever is accepted first wins; the other is refused (the handoff
+       with ``HANDOFF_REFUSED``, the commit by SLVERR on the shadow write or
+       a refusal at the commit point)
+   * - template write to an enabled slot
+     - SLVERR, template unchanged
+   * - step, slew or load inside the PPS computation lead
+     - see the time-base section
+
+Records
+-------
+
+Each record is 32 bytes, written as four 64-bit beats in address order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 15 73
+
+   * - beat
+     - bits
+     - group record field
+   * - 0
+     - [7:0]
+     - type, 0x01
+   * - 0
+     - [12:8]
+     - slot
+   * - 0
+     - [13]
+     - A/B parity (1 for B)
+   * - 0
+     - [31:16]
+     - group sequence
+   * - 0
+     - [47:32]
+     - flags: [0] lock, [1] slip, [2] time step, [3] cancelled,
+       [4] notch active, [5] late update, [6] lost data, [7] no measurement
+       (coast), [8] start, [9] a record was dropped before this one
+   * - 0
+     - [52:48]
+     - pulses blanked
+   * - 0
+     - [60:56]
+     - pulses lost
+   * - 1
+     - [31:0]
+     - group time, nanoseconds
+   * - 1
+     - [63:32]
+     - group time, seconds [31:0]
+   * - 2
+     - [31:0]
+     - carrier TOA, signed 2^-8 ns after the group time
+   * - 2
+     - [63:32]
+     - envelope TOA, signed 2^-8 ns after the group time
+   * - 3
+     - [15:0]
+     - ECD, signed 0.25 ns
+   * - 3
+     - [23:16]
+     - cycle, signed carrier cycles shifted since the slot's start
+   * - 3
+     - [28:24]
+     - pulses accumulated
+   * - 3
+     - [47:32]
+     - SNR, signed 2^-8 dB
+   * - 3
+     - [63:48]
+     - group start sample index [15:0]
+
+The group time is the timestamp of sample ``floor(G)`` (seconds and
+nanoseconds, fraction dropped). The TOAs add the fraction of ``G`` and the
+measured residual error, both times the sample period ``DIV * increment``,
+and remove the notch delays: carrier TOA by the phase delay and envelope TOA by
+the group delay, each once.
+
+Pulse records (type 0x02) carry slot, sequence and pulse index in beat 0 as
+above (pulse index in [63:60]), the group time in beat 1, and the data-pulse
+measurement of the data-pulse section in beats 2 and 3.
+
+Signal-to-noise ratio
+---------------------
+
+The per-pulse SNR is the RMS carrier amplitude at the envelope peak over the
+RMS noise in the 90 to 110 kHz band, in each loop. At this definition the
+Cramer-Rao bound for the envelope delay from 128 pulses at 0 dB is about
+2.7 us for the whole pulse, and larger for the leading edge alone, so the
+0.6 us ECD target lies below the bound and the 49-of-50 cycle target is near
+its limit. Both are measured and any miss is listed with its best figure.
