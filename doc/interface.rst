@@ -372,7 +372,8 @@ Time base and PPS (0x0100)
    * - 0x15C
      - ``PPS_WIDTH``
      - RW
-     - [23:0] pulse width in cycles, at least 1 (3,200,000)
+     - [23:0] pulse width in cycles, at least 1, a write of 0 returns SLVERR
+       (3,200,000)
 
 Interrupts (0x0200)
 ~~~~~~~~~~~~~~~~~~~
@@ -452,13 +453,13 @@ record counts; the record at index ``i`` is at
    * - 0x308
      - ``RING_SIZE``
      - RW
-     - [4:0] log2 of the record count, 1 to 20
+     - [4:0] log2 of the record count, 1 to 20, others return SLVERR (1)
    * - 0x30C
      - ``RING_CTRL``
      - RW
      - [0] ENABLE; writing 1 when the writer is stopped by an error re-arms
-       it. Base, size and indices may be changed only while ENABLE is 0
-       (otherwise SLVERR)
+       it. Base and size may be changed only while ENABLE is 0 (otherwise
+       SLVERR); ``RING_RD`` may be written at any time
    * - 0x310
      - ``RING_WR``
      - RO
@@ -482,7 +483,11 @@ record counts; the record at index ``i`` is at
    * - 0x324
      - ``RING_ERR_DROP``
      - RO, write clears
-     - records dropped while the writer was stopped by an error
+     - records lost to an error: the record whose burst got the error
+       response, the bursts outstanding behind it, and every record that
+       reaches the writer until software re-arms it. Records leaving the FIFO
+       while ENABLE is 0 are discarded uncounted, so every record is written
+       or counted in exactly one drop counter
    * - 0x328
      - ``RING_STATUS``
      - RO
@@ -795,6 +800,7 @@ Records
 -------
 
 Each record is 32 bytes, written as four 64-bit beats in address order.
+Beat ``k`` is bits ``[64k+63:64k]`` of ``bg_rec_t``.
 
 .. list-table::
    :header-rows: 1

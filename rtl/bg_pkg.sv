@@ -38,6 +38,13 @@ package bg_pkg;
       axi_addr_w: 7'd40
   };
 
+  // Build chosen at compile time: the reduced build leaves out the notch bank, canceller and PPM
+`ifdef BG_BUILD_REDUCED
+  localparam bg_cfg_t BG_CFG_BUILD = BG_CFG_REDUCED;
+`else
+  localparam bg_cfg_t BG_CFG_BUILD = BG_CFG_DEFAULT;
+`endif
+
   // Widths
   localparam int unsigned BG_SLOTS = 32;
   localparam int unsigned BG_SLOT_W = 5;
@@ -365,6 +372,11 @@ package bg_pkg;
     logic [23:0]             pps_width;
     logic [1:0][BG_POINTS-1:0][15:0] ecd_w;
     logic [BG_NOTCHES-1:0][15:0]     ppm_offset;
+    logic                    ppm_en;
+    logic [2:0]              ppm_noff;
+    logic                    notch_en;
+    logic [3:0]              notch_step;
+    logic [1:0][BG_NOTCHES-1:0][31:0] notch_cfg;
   } bg_glb_t;
 
   // Time-base commands, each a one-cycle strobe with its operand
@@ -396,6 +408,18 @@ package bg_pkg;
     logic [BG_SLOT_W-1:0] slot;
   } bg_err_t;
 
+  // Template access from bg_host to bg_corr's template RAM
+  typedef struct packed {
+    logic                 write;
+    logic [BG_SLOT_W-1:0] slot;
+    logic [BG_TAP_W-1:0]  tap;
+    logic [31:0]          data;
+  } bg_tpl_req_t;
+
+  typedef struct packed {
+    logic [31:0] data;
+  } bg_tpl_rsp_t;
+
   // Notch delay report per loop, in 2^-16 samples
   typedef struct packed {
     logic signed [31:0] phase_delay0;
@@ -403,5 +427,10 @@ package bg_pkg;
     logic signed [31:0] group_delay0;
     logic signed [31:0] group_delay1;
   } bg_notch_dly_t;
+
+  typedef struct packed {
+    logic [1:0][BG_NOTCHES-1:0][15:0] freq;
+    bg_notch_dly_t                    dly;
+  } bg_notch_stat_t;
 
 endpackage

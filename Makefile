@@ -1,0 +1,47 @@
+# burgundy-eloran build: lint, test, elab on the default and the reduced build
+#   make lint|test|elab [BUILD=default|reduced] [SIM=poppy|verilator]
+
+include tools/tools.mk
+
+BUILD ?= default
+SIM ?= poppy
+TOP ?= bg_top
+TOP_LIST := rtl/top.f
+JOBS ?= $(shell nproc)
+PYTHON := /usr/bin/python3
+
+ifeq ($(BUILD),reduced)
+DEFINES := +define+BG_BUILD_REDUCED
+else ifeq ($(BUILD),default)
+DEFINES :=
+else
+$(error BUILD must be default or reduced)
+endif
+
+.PHONY: all lint test elab mutants check-tools clean
+
+all: lint test elab
+
+check-tools:
+	@for t in verilator slang $(PYTHON) g++ $(TEAM_TOOLS); do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# Verilator -Wall and slang over the whole design
+lint: check-tools
+	verilator --lint-only -Wall $(DEFINES) -f $(TOP_LIST) --top-module $(TOP)
+	slang --top $(TOP) $(subst +define+,-D,$(DEFINES)) -f $(TOP_LIST)
+
+test: check-tools
+	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' \
+	  $(PYTHON) dv/run_tests.py --sim $(SIM) --build $(BUILD) --jobs $(JOBS)
+
+# Synthesis tool's lint: no latch, loop, undriven or multiply driven net
+elab: check-tools
+	$(call ELAB_RUN,$(TOP),$(TOP_LIST),$(subst +define+,-D ,$(DEFINES)))
+
+mutants: check-tools
+	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' \
+	  $(PYTHON) dv/mutants/run.py --sim $(SIM) --jobs $(JOBS)
+
+clean:
+	rm -rf build

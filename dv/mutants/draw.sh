@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Draw mutant lines of one unit with shuf and append them to table.tsv.
+#   draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST
+# A line is control when it decides flow (if, case, state, valid, ready, enable); data otherwise.
+# The fault is the first operator of the fixed list that the line holds, starting at the row's
+# position in the list so that successive rows use different operators.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+unit=$1 ncontrol=$2 ndata=$3 test=$4
+table=dv/mutants/table.tsv
+seed="burgundy-eloran-$unit"
+
+ops=('==|!=' '!=|==' '&&|||' '|||&&' ' + | - ' ' - | + ' '>=|>' ' < | <= ' "1'b1|1'b0" "1'b0|1'b1" '~|' '>>>|>>' ' ^ | | ')
+
+candidates() {
+  grep -n -H -v -E '^\s*(//|$|`|import|localparam|parameter|input|output|logic|typedef|assert|assume|cover|end|begin|module|endmodule|\)|\()' \
+    rtl/"$unit"/*.sv | grep -v -E 'assert property|\$error|\$fatal' || true
+}
+
+is_control() { grep -q -E '\b(if|case|state|valid|ready|_en|enable|busy|full|empty|last|pending)\b|state_|valid|ready' <<<"$1"; }
+
+pick() {
+  local want=$1 count=$2
+  local row=0
+  candidates | shuf --random-source=<(yes "$seed-$want") | while IFS= read -r hit && [ "$row" -lt "$count" ]; do
+    file=${hit%%:*}; rest=${hit#*:}; line=${rest%%:*}; text=${rest#*:}
+    if is_control "$text"; then class=control; else class=data; fi
+    [ "$class" = "$want" ] || continue
+    for k in "${!ops[@]}"; do
+      op=${ops[$(( (k + $(wc -l <"$table")) % ${#ops[@]} ))]}
+      old=${op%%|*}; new=${op#*|}
+      if [[ "$text" == *"$old"* ]]; then
+        [[ "$old" == " < " && "$text" == *"<="* ]] && continue
+        id=$(printf 'M%02d' "$(wc -l <"$table")")
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" >>"$table"
+        row=$((row + 1))
+        break
+      fi
+    done
+  done
+}
+
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
+pick control "$ncontrol"
+pick data "$ndata"

@@ -1,0 +1,102 @@
+#!/usr/bin/python3
+"""Apply each mutant of table.tsv to a copy of the tree and run the test that should catch it.
+
+Only units listed in units.txt (those whose own tests pass) are run. A mutant is killed when its
+test reports FAIL, which includes the testbench's cycle watchdog. A build error, a missing PASS/FAIL
+line or a wall-clock time-out is no kill and counts as a failure of this check.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+HERE = ROOT / "dv" / "mutants"
+
+
+def rows():
+    lines = (HERE / "table.tsv").read_text().splitlines()
+    head = lines[0].split("\t")
+    return [dict(zip(head, l.split("\t"))) for l in lines[1:] if l.strip()]
+
+
+def waived():
+    path = HERE / "waived.txt"
+    if not path.exists():
+        return {}
+    out = {}
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            ident, reason = line.split(None, 1)
+            out[ident] = reason
+    return out
+
+
+def run(row, args):
+    work = ROOT / "build" / "mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for part in ("rtl", "dv", "Makefile", "tools"):
+        src = ROOT / part
+        if src.is_dir():
+            shutil.copytree(src, work / part, ignore=shutil.ignore_patterns("build"))
+        else:
+            shutil.copy(src, work / part)
+    target = work / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(text) or row["old"] not in text[index]:
+        return row, "error", "line is gone or no longer holds the old text"
+    text[index] = text[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(text))
+    cmd = [sys.executable, "dv/run_tests.py", "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1"]
+    try:
+        proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=args.timeout,
+                              env=os.environ)
+    except subprocess.TimeoutExpired:
+        return row, "error", "wall-clock time-out"
+    out = proc.stdout
+    (work / "log.txt").write_text(out + proc.stderr)
+    if "0 passed, 0 failed" in out or "no test registered" in out:
+        return row, "error", f"test {row['test']} not found"
+    if "build failed" in out:
+        return row, "error", "build failed"
+    if "time-out" in out:
+        return row, "error", "time-out"
+    if proc.returncode != 0 and "FAIL " in out:
+        return row, "killed", ""
+    return row, "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", default="verilator")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    units_file = HERE / "units.txt"
+    units = set(units_file.read_text().split()) if units_file.exists() else set()
+    todo = [r for r in rows() if r["unit"] in units]
+    skip = waived()
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, why in pool.map(lambda r: run(r, args), todo):
+            ok = verdict == "killed" or (verdict == "survived" and row["id"] in skip)
+            note = f"waived: {skip[row['id']]}" if verdict == "survived" and row["id"] in skip else why
+            print(f"{'PASS' if ok else 'FAIL'} mutant-{row['id']} {row['unit']} {verdict} {note}".rstrip(),
+                  flush=True)
+            passed += ok
+            failed += not ok
+    if not todo:
+        print("no mutant enabled")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not todo else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
