@@ -3,7 +3,7 @@
 
 # Simulator: compile and run one SystemVerilog testbench
 #   $(1) file list, $(2) top module, $(3) build folder, $(4) seed
-SIM_TOOL := poppy
+SIM_DEFAULT := team
 SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(4) --cache $(3) --threads 1
 # Simulator in its Verilator-compatible mode for the C++ harness
 SIM_VERILATE := poppy verilate
