@@ -1,10 +1,10 @@
 # burgundy-eloran build: lint, test, elab on the default and the reduced build
-#   make lint|test|elab [BUILD=default|reduced] [SIM=poppy|verilator]
+#   make lint|test|elab [BUILD=default|reduced] [SIM=team|verilator]
 
 include tools/tools.mk
 
 BUILD ?= default
-SIM ?= poppy
+SIM ?= $(SIM_DEFAULT)
 TOP ?= bg_top
 TOP_LIST := rtl/top.f
 JOBS ?= $(shell nproc)

@@ -105,7 +105,7 @@ def run_one(test, args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", choices=["verilator", "poppy"], default="verilator")
+    parser.add_argument("--sim", choices=["verilator", "team"], default="verilator")
     parser.add_argument("--build", choices=["default", "reduced"], default="default")
     parser.add_argument("--suite", action="append")
     parser.add_argument("--only")
