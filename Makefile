@@ -45,3 +45,15 @@ mutants: check-tools
 
 clean:
 	rm -rf build
+
+# Synthesis at the slow corner: make synth [TOP=bg_top] or a unit, e.g. make synth TOP=bg_corr LIST=rtl/corr.f
+LIST ?= $(TOP_LIST)
+SDC := $(if $(filter bg_top,$(TOP)),syn/bg_top.sdc,syn/bg_unit.sdc)
+SYNTH_DIR := build/synth/$(BUILD)/$(TOP)
+MACRO_LIBS = $(foreach m,$(shell $(PYTHON) syn/flatten.py --macros $(LIST)),$(ASAP7_LIB)/$(m).lib)
+
+.PHONY: synth
+synth: check-tools
+	mkdir -p $(SYNTH_DIR)
+	$(PYTHON) syn/flatten.py --synthesis $(LIST) $(DEFINES) > $(SYNTH_DIR)/files.f
+	$(call SYNTH_RUN,$(TOP),$(SYNTH_DIR)/files.f,$(SDC),$(SYNTH_DIR),$(MACRO_LIBS))
