@@ -862,9 +862,14 @@ Beat ``k`` is bits ``[64k+63:64k]`` of ``bg_rec_t``.
 
 The group time is the timestamp of sample ``floor(G)`` (seconds and
 nanoseconds, fraction dropped). The TOAs add the fraction of ``G`` and the
-measured residual error, both times the sample period ``DIV * increment``,
-and remove the notch delays: carrier TOA by the phase delay and envelope TOA by
-the group delay, each once.
+measured residual error, both times the sample period ``DIV * increment``.
+Notch delays are removed once each. ``bg_track`` rotates each loop by its notch
+phase delay before the loops are combined, so ``G`` and the carrier TOA are
+already free of it and nothing subtracts it again. The envelope then still
+lags by the group delay minus the phase delay, weighted over the loops, and
+``bg_ecd`` subtracts that difference from the envelope measurement before the
+ECD filter and the cycle choice, so the envelope TOA is corrected by the group
+delay.
 
 Pulse records (type 0x02) carry slot, sequence and pulse index in beat 0 as
 above (pulse index in [63:60]), the group time in beat 1, and the data-pulse

@@ -84,8 +84,14 @@ package bg_pkg;
   localparam int unsigned BG_DIV_MAX = 1023;
   localparam logic [BG_INC_W-1:0] BG_INC_RESET = 48'h0003_2000_0000;
   localparam int unsigned BG_NS_PER_S = 1_000_000_000;
-  // Front-end group delay in 1/16 of an input sample (value owned by the front-end section)
-  localparam int unsigned BG_FE_DELAY_Q4 = 0;
+  // Front-end group delays in 1/16 of an input sample (front-end section)
+  localparam int unsigned BG_FE_DELAY_Q4 = 880;
+  localparam int unsigned BG_FE_ACQ_DELAY_Q4 = 688;
+  // Time-base latencies in cycles (time-base section)
+  localparam int unsigned BG_TB_SAMPLE_LAT = 2;
+  localparam int unsigned BG_TB_LEAD = 8;
+  localparam int unsigned BG_PPS_FINE_LEAD = 2;
+  localparam int unsigned BG_PPS_FINE_HOLD = 2;
   localparam int unsigned BG_MIN_SPACING = 320;
   localparam int unsigned BG_GRI_SLACK = 2000;
 
@@ -164,6 +170,16 @@ package bg_pkg;
     bg_cplx16_t           amp1;
   } bg_cancel_t;
 
+  // Correlator sample feed through the canceller hook, one beat per sample and loop
+  typedef struct packed {
+    logic [3:0] tag;
+    logic       loop;
+    logic [6:0] index;
+    logic       bank;
+    bg_cancel_t cancel;
+    bg_cplx16_t s;
+  } bg_corr_feed_t;
+
   // Job queue entry: a pulse window or a group token, in one stream
   typedef struct packed {
     bg_job_kind_e            kind;
@@ -177,6 +193,7 @@ package bg_pkg;
     logic                    code_neg;
     logic                    blank;
     logic                    lost;
+    logic                    late;
     logic [BG_IDX_W-1:0]     m0;
     logic [BG_FRAC_W-1:0]    sub;
     logic [BG_TAP_W:0]       ntaps;
@@ -238,6 +255,7 @@ package bg_pkg;
     logic [BG_PULSE_W:0]        blanked;
     logic [BG_PULSE_W:0]        lost;
     logic                       cancelled;
+    logic                       late;
     bg_stime_t                  g;
     bg_time_t                   ts;
     logic [BG_FRAC_W-1:0]       sub;
@@ -390,6 +408,7 @@ package bg_pkg;
     logic                       slew;
     logic [BG_INC_W-1:0]        slew_inc;
     logic [31:0]                slew_cycles;
+    logic                       slew_stop;
   } bg_tb_cmd_t;
 
   typedef struct packed {
