@@ -152,7 +152,8 @@ Slot time and carrier phase
 A slot's time ``G`` is a sample index with a 32-bit fraction (64.32, unsigned).
 ``G`` is the time of the tracking point of the slot's first pulse in the
 current group. Pulse ``p`` of the group has its tracking point at
-``G + p * SPACING``. The template's tap 0 lies ``TRACK_PT`` samples before the
+``G + p * SPACING``. The spacing is a multiple of 4 samples, so every pulse of
+a group has the same position on the 250 kHz grid and the same ``sub``. The template's tap 0 lies ``TRACK_PT`` samples before the
 tracking point, and tap ``j`` is ``4j`` samples after tap 0.
 
 The carrier reference is a cosine that peaks at every slot time, times the
@@ -675,7 +676,7 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - 2^-32 samples
    * - 6
      - ``PULSES``
-     - [15:0] pulse spacing in samples (at least 320),
+     - [15:0] pulse spacing in samples (at least 320, a multiple of 4),
        [31:16] data pulse mask, bit p for pulse p
    * - 7
      - ``CODE``
@@ -763,7 +764,8 @@ group update has been applied and before its next group's first window. Then
 the shadow is checked and either every unit receives all 16 words, or the
 commit is refused: ``COMMIT_ERR`` bit s and ``COMMIT_REFUSED`` are set and the
 active settings stay as they were. A commit is refused when the pulses per
-group are 0 or above 16, the spacing is under 320, ``GRI`` is below
+group are 0 or above 16, the spacing is under 320 or not a multiple of 4,
+``GRI`` is below
 ``(pulses - 1) * spacing + 2000``, NTAPS is above 64, or, for a commit that
 enables a disabled slot (or has RESTART set), the start is not between
 ``START_LEAD`` and 2^30 samples ahead of the current sample index. An enabling
