@@ -31,8 +31,11 @@ lint: check-tools
 	verilator --lint-only -Wall $(DEFINES) -f $(TOP_LIST) --top-module $(TOP)
 	slang --top $(TOP) $(subst +define+,-D,$(DEFINES)) -f $(TOP_LIST)
 
+# The C++ top-level harness is verilated by the team simulator too, unless SIM=verilator
+HARNESS_ENV = $(if $(filter team,$(SIM)),BG_VERILATE='$(SIM_VERILATE)' BG_TB_TAG=sim,BG_VERILATE=verilator BG_TB_TAG=vl)
+
 test: check-tools
-	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' \
+	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' $(HARNESS_ENV) \
 	  $(PYTHON) dv/run_tests.py --sim $(SIM) --build $(BUILD) --jobs $(JOBS)
 
 # Synthesis tool's lint: no latch, loop, undriven or multiply driven net
