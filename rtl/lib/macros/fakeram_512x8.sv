@@ -1,0 +1,25 @@
+// Simulation model of the ASAP7 fakeram_512x8 macro: one port, no write mask
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  logic [7:0] mem[512];
+
+  // The Liberty view defines rd_out only after a read, so any other cycle leaves it unknown
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
