@@ -60,12 +60,15 @@ Ports
    * - ``pps_o``
      - out
      - 1
-     - pulse per second, high for ``PPS_WIDTH`` cycles
+     - pulse per second, high for ``PPS_WIDTH`` cycles from the cycle that
+       holds the edge (time-base section)
    * - ``pps_fine_o``
      - out
      - 5
      - fine delay code of the current PPS edge for an external delay line;
-       see the time-base section for when it changes
+       it takes the new code ``BG_PPS_FINE_LEAD`` (2) cycles before ``pps_o``
+       rises and holds it through the pulse and at least
+       ``BG_PPS_FINE_HOLD`` (2) cycles after ``pps_o`` falls
    * - ``irq_o``
      - out
      - 1
@@ -137,8 +140,12 @@ arrives with no strobe outstanding is dropped, and a strobe still unanswered
 ``ADC_LAT`` + 1 cycles after it was issued gets a zero sample. Both set
 ``ADC_FRAME`` and count in ``ADC_ERR_COUNT``. So sample ``n`` always belongs to
 strobe ``n``, and its timestamp is exactly the time of day in the strobe
-cycle. The sample enters the front end a fixed ``BG_TB_SAMPLE_LAT`` cycles after
-``adc_valid_i`` (time-base section).
+cycle. Only the oldest pending strobe is examined in a cycle, so a valid
+arriving ``ADC_LAT`` + 1 cycles after its strobe pairs with the next pending
+strobe or is dropped. The sample leaves the time base a fixed
+``BG_TB_SAMPLE_LAT`` cycles after its ``adc_valid_i``, or, for an inserted
+zero, after the strobe's deadline ``ADC_LAT`` cycles after the strobe
+(time-base section).
 
 The mixer phase of sample ``n`` is ``n mod 10``. The 250 kHz stream has index
 ``m`` and the 62.5 kHz stream index ``k``. Front-end output ``m`` represents
@@ -863,8 +870,12 @@ Beat ``k`` is bits ``[64k+63:64k]`` of ``bg_rec_t``.
      - group start sample index [15:0]
 
 The group time is the timestamp of sample ``floor(G)`` (seconds and
-nanoseconds, fraction dropped). The TOAs add the fraction of ``G`` and the
-measured residual error, both times the sample period ``DIV * increment``.
+nanoseconds, fraction dropped). The carrier TOA is the fraction of ``G`` plus
+the group's phase step from the carrier loop (zero for a coasting group), and
+the envelope TOA adds the envelope loop's residual instead (ECD section), both
+times the sample period ``DIV * increment``. The raw per-group phase error is
+not used, because the loop's filtered estimate is the one that meets the
+carrier accuracy target.
 Notch delays are removed once each. ``bg_track`` rotates each loop by its notch
 phase delay before the loops are combined, so ``G`` and the carrier TOA are
 already free of it and nothing subtracts it again. The envelope then still
