@@ -1,0 +1,187 @@
+// PPS edge placement on the leading time accumulator.
+// Every cycle we measure the distance from the accumulator to the next edge; when it is below the
+// increment, the visible time will reach that edge BG_TB_LEAD cycles later. A five-stage
+// restoring division turns the distance into the fine code meanwhile, and the acceptance stage
+// keeps the code stable around each pulse for the external delay line.
+module bg_tbase_pps (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          pps_en_i,
+    input  logic [   bg_pkg::BG_NS_W-1:0] offset_ns_i,
+    input  logic [bg_pkg::BG_TFRAC_W-1:0] offset_frac_i,
+    input  logic [                  23:0] width_i,
+    input  logic [   bg_pkg::BG_NS_W-1:0] acc_ns_i,
+    input  logic [                  31:0] acc_frac_i,
+    input  logic [  bg_pkg::BG_INC_W-1:0] acc_inc_i,
+    output logic                          pps_o,
+    output logic [                   4:0] pps_fine_o
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned DistW = 64;
+  localparam int unsigned CodeW = 5;
+  localparam int unsigned Stages = CodeW - 1;
+  localparam int unsigned WidthW = 24;
+  localparam logic [BG_NS_W:0] NsPerSec = (BG_NS_W + 1)'(BG_NS_PER_S);
+
+  // Offset, registered
+  logic [DistW-1:0] offset_q;
+  logic [  DistW:0] offset_wrap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q      <= '0;
+      offset_wrap_q <= {NsPerSec, 32'h0};
+    end else begin
+      offset_q <= {offset_ns_i, offset_frac_i, 16'h0};
+      offset_wrap_q <= {{1'b0, offset_ns_i} + NsPerSec, offset_frac_i, 16'h0};
+    end
+  end
+
+  // Distance to the next edge
+  logic [DistW-1:0] time_now;
+  logic [DistW:0] dist_same;
+  logic [DistW:0] dist_wrap;
+  logic [DistW-1:0] dist_q;
+  logic [BG_INC_W-1:0] dist_inc_q;
+
+  assign time_now  = {acc_ns_i, acc_frac_i};
+  assign dist_same = {1'b0, offset_q} - {1'b0, time_now};
+  assign dist_wrap = offset_wrap_q - {1'b0, time_now};
+
+  // The wrapped distance is only taken when it is below 2^64
+  logic unused_wrap_top;
+  assign unused_wrap_top = dist_wrap[DistW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_q     <= '0;
+      dist_inc_q <= '0;
+    end else begin
+      dist_q     <= dist_same[DistW] ? dist_wrap[DistW-1:0] : dist_same[DistW-1:0];
+      dist_inc_q <= acc_inc_i;
+    end
+  end
+
+  // Candidate test and first quotient bit
+  logic hit;
+  logic [BG_INC_W:0] first_double;
+  logic first_bit;
+
+  assign hit = (dist_q[DistW-1:BG_INC_W] == '0) && (dist_q[BG_INC_W-1:0] < dist_inc_q);
+  assign first_double = {dist_q[BG_INC_W-1:0], 1'b0};
+  assign first_bit = first_double >= {1'b0, dist_inc_q};
+
+  // Division pipeline, one quotient bit per stage
+  logic [Stages-1:0] div_valid_q;
+  logic [Stages-1:0][BG_INC_W-1:0] div_rem_q;
+  logic [Stages-1:0][BG_INC_W-1:0] div_inc_q;
+  logic [Stages-1:0][CodeW-1:0] div_code_q;
+  logic [CodeW-1:0][BG_INC_W:0] step_double;
+  logic [CodeW-1:0] step_bit;
+
+  always_comb begin
+    step_double[0] = first_double;
+    step_bit[0] = first_bit;
+    for (int s = 1; s < CodeW; s++) begin
+      step_double[s] = {div_rem_q[s-1], 1'b0};
+      step_bit[s] = step_double[s] >= {1'b0, div_inc_q[s-1]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_valid_q <= '0;
+      div_rem_q   <= '0;
+      div_inc_q   <= '0;
+      div_code_q  <= '0;
+    end else begin
+      div_valid_q[0] <= hit;
+      div_inc_q[0]   <= dist_inc_q;
+      div_code_q[0]  <= CodeW'(first_bit);
+      div_rem_q[0]   <= BG_INC_W'(first_bit ? step_double[0] - {1'b0, dist_inc_q} : step_double[0]);
+      for (int s = 1; s < Stages; s++) begin
+        div_valid_q[s] <= div_valid_q[s-1];
+        div_inc_q[s] <= div_inc_q[s-1];
+        div_code_q[s] <= {div_code_q[s-1][CodeW-2:0], step_bit[s]};
+        div_rem_q[s] <= BG_INC_W'(step_bit[s] ?
+            step_double[s] - {1'b0, div_inc_q[s-1]} : step_double[s]);
+      end
+    end
+  end
+
+  // Acceptance, taken in the last division stage
+  logic accept;
+  logic accept1_q;
+  logic accept2_q;
+  logic low_before_q;
+  logic [WidthW-1:0] width_left_q;
+  logic [CodeW-1:0] fine_code;
+
+  assign fine_code = {div_code_q[Stages-1][CodeW-2:0], step_bit[CodeW-1]};
+  assign accept = div_valid_q[Stages-1] && pps_en_i && !accept1_q && !accept2_q && !pps_o &&
+      low_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept1_q    <= 1'b0;
+      accept2_q    <= 1'b0;
+      low_before_q <= 1'b1;
+      pps_o        <= 1'b0;
+      pps_fine_o   <= '0;
+      width_left_q <= '0;
+    end else begin
+      accept1_q    <= accept;
+      accept2_q    <= accept1_q;
+      low_before_q <= !pps_o;
+      if (accept) begin
+        pps_fine_o <= fine_code;
+      end
+      if (accept2_q) begin
+        pps_o <= 1'b1;
+        width_left_q <= (width_i == '0) ? '0 : width_i - 1'b1;
+      end else if (pps_o) begin
+        if (width_left_q == '0) begin
+          pps_o <= 1'b0;
+        end else begin
+          width_left_q <= width_left_q - 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Code stable from BG_PPS_FINE_LEAD cycles before the rise
+  a_fine_lead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      pps_o
+  ) |-> $stable(
+      pps_fine_o
+  ) && $past(
+      $stable(pps_fine_o)
+  ))
+  else $error("fine code changed within the lead before a PPS edge");
+
+  // Code held while high and BG_PPS_FINE_HOLD cycles after the fall
+  a_fine_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+      pps_fine_o
+  ) |-> !pps_o && $past(
+      !pps_o
+  ) && $past(
+      !pps_o, 2
+  ))
+  else $error("fine code changed during a PPS pulse or its hold");
+
+  // A new code is followed by its edge
+  a_fine_edge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(pps_fine_o) |-> ##2 $rose(pps_o))
+  else $error("fine code changed without a PPS edge");
+
+  a_rise_scheduled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(pps_o) |-> $past(accept2_q))
+  else $error("PPS rose without an accepted edge");
+`endif
+
+endmodule
