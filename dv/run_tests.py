@@ -110,7 +110,7 @@ def main():
     parser.add_argument("--suite", action="append")
     parser.add_argument("--only")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=300)
     args = parser.parse_args()
 
     tests = [t for t in load(args.suite or SUITES, args.only) if args.build in t.builds()]

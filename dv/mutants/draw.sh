@@ -10,11 +10,14 @@ unit=$1 ncontrol=$2 ndata=$3 test=$4
 table=dv/mutants/table.tsv
 seed="burgundy-eloran-$unit"
 
-ops=('==|!=' '!=|==' '&&|||' '|||&&' ' + | - ' ' - | + ' '>=|>' ' < | <= ' "1'b1|1'b0" "1'b0|1'b1" '~|' '>>>|>>' ' ^ | | ')
+ops=('==@!=' '!=@==' '&&@||' '||@&&' ' + @ - ' ' - @ + ' '>=@>' ' < @ <= ' "1'b1@1'b0" "1'b0@1'b1" '!@' '>>>@>>' ' ^ @ | ')
 
 candidates() {
-  grep -n -H -v -E '^\s*(//|$|`|import|localparam|parameter|input|output|logic|typedef|assert|assume|cover|end|begin|module|endmodule|\)|\()' \
-    rtl/"$unit"/*.sv | grep -v -E 'assert property|\$error|\$fatal' || true
+  # design lines only: the assertion block at the end of each module is left out
+  for f in rtl/"$unit"/*.sv; do
+    awk -v f="$f" '/`ifndef SYNTHESIS/ { skip = 1 } /`endif/ { skip = 0 } !skip { print f ":" FNR ":" $0 }' "$f"
+  done | grep -v -E ':[0-9]+:\s*(//|$|`|import|localparam|parameter|input|output|logic|typedef|end|begin|module|endmodule|\)|\()' |
+    grep -v -E 'rst_ni|\$error|\$fatal|assert|assume|cover' || true
 }
 
 is_control() { grep -q -E '\b(if|case|state|valid|ready|_en|enable|busy|full|empty|last|pending)\b|state_|valid|ready' <<<"$1"; }
@@ -28,8 +31,8 @@ pick() {
     [ "$class" = "$want" ] || continue
     for k in "${!ops[@]}"; do
       op=${ops[$(( (k + $(wc -l <"$table")) % ${#ops[@]} ))]}
-      old=${op%%|*}; new=${op#*|}
-      if [[ "$text" == *"$old"* ]]; then
+      old=${op%%@*}; new=${op#*@}
+      if [[ -n "$old" && "$text" == *"$old"* ]]; then
         [[ "$old" == " < " && "$text" == *"<="* ]] && continue
         id=$(printf 'M%02d' "$(wc -l <"$table")")
         printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" >>"$table"
