@@ -1,0 +1,626 @@
+Tracking (bg_track)
+===================
+
+``bg_track`` turns the correlator's window results into one group result per
+slot and group. For every pulse it removes the notch phase delay of each loop,
+aligns the pulse's carrier to the group's expected phase, combines the two loops
+with the slot's bearing weights and adds the 16 delay points into the slot's
+group accumulator. After the last pulse of a group a group engine runs the
+carrier loop, the envelope loop, the SNR estimate, lock detection and the
+per-loop amplitude, and sends the header and the 16 accumulated points to
+``bg_ecd``. Data pulses also go to ``bg_ppm``, one beat per delay point.
+
+The pulse path is a pipeline that takes one result beat per cycle. The group
+engine is a sequencer with one shared multiplier, one vectoring CORDIC and one
+divider, and it works on one group at a time while the pulse path goes on. The
+CORDIC and divider are the library's, and their exact arithmetic, given in the
+library section, is part of this unit's results.
+
+Ports
+-----
+
+.. code-block:: systemverilog
+
+   module bg_track #(
+       parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
+       parameter type rsp_t   = bg_pkg::bg_corr_rsp_t,
+       parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
+       parameter type notch_t = bg_pkg::bg_notch_dly_t,
+       parameter type grp_t   = bg_pkg::bg_grp_t,
+       parameter type ppm_t   = bg_pkg::bg_ppm_req_t,
+       parameter type amp_t   = bg_pkg::bg_amp_t
+   ) (
+       input  logic   clk_i,
+       input  logic   rst_ni,
+       input  rsp_t   rsp_i,
+       input  logic   rsp_valid_i,
+       output logic   rsp_ready_o,
+       input  cfgbc_t cfg_i,
+       input  logic   cfg_valid_i,
+       output logic   cfg_ready_o,
+       input  notch_t notch_i,
+       output grp_t   grp_o,
+       output logic   grp_valid_o,
+       input  logic   grp_ready_i,
+       output ppm_t   ppm_o,
+       output logic   ppm_valid_o,
+       input  logic   ppm_ready_i,
+       output amp_t   amp_o,
+       output logic   amp_valid_o,
+       input  logic   amp_ready_i
+   );
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - port
+     - dir
+     - use
+   * - ``rsp_*``
+     - in
+     - correlator results: 16 beats (points 0 to 15, ``last`` on 15) for a
+       window with ``res`` OK, one beat for TOKEN, BLANK and LOST
+   * - ``cfg_*``
+     - in
+     - config broadcast; ``cfg_ready_o`` is always 1 out of reset, so one
+       word per cycle is taken
+   * - ``notch_i``
+     - in
+     - notch delay report, a level without handshake; only
+       ``phase_delay0`` and ``phase_delay1`` are used
+   * - ``grp_*``
+     - out
+     - group result to ``bg_ecd``, 16 beats per group
+   * - ``ppm_*``
+     - out
+     - data-pulse points to ``bg_ppm``, 16 beats per data pulse; held at 0
+       when ``CFG.ppm_en`` is 0
+   * - ``amp_*``
+     - out
+     - per-loop amplitude for the canceller, one beat per measured group
+
+All ready outputs are 0 during reset and in the first cycle after it, and every
+valid output is 0 during reset. No ready output depends combinationally on a
+ready input. ``rsp_ready_o`` does depend on ``rsp_valid_i`` and ``rsp_i``,
+because a token waits while its slot's previous group is in the group engine.
+
+Slot settings
+-------------
+
+The unit keeps its own copy of these shadow words, written by the config
+broadcast (``cfg_i.word``, ``cfg_i.slot``, ``cfg_i.data``). Other words are
+ignored. The weights, ``LOOP`` and ``LOCK`` are held in memories and keep
+their values through reset. DATA_ACCUM and ``s10`` are flops that reset to 0,
+so software commits a slot's words again after a reset, as it must before
+enabling it anyway.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - word
+     - field
+     - use
+   * - 0 ``CTRL``
+     - [2] DATA_ACCUM
+     - data pulses also enter the accumulator
+   * - 6 ``PULSES``
+     - [15:0] spacing
+     - only ``s10 = spacing mod 10`` is kept, for the per-pulse alignment
+   * - 9, 10
+     - ``WEIGHT0``, ``WEIGHT1``
+     - ``w_l = {im[31:16], re[15:0]}``, signed Q1.15
+   * - 11 ``LOOP``
+     - see below
+     - loop gains
+   * - 12 ``LOCK``
+     - see below
+     - lock thresholds and SNR settings
+
+.. list-table:: ``LOOP`` word
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - [6:0]
+     - ``KP_M``
+     - phase gain mantissa, unsigned
+   * - [10:7]
+     - ``KP_E``
+     - phase gain exponent, ``Kp = KP_M * 2^-(7 + KP_E)``
+   * - [17:11]
+     - ``KI_M``
+     - rate gain mantissa, unsigned
+   * - [21:18]
+     - ``KI_E``
+     - rate gain exponent, ``Ki = KI_M * 2^-(7 + KI_E)``
+   * - [24:22]
+     - ``KE_E``
+     - envelope loop gain ``2^-KE_E``
+   * - [26:25]
+     - ``SNR_E``
+     - SNR filter gain ``2^-SNR_E``
+   * - [28:27]
+     - ``GEAR``
+     - gear steps after initialisation, 0 to 3 (see Carrier loop)
+   * - [31:29]
+     - ``GEAR_LEN``
+     - groups per gear step in units of 4; 0 turns the gear off
+
+.. list-table:: ``LOCK`` word
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - [7:0]
+     - ``ON``
+     - signed, 0.5 dB: lock when the SNR is at least ``ON * 128`` (2^-8 dB)
+   * - [15:8]
+     - ``OFF``
+     - signed, 0.5 dB: unlock when the SNR is below ``OFF * 128``
+   * - [19:16]
+     - ``ON_CNT``
+     - groups in a row at or above ``ON`` needed to lock (0 counts as 1)
+   * - [23:20]
+     - ``OFF_CNT``
+     - groups in a row below ``OFF`` needed to unlock (0 counts as 1)
+   * - [31:24]
+     - ``SNR_OFS``
+     - signed, 0.25 dB: processing gain subtracted from the correlation SNR
+
+Recommended settings for 8 pulses per group at a per-pulse SNR near 10 dB:
+``KP_M`` 64, ``KP_E`` 2 (``Kp = 1/8``), ``KI_M`` 64, ``KI_E`` 7
+(``Ki = 1/256``, so the loop is critically damped), ``KE_E`` 2, ``SNR_E`` 2,
+``GEAR`` 3, ``GEAR_LEN`` 3 (12 groups per step), ``ON`` 12 (6 dB), ``OFF`` 6
+(3 dB), ``ON_CNT`` 4, ``OFF_CNT`` 4, and ``SNR_OFS`` the template's processing
+gain (see SNR below). The ``LOOP`` word is then ``0x7C9E_0140`` and ``LOCK`` is
+``0xNN44_060C``.
+
+For the standard pulse envelope, a matched-filter phase estimate at 10 dB per
+pulse with 8 pulses has about 0.06 rad (98 ns) of noise per group. A
+fixed-gain loop cannot both settle from half a carrier cycle within 64 groups
+and bring that noise under 40 ns, so the gear starts the loop eight times wider
+(``Kp = 1``, ``Ki = 1/4``) and halves ``Kp`` and quarters ``Ki`` every 12
+measured groups. ``dv/track/loop_gains.py`` runs these loop equations in
+floating point: after 64 groups the residual from a 5-sample (half-cycle)
+start, with or without a rate offset of 0.05 samples per group, is 19 ns, and
+the noise of the slot time ``G`` is 0.29 of the per-group noise, 29 ns RMS, so
+the loop's share of the carrier TOA error is about 35 ns. This holds for a TOA
+taken from the loop's slot time; the raw per-group phase error alone has the
+full 98 ns. The rate follows an oscillator offset without a standing phase
+error.
+
+Pulse path
+----------
+
+Each accepted beat is classified from ``rsp_i.res`` and the slot's state.
+A slot has a group *open* from its token to the beat that ends the group. A
+beat of a slot with no open group is dropped with no effect at all, which is
+what happens to the rest of a group that was in flight at reset.
+
+TOKEN
+  Opens the slot's group: the counters ``measured``, ``blanked`` and
+  ``lost`` and the ``cancelled`` flag are cleared, the accumulator is marked
+  empty, and the token's ``seq``, ``parity``, ``start``, ``late``, ``g`` and
+  ``ts`` are stored for the header. The expected phase ``phi(G)`` of the group is
+  computed (below). A token for a slot that still has an open group abandons
+  that group without output. A token waits (``rsp_ready_o`` low) while the
+  slot's previous group is still in the group engine.
+
+BLANK, LOST
+  Count ``blanked`` or ``lost`` and add nothing.
+
+OK
+  A window. It is *accumulated* unless it is a data pulse
+  (``job.data``) and the slot's DATA_ACCUM is 0. An accumulated window adds
+  its 16 combined points into the accumulator, adds to the per-pulse
+  statistics and counts in ``measured``. A data pulse is also sent to
+  ``bg_ppm`` when ``CFG.ppm_en`` is 1, whether accumulated or not. A window with
+  ``job.cancel.en`` set sets ``cancelled``.
+
+The beat with ``rsp_i.last`` of a job with ``job.last`` set (the group's last
+pulse, whatever its result) ends the group: the group is closed and handed to
+the group engine together with that job's ``sub``.
+
+The accumulator adds the pulses' delay points as they come. They line up
+because every pulse of a group has the same ``sub``: a commit refuses a spacing
+that is not a multiple of 4 samples. A spacing need not be a multiple of 10,
+which the pulse alignment below takes care of.
+
+Data-pulse beats of an abandoned group that are still in the pipeline when a
+new token for the slot has computed its phase go out with the new group's
+``ref_phase``. This needs a token that abandons an open group, which the
+scheduler never sends, while the PPM output is stalled.
+
+Combined points
+~~~~~~~~~~~~~~~
+
+All rounding below is round half up: ``rnd(x, s) = floor((x + 2^(s-1)) / 2^s)``
+on exact integers, and ``floor`` is toward minus infinity.
+
+1. Scaling. Each 40-bit correlator component is scaled to 24 bits:
+   ``a_l = sat24(rnd(C_l, 12))``, where ``sat24`` clamps to
+   ``[-2^23, 2^23 - 1]``.
+2. Notch rotation. ``r_l`` (two signed 16-bit components) is the rotation of
+   the notch phase delay of loop ``l`` (next section). The rotation used by a
+   window is the one held when its point 0 is accepted.
+3. Pulse alignment. Pulse ``p`` has its tracking point ``p * spacing`` after
+   ``G``, so its expected phase is ``phi(G) - k/10`` turns with
+   ``k = (p * s10) mod 10``. The table ``E[k] = (round(32767 cos(2 pi k/10)),
+   round(32767 sin(2 pi k/10)))`` (``round`` is floor of x + 0.5) gives
+   ``q_l = rnd15(r_l * E[k])`` with complex multiplication, each component
+   ``rnd(x, 15)`` of the exact sum, kept as 17-bit signed.
+
+   .. list-table:: ``E[k]``
+      :header-rows: 1
+
+      * - k
+        - 0
+        - 1
+        - 2
+        - 3
+        - 4
+        - 5
+        - 6
+        - 7
+        - 8
+        - 9
+      * - re
+        - 32767
+        - 26509
+        - 10126
+        - -10126
+        - -26509
+        - -32767
+        - -26509
+        - -10126
+        - 10126
+        - 26509
+      * - im
+        - 0
+        - 19260
+        - 31163
+        - 31163
+        - 19260
+        - 0
+        - -19260
+        - -31163
+        - -31163
+        - -19260
+
+4. Weights. ``v_l = rnd15(w_l * q_l)``, complex, 18-bit signed.
+5. Combining. ``P_l = a_l * v_l`` exactly (complex), and the combined point is
+   ``y = rnd(P_0 + P_1, 15)`` per component, 27-bit signed.
+6. Accumulation. ``acc[d] = y`` for the first accumulated window of the group
+   and ``acc[d] + y`` after it, 32-bit signed per component. No overflow can
+   occur (``|y| < 2^26``, at most 16 pulses).
+
+For point 8 of an accumulated window the statistics are updated, starting from
+zero with the group's first accumulated window:
+``Q += y_re^2 + y_im^2`` (56 bits unsigned) and ``A_l += a_l`` for each loop
+(28-bit signed per component, the scaled value before rotation and weights).
+
+Data-pulse beats
+~~~~~~~~~~~~~~~~
+
+A data pulse gives 16 ``bg_ppm_req_t`` beats, one per point, in order:
+``slot``, ``seq``, ``pulse`` and ``sub`` of the job, ``ref_phase = phi(G)`` of
+the slot's open group, ``point``, ``last`` on point 15, and ``c = y``
+sign-extended to 32 bits. Because of step 3 the points of every pulse have
+their carrier referred to ``phi(G)``, not to the pulse's own tracking point.
+
+Notch rotation
+~~~~~~~~~~~~~~
+
+The notch delay ``tau_l`` (``notch_i.phase_delay<l>``, signed, 2^-16 samples)
+delays the carrier of loop ``l`` by ``tau_l / 10`` cycles, so the loop is
+rotated forward by that angle. In 2^-16 turns the angle is
+
+``alpha_l = floor((tau_l * 6710886 + 2^25) / 2^26) mod 2^16``
+
+(6,710,886 is ``2^26 / 10`` rounded). ``r_l`` is the library CORDIC in rotation
+mode (16-bit inputs, 16-bit angle, 16 iterations, default guard bits) applied to
+``x = 19897``, ``y = 0`` and ``alpha_l``, each output component clamped to
+``[-32767, 32767]``. 19,897 is ``32767 / K`` rounded down, so
+``r_l`` is close to ``32767 * exp(j 2 pi alpha_l / 2^16)``. The two loops are
+refreshed in turn by one CORDIC; a change of ``notch_i`` is seen in both
+``r_0`` and ``r_1`` within 100 cycles. Out of reset both are ``(32767, 0)``
+until their first refresh, 60 cycles at most. With the notch bank left out the
+delays are 0 and ``r_l`` is the CORDIC's result for angle 0.
+
+The carrier phase that leaves this unit therefore has the notch phase delay
+removed once, here, and a later unit must not remove it again from the carrier
+time.
+
+Expected phase
+~~~~~~~~~~~~~~
+
+For the token's ``g = (G_int, G_frac)``, ``V = (G_int mod 10) * 2^32 + G_frac``
+and ``f = floor(V / 10)``, which is ``frac(G / 10)`` in 2^-32 turns. The
+expected phase is ``phi(G) = (2^32 - f) mod 2^32`` in 2^-32 turns. The token
+holds the input for the division, 40 cycles at most.
+
+Group engine
+------------
+
+The engine takes closed groups in the order they were closed. With
+``N = measured``, the group is a *coast* group when ``N`` is 0, or when the
+interpolated tracking point ``Z`` below is exactly (0, 0). A coast group
+changes no loop state and sends no amplitude.
+
+State is initialised first when the token had ``start`` set, or when the slot
+has not been initialised since reset: ``rate = 0``, ``xenv = 0``, SNR empty,
+``lock = 0``, lock counter 0, ``gear = 0``.
+
+.. list-table:: Loop state per slot
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - name
+     - width
+     - meaning
+   * - ``rate``
+     - 48 signed
+     - rate trim, 2^-32 samples per group
+   * - ``xenv``
+     - 24 signed
+     - envelope position after ``8 + sub``, 2^-16 delay points
+   * - ``snr``
+     - 16 signed
+     - filtered SNR, 2^-8 dB, and a flag that it holds a value
+   * - ``lock``
+     - 1
+     - lock state
+   * - ``count``
+     - 4
+     - groups in a row towards a lock change
+   * - ``gear``
+     - 6
+     - measured (not coast) groups since initialisation, saturating at 63
+
+Interpolation
+~~~~~~~~~~~~~
+
+``P[d]`` is the accumulated point ``d`` and ``s16 = sub[31:16]``.
+``interp(Pa, Pb, u) = Pa + floor(((Pb - Pa) * u + 2^15) / 2^16)`` per
+component for a 16-bit unsigned ``u``. The tracking point is
+``Z = interp(P[8], P[9], s16)``.
+
+Carrier loop
+~~~~~~~~~~~~
+
+The CORDIC (vectoring, 32-bit inputs, 16-bit angle, 16 iterations, default
+guard bits) gives ``theta``, the angle of ``Z`` in 2^-16 turns. The phase error
+in 2^-32 turns is ``e = (phi(G) - theta * 2^16) mod 2^32``, read as signed,
+and the time error is ``delta = 10 * e`` in 2^-32 samples (36-bit signed). A
+positive ``delta`` means the pulse came later than ``G``.
+
+The gear boost is ``b = max(0, GEAR - n)``, where ``n`` counts how many of
+``4 * GEAR_LEN``, ``8 * GEAR_LEN`` and ``12 * GEAR_LEN`` are at most ``gear``
+(the state before this group), and ``b = 0`` when ``GEAR_LEN`` is 0. With
+``sp = 7 + KP_E - b`` and ``si = 7 + KI_E - 2 b``:
+
+``step = floor((delta * KP_M + 2^(sp - 1)) / 2^sp)``
+
+``rate' = sat48(rate + floor((delta * KI_M + 2^(si - 1)) / 2^si))``
+
+and ``gear`` counts up by one, to at most 63.
+
+``sat48`` clamps to ``[-(2^47 - 1), 2^47 - 1]``. The header carries
+``phase_err = e``, ``phase_step = step``, ``rate = rate'`` and
+``carrier_phase = theta * 2^16``. ``bg_sched`` moves the next group start by
+``step`` once and uses ``rate'`` as the trim of every group interval from then
+on. A coast group sends ``phase_err = 0``, ``phase_step = 0``,
+``rate = rate`` (held) and ``carrier_phase = phi(G)``.
+
+Envelope loop
+~~~~~~~~~~~~~
+
+The loop keeps ``xenv``, the position of the correlation peak after ``8 + sub``
+in 2^-16 delay points, clamped to ``[-6 * 2^16, 5 * 2^16]``. With
+``pos = 8 * 2^16 + s16 + xenv``, ``i = floor(pos / 2^16)`` (2 to 13) and
+``u = pos mod 2^16``, the early and late points are
+``Ee = interp(P[i-1], P[i], u)`` and ``La = interp(P[i+1], P[i+2], u)``, one
+point before and after ``pos``. The CORDIC gives their magnitudes
+``me``, ``ml`` (its ``x`` output, scaled by the CORDIC gain, which cancels). The
+discriminator is
+
+``D = sign(ml - me) * floor(|ml - me| * 2^16 / (ml + me))``
+
+from the library divider, and ``D = 0`` when ``ml + me`` is 0. The update is
+``xenv' = clamp(xenv + floor(D / 2^KE_E))``. The header carries
+``env_err = 4 * xenv'``, the envelope position in 2^-16 samples after the
+expected position. The loop settles where the early and late magnitudes are
+equal, whatever the slope of the correlation, so its gain affects only its
+speed.
+
+SNR
+~~~
+
+With ``S = P[8]`` (the accumulated point, not interpolated), ``Q`` and ``N``,
+and ``N`` at least 2:
+
+``num = S_re^2 + S_im^2`` and ``den = N * Q - num`` (64-bit unsigned; ``den``
+is never negative because ``S`` is the exact sum of the ``y`` values).
+
+``L(x)`` is a base-2 logarithm in 2^-12 units: for ``x`` at least 1 with its
+leading one at bit ``b``, ``m`` is the 8 bits below the leading one
+(``floor(x * 2^(8 - b)) - 256``, zero-filled when ``b < 8``) and
+``L(x) = b * 4096 + T[m]`` with ``T[m] = round(4096 * log2(1 + m / 256))``.
+``L(0) = 0``.
+
+``snr_g = sat16(floor(((L(num) - L(den)) * 12330 + 2^15) / 2^16) + C[N] - 64 * SNR_OFS)``
+
+in 2^-8 dB, where ``12330 / 2^16`` converts 2^-12 log2 units to 2^-8 dB and
+``C[N] = round(2560 * log10((N - 1) / N))`` corrects the estimator
+``(N - 1) |S|^2 / (N (N Q - |S|^2))``, the per-pulse power of the mean over the
+unbiased per-pulse noise variance. ``sat16`` clamps to ``[-32768, 32767]``.
+When ``den`` is 0, ``snr_g = 32767``.
+
+.. list-table:: ``C[N]``
+   :header-rows: 1
+
+   * - N
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+   * - C
+     - -771
+     - -451
+     - -320
+     - -248
+     - -203
+     - -171
+     - -148
+     - -131
+     - -117
+     - -106
+     - -97
+     - -89
+     - -82
+     - -77
+     - -72
+
+The filter is ``snr' = snr + floor((snr_g - snr) / 2^SNR_E)`` (17-bit
+difference), or ``snr' = snr_g`` when the SNR state is empty. A group with
+``N`` below 2 keeps ``snr``. The header carries ``snr'`` (``snr`` when held; 0
+when the state is still empty).
+
+The estimate is that of the correlator output at the tracking point, which is
+the per-pulse SNR of the interface specification plus the template's
+processing gain. ``SNR_OFS`` removes that gain. The estimator has a small
+upward bias of ``10 log10(1 + 1/(N rho))`` for a per-pulse correlation SNR
+``rho`` (0.5 dB at 0 dB and 8 pulses).
+
+Lock
+~~~~
+
+Lock is updated only when the SNR is updated. Unlocked: a group with
+``snr' >= ON * 128`` increments ``count``, any other clears it, and ``count``
+reaching ``max(ON_CNT, 1)`` sets ``lock`` and clears ``count``. Locked: a group
+with ``snr' < OFF * 128`` increments ``count``, any other clears it, and
+``count`` reaching ``max(OFF_CNT, 1)`` clears ``lock`` and ``count``.
+``lock_chg`` is set when ``lock`` differs from its value before the group
+(0 after an initialisation).
+
+Amplitude
+~~~~~~~~~
+
+For a group that is not coast, ``amp_o`` carries
+``amp_l = sat16s(floor((A_l * R[N] + 2^21) / 2^22))`` per component with
+``R[N] = round(65536 / N)``. ``sat16s`` clamps to ``[-32767, 32767]``. This is
+the mean code-removed correlation of loop ``l`` at point 8, before notch
+rotation and weights, in units of 2^18 correlator LSBs. For a template ``h``
+and a received baseband pulse ``A h / 2^15`` (``A`` in sample LSBs),
+``amp_l = A * sum(|h_j|^2) / 2^33`` approximately.
+
+Group result
+~~~~~~~~~~~~
+
+The 16 beats carry the same header and ``point`` 0 to 15 with ``last`` on 15.
+``c`` is ``P[point]``, or zero when ``N`` is 0.
+
+.. list-table:: Header
+   :header-rows: 1
+   :widths: 20 80
+
+   * - field
+     - value
+   * - ``slot``, ``seq``, ``parity``, ``start``, ``late``, ``g``, ``ts``
+     - from the group's token (``late`` is the token's ``job.late``)
+   * - ``coast``
+     - coast group (no measurement)
+   * - ``measured``, ``blanked``, ``lost``
+     - the group's counters
+   * - ``cancelled``
+     - some accumulated or data window of the group had ``cancel.en``
+   * - ``sub``
+     - ``sub`` of the job that ended the group
+   * - ``phase_err``, ``phase_step``, ``rate``, ``carrier_phase``
+     - carrier loop
+   * - ``env_err``
+     - envelope loop (held value on coast)
+   * - ``snr``, ``lock``, ``lock_chg``
+     - SNR and lock (held on coast)
+
+Latency and throughput
+----------------------
+
+The pulse path accepts one beat per cycle and writes the accumulator 11 cycles
+after a beat is accepted. It stalls only while a token computes its expected
+phase, while a token waits for its slot's previous group, and while the PPM
+output buffer (4 beats) is full. The group engine takes about 180 cycles per
+group plus the time ``bg_ecd`` and the canceller take to accept its output.
+With both always ready, 32 groups of 8 pulses that end together have left
+5,640 cycles after the last window beat (the ``track_burst`` test checks a
+limit of 8,000). At DIV 32 and 32
+slots a window arrives at most every 160 cycles on average, far below the
+pulse path's rate.
+
+Reset
+-----
+
+Reset clears the open, empty, pending and initialised flags of every slot, the
+counters and the engine's job queue, so results of a group in flight are
+dropped and each slot's next group starts from initial state. The
+accumulators, statistics, stored tokens, loop state and slot settings are
+memories and are not cleared; nothing reads them before they are written
+again.
+
+Unit tests
+----------
+
+The tests in ``dv/track`` compare every output beat with ``dv/track/track_model.py``,
+a Python model written from this section, except ``track_loop`` and
+``track_gains``, which check behaviour. Each test drives random gaps on the
+input and random backpressure on all three outputs, with long PPM stalls, and
+has a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - content
+   * - ``track_rand``
+     - five slots, 10 rounds of interleaved groups of 1 to 16 pulses, start
+       bits, blanked, lost, data and cancelled pulses, random weights, gains,
+       lock words and spacings, two notch settings, saturating correlator
+       values, envelope peaks off the expected position
+   * - ``track_coast``
+     - fully blanked, fully lost, data-only and all-zero groups between
+       measured ones (coast, no loop change, zero points), a group abandoned
+       by the next token, identical pulses (no noise estimate), a group with
+       one pulse
+   * - ``track_reset``
+     - reset in the middle of a group, and reset while a group result is
+       being sent, with requests in the first cycle after reset
+   * - ``track_burst``
+     - 32 slots whose groups of 8 pulses end together, windows back to back;
+       the last result must leave within 8,000 cycles of the last window beat
+   * - ``track_reduced``
+     - ``track_rand`` traffic on the reduced build (no PPM output)
+   * - ``track_loop``
+     - closed loop: the testbench moves ``G`` by the reported step and rate;
+       pulses start 2 samples late and drift by 0.05 samples per group, and
+       after 48 groups the error must stay within 0.02 samples, the rate must
+       match the drift and the slot must be locked
+   * - ``track_gains``
+     - the recommended gains against the carrier TOA figure, in floating point

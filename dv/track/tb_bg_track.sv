@@ -1,0 +1,315 @@
+// Testbench of bg_track against the model's vectors: drives the stimulus with random gaps and
+// random backpressure on every output, and compares each output beat in order.
+module tb_bg_track #(
+    parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
+    parameter string NAME = "track",
+    parameter string DIR = "build/track/rand",
+    parameter int unsigned WATCHDOG = 3_000_000,
+    parameter int unsigned CHAIN_LIMIT = 0
+);
+
+  import bg_pkg::*;
+
+  logic          clk;
+  logic          rst_n;
+  bg_corr_rsp_t  rsp;
+  logic          rsp_valid;
+  logic          rsp_ready;
+  bg_cfgbc_t     cfg;
+  logic          cfg_valid;
+  logic          cfg_ready;
+  bg_notch_dly_t notch;
+  bg_grp_t       grp;
+  logic          grp_valid;
+  logic          grp_ready;
+  bg_ppm_req_t   ppm;
+  logic          ppm_valid;
+  logic          ppm_ready;
+  bg_amp_t       amp;
+  logic          amp_valid;
+  logic          amp_ready;
+
+  bg_track #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rsp_i      (rsp),
+      .rsp_valid_i(rsp_valid),
+      .rsp_ready_o(rsp_ready),
+      .cfg_i      (cfg),
+      .cfg_valid_i(cfg_valid),
+      .cfg_ready_o(cfg_ready),
+      .notch_i    (notch),
+      .grp_o      (grp),
+      .grp_valid_o(grp_valid),
+      .grp_ready_i(grp_ready),
+      .ppm_o      (ppm),
+      .ppm_valid_o(ppm_valid),
+      .ppm_ready_i(ppm_ready),
+      .amp_o      (amp),
+      .amp_valid_o(amp_valid),
+      .amp_ready_i(amp_ready)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Expected beats
+  bg_grp_t                     exp_grp   [       $];
+  bg_ppm_req_t                 exp_ppm   [       $];
+  bg_amp_t                     exp_amp   [       $];
+  int                          n_grp;
+  int                          n_ppm;
+  int                          n_amp;
+  int                          errors;
+  longint                      cycle;
+  longint                      last_in;
+  logic signed [BG_TRIM_W-1:0] last_rate [BG_SLOTS];
+  logic        [ BG_SLOTS-1:0] have_rate;
+  longint                      last_out;
+  bit                          done;
+
+  task automatic load_expected();
+    int fd;
+    bg_grp_t g;
+    bg_ppm_req_t p;
+    bg_amp_t a;
+    fd = $fopen({DIR, "/grp.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL %s: no %s/grp.txt", NAME, DIR);
+    while ($fscanf(fd, "%h", g) == 1) exp_grp.push_back(g);
+    $fclose(fd);
+    fd = $fopen({DIR, "/ppm.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL %s: no %s/ppm.txt", NAME, DIR);
+    while ($fscanf(fd, "%h", p) == 1) exp_ppm.push_back(p);
+    $fclose(fd);
+    fd = $fopen({DIR, "/amp.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL %s: no %s/amp.txt", NAME, DIR);
+    while ($fscanf(fd, "%h", a) == 1) exp_amp.push_back(a);
+    $fclose(fd);
+  endtask
+
+  // Output checks and random backpressure
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    grp_ready <= (CHAIN_LIMIT != 0) || ($urandom_range(0, 99) < 70);
+    ppm_ready <= (CHAIN_LIMIT != 0) || ($urandom_range(0, 99) < ((cycle / 5000) % 2 == 1 ? 5 : 60));
+    amp_ready <= (CHAIN_LIMIT != 0) || ($urandom_range(0, 99) < 80);
+    if (rsp_valid && rsp_ready) last_in <= cycle;
+    if (grp_valid && grp_ready) last_out <= cycle;
+    if (!rst_n) have_rate <= '0;
+    if (rst_n && grp_valid && grp_ready) begin
+      // No measurement: no phase step, rate kept, empty points
+      if (grp.hdr.coast && (grp.hdr.phase_step != '0 || grp.hdr.phase_err != '0 ||
+                            (have_rate[grp.hdr.slot] && !grp.hdr.start &&
+                             grp.hdr.rate != last_rate[grp.hdr.slot]))) begin
+        $display("FAIL %s: coast group of slot %0d moved the loop", NAME, grp.hdr.slot);
+        errors++;
+      end
+      if (grp.hdr.measured == '0 && (grp.c.re != '0 || grp.c.im != '0 || !grp.hdr.coast)) begin
+        $display("FAIL %s: empty group of slot %0d not coast with zero points", NAME, grp.hdr.slot);
+        errors++;
+      end
+      if (grp.last) begin
+        last_rate[grp.hdr.slot] <= grp.hdr.rate;
+        have_rate[grp.hdr.slot] <= 1'b1;
+      end
+      if (n_grp >= exp_grp.size()) begin
+        $display("FAIL %s: extra group beat %h", NAME, grp);
+        errors++;
+      end else if (grp !== exp_grp[n_grp]) begin
+        $display("FAIL %s: group beat %0d slot %0d point %0d differs", NAME, n_grp, grp.hdr.slot,
+                 grp.point);
+        $display("  got %h", grp);
+        $display("  exp %h", exp_grp[n_grp]);
+        errors++;
+      end
+      n_grp++;
+    end
+    if (rst_n && ppm_valid && ppm_ready) begin
+      if (n_ppm >= exp_ppm.size()) begin
+        $display("FAIL %s: extra PPM beat %h", NAME, ppm);
+        errors++;
+      end else if (ppm !== exp_ppm[n_ppm]) begin
+        $display("FAIL %s: PPM beat %0d differs\n  got %h\n  exp %h", NAME, n_ppm, ppm,
+                 exp_ppm[n_ppm]);
+        errors++;
+      end
+      n_ppm++;
+    end
+    if (rst_n && amp_valid && amp_ready) begin
+      if (n_amp >= exp_amp.size()) begin
+        $display("FAIL %s: extra amplitude %h", NAME, amp);
+        errors++;
+      end else if (amp !== exp_amp[n_amp]) begin
+        $display("FAIL %s: amplitude %0d differs\n  got %h\n  exp %h", NAME, n_amp, amp,
+                 exp_amp[n_amp]);
+        errors++;
+      end
+      n_amp++;
+    end
+    if (errors > 10) begin
+      $display("FAIL %s: too many errors", NAME);
+      $finish;
+    end
+    if (cycle > longint'(WATCHDOG)) begin
+      $display("FAIL %s: watchdog at cycle %0d (groups %0d/%0d, ppm %0d/%0d, amp %0d/%0d)", NAME,
+               cycle, n_grp, exp_grp.size(), n_ppm, exp_ppm.size(), n_amp, exp_amp.size());
+      $fatal(1);
+    end
+  end
+
+  // No output valid during reset
+  always @(posedge clk) begin
+    if (!rst_n && (grp_valid || ppm_valid || amp_valid || rsp_ready || cfg_ready)) begin
+      $display("FAIL %s: handshake active during reset", NAME);
+      errors++;
+    end
+  end
+
+  task automatic send_beat(int fd);
+    logic [63:0] f[22];
+    int unsigned gap;
+    for (int i = 0; i < 22; i++) begin
+      if ($fscanf(fd, "%h", f[i]) != 1) $fatal(1, "FAIL %s: short beat line", NAME);
+    end
+    gap = (CHAIN_LIMIT != 0) ? 99 : $urandom_range(0, 99);
+    @(negedge clk);
+    if (gap < 30) repeat ($urandom_range(1, 4)) @(negedge clk);
+    rsp = '0;
+    rsp.res = bg_res_e'(f[0][1:0]);
+    rsp.job.kind = (f[0][1:0] == 2'd3) ? BG_JOB_TOKEN : BG_JOB_WINDOW;
+    rsp.job.slot = f[1][4:0];
+    rsp.job.seq = f[2][15:0];
+    rsp.job.parity = f[3][0];
+    rsp.job.start = f[4][0];
+    rsp.job.late = f[5][0];
+    rsp.job.pulse = f[6][3:0];
+    rsp.job.last = f[7][0];
+    rsp.job.data = f[8][0];
+    rsp.job.cancel.en = f[9][0];
+    rsp.job.blank = (f[0][1:0] == 2'd1);
+    rsp.job.lost = (f[0][1:0] == 2'd2);
+    rsp.job.sub = f[10][31:0];
+    rsp.job.g.n = f[11];
+    rsp.job.g.frac = f[12][31:0];
+    rsp.job.ts.sec = f[13][47:0];
+    rsp.job.ts.ns = f[14][31:0];
+    rsp.job.ts.frac = f[15][15:0];
+    rsp.point = f[16][3:0];
+    rsp.last = f[17][0];
+    rsp.c0.re = f[18][39:0];
+    rsp.c0.im = f[19][39:0];
+    rsp.c1.re = f[20][39:0];
+    rsp.c1.im = f[21][39:0];
+    rsp_valid = 1'b1;
+    #1;
+    while (!rsp_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    rsp_valid <= 1'b0;
+  endtask
+
+  initial begin
+    int fd;
+    string kind;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] c;
+    logic [63:0] d;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    rsp_valid = 1'b0;
+    rsp = '0;
+    cfg_valid = 1'b0;
+    cfg = '0;
+    notch = '0;
+    errors = 0;
+    cycle = 0;
+    n_grp = 0;
+    n_ppm = 0;
+    n_amp = 0;
+    done = 1'b0;
+    load_expected();
+    fd = $fopen({DIR, "/stim.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL %s: no %s/stim.txt", NAME, DIR);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    while (!done) begin
+      if ($fscanf(fd, "%s", kind) != 1) $fatal(1, "FAIL %s: stimulus ends without E", NAME);
+      case (kind)
+        "C": begin
+          void'($fscanf(fd, "%h %h %h", a, b, c));
+          @(negedge clk);
+          cfg.slot  = a[4:0];
+          cfg.word  = b[3:0];
+          cfg.data  = c[31:0];
+          cfg.last  = 1'b0;
+          cfg_valid = 1'b1;
+          #1;
+          while (!cfg_ready) begin
+            @(negedge clk);
+            #1;
+          end
+          @(posedge clk);
+          cfg_valid <= 1'b0;
+        end
+        "N": begin
+          void'($fscanf(fd, "%h %h", a, b));
+          notch.phase_delay0 <= a[31:0];
+          notch.phase_delay1 <= b[31:0];
+          notch.group_delay0 <= $urandom();
+          notch.group_delay1 <= $urandom();
+          repeat (300) @(posedge clk);
+        end
+        "I": begin
+          void'($fscanf(fd, "%h", a));
+          repeat (int'(a)) @(posedge clk);
+        end
+        "R": begin
+          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
+          if (d[0]) begin
+            // The last group's amplitude is out and half its beats: the rest is lost in reset
+            while (n_grp < int'(a) - 8 || n_ppm < int'(b) || n_amp < int'(c)) @(posedge clk);
+          end else begin
+            while (n_grp < int'(a) || n_ppm < int'(b) || n_amp < int'(c)) @(posedge clk);
+          end
+          rst_n <= 1'b0;
+          repeat (4) @(posedge clk);
+          n_grp = int'(a);
+          // The next item drives its request in the first cycle after reset
+          rst_n <= 1'b1;
+        end
+        "B": send_beat(fd);
+        "E": done = 1'b1;
+        default: $fatal(1, "FAIL %s: bad stimulus item %s", NAME, kind);
+      endcase
+    end
+    while (n_grp < exp_grp.size() || n_ppm < exp_ppm.size() || n_amp < exp_amp.size()) begin
+      @(posedge clk);
+    end
+    repeat (3000) @(posedge clk);
+    if (CHAIN_LIMIT != 0) begin
+      $display("%s: last group beat %0d cycles after the last input beat", NAME,
+               last_out - last_in);
+      if (last_out - last_in > longint'(CHAIN_LIMIT)) begin
+        $display("FAIL %s: group chain took %0d cycles, limit %0d", NAME, last_out - last_in,
+                 CHAIN_LIMIT);
+        errors++;
+      end
+    end
+    if (errors == 0 && n_grp == exp_grp.size() && n_ppm == exp_ppm.size() &&
+        n_amp == exp_amp.size()) begin
+      $display("PASS %s (%0d group beats, %0d PPM beats, %0d amplitudes, %0d cycles)", NAME, n_grp,
+               n_ppm, n_amp, cycle);
+    end else begin
+      $display("FAIL %s: %0d errors", NAME, errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

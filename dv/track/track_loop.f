@@ -1,0 +1,2 @@
+-f rtl/track.f
+dv/track/tb_track_loop.sv

@@ -1,0 +1,625 @@
+#!/usr/bin/env python3
+"""Bit-accurate model of the tracking unit, written from its specification, and the stimulus
+generator of its unit tests. Writes the stimulus and the expected output beats of one test."""
+import argparse
+import math
+import os
+import random
+
+RES_OK, RES_BLANK, RES_LOST, RES_TOKEN = 0, 1, 2, 3
+W_CTRL, W_PULSES, W_WEIGHT0, W_WEIGHT1, W_LOOP, W_LOCK = 0, 6, 9, 10, 11, 12
+
+
+def rnd(x):
+    return math.floor(x + 0.5)
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+def rshift_round(value, shift):
+    """Round half up of value / 2^shift."""
+    return (value + (1 << (shift - 1))) >> shift
+
+
+# Constant tables
+ALIGN = [(rnd(32767 * math.cos(2 * math.pi * k / 10)), rnd(32767 * math.sin(2 * math.pi * k / 10)))
+         for k in range(10)]
+LOG_T = [rnd(4096 * math.log2(1 + m / 256)) for m in range(256)]
+CORR = {n: rnd(2560 * math.log10((n - 1) / n)) for n in range(2, 17)}
+RECIP = {n: rnd(65536 / n) for n in range(1, 17)}
+
+
+# Library CORDIC: half-turn pre-rotation, ITER shift-add steps, results rounded half up
+def cordic(x, y, angle, rotate, in_w, angle_w=16, iters=16, guard=2, angle_guard=4):
+    xy_w = in_w + 2 + guard
+    z_w = angle_w + angle_guard
+    atan = []
+    for i in range(iters):
+        a40 = math.floor(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 40 + 0.5)
+        atan.append((a40 + (1 << (40 - z_w - 1))) >> (40 - z_w))
+    zmask = (1 << z_w) - 1
+    if rotate:
+        flip = ((angle >> (angle_w - 1)) ^ (angle >> (angle_w - 2))) & 1
+        z = ((angle << angle_guard) ^ (flip << (z_w - 1))) & zmask
+    else:
+        flip = 1 if x < 0 else 0
+        z = (flip << (z_w - 1)) & zmask
+    xq = wrap(x << guard, xy_w)
+    yq = wrap(y << guard, xy_w)
+    if flip:
+        xq, yq = wrap(-xq, xy_w), wrap(-yq, xy_w)
+    for i in range(iters):
+        if rotate:
+            ccw = not (z >> (z_w - 1)) & 1
+        else:
+            ccw = yq < 0
+        xs, ys = xq >> i, yq >> i
+        if ccw:
+            xq, yq, z = wrap(xq - ys, xy_w), wrap(yq + xs, xy_w), (z - atan[i]) & zmask
+        else:
+            xq, yq, z = wrap(xq + ys, xy_w), wrap(yq - xs, xy_w), (z + atan[i]) & zmask
+    out_w = in_w + 2
+    xo = wrap((xq + (1 << (guard - 1))) >> guard, out_w)
+    yo = wrap((yq + (1 << (guard - 1))) >> guard, out_w)
+    zo = (((z + (1 << (angle_guard - 1))) & zmask) >> angle_guard) & ((1 << angle_w) - 1)
+    if not rotate and x == 0 and y == 0:
+        zo = 0
+    return xo, yo, zo
+
+
+def notch_rotation(tau):
+    alpha = ((tau * 6710886 + (1 << 25)) >> 26) & 0xFFFF
+    xo, yo, _ = cordic(19897, 0, alpha, True, 16)
+    return clamp(xo, -32767, 32767), clamp(yo, -32767, 32767)
+
+
+def cmul_rnd15(a, b):
+    re = a[0] * b[0] - a[1] * b[1]
+    im = a[0] * b[1] + a[1] * b[0]
+    return rshift_round(re, 15), rshift_round(im, 15)
+
+
+def log2q(x):
+    if x == 0:
+        return 0
+    b = x.bit_length() - 1
+    m = (x << (8 - b)) - 256 if b < 8 else (x >> (b - 8)) - 256
+    return b * 4096 + LOG_T[m]
+
+
+def interp(pa, pb, u):
+    return tuple(wrap(pa[c] + ((((pb[c] - pa[c]) * u) + (1 << 15)) >> 16), 32) for c in range(2))
+
+
+class Slot:
+    def __init__(self):
+        # memories (not reset)
+        self.acc = [(0, 0)] * 16
+        self.q = 0
+        self.a = [0, 0, 0, 0]
+        self.token = None
+        self.state = None
+        self.w0 = (0, 0)
+        self.w1 = (0, 0)
+        self.loop = 0
+        self.lock = 0
+        self.reset_flops()
+
+    def reset_flops(self):
+        self.open = False
+        self.fresh = False
+        self.measured = 0
+        self.blanked = 0
+        self.lost = 0
+        self.cancelled = False
+        self.initialised = False
+        self.data_accum = 0
+        self.s10 = 0
+
+
+class Model:
+    def __init__(self, ppm_en=True):
+        self.slots = [Slot() for _ in range(32)]
+        self.notch = (0, 0)
+        self.rot = [notch_rotation(0), notch_rotation(0)]
+        self.ppm_en = ppm_en
+        self.grp = []
+        self.ppm = []
+        self.amp = []
+
+    def reset(self):
+        for s in self.slots:
+            s.reset_flops()
+
+    def set_notch(self, tau0, tau1):
+        self.notch = (tau0, tau1)
+        self.rot = [notch_rotation(tau0), notch_rotation(tau1)]
+
+    def cfg(self, slot, word, data):
+        s = self.slots[slot]
+        if word == W_CTRL:
+            s.data_accum = (data >> 2) & 1
+        elif word == W_PULSES:
+            s.s10 = (data & 0xFFFF) % 10
+        elif word == W_WEIGHT0:
+            s.w0 = (wrap(data, 16), wrap(data >> 16, 16))
+        elif word == W_WEIGHT1:
+            s.w1 = (wrap(data, 16), wrap(data >> 16, 16))
+        elif word == W_LOOP:
+            s.loop = data
+        elif word == W_LOCK:
+            s.lock = data
+
+    @staticmethod
+    def expected_phase(g_n, g_frac):
+        v = (g_n % 10) * (1 << 32) + g_frac
+        f = v // 10
+        return (-f) & 0xFFFFFFFF
+
+    def window(self, beat):
+        """One window, a list of 16 beat dicts (or one beat for TOKEN, BLANK, LOST)."""
+        b0 = beat[0]
+        s = self.slots[b0['slot']]
+        res = b0['res']
+        if res == RES_TOKEN:
+            s.open = True
+            s.fresh = True
+            s.measured = s.blanked = s.lost = 0
+            s.cancelled = False
+            s.token = dict(g_n=b0['g_n'], g_frac=b0['g_frac'], ts_sec=b0['ts_sec'], ts_ns=b0['ts_ns'],
+                           ts_frac=b0['ts_frac'], seq=b0['seq'], parity=b0['parity'], start=b0['start'],
+                           late=b0['late'],
+                           phi=self.expected_phase(b0['g_n'], b0['g_frac']))
+            return
+        if not s.open:
+            return
+        if res == RES_BLANK:
+            s.blanked += 1
+        elif res == RES_LOST:
+            s.lost += 1
+        else:
+            if b0['cancel']:
+                s.cancelled = True
+            accum = (not b0['data']) or s.data_accum
+            k = (b0['pulse'] * s.s10) % 10
+            for bt in beat:
+                a = [clamp(rshift_round(v, 12), -(1 << 23), (1 << 23) - 1) for v in bt['c']]
+                y = [0, 0]
+                for loop in range(2):
+                    q = cmul_rnd15(self.rot[loop], ALIGN[k])
+                    w = s.w0 if loop == 0 else s.w1
+                    v = cmul_rnd15(w, q)
+                    al = (a[2 * loop], a[2 * loop + 1])
+                    y[0] += al[0] * v[0] - al[1] * v[1]
+                    y[1] += al[0] * v[1] + al[1] * v[0]
+                y = (rshift_round(y[0], 15), rshift_round(y[1], 15))
+                assert abs(y[0]) < (1 << 26) and abs(y[1]) < (1 << 26)
+                d = bt['point']
+                if accum:
+                    if s.fresh:
+                        s.acc[d] = y
+                    else:
+                        s.acc[d] = (wrap(s.acc[d][0] + y[0], 32), wrap(s.acc[d][1] + y[1], 32))
+                    if d == 8:
+                        if s.fresh:
+                            s.q = y[0] ** 2 + y[1] ** 2
+                            s.a = list(a)
+                        else:
+                            s.q += y[0] ** 2 + y[1] ** 2
+                            s.a = [s.a[i] + a[i] for i in range(4)]
+                if b0['data'] and self.ppm_en:
+                    self.ppm.append(dict(slot=b0['slot'], seq=b0['seq'], pulse=b0['pulse'], sub=b0['sub'],
+                                         ref_phase=s.token['phi'], point=d, last=int(d == 15),
+                                         re=y[0], im=y[1]))
+            if accum:
+                s.measured += 1
+                s.fresh = False
+        if b0['job_last']:
+            s.open = False
+            self.group(b0['slot'], b0['sub'])
+
+    def group(self, slot, sub):
+        s = self.slots[slot]
+        tok = s.token
+        n = s.measured
+        init = tok['start'] or not s.initialised
+        if init or s.state is None:
+            st = dict(rate=0, xenv=0, snr=0, snr_full=False, lock=0, count=0, gear=0)
+        else:
+            st = dict(s.state)
+        lock_before = 0 if init else st['lock']
+        kp_m, kp_e = s.loop & 0x7F, (s.loop >> 7) & 0xF
+        ki_m, ki_e = (s.loop >> 11) & 0x7F, (s.loop >> 18) & 0xF
+        ke_e, snr_e = (s.loop >> 22) & 0x7, (s.loop >> 25) & 0x3
+        gear, gear_len = (s.loop >> 27) & 0x3, (s.loop >> 29) & 0x7
+        passed = sum(st['gear'] >= 4 * gear_len * j for j in (1, 2, 3))
+        boost = 0 if gear_len == 0 else max(0, gear - passed)
+        lock_on, lock_off = wrap(s.lock, 8), wrap(s.lock >> 8, 8)
+        on_cnt, off_cnt = (s.lock >> 16) & 0xF, (s.lock >> 20) & 0xF
+        snr_ofs = wrap(s.lock >> 24, 8)
+        s16 = sub >> 16
+        coast = n == 0
+        hdr = dict(slot=slot, seq=tok['seq'], parity=tok['parity'], start=tok['start'], measured=n,
+                   blanked=s.blanked, lost=s.lost, cancelled=int(s.cancelled), late=tok['late'], g_n=tok['g_n'],
+                   g_frac=tok['g_frac'], ts_sec=tok['ts_sec'], ts_ns=tok['ts_ns'], ts_frac=tok['ts_frac'],
+                   sub=sub)
+        err = step = theta = 0
+        if not coast:
+            p = s.acc
+            z = interp(p[8], p[9], s16)
+            if z == (0, 0):
+                coast = True
+        if not coast:
+            _, _, theta = cordic(z[0], z[1], 0, False, 32)
+            err = wrap(tok['phi'] - (theta << 16), 32)
+            delta = 10 * err
+            pos = 8 * 65536 + s16 + st['xenv']
+            i, u = pos >> 16, pos & 0xFFFF
+            early = interp(p[i - 1], p[i], u)
+            late = interp(p[i + 1], p[i + 2], u)
+            me = cordic(early[0], early[1], 0, False, 32)[0]
+            ml = cordic(late[0], late[1], 0, False, 32)[0]
+            if ml + me == 0:
+                disc = 0
+            else:
+                quo = (abs(ml - me) << 16) // (ml + me)
+                disc = -quo if ml < me else quo
+            shift_p = 7 + kp_e - boost
+            shift_i = 7 + ki_e - 2 * boost
+            step = (delta * kp_m + (1 << (shift_p - 1))) >> shift_p
+            inc = (delta * ki_m + (1 << (shift_i - 1))) >> shift_i
+            st['gear'] = min(63, st['gear'] + 1)
+            rmax = (1 << 47) - 1
+            st['rate'] = clamp(st['rate'] + inc, -rmax, rmax)
+            st['xenv'] = clamp(st['xenv'] + (disc >> ke_e), -6 * 65536, 5 * 65536)
+            if n >= 2:
+                sv = p[8]
+                num = sv[0] ** 2 + sv[1] ** 2
+                den = n * s.q - num
+                assert den >= 0
+                raw = log2q(num) - log2q(den)
+                db = (raw * 12330 + (1 << 15)) >> 16
+                if den == 0:
+                    snr_g = 32767
+                else:
+                    snr_g = clamp(db + CORR[n] - 64 * snr_ofs, -32768, 32767)
+                if st['snr_full']:
+                    st['snr'] = st['snr'] + ((snr_g - st['snr']) >> snr_e)
+                else:
+                    st['snr'] = snr_g
+                st['snr_full'] = True
+                snr = st['snr']
+                if not st['lock']:
+                    if snr >= lock_on * 128:
+                        if st['count'] + 1 >= max(on_cnt, 1):
+                            st['lock'], st['count'] = 1, 0
+                        else:
+                            st['count'] += 1
+                    else:
+                        st['count'] = 0
+                else:
+                    if snr < lock_off * 128:
+                        if st['count'] + 1 >= max(off_cnt, 1):
+                            st['lock'], st['count'] = 0, 0
+                        else:
+                            st['count'] += 1
+                    else:
+                        st['count'] = 0
+            amp = [clamp((s.a[c] * RECIP[n] + (1 << 21)) >> 22, -32767, 32767) for c in range(4)]
+            self.amp.append(dict(slot=slot, amp=amp))
+        s.state = st
+        s.initialised = True
+        hdr.update(coast=int(coast), phase_err=0 if coast else err, phase_step=0 if coast else step,
+                   rate=st['rate'], env_err=4 * st['xenv'], snr=st['snr'] if st['snr_full'] else 0,
+                   lock=st['lock'], lock_chg=int(st['lock'] != lock_before),
+                   carrier_phase=tok['phi'] if coast else theta << 16)
+        for d in range(16):
+            c = (0, 0) if n == 0 else s.acc[d]
+            self.grp.append(dict(hdr=hdr, point=d, last=int(d == 15), re=c[0], im=c[1]))
+
+
+# Packing into the bg_pkg struct layouts, most significant field first
+def pack(fields):
+    value = 0
+    for width, v in fields:
+        value = (value << width) | (v & ((1 << width) - 1))
+    return value
+
+
+def pack_grp(b):
+    h = b['hdr']
+    return pack([(5, h['slot']), (16, h['seq']), (1, h['parity']), (1, h['start']), (1, h['coast']),
+                 (5, h['measured']), (5, h['blanked']), (5, h['lost']), (1, h['cancelled']), (1, h['late']),
+                 (64, h['g_n']), (32, h['g_frac']), (48, h['ts_sec']), (32, h['ts_ns']), (16, h['ts_frac']),
+                 (32, h['sub']), (32, h['phase_err']), (48, h['phase_step']), (48, h['rate']),
+                 (32, h['env_err']), (16, h['snr']), (1, h['lock']), (1, h['lock_chg']),
+                 (32, h['carrier_phase']), (4, b['point']), (1, b['last']), (32, b['re']), (32, b['im'])])
+
+
+def pack_ppm(b):
+    return pack([(5, b['slot']), (16, b['seq']), (4, b['pulse']), (32, b['sub']), (32, b['ref_phase']),
+                 (4, b['point']), (1, b['last']), (32, b['re']), (32, b['im'])])
+
+
+def pack_amp(b):
+    a = b['amp']
+    return pack([(5, b['slot']), (16, a[0]), (16, a[1]), (16, a[2]), (16, a[3])])
+
+
+# Stimulus generation
+class Gen:
+    def __init__(self, seed, ppm_en=True):
+        self.rng = random.Random(seed)
+        self.items = []
+        self.model = Model(ppm_en)
+        self.seq = [0] * 32
+        self.g = [0] * 32
+        self.spacing = [1000] * 32
+
+    def cfg(self, slot, word, data):
+        self.items.append(f"C {slot:x} {word:x} {data & 0xFFFFFFFF:x}")
+        self.model.cfg(slot, word, data & 0xFFFFFFFF)
+
+    def notch(self, tau0, tau1):
+        self.items.append(f"N {tau0 & 0xFFFFFFFF:x} {tau1 & 0xFFFFFFFF:x}")
+        self.model.set_notch(tau0, tau1)
+
+    def idle(self, cycles):
+        self.items.append(f"I {cycles:x}")
+
+    def reset(self, during_output=False):
+        """Reset once every earlier output is out, or in the middle of the last group's beats."""
+        m = self.model
+        self.items.append(f"R {len(m.grp):x} {len(m.ppm):x} {len(m.amp):x} {int(during_output)}")
+        m.reset()
+
+    def beat_line(self, b):
+        c = [v & ((1 << 40) - 1) for v in b['c']]
+        return ("B {res:x} {slot:x} {seq:x} {parity:x} {start:x} {late:x} {pulse:x} {job_last:x} {data:x} {cancel:x} "
+                "{sub:x} {g_n:x} {g_frac:x} {ts_sec:x} {ts_ns:x} {ts_frac:x} {point:x} {last:x} ".format(**b)
+                + " ".join(f"{v:x}" for v in c))
+
+    def job(self, beats):
+        for b in beats:
+            self.items.append(self.beat_line(b))
+        self.model.window(beats)
+
+    def slot_setup(self, slot, weights=None, loop=None, lock=None, spacing=None,
+                   data_accum=None):
+        r = self.rng
+        if weights is None:
+            weights = [(r.randint(-32768, 32767), r.randint(-32768, 32767)) for _ in range(2)]
+        spacing = r.choice([320, 324, 1000, 332, 1016, 328]) if spacing is None else spacing
+        self.spacing[slot] = spacing
+        data_accum = r.randint(0, 1) if data_accum is None else data_accum
+        loop = r.choice([0x7C9E0140, r.getrandbits(32), 0x7C9E0140 & ~(7 << 29)]) if loop is None else loop
+        lock = r.choice([0x0844060C, 0x0844060C, r.getrandbits(32)]) if lock is None else lock
+        self.cfg(slot, W_CTRL, 1 | (data_accum << 2) | (8 << 16))
+        self.cfg(slot, W_PULSES, spacing | (r.randint(0, 0xFFFF) << 16))
+        self.cfg(slot, W_WEIGHT0, (weights[0][0] & 0xFFFF) | ((weights[0][1] & 0xFFFF) << 16))
+        self.cfg(slot, W_WEIGHT1, (weights[1][0] & 0xFFFF) | ((weights[1][1] & 0xFFFF) << 16))
+        self.cfg(slot, W_LOOP, loop)
+        self.cfg(slot, W_LOCK, lock)
+        self.cfg(slot, 3, r.randint(0, 0xFFFFFFFF))
+
+    def base(self, res, slot, **kw):
+        r = self.rng
+        b = dict(res=res, slot=slot, seq=self.seq[slot], parity=self.seq[slot] & 1, start=0, late=r.randint(0, 1), pulse=0,
+                 job_last=0, data=0, cancel=0, sub=0, g_n=self.g[slot] >> 32, g_frac=self.g[slot] & 0xFFFFFFFF,
+                 ts_sec=r.getrandbits(48), ts_ns=r.getrandbits(30), ts_frac=r.getrandbits(16), point=0,
+                 last=1, c=[0, 0, 0, 0])
+        b.update(kw)
+        return b
+
+    def token(self, slot, start=0):
+        r = self.rng
+        self.g[slot] = r.getrandbits(40) << 32 | r.getrandbits(32) if r.random() < 0.3 else \
+            (r.getrandbits(64) << 32) | r.getrandbits(32)
+        self.seq[slot] = (self.seq[slot] + 1) & 0xFFFF
+        return [self.base(RES_TOKEN, slot, start=start)]
+
+    def window_beats(self, slot, pulse, job_last, kind='ok', data=0, cancel=0, sub=None, amp=None,
+                     phase=None, zero=False, clean=False, center=8.0):
+        r = self.rng
+        sub = r.getrandbits(32) if sub is None else sub
+        if kind in ('blank', 'lost'):
+            res = RES_BLANK if kind == 'blank' else RES_LOST
+            return [self.base(res, slot, pulse=pulse, job_last=job_last, data=data, sub=sub)]
+        amp = r.choice([1 << 20, 1 << 26, 1 << 30, 1 << 34, 1 << 37]) if amp is None else amp
+        phase = r.random() if phase is None else phase
+        beats = []
+        for d in range(16):
+            env = math.exp(-((d - center) / 5.0) ** 2)
+            c = []
+            for loop in range(2):
+                gain = amp * env * (0.5 + loop * 0.3)
+                # the carrier of pulse p is p * spacing samples later than that of pulse 0
+                ph = 2 * math.pi * (phase + 0.1 * loop - (pulse * self.spacing[slot] % 10) / 10)
+                for v in (math.cos(ph), math.sin(ph)):
+                    noise = 0 if clean else r.gauss(0, amp / 20)
+                    c.append(0 if zero else clamp(int(gain * v + noise), -(1 << 39), (1 << 39) - 1))
+            beats.append(self.base(RES_OK, slot, pulse=pulse, job_last=job_last, data=data, cancel=cancel,
+                                   sub=sub, point=d, last=int(d == 15), c=c))
+        return beats
+
+    def write(self, out_dir):
+        os.makedirs(out_dir, exist_ok=True)
+        with open(os.path.join(out_dir, "stim.txt"), "w") as f:
+            f.write("\n".join(self.items) + "\nE\n")
+        with open(os.path.join(out_dir, "grp.txt"), "w") as f:
+            for b in self.model.grp:
+                f.write(f"{pack_grp(b):x}\n")
+        with open(os.path.join(out_dir, "ppm.txt"), "w") as f:
+            for b in self.model.ppm:
+                f.write(f"{pack_ppm(b):x}\n")
+        with open(os.path.join(out_dir, "amp.txt"), "w") as f:
+            for b in self.model.amp:
+                f.write(f"{pack_amp(b):x}\n")
+        with open(os.path.join(out_dir, "counts.txt"), "w") as f:
+            f.write(f"{len(self.model.grp)} {len(self.model.ppm)} {len(self.model.amp)}\n")
+
+
+def interleave(gen, streams):
+    """Merges per-slot job lists at random, keeping each slot's order."""
+    streams = [list(s) for s in streams if s]
+    while streams:
+        i = gen.rng.randrange(len(streams))
+        gen.job(streams[i].pop(0))
+        if not streams[i]:
+            streams.pop(i)
+
+
+def group_jobs(gen, slot, npulses, start=0, kinds=None, data_mask=0, cancel_mask=0, sub=None,
+               amp=None, phase=None, zero=False, clean=False, center=8.0):
+    jobs = [gen.token(slot, start)]
+    r = gen.rng
+    sub = r.getrandbits(32) if sub is None else sub
+    phase = r.random() if phase is None else phase
+    amp = r.choice([1 << 20, 1 << 26, 1 << 30, 1 << 34, 1 << 37]) if amp is None else amp
+    amp = r.choice([1 << 20, 1 << 26, 1 << 30, 1 << 34, 1 << 37]) if amp is None else amp
+    for p in range(npulses):
+        kind = kinds[p] if kinds else r.choices(['ok', 'blank', 'lost'], [8, 1, 1])[0]
+        jobs.append(gen.window_beats(slot, p, int(p == npulses - 1), kind, data=(data_mask >> p) & 1,
+                                     cancel=(cancel_mask >> p) & 1, sub=sub, amp=amp, phase=phase,
+                                     zero=zero, clean=clean, center=center))
+    return jobs
+
+
+def test_rand(gen):
+    r = gen.rng
+    slots = [0, 3, 7, 12, 31]
+    gen.notch(r.randint(-300000, 300000), r.randint(-300000, 300000))
+    for s in slots:
+        gen.slot_setup(s)
+    gen.idle(300)
+    centers = {s: r.choice([8.0, 8.0, 1.0, 15.0, 9.5]) for s in slots}
+    for rnd_i in range(10):
+        streams = []
+        for s in slots:
+            jobs = []
+            for _ in range(r.randint(1, 2)):
+                n = r.randint(1, 16)
+                kinds = None
+                if r.random() < 0.15:
+                    kinds = [r.choice(['blank', 'lost']) for _ in range(n)]
+                jobs += group_jobs(gen, s, n, start=int(rnd_i == 0 or r.random() < 0.1), kinds=kinds,
+                                   data_mask=r.getrandbits(16) if r.random() < 0.4 else 0,
+                                   cancel_mask=r.getrandbits(16) if r.random() < 0.3 else 0,
+                                   center=centers[s])
+            streams.append(jobs)
+        interleave(gen, streams)
+        if rnd_i == 4:
+            gen.idle(2000)
+            gen.notch(r.randint(-3000000, 3000000), r.randint(-3000000, 3000000))
+            for s in slots:
+                gen.slot_setup(s)
+            gen.idle(300)
+
+
+def test_coast(gen):
+    """A fully blanked group between measured ones keeps the loops and is marked coast."""
+    gen.notch(0, 0)
+    gen.slot_setup(5, weights=[(23170, 0), (0, 23170)], spacing=1000, data_accum=0)
+    gen.idle(300)
+    for g in range(3):
+        for j in group_jobs(gen, 5, 8, start=int(g == 0), kinds=['ok'] * 8, amp=1 << 30, phase=0.2):
+            gen.job(j)
+    for kinds in (['blank'] * 4 + ['lost'] * 4, ['lost'] * 8):
+        for j in group_jobs(gen, 5, 8, kinds=kinds):
+            gen.job(j)
+    # data pulses alone, left out of the accumulator, also leave it empty
+    for j in group_jobs(gen, 5, 4, kinds=['ok'] * 4, data_mask=0xF):
+        gen.job(j)
+    # all-zero correlations give an exactly zero tracking point
+    for j in group_jobs(gen, 5, 3, kinds=['ok'] * 3, zero=True):
+        gen.job(j)
+    for j in group_jobs(gen, 5, 8, kinds=['ok'] * 8, amp=1 << 30, phase=0.25):
+        gen.job(j)
+    # a group whose last pulse never comes is abandoned by the next token
+    for j in group_jobs(gen, 5, 8, kinds=['ok'] * 8, amp=1 << 30, phase=0.25)[:3]:
+        gen.job(j)
+    # identical pulses leave no noise estimate (SNR at its maximum), one pulse leaves the SNR held
+    for j in group_jobs(gen, 5, 4, kinds=['ok'] * 4, amp=1 << 28, phase=0.3, clean=True):
+        gen.job(j)
+    for j in group_jobs(gen, 5, 3, kinds=['blank', 'ok', 'lost'], amp=1 << 28, phase=0.3):
+        gen.job(j)
+    for j in group_jobs(gen, 5, 8, kinds=['ok'] * 8, amp=1 << 30, phase=0.25):
+        gen.job(j)
+
+
+def test_reset(gen):
+    r = gen.rng
+    gen.notch(12345, -54321)
+    for s in (1, 2):
+        gen.slot_setup(s)
+    gen.idle(300)
+    for s in (1, 2):
+        for j in group_jobs(gen, s, 6, start=1):
+            gen.job(j)
+    # open a group and reset in its middle
+    jobs = group_jobs(gen, 1, 8)
+    for j in jobs[:4]:
+        gen.job(j)
+    gen.reset()
+    for s in (1, 2):
+        gen.slot_setup(s)
+    gen.idle(300)
+    for j in jobs[4:]:
+        gen.job(j)
+    for s in (1, 2):
+        for j in group_jobs(gen, s, r.randint(2, 8)):
+            gen.job(j)
+    # reset while the engine streams a group result
+    for j in group_jobs(gen, 2, 5, kinds=['ok'] * 5):
+        gen.job(j)
+    gen.reset(during_output=True)
+    for s in (1, 2):
+        gen.slot_setup(s)
+    gen.idle(300)
+    for s in (1, 2):
+        for j in group_jobs(gen, s, r.randint(2, 8)):
+            gen.job(j)
+
+
+def test_burst(gen):
+    """32 slots whose groups of 8 pulses end together, windows back to back."""
+    gen.notch(1000, -2000)
+    for s in range(32):
+        gen.slot_setup(s, spacing=1000, data_accum=0)
+    gen.idle(300)
+    for rnd_i in range(2):
+        streams = [group_jobs(gen, s, 8, start=int(rnd_i == 0), kinds=['ok'] * 8) for s in range(32)]
+        for s in range(32):
+            gen.job(streams[s][0])
+        for p in range(1, 9):
+            for s in range(32):
+                gen.job(streams[s][p])
+    gen.idle(12000)
+
+
+TESTS = dict(rand=test_rand, coast=test_coast, reset=test_reset, burst=test_burst)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True, choices=sorted(TESTS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--reduced", action="store_true", help="build without bg_ppm")
+    args = parser.parse_args()
+    gen = Gen(args.seed, ppm_en=not args.reduced)
+    TESTS[args.test](gen)
+    gen.write(args.out)
+    print(f"{args.test}: {len(gen.model.grp) // 16} groups, {len(gen.model.ppm) // 16} data pulses, "
+          f"{len(gen.model.amp)} amplitudes")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,10 @@
+rtl/bg_pkg.sv
+-f rtl/lib.f
+rtl/track/bg_track_pkg.sv
+rtl/track/bg_track_mul.sv
+rtl/track/bg_track_log.sv
+rtl/track/bg_track_notch.sv
+rtl/track/bg_track_token.sv
+rtl/track/bg_track_pulse.sv
+rtl/track/bg_track_group.sv
+rtl/track/bg_track.sv

@@ -1,0 +1,497 @@
+// Tracking unit: per-pulse combining and group accumulation, then one carrier, envelope, SNR and
+// lock update per group. The pulse path and the group engine share the accumulator and statistics
+// memories; the pulse path has the read ports whenever it needs them and the engine takes the
+// cycles in between. A slot's next token waits until the engine has finished its last group.
+module bg_track #(
+    parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
+    parameter type rsp_t = bg_pkg::bg_corr_rsp_t,
+    parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
+    parameter type notch_t = bg_pkg::bg_notch_dly_t,
+    parameter type grp_t = bg_pkg::bg_grp_t,
+    parameter type ppm_t = bg_pkg::bg_ppm_req_t,
+    parameter type amp_t = bg_pkg::bg_amp_t
+) (
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  rsp_t   rsp_i,
+    input  logic   rsp_valid_i,
+    output logic   rsp_ready_o,
+    input  cfgbc_t cfg_i,
+    input  logic   cfg_valid_i,
+    output logic   cfg_ready_o,
+    input  notch_t notch_i,
+    output grp_t   grp_o,
+    output logic   grp_valid_o,
+    input  logic   grp_ready_i,
+    output ppm_t   ppm_o,
+    output logic   ppm_valid_o,
+    input  logic   ppm_ready_i,
+    output amp_t   amp_o,
+    output logic   amp_valid_o,
+    input  logic   amp_ready_i
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned Slots = BG_SLOTS;
+  localparam int unsigned SlotW = BG_SLOT_W;
+  localparam int unsigned AccAddrW = SlotW + BG_POINT_W;
+  localparam int unsigned StatW = 168;
+  localparam int unsigned TokenW = 243;
+  localparam int unsigned StateW = 100;
+
+  typedef struct packed {
+    logic [SlotW-1:0]     slot;
+    logic [4:0]           measured;
+    logic [4:0]           blanked;
+    logic [4:0]           lost;
+    logic                 cancelled;
+    logic [BG_FRAC_W-1:0] sub;
+  } job_t;
+
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Slot settings
+  logic [Slots-1:0] data_accum_q;
+  logic [      3:0] spacing_mod_q[Slots];
+  logic             cfg_take;
+
+  function automatic logic [3:0] mod10_16(logic [15:0] value);
+    logic [5:0] digits;
+    logic [4:0] folded;
+    logic [2:0] mod5;
+    digits = 6'(value[3:0]) + 6'(value[7:4]) + 6'(value[11:8]) + 6'(value[15:12]);
+    folded = 5'(digits[5:4]) + 5'(digits[3:0]);
+    case (folded)
+      5'd0, 5'd5, 5'd10, 5'd15: mod5 = 3'd0;
+      5'd1, 5'd6, 5'd11, 5'd16: mod5 = 3'd1;
+      5'd2, 5'd7, 5'd12, 5'd17: mod5 = 3'd2;
+      5'd3, 5'd8, 5'd13, 5'd18: mod5 = 3'd3;
+      default: mod5 = 3'd4;
+    endcase
+    return (mod5[0] == value[0]) ? 4'(mod5) : 4'(mod5) + 4'd5;
+  endfunction
+
+  assign cfg_ready_o = live_q;
+  assign cfg_take    = cfg_valid_i && live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_accum_q <= '0;
+      for (int s = 0; s < Slots; s++) begin
+        spacing_mod_q[s] <= '0;
+      end
+    end else if (cfg_take) begin
+      if (cfg_i.word == BG_SW_CTRL) begin
+        data_accum_q[cfg_i.slot] <= cfg_i.data[2];
+      end
+      if (cfg_i.word == BG_SW_PULSES) begin
+        spacing_mod_q[cfg_i.slot] <= mod10_16(cfg_i.data[15:0]);
+      end
+    end
+  end
+
+  // Notch rotation
+  logic signed [15:0] rot_re[2];
+  logic signed [15:0] rot_im[2];
+
+  bg_track_notch #(
+      .notch_t(notch_t)
+  ) u_notch (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .notch_i (notch_i),
+      .rot_re_o(rot_re),
+      .rot_im_o(rot_im)
+  );
+
+  // Pulse path
+  logic                weight_re;
+  logic [   SlotW-1:0] weight_raddr;
+  logic [        31:0] weight0;
+  logic [        31:0] weight1;
+  logic                phase_re;
+  logic [   SlotW-1:0] phase_raddr;
+  logic [        31:0] phase_rdata;
+  logic                token_valid;
+  logic                token_busy;
+  logic [   Slots-1:0] pending_q;
+  logic [   Slots-1:0] initialised_q;
+  logic                close_valid;
+  logic [   SlotW-1:0] close_slot;
+  logic                pulse_acc_re;
+  logic [AccAddrW-1:0] pulse_acc_raddr;
+  logic [        63:0] acc_rdata;
+  logic                acc_we;
+  logic [AccAddrW-1:0] acc_waddr;
+  logic [        63:0] acc_wdata;
+  logic                pulse_stat_re;
+  logic [   SlotW-1:0] pulse_stat_raddr;
+  logic [   StatW-1:0] stat_rdata;
+  logic                stat_we;
+  logic [   SlotW-1:0] stat_waddr;
+  logic [   StatW-1:0] stat_wdata;
+  logic                job_push;
+  job_t                job_in;
+  logic                job_in_ready;
+
+  bg_track_pulse #(
+      .CFG       (CFG),
+      .rsp_t     (rsp_t),
+      .ppm_t     (ppm_t),
+      .SLOTS     (Slots),
+      .SLOT_W    (SlotW),
+      .ACC_ADDR_W(AccAddrW),
+      .STAT_W    (StatW)
+  ) u_pulse (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rsp_i          (rsp_i),
+      .rsp_valid_i    (rsp_valid_i),
+      .rsp_ready_o    (rsp_ready_o),
+      .data_accum_i   (data_accum_q),
+      .spacing_mod_i  (spacing_mod_q),
+      .weight_re_o    (weight_re),
+      .weight_raddr_o (weight_raddr),
+      .weight0_i      (weight0),
+      .weight1_i      (weight1),
+      .phase_re_o     (phase_re),
+      .phase_raddr_o  (phase_raddr),
+      .phase_i        (phase_rdata),
+      .rot_re_i       (rot_re),
+      .rot_im_i       (rot_im),
+      .token_valid_o  (token_valid),
+      .token_busy_i   (token_busy),
+      .pending_i      (pending_q),
+      .close_valid_o  (close_valid),
+      .close_slot_o   (close_slot),
+      .acc_re_o       (pulse_acc_re),
+      .acc_raddr_o    (pulse_acc_raddr),
+      .acc_rdata_i    (acc_rdata),
+      .acc_we_o       (acc_we),
+      .acc_waddr_o    (acc_waddr),
+      .acc_wdata_o    (acc_wdata),
+      .stat_re_o      (pulse_stat_re),
+      .stat_raddr_o   (pulse_stat_raddr),
+      .stat_rdata_i   (stat_rdata),
+      .stat_we_o      (stat_we),
+      .stat_waddr_o   (stat_waddr),
+      .stat_wdata_o   (stat_wdata),
+      .job_valid_o    (job_push),
+      .job_slot_o     (job_in.slot),
+      .job_measured_o (job_in.measured),
+      .job_blanked_o  (job_in.blanked),
+      .job_lost_o     (job_in.lost),
+      .job_cancelled_o(job_in.cancelled),
+      .job_sub_o      (job_in.sub),
+      .ppm_o          (ppm_o),
+      .ppm_valid_o    (ppm_valid_o),
+      .ppm_ready_i    (ppm_ready_i)
+  );
+
+  // Token store
+  logic              token_we;
+  logic [ SlotW-1:0] token_waddr;
+  logic [TokenW-1:0] token_wdata;
+  logic              phase_we;
+  logic [ SlotW-1:0] phase_waddr;
+  logic [      31:0] phase_wdata;
+
+  bg_track_token #(
+      .rsp_t  (rsp_t),
+      .SLOT_W (SlotW),
+      .TOKEN_W(TokenW)
+  ) u_token (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .token_valid_i(token_valid),
+      .rsp_i        (rsp_i),
+      .busy_o       (token_busy),
+      .token_we_o   (token_we),
+      .token_waddr_o(token_waddr),
+      .token_wdata_o(token_wdata),
+      .phase_we_o   (phase_we),
+      .phase_waddr_o(phase_waddr),
+      .phase_wdata_o(phase_wdata)
+  );
+
+  // Closed groups, at most one per slot
+  logic job_valid;
+  logic [5:0] job_count;
+  logic job_full;
+  logic job_empty;
+  logic job_ready;
+  job_t job_out;
+
+  bg_fifo #(
+      .T    (job_t),
+      .DEPTH(Slots)
+  ) u_job_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_push),
+      .in_ready_o (job_in_ready),
+      .in_data_i  (job_in),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_ready),
+      .out_data_o (job_out),
+      .count_o    (job_count),
+      .full_o     (job_full),
+      .empty_o    (job_empty)
+  );
+
+  // Group engine
+  logic                slot_re;
+  logic [   SlotW-1:0] slot_raddr;
+  logic [  TokenW-1:0] token_rdata;
+  logic [        31:0] loop_word;
+  logic [        31:0] lock_word;
+  logic [  StateW-1:0] state_rdata;
+  logic                state_we;
+  logic [   SlotW-1:0] state_waddr;
+  logic [  StateW-1:0] state_wdata;
+  logic                done;
+  logic [   SlotW-1:0] done_slot;
+  logic                group_acc_req;
+  logic [AccAddrW-1:0] group_acc_addr;
+  logic                group_stat_req;
+  logic [   SlotW-1:0] group_stat_addr;
+
+  bg_track_group #(
+      .grp_t     (grp_t),
+      .amp_t     (amp_t),
+      .SLOTS     (Slots),
+      .SLOT_W    (SlotW),
+      .ACC_ADDR_W(AccAddrW),
+      .STAT_W    (StatW),
+      .TOKEN_W   (TokenW),
+      .STATE_W   (StateW)
+  ) u_group (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_valid_i    (job_valid),
+      .job_ready_o    (job_ready),
+      .job_slot_i     (job_out.slot),
+      .job_measured_i (job_out.measured),
+      .job_blanked_i  (job_out.blanked),
+      .job_lost_i     (job_out.lost),
+      .job_cancelled_i(job_out.cancelled),
+      .job_sub_i      (job_out.sub),
+      .slot_re_o      (slot_re),
+      .slot_raddr_o   (slot_raddr),
+      .token_i        (token_rdata),
+      .loop_word_i    (loop_word),
+      .lock_word_i    (lock_word),
+      .state_i        (state_rdata),
+      .state_we_o     (state_we),
+      .state_waddr_o  (state_waddr),
+      .state_wdata_o  (state_wdata),
+      .initialised_i  (initialised_q),
+      .done_o         (done),
+      .done_slot_o    (done_slot),
+      .acc_req_o      (group_acc_req),
+      .acc_addr_o     (group_acc_addr),
+      .acc_gnt_i      (group_acc_req && !pulse_acc_re),
+      .acc_rdata_i    (acc_rdata),
+      .stat_req_o     (group_stat_req),
+      .stat_addr_o    (group_stat_addr),
+      .stat_gnt_i     (group_stat_req && !pulse_stat_re),
+      .stat_rdata_i   (stat_rdata),
+      .grp_o          (grp_o),
+      .grp_valid_o    (grp_valid_o),
+      .grp_ready_i    (grp_ready_i),
+      .amp_o          (amp_o),
+      .amp_valid_o    (amp_valid_o),
+      .amp_ready_i    (amp_ready_i)
+  );
+
+  // Group interlock and initialised slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q     <= '0;
+      initialised_q <= '0;
+    end else begin
+      if (done) begin
+        pending_q[done_slot]     <= 1'b0;
+        initialised_q[done_slot] <= 1'b1;
+      end
+      if (close_valid) begin
+        pending_q[close_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Memories
+  bg_ram_tp #(
+      .DEPTH(Slots * BG_POINTS),
+      .WIDTH(64)
+  ) u_acc_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (acc_we),
+      .waddr_i(acc_waddr),
+      .wdata_i(acc_wdata),
+      .re_i   (pulse_acc_re || group_acc_req),
+      .raddr_i(pulse_acc_re ? pulse_acc_raddr : group_acc_addr),
+      .rdata_o(acc_rdata)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(StatW)
+  ) u_stat_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (stat_we),
+      .waddr_i(stat_waddr),
+      .wdata_i(stat_wdata),
+      .re_i   (pulse_stat_re || group_stat_req),
+      .raddr_i(pulse_stat_re ? pulse_stat_raddr : group_stat_addr),
+      .rdata_o(stat_rdata)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(TokenW)
+  ) u_token_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (token_we),
+      .waddr_i(token_waddr),
+      .wdata_i(token_wdata),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(token_rdata)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(32)
+  ) u_phase_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (phase_we),
+      .waddr_i(phase_waddr),
+      .wdata_i(phase_wdata),
+      .re_i   (phase_re),
+      .raddr_i(phase_raddr),
+      .rdata_o(phase_rdata)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(StateW)
+  ) u_state_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(state_wdata),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(state_rdata)
+  );
+
+  // Slot words held in memories: weights for the pulse path, loop and lock for the engine
+  logic [3:0] word_we;
+
+  assign word_we[0] = cfg_take && (cfg_i.word == BG_SW_WEIGHT0);
+  assign word_we[1] = cfg_take && (cfg_i.word == BG_SW_WEIGHT1);
+  assign word_we[2] = cfg_take && (cfg_i.word == BG_SW_LOOP);
+  assign word_we[3] = cfg_take && (cfg_i.word == BG_SW_LOCK);
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(32)
+  ) u_weight0_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (word_we[0]),
+      .waddr_i(cfg_i.slot),
+      .wdata_i(cfg_i.data),
+      .re_i   (weight_re),
+      .raddr_i(weight_raddr),
+      .rdata_o(weight0)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(32)
+  ) u_weight1_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (word_we[1]),
+      .waddr_i(cfg_i.slot),
+      .wdata_i(cfg_i.data),
+      .re_i   (weight_re),
+      .raddr_i(weight_raddr),
+      .rdata_o(weight1)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(32)
+  ) u_loop_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (word_we[2]),
+      .waddr_i(cfg_i.slot),
+      .wdata_i(cfg_i.data),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(loop_word)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(32)
+  ) u_lock_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (word_we[3]),
+      .waddr_i(cfg_i.slot),
+      .wdata_i(cfg_i.data),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(lock_word)
+  );
+
+  // Unused broadcast field
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.last, job_count, job_full, job_empty};
+
+`ifndef SYNTHESIS
+  track_job_fifo_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_in_ready);
+  track_close_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid |-> !pending_q[close_slot]);
+  track_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o && !cfg_ready_o);
+  track_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !grp_valid_o && !ppm_valid_o && !amp_valid_o);
+  track_grp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   grp_valid_o && !grp_ready_i |=> grp_valid_o && $stable(
+      grp_o
+  ));
+  track_ppm_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ppm_valid_o && !ppm_ready_i |=> ppm_valid_o && $stable(
+      ppm_o
+  ));
+  track_amp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   amp_valid_o && !amp_ready_i |=> amp_valid_o && $stable(
+      amp_o
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,646 @@
+// Pulse path of the tracking unit. Each correlator beat is scaled, rotated by the loop's notch
+// phasor and the pulse's carrier alignment, weighted, combined over both loops and added into the
+// slot's group accumulator, all in a pipeline that takes one beat per cycle and stalls as a whole
+// only when the PPM buffer is full. Point 8 of each accumulated pulse also updates the slot's
+// statistics, and the beat that ends a group leaves the pipeline as a job for the group engine.
+module bg_track_pulse #(
+    parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
+    parameter type rsp_t = bg_pkg::bg_corr_rsp_t,
+    parameter type ppm_t = bg_pkg::bg_ppm_req_t,
+    parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
+    parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
+    parameter int unsigned ACC_ADDR_W = SLOT_W + bg_pkg::BG_POINT_W,
+    parameter int unsigned STAT_W = 168
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // Correlator results
+    input  rsp_t                         rsp_i,
+    input  logic                         rsp_valid_i,
+    output logic                         rsp_ready_o,
+    // Slot settings and rotations
+    input  logic        [     SLOTS-1:0] data_accum_i,
+    input  logic        [           3:0] spacing_mod_i  [SLOTS],
+    output logic                         weight_re_o,
+    output logic        [    SLOT_W-1:0] weight_raddr_o,
+    input  logic        [          31:0] weight0_i,
+    input  logic        [          31:0] weight1_i,
+    output logic                         phase_re_o,
+    output logic        [    SLOT_W-1:0] phase_raddr_o,
+    input  logic        [          31:0] phase_i,
+    input  logic signed [          15:0] rot_re_i       [    2],
+    input  logic signed [          15:0] rot_im_i       [    2],
+    // Token handoff and group interlock
+    output logic                         token_valid_o,
+    input  logic                         token_busy_i,
+    input  logic        [     SLOTS-1:0] pending_i,
+    output logic                         close_valid_o,
+    output logic        [    SLOT_W-1:0] close_slot_o,
+    // Accumulator memory
+    output logic                         acc_re_o,
+    output logic        [ACC_ADDR_W-1:0] acc_raddr_o,
+    input  logic        [          63:0] acc_rdata_i,
+    output logic                         acc_we_o,
+    output logic        [ACC_ADDR_W-1:0] acc_waddr_o,
+    output logic        [          63:0] acc_wdata_o,
+    // Statistics memory
+    output logic                         stat_re_o,
+    output logic        [    SLOT_W-1:0] stat_raddr_o,
+    input  logic        [    STAT_W-1:0] stat_rdata_i,
+    output logic                         stat_we_o,
+    output logic        [    SLOT_W-1:0] stat_waddr_o,
+    output logic        [    STAT_W-1:0] stat_wdata_o,
+    // Closed group
+    output logic                         job_valid_o,
+    output logic        [    SLOT_W-1:0] job_slot_o,
+    output logic        [           4:0] job_measured_o,
+    output logic        [           4:0] job_blanked_o,
+    output logic        [           4:0] job_lost_o,
+    output logic                         job_cancelled_o,
+    output logic        [          31:0] job_sub_o,
+    // Data pulses
+    output ppm_t                         ppm_o,
+    output logic                         ppm_valid_o,
+    input  logic                         ppm_ready_i
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned Stages = 13;
+  localparam int unsigned CntW = 5;
+  localparam int unsigned SumW = 28;
+  localparam int unsigned QW = 56;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    logic [BG_POINT_W-1:0] point;
+    logic                  accum;
+    logic                  data;
+    logic                  stat;
+    logic                  ends;
+    logic                  fresh;
+    logic [BG_PULSE_W-1:0] pulse;
+    logic [3:0]            spacing_mod;
+    logic [BG_SEQ_W-1:0]   seq;
+    logic [BG_FRAC_W-1:0]  sub;
+  } meta_t;
+
+  // Pipeline control
+  logic               live_q;
+  logic               advance;
+  logic               accept;
+  logic               is_token;
+  logic  [SLOT_W-1:0] in_slot;
+  logic               in_open;
+  logic               in_accum;
+  logic               in_ends;
+  logic               ppm_full;
+  logic  [  Stages:1] valid_q;
+  meta_t              meta_q      [1:Stages];
+
+  // Per-slot group state
+  logic  [ SLOTS-1:0] open_q;
+  logic  [ SLOTS-1:0] fresh_q;
+  logic  [ SLOTS-1:0] cancelled_q;
+  logic  [  CntW-1:0] measured_q  [   SLOTS];
+  logic  [  CntW-1:0] blanked_q   [   SLOTS];
+  logic  [  CntW-1:0] lost_q      [   SLOTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Input classification
+  assign in_slot = rsp_i.job.slot;
+  assign is_token = (rsp_i.res == BG_RES_TOKEN);
+  assign in_open = open_q[in_slot];
+  assign in_accum = (rsp_i.res == BG_RES_OK) && (!rsp_i.job.data || data_accum_i[in_slot]);
+  assign in_ends = !is_token && rsp_i.job.last && rsp_i.last;
+
+  assign rsp_ready_o = live_q && advance && !token_busy_i &&
+      !(rsp_valid_i && is_token && pending_i[in_slot]);
+  assign accept = rsp_valid_i && rsp_ready_o;
+  assign token_valid_o = accept && is_token;
+  assign close_valid_o = accept && in_open && in_ends;
+  assign close_slot_o = in_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      fresh_q     <= '0;
+      cancelled_q <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        measured_q[s] <= '0;
+        blanked_q[s]  <= '0;
+        lost_q[s]     <= '0;
+      end
+    end else if (accept) begin
+      if (is_token) begin
+        open_q[in_slot]      <= 1'b1;
+        fresh_q[in_slot]     <= 1'b1;
+        cancelled_q[in_slot] <= 1'b0;
+        measured_q[in_slot]  <= '0;
+        blanked_q[in_slot]   <= '0;
+        lost_q[in_slot]      <= '0;
+      end else if (in_open) begin
+        if (rsp_i.res == BG_RES_BLANK) begin
+          blanked_q[in_slot] <= blanked_q[in_slot] + 1'b1;
+        end
+        if (rsp_i.res == BG_RES_LOST) begin
+          lost_q[in_slot] <= lost_q[in_slot] + 1'b1;
+        end
+        if (rsp_i.res == BG_RES_OK && rsp_i.job.cancel.en) begin
+          cancelled_q[in_slot] <= 1'b1;
+        end
+        if (in_accum && rsp_i.last) begin
+          measured_q[in_slot] <= measured_q[in_slot] + 1'b1;
+          fresh_q[in_slot]    <= 1'b0;
+        end
+        if (in_ends) begin
+          open_q[in_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stage 1: input register
+  logic signed [BG_ACC_W-1:0] c_s1     [4];
+  logic signed [        15:0] rot_s1   [4];
+  logic signed [        15:0] rot_win_q[4];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (advance) begin
+      valid_q <= {valid_q[Stages-1:1], accept && !is_token && in_open};
+    end
+  end
+
+  assign weight_re_o    = accept;
+  assign weight_raddr_o = in_slot;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      meta_q[1].slot        <= in_slot;
+      meta_q[1].point       <= rsp_i.point;
+      meta_q[1].accum       <= in_accum && (rsp_i.res == BG_RES_OK);
+      meta_q[1].data        <= (rsp_i.res == BG_RES_OK) && rsp_i.job.data && CFG.ppm_en;
+      meta_q[1].stat        <= in_accum && (rsp_i.point == BG_POINT_W'(8));
+      meta_q[1].ends        <= in_ends;
+      meta_q[1].fresh       <= fresh_q[in_slot];
+      meta_q[1].pulse       <= rsp_i.job.pulse;
+      meta_q[1].spacing_mod <= spacing_mod_i[in_slot];
+      meta_q[1].seq         <= rsp_i.job.seq;
+      meta_q[1].sub         <= rsp_i.job.sub;
+      c_s1[0]               <= rsp_i.c0.re;
+      c_s1[1]               <= rsp_i.c0.im;
+      c_s1[2]               <= rsp_i.c1.re;
+      c_s1[3]               <= rsp_i.c1.im;
+      // A window keeps the rotation held at its first point
+      if (rsp_i.point == '0) begin
+        rot_s1[0] <= rot_re_i[0];
+        rot_s1[1] <= rot_im_i[0];
+        rot_s1[2] <= rot_re_i[1];
+        rot_s1[3] <= rot_im_i[1];
+      end else begin
+        rot_s1 <= rot_win_q;
+      end
+      for (int k = 2; k <= Stages; k++) begin
+        meta_q[k] <= meta_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && !is_token && rsp_i.point == '0) begin
+      rot_win_q[0] <= rot_re_i[0];
+      rot_win_q[1] <= rot_im_i[0];
+      rot_win_q[2] <= rot_re_i[1];
+      rot_win_q[3] <= rot_im_i[1];
+    end
+  end
+
+  // Stage 2: scaling, alignment phasor, weights
+  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
+  function automatic logic signed [23:0] scale24(logic signed [BG_ACC_W-1:0] value);
+    logic signed [BG_ACC_W:0] rounded;
+    logic signed [BG_ACC_W-12:0] shifted;
+    rounded = (BG_ACC_W + 1)'(value) + (BG_ACC_W + 1)'(2048);
+    shifted = rounded[BG_ACC_W:12];
+    if (shifted > (BG_ACC_W - 11)'(8388607)) return 24'sh7fffff;
+    if (shifted < -(BG_ACC_W - 11)'(8388608)) return -24'sh800000;
+    return shifted[23:0];
+  endfunction
+
+  function automatic logic [3:0] align_index(logic [3:0] pulse, logic [3:0] spacing_mod);
+    logic [ 7:0] product;
+    logic [15:0] tenth;
+    logic [ 7:0] quotient;
+    product  = pulse * spacing_mod;
+    tenth    = product * 8'd205;
+    quotient = 8'(tenth >> 11);
+    return 4'(product - quotient * 8'd10);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [23:0] a_s2    [4];
+  logic signed [15:0] w_s2    [4];
+  logic signed [15:0] e_s2    [2];
+  logic signed [15:0] rot_s2  [4];
+  logic signed [23:0] point8_q[4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int i = 0; i < 4; i++) begin
+        a_s2[i]   <= scale24(c_s1[i]);
+        rot_s2[i] <= rot_s1[i];
+      end
+      w_s2[0] <= weight0_i[15:0];
+      w_s2[1] <= weight0_i[31:16];
+      w_s2[2] <= weight1_i[15:0];
+      w_s2[3] <= weight1_i[31:16];
+      e_s2[0] <= bg_track_pkg::align_re(align_index(meta_q[1].pulse, meta_q[1].spacing_mod));
+      e_s2[1] <= bg_track_pkg::align_im(align_index(meta_q[1].pulse, meta_q[1].spacing_mod));
+      // Point 8 is needed again at the statistics stage, at most 11 beats later
+      if (valid_q[1] && meta_q[1].stat) begin
+        for (int i = 0; i < 4; i++) begin
+          point8_q[i] <= scale24(c_s1[i]);
+        end
+      end
+    end
+  end
+
+  // Stage 3: rotation times alignment products
+  logic signed [31:0] qprod_s3[8];
+  logic signed [23:0] a_s3    [4];
+  logic signed [15:0] w_s3    [4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        qprod_s3[4*l+0] <= rot_s2[2*l] * e_s2[0];
+        qprod_s3[4*l+1] <= rot_s2[2*l+1] * e_s2[1];
+        qprod_s3[4*l+2] <= rot_s2[2*l] * e_s2[1];
+        qprod_s3[4*l+3] <= rot_s2[2*l+1] * e_s2[0];
+      end
+      a_s3 <= a_s2;
+      w_s3 <= w_s2;
+    end
+  end
+
+  // Stage 4: rounded phasor q
+  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
+  function automatic logic signed [16:0] round15_17(logic signed [32:0] value);
+    logic signed [33:0] rounded;
+    rounded = 34'(value) + 34'sd16384;
+    return rounded[31:15];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [16:0] q_s4[4];
+  logic signed [23:0] a_s4[4];
+  logic signed [15:0] w_s4[4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        q_s4[2*l]   <= round15_17(33'(qprod_s3[4*l+0]) - 33'(qprod_s3[4*l+1]));
+        q_s4[2*l+1] <= round15_17(33'(qprod_s3[4*l+2]) + 33'(qprod_s3[4*l+3]));
+      end
+      a_s4 <= a_s3;
+      w_s4 <= w_s3;
+    end
+  end
+
+  // Stage 5: weight times phasor products
+  logic signed [32:0] vprod_s5[8];
+  logic signed [23:0] a_s5    [4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        vprod_s5[4*l+0] <= w_s4[2*l] * q_s4[2*l];
+        vprod_s5[4*l+1] <= w_s4[2*l+1] * q_s4[2*l+1];
+        vprod_s5[4*l+2] <= w_s4[2*l] * q_s4[2*l+1];
+        vprod_s5[4*l+3] <= w_s4[2*l+1] * q_s4[2*l];
+      end
+      a_s5 <= a_s4;
+    end
+  end
+
+  // Stage 6: rounded loop coefficient v
+  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
+  function automatic logic signed [17:0] round15_18(logic signed [33:0] value);
+    logic signed [34:0] rounded;
+    rounded = 35'(value) + 35'sd16384;
+    return rounded[32:15];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [17:0] v_s6[4];
+  logic signed [23:0] a_s6[4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        v_s6[2*l]   <= round15_18(34'(vprod_s5[4*l+0]) - 34'(vprod_s5[4*l+1]));
+        v_s6[2*l+1] <= round15_18(34'(vprod_s5[4*l+2]) + 34'(vprod_s5[4*l+3]));
+      end
+      a_s6 <= a_s5;
+    end
+  end
+
+  // Stage 7: partial products of a times v, split at bit 12 of a
+  // Index 4*l + {rr, ii, ri, ir}
+  logic signed [29:0] part_hi_s7[8];
+  logic signed [30:0] part_lo_s7[8];
+
+  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
+  function automatic logic signed [29:0] mul_hi(logic signed [23:0] a, logic signed [17:0] v);
+    return $signed(a[23:12]) * v;
+  endfunction
+
+  function automatic logic signed [30:0] mul_lo(logic signed [23:0] a, logic signed [17:0] v);
+    return $signed({1'b0, a[11:0]}) * v;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        part_hi_s7[4*l+0] <= mul_hi(a_s6[2*l], v_s6[2*l]);
+        part_lo_s7[4*l+0] <= mul_lo(a_s6[2*l], v_s6[2*l]);
+        part_hi_s7[4*l+1] <= mul_hi(a_s6[2*l+1], v_s6[2*l+1]);
+        part_lo_s7[4*l+1] <= mul_lo(a_s6[2*l+1], v_s6[2*l+1]);
+        part_hi_s7[4*l+2] <= mul_hi(a_s6[2*l], v_s6[2*l+1]);
+        part_lo_s7[4*l+2] <= mul_lo(a_s6[2*l], v_s6[2*l+1]);
+        part_hi_s7[4*l+3] <= mul_hi(a_s6[2*l+1], v_s6[2*l]);
+        part_lo_s7[4*l+3] <= mul_lo(a_s6[2*l+1], v_s6[2*l]);
+      end
+    end
+  end
+
+  // Stage 8: full real products
+  logic signed [41:0] prod_s8[8];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int i = 0; i < 8; i++) begin
+        prod_s8[i] <= (42'(part_hi_s7[i]) <<< 12) + 42'(part_lo_s7[i]);
+      end
+    end
+  end
+
+  // Stage 9: complex products per loop
+  logic signed [42:0] loop_s9[4];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        loop_s9[2*l]   <= 43'(prod_s8[4*l+0]) - 43'(prod_s8[4*l+1]);
+        loop_s9[2*l+1] <= 43'(prod_s8[4*l+2]) + 43'(prod_s8[4*l+3]);
+      end
+    end
+  end
+
+  // Stage 10: combined point y
+  logic signed [43:0] y_sum[2];
+  logic signed [26:0] y_s10[2];
+
+  for (genvar c = 0; c < 2; c++) begin : g_combine
+    assign y_sum[c] = 44'(loop_s9[c]) + 44'(loop_s9[2+c]) + 44'sd16384;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      y_s10[0] <= y_sum[0][41:15];
+      y_s10[1] <= y_sum[1][41:15];
+    end
+  end
+
+  // Accumulator read for the beat entering stage 10
+  logic        acc_first_q;
+  logic [63:0] acc_hold_q;
+  logic [63:0] acc_old;
+
+  assign acc_re_o    = advance && valid_q[9] && meta_q[9].accum;
+  assign acc_raddr_o = {meta_q[9].slot, meta_q[9].point};
+  assign acc_old     = acc_first_q ? acc_rdata_i : acc_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_first_q <= 1'b0;
+    end else begin
+      acc_first_q <= acc_re_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_first_q) begin
+      acc_hold_q <= acc_rdata_i;
+    end
+  end
+
+  // PPM beat from stage 10
+  assign phase_re_o    = advance && valid_q[9];
+  assign phase_raddr_o = meta_q[9].slot;
+
+  ppm_t ppm_beat;
+  logic ppm_push;
+
+  always_comb begin
+    ppm_beat           = '0;
+    ppm_beat.slot      = meta_q[10].slot;
+    ppm_beat.seq       = meta_q[10].seq;
+    ppm_beat.pulse     = meta_q[10].pulse;
+    ppm_beat.sub       = meta_q[10].sub;
+    ppm_beat.ref_phase = phase_i;
+    ppm_beat.point     = meta_q[10].point;
+    ppm_beat.last      = (meta_q[10].point == '1);
+    ppm_beat.c.re      = 32'(y_s10[0]);
+    ppm_beat.c.im      = 32'(y_s10[1]);
+  end
+
+  assign ppm_push = valid_q[10] && meta_q[10].data && !ppm_full;
+  assign advance  = !(valid_q[10] && meta_q[10].data && ppm_full);
+
+  if (CFG.ppm_en) begin : g_ppm
+    logic ppm_in_ready;
+    logic unused_ppm;
+    logic [2:0] ppm_count;
+    logic ppm_empty;
+    assign unused_ppm = ^{ppm_in_ready, ppm_count, ppm_empty};
+    bg_fifo #(
+        .T    (ppm_t),
+        .DEPTH(4)
+    ) u_ppm_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (ppm_push),
+        .in_ready_o (ppm_in_ready),
+        .in_data_i  (ppm_beat),
+        .out_valid_o(ppm_valid_o),
+        .out_ready_i(ppm_ready_i),
+        .out_data_o (ppm_o),
+        .count_o    (ppm_count),
+        .full_o     (ppm_full),
+        .empty_o    (ppm_empty)
+    );
+  end else begin : g_no_ppm
+    // Data pulses end here when the demodulator is left out
+    logic unused_ppm;
+    assign unused_ppm  = ^{ppm_beat, ppm_push, ppm_ready_i};
+    assign ppm_full    = 1'b0;
+    assign ppm_valid_o = 1'b0;
+    assign ppm_o       = '0;
+  end
+
+  // Stage 11: accumulator sum and partial squares
+  // Squares split y at bit 13: hh, hl, ll per component
+  logic signed [31:0] sum_s11   [2];
+  logic signed [27:0] sq_hh_s11 [2];
+  logic signed [27:0] sq_hl_s11 [2];
+  logic signed [27:0] sq_ll_s11 [2];
+  logic signed [31:0] acc_old_re;
+  logic signed [31:0] acc_old_im;
+
+  assign acc_old_re = acc_old[63:32];
+  assign acc_old_im = acc_old[31:0];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      if (meta_q[10].fresh) begin
+        sum_s11[0] <= 32'(y_s10[0]);
+        sum_s11[1] <= 32'(y_s10[1]);
+      end else begin
+        sum_s11[0] <= acc_old_re + 32'(y_s10[0]);
+        sum_s11[1] <= acc_old_im + 32'(y_s10[1]);
+      end
+      for (int c = 0; c < 2; c++) begin
+        sq_hh_s11[c] <= $signed(y_s10[c][26:13]) * $signed(y_s10[c][26:13]);
+        sq_hl_s11[c] <= $signed(y_s10[c][26:13]) * $signed({1'b0, y_s10[c][12:0]});
+        sq_ll_s11[c] <= $signed({1'b0, y_s10[c][12:0]}) * $signed({1'b0, y_s10[c][12:0]});
+      end
+    end
+  end
+
+  assign acc_we_o    = advance && valid_q[11] && meta_q[11].accum;
+  assign acc_waddr_o = {meta_q[11].slot, meta_q[11].point};
+  assign acc_wdata_o = {sum_s11[0], sum_s11[1]};
+
+  // Statistics read for the point-8 beat entering stage 11
+  logic              stat_first_q;
+  logic [STAT_W-1:0] stat_hold_q;
+  logic [STAT_W-1:0] stat_old_s12;
+
+  assign stat_re_o    = advance && valid_q[10] && meta_q[10].stat;
+  assign stat_raddr_o = meta_q[10].slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_first_q <= 1'b0;
+    end else begin
+      stat_first_q <= stat_re_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stat_first_q) begin
+      stat_hold_q <= stat_rdata_i;
+    end
+  end
+
+  // Stage 12: squares
+  logic [QW-1:0] sq_s12[2];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int c = 0; c < 2; c++) begin
+        sq_s12[c] <= QW'((56'(sq_hh_s11[c]) <<< 26) + (56'(sq_hl_s11[c]) <<< 14) +
+                         56'(sq_ll_s11[c]));
+      end
+      stat_old_s12 <= stat_first_q ? stat_rdata_i : stat_hold_q;
+    end
+  end
+
+  // Stage 13: statistics update
+  logic [QW-1:0] q_old;
+  logic [STAT_W-1:0] stat_s13;
+
+  assign q_old = stat_old_s12[STAT_W-1-:QW];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      if (meta_q[12].fresh) begin
+        stat_s13[STAT_W-1-:QW] <= sq_s12[0] + sq_s12[1];
+        for (int i = 0; i < 4; i++) begin
+          stat_s13[SumW*(3-i)+:SumW] <= SumW'(point8_q[i]);
+        end
+      end else begin
+        stat_s13[STAT_W-1-:QW] <= q_old + sq_s12[0] + sq_s12[1];
+        for (int i = 0; i < 4; i++) begin
+          stat_s13[SumW*(3-i)+:SumW] <= $signed(stat_old_s12[SumW*(3-i)+:SumW]) +
+              SumW'(point8_q[i]);
+        end
+      end
+    end
+  end
+
+  assign stat_we_o       = advance && valid_q[13] && meta_q[13].stat;
+  assign stat_waddr_o    = meta_q[13].slot;
+  assign stat_wdata_o    = stat_s13;
+
+  // Closed group leaves after its last writes
+  assign job_valid_o     = advance && valid_q[13] && meta_q[13].ends;
+  assign job_slot_o      = meta_q[13].slot;
+  assign job_measured_o  = measured_q[meta_q[13].slot];
+  assign job_blanked_o   = blanked_q[meta_q[13].slot];
+  assign job_lost_o      = lost_q[meta_q[13].slot];
+  assign job_cancelled_o = cancelled_q[meta_q[13].slot];
+  assign job_sub_o       = meta_q[13].sub;
+
+`ifndef SYNTHESIS
+  logic [BG_POINT_W-1:0] next_point_q;
+  logic                  in_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_point_q <= '0;
+      in_window_q  <= 1'b0;
+    end else if (rsp_valid_i && rsp_ready_o && rsp_i.res == BG_RES_OK) begin
+      next_point_q <= rsp_i.point + 1'b1;
+      in_window_q  <= !rsp_i.last;
+    end
+  end
+
+  pulse_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_i && !rsp_ready_o |=> rsp_valid_i && $stable(
+      rsp_i
+  ));
+  pulse_window_points_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_i && in_window_q |-> rsp_i.res == BG_RES_OK &&
+                   rsp_i.point == next_point_q);
+  pulse_window_starts_at_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_i && !in_window_q && rsp_i.res == BG_RES_OK |-> rsp_i.point == '0);
+  pulse_window_last_on_15 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_i && rsp_i.res == BG_RES_OK |-> rsp_i.last == (rsp_i.point == '1));
+  pulse_single_beat_jobs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_i && rsp_i.res != BG_RES_OK |-> rsp_i.last);
+  pulse_slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_i |-> 32'(rsp_i.job.slot) < 32'(CFG.num_slots));
+  pulse_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o);
+`endif
+
+endmodule
