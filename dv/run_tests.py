@@ -51,6 +51,9 @@ def load(suites, only):
 
 
 def sh(cmd, log, timeout):
+    # scripts run under the interpreter that runs this file (Debian's, with NumPy and SciPy)
+    if cmd.startswith("python3 "):
+        cmd = sys.executable + cmd[len("python3"):]
     with open(log, "a") as out:
         out.write(f"$ {cmd}\n")
         out.flush()
