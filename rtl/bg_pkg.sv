@@ -1,6 +1,9 @@
 // Shared types of burgundy-eloran: configuration, widths and every stream between units
 package bg_pkg;
 
+  // Every unit imports the package, and no unit uses all of its constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build configuration
   typedef struct packed {
     logic        notch_en;
@@ -451,5 +454,7 @@ package bg_pkg;
     logic [1:0][BG_NOTCHES-1:0][15:0] freq;
     bg_notch_dly_t                    dly;
   } bg_notch_stat_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
