@@ -1,0 +1,8 @@
+rtl/bg_pkg.sv
+-f rtl/lib.f
+rtl/corr/bg_corr_tpl.sv
+rtl/corr/bg_corr_feed.sv
+rtl/corr/bg_corr_acq.sv
+rtl/corr/bg_corr_engine.sv
+rtl/corr/bg_corr_out.sv
+rtl/corr/bg_corr.sv
