@@ -25,6 +25,7 @@ is_control() { grep -q -E '\b(if|case|state|valid|ready|_en|enable|busy|full|emp
 pick() {
   local want=$1 count=$2
   local row=0
+  # the loop stops reading once it has its rows, so shuf may end on a broken pipe
   candidates | shuf --random-source=<(yes "$seed-$want") | while IFS= read -r hit && [ "$row" -lt "$count" ]; do
     file=${hit%%:*}; rest=${hit#*:}; line=${rest%%:*}; text=${rest#*:}
     if is_control "$text"; then class=control; else class=data; fi
@@ -40,7 +41,7 @@ pick() {
         break
       fi
     done
-  done
+  done || true
 }
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
