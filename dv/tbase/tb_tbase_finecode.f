@@ -1,0 +1,2 @@
+-f rtl/tbase.f
+dv/tbase/tb_tbase_finecode.sv
