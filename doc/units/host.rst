@@ -1,0 +1,427 @@
+bg_host: registers, commit and ring writer
+==========================================
+
+``bg_host`` is the block's software face. It holds every register of the
+register map, the per-slot shadow words, and the commit protocol that moves
+them into the units. It also writes the 32-byte records into the ring in
+memory and raises the interrupt. Everything here runs on the core clock with
+no multi-cycle path. The register map, access rules and record layout are in
+the interface specification. This section adds what that leaves to the unit:
+ports, cycle timing, the exact checks, and the outcomes at every corner.
+
+The unit is split into a wrapper (``bg_host``), the AXI4-Lite slave with its
+access engine (``bg_host_axil``), the plain registers (``bg_host_regs``), the
+interrupt block (``bg_host_irq``), the slot block with shadow RAM and template
+access (``bg_host_slot``), the commit engine (``bg_host_commit``), the slot
+status monitor (``bg_host_status``), the ring writer (``bg_host_ring``) and its
+pointer logic (``bg_host_ring_ptr``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 24 44
+
+   * - port
+     - dir
+     - type
+     - use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - core clock, reset from the block's reset synchronizer (asynchronous
+       assertion, synchronous release)
+   * - ``s_axil_*``
+     - --
+     - AXI4-Lite
+     - register slave, names as in the interface specification
+   * - ``m_axi_*``
+     - --
+     - AXI4 write
+     - ring master, names as in the interface specification
+   * - ``irq_o``
+     - out
+     - 1
+     - ``|(IRQ_STATUS & IRQ_ENABLE)``, registered
+   * - ``glb_o``
+     - out
+     - ``bg_glb_t``
+     - global settings, straight from the registers
+   * - ``tb_cmd_o``
+     - out
+     - ``bg_tb_cmd_t``
+     - time-base commands; each strobe is high for one cycle, operands are
+       the register values and are always driven
+   * - ``tb_stat_i``
+     - in
+     - ``bg_tb_stat_t``
+     - time-base status, sampled by ``TB_SNAP_SEC_LO`` and ``TB_STATUS``
+       reads
+   * - ``tick_valid_i``, ``tick_i``
+     - in
+     - ``bg_tick_t``
+     - sample index broadcast; ``bg_host`` keeps the last ``n``
+   * - ``tbase_err_i``, ``sched_err_i``, ``corr_err_i``
+     - in
+     - ``bg_err_t``
+     - error pulses; each set bit is one event in that cycle
+   * - ``grant_valid_i``, ``grant_ready_o``, ``grant_i``
+     - in
+     - ``bg_grant_t``
+     - commit point reached (from ``bg_sched``)
+   * - ``commit_valid_o``, ``commit_ready_i``, ``commit_o``
+     - out
+     - ``bg_commit_t``
+     - answer to a grant
+   * - ``commit_pending_o``
+     - out
+     - 32
+     - ``SLOT_COMMIT`` pending bits, registered, for ``bg_sched``
+   * - ``slot_enabled_o``
+     - out
+     - 32
+     - ``SLOT_ENABLED``
+   * - ``cfgbc_valid_o``, ``cfgbc_ready_i``, ``cfgbc_o``
+     - out
+     - ``bg_cfgbc_t``
+     - shadow word broadcast to every unit
+   * - ``tpl_req_valid_o``, ``tpl_req_ready_i``, ``tpl_req_o``
+     - out
+     - ``bg_tpl_req_t``
+     - template RAM access request to ``bg_corr``
+   * - ``tpl_rsp_valid_i``, ``tpl_rsp_i``
+     - in
+     - ``bg_tpl_rsp_t``
+     - template read data, one per read request, in order
+   * - ``rec_valid_i``, ``rec_ready_o``, ``rec_i``
+     - in
+     - ``bg_rec_t``
+     - records from ``bg_ecd`` (group records)
+   * - ``pulse_rec_valid_i``, ``pulse_rec_ready_o``, ``pulse_rec_i``
+     - in
+     - ``bg_rec_t``
+     - records from ``bg_ppm`` (pulse records); ignored when ``ppm_en`` is 0
+   * - ``notch_stat_i``
+     - in
+     - ``bg_notch_stat_t``
+     - notch delay report and adapted frequencies for the read-only notch
+       registers; ignored when ``notch_en`` is 0
+
+Both record inputs are always ready outside reset (``rec_ready_o`` and
+``pulse_rec_ready_o`` equal ``rst_ni``). Every ready output of the unit
+(``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``m_axi_bready``,
+``grant_ready_o``, the record readies) is low while ``rst_ni`` is low, so
+nothing is accepted during reset.
+
+
+Register access
+---------------
+
+The slave holds one write address, one write data word and one read address.
+``awready`` is high until the address of the current write has been accepted
+and ``wready`` until its data has been accepted; both then stay low until the
+write's B handshake. ``arready`` is low from an AR handshake until the R
+handshake of that read. So AW and W can come in either order and in any
+cycles, and a second write waits until the first has been answered.
+Because ``rst_ni`` gates the readies directly, a transfer presented in the
+first cycle with ``rst_ni`` high is accepted at the first rising edge after
+reset ends.
+
+One access engine performs the accesses, one at a time. When the engine is
+free it takes the write if both its halves are held and the write has not been
+performed, and otherwise the read. A write whose last half was accepted at or
+before the edge that accepted a read is therefore performed before that read,
+and a read of the same address returns the new value. With the engine idle a
+write accepted (both halves held) at edge ``k`` is performed at edge ``k+2``
+and ``bvalid`` rises after edge ``k+3``. A read accepted at edge ``k`` is
+performed at edge ``k+2`` and ``rvalid`` rises after edge ``k+3``. The slot
+blocks (0x1000 to 0x5FFF) latch the access first, so they perform it at edge
+``k+3`` at the earliest and answer one or two cycles later than the other
+blocks. Shadow accesses also wait while the commit engine reads the shadow
+RAM, and template accesses wait for ``bg_corr``.
+
+The response is SLVERR with zero read data when the address is not word
+aligned, when a write has ``wstrb`` other than 4'hF, when the address is
+unmapped, or when the register's own rule refuses the write (below). An
+SLVERR write changes nothing. Reserved offsets inside a block (for example
+0x00C, 0x2018, 0x201C) are unmapped. Slot addresses of slots at or above
+``num_slots`` are unmapped. Writes to RO fields are ignored with OKAY, reads of
+WO registers (``TB_CMD``, ``HANDOFF``) return zero with OKAY. Bits outside a
+register's fields read as zero and are ignored on write, except for the shadow
+words and templates, which hold all 32 bits.
+
+.. list-table:: Writes refused with SLVERR
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - refused when
+   * - ``DIV``
+     - the whole 32-bit write data is below 32 or above 1023
+   * - ``ADC_LAT``
+     - ``CTRL.ADC_EN`` is set
+   * - ``TB_CMD``
+     - bits [4:0] have no bit or more than one bit set (bits [31:5] are
+       ignored); LOAD with ``TB_LOAD_NS`` of 10^9 or more; STEP with
+       ``|step| >= 10^9`` ns, where ``step = {TB_STEP_NS, TB_STEP_FRAC[15:0]}``
+       as a signed 48-bit number in 2^-16 ns
+   * - ``PPS_OFFSET_NS``
+     - the write data is 10^9 or more (unsigned)
+   * - ``PPS_WIDTH``
+     - the write data [23:0] is 0
+   * - ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE``
+     - ``RING_CTRL.ENABLE`` is 1
+   * - ``RING_SIZE``
+     - the whole write data is 0 or above 20
+   * - shadow word of slot ``s``
+     - ``SLOT_COMMIT`` bit ``s`` is pending
+   * - ``TEMPLATE[s][j]``
+     - ``SLOT_ENABLED`` bit ``s`` is set (reads are allowed)
+
+Register details
+----------------
+
+The counters (``LOST_COUNT``, ``ADC_ERR_COUNT``, ``LATE_COUNT``,
+``RING_FULL_DROP``, ``RING_OVF_DROP``, ``RING_ERR_DROP``) are 32 bits and
+saturate at all ones. A write of any value clears one. In a cycle with both a
+clear and hardware increments the counter becomes the number of increments.
+``LOST_COUNT`` adds one for each of ``tbase_err_i``, ``sched_err_i`` and
+``corr_err_i`` whose ``lost_window`` bit is set in the cycle, so it can add up
+to three per cycle. ``ADC_ERR_COUNT`` counts ``adc_frame`` bits and
+``LATE_COUNT`` ``late_update`` bits the same way. The sticky bits
+``ADC_FRAME``, ``LOST_WINDOW`` and ``LATE_UPDATE`` of ``IRQ_STATUS`` are set by
+any of those bits, and ``LOST_WINDOW`` also by any ``queue_full`` bit
+(``queue_full`` is not counted on its own).
+
+``SAMPLE_LO`` returns bits [31:0] of the last tick's ``n`` at the edge that
+performs the read, and the same edge copies bits [63:32] into ``SAMPLE_HI``
+(reset 0). ``TB_SNAP_SEC_LO`` likewise captures ``tb_stat_i.now`` at the edge
+that performs the read into the snapshot (``TB_SNAP_SEC_HI``, ``TB_SNAP_NS``,
+``TB_SNAP_FRAC``, reset 0) and returns seconds [31:0] of it. ``TB_STATUS``
+[0] is ``tb_stat_i.slew_active``. Its bit [1] is sticky, set in every cycle
+``tb_stat_i.stepped`` is high and cleared by a read, and a set in the read's
+own cycle is kept.
+
+``TB_CMD`` drives ``tb_cmd_o`` for one cycle after the performing edge:
+LOAD sets ``load`` with ``load_time = {TB_LOAD_SEC_HI[15:0], TB_LOAD_SEC_LO,
+TB_LOAD_NS, TB_LOAD_FRAC[15:0]}``; STEP sets ``step`` with ``step_val =
+{TB_STEP_NS, TB_STEP_FRAC[15:0]}``; SLEW sets ``slew`` with ``slew_inc =
+{TB_SLEW_NS[15:0], TB_SLEW_FRAC}`` and ``slew_cycles = TB_SLEW_CYCLES``;
+INC_SET sets ``inc_set`` with ``inc = {TB_INC_NS[15:0], TB_INC_FRAC}``;
+SLEW_STOP sets ``slew_stop``. The operand fields always carry the register
+values, so they are stable around the strobe.
+
+``glb_o`` carries ``CTRL``, ``DIV``, ``ADC_LAT``, ``FE_CTRL``, the PPS
+registers and the ECD weights (``ecd_w[0][j] = ECD_W0[j][15:0]``,
+``ecd_w[1][j] = ECD_W1[j][15:0]``). From the PPM registers it carries
+``ppm_offset[i] = PPM_OFFSET[i][15:0]``, ``ppm_en = PPM_CTRL[0]`` and
+``ppm_noff = PPM_CTRL[3:1]``, and from the notch registers ``notch_en =
+NOTCH_CTRL[0]``, ``notch_step = NOTCH_CTRL[7:4]`` and ``notch_cfg[l][i] =
+NOTCH_CFG[l][i]`` (all 32 bits as written). These fields are zero when their
+unit is left out of the build, and then the PPM and notch registers read zero
+and ignore writes (OKAY). ``NOTCH_FREQ[l][i]`` reads
+``notch_stat_i.freq[l][i]`` and the four delay registers read
+``notch_stat_i.dly``.
+
+The acquisition unit is not connected yet. ``ACQ_CTRL`` [9:8], ``ACQ_GRI``,
+``ACQ_GRI_FRAC``, ``ACQ_FOLDS`` [6:0], ``ACQ_CODE_M``, ``ACQ_CODE_S``,
+``ACQ_TAP[j]`` and ``HANDOFF_LEAD`` (reset 2,000) are storage. ``ACQ_CTRL``
+START and ABORT read 0. ``ACQ_STATUS``, the peak table and the ``PEAK_*``
+registers read zero, and a ``HANDOFF`` write is accepted with OKAY and has no
+effect. ``IRQ_STATUS`` bits ACQ_DONE and HANDOFF_REFUSED stay 0.
+
+``BUILD`` reads ``{11'b0, log2(fold_depth)[4:0], 1'b0, num_slots[6:0], 5'b0,
+ppm_en, cancel_en, notch_en}``.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits 2 to 10 are sticky and W1C. Bit 0 reads
+``|(LOCK_EVENT & LOCK_MASK)`` and bit 1 ``|(SLIP_EVENT & SLIP_MASK)``; writes
+to bits 0 and 1 are ignored. The causes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - bit
+     - set by
+   * - RING_THRESH (2)
+     - every cycle in which ``RING_THRESH`` is non-zero and
+       ``RING_WR - RING_RD`` (32-bit, wrapping) is at least ``RING_THRESH``,
+       so the bit cannot stay cleared while the fill is at or above the
+       threshold
+   * - RING_ERR (3)
+     - an error response (``bresp`` not OKAY) to a live burst
+   * - RING_OVF (4)
+     - a record dropped because the ring was full or the FIFO was full
+   * - ADC_FRAME, LOST_WINDOW, LATE_UPDATE (6, 7, 8)
+     - the error inputs, as above
+   * - COMMIT_REFUSED (9)
+     - a refused commit (together with ``COMMIT_ERR`` bit ``s``)
+
+``LOCK_EVENT``, ``SLIP_EVENT`` and ``COMMIT_ERR`` are per slot and W1C, with
+hardware set winning over a clear in the same cycle. ``irq_o`` is registered,
+so it follows a status change by one cycle.
+
+Slot status
+-----------
+
+Group records (type 0x01) arriving on ``rec_i`` update their slot's status
+(slot below ``num_slots``) whether or not the record later finds room in the
+FIFO. With the record handshake at edge ``k``, the status words and
+``LOCK_STATE`` take the record at edge ``k+1`` and ``LOCK_EVENT`` and
+``SLIP_EVENT`` at edge ``k+2``. Records on ``pulse_rec_i`` and
+records of other types do not. The fields come from the record:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - register
+     - value
+   * - ``SLOT_STATE``
+     - [0] ``SLOT_ENABLED`` bit ``s`` (live), [1] ``LOCK_STATE`` bit ``s``,
+       [15:8] beat 3 [23:16] (cycle), [31:16] beat 0 [31:16] (sequence)
+   * - ``SLOT_SNR``
+     - [15:0] beat 3 [47:32]
+   * - ``SLOT_ECD``
+     - [15:0] beat 3 [15:0]
+   * - ``SLOT_CTOA``
+     - beat 2 [31:0]
+   * - ``SLOT_ETOA``
+     - beat 2 [63:32]
+   * - ``SLOT_TIME_NS``
+     - beat 1 [31:0]
+
+Beat ``k`` of a record is bits ``[64k+63:64k]`` of ``bg_rec_t``. The status
+words are held in a two-port RAM, and a per-slot valid bit (reset 0) makes
+every word except bits [1:0] of ``SLOT_STATE`` read zero until the slot's
+first group record after reset. The record's lock flag (beat 0 bit 32) is
+compared with ``LOCK_STATE`` bit ``s`` (reset 0). If they differ,
+``LOCK_EVENT`` bit ``s`` is set and ``LOCK_STATE`` takes the flag. A slip flag
+(beat 0 bit 33) sets ``SLIP_EVENT`` bit ``s``.
+
+Commit
+------
+
+A write to ``SLOT_COMMIT`` sets the pending bit of every slot whose bit is 1.
+Writing 1 to a pending slot changes nothing, and pending bits cannot be
+cleared by software. ``commit_pending_o`` shows the pending bits, and
+``bg_sched`` grants a pending slot at its commit point (at once when the slot
+is disabled). The commit engine takes one grant at a time (``grant_ready_o``
+is high while it is idle).
+
+On a grant for slot ``s`` the engine first latches the current sample index
+``n`` (the last tick's ``n`` as held at the grant handshake). It then reads
+the slot's 16 shadow words into a buffer, one per cycle. The commit engine has
+priority over software on the shadow RAM, so a software shadow access waits
+at most 16 cycles. The engine then checks the words. The commit is refused
+when any of these holds, with ``P = CTRL[20:16]``, ``S = PULSES[15:0]``,
+``G = GRI[23:0]``, ``T = TRACK[14:8]``:
+
+- ``P`` is 0 or above 16,
+- ``S`` is below 320,
+- ``G < (P - 1) * S + 2000`` (evaluated only when ``P`` is 1 to 16),
+- ``T`` is above 64,
+- the commit enables the slot (``CTRL[0]`` is 1 and either ``SLOT_ENABLED``
+  bit ``s`` is 0 or ``CTRL[1]`` RESTART is 1) and the start is not between
+  ``START_LEAD`` and 2^30 samples ahead: with
+  ``d = {START_HI, START_LO} - n`` taken modulo 2^64 as a signed number, the
+  start is legal when ``START_LEAD[23:0] <= d <= 2^30``. The start fraction is
+  not checked.
+
+Every commit goes through these checks, disabling ones too, so a slot must
+hold legal settings before it can be disabled by commit.
+
+A refused commit sets ``COMMIT_ERR`` bit ``s`` and ``IRQ_STATUS``
+COMMIT_REFUSED, and answers ``commit_o = {s, accepted 0}``. An accepted commit
+first sends the 16 words on ``cfgbc_o`` in word order, ``{slot s, word w,
+data, last = (w == 15)}``, one beat per cycle while ``cfgbc_ready_i`` is high,
+and then answers ``commit_o = {s, accepted 1}``. ``SLOT_ENABLED`` bit ``s``
+takes ``CTRL[0]`` and the pending bit clears in the cycle of the ``commit_o``
+handshake, for refusals too. So when ``bg_sched`` sees the answer, every beat
+has been delivered. A grant for a slot that is not pending is answered at once
+with ``accepted 0`` and changes nothing. With ``cfgbc_ready_i`` and
+``commit_ready_i`` high, the answer handshake of an accepted commit comes 36
+cycles after the grant handshake, that of a refused one 20 cycles after it, and
+that of a grant without a pending commit one cycle after it. Software never
+delays the engine.
+
+Template access
+---------------
+
+A template write (0x4000 + 256s + 4j) to a slot that is not enabled sends
+``tpl_req_o = {write 1, s, j, data}`` with data -32,768 in either half
+replaced by -32,767, and the B response follows the request handshake. A
+template read sends ``{write 0, s, j, 0}`` and the R response carries the next
+``tpl_rsp_i``. The engine waits for ``tpl_req_ready_i`` and for the response
+without limit.
+
+Ring writer
+-----------
+
+Records enter through two one-record input registers, one per record port.
+Each cycle at most one of them moves into the 8-record FIFO; when both are
+full the port that did not win last time goes first. A record that finds its
+input register still full, or that moves while the FIFO is full, is dropped
+and counts in ``RING_OVF_DROP``. At the FIFO's head the pointer logic decides,
+in this order:
+
+1. writer stopped by an error: drop, count in ``RING_ERR_DROP``;
+2. ``RING_CTRL.ENABLE`` 0: discard without counting;
+3. ring full, ``(next - RING_RD) mod 2^32 >= 2^RING_SIZE``: drop, count in
+   ``RING_FULL_DROP``;
+4. fewer than 4 records in flight and the burst engine free: take the record
+   for writing at index ``next``, then ``next`` advances by one;
+5. otherwise wait.
+
+``next`` is ``RING_WR`` plus the records in flight (taken for writing, no
+response yet). A record taken for writing goes out as one burst at
+``RING_BASE + 32 * (next mod 2^RING_SIZE)``, AW and W in parallel (the W beats
+do not wait for AW), beat ``k`` carrying record bits ``[64k+63:64k]``. The
+burst engine holds one record, so a long AW or W stall fills the FIFO and
+later records are dropped. ``bready`` is always high. Responses come back in
+order. An OKAY for a live burst advances ``RING_WR`` by one. Any other
+response stops the writer: that record and every burst still in flight behind
+it are dropped (counted in ``RING_ERR_DROP`` as their responses arrive, whatever
+those say), ``next`` returns to ``RING_WR`` and IRQ RING_ERR is set. A write of
+1 to ``RING_CTRL`` bit 0 while the writer is stopped re-arms it at once; later
+records are written again from ``RING_WR``, while responses still due for
+bursts from before the error are dropped as above.
+
+Every counted drop marks the next record after it in stream order, which then
+goes out with beat 0 bit 41 (flags [9], "a record was dropped before this
+one") set. The bit is ORed into what the producer sent. Two marks do the work:
+
+- an overflow drop marks the next record that enters the FIFO (a record
+  entering in the same cycle as the drop is older and is not marked);
+- a full or error drop at the head, and an error drop of a burst in flight,
+  mark the next record taken for writing, including one taken in the same
+  cycle as a stale response; a drop at the head in the cycle of a take
+  cannot happen.
+
+A marked record that is itself dropped or discarded passes its mark on to the
+next record taken. Records discarded while ``ENABLE`` is 0 add no mark of
+their own. A mark left when traffic stops stays until the next record is
+taken. For example, during a long AWREADY stall with one record in the burst
+engine and eight in the FIFO, the records arriving later are dropped, and the
+first record to enter the FIFO after the stall ends carries the bit.
+
+``RING_STATUS`` is ``{27'b0, in_flight[2:0], stopped, ENABLE & !stopped}``,
+with ``in_flight`` counting every record taken for writing whose response has
+not arrived (stale ones included). ``RING_BASE_LO`` holds base [31:5],
+``RING_BASE_HI`` base [axi_addr_w-1:32]. A reset abandons every burst at
+once: the valid outputs drop with ``rst_ni`` and nothing waits for a
+response.
+
+Assertions
+----------
+
+The unit checks AXI payload stability while valid and not ready (both sides),
+aligned burst addresses, at most four bursts in flight, a
+response only with a burst in flight, ``m_axi_bid`` 0, no ``grant_valid_i``,
+``rec_valid_i`` or ``tpl_rsp_valid_i`` during reset, a template response only
+while a read waits, a grant only for a slot within ``num_slots``, and beats
+``cfgbc_o`` in word order ending with ``last``.

@@ -1,0 +1,478 @@
+// Reference model of bg_host's software-visible behaviour for the unit tests, written from the
+// interface specification and the bg_host unit section. The testbench calls it through DPI-C.
+#include <cstdint>
+#include <cstring>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace {
+
+enum class Kind { kRw, kConst, kHw, kWo, kW1c, kCounter };
+
+struct Reg {
+  uint32_t mask;   // writable (RW) or readable bits
+  uint32_t reset;  // reset value
+  Kind kind;
+  int unit;        // 0 always built, 1 notch bank, 2 data pulses
+  uint32_t value;
+};
+
+constexpr uint32_t kOkay = 0;
+constexpr uint32_t kSlvErr = 2;
+constexpr uint64_t kNsPerSecond = 1000000000ull;
+
+struct Model {
+  bool notch_en = true;
+  bool cancel_en = true;
+  bool ppm_en = true;
+  int num_slots = 32;
+  int fold_log2 = 14;
+  std::map<uint32_t, Reg> regs;
+
+  // Hardware-side state
+  uint64_t sample = 0;
+  uint32_t sample_hi = 0;
+  uint64_t now_sec = 0;
+  uint32_t now_ns = 0, now_frac = 0;
+  uint32_t snap_sec_lo = 0, snap_sec_hi = 0, snap_ns = 0, snap_frac = 0;
+  bool slew_active = false;
+  bool stepped = false;
+  uint32_t notch_freq[2][8] = {};
+  uint32_t notch_dly[4] = {};
+  int last_tb_cmd = -1;
+
+  // Interrupts and slots
+  uint32_t irq_sticky = 0;
+  uint32_t lock_event = 0, slip_event = 0, commit_err = 0, lock_state = 0;
+  uint32_t pending = 0, enabled = 0;
+  uint32_t shadow[32][16] = {};
+  bool status_seen[32] = {};
+  uint32_t status_words[32][6] = {};
+  bool ring_stopped = false;
+  uint32_t ring_wr = 0;
+
+  // RING_THRESH is set in every cycle the fill is at or above a non-zero threshold
+  void update_thresh() {
+    uint32_t thresh = regs.at(0x318).value;
+    if (thresh != 0 && ring_wr - regs.at(0x314).value >= thresh) irq_sticky |= 1u << 2;
+  }
+
+  void add(uint32_t addr, uint32_t mask, uint32_t reset, Kind kind, int unit = 0) {
+    regs[addr] = Reg{mask, reset, kind, unit, reset};
+  }
+
+  void build() {
+    regs.clear();
+    add(0x000, 0xFFFFFFFF, 0x42474C4E, Kind::kConst);
+    add(0x004, 0xFFFFFFFF, 0x00010000, Kind::kConst);
+    uint32_t build_word = (notch_en ? 1u : 0u) | (cancel_en ? 2u : 0u) | (ppm_en ? 4u : 0u) |
+                          (uint32_t(num_slots) << 8) | (uint32_t(fold_log2) << 16);
+    add(0x008, 0xFFFFFFFF, build_word, Kind::kConst);
+    add(0x010, 0x3, 0, Kind::kRw);
+    add(0x014, 0x3FF, 320, Kind::kRw);
+    add(0x018, 0xFFF, 0, Kind::kRw);
+    add(0x01C, 0xF, 10, Kind::kRw);
+    add(0x020, 0, 0, Kind::kHw);
+    add(0x024, 0, 0, Kind::kHw);
+    add(0x028, 0xFFFFFFFF, 0, Kind::kCounter);
+    add(0x02C, 0xFFFFFFFF, 0, Kind::kCounter);
+    add(0x030, 0xFFFFFFFF, 0, Kind::kCounter);
+    add(0x034, 0xFFFFFF, 2000, Kind::kRw);
+    // Time base and PPS
+    add(0x100, 0, 0, Kind::kWo);
+    add(0x104, 0xFFFFFFFF, 0x20000000, Kind::kRw);
+    add(0x108, 0xFFFF, 3, Kind::kRw);
+    add(0x110, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x114, 0xFFFF, 0, Kind::kRw);
+    add(0x118, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x11C, 0xFFFF, 0, Kind::kRw);
+    add(0x120, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x124, 0xFFFF, 0, Kind::kRw);
+    add(0x128, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x12C, 0xFFFF, 0, Kind::kRw);
+    add(0x130, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x134, 0, 0, Kind::kHw);
+    for (uint32_t a = 0x140; a <= 0x14C; a += 4) add(a, 0, 0, Kind::kHw);
+    add(0x150, 0x1, 0, Kind::kRw);
+    add(0x154, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x158, 0xFFFF, 0, Kind::kRw);
+    add(0x15C, 0xFFFFFF, 3200000, Kind::kRw);
+    // Interrupts
+    add(0x200, 0, 0, Kind::kHw);
+    add(0x204, 0x7FF, 0, Kind::kRw);
+    add(0x208, 0, 0, Kind::kHw);
+    add(0x20C, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x210, 0, 0, Kind::kHw);
+    add(0x214, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x218, 0, 0, Kind::kHw);
+    add(0x21C, 0, 0, Kind::kHw);
+    // Ring writer registers that software owns; the others are checked by the ring test
+    add(0x300, 0xFFFFFFE0, 0, Kind::kRw);
+    add(0x304, 0xFF, 0, Kind::kRw);
+    add(0x308, 0x1F, 1, Kind::kRw);
+    add(0x30C, 0x1, 0, Kind::kRw);
+    add(0x310, 0, 0, Kind::kHw);
+    add(0x314, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x318, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x31C, 0xFFFFFFFF, 0, Kind::kCounter);
+    add(0x320, 0xFFFFFFFF, 0, Kind::kCounter);
+    add(0x324, 0xFFFFFFFF, 0, Kind::kCounter);
+    add(0x328, 0, 0, Kind::kHw);
+    // Acquisition (storage only in this build)
+    add(0x400, 0x300, 0, Kind::kRw);
+    add(0x404, 0xFFFFFF, 0, Kind::kRw);
+    add(0x408, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x40C, 0x7F, 0, Kind::kRw);
+    add(0x410, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x414, 0xFFFFFFFF, 0, Kind::kRw);
+    add(0x418, 0, 0, Kind::kConst);
+    for (uint32_t j = 0; j < 16; ++j) add(0x440 + 4 * j, 0xFFFFFFFF, 0, Kind::kRw);
+    for (uint32_t a = 0x480; a <= 0x510; a += 4) add(a, 0, 0, Kind::kConst);
+    add(0x520, 0, 0, Kind::kWo);
+    add(0x524, 0xFFFFFF, 2000, Kind::kRw);
+    // Notch bank
+    add(0x600, 0xF1, 0, Kind::kRw, 1);
+    for (uint32_t k = 0; k < 16; ++k) {
+      add(0x640 + 8 * k, 0xFFFFFF03, 0, Kind::kRw, 1);
+      add(0x644 + 8 * k, 0, 0, Kind::kHw, 1);
+    }
+    for (uint32_t a = 0x6F0; a <= 0x6FC; a += 4) add(a, 0, 0, Kind::kHw, 1);
+    // Data pulses and ECD weights
+    add(0x700, 0xF, 0, Kind::kRw, 2);
+    for (uint32_t i = 0; i < 8; ++i) add(0x720 + 4 * i, 0xFFFF, 0, Kind::kRw, 2);
+    for (uint32_t j = 0; j < 32; ++j) add(0x800 + 4 * j, 0xFFFF, 0, Kind::kRw);
+  }
+
+  void reset() {
+    build();
+    sample_hi = 0;
+    snap_sec_lo = snap_sec_hi = snap_ns = snap_frac = 0;
+    stepped = false;
+    irq_sticky = 0;
+    lock_event = slip_event = commit_err = lock_state = 0;
+    pending = enabled = 0;
+    std::memset(status_seen, 0, sizeof(status_seen));
+    ring_stopped = false;
+    ring_wr = 0;
+    sample = 0;
+    last_tb_cmd = -1;
+  }
+
+  bool unit_built(int unit) const {
+    return unit == 0 || (unit == 1 && notch_en) || (unit == 2 && ppm_en);
+  }
+
+  uint32_t& val(uint32_t addr) { return regs.at(addr).value; }
+
+  uint32_t irq_status() const {
+    uint32_t s = irq_sticky & ~3u;
+    if (lock_event & regs.at(0x20C).value) s |= 1;
+    if (slip_event & regs.at(0x214).value) s |= 2;
+    return s;
+  }
+
+  // Time-base command check, from the TB_CMD row
+  bool tb_cmd_ok(uint32_t data, int* which) {
+    uint32_t bits = data & 0x1F;
+    int count = 0;
+    for (int b = 0; b < 5; ++b) {
+      if (bits >> b & 1) {
+        ++count;
+        *which = b;
+      }
+    }
+    if (count != 1) return false;
+    if (*which == 0 && val(0x118) >= kNsPerSecond) return false;
+    if (*which == 1) {
+      // step in 2^-16 ns as a signed 48-bit number
+      int64_t step = int64_t(int32_t(val(0x120))) * 65536 + int64_t(val(0x124) & 0xFFFF);
+      int64_t limit = int64_t(kNsPerSecond) * 65536;
+      if (step >= limit || step <= -limit) return false;
+    }
+    return true;
+  }
+
+  uint32_t write(uint32_t addr, uint32_t data, uint32_t strb) {
+    uint32_t resp = write_reg(addr, data, strb);
+    update_thresh();
+    return resp;
+  }
+
+  uint32_t write_reg(uint32_t addr, uint32_t data, uint32_t strb) {
+    if ((addr & 3) != 0 || strb != 0xF) return kSlvErr;
+    // Slots
+    if (addr >= 0x1000 && addr < 0x1800) {
+      uint32_t slot = (addr - 0x1000) / 64, word = (addr / 4) % 16;
+      if (int(slot) >= num_slots) return kSlvErr;
+      if (pending >> slot & 1) return kSlvErr;
+      shadow[slot][word] = data;
+      return kOkay;
+    }
+    if (addr == 0x1800) {
+      pending |= data & slot_mask();
+      return kOkay;
+    }
+    if (addr == 0x1804) return kOkay;
+    if (addr >= 0x2000 && addr < 0x2400) {
+      uint32_t slot = (addr - 0x2000) / 32, word = (addr % 32) / 4;
+      if (int(slot) >= num_slots || word > 5) return kSlvErr;
+      return kOkay;
+    }
+    if (addr >= 0x4000 && addr < 0x6000) return kSlvErr;  // template: handled by the testbench
+    auto it = regs.find(addr);
+    if (it == regs.end()) return kSlvErr;
+    Reg& r = it->second;
+    if (!unit_built(r.unit)) return kOkay;
+    // Refusals
+    if (addr == 0x014 && (data < 32 || data > 1023)) return kSlvErr;
+    if (addr == 0x018 && (val(0x010) & 1)) return kSlvErr;
+    if (addr == 0x154 && data >= kNsPerSecond) return kSlvErr;
+    if (addr == 0x15C && (data & 0xFFFFFF) == 0) return kSlvErr;
+    if ((addr == 0x300 || addr == 0x304 || addr == 0x308) && (val(0x30C) & 1)) return kSlvErr;
+    if (addr == 0x308 && (data == 0 || data > 20)) return kSlvErr;
+    if (addr == 0x100) {
+      int which = -1;
+      if (!tb_cmd_ok(data, &which)) return kSlvErr;
+      last_tb_cmd = which;
+      return kOkay;
+    }
+    switch (r.kind) {
+      case Kind::kRw: r.value = data & r.mask; break;
+      case Kind::kCounter: r.value = 0; break;
+      default: break;
+    }
+    if (addr == 0x200) irq_sticky &= ~(data & ~3u);
+    if (addr == 0x208) lock_event &= ~data;
+    if (addr == 0x210) slip_event &= ~data;
+    if (addr == 0x218) commit_err &= ~data;
+    if (addr == 0x30C && (data & 1)) ring_stopped = false;
+    return kOkay;
+  }
+
+  uint32_t slot_mask() const {
+    return num_slots >= 32 ? 0xFFFFFFFFu : ((1u << num_slots) - 1);
+  }
+
+  uint32_t read(uint32_t addr, uint32_t* data) {
+    update_thresh();
+    *data = 0;
+    if ((addr & 3) != 0) return kSlvErr;
+    if (addr >= 0x1000 && addr < 0x1800) {
+      uint32_t slot = (addr - 0x1000) / 64, word = (addr / 4) % 16;
+      if (int(slot) >= num_slots) return kSlvErr;
+      *data = shadow[slot][word];
+      return kOkay;
+    }
+    if (addr == 0x1800) {
+      *data = pending;
+      return kOkay;
+    }
+    if (addr == 0x1804) {
+      *data = enabled;
+      return kOkay;
+    }
+    if (addr >= 0x2000 && addr < 0x2400) {
+      uint32_t slot = (addr - 0x2000) / 32, word = (addr % 32) / 4;
+      if (int(slot) >= num_slots || word > 5) return kSlvErr;
+      uint32_t v = status_seen[slot] ? status_words[slot][word] : 0;
+      if (word == 0) v = (v & ~3u) | (enabled >> slot & 1) | ((lock_state >> slot & 1) << 1);
+      *data = v;
+      return kOkay;
+    }
+    if (addr >= 0x4000 && addr < 0x6000) return kSlvErr;
+    auto it = regs.find(addr);
+    if (it == regs.end()) return kSlvErr;
+    const Reg& r = it->second;
+    if (!unit_built(r.unit)) return kOkay;
+    switch (r.kind) {
+      case Kind::kRw:
+      case Kind::kConst:
+      case Kind::kCounter: *data = r.value; break;
+      case Kind::kWo: *data = 0; break;
+      case Kind::kW1c:
+      case Kind::kHw: *data = hw_read(addr); break;
+    }
+    return kOkay;
+  }
+
+  uint32_t hw_read(uint32_t addr) {
+    switch (addr) {
+      case 0x020:
+        sample_hi = uint32_t(sample >> 32);
+        return uint32_t(sample);
+      case 0x024: return sample_hi;
+      case 0x134: {
+        uint32_t v = (slew_active ? 1u : 0u) | (stepped ? 2u : 0u);
+        stepped = false;
+        return v;
+      }
+      case 0x140:
+        snap_sec_lo = uint32_t(now_sec);
+        snap_sec_hi = uint32_t(now_sec >> 32) & 0xFFFF;
+        snap_ns = now_ns;
+        snap_frac = now_frac & 0xFFFF;
+        return snap_sec_lo;
+      case 0x144: return snap_sec_hi;
+      case 0x148: return snap_ns;
+      case 0x14C: return snap_frac;
+      case 0x200: return irq_status();
+      case 0x208: return lock_event;
+      case 0x210: return slip_event;
+      case 0x218: return commit_err;
+      case 0x21C: return lock_state;
+      case 0x310: return 0;
+      case 0x328: return (val(0x30C) & 1) && !ring_stopped ? 1u : (ring_stopped ? 2u : 0u);
+      case 0x6F0: return notch_dly[0];
+      case 0x6F4: return notch_dly[1];
+      case 0x6F8: return notch_dly[2];
+      case 0x6FC: return notch_dly[3];
+      default:
+        if (addr >= 0x644 && addr < 0x6C0 && (addr % 8) == 4) {
+          uint32_t k = (addr - 0x644) / 8;
+          return notch_freq[k / 8][k % 8] & 0xFFFF;
+        }
+        return 0;
+    }
+  }
+
+  static uint32_t sat_add(uint32_t a, uint32_t b) {
+    uint64_t s = uint64_t(a) + b;
+    return s > 0xFFFFFFFFull ? 0xFFFFFFFFu : uint32_t(s);
+  }
+
+  // Commit check, from the Commit rules
+  int commit(int slot, uint64_t n) {
+    if (!(pending >> slot & 1)) return -1;
+    const uint32_t* w = shadow[slot];
+    uint32_t p = (w[0] >> 16) & 0x1F;
+    uint32_t s = w[6] & 0xFFFF;
+    uint32_t g = w[4] & 0xFFFFFF;
+    uint32_t t = (w[8] >> 8) & 0x7F;
+    bool ok = p >= 1 && p <= 16 && s >= 320 && (s % 4) == 0 && t <= 64;
+    if (ok && uint64_t(g) < uint64_t(p - 1) * s + 2000) ok = false;
+    bool enabling = (w[0] & 1) && (!(enabled >> slot & 1) || (w[0] & 2));
+    if (enabling) {
+      uint64_t start = (uint64_t(w[2]) << 32) | w[1];
+      int64_t d = int64_t(start - n);
+      int64_t lead = int64_t(val(0x034));
+      if (d < lead || d > (int64_t(1) << 30)) ok = false;
+    }
+    pending &= ~(1u << slot);
+    if (ok) {
+      enabled = (enabled & ~(1u << slot)) | ((w[0] & 1u) << slot);
+      return 1;
+    }
+    commit_err |= 1u << slot;
+    irq_sticky |= 1u << 9;
+    return 0;
+  }
+
+  void group_record(int slot, int lock, int slip, uint32_t seq, uint32_t cycle, uint32_t snr,
+                    uint32_t ecd, uint32_t ctoa, uint32_t etoa, uint32_t time_ns) {
+    if (slot >= num_slots) return;
+    status_seen[slot] = true;
+    status_words[slot][0] = ((seq & 0xFFFF) << 16) | ((cycle & 0xFF) << 8);
+    status_words[slot][1] = snr & 0xFFFF;
+    status_words[slot][2] = ecd & 0xFFFF;
+    status_words[slot][3] = ctoa;
+    status_words[slot][4] = etoa;
+    status_words[slot][5] = time_ns;
+    if (((lock_state >> slot) & 1) != uint32_t(lock & 1)) {
+      lock_event |= 1u << slot;
+      lock_state ^= 1u << slot;
+    }
+    if (slip) slip_event |= 1u << slot;
+  }
+};
+
+Model g_model;
+
+}  // namespace
+
+extern "C" {
+
+void hm_config(int notch_en, int cancel_en, int ppm_en, int num_slots, int fold_log2) {
+  g_model.notch_en = notch_en;
+  g_model.cancel_en = cancel_en;
+  g_model.ppm_en = ppm_en;
+  g_model.num_slots = num_slots;
+  g_model.fold_log2 = fold_log2;
+  g_model.reset();
+}
+
+void hm_reset() { g_model.reset(); }
+
+int hm_write(int addr, int data, int strb) {
+  return int(g_model.write(uint32_t(addr) & 0xFFFF, uint32_t(data), uint32_t(strb)));
+}
+
+int hm_read(int addr, int* data) {
+  uint32_t d = 0;
+  int resp = int(g_model.read(uint32_t(addr) & 0xFFFF, &d));
+  *data = int(d);
+  return resp;
+}
+
+// Which time-base strobe the last accepted TB_CMD write makes (-1 none), cleared by the call
+int hm_take_tb_cmd() {
+  int w = g_model.last_tb_cmd;
+  g_model.last_tb_cmd = -1;
+  return w;
+}
+
+void hm_set_sample(long long n) { g_model.sample = uint64_t(n); }
+
+void hm_set_time(long long sec, int ns, int frac, int slew_active) {
+  g_model.now_sec = uint64_t(sec) & 0xFFFFFFFFFFFFull;
+  g_model.now_ns = uint32_t(ns);
+  g_model.now_frac = uint32_t(frac) & 0xFFFF;
+  g_model.slew_active = slew_active != 0;
+}
+
+void hm_stepped() { g_model.stepped = true; }
+
+void hm_set_notch(int loop, int index, int freq) {
+  g_model.notch_freq[loop][index] = uint32_t(freq) & 0xFFFF;
+}
+
+void hm_set_notch_dly(int which, int value) { g_model.notch_dly[which] = uint32_t(value); }
+
+// One cycle of error pulses: counts of lost, adc and late bits, and whether any queue_full bit
+void hm_errors(int lost, int adc, int late, int queue_full) {
+  auto& m = g_model;
+  m.val(0x028) = Model::sat_add(m.val(0x028), uint32_t(lost));
+  m.val(0x02C) = Model::sat_add(m.val(0x02C), uint32_t(adc));
+  m.val(0x030) = Model::sat_add(m.val(0x030), uint32_t(late));
+  if (adc) m.irq_sticky |= 1u << 6;
+  if (lost || queue_full) m.irq_sticky |= 1u << 7;
+  if (late) m.irq_sticky |= 1u << 8;
+}
+
+void hm_set_counter(int addr, int value) { g_model.val(uint32_t(addr)) = uint32_t(value); }
+
+void hm_irq_set(int bits) { g_model.irq_sticky |= uint32_t(bits) & ~3u; }
+
+int hm_commit(int slot, long long n) { return g_model.commit(slot, uint64_t(n)); }
+
+int hm_shadow(int slot, int word) { return int(g_model.shadow[slot][word]); }
+
+int hm_pending() { return int(g_model.pending); }
+
+int hm_enabled() { return int(g_model.enabled); }
+
+void hm_group_record(int slot, int lock, int slip, int seq, int cycle, int snr, int ecd, int ctoa,
+                     int etoa, int time_ns) {
+  g_model.group_record(slot, lock, slip, uint32_t(seq), uint32_t(cycle), uint32_t(snr),
+                       uint32_t(ecd), uint32_t(ctoa), uint32_t(etoa), uint32_t(time_ns));
+}
+
+int hm_irq_status() { return int(g_model.irq_status()); }
+
+int hm_irq_enable() { return int(g_model.val(0x204)); }
+
+void hm_ring_stopped(int stopped) { g_model.ring_stopped = stopped != 0; }
+
+void hm_ring_wr(int wr) { g_model.ring_wr = uint32_t(wr); }
+
+}  // extern "C"

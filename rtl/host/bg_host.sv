@@ -1,0 +1,315 @@
+// bg_host: AXI4-Lite registers, per-slot shadow words and commit, slot status, template access,
+// the ring writer on AXI4 and the interrupt. The slave's access engine serves one access at a
+// time on an internal bus to the register blocks below.
+module bg_host #(
+    parameter bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
+    parameter type             glb_t        = bg_pkg::bg_glb_t,
+    parameter type             tb_cmd_t     = bg_pkg::bg_tb_cmd_t,
+    parameter type             tb_stat_t    = bg_pkg::bg_tb_stat_t,
+    parameter type             tick_t       = bg_pkg::bg_tick_t,
+    parameter type             err_t        = bg_pkg::bg_err_t,
+    parameter type             grant_t      = bg_pkg::bg_grant_t,
+    parameter type             commit_t     = bg_pkg::bg_commit_t,
+    parameter type             cfgbc_t      = bg_pkg::bg_cfgbc_t,
+    parameter type             rec_t        = bg_pkg::bg_rec_t,
+    parameter type             tpl_req_t    = bg_pkg::bg_tpl_req_t,
+    parameter type             tpl_rsp_t    = bg_pkg::bg_tpl_rsp_t,
+    parameter type             notch_stat_t = bg_pkg::bg_notch_stat_t
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // Register slave
+    input  logic        [                15:0] s_axil_awaddr,
+    input  logic        [                 2:0] s_axil_awprot,
+    input  logic                               s_axil_awvalid,
+    output logic                               s_axil_awready,
+    input  logic        [                31:0] s_axil_wdata,
+    input  logic        [                 3:0] s_axil_wstrb,
+    input  logic                               s_axil_wvalid,
+    output logic                               s_axil_wready,
+    output logic        [                 1:0] s_axil_bresp,
+    output logic                               s_axil_bvalid,
+    input  logic                               s_axil_bready,
+    input  logic        [                15:0] s_axil_araddr,
+    input  logic        [                 2:0] s_axil_arprot,
+    input  logic                               s_axil_arvalid,
+    output logic                               s_axil_arready,
+    output logic        [                31:0] s_axil_rdata,
+    output logic        [                 1:0] s_axil_rresp,
+    output logic                               s_axil_rvalid,
+    input  logic                               s_axil_rready,
+    // Ring master
+    output logic        [                 3:0] m_axi_awid,
+    output logic        [  CFG.axi_addr_w-1:0] m_axi_awaddr,
+    output logic        [                 7:0] m_axi_awlen,
+    output logic        [                 2:0] m_axi_awsize,
+    output logic        [                 1:0] m_axi_awburst,
+    output logic        [                 3:0] m_axi_awcache,
+    output logic        [                 2:0] m_axi_awprot,
+    output logic                               m_axi_awvalid,
+    input  logic                               m_axi_awready,
+    output logic        [                63:0] m_axi_wdata,
+    output logic        [                 7:0] m_axi_wstrb,
+    output logic                               m_axi_wlast,
+    output logic                               m_axi_wvalid,
+    input  logic                               m_axi_wready,
+    input  logic        [                 3:0] m_axi_bid,
+    input  logic        [                 1:0] m_axi_bresp,
+    input  logic                               m_axi_bvalid,
+    output logic                               m_axi_bready,
+    output logic                               irq_o,
+    // Settings and time base
+    output glb_t                               glb_o,
+    output tb_cmd_t                            tb_cmd_o,
+    input  tb_stat_t                           tb_stat_i,
+    input  logic                               tick_valid_i,
+    input  tick_t                              tick_i,
+    input  err_t                               tbase_err_i,
+    input  err_t                               sched_err_i,
+    input  err_t                               corr_err_i,
+    // Commit
+    input  logic                               grant_valid_i,
+    output logic                               grant_ready_o,
+    input  grant_t                             grant_i,
+    output logic                               commit_valid_o,
+    input  logic                               commit_ready_i,
+    output commit_t                            commit_o,
+    output logic        [bg_pkg::BG_SLOTS-1:0] commit_pending_o,
+    output logic        [bg_pkg::BG_SLOTS-1:0] slot_enabled_o,
+    output logic                               cfgbc_valid_o,
+    input  logic                               cfgbc_ready_i,
+    output cfgbc_t                             cfgbc_o,
+    // Templates
+    output logic                               tpl_req_valid_o,
+    input  logic                               tpl_req_ready_i,
+    output tpl_req_t                           tpl_req_o,
+    input  logic                               tpl_rsp_valid_i,
+    input  tpl_rsp_t                           tpl_rsp_i,
+    // Records
+    input  logic                               rec_valid_i,
+    output logic                               rec_ready_o,
+    input  rec_t                               rec_i,
+    input  logic                               pulse_rec_valid_i,
+    output logic                               pulse_rec_ready_o,
+    input  rec_t                               pulse_rec_i,
+    // Notch bank report
+    input  notch_stat_t                        notch_stat_i
+);
+
+  import bg_pkg::*;
+  import bg_host_pkg::*;
+
+  logic bus_valid;
+  bg_host_req_t bus_req;
+  logic regs_rsp_valid;
+  bg_host_rsp_t regs_rsp;
+  logic irq_rsp_valid;
+  bg_host_rsp_t irq_rsp;
+  logic ring_rsp_valid;
+  bg_host_rsp_t ring_rsp;
+  logic slot_rsp_valid;
+  bg_host_rsp_t slot_rsp;
+
+  logic [BG_SAMPLE_W-1:0] sample_n;
+  logic [23:0] start_lead;
+  logic [BG_SLOTS-1:0] enabled;
+  logic [BG_SLOTS-1:0] commit_err;
+  logic [BG_SLOTS-1:0] lock_state;
+  logic [BG_SLOTS-1:0] lock_event;
+  logic [BG_SLOTS-1:0] slip_event;
+  logic ring_thresh;
+  logic ring_err;
+  logic ring_ovf;
+  logic stat_rd_en;
+  logic [BG_SLOT_W-1:0] stat_rd_slot;
+  logic [2:0] stat_rd_word;
+  logic [31:0] stat_rd_data;
+
+  // Slave and access engine
+  bg_host_axil u_axil (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .bus_valid_o     (bus_valid),
+      .bus_req_o       (bus_req),
+      .regs_rsp_valid_i(regs_rsp_valid),
+      .regs_rsp_i      (regs_rsp),
+      .irq_rsp_valid_i (irq_rsp_valid),
+      .irq_rsp_i       (irq_rsp),
+      .ring_rsp_valid_i(ring_rsp_valid),
+      .ring_rsp_i      (ring_rsp),
+      .slot_rsp_valid_i(slot_rsp_valid),
+      .slot_rsp_i      (slot_rsp)
+  );
+
+  // Global, time base, acquisition, notch, PPM and ECD registers
+  bg_host_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bus_valid_i (bus_valid),
+      .bus_req_i   (bus_req),
+      .rsp_valid_o (regs_rsp_valid),
+      .rsp_o       (regs_rsp),
+      .glb_o       (glb_o),
+      .tb_cmd_o    (tb_cmd_o),
+      .tb_stat_i   (tb_stat_i),
+      .tick_valid_i(tick_valid_i),
+      .tick_i      (tick_i),
+      .tbase_err_i (tbase_err_i),
+      .sched_err_i (sched_err_i),
+      .corr_err_i  (corr_err_i),
+      .notch_stat_i(notch_stat_i),
+      .sample_n_o  (sample_n),
+      .start_lead_o(start_lead)
+  );
+
+  // Interrupts
+  bg_host_irq u_irq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .bus_valid_i  (bus_valid),
+      .bus_req_i    (bus_req),
+      .rsp_valid_o  (irq_rsp_valid),
+      .rsp_o        (irq_rsp),
+      .lock_event_i (lock_event),
+      .slip_event_i (slip_event),
+      .lock_state_i (lock_state),
+      .commit_err_i (commit_err),
+      .ring_thresh_i(ring_thresh),
+      .ring_err_i   (ring_err),
+      .ring_ovf_i   (ring_ovf),
+      .tbase_err_i  (tbase_err_i),
+      .sched_err_i  (sched_err_i),
+      .corr_err_i   (corr_err_i),
+      .irq_o        (irq_o)
+  );
+
+  // Shadow words, commit and templates
+  bg_host_slot #(
+      .CFG      (CFG),
+      .grant_t  (grant_t),
+      .commit_t (commit_t),
+      .cfgbc_t  (cfgbc_t),
+      .tpl_req_t(tpl_req_t),
+      .tpl_rsp_t(tpl_rsp_t)
+  ) u_slot (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .bus_valid_i    (bus_valid),
+      .bus_req_i      (bus_req),
+      .rsp_valid_o    (slot_rsp_valid),
+      .rsp_o          (slot_rsp),
+      .grant_valid_i  (grant_valid_i),
+      .grant_ready_o  (grant_ready_o),
+      .grant_i        (grant_i),
+      .commit_valid_o (commit_valid_o),
+      .commit_ready_i (commit_ready_i),
+      .commit_o       (commit_o),
+      .cfgbc_valid_o  (cfgbc_valid_o),
+      .cfgbc_ready_i  (cfgbc_ready_i),
+      .cfgbc_o        (cfgbc_o),
+      .sample_n_i     (sample_n),
+      .start_lead_i   (start_lead),
+      .tpl_req_valid_o(tpl_req_valid_o),
+      .tpl_req_ready_i(tpl_req_ready_i),
+      .tpl_req_o      (tpl_req_o),
+      .tpl_rsp_valid_i(tpl_rsp_valid_i),
+      .tpl_rsp_i      (tpl_rsp_i),
+      .pending_o      (commit_pending_o),
+      .enabled_o      (enabled),
+      .commit_err_o   (commit_err),
+      .stat_rd_en_o   (stat_rd_en),
+      .stat_rd_slot_o (stat_rd_slot),
+      .stat_rd_word_o (stat_rd_word),
+      .stat_rd_data_i (stat_rd_data)
+  );
+
+  assign slot_enabled_o = enabled;
+
+  // Slot status from group records
+  bg_host_status #(
+      .CFG  (CFG),
+      .rec_t(rec_t)
+  ) u_status (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rec_valid_i   (rec_valid_i && rec_ready_o),
+      .rec_i         (rec_i),
+      .rd_en_i       (stat_rd_en),
+      .rd_slot_i     (stat_rd_slot),
+      .rd_word_i     (stat_rd_word),
+      .rd_data_o     (stat_rd_data),
+      .slot_enabled_i(enabled),
+      .lock_state_o  (lock_state),
+      .lock_event_o  (lock_event),
+      .slip_event_o  (slip_event)
+  );
+
+  // Ring writer
+  bg_host_ring #(
+      .CFG  (CFG),
+      .rec_t(rec_t)
+  ) u_ring (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bus_valid_i      (bus_valid),
+      .bus_req_i        (bus_req),
+      .rsp_valid_o      (ring_rsp_valid),
+      .rsp_o            (ring_rsp),
+      .rec_valid_i      (rec_valid_i),
+      .rec_ready_o      (rec_ready_o),
+      .rec_i            (rec_i),
+      .pulse_rec_valid_i(pulse_rec_valid_i),
+      .pulse_rec_ready_o(pulse_rec_ready_o),
+      .pulse_rec_i      (pulse_rec_i),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .thresh_o         (ring_thresh),
+      .err_o            (ring_err),
+      .ovf_o            (ring_ovf)
+  );
+
+`ifndef SYNTHESIS
+  a_no_rsp_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {regs_rsp_valid, irq_rsp_valid, ring_rsp_valid, slot_rsp_valid}
+  ));
+`endif
+
+endmodule

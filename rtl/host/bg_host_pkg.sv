@@ -1,0 +1,28 @@
+// Types private to bg_host: the internal register bus between the slave and the register blocks
+package bg_host_pkg;
+
+  localparam int unsigned RegAddrW = 16;
+  localparam int unsigned RegDataW = 32;
+
+  // Register block that serves an access
+  typedef enum logic [2:0] {
+    TGT_NONE = 3'd0,
+    TGT_REGS = 3'd1,
+    TGT_IRQ  = 3'd2,
+    TGT_RING = 3'd3,
+    TGT_SLOT = 3'd4
+  } bg_host_tgt_e;
+
+  typedef struct packed {
+    bg_host_tgt_e        tgt;
+    logic                write;
+    logic [RegAddrW-1:0] addr;
+    logic [RegDataW-1:0] wdata;
+  } bg_host_req_t;
+
+  typedef struct packed {
+    logic                err;
+    logic [RegDataW-1:0] rdata;
+  } bg_host_rsp_t;
+
+endpackage

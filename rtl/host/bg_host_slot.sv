@@ -1,0 +1,347 @@
+// Slot registers of bg_host: the shadow RAM with its commit requests, the enabled slots, the
+// status block read port and template access to bg_corr. Accesses here take a variable number
+// of cycles, because the commit engine has priority on the shadow RAM and template accesses wait
+// for the correlator.
+module bg_host_slot
+  import bg_host_pkg::*;
+#(
+    parameter bg_pkg::bg_cfg_t CFG       = bg_pkg::BG_CFG_DEFAULT,
+    parameter type             grant_t   = bg_pkg::bg_grant_t,
+    parameter type             commit_t  = bg_pkg::bg_commit_t,
+    parameter type             cfgbc_t   = bg_pkg::bg_cfgbc_t,
+    parameter type             tpl_req_t = bg_pkg::bg_tpl_req_t,
+    parameter type             tpl_rsp_t = bg_pkg::bg_tpl_rsp_t
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   bus_valid_i,
+    input  bg_host_req_t                           bus_req_i,
+    output logic                                   rsp_valid_o,
+    output bg_host_rsp_t                           rsp_o,
+    input  logic                                   grant_valid_i,
+    output logic                                   grant_ready_o,
+    input  grant_t                                 grant_i,
+    output logic                                   commit_valid_o,
+    input  logic                                   commit_ready_i,
+    output commit_t                                commit_o,
+    output logic                                   cfgbc_valid_o,
+    input  logic                                   cfgbc_ready_i,
+    output cfgbc_t                                 cfgbc_o,
+    input  logic         [bg_pkg::BG_SAMPLE_W-1:0] sample_n_i,
+    input  logic         [                   23:0] start_lead_i,
+    output logic                                   tpl_req_valid_o,
+    input  logic                                   tpl_req_ready_i,
+    output tpl_req_t                               tpl_req_o,
+    input  logic                                   tpl_rsp_valid_i,
+    input  tpl_rsp_t                               tpl_rsp_i,
+    output logic         [   bg_pkg::BG_SLOTS-1:0] pending_o,
+    output logic         [   bg_pkg::BG_SLOTS-1:0] enabled_o,
+    output logic         [   bg_pkg::BG_SLOTS-1:0] commit_err_o,
+    output logic                                   stat_rd_en_o,
+    output logic         [  bg_pkg::BG_SLOT_W-1:0] stat_rd_slot_o,
+    output logic         [                    2:0] stat_rd_word_o,
+    input  logic         [                   31:0] stat_rd_data_i
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned ShadowDepth = BG_SLOTS * BG_SHADOW_WORDS;
+  localparam int unsigned ShadowAddrW = BG_SLOT_W + BG_WORD_W;
+  localparam logic [BG_SLOTS-1:0] SlotMask = BG_SLOTS'((64'd1 << CFG.num_slots) - 64'd1);
+  localparam logic [15:0] TapMin = 16'h8000;
+  localparam logic [15:0] TapMinSat = 16'h8001;
+  localparam int unsigned StatusWords = 6;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StExec,
+    StDataWait,
+    StTplReq,
+    StTplRsp
+  } state_e;
+
+  state_e state_q;
+  logic op_write_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits [1:0] are zero for every access that reaches this block
+  logic [15:0] op_addr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] op_wdata_q;
+  logic data_from_stat_q;
+
+  logic [BG_SLOTS-1:0] pending_q;
+  logic [BG_SLOTS-1:0] enabled_q;
+
+  // Commit engine
+  logic commit_ram_req;
+  logic [ShadowAddrW-1:0] commit_ram_addr;
+  logic [31:0] ram_rdata;
+  logic done;
+  logic [BG_SLOT_W-1:0] done_slot;
+  logic done_pending;
+  logic done_accept;
+  logic done_enable;
+
+  bg_host_commit #(
+      .CFG     (CFG),
+      .grant_t (grant_t),
+      .commit_t(commit_t),
+      .cfgbc_t (cfgbc_t)
+  ) u_commit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_valid_i (grant_valid_i),
+      .grant_ready_o (grant_ready_o),
+      .grant_i       (grant_i),
+      .commit_valid_o(commit_valid_o),
+      .commit_ready_i(commit_ready_i),
+      .commit_o      (commit_o),
+      .cfgbc_valid_o (cfgbc_valid_o),
+      .cfgbc_ready_i (cfgbc_ready_i),
+      .cfgbc_o       (cfgbc_o),
+      .pending_i     (pending_q),
+      .enabled_i     (enabled_q),
+      .sample_n_i    (sample_n_i),
+      .start_lead_i  (start_lead_i),
+      .ram_req_o     (commit_ram_req),
+      .ram_addr_o    (commit_ram_addr),
+      .ram_rdata_i   (ram_rdata),
+      .done_o        (done),
+      .done_slot_o   (done_slot),
+      .done_pending_o(done_pending),
+      .done_accept_o (done_accept),
+      .done_enable_o (done_enable),
+      .refused_o     (commit_err_o)
+  );
+
+  // Operation decode
+  logic is_shadow;
+  logic is_commit_regs;
+  logic is_status;
+  logic is_template;
+  logic [BG_SLOT_W-1:0] op_slot;
+  logic [BG_WORD_W-1:0] op_word;
+  logic slot_ok;
+  logic [2:0] status_word;
+
+  assign is_shadow = op_addr_q[15:11] == 5'b0001_0;
+  assign is_commit_regs = op_addr_q[15:8] == 8'h18;
+  assign is_status = op_addr_q[15:10] == 6'b0010_00;
+  assign is_template = op_addr_q[15:13] == 3'b010;
+  assign status_word = op_addr_q[4:2];
+
+  always_comb begin
+    if (is_shadow) begin
+      op_slot = op_addr_q[10:6];
+    end else if (is_status) begin
+      op_slot = op_addr_q[9:5];
+    end else begin
+      op_slot = op_addr_q[12:8];
+    end
+  end
+  assign op_word = op_addr_q[5:2];
+  assign slot_ok = 7'(op_slot) < CFG.num_slots;
+
+  // Execution
+  logic ram_free;
+  logic ram_req;
+  logic ram_we;
+  logic [ShadowAddrW-1:0] ram_addr;
+  logic sw_ram;
+  logic respond;
+  logic rsp_err;
+  logic [31:0] rsp_data;
+  logic [BG_SLOTS-1:0] commit_set;
+  logic to_data_wait;
+  logic to_tpl;
+  logic stat_rd;
+
+  assign ram_free = !commit_ram_req;
+
+  always_comb begin
+    respond = 1'b0;
+    rsp_err = 1'b0;
+    rsp_data = '0;
+    sw_ram = 1'b0;
+    commit_set = '0;
+    to_data_wait = 1'b0;
+    to_tpl = 1'b0;
+    stat_rd = 1'b0;
+    unique case (state_q)
+      StExec: begin
+        if (is_shadow && slot_ok) begin
+          if (op_write_q && pending_q[op_slot]) begin
+            respond = 1'b1;
+            rsp_err = 1'b1;
+          end else if (ram_free) begin
+            sw_ram = 1'b1;
+            respond = op_write_q;
+            to_data_wait = !op_write_q;
+          end
+        end else if (is_commit_regs && op_addr_q[7:2] == 6'd0) begin
+          respond = 1'b1;
+          rsp_data = 32'(pending_q);
+          commit_set = op_write_q ? (op_wdata_q[BG_SLOTS-1:0] & SlotMask) : '0;
+        end else if (is_commit_regs && op_addr_q[7:2] == 6'd1) begin
+          respond  = 1'b1;
+          rsp_data = 32'(enabled_q);
+        end else if (is_status && slot_ok && 32'(status_word) < StatusWords) begin
+          if (op_write_q) begin
+            respond = 1'b1;
+          end else begin
+            stat_rd = 1'b1;
+            to_data_wait = 1'b1;
+          end
+        end else if (is_template && slot_ok) begin
+          if (op_write_q && enabled_q[op_slot]) begin
+            respond = 1'b1;
+            rsp_err = 1'b1;
+          end else begin
+            to_tpl = 1'b1;
+          end
+        end else begin
+          respond = 1'b1;
+          rsp_err = 1'b1;
+        end
+      end
+      StDataWait: begin
+        respond  = 1'b1;
+        rsp_data = data_from_stat_q ? stat_rd_data_i : ram_rdata;
+      end
+      StTplReq: begin
+        respond = op_write_q && tpl_req_ready_i;
+      end
+      StTplRsp: begin
+        respond  = tpl_rsp_valid_i;
+        rsp_data = tpl_rsp_i.data;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      op_write_q <= 1'b0;
+      op_addr_q <= '0;
+      op_wdata_q <= '0;
+      data_from_stat_q <= 1'b0;
+      rsp_valid_o <= 1'b0;
+      rsp_o <= '0;
+    end else begin
+      rsp_valid_o <= respond;
+      if (respond) begin
+        rsp_o.err   <= rsp_err;
+        rsp_o.rdata <= (op_write_q || rsp_err) ? '0 : rsp_data;
+      end
+      unique case (state_q)
+        StIdle: begin
+          if (bus_valid_i && bus_req_i.tgt == TGT_SLOT) begin
+            state_q <= StExec;
+            op_write_q <= bus_req_i.write;
+            op_addr_q <= bus_req_i.addr;
+            op_wdata_q <= bus_req_i.wdata;
+          end
+        end
+        StExec: begin
+          if (respond) begin
+            state_q <= StIdle;
+          end else if (to_data_wait) begin
+            state_q <= StDataWait;
+            data_from_stat_q <= stat_rd;
+          end else if (to_tpl) begin
+            state_q <= StTplReq;
+          end
+        end
+        StDataWait: state_q <= StIdle;
+        StTplReq: begin
+          if (tpl_req_ready_i) begin
+            state_q <= op_write_q ? StIdle : StTplRsp;
+          end
+        end
+        StTplRsp: begin
+          if (tpl_rsp_valid_i) begin
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Pending and enabled slots
+  logic [BG_SLOTS-1:0] done_onehot;
+  assign done_onehot = done ? (BG_SLOTS'(1) << done_slot) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      enabled_q <= '0;
+    end else begin
+      pending_q <= (pending_q & ~(done_pending ? done_onehot : '0)) | commit_set;
+      if (done && done_accept) begin
+        enabled_q[done_slot] <= done_enable;
+      end
+    end
+  end
+
+  assign pending_o = pending_q;
+  assign enabled_o = enabled_q;
+
+  // Shadow RAM
+  assign ram_req = commit_ram_req || sw_ram;
+  assign ram_we = !commit_ram_req && sw_ram && op_write_q;
+  assign ram_addr = commit_ram_req ? commit_ram_addr : {op_slot, op_word};
+
+  bg_ram_sp #(
+      .DEPTH(ShadowDepth),
+      .WIDTH(32)
+  ) u_shadow (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(op_wdata_q),
+      .rdata_o(ram_rdata)
+  );
+
+  // Status and template access
+  function automatic logic [15:0] tap_sat(logic [15:0] value);
+    return (value == TapMin) ? TapMinSat : value;
+  endfunction
+
+  assign stat_rd_en_o = stat_rd;
+  assign stat_rd_slot_o = op_slot;
+  assign stat_rd_word_o = status_word;
+
+  assign tpl_req_valid_o = state_q == StTplReq;
+  always_comb begin
+    tpl_req_o = '0;
+    tpl_req_o.write = op_write_q;
+    tpl_req_o.slot = op_slot;
+    tpl_req_o.tap = op_addr_q[7:2];
+    tpl_req_o.data = op_write_q ? {tap_sat(op_wdata_q[31:16]), tap_sat(op_wdata_q[15:0])} : '0;
+  end
+
+`ifndef SYNTHESIS
+  a_req_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bus_valid_i && bus_req_i.tgt == TGT_SLOT |-> state_q == StIdle);
+  a_tpl_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tpl_rsp_valid_i |-> state_q == StTplRsp);
+  a_tpl_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tpl_req_valid_o && !tpl_req_ready_i |=> tpl_req_valid_o && $stable(
+      tpl_req_o
+  ));
+  a_no_tpl_rsp_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !tpl_rsp_valid_i);
+  a_no_write_to_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_we |-> !pending_q[ram_addr[ShadowAddrW-1:BG_WORD_W]]);
+  a_pending_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~SlotMask) == '0);
+`endif
+
+endmodule
