@@ -12,7 +12,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-SUITES = ["lib", "tbase", "fe", "corr", "sched", "track", "ecd", "host", "model", "top"]
+SUITES = ["lib", "tbase", "fe", "corr", "sched", "track", "ecd", "host", "model", "formal", "top"]
 VERILATOR_BUILD = (
     "verilator --binary -j 2 --assert --timing --x-initial unique --x-assign unique "
     "-Wno-fatal -Wno-lint -Wno-style {defines} -f {flist} --top-module {top} -Mdir {dir} -o sim"
