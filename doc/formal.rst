@@ -1,0 +1,158 @@
+Formal proofs
+=============
+
+SymbiYosys proves the scheduler's job queue and the ring writer's pointer
+logic. Each proof puts the unit in a small formal top together with a checker
+that holds an independent reference of what the unit must do. Every input is
+free, apart from the few environment rules listed below, and the proof starts
+in reset and allows another reset in any later cycle. The checkers are written
+so that the same properties run in simulation as concurrent SVA, with random
+traffic, in both simulators.
+
+``bash dv/formal/run.sh`` runs every proof, or a single one when it is given
+its name, and prints ``PASS`` or ``FAIL`` per proof and a count line. A proof
+that fails, ends undecided (an induction that does not close, for example) or
+runs past its time limit (20 minutes, ``FORMAL_TIMEOUT``) counts as failed.
+The files are in ``dv/formal``, and the runs go to ``build/formal/proofs``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 20 34
+
+   * - proof
+     - unit and size
+     - engine
+     - result
+   * - ``queue_flop4``
+     - ``bg_fifo``, 4 entries in flops, 4-bit payload
+     - abc pdr
+     - proved, unbounded (about 5 s)
+   * - ``queue_flop5``
+     - ``bg_fifo``, 5 entries in flops
+     - abc pdr
+     - proved, unbounded (about 15 s)
+   * - ``queue_ram4``
+     - ``bg_fifo``, 4 entries, RAM-backed (``FLOP_MAX_DEPTH`` 2)
+     - abc pdr
+     - proved, unbounded (about 10 s)
+   * - ``queue_ram5``
+     - ``bg_fifo``, 5 entries, RAM-backed
+     - abc pdr
+     - proved, unbounded (about 20 s)
+   * - ``ring_ptr``
+     - ``bg_host_ring_ptr``, 32-bit indices, 4 bursts, ring sizes 1 to 20
+     - smtbmc (yices), k-induction of length 10
+     - proved, unbounded (about 1 min)
+
+Job queue
+---------
+
+The scheduler's job queue is a ``bg_fifo`` of ``QUEUE_DEPTH`` (128) entries,
+RAM-backed. We prove the same module at 4 and 5 entries, once with the words
+in flops and once with ``FLOP_MAX_DEPTH`` lowered so that the RAM and the
+three-entry prefetch buffer are used. Five entries also checks pointers that
+wrap at a depth that is not a power of two. The FIFO never looks at its
+payload, so a 4-bit payload stands for the scheduler's entry.
+
+The checker counts the words held and follows two tagged words. The
+environment picks any pushed word as A and any later one as B. The checker
+records each one's payload and how many words are ahead of it, and lowers that
+count with every pop. The properties are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - property
+     - statement
+   * - count and flags
+     - ``count_o`` equals pushes minus pops and never exceeds the depth;
+       ``full_o``, ``empty_o`` and ``in_ready_o`` follow from it, so the
+       input refuses only when the queue is full
+   * - progress
+     - ``out_valid_o`` is high exactly when a word is held, so the word at the
+       head leaves in the cycle in which ``out_ready_i`` is high and a word
+       pushed into an empty queue is at the output one cycle later
+   * - tagged words
+     - when A (or B) has no word ahead of it, it is at the output with its own
+       payload; while both are held, A is ahead of B; B never leaves before A
+   * - stall
+     - while the output is valid and not taken, it stays valid with the same
+       payload in the next cycle
+
+Because the two tagged words and all other payloads are arbitrary, the tagged
+word properties say that every word leaves once, in push order, with the
+payload it was pushed with, so nothing is lost or duplicated.
+
+Ring writer pointers
+--------------------
+
+The checker keeps its own ``RING_WR``, ``next`` index and stop flag, and a
+list of the bursts in flight with the index each was taken at and whether it
+is still live. It decides from the host section's rule list what must happen
+to the record at the FIFO head and to each response. The proof runs at the
+design's 32-bit indices, so the wrap of the free-running indices is covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - property
+     - statement
+   * - head decision
+     - take, full drop, error drop and discard are exactly the rule list's
+       choice, at most one at a time, and ``pop_o`` is their OR
+   * - progress
+     - a record at the head waits only while the writer is enabled, not
+       stopped, the ring has room, and either four bursts are in flight or
+       the burst engine is busy
+   * - write index
+     - ``RING_WR`` advances by one for each OKAY of a live burst and at no
+       other time, and the burst it confirms was taken at index ``RING_WR``
+   * - next index
+     - ``next`` is ``RING_WR`` plus the live bursts; it returns to ``RING_WR``
+       on an error response
+   * - in flight
+     - at most four bursts are in flight, stale ones included, and
+       ``flight_o`` counts them; the logic's stale count matches the list
+   * - drop counting
+     - each response is either a live OKAY or exactly one response drop, and
+       ``err_o`` marks a live error only
+   * - no overwrite
+     - a record is taken only at an index less than ``2^RING_SIZE`` ahead of
+       ``RING_RD``, and ``RING_WR`` and ``next`` are never more than
+       ``2^RING_SIZE`` ahead of it
+
+The environment follows the interface specification: ``RING_SIZE`` is 1 to 20
+and changes only while the writer is disabled with nothing in flight and
+nothing unread, software moves ``RING_RD`` forward and never past
+``RING_WR``, and a response comes only for a burst in flight. Four helper
+invariants on the shape of the reference list (stale bursts first, live
+indices consecutive from ``RING_WR``) and the match of the logic's stale
+count let the induction close.
+
+What is not proved
+------------------
+
+* The job queue is proved at 4 and 5 entries, not at 128. Its RAM is the
+  behavioural array of ``bg_ram_tp``; the macro tiling used above 4,096 bits
+  is not in the proof.
+* The rest of the ring writer is not proved: the two input registers and
+  their arbitration, the 8-record FIFO in front of the pointer logic, the
+  burst engine, the drop marks (flags bit 9) and the drop counters'
+  saturation. The top-level ring scoreboard covers them in simulation.
+* Software that writes ``RING_RD`` backwards or past ``RING_WR``, or changes
+  ``RING_SIZE`` with records unread, is outside the proof.
+* The scheduler's own use of the queue (its free count and the token
+  reserve) is not part of these proofs.
+
+Simulation of the same properties
+---------------------------------
+
+Each proof has a testbench (``tb_queue_*``, ``tb_ring_ptr``) that drives the
+same formal top with random traffic on fixed seeds and runs the checker's
+properties as concurrent SVA, with the environment rules as assertions on the
+stimulus. The queue testbenches also compare every popped word with a plain
+queue, and the ring testbench requires a minimum number of takes, OKAYs,
+response drops, full and error drops, discards, waits at four bursts in flight
+and re-arms. Index wrap at 2^32 is not reached in simulation.

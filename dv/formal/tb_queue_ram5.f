@@ -1,0 +1,5 @@
+-f rtl/lib.f
+dv/formal/fv_queue_check.sv
+dv/formal/fv_queue_top.sv
+dv/formal/tb_queue_core.sv
+dv/formal/tb_queue_ram5.sv
