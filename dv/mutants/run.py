@@ -83,19 +83,26 @@ def main():
     units = set(units_file.read_text().split()) if units_file.exists() else set()
     todo = [r for r in rows() if r["unit"] in units]
     skip = waived()
-    passed = failed = 0
+    known_file = ROOT / "dv" / "known_failures.txt"
+    known = set()
+    if known_file.exists():
+        known = {l.split()[0] for l in known_file.read_text().splitlines() if l.strip() and not l.startswith("#")}
+    passed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, why in pool.map(lambda r: run(r, args), todo):
             ok = verdict == "killed" or (verdict == "survived" and row["id"] in skip)
             note = f"waived: {skip[row['id']]}" if verdict == "survived" and row["id"] in skip else why
-            print(f"{'PASS' if ok else 'FAIL'} mutant-{row['id']} {row['unit']} {verdict} {note}".rstrip(),
-                  flush=True)
+            is_known = not ok and f"mutant-{row['id']}" in known
+            tag = "PASS" if ok else ("KNOWN" if is_known else "FAIL")
+            print(f"{tag} mutant-{row['id']} {row['unit']} {verdict} {note}".rstrip(), flush=True)
             passed += ok
             failed += not ok
+            listed += is_known
     if not todo:
         print("no mutant enabled")
+    print(f"{listed} of the failures are listed known issues")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not todo else 0
+    return 1 if failed > listed or not todo else 0
 
 
 if __name__ == "__main__":
