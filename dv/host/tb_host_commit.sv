@@ -203,7 +203,7 @@ module tb_host_commit;
       1: return start[31:0];
       2: return start[63:32];
       4: return {8'($urandom), 24'($urandom_range(16 * 65535 + 2000, 24'hFF_FFFF))};
-      6: return {16'($urandom), 16'($urandom_range(320, 65535))};
+      6: return {16'($urandom), 16'(4 * $urandom_range(80, 16383))};
       8: return {17'($urandom), 7'($urandom_range(0, 64)), 8'($urandom)};
       default: return $urandom;
     endcase
@@ -367,7 +367,7 @@ module tb_host_commit;
       directed_commit(7, base);
       base[8][14:8]  = 7'd0;
       base[0][20:16] = 5'd1;
-      base[6][15:0]  = 16'hFFFF;
+      base[6][15:0]  = 16'hFFFC;
       base[4][23:0]  = 24'd2000;
       directed_commit(7, base);
     end
