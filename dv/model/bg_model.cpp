@@ -1,0 +1,921 @@
+// Top level of the reference model: cycle level, sample level, scheduler and commit
+
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+
+#include "bg_model_impl.h"
+
+using namespace bgm;
+
+const int BgModel::kCommitOpenCycles = 96;
+
+namespace {
+constexpr unsigned kFeDelayQ4 = 880;
+constexpr size_t kKeep250 = 1024;
+constexpr size_t kKeepTs = 4096;
+constexpr unsigned kMaxEventsPerTick = 8;
+
+inline bool due32(uint64_t x, uint64_t d) { return uint32_t(x - d) < 0x80000000u; }
+inline uint64_t g_int(unsigned __int128 g) { return uint64_t(g >> 32); }
+inline uint32_t g_frac(unsigned __int128 g) { return uint32_t(g); }
+const unsigned __int128 kMask96 = (((unsigned __int128)1) << 96) - 1;
+
+std::string hex(uint64_t v) {
+  char b[32];
+  snprintf(b, sizeof b, "0x%llx", (unsigned long long)v);
+  return b;
+}
+}  // namespace
+
+// ------------------------------------------------------------------------------------------------
+// Reset
+
+void BgModel::Impl::reset() {
+  tb.reset();
+  ctrl = 0;
+  div = 320;
+  adc_lat = 0;
+  fe_ctrl = 10;
+  start_lead = 2000;
+  sample_hi_latch = 0;
+  lost_count = adc_err_count = late_count = 0;
+  strobes = 0;
+  outstanding.clear();
+  samples_pushed = 0;
+  irq_status = irq_enable = 0;
+  lock_event = lock_mask = slip_event = slip_mask = commit_err = lock_state = 0;
+  ring_base_lo = ring_base_hi = ring_ctrl = ring_wr = ring_rd = ring_thresh = 0;
+  ring_size = 1;
+  ring_full_drop = ring_ovf_drop = ring_err_drop = 0;
+  ring_stopped = false;
+  acq_ctrl = acq_gri = acq_gri_frac = acq_folds = acq_code_m = acq_code_s = 0;
+  handoff_lead = 2000;
+  for (auto& t : acq_tap) t = 0;
+  notch_ctrl = 0;
+  for (auto& l : notch_cfg)
+    for (auto& c : l) c = 0;
+  ppm_ctrl = 0;
+  for (auto& o : ppm_offset) o = 0;
+  for (auto& l : ecd_w)
+    for (auto& w : l) w = 0;
+  for (unsigned s = 0; s < kSlots; s++) {
+    slot[s].pending = false;
+    slot[s].enabled = false;
+    slot[s].st_valid = false;
+    Sched& sc = sched[s];
+    sc.state = Main::kDisabled;
+    sc.p = 0;
+    sc.seq = sc.start_seq = 0;
+    sc.st_valid = false;
+    sc.adv_recent = false;
+    sc.pend_clear_cycle = 0;
+    sc.pend_clear_pushed = 0;
+  }
+  strobe_next = false;
+  prev_in = BgCycleIn();
+  ticks.clear();
+  fe[0].reset();
+  fe[1].reset();
+  m_count = 0;
+  s250.clear();
+  s250_base = 0;
+  ts_hist.clear();
+  ts_base = 0;
+  ideal_time = BgTime();
+  track.reset();
+  ecd.reset();
+  dropped_before = false;
+  last_record_cycle = last_record_pushed = 0;
+  commit_busy_until = 0;
+  irq_ambig = cerr_ambig = 0;
+  ambig_until = 0;
+  old_values.clear();
+  // records still in the block at reset are abandoned with it
+  records.clear();
+  pulse_records.clear();
+  drops_noted = 0;
+  tb_events.clear();
+  all_events.clear();
+  rec_prod_cycle.clear();
+  for (unsigned s = 0; s < kSlots; s++) slot_last_prod[s] = slot_last_match[s] = 0;
+}
+
+// ------------------------------------------------------------------------------------------------
+// Cycle level
+
+uint64_t BgModel::Impl::last_tick_n(uint64_t upto_cycle) const {
+  for (auto it = ticks.rbegin(); it != ticks.rend(); ++it)
+    if (it->cycle <= upto_cycle) return it->n;
+  return 0;
+}
+
+BgCycleOut BgModel::cycle(const BgCycleIn& in) {
+  Impl& m = *impl_;
+  m.cycle_mode = true;
+  const uint64_t x = m.tb.cycle_count();
+
+  if (x > 0) {
+    // pairing in cycle x - 1
+    const uint64_t c = x - 1;
+    const BgCycleIn& v = m.prev_in;
+    bool have = false, frame = false, inserted = false;
+    int16_t a = 0, b = 0;
+    BgTime ts;
+    if (v.adc_valid) {
+      if (!m.outstanding.empty()) {
+        have = true;
+        a = v.adc_a;
+        b = v.adc_b;
+        ts = m.outstanding.front().ts;
+        m.outstanding.pop_front();
+      } else {
+        frame = true;
+      }
+    } else if (!m.outstanding.empty() && c - m.outstanding.front().cycle >= m.adc_lat) {
+      have = true;
+      inserted = true;
+      frame = true;
+      ts = m.outstanding.front().ts;
+      m.outstanding.pop_front();
+    }
+    if (frame) {
+      m.remember(0x02C, 16, 1);
+      m.remember(0x200, 16, 1);
+      m.adc_err_count = sat_inc32(m.adc_err_count);
+      m.irq_status |= kIrqAdcFrame;
+    }
+    if (have) {
+      m.ticks.push_back({m.samples_pushed, c + 2});
+      if (m.ticks.size() > 64) m.ticks.pop_front();
+      m.sample(a, b, ts, inserted);
+    }
+
+    // divider at the end of cycle x - 1
+    if (!(m.ctrl & 1)) {
+      m.div_count = 0;
+      m.strobe_next = false;
+    } else {
+      m.strobe_next = m.div_count == 0;
+      m.div_count = m.div_count == 0 ? ((m.div - 1) & 1023) : m.div_count - 1;
+    }
+  }
+
+  BgCycleOut out = m.tb.cycle();
+  out.adc_sample = x > 0 && m.strobe_next;
+  if (out.adc_sample) {
+    m.outstanding.push_back({m.strobes, x, out.now});
+    m.strobes++;
+  }
+  if (x == 0) m.strobe_next = false;
+  m.prev_in = in;
+  out.irq = (m.irq_status_view() & m.irq_enable) != 0;
+  return out;
+}
+
+const BgTbase& BgModel::tbase() const { return impl_->tb; }
+uint64_t BgModel::cycle_count() const { return impl_->tb.cycle_count(); }
+
+// ------------------------------------------------------------------------------------------------
+// Sample level
+
+void BgModel::push_sample(int16_t a, int16_t b, const BgTime& ts, bool inserted) {
+  impl_->sample(a, b, ts, inserted);
+}
+
+void BgModel::adc_sample(int16_t a, int16_t b) {
+  Impl& m = *impl_;
+  BgTime ts = m.ideal_time;
+  ts.frac &= 0xFFFF0000u;
+  m.strobes++;
+  m.sample(a, b, ts, false);
+  uint64_t inc = m.tb.inc();
+  m.ideal_time = BgTbase::add(m.ideal_time, (__int128)inc * m.div);
+}
+
+void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted) {
+  (void)inserted;
+  const uint64_t n = samples_pushed++;
+  if (!cycle_mode && strobes < samples_pushed) strobes = samples_pushed;
+  ts_hist.push_back(ts);
+  if (ts_hist.size() > kKeepTs) {
+    ts_hist.pop_front();
+    ts_base++;
+  }
+
+  // front end
+  int16_t x[2] = {a, b};
+  BgCplx16 o[2];
+  bool out = false;
+  for (int l = 0; l < 2; l++) {
+    fe[l].set_dc_shift(fe_ctrl & 15);
+    bool h62 = false;
+    BgCplx16 o62;
+    out = fe[l].push(n, x[l], &o[l], &h62, &o62);
+  }
+  if (out) {
+    s250.push_back({o[0], o[1]});
+    m_count++;
+    if (s250.size() > kKeep250) {
+      s250.pop_front();
+      s250_base++;
+    }
+  }
+
+  run_events(n);
+}
+
+void BgModel::Impl::run_events(uint64_t n) {
+  if (!(ctrl & 2)) return;
+  for (unsigned s = 0; s < cfg.num_slots && s < kSlots; s++) {
+    for (unsigned k = 0; k < kMaxEventsPerTick; k++) {
+      Sched& sc = sched[s];
+      const SlotWords& w = slot[s].active;
+      bool fired = false;
+      switch (sc.state) {
+        case Main::kDisabled: break;
+        case Main::kToken:
+          if (due32(n, g_int(sc.g))) {
+            do_token(s, n);
+            fired = true;
+          }
+          break;
+        case Main::kWindow: {
+          if (m_count == 0) break;
+          BgWindow win = bg_window_place(g_int(sc.g), g_frac(sc.g), sc.p, w.spacing(), w.track_pt(),
+                                         kFeDelayQ4);
+          if (due32(m_count - 1, win.m0 + 78)) {
+            do_window(s);
+            fired = true;
+          }
+          break;
+        }
+        case Main::kAdvance: {
+          uint64_t d = g_int(sc.g) + w.gri_int() - 768;
+          if (due32(n, d)) {
+            do_advance(s, n);
+            fired = true;
+          }
+          break;
+        }
+      }
+      if (!fired) break;
+    }
+  }
+}
+
+void BgModel::Impl::do_token(unsigned s, uint64_t n) {
+  Sched& sc = sched[s];
+  const SlotWords& w = slot[s].active;
+  BgCorrRsp r;
+  r.res = BgRes::kToken;
+  BgJob& j = r.job;
+  j.token = true;
+  j.slot = s;
+  j.seq = sc.seq;
+  j.parity = sc.parity;
+  j.start = sc.start_flag;
+  j.late = sc.late_flag;
+  j.g_int = g_int(sc.g);
+  j.g_frac = g_frac(sc.g);
+  j.npulses = w.npulses();
+  uint64_t gi = g_int(sc.g);
+  if (uint32_t(n - gi) < 16 && gi >= ts_base && gi < ts_base + ts_hist.size()) {
+    j.ts = ts_hist[gi - ts_base];
+  } else {
+    j.lost = true;
+    warn("slot " + std::to_string(s) + ": token handled after its tick left the history");
+  }
+  sc.start_flag = false;
+  sc.late_flag = false;
+  sc.p = 0;
+  sc.state = Main::kWindow;
+  if (job_hook) job_hook(r);
+  pulse_group_ts[s] = j.ts;
+  BgGroup g;
+  track.result(r, &g);
+}
+
+void BgModel::Impl::do_window(unsigned s) {
+  Sched& sc = sched[s];
+  const SlotWords& w = slot[s].active;
+  const unsigned p = sc.p;
+  BgWindow win = bg_window_place(g_int(sc.g), g_frac(sc.g), p, w.spacing(), w.track_pt(), kFeDelayQ4);
+  BgCorrRsp r;
+  BgJob& j = r.job;
+  j.slot = s;
+  j.seq = sc.seq;
+  j.parity = sc.parity;
+  j.pulse = p;
+  j.last = p + 1 >= w.npulses();
+  j.data = (w.data_mask() >> p) & 1;
+  j.code_neg = ((sc.parity ? w.code_b() : w.code_a()) >> p) & 1;
+  j.m0 = uint32_t(win.m0);
+  j.sub = win.sub;
+  j.ntaps = w.ntaps();
+  j.g_int = g_int(sc.g);
+  j.g_frac = g_frac(sc.g);
+  j.npulses = w.npulses();
+
+  // cross-rate blanking and cancelling are outside the model: flag any overlap with another station
+  {
+    uint64_t first = g_int(sc.g) + uint64_t(p) * w.spacing() - w.track_pt();
+    uint64_t last = first + 4 * w.ntaps() - 1;
+    for (unsigned o = 0; o < cfg.num_slots && o < kSlots; o++) {
+      if (o == s || !slot[o].enabled || slot[o].active.station() == w.station()) continue;
+      const SlotWords& ow = slot[o].active;
+      const Sched& os = sched[o];
+      for (int gshift = -1; gshift <= 1; gshift++) {
+        int64_t g0 = int64_t(g_int(os.g)) + gshift * int64_t(ow.gri_int());
+        for (unsigned q = 0; q < ow.npulses(); q++) {
+          int64_t f = g0 + int64_t(q) * ow.spacing() - ow.track_pt();
+          int64_t l = f + 4 * ow.ntaps() - 1;
+          if (f <= int64_t(last) + 68 && l + 68 >= int64_t(first)) {
+            warn("slot " + std::to_string(s) + " pulse " + std::to_string(p) + " overlaps slot " +
+                 std::to_string(o) + ": cross-rate blanking is not modelled");
+            gshift = 2;
+            break;
+          }
+        }
+      }
+    }
+  }
+
+  // correlator: window samples m0 .. m0 + 14 + NT, LOST when the oldest is overwritten
+  const unsigned nt = j.ntaps;
+  uint64_t mlast = m_count - 1;
+  int64_t dist = int64_t(int32_t(uint32_t(mlast - win.m0)));
+  if (dist >= 252 || win.m0 < s250_base) {
+    remember_chain(s);
+    r.res = BgRes::kLost;
+    lost_count = sat_inc32(lost_count);
+    irq_status |= kIrqLostWindow;
+  } else {
+    if (dist >= 240)
+      warn("slot " + std::to_string(s) + ": window issued close to the sample ring's reach");
+    r.res = BgRes::kOk;
+    std::vector<BgCplx16> s0(15 + nt), s1(15 + nt);
+    for (unsigned i = 0; i < 15 + nt; i++) {
+      const auto& e = s250[win.m0 + i - s250_base];
+      s0[i] = e.first;
+      s1[i] = e.second;
+    }
+    r.c0 = bg_corr_window(s0.data(), slot[s].tmpl, nt, j.code_neg);
+    r.c1 = bg_corr_window(s1.data(), slot[s].tmpl, nt, j.code_neg);
+  }
+
+  if (j.last) {
+    sc.state = Main::kAdvance;
+  } else {
+    sc.p = p + 1;
+  }
+  if (job_hook) job_hook(r);
+  BgGroup g;
+  std::vector<BgPpmPulse> ppm;
+  bool closed = track.result(r, &g, &ppm);
+  if (cfg.ppm_en && (ppm_ctrl & 1) && (ring_ctrl & 1)) {
+    for (const BgPpmPulse& q : ppm) {
+      BgRecord pr;
+      pr.beat[0] = 0x02 | (uint64_t(s) << 8) | (uint64_t(q.seq) << 16) | (uint64_t(q.pulse & 15) << 60);
+      const BgTime& t = pulse_group_ts[s];
+      pr.beat[1] = uint64_t(t.ns) | (uint64_t(uint32_t(t.sec)) << 32);
+      pulse_records.push_back(pr);
+    }
+  }
+  if (closed) group_done(g);
+}
+
+void BgModel::Impl::group_done(const BgGroup& g) {
+  remember_chain(g.hdr.slot);
+  BgRecord rec;
+  BgUpd upd;
+  std::string why;
+  if (group_hook) group_hook(g);
+  if (trace) {
+    const BgGrpHdr& h = g.hdr;
+    fprintf(stderr,
+            "model: slot %u seq %u G %llu+%08x measured %u coast %d phase_err %d step %lld rate %lld env_err %d "
+            "snr %d lock %d carrier_phase %08x sub %08x\n",
+            h.slot, h.seq, (unsigned long long)h.g_int, h.g_frac, h.measured, int(h.coast), h.phase_err,
+            (long long)h.phase_step, (long long)h.rate, h.env_err, h.snr, int(h.lock), h.carrier_phase, h.sub);
+    for (int d = 0; d < 16; d++)
+      fprintf(stderr, "model:   P[%d] %lld %lld\n", d, (long long)g.p[d].re, (long long)g.p[d].im);
+    const BgTrack::SnrDebug& sd = track.last_snr();
+    fprintf(stderr, "model:   snr num %llu den %llu Q %llu snr_g %d\n", (unsigned long long)sd.num,
+            (unsigned long long)sd.den, (unsigned long long)sd.q, sd.snr_g);
+  }
+  // levels and events the ECD unit samples when the group enters it
+  while (!tb_events.empty() && tb_events.front() <= now_cycle()) {
+    ecd.time_event();
+    tb_events.pop_front();
+  }
+  uint64_t inc = cycle_mode ? tb.stat_inc(now_cycle() ? now_cycle() - 1 : 0) : tb.inc();
+  if (cycle_mode && tb.slew_active())
+    warn("group record made while a slew runs: the TOAs' sample period depends on the record's cycle");
+  ecd.set_div(div & 1023, inc);
+  ecd.set_notch(cfg.notch_en, 0, 0, 0, 0);
+  bool ok = ecd.group(g, &rec, &upd, &why);
+  if (!why.empty()) error("slot " + std::to_string(g.hdr.slot) + " seq " + std::to_string(g.hdr.seq) + ": " + why);
+  if (update_hook) update_hook(upd);
+  const unsigned s = g.hdr.slot;
+  Sched& sc = sched[s];
+
+  // update store: classified against the slot's seq now (the chain is assumed in time)
+  if (sc.state != Main::kDisabled) {
+    uint16_t age = uint16_t(sc.seq - upd.seq), span = uint16_t(sc.seq - sc.start_seq);
+    if (age <= span) {
+      if (age != 0) {
+        sc.st_late = true;
+        late_count = sat_inc32(late_count);
+        irq_status |= kIrqLateUpdate;
+      }
+      sc.st_valid = true;
+      sc.st_phase += upd.phase_step;
+      sc.st_cycle += upd.cycle_shift;
+      sc.st_rate = upd.rate;
+    }
+  }
+
+  if (!ok) {
+    warn("slot " + std::to_string(s) + " seq " + std::to_string(g.hdr.seq) + ": no record: " + why);
+    return;
+  }
+  // records leaving the FIFO while the ring is disabled are discarded without a trace
+  if (ring_ctrl & 1) records.push_back(rec);
+  rec_prod_cycle[(uint32_t(s) << 16) | rec.seq()] = now_cycle();
+  last_record_cycle = now_cycle();
+  last_record_pushed = samples_pushed;
+
+  // status block and lock and slip events (host section, slot status)
+  if (s < cfg.num_slots) {
+    Slot& sl = slot[s];
+    sl.st_valid = true;
+    sl.st_state = (uint32_t(uint8_t(rec.cycle())) << 8) | (uint32_t(rec.seq()) << 16);
+    sl.st_snr = uint16_t(rec.snr());
+    sl.st_ecd = uint16_t(rec.ecd());
+    sl.st_ctoa = uint32_t(rec.ctoa());
+    sl.st_etoa = uint32_t(rec.etoa());
+    sl.st_time_ns = rec.time_ns();
+    bool lock = rec.flags() & BgRecord::kLock;
+    if (lock != bool((lock_state >> s) & 1)) {
+      lock_event |= 1u << s;
+      lock_state ^= 1u << s;
+    }
+    if (rec.flags() & BgRecord::kSlip) slip_event |= 1u << s;
+  }
+}
+
+void BgModel::Impl::do_advance(unsigned s, uint64_t n) {
+  Sched& sc = sched[s];
+  const SlotWords& w = slot[s].active;
+  if (sc.st_valid) sc.r = sc.st_rate;
+  __int128 delta = ((__int128)w.gri_int() << 32) + w.gri_frac() + sc.r + sc.st_phase +
+                   ((__int128)(10 * sc.st_cycle) << 32);
+  sc.g = (unsigned __int128)((__int128)sc.g + delta) & kMask96;
+  sc.late_flag = sc.st_late;
+  sc.st_valid = false;
+  sc.st_late = false;
+  sc.st_phase = 0;
+  sc.st_cycle = 0;
+  sc.seq++;
+  sc.parity = !sc.parity;
+  sc.p = 0;
+  sc.state = Main::kToken;
+
+  sc.adv_recent = true;
+  sc.adv_n = n;
+  sc.adv_cycle = ticks.empty() ? now_cycle() : ticks.back().cycle;
+  if (slot[s].pending) take_commit(s, n, n + 1, true);
+}
+
+// Commit at the commit point. n_lo..n_hi is the range of sample indices the host may have latched.
+void BgModel::Impl::take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool at_advance) {
+  Slot& sl = slot[s];
+  Sched& sc = sched[s];
+  const SlotWords& w = sl.shadow;
+  // The host answers a grant 21 to 38 cycles after taking it, one grant at a time, and the scheduler
+  // grants within a few cycles of the request or the advance, so the answer lands within this window.
+  const uint64_t grant = now_cycle() + (at_advance ? 96 : 8);
+  const uint64_t start = commit_busy_until > grant ? commit_busy_until : grant;
+  commit_busy_until = start + 40;
+  const uint64_t answer_by = commit_busy_until + 24;
+  remember(0x218, answer_by - now_cycle(), 2);
+  remember(0x200, answer_by - now_cycle(), 2);
+  sl.pending = false;
+  sc.adv_recent = false;
+  sc.pend_clear_cycle = answer_by;
+  sc.pend_clear_pushed = samples_pushed + 1;
+
+  const unsigned p = w.npulses(), sp = w.spacing(), gri = w.gri_int(), nt = w.ntaps_raw();
+  bool bad = p == 0 || p > 16 || sp < 320 || (sp & 3) != 0 || nt > 64;
+  if (!bad && uint64_t(gri) < uint64_t(p - 1) * sp + 2000) bad = true;
+  bool enabling = w.enable() && (!sl.enabled || w.restart());
+  auto start_ok = [&](uint64_t n) {
+    int64_t d = int64_t(w.start_int() - n);
+    return d >= int64_t(start_lead & 0xFFFFFF) && d <= (int64_t(1) << 30);
+  };
+  if (!bad && enabling) {
+    bool lo = start_ok(n_lo), hi = start_ok(n_hi);
+    bool ok = lo;
+    if (lo != hi) {
+      if (commit_resolver) {
+        ok = commit_resolver(s, n_lo);
+      } else {
+        warn("slot " + std::to_string(s) + ": start check at its limit, outcome assumed");
+      }
+    }
+    if (!ok) bad = true;
+  }
+  if (trace)
+    fprintf(stderr, "model: cycle %llu commit slot %u %s: n %llu..%llu ctrl %08x start %llu pulses %08x gri %08x track %08x enabled %d\n",
+            (unsigned long long)now_cycle(), s, bad ? "refused" : "accepted", (unsigned long long)n_lo,
+            (unsigned long long)n_hi, w.w[0], (unsigned long long)w.start_int(), w.w[6], w.w[4], w.w[8], int(sl.enabled));
+  sc.last_refused = bad;
+  if (bad) {
+    commit_err |= 1u << s;
+    irq_status |= kIrqCommitRefused;
+    if (sl.enabled && !at_advance) {
+      // refused commit of an enabled slot outside an advance cannot happen
+    }
+    return;
+  }
+
+  // accepted: every unit takes the 16 words
+  bool was_enabled = sl.enabled;
+  sl.active = w;
+  for (unsigned k = 0; k < 16; k++) {
+    track.cfg_word(s, k, w.w[k]);
+    ecd.cfg_word(s, k, w.w[k]);
+  }
+  if (!w.enable()) {
+    sl.enabled = false;
+    sc.state = Main::kDisabled;
+    sc.st_valid = false;
+    sc.st_late = false;
+    sc.st_phase = 0;
+    sc.st_cycle = 0;
+    return;
+  }
+  sl.enabled = true;
+  if (!was_enabled || w.restart()) {
+    sc.g = (((unsigned __int128)w.start_int()) << 32) | w.start_frac();
+    sc.r = 0;
+    sc.parity = false;
+    sc.start_seq = sc.seq;
+    sc.st_valid = false;
+    sc.st_late = false;
+    sc.st_phase = 0;
+    sc.st_cycle = 0;
+    sc.start_flag = true;
+    sc.late_flag = false;
+  }
+  sc.p = 0;
+  sc.state = Main::kToken;
+}
+
+// ------------------------------------------------------------------------------------------------
+// Public wrappers
+
+BgModel::BgModel(const BgConfig& cfg) : impl_(new Impl(cfg)) {
+  impl_->reset();
+  impl_->trace = getenv("BG_MODEL_TRACE") != nullptr;
+}
+BgModel::~BgModel() = default;
+void BgModel::reset() { impl_->reset(); }
+
+int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb) {
+  Impl& m = *impl_;
+  if (m.trace)
+    fprintf(stderr, "model: cycle %llu write %04x %08x strb %x dut %d\n", (unsigned long long)m.now_cycle(), addr,
+            data, wstrb, dut_resp);
+  int want;
+  if (wstrb != 0xF || (addr & 3)) {
+    want = kSlverr;
+  } else if (addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) < m.cfg.num_slots &&
+             !m.slot[(addr - 0x1000) >> 6].pending &&
+             (m.cycle_mode ? m.now_cycle() < m.sched[(addr - 0x1000) >> 6].pend_clear_cycle
+                           : m.samples_pushed < m.sched[(addr - 0x1000) >> 6].pend_clear_pushed)) {
+    // shadow write racing the end of a commit: either answer is legal, the model follows the DUT
+    unsigned s = (addr - 0x1000) >> 6;
+    if (dut_resp == kOkay) {
+      m.slot[s].shadow.w[(addr >> 2) & 15] = data;
+      return kOkay;
+    }
+    if (dut_resp == kSlverr) return kSlverr;
+    m.warn("shadow write of slot " + std::to_string(s) + " racing its commit, OKAY assumed");
+    m.slot[s].shadow.w[(addr >> 2) & 15] = data;
+    return -1;
+  } else if (addr >= 0x4000 && addr < 0x6000 && unsigned((addr - 0x4000) >> 8) < m.cfg.num_slots &&
+             (m.cycle_mode ? m.now_cycle() < m.sched[(addr - 0x4000) >> 8].pend_clear_cycle
+                           : m.samples_pushed < m.sched[(addr - 0x4000) >> 8].pend_clear_pushed)) {
+    // template write racing a commit that changes SLOT_ENABLED: either answer is legal
+    unsigned s = (addr - 0x4000) >> 8;
+    bool en = m.slot[s].enabled;
+    m.slot[s].enabled = dut_resp == kSlverr;
+    if (dut_resp < 0) m.slot[s].enabled = en;
+    int r = m.write(addr, data);
+    m.slot[s].enabled = en;
+    if (dut_resp < 0) m.warn("template write of slot " + std::to_string(s) + " racing its commit");
+    return dut_resp < 0 ? -1 : r;
+  } else {
+    uint32_t before_commit_req = 0;
+    if (addr == 0x1800) {
+      for (unsigned s = 0; s < m.cfg.num_slots; s++)
+        if (((data >> s) & 1) && !m.slot[s].pending) before_commit_req |= 1u << s;
+    }
+    if ((addr == 0x200 || addr == 0x218) && wstrb == 0xF) {
+      // a clear that meets a refusal the host may not have answered yet leaves the bit open
+      for (unsigned s = 0; s < m.cfg.num_slots; s++) {
+        const Impl::Sched& sc = m.sched[s];
+        bool in_flight = m.cycle_mode ? m.now_cycle() < sc.pend_clear_cycle : m.samples_pushed < sc.pend_clear_pushed;
+        if (!in_flight || !sc.last_refused) continue;
+        if (addr == 0x200 && (data & kIrqCommitRefused)) m.irq_ambig |= kIrqCommitRefused;
+        if (addr == 0x218 && ((data >> s) & 1)) m.cerr_ambig |= 1u << s;
+        if (sc.pend_clear_cycle > m.ambig_until) m.ambig_until = sc.pend_clear_cycle;
+      }
+    }
+    want = m.write(addr, data);
+    if (addr == 0x100 && want == kOkay) {
+      uint32_t b = data & 0x1F;
+      bool event = b == 1 || b == 2 || (b == 4 && m.tb.reg_read_slew_cycles() != 0);
+      if (event) {
+        uint64_t ev = (m.now_cycle() ? m.now_cycle() - 1 : 0) + 9;
+        m.tb_events.push_back(ev);
+        m.all_events.push_back(ev);
+        if (m.all_events.size() > 256) m.all_events.pop_front();
+      }
+    }
+    if (addr == 0x1800 && want == kOkay) {
+      // the host latches the last tick's n at the grant, a few cycles after the write
+      uint64_t last_n = m.cycle_mode ? m.last_tick_n(m.now_cycle() ? m.now_cycle() - 1 : 0)
+                                     : (m.samples_pushed ? m.samples_pushed - 1 : 0);
+      unsigned queued = 0;
+      for (unsigned s = 0; s < m.cfg.num_slots; s++) {
+        if (!((before_commit_req >> s) & 1)) continue;
+        Impl::Sched& sc = m.sched[s];
+        sc.req_cycle = m.now_cycle();
+        sc.req_pushed = m.samples_pushed;
+        if (!m.slot[s].enabled) {
+          // granted at once; the host handles grants one at a time, about 40 cycles each
+          queued++;
+          uint64_t spread = m.cycle_mode ? (40 * queued + 16) / (m.div ? m.div : 320) + 1 : 1;
+          m.take_commit(s, last_n, last_n + spread, false);
+        } else if (sc.adv_recent) {
+          // request after the advance tick: taken there, open, or next advance
+          uint64_t age = m.cycle_mode ? (m.now_cycle() - 1 - sc.adv_cycle) : 0;
+          bool taken = false;
+          if (m.cycle_mode && m.now_cycle() - 1 <= sc.adv_cycle) {
+            taken = true;
+          } else if (m.cycle_mode ? age <= uint64_t(kCommitOpenCycles)
+                                  : m.samples_pushed == sc.adv_n + 1) {
+            if (m.commit_resolver) {
+              taken = m.commit_resolver(s, sc.adv_n);
+            } else {
+              m.warn("commit of slot " + std::to_string(s) + " in the open window after advance " +
+                     std::to_string(sc.adv_n) + ", next advance assumed");
+            }
+          }
+          if (taken) {
+            // the slot's channels handle nothing between the advance and its token
+            m.take_commit(s, sc.adv_n, sc.adv_n + 2, true);
+          }
+        }
+      }
+    }
+    if (addr == 0x030C && want == kOkay &&
+        (m.cycle_mode ? m.now_cycle() < m.last_record_cycle + 30000 : m.samples_pushed < m.last_record_pushed + 1000) &&
+        m.last_record_pushed)
+      m.warn("RING_CTRL written while a record may be on its way: whether it is written is open");
+    if (addr == 0x0010 && want == kOkay && !(data & 2)) {
+      for (unsigned s = 0; s < m.cfg.num_slots; s++)
+        if (m.slot[s].enabled) {
+          m.warn("SCHED_EN cleared with slots enabled: late windows and tokens are modelled only roughly");
+          break;
+        }
+    }
+    if (addr >= 0x800 && addr < 0x880 && want == kOkay) {
+      int16_t w0[16], w1[16];
+      for (int j = 0; j < 16; j++) {
+        w0[j] = int16_t(m.ecd_w[0][j]);
+        w1[j] = int16_t(m.ecd_w[1][j]);
+      }
+      m.ecd.set_weights(w0, w1);
+    }
+  }
+  if (dut_resp >= 0 && want >= 0 && dut_resp != want) {
+    m.error("write " + hex(addr) + " data " + hex(data) + ": response " + std::to_string(dut_resp) +
+            ", expected " + std::to_string(want));
+  }
+  return want;
+}
+
+int BgModel::reg_read(uint16_t addr, uint32_t* data) {
+  Impl& m = *impl_;
+  if (addr == 0x020) {
+    // last tick at the performing edge
+    uint64_t last;
+    if (m.cycle_mode) {
+      uint64_t e = m.now_cycle() >= 2 ? m.now_cycle() - 2 : 0;
+      last = m.last_tick_n(e);
+    } else {
+      last = m.samples_pushed ? m.samples_pushed - 1 : 0;
+    }
+    m.sample_hi_latch = uint32_t(last >> 32);
+    *data = uint32_t(last);
+    return kOkay;
+  }
+  return m.read(addr, data);
+}
+
+bool BgModel::reg_check(uint16_t addr, uint32_t dut_data, int dut_resp, std::string* why) {
+  Impl& m = *impl_;
+  uint32_t want = 0;
+  std::vector<uint32_t> allowed;
+  int rc;
+  if (addr == 0x020 && m.cycle_mode) {
+    uint64_t e = m.now_cycle() >= 2 ? m.now_cycle() - 2 : 0;
+    uint64_t a = m.last_tick_n(e), b = m.last_tick_n(e ? e - 1 : 0);
+    rc = reg_read(addr, &want);
+    allowed = {uint32_t(a), uint32_t(b)};
+    if (dut_data == uint32_t(b)) m.sample_hi_latch = uint32_t(b >> 32);
+  } else if (addr == 0x134) {
+    rc = reg_read(addr, &want);
+    allowed = {want, m.tb.reg_read_alt()};
+  } else if (addr == 0x200 && m.irq_ambig) {
+    rc = reg_read(addr, &want);
+    allowed = {want};
+    const uint32_t ring = (1u << 2) | (1u << 3) | (1u << 4);
+    if (((dut_data ^ want) & ~m.irq_ambig & ~ring) == 0) allowed.push_back(dut_data);
+    if (!m.cycle_mode || m.now_cycle() > m.ambig_until) {
+      // the answer has come: follow the design's outcome, which is one the specification allows
+      m.irq_status = (m.irq_status & ~m.irq_ambig) | (dut_data & m.irq_ambig);
+      m.irq_ambig = 0;
+    }
+  } else if (addr == 0x1800 || addr == 0x1804 || addr == 0x218) {
+    // the host answers grants one at a time, some cycles after the model takes the commits, so each
+    // recently committed slot's bit may still show its old value
+    rc = reg_read(addr, &want);
+    uint32_t free_bits = 0;
+    for (unsigned s = 0; s < m.cfg.num_slots; s++) {
+      bool recent = m.cycle_mode ? m.now_cycle() < m.sched[s].pend_clear_cycle
+                                 : m.samples_pushed < m.sched[s].pend_clear_pushed;
+      if (recent) free_bits |= 1u << s;
+    }
+    if (addr == 0x218) {
+      free_bits |= m.cerr_ambig;
+      if (m.cerr_ambig && (!m.cycle_mode || m.now_cycle() > m.ambig_until)) {
+        m.commit_err = (m.commit_err & ~m.cerr_ambig) | (dut_data & m.cerr_ambig);
+        m.cerr_ambig = 0;
+      }
+    }
+    allowed = {want};
+    if (free_bits && ((dut_data ^ want) & ~free_bits) == 0) allowed.push_back(dut_data);
+  } else {
+    rc = reg_read(addr, &want);
+    allowed = {want};
+  }
+  if (!reg_known(addr)) return true;
+  auto ol = m.old_values.find(addr);
+  if (ol != m.old_values.end()) {
+    for (const auto& o : ol->second) {
+      bool recent = m.cycle_mode ? m.now_cycle() <= o.cycle + o.cycles_ok : m.samples_pushed <= o.pushed + o.samples_ok;
+      if (recent) allowed.push_back(o.value);
+    }
+  }
+  if (addr == 0x200) {
+    // ring writer causes follow the memory's timing, which the model does not follow
+    const uint32_t ring = (1u << 2) | (1u << 3) | (1u << 4);
+    for (uint32_t& v : allowed) v &= ~ring;
+    dut_data &= ~ring;
+  }
+  if (dut_resp != rc) {
+    *why = "read " + hex(addr) + ": response " + std::to_string(dut_resp) + ", expected " + std::to_string(rc);
+    return false;
+  }
+  for (uint32_t v : allowed)
+    if (v == dut_data) return true;
+  *why = "read " + hex(addr) + ": got " + hex(dut_data) + ", expected " + hex(want);
+  if (allowed.size() > 1) *why += " or " + hex(allowed[1]);
+  return false;
+}
+
+bool BgModel::reg_known(uint16_t addr) const { return impl_->known(addr); }
+
+std::deque<BgRecord>& BgModel::records() { return impl_->records; }
+
+void BgModel::note_drop() { impl_->drops_noted++; }
+
+bool BgModel::match_record(const BgRecord& dut, std::string* why) {
+  Impl& m = *impl_;
+  if (dut.type() == 0x02) {
+    // data-pulse records: the data-pulse section is outside the model, so only the ids and the group
+    // time of the interface specification are compared
+    if (!m.pulse_warned) {
+      m.warn("pulse records: beats 2 and 3 (data-pulse measurement) are not modelled");
+      m.pulse_warned = true;
+    }
+    for (auto it = m.pulse_records.begin(); it != m.pulse_records.end(); ++it) {
+      if (it->slot() != dut.slot()) continue;
+      BgRecord want = *it;
+      m.pulse_records.erase(it);
+      const uint64_t ids = 0xFFull | (0x1Full << 8) | (0xFFFFull << 16) | (0xFull << 60);
+      if ((want.beat[0] & ids) == (dut.beat[0] & ids) && want.beat[1] == dut.beat[1]) return true;
+      *why = "pulse record slot " + std::to_string(dut.slot()) + ": seq/pulse/time " + std::to_string(dut.seq()) + "/" +
+             std::to_string(dut.pulse_index()) + "/" + std::to_string(dut.time_ns()) + ", expected " +
+             std::to_string(want.seq()) + "/" + std::to_string(want.pulse_index()) + "/" + std::to_string(want.time_ns());
+      return false;
+    }
+    *why = "unexpected pulse record: " + dut.str();
+    return false;
+  }
+  for (auto it = m.records.begin(); it != m.records.end(); ++it) {
+    if (it->slot() != dut.slot() || it->type() != dut.type()) continue;
+    BgRecord want = *it;
+    m.records.erase(it);
+    if (m.drops_noted) {
+      want.beat[0] |= uint64_t(BgRecord::kDroppedBefore) << 32;
+      m.drops_noted = 0;
+    }
+    // flag 9 follows the ring writer's timing: compare it only when the harness reported drops
+    BgRecord w2 = want, d2 = dut;
+    const uint64_t f9 = uint64_t(BgRecord::kDroppedBefore) << 32;
+    if (!(want.beat[0] & f9)) d2.beat[0] &= ~f9;
+    // flag 2 follows the record's own cycle: an event between the model's and the block's timing of
+    // this record or of the slot's previous one may land in either
+    {
+      const unsigned s = dut.slot() & 31;
+      uint64_t prod = m.now_cycle();
+      auto pc = m.rec_prod_cycle.find((uint32_t(s) << 16) | dut.seq());
+      if (pc != m.rec_prod_cycle.end()) {
+        prod = pc->second;
+        m.rec_prod_cycle.erase(pc);
+      }
+      bool open = false;
+      for (uint64_t ev : m.all_events)
+        if ((ev > m.slot_last_prod[s] && ev <= m.slot_last_match[s]) || (ev > prod && ev <= m.now_cycle()))
+          open = true;
+      m.slot_last_prod[s] = prod;
+      m.slot_last_match[s] = m.now_cycle();
+      const uint64_t f2 = uint64_t(BgRecord::kTimeStep) << 32;
+      if (open) {
+        w2.beat[0] &= ~f2;
+        d2.beat[0] &= ~f2;
+      }
+    }
+    if (w2 == d2) return true;
+    *why = "record slot " + std::to_string(dut.slot()) + " seq " + std::to_string(dut.seq()) + ": " +
+           want.diff(dut) + " (expected " + want.str() + ")";
+    return false;
+  }
+  *why = "unexpected record: " + dut.str();
+  return false;
+}
+
+uint64_t BgModel::sample_index() const { return impl_->strobes; }
+uint64_t BgModel::samples_pushed() const { return impl_->samples_pushed; }
+bool BgModel::irq() const { return (impl_->irq_status_view() & impl_->irq_enable) != 0; }
+uint32_t BgModel::irq_status() const { return impl_->irq_status_view(); }
+bool BgModel::slot_enabled(unsigned s) const { return s < 32 && impl_->slot[s].enabled; }
+
+uint64_t BgModel::next_commit_point(unsigned s) const {
+  const Impl& m = *impl_;
+  if (s >= 32 || !m.slot[s].enabled) return ~uint64_t(0);
+  const Impl::Sched& sc = m.sched[s];
+  const SlotWords& w = m.slot[s].active;
+  if (sc.state == Impl::Main::kAdvance || sc.state == Impl::Main::kWindow)
+    return g_int(sc.g) + w.gri_int() - 768;
+  // token armed: G is already the next group's start
+  return g_int(sc.g) + w.gri_int() - 768;
+}
+
+bool BgModel::commit_open(unsigned s) const {
+  const Impl& m = *impl_;
+  if (s >= 32 || !m.slot[s].enabled) return false;
+  const Impl::Sched& sc = m.sched[s];
+  uint64_t cp = next_commit_point(s);
+  if (m.samples_pushed + 2 >= cp && m.samples_pushed <= cp + 1) return true;
+  if (sc.adv_recent) {
+    if (m.cycle_mode) return m.now_cycle() - 1 - sc.adv_cycle <= uint64_t(kCommitOpenCycles) + 2;
+    return m.samples_pushed <= sc.adv_n + 1;
+  }
+  return false;
+}
+
+bool BgModel::slot_time(unsigned s, uint64_t* gi, uint32_t* gf, uint16_t* seq) const {
+  if (s >= 32) return false;
+  const Impl::Sched& sc = impl_->sched[s];
+  *gi = g_int(sc.g);
+  *gf = g_frac(sc.g);
+  *seq = sc.seq;
+  return impl_->slot[s].enabled;
+}
+
+void BgModel::set_commit_resolver(std::function<bool(unsigned, uint64_t)> f) {
+  impl_->commit_resolver = std::move(f);
+}
+const std::vector<std::string>& BgModel::errors() const { return impl_->errors; }
+const std::vector<std::string>& BgModel::warnings() const { return impl_->warnings; }
+void BgModel::set_trace(bool on) { impl_->trace = on; }
+void BgModel::on_job(std::function<void(const BgCorrRsp&)> f) { impl_->job_hook = std::move(f); }
+void BgModel::on_group(std::function<void(const BgGroup&)> f) { impl_->group_hook = std::move(f); }
+void BgModel::on_update(std::function<void(const BgUpd&)> f) { impl_->update_hook = std::move(f); }

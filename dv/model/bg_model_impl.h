@@ -1,0 +1,231 @@
+// Internal state of the reference model
+#pragma once
+
+#include <map>
+
+#include "bg_model.h"
+#include "bg_model_units.h"
+
+namespace bgm {
+
+constexpr unsigned kSlots = 32;
+constexpr uint32_t kOkay = 0;
+constexpr uint32_t kSlverr = 2;
+
+// IRQ_STATUS bits
+enum : uint32_t {
+  kIrqLock = 1u << 0,
+  kIrqSlip = 1u << 1,
+  kIrqRingThresh = 1u << 2,
+  kIrqRingErr = 1u << 3,
+  kIrqRingOvf = 1u << 4,
+  kIrqAcqDone = 1u << 5,
+  kIrqAdcFrame = 1u << 6,
+  kIrqLostWindow = 1u << 7,
+  kIrqLateUpdate = 1u << 8,
+  kIrqCommitRefused = 1u << 9,
+  kIrqHandoffRefused = 1u << 10,
+  kIrqAll = 0x7FF,
+};
+
+inline uint32_t sat_inc32(uint32_t v) { return v == 0xFFFFFFFFu ? v : v + 1; }
+
+// Shadow word helpers
+struct SlotWords {
+  uint32_t w[16] = {};
+  bool enable() const { return w[0] & 1; }
+  bool restart() const { return (w[0] >> 1) & 1; }
+  bool data_accum() const { return (w[0] >> 2) & 1; }
+  unsigned station() const { return (w[0] >> 8) & 0xFF; }
+  unsigned npulses() const { return (w[0] >> 16) & 31; }
+  uint64_t start_int() const { return (uint64_t(w[2]) << 32) | w[1]; }
+  uint32_t start_frac() const { return w[3]; }
+  uint32_t gri_int() const { return w[4] & 0xFFFFFF; }
+  uint32_t gri_frac() const { return w[5]; }
+  unsigned spacing() const { return w[6] & 0xFFFF; }
+  unsigned data_mask() const { return w[6] >> 16; }
+  unsigned code_a() const { return w[7] & 0xFFFF; }
+  unsigned code_b() const { return w[7] >> 16; }
+  unsigned track_pt() const { return w[8] & 0xFF; }
+  unsigned ntaps_raw() const { return (w[8] >> 8) & 0x7F; }
+  unsigned ntaps() const { return ntaps_raw() == 0 ? 64 : ntaps_raw(); }
+};
+
+// Per-slot model state across the units
+struct Slot {
+  SlotWords shadow;
+  SlotWords active;
+  bool enabled = false;  // active settings enabled
+  bool pending = false;  // commit requested, not yet taken
+  BgCplx16 tmpl[64];
+
+  // status registers
+  bool st_valid = false;
+  uint32_t st_state = 0, st_snr = 0, st_ecd = 0, st_ctoa = 0, st_etoa = 0, st_time_ns = 0;
+};
+
+}  // namespace bgm
+
+struct BgModel::Impl {
+  BgConfig cfg;
+  BgTbase tb;
+  bool trace = false;
+  std::vector<std::string> errors;
+
+  // global registers
+  uint32_t ctrl = 0, div = 320, adc_lat = 0, fe_ctrl = 10, start_lead = 2000;
+  uint32_t sample_hi_latch = 0;
+  uint32_t lost_count = 0, adc_err_count = 0, late_count = 0;
+
+  // strobe and ADC pairing (cycle level)
+  uint32_t div_count = 0;
+  uint32_t div_active = 320;
+  uint64_t strobes = 0;  // sample index of the next strobe
+  struct Outstanding {
+    uint64_t n;
+    uint64_t cycle;
+    BgTime ts;
+  };
+  std::deque<Outstanding> outstanding;
+  uint64_t samples_pushed = 0;
+
+  // interrupts
+  uint32_t irq_status = 0, irq_enable = 0;
+  uint32_t lock_event = 0, lock_mask = 0, slip_event = 0, slip_mask = 0, commit_err = 0,
+           lock_state = 0;
+
+  // ring writer
+  uint32_t ring_base_lo = 0, ring_base_hi = 0, ring_size = 1, ring_ctrl = 0, ring_wr = 0,
+           ring_rd = 0, ring_thresh = 0, ring_full_drop = 0, ring_ovf_drop = 0, ring_err_drop = 0;
+  bool ring_stopped = false;
+  bool dropped_before = false;
+
+  // acquisition registers (storage only)
+  uint32_t acq_ctrl = 0, acq_gri = 0, acq_gri_frac = 0, acq_folds = 0, acq_code_m = 0,
+           acq_code_s = 0, handoff_lead = 2000;
+  uint32_t acq_tap[16] = {};
+
+  // notch and data-pulse registers (storage only)
+  uint32_t notch_ctrl = 0;
+  uint32_t notch_cfg[2][8] = {};
+  uint32_t ppm_ctrl = 0;
+  uint32_t ppm_offset[8] = {};
+  uint32_t ecd_w[2][16] = {};
+
+  bgm::Slot slot[bgm::kSlots];
+
+  std::deque<BgRecord> records;
+  std::deque<BgRecord> pulse_records;  // data-pulse records: beat 0 ids and beat 1 only
+  bool pulse_warned = false;
+  std::function<bool(unsigned, uint64_t)> commit_resolver;
+  std::vector<std::string> warnings;
+  unsigned drops_noted = 0;
+  uint64_t last_record_cycle = 0, last_record_pushed = 0;
+  uint64_t commit_busy_until = 0;
+  // W1C clears that may have come before the host's answer to a refused commit
+  uint32_t irq_ambig = 0, cerr_ambig = 0;
+  uint64_t ambig_until = 0;
+  std::deque<uint64_t> tb_events;  // cycles with the time base's stepped pulse, not yet given to the ECD unit
+  std::deque<uint64_t> all_events;
+  uint64_t events_fed = 0;         // events handed to the ECD unit so far (count)
+  uint64_t events_total = 0;
+  std::map<uint32_t, uint64_t> rec_prod_cycle;  // (slot << 16 | seq) -> cycle the model made it
+  uint64_t slot_last_prod[bgm::kSlots] = {}, slot_last_match[bgm::kSlots] = {};
+
+  // cycle level
+  bool cycle_mode = false;
+  bool strobe_next = false;
+  BgCycleIn prev_in;
+  struct Tick {
+    uint64_t n, cycle;
+  };
+  std::deque<Tick> ticks;  // recent ticks with their cycle
+
+  // front end and streams
+  BgFe fe[2];
+  uint64_t m_count = 0;  // 250 kHz outputs so far
+  std::deque<std::pair<BgCplx16, BgCplx16>> s250;  // last kKeep250 outputs
+  uint64_t s250_base = 0;                           // m of s250.front()
+  std::deque<BgTime> ts_hist;                       // timestamps of the last samples
+  uint64_t ts_base = 0;
+  BgTime ideal_time;
+
+  // scheduler
+  enum class Main { kDisabled, kToken, kWindow, kAdvance };
+  struct Sched {
+    Main state = Main::kDisabled;
+    unsigned p = 0;
+    unsigned __int128 g = 0;  // 64.32, modulo 2^96
+    int64_t r = 0;            // signed 16.32
+    uint16_t seq = 0, start_seq = 0;
+    bool parity = false;
+    bool start_flag = false;
+    bool late_flag = false;
+    // update store
+    bool st_valid = false, st_late = false;
+    __int128 st_phase = 0;
+    int64_t st_cycle = 0;
+    int64_t st_rate = 0;
+    // commit request
+    uint64_t req_cycle = 0, req_pushed = 0;
+    // last advance (for a late-arriving request in the open window)
+    bool adv_recent = false;
+    uint64_t adv_n = 0, adv_cycle = 0;
+    uint64_t pend_clear_cycle = 0;  // pending bit may still read 1 until this cycle
+    uint64_t pend_clear_pushed = 0;
+    bool last_refused = false;
+  };
+  Sched sched[bgm::kSlots];
+  BgTime pulse_group_ts[bgm::kSlots];
+
+  BgTrack track;
+  BgEcd ecd;
+  std::function<void(const BgCorrRsp&)> job_hook;
+  std::function<void(const BgGroup&)> group_hook;
+  std::function<void(const BgUpd&)> update_hook;
+
+  explicit Impl(const BgConfig& c) : cfg(c) {}
+  void reset();
+
+  // registers
+  int write(uint16_t addr, uint32_t data);
+  int read(uint16_t addr, uint32_t* data);
+  bool known(uint16_t addr) const;
+  uint32_t irq_status_view() const;
+
+  // sample level
+  void sample(int16_t a, int16_t b, const BgTime& ts, bool inserted);
+  void run_events(uint64_t n);
+  void do_token(unsigned s, uint64_t n);
+  void do_window(unsigned s);
+  void do_advance(unsigned s, uint64_t n);
+  void take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool at_advance);
+  void group_done(const BgGroup& g);
+  uint64_t now_cycle() const { return tb.cycle_count(); }
+  uint64_t last_tick_n(uint64_t before_cycle) const;
+  // values a register held before recent updates by the processing chain, with the time of the update
+  struct Old {
+    uint32_t value;
+    uint64_t cycle, pushed, cycles_ok, samples_ok;
+  };
+  std::map<uint16_t, std::vector<Old>> old_values;
+  void remember(uint16_t addr, uint64_t cycles_ok, uint64_t samples_ok) {
+    uint32_t v = 0;
+    read(addr, &v);
+    auto& l = old_values[addr];
+    l.push_back({v, now_cycle(), samples_pushed, cycles_ok, samples_ok});
+    if (l.size() > 16) l.erase(l.begin());
+  }
+  void remember_chain(unsigned s) {
+    const uint64_t kChainCycles = 25000, kChainSamples = 1000;
+    for (uint16_t w = 0; w < 6; w++) remember(uint16_t(0x2000 + 32 * s + 4 * w), kChainCycles, kChainSamples);
+    for (uint16_t a : {0x200, 0x208, 0x210, 0x21C, 0x028, 0x030}) remember(a, kChainCycles, kChainSamples);
+  }
+  void warn(const std::string& w) {
+    if (warnings.size() < 1000) warnings.push_back(w);
+  }
+
+  void error(const std::string& s) {
+    if (errors.size() < 1000) errors.push_back(s);
+  }
+};
