@@ -1,0 +1,155 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+and a second time later. Each finding below has its failing case, severity,
+the fix (or the reason for none) and the test or run that covers it. A
+covering entry reads "not built yet" where the unit it needs does not exist,
+and "planned" where the test is written into the test plan but does not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - With the time loaded to a whole second and a zero offset the PPS edge
+       falls exactly on a cycle, and "the last cycle before the edge" needs a
+       fine code of 32.
+     - serious
+     - ``pps_o`` rises in the cycle with ``t <= edge < t + increment``, so the
+       code is 0 to 31.
+     - ``tb_tbase_pps`` (edge on a cycle and one fraction LSB either side), ``tb_tbase_finecode`` (every code boundary)
+   * - R2
+     - A handoff that bypassed the shadow registers was undone by a later
+       commit and left the per-slot state of other units stale.
+     - serious
+     - The handoff writes the shadow and commits through the host; the first
+       group token carries a start bit.
+     - not built yet: the acquisition unit and its handoff do not exist; the start bit path is covered by ``track_rand`` and ``ecd_rand``
+   * - R3
+     - A long AWREADY stall filled the record FIFO, stalled the ECD and made
+       every update late until windows were lost.
+     - serious
+     - Records never back-pressure tracking; a full FIFO drops and counts.
+     - ``host_ring`` (AWREADY stall with exact drop counts), top test ``ring_stalls``
+   * - R4
+     - A fractional fold length left the extra entry of the fold buffer
+       holding stale data.
+     - serious
+     - An entry is written, not added, the first time a pass reaches it.
+     - not built yet (acquisition unit)
+   * - R5
+     - A handoff projected a peak with the GRI and origin of a different
+       pass.
+     - serious
+     - The peak table carries pass, GRI and origin and is frozen; stale
+       handoffs are refused.
+     - not built yet (acquisition unit)
+   * - R6
+     - A stronger station's pulse inside a weaker slot's window was unknown
+       when the window was issued.
+     - serious
+     - Predicted pulse intervals are sent a window span plus guard ahead.
+     - not built yet (cross-rate unit); ``sched_place`` checks the predicted intervals sent 384 samples ahead
+   * - R7
+     - A converter latency of 40 cycles at DIV 32 shifted every sample by a
+       whole period.
+     - serious
+     - Converter-latency register; each valid is paired with the oldest
+       unanswered strobe.
+     - ``tb_tbase_latency`` (ADC_LAT 0, 10, 31, 70, 100 and 4,095 at DIV 32), top test ``e2e_latency``
+   * - R8
+     - A 2^-16 ns increment LSB limited the time base rate to 2.4 ppm.
+     - serious
+     - 16.32 ns increment with 16 hidden fraction bits.
+     - ``tb_tbase_fineinc``
+   * - R9
+     - The envelope-delay Cramer-Rao bound at 0 dB lies above the ECD
+       target.
+     - serious
+     - None to the targets; the bound is stated and any miss is listed.
+     - @R9@
+   * - R10
+     - The statistical targets as first planned needed far more simulated
+       cycles than CI allows.
+     - serious
+     - Target runs use DIV 32, minimum spacing and shared short GRIs.
+     - @R10@
+   * - R11
+     - A 48-bit sample index wrapped with the mixer phase broken.
+     - minor
+     - 64-bit index and signed-difference compares.
+     - ``sched_wrap32``, ``sched_wrap34``, ``tb_tbase_random``
+   * - R12
+     - A queued window cancelled a slot that had since been disabled.
+     - minor
+     - Blank instead of cancel when the source slot was disabled.
+     - not built yet (canceller)
+   * - R13
+     - An acquisition GRI longer than the fold depth aliased silently.
+     - minor
+     - Refused with an error bit.
+     - not built yet (acquisition unit)
+   * - R14
+     - The canceller's template reads did not fit a one-port template RAM in
+       80 cycles per loop.
+     - minor
+     - The 160-cycle window budget holds with the canceller.
+     - ``corr_window`` (158-cycle windows back to back with cancel requests)
+   * - R15
+     - A template tap of -32,768 cannot be negated by the code sign.
+     - minor
+     - Taps are stored saturated to plus or minus 32,767.
+     - ``corr_window`` and ``host_commit`` (a written -32,768 reads back as -32,767)
+   * - R16
+     - Thirty-two due events take a whole sample period at DIV 32.
+     - minor
+     - Pending bits and signed-difference compares.
+     - ``sched_stress`` (32 slots due on one sample at DIV 32, no window lost)
+   * - R17
+     - The correlator load was stated for 1 ms spacing only.
+     - minor
+     - Budget corrected to 50% at 320-sample spacing.
+     - ``corr_arb`` (32 windows behind a 256-beat chunk drain in 5,336 cycles, under 5,420), ``sched_stress``
+   * - R18
+     - A group whose pulses were all blanked or lost fed the CORDIC a zero
+       vector and the ECD fit a zero over zero, moving the loops and the
+       filter.
+     - serious
+     - Such a group coasts: loop and ECD state are held, the update keeps the
+       rate with a zero step, and the record is flagged as having no
+       measurement.
+     - ``track_coast``, ``ecd_rand`` (coast groups hold the filter and flag the record)
+   * - R19
+     - One 64-tap template served both the leading-edge fit, which a sky wave
+       spoils late in the pulse, and the canceller, which needs the whole
+       pulse.
+     - serious
+     - Per-slot correlation tap count; the correlator treats later taps as
+       zero while the canceller uses all 64.
+     - ``corr_window`` (random NTAPS from 0 to 70)
+   * - R20
+     - Notch group delay that differs from phase delay reached the ECD and
+       could choose the adjacent cycle.
+     - serious
+     - The ECD removes group minus phase delay before filtering; carrier TOA
+       is corrected once by phase delay, envelope TOA once by group delay.
+     - ``ecd_notch``
+   * - R21
+     - The PPS fine code changed on the clock edge that raised ``pps_o``.
+     - serious
+     - The code is driven a fixed number of cycles before the edge and held
+       past the pulse.
+     - ``tb_tbase_finecode`` and the lead and hold assertions of ``bg_tbase``
+   * - R22
+     - A slot enabled with a start in the past made many groups due at once
+       and flooded the job queue.
+     - serious
+     - An enabling commit is refused unless its start lies between
+       ``START_LEAD`` and 2^30 samples ahead.
+     - ``host_commit`` (start in the past, one sample short of the lead, beyond 2^30), ``sched_lead``
