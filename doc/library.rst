@@ -317,8 +317,12 @@ response is valid ``ITER + 2`` cycles after the request is accepted, and at
 full rate one request is accepted every ``ITER + 1`` cycles. A stalled
 response holds the engine in its final state until the output register frees.
 
-The testbench measured these worst errors against real arithmetic for vectors
-of at least a quarter of full scale.
+The library testbench (``tb_bg_cordic``) measured these worst errors against
+real arithmetic for vectors of at least a quarter of full scale. They are the
+worst over its own random vectors only. A wider sweep of 3,000 vectors by the
+reference model's test of the same algorithm found larger ones at
+16 / 16 / 16 (angle 2.0, magnitude 3.0 and rotation 4.2 LSB), so users should
+budget for those.
 
 .. list-table::
    :header-rows: 1

@@ -249,8 +249,11 @@ Fit weights
 
 The weights are a least-squares fit of amplitude and delay to the linearised
 leading edge. Let ``e(t)`` be the complex baseband envelope of the expected
-pulse, ``t`` in samples from its tracking point, and ``h`` the slot's
-template. The expected correlation ``t`` samples from the tracking point is
+pulse as it leaves the front end, that is after its CIC and FIR filters and
+referred to their fixed delay, ``t`` in samples from its tracking point, and
+``h`` the slot's template. Weights computed from the raw envelope instead
+leave a bias (about 78 ns on the standard pulse in the reference model's ECD
+test, against 16 ns with the filtered envelope). The expected correlation ``t`` samples from the tracking point is
 
 ``R(t) = sum over i < NTAPS of h[i] e(4 i - TRACK_PT + t)``
 
