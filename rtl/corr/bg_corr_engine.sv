@@ -90,16 +90,16 @@ module bg_corr_engine (
     if (delay) return lane + 1;
     unique case (mode)
       BG_ACQ_SUM16: return lane;
-      BG_ACQ_SUM8: return 7 + lane / 8 + lane % 8;
-      default: return 9 + lane / 4 + lane % 4;
+      BG_ACQ_SUM8: return 7 + (lane >> 3) + (lane & 7);
+      default: return 9 + (lane >> 2) + (lane & 3);
     endcase
   endfunction
 
   function automatic int unsigned coef_entry(bg_acq_mode_e mode, int unsigned lane);
     unique case (mode)
       BG_ACQ_SUM16: return lane;
-      BG_ACQ_SUM8: return lane % 8;
-      default: return lane % 4;
+      BG_ACQ_SUM8: return lane & 7;
+      default: return lane & 3;
     endcase
   endfunction
 
