@@ -1,0 +1,20 @@
+#!/bin/sh
+# Builds if needed and runs one top-level test: run.sh default|reduced TEST [SEED] [+plusargs]
+set -eu
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=$1
+test=$2
+seed=${3:-1}
+[ $# -ge 3 ] && shift 3 || shift $#
+# The accuracy targets take hundreds of millions of cycles, so they always use the Verilator build,
+# which runs them about 17 times faster than the simulator's build
+case $test in
+  target_*) export BG_VERILATE=verilator BG_TB_TAG=verilator ;;
+esac
+bin=$("$root/dv/top/build.sh" "$build")
+cov=""
+if [ "${BG_COVERAGE:-0}" = 1 ]; then
+  mkdir -p "$root/build/harness/coverage"
+  export BG_COVERAGE_FILE="$root/build/harness/coverage/$test-$build-$seed.dat"
+fi
+exec "$bin" "$test" +seed+"$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"

@@ -1,0 +1,339 @@
+// Top-level harness around the Verilated bg_tb
+#include "tb_env.h"
+
+#include <cstdlib>
+#include <cstring>
+
+#include "Vbg_tb.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace bgtb {
+
+struct Env::Top {
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vbg_tb> dut;
+};
+
+Env::Env(int argc, char** argv, const EnvOptions& opt)
+    : opt_(opt), top_(new Top), axil_(&chk_), adc_(&chk_), pps_(&chk_), irq_(&chk_) {
+  cfg_ = opt.build == 1 ? BgConfig::reduced() : BgConfig::full();
+  top_->ctx.reset(new VerilatedContext);
+  top_->ctx->commandArgs(argc, argv);
+  // assertion failures are collected and reported as a test failure, not an abort
+  top_->ctx->fatalOnError(false);
+  top_->dut.reset(new Vbg_tb(top_->ctx.get()));
+  mem_.reset(new AxiMemSlave(&chk_, opt.mem));
+  if (opt.use_model) model_.reset(new BgModel(cfg_));
+  sb_.reset(new Scoreboard(&chk_, model_.get()));
+  sb_->strobe_time = [this](uint64_t n, BgTime* t) { return strobe_time(n, t); };
+  sb_->strobe_count = [this]() { return adc_.strobes(); };
+  ts_.resize(kTsDepth);
+
+  axil_.on_response_valid = [this](AxilTxn& t, uint8_t r, uint32_t d) { on_response_valid(t, r, d); };
+  axil_.on_done = [this](AxilTxn& t) { on_done(t); };
+  mem_->on_response = [this](const AxiBurst& b) { on_burst(b); };
+
+  // rst_n starts high so that the first reset is a real falling edge
+  Vbg_tb* d = top_->dut.get();
+  d->clk = 0;
+  d->rst_n = 1;
+  d->eval();
+}
+
+Env::~Env() {
+  top_->dut->final();
+#if VM_COVERAGE
+  const char* path = getenv("BG_COVERAGE_FILE");
+  if (path && *path) top_->ctx->coveragep()->write(path);
+#endif
+}
+
+void Env::assert_reset() {
+  if (!ever_reset_) first_reset_cycle_ = first_edge_errors_ = true;
+  if (ever_reset_ && !axil_.idle()) cover("reset.during_register_access");
+  if (ever_reset_ && mem_->outstanding() > 0) cover("reset.during_ring_burst");
+  ever_reset_ = true;
+  rst_n_ = false;
+  port_reset_ = true;
+  sync_left_ = 0;
+  model_live_ = false;
+  Vbg_tb* d = top_->dut.get();
+  d->rst_n = 0;
+  d->eval();
+  axil_.reset();
+  mem_->reset();
+  adc_.reset();
+  sb_->reset();
+  if (model_) model_->reset();
+  ts_count_ = 0;
+  axil_in_ = AxilIn();
+  axi_in_ = AxiIn();
+  adc_valid_ = false;
+}
+
+void Env::release_reset() {
+  rst_n_ = true;
+  sync_left_ = 2;
+  top_->dut->rst_n = 1;
+  top_->dut->eval();
+}
+
+void Env::reset(unsigned low_cycles) {
+  cover(ever_reset_ ? "reset.again" : "reset.first");
+  assert_reset();
+  run(low_cycles);
+  release_reset();
+  while (sync_left_ > 0) step();
+}
+
+bool Env::strobe_time(uint64_t n, BgTime* t) const {
+  if (n >= ts_count_ || ts_count_ - n > kTsDepth) return false;
+  *t = ts_[n % kTsDepth];
+  return true;
+}
+
+void Env::sample_phase() {
+  Vbg_tb* d = top_->dut.get();
+  if (!ever_reset_) return;
+  AxilOut lo;
+  lo.awready = d->s_axil_awready;
+  lo.wready = d->s_axil_wready;
+  lo.bresp = d->s_axil_bresp;
+  lo.bvalid = d->s_axil_bvalid;
+  lo.arready = d->s_axil_arready;
+  lo.rdata = d->s_axil_rdata;
+  lo.rresp = d->s_axil_rresp;
+  lo.rvalid = d->s_axil_rvalid;
+  AxiOut mo;
+  mo.awid = d->m_axi_awid;
+  mo.awaddr = d->m_axi_awaddr;
+  mo.awlen = d->m_axi_awlen;
+  mo.awsize = d->m_axi_awsize;
+  mo.awburst = d->m_axi_awburst;
+  mo.awcache = d->m_axi_awcache;
+  mo.awprot = d->m_axi_awprot;
+  mo.awvalid = d->m_axi_awvalid;
+  mo.wdata = d->m_axi_wdata;
+  mo.wstrb = d->m_axi_wstrb;
+  mo.wlast = d->m_axi_wlast;
+  mo.wvalid = d->m_axi_wvalid;
+  mo.bready = d->m_axi_bready;
+
+  // nothing accepted and nothing valid while the block is in reset. At the very first reset a flop
+  // behind the reset synchronizer may start with its reset net already low from the random initial
+  // state, and event-driven simulation then clears it only at the first clock edge, so that one
+  // cycle is not checked.
+  if (port_reset_ && !first_reset_cycle_) {
+    if (lo.awready || lo.wready || lo.arready)
+      chk_.fail(cycle_, "reset", "slave ready high while the block is in reset");
+    if (lo.bvalid || lo.rvalid) chk_.fail(cycle_, "reset", "slave response valid during reset");
+    if (d->adc_sample_o) chk_.fail(cycle_, "reset", "adc_sample_o high during reset");
+  }
+  bool in_first = first_reset_cycle_;
+  if (!in_first) {
+    axil_.sample(cycle_, axil_in_, lo, port_reset_);
+    mem_->sample(cycle_, mo, axi_in_, port_reset_);
+    pps_.sample(cycle_, d->pps_o, d->pps_fine_o, port_reset_);
+    irq_.sample(cycle_, d->irq_o, port_reset_);
+  }
+  if (top_->ctx->gotError()) {
+    if (first_edge_errors_) {
+      // the same artefact as above: assertions on "nothing valid in reset" sample the random
+      // start state at the first edge of the first reset
+      printf("note: assertion reports at the first clock edge of the first reset are not counted\n");
+      top_->ctx->gotError(false);
+    } else if (chk_.count() == 0) {
+      chk_.fail(cycle_, "assert", "an assertion or $error fired in the design");
+    }
+  }
+  if (!in_first) first_edge_errors_ = false;
+  first_reset_cycle_ = false;
+
+  if (model_ && model_live_) {
+    BgCycleIn in;
+    in.adc_valid = adc_valid_;
+    in.adc_a = adc_a_;
+    in.adc_b = adc_b_;
+    BgCycleOut o = model_->cycle(in);
+    if (o.adc_sample) {
+      ts_[ts_count_ % kTsDepth] = o.now;
+      ts_count_++;
+    }
+    if (opt_.compare_pins) {
+      bool bad = o.adc_sample != bool(d->adc_sample_o) || o.pps != bool(d->pps_o) ||
+                 o.pps_fine != d->pps_fine_o;
+      if (bad && pin_mismatch_++ < 10) {
+        char m[160];
+        snprintf(m, sizeof m, "adc_sample_o %d pps_o %d pps_fine_o %u, model %d %d %u",
+                 d->adc_sample_o, d->pps_o, d->pps_fine_o, o.adc_sample, o.pps, o.pps_fine);
+        chk_.fail(cycle_, "pins", m);
+      }
+    }
+  }
+  if (on_cycle) on_cycle(cycle_);
+}
+
+void Env::drive_phase() {
+  Vbg_tb* d = top_->dut.get();
+  if (rst_n_) {
+    axil_.drive(cycle_, axil_in_);
+    mem_->drive(cycle_, axi_in_);
+  } else {
+    axil_in_ = AxilIn();
+    axi_in_ = AxiIn();
+  }
+  adc_.drive(cycle_, !port_reset_ && d->adc_sample_o, &adc_valid_, &adc_a_, &adc_b_);
+  d->s_axil_awaddr = axil_in_.awaddr;
+  d->s_axil_awprot = axil_in_.awprot;
+  d->s_axil_awvalid = axil_in_.awvalid;
+  d->s_axil_wdata = axil_in_.wdata;
+  d->s_axil_wstrb = axil_in_.wstrb;
+  d->s_axil_wvalid = axil_in_.wvalid;
+  d->s_axil_bready = axil_in_.bready;
+  d->s_axil_araddr = axil_in_.araddr;
+  d->s_axil_arprot = axil_in_.arprot;
+  d->s_axil_arvalid = axil_in_.arvalid;
+  d->s_axil_rready = axil_in_.rready;
+  d->m_axi_awready = axi_in_.awready;
+  d->m_axi_wready = axi_in_.wready;
+  d->m_axi_bid = axi_in_.bid;
+  d->m_axi_bresp = axi_in_.bresp;
+  d->m_axi_bvalid = axi_in_.bvalid;
+  d->adc_valid_i = adc_valid_;
+  d->adc_a_i = uint16_t(adc_a_);
+  d->adc_b_i = uint16_t(adc_b_);
+}
+
+void Env::step() {
+  Vbg_tb* d = top_->dut.get();
+  sample_phase();
+  d->clk = 1;
+  d->eval();
+  top_->ctx->timeInc(1);
+  cycle_++;
+  if (rst_n_ && sync_left_ > 0 && --sync_left_ == 0) {
+    port_reset_ = false;
+    model_live_ = model_ != nullptr;
+  }
+  drive_phase();
+  d->clk = 0;
+  d->eval();
+  top_->ctx->timeInc(1);
+  if (cycle_ > opt_.watchdog) {
+    chk_.fail(cycle_, "watchdog", "cycle limit reached");
+    fprintf(stderr, "watchdog: %llu cycles\n", (unsigned long long)opt_.watchdog);
+    opt_.watchdog = ~0ull;
+    throw std::runtime_error("watchdog");
+  }
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) step();
+}
+
+bool Env::run_until(const std::function<bool()>& pred, uint64_t max_cycles, const char* what) {
+  for (uint64_t i = 0; i < max_cycles; i++) {
+    if (pred()) return true;
+    step();
+  }
+  if (pred()) return true;
+  chk_.fail(cycle_, "wait", std::string("timed out waiting for ") + what);
+  return false;
+}
+
+bool Env::wait_idle(uint64_t max_cycles) {
+  return run_until([this]() { return axil_.idle(); }, max_cycles, "register accesses");
+}
+
+uint8_t Env::write(uint16_t addr, uint32_t data, int expect_resp) {
+  AxilTxn t;
+  t.write = true;
+  t.addr = addr;
+  t.data = data;
+  t.expect_resp = expect_resp;
+  unsigned id = axil_.push(t);
+  wait_idle(200000);
+  for (auto it = axil_.finished().rbegin(); it != axil_.finished().rend(); ++it)
+    if (it->id == id) return it->resp;
+  return 0xFF;
+}
+
+uint32_t Env::read(uint16_t addr, uint8_t* resp, int expect_resp) {
+  AxilTxn t;
+  t.write = false;
+  t.addr = addr;
+  t.expect_resp = expect_resp;
+  unsigned id = axil_.push(t);
+  wait_idle(200000);
+  for (auto it = axil_.finished().rbegin(); it != axil_.finished().rend(); ++it)
+    if (it->id == id) {
+      if (resp) *resp = it->resp;
+      return it->rdata;
+    }
+  if (resp) *resp = 0xFF;
+  return 0;
+}
+
+// The model performs an access just before the cycle in which the response is first valid
+void Env::on_response_valid(AxilTxn& t, uint8_t resp, uint32_t rdata) {
+  if (!model_ || !model_live_) return;
+  if (t.write) {
+    size_t before = model_->errors().size();
+    model_->reg_write(t.addr, t.data, resp, t.strb);
+    if (model_->errors().size() > before) chk_.fail(cycle_, "register", model_->errors().back());
+    return;
+  }
+  std::string why;
+  if (!model_->reg_check(t.addr, rdata, resp, &why)) chk_.fail(cycle_, "register", why);
+}
+
+void Env::on_done(AxilTxn& t) {
+  if (trace_axil)
+    printf("axil %llu %s 0x%04x data 0x%08x strb %x resp %u\n", (unsigned long long)cycle_,
+           t.write ? "W" : "R", t.addr, t.write ? t.data : t.rdata, t.strb, t.resp);
+  // ring settings and re-arm, as the scoreboard must know them
+  if (!t.write || t.resp != 0) return;
+  if (t.addr == 0x300) sb_->ring_base = (sb_->ring_base & ~0xFFFFFFFFull) | (t.data & ~31u);
+  if (t.addr == 0x304) sb_->ring_base = (sb_->ring_base & 0xFFFFFFFFull) | (uint64_t(t.data) << 32);
+  if (t.addr == 0x308) sb_->ring_size = t.data & 31;
+  if (t.addr == 0x30C && (t.data & 1) && sb_->stopped()) sb_->rearm(mem_->bursts());
+}
+
+void Env::on_burst(const AxiBurst& b) { sb_->burst(b); }
+
+void Env::check_irq(const char* where) {
+  if (!model_ || !model_live_) return;
+  bool want = model_->irq();
+  if (irq_.level() != want) {
+    char m[160];
+    snprintf(m, sizeof m, "irq_o %d, model %d (IRQ_STATUS 0x%03x) at %s", irq_.level(), want,
+             model_->irq_status(), where);
+    chk_.fail(cycle_, "irq", m);
+  }
+  cover(want ? "irq.high_checked" : "irq.low_checked");
+}
+
+int Env::finish(const std::string& name) {
+  if (model_) {
+    if (chk_.ok())
+      for (auto& e : model_->errors()) chk_.fail(cycle_, "model", e);
+    for (auto& w : model_->warnings()) fprintf(stderr, "model warning: %s\n", w.c_str());
+  }
+  if (top_->ctx->gotError() && chk_.ok()) chk_.fail(cycle_, "assert", "assertion failed");
+  for (auto& c : cover_points()) printf("COVER %s %llu\n", c.first.c_str(), (unsigned long long)c.second);
+  printf("cycles: %llu\n", (unsigned long long)cycle_);
+  if (chk_.ok()) {
+    printf("PASS %s\n", name.c_str());
+    fflush(stdout);
+    return 0;
+  }
+  printf("FAIL %s: %llu errors, first: %s\n", name.c_str(), (unsigned long long)chk_.count(),
+         chk_.first().c_str());
+  fflush(stdout);
+  return 1;
+}
+
+}  // namespace bgtb
