@@ -299,6 +299,14 @@ with ``age = (seq - upd.seq) mod 2^16`` and ``span = (seq - start_seq) mod
 - ``1 <= age <= span``: the update is late. ``err_o.late_update`` pulses with
   its slot, and the update is taken into the store marked late.
 
+The APPLY event of a commit writes its result in the same pipeline cycle in
+which an advance takes the store. An update of that slot classified in that
+cycle is discarded only when the commit clears the store (accepted with
+``EN`` 0, or an enabling commit). After a refusal or an accepted commit with
+``EN`` 1 and ``RESTART`` 0 the slot stays enabled with an unchanged ``seq``
+and ``start_seq``, so the update is classified as above and kept for the
+next advance.
+
 The store holds the sum of the phase steps (52 bits), the sum of the cycle
 shifts (12 bits), the latest rate and a late mark, so two updates that meet in
 the store (a late one and the next in-time one, say) are both applied. The
@@ -436,10 +444,17 @@ the low four bits of ``n``. It hits when ``0 <= n_last - floor(G) < 16``
 
 The queue keeps ``TOKEN_RESERVE = 32`` entries for tokens. The free count is
 ``QUEUE_DEPTH`` minus the entries held minus the entries that events already
-in the pipeline will write. Because the request of the cycle after a grant
-cannot see that grant yet, a window is taken only while the free count is at
-least 34, and a token or interval while it is at least 2 (of 8 for the
-interval FIFO).
+in the pipeline will write. A request is formed from the free count of one
+cycle and granted in the next, and a grant enters the count two cycles after
+it is made (through the event register and the count register). So when a
+request formed in cycle ``c`` is granted in cycle ``c + 1``, the grants of
+cycles ``c - 1`` and ``c`` are missing from the count it saw, and three
+entries can be taken against one reading. We therefore keep three entries
+spare: a window is taken only while the free count is at least 35
+(``TOKEN_RESERVE + 3``), a token only while it is at least 3, and an interval
+only while at least 3 of the 8 entries of the interval FIFO are free. The
+free counts then never drop below zero, and the queue never holds more than
+``QUEUE_DEPTH`` entries.
 Between two tokens a slot pushes at least one window, so tokens never wait
 for the queue unless the window entries are full. A window that is due (and
 would otherwise be taken) while no window entry is free has met a full queue:
@@ -550,3 +565,13 @@ is missing after the queue drains, and the error pulses.
        3,000 samples in the past (paced catch-up)
    * - ``sched_freeze``
      - ``sched_en_i`` low for 600 samples while slots run
+   * - ``sched_keep``, ``sched_keep_apply``
+     - group updates stored while a commit without restart is open, and
+       updates handed over around the APPLY event of such a commit or a
+       refusal; both are applied by the next advance
+   * - ``sched_full``
+     - queue-full pulses in a burst of 32 windows that meets the window
+       reserve
+   * - ``sched_room``
+     - a burst of 32 tokens that meets a queue filled to the window reserve;
+       tokens wait for room and the queue never overfills

@@ -66,6 +66,7 @@ module bg_sched
   localparam int unsigned IdxW = bg_pkg::BG_IDX_W;
   localparam int unsigned QueueCntW = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned IntervalCntW = $clog2(IntervalDepth + 1);
+  localparam int unsigned RoomSpare = 3;
 
   // Stream inputs
   logic ready_q;
@@ -136,14 +137,15 @@ module bg_sched
     end
   end
 
-  // One grant may still be missing from the counts, so two entries are kept spare
+  // A request seen here is granted in the next cycle, and the grants of this and the last
+  // cycle reach the flight counts only after it, so three entries are kept spare
   assign queue_free = (QueueCntW + 1)'(QUEUE_DEPTH) - (QueueCntW + 1)'(queue_count) -
       (QueueCntW + 1)'(queue_flight_q);
   assign interval_free = (IntervalCntW + 1)'(IntervalDepth) -
       (IntervalCntW + 1)'(interval_count) - (IntervalCntW + 1)'(interval_flight_q);
-  assign window_room = queue_free >= (QueueCntW + 1)'(TokenReserve + 2);
-  assign token_room = queue_free >= (QueueCntW + 1)'(2);
-  assign interval_room = interval_free >= (IntervalCntW + 1)'(2);
+  assign window_room = queue_free >= (QueueCntW + 1)'(TokenReserve + RoomSpare);
+  assign token_room = queue_free >= (QueueCntW + 1)'(RoomSpare);
+  assign interval_room = interval_free >= (IntervalCntW + 1)'(RoomSpare);
 
   // Slot channels and arbiter
   logic [Slots-1:0][IdxW-1:0] main_due;
@@ -426,6 +428,15 @@ module bg_sched
   end
 
 `ifndef SYNTHESIS
+  // The free counts never wrap
+  a_queue_free_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (QueueCntW + 1)'(queue_count) + (QueueCntW + 1)'(queue_flight_q) <=
+      (QueueCntW + 1)'(QUEUE_DEPTH));
+  a_interval_free_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (IntervalCntW + 1)'(interval_count) + (IntervalCntW + 1)'(interval_flight_q) <=
+      (IntervalCntW + 1)'(IntervalDepth));
   a_queue_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid |-> queue_in_ready);
   a_interval_push_room :

@@ -50,6 +50,7 @@ module bg_sched_upd
   update_t stored;
   update_t summed;
   logic meet;
+  logic apply_clear;
   logic drop_by_apply;
 
   // Input register
@@ -72,6 +73,9 @@ module bg_sched_upd
     end
   end
 
+  // Commits that end the track (disable, restart or enable) clear the store
+  assign apply_clear = apply_i && (apply_start_i || !apply_enable_i);
+
   // The slot's stored update is read with the input, so the sum needs no read mux. Writes of
   // this cycle to that slot are forwarded.
   always_comb begin
@@ -80,7 +84,7 @@ module bg_sched_upd
       stored_next = summed;
     end
     if ((take_i && (take_slot_i == upd_i.slot)) ||
-        (apply_i && (apply_start_i || !apply_enable_i) && (apply_slot_i == upd_i.slot))) begin
+        (apply_clear && (apply_slot_i == upd_i.slot))) begin
       stored_next = '0;
     end
   end
@@ -88,7 +92,7 @@ module bg_sched_upd
   // Classification
   assign age = seq_q[in_q.slot] - in_q.seq;
   assign span = seq_q[in_q.slot] - start_seq_q[in_q.slot];
-  assign drop_by_apply = apply_i && (apply_slot_i == in_q.slot);
+  assign drop_by_apply = apply_clear && (apply_slot_i == in_q.slot);
   assign accept = in_valid_q && enabled_q[in_q.slot] && (age <= span) && !drop_by_apply;
   assign is_late = age != '0;
 
@@ -123,7 +127,7 @@ module bg_sched_upd
       if (take_i) begin
         store_q[take_slot_i] <= '0;
       end
-      if (apply_i && (apply_start_i || !apply_enable_i)) begin
+      if (apply_clear) begin
         store_q[apply_slot_i] <= '0;
       end
     end
