@@ -1,5 +1,5 @@
 # burgundy-eloran build: lint, test, elab on the default and the reduced build
-#   make lint|test|elab [BUILD=default|reduced] [SIM=team|verilator]
+#   make lint|test|elab [BUILD=default|reduced] [SIM=team|verilator] [HARNESS=verilator|team]
 
 include tools/tools.mk
 
@@ -31,8 +31,10 @@ lint: check-tools
 	verilator --lint-only -Wall $(DEFINES) -f $(TOP_LIST) --top-module $(TOP)
 	slang --top $(TOP) $(subst +define+,-D,$(DEFINES)) -f $(TOP_LIST)
 
-# The C++ top-level harness is verilated by the team simulator too, unless SIM=verilator
-HARNESS_ENV = $(if $(filter team,$(SIM)),BG_VERILATE='$(SIM_VERILATE)' BG_TB_TAG=sim,BG_VERILATE=verilator BG_TB_TAG=vl)
+# The C++ top-level harness is verilated by Verilator unless HARNESS=team. The team simulator's
+# Verilator-compatible mode ran it about 17 times slower (e2e_short 323 s), which does not fit the CI limit.
+HARNESS ?= verilator
+HARNESS_ENV = $(if $(filter team,$(HARNESS)),BG_VERILATE='$(SIM_VERILATE)' BG_TB_TAG=sim,BG_VERILATE=verilator BG_TB_TAG=vl)
 
 test: check-tools
 	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' $(HARNESS_ENV) \
