@@ -9,7 +9,8 @@ module tb_sched_core #(
     parameter longint unsigned N0          = 64'd0,
     parameter int unsigned     SLOTS_USED  = 8,
     parameter int unsigned     RUN_SAMPLES = 40000,
-    parameter int unsigned     SEED        = 1
+    parameter int unsigned     SEED        = 1,
+    parameter bit              KEEP_SWEEP  = 1'b0
 );
   import bg_pkg::*;
 
@@ -24,7 +25,12 @@ module tb_sched_core #(
   localparam int unsigned ScenLead = 7;
   localparam int unsigned ScenDeadline = 8;
   localparam int unsigned ScenFreeze = 9;
+  localparam int unsigned ScenKeep = 10;
+  localparam int unsigned ScenFull = 11;
+  localparam int unsigned ScenRoom = 12;
+  localparam bit Overflowing = (SCEN == ScenOverflow) || (SCEN == ScenFull) || (SCEN == ScenRoom);
 
+  localparam int unsigned QueueDepth = 128;
   localparam int unsigned BbLag = 10;
   localparam int unsigned LateBound = (SCEN == ScenLead) ? 24 : 160;
   localparam longint unsigned WatchdogCycles = 64'(RUN_SAMPLES + 30000) * 64'(DIV) + 400000;
@@ -203,6 +209,9 @@ module tb_sched_core #(
   logic relaxed;
   longint unsigned freeze_at;
   int unsigned frozen_pushes;
+  int unsigned kept_updates;
+  int unsigned kept_late;
+  int unsigned kept_refused;
 
   // Failure reporting
   int unsigned errors;
@@ -327,6 +336,7 @@ module tb_sched_core #(
     if (was_enabled) grants_enabled++;
     else grants_disabled++;
     check_commit_point(slot, was_enabled);
+    if (SCEN == ScenKeep && was_enabled && updates_on && !KEEP_SWEEP) stage_kept_update(slot, 0);
     gap = below(SCEN == ScenCommit ? 40 : 4);
     repeat (gap) @(negedge clk);
     if (epoch != my_epoch) return;
@@ -384,6 +394,10 @@ module tb_sched_core #(
       send_answer(slot, accept, my_epoch);
       if (epoch != my_epoch) return;
     end
+    // The same update handed over 0 to 11 cycles after the answer, around the APPLY event
+    if (SCEN == ScenKeep && was_enabled && updates_on && KEEP_SWEEP) begin
+      stage_kept_update(slot, kept_updates % 12);
+    end
     sm_commit(slot, was_enabled, accept, shadow[slot][0], shadow[slot][1], shadow[slot][2],
               shadow[slot][3], shadow[slot][4], shadow[slot][5], shadow[slot][6], shadow[slot][7],
               shadow[slot][8]);
@@ -418,7 +432,15 @@ module tb_sched_core #(
     int unsigned spacing;
     int unsigned gri;
     longint unsigned start;
-    if (SCEN == ScenStress || SCEN == ScenOverflow) begin
+    if (SCEN == ScenRoom) begin
+      npulses = 1;
+      spacing = 320;
+      gri = 2000;
+    end else if (SCEN == ScenFull) begin
+      npulses = 16;
+      spacing = 320;
+      gri = (npulses - 1) * spacing + 2000;
+    end else if (SCEN == ScenStress || SCEN == ScenOverflow) begin
       npulses = (slot % 2 == 0) ? 16 : 8;
       spacing = 320;
       gri = (npulses - 1) * spacing + 2000 + below(64);
@@ -438,6 +460,8 @@ module tb_sched_core #(
     shadow[slot][7] = rnd();
     shadow[slot][8] = {17'd0, 7'(below(65)), 8'(below(256))};
     for (int w = 9; w < 16; w++) shadow[slot][w] = rnd();
+    // One tracking point and tap count everywhere, so every pulse is a burst of 32 windows
+    if (SCEN == ScenFull || SCEN == ScenRoom) shadow[slot][8] = {17'd0, 7'd64, 8'd20};
   endtask
 
   task automatic request_commit(int unsigned slot);
@@ -473,6 +497,36 @@ module tb_sched_core #(
   int unsigned seen_late;
   int unsigned updates_sent;
   logic updates_on;
+
+  // Updates of the next group handed over while a commit without restart is open (in time), or
+  // of the group just advanced (late); either waits in the store for the next advance
+  task automatic stage_kept_update(int unsigned slot, int unsigned delay);
+    upd_plan_t plan;
+    logic late;
+    late = kept_updates % 4 >= 2;
+    plan.at = cycle + 64'(delay);
+    plan.slot = slot;
+    plan.take_at = (int'(last_interval_seq[slot]) + 1) & 32'hffff;
+    plan.seq = late ? int'(last_interval_seq[slot]) & 32'hffff : plan.take_at;
+    upd_plans.push_front(plan);
+    kept_updates++;
+    if (late) kept_late++;
+    if (refuse_next[slot]) kept_refused++;
+    if (delay == 0) begin
+      // Handed over and classified before the host goes on
+      repeat (3) @(negedge clk);
+      if (upd_plans.size() != 0 && upd_plans[0].slot == slot && upd_plans[0].at == plan.at) begin
+        fail("kept update not handed over");
+      end
+    end
+  endtask
+
+  task automatic keep_commit(int unsigned slot);
+    while (commit_pending[slot] || host_on[slot]) @(negedge clk);
+    make_settings(slot, 1'b1, 1'b0, 64'(2000), 1);
+    refuse_next[slot] = below(4) == 0;
+    request_commit(slot);
+  endtask
 
 
   function automatic void plan_updates(int unsigned slot, int unsigned seq, logic last_pulse,
@@ -576,25 +630,56 @@ module tb_sched_core #(
   // Correlator model
   int unsigned corr_busy;
   logic corr_hold;
+  int unsigned corr_quota;
   int unsigned queue_peak;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       job_ready <= 1'b0;
       corr_busy <= 0;
-    end else if (SCEN == ScenStress || SCEN == ScenOverflow || SCEN == ScenCommit) begin
+    end else if (SCEN == ScenStress || Overflowing || SCEN == ScenCommit) begin
       if (job_valid && job_ready) begin
         job_ready <= 1'b0;
+        if (corr_quota != 0) corr_quota <= corr_quota - 1;
         corr_busy <= ((job.kind == BG_JOB_WINDOW) ? 159 : 3) + ((below(4) == 0) ? 300 : 0);
       end else if (corr_busy != 0) begin
         corr_busy <= corr_busy - 1;
       end else begin
-        job_ready <= !corr_hold;
+        job_ready <= !corr_hold && corr_quota != 0;
       end
     end else begin
       job_ready <= 1'b1;
     end
     if (dut.queue_count > queue_peak) queue_peak = dut.queue_count;
+    if (SCEN == ScenRoom && rst_n && dut.entry_valid && dut.queue_count >= QueueDepth) begin
+      fail($sformatf("job pushed into a full queue (%0d entries)", dut.queue_count));
+    end
+  end
+
+  // Queue-full pulses: the window of the pulse's slot waits, so the next window that slot pushes
+  // carries lost. A window granted in the cycle the room runs out has taken its entry and raises
+  // no pulse. The slot field belongs to queue_full only when no other pulse shares the cycle.
+  logic expect_lost_next[BG_SLOTS];
+  int unsigned full_attributed;
+  int unsigned blocked_granted;
+
+  always @(posedge clk) begin
+    if (SCEN == ScenFull && rst_n) begin
+      if (dut.entry_valid && !dut.entry.token && expect_lost_next[dut.entry.slot]) begin
+        if (!dut.entry.lost) begin
+          fail($sformatf(
+               "queue_full pulse for slot %0d, but its next window was pushed without lost",
+               dut.entry.slot
+               ));
+        end
+        expect_lost_next[dut.entry.slot] = 1'b0;
+      end
+      if (err.queue_full && !err.lost_window && !err.late_update) begin
+        expect_lost_next[err.slot] = 1'b1;
+        full_attributed++;
+      end
+      if (|(dut.u_slots.blocked & dut.u_slots.arb_onehot[BG_SLOTS-1:0])) blocked_granted++;
+    end
   end
 
   // Push lateness of windows and tokens, seen at the queue input
@@ -720,7 +805,7 @@ module tb_sched_core #(
       if (job.lost) begin
         lost_tokens++;
         if (job.ts != '0) fail("lost token with a timestamp");
-        if (!(SCEN == ScenOverflow || relaxed || (past_slot_on && slot == PastSlot))) begin
+        if (!(Overflowing || relaxed || (past_slot_on && slot == PastSlot))) begin
           fail($sformatf("slot %0d seq %0d: token lost", slot, seq));
         end
       end else if (job.ts != ts_of(64'(g_n))) begin
@@ -750,14 +835,14 @@ module tb_sched_core #(
       end
       if (job.lost) begin
         lost_windows++;
-        if (SCEN != ScenOverflow)
+        if (!Overflowing)
           fail($sformatf("slot %0d seq %0d pulse %0d: window lost", slot, seq, pulse));
       end
     end
   endfunction
 
   function automatic logic job_ready_free();
-    return !(SCEN == ScenStress || SCEN == ScenOverflow || SCEN == ScenCommit);
+    return !(SCEN == ScenStress || Overflowing || SCEN == ScenCommit);
   endfunction
 
   function automatic void check_interval();
@@ -784,7 +869,9 @@ module tb_sched_core #(
     end
     came = arrival(1'b0, due);
     if (came < 0) fail($sformatf("slot %0d seq %0d: interval %0d sent early", slot, seq, pulse));
-    if (!(SCEN == ScenOverflow || relaxed || (past_slot_on && slot == PastSlot))) begin
+    // A window waiting for the queue holds back the advance that arms the next group's intervals
+    if (!(SCEN == ScenOverflow || SCEN == ScenRoom || relaxed ||
+          (past_slot_on && slot == PastSlot))) begin
       logic [31:0] ahead;
       ahead = 32'(first) - n_last[31:0];
       if (ahead[31] || ahead < 32'(4 * 79)) begin
@@ -928,6 +1015,12 @@ module tb_sched_core #(
     frozen_pushes = 0;
     race_armed = 1'b0;
     races = 0;
+    kept_updates = 0;
+    kept_late = 0;
+    kept_refused = 0;
+    full_attributed = 0;
+    blocked_granted = 0;
+    for (int s = 0; s < BG_SLOTS; s++) expect_lost_next[s] = 1'b0;
     common_start = 0;
     // Reset goes low after time 0, so its falling edge resets every flop before the first clock
     rst_n = 1'b1;
@@ -940,9 +1033,10 @@ module tb_sched_core #(
     upd_valid = 1'b0;
     xint_ready = 1'b1;
     corr_hold = 1'b0;
+    corr_quota = '1;
     past_slot_on = 1'b0;
     shuffle_words = SCEN == ScenCommit;
-    updates_on = !(SCEN == ScenOverflow || SCEN == ScenLead);
+    updates_on = !(Overflowing || SCEN == ScenLead);
     tick = '0;
     bb = '0;
     upd = '0;
@@ -1003,6 +1097,27 @@ module tb_sched_core #(
         sched_en = 1'b1;
         wait_samples(run_samples / 2);
       end
+      ScenRoom: begin
+        // One pulse per group on one start: the correlator takes 31 jobs and stops, so the
+        // windows of group 2 end on the window reserve exactly and the 32 tokens of group 3 meet
+        // 31 free entries
+        common_start = n_last + 2200;
+        corr_quota   = 31;
+        for (int s = 0; s < SLOTS_USED; s++) enable_slot(s, 64'(2200), 1);
+        wait_samples(2200 + 2000 * 2 + 600);
+        corr_quota = '1;
+        wait_samples(run_samples - 2200 - 2000 * 2 - 600);
+      end
+      ScenFull: begin
+        // The correlator holds from the first token, so the queue fills in the burst of pulse 1
+        // and the later windows of the first group wait
+        common_start = n_last + 2200;
+        corr_hold = 1'b1;
+        for (int s = 0; s < SLOTS_USED; s++) enable_slot(s, 64'(2200), 1);
+        wait_samples(2200 + 320 * 4);
+        corr_hold = 1'b0;
+        wait_samples(run_samples - 2200 - 320 * 4);
+      end
       ScenOverflow: begin
         common_start = n_last + 2200;
         for (int s = 0; s < SLOTS_USED; s++) enable_slot(s, 64'(2200 + below(4)), 1);
@@ -1018,12 +1133,13 @@ module tb_sched_core #(
         for (int s = 0; s < SLOTS_USED; s++) begin
           enable_slot(s, (SCEN == ScenStress) ? 64'(2200 + below(4)) : 64'(2200 + below(3000)), 1);
         end
-        if (SCEN == ScenCommit || SCEN == ScenUpdate) begin
+        if (SCEN == ScenCommit || SCEN == ScenUpdate || SCEN == ScenKeep) begin
           longint unsigned stop;
           stop = cycle + 64'(run_samples) * DIV;
           while (cycle < stop) begin
             repeat (below(700 * DIV)) @(posedge clk);
-            random_commit(below(SLOTS_USED));
+            if (SCEN == ScenKeep) keep_commit(below(SLOTS_USED));
+            else random_commit(below(SLOTS_USED));
           end
         end else begin
           wait_samples(run_samples);
@@ -1042,13 +1158,13 @@ module tb_sched_core #(
     repeat (2000) @(posedge clk);
     check_drained();
 
-    if (SCEN != ScenOverflow && (lost_pulses != 0 || queue_full_pulses != 0)) begin
+    if (!Overflowing && (lost_pulses != 0 || queue_full_pulses != 0)) begin
       fail($sformatf("%0d lost windows, %0d queue-full pulses", lost_pulses, queue_full_pulses));
     end
     if (lost_pulses != lost_windows) begin
       fail($sformatf("%0d lost_window pulses for %0d lost windows", lost_pulses, lost_windows));
     end
-    if (SCEN == ScenOverflow && (lost_windows == 0 || queue_full_pulses == 0)) begin
+    if (Overflowing && (lost_windows == 0 || queue_full_pulses == 0)) begin
       fail("the queue never overflowed");
     end
     if (seen_late != expect_late)
@@ -1057,9 +1173,27 @@ module tb_sched_core #(
       fail("too few late or stale updates");
     end
     if (SCEN == ScenDeadline && (races < 8 || expect_late < 3)) fail("too few deadline races");
+    if (SCEN == ScenKeep && (kept_updates < 12 || kept_late < 4 || kept_refused < 2)) begin
+      fail($sformatf(
+           "too few kept updates: %0d (%0d late, %0d with a refusal)",
+           kept_updates,
+           kept_late,
+           kept_refused
+           ));
+    end
+    if (SCEN == ScenRoom && queue_peak < QueueDepth - 8) begin
+      fail($sformatf("the tokens never met the reserve (queue peak %0d)", queue_peak));
+    end
+    if (SCEN == ScenFull && (full_attributed < 1 || blocked_granted < 1)) begin
+      fail($sformatf(
+           "queue-full case not reached: %0d attributed pulses, %0d blocked grants",
+           full_attributed,
+           blocked_granted
+           ));
+    end
     if (frozen_pushes != 0) fail($sformatf("%0d events handled while frozen", frozen_pushes));
     if (SCEN == ScenFreeze && lost_tokens == 0) fail("no token fell due during the freeze");
-    if (SCEN != ScenOverflow && push_late_max > 64'(LateBound)) begin
+    if (!Overflowing && push_late_max > 64'(LateBound)) begin
       fail($sformatf("a job was pushed %0d cycles after it was due", push_late_max));
     end
     if (SCEN == ScenLead && start_tokens != 3) fail("a start in the lead test was refused");
@@ -1082,6 +1216,14 @@ module tb_sched_core #(
              commits_done, grants_enabled, refusals, start_tokens);
     $display("%s: %0d lost windows, %0d lost tokens, queue peak %0d, push lateness %0d, %0d cycles",
              NAME, lost_windows, lost_tokens, queue_peak, push_late_max, cycle);
+    if (SCEN == ScenKeep) begin
+      $display("%s: %0d updates stored across a commit (%0d late, %0d with a refusal)", NAME,
+               kept_updates, kept_late, kept_refused);
+    end
+    if (SCEN == ScenFull) begin
+      $display("%s: %0d queue-full pulses (%0d with their own slot), %0d blocked grants", NAME,
+               queue_full_pulses, full_attributed, blocked_granted);
+    end
     if (errors == 0) begin
       $display("PASS %s", NAME);
       $finish;
