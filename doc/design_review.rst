@@ -73,13 +73,13 @@ and "planned" where the test is written into the test plan but does not run.
        target.
      - serious
      - None to the targets; the bound is stated and any miss is listed.
-     - @R9@
+     - ``target_cycle_id`` (missed: 28 of 50, ECD RMS 3.04 us; listed as a known issue with the bound)
    * - R10
      - The statistical targets as first planned needed far more simulated
        cycles than CI allows.
      - serious
      - Target runs use DIV 32, minimum spacing and shared short GRIs.
-     - @R10@
+     - ``target_toa_rms``, ``target_toa_bias`` and ``target_cycle_id`` run in CI at DIV 32 on shared short GRIs; trials times cycles are in the verification plan
    * - R11
      - A 48-bit sample index wrapped with the mixer phase broken.
      - minor
