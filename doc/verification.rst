@@ -317,10 +317,10 @@ seeds in ``dv/top/tests.txt``:
    * - test
      - result
    * - functional tests, default build
-     - all pass except ``reg_access`` and ``reg_random`` (``NOTCH_CFG``
-       keeps bits outside its fields; ``reg_random`` also meets commit
-       outcomes the model does not yet allow) and ``xrate_collide`` (the
-       cross-rate unit is not in the top yet, so no pulse is blanked)
+     - all pass except ``xrate_collide`` (the cross-rate unit is not in the
+       top yet, so no pulse is blanked); ``reg_access`` and ``reg_random``
+       failed on ``NOTCH_CFG`` and the spacing refusal until the host was
+       fixed
    * - functional tests, reduced build
      - all pass except ``xrate_collide``
    * - ``ring_stalls``
@@ -330,10 +330,11 @@ seeds in ``dv/top/tests.txt``:
      - pass: worst bias 2.91 ns over the 40 combinations (all between
        -2.66 and -2.91 ns), 86.9 M cycles
    * - ``target_toa_rms``
-     - fail: 62.7 ns RMS at group 64 over 16 trials (mean 2.0 ns), 69.4 ns
+     - pass: 15.3 ns RMS at group 64 over 16 trials (mean 0.2 ns), 17.2 ns
        over groups 64 to 95 (512 records), against 40 ns; 138.4 M cycles.
-       The record's carrier TOA is ``G`` plus the group's own residual, so
-       it carries one group's measurement noise
+       The record's carrier TOA is ``G`` plus the carrier loop's phase step.
+       An earlier definition, ``G`` plus the group's own residual, gave
+       62.7 ns and was changed in the ECD section
    * - ``target_cycle_id``
      - fail: 28 of 50 trials on the right cycle after 48 groups, ECD RMS
        error 3.04 us (mean -0.63 us), 216.0 M cycles. Of the slots started
