@@ -23,7 +23,7 @@ endif
 all: lint test elab
 
 check-tools:
-	@for t in verilator slang $(PYTHON) g++ $(TEAM_TOOLS); do \
+	@for t in verilator slang sby eqy $(PYTHON) g++ $(TEAM_TOOLS); do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 
 # Verilator -Wall and slang over the whole design

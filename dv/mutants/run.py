@@ -73,6 +73,24 @@ def run(row, args):
     return row, "survived", ""
 
 
+def prove(row, args):
+    """Run the committed equivalence proof of a surviving mutant, if there is one."""
+    job = HERE / "proved" / f"{row['id']}.eqy"
+    if not job.exists():
+        return None
+    work = ROOT / "build" / "mutants" / row["id"]
+    text = job.read_text().format(pkg=ROOT / "rtl" / "bg_pkg.sv", gold=ROOT / row["file"],
+                                  gate=work / row["file"])
+    (work / "proof").mkdir(exist_ok=True)
+    (work / "proof" / "job.eqy").write_text(text)
+    try:
+        proc = subprocess.run(["eqy", "-f", "job.eqy"], cwd=work / "proof", capture_output=True,
+                              text=True, timeout=args.timeout)
+    except (subprocess.TimeoutExpired, FileNotFoundError):
+        return False
+    return proc.returncode == 0 and "DONE (PASS" in proc.stdout
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", default="verilator")
@@ -90,8 +108,11 @@ def main():
     passed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, why in pool.map(lambda r: run(r, args), todo):
-            ok = verdict == "killed" or (verdict == "survived" and row["id"] in skip)
+            proved = prove(row, args) if verdict == "survived" else None
+            ok = verdict == "killed" or proved is True or (verdict == "survived" and row["id"] in skip)
             note = f"waived: {skip[row['id']]}" if verdict == "survived" and row["id"] in skip else why
+            if proved is not None:
+                note = "proved equivalent" if proved else "equivalence proof failed or undecided"
             is_known = not ok and f"mutant-{row['id']}" in known
             tag = "PASS" if ok else ("KNOWN" if is_known else "FAIL")
             print(f"{tag} mutant-{row['id']} {row['unit']} {verdict} {note}".rstrip(), flush=True)

@@ -70,7 +70,7 @@ Each figure names the make target that measured it.
 | carrier TOA RMS after 64 groups at 10 dB | 15.3 ns at group 64 over 16 trials, 17.2 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`) |
 | cycle identification at 0 dB with a sky wave | 28 of 50 trials, ECD RMS 3.04 us (requirement: 49 of 50, 0.6 us) | `make test` (`target_cycle_id`) |
 | formal proofs (job queue at 4 and 5 entries, ring pointer) | 5 of 5 proved, unbounded | `make test` (suite `formal`) |
-| mutants | 30 drawn, 28 killed, 2 waived as equivalent by reasoning | `make mutants` |
+| mutants | 30 drawn, 27 killed, 1 proved equivalent by eqy, 2 waived as equivalent by reasoning | `make mutants` |
 | synthesis at the ASAP7 slow corner, default build | 296,134 cells (68,692 registers), area 56,063 um^2, 3,125 ps met with 16 ps to spare by the layout estimate | `make synth` |
 
 Line and branch coverage was measured once on the top-level functional tests
