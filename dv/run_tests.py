@@ -50,6 +50,15 @@ def load(suites, only):
     return tests
 
 
+def known_failures():
+    """Names listed in dv/known_failures.txt: they run, and their failure does not fail the run."""
+    path = ROOT / "dv" / "known_failures.txt"
+    if not path.exists():
+        return set()
+    lines = path.read_text().splitlines()
+    return {l.split()[0] for l in lines if l.strip() and not l.startswith("#")}
+
+
 def sh(cmd, log, timeout):
     # scripts run under the interpreter that runs this file (Debian's, with NumPy and SciPy)
     if cmd.startswith("python3 "):
@@ -117,10 +126,7 @@ def main():
     args = parser.parse_args()
 
     tests = [t for t in load(args.suite or SUITES, args.only) if args.build in t.builds()]
-    known = set()
-    known_file = ROOT / "dv" / "known_failures.txt"
-    if known_file.exists():
-        known = {l.split()[0] for l in known_file.read_text().splitlines() if l.strip() and not l.startswith("#")}
+    known = known_failures()
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -16,6 +16,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = ROOT / "dv" / "mutants"
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import known_failures  # noqa: E402
 
 
 def rows():
@@ -101,10 +103,7 @@ def main():
     units = set(units_file.read_text().split()) if units_file.exists() else set()
     todo = [r for r in rows() if r["unit"] in units]
     skip = waived()
-    known_file = ROOT / "dv" / "known_failures.txt"
-    known = set()
-    if known_file.exists():
-        known = {l.split()[0] for l in known_file.read_text().splitlines() if l.strip() and not l.startswith("#")}
+    known = known_failures()
     passed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, why in pool.map(lambda r: run(r, args), todo):
