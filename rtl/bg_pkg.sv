@@ -247,6 +247,19 @@ package bg_pkg;
     logic             last;
   } bg_acq_rsp_t;
 
+  // Notch delay report per loop, in 2^-16 samples
+  typedef struct packed {
+    logic signed [31:0] phase_delay0;
+    logic signed [31:0] phase_delay1;
+    logic signed [31:0] group_delay0;
+    logic signed [31:0] group_delay1;
+  } bg_notch_dly_t;
+
+  typedef struct packed {
+    logic [1:0][BG_NOTCHES-1:0][15:0] freq;
+    bg_notch_dly_t                    dly;
+  } bg_notch_stat_t;
+
   // Group result from bg_track: a header beat is repeated on each of the 16 point beats
   typedef struct packed {
     logic [BG_SLOT_W-1:0]       slot;
@@ -270,6 +283,7 @@ package bg_pkg;
     logic                       lock;
     logic                       lock_chg;
     logic [BG_FRAC_W-1:0]       carrier_phase;
+    bg_notch_dly_t              notch;
   } bg_grp_hdr_t;
 
   typedef struct packed {
@@ -354,13 +368,65 @@ package bg_pkg;
     logic                 accepted;
   } bg_commit_t;
 
-  // Handoff from bg_acq to bg_host
+  // Handoff command from bg_host to bg_acq, after the host's own slot checks
+  typedef struct packed {
+    logic [15:0]          pass;
+    logic [2:0]           peak;
+    logic [BG_SLOT_W-1:0] slot;
+    logic [23:0]          lead;
+  } bg_handoff_req_t;
+
+  // Handoff answer from bg_acq: a projected start, or a refusal for a stale pass or an empty peak
   typedef struct packed {
     logic [BG_SLOT_W-1:0] slot;
+    logic                 ok;
     bg_stime_t            start;
     logic [15:0]          code_a;
     logic [15:0]          code_b;
   } bg_handoff_t;
+
+  // Acquisition settings from bg_host; start, stop and rearm are one-cycle strobes
+  typedef struct packed {
+    logic                      start;
+    logic                      stop;
+    logic                      rearm;
+    bg_acq_mode_e              mode;
+    logic [23:0]               gri;
+    logic [BG_FRAC_W-1:0]      gri_frac;
+    logic [6:0]                folds;
+    logic [BG_PULSE_W:0]       pulses;
+    logic [15:0]               spacing;
+    logic [15:0]               code_ma;
+    logic [15:0]               code_mb;
+    logic [15:0]               code_sa;
+    logic [15:0]               code_sb;
+    logic [BG_LANES-1:0][31:0] taps;
+  } bg_acq_cfg_t;
+
+  localparam int unsigned BG_PEAKS = 8;
+  localparam int unsigned BG_FOLD_IDX_W = 18;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     code_set;
+    logic [BG_FOLD_IDX_W-1:0] offset;
+    logic [63:0]              energy;
+  } bg_acq_peak_t;
+
+  // Acquisition status and the frozen peak table; the *_evt bits are one-cycle event pulses
+  typedef struct packed {
+    logic                               busy;
+    logic                               done;
+    logic                               err_depth;
+    logic [15:0]                        pass;
+    logic                               done_evt;
+    logic                               refused_evt;
+    logic [15:0]                        peak_pass;
+    logic [23:0]                        peak_gri;
+    logic [BG_FRAC_W-1:0]               peak_gri_frac;
+    logic [BG_SAMPLE_W-1:0]             peak_origin;
+    bg_acq_peak_t [BG_PEAKS-1:0]        peaks;
+  } bg_acq_stat_t;
 
   // Per-slot shadow word indices
   localparam logic [BG_WORD_W-1:0] BG_SW_CTRL = 4'd0;
@@ -398,6 +464,8 @@ package bg_pkg;
     logic                    notch_en;
     logic [3:0]              notch_step;
     logic [1:0][BG_NOTCHES-1:0][31:0] notch_cfg;
+    logic                    cancel_en;
+    logic [15:0]             xrate_guard;
   } bg_glb_t;
 
   // Time-base commands, each a one-cycle strobe with its operand
@@ -427,6 +495,7 @@ package bg_pkg;
     logic                 lost_window;
     logic                 late_update;
     logic                 queue_full;
+    logic                 pps_skip;
     logic [BG_SLOT_W-1:0] slot;
   } bg_err_t;
 
@@ -441,19 +510,6 @@ package bg_pkg;
   typedef struct packed {
     logic [31:0] data;
   } bg_tpl_rsp_t;
-
-  // Notch delay report per loop, in 2^-16 samples
-  typedef struct packed {
-    logic signed [31:0] phase_delay0;
-    logic signed [31:0] phase_delay1;
-    logic signed [31:0] group_delay0;
-    logic signed [31:0] group_delay1;
-  } bg_notch_dly_t;
-
-  typedef struct packed {
-    logic [1:0][BG_NOTCHES-1:0][15:0] freq;
-    bg_notch_dly_t                    dly;
-  } bg_notch_stat_t;
 
   /* verilator lint_on UNUSEDPARAM */
 
