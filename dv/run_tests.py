@@ -12,7 +12,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-SUITES = ["lib", "tbase", "fe", "corr", "sched", "track", "ecd", "host", "model", "formal", "top"]
+SUITES = ["lib", "tbase", "fe", "notch", "corr", "sched", "xrate", "acq", "track", "ppm", "ecd", "host", "model", "formal", "top"]
 VERILATOR_BUILD = (
     "verilator --binary -j 2 --assert --timing --x-initial unique --x-assign unique "
     "-Wno-fatal -Wno-lint -Wno-style {defines} -f {flist} --top-module {top} -Mdir {dir} -o sim"
@@ -38,7 +38,7 @@ def load(suites, only):
     for suite in suites:
         listing = ROOT / "dv" / suite / "tests.txt"
         if not listing.exists():
-            continue
+            raise SystemExit(f"missing test list {listing.relative_to(ROOT)}")
         for line in listing.read_text().splitlines():
             line = line.strip()
             if not line or line.startswith("#"):

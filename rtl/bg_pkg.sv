@@ -320,6 +320,8 @@ package bg_pkg;
   typedef struct packed {
     logic [BG_SLOT_W-1:0]   slot;
     logic [BG_SEQ_W-1:0]    seq;
+    logic                   parity;
+    bg_time_t               ts;
     logic [BG_PULSE_W-1:0]  pulse;
     logic [BG_FRAC_W-1:0]   sub;
     logic [BG_FRAC_W-1:0]   ref_phase;
