@@ -8,6 +8,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -28,6 +29,9 @@ class Test:
         self.kind = words[1]
         self.args = [w for w in words[2:] if "=" not in w or w.startswith("-")]
         self.opts = dict(w.split("=", 1) for w in words[2:] if "=" in w and not w.startswith("-"))
+
+    def after(self):
+        return [n for n in self.opts.get("after", "").split(",") if n]
 
     def builds(self):
         return self.opts.get("builds", "default,reduced").split(",")
@@ -128,9 +132,32 @@ def main():
     tests = [t for t in load(args.suite or SUITES, args.only) if args.build in t.builds()]
     known = known_failures()
 
+    # Long runs start first. A test with after=a,b (a combining step over split runs) starts once
+    # those have finished, pass or fail, and reads their results itself.
+    names = {t.name for t in tests}
+    done = {t.name: threading.Event() for t in tests}
+    for t in tests:
+        for dep in t.after():
+            if dep not in names:
+                raise SystemExit(f"{t.name}: after={dep} is not a test of this run")
+            if any(d.name == dep and d.after() for d in tests):
+                raise SystemExit(f"{t.name}: after={dep} is itself a combining step")
+    ordered = sorted([t for t in tests if not t.after()], key=lambda t: -int(t.opts.get("timeout", args.timeout)))
+    ordered += [t for t in tests if t.after()]
+
+    def run_in_order(test):
+        for dep in test.after():
+            done[dep].wait()
+        try:
+            return run_one(test, args)
+        finally:
+            done[test.name].set()
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, ok, why, secs in pool.map(lambda t: run_one(t, args), tests):
+        futures = [pool.submit(run_in_order, t) for t in ordered]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, why, secs = future.result()
             tag = "PASS" if ok else ("KNOWN" if test.name in known else "FAIL")
             print(f"{tag} {test.suite}/{test.name} ({secs:.0f} s) {why}".rstrip(), flush=True)
             results.append((test, ok))
