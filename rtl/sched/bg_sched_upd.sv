@@ -34,9 +34,13 @@ module bg_sched_upd
 
   logic ready_q;
   logic in_valid_q;
-  upd_t in_q;
+  logic [SLOT_W-1:0] in_slot_q;
+  logic [bg_pkg::BG_SEQ_W-1:0] in_seq_q;
+  logic signed [bg_pkg::BG_TRIM_W-1:0] in_rate_q;
   update_t stored_q;
   update_t stored_next;
+  logic signed [PhaseAccW-1:0] phase_sum_q;
+  logic signed [CycleAccW-1:0] cycle_sum_q;
 
   update_t [SLOTS-1:0] store_q;
   logic [SLOTS-1:0][15:0] seq_q;
@@ -68,8 +72,14 @@ module bg_sched_upd
 
   always_ff @(posedge clk_i) begin
     if (upd_valid_i && upd_ready_o) begin
-      in_q <= upd_i;
+      in_slot_q <= upd_i.slot;
+      in_seq_q <= upd_i.seq;
+      in_rate_q <= upd_i.rate;
       stored_q <= stored_next;
+      phase_sum_q <= stored_next.valid ? stored_next.phase + PhaseAccW'(upd_i.phase_step) :
+          PhaseAccW'(upd_i.phase_step);
+      cycle_sum_q <= stored_next.valid ? stored_next.cycle + CycleAccW'(upd_i.cycle_shift) :
+          CycleAccW'(upd_i.cycle_shift);
     end
   end
 
@@ -80,7 +90,7 @@ module bg_sched_upd
   // this cycle to that slot are forwarded.
   always_comb begin
     stored_next = store_q[upd_i.slot];
-    if (accept && !meet && (in_q.slot == upd_i.slot)) begin
+    if (accept && !meet && (in_slot_q == upd_i.slot)) begin
       stored_next = summed;
     end
     if ((take_i && (take_slot_i == upd_i.slot)) ||
@@ -90,31 +100,27 @@ module bg_sched_upd
   end
 
   // Classification
-  assign age = seq_q[in_q.slot] - in_q.seq;
-  assign span = seq_q[in_q.slot] - start_seq_q[in_q.slot];
-  assign drop_by_apply = apply_clear && (apply_slot_i == in_q.slot);
-  assign accept = in_valid_q && enabled_q[in_q.slot] && (age <= span) && !drop_by_apply;
+  assign age = seq_q[in_slot_q] - in_seq_q;
+  assign span = seq_q[in_slot_q] - start_seq_q[in_slot_q];
+  assign drop_by_apply = apply_clear && (apply_slot_i == in_slot_q);
+  assign accept = in_valid_q && enabled_q[in_slot_q] && (age <= span) && !drop_by_apply;
   assign is_late = age != '0;
 
-  // Sum with the stored update
+  // Sum with the stored update. The sums are formed a cycle early, with the store read, so the
+  // advance that takes them in the next cycle sees registers rather than a 52-bit adder.
   assign stored = stored_q;
 
   always_comb begin
     summed = stored;
     summed.valid = 1'b1;
     summed.late = (stored.valid && stored.late) || is_late;
-    summed.rate = in_q.rate;
-    if (stored.valid) begin
-      summed.phase = stored.phase + PhaseAccW'(in_q.phase_step);
-      summed.cycle = stored.cycle + CycleAccW'(in_q.cycle_shift);
-    end else begin
-      summed.phase = PhaseAccW'(in_q.phase_step);
-      summed.cycle = CycleAccW'(in_q.cycle_shift);
-    end
+    summed.rate = in_rate_q;
+    summed.phase = phase_sum_q;
+    summed.cycle = cycle_sum_q;
   end
 
   // An update classified in the cycle its slot's advance takes the store goes with it
-  assign meet   = accept && take_i && (take_slot_i == in_q.slot);
+  assign meet   = accept && take_i && (take_slot_i == in_slot_q);
   assign take_o = meet ? summed : store_q[take_slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -122,7 +128,7 @@ module bg_sched_upd
       store_q <= '0;
     end else begin
       if (accept && !meet) begin
-        store_q[in_q.slot] <= summed;
+        store_q[in_slot_q] <= summed;
       end
       if (take_i) begin
         store_q[take_slot_i] <= '0;
@@ -162,7 +168,7 @@ module bg_sched_upd
       late_slot_o <= '0;
     end else begin
       late_o <= accept && is_late;
-      late_slot_o <= in_q.slot;
+      late_slot_o <= in_slot_q;
     end
   end
 
