@@ -6,5 +6,6 @@ rtl/track/bg_track_log.sv
 rtl/track/bg_track_notch.sv
 rtl/track/bg_track_token.sv
 rtl/track/bg_track_pulse.sv
+rtl/track/bg_track_loop.sv
 rtl/track/bg_track_group.sv
 rtl/track/bg_track.sv

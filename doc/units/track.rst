@@ -16,6 +16,16 @@ divider, and it works on one group at a time while the pulse path goes on. The
 CORDIC and divider are the library's, and their exact arithmetic, given in the
 library section, is part of this unit's results.
 
+The RTL follows that structure. ``bg_track`` holds the slot memories and the
+settings. ``bg_track_pulse`` is the pulse path, ``bg_track_token`` stores a
+token and computes its expected phase, and ``bg_track_notch`` turns the notch
+delays into phasors. The group engine is split in two: ``bg_track_group`` is
+the sequencer, which reads the memories, drives the CORDIC and the divider and
+sends the results, and ``bg_track_loop`` is the loop arithmetic, which holds
+the captured points, the multiplier, the slot's loop settings and state, and
+their updates. Each register of ``bg_track_loop`` moves only on a strobe from
+the sequencer.
+
 Ports
 -----
 
@@ -67,8 +77,8 @@ Ports
        word per cycle is taken
    * - ``notch_i``
      - in
-     - notch delay report, a level without handshake; only
-       ``phase_delay0`` and ``phase_delay1`` are used
+     - notch delay report, a level without handshake; the phase delays set
+       the rotation, and the whole report goes into the group header
    * - ``grp_*``
      - out
      - group result to ``bg_ecd``, 16 beats per group
@@ -215,6 +225,11 @@ TOKEN
 BLANK, LOST
   Count ``blanked`` or ``lost`` and add nothing.
 
+The group's first window, which is the slot's first beat after the token
+whatever its result, also latches the notch set for the slot (see Notch
+rotation). Every window of the group uses that copy, so a change of the notch
+report never takes effect inside a group.
+
 OK
   A window. It is *accumulated* unless it is a data pulse
   (``job.data``) and the slot's DATA_ACCUM is 0. An accumulated window adds
@@ -234,7 +249,7 @@ which the pulse alignment below takes care of.
 
 Data-pulse beats of an abandoned group that are still in the pipeline when a
 new token for the slot has computed its phase go out with the new group's
-``ref_phase``. This needs a token that abandons an open group, which the
+``ref_phase`` and ``ts``. This needs a token that abandons an open group, which the
 scheduler never sends, while the PPM output is stalled.
 
 Combined points
@@ -247,8 +262,8 @@ on exact integers, and ``floor`` is toward minus infinity.
    ``a_l = sat24(rnd(C_l, 12))``, where ``sat24`` clamps to
    ``[-2^23, 2^23 - 1]``.
 2. Notch rotation. ``r_l`` (two signed 16-bit components) is the rotation of
-   the notch phase delay of loop ``l`` (next section). The rotation used by a
-   window is the one held when its point 0 is accepted.
+   the notch phase delay of loop ``l`` (next section), latched at the group's
+   first window and used for every window of the group.
 3. Pulse alignment. Pulse ``p`` has its tracking point ``p * spacing`` after
    ``G``, so its expected phase is ``phi(G) - k/10`` turns with
    ``k = (p * s10) mod 10``. The table ``E[k] = (round(32767 cos(2 pi k/10)),
@@ -309,9 +324,9 @@ Data-pulse beats
 ~~~~~~~~~~~~~~~~
 
 A data pulse gives 16 ``bg_ppm_req_t`` beats, one per point, in order:
-``slot``, ``seq``, ``pulse`` and ``sub`` of the job, ``ref_phase = phi(G)`` of
-the slot's open group, ``point``, ``last`` on point 15, and ``c = y``
-sign-extended to 32 bits. Because of step 3 the points of every pulse have
+``slot``, ``seq``, ``parity``, ``pulse`` and ``sub`` of the job,
+``ref_phase = phi(G)`` and ``ts`` of the token of the slot's open group,
+``point``, ``last`` on point 15, and ``c = y`` sign-extended to 32 bits. Because of step 3 the points of every pulse have
 their carrier referred to ``phi(G)``, not to the pulse's own tracking point.
 
 Notch rotation
@@ -327,11 +342,20 @@ rotated forward by that angle. In 2^-16 turns the angle is
 mode (16-bit inputs, 16-bit angle, 16 iterations, default guard bits) applied to
 ``x = 19897``, ``y = 0`` and ``alpha_l``, each output component clamped to
 ``[-32767, 32767]``. 19,897 is ``32767 / K`` rounded down, so
-``r_l`` is close to ``32767 * exp(j 2 pi alpha_l / 2^16)``. The two loops are
-refreshed in turn by one CORDIC; a change of ``notch_i`` is seen in both
-``r_0`` and ``r_1`` within 100 cycles. Out of reset both are ``(32767, 0)``
-until their first refresh, 60 cycles at most. With the notch bank left out the
-delays are 0 and ``r_l`` is the CORDIC's result for angle 0.
+``r_l`` is close to ``32767 * exp(j 2 pi alpha_l / 2^16)``. One CORDIC
+computes both loops from one snapshot of the whole report and then publishes
+the snapshot and both phasors together, so the published set is always
+consistent. A change of ``notch_i`` is published within 100 cycles. Out of
+reset the published set is a report of zeros with both phasors ``(32767, 0)``
+until the first publication, 60 cycles at most. With the notch bank left out
+the delays are 0 and ``r_l`` is the CORDIC's result for angle 0.
+
+The group's first window copies the published set into the slot's entry of
+two memories: the phasors for the pulse path and the report for the header.
+That window uses the published set directly, and the group's later windows
+read the slot's copy. The group header carries the copy in ``notch``, so
+``bg_ecd`` corrects the group with the delays that its pulses were rotated
+with.
 
 The carrier phase that leaves this unit therefore has the notch phase delay
 removed once, here, and a later unit must not remove it again from the carrier
@@ -559,6 +583,8 @@ The 16 beats carry the same header and ``point`` 0 to 15 with ``last`` on 15.
      - envelope loop (held value on coast)
    * - ``snr``, ``lock``, ``lock_chg``
      - SNR and lock (held on coast)
+   * - ``notch``
+     - the notch report latched at the group's first window
 
 Latency and throughput
 ----------------------
@@ -580,9 +606,9 @@ Reset
 Reset clears the open, empty, pending and initialised flags of every slot, the
 counters and the engine's job queue, so results of a group in flight are
 dropped and each slot's next group starts from initial state. The
-accumulators, statistics, stored tokens, loop state and slot settings are
-memories and are not cleared; nothing reads them before they are written
-again.
+accumulators, statistics, stored tokens, latched notch sets, loop state and
+slot settings are memories and are not cleared; nothing reads them before they
+are written again.
 
 Unit tests
 ----------
@@ -612,6 +638,12 @@ has a cycle watchdog.
    * - ``track_reset``
      - reset in the middle of a group, and reset while a group result is
        being sent, with requests in the first cycle after reset
+   * - ``track_notch``
+     - notch reports that change inside open groups of two slots: after some
+       windows of a group, between a token and its first window, after a
+       blanked first window, and at random between interleaved windows; every
+       group must keep the report of its first window in its points, data
+       beats and header
    * - ``track_burst``
      - 32 slots whose groups of 8 pulses end together, windows back to back;
        the last result must leave within 8,000 cycles of the last window beat

@@ -258,11 +258,11 @@ module tb_bg_track #(
           cfg_valid <= 1'b0;
         end
         "N": begin
-          void'($fscanf(fd, "%h %h", a, b));
+          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
           notch.phase_delay0 <= a[31:0];
           notch.phase_delay1 <= b[31:0];
-          notch.group_delay0 <= $urandom();
-          notch.group_delay1 <= $urandom();
+          notch.group_delay0 <= c[31:0];
+          notch.group_delay1 <= d[31:0];
           repeat (300) @(posedge clk);
         end
         "I": begin

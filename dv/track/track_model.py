@@ -110,11 +110,14 @@ class Slot:
         self.w1 = (0, 0)
         self.loop = 0
         self.lock = 0
+        self.rot_group = None
+        self.notch_group = (0, 0, 0, 0)
         self.reset_flops()
 
     def reset_flops(self):
         self.open = False
         self.fresh = False
+        self.first = False
         self.measured = 0
         self.blanked = 0
         self.lost = 0
@@ -127,7 +130,7 @@ class Slot:
 class Model:
     def __init__(self, ppm_en=True):
         self.slots = [Slot() for _ in range(32)]
-        self.notch = (0, 0)
+        self.notch = (0, 0, 0, 0)
         self.rot = [notch_rotation(0), notch_rotation(0)]
         self.ppm_en = ppm_en
         self.grp = []
@@ -138,8 +141,9 @@ class Model:
         for s in self.slots:
             s.reset_flops()
 
-    def set_notch(self, tau0, tau1):
-        self.notch = (tau0, tau1)
+    def set_notch(self, tau0, tau1, group0, group1):
+        """The delay report as published: phase delays of both loops, then group delays."""
+        self.notch = (tau0, tau1, group0, group1)
         self.rot = [notch_rotation(tau0), notch_rotation(tau1)]
 
     def cfg(self, slot, word, data):
@@ -171,6 +175,7 @@ class Model:
         if res == RES_TOKEN:
             s.open = True
             s.fresh = True
+            s.first = True
             s.measured = s.blanked = s.lost = 0
             s.cancelled = False
             s.token = dict(g_n=b0['g_n'], g_frac=b0['g_frac'], ts_sec=b0['ts_sec'], ts_ns=b0['ts_ns'],
@@ -180,6 +185,11 @@ class Model:
             return
         if not s.open:
             return
+        # the group's first window latches the notch report for every pulse of the group
+        if s.first:
+            s.first = False
+            s.rot_group = list(self.rot)
+            s.notch_group = self.notch
         if res == RES_BLANK:
             s.blanked += 1
         elif res == RES_LOST:
@@ -193,7 +203,7 @@ class Model:
                 a = [clamp(rshift_round(v, 12), -(1 << 23), (1 << 23) - 1) for v in bt['c']]
                 y = [0, 0]
                 for loop in range(2):
-                    q = cmul_rnd15(self.rot[loop], ALIGN[k])
+                    q = cmul_rnd15(s.rot_group[loop], ALIGN[k])
                     w = s.w0 if loop == 0 else s.w1
                     v = cmul_rnd15(w, q)
                     al = (a[2 * loop], a[2 * loop + 1])
@@ -215,7 +225,10 @@ class Model:
                             s.q += y[0] ** 2 + y[1] ** 2
                             s.a = [s.a[i] + a[i] for i in range(4)]
                 if b0['data'] and self.ppm_en:
-                    self.ppm.append(dict(slot=b0['slot'], seq=b0['seq'], pulse=b0['pulse'], sub=b0['sub'],
+                    tok = s.token
+                    self.ppm.append(dict(slot=b0['slot'], seq=b0['seq'], parity=b0['parity'],
+                                         ts_sec=tok['ts_sec'], ts_ns=tok['ts_ns'], ts_frac=tok['ts_frac'],
+                                         pulse=b0['pulse'], sub=b0['sub'],
                                          ref_phase=s.token['phi'], point=d, last=int(d == 15),
                                          re=y[0], im=y[1]))
             if accum:
@@ -249,7 +262,7 @@ class Model:
         hdr = dict(slot=slot, seq=tok['seq'], parity=tok['parity'], start=tok['start'], measured=n,
                    blanked=s.blanked, lost=s.lost, cancelled=int(s.cancelled), late=tok['late'], g_n=tok['g_n'],
                    g_frac=tok['g_frac'], ts_sec=tok['ts_sec'], ts_ns=tok['ts_ns'], ts_frac=tok['ts_frac'],
-                   sub=sub)
+                   sub=sub, notch=s.notch_group)
         err = step = theta = 0
         if not coast:
             p = s.acc
@@ -340,11 +353,14 @@ def pack_grp(b):
                  (64, h['g_n']), (32, h['g_frac']), (48, h['ts_sec']), (32, h['ts_ns']), (16, h['ts_frac']),
                  (32, h['sub']), (32, h['phase_err']), (48, h['phase_step']), (48, h['rate']),
                  (32, h['env_err']), (16, h['snr']), (1, h['lock']), (1, h['lock_chg']),
-                 (32, h['carrier_phase']), (4, b['point']), (1, b['last']), (32, b['re']), (32, b['im'])])
+                 (32, h['carrier_phase']),
+                 (32, h['notch'][0]), (32, h['notch'][1]), (32, h['notch'][2]), (32, h['notch'][3]),
+                 (4, b['point']), (1, b['last']), (32, b['re']), (32, b['im'])])
 
 
 def pack_ppm(b):
-    return pack([(5, b['slot']), (16, b['seq']), (4, b['pulse']), (32, b['sub']), (32, b['ref_phase']),
+    return pack([(5, b['slot']), (16, b['seq']), (1, b['parity']), (48, b['ts_sec']), (32, b['ts_ns']),
+                 (16, b['ts_frac']), (4, b['pulse']), (32, b['sub']), (32, b['ref_phase']),
                  (4, b['point']), (1, b['last']), (32, b['re']), (32, b['im'])])
 
 
@@ -357,6 +373,8 @@ def pack_amp(b):
 class Gen:
     def __init__(self, seed, ppm_en=True):
         self.rng = random.Random(seed)
+        # group delays come from a stream of their own, so the rest of the stimulus does not move
+        self.group_rng = random.Random(seed + 1000)
         self.items = []
         self.model = Model(ppm_en)
         self.seq = [0] * 32
@@ -367,9 +385,13 @@ class Gen:
         self.items.append(f"C {slot:x} {word:x} {data & 0xFFFFFFFF:x}")
         self.model.cfg(slot, word, data & 0xFFFFFFFF)
 
-    def notch(self, tau0, tau1):
-        self.items.append(f"N {tau0 & 0xFFFFFFFF:x} {tau1 & 0xFFFFFFFF:x}")
-        self.model.set_notch(tau0, tau1)
+    def notch(self, tau0, tau1, group0=None, group1=None):
+        r = self.group_rng
+        group0 = r.randint(-(1 << 31), (1 << 31) - 1) if group0 is None else group0
+        group1 = r.randint(-(1 << 31), (1 << 31) - 1) if group1 is None else group1
+        self.items.append(f"N {tau0 & 0xFFFFFFFF:x} {tau1 & 0xFFFFFFFF:x} {group0 & 0xFFFFFFFF:x} "
+                          f"{group1 & 0xFFFFFFFF:x}")
+        self.model.set_notch(tau0, tau1, group0, group1)
 
     def idle(self, cycles):
         self.items.append(f"I {cycles:x}")
@@ -604,7 +626,51 @@ def test_burst(gen):
     gen.idle(12000)
 
 
-TESTS = dict(rand=test_rand, coast=test_coast, reset=test_reset, burst=test_burst)
+def test_notch(gen):
+    """Notch reports that change inside open groups: each group keeps the report of its first window."""
+    r = gen.rng
+    gen.notch(200000, -150000)
+    for s in (4, 9):
+        gen.slot_setup(s, spacing=1000, data_accum=r.randint(0, 1))
+    gen.idle(300)
+    # a change after the third window of slot 4, while slot 9 runs a whole group
+    jobs4 = group_jobs(gen, 4, 8, start=1, kinds=['ok'] * 8, data_mask=0x24)
+    for j in jobs4[:4]:
+        gen.job(j)
+    gen.notch(-2500000, 900000)
+    for j in group_jobs(gen, 9, 6, start=1, kinds=['ok'] * 6, data_mask=0x3):
+        gen.job(j)
+    for j in jobs4[4:]:
+        gen.job(j)
+    # a change between a token and the group's first window takes effect for that group
+    jobs4 = group_jobs(gen, 4, 5, kinds=['ok'] * 5, data_mask=0x10)
+    gen.job(jobs4[0])
+    gen.notch(1234567, -7654321)
+    for j in jobs4[1:3]:
+        gen.job(j)
+    gen.notch(-40000, 40000)
+    for j in jobs4[3:]:
+        gen.job(j)
+    # a blanked first window latches the report as well
+    jobs9 = group_jobs(gen, 9, 6, kinds=['blank', 'lost', 'ok', 'ok', 'ok', 'ok'], data_mask=0x8)
+    for j in jobs9[:2]:
+        gen.job(j)
+    gen.notch(3000000, 3000000)
+    for j in jobs9[2:]:
+        gen.job(j)
+    # both slots interleaved, with changes between their windows
+    for _ in range(3):
+        streams = [group_jobs(gen, s, r.randint(3, 8), kinds=None, data_mask=r.getrandbits(8))
+                   for s in (4, 9)]
+        while any(streams):
+            i = r.randrange(2)
+            if streams[i]:
+                gen.job(streams[i].pop(0))
+            if r.random() < 0.2:
+                gen.notch(r.randint(-3000000, 3000000), r.randint(-3000000, 3000000))
+
+
+TESTS = dict(rand=test_rand, coast=test_coast, reset=test_reset, burst=test_burst, notch=test_notch)
 
 
 def main():

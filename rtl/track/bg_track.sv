@@ -100,8 +100,9 @@ module bg_track #(
   end
 
   // Notch rotation
-  logic signed [15:0] rot_re[2];
-  logic signed [15:0] rot_im[2];
+  notch_t             notch_pub;
+  logic signed [15:0] rot_re    [2];
+  logic signed [15:0] rot_im    [2];
 
   bg_track_notch #(
       .notch_t(notch_t)
@@ -109,6 +110,7 @@ module bg_track #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .notch_i (notch_i),
+      .notch_o (notch_pub),
       .rot_re_o(rot_re),
       .rot_im_o(rot_im)
   );
@@ -120,7 +122,12 @@ module bg_track #(
   logic [        31:0] weight1;
   logic                phase_re;
   logic [   SlotW-1:0] phase_raddr;
-  logic [        31:0] phase_rdata;
+  logic [       127:0] phase_rdata;
+  logic                notch_we;
+  logic [   SlotW-1:0] notch_slot;
+  logic                rot_read;
+  logic [   SlotW-1:0] rot_raddr;
+  logic [        63:0] rot_rdata;
   logic                token_valid;
   logic                token_busy;
   logic [   Slots-1:0] pending_q;
@@ -165,9 +172,15 @@ module bg_track #(
       .weight1_i      (weight1),
       .phase_re_o     (phase_re),
       .phase_raddr_o  (phase_raddr),
-      .phase_i        (phase_rdata),
+      .phase_i        (phase_rdata[31:0]),
+      .ts_i           (phase_rdata[127:32]),
       .rot_re_i       (rot_re),
       .rot_im_i       (rot_im),
+      .notch_we_o     (notch_we),
+      .notch_slot_o   (notch_slot),
+      .rot_re_o       (rot_read),
+      .rot_raddr_o    (rot_raddr),
+      .rot_rdata_i    (rot_rdata),
       .token_valid_o  (token_valid),
       .token_busy_i   (token_busy),
       .pending_i      (pending_q),
@@ -203,7 +216,7 @@ module bg_track #(
   logic [TokenW-1:0] token_wdata;
   logic              phase_we;
   logic [ SlotW-1:0] phase_waddr;
-  logic [      31:0] phase_wdata;
+  logic [     127:0] phase_wdata;
 
   bg_track_token #(
       .rsp_t  (rsp_t),
@@ -249,24 +262,26 @@ module bg_track #(
   );
 
   // Group engine
-  logic                slot_re;
-  logic [   SlotW-1:0] slot_raddr;
-  logic [  TokenW-1:0] token_rdata;
-  logic [        31:0] loop_word;
-  logic [        31:0] lock_word;
-  logic [  StateW-1:0] state_rdata;
-  logic                state_we;
-  logic [   SlotW-1:0] state_waddr;
-  logic [  StateW-1:0] state_wdata;
-  logic                done;
-  logic [   SlotW-1:0] done_slot;
-  logic                group_acc_req;
-  logic [AccAddrW-1:0] group_acc_addr;
-  logic                group_stat_req;
-  logic [   SlotW-1:0] group_stat_addr;
+  logic                  slot_re;
+  logic   [   SlotW-1:0] slot_raddr;
+  logic   [  TokenW-1:0] token_rdata;
+  logic   [        31:0] loop_word;
+  logic   [        31:0] lock_word;
+  logic   [  StateW-1:0] state_rdata;
+  logic                  state_we;
+  logic   [   SlotW-1:0] state_waddr;
+  logic   [  StateW-1:0] state_wdata;
+  logic                  done;
+  logic   [   SlotW-1:0] done_slot;
+  logic                  group_acc_req;
+  logic   [AccAddrW-1:0] group_acc_addr;
+  logic                  group_stat_req;
+  logic   [   SlotW-1:0] group_stat_addr;
+  notch_t                notch_rdata;
 
   bg_track_group #(
       .grp_t     (grp_t),
+      .notch_t   (notch_t),
       .amp_t     (amp_t),
       .SLOTS     (Slots),
       .SLOT_W    (SlotW),
@@ -291,6 +306,7 @@ module bg_track #(
       .loop_word_i    (loop_word),
       .lock_word_i    (lock_word),
       .state_i        (state_rdata),
+      .notch_i        (notch_rdata),
       .state_we_o     (state_we),
       .state_waddr_o  (state_waddr),
       .state_wdata_o  (state_wdata),
@@ -374,7 +390,7 @@ module bg_track #(
 
   bg_ram_tp #(
       .DEPTH(Slots),
-      .WIDTH(32)
+      .WIDTH(128)
   ) u_phase_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -398,6 +414,36 @@ module bg_track #(
       .re_i   (slot_re),
       .raddr_i(slot_raddr),
       .rdata_o(state_rdata)
+  );
+
+  // Notch set latched at each group's first window: phasors for the pulse path, delays for the
+  // header
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH(64)
+  ) u_rot_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (notch_we),
+      .waddr_i(notch_slot),
+      .wdata_i({rot_re[0], rot_im[0], rot_re[1], rot_im[1]}),
+      .re_i   (rot_read),
+      .raddr_i(rot_raddr),
+      .rdata_o(rot_rdata)
+  );
+
+  bg_ram_tp #(
+      .DEPTH(Slots),
+      .WIDTH($bits(notch_t))
+  ) u_notch_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (notch_we),
+      .waddr_i(notch_slot),
+      .wdata_i(notch_pub),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(notch_rdata)
   );
 
   // Slot words held in memories: weights for the pulse path, loop and lock for the engine

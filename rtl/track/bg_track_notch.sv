@@ -1,14 +1,14 @@
 // Notch rotation of both loops. One rotation CORDIC turns each loop's notch phase delay into a
-// unit phasor in turn, so r_l follows notch_i within two refreshes. The angle is the delay over
-// ten samples per carrier cycle, taken as a product with 2^26/10 to avoid a divider.
+// unit phasor in turn. Both loops work from one snapshot of the delay report, and the snapshot and
+// its two phasors are published together, so a user that latches them gets a consistent set. The
+// angle is the delay over ten samples per carrier cycle, taken as a product with 2^26/10.
 module bg_track_notch #(
     parameter type notch_t = bg_pkg::bg_notch_dly_t
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // group delays are for the records only
     input  notch_t             notch_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output notch_t             notch_o,
     output logic signed [15:0] rot_re_o[2],
     output logic signed [15:0] rot_im_o[2]
 );
@@ -26,6 +26,9 @@ module bg_track_notch #(
   } notch_state_e;
 
   notch_state_e              state_q;
+  notch_t                    snap_q;
+  logic signed  [      15:0] first_re_q;
+  logic signed  [      15:0] first_im_q;
   logic                      rsp_pending_q;
   logic                      loop_q;
   logic signed  [      31:0] delay_q;
@@ -53,10 +56,12 @@ module bg_track_notch #(
   // Angle in 2^-16 turns
   assign angle_sum = (48'(part_hi_q) <<< 16) + 48'(part_lo_q) + 48'sd33554432;
 
+  // Published set: the snapshot with both phasors, updated after loop 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= NotchIdle;
       loop_q  <= 1'b0;
+      notch_o <= '0;
       for (int l = 0; l < 2; l++) begin
         rot_re_o[l] <= 16'sd32767;
         rot_im_o[l] <= 16'sd0;
@@ -68,10 +73,15 @@ module bg_track_notch #(
         NotchSum:  state_q <= NotchWait;
         NotchWait: begin
           if (rsp_valid) begin
-            rot_re_o[loop_q] <= clamp16(rsp_x);
-            rot_im_o[loop_q] <= clamp16(rsp_y);
-            loop_q           <= ~loop_q;
-            state_q          <= NotchIdle;
+            if (loop_q) begin
+              notch_o     <= snap_q;
+              rot_re_o[0] <= first_re_q;
+              rot_im_o[0] <= first_im_q;
+              rot_re_o[1] <= clamp16(rsp_x);
+              rot_im_o[1] <= clamp16(rsp_y);
+            end
+            loop_q  <= ~loop_q;
+            state_q <= NotchIdle;
           end
         end
         default:   state_q <= NotchIdle;
@@ -81,7 +91,14 @@ module bg_track_notch #(
 
   always_ff @(posedge clk_i) begin
     if (state_q == NotchIdle) begin
-      delay_q <= loop_q ? notch_i.phase_delay1 : notch_i.phase_delay0;
+      if (!loop_q) begin
+        snap_q <= notch_i;
+      end
+      delay_q <= loop_q ? snap_q.phase_delay1 : notch_i.phase_delay0;
+    end
+    if (state_q == NotchWait && rsp_valid && !loop_q) begin
+      first_re_q <= clamp16(rsp_x);
+      first_im_q <= clamp16(rsp_y);
     end
     if (state_q == NotchProd) begin
       part_lo_q <= $signed({1'b0, delay_q[15:0]}) * $signed({1'b0, TenthQ26});

@@ -1,7 +1,8 @@
 // Pulse path of the tracking unit. Each correlator beat is scaled, rotated by the loop's notch
 // phasor and the pulse's carrier alignment, weighted, combined over both loops and added into the
 // slot's group accumulator, all in a pipeline that takes one beat per cycle and stalls as a whole
-// only when the PPM buffer is full. Point 8 of each accumulated pulse also updates the slot's
+// only when the PPM buffer is full. The notch phasors are latched per slot at the group's first
+// window and used for the whole group. Point 8 of each accumulated pulse also updates the slot's
 // statistics, and the beat that ends a group leaves the pipeline as a job for the group engine.
 module bg_track_pulse #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
@@ -12,56 +13,63 @@ module bg_track_pulse #(
     parameter int unsigned ACC_ADDR_W = SLOT_W + bg_pkg::BG_POINT_W,
     parameter int unsigned STAT_W = 168
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // Correlator results
-    input  rsp_t                         rsp_i,
-    input  logic                         rsp_valid_i,
-    output logic                         rsp_ready_o,
+    input  rsp_t                              rsp_i,
+    input  logic                              rsp_valid_i,
+    output logic                              rsp_ready_o,
     // Slot settings and rotations
-    input  logic        [     SLOTS-1:0] data_accum_i,
-    input  logic        [           3:0] spacing_mod_i  [SLOTS],
-    output logic                         weight_re_o,
-    output logic        [    SLOT_W-1:0] weight_raddr_o,
-    input  logic        [          31:0] weight0_i,
-    input  logic        [          31:0] weight1_i,
-    output logic                         phase_re_o,
-    output logic        [    SLOT_W-1:0] phase_raddr_o,
-    input  logic        [          31:0] phase_i,
-    input  logic signed [          15:0] rot_re_i       [    2],
-    input  logic signed [          15:0] rot_im_i       [    2],
+    input  logic             [     SLOTS-1:0] data_accum_i,
+    input  logic             [           3:0] spacing_mod_i  [SLOTS],
+    output logic                              weight_re_o,
+    output logic             [    SLOT_W-1:0] weight_raddr_o,
+    input  logic             [          31:0] weight0_i,
+    input  logic             [          31:0] weight1_i,
+    output logic                              phase_re_o,
+    output logic             [    SLOT_W-1:0] phase_raddr_o,
+    input  logic             [          31:0] phase_i,
+    input  bg_pkg::bg_time_t                  ts_i,
+    input  logic signed      [          15:0] rot_re_i       [    2],
+    input  logic signed      [          15:0] rot_im_i       [    2],
+    // Notch phasors and delays latched per slot
+    output logic                              notch_we_o,
+    output logic             [    SLOT_W-1:0] notch_slot_o,
+    output logic                              rot_re_o,
+    output logic             [    SLOT_W-1:0] rot_raddr_o,
+    input  logic             [          63:0] rot_rdata_i,
     // Token handoff and group interlock
-    output logic                         token_valid_o,
-    input  logic                         token_busy_i,
-    input  logic        [     SLOTS-1:0] pending_i,
-    output logic                         close_valid_o,
-    output logic        [    SLOT_W-1:0] close_slot_o,
+    output logic                              token_valid_o,
+    input  logic                              token_busy_i,
+    input  logic             [     SLOTS-1:0] pending_i,
+    output logic                              close_valid_o,
+    output logic             [    SLOT_W-1:0] close_slot_o,
     // Accumulator memory
-    output logic                         acc_re_o,
-    output logic        [ACC_ADDR_W-1:0] acc_raddr_o,
-    input  logic        [          63:0] acc_rdata_i,
-    output logic                         acc_we_o,
-    output logic        [ACC_ADDR_W-1:0] acc_waddr_o,
-    output logic        [          63:0] acc_wdata_o,
+    output logic                              acc_re_o,
+    output logic             [ACC_ADDR_W-1:0] acc_raddr_o,
+    input  logic             [          63:0] acc_rdata_i,
+    output logic                              acc_we_o,
+    output logic             [ACC_ADDR_W-1:0] acc_waddr_o,
+    output logic             [          63:0] acc_wdata_o,
     // Statistics memory
-    output logic                         stat_re_o,
-    output logic        [    SLOT_W-1:0] stat_raddr_o,
-    input  logic        [    STAT_W-1:0] stat_rdata_i,
-    output logic                         stat_we_o,
-    output logic        [    SLOT_W-1:0] stat_waddr_o,
-    output logic        [    STAT_W-1:0] stat_wdata_o,
+    output logic                              stat_re_o,
+    output logic             [    SLOT_W-1:0] stat_raddr_o,
+    input  logic             [    STAT_W-1:0] stat_rdata_i,
+    output logic                              stat_we_o,
+    output logic             [    SLOT_W-1:0] stat_waddr_o,
+    output logic             [    STAT_W-1:0] stat_wdata_o,
     // Closed group
-    output logic                         job_valid_o,
-    output logic        [    SLOT_W-1:0] job_slot_o,
-    output logic        [           4:0] job_measured_o,
-    output logic        [           4:0] job_blanked_o,
-    output logic        [           4:0] job_lost_o,
-    output logic                         job_cancelled_o,
-    output logic        [          31:0] job_sub_o,
+    output logic                              job_valid_o,
+    output logic             [    SLOT_W-1:0] job_slot_o,
+    output logic             [           4:0] job_measured_o,
+    output logic             [           4:0] job_blanked_o,
+    output logic             [           4:0] job_lost_o,
+    output logic                              job_cancelled_o,
+    output logic             [          31:0] job_sub_o,
     // Data pulses
-    output ppm_t                         ppm_o,
-    output logic                         ppm_valid_o,
-    input  logic                         ppm_ready_i
+    output ppm_t                              ppm_o,
+    output logic                              ppm_valid_o,
+    input  logic                              ppm_ready_i
 );
 
   import bg_pkg::*;
@@ -79,6 +87,8 @@ module bg_track_pulse #(
     logic                  stat;
     logic                  ends;
     logic                  fresh;
+    logic                  first;
+    logic                  parity;
     logic [BG_PULSE_W-1:0] pulse;
     logic [3:0]            spacing_mod;
     logic [BG_SEQ_W-1:0]   seq;
@@ -101,6 +111,7 @@ module bg_track_pulse #(
   // Per-slot group state
   logic  [ SLOTS-1:0] open_q;
   logic  [ SLOTS-1:0] fresh_q;
+  logic  [ SLOTS-1:0] first_q;
   logic  [ SLOTS-1:0] cancelled_q;
   logic  [  CntW-1:0] measured_q  [   SLOTS];
   logic  [  CntW-1:0] blanked_q   [   SLOTS];
@@ -128,10 +139,17 @@ module bg_track_pulse #(
   assign close_valid_o = accept && in_open && in_ends;
   assign close_slot_o = in_slot;
 
+  // The group's first window latches the published notch set for its slot
+  assign notch_we_o = accept && !is_token && in_open && first_q[in_slot];
+  assign notch_slot_o = in_slot;
+  assign rot_re_o = accept && !is_token && (rsp_i.point == '0);
+  assign rot_raddr_o = in_slot;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q      <= '0;
       fresh_q     <= '0;
+      first_q     <= '0;
       cancelled_q <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         measured_q[s] <= '0;
@@ -142,11 +160,13 @@ module bg_track_pulse #(
       if (is_token) begin
         open_q[in_slot]      <= 1'b1;
         fresh_q[in_slot]     <= 1'b1;
+        first_q[in_slot]     <= 1'b1;
         cancelled_q[in_slot] <= 1'b0;
         measured_q[in_slot]  <= '0;
         blanked_q[in_slot]   <= '0;
         lost_q[in_slot]      <= '0;
       end else if (in_open) begin
+        first_q[in_slot] <= 1'b0;
         if (rsp_i.res == BG_RES_BLANK) begin
           blanked_q[in_slot] <= blanked_q[in_slot] + 1'b1;
         end
@@ -171,6 +191,8 @@ module bg_track_pulse #(
   logic signed [BG_ACC_W-1:0] c_s1     [4];
   logic signed [        15:0] rot_s1   [4];
   logic signed [        15:0] rot_win_q[4];
+  logic signed [        15:0] rot_held [4];
+  logic signed [        15:0] rot_cur  [4];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,6 +214,8 @@ module bg_track_pulse #(
       meta_q[1].stat        <= in_accum && (rsp_i.point == BG_POINT_W'(8));
       meta_q[1].ends        <= in_ends;
       meta_q[1].fresh       <= fresh_q[in_slot];
+      meta_q[1].first       <= first_q[in_slot];
+      meta_q[1].parity      <= rsp_i.job.parity;
       meta_q[1].pulse       <= rsp_i.job.pulse;
       meta_q[1].spacing_mod <= spacing_mod_i[in_slot];
       meta_q[1].seq         <= rsp_i.job.seq;
@@ -200,27 +224,36 @@ module bg_track_pulse #(
       c_s1[1]               <= rsp_i.c0.im;
       c_s1[2]               <= rsp_i.c1.re;
       c_s1[3]               <= rsp_i.c1.im;
-      // A window keeps the rotation held at its first point
-      if (rsp_i.point == '0) begin
-        rot_s1[0] <= rot_re_i[0];
-        rot_s1[1] <= rot_im_i[0];
-        rot_s1[2] <= rot_re_i[1];
-        rot_s1[3] <= rot_im_i[1];
-      end else begin
-        rot_s1 <= rot_win_q;
-      end
+      rot_s1[0]             <= rot_re_i[0];
+      rot_s1[1]             <= rot_im_i[0];
+      rot_s1[2]             <= rot_re_i[1];
+      rot_s1[3]             <= rot_im_i[1];
       for (int k = 2; k <= Stages; k++) begin
         meta_q[k] <= meta_q[k-1];
       end
     end
   end
 
+  // A window's phasors: the published set for the group's first window, the slot's latched set
+  // for the others, chosen at point 0 and kept for the window's other points
+  assign rot_held[0] = rot_rdata_i[63:48];
+  assign rot_held[1] = rot_rdata_i[47:32];
+  assign rot_held[2] = rot_rdata_i[31:16];
+  assign rot_held[3] = rot_rdata_i[15:0];
+
+  always_comb begin
+    if (meta_q[1].point != '0) begin
+      rot_cur = rot_win_q;
+    end else if (meta_q[1].first) begin
+      rot_cur = rot_s1;
+    end else begin
+      rot_cur = rot_held;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (accept && !is_token && rsp_i.point == '0) begin
-      rot_win_q[0] <= rot_re_i[0];
-      rot_win_q[1] <= rot_im_i[0];
-      rot_win_q[2] <= rot_re_i[1];
-      rot_win_q[3] <= rot_im_i[1];
+    if (advance && valid_q[1] && meta_q[1].point == '0) begin
+      rot_win_q <= rot_cur;
     end
   end
 
@@ -257,7 +290,7 @@ module bg_track_pulse #(
     if (advance) begin
       for (int i = 0; i < 4; i++) begin
         a_s2[i]   <= scale24(c_s1[i]);
-        rot_s2[i] <= rot_s1[i];
+        rot_s2[i] <= rot_cur[i];
       end
       w_s2[0] <= weight0_i[15:0];
       w_s2[1] <= weight0_i[31:16];
@@ -457,6 +490,8 @@ module bg_track_pulse #(
     ppm_beat           = '0;
     ppm_beat.slot      = meta_q[10].slot;
     ppm_beat.seq       = meta_q[10].seq;
+    ppm_beat.parity    = meta_q[10].parity;
+    ppm_beat.ts        = ts_i;
     ppm_beat.pulse     = meta_q[10].pulse;
     ppm_beat.sub       = meta_q[10].sub;
     ppm_beat.ref_phase = phase_i;

@@ -19,7 +19,7 @@ module bg_track_token #(
     output logic [TOKEN_W-1:0] token_wdata_o,
     output logic               phase_we_o,
     output logic [ SLOT_W-1:0] phase_waddr_o,
-    output logic [       31:0] phase_wdata_o
+    output logic [      127:0] phase_wdata_o
 );
 
   import bg_pkg::*;
@@ -133,7 +133,7 @@ module bg_track_token #(
   assign token_wdata_o = {g_q, ts_q, seq_q, parity_q, start_q, late_q, phase};
   assign phase_we_o    = token_we_o;
   assign phase_waddr_o = slot_q;
-  assign phase_wdata_o = phase;
+  assign phase_wdata_o = {ts_q, phase};
 
   // Unused divider outputs
   logic unused_div;
