@@ -1,0 +1,3 @@
+-f rtl/ppm.f
+dv/ppm/tb_bg_ppm.sv
+dv/ppm/tb_ppm_offsets.sv

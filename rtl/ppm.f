@@ -1,0 +1,4 @@
+rtl/bg_pkg.sv
+-f rtl/lib.f
+rtl/ppm/bg_ppm_pkg.sv
+rtl/ppm/bg_ppm.sv
