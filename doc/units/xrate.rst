@@ -1,0 +1,239 @@
+bg_xrate: cross-rate blanking and canceller
+============================================
+
+``bg_xrate`` stands on the job stream between ``bg_sched`` and ``bg_corr``.
+It remembers where every slot's next pulses will be and how strong every
+tracked station is, and for each window it decides whether a stronger station
+of another id lands in it. Such a window is blanked, or, in the canceller
+build, carries a cancel request that the canceller carries out on the
+correlator's sample feed by subtracting the other station's reconstructed
+pulse. The rules, the arithmetic and the outcome where requests meet are in
+the interface specification, section "Cross-rate blanking and cancelling";
+this section describes the unit that implements them.
+
+The unit has five parts, each a module of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - job
+   * - ``bg_xrate_cfg``
+     - active copy of ``EN``, station id, pulses per group, code words,
+       ``RATIO``, ``CANCEL_ALLOWED`` and ``CANCEL_GAIN`` of every slot, taken
+       from the config broadcast; signals enabling and disabling commits
+   * - ``bg_xrate_int``
+     - two interval entries per slot, written alternately, each with its code
+       bit and disabled mark; the pulse counter and group parity per slot
+   * - ``bg_xrate_amp``
+     - power ``P`` and cancel amplitude ``C`` per slot, computed from the
+       amplitude stream in a two-stage pipeline
+   * - ``bg_xrate_decide``
+     - the decision pipeline and the job FIFOs
+   * - ``bg_xrate_cancel``
+     - the subtraction on the sample feed (canceller build only)
+
+Ports
+-----
+
+The struct types are type parameters with the ``bg_pkg`` defaults
+(``glb_t``, ``cfgbc_t``, ``xint_t``, ``amp_t``, ``job_t``, ``feed_t``).
+``CFG`` is the configuration parameter, of which ``cancel_en`` and
+``num_slots`` are used, and ``FE_DELAY_Q4`` (default
+``bg_pkg::BG_FE_DELAY_Q4``) must match the value given to ``bg_sched``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 18 46
+
+   * - port
+     - dir
+     - type
+     - use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - core clock, block reset
+   * - ``glb_i``
+     - in
+     - ``bg_glb_t``
+     - ``xrate_guard`` and ``cancel_en`` (register ``XRATE_CTRL``)
+   * - ``cfg_valid_i``, ``cfg_ready_o``, ``cfg_i``
+     - in
+     - ``bg_cfgbc_t``
+     - config broadcast; words 0, 7 and 15 are used
+   * - ``xint_valid_i``, ``xint_ready_o``, ``xint_i``
+     - in
+     - ``bg_xint_t``
+     - predicted pulse intervals from ``bg_sched``
+   * - ``amp_valid_i``, ``amp_ready_o``, ``amp_i``
+     - in
+     - ``bg_amp_t``
+     - per-loop amplitudes from ``bg_track``
+   * - ``job_valid_i``, ``job_ready_o``, ``job_i``
+     - in
+     - ``bg_job_t``
+     - jobs from ``bg_sched``'s queue
+   * - ``job_valid_o``, ``job_ready_i``, ``job_o``
+     - out
+     - ``bg_job_t``
+     - the same jobs with ``blank`` and ``cancel`` decided, to ``bg_corr``
+   * - ``feed_valid_i``, ``feed_i``
+     - in
+     - ``bg_corr_feed_t``
+     - ``bg_corr.feed_o``, no ready
+   * - ``feed_valid_o``, ``feed_o``
+     - out
+     - ``bg_corr_feed_t``
+     - to ``bg_corr.feed_i``, no ready
+   * - ``ctap_bank_o``, ``ctap_addr_o``
+     - out
+     - 1, 6
+     - cancel-tap address of the beat on ``feed_i``, to ``bg_corr``
+   * - ``ctap_i``
+     - in
+     - ``bg_cplx16_t [1:0]``
+     - the addressed tap (element 0) one cycle later; element 1 is not used
+
+``cfg_ready_o``, ``xint_ready_o`` and ``amp_ready_o`` are low while
+``rst_ni`` is low and in the first cycle after its release, and high
+otherwise, so the unit never back-pressures the broadcast, the intervals or
+the amplitudes. ``job_ready_o`` is low in the same cycles and while eight jobs
+are in the unit. A beat taken on the broadcast while another unit holds its
+ready low is taken again, which changes nothing.
+
+Decision timing
+---------------
+
+Every job is written into an eight-entry payload FIFO in its handshake cycle
+and walks through six stages alongside, which carry only the fields the
+decision needs. The stages read the tables as below (cycle ``c`` is the
+handshake cycle):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - stage
+     - cycle
+     - work
+   * - 1
+     - ``c + 1``
+     - window span, own ``P`` times ``RATIO``, own station id and
+       ``CANCEL_ALLOWED``
+   * - 2
+     - ``c + 2``
+     - overlap of the 64 stored intervals against the span, station ids,
+       threshold ``RATIO^2 * P``, expiry of far-past entries
+   * - 3
+     - ``c + 3``
+     - ``256 * P(y) > threshold`` for the 32 slots
+   * - 4
+     - ``c + 4``
+     - interferer count (none, one, more) and the one-hot select
+   * - 5
+     - ``c + 5``
+     - the interferer's entry, enable and cancel amplitude; cancel
+       conditions; tap-0 sample of the source
+   * - 6
+     - ``c + 6``
+     - offset; the decision is written into the decision FIFO
+
+The job is valid on ``job_o`` in cycle ``c + 7`` when the FIFOs are empty, and
+a stream of jobs passes at one per cycle. A start token clears its slot's
+``P`` and ``C`` when it leaves stage 5; windows behind it that read the table
+earlier see the clear through a compare with the tokens in the stages ahead,
+so the clear is exact in job order. The other inputs update the tables in
+the cycle after their handshake (intervals, settings), two cycles after it
+(the disabled mark) and three cycles after it (amplitudes), which gives the
+visibility rule of the interface specification.
+
+The canceller takes the tap address from ``feed_i`` in the beat's own cycle
+and returns the beat five cycles later: the tap with its code sign is
+registered, then the four products, the complex sums with rounding, and the
+saturated difference. Beats without a cancel request and beats outside the
+source's 64 taps go through the same stages unchanged.
+
+Measured in ``xrate_corr`` with the real correlator, windows follow each
+other every 158 cycles (79 per loop) with the canceller in the feed and a
+cancel request on every window, the same as without it, and windows of 16
+own taps with all 64 source taps every 83 cycles.
+
+Reduced build
+-------------
+
+With ``CFG.cancel_en`` = 0 the canceller is not built: ``feed_o`` and
+``feed_valid_o`` are wires from ``feed_i`` and ``feed_valid_i``, the tap
+address is 0, ``CANCEL_ALLOWED`` and ``CANCEL_GAIN`` are kept as 0, and no
+job leaves with ``cancel.en`` set. Blanking works as in the default build.
+
+Reset
+-----
+
+``rst_ni`` clears the settings copy, the interval entries and their marks,
+the pulse counters and parities, the power and cancel-amplitude table, the
+stage valids, both FIFOs and the canceller's valids. Jobs and feed beats in
+flight are dropped. The interval values and the payload data are not
+cleared, because every use is qualified by a cleared valid bit.
+
+Unit tests
+----------
+
+The testbenches in ``dv/xrate`` check the unit against a model written from
+the interface specification inside the testbench. Events on the settings,
+interval and amplitude ports are kept at least two cycles before and five
+cycles after each job handshake, so every outcome is exact; jobs come in
+bursts and the output has random back-pressure. Each test also checks that
+its scenario produced the outcomes it is meant to cover, so it cannot pass
+on a unit that blanks or cancels nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it covers
+   * - ``xrate_collide``
+     - two slots on GRIs of 20,000 and 23,130.1875 samples, the second 20 dB
+       stronger, placed as the scheduler places them, 24 groups each; the
+       stronger pulse starts inside the weaker window while its own window
+       comes later (22 such cases); blanking in the first half, cancelling
+       in the second
+   * - ``xrate_ratio``
+     - the power compare at equality and one above it, ratios 0, 16 and 255,
+       the span edges with guards 0 and 20 and tap counts 0, 16, 64 and 100,
+       and 300 random ratio and power pairs
+   * - ``xrate_second``
+     - a second interfering station, both pulses of one station, a second
+       station below the ratio, cancel not allowed and cancel disabled
+   * - ``xrate_same_id``
+     - a far stronger slot with the same station id never blanks; lost
+       windows and tokens pass unchanged
+   * - ``xrate_disable``
+     - a source disabled mid-group (blank instead of cancel), enabled again
+       (old intervals blank, new ones cancel), a restart resetting the pulse
+       count and the code bits, and a start token clearing the amplitude
+   * - ``xrate_random``, ``xrate_random_seed2``
+     - random settings, commits, intervals, amplitudes, guards, cancel
+       enables and job bursts around a sample index that wraps 2^32
+   * - ``xrate_burst``
+     - 32 slots, four bursts of 64 jobs back to back, output ready at 100,
+       50, 70 and 90 percent
+   * - ``xrate_reset``
+     - reset in the middle of a job burst, every input offered in the first
+       cycle after the release (none taken) and taken once in the next, then
+       random traffic again
+   * - ``xrate_feed``
+     - the canceller alone: 600 windows of random tap counts, offsets, code
+       signs, amplitudes and samples (with extremes that saturate), gaps in
+       the feed, marker beats, a reset with beats in flight; each beat exact,
+       once, in order and five cycles late (passing straight through in the
+       reduced build)
+   * - ``xrate_corr``
+     - ``bg_xrate`` in front of ``bg_corr``: every delay point of 36 windows
+       against the correlation of the cancelled samples (64 own taps, then
+       16 own taps with the source's 64), and the time between windows
+       against the 160 cycles of two loops (default build only)
+
+Every test except ``xrate_corr`` runs in the default and the reduced build.

@@ -1,0 +1,225 @@
+// Cross-rate unit between the scheduler's job queue and the correlator. It keeps the predicted
+// pulse intervals and tracked amplitudes of every slot and decides for each window whether a
+// stronger station of another id overlaps it: such a window is blanked, or, with the canceller
+// built and enabled, gets a cancel request that the canceller on the correlator's sample feed
+// carries out by subtracting that station's reconstructed pulse.
+module bg_xrate #(
+    parameter bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
+    parameter type             glb_t       = bg_pkg::bg_glb_t,
+    parameter type             cfgbc_t     = bg_pkg::bg_cfgbc_t,
+    parameter type             xint_t      = bg_pkg::bg_xint_t,
+    parameter type             amp_t       = bg_pkg::bg_amp_t,
+    parameter type             job_t       = bg_pkg::bg_job_t,
+    parameter type             feed_t      = bg_pkg::bg_corr_feed_t,
+    parameter int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the guard and the cancel enable of the global settings concern this unit
+    input  glb_t                                      glb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Config broadcast
+    input  logic                                      cfg_valid_i,
+    output logic                                      cfg_ready_o,
+    input  cfgbc_t                                    cfg_i,
+    // Predicted intervals
+    input  logic                                      xint_valid_i,
+    output logic                                      xint_ready_o,
+    input  xint_t                                     xint_i,
+    // Tracked amplitudes
+    input  logic                                      amp_valid_i,
+    output logic                                      amp_ready_o,
+    input  amp_t                                      amp_i,
+    // Jobs from the scheduler and to the correlator
+    input  logic                                      job_valid_i,
+    output logic                                      job_ready_o,
+    input  job_t                                      job_i,
+    output logic                                      job_valid_o,
+    input  logic                                      job_ready_i,
+    output job_t                                      job_o,
+    // Correlator sample feed and cancel taps
+    input  logic                                      feed_valid_i,
+    input  feed_t                                     feed_i,
+    output logic                                      feed_valid_o,
+    output feed_t                                     feed_o,
+    output logic                                      ctap_bank_o,
+    output logic               [bg_pkg::BG_TAP_W-1:0] ctap_addr_o,
+    input  bg_pkg::bg_cplx16_t [                 1:0] ctap_i
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned Slots = BG_SLOTS;
+
+  // Ready gate, low in reset and in the first cycle after it
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // Slot settings
+  logic [Slots-1:0] en;
+  logic [Slots-1:0][7:0] station;
+  logic [Slots-1:0][BG_PULSE_W:0] npulses;
+  logic [Slots-1:0][15:0] code_a;
+  logic [Slots-1:0][15:0] code_b;
+  logic [Slots-1:0][7:0] ratio;
+  logic [Slots-1:0] allow;
+  logic [Slots-1:0][15:0] gain;
+  logic restart;
+  logic disable_slot;
+  logic [BG_SLOT_W-1:0] event_slot;
+
+  bg_xrate_cfg #(
+      .CFG    (CFG),
+      .cfgbc_t(cfgbc_t)
+  ) u_cfg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alive_i     (alive_q),
+      .cfg_valid_i (cfg_valid_i),
+      .cfg_ready_o (cfg_ready_o),
+      .cfg_i       (cfg_i),
+      .en_o        (en),
+      .station_o   (station),
+      .npulses_o   (npulses),
+      .code_a_o    (code_a),
+      .code_b_o    (code_b),
+      .ratio_o     (ratio),
+      .allow_o     (allow),
+      .gain_o      (gain),
+      .restart_o   (restart),
+      .disable_o   (disable_slot),
+      .event_slot_o(event_slot)
+  );
+
+  // Interval table
+  logic [Slots-1:0][1:0] int_valid;
+  logic [Slots-1:0][1:0] int_code_neg;
+  logic [Slots-1:0][1:0] int_gone;
+  logic [Slots-1:0][1:0][BG_IDX_W-1:0] int_first;
+  logic [Slots-1:0][1:0][BG_IDX_W-1:0] int_last;
+  logic [Slots-1:0][1:0] expire;
+
+  bg_xrate_int #(
+      .xint_t(xint_t)
+  ) u_int (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alive_i     (alive_q),
+      .xint_valid_i(xint_valid_i),
+      .xint_ready_o(xint_ready_o),
+      .xint_i      (xint_i),
+      .npulses_i   (npulses),
+      .code_a_i    (code_a),
+      .code_b_i    (code_b),
+      .restart_i   (restart),
+      .disable_i   (disable_slot),
+      .event_slot_i(event_slot),
+      .expire_i    (expire),
+      .valid_o     (int_valid),
+      .code_neg_o  (int_code_neg),
+      .gone_o      (int_gone),
+      .first_o     (int_first),
+      .last_o      (int_last)
+  );
+
+  // Amplitude table
+  logic [Slots-1:0][32:0] power;
+  bg_cplx16_t [Slots-1:0][1:0] cancel_amp;
+  logic clear;
+  logic [BG_SLOT_W-1:0] clear_slot;
+
+  bg_xrate_amp #(
+      .CFG  (CFG),
+      .amp_t(amp_t)
+  ) u_amp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alive_i     (alive_q),
+      .amp_valid_i (amp_valid_i),
+      .amp_ready_o (amp_ready_o),
+      .amp_i       (amp_i),
+      .gain_i      (gain),
+      .clear_i     (clear),
+      .clear_slot_i(clear_slot),
+      .power_o     (power),
+      .cancel_amp_o(cancel_amp)
+  );
+
+  // Decision
+  bg_xrate_decide #(
+      .CFG        (CFG),
+      .job_t      (job_t),
+      .FE_DELAY_Q4(FE_DELAY_Q4)
+  ) u_decide (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alive_i       (alive_q),
+      .cancel_en_i   (glb_i.cancel_en),
+      .guard_i       (glb_i.xrate_guard),
+      .job_valid_i   (job_valid_i),
+      .job_ready_o   (job_ready_o),
+      .job_i         (job_i),
+      .job_valid_o   (job_valid_o),
+      .job_ready_i   (job_ready_i),
+      .job_o         (job_o),
+      .en_i          (en),
+      .station_i     (station),
+      .ratio_i       (ratio),
+      .allow_i       (allow),
+      .int_valid_i   (int_valid),
+      .int_code_neg_i(int_code_neg),
+      .int_gone_i    (int_gone),
+      .int_first_i   (int_first),
+      .int_last_i    (int_last),
+      .expire_o      (expire),
+      .power_i       (power),
+      .cancel_amp_i  (cancel_amp),
+      .clear_o       (clear),
+      .clear_slot_o  (clear_slot)
+  );
+
+  // Canceller, or a wire when it is not built
+  if (CFG.cancel_en) begin : g_cancel
+    bg_xrate_cancel #(
+        .feed_t(feed_t)
+    ) u_cancel (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .feed_valid_i(feed_valid_i),
+        .feed_i      (feed_i),
+        .feed_valid_o(feed_valid_o),
+        .feed_o      (feed_o),
+        .ctap_bank_o (ctap_bank_o),
+        .ctap_addr_o (ctap_addr_o),
+        .ctap_i      (ctap_i)
+    );
+  end else begin : g_wire
+    logic unused_ctap;
+    assign unused_ctap = ^ctap_i;
+    assign feed_valid_o = feed_valid_i;
+    assign feed_o = feed_i;
+    assign ctap_bank_o = 1'b0;
+    assign ctap_addr_o = '0;
+  end
+
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !cfg_ready_o && !xint_ready_o && !amp_ready_o
+                   && !job_ready_o && !job_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   xint_valid_i && !xint_ready_o |=> xint_valid_i && $stable(
+      xint_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   amp_valid_i && !amp_ready_o |=> amp_valid_i && $stable(
+      amp_i
+  ));
+
+endmodule

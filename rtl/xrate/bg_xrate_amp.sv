@@ -1,0 +1,119 @@
+// Per-slot amplitude table. Each amplitude beat from tracking is turned into the power used by the
+// blanking compare and into the per-loop cancel amplitude (the tracked amplitude times the slot's
+// cancel gain), and both are written two cycles after the beat. A slot's start token clears its
+// entry.
+module bg_xrate_amp #(
+    parameter bg_pkg::bg_cfg_t CFG   = bg_pkg::BG_CFG_DEFAULT,
+    parameter type             amp_t = bg_pkg::bg_amp_t
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             alive_i,
+    input  logic                                             amp_valid_i,
+    output logic                                             amp_ready_o,
+    input  amp_t                                             amp_i,
+    input  logic               [ bg_pkg::BG_SLOTS-1:0][15:0] gain_i,
+    input  logic                                             clear_i,
+    input  logic               [bg_pkg::BG_SLOT_W-1:0]       clear_slot_i,
+    output logic               [ bg_pkg::BG_SLOTS-1:0][32:0] power_o,
+    output bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][ 1:0] cancel_amp_o
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned Parts = 4;
+  localparam int unsigned GainShift = 11;
+  localparam int unsigned ProdW = 33;
+  localparam int signed AmpMax = 32767;
+
+  function automatic logic signed [15:0] sat16s(logic signed [ProdW-GainShift-1:0] value);
+    if (value > (ProdW - GainShift)'(AmpMax)) return 16'(AmpMax);
+    if (value < -(ProdW - GainShift)'(AmpMax)) return 16'(-AmpMax);
+    return value[15:0];
+  endfunction
+
+  logic take;
+  assign amp_ready_o = alive_i;
+  assign take = amp_valid_i && amp_ready_o;
+
+  // Beat register
+  logic a1_valid_q;
+  logic [BG_SLOT_W-1:0] a1_slot_q;
+  logic signed [Parts-1:0][15:0] a1_part_q;
+  logic [15:0] a1_gain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a1_valid_q <= 1'b0;
+    end else begin
+      a1_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      a1_slot_q <= amp_i.slot;
+      a1_part_q <= {amp_i.amp1.im, amp_i.amp1.re, amp_i.amp0.im, amp_i.amp0.re};
+      a1_gain_q <= gain_i[amp_i.slot];
+    end
+  end
+
+  // Squares and gain products
+  logic a2_valid_q;
+  logic [BG_SLOT_W-1:0] a2_slot_q;
+  logic [Parts-1:0][30:0] a2_square_q;
+  logic signed [Parts-1:0][ProdW-1:0] a2_scaled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a2_valid_q <= 1'b0;
+    end else begin
+      a2_valid_q <= a1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a1_valid_q) begin
+      a2_slot_q <= a1_slot_q;
+      for (int i = 0; i < Parts; i++) begin
+        a2_square_q[i] <= 31'($signed(a1_part_q[i]) * $signed(a1_part_q[i]));
+        a2_scaled_q[i] <= ProdW'($signed(a1_part_q[i]) * $signed({1'b0, a1_gain_q}));
+      end
+    end
+  end
+
+  // Table write; an amplitude written in the cycle of a clear is kept
+  logic [32:0] power;
+  logic signed [Parts-1:0][15:0] scaled;
+
+  always_comb begin
+    power = 33'(a2_square_q[0]) + 33'(a2_square_q[1]) + 33'(a2_square_q[2]) + 33'(a2_square_q[3]);
+    for (int i = 0; i < Parts; i++) begin
+      scaled[i] = sat16s((ProdW - GainShift)
+                         '(($signed(a2_scaled_q[i]) + ProdW'(1 << (GainShift - 1))) >>> GainShift));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_o      <= '0;
+      cancel_amp_o <= '0;
+    end else begin
+      if (clear_i) begin
+        power_o[clear_slot_i]      <= '0;
+        cancel_amp_o[clear_slot_i] <= '0;
+      end
+      if (a2_valid_q) begin
+        power_o[a2_slot_q] <= power;
+        if (CFG.cancel_en) begin
+          cancel_amp_o[a2_slot_q][0] <= '{re: scaled[0], im: scaled[1]};
+          cancel_amp_o[a2_slot_q][1] <= '{re: scaled[2], im: scaled[3]};
+        end
+      end
+    end
+  end
+
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !amp_ready_o);
+
+endmodule

@@ -1,0 +1,120 @@
+// Active copy of the slot settings that the cross-rate unit uses, taken from the config broadcast.
+// Words of one broadcast are staged and applied together with its last beat, which also tells the
+// interval table whether the commit enabled (or restarted) or disabled the slot.
+module bg_xrate_cfg #(
+    parameter bg_pkg::bg_cfg_t CFG     = bg_pkg::BG_CFG_DEFAULT,
+    parameter type             cfgbc_t = bg_pkg::bg_cfgbc_t
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 alive_i,
+    input  logic                                                 cfg_valid_i,
+    output logic                                                 cfg_ready_o,
+    input  cfgbc_t                                               cfg_i,
+    output logic   [ bg_pkg::BG_SLOTS-1:0]                       en_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][                 7:0] station_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_PULSE_W:0] npulses_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][                15:0] code_a_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][                15:0] code_b_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][                 7:0] ratio_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0]                       allow_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][                15:0] gain_o,
+    output logic                                                 restart_o,
+    output logic                                                 disable_o,
+    output logic   [bg_pkg::BG_SLOT_W-1:0]                       event_slot_o
+);
+
+  import bg_pkg::*;
+
+  // Word fields
+  localparam int unsigned CtrlEnBit = 0;
+  localparam int unsigned CtrlRestartBit = 1;
+  localparam int unsigned CtrlIdLsb = 8;
+  localparam int unsigned CtrlNLsb = 16;
+  localparam int unsigned XrateAllowBit = 8;
+  localparam int unsigned XrateGainLsb = 16;
+
+  logic beat;
+  assign cfg_ready_o = alive_i;
+  assign beat = cfg_valid_i && cfg_ready_o;
+
+  // Staging of the words in use
+  logic [31:0] ctrl_q;
+  logic [31:0] code_q;
+  logic [31:0] xrate_q;
+  logic [31:0] ctrl_next;
+  logic [31:0] code_next;
+  logic [31:0] xrate_next;
+
+  always_comb begin
+    ctrl_next  = ctrl_q;
+    code_next  = code_q;
+    xrate_next = xrate_q;
+    if (beat) begin
+      if (cfg_i.word == BG_SW_CTRL) ctrl_next = cfg_i.data;
+      if (cfg_i.word == BG_SW_CODE) code_next = cfg_i.data;
+      if (cfg_i.word == BG_SW_XRATE) xrate_next = cfg_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q  <= '0;
+      code_q  <= '0;
+      xrate_q <= '0;
+    end else begin
+      ctrl_q  <= ctrl_next;
+      code_q  <= code_next;
+      xrate_q <= xrate_next;
+    end
+  end
+
+  // Apply with the last beat
+  logic apply;
+  logic [BG_SLOT_W-1:0] slot;
+  logic en_new;
+
+  assign apply  = beat && cfg_i.last && (32'(cfg_i.slot) < 32'(CFG.num_slots));
+  assign slot   = cfg_i.slot;
+  assign en_new = ctrl_next[CtrlEnBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      en_o      <= '0;
+      station_o <= '0;
+      npulses_o <= '0;
+      code_a_o  <= '0;
+      code_b_o  <= '0;
+      ratio_o   <= '0;
+      allow_o   <= '0;
+      gain_o    <= '0;
+    end else if (apply) begin
+      en_o[slot]      <= en_new;
+      station_o[slot] <= ctrl_next[CtrlIdLsb+:8];
+      npulses_o[slot] <= ctrl_next[CtrlNLsb+:BG_PULSE_W+1];
+      code_a_o[slot]  <= code_next[15:0];
+      code_b_o[slot]  <= code_next[31:16];
+      ratio_o[slot]   <= xrate_next[7:0];
+      allow_o[slot]   <= CFG.cancel_en && xrate_next[XrateAllowBit];
+      gain_o[slot]    <= CFG.cancel_en ? xrate_next[XrateGainLsb+:16] : 16'd0;
+    end
+  end
+
+  // Commit events for the interval table, in the cycle the settings change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_o    <= 1'b0;
+      disable_o    <= 1'b0;
+      event_slot_o <= '0;
+    end else begin
+      restart_o    <= apply && en_new && (!en_o[slot] || ctrl_next[CtrlRestartBit]);
+      disable_o    <= apply && !en_new;
+      event_slot_o <= slot;
+    end
+  end
+
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !cfg_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(restart_o && disable_o));
+
+endmodule
