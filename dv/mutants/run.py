@@ -98,10 +98,11 @@ def main():
     parser.add_argument("--sim", default="verilator")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--unit", action="append", help="run only these units' rows")
     args = parser.parse_args()
     units_file = HERE / "units.txt"
     units = set(units_file.read_text().split()) if units_file.exists() else set()
-    todo = [r for r in rows() if r["unit"] in units]
+    todo = [r for r in rows() if r["unit"] in units and (not args.unit or r["unit"] in args.unit)]
     skip = waived()
     known = known_failures()
     passed = failed = listed = 0
