@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+"""Write stimulus and expected values of the bg_notch bench from the bit-accurate model.
+
+Usage: notch_gen.py OUT_FILE SEED
+Each segment starts from reset: 'seg NAME NSAMP CUT MODE', then 'cfg EN STEP W0..W15' whenever
+the registers change (word 8l+i is NOTCH_CFG[l][i]), 'smp XA XB YA YB LIMIT CLIP0 CLIP1 F0..F15'
+per sample with the status after it, and 'rep N PD0 PD1 GD0 GD1' after each report sample. CUT > 0
+asks the bench to reset the unit in mid-traffic after that many samples. MODE 0 drives samples
+back to back, 1 one per 32 cycles, 2 with random gaps and output stalls. The file ends with 'end'.
+"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import notch_model as nm  # noqa: E402
+
+
+def word(en=1, frz=0, width=0, depth=255, freq=0.0):
+    return (en & 1) | (frz & 1) << 1 | (width & 7) << 4 | (depth & 255) << 8 | (int(round(freq * 65536)) & 0xFFFF) << 16
+
+
+def tone(n, freq, amp, phase=0.0, start=0):
+    return amp * np.cos(2 * np.pi * freq * np.arange(start, start + n) + phase)
+
+
+def to16(x):
+    return [int(v) for v in np.clip(np.round(x), -32768, 32767)]
+
+
+class Segment:
+    def __init__(self, name, cut=0, mode=0):
+        self.name = name
+        self.cut = cut
+        self.mode = mode
+        self.samples = []  # (xa, xb, glb_en, step, words)
+
+    def add(self, xa, xb, glb_en, step, words):
+        for a, b in zip(xa, xb):
+            self.samples.append((a, b, glb_en, step, [list(w) for w in words]))
+
+
+def segments(rng):
+    segs = []
+    idle = [[0] * 8 for _ in range(2)]
+
+    # Adaptation onto CW tones in both loops, one notch each plus idle notches
+    seg = Segment("adapt")
+    n = 3000
+    xa = to16(tone(n, 0.1234, 3000) + rng.normal(0, 200, n))
+    xb = to16(tone(n, 0.0712, 6000, 1.0) + tone(n, 0.2710, 2000, 2.0) + rng.normal(0, 200, n))
+    words = [[word(width=1, freq=0.118), word(en=0), word(width=4, freq=0.3)] + [0] * 5,
+             [word(width=2, freq=0.075), word(width=2, depth=200, freq=0.265)] + [0] * 6]
+    seg.add(xa, xb, 1, 10, words)
+    segs.append(seg)
+
+    # Freeze, depth and width changes while adapting, paced at one sample per 32 cycles
+    seg = Segment("freeze_depth", mode=1)
+    n = 800
+    x = to16(tone(4 * n, 0.1811, 5000) + rng.normal(0, 300, 4 * n))
+    y = to16(tone(4 * n, 0.3301, 1500) + rng.normal(0, 100, 4 * n))
+    w0 = [[word(width=1, freq=0.17), word(width=3, freq=0.4)] + [0] * 6,
+          [word(width=0, depth=128, freq=0.33)] + [0] * 7]
+    seg.add(x[:n], y[:n], 1, 11, w0)
+    w1 = [[word(width=1, frz=1, freq=0.17), word(width=3, freq=0.4)] + [0] * 6,
+          [word(width=5, depth=255, freq=0.33)] + [0] * 7]
+    seg.add(x[n:2 * n], y[n:2 * n], 1, 11, w1)
+    w2 = [[word(width=6, depth=31, freq=0.17), word(width=3, frz=1, freq=0.4)] + [0] * 6,
+          [word(width=5, depth=0, freq=0.33)] + [0] * 7]
+    seg.add(x[2 * n:3 * n], y[2 * n:3 * n], 1, 9, w2)
+    seg.add(x[3 * n:], y[3 * n:], 1, 12, w1)
+    segs.append(seg)
+
+    # Enable changes: notches and the bank switched off and on, init frequency changed with enable
+    seg = Segment("enable", mode=2)
+    n = 500
+    x = to16(tone(6 * n, 0.2222, 4000) + tone(6 * n, 0.0606, 2500) + rng.normal(0, 100, 6 * n))
+    y = to16(tone(6 * n, 0.4455, 3000) + rng.normal(0, 100, 6 * n))
+    full = [[word(width=1, freq=0.21), word(width=1, freq=0.07)] + [word(en=0, freq=0.1)] * 6,
+            [word(width=2, freq=0.44)] + [0] * 7]
+    seg.add(x[:n], y[:n], 1, 10, full)
+    part = [[word(en=0, width=1, freq=0.21), word(width=1, freq=0.07)] + [word(en=0, freq=0.1)] * 6,
+            [word(width=2, freq=0.44)] + [0] * 7]
+    seg.add(x[n:2 * n], y[n:2 * n], 1, 10, part)
+    seg.add(x[2 * n:3 * n], y[2 * n:3 * n], 0, 10, full)
+    moved = [[word(width=1, freq=0.25), word(width=1, freq=0.05)] + [word(en=0, freq=0.1)] * 6,
+             [word(width=2, freq=0.43)] + [word(width=7, freq=0.001)] + [0] * 6]
+    seg.add(x[3 * n:4 * n], y[3 * n:4 * n], 1, 10, moved)
+    seg.add(x[4 * n:4 * n + 1], y[4 * n:4 * n + 1], 1, 10, idle)
+    seg.add(x[4 * n + 1:], y[4 * n + 1:], 1, 8, moved)
+    segs.append(seg)
+
+    # CW tone stepped across the notches of loop 0, all eight notches of loop 1 on a tone pair
+    seg = Segment("stepped")
+    per = 1500
+    freqs = [0.05, 0.09, 0.13, 0.17, 0.12, 0.06]
+    xa = []
+    for k, f in enumerate(freqs):
+        xa += to16(tone(per, f, 4000, 0.3 * k, k * per) + rng.normal(0, 150, per))
+    m = len(xa)
+    xb = to16(tone(m, 0.15, 2000) + tone(m, 0.35, 2000) + rng.normal(0, 150, m))
+    words = [[word(width=0, freq=0.1)] + [0] * 7,
+             [word(width=w % 8, depth=255 - 16 * i, freq=0.05 * (i + 1)) for i, w in enumerate(range(8))]]
+    seg.add(xa, xb, 1, 11, words)
+    segs.append(seg)
+
+    # Saturation and range limits: full-scale tones, notches pushed to both ends of the range
+    seg = Segment("limits", mode=2)
+    n = 1200
+    xa = to16(tone(n, 0.002, 32767))
+    xb = to16(rng.integers(-32768, 32768, n))
+    words = [[word(width=7, freq=0.004), word(width=0, freq=0.49), word(width=7, freq=0.02)] + [0] * 5,
+             [word(width=7, freq=0.495), word(width=3, freq=0.0), word(width=0, freq=0.25)] + [0] * 5]
+    seg.add(xa, xb, 1, 0, words)
+    segs.append(seg)
+
+    # All 16 notches running, the longest delay report
+    seg = Segment("all16")
+    n = 1100
+    xa = to16(tone(n, 0.031, 3000) + tone(n, 0.377, 3000) + rng.normal(0, 300, n))
+    xb = to16(tone(n, 0.149, 3000) + tone(n, 0.412, 3000) + rng.normal(0, 300, n))
+    words = [[word(frz=i % 2, width=i, depth=255 - 20 * i, freq=0.03 + 0.06 * i) for i in range(8)],
+             [word(frz=(i + 1) % 2, width=7 - i, depth=100 + 20 * i, freq=0.47 - 0.06 * i)
+              for i in range(8)]]
+    seg.add(xa, xb, 1, 9, words)
+    segs.append(seg)
+
+    # Random configurations with register changes every few samples, some cut by a reset
+    for r in range(6):
+        n = int(rng.integers(600, 2200))
+        seg = Segment(f"random{r}", cut=int(rng.integers(100, n)) if r % 2 == 0 else 0, mode=r % 3)
+        xa = to16(tone(n, rng.uniform(0.01, 0.49), rng.uniform(100, 20000)) +
+                  rng.normal(0, rng.uniform(1, 3000), n))
+        xb = to16(tone(n, rng.uniform(0.01, 0.49), rng.uniform(100, 20000)) +
+                  rng.normal(0, rng.uniform(1, 3000), n))
+        pos = 0
+        while pos < n:
+            run = int(rng.integers(1, 300))
+            words = [[int(rng.integers(0, 1 << 32)) if rng.random() < 0.7 else 0 for _ in range(8)]
+                     for _ in range(2)]
+            seg.add(xa[pos:pos + run], xb[pos:pos + run], int(rng.random() < 0.9),
+                    int(rng.integers(0, 16)), words)
+            pos += run
+        segs.append(seg)
+    return segs
+
+
+def emit(seg, lines):
+    total = len(seg.samples) if seg.cut == 0 else seg.cut
+    lines.append(f"seg {seg.name} {total} {seg.cut} {seg.mode}")
+    bank = nm.Bank()
+    last = None
+    for n, (xa, xb, en, step, words) in enumerate(seg.samples[:total]):
+        key = (en, step, tuple(tuple(w) for w in words))
+        if key != last:
+            flat = [words[l][i] for l in range(2) for i in range(8)]
+            lines.append(f"cfg {en} {step:x} " + " ".join(f"{w:08x}" for w in flat))
+            last = key
+        ya, yb = bank.sample(xa, xb, en, step, words)
+        limit = sum(bank.limit[l][i] << (2 * i + l) for l in range(2) for i in range(8))
+        freqs = " ".join(f"{bank.freq[l][i]:04x}" for i in range(8) for l in range(2))
+        lines.append(f"smp {xa & 0xffff:04x} {xb & 0xffff:04x} {ya & 0xffff:04x} {yb & 0xffff:04x} "
+                     f"{limit:04x} {bank.clip[0]:04x} {bank.clip[1]:04x} {freqs}")
+        if bank.reports and bank.reports[-1][0] == n:
+            d = bank.reports[-1][1]
+            vals = [d["phase_delay0"], d["phase_delay1"], d["group_delay0"], d["group_delay1"]]
+            lines.append(f"rep {n} " + " ".join(f"{v & 0xffffffff:08x}" for v in vals))
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.parent.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(int(sys.argv[2]))
+    lines = []
+    for seg in segments(rng):
+        emit(seg, lines)
+    lines.append("end")
+    out.write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

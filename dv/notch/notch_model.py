@@ -1,0 +1,213 @@
+"""Bit-accurate model of bg_notch, written from the notch bank's unit section."""
+
+import math
+
+NOTCHES = 8
+LOOPS = 2
+F_MIN = 256 << 16
+F_MAX = 32512 << 16
+REPORT_PERIOD = 256
+TABLE = [int(math.floor(32767 * math.cos(2 * math.pi * j / 1024) + 0.5)) for j in range(257)]
+
+# Delay report: frequencies in cycles per sample, constants in 2^-30
+REPORT_FREQS = (0.1, 0.1 + 2.0**-11, 0.1 - 2.0**-11)
+
+
+def _q30(v):
+    return int(math.floor(v * 2**30 + 0.5))
+
+
+REPORT_CONST = [(_q30(math.cos(2 * math.pi * f)), _q30(math.cos(4 * math.pi * f)),
+                 _q30(-math.sin(2 * math.pi * f)), _q30(-math.sin(4 * math.pi * f)))
+                for f in REPORT_FREQS]
+
+CORDIC_IN_W = 32
+CORDIC_ANGLE_W = 24
+CORDIC_ITER = 24
+CORDIC_GUARD = 2
+CORDIC_ANGLE_GUARD = 4
+
+
+def sat(v, bits):
+    lo = -(1 << (bits - 1))
+    hi = (1 << (bits - 1)) - 1
+    return min(max(v, lo), hi)
+
+
+def wrap(v, bits):
+    v &= (1 << bits) - 1
+    return v - (1 << bits) if v >> (bits - 1) else v
+
+
+def cos_q15(theta):
+    """cos(2 pi theta / 2^16) in Q15 for theta in [0, 2^15]."""
+    folded = theta if theta < 16384 else 32768 - theta
+    j = folded >> 6
+    r = folded & 63
+    nxt = TABLE[j + 1] if j < 256 else TABLE[256]
+    val = TABLE[j] + (((nxt - TABLE[j]) * r + 32) >> 6)
+    return val if theta < 16384 else -val
+
+
+def clamp_f(v):
+    return min(max(v, F_MIN), F_MAX)
+
+
+def cordic_angle(x, y):
+    """Library CORDIC in vectoring mode at the report's parameters: the angle only."""
+    zw = CORDIC_ANGLE_W + CORDIC_ANGLE_GUARD
+    cw = CORDIC_IN_W + 2 + CORDIC_GUARD
+    if x == 0 and y == 0:
+        return 0
+    atan = []
+    for i in range(CORDIC_ITER):
+        t40 = math.floor(math.atan(2.0**-i) / (2 * math.pi) * 2**40 + 0.5)
+        atan.append((t40 + (1 << (40 - zw - 1))) >> (40 - zw))
+    xs = wrap(x << CORDIC_GUARD, cw)
+    ys = wrap(y << CORDIC_GUARD, cw)
+    z = 0
+    if xs < 0:
+        xs = wrap(-xs, cw)
+        ys = wrap(-ys, cw)
+        z = 1 << (zw - 1)
+    for i in range(CORDIC_ITER):
+        if ys < 0:
+            xn, yn, z = xs - (ys >> i), ys + (xs >> i), z - atan[i]
+        else:
+            xn, yn, z = xs + (ys >> i), ys - (xs >> i), z + atan[i]
+        xs, ys = wrap(xn, cw), wrap(yn, cw)
+        z &= (1 << zw) - 1
+    return ((z + (1 << (CORDIC_ANGLE_GUARD - 1))) >> CORDIC_ANGLE_GUARD) & ((1 << CORDIC_ANGLE_W) - 1)
+
+
+class Ctrl:
+    """Controls of one notch taken from one register snapshot."""
+
+    def __init__(self, glb_en=0, step=0, word=0):
+        self.en = glb_en & word & 1
+        self.frz = (word >> 1) & 1
+        self.k = ((word >> 4) & 7) + 3
+        self.d = (word >> 8) & 0xFF
+        self.init = clamp_f(((word >> 16) & 0xFFFF) << 16)
+        self.step = step & 15
+
+
+class Section:
+    def __init__(self):
+        self.s1 = 0
+        self.s2 = 0
+        self.f = 0
+        self.limit = 0
+        self.clip = 0
+
+    def run(self, x, prev, cur):
+        """Sample x through the notch: prev governs this sample, cur is the newest snapshot."""
+        self.clip = 0
+        self.limit = 0
+        y = x
+        if prev.en:
+            k = prev.k
+            c = cos_q15(self.f >> 16)
+            m = (c * self.s1) >> 14
+            q = -(m >> k) + (self.s2 >> (k - 1)) - (self.s2 >> (2 * k))
+            t = ((prev.d + 1) * q + 128) >> 8
+            y = sat(x + t, 16)
+            s_wide = x + m - self.s2 + q
+            s = sat(s_wide, 32)
+            e = sat(x + q, 16)
+            self.clip = int(y != x + t or s != s_wide or e != x + q)
+            if not prev.frz:
+                r = sat(self.s1 >> k, 16)
+                delta = (e * r * 256 + ((1 << prev.step) >> 1)) >> prev.step
+                wide = self.f - delta
+                self.f = clamp_f(wide)
+                self.limit = int(wide != self.f)
+            self.s2 = self.s1
+            self.s1 = s
+        if not (prev.en and cur.en):
+            self.s1 = 0
+            self.s2 = 0
+            self.f = cur.init
+            self.limit = 0
+        return y
+
+
+def coeffs(c, k, d):
+    """(d1, d2), (n1, n2) of the report in 2^-28."""
+    g1 = d + 1
+    d1 = -(c << 14) + ((c << 14) >> k)
+    d2 = (1 << 28) - (1 << (29 - k)) + (1 << (28 - 2 * k))
+    n1 = d1 - ((g1 * c * 64) >> k)
+    n2 = d2 + g1 * ((1 << (21 - k)) - (1 << (20 - 2 * k)))
+    return (d1, d2), (n1, n2)
+
+
+def poly(b, idx):
+    c1, c2, s1, s2 = REPORT_CONST[idx]
+    re = (1 << 28) + ((b[0] * c1 + b[1] * c2 + (1 << 29)) >> 30)
+    im = (b[0] * s1 + b[1] * s2 + (1 << 29)) >> 30
+    return re, im
+
+
+def section_delay(c, k, d):
+    """Phase and group terms of one notch in 2^-24 turns."""
+    den, num = coeffs(c, k, d)
+    ang = []
+    for idx in range(3):
+        ang.append((cordic_angle(*poly(den, idx)), cordic_angle(*poly(num, idx))))
+    ph = wrap(ang[0][1] - ang[0][0], 24)
+    gd = wrap((ang[1][1] - ang[1][0]) - (ang[2][1] - ang[2][0]), 24)
+    return ph, gd
+
+
+def report(snap):
+    """snap[l][i] = (run, c, k, d): the four delays in 2^-16 samples."""
+    out = []
+    for loop in range(LOOPS):
+        phase = 0
+        group = 0
+        for run, c, k, d in snap[loop]:
+            if run:
+                ph, gd = section_delay(c, k, d)
+                phase += ph
+                group += gd
+        out.append(((-10 * phase + 128) >> 8, -4 * group))
+    return {"phase_delay0": out[0][0], "phase_delay1": out[1][0],
+            "group_delay0": out[0][1], "group_delay1": out[1][1]}
+
+
+class Bank:
+    """Both loops from reset: feed samples with the register snapshot taken at each one."""
+
+    def __init__(self):
+        self.sections = [[Section() for _ in range(NOTCHES)] for _ in range(LOOPS)]
+        self.prev = [[Ctrl() for _ in range(NOTCHES)] for _ in range(LOOPS)]
+        self.count = 0
+        self.clip = [0, 0]
+        self.freq = [[0] * NOTCHES for _ in range(LOOPS)]
+        self.limit = [[0] * NOTCHES for _ in range(LOOPS)]
+        self.dly = {"phase_delay0": 0, "phase_delay1": 0, "group_delay0": 0, "group_delay1": 0}
+        self.reports = []
+
+    def sample(self, xa, xb, glb_en, step, words):
+        """words[l][i] are the NOTCH_CFG words; returns the two output samples."""
+        cur = [[Ctrl(glb_en, step, words[l][i]) for i in range(NOTCHES)] for l in range(LOOPS)]
+        ys = []
+        for loop, x in enumerate((xa, xb)):
+            clip = 0
+            for i in range(NOTCHES):
+                sec = self.sections[loop][i]
+                x = sec.run(x, self.prev[loop][i], cur[loop][i])
+                clip |= sec.clip
+                self.freq[loop][i] = sec.f >> 16
+                self.limit[loop][i] = sec.limit
+            self.clip[loop] = (self.clip[loop] + clip) & 0xFFFF
+            ys.append(x)
+        if self.count % REPORT_PERIOD == REPORT_PERIOD - 1:
+            snap = [[(cur[l][i].en, cos_q15(self.sections[l][i].f >> 16), cur[l][i].k, cur[l][i].d)
+                     for i in range(NOTCHES)] for l in range(LOOPS)]
+            self.dly = report(snap)
+            self.reports.append((self.count, dict(self.dly)))
+        self.prev = cur
+        self.count += 1
+        return ys

@@ -1,0 +1,2 @@
+-f rtl/notch.f
+dv/notch/tb_notch.sv

@@ -1,0 +1,453 @@
+// Self-checking bench of bg_notch against vectors from the bit-accurate model (notch_model.py)
+module tb_notch #(
+    parameter string  NAME = "tb_notch",
+    parameter string  VECS = "build/notch/tb_notch.txt",
+    parameter longint SEED = 64'h0a7c_4e11_2b3d_9f05
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned Div = 32;
+  localparam int unsigned ReportLatency = 4096;
+  localparam int unsigned PassLimit = 32;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  bg_glb_t glb;
+  logic in_valid = 1'b0;
+  logic in_ready;
+  bg_real_t in_data;
+  logic out_valid;
+  logic out_ready = 1'b1;
+  bg_real_t out_data;
+  bg_notch_dly_t dly;
+  bg_notch_stat_t stat;
+
+  always #5 clk = !clk;
+
+  bg_notch dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .glb_i      (glb),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_i       (in_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_o      (out_data),
+      .dly_o      (dly),
+      .stat_o     (stat)
+  );
+
+  // Random numbers, xorshift64
+  longint unsigned rng = SEED;
+  function automatic longint unsigned rand64();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 7);
+    rng = rng ^ (rng << 17);
+    return rng;
+  endfunction
+  function automatic int unsigned urand(int unsigned limit);
+    return int'(rand64() % longint'(limit));
+  endfunction
+
+  longint now = 0;
+  always @(posedge clk) now <= now + 1;
+
+  int errors = 0;
+  int segments = 0;
+  int cuts = 0;
+  int outputs_checked = 0;
+  int status_checked = 0;
+  int reports_checked = 0;
+  int first_cycle_accepts = 0;
+  int interval_max = 0;
+  int interval_min = 1 << 30;
+  string seg_name;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("FAIL %s: segment %s: %s", NAME, seg_name, what);
+  endfunction
+
+  // Expected values of the running segment
+  typedef struct {
+    logic [15:0] ya;
+    logic [15:0] yb;
+    logic [15:0] limit;
+    logic [15:0] clip0;
+    logic [15:0] clip1;
+    logic [15:0] freq[16];
+  } expect_t;
+
+  typedef struct {
+    int n;
+    logic [31:0] v[4];
+  } report_t;
+
+  expect_t exp_q[$];
+  int out_n;
+  int acc_n;
+  int reports_due = 0;
+  int report_latency_max = 0;
+  logic [31:0] dly_cur[4];
+  logic [31:0] dly_next[4];
+  bit next_pending;
+  longint next_due;
+  longint last_accept;
+  bit paced_run;
+
+  // Acceptance: status of the previous sample is complete when the next one is taken
+  function automatic void check_status(int idx);
+    expect_t e;
+    logic [15:0] clip0;
+    logic [15:0] clip1;
+    logic [15:0] limit;
+    e = exp_q[idx];
+    for (int l = 0; l < 2; l++) begin
+      for (int i = 0; i < 8; i++) begin
+        if (stat.freq[l][i] !== e.freq[2*i+l])
+          fail($sformatf(
+               "sample %0d: freq[%0d][%0d] %h, model %h", idx, l, i, stat.freq[l][i], e.freq[2*i+l]
+               ));
+      end
+    end
+    for (int l = 0; l < 2; l++) for (int i = 0; i < 8; i++) limit[2*i+l] = stat.limit[l][i];
+    if (limit !== e.limit)
+      fail($sformatf("sample %0d: limit flags %h, model %h", idx, limit, e.limit));
+    clip0 = stat.clip[0];
+    clip1 = stat.clip[1];
+    if (clip0 !== e.clip0 || clip1 !== e.clip1)
+      fail($sformatf(
+           "sample %0d: clip counts %h %h, model %h %h", idx, clip0, clip1, e.clip0, e.clip1));
+    status_checked++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_ready) begin
+      if (acc_n > 0) begin
+        check_status(acc_n - 1);
+        if (paced_run) begin
+          if (int'(now - last_accept) > interval_max) interval_max = int'(now - last_accept);
+          if (int'(now - last_accept) < interval_min) interval_min = int'(now - last_accept);
+        end
+      end
+      last_accept = now;
+      acc_n++;
+    end
+  end
+
+  // Output order and values
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      if (out_n >= exp_q.size() || out_n >= acc_n) fail("output without an accepted sample");
+      else begin
+        if (out_data.n !== 64'(out_n))
+          fail($sformatf("output n %0d, expected %0d", out_data.n, out_n));
+        if (out_data.phase !== 4'(out_n % 10)) fail("output phase is not the input's");
+        if (out_data.a !== exp_q[out_n].ya || out_data.b !== exp_q[out_n].yb)
+          fail($sformatf(
+               "sample %0d: out %h %h, model %h %h",
+               out_n,
+               out_data.a,
+               out_data.b,
+               exp_q[out_n].ya,
+               exp_q[out_n].yb
+               ));
+        outputs_checked++;
+      end
+      out_n++;
+    end
+  end
+
+  // Delay report: the old value until the new one, the new one at the latest at its due cycle
+  function automatic bit dly_is(logic [31:0] v[4]);
+    return dly.phase_delay0 === v[0] && dly.phase_delay1 === v[1] && dly.group_delay0 === v[2] &&
+        dly.group_delay1 === v[3];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!dly_is(dly_cur) && !(next_pending && dly_is(dly_next)))
+        fail($sformatf(
+             "delay report %h %h %h %h is neither the last nor the next report",
+             dly.phase_delay0,
+             dly.phase_delay1,
+             dly.group_delay0,
+             dly.group_delay1
+             ));
+      if (next_pending && (now >= next_due || dly_is(dly_next))) begin
+        if (!dly_is(dly_next))
+          fail($sformatf(
+               "delay report late or wrong: %h %h %h %h, model %h %h %h %h",
+               dly.phase_delay0,
+               dly.phase_delay1,
+               dly.group_delay0,
+               dly.group_delay1,
+               dly_next[0],
+               dly_next[1],
+               dly_next[2],
+               dly_next[3]
+               ));
+        if (!dly_is(dly_cur) && int'(now - next_due + ReportLatency) > report_latency_max)
+          report_latency_max = int'(now - next_due + ReportLatency);
+        dly_cur = dly_next;
+        next_pending = 1'b0;
+        reports_checked++;
+      end
+    end
+  end
+
+  // Output stalls in mode 2: short random ones and long ones that fill the output FIFO
+  int mode;
+  int stall_left = 0;
+  int held_off = 0;
+  always @(negedge clk) begin
+    if (mode != 2) begin
+      out_ready <= 1'b1;
+    end else if (stall_left > 0) begin
+      out_ready  <= 1'b0;
+      stall_left <= stall_left - 1;
+    end else if (urand(100) < 2) begin
+      out_ready  <= 1'b0;
+      stall_left <= urand(150);
+    end else begin
+      out_ready <= urand(100) < 60;
+    end
+  end
+
+  // Samples held off by a full output FIFO
+  always @(posedge clk) begin
+    if (rst_n && in_valid && !in_ready && out_valid && !out_ready && now - last_accept > 28)
+      held_off++;
+  end
+
+  // Vector reading
+  int fd;
+  string line;
+  string kind;
+
+  function automatic void set_cfg(string text);
+    int en;
+    int step;
+    logic [31:0] w[16];
+    int r;
+    r = $sscanf(
+        text,
+        "cfg %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        en,
+        step,
+        w[0],
+        w[1],
+        w[2],
+        w[3],
+        w[4],
+        w[5],
+        w[6],
+        w[7],
+        w[8],
+        w[9],
+        w[10],
+        w[11],
+        w[12],
+        w[13],
+        w[14],
+        w[15]
+    );
+    if (r != 18) begin
+      fail($sformatf("unparsed line: %s", text));
+      return;
+    end
+    glb.notch_en   = en[0];
+    glb.notch_step = 4'(step);
+    for (int l = 0; l < 2; l++) for (int i = 0; i < 8; i++) glb.notch_cfg[l][i] = w[8*l+i];
+  endfunction
+
+  task automatic reset_unit(bit first_access);
+    // Release between edges, then offer a sample in the first cycle after release
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    exp_q.delete();
+    out_n = 0;
+    acc_n = 0;
+    next_pending = 1'b0;
+    for (int k = 0; k < 4; k++) dly_cur[k] = '0;
+  endtask
+
+  // Drive one segment; returns 0 at end of file
+  task automatic run_segment(output bit more);
+    int nsamp, cut, r;
+    int sent;
+    longint cut_at;
+    bit first;
+    string name;
+    more = 1'b0;
+    if ($fgets(line, fd) == 0) begin
+      fail("vector file ends without 'end'");
+      return;
+    end
+    r = $sscanf(line, "%s", kind);
+    if (kind == "end") return;
+    r = $sscanf(line, "seg %s %d %d %d", name, nsamp, cut, mode);
+    if (r != 4) begin
+      fail($sformatf("unparsed line: %s", line));
+      return;
+    end
+    seg_name = name;
+    segments++;
+    paced_run = mode == 0;
+    reset_unit(1'b1);
+    sent  = 0;
+    first = 1'b1;
+    while (sent < nsamp) begin
+      int xa, xb, ya, yb, lim, c0, c1;
+      int f[16];
+      expect_t e;
+      if ($fgets(line, fd) == 0) begin
+        fail("vector file ends inside a segment");
+        return;
+      end
+      r = $sscanf(line, "%s", kind);
+      if (kind == "cfg") begin
+        set_cfg(line);
+        continue;
+      end
+      if (kind == "rep") begin
+        report_t rep;
+        r = $sscanf(line, "rep %d %h %h %h %h", rep.n, rep.v[0], rep.v[1], rep.v[2], rep.v[3]);
+        if (r != 5) fail($sformatf("unparsed line: %s", line));
+        // The report line follows its sample, which has just been taken
+        if (rep.n != acc_n - 1) fail($sformatf("report of sample %0d out of step", rep.n));
+        if (next_pending) fail("report due before the previous one was seen");
+        dly_next = rep.v;
+        next_pending = 1'b1;
+        next_due = last_accept + ReportLatency;
+        reports_due++;
+        continue;
+      end
+      r = $sscanf(
+          line,
+          "smp %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          xa,
+          xb,
+          ya,
+          yb,
+          lim,
+          c0,
+          c1,
+          f[0],
+          f[1],
+          f[2],
+          f[3],
+          f[4],
+          f[5],
+          f[6],
+          f[7],
+          f[8],
+          f[9],
+          f[10],
+          f[11],
+          f[12],
+          f[13],
+          f[14],
+          f[15]
+      );
+      if (r != 23) begin
+        fail($sformatf("unparsed line: %s", line));
+        return;
+      end
+      e.ya = 16'(ya);
+      e.yb = 16'(yb);
+      e.limit = 16'(lim);
+      e.clip0 = 16'(c0);
+      e.clip1 = 16'(c1);
+      for (int k = 0; k < 16; k++) e.freq[k] = 16'(f[k]);
+      exp_q.push_back(e);
+      // Pacing: back to back, one per DIV, or random gaps
+      if (!first) begin
+        if (mode == 1) begin
+          while (now - last_accept < Div) @(posedge clk);
+        end else if (mode == 2) begin
+          repeat (urand(40)) @(posedge clk);
+        end
+      end
+      #1;
+      in_data = '0;
+      in_data.n = 64'(sent);
+      in_data.phase = 4'(sent % 10);
+      in_data.a = 16'(xa);
+      in_data.b = 16'(xb);
+      in_valid = 1'b1;
+      if (first) begin
+        // Offered in the first cycle after reset: taken at the next edge but one at the latest
+        @(posedge clk);
+        if (!in_ready) begin
+          @(posedge clk);
+          if (!in_ready) fail("sample offered after reset not taken in its second cycle");
+        end
+        first_cycle_accepts++;
+        first = 1'b0;
+      end else begin
+        @(posedge clk);
+        while (!in_ready) @(posedge clk);
+      end
+      #1 in_valid = 1'b0;
+      sent++;
+    end
+    // Drain, or cut by a reset in mid-traffic
+    if (cut > 0) begin
+      repeat (urand(40)) @(posedge clk);
+      #3;
+      cuts++;
+    end else begin
+      cut_at = now;
+      while (out_n < nsamp && now - cut_at < 10000) @(posedge clk);
+      if (out_n < nsamp) fail($sformatf("only %0d of %0d outputs", out_n, nsamp));
+      repeat (40) @(posedge clk);
+      if (acc_n > 0) check_status(acc_n - 1);
+      while (next_pending && now - cut_at < 20000) @(posedge clk);
+      if (next_pending) fail("report left unchecked");
+    end
+    more = 1'b1;
+  endtask
+
+  initial begin
+    bit more;
+    glb = '0;
+    in_data = '0;
+    fd = $fopen(VECS, "r");
+    if (fd == 0) begin
+      $display("FAIL %s: cannot open %s", NAME, VECS);
+      $finish;
+    end
+    more = 1'b1;
+    while (more) run_segment(more);
+    $fclose(fd);
+    $display(
+        "%s: %0d segments, %0d resets in mid-traffic, %0d outputs, %0d status checks, %0d reports",
+        NAME, segments, cuts, outputs_checked, status_checked, reports_checked);
+    $display("%s: longest delay report latency %0d cycles after its sample was taken", NAME,
+             report_latency_max);
+    $display(
+        "%s: %0d samples offered in the first cycle after reset; back-to-back accept interval %0d to %0d cycles",
+        NAME, first_cycle_accepts, interval_min, interval_max);
+    if (interval_max > PassLimit || interval_max == 0) fail("a sample per DIV 32 is not sustained");
+    $display("%s: %0d cycles with a sample held off by a full output FIFO", NAME, held_off);
+    if (segments < 10 || cuts < 2 || outputs_checked < 20000 || reports_checked < 50 ||
+        status_checked < 20000 || held_off == 0)
+      fail("checked too little");
+    if (errors == 0) $display("PASS %s", NAME);
+    else $display("FAIL %s: %0d errors", NAME, errors);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd400_000_000);
+    $display("FAIL %s: watchdog", NAME);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,296 @@
+// Phase and group delay of each loop's running notches at 100 kHz. For every running notch the
+// denominator and the numerator of the section are evaluated at 100 kHz and 2^-11 cycles per
+// sample either side, and one CORDIC turns each value into an angle. The phase delay comes from
+// the angles at 100 kHz and the group delay from the angle difference across 2^-10 cycles per
+// sample, so no division is needed. All four results change together when the last angle is in.
+module bg_notch_dly
+  import bg_notch_pkg::*;
+#(
+    parameter type dly_t = bg_pkg::bg_notch_dly_t
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                start_i,
+    input  coef_t [ENTRIES-1:0] coef_i,
+    output logic                busy_o,
+    output dly_t                dly_o
+);
+
+  localparam int unsigned AngleW = 24;
+  localparam int unsigned SumW = 28;
+  localparam int unsigned Jobs = 6;
+
+  // Job tag: loop and job number within the notch
+  typedef struct packed {
+    logic       loop;
+    logic [2:0] job;
+  } tag_t;
+
+  typedef enum logic [2:0] {
+    IDLE,
+    FIND,
+    PREP,
+    LOAD,
+    ISSUE,
+    FINISH
+  } state_e;
+
+  state_e state_q;
+  logic [ENTRY_W:0] entry_q;
+  logic [2:0] job_q;
+  logic [7:0] pending_q;
+
+  // Coefficients of the current job in 2^-28
+  coef_t coef;
+  logic [4:0] shift;
+  logic signed [31:0] c_scaled;
+  logic signed [31:0] den1;
+  logic signed [31:0] den2;
+  logic signed [31:0] gain_c;
+  logic signed [31:0] gain_r;
+  logic signed [31:0] den1_q;
+  logic signed [31:0] den2_q;
+  logic signed [31:0] gain_c_q;
+  logic signed [31:0] gain_r_q;
+  logic signed [31:0] b1;
+  logic signed [31:0] b2;
+
+  assign coef = coef_i[entry_q[ENTRY_W-1:0]];
+  assign shift = {2'b00, coef.width} + 5'd3;
+  assign c_scaled = 32'(coef.c) <<< 14;
+  assign den1 = -c_scaled + (c_scaled >>> shift);
+  assign den2     = (32'sd1 <<< 28) - (32'sd1 <<< (5'd29 - shift)) + (32'sd1 <<< (5'd28 - (shift << 1)));
+  assign gain_c = (($signed({1'b0, 9'(coef.depth) + 9'd1}) * 32'(coef.c)) <<< 6) >>> shift;
+  assign gain_r = $signed(
+      {1'b0, 9'(coef.depth) + 9'd1}
+  ) * ((32'sd1 <<< (5'd21 - shift)) - (32'sd1 <<< (5'd20 - (shift << 1))));
+
+  // Terms of the notch, then the polynomial of the job from them
+  always_ff @(posedge clk_i) begin
+    if (state_q == PREP) begin
+      den1_q   <= den1;
+      den2_q   <= den2;
+      gain_c_q <= gain_c;
+      gain_r_q <= gain_r;
+    end
+  end
+
+  assign b1 = job_q[0] ? den1_q - gain_c_q : den1_q;
+  assign b2 = job_q[0] ? den2_q + gain_r_q : den2_q;
+
+  // Polynomial value and angle
+  logic req_valid_q;
+  logic signed [31:0] b1_q;
+  logic signed [31:0] b2_q;
+  tag_t tag_q;
+  logic poly_ready;
+  logic poly_valid;
+  logic signed [31:0] poly_re;
+  logic signed [31:0] poly_im;
+  tag_t poly_tag;
+  logic cordic_ready;
+  logic cordic_valid;
+  logic [AngleW-1:0] angle;
+  tag_t cordic_tag;
+
+  bg_notch_poly #(
+      .TAG_T(tag_t)
+  ) u_poly (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(req_valid_q),
+      .req_ready_o(poly_ready),
+      .req_b1_i   (b1_q),
+      .req_b2_i   (b2_q),
+      .req_freq_i (tag_q.job[2:1]),
+      .req_tag_i  (tag_q),
+      .rsp_valid_o(poly_valid),
+      .rsp_ready_i(cordic_ready),
+      .rsp_re_o   (poly_re),
+      .rsp_im_o   (poly_im),
+      .rsp_tag_o  (poly_tag)
+  );
+
+  logic signed [33:0] cordic_x;
+  logic signed [33:0] cordic_y;
+  logic               cordic_zero;
+
+  bg_cordic #(
+      .IN_W       (32),
+      .ANGLE_W    (AngleW),
+      .ITER       (24),
+      .GUARD      (2),
+      .ANGLE_GUARD(4),
+      .TAG_T      (tag_t)
+  ) u_cordic (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (poly_valid),
+      .req_ready_o (cordic_ready),
+      .req_rotate_i(1'b0),
+      .req_x_i     (poly_re),
+      .req_y_i     (poly_im),
+      .req_angle_i ('0),
+      .req_tag_i   (poly_tag),
+      .rsp_valid_o (cordic_valid),
+      .rsp_ready_i (1'b1),
+      .rsp_x_o     (cordic_x),
+      .rsp_y_o     (cordic_y),
+      .rsp_angle_o (angle),
+      .rsp_zero_o  (cordic_zero),
+      .rsp_tag_o   (cordic_tag)
+  );
+
+  // Sequencer over running notches and their six jobs
+  logic issue;
+
+  assign issue = req_valid_q && poly_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= IDLE;
+      entry_q     <= '0;
+      job_q       <= '0;
+      req_valid_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        IDLE: begin
+          if (start_i) begin
+            state_q <= FIND;
+            entry_q <= '0;
+            job_q   <= '0;
+          end
+        end
+        FIND: begin
+          if (entry_q == (ENTRY_W + 1)'(ENTRIES)) begin
+            state_q <= FINISH;
+          end else if (coef.en) begin
+            state_q <= PREP;
+          end else begin
+            entry_q <= entry_q + 1'b1;
+          end
+        end
+        PREP: begin
+          state_q <= LOAD;
+        end
+        LOAD: begin
+          req_valid_q <= 1'b1;
+          state_q     <= ISSUE;
+        end
+        ISSUE: begin
+          if (issue) begin
+            req_valid_q <= 1'b0;
+            if (job_q == 3'(Jobs - 1)) begin
+              job_q   <= '0;
+              entry_q <= entry_q + 1'b1;
+              state_q <= FIND;
+            end else begin
+              job_q   <= job_q + 3'd1;
+              state_q <= LOAD;
+            end
+          end
+        end
+        default: begin
+          if (pending_q == '0) begin
+            state_q <= IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == LOAD) begin
+      b1_q  <= b1;
+      b2_q  <= b2;
+      tag_q <= '{loop: entry_q[0], job: job_q};
+    end
+  end
+
+  // Angle differences, registered before they are summed
+  logic valid_a_q;
+  tag_t tag_a_q;
+  logic [AngleW-1:0] den_angle_q;
+  logic [AngleW-1:0] diff_q;
+  logic [AngleW-1:0] upper_q;
+  logic [AngleW-1:0] spread;
+  logic signed [SumW-1:0] phase_sum_q[2];
+  logic signed [SumW-1:0] group_sum_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_a_q <= 1'b0;
+    end else begin
+      valid_a_q <= cordic_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cordic_valid) begin
+      diff_q  <= angle - den_angle_q;
+      tag_a_q <= cordic_tag;
+      if (!cordic_tag.job[0]) begin
+        den_angle_q <= angle;
+      end
+    end
+  end
+
+  // Jobs between issue and summed angle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + 8'(issue) - 8'(valid_a_q);
+    end
+  end
+
+  // Angle sums per loop
+  assign spread = upper_q - diff_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == IDLE && start_i) begin
+      phase_sum_q[0] <= '0;
+      phase_sum_q[1] <= '0;
+      group_sum_q[0] <= '0;
+      group_sum_q[1] <= '0;
+    end else if (valid_a_q) begin
+      unique case (tag_a_q.job)
+        3'd1: phase_sum_q[tag_a_q.loop] <= phase_sum_q[tag_a_q.loop] + SumW'($signed(diff_q));
+        3'd3: upper_q <= diff_q;
+        3'd5: group_sum_q[tag_a_q.loop] <= group_sum_q[tag_a_q.loop] + SumW'($signed(spread));
+        default: ;
+      endcase
+    end
+  end
+
+  // Delays in 2^-16 samples
+  function automatic logic signed [31:0] phase_delay(logic signed [SumW-1:0] sum);
+    logic signed [35:0] scaled;
+    scaled = -((36'(sum) <<< 3) + (36'(sum) <<< 1)) + 36'sd128;
+    return 32'(scaled >>> 8);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dly_o <= '0;
+    end else if (state_q == FINISH && pending_q == '0) begin
+      dly_o.phase_delay0 <= phase_delay(phase_sum_q[0]);
+      dly_o.phase_delay1 <= phase_delay(phase_sum_q[1]);
+      dly_o.group_delay0 <= -(32'(group_sum_q[0]) <<< 2);
+      dly_o.group_delay1 <= -(32'(group_sum_q[1]) <<< 2);
+    end
+  end
+
+  assign busy_o = state_q != IDLE;
+
+  // Magnitude outputs of the CORDIC are not used
+  logic unused;
+  assign unused = ^{cordic_x, cordic_y, cordic_zero};
+
+`ifndef SYNTHESIS
+  // A report ends before the next one is due
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == IDLE)
+  else $error("notch delay report started while one is running");
+`endif
+
+endmodule

@@ -1,0 +1,57 @@
+// Types shared by the parts of the notch bank
+package bg_notch_pkg;
+
+  localparam int unsigned ENTRIES = 16;
+  localparam int unsigned ENTRY_W = 4;
+  localparam int unsigned STATE_W = 32;
+  localparam int unsigned M_W = 34;
+  localparam int unsigned Q_W = 32;
+  localparam int unsigned FREQ_W = 32;
+  localparam int unsigned COS_W = 16;
+  localparam logic [15:0] FREQ_LO = 16'd256;
+  localparam logic [15:0] FREQ_HI = 16'd32512;
+
+  // One notch of the register snapshot
+  typedef struct packed {
+    logic        en;
+    logic        frz;
+    logic [2:0]  width;
+    logic [7:0]  depth;
+    logic [15:0] init;
+    logic [3:0]  step;
+  } cfg_t;
+
+  // Controls kept with the state for the next sample
+  typedef struct packed {
+    logic       en;
+    logic       frz;
+    logic [2:0] width;
+    logic [3:0] step;
+  } ctrl_t;
+
+  // Section state between samples, with the terms prepared for the next one
+  typedef struct packed {
+    logic signed [STATE_W-1:0] s1;
+    logic signed [STATE_W-1:0] s2;
+    logic [FREQ_W-1:0]         freq;
+    logic signed [M_W-1:0]     m;
+    logic signed [Q_W-1:0]     q;
+    logic signed [Q_W-1:0]     t;
+    ctrl_t                     ctrl;
+  } state_t;
+
+  // Coefficients of one notch for the delay report
+  typedef struct packed {
+    logic                    en;
+    logic signed [COS_W-1:0] c;
+    logic [2:0]              width;
+    logic [7:0]              depth;
+  } coef_t;
+
+  function automatic logic [15:0] clamp_init(logic [15:0] value);
+    if (value < FREQ_LO) return FREQ_LO;
+    if (value > FREQ_HI) return FREQ_HI;
+    return value;
+  endfunction
+
+endpackage

@@ -1,0 +1,374 @@
+// Shared section datapath of the notch bank. A sample starts a pass that reads the 16 notch
+// states in the order loop 0 notch 0, loop 1 notch 0, loop 0 notch 1 and so on, one per cycle.
+// Each state carries the feed-forward term t prepared during the previous pass, so the cascade
+// itself is one saturating add per notch, and the rest of the pass (state update, frequency
+// adaptation, cosine and the terms for the next sample) runs behind it in a 12-stage pipeline.
+module bg_notch_sect
+  import bg_notch_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  logic signed [       15:0]       x0_i,
+    input  logic signed [       15:0]       x1_i,
+    input  cfg_t        [ENTRIES-1:0]       cfg_i,
+    input  logic                            report_i,
+    output logic                            y_valid_o,
+    output logic signed [       15:0]       y0_o,
+    output logic signed [       15:0]       y1_o,
+    output logic                            done_o,
+    output logic        [        1:0]       clip_o,
+    output logic        [ENTRIES-1:0][15:0] freq_o,
+    output logic        [ENTRIES-1:0]       limit_o,
+    output coef_t       [ENTRIES-1:0]       coef_o,
+    output logic                            coef_valid_o
+);
+
+  localparam int unsigned Stages = 12;
+  localparam int unsigned WideS = 36;
+  localparam int unsigned ProdT = 42;
+  localparam logic [ENTRY_W-1:0] LastEntry = ENTRY_W'(ENTRIES - 1);
+
+  // Issue of the 16 reads
+  logic               issuing_q;
+  logic [ENTRY_W-1:0] issue_q;
+  logic               rd_en;
+  logic [ENTRY_W-1:0] rd_addr;
+  logic               report_q;
+
+  assign rd_en   = start_i || issuing_q;
+  assign rd_addr = start_i ? '0 : issue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issuing_q <= 1'b0;
+      issue_q   <= '0;
+      report_q  <= 1'b0;
+    end else begin
+      if (start_i) begin
+        issuing_q <= 1'b1;
+        issue_q   <= ENTRY_W'(1);
+        report_q  <= report_i;
+      end else if (issuing_q) begin
+        issue_q <= issue_q + 1'b1;
+        if (issue_q == LastEntry) begin
+          issuing_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stage tags: valid and entry per stage, stage 1 is the cycle after the read
+  logic [Stages:1] valid_q;
+  logic [ENTRY_W-1:0] entry_q[Stages:1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], rd_en};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_q[1] <= rd_addr;
+    for (int s = 2; s <= Stages; s++) begin
+      entry_q[s] <= entry_q[s-1];
+    end
+  end
+
+  // State store
+  state_t rd_state;
+  logic   wr_en;
+  state_t wr_state;
+
+  bg_notch_store u_store (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_en_i   (rd_en),
+      .rd_addr_i (rd_addr),
+      .rd_state_o(rd_state),
+      .wr_en_i   (wr_en),
+      .wr_addr_i (entry_q[Stages]),
+      .wr_state_i(wr_state)
+  );
+
+  // Stage 1: cascade add, state update and error
+  logic                      loop1;
+  logic                      next_en1;
+  logic        [       15:0] init1;
+  logic signed [       15:0] x1;
+  logic                      run1;
+  logic        [        3:0] shift1;
+  logic signed [       32:0] y_wide;
+  logic signed [       15:0] y1;
+  logic signed [  WideS-1:0] s_wide;
+  logic signed [STATE_W-1:0] sum1;
+  logic signed [       32:0] e_wide;
+  logic signed [       15:0] e1;
+  logic signed [STATE_W-1:0] r_wide;
+  logic signed [       15:0] r1;
+  logic                      keep1;
+  logic                      clip1;
+  logic signed [       15:0] chain_q  [2];
+
+  function automatic logic signed [15:0] sat16(logic signed [WideS-1:0] value);
+    if (value > WideS'(32767)) return 16'sh7fff;
+    if (value < -WideS'(32768)) return -16'sh8000;
+    return value[15:0];
+  endfunction
+
+  function automatic logic signed [STATE_W-1:0] sat32(logic signed [WideS-1:0] value);
+    if (value > WideS'(32'sh7fff_ffff)) return 32'sh7fff_ffff;
+    if (value < -WideS'(36'sh0_8000_0000)) return -32'sh8000_0000;
+    return value[STATE_W-1:0];
+  endfunction
+
+  assign loop1 = entry_q[1][0];
+  assign next_en1 = cfg_i[entry_q[1]].en;
+  assign init1 = cfg_i[entry_q[1]].init;
+  assign x1 = chain_q[loop1];
+  assign run1 = rd_state.ctrl.en;
+  assign shift1 = {1'b0, rd_state.ctrl.width} + 4'd3;
+  assign y_wide = 33'(x1) + 33'(rd_state.t);
+  assign y1 = run1 ? sat16(WideS'(y_wide)) : x1;
+  assign s_wide = WideS'(x1) + WideS'(rd_state.m) - WideS'(rd_state.s2) + WideS'(rd_state.q);
+  assign sum1 = sat32(s_wide);
+  assign e_wide = 33'(x1) + 33'(rd_state.q);
+  assign e1 = sat16(WideS'(e_wide));
+  assign r_wide = rd_state.s1 >>> shift1;
+  assign r1 = sat16(WideS'(r_wide));
+  assign keep1 = run1 && next_en1;
+  assign clip1  = run1 && (WideS'(y1) != WideS'(y_wide) || WideS'(sum1) != s_wide ||
+                           WideS'(e1) != WideS'(e_wide));
+
+  // Cascade registers, loaded with the sample and advanced by each notch of the loop
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      chain_q[0] <= x0_i;
+      chain_q[1] <= x1_i;
+    end else if (valid_q[1]) begin
+      chain_q[loop1] <= y1;
+    end
+  end
+
+  // Clip flags of the sample per loop
+  logic [1:0] clip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_q <= '0;
+    end else if (start_i) begin
+      clip_q <= '0;
+    end else if (valid_q[1] && clip1) begin
+      clip_q[loop1] <= 1'b1;
+    end
+  end
+
+  // Stage 2 registers: adaptation inputs and next state
+  logic signed [       15:0] e2_q;
+  logic signed [       15:0] r2_q;
+  logic        [ FREQ_W-1:0] freq2_q;
+  logic        [        3:0] step2_q;
+  logic                      adapt2_q;
+  logic                      keep2_q;
+  logic        [ FREQ_W-1:0] init2_q;
+  logic signed [STATE_W-1:0] s1n_q    [Stages:2];
+  logic signed [STATE_W-1:0] s2n_q    [Stages:2];
+
+  always_ff @(posedge clk_i) begin
+    e2_q     <= e1;
+    r2_q     <= r1;
+    freq2_q  <= rd_state.freq;
+    step2_q  <= rd_state.ctrl.step;
+    adapt2_q <= run1 && !rd_state.ctrl.frz;
+    keep2_q  <= keep1;
+    init2_q  <= {clamp_init(init1), 16'd0};
+    s1n_q[2] <= keep1 ? sum1 : '0;
+    s2n_q[2] <= keep1 ? rd_state.s1 : '0;
+    for (int s = 3; s <= Stages; s++) begin
+      s1n_q[s] <= s1n_q[s-1];
+      s2n_q[s] <= s2n_q[s-1];
+    end
+  end
+
+  // Stages 2 to 4: frequency adaptation, result in stage 5
+  logic [FREQ_W-1:0] freq5;
+  logic              limit5;
+
+  bg_notch_lms u_lms (
+      .clk_i  (clk_i),
+      .err_i  (e2_q),
+      .reg_i  (r2_q),
+      .freq_i (freq2_q),
+      .step_i (step2_q),
+      .adapt_i(adapt2_q),
+      .keep_i (keep2_q),
+      .init_i (init2_q),
+      .freq_o (freq5),
+      .limit_o(limit5)
+  );
+
+  logic [FREQ_W-1:0] freq_q[Stages:6];
+
+  always_ff @(posedge clk_i) begin
+    freq_q[6] <= freq5;
+    for (int s = 7; s <= Stages; s++) begin
+      freq_q[s] <= freq_q[s-1];
+    end
+  end
+
+  // Frequency readback
+  logic [ENTRIES-1:0][15:0] freq_rb_q;
+  logic [ENTRIES-1:0]       limit_rb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_rb_q  <= '0;
+      limit_rb_q <= '0;
+    end else if (valid_q[5]) begin
+      freq_rb_q[entry_q[5]]  <= freq5[FREQ_W-1-:16];
+      limit_rb_q[entry_q[5]] <= limit5;
+    end
+  end
+
+  assign freq_o  = freq_rb_q;
+  assign limit_o = limit_rb_q;
+
+  // Stages 5 to 7: cosine of the new frequency, result in stage 8
+  logic signed [COS_W-1:0] cos8;
+
+  bg_notch_cos u_cos (
+      .clk_i  (clk_i),
+      .theta_i(freq5[FREQ_W-1-:16]),
+      .cos_o  (cos8)
+  );
+
+  // Report coefficients of the snapshot pass
+  coef_t [ENTRIES-1:0] coef_q;
+  logic                en8;
+  logic  [        2:0] width8;
+  logic  [        7:0] depth8;
+
+  assign en8    = cfg_i[entry_q[8]].en;
+  assign width8 = cfg_i[entry_q[8]].width;
+  assign depth8 = cfg_i[entry_q[8]].depth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_q <= '0;
+    end else if (valid_q[8] && report_q) begin
+      coef_q[entry_q[8]] <= '{en: en8, c: cos8, width: width8, depth: depth8};
+    end
+  end
+
+  assign coef_o = coef_q;
+
+  // Stage 8: partial products of c * s1, low half unsigned
+  logic signed [32:0] prod_lo_q;
+  logic signed [31:0] prod_hi_q;
+
+  always_ff @(posedge clk_i) begin
+    prod_lo_q <= cos8 * $signed({1'b0, s1n_q[8][15:0]});
+    prod_hi_q <= cos8 * $signed(s1n_q[8][31:16]);
+  end
+
+  // Stage 9: m = floor(c * s1 / 2^14)
+  logic signed [47:0] prod;
+  logic signed [M_W-1:0] m10_q;
+  logic signed [M_W-1:0] m_q[Stages:11];
+
+  assign prod = (48'(prod_hi_q) <<< 16) + 48'(prod_lo_q);
+
+  always_ff @(posedge clk_i) begin
+    m10_q   <= M_W'(prod >>> 14);
+    m_q[11] <= m10_q;
+    m_q[12] <= m_q[11];
+  end
+
+  // Stage 10: q from the width of the next sample
+  logic        [      4:0] shift10;
+  logic signed [WideS-1:0] q_wide;
+  logic signed [  Q_W-1:0] q11_q;
+  logic signed [  Q_W-1:0] q12_q;
+
+  assign shift10 = {2'b00, cfg_i[entry_q[10]].width} + 5'd3;
+  assign q_wide  = -(WideS'(m10_q) >>> shift10) + (WideS'(s2n_q[10]) >>> (shift10 - 5'd1)) -
+      (WideS'(s2n_q[10]) >>> (shift10 << 1));
+
+  always_ff @(posedge clk_i) begin
+    q11_q <= Q_W'(q_wide);
+    q12_q <= q11_q;
+  end
+
+  // Stage 11: depth product
+  logic        [      8:0] gain11;
+  logic signed [ProdT-1:0] depth_prod_q;
+
+  assign gain11 = 9'(cfg_i[entry_q[11]].depth) + 9'd1;
+
+  always_ff @(posedge clk_i) begin
+    depth_prod_q <= $signed({1'b0, gain11}) * q11_q;
+  end
+
+  // Stage 12: feed-forward term and write back
+  logic signed [ProdT-1:0] t_wide;
+  ctrl_t                   ctrl12;
+
+  assign ctrl12 = '{
+          en: cfg_i[entry_q[Stages]].en,
+          frz: cfg_i[entry_q[Stages]].frz,
+          width: cfg_i[entry_q[Stages]].width,
+          step: cfg_i[entry_q[Stages]].step
+      };
+  assign t_wide = (depth_prod_q + ProdT'(128)) >>> 8;
+  assign wr_en = valid_q[Stages];
+
+  always_comb begin
+    wr_state      = '0;
+    wr_state.s1   = s1n_q[Stages];
+    wr_state.s2   = s2n_q[Stages];
+    wr_state.freq = freq_q[Stages];
+    wr_state.m    = m_q[Stages];
+    wr_state.q    = q12_q;
+    wr_state.t    = Q_W'(t_wide);
+    wr_state.ctrl = ctrl12;
+  end
+
+  // Pass results
+  logic y_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_valid_q <= 1'b0;
+    end else begin
+      y_valid_q <= valid_q[1] && entry_q[1] == LastEntry;
+    end
+  end
+
+  assign done_o       = wr_en && entry_q[Stages] == LastEntry;
+  assign coef_valid_o = done_o && report_q;
+  assign y_valid_o    = y_valid_q;
+  assign y0_o         = chain_q[0];
+  assign y1_o         = chain_q[1];
+  assign clip_o       = clip_q;
+
+  // Upper bits of q and t, zero or sign by the range assertions
+  logic unused;
+  assign unused = ^{q_wide[WideS-1:Q_W], t_wide[ProdT-1:Q_W]};
+
+`ifndef SYNTHESIS
+  // A new sample waits for the whole pass of the previous one
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !issuing_q && valid_q == '0)
+  else $error("notch pass started while one is running");
+
+  // Intermediate terms fit their fields
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[10] |-> q_wide == WideS'(Q_W'(q_wide)))
+  else $error("notch q term out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[Stages] |-> t_wide == ProdT'(Q_W'(t_wide)))
+  else $error("notch t term out of range");
+`endif
+
+endmodule
