@@ -1,0 +1,590 @@
+#!/usr/bin/env python3
+"""Reference model of the acquisition unit and scenario writer for its testbench.
+
+The model follows the acquisition unit section of the specification: fold, pass arithmetic,
+local maxima, peak order and handoff projection. It writes one event file per test, which the
+testbench replays and checks line by line.
+"""
+import argparse
+import os
+import random
+
+import numpy as np
+
+FE_ACQ_DELAY = 688 // 16
+MODES = {0: (16, 1), 1: (8, 2), 2: (4, 4), 3: (4, 4)}
+
+
+class Settings:
+    def __init__(self, mode, gri, frac, folds, pulses, spacing, codes, taps):
+        self.mode, self.gri, self.frac = mode, gri, frac
+        self.folds_reg, self.pulses_reg, self.spacing = folds, pulses, spacing
+        self.codes = codes  # ma, mb, sa, sb
+        self.taps = taps    # 16 complex (re, im)
+
+    @property
+    def folds(self):
+        return min(max(self.folds_reg, 16), 64)
+
+    @property
+    def pulses(self):
+        return min(max(self.pulses_reg, 1), 16)
+
+    @property
+    def g_q32(self):
+        return (self.gri << 32) | self.frac
+
+    @property
+    def fold_len(self):
+        lint = self.gri >> 3
+        lfrac = ((self.gri & 7) << 32) | self.frac
+        return lint, lfrac, lint + (1 if lfrac else 0)
+
+    def accepted(self, depth):
+        g = self.g_q32
+        if g <= (120 << 32) or g > ((8 * depth) << 32):
+            return False
+        return ((self.pulses - 1) * self.spacing) << 32 < g
+
+    def cfg_line(self):
+        t = " ".join("%d %d" % (re, im) for re, im in self.taps)
+        c = " ".join("%d" % c for c in self.codes)
+        return "C %d %d %d %d %d %d %s %s" % (self.mode, self.gri, self.frac, self.folds_reg,
+                                             self.pulses_reg, self.spacing, c, t)
+
+
+def accumulate(settings, beats):
+    """Exact fold of one accumulation: beats is a list of (m, (re, im), (re, im))."""
+    lint, lfrac, lc = settings.fold_len
+    re = np.zeros((2, lc), dtype=np.int64)
+    im = np.zeros((2, lc), dtype=np.int64)
+    e, f, phi, reach = 0, 0, 0, 0
+    count = 0
+    for m, x0, x1 in beats:
+        n = lint + (1 if phi < lfrac else 0)
+        first = e >= reach
+        for loop, x in enumerate((x0, x1)):
+            if first:
+                re[loop, e] = x[0]
+                im[loop, e] = x[1]
+            else:
+                re[loop, e] += x[0]
+                im[loop, e] += x[1]
+        if first:
+            reach = e + 1
+        count += 1
+        if e + 1 == n:
+            e = 0
+            f += 1
+            phi = (phi - lfrac) % (1 << 35)
+            if f == settings.folds:
+                return re, im, count
+        else:
+            e += 1
+    return None
+
+
+def accumulation_length(settings):
+    lint, lfrac, _ = settings.fold_len
+    phi, total = 0, 0
+    for _ in range(settings.folds):
+        total += lint + (1 if phi < lfrac else 0)
+        phi = (phi - lfrac) % (1 << 35)
+    return total
+
+
+def pulse_delays(settings):
+    _, _, lc = settings.fold_len
+    out = []
+    for g in range(2):
+        for p in range(settings.pulses):
+            pos = g * settings.g_q32 + ((p * settings.spacing) << 32)
+            d = (pos + (1 << 35)) >> 36
+            if d >= lc:
+                d -= lc
+            out.append((g, p, d))
+    return out
+
+
+def correlate(settings, re, im):
+    """Energies E[h][o] of every offset for both hypotheses."""
+    _, _, lc = settings.fold_len
+    taps, step = MODES[settings.mode]
+    folds = settings.folds
+    shift = 4 if folds <= 16 else (5 if folds <= 32 else 6)
+    xr = re >> shift
+    xi = im >> shift
+    assert xr.min() >= -32768 and xr.max() <= 32767
+    cr = np.array([t[0] for t in settings.taps[:taps]], dtype=np.int64)
+    ci = np.array([t[1] for t in settings.taps[:taps]], dtype=np.int64)
+    offs = np.arange(lc)
+    energy = np.zeros((2, lc), dtype=np.int64)
+    sums = np.zeros((2, 2, 2, lc), dtype=np.int64)  # hyp, loop, part
+    codes = settings.codes
+    for g, p, d in pulse_delays(settings):
+        sign_m = -1 if (codes[g] >> p) & 1 else 1
+        sign_s = -1 if (codes[2 + g] >> p) & 1 else 1
+        for loop in range(2):
+            yr = np.zeros(lc, dtype=np.int64)
+            yi = np.zeros(lc, dtype=np.int64)
+            for k in range(taps):
+                idx = (offs + d + k) % lc
+                sr = xr[loop, idx]
+                si = xi[loop, idx]
+                yr += sr * cr[k] - si * ci[k]
+                yi += sr * ci[k] + si * cr[k]
+            zr = yr >> 8
+            zi = yi >> 8
+            for h, s in enumerate((sign_m, sign_s)):
+                sums[h, loop, 0] += s * zr
+                sums[h, loop, 1] += s * zi
+    for h in range(2):
+        for loop in range(2):
+            for part in range(2):
+                c = sums[h, loop, part] >> 2
+                energy[h] += c * c
+    return energy
+
+
+def peaks(energy):
+    lc = energy.shape[1]
+    cands = []
+    for h in range(2):
+        e = energy[h]
+        for o in range(lc):
+            prev = e[(o - 1) % lc]
+            nxt = e[(o + 1) % lc]
+            if e[o] > prev and e[o] >= nxt:
+                cands.append((-int(e[o]), o, h))
+    cands.sort()
+    top = [(o, h, -ne) for ne, o, h in cands[:8]]
+    return top, len(cands)
+
+
+def project(origin_n, offset, settings_gri_q32, now, lead):
+    base = (origin_n + 16 * offset) << 32
+    target = (now + lead) << 32
+    interval = 2 * settings_gri_q32
+    if target <= base:
+        return base
+    k = -((base - target) // interval)  # ceil((target - base) / interval)
+    return base + k * interval
+
+
+class Scenario:
+    def __init__(self, name, depth, seed, gap=6):
+        self.name, self.depth = name, depth
+        self.rng = random.Random(seed)
+        self.lines = ["G %d" % gap]
+        self.m = 1000 + self.rng.randrange(1000)
+        self.epoch = None  # (settings, beats since the accepted start)
+        self.pass_count = 0
+        self.tables = {}
+        self.last_table = None
+        self.stations = []
+        self.noise = 300
+        self.notes = []
+
+    # stimulus
+    def sample(self, m):
+        out = []
+        for loop in range(2):
+            r = self.rng.gauss(0, self.noise) if self.noise else 0.0
+            i = self.rng.gauss(0, self.noise) if self.noise else 0.0
+            for st in self.stations:
+                r_add, i_add = st.value(m, loop)
+                r += r_add
+                i += i_add
+            out.append((max(-32768, min(32767, int(round(r)))),
+                        max(-32768, min(32767, int(round(i))))))
+        return out
+
+    def beats(self, count):
+        for _ in range(count):
+            x0, x1 = self.sample(self.m)
+            self.lines.append("B %d %d %d %d %d" % (self.m, x0[0], x0[1], x1[0], x1[1]))
+            if self.epoch is not None:
+                self.epoch[1].append((self.m, x0, x1))
+                self.check_accumulation()
+            self.m += 1
+
+    def check_accumulation(self):
+        settings, beats, acc = self.epoch
+        need = accumulation_length(settings)
+        if len(beats) == need:
+            re, im, _ = accumulate(settings, beats)
+            energy = correlate(settings, re, im)
+            top, count = peaks(energy)
+            self.pass_count += 1
+            origin = 16 * beats[0][0] - FE_ACQ_DELAY
+            self.tables[self.pass_count] = (settings, origin, top, count)
+            acc.append(self.pass_count)
+            self.epoch = (settings, [], acc)
+
+    def config(self, settings):
+        self.lines.append(settings.cfg_line())
+        self.pending = settings
+
+    def strobe(self, start=0, stop=0, rearm=0):
+        self.lines.append("K %d %d %d" % (start, stop, rearm))
+        if start:
+            if self.pending.accepted(self.depth):
+                self.epoch = (self.pending, [], [])
+                return True
+            return False
+        if stop:
+            self.epoch = None
+        return None
+
+    def wait_done(self, npass):
+        settings, origin, top, count = self.tables[npass]
+        self.lines.append("W")
+        self.expect_table(npass)
+        self.last_table = npass
+        return count
+
+    def expect_table(self, npass):
+        settings, origin, top, count = self.tables[npass]
+        self.lines.append("E %d %d %d %d" % (npass, settings.gri, settings.frac, origin))
+        for i in range(8):
+            if i < len(top):
+                o, h, e = top[i]
+                self.lines.append("Q 1 %d %d %d" % (h, o, e))
+            else:
+                self.lines.append("Q 0 0 0 0")
+
+    def handoff(self, npass, peak, slot, lead, table_pass, done=True):
+        now = 16 * (self.m - 1)
+        settings, origin, top, count = self.tables.get(table_pass, (None, 0, [], 0))
+        self.lines.append("H %d %d %d %d" % (npass, peak, slot, lead))
+        ok = done and npass == table_pass and peak < len(top)
+        if not ok:
+            self.lines.append("A 0 %d 0 0 0 0" % slot)
+            return None
+        o, h, _ = top[peak]
+        start = project(origin, o, settings.g_q32, now, lead)
+        ca = settings.codes[2] if h else settings.codes[0]
+        cb = settings.codes[3] if h else settings.codes[1]
+        self.lines.append("A 1 %d %d %d %d %d" % (slot, start >> 32, start & 0xFFFFFFFF, ca, cb))
+        return start
+
+    def write(self, path):
+        os.makedirs(os.path.dirname(path), exist_ok=True)
+        with open(path, "w") as fh:
+            fh.write("\n".join(self.lines) + "\nX\n")
+
+
+class Station:
+    """A pulse train on the 62.5 kHz grid: pulses of the template shape, coded per group."""
+
+    def __init__(self, settings, t0, amp, code_set, phase):
+        self.s, self.t0, self.amp, self.code_set = settings, t0, amp, code_set
+        self.phase = phase
+        interval = 2 * settings.g_q32
+        self.events = {}
+        taps, _ = MODES[settings.mode]
+        for r in range(0, 4000):
+            for g in range(2):
+                for p in range(settings.pulses):
+                    pos = (t0 << 36) + r * interval + g * settings.g_q32 + ((p * settings.spacing) << 32)
+                    m0 = (pos + (1 << 35)) >> 36
+                    code = settings.codes[2 * code_set + g]
+                    sign = -1 if (code >> p) & 1 else 1
+                    for k in range(taps):
+                        self.events[m0 + k] = (sign, k)
+            if (t0 + (r + 1) * (interval >> 36)) > 3_000_000:
+                break
+
+    def value(self, m, loop):
+        if m not in self.events:
+            return 0.0, 0.0
+        sign, k = self.events[m]
+        re, im = self.s.taps[k]
+        rot = (1, 0) if loop == 0 else self.phase
+        a = self.amp * sign / 32768.0
+        return a * (re * rot[0] - im * rot[1]), a * (re * rot[1] + im * rot[0])
+
+
+def template(rng, taps=16):
+    out = []
+    for k in range(16):
+        if k < taps:
+            env = np.sin(np.pi * (k + 0.5) / taps)
+            out.append((int(20000 * env) + rng.randrange(-500, 500), rng.randrange(-3000, 3000)))
+        else:
+            out.append((rng.randrange(-30000, 30000), rng.randrange(-30000, 30000)))
+    return out
+
+
+def settings_for(rng, mode, gri, frac, folds=16, pulses=8, spacing=250):
+    taps, _ = MODES[mode]
+    codes = [rng.randrange(1 << 16) for _ in range(4)]
+    return Settings(mode, gri, frac, folds, pulses, spacing, codes, template(rng, taps))
+
+
+# Scenarios -------------------------------------------------------------------------------------
+
+def sc_fold(sc):
+    """Fold, fractional L, write-on-first from stale banks, swap under load, freeze and re-arm."""
+    rng = sc.rng
+    a = settings_for(rng, 0, 1200, 0x9000_0000, folds=16, pulses=4, spacing=250)
+    sc.config(a)
+    sc.strobe(start=1)
+    sc.beats(accumulation_length(a) * 2 + 37)
+    sc.wait_done(1)
+    # Second accumulation ended while frozen: the table must still be pass 1
+    sc.beats(accumulation_length(a) + 5)
+    sc.lines.append("D 40000")
+    sc.lines.append("T")
+    sc.expect_table(1)
+    b = settings_for(rng, 0, 2011, 0x5555_5555, folds=17, pulses=8, spacing=250)
+    sc.stations = [Station(b, 60, 9000, 1, (0, 1))]
+    sc.config(b)
+    sc.strobe(start=1, rearm=1)
+    sc.beats(accumulation_length(b) + 3)
+    sc.wait_done(sc.pass_count)
+    sc.strobe(rearm=1)
+    sc.beats(accumulation_length(b))
+    sc.wait_done(sc.pass_count)
+
+
+def sc_modes(sc):
+    rng = sc.rng
+    # Fold lengths 250, 249 and 251 put the wrap at every alignment of a four-entry read
+    for mode, folds, gri, frac in ((1, 33, 1993, 0x1000_0000), (2, 64, 1985, 0xF000_0000),
+                                   (3, 20, 2001, 0), (0, 16, 1985, 0x0000_0001)):
+        s = settings_for(rng, mode, gri, frac, folds=folds,
+                         pulses=rng.choice([1, 5, 8, 16]), spacing=100)
+        sc.stations = [Station(s, rng.randrange(200), 8000, rng.randrange(2), (1, 0))]
+        sc.config(s)
+        sc.strobe(start=1, rearm=1)
+        sc.beats(accumulation_length(s) + 1)
+        sc.wait_done(sc.pass_count)
+
+
+class Plateau:
+    """Two equal adjacent samples once per fold interval, zero elsewhere."""
+
+    def __init__(self, settings, t0, value):
+        self.s, self.t0, self.value_ = settings, t0, value
+
+    def value(self, m, loop):
+        lint, lfrac, _ = self.s.fold_len
+        length = lint + lfrac / 2.0**35
+        pos = (m - self.t0) % length
+        if pos < 2.0:
+            return (self.value_, -self.value_ // 2) if loop == 0 else (0, self.value_)
+        return 0.0, 0.0
+
+
+def sc_ties(sc):
+    """Equal energies: plateaus decide local maxima, and equal peaks sort by offset and code set."""
+    rng = sc.rng
+    sc.noise = 0
+    for gri, frac in ((1600, 0), (1999, 0)):
+        s = settings_for(rng, 0, gri, frac, folds=16, pulses=1, spacing=100)
+        s.taps = [(16384, 0)] + [(0, 0)] * 15
+        s.codes = [0, 0, 0, 0]
+        sc.stations = [Plateau(s, 1000 + rng.randrange(50), 1000)]
+        sc.config(s)
+        sc.strobe(start=1, rearm=1)
+        sc.beats(accumulation_length(s) + 1)
+        npass = sc.pass_count
+        _, _, top, count = sc.tables[npass]
+        energies = [e for _, _, e in top]
+        assert len(set(energies)) < len(energies), top
+        sc.wait_done(npass)
+
+
+def sc_overrun(sc):
+    """Accumulations that complete while a pass runs are dropped; the table matches its origin."""
+    rng = sc.rng
+    a = settings_for(rng, 0, 130, 0x4000_0000, folds=16, pulses=8, spacing=10)
+    sc.stations = [Station(a, 3, 9000, 0, (1, 0))]
+    sc.config(a)
+    sc.strobe(start=1)
+    first = sc.pass_count + 1
+    sc.beats(accumulation_length(a) * 30)
+    sc.wait_done(first)
+    sc.strobe(rearm=1)
+    sc.beats(accumulation_length(a) * 12)
+    sc.lines.append("W")
+    later = [n for n in sc.tables if n > first]
+    sc.lines.append("L %d" % len(later))
+    for n in later:
+        sc.expect_table(n)
+
+
+def sc_restart(sc):
+    rng = sc.rng
+    a = settings_for(rng, 0, 1700, 0x1234_5678, folds=16, pulses=8, spacing=200)
+    sc.config(a)
+    sc.strobe(start=1)
+    sc.beats(accumulation_length(a) + 200)
+    # Pass 1 is running now; restart with new settings aborts it
+    b = settings_for(rng, 0, 1950, 0x8000_0000, folds=16, pulses=6, spacing=300)
+    sc.stations = [Station(b, 100, 9000, 0, (0, -1))]
+    sc.config(b)
+    sc.strobe(start=1)
+    sc.pass_count = 1  # pass 1 was launched and aborted
+    sc.lines.append("N")
+    sc.beats(accumulation_length(b) + 2)
+    sc.wait_done(2)
+    # Stop in mid-pass: busy falls, the table stays
+    sc.strobe(rearm=1)
+    sc.beats(accumulation_length(b) + 50)
+    sc.strobe(stop=1)
+    sc.lines.append("D 30000")
+    sc.lines.append("I")
+    sc.lines.append("N")
+    sc.lines.append("T")
+    sc.expect_table(2)
+
+
+def sc_refuse(sc):
+    rng = sc.rng
+    a = settings_for(rng, 0, 1500, 0x4000_0000, folds=16, pulses=8, spacing=200)
+    sc.config(a)
+    sc.strobe(start=1)
+    sc.beats(300)
+    bad = [
+        settings_for(rng, 0, 8 * sc.depth, 1, folds=16, pulses=8, spacing=200),
+        settings_for(rng, 0, 120, 0, folds=16, pulses=1, spacing=200),
+        settings_for(rng, 0, 1400, 0, folds=16, pulses=8, spacing=200),
+    ]
+    for s in bad:
+        sc.config(s)
+        assert sc.strobe(start=1) is False
+        sc.lines.append("F 1")
+        sc.beats(50)
+    edge = settings_for(rng, 0, 8 * sc.depth, 0, folds=16, pulses=8, spacing=200)
+    assert edge.accepted(sc.depth)
+    sc.beats(accumulation_length(a) - 450)
+    sc.wait_done(1)
+    sc.config(edge)
+    sc.strobe(start=1, rearm=1)
+    sc.lines.append("F 0")
+    sc.beats(accumulation_length(edge) + 1)
+    sc.wait_done(2)
+
+
+def sc_handoff(sc):
+    rng = sc.rng
+    sc.noise = 0
+    a = settings_for(rng, 0, 1990, 0x6000_0000, folds=16, pulses=8, spacing=240)
+    sc.stations = [Station(a, 77, 12000, 0, (1, 0))]
+    sc.config(a)
+    # Before any pass: done is 0, so refused
+    sc.beats(5)
+    sc.handoff(0, 0, 3, 2000, 0, done=False)
+    sc.strobe(start=1)
+    sc.beats(accumulation_length(a) + 4)
+    sc.wait_done(1)
+    _, origin, top, count = sc.tables[1]
+    assert top[0][1] == 0
+    for lead in (0, 2000, 100000, 12345678):
+        start = sc.handoff(1, 0, 5, lead, 1)
+        # The projected start must land on the station's A group within one fold entry
+        lint, lfrac, _ = a.fold_len
+        length = lint + lfrac / 2.0**35
+        entry = ((start / 2.0**32 + FE_ACQ_DELAY) / 16 - 77) % length
+        assert min(entry, length - entry) <= 1.0, entry
+        sc.beats(rng.randrange(1, 300))
+    # A lead that puts now + lead exactly on a projected start
+    now = 16 * (sc.m - 1)
+    base = (origin + 16 * top[1][0]) << 32
+    step = 8 * a.g_q32
+    k = -((base - ((now + 1000) << 32)) // step)
+    exact = base + k * step
+    assert exact & 0xFFFFFFFF == 0
+    sc.handoff(1, 1, 6, (exact >> 32) - now, 1)
+    sc.handoff(1, 7, 6, 0, 1)
+    sc.handoff(2, 0, 8, 2000, 1)          # stale pass
+    sc.handoff(0, 0, 9, 2000, 1)
+    sc.strobe(rearm=1)
+    sc.handoff(1, 0, 10, 2000, 1, done=False)  # re-armed: not frozen
+    sc.beats(accumulation_length(a) + 3)
+    sc.wait_done(2)
+    sc.handoff(1, 0, 11, 2000, 2)          # stale after a new pass
+    sc.handoff(2, 0, 12, 500, 2)
+    # Restart leaves the table and the handoff alone
+    b = settings_for(rng, 0, 1500, 0, folds=16, pulses=1, spacing=200)
+    sc.stations = [Station(b, 33, 12000, 1, (0, 1))]
+    sc.config(b)
+    sc.strobe(start=1)
+    sc.beats(20)
+    sc.handoff(2, 1, 13, 70000, 2)
+    # A single pulse per group leaves fewer than eight maxima: the empty peaks are refused
+    sc.strobe(rearm=1)
+    sc.beats(accumulation_length(b) + 2)
+    npass = sc.pass_count
+    count = sc.wait_done(npass)
+    assert count < 8, count
+    sc.handoff(npass, count, 14, 2000, npass)
+    sc.handoff(npass, 7, 15, 2000, npass)
+    sc.handoff(npass, count - 1, 16, 2000, npass)
+
+
+def sc_reset(sc):
+    rng = sc.rng
+    a = settings_for(rng, 0, 1800, 0xC000_0000, folds=16, pulses=8, spacing=200)
+    sc.config(a)
+    sc.strobe(start=1)
+    sc.beats(accumulation_length(a) + 100)
+    # Reset in mid-pass, then a start, a handoff and a beat in the first cycle after reset
+    b = a
+    sc.stations = [Station(b, 20, 9000, 1, (1, 0))]
+    sc.lines.append("Z 7")
+    sc.epoch = None
+    sc.pass_count = 0
+    sc.tables = {}
+    x0, x1 = sc.sample(sc.m)
+    sc.lines.append("Y %d %d %d %d %d" % (sc.m, x0[0], x0[1], x1[0], x1[1]))
+    sc.m += 1
+    sc.lines.append("A 0 1 0 0 0 0")
+    sc.lines.append("N")
+    sc.epoch = (b, [], [])
+    sc.beats(accumulation_length(b) + 2)
+    sc.wait_done(1)
+
+
+def sc_full(sc):
+    rng = sc.rng
+    a = settings_for(rng, 0, 131000, 0, folds=16, pulses=8, spacing=1000)
+    sc.stations = [Station(a, 4000, 3000, 1, (0, 1))]
+    sc.config(a)
+    sc.strobe(start=1)
+    sc.beats(accumulation_length(a))
+    sc.lines.append("M 1100000")
+    sc.wait_done(1)
+
+
+SCENARIOS = {
+    "fold": (sc_fold, 256),
+    "modes": (sc_modes, 256),
+    "restart": (sc_restart, 256),
+    "ties": (sc_ties, 256),
+    "overrun": (sc_overrun, 256),
+    "refuse": (sc_refuse, 256),
+    "handoff": (sc_handoff, 256),
+    "reset": (sc_reset, 256),
+    "full": (sc_full, 16384),
+}
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--test", required=True, choices=sorted(SCENARIOS))
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--out", required=True)
+    args = ap.parse_args()
+    fn, depth = SCENARIOS[args.test]
+    sc = Scenario(args.test, depth, args.seed, gap=4 if args.test in ("full", "overrun") else 6)
+    fn(sc)
+    sc.write(args.out)
+    for note in sc.notes:
+        print(note)
+
+
+if __name__ == "__main__":
+    main()
