@@ -39,6 +39,9 @@
 #define BG_LATE_COUNT 0x0030u
 #define BG_START_LEAD 0x0034u
 #define BG_START_LEAD_MASK BG_FIELD_MASK(23, 0)
+#define BG_XRATE_CTRL 0x0038u
+#define BG_XRATE_CTRL_GUARD_MASK BG_FIELD_MASK(15, 0)
+#define BG_XRATE_CTRL_CANCEL_EN (1u << 16)
 
 /* Time base and PPS */
 #define BG_TB_CMD 0x0100u
@@ -79,6 +82,7 @@
 #define BG_PPS_OFFSET_FRAC_MASK BG_FIELD_MASK(15, 0)
 #define BG_PPS_WIDTH 0x015Cu
 #define BG_PPS_WIDTH_MASK BG_FIELD_MASK(23, 0)
+#define BG_PPS_SKIP_COUNT 0x0160u
 
 /* Interrupts */
 #define BG_IRQ_STATUS 0x0200u
@@ -94,7 +98,9 @@
 #define BG_IRQ_LATE_UPDATE (1u << 8)
 #define BG_IRQ_COMMIT_REFUSED (1u << 9)
 #define BG_IRQ_HANDOFF_REFUSED (1u << 10)
-#define BG_IRQ_ALL 0x7FFu
+#define BG_IRQ_PPS_SKIP (1u << 11)
+#define BG_IRQ_ACQ_REFUSED (1u << 12)
+#define BG_IRQ_ALL 0x1FFFu
 #define BG_LOCK_EVENT 0x0208u
 #define BG_LOCK_MASK 0x020Cu
 #define BG_SLIP_EVENT 0x0210u
@@ -128,7 +134,8 @@
 /* Acquisition */
 #define BG_ACQ_CTRL 0x0400u
 #define BG_ACQ_CTRL_START (1u << 0)
-#define BG_ACQ_CTRL_ABORT (1u << 1)
+#define BG_ACQ_CTRL_STOP (1u << 1)
+#define BG_ACQ_CTRL_REARM (1u << 2)
 #define BG_ACQ_CTRL_TAPS_MASK BG_FIELD_MASK(9, 8)
 #define BG_ACQ_CTRL_TAPS_SHIFT 8
 #define BG_ACQ_TAPS_16 0u
@@ -147,12 +154,17 @@
 #define BG_ACQ_STATUS 0x0418u
 #define BG_ACQ_STATUS_BUSY (1u << 0)
 #define BG_ACQ_STATUS_DONE (1u << 1)
-#define BG_ACQ_STATUS_DEPTH_ERR (1u << 2)
+#define BG_ACQ_STATUS_SETTINGS_ERR (1u << 2)
 #define BG_ACQ_STATUS_PASS_MASK BG_FIELD_MASK(31, 16)
 #define BG_ACQ_STATUS_PASS_SHIFT 16
+#define BG_ACQ_PULSES 0x041Cu
+#define BG_ACQ_PULSES_COUNT_MASK BG_FIELD_MASK(4, 0)
+#define BG_ACQ_PULSES_SPACING_MASK BG_FIELD_MASK(31, 16)
+#define BG_ACQ_PULSES_SPACING_SHIFT 16
 #define BG_ACQ_TAP(j) (0x0440u + 4u * (unsigned)(j))
 #define BG_ACQ_TAPS 16u
 #define BG_PEAK_OFFSET(i) (0x0480u + 16u * (unsigned)(i))
+#define BG_PEAK_OFFSET_MASK BG_FIELD_MASK(17, 0)
 #define BG_PEAK_FLAGS(i) (0x0484u + 16u * (unsigned)(i))
 #define BG_PEAK_FLAGS_CODE_SET (1u << 0)
 #define BG_PEAK_FLAGS_VALID (1u << 1)
@@ -160,7 +172,9 @@
 #define BG_PEAK_ENERGY_HI(i) (0x048Cu + 16u * (unsigned)(i))
 #define BG_PEAKS 8u
 #define BG_PEAK_PASS 0x0500u
+#define BG_PEAK_PASS_MASK BG_FIELD_MASK(15, 0)
 #define BG_PEAK_GRI 0x0504u
+#define BG_PEAK_GRI_MASK BG_FIELD_MASK(23, 0)
 #define BG_PEAK_GRI_FRAC 0x0508u
 #define BG_PEAK_ORIGIN_LO 0x050Cu
 #define BG_PEAK_ORIGIN_HI 0x0510u
@@ -172,21 +186,38 @@
 #define BG_HANDOFF_SLOT_SHIFT 24
 #define BG_HANDOFF_LEAD 0x0524u
 #define BG_HANDOFF_LEAD_MASK BG_FIELD_MASK(23, 0)
+#define BG_HANDOFF_STATUS 0x0528u
+#define BG_HANDOFF_STATUS_BUSY (1u << 0)
+#define BG_HANDOFF_STATUS_REFUSED (1u << 1)
+#define BG_HANDOFF_STATUS_COMMITTED (1u << 2)
+#define BG_HANDOFF_STATUS_CAUSE_MASK BG_FIELD_MASK(4, 3)
+#define BG_HANDOFF_STATUS_CAUSE_SHIFT 3
+#define BG_HANDOFF_CAUSE_HOST 0u
+#define BG_HANDOFF_CAUSE_ACQ 1u
+#define BG_HANDOFF_STATUS_SLOT_MASK BG_FIELD_MASK(12, 8)
+#define BG_HANDOFF_STATUS_SLOT_SHIFT 8
 
 /* Notch bank */
 #define BG_NOTCH_CTRL 0x0600u
 #define BG_NOTCH_CTRL_EN (1u << 0)
 #define BG_NOTCH_CTRL_STEP_MASK BG_FIELD_MASK(7, 4)
 #define BG_NOTCH_CTRL_STEP_SHIFT 4
+#define BG_NOTCH_CLIP 0x0604u
+#define BG_NOTCH_CLIP_LOOP0_MASK BG_FIELD_MASK(15, 0)
+#define BG_NOTCH_CLIP_LOOP1_MASK BG_FIELD_MASK(31, 16)
+#define BG_NOTCH_CLIP_LOOP1_SHIFT 16
 #define BG_NOTCH_CFG(l, i) (0x0640u + 8u * (8u * (unsigned)(l) + (unsigned)(i)))
 #define BG_NOTCH_CFG_EN (1u << 0)
 #define BG_NOTCH_CFG_FREEZE (1u << 1)
+#define BG_NOTCH_CFG_WIDTH_MASK BG_FIELD_MASK(6, 4)
+#define BG_NOTCH_CFG_WIDTH_SHIFT 4
 #define BG_NOTCH_CFG_DEPTH_MASK BG_FIELD_MASK(15, 8)
 #define BG_NOTCH_CFG_DEPTH_SHIFT 8
 #define BG_NOTCH_CFG_FREQ_MASK BG_FIELD_MASK(31, 16)
 #define BG_NOTCH_CFG_FREQ_SHIFT 16
 #define BG_NOTCH_FREQ(l, i) (0x0644u + 8u * (8u * (unsigned)(l) + (unsigned)(i)))
 #define BG_NOTCH_FREQ_MASK BG_FIELD_MASK(15, 0)
+#define BG_NOTCH_FREQ_LIMIT (1u << 16)
 #define BG_NOTCH_PHASE_DLY0 0x06F0u
 #define BG_NOTCH_PHASE_DLY1 0x06F4u
 #define BG_NOTCH_GROUP_DLY0 0x06F8u
@@ -244,6 +275,8 @@
 #define BG_SW_WEIGHT_IM_SHIFT 16
 #define BG_SW_XRATE_RATIO_MASK BG_FIELD_MASK(7, 0)
 #define BG_SW_XRATE_CANCEL (1u << 8)
+#define BG_SW_XRATE_GAIN_MASK BG_FIELD_MASK(31, 16)
+#define BG_SW_XRATE_GAIN_SHIFT 16
 #define BG_MIN_SPACING 320u
 #define BG_GRI_SLACK 2000u
 #define BG_SLOT_COMMIT 0x1800u
@@ -303,5 +336,21 @@
 #define BG_REC3_SNR_MASK (0xFFFFull << 32)
 #define BG_REC3_START_SHIFT 48
 #define BG_REC3_START_MASK (0xFFFFull << 48)
+
+/* Pulse record: beat 0 and beat 1 as in the group record, with these fields */
+#define BG_PREC0_DROPS_SHIFT 42
+#define BG_PREC0_DROPS_MASK (0x3Full << 42)
+#define BG_PREC0_BEST_SHIFT 48
+#define BG_PREC0_BEST_MASK (0x7ull << 48)
+#define BG_PREC0_NOFF_SHIFT 51
+#define BG_PREC0_NOFF_MASK (0x7ull << 51)
+#define BG_PREC0_EXP_SHIFT 54
+#define BG_PREC0_EXP_MASK (0x1Full << 54)
+#define BG_PREC2_PHASE_MASK 0xFFFFull
+/* Metric m_i, 12 bits signed: m_0 to m_3 in beat 2, m_4 to m_7 in beat 3 */
+#define BG_PREC_METRIC_SHIFT(i) ((i) < 4 ? 16 + 12 * (i) : 12 * ((i) - 4))
+#define BG_PREC_METRIC_MASK 0xFFFull
+#define BG_PREC3_DT_SHIFT 48
+#define BG_PREC3_DT_MASK (0xFFFFull << 48)
 
 #endif /* BG_REGS_H */

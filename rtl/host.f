@@ -3,6 +3,7 @@ rtl/bg_pkg.sv
 rtl/host/bg_host_pkg.sv
 rtl/host/bg_host_axil.sv
 rtl/host/bg_host_regs.sv
+rtl/host/bg_host_acq.sv
 rtl/host/bg_host_irq.sv
 rtl/host/bg_host_commit.sv
 rtl/host/bg_host_slot.sv

@@ -12,7 +12,8 @@ ports, cycle timing, the exact checks, and the outcomes at every corner.
 The unit is split into a wrapper (``bg_host``), the AXI4-Lite slave with its
 access engine (``bg_host_axil``), the plain registers (``bg_host_regs``), the
 interrupt block (``bg_host_irq``), the slot block with shadow RAM and template
-access (``bg_host_slot``), the commit engine (``bg_host_commit``), the slot
+access (``bg_host_slot``), the commit engine (``bg_host_commit``), the
+acquisition registers with the handoff engine (``bg_host_acq``), the slot
 status monitor (``bg_host_status``), the ring writer (``bg_host_ring``) and its
 pointer logic (``bg_host_ring_ptr``).
 
@@ -107,6 +108,25 @@ Ports
      - ``bg_notch_stat_t``
      - notch delay report and adapted frequencies for the read-only notch
        registers; ignored when ``notch_en`` is 0
+   * - ``acq_cfg_o``
+     - out
+     - ``bg_acq_cfg_t``
+     - acquisition settings from the registers; ``start``, ``stop`` and
+       ``rearm`` are one-cycle strobes
+   * - ``acq_stat_i``
+     - in
+     - ``bg_acq_stat_t``
+     - acquisition status and peak table for the read-only registers;
+       ``done_evt`` and ``refused_evt`` set interrupt causes
+   * - ``hreq_valid_o``, ``hreq_ready_i``, ``hreq_o``
+     - out
+     - ``bg_handoff_req_t``
+     - handoff request to ``bg_acq``, held until accepted
+   * - ``hrsp_valid_i``, ``hrsp_ready_o``, ``hrsp_i``
+     - in
+     - ``bg_handoff_t``
+     - handoff answer; ``hrsp_ready_o`` is high only while a request waits
+       for its answer
 
 Both record inputs are always ready outside reset (``rec_ready_o`` and
 ``pulse_rec_ready_o`` equal ``rst_ni``). Every ready output of the unit
@@ -183,6 +203,7 @@ Register details
 ----------------
 
 The counters (``LOST_COUNT``, ``ADC_ERR_COUNT``, ``LATE_COUNT``,
+``PPS_SKIP_COUNT``,
 ``RING_FULL_DROP``, ``RING_OVF_DROP``, ``RING_ERR_DROP``) are 32 bits and
 saturate at all ones. A write of any value clears one. In a cycle with both a
 clear and hardware increments the counter becomes the number of increments.
@@ -213,23 +234,112 @@ SLEW_STOP sets ``slew_stop``. The operand fields always carry the register
 values, so they are stable around the strobe.
 
 ``glb_o`` carries ``CTRL``, ``DIV``, ``ADC_LAT``, ``FE_CTRL``, the PPS
-registers and the ECD weights (``ecd_w[0][j] = ECD_W0[j][15:0]``,
+registers, ``XRATE_CTRL`` (``xrate_guard = XRATE_CTRL[15:0]``, ``cancel_en =
+XRATE_CTRL[16]``) and the ECD weights (``ecd_w[0][j] = ECD_W0[j][15:0]``,
 ``ecd_w[1][j] = ECD_W1[j][15:0]``). From the PPM registers it carries
 ``ppm_offset[i] = PPM_OFFSET[i][15:0]``, ``ppm_en = PPM_CTRL[0]`` and
 ``ppm_noff = PPM_CTRL[3:1]``, and from the notch registers ``notch_en =
 NOTCH_CTRL[0]``, ``notch_step = NOTCH_CTRL[7:4]`` and ``notch_cfg[l][i] =
-NOTCH_CFG[l][i]`` (all 32 bits as written). These fields are zero when their
-unit is left out of the build, and then the PPM and notch registers read zero
-and ignore writes (OKAY). ``NOTCH_FREQ[l][i]`` reads
-``notch_stat_i.freq[l][i]`` and the four delay registers read
+NOTCH_CFG[l][i]`` (bits [31:8], [6:4] and [1:0] as written, the others 0).
+These fields are zero when their unit is left out of the build, and then the
+PPM and notch registers read zero and ignore writes (OKAY). Without the
+canceller (``CFG.cancel_en`` 0) ``XRATE_CTRL`` bit 16 reads 0 and ignores
+writes, so ``glb_o.cancel_en`` stays 0, and a shadow write to word 15 stores
+bits [31:16] and [8] as 0, so they read and broadcast as 0. ``NOTCH_FREQ[l][i]`` reads
+``{15'b0, notch_stat_i.limit[l][i], notch_stat_i.freq[l][i]}``,
+``NOTCH_CLIP`` reads ``{clip[1], clip[0]}`` and the four delay registers read
 ``notch_stat_i.dly``.
 
-The acquisition unit is not connected yet. ``ACQ_CTRL`` [9:8], ``ACQ_GRI``,
-``ACQ_GRI_FRAC``, ``ACQ_FOLDS`` [6:0], ``ACQ_CODE_M``, ``ACQ_CODE_S``,
-``ACQ_TAP[j]`` and ``HANDOFF_LEAD`` (reset 2,000) are storage. ``ACQ_CTRL``
-START and ABORT read 0. ``ACQ_STATUS``, the peak table and the ``PEAK_*``
-registers read zero, and a ``HANDOFF`` write is accepted with OKAY and has no
-effect. ``IRQ_STATUS`` bits ACQ_DONE and HANDOFF_REFUSED stay 0.
+``PPS_SKIP_COUNT`` counts the ``pps_skip`` bits of the three error inputs
+like the other counters, and any of them sets ``IRQ_STATUS`` PPS_SKIP.
+
+Acquisition
+-----------
+
+The acquisition registers (0x0400 to 0x05FF) sit in their own block, which
+answers one cycle after the access like the plain registers. ``acq_cfg_o``
+carries them without delay:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - field
+     - value
+   * - ``start``, ``stop``, ``rearm``
+     - high for one cycle after the edge that performs an ``ACQ_CTRL`` write
+       with bit 0, 1 or 2 set (several may be set in one write); the bits
+       read 0
+   * - ``mode``
+     - ``ACQ_CTRL[9:8]``, with 3 taken as 2 (four taps)
+   * - ``gri``, ``gri_frac``, ``folds``
+     - ``ACQ_GRI[23:0]``, ``ACQ_GRI_FRAC``, ``ACQ_FOLDS[6:0]`` as written
+   * - ``pulses``, ``spacing``
+     - ``ACQ_PULSES[4:0]`` and ``ACQ_PULSES[31:16]`` as written
+   * - ``code_ma``, ``code_mb``, ``code_sa``, ``code_sb``
+     - ``ACQ_CODE_M[15:0]``, ``[31:16]``, ``ACQ_CODE_S[15:0]``, ``[31:16]``
+   * - ``taps[j]``
+     - ``ACQ_TAP[j]``
+
+Limits of these values are applied by ``bg_acq``, so the registers take any
+value. ``ACQ_STATUS`` reads ``{pass, 13'b0, err_depth, done, busy}`` of
+``acq_stat_i``, and ``PEAK[i]`` and the ``PEAK_*`` registers read its peak
+table fields directly, as they are in the cycle of the read.
+``done_evt`` sets ``IRQ_STATUS`` ACQ_DONE and ``refused_evt`` ACQ_REFUSED.
+
+Handoff
+-------
+
+A ``HANDOFF`` write is always answered OKAY. At the edge that performs it
+the handoff engine checks, with ``s = HANDOFF[28:24]``, that ``s`` is below
+``num_slots``, that ``SLOT_ENABLED`` and ``SLOT_COMMIT`` bit ``s`` are 0, that
+software has written at least one of slot ``s``'s shadow words since reset
+(the slot is configured), and that no handoff is busy. If any check fails
+the handoff is refused: ``HANDOFF_STATUS`` shows it with cause 0,
+``IRQ_STATUS`` HANDOFF_REFUSED is set, and nothing is sent. A busy handoff is
+not disturbed by a refused one, and its own outcome replaces the status when
+it ends.
+
+Otherwise the handoff is busy and claims slot ``s``. It sends ``hreq_o =
+{pass HANDOFF[15:0], peak HANDOFF[18:16], slot s, lead HANDOFF_LEAD[23:0]}``
+from the next cycle until ``hreq_ready_i``, and then waits for the answer
+with ``hrsp_ready_o`` high. An answer with ``ok`` 0 ends the handoff as
+refused with cause 1 (and HANDOFF_REFUSED). An answer with ``ok`` 1 makes the
+engine read the slot's ``CTRL`` word and write, one word per cycle, ``CTRL``
+with bit 0 set (the other bits kept), ``START_LO = start.n[31:0]``,
+``START_HI = start.n[63:32]``, ``START_FRAC = start.frac`` and ``CODE =
+{code_b, code_a}``. In the cycle after the last write it sets ``SLOT_COMMIT``
+bit ``s``, and the handoff ends as committed. From there the commit runs as
+any other one, and its checks can still refuse it (``COMMIT_ERR``). The
+engine uses the shadow RAM after the commit engine and before software, so
+with the RAM free the handoff ends 8 cycles after the answer.
+
+While slot ``s`` is claimed, from the cycle after the accepted ``HANDOFF``
+write until its pending bit is set or the handoff is refused, these
+software accesses are refused:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - access during the claim
+     - outcome
+   * - shadow write to slot ``s``
+     - SLVERR, nothing written
+   * - ``SLOT_COMMIT`` write with bit ``s`` set
+     - SLVERR, no pending bit set (not even those of other slots)
+   * - shadow read of slot ``s``, accesses to other slots
+     - served as usual
+   * - another ``HANDOFF`` write
+     - refused with cause 0
+
+The other order is covered by the checks: a ``SLOT_COMMIT`` of slot ``s``
+performed before the ``HANDOFF`` write makes the handoff refused, and a
+shadow write performed before it is simply part of the shadow. After the
+claim the pending bit protects the slot as for any commit. A reset ends a
+handoff at once. ``HANDOFF_STATUS`` reads ``{19'b0, slot[4:0], 3'b0,
+cause[1:0], committed, refused, busy}`` for the last handoff written (reset
+0).
 
 ``BUILD`` reads ``{11'b0, log2(fold_depth)[4:0], 1'b0, num_slots[6:0], 5'b0,
 ppm_en, cancel_en, notch_en}``.
@@ -237,7 +347,7 @@ ppm_en, cancel_en, notch_en}``.
 Interrupts
 ----------
 
-``IRQ_STATUS`` bits 2 to 10 are sticky and W1C. Bit 0 reads
+``IRQ_STATUS`` bits 2 to 12 are sticky and W1C. Bit 0 reads
 ``|(LOCK_EVENT & LOCK_MASK)`` and bit 1 ``|(SLIP_EVENT & SLIP_MASK)``; writes
 to bits 0 and 1 are ignored. The causes:
 
@@ -260,6 +370,12 @@ to bits 0 and 1 are ignored. The causes:
      - the error inputs, as above
    * - COMMIT_REFUSED (9)
      - a refused commit (together with ``COMMIT_ERR`` bit ``s``)
+   * - ACQ_DONE (5), ACQ_REFUSED (12)
+     - ``acq_stat_i.done_evt`` and ``acq_stat_i.refused_evt``
+   * - HANDOFF_REFUSED (10)
+     - a handoff refused by the host checks or by an answer with ``ok`` 0
+   * - PPS_SKIP (11)
+     - any ``pps_skip`` bit of the error inputs
 
 ``LOCK_EVENT``, ``SLIP_EVENT`` and ``COMMIT_ERR`` are per slot and W1C, with
 hardware set winning over a clear in the same cycle. ``irq_o`` is registered,
@@ -364,7 +480,13 @@ Ring writer
 
 Records enter through two one-record input registers, one per record port.
 Each cycle at most one of them moves into the 8-record FIFO; when both are
-full the port that did not win last time goes first. A record that finds its
+full the port that did not win last time goes first. A register that stays
+full while the other moves therefore holds the older record, so a record
+accepted earlier on either port enters the FIFO first, and records accepted in
+one cycle on both ports may enter in either order. Since ``bg_ppm`` delivers a
+data pulse's record well before ``bg_ecd`` delivers its group's record (the
+data-pulse section), a group's pulse records reach the ring before that
+group's record, unless they are dropped. A record that finds its
 input register still full, or that moves while the FIFO is full, is dropped
 and counts in ``RING_OVF_DROP``. At the FIFO's head the pointer logic decides,
 in this order:
@@ -422,6 +544,9 @@ Assertions
 The unit checks AXI payload stability while valid and not ready (both sides),
 aligned burst addresses, at most four bursts in flight, a
 response only with a burst in flight, ``m_axi_bid`` 0, no ``grant_valid_i``,
-``rec_valid_i`` or ``tpl_rsp_valid_i`` during reset, a template response only
-while a read waits, a grant only for a slot within ``num_slots``, and beats
-``cfgbc_o`` in word order ending with ``last``.
+``rec_valid_i``, ``tpl_rsp_valid_i`` or ``hrsp_valid_i`` during reset, a
+template response only while a read waits, a grant only for a slot within
+``num_slots``, beats ``cfgbc_o`` in word order ending with ``last``, a stable
+``hreq_o`` while it waits, a handoff answer only while one is awaited and for
+the requested slot, no software shadow write to a claimed slot, and a claimed
+slot that stays disabled with no commit pending.

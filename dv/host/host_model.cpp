@@ -40,6 +40,7 @@ struct Model {
   bool stepped = false;
   uint32_t notch_freq[2][8] = {};
   uint32_t notch_dly[4] = {};
+  uint32_t notch_clip = 0;
   int last_tb_cmd = -1;
 
   // Interrupts and slots
@@ -51,6 +52,16 @@ struct Model {
   uint32_t status_words[32][6] = {};
   bool ring_stopped = false;
   uint32_t ring_wr = 0;
+
+  // Acquisition status as driven by the testbench, and the handoff
+  uint32_t acq_status = 0;
+  uint32_t peak_words[8][4] = {};
+  uint32_t peak_info[5] = {};
+  uint32_t configured = 0;
+  bool ho_busy = false;
+  int ho_slot = 0;
+  uint32_t ho_request = 0;
+  uint32_t ho_status = 0;  // HANDOFF_STATUS without the busy bit
 
   // RING_THRESH is set in every cycle the fill is at or above a non-zero threshold
   void update_thresh() {
@@ -79,6 +90,7 @@ struct Model {
     add(0x02C, 0xFFFFFFFF, 0, Kind::kCounter);
     add(0x030, 0xFFFFFFFF, 0, Kind::kCounter);
     add(0x034, 0xFFFFFF, 2000, Kind::kRw);
+    add(0x038, cancel_en ? 0x1FFFF : 0xFFFF, 0, Kind::kRw);
     // Time base and PPS
     add(0x100, 0, 0, Kind::kWo);
     add(0x104, 0xFFFFFFFF, 0x20000000, Kind::kRw);
@@ -98,9 +110,10 @@ struct Model {
     add(0x154, 0xFFFFFFFF, 0, Kind::kRw);
     add(0x158, 0xFFFF, 0, Kind::kRw);
     add(0x15C, 0xFFFFFF, 3200000, Kind::kRw);
+    add(0x160, 0xFFFFFFFF, 0, Kind::kCounter);
     // Interrupts
     add(0x200, 0, 0, Kind::kHw);
-    add(0x204, 0x7FF, 0, Kind::kRw);
+    add(0x204, 0x1FFF, 0, Kind::kRw);
     add(0x208, 0, 0, Kind::kHw);
     add(0x20C, 0xFFFFFFFF, 0, Kind::kRw);
     add(0x210, 0, 0, Kind::kHw);
@@ -119,22 +132,26 @@ struct Model {
     add(0x320, 0xFFFFFFFF, 0, Kind::kCounter);
     add(0x324, 0xFFFFFFFF, 0, Kind::kCounter);
     add(0x328, 0, 0, Kind::kHw);
-    // Acquisition (storage only in this build)
+    // Acquisition: START, STOP and REARM read 0
     add(0x400, 0x300, 0, Kind::kRw);
     add(0x404, 0xFFFFFF, 0, Kind::kRw);
     add(0x408, 0xFFFFFFFF, 0, Kind::kRw);
     add(0x40C, 0x7F, 0, Kind::kRw);
     add(0x410, 0xFFFFFFFF, 0, Kind::kRw);
     add(0x414, 0xFFFFFFFF, 0, Kind::kRw);
-    add(0x418, 0, 0, Kind::kConst);
+    add(0x418, 0, 0, Kind::kHw);
+    add(0x41C, 0xFFFF001F, 0, Kind::kRw);
     for (uint32_t j = 0; j < 16; ++j) add(0x440 + 4 * j, 0xFFFFFFFF, 0, Kind::kRw);
-    for (uint32_t a = 0x480; a <= 0x510; a += 4) add(a, 0, 0, Kind::kConst);
+    for (uint32_t a = 0x480; a < 0x500; a += 4) add(a, 0, 0, Kind::kHw);
+    for (uint32_t a = 0x500; a <= 0x510; a += 4) add(a, 0, 0, Kind::kHw);
     add(0x520, 0, 0, Kind::kWo);
     add(0x524, 0xFFFFFF, 2000, Kind::kRw);
+    add(0x528, 0, 0, Kind::kHw);
     // Notch bank
     add(0x600, 0xF1, 0, Kind::kRw, 1);
+    add(0x604, 0, 0, Kind::kHw, 1);
     for (uint32_t k = 0; k < 16; ++k) {
-      add(0x640 + 8 * k, 0xFFFFFF03, 0, Kind::kRw, 1);
+      add(0x640 + 8 * k, 0xFFFFFF73, 0, Kind::kRw, 1);
       add(0x644 + 8 * k, 0, 0, Kind::kHw, 1);
     }
     for (uint32_t a = 0x6F0; a <= 0x6FC; a += 4) add(a, 0, 0, Kind::kHw, 1);
@@ -157,6 +174,10 @@ struct Model {
     ring_wr = 0;
     sample = 0;
     last_tb_cmd = -1;
+    configured = 0;
+    ho_busy = false;
+    ho_slot = 0;
+    ho_status = 0;
   }
 
   bool unit_built(int unit) const {
@@ -206,11 +227,16 @@ struct Model {
       uint32_t slot = (addr - 0x1000) / 64, word = (addr / 4) % 16;
       if (int(slot) >= num_slots) return kSlvErr;
       if (pending >> slot & 1) return kSlvErr;
-      shadow[slot][word] = data;
+      if (ho_busy && int(slot) == ho_slot) return kSlvErr;
+      // word 15 keeps its canceller fields only in a build with the canceller
+      shadow[slot][word] = (word == 15 && !cancel_en) ? (data & 0x0000FEFFu) : data;
+      configured |= 1u << slot;
       return kOkay;
     }
     if (addr == 0x1800) {
-      pending |= data & slot_mask();
+      uint32_t bits = data & slot_mask();
+      if (ho_busy && (bits >> ho_slot & 1)) return kSlvErr;
+      pending |= bits;
       return kOkay;
     }
     if (addr == 0x1804) return kOkay;
@@ -231,6 +257,10 @@ struct Model {
     if (addr == 0x15C && (data & 0xFFFFFF) == 0) return kSlvErr;
     if ((addr == 0x300 || addr == 0x304 || addr == 0x308) && (val(0x30C) & 1)) return kSlvErr;
     if (addr == 0x308 && (data == 0 || data > 20)) return kSlvErr;
+    if (addr == 0x520) {
+      handoff_write(data);
+      return kOkay;
+    }
     if (addr == 0x100) {
       int which = -1;
       if (!tb_cmd_ok(data, &which)) return kSlvErr;
@@ -248,6 +278,39 @@ struct Model {
     if (addr == 0x218) commit_err &= ~data;
     if (addr == 0x30C && (data & 1)) ring_stopped = false;
     return kOkay;
+  }
+
+  // Host checks of a HANDOFF write, from the handoff sequence
+  void handoff_write(uint32_t data) {
+    int slot = int(data >> 24 & 0x1F);
+    bool ok = !ho_busy && slot < num_slots && !(enabled >> slot & 1) && !(pending >> slot & 1) &&
+              (configured >> slot & 1);
+    ho_status = uint32_t(slot) << 8 | (ok ? 0u : 2u);
+    if (ok) {
+      ho_busy = true;
+      ho_slot = slot;
+      ho_request = data;
+    } else {
+      irq_sticky |= 1u << 10;
+    }
+  }
+
+  // Answer of the acquisition unit; returns the slot's CTRL word after an accepted handoff
+  void handoff_answer(bool ok, uint64_t start, uint32_t frac, uint32_t code) {
+    ho_busy = false;
+    if (!ok) {
+      ho_status = uint32_t(ho_slot) << 8 | 2u | (1u << 3);
+      irq_sticky |= 1u << 10;
+      return;
+    }
+    uint32_t* w = shadow[ho_slot];
+    w[0] |= 1;
+    w[1] = uint32_t(start);
+    w[2] = uint32_t(start >> 32);
+    w[3] = frac;
+    w[7] = code;
+    pending |= 1u << ho_slot;
+    ho_status = uint32_t(ho_slot) << 8 | 4u;
   }
 
   uint32_t slot_mask() const {
@@ -323,14 +386,23 @@ struct Model {
       case 0x21C: return lock_state;
       case 0x310: return 0;
       case 0x328: return (val(0x30C) & 1) && !ring_stopped ? 1u : (ring_stopped ? 2u : 0u);
+      case 0x418: return acq_status;
+      case 0x500: return peak_info[0];
+      case 0x504: return peak_info[1];
+      case 0x508: return peak_info[2];
+      case 0x50C: return peak_info[3];
+      case 0x510: return peak_info[4];
+      case 0x528: return ho_status | (ho_busy ? 1u : 0u);
+      case 0x604: return notch_clip;
       case 0x6F0: return notch_dly[0];
       case 0x6F4: return notch_dly[1];
       case 0x6F8: return notch_dly[2];
       case 0x6FC: return notch_dly[3];
       default:
+        if (addr >= 0x480 && addr < 0x500) return peak_words[(addr - 0x480) / 16][(addr / 4) % 4];
         if (addr >= 0x644 && addr < 0x6C0 && (addr % 8) == 4) {
           uint32_t k = (addr - 0x644) / 8;
-          return notch_freq[k / 8][k % 8] & 0xFFFF;
+          return notch_freq[k / 8][k % 8] & 0x1FFFF;
         }
         return 0;
     }
@@ -432,8 +504,13 @@ void hm_set_time(long long sec, int ns, int frac, int slew_active) {
 
 void hm_stepped() { g_model.stepped = true; }
 
+// Adapted frequency in [15:0] and the limit flag in bit 16
 void hm_set_notch(int loop, int index, int freq) {
-  g_model.notch_freq[loop][index] = uint32_t(freq) & 0xFFFF;
+  g_model.notch_freq[loop][index] = uint32_t(freq) & 0x1FFFF;
+}
+
+void hm_set_notch_clip(int loop0, int loop1) {
+  g_model.notch_clip = (uint32_t(loop0) & 0xFFFF) | (uint32_t(loop1) & 0xFFFF) << 16;
 }
 
 void hm_set_notch_dly(int which, int value) { g_model.notch_dly[which] = uint32_t(value); }
@@ -474,5 +551,51 @@ int hm_irq_enable() { return int(g_model.val(0x204)); }
 void hm_ring_stopped(int stopped) { g_model.ring_stopped = stopped != 0; }
 
 void hm_ring_wr(int wr) { g_model.ring_wr = uint32_t(wr); }
+
+// One cycle with this many PPS skip bits set
+void hm_pps_skip(int count) {
+  auto& m = g_model;
+  m.val(0x160) = Model::sat_add(m.val(0x160), uint32_t(count));
+  if (count) m.irq_sticky |= 1u << 11;
+}
+
+// Acquisition status fields as driven on acq_stat_i; the register words follow the acquisition
+// register table
+void hm_acq_status(int busy, int done, int err_depth, int pass) {
+  g_model.acq_status = uint32_t(busy & 1) | uint32_t(done & 1) << 1 | uint32_t(err_depth & 1) << 2 |
+                       uint32_t(pass & 0xFFFF) << 16;
+}
+
+void hm_acq_peak(int index, int valid, int code_set, int offset, long long energy) {
+  uint32_t* w = g_model.peak_words[index];
+  w[0] = uint32_t(offset) & 0x3FFFF;
+  w[1] = uint32_t(code_set & 1) | uint32_t(valid & 1) << 1;
+  w[2] = uint32_t(uint64_t(energy));
+  w[3] = uint32_t(uint64_t(energy) >> 32);
+}
+
+void hm_acq_table(int pass, int gri, int gri_frac, long long origin) {
+  uint32_t* p = g_model.peak_info;
+  p[0] = uint32_t(pass) & 0xFFFF;
+  p[1] = uint32_t(gri) & 0xFFFFFF;
+  p[2] = uint32_t(gri_frac);
+  p[3] = uint32_t(uint64_t(origin));
+  p[4] = uint32_t(uint64_t(origin) >> 32);
+}
+
+void hm_acq_event(int done, int refused) {
+  if (done) g_model.irq_sticky |= 1u << 5;
+  if (refused) g_model.irq_sticky |= 1u << 12;
+}
+
+int hm_handoff_busy() { return g_model.ho_busy ? 1 : 0; }
+
+int hm_handoff_request() { return int(g_model.ho_request); }
+
+void hm_handoff_answer(int ok, long long start, int frac, int code) {
+  g_model.handoff_answer(ok != 0, uint64_t(start), uint32_t(frac), uint32_t(code));
+}
+
+int hm_configured() { return int(g_model.configured); }
 
 }  // extern "C"

@@ -37,6 +37,10 @@ import "DPI-C" function void hm_set_notch(
   int index,
   int freq
 );
+import "DPI-C" function void hm_set_notch_clip(
+  int loop0,
+  int loop1
+);
 import "DPI-C" function void hm_set_notch_dly(
   int which,
   int value
@@ -77,6 +81,39 @@ import "DPI-C" function void hm_group_record(
 import "DPI-C" function int hm_irq_status();
 import "DPI-C" function int hm_irq_enable();
 import "DPI-C" function void hm_ring_stopped(int stopped);
+import "DPI-C" function void hm_pps_skip(int count);
+import "DPI-C" function void hm_acq_status(
+  int busy,
+  int done,
+  int err_depth,
+  int pass
+);
+import "DPI-C" function void hm_acq_peak(
+  int index,
+  int valid,
+  int code_set,
+  int offset,
+  longint energy
+);
+import "DPI-C" function void hm_acq_table(
+  int pass,
+  int gri,
+  int gri_frac,
+  longint origin
+);
+import "DPI-C" function void hm_acq_event(
+  int done,
+  int refused
+);
+import "DPI-C" function int hm_handoff_busy();
+import "DPI-C" function int hm_handoff_request();
+import "DPI-C" function void hm_handoff_answer(
+  int ok,
+  longint start,
+  int frac,
+  int code
+);
+import "DPI-C" function int hm_configured();
 
 // Clock, reset and watchdog
 logic clk = 1'b0;
@@ -174,6 +211,14 @@ logic pulse_rec_valid = 1'b0;
 logic pulse_rec_ready;
 bg_rec_t pulse_rec = '0;
 bg_notch_stat_t notch_stat = '0;
+bg_acq_cfg_t acq_cfg;
+bg_acq_stat_t acq_stat = '0;
+logic hreq_valid;
+logic hreq_ready = 1'b0;
+bg_handoff_req_t hreq;
+logic hrsp_valid = 1'b0;
+logic hrsp_ready;
+bg_handoff_t hrsp = '0;
 
 bg_host #(
     .CFG(CFG)
@@ -248,7 +293,15 @@ bg_host #(
     .pulse_rec_valid_i(pulse_rec_valid),
     .pulse_rec_ready_o(pulse_rec_ready),
     .pulse_rec_i      (pulse_rec),
-    .notch_stat_i     (notch_stat)
+    .notch_stat_i     (notch_stat),
+    .acq_cfg_o        (acq_cfg),
+    .acq_stat_i       (acq_stat),
+    .hreq_valid_o     (hreq_valid),
+    .hreq_ready_i     (hreq_ready),
+    .hreq_o           (hreq),
+    .hrsp_valid_i     (hrsp_valid),
+    .hrsp_ready_o     (hrsp_ready),
+    .hrsp_i           (hrsp)
 );
 
 // Register port: random handshake delays, AW and W independent, one access at a time

@@ -168,6 +168,7 @@ task automatic write_against_event(input logic [15:0] addr, input logic [31:0] d
             int'(tb_e.adc_frame) + int'(sc_e.adc_frame) + int'(co_e.adc_frame),
             int'(tb_e.late_update) + int'(sc_e.late_update) + int'(co_e.late_update),
             int'(tb_e.queue_full || sc_e.queue_full || co_e.queue_full));
+  hm_pps_skip(int'(tb_e.pps_skip) + int'(sc_e.pps_skip) + int'(co_e.pps_skip));
   if (stepped_pulse) hm_stepped();
 endtask
 
@@ -210,6 +211,7 @@ task automatic random_errors(input int cycles);
               int'(e[0].adc_frame) + int'(e[1].adc_frame) + int'(e[2].adc_frame),
               int'(e[0].late_update) + int'(e[1].late_update) + int'(e[2].late_update),
               int'(e[0].queue_full || e[1].queue_full || e[2].queue_full));
+    hm_pps_skip(int'(e[0].pps_skip) + int'(e[1].pps_skip) + int'(e[2].pps_skip));
     @(posedge clk);
   end
   tbase_err <= '0;
@@ -233,14 +235,19 @@ initial begin
   tb_stat.slew_active <= 1'b1;
   for (int l = 0; l < 2; l++) begin
     for (int i = 0; i < 8; i++) begin
-      notch_stat.freq[l][i] <= 16'($urandom);
+      notch_stat.freq[l][i]  <= 16'($urandom);
+      notch_stat.limit[l][i] <= 1'($urandom);
     end
   end
-  notch_stat.dly <= '{$urandom, $urandom, $urandom, $urandom};
+  notch_stat.dly  <= '{$urandom, $urandom, $urandom, $urandom};
+  notch_stat.clip <= {16'($urandom), 16'($urandom)};
   @(posedge clk);
+  hm_set_notch_clip(int'(notch_stat.clip[0]), int'(notch_stat.clip[1]));
   hm_set_time(longint'(tb_stat.now.sec), int'(tb_stat.now.ns), int'(tb_stat.now.frac), 1);
   for (int l = 0; l < 2; l++) begin
-    for (int i = 0; i < 8; i++) hm_set_notch(l, i, int'(notch_stat.freq[l][i]));
+    for (int i = 0; i < 8; i++) begin
+      hm_set_notch(l, i, int'({notch_stat.limit[l][i], notch_stat.freq[l][i]}));
+    end
   end
   hm_set_notch_dly(0, notch_stat.dly.phase_delay0);
   hm_set_notch_dly(1, notch_stat.dly.phase_delay1);
@@ -428,9 +435,10 @@ initial begin
   end
 
   // Error counters and sticky causes
-  check_write(16'h0204, 32'h7FF);
+  check_write(16'h0204, 32'h1FFF);
   random_errors(300);
   for (int a = 16'h028; a <= 16'h030; a += 4) check_read(16'(a));
+  check_read(16'h0160);
   check_read(16'h0200);
   check_irq_line();
 
@@ -451,6 +459,15 @@ initial begin
   e.late_update = 1'b1;
   write_against_event(16'h0030, 32'h5, '0, e, '0, 1'b0);
   check_read(16'h0030);
+  e = '0;
+  e.pps_skip = 1'b1;
+  write_against_event(16'h0160, 32'h0, e, '0, '0, 1'b0);
+  check_read(16'h0160);
+  write_against_event(16'h0200, 32'h0000_0800, e, '0, '0, 1'b0);
+  check_read(16'h0200);
+  check_write(16'h0200, 32'h0000_0800);
+  check_read(16'h0200);
+  check_irq_line();
   // TB_STATUS read in the cycle of a step keeps the step bit
   read_against_step(16'h0134);
   check_read(16'h0134);

@@ -1,6 +1,7 @@
 // Ring writer test of bg_host against a memory model with random AW, W and B stalls and error
 // responses: exact drop counts, no partial record below RING_WR, in-order advance, re-arm, a long
-// AWREADY stall under continuous records, reset in mid-burst and the dropped-record flag
+// AWREADY stall under continuous records, reset in mid-burst, the dropped-record flag, and the
+// order of group and pulse records: a record accepted earlier on either port is written first
 `timescale 1ns / 1ps
 
 module tb_host_ring;
@@ -123,6 +124,7 @@ module tb_host_ring;
 
   // Record producers. The identity sits in beat 3 [63:32]: bit 31 port, bits 30:0 serial.
   bg_rec_t sent[int unsigned];
+  longint unsigned sent_cycle[int unsigned];
   int unsigned next_serial[2] = '{0, 0};
   int sent_count = 0;
   int gap_min = 40;
@@ -138,25 +140,34 @@ module tb_host_ring;
     return r;
   endfunction
 
+  // A record is offered for one cycle; with burst_pct the next one follows in the next cycle
+  int burst_pct = 0;
+
+  task automatic offer(input int port);
+    bg_rec_t r;
+    r = make_record(port, next_serial[port]);
+    sent[r[255:224]] = r;
+    sent_cycle[r[255:224]] = cycle + 1;
+    next_serial[port]++;
+    sent_count++;
+    if (port == 0) begin
+      rec <= r;
+      rec_valid <= 1'b1;
+    end else begin
+      pulse_rec <= r;
+      pulse_rec_valid <= 1'b1;
+    end
+    @(posedge clk);
+  endtask
+
   task automatic producer(input int port);
     forever begin
       @(posedge clk);
       if (port == 0) rec_valid <= 1'b0;
       else pulse_rec_valid <= 1'b0;
       if (rst_n && send_on[port]) begin
-        bg_rec_t r;
-        r = make_record(port, next_serial[port]);
-        sent[r[255:224]] = r;
-        next_serial[port]++;
-        sent_count++;
-        if (port == 0) begin
-          rec <= r;
-          rec_valid <= 1'b1;
-        end else begin
-          pulse_rec <= r;
-          pulse_rec_valid <= 1'b1;
-        end
-        @(posedge clk);
+        offer(port);
+        while (rst_n && send_on[port] && $urandom_range(0, 99) < burst_pct) offer(port);
         if (port == 0) rec_valid <= 1'b0;
         else pulse_rec_valid <= 1'b0;
         repeat ($urandom_range(gap_min, gap_max) - 1) @(posedge clk);
@@ -184,6 +195,8 @@ module tb_host_ring;
   bit flags[$];
   int unsigned ids[$];
   longint last_serial[2] = '{-1, -1};
+  longint unsigned last_cycle = 0;
+  int cross_checked = 0;
 
   task automatic consume_once();
     logic [31:0] wr;
@@ -218,7 +231,18 @@ module tb_host_ring;
           fail($sformatf("record %0d differs from what was sent: xor %h", sw_rd, r ^ expected));
         if (longint'(id[30:0]) <= last_serial[port]) fail("records out of order or repeated");
         last_serial[port] = longint'(id[30:0]);
+        // Records accepted in one cycle on both ports may go either way
+        if (sent_cycle[id] < last_cycle)
+          fail($sformatf(
+               "record %0d accepted in cycle %0d went after one accepted in cycle %0d",
+               sw_rd,
+               sent_cycle[id],
+               last_cycle
+               ));
+        last_cycle = sent_cycle[id];
+        cross_checked++;
         sent.delete(id);
+        sent_cycle.delete(id);
       end
       flags.push_back(r[FlagBit]);
       ids.push_back(id);
@@ -380,6 +404,34 @@ module tb_host_ring;
     join
     send_on[1] = 1'b0;
     phase_check("stalls", -1, -1, 0);
+
+    // Pulse records shortly ahead of group records, the order bg_ppm and bg_ecd keep, then both
+    // ports back to back so that the input registers meet every cycle
+    configure(6, 1);
+    phase_start();
+    aw_stall_pct = 20;
+    w_stall_pct = 20;
+    b_delay_max = 10;
+    consume_lag_max = 20;
+    consume_on = 1'b1;
+    repeat (200) begin
+      send_on[1] = 1'b1;
+      gap_min = 1;
+      gap_max = 1;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      send_on[1] = 1'b0;
+      repeat ($urandom_range(30, 40)) @(posedge clk);
+      send_n(0, 1);
+    end
+    gap_min = 1;
+    gap_max = 3;
+    burst_pct = 70;
+    send_on[1] = 1'b1;
+    send_n(0, 400);
+    send_on[1] = 1'b0;
+    burst_pct  = 0;
+    phase_check("interleaved", -1, -1, 0);
+    if (cross_checked < 1000) fail($sformatf("only %0d records checked for order", cross_checked));
 
     // Full ring: nothing consumed, then consumption resumes
     aw_stall_pct = 0;

@@ -1,5 +1,5 @@
 // bg_host: AXI4-Lite registers, per-slot shadow words and commit, slot status, template access,
-// the ring writer on AXI4 and the interrupt. The slave's access engine serves one access at a
+// acquisition settings and handoff, the ring writer on AXI4 and the interrupt. The slave's access engine serves one access at a
 // time on an internal bus to the register blocks below.
 module bg_host #(
     parameter bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
@@ -14,7 +14,11 @@ module bg_host #(
     parameter type             rec_t        = bg_pkg::bg_rec_t,
     parameter type             tpl_req_t    = bg_pkg::bg_tpl_req_t,
     parameter type             tpl_rsp_t    = bg_pkg::bg_tpl_rsp_t,
-    parameter type             notch_stat_t = bg_pkg::bg_notch_stat_t
+    parameter type             notch_stat_t = bg_pkg::bg_notch_stat_t,
+    parameter type             acq_cfg_t    = bg_pkg::bg_acq_cfg_t,
+    parameter type             acq_stat_t   = bg_pkg::bg_acq_stat_t,
+    parameter type             hreq_t       = bg_pkg::bg_handoff_req_t,
+    parameter type             hrsp_t       = bg_pkg::bg_handoff_t
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -93,7 +97,16 @@ module bg_host #(
     output logic                               pulse_rec_ready_o,
     input  rec_t                               pulse_rec_i,
     // Notch bank report
-    input  notch_stat_t                        notch_stat_i
+    input  notch_stat_t                        notch_stat_i,
+    // Acquisition and handoff
+    output acq_cfg_t                           acq_cfg_o,
+    input  acq_stat_t                          acq_stat_i,
+    output logic                               hreq_valid_o,
+    input  logic                               hreq_ready_i,
+    output hreq_t                              hreq_o,
+    input  logic                               hrsp_valid_i,
+    output logic                               hrsp_ready_o,
+    input  hrsp_t                              hrsp_i
 );
 
   import bg_pkg::*;
@@ -109,6 +122,8 @@ module bg_host #(
   bg_host_rsp_t ring_rsp;
   logic slot_rsp_valid;
   bg_host_rsp_t slot_rsp;
+  logic acq_rsp_valid;
+  bg_host_rsp_t acq_rsp;
 
   logic [BG_SAMPLE_W-1:0] sample_n;
   logic [23:0] start_lead;
@@ -124,6 +139,17 @@ module bg_host #(
   logic [BG_SLOT_W-1:0] stat_rd_slot;
   logic [2:0] stat_rd_word;
   logic [31:0] stat_rd_data;
+  logic [BG_SLOTS-1:0] configured;
+  logic ho_claim;
+  logic [BG_SLOT_W-1:0] ho_claim_slot;
+  logic ho_ram_req;
+  logic ho_ram_gnt;
+  logic ho_ram_we;
+  logic [BG_SLOT_W+BG_WORD_W-1:0] ho_ram_addr;
+  logic [31:0] ho_ram_wdata;
+  logic [31:0] shadow_rdata;
+  logic ho_commit;
+  logic ho_refused;
 
   // Slave and access engine
   bg_host_axil u_axil (
@@ -157,10 +183,12 @@ module bg_host #(
       .ring_rsp_valid_i(ring_rsp_valid),
       .ring_rsp_i      (ring_rsp),
       .slot_rsp_valid_i(slot_rsp_valid),
-      .slot_rsp_i      (slot_rsp)
+      .slot_rsp_i      (slot_rsp),
+      .acq_rsp_valid_i (acq_rsp_valid),
+      .acq_rsp_i       (acq_rsp)
   );
 
-  // Global, time base, acquisition, notch, PPM and ECD registers
+  // Global, time base, notch, PPM and ECD registers
   bg_host_regs #(
       .CFG(CFG)
   ) u_regs (
@@ -183,25 +211,65 @@ module bg_host #(
       .start_lead_o(start_lead)
   );
 
+  // Acquisition registers and handoff
+  bg_host_acq #(
+      .CFG       (CFG),
+      .acq_cfg_t (acq_cfg_t),
+      .acq_stat_t(acq_stat_t),
+      .hreq_t    (hreq_t),
+      .hrsp_t    (hrsp_t)
+  ) u_acq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bus_valid_i      (bus_valid),
+      .bus_req_i        (bus_req),
+      .rsp_valid_o      (acq_rsp_valid),
+      .rsp_o            (acq_rsp),
+      .acq_cfg_o        (acq_cfg_o),
+      .acq_stat_i       (acq_stat_i),
+      .hreq_valid_o     (hreq_valid_o),
+      .hreq_ready_i     (hreq_ready_i),
+      .hreq_o           (hreq_o),
+      .hrsp_valid_i     (hrsp_valid_i),
+      .hrsp_ready_o     (hrsp_ready_o),
+      .hrsp_i           (hrsp_i),
+      .slot_enabled_i   (enabled),
+      .slot_pending_i   (commit_pending_o),
+      .slot_configured_i(configured),
+      .claim_o          (ho_claim),
+      .claim_slot_o     (ho_claim_slot),
+      .ram_req_o        (ho_ram_req),
+      .ram_gnt_i        (ho_ram_gnt),
+      .ram_we_o         (ho_ram_we),
+      .ram_addr_o       (ho_ram_addr),
+      .ram_wdata_o      (ho_ram_wdata),
+      .ram_rdata_i      (shadow_rdata),
+      .commit_req_o     (ho_commit),
+      .refused_o        (ho_refused)
+  );
+
   // Interrupts
   bg_host_irq u_irq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .bus_valid_i  (bus_valid),
-      .bus_req_i    (bus_req),
-      .rsp_valid_o  (irq_rsp_valid),
-      .rsp_o        (irq_rsp),
-      .lock_event_i (lock_event),
-      .slip_event_i (slip_event),
-      .lock_state_i (lock_state),
-      .commit_err_i (commit_err),
-      .ring_thresh_i(ring_thresh),
-      .ring_err_i   (ring_err),
-      .ring_ovf_i   (ring_ovf),
-      .tbase_err_i  (tbase_err_i),
-      .sched_err_i  (sched_err_i),
-      .corr_err_i   (corr_err_i),
-      .irq_o        (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bus_valid_i      (bus_valid),
+      .bus_req_i        (bus_req),
+      .rsp_valid_o      (irq_rsp_valid),
+      .rsp_o            (irq_rsp),
+      .lock_event_i     (lock_event),
+      .slip_event_i     (slip_event),
+      .lock_state_i     (lock_state),
+      .commit_err_i     (commit_err),
+      .ring_thresh_i    (ring_thresh),
+      .ring_err_i       (ring_err),
+      .ring_ovf_i       (ring_ovf),
+      .acq_done_i       (acq_stat_i.done_evt),
+      .acq_refused_i    (acq_stat_i.refused_evt),
+      .handoff_refused_i(ho_refused),
+      .tbase_err_i      (tbase_err_i),
+      .sched_err_i      (sched_err_i),
+      .corr_err_i       (corr_err_i),
+      .irq_o            (irq_o)
   );
 
   // Shadow words, commit and templates
@@ -241,7 +309,17 @@ module bg_host #(
       .stat_rd_en_o   (stat_rd_en),
       .stat_rd_slot_o (stat_rd_slot),
       .stat_rd_word_o (stat_rd_word),
-      .stat_rd_data_i (stat_rd_data)
+      .stat_rd_data_i (stat_rd_data),
+      .ho_claim_i     (ho_claim),
+      .ho_claim_slot_i(ho_claim_slot),
+      .ho_ram_req_i   (ho_ram_req),
+      .ho_ram_gnt_o   (ho_ram_gnt),
+      .ho_ram_we_i    (ho_ram_we),
+      .ho_ram_addr_i  (ho_ram_addr),
+      .ho_ram_wdata_i (ho_ram_wdata),
+      .ram_rdata_o    (shadow_rdata),
+      .ho_commit_i    (ho_commit),
+      .configured_o   (configured)
   );
 
   assign slot_enabled_o = enabled;
@@ -308,7 +386,7 @@ module bg_host #(
 `ifndef SYNTHESIS
   a_no_rsp_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {regs_rsp_valid, irq_rsp_valid, ring_rsp_valid, slot_rsp_valid}
+      {regs_rsp_valid, irq_rsp_valid, ring_rsp_valid, slot_rsp_valid, acq_rsp_valid}
   ));
 `endif
 

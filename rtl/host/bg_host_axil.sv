@@ -41,7 +41,9 @@ module bg_host_axil
     input  logic                        ring_rsp_valid_i,
     input  bg_host_rsp_t                ring_rsp_i,
     input  logic                        slot_rsp_valid_i,
-    input  bg_host_rsp_t                slot_rsp_i
+    input  bg_host_rsp_t                slot_rsp_i,
+    input  logic                        acq_rsp_valid_i,
+    input  bg_host_rsp_t                acq_rsp_i
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -112,7 +114,8 @@ module bg_host_axil
   // Block decode
   function automatic bg_host_tgt_e block_of(logic [7:0] page);
     unique casez (page)
-      8'h00, 8'h01, 8'h04, 8'h05, 8'h06, 8'h07, 8'h08: block_of = TGT_REGS;
+      8'h00, 8'h01, 8'h06, 8'h07, 8'h08: block_of = TGT_REGS;
+      8'h04, 8'h05: block_of = TGT_ACQ;
       8'h02: block_of = TGT_IRQ;
       8'h03: block_of = TGT_RING;
       8'b0001_????, 8'b0010_00??, 8'b010?_????: block_of = TGT_SLOT;
@@ -146,6 +149,10 @@ module bg_host_axil
       TGT_SLOT: begin
         rsp_valid = slot_rsp_valid_i;
         rsp = slot_rsp_i;
+      end
+      TGT_ACQ: begin
+        rsp_valid = acq_rsp_valid_i;
+        rsp = acq_rsp_i;
       end
       default: begin
         rsp_valid = local_rsp_q;
@@ -263,13 +270,17 @@ module bg_host_axil
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> free);
   a_no_stray_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (regs_rsp_valid_i || irq_rsp_valid_i || ring_rsp_valid_i || slot_rsp_valid_i) |-> busy_q);
+    (regs_rsp_valid_i || irq_rsp_valid_i || ring_rsp_valid_i || slot_rsp_valid_i
+        || acq_rsp_valid_i) |-> busy_q);
   a_rsp_from_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     regs_rsp_valid_i |-> bus_req_o.tgt == TGT_REGS);
   a_rsp_from_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slot_rsp_valid_i |-> bus_req_o.tgt == TGT_SLOT);
+  a_rsp_from_acq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acq_rsp_valid_i |-> bus_req_o.tgt == TGT_ACQ);
   a_b_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_axil_bvalid |-> aw_held_q && w_held_q && wr_issued_q);

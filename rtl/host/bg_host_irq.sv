@@ -16,6 +16,9 @@ module bg_host_irq
     input  logic                                   ring_thresh_i,
     input  logic                                   ring_err_i,
     input  logic                                   ring_ovf_i,
+    input  logic                                   acq_done_i,
+    input  logic                                   acq_refused_i,
+    input  logic                                   handoff_refused_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The slot of an error pulse is not recorded
     input  bg_pkg::bg_err_t                        tbase_err_i,
@@ -27,16 +30,20 @@ module bg_host_irq
 
   import bg_pkg::*;
 
-  localparam int unsigned IrqBits = 11;
+  localparam int unsigned IrqBits = 13;
   localparam int unsigned BitLock = 0;
   localparam int unsigned BitSlip = 1;
   localparam int unsigned BitRingThresh = 2;
   localparam int unsigned BitRingErr = 3;
   localparam int unsigned BitRingOvf = 4;
+  localparam int unsigned BitAcqDone = 5;
   localparam int unsigned BitAdcFrame = 6;
   localparam int unsigned BitLostWindow = 7;
   localparam int unsigned BitLateUpdate = 8;
   localparam int unsigned BitCommitRefused = 9;
+  localparam int unsigned BitHandoffRefused = 10;
+  localparam int unsigned BitPpsSkip = 11;
+  localparam int unsigned BitAcqRefused = 12;
 
   localparam logic [5:0] AddrStatus = 6'h00;
   localparam logic [5:0] AddrEnable = 6'h01;
@@ -77,6 +84,10 @@ module bg_host_irq
     sticky_set[BitLateUpdate] = tbase_err_i.late_update || sched_err_i.late_update
         || corr_err_i.late_update;
     sticky_set[BitCommitRefused] = |commit_err_i;
+    sticky_set[BitAcqDone] = acq_done_i;
+    sticky_set[BitHandoffRefused] = handoff_refused_i;
+    sticky_set[BitPpsSkip] = tbase_err_i.pps_skip || sched_err_i.pps_skip || corr_err_i.pps_skip;
+    sticky_set[BitAcqRefused] = acq_refused_i;
   end
 
   // Access
@@ -156,9 +167,8 @@ module bg_host_irq
 `ifndef SYNTHESIS
   a_irq_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(|(status & enable_q)));
-  a_unused_causes_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sticky_q[5] == 1'b0
-    && sticky_q[10] == 1'b0 && sticky_q[1:0] == 2'b00);
+  a_event_bits_not_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sticky_q[1:0] == 2'b00);
 `endif
 
 endmodule

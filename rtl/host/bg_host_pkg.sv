@@ -10,7 +10,8 @@ package bg_host_pkg;
     TGT_REGS = 3'd1,
     TGT_IRQ  = 3'd2,
     TGT_RING = 3'd3,
-    TGT_SLOT = 3'd4
+    TGT_SLOT = 3'd4,
+    TGT_ACQ  = 3'd5
   } bg_host_tgt_e;
 
   typedef struct packed {

@@ -1,5 +1,5 @@
-// Plain registers of bg_host: global, time base and PPS, acquisition, notch bank, data pulses and
-// ECD weights. Each access on the internal bus is answered one cycle later. The time-base
+// Plain registers of bg_host: global, time base and PPS, notch bank, data pulses and ECD
+// weights. Each access on the internal bus is answered one cycle later. The time-base
 // commands leave as one-cycle strobes beside operands taken straight from the registers.
 module bg_host_regs
   import bg_host_pkg::*;
@@ -38,7 +38,6 @@ module bg_host_regs
     11'b0, FoldLog2, 1'b0, CFG.num_slots, 5'b0, CFG.ppm_en, CFG.cancel_en, CFG.notch_en
   };
   localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
-  localparam int unsigned AcqTaps = 16;
   localparam int unsigned PpmOffsets = 8;
 
   // Word addresses (byte address [11:2])
@@ -55,6 +54,7 @@ module bg_host_regs
   localparam logic [9:0] AddrAdcErrCount = 10'h00B;
   localparam logic [9:0] AddrLateCount = 10'h00C;
   localparam logic [9:0] AddrStartLead = 10'h00D;
+  localparam logic [9:0] AddrXrateCtrl = 10'h00E;
   localparam logic [9:0] AddrTbCmd = 10'h040;
   localparam logic [9:0] AddrTbIncFrac = 10'h041;
   localparam logic [9:0] AddrTbIncNs = 10'h042;
@@ -76,19 +76,9 @@ module bg_host_regs
   localparam logic [9:0] AddrPpsOffsetNs = 10'h055;
   localparam logic [9:0] AddrPpsOffsetFrac = 10'h056;
   localparam logic [9:0] AddrPpsWidth = 10'h057;
-  localparam logic [9:0] AddrAcqCtrl = 10'h100;
-  localparam logic [9:0] AddrAcqGri = 10'h101;
-  localparam logic [9:0] AddrAcqGriFrac = 10'h102;
-  localparam logic [9:0] AddrAcqFolds = 10'h103;
-  localparam logic [9:0] AddrAcqCodeM = 10'h104;
-  localparam logic [9:0] AddrAcqCodeS = 10'h105;
-  localparam logic [9:0] AddrAcqStatus = 10'h106;
-  localparam logic [9:0] AddrAcqTap = 10'h110;
-  localparam logic [9:0] AddrPeak = 10'h120;
-  localparam logic [9:0] AddrPeakOriginHi = 10'h144;
-  localparam logic [9:0] AddrHandoff = 10'h148;
-  localparam logic [9:0] AddrHandoffLead = 10'h149;
+  localparam logic [9:0] AddrPpsSkipCount = 10'h058;
   localparam logic [9:0] AddrNotchCtrl = 10'h180;
+  localparam logic [9:0] AddrNotchClip = 10'h181;
   localparam logic [9:0] AddrNotchCfg = 10'h190;
   localparam logic [9:0] AddrNotchPhaseDly0 = 10'h1BC;
   localparam logic [9:0] AddrNotchPhaseDly1 = 10'h1BD;
@@ -110,6 +100,9 @@ module bg_host_regs
   logic [31:0] adc_err_count_q;
   logic [31:0] late_count_q;
   logic [23:0] start_lead_q;
+  logic [15:0] xrate_guard_q;
+  logic xrate_cancel_q;
+  logic [31:0] pps_skip_count_q;
   logic [BG_SAMPLE_W-1:0] sample_n_q;
 
   logic [31:0] tb_inc_frac_q;
@@ -136,19 +129,10 @@ module bg_host_regs
   logic inc_set_q;
   logic slew_stop_q;
 
-  logic [1:0] acq_taps_q;
-  logic [23:0] acq_gri_q;
-  logic [31:0] acq_gri_frac_q;
-  logic [6:0] acq_folds_q;
-  logic [31:0] acq_code_m_q;
-  logic [31:0] acq_code_s_q;
-  logic [AcqTaps-1:0][31:0] acq_tap_q;
-  logic [23:0] handoff_lead_q;
-
   logic notch_ctrl_en_q;
   logic [3:0] notch_step_q;
-  // Enable, freeze, depth and initial frequency
-  localparam logic [31:0] NotchCfgFields = 32'hFFFF_FF03;
+  // Enable, freeze, width, depth and initial frequency
+  localparam logic [31:0] NotchCfgFields = 32'hFFFF_FF73;
 
   logic [1:0][BG_NOTCHES-1:0][31:0] notch_cfg_q;
 
@@ -199,14 +183,13 @@ module bg_host_regs
     hit = 1'b1;
     refuse = 1'b0;
     rdata = '0;
-    if (word >= AddrAcqTap && word < AddrAcqTap + 10'(AcqTaps)) begin
-      rdata = acq_tap_q[word[3:0]];
-    end else if (word >= AddrPeak && word <= AddrPeakOriginHi) begin
-      rdata = '0;
-    end else if (word >= AddrNotchCfg && word < AddrNotchCfg + 10'd32) begin
+    if (word >= AddrNotchCfg && word < AddrNotchCfg + 10'd32) begin
       if (CFG.notch_en) begin
-        rdata = notch_index[0] ? {16'b0, notch_stat_i.freq[notch_index[4]][notch_index[3:1]]}
-            : notch_cfg_q[notch_index[4]][notch_index[3:1]];
+        rdata = notch_index[0] ? {
+          15'b0,
+          notch_stat_i.limit[notch_index[4]][notch_index[3:1]],
+          notch_stat_i.freq[notch_index[4]][notch_index[3:1]]
+        } : notch_cfg_q[notch_index[4]][notch_index[3:1]];
       end
     end else if (word >= AddrPpmOffset && word < AddrPpmOffset + 10'(PpmOffsets)) begin
       if (CFG.ppm_en) begin
@@ -235,6 +218,7 @@ module bg_host_regs
         AddrAdcErrCount: rdata = adc_err_count_q;
         AddrLateCount: rdata = late_count_q;
         AddrStartLead: rdata = {8'b0, start_lead_q};
+        AddrXrateCtrl: rdata = {15'b0, xrate_cancel_q, xrate_guard_q};
         AddrTbCmd: begin
           refuse = wr && (!tb_cmd_one
               || (tb_cmd_bits[0] && tb_load_ns_q >= NsPerSecond)
@@ -266,20 +250,13 @@ module bg_host_regs
           rdata  = {8'b0, pps_width_q};
           refuse = wr && wdata[23:0] == '0;
         end
-        AddrAcqCtrl: rdata = {22'b0, acq_taps_q, 8'b0};
-        AddrAcqGri: rdata = {8'b0, acq_gri_q};
-        AddrAcqGriFrac: rdata = acq_gri_frac_q;
-        AddrAcqFolds: rdata = {25'b0, acq_folds_q};
-        AddrAcqCodeM: rdata = acq_code_m_q;
-        AddrAcqCodeS: rdata = acq_code_s_q;
-        AddrAcqStatus: rdata = '0;
-        AddrHandoff: rdata = '0;
-        AddrHandoffLead: rdata = {8'b0, handoff_lead_q};
+        AddrPpsSkipCount: rdata = pps_skip_count_q;
         AddrNotchCtrl: begin
           if (CFG.notch_en) begin
             rdata = {24'b0, notch_step_q, 3'b0, notch_ctrl_en_q};
           end
         end
+        AddrNotchClip: rdata = CFG.notch_en ? {notch_stat_i.clip[1], notch_stat_i.clip[0]} : '0;
         AddrNotchPhaseDly0: rdata = CFG.notch_en ? notch_stat_i.dly.phase_delay0 : '0;
         AddrNotchPhaseDly1: rdata = CFG.notch_en ? notch_stat_i.dly.phase_delay1 : '0;
         AddrNotchGroupDly0: rdata = CFG.notch_en ? notch_stat_i.dly.group_delay0 : '0;
@@ -314,6 +291,7 @@ module bg_host_regs
   logic [1:0] lost_inc;
   logic [1:0] adc_inc;
   logic [1:0] late_inc;
+  logic [1:0] skip_inc;
 
   function automatic logic [31:0] count_next(logic [31:0] value, logic clear, logic [1:0] inc);
     logic [32:0] sum;
@@ -329,16 +307,19 @@ module bg_host_regs
   assign adc_inc = 2'(tbase_err_i.adc_frame) + 2'(sched_err_i.adc_frame) + 2'(corr_err_i.adc_frame);
   assign late_inc = 2'(tbase_err_i.late_update) + 2'(sched_err_i.late_update)
       + 2'(corr_err_i.late_update);
+  assign skip_inc = 2'(tbase_err_i.pps_skip) + 2'(sched_err_i.pps_skip) + 2'(corr_err_i.pps_skip);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_count_q <= '0;
       adc_err_count_q <= '0;
       late_count_q <= '0;
+      pps_skip_count_q <= '0;
     end else begin
       lost_count_q <= count_next(lost_count_q, wr_ok && word == AddrLostCount, lost_inc);
       adc_err_count_q <= count_next(adc_err_count_q, wr_ok && word == AddrAdcErrCount, adc_inc);
       late_count_q <= count_next(late_count_q, wr_ok && word == AddrLateCount, late_inc);
+      pps_skip_count_q <= count_next(pps_skip_count_q, wr_ok && word == AddrPpsSkipCount, skip_inc);
     end
   end
 
@@ -404,14 +385,8 @@ module bg_host_regs
       pps_offset_ns_q <= '0;
       pps_offset_frac_q <= '0;
       pps_width_q <= 24'd3_200_000;
-      acq_taps_q <= '0;
-      acq_gri_q <= '0;
-      acq_gri_frac_q <= '0;
-      acq_folds_q <= '0;
-      acq_code_m_q <= '0;
-      acq_code_s_q <= '0;
-      acq_tap_q <= '0;
-      handoff_lead_q <= 24'd2000;
+      xrate_guard_q <= '0;
+      xrate_cancel_q <= 1'b0;
       notch_ctrl_en_q <= 1'b0;
       notch_step_q <= '0;
       notch_cfg_q <= '0;
@@ -420,9 +395,6 @@ module bg_host_regs
       ppm_offset_q <= '0;
       ecd_w_q <= '0;
     end else if (wr_ok) begin
-      if (word >= AddrAcqTap && word < AddrAcqTap + 10'(AcqTaps)) begin
-        acq_tap_q[word[3:0]] <= wdata;
-      end
       if (CFG.notch_en && word >= AddrNotchCfg && word < AddrNotchCfg + 10'd32
           && !notch_index[0]) begin
         notch_cfg_q[notch_index[4]][notch_index[3:1]] <= wdata & NotchCfgFields;
@@ -442,6 +414,10 @@ module bg_host_regs
         AddrAdcLat: adc_lat_q <= wdata[BG_ADC_LAT_W-1:0];
         AddrFeCtrl: dc_shift_q <= wdata[3:0];
         AddrStartLead: start_lead_q <= wdata[23:0];
+        AddrXrateCtrl: begin
+          xrate_guard_q  <= wdata[15:0];
+          xrate_cancel_q <= CFG.cancel_en && wdata[16];
+        end
         AddrTbIncFrac: tb_inc_frac_q <= wdata;
         AddrTbIncNs: tb_inc_ns_q <= wdata[15:0];
         AddrTbLoadSecLo: tb_load_sec_lo_q <= wdata;
@@ -457,13 +433,6 @@ module bg_host_regs
         AddrPpsOffsetNs: pps_offset_ns_q <= wdata;
         AddrPpsOffsetFrac: pps_offset_frac_q <= wdata[15:0];
         AddrPpsWidth: pps_width_q <= wdata[23:0];
-        AddrAcqCtrl: acq_taps_q <= wdata[9:8];
-        AddrAcqGri: acq_gri_q <= wdata[23:0];
-        AddrAcqGriFrac: acq_gri_frac_q <= wdata;
-        AddrAcqFolds: acq_folds_q <= wdata[6:0];
-        AddrAcqCodeM: acq_code_m_q <= wdata;
-        AddrAcqCodeS: acq_code_s_q <= wdata;
-        AddrHandoffLead: handoff_lead_q <= wdata[23:0];
         AddrNotchCtrl: begin
           if (CFG.notch_en) begin
             notch_ctrl_en_q <= wdata[0];
@@ -500,6 +469,8 @@ module bg_host_regs
     glb_o.notch_en = CFG.notch_en && notch_ctrl_en_q;
     glb_o.notch_step = CFG.notch_en ? notch_step_q : '0;
     glb_o.notch_cfg = CFG.notch_en ? notch_cfg_q : '0;
+    glb_o.cancel_en = CFG.cancel_en && xrate_cancel_q;
+    glb_o.xrate_guard = xrate_guard_q;
   end
 
   always_comb begin

@@ -1,7 +1,8 @@
 // Slot registers of bg_host: the shadow RAM with its commit requests, the enabled slots, the
 // status block read port and template access to bg_corr. Accesses here take a variable number
-// of cycles, because the commit engine has priority on the shadow RAM and template accesses wait
-// for the correlator.
+// of cycles, because the commit engine and then the handoff engine have priority on the shadow
+// RAM and template accesses wait for the correlator. A slot claimed by a handoff refuses
+// software shadow writes and commit requests until the handoff has requested its own commit.
 module bg_host_slot
   import bg_host_pkg::*;
 #(
@@ -12,35 +13,45 @@ module bg_host_slot
     parameter type             tpl_req_t = bg_pkg::bg_tpl_req_t,
     parameter type             tpl_rsp_t = bg_pkg::bg_tpl_rsp_t
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   bus_valid_i,
-    input  bg_host_req_t                           bus_req_i,
-    output logic                                   rsp_valid_o,
-    output bg_host_rsp_t                           rsp_o,
-    input  logic                                   grant_valid_i,
-    output logic                                   grant_ready_o,
-    input  grant_t                                 grant_i,
-    output logic                                   commit_valid_o,
-    input  logic                                   commit_ready_i,
-    output commit_t                                commit_o,
-    output logic                                   cfgbc_valid_o,
-    input  logic                                   cfgbc_ready_i,
-    output cfgbc_t                                 cfgbc_o,
-    input  logic         [bg_pkg::BG_SAMPLE_W-1:0] sample_n_i,
-    input  logic         [                   23:0] start_lead_i,
-    output logic                                   tpl_req_valid_o,
-    input  logic                                   tpl_req_ready_i,
-    output tpl_req_t                               tpl_req_o,
-    input  logic                                   tpl_rsp_valid_i,
-    input  tpl_rsp_t                               tpl_rsp_i,
-    output logic         [   bg_pkg::BG_SLOTS-1:0] pending_o,
-    output logic         [   bg_pkg::BG_SLOTS-1:0] enabled_o,
-    output logic         [   bg_pkg::BG_SLOTS-1:0] commit_err_o,
-    output logic                                   stat_rd_en_o,
-    output logic         [  bg_pkg::BG_SLOT_W-1:0] stat_rd_slot_o,
-    output logic         [                    2:0] stat_rd_word_o,
-    input  logic         [                   31:0] stat_rd_data_i
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   bus_valid_i,
+    input  bg_host_req_t                                           bus_req_i,
+    output logic                                                   rsp_valid_o,
+    output bg_host_rsp_t                                           rsp_o,
+    input  logic                                                   grant_valid_i,
+    output logic                                                   grant_ready_o,
+    input  grant_t                                                 grant_i,
+    output logic                                                   commit_valid_o,
+    input  logic                                                   commit_ready_i,
+    output commit_t                                                commit_o,
+    output logic                                                   cfgbc_valid_o,
+    input  logic                                                   cfgbc_ready_i,
+    output cfgbc_t                                                 cfgbc_o,
+    input  logic         [                bg_pkg::BG_SAMPLE_W-1:0] sample_n_i,
+    input  logic         [                                   23:0] start_lead_i,
+    output logic                                                   tpl_req_valid_o,
+    input  logic                                                   tpl_req_ready_i,
+    output tpl_req_t                                               tpl_req_o,
+    input  logic                                                   tpl_rsp_valid_i,
+    input  tpl_rsp_t                                               tpl_rsp_i,
+    output logic         [                   bg_pkg::BG_SLOTS-1:0] pending_o,
+    output logic         [                   bg_pkg::BG_SLOTS-1:0] enabled_o,
+    output logic         [                   bg_pkg::BG_SLOTS-1:0] commit_err_o,
+    output logic                                                   stat_rd_en_o,
+    output logic         [                  bg_pkg::BG_SLOT_W-1:0] stat_rd_slot_o,
+    output logic         [                                    2:0] stat_rd_word_o,
+    input  logic         [                                   31:0] stat_rd_data_i,
+    input  logic                                                   ho_claim_i,
+    input  logic         [                  bg_pkg::BG_SLOT_W-1:0] ho_claim_slot_i,
+    input  logic                                                   ho_ram_req_i,
+    output logic                                                   ho_ram_gnt_o,
+    input  logic                                                   ho_ram_we_i,
+    input  logic         [bg_pkg::BG_SLOT_W+bg_pkg::BG_WORD_W-1:0] ho_ram_addr_i,
+    input  logic         [                                   31:0] ho_ram_wdata_i,
+    output logic         [                                   31:0] ram_rdata_o,
+    input  logic                                                   ho_commit_i,
+    output logic         [                   bg_pkg::BG_SLOTS-1:0] configured_o
 );
 
   import bg_pkg::*;
@@ -51,6 +62,8 @@ module bg_host_slot
   localparam logic [15:0] TapMin = 16'h8000;
   localparam logic [15:0] TapMinSat = 16'h8001;
   localparam int unsigned StatusWords = 6;
+  // Word 15 bits that exist only with the canceller: [31:16] gain and [8] cancel allowed
+  localparam logic [31:0] XrateKeep = CFG.cancel_en ? 32'hFFFF_FFFF : 32'h0000_FEFF;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -71,6 +84,7 @@ module bg_host_slot
 
   logic [BG_SLOTS-1:0] pending_q;
   logic [BG_SLOTS-1:0] enabled_q;
+  logic [BG_SLOTS-1:0] configured_q;
 
   // Commit engine
   logic commit_ram_req;
@@ -123,6 +137,9 @@ module bg_host_slot
   logic [BG_WORD_W-1:0] op_word;
   logic slot_ok;
   logic [2:0] status_word;
+  logic claimed;
+  logic commit_claimed;
+  logic [BG_SLOTS-1:0] commit_mask;
 
   assign is_shadow = op_addr_q[15:11] == 5'b0001_0;
   assign is_commit_regs = op_addr_q[15:8] == 8'h18;
@@ -141,6 +158,9 @@ module bg_host_slot
   end
   assign op_word = op_addr_q[5:2];
   assign slot_ok = 7'(op_slot) < CFG.num_slots;
+  assign claimed = ho_claim_i && ho_claim_slot_i == op_slot;
+  assign commit_mask = op_wdata_q[BG_SLOTS-1:0] & SlotMask;
+  assign commit_claimed = ho_claim_i && commit_mask[ho_claim_slot_i];
 
   // Execution
   logic ram_free;
@@ -156,7 +176,8 @@ module bg_host_slot
   logic to_tpl;
   logic stat_rd;
 
-  assign ram_free = !commit_ram_req;
+  assign ram_free = !commit_ram_req && !ho_ram_req_i;
+  assign ho_ram_gnt_o = !commit_ram_req;
 
   always_comb begin
     respond = 1'b0;
@@ -170,7 +191,7 @@ module bg_host_slot
     unique case (state_q)
       StExec: begin
         if (is_shadow && slot_ok) begin
-          if (op_write_q && pending_q[op_slot]) begin
+          if (op_write_q && (pending_q[op_slot] || claimed)) begin
             respond = 1'b1;
             rsp_err = 1'b1;
           end else if (ram_free) begin
@@ -181,7 +202,8 @@ module bg_host_slot
         end else if (is_commit_regs && op_addr_q[7:2] == 6'd0) begin
           respond = 1'b1;
           rsp_data = 32'(pending_q);
-          commit_set = op_write_q ? (op_wdata_q[BG_SLOTS-1:0] & SlotMask) : '0;
+          rsp_err = op_write_q && commit_claimed;
+          commit_set = (op_write_q && !commit_claimed) ? commit_mask : '0;
         end else if (is_commit_regs && op_addr_q[7:2] == 6'd1) begin
           respond  = 1'b1;
           rsp_data = 32'(enabled_q);
@@ -278,7 +300,8 @@ module bg_host_slot
       pending_q <= '0;
       enabled_q <= '0;
     end else begin
-      pending_q <= (pending_q & ~(done_pending ? done_onehot : '0)) | commit_set;
+      pending_q <= (pending_q & ~(done_pending ? done_onehot : '0)) | commit_set
+          | (ho_commit_i ? (BG_SLOTS'(1) << ho_claim_slot_i) : '0);
       if (done && done_accept) begin
         enabled_q[done_slot] <= done_enable;
       end
@@ -288,10 +311,37 @@ module bg_host_slot
   assign pending_o = pending_q;
   assign enabled_o = enabled_q;
 
-  // Shadow RAM
-  assign ram_req = commit_ram_req || sw_ram;
-  assign ram_we = !commit_ram_req && sw_ram && op_write_q;
-  assign ram_addr = commit_ram_req ? commit_ram_addr : {op_slot, op_word};
+  // Slots whose shadow software has written since reset
+  logic sw_write;
+  assign sw_write = sw_ram && op_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      configured_q <= '0;
+    end else if (sw_write) begin
+      configured_q[op_slot] <= 1'b1;
+    end
+  end
+
+  assign configured_o = configured_q;
+
+  // Shadow RAM: commit engine first, then the handoff, then software
+  logic [31:0] ram_wdata;
+
+  assign ram_req = commit_ram_req || ho_ram_req_i || sw_ram;
+  assign ram_we  = !commit_ram_req && (ho_ram_req_i ? ho_ram_we_i : sw_write);
+  always_comb begin
+    if (commit_ram_req) begin
+      ram_addr = commit_ram_addr;
+    end else if (ho_ram_req_i) begin
+      ram_addr = ho_ram_addr_i;
+    end else begin
+      ram_addr = {op_slot, op_word};
+    end
+  end
+  assign ram_wdata = ho_ram_req_i ? ho_ram_wdata_i
+      : (op_word == BG_SW_XRATE ? op_wdata_q & XrateKeep : op_wdata_q);
+  assign ram_rdata_o = ram_rdata;
 
   bg_ram_sp #(
       .DEPTH(ShadowDepth),
@@ -302,7 +352,7 @@ module bg_host_slot
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),
-      .wdata_i(op_wdata_q),
+      .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
 
@@ -340,6 +390,9 @@ module bg_host_slot
   a_no_write_to_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ram_we |-> !pending_q[ram_addr[ShadowAddrW-1:BG_WORD_W]]);
+  a_claim_no_sw_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_we && !ho_ram_req_i |-> !(ho_claim_i && ram_addr[ShadowAddrW-1:BG_WORD_W] == ho_claim_slot_i));
   a_pending_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~SlotMask) == '0);
 `endif
