@@ -70,8 +70,9 @@ Ports
    * - ``err_o``
      - out
      - ``bg_err_t``
-     - ``adc_frame`` pulses for one cycle per framing error; the other fields
-       are always zero
+     - ``adc_frame`` pulses for one cycle per framing error and ``pps_skip``
+       for one cycle per skipped PPS slot (below); the other fields are
+       always zero
 
 Time of day
 -----------
@@ -292,10 +293,11 @@ test on the accumulator, so their outcome follows from the rules above:
      - outcome
    * - step or load forward across an edge
      - no accumulator cycle sees the edge between ``t`` and ``t + I``, so the
-       edge is skipped
+       edge is skipped and reported (below)
    * - step or load back across an edge already fired
      - the edge is crossed again and fires again, unless the acceptance rule
-       drops it (for instance while the first pulse is still high)
+       drops it (for instance while the first pulse is still high), which is
+       reported as a skip
    * - step, load, slew or ``inc_set`` shortly before an edge
      - the candidate is taken from the accumulator after the change, so the
        edge lands where the changed time puts it; nothing predicted before
@@ -303,6 +305,7 @@ test on the accumulator, so their outcome follows from the rules above:
    * - ``PPS_OFFSET`` change
      - used from the candidate test of cycle ``y`` when it was in ``glb_i``
        in cycle ``y - 1``, with the same skip and refire outcomes as a step
+       (a move back across the time is a skip)
    * - ``PPS_CTRL`` enable cleared
      - candidates with ``x - 3`` at or after the change are dropped; an
        accepted edge still rises and a running pulse runs to its full width
@@ -312,6 +315,93 @@ test on the accumulator, so their outcome follows from the rules above:
      - taken by the next pulse to rise
    * - increment of zero
      - no candidates; time stands still
+
+Skipped edges
+-------------
+
+An edge is skipped when the time passes it without a pulse while the PPS is
+enabled. This happens in two ways, and both are reported on ``err_o.pps_skip``:
+
+* an accumulator update passes an edge that gave no candidate, because a step
+  or a load jumped over it or an offset change moved it behind the time,
+* or a candidate is dropped by the acceptance rule while ``pps_en`` is set,
+  which needs an earlier edge within the last few cycles or a pulse still
+  high, so it follows a step or load back, or an offset moved forward, across
+  an edge that has already fired.
+
+The first case is found by counting edges. For cycle ``y`` let
+``K(y) = sec + 1`` when ``o < t`` and ``K(y) = sec`` otherwise, with ``sec``
+the accumulator seconds and ``t``, ``o`` as above, so ``K(y)`` numbers the next
+edge at or after the accumulator time. Without a jump an update advances
+``K`` by exactly one when its cycle has a candidate and by zero otherwise.
+
+An offset change moves the edge by the new offset minus the old one, taken
+into the range from -0.5 s (excluded) to +0.5 s. So a change from 0 to
+999,995,000 ns moves the edge 5 us earlier, and a change from 999,999,000 ns
+to 200 ns moves it 1.2 us later. Such a change across the end of the second
+also renumbers the edge, which ``W(y)`` undoes: with ``d = o(y + 1) - o(y)``,
+the offsets used by the candidate tests of the two cycles, ``W(y)`` is 1 when
+``d`` is above 0.5 s, -1 when ``d`` is -0.5 s or below, and 0 otherwise.
+
+The update from ``y`` to ``y + 1`` has passed edges without a candidate when
+``E = K(y + 1) - K(y) - cand(y) + W(y)``, taken modulo 2^48 as a signed
+number, is above zero, where ``cand(y)`` is 1 when cycle ``y`` had a
+candidate. A jump
+back gives ``E`` of zero or below and is not a skip. A slew or an increment change
+never skips, because the time still moves by at most one increment per
+cycle.
+
+Both cases are charged to the candidate slot of cycle ``y``, whose rise would
+be in cycle ``x = y + 8``, and use the acceptance's ``pps_en`` of cycle
+``x - 3``. ``err_o.pps_skip`` is high for one cycle, in cycle ``x - 2``, when
+``pps_en`` was set in cycle ``x - 3`` and either ``E > 0`` or the candidate of
+cycle ``y`` was dropped. One pulse stands for any number of edges passed by
+one update (a load ten seconds ahead passes ten), and a slot with both causes
+gives one pulse. Nothing is reported while ``pps_en`` is clear, and a
+command that moves the time within the computation lead is no skip of its own:
+the candidate is taken from the changed accumulator, so the edge fires where
+the new time puts it, or is passed and reported like any other jump.
+
+.. list-table:: Examples (increment 3.125 ns, edge ``L`` cycles ahead)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - event
+     - pulses
+     - skips
+   * - step +5 us with ``L`` = 400
+     - 0
+     - 1
+   * - step -1 us after the edge fired, pulse still high (width 1,000)
+     - 1
+     - 1
+   * - same with width 3
+     - 2
+     - 0
+   * - offset moved 5 us back with ``L`` = 400
+     - 0
+     - 1
+   * - offset moved 1 us ahead after the edge fired (width 3)
+     - 2
+     - 0
+   * - step +5 us with ``pps_en`` clear
+     - 0
+     - 0
+   * - load five seconds ahead, edge 320 cycles after the loaded time
+     - 1
+     - 1
+   * - step +10 ns strobed 7 cycles before the accumulator reaches the edge
+     - 1
+     - 0
+   * - same with +50 ns
+     - 0
+     - 1
+   * - offset 0 changed to 999,995,000 ns with ``L`` = 400
+     - 0
+     - 1
+   * - offset 999,999,000 ns changed to 200 ns with ``L`` = 400
+     - 1
+     - 0
 
 Latency summary
 ---------------
@@ -333,6 +423,8 @@ Latency summary
      - 8 (``BG_TB_LEAD``)
    * - new fine code before ``pps_o`` rises
      - 2 (``BG_PPS_FINE_LEAD``)
+   * - ``err_o.pps_skip`` before the skipped slot's rise cycle
+     - 2
    * - fine code held after ``pps_o`` falls, at least
      - 2 (``BG_PPS_FINE_HOLD``)
 

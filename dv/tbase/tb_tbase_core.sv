@@ -16,6 +16,13 @@ module tb_tbase_core #(
   localparam int unsigned ScPps = 1;
   localparam int unsigned ScLatency = 2;
   localparam int unsigned ScFineInc = 3;
+  localparam int unsigned ScSkip = 4;
+
+  // Skip cases: each runs in its own window of SkipWindow cycles
+  localparam int unsigned SkipWindow = 2000;
+  localparam int unsigned SkipCases = 11;
+  localparam int unsigned SkipCount = 40;
+  localparam longint SkipOffset = 500000000;
 
   import "DPI-C" function void tbm_reset();
   import "DPI-C" function void tbm_out(
@@ -37,7 +44,8 @@ module tb_tbase_core #(
     output int stepped,
     output int pps,
     output int fine,
-    output int frame
+    output int frame,
+    output int skip
   );
   import "DPI-C" function void tbm_clock(
     input int adc_en,
@@ -127,6 +135,8 @@ module tb_tbase_core #(
   int frames_seen = 0;
   int steps_seen = 0;
   int latency_checked = 0;
+  int skips_jump = 0;
+  int skips_drop = 0;
   longint cycle = 0;
   longint total = 0;
 
@@ -137,10 +147,10 @@ module tb_tbase_core #(
 
   task automatic compare();
     int m_adc, m_sv, m_phase, m_a, m_b, m_ins, m_tsns, m_tsfrac, m_nowns, m_nowfrac;
-    int m_slew, m_stepped, m_pps, m_fine, m_frame;
+    int m_slew, m_stepped, m_pps, m_fine, m_frame, m_skip;
     longint m_n, m_tssec, m_inc, m_nowsec;
     tbm_out(m_adc, m_sv, m_n, m_phase, m_a, m_b, m_ins, m_tssec, m_tsns, m_tsfrac, m_inc, m_nowsec,
-            m_nowns, m_nowfrac, m_slew, m_stepped, m_pps, m_fine, m_frame);
+            m_nowns, m_nowfrac, m_slew, m_stepped, m_pps, m_fine, m_frame, m_skip);
     if (adc_sample !== 1'(m_adc)) fail($sformatf("adc_sample %b, model %0d", adc_sample, m_adc));
     if (sample_valid !== 1'(m_sv))
       fail($sformatf("sample_valid %b, model %0d", sample_valid, m_sv));
@@ -199,6 +209,10 @@ module tb_tbase_core #(
     if (err.adc_frame !== 1'(m_frame))
       fail($sformatf("adc_frame %b, model %0d", err.adc_frame, m_frame));
     if (m_frame != 0) frames_seen++;
+    if (err.pps_skip !== 1'(m_skip != 0))
+      fail($sformatf("pps_skip %b, model %0d", err.pps_skip, m_skip));
+    if (m_skip[0]) skips_jump++;
+    if (m_skip[1]) skips_drop++;
     if (err.lost_window !== 1'b0 || err.late_update !== 1'b0 || err.queue_full !== 1'b0 ||
         err.slot !== '0)
       fail("unused error fields not zero");
@@ -421,6 +435,103 @@ module tb_tbase_core #(
     rst_n = 1'b1;
   endtask
 
+  // Directed skip cases. The time is loaded so that the edge at SkipOffset lies L cycles ahead,
+  // then one action moves the time or the offset; the window expects a number of rises and of
+  // skip pulses worked out by hand from the time-base section.
+  int   win_rises = 0;
+  int   win_skips = 0;
+  int   windows_checked = 0;
+  logic win_pps_prev = 1'b0;
+
+  function automatic longint ns_units(longint ns);
+    return ns <<< 16;
+  endfunction
+
+  task automatic skip_window_drive();
+    int unsigned rel = int'(cycle % SkipWindow);
+    int unsigned kind = int'((cycle / SkipWindow) % SkipCases);
+    longint sec = 1000 + cycle / SkipWindow;
+    bit short_lead = kind inside {1, 2, 4};
+    longint base = kind == 9 ? 0 : (kind == 10 ? NsPerSec - 1000 : SkipOffset);
+    if (rel == 0) begin
+      glb.pps_offset_ns = 32'(base);
+      glb.pps_offset_frac = '0;
+      glb.pps_width = kind == 1 ? 24'd1000 : 24'd3;
+      glb.pps_en = kind != 5;
+    end
+    if (rel == 10) begin
+      cmd.load = 1'b1;
+      cmd.load_time.sec = 48'(sec);
+      cmd.load_time.ns = 32'((base + NsPerSec - (short_lead ? 500 : 1250)) % NsPerSec);
+      cmd.load_time.frac = '0;
+    end
+    case (kind)
+      // forward step across the edge
+      0, 5: begin
+        if (rel == 100) begin
+          cmd.step = 1'b1;
+          cmd.step_val = 48'(ns_units(5000));
+        end
+      end
+      // step back across the fired edge, with the pulse still high or already low
+      1, 2: begin
+        if (rel == 300) begin
+          cmd.step = 1'b1;
+          cmd.step_val = 48'(-ns_units(1000));
+        end
+      end
+      // offset moved behind the time, or ahead of it after the edge fired
+      3: if (rel == 100) glb.pps_offset_ns = 32'(SkipOffset - 5000);
+      4: if (rel == 300) glb.pps_offset_ns = 32'(SkipOffset + 1000);
+      // load five seconds ahead, the edge still 320 cycles away
+      6: begin
+        if (rel == 100) begin
+          cmd.load = 1'b1;
+          cmd.load_time.sec = 48'(sec + 5);
+          cmd.load_time.ns = 32'(SkipOffset - 1000);
+          cmd.load_time.frac = '0;
+        end
+      end
+      // offset moved 5 us back across the end of the second, and 1.2 us ahead across it
+      9: if (rel == 100) glb.pps_offset_ns = 32'(NsPerSec - 5000);
+      10: if (rel == 100) glb.pps_offset_ns = 32'd200;
+      // steps inside the lead: the edge stays ahead, or is passed
+      7, 8: begin
+        if (rel == 405) begin
+          cmd.step = 1'b1;
+          cmd.step_val = 48'(ns_units(kind == 7 ? 10 : 50));
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic skip_window_check();
+    int unsigned rel = int'(cycle % SkipWindow);
+    int unsigned kind = int'((cycle / SkipWindow) % SkipCases);
+    int exp_rises[SkipCases] = '{0, 1, 2, 0, 2, 0, 1, 1, 0, 0, 1};
+    int exp_skips[SkipCases] = '{1, 1, 0, 1, 0, 0, 1, 0, 1, 1, 0};
+    if (rel >= SkipCount) begin
+      if (pps && !win_pps_prev) win_rises++;
+      if (err.pps_skip) win_skips++;
+    end
+    win_pps_prev = pps;
+    if (rel == SkipWindow - 1) begin
+      if (win_rises != exp_rises[kind] || win_skips != exp_skips[kind])
+        fail($sformatf(
+             "skip case %0d: %0d rises and %0d skips, expected %0d and %0d",
+             kind,
+             win_rises,
+             win_skips,
+             exp_rises[kind],
+             exp_skips[kind]
+             ));
+      windows_checked++;
+      win_rises = 0;
+      win_skips = 0;
+    end
+  endtask
+
   // Closed-form time for the fine-increment run: loaded at zero, constant increment
   longint unsigned fine_start;
   longint unsigned fine_inc;
@@ -500,6 +611,7 @@ module tb_tbase_core #(
     while (total < longint'(CYCLES)) begin
       compare();
       check_latency();
+      if (SCENARIO == ScSkip) skip_window_check();
       if (SCENARIO == ScFineInc && cycle >= 40 && fine_start != 0) check_closed_form();
 
       clear_inputs();
@@ -607,6 +719,7 @@ module tb_tbase_core #(
             cmd.step_val = 48'(longint'(urand(2000000)) - 1000000);
           end
         end
+        ScSkip: skip_window_drive();
         default: begin
           if (cycle == 20) begin
             cmd.inc_set = 1'b1;
@@ -623,7 +736,7 @@ module tb_tbase_core #(
       endcase
 
       // reset in mid-traffic
-      if (SCENARIO != ScFineInc && chance(15) && cycle > 1000) begin
+      if (SCENARIO != ScFineInc && SCENARIO != ScSkip && chance(15) && cycle > 1000) begin
         do_reset(urand(4) + 1);
         continue;
       end
@@ -662,6 +775,10 @@ module tb_tbase_core #(
           fail($sformatf(
                "only %0d latencies checked, %0d zero fills", latency_checked, inserted_seen));
       end
+      ScSkip: begin
+        if (windows_checked < 2 * SkipCases)
+          fail($sformatf("only %0d skip windows checked", windows_checked));
+      end
       default: begin
         if (pps_edges < 1) fail("no PPS edge in the long run");
       end
@@ -670,6 +787,8 @@ module tb_tbase_core #(
              total, samples_seen, inserted_seen, frames_seen, steps_seen);
     $display("%s: %0d PPS edges (%0d with code 0, %0d with code 31), %0d latencies checked", NAME,
              pps_edges, fine_zero, fine_top, latency_checked);
+    $display("%s: %0d PPS skips by a jump, %0d by a dropped candidate", NAME, skips_jump,
+             skips_drop);
     if (errors == 0) begin
       $display("PASS %s", NAME);
       $finish;

@@ -72,6 +72,14 @@ struct Model {
   int64_t pps_until = -1;
   int fine = 0;
 
+  // PPS skip: next edge index K = sec + (offset < time within the second) of the previous
+  // cycle, whether that cycle had a candidate, and updates that passed an edge without one
+  uint64_t k_prev = 0;
+  bool cand_prev = false;
+  uint64_t o_test_prev = 0;  // offset of the previous candidate test
+  std::map<int64_t, bool> jumps;  // rise cycle of the skipped slot
+  int skip = 0;                   // output: 0 none, bit 0 jump, bit 1 dropped candidate
+
   void reset() { *this = Model(); init(); }
 
   void init() {
@@ -126,7 +134,8 @@ extern "C" void tbm_reset() {
 extern "C" void tbm_out(int* adc_sample, int* sample_valid, long long* n, int* phase, int* a, int* b,
                         int* inserted, long long* ts_sec, int* ts_ns, int* ts_frac,
                         long long* stat_inc, long long* now_sec, int* now_ns, int* now_frac,
-                        int* slew_active, int* stepped, int* pps, int* fine, int* frame) {
+                        int* slew_active, int* stepped, int* pps, int* fine, int* frame,
+                        int* skip) {
   Model& s = m();
   const View& v = s.history.front();
   const Sample& o = s.out_pipe.front();
@@ -149,6 +158,7 @@ extern "C" void tbm_out(int* adc_sample, int* sample_valid, long long* n, int* p
   *pps = s.pps;
   *fine = s.fine;
   *frame = o.frame;
+  *skip = s.skip;
 }
 
 extern "C" void tbm_clock(int adc_en, int div, int adc_lat, int pps_en, int off_ns, int off_frac,
@@ -166,24 +176,45 @@ extern "C" void tbm_clock(int adc_en, int div, int adc_lat, int pps_en, int off_
     unsigned __int128 d = o >= t ? (unsigned __int128)(o - t)
                                  : (unsigned __int128)o + ((unsigned __int128)kNsPerSec << 32) - t;
     uint64_t inc_y = s.cur_inc();
-    if (inc_y != 0 && d < inc_y) {
+    bool cand = inc_y != 0 && d < inc_y;
+    if (cand) {
       int code = static_cast<int>((d * 32) / inc_y);
       s.candidates[c + kLead] = code;
     }
+    // edges passed between the previous cycle and this one, beyond the previous candidate
+    uint64_t k = (s.acc.sec + (o < t ? 1 : 0)) & kSecMask;
+    // an offset change moves the edge by the difference taken into (-0.5 s, 0.5 s]
+    const int64_t half = int64_t(kNsPerSec / 2) << 32;
+    int64_t step = int64_t(o) - int64_t(s.o_test_prev);
+    int64_t wrap = step > half ? 1 : (step <= -half ? -1 : 0);
+    s.o_test_prev = o;
+    uint64_t e = (k - s.k_prev - (s.cand_prev ? 1 : 0) + uint64_t(wrap)) & kSecMask;
+    if (e != 0 && (e >> 47) == 0) s.jumps[c - 1 + kLead] = true;
+    s.k_prev = k;
+    s.cand_prev = cand;
   }
 
   // PPS: acceptance of the candidate rising in c + 3
   bool pps_next;
   {
+    int skip_next = 0;
+    auto ji = s.jumps.find(c + 3);
+    if (ji != s.jumps.end()) {
+      if (pps_en) skip_next |= 1;
+      s.jumps.erase(ji);
+    }
     auto it = s.candidates.find(c + 3);
     if (it != s.candidates.end()) {
       bool rise1 = s.accepted.count(c + 1) > 0;
       bool rise2 = s.accepted.count(c + 2) > 0;
       if (pps_en && !s.pps_prev && !s.pps && !rise1 && !rise2) {
         s.accepted[c + 3] = it->second;
+      } else if (pps_en) {
+        skip_next |= 2;
       }
       s.candidates.erase(it);
     }
+    s.skip = skip_next;
     // fine code from two cycles before the rise
     auto fi = s.accepted.find(c + 3);
     int fine_next = s.fine;

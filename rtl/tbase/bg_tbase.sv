@@ -47,6 +47,7 @@ module bg_tbase #(
   } pend_t;
 
   // Time of day
+  logic [BG_SEC_W-1:0] acc_sec;
   logic [BG_NS_W-1:0] acc_ns;
   logic [31:0] acc_frac;
   logic [BG_INC_W-1:0] acc_inc;
@@ -59,12 +60,15 @@ module bg_tbase #(
       .rst_ni    (rst_ni),
       .cmd_i     (cmd_i),
       .stat_o    (stat_o),
+      .acc_sec_o (acc_sec),
       .acc_ns_o  (acc_ns),
       .acc_frac_o(acc_frac),
       .acc_inc_o (acc_inc)
   );
 
   // PPS
+  logic pps_skip;
+
   bg_tbase_pps u_pps (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -72,11 +76,13 @@ module bg_tbase #(
       .offset_ns_i  (glb_i.pps_offset_ns),
       .offset_frac_i(glb_i.pps_offset_frac),
       .width_i      (glb_i.pps_width),
+      .acc_sec_i    (acc_sec),
       .acc_ns_i     (acc_ns),
       .acc_frac_i   (acc_frac),
       .acc_inc_i    (acc_inc),
       .pps_o        (pps_o),
-      .pps_fine_o   (pps_fine_o)
+      .pps_fine_o   (pps_fine_o),
+      .skip_o       (pps_skip)
   );
 
   // Strobe divider
@@ -211,6 +217,7 @@ module bg_tbase #(
   always_comb begin
     err_o           = '0;
     err_o.adc_frame = frame_q;
+    err_o.pps_skip  = pps_skip;
   end
 
 `ifndef SYNTHESIS

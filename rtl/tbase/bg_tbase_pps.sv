@@ -2,7 +2,9 @@
 // Every cycle we measure the distance from the accumulator to the next edge; when it is below the
 // increment, the visible time will reach that edge BG_TB_LEAD cycles later. A five-stage
 // restoring division turns the distance into the fine code meanwhile, and the acceptance stage
-// keeps the code stable around each pulse for the external delay line.
+// keeps the code stable around each pulse for the external delay line. We also count the edges
+// each accumulator update passes; an update that passes an edge without a candidate (a jump of
+// the time or the offset), or a candidate the acceptance stage drops, is reported as a skip.
 module bg_tbase_pps (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -10,11 +12,13 @@ module bg_tbase_pps (
     input  logic [   bg_pkg::BG_NS_W-1:0] offset_ns_i,
     input  logic [bg_pkg::BG_TFRAC_W-1:0] offset_frac_i,
     input  logic [                  23:0] width_i,
+    input  logic [  bg_pkg::BG_SEC_W-1:0] acc_sec_i,
     input  logic [   bg_pkg::BG_NS_W-1:0] acc_ns_i,
     input  logic [                  31:0] acc_frac_i,
     input  logic [  bg_pkg::BG_INC_W-1:0] acc_inc_i,
     output logic                          pps_o,
-    output logic [                   4:0] pps_fine_o
+    output logic [                   4:0] pps_fine_o,
+    output logic                          skip_o
 );
 
   import bg_pkg::*;
@@ -61,6 +65,26 @@ module bg_tbase_pps (
     end else begin
       dist_q     <= dist_same[DistW] ? dist_wrap[DistW-1:0] : dist_same[DistW-1:0];
       dist_inc_q <= acc_inc_i;
+    end
+  end
+
+  // Next edge index: the second of the next edge at or after the accumulator time
+  logic ahead_q;
+  logic ahead2_q;
+  logic [BG_SEC_W-1:0] sec_q;
+  logic [BG_SEC_W-1:0] sec2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q  <= 1'b0;
+      ahead2_q <= 1'b0;
+      sec_q    <= '0;
+      sec2_q   <= '0;
+    end else begin
+      ahead_q  <= dist_same[DistW];
+      ahead2_q <= ahead_q;
+      sec_q    <= acc_sec_i;
+      sec2_q   <= sec_q;
     end
   end
 
@@ -111,6 +135,62 @@ module bg_tbase_pps (
     end
   end
 
+  // An offset change moves the edge by the difference taken into (-0.5 s, 0.5 s], so a change
+  // across the end of the second renumbers the edge by one, which W undoes.
+  localparam int unsigned OffW = BG_NS_W + BG_TFRAC_W;
+  localparam logic signed [OffW:0] HalfSecond = (OffW + 1)'(64'(BG_NS_PER_S / 2) << BG_TFRAC_W);
+
+  logic [OffW-1:0] offset_prev_q;
+  logic signed [OffW:0] offset_step_q;
+  logic signed [2:0] wrap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_prev_q <= '0;
+      offset_step_q <= '0;
+    end else begin
+      offset_prev_q <= offset_q[DistW-1-:OffW];
+      offset_step_q <= $signed({1'b0, offset_q[DistW-1-:OffW]}) - $signed({1'b0, offset_prev_q});
+    end
+  end
+
+  always_comb begin
+    if (offset_step_q > HalfSecond) begin
+      wrap = 3'sd1;
+    end else if (offset_step_q <= -HalfSecond) begin
+      wrap = -3'sd1;
+    end else begin
+      wrap = 3'sd0;
+    end
+  end
+
+  // Edges passed by one update beyond its candidate: the index step is split over two stages
+  // so that each holds one 48-bit add.
+  logic hit_q;
+  logic [BG_SEC_W-1:0] sec_step_q;
+  logic signed [2:0] small_step_q;
+  logic [BG_SEC_W-1:0] passed;
+  logic jump_q;
+  logic jump2_q;
+
+  assign passed = sec_step_q + {{(BG_SEC_W - 3) {small_step_q[2]}}, small_step_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q        <= 1'b0;
+      sec_step_q   <= '0;
+      small_step_q <= '0;
+      jump_q       <= 1'b0;
+      jump2_q      <= 1'b0;
+    end else begin
+      hit_q        <= hit;
+      sec_step_q   <= sec_q - sec2_q;
+      small_step_q <= 3'(ahead_q) - 3'(ahead2_q) - 3'(hit_q) + wrap;
+      jump_q       <= !passed[BG_SEC_W-1] && passed != '0;
+      jump2_q      <= jump_q;
+    end
+  end
+
   // Acceptance, taken in the last division stage
   logic accept;
   logic accept1_q;
@@ -122,6 +202,14 @@ module bg_tbase_pps (
   assign fine_code = {div_code_q[Stages-1][CodeW-2:0], step_bit[CodeW-1]};
   assign accept = div_valid_q[Stages-1] && pps_en_i && !accept1_q && !accept2_q && !pps_o &&
       low_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_o <= 1'b0;
+    end else begin
+      skip_o <= pps_en_i && (jump2_q || (div_valid_q[Stages-1] && !accept));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,6 +266,10 @@ module bg_tbase_pps (
   a_fine_edge :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(pps_fine_o) |-> ##2 $rose(pps_o))
   else $error("fine code changed without a PPS edge");
+
+  a_skip_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_o |-> $past(pps_en_i))
+  else $error("PPS skip reported while the PPS was disabled");
 
   a_rise_scheduled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(pps_o) |-> $past(accept2_q))

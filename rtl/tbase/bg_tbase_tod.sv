@@ -11,6 +11,7 @@ module bg_tbase_tod #(
     input  logic                         rst_ni,
     input  cmd_t                         cmd_i,
     output stat_t                        stat_o,
+    output logic  [bg_pkg::BG_SEC_W-1:0] acc_sec_o,
     output logic  [ bg_pkg::BG_NS_W-1:0] acc_ns_o,
     output logic  [                31:0] acc_frac_o,
     output logic  [bg_pkg::BG_INC_W-1:0] acc_inc_o
@@ -161,6 +162,7 @@ module bg_tbase_tod #(
     end
   end
 
+  assign acc_sec_o  = sec_q;
   assign acc_ns_o   = ns_q;
   assign acc_frac_o = frac_q;
   assign acc_inc_o  = run_inc_q;
