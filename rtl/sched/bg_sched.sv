@@ -27,11 +27,14 @@ module bg_sched
     input  logic                           tick_valid_i,
     output logic                           tick_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the tick's index and timestamp, and the beat's index, are used
+    // Windows are timed by sample index, so the tick's increment is not needed
     input  tick_t                          tick_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // 250 kHz stream
     input  logic                           bb_valid_i,
     output logic                           bb_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the beat's index is used; the samples go to the correlator's ring
     input  bb_t                            bb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Group updates
@@ -339,14 +342,14 @@ module bg_sched
       .out_data_o (queue_out),
       .count_o    (queue_count),
       /* verilator lint_off PINCONNECTEMPTY */
-      // Room is taken from the count
+      // Room is computed from the count and the grants in flight, not from full
       .full_o     (),
       .empty_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The window view leaves the pad bits of the entry unused
+  // A window's aux word has pad bits above its m0, sub and ntaps fields
   window_aux_t queue_aux;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -402,7 +405,7 @@ module bg_sched
       .out_data_o (xint_o),
       .count_o    (interval_count),
       /* verilator lint_off PINCONNECTEMPTY */
-      // Room is taken from the count
+      // Room is computed from the count and the grants in flight, not from full
       .full_o     (),
       .empty_o    ()
       /* verilator lint_on PINCONNECTEMPTY */

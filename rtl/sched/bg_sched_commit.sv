@@ -54,7 +54,7 @@ module bg_sched_commit
   logic pick_valid;
   logic [SLOT_W-1:0] pick_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The index is enough here
+  // The grant is driven by the arbiter's index, so its one-hot copy is left unused
   logic [SLOTS-1:0] pick_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic take;

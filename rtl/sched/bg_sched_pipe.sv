@@ -253,7 +253,7 @@ module bg_sched_pipe
 
   // Stage 2: products, first carry-save level
   /* verilator lint_off UNUSEDSIGNAL */
-  // A stage reads only the context fields it needs; synthesis drops the rest
+  // Each stage reads only the context fields it needs; the rest only ride along
   ctx_t ctx2;
   /* verilator lint_on UNUSEDSIGNAL */
   calc_t calc2;
@@ -349,7 +349,7 @@ module bg_sched_pipe
 
   // Stage 6: due indices of the armed events
   /* verilator lint_off UNUSEDSIGNAL */
-  // A stage reads only the context fields it needs; synthesis drops the rest
+  // Each stage reads only the context fields it needs; the rest only ride along
   ctx_t ctx6;
   /* verilator lint_on UNUSEDSIGNAL */
   calc_t calc6;

@@ -77,7 +77,7 @@ module bg_sched_slots
   logic arb_valid;
   logic [ChannelW-1:0] arb_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the main channels' grants mark queue overflow
+  // Only the main channels' one-hot grants are read, to mark queue overflow per slot
   logic [Channels-1:0] arb_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOT_W-1:0] grant_slot;
