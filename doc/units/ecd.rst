@@ -5,18 +5,24 @@ Envelope-to-cycle difference (bg_ecd)
 pulse envelope lies against the tracked carrier, and decides whether the slot
 tracks the right carrier cycle. For every group it projects the 16 combined
 points onto the group's carrier phase, moves them onto the tracking point by
-the group's sub-sample offset, fits the leading edge with two software weight
-vectors, and divides the two dot products to get the envelope delay. After the
-notch correction the delay becomes the ECD, which a per-slot filter averages.
-When the filtered ECD strays more than half a carrier cycle plus a hysteresis
-from the expected ECD, the slot is moved by whole carrier cycles. Every group
-gives one update to ``bg_sched`` and one group record to ``bg_host``.
+the group's sub-sample offset, fits the envelope with two software weight
+vectors, and divides the two dot products to get the envelope delay. The fit is
+linear only near its centre, so it runs twice. The first pass finds the delay
+point nearest the envelope, and the second pass fits again with the points moved
+by that many places, so a slot one carrier cycle off reads its error in full.
+After the notch correction the delay becomes the ECD, which a per-slot filter
+averages. When the filtered ECD strays more than half a carrier cycle plus a
+hysteresis from the expected ECD, the slot is moved by whole carrier cycles.
+Every group gives one update to ``bg_sched`` and one group record to
+``bg_host``.
 
-The unit is three pipelines joined by small FIFOs. The point pipeline takes
-one beat per cycle and ends in the two dot products. The divider stage holds
-one library divider. The group pipeline reads the slot's state, runs the
-correction, the filter and the cycle choice, writes the state back and sends
-the update and the record.
+The unit is four stages joined by small FIFOs. The point pipeline takes one
+beat per cycle, keeps the aligned points of the group and ends in the first
+pair of dot products. The first library divider gives the first delay. The
+refit stage reads the kept points again with the shift, forms the second pair
+of dot products and hands them to the second divider. The group pipeline reads
+the slot's state, runs the correction, the filter and the cycle choice, writes
+the state back and sends the update and the record.
 
 Ports
 -----
@@ -28,7 +34,6 @@ Ports
        parameter type grp_t   = bg_pkg::bg_grp_t,
        parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
        parameter type glb_t   = bg_pkg::bg_glb_t,
-       parameter type notch_t = bg_pkg::bg_notch_dly_t,
        parameter type upd_t   = bg_pkg::bg_upd_t,
        parameter type rec_t   = bg_pkg::bg_rec_t
    ) (
@@ -41,7 +46,6 @@ Ports
        input  logic        cfg_valid_i,
        output logic        cfg_ready_o,
        input  glb_t        glb_i,
-       input  notch_t      notch_i,
        input  logic [47:0] inc_i,
        input  logic        tb_event_i,
        output upd_t        upd_o,
@@ -61,7 +65,8 @@ Ports
    * - ``grp_*``
      - in
      - group result of ``bg_track``: 16 beats, ``point`` 0 to 15, ``last``
-       on 15, the same header on every beat
+       on 15, the same header on every beat (the notch delays
+       included)
    * - ``cfg_*``
      - in
      - config broadcast; words 13 (``ECD``) and 14 (``ECD_EXP``) are kept,
@@ -70,9 +75,6 @@ Ports
    * - ``glb_i``
      - in
      - level: ``div`` (DIV) and ``ecd_w`` (``ECD_W0``, ``ECD_W1``)
-   * - ``notch_i``
-     - in
-     - level: notch phase and group delays of both loops, 2^-16 samples
    * - ``inc_i``
      - in
      - level: running time-base increment, 16.32 ns
@@ -126,9 +128,8 @@ commits a slot before enabling it.
 ``ECD_EXP`` (shadow word 14) holds the expected ECD ``E`` in [15:0], signed,
 in 0.25 ns. Bits [31:16] are ignored.
 
-A reasonable start for a standard pulse is ``K`` 4 (16 groups), ``EN`` 1,
-``NW`` 8 (both loops alike), ``AMIN`` a little above the noise of ``a`` and
-``HYST`` 4,000 (1 us).
+Settings for the standard pulse are given under Choice of weights, filter and
+hysteresis below.
 
 Units
 -----
@@ -164,6 +165,9 @@ The header fields used, with ``bg_track``'s units:
      - passed to ``bg_sched`` unchanged
    * - ``ts``
      - group time (``sec[31:0]``, ``ns``)
+   * - ``notch``
+     - notch phase and group delays of both loops, 2^-16 samples, as
+       ``bg_track`` saw them for this group
    * - ``coast``, ``start``, ``measured``, ``blanked``, ``lost``,
        ``cancelled``, ``late``, ``snr``, ``lock``, ``slot``, ``seq``,
        ``parity``
@@ -234,26 +238,74 @@ to 14, and ``x[15] = y[15]``.
 Without this step the fit would see the envelope up to 4 samples off its
 linearisation point, and its bias would change with ``sub``.
 
-Dot products
-~~~~~~~~~~~~
+The aligned points ``x[0]`` to ``x[15]`` of the group are kept for the
+second pass.
+
+First pass
+~~~~~~~~~~
 
 With ``W0[j] = ecd_w[0][j]`` and ``W1[j] = ecd_w[1][j]`` (signed 16 bits):
 
-``a = sum W0[j] x[j]`` and ``b = sum W1[j] x[j]``, exact, 52-bit signed.
+``a1 = sum W0[j] x[j]`` and ``b1 = sum W1[j] x[j]``, exact, 52-bit signed.
 
-The weights are read when the point ``x[j]`` meets them, so software changes
-them only while no group is in flight.
+The first divider (library divider, ``NUM_W`` 52, ``DEN_W`` 51, ``QUO_W`` 16,
+``FRAC_W`` 18) gets ``num = |b1|`` and ``den = a1`` when ``a1 > 0``, else
+``den = 0``, and returns ``q1 = floor(|b1| * 2^18 / a1)`` and its overflow
+flag (set when the quotient is ``2^16`` or more, or the divisor is 0). The
+shift ``p`` (delay points, -3 to 3) is
+
+* 0 when ``a1 <= 0``;
+* 3 when ``a1 > 0``, the quotient overflowed and ``b1 >= 0``, and -3 when
+  ``b1 < 0``;
+* otherwise, with ``t1 = q1`` for ``b1 >= 0`` and ``t1 = -q1`` for ``b1 < 0``
+  (2^-12 samples), ``p = clamp(floor((t1 + 2^13) / 2^14), -3, 3)``.
+
+So ``p`` is the first delay rounded to whole delay points (4 samples), half
+up.
+
+Second pass
+~~~~~~~~~~~
+
+The same weights meet the kept points moved by ``p`` places, with the index
+held inside the group:
+
+``x2[j] = x[clamp(j + p, 0, 15)]``
+
+``a = sum W0[j] x2[j]`` and ``b = sum W1[j] x2[j]``, exact, 52-bit signed.
+
+The second divider (same widths) gets ``num = |b|`` and ``den = a`` when
+``a > 0``, else ``den = 0``:
+
+``qd = floor(|b| * 2^18 / a)``, valid when ``qd < 2^16``.
+
+With ``t2 = qd`` when ``b >= 0`` and ``-qd`` otherwise, the delay in 2^-12
+samples is
+
+``tau12 = 2^14 p + t2``
+
+(19-bit signed, ``|tau12| < 2^16 + 3 * 2^14``). The fit *counts* when all of
+these hold:
+
+* the group is not coast;
+* ``a > 0`` and ``floor(log2 a) >= AMIN``;
+* the second quotient did not overflow (``4 |b| < a``).
+
+A group whose fit does not count is handled like a coast group by the filter
+and the cycle choice, and its record has the no-measurement flag. A coast
+group runs through both passes like any other, and its fit never counts.
+
+The weights are read when a point meets them in either pass, so software
+changes them only while no group is in flight.
 
 Fit weights
 ~~~~~~~~~~~
 
 The weights are a least-squares fit of amplitude and delay to the linearised
-leading edge. Let ``e(t)`` be the complex baseband envelope of the expected
-pulse as it leaves the front end, that is after its CIC and FIR filters and
-referred to their fixed delay, ``t`` in samples from its tracking point, and
-``h`` the slot's template. Weights computed from the raw envelope instead
-leave a bias (about 78 ns on the standard pulse in the reference model's ECD
-test, against 16 ns with the filtered envelope). The expected correlation ``t`` samples from the tracking point is
+envelope. Let ``e(t)`` be the complex baseband envelope of the expected pulse
+as it leaves the front end, that is after its CIC and FIR filters and referred
+to their fixed delay, ``t`` in samples from its tracking point, and ``h`` the
+slot's template. The expected correlation ``t`` samples from the tracking
+point is
 
 ``R(t) = sum over i < NTAPS of h[i] e(4 i - TRACK_PT + t)``
 
@@ -262,10 +314,14 @@ and the fitted shape is ``s(t) = Re(R(t) conj(R(0))) / |R(0)|``, which is
 ``tau`` samples late gives ``x[j] = A s(t_j - tau) ~ A s_j - A tau d_j`` with
 ``t_j = 4 (j - 8)``, ``s_j = s(t_j)`` and ``d_j = s'(t_j)``.
 
-Software picks the fitted points ``J`` (the leading edge, for example the
-points from the pulse start to a little before the envelope peak, where the
-sky wave has not yet arrived), forms the ``|J|`` by 2 matrix
-``M = [s_j, -d_j]`` over ``J`` and ``L = (M^T M)^-1 M^T``. Then
+Software picks the fitted points ``J``, forms the ``|J|`` by ``2 + n`` matrix
+``M = [s_j, -d_j, c1_j .. cn_j]`` over ``J``, where the optional columns
+``c`` are shapes the fit must ignore (below), and with ``C`` the covariance of
+the noise on the points ``J``
+
+``L = (M^T C^-1 M)^-1 M^T C^-1``
+
+(with ``C`` the identity this is the plain least-squares fit). Then
 
 ``W0[j] = round(K0 * L[0][j])`` and ``W1[j] = round(K0 * L[1][j] / 64)``
 
@@ -275,74 +331,128 @@ So ``a ~ K0 A`` and ``b ~ K0 A tau / 64``, and the delay is
 
 ``tau = 64 b / a`` samples.
 
-For example, the testbench models the in-phase correlation as the standard
-pulse ``s(t) = r^2 exp(2 (1 - r))`` with ``r = (t + 30) / 65`` (zero for
-``t <= -30``), so the pulse starts 30 samples before the tracking point and
-peaks 35 samples after it. Fitting points 1 to 8 (``t`` from -28 to 0) gives
-``K0 = 2^14`` and
+The second pass moves the points by up to 3 places, so ``J`` must leave 3
+points free at each end (points 3 to 12 at most) for the second pass to see
+only measured points. A wider ``J`` still works for a slot near its right
+cycle, but the reading range shrinks because the clamped index repeats the
+end points.
+
+Reading range
+~~~~~~~~~~~~~
+
+One pass alone is linear in ``tau`` only near zero, and further out the
+curvature of ``s`` bends the reading. The second pass is linearised about
+``4 p`` instead. For the standard template and the recommended weights below,
+noise-free delays of -15, -10, 0, +10 and +15 samples read as -15.5, -10.4,
+-0.3, +9.6 and +14.5, against an overflow, -12.9, -0.3, +7.6 and +10.3 for one
+pass alone. The constant -0.3 comes from rounding the weights to 16 bits.
+Around it every delay from -15 to +15 reads within 0.3 samples, except from
++12 to +14, where ``4 p`` falls up to 6 samples short of the delay and the
+reading up to 0.8 samples short. The reading rises with the delay throughout,
+so a slot one carrier cycle early or late reads its error within 0.1 samples
+of the reading on the right cycle.
+
+Choice of weights, filter and hysteresis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the full 64-tap template of the standard pulse the correlation is broad:
+``s`` falls only to 0.86 of its peak at point 0 and 0.89 at point 15. Two
+facts follow from that, and they decide the choice.
+
+A sky wave ``D`` samples after the ground wave adds ``c R(t - D)`` to the
+points, with ``c`` up to its relative amplitude times the cosine of its phase.
+At ``D`` 37.5 samples and relative amplitude 0.5 the plain fit reads from -21
+to +9 samples depending on the sky wave's phase, more than a cycle, and no
+filter averages that away. The shape ``R(t - D)`` is therefore given to the fit
+as a column to ignore. That costs noise: over 16 groups of 8 pulses at a
+per-pulse SNR of 0 dB in each loop (the loops combined at 45 degrees) the plain
+fit of points 3 to 12 has 1.96 samples RMS, and the same fit with the sky-wave
+column 4.05 samples.
+
+The noise on the 16 points is nearly common to all of them, because every
+point sums nearly the same samples. A fit weighted by the inverse noise
+covariance ``C`` recovers part of the loss (3.19 samples), but its weights
+cancel each other so finely that 16-bit weights cannot hold them. We use
+``(C + 10^-4 I)^-1`` instead, with ``C`` scaled to a mean diagonal of 1, which
+keeps the rounding bias at 0.3 samples and gives 3.28 samples.
+
+The recommended weights therefore use points 3 to 12, the weighting above and
+one ignored column at ``D`` 37.5 samples, the leading-edge sky wave of the
+cycle-identification requirement. A sky wave at another delay leaves a bias:
+for an in-phase sky wave of relative amplitude 0.5 at 30, 45 and 60 samples it
+is about 1.5, 3.6 and 7.9 samples at worst. The weights below are for the
+standard pulse through the front end, a 64-tap template and ``TRACK_PT`` 30,
+and ``dv/ecd/ecd_float.py`` prints them, with ``K0 = 2^28``.
 
 .. list-table::
    :header-rows: 1
 
    * - j
-     - 1
-     - 2
      - 3
      - 4
      - 5
      - 6
      - 7
      - 8
+     - 9
+     - 10
+     - 11
+     - 12
    * - ``W0``
-     - -6418
-     - -13261
-     - -13995
-     - -10458
-     - -4082
-     - 4024
-     - 13021
-     - 22278
+     - 5317
+     - -1508
+     - -6552
+     - -7613
+     - -3877
+     - 3487
+     - 11142
+     - 13920
+     - 5611
+     - -19967
    * - ``W1``
-     - -1882
-     - -4067
-     - -4627
-     - -4038
-     - -2668
-     - -807
-     - 1327
-     - 3568
+     - 3235
+     - -1020
+     - -4077
+     - -4682
+     - -2449
+     - 1842
+     - 6222
+     - 7804
+     - 3297
+     - -10395
 
-with every other weight 0.
+Every other weight is 0.
 
-The fit is linear in ``tau`` only near zero, which is where a slot on the
-right cycle sits. Further out the leading edge's curvature compresses late
-delays and stretches early ones. With the standard pulse ``t^2 exp(-2t/65)``
-starting 30 samples before the tracking point and points 1 to 8 fitted (the
-weights of the testbench), a delay of +10 samples reads as +6.4 and one of -9
-as -13.8, while -1 to +1 read within 0.2 samples of the truth. A whole-cycle
-error is therefore still seen beyond half a cycle, but with little margin on
-the late side, so ``HYST`` should stay below about 4,000 (1 us) for that
-template.
+With 3.3 samples of noise over 16 groups, one group alone has about 13 samples,
+more than a cycle, and its errors have heavy tails because ``a`` is noisy too.
+Two rules keep that noise from choosing cycles. A second-pass quotient of 16
+samples or more does not count, which drops the worst groups without moving
+the mean much. And ``K`` is 4: the filter is a running mean of the first 16
+counted groups and no decision is taken before that. In the study below ``K``
+5 and ``K`` 3 both did worse (6.3 and 5.8 wrong cycles in 50 at ``HYST``
+0.5 us, against 3.0 for ``K`` 4). The hysteresis is 0.75 us (``HYST`` 3,000).
+It must stay above ``40000 * 2^-K'`` (0.625 us), or a late update could undo a
+shift, and each further microsecond costs about 0.7 wrong cycles in 50.
 
-Divider stage
--------------
+For the standard pulse the settings are therefore ``K`` 4, ``EN`` 1, ``NW`` 8
+(both loops alike), ``AMIN`` 0 and ``HYST`` 3,000, so the ``ECD`` word is
+``0x0BB8_0114``.
 
-Each group makes one request to the library divider (``NUM_W`` 52,
-``DEN_W`` 51, ``QUO_W`` 16, ``FRAC_W`` 18) with ``num = |b|`` and
-``den = a`` when ``a > 0``, else ``den = 0``:
-
-``qd = floor(|b| * 2^18 / a)``, valid when ``qd < 2^16``.
-
-``tau12 = qd`` when ``b >= 0`` and ``-qd`` otherwise is the delay in 2^-12
-samples (``64 * 2^-18``), and ``|tau| < 16`` samples. The fit *counts* when
-all of these hold:
-
-* the group is not coast;
-* ``a > 0`` and ``floor(log2 a) >= AMIN``;
-* the quotient did not overflow (``4 |b| < a``).
-
-A group whose fit does not count is handled like a coast group by the filter
-and the cycle choice, and its record has the no-measurement flag.
+``dv/ecd/ecd_float.py`` runs this section's arithmetic in floating point on
+modelled points: the correlation of the standard pulse through the front end
+with a sky wave at 37.5 samples, relative amplitude 0.5 and random phase, noise
+of the exact covariance at 0 dB per pulse in each loop, slots started on the
+right cycle or one cycle either side, 48 groups, and a carrier loop that sits
+at its noise-free lock point. In 50 trials (seed 1) it finds 50 right cycles
+and an ECD RMS error of 1.9 us. Over 50 such sets of 50 trials it finds 3.2
+wrong cycles per 50 on average, 10 of the 50 sets reach 49 right cycles, and
+the mean ECD RMS error is 2.2 us. The arithmetic before the second pass, with
+the plain fit of points 0 to 8 and ``HYST`` 1 us, gives 26.8 wrong cycles per
+50 and 3.4 us in the same study. The ECD error is close to the noise bound of
+the SNR section, and the 0.6 us target is below it. The script models the
+points directly rather than from ADC samples, so its figures are not the
+measurement of the requirement, which the top-level cycle-identification test
+makes.
 
 Group pipeline
 --------------
@@ -360,8 +470,10 @@ software sets from the bearing weights (for example
 
 ``Dw = floor((NW' * D_0 + (16 - NW') * D_1) / 16)`` with ``NW' = min(NW, 16)``.
 
-``Dw`` is 0 when ``CFG.notch_en`` is 0. ``notch_i`` is sampled when the group
-enters the group pipeline, so a testbench changes it only between groups.
+where ``group_delay_l`` and ``phase_delay_l`` are the fields of the group
+header's ``notch``, as ``bg_track`` used them for this group, so the envelope
+and the carrier of one group are always corrected with the same delays.
+``Dw`` is 0 when ``CFG.notch_en`` is 0.
 
 ECD measurement
 ~~~~~~~~~~~~~~~
@@ -535,7 +647,8 @@ The record is the group record of the interface specification:
      - header ``cancelled``
    * - 4
      - notch active
-     - ``CFG.notch_en`` is 1 and one of the four notch delays is non-zero
+     - ``CFG.notch_en`` is 1 and one of the four notch delays of the
+       header is non-zero
    * - 5
      - late update
      - header ``late``
@@ -562,22 +675,30 @@ Latency and throughput
 ----------------------
 
 The point pipeline accepts one beat per cycle and adds no bubble between
-groups. The divider accepts a group every 17 cycles, and the group pipeline
-(12 stages) holds one group at a time, which the divider's pace never lets it
-notice. So groups that arrive back to back leave at one per 17 cycles, and
-``grp_ready_o`` falls at a group's first beat while four groups are between
-that point and the group pipeline. From the cycle in which a group's last beat
-is accepted to the cycle in which its update is valid and its record is out,
-an idle unit takes exactly 42 cycles: 10 in the point pipeline, 2 through the
-dot-product FIFO and the operand register, 18 in the divider and 12 in the
-group pipeline.
+groups. Each divider takes 18 cycles per group. The refit stage works on one
+group for 23 cycles (the shift, 16 reads, the products and the two halves of
+the accumulation, the hand-over to the second divider), which sets the pace,
+and the group pipeline (12 stages) holds one group at a time, which that pace
+never lets it notice. So groups that arrive back to back leave at one per 23
+cycles, and ``grp_ready_o`` falls at a group's first beat while four groups
+are between that point and the group pipeline. From the cycle in which a
+group's last beat is accepted to the cycle in which its update is valid and its
+record is out, an idle unit takes exactly 83 cycles: 11 in the point pipeline,
+2 through the dot-product FIFO and the operand register, 18 in the first
+divider, 22 in the refit stage, 18 in the second divider and 12 in the group
+pipeline.
+
+The dot products are accumulated in two halves of 26 bits, one stage apart,
+so that no carry runs the full 52 bits in one cycle, and the sample period's
+product is formed from two partial products in separate stages. Synthesis of
+``bg_ecd`` alone at the slow corner then meets 3,125 ps with the divider's
+restoring step as the latest path.
 
 ``bg_track`` sends a group at most every 180 cycles or so, so ``bg_ecd`` never
 holds it back. For 32 slots whose groups end together, our share of the chain
-to ``bg_sched`` is these 42 cycles after ``bg_track``'s last group (which
-leaves 5,640 cycles after the last window in ``bg_track``'s own burst test),
-well inside the 20,000-cycle budget. Even 32 groups arriving back to back
-leave within 32 * 17 + 42 cycles of the first beat.
+to ``bg_sched`` is these 83 cycles after ``bg_track``'s last group, well inside
+the 20,000-cycle budget. Even 32 groups arriving back to back leave within
+32 * 23 + 83 cycles of the first beat.
 
 The update FIFO holds four updates. A group enters the group pipeline only
 when the updates not yet taken by ``bg_sched`` (in the pipeline or the FIFO)
@@ -590,24 +711,29 @@ Reset
 
 The slot state (43 bits per slot) and the two settings words (32 and 16 bits
 kept per slot) sit in three library two-port RAMs of 32 words, which are small
-enough to be flop arrays.
+enough to be flop arrays. The points kept for the second pass (four groups of 16
+words of 32 bits) are flops as well.
 
 Reset empties every FIFO and pipeline, so groups in flight give neither
 update nor record, and an update still waiting in the update FIFO (whose
 record has already left) is lost with it. After reset the unit drops beats until it sees a beat with
 ``point`` 0, so the rest of a group cut by the reset is ignored. Reset clears
-the slots' initialised bits and time-step bits. The slot state and the
-settings are memories and are not cleared. A slot's state is initialised at
+the slots' initialised bits and time-step bits. The slot state, the
+settings and the kept points are memories and are not cleared (the row
+pointers of the kept points are). A slot's state is initialised at
 its first group after reset whether or not the header has ``start``.
 
 Verification
 ------------
 
 The tests in ``dv/ecd`` drive the unit with groups made by a pulse generator
-(the pulse shape above, random amplitude, delay, carrier phase, ``sub`` and
-noise), with pure noise, with random full-scale points and with coast groups.
-A C++ model written from this section computes every record and update, and
-the testbench compares them bit for bit, the time-step flag included.
+(random amplitude, delay, carrier phase, ``sub`` and noise), with pure noise,
+with random full-scale points and with coast groups. The generator's in-phase
+shape is the standard pulse ``s(t) = r^2 exp(2 (1 - r))`` with
+``r = (t + 30) / 65`` (zero for ``t <= -30``), and the testbench fits points 3
+to 12 with plain least-squares weights computed from it. A C++ model written
+from this section computes every record and update, and the testbench
+compares them bit for bit, the time-step flag included.
 
 .. list-table::
    :header-rows: 1
@@ -616,12 +742,15 @@ the testbench compares them bit for bit, the time-step flag included.
    * - test
      - what it checks
    * - ``ecd_rand``
-     - 1,032 groups over 32 slots with random settings, weights, notch
-       delays, DIV and increment (saturating values included), beat gaps,
-       update backpressure, time-base events, start bits and coast groups
-       (with and without points); 60 groups built so that every rounding step
-       lands on its half-way point; then a 2,000-cycle update stall that must
-       stop the input without losing anything
+     - 1,040 groups over 32 slots with random settings, weights, notch
+       delays in the header, pulse delays from -16 to +16 samples, DIV and
+       increment (saturating values included), beat gaps, update
+       backpressure, time-base events, start bits and coast groups (with and
+       without points); every shift from -3 to 3 at least five times; 60
+       groups built so that every rounding step lands on its half-way point,
+       and 8 whose first delay lies exactly half a point from a whole point or
+       beyond the clamp; then a 2,000-cycle update stall that must stop the
+       input without losing anything
    * - ``ecd_slip``
      - a pulse delay drifting from -1 to 12.8 samples: exactly one slip, in
        the group where the filtered ECD first leaves the band, the cycle field
@@ -630,20 +759,34 @@ the testbench compares them bit for bit, the time-step flag included.
        the cycle, and one group replayed with the expected ECD set so that
        the distance lies exactly on the band edges, one unit beyond them and
        on the rounding steps between one and two cycles on both sides
+   * - ``ecd_range``
+     - noise-free delays from -15 to +15 samples in steps of 0.5, read from
+       the envelope TOA, must rise with the delay and lie within 0.6 samples
+       of it (the generator's pulse has a kink where it starts, and the
+       alignment interpolates linearly, so the far ends read up to 0.5
+       short); a slot one cycle early and one cycle late (delays +10.3 and
+       -9.7 with noise) must slip once by the right cycle at the first
+       settled group and then read the residual; a coast group and a
+       time-base step after the correction change neither the filter nor the
+       cycle, the step is flagged once, and a start bit clears both
    * - ``ecd_notch``
-     - pairs of equal groups without and with notch delays for several
-       ``NW``: the ECD moves by the weighted excess, the carrier TOA does not,
-       the notch flag follows the delays
+     - pairs of equal groups without and with notch delays in the header for
+       several ``NW``: the ECD moves by the weighted excess, the carrier TOA
+       does not, the notch flag follows the delays
    * - ``ecd_reset``
      - resets inside a group (whose remaining beats must be dropped) and
        with groups in flight, slots starting over afterwards
    * - ``ecd_burst``
-     - the 42-cycle latency of a lone group, and 32 groups back to back
-       leaving at one per 17 cycles
+     - the latency of a lone group, and 32 groups back to back leaving at
+       the pace given above
    * - ``ecd_reduced``
      - the reduced build ignores the notch delays
 
-Planted faults on a copy of the RTL (rounding constants of the projection and
-the interpolation, the filter gain, the settling compare, the band and
-rounding compares of the cycle choice, the coast check and the time-step
-clear) each made at least one of these tests fail.
+``dv/ecd/ecd_float.py`` is the floating-point study behind the recommended
+settings. It is not a test of the RTL.
+
+Planted faults on a copy of the RTL were each caught: the shift held at 0
+(``ecd_range``), the rounding constant of the shift (``ecd_rand``, by the
+half-point groups), the upper clamp of the moved index, the low-half carry of
+the accumulation and the overflow shift (``ecd_rand``), the shift's weight in
+the delay (``ecd_range``) and the notch delays taken as 0 (``ecd_notch``).

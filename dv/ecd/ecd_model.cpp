@@ -22,6 +22,9 @@ struct Slot {
 
 Slot slots[32];
 std::mt19937_64 rng(1);
+int last_shift = 0;
+int64_t last_tau12 = 0;
+bool last_counts = false;
 
 int64_t floor_shift(int64_t value, int shift) {
   // Arithmetic shift is floor division by a power of two
@@ -121,13 +124,37 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   }
   x[15] = y[15];
 
-  // Dot products and the division
+  // Dot products with the points moved by a shift, index held inside the group
+  auto dots = [&](int shift, int64_t& a_out, int64_t& b_out) {
+    a_out = 0;
+    b_out = 0;
+    for (int j = 0; j < 16; j++) {
+      int64_t xv = x[clamp(j + shift, 0, 15)];
+      a_out += (int64_t)(int16_t)w0[j] * xv;
+      b_out += (int64_t)(int16_t)w1[j] * xv;
+    }
+  };
+
+  // First pass: the shift is the first delay rounded to whole points, half up, within +-3
+  int64_t a1 = 0;
+  int64_t b1 = 0;
+  dots(0, a1, b1);
+  int shift_pts = 0;
+  if (a1 > 0) {
+    i128 quo1 = ((i128)(b1 < 0 ? -b1 : b1) << 18) / a1;
+    if (quo1 >= (1 << 16)) {
+      shift_pts = (b1 < 0) ? -3 : 3;
+    } else {
+      int64_t t1 = (b1 < 0) ? -(int64_t)quo1 : (int64_t)quo1;
+      shift_pts = (int)clamp(floor_shift(t1 + (1 << 13), 14), -3, 3);
+    }
+  }
+  last_shift = shift_pts;
+
+  // Second pass and its division
   int64_t a = 0;
   int64_t b = 0;
-  for (int j = 0; j < 16; j++) {
-    a += (int64_t)(int16_t)w0[j] * x[j];
-    b += (int64_t)(int16_t)w1[j] * x[j];
-  }
+  dots(shift_pts, a, b);
   bool fail = true;
   int64_t qd = 0;
   if (a > 0) {
@@ -146,7 +173,9 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   int64_t hyst = (word >> 16) & 0xFFFF;
   int64_t expect = sext(st.expect, 16);
   bool counts = !coast && !fail && a > 0 && log2_floor((uint64_t)a) >= amin;
-  int64_t tau12 = (b < 0) ? -qd : qd;
+  int64_t tau12 = (int64_t)shift_pts * (1 << 14) + ((b < 0) ? -qd : qd);
+  last_tau12 = tau12;
+  last_counts = counts;
 
   // Notch excess, carrier residual, measurement
   int64_t dw = 0;
@@ -231,6 +260,11 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   put_bits(rec, 240, 16, (uint64_t)g_n);
   return (int)shift;
 }
+
+// Shift, delay (2^-12 samples) and counting of the last group the model ran, for scenario checks
+int ecd_m_last_shift() { return last_shift; }
+int ecd_m_last_tau12() { return (int)last_tau12; }
+int ecd_m_last_counts() { return last_counts ? 1 : 0; }
 
 // Filtered ECD of a slot in ECD units, for scenario checks
 int ecd_m_filtered(int slot) { return (int)floor_shift(slots[slot & 31].filt, 8); }

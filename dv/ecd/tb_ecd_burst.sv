@@ -3,8 +3,8 @@ module tb_ecd_burst;
 
   tb_ecd_env #(.WATCHDOG(100000)) env ();
 
-  localparam int Latency = 42;
-  localparam int Interval = 17;
+  localparam int Latency = 83;
+  localparam int Interval = 23;
 
   longint start_cycle;
   longint span;
@@ -13,7 +13,7 @@ module tb_ecd_burst;
     tb_ecd_pkg::item_t it;
     env.test_name = "ecd_burst";
     env.start(5);
-    env.set_weights(1, 8);
+    env.set_weights(3, 12);
     for (int s = 0; s < 32; s++) begin
       env.set_slot(s, 3, 1, 8, 8, 4000, 0);
     end

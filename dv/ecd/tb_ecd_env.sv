@@ -39,7 +39,6 @@ module tb_ecd_env #(
       .cfg_valid_i(cfg_valid),
       .cfg_ready_o(cfg_ready),
       .glb_i      (glb),
-      .notch_i    (notch),
       .inc_i      (inc),
       .tb_event_i (tb_event),
       .upd_o      (upd),
@@ -96,6 +95,7 @@ module tb_ecd_env #(
   int             notch_flags;
   int             ecd_clamped;
   int             toa_extreme;
+  int             shift_seen       [ 7];
   bg_rec_t        last_rec         [32];
   longint         rec_cycle        [ $];
   longint         upd_cycle        [ $];
@@ -147,6 +147,7 @@ module tb_ecd_env #(
         it.inc,
         expect_rec
     );
+    shift_seen[ecd_m_last_shift()+3]++;
     expect_rec[34] = step_bits[it.hdr.slot];
     if (rec !== expect_rec) begin
       $display("ERROR %0d: record slot %0d seq %0d\n  got    %h\n  expect %h", cycle, it.hdr.slot,
@@ -282,6 +283,7 @@ module tb_ecd_env #(
     it.w0 = w0_now;
     it.w1 = w1_now;
     it.notch = notch;
+    it.hdr.notch = notch;
     it.div = int'(glb_set.div);
     it.inc = longint'(inc);
     pending.push_back(it);
@@ -330,6 +332,7 @@ module tb_ecd_env #(
   // Part of a group, cut short (used across a reset)
   task automatic send_beats(item_t it, int first, int count);
     bg_grp_t beat;
+    it.hdr.notch = notch;
     for (int p = first; p < first + count && p < 16; p++) begin
       @(negedge clk);
       beat = '0;

@@ -44,6 +44,9 @@ package tb_ecd_pkg;
     output bit [255:0] rec
   );
   import "DPI-C" function int ecd_m_filtered(input int slot);
+  import "DPI-C" function int ecd_m_last_shift();
+  import "DPI-C" function int ecd_m_last_tau12();
+  import "DPI-C" function int ecd_m_last_counts();
   import "DPI-C" function void ecd_g_weights(
     input int first,
     input int last,

@@ -67,7 +67,7 @@ module tb_ecd_rand;
               start,
               0,
               amp,
-              8.0 * tb_ecd_pkg::ecd_g_uniform() - 4.0,
+              32.0 * tb_ecd_pkg::ecd_g_uniform() - 16.0,
               amp * 0.2 * tb_ecd_pkg::ecd_g_uniform()
           );
         end else if (kind < 75) begin
@@ -111,6 +111,23 @@ module tb_ecd_rand;
       env.send_group(it, 0);
     end
     env.drain(5000);
+    // First delays exactly half a point from a whole point (and one beyond the clamp): with
+    // only point 8 weighted, 32 and v, the first quotient is 8192 v
+    for (int v = -7; v <= 7; v += 2) begin
+      tb_ecd_pkg::item_t it;
+      for (int j = 0; j < 16; j++) begin
+        env.w0_now[j] = 0;
+        env.w1_now[j] = 0;
+      end
+      env.w0_now[8] = 32;
+      env.w1_now[8] = v;
+      it = env.make_item(v + 8, ++seq[v+8], 0, 0, 1.0e6, 0.0, 0.0);
+      env.send_group(it, 0);
+      // the second pass reads the weights again, so they change only with no group in flight
+      env.drain(2000);
+    end
+    env.drain(5000);
+    env.set_weights(1, 8);
     // A long update stall with groups still arriving: admission must stop, nothing is lost
     env.upd_ready_pct = 0;
     fork
@@ -143,6 +160,13 @@ module tb_ecd_rand;
           env.measured_records, env.slips, env.step_flags, env.notch_flags, env.ecd_clamped,
           env.toa_extreme);
       env.errors++;
+    end
+    for (int p = 0; p < 7; p++) begin
+      if (env.shift_seen[p] < 5) begin
+        $display("ERROR: coverage: second-pass shift %0d in only %0d groups", p - 3,
+                 env.shift_seen[p]);
+        env.errors++;
+      end
     end
     env.finish(1000);
   end

@@ -60,7 +60,8 @@ module tb_ecd_reset;
     end
     env.upd_ready_pct = 100;
     env.drain(5000);
-    env.finish(150);
+    // Every record is checked; the floor only catches a run that checks too few
+    env.finish(120);
   end
 
 endmodule

@@ -50,20 +50,19 @@ module tb_ecd_slip;
     tb_ecd_pkg::item_t it;
     int f;
     // Early pulse: on the lower band edge (no shift) and one unit beyond it, then the rounding
-    // between one and two cycles at d = -60,000
-    measure(-6.0, it, f);
+    // between one and two cycles at d = -60,000. The pulse reads near -30,000, so that every
+    // expected ECD below fits its 16 bits.
+    measure(-7.5, it, f);
     replay(it, 1, 1000, f + 21000, 0);
     replay(it, 1, 1000, f + 21001, -1);
     replay(it, 1, 0, f + 60000, -1);
     replay(it, 1, 0, f + 60001, -2);
     // Disabled decisions never shift
     replay(it, 0, 0, f + 60001, 0);
-    // Late pulse: the upper band edge
-    measure(5.0, it, f);
+    // Late pulse: the upper band edge and the rounding at d = +60,000
+    measure(7.5, it, f);
     replay(it, 1, 1000, f - 21000, 0);
     replay(it, 1, 1000, f - 21001, 1);
-    // Very late pulse: the rounding between one and two cycles at d = +60,000
-    measure(12.0, it, f);
     replay(it, 1, 0, f - 60000, 2);
     replay(it, 1, 0, f - 59999, 1);
   endtask
@@ -71,7 +70,7 @@ module tb_ecd_slip;
   initial begin
     env.test_name = "ecd_slip";
     env.start(2);
-    env.set_weights(1, 8);
+    env.set_weights(3, 12);
     // K 2 (4 groups), EN, equal loops, AMIN 10, hysteresis 4,000, expected ECD 0
     env.set_slot(Slot, 2, 1, 8, 10, 4000, 0);
     shifted = 0;
@@ -95,8 +94,10 @@ module tb_ecd_slip;
           $display("ERROR: filter not moved with the slip: %0d then %0d", ecd_before, ecd_slip);
           env.errors++;
         end
-        // The filtered ECD crossed the band in this group and not before
-        if (ecd_slip + 40000 <= 24000 || ecd_before > 24000 || tau < 8.0 || tau > 11.0) begin
+        // The filtered ECD crossed the band in this group and not before. The two-pass fit reads
+        // the delay within a few percent, and the 4-group filter lags the ramp by about 0.6
+        // samples, so the crossing of 6 samples comes between 6 and 8.
+        if (ecd_slip + 40000 <= 24000 || ecd_before > 24000 || tau < 6.0 || tau > 8.0) begin
           $display("ERROR: slip at pulse delay %f samples", tau);
           env.errors++;
         end
@@ -111,10 +112,10 @@ module tb_ecd_slip;
       $display("ERROR: no slip");
       env.errors++;
     end
-    // After the slip the ECD follows the pulse delay less one cycle (12.8 - 10 samples),
-    // read low by the linearised fit
-    if (env.rec_ecd(Slot) < 6000 || env.rec_ecd(Slot) > 11200 + 2000) begin
-      $display("ERROR: final ECD %0d, expected between 6000 and 13200", env.rec_ecd(Slot));
+    // After the slip the ECD follows the pulse delay less one cycle (12.8 - 10 samples), less
+    // the filter's lag of about 0.6 samples
+    if (env.rec_ecd(Slot) < 8000 || env.rec_ecd(Slot) > 11200 + 400) begin
+      $display("ERROR: final ECD %0d, expected between 8000 and 11600", env.rec_ecd(Slot));
       env.errors++;
     end
     // Coast groups hold the filter and the cycle
@@ -144,7 +145,7 @@ module tb_ecd_slip;
     // the distance sits exactly on the hysteresis band and on a half-cycle rounding step
     edges();
     $display("slip at group %0d, ECD %0d -> %0d", slip_group, ecd_pre_slip, ecd_slip);
-    env.finish(88);
+    env.finish(87);
   end
 
 endmodule

@@ -1,14 +1,14 @@
 // Envelope-to-cycle difference unit: measures each group's envelope delay against its carrier,
 // filters it per slot and shifts the slot by whole carrier cycles when the filtered value leaves
-// the band around the expected ECD. The point pipeline feeds one divider, which feeds the group
-// pipeline; headers wait in a FIFO beside them. A group is let in only when it has a place in
-// every FIFO up to the update output, so nothing is ever dropped inside the unit.
+// the band around the expected ECD. The point pipeline feeds the first divider, whose quotient
+// picks the shift of the second fit pass in the refit stage, which feeds the group pipeline;
+// headers wait in a FIFO beside them. A group is let in only when it has a place in every FIFO
+// and point row up to the update output, so nothing is ever dropped inside the unit.
 module bg_ecd #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type grp_t = bg_pkg::bg_grp_t,
     parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
     parameter type glb_t = bg_pkg::bg_glb_t,
-    parameter type notch_t = bg_pkg::bg_notch_dly_t,
     parameter type upd_t = bg_pkg::bg_upd_t,
     parameter type rec_t = bg_pkg::bg_rec_t
 ) (
@@ -23,7 +23,6 @@ module bg_ecd #(
     output logic          cfg_ready_o,
     input  glb_t          glb_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  notch_t        notch_i,
     input  logic   [47:0] inc_i,
     input  logic          tb_event_i,
     output upd_t          upd_o,
@@ -109,6 +108,7 @@ module bg_ecd #(
     hdr_in.rate       = grp_i.hdr.rate;
     hdr_in.snr        = grp_i.hdr.snr;
     hdr_in.lock       = grp_i.hdr.lock;
+    hdr_in.notch      = grp_i.hdr.notch;
   end
 
   logic hdr_in_ready;
@@ -133,8 +133,11 @@ module bg_ecd #(
   );
 
   // Point pipeline
-  logic     dot_valid;
-  ecd_dot_t dot;
+  logic                         dot_valid;
+  ecd_dot_t                     dot;
+  logic                         x_valid;
+  logic        [BG_POINT_W-1:0] x_index;
+  logic signed [          31:0] x_value;
 
   bg_ecd_point u_point (
       .clk_i      (clk_i),
@@ -147,6 +150,9 @@ module bg_ecd #(
       .pt_phase_i (grp_i.hdr.carrier_phase),
       .pt_sub_i   (grp_i.hdr.sub[31:16]),
       .weight_i   (glb_i.ecd_w),
+      .x_valid_o  (x_valid),
+      .x_index_o  (x_index),
+      .x_o        (x_value),
       .dot_valid_o(dot_valid),
       .dot_o      (dot)
   );
@@ -217,8 +223,9 @@ module bg_ecd #(
     end
   end
 
-  // Fit division
+  // First division
   logic                   div_rsp_valid;
+  logic                   div_rsp_ready;
   logic     [EcdQuoW-1:0] div_quo;
   logic                   div_zero;
   logic                   div_overflow;
@@ -239,7 +246,7 @@ module bg_ecd #(
       .req_den_i     (opnd_den_q),
       .req_tag_i     (opnd_tag_q),
       .rsp_valid_o   (div_rsp_valid),
-      .rsp_ready_i   (group_done),
+      .rsp_ready_i   (div_rsp_ready),
       .rsp_quo_o     (div_quo),
       /* verilator lint_off PINCONNECTEMPTY */  // remainder unused, the quotient is floored
       .rsp_rem_o     (),
@@ -249,20 +256,37 @@ module bg_ecd #(
       .rsp_tag_o     (div_tag)
   );
 
-  // Update credits: a group enters the group pipeline only with a place in the update FIFO
-  logic     [UpdCountW-1:0] upd_owed_q;
-  logic                     group_idle;
-  logic                     upd_push;
-  logic                     upd_pop;
-  logic                     upd_in_ready;
-  bg_upd_t                  upd_in;
-  bg_upd_t                  upd_head;
-  ecd_fit_t                 fit;
+  // Second pass
+  logic     fit_valid;
+  ecd_fit_t fit;
 
-  assign group_done = div_rsp_valid && hdr_valid && group_idle && upd_owed_q < UpdCountW'(UpdDepth);
-  assign fit.quo = div_quo;
-  assign fit.fail = div_zero || div_overflow;
-  assign fit.tag = div_tag;
+  bg_ecd_refit u_refit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .x_valid_i       (x_valid),
+      .x_index_i       (x_index),
+      .x_i             (x_value),
+      .first_valid_i   (div_rsp_valid),
+      .first_ready_o   (div_rsp_ready),
+      .first_quo_i     (div_quo),
+      .first_overflow_i(div_overflow || div_zero),
+      .first_tag_i     (div_tag),
+      .weight_i        (glb_i.ecd_w),
+      .fit_valid_o     (fit_valid),
+      .fit_ready_i     (group_done),
+      .fit_o           (fit)
+  );
+
+  // Update credits: a group enters the group pipeline only with a place in the update FIFO
+  logic    [UpdCountW-1:0] upd_owed_q;
+  logic                    group_idle;
+  logic                    upd_push;
+  logic                    upd_pop;
+  logic                    upd_in_ready;
+  bg_upd_t                 upd_in;
+  bg_upd_t                 upd_head;
+
+  assign group_done = fit_valid && hdr_valid && group_idle && upd_owed_q < UpdCountW'(UpdDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,7 +310,6 @@ module bg_ecd #(
       .set_slot_i (cfg_i.slot),
       .set_exp_i  (cfg_i.word == BG_SW_ECD_EXP),
       .set_data_i (cfg_i.data),
-      .notch_i    (bg_notch_dly_t'(notch_i)),
       .div_i      (glb_i.div),
       .inc_i      (inc_i),
       .tb_event_i (tb_event_i),
@@ -327,7 +350,7 @@ module bg_ecd #(
   a_upd_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_push |-> upd_in_ready);
   a_hdr_with_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) div_rsp_valid |-> hdr_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fit_valid |-> hdr_valid);
   a_held_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= CountW'(Groups));
   // A new group starts only after the last beat of the previous one

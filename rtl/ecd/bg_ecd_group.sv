@@ -1,29 +1,28 @@
 // Group pipeline of bg_ecd: turns a group's fit into the ECD measurement, runs the slot's ECD
 // filter and cycle choice, and builds the update and the record. It holds one group at a time;
-// the divider in front delivers at most one group every 17 cycles and the pipeline is shorter,
-// so the interlock never holds a group back. The slot's state is read in the first stage and
+// the refit stage in front delivers at most one group every 22 cycles and the pipeline is
+// shorter, so the interlock never holds a group back. The slot's state is read in the first stage and
 // written in the last, which one group at a time keeps free of hazards.
 module bg_ecd_group #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    output logic                                          idle_o,
-    input  logic                                          take_i,
-    input  bg_ecd_pkg::ecd_hdr_t                          hdr_i,
-    input  bg_ecd_pkg::ecd_fit_t                          fit_i,
-    input  logic                                          set_we_i,
-    input  logic                  [bg_pkg::BG_SLOT_W-1:0] set_slot_i,
-    input  logic                                          set_exp_i,
-    input  logic                  [                 31:0] set_data_i,
-    input  bg_pkg::bg_notch_dly_t                         notch_i,
-    input  logic                  [ bg_pkg::BG_DIV_W-1:0] div_i,
-    input  logic                  [ bg_pkg::BG_INC_W-1:0] inc_i,
-    input  logic                                          tb_event_i,
-    output logic                                          upd_valid_o,
-    output bg_pkg::bg_upd_t                               upd_o,
-    output logic                                          rec_valid_o,
-    output bg_pkg::bg_rec_t                               rec_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    output logic                                         idle_o,
+    input  logic                                         take_i,
+    input  bg_ecd_pkg::ecd_hdr_t                         hdr_i,
+    input  bg_ecd_pkg::ecd_fit_t                         fit_i,
+    input  logic                                         set_we_i,
+    input  logic                 [bg_pkg::BG_SLOT_W-1:0] set_slot_i,
+    input  logic                                         set_exp_i,
+    input  logic                 [                 31:0] set_data_i,
+    input  logic                 [ bg_pkg::BG_DIV_W-1:0] div_i,
+    input  logic                 [ bg_pkg::BG_INC_W-1:0] inc_i,
+    input  logic                                         tb_event_i,
+    output logic                                         upd_valid_o,
+    output bg_pkg::bg_upd_t                              upd_o,
+    output logic                                         rec_valid_o,
+    output bg_pkg::bg_rec_t                              rec_o
 );
 
   import bg_pkg::*;
@@ -101,19 +100,20 @@ module bg_ecd_group #(
 
   // Stage 0: group taken, levels sampled
   ecd_fit_t                     fit_q;
-  bg_notch_dly_t                notch_q;
   logic          [BG_DIV_W-1:0] div_q;
   logic          [BG_INC_W-1:0] inc_q;
+  bg_notch_dly_t                notch_q;
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
-      hdr_q   <= hdr_i;
-      fit_q   <= fit_i;
-      notch_q <= CFG.notch_en ? notch_i : '0;
-      div_q   <= div_i;
-      inc_q   <= inc_i;
+      hdr_q <= hdr_i;
+      fit_q <= fit_i;
+      div_q <= div_i;
+      inc_q <= inc_i;
     end
   end
+
+  assign notch_q = CFG.notch_en ? hdr_q.notch : '0;
 
   // Stage 1: state and settings read, fit checked
   logic [Slots-1:0] init_done_q;
@@ -143,15 +143,18 @@ module bg_ecd_group #(
   assign set_hyst   = set_word[31:16];
   assign state_read = init_now ? '0 : ecd_state_t'(state_word);
 
+  // Delay in 2^-12 samples: the first pass's shift in whole points plus the second quotient
   logic               fit_counts;
-  logic signed [16:0] tau_signed;
+  logic signed [16:0] quo_signed;
+  logic signed [18:0] tau_signed;
 
   assign fit_counts = !hdr_q.coast && !fit_q.fail && fit_q.tag.a_pos &&
       (fit_q.tag.a_log >= set_amin);
-  assign tau_signed = fit_q.tag.b_neg ? -$signed({1'b0, fit_q.quo}) : $signed({1'b0, fit_q.quo});
+  assign quo_signed = fit_q.tag.b_neg ? -$signed({1'b0, fit_q.quo}) : $signed({1'b0, fit_q.quo});
+  assign tau_signed = (19'(fit_q.shift) <<< 14) + 19'(quo_signed);
 
   logic               s1_counts_q;
-  logic signed [16:0] s1_tau_q;
+  logic signed [18:0] s1_tau_q;
   ecd_state_t         s1_state_q;
   logic        [ 3:0] s1_k_q;
   logic               s1_en_q;
@@ -161,9 +164,8 @@ module bg_ecd_group #(
   logic signed [32:0] s1_excess0_q;
   logic signed [32:0] s1_excess1_q;
   logic signed [35:0] s1_carrier_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the period is kept in 2^-16 ns
-  logic        [57:0] s1_period_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [33:0] s1_period_lo_q;
+  logic        [33:0] s1_period_hi_q;
   logic               s1_notch_on_q;
 
   always_ff @(posedge clk_i) begin
@@ -179,7 +181,8 @@ module bg_ecd_group #(
       s1_excess0_q <= 33'(notch_q.group_delay0) - 33'(notch_q.phase_delay0);
       s1_excess1_q <= 33'(notch_q.group_delay1) - 33'(notch_q.phase_delay1);
       s1_carrier_q <= (36'(hdr_q.phase_err) <<< 3) + (36'(hdr_q.phase_err) <<< 1);
-      s1_period_q <= 58'(div_q) * 58'(inc_q);
+      s1_period_lo_q <= 34'(div_q) * 34'(inc_q[23:0]);
+      s1_period_hi_q <= 34'(div_q) * 34'(inc_q[47:24]);
       s1_notch_on_q <= |{notch_q.phase_delay0, notch_q.phase_delay1,
                          notch_q.group_delay0, notch_q.group_delay1};
     end
@@ -224,7 +227,9 @@ module bg_ecd_group #(
   logic signed [20:0] s2_carrier_q;
   logic        [16:0] s2_frac_q;
   logic signed [20:0] s2_step_q;
-  logic        [31:0] s2_period_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the period is kept in 2^-16 ns
+  logic        [57:0] s2_period_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [ 3:0] s2_shift_q;
 
   always_ff @(posedge clk_i) begin
@@ -234,7 +239,7 @@ module bg_ecd_group #(
       s2_carrier_q   <= carrier_round[20:0];
       s2_frac_q      <= 17'((33'(hdr_q.g_frac) + 33'd32768) >> 16);
       s2_step_q      <= step_round21(hdr_q.phase_step);
-      s2_period_q    <= (s1_period_q[57:48] != '0) ? '1 : s1_period_q[47:16];
+      s2_period_q    <= 58'(s1_period_lo_q) + (58'(s1_period_hi_q) << 24);
       s2_shift_q     <= gain_shift;
     end
   end
@@ -246,13 +251,15 @@ module bg_ecd_group #(
 
   logic signed [35:0] s3_notch_q;
   logic signed [21:0] s3_ctoa_q;
-  logic signed [20:0] s3_tau16_q;
+  logic signed [22:0] s3_tau16_q;
+  logic        [31:0] s3_period_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[2]) begin
-      s3_notch_q <= 36'(weighted_sum >>> 4);
-      s3_ctoa_q  <= 22'(s2_frac_q) + 22'(s2_step_q);
-      s3_tau16_q <= 21'(s1_tau_q) <<< 4;
+      s3_notch_q  <= 36'(weighted_sum >>> 4);
+      s3_ctoa_q   <= 22'(s2_frac_q) + 22'(s2_step_q);
+      s3_period_q <= (s2_period_q[57:48] != '0) ? '1 : s2_period_q[47:16];
+      s3_tau16_q  <= 23'(s1_tau_q) <<< 4;
     end
   end
 
@@ -314,10 +321,10 @@ module bg_ecd_group #(
   always_ff @(posedge clk_i) begin
     if (stage_q[5]) begin
       s6_measure_q <= measure;
-      s6_ctoa_lo_q <= 41'(s5_ctoa_q) * $signed({25'd0, s2_period_q[15:0]});
-      s6_ctoa_hi_q <= 41'(s5_ctoa_q) * $signed({25'd0, s2_period_q[31:16]});
-      s6_etoa_lo_q <= 41'(s5_etoa_q) * $signed({25'd0, s2_period_q[15:0]});
-      s6_etoa_hi_q <= 41'(s5_etoa_q) * $signed({25'd0, s2_period_q[31:16]});
+      s6_ctoa_lo_q <= 41'(s5_ctoa_q) * $signed({25'd0, s3_period_q[15:0]});
+      s6_ctoa_hi_q <= 41'(s5_ctoa_q) * $signed({25'd0, s3_period_q[31:16]});
+      s6_etoa_lo_q <= 41'(s5_etoa_q) * $signed({25'd0, s3_period_q[15:0]});
+      s6_etoa_hi_q <= 41'(s5_etoa_q) * $signed({25'd0, s3_period_q[31:16]});
     end
   end
 

@@ -8,6 +8,7 @@ package bg_ecd_pkg;
   localparam int unsigned EcdFracW = 18;
   localparam int unsigned EcdLogW = 6;
   localparam int unsigned EcdGroups = 4;
+  localparam int unsigned EcdShiftMax = 3;
 
   // Header fields kept for the group pipeline
   typedef struct packed {
@@ -30,6 +31,7 @@ package bg_ecd_pkg;
     logic signed [BG_TRIM_W-1:0] rate;
     logic signed [15:0]          snr;
     logic                        lock;
+    bg_notch_dly_t               notch;
   } ecd_hdr_t;
 
   // Dot products of one group
@@ -45,11 +47,18 @@ package bg_ecd_pkg;
     logic [EcdLogW-1:0] a_log;
   } ecd_tag_t;
 
-  // Divider result handed to the group pipeline
+  // Second divider tag: the first pass's shift in delay points and the second fit's tag
+  typedef struct packed {
+    logic signed [2:0] shift;
+    ecd_tag_t          fit;
+  } ecd_ftag_t;
+
+  // Second divider result handed to the group pipeline
   typedef struct packed {
     logic [EcdQuoW-1:0] quo;
     logic               fail;
     ecd_tag_t           tag;
+    logic signed [2:0]  shift;
   } ecd_fit_t;
 
   // Group record, beat 3 first

@@ -1,6 +1,7 @@
 // Point pipeline of bg_ecd: projects each combined point onto the carrier phase, moves the
 // points onto the tracking point by the group's sub-sample offset and accumulates the two fit
-// dot products. It takes one point per cycle without a bubble between groups. Each point's
+// dot products of the first fit pass. The aligned points also leave for the second pass. It
+// takes one point per cycle without a bubble between groups. Each point's
 // interpolation needs the next point, so point j leaves with beat j + 1 and point 15 in the
 // cycle after the last beat, which is free because a group's first beat leaves nothing.
 module bg_ecd_point (
@@ -16,6 +17,9 @@ module bg_ecd_point (
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [                  15:0]             pt_sub_i,
     input  logic                 [                   1:0][15:0][15:0] weight_i,
+    output logic                                                      x_valid_o,
+    output logic                 [bg_pkg::BG_POINT_W-1:0]             x_index_o,
+    output logic signed          [                  31:0]             x_o,
     output logic                                                      dot_valid_o,
     output bg_ecd_pkg::ecd_dot_t                                      dot_o
 );
@@ -312,6 +316,10 @@ module bg_ecd_point (
     end
   end
 
+  assign x_valid_o = s7_valid_q;
+  assign x_index_o = s7_index_q;
+  assign x_o       = s7_x_q;
+
   // Weight products
   logic               s8_valid_q;
   logic               s8_first_q;
@@ -337,35 +345,27 @@ module bg_ecd_point (
   end
 
   // Dot-product accumulation
-  logic signed [EcdDotW-1:0] acc0_q;
-  logic signed [EcdDotW-1:0] acc1_q;
-  logic                      done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= 1'b0;
-    end else begin
-      done_q <= s8_valid_q && s8_last_q;
-    end
-  end
-
-  // The first point selects after the adder, so the select stays off the carry path
   logic signed [EcdDotW-1:0] sum0;
   logic signed [EcdDotW-1:0] sum1;
 
-  assign sum0 = acc0_q + EcdDotW'(s8_prod0_q);
-  assign sum1 = acc1_q + EcdDotW'(s8_prod1_q);
+  bg_ecd_acc #(
+      .PROD_W(48),
+      .SUM_W (EcdDotW)
+  ) u_acc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s8_valid_q),
+      .first_i(s8_first_q),
+      .last_i (s8_last_q),
+      .prod0_i(s8_prod0_q),
+      .prod1_i(s8_prod1_q),
+      .done_o (dot_valid_o),
+      .sum0_o (sum0),
+      .sum1_o (sum1)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (s8_valid_q) begin
-      acc0_q <= s8_first_q ? EcdDotW'(s8_prod0_q) : sum0;
-      acc1_q <= s8_first_q ? EcdDotW'(s8_prod1_q) : sum1;
-    end
-  end
-
-  assign dot_valid_o = done_q;
-  assign dot_o.a     = acc0_q;
-  assign dot_o.b     = acc1_q;
+  assign dot_o.a = sum0;
+  assign dot_o.b = sum1;
 
 `ifndef SYNTHESIS
   // The projection and the interpolation stay within 32 bits
