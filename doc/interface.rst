@@ -279,6 +279,12 @@ Global (0x0000)
      - ``START_LEAD``
      - RW
      - [23:0] minimum lead in samples of an enabling commit's start (2,000)
+   * - 0x038
+     - ``XRATE_CTRL``
+     - RW
+     - [15:0] GUARD, cross-rate guard in samples (0); [16] CANCEL_EN, lets
+       windows cancel instead of blank (0; reads 0 and ignores writes
+       without the canceller)
 
 Time base and PPS (0x0100)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -382,6 +388,22 @@ Time base and PPS (0x0100)
      - RW
      - [23:0] pulse width in cycles, at least 1, a write of 0 returns SLVERR
        (3,200,000)
+   * - 0x160
+     - ``PPS_SKIP_COUNT``
+     - RO, write clears
+     - PPS skips (0)
+
+A PPS edge is skipped when the time passes it without a pulse while
+``PPS_CTRL`` is set: a step or load jumps over it, an offset change moves it
+behind the time, or the edge is crossed again (after a step back or an offset
+moved ahead) while the pulse of its first crossing is still high or has just
+ended. Every skip sets ``IRQ_STATUS`` PPS_SKIP and adds one to
+``PPS_SKIP_COUNT``. One update that passes several edges (a load seconds
+ahead) counts once. An offset change moves the edge by the difference of the
+new and the old offset taken between -0.5 s and +0.5 s, so 0 to 999,995,000
+ns moves it 5 us earlier. Nothing is counted while ``PPS_CTRL`` is clear, and
+a slew or increment change never skips. The time-base section gives the exact
+rule and its timing.
 
 Interrupts (0x0200)
 ~~~~~~~~~~~~~~~~~~~
@@ -403,7 +425,8 @@ of the per-slot events under their masks, and clear when those are cleared.
      - W1C
      - [0] LOCK, [1] SLIP, [2] RING_THRESH, [3] RING_ERR, [4] RING_OVF,
        [5] ACQ_DONE, [6] ADC_FRAME, [7] LOST_WINDOW, [8] LATE_UPDATE,
-       [9] COMMIT_REFUSED, [10] HANDOFF_REFUSED
+       [9] COMMIT_REFUSED, [10] HANDOFF_REFUSED, [11] PPS_SKIP,
+       [12] ACQ_REFUSED
    * - 0x204
      - ``IRQ_ENABLE``
      - RW
@@ -504,6 +527,13 @@ record counts; the record at index ``i`` is at
 Acquisition (0x0400)
 ~~~~~~~~~~~~~~~~~~~~
 
+Acquisition folds the 62.5 kHz baseband of both loops modulo two group
+intervals, correlates every offset of the fold against the master and
+secondary code hypotheses and keeps the eight strongest peaks in a table. The
+arithmetic, the peak order and the energy scale are in the acquisition unit
+section. A START latches every
+acquisition setting below, so later writes take effect at the next START.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 20 8 62
@@ -515,8 +545,8 @@ Acquisition (0x0400)
    * - 0x400
      - ``ACQ_CTRL``
      - RW
-     - [0] START (self-clearing; restarts a running pass), [1] ABORT
-       (self-clearing), [9:8] taps (0: 16, 1: 8, 2: 4)
+     - [0] START, [1] STOP, [2] REARM (all three self-clearing, read 0),
+       [9:8] template length (0: 16 taps, 1: 8 taps, 2 and 3: 4 taps)
    * - 0x404
      - ``ACQ_GRI``
      - RW
@@ -524,40 +554,52 @@ Acquisition (0x0400)
    * - 0x408
      - ``ACQ_GRI_FRAC``
      - RW
-     - 2^-32 samples
+     - fraction of the GRI in 2^-32 samples
    * - 0x40C
      - ``ACQ_FOLDS``
      - RW
-     - [6:0] folds per pass, 16 to 64
+     - [6:0] folds per pass, 16 to 64; smaller values act as 16 and larger
+       ones as 64
    * - 0x410
      - ``ACQ_CODE_M``
      - RW
-     - master hypothesis: [15:0] A code, [31:16] B code
+     - master hypothesis: [15:0] A code, [31:16] B code; bit p set makes
+       pulse p of the group negative
    * - 0x414
      - ``ACQ_CODE_S``
      - RW
-     - secondary hypothesis: [15:0] A code, [31:16] B code
+     - secondary hypothesis, same layout
    * - 0x418
      - ``ACQ_STATUS``
      - RO
-     - [0] busy, [1] done, [2] depth error, [31:16] pass number
+     - [0] busy (folding, or a pass still running or draining), [1] done
+       (peak table frozen), [2] settings error (the last START was refused),
+       [31:16] number of the most recent pass started (0 after reset, the
+       first pass is 1, wraps at 16 bits)
+   * - 0x41C
+     - ``ACQ_PULSES``
+     - RW
+     - [4:0] pulses per group, 1 to 16 (0 acts as 1, 17 to 31 as 16),
+       [31:16] pulse spacing in samples
    * - 0x440 + 4j
      - ``ACQ_TAP[j]``
      - RW
-     - j = 0..15, complex template tap {im[31:16], re[15:0]}
+     - j = 0..15, complex template tap {im[31:16], re[15:0]}; a template of
+       T taps uses ``ACQ_TAP[0]`` to ``ACQ_TAP[T-1]``
    * - 0x480 + 16i
      - ``PEAK[i]``
      - RO
-     - i = 0..7: +0 offset (62.5 kHz samples from the fold origin),
-       +4 [0] code set, [1] valid, +8 energy [31:0], +12 energy [63:32]
+     - peak i = 0..7, strongest first: +0 [17:0] offset in 62.5 kHz samples
+       from the fold origin, +4 [0] code set (0 master, 1 secondary), [1]
+       valid, +8 energy [31:0], +12 energy [63:32]
    * - 0x500
      - ``PEAK_PASS``
      - RO
-     - pass number of the frozen peak table
+     - [15:0] pass number of the peak table
    * - 0x504
      - ``PEAK_GRI``
      - RO
-     - GRI of that pass
+     - [23:0] GRI of that pass
    * - 0x508
      - ``PEAK_GRI_FRAC``
      - RO
@@ -565,22 +607,121 @@ Acquisition (0x0400)
    * - 0x50C
      - ``PEAK_ORIGIN_LO``
      - RO
-     - fold origin sample index [31:0]
+     - fold origin of that pass, input sample index [31:0]
    * - 0x510
      - ``PEAK_ORIGIN_HI``
      - RO
-     - fold origin sample index [63:32]
+     - fold origin [63:32]
    * - 0x520
      - ``HANDOFF``
      - WO
-     - [15:0] pass, [18:16] peak, [28:24] slot; starts a handoff
+     - [15:0] pass, [18:16] peak, [28:24] slot; a write starts a handoff and
+       always answers OKAY
    * - 0x524
      - ``HANDOFF_LEAD``
      - RW
-     - [23:0] lead in samples of the handed-off start (2,000)
+     - [23:0] lead in samples between now and the handed-off start (2,000)
+   * - 0x528
+     - ``HANDOFF_STATUS``
+     - RO
+     - [0] busy, [1] last handoff refused, [2] last handoff committed,
+       [4:3] refusal cause (0: slot check in the host, 1: refused by the
+       acquisition unit), [12:8] slot of the last handoff
+
+A START is refused when the fold length ``L = GRI / 8`` (62.5 kHz samples,
+fraction included) rounds up to more than the build's fold depth or to fewer
+than 16 entries, that is, unless 120 < ``GRI`` <= 8 x ``fold_depth`` (131,072
+samples in the default build, 8,192 with a fold depth of 1,024). It is also
+refused when the group's pulses do not fit in one GRI, that is, when
+(pulses - 1) x spacing >= ``GRI``, counting pulses after the limits above. A
+refused START sets the settings error and ``IRQ_STATUS`` bit 12 (ACQ_REFUSED) and
+changes nothing else, so an acquisition already running goes on. An accepted
+START clears the settings error, aborts any pass in progress, latches the
+settings and begins a new accumulation with the next 62.5 kHz sample. The
+banks are never cleared, because an entry is written rather than added the
+first time an accumulation reaches it.
+
+After ``ACQ_FOLDS`` fold intervals the accumulation is complete, the banks
+swap, and a pass correlates the full bank while folding goes on in the other.
+When a pass ends and the table is not frozen, the eight peaks, the pass
+number, the GRI and the fold origin are written to the table together, done
+is set and ``IRQ_STATUS`` bit 5 (ACQ_DONE) is raised. The table then stays
+frozen until a REARM. Passes that end while it is frozen are counted in
+``ACQ_STATUS`` but leave the table alone. The fold origin is the input sample
+index ``n`` that fold entry 0 stands for, with the front end's acquisition
+delay removed, so an offset ``o`` puts the A group's first pulse at sample
+``PEAK_ORIGIN + 16 o`` and at every multiple of two GRIs after it. STOP ends
+folding and
+aborts the pass, and busy falls once the correlator chunk in flight has
+drained.
+
+The handoff sequence is:
+
+#. Configure the target slot's shadow (pulses, spacing, template, tracking
+   point, weights) with the slot disabled.
+#. Wait for done, read the peak table and choose a peak.
+#. Write ``HANDOFF`` with ``PEAK_PASS``, the peak index and the slot.
+#. The host refuses the command at once when the slot is enabled, has a
+   commit pending, has no shadow word written since reset, or another handoff
+   is busy. Otherwise the acquisition unit refuses it when done is 0, the
+   pass is not ``PEAK_PASS``, or the peak is not valid.
+#. If neither refuses, the acquisition unit projects the start ``S``, the
+   first time ``PEAK_ORIGIN + 16 o + k x 2 x GRI`` (k = 0, 1, ..., GRI with
+   its fraction, exact to 2^-32 samples) that is not earlier than ``now +
+   HANDOFF_LEAD``, where ``now`` is 16 times the index of the newest 62.5 kHz
+   sample. The host writes ``S`` into the slot's ``START_LO``,
+   ``START_HI`` and ``START_FRAC``, the peak's code set into ``CODE`` (A code
+   in [15:0], B code in [31:16]), sets the slot's enable bit and requests its
+   commit, which then follows the ordinary commit rules.
+#. ``HANDOFF_STATUS`` shows the outcome. A refusal raises ``IRQ_STATUS``
+   bit 10 (HANDOFF_REFUSED).
+
+The projection takes at most 100 cycles, during which the command is busy.
+
+.. list-table:: Outcomes where acquisition requests meet
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - START while a pass runs
+     - the pass is aborted and never reaches the table; the table, done and
+       ``PEAK_*`` are unchanged
+   * - START and STOP in one write
+     - START wins (a restart)
+   * - START and REARM in one write
+     - both take effect
+   * - refused START while acquisition runs
+     - the running acquisition continues unchanged
+   * - accumulation complete while the previous pass still runs
+     - the accumulation is discarded and the same bank folds again from the
+       next sample; at legal settings a pass always ends first
+   * - pass ends while the table is frozen
+     - results discarded, pass number counted
+   * - REARM in the cycle a pass ends
+     - the pass writes the table and done stays set
+   * - handoff and REARM
+     - a handoff that reached the acquisition unit before the REARM uses the
+       frozen table; one that reaches it after the REARM is refused until the
+       next pass freezes the table again
+   * - handoff and START (restart)
+     - the handoff uses the frozen table's own GRI and origin and is unaffected
+   * - handoff naming a pass that has since been replaced by a REARM and a
+       new pass
+     - refused as stale
+   * - handoff racing a software commit of the same slot
+     - as in the general table: the first accepted wins; a shadow write or
+       ``SLOT_COMMIT`` for that slot during the handoff returns SLVERR
+   * - HANDOFF written while a handoff is busy
+     - refused by the host
 
 Notch bank (0x0600)
 ~~~~~~~~~~~~~~~~~~~
+
+Each loop has eight notches in cascade, notch 0 first. The arithmetic, the
+adaptation and the delay report are specified in the notch bank's unit section.
+With ``CFG.notch_en`` cleared every register of this block reads as zero and
+writes are ignored (OKAY response).
 
 .. list-table::
    :header-rows: 1
@@ -593,20 +734,28 @@ Notch bank (0x0600)
    * - 0x600
      - ``NOTCH_CTRL``
      - RW
-     - [0] enable, [7:4] adaptation step shift
+     - [0] enable (``glb.notch_en``), [7:4] adaptation step shift
+       (``glb.notch_step``); other bits read as zero
+   * - 0x604
+     - ``NOTCH_CLIP``
+     - RO
+     - [15:0] loop 0, [31:16] loop 1: samples in which a notch of the loop
+       saturated, each a 16-bit count that wraps
    * - 0x640 + 8(8l+i)
      - ``NOTCH_CFG[l][i]``
      - RW
-     - loop l, notch i: [0] enable, [1] freeze, [15:8] depth,
-       [31:16] initial frequency in 2^-16 of the sample rate
+     - loop l, notch i (``glb.notch_cfg[l][i]``): [0] enable, [1] freeze,
+       [6:4] width ``w``, [15:8] depth ``d``, [31:16] initial frequency in
+       2^-16 of the sample rate; [3:2] and [7] read as zero
    * - 0x644 + 8(8l+i)
      - ``NOTCH_FREQ[l][i]``
      - RO
-     - adapted frequency in 2^-16 of the sample rate
+     - [15:0] adapted frequency in 2^-16 of the sample rate, [16] held at a
+       limit of the frequency range in the last sample
    * - 0x6F0
      - ``NOTCH_PHASE_DLY0``
      - RO
-     - loop 0 phase delay at 100 kHz, 2^-16 samples
+     - loop 0 phase delay at 100 kHz, signed, 2^-16 samples
    * - 0x6F4
      - ``NOTCH_PHASE_DLY1``
      - RO
@@ -614,11 +763,43 @@ Notch bank (0x0600)
    * - 0x6F8
      - ``NOTCH_GROUP_DLY0``
      - RO
-     - loop 0 group delay at 100 kHz, 2^-16 samples
+     - loop 0 group delay at 100 kHz, signed, 2^-16 samples
    * - 0x6FC
      - ``NOTCH_GROUP_DLY1``
      - RO
      - loop 1
+
+A notch runs when both its own enable and ``NOTCH_CTRL`` enable are set. A
+notch that does not run passes its input unchanged, and its state is cleared
+with the frequency set to the initial frequency, so enabling a notch always
+starts it from the initial frequency. Freeze stops the adaptation and keeps
+the filter running at the frequency it has reached. The width selects the pole
+radius ``1 - 2^-(w+3)``, so ``w = 0`` is the widest notch (3 dB width near 40
+kHz) and ``w = 7`` the narrowest (near 300 Hz). The depth removes ``(d+1)/256``
+of the band that the notch takes out, so ``d = 255`` is a full notch and
+``d = 127`` attenuates its centre by 6 dB. The step shift ``s`` scales each
+frequency correction by ``2^(8-s)``. The correction grows with the square of
+the interferer's amplitude, so a larger ``s`` suits a stronger interferer.
+
+Frequencies are held between 256 and 32,512 (3.9 kHz from 0 and from half the
+sample rate), and an initial frequency outside that range is clamped into it.
+Bit 16 of ``NOTCH_FREQ`` is set when the last correction was clamped. A
+disabled notch reads its clamped initial frequency. All ``NOTCH_FREQ`` read as
+zero from reset until the first sample has passed.
+
+The notch bank takes a snapshot of ``NOTCH_CTRL`` and all ``NOTCH_CFG`` when it
+accepts a sample. Sample ``n`` (counted from 0 after reset) is processed with
+the snapshot taken at sample ``n - 1``, and sample 0 passes every notch
+unchanged. So a register write takes effect from the second sample accepted
+after it, and all fields of one write take effect together.
+
+The four delay registers describe the notches that run, with their depth,
+width and frequency after every 256th sample (``n mod 256 = 255``). They hold
+their value until the next report replaces all four in one cycle, no later than
+4,096 cycles after that sample was accepted. They are zero from reset until the
+first report. The phase delay is the one that ``bg_track`` removes from the
+carrier, and the group delay minus the phase delay is what ``bg_ecd`` removes
+from the envelope.
 
 Data pulses and ECD weights (0x0700, 0x0800)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,11 +815,12 @@ Data pulses and ECD weights (0x0700, 0x0800)
    * - 0x700
      - ``PPM_CTRL``
      - RW
-     - [0] enable, [3:1] number of nominal offsets minus one
+     - [0] enable, [3:1] number of nominal offsets minus one (``NOFF``)
    * - 0x720 + 4i
      - ``PPM_OFFSET[i]``
      - RW
-     - i = 0..7: [15:0] signed nominal offset in 2^-8 samples
+     - i = 0..7: [15:0] signed nominal offset in 2^-8 samples, positive for
+       a pulse sent later than its place in the group
    * - 0x800 + 4j
      - ``ECD_W0[j]``
      - RW
@@ -647,6 +829,15 @@ Data pulses and ECD weights (0x0700, 0x0800)
      - ``ECD_W1[j]``
      - RW
      - j = 0..15: [15:0] signed second fit weight of delay point j
+
+With ``PPM_CTRL`` enable set, every data pulse (a pulse whose bit is set in
+the slot's data pulse mask) gives one pulse record. It holds the pulse's
+carrier phase against the group's expected phase and, for each nominal offset
+0 to ``NOFF``, a soft metric: the correlation of the pulse's delay points with
+a pulse at that offset, largest for the offset the pulse was sent at. The
+settings are read once per pulse, when its last delay point reaches the
+demodulator, so a change takes effect at a pulse boundary. The arithmetic is in
+the unit section of the data-pulse demodulator.
 
 Slots (0x1000 to 0x5FFF)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -712,9 +903,9 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - expected ECD, ECD section
    * - 15
      - ``XRATE``
-     - [7:0] blanking ratio in 2^-4 (a pulse is blanked when the other
-       station's amplitude exceeds this slot's times the ratio), [8] cancel
-       allowed
+     - [7:0] RATIO, blanking ratio in 2^-4, [8] CANCEL_ALLOWED,
+       [31:16] CANCEL_GAIN; see cross-rate blanking (bits 8 and 31:16 read
+       0 without the canceller)
 
 .. list-table::
    :header-rows: 1
@@ -779,6 +970,178 @@ enables a disabled slot (or has RESTART set), the start is not between
 commit marks the slot's first group token with the start bit. Template writes
 to an enabled slot return SLVERR.
 
+Cross-rate blanking and cancelling
+----------------------------------
+
+``bg_xrate`` sits between the scheduler's job queue and the correlator. It
+keeps the two most recent predicted pulse intervals of every slot (``first``
+and ``last`` of the INTERVAL event, see the scheduler section) and the last
+amplitude that tracking measured for every slot. When a window passes, it
+compares the window against every stored interval at once and either lets it
+through, blanks it (``job.blank``, so the correlator returns it as BLANK and
+the group record counts it in ``blanked``), or attaches a cancel request
+(``job.cancel``), which subtracts the other station's pulse from the window's
+samples and sets the group record's ``cancelled`` flag.
+
+Window span and interferers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window of slot ``x`` with start ``m0`` and tap count ``NT`` (0 and values
+above 64 mean 64) reads the 250 kHz samples ``m0`` to ``m0 + 14 + NT``, so in
+input samples, with ``D = 55`` (``BG_FE_DELAY_Q4 / 16``) and the guard
+``GUARD`` from ``XRATE_CTRL``, it covers
+
+``lo = 4 * m0 - D - GUARD`` to ``hi = 4 * (m0 + 14 + NT) + 3 - D + GUARD``,
+
+modulo 2^32. A stored interval ``[f, l]`` of slot ``y`` is an *interferer* of
+the window when all of these hold:
+
+- ``y`` differs from ``x``, and the station id (``CTRL[15:8]``) of ``y``
+  differs from that of ``x`` in the active settings;
+- the interval overlaps the span: ``(l - lo) mod 2^32`` and
+  ``(hi - f) mod 2^32`` are both below 2^31;
+- ``256 * P(y) > RATIO(x)^2 * P(x)``, where ``RATIO`` is ``XRATE[7:0]`` and
+  ``P(s) = re0^2 + im0^2 + re1^2 + im1^2`` of the last amplitude that tracking
+  sent for slot ``s`` (``amp_o`` of the tracking section).
+
+So with ``RATIO`` 48 (3.0) a pulse is blanked when the other station is more
+than three times stronger, in RMS over both loops. ``P(s)`` is 0 after reset
+and after the start token of ``s``, so a slot with no measurement yet is no
+one's interferer, and any measured interferer overlapping it counts. Both
+pulses of one station can be interferers of one window; each counts.
+
+Outcome
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - job
+     - leaves ``bg_xrate`` with
+   * - token, or window with ``lost`` set
+     - no change
+   * - window without interferers
+     - no change
+   * - window with exactly one interferer, and the cancel conditions hold
+     - ``cancel`` filled as below, ``blank`` 0
+   * - any other window with interferers
+     - ``blank`` 1, ``cancel`` 0
+
+The cancel conditions are: the canceller is built (``BUILD[1]``),
+``XRATE_CTRL.CANCEL_EN`` is 1, ``CANCEL_ALLOWED`` of slot ``x`` is 1, and the
+interferer's slot ``y`` is enabled in the active settings and has not been
+disabled by a commit since the interval arrived. A second interferer, or a
+source slot disabled since its pulse was predicted, therefore blanks the
+pulse. The cancel request is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - field
+     - value
+   * - ``en``, ``slot``
+     - 1, ``y``
+   * - ``code_neg``
+     - the code bit of the interfering pulse (below)
+   * - ``offset``
+     - ``(floor((16 * f + BG_FE_DELAY_Q4) / 64) - m0) mod 2^16``, signed: the
+       window sample that holds tap 0 of ``y``'s template
+   * - ``amp0``, ``amp1``
+     - the cancel amplitude ``C(y)`` of loop 0 and loop 1
+
+The code bit of an interval is bit ``p`` of ``CODE_A`` (parity 0) or
+``CODE_B`` (parity 1) of slot ``y`` when the interval arrives. ``p`` and the
+parity count the slot's intervals: the first interval after a commit that
+enables the slot (or has ``RESTART`` set) is pulse 0 of parity 0, each
+interval advances ``p``, and after pulse ``N - 1`` (``CTRL[20:16]``) ``p``
+returns to 0 and the parity toggles, as the scheduler sends them.
+
+The cancel amplitude is formed when an amplitude beat arrives, per component
+``C = clamp(floor((a * CANCEL_GAIN + 2^10) / 2^11), -32767, 32767)`` with the
+beat's component ``a`` and the slot's ``CANCEL_GAIN`` at that time. Tracking
+reports a received pulse ``A h / 2^15`` as about ``A * E / 2^33``, where
+``E`` is the sum of ``re^2 + im^2`` over the 64 taps of the slot's template,
+so software sets ``CANCEL_GAIN = round(2^44 / E)`` and ``C`` is then close to
+``A``. For example ``E = 2^34`` gives a gain of 1,024.
+
+Subtraction
+~~~~~~~~~~~
+
+In the correlator's sample feed every beat of a window with ``cancel.en``
+set has its sample replaced. With ``j = index - offset`` and ``h`` the
+cancelled slot's 64 stored taps, whatever the window's own tap count:
+
+- for ``0 <= j <= 63``, ``g = h[j]`` (or ``-h[j]`` when ``code_neg`` is 1),
+  ``r = C * g`` as a complex product with each part rounded as
+  ``floor((x + 2^14) / 2^15)``, and ``s = clamp(s - r, -32768, 32767)`` per
+  part, with ``C`` the amplitude of the beat's loop;
+- otherwise the sample is unchanged.
+
+The reconstruction uses the group's mean amplitude at the source's whole
+250 kHz sample, so it is exact only to that resolution; a source spacing
+that is not a multiple of 10 samples also leaves the carrier of its single
+pulses off the mean. The canceller adds 5 cycles to every window and does not
+change the correlator's rate of one window per 160 cycles.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+Jobs are decided in their order on the job port, and a start token takes
+effect for exactly the jobs behind it. The other ports are not ordered
+against the jobs: a window reads the tables over the five cycles after its
+handshake on the job port, so an interval, amplitude beat or config broadcast
+accepted two or more cycles before that handshake is seen in full, and one
+accepted five or more cycles after it is not seen. For one accepted in
+between, each part of the decision may see the table before or after it. A
+write of ``XRATE_CTRL`` is treated the same way, from the cycle in which the
+register changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - a pulse predicted for slot ``y`` and a window of slot ``x``
+     - the scheduler sends the interval 384 samples before the pulse's first
+       sample, and a window passes only after its last sample, so every pulse
+       that can overlap a window with a guard of up to 256 samples is known.
+       Only the last two intervals of each slot are kept: a pulse is missed
+       when ``y``'s interval two pulses later has arrived before the window
+       passes, which needs a spacing near 320 samples together with a queue
+       delay
+   * - commit of the window's own slot
+     - ``RATIO``, station id and ``CANCEL_ALLOWED`` are those in effect when
+       the window passes
+   * - commit of the interfering slot, ``EN`` 1
+     - the station id in effect when the window passes; the code bit of each
+       stored interval stays as it was when it arrived; the gain takes effect
+       with the slot's next amplitude; an enabling or restarting commit
+       restarts the pulse count and keeps the stored intervals
+   * - disable of the interfering slot (commit with ``EN`` 0)
+     - its stored intervals and amplitude are kept and still make
+       interferers, so a window they overlap is blanked, never cancelled
+   * - disable of the interfering slot after a window has passed
+     - the cancel request stands and the correlator reads the taps when it
+       takes the job. Software must wait 2,000 cycles after the slot shows
+       clear in ``SLOT_ENABLED`` before it rewrites that slot's template
+   * - start token of a slot
+     - that slot's power and cancel amplitude become 0 for every job behind
+       the token; an amplitude beat of the slot accepted within five cycles
+       of the token may land before or after the clear
+   * - stored interval far in the past
+     - an interval whose ``last`` is more than 2^24 samples before a passing
+       window's ``lo`` is dropped, so it can never seem to overlap after the
+       sample index wraps
+
+A reset clears the stored intervals, amplitudes, pulse counts and the copy of
+the settings, drops the jobs and samples in flight, and holds every ready
+output low while it lasts and for one cycle after. Without the canceller the
+blanking is unchanged, the cancel conditions never hold and the feed passes
+through untouched.
+
 Outcomes where requests meet
 ----------------------------
 
@@ -798,8 +1161,10 @@ Outcomes where requests meet
        accepted after that cycle waits for the next commit point
    * - handoff racing a software commit of the same slot
      - whichever is accepted first wins; the other is refused (the handoff
-       with ``HANDOFF_REFUSED``, the commit by SLVERR on the shadow write or
-       a refusal at the commit point)
+       with ``HANDOFF_REFUSED`` when the slot's commit is already pending; a
+       shadow write or a ``SLOT_COMMIT`` write naming the slot with SLVERR
+       from the accepted ``HANDOFF`` write until the handoff has set the
+       slot's pending bit or has been refused)
    * - template write to an enabled slot
      - SLVERR, template unchanged
    * - step, slew or load inside the PPS computation lead
@@ -878,15 +1243,61 @@ not used, because the loop's filtered estimate is the one that meets the
 carrier accuracy target.
 Notch delays are removed once each. ``bg_track`` rotates each loop by its notch
 phase delay before the loops are combined, so ``G`` and the carrier TOA are
-already free of it and nothing subtracts it again. The envelope then still
+already free of it and nothing subtracts it again. The delays used for a group
+are those reported at its first window, for every pulse of the group, and they
+travel with the group to ``bg_ecd``, so a change of the notch report takes
+effect at a group boundary. The envelope then still
 lags by the group delay minus the phase delay, weighted over the loops, and
 ``bg_ecd`` subtracts that difference from the envelope measurement before the
 ECD filter and the cycle choice, so the envelope TOA is corrected by the group
 delay.
 
-Pulse records (type 0x02) carry slot, sequence and pulse index in beat 0 as
-above (pulse index in [63:60]), the group time in beat 1, and the data-pulse
-measurement of the data-pulse section in beats 2 and 3.
+Pulse records (type 0x02) carry one data pulse each. Beat 0 holds the type,
+slot, parity and sequence as above, and beat 1 the group time. Within one
+slot, the pulse records of a group reach the ring before the group's record.
+The data-pulse section defines the values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 15 73
+
+   * - beat
+     - bits
+     - pulse record field
+   * - 0
+     - [41]
+     - a record was dropped before this one
+   * - 0
+     - [47:42]
+     - pulse records dropped by the demodulator since its previous record,
+       saturating at 63
+   * - 0
+     - [50:48]
+     - best nominal offset ``b``
+   * - 0
+     - [53:51]
+     - ``NOFF``, nominal offsets in use minus one
+   * - 0
+     - [58:54]
+     - metric exponent ``E``
+   * - 0
+     - [63:60]
+     - pulse index in the group
+   * - 2
+     - [15:0]
+     - carrier phase offset ``e``, signed 2^-16 turns behind the group's
+       expected phase
+   * - 2
+     - [27:16], [39:28], [51:40], [63:52]
+     - metrics ``m_0`` to ``m_3``, signed, in units of ``2^E``
+   * - 3
+     - [11:0], [23:12], [35:24], [47:36]
+     - metrics ``m_4`` to ``m_7``; metrics above ``NOFF`` are 0
+   * - 3
+     - [63:48]
+     - time offset ``dt`` after nominal offset ``b``, signed 2^-12 samples
+
+Other bits of a pulse record are 0.
 
 Signal-to-noise ratio
 ---------------------

@@ -257,6 +257,8 @@ package bg_pkg;
 
   typedef struct packed {
     logic [1:0][BG_NOTCHES-1:0][15:0] freq;
+    logic [1:0][BG_NOTCHES-1:0]       limit;
+    logic [1:0][15:0]                 clip;
     bg_notch_dly_t                    dly;
   } bg_notch_stat_t;
 

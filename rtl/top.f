@@ -3,6 +3,15 @@ rtl/bg_pkg.sv
 rtl/tbase/bg_tbase_tod.sv
 rtl/tbase/bg_tbase_pps.sv
 rtl/tbase/bg_tbase.sv
+rtl/notch/bg_notch_pkg.sv
+rtl/notch/bg_notch_cos_pkg.sv
+rtl/notch/bg_notch_store.sv
+rtl/notch/bg_notch_lms.sv
+rtl/notch/bg_notch_cos.sv
+rtl/notch/bg_notch_sect.sv
+rtl/notch/bg_notch_poly.sv
+rtl/notch/bg_notch_dly.sv
+rtl/notch/bg_notch.sv
 rtl/fe/bg_fe_dc.sv
 rtl/fe/bg_fe_mix.sv
 rtl/fe/bg_fe_fir.sv
@@ -14,6 +23,19 @@ rtl/sched/bg_sched_commit.sv
 rtl/sched/bg_sched_slots.sv
 rtl/sched/bg_sched_pipe.sv
 rtl/sched/bg_sched.sv
+rtl/xrate/bg_xrate_cfg.sv
+rtl/xrate/bg_xrate_int.sv
+rtl/xrate/bg_xrate_amp.sv
+rtl/xrate/bg_xrate_decide.sv
+rtl/xrate/bg_xrate_cancel.sv
+rtl/xrate/bg_xrate.sv
+rtl/acq/bg_acq_pkg.sv
+rtl/acq/bg_acq_fold.sv
+rtl/acq/bg_acq_seq.sv
+rtl/acq/bg_acq_accum.sv
+rtl/acq/bg_acq_peak.sv
+rtl/acq/bg_acq_handoff.sv
+rtl/acq/bg_acq.sv
 rtl/corr/bg_corr_tpl.sv
 rtl/corr/bg_corr_feed.sv
 rtl/corr/bg_corr_acq.sv
@@ -26,16 +48,22 @@ rtl/track/bg_track_log.sv
 rtl/track/bg_track_notch.sv
 rtl/track/bg_track_token.sv
 rtl/track/bg_track_pulse.sv
+rtl/track/bg_track_loop.sv
 rtl/track/bg_track_group.sv
 rtl/track/bg_track.sv
+rtl/ppm/bg_ppm_pkg.sv
+rtl/ppm/bg_ppm.sv
 rtl/ecd/bg_ecd_tbl_pkg.sv
 rtl/ecd/bg_ecd_pkg.sv
+rtl/ecd/bg_ecd_acc.sv
 rtl/ecd/bg_ecd_point.sv
+rtl/ecd/bg_ecd_refit.sv
 rtl/ecd/bg_ecd_group.sv
 rtl/ecd/bg_ecd.sv
 rtl/host/bg_host_pkg.sv
 rtl/host/bg_host_axil.sv
 rtl/host/bg_host_regs.sv
+rtl/host/bg_host_acq.sv
 rtl/host/bg_host_irq.sv
 rtl/host/bg_host_commit.sv
 rtl/host/bg_host_slot.sv

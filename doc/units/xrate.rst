@@ -160,6 +160,11 @@ other every 158 cycles (79 per loop) with the canceller in the feed and a
 cancel request on every window, the same as without it, and windows of 16
 own taps with all 64 source taps every 83 cycles.
 
+Synthesis of the unit alone at the ASAP7 slow corner (``make synth
+TOP=bg_xrate LIST=rtl/xrate.f``) gives 62,926 cells, 14,798 of them
+registers, and meets the 3,125 ps clock. Most of the registers hold the
+tables (about 9,600 bits for 32 slots) and the eight-entry payload FIFO.
+
 Reduced build
 -------------
 
@@ -194,7 +199,7 @@ on a unit that blanks or cancels nothing.
 
    * - test
      - what it covers
-   * - ``xrate_collide``
+   * - ``xrate_pair``
      - two slots on GRIs of 20,000 and 23,130.1875 samples, the second 20 dB
        stronger, placed as the scheduler places them, 24 groups each; the
        stronger pulse starts inside the weaker window while its own window

@@ -1,9 +1,11 @@
 // burgundy-eloran top level
 //
-// The time base strobes the converter and stamps each sample, the front end turns both loops into
-// 250 kHz baseband, and the scheduler issues pulse windows that the correlator reduces to delay
-// points. Tracking and the ECD close the loops per group and send one update back to the
-// scheduler and one record to the host, which writes it to memory over the ring master.
+// The time base strobes the converter and stamps each sample, the front end (with the notch bank
+// on its real stream) turns both loops into 250 kHz and 62.5 kHz baseband, and the scheduler
+// issues pulse windows that the cross-rate unit marks for blanking or cancelling before the
+// correlator reduces them to delay points. Tracking and the ECD close the loops per group and send
+// one update back to the scheduler and one record to the host, data pulses go through bg_ppm, and
+// the acquisition unit folds the 62.5 kHz stream and correlates it in the correlator's idle time.
 module bg_top #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_BUILD
 ) (
@@ -135,34 +137,60 @@ module bg_top #(
   bg_tpl_rsp_t    tpl_rsp;
   logic           tpl_rsp_valid;
 
-  // Correlator feed through the canceller hook
-  bg_corr_feed_t  feed;
-  logic           feed_valid;
-
-  // Outputs whose consumers (acquisition, cross-rate prediction and canceller, data pulses) are
-  // not built yet, and status nothing reads at this level
-  /* verilator lint_off UNUSEDSIGNAL */
-  bg_bb_t         acq_bb;
-  logic           acq_bb_valid;
-  logic [BG_SLOTS-1:0] slot_enabled;
-  logic [BG_SLOTS-1:0] sched_enabled;
+  // Correlator feed and cancel taps through the cross-rate unit
+  bg_corr_feed_t  feed_out;
+  logic           feed_out_valid;
+  bg_corr_feed_t  feed_back;
+  logic           feed_back_valid;
+  logic           ctap_bank;
+  logic [BG_TAP_W-1:0] ctap_addr;
+  bg_cplx16_t [1:0] ctap;
+  // Jobs past the cross-rate unit
+  bg_job_t        xjob;
+  logic           xjob_valid;
+  logic           xjob_ready;
+  logic           cfgbc_ready_xrate;
+  // Predicted intervals and amplitudes
   bg_xint_t       xint;
   logic           xint_valid;
-  bg_ppm_req_t    ppm_req;
-  logic           ppm_req_valid;
+  logic           xint_ready;
   bg_amp_t        amp;
   logic           amp_valid;
+  logic           amp_ready;
+  // Data pulses
+  bg_ppm_req_t    ppm_req;
+  logic           ppm_req_valid;
+  logic           ppm_req_ready;
+  bg_rec_t        pulse_rec;
+  logic           pulse_rec_valid;
   logic           pulse_rec_ready;
-  bg_cplx16_t [1:0] ctap;
-  bg_acq_rsp_t    acq_rsp;
-  logic           acq_req_ready;
-  logic           acq_smp_ready;
-  logic           acq_rsp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Acquisition port, idle until the acquisition unit is built
+  // Acquisition
+  bg_bb_t         acq_bb;
+  logic           acq_bb_valid;
+  logic           acq_bb_ready;
+  bg_acq_cfg_t    acq_cfg;
+  bg_acq_stat_t   acq_stat;
+  bg_handoff_req_t hreq;
+  logic           hreq_valid;
+  logic           hreq_ready;
+  bg_handoff_t    hrsp;
+  logic           hrsp_valid;
+  logic           hrsp_ready;
   bg_acq_req_t    acq_req;
+  logic           acq_req_valid;
+  logic           acq_req_ready;
   bg_acq_smp_t    acq_smp;
+  logic           acq_smp_valid;
+  logic           acq_smp_ready;
+  bg_acq_rsp_t    acq_rsp;
+  logic           acq_rsp_valid;
+  logic           acq_rsp_ready;
+  // Enabled-slot views that only the assertions and the register readback use
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The host's and the scheduler's copies are kept for debug visibility; no unit at this level reads them
+  logic [BG_SLOTS-1:0] slot_enabled;
+  logic [BG_SLOTS-1:0] sched_enabled;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bg_rst_sync #(
       .STAGES(2)
@@ -232,7 +260,7 @@ module bg_top #(
       .commit_pending_o (commit_pending),
       .slot_enabled_o   (slot_enabled),
       .cfgbc_valid_o    (cfgbc_valid),
-      .cfgbc_ready_i    (cfgbc_ready_sched & cfgbc_ready_track & cfgbc_ready_ecd),
+      .cfgbc_ready_i    (cfgbc_ready_sched & cfgbc_ready_track & cfgbc_ready_ecd & cfgbc_ready_xrate),
       .cfgbc_o          (cfgbc),
       .tpl_req_valid_o  (tpl_req_valid),
       .tpl_req_ready_i  (tpl_req_ready),
@@ -242,10 +270,18 @@ module bg_top #(
       .rec_valid_i      (rec_valid),
       .rec_ready_o      (rec_ready),
       .rec_i            (rec),
-      .pulse_rec_valid_i(1'b0),
+      .pulse_rec_valid_i(pulse_rec_valid),
       .pulse_rec_ready_o(pulse_rec_ready),
-      .pulse_rec_i      ('0),
-      .notch_stat_i     (notch_stat)
+      .pulse_rec_i      (pulse_rec),
+      .notch_stat_i     (notch_stat),
+      .acq_cfg_o        (acq_cfg),
+      .acq_stat_i       (acq_stat),
+      .hreq_valid_o     (hreq_valid),
+      .hreq_ready_i     (hreq_ready),
+      .hreq_o           (hreq),
+      .hrsp_valid_i     (hrsp_valid),
+      .hrsp_ready_o     (hrsp_ready),
+      .hrsp_i           (hrsp)
   );
 
   bg_tbase #(
@@ -290,16 +326,34 @@ module bg_top #(
       .bb_ready_i    (bb_ready_corr & bb_ready_sched),
       .bb_o          (bb),
       .acq_valid_o   (acq_bb_valid),
-      .acq_ready_i   (1'b1),
+      .acq_ready_i   (acq_bb_ready),
       .acq_o         (acq_bb)
   );
 
-  // The notch bank is not built yet, so its hook is a wire in both builds and reports no delay
-  assign notch_back       = notch_out;
-  assign notch_back_valid = notch_out_valid;
-  assign notch_out_ready  = notch_back_ready;
-  assign notch_dly        = '0;
-  assign notch_stat       = '0;
+  // Notch bank on the real stream, or a wire in a build without it
+  if (CFG.notch_en) begin : g_notch
+    bg_notch #(
+        .CFG(CFG)
+    ) u_notch (
+        .clk_i      (clk),
+        .rst_ni     (rst_sync_n),
+        .glb_i      (glb),
+        .in_valid_i (notch_out_valid),
+        .in_ready_o (notch_out_ready),
+        .in_i       (notch_out),
+        .out_valid_o(notch_back_valid),
+        .out_ready_i(notch_back_ready),
+        .out_o      (notch_back),
+        .dly_o      (notch_dly),
+        .stat_o     (notch_stat)
+    );
+  end else begin : g_no_notch
+    assign notch_back       = notch_out;
+    assign notch_back_valid = notch_out_valid;
+    assign notch_out_ready  = notch_back_ready;
+    assign notch_dly        = '0;
+    assign notch_stat       = '0;
+  end
 
   bg_sched #(
       .CFG(CFG)
@@ -330,14 +384,68 @@ module bg_top #(
       .job_ready_i     (job_ready),
       .job_o           (job),
       .xint_valid_o    (xint_valid),
-      .xint_ready_i    (1'b1),
+      .xint_ready_i    (xint_ready),
       .xint_o          (xint),
       .err_o           (sched_err),
       .enabled_o       (sched_enabled)
   );
 
-  assign acq_req = '0;
-  assign acq_smp = '0;
+  bg_xrate #(
+      .CFG(CFG)
+  ) u_xrate (
+      .clk_i       (clk),
+      .rst_ni      (rst_sync_n),
+      .glb_i       (glb),
+      .cfg_valid_i (cfgbc_valid),
+      .cfg_ready_o (cfgbc_ready_xrate),
+      .cfg_i       (cfgbc),
+      .xint_valid_i(xint_valid),
+      .xint_ready_o(xint_ready),
+      .xint_i      (xint),
+      .amp_valid_i (amp_valid),
+      .amp_ready_o (amp_ready),
+      .amp_i       (amp),
+      .job_valid_i (job_valid),
+      .job_ready_o (job_ready),
+      .job_i       (job),
+      .job_valid_o (xjob_valid),
+      .job_ready_i (xjob_ready),
+      .job_o       (xjob),
+      .feed_valid_i(feed_out_valid),
+      .feed_i      (feed_out),
+      .feed_valid_o(feed_back_valid),
+      .feed_o      (feed_back),
+      .ctap_bank_o (ctap_bank),
+      .ctap_addr_o (ctap_addr),
+      .ctap_i      (ctap)
+  );
+
+  bg_acq #(
+      .CFG(CFG)
+  ) u_acq (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .bb_valid_i     (acq_bb_valid),
+      .bb_ready_o     (acq_bb_ready),
+      .bb_i           (acq_bb),
+      .cfg_i          (acq_cfg),
+      .stat_o         (acq_stat),
+      .hreq_valid_i   (hreq_valid),
+      .hreq_ready_o   (hreq_ready),
+      .hreq_i         (hreq),
+      .hrsp_valid_o   (hrsp_valid),
+      .hrsp_ready_i   (hrsp_ready),
+      .hrsp_o         (hrsp),
+      .acq_req_valid_o(acq_req_valid),
+      .acq_req_ready_i(acq_req_ready),
+      .acq_req_o      (acq_req),
+      .acq_smp_valid_o(acq_smp_valid),
+      .acq_smp_ready_i(acq_smp_ready),
+      .acq_smp_o      (acq_smp),
+      .acq_rsp_valid_i(acq_rsp_valid),
+      .acq_rsp_ready_o(acq_rsp_ready),
+      .acq_rsp_i      (acq_rsp)
+  );
 
   bg_corr #(
       .CFG(CFG)
@@ -347,9 +455,9 @@ module bg_top #(
       .bb_i           (bb),
       .bb_valid_i     (bb_valid),
       .bb_ready_o     (bb_ready_corr),
-      .job_i          (job),
-      .job_valid_i    (job_valid),
-      .job_ready_o    (job_ready),
+      .job_i          (xjob),
+      .job_valid_i    (xjob_valid),
+      .job_ready_o    (xjob_ready),
       .rsp_o          (rsp),
       .rsp_valid_o    (rsp_valid),
       .rsp_ready_i    (rsp_ready),
@@ -359,20 +467,20 @@ module bg_top #(
       .tpl_rsp_o      (tpl_rsp),
       .tpl_rsp_valid_o(tpl_rsp_valid),
       .acq_req_i      (acq_req),
-      .acq_req_valid_i(1'b0),
+      .acq_req_valid_i(acq_req_valid),
       .acq_req_ready_o(acq_req_ready),
       .acq_smp_i      (acq_smp),
-      .acq_smp_valid_i(1'b0),
+      .acq_smp_valid_i(acq_smp_valid),
       .acq_smp_ready_o(acq_smp_ready),
       .acq_rsp_o      (acq_rsp),
       .acq_rsp_valid_o(acq_rsp_valid),
-      .acq_rsp_ready_i(1'b1),
-      .feed_o         (feed),
-      .feed_valid_o   (feed_valid),
-      .feed_i         (feed),
-      .feed_valid_i   (feed_valid),
-      .ctap_bank_i    (1'b0),
-      .ctap_addr_i    ('0),
+      .acq_rsp_ready_i(acq_rsp_ready),
+      .feed_o         (feed_out),
+      .feed_valid_o   (feed_out_valid),
+      .feed_i         (feed_back),
+      .feed_valid_i   (feed_back_valid),
+      .ctap_bank_i    (ctap_bank),
+      .ctap_addr_i    (ctap_addr),
       .ctap_o         (ctap),
       .err_o          (corr_err)
   );
@@ -394,11 +502,37 @@ module bg_top #(
       .grp_ready_i(grp_ready),
       .ppm_o      (ppm_req),
       .ppm_valid_o(ppm_req_valid),
-      .ppm_ready_i(1'b1),
+      .ppm_ready_i(ppm_req_ready),
       .amp_o      (amp),
       .amp_valid_o(amp_valid),
-      .amp_ready_i(1'b1)
+      .amp_ready_i(amp_ready)
   );
+
+  // Data pulses, or nothing in a build without bg_ppm: bg_track then sends none
+  if (CFG.ppm_en) begin : g_ppm
+    bg_ppm #(
+        .CFG(CFG)
+    ) u_ppm (
+        .clk_i      (clk),
+        .rst_ni     (rst_sync_n),
+        .glb_i      (glb),
+        .req_valid_i(ppm_req_valid),
+        .req_ready_o(ppm_req_ready),
+        .req_i      (ppm_req),
+        .rec_valid_o(pulse_rec_valid),
+        .rec_ready_i(pulse_rec_ready),
+        .rec_o      (pulse_rec)
+    );
+  end else begin : g_no_ppm
+    /* verilator lint_off UNUSEDSIGNAL */
+    // bg_track holds the data-pulse stream at zero in this build
+    logic unused_ppm;
+    assign unused_ppm = ppm_req_valid ^ (^ppm_req) ^ pulse_rec_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign ppm_req_ready   = 1'b1;
+    assign pulse_rec_valid = 1'b0;
+    assign pulse_rec       = '0;
+  end
 
   bg_ecd #(
       .CFG(CFG)
@@ -412,7 +546,6 @@ module bg_top #(
       .cfg_valid_i(cfgbc_valid),
       .cfg_ready_o(cfgbc_ready_ecd),
       .glb_i      (glb),
-      .notch_i    (notch_dly),
       .inc_i      (tb_stat.inc),
       .tb_event_i (tb_stat.stepped),
       .upd_o      (upd),
@@ -431,6 +564,12 @@ module bg_top #(
   assert property (@(posedge clk) disable iff (!rst_sync_n) bb_valid |-> (bb_ready_corr && bb_ready_sched));
   a_tick_always_taken :
   assert property (@(posedge clk) disable iff (!rst_sync_n) tick_valid |-> tick_ready);
+  // The acquisition unit takes every 62.5 kHz sample
+  a_acq_bb_always_taken :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) acq_bb_valid |-> acq_bb_ready);
+  // Pulse records never wait either
+  a_pulse_rec_never_stalls :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) pulse_rec_valid |-> pulse_rec_ready);
 `endif
 
 endmodule
