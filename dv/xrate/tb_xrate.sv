@@ -1,0 +1,980 @@
+// Unit testbench of bg_xrate's decision path against a model written from the interface
+// specification (cross-rate blanking and cancelling)
+module tb_xrate #(
+    parameter string TEST = "random",
+    parameter string NAME = {"xrate_", TEST},
+    parameter int unsigned SEED = 1
+);
+  import bg_pkg::*;
+
+  localparam bg_cfg_t CFG = BG_CFG_BUILD;
+  localparam bit CancelBuilt = CFG.cancel_en;
+  localparam int unsigned FeDelayQ4 = BG_FE_DELAY_Q4;
+  localparam int unsigned FeDelay = BG_FE_DELAY_Q4 / 16;
+  localparam int unsigned Slots = BG_SLOTS;
+  localparam int unsigned WatchdogCycles = 3_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checked = 0;
+  int unsigned seen_blank = 0;
+  int unsigned seen_cancel = 0;
+  int unsigned seen_clear = 0;
+  int unsigned seen_r6 = 0;
+  int unsigned seen_multi = 0;
+  int unsigned seen_same_id = 0;
+  int unsigned seen_gone = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  bg_glb_t glb;
+  logic cfg_valid;
+  logic cfg_ready;
+  bg_cfgbc_t cfg;
+  logic xint_valid;
+  logic xint_ready;
+  bg_xint_t xint;
+  logic amp_valid;
+  logic amp_ready;
+  bg_amp_t amp;
+  logic job_in_valid;
+  logic job_in_ready;
+  bg_job_t job_in;
+  logic job_out_valid;
+  logic job_out_ready;
+  bg_job_t job_out;
+  logic feed_in_valid;
+  bg_corr_feed_t feed_in;
+  logic feed_out_valid;
+  bg_corr_feed_t feed_out;
+  logic ctap_bank;
+  logic [BG_TAP_W-1:0] ctap_addr;
+  bg_cplx16_t [1:0] ctap;
+
+  bg_xrate #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .glb_i       (glb),
+      .cfg_valid_i (cfg_valid),
+      .cfg_ready_o (cfg_ready),
+      .cfg_i       (cfg),
+      .xint_valid_i(xint_valid),
+      .xint_ready_o(xint_ready),
+      .xint_i      (xint),
+      .amp_valid_i (amp_valid),
+      .amp_ready_o (amp_ready),
+      .amp_i       (amp),
+      .job_valid_i (job_in_valid),
+      .job_ready_o (job_in_ready),
+      .job_i       (job_in),
+      .job_valid_o (job_out_valid),
+      .job_ready_i (job_out_ready),
+      .job_o       (job_out),
+      .feed_valid_i(feed_in_valid),
+      .feed_i      (feed_in),
+      .feed_valid_o(feed_out_valid),
+      .feed_o      (feed_out),
+      .ctap_bank_o (ctap_bank),
+      .ctap_addr_o (ctap_addr),
+      .ctap_i      (ctap)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------------------------
+  typedef struct {
+    int unsigned first;
+    int unsigned last;
+    bit code_neg;
+    bit gone;
+  } entry_t;
+
+  bit m_en[Slots];
+  int m_station[Slots];
+  int m_npulses[Slots];
+  int m_code_a[Slots];
+  int m_code_b[Slots];
+  int m_ratio[Slots];
+  bit m_allow[Slots];
+  int m_gain[Slots];
+  int m_count[Slots];
+  bit m_parity[Slots];
+  entry_t m_entries[Slots][$];
+  longint m_power[Slots];
+  int m_camp[Slots][4];
+  int m_guard;
+  bit m_cancel_en;
+
+  function automatic void model_reset();
+    for (int s = 0; s < Slots; s++) begin
+      m_en[s] = 0;
+      m_station[s] = 0;
+      m_npulses[s] = 0;
+      m_code_a[s] = 0;
+      m_code_b[s] = 0;
+      m_ratio[s] = 0;
+      m_allow[s] = 0;
+      m_gain[s] = 0;
+      m_count[s] = 0;
+      m_parity[s] = 0;
+      m_entries[s].delete();
+      m_power[s] = 0;
+      for (int i = 0; i < 4; i++) m_camp[s][i] = 0;
+    end
+  endfunction
+
+  function automatic void model_commit(int slot, int unsigned ctrl, int unsigned code,
+                                       int unsigned xr);
+    bit en_new = ctrl[0];
+    if (en_new && (!m_en[slot] || ctrl[1])) begin
+      m_count[slot]  = 0;
+      m_parity[slot] = 0;
+    end
+    if (!en_new) begin
+      for (int i = 0; i < m_entries[slot].size(); i++) m_entries[slot][i].gone = 1;
+    end
+    m_en[slot] = en_new;
+    m_station[slot] = (ctrl >> 8) & 8'hff;
+    m_npulses[slot] = (ctrl >> 16) & 5'h1f;
+    m_code_a[slot] = code & 16'hffff;
+    m_code_b[slot] = (code >> 16) & 16'hffff;
+    m_ratio[slot] = xr & 8'hff;
+    m_allow[slot] = CancelBuilt ? xr[8] : 0;
+    m_gain[slot] = CancelBuilt ? ((xr >> 16) & 16'hffff) : 0;
+  endfunction
+
+  function automatic void model_interval(int slot, int unsigned first, int unsigned last);
+    entry_t e;
+    int p = m_count[slot];
+    int unsigned word = m_parity[slot] ? m_code_b[slot] : m_code_a[slot];
+    e.first = first;
+    e.last = last;
+    e.code_neg = word[p];
+    e.gone = 0;
+    m_entries[slot].push_back(e);
+    if (m_entries[slot].size() > 2) void'(m_entries[slot].pop_front());
+    if (p + 1 >= m_npulses[slot]) begin
+      m_count[slot]  = 0;
+      m_parity[slot] = !m_parity[slot];
+    end else begin
+      m_count[slot] = p + 1;
+    end
+  endfunction
+
+  function automatic int clamp_amp(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32767) return -32767;
+    return int'(value);
+  endfunction
+
+  function automatic longint floor_div(longint num, longint den);
+    longint q = num / den;
+    if ((num % den != 0) && ((num < 0) != (den < 0))) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic void model_amp(int slot, int parts[4]);
+    m_power[slot] = 0;
+    for (int i = 0; i < 4; i++) begin
+      m_power[slot] += longint'(parts[i]) * longint'(parts[i]);
+      m_camp[slot][i] = CancelBuilt ?
+          clamp_amp(floor_div(longint'(parts[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
+    end
+  endfunction
+
+  function automatic bit overlap(int unsigned first, int unsigned last, int unsigned lo,
+                                 int unsigned hi);
+    int unsigned a = last - lo;
+    int unsigned b = hi - first;
+    return (a < 32'h8000_0000) && (b < 32'h8000_0000);
+  endfunction
+
+  // Outcome of one job, and the state change it causes
+  function automatic bg_job_t model_job(bg_job_t job);
+    bg_job_t out = job;
+    int x = job.slot;
+    int nt;
+    int unsigned lo;
+    int unsigned hi;
+    int count = 0;
+    int src = 0;
+    int src_entry = 0;
+    out.cancel = '0;
+    if (job.kind == BG_JOB_TOKEN && job.start) begin
+      m_power[x] = 0;
+      for (int i = 0; i < 4; i++) m_camp[x][i] = 0;
+      seen_clear++;
+    end
+    if (job.kind != BG_JOB_WINDOW || job.lost) return out;
+    nt = (job.ntaps == 0 || job.ntaps > 64) ? 64 : int'(job.ntaps);
+    lo = (job.m0 << 2) - FeDelay - m_guard;
+    hi = ((job.m0 + 14 + nt) << 2) + 3 - FeDelay + m_guard;
+    for (int y = 0; y < Slots; y++) begin
+      for (int i = 0; i < m_entries[y].size(); i++) begin
+        if (y != x && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
+          if (m_station[y] == m_station[x]) begin
+            seen_same_id++;
+          end else if (m_power[y] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_power[x]) begin
+            count++;
+            src = y;
+            src_entry = i;
+          end
+        end
+      end
+    end
+    // Entries more than 2^24 samples before the window start are dropped
+    for (int y = 0; y < Slots; y++) begin
+      for (int i = m_entries[y].size() - 1; i >= 0; i--) begin
+        int signed after = int'(m_entries[y][i].last - lo);
+        if (after < -(1 << 24)) m_entries[y].delete(i);
+      end
+    end
+    if (count == 0) return out;
+    if (count > 1) seen_multi++;
+    if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
+        && !m_entries[src][src_entry].gone) begin
+      // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
+      int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4) >> 6;
+      out.cancel.en = 1;
+      out.cancel.slot = BG_SLOT_W'(src);
+      out.cancel.code_neg = m_entries[src][src_entry].code_neg;
+      out.cancel.offset = 16'(place - job.m0);
+      out.cancel.amp0.re = 16'(m_camp[src][0]);
+      out.cancel.amp0.im = 16'(m_camp[src][1]);
+      out.cancel.amp1.re = 16'(m_camp[src][2]);
+      out.cancel.amp1.im = 16'(m_camp[src][3]);
+      seen_cancel++;
+    end else begin
+      if (count == 1 && m_entries[src][src_entry].gone) seen_gone++;
+      out.blank = 1;
+      seen_blank++;
+    end
+    return out;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Drivers; each waits for its handshake, and events keep the gaps that make the order exact
+  // ---------------------------------------------------------------------------------------------
+  bg_job_t expected[$];
+  int unsigned ready_percent = 100;
+  bit in_reset = 0;
+
+  task automatic idle(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic set_glb(int guard, bit cancel_en);
+    glb.xrate_guard = 16'(guard);
+    glb.cancel_en = cancel_en;
+    m_guard = guard;
+    m_cancel_en = cancel_en;
+    idle(3);
+  endtask
+
+  task automatic send_commit(int slot, int unsigned ctrl, int unsigned code, int unsigned xr);
+    int order[16];
+    for (int w = 0; w < 16; w++) order[w] = w;
+    order.shuffle();
+    for (int i = 0; i < 16; i++) begin
+      cfg_valid = 1;
+      cfg.slot  = BG_SLOT_W'(slot);
+      cfg.word  = BG_WORD_W'(order[i]);
+      cfg.last  = (i == 15);
+      case (order[i])
+        0: cfg.data = ctrl;
+        7: cfg.data = code;
+        15: cfg.data = xr;
+        default: cfg.data = $urandom;
+      endcase
+      @(posedge clk);
+      while (!cfg_ready) @(posedge clk);
+      @(negedge clk);
+      cfg_valid = 0;
+    end
+    model_commit(slot, ctrl, code, xr);
+    idle(3);
+  endtask
+
+  task automatic send_interval(int slot, int unsigned first, int unsigned last);
+    xint_valid = 1;
+    xint.slot  = BG_SLOT_W'(slot);
+    xint.first = first;
+    xint.last  = last;
+    @(posedge clk);
+    while (!xint_ready) @(posedge clk);
+    @(negedge clk);
+    xint_valid = 0;
+    model_interval(slot, first, last);
+    idle(2);
+  endtask
+
+  task automatic send_amp(int slot, int parts[4]);
+    amp_valid = 1;
+    amp.slot = BG_SLOT_W'(slot);
+    amp.amp0.re = 16'(parts[0]);
+    amp.amp0.im = 16'(parts[1]);
+    amp.amp1.re = 16'(parts[2]);
+    amp.amp1.im = 16'(parts[3]);
+    @(posedge clk);
+    while (!amp_ready) @(posedge clk);
+    @(negedge clk);
+    amp_valid = 0;
+    model_amp(slot, parts);
+    idle(3);
+  endtask
+
+  // Jobs of one burst go back to back; the gap after the burst keeps later events out of it
+  task automatic send_jobs(bg_job_t jobs[$]);
+    foreach (jobs[i]) begin
+      job_in_valid = 1;
+      job_in = jobs[i];
+      @(posedge clk);
+      while (!job_in_ready) @(posedge clk);
+      expected.push_back(model_job(jobs[i]));
+      @(negedge clk);
+      job_in_valid = 0;
+    end
+    idle(6);
+  endtask
+
+  function automatic bg_job_t random_job();
+    bg_job_t job;
+    job = '0;
+    job.seq = 16'($urandom);
+    job.parity = 1'($urandom);
+    job.pulse = 4'($urandom);
+    job.last = 1'($urandom);
+    job.data = 1'($urandom);
+    job.code_neg = 1'($urandom);
+    job.late = 1'($urandom);
+    job.sub = $urandom;
+    job.g.n = {$urandom, $urandom};
+    job.g.frac = $urandom;
+    job.ts.sec = 48'({$urandom, $urandom});
+    job.ts.ns = $urandom;
+    job.npulses = 5'($urandom);
+    return job;
+  endfunction
+
+  function automatic bg_job_t window_job(int slot, int unsigned m0, int ntaps);
+    bg_job_t job = random_job();
+    job.kind = BG_JOB_WINDOW;
+    job.slot = BG_SLOT_W'(slot);
+    job.m0 = m0;
+    job.ntaps = 7'(ntaps);
+    return job;
+  endfunction
+
+  function automatic bg_job_t token_job(int slot, bit start);
+    bg_job_t job = random_job();
+    job.kind = BG_JOB_TOKEN;
+    job.slot = BG_SLOT_W'(slot);
+    job.start = start;
+    job.ts = '0;
+    return job;
+  endfunction
+
+  task automatic send_window(int slot, int unsigned m0, int ntaps);
+    bg_job_t jobs[$];
+    jobs.push_back(window_job(slot, m0, ntaps));
+    send_jobs(jobs);
+  endtask
+
+  // Output monitor with random back-pressure
+  always @(negedge clk) begin
+    job_out_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && job_out_valid && job_out_ready) begin
+      if (expected.size() == 0) begin
+        $error("%s: unexpected job slot %0d kind %0d", NAME, job_out.slot, job_out.kind);
+        errors++;
+      end else begin
+        automatic bg_job_t want = expected.pop_front();
+        checked++;
+        if (job_out !== want) begin
+          errors++;
+          if (errors < 20)
+            $error(
+                "%s: job slot %0d m0 %0d: blank %0d/%0d cancel en %0d/%0d slot %0d/%0d neg %0d/%0d off %0d/%0d amp0 %0d,%0d/%0d,%0d",
+                NAME,
+                want.slot,
+                want.m0,
+                job_out.blank,
+                want.blank,
+                job_out.cancel.en,
+                want.cancel.en,
+                job_out.cancel.slot,
+                want.cancel.slot,
+                job_out.cancel.code_neg,
+                want.cancel.code_neg,
+                $signed(
+                    job_out.cancel.offset
+                ),
+                $signed(
+                    want.cancel.offset
+                ),
+                $signed(
+                    job_out.cancel.amp0.re
+                ),
+                $signed(
+                    job_out.cancel.amp0.im
+                ),
+                $signed(
+                    want.cancel.amp0.re
+                ),
+                $signed(
+                    want.cancel.amp0.im
+                )
+            );
+        end
+      end
+    end
+  end
+
+  // The feed is not used here: it must stay quiet and the tap address still
+  always @(posedge clk) begin
+    if (rst_n && feed_out_valid) begin
+      $error("%s: feed beat with no beat in", NAME);
+      errors++;
+    end
+  end
+
+  task automatic drain();
+    int unsigned wait_cycles = 0;
+    while (expected.size() != 0 && wait_cycles < 10_000) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (expected.size() != 0) begin
+      $error("%s: %0d jobs never came out", NAME, expected.size());
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------------------------
+  function automatic int unsigned ctrl_word(bit en, bit restart, int station, int npulses);
+    return (npulses << 16) | (station << 8) | (restart << 1) | en;
+  endfunction
+
+  function automatic int unsigned xrate_word(int ratio, bit allow, int gain);
+    return (gain << 16) | (allow << 8) | ratio;
+  endfunction
+
+  // A scheduled event of the two-slot collision scenario, in sample time
+  typedef struct {
+    longint time_n;
+    int order;
+    int kind;  // 0 interval, 1 token, 2 window, 3 amplitude
+    int slot;
+    int unsigned first;
+    int unsigned last;
+    int unsigned m0;
+    bit start;
+    int group;
+  } event_t;
+
+  // Pulse placement as the scheduler does it, with G in 1/16 samples
+  task automatic schedule_slot(ref event_t events[$], input int slot, input longint g0_q4,
+                               input longint gri_q4, input int groups, input int npulses,
+                               input int spacing, input int track_pt, input int ntaps);
+    longint g_q4 = g0_q4;
+    for (int k = 0; k < groups; k++) begin
+      event_t ev;
+      longint last_due = 0;
+      ev = '{default: 0};
+      ev.slot = slot;
+      ev.group = k;
+      ev.kind = 1;
+      ev.time_n = g_q4 / 16;
+      ev.start = (k == 0);
+      events.push_back(ev);
+      for (int p = 0; p < npulses; p++) begin
+        longint t0_q4 = g_q4 + 16 * (p * spacing - track_pt);
+        longint first = t0_q4 / 16;
+        longint u_q6 = t0_q4 + FeDelayQ4;
+        longint m0 = u_q6 / 64 - 8;
+        ev = '{default: 0};
+        ev.slot = slot;
+        ev.group = k;
+        ev.kind = 0;
+        ev.first = int'(first);
+        ev.last = int'(first + 4 * ntaps - 1);
+        ev.time_n = first - 384;
+        events.push_back(ev);
+        ev.kind = 2;
+        ev.m0 = int'(m0);
+        ev.time_n = 4 * (m0 + 78) + 8;
+        last_due = ev.time_n;
+        events.push_back(ev);
+      end
+      ev = '{default: 0};
+      ev.slot = slot;
+      ev.group = k;
+      ev.kind = 3;
+      ev.time_n = last_due + 900;
+      events.push_back(ev);
+      g_q4 += gri_q4;
+    end
+  endtask
+
+  // Window spans of slot x, to count the R6 cases: a pulse of y starting inside x's window
+  // whose own window is issued after x's
+  task automatic run_collide();
+    event_t events[$];
+    int x = 3;
+    int y = 7;
+    int parts[4];
+    set_glb(8, 0);
+    send_commit(x, ctrl_word(1, 0, 8'h11, 8), 32'h5a5a_a5a5, xrate_word(48, 1, 1024));
+    send_commit(y, ctrl_word(1, 0, 8'h22, 8), 32'h3c3c_c3c3, xrate_word(48, 1, 900));
+    schedule_slot(events, x, 64'd16 * 5000 + 5, 64'd16 * 20000, 24, 8, 1000, 40, 64);
+    schedule_slot(events, y, 64'd16 * 5400 + 9, 64'd16 * 23130 + 3, 24, 8, 1000, 60, 64);
+    // stable order by time
+    foreach (events[i]) events[i].order = i;
+    events.sort() with (item.time_n * 4096 + item.order);
+    // R6 count from the schedule alone
+    foreach (events[i]) begin
+      if (events[i].kind == 2 && events[i].slot == x) begin
+        int unsigned lo = (events[i].m0 << 2) - FeDelay;
+        int unsigned hi = ((events[i].m0 + 78) << 2) + 3 - FeDelay;
+        foreach (events[k]) begin
+          if (events[k].kind == 2 && events[k].slot == y && k > i) begin
+            int unsigned yf = ((events[k].m0 + 8) << 2) - FeDelay;
+            if (yf - lo < hi - lo) seen_r6++;
+          end
+        end
+      end
+    end
+    foreach (events[i]) begin
+      // the second half of the run cancels
+      if (i == events.size() / 2) set_glb(8, 1);
+      case (events[i].kind)
+        0: send_interval(events[i].slot, events[i].first, events[i].last);
+        1: begin
+          bg_job_t jobs[$];
+          jobs.push_back(token_job(events[i].slot, events[i].start));
+          send_jobs(jobs);
+        end
+        2: send_window(events[i].slot, events[i].m0, 64);
+        default: begin
+          // x about 20 dB below y
+          int scale = (events[i].slot == y) ? 10 : 1;
+          parts[0] = scale * (900 + $urandom_range(100));
+          parts[1] = scale * (-400 + $urandom_range(50));
+          parts[2] = scale * (300 + $urandom_range(30));
+          parts[3] = scale * (200 + $urandom_range(30));
+          send_amp(events[i].slot, parts);
+        end
+      endcase
+    end
+  endtask
+
+  // Ratio and guard boundaries, one window at a time
+  task automatic run_ratio();
+    int parts [4];
+    int x = 1;
+    int y = 2;
+    set_glb(0, 0);
+    send_commit(x, ctrl_word(1, 0, 1, 4), 0, xrate_word(16, 0, 0));
+    send_commit(y, ctrl_word(1, 0, 2, 4), 0, xrate_word(16, 0, 0));
+    // P(x) = 256 with ratio 1.0: P(y) = 256 ties and does not blank, 257 blanks
+    parts = '{16, 0, 0, 0};
+    send_amp(x, parts);
+    send_interval(y, 4000, 4255);
+    parts = '{0, 0, 16, 0};
+    send_amp(y, parts);
+    send_window(x, 1000, 64);
+    parts = '{0, 0, 16, 1};
+    send_amp(y, parts);
+    send_window(x, 1000, 64);
+    // ratio 0 blanks any measured station, ratio 255 needs more than 254 times the power
+    send_commit(x, ctrl_word(1, 0, 1, 4), 0, xrate_word(0, 0, 0));
+    parts = '{0, 0, 0, 1};
+    send_amp(y, parts);
+    send_window(x, 1000, 64);
+    send_commit(x, ctrl_word(1, 0, 1, 4), 0, xrate_word(255, 0, 0));
+    parts = '{255, 0, 0, 0};
+    send_amp(y, parts);
+    send_window(x, 1000, 64);
+    parts = '{255, 1, 0, 0};
+    send_amp(y, parts);
+    send_window(x, 1000, 64);
+    // span edges with guard 0 and 20, and a 16-tap window
+    for (int guard = 0; guard <= 20; guard += 20) begin
+      set_glb(guard, 0);
+      for (int delta = -2; delta <= 2; delta++) begin
+        int unsigned lo = (1000 << 2) - FeDelay - guard;
+        int unsigned hi16 = ((1000 + 14 + 16) << 2) + 3 - FeDelay + guard;
+        send_interval(y, lo + 200, lo - 1 + delta);
+        send_interval(y, lo + 9000, lo + 9100);
+        send_window(x, 1000, 64);
+        send_interval(y, hi16 + delta, hi16 + 300);
+        send_interval(y, lo + 9000, lo + 9100);
+        send_window(x, 1000, 16);
+        send_window(x, 1000, 0);
+        send_window(x, 1000, 100);
+      end
+    end
+    // random ratios and powers
+    for (int i = 0; i < 300; i++) begin
+      send_commit(x, ctrl_word(1, 0, 1, 4), 0, xrate_word($urandom_range(255), 0, 0));
+      for (int k = 0; k < 4; k++) parts[k] = $urandom_range(2000) - 1000;
+      send_amp(x, parts);
+      for (int k = 0; k < 4; k++) parts[k] = ($urandom_range(2000) - 1000) * $urandom_range(20);
+      send_amp(y, parts);
+      send_interval(y, 4000 + $urandom_range(400), 4300 + $urandom_range(200));
+      send_window(x, 1000, $urandom_range(64));
+    end
+  endtask
+
+  // Second interferer, both pulses of one station, single source cancelled
+  task automatic run_second();
+    int parts[4];
+    set_glb(4, 1);
+    send_commit(1, ctrl_word(1, 0, 1, 2), 0, xrate_word(16, 1, 2000));
+    send_commit(2, ctrl_word(1, 0, 2, 2), 32'h0002_0001, xrate_word(16, 1, 3000));
+    send_commit(3, ctrl_word(1, 0, 3, 2), 0, xrate_word(16, 1, 1500));
+    parts = '{100, 0, 0, 0};
+    send_amp(1, parts);
+    parts = '{3000, -2000, 1000, 500};
+    send_amp(2, parts);
+    parts = '{-2500, 700, 0, -900};
+    send_amp(3, parts);
+    // one interferer: cancelled
+    send_interval(2, 4100, 4355);
+    send_window(1, 1000, 64);
+    // a second station overlapping: blanked
+    send_interval(3, 4200, 4455);
+    send_window(1, 1000, 64);
+    // the second station weaker than the ratio allows: cancelled again
+    send_commit(1, ctrl_word(1, 0, 1, 2), 0, xrate_word(100, 1, 2000));
+    parts = '{300, 0, 0, 0};
+    send_amp(1, parts);
+    parts = '{100, 0, 0, 0};
+    send_amp(3, parts);
+    send_window(1, 1000, 64);
+    // both pulses of slot 2 inside a wide guard: blanked
+    send_commit(1, ctrl_word(1, 0, 1, 2), 0, xrate_word(16, 1, 2000));
+    parts = '{100, 0, 0, 0};
+    send_amp(1, parts);
+    send_interval(2, 4400, 4655);
+    set_glb(200, 1);
+    send_window(1, 1000, 64);
+    // cancel not allowed on the window's slot: blanked
+    set_glb(4, 1);
+    send_interval(2, 9000, 9255);
+    send_commit(1, ctrl_word(1, 0, 1, 2), 0, xrate_word(16, 0, 2000));
+    send_window(1, 1100, 64);
+    // cancel enable off: blanked
+    send_commit(1, ctrl_word(1, 0, 1, 2), 0, xrate_word(16, 1, 2000));
+    set_glb(4, 0);
+    send_window(1, 1100, 64);
+    set_glb(4, 1);
+    send_window(1, 1100, 64);
+  endtask
+
+  // Same station id never blanks, a lost window and tokens pass unchanged
+  task automatic run_same_id();
+    int parts[4];
+    bg_job_t jobs[$];
+    set_glb(16, 1);
+    send_commit(4, ctrl_word(1, 0, 9, 8), 0, xrate_word(0, 1, 100));
+    send_commit(5, ctrl_word(1, 0, 9, 1), 0, xrate_word(0, 1, 100));
+    parts = '{1, 0, 0, 0};
+    send_amp(4, parts);
+    parts = '{30000, 30000, 30000, 30000};
+    send_amp(5, parts);
+    for (int i = 0; i < 20; i++) begin
+      send_interval(5, 4000 + 10 * i, 4255 + 10 * i);
+      send_window(4, 1000 + i, $urandom_range(64));
+    end
+    // the same pair with different ids blanks or cancels
+    send_commit(5, ctrl_word(1, 0, 10, 1), 0, xrate_word(0, 1, 100));
+    send_window(4, 1000, 64);
+    jobs.push_back(window_job(4, 1000, 64));
+    jobs[0].lost = 1;
+    jobs.push_back(token_job(4, 0));
+    jobs.push_back(token_job(5, 0));
+    send_jobs(jobs);
+  endtask
+
+  // Source slot disabled after its pulse was predicted, then enabled again
+  task automatic run_disable();
+    int parts[4];
+    set_glb(8, 1);
+    send_commit(1, ctrl_word(1, 0, 1, 8), 0, xrate_word(32, 1, 500));
+    send_commit(2, ctrl_word(1, 0, 2, 8), 32'hff00_00ff, xrate_word(32, 1, 700));
+    parts = '{200, 0, 0, 0};
+    send_amp(1, parts);
+    parts = '{4000, 100, -300, 2000};
+    send_amp(2, parts);
+    // mid-group: pulses 0 to 3 predicted, then the source is disabled
+    for (int p = 0; p < 4; p++) send_interval(2, 4000 + 1000 * p, 4255 + 1000 * p);
+    send_window(1, 1000 + 250 * 3, 64);
+    send_commit(2, ctrl_word(0, 0, 2, 8), 32'hff00_00ff, xrate_word(32, 1, 700));
+    send_window(1, 1000 + 250 * 3, 64);
+    send_window(1, 1000 + 250 * 2, 64);
+    // enabled again with a new start: the old intervals still only blank, new ones cancel
+    send_commit(2, ctrl_word(1, 0, 2, 8), 32'h0f0f_f0f0, xrate_word(32, 1, 700));
+    send_window(1, 1000 + 250 * 3, 64);
+    send_interval(2, 40000, 40255);
+    send_window(1, 9750, 64);
+    // a restart of an enabled slot restarts the pulse count
+    send_interval(2, 41000, 41255);
+    send_commit(2, ctrl_word(1, 1, 2, 3), 32'h0005_0002, xrate_word(32, 1, 700));
+    for (int p = 0; p < 7; p++) begin
+      send_interval(2, 50000 + 1000 * p, 50255 + 1000 * p);
+      send_window(1, 12250 + 250 * p, 64);
+    end
+    // start token of the source clears its amplitude: no interferer until it measures again
+    begin
+      bg_job_t jobs[$];
+      jobs.push_back(token_job(2, 1));
+      jobs.push_back(window_job(1, 12250 + 250 * 6, 64));
+      send_jobs(jobs);
+    end
+    send_amp(2, parts);
+    send_window(1, 12250 + 250 * 6, 64);
+  endtask
+
+  // Random settings, intervals, amplitudes and job bursts around one moving sample time
+  task automatic run_random(int steps);
+    int unsigned now = 32'hffff_0000 + $urandom_range(1000);
+    int parts[4];
+    int used = 6;
+    set_glb($urandom_range(64), 1);
+    for (int s = 0; s < used; s++) begin
+      send_commit(s, ctrl_word(1, 0, $urandom_range(3), $urandom_range(1, 16)), $urandom,
+                  xrate_word($urandom_range(64), $urandom_range(1), $urandom));
+    end
+    for (int i = 0; i < steps; i++) begin
+      int pick = $urandom_range(99);
+      int slot = $urandom_range(used - 1);
+      now += $urandom_range(40);
+      if (pick < 30) begin
+        int unsigned first = now + $urandom_range(600) - 300;
+        send_interval(slot, first, first + 4 * $urandom_range(1, 64) - 1);
+      end else if (pick < 45) begin
+        for (int k = 0; k < 4; k++) parts[k] = $urandom_range(65534) - 32767;
+        if ($urandom_range(3) == 0) for (int k = 0; k < 4; k++) parts[k] = parts[k] / 64;
+        send_amp(slot, parts);
+      end else if (pick < 85) begin
+        bg_job_t jobs[$];
+        int n = $urandom_range(1, 6);
+        for (int k = 0; k < n; k++) begin
+          int unsigned m0 = ((now + FeDelay) >> 2) - $urandom_range(60) + 20;
+          bg_job_t job = window_job($urandom_range(used - 1), m0, $urandom_range(70));
+          if ($urandom_range(9) == 0) job.lost = 1;
+          if ($urandom_range(7) == 0)
+            job = token_job($urandom_range(used - 1), $urandom_range(2) == 0);
+          if ($urandom_range(30) == 0) job.kind = bg_job_kind_e'(2'd2);
+          jobs.push_back(job);
+        end
+        send_jobs(jobs);
+      end else if (pick < 95) begin
+        int unsigned ctrl = ctrl_word(
+            $urandom_range(3) != 0, $urandom_range(3) == 0, $urandom_range(3), $urandom_range(0, 16)
+        );
+        send_commit(slot, ctrl, $urandom, xrate_word(
+                    $urandom_range(64), $urandom_range(3) != 0, $urandom));
+      end else begin
+        set_glb($urandom_range(300), $urandom_range(3) != 0);
+      end
+      if (i % 200 == 199) ready_percent = $urandom_range(20, 100);
+    end
+  endtask
+
+  // A long unbroken burst of jobs with back-pressure
+  task automatic run_burst();
+    bg_job_t jobs[$];
+    int parts[4];
+    set_glb(12, 1);
+    for (int s = 0; s < 32; s++) begin
+      send_commit(s, ctrl_word(1, 0, s % 7, 16), $urandom, xrate_word(8 + s, 1, 400 + s));
+      for (int k = 0; k < 4; k++) parts[k] = $urandom_range(20000) - 10000;
+      send_amp(s, parts);
+      send_interval(s, 4000 + 97 * s, 4255 + 97 * s);
+      send_interval(s, 4400 + 97 * s, 4655 + 97 * s);
+    end
+    for (int r = 0; r < 4; r++) begin
+      ready_percent = (r == 0) ? 100 : 30 + 20 * r;
+      jobs.delete();
+      for (int i = 0; i < 64; i++) begin
+        if (i % 9 == 0) jobs.push_back(token_job(i % 32, 0));
+        else jobs.push_back(window_job(i % 32, 1000 + 3 * i, 16 + i % 49));
+      end
+      send_jobs(jobs);
+      drain();
+    end
+  endtask
+
+  // Reset in mid-traffic, then every input offered in the first cycle after reset
+  task automatic run_reset();
+    int parts[4];
+    bg_job_t jobs[$];
+    run_random(300);
+    ready_percent = 30;
+    for (int i = 0; i < 6; i++) jobs.push_back(window_job(i, 1000 + i, 64));
+    fork
+      send_jobs(jobs);
+      begin
+        idle(3);
+        in_reset = 1;
+        rst_n = 0;
+      end
+    join_any
+    disable fork;
+    // the reset drops everything in flight
+    job_in_valid = 0;
+    cfg_valid = 0;
+    xint_valid = 0;
+    amp_valid = 0;
+    idle(3);
+    expected.delete();
+    model_reset();
+    @(negedge clk);
+    rst_n = 1;
+    in_reset = 0;
+    // first cycle after the release: nothing may be accepted
+    job_in_valid = 1;
+    job_in = window_job(0, 1000, 64);
+    cfg_valid = 1;
+    cfg = '{slot: 5'd0, word: BG_SW_CTRL, data: 32'h1, last: 1'b1};
+    xint_valid = 1;
+    xint = '{slot: 5'd1, first: 32'd4000, last: 32'd4255};
+    amp_valid = 1;
+    amp = '0;
+    #1;
+    if (job_in_ready || cfg_ready || xint_ready || amp_ready) begin
+      $error("%s: a ready is high in the first cycle after reset", NAME);
+      errors++;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    // second cycle: each transfer is taken once
+    if (!(job_in_ready && cfg_ready && xint_ready && amp_ready)) begin
+      $error("%s: a ready is low in the second cycle after reset", NAME);
+      errors++;
+    end
+    expected.push_back(model_job(job_in));
+    model_commit(0, 32'h1, 0, 0);
+    model_interval(1, 4000, 4255);
+    @(posedge clk);
+    @(negedge clk);
+    job_in_valid = 0;
+    cfg_valid = 0;
+    xint_valid = 0;
+    amp_valid = 0;
+    parts = '{0, 0, 0, 0};
+    model_amp(0, parts);
+    idle(8);
+    drain();
+    ready_percent = 100;
+    run_random(300);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------------------------
+  initial begin
+    automatic int unsigned seed = SEED;
+    void'($urandom(seed));
+    #1 rst_n = 0;
+    glb = '0;
+    cfg_valid = 0;
+    cfg = '0;
+    xint_valid = 0;
+    xint = '0;
+    amp_valid = 0;
+    amp = '0;
+    job_in_valid = 0;
+    job_in = '0;
+    feed_in_valid = 0;
+    feed_in = '0;
+    ctap = '0;
+    model_reset();
+    m_guard = 0;
+    m_cancel_en = 0;
+    idle(4);
+    rst_n = 1;
+    idle(2);
+    case (TEST)
+      "collide": run_collide();
+      "ratio":   run_ratio();
+      "second":  run_second();
+      "same_id": run_same_id();
+      "disable": run_disable();
+      "random":  run_random(4000);
+      "burst":   run_burst();
+      "reset":   run_reset();
+      default: begin
+        $error("%s: unknown test %s", NAME, TEST);
+        errors++;
+      end
+    endcase
+    drain();
+    idle(20);
+    // Coverage of the scenario itself, so that a test that decides nothing cannot pass
+    case (TEST)
+      "collide": begin
+        if (seen_r6 == 0 || seen_blank < 4 || (CancelBuilt && seen_cancel < 4)) begin
+          $error("%s: scenario too weak: r6 %0d blank %0d cancel %0d", NAME, seen_r6, seen_blank,
+                 seen_cancel);
+          errors++;
+        end
+      end
+      "second": begin
+        if (seen_multi < 2 || (CancelBuilt && seen_cancel < 2)) begin
+          $error("%s: scenario too weak: multi %0d cancel %0d", NAME, seen_multi, seen_cancel);
+          errors++;
+        end
+      end
+      "same_id": begin
+        if (seen_same_id < 20) begin
+          $error("%s: same-id overlaps %0d", NAME, seen_same_id);
+          errors++;
+        end
+      end
+      "disable": begin
+        if (seen_gone < 2 || (CancelBuilt && seen_cancel < 3)) begin
+          $error("%s: scenario too weak: gone %0d cancel %0d", NAME, seen_gone, seen_cancel);
+          errors++;
+        end
+      end
+      "random", "reset", "burst", "ratio": begin
+        if (seen_blank < 10 || (CancelBuilt && seen_cancel < 10 && (TEST == "random" || TEST == "reset"))) begin
+          $error("%s: scenario too weak: blank %0d cancel %0d", NAME, seen_blank, seen_cancel);
+          errors++;
+        end
+      end
+      default: ;
+    endcase
+    if (!CancelBuilt && seen_cancel != 0) begin
+      $error("%s: the reduced build cancelled", NAME);
+      errors++;
+    end
+    $display("%s: %0d jobs checked, blank %0d, cancel %0d, multi %0d, r6 %0d, clears %0d", NAME,
+             checked, seen_blank, seen_cancel, seen_multi, seen_r6, seen_clear);
+    if (errors == 0 && checked > 0) $display("PASS %s", NAME);
+    else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
+    $finish;
+  end
+
+  initial begin
+    #(10 * WatchdogCycles);
+    $display("FAIL %s watchdog", NAME);
+    $finish;
+  end
+
+endmodule

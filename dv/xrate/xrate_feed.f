@@ -1,0 +1,2 @@
+-f rtl/xrate.f
+dv/xrate/tb_xrate_feed.sv

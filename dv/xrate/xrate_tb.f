@@ -1,0 +1,11 @@
+-f rtl/xrate.f
+dv/xrate/tb_xrate.sv
+dv/xrate/tb_xrate_pair.sv
+dv/xrate/tb_xrate_ratio.sv
+dv/xrate/tb_xrate_second.sv
+dv/xrate/tb_xrate_same_id.sv
+dv/xrate/tb_xrate_disable.sv
+dv/xrate/tb_xrate_random.sv
+dv/xrate/tb_xrate_burst.sv
+dv/xrate/tb_xrate_reset.sv
+dv/xrate/tb_xrate_random_seed2.sv
