@@ -15,7 +15,11 @@ ops=('==@!=' '!=@==' '&&@||' '||@&&' ' + @ - ' ' - @ + ' '>=@>' ' < @ <= ' "1'b1
 candidates() {
   # design lines only: the assertion block at the end of each module is left out
   for f in rtl/"$unit"/*.sv; do
-    awk -v f="$f" '/`ifndef SYNTHESIS/ { skip = 1 } /`endif/ { skip = 0 } !skip { print f ":" FNR ":" $0 }' "$f"
+    # and so are concurrent assertions outside that block, up to the line that closes them
+    awk -v f="$f" '/`ifndef SYNTHESIS/ { skip = 1 } /`endif/ { skip = 0 }
+      /(assert|assume|cover)[ \t]+property/ { prop = 1 }
+      prop { if ($0 ~ /\);[ \t]*$/) prop = 0; next }
+      !skip { print f ":" FNR ":" $0 }' "$f"
   done | grep -v -E ':[0-9]+:\s*(//|$|`|import|localparam|parameter|input|output|logic|typedef|end|begin|module|endmodule|\)|\()' |
     grep -v -E 'rst_ni|\$error|\$fatal|assert|assume|cover' || true
 }

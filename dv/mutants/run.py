@@ -81,7 +81,7 @@ def prove(row, args):
     if not job.exists():
         return None
     work = ROOT / "build" / "mutants" / row["id"]
-    text = job.read_text().format(pkg=ROOT / "rtl" / "bg_pkg.sv", gold=ROOT / row["file"],
+    text = job.read_text().format(root=ROOT, pkg=ROOT / "rtl" / "bg_pkg.sv", gold=ROOT / row["file"],
                                   gate=work / row["file"])
     (work / "proof").mkdir(exist_ok=True)
     (work / "proof" / "job.eqy").write_text(text)
