@@ -620,7 +620,7 @@ acquisition setting below, so later writes take effect at the next START.
    * - 0x524
      - ``HANDOFF_LEAD``
      - RW
-     - [23:0] lead in samples between now and the handed-off start (2,000)
+     - [23:0] lead in samples between now and the handed-off start (2,200)
    * - 0x528
      - ``HANDOFF_STATUS``
      - RO
@@ -677,6 +677,13 @@ The handoff sequence is:
    bit 10 (HANDOFF_REFUSED).
 
 The projection takes at most 100 cycles, during which the command is busy.
+
+``now`` lags the sample index by less than 100 samples: a 62.5 kHz sample is
+complete 15 samples after its first one and leaves the front end after its
+acquisition delay, and the projection and the shadow writes take a few
+samples more. ``HANDOFF_LEAD`` must therefore be at least ``START_LEAD`` plus
+100, or the start can land inside ``START_LEAD`` and the commit is refused.
+The reset values (2,200 and 2,000) leave 200 samples.
 
 .. list-table:: Outcomes where acquisition requests meet
    :header-rows: 1
@@ -900,7 +907,7 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - filter and hysteresis, ECD section
    * - 14
      - ``ECD_EXP``
-     - expected ECD, ECD section
+     - expected ECD and SNR gate, ECD section
    * - 15
      - ``XRATE``
      - [7:0] RATIO, blanking ratio in 2^-4, [8] CANCEL_ALLOWED,

@@ -145,7 +145,7 @@ struct Model {
     for (uint32_t a = 0x480; a < 0x500; a += 4) add(a, 0, 0, Kind::kHw);
     for (uint32_t a = 0x500; a <= 0x510; a += 4) add(a, 0, 0, Kind::kHw);
     add(0x520, 0, 0, Kind::kWo);
-    add(0x524, 0xFFFFFF, 2000, Kind::kRw);
+    add(0x524, 0xFFFFFF, 2200, Kind::kRw);
     add(0x528, 0, 0, Kind::kHw);
     // Notch bank
     add(0x600, 0xF1, 0, Kind::kRw, 1);

@@ -195,7 +195,7 @@ module bg_host_acq
       pulses_q <= '0;
       spacing_q <= '0;
       tap_q <= '0;
-      lead_q <= 24'd2000;
+      lead_q <= 24'd2200;
       start_q <= 1'b0;
       stop_q <= 1'b0;
       rearm_q <= 1'b0;
