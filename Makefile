@@ -62,3 +62,14 @@ synth: check-tools
 	mkdir -p $(SYNTH_DIR)
 	$(PYTHON) syn/flatten.py --synthesis $(LIST) $(DEFINES) > $(SYNTH_DIR)/files.f
 	$(call SYNTH_RUN,$(TOP),$(SYNTH_DIR)/files.f,$(SDC),$(SYNTH_DIR),$(MACRO_LIBS))
+
+# Every unit alone, then the top, each at the slow corner; prints one line per synthesis
+UNITS := tbase fe notch sched xrate corr acq track ppm ecd host
+.PHONY: synth-all
+synth-all: check-tools
+	@for u in $(UNITS); do \
+	  $(MAKE) --no-print-directory synth TOP=bg_$$u LIST=rtl/$$u.f >/dev/null 2>&1 || { echo "bg_$$u: synthesis failed"; exit 1; }; \
+	  grep -h 'FLOW-040' build/synth/$(BUILD)/bg_$$u/synth.log | sed "s/^Note: \[FLOW-040\]/bg_$$u:/" || { echo "bg_$$u: no timing line"; exit 1; }; \
+	done
+	@$(MAKE) --no-print-directory synth >/dev/null 2>&1 || { echo "bg_top: synthesis failed"; exit 1; }
+	@grep -h 'FLOW-040' build/synth/$(BUILD)/bg_top/synth.log | sed 's/^Note: \[FLOW-040\]/bg_top:/' || { echo "bg_top: no timing line"; exit 1; }

@@ -51,6 +51,12 @@ def load(suites, only):
             if only and not re.search(only, test.name):
                 continue
             tests.append(test)
+    # build folders and the known-failures list go by name, so a name may appear once in all suites
+    seen = {}
+    for test in tests:
+        if test.name in seen:
+            raise SystemExit(f"test name {test.name} is in both {seen[test.name]} and {test.suite}")
+        seen[test.name] = test.suite
     return tests
 
 
