@@ -125,8 +125,28 @@ commits a slot before enabling it.
      - ``HYST``
      - hysteresis ``H``, unsigned, 0.25 ns
 
-``ECD_EXP`` (shadow word 14) holds the expected ECD ``E`` in [15:0], signed,
-in 0.25 ns. Bits [31:16] are ignored.
+.. list-table:: ``ECD_EXP`` word (shadow word 14)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - bits
+     - field
+     - meaning
+   * - [15:0]
+     - ``E``
+     - expected ECD, signed, 0.25 ns
+   * - [23:16]
+     - ``SMIN``
+     - SNR gate threshold, signed, 0.5 dB
+   * - [24]
+     - ``SG``
+     - SNR gate on: the fit counts only when the header's ``snr`` is at least
+       ``SMIN * 128`` (2^-8 dB)
+   * - [31:25]
+     - reserved
+     - ignored
+
+With ``SG`` 0 the word acts as the expected ECD alone.
 
 Settings for the standard pulse are given under Choice of weights, filter and
 hysteresis below.
@@ -239,7 +259,11 @@ Without this step the fit would see the envelope up to 4 samples off its
 linearisation point, and its bias would change with ``sub``.
 
 The aligned points ``x[0]`` to ``x[15]`` of the group are kept for the
-second pass.
+second pass. Points of four groups are kept, one row each, written and read
+in group order. A group is admitted only while fewer than four groups lie
+between their first beat and the group pipeline (see Latency and
+throughput), so a group's row is never overwritten before the second pass has
+read it, even when groups arrive back to back.
 
 First pass
 ~~~~~~~~~~
@@ -255,8 +279,8 @@ flag (set when the quotient is ``2^16`` or more, or the divisor is 0). The
 shift ``p`` (delay points, -3 to 3) is
 
 * 0 when ``a1 <= 0``;
-* 3 when ``a1 > 0``, the quotient overflowed and ``b1 >= 0``, and -3 when
-  ``b1 < 0``;
+* 3 when ``a1 > 0``, the quotient overflowed and ``b1 >= 0``;
+* -3 when ``a1 > 0``, the quotient overflowed and ``b1 < 0``;
 * otherwise, with ``t1 = q1`` for ``b1 >= 0`` and ``t1 = -q1`` for ``b1 < 0``
   (2^-12 samples), ``p = clamp(floor((t1 + 2^13) / 2^14), -3, 3)``.
 
@@ -288,7 +312,9 @@ these hold:
 
 * the group is not coast;
 * ``a > 0`` and ``floor(log2 a) >= AMIN``;
-* the second quotient did not overflow (``4 |b| < a``).
+* the second quotient did not overflow (``4 |b| < a``);
+* ``SG`` is 0, or the header's ``snr`` (signed, 2^-8 dB) is at least
+  ``SMIN * 128``.
 
 A group whose fit does not count is handled like a coast group by the filter
 and the cycle choice, and its record has the no-measurement flag. A coast
@@ -343,12 +369,12 @@ Reading range
 One pass alone is linear in ``tau`` only near zero, and further out the
 curvature of ``s`` bends the reading. The second pass is linearised about
 ``4 p`` instead. For the standard template and the recommended weights below,
-noise-free delays of -15, -10, 0, +10 and +15 samples read as -15.5, -10.4,
--0.3, +9.6 and +14.5, against an overflow, -12.9, -0.3, +7.6 and +10.3 for one
-pass alone. The constant -0.3 comes from rounding the weights to 16 bits.
+noise-free delays of -15, -10, 0, +10 and +15 samples read as -15.4, -10.3,
+-0.2, +9.7 and +14.6, against an overflow, -12.2, -0.2, +7.9 and +10.7 for one
+pass alone. The constant -0.2 comes from rounding the weights to 16 bits.
 Around it every delay from -15 to +15 reads within 0.3 samples, except from
-+12 to +14, where ``4 p`` falls up to 6 samples short of the delay and the
-reading up to 0.8 samples short. The reading rises with the delay throughout,
++12 to +13.5, where ``4 p`` falls up to 5.5 samples short of the delay and the
+reading up to 0.6 samples short. The reading rises with the delay throughout,
 so a slot one carrier cycle early or late reads its error within 0.1 samples
 of the reading on the right cycle.
 
@@ -363,26 +389,64 @@ A sky wave ``D`` samples after the ground wave adds ``c R(t - D)`` to the
 points, with ``c`` up to its relative amplitude times the cosine of its phase.
 At ``D`` 37.5 samples and relative amplitude 0.5 the plain fit reads from -21
 to +9 samples depending on the sky wave's phase, more than a cycle, and no
-filter averages that away. The shape ``R(t - D)`` is therefore given to the fit
+filter averages that away. A shape ``R(t - D0)`` is therefore given to the fit
 as a column to ignore. That costs noise: over 16 groups of 8 pulses at a
 per-pulse SNR of 0 dB in each loop (the loops combined at 45 degrees) the plain
-fit of points 3 to 12 has 1.96 samples RMS, and the same fit with the sky-wave
-column 4.05 samples.
+fit of points 3 to 12 has 1.96 samples RMS, and the same fit with one ignored
+column 4.05 samples at ``D0`` 37.5.
 
 The noise on the 16 points is nearly common to all of them, because every
 point sums nearly the same samples. A fit weighted by the inverse noise
-covariance ``C`` recovers part of the loss (3.19 samples), but its weights
-cancel each other so finely that 16-bit weights cannot hold them. We use
-``(C + 10^-4 I)^-1`` instead, with ``C`` scaled to a mean diagonal of 1, which
-keeps the rounding bias at 0.3 samples and gives 3.28 samples.
+covariance ``C`` recovers part of the loss, but its weights cancel each other so
+finely that 16-bit weights cannot hold them. We use ``(C + 10^-4 I)^-1``
+instead, with ``C`` scaled to a mean diagonal of 1, which keeps the rounding
+bias at 0.2 samples.
 
-The recommended weights therefore use points 3 to 12, the weighting above and
-one ignored column at ``D`` 37.5 samples, the leading-edge sky wave of the
-cycle-identification requirement. A sky wave at another delay leaves a bias:
-for an in-phase sky wave of relative amplitude 0.5 at 30, 45 and 60 samples it
-is about 1.5, 3.6 and 7.9 samples at worst. The weights below are for the
-standard pulse through the front end, a 64-tap template and ``TRACK_PT`` 30,
-and ``dv/ecd/ecd_float.py`` prints them, with ``K0 = 2^28``.
+One ignored column removes the bias only at its own delay. The recommended
+weights put it at ``D0`` 45 samples, inside the leading edge (the envelope
+peaks 65 samples after the pulse starts), and their noise is 2.99 samples. For
+an in-phase or anti-phase sky wave of relative amplitude 0.5 the noise-free
+reading of a slot on the right cycle is then
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``D``, samples
+     - 10
+     - 20
+     - 30
+     - 37.5
+     - 45
+     - 55
+     - 65
+   * - in phase
+     - +2.7
+     - +4.1
+     - +3.6
+     - +1.3
+     - -0.2
+     - -2.9
+     - -4.2
+   * - anti-phase
+     - -5.1
+     - -4.3
+     - -2.7
+     - -2.0
+     - -0.1
+     - +1.6
+     - +2.5
+
+so a strong sky wave from 10 to 25 samples, or beyond 60, can hold a slot
+within a cycle of the band edge, or over it, without any noise. Two ignored
+columns (30 and 50 samples) keep that bias within 2.7 samples over the whole
+range, but raise the noise to 7.2 samples, which at 0 dB loses far more
+cycles than the bias does. The cycle-identification requirement places its
+sky wave inside the leading edge without fixing the delay, so the figures
+below are given for delays across it.
+
+The weights below are for the standard pulse through the front end, a 64-tap
+template and ``TRACK_PT`` 30, and ``dv/ecd/ecd_float.py`` prints them, with
+``K0 = 2^28``.
 
 .. list-table::
    :header-rows: 1
@@ -399,60 +463,101 @@ and ``dv/ecd/ecd_float.py`` prints them, with ``K0 = 2^28``.
      - 11
      - 12
    * - ``W0``
-     - 5317
-     - -1508
-     - -6552
-     - -7613
-     - -3877
-     - 3487
-     - 11142
-     - 13920
-     - 5611
-     - -19967
+     - 3917
+     - -587
+     - -4631
+     - -6091
+     - -3775
+     - 1904
+     - 8540
+     - 11743
+     - 5591
+     - -16538
    * - ``W1``
-     - 3235
-     - -1020
-     - -4077
-     - -4682
-     - -2449
-     - 1842
-     - 6222
-     - 7804
-     - 3297
-     - -10395
+     - 2811
+     - -600
+     - -3444
+     - -4353
+     - -2670
+     - 1177
+     - 5515
+     - 7537
+     - 3678
+     - -9841
 
 Every other weight is 0.
 
-With 3.3 samples of noise over 16 groups, one group alone has about 13 samples,
+With 3 samples of noise over 16 groups, one group alone has about 12 samples,
 more than a cycle, and its errors have heavy tails because ``a`` is noisy too.
 Two rules keep that noise from choosing cycles. A second-pass quotient of 16
 samples or more does not count, which drops the worst groups without moving
 the mean much. And ``K`` is 4: the filter is a running mean of the first 16
 counted groups and no decision is taken before that. In the study below ``K``
-5 and ``K`` 3 both did worse (6.3 and 5.8 wrong cycles in 50 at ``HYST``
-0.5 us, against 3.0 for ``K`` 4). The hysteresis is 0.75 us (``HYST`` 3,000).
-It must stay above ``40000 * 2^-K'`` (0.625 us), or a late update could undo a
-shift, and each further microsecond costs about 0.7 wrong cycles in 50.
+5 and ``K`` 3 both did worse (6.3 and 5.8 wrong cycles in 50 against 3.0 for
+``K`` 4, with the ignored column at 37.5 samples). The hysteresis is 0.75 us
+(``HYST`` 3,000). It must stay above ``40000 * 2^-K'`` (0.625 us), or a late
+update could undo a shift, and each further microsecond costs about 0.7
+wrong cycles in 50.
+
+A slot without a station must not count its groups at all: noise alone gives
+``a > 0`` and a small quotient often enough that the filter fills and slips
+the cycle. ``AMIN`` cannot tell, because ``a`` scales with the station's
+amplitude, so the SNR gate does it. The header's ``snr`` for noise alone is
+about ``10 log10(1/N) - SNR_OFS / 4`` dB (-9 dB for 8 pulses), and for a station at the requirement's 0 dB per
+pulse in each loop about +3 dB plus the processing gain that ``SNR_OFS`` does
+not remove. ``SMIN`` -6 (-3 dB) lies between the two with 6 dB to spare on
+either side when ``SNR_OFS`` is 0 or the full processing gain.
 
 For the standard pulse the settings are therefore ``K`` 4, ``EN`` 1, ``NW`` 8
 (both loops alike), ``AMIN`` 0 and ``HYST`` 3,000, so the ``ECD`` word is
-``0x0BB8_0114``.
+``0x0BB8_0114``, and ``ECD_EXP`` has ``SG`` 1 and ``SMIN`` -6, that is
+``0x01FA_0000`` plus the expected ECD in [15:0].
 
 ``dv/ecd/ecd_float.py`` runs this section's arithmetic in floating point on
 modelled points: the correlation of the standard pulse through the front end
-with a sky wave at 37.5 samples, relative amplitude 0.5 and random phase, noise
-of the exact covariance at 0 dB per pulse in each loop, slots started on the
-right cycle or one cycle either side, 48 groups, and a carrier loop that sits
-at its noise-free lock point. In 50 trials (seed 1) it finds 50 right cycles
-and an ECD RMS error of 1.9 us. Over 50 such sets of 50 trials it finds 3.2
-wrong cycles per 50 on average, 10 of the 50 sets reach 49 right cycles, and
-the mean ECD RMS error is 2.2 us. The arithmetic before the second pass, with
-the plain fit of points 0 to 8 and ``HYST`` 1 us, gives 26.8 wrong cycles per
-50 and 3.4 us in the same study. The ECD error is close to the noise bound of
-the SNR section, and the 0.6 us target is below it. The script models the
-points directly rather than from ADC samples, so its figures are not the
-measurement of the requirement, which the top-level cycle-identification test
-makes.
+with a sky wave of relative amplitude 0.5 and random phase, noise of the exact
+covariance at 0 dB per pulse in each loop, slots started on the right cycle or
+one cycle either side, 48 groups, and a carrier loop that sits at its
+noise-free lock point. It does not model the SNR gate. With the sky wave at
+37.5 samples it finds, in 50 trials (seed 1), 49 right cycles and an ECD RMS
+error of 2.2 us, and over 50 such sets of 50 trials 3.1 wrong cycles per 50 on
+average, with 9 of the 50 sets reaching 49 right cycles and a mean ECD RMS
+error of 2.3 us. Over 20 sets each, the mean number of wrong cycles per 50 is
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``D``, samples
+     - 10
+     - 20
+     - 30
+     - 37.5
+     - 45
+     - 55
+     - 65
+   * - recommended
+     - 3.6
+     - 6.5
+     - 5.4
+     - 2.8
+     - 2.4
+     - 2.1
+     - 3.6
+   * - one pass, plain
+     - 11.3
+     - 19.3
+     - 24.4
+     - 26.3
+     - 25.2
+     - 25.1
+     - 23.8
+
+where "one pass, plain" is a single pass with the plain fit of points 0 to 8
+and ``HYST`` 1 us, for comparison. The ECD RMS error lies between 2.1 and 2.6 us at every
+delay, close to the noise bound of the interface specification's SNR section,
+and the 0.6 us target is below that bound. The script models the points
+directly rather than from ADC samples, so its figures are not the measurement
+of the requirement, which the top-level cycle-identification test makes.
 
 Group pipeline
 --------------
@@ -691,8 +796,9 @@ pipeline.
 The dot products are accumulated in two halves of 26 bits, one stage apart,
 so that no carry runs the full 52 bits in one cycle, and the sample period's
 product is formed from two partial products in separate stages. Synthesis of
-``bg_ecd`` alone at the slow corner then meets 3,125 ps with the divider's
-restoring step as the latest path.
+``bg_ecd`` alone at the slow corner then meets 3,125 ps, with about 50 ps to
+spare in its estimate after trading the rest for area, and the interpolation
+product of the point pipeline as the latest path.
 
 ``bg_track`` sends a group at most every 180 cycles or so, so ``bg_ecd`` never
 holds it back. For 32 slots whose groups end together, our share of the chain
@@ -709,7 +815,7 @@ group order, each exactly once. A stalled ``bg_sched`` eventually stops
 Reset
 -----
 
-The slot state (43 bits per slot) and the two settings words (32 and 16 bits
+The slot state (43 bits per slot) and the two settings words (32 and 25 bits
 kept per slot) sit in three library two-port RAMs of 32 words, which are small
 enough to be flop arrays. The points kept for the second pass (four groups of 16
 words of 32 bits) are flops as well.
@@ -730,8 +836,10 @@ The tests in ``dv/ecd`` drive the unit with groups made by a pulse generator
 (random amplitude, delay, carrier phase, ``sub`` and noise), with pure noise,
 with random full-scale points and with coast groups. The generator's in-phase
 shape is the standard pulse ``s(t) = r^2 exp(2 (1 - r))`` with
-``r = (t + 30) / 65`` (zero for ``t <= -30``), and the testbench fits points 3
-to 12 with plain least-squares weights computed from it. A C++ model written
+``r = (t + 30) / 65`` (zero for ``t <= -30``), and the testbench computes plain
+least-squares weights from it, for points 3 to 12 in ``ecd_slip``,
+``ecd_range`` and ``ecd_burst`` and for points 1 to 8 (or random weights) in
+the others. A C++ model written
 from this section computes every record and update, and the testbench
 compares them bit for bit, the time-step flag included.
 
@@ -746,7 +854,8 @@ compares them bit for bit, the time-step flag included.
        delays in the header, pulse delays from -16 to +16 samples, DIV and
        increment (saturating values included), beat gaps, update
        backpressure, time-base events, start bits and coast groups (with and
-       without points); every shift from -3 to 3 at least five times; 60
+       without points), the SNR gate on about half the slots with random
+       thresholds; every shift from -3 to 3 at least five times; 60
        groups built so that every rounding step lands on its half-way point,
        and 8 whose first delay lies exactly half a point from a whole point or
        beyond the clamp; then a 2,000-cycle update stall that must stop the
@@ -768,7 +877,10 @@ compares them bit for bit, the time-step flag included.
        -9.7 with noise) must slip once by the right cycle at the first
        settled group and then read the residual; a coast group and a
        time-base step after the correction change neither the filter nor the
-       cycle, the step is flagged once, and a start bit clears both
+       cycle, the step is flagged once, and a start bit clears both; the SNR
+       gate: a header SNR exactly on ``SMIN * 128`` counts, one step below
+       does not, and 12 groups below it leave filter and cycle alone, while
+       the same groups count with ``SG`` 0
    * - ``ecd_notch``
      - pairs of equal groups without and with notch delays in the header for
        several ``NW``: the ECD moves by the weighted excess, the carrier TOA
@@ -789,4 +901,5 @@ Planted faults on a copy of the RTL were each caught: the shift held at 0
 (``ecd_range``), the rounding constant of the shift (``ecd_rand``, by the
 half-point groups), the upper clamp of the moved index, the low-half carry of
 the accumulation and the overflow shift (``ecd_rand``), the shift's weight in
-the delay (``ecd_range``) and the notch delays taken as 0 (``ecd_notch``).
+the delay (``ecd_range``), the notch delays taken as 0 (``ecd_notch``), and
+the SNR gate held open or its compare made strict (``ecd_range``).

@@ -171,17 +171,20 @@ def main():
     parser.add_argument("--seeds", type=int, default=1, help="repeat with this many seeds")
     parser.add_argument("--k", type=int, default=4, help="filter exponent K")
     parser.add_argument("--hyst", type=float, default=0.75, help="hysteresis, us")
+    parser.add_argument("--sky", type=float, nargs="+", default=[37.5], help="sky-wave delays, samples")
     parser.add_argument("--sweep", action="store_true", help="compare weights, filters and hysteresis")
     args = parser.parse_args()
     model = Model()
 
     configs = {
-        "plain fit points 0-8 (before)": (0, 8, (), None),
+        "plain fit points 0-8": (0, 8, (), None),
         "plain fit points 3-12": (3, 12, (), None),
         "plain 3-12, sky column 37.5": (3, 12, (37.5,), None),
         "weighted 3-12, sky column 37.5": (3, 12, (37.5,), 1e-4),
+        "weighted 3-12, sky column 45": (3, 12, (45.0,), 1e-4),
+        "weighted 3-12, sky columns 30 and 50": (3, 12, (30.0, 50.0), 1e-4),
     }
-    chosen = "weighted 3-12, sky column 37.5"
+    chosen = "weighted 3-12, sky column 45"
     w0, w1, k0 = model.weights(*configs[chosen])
     print(f"recommended weights ({chosen}), K0 = 2^{int(np.log2(k0))}")
     print("  W0:", " ".join(str(int(v)) for v in w0))
@@ -197,7 +200,7 @@ def main():
             x = 8 * 1200.0 * model.shape(T_POINT[None, :] - np.array([-15, -10, -5, 0, 5, 10, 15.0])[:, None])
             reads.append(" ".join(f"{v:+6.1f}" for v in fit_many(x, ww0, ww1, passes)))
         sky = []
-        for delay in (30.0, 37.5, 45.0, 60.0):
+        for delay in (10.0, 20.0, 30.0, 37.5, 45.0, 55.0, 65.0):
             x = 8 * 1200.0 * (model.shape(T_POINT)[None, :] + np.array([[0.5], [-0.5]]) * model.shape(T_POINT - delay)[None, :])
             sky.append("{:.0f}: {:+.1f} {:+.1f}".format(delay, *fit_many(x, ww0, ww1)))
         print(f"{name}: noise {noise:.2f} samples RMS per 16 groups")
@@ -209,11 +212,11 @@ def main():
     pts = np.arange(3, 13)
     shape = model.exact_shape(T_POINT)
     slope = (model.exact_shape(T_POINT + 0.01) - model.exact_shape(T_POINT - 0.01)) / 0.02
-    m = np.stack([shape[pts], -slope[pts], model.exact_shape(T_POINT - 37.5)[pts]], 1)
+    m = np.stack([shape[pts], -slope[pts], model.exact_shape(T_POINT - 45.0)[pts]], 1)
     cinv = np.linalg.inv(cov[np.ix_(pts, pts)])
     exact = np.linalg.solve(m.T @ cinv @ m, m.T @ cinv)[1]
     noise = np.sqrt(exact @ cov[np.ix_(pts, pts)] @ exact) / (8 * 1200.0) / 4
-    print(f"exact weighted fit 3-12, sky column 37.5, unrounded: noise {noise:.2f} samples RMS per 16 groups")
+    print(f"exact weighted fit 3-12, sky column 45, unrounded: noise {noise:.2f} samples RMS per 16 groups")
 
     runs = []
     if args.sweep:
@@ -225,25 +228,32 @@ def main():
                         runs.append((name, ww0, ww1, passes, k, hyst))
     else:
         runs.append((chosen, w0, w1, 2, args.k, args.hyst))
-        before = configs["plain fit points 0-8 (before)"]
-        bw0, bw1, _ = model.weights(*before)
-        runs.append(("plain fit points 0-8 (before)", bw0, bw1, 1, 4, 1.0))
-    print(f"{args.trials} trials, {args.groups} groups of 8 pulses, {args.snr:+.1f} dB per pulse, "
-          f"sky wave 37.5 samples at 0.5, random phase, start -1, 0 or +1 cycle")
-    for name, ww0, ww1, passes, k, hyst in runs:
-        seeds = range(args.seed, args.seed + args.seeds)
-        results = [run(model, ww0, ww1, passes, k, hyst, args.trials, args.groups, seed,
-                       args.snr, 37.5, 0.5) for seed in seeds]
-        first = results[0]
-        text = f"  {name:32s} passes {passes} K {k} HYST {hyst:.2f} us: seed {args.seed}: " \
-               f"{first[0]:2d} of {args.trials} right cycle, ECD RMS {first[1]:.2f} us"
-        if args.seeds > 1:
-            good = sum(r[0] * 50 >= 49 * args.trials for r in results)
-            wrong = np.mean([args.trials - r[0] for r in results])
-            rms = np.mean([r[1] for r in results])
-            print("    per seed:", " ".join(f"{r[0]}/{r[1]:.2f}" for r in results))
-            text += f"; {args.seeds} seeds: {good} meet 49 of 50, mean wrong {wrong:.2f}, mean RMS {rms:.2f} us"
-        print(text)
+        plain = configs["plain fit points 0-8"]
+        bw0, bw1, _ = model.weights(*plain)
+        runs.append(("plain fit points 0-8", bw0, bw1, 1, 4, 1.0))
+    for sky_delay in args.sky:
+        print(f"{args.trials} trials, {args.groups} groups of 8 pulses, {args.snr:+.1f} dB per pulse, "
+              f"sky wave {sky_delay} samples at 0.5, random phase, start -1, 0 or +1 cycle")
+        for run_args in runs:
+            report(model, args, run_args, sky_delay)
+
+
+def report(model, args, run_args, sky_delay):
+    name, ww0, ww1, passes, k, hyst = run_args
+    seeds = range(args.seed, args.seed + args.seeds)
+    results = [run(model, ww0, ww1, passes, k, hyst, args.trials, args.groups, seed, args.snr,
+                   sky_delay, 0.5) for seed in seeds]
+    first = results[0]
+    text = (f"  {name:36s} passes {passes} K {k} HYST {hyst:.2f} us: seed {args.seed}: "
+            f"{first[0]:2d} of {args.trials} right cycle, ECD RMS {first[1]:.2f} us")
+    if args.seeds > 1:
+        good = sum(r[0] * 50 >= 49 * args.trials for r in results)
+        wrong = np.mean([args.trials - r[0] for r in results])
+        rms = np.mean([r[1] for r in results])
+        print("    per seed:", " ".join(f"{r[0]}/{r[1]:.2f}" for r in results))
+        text += (f"; {args.seeds} seeds: {good} meet 49 of 50, mean wrong {wrong:.2f}, "
+                 f"mean RMS {rms:.2f} us")
+    print(text)
 
 
 if __name__ == "__main__":

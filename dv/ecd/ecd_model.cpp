@@ -172,7 +172,10 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   int amin = (int)((word >> 10) & 63);
   int64_t hyst = (word >> 16) & 0xFFFF;
   int64_t expect = sext(st.expect, 16);
-  bool counts = !coast && !fail && a > 0 && log2_floor((uint64_t)a) >= amin;
+  bool gate = (st.expect >> 24) & 1;
+  int64_t smin = sext(st.expect >> 16, 8);
+  bool snr_ok = !gate || sext((uint64_t)(uint32_t)snr, 16) >= smin * 128;
+  bool counts = !coast && !fail && a > 0 && log2_floor((uint64_t)a) >= amin && snr_ok;
   int64_t tau12 = (int64_t)shift_pts * (1 << 14) + ((b < 0) ? -qd : qd);
   last_tau12 = tau12;
   last_counts = counts;

@@ -271,6 +271,11 @@ module tb_ecd_env #(
     cfg_valid = 1'b0;
   endtask
 
+  // ECD_EXP with the SNR gate: expected ECD, threshold in 0.5 dB and gate bit
+  task automatic set_gate(int slot, int expect_ecd, int smin, bit gate);
+    write_cfg(slot, 14, (expect_ecd & 32'hFFFF) | ((smin & 32'hFF) << 16) | (int'(gate) << 24));
+  endtask
+
   task automatic set_slot(int slot, int k, int en, int nw, int amin, int hyst, int expect_ecd);
     write_cfg(slot, 13, (hyst << 16) | (amin << 10) | (nw << 5) | (en << 4) | k);
     write_cfg(slot, 14, expect_ecd & 32'hFFFF);

@@ -8,6 +8,11 @@ module tb_ecd_rand;
     for (int s = 0; s < 32; s++) begin
       env.set_slot(s, $urandom_range(10), $urandom_range(1), $urandom_range(20), $urandom_range(24),
                    $urandom_range(8000), int'($urandom_range(60000)) - 30000);
+      // SNR gate on about half the slots, random threshold and upper bits
+      if ($urandom_range(1) == 1) begin
+        env.write_cfg(s, 14, int'($urandom_range(60000)) - 30000 & 32'hFFFF | $urandom_range(255
+                      ) << 16 | 1 << 24 | $urandom_range(127) << 25);
+      end
     end
   endtask
 

@@ -156,6 +156,56 @@ module tb_ecd_range;
     end
   endtask
 
+  // SNR gate: groups whose header SNR (-9.6 dB, about what noise alone reads) lies below SMIN
+  // (-3 dB) never count, so the filter and the cycle stay; without the gate the same groups count
+  task automatic snr_gate();
+    tb_ecd_pkg::item_t it;
+    int counted;
+    env.set_slot(Slot + 2, 0, 1, 8, 0, Hyst, 0);
+    env.set_gate(Slot + 2, 0, -6, 1);
+    shifted = 0;
+    it = env.make_item(Slot + 2, ++seq, 1, 0, 1.0e7, 0.3, 0.0);
+    it.hdr.snr = 16'sd768;
+    env.send_group(it, 0);
+    env.drain(2000);
+    if (env.rec_flag(Slot + 2, 7)) begin
+      $display("ERROR: SNR gate: a group at +3 dB did not count");
+      env.errors++;
+    end
+    // Exactly on the threshold counts, one step below does not
+    for (int below = 0; below <= 1; below++) begin
+      it = env.make_item(Slot + 2, ++seq, 0, 0, 1.0e7, 0.3, 0.0);
+      it.hdr.snr = -16'sd768 - 16'(below);
+      env.send_group(it, 0);
+      env.drain(2000);
+      if (env.rec_flag(Slot + 2, 7) != below[0]) begin
+        $display("ERROR: SNR gate: header SNR %0d counted %0d", it.hdr.snr, !env.rec_flag(Slot + 2,
+                                                                                          7));
+        env.errors++;
+      end
+    end
+    for (int gate = 1; gate >= 0; gate--) begin
+      env.set_gate(Slot + 2, 0, -6, gate[0]);
+      counted = 0;
+      for (int g = 0; g < 12; g++) begin
+        it = env.make_item(Slot + 2, ++seq, 0, 0, 1.0e7, 10.3, 1.0e5);
+        it.hdr.snr = -16'sd2458;
+        env.send_group(it, 0);
+        env.drain(2000);
+        if (!env.rec_flag(Slot + 2, 7)) counted++;
+        if (gate == 1 && (env.rec_flag(Slot + 2, 1) || env.rec_cycle_field(Slot + 2) != 0)) begin
+          $display("ERROR: SNR gate: a group below the threshold moved the cycle");
+          env.errors++;
+        end
+      end
+      if (counted != ((gate == 1) ? 0 : 12)) begin
+        $display("ERROR: SNR gate %0d: %0d of 12 groups below the threshold counted", gate,
+                 counted);
+        env.errors++;
+      end
+    end
+  endtask
+
   initial begin
     env.test_name = "ecd_range";
     env.start(6);
@@ -170,7 +220,8 @@ module tb_ecd_range;
     after_correction(1);
     cycle_off(-1);
     after_correction(-1);
-    env.finish(61 + 2 * 20);
+    snr_gate();
+    env.finish(61 + 2 * 20 + 27);
   end
 
 endmodule

@@ -1,8 +1,8 @@
 // Group pipeline of bg_ecd: turns a group's fit into the ECD measurement, runs the slot's ECD
 // filter and cycle choice, and builds the update and the record. It holds one group at a time;
-// the refit stage in front delivers at most one group every 22 cycles and the pipeline is
-// shorter, so the interlock never holds a group back. The slot's state is read in the first stage and
-// written in the last, which one group at a time keeps free of hazards.
+// the refit stage in front delivers at most one group every 23 cycles and the pipeline is
+// shorter, so the interlock never holds a group back. The slot's state is read in the first
+// stage and written in the last, which one group at a time keeps free of hazards.
 module bg_ecd_group #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT
 ) (
@@ -49,7 +49,7 @@ module bg_ecd_group #(
 
   // Slot settings and state memories
   logic       [      31:0] set_word;
-  logic       [      15:0] set_exp;
+  logic       [      24:0] set_exp;
   logic       [StateW-1:0] state_word;
   logic                    state_we;
   ecd_state_t              state_wdata;
@@ -70,13 +70,13 @@ module bg_ecd_group #(
 
   bg_ram_tp #(
       .DEPTH(Slots),
-      .WIDTH(16)
+      .WIDTH(25)
   ) u_exp_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (set_we_i && set_exp_i),
       .waddr_i(set_slot_i),
-      .wdata_i(set_data_i[15:0]),
+      .wdata_i(set_data_i[24:0]),
       .re_i   (take_i),
       .raddr_i(hdr_i.slot),
       .rdata_o(set_exp)
@@ -148,8 +148,14 @@ module bg_ecd_group #(
   logic signed [16:0] quo_signed;
   logic signed [18:0] tau_signed;
 
+  // SNR gate: SMIN in 0.5 dB against the header's SNR in 2^-8 dB
+  logic signed [15:0] snr_floor;
+  logic               snr_ok;
+
+  assign snr_floor = 16'(signed'(set_exp[23:16])) <<< 7;
+  assign snr_ok = !set_exp[24] || (hdr_q.snr >= snr_floor);
   assign fit_counts = !hdr_q.coast && !fit_q.fail && fit_q.tag.a_pos &&
-      (fit_q.tag.a_log >= set_amin);
+      (fit_q.tag.a_log >= set_amin) && snr_ok;
   assign quo_signed = fit_q.tag.b_neg ? -$signed({1'b0, fit_q.quo}) : $signed({1'b0, fit_q.quo});
   assign tau_signed = (19'(fit_q.shift) <<< 14) + 19'(quo_signed);
 
@@ -177,7 +183,7 @@ module bg_ecd_group #(
       s1_en_q <= set_en;
       s1_nw_q <= set_nw;
       s1_hyst_q <= set_hyst;
-      s1_exp_q <= signed'(set_exp);
+      s1_exp_q <= signed'(set_exp[15:0]);
       s1_excess0_q <= 33'(notch_q.group_delay0) - 33'(notch_q.phase_delay0);
       s1_excess1_q <= 33'(notch_q.group_delay1) - 33'(notch_q.phase_delay1);
       s1_carrier_q <= (36'(hdr_q.phase_err) <<< 3) + (36'(hdr_q.phase_err) <<< 1);
