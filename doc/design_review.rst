@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 and a second time later. Each finding below has its failing case, severity,
 the fix (or the reason for none) and the test or run that covers it. A
-covering entry reads "not built yet" where the unit it needs does not exist,
-and "planned" where the test is written into the test plan but does not run.
+covering entry names unit tests by their names and top-level tests with
+their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +30,7 @@ and "planned" where the test is written into the test plan but does not run.
      - serious
      - The handoff writes the shadow and commits through the host; the first
        group token carries a start bit.
-     - not built yet: the acquisition unit and its handoff do not exist; the start bit path is covered by ``track_rand`` and ``ecd_rand``
+     - ``acq_handoff`` (secondary code set in the answer), ``host_acq`` (shadow writes, commit through the normal path, a handoff racing a software commit), top tests ``top_acq_handoff`` and ``top_acq_handoff_commit``; the start bit path by ``track_rand`` and ``ecd_rand``
    * - R3
      - A long AWREADY stall filled the record FIFO, stalled the ECD and made
        every update late until windows were lost.
@@ -42,20 +42,20 @@ and "planned" where the test is written into the test plan but does not run.
        holding stale data.
      - serious
      - An entry is written, not added, the first time a pass reaches it.
-     - not built yet (acquisition unit)
+     - ``acq_fold`` (fractional fold length, restart onto banks holding another GRI's data), ``acq_reset``
    * - R5
      - A handoff projected a peak with the GRI and origin of a different
        pass.
      - serious
      - The peak table carries pass, GRI and origin and is frozen; stale
        handoffs are refused.
-     - not built yet (acquisition unit)
+     - ``acq_restart`` (restart mid-pass leaves the table), ``acq_handoff`` (stale pass refused), top test ``top_acq_handoff_refused``
    * - R6
      - A stronger station's pulse inside a weaker slot's window was unknown
        when the window was issued.
      - serious
      - Predicted pulse intervals are sent a window span plus guard ahead.
-     - not built yet (cross-rate unit); ``sched_place`` checks the predicted intervals sent 384 samples ahead
+     - ``xrate_pair`` (22 collisions where the stronger pulse starts inside the weaker window and its own window comes later), ``sched_place`` (intervals sent 384 samples ahead), top tests ``xrate_collide`` and ``top_xrate_cancel``
    * - R7
      - A converter latency of 40 cycles at DIV 32 shifted every sample by a
        whole period.
@@ -89,18 +89,18 @@ and "planned" where the test is written into the test plan but does not run.
      - A queued window cancelled a slot that had since been disabled.
      - minor
      - Blank instead of cancel when the source slot was disabled.
-     - not built yet (canceller)
+     - ``xrate_disable``, top test ``top_xrate_source_disable``
    * - R13
      - An acquisition GRI longer than the fold depth aliased silently.
      - minor
      - Refused with an error bit.
-     - not built yet (acquisition unit)
+     - ``acq_refuse`` (GRI above 8 x fold depth refused, the exact limit accepted)
    * - R14
      - The canceller's template reads did not fit a one-port template RAM in
        80 cycles per loop.
      - minor
      - The 160-cycle window budget holds with the canceller.
-     - ``corr_window`` (158-cycle windows back to back with cancel requests)
+     - ``corr_window`` (158-cycle windows back to back with cancel requests), ``xrate_corr`` (canceller on every window with the real correlator: 158 cycles per window)
    * - R15
      - A template tap of -32,768 cannot be negated by the code sign.
      - minor
@@ -124,7 +124,7 @@ and "planned" where the test is written into the test plan but does not run.
      - Such a group coasts: loop and ECD state are held, the update keeps the
        rate with a zero step, and the record is flagged as having no
        measurement.
-     - ``track_coast``, ``ecd_rand`` (coast groups hold the filter and flag the record)
+     - ``track_coast``, ``ecd_rand`` (coast groups hold the filter and flag the record), top tests ``top_xrate_gri_real`` (fully blanked groups of GRI 6731 against 9960)
    * - R19
      - One 64-tap template served both the leading-edge fit, which a sky wave
        spoils late in the pulse, and the canceller, which needs the whole
@@ -137,9 +137,13 @@ and "planned" where the test is written into the test plan but does not run.
      - Notch group delay that differs from phase delay reached the ECD and
        could choose the adjacent cycle.
      - serious
-     - The ECD removes group minus phase delay before filtering; carrier TOA
-       is corrected once by phase delay, envelope TOA once by group delay.
-     - ``ecd_notch``
+     - The carrier is rotated by the phase delay per loop before combining,
+       and the ECD removes the group delay from the envelope before
+       filtering, so carrier TOA is corrected once by phase delay and
+       envelope TOA and ECD once by group delay (the first fix removed group
+       minus phase delay, which left the phase delay in the envelope; found
+       by the model's review case E5).
+     - ``ecd_notch``, ``track_notch`` (the report latched per group), top test ``top_notch_eight`` (eight notches settled at 84 to 116 kHz, the chosen cycle stays right)
    * - R21
      - The PPS fine code changed on the clock edge that raised ``pps_o``.
      - serious

@@ -282,7 +282,7 @@ Global (0x0000)
    * - 0x038
      - ``XRATE_CTRL``
      - RW
-     - [15:0] GUARD, cross-rate guard in samples (0); [16] CANCEL_EN, lets
+     - [15:0] GUARD, cross-rate guard in samples, legal up to 64 (0); [16] CANCEL_EN, lets
        windows cancel instead of blank (0; reads 0 and ignores writes
        without the canceller)
 
@@ -624,9 +624,12 @@ acquisition setting below, so later writes take effect at the next START.
    * - 0x528
      - ``HANDOFF_STATUS``
      - RO
-     - [0] busy, [1] last handoff refused, [2] last handoff committed,
-       [4:3] refusal cause (0: slot check in the host, 1: refused by the
-       acquisition unit), [12:8] slot of the last handoff
+     - [0] busy (a handoff runs), [1] refused, [2] committed, [4:3] refusal
+       cause (0: slot check in the host, 1: refused by the acquisition unit),
+       [12:8] slot; bits [12:1] describe the latest HANDOFF write or the end of
+       the running handoff, the write winning when both fall in one cycle, so
+       a HANDOFF refused while another runs reads busy with its own slot (for
+       example 0x603), until the running one's outcome replaces it (0x404)
 
 A START is refused when the fold length ``L = GRI / 8`` (62.5 kHz samples,
 fraction included) rounds up to more than the build's fold depth or to fewer
@@ -676,7 +679,14 @@ The handoff sequence is:
 #. ``HANDOFF_STATUS`` shows the outcome. A refusal raises ``IRQ_STATUS``
    bit 10 (HANDOFF_REFUSED).
 
-The projection takes at most 100 cycles, during which the command is busy.
+The command is busy while it runs. With ``bready`` high, an accepted handoff
+ends 67 cycles after the B handshake of its ``HANDOFF`` write, when busy clears
+and the slot's pending bit is set in the same cycle. It ends 8 cycles after
+that handshake instead when ``now + HANDOFF_LEAD`` does not pass the peak's
+first start ``PEAK_ORIGIN + 16 o``, because no remainder is needed. A commit
+of another slot reading the shadow words at the same time delays the end by
+up to 16 cycles. A handoff refused by the acquisition unit has ended by that B
+handshake.
 
 ``now`` lags the sample index by less than 100 samples: a 62.5 kHz sample is
 complete 15 samples after its first one and leaves the front end after its
@@ -720,7 +730,8 @@ The reset values (2,200 and 2,000) leave 200 samples.
      - as in the general table: the first accepted wins; a shadow write or
        ``SLOT_COMMIT`` for that slot during the handoff returns SLVERR
    * - HANDOFF written while a handoff is busy
-     - refused by the host
+     - refused by the host; ``HANDOFF_STATUS`` shows the refusal with busy set
+       until the busy handoff ends and its outcome replaces the refusal
 
 Notch bank (0x0600)
 ~~~~~~~~~~~~~~~~~~~
@@ -802,11 +813,12 @@ after it, and all fields of one write take effect together.
 
 The four delay registers describe the notches that run, with their depth,
 width and frequency after every 256th sample (``n mod 256 = 255``). They hold
-their value until the next report replaces all four in one cycle, no later than
-4,096 cycles after that sample was accepted. They are zero from reset until the
-first report. The phase delay is the one that ``bg_track`` removes from the
-carrier, and the group delay minus the phase delay is what ``bg_ecd`` removes
-from the envelope.
+their value until the next report replaces all four in one cycle, exactly
+4,096 clock cycles after the notch bank accepted that sample (the unit section
+gives the edge). ``bg_track`` sees the same change on the bank's report port in
+the same cycle. They are zero from reset until the first report. The phase
+delay is the one that ``bg_track`` removes from the carrier, and the group
+delay is what ``bg_ecd`` removes from the envelope.
 
 Data pulses and ECD weights (0x0700, 0x0800)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -911,8 +923,9 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
    * - 15
      - ``XRATE``
      - [7:0] RATIO, blanking ratio in 2^-4, [8] CANCEL_ALLOWED,
+       [15:9] RATIO_CANCEL, cancel limit in 2^-3 (0: none),
        [31:16] CANCEL_GAIN; see cross-rate blanking (bits 8 and 31:16 read
-       0 without the canceller)
+       0 without the canceller, and RATIO_CANCEL has no effect there)
 
 .. list-table::
    :header-rows: 1
@@ -977,11 +990,19 @@ enables a disabled slot (or has RESTART set), the start is not between
 commit marks the slot's first group token with the start bit. Template writes
 to an enabled slot return SLVERR.
 
+The commit of a disabled slot, with no other commit pending or in progress,
+clears the pending bit and updates ``SLOT_ENABLED`` 36 cycles after the B
+handshake of the ``SLOT_COMMIT`` write (taken with ``bready`` high), or 20
+cycles after it when the commit is refused. Shadow writes to the slot return
+SLVERR until then, and the host section gives the exact cycle. Commits of
+several slots are granted one at a time, so a commit behind others finishes
+later by their own time.
+
 Cross-rate blanking and cancelling
 ----------------------------------
 
 ``bg_xrate`` sits between the scheduler's job queue and the correlator. It
-keeps the two most recent predicted pulse intervals of every slot (``first``
+keeps the four most recent predicted pulse intervals of every slot (``first``
 and ``last`` of the INTERVAL event, see the scheduler section) and the last
 amplitude that tracking measured for every slot. When a window passes, it
 compares the window against every stored interval at once and either lets it
@@ -1036,11 +1057,14 @@ Outcome
      - ``blank`` 1, ``cancel`` 0
 
 The cancel conditions are: the canceller is built (``BUILD[1]``),
-``XRATE_CTRL.CANCEL_EN`` is 1, ``CANCEL_ALLOWED`` of slot ``x`` is 1, and the
+``XRATE_CTRL.CANCEL_EN`` is 1, ``CANCEL_ALLOWED`` of slot ``x`` is 1, the
 interferer's slot ``y`` is enabled in the active settings and has not been
-disabled by a commit since the interval arrived. A second interferer, or a
-source slot disabled since its pulse was predicted, therefore blanks the
-pulse. The cancel request is:
+disabled by a commit since the interval arrived, and ``y`` is within the
+cancel limit of ``x``: ``RATIO_CANCEL(x)`` (``XRATE[15:9]``, in 2^-3) is 0, or
+``64 * P(y) <= RATIO_CANCEL(x)^2 * P(x)`` with ``P`` as in the interferer test.
+A second interferer, a source slot disabled since its pulse was predicted, or
+a source above the cancel limit therefore blanks the pulse. The cancel request
+is:
 
 .. list-table::
    :header-rows: 1
@@ -1086,11 +1110,23 @@ cancelled slot's 64 stored taps, whatever the window's own tap count:
   part, with ``C`` the amplitude of the beat's loop;
 - otherwise the sample is unchanged.
 
-The reconstruction uses the group's mean amplitude at the source's whole
-250 kHz sample, so it is exact only to that resolution; a source spacing
-that is not a multiple of 10 samples also leaves the carrier of its single
-pulses off the mean. The canceller adds 5 cycles to every window and does not
-change the correlator's rate of one window per 160 cycles.
+The reconstruction uses the source's last group amplitude at the source's
+whole 250 kHz sample. Software writes the source slot's template as the
+received pulse shape (the standard pulse as it leaves the front end), which
+also serves the source's own correlation. For a standard pulse whose carrier
+phase repeats from group to group (a GRI that is a multiple of 10 samples and
+a stable clock), the grid placement leaves on average 2 % and at most 4 % of
+the source's correlation peak in the weak slot's correlation. A carrier phase
+that moves by ``a`` between the source's groups adds a residual of
+``2 sin(a / 2)`` of that peak (6 % for 3.6 degrees, 12 % for a GRI of
+23,130.1875 samples), and a spacing that is not a multiple of 10 samples
+leaves the carrier of single pulses off the mean in the same way. The residual
+in the weak window is that fraction times the amplitude ratio, so
+``RATIO_CANCEL`` should be set near ``4 / r`` (in 2^-3) for a residual
+fraction ``r``, which blanks where the residual would exceed half the weak
+pulse: 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34 (4.2) for
+12 %. The canceller adds 5 cycles to every window and does not change the
+correlator's rate of one window per 160 cycles.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -1114,11 +1150,14 @@ register changes.
    * - a pulse predicted for slot ``y`` and a window of slot ``x``
      - the scheduler sends the interval 384 samples before the pulse's first
        sample, and a window passes only after its last sample, so every pulse
-       that can overlap a window with a guard of up to 256 samples is known.
-       Only the last two intervals of each slot are kept: a pulse is missed
-       when ``y``'s interval two pulses later has arrived before the window
-       passes, which needs a spacing near 320 samples together with a queue
-       delay
+       that can overlap the window is known. The interval is replaced by
+       ``y``'s fourth interval after it, which arrives no earlier than
+       ``first + 4 * 320 - 384``. A window that overlaps the pulse falls due
+       no later than ``first + 625 + GUARD``, so with ``GUARD`` at most 64 it
+       sees the pulse when it passes ``bg_xrate`` within 200 samples after it
+       falls due. At legal settings the job queue holds a window for at most
+       5,420 cycles (scheduler section), under 170 samples at ``DIV`` 32, so
+       every overlapping pulse is decided
    * - commit of the window's own slot
      - ``RATIO``, station id and ``CANCEL_ALLOWED`` are those in effect when
        the window passes
@@ -1205,8 +1244,9 @@ Beat ``k`` is bits ``[64k+63:64k]`` of ``bg_rec_t``.
    * - 0
      - [47:32]
      - flags: [0] lock, [1] slip, [2] time step, [3] cancelled,
-       [4] notch active, [5] late update, [6] lost data, [7] no measurement
-       (coast), [8] start, [9] a record was dropped before this one
+       [4] notch active, [5] late update, [6] lost data, [7] no envelope
+       measurement (the ECD fit did not count; set for every coast group),
+       [8] start, [9] a record was dropped before this one
    * - 0
      - [52:48]
      - pulses blanked
@@ -1254,10 +1294,10 @@ already free of it and nothing subtracts it again. The delays used for a group
 are those reported at its first window, for every pulse of the group, and they
 travel with the group to ``bg_ecd``, so a change of the notch report takes
 effect at a group boundary. The envelope then still
-lags by the group delay minus the phase delay, weighted over the loops, and
-``bg_ecd`` subtracts that difference from the envelope measurement before the
-ECD filter and the cycle choice, so the envelope TOA is corrected by the group
-delay.
+lags by the group delay, weighted over the loops, and
+``bg_ecd`` subtracts that lag from the envelope measurement before the
+ECD filter and the cycle choice, so the envelope TOA and the ECD are both
+corrected by the group delay.
 
 Pulse records (type 0x02) carry one data pulse each. Beat 0 holds the type,
 slot, parity and sequence as above, and beat 1 the group time. Within one

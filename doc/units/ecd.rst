@@ -566,19 +566,27 @@ Notch correction
 ~~~~~~~~~~~~~~~~
 
 ``bg_track`` has removed the notch phase delay from the carrier of each loop,
-so ``G`` and the carrier TOA need nothing more. The envelope still lags by the
-group delay minus the phase delay. We weight the two loops with ``NW``, which
-software sets from the bearing weights (for example
-``16 |w0|^2 / (|w0|^2 + |w1|^2)``, or 8 when both loops count alike):
+so ``G``, the carrier TOA and the window placed from ``G`` sit at the true
+carrier time and need nothing more. That rotation moves only the carrier
+phase, so the envelope in the window still lags by the whole group delay of
+each loop. We weight the two loops with ``NW``, which software sets from the
+bearing weights (for example ``16 |w0|^2 / (|w0|^2 + |w1|^2)``, or 8 when both
+loops count alike):
 
-``D_l = group_delay_l - phase_delay_l`` (33-bit signed, 2^-16 samples)
+``D_l = group_delay_l`` (33-bit signed, 2^-16 samples)
 
 ``Dw = floor((NW' * D_0 + (16 - NW') * D_1) / 16)`` with ``NW' = min(NW, 16)``.
 
-where ``group_delay_l`` and ``phase_delay_l`` are the fields of the group
-header's ``notch``, as ``bg_track`` used them for this group, so the envelope
-and the carrier of one group are always corrected with the same delays.
-``Dw`` is 0 when ``CFG.notch_en`` is 0.
+where ``group_delay_l`` is the field of the group header's ``notch``, as
+``bg_track`` used it for this group, so the envelope and the carrier of one
+group are always corrected from the same report. The phase delays take no part
+in ``Dw`` and only count for the notch-active flag. ``Dw`` is 0 when
+``CFG.notch_en`` is 0.
+
+For example, a full notch on loop 0 that reports a group delay of 11,796
+(0.18 samples) gives ``Dw = 11,796`` with ``NW = 16``. At 1 MSPS this moves the
+envelope TOA 180 ns earlier and lowers the measurement ``m`` below by 720 ECD
+units.
 
 ECD measurement
 ~~~~~~~~~~~~~~~
@@ -883,8 +891,9 @@ compares them bit for bit, the time-step flag included.
        the same groups count with ``SG`` 0
    * - ``ecd_notch``
      - pairs of equal groups without and with notch delays in the header for
-       several ``NW``: the ECD moves by the weighted excess, the carrier TOA
-       does not, the notch flag follows the delays
+       several ``NW``: the ECD moves by the weighted group delay, a phase
+       delay alone leaves it in place, the carrier TOA does not move, and the
+       notch flag follows the delays
    * - ``ecd_reset``
      - resets inside a group (whose remaining beats must be dropped) and
        with groups in flight, slots starting over afterwards

@@ -180,12 +180,12 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   last_tau12 = tau12;
   last_counts = counts;
 
-  // Notch excess, carrier residual, measurement
+  // Notch lag, carrier residual, measurement
   int64_t dw = 0;
   bool notch_on = false;
   if (notch_en) {
-    int64_t d0 = (int64_t)gd0 - (int64_t)pd0;
-    int64_t d1 = (int64_t)gd1 - (int64_t)pd1;
+    int64_t d0 = gd0;
+    int64_t d1 = gd1;
     dw = floor_shift(nw * d0 + (16 - nw) * d1, 4);
     notch_on = (pd0 | pd1 | gd0 | gd1) != 0;
   }

@@ -1,5 +1,5 @@
-// Notch correction: the envelope is moved by the loop-weighted group minus phase delay, the
-// carrier TOA is not, and the notch flag follows the delays
+// Notch correction: the envelope is moved by the loop-weighted group delay, the carrier TOA is
+// not, and the notch flag follows the delays
 module tb_ecd_notch;
 
   tb_ecd_env #(.WATCHDOG(200000)) env ();
@@ -14,7 +14,7 @@ module tb_ecd_notch;
 
   task automatic pair(int nw, int pd0, int pd1, int gd0, int gd1);
     tb_ecd_pkg::item_t it;
-    longint excess;
+    longint lag;
     int expect_shift;
     int nw_used;
     // K 0: the record's ECD is this group's measurement
@@ -39,9 +39,8 @@ module tb_ecd_notch;
     ecd_notch = env.rec_ecd(Slot);
     ctoa_notch = int'($signed(env.last_rec[Slot][159:128]));
     nw_used = (nw > 16) ? 16 : nw;
-    excess = (longint'(nw_used) * (longint'(gd0) - pd0) + longint'(16 - nw_used) *
-              (longint'(gd1) - pd1)) / 16;
-    expect_shift = int'(-excess * 4000 / 65536);
+    lag = (longint'(nw_used) * gd0 + longint'(16 - nw_used) * gd1) / 16;
+    expect_shift = int'(-lag * 4000 / 65536);
     if (ctoa_notch != ctoa_plain) begin
       $display("ERROR: carrier TOA moved by the notch: %0d -> %0d", ctoa_plain, ctoa_notch);
       env.errors++;
@@ -69,7 +68,7 @@ module tb_ecd_notch;
     pair(8, 1000, -2000, 30000, 5000);
     pair(24, -7000, 0, 9000, 0);
     pair(5, 0, 0, -20000, 40000);
-    // A phase delay alone also counts as active and moves the envelope back
+    // A phase delay alone counts as active but leaves the envelope where it is
     pair(8, 6553, 6553, 0, 0);
     env.finish(12);
   end

@@ -27,6 +27,7 @@ module tb_ecd_rand;
     if (round % 5 == 4 || round == 3) begin
       env.notch.group_delay0 = 32'sh7FFF_FFFF;
       env.notch.phase_delay0 = 32'sh8000_0000;
+      env.notch.group_delay1 = 32'sh8000_0000;
     end
     env.glb_set.div = 10'($urandom_range(1023, 32));
     env.inc = 48'h0003_2000_0000 + 48'($urandom_range(2000)) - 48'd1000;

@@ -167,8 +167,8 @@ module bg_ecd_group #(
   logic        [ 4:0] s1_nw_q;
   logic        [15:0] s1_hyst_q;
   logic signed [15:0] s1_exp_q;
-  logic signed [32:0] s1_excess0_q;
-  logic signed [32:0] s1_excess1_q;
+  logic signed [32:0] s1_lag0_q;
+  logic signed [32:0] s1_lag1_q;
   logic signed [35:0] s1_carrier_q;
   logic        [33:0] s1_period_lo_q;
   logic        [33:0] s1_period_hi_q;
@@ -184,8 +184,8 @@ module bg_ecd_group #(
       s1_nw_q <= set_nw;
       s1_hyst_q <= set_hyst;
       s1_exp_q <= signed'(set_exp[15:0]);
-      s1_excess0_q <= 33'(notch_q.group_delay0) - 33'(notch_q.phase_delay0);
-      s1_excess1_q <= 33'(notch_q.group_delay1) - 33'(notch_q.phase_delay1);
+      s1_lag0_q <= 33'(notch_q.group_delay0);
+      s1_lag1_q <= 33'(notch_q.group_delay1);
       s1_carrier_q <= (36'(hdr_q.phase_err) <<< 3) + (36'(hdr_q.phase_err) <<< 1);
       s1_period_lo_q <= 34'(div_q) * 34'(inc_q[23:0]);
       s1_period_hi_q <= 34'(div_q) * 34'(inc_q[47:24]);
@@ -240,8 +240,8 @@ module bg_ecd_group #(
 
   always_ff @(posedge clk_i) begin
     if (stage_q[1]) begin
-      s2_weighted0_q <= 39'(s1_excess0_q) * $signed({34'd0, s1_nw_q});
-      s2_weighted1_q <= 39'(s1_excess1_q) * $signed({34'd0, 5'd16 - s1_nw_q});
+      s2_weighted0_q <= 39'(s1_lag0_q) * $signed({34'd0, s1_nw_q});
+      s2_weighted1_q <= 39'(s1_lag1_q) * $signed({34'd0, 5'd16 - s1_nw_q});
       s2_carrier_q   <= carrier_round[20:0];
       s2_frac_q      <= 17'((33'(hdr_q.g_frac) + 33'd32768) >> 16);
       s2_step_q      <= step_round21(hdr_q.phase_step);
@@ -250,7 +250,7 @@ module bg_ecd_group #(
     end
   end
 
-  // Stage 3: notch excess of the envelope, carrier TOA
+  // Stage 3: notch lag of the envelope, carrier TOA
   logic signed [39:0] weighted_sum;
 
   assign weighted_sum = 40'(s2_weighted0_q) + 40'(s2_weighted1_q);
