@@ -13,6 +13,11 @@ prep -top bg_ppm
 memory_map
 async2sync
 
+# The many identical partitions go through the fast SAT strategy; what it leaves goes to sby
+[strategy sat]
+use sat
+depth 5
+
 [strategy sby]
 use sby
 depth 10
