@@ -376,6 +376,11 @@ The engine takes closed groups in the order they were closed. With
 ``N = measured``, the group is a *coast* group when ``N`` is 0, or when the
 interpolated tracking point ``Z`` below is exactly (0, 0). A coast group
 changes no loop state and sends no amplitude.
+The record's no-measurement flag is not this coast bit. ``bg_ecd`` sets it
+when its envelope fit does not count, which happens for every coast group but
+also for measured groups, for example when a stronger station's pulse that
+was neither blanked nor cancelled pulls the carrier phase. Such a record
+carries measured pulses and a carrier TOA from a normal loop update.
 
 State is initialised first when the token had ``start`` set, or when the slot
 has not been initialised since reset: ``rate = 0``, ``xenv = 0``, SNR empty,

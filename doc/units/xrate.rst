@@ -21,10 +21,11 @@ The unit has five parts, each a module of its own:
      - job
    * - ``bg_xrate_cfg``
      - active copy of ``EN``, station id, pulses per group, code words,
-       ``RATIO``, ``CANCEL_ALLOWED`` and ``CANCEL_GAIN`` of every slot, taken
+       ``RATIO``, ``CANCEL_ALLOWED``, ``RATIO_CANCEL`` and ``CANCEL_GAIN`` of
+       every slot, taken
        from the config broadcast; signals enabling and disabling commits
    * - ``bg_xrate_int``
-     - two interval entries per slot, written alternately, each with its code
+     - four interval entries per slot, written as a ring, each with its code
        bit and disabled mark; the pulse counter and group parity per slot
    * - ``bg_xrate_amp``
      - power ``P`` and cancel amplitude ``C`` per slot, computed from the
@@ -120,12 +121,13 @@ handshake cycle):
      - work
    * - 1
      - ``c + 1``
-     - window span, own ``P`` times ``RATIO``, own station id and
-       ``CANCEL_ALLOWED``
+     - window span, own ``P`` times ``RATIO`` and times ``RATIO_CANCEL``, own
+       station id and ``CANCEL_ALLOWED``
    * - 2
      - ``c + 2``
-     - overlap of the 64 stored intervals against the span, station ids,
-       threshold ``RATIO^2 * P``, expiry of far-past entries
+     - overlap of the 128 stored intervals against the span, station ids,
+       thresholds ``RATIO^2 * P`` and ``RATIO_CANCEL^2 * P``, expiry of
+       far-past entries
    * - 3
      - ``c + 3``
      - ``256 * P(y) > threshold`` for the 32 slots
@@ -134,8 +136,8 @@ handshake cycle):
      - interferer count (none, one, more) and the one-hot select
    * - 5
      - ``c + 5``
-     - the interferer's entry, enable and cancel amplitude; cancel
-       conditions; tap-0 sample of the source
+     - the interferer's entry, enable, power and cancel amplitude; cancel
+       conditions with the cancel limit; tap-0 sample of the source
    * - 6
      - ``c + 6``
      - offset; the decision is written into the decision FIFO
@@ -161,9 +163,24 @@ cancel request on every window, the same as without it, and windows of 16
 own taps with all 64 source taps every 83 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``) gives 62,926 cells, 14,798 of them
-registers, and meets the 3,125 ps clock. Most of the registers hold the
-tables (about 9,600 bits for 32 slots) and the eight-entry payload FIFO.
+TOP=bg_xrate LIST=rtl/xrate.f``) gives 84,510 cells, 19,651 of them
+registers, and meets the 3,125 ps clock with 10 ps to spare. Most of the
+registers hold the tables (about 13,800 bits for 32 slots, of which 8,192 are
+the four intervals per slot) and the eight-entry payload FIFO.
+
+Four intervals per slot are enough because a slot's fourth interval after a
+pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
+first sample, while a window that overlaps the pulse falls due at most
+``625 + GUARD`` samples after it. The interface section gives the bound.
+
+The canceller's suppression is computed in floating point by
+``xrate_suppression`` from the front end's filters and the placement rule: a
+standard pulse cancelled at its grid point leaves 2.0 % of its correlation
+peak on average and 3.6 % at worst over 32 start fractions, with either the
+raw envelope or the received shape as the template. An amplitude whose phase
+is off by ``a`` leaves ``2 sin(a / 2)`` on top (11.8 % at 6.75 degrees), which
+is what a source GRI that is not a multiple of 10 samples gives between
+groups.
 
 Reduced build
 -------------
@@ -205,6 +222,16 @@ on a unit that blanks or cancels nothing.
        stronger pulse starts inside the weaker window while its own window
        comes later (22 such cases); blanking in the first half, cancelling
        in the second
+   * - ``xrate_dense``
+     - two slots at a spacing of 320 samples (GRIs 5,000 and 5,700, the
+       second 10 to 20 dB stronger), guard 64, windows held up to 200 samples
+       after they fall due; the testbench also keeps every interval ever
+       sent and requires that the kept four find every overlap (with two
+       kept, 119 of 158 overlapping windows were missed); blanking, then
+       cancelling, then a cancel limit of 4.0
+   * - ``xrate_suppression``
+     - the canceller's suppression in floating point (above), required at
+       most 2.5 % on average and 4 % at worst
    * - ``xrate_ratio``
      - the power compare at equality and one above it, ratios 0, 16 and 255,
        the span edges with guards 0 and 20 and tap counts 0, 16, 64 and 100,
@@ -241,4 +268,5 @@ on a unit that blanks or cancels nothing.
        16 own taps with the source's 64), and the time between windows
        against the 160 cycles of two loops (default build only)
 
-Every test except ``xrate_corr`` runs in the default and the reduced build.
+Every test except ``xrate_corr`` and ``xrate_suppression`` runs in the
+default and the reduced build. ``xrate_random`` also draws cancel limits.

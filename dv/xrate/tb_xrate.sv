@@ -13,6 +13,7 @@ module tb_xrate #(
   localparam int unsigned FeDelay = BG_FE_DELAY_Q4 / 16;
   localparam int unsigned Slots = BG_SLOTS;
   localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned Keep = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -28,6 +29,9 @@ module tb_xrate #(
   int unsigned seen_multi = 0;
   int unsigned seen_same_id = 0;
   int unsigned seen_gone = 0;
+  int unsigned seen_limit = 0;
+  int unsigned seen_missed = 0;
+  int unsigned seen_overlaps = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -104,9 +108,12 @@ module tb_xrate #(
   int m_ratio[Slots];
   bit m_allow[Slots];
   int m_gain[Slots];
+  int m_limit[Slots];
   int m_count[Slots];
   bit m_parity[Slots];
   entry_t m_entries[Slots][$];
+  // Every interval ever sent, to check that the kept ones are enough
+  entry_t m_history[Slots][$];
   longint m_power[Slots];
   int m_camp[Slots][4];
   int m_guard;
@@ -125,6 +132,8 @@ module tb_xrate #(
       m_count[s] = 0;
       m_parity[s] = 0;
       m_entries[s].delete();
+      m_history[s].delete();
+      m_limit[s] = 0;
       m_power[s] = 0;
       for (int i = 0; i < 4; i++) m_camp[s][i] = 0;
     end
@@ -148,6 +157,10 @@ module tb_xrate #(
     m_ratio[slot] = xr & 8'hff;
     m_allow[slot] = CancelBuilt ? xr[8] : 0;
     m_gain[slot] = CancelBuilt ? ((xr >> 16) & 16'hffff) : 0;
+    m_limit[slot] = CancelBuilt ? ((xr >> 9) & 7'h7f) : 0;
+    if (!en_new) begin
+      for (int i = 0; i < m_history[slot].size(); i++) m_history[slot][i].gone = 1;
+    end
   endfunction
 
   function automatic void model_interval(int slot, int unsigned first, int unsigned last);
@@ -159,7 +172,9 @@ module tb_xrate #(
     e.code_neg = word[p];
     e.gone = 0;
     m_entries[slot].push_back(e);
-    if (m_entries[slot].size() > 2) void'(m_entries[slot].pop_front());
+    if (m_entries[slot].size() > Keep) void'(m_entries[slot].pop_front());
+    m_history[slot].push_back(e);
+    if (m_history[slot].size() > 64) void'(m_history[slot].pop_front());
     if (p + 1 >= m_npulses[slot]) begin
       m_count[slot]  = 0;
       m_parity[slot] = !m_parity[slot];
@@ -206,6 +221,7 @@ module tb_xrate #(
     int count = 0;
     int src = 0;
     int src_entry = 0;
+    int count_all = 0;
     out.cancel = '0;
     if (job.kind == BG_JOB_TOKEN && job.start) begin
       m_power[x] = 0;
@@ -229,6 +245,19 @@ module tb_xrate #(
         end
       end
     end
+    // The same test against every interval sent, kept or not
+    for (int y = 0; y < Slots; y++) begin
+      for (int i = 0; i < m_history[y].size(); i++) begin
+        int signed after = int'(m_history[y][i].last - lo);
+        if (y != x && after >= -(1 << 24) && overlap(
+                m_history[y][i].first, m_history[y][i].last, lo, hi
+            ) && m_station[y] != m_station[x] &&
+                m_power[y] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_power[x])
+          count_all++;
+      end
+    end
+    if (count_all != count) seen_missed++;
+    if (count_all != 0) seen_overlaps++;
     // Entries more than 2^24 samples before the window start are dropped
     for (int y = 0; y < Slots; y++) begin
       for (int i = m_entries[y].size() - 1; i >= 0; i--) begin
@@ -239,7 +268,12 @@ module tb_xrate #(
     if (count == 0) return out;
     if (count > 1) seen_multi++;
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
-        && !m_entries[src][src_entry].gone) begin
+        && !m_entries[src][src_entry].gone && m_limit[x] != 0
+        && m_power[src] * 64 > longint'(m_limit[x] * m_limit[x]) * m_power[x])
+      seen_limit++;
+    if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
+        && !m_entries[src][src_entry].gone && (m_limit[x] == 0
+        || m_power[src] * 64 <= longint'(m_limit[x] * m_limit[x]) * m_power[x])) begin
       // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
       int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4) >> 6;
       out.cancel.en = 1;
@@ -467,8 +501,8 @@ module tb_xrate #(
     return (npulses << 16) | (station << 8) | (restart << 1) | en;
   endfunction
 
-  function automatic int unsigned xrate_word(int ratio, bit allow, int gain);
-    return (gain << 16) | (allow << 8) | ratio;
+  function automatic int unsigned xrate_word(int ratio, bit allow, int gain, int limit = 0);
+    return (gain << 16) | (limit << 9) | (allow << 8) | ratio;
   endfunction
 
   // A scheduled event of the two-slot collision scenario, in sample time
@@ -570,6 +604,52 @@ module tb_xrate #(
         default: begin
           // x about 20 dB below y
           int scale = (events[i].slot == y) ? 10 : 1;
+          parts[0] = scale * (900 + $urandom_range(100));
+          parts[1] = scale * (-400 + $urandom_range(50));
+          parts[2] = scale * (300 + $urandom_range(30));
+          parts[3] = scale * (200 + $urandom_range(30));
+          send_amp(events[i].slot, parts);
+        end
+      endcase
+    end
+  endtask
+
+  // Dense pulses on both slots (spacing 320) with windows held in the queue for up to the
+  // specified 200 samples after they fall due: every overlapping pulse must still be kept
+  task automatic run_dense();
+    event_t events[$];
+    int x = 0;
+    int y = 1;
+    int parts[4];
+    set_glb(64, 0);
+    send_commit(x, ctrl_word(1, 0, 8'h11, 8), 32'h5a5a_a5a5, xrate_word(32, 1, 1024, 0));
+    send_commit(y, ctrl_word(1, 0, 8'h22, 8), 32'h3c3c_c3c3, xrate_word(32, 1, 900, 0));
+    schedule_slot(events, x, 64'd16 * 5000 + 3, 64'd16 * 5000, 40, 8, 320, 30, 64);
+    schedule_slot(events, y, 64'd16 * 6300 + 11, 64'd16 * 5700 + 4, 36, 8, 320, 30, 64);
+    foreach (events[i]) begin
+      if (events[i].kind == 2) begin
+        events[i].time_n += ($urandom_range(2) == 0) ? 200 : $urandom_range(200);
+      end
+    end
+    foreach (events[i]) events[i].order = i;
+    events.sort() with (item.time_n * 4096 + item.order);
+    foreach (events[i]) begin
+      // the second half cancels, with a cancel limit of 4.0 in its last quarter
+      if (i == events.size() / 2) set_glb(64, 1);
+      if (i == 3 * events.size() / 4) begin
+        send_commit(x, ctrl_word(1, 0, 8'h11, 8), 32'h5a5a_a5a5, xrate_word(32, 1, 1024, 32));
+      end
+      case (events[i].kind)
+        0: send_interval(events[i].slot, events[i].first, events[i].last);
+        1: begin
+          bg_job_t jobs[$];
+          jobs.push_back(token_job(events[i].slot, events[i].start));
+          send_jobs(jobs);
+        end
+        2: send_window(events[i].slot, events[i].m0, 64);
+        default: begin
+          // y about 10 dB above x, and 20 dB in every third group
+          int scale = (events[i].slot == y) ? ((events[i].group % 3 == 0) ? 10 : 3) : 1;
           parts[0] = scale * (900 + $urandom_range(100));
           parts[1] = scale * (-400 + $urandom_range(50));
           parts[2] = scale * (300 + $urandom_range(30));
@@ -682,6 +762,18 @@ module tb_xrate #(
     send_window(1, 1100, 64);
     set_glb(4, 1);
     send_window(1, 1100, 64);
+    // cancel limit 2.0: a source exactly four times the power cancels, one above it blanks
+    send_commit(1, ctrl_word(1, 0, 1, 2), 0, xrate_word(16, 1, 2000, 16));
+    parts = '{100, 0, 0, 0};
+    send_amp(1, parts);
+    send_amp(3, parts);
+    parts = '{200, 0, 0, 0};
+    send_amp(2, parts);
+    send_interval(2, 4800, 5055);
+    send_window(1, 1200, 64);
+    parts = '{200, 1, 0, 0};
+    send_amp(2, parts);
+    send_window(1, 1200, 64);
   endtask
 
   // Same station id never blanks, a lost window and tokens pass unchanged
@@ -786,8 +878,10 @@ module tb_xrate #(
         int unsigned ctrl = ctrl_word(
             $urandom_range(3) != 0, $urandom_range(3) == 0, $urandom_range(3), $urandom_range(0, 16)
         );
-        send_commit(slot, ctrl, $urandom, xrate_word(
-                    $urandom_range(64), $urandom_range(3) != 0, $urandom));
+        int limit = ($urandom_range(1) == 0) ? 0 : $urandom_range(127);
+        int ratio = $urandom_range(64);
+        bit allow = $urandom_range(3) != 0;
+        send_commit(slot, ctrl, $urandom, xrate_word(ratio, allow, $urandom, limit));
       end else begin
         set_glb($urandom_range(300), $urandom_range(3) != 0);
       end
@@ -911,6 +1005,7 @@ module tb_xrate #(
     idle(2);
     case (TEST)
       "collide": run_collide();
+      "dense":   run_dense();
       "ratio":   run_ratio();
       "second":  run_second();
       "same_id": run_same_id();
@@ -934,8 +1029,16 @@ module tb_xrate #(
           errors++;
         end
       end
+      "dense": begin
+        if (seen_missed != 0 || seen_overlaps < 40 || seen_blank < 20
+            || (CancelBuilt && (seen_cancel < 10 || seen_limit < 2))) begin
+          $error("%s: missed %0d overlaps %0d blank %0d cancel %0d limited %0d", NAME, seen_missed,
+                 seen_overlaps, seen_blank, seen_cancel, seen_limit);
+          errors++;
+        end
+      end
       "second": begin
-        if (seen_multi < 2 || (CancelBuilt && seen_cancel < 2)) begin
+        if (seen_multi < 2 || (CancelBuilt && (seen_cancel < 3 || seen_limit != 1))) begin
           $error("%s: scenario too weak: multi %0d cancel %0d", NAME, seen_multi, seen_cancel);
           errors++;
         end
@@ -964,8 +1067,10 @@ module tb_xrate #(
       $error("%s: the reduced build cancelled", NAME);
       errors++;
     end
-    $display("%s: %0d jobs checked, blank %0d, cancel %0d, multi %0d, r6 %0d, clears %0d", NAME,
-             checked, seen_blank, seen_cancel, seen_multi, seen_r6, seen_clear);
+    $display(
+        "%s: %0d jobs checked, blank %0d, cancel %0d, multi %0d, r6 %0d, clears %0d, limited %0d, missed %0d",
+        NAME, checked, seen_blank, seen_cancel, seen_multi, seen_r6, seen_clear, seen_limit,
+        seen_missed);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
     $finish;

@@ -63,6 +63,9 @@ module bg_xrate #(
     end
   end
 
+  // Intervals kept per slot
+  localparam int unsigned Keep = 4;
+
   // Slot settings
   logic [Slots-1:0] en;
   logic [Slots-1:0][7:0] station;
@@ -72,6 +75,7 @@ module bg_xrate #(
   logic [Slots-1:0][7:0] ratio;
   logic [Slots-1:0] allow;
   logic [Slots-1:0][15:0] gain;
+  logic [Slots-1:0][6:0] ratio_cancel;
   logic restart;
   logic disable_slot;
   logic [BG_SLOT_W-1:0] event_slot;
@@ -80,35 +84,37 @@ module bg_xrate #(
       .CFG    (CFG),
       .cfgbc_t(cfgbc_t)
   ) u_cfg (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alive_i     (alive_q),
-      .cfg_valid_i (cfg_valid_i),
-      .cfg_ready_o (cfg_ready_o),
-      .cfg_i       (cfg_i),
-      .en_o        (en),
-      .station_o   (station),
-      .npulses_o   (npulses),
-      .code_a_o    (code_a),
-      .code_b_o    (code_b),
-      .ratio_o     (ratio),
-      .allow_o     (allow),
-      .gain_o      (gain),
-      .restart_o   (restart),
-      .disable_o   (disable_slot),
-      .event_slot_o(event_slot)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alive_i       (alive_q),
+      .cfg_valid_i   (cfg_valid_i),
+      .cfg_ready_o   (cfg_ready_o),
+      .cfg_i         (cfg_i),
+      .en_o          (en),
+      .station_o     (station),
+      .npulses_o     (npulses),
+      .code_a_o      (code_a),
+      .code_b_o      (code_b),
+      .ratio_o       (ratio),
+      .allow_o       (allow),
+      .gain_o        (gain),
+      .cancel_limit_o(ratio_cancel),
+      .restart_o     (restart),
+      .disable_o     (disable_slot),
+      .event_slot_o  (event_slot)
   );
 
   // Interval table
-  logic [Slots-1:0][1:0] int_valid;
-  logic [Slots-1:0][1:0] int_code_neg;
-  logic [Slots-1:0][1:0] int_gone;
-  logic [Slots-1:0][1:0][BG_IDX_W-1:0] int_first;
-  logic [Slots-1:0][1:0][BG_IDX_W-1:0] int_last;
-  logic [Slots-1:0][1:0] expire;
+  logic [Slots-1:0][Keep-1:0] int_valid;
+  logic [Slots-1:0][Keep-1:0] int_code_neg;
+  logic [Slots-1:0][Keep-1:0] int_gone;
+  logic [Slots-1:0][Keep-1:0][BG_IDX_W-1:0] int_first;
+  logic [Slots-1:0][Keep-1:0][BG_IDX_W-1:0] int_last;
+  logic [Slots-1:0][Keep-1:0] expire;
 
   bg_xrate_int #(
-      .xint_t(xint_t)
+      .xint_t(xint_t),
+      .KEEP  (Keep)
   ) u_int (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -157,7 +163,8 @@ module bg_xrate #(
   bg_xrate_decide #(
       .CFG        (CFG),
       .job_t      (job_t),
-      .FE_DELAY_Q4(FE_DELAY_Q4)
+      .FE_DELAY_Q4(FE_DELAY_Q4),
+      .KEEP       (Keep)
   ) u_decide (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -174,6 +181,7 @@ module bg_xrate #(
       .station_i     (station),
       .ratio_i       (ratio),
       .allow_i       (allow),
+      .cancel_limit_i(ratio_cancel),
       .int_valid_i   (int_valid),
       .int_code_neg_i(int_code_neg),
       .int_gone_i    (int_gone),

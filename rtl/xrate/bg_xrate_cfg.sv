@@ -19,6 +19,7 @@ module bg_xrate_cfg #(
     output logic   [ bg_pkg::BG_SLOTS-1:0][                 7:0] ratio_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0]                       allow_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0][                15:0] gain_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][                 6:0] cancel_limit_o,
     output logic                                                 restart_o,
     output logic                                                 disable_o,
     output logic   [bg_pkg::BG_SLOT_W-1:0]                       event_slot_o
@@ -32,6 +33,7 @@ module bg_xrate_cfg #(
   localparam int unsigned CtrlIdLsb = 8;
   localparam int unsigned CtrlNLsb = 16;
   localparam int unsigned XrateAllowBit = 8;
+  localparam int unsigned XrateLimitLsb = 9;
   localparam int unsigned XrateGainLsb = 16;
 
   logic beat;
@@ -80,23 +82,25 @@ module bg_xrate_cfg #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      en_o      <= '0;
-      station_o <= '0;
-      npulses_o <= '0;
-      code_a_o  <= '0;
-      code_b_o  <= '0;
-      ratio_o   <= '0;
-      allow_o   <= '0;
-      gain_o    <= '0;
+      en_o           <= '0;
+      station_o      <= '0;
+      npulses_o      <= '0;
+      code_a_o       <= '0;
+      code_b_o       <= '0;
+      ratio_o        <= '0;
+      allow_o        <= '0;
+      gain_o         <= '0;
+      cancel_limit_o <= '0;
     end else if (apply) begin
-      en_o[slot]      <= en_new;
-      station_o[slot] <= ctrl_next[CtrlIdLsb+:8];
-      npulses_o[slot] <= ctrl_next[CtrlNLsb+:BG_PULSE_W+1];
-      code_a_o[slot]  <= code_next[15:0];
-      code_b_o[slot]  <= code_next[31:16];
-      ratio_o[slot]   <= xrate_next[7:0];
-      allow_o[slot]   <= CFG.cancel_en && xrate_next[XrateAllowBit];
-      gain_o[slot]    <= CFG.cancel_en ? xrate_next[XrateGainLsb+:16] : 16'd0;
+      en_o[slot]           <= en_new;
+      station_o[slot]      <= ctrl_next[CtrlIdLsb+:8];
+      npulses_o[slot]      <= ctrl_next[CtrlNLsb+:BG_PULSE_W+1];
+      code_a_o[slot]       <= code_next[15:0];
+      code_b_o[slot]       <= code_next[31:16];
+      ratio_o[slot]        <= xrate_next[7:0];
+      allow_o[slot]        <= CFG.cancel_en && xrate_next[XrateAllowBit];
+      gain_o[slot]         <= CFG.cancel_en ? xrate_next[XrateGainLsb+:16] : 16'd0;
+      cancel_limit_o[slot] <= CFG.cancel_en ? xrate_next[XrateLimitLsb+:7] : 7'd0;
     end
   end
 

@@ -1,49 +1,57 @@
-// Blanking and cancel decision for the job stream. A window is compared against both stored
+// Blanking and cancel decision for the job stream. A window is compared against the KEEP stored
 // intervals of every slot at once: an interval of another station that overlaps the window plus
 // the guard, from a station whose power exceeds the window's own times the squared ratio, is an
-// interferer. One interferer is cancelled when the canceller may be used, and any other outcome
-// with interferers blanks the pulse. Jobs wait in a FIFO while their decision runs alongside.
+// interferer. One interferer is cancelled when the canceller may be used and the source is within
+// the cancel limit, and any other outcome with interferers blanks the pulse. Jobs wait in a FIFO
+// while their decision runs alongside.
 module bg_xrate_decide #(
     parameter bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
     parameter type             job_t       = bg_pkg::bg_job_t,
     parameter int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4,
-    parameter int unsigned     DEPTH       = 8
+    parameter int unsigned     DEPTH       = 8,
+    parameter int unsigned     KEEP        = 4
 ) (
-    input  logic                                                                   clk_i,
-    input  logic                                                                   rst_ni,
-    input  logic                                                                   alive_i,
-    input  logic                                                                   cancel_en_i,
-    input  logic               [                 15:0]                             guard_i,
-    input  logic                                                                   job_valid_i,
-    output logic                                                                   job_ready_o,
-    input  job_t                                                                   job_i,
-    output logic                                                                   job_valid_o,
-    input  logic                                                                   job_ready_i,
-    output job_t                                                                   job_o,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0]                             en_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][ 7:0]                       station_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][ 7:0]                       ratio_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0]                             allow_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][ 1:0]                       int_valid_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][ 1:0]                       int_code_neg_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][ 1:0]                       int_gone_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][ 1:0][bg_pkg::BG_IDX_W-1:0] int_first_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][ 1:0][bg_pkg::BG_IDX_W-1:0] int_last_i,
-    output logic               [ bg_pkg::BG_SLOTS-1:0][ 1:0]                       expire_o,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][32:0]                       power_i,
-    input  bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][ 1:0]                       cancel_amp_i,
-    output logic                                                                   clear_o,
-    output logic               [bg_pkg::BG_SLOT_W-1:0]                             clear_slot_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alive_i,
+    input logic cancel_en_i,
+    input logic [15:0] guard_i,
+    input logic job_valid_i,
+    output logic job_ready_o,
+    input job_t job_i,
+    output logic job_valid_o,
+    input logic job_ready_i,
+    output job_t job_o,
+    input logic [bg_pkg::BG_SLOTS-1:0] en_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][7:0] station_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][7:0] ratio_i,
+    input logic [bg_pkg::BG_SLOTS-1:0] allow_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][6:0] cancel_limit_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_valid_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_code_neg_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_gone_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0][bg_pkg::BG_IDX_W-1:0] int_first_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0][bg_pkg::BG_IDX_W-1:0] int_last_i,
+    output logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] expire_o,
+    input logic [bg_pkg::BG_SLOTS-1:0][32:0] power_i,
+    input bg_pkg::bg_cplx16_t [bg_pkg::BG_SLOTS-1:0][1:0] cancel_amp_i,
+    output logic clear_o,
+    output logic [bg_pkg::BG_SLOT_W-1:0] clear_slot_o
 );
 
   import bg_pkg::*;
 
   localparam int unsigned Slots = BG_SLOTS;
-  localparam int unsigned Entries = 2 * Slots;
+  localparam int unsigned Entries = KEEP * Slots;
   localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned PtrW = $clog2(KEEP);
   localparam int unsigned IdxW = BG_IDX_W;
   localparam int unsigned PowerW = 33;
   localparam int unsigned ThrW = PowerW + 16;
+  localparam int unsigned LimitW = 7;
+  localparam int unsigned LimitThrW = PowerW + 2 * LimitW;
+  // The cancel limit counts in eighths, so the source power is scaled by 8^2
+  localparam int unsigned LimitScale = 6;
   localparam int unsigned FeDelay = FE_DELAY_Q4 / 16;
   localparam int unsigned WindowExtra = 14;
   // Low bits of the 250 kHz index that the offset needs
@@ -123,6 +131,7 @@ module bg_xrate_decide #(
   logic [IdxW-1:0] s1_lo;
   logic [IdxW-1:0] s1_hi;
   logic [PowerW+7:0] s1_scaled;
+  logic [PowerW+LimitW-1:0] s1_limit_scaled;
   logic s1_cleared;
 
   assign s1_ntaps = ((s1_ntaps_q == '0) || (s1_ntaps_q > (BG_TAP_W + 1)'(BG_TAPS)))
@@ -132,6 +141,9 @@ module bg_xrate_decide #(
                  + IdxW'(guard_i);
   assign s1_scaled = s1_cleared ? '0
                      : (PowerW + 8)'(power_i[s1_slot_q]) * (PowerW + 8)'(ratio_i[s1_slot_q]);
+  assign s1_limit_scaled = s1_cleared ? '0
+                           : (PowerW + LimitW)'(power_i[s1_slot_q])
+                             * (PowerW + LimitW)'(cancel_limit_i[s1_slot_q]);
 
   logic s2_valid_q;
   logic s2_start_q;
@@ -144,6 +156,8 @@ module bg_xrate_decide #(
   logic [7:0] s2_ratio_q;
   logic [7:0] s2_station_q;
   logic s2_allow_q;
+  logic [PowerW+LimitW-1:0] s2_limit_scaled_q;
+  logic [LimitW-1:0] s2_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,27 +169,30 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_start_q   <= s1_start_q;
-      s2_window_q  <= s1_window_q;
-      s2_slot_q    <= s1_slot_q;
-      s2_m0_q      <= s1_m0_q[OffsetW-1:0];
-      s2_lo_q      <= s1_lo;
-      s2_hi_q      <= s1_hi;
-      s2_scaled_q  <= s1_scaled;
-      s2_ratio_q   <= ratio_i[s1_slot_q];
-      s2_station_q <= station_i[s1_slot_q];
-      s2_allow_q   <= allow_i[s1_slot_q];
+      s2_start_q        <= s1_start_q;
+      s2_window_q       <= s1_window_q;
+      s2_slot_q         <= s1_slot_q;
+      s2_m0_q           <= s1_m0_q[OffsetW-1:0];
+      s2_lo_q           <= s1_lo;
+      s2_hi_q           <= s1_hi;
+      s2_scaled_q       <= s1_scaled;
+      s2_ratio_q        <= ratio_i[s1_slot_q];
+      s2_station_q      <= station_i[s1_slot_q];
+      s2_allow_q        <= allow_i[s1_slot_q];
+      s2_limit_scaled_q <= s1_limit_scaled;
+      s2_limit_q        <= cancel_limit_i[s1_slot_q];
     end
   end
 
   // Stage 2: overlap of every stored interval, threshold product
-  logic [Slots-1:0][1:0] s2_overlap;
+  logic [Slots-1:0][KEEP-1:0] s2_overlap;
   logic [ThrW-1:0] s2_threshold;
+  logic [LimitThrW-1:0] s2_limit_threshold;
 
   always_comb begin
     expire_o = '0;
     for (int s = 0; s < Slots; s++) begin
-      for (int e = 0; e < 2; e++) begin
+      for (int e = 0; e < KEEP; e++) begin
         logic [IdxW-1:0] after_start;
         logic [IdxW-1:0] before_end;
         after_start = int_last_i[s][e] - s2_lo_q;
@@ -190,6 +207,7 @@ module bg_xrate_decide #(
   end
 
   assign s2_threshold = ThrW'(s2_scaled_q) * ThrW'(s2_ratio_q);
+  assign s2_limit_threshold = LimitThrW'(s2_limit_scaled_q) * LimitThrW'(s2_limit_q);
 
   logic s3_valid_q;
   logic s3_start_q;
@@ -197,8 +215,10 @@ module bg_xrate_decide #(
   logic s3_window_q;
   logic [OffsetW-1:0] s3_m0_q;
   logic s3_allow_q;
-  logic [Slots-1:0][1:0] s3_overlap_q;
+  logic [Slots-1:0][KEEP-1:0] s3_overlap_q;
   logic [ThrW-1:0] s3_threshold_q;
+  logic s3_limit_on_q;
+  logic [LimitThrW-1:0] s3_limit_threshold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,13 +230,15 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      s3_start_q     <= s2_start_q;
-      s3_slot_q      <= s2_slot_q;
-      s3_window_q    <= s2_window_q;
-      s3_m0_q        <= s2_m0_q;
-      s3_allow_q     <= s2_allow_q;
-      s3_overlap_q   <= s2_overlap;
-      s3_threshold_q <= s2_threshold;
+      s3_start_q           <= s2_start_q;
+      s3_slot_q            <= s2_slot_q;
+      s3_window_q          <= s2_window_q;
+      s3_m0_q              <= s2_m0_q;
+      s3_allow_q           <= s2_allow_q;
+      s3_overlap_q         <= s2_overlap;
+      s3_threshold_q       <= s2_threshold;
+      s3_limit_on_q        <= (s2_limit_q != '0);
+      s3_limit_threshold_q <= s2_limit_threshold;
     end
   end
 
@@ -228,8 +250,8 @@ module bg_xrate_decide #(
     for (int s = 0; s < Slots; s++) begin
       logic louder;
       louder = ThrW'({power_i[s], 8'd0}) > s3_threshold_q && !s3_cleared[s];
-      for (int e = 0; e < 2; e++) begin
-        s3_interferer[2*s+e] = s3_window_q && s3_overlap_q[s][e] && louder;
+      for (int e = 0; e < KEEP; e++) begin
+        s3_interferer[KEEP*s+e] = s3_window_q && s3_overlap_q[s][e] && louder;
       end
     end
   end
@@ -240,6 +262,8 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s4_m0_q;
   logic s4_allow_q;
   logic [Entries-1:0] s4_interferer_q;
+  logic s4_limit_on_q;
+  logic [LimitThrW-1:0] s4_limit_threshold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,11 +275,13 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
-      s4_start_q      <= s3_start_q;
-      s4_slot_q       <= s3_slot_q;
-      s4_m0_q         <= s3_m0_q;
-      s4_allow_q      <= s3_allow_q;
-      s4_interferer_q <= s3_interferer;
+      s4_start_q           <= s3_start_q;
+      s4_slot_q            <= s3_slot_q;
+      s4_m0_q              <= s3_m0_q;
+      s4_allow_q           <= s3_allow_q;
+      s4_interferer_q      <= s3_interferer;
+      s4_limit_on_q        <= s3_limit_on_q;
+      s4_limit_threshold_q <= s3_limit_threshold_q;
     end
   end
 
@@ -282,6 +308,8 @@ module bg_xrate_decide #(
   logic [EntryW-1:0] s5_select_q;
   logic [OffsetW-1:0] s5_m0_q;
   logic s5_allow_q;
+  logic s5_limit_on_q;
+  logic [LimitThrW-1:0] s5_limit_threshold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,29 +321,35 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
-      s5_start_q  <= s4_start_q;
-      s5_slot_q   <= s4_slot_q;
-      s5_any_q    <= s4_any;
-      s5_multi_q  <= s4_multi;
-      s5_select_q <= s4_select;
-      s5_m0_q     <= s4_m0_q;
-      s5_allow_q  <= s4_allow_q;
+      s5_start_q           <= s4_start_q;
+      s5_slot_q            <= s4_slot_q;
+      s5_any_q             <= s4_any;
+      s5_multi_q           <= s4_multi;
+      s5_select_q          <= s4_select;
+      s5_m0_q              <= s4_m0_q;
+      s5_allow_q           <= s4_allow_q;
+      s5_limit_on_q        <= s4_limit_on_q;
+      s5_limit_threshold_q <= s4_limit_threshold_q;
     end
   end
 
   // Stage 5: the single interferer's pulse
   logic [BG_SLOT_W-1:0] s5_source;
-  logic s5_entry;
+  logic [PtrW-1:0] s5_entry;
   logic [OffsetW-1:0] s5_sample;
   logic s5_cancel;
+  logic s5_within;
 
-  assign s5_source = s5_select_q[EntryW-1:1];
-  assign s5_entry = s5_select_q[0];
+  assign s5_source = s5_select_q[EntryW-1:PtrW];
+  assign s5_entry = s5_select_q[PtrW-1:0];
   // Tap 0 of the source pulse on the 250 kHz grid, floor((16 first + FE_DELAY_Q4) / 64)
   assign s5_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s5_source][s5_entry][OffsetW+1:0], 4'd0})
                                + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
+  // Above the cancel limit the canceller's residual would exceed the window's own pulse
+  assign s5_within = !s5_limit_on_q
+                     || (LimitThrW'({power_i[s5_source], LimitScale'(0)}) <= s5_limit_threshold_q);
   assign s5_cancel = CFG.cancel_en && cancel_en_i && s5_allow_q && s5_any_q && !s5_multi_q
-                     && !int_gone_i[s5_source][s5_entry] && en_i[s5_source];
+                     && !int_gone_i[s5_source][s5_entry] && en_i[s5_source] && s5_within;
 
   logic s6_valid_q;
   logic s6_blank_q;

@@ -1,9 +1,10 @@
-// Predicted pulse intervals of every slot, two per slot, written alternately so that an entry keeps
-// its identity until the slot's interval after next replaces it. Each entry carries the pulse's
-// code sign, found by counting the slot's intervals through its groups, and a mark that the slot
-// has been disabled since the interval arrived.
+// Predicted pulse intervals of every slot, the last KEEP per slot in a ring, so that an entry keeps
+// its identity until the slot's KEEP-th interval after it replaces it. Each entry carries the
+// pulse's code sign, found by counting the slot's intervals through its groups, and a mark that the
+// slot has been disabled since the interval arrived.
 module bg_xrate_int #(
-    parameter type xint_t = bg_pkg::bg_xint_t
+    parameter type         xint_t = bg_pkg::bg_xint_t,
+    parameter int unsigned KEEP   = 4
 ) (
     input  logic                                                                      clk_i,
     input  logic                                                                      rst_ni,
@@ -17,17 +18,18 @@ module bg_xrate_int #(
     input  logic                                                                      restart_i,
     input  logic                                                                      disable_i,
     input  logic  [bg_pkg::BG_SLOT_W-1:0]                                             event_slot_i,
-    input  logic  [ bg_pkg::BG_SLOTS-1:0][                 1:0]                       expire_i,
-    output logic  [ bg_pkg::BG_SLOTS-1:0][                 1:0]                       valid_o,
-    output logic  [ bg_pkg::BG_SLOTS-1:0][                 1:0]                       code_neg_o,
-    output logic  [ bg_pkg::BG_SLOTS-1:0][                 1:0]                       gone_o,
-    output logic  [ bg_pkg::BG_SLOTS-1:0][                 1:0][bg_pkg::BG_IDX_W-1:0] first_o,
-    output logic  [ bg_pkg::BG_SLOTS-1:0][                 1:0][bg_pkg::BG_IDX_W-1:0] last_o
+    input  logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       expire_i,
+    output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       valid_o,
+    output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       code_neg_o,
+    output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       gone_o,
+    output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0][bg_pkg::BG_IDX_W-1:0] first_o,
+    output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0][bg_pkg::BG_IDX_W-1:0] last_o
 );
 
   import bg_pkg::*;
 
   localparam int unsigned Slots = BG_SLOTS;
+  localparam int unsigned PtrW = $clog2(KEEP);
 
   logic take;
   logic [BG_SLOT_W-1:0] slot;
@@ -42,7 +44,7 @@ module bg_xrate_int #(
   // Pulse counter and group parity per slot
   logic [Slots-1:0][BG_PULSE_W-1:0] count_q;
   logic [Slots-1:0] parity_q;
-  logic [Slots-1:0] wptr_q;
+  logic [Slots-1:0][PtrW-1:0] wptr_q;
 
   assign pulse = count_q[slot];
   assign sign  = parity_q[slot] ? code_b_i[slot][pulse] : code_a_i[slot][pulse];
@@ -57,7 +59,7 @@ module bg_xrate_int #(
       if (take) begin
         count_q[slot] <= wrap ? '0 : pulse + 1'b1;
         if (wrap) parity_q[slot] <= !parity_q[slot];
-        wptr_q[slot] <= !wptr_q[slot];
+        wptr_q[slot] <= (32'(wptr_q[slot]) == KEEP - 1) ? '0 : wptr_q[slot] + 1'b1;
       end
       // A restarting commit wins over an interval of the same cycle
       if (restart_i) begin
@@ -74,11 +76,11 @@ module bg_xrate_int #(
       gone_o  <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        for (int e = 0; e < 2; e++) begin
+        for (int e = 0; e < KEEP; e++) begin
           if (expire_i[s][e]) valid_o[s][e] <= 1'b0;
         end
       end
-      if (disable_i) gone_o[event_slot_i] <= 2'b11;
+      if (disable_i) gone_o[event_slot_i] <= '1;
       if (take) begin
         valid_o[slot][wptr_q[slot]] <= 1'b1;
         gone_o[slot][wptr_q[slot]]  <= 1'b0;
