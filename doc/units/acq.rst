@@ -281,8 +281,9 @@ cycles at DIV 32. A pass therefore always ends long before the other bank
 fills, even when tracking takes most of the correlator. SUM8 and SUM4 need
 fewer cycles per offset because their chunks are shorter.
 
-An accepted handoff is answered about 60 cycles after acceptance (59 measured)
-and a refused one in the next cycle. ``refused_evt`` and ``done_evt`` are
+The answer's handshake comes exactly 60 cycles after the request's handshake
+when the projection needs its division, and 1 cycle after it for a refused
+handoff or when ``now + lead`` does not pass the peak's first start. ``refused_evt`` and ``done_evt`` are
 registered, one cycle after their cause.
 
 Reset

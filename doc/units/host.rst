@@ -297,8 +297,7 @@ software has written at least one of slot ``s``'s shadow words since reset
 (the slot is configured), and that no handoff is busy. If any check fails
 the handoff is refused: ``HANDOFF_STATUS`` shows it with cause 0,
 ``IRQ_STATUS`` HANDOFF_REFUSED is set, and nothing is sent. A busy handoff is
-not disturbed by a refused one, and its own outcome replaces the status when
-it ends.
+not disturbed by a refused one.
 
 Otherwise the handoff is busy and claims slot ``s``. It sends ``hreq_o =
 {pass HANDOFF[15:0], peak HANDOFF[18:16], slot s, lead HANDOFF_LEAD[23:0]}``
@@ -313,6 +312,23 @@ bit ``s``, and the handoff ends as committed. From there the commit runs as
 any other one, and its checks can still refuse it (``COMMIT_ERR``). The
 engine uses the shadow RAM after the commit engine and before software, so
 with the RAM free the handoff ends 8 cycles after the answer.
+
+The handoff's timing is fixed apart from the RAM. With the ``HANDOFF`` write
+performed at edge ``P`` (``k+2`` for a write accepted at edge ``k`` with the
+engine idle), ``bvalid`` rises after edge ``P+1`` and busy is set at ``P``.
+``bg_acq`` holds ``hreq_ready_i`` high while it has no command, so the
+request handshake is at ``P+1``. The acquisition unit answers a refused
+command one edge after taking it and an accepted one 60 edges after it, or
+one edge after it when ``now + lead`` does not pass the peak's first start
+and no division is needed. An
+answer with ``ok`` 0 ends the handoff at the answer's edge. After an answer
+with ``ok`` 1 the handoff ends 8 edges after the answer's edge, or up to 16
+edges later when the commit engine reads another slot's shadow (16 cycles)
+in between, so 8 to 24 edges after it. Busy clears and the pending bit is set
+at the edge that ends the handoff. With ``bready`` high the B handshake of
+the ``HANDOFF`` write is at ``P+2``, so an accepted handoff that needs the
+division ends at ``P+69``, 67 cycles after that handshake (at most 83 with a
+commit read in between), and one refused by the acquisition unit at ``P+2``.
 
 While slot ``s`` is claimed, from the cycle after the accepted ``HANDOFF``
 write until its pending bit is set or the handoff is refused, these
@@ -337,9 +353,24 @@ The other order is covered by the checks: a ``SLOT_COMMIT`` of slot ``s``
 performed before the ``HANDOFF`` write makes the handoff refused, and a
 shadow write performed before it is simply part of the shadow. After the
 claim the pending bit protects the slot as for any commit. A reset ends a
-handoff at once. ``HANDOFF_STATUS`` reads ``{19'b0, slot[4:0], 3'b0,
-cause[1:0], committed, refused, busy}`` for the last handoff written (reset
-0).
+handoff at once.
+
+``HANDOFF_STATUS`` reads ``{19'b0, slot[4:0], 3'b0, cause[1:0], committed,
+refused, busy}`` (reset 0). Busy belongs to the engine: it is high from the
+edge that performs an accepted ``HANDOFF`` write until the edge that ends that
+handoff, whatever the other fields show. The other fields hold the most recent
+of two events:
+
+- a ``HANDOFF`` write performed: its slot, with refused 1 and cause 0 when the
+  checks refuse it, and refused 0, committed 0 when it is accepted;
+- the end of the busy handoff: its slot, with committed 1, or refused 1 and
+  cause 1 after an answer with ``ok`` 0.
+
+When both fall on one edge, the write wins, and the outcome of the handoff
+that ended shows only in ``SLOT_COMMIT``. For example, ``HANDOFF`` for slot 4
+followed by ``HANDOFF`` for slot 6 while the first is busy reads 0x603 (slot 6
+refused, busy) until slot 4's handoff ends, and 0x404 (slot 4 committed)
+after it.
 
 ``BUILD`` reads ``{11'b0, log2(fold_depth)[4:0], 1'b0, num_slots[6:0], 5'b0,
 ppm_en, cancel_en, notch_en}``.
@@ -464,6 +495,23 @@ with ``accepted 0`` and changes nothing. With ``cfgbc_ready_i`` and
 cycles after the grant handshake, that of a refused one 20 cycles after it, and
 that of a grant without a pending commit one cycle after it. Software never
 delays the engine.
+
+A disabled slot's commit therefore has a fixed timing as software sees it,
+when no other commit is pending or being answered. ``bg_sched`` then presents
+the grant in the cycle after the pending bit rises (scheduler section
+"Commit").
+With the ``SLOT_COMMIT`` write performed at edge ``P`` (``k+3`` for a write
+accepted at edge ``k`` with the slot block idle), the pending bit is set at
+``P``, ``bvalid`` rises after edge ``P+1`` and the grant handshake is at
+``P+2``. The answer, which clears the pending bit and updates ``SLOT_ENABLED``,
+is at ``P+38`` for an accepted commit and at ``P+22`` for a refused one. An
+access performed at edge ``e`` sees the bits as they were before ``e``, so a
+shadow write to the slot performed from ``P+1`` to ``P+38`` (``P+22``) is
+refused with SLVERR and one performed later is taken. Counted from the B
+handshake of the ``SLOT_COMMIT`` write with ``bready`` high (``P+2``), the bit
+clears 36 cycles later, or 20 for a refused commit. A commit that waits
+behind other grants starts only after the scheduler has applied them, because
+it holds one grant at a time and serves them round robin.
 
 Template access
 ---------------

@@ -1,0 +1,4 @@
+-f rtl/host.f
++incdir+dv/host
+dv/host/tb_host_timing.sv
+dv/host/host_model.cpp
