@@ -4,7 +4,8 @@
 Usage: notch_gen.py OUT_FILE SEED
 Each segment starts from reset: 'seg NAME NSAMP CUT MODE', then 'cfg EN STEP W0..W15' whenever
 the registers change (word 8l+i is NOTCH_CFG[l][i]), 'smp XA XB YA YB LIMIT CLIP0 CLIP1 F0..F15'
-per sample with the status after it, and 'rep N PD0 PD1 GD0 GD1' after each report sample. CUT > 0
+per sample with the status after it, and 'rep N CYCLES PD0 PD1 GD0 GD1' after each report sample,
+CYCLES being the publication delay after the sample's acceptance. CUT > 0
 asks the bench to reset the unit in mid-traffic after that many samples. MODE 0 drives samples
 back to back, 1 one per 32 cycles, 2 with random gaps and output stalls. The file ends with 'end'.
 """
@@ -166,7 +167,8 @@ def emit(seg, lines):
         if bank.reports and bank.reports[-1][0] == n:
             d = bank.reports[-1][1]
             vals = [d["phase_delay0"], d["phase_delay1"], d["group_delay0"], d["group_delay1"]]
-            lines.append(f"rep {n} " + " ".join(f"{v & 0xffffffff:08x}" for v in vals))
+            lines.append(f"rep {n} {nm.PUBLISH_DELAY} " +
+                         " ".join(f"{v & 0xffffffff:08x}" for v in vals))
 
 
 def main():

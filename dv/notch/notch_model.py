@@ -7,6 +7,8 @@ LOOPS = 2
 F_MIN = 256 << 16
 F_MAX = 32512 << 16
 REPORT_PERIOD = 256
+# Clock cycles from the acceptance of a report's sample to the change of the report
+PUBLISH_DELAY = 4096
 TABLE = [int(math.floor(32767 * math.cos(2 * math.pi * j / 1024) + 0.5)) for j in range(257)]
 
 # Delay report: frequencies in cycles per sample, constants in 2^-30

@@ -89,7 +89,7 @@ module tb_notch #(
   int out_n;
   int acc_n;
   int reports_due = 0;
-  int report_latency_max = 0;
+  int reports_changed = 0;
   logic [31:0] dly_cur[4];
   logic [31:0] dly_next[4];
   bit next_pending;
@@ -160,40 +160,50 @@ module tb_notch #(
     end
   end
 
-  // Delay report: the old value until the new one, the new one at the latest at its due cycle
+  // Delay report: the old value up to its due edge, the new one from the edge after. The check at
+  // an edge sees the value of the cycle before it, so the new value shows first at next_due + 1.
   function automatic bit dly_is(logic [31:0] v[4]);
     return dly.phase_delay0 === v[0] && dly.phase_delay1 === v[1] && dly.group_delay0 === v[2] &&
         dly.group_delay1 === v[3];
   endfunction
 
+  function automatic string dly_text(logic [31:0] v[4]);
+    return $sformatf("%h %h %h %h", v[0], v[1], v[2], v[3]);
+  endfunction
+
   always @(posedge clk) begin
+    logic [31:0] seen[4];
     if (rst_n) begin
-      if (!dly_is(dly_cur) && !(next_pending && dly_is(dly_next)))
-        fail($sformatf(
-             "delay report %h %h %h %h is neither the last nor the next report",
-             dly.phase_delay0,
-             dly.phase_delay1,
-             dly.group_delay0,
-             dly.group_delay1
-             ));
-      if (next_pending && (now >= next_due || dly_is(dly_next))) begin
+      seen = '{dly.phase_delay0, dly.phase_delay1, dly.group_delay0, dly.group_delay1};
+      if (stat.dly !== dly) fail("status delays differ from dly_o");
+      if (next_pending && now > next_due) begin
         if (!dly_is(dly_next))
           fail($sformatf(
-               "delay report late or wrong: %h %h %h %h, model %h %h %h %h",
-               dly.phase_delay0,
-               dly.phase_delay1,
-               dly.group_delay0,
-               dly.group_delay1,
-               dly_next[0],
-               dly_next[1],
-               dly_next[2],
-               dly_next[3]
+               "delay report not published at its cycle: %s, model %s",
+               dly_text(
+                   seen
+               ),
+               dly_text(
+                   dly_next
+               )
                ));
-        if (!dly_is(dly_cur) && int'(now - next_due + ReportLatency) > report_latency_max)
-          report_latency_max = int'(now - next_due + ReportLatency);
+        if (!dly_is(dly_cur)) reports_changed++;
         dly_cur = dly_next;
         next_pending = 1'b0;
         reports_checked++;
+      end else if (!dly_is(dly_cur)) begin
+        fail($sformatf(
+             "delay report %s where %s is due%s",
+             dly_text(
+                 seen
+             ),
+             dly_text(
+                 dly_cur
+             ),
+             next_pending ? $sformatf(
+                 " (next %s early)", dly_text(dly_next)
+             ) : ""
+             ));
       end
     end
   end
@@ -316,8 +326,13 @@ module tb_notch #(
       end
       if (kind == "rep") begin
         report_t rep;
-        r = $sscanf(line, "rep %d %h %h %h %h", rep.n, rep.v[0], rep.v[1], rep.v[2], rep.v[3]);
-        if (r != 5) fail($sformatf("unparsed line: %s", line));
+        int delay;
+        r = $sscanf(line, "rep %d %d %h %h %h %h", rep.n, delay, rep.v[0], rep.v[1], rep.v[2],
+                    rep.v[3]);
+        if (r != 6) fail($sformatf("unparsed line: %s", line));
+        if (delay != ReportLatency)
+          fail($sformatf("model publishes after %0d cycles, bench expects %0d", delay, ReportLatency
+               ));
         // The report line follows its sample, which has just been taken
         if (rep.n != acc_n - 1) fail($sformatf("report of sample %0d out of step", rep.n));
         if (next_pending) fail("report due before the previous one was seen");
@@ -428,14 +443,15 @@ module tb_notch #(
     $display(
         "%s: %0d segments, %0d resets in mid-traffic, %0d outputs, %0d status checks, %0d reports",
         NAME, segments, cuts, outputs_checked, status_checked, reports_checked);
-    $display("%s: longest delay report latency %0d cycles after its sample was taken", NAME,
-             report_latency_max);
+    $display("%s: %0d reports changed the delays, each exactly %0d cycles after its sample", NAME,
+             reports_changed, ReportLatency);
     $display(
         "%s: %0d samples offered in the first cycle after reset; back-to-back accept interval %0d to %0d cycles",
         NAME, first_cycle_accepts, interval_min, interval_max);
     if (interval_max > PassLimit || interval_max == 0) fail("a sample per DIV 32 is not sustained");
     $display("%s: %0d cycles with a sample held off by a full output FIFO", NAME, held_off);
     if (segments < 10 || cuts < 2 || outputs_checked < 20000 || reports_checked < 50 ||
+        reports_changed < 20 ||
         status_checked < 20000 || held_off == 0)
       fail("checked too little");
     if (errors == 0) $display("PASS %s", NAME);

@@ -155,17 +155,38 @@ module bg_notch
   end
 
   // Delay report
+  localparam int unsigned PublishW = $clog2(PUBLISH_DELAY + 1);
+
   logic report_busy;
+  logic report_mark;
+  logic publish;
+  logic [PublishW-1:0] publish_timer_q;
+
+  // The report is computed in at most 2,454 cycles but is published exactly PUBLISH_DELAY cycles
+  // after its sample was accepted, so that a reader can tell which report a given cycle sees.
+  assign report_mark = accept && count_q == 8'd255;
+  assign publish     = publish_timer_q == PublishW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      publish_timer_q <= '0;
+    end else if (report_mark) begin
+      publish_timer_q <= PublishW'(PUBLISH_DELAY);
+    end else if (publish_timer_q != '0) begin
+      publish_timer_q <= publish_timer_q - PublishW'(1);
+    end
+  end
 
   bg_notch_dly #(
       .dly_t(dly_t)
   ) u_dly (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(coef_valid),
-      .coef_i (coef),
-      .busy_o (report_busy),
-      .dly_o  (dly_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (coef_valid),
+      .coef_i   (coef),
+      .publish_i(publish),
+      .busy_o   (report_busy),
+      .dly_o    (dly_o)
   );
 
   // Status
@@ -219,6 +240,13 @@ module bg_notch
   // The report of one snapshot ends before the next snapshot pass
   assert property (@(posedge clk_i) disable iff (!rst_ni) coef_valid |-> !report_busy)
   else $error("notch delay report overrun");
+
+  // A report is complete when it is published, and the next one is not yet due
+  assert property (@(posedge clk_i) disable iff (!rst_ni) publish |-> !report_busy)
+  else $error("notch delay report published before it was complete");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_mark |-> publish_timer_q == '0)
+  else $error("notch delay report due while the previous one waits");
 `endif
 
 endmodule

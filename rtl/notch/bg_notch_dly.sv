@@ -2,7 +2,7 @@
 // denominator and the numerator of the section are evaluated at 100 kHz and 2^-11 cycles per
 // sample either side, and one CORDIC turns each value into an angle. The phase delay comes from
 // the angles at 100 kHz and the group delay from the angle difference across 2^-10 cycles per
-// sample, so no division is needed. All four results change together when the last angle is in.
+// sample, so no division is needed. The four results change together at publish_i.
 module bg_notch_dly
   import bg_notch_pkg::*;
 #(
@@ -12,6 +12,7 @@ module bg_notch_dly
     input  logic                rst_ni,
     input  logic                start_i,
     input  coef_t [ENTRIES-1:0] coef_i,
+    input  logic                publish_i,
     output logic                busy_o,
     output dly_t                dly_o
 );
@@ -273,7 +274,7 @@ module bg_notch_dly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dly_o <= '0;
-    end else if (state_q == FINISH && pending_q == '0) begin
+    end else if (publish_i) begin
       dly_o.phase_delay0 <= phase_delay(phase_sum_q[0]);
       dly_o.phase_delay1 <= phase_delay(phase_sum_q[1]);
       dly_o.group_delay0 <= -(32'(group_sum_q[0]) <<< 2);

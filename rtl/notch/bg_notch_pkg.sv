@@ -10,6 +10,7 @@ package bg_notch_pkg;
   localparam int unsigned COS_W = 16;
   localparam logic [15:0] FREQ_LO = 16'd256;
   localparam logic [15:0] FREQ_HI = 16'd32512;
+  localparam int unsigned PUBLISH_DELAY = 4096;
 
   // One notch of the register snapshot
   typedef struct packed {

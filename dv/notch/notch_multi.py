@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Hold of tones against a stronger eLoran signal, from the bit-accurate model (unit section "Adaptation")."""
+
+import math
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import notch_model as nm  # noqa: E402
+
+# eLoran signal as in the top-level tests: 8 pulses 320 samples apart every 4,240 samples,
+# 6,000 LSB peak at 45 degrees (4,243 on the loop), phase codes alternating between groups
+GRI = 4240
+SPACING = 320
+TAIL = 500
+CODES = (0b11001010, 0b10011111)
+PEAK = 6000 * math.cos(math.pi / 4)
+SIGMA = 150
+TONES = (84000, 86000, 88000, 90000, 110000, 112000, 114000, 116000)
+
+
+def envelope(t):
+    if t <= 0 or t >= TAIL:
+        return 0.0
+    r = t / 65.0
+    return r * r * math.exp(2 - 2 * r)
+
+
+def station_groups():
+    rows = []
+    for code in CODES:
+        row = []
+        for u in range(GRI):
+            v = 0.0
+            for p in range(8):
+                t = u - p * SPACING
+                if 0 < t < TAIL:
+                    sign = -1 if (code >> p) & 1 else 1
+                    v += sign * PEAK * envelope(t) * math.cos(2 * math.pi * t / 10)
+            row.append(v)
+        rows.append(row)
+    return rows
+
+
+STATION = station_groups()
+STATION_POWER = sum(v * v for row in STATION for v in row) / (2 * GRI)
+
+
+def run(tones, amps, inits, width, step, n, seed):
+    """One loop: tones (Hz) with amplitudes, notches started at inits (Hz) in cascade order.
+    Returns the adapted frequencies (Hz) sampled at 20 points over the second half."""
+    rnd = random.Random(seed)
+    ctrls = []
+    for f0 in inits:
+        word = 1 | (width << 4) | (255 << 8) | (round(f0 / 1e6 * 65536) << 16)
+        ctrls.append(nm.Ctrl(1, step, word))
+    sections = [nm.Section() for _ in inits]
+    for sec, ctrl in zip(sections, ctrls):
+        sec.run(0, nm.Ctrl(), ctrl)
+    omegas = [2 * math.pi * f / 1e6 for f in tones]
+    phases = [0.7 * i for i in range(len(tones))]
+    trace = []
+    for s in range(n):
+        group, u = divmod(s, GRI)
+        x = STATION[group & 1][u] + rnd.gauss(0, SIGMA)
+        for a, w, ph in zip(amps, omegas, phases):
+            x += a * math.cos(w * s + ph)
+        x = max(-32768, min(32767, int(math.floor(x + 0.5))))
+        for sec, ctrl in zip(sections, ctrls):
+            x = sec.run(x, ctrl, ctrl)
+        if s >= n // 2 and (s - n // 2) % (n // 40) == 0:
+            trace.append([(sec.f >> 16) * 1e6 / 65536 for sec in sections])
+    return trace
+
+
+def worst_miss(trace, tones):
+    return max(min(abs(f - t) for f in fr) for fr in trace for t in tones)
+
+
+def main():
+    errors = 0
+
+    def check(ok, text):
+        nonlocal errors
+        print(("ok   " if ok else "FAIL ") + text, flush=True)
+        errors += not ok
+
+    print(f"eLoran signal power per loop {STATION_POWER:.4g} LSB^2")
+    check(abs(STATION_POWER - 1.41e6) < 0.01e6, "eLoran power as in the unit section (1.41e6)")
+
+    # Single notch started on the tone: held and lost ratios of the table
+    table = [(5, 16000, 0.17, 0.07), (6, 16000, 0.07, 0.03), (7, 16000, 0.03, 0.014),
+             (5, 10000, 0.17, 0.07), (6, 10000, 0.17, 0.07), (7, 10000, 0.07, 0.03)]
+    for width, dist, held, lost in table:
+        tone = 100000 + dist
+        for ratio, want in ((held, True), (lost, False)):
+            amp = math.sqrt(2 * ratio * STATION_POWER)
+            miss = worst_miss(run([tone], [amp], [tone], width, 14, 100000, 5), [tone])
+            bound = 2.0 ** (-width - 2) * 1e6 / (2 * math.pi * dist)
+            check((miss < 1000) == want,
+                  f"width {width}, tone {dist // 1000} kHz from 100 kHz, P_t/P_s {ratio} "
+                  f"(bound {bound:.3f}): {'held' if want else 'lost'}, worst {miss:.0f} Hz off")
+
+    # Eight tones 2 kHz apart with bearings 0.35 + 0.12 i, width 7, step 14, started on the tones,
+    # strongest first in each loop: every tone held within the 300 Hz of the top-level test
+    bearings = [0.35 + 0.12 * i for i in range(8)]
+    for loop in range(2):
+        gains = [math.cos(b) if loop == 0 else math.sin(b) for b in bearings]
+        amps = [1200 * g for g in gains]
+        order = sorted(range(8), key=lambda i: -gains[i])
+        trace = run(TONES, amps, [TONES[i] for i in order], 7, 14, 204000, 1 + loop)
+        miss = worst_miss(trace, TONES)
+        check(miss < 300, f"eight tones, loop {loop}, width 7 step 14: worst tone to notch {miss:.0f} Hz")
+
+    print("PASS notch_multi" if errors == 0 else f"FAIL notch_multi: {errors} checks failed")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
