@@ -17,7 +17,6 @@ struct BgEcd::State {
   unsigned div = 320;
   uint64_t inc = 0x000320000000ull;
   bool notch_en = false;
-  int32_t pd[2] = {0, 0}, gd[2] = {0, 0};  // notch phase and group delays
   // per-slot filter state
   bool init[32] = {};
   int64_t f[32] = {};
@@ -48,13 +47,7 @@ void BgEcd::set_div(unsigned div, uint64_t inc) {
   st_->div = div;
   st_->inc = inc;
 }
-void BgEcd::set_notch(bool built, int32_t pd0, int32_t pd1, int32_t gd0, int32_t gd1) {
-  st_->notch_en = built;
-  st_->pd[0] = pd0;
-  st_->pd[1] = pd1;
-  st_->gd[0] = gd0;
-  st_->gd[1] = gd1;
-}
+void BgEcd::set_notch_built(bool built) { st_->notch_en = built; }
 void BgEcd::time_event() {
   for (int s = 0; s < 32; s++) st_->time_step[s] = true;
 }
@@ -90,21 +83,42 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   for (int j = 0; j < 15; j++) x[j] = y[j] + floor_div_pow2((__int128)(y[j + 1] - y[j]) * u + (1 << 15), 16);
   x[15] = y[15];
 
-  // dot products and the divider
+  // first pass: dot products, divider and the shift p in whole delay points
+  __int128 a1 = 0, b1 = 0;
+  for (int j = 0; j < 16; j++) {
+    a1 += (__int128)st.w0[j] * x[j];
+    b1 += (__int128)st.w1[j] * x[j];
+  }
+  int64_t shift = 0;
+  if (a1 > 0) {
+    BgDivResult q1 = bg_div(uint64_t(b1 < 0 ? -b1 : b1), uint64_t(a1), 52, 51, 16, 18);
+    if (q1.overflow || q1.div_zero) {
+      shift = b1 >= 0 ? 3 : -3;
+    } else {
+      const int64_t t1 = b1 >= 0 ? int64_t(q1.quo) : -int64_t(q1.quo);
+      shift = clamp(floor_div_pow2((__int128)t1 + (1 << 13), 14), -3, 3);
+    }
+  }
+
+  // second pass on the points moved by the shift
   __int128 a = 0, b = 0;
   for (int j = 0; j < 16; j++) {
-    a += (__int128)st.w0[j] * x[j];
-    b += (__int128)st.w1[j] * x[j];
+    const int64_t x2 = x[clamp(j + shift, 0, 15)];
+    a += (__int128)st.w0[j] * x2;
+    b += (__int128)st.w1[j] * x2;
   }
   const uint32_t w13 = st.word13[s];
   const unsigned kf = w13 & 15, en = (w13 >> 4) & 1, nw = (w13 >> 5) & 31, amin = (w13 >> 10) & 63;
   const int64_t hyst = w13 >> 16;
   const int64_t e_exp = int16_t(st.word14[s] & 0xFFFF);
+  const int64_t smin = int8_t((st.word14[s] >> 16) & 0xFF);
+  const bool sgate = (st.word14[s] >> 24) & 1;
 
   uint64_t babs = uint64_t(b < 0 ? -b : b);
   BgDivResult q = bg_div(babs, a > 0 ? uint64_t(a) : 0, 52, 51, 16, 18);
-  int64_t tau12 = b >= 0 ? int64_t(q.quo) : -int64_t(q.quo);
-  bool counts = !h.coast && a > 0 && !q.overflow && !q.div_zero;
+  const int64_t t2 = b >= 0 ? int64_t(q.quo) : -int64_t(q.quo);
+  const int64_t tau12 = shift * 16384 + t2;
+  bool counts = !h.coast && a > 0 && !q.overflow && !q.div_zero && (!sgate || int64_t(h.snr) >= smin * 128);
   if (counts) {
     uint64_t hi = uint64_t(a >> 64), lo = uint64_t(a);
     int lg = hi ? 64 + (63 - __builtin_clzll(hi)) : (63 - __builtin_clzll(lo));
@@ -114,7 +128,7 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   // notch correction
   int64_t dw = 0;
   if (st.notch_en) {
-    int64_t d0 = int64_t(st.gd[0]) - st.pd[0], d1 = int64_t(st.gd[1]) - st.pd[1];
+    int64_t d0 = h.notch.group[0], d1 = h.notch.group[1];
     int64_t nwp = nw > 16 ? 16 : nw;
     dw = floor_div_pow2((__int128)nwp * d0 + (__int128)(16 - nwp) * d1, 4);
   }
@@ -182,7 +196,7 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   if (st.time_step[s]) flags |= BgRecord::kTimeStep;
   st.time_step[s] = false;
   if (h.cancelled) flags |= BgRecord::kCancelled;
-  if (st.notch_en && (st.pd[0] || st.pd[1] || st.gd[0] || st.gd[1])) flags |= BgRecord::kNotchActive;
+  if (st.notch_en && h.notch != BgNotchDly()) flags |= BgRecord::kNotchActive;
   if (h.late) flags |= BgRecord::kLateUpdate;
   if (h.lost) flags |= BgRecord::kLostData;
   if (!counts) flags |= BgRecord::kCoast;
@@ -200,6 +214,9 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
 
   last_.a = a;
   last_.b = b;
+  last_.a1 = a1;
+  last_.b1 = b1;
+  last_.p = shift;
   last_.tau12 = tau12;
   last_.counts = counts;
   last_.m = m;

@@ -18,14 +18,6 @@ static uint32_t slot_mask(unsigned n) { return n >= 32 ? 0xFFFFFFFFu : ((1u << n
 bool BgModel::Impl::known(uint16_t addr) const {
   // ring writer state follows the memory's timing; the testbench's ring scoreboard checks it
   if (addr == 0x310 || addr == 0x31C || addr == 0x320 || addr == 0x324 || addr == 0x328) return false;
-  if (addr >= 0x400 && addr < 0x600) {
-    // acquisition status and peaks
-    if (addr == 0x418 || (addr >= 0x480 && addr < 0x520)) return false;
-  }
-  if (addr >= 0x600 && addr < 0x700 && cfg.notch_en) {
-    if (addr >= 0x640 && addr < 0x6C0 && (addr & 4)) return false;
-    if (addr >= 0x6F0 && addr < 0x700) return false;
-  }
   return true;
 }
 
@@ -35,7 +27,12 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
   const uint32_t smask = slot_mask(cfg.num_slots);
 
   // time base
+  if (addr == 0x160) {
+    *data = pps_skip_count;
+    return kOkay;
+  }
   if (addr >= 0x100 && addr < 0x200) return tb.reg_read(addr, data);
+  if (addr >= 0x6F0 && addr < 0x700) notch_advance();
 
   switch (addr) {
     case 0x000: *data = 0x42474C4E; return kOkay;
@@ -62,6 +59,7 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     case 0x02C: *data = adc_err_count; return kOkay;
     case 0x030: *data = late_count; return kOkay;
     case 0x034: *data = start_lead & 0xFFFFFF; return kOkay;
+    case 0x038: *data = xrate_ctrl & (cfg.cancel_en ? 0x1FFFFu : 0xFFFFu); return kOkay;
 
     // interrupts
     case 0x200: *data = irq_status_view(); return kOkay;
@@ -94,14 +92,24 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     case 0x40C: *data = acq_folds & 0x7F; return kOkay;
     case 0x410: *data = acq_code_m; return kOkay;
     case 0x414: *data = acq_code_s; return kOkay;
-    case 0x418: return kOkay;
-    case 0x500: case 0x504: case 0x508: case 0x50C: case 0x510: return kOkay;
+    case 0x418: *data = acq_status_word(); return kOkay;
+    case 0x41C: *data = acq_pulses & 0xFFFF001Fu; return kOkay;
+    case 0x500: *data = acq.table().pass; return kOkay;
+    case 0x504: *data = acq.table().gri & 0xFFFFFF; return kOkay;
+    case 0x508: *data = acq.table().gri_frac; return kOkay;
+    case 0x50C: *data = uint32_t(acq.table().origin); return kOkay;
+    case 0x510: *data = uint32_t(acq.table().origin >> 32); return kOkay;
     case 0x520: return kOkay;
+    case 0x528: *data = handoff_status; return kOkay;
     case 0x524: *data = handoff_lead & 0xFFFFFF; return kOkay;
 
     // notch
     case 0x600: *data = cfg.notch_en ? (notch_ctrl & 0xF1) : 0; return kOkay;
-    case 0x6F0: case 0x6F4: case 0x6F8: case 0x6FC: return kOkay;
+    case 0x604: *data = cfg.notch_en && !notch_stat.empty() ? notch_stat.back().clip : 0; return kOkay;
+    case 0x6F0: *data = cfg.notch_en ? uint32_t(notch_pub.phase[0]) : 0; return kOkay;
+    case 0x6F4: *data = cfg.notch_en ? uint32_t(notch_pub.phase[1]) : 0; return kOkay;
+    case 0x6F8: *data = cfg.notch_en ? uint32_t(notch_pub.group[0]) : 0; return kOkay;
+    case 0x6FC: *data = cfg.notch_en ? uint32_t(notch_pub.group[1]) : 0; return kOkay;
 
     // data pulses
     case 0x700: *data = cfg.ppm_en ? (ppm_ctrl & 0xF) : 0; return kOkay;
@@ -128,12 +136,24 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     *data = acq_tap[(addr - 0x440) >> 2];
     return kOkay;
   }
-  if (addr >= 0x480 && addr < 0x500) return kOkay;
+  if (addr >= 0x480 && addr < 0x500) {
+    const BgAcqPeak& p = acq.table().peaks[(addr - 0x480) >> 4];
+    switch ((addr >> 2) & 3) {
+      case 0: *data = p.valid ? p.offset : 0; break;
+      case 1: *data = p.valid ? ((p.code_set ? 1u : 0u) | 2u) : 0; break;
+      case 2: *data = p.valid ? uint32_t(p.energy) : 0; break;
+      default: *data = p.valid ? uint32_t(p.energy >> 32) : 0; break;
+    }
+    return kOkay;
+  }
   if (addr >= 0x640 && addr < 0x6C0) {
     unsigned k = (addr - 0x640) >> 3;
     if (!cfg.notch_en) return kOkay;
-    if (addr & 4) return kOkay;  // adapted frequency, not modelled
-    *data = notch_cfg[k >> 3][k & 7] & 0xFFFFFF03u;
+    if (addr & 4) {
+      *data = notch_stat.empty() ? 0 : notch_stat.back().freq[k >> 3][k & 7];
+      return kOkay;
+    }
+    *data = notch_cfg[k >> 3][k & 7] & 0xFFFFFF73u;
     return kOkay;
   }
   if (addr >= 0x720 && addr < 0x740) {
@@ -149,6 +169,8 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     unsigned s = (addr - 0x1000) >> 6, w = (addr >> 2) & 15;
     if (s >= cfg.num_slots) return kSlverr;
     *data = slot[s].shadow.w[w];
+    // the cancel fields of XRATE read 0 without the canceller
+    if (w == 15 && !cfg.cancel_en) *data &= 0xFEFFu;
     return kOkay;
   }
   if (addr >= 0x2000 && addr < 0x2400) {
@@ -181,6 +203,10 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
   if (addr & 3) return kSlverr;
   const uint32_t smask = slot_mask(cfg.num_slots);
 
+  if (addr == 0x160) {
+    pps_skip_count = 0;
+    return kOkay;
+  }
   if (addr >= 0x100 && addr < 0x200) return tb.reg_write(addr, data);
 
   switch (addr) {
@@ -202,6 +228,7 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
     case 0x02C: adc_err_count = 0; return kOkay;
     case 0x030: late_count = 0; return kOkay;
     case 0x034: start_lead = data & 0xFFFFFF; return kOkay;
+    case 0x038: xrate_ctrl = data & (cfg.cancel_en ? 0x1FFFFu : 0xFFFFu); return kOkay;
 
     case 0x200: irq_status &= ~(data & kIrqAll & ~(kIrqLock | kIrqSlip)); return kOkay;
     case 0x204: irq_enable = data & kIrqAll; return kOkay;
@@ -238,7 +265,9 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
     case 0x324: ring_err_drop = 0; return kOkay;
     case 0x328: return kOkay;
 
-    case 0x400: acq_ctrl = data & 0x303; return kOkay;
+    case 0x400: acq_ctrl = data & 0x300; return kOkay;
+    case 0x41C: acq_pulses = data & 0xFFFF001Fu; return kOkay;
+    case 0x528: return kOkay;
     case 0x404: acq_gri = data & 0xFFFFFF; return kOkay;
     case 0x408: acq_gri_frac = data; return kOkay;
     case 0x40C: acq_folds = data & 0x7F; return kOkay;
@@ -246,18 +275,15 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
     case 0x414: acq_code_s = data; return kOkay;
     case 0x418: return kOkay;
     case 0x500: case 0x504: case 0x508: case 0x50C: case 0x510: return kOkay;
-    case 0x520:
-      error("HANDOFF written: acquisition is not modelled, the model cannot follow a handoff");
-      return kOkay;
+    case 0x520: return handoff(data);
     case 0x524: handoff_lead = data & 0xFFFFFF; return kOkay;
 
     case 0x600:
       if (cfg.notch_en) {
         notch_ctrl = data & 0xF1;
-        if (notch_ctrl & 1) error("NOTCH_CTRL enable set: the notch bank is not modelled");
       }
       return kOkay;
-    case 0x6F0: case 0x6F4: case 0x6F8: case 0x6FC: return kOkay;
+    case 0x604: case 0x6F0: case 0x6F4: case 0x6F8: case 0x6FC: return kOkay;
     case 0x700:
       if (cfg.ppm_en) ppm_ctrl = data & 0xF;
       return kOkay;
@@ -278,7 +304,7 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
   if (addr >= 0x480 && addr < 0x500) return kOkay;
   if (addr >= 0x640 && addr < 0x6C0) {
     unsigned k = (addr - 0x640) >> 3;
-    if (cfg.notch_en && !(addr & 4)) notch_cfg[k >> 3][k & 7] = data & 0xFFFFFF03u;
+    if (cfg.notch_en && !(addr & 4)) notch_cfg[k >> 3][k & 7] = data & 0xFFFFFF73u;
     return kOkay;
   }
   if (addr >= 0x720 && addr < 0x740) {

@@ -40,6 +40,8 @@ void BgModel::Impl::reset() {
   start_lead = 2000;
   sample_hi_latch = 0;
   lost_count = adc_err_count = late_count = 0;
+  xrate_ctrl = 0;
+  pps_skip_count = 0;
   strobes = 0;
   outstanding.clear();
   samples_pushed = 0;
@@ -50,8 +52,21 @@ void BgModel::Impl::reset() {
   ring_full_drop = ring_ovf_drop = ring_err_drop = 0;
   ring_stopped = false;
   acq_ctrl = acq_gri = acq_gri_frac = acq_folds = acq_code_m = acq_code_s = 0;
-  handoff_lead = 2000;
+  handoff_lead = 2200;
   for (auto& t : acq_tap) t = 0;
+  acq_pulses = 0;
+  acq.reset();
+  acq_newest = 0;
+  acq_any_beat = false;
+  handoff_status = 0;
+  handoff_sent = false;
+  handoff_done = 0;
+  acq_aborted = false;
+  shadow_written = 0;
+  notch.reset();
+  notch_pub = BgNotchDly();
+  notch_stat.clear();
+  notch_reports.clear();
   notch_ctrl = 0;
   for (auto& l : notch_cfg)
     for (auto& c : l) c = 0;
@@ -71,6 +86,8 @@ void BgModel::Impl::reset() {
     sc.adv_recent = false;
     sc.pend_clear_cycle = 0;
     sc.pend_clear_pushed = 0;
+    sc.int_armed = false;
+    sc.p_i = 0;
   }
   strobe_next = false;
   prev_in = BgCycleIn();
@@ -85,6 +102,10 @@ void BgModel::Impl::reset() {
   ideal_time = BgTime();
   track.reset();
   ecd.reset();
+  xrate.reset();
+  xr_pending.clear();
+  xr_amp_old.clear();
+  job_issue_n.clear();
   dropped_before = false;
   last_record_cycle = last_record_pushed = 0;
   commit_busy_until = 0;
@@ -162,6 +183,13 @@ BgCycleOut BgModel::cycle(const BgCycleIn& in) {
   }
 
   BgCycleOut out = m.tb.cycle();
+  if (out.pps_skip) {
+    // the host counts the time base's skip pulse a few cycles later
+    m.remember(0x160, 8, 1);
+    m.remember(0x200, 8, 1);
+    m.pps_skip_count = sat_inc32(m.pps_skip_count);
+    m.irq_status |= kIrqPpsSkip;
+  }
   out.adc_sample = x > 0 && m.strobe_next;
   if (out.adc_sample) {
     m.outstanding.push_back({m.strobes, x, out.now});
@@ -203,15 +231,48 @@ void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted
     ts_base++;
   }
 
-  // front end
-  int16_t x[2] = {a, b};
-  BgCplx16 o[2];
-  bool out = false;
+  // front end, with the notch bank between DC removal and the mixer
+  int16_t x[2] = {a, b}, v[2];
   for (int l = 0; l < 2; l++) {
     fe[l].set_dc_shift(fe_ctrl & 15);
-    bool h62 = false;
-    BgCplx16 o62;
-    out = fe[l].push(n, x[l], &o[l], &h62, &o62);
+    v[l] = fe[l].dc_remove(x[l]);
+  }
+  if (cfg.notch_en) {
+    int16_t y[2];
+    notch.sample(v, notch_ctrl, notch_cfg, y);
+    v[0] = y[0];
+    v[1] = y[1];
+    NotchStat st;
+    for (unsigned l = 0; l < 2; l++)
+      for (unsigned i = 0; i < 8; i++) st.freq[l][i] = notch.freq(l, i) | (notch.limit(l, i) ? 0x10000u : 0u);
+    st.clip = notch.clip(0) | (uint32_t(notch.clip(1)) << 16);
+    notch_stat.push_back(st);
+    if (notch_stat.size() > 4) notch_stat.pop_front();
+    if (notch.reported()) {
+      const BgNotchDly last = notch_reports.empty() ? notch_pub : notch_reports.back().rep;
+      if (notch.report() != last) notch_reports.push_back({notch_now() + notch_units(4096 + 8), notch.report(), last});
+    }
+  }
+  notch_advance();
+  BgCplx16 o[2], o62[2];
+  bool out = false, h62 = false;
+  for (int l = 0; l < 2; l++) out = fe[l].mix_decimate(n, v[l], &o[l], &h62, &o62[l]);
+  if (h62) {
+    // acquisition beat k = n / 16
+    acq_newest = n >> 4;
+    acq_any_beat = true;
+    acq_beat_pushed = samples_pushed;
+    if (acq.beat(acq_newest, o62[0], o62[1])) {
+      acq_launch_cycle = now_cycle();
+      acq_launch_pushed = samples_pushed;
+    }
+  }
+  if (acq.pass_pending()) {
+    // a pass ends within the specification's 1.1 million cycles; past that the model closes it
+    const uint64_t bound = 1200000;
+    if (cycle_mode ? now_cycle() > acq_launch_cycle + bound
+                   : samples_pushed > acq_launch_pushed + bound / (div ? div : 320))
+      acq_finish();
   }
   if (out) {
     s250.push_back({o[0], o[1]});
@@ -227,7 +288,19 @@ void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted
 
 void BgModel::Impl::run_events(uint64_t n) {
   if (!(ctrl & 2)) return;
+  // cross-rate decisions older than the block's possible queue delay are settled
+  for (auto it = xr_pending.begin(); it != xr_pending.end();) it = it->n + it->q < n ? xr_pending.erase(it) : it + 1;
+  for (auto it = xr_amp_old.begin(); it != xr_amp_old.end();) it = it->n + it->q < n ? xr_amp_old.erase(it) : it + 1;
   for (unsigned s = 0; s < cfg.num_slots && s < kSlots; s++) {
+    // interval channel
+    for (unsigned k = 0; k < 16 && sched[s].int_armed; k++) {
+      const SlotWords& w = slot[s].active;
+      unsigned __int128 t0 = sched[s].g + ((unsigned __int128)(uint64_t(sched[s].p_i) * w.spacing()) << 32) -
+                             ((unsigned __int128)w.track_pt() << 32);
+      uint64_t first = uint64_t(t0 >> 32);
+      if (!due32(n, first - 384)) break;
+      do_interval(s);
+    }
     for (unsigned k = 0; k < kMaxEventsPerTick; k++) {
       Sched& sc = sched[s];
       const SlotWords& w = slot[s].active;
@@ -286,6 +359,10 @@ void BgModel::Impl::do_token(unsigned s, uint64_t n) {
     j.lost = true;
     warn("slot " + std::to_string(s) + ": token handled after its tick left the history");
   }
+  if (j.start) {
+    const unsigned slot_id = s;
+    xr_event([slot_id](BgXrate& x) { x.start_token(slot_id); });
+  }
   sc.start_flag = false;
   sc.late_flag = false;
   sc.p = 0;
@@ -317,35 +394,37 @@ void BgModel::Impl::do_window(unsigned s) {
   j.g_frac = g_frac(sc.g);
   j.npulses = w.npulses();
 
-  // cross-rate blanking and cancelling are outside the model: flag any overlap with another station
+  job_issue_n.push_back(samples_pushed);
+  if (p == 0) notch_latch(s);
+
+  // cross-rate decision
+  BgXrateDecision xd = xrate.decide(s, j.m0, j.ntaps);
   {
-    uint64_t first = g_int(sc.g) + uint64_t(p) * w.spacing() - w.track_pt();
-    uint64_t last = first + 4 * w.ntaps() - 1;
-    for (unsigned o = 0; o < cfg.num_slots && o < kSlots; o++) {
-      if (o == s || !slot[o].enabled || slot[o].active.station() == w.station()) continue;
-      const SlotWords& ow = slot[o].active;
-      const Sched& os = sched[o];
-      for (int gshift = -1; gshift <= 1; gshift++) {
-        int64_t g0 = int64_t(g_int(os.g)) + gshift * int64_t(ow.gri_int());
-        for (unsigned q = 0; q < ow.npulses(); q++) {
-          int64_t f = g0 + int64_t(q) * ow.spacing() - ow.track_pt();
-          int64_t l = f + 4 * ow.ntaps() - 1;
-          if (f <= int64_t(last) + 68 && l + 68 >= int64_t(first)) {
-            warn("slot " + std::to_string(s) + " pulse " + std::to_string(p) + " overlaps slot " +
-                 std::to_string(o) + ": cross-rate blanking is not modelled");
-            gshift = 2;
-            break;
-          }
-        }
+    // an amplitude that the model took recently may reach the block only after this window
+    for (const XrAmp& a : xr_amp_old) {
+      BgXrate alt = xrate;
+      alt.set_power(a.slot, a.power, a.c[0], a.c[1]);
+      if (alt.decide(s, j.m0, j.ntaps) != xd) {
+        warn("slot " + std::to_string(s) + " seq " + std::to_string(j.seq) + " pulse " + std::to_string(p) +
+             ": cross-rate outcome depends on when slot " + std::to_string(a.slot) + "'s amplitude arrives");
+        break;
       }
     }
+    XrPending pd{s, j.seq, p, j.m0, j.ntaps, samples_pushed, xd, xrate, false, xr_queue_samples(300)};
+    xr_pending.push_back(pd);
+    if (xr_pending.size() > 4096) xr_pending.pop_front();
   }
+  j.blank = xd.blank;
+  j.cancel_en = xd.cancel.en;
+  j.cancel = xd.cancel;
 
-  // correlator: window samples m0 .. m0 + 14 + NT, LOST when the oldest is overwritten
+  // correlator: BLANK, or the window samples m0 .. m0 + 14 + NT with LOST when the oldest is overwritten
   const unsigned nt = j.ntaps;
   uint64_t mlast = m_count - 1;
   int64_t dist = int64_t(int32_t(uint32_t(mlast - win.m0)));
-  if (dist >= 252 || win.m0 < s250_base) {
+  if (j.blank) {
+    r.res = BgRes::kBlank;
+  } else if (dist >= 252 || win.m0 < s250_base) {
     remember_chain(s);
     r.res = BgRes::kLost;
     lost_count = sat_inc32(lost_count);
@@ -360,6 +439,10 @@ void BgModel::Impl::do_window(unsigned s) {
       s0[i] = e.first;
       s1[i] = e.second;
     }
+    if (j.cancel.en) {
+      BgXrate::cancel_samples(j.cancel, 0, slot[j.cancel.slot].tmpl, s0.data(), 15 + nt);
+      BgXrate::cancel_samples(j.cancel, 1, slot[j.cancel.slot].tmpl, s1.data(), 15 + nt);
+    }
     r.c0 = bg_corr_window(s0.data(), slot[s].tmpl, nt, j.code_neg);
     r.c1 = bg_corr_window(s1.data(), slot[s].tmpl, nt, j.code_neg);
   }
@@ -373,16 +456,173 @@ void BgModel::Impl::do_window(unsigned s) {
   BgGroup g;
   std::vector<BgPpmPulse> ppm;
   bool closed = track.result(r, &g, &ppm);
-  if (cfg.ppm_en && (ppm_ctrl & 1) && (ring_ctrl & 1)) {
+  if (cfg.ppm_en && (ppm_ctrl & 1)) {
+    BgPpmSettings ps;
+    ps.en = true;
+    ps.noff = (ppm_ctrl >> 1) & 7;
+    for (unsigned i = 0; i < 8; i++) ps.offset[i] = int16_t(uint16_t(ppm_offset[i]));
     for (const BgPpmPulse& q : ppm) {
-      BgRecord pr;
-      pr.beat[0] = 0x02 | (uint64_t(s) << 8) | (uint64_t(q.seq) << 16) | (uint64_t(q.pulse & 15) << 60);
-      const BgTime& t = pulse_group_ts[s];
-      pr.beat[1] = uint64_t(t.ns) | (uint64_t(uint32_t(t.sec)) << 32);
-      pulse_records.push_back(pr);
+      BgRecord pr = BgPpm::record(q, ps);
+      if (pulse_hook) pulse_hook(pr);
+      if (ring_ctrl & 1) pulse_records.push_back(pr);
     }
   }
   if (closed) group_done(g);
+}
+
+// Acquisition settings as latched by a START
+BgAcqCfg BgModel::Impl::acq_cfg() const {
+  BgAcqCfg c;
+  c.mode = (acq_ctrl >> 8) & 3;
+  c.gri = acq_gri & 0xFFFFFF;
+  c.gri_frac = acq_gri_frac;
+  c.folds = acq_folds & 0x7F;
+  c.pulses = acq_pulses & 31;
+  c.spacing = acq_pulses >> 16;
+  c.code_ma = uint16_t(acq_code_m);
+  c.code_mb = uint16_t(acq_code_m >> 16);
+  c.code_sa = uint16_t(acq_code_s);
+  c.code_sb = uint16_t(acq_code_s >> 16);
+  for (int k = 0; k < 16; k++) c.taps[k] = acq_tap[k];
+  return c;
+}
+
+void BgModel::Impl::acq_finish() {
+  if (!acq.pass_pending()) return;
+  const bool write = !acq.done();
+  acq.finish_pass();
+  if (write) irq_status |= kIrqAcqDone;
+}
+
+uint32_t BgModel::Impl::acq_status_word() const {
+  return (acq.busy() ? 1u : 0u) | (acq.done() ? 2u : 0u) | (acq.err_depth() ? 4u : 0u) | (uint32_t(acq.pass()) << 16);
+}
+
+// HANDOFF write: the host's checks, the acquisition unit's answer, then the shadow writes and the
+// commit request (host section, handoff)
+int BgModel::Impl::handoff(uint32_t data) {
+  const unsigned s = (data >> 24) & 31;
+  const uint16_t pass = uint16_t(data);
+  const unsigned peak = (data >> 16) & 7;
+  bool host_ok = s < cfg.num_slots && !slot[s].enabled && !slot[s].pending && ((shadow_written >> s) & 1);
+  if (cycle_mode && handoff_sent) {
+    // the previous handoff keeps the engine busy for about 60 cycles (59 measured) plus its writes
+    const uint64_t age = now_cycle() - handoff_cycle;
+    if (age < 64) {
+      // refused while busy: the status shows the refusal, still busy, until the busy handoff ends
+      handoff_done = 0;
+      handoff_busy_value = (uint32_t(s) << 8) | 3u;
+      irq_status |= kIrqHandoffRefused;
+      return kOkay;
+    } else if (age < 100) {
+      warn("HANDOFF written " + std::to_string(age) + " cycles after the previous one: busy or not is open");
+    }
+  }
+  handoff_done = 0;
+  if (!host_ok) {
+    handoff_status = (uint32_t(s) << 8) | 2u;
+    irq_status |= kIrqHandoffRefused;
+    return kOkay;
+  }
+  const uint64_t now = acq_any_beat ? 16 * acq_newest : 0;
+  BgHandoffAnswer a = acq.handoff(pass, peak, handoff_lead & 0xFFFFFF, now);
+  handoff_sent = true;
+  handoff_cycle = now_cycle();
+  if (!a.ok) {
+    handoff_done = 1;
+    handoff_status = (uint32_t(s) << 8) | (1u << 3) | 2u;
+    irq_status |= kIrqHandoffRefused;
+    return kOkay;
+  }
+  handoff_done = 2;
+  SlotWords& w = slot[s].shadow;
+  w.w[0] |= 1;
+  w.w[1] = uint32_t(a.start_int);
+  w.w[2] = uint32_t(a.start_int >> 32);
+  w.w[3] = a.start_frac;
+  w.w[7] = uint32_t(a.code_a) | (uint32_t(a.code_b) << 16);
+  handoff_status = (uint32_t(s) << 8) | 4u;
+  slot[s].pending = true;
+  return kOkay;
+}
+
+// Delay reports whose time has come reach the registers and bg_track
+void BgModel::Impl::notch_advance() {
+  const uint64_t now = notch_now();
+  for (const NotchReport& r : notch_reports)
+    if (r.eff <= now) notch_pub = r.rep;
+  while (notch_reports.size() > 1 && notch_reports.front().eff + notch_units(30000) < now) notch_reports.pop_front();
+  if (notch_reports.size() == 1 && notch_reports.front().eff + notch_units(30000) < now) notch_reports.clear();
+}
+
+// A group's first window latches the set that bg_track has published when the window's first result
+// reaches it, between about 90 cycles and the queue delay after the window is issued. A report change
+// within that span, or up to 100 cycles before it, may be latched or not.
+void BgModel::Impl::notch_latch(unsigned s) {
+  if (!cfg.notch_en) return;
+  notch_advance();
+  const uint64_t now = notch_now();
+  BgNotchDly set = notch_pub;
+  for (const NotchReport& r : notch_reports)
+    if (r.eff <= now + (cycle_mode ? 40 : 0)) set = r.rep;
+  track.set_notch(set);
+  const uint64_t d = div ? div : 320;
+  const uint64_t lo = now + (cycle_mode ? 90 : 0), hi = now + (cycle_mode ? xr_queue_samples(300) * d : xr_queue_samples(300));
+  for (const NotchReport& r : notch_reports) {
+    const uint64_t a = r.eff > notch_units(16) ? r.eff - notch_units(16) : 0, b = r.eff + notch_units(116);
+    if (b >= lo && a <= hi && r.rep != r.old) {
+      warn("slot " + std::to_string(s) + ": group's first window close to a notch report change, the latched set is "
+           "open");
+      break;
+    }
+  }
+}
+
+uint64_t BgModel::Impl::xr_queue_samples(uint64_t extra_cycles) {
+  const uint64_t d = div ? div : 320, n = samples_pushed;
+  while (!job_issue_n.empty() && job_issue_n.front() + 4096 < n) job_issue_n.pop_front();
+  // grow the span until it holds every job issued within it
+  uint64_t jobs = 1, span = 0;
+  for (int i = 0; i < 8; i++) {
+    span = (extra_cycles + 160 * jobs + d - 1) / d + 2;
+    uint64_t count = 1;
+    for (uint64_t t : job_issue_n)
+      if (t + span >= n) count++;
+    if (count <= jobs) break;
+    jobs = count;
+  }
+  return span;
+}
+
+// A table event of the cross-rate unit: applied to the unit, and to the copies held for recent
+// decisions, whose outcome in the block may still see it
+template <class F>
+void BgModel::Impl::xr_event(F apply) {
+  apply(xrate);
+  for (XrPending& pd : xr_pending) {
+    apply(pd.state);
+    if (pd.warned) continue;
+    if (pd.state.decide(pd.slot, pd.m0, pd.ntaps) != pd.decision) {
+      pd.warned = true;
+      warn("slot " + std::to_string(pd.slot) + " seq " + std::to_string(pd.seq) + " pulse " + std::to_string(pd.pulse) +
+           ": a cross-rate table event shortly after the window could change its outcome in the block");
+    }
+  }
+}
+
+void BgModel::Impl::do_interval(unsigned s) {
+  Sched& sc = sched[s];
+  const SlotWords& w = slot[s].active;
+  unsigned __int128 t0 = sc.g + ((unsigned __int128)(uint64_t(sc.p_i) * w.spacing()) << 32) -
+                         ((unsigned __int128)w.track_pt() << 32);
+  const uint32_t first = uint32_t(uint64_t(t0 >> 32));
+  const uint32_t last = first + 4 * w.ntaps() - 1;
+  xr_event([s, first, last](BgXrate& x) { x.interval(s, first, last); });
+  if (sc.p_i + 1 < w.npulses()) {
+    sc.p_i++;
+  } else {
+    sc.int_armed = false;
+  }
 }
 
 void BgModel::Impl::group_done(const BgGroup& g) {
@@ -413,11 +653,17 @@ void BgModel::Impl::group_done(const BgGroup& g) {
   if (cycle_mode && tb.slew_active())
     warn("group record made while a slew runs: the TOAs' sample period depends on the record's cycle");
   ecd.set_div(div & 1023, inc);
-  ecd.set_notch(cfg.notch_en, 0, 0, 0, 0);
+  ecd.set_notch_built(cfg.notch_en);
   bool ok = ecd.group(g, &rec, &upd, &why);
   if (!why.empty()) error("slot " + std::to_string(g.hdr.slot) + " seq " + std::to_string(g.hdr.seq) + ": " + why);
   if (update_hook) update_hook(upd);
   const unsigned s = g.hdr.slot;
+  if (g.amp_valid) {
+    xr_amp_old.push_back({s, samples_pushed, xrate.power(s), {xrate.cancel_amp(s, 0), xrate.cancel_amp(s, 1)},
+                          xr_queue_samples(600)});
+    BgGroup gc = g;
+    xr_event([gc, s](BgXrate& x) { x.amp(s, gc.amp_re, gc.amp_im); });
+  }
   Sched& sc = sched[s];
 
   // update store: classified against the slot's seq now (the chain is assumed in time)
@@ -481,6 +727,8 @@ void BgModel::Impl::do_advance(unsigned s, uint64_t n) {
   sc.parity = !sc.parity;
   sc.p = 0;
   sc.state = Main::kToken;
+  sc.int_armed = true;
+  sc.p_i = 0;
 
   sc.adv_recent = true;
   sc.adv_n = n;
@@ -547,8 +795,14 @@ void BgModel::Impl::take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool a
     track.cfg_word(s, k, w.w[k]);
     ecd.cfg_word(s, k, w.w[k]);
   }
+  {
+    uint32_t words[16];
+    for (unsigned k = 0; k < 16; k++) words[k] = w.w[k];
+    xr_event([s, words](BgXrate& x) { x.commit(s, words); });
+  }
   if (!w.enable()) {
     sl.enabled = false;
+    sc.int_armed = false;
     sc.state = Main::kDisabled;
     sc.st_valid = false;
     sc.st_late = false;
@@ -571,6 +825,8 @@ void BgModel::Impl::take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool a
   }
   sc.p = 0;
   sc.state = Main::kToken;
+  sc.int_armed = true;
+  sc.p_i = 0;
 }
 
 // ------------------------------------------------------------------------------------------------
@@ -693,6 +949,44 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
           break;
         }
     }
+    if (addr == 0x400 && want == kOkay) {
+      if ((data & 3) && m.acq.pass_pending()) {
+        m.acq_aborted = true;
+        m.acq_abort_cycle = m.now_cycle();
+      }
+      if (data & 4) m.acq.rearm();
+      if (data & 1) {
+        const bool ok = m.acq.start(m.acq_cfg());
+        if (!ok) m.irq_status |= kIrqAcqRefused;
+        // the front end delivers a 62.5 kHz beat up to a few samples after the model makes it
+        if (ok && m.cycle_mode && m.acq_any_beat && m.samples_pushed <= m.acq_beat_pushed + 5)
+          m.warn("acquisition START within a few samples of a 62.5 kHz beat: whether that beat is folded is open");
+      } else if (data & 2) {
+        m.acq.stop();
+      }
+    }
+    if (addr == 0x520 && want == kOkay && m.handoff_done == 2) {
+      // the committed handoff requests the slot's commit, which a disabled slot takes at once
+      const unsigned s = (data >> 24) & 31;
+      const uint64_t last_n = m.cycle_mode ? m.last_tick_n(m.now_cycle() ? m.now_cycle() - 1 : 0)
+                                           : (m.samples_pushed ? m.samples_pushed - 1 : 0);
+      const uint64_t spread = m.cycle_mode ? (120 + m.div - 1) / (m.div ? m.div : 320) + 1 : 1;
+      m.sched[s].req_cycle = m.now_cycle();
+      m.sched[s].req_pushed = m.samples_pushed;
+      // the projection and the shadow writes take about 70 cycles before the pending bit is set
+      if (m.commit_busy_until < m.now_cycle() + 80) m.commit_busy_until = m.now_cycle() + 80;
+      m.take_commit(s, last_n, last_n + spread, false);
+    }
+    if (addr == 0x520 && want == kOkay && m.handoff_done > 0) {
+      // a handoff sent to the acquisition unit shows busy until its answer has been handled
+      m.handoff_busy_value = (m.handoff_status & 0x1F00u) | 1u;
+      m.handoff_until = m.now_cycle() + 120;
+    }
+    if (addr >= 0x1000 && addr < 0x1800 && want == kOkay) m.shadow_written |= 1u << ((addr - 0x1000) >> 6);
+    if (addr == 0x038 && want == kOkay) {
+      const uint32_t v = m.xrate_ctrl;
+      m.xr_event([v](BgXrate& x) { x.set_glb(v & 0xFFFF, (v >> 16) & 1); });
+    }
     if (addr >= 0x800 && addr < 0x880 && want == kOkay) {
       int16_t w0[16], w1[16];
       for (int j = 0; j < 16; j++) {
@@ -774,6 +1068,51 @@ bool BgModel::reg_check(uint16_t addr, uint32_t dut_data, int dut_resp, std::str
     rc = reg_read(addr, &want);
     allowed = {want};
   }
+  if (m.cfg.notch_en && (addr == 0x604 || (addr >= 0x644 && addr < 0x6C0 && (addr & 7) == 4))) {
+    // the notch status follows the samples a few cycles late: the last samples' values are allowed
+    const unsigned k = (addr - 0x640) >> 3;
+    for (const auto& st : m.notch_stat) allowed.push_back(addr == 0x604 ? st.clip : st.freq[k >> 3][k & 7]);
+    if (m.samples_pushed < 4) allowed.push_back(0);
+  }
+  if (m.cfg.notch_en && addr >= 0x6F0 && addr < 0x700) {
+    // a report reaches the registers 4,096 cycles after the notch bank took its sample, which is a few
+    // cycles after the sample's tick: either value is allowed close to that time
+    m.notch_advance();
+    const uint64_t now = m.notch_now(), slack = m.notch_units(16);
+    const unsigned l = (addr >> 2) & 1;
+    for (const auto& r : m.notch_reports) {
+      if (now + slack >= r.eff && now <= r.eff + slack) {
+        allowed.push_back(uint32_t(addr < 0x6F8 ? r.old.phase[l] : r.old.group[l]));
+        allowed.push_back(uint32_t(addr < 0x6F8 ? r.rep.phase[l] : r.rep.group[l]));
+      }
+    }
+  }
+  if (addr == 0x528 && m.cycle_mode && m.now_cycle() <= m.handoff_until) allowed.push_back(m.handoff_busy_value);
+  if (addr == 0x418 && m.acq_aborted && (!m.cycle_mode || m.now_cycle() <= m.acq_abort_cycle + 2000))
+    allowed.push_back(want | 1u);  // the aborted pass's chunk still drains
+  if (m.acq.pass_pending() && (addr == 0x418 || addr == 0x200 || (addr >= 0x480 && addr < 0x514))) {
+    // the pending pass may already have ended in the block; once the block shows it, so does the model
+    const bool write = !m.acq.done();
+    uint32_t alt = want;
+    if (addr == 0x418) {
+      alt = (m.acq.folding() ? 1u : 0u) | 2u | (m.acq.err_depth() ? 4u : 0u) | (uint32_t(m.acq.pass()) << 16);
+    } else if (addr == 0x200) {
+      alt = want | (write ? kIrqAcqDone : 0u);
+    } else if (write) {
+      const BgAcqTable& t = m.acq.pending();
+      if (addr < 0x500) {
+        const BgAcqPeak& p = t.peaks[(addr - 0x480) >> 4];
+        const uint32_t v[4] = {p.valid ? p.offset : 0u, p.valid ? ((p.code_set ? 1u : 0u) | 2u) : 0u,
+                               p.valid ? uint32_t(p.energy) : 0u, p.valid ? uint32_t(p.energy >> 32) : 0u};
+        alt = v[(addr >> 2) & 3];
+      } else {
+        const uint32_t v[5] = {t.pass, t.gri, t.gri_frac, uint32_t(t.origin), uint32_t(t.origin >> 32)};
+        alt = v[(addr - 0x500) >> 2];
+      }
+    }
+    allowed.push_back(alt);
+    if (dut_data == alt && alt != want && (addr != 0x200 || ((dut_data ^ want) & kIrqAcqDone))) m.acq_finish();
+  }
   if (!reg_known(addr)) return true;
   auto ol = m.old_values.find(addr);
   if (ol != m.old_values.end()) {
@@ -808,21 +1147,20 @@ void BgModel::note_drop() { impl_->drops_noted++; }
 bool BgModel::match_record(const BgRecord& dut, std::string* why) {
   Impl& m = *impl_;
   if (dut.type() == 0x02) {
-    // data-pulse records: the data-pulse section is outside the model, so only the ids and the group
-    // time of the interface specification are compared
-    if (!m.pulse_warned) {
-      m.warn("pulse records: beats 2 and 3 (data-pulse measurement) are not modelled");
-      m.pulse_warned = true;
-    }
     for (auto it = m.pulse_records.begin(); it != m.pulse_records.end(); ++it) {
       if (it->slot() != dut.slot()) continue;
       BgRecord want = *it;
       m.pulse_records.erase(it);
-      const uint64_t ids = 0xFFull | (0x1Full << 8) | (0xFFFFull << 16) | (0xFull << 60);
-      if ((want.beat[0] & ids) == (dut.beat[0] & ids) && want.beat[1] == dut.beat[1]) return true;
-      *why = "pulse record slot " + std::to_string(dut.slot()) + ": seq/pulse/time " + std::to_string(dut.seq()) + "/" +
-             std::to_string(dut.pulse_index()) + "/" + std::to_string(dut.time_ns()) + ", expected " +
-             std::to_string(want.seq()) + "/" + std::to_string(want.pulse_index()) + "/" + std::to_string(want.time_ns());
+      if (m.drops_noted) {
+        want.beat[0] |= uint64_t(BgRecord::kDroppedBefore) << 32;
+        m.drops_noted = 0;
+      }
+      BgRecord d2 = dut;
+      const uint64_t f9 = uint64_t(BgRecord::kDroppedBefore) << 32;
+      if (!(want.beat[0] & f9)) d2.beat[0] &= ~f9;
+      if (want == d2) return true;
+      *why = "pulse record slot " + std::to_string(dut.slot()) + " seq " + std::to_string(dut.seq()) + " pulse " +
+             std::to_string(dut.pulse_index()) + ": " + want.diff(dut) + " (expected " + want.str() + ")";
       return false;
     }
     *why = "unexpected pulse record: " + dut.str();
@@ -919,3 +1257,6 @@ void BgModel::set_trace(bool on) { impl_->trace = on; }
 void BgModel::on_job(std::function<void(const BgCorrRsp&)> f) { impl_->job_hook = std::move(f); }
 void BgModel::on_group(std::function<void(const BgGroup&)> f) { impl_->group_hook = std::move(f); }
 void BgModel::on_update(std::function<void(const BgUpd&)> f) { impl_->update_hook = std::move(f); }
+void BgModel::on_pulse(std::function<void(const BgRecord&)> f) { impl_->pulse_hook = std::move(f); }
+bool BgModel::acq_pass_pending() const { return impl_->acq.pass_pending(); }
+void BgModel::acq_pass_done() { impl_->acq_finish(); }

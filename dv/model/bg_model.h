@@ -54,11 +54,12 @@
 //   and is compared only as far as the harness reported drops (note_drop()). Flag 2 (time step) is
 //   compared unless a time-base event fell where the model's and the block's record timing differ.
 //   Records made while RING_CTRL.ENABLE is 0 are not expected. Data-pulse records (type 0x02) are
-//   compared in their ids and group time only.
+//   compared in full, with bit 41 handled like flag 9.
 //
-// Outside the model (a use shows in warnings()): the notch bank (its delays are taken as 0), the
-// cross-rate blanking and canceller, acquisition and handoff, the data-pulse measurement, and group
-// updates that arrive late at the scheduler (the model's chain is always in time).
+// Open in time (a case that the block may resolve either way shows in warnings()): cross-rate
+// decisions near an interval, amplitude or commit, notch reports near a group's first window, and
+// the end of an acquisition pass (see acq_pass_pending()). Group updates that arrive late at the
+// scheduler are outside the model (the model's chain is always in time).
 
 // Unit-level entry points (BgFe, bg_corr_window, BgCordic, BgTrack, BgEcd ...) are declared at the end
 // of this file, on the types of the unit sections, so that unit tests use the same code.
@@ -129,6 +130,7 @@ struct BgCycleOut {
   bool adc_sample = false;  // adc_sample_o in this cycle
   bool pps = false;         // pps_o in this cycle
   uint8_t pps_fine = 0;     // pps_fine_o in this cycle
+  bool pps_skip = false;    // err_o.pps_skip of the time base in this cycle (internal)
   BgTime now;               // time of day in this cycle (the value of this cycle, before the update)
   bool irq = false;         // irq_o as far as the model can time it (see reg_read notes)
 };
@@ -308,6 +310,15 @@ class BgModel {
   void on_job(std::function<void(const struct BgCorrRsp&)> f);
   void on_group(std::function<void(const struct BgGroup&)> f);
   void on_update(std::function<void(const struct BgUpd&)> f);
+  // every pulse record the data-pulse unit makes (also while the ring is disabled)
+  void on_pulse(std::function<void(const BgRecord&)> f);
+
+  // Acquisition: a pass's result is exact, its end time is not. While a pass is pending, reg_check()
+  // accepts the status and table before and after it, and the first read that shows the block's
+  // pass ended ends it in the model too; a harness that sees done_evt (ACQ_DONE, or ACQ_STATUS done
+  // with the new PEAK_PASS) may call acq_pass_done() instead.
+  bool acq_pass_pending() const;
+  void acq_pass_done();
 
   struct Impl;
 

@@ -25,7 +25,9 @@ enum : uint32_t {
   kIrqLateUpdate = 1u << 8,
   kIrqCommitRefused = 1u << 9,
   kIrqHandoffRefused = 1u << 10,
-  kIrqAll = 0x7FF,
+  kIrqPpsSkip = 1u << 11,
+  kIrqAcqRefused = 1u << 12,
+  kIrqAll = 0x1FFF,
 };
 
 inline uint32_t sat_inc32(uint32_t v) { return v == 0xFFFFFFFFu ? v : v + 1; }
@@ -76,6 +78,8 @@ struct BgModel::Impl {
   uint32_t ctrl = 0, div = 320, adc_lat = 0, fe_ctrl = 10, start_lead = 2000;
   uint32_t sample_hi_latch = 0;
   uint32_t lost_count = 0, adc_err_count = 0, late_count = 0;
+  uint32_t xrate_ctrl = 0;      // XRATE_CTRL: [15:0] guard, [16] cancel enable
+  uint32_t pps_skip_count = 0;  // PPS_SKIP_COUNT
 
   // strobe and ADC pairing (cycle level)
   uint32_t div_count = 0;
@@ -102,12 +106,50 @@ struct BgModel::Impl {
 
   // acquisition registers (storage only)
   uint32_t acq_ctrl = 0, acq_gri = 0, acq_gri_frac = 0, acq_folds = 0, acq_code_m = 0,
-           acq_code_s = 0, handoff_lead = 2000;
+           acq_code_s = 0, handoff_lead = 2200;
   uint32_t acq_tap[16] = {};
+  uint32_t acq_pulses = 0;
+  BgAcq acq;
+  uint64_t acq_launch_cycle = 0, acq_launch_pushed = 0;  // when the pending pass started
+  uint64_t acq_newest = 0;                               // index of the newest 62.5 kHz beat
+  uint64_t acq_beat_pushed = 0;                          // samples pushed when it was made
+  bool acq_any_beat = false;
+  uint32_t handoff_status = 0;
+  uint32_t handoff_busy_value = 0;  // HANDOFF_STATUS while the block still works on the last handoff
+  uint64_t handoff_until = 0;       // cycle by which the block has ended it
+  uint64_t handoff_cycle = 0;       // cycle of the last HANDOFF sent to the acquisition unit
+  bool handoff_sent = false;
+  int handoff_done = 0;  // outcome of the last HANDOFF write: 0 refused by the host, 1 by acquisition, 2 committed
+  uint64_t acq_abort_cycle = 0;     // a pass was aborted: busy may stay up while its chunk drains
+  bool acq_aborted = false;
+  uint32_t shadow_written = 0;  // slots with a software shadow write since reset
+  BgAcqCfg acq_cfg() const;
+  void acq_finish();           // the pending pass ends in the model
+  uint32_t acq_status_word() const;
+  int handoff(uint32_t data);
 
-  // notch and data-pulse registers (storage only)
+  // notch bank and data-pulse registers
   uint32_t notch_ctrl = 0;
   uint32_t notch_cfg[2][8] = {};
+  BgNotch notch;
+  BgNotchDly notch_pub;  // report published to tracking
+  struct NotchStat {
+    uint32_t freq[2][8];
+    uint32_t clip;
+  };
+  std::deque<NotchStat> notch_stat;          // status after the last samples, newest last
+  // A report computed at sample n changes the delay registers exactly 4,096 cycles after the notch
+  // bank accepted that sample, which is a few cycles after the sample's tick, and bg_track publishes
+  // it within 100 cycles more. In cycles when the model runs them, else in samples.
+  struct NotchReport {
+    uint64_t eff;      // estimated time of the register change
+    BgNotchDly rep, old;
+  };
+  std::deque<NotchReport> notch_reports;  // changes not yet in effect, and recent ones
+  uint64_t notch_now() const { return cycle_mode ? now_cycle() : samples_pushed; }
+  uint64_t notch_units(uint64_t cycles) const { return cycle_mode ? cycles : (cycles + div - 1) / (div ? div : 320) + 1; }
+  void notch_advance();
+  void notch_latch(unsigned s);
   uint32_t ppm_ctrl = 0;
   uint32_t ppm_offset[8] = {};
   uint32_t ecd_w[2][16] = {};
@@ -115,8 +157,7 @@ struct BgModel::Impl {
   bgm::Slot slot[bgm::kSlots];
 
   std::deque<BgRecord> records;
-  std::deque<BgRecord> pulse_records;  // data-pulse records: beat 0 ids and beat 1 only
-  bool pulse_warned = false;
+  std::deque<BgRecord> pulse_records;  // data-pulse records
   std::function<bool(unsigned, uint64_t)> commit_resolver;
   std::vector<std::string> warnings;
   unsigned drops_noted = 0;
@@ -174,17 +215,51 @@ struct BgModel::Impl {
     uint64_t pend_clear_cycle = 0;  // pending bit may still read 1 until this cycle
     uint64_t pend_clear_pushed = 0;
     bool last_refused = false;
+    // interval channel
+    bool int_armed = false;
+    unsigned p_i = 0;
   };
   Sched sched[bgm::kSlots];
   BgTime pulse_group_ts[bgm::kSlots];
 
   BgTrack track;
   BgEcd ecd;
+  BgXrate xrate;
+  // cross-rate decisions whose outcome a later table event could still change in the block
+  struct XrPending {
+    unsigned slot;
+    uint16_t seq;
+    unsigned pulse;
+    uint32_t m0;
+    unsigned ntaps;
+    uint64_t n;
+    BgXrateDecision decision;
+    BgXrate state;
+    bool warned;
+    uint64_t q;  // samples within which the block may still see a later table event
+  };
+  std::deque<XrPending> xr_pending;
+  struct XrAmp {
+    unsigned slot;
+    uint64_t n;
+    uint64_t power;
+    BgCplx16 c[2];
+    uint64_t q;
+  };
+  std::deque<XrAmp> xr_amp_old;  // amplitudes replaced recently, with their old values
+  // The block decides a window when it leaves the job queue. The queue delay is bounded by the jobs
+  // issued just before it, at 160 cycles each, so the open span in samples follows the recent load.
+  std::deque<uint64_t> job_issue_n;
+  uint64_t xr_queue_samples(uint64_t extra_cycles);
+  template <class F>
+  void xr_event(F apply);
+  void do_interval(unsigned s);
   std::function<void(const BgCorrRsp&)> job_hook;
   std::function<void(const BgGroup&)> group_hook;
   std::function<void(const BgUpd&)> update_hook;
+  std::function<void(const BgRecord&)> pulse_hook;
 
-  explicit Impl(const BgConfig& c) : cfg(c) {}
+  explicit Impl(const BgConfig& c) : cfg(c), acq(c.fold_depth), xrate(c.cancel_en) {}
   void reset();
 
   // registers

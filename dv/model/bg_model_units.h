@@ -6,6 +6,15 @@
 
 #include "bg_model.h"
 
+// Cancel request of a window (bg_cancel_t), filled by the cross-rate unit
+struct BgCancel {
+  bool en = false;
+  unsigned slot = 0;
+  bool code_neg = false;
+  int16_t offset = 0;
+  BgCplx16 amp[2];
+};
+
 // Job descriptor (bg_job_t) as far as the units after the queue use it
 struct BgJob {
   bool token = false;  // BG_JOB_TOKEN, else a window
@@ -24,6 +33,7 @@ struct BgJob {
   uint32_t sub = 0;
   unsigned ntaps = 64;
   bool cancel_en = false;
+  BgCancel cancel;
   uint64_t g_int = 0;
   uint32_t g_frac = 0;
   BgTime ts;
@@ -31,6 +41,17 @@ struct BgJob {
 };
 
 enum class BgRes { kOk, kBlank, kLost, kToken };
+
+// Notch delay report (bg_notch_dly_t), 2^-16 samples
+struct BgNotchDly {
+  int32_t phase[2] = {0, 0};
+  int32_t group[2] = {0, 0};
+  bool operator==(const BgNotchDly& o) const {
+    return phase[0] == o.phase[0] && phase[1] == o.phase[1] && group[0] == o.group[0] &&
+           group[1] == o.group[1];
+  }
+  bool operator!=(const BgNotchDly& o) const { return !(*this == o); }
+};
 
 // One correlator result per job (16 points per loop for kOk)
 struct BgCorrRsp {
@@ -61,17 +82,24 @@ struct BgGrpHdr {
   bool lock = false;
   bool lock_chg = false;
   uint32_t carrier_phase = 0;  // 2^-32 turns
+  BgNotchDly notch;            // report latched at the group's first window
 };
 
 struct BgGroup {
   BgGrpHdr hdr;
   std::array<BgCplx64, 16> p{};  // accumulated points (32-bit values)
+  // per-loop amplitude beat for the canceller (tracking section, Amplitude); only for a group that is
+  // not coast
+  bool amp_valid = false;
+  int32_t amp_re[2] = {0, 0}, amp_im[2] = {0, 0};
 };
 
 // Data-pulse points sent to the data-pulse unit
 struct BgPpmPulse {
   unsigned slot = 0;
   uint16_t seq = 0;
+  bool parity = false;
+  BgTime ts;  // group time of the open group's token
   unsigned pulse = 0;
   uint32_t sub = 0;
   uint32_t ref_phase = 0;
@@ -87,8 +115,14 @@ class BgTrack {
   BgTrack& operator=(const BgTrack&) = delete;
   void reset();
   void cfg_word(unsigned slot, unsigned word, uint32_t data);
-  // Notch phase delays tau_l in 2^-16 samples (0 without the notch bank)
-  void set_notch(int32_t tau0, int32_t tau1);
+  // Published notch report (zeros without the notch bank); a group latches it at its first window
+  void set_notch(const BgNotchDly& d);
+  void set_notch(int32_t tau0, int32_t tau1) {
+    BgNotchDly d;
+    d.phase[0] = tau0;
+    d.phase[1] = tau1;
+    set_notch(d);
+  }
   // One correlator result. Returns true when it closes a group and fills *grp. Data pulses are
   // appended to *ppm when ppm is not null.
   bool result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* ppm = nullptr);
@@ -110,6 +144,7 @@ class BgTrack {
   struct SlotState;
   std::vector<SlotState>* st_;
   Rot rot_[2];
+  BgNotchDly published_;
   SnrDebug last_snr_;
 };
 
@@ -132,7 +167,8 @@ class BgEcd {
   void cfg_word(unsigned slot, unsigned word, uint32_t data);
   void set_weights(const int16_t w0[16], const int16_t w1[16]);  // ECD_W0, ECD_W1
   void set_div(unsigned div, uint64_t inc);  // DIV and the running increment (16.32 ns)
-  void set_notch(bool built, int32_t pd0, int32_t pd1, int32_t gd0, int32_t gd1);
+  // CFG.notch_en; the delays come with each group's header
+  void set_notch_built(bool built);
   void time_event();  // tb_event_i pulse: sets every slot's time-step bit
   // One group result: the record and the group update
   bool group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why);
@@ -141,7 +177,8 @@ class BgEcd {
   static int32_t quarter_sine(unsigned k);  // T[k]
   static void cos_sin(uint32_t carrier_phase, int32_t* cs, int32_t* sn);
   struct Last {
-    __int128 a = 0, b = 0;
+    __int128 a = 0, b = 0, a1 = 0, b1 = 0;
+    int64_t p = 0;
     int64_t tau12 = 0, m = 0, k = 0;
     bool counts = false;
     int64_t x[16] = {};
@@ -152,4 +189,205 @@ class BgEcd {
   struct State;
   State* st_;
   Last last_;
+};
+
+// Data-pulse demodulator (data-pulse section)
+struct BgPpmSettings {
+  bool en = false;
+  unsigned noff = 0;       // PPM_CTRL[3:1]
+  int16_t offset[8] = {};  // PPM_OFFSET[i], 2^-8 samples
+};
+
+struct BgPpmResult {
+  int32_t e = 0;       // phase offset, 2^-16 turns
+  int64_t M[8] = {};   // full metrics
+  unsigned b = 0, E = 0;
+  int32_t m[8] = {};   // reported metrics
+  int32_t dt = 0;      // 2^-12 samples
+  int32_t theta = 0;
+};
+
+class BgPpm {
+ public:
+  static int32_t cos_table(unsigned n);  // COS[n]
+  static int32_t sin_table(unsigned n);  // SIN[n]
+  static BgPpmResult measure(const BgPpmPulse& p, const BgPpmSettings& s);
+  // Pulse record; `dropped` counts this unit's own drops since its previous record
+  static BgRecord record(const BgPpmPulse& p, const BgPpmSettings& s, unsigned dropped = 0);
+};
+
+// Cross-rate blanking and canceller (interface specification, cross-rate blanking and cancelling)
+struct BgXrateDecision {
+  bool blank = false;
+  BgCancel cancel;
+  unsigned interferers = 0;
+  bool operator==(const BgXrateDecision& o) const {
+    return blank == o.blank && cancel.en == o.cancel.en && cancel.slot == o.cancel.slot &&
+           cancel.code_neg == o.cancel.code_neg && cancel.offset == o.cancel.offset &&
+           cancel.amp[0] == o.cancel.amp[0] && cancel.amp[1] == o.cancel.amp[1];
+  }
+  bool operator!=(const BgXrateDecision& o) const { return !(*this == o); }
+};
+
+class BgXrate {
+ public:
+  explicit BgXrate(bool cancel_built = true);
+  void reset();
+  void set_glb(unsigned guard, bool cancel_en);  // XRATE_CTRL
+  // config broadcast of an accepted commit, all 16 words (words 0, 7 and 15 are kept)
+  void commit(unsigned slot, const uint32_t words[16]);
+  void interval(unsigned slot, uint32_t first, uint32_t last);  // INTERVAL event of bg_sched
+  void amp(unsigned slot, const int32_t re[2], const int32_t im[2]);  // amplitude beat of bg_track
+  void start_token(unsigned slot);  // a token with start set passes
+  // Decision for a window of `slot`; tokens and lost windows are not passed here
+  BgXrateDecision decide(unsigned slot, uint32_t m0, unsigned ntaps);
+  // Canceller on the samples s[0 .. count-1] (window samples m0 + index) of loop `loop`
+  static void cancel_samples(const BgCancel& c, unsigned loop, const BgCplx16 taps[64], BgCplx16* s,
+                             unsigned count);
+
+  uint64_t power(unsigned slot) const { return p_[slot & 31]; }
+  void set_power(unsigned slot, uint64_t p, BgCplx16 c0, BgCplx16 c1) {
+    p_[slot & 31] = p;
+    c_[slot & 31][0] = c0;
+    c_[slot & 31][1] = c1;
+  }
+  BgCplx16 cancel_amp(unsigned slot, unsigned loop) const { return c_[slot & 31][loop & 1]; }
+
+ private:
+  struct Entry {
+    bool valid = false;
+    uint32_t first = 0, last = 0;
+    bool code = false;
+    bool disabled = false;
+  };
+  bool built_;
+  unsigned guard_ = 0;
+  bool cancel_en_ = false;
+  bool en_[32] = {};
+  unsigned station_[32] = {}, npulses_[32] = {}, ratio_[32] = {}, gain_[32] = {}, ratio_cancel_[32] = {};
+  bool allowed_[32] = {};
+  uint32_t code_[32] = {};
+  unsigned p_count_[32] = {};
+  bool parity_[32] = {};
+  static constexpr unsigned kEntries = 4;  // most recent intervals kept per slot
+  Entry e_[32][kEntries];
+  unsigned next_[32] = {};
+  uint64_t p_[32] = {};
+  BgCplx16 c_[32][2];
+  int32_t amp_re_[32][2] = {}, amp_im_[32][2] = {};
+};
+
+// Notch bank (notch bank section): both loops, one sample at a time
+class BgNotch {
+ public:
+  BgNotch();
+  void reset();
+  // Sample n (counted since reset) of both loops, DC removed, with NOTCH_CTRL and NOTCH_CFG as seen
+  // at its acceptance (CFG.notch_en already folded into ctrl bit 0). Returns the filtered samples.
+  void sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8], int16_t y[2]);
+  uint64_t samples() const { return n_; }
+  // true when the last sample had n mod 256 = 255, so a new report was computed
+  bool reported() const { return reported_; }
+  const BgNotchDly& report() const { return report_; }
+  uint16_t freq(unsigned l, unsigned i) const { return written_ ? uint16_t(f_[l][i] >> 16) : 0; }
+  bool limit(unsigned l, unsigned i) const { return written_ && lim_[l][i]; }
+  uint16_t clip(unsigned l) const { return clip_[l]; }
+
+  static int32_t cos_table(unsigned j);  // T[j], j = 0 .. 256
+  static int32_t cos_q15(unsigned theta);
+  // Per-notch phase and spread in 2^-24 turns for c, k, d (delay report)
+  static void notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread);
+
+ private:
+  uint64_t n_ = 0;
+  bool written_ = false;
+  bool reported_ = false;
+  uint32_t snap_ctrl_ = 0, snap_cfg_[2][8] = {};
+  int32_t s1_[2][8] = {}, s2_[2][8] = {};
+  uint32_t f_[2][8] = {};
+  bool lim_[2][8] = {};
+  uint16_t clip_[2] = {0, 0};
+  BgNotchDly report_;
+};
+
+// Acquisition unit (acquisition section)
+struct BgAcqCfg {
+  unsigned mode = 0;  // 0 SUM16, 1 SUM8, 2 and 3 SUM4
+  uint32_t gri = 0, gri_frac = 0;
+  unsigned folds = 16, pulses = 8, spacing = 1000;
+  uint16_t code_ma = 0, code_mb = 0, code_sa = 0, code_sb = 0;
+  uint32_t taps[16] = {};
+};
+
+struct BgAcqPeak {
+  bool valid = false;
+  bool code_set = false;
+  uint32_t offset = 0;
+  uint64_t energy = 0;
+};
+
+struct BgAcqTable {
+  uint16_t pass = 0;
+  uint32_t gri = 0, gri_frac = 0;
+  uint64_t origin = 0;
+  uint16_t code_ma = 0, code_mb = 0, code_sa = 0, code_sb = 0;
+  BgAcqPeak peaks[8];
+};
+
+struct BgHandoffAnswer {
+  bool ok = false;
+  uint64_t start_int = 0;
+  uint32_t start_frac = 0;
+  uint16_t code_a = 0, code_b = 0;
+};
+
+class BgAcq {
+ public:
+  explicit BgAcq(unsigned fold_depth = 16384);
+  void reset();
+  // START strobe with the settings of its cycle: false when refused (settings error)
+  bool start(const BgAcqCfg& c);
+  void stop();
+  void rearm();
+  // one 62.5 kHz beat (index m) of both loops; true when it completed an accumulation and a pass
+  // started (its result waits in pending() until finish_pass())
+  bool beat(uint64_t m, BgCplx16 loop0, BgCplx16 loop1);
+  bool pass_pending() const { return pending_valid_; }
+  const BgAcqTable& pending() const { return pending_; }
+  // the pending pass ends: its table is written unless the table is frozen
+  void finish_pass();
+  BgHandoffAnswer handoff(uint16_t pass, unsigned peak, uint32_t lead, uint64_t now) const;
+
+  bool busy() const { return folding_ || pending_valid_; }
+  bool folding() const { return folding_; }
+  bool done() const { return done_; }
+  bool err_depth() const { return err_; }
+  uint16_t pass() const { return pass_; }
+  const BgAcqTable& table() const { return table_; }
+  uint64_t beats() const { return beats_; }  // beats taken since reset
+
+  // pass arithmetic on a full bank (exposed for unit tests): energies E_h[o] for o < Lc
+  static void energies(const BgAcqCfg& c, unsigned lc, unsigned folds, const std::vector<BgCplx64>& bank0,
+                       const std::vector<BgCplx64>& bank1, std::vector<uint64_t>* e0, std::vector<uint64_t>* e1);
+  static void pick_peaks(const std::vector<uint64_t>& e0, const std::vector<uint64_t>& e1, BgAcqPeak out[8]);
+
+ private:
+  unsigned depth_;
+  BgAcqCfg cfg_;
+  bool folding_ = false, err_ = false, done_ = false;
+  uint16_t pass_ = 0;
+  uint64_t beats_ = 0;
+  // fold state
+  std::vector<BgCplx64> bank_[2][2];  // [bank][loop]
+  unsigned cur_ = 0;
+  unsigned f_ = 0, e_ = 0, written_ = 0, n_f_ = 0;
+  uint64_t phi_ = 0;
+  uint64_t origin_ = 0;
+  bool first_ = true;
+  unsigned lint_ = 0, lc_ = 0;
+  uint64_t lfrac_ = 0;
+  unsigned folds_ = 16;
+  BgAcqTable table_, pending_;
+  bool pending_valid_ = false;
+  void begin_accumulation();
 };

@@ -63,6 +63,14 @@ struct BgTbase::State {
   std::map<uint64_t, uint8_t> fine_at;  // cycle -> code taking effect
   bool pps_en_hist[kHist] = {};
 
+  // skipped edges: K of the last accumulator cycle and whether it had a candidate
+  bool k_valid = false;
+  uint64_t k_prev = 0;
+  uint64_t o_prev = 0;  // offset of the last candidate test
+  bool cand_prev = false;
+  bool skip_now = false;
+  std::set<uint64_t> passed;  // rise cycles x of slots whose update passed an edge (E > 0)
+
   bool pps_out(uint64_t y) const {
     if (y >= x) return false;
     return pps_hist[y % kHist];
@@ -191,12 +199,29 @@ BgCycleOut BgTbase::cycle() {
     uint64_t t = (uint64_t(s.acc.ns) << 32) | s.acc.frac;
     uint64_t o = (uint64_t(s.pps_off_ns) << 32) | (uint64_t(s.pps_off_frac & 0xFFFF) << 16);
     uint8_t code;
-    if (pps_place(t, o, s.i_cur, &code)) s.candidates[x + kLead] = code;
+    const bool cand = pps_place(t, o, s.i_cur, &code);
+    if (cand) s.candidates[x + kLead] = code;
+
+    // K(y) numbers the next edge at or after the accumulator time; E > 0 means edges were passed
+    const uint64_t k = (s.acc.sec + (o < t ? 1 : 0)) & 0xFFFFFFFFFFFFull;
+    if (s.k_valid) {
+      // an offset change across the end of the second renumbers the edge, which W undoes
+      const int64_t d = int64_t(o) - int64_t(s.o_prev), half = int64_t(500000000) << 32;
+      const int64_t w = d > half ? 1 : (d <= -half ? -1 : 0);
+      uint64_t e = (k - s.k_prev - (s.cand_prev ? 1 : 0) + uint64_t(w)) & 0xFFFFFFFFFFFFull;
+      bool positive = e != 0 && e < (uint64_t(1) << 47);
+      if (positive) s.passed.insert(x - 1 + kLead);
+    }
+    s.k_valid = true;
+    s.k_prev = k;
+    s.o_prev = o;
+    s.cand_prev = cand;
   }
 
   // acceptance of the candidate rising in x + 2: pps_en of cycle x - 1, pps_o low in x - 2 .. x + 1
   {
     auto it = s.candidates.find(x + 2);
+    bool dropped = false;
     if (it != s.candidates.end()) {
       uint64_t xr = x + 2;
       bool en = x >= 1 && (s.pps_ctrl & 1);
@@ -213,10 +238,19 @@ BgCycleOut BgTbase::cycle() {
       if (en && low) {
         s.accepted[xr] = it->second;
         s.fine_at[x] = it->second;
+      } else {
+        dropped = true;
       }
       s.candidates.erase(it);
     }
     while (!s.candidates.empty() && s.candidates.begin()->first < x + 2) s.candidates.erase(s.candidates.begin());
+
+    // skip report of the slot rising in x + 2, in cycle x, under the acceptance's pps_en
+    auto ps = s.passed.find(x + 2);
+    const bool passed = ps != s.passed.end();
+    if (passed) s.passed.erase(ps);
+    while (!s.passed.empty() && *s.passed.begin() < x + 2) s.passed.erase(s.passed.begin());
+    s.skip_now = x >= 1 && (s.pps_ctrl & 1) && (passed || dropped);
   }
 
   // outputs of cycle x
@@ -238,6 +272,7 @@ BgCycleOut BgTbase::cycle() {
   out.pps = s.pulse_on && x >= s.pulse_start && x <= s.pulse_end;
   if (s.pulse_on && x >= s.pulse_end) s.pulse_on = false;
   out.pps_fine = s.fine;
+  out.pps_skip = s.skip_now;
   out.now = visible(x);
   s.pps_hist[x % kHist] = out.pps;
   s.x = x + 1;

@@ -48,6 +48,9 @@ struct BgTrack::SlotState {
   unsigned measured = 0, blanked = 0, lost = 0;
   bool cancelled = false;
   BgJob token;
+  bool latched = false;  // notch set latched by the group's first window
+  BgNotchDly notch;
+  Rot rot[2];
   uint32_t phi = 0;
   std::array<BgCplx64, 16> acc{};
   uint64_t q = 0;
@@ -107,9 +110,11 @@ BgTrack::Rot BgTrack::notch_rotation(int32_t tau) {
   return o;
 }
 
-void BgTrack::set_notch(int32_t tau0, int32_t tau1) {
-  rot_[0] = notch_rotation(tau0);
-  rot_[1] = notch_rotation(tau1);
+void BgTrack::set_notch(const BgNotchDly& d) {
+  if (d == published_) return;
+  published_ = d;
+  rot_[0] = notch_rotation(d.phase[0]);
+  rot_[1] = notch_rotation(d.phase[1]);
 }
 
 int32_t BgTrack::snr_log2(uint64_t x) {
@@ -139,9 +144,18 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
     s.phi = bg_phase_ref(r.job.g_int, r.job.g_frac);
     s.q = 0;
     s.a_re[0] = s.a_re[1] = s.a_im[0] = s.a_im[1] = 0;
+    s.latched = false;
     return false;
   }
   if (!s.open) return false;
+
+  // the group's first window, whatever its result, latches the published notch set
+  if (!s.latched) {
+    s.latched = true;
+    s.notch = published_;
+    s.rot[0] = rot_[0];
+    s.rot[1] = rot_[1];
+  }
 
   if (r.res == BgRes::kBlank) {
     s.blanked++;
@@ -153,8 +167,8 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
     // per-loop vectors: notch rotation, alignment, weight
     int64_t v_re[2], v_im[2];
     for (int l = 0; l < 2; l++) {
-      int64_t q_re = rnd((__int128)rot_[l].re * kEre[k] - (__int128)rot_[l].im * kEim[k], 15);
-      int64_t q_im = rnd((__int128)rot_[l].re * kEim[k] + (__int128)rot_[l].im * kEre[k], 15);
+      int64_t q_re = rnd((__int128)s.rot[l].re * kEre[k] - (__int128)s.rot[l].im * kEim[k], 15);
+      int64_t q_im = rnd((__int128)s.rot[l].re * kEim[k] + (__int128)s.rot[l].im * kEre[k], 15);
       v_re[l] = rnd((__int128)s.w_re[l] * q_re - (__int128)s.w_im[l] * q_im, 15);
       v_im[l] = rnd((__int128)s.w_re[l] * q_im + (__int128)s.w_im[l] * q_re, 15);
     }
@@ -196,6 +210,8 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
     if (r.job.cancel_en) s.cancelled = true;
     if (r.job.data && ppm) {
       pp.slot = r.job.slot;
+      pp.parity = r.job.parity;
+      pp.ts = s.token.ts;
       pp.seq = r.job.seq;
       pp.pulse = r.job.pulse;
       pp.sub = r.job.sub;
@@ -222,6 +238,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   h.lost = s.lost;
   h.cancelled = s.cancelled;
   h.sub = r.job.sub;
+  h.notch = s.notch;
   unsigned n = s.measured;
   if (n > 0) g.p = s.acc;
 
@@ -340,6 +357,14 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   h.snr = s.snr_valid ? s.snr : 0;
   h.lock = s.lock;
   h.lock_chg = s.lock != lock_before;
+
+  // amplitude for the canceller
+  const int64_t rn = (65536 + int64_t(n) / 2) / int64_t(n);
+  g.amp_valid = true;
+  for (int l = 0; l < 2; l++) {
+    g.amp_re[l] = int32_t(clamp(floordiv_pow2((__int128)s.a_re[l] * rn + (1 << 21), 22), -32767, 32767));
+    g.amp_im[l] = int32_t(clamp(floordiv_pow2((__int128)s.a_im[l] * rn + (1 << 21), 22), -32767, 32767));
+  }
   *grp = g;
   return true;
 }

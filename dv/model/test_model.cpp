@@ -58,7 +58,7 @@ int main() {
     BgModel r(BgConfig::reduced());
     ck.expect(r.reg_read(0x008) == ((32u << 8) | (14u << 16)), "BUILD of the reduced build");
     ck.expect(m.reg_read(0x014) == 320 && m.reg_read(0x01C) == 10 && m.reg_read(0x034) == 2000 &&
-                  m.reg_read(0x15C) == 3200000 && m.reg_read(0x308) == 1 && m.reg_read(0x524) == 2000 &&
+                  m.reg_read(0x15C) == 3200000 && m.reg_read(0x308) == 1 && m.reg_read(0x524) == 2200 &&
                   m.reg_read(0x104) == 0x20000000 && m.reg_read(0x108) == 3,
               "reset values");
     ck.expect(m.reg_write(0x014, 31) == 2 && m.reg_write(0x014, 1024) == 2 && m.reg_write(0x014, 0x10020) == 2,

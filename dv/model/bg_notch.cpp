@@ -1,0 +1,156 @@
+// Notch bank of the reference model (notch bank section)
+
+#include <cmath>
+
+#include "bg_model_units.h"
+
+namespace {
+inline int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (x > hi ? hi : x); }
+inline int64_t fshr(__int128 x, unsigned s) { return int64_t(x >> s); }  // floor(x / 2^s)
+constexpr int64_t kFmin = int64_t(256) << 16, kFmax = int64_t(32512) << 16;
+
+struct Word {
+  bool en, frz;
+  unsigned k, d, f0;
+};
+Word decode(uint32_t ctrl, uint32_t w) {
+  Word o;
+  o.en = (w & 1) && (ctrl & 1);
+  o.frz = (w >> 1) & 1;
+  o.k = ((w >> 4) & 7) + 3;
+  o.d = (w >> 8) & 0xFF;
+  o.f0 = unsigned(clamp(w >> 16, 256, 32512));
+  return o;
+}
+
+// constants floor(2^30 x + 0.5) of the delay report, by index: C1, C2, S1, S2
+const int64_t kRep[3][4] = {
+    {868675383, 331804471, -631129609, -1021189159},
+    {866735017, 325532326, -633791697, -1023205849},
+    {870607573, 338064124, -628461580, -1019134021},
+};
+}  // namespace
+
+BgNotch::BgNotch() { reset(); }
+
+void BgNotch::reset() {
+  n_ = 0;
+  written_ = false;
+  reported_ = false;
+  snap_ctrl_ = 0;
+  for (int l = 0; l < 2; l++) {
+    clip_[l] = 0;
+    for (int i = 0; i < 8; i++) {
+      snap_cfg_[l][i] = 0;
+      s1_[l][i] = s2_[l][i] = 0;
+      f_[l][i] = 0;
+      lim_[l][i] = false;
+    }
+  }
+  report_ = BgNotchDly();
+}
+
+int32_t BgNotch::cos_table(unsigned j) {
+  return int32_t(std::floor(32767.0 * std::cos(2.0 * M_PI * double(j) / 1024.0) + 0.5));
+}
+
+int32_t BgNotch::cos_q15(unsigned theta) {
+  theta &= 0xFFFF;
+  const unsigned u = theta < 16384 ? theta : 32768 - theta;
+  const unsigned j = u / 64, p = u % 64;
+  const int32_t t0 = cos_table(j), t1 = cos_table(j + 1 > 256 ? 256 : j + 1);
+  const int32_t v = t0 + int32_t(fshr((int64_t(t1) - t0) * p + 32, 6));
+  return theta < 16384 ? v : -v;
+}
+
+void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread) {
+  const int64_t ck = int64_t(c) * 16384;
+  const int64_t d1 = -ck + fshr(ck, k);
+  const int64_t d2 = (int64_t(1) << 28) - (int64_t(1) << (29 - k)) + (int64_t(1) << (28 - 2 * k));
+  const int64_t n1 = d1 - fshr((__int128)(d + 1) * c * 64, k);
+  const int64_t n2 = d2 + int64_t(d + 1) * ((int64_t(1) << (21 - k)) - (int64_t(1) << (20 - 2 * k)));
+  BgCordic cordic(32, 24, 24, 2, 4);
+  int64_t ang[2][3];
+  const int64_t b[2][2] = {{d1, d2}, {n1, n2}};
+  for (int poly = 0; poly < 2; poly++)
+    for (int idx = 0; idx < 3; idx++) {
+      const int64_t re = (int64_t(1) << 28) +
+                         fshr((__int128)b[poly][0] * kRep[idx][0] + (__int128)b[poly][1] * kRep[idx][1] + (1 << 29), 30);
+      const int64_t im = fshr((__int128)b[poly][0] * kRep[idx][2] + (__int128)b[poly][1] * kRep[idx][3] + (1 << 29), 30);
+      BgCordicResult r = cordic.vector(re, im);
+      ang[poly][idx] = r.zero ? 0 : int64_t(r.angle);
+    }
+  auto wrap24 = [](int64_t v) { return int32_t(int64_t(uint64_t(v) << 40) >> 40); };
+  *phase = wrap24(ang[1][0] - ang[0][0]);
+  *spread = wrap24((ang[1][1] - ang[0][1]) - (ang[1][2] - ang[0][2]));
+}
+
+void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8], int16_t y[2]) {
+  // snapshot of sample n - 1 runs this sample; sample 0 has every notch off
+  for (int l = 0; l < 2; l++) {
+    int64_t v = x[l];
+    bool clipped = false;
+    for (int i = 0; i < 8; i++) {
+      const Word pw = decode(snap_ctrl_, snap_cfg_[l][i]);
+      const bool running = n_ > 0 && pw.en;
+      if (running) {
+        const unsigned k = pw.k, sh = (snap_ctrl_ >> 4) & 15;
+        const int64_t s1 = s1_[l][i], s2 = s2_[l][i];
+        const int64_t c = cos_q15(f_[l][i] >> 16);
+        const int64_t m = fshr((__int128)c * s1, 14);
+        const int64_t q = -(m >> k) + (s2 >> (k - 1)) - (s2 >> (2 * k));
+        const int64_t t = fshr((__int128)(pw.d + 1) * q + 128, 8);
+        const int64_t yv = clamp(v + t, -32768, 32767);
+        const int64_t sr = v + m - s2 + q, s = clamp(sr, INT32_MIN, INT32_MAX);
+        const int64_t er = v + q, e = clamp(er, -32768, 32767);
+        if (yv != v + t || s != sr || e != er) clipped = true;
+        if (!pw.frz) {
+          const int64_t a = clamp(s1 >> k, -32768, 32767);
+          const int64_t h = sh > 0 ? (int64_t(1) << (sh - 1)) : 0;
+          const int64_t delta = fshr((__int128)e * a * 256 + h, sh);
+          const int64_t f = int64_t(f_[l][i]) - delta;
+          const int64_t fc = clamp(f, kFmin, kFmax);
+          lim_[l][i] = fc != f;
+          f_[l][i] = uint32_t(fc);
+        }
+        s2_[l][i] = int32_t(s1);
+        s1_[l][i] = int32_t(s);
+        v = yv;
+      }
+      // not running, or disabled in the snapshot of this sample: back to the initial frequency
+      const Word cw = decode(ctrl, cfg[l][i]);
+      if (!running || !cw.en) {
+        s1_[l][i] = s2_[l][i] = 0;
+        f_[l][i] = uint32_t(cw.f0) << 16;
+        lim_[l][i] = false;
+      }
+    }
+    if (clipped) clip_[l] = uint16_t(clip_[l] + 1);
+    y[l] = int16_t(v);
+  }
+  snap_ctrl_ = ctrl;
+  for (int l = 0; l < 2; l++)
+    for (int i = 0; i < 8; i++) snap_cfg_[l][i] = cfg[l][i];
+  written_ = true;
+
+  // delay report of the notches running for sample n + 1, after every 256th sample
+  reported_ = (n_ & 255) == 255;
+  if (reported_) {
+    BgNotchDly r;
+    for (int l = 0; l < 2; l++) {
+      int64_t P = 0, G = 0;
+      for (int i = 0; i < 8; i++) {
+        const Word w = decode(snap_ctrl_, snap_cfg_[l][i]);
+        if (!w.en) continue;
+        int32_t ph, sp;
+        notch_angles(cos_q15(f_[l][i] >> 16), w.k, w.d, &ph, &sp);
+        P += ph;
+        G += sp;
+      }
+      r.phase[l] = int32_t(fshr((__int128)(-10) * P + 128, 8));
+      r.group[l] = int32_t(-4 * G);
+    }
+    report_ = r;
+  }
+  n_++;
+}

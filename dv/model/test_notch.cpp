@@ -1,0 +1,203 @@
+// Notch bank model against hand-worked values and floating-point responses of the notch bank section
+
+#include <cmath>
+#include <complex>
+#include <string>
+#include <vector>
+
+#include "bg_model.h"
+#include "test_check.h"
+
+namespace {
+
+const double kPi = 3.14159265358979323846;
+
+uint32_t word(bool en, bool frz, unsigned w, unsigned d, unsigned f0) {
+  return (en ? 1u : 0u) | (frz ? 2u : 0u) | (w << 4) | (d << 8) | (f0 << 16);
+}
+
+struct Bank {
+  BgNotch n;
+  uint32_t ctrl = 1;
+  uint32_t cfg[2][8] = {};
+  int16_t y[2] = {0, 0};
+  void push(int16_t x0, int16_t x1 = 0) {
+    int16_t x[2] = {x0, x1};
+    n.sample(x, ctrl, cfg, y);
+  }
+};
+
+// floating-point phase (turns) of one mixed notch at f cycles per sample
+double phase_turns(int32_t c, unsigned k, unsigned d, double f) {
+  const double cc = c / 32768.0, r = 1.0 - std::ldexp(1.0, -int(k)), g = (d + 1) / 256.0;
+  const std::complex<double> z1 = std::polar(1.0, -2 * kPi * f), z2 = z1 * z1;
+  const std::complex<double> N = 1.0 - 2 * cc * z1 + z2, D = 1.0 - 2 * r * cc * z1 + r * r * z2;
+  return std::arg((D + g * (N - D)) / D) / (2 * kPi);
+}
+
+}  // namespace
+
+int main() {
+  Checker ck("model_notch");
+
+  // cosine table and interpolation (values from an independent evaluation)
+  ck.expect(BgNotch::cos_q15(0) == 32767 && BgNotch::cos_q15(16384) == 0 && BgNotch::cos_q15(8192) == 23170 &&
+                BgNotch::cos_q15(100) == 32765 && BgNotch::cos_q15(20000) == -11134 &&
+                BgNotch::cos_q15(32768) == -32767,
+            "cosine of theta 0, 16384, 8192, 100, 20000, 32768");
+
+  // impulse through a frozen full notch at 0.125 fs, width 0; sample 0 passes every notch unchanged
+  {
+    Bank b;
+    b.cfg[0][0] = word(true, true, 0, 255, 8192);
+    b.push(1234);
+    ck.expect(b.y[0] == 1234, "sample 0 passes unchanged");
+    const int16_t want[10] = {1000, -176, 17, 155, 180, 104, -8, -90, -105, -60};
+    bool ok = true;
+    for (int i = 0; i < 10; i++) {
+      b.push(i == 0 ? 1000 : 0);
+      if (b.y[0] != want[i]) ok = false;
+    }
+    ck.expect(ok, "impulse response 1000, -176, 17, 155, ...");
+    ck.expect(b.n.freq(0, 0) == 8192 && !b.n.limit(0, 0), "frozen notch keeps its frequency");
+  }
+
+  // a 3,000 LSB tone at 0.1 fs into an adapting notch (width 1, depth 200, start 6000, step 8)
+  {
+    Bank b;
+    b.ctrl = 1 | (8u << 4);
+    b.cfg[1][5] = word(true, false, 1, 200, 6000);  // loop 1, notch 5: cascade position does not matter alone
+    b.push(0, 0);
+    const int16_t want_y[12] = {2866, 1562, -205, -1742, -2498, -2247, -1158, 295, 1530, 2082, 1781, 798};
+    const uint16_t want_f[12] = {6000, 5995, 5997, 6009, 6020, 6015, 6005, 6011, 6034, 6051, 6048, 6041};
+    bool ok_y = true, ok_f = true, ok_0 = true;
+    for (int n = 0; n < 12; n++) {
+      int16_t x = int16_t(std::lround(3000 * std::cos(2 * kPi * 0.1 * n + 0.3)));
+      b.push(x, x);
+      if (b.y[1] != want_y[n]) ok_y = false;
+      if (b.n.freq(1, 5) != want_f[n]) ok_f = false;
+      if (b.y[0] != x) ok_0 = false;
+    }
+    ck.expect(ok_y, "adapting notch output sequence");
+    ck.expect(ok_f, "adapting notch frequency sequence");
+    ck.expect(ok_0, "loop 0 without a running notch passes its input");
+  }
+
+  // register snapshot: a write seen at sample n takes effect for sample n + 1; disable resets
+  {
+    Bank b;
+    for (int i = 0; i < 5; i++) b.push(500);
+    ck.expect(b.n.freq(0, 2) == 256, "an off notch reads its clamped initial frequency (0 -> 256)");
+    b.cfg[0][2] = word(true, true, 0, 255, 40000);  // initial frequency above the range: 32512
+    b.push(1000);
+    ck.expect(b.y[0] == 1000 && b.n.freq(0, 2) == 32512, "sample of the write: not running yet, f0 clamped");
+    b.push(1000);
+    ck.expect(b.y[0] == 1000, "first running sample: empty state passes x");
+    b.push(0);
+    ck.expect(b.y[0] != 0, "second running sample: the notch acts");
+    b.ctrl = 0;
+    b.push(0);
+    ck.expect(b.y[0] != 0, "NOTCH_CTRL cleared: the sample of the write still runs");
+    b.push(777);
+    ck.expect(b.y[0] == 777, "then every notch is off");
+  }
+
+  // depth 127 halves a tone at the notch centre; depth 255 removes it
+  for (unsigned d : {127u, 255u}) {
+    Bank b;
+    b.cfg[0][0] = word(true, true, 2, d, 13107);  // 0.2 fs
+    double acc = 0, cnt = 0;
+    for (int n = 0; n < 4000; n++) {
+      int16_t x = int16_t(std::lround(8000 * std::cos(2 * kPi * 13107.0 / 65536.0 * n)));
+      b.push(x);
+      if (n >= 3000) {
+        acc += double(b.y[0]) * b.y[0];
+        cnt++;
+      }
+    }
+    double rms = std::sqrt(acc / cnt) * std::sqrt(2.0);
+    double want = d == 127 ? 4000 : 0;
+    ck.expect(std::fabs(rms - want) < 0.002 * 8000 + 4 + 30, "depth " + std::to_string(d) + " at the centre: amplitude " +
+                                                                   std::to_string(rms));
+  }
+
+  // adaptation: 4,000 LSB tone at 0.05 fs, width 1, step 10, start 0.1 fs: within 2^-11 after 6,000
+  {
+    Bank b;
+    b.ctrl = 1 | (10u << 4);
+    b.cfg[0][0] = word(true, false, 1, 255, 6554);
+    for (int n = 0; n < 6000; n++) b.push(int16_t(std::lround(4000 * std::cos(2 * kPi * 0.05 * n))));
+    ck.expect(std::abs(int(b.n.freq(0, 0)) - 3277) <= 32, "adapted to 0.05 fs: " + std::to_string(b.n.freq(0, 0)));
+  }
+
+  // limit flag at the low end and saturation count
+  {
+    Bank b;
+    b.ctrl = 1 | (10u << 4);
+    b.cfg[0][0] = word(true, false, 1, 255, 600);
+    bool lim = false;
+    for (int n = 0; n < 6000; n++) {
+      b.push(int16_t(std::lround(4000 * std::cos(2 * kPi * 0.0015 * n))));
+      lim = lim || b.n.limit(0, 0);
+    }
+    Bank sat;
+    sat.cfg[0][0] = word(true, true, 7, 255, 300);
+    for (int n = 0; n < 3000; n++) sat.push(32767);
+    ck.expect(lim && b.n.freq(0, 0) == 256, "a tone below the range drives the frequency to the lower limit: " +
+                                                std::to_string(b.n.freq(0, 0)));
+    ck.expect(sat.n.clip(0) > 0 && sat.n.clip(1) == 0, "saturation counted on loop 0 only: " + std::to_string(sat.n.clip(0)));
+  }
+
+  // delay report: every 256th sample, zero without running notches, against floating point
+  {
+    Bank b;
+    b.push(0);
+    for (int n = 1; n < 256; n++) {
+      b.push(0);
+      if (n < 255) ck.expect(!b.n.reported(), n == 1 ? "no report before sample 255" : "");
+    }
+    ck.expect(b.n.reported() && b.n.report() == BgNotchDly(), "report at sample 255, zero with no notch");
+    struct Set {
+      unsigned f0, w, d;
+    };
+    std::vector<std::vector<Set>> sets = {
+        {{3277, 0, 255}},
+        {{9830, 3, 127}, {13107, 7, 255}},
+        {{2000, 1, 191}, {4000, 2, 255}, {10000, 0, 0}, {16000, 5, 255}, {20000, 4, 100}},
+        {{30000, 6, 255}},
+    };
+    bool ok_p = true, ok_g = true;
+    std::string worst;
+    for (size_t si = 0; si < sets.size(); si++) {
+      Bank c;
+      for (size_t i = 0; i < sets[si].size(); i++) {
+        c.cfg[0][i] = word(true, true, sets[si][i].w, sets[si][i].d, sets[si][i].f0);
+        c.cfg[1][7 - i] = word(true, true, sets[si][i].w, sets[si][i].d, sets[si][i].f0);
+      }
+      for (int n = 0; n < 256; n++) c.push(int16_t(n * 37 % 2000 - 1000));
+      ck.expect(c.n.reported(), "report after sample 255");
+      double P = 0, Gs = 0;
+      for (const Set& s : sets[si]) {
+        int32_t cq = BgNotch::cos_q15(s.f0);
+        P += phase_turns(cq, s.w + 3, s.d, 0.1);
+        double dp = phase_turns(cq, s.w + 3, s.d, 0.1 + 1.0 / 2048) - phase_turns(cq, s.w + 3, s.d, 0.1 - 1.0 / 2048);
+        Gs += dp;
+      }
+      const double pd = -10.0 * P * 65536.0, gd = -Gs / (2.0 / 2048.0) * 65536.0;
+      for (int l = 0; l < 2; l++) {
+        const BgNotchDly& r = c.n.report();
+        if (std::fabs(r.phase[l] - pd) > 1e-4 * 65536 + 1) {
+          ok_p = false;
+          worst = "set " + std::to_string(si) + " phase " + std::to_string(r.phase[l]) + " float " + std::to_string(pd);
+        }
+        if (std::fabs(r.group[l] - gd) > 0.005 * 65536) {
+          ok_g = false;
+          worst += " set " + std::to_string(si) + " group " + std::to_string(r.group[l]) + " float " + std::to_string(gd);
+        }
+      }
+    }
+    ck.expect(ok_p, "phase delay within 1e-4 samples of floating point " + worst);
+    ck.expect(ok_g, "group delay within 0.005 samples of floating point " + worst);
+  }
+  return ck.finish();
+}

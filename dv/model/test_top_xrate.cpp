@@ -1,0 +1,164 @@
+// Cross-rate blanking and cancelling through the whole model: two stations whose pulses collide
+
+#include <cmath>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bg_model.h"
+#include "test_check.h"
+
+namespace {
+
+const double kPi = 3.14159265358979323846;
+double envelope(double t) {
+  if (t <= 0) return 0;
+  double u = t / 65.0;
+  return u * u * std::exp(2.0 * (1.0 - u));
+}
+
+struct Station {
+  unsigned slot, station;
+  double gri, start;  // true tracking point of group 0 (pulse start + 30)
+  double amp;
+  uint16_t code_a, code_b;
+};
+const unsigned kPulses = 8, kSpacing = 1000, kTrackPt = 30;
+
+void program(BgModel& m, const Station& s, uint32_t xrate_word) {
+  for (unsigned j = 0; j < 64; j++)
+    m.reg_write(uint16_t(0x4000 + 256 * s.slot + 4 * j), uint16_t(int16_t(std::lround(32767.0 * envelope(4.0 * j)))));
+  const uint64_t si = uint64_t(std::floor(s.start));
+  const uint32_t gi = uint32_t(std::floor(s.gri));
+  uint32_t w[16] = {};
+  w[0] = 1 | (s.station << 8) | (kPulses << 16);
+  w[1] = uint32_t(si);
+  w[3] = uint32_t(std::lround((s.start - si) * 4294967296.0) & 0xFFFFFFFF);
+  w[4] = gi;
+  w[5] = uint32_t(std::lround((s.gri - gi) * 4294967296.0) & 0xFFFFFFFF);
+  w[6] = kSpacing;
+  w[7] = s.code_a | (uint32_t(s.code_b) << 16);
+  w[8] = kTrackPt | (64u << 8);
+  w[9] = 32767;
+  w[11] = 0x7C9E0140;
+  w[12] = 0x0044060C;
+  w[13] = 0x0BB80114;
+  w[15] = xrate_word;
+  for (unsigned k = 0; k < 16; k++) m.reg_write(uint16_t(0x1000 + 64 * s.slot + 4 * k), w[k]);
+}
+
+struct Run {
+  std::vector<BgRecord> recs;
+  std::vector<std::string> warnings;
+};
+
+// the window of pulse p of group k of station s covers [t0 - 32 - guard, t0 + 283 + guard] with t0 its
+// template's tap 0; a pulse of the other station [f, f + 255] within 8 samples of an edge is left out
+int expected(const Station& x, const Station& y, long k, unsigned p, bool* borderline) {
+  const double t0 = x.start + k * x.gri + p * double(kSpacing) - kTrackPt;
+  const double lo = t0 - 32, hi = t0 + 283;
+  int count = 0;
+  *borderline = false;
+  long ky = long(std::floor((t0 - y.start) / y.gri));
+  for (long g = ky - 1; g <= ky + 1; g++) {
+    if (g < 0) continue;
+    for (unsigned q = 0; q < kPulses; q++) {
+      const double f = y.start + g * y.gri + q * double(kSpacing) - kTrackPt, l = f + 255;
+      if (std::fabs(f - hi) < 8 || std::fabs(l - lo) < 8) *borderline = true;
+      if (f <= hi && l >= lo) count++;
+    }
+  }
+  return count;
+}
+
+Run run(const Station& weak, const Station& strong, bool cancel, long samples) {
+  BgModel m(BgConfig::full());
+  m.reg_write(0x010, 3);
+  m.reg_write(0x308, 12);
+  m.reg_write(0x30C, 1);
+  m.reg_write(0x038, cancel ? 0x10000u : 0u);
+  // CANCEL_GAIN = round(2^44 / E) with E the energy of the interfering slot's template
+  double energy = 0;
+  for (unsigned j = 0; j < 64; j++) {
+    double h = std::lround(32767.0 * envelope(4.0 * j));
+    energy += h * h;
+  }
+  const uint32_t gain = uint32_t(std::lround(std::ldexp(1.0, 44) / energy));
+  program(m, weak, 48 | (1u << 8) | (gain << 16));
+  program(m, strong, 48 | (gain << 16));
+  m.reg_write(0x1800, (1u << weak.slot) | (1u << strong.slot));
+  std::mt19937_64 rng(3);
+  std::normal_distribution<double> noise(0.0, 20.0);
+  const Station* st[2] = {&weak, &strong};
+  for (long n = 0; n < samples; n++) {
+    double v = 0;
+    for (const Station* s : st) {
+      long k = long(std::floor((double(n) - s->start + 400) / s->gri));
+      for (long g = k - 1; g <= k; g++) {
+        if (g < 0) continue;
+        for (unsigned p = 0; p < kPulses; p++) {
+          const double tp = s->start + g * s->gri + p * double(kSpacing);
+          const double tau = double(n) - (tp - kTrackPt);
+          if (tau <= 0 || tau > 400) continue;
+          const bool neg = (((g & 1) ? s->code_b : s->code_a) >> p) & 1;
+          v += (neg ? -1.0 : 1.0) * s->amp * envelope(tau) * std::cos(2 * kPi * (double(n) - tp) / 10.0);
+        }
+      }
+    }
+    m.adc_sample(int16_t(std::lround(v + noise(rng))), 0);
+  }
+  Run r;
+  for (const auto& rec : m.records()) r.recs.push_back(rec);
+  r.warnings = m.warnings();
+  for (const auto& e : m.errors()) r.warnings.push_back("error: " + e);
+  return r;
+}
+
+}  // namespace
+
+int main() {
+  Checker ck("model_top_xrate");
+  const Station weak{0, 1, 20000.0, 5000.0, 800.0, 0x00CA, 0x009F};
+  const Station strong{5, 2, 23130.1875, 6390.5, 8000.0, 0x00F9, 0x00AC};
+  const long samples = 26 * 20000;
+
+  for (bool cancel : {false, true}) {
+    const std::string mode = cancel ? "cancel: " : "blank: ";
+    Run r = run(weak, strong, cancel, samples);
+    int checked = 0, hits = 0;
+    bool ok = true;
+    std::string first_bad;
+    for (const BgRecord& rec : r.recs) {
+      if (rec.slot() != weak.slot || rec.seq() < 4) continue;
+      int want = 0;
+      bool border = false;
+      for (unsigned p = 0; p < kPulses; p++) {
+        bool b = false;
+        want += expected(weak, strong, rec.seq(), p, &b);
+        border = border || b;
+      }
+      if (border) continue;
+      checked++;
+      if (want) hits++;
+      const int blanked = int(rec.blanked());
+      const bool cancelled = rec.flags() & BgRecord::kCancelled;
+      const bool good = cancel ? (blanked == 0 && cancelled == (want > 0) && int(rec.accumulated()) == 8)
+                               : (blanked == want && !cancelled && int(rec.accumulated()) == 8 - want);
+      if (!good && ok) first_bad = "seq " + std::to_string(rec.seq()) + " blanked " + std::to_string(blanked) +
+                                   " cancelled " + std::to_string(cancelled) + " want " + std::to_string(want);
+      ok = ok && good;
+    }
+    ck.expect(checked >= 15 && hits >= 3, mode + "enough groups with and without collisions: " + std::to_string(checked) +
+                                              " checked, " + std::to_string(hits) + " colliding");
+    ck.expect(ok, mode + "blanked counts and cancelled flags follow the collisions " + first_bad);
+    // the strong station never sees the weak one as an interferer
+    bool strong_clean = true;
+    for (const BgRecord& rec : r.recs)
+      if (rec.slot() == strong.slot && (rec.blanked() || (rec.flags() & BgRecord::kCancelled))) strong_clean = false;
+    ck.expect(strong_clean, mode + "the stronger station is never blanked");
+    bool no_error = true;
+    for (const auto& w : r.warnings) no_error = no_error && w.rfind("error: ", 0) != 0;
+    ck.expect(no_error, mode + "no model error");
+  }
+  return ck.finish();
+}

@@ -1,0 +1,277 @@
+// Cross-rate model against hand-worked cases of the interface specification
+
+#include <string>
+
+#include "bg_model.h"
+#include "test_check.h"
+
+namespace {
+
+void words(uint32_t w[16], bool en, unsigned station, unsigned npulses, uint32_t code, unsigned ratio,
+           bool allowed, unsigned gain, bool restart = false) {
+  for (int k = 0; k < 16; k++) w[k] = 0;
+  w[0] = (en ? 1u : 0u) | (restart ? 2u : 0u) | (station << 8) | (npulses << 16);
+  w[7] = code;
+  w[15] = ratio | (allowed ? 0x100u : 0u) | (gain << 16);
+}
+
+void set_amp(BgXrate& x, unsigned slot, int32_t r0, int32_t i0, int32_t r1, int32_t i1) {
+  int32_t re[2] = {r0, r1}, im[2] = {i0, i1};
+  x.amp(slot, re, im);
+}
+
+}  // namespace
+
+int main() {
+  Checker ck("model_xrate");
+  uint32_t w[16];
+
+  // span: m0 1000, 64 taps, guard 0: lo = 4000 - 55 = 3945, hi = 4 * 1078 + 3 - 55 = 4260
+  {
+    BgXrate x(true);
+    words(w, true, 1, 1, 0, 16, false, 0);
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 16, false, 0);
+    x.commit(1, w);
+    set_amp(x, 0, 100, 0, 0, 0);
+    set_amp(x, 1, 1000, 0, 0, 0);
+    auto hit = [&](uint32_t f, uint32_t l, unsigned guard, unsigned nt) {
+      BgXrate y = x;
+      y.set_glb(guard, false);
+      y.interval(1, f, l);
+      return y.decide(0, 1000, nt).blank;
+    };
+    ck.expect(hit(3000, 3945, 0, 64) && !hit(3000, 3944, 0, 64), "interval ending at lo overlaps, one before does not");
+    ck.expect(hit(4260, 4500, 0, 64) && !hit(4261, 4500, 0, 64), "interval starting at hi overlaps, one after does not");
+    ck.expect(hit(3000, 3925, 20, 64) && !hit(3000, 3924, 20, 64), "guard 20 widens lo to 3925");
+    ck.expect(hit(4280, 4500, 20, 64) && !hit(4281, 4500, 20, 64), "guard 20 widens hi to 4280");
+    // 16 taps: hi = 4 * (1000 + 30) + 3 - 55 = 4068; 0 and 100 mean 64
+    ck.expect(hit(4068, 4500, 0, 16) && !hit(4069, 4500, 0, 16), "16 taps: hi 4068");
+    ck.expect(hit(4260, 4500, 0, 0) && !hit(4261, 4500, 0, 0) && hit(4260, 4500, 0, 100), "0 and 100 taps act as 64");
+    // wrap of the sample index: window near 2^32 and an interval just past it
+    {
+      BgXrate y = x;
+      y.interval(1, 5, 260);
+      // m0 = 2^30 - 10: lo = 2^32 - 40 - 55, hi = 2^32 + 4 * 68 + 3 - 55 (mod 2^32) = 220
+      ck.expect(y.decide(0, (1u << 30) - 10, 64).blank, "overlap across the 2^32 wrap");
+    }
+  }
+
+  // ratio: RATIO 48 blanks when 256 P(y) > 2304 P(x)
+  {
+    BgXrate x(true);
+    words(w, true, 1, 1, 0, 48, false, 0);
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 0, false, 0);
+    x.commit(1, w);
+    set_amp(x, 0, 100, 0, 0, 0);  // P(x) = 10,000
+    x.interval(1, 4000, 4255);
+    set_amp(x, 1, 300, 0, 0, 0);  // P(y) = 90,000: equality, not above
+    ck.expect(!x.decide(0, 1000, 64).blank, "exactly nine times the power (three times the RMS) does not blank");
+    set_amp(x, 1, 300, 1, 0, 0);  // 90,001
+    ck.expect(x.decide(0, 1000, 64).blank, "one above blanks");
+    set_amp(x, 1, 0, 0, 212, 212);  // 89,888 on loop 1
+    ck.expect(!x.decide(0, 1000, 64).blank, "power sums both loops");
+    // ratio 0: any measured interferer counts, an unmeasured one never
+    words(w, true, 1, 1, 0, 0, false, 0);
+    x.commit(0, w);
+    set_amp(x, 1, 1, 0, 0, 0);
+    ck.expect(x.decide(0, 1000, 64).blank, "ratio 0: P(y) 1 blanks");
+    x.start_token(1);
+    ck.expect(!x.decide(0, 1000, 64).blank && x.power(1) == 0, "start token clears the power");
+  }
+
+  // cancel request: offset, amplitude, code bits counted over the intervals
+  {
+    BgXrate x(true);
+    x.set_glb(0, true);
+    words(w, true, 1, 1, 0, 16, true, 0);
+    x.commit(0, w);
+    // slot 5: 3 pulses, A code 0b101, B code 0b010, gain 1024
+    words(w, true, 7, 3, 0x00020005, 16, false, 1024);
+    x.commit(5, w);
+    set_amp(x, 5, 3001, -2000, 7, -7);
+    ck.expect(x.cancel_amp(5, 0).re == 1501 && x.cancel_amp(5, 0).im == -1000 && x.cancel_amp(5, 1).re == 4 &&
+                  x.cancel_amp(5, 1).im == -3,
+              "cancel amplitude floor((a * 1024 + 1024) / 2048)");
+    // intervals p0..p2 of A, then p0..p2 of B
+    const bool want_code[6] = {true, false, true, false, true, false};
+    bool codes_ok = true, offs_ok = true;
+    for (int k = 0; k < 6; k++) {
+      uint32_t f = 1980 + 1000 * k;
+      x.interval(5, f, f + 255);
+      uint32_t m0 = 490 + 250 * k;
+      BgXrateDecision d = x.decide(0, m0, 64);
+      if (!d.cancel.en || d.blank || d.cancel.slot != 5) codes_ok = false;
+      if (d.cancel.code_neg != want_code[k]) codes_ok = false;
+      // tap 0 at floor((16 * 1980 + 880) / 64) = 508, so the offset is 18 for every pulse
+      if (d.cancel.offset != 18) offs_ok = false;
+      if (d.cancel.amp[0].re != 1501 || d.cancel.amp[1].im != -3) offs_ok = false;
+    }
+    ck.expect(codes_ok, "code bits follow pulses and parity (A 1,0,1 then B 0,1,0)");
+    ck.expect(offs_ok, "offset 18 and the cancel amplitudes");
+    // negative offset: interferer tap 0 before the window's first sample
+    {
+      BgXrate y = x;
+      y.interval(5, 1000, 1255);
+      BgXrateDecision d = y.decide(0, 260, 64);
+      // floor((16000 + 880) / 64) = 263 -> 3; then m0 270 -> -7
+      BgXrateDecision d2 = y.decide(0, 270, 64);
+      ck.expect(d.cancel.offset == 3 && d2.cancel.offset == -7, "offsets 3 and -7");
+    }
+    // both pulses of one station overlap: two interferers blank
+    {
+      BgXrate y(true);
+      y.set_glb(0, true);
+      words(w, true, 1, 1, 0, 16, true, 0);
+      y.commit(0, w);
+      words(w, true, 7, 2, 0, 16, false, 1024);
+      y.commit(5, w);
+      set_amp(y, 5, 3000, 0, 0, 0);
+      y.interval(5, 3900, 4155);
+      y.interval(5, 4200, 4455);
+      BgXrateDecision d = y.decide(0, 1000, 64);
+      ck.expect(d.blank && !d.cancel.en && d.interferers == 2, "two pulses of one station blank");
+    }
+    // second station
+    {
+      BgXrate y = x;
+      words(w, true, 9, 1, 0, 16, false, 0);
+      y.commit(6, w);
+      set_amp(y, 6, 3000, 0, 0, 0);
+      y.interval(6, 6900, 7000);
+      BgXrateDecision d = y.decide(0, 1740, 64);
+      ck.expect(d.blank && !d.cancel.en, "a second station blanks instead of cancelling");
+      // same station id as the window's slot: never an interferer
+      words(w, true, 1, 1, 0, 16, false, 0);
+      y.commit(6, w);
+      ck.expect(y.decide(0, 1740, 64).cancel.en, "same station id is ignored");
+    }
+    // cancel not allowed, cancel disabled
+    {
+      BgXrate y = x;
+      words(w, true, 1, 1, 0, 16, false, 0);
+      y.commit(0, w);
+      BgXrateDecision d = y.decide(0, 1740, 64);
+      ck.expect(d.blank && !d.cancel.en, "CANCEL_ALLOWED 0 blanks");
+      BgXrate z = x;
+      z.set_glb(0, false);
+      ck.expect(z.decide(0, 1740, 64).blank, "CANCEL_EN 0 blanks");
+      BgXrate r(false);
+      r.set_glb(0, true);
+      words(w, true, 1, 1, 0, 16, true, 0);
+      r.commit(0, w);
+      words(w, true, 7, 3, 0, 16, false, 1024);
+      r.commit(5, w);
+      set_amp(r, 5, 3000, 0, 0, 0);
+      r.interval(5, 6980, 7235);
+      BgXrateDecision rd = r.decide(0, 1740, 64);
+      ck.expect(rd.blank && !rd.cancel.en && r.cancel_amp(5, 0).re == 0, "reduced build: blank, gain kept 0");
+    }
+    // source disabled after its interval, then enabled again
+    {
+      BgXrate y = x;
+      words(w, false, 7, 3, 0x00020005, 16, false, 1024);
+      y.commit(5, w);
+      ck.expect(y.decide(0, 1740, 64).blank, "source disabled since the interval: blank");
+      words(w, true, 7, 3, 0x00020005, 16, false, 1024);
+      y.commit(5, w);
+      ck.expect(y.decide(0, 1740, 64).blank, "enabled again: the old interval still blanks");
+      // the same place again: the old (disabled) and the new interval are two interferers
+      BgXrate z = y;
+      z.interval(5, 6980, 7235);
+      ck.expect(z.decide(0, 1740, 64).blank, "old and new interval at one place: blank");
+      y.interval(5, 7980, 8235);
+      BgXrateDecision d = y.decide(0, 1990, 64);
+      // the enabling commit restarted the count: pulse 0 of A, bit 0 of 0b101
+      ck.expect(!d.blank && d.cancel.en && d.cancel.code_neg, "new interval cancels, count restarted");
+    }
+  }
+
+  // four intervals kept: a window still sees an interval three pulses back, not four
+  {
+    BgXrate x(true);
+    words(w, true, 1, 1, 0, 16, false, 0);
+    x.commit(0, w);
+    words(w, true, 2, 8, 0, 16, false, 0);
+    x.commit(1, w);
+    set_amp(x, 1, 1000, 0, 0, 0);
+    x.interval(1, 4000, 4255);  // overlaps the window of m0 1000
+    for (int k = 1; k <= 3; k++) x.interval(1, 4000 + 1000 * k, 4255 + 1000 * k);
+    ck.expect(x.decide(0, 1000, 64).blank, "three newer intervals: the old one is still kept");
+    x.interval(1, 8000, 8255);
+    ck.expect(!x.decide(0, 1000, 64).blank, "the fourth newer interval replaces it");
+  }
+
+  // cancel limit RATIO_CANCEL (2^-3): cancel while 64 P(y) <= RATIO_CANCEL^2 P(x), blank above
+  {
+    auto decide_rc = [&](unsigned rc) {
+      BgXrate x(true);
+      x.set_glb(0, true);
+      words(w, true, 1, 1, 0, 16, true, 0);
+      w[15] |= rc << 9;
+      x.commit(0, w);
+      words(w, true, 2, 1, 0, 16, false, 1024);
+      x.commit(1, w);
+      set_amp(x, 0, 100, 0, 0, 0);   // P(x) = 10,000
+      set_amp(x, 1, 300, 0, 0, 0);    // P(y) = 90,000
+      x.interval(1, 4000, 4255);
+      return x.decide(0, 1000, 64);
+    };
+    // 64 x 90,000 = 5,760,000 = 24^2 x 10,000
+    BgXrateDecision at = decide_rc(24), below = decide_rc(23), none = decide_rc(0);
+    ck.expect(at.cancel.en && !at.blank, "RATIO_CANCEL 24 (3.0): at the limit, cancel");
+    ck.expect(below.blank && !below.cancel.en, "RATIO_CANCEL 23: above the limit, blank");
+    ck.expect(none.cancel.en, "RATIO_CANCEL 0: no limit");
+  }
+
+  // expiry of a far-past interval
+  {
+    BgXrate x(true);
+    words(w, true, 1, 1, 0, 16, false, 0);
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 16, false, 0);
+    x.commit(1, w);
+    set_amp(x, 1, 1000, 0, 0, 0);
+    x.interval(1, 100, 355);
+    // a window 2^24 + 1 after the interval's last drops it; a later wrap cannot match it
+    uint32_t lo_m0 = (355 + (1u << 24) + 1 + 55) / 4 + 1;
+    ck.expect(!x.decide(0, lo_m0, 64).blank, "far-past interval does not overlap");
+    ck.expect(!x.decide(0, 20, 64).blank, "and is dropped for good");
+  }
+
+  // canceller arithmetic
+  {
+    BgCancel c;
+    c.en = true;
+    c.offset = 2;
+    c.amp[0] = {1000, -500};
+    c.amp[1] = {-32767, 32767};
+    BgCplx16 taps[64];
+    for (int j = 0; j < 64; j++) taps[j] = {0, 0};
+    taps[0] = {2000, 300};
+    taps[63] = {32767, 32767};
+    BgCplx16 s[80];
+    for (int i = 0; i < 80; i++) s[i] = {100, 100};
+    BgCplx16 t[80];
+    for (int i = 0; i < 80; i++) t[i] = s[i];
+    BgXrate::cancel_samples(c, 0, taps, s, 79);
+    // r = C * h[0]: re (2,000,000 + 150,000 + 16,384) >> 15 = 66, im (300,000 - 1,000,000 + 16,384) >> 15 = -21
+    ck.expect(s[2].re == 34 && s[2].im == 121, "sample 2 minus the reconstruction of tap 0");
+    ck.expect(s[0].re == 100 && s[1].re == 100 && s[3].re == 100, "other samples untouched");
+    // tap 63 at sample 65: C = (1000, -500), h = (32767, 32767): re = (32,767,000 + 16,383,500) >> 15
+    ck.expect(s[65].re == 100 - 1500 && s[65].im == 100 - ((1000 * 32767 - 500 * 32767 + 16384) >> 15),
+              "tap 63 lands at offset + 63");
+    ck.expect(s[66].re == 100, "beyond tap 63 untouched");
+    // loop 1 saturates: C = (-32767, 32767), h[63] = (32767, 32767): re = (-2 * 32767^2) >> 15 ~ -65534
+    BgXrate::cancel_samples(c, 1, taps, t, 79);
+    ck.expect(t[65].re == 32767 && t[65].im == 100, "saturation at +32767, imaginary part cancels");
+    c.code_neg = true;
+    BgCplx16 u[80];
+    for (int i = 0; i < 80; i++) u[i] = {100, 100};
+    BgXrate::cancel_samples(c, 0, taps, u, 79);
+    // -h: re (-2,150,000 + 16,384) >> 15 = -66, im (700,000 + 16,384) >> 15 = 21
+    ck.expect(u[2].re == 166 && u[2].im == 79, "code sign negates the taps");
+  }
+  return ck.finish();
+}
