@@ -31,6 +31,18 @@ def to16(x):
     return [int(v) for v in np.clip(np.round(x), -32768, 32767)]
 
 
+def pulses(n, peak, gri=2000, spacing=200):
+    """eLoran-like 100 kHz pulse train: eight pulses every group, t^2 envelope peaking at 65 us."""
+    t = np.arange(n) % gri
+    x = np.zeros(n)
+    for p in range(8):
+        u = t - p * spacing
+        r = np.clip(u, 0, None) / 65.0
+        env = np.where((u > 0) & (u < 180), r * r * np.exp(2 - 2 * r), 0.0)
+        x += (-1) ** p * peak * env * np.cos(2 * np.pi * 0.1 * u)
+    return x
+
+
 class Segment:
     def __init__(self, name, cut=0, mode=0):
         self.name = name
@@ -128,6 +140,21 @@ def segments(rng):
     seg.add(xa, xb, 1, 9, words)
     segs.append(seg)
 
+    # eLoran band kept free: no interferer, a strong 100 kHz pulse train in loop 0 and a 100 kHz
+    # tone in loop 1; notches started outside, inside and on the split of the band
+    seg = Segment("band", mode=1)
+    n = 4000
+    xa = to16(pulses(n, 12000) + rng.normal(0, 30, n))
+    xb = to16(tone(n, 0.1, 8000, 0.4) + rng.normal(0, 30, n))
+    raw = 1 / 65536
+    words = [[word(width=4, freq=0.084), word(width=4, freq=0.0886), word(width=4, freq=0.1126),
+              word(width=4, freq=0.116), word(width=1, freq=0.084), word(width=1, freq=0.116)] + [0] * 2,
+             [word(width=2, freq=0.095), word(width=2, freq=0.105), word(width=3, freq=6553 * raw),
+              word(width=3, freq=6554 * raw), word(frz=1, width=4, freq=0.099),
+              word(width=2, freq=5898 * raw), word(width=2, freq=7209 * raw), word(width=0, freq=0.3)]]
+    seg.add(xa, xb, 1, 9, words)
+    segs.append(seg)
+
     # Random configurations with register changes every few samples, some cut by a reset
     for r in range(6):
         n = int(rng.integers(600, 2200))
@@ -148,11 +175,32 @@ def segments(rng):
     return segs
 
 
+def band_check(seg, bank, words, n, state):
+    """Adapting notches stay on their side of the band; frozen ones hold their initial frequency."""
+    for l in range(2):
+        for i in range(8):
+            w = words[l][i]
+            if not (w & 1) or n == 0:
+                continue
+            f = bank.sections[l][i].f
+            init = nm.clamp_f(((w >> 16) & 0xFFFF) << 16)
+            if (w >> 1) & 1:
+                ok = f == init
+            elif n >= 2:
+                ok = f <= nm.BAND_LO if init < nm.BAND_SPLIT else f >= nm.BAND_HI
+            else:
+                ok = True
+            if not ok:
+                sys.exit(f"{seg.name}: sample {n}, notch {l}/{i} started at {init >> 16} is at {f / 65536:.2f}")
+            state["edge"] += f in (nm.BAND_LO, nm.BAND_HI) and not (w >> 1) & 1
+
+
 def emit(seg, lines):
     total = len(seg.samples) if seg.cut == 0 else seg.cut
     lines.append(f"seg {seg.name} {total} {seg.cut} {seg.mode}")
     bank = nm.Bank()
     last = None
+    state = {"edge": 0}
     for n, (xa, xb, en, step, words) in enumerate(seg.samples[:total]):
         key = (en, step, tuple(tuple(w) for w in words))
         if key != last:
@@ -160,6 +208,8 @@ def emit(seg, lines):
             lines.append(f"cfg {en} {step:x} " + " ".join(f"{w:08x}" for w in flat))
             last = key
         ya, yb = bank.sample(xa, xb, en, step, words)
+        if seg.name == "band":
+            band_check(seg, bank, words, n, state)
         limit = sum(bank.limit[l][i] << (2 * i + l) for l in range(2) for i in range(8))
         freqs = " ".join(f"{bank.freq[l][i]:04x}" for i in range(8) for l in range(2))
         lines.append(f"smp {xa & 0xffff:04x} {xb & 0xffff:04x} {ya & 0xffff:04x} {yb & 0xffff:04x} "
@@ -169,6 +219,11 @@ def emit(seg, lines):
             vals = [d["phase_delay0"], d["phase_delay1"], d["group_delay0"], d["group_delay1"]]
             lines.append(f"rep {n} {nm.PUBLISH_DELAY} " +
                          " ".join(f"{v & 0xffffffff:08x}" for v in vals))
+    if seg.name == "band":
+        ends = [[bank.sections[l][i].f / 65536 for i in range(8)] for l in range(2)]
+        print(f"band: final frequencies {ends}, {state['edge']} notch-samples on a band edge")
+        if state["edge"] == 0:
+            sys.exit("band: no notch reached a band edge, the segment does not exercise the rule")
 
 
 def main():

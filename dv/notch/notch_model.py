@@ -6,6 +6,10 @@ NOTCHES = 8
 LOOPS = 2
 F_MIN = 256 << 16
 F_MAX = 32512 << 16
+# eLoran band kept free of adapting notches (90 and 110 kHz at 1 MSPS), sides split at 100 kHz
+BAND_LO = 5898 << 16
+BAND_HI = 7209 << 16
+BAND_SPLIT = 6554 << 16
 REPORT_PERIOD = 256
 # Clock cycles from the acceptance of a report's sample to the change of the report
 PUBLISH_DELAY = 4096
@@ -53,6 +57,11 @@ def cos_q15(theta):
 
 def clamp_f(v):
     return min(max(v, F_MIN), F_MAX)
+
+
+def side_range(init):
+    """Range of an adapting notch: the side of the band that holds its initial frequency."""
+    return (BAND_HI, F_MAX) if init >= BAND_SPLIT else (F_MIN, BAND_LO)
 
 
 def cordic_angle(x, y):
@@ -122,7 +131,8 @@ class Section:
                 r = sat(self.s1 >> k, 16)
                 delta = (e * r * 256 + ((1 << prev.step) >> 1)) >> prev.step
                 wide = self.f - delta
-                self.f = clamp_f(wide)
+                lo, hi = side_range(cur.init)
+                self.f = min(max(wide, lo), hi)
                 self.limit = int(wide != self.f)
             self.s2 = self.s1
             self.s1 = s

@@ -92,9 +92,13 @@ def main():
     # Single notch started on the tone: held and lost ratios of the table
     table = [(5, 16000, 0.17, 0.07), (6, 16000, 0.07, 0.03), (7, 16000, 0.03, 0.014),
              (5, 10000, 0.17, 0.07), (6, 10000, 0.17, 0.07), (7, 10000, 0.07, 0.03)]
+    edge_lo = (nm.BAND_LO >> 16) * 1e6 / 65536
+    edge_hi = (nm.BAND_HI >> 16) * 1e6 / 65536
     for width, dist, held, lost in table:
         tone = 100000 + dist
-        for ratio, want in ((held, True), (lost, False)):
+        # A tone within 1 kHz of a band edge keeps its notch, since the edge stops the pull there
+        on_edge = min(abs(tone - edge_lo), abs(tone - edge_hi)) < 1000
+        for ratio, want in ((held, True), (lost, on_edge)):
             amp = math.sqrt(2 * ratio * STATION_POWER)
             miss = worst_miss(run([tone], [amp], [tone], width, 14, 100000, 5), [tone])
             bound = 2.0 ** (-width - 2) * 1e6 / (2 * math.pi * dist)
@@ -112,6 +116,16 @@ def main():
         trace = run(TONES, amps, [TONES[i] for i in order], 7, 14, 204000, 1 + loop)
         miss = worst_miss(trace, TONES)
         check(miss < 300, f"eight tones, loop {loop}, width 7 step 14: worst tone to notch {miss:.0f} Hz")
+
+    # No interferer: idle notches of the top-level case (width 4, step 9) around the eLoran signal
+    # stay out of the band, at or beyond its edges
+    inits = (84600, 88600, 112600, 116600)
+    trace = run([], [], inits, 4, 9, 50000, 3)
+    inside = [f for fr in trace for f in fr if edge_lo < f < edge_hi]
+    closest = min(abs(f - 100000) for fr in trace for f in fr)
+    check(not inside and len(trace) == 20,
+          f"no interferer, notches from 84.6 to 116.6 kHz, width 4 step 9: "
+          f"{len(inside)} readings inside the band, closest {closest:.0f} Hz from 100 kHz")
 
     print("PASS notch_multi" if errors == 0 else f"FAIL notch_multi: {errors} checks failed")
     return 1 if errors else 0

@@ -97,7 +97,10 @@ def check_adapted(rng):
     cases = 0
     for _ in range(8):
         width = int(rng.integers(0, 4))
-        f_tone = float(rng.uniform(0.05, 0.45))
+        # Tone and start on one side of the eLoran band, which an adapting notch never enters
+        f_tone = float(rng.uniform(0.05, 0.418))
+        if f_tone > 0.08:
+            f_tone += 0.032
         depth = int(rng.choice([255, 191, 127]))
         n = 6000
         x = np.round(4000 * np.cos(2 * np.pi * f_tone * np.arange(n) + 1.0) +
@@ -205,14 +208,14 @@ def check_phase_bound():
 def check_tracking(rng):
     """CW tone stepped across frequencies: samples until the notch is within 2^-10 of it."""
     per = 3000
-    freqs = [0.05, 0.09, 0.13, 0.17, 0.21, 0.12, 0.06]
+    freqs = [0.13, 0.17, 0.21, 0.25, 0.29, 0.20, 0.14]
     x = []
     for k, f in enumerate(freqs):
         t = np.arange(k * per, (k + 1) * per)
         x += list(np.clip(np.round(4000 * np.cos(2 * np.pi * f * t + 0.3 * k) +
                                    rng.normal(0, 150, per)), -32768, 32767).astype(int))
     bank = nm.Bank()
-    words = [[word(width=1, freq=0.1)] + [0] * 7, [0] * 8]
+    words = [[word(width=1, freq=0.18)] + [0] * 7, [0] * 8]
     adapted = []
     for v in x:
         bank.sample(int(v), 0, 1, 10, words)
@@ -223,7 +226,7 @@ def check_tracking(rng):
         err = np.abs(adapted[k * per:(k + 1) * per] - f)
         outside = np.nonzero(err >= 2.0**-10)[0]
         settle = 0 if len(outside) == 0 else int(outside[-1]) + 1
-        jump = abs(f - freqs[k - 1]) if k > 0 else abs(f - 0.1)
+        jump = abs(f - freqs[k - 1]) if k > 0 else abs(f - 0.18)
         bound = 1000 if jump <= 0.04 + 1e-9 else 2000
         times.append(settle)
         if settle > bound:

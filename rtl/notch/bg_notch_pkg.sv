@@ -10,6 +10,10 @@ package bg_notch_pkg;
   localparam int unsigned COS_W = 16;
   localparam logic [15:0] FREQ_LO = 16'd256;
   localparam logic [15:0] FREQ_HI = 16'd32512;
+  // eLoran band kept free of adapting notches: 90 and 110 kHz at 1 MSPS, split at 100 kHz
+  localparam logic [15:0] BAND_LO = 16'd5898;
+  localparam logic [15:0] BAND_HI = 16'd7209;
+  localparam logic [15:0] BAND_SPLIT = 16'd6554;
   localparam int unsigned PUBLISH_DELAY = 4096;
 
   // One notch of the register snapshot
