@@ -801,6 +801,11 @@ the interferer's amplitude, so a larger ``s`` suits a stronger interferer.
 
 Frequencies are held between 256 and 32,512 (3.9 kHz from 0 and from half the
 sample rate), and an initial frequency outside that range is clamped into it.
+An adapting notch also stays out of the eLoran band, 5,898 to 7,209 (90 to
+110 kHz at 1 MSPS). A notch whose initial frequency is below 6,554 (100 kHz)
+adapts within 256 to 5,898, any other within 7,209 to 32,512, so a notch started
+inside the band is moved out of it, to its side, by its first correction. A
+frozen notch stays at its initial frequency wherever it lies.
 Bit 16 of ``NOTCH_FREQ`` is set when the last correction was clamped. A
 disabled notch reads its clamped initial frequency. All ``NOTCH_FREQ`` read as
 zero from reset until the first sample has passed.
