@@ -806,7 +806,8 @@ An adapting notch also stays out of the eLoran band, 5,898 to 7,209 (90 to
 adapts within 256 to 5,898, any other within 7,209 to 32,512, so a notch started
 inside the band is moved out of it, to its side, by its first correction. A
 frozen notch stays at its initial frequency wherever it lies.
-Bit 16 of ``NOTCH_FREQ`` is set when the last correction was clamped. A
+Bit 16 of ``NOTCH_FREQ`` is set when the latest sample's correction was
+clamped, and is 0 for a frozen notch, which makes no correction. A
 disabled notch reads its clamped initial frequency. All ``NOTCH_FREQ`` read as
 zero from reset until the first sample has passed.
 

@@ -290,6 +290,7 @@ class BgNotch {
   bool reported() const { return reported_; }
   const BgNotchDly& report() const { return report_; }
   uint16_t freq(unsigned l, unsigned i) const { return written_ ? uint16_t(f_[l][i] >> 16) : 0; }
+  uint32_t freq_word(unsigned l, unsigned i) const { return written_ ? f_[l][i] : 0; }  // full F
   bool limit(unsigned l, unsigned i) const { return written_ && lim_[l][i]; }
   uint16_t clip(unsigned l) const { return clip_[l]; }
 

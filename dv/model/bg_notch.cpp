@@ -9,6 +9,9 @@ inline int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (
 inline int64_t fshr(__int128 x, unsigned s) { return int64_t(x >> s); }  // floor(x / 2^s)
 constexpr int64_t kFmin = int64_t(256) << 16, kFmax = int64_t(32512) << 16;
 
+// eLoran band kept free of adapting notches, sides split at 100 kHz
+constexpr unsigned kBandLo = 5898, kBandHi = 7209, kBandSplit = 6554;
+
 struct Word {
   bool en, frz;
   unsigned k, d, f0;
@@ -92,6 +95,7 @@ void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8]
     bool clipped = false;
     for (int i = 0; i < 8; i++) {
       const Word pw = decode(snap_ctrl_, snap_cfg_[l][i]);
+      const Word cw = decode(ctrl, cfg[l][i]);
       const bool running = n_ > 0 && pw.en;
       if (running) {
         const unsigned k = pw.k, sh = (snap_ctrl_ >> 4) & 15;
@@ -109,16 +113,23 @@ void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8]
           const int64_t h = sh > 0 ? (int64_t(1) << (sh - 1)) : 0;
           const int64_t delta = fshr((__int128)e * a * 256 + h, sh);
           const int64_t f = int64_t(f_[l][i]) - delta;
-          const int64_t fc = clamp(f, kFmin, kFmax);
+
+          // The side comes from f0 of this sample's snapshot, not from the frequency reached.
+          const bool upper = cw.f0 >= kBandSplit;
+          const int64_t lo = upper ? int64_t(kBandHi) << 16 : kFmin;
+          const int64_t hi = upper ? kFmax : int64_t(kBandLo) << 16;
+          const int64_t fc = clamp(f, lo, hi);
           lim_[l][i] = fc != f;
           f_[l][i] = uint32_t(fc);
+        } else {
+          // a frozen notch makes no correction, so nothing was clamped
+          lim_[l][i] = false;
         }
         s2_[l][i] = int32_t(s1);
         s1_[l][i] = int32_t(s);
         v = yv;
       }
       // not running, or disabled in the snapshot of this sample: back to the initial frequency
-      const Word cw = decode(ctrl, cfg[l][i]);
       if (!running || !cw.en) {
         s1_[l][i] = s2_[l][i] = 0;
         f_[l][i] = uint32_t(cw.f0) << 16;

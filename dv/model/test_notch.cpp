@@ -62,17 +62,17 @@ int main() {
     ck.expect(b.n.freq(0, 0) == 8192 && !b.n.limit(0, 0), "frozen notch keeps its frequency");
   }
 
-  // a 3,000 LSB tone at 0.1 fs into an adapting notch (width 1, depth 200, start 6000, step 8)
+  // a 3,000 LSB tone at 0.05 fs into an adapting notch (width 1, depth 200, start 3000, step 8)
   {
     Bank b;
     b.ctrl = 1 | (8u << 4);
-    b.cfg[1][5] = word(true, false, 1, 200, 6000);  // loop 1, notch 5: cascade position does not matter alone
+    b.cfg[1][5] = word(true, false, 1, 200, 3000);  // loop 1, notch 5: cascade position does not matter alone
     b.push(0, 0);
-    const int16_t want_y[12] = {2866, 1562, -205, -1742, -2498, -2247, -1158, 295, 1530, 2082, 1781, 798};
-    const uint16_t want_f[12] = {6000, 5995, 5997, 6009, 6020, 6015, 6005, 6011, 6034, 6051, 6048, 6041};
+    const int16_t want_y[12] = {2866, 2183, 1355, 471, -381, -1124, -1695, -2051, -2177, -2077, -1782, -1336};
+    const uint16_t want_f[12] = {3000, 2994, 2985, 2981, 2989, 3012, 3044, 3075, 3094, 3094, 3078, 3055};
     bool ok_y = true, ok_f = true, ok_0 = true;
     for (int n = 0; n < 12; n++) {
-      int16_t x = int16_t(std::lround(3000 * std::cos(2 * kPi * 0.1 * n + 0.3)));
+      int16_t x = int16_t(std::lround(3000 * std::cos(2 * kPi * 0.05 * n + 0.3)));
       b.push(x, x);
       if (b.y[1] != want_y[n]) ok_y = false;
       if (b.n.freq(1, 5) != want_f[n]) ok_f = false;
@@ -121,13 +121,98 @@ int main() {
                                                                    std::to_string(rms));
   }
 
-  // adaptation: 4,000 LSB tone at 0.05 fs, width 1, step 10, start 0.1 fs: within 2^-11 after 6,000
+  // adaptation: 4,000 LSB tone at 0.05 fs, width 1, step 10, start 0.08 fs: within 2^-11 after 6,000
   {
     Bank b;
     b.ctrl = 1 | (10u << 4);
-    b.cfg[0][0] = word(true, false, 1, 255, 6554);
+    b.cfg[0][0] = word(true, false, 1, 255, 5243);
     for (int n = 0; n < 6000; n++) b.push(int16_t(std::lround(4000 * std::cos(2 * kPi * 0.05 * n))));
     ck.expect(std::abs(int(b.n.freq(0, 0)) - 3277) <= 32, "adapted to 0.05 fs: " + std::to_string(b.n.freq(0, 0)));
+  }
+
+  // band rule: one correction each, width 0, depth 255 (values worked from the section's steps)
+  struct BandCase {
+    const char* what;
+    unsigned sh, f0, f0_last;
+    std::vector<int16_t> x;
+    std::vector<uint32_t> want_f;
+    std::vector<bool> want_lim;
+  };
+  const std::vector<BandCase> band = {
+      {"below the split, pushed up past 5898", 0, 5800, 5800, {8000, -8000},
+       {5800u << 16, 5898u << 16}, {false, true}},
+      {"above the split, pushed down past 7209", 0, 7300, 7300, {8000, 8000},
+       {7300u << 16, 7209u << 16}, {false, true}},
+      {"below the split, pushed down past 256", 0, 5800, 5800, {8000, 8000},
+       {5800u << 16, 256u << 16}, {false, true}},
+      {"above the split, pushed up past 32512", 0, 7300, 7300, {8000, -8000},
+       {7300u << 16, 32512u << 16}, {false, true}},
+      {"small step inside the lower side", 15, 5800, 5800, {8000, -8000},
+       {5800u << 16, 380184566u}, {false, false}},
+      {"started at 6000 inside the band", 0, 6000, 6000, {100}, {5898u << 16}, {true}},
+      {"started at 6553 inside the band", 0, 6553, 6553, {100}, {5898u << 16}, {true}},
+      {"started at 6554 inside the band", 0, 6554, 6554, {100}, {7209u << 16}, {true}},
+      {"started at the edge 5898", 0, 5898, 5898, {100}, {5898u << 16}, {false}},
+      {"started at the edge 7209", 0, 7209, 7209, {100}, {7209u << 16}, {false}},
+      {"clamped at 5898, then moved back in", 15, 5897, 5897, {8000, -8000, 8000},
+       {5897u << 16, 5898u << 16, 386497532u}, {false, true, false}},
+      {"clamped at 5898, pushed up again", 15, 5897, 5897, {8000, -8000, -3000},
+       {5897u << 16, 5898u << 16, 5898u << 16}, {false, true, true}},
+      // the write of sample 3 moves f0 over the split while the notch runs on
+      {"side from the newest snapshot", 15, 5800, 7300, {8000, -100, 50},
+       {5800u << 16, 380122847u, 7209u << 16}, {false, false, true}},
+  };
+  for (const BandCase& bc : band) {
+    Bank b;
+    b.ctrl = 1 | (bc.sh << 4);
+    b.cfg[0][0] = word(true, false, 0, 255, bc.f0);
+    b.push(0);
+    ck.expect(b.n.freq_word(0, 0) == bc.f0 << 16 && !b.n.limit(0, 0),
+              std::string(bc.what) + ": sample 0 loads f0 unclamped by the band");
+    for (size_t n = 0; n < bc.x.size(); n++) {
+      if (n + 1 == bc.x.size()) b.cfg[0][0] = word(true, false, 0, 255, bc.f0_last);
+      b.push(bc.x[n]);
+      ck.expect(b.n.freq_word(0, 0) == bc.want_f[n] && b.n.limit(0, 0) == bc.want_lim[n],
+                std::string(bc.what) + ", sample " + std::to_string(n + 1) + ": F " +
+                    std::to_string(b.n.freq_word(0, 0)) + " limit " + std::to_string(b.n.limit(0, 0)));
+    }
+  }
+
+  // band rule over time: a 3,000 LSB tone at 0.1 fs against notches on both sides and a frozen one inside
+  {
+    Bank b;
+    b.ctrl = 1 | (8u << 4);
+    b.cfg[0][0] = word(true, false, 1, 255, 5540);  // 84.5 kHz, pulled up onto 5898
+    b.cfg[0][1] = word(true, false, 1, 255, 7570);  // 115.5 kHz, pulled down onto 7209
+    b.cfg[0][2] = word(true, false, 1, 255, 6200);  // inside, lower side
+    b.cfg[0][3] = word(true, false, 1, 255, 6900);  // inside, upper side
+    b.cfg[1][0] = word(true, true, 1, 255, 6000);   // frozen inside the band
+    bool inside = false, lim_edge = true, frozen = true;
+    unsigned lim_count[4] = {0, 0, 0, 0};
+    for (int n = 0; n < 8000; n++) {
+      const int16_t x = int16_t(std::lround(3000 * std::cos(2 * kPi * 0.1 * n)));
+      b.push(x, x);
+      if (n == 0) continue;
+      for (int i = 0; i < 4; i++) {
+        const uint32_t f = b.n.freq_word(0, i);
+        const bool lower = i == 0 || i == 2;
+        if (lower ? f > (5898u << 16) || f < (256u << 16) : f < (7209u << 16) || f > (32512u << 16)) inside = true;
+        if (b.n.limit(0, i)) {
+          lim_count[i]++;
+          if (f != (lower ? 5898u << 16 : 7209u << 16)) lim_edge = false;
+        }
+      }
+      if (b.n.freq_word(1, 0) != (6000u << 16) || b.n.limit(1, 0)) frozen = false;
+    }
+    ck.expect(!inside, "adapting notches stay on their side of the band for 8,000 samples");
+    ck.expect(lim_edge, "the limit flag is set only with the frequency on the band edge");
+    for (int i = 0; i < 4; i++)
+      ck.expect(lim_count[i] > 0, "adapting notch " + std::to_string(i) + " reaches its edge");
+    ck.expect(b.n.freq(0, 0) == 5898 && b.n.freq(0, 1) == 7209 && b.n.freq(0, 2) == 5898 && b.n.freq(0, 3) == 7209,
+              "notches rest on the edges at the end: " + std::to_string(b.n.freq(0, 0)) + " " +
+                  std::to_string(b.n.freq(0, 1)) + " " + std::to_string(b.n.freq(0, 2)) + " " +
+                  std::to_string(b.n.freq(0, 3)));
+    ck.expect(frozen, "a frozen notch inside the band stays at f0 with its limit flag clear");
   }
 
   // limit flag at the low end and saturation count
