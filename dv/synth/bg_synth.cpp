@@ -47,14 +47,14 @@ double Synth::clean(int loop, double t) const {
     double max_sky = 0;
     for (auto& w : s.sky) max_sky = std::max(max_sky, w.delay);
     // groups whose pulses can reach t
-    double span = (s.pulses - 1) * s.spacing + kTailUs + max_sky + s.ecd + 10;
-    int64_t k_hi = int64_t(std::floor((t - s.first_toa + s.track_offset + 1) / s.gri)) + 1;
+    double span = (s.pulses - 1) * s.spacing + kTailUs + max_sky + s.ecd + s.offset_limit + 10;
+    int64_t k_hi = int64_t(std::floor((t - s.first_toa + s.track_offset + s.offset_limit + 1) / s.gri)) + 1;
     for (int64_t k = k_hi; k >= k_hi - 2; k--) {
       if (k < s.first_group || k > s.last_group) continue;
       double t0 = s.toa(k);
-      if (t < t0 - s.track_offset - 1 || t > t0 + span) continue;
+      if (t < t0 - s.track_offset - s.offset_limit - 1 || t > t0 + span) continue;
       for (unsigned p = 0; p < s.pulses; p++) {
-        double tp = t0 + p * s.spacing;
+        double tp = t0 + p * s.spacing + (s.pulse_offset ? s.pulse_offset(k, p) : 0.0);
         double x = t - tp;
         double sign = s.negative(k, p) ? -1.0 : 1.0;
         double e = envelope(x + s.track_offset - s.ecd);
@@ -69,6 +69,7 @@ double Synth::clean(int loop, double t) const {
     }
   }
   for (auto& c : tones_) {
+    if (t < c.from || t >= c.to) continue;
     double g = loop == 0 ? std::cos(c.bearing) : std::sin(c.bearing);
     v += c.amplitude * g * std::cos(2 * kPi * c.freq_hz * t * 1e-6 + c.phase);
   }

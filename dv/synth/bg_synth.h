@@ -10,6 +10,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 namespace bgsynth {
@@ -55,6 +56,10 @@ struct Station {
   int64_t last_group = INT64_MAX;
   std::vector<SkyWave> sky;
   std::vector<ToaStep> steps;
+  // Data pulses: samples by which pulse p of group k is sent late (pulse position modulation);
+  // every value must lie within +-offset_limit
+  std::function<double(int64_t k, unsigned p)> pulse_offset;
+  double offset_limit = 0;
 
   double gain(int loop) const;
   // tracking point of pulse 0 of group k, steps included
@@ -67,6 +72,8 @@ struct CwTone {
   double amplitude = 0;  // peak, LSB, unit loop gain
   double phase = 0;
   double bearing = 0;
+  double from = -1e300;  // on for from <= t < to, samples
+  double to = 1e300;
 };
 
 struct Impulses {

@@ -280,6 +280,50 @@ int main() {
     check(worst < 0.05, "ECD fit delay, worst error (samples)", worst, 0);
   }
 
+  // data pulse offsets: pulse 2 of group 1 sent 3.3 samples late equals the same pulse moved
+  {
+    Synth a(1), b(1);
+    Station st;
+    st.amplitude = 3000;
+    st.first_toa = 5000.25;
+    st.gri = 6000;
+    st.pulses = 4;
+    st.spacing = 400;
+    Station moved = st;
+    moved.pulse_offset = [](int64_t k, unsigned p) { return (k == 1 && p == 2) ? 3.3 : -2.0; };
+    moved.offset_limit = 3.3;
+    a.add(st);
+    b.add(moved);
+    double worst = 0;
+    for (double t = 10600; t < 11800; t += 0.37) {
+      // group 1: pulse 2 at 5000.25 + 6000 + 800
+      double want = 0;
+      for (unsigned p = 0; p < 4; p++) {
+        double off = p == 2 ? 3.3 : -2.0;
+        double x = t - (5000.25 + 6000 + 400.0 * p + off);
+        double sign = st.negative(1, p) ? -1.0 : 1.0;
+        want += sign * 3000 * st.gain(0) * envelope(x + kTrackOffsetUs) * std::cos(2 * kPi * x / 10);
+      }
+      worst = std::max(worst, std::fabs(b.clean(0, t) - want));
+    }
+    check(worst < 1e-6, "pulse offsets, worst error (LSB)", worst, 0);
+    (void)a;
+  }
+
+  // a tone on only between its from and to times
+  {
+    Synth s(1);
+    CwTone c;
+    c.freq_hz = 86000;
+    c.amplitude = 1000;
+    c.from = 100;
+    c.to = 200;
+    s.add(c);
+    check(s.clean(0, 99.5) == 0 && s.clean(0, 200) == 0, "tone off outside its times", s.clean(0, 99.5), 0);
+    check(std::fabs(s.clean(0, 150) - 1000 * std::cos(2 * kPi * 86000 * 150e-6)) < 1e-9, "tone inside its times",
+          s.clean(0, 150), 1000 * std::cos(2 * kPi * 86000 * 150e-6));
+  }
+
   printf("%s synth_selftest\n", failures ? "FAIL" : "PASS");
   if (failures) printf("FAIL synth_selftest: %d checks failed\n", failures);
   return failures ? 1 : 0;

@@ -105,4 +105,42 @@ enum ShadowWord : unsigned {
   kSwXrate,
 };
 
+// cross-rate, notch bank, data pulses
+constexpr uint16_t kXrateCtrl = 0x038;  // [15:0] GUARD, [16] CANCEL_EN
+constexpr uint16_t kPpsSkipCount = 0x160;
+constexpr uint16_t kNotchCtrl = 0x600;
+constexpr uint16_t kNotchClip = 0x604;
+inline uint16_t notch_cfg(unsigned loop, unsigned i) { return uint16_t(0x640 + 8 * (8 * loop + i)); }
+inline uint16_t notch_freq(unsigned loop, unsigned i) { return uint16_t(0x644 + 8 * (8 * loop + i)); }
+constexpr uint16_t kNotchPhaseDly0 = 0x6F0;
+constexpr uint16_t kNotchPhaseDly1 = 0x6F4;
+constexpr uint16_t kNotchGroupDly0 = 0x6F8;
+constexpr uint16_t kNotchGroupDly1 = 0x6FC;
+constexpr uint16_t kPpmCtrl = 0x700;
+inline uint16_t ppm_offset(unsigned i) { return uint16_t(0x720 + 4 * i); }
+
+// acquisition
+constexpr uint16_t kAcqCtrl = 0x400;  // [0] START, [1] STOP, [2] REARM, [9:8] template length
+constexpr uint16_t kAcqGri = 0x404;
+constexpr uint16_t kAcqGriFrac = 0x408;
+constexpr uint16_t kAcqFolds = 0x40C;
+constexpr uint16_t kAcqCodeM = 0x410;
+constexpr uint16_t kAcqCodeS = 0x414;
+constexpr uint16_t kAcqStatus = 0x418;  // [0] busy, [1] done, [2] settings error, [31:16] pass
+constexpr uint16_t kAcqPulses = 0x41C;  // [4:0] pulses, [31:16] spacing
+inline uint16_t acq_tap(unsigned j) { return uint16_t(0x440 + 4 * j); }
+inline uint16_t peak_reg(unsigned i, unsigned word) { return uint16_t(0x480 + 16 * i + 4 * word); }
+constexpr uint16_t kPeakPass = 0x500;
+constexpr uint16_t kPeakGri = 0x504;
+constexpr uint16_t kPeakGriFrac = 0x508;
+constexpr uint16_t kPeakOriginLo = 0x50C;
+constexpr uint16_t kPeakOriginHi = 0x510;
+constexpr uint16_t kHandoff = 0x520;  // [15:0] pass, [18:16] peak, [28:24] slot
+constexpr uint16_t kHandoffLead = 0x524;
+constexpr uint16_t kHandoffStatus = 0x528;  // [0] busy, [1] refused, [2] committed, [4:3] cause, [12:8] slot
+constexpr uint32_t kIrqAcqDone = 1u << 5;
+constexpr uint32_t kIrqHandoffRefused = 1u << 10;
+constexpr uint32_t kIrqPpsSkip = 1u << 11;
+constexpr uint32_t kIrqAcqRefused = 1u << 12;
+
 }  // namespace bgreg

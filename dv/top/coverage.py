@@ -1,74 +1,479 @@
 #!/usr/bin/python3
-"""Line and branch coverage of rtl/ from the harness's coverage files (Verilator build)."""
+"""Line, branch and cover-point coverage of rtl/ over a fixed set of top-level tests."""
 
 import argparse
-import glob
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import shutil
+import signal
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+OUT = ROOT / "build" / "coverage"
+TEST_LIST = ROOT / "dv" / "top" / "tests.txt"
+EXCLUDE_LIST = ROOT / "dv" / "top" / "coverage_exclude.txt"
+KNOWN_LIST = ROOT / "dv" / "known_failures.txt"
+MIN_PERCENT = 90.0
+
+# Measured tests, by their name in dv/top/tests.txt, longest first. They were picked for breadth per
+# second of simulation: every unit in traffic, reset and error paths, and the tests that the plan
+# names for its cover points. A listed test that fails counts its data only if it is a known failure
+# (top_notch_eight is one, and it is the only short test that runs the notch bank).
+TESTS = [
+    "top_acq_handoff",
+    "toa_step_slip",
+    "top_notch_eight",
+    "top_xrate_source_disable",
+    "top_xrate_two_sources",
+    "top_ppm_offsets",
+    "ring_stalls",
+    "tb_step_tracking",
+    "e2e_short",
+    "top_slots32_burst",
+    "reprogram_midgroup",
+    "ring_errors",
+    "ring_full",
+    "e2e_latency",
+    "adc_timing",
+    "reg_access",
+    "reg_random",
+    "reset_first_access",
+    "reset_mid_traffic",
+    "pps_placement",
+]
+
+# Cover points the test plan asks for (verification document, "Cover points")
+PLAN_POINTS = [
+    "axil.write.aw_first",
+    "axil.write.w_first",
+    "axil.write.together",
+    "axil.read_write_same_cycle_same_address",
+    "axil.write.resp2",
+    "axil.read.resp2",
+    "reset.during_register_access",
+    "reset.during_ring_burst",
+    "adc.latency0",
+    "adc.latency_max",
+    "adc.missing_valid",
+    "adc.extra_valid",
+    "axi.four_outstanding",
+    "axi.aw_long_stall",
+    "axi.b_in_stall_window",
+    "axi.w_before_aw",
+    "axi.resp.slverr",
+    "axi.resp.decerr",
+    "ring.records_dropped",
+    "record.flag.start",
+    "record.flag.lock",
+    "record.flag.slip",
+    "record.flag.time_step",
+    "record.flag.dropped_before",
+]
+PPS_FINE_MIN = 16
+
+# Unit testbenches that reach what the top level cannot, by their name in dv/<suite>/tests.txt
+UNIT_TESTS = [
+    ("lib", "tb_bg_ram_sp"),
+    ("lib", "tb_bg_ram_tp"),
+]
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--dir", default=str(ROOT / "build/harness/coverage"))
-    parser.add_argument("--min", type=float, default=90.0)
-    args = parser.parse_args()
-    data = sorted(glob.glob(f"{args.dir}/*.dat"))
-    if not data:
-        print("FAIL coverage: no coverage files in", args.dir)
-        return 1
-    info = Path(args.dir) / "merged.info"
-    subprocess.run(["verilator_coverage", "-write-info", str(info)] + data, check=True)
+class Failure(Exception):
+    pass
 
+
+def rel(path):
+    full = Path(path) if Path(path).is_absolute() else ROOT / path
+    full = full.resolve()
+    return str(full.relative_to(ROOT)) if full.is_relative_to(ROOT) else str(full)
+
+
+def test_lines():
+    tests = {}
+    for line in TEST_LIST.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            words = shlex.split(line)
+            tests[words[0]] = words
+    return tests
+
+
+def known_failures():
+    if not KNOWN_LIST.exists():
+        return set()
+    return {l.split()[0] for l in KNOWN_LIST.read_text().splitlines() if l.strip() and not l.startswith("#")}
+
+
+def function_span(path, name):
+    """Lines of a function or task, from its header to its end keyword."""
+    source = (ROOT / path).read_text().splitlines()
+    for first, text in enumerate(source, 1):
+        if re.search(rf"\b(function|task)\b.*\b{re.escape(name)}\s*[(;]", text):
+            for last in range(first, len(source) + 1):
+                if re.match(r"\s*end(function|task)\b", source[last - 1]):
+                    return first, last
+    raise Failure(f"{rel(EXCLUDE_LIST)}: no function {name} in {path}")
+
+
+def load_exclusions():
+    """Rows of 'pattern reason'; a pattern is a path glob, path:first-last, or path@function."""
+    if not EXCLUDE_LIST.exists():
+        raise Failure(f"{rel(EXCLUDE_LIST)} is missing")
+    rows = []
+    for number, line in enumerate(EXCLUDE_LIST.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split(None, 1)
+        if len(words) < 2 or len(words[1].split()) < 3:
+            raise Failure(f"{rel(EXCLUDE_LIST)} line {number}: exclusion without a reason")
+        pattern, reason = words
+        text = pattern
+        span = None
+        match = re.fullmatch(r"(.+):(\d+)-(\d+)", pattern)
+        if match:
+            pattern, span = match.group(1), (int(match.group(2)), int(match.group(3)))
+        match = re.fullmatch(r"(.+)@(\w+)", pattern)
+        if match:
+            pattern, span = match.group(1), function_span(match.group(1), match.group(2))
+        rows.append({"text": text, "pattern": pattern, "span": span, "reason": reason, "line": number, "used": 0})
+    return rows
+
+
+def excluded(rows, path, line):
+    for row in rows:
+        if fnmatch.fnmatch(path, row["pattern"]):
+            if row["span"] is None or row["span"][0] <= line <= row["span"][1]:
+                return row
+    return None
+
+
+def harness_env(env, variant):
+    return dict(env, BG_TB_OUT=str(OUT / f"harness-{variant}"))
+
+
+def build(variant, env):
+    """Builds the coverage harness and checks that it landed in our own folder."""
+    for script, hook in (("build.sh", "BG_TB_OUT"), ("run.sh", "BG_COVERAGE_DIR")):
+        if hook not in (ROOT / "dv/top" / script).read_text():
+            raise Failure(f"dv/top/{script} does not take {hook}, so the coverage build would leave {rel(OUT)}")
+    proc = subprocess.run([str(ROOT / "dv/top/build.sh"), variant], cwd=ROOT, env=harness_env(env, variant),
+                          capture_output=True, text=True)
+    if proc.returncode:
+        sys.stderr.write(proc.stderr)
+        raise Failure(f"harness build ({variant}) failed")
+    binary = Path(proc.stdout.strip().splitlines()[-1])
+    if not (ROOT / binary).resolve().is_relative_to(OUT):
+        raise Failure(f"dv/top/build.sh ignores BG_TB_OUT and built {binary} outside {rel(OUT)}")
+    return ROOT / binary
+
+
+def shell(command, out, env, timeout):
+    """Runs a command in its own process group; a time-out ends the group and returns None."""
+    proc = subprocess.Popen(command, shell=isinstance(command, str), cwd=ROOT, env=env, stdout=out,
+                            stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        return proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        return None
+
+
+def run_test(name, words, env, logs):
+    if words[1] != "script" or words[2] != "dv/top/run.sh":
+        raise Failure(f"{name} is not a harness run in {rel(TEST_LIST)}")
+    command = [w for w in words[2:] if "=" not in w or w.startswith("+")]
+    options = dict(w.split("=", 1) for w in words[2:] if "=" in w and not w.startswith("+"))
+    variant, harness_test = command[1], command[2]
+    seed = command[3] if len(command) > 3 else "1"
+    data = OUT / "data" / f"{harness_test}-{variant}-{seed}.dat"
+    log = logs / f"{name}.log"
+    start = time.time()
+    with open(log, "w") as out:
+        rc = shell(command, out, harness_env(env, variant), int(options.get("timeout", 300)))
+    text = log.read_text(errors="replace")
+    passed = rc == 0 and re.search(rf"^PASS {re.escape(harness_test)}\b", text, re.M)
+    if rc is None:
+        why = f"time-out after {options.get('timeout', 300)} s"
+    elif not passed:
+        found = re.search(rf"^FAIL {re.escape(harness_test)}.*$", text, re.M)
+        why = found.group(0) if found else f"exit {rc}, no PASS line"
+    else:
+        why = ""
+    points = defaultdict(int)
+    for point, count in re.findall(r"^COVER (\S+) (\d+)$", text, re.M):
+        points[point] += int(count)
+    return name, bool(passed), why, data, points, time.time() - start
+
+
+def run_unit(suite, name, logs):
+    """Builds one unit testbench with coverage, the way the test runner builds it, and runs it."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests as runner
+
+    test = next((t for t in runner.load([suite], None) if t.name == name), None)
+    if test is None or test.kind in ("cpp", "script"):
+        raise Failure(f"{name} is not a testbench in dv/{suite}/tests.txt")
+    folder = OUT / "unit" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    data = OUT / "data" / f"unit-{name}.dat"
+    log = logs / f"{name}.log"
+    seed = test.opts.get("seed", "1")
+    build = runner.VERILATOR_BUILD.format(defines="", flist=test.args[0], top=test.kind, dir=folder / "obj")
+    run = runner.VERILATOR_RUN.format(dir=folder / "obj", seed=seed)
+    start = time.time()
+    with open(log, "w") as out:
+        rc = shell(f"{build} --coverage-line --coverage-user", out, os.environ, None)
+        if rc == 0:
+            rc = shell(f"{run} +verilator+coverage+file+{data}", out, os.environ, int(test.opts.get("timeout", 300)))
+    text = log.read_text(errors="replace")
+    passed = rc == 0 and re.search(rf"^PASS {re.escape(name)}\b", text, re.M)
+    why = "" if passed else ("time-out" if rc is None else f"exit {rc}, no PASS line")
+    return name, bool(passed), why, data, {}, time.time() - start
+
+
+def run_tests(jobs, env):
+    listed = test_lines()
+    missing = [t for t in TESTS if t not in listed]
+    if missing:
+        raise Failure(f"tests not in {rel(TEST_LIST)}: {' '.join(missing)}")
+    known = known_failures()
+    logs = OUT / "logs"
+    logs.mkdir(parents=True, exist_ok=True)
+    variants = sorted({listed[t][3] for t in TESTS})
+    binaries = {}
+    for variant in variants:
+        binary = build(variant, env)
+        binaries[binary] = binary.stat().st_mtime
+
+    problems = []
+    points = defaultdict(int)
+    data = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runs = [pool.submit(run_test, t, listed[t], env, logs) for t in TESTS]
+        runs += [pool.submit(run_unit, suite, name, logs) for suite, name in UNIT_TESTS]
+        for run in runs:
+            name, passed, why, dat, found, seconds = run.result()
+            state = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
+            print(f"{state:5} {name} ({seconds:.0f} s){' ' + why if why else ''}", flush=True)
+            if state == "FAIL":
+                problems.append(f"{name} failed: {why}")
+            if not dat.exists():
+                problems.append(f"{name} wrote no coverage file {rel(dat)}")
+            else:
+                data.append(dat)
+            for point, count in found.items():
+                points[point] += count
+    # A source edited during the runs makes run.sh rebuild, and the data would mix two designs
+    for binary, built in binaries.items():
+        if binary.stat().st_mtime != built:
+            problems.append(f"{rel(binary)} was rebuilt during the runs (sources changed)")
+    return data, points, problems
+
+
+def merge(data):
+    info = OUT / "merged.info"
+    for tool in ("verilator_coverage",):
+        if not shutil.which(tool):
+            raise Failure(f"{tool} not found")
+    subprocess.run(["verilator_coverage", "--write", str(OUT / "merged.dat")] + [str(d) for d in data], check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(OUT / "merged.dat")], check=True,
+                   stdout=subprocess.DEVNULL)
+    annotated = OUT / "annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1",
+                    str(OUT / "merged.dat")], check=True, stdout=subprocess.DEVNULL)
+    return info
+
+
+def parse_info(info):
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     source = None
     for row in info.read_text().splitlines():
         if row.startswith("SF:"):
-            source = row[3:]
+            source = rel(row[3:])
         elif row.startswith("DA:"):
             line, hits = row[3:].split(",")[:2]
-            lines[source][line] = max(lines[source].get(line, 0), int(hits))
+            lines[source][int(line)] = max(lines[source].get(int(line), 0), int(hits))
         elif row.startswith("BRDA:"):
             line, block, kind, hits = row[5:].split(",")[:4]
-            key = (line, block, kind)
+            key = (int(line), block, kind)
             count = 0 if hits == "-" else int(hits)
             branches[source][key] = max(branches[source].get(key, 0), count)
+        elif row and row.split(":")[0] not in ("TN", "FN", "FNDA", "FNF", "FNH", "LF", "LH", "BRF", "BRH") \
+                and row != "end_of_record":
+            raise Failure(f"unparsed line in {rel(info)}: {row}")
+    return lines, branches
 
-    def rel(path):
-        full = Path(path) if Path(path).is_absolute() else ROOT / path
-        full = full.resolve()
-        return str(full.relative_to(ROOT)) if full.is_relative_to(ROOT) else str(full)
 
-    def in_rtl(path):
-        return rel(path).startswith("rtl/")
-
-    total_l = hit_l = total_b = hit_b = 0
-    print(f"{'file':60} {'lines':>12} {'branches':>12}")
+def report(lines, branches, exclusions):
+    rows = []
+    excluded_points = 0
     for src in sorted(set(lines) | set(branches)):
-        if not in_rtl(src):
+        if not src.startswith("rtl/"):
             continue
-        l = lines.get(src, {})
-        b = branches.get(src, {})
-        lh = sum(1 for v in l.values() if v > 0)
-        bh = sum(1 for v in b.values() if v > 0)
-        total_l += len(l)
-        hit_l += lh
-        total_b += len(b)
-        hit_b += bh
-        print(f"{rel(src):60} {lh:5}/{len(l):<6} {bh:5}/{len(b):<6}")
-    if not total_l:
-        print("FAIL coverage: no rtl/ lines in the coverage data")
+        kept_l = {}
+        kept_b = {}
+        for line, hits in lines.get(src, {}).items():
+            row = excluded(exclusions, src, line)
+            if row:
+                row["used"] += 1
+                excluded_points += 1
+            else:
+                kept_l[line] = hits
+        for key, hits in branches.get(src, {}).items():
+            row = excluded(exclusions, src, key[0])
+            if row:
+                row["used"] += 1
+                excluded_points += 1
+            else:
+                kept_b[key] = hits
+        if not kept_l and not kept_b:
+            continue
+        missed = sorted({k[0] for k, v in kept_b.items() if v == 0} | {l for l, v in kept_l.items() if v == 0})
+        rows.append({
+            "file": src,
+            "lines": len(kept_l),
+            "lines_hit": sum(1 for v in kept_l.values() if v > 0),
+            "branches": len(kept_b),
+            "branches_hit": sum(1 for v in kept_b.values() if v > 0),
+            "missed_at": missed,
+        })
+    return rows, excluded_points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def write_report(rows, exclusions, points, path):
+    with open(path, "w") as out:
+        out.write(f"{'file':52} {'lines':>15} {'branches':>15}  lines with a miss\n")
+        for r in rows:
+            at = ",".join(str(n) for n in r["missed_at"][:40]) + (" ..." if len(r["missed_at"]) > 40 else "")
+            out.write(f"{r['file']:52} {r['lines_hit']:5}/{r['lines']:<5} {percent(r['lines_hit'], r['lines']):4.0f}%"
+                      f" {r['branches_hit']:5}/{r['branches']:<5} {percent(r['branches_hit'], r['branches']):4.0f}%  {at}\n")
+        out.write("\nexclusions\n")
+        for e in exclusions:
+            span = f" (lines {e['span'][0]}-{e['span'][1]})" if e["span"] else ""
+            out.write(f"  {e['text']}{span}: matched {e['used']}, {e['reason']}\n")
+        out.write("\ncover points\n")
+        for point in sorted(points):
+            out.write(f"  {point} {points[point]}\n")
+
+
+def check_points(points):
+    problems = [f"cover point {p} not reached" for p in PLAN_POINTS if not points.get(p)]
+    fine = {p for p, n in points.items() if re.fullmatch(r"pps\.fine\d+", p) and n}
+    if len(fine) < PPS_FINE_MIN:
+        problems.append(f"only {len(fine)} distinct pps.fine codes reached, the plan asks for {PPS_FINE_MIN}")
+    return problems
+
+
+def unelaborated(rows, exclusions):
+    """Sources of rtl/top.f with no coverage point and no exclusion row."""
+    flist = []
+    pending = [ROOT / "rtl" / "top.f"]
+    while pending:
+        for word in pending.pop().read_text().split():
+            if word == "-f":
+                continue
+            if word.endswith(".f"):
+                pending.append(ROOT / word)
+            elif word.endswith(".sv"):
+                flist.append(word)
+    measured = {r["file"] for r in rows}
+    problems = []
+    for src in flist:
+        if src in measured:
+            continue
+        row = excluded(exclusions, src, 0)
+        if row and row["span"] is None:
+            row["used"] += 1
+        else:
+            problems.append(f"{src} has no coverage point and no exclusion")
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--report-only", action="store_true", help="merge the data of an earlier run again")
+    args = parser.parse_args()
+    start = time.time()
+    try:
+        for tool in ("verilator", "verilator_coverage"):
+            if not shutil.which(tool):
+                raise Failure(f"{tool} not found")
+        exclusions = load_exclusions()
+        (OUT / "data").mkdir(parents=True, exist_ok=True)
+        problems = []
+        if args.report_only:
+            data = sorted((OUT / "data").glob("*.dat"))
+            points = defaultdict(int)
+            for log in sorted((OUT / "logs").glob("*.log")):
+                for point, count in re.findall(r"^COVER (\S+) (\d+)$", log.read_text(errors="replace"), re.M):
+                    points[point] += int(count)
+        else:
+            for old in (OUT / "data").glob("*.dat"):
+                old.unlink()
+            for old in (OUT / "logs").glob("*.log"):
+                old.unlink()
+            env = dict(os.environ, BG_COVERAGE="1", BG_VERILATE="verilator", BG_TB_TAG="coverage",
+                       BG_COVERAGE_DIR=str(OUT / "data"))
+            data, points, problems = run_tests(args.jobs, env)
+        if not data:
+            raise Failure(f"no coverage files in {rel(OUT / 'data')}")
+
+        lines, branches = parse_info(merge(data))
+        rows, excluded_points = report(lines, branches, exclusions)
+        if not rows:
+            raise Failure("no rtl/ points in the coverage data")
+        problems += unelaborated(rows, exclusions)
+        problems += [f"exclusion on line {e['line']} of {rel(EXCLUDE_LIST)} matches nothing" for e in exclusions
+                     if not e["used"]]
+        problems += check_points(points)
+        write_report(rows, exclusions, points, OUT / "report.txt")
+
+        total_l = sum(r["lines"] for r in rows)
+        hit_l = sum(r["lines_hit"] for r in rows)
+        total_b = sum(r["branches"] for r in rows)
+        hit_b = sum(r["branches_hit"] for r in rows)
+        if not total_b:
+            raise Failure("no branch points in the coverage data")
+        pl, pb = percent(hit_l, total_l), percent(hit_b, total_b)
+
+        print(f"\nfewest branches covered (of {len(rows)} files, full table in {rel(OUT / 'report.txt')})")
+        worst = sorted(rows, key=lambda r: r["branches_hit"] - r["branches"])[:10]
+        for r in worst:
+            print(f"  {r['file']:52} branches {r['branches_hit']}/{r['branches']}, missed {r['branches'] - r['branches_hit']}")
+        print(f"{len(data)} runs, {excluded_points} points excluded, {time.time() - start:.0f} s")
+        print(f"lines {pl:.1f} % ({hit_l}/{total_l}), branches {pb:.1f} % ({hit_b}/{total_b})")
+        if pl < MIN_PERCENT:
+            problems.append(f"lines {pl:.1f} % below {MIN_PERCENT:.0f} %")
+        if pb < MIN_PERCENT:
+            problems.append(f"branches {pb:.1f} % below {MIN_PERCENT:.0f} %")
+        if args.report_only:
+            problems.append("report only: the tests were not run")
+    except (Failure, subprocess.CalledProcessError, OSError) as error:
+        print(f"FAIL coverage: {error}")
         return 1
-    pl = 100.0 * hit_l / total_l
-    pb = 100.0 * hit_b / total_b if total_b else 100.0
-    print(f"line coverage {pl:.1f} % ({hit_l}/{total_l}), branch coverage {pb:.1f} % ({hit_b}/{total_b})")
-    ok = pl >= args.min and pb >= args.min
-    print(f"{'PASS' if ok else 'FAIL'} coverage: lines {pl:.1f} %, branches {pb:.1f} %, target {args.min:.0f} %")
-    return 0 if ok else 1
+    for problem in problems:
+        print(f"FAIL coverage: {problem}")
+    if problems:
+        return 1
+    print("PASS coverage")
+    return 0
 
 
 if __name__ == "__main__":

@@ -14,7 +14,8 @@ esac
 bin=$("$root/dv/top/build.sh" "$build")
 cov=""
 if [ "${BG_COVERAGE:-0}" = 1 ]; then
-  mkdir -p "$root/build/harness/coverage"
-  export BG_COVERAGE_FILE="$root/build/harness/coverage/$test-$build-$seed.dat"
+  covdir=${BG_COVERAGE_DIR:-$root/build/top-coverage}
+  mkdir -p "$covdir"
+  export BG_COVERAGE_FILE="$covdir/$test-$build-$seed.dat"
 fi
 exec "$bin" "$test" +seed+"$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"

@@ -30,9 +30,10 @@ struct SlotCfg {
   double bearing = bgsynth::kPi / 4;
   uint32_t loop = 0x7C9E0140;  // tracking section's recommended gains for 8 pulses near 10 dB
   uint32_t lock = 0x0044060C;
-  // ECD section's starting point: K 4 (16 groups), EN 1, NW 8, AMIN 0, HYST 4,000 (1 us)
-  uint32_t ecd = 4u | (1u << 4) | (8u << 5) | (0u << 10) | (4000u << 16);
-  uint32_t ecd_exp = 0;
+  // ECD section's settings for the standard pulse: K 4 (16 groups), EN 1, NW 8, AMIN 0, HYST 3,000
+  // (0.75 us), and the SNR gate on at -3 dB with an expected ECD of 0
+  uint32_t ecd = 0x0BB80114;
+  uint32_t ecd_exp = 0x01FA0000;
   uint32_t xrate = 0xFF;  // blank only for a station 24 dB stronger
 };
 
@@ -85,14 +86,15 @@ inline std::array<uint32_t, 64> slot_template(unsigned track_pt) {
   return bgsynth::make_template(track_pt, 32000, bgsynth::kTrackOffsetUs, fe);
 }
 
-// Leading-edge fit weights for that template (points 0 to 8, up to the tracking point)
+// Leading-edge fit weights of the ECD section for the standard pulse, a 64-tap template and
+// TRACK_PT 30 (points 3 to 12, every other weight 0)
 inline void write_ecd_weights(Env& env, unsigned track_pt) {
-  static const std::vector<double> fe = bgsynth::fe_response();
-  auto w = bgsynth::make_ecd_weights(slot_template(track_pt), track_pt, 64, 0, 8,
-                                     bgsynth::kTrackOffsetUs, fe);
+  (void)track_pt;
+  static const int16_t w0[16] = {0, 0, 0, 3917, -587, -4631, -6091, -3775, 1904, 8540, 11743, 5591, -16538, 0, 0, 0};
+  static const int16_t w1[16] = {0, 0, 0, 2811, -600, -3444, -4353, -2670, 1177, 5515, 7537, 3678, -9841, 0, 0, 0};
   for (unsigned j = 0; j < 16; j++) {
-    env.write(uint16_t(0x800 + 4 * j), uint16_t(w.w0[j]), 0);
-    env.write(uint16_t(0x840 + 4 * j), uint16_t(w.w1[j]), 0);
+    env.write(uint16_t(0x800 + 4 * j), uint16_t(w0[j]), 0);
+    env.write(uint16_t(0x840 + 4 * j), uint16_t(w1[j]), 0);
   }
 }
 

@@ -1,56 +1,10 @@
 // Top-level tests of bg_top: one binary, the test named on the command line
-#include <cmath>
-#include <cstdlib>
-#include <cstring>
-#include <functional>
-#include <map>
-#include <memory>
-#include <set>
-#include <stdexcept>
-
-#include "tb_util.h"
+#include "tests.h"
 
 using namespace bgtb;
 using namespace bgreg;
 
-namespace {
-
-struct Args {
-  std::string test;
-  uint64_t seed = 1;
-  int build = 0;
-  int argc;
-  char** argv;
-  long opt(const char* name, long def) const {
-    std::string key = std::string("+") + name + "+";
-    for (int i = 1; i < argc; i++)
-      if (strncmp(argv[i], key.c_str(), key.size()) == 0) return strtol(argv[i] + key.size(), 0, 0);
-    return def;
-  }
-};
-
-using TestFn = std::function<void(Env&, const Args&)>;
-std::map<std::string, std::pair<TestFn, uint64_t>>& registry() {
-  static std::map<std::string, std::pair<TestFn, uint64_t>> r;
-  return r;
-}
-struct Reg {
-  Reg(const char* name, uint64_t watchdog, TestFn f) { registry()[name] = {f, watchdog}; }
-};
-#define BG_TEST(name, watchdog) \
-  static void name(Env& env, const Args& args); \
-  static Reg reg_##name(#name, watchdog, name); \
-  static void name(Env& env, const Args& args)
-
-void expect(Env& env, bool ok, const std::string& what) {
-  if (!ok) env.chk().fail(env.cycle(), "test", what);
-}
-
-// Sample index a start may use: the strobes so far plus a lead, rounded to whole samples
-uint64_t start_ahead(Env& env, uint64_t lead) { return env.strobes() + lead; }
-
-double st_first(const bgsynth::Synth& s) { return s.station(0).first_toa; }
-
+namespace bgtest {
 // ---------------------------------------------------------------------------------------------
 // Register access
 
@@ -380,18 +334,10 @@ BG_TEST(pps_placement, 12000000) {
 // ---------------------------------------------------------------------------------------------
 // End to end: one slot from the converter to ring records
 
-struct E2e {
-  SlotCfg slot;
-  double amplitude = 6000;
-  double snr_db = 40;
-  unsigned div = 32;
-  unsigned adc_lat = 3;
-  unsigned groups = 12;
-};
 
 // Brings the block up, programs and enables one slot by commit, runs until `groups` records of it
 // have reached the ring (every record is compared with the model by the scoreboard)
-void run_e2e(Env& env, const Args& args, E2e& e, bgsynth::Synth* synth_out = nullptr) {
+void run_e2e(Env& env, const Args& args, E2e& e, bgsynth::Synth* synth_out) {
   env.reset();
   bring_up(env, e.div, e.adc_lat);
   e.slot.start = start_ahead(env, 6000);
@@ -456,17 +402,6 @@ BG_TEST(e2e_latency, 60000000) {
 // ---------------------------------------------------------------------------------------------
 // A slot reprogrammed mid-group, then disabled mid-group
 
-// Waits until a commit of `slot` written now cannot meet an open commit window
-static void avoid_open_commit(Env& env, unsigned slot) {
-  env.run_until(
-      [&]() {
-        BgModel* m = env.model();
-        if (!m || !m->slot_enabled(slot)) return true;
-        uint64_t cp = m->next_commit_point(slot);
-        return !m->commit_open(slot) && (cp == ~0ull || cp > m->samples_pushed() + 4);
-      },
-      10000000, "a commit time outside the open window");
-}
 
 BG_TEST(reprogram_midgroup, 90000000) {
   E2e e;
@@ -700,161 +635,6 @@ BG_TEST(ring_full, 100000000) {
 
 
 // ---------------------------------------------------------------------------------------------
-// Accuracy targets: several slots share one short GRI without colliding
-
-struct Trial {
-  SlotCfg slot;
-  size_t station = 0;
-  std::vector<double> err_ns;  // carrier TOA error per record, in group order
-  std::vector<unsigned> group;
-};
-
-struct TrialSpec {
-  double toa_part = 0;  // slot start within its 2,800-sample place, samples
-  double offset = 0;    // true TOA minus the slot start, samples
-  std::vector<bgsynth::SkyWave> sky;
-};
-
-// Amplitude that puts the noise of a given per-pulse SNR at about 6,000 LSB, so that signal plus
-// noise stays inside 16 bits at any SNR (45 degree bearing)
-static double amplitude_for(double snr_db) {
-  double snr = snr_db > 100 ? 10.0 : snr_db;
-  return 6000.0 * std::sqrt(0.04) * std::sqrt(2.0) * std::pow(10.0, snr / 20.0) / std::cos(bgsynth::kPi / 4);
-}
-
-// Programs one slot per spec, 2,800 samples apart on one GRI, each tracking its own synthesized
-// station; runs until every slot has `groups` records and fills each trial's errors
-static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
-                       const std::vector<TrialSpec>& spec, double snr_db, unsigned groups,
-                       uint64_t seed, std::vector<std::vector<BgRecord>>* recs = nullptr) {
-  (void)args;
-  const unsigned n = unsigned(spec.size());
-  const uint32_t gri = 2800 * std::max(2u, n);
-  env.reset();
-  bring_up(env, 32, 3);
-  bgsynth::Synth syn(seed);
-  uint64_t base = start_ahead(env, 6000);
-  base -= base % 10;
-  trials.assign(n, Trial());
-  if (recs) recs->assign(n, {});
-  env.sb().single_slot = n == 1;
-  double amp = amplitude_for(snr_db);
-  for (unsigned i = 0; i < n; i++) {
-    Trial& t = trials[i];
-    t.slot.slot = i;
-    t.slot.station = i + 1;
-    t.slot.gri = gri;
-    t.slot.spacing = 320;
-    t.slot.pulses = 8;
-    double start = double(base) + 2800.0 * i + spec[i].toa_part;
-    t.slot.start = uint64_t(std::floor(start));
-    t.slot.start_frac = uint32_t(std::llround((start - std::floor(start)) * 4294967296.0) & 0xFFFFFFFF);
-    bgsynth::Station st = station_for(t.slot, amp);
-    st.first_toa = start + spec[i].offset;
-    st.sky = spec[i].sky;
-    t.station = syn.add(st);
-    write_template(env, i, slot_template(t.slot.track_pt));
-    write_slot(env, t.slot, true);
-    env.sb().expect[i] = SlotExpect{8, 0, false};
-  }
-  if (snr_db < 100) syn.set_snr(0, snr_db);
-  env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b) { syn.sample(k, a, b); };
-  commit(env, (n == 32) ? 0xFFFFFFFFu : ((1u << n) - 1));
-  env.sb().on_record = [&](const BgRecord& r, uint64_t) {
-    if (r.type() != 1 || r.slot() >= n) return;
-    Trial& t = trials[r.slot()];
-    const bgsynth::Station& st = syn.station(t.station);
-    uint64_t g = record_start(r, env.strobes());
-    int64_t k = int64_t(std::llround((double(g) - st.first_toa) / st.gri));
-    double truth;
-    if (!sample_time_ns(env, st.toa(k), &truth)) return;
-    t.err_ns.push_back(record_ctoa_ns(r) - truth);
-    t.group.push_back(unsigned(t.err_ns.size()));
-    if (recs) (*recs)[r.slot()].push_back(r);
-  };
-  env.run_until(
-      [&]() {
-        for (auto& t : trials)
-          if (t.err_ns.size() < groups) return false;
-        return true;
-      },
-      uint64_t(gri) * 32 * (groups + 6), "records of every trial");
-  env.sb().on_record = nullptr;
-  env.adc().source = nullptr;
-  printf("clipped samples: %llu\n", (unsigned long long)syn.clipped());
-}
-
-BG_TEST(target_toa_rms, 4000000000ull) {
-  unsigned runs = unsigned(args.opt("runs", 4));
-  unsigned per_run = unsigned(args.opt("slots", 4));
-  unsigned settle = unsigned(args.opt("settle", 64));
-  unsigned measure = unsigned(args.opt("measure", 32));
-  Stats at64, pooled;
-  Rng rng(args.seed);
-  for (unsigned r = 0; r < runs; r++) {
-    std::vector<TrialSpec> spec(per_run);
-    for (unsigned i = 0; i < per_run; i++) {
-      // carrier phase and fractional delay spread over the trials, initial error up to 1.5 us
-      unsigned k = r * per_run + i;
-      spec[i].toa_part = double(k % 10) + 0.25 * ((k / 10) % 4) + 0.125 * (k % 2);
-      spec[i].offset = (rng.uniform() - 0.5) * 3.0;
-    }
-    std::vector<Trial> trials;
-    run_trials(env, args, trials, spec, 10.0, settle + measure, args.seed * 100 + r);
-    for (auto& t : trials) {
-      if (t.err_ns.size() < settle + measure) continue;
-      at64.add(t.err_ns[settle - 1]);
-      for (unsigned g = settle; g < settle + measure; g++) pooled.add(t.err_ns[g]);
-    }
-    if (!env.chk().ok()) break;
-  }
-  printf("target_toa_rms: %zu trials, error at group %u: RMS %.1f ns mean %.1f ns\n", at64.n(),
-         settle, at64.rms(), at64.mean());
-  printf("target_toa_rms: groups %u to %u pooled: RMS %.1f ns mean %.1f ns (%zu records)\n", settle,
-         settle + measure - 1, pooled.rms(), pooled.mean(), pooled.n());
-  expect(env, at64.n() == size_t(runs) * per_run, "every trial measured");
-  expect(env, pooled.rms() <= 40.0, "carrier TOA RMS error at most 40 ns");
-}
-
-BG_TEST(target_toa_bias, 4000000000ull) {
-  // every carrier phase (10 sample positions in a cycle) times four fractional delays, no noise
-  unsigned per_run = 8;
-  unsigned groups = unsigned(args.opt("groups", 24));
-  std::vector<double> combos;
-  for (int p = 0; p < 10; p++)
-    for (int f = 0; f < 4; f++) combos.push_back(p + 0.25 * f + 0.0625);
-  double worst = 0;
-  std::string worst_at;
-  Stats all;
-  for (size_t c0 = 0; c0 < combos.size(); c0 += per_run) {
-    std::vector<TrialSpec> spec;
-    std::vector<double> part;
-    for (size_t i = c0; i < std::min(combos.size(), c0 + per_run); i++) {
-      spec.push_back(TrialSpec());
-      spec.back().toa_part = combos[i];
-      part.push_back(combos[i]);
-    }
-    std::vector<Trial> trials;
-    run_trials(env, args, trials, spec, 1e9, groups, args.seed);
-    for (size_t i = 0; i < trials.size(); i++) {
-      Stats b;
-      for (unsigned g = groups / 2; g < trials[i].err_ns.size() && g < groups; g++) b.add(trials[i].err_ns[g]);
-      all.add(b.mean());
-      printf("target_toa_bias: TOA part %.4f samples: bias %.2f ns\n", part[i], b.mean());
-      if (std::fabs(b.mean()) >= worst) {
-        worst = std::fabs(b.mean());
-        worst_at = std::to_string(part[i]);
-      }
-    }
-    if (!env.chk().ok()) break;
-  }
-  printf("target_toa_bias: %zu combinations, worst |bias| %.2f ns at %s samples\n", all.n(), worst,
-         worst_at.c_str());
-  expect(env, all.n() == combos.size(), "every combination measured");
-  expect(env, worst <= 5.0, "carrier TOA bias at most 5 ns");
-}
-
-// ---------------------------------------------------------------------------------------------
 // Two slots whose windows collide every few groups, the stronger station 20 dB up
 
 BG_TEST(xrate_collide, 120000000) {
@@ -902,49 +682,9 @@ BG_TEST(xrate_collide, 120000000) {
   env.adc().source = nullptr;
 }
 
-// Cycle identification: 0 dB per pulse, a sky wave inside the leading edge, 16-group ECD filter,
-// slots started up to one carrier cycle off the true TOA
-BG_TEST(target_cycle_id, 4000000000ull) {
-  unsigned runs = unsigned(args.opt("runs", 5));
-  unsigned per_run = unsigned(args.opt("slots", 10));
-  unsigned groups = unsigned(args.opt("groups", 48));
-  Rng rng(args.seed);
-  unsigned correct = 0, total = 0;
-  Stats ecd_err, toa_err;
-  for (unsigned r = 0; r < runs; r++) {
-    std::vector<TrialSpec> spec(per_run);
-    for (unsigned i = 0; i < per_run; i++) {
-      spec[i].toa_part = double(rng.range(0, 9)) + rng.uniform();
-      spec[i].offset = 10.0 * (double(rng.range(0, 2)) - 1.0);
-      spec[i].sky.push_back({37.5, 0.5, 2 * bgsynth::kPi * rng.uniform()});
-    }
-    std::vector<Trial> trials;
-    std::vector<std::vector<BgRecord>> recs;
-    run_trials(env, args, trials, spec, 0.0, groups, args.seed * 1000 + r, &recs);
-    for (unsigned i = 0; i < trials.size(); i++) {
-      if (trials[i].err_ns.size() < groups) continue;
-      total++;
-      double e = trials[i].err_ns[groups - 1];
-      bool ok = std::fabs(e) < 5000;
-      correct += ok;
-      toa_err.add(e);
-      // the synthesized ground wave has an ECD of 0; the record's ECD is in 0.25 ns
-      double ecd_ns = recs[i][groups - 1].ecd() * 0.25;
-      ecd_err.add(ecd_ns);
-      printf("target_cycle_id: run %u slot %u start %+.0f samples: TOA error %.0f ns, ECD %.0f ns, "
-             "cycle %d, %s\n", r, i, -spec[i].offset, e, ecd_ns, recs[i][groups - 1].cycle(),
-             ok ? "right cycle" : "WRONG CYCLE");
-    }
-    if (!env.chk().ok()) break;
-  }
-  printf("target_cycle_id: %u of %u trials on the right cycle after %u groups; ECD RMS %.0f ns, "
-         "mean %.0f ns\n", correct, total, groups, ecd_err.rms(), ecd_err.mean());
-  expect(env, total == runs * per_run, "every trial measured");
-  expect(env, correct * 50 >= 49 * total, "right cycle in at least 49 of 50 trials");
-  expect(env, ecd_err.rms() <= 600.0, "ECD RMS error at most 0.6 us");
-}
+}  // namespace bgtest
 
-}  // namespace
+using namespace bgtest;
 
 int main(int argc, char** argv) {
   Args a;
@@ -962,6 +702,13 @@ int main(int argc, char** argv) {
   a.build = BG_TB_BUILD;
 #endif
   std::string name = a.test + (a.build == 1 ? "_reduced" : "");
+  // TEST_partN is part N of a split target run
+  size_t cut = a.test.rfind("_part");
+  if (cut != std::string::npos && registry().count(a.test.substr(0, cut))) {
+    a.part = unsigned(strtoul(a.test.c_str() + cut + 5, nullptr, 10));
+    a.test = a.test.substr(0, cut);
+  }
+  a.combine = a.str("combine", "");
   auto it = registry().find(a.test);
   if (it == registry().end()) {
     printf("FAIL %s: no such test\n", name.c_str());

@@ -1,0 +1,133 @@
+// Shared parts of the top-level tests: arguments, registration and small helpers
+#pragma once
+
+#include <cmath>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <stdexcept>
+#include <string>
+
+#include "tb_util.h"
+
+namespace bgtest {
+
+using namespace bgtb;
+
+struct Args {
+  std::string test;
+  uint64_t seed = 1;
+  int build = 0;
+  unsigned part = 0;    // split target run: this run does part `part` (1-based) only
+  std::string combine;  // combining step: folder holding the parts' run folders
+  int argc;
+  char** argv;
+  long opt(const char* name, long def) const {
+    std::string key = std::string("+") + name + "+";
+    for (int i = 1; i < argc; i++)
+      if (strncmp(argv[i], key.c_str(), key.size()) == 0) return strtol(argv[i] + key.size(), 0, 0);
+    return def;
+  }
+  std::string str(const char* name, const std::string& def) const {
+    std::string key = std::string("+") + name + "+";
+    for (int i = 1; i < argc; i++)
+      if (strncmp(argv[i], key.c_str(), key.size()) == 0) return std::string(argv[i] + key.size());
+    return def;
+  }
+};
+
+using TestFn = std::function<void(Env&, const Args&)>;
+inline std::map<std::string, std::pair<TestFn, uint64_t>>& registry() {
+  static std::map<std::string, std::pair<TestFn, uint64_t>> r;
+  return r;
+}
+struct Reg {
+  Reg(const char* name, uint64_t watchdog, TestFn f) { registry()[name] = {f, watchdog}; }
+};
+#define BG_TEST(name, watchdog) \
+  static void name(Env& env, const Args& args); \
+  static Reg reg_##name(#name, watchdog, name); \
+  static void name(Env& env, const Args& args)
+
+inline void expect(Env& env, bool ok, const std::string& what) {
+  if (!ok) env.chk().fail(env.cycle(), "test", what);
+}
+
+// Sample index a start may use: the strobes so far plus a lead, rounded to whole samples
+inline uint64_t start_ahead(Env& env, uint64_t lead) { return env.strobes() + lead; }
+
+inline double st_first(const bgsynth::Synth& s) { return s.station(0).first_toa; }
+
+// Waits until a commit of `slot` written now cannot meet an open commit window
+inline void avoid_open_commit(Env& env, unsigned slot) {
+  env.run_until(
+      [&]() {
+        BgModel* m = env.model();
+        if (!m || !m->slot_enabled(slot)) return true;
+        uint64_t cp = m->next_commit_point(slot);
+        return !m->commit_open(slot) && (cp == ~0ull || cp > m->samples_pushed() + 4);
+      },
+      10000000, "a commit time outside the open window");
+}
+
+// One slot from the converter to ring records
+struct E2e {
+  SlotCfg slot;
+  double amplitude = 6000;
+  double snr_db = 40;
+  unsigned div = 32;
+  unsigned adc_lat = 3;
+  unsigned groups = 12;
+};
+void run_e2e(Env& env, const Args& args, E2e& e, bgsynth::Synth* synth_out = nullptr);
+
+}  // namespace bgtest
+
+namespace bgtest {
+
+// Many slots, each tracking its own synthesized station (or sharing one), programmed and enabled
+// by one commit
+struct Fleet {
+  std::vector<SlotCfg> slots;
+  std::vector<double> amplitude;  // per slot; 0 adds no station for it
+  std::vector<int> source;        // station of the synthesizer per slot (-1: none)
+  std::unique_ptr<bgsynth::Synth> syn;
+  // per written record (index into the scoreboard's list): full start index, and the carrier TOA
+  // error against the slot's station, both taken when the record arrives
+  std::map<size_t, uint64_t> rec_start;
+  std::map<size_t, double> rec_err;
+  double sigma = 200;  // noise per loop, LSB
+  unsigned div = 32;
+  unsigned adc_lat = 3;
+
+  SlotCfg& add(const SlotCfg& c, double amp) {
+    slots.push_back(c);
+    amplitude.push_back(amp);
+    return slots.back();
+  }
+  uint32_t mask() const {
+    uint32_t m = 0;
+    for (auto& c : slots) m |= 1u << c.slot;
+    return m;
+  }
+};
+
+// Resets, brings the block up and writes every slot's template; the caller then places the starts
+// (relative to `base`, which is returned) and calls fleet_enable
+uint64_t fleet_prepare(Env& env, const Args& args, Fleet& f, uint64_t lead = 8000);
+// Writes the shadows, adds the stations to the synthesizer, feeds the converter, watches the
+// records and commits
+void fleet_enable(Env& env, Fleet& f);
+// Carrier TOA error of written record i, if its slot has a station and the truth was known
+bool fleet_err(const Fleet& f, size_t i, double* err);
+// Runs until every slot of `mask` has at least `records` more records than at the call
+void fleet_run(Env& env, uint32_t mask, unsigned records, uint64_t max_cycles, const char* what);
+// No lost window, no late update, every record the model expects was written
+void fleet_finish(Env& env, Fleet& f);
+// Carrier TOA error of a record against station `st` of the synthesizer, ns; false if unknown
+bool ctoa_error(Env& env, const bgsynth::Station& st, const BgRecord& r, double* err);
+
+}  // namespace bgtest

@@ -1,0 +1,555 @@
+// Top-level tests of the cross-rate unit, the data-pulse demodulator, the notch bank, and a reset
+// with every unit busy
+#include "tests.h"
+
+using namespace bgtb;
+using namespace bgreg;
+
+namespace bgtest {
+
+// CANCEL_GAIN that makes the cancel amplitude equal the received amplitude: 2^44 over the energy
+// of the 64 template taps
+static uint32_t cancel_gain(unsigned track_pt) {
+  auto t = slot_template(track_pt);
+  double e = 0;
+  for (uint32_t w : t) {
+    double re = int16_t(w & 0xFFFF), im = int16_t(w >> 16);
+    e += re * re + im * im;
+  }
+  return uint32_t(std::min(65535.0, std::llround(17592186044416.0 / e) * 1.0));
+}
+
+static uint32_t xrate_word(unsigned ratio, bool cancel, unsigned track_pt) {
+  return (ratio & 0xFF) | (cancel ? (1u << 8) | (cancel_gain(track_pt) << 16) : 0u);
+}
+
+static unsigned slot_records(Env& env, unsigned s) {
+  auto it = env.sb().slots().find(s);
+  return it == env.sb().slots().end() ? 0 : unsigned(it->second.records);
+}
+
+struct XrateStats {
+  unsigned records = 0, blanked = 0, cancelled = 0, full = 0;
+  Stats err;  // carrier TOA error against the truth, from record `settle` on
+};
+
+static XrateStats weak_stats(Env& env, const Fleet& f, unsigned slot, unsigned settle) {
+  XrateStats x;
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() != slot) continue;
+    x.records++;
+    x.blanked += r.blanked();
+    if (r.flags() & BgRecord::kCancelled) x.cancelled++;
+    if (r.blanked() == f.slots[slot].pulses) x.full++;
+    double e = 0;
+    bool known = fleet_err(f, i, &e);
+    printf("slot %u sequence %u start %llu: blanked %u accumulated %u flags 0x%03x cycle %d carrier TOA error "
+           "%.1f ns\n", slot, r.seq(), (unsigned long long)(f.rec_start.count(i) ? f.rec_start.at(i) : 0), r.blanked(),
+           r.accumulated(), r.flags(), r.cycle(), known ? e : 0.0);
+    if (x.records > settle && !(r.flags() & BgRecord::kCoast) && known) x.err.add(e);
+  }
+  printf("slot %u: %u records, %u pulses blanked, %u records cancelled, %u fully blanked, carrier TOA "
+         "RMS %.1f ns mean %.1f ns over %zu records\n", slot, x.records, x.blanked, x.cancelled, x.full,
+         x.err.rms(), x.err.mean(), x.err.n());
+  return x;
+}
+
+// Weak slot (GRI 5,000) and a station 10 dB stronger (GRI 5,700): their windows collide in most
+// groups. With the canceller the weak slot's single collisions are cancelled; the reduced build
+// turns every cancel into a blank. The weak slot's carrier TOA is checked against the truth.
+BG_TEST(top_xrate_cancel, 300000000) {
+  Fleet f;
+  SlotCfg weak, strong;
+  weak.slot = 0;
+  weak.station = 1;
+  weak.gri = 5000;
+  weak.xrate = xrate_word(0x20, true, weak.track_pt);
+  strong.slot = 1;
+  strong.station = 2;
+  strong.gri = 5700;
+  strong.code_a = bgsynth::kCodeSecondaryA;
+  strong.code_b = bgsynth::kCodeSecondaryB;
+  strong.xrate = xrate_word(0x20, true, strong.track_pt);
+  f.add(weak, 2000);
+  f.add(strong, 6300);
+  f.sigma = 60;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  f.slots[1].start = base + 1300;
+  env.write(kXrateCtrl, 1u << 16, 0);
+  fleet_enable(env, f);
+  unsigned groups = unsigned(args.opt("groups", 32));
+  fleet_run(env, 1, groups, 5700ull * 32 * (groups + 4), "records of the weak slot");
+  XrateStats x = weak_stats(env, f, 0, 12);
+  if (env.config().cancel_en) {
+    expect(env, x.cancelled > 0, "collisions cancelled in the weak slot");
+  } else {
+    expect(env, x.cancelled == 0, "no cancelled record without the canceller");
+    expect(env, x.blanked > 0, "collisions blanked without the canceller");
+  }
+  expect(env, x.err.n() >= (groups - 12) / 2, "carrier TOA measured in the weak slot");
+  expect(env, std::fabs(x.err.mean()) < 30 && x.err.rms() < 60, "weak slot's carrier TOA on the truth");
+  fleet_finish(env, f);
+}
+
+// Station GRIs 67,310 and 99,600 at spacing 1,000, the 99,600 station 15 dB stronger, blanking only.
+// The strong slot starts so that its second group lies on a group of the tracking weak slot, which
+// is then blanked in full; the weak slot stays on the truth around it.
+BG_TEST(top_xrate_gri_real, 600000000) {
+  Fleet f;
+  SlotCfg weak, strong;
+  weak.slot = 0;
+  weak.station = 1;
+  weak.gri = 67310;
+  weak.spacing = 1000;
+  weak.xrate = 0x20;
+  strong.slot = 1;
+  strong.station = 2;
+  strong.gri = 99600;
+  strong.spacing = 1000;
+  strong.code_a = bgsynth::kCodeSecondaryA;
+  strong.code_b = bgsynth::kCodeSecondaryB;
+  strong.xrate = 0x20;
+  f.add(weak, 1500);
+  f.sigma = 40;
+  uint64_t base = fleet_prepare(env, args, f);
+  write_template(env, 1, slot_template(strong.track_pt));
+  f.slots[0].start = base;
+  fleet_enable(env, f);
+  fleet_run(env, 1, 2, 67310ull * 32 * 4, "records of the weak slot");
+  // the strong slot's group 1 lands 37 samples after the weak slot's group k
+  const bgsynth::Station& w = f.syn->station(size_t(f.source[0]));
+  int64_t k = int64_t(std::ceil((double(env.strobes()) + 99600 + 4000 - w.first_toa) / w.gri));
+  strong.start = uint64_t(w.toa(k) + 37 - 99600);
+  f.add(strong, 8400);
+  f.source.push_back(int(f.syn->add(station_for(strong, 8400))));
+  write_slot(env, strong, true);
+  env.sb().expect[1] = SlotExpect{8, 0, false};
+  commit(env, 2);
+  unsigned groups = unsigned(args.opt("groups", 8));
+  fleet_run(env, 1, groups, 67310ull * 32 * (groups + 3), "records of the weak slot");
+  XrateStats x = weak_stats(env, f, 0, 2);
+  expect(env, x.full >= 1, "a group of the weak slot blanked in full");
+  expect(env, x.err.n() >= groups - 4 && x.err.rms() < 30, "weak slot's carrier TOA on the truth around the blanked group");
+  expect(env, env.sb().slots().at(0).slips == 0, "no slip in the weak slot");
+  expect(env, x.cancelled == 0, "nothing cancelled with CANCEL_EN clear");
+  fleet_finish(env, f);
+}
+
+// Two strong stations (both GRI 5,700, pulses interleaved 160 samples apart) over one weak slot:
+// a window with two interferers is blanked even where cancelling is allowed
+BG_TEST(top_xrate_two_sources, 300000000) {
+  Fleet f;
+  SlotCfg weak, s1, s2;
+  weak.slot = 0;
+  weak.station = 1;
+  weak.gri = 5000;
+  weak.xrate = xrate_word(0x20, true, weak.track_pt);
+  s1.slot = 1;
+  s1.station = 2;
+  s1.gri = 5700;
+  s1.code_a = bgsynth::kCodeSecondaryA;
+  s1.code_b = bgsynth::kCodeSecondaryB;
+  s1.xrate = xrate_word(0x20, true, s1.track_pt);
+  s2 = s1;
+  s2.slot = 2;
+  s2.station = 3;
+  f.add(weak, 1500);
+  f.add(s1, 6000);
+  f.add(s2, 6000);
+  f.sigma = 60;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  f.slots[1].start = base + 1300;
+  f.slots[2].start = base + 1460;
+  env.write(kXrateCtrl, 1u << 16, 0);
+  fleet_enable(env, f);
+  unsigned groups = unsigned(args.opt("groups", 24));
+  fleet_run(env, 1, groups, 5700ull * 32 * (groups + 4), "records of the weak slot");
+  XrateStats x = weak_stats(env, f, 0, 12);
+  expect(env, x.blanked > 0, "windows with two interferers blanked");
+  fleet_finish(env, f);
+}
+
+// The source of a cancel disabled in the middle of its group, then enabled again: windows that its
+// stored pulses overlap are blanked, never cancelled, until it is back
+BG_TEST(top_xrate_source_disable, 300000000) {
+  Fleet f;
+  SlotCfg weak, strong;
+  weak.slot = 0;
+  weak.station = 1;
+  weak.gri = 5000;
+  weak.xrate = xrate_word(0x20, true, weak.track_pt);
+  strong.slot = 1;
+  strong.station = 2;
+  strong.gri = 5700;
+  strong.code_a = bgsynth::kCodeSecondaryA;
+  strong.code_b = bgsynth::kCodeSecondaryB;
+  strong.xrate = xrate_word(0x20, true, strong.track_pt);
+  f.add(weak, 2000);
+  f.add(strong, 6300);
+  f.sigma = 60;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  f.slots[1].start = base + 1300;
+  env.write(kXrateCtrl, 1u << 16, 0);
+  fleet_enable(env, f);
+  fleet_run(env, 3, 8, 5700ull * 32 * 12, "records of both slots");
+  // middle of the strong slot's group: its third pulse
+  const bgsynth::Station& st = f.syn->station(size_t(f.source[1]));
+  int64_t k = int64_t(std::floor((double(env.strobes()) - st.first_toa) / st.gri)) + 1;
+  uint64_t mid = uint64_t(st.toa(k) + 2 * st.spacing);
+  env.run_until([&]() { return env.strobes() >= mid; }, 5700ull * 64, "the strong slot's mid-group");
+  avoid_open_commit(env, 1);
+  write_slot(env, f.slots[1], false);
+  commit(env, 2);
+  size_t from = env.sb().written.size();
+  fleet_run(env, 1, 6, 5700ull * 32 * 9, "records of the weak slot after the disable");
+  unsigned cancelled_after = 0;
+  for (size_t i = from; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() == 1 && r.slot() == 0 && (r.flags() & BgRecord::kCancelled)) cancelled_after++;
+  }
+  // the first record after the disable may still hold windows cancelled before it
+  expect(env, cancelled_after <= 1, "no cancel from a disabled source after its last group");
+  // enabled again with a restart on the station's own time
+  SlotCfg again = f.slots[1];
+  k = int64_t(std::ceil((double(env.strobes()) + 4000 - st.first_toa) / st.gri));
+  again.start = uint64_t(std::floor(st.toa(k)));
+  again.start_frac = uint32_t(std::llround((st.toa(k) - std::floor(st.toa(k))) * 4294967296.0) & 0xFFFFFFFFu);
+  again.restart = true;
+  write_slot(env, again, true);
+  commit(env, 2);
+  fleet_run(env, 3, 8, 5700ull * 32 * 12, "records of both slots after the restart");
+  XrateStats x = weak_stats(env, f, 0, 1000);
+  if (env.config().cancel_en) expect(env, x.cancelled > 0, "cancels before the disable and after the restart");
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Data pulses at every nominal offset with noise: each pulse record against the model, and its
+// best offset, carrier phase and time offset against the synthesizer's
+
+static const double kPpmOffsets[8] = {0, 1, -1, 2, -2, 3, -3, 4.5};  // samples
+
+BG_TEST(top_ppm_offsets, 200000000) {
+  Fleet f;
+  SlotCfg c;
+  c.slot = 3;
+  c.gri = 4240;
+  c.data_mask = 0x88;  // pulses 3 and 7 carry data
+  f.add(c, 6000);
+  f.sigma = 160;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  for (unsigned i = 0; i < 8; i++)
+    env.write(ppm_offset(i), uint32_t(uint16_t(int16_t(std::lround(kPpmOffsets[i] * 256)))), 0);
+  env.write(kPpmCtrl, 1u | (7u << 1), 0);
+  // sequence of sent offsets over the groups and the two data pulses
+  auto sent = [](int64_t k, unsigned p) -> unsigned { return unsigned((2 * k + (p == 7 ? 1 : 0)) & 7); };
+  fleet_enable(env, f);
+  bgsynth::Station& st = f.syn->station(size_t(f.source[0]));
+  st.pulse_offset = [sent](int64_t k, unsigned p) { return (p == 3 || p == 7) ? kPpmOffsets[sent(k, p)] : 0.0; };
+  st.offset_limit = 4.5;
+  unsigned groups = unsigned(args.opt("groups", 24));
+  fleet_run(env, 1u << 3, groups, 4240ull * 32 * (groups + 4), "group records");
+  unsigned pulses = 0, right = 0, settled = 0;
+  std::set<unsigned> offsets_seen;
+  unsigned group_records = 0;
+  // a pulse record has no start index: its group is the group record of the same sequence
+  std::map<uint16_t, uint64_t> group_start;
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.slot() == 3 && r.type() == 1 && f.rec_start.count(i)) group_start[r.seq()] = f.rec_start.at(i);
+  }
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.slot() != 3) continue;
+    if (r.type() == 1) {
+      group_records++;
+      continue;
+    }
+    if (r.type() != 2) continue;
+    pulses++;
+    if (group_records < 8) continue;  // loops still pulling in
+    settled++;
+    if (!group_start.count(r.seq())) {
+      expect(env, false, "pulse record of sequence " + std::to_string(r.seq()) + " has no group record");
+      continue;
+    }
+    uint64_t g = group_start.at(r.seq());
+    int64_t k = int64_t(std::llround((double(g) - st.first_toa) / st.gri));
+    unsigned p = r.pulse_index();
+    unsigned want = sent(k, p);
+    unsigned b = unsigned(r.beat[0] >> 48) & 7;
+    unsigned noff = unsigned(r.beat[0] >> 51) & 7;
+    int16_t e = int16_t(uint16_t(r.beat[2]));
+    int16_t dt = int16_t(uint16_t(r.beat[3] >> 48));
+    offsets_seen.insert(want);
+    double e_want = kPpmOffsets[want] / 10.0;  // turns behind the expected phase
+    double e_err = std::remainder(e / 65536.0 - e_want, 1.0);
+    bool ok = b == want && noff == 7 && std::fabs(e_err) < 0.05 && std::fabs(dt / 4096.0) < 0.5;
+    right += ok;
+    if (!ok)
+      printf("ppm: group %lld pulse %u sent at offset %u (%.1f samples): best %u, noff %u, phase %.4f turns "
+             "(%.4f expected), dt %.3f samples\n", (long long)k, p, want, kPpmOffsets[want], b, noff,
+             e / 65536.0, e_want, dt / 4096.0);
+  }
+  printf("ppm_offsets: %u pulse records, %u after settling, %u with the sent offset and phase\n", pulses,
+         settled, right);
+  if (env.config().ppm_en) {
+    expect(env, pulses >= 2 * (groups - 1), "a pulse record for every data pulse");
+    expect(env, offsets_seen.size() == 8, "every nominal offset sent after settling");
+    expect(env, right == settled && settled > 0, "best offset, phase and time offset of every settled pulse");
+  } else {
+    expect(env, pulses == 0, "no pulse record without the demodulator");
+  }
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Notch bank
+
+static uint32_t notch_code(double hz) { return uint32_t(std::lround(hz / 1e6 * 65536.0)); }
+
+static void notch_setup(Env& env, const std::vector<double>& hz, unsigned width, unsigned step) {
+  for (unsigned l = 0; l < 2; l++)
+    for (unsigned i = 0; i < 8; i++) {
+      uint32_t w = 0;
+      if (i < hz.size()) w = 1u | ((width & 7) << 4) | (255u << 8) | (notch_code(hz[i]) << 16);
+      env.write(notch_cfg(l, i), w, 0);
+    }
+  env.write(kNotchCtrl, 1u | ((step & 15) << 4), 0);
+}
+
+// Largest distance in Hz from any tone to the nearest adapted notch of each loop
+static double notch_miss(Env& env, const std::vector<double>& tones) {
+  double worst = 0;
+  for (unsigned l = 0; l < 2; l++) {
+    std::vector<double> f;
+    for (unsigned i = 0; i < 8; i++) f.push_back((env.read(notch_freq(l, i)) & 0xFFFF) * 1e6 / 65536.0);
+    for (double t : tones) {
+      double best = 1e9;
+      for (double x : f) best = std::min(best, std::fabs(x - t));
+      worst = std::max(worst, best);
+    }
+  }
+  env.read(kNotchPhaseDly0);
+  env.read(kNotchGroupDly0);
+  env.read(kNotchPhaseDly1);
+  env.read(kNotchGroupDly1);
+  return worst;
+}
+
+// One slot tracks while a CW tone steps across four notches (84, 88, 112, 116 kHz, each started 300 Hz
+// off): no slip, notches on the tone, and once they settle the carrier TOA within the bias target
+BG_TEST(top_notch_sweep, 600000000) {
+  Fleet f;
+  SlotCfg c;
+  c.gri = 4240;
+  f.add(c, 6000);
+  f.sigma = 30;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  const std::vector<double> steps = {84000, 88000, 112000, 116000};
+  std::vector<double> init;
+  // narrow notches started near their tone: a wide adapting notch with no interferer near it
+  // is pulled onto the eLoran carrier itself
+  for (double h : steps) init.push_back(h + 300);
+  notch_setup(env, init, 6, 9);
+  unsigned per = unsigned(args.opt("per", 24));  // groups per tone frequency
+  const double group = 4240;
+  double t0 = double(base) + 8 * group;  // the tone comes after eight clean groups
+  for (size_t i = 0; i < steps.size(); i++) {
+    bgsynth::CwTone tone;
+    tone.freq_hz = steps[i];
+    tone.amplitude = 3000;
+    tone.bearing = 0.3;
+    tone.from = t0 + i * per * group;
+    tone.to = t0 + (i + 1) * per * group;
+    f.syn->add(tone);
+  }
+  fleet_enable(env, f);
+  fleet_run(env, 1, 8, uint64_t(group) * 32 * 12, "clean records");
+  for (size_t i = 0; i < steps.size(); i++) {
+    size_t from = env.sb().written.size();
+    fleet_run(env, 1, per, uint64_t(group) * 32 * (per + 3), "records with the tone");
+    double miss = notch_miss(env, {steps[i]});
+    char m[160];
+    snprintf(m, sizeof m, "tone %.0f Hz: nearest notch %.0f Hz away", steps[i], miss);
+    printf("notch_sweep: %s\n", m);
+    expect(env, miss < 300, m);
+    // settled: the last third of the step
+    Stats err;
+    size_t n = 0;
+    for (size_t j = from; j < env.sb().written.size(); j++) {
+      const BgRecord& r = env.sb().written[j];
+      if (r.type() != 1) continue;
+      double e;
+      if (++n > per * 2 / 3 && fleet_err(f, j, &e)) err.add(e);
+    }
+    snprintf(m, sizeof m, "tone %.0f Hz: settled carrier TOA mean %.2f ns RMS %.2f ns over %zu records",
+             steps[i], err.mean(), err.rms(), err.n());
+    printf("notch_sweep: %s\n", m);
+    expect(env, err.n() >= per / 4 && std::fabs(err.mean()) <= 5.0, m);
+  }
+  expect(env, env.sb().slots().at(0).slips == 0, "no slip while the tone steps");
+  fleet_finish(env, f);
+}
+
+// Eight tones held by eight settled notches per loop while a station is tracked with cycle
+// identification on: the chosen cycle stays right
+BG_TEST(top_notch_eight, 600000000) {
+  Fleet f;
+  SlotCfg c;
+  c.gri = 4240;
+  f.add(c, 6000);
+  f.sigma = 150;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  const std::vector<double> tones = {84000, 86000, 88000, 90000, 110000, 112000, 114000, 116000};
+  std::vector<double> init;
+  for (double h : tones) init.push_back(h - 300);
+  notch_setup(env, init, 6, 8);
+  for (size_t i = 0; i < tones.size(); i++) {
+    bgsynth::CwTone tone;
+    tone.freq_hz = tones[i];
+    tone.amplitude = 1200;
+    tone.bearing = 0.2 + 0.15 * i;
+    tone.phase = 0.7 * i;
+    f.syn->add(tone);
+  }
+  fleet_enable(env, f);
+  unsigned groups = unsigned(args.opt("groups", 48));
+  fleet_run(env, 1, groups, 4240ull * 32 * (groups + 4), "records");
+  double miss = notch_miss(env, tones);
+  printf("notch_eight: worst tone to notch distance %.0f Hz\n", miss);
+  expect(env, miss < 300, "every tone held by a notch of each loop");
+  const SlotTrack& t = env.sb().slots().at(0);
+  expect(env, t.slips == 0, "no slip");
+  expect(env, t.cycle == 0, "on the right cycle");
+  const BgRecord& last = env.sb().written.back();
+  double e;
+  if (ctoa_error(env, f.syn->station(0), last, &e)) {
+    printf("notch_eight: last carrier TOA error %.1f ns\n", e);
+    expect(env, std::fabs(e) < 100, "carrier TOA of the last record on the truth");
+  } else {
+    expect(env, false, "no truth for the last record");
+  }
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// One reset for every unit: reset in mid-traffic with 32 slots tracking, data pulses measured, the
+// notch bank adapting, windows cancelled and an acquisition folding; accesses to each unit's
+// registers in the first cycle after it, then everything again
+
+BG_TEST(top_reset_all_busy, 600000000) {
+  Fleet f;
+  for (unsigned s = 0; s < 32; s++) {
+    SlotCfg c;
+    c.slot = s;
+    c.station = s + 1;
+    c.gri = 1400 * 32;
+    c.pulses = 4;
+    c.data_mask = (s % 4 == 1) ? 0x4 : 0;
+    c.xrate = 0x20 | (1u << 8) | (1024u << 16);
+    f.add(c, 3000);
+  }
+  auto busy_up = [&](uint64_t base) {
+    for (auto& c : f.slots) {
+      c.start = base + 1400 * c.slot;
+      c.start_frac = 0x1000000u * c.slot;
+    }
+    env.write(kXrateCtrl, 1u << 16, 0);
+    env.write(kPpmCtrl, 1u | (1u << 1), 0);
+    env.write(ppm_offset(1), 256, 0);
+    for (unsigned l = 0; l < 2; l++)
+      env.write(notch_cfg(l, 0), 1u | (4u << 4) | (255u << 8) | (uint32_t(std::lround(86500 / 1e6 * 65536)) << 16), 0);
+    env.write(kNotchCtrl, 1u | (6u << 4), 0);
+    env.write(kAcqGri, 4240, 0);
+    env.write(kAcqFolds, 16, 0);
+    env.write(kAcqPulses, 8u | (320u << 16), 0);
+    env.write(kAcqCodeM, bgsynth::kCodeMasterA | (uint32_t(bgsynth::kCodeMasterB) << 16), 0);
+    env.write(kAcqCodeS, bgsynth::kCodeSecondaryA | (uint32_t(bgsynth::kCodeSecondaryB) << 16), 0);
+    for (unsigned k = 0; k < 16; k++) env.write(acq_tap(k), 20000, 0);
+    env.write(kAcqCtrl, 1, 0);
+  };
+  uint64_t base = fleet_prepare(env, args, f);
+  busy_up(base);
+  bgsynth::CwTone tone;
+  tone.freq_hz = 86000;
+  tone.amplitude = 1500;
+  tone.bearing = 0.4;
+  f.syn->add(tone);
+  fleet_enable(env, f);
+  const uint64_t group = 44800ull * 32;
+  fleet_run(env, f.mask(), 2, group * 5, "records of every slot");
+  for (int round = 0; round < 2; round++) {
+    env.mem().config().b_max_delay = 30;
+    env.run_until([&]() { return env.mem().outstanding() > 0; }, group, "a ring burst in flight");
+    env.run(5 + 7 * round);
+    AxilTxn w;
+    w.write = true;
+    w.addr = round ? kHandoffLead : kNotchCtrl;
+    w.data = 0x31;
+    w.order = WriteOrder::kWFirst;
+    w.gap = 10;
+    env.post(w);
+    env.run(3);
+    env.assert_reset();
+    env.run(3);
+    env.release_reset();
+    // one access per unit's block in the first cycles after the release; the read first
+    const uint16_t first_reads[] = {kAcqStatus, kNotchCtrl, kPpmCtrl, kXrateCtrl, kHandoffStatus, kSlotEnabled};
+    std::vector<unsigned> ids;
+    for (uint16_t a : first_reads) {
+      AxilTxn r;
+      r.addr = a;
+      ids.push_back(env.post(r));
+    }
+    AxilTxn wfirst;
+    wfirst.write = true;
+    wfirst.addr = kAcqGri;
+    wfirst.data = 4240;
+    wfirst.expect_resp = 0;
+    unsigned wid = env.post(wfirst);
+    while (env.port_reset()) env.step();
+    uint64_t first_cycle = env.cycle();
+    env.wait_idle();
+    for (auto& t : env.axil().finished()) {
+      if (t.id == ids[0]) {
+        expect(env, t.ar_cycle == first_cycle, "read accepted in the first cycle after reset");
+        expect(env, t.rdata == 0, "acquisition idle after reset");
+      }
+      for (size_t i = 1; i < ids.size(); i++)
+        if (t.id == ids[i]) expect(env, t.rdata == 0, "register back at its reset value");
+      if (t.id == wid) expect(env, t.aw_cycle == first_cycle && t.w_cycle == first_cycle, "write accepted in the first cycle");
+    }
+    env.mem().config().b_max_delay = 0;
+    expect(env, env.read(kAcqGri) == 4240, "first-cycle write took effect");
+    for (uint16_t a : {kPeakPass, kNotchPhaseDly0, kNotchGroupDly1, notch_freq(0, 0), kLostCount, kRingCtrl})
+      env.read(a);
+    // everything again
+    bring_up(env, f.div, f.adc_lat, 0x10000000, 16);  // a ring of 65,536 records, never full here
+    env.sb().single_slot = false;
+    env.adc().source = nullptr;  // the converter must not draw from the synthesizer being replaced
+    f.syn.reset(new bgsynth::Synth(args.seed + 1 + round));
+    f.syn->add(tone);
+    busy_up(start_ahead(env, 8000));
+    fleet_enable(env, f);
+    fleet_run(env, f.mask(), 2, group * 5, "records of every slot after reset");
+  }
+  // the acquisition started after the last reset completes its pass
+  uint64_t end = env.cycle() + 4240ull * 32 * 40;
+  bool done = false;
+  while (!done && env.cycle() < end) {
+    env.run(50000);
+    done = (env.read(kAcqStatus) & 2) != 0;
+  }
+  expect(env, done, "acquisition pass done after the reset");
+  fleet_finish(env, f);
+}
+
+}  // namespace bgtest
