@@ -48,6 +48,11 @@ mutants: check-tools
 	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' \
 	  $(PYTHON) dv/mutants/run.py --sim $(SIM) --jobs $(JOBS)
 
+# Line, branch and cover-point coverage of rtl/ over a fixed set of top-level tests (Verilator build)
+.PHONY: coverage
+coverage: check-tools
+	$(PYTHON) dv/top/coverage.py --jobs $(JOBS)
+
 clean:
 	rm -rf build
 

@@ -200,7 +200,85 @@ still 1,000 ns, except where a test sets DIV itself.
      - two slots on GRIs of 5,000 and 5,700 samples, so that their windows
        collide every few groups, the second station 20 dB stronger: the weak
        slot's colliding pulses must be blanked
-   * - ``target_toa_rms``, ``target_toa_bias``
+   * - ``top_slots32_mixed``
+     - all 32 slots enabled by one commit at DIV 32: two chains at their real
+       GRIs (99,600 and 67,310 samples, spacing 1,000, the ninth master pulse
+       as a one-pulse slot of the master's station) and 22 slots at the
+       minimum spacing of 320 on GRIs from the minimum legal 4,240 up, some
+       with a GRI fraction, other tracking points and 48 taps
+   * - ``top_slots32_burst``
+     - 32 slots with one start, GRI 4,240, spacing 320 and template on one
+       station, so all 32 tokens, windows and intervals fall due on one
+       sample (the worst burst); every slot must report the same values
+   * - ``top_slots32_commit``
+     - 32 slots, each station in its own 1,400-sample place of a 44,800
+       sample group: one slot reprogrammed mid-group, one disabled mid-group
+       and restarted, eight committed at once with unchanged settings
+   * - ``top_slots32_reset``
+     - reset twice in 32-slot traffic with a split register write and a ring
+       burst outstanding, a read and a write accepted in the first cycle
+       after the release, then all 32 slots again
+   * - ``top_slots32_steps``
+     - a one-cycle TOA step on one station and a time-base step of
+       -98,765.5 ns while 32 slots track, 36 groups after the TOA step
+       (default build): one slip on that slot only, the time-step flag on
+       every slot, every slot's last carrier TOA within 100 ns of the truth
+   * - ``top_xrate_cancel``
+     - the pair of ``xrate_collide`` with the canceller enabled (blanking in
+       the reduced build) and the stronger station 10 dB up: cancelled
+       records, and the weak slot's carrier TOA against the truth (mean
+       within 30 ns, RMS within 60 ns after 12 groups)
+   * - ``top_xrate_gri_real``
+     - GRI 67,310 against a 99,600 station 15 dB stronger, spacing 1,000,
+       blanking only; the strong slot starts so that one of its groups lies
+       on a group of the tracking weak slot, which is then blanked in full;
+       the weak slot's carrier TOA stays within 30 ns RMS of the truth and
+       it does not slip
+   * - ``top_xrate_two_sources``
+     - two strong stations interleaved over one weak slot: windows with two
+       interferers are blanked even where cancelling is allowed
+   * - ``top_xrate_source_disable``
+     - the source of a cancel disabled mid-group, then restarted: no cancel
+       from it after its last group
+   * - ``top_ppm_offsets``
+     - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
+       +-2, +-3 and 4.5 samples) with noise: every pulse record against the
+       model, its best offset, carrier phase (within 0.05 turn) and time
+       offset (within 0.5 sample) against the synthesizer; none in the
+       reduced build
+   * - ``top_notch_sweep``
+     - a CW tone steps over 84, 88, 112 and 116 kHz while a slot tracks,
+       four narrow notches (width 6, step shift 9) started 300 Hz off the
+       tones (default build): a notch within 300 Hz of each tone, no slip, and
+       the mean carrier TOA error of the last third of each step within 5 ns
+   * - ``top_notch_eight``
+     - tones at 84, 86, 88, 90, 110, 112, 114 and 116 kHz held by eight
+       notches per loop (width 6, step shift 8, started 300 Hz below the
+       tones) while a slot tracks with cycle identification on
+       (default build): no slip, cycle 0, carrier TOA within 100 ns
+   * - ``top_reset_all_busy``
+     - the block has one reset, so every unit's reset is tested here: reset
+       twice with 32 slots tracking, data pulses, the notch bank, the
+       canceller and an acquisition all busy; a read of each unit's block
+       and a write accepted from the first cycle after the release; then
+       everything again, and the new acquisition pass completes
+   * - ``top_acq_handoff``
+     - a station at a known offset (15 dB) is acquired in 16 folds, the
+       strongest peak must have its code set and offset, the handoff must
+       write a start on the peak's fold position within one 62.5 kHz sample
+       of the truth and the code words; the slot then tracks for 40 groups
+   * - ``top_acq_while_tracking``
+     - two passes back to back while four slots track: no lost window,
+       every record against the model, and the fifth, untracked station
+       among each pass's eight peaks (the tracked ones are as strong)
+   * - ``top_acq_handoff_refused``
+     - handoffs refused for an enabled slot, an unconfigured slot, a pass not
+       in the table, an invalid peak, a second command while one is busy, no
+       table after a rearm and a stale pass; each raises HANDOFF_REFUSED
+   * - ``top_acq_handoff_commit``
+     - a software commit performed before the handoff makes it refused, and a
+       shadow write during the handoff's claim gets SLVERR
+   * - ``target_*``
      - accuracy targets (default build), below
 
 Cover points
@@ -250,6 +328,11 @@ one, so that their pulses and windows never meet; one station costs 2,800
 samples of 32 cycles, 89,600 cycles, per group. The trial counts below are
 never cut.
 
+Each target is split into fixed-seed parts, one run each, that CI runs in
+parallel, and a combining step that applies the criterion over all trials
+(``dv/top/README.rst``). A run's trials depend only on the seed and the run's
+number, so the parts give the same trials as one unsplit run.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 30 24 24
@@ -262,27 +345,35 @@ never cut.
      - 10 dB per pulse, 45 degree bearing, start error up to 1.5 us,
        carrier phases and fractional delays spread over the trials; RMS of
        the error over groups 64 to 95
-     - 16 (4 runs of 4 slots)
-     - 96 groups x 11,200 samples x 32 = 34.4 M per run, 138 M in all
+     - 16 (4 parts of 4 slots)
+     - 96 groups x 11,200 samples x 32 = 34.4 M per part, 138 M in all
    * - carrier TOA bias at most 5 ns
      - no noise (16-bit quantisation only), every carrier phase (10 sample
        positions in a cycle) times 4 fractional delays; mean error over
        groups 12 to 23 of each
-     - 40 (5 runs of 8 slots)
-     - 24 x 22,400 x 32 = 17.2 M per run, 86 M in all
+     - 40 (5 parts of 8 slots)
+     - 24 x 22,400 x 32 = 17.2 M per part, 86 M in all
    * - cycle identification, 49 of 50 correct, ECD RMS at most 0.6 us
-     - 0 dB per pulse, a sky wave 37.5 us after the ground wave at half its
-       amplitude (inside the leading edge) with a random phase, 16-group ECD
+     - 0 dB per pulse, a sky wave at half the ground wave's amplitude with a
+       random phase and a delay drawn from 10 to 65 us (across the leading
+       edge), the ECD section's settings for the standard pulse (ECD word
+       0x0BB80114, SNR gate at -3 dB, weights of points 3 to 12), 16-group ECD
        averaging, each slot started on the true cycle or one cycle either
        side; the cycle counts as right when the carrier TOA of group 48 is
        within 5 us of the truth, and the ECD error is the record's filtered
        ECD of group 48 against the ground wave's ECD of 0
-     - 50 (5 runs of 10 slots)
-     - 48 x 28,000 x 32 = 43.0 M per run, 215 M in all
+     - 50 (5 parts of 10 slots)
+     - 48 x 28,000 x 32 = 43.0 M per part, 215 M in all
    * - acquisition, 45 of 50 at -6 dB within 16 folds
-     - not runnable: the acquisition unit is not built yet
-     - 50 planned
-     - --
+     - -6 dB per pulse at a 45 degree bearing, 8 pulses at spacing 320,
+       master or secondary codes and an offset drawn per trial, 16 folds;
+       the trials run back to back on the ping-pong banks, trial ``i`` on
+       the air only during accumulation ``i`` (the first accumulation folds
+       noise), and a trial is right when peak 0 has the code set and lies
+       within one 62.5 kHz sample of the true offset; each pair of parts has
+       its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
+     - 50 (10 parts of 5 trials)
+     - 6 accumulations x 32 GRIs x 32, 26 M to 37 M per part, 312 M in all
 
 At the noise level of the RMS target the mean error of 16 trials is known to
 about 8 ns only, so the bias target is measured without noise, where the
@@ -299,10 +390,23 @@ envelope through the front end's decimation filters (their coefficients are
 in the front-end section), and the least-squares weights of the ECD section
 over points 0 to 8 (``bgsynth::make_ecd_weights``).
 
-The Verilator build runs about 125,000 cycles a second on this design, so the
-three runnable targets take about 440 M cycles or an hour of one core. The
-simulator's build runs the same binary's tests about 17 times slower, so it
-runs the functional tests, and ``run.sh`` always runs the targets (``target_*``) on the Verilator build.
+The Verilator build runs about 120,000 to 140,000 cycles a second on this
+design while only slots run, and about 40,000 while an acquisition folds and
+correlates. The four targets take about 750 M cycles, roughly three hours of
+one core, spread over 24 parts of at most about 15 minutes each. The
+acquisition target has ten parts of five trials because a part of ten took
+20 minutes (47.8 M cycles in 1,204 s). The harness is built with Verilator's ``-O3``
+and ``-O3`` for the generated code. Randomised X assignments cost nothing
+measurable and stay on, and ``--threads 2`` ran a test at most 1.35 times faster
+for twice the CPU time, so it is left out while CI fills every core with
+parts. Measured on a shared 8-core machine with ``target_toa_bias`` (86.9 M
+cycles): the former build ran it unsplit in 976 s (719 s of CPU), and the
+five parts of the new build took 120 to 146 s each (650 s of CPU in all), so
+the target now costs its longest part plus the combining step, which takes
+under a second. The combined result was identical to the unsplit run in all
+40 biases. The simulator's build runs the same binary's tests about 17 times
+slower, so it runs the functional tests, and ``run.sh`` always runs the
+targets (``target_*``) on the Verilator build.
 
 Results
 -------
