@@ -157,3 +157,133 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
      - An enabling commit is refused unless its start lies between
        ``START_LEAD`` and 2^30 samples ahead.
      - ``host_commit`` (start in the past, one sample short of the lead, beyond 2^30), ``sched_lead``
+
+Review of the two-pass ECD estimator
+------------------------------------
+
+The redesigned cycle-identification estimator (ECD section of the unit
+specifications) was reviewed from its specification by a reviewer who had no
+part in its design, working concrete cases through it: slots one cycle early
+and late, sky waves at several delays inside the leading edge, a start bit, a
+coast group and a time-base step. Its RTL was written alongside the review
+rather than after it, so every finding was fixed in the specification and the
+RTL together. E5 came from the same reviewer's work on the notch correction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 40 30 15
+
+   * - id
+     - severity
+     - failing case
+     - fix or reason for none
+     - covering test
+   * - E1
+     - serious
+     - With the first recommended weights (one ignored sky-wave column at 37.5 samples), a sky wave of
+       relative amplitude 0.5 in phase at 60 samples, noise free: a slot on the right cycle read -7.2
+       samples and was moved one cycle early, a slot one cycle late was never corrected, and one
+       cycle early was moved by two. Biases of 3 to 4.4 samples against a band of 5.75 at 5 to 25
+       and 45 to 55 samples.
+     - Partly fixed: the ignored column moved to 45 samples, which removes the false cycles from 30
+       to 65 samples. Noise free, a sky wave at 10 to 25 samples still holds a slot one cycle off (in
+       phase at 20 and 25 samples an early slot, in anti-phase at 10 to 20 samples a late slot) or
+       moves it by two. Two ignored columns cost too much noise at 0 dB. The section states the
+       biases by delay, and a miss at those delays goes to the known-issues list.
+     - ``model_ecd_pass2`` (45 and 60 samples corrected, 20 samples not); the cycle-identification
+       target test is to draw the delay across the leading edge
+   * - E2
+     - serious
+     - No station in the input (noise only) with ``AMIN`` 0: a quarter of the groups counted, and in
+       300 groups the slot slipped twice and its cycle field ended at +2.
+     - Fixed: SNR gate in ``ECD_EXP`` (``SG``, ``SMIN``), recommended at -3 dB. The same model run
+       with the gate counts no group and keeps the cycle.
+     - ``ecd_range``; ``model_ecd_pass2`` (gate edge)
+   * - E3
+     - minor
+     - Two groups back to back: the second group's beats could overwrite the kept points of the
+       first before its second pass read them, and the section did not say how many groups are kept.
+     - Fixed in the text: four groups' points are kept, and admission holds a row until its second
+       pass has read it.
+     - ``ecd_burst``
+   * - E4
+     - minor
+     - The overflow rule of the shift read as "-3 whenever ``b1 < 0``".
+     - Fixed in the text: -3 only with ``a1 > 0``, an overflow and ``b1 < 0``.
+     - ``model_ecd_pass2`` (hand cases of both overflow signs)
+   * - E5
+     - serious
+     - A frozen full notch at 50 kHz, width 3, on the loop that carries the station (phase delay
+       -0.104 samples, group delay 0.180 samples): the carrier TOA moves by 0.4 ns, but the envelope
+       TOA and the ECD move by 104 ns, the phase delay, because tracking has already removed the phase
+       delay from the slot time and the ECD subtracts group minus phase delay.
+     - Fixed: the correction subtracts the whole group delay, because the slot time already sits at
+       the true carrier time. With that, the model leaves 0.5 ns (50 kHz) and 6 ns (80 kHz, width 5).
+     - ``model_top_notch``; ``model_ecd_pass2`` (the section's example)
+
+Findings from verifying the new units
+-------------------------------------
+
+The reference model and the top-level tests of the acquisition unit, the
+cross-rate unit, the notch bank and the data-pulse unit found the faults below
+in the specification or the design. Each is fixed in both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 40 30 15
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covering test
+   * - V1
+     - serious
+     - Two slots at 320-sample spacing on GRIs 5,000 and 5,700, the second
+       10 dB stronger: with only the previous and next interval of each slot
+       kept, the stronger pulses' intervals were replaced before the weak
+       windows that overlap them passed, so 119 of 158 colliding windows were
+       neither blanked nor cancelled and the weak slot's carrier TOA jumped by
+       a quarter cycle.
+     - The last four intervals of every slot are kept and compared in
+       parallel; with ``GUARD`` at most 64 no overlapping pulse is replaced
+       before its window passes at legal settings.
+     - ``xrate_dense``, top tests ``top_xrate_cancel``, ``xrate_collide``
+   * - V2
+     - serious
+     - A station 20 dB stronger on GRI 23,130.1875: the cancelled window
+       kept 11 to 19 % of the strong correlation peak, because the
+       reconstruction uses the previous group's amplitude phase, so
+       cancelling tracked worse than blanking.
+     - A per-slot cancel limit (``RATIO_CANCEL``) blanks instead of
+       cancelling where the residual would exceed the slot's own pulse; the
+       suppression figures are stated.
+     - ``xrate_second``, ``xrate_suppression``
+   * - V3
+     - serious
+     - The notch delay report could change anywhere in a 4,096-cycle span,
+       so half of the groups at DIV 32 could latch either set.
+     - The report is published exactly 4,096 cycles after its sample.
+     - ``tb_notch``
+   * - V4
+     - serious
+     - Adapting notches with no interferer pulled onto the 100 kHz carrier,
+       and a tracked station fell to -4 dB SNR.
+     - Adapting notches are held out of 90 to 110 kHz on the side of their
+       initial frequency; a frozen notch may sit inside the band.
+     - ``tb_notch`` (band segment), ``notch_multi``, top test ``notch_sweep``
+   * - V5
+     - minor
+     - At the reset values a handoff's projected start could land inside
+       ``START_LEAD`` of the sample index, so the handoff reported
+       "committed" and its commit was then refused.
+     - ``HANDOFF_LEAD`` resets to 2,200 and must be at least ``START_LEAD``
+       plus 100.
+     - ``host_regs``, ``model_top_acq``
+   * - V6
+     - minor
+     - A PPS offset changed across the second boundary lost an edge with no
+       skip reported.
+     - An offset change moves the edge by the difference taken into one half
+       second either way, and the skip rule counts it.
+     - ``tb_tbase_skip`` (cases 9 and 10)
