@@ -73,13 +73,13 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
        target.
      - serious
      - None to the targets; the bound is stated and any miss is listed.
-     - ``target_cycle_id`` (missed: 28 of 50, ECD RMS 3.04 us; listed as a known issue with the bound)
+     - ``target_cycle_id`` (missed after a second attempt with the two-pass fit: 41 of 50, ECD RMS 1.93 us; the first design gave 28 of 50 and 3.04 us; listed as a known issue with the bound)
    * - R10
      - The statistical targets as first planned needed far more simulated
        cycles than CI allows.
      - serious
      - Target runs use DIV 32, minimum spacing and shared short GRIs.
-     - ``target_toa_rms``, ``target_toa_bias`` and ``target_cycle_id`` run in CI at DIV 32 on shared short GRIs; trials times cycles are in the verification plan
+     - ``target_toa_rms``, ``target_toa_bias``, ``target_cycle_id`` and ``target_acq`` run in CI at DIV 32 on shared short GRIs, split into parts that run side by side; trials times cycles are in the verification plan
    * - R11
      - A 48-bit sample index wrapped with the mixer phase broken.
      - minor
