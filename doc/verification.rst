@@ -411,8 +411,10 @@ targets (``target_*``) on the Verilator build.
 Results
 -------
 
-Runs of the Verilator build on the default and reduced builds, with the
-seeds in ``dv/top/tests.txt``:
+One run of ``bash .ci/run`` on a clean clone (8 cores, the C++ testbench built
+by Verilator, unit tests on the simulator), 75 minutes in all. It closed with
+326 passed, 10 failed: nine failures were listed known issues and the tenth,
+``top_reset_all_busy``, was listed after the run.
 
 .. list-table::
    :header-rows: 1
@@ -420,49 +422,38 @@ seeds in ``dv/top/tests.txt``:
 
    * - test
      - result
-   * - functional tests, default build
-     - all pass except ``xrate_collide`` (the cross-rate unit is not in the
-       top yet, so no pulse is blanked); ``reg_access`` and ``reg_random``
-       failed on ``NOTCH_CFG`` and the spacing refusal until the host was
-       fixed
-   * - functional tests, reduced build
-     - all pass except ``xrate_collide``
-   * - ``ring_stalls``
-     - AWREADY low over 14 records: 5 overflow drops; BVALID held over 16
-       records: 4 drops; both as predicted, no window lost
+   * - default build
+     - 173 passed, 6 failed; the failures are ``target_cycle_id``,
+       ``top_notch_sweep``, ``top_notch_eight``, ``top_acq_handoff_refused``,
+       ``top_acq_handoff_commit`` and ``top_reset_all_busy``, each listed in
+       ``dv/known_failures.txt`` with its reason
+   * - reduced build
+     - 109 passed, 2 failed; the failures are the reduced twins of
+       ``top_acq_handoff_refused`` and ``top_acq_handoff_commit`` (listed)
+   * - mutants
+     - 42 rows: 36 killed, M08 and M32 proved equivalent, M14 and M24 waived,
+       M36 and M42 survive (listed)
    * - ``target_toa_bias``
-     - pass: worst bias 2.91 ns over the 40 combinations (all between
-       -2.66 and -2.91 ns), 86.9 M cycles
+     - pass: worst bias 2.92 ns over the 40 combinations
    * - ``target_toa_rms``
      - pass: 15.3 ns RMS at group 64 over 16 trials (mean 0.2 ns), 17.2 ns
-       over groups 64 to 95 (512 records), against 40 ns; 138.4 M cycles.
-       The record's carrier TOA is ``G`` plus the carrier loop's phase step.
-       An earlier definition, ``G`` plus the group's own residual, gave
-       62.7 ns and was changed in the ECD section
+       over groups 64 to 95 (512 records), against 40 ns
    * - ``target_cycle_id``
-     - fail: 28 of 50 trials on the right cycle after 48 groups, ECD RMS
-       error 3.04 us (mean -0.63 us), 216.0 M cycles. Of the slots started
-       on the right cycle 14 of 19 stayed there, of those started one cycle
-       early 11 of 15 were moved back, and of those started one cycle late
-       only 2 of 15. The specification's bound (about 2.7 us from 128 pulses
-       at 0 dB for the whole pulse) puts this target near its limit
-   * - acquisition target
-     - not runnable (unit not built)
+     - fail: 41 of 50 trials on the right cycle after 48 groups, ECD RMS
+       error 1.93 us (mean -0.72 us), with the sky wave drawn from 10 to 65
+       samples. The first design gave 28 of 50 and 3.04 us. The
+       specification's bound (about 2.7 us from 128 pulses at 0 dB for the
+       whole pulse) puts this target near its limit
+   * - ``target_acq``
+     - pass: 47 of 50 trials with the right code set and offset, at -6 dB
+       within 16 folds
 
-The simulator's build passed ``reset_first_access``, ``reset_mid_traffic``,
-``pps_placement`` and ``e2e_short`` (2.3 M cycles in 323 s); ``reg_access``
-fails there on the same ``NOTCH_CFG`` case.
-
-Line and branch coverage of ``rtl/`` over the fourteen functional tests of the
-default build (all but ``xrate_collide``, which adds no covered logic while
-the cross-rate unit is absent) is 94.9 % of lines and 87.6 % of branches. The
-coverage files came from harness builds a few minutes apart while units were
-still changing, so the figure is indicative. Most missing branches are the RAM
-wrappers' macro paths (``bg_ram_sp``, ``bg_ram_tp``), which the simulation
-build never takes, the correlator's acquisition modes (the acquisition unit is
-not built), data pulses and cancelling in ``bg_track_pulse``, and register
-decode branches in ``bg_host_regs``. The branch figure is under the 90 %
-requirement; exclusions for the macro paths are not written yet.
+``make coverage`` was run once, on a copy of the tree taken during this work,
+with 20 top-level tests and the two RAM testbenches: 98.1 % of lines and
+95.2 % of branches of ``rtl/`` after the exclusions in
+``dv/top/coverage_exclude.txt``. It fails because three cover points of the
+plan (``reset.during_ring_burst``, ``adc.latency_max`` and
+``axi.b_in_stall_window``) were not reached, and it is not part of CI.
 
 Known limits of the testbench
 -----------------------------

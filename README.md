@@ -1,26 +1,27 @@
 # burgundy-eloran
 
 burgundy-eloran is an eLoran timing-receiver IP block in SystemVerilog. It
-samples two crossed H-field loops at 1 MSPS, tracks up to 32 station slots by
-carrier phase, identifies the carrier cycle from the envelope-to-cycle
-difference (ECD), keeps a disciplined time of day with a PPS output, and writes
-one 32-byte record per tracked group into a ring in memory. It runs on one
-320 MHz clock and targets ASAP7.
+samples two crossed H-field loops at 1 MSPS, acquires stations by folding
+group pairs, tracks up to 32 station slots by carrier phase, identifies the
+carrier cycle from the envelope-to-cycle difference (ECD), keeps a disciplined
+time of day with a PPS output, and writes 32-byte group and data-pulse records
+into a ring in memory. It runs on one 320 MHz clock and targets ASAP7.
 
 ```
  adc_sample_o <── bg_tbase: divider, sample index and timestamps, time of day, PPS ──> pps_o, pps_fine_o
  adc_valid_i, adc_a_i, adc_b_i
       │
       ▼
- bg_fe: DC removal ─► notch hook ─► 100 kHz mixer, CIC, FIR ─► 250 kHz (tracking), 62.5 kHz (acquisition)
-                                                 │
- bg_sched (32 slots, job queue) ──► bg_corr (sample ring, templates, 16 complex MAC lanes, tree)
-      ▲                                          │ 16 delay points per loop
-      │ group update                             ▼
-      └──────────── bg_ecd ◄── bg_track (loop combining, carrier and envelope loops, SNR, lock)
-                       │ group records
-                       ▼
- bg_host: AXI4-Lite registers, shadow and commit, AXI4 ring writer, interrupts ──> irq_o
+ bg_fe: DC removal ─► bg_notch (8 LMS notches per loop) ─► 100 kHz mixer, CIC, FIR
+      │ 250 kHz (tracking)                                 │ 62.5 kHz (acquisition)
+      ▼                                                    ▼
+ bg_sched (32 slots) ─► bg_xrate (blank or cancel) ─► bg_corr ◄─ chunks ─ bg_acq (fold buffers, peaks)
+      ▲                        ▲ canceller on the feed      │ 16 delay points per loop
+      │ group update           └──── amplitudes ────┐      ▼
+      └──────────── bg_ecd ◄───────────────────── bg_track ─► bg_ppm (data pulses)
+                       │ group records                            │ pulse records
+                       ▼                                          ▼
+ bg_host: AXI4-Lite registers, shadow and commit, handoff, AXI4 ring writer, interrupts ──> irq_o
 ```
 
 ## Features
@@ -30,34 +31,51 @@ one 32-byte record per tracked group into a ring in memory. It runs on one
   drop.
 - Exact 10-phase 100 kHz mixing, CIC and FIR decimation to 16-bit complex
   baseband at 250 kHz and 62.5 kHz.
+- Eight adaptive notches per loop on the real stream (LMS, freeze, depth,
+  width), one shared section datapath, phase and group delay at 100 kHz
+  reported at a fixed time and removed once each downstream.
 - 32 station slots with shadowed settings committed at group boundaries,
   A/B phase codes, 1 to 16 pulses per group, fractional group repetition
   intervals.
+- Cross-rate blanking against every other station in parallel, and a
+  canceller that subtracts one stronger station's reconstructed pulse in the
+  correlator feed.
 - Correlator with 64 real 16x16 multipliers in 16 complex lanes, shifted
   broadcast from one sample register, reduction tree taps for acquisition.
-- Second-order carrier loop, envelope loop, SNR and lock per slot; ECD fit
-  with software weights, ECD filter, cycle choice with hysteresis and slip
-  events.
+- Folded-group acquisition on ping-pong fold buffers (16,384 complex entries
+  per bank and loop), master and secondary hypotheses in one pass, eight
+  strongest peaks, handoff to a slot through the ordinary commit path.
+- Second-order carrier loop, envelope loop, SNR and lock per slot; two-pass
+  least-squares leading-edge fit, ECD filter, cycle choice with hysteresis and
+  slip events.
+- Data-pulse time and phase against up to eight nominal offsets, with soft
+  metrics, as pulse records.
 - Time of day with 48-bit seconds, 32-bit ns and a 16.32 ns increment;
-  load, step and slew; PPS with a 5-bit fine delay code.
+  load, step and slew; PPS with a 5-bit fine delay code and a skipped-edge
+  interrupt.
 - AXI4-Lite register slave and an AXI4 64-bit ring writer for records.
 
-The specification is in `doc/` (start with `doc/interface.rst`). The team
-tools and the steps they run are listed in `tools/README.rst`.
+The notch bank, the canceller and `bg_ppm` can be left out through the
+configuration struct (`make ... BUILD=reduced`). The specification is in
+`doc/` (start with `doc/interface.rst`); the register header is
+`include/bg_regs.h`. The team tools and the steps they run are listed in
+`tools/README.rst`.
 
 ## Build and test
 
 ```
-make lint  [BUILD=default|reduced]
-make test  [BUILD=default|reduced] [SIM=team|verilator]
-make elab  [BUILD=default|reduced]
-make synth [TOP=bg_top | TOP=<unit> LIST=rtl/<unit>.f]
+make lint      [BUILD=default|reduced]
+make test      [BUILD=default|reduced] [SIM=team|verilator]
+make elab      [BUILD=default|reduced]
 make mutants
+make synth     [TOP=bg_top | TOP=<unit> LIST=rtl/<unit>.f]
+make synth-all
+make coverage
 ```
 
 The test command used by CI is `bash .ci/run`, which installs what the checks
-need, runs lint, elab and test on both builds and the enabled mutants, and
-ends with a line `N passed, N failed`.
+need, runs lint, elab and test on both builds and the mutants, and ends with a
+line `N passed, N failed`.
 
 ## Measured results
 
@@ -65,65 +83,115 @@ Each figure names the make target that measured it.
 
 | figure | value | target |
 | --- | --- | --- |
-| unit and top-level tests, default and reduced builds | see the closing line of `bash .ci/run` | `make test` |
-| carrier TOA bias, no noise, 40 phase and fraction combinations | worst 2.91 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`) |
+| unit and top-level tests, default and reduced builds | see the closing line of `bash .ci/run` and the known issues below | `make test` |
+| carrier TOA bias, no noise, 40 phase and fraction combinations | worst 2.92 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`) |
 | carrier TOA RMS after 64 groups at 10 dB | 15.3 ns at group 64 over 16 trials, 17.2 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`) |
-| cycle identification at 0 dB with a sky wave | 28 of 50 trials, ECD RMS 3.04 us (requirement: 49 of 50, 0.6 us) | `make test` (`target_cycle_id`) |
-| formal proofs (job queue at 4 and 5 entries, ring pointer) | 5 of 5 proved, unbounded | `make test` (suite `formal`) |
-| mutants | 30 drawn, 27 killed, 1 proved equivalent by eqy, 2 waived as equivalent by reasoning | `make mutants` |
-| synthesis at the ASAP7 slow corner, default build | 296,134 cells (68,692 registers), area 56,063 um^2, 3,125 ps met with 16 ps to spare by the layout estimate | `make synth` |
+| cycle identification at 0 dB with a sky wave from 10 to 65 samples | 41 of 50 trials, ECD RMS 1.93 us (requirement: 49 of 50, ECD RMS 0.6 us) | `make test` (`target_cycle_id`) |
+| acquisition at -6 dB within 16 folds | 47 of 50 trials (requirement: 45 of 50) | `make test` (`target_acq`) |
+| acquisition pass at fold depth 16,384, 16 taps, no tracking load | 611,951 cycles (limit 1.1 million) | `make test` (`acq_full`) |
+| formal proofs (job queue at 4 and 5 entries, flop and RAM, ring pointer) | 5 of 5 proved, unbounded | `make test` (suite `formal`) |
+| mutants | 42 drawn: 36 killed, 2 proved equivalent by eqy, 2 waived as equivalent by reasoning, 2 survive (listed) | `make mutants` |
+| line and branch coverage of `rtl/`, 20 top-level tests and the RAM testbenches | 98.1 % lines, 95.2 % branches on a copy of the tree taken during this work; the target fails on three unreached cover points | `make coverage` |
 
-Line and branch coverage was measured once on the top-level functional tests
-(94.9 % of lines, 87.6 % of branches of `rtl/`, by `dv/top/coverage.py` on the
-Verilator build). It is not yet a make target and was taken while the RTL was
-still changing, so it is indicative only. Place and route, the equivalence
-check and the netlist simulation have not been run.
+Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
+estimate of the synthesis tool (`make synth-all`):
+
+| block | cells | registers | area (um^2) | slack (ps) |
+| --- | --- | --- | --- | --- |
+| bg_tbase | 9,574 | 2,860 | 2,760 | 11 |
+| bg_fe | 23,007 | 5,863 | 4,406 | 180 |
+| bg_notch | 30,916 | 7,518 | 4,664 | 16 |
+| bg_sched | 54,201 | 15,014 | 10,671 | 27 |
+| bg_xrate | 84,510 | 19,651 | 12,881 | 10 |
+| bg_corr | 116,132 | 24,678 | 21,047 | 7 |
+| bg_acq | 51,352 | 9,820 | 188,324 | 91 |
+| bg_track | 126,959 | 31,023 | 20,809 | 27 |
+| bg_ppm | 23,665 | 4,757 | 3,403 | 38 |
+| bg_ecd | 52,563 | 11,850 | 7,694 | 5 |
+| bg_host | 28,518 | 7,750 | 5,705 | 147 |
+| bg_top | 576,801 | 133,131 | 278,791 | 69 |
+
+The synthesis tool spends spare time on area, so slack near zero does not mean
+a path near its limit: for the thinnest units its speed estimate leaves
+900 ps (`bg_tbase`) and 600 ps (`bg_corr`) at 3,125 ps, and both meet a
+2,500 ps clock. The acquisition unit's area is mostly its fold-buffer macros.
 
 ## Known issues
 
-- The notch bank, the cross-rate unit (blanking and canceller), the
-  acquisition unit and the data-pulse demodulator are not built. Their hooks
-  in `bg_top` are wires in both builds, so the default build behaves like the
-  reduced one. The acquisition registers are storage only (status and peaks
-  read zero, HANDOFF has no effect). The top-level tests `xrate_collide` and
-  `xrate_collide_reduced` fail for this reason and are listed in
-  `dv/known_failures.txt`. The acquisition target cannot run.
-- The cycle-identification target is missed: 28 of 50 trials end on the right
-  cycle and the ECD RMS error is 3.04 us. Slots started one cycle late are
-  pulled back in only 2 of 15 trials. The Cramer-Rao bound of the
-  specification (about 2.7 us from 128 pulses at 0 dB) lies above the 0.6 us
-  target. `target_cycle_id` is listed in `dv/known_failures.txt`.
-- Branch coverage (87.6 %) is below the 90 % aim, and coverage is not a make
-  target yet. Most missed branches are the RAM wrappers' macro paths, the
-  correlator's acquisition modes, data pulses, cancelling and register
-  decode.
-- Timing rests on synthesis estimates only. Unit-level margins at the slow
-  corner are thin: the front end and the ECD meet with 2 ps, the scheduler
-  with 6 ps and the host with 14 ps to spare (`make synth TOP=<unit>`). Place
-  and route, hold timing and the equivalence check were not run.
-- The C++ top-level harness runs about 17 times slower when the team
-  simulator verilates it (`e2e_short` took 323 s), so `make test` verilates it
-  with Verilator unless `HARNESS=team` is given. The unit tests run on the
-  team simulator.
-- Mutants M14 and M24 survive and are waived as equivalent by reasoning
-  (`dv/mutants/waived.txt`); no equivalence tool was run on them.
+Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
+
+- The cycle-identification target is missed after a second attempt: 41 of 50
+  trials end on the right cycle and the ECD RMS error is 1.93 us
+  (`target_cycle_id`; the first design gave 28 of 50 and 3.04 us). The two-pass ECD fit reads a slot one
+  cycle off correctly over plus or minus 1.5 cycles, but a sky wave 10 to 25
+  samples into the leading edge can still hold a slot one cycle off
+  (ECD review, E1). The specification's Cramer-Rao bound (about 2.7 us from
+  128 pulses at 0 dB) lies above the 0.6 us ECD target.
+- A handoff written right after a REARM commits a peak of the old pass where
+  it must be refused (`top_acq_handoff_refused` and its reduced twin). The
+  cause is not found yet.
+- The reference model ends a handoff's claim on its slot too early, so
+  `top_acq_handoff_commit` and its reduced twin fail on a SLOT_COMMIT that
+  the design refuses as specified.
+- Notch bank at the top level: with a CW tone stepping across the notches
+  (`top_notch_sweep`) the slot keeps its cycle, but the settled carrier TOA
+  bias is -64 to +39 ns against the 5 ns target and notches end 0.4 to
+  4.4 kHz from the tone; with eight settled notches (`top_notch_eight`) the
+  records differ from the model and one notch ends 4.9 kHz from its tone. The
+  LMS correction pulls a notch towards any stronger signal, so a weak tone can
+  lose its notch to the station, and a wide idle notch parked on the band
+  edge still reaches into the band.
+- The canceller reconstructs the stronger station on the 250 kHz grid with
+  its previous group's amplitude, which leaves 2 % (repeating carrier phase)
+  to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
+  correlation peak. A per-slot cancel limit blanks instead where that would
+  exceed the slot's own pulse.
+- Mutants M36 and M42 survive: each reads or writes one element past the end
+  of a vector, which no simulation can see, and their equivalence jobs did not
+  finish on the modules' multipliers. M14 and M24 are waived as equivalent by
+  reasoning, not by a tool.
+- `make coverage` is not part of CI. It builds its own harness and runs 20
+  top-level tests (about 15 minutes on 8 cores, estimated), and it fails today
+  because the plan's cover points `reset.during_ring_burst`,
+  `adc.latency_max` and `axi.b_in_stall_window` are not reached.
+- `bash .ci/run` took 75 minutes on 8 cores, over the half hour
+  aimed at. The split target runs overlap, but the acquisition target alone
+  is about 100 core-minutes (the simulation runs about three times slower
+  while a pass runs), and the harness is built once per build, 10 to 13
+  minutes each.
+- After each reset with every unit busy (`top_reset_all_busy`), slot 15's
+  records differ from the model; the model warns that those groups' first
+  windows come close to a notch report change, where it cannot tell which
+  notch set the group latched.
+- Timing rests on synthesis estimates only. Place and route (`make pnr`),
+  hold timing, the equivalence check of a routed netlist and the netlist
+  simulation have not been run, and the tool include has no router or
+  equivalence commands yet.
 - The formal proofs cover the job queue's FIFO at 4 and 5 entries (not 128)
-  and the ring writer's pointer module only, not the burst engine or the
-  record FIFO.
-- The reference model does not model late group updates, and accepts either
-  outcome in a few one-cycle windows that the specification leaves open
-  (TB_STATUS and SAMPLE_LO around a read, commit order among pending slots).
+  and the ring writer's pointer module, not the burst engine or the record
+  FIFO.
+- The reference model leaves seven outcomes open where the specification
+  does not fix the block's internal timing (a cross-rate decision near a table
+  event, the end of an acquisition pass, a START within a few samples of a
+  62.5 kHz sample, a second HANDOFF 64 to 100 cycles after the first, a
+  group's first window near a notch report change, the notch bank's
+  acceptance time, a disabled slot's pending commit); it accepts either value
+  or warns there.
+- The acquisition unit's block accumulators hold 69,632 bits, well above the
+  architecture plan's few kbit. A re-arm in the cycle a pass ends, and a
+  start or stop in the four cycles between an accumulation's end and its
+  pass, are specified but not tested. The pass time of SUM8 and SUM4 is not
+  measured.
+- A slot whose SNR estimate is still empty reports 0 dB, which passes the
+  ECD's -3 dB gate.
+- Most ECD unit testbenches build the default configuration whatever build
+  the runner is given, so only `ecd_reduced` checks the reduced one.
 - At the first reset of a top-level run, assertion reports from the first
   clock edge are not counted: from a random start the reset synchronizer's
   output can already be low, so the flops behind it are cleared only at that
   edge.
-- The ECD fit is linearised, so delays far from the tracking point read
-  short (+10 samples reads as +6.4 on the standard pulse); the ECD hysteresis
-  must stay below about 1 us.
-- A PPS edge dropped by the fine-code rule (pulse still high, edge crossed
-  again, or PPS disabled) raises no flag. The front end's pending-sample FIFO
-  and the time base's strobe FIFO cannot overflow at legal settings and are
-  guarded by assertions only.
-- `bg_host`'s struct type parameters work only at their defaults.
-- The CI run is sized for this machine's 8 cores; on 2 cores the target runs
-  alone take about an hour.
+- The front end's pending-sample FIFO and the time base's strobe FIFO cannot
+  overflow at legal settings and are guarded by assertions only.
+- The C++ top-level harness runs about 17 times slower when the team
+  simulator verilates it, so `make test` verilates it with Verilator unless
+  `HARNESS=team` is given. The unit tests run on the team simulator.
