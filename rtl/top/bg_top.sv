@@ -185,9 +185,8 @@ module bg_top #(
   bg_acq_rsp_t    acq_rsp;
   logic           acq_rsp_valid;
   logic           acq_rsp_ready;
-  // Enabled-slot views that only the assertions and the register readback use
+  // Enabled-slot outputs of the host and the scheduler, which no unit at this level reads
   /* verilator lint_off UNUSEDSIGNAL */
-  // The host's and the scheduler's copies are kept for debug visibility; no unit at this level reads them
   logic [BG_SLOTS-1:0] slot_enabled;
   logic [BG_SLOTS-1:0] sched_enabled;
   /* verilator lint_on UNUSEDSIGNAL */
