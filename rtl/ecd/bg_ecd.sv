@@ -182,16 +182,6 @@ module bg_ecd #(
   );
 
   // Divider operands
-  function automatic logic [EcdLogW-1:0] log2_floor(logic [EcdDotW-2:0] value);
-    logic [EcdLogW-1:0] result;
-    result = '0;
-    for (int i = 0; i < EcdDotW - 1; i++) begin
-      if (value[i]) begin
-        result = EcdLogW'(i);
-      end
-    end
-    return result;
-  endfunction
 
   logic                   opnd_valid_q;
   logic     [EcdDotW-1:0] opnd_num_q;

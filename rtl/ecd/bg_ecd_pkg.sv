@@ -92,4 +92,16 @@ package bg_ecd_pkg;
     logic [7:0]         cycle;
   } ecd_state_t;
 
+  // Position of the leading one of a dot product's magnitude, for the divider's operand scaling
+  function automatic logic [EcdLogW-1:0] log2_floor(logic [EcdDotW-2:0] value);
+    logic [EcdLogW-1:0] result;
+    result = '0;
+    for (int i = 0; i < EcdDotW - 1; i++) begin
+      if (value[i]) begin
+        result = EcdLogW'(i);
+      end
+    end
+    return result;
+  endfunction
+
 endpackage

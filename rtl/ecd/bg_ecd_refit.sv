@@ -246,16 +246,6 @@ module bg_ecd_refit (
   );
 
   // Divider operands
-  function automatic logic [EcdLogW-1:0] log2_floor(logic [EcdDotW-2:0] value);
-    logic [EcdLogW-1:0] result;
-    result = '0;
-    for (int i = 0; i < EcdDotW - 1; i++) begin
-      if (value[i]) begin
-        result = EcdLogW'(i);
-      end
-    end
-    return result;
-  endfunction
 
   logic                    a_positive;
   logic      [EcdDotW-1:0] opnd_num_q;
