@@ -140,8 +140,8 @@ commits a slot before enabling it.
      - SNR gate threshold, signed, 0.5 dB
    * - [24]
      - ``SG``
-     - SNR gate on: the fit counts only when the header's ``snr`` is at least
-       ``SMIN * 128`` (2^-8 dB)
+     - SNR gate on: the fit counts only when the slot has an SNR estimate and
+       the header's ``snr`` is at least ``SMIN * 128`` (2^-8 dB)
    * - [31:25]
      - reserved
      - ignored
@@ -313,8 +313,21 @@ these hold:
 * the group is not coast;
 * ``a > 0`` and ``floor(log2 a) >= AMIN``;
 * the second quotient did not overflow (``4 |b| < a``);
-* ``SG`` is 0, or the header's ``snr`` (signed, 2^-8 dB) is at least
-  ``SMIN * 128``.
+* ``SG`` is 0, or the slot's SNR estimate holds a value (``v1`` below) and
+  the header's ``snr`` (signed, 2^-8 dB) is at least ``SMIN * 128``.
+
+``bg_track`` sends ``snr`` 0 while its SNR estimate for the slot is still
+empty, and 0 dB would pass the recommended gate. Its estimate fills at the
+first group since the slot's initialisation that is not coast and has at
+least two measured pulses, so the unit keeps a bit ``v`` of its own in the
+slot state and forms
+
+``v1 = v or (not coast and measured >= 2)``
+
+with this group included. With ``SG`` 1 the first group that can count is
+therefore that filling group, which carries its own estimate in ``snr``.
+Groups of fewer than two pulses and coast groups before it never count, however
+high their ``snr``. ``v1`` is written back with the state after every group.
 
 A group whose fit does not count is handled like a coast group by the filter
 and the cycle choice, and its record has the no-measurement flag. A coast
@@ -559,6 +572,23 @@ and the 0.6 us target is below that bound. The script models the points
 directly rather than from ADC samples, so its figures are not the measurement
 of the requirement, which the top-level cycle-identification test makes.
 
+With ``--draw`` each trial draws its sky-wave delay from 10 to 65 samples, as
+the top-level test does. Over 20 sets of 50 trials the script then finds 3.2
+wrong cycles per 50 and an ECD RMS error of 2.4 us, and only one set reaches 49
+right cycles. The sky wave and the noise share the blame about equally.
+Without noise (``--snr 200``) the sky wave's bias alone leaves 1.0 wrong
+cycles per 50 and an ECD RMS error of 2.2 us, and without a sky wave
+(``--sky-amp 0``) the noise at 0 dB alone gives 1.1 wrong cycles per 50 and
+2.0 us. Each cause alone thus sits at the requirement's limit of one wrong
+cycle in 50 and misses its 0.6 us ECD target by more than three times. The
+settings do not close the gap: in the same draw at 0 dB, ``HYST`` 0.4 or
+1.5 us gives 3.5 or 4.4 wrong cycles per 50, and ``K`` 5, which settles only
+after 32 of the 48 groups, 6.0 to 7.2. A sky wave 10 to 25 samples
+late moves the noise-free reading of a slot on the right cycle by -5.2 to
++4.2 samples over its phase (the script prints the span for each ``--sky``
+delay), which leaves well under a sample between the readings of the right
+cycle and those of a slot one cycle off.
+
 Group pipeline
 --------------
 
@@ -624,6 +654,9 @@ The slot state is
    * - ``cyc``
      - 8 signed
      - cycles shifted since initialisation, modulo 256
+   * - ``v``
+     - 1
+     - the header's SNR holds an estimate (see Second pass)
 
 The state is initialised to all zeros before the group is used when the
 header's ``start`` is set, or when the slot has not been initialised since
@@ -657,7 +690,7 @@ decision ``k = 0``. Then
 
 ``f2 = f1 - 40000 * 256 * k`` and ``cyc2 = (cyc + k) mod 256``,
 
-and the state ``(f2, n1, cyc2)`` is written back. A positive ``k`` means the
+and the state ``(f2, n1, cyc2, v1)`` is written back. A positive ``k`` means the
 tracked carrier was ``k`` cycles early, and ``bg_sched`` moves ``G`` by
 ``10 k`` samples later, which lowers the next measurements by
 ``40000 k``. The filter is moved by the same amount in the same group, and
@@ -804,9 +837,11 @@ pipeline.
 The dot products are accumulated in two halves of 26 bits, one stage apart,
 so that no carry runs the full 52 bits in one cycle, and the sample period's
 product is formed from two partial products in separate stages. Synthesis of
-``bg_ecd`` alone at the slow corner then meets 3,125 ps, with about 50 ps to
-spare in its estimate after trading the rest for area, and the interpolation
-product of the point pipeline as the latest path.
+``bg_ecd`` alone at the slow corner then meets 3,125 ps by its estimate of
+the layout. Synthesis trades the spare time for area by building the products
+small, so only a few picoseconds are left over, and the latest paths are the
+32 by 16 products of the projection and of the refit stage. By a guess that
+leaves out the loads, a build for speed would have about 1.5 ns to spare.
 
 ``bg_track`` sends a group at most every 180 cycles or so, so ``bg_ecd`` never
 holds it back. For 32 slots whose groups end together, our share of the chain
@@ -823,7 +858,7 @@ group order, each exactly once. A stalled ``bg_sched`` eventually stops
 Reset
 -----
 
-The slot state (43 bits per slot) and the two settings words (32 and 25 bits
+The slot state (44 bits per slot) and the two settings words (32 and 25 bits
 kept per slot) sit in three library two-port RAMs of 32 words, which are small
 enough to be flop arrays. The points kept for the second pass (four groups of 16
 words of 32 bits) are flops as well.
@@ -849,7 +884,10 @@ least-squares weights from it, for points 3 to 12 in ``ecd_slip``,
 ``ecd_range`` and ``ecd_burst`` and for points 1 to 8 (or random weights) in
 the others. A C++ model written
 from this section computes every record and update, and the testbench
-compares them bit for bit, the time-step flag included.
+compares them bit for bit, the time-step flag included. Every test builds the
+unit in the configuration the runner is given, so the suite runs on both the
+default and the reduced build, and ``ecd_reduced`` runs on the reduced build
+only.
 
 .. list-table::
    :header-rows: 1
@@ -866,8 +904,11 @@ compares them bit for bit, the time-step flag included.
        thresholds; every shift from -3 to 3 at least five times; 60
        groups built so that every rounding step lands on its half-way point,
        and 8 whose first delay lies exactly half a point from a whole point or
-       beyond the clamp; then a 2,000-cycle update stall that must stop the
-       input without losing anything
+       beyond the clamp; 200 groups on gated slots with frequent start bits,
+       one to three pulses, coast groups and header SNRs of 0 or about the
+       threshold, so that the SNR estimate is often still empty (at least 5
+       groups must be held by that alone); then a 2,000-cycle update stall
+       that must stop the input without losing anything
    * - ``ecd_slip``
      - a pulse delay drifting from -1 to 12.8 samples: exactly one slip, in
        the group where the filtered ECD first leaves the band, the cycle field
@@ -888,12 +929,16 @@ compares them bit for bit, the time-step flag included.
        cycle, the step is flagged once, and a start bit clears both; the SNR
        gate: a header SNR exactly on ``SMIN * 128`` counts, one step below
        does not, and 12 groups below it leave filter and cycle alone, while
-       the same groups count with ``SG`` 0
+       the same groups count with ``SG`` 0; an empty SNR estimate (header 0 dB):
+       groups of one pulse and coast groups do not count and leave it empty,
+       the first group of two pulses counts, a start bit and a reset empty it
+       again, and with ``SG`` 0 a group of one pulse counts
    * - ``ecd_notch``
      - pairs of equal groups without and with notch delays in the header for
        several ``NW``: the ECD moves by the weighted group delay, a phase
        delay alone leaves it in place, the carrier TOA does not move, and the
-       notch flag follows the delays
+       notch flag follows the delays; in the reduced build neither the ECD nor
+       the flag moves
    * - ``ecd_reset``
      - resets inside a group (whose remaining beats must be dropped) and
        with groups in flight, slots starting over afterwards
@@ -910,5 +955,8 @@ Planted faults on a copy of the RTL were each caught: the shift held at 0
 (``ecd_range``), the rounding constant of the shift (``ecd_rand``, by the
 half-point groups), the upper clamp of the moved index, the low-half carry of
 the accumulation and the overflow shift (``ecd_rand``), the shift's weight in
-the delay (``ecd_range``), the notch delays taken as 0 (``ecd_notch``), and
-the SNR gate held open or its compare made strict (``ecd_range``).
+the delay (``ecd_range``), the notch delays taken as 0 (``ecd_notch``), the
+SNR gate held open or its compare made strict (``ecd_range``), the gate opened
+without an SNR estimate (``ecd_range``, ``ecd_rand``), a coast group or a
+group of one pulse taken as filling the estimate (``ecd_range``), and the
+estimate bit never written back (``ecd_range``, ``ecd_rand``).

@@ -122,12 +122,17 @@ def run(model, w0, w1, passes, k, hyst_us, trials, groups, seed, snr_db, sky_del
     gain = pulses * amp / 2
     cycle0 = rng.integers(-1, 2, trials)
     psi = rng.uniform(0, 2 * np.pi, trials)
+    # no delay given: each trial draws its own across the leading edge, as the top-level test does
+    if sky_delay is None:
+        delay = rng.uniform(10.0, 65.0, trials)[:, None]
+    else:
+        delay = np.full((trials, 1), float(sky_delay))
 
     def clean(tau):
         phase = np.exp(-2j * np.pi * tau / 10)[:, None]
         ground = model.shape(T_POINT[None, :] - tau[:, None])
-        skyw = sky_amp * model.shape(T_POINT[None, :] - tau[:, None] - sky_delay)
-        skyw = skyw * np.exp(1j * psi - 2j * np.pi * sky_delay / 10)[:, None]
+        skyw = sky_amp * model.shape(T_POINT[None, :] - tau[:, None] - delay)
+        skyw = skyw * np.exp(1j * psi[:, None] - 2j * np.pi * delay / 10)
         return gain * phase * (ground + skyw)
 
     # the carrier loop settles where the noise-free phase at the tracking point is 0
@@ -157,6 +162,26 @@ def run(model, w0, w1, passes, k, hyst_us, trials, groups, seed, snr_db, sky_del
     return int(right.sum()), float(np.sqrt(np.mean(filt ** 2)))
 
 
+def reading_span(model, w0, w1, sky_delay, sky_amp):
+    """Noise-free reading of a slot on the right cycle, sky-wave phase 0 to 355 degrees."""
+    psi = np.radians(np.arange(0, 360, 5.0))
+
+    def clean(tau):
+        ground = model.shape(T_POINT[None, :] - tau[:, None])
+        skyw = sky_amp * model.shape(T_POINT[None, :] - tau[:, None] - sky_delay)
+        skyw = skyw * np.exp(1j * psi - 2j * np.pi * sky_delay / 10)[:, None]
+        return np.exp(-2j * np.pi * tau / 10)[:, None] * (ground + skyw)
+
+    tau = np.zeros(len(psi))
+    for _ in range(20):
+        tau = tau + 10 / (2 * np.pi) * np.angle(clean(tau)[:, 8])
+    pts = clean(tau)
+    theta = np.angle(pts[:, 8])
+    y = np.real(pts * np.exp(-1j * theta)[:, None])
+    reading = fit_many(y, w0, w1) + 10 / (2 * np.pi) * theta
+    return reading.min(), reading.max()
+
+
 def self_cov(model, sigma, pulses):
     # each component of the mixed-down noise has variance sigma^2 / 2 per sample
     return pulses * sigma ** 2 / 2 * model.gram
@@ -172,6 +197,9 @@ def main():
     parser.add_argument("--k", type=int, default=4, help="filter exponent K")
     parser.add_argument("--hyst", type=float, default=0.75, help="hysteresis, us")
     parser.add_argument("--sky", type=float, nargs="+", default=[37.5], help="sky-wave delays, samples")
+    parser.add_argument("--draw", action="store_true",
+                        help="each trial draws its sky-wave delay from 10 to 65 samples instead")
+    parser.add_argument("--sky-amp", type=float, default=0.5, help="sky-wave amplitude, relative")
     parser.add_argument("--sweep", action="store_true", help="compare weights, filters and hysteresis")
     args = parser.parse_args()
     model = Model()
@@ -218,6 +246,11 @@ def main():
     noise = np.sqrt(exact @ cov[np.ix_(pts, pts)] @ exact) / (8 * 1200.0) / 4
     print(f"exact weighted fit 3-12, sky column 45, unrounded: noise {noise:.2f} samples RMS per 16 groups")
 
+    for sky_delay in args.sky:
+        low, high = reading_span(model, w0, w1, sky_delay, args.sky_amp)
+        print(f"noise free, sky wave {sky_delay} samples at {args.sky_amp}, every phase: a slot on the "
+              f"right cycle reads {low:+.2f} to {high:+.2f} samples")
+
     runs = []
     if args.sweep:
         for name, cfg in configs.items():
@@ -231,9 +264,10 @@ def main():
         plain = configs["plain fit points 0-8"]
         bw0, bw1, _ = model.weights(*plain)
         runs.append(("plain fit points 0-8", bw0, bw1, 1, 4, 1.0))
-    for sky_delay in args.sky:
+    for sky_delay in ([None] if args.draw else args.sky):
+        where = "10 to 65" if sky_delay is None else f"{sky_delay}"
         print(f"{args.trials} trials, {args.groups} groups of 8 pulses, {args.snr:+.1f} dB per pulse, "
-              f"sky wave {sky_delay} samples at 0.5, random phase, start -1, 0 or +1 cycle")
+              f"sky wave {where} samples at {args.sky_amp}, random phase, start -1, 0 or +1 cycle")
         for run_args in runs:
             report(model, args, run_args, sky_delay)
 
@@ -242,7 +276,7 @@ def report(model, args, run_args, sky_delay):
     name, ww0, ww1, passes, k, hyst = run_args
     seeds = range(args.seed, args.seed + args.seeds)
     results = [run(model, ww0, ww1, passes, k, hyst, args.trials, args.groups, seed, args.snr,
-                   sky_delay, 0.5) for seed in seeds]
+                   sky_delay, args.sky_amp) for seed in seeds]
     first = results[0]
     text = (f"  {name:36s} passes {passes} K {k} HYST {hyst:.2f} us: seed {args.seed}: "
             f"{first[0]:2d} of {args.trials} right cycle, ECD RMS {first[1]:.2f} us")

@@ -16,6 +16,7 @@ struct Slot {
   int64_t filt = 0;
   int64_t count = 0;
   int64_t cycle = 0;
+  bool snr_valid = false;
   uint32_t word = 0;
   uint32_t expect = 0;
 };
@@ -25,6 +26,7 @@ std::mt19937_64 rng(1);
 int last_shift = 0;
 int64_t last_tau12 = 0;
 bool last_counts = false;
+int64_t snr_waits = 0;
 
 int64_t floor_shift(int64_t value, int shift) {
   // Arithmetic shift is floor division by a power of two
@@ -105,6 +107,16 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
                 const int* im, const int* w0, const int* w1, int pd0, int pd1, int gd0, int gd1,
                 int notch_en, int div, long long inc, svBitVecVal* rec) {
   Slot& st = slots[slot & 31];
+  if (start || !st.init) {
+    st.init = true;
+    st.filt = 0;
+    st.count = 0;
+    st.cycle = 0;
+    st.snr_valid = false;
+  }
+
+  // The header's SNR holds a value from the first group that is not coast and has two pulses
+  st.snr_valid = st.snr_valid || (!coast && measured >= 2);
 
   // Projection onto the rounded carrier phase
   uint64_t cp = (uint32_t)carrier_phase;
@@ -174,8 +186,12 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   int64_t expect = sext(st.expect, 16);
   bool gate = (st.expect >> 24) & 1;
   int64_t smin = sext(st.expect >> 16, 8);
-  bool snr_ok = !gate || sext((uint64_t)(uint32_t)snr, 16) >= smin * 128;
+  bool snr_ok = !gate || (st.snr_valid && sext((uint64_t)(uint32_t)snr, 16) >= smin * 128);
   bool counts = !coast && !fail && a > 0 && log2_floor((uint64_t)a) >= amin && snr_ok;
+  if (!coast && !fail && a > 0 && log2_floor((uint64_t)a) >= amin && gate && !st.snr_valid &&
+      sext((uint64_t)(uint32_t)snr, 16) >= smin * 128) {
+    snr_waits++;
+  }
   int64_t tau12 = (int64_t)shift_pts * (1 << 14) + ((b < 0) ? -qd : qd);
   last_tau12 = tau12;
   last_counts = counts;
@@ -194,12 +210,6 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   int64_t m = clamp(floor_shift(125 * diff + (1 << 10), 11), -(1 << 17), (1 << 17) - 1);
 
   // Filter and cycle choice
-  if (start || !st.init) {
-    st.init = true;
-    st.filt = 0;
-    st.count = 0;
-    st.cycle = 0;
-  }
   int64_t f1 = st.filt;
   int64_t n1 = st.count;
   if (counts) {
@@ -268,6 +278,9 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
 int ecd_m_last_shift() { return last_shift; }
 int ecd_m_last_tau12() { return (int)last_tau12; }
 int ecd_m_last_counts() { return last_counts ? 1 : 0; }
+
+// Groups that only the empty SNR estimate kept from counting
+int ecd_m_snr_waits() { return (int)snr_waits; }
 
 // Filtered ECD of a slot in ECD units, for scenario checks
 int ecd_m_filtered(int slot) { return (int)floor_shift(slots[slot & 31].filt, 8); }

@@ -1,7 +1,7 @@
 // Testbench environment of bg_ecd: drivers, the model check of every record and update, the
 // time-step bits and a cycle watchdog. Each test is a top module that drives this environment.
 module tb_ecd_env #(
-    parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
+    parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_BUILD,
     parameter int unsigned WATCHDOG = 400000
 );
 

@@ -1,5 +1,5 @@
 // Notch correction: the envelope is moved by the loop-weighted group delay, the carrier TOA is
-// not, and the notch flag follows the delays
+// not, and the notch flag follows the delays; the reduced build ignores the delays
 module tb_ecd_notch;
 
   tb_ecd_env #(.WATCHDOG(200000)) env ();
@@ -39,7 +39,7 @@ module tb_ecd_notch;
     ecd_notch = env.rec_ecd(Slot);
     ctoa_notch = int'($signed(env.last_rec[Slot][159:128]));
     nw_used = (nw > 16) ? 16 : nw;
-    lag = (longint'(nw_used) * gd0 + longint'(16 - nw_used) * gd1) / 16;
+    lag = env.CFG.notch_en ? (longint'(nw_used) * gd0 + longint'(16 - nw_used) * gd1) / 16 : 0;
     expect_shift = int'(-lag * 4000 / 65536);
     if (ctoa_notch != ctoa_plain) begin
       $display("ERROR: carrier TOA moved by the notch: %0d -> %0d", ctoa_plain, ctoa_notch);
@@ -50,8 +50,8 @@ module tb_ecd_notch;
                expect_shift);
       env.errors++;
     end
-    if (!env.rec_flag(Slot, 4)) begin
-      $display("ERROR: notch flag missing");
+    if (env.rec_flag(Slot, 4) != env.CFG.notch_en) begin
+      $display("ERROR: notch flag %0d with notch_en %0d", env.rec_flag(Slot, 4), env.CFG.notch_en);
       env.errors++;
     end
     env.notch = '0;

@@ -47,6 +47,7 @@ package tb_ecd_pkg;
   import "DPI-C" function int ecd_m_last_shift();
   import "DPI-C" function int ecd_m_last_tau12();
   import "DPI-C" function int ecd_m_last_counts();
+  import "DPI-C" function int ecd_m_snr_waits();
   import "DPI-C" function void ecd_g_weights(
     input int first,
     input int last,

@@ -42,8 +42,9 @@ module tb_ecd_rand;
     end
   endtask
 
-  int seq [32];
+  int seq[32];
   bit seen[32];
+  bit notch_short;
 
   initial begin
     env.test_name = "ecd_rand";
@@ -134,6 +135,37 @@ module tb_ecd_rand;
     end
     env.drain(5000);
     env.set_weights(1, 8);
+    // Slots whose SNR estimate is still empty: start bits, groups of one to three pulses, coast
+    // groups and header SNRs about the threshold, in every order
+    for (int s = 0; s < 32; s++) begin
+      env.set_slot(s, 2, 1, 8, 0, 3000, 0);
+      env.set_gate(s, 0, -6, 1);
+    end
+    for (int g = 0; g < 200; g++) begin
+      tb_ecd_pkg::item_t it;
+      int slot;
+      int kind;
+      slot = $urandom_range(31);
+      kind = $urandom_range(9);
+      it = env.make_item(
+          slot,
+          ++seq[slot],
+          $urandom_range(
+              3
+          ) == 0,
+          kind == 0,
+          1.0e6,
+          6.0 * tb_ecd_pkg::ecd_g_uniform() - 3.0,
+          1.0e4
+      );
+      if (kind != 0) begin
+        it.hdr.coast = (kind == 1);
+        it.hdr.measured = 5'($urandom_range(3, 1));
+      end
+      it.hdr.snr = ($urandom_range(2) == 0) ? 16'sd0 : 16'(int'($urandom_range(40)) - 788);
+      env.send_group(it, 10);
+    end
+    env.drain(5000);
     // A long update stall with groups still arriving: admission must stop, nothing is lost
     env.upd_ready_pct = 0;
     fork
@@ -159,12 +191,24 @@ module tb_ecd_rand;
       end
     join
     env.drain(5000);
-    if (env.measured_records < 300 || env.slips < 5 || env.step_flags < 10 ||
-        env.notch_flags < 50 || env.ecd_clamped < 1 || env.toa_extreme < 1) begin
+    // Only the notch delays carry the envelope TOA to its extremes, so the reduced build has none
+    if (env.CFG.notch_en) begin
+      notch_short = env.notch_flags < 50 || env.toa_extreme < 1;
+    end else begin
+      notch_short = env.notch_flags != 0 || env.toa_extreme != 0;
+    end
+    if (env.measured_records < 300 || env.slips < 5 || env.step_flags < 10 || notch_short ||
+        env.ecd_clamped < 1) begin
       $display(
           "ERROR: coverage measured %0d slips %0d steps %0d notch %0d clamp %0d extreme TOA %0d",
           env.measured_records, env.slips, env.step_flags, env.notch_flags, env.ecd_clamped,
           env.toa_extreme);
+      env.errors++;
+    end
+    $display("groups held for an empty SNR estimate: %0d", tb_ecd_pkg::ecd_m_snr_waits());
+    if (tb_ecd_pkg::ecd_m_snr_waits() < 5) begin
+      $display("ERROR: coverage: only %0d groups met the gate with an empty SNR estimate",
+               tb_ecd_pkg::ecd_m_snr_waits());
       env.errors++;
     end
     for (int p = 0; p < 7; p++) begin

@@ -7,6 +7,7 @@ module tb_ecd_range;
 
   localparam int Slot = 5;
   localparam int Hyst = 3000;
+  localparam int EmptySlot = Slot + 3;
   // ETOA - CTOA per sample of delay, 2^-8 ns, at a sample period of 1,000 ns
   localparam real ToaPerSample = 256000.0;
 
@@ -165,6 +166,7 @@ module tb_ecd_range;
     env.set_gate(Slot + 2, 0, -6, 1);
     shifted = 0;
     it = env.make_item(Slot + 2, ++seq, 1, 0, 1.0e7, 0.3, 0.0);
+    it.hdr.measured = 5'd8;
     it.hdr.snr = 16'sd768;
     env.send_group(it, 0);
     env.drain(2000);
@@ -206,6 +208,50 @@ module tb_ecd_range;
     end
   endtask
 
+  // One group of the empty-estimate sequence: the header reads 0 dB, which passes SMIN -6
+  task automatic gate_group(int slot, bit start, bit coast, int measured, bit counts);
+    tb_ecd_pkg::item_t it;
+    it = env.make_item(slot, ++seq, start, 0, 1.0e7, 0.3, 0.0);
+    it.hdr.coast = coast;
+    it.hdr.measured = 5'(measured);
+    it.hdr.snr = 16'sd0;
+    env.send_group(it, 0);
+    env.drain(2000);
+    if (env.rec_flag(slot, 7) == counts) begin
+      $display("ERROR: empty SNR: start %0d coast %0d %0d pulses counted %0d, expected %0d", start,
+               coast, measured, !env.rec_flag(slot, 7), counts);
+      env.errors++;
+    end
+  endtask
+
+  // The gate holds a slot until bg_track's SNR estimate has a value: groups of one pulse and
+  // coast groups leave it empty, the first group of two pulses fills it and counts; a start bit
+  // and a reset empty it again, and with SG 0 nothing waits
+  task automatic snr_empty();
+    env.set_slot(EmptySlot, 0, 1, 8, 0, Hyst, 0);
+    env.set_gate(EmptySlot, 0, -6, 1);
+    gate_group(EmptySlot, 1, 0, 1, 0);
+    gate_group(EmptySlot, 0, 1, 5, 0);
+    gate_group(EmptySlot, 0, 0, 1, 0);
+    gate_group(EmptySlot, 0, 0, 2, 1);
+    gate_group(EmptySlot, 0, 0, 1, 1);
+    gate_group(EmptySlot, 0, 1, 0, 0);
+    gate_group(EmptySlot, 0, 0, 1, 1);
+    // A start group of two pulses fills its own estimate
+    gate_group(EmptySlot, 1, 0, 2, 1);
+    gate_group(EmptySlot, 1, 0, 1, 0);
+    gate_group(EmptySlot, 0, 0, 16, 1);
+    // Reset clears every slot's estimate; the settings stay
+    env.apply_reset(3);
+    gate_group(EmptySlot, 0, 0, 1, 0);
+    gate_group(EmptySlot, 0, 0, 3, 1);
+    env.apply_reset(2);
+    gate_group(EmptySlot, 0, 0, 2, 1);
+    env.set_gate(EmptySlot, 0, -6, 0);
+    gate_group(EmptySlot, 1, 0, 1, 1);
+    gate_group(EmptySlot, 0, 1, 4, 0);
+  endtask
+
   initial begin
     env.test_name = "ecd_range";
     env.start(6);
@@ -221,7 +267,8 @@ module tb_ecd_range;
     cycle_off(-1);
     after_correction(-1);
     snr_gate();
-    env.finish(61 + 2 * 20 + 27);
+    snr_empty();
+    env.finish(61 + 2 * 20 + 27 + 15);
   end
 
 endmodule

@@ -1,15 +1,16 @@
 // Reduced build: the notch delays are ignored and the notch flag stays clear
 module tb_ecd_reduced;
 
-  tb_ecd_env #(
-      .CFG     (bg_pkg::BG_CFG_REDUCED),
-      .WATCHDOG(200000)
-  ) env ();
+  tb_ecd_env #(.WATCHDOG(200000)) env ();
 
   int seq[32];
 
   initial begin
     env.test_name = "ecd_reduced";
+    if (env.CFG.notch_en) begin
+      $display("FAIL ecd_reduced: built without BG_BUILD_REDUCED");
+      $fatal(1, "wrong build");
+    end
     env.start(6);
     env.set_weights(1, 8);
     env.upd_ready_pct = 80;

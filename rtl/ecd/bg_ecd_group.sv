@@ -150,10 +150,14 @@ module bg_ecd_group #(
 
   // SNR gate: SMIN in 0.5 dB against the header's SNR in 2^-8 dB
   logic signed [15:0] snr_floor;
+  logic               snr_valid;
   logic               snr_ok;
 
+  // An empty SNR estimate reads 0 dB in the header, so the gate also waits for the group that
+  // fills bg_track's estimate: the first one since initialisation with two measured pulses
+  assign snr_valid = state_read.snr_valid || (!hdr_q.coast && hdr_q.measured >= 5'd2);
   assign snr_floor = 16'(signed'(set_exp[23:16])) <<< 7;
-  assign snr_ok = !set_exp[24] || (hdr_q.snr >= snr_floor);
+  assign snr_ok = !set_exp[24] || (snr_valid && hdr_q.snr >= snr_floor);
   assign fit_counts = !hdr_q.coast && !fit_q.fail && fit_q.tag.a_pos &&
       (fit_q.tag.a_log >= set_amin) && snr_ok;
   assign quo_signed = fit_q.tag.b_neg ? -$signed({1'b0, fit_q.quo}) : $signed({1'b0, fit_q.quo});
@@ -179,6 +183,7 @@ module bg_ecd_group #(
       s1_counts_q <= fit_counts;
       s1_tau_q <= tau_signed;
       s1_state_q <= state_read;
+      s1_state_q.snr_valid <= snr_valid;
       s1_k_q <= set_k;
       s1_en_q <= set_en;
       s1_nw_q <= set_nw;
@@ -437,6 +442,7 @@ module bg_ecd_group #(
   assign state_wdata.filt = filt_moved[25:0];
   assign state_wdata.count = s8_count_q;
   assign state_wdata.cycle = s1_state_q.cycle + 8'(s10_shift_q);
+  assign state_wdata.snr_valid = s1_state_q.snr_valid;
 
   bg_upd_t  upd_d;
   ecd_rec_t rec_d;

@@ -90,6 +90,7 @@ package bg_ecd_pkg;
     logic signed [25:0] filt;
     logic [8:0]         count;
     logic [7:0]         cycle;
+    logic               snr_valid;
   } ecd_state_t;
 
   // Position of the leading one of a dot product's magnitude, for the divider's operand scaling
