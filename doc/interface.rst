@@ -658,6 +658,16 @@ folding and
 aborts the pass, and busy falls once the correlator chunk in flight has
 drained.
 
+The acquisition unit acts on an ``ACQ_CTRL`` write at the edge after the one
+that performs it, so an ``ACQ_STATUS`` read performed two or more edges after
+that edge shows the effect: busy set and the settings error cleared or set
+after START, busy cleared after STOP when no pass was running, done cleared
+after REARM. START never changes the pass number, even when it aborts a pass.
+The pass number changes four edges after the unit takes the 62.5 kHz sample
+that completes an accumulation, and a START or STOP taken in those four edges
+drops that pass uncounted. That sample reaches the unit some 80 cycles after
+the input sample that completes it at DIV 32 (front end section).
+
 The handoff sequence is:
 
 #. Configure the target slot's shadow (pulses, spacing, template, tracking
@@ -718,9 +728,10 @@ The reset values (2,200 and 2,000) leave 200 samples.
    * - REARM in the cycle a pass ends
      - the pass writes the table and done stays set
    * - handoff and REARM
-     - a handoff that reached the acquisition unit before the REARM uses the
-       frozen table; one that reaches it after the REARM is refused until the
-       next pass freezes the table again
+     - a handoff that reached the acquisition unit before the REARM, or at
+       the edge at which it takes the REARM, uses the frozen table; one that
+       reaches it after the REARM is refused until the next pass freezes the
+       table again
    * - handoff and START (restart)
      - the handoff uses the frozen table's own GRI and origin and is unaffected
    * - handoff naming a pass that has since been replaced by a REARM and a

@@ -138,7 +138,12 @@ new accumulation then begins in the other bank with the next beat. If a pass
 is still busy, the completed accumulation is dropped and the same bank folds
 again. At legal settings this cannot happen (see timing). An accepted start or
 a stop that comes between the accumulation's last beat and the pass launch
-(four cycles later) drops the pass too, because the settings change with it.
+drops the pass too, because the settings change with it. With the last beat
+taken at edge ``E``, the pass launches at edge ``E + 4``, so a ``start`` or
+``stop`` taken at ``E + 1`` to ``E + 4`` drops it uncounted, and one taken at
+``E + 5`` or later aborts a pass that has been counted. A ``start`` or
+``stop`` taken at ``E`` itself keeps the beat out of the fold. A refused start
+drops nothing.
 
 Pass arithmetic
 ---------------
@@ -230,7 +235,7 @@ offset and then by code set, lower first. Entries that are not filled have
 
 At the end of a pass the list, the pass number, the latched GRI and fraction,
 the fold origin and the code words are copied into the table together, if the
-table is not frozen (``done`` is 0) or a ``rearm`` comes in the same cycle.
+table is not frozen (``done`` is 0) or a ``rearm`` is taken at the same edge.
 ``done`` is then set and ``done_evt`` pulses for one cycle. The table stays
 frozen until ``rearm``, which clears ``done``. A pass that ends while the
 table is frozen is discarded. ``pass`` counts passes started since reset,
@@ -244,6 +249,10 @@ A command is accepted when the unit has no command of its own in progress
 (``hreq_ready_o``). It is refused (``ok`` = 0, zero start and codes, the
 slot echoed) when ``done`` is 0, ``pass`` differs from ``peak_pass``, or the
 named peak is not valid, all as they stand in the cycle of acceptance.
+A command accepted at the edge that takes a ``rearm`` therefore still sees
+the frozen table, and one accepted at the edge at which a pass writes the
+table still sees the old ``done`` and ``peak_pass``.
+
 Otherwise, with ``o`` the peak's offset, ``O`` the table's origin and ``I =
 2 x (gri x 2^32 + gri_frac)`` the fold interval of the table's GRI in 2^-32
 samples, the answer carries
@@ -266,6 +275,34 @@ Status
 pass and its sums drain. ``done``, ``err_depth`` and ``pass`` are described
 above, and the ``peak_*`` fields and ``peaks`` show the table.
 
+Every field of ``stat_o`` comes from a register, so a change made at an edge
+shows from that edge on. For a strobe taken at edge ``K`` (high on ``cfg_i``
+in the cycle that ends at ``K``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cause
+     - change of ``stat_o``
+   * - accepted ``start`` at ``K``
+     - ``busy`` 1 and ``err_depth`` 0 from ``K``; ``pass`` unchanged, also
+       when a running pass is aborted
+   * - refused ``start`` at ``K``
+     - ``err_depth`` 1 from ``K``, ``refused_evt`` high in the cycle after
+       ``K``
+   * - ``stop`` at ``K``
+     - ``busy`` 0 from ``K`` when no pass runs or drains, otherwise once the
+       aborted pass's chunk and sums have drained
+   * - ``rearm`` at ``K``
+     - ``done`` 0 from ``K``, unless a pass writes the table at ``K``
+   * - last beat of an accumulation taken at ``E``
+     - ``pass`` incremented from ``E + 4`` (the launch), unless the pass is
+       dropped
+   * - pass end at ``F``
+     - table, ``peak_pass`` and ``done`` 1 from ``F`` if the table is written,
+       ``done_evt`` high in the cycle after ``F``
+
 Timing
 ------
 
@@ -279,7 +316,9 @@ about ``ceil(Lc / B) x (4 P x 262 + 500)`` cycles, while the next accumulation
 takes at least ``16 x Lc`` beats of ``16 x DIV`` cycles, which is 8,192 ``Lc``
 cycles at DIV 32. A pass therefore always ends long before the other bank
 fills, even when tracking takes most of the correlator. SUM8 and SUM4 need
-fewer cycles per offset because their chunks are shorter.
+fewer cycles per offset because their chunks are shorter. With the same
+fold, pulses and idle correlator, ``acq_full_modes`` measured 320,739 cycles
+for SUM8 and 179,015 for SUM4, and checks both against the 1.1 million.
 
 The answer's handshake comes exactly 60 cycles after the request's handshake
 when the projection needs its division, and 1 cycle after it for a refused
@@ -326,7 +365,10 @@ with integer arithmetic. The model's folds, sums, energies, local maxima,
 ordering and handoff starts are independent of the RTL. The testbench checks
 every table field, status bit, event count and handoff answer, and monitors
 that chunks have at most 256 beats and no gaps and that sums are never
-stalled.
+stalled. ``acq_race`` places its ``rearm`` relative to a pass end that it
+cannot see while the table is frozen, so it measures the first pass from the
+launch to ``done_evt`` and relies on later passes of the same settings taking
+exactly as long on the idle correlator.
 
 .. list-table::
    :header-rows: 1
@@ -371,3 +413,14 @@ stalled.
    * - ``acq_full``
      - depth 16,384, GRI 131,000, 16 taps: the full table and the pass time
        against 1.1 million cycles
+   * - ``acq_full_modes``
+     - the same fold in SUM8 and then SUM4: tables and pass times against
+       1.1 million cycles
+   * - ``acq_race``
+     - a handoff accepted at the edge of a ``rearm``; handoffs 1 to 6 cycles
+       after a ``rearm`` of a frozen table; a ``rearm`` from three cycles
+       before to one cycle after the edge at which a frozen-table pass ends,
+       with handoffs of the old and the new pass before, at and after that
+       edge; ``start`` and then ``stop`` from the last beat's cycle to one
+       cycle after the launch, and a refused ``start`` between the two, with
+       the pass number and the next table

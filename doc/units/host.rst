@@ -317,7 +317,10 @@ The handoff's timing is fixed apart from the RAM. With the ``HANDOFF`` write
 performed at edge ``P`` (``k+2`` for a write accepted at edge ``k`` with the
 engine idle), ``bvalid`` rises after edge ``P+1`` and busy is set at ``P``.
 ``bg_acq`` holds ``hreq_ready_i`` high while it has no command, so the
-request handshake is at ``P+1``. The acquisition unit answers a refused
+request handshake is at ``P+1``. An ``ACQ_CTRL`` write performed at an
+earlier edge ``R`` has its strobe taken by ``bg_acq`` at ``R+1``, at or before
+``P``, so a ``HANDOFF`` written after a REARM always reaches ``bg_acq`` after
+the REARM. The acquisition unit answers a refused
 command one edge after taking it and an accepted one 60 edges after it, or
 one edge after it when ``now + lead`` does not pass the peak's first start
 and no division is needed. An

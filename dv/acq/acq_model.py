@@ -268,6 +268,32 @@ class Scenario:
         self.lines.append("A 1 %d %d %d %d %d" % (slot, start >> 32, start & 0xFFFFFFFF, ca, cb))
         return start
 
+    def handoff_with_strobe(self, start, stop, rearm, npass, peak, slot, lead, table_pass, done):
+        """A handoff accepted at the edge that also takes the strobes."""
+        self.lines.append("HK %d %d %d" % (start, stop, rearm))
+        self.handoff(npass, peak, slot, lead, table_pass, done)
+
+    def beat_with_strobe(self, delay, start=0, stop=0, rearm=0):
+        """One beat and a strobe delay cycles later (0: in the beat's own cycle)."""
+        x0, x1 = self.sample(self.m)
+        self.lines.append("BK %d %d %d %d %d %d %d %d %d" % (delay, start, stop, rearm, self.m,
+                                                           x0[0], x0[1], x1[0], x1[1]))
+        restart = bool(start) and self.pending.accepted(self.depth)
+        halt = restart or (bool(stop) and not start)
+        if self.epoch is not None and not (delay == 0 and halt):
+            before = self.pass_count
+            self.epoch[1].append((self.m, x0, x1))
+            self.check_accumulation()
+            # A restart or stop up to four cycles after the last beat drops the pass uncounted
+            if self.pass_count != before and halt and delay <= 4:
+                del self.tables[self.pass_count]
+                self.pass_count -= 1
+        self.m += 1
+        if restart:
+            self.epoch = (self.pending, [], [])
+        elif halt:
+            self.epoch = None
+
     def write(self, path):
         os.makedirs(os.path.dirname(path), exist_ok=True)
         with open(path, "w") as fh:
@@ -559,6 +585,119 @@ def sc_full(sc):
     sc.wait_done(1)
 
 
+def sc_race(sc):
+    """REARM and handoffs around a pass end, START and STOP between a last beat and its launch."""
+    rng = sc.rng
+    a = settings_for(rng, 0, 1000, 0, folds=16, pulses=2, spacing=300)
+    sc.stations = [Station(a, 40, 9000, 0, (1, 0))]
+    acc = accumulation_length(a)
+    sc.config(a)
+    sc.strobe(start=1)
+    # The testbench measures this pass from its launch to done_evt
+    sc.beats(acc)
+    sc.wait_done(sc.pass_count)
+    frozen = sc.pass_count
+    slot = 0
+
+    def next_slot():
+        nonlocal slot
+        slot = (slot + 1) % 32
+        return slot
+
+    # A handoff taken in the REARM's own cycle still sees the frozen table
+    sc.handoff_with_strobe(0, 0, 1, frozen, 0, next_slot(), 2000, frozen, done=True)
+    sc.lines.append("N")
+
+    # Without a pass end: a handoff taken 1 to 6 edges after the REARM of a frozen table is refused
+    for n in range(6):
+        sc.beats(acc)
+        frozen = sc.pass_count
+        sc.wait_done(frozen)
+        sc.strobe(rearm=1)
+        sc.lines.append("D %d" % n)
+        sc.handoff(frozen, 0, next_slot(), 2000, frozen, done=False)
+        sc.lines.append("N")
+        sc.lines.append("T")
+        sc.expect_table(frozen)
+
+    # With a pass end: the REARM at j cycles from the edge at which the next pass ends (j = 0 is that
+    # edge), the handoff taken n cycles after the REARM's edge plus one
+    sc.beats(acc)
+    frozen = sc.pass_count
+    sc.wait_done(frozen)
+    cases = ((-3, 0, 1), (-3, 2, 1), (-3, 3, 1), (-1, 0, 1), (-1, 1, 1), (0, 0, 1), (0, 0, 0),
+             (0, 1, 1), (1, 0, 1), (-2, 5, 0), (1, 3, 0))
+    for j, n, name_new in cases:
+        sc.beats(acc)
+        new = sc.pass_count
+        sc.lines.append("S %d" % j)
+        sc.lines.append("D %d" % n)
+        # Accepted at edge F + j + 1 + n for the pass end at edge F; done is seen from F + 1
+        written = j <= 0
+        done_then = written and j + 1 + n >= 1
+        table_then = new if done_then else frozen
+        npass = new if name_new else frozen
+        sc.handoff(npass, 0, next_slot(), 2000, table_then, done=done_then)
+        sc.lines.append("D 100")
+        sc.lines.append("T")
+        if written:
+            sc.expect_table(new)
+            sc.handoff(new, 0, next_slot(), 2000, new)
+            sc.handoff(frozen, 0, next_slot(), 2000, new)
+            frozen = new
+        else:
+            sc.lines.append("N")
+            sc.expect_table(frozen)
+            sc.handoff(frozen, 0, next_slot(), 2000, frozen, done=False)
+            sc.beats(acc)
+            frozen = sc.pass_count
+            sc.wait_done(frozen)
+
+    # START and STOP from the last beat's cycle to one cycle after the launch (delay 5)
+    sc.strobe(rearm=1)
+    for delay in range(6):
+        sc.beats(acc - 1)
+        sc.beat_with_strobe(delay, start=1)
+        sc.lines.append("P %d" % sc.pass_count)
+        sc.lines.append("N")
+    sc.beats(acc)
+    sc.wait_done(sc.pass_count)
+    sc.strobe(rearm=1)
+    # A refused START one cycle after the last beat, or at the launch, drops nothing
+    sc.config(settings_for(rng, 0, 100, 0, folds=16, pulses=2, spacing=300))
+    for delay in (1, 4):
+        sc.beats(acc - 1)
+        sc.beat_with_strobe(delay, start=1)
+        sc.lines.append("F 1")
+        sc.lines.append("P %d" % sc.pass_count)
+        sc.wait_done(sc.pass_count)
+        sc.strobe(rearm=1)
+    sc.config(a)
+    for delay in range(6):
+        sc.beats(acc - 1)
+        sc.beat_with_strobe(delay, stop=1)
+        sc.lines.append("P %d" % sc.pass_count)
+        sc.lines.append("D 3000")
+        sc.lines.append("I")
+        sc.lines.append("N")
+        sc.strobe(start=1)
+    sc.beats(acc)
+    sc.wait_done(sc.pass_count)
+
+
+def sc_full_modes(sc):
+    """Full depth in SUM8 and SUM4: the pass time against the specification's limit."""
+    rng = sc.rng
+    for mode in (1, 2):
+        a = settings_for(rng, mode, 131000, 0, folds=16, pulses=8, spacing=1000)
+        sc.stations = [Station(a, 4000, 3000, 1, (0, 1))]
+        sc.config(a)
+        sc.strobe(start=1, rearm=1)
+        sc.beats(accumulation_length(a))
+        sc.lines.append("M 1100000")
+        sc.wait_done(sc.pass_count)
+
+
 SCENARIOS = {
     "fold": (sc_fold, 256),
     "modes": (sc_modes, 256),
@@ -569,6 +708,8 @@ SCENARIOS = {
     "handoff": (sc_handoff, 256),
     "reset": (sc_reset, 256),
     "full": (sc_full, 16384),
+    "race": (sc_race, 256),
+    "full_modes": (sc_full_modes, 16384),
 }
 
 
@@ -579,7 +720,7 @@ def main():
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     fn, depth = SCENARIOS[args.test]
-    sc = Scenario(args.test, depth, args.seed, gap=4 if args.test in ("full", "overrun") else 6)
+    sc = Scenario(args.test, depth, args.seed, gap=4 if args.test in ("full", "full_modes", "overrun") else 6)
     fn(sc)
     sc.write(args.out)
     for note in sc.notes:

@@ -149,8 +149,12 @@ module tb_acq #(
       .err_o          (corr_err)
   );
 
-  // Event counters and protocol monitors
+  // Event counters and protocol monitors. Edges are labelled with the value of cycle that the
+  // always block reads at them, and a strobe set at a falling edge is taken at the next label.
   longint unsigned cycle = 0;
+  longint unsigned launch_label = 0;
+  longint unsigned pass_duration = 0;
+  logic [15:0] seen_pass = '0;
   string last_kind = "";
   int errors = 0;
   int checks = 0;
@@ -164,6 +168,12 @@ module tb_acq #(
     cycle <= cycle + 1;
     if (!rst_n) in_chunk = 0;
     if (rst_n) begin
+      // Launch: first edge that sees the new pass number; done_evt comes one edge after the pass end
+      if (stat.pass != seen_pass) begin
+        seen_pass <= stat.pass;
+        launch_label <= cycle;
+      end
+      if (stat.done_evt) pass_duration <= cycle - launch_label;
       if (stat.done_evt) done_events++;
       if (stat.refused_evt) refused_events++;
       if (bb_valid && !bb_ready) begin
@@ -339,6 +349,76 @@ module tb_acq #(
         "K": begin
           code = $fscanf(fd, "%d %d %d", a, b, c);
           strobe(int'(a), int'(b), int'(c));
+        end
+        "HK": begin
+          // Strobes taken at the edge that accepts the next handoff
+          longint p;
+          longint q;
+          longint r;
+          longint s;
+          code = $fscanf(fd, "%d %d %d", a, b, c);
+          code = $fscanf(fd, "%s %d %d %d %d", kind, p, q, r, s);
+          checks++;
+          if (kind != "H") fail("HK without its handoff");
+          if (!hreq_ready) fail("handoff not ready for a strobe in its cycle");
+          fork
+            strobe(int'(a), int'(b), int'(c));
+            handoff(int'(p), int'(q), int'(r), int'(s), 1'b0);
+          join
+        end
+        "BK": begin
+          // A beat and a strobe delay cycles later
+          longint delay;
+          longint m;
+          longint r0;
+          longint i0;
+          longint r1;
+          longint i1;
+          int span;
+          code = $fscanf(fd, "%d %d %d %d", delay, a, b, c);
+          code = $fscanf(fd, "%d %d %d %d %d", m, r0, i0, r1, i1);
+          bb.m = 64'(m);
+          bb.loop0.re = 16'(r0);
+          bb.loop0.im = 16'(i0);
+          bb.loop1.re = 16'(r1);
+          bb.loop1.im = 16'(i1);
+          bb_valid = 1'b1;
+          span = (int'(delay) + 1 > gap) ? int'(delay) + 1 : gap;
+          for (int k = 0; k < span; k++) begin
+            if (k == int'(delay)) begin
+              cfg.start = a[0];
+              cfg.stop  = b[0];
+              cfg.rearm = c[0];
+            end
+            @(negedge clk);
+            if (k == 0) last_beat = cycle;
+            bb_valid  = 1'b0;
+            cfg.start = 1'b0;
+            cfg.stop  = 1'b0;
+            cfg.rearm = 1'b0;
+          end
+        end
+        "S": begin
+          // REARM at the edge of the next pass end plus j, timed by the last measured pass
+          longint unsigned t0;
+          longint unsigned target;
+          code = $fscanf(fd, "%d", a);
+          t0   = cycle;
+          while (launch_label <= last_beat && cycle - t0 < 100) @(negedge clk);
+          checks++;
+          if (launch_label <= last_beat) fail("no pass launch after the last beat");
+          else if (pass_duration == 0) fail("no pass measured before a timed REARM");
+          else begin
+            target = launch_label - 1 + pass_duration + 64'(a);
+            if (target < cycle) fail("timed REARM already past");
+            while (cycle < target) @(negedge clk);
+            strobe(0, 0, 1);
+          end
+        end
+        "P": begin
+          code = $fscanf(fd, "%d", a);
+          repeat (8) @(negedge clk);
+          check64("ACQ_STATUS pass", 64'(stat.pass), 64'(a));
         end
         "B": begin
           code = $fscanf(fd, "%d %d %d %d %d", a, b, c, d, e);
