@@ -289,9 +289,21 @@ produce, and is high otherwise. So the front end sustains four samples per 57
 cycles, against the 128 cycles that four samples take at DIV 32, and a burst
 of up to 256 samples from the time base waits in the input FIFO.
 
-With no queueing, ``bb_valid_o`` for ``m`` comes 77 cycles after
-``sample_valid_i`` of the sample ``n = 4m + 3`` (measured by the unit test
-at DIV 32 with the hook as a wire, for information; nothing depends on it).
+The cycle in which a beat leaves is fixed by the strobe of the sample that
+completes it and by the notch hook, and does not depend on ``DIV``. Say the
+sample ``n = 4m + 3`` is on ``sample_valid_i`` in cycle ``T``, which is the
+cycle of ``bg_tbase``'s ``tick_valid_o`` for it. Whenever every strobe comes
+at least 28 cycles after the previous one, as at every legal ``DIV``,
+``bb_valid_o`` for ``m`` is high in exactly cycle ``T + 77 + H``. Here ``H``
+is the latency of the hook, 18 cycles for the notch bank (notch bank section
+"Flow and timing") and 0 for the wire of a build without it. The 77 cycles
+are 3 to the hook, 12 through the mixer and CIC and 62 through the FIR queue
+and the FIR's 56 steps. So for the acquisition stream, with ``T`` the strobe
+cycle of sample ``n = 16k + 15``, ``acq_valid_o`` for ``k`` is high in exactly
+cycle ``T + 95`` in a build with the notch bank and ``T + 77`` in one without.
+``tb_fe_acq_time`` checks the cycle of every beat of both streams over 4,096
+samples at DIV 32, at a random DIV from 33 to 1,023 and at random spacings of
+28 to 1,023 cycles, in both builds.
 
 Reset
 -----
