@@ -786,7 +786,8 @@ writes are ignored (OKAY response).
    * - 0x6F0
      - ``NOTCH_PHASE_DLY0``
      - RO
-     - loop 0 phase delay at 100 kHz, signed, 2^-16 samples
+     - loop 0 carrier phase delay as the tracking point sees it (100 kHz
+       with the pulse's dispersion), signed, 2^-16 samples
    * - 0x6F4
      - ``NOTCH_PHASE_DLY1``
      - RO
@@ -808,9 +809,11 @@ the filter running at the frequency it has reached. The width selects the pole
 radius ``1 - 2^-(w+3)``, so ``w = 0`` is the widest notch (3 dB width near 40
 kHz) and ``w = 7`` the narrowest (near 300 Hz). The depth removes ``(d+1)/256``
 of the band that the notch takes out, so ``d = 255`` is a full notch and
-``d = 127`` attenuates its centre by 6 dB. The step shift ``s`` scales each
-frequency correction by ``2^(8-s)``. The correction grows with the square of
-the interferer's amplitude, so a larger ``s`` suits a stronger interferer.
+``d = 127`` attenuates its centre by 6 dB. An adapting notch moves by a fixed
+step of ``2^(22-s)`` in 2^-32 of the sample rate per sample (1.9 Hz at 1 MSPS
+for ``s = 9``), in the direction given by the signs of its error and its
+state, so the speed does not depend on the interferer's amplitude. A larger
+``s`` adapts more slowly and sits more steadily on the interferer.
 
 Frequencies are held between 256 and 32,512 (3.9 kHz from 0 and from half the
 sample rate), and an initial frequency outside that range is clamped into it.
@@ -828,7 +831,10 @@ The notch bank takes a snapshot of ``NOTCH_CTRL`` and all ``NOTCH_CFG`` when it
 accepts a sample. Sample ``n`` (counted from 0 after reset) is processed with
 the snapshot taken at sample ``n - 1``, and sample 0 passes every notch
 unchanged. So a register write takes effect from the second sample accepted
-after it, and all fields of one write take effect together.
+after it, and all fields of one write take effect together. In the block,
+the bank accepts a sample exactly 3 cycles after its strobe from the time base
+(its ``tick_valid_o`` cycle) at every legal ``DIV``, as the notch bank's unit
+section states.
 
 The four delay registers describe the notches that run, with their depth,
 width and frequency after every 256th sample (``n mod 256 = 255``). They hold

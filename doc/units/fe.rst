@@ -98,6 +98,20 @@ an LSB. The time constant is ``2^k`` samples (1,024 at the reset value 10).
 one sample every two cycles, because the accumulator update is split over two
 cycles.
 
+The stage's latency is fixed. Say sample ``n`` is on ``sample_valid_i`` in
+the cycle that ends at clock edge ``e`` (the cycle of ``bg_tbase``'s
+``tick_valid_o`` for that sample). When the input FIFO is empty and the
+previous sample came at least two cycles earlier, the sample leaves the FIFO
+at edge ``e + 1``, its ``y`` is registered at edge ``e + 2``, and
+``notch_valid_o`` is high with it from the cycle that ends at edge ``e + 3``.
+A consumer that is ready then takes it at edge ``e + 3``. While
+``notch_ready_i`` is low the sample waits, and ``notch_o`` holds it. The notch
+bank takes a sample 28 cycles after the previous one at the earliest, so with
+strobes at least 28 cycles apart, which every legal ``DIV`` gives, every sample
+enters the notch bank at exactly edge ``e + 3``. ``tb_notch_fe`` checks this
+at ``DIV`` 32 and at random spacings of 28 to 40 cycles (2,940 of its 3,000
+samples, the others queued behind a burst of strobes).
+
 Mixer
 -----
 

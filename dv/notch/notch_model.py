@@ -11,10 +11,15 @@ BAND_LO = 5898 << 16
 BAND_HI = 7209 << 16
 BAND_SPLIT = 6554 << 16
 REPORT_PERIOD = 256
+# Frequency step of an adapting notch at step shift 0, in 2^-32 of the sample rate
+STEP_TOP = 22
 # Clock cycles from the acceptance of a report's sample to the change of the report
 PUBLISH_DELAY = 4096
 TABLE = [int(math.floor(32767 * math.cos(2 * math.pi * j / 1024) + 0.5)) for j in range(257)]
 
+# Weight in 2^-3 of the phase curvature across +-2^-11 cycles per sample that turns the phase at
+# 100 kHz into the phase the tracking point sees through the standard pulse and 64-tap template
+CURVE_WEIGHT = 133
 # Delay report: frequencies in cycles per sample, constants in 2^-30
 REPORT_FREQS = (0.1, 0.1 + 2.0**-11, 0.1 - 2.0**-11)
 
@@ -38,6 +43,10 @@ def sat(v, bits):
     lo = -(1 << (bits - 1))
     hi = (1 << (bits - 1)) - 1
     return min(max(v, lo), hi)
+
+
+def sign(v):
+    return (v > 0) - (v < 0)
 
 
 def wrap(v, bits):
@@ -129,7 +138,7 @@ class Section:
             self.clip = int(y != x + t or s != s_wide or e != x + q)
             if not prev.frz:
                 r = sat(self.s1 >> k, 16)
-                delta = (e * r * 256 + ((1 << prev.step) >> 1)) >> prev.step
+                delta = sign(e) * sign(r) * (1 << (STEP_TOP - prev.step))
                 wide = self.f - delta
                 lo, hi = side_range(cur.init)
                 self.f = min(max(wide, lo), hi)
@@ -162,14 +171,15 @@ def poly(b, idx):
 
 
 def section_delay(c, k, d):
-    """Phase and group terms of one notch in 2^-24 turns."""
+    """Phase, spread and curvature terms of one notch in 2^-24 turns."""
     den, num = coeffs(c, k, d)
     ang = []
     for idx in range(3):
         ang.append((cordic_angle(*poly(den, idx)), cordic_angle(*poly(num, idx))))
     ph = wrap(ang[0][1] - ang[0][0], 24)
     gd = wrap((ang[1][1] - ang[1][0]) - (ang[2][1] - ang[2][0]), 24)
-    return ph, gd
+    cv = wrap((ang[1][1] - ang[1][0]) + (ang[2][1] - ang[2][0]) - 2 * (ang[0][1] - ang[0][0]), 24)
+    return ph, gd, cv
 
 
 def report(snap):
@@ -178,12 +188,15 @@ def report(snap):
     for loop in range(LOOPS):
         phase = 0
         group = 0
+        curve = 0
         for run, c, k, d in snap[loop]:
             if run:
-                ph, gd = section_delay(c, k, d)
+                ph, gd, cv = section_delay(c, k, d)
                 phase += ph
                 group += gd
-        out.append(((-10 * phase + 128) >> 8, -4 * group))
+                curve += cv
+        seen = (8 * phase + CURVE_WEIGHT * curve) >> 3
+        out.append(((-10 * seen + 128) >> 8, -4 * group))
     return {"phase_delay0": out[0][0], "phase_delay1": out[1][0],
             "group_delay0": out[0][1], "group_delay1": out[1][1]}
 

@@ -90,8 +90,9 @@ def main():
     check(abs(STATION_POWER - 1.41e6) < 0.01e6, "eLoran power as in the unit section (1.41e6)")
 
     # Single notch started on the tone: held and lost ratios of the table
-    table = [(5, 16000, 0.17, 0.07), (6, 16000, 0.07, 0.03), (7, 16000, 0.03, 0.014),
-             (5, 10000, 0.17, 0.07), (6, 10000, 0.17, 0.07), (7, 10000, 0.07, 0.03)]
+    table = [(4, 16000, 0.01, 0.001), (5, 16000, 0.003, 0.0003), (6, 16000, 0.003, 0.0003),
+             (7, 16000, 0.001, 0.0001), (5, 10000, 0.003, 0.0003), (6, 10000, 0.003, 0.0003),
+             (7, 10000, 0.001, 0.0001)]
     edge_lo = (nm.BAND_LO >> 16) * 1e6 / 65536
     edge_hi = (nm.BAND_HI >> 16) * 1e6 / 65536
     for width, dist, held, lost in table:
@@ -101,10 +102,17 @@ def main():
         for ratio, want in ((held, True), (lost, on_edge)):
             amp = math.sqrt(2 * ratio * STATION_POWER)
             miss = worst_miss(run([tone], [amp], [tone], width, 14, 100000, 5), [tone])
-            bound = 2.0 ** (-width - 2) * 1e6 / (2 * math.pi * dist)
             check((miss < 1000) == want,
-                  f"width {width}, tone {dist // 1000} kHz from 100 kHz, P_t/P_s {ratio} "
-                  f"(bound {bound:.3f}): {'held' if want else 'lost'}, worst {miss:.0f} Hz off")
+                  f"width {width}, tone {dist // 1000} kHz from 100 kHz, P_t/P_s {ratio}: "
+                  f"{'held' if want else 'lost'}, worst {miss:.0f} Hz off")
+
+    # One setting for every amplitude: width 6, step 9, started 300 Hz off, tones of 300 to 8,000 LSB
+    # on both sides of the band next to the eLoran signal, each held within 300 Hz
+    for tone in (84000, 88000, 112000, 116000):
+        misses = [worst_miss(run([tone], [amp], [tone + 300], 6, 9, 60000, 7), [tone])
+                  for amp in (300, 887, 2866, 8000)]
+        check(max(misses) < 300, f"tone {tone // 1000} kHz of 300, 887, 2,866 and 8,000 LSB, width 6 "
+              f"step 9: worst offsets {', '.join(f'{v:.0f}' for v in misses)} Hz")
 
     # Eight tones 2 kHz apart with bearings 0.35 + 0.12 i, width 7, step 14, started on the tones,
     # strongest first in each loop: every tone held within the 300 Hz of the top-level test

@@ -107,7 +107,7 @@ def check_adapted(rng):
                      rng.normal(0, 50, n)).astype(int)
         bank = nm.Bank()
         words = [[word(width=width, depth=depth, freq=f_tone + 0.01)] + [0] * 7, [0] * 8]
-        y = np.array([bank.sample(int(v), 0, 1, 10, words)[0] for v in x], dtype=float)
+        y = np.array([bank.sample(int(v), 0, 1, 6, words)[0] for v in x], dtype=float)
         theta = bank.sections[0][0].f >> 16
         if abs(theta / 65536 - f_tone) > 2.0**-11:
             fail(f"adapted frequency {theta / 65536:.5f} for a tone at {f_tone:.5f}")
@@ -125,6 +125,12 @@ def check_adapted(rng):
                  f"limit {20 * np.log10(limit + 0.01):.1f} dB")
         cases += 1
     return cases
+
+
+# Points of the report's phase curvature either side of 100 kHz, and the tolerance of the phase
+# delay, which carries the CORDIC's angle errors times the curvature weight
+WSIDE = 2 * np.pi * 2.0**-11
+PHASE_TOL = 2e-4
 
 
 def check_delay(rng):
@@ -152,6 +158,7 @@ def check_delay(rng):
             # and group_delay well conditioned, where the product polynomial of 16 poles near the
             # unit circle is not.
             phase = 0.0
+            curve = 0.0
             group = 0.0
             spread = 0.0
             closest = 1.0
@@ -159,13 +166,14 @@ def check_delay(rng):
                 if not run:
                     continue
                 num, den = section_ba(c, k, d)
-                _, h = signal.freqz(num, den, worN=[w0])
+                _, h = signal.freqz(num, den, worN=[w0, w0 + WSIDE, w0 - WSIDE])
                 _, gd = signal.group_delay((num, den), w=[w0])
                 phase += np.angle(h[0])
+                curve += np.angle(h[1]) + np.angle(h[2]) - 2 * np.angle(h[0])
                 group += gd[0]
                 spread += abs(gd[0])
                 closest = min(closest, abs(np.arccos(c / 32768.0) / (2 * np.pi) - 0.1))
-            tp = -phase / w0
+            tp = -(phase + nm.CURVE_WEIGHT / 8 * curve) / w0
             err_p = abs(rep[f"phase_delay{loop}"] / 65536 - tp)
             err_g = abs(rep[f"group_delay{loop}"] / 65536 - group)
             worst[0] = max(worst[0], err_p)
@@ -175,7 +183,7 @@ def check_delay(rng):
             else:
                 worst[2] = max(worst[2], (err_g - 0.005) / max(spread, 1e-9))
                 limit_g = 0.005 + 0.03 * spread
-            if err_p > 1e-4:
+            if err_p > PHASE_TOL:
                 fail(f"phase delay {rep[f'phase_delay{loop}'] / 65536:.6f}, freqz {tp:.6f}")
             if err_g > limit_g:
                 fail(f"group delay {rep[f'group_delay{loop}'] / 65536:.6f}, group_delay "
@@ -218,7 +226,7 @@ def check_tracking(rng):
     words = [[word(width=1, freq=0.18)] + [0] * 7, [0] * 8]
     adapted = []
     for v in x:
-        bank.sample(int(v), 0, 1, 10, words)
+        bank.sample(int(v), 0, 1, 4, words)
         adapted.append(bank.freq[0][0] / 65536)
     adapted = np.array(adapted)
     times = []

@@ -1,8 +1,10 @@
 // Phase and group delay of each loop's running notches at 100 kHz. For every running notch the
 // denominator and the numerator of the section are evaluated at 100 kHz and 2^-11 cycles per
-// sample either side, and one CORDIC turns each value into an angle. The phase delay comes from
-// the angles at 100 kHz and the group delay from the angle difference across 2^-10 cycles per
-// sample, so no division is needed. The four results change together at publish_i.
+// sample either side, and one CORDIC turns each value into an angle. The group delay comes from
+// the angle difference across 2^-10 cycles per sample, so no division is needed. The phase delay
+// is the phase at 100 kHz plus a fixed multiple of its curvature across the three points, which
+// is the phase the tracking point sees through the pulse's spectrum. The four results change
+// together at publish_i.
 module bg_notch_dly
   import bg_notch_pkg::*;
 #(
@@ -20,6 +22,7 @@ module bg_notch_dly
   localparam int unsigned AngleW = 24;
   localparam int unsigned SumW = 28;
   localparam int unsigned Jobs = 6;
+  localparam int unsigned SeenW = 40;
 
   // Job tag: loop and job number within the notch
   typedef struct packed {
@@ -214,9 +217,12 @@ module bg_notch_dly
   logic [AngleW-1:0] den_angle_q;
   logic [AngleW-1:0] diff_q;
   logic [AngleW-1:0] upper_q;
+  logic [AngleW-1:0] centre_q;
   logic [AngleW-1:0] spread;
+  logic [AngleW-1:0] curve;
   logic signed [SumW-1:0] phase_sum_q[2];
   logic signed [SumW-1:0] group_sum_q[2];
+  logic signed [SumW-1:0] curve_sum_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,6 +253,7 @@ module bg_notch_dly
 
   // Angle sums per loop
   assign spread = upper_q - diff_q;
+  assign curve  = upper_q + diff_q - (centre_q << 1);
 
   always_ff @(posedge clk_i) begin
     if (state_q == IDLE && start_i) begin
@@ -254,20 +261,42 @@ module bg_notch_dly
       phase_sum_q[1] <= '0;
       group_sum_q[0] <= '0;
       group_sum_q[1] <= '0;
+      curve_sum_q[0] <= '0;
+      curve_sum_q[1] <= '0;
     end else if (valid_a_q) begin
       unique case (tag_a_q.job)
-        3'd1: phase_sum_q[tag_a_q.loop] <= phase_sum_q[tag_a_q.loop] + SumW'($signed(diff_q));
+        3'd1: begin
+          phase_sum_q[tag_a_q.loop] <= phase_sum_q[tag_a_q.loop] + SumW'($signed(diff_q));
+          centre_q <= diff_q;
+        end
         3'd3: upper_q <= diff_q;
-        3'd5: group_sum_q[tag_a_q.loop] <= group_sum_q[tag_a_q.loop] + SumW'($signed(spread));
+        3'd5: begin
+          group_sum_q[tag_a_q.loop] <= group_sum_q[tag_a_q.loop] + SumW'($signed(spread));
+          curve_sum_q[tag_a_q.loop] <= curve_sum_q[tag_a_q.loop] + SumW'($signed(curve));
+        end
         default: ;
       endcase
     end
   end
 
+  // Phase seen by the tracking point in 2^-27 turns, 8 P + 133 C, one stage ahead of
+  // publication. The sums are complete long before publish_i, which comes at least 1,600 cycles
+  // after the last job.
+  logic signed [SeenW-1:0] seen_q[2];
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < 2; l++) begin
+      seen_q[l] <= (SeenW'(phase_sum_q[l]) <<< 3) + (SeenW'(curve_sum_q[l]) <<< 7) +
+          (SeenW'(curve_sum_q[l]) <<< 2) + SeenW'(curve_sum_q[l]);
+    end
+  end
+
   // Delays in 2^-16 samples
-  function automatic logic signed [31:0] phase_delay(logic signed [SumW-1:0] sum);
-    logic signed [35:0] scaled;
-    scaled = -((36'(sum) <<< 3) + (36'(sum) <<< 1)) + 36'sd128;
+  function automatic logic signed [31:0] phase_delay(logic signed [SeenW-1:0] seen);
+    logic signed [SeenW-1:0] sum;
+    logic signed [SeenW+3:0] scaled;
+    sum = seen >>> 3;
+    scaled = -(((SeenW + 4)'(sum) <<< 3) + ((SeenW + 4)'(sum) <<< 1)) + (SeenW + 4)'(128);
     return 32'(scaled >>> 8);
   endfunction
 
@@ -275,8 +304,8 @@ module bg_notch_dly
     if (!rst_ni) begin
       dly_o <= '0;
     end else if (publish_i) begin
-      dly_o.phase_delay0 <= phase_delay(phase_sum_q[0]);
-      dly_o.phase_delay1 <= phase_delay(phase_sum_q[1]);
+      dly_o.phase_delay0 <= phase_delay(seen_q[0]);
+      dly_o.phase_delay1 <= phase_delay(seen_q[1]);
       dly_o.group_delay0 <= -(32'(group_sum_q[0]) <<< 2);
       dly_o.group_delay1 <= -(32'(group_sum_q[1]) <<< 2);
     end

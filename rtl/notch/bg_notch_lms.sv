@@ -1,5 +1,5 @@
-// Frequency adaptation of one notch per cycle: the product of the notch error and the delayed
-// state, scaled by 2^(8-step) with rounding, is subtracted from the frequency, which is then held
+// Frequency adaptation of one notch per cycle, sign-sign: the frequency moves by 2^(22-step)
+// against the product of the signs of the notch error and the delayed state, and is then held
 // inside the range of the notch's side of the eLoran band (below 90 kHz or above 110 kHz, the side
 // chosen by the initial frequency). A notch that stops running restarts from its initial
 // frequency. Three register stages, so a result leaves three cycles after its input.
@@ -18,16 +18,16 @@ module bg_notch_lms
     output logic                     limit_o
 );
 
-  localparam int unsigned ProdW = 32;
-  localparam int unsigned DeltaW = 40;
+  localparam int unsigned DeltaW = 24;
   localparam int unsigned WideW = 42;
   localparam logic signed [WideW-1:0] FreqLo = WideW'({FREQ_LO, 16'd0});
   localparam logic signed [WideW-1:0] FreqHi = WideW'({FREQ_HI, 16'd0});
   localparam logic signed [WideW-1:0] BandLo = WideW'({BAND_LO, 16'd0});
   localparam logic signed [WideW-1:0] BandHi = WideW'({BAND_HI, 16'd0});
 
-  // Gradient product
-  logic signed [ProdW-1:0] prod_q;
+  // Signs of error and regressor: the correction is zero when either is zero
+  logic move_a_q;
+  logic down_a_q;
   logic [FREQ_W-1:0] freq_a_q;
   logic [3:0] step_a_q;
   logic adapt_a_q;
@@ -36,7 +36,8 @@ module bg_notch_lms
   logic upper_a_q;
 
   always_ff @(posedge clk_i) begin
-    prod_q    <= err_i * reg_i;
+    move_a_q  <= err_i != '0 && reg_i != '0;
+    down_a_q  <= err_i[15] ^ reg_i[15];
     freq_a_q  <= freq_i;
     step_a_q  <= step_i;
     adapt_a_q <= adapt_i;
@@ -45,9 +46,8 @@ module bg_notch_lms
     upper_a_q <= init_i[FREQ_W-1-:16] >= BAND_SPLIT;
   end
 
-  // Step scaling, rounded half up
-  logic signed [DeltaW-1:0] scaled;
-  logic signed [DeltaW-1:0] half;
+  // Step of 2^(22-step) with its sign
+  logic signed [DeltaW-1:0] size;
   logic signed [DeltaW-1:0] delta_q;
   logic [FREQ_W-1:0] freq_b_q;
   logic adapt_b_q;
@@ -55,11 +55,16 @@ module bg_notch_lms
   logic [FREQ_W-1:0] init_b_q;
   logic upper_b_q;
 
-  assign half   = (step_a_q == 4'd0) ? '0 : DeltaW'(1) <<< (step_a_q - 4'd1);
-  assign scaled = (DeltaW'(prod_q) <<< 8) + half;
+  assign size = DeltaW'(1) <<< (5'd22 - {1'b0, step_a_q});
 
   always_ff @(posedge clk_i) begin
-    delta_q   <= scaled >>> step_a_q;
+    if (!move_a_q) begin
+      delta_q <= '0;
+    end else if (down_a_q) begin
+      delta_q <= -size;
+    end else begin
+      delta_q <= size;
+    end
     freq_b_q  <= freq_a_q;
     adapt_b_q <= adapt_a_q;
     keep_b_q  <= keep_a_q;
