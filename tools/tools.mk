@@ -12,7 +12,7 @@ SIM_VERILATE := poppy verilate
 ELAB_TOOL := gatesyn
 ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches -f $(2) $(3)
 
-TEAM_TOOLS := poppy gatesyn
+TEAM_TOOLS := poppy gatesyn eqcheck
 
 # Synthesis of one unit or the top at the ASAP7 slow corner, for timing and area
 #   $(1) top, $(2) file list, $(3) SDC, $(4) output folder, $(5) macro libraries
@@ -23,3 +23,29 @@ SYNTH_RUN = mkdir -p $(4) && gatesyn --top $(1) $(foreach l,$(wildcard $(ASAP7_S
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --sdc $(3) --same-polarity --threads $(JOBS) $(foreach m,$(6),--blackbox $(m)) -o $(4)/$(1).v -f $(2) \
   > $(4)/synth.log 2>&1; rc=$$?; grep -E 'FLOW-04[0-2]' $(4)/synth.log; exit $$rc
+
+# Equivalence of one module's synthesized netlist and an RTL reference at the slow corner. The
+# netlist is built from the second list with the inner stages that guide the checker, the
+# reference from the first; a proof is exit 0 alone. The work folder must be an absolute path
+# that is no symbolic link, because the checker refuses both.
+#   $(1) top, $(2) reference file list, $(3) netlist file list, $(4) SDC, $(5) work folder,
+#   $(6) macro names, $(7) wall-clock budget in seconds
+EQ_THREADS ?= 2
+EQ_COMMA := ,
+EQ_EMPTY :=
+EQ_SPACE := $(EQ_EMPTY) $(EQ_EMPTY)
+EQ_LIBS = $(wildcard $(ASAP7_SS_LIBS)) $(foreach m,$(6),$(ASAP7_LIB)/$(m).lib)
+EQ_SYNTH = mkdir -p $(5)/out && gatesyn --top $(1) $(foreach l,$(EQ_LIBS),--lib $(l)) \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --sdc $(4) --same-polarity --threads $(EQ_THREADS) --stages $(5)/out/st -o $(5)/out/net.v -f $(3) \
+  > $(5)/synth.log 2>&1
+EQ_REF = gatesyn ref --top $(1) $(foreach l,$(EQ_LIBS),--lib $(l)) -o $(5)/out/ref.v \
+  --findings $(5)/out/ref.findings -f $(2) > $(5)/ref.log 2>&1
+EQ_JOB = printf '%s\n' "input_paths:" "  - ['out/ref.v', 'out/ref.v.boxes']" \
+  "  - ['out/net.v', 'out/ref.v.boxes']" "verilog_design1_top: $(1)" "verilog_design2_top: $(1)" \
+  "liberty_files: [$(subst $(EQ_SPACE),$(EQ_COMMA) ,$(strip $(EQ_LIBS)))]" "mode: replace" \
+  "golden_x: free" "coarse_cells: true" "clock: [clk_i]" "hints: [out/st]" \
+  "report_json: out/report.json" "budget_wall_s: $(7)" "threads: $(EQ_THREADS)" > $(5)/job.yaml
+EQ_PROVE = rm -rf $(5)/out && $(EQ_SYNTH) && $(EQ_REF) && $(EQ_JOB) && cd $(5) && \
+  eqcheck --config job.yaml > check.log 2>&1; rc=$$?; grep -h 'FLOW-040' $(5)/synth.log; \
+  sed -n 's/.*Verdict: \([A-Z-]*\).*/equivalence: \1/p' $(5)/check.log; exit $$rc
