@@ -78,3 +78,21 @@ synth-all: check-tools
 	done
 	@$(MAKE) --no-print-directory synth >/dev/null 2>&1 || { echo "bg_top: synthesis failed"; exit 1; }
 	@grep -h 'FLOW-040' build/synth/$(BUILD)/bg_top/synth.log | sed 's/^Note: \[FLOW-040\]/bg_top:/' || { echo "bg_top: no timing line"; exit 1; }
+
+# Each unit's netlist proved equal to its RTL at the slow corner, one unit after the other:
+#   make equiv-synth [EQUIV_UNITS="fe tbase"] [EQUIV_BUDGET=600]
+EQUIV_UNITS ?= $(UNITS)
+EQUIV_BUDGET ?= 600
+EQUIV_DIR := $(CURDIR)/build/equiv/$(BUILD)
+
+define EQUIV_UNIT
+	@echo "bg_$(1):"
+	@mkdir -p $(EQUIV_DIR)/bg_$(1)
+	@$(PYTHON) syn/flatten.py --synthesis rtl/$(1).f $(DEFINES) > $(EQUIV_DIR)/bg_$(1)/files.f
+	@$(call EQ_PROVE,bg_$(1),$(EQUIV_DIR)/bg_$(1)/files.f,$(EQUIV_DIR)/bg_$(1)/files.f,$(CURDIR)/syn/bg_unit.sdc,$(EQUIV_DIR)/bg_$(1),$(shell $(PYTHON) syn/flatten.py --macros rtl/$(1).f),$(EQUIV_BUDGET))
+
+endef
+
+.PHONY: equiv-synth
+equiv-synth: check-tools
+	$(foreach u,$(EQUIV_UNITS),$(call EQUIV_UNIT,$(u)))

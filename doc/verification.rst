@@ -431,8 +431,9 @@ by Verilator, unit tests on the simulator), 75 minutes in all. It closed with
      - 109 passed, 2 failed; the failures are the reduced twins of
        ``top_acq_handoff_refused`` and ``top_acq_handoff_commit`` (listed)
    * - mutants
-     - 42 rows: 36 killed, M08 and M32 proved equivalent, M14 and M24 waived,
-       M36 and M42 survive (listed)
+     - 42 rows: 36 killed in the full run. M08, M14, M32, M36 and M42 survive
+       and are proved equivalent on the netlist of the mutated module, M24 on
+       its RTL (each row run alone, 4 s to 145 s per proof)
    * - ``target_toa_bias``
      - pass: worst bias 2.92 ns over the 40 combinations
    * - ``target_toa_rms``

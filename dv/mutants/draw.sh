@@ -40,7 +40,7 @@ pick() {
       if [[ -n "$old" && "$text" == *"$old"* ]]; then
         [[ "$old" == " < " && "$text" == *"<="* ]] && continue
         id=$(printf 'M%02d' "$(wc -l <"$table")")
-        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" >>"$table"
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" >>"$table"
         row=$((row + 1))
         break
       fi
@@ -48,6 +48,6 @@ pick() {
   done || true
 }
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\tproof\n' >"$table"
 pick control "$ncontrol"
 pick data "$ndata"

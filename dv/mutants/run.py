@@ -3,15 +3,20 @@
 
 Only units listed in units.txt (those whose own tests pass) are run. A mutant is killed when its
 test reports FAIL, which includes the testbench's cycle watchdog. A build error, a missing PASS/FAIL
-line or a wall-clock time-out is no kill and counts as a failure of this check.
+line or a wall-clock time-out is no kill and counts as a failure of this check. A mutant that survives
+passes only where the table's proof column names an equivalence proof and that proof ends in a pass
+(team: the mutated module's netlist against the module as written, by the equivalence checker of
+tools/tools.mk; eqy: the committed RTL job in proved/), or where waived.txt gives a reason.
 """
 
 import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -76,21 +81,66 @@ def run(row, args):
 
 
 def prove(row, args):
-    """Run the committed equivalence proof of a surviving mutant, if there is one."""
+    """Run the equivalence proof that the table names for a surviving mutant: None where it names none."""
+    how = row.get("proof", "")
+    if how == "team":
+        return prove_netlist(row, args)
+    if how == "eqy":
+        return prove_rtl(row, args)
+    return None
+
+
+def prove_netlist(row, args):
+    # The mutated module is synthesized on its own and its netlist is proved against the module as
+    # written. The commands come from the tool include, through a small makefile in the work folder.
+    work = (ROOT / "build" / "mutants" / row["id"]).resolve()
+    proof = work / "proof"
+    shutil.rmtree(proof, ignore_errors=True)
+    proof.mkdir(parents=True)
+    unit_list = f"rtl/{row['unit']}.f"
+    files = subprocess.run([sys.executable, "syn/flatten.py", "--synthesis", unit_list], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    macros = subprocess.run([sys.executable, "syn/flatten.py", "--macros", unit_list], cwd=ROOT,
+                            capture_output=True, text=True, check=True).stdout.split()
+    (proof / "gold.f").write_text("".join(f"{ROOT / f}\n" for f in files))
+    (proof / "gate.f").write_text("".join(f"{work / f}\n" for f in files))
+    top = Path(row["file"]).stem
+    call = ",".join([top, str(proof / "gold.f"), str(proof / "gate.f"), str(ROOT / "syn" / "bg_unit.sdc"),
+                     str(proof), " ".join(macros), str(args.budget)])
+    (proof / "prove.mk").write_text(f"include {ROOT}/tools/tools.mk\n\nprove:\n\t$(call EQ_PROVE,{call})\n")
+    start = time.time()
+    with subprocess.Popen(["make", "-s", "--no-print-directory", "-f", str(proof / "prove.mk"), "prove"],
+                          cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          start_new_session=True) as proc:
+        try:
+            out, _ = proc.communicate(timeout=args.budget + 600)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.communicate()
+            return False, "netlist proof: wall-clock time-out"
+    (proof / "prove.log").write_text(out)
+    lines = out.strip().splitlines()
+    seen = lines[-1] if lines else "no output"
+    return proc.returncode == 0, f"netlist proof: {seen}, exit {proc.returncode}, {time.time() - start:.0f} s"
+
+
+def prove_rtl(row, args):
     job = HERE / "proved" / f"{row['id']}.eqy"
     if not job.exists():
-        return None
+        return False, f"no RTL proof job {job.name}"
     work = ROOT / "build" / "mutants" / row["id"]
     text = job.read_text().format(root=ROOT, pkg=ROOT / "rtl" / "bg_pkg.sv", gold=ROOT / row["file"],
                                   gate=work / row["file"])
     (work / "proof").mkdir(exist_ok=True)
     (work / "proof" / "job.eqy").write_text(text)
+    start = time.time()
     try:
         proc = subprocess.run(["eqy", "-f", "job.eqy"], cwd=work / "proof", capture_output=True,
                               text=True, timeout=args.timeout)
     except (subprocess.TimeoutExpired, FileNotFoundError):
-        return False
-    return proc.returncode == 0 and "DONE (PASS" in proc.stdout
+        return False, "RTL proof (eqy): time-out or missing tool"
+    ok = proc.returncode == 0 and "DONE (PASS" in proc.stdout
+    return ok, f"RTL proof (eqy): {'pass' if ok else 'failed or undecided'}, {time.time() - start:.0f} s"
 
 
 def main():
@@ -99,20 +149,24 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--unit", action="append", help="run only these units' rows")
+    parser.add_argument("--only", action="append", help="run only these rows, e.g. M36")
+    parser.add_argument("--budget", type=int, default=300, help="wall-clock budget of a netlist proof in s")
     args = parser.parse_args()
     units_file = HERE / "units.txt"
     units = set(units_file.read_text().split()) if units_file.exists() else set()
-    todo = [r for r in rows() if r["unit"] in units and (not args.unit or r["unit"] in args.unit)]
+    todo = [r for r in rows() if r["unit"] in units and (not args.unit or r["unit"] in args.unit)
+            and (not args.only or r["id"] in args.only)]
     skip = waived()
     known = known_failures()
     passed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, why in pool.map(lambda r: run(r, args), todo):
-            proved = prove(row, args) if verdict == "survived" else None
-            ok = verdict == "killed" or proved is True or (verdict == "survived" and row["id"] in skip)
-            note = f"waived: {skip[row['id']]}" if verdict == "survived" and row["id"] in skip else why
-            if proved is not None:
-                note = "proved equivalent" if proved else "equivalence proof failed or undecided"
+            proof = prove(row, args) if verdict == "survived" else None
+            is_waived = verdict == "survived" and proof is None and row["id"] in skip
+            ok = verdict == "killed" or (proof is not None and proof[0]) or is_waived
+            note = f"waived: {skip[row['id']]}" if is_waived else why
+            if proof is not None:
+                note = ("proved equivalent; " if proof[0] else "not proved; ") + proof[1]
             is_known = not ok and f"mutant-{row['id']}" in known
             tag = "PASS" if ok else ("KNOWN" if is_known else "FAIL")
             print(f"{tag} mutant-{row['id']} {row['unit']} {verdict} {note}".rstrip(), flush=True)

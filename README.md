@@ -146,10 +146,13 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
   correlation peak. A per-slot cancel limit blanks instead where that would
   exceed the slot's own pulse.
-- Mutants M36 and M42 survive: each reads or writes one element past the end
-  of a vector, which no simulation can see, and their equivalence jobs did not
-  finish on the modules' multipliers. M14 and M24 are waived as equivalent by
-  reasoning, not by a tool.
+- Six mutants survive their tests and pass as proved equivalent. M08, M14,
+  M32, M36 and M42 are proved on the synthesized netlist of the mutated
+  module. For M24 the netlist proof gives no answer, so it is proved on the
+  RTL by the open equivalence tool instead (see tools/). Under Verilator, M08
+  and M32 are reported killed, because Verilator treats an index past the end
+  of a vector differently from the netlist. The figures of `make mutants` are
+  those of the team simulator.
 - `make coverage` is not part of CI. It builds its own harness and runs 20
   top-level tests (about 15 minutes on 8 cores, estimated), and it fails today
   because the plan's cover points `reset.during_ring_burst`,
