@@ -277,6 +277,7 @@ BG_TEST(top_acq_handoff_refused, 400000000) {
   h1.addr = h2.addr = kHandoff;
   h1.data = handoff_word(t.pass, 0, 4);
   h2.data = handoff_word(t.pass, 0, 6);
+  write_template(env, 6, slot_template(c.track_pt));
   write_slot(env, [&]() { SlotCfg x = c; x.slot = 6; return x; }(), false);
   env.post(h1);
   env.post(h2);

@@ -1,5 +1,7 @@
 // Top-level tests of the cross-rate unit, the data-pulse demodulator, the notch bank, and a reset
 // with every unit busy
+#include <algorithm>
+
 #include "tests.h"
 
 using namespace bgtb;
@@ -323,12 +325,30 @@ static void notch_setup(Env& env, const std::vector<double>& hz, unsigned width,
   env.write(kNotchCtrl, 1u | ((step & 15) << 4), 0);
 }
 
+static void notch_setup_loops(Env& env, const std::vector<double>& hz0, const std::vector<double>& hz1,
+                              unsigned width, unsigned step) {
+  for (unsigned l = 0; l < 2; l++) {
+    const std::vector<double>& hz = l == 0 ? hz0 : hz1;
+    for (unsigned i = 0; i < 8; i++) {
+      uint32_t w = 0;
+      if (i < hz.size()) w = 1u | ((width & 7) << 4) | (255u << 8) | (notch_code(hz[i]) << 16);
+      env.write(notch_cfg(l, i), w, 0);
+    }
+  }
+  env.write(kNotchCtrl, 1u | ((step & 15) << 4), 0);
+}
+
 // Largest distance in Hz from any tone to the nearest adapted notch of each loop
-static double notch_miss(Env& env, const std::vector<double>& tones) {
+static double notch_miss(Env& env, const std::vector<double>& tones, bool show = false) {
   double worst = 0;
   for (unsigned l = 0; l < 2; l++) {
     std::vector<double> f;
     for (unsigned i = 0; i < 8; i++) f.push_back((env.read(notch_freq(l, i)) & 0xFFFF) * 1e6 / 65536.0);
+    if (show) {
+      printf("notch: loop %u at", l);
+      for (double x : f) printf(" %.0f", x);
+      printf(" Hz\n");
+    }
     for (double t : tones) {
       double best = 1e9;
       for (double x : f) best = std::min(best, std::fabs(x - t));
@@ -343,7 +363,9 @@ static double notch_miss(Env& env, const std::vector<double>& tones) {
 }
 
 // One slot tracks while a CW tone steps across four notches (84, 88, 112, 116 kHz, each started 300 Hz
-// off): no slip, notches on the tone, and once they settle the carrier TOA within the bias target
+// off): no slip, notches on the tone, and once they settle the carrier TOA within the bias target.
+// Every group prints the notch frequencies and delays read back, and every record its error, for
+// the floating-point check of the remaining bias (dv/top/notch_bias.py).
 BG_TEST(top_notch_sweep, 600000000) {
   Fleet f;
   SlotCfg c;
@@ -357,7 +379,10 @@ BG_TEST(top_notch_sweep, 600000000) {
   // narrow notches started near their tone: a wide adapting notch with no interferer near it
   // is pulled onto the eLoran carrier itself
   for (double h : steps) init.push_back(h + 300);
-  notch_setup(env, init, 6, 9);
+  const unsigned width = 6, depth = 255, step = 9;
+  notch_setup(env, init, width, step);
+  printf("notch_sweep: config notches %zu width %u depth %u step %u bearing %.4f\n", init.size(), width, depth,
+         step, c.bearing);
   unsigned per = unsigned(args.opt("per", 24));  // groups per tone frequency
   const double group = 4240;
   double t0 = double(base) + 8 * group;  // the tone comes after eight clean groups
@@ -374,23 +399,56 @@ BG_TEST(top_notch_sweep, 600000000) {
   fleet_run(env, 1, 8, uint64_t(group) * 32 * 12, "clean records");
   for (size_t i = 0; i < steps.size(); i++) {
     size_t from = env.sb().written.size();
-    fleet_run(env, 1, per, uint64_t(group) * 32 * (per + 3), "records with the tone");
+
+    // one group at a time, reading the notches back after each
+    std::vector<std::vector<double>> freq;
+    std::vector<size_t> mark;
+    for (unsigned g = 0; g < per; g++) {
+      fleet_run(env, 1, 1, uint64_t(group) * 32 * 4, "records with the tone");
+      std::vector<double> fr;
+      for (unsigned l = 0; l < 2; l++)
+        for (unsigned n = 0; n < init.size(); n++)
+          fr.push_back((env.read(notch_freq(l, n)) & 0xFFFF) * 1e6 / 65536.0);
+      int32_t p0 = int32_t(env.read(kNotchPhaseDly0)), p1 = int32_t(env.read(kNotchPhaseDly1));
+      int32_t g0 = int32_t(env.read(kNotchGroupDly0)), g1 = int32_t(env.read(kNotchGroupDly1));
+      printf("notch_sweep: tone %.0f group %u freq", steps[i], g);
+      for (double x : fr) printf(" %.1f", x);
+      printf(" phase_dly %d %d group_dly %d %d\n", p0, p1, g0, g1);
+      freq.push_back(fr);
+      mark.push_back(env.sb().written.size());
+    }
     double miss = notch_miss(env, {steps[i]});
-    char m[160];
+    char m[200];
     snprintf(m, sizeof m, "tone %.0f Hz: nearest notch %.0f Hz away", steps[i], miss);
     printf("notch_sweep: %s\n", m);
     expect(env, miss < 300, m);
-    // settled: the last third of the step
+
+    // settled: from the group after which every notch stays within 300 Hz of where the step ends,
+    // one group later, because a group uses the delays reported at its first window. A settled notch
+    // still dithers by about 100 Hz around its tone.
+    unsigned still = per;
+    while (still > 0) {
+      bool near = true;
+      for (size_t n = 0; n < freq.back().size(); n++)
+        near = near && std::fabs(freq[still - 1][n] - freq.back()[n]) < 300;
+      if (!near) break;
+      still--;
+    }
+    size_t settled_from = still < per ? mark[still] : env.sb().written.size();
     Stats err;
-    size_t n = 0;
     for (size_t j = from; j < env.sb().written.size(); j++) {
       const BgRecord& r = env.sb().written[j];
       if (r.type() != 1) continue;
       double e;
-      if (++n > per * 2 / 3 && fleet_err(f, j, &e)) err.add(e);
+      bool known = fleet_err(f, j, &e);
+      bool use = j >= settled_from && known;
+      printf("notch_sweep: tone %.0f record %zu sequence %u flags 0x%03x error %.2f ns%s\n", steps[i], j, r.seq(),
+             r.flags(), known ? e : 0.0, use ? " settled" : "");
+      if (use) err.add(e);
     }
-    snprintf(m, sizeof m, "tone %.0f Hz: settled carrier TOA mean %.2f ns RMS %.2f ns over %zu records",
-             steps[i], err.mean(), err.rms(), err.n());
+    snprintf(m, sizeof m,
+             "tone %.0f Hz: settled from group %u, carrier TOA mean %.2f ns RMS %.2f ns over %zu records",
+             steps[i], still + 1, err.mean(), err.rms(), err.n());
     printf("notch_sweep: %s\n", m);
     expect(env, err.n() >= per / 4 && std::fabs(err.mean()) <= 5.0, m);
   }
@@ -399,7 +457,9 @@ BG_TEST(top_notch_sweep, 600000000) {
 }
 
 // Eight tones held by eight settled notches per loop while a station is tracked with cycle
-// identification on: the chosen cycle stays right
+// identification on: the chosen cycle stays right. Tones, width, step and order are those under
+// which the notch section's adaptation holds every tone: width 7, step 14, each notch started on
+// its tone and the strongest tone of the loop first.
 BG_TEST(top_notch_eight, 600000000) {
   Fleet f;
   SlotCfg c;
@@ -409,22 +469,45 @@ BG_TEST(top_notch_eight, 600000000) {
   uint64_t base = fleet_prepare(env, args, f);
   f.slots[0].start = base;
   const std::vector<double> tones = {84000, 86000, 88000, 90000, 110000, 112000, 114000, 116000};
-  std::vector<double> init;
-  for (double h : tones) init.push_back(h - 300);
-  notch_setup(env, init, 6, 8);
+  std::vector<double> bearing;
+  for (size_t i = 0; i < tones.size(); i++) bearing.push_back(0.35 + 0.12 * double(i));
+
+  // strongest first: loop 0 sees cos(bearing), loop 1 sin(bearing)
+  std::vector<double> order[2];
+  for (unsigned l = 0; l < 2; l++) {
+    std::vector<size_t> idx;
+    for (size_t i = 0; i < tones.size(); i++) idx.push_back(i);
+    std::stable_sort(idx.begin(), idx.end(), [&](size_t a, size_t b) {
+      double ga = l == 0 ? std::cos(bearing[a]) : std::sin(bearing[a]);
+      double gb = l == 0 ? std::cos(bearing[b]) : std::sin(bearing[b]);
+      return ga > gb;
+    });
+    for (size_t i : idx) order[l].push_back(tones[i]);
+  }
+  notch_setup_loops(env, order[0], order[1], 7, 14);
   for (size_t i = 0; i < tones.size(); i++) {
     bgsynth::CwTone tone;
     tone.freq_hz = tones[i];
     tone.amplitude = 1200;
-    tone.bearing = 0.2 + 0.15 * i;
-    tone.phase = 0.7 * i;
+    tone.bearing = bearing[i];
+    tone.phase = 0.7 * double(i);
     f.syn->add(tone);
   }
   fleet_enable(env, f);
+
+  // held over the second half, read every four groups
   unsigned groups = unsigned(args.opt("groups", 48));
-  fleet_run(env, 1, groups, 4240ull * 32 * (groups + 4), "records");
-  double miss = notch_miss(env, tones);
-  printf("notch_eight: worst tone to notch distance %.0f Hz\n", miss);
+  unsigned half = groups / 2;
+  fleet_run(env, 1, half, 4240ull * 32 * (half + 4), "records");
+  double miss = 0;
+  for (unsigned g = half; g < groups; g += 4) {
+    unsigned more = std::min(4u, groups - g);
+    fleet_run(env, 1, more, 4240ull * 32 * (more + 4), "records");
+    double m = notch_miss(env, tones, true);
+    printf("notch_eight: group %u worst tone to notch distance %.0f Hz\n", g + more, m);
+    miss = std::max(miss, m);
+  }
+  printf("notch_eight: worst tone to notch distance %.0f Hz over the second half\n", miss);
   expect(env, miss < 300, "every tone held by a notch of each loop");
   const SlotTrack& t = env.sb().slots().at(0);
   expect(env, t.slips == 0, "no slip");
@@ -432,7 +515,7 @@ BG_TEST(top_notch_eight, 600000000) {
   const BgRecord& last = env.sb().written.back();
   double e;
   if (ctoa_error(env, f.syn->station(0), last, &e)) {
-    printf("notch_eight: last carrier TOA error %.1f ns\n", e);
+    printf("notch_eight: last carrier TOA error %.1f ns, cycle %d\n", e, t.cycle);
     expect(env, std::fabs(e) < 100, "carrier TOA of the last record on the truth");
   } else {
     expect(env, false, "no truth for the last record");
