@@ -1,9 +1,11 @@
 # burgundy-eloran build: lint, test, elab on the default and the reduced build
 #   make lint|test|elab [BUILD=default|reduced] [SIM=team|verilator] [HARNESS=verilator|team]
+#   make test BUILDS="default reduced" runs both builds under one schedule
 
 include tools/tools.mk
 
 BUILD ?= default
+BUILDS ?= $(BUILD)
 SIM ?= $(SIM_DEFAULT)
 TOP ?= bg_top
 TOP_LIST := rtl/top.f
@@ -38,7 +40,7 @@ HARNESS_ENV = $(if $(filter team,$(HARNESS)),BG_VERILATE='$(SIM_VERILATE)' BG_TB
 
 test: check-tools
 	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' $(HARNESS_ENV) \
-	  $(PYTHON) dv/run_tests.py --sim $(SIM) --build $(BUILD) --jobs $(JOBS)
+	  $(PYTHON) dv/run_tests.py --sim $(SIM) $(foreach b,$(BUILDS),--build $(b)) --jobs $(JOBS)
 
 # Synthesis tool's lint: no latch, loop, undriven or multiply driven net
 elab: check-tools

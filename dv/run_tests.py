@@ -8,12 +8,12 @@ import re
 import shlex
 import subprocess
 import sys
-import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 SUITES = ["lib", "tbase", "fe", "notch", "corr", "sched", "xrate", "acq", "track", "ppm", "ecd", "host", "model", "formal", "top"]
+BUILDS = ["default", "reduced"]
 VERILATOR_BUILD = (
     "verilator --binary -j 2 --assert --timing --x-initial unique --x-assign unique "
     "-Wno-fatal -Wno-lint -Wno-style {defines} -f {flist} --top-module {top} -Mdir {dir} -o sim"
@@ -33,11 +33,31 @@ class Test:
     def after(self):
         return [n for n in self.opts.get("after", "").split(",") if n]
 
+    def needs(self):
+        """Tests to wait for when they are part of the run, such as the harness build"""
+        return [n for n in self.opts.get("needs", "").split(",") if n]
+
     def builds(self):
-        return self.opts.get("builds", "default,reduced").split(",")
+        return self.opts.get("builds", ",".join(BUILDS)).split(",")
+
+    def slots(self):
+        """Job slots the test holds while it runs, for a step that compiles in parallel"""
+        return int(self.opts.get("slots", 1))
 
 
-def load(suites, only):
+class Run:
+    """One test in one build"""
+
+    def __init__(self, test, build, order):
+        self.test = test
+        self.build = build
+        self.order = order
+        self.deps = []
+        self.users = []
+        self.rank = 0
+
+
+def load(suites, only=None):
     tests = []
     for suite in suites:
         listing = ROOT / "dv" / suite / "tests.txt"
@@ -76,28 +96,34 @@ def sh(cmd, log, timeout):
     with open(log, "a") as out:
         out.write(f"$ {cmd}\n")
         out.flush()
-        proc = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                              timeout=timeout)
-    return proc.returncode
+        # a new session, so that a time-out ends the whole process group and no child keeps a core
+        proc = subprocess.Popen(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            raise
 
 
-def run_one(test, args):
-    build = ROOT / "build" / "test" / args.build / test.name
+def run_one(test, build_name, args):
+    build = ROOT / "build" / "test" / build_name / test.name
     build.mkdir(parents=True, exist_ok=True)
     log = build / "log.txt"
     log.write_text("")
-    defines = "+define+BG_BUILD_REDUCED" if args.build == "reduced" else ""
+    defines = "+define+BG_BUILD_REDUCED" if build_name == "reduced" else ""
     seed = test.opts.get("seed", "1")
     timeout = int(test.opts.get("timeout", args.timeout))
     start = time.time()
     try:
         if "pre" in test.opts:
             if sh(test.opts["pre"], log, timeout) != 0:
-                return test, False, "pre step failed", time.time() - start
+                return False, "pre step failed", time.time() - start
         if test.kind == "cpp":
             srcs = " ".join(test.args)
             if sh(f"g++ -O2 -std=c++17 -Idv/model -Idv/synth -Idv/top -o {build}/bin {srcs}", log, timeout):
-                return test, False, "build failed", time.time() - start
+                return False, "build failed", time.time() - start
             rc = sh(f"{build}/bin", log, timeout)
         elif test.kind == "script":
             rc = sh(" ".join(test.args), log, timeout)
@@ -106,76 +132,131 @@ def run_one(test, args):
             if args.sim == "verilator":
                 cmd = VERILATOR_BUILD.format(defines=defines, flist=flist, top=top, dir=build)
                 if sh(cmd, log, timeout):
-                    return test, False, "build failed", time.time() - start
+                    return False, "build failed", time.time() - start
                 rc = sh(VERILATOR_RUN.format(dir=build, seed=seed), log, timeout)
             else:
                 template = os.environ.get("SIM_RUN_TEMPLATE")
                 if not template:
-                    return test, False, "no simulator command given", time.time() - start
+                    return False, "no simulator command given", time.time() - start
                 cmd = template.format(flist=f"{flist} {defines}", top=top, dir=build, seed=seed)
                 rc = sh(cmd, log, timeout)
     except subprocess.TimeoutExpired:
-        return test, False, f"time-out after {timeout} s", time.time() - start
+        return False, f"time-out after {timeout} s", time.time() - start
     text = log.read_text(errors="replace")
     passed = rc == 0 and re.search(rf"^PASS {re.escape(test.name)}\b", text, re.M) is not None
     failed_line = re.search(rf"^FAIL {re.escape(test.name)}.*$", text, re.M)
     if passed and not failed_line:
-        return test, True, "", time.time() - start
+        return True, "", time.time() - start
     why = failed_line.group(0) if failed_line else f"exit {rc}, no PASS line"
-    return test, False, why, time.time() - start
+    return False, why, time.time() - start
+
+
+def plan(tests, only, builds, timeout):
+    """One run per test and build, linked by after= and needs=; each ranked by its longest chain of
+    time-outs."""
+    names = {t.name for t in tests}
+    runs = []
+    by_key = {}
+    for build in builds:
+        for test in tests:
+            if only and not re.search(only, test.name):
+                continue
+            if build in test.builds():
+                run = Run(test, build, len(runs))
+                runs.append(run)
+                by_key[(build, test.name)] = run
+    for run in runs:
+        for dep in run.test.after():
+            if (run.build, dep) not in by_key:
+                raise SystemExit(f"{run.test.name}: after={dep} is not a test of this run")
+            run.deps.append(by_key[(run.build, dep)])
+            by_key[(run.build, dep)].users.append(run)
+        for dep in run.test.needs():
+            if dep not in names:
+                raise SystemExit(f"{run.test.name}: needs={dep} is not a registered test")
+            if (run.build, dep) in by_key:
+                run.deps.append(by_key[(run.build, dep)])
+                by_key[(run.build, dep)].users.append(run)
+
+    # A test's time-out stands for its length. The rank is the longest chain of time-outs from a
+    # run to the end, so a step that many long runs wait for (a harness build) starts first.
+    state = {}
+
+    def rank(run):
+        if state.get(run.order) == "open":
+            raise SystemExit(f"{run.test.name}: after= and needs= form a cycle")
+        if run.order not in state:
+            state[run.order] = "open"
+            own = int(run.test.opts.get("timeout", timeout))
+            run.rank = own + max((rank(u) for u in run.users), default=0)
+            state[run.order] = "done"
+        return run.rank
+
+    for run in runs:
+        rank(run)
+    return runs
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", choices=["verilator", "team"], default="verilator")
-    parser.add_argument("--build", choices=["default", "reduced"], default="default")
+    parser.add_argument("--build", choices=BUILDS, action="append",
+                        help="build to test; given twice, both builds share one schedule")
     parser.add_argument("--suite", action="append")
     parser.add_argument("--only")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
     args = parser.parse_args()
+    builds = list(dict.fromkeys(args.build or ["default"]))
 
-    tests = [t for t in load(args.suite or SUITES, args.only) if args.build in t.builds()]
+    tests = load(args.suite or SUITES)
+    runs = plan(tests, args.only, builds, args.timeout)
     known = known_failures()
 
-    # Long runs start first. A test with after=a,b (a combining step over split runs) starts once
-    # those have finished, pass or fail, and reads their results itself.
-    names = {t.name for t in tests}
-    done = {t.name: threading.Event() for t in tests}
-    for t in tests:
-        for dep in t.after():
-            if dep not in names:
-                raise SystemExit(f"{t.name}: after={dep} is not a test of this run")
-            if any(d.name == dep and d.after() for d in tests):
-                raise SystemExit(f"{t.name}: after={dep} is itself a combining step")
-    ordered = sorted([t for t in tests if not t.after()], key=lambda t: -int(t.opts.get("timeout", args.timeout)))
-    ordered += [t for t in tests if t.after()]
-
-    def run_in_order(test):
-        for dep in test.after():
-            done[dep].wait()
-        try:
-            return run_one(test, args)
-        finally:
-            done[test.name].set()
-
+    # Highest rank first. A test with after=a,b (a combining step over split runs) starts once
+    # those have finished, pass or fail, and reads their results itself; needs= waits the same way
+    # but only for tests that are part of this run. The two builds of one test never run at the
+    # same time, because some unit tests write their reference files to fixed places.
+    waiting = sorted(runs, key=lambda r: (-r.rank, r.order))
+    finished = set()
+    busy_names = set()
+    free = args.jobs
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_in_order, t) for t in ordered]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, why, secs = future.result()
-            tag = "PASS" if ok else ("KNOWN" if test.name in known else "FAIL")
-            print(f"{tag} {test.suite}/{test.name} ({secs:.0f} s) {why}".rstrip(), flush=True)
-            results.append((test, ok))
+        active = {}
+        while waiting or active:
+            for run in list(waiting):
+                need = min(run.test.slots(), args.jobs)
+                if need > free:
+                    continue
+                if run.test.name in busy_names or any(d.order not in finished for d in run.deps):
+                    continue
+                waiting.remove(run)
+                busy_names.add(run.test.name)
+                free -= need
+                active[pool.submit(run_one, run.test, run.build, args)] = (run, need)
+            if not active:
+                raise SystemExit("no test can start")
+            done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                run, need = active.pop(future)
+                ok, why, secs = future.result()
+                free += need
+                busy_names.discard(run.test.name)
+                finished.add(run.order)
+                tag = "PASS" if ok else ("KNOWN" if run.test.name in known else "FAIL")
+                where = f"{run.build}, " if len(builds) > 1 else ""
+                print(f"{tag} {run.test.suite}/{run.test.name} ({where}{secs:.0f} s) {why}".rstrip(), flush=True)
+                results.append((run, ok))
 
     passed = sum(ok for _, ok in results)
-    failed = [t.name for t, ok in results if not ok]
+    failed = [r.test.name for r, ok in results if not ok]
     unexpected = [n for n in failed if n not in known]
-    if not tests:
+    if not runs:
         print("no test registered")
         print("0 passed, 1 failed")
         return 1
-    print(f"{args.build} build, {args.sim}: {len(failed) - len(unexpected)} failures are listed known issues")
+    print(f"{' and '.join(builds)} build, {args.sim}: {len(failed) - len(unexpected)} failures are listed known issues")
     print(f"{passed} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 

@@ -1,5 +1,6 @@
 #!/bin/sh
-# Builds the top-level harness: build.sh default|reduced
+# Builds the top-level harness: build.sh default|reduced [NAME]
+#   NAME          prints PASS NAME when the build succeeds, for the test runner
 #   BG_VERILATE   verilating command (default: verilator); the simulator's Verilator-compatible
 #                 mode is set by the tool make include
 #   BG_TB_TAG     name of the build folder flavour (default: verilator)
@@ -10,6 +11,7 @@ set -eu
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 build=${1:-default}
+name=${2:-}
 case $build in
   default) param=0 ;;
   reduced) param=1 ;;
@@ -29,15 +31,18 @@ cov=""
 # one build at a time per folder, so parallel tests share it
 exec 9>"$out/.lock"
 flock 9
-# Verilator's -O3 and -O3 on the generated fast path run the long targets about a fifth faster.
-# X assignments stay randomised (the fast setting measured no quicker), and --threads is left
-# out because CI fills every core with split runs already.
+# The optimisation levels go to make only: flags in -CFLAGS come after them on every compile line
+# and would override them. Link-time optimisation across the model's files and the runtime library
+# measured about 15 % less CPU per run. X assignments stay
+# randomised (the fast setting measured no quicker), and --threads is left out because CI fills
+# every core with split runs already.
 # shellcheck disable=SC2086
-$verilate --cc --exe --build -j 2 -O3 \
+$verilate --cc --exe --build -j 0 -O3 \
   --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style $cov \
   --top-module bg_tb -GBUILD=$param \
-  -CFLAGS "-O2 -std=c++17 -DBG_TB_BUILD=$param -I$root/dv/top -I$root/dv/model -I$root/dv/synth" \
+  -CFLAGS "-std=c++17 -flto=auto -DBG_TB_BUILD=$param -I$root/dv/top -I$root/dv/model -I$root/dv/synth" \
+  -LDFLAGS "-flto=auto" \
   -f "$topf" dv/top/bg_tb.sv \
   $(ls dv/top/tests*.cpp) dv/top/tb_env.cpp dv/synth/bg_synth.cpp $(ls dv/model/*.cpp | grep -v "/test_") \
   -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
@@ -47,3 +52,4 @@ $verilate --cc --exe --build -j 2 -O3 \
   exit 1
 }
 echo "$out/obj/bg_tb_sim"
+[ -z "$name" ] || echo "PASS $name"

@@ -7,9 +7,14 @@ test=$2
 seed=${3:-1}
 [ $# -ge 3 ] && shift 3 || shift $#
 # The accuracy targets take hundreds of millions of cycles, so they always use the Verilator build,
-# which runs them about 17 times faster than the simulator's build
+# which runs them about 17 times faster than the simulator's build. A Verilator harness already
+# chosen is kept, so CI builds one harness per build.
 case $test in
-  target_*) export BG_VERILATE=verilator BG_TB_TAG=verilator ;;
+  target_*)
+    if [ "${BG_VERILATE:-verilator}" != verilator ]; then
+      export BG_VERILATE=verilator BG_TB_TAG=verilator
+    fi
+    ;;
 esac
 bin=$("$root/dv/top/build.sh" "$build")
 cov=""

@@ -153,15 +153,25 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   and M32 are reported killed, because Verilator treats an index past the end
   of a vector differently from the netlist. The figures of `make mutants` are
   those of the team simulator.
-- `make coverage` is not part of CI. It builds its own harness and runs 20
-  top-level tests (about 15 minutes on 8 cores, estimated), and it fails today
-  because the plan's cover points `reset.during_ring_burst`,
-  `adc.latency_max` and `axi.b_in_stall_window` are not reached.
-- `bash .ci/run` took 75 minutes on 8 cores, over the half hour
-  aimed at. The split target runs overlap, but the acquisition target alone
-  is about 100 core-minutes (the simulation runs about three times slower
-  while a pass runs), and the harness is built once per build, 10 to 13
-  minutes each.
+- `make coverage` is not part of CI. It builds its own harness and runs 23
+  top-level tests and the two RAM testbenches (21 minutes with two jobs on a
+  shared 8-core machine, plus the harness build). The plan's cover point
+  `axi.b_in_stall_window` cannot be reached: the ring writer's `bready` is
+  always high, so BVALID is taken in the cycle it rises and is never high
+  inside a stall window. It is listed as unreachable in
+  `dv/top/coverage_exclude.txt` with that reason and reported as not reached.
+- `bash .ci/run` took about 70 minutes on 8 cores at the last full run,
+  over the half hour aimed at. Its top-level tests simulate about 1,200
+  million cycles at 40 to 80 thousand cycles per second on each core, about
+  400 core-minutes, and the acquisition target's ten parts are 312 million of
+  those cycles. Every test runs at about the same speed per cycle, the
+  acquisition parts included. CI now runs both builds under one schedule on
+  every core, starting with the two harness builds (about 4 minutes on a
+  loaded machine) and then the longest runs, and the harness is compiled with
+  link-time optimisation, which took 10 to 17 % less CPU per run. A full run
+  has not been timed since. Replaying the last run's test times through the
+  new schedule gives about 50 minutes, so half an hour needs fewer simulated
+  cycles or a faster model.
 - After each reset with every unit busy (`top_reset_all_busy`), slot 15's
   records differ from the model; the model warns that those groups' first
   windows come close to a notch report change, where it cannot tell which
