@@ -219,6 +219,7 @@ BgHandoffAnswer BgAcq::handoff(uint16_t pass, unsigned peak, uint32_t lead, uint
   const unsigned __int128 target = (unsigned __int128)(now + lead) << 32;
   unsigned __int128 start = base;
   if (start < target) {
+    a.divide = true;
     const unsigned __int128 k = (target - base + interval - 1) / interval;
     start = base + k * interval;
   }

@@ -19,6 +19,7 @@ struct BgEcd::State {
   bool notch_en = false;
   // per-slot filter state
   bool init[32] = {};
+  bool snr_valid[32] = {};
   int64_t f[32] = {};
   unsigned n[32] = {};
   int cyc[32] = {};
@@ -30,6 +31,7 @@ BgEcd::~BgEcd() { delete st_; }
 void BgEcd::reset() {
   for (int s = 0; s < 32; s++) {
     st_->init[s] = false;
+    st_->snr_valid[s] = false;
     st_->time_step[s] = false;
   }
 }
@@ -118,7 +120,18 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   BgDivResult q = bg_div(babs, a > 0 ? uint64_t(a) : 0, 52, 51, 16, 18);
   const int64_t t2 = b >= 0 ? int64_t(q.quo) : -int64_t(q.quo);
   const int64_t tau12 = shift * 16384 + t2;
-  bool counts = !h.coast && a > 0 && !q.overflow && !q.div_zero && (!sgate || int64_t(h.snr) >= smin * 128);
+  // slot initialisation, and the SNR estimate's fill bit with this group included
+  if (h.start || !st.init[s]) {
+    st.init[s] = true;
+    st.f[s] = 0;
+    st.n[s] = 0;
+    st.cyc[s] = 0;
+    st.snr_valid[s] = false;
+  }
+  const bool snr_valid = st.snr_valid[s] || (!h.coast && h.measured >= 2);
+  st.snr_valid[s] = snr_valid;
+  bool counts = !h.coast && a > 0 && !q.overflow && !q.div_zero &&
+                (!sgate || (snr_valid && int64_t(h.snr) >= smin * 128));
   if (counts) {
     uint64_t hi = uint64_t(a >> 64), lo = uint64_t(a);
     int lg = hi ? 64 + (63 - __builtin_clzll(hi)) : (63 - __builtin_clzll(lo));
@@ -139,12 +152,6 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   const int64_t m = clamp(rnd((__int128)125 * xe, 11), -(1 << 17), (1 << 17) - 1);
 
   // filter
-  if (h.start || !st.init[s]) {
-    st.init[s] = true;
-    st.f[s] = 0;
-    st.n[s] = 0;
-    st.cyc[s] = 0;
-  }
   const unsigned kp = kf > 8 ? 8 : kf;
   int64_t f1 = st.f[s];
   unsigned n1 = st.n[s];

@@ -100,7 +100,7 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     case 0x50C: *data = uint32_t(acq.table().origin); return kOkay;
     case 0x510: *data = uint32_t(acq.table().origin >> 32); return kOkay;
     case 0x520: return kOkay;
-    case 0x528: *data = handoff_status; return kOkay;
+    case 0x528: *data = handoff_status | (ho.active ? 1u : 0u); return kOkay;
     case 0x524: *data = handoff_lead & 0xFFFFFF; return kOkay;
 
     // notch
@@ -118,7 +118,7 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     case 0x1800: {
       uint32_t p = 0;
       for (unsigned s = 0; s < cfg.num_slots; s++)
-        if (slot[s].pending) p |= 1u << s;
+        if (slot[s].pending || pend_exact_now(s)) p |= 1u << s;
       *data = p;
       return kOkay;
     }
@@ -290,7 +290,7 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
 
     case 0x1800: {
       for (unsigned s = 0; s < cfg.num_slots; s++)
-        if ((data >> s) & 1) slot[s].pending = true;
+        if (((data >> s) & 1) && !pend_exact_now(s)) slot[s].pending = true;
       return kOkay;
     }
     case 0x1804: return kOkay;

@@ -59,15 +59,19 @@ void BgModel::Impl::reset() {
   acq_newest = 0;
   acq_any_beat = false;
   handoff_status = 0;
-  handoff_sent = false;
-  handoff_done = 0;
+  ho = Handoff();
   acq_aborted = false;
+  acq_launch_cycle = acq_launch_pushed = 0;
+  acq_launch_edge = 0;
+  acq_beats.clear();
+  acq_ctrl_edge = ~0ull;
   shadow_written = 0;
   notch.reset();
   notch_pub = BgNotchDly();
   notch_stat.clear();
   notch_reports.clear();
   notch_ctrl = 0;
+  notch_pushed = false;
   for (auto& l : notch_cfg)
     for (auto& c : l) c = 0;
   ppm_ctrl = 0;
@@ -86,6 +90,7 @@ void BgModel::Impl::reset() {
     sc.adv_recent = false;
     sc.pend_clear_cycle = 0;
     sc.pend_clear_pushed = 0;
+    sc.pend_exact = false;
     sc.int_armed = false;
     sc.p_i = 0;
   }
@@ -109,6 +114,7 @@ void BgModel::Impl::reset() {
   dropped_before = false;
   last_record_cycle = last_record_pushed = 0;
   commit_busy_until = 0;
+  commit_busy_exact = false;
   irq_ambig = cerr_ambig = 0;
   ambig_until = 0;
   old_values.clear();
@@ -135,6 +141,7 @@ BgCycleOut BgModel::cycle(const BgCycleIn& in) {
   Impl& m = *impl_;
   m.cycle_mode = true;
   const uint64_t x = m.tb.cycle_count();
+  if (x > 0) m.handoff_settle(x - 1);
 
   if (x > 0) {
     // pairing in cycle x - 1
@@ -238,20 +245,11 @@ void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted
     v[l] = fe[l].dc_remove(x[l]);
   }
   if (cfg.notch_en) {
-    int16_t y[2];
-    notch.sample(v, notch_ctrl, notch_cfg, y);
-    v[0] = y[0];
-    v[1] = y[1];
-    NotchStat st;
-    for (unsigned l = 0; l < 2; l++)
-      for (unsigned i = 0; i < 8; i++) st.freq[l][i] = notch.freq(l, i) | (notch.limit(l, i) ? 0x10000u : 0u);
-    st.clip = notch.clip(0) | (uint32_t(notch.clip(1)) << 16);
-    notch_stat.push_back(st);
-    if (notch_stat.size() > 4) notch_stat.pop_front();
-    if (notch.reported()) {
-      const BgNotchDly last = notch_reports.empty() ? notch_pub : notch_reports.back().rep;
-      if (notch.report() != last) notch_reports.push_back({notch_now() + notch_units(4096 + 8), notch.report(), last});
-    }
+    notch_in[0] = v[0];
+    notch_in[1] = v[1];
+    notch_run(false);
+    v[0] = notch_out[0];
+    v[1] = notch_out[1];
   }
   notch_advance();
   BgCplx16 o[2], o62[2];
@@ -261,10 +259,15 @@ void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted
     // acquisition beat k = n / 16
     acq_newest = n >> 4;
     acq_any_beat = true;
-    acq_beat_pushed = samples_pushed;
+    const uint64_t edge = cycle_mode && !ticks.empty() ? acq_beat_edge(ticks.back().cycle) : 0;
+    acq_beats.push_back({acq_newest, edge, {o62[0], o62[1]}});
+    if (acq_beats.size() > 4) acq_beats.pop_front();
+    const uint32_t before = acq_status_word();
     if (acq.beat(acq_newest, o62[0], o62[1])) {
+      acq_prelaunch_status = before;
       acq_launch_cycle = now_cycle();
       acq_launch_pushed = samples_pushed;
+      acq_launch_edge = edge + 4;
     }
   }
   if (acq.pass_pending()) {
@@ -498,52 +501,148 @@ uint32_t BgModel::Impl::acq_status_word() const {
   return (acq.busy() ? 1u : 0u) | (acq.done() ? 2u : 0u) | (acq.err_depth() ? 4u : 0u) | (uint32_t(acq.pass()) << 16);
 }
 
-// HANDOFF write: the host's checks, the acquisition unit's answer, then the shadow writes and the
-// commit request (host section, handoff)
+// HANDOFF write: the host's checks and the acquisition unit's answer. In cycle mode the handoff
+// claims its slot up to the edge that sets the pending bit (host section, handoff timing); a
+// sample-level harness sees it end at once.
 int BgModel::Impl::handoff(uint32_t data) {
   const unsigned s = (data >> 24) & 31;
   const uint16_t pass = uint16_t(data);
   const unsigned peak = (data >> 16) & 7;
-  bool host_ok = s < cfg.num_slots && !slot[s].enabled && !slot[s].pending && ((shadow_written >> s) & 1);
-  if (cycle_mode && handoff_sent) {
-    // the previous handoff keeps the engine busy for about 60 cycles (59 measured) plus its writes
-    const uint64_t age = now_cycle() - handoff_cycle;
-    if (age < 64) {
-      // refused while busy: the status shows the refusal, still busy, until the busy handoff ends
-      handoff_done = 0;
-      handoff_busy_value = (uint32_t(s) << 8) | 3u;
-      irq_status |= kIrqHandoffRefused;
-      return kOkay;
-    } else if (age < 100) {
-      warn("HANDOFF written " + std::to_string(age) + " cycles after the previous one: busy or not is open");
-    }
+  const uint64_t p = perf_edge();
+  if (cycle_mode && ho.active) {
+    if (handoff_open(p))
+      warn("HANDOFF performed while the busy handoff may be ending (a commit read of another slot's shadow "
+           "delays it): busy assumed");
+    handoff_status = (uint32_t(s) << 8) | 2u;
+    irq_status |= kIrqHandoffRefused;
+    ho.refused_write = p;
+    return kOkay;
   }
-  handoff_done = 0;
+  const bool host_ok = s < cfg.num_slots && !slot[s].enabled && !slot[s].pending && !pend_exact_now(s) &&
+                       ((shadow_written >> s) & 1);
   if (!host_ok) {
     handoff_status = (uint32_t(s) << 8) | 2u;
     irq_status |= kIrqHandoffRefused;
     return kOkay;
   }
-  const uint64_t now = acq_any_beat ? 16 * acq_newest : 0;
-  BgHandoffAnswer a = acq.handoff(pass, peak, handoff_lead & 0xFFFFFF, now);
-  handoff_sent = true;
-  handoff_cycle = now_cycle();
-  if (!a.ok) {
-    handoff_done = 1;
-    handoff_status = (uint32_t(s) << 8) | (1u << 3) | 2u;
-    irq_status |= kIrqHandoffRefused;
+  // now: the newest beat the unit took before the request handshake one edge after the write
+  uint64_t now = acq_any_beat ? 16 * acq_newest : 0;
+  if (cycle_mode) {
+    now = 0;
+    for (const AcqBeat& b : acq_beats)
+      if (b.edge <= p) now = 16 * b.k;
+    if (!acq_beats.empty() && acq_beats.front().edge > p && acq_beats.size() == 4)
+      warn("HANDOFF: the beats kept do not reach back to the request, start assumed from the oldest");
+  }
+  ho = Handoff();
+  ho.active = true;
+  ho.slot = s;
+  ho.a = acq.handoff(pass, peak, handoff_lead & 0xFFFFFF, now);
+  handoff_status = uint32_t(s) << 8;
+
+  if (!cycle_mode) {
+    handoff_end();
     return kOkay;
   }
-  handoff_done = 2;
+
+  // request handshake one edge after the write, answer 60 edges later with the division, else one
+  ho.perf = p;
+  ho.answer = p + 1 + (ho.a.ok && ho.a.divide ? 60 : 1);
+  ho.end_lo = ho.end_hi = ho.answer + (ho.a.ok ? 8 : 0);
+
+  // The commit engine goes first on the shadow RAM, so a commit of another slot that reads it
+  // between the answer and the end delays the end by up to 16 cycles.
+  if (ho.a.ok && commit_busy_until + 24 >= ho.answer) ho.end_hi = ho.end_lo + 16;
+  return kOkay;
+}
+
+void BgModel::Impl::handoff_settle(uint64_t edge) {
+  if (cycle_mode && ho.active && edge > ho.end_hi) handoff_end();
+}
+
+// The handoff ends: refused by the answer, or its words written and the slot's commit requested
+void BgModel::Impl::handoff_end() {
+  ho.active = false;
+  const unsigned s = ho.slot;
+
+  // a HANDOFF refused at the same edge keeps the status fields
+  const bool write_wins = cycle_mode && ho.refused_write >= ho.end_lo && ho.refused_write <= ho.end_hi;
+  if (cycle_mode && ho.refused_write >= ho.end_lo && ho.refused_write <= ho.end_hi && ho.end_lo != ho.end_hi)
+    warn("HANDOFF refused while the busy handoff may have ended: status fields assumed from the write");
+  if (!ho.a.ok) {
+    if (!write_wins) handoff_status = (uint32_t(s) << 8) | (1u << 3) | 2u;
+    irq_status |= kIrqHandoffRefused;
+    return;
+  }
+  if (!write_wins) handoff_status = (uint32_t(s) << 8) | 4u;
   SlotWords& w = slot[s].shadow;
   w.w[0] |= 1;
-  w.w[1] = uint32_t(a.start_int);
-  w.w[2] = uint32_t(a.start_int >> 32);
-  w.w[3] = a.start_frac;
-  w.w[7] = uint32_t(a.code_a) | (uint32_t(a.code_b) << 16);
-  handoff_status = (uint32_t(s) << 8) | 4u;
+  w.w[1] = uint32_t(ho.a.start_int);
+  w.w[2] = uint32_t(ho.a.start_int >> 32);
+  w.w[3] = ho.a.start_frac;
+  w.w[7] = uint32_t(ho.a.code_a) | (uint32_t(ho.a.code_b) << 16);
   slot[s].pending = true;
-  return kOkay;
+  sched[s].req_cycle = now_cycle();
+  sched[s].req_pushed = samples_pushed;
+
+  // a disabled slot is granted two edges after its pending bit rises, later behind other commits
+  uint64_t n_lo, n_hi;
+  if (cycle_mode) {
+    const uint64_t d = div ? div : 320;
+    const uint64_t grant = ho.end_hi + 2;
+    const uint64_t wait = commit_busy_until > grant ? commit_busy_until - grant : 0;
+    n_lo = last_tick_n(ho.end_lo);
+    n_hi = last_tick_n(grant) + (wait + d - 1) / d;
+  } else {
+    n_lo = samples_pushed ? samples_pushed - 1 : 0;
+    n_hi = n_lo + 1;
+  }
+  take_commit(s, n_lo, n_hi, false, cycle_mode && ho.end_lo == ho.end_hi ? ho.end_lo : ~0ull);
+}
+
+// One sample through the notch bank, or the last one again with a register write that its snapshot
+// takes after the model ran it (notch bank section, flow and timing)
+void BgModel::Impl::notch_run(bool redo) {
+  uint64_t acc = notch_now();
+  bool exact = false;
+  if (redo) {
+    acc = notch_stat.back().acc;
+    exact = notch_stat.back().exact;
+    notch_stat.pop_back();
+    if (notch_pushed) notch_reports.pop_back();
+    notch = notch_before;
+  } else if (cycle_mode && !ticks.empty()) {
+    // accepted three cycles after the tick, or 28 after the previous sample when that is later
+    const uint64_t t = ticks.back().cycle + 3;
+    const uint64_t prev = notch_stat.empty() ? 0 : notch_stat.back().acc + 28;
+    acc = t >= prev ? t : prev;
+    exact = t >= prev && (notch_stat.empty() || notch_stat.back().exact || t >= prev + 64);
+  }
+  notch_before = notch;
+  int16_t y[2];
+  notch.sample(notch_in, notch_ctrl, notch_cfg, y);
+  if (redo && (y[0] != notch_out[0] || y[1] != notch_out[1]))
+    error("notch bank: a late snapshot changed the filtered sample");
+  notch_out[0] = y[0];
+  notch_out[1] = y[1];
+
+  NotchStat st;
+  for (unsigned l = 0; l < 2; l++)
+    for (unsigned i = 0; i < 8; i++) st.freq[l][i] = notch.freq(l, i) | (notch.limit(l, i) ? 0x10000u : 0u);
+  st.clip = notch.clip(0) | (uint32_t(notch.clip(1)) << 16);
+  st.acc = acc;
+  st.exact = exact;
+  notch_stat.push_back(st);
+  if (notch_stat.size() > 4) notch_stat.pop_front();
+  notch_pushed = false;
+  if (notch.reported()) {
+    const BgNotchDly last = notch_reports.empty() ? notch_pub : notch_reports.back().rep;
+    if (notch.report() != last) {
+      const uint64_t eff = cycle_mode ? acc + 4099 : acc + notch_units(4096 + 8);
+      notch_reports.push_back({eff, cycle_mode && exact, notch.report(), last});
+      notch_pushed = true;
+    }
+  }
 }
 
 // Delay reports whose time has come reach the registers and bg_track
@@ -571,8 +670,9 @@ void BgModel::Impl::notch_latch(unsigned s) {
   for (const NotchReport& r : notch_reports) {
     const uint64_t a = r.eff > notch_units(16) ? r.eff - notch_units(16) : 0, b = r.eff + notch_units(116);
     if (b >= lo && a <= hi && r.rep != r.old) {
-      warn("slot " + std::to_string(s) + ": group's first window close to a notch report change, the latched set is "
-           "open");
+      warn("slot " + std::to_string(s) + ": group's first window (issued at " + std::to_string(now) +
+           ") close to a notch report change (at " + std::to_string(r.eff) + "), the latched set is open: " +
+           (r.eff <= now + (cycle_mode ? 40 : 0) ? "new" : "old") + " set assumed");
       break;
     }
   }
@@ -737,21 +837,25 @@ void BgModel::Impl::do_advance(unsigned s, uint64_t n) {
 }
 
 // Commit at the commit point. n_lo..n_hi is the range of sample indices the host may have latched.
-void BgModel::Impl::take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool at_advance) {
+void BgModel::Impl::take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool at_advance, uint64_t pend_edge) {
   Slot& sl = slot[s];
   Sched& sc = sched[s];
   const SlotWords& w = sl.shadow;
-  // The host answers a grant 21 to 38 cycles after taking it, one grant at a time, and the scheduler
-  // grants within a few cycles of the request or the advance, so the answer lands within this window.
+
+  // A disabled slot's request with the commit engine idle is granted two edges after its pending
+  // bit rises and answered 36 edges later, or 20 when refused (host section, commit). Otherwise the
+  // scheduler grants within a few cycles of the request or the advance, and the host answers 21 to
+  // 38 cycles after the grant, one at a time, so the answer lands within a window.
+  const bool exact = cycle_mode && !at_advance && pend_edge != ~0ull &&
+                     commit_busy_until + (commit_busy_exact ? 0 : 24) < pend_edge;
   const uint64_t grant = now_cycle() + (at_advance ? 96 : 8);
   const uint64_t start = commit_busy_until > grant ? commit_busy_until : grant;
   commit_busy_until = start + 40;
-  const uint64_t answer_by = commit_busy_until + 24;
-  remember(0x218, answer_by - now_cycle(), 2);
-  remember(0x200, answer_by - now_cycle(), 2);
+  commit_busy_exact = false;
+  uint64_t answer_by = commit_busy_until + 24;
   sl.pending = false;
   sc.adv_recent = false;
-  sc.pend_clear_cycle = answer_by;
+  sc.pend_exact = false;
   sc.pend_clear_pushed = samples_pushed + 1;
 
   const unsigned p = w.npulses(), sp = w.spacing(), gri = w.gri_int(), nt = w.ntaps_raw();
@@ -779,6 +883,17 @@ void BgModel::Impl::take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool a
             (unsigned long long)now_cycle(), s, bad ? "refused" : "accepted", (unsigned long long)n_lo,
             (unsigned long long)n_hi, w.w[0], (unsigned long long)w.start_int(), w.w[6], w.w[4], w.w[8], int(sl.enabled));
   sc.last_refused = bad;
+  if (exact) {
+    // reads performed up to the answer's edge still see the pending bit
+    const uint64_t answer = pend_edge + 2 + (bad ? 20 : 36);
+    commit_busy_until = answer;
+    commit_busy_exact = true;
+    answer_by = answer + 1;
+    sc.pend_exact = true;
+  }
+  sc.pend_clear_cycle = exact ? answer_by + 1 : answer_by;
+  remember(0x218, answer_by - now_cycle(), 2);
+  remember(0x200, answer_by - now_cycle(), 2);
   if (bad) {
     commit_err |= 1u << s;
     irq_status |= kIrqCommitRefused;
@@ -841,11 +956,35 @@ void BgModel::reset() { impl_->reset(); }
 
 int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb) {
   Impl& m = *impl_;
+  m.handoff_settle(m.perf_edge());
   if (m.trace)
     fprintf(stderr, "model: cycle %llu write %04x %08x strb %x dut %d\n", (unsigned long long)m.now_cycle(), addr,
             data, wstrb, dut_resp);
   int want;
+  const bool claim_shadow = m.cycle_mode && m.ho.active && addr >= 0x1000 && addr < 0x1800 &&
+                            unsigned((addr - 0x1000) >> 6) == m.ho.slot && m.perf_edge() > m.ho.perf;
+  const bool claim_commit = m.cycle_mode && m.ho.active && addr == 0x1800 && ((data >> m.ho.slot) & 1) &&
+                            (m.handoff_claims(m.ho.slot, m.perf_edge()) || m.handoff_open(m.perf_edge()));
+  const bool claim_open = claim_commit && !m.handoff_claims(m.ho.slot, m.perf_edge());
+  if (claim_open && dut_resp != kSlverr) {
+    // the claim has ended in the block, and the handoff's pending bit takes the write's bit
+    if (dut_resp < 0) m.warn("SLOT_COMMIT at the open end of a handoff: end assumed");
+    const unsigned s = m.ho.slot;
+    m.handoff_end();
+    data &= ~(1u << s);
+  }
   if (wstrb != 0xF || (addr & 3)) {
+    want = kSlverr;
+  } else if (claim_shadow) {
+    // refused by the claim, or by the pending bit that ends it
+    want = kSlverr;
+  } else if (claim_commit && (!claim_open || dut_resp == kSlverr)) {
+    // SLOT_COMMIT during the claim: refused, no pending bit set
+    if (claim_open) m.warn("SLOT_COMMIT at the open end of a handoff: refused as the block did");
+    want = kSlverr;
+  } else if (addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) < m.cfg.num_slots &&
+             m.pend_exact_now((addr - 0x1000) >> 6)) {
+    // the commit of a disabled slot is still pending
     want = kSlverr;
   } else if (addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) < m.cfg.num_slots &&
              !m.slot[(addr - 0x1000) >> 6].pending &&
@@ -877,7 +1016,7 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
     uint32_t before_commit_req = 0;
     if (addr == 0x1800) {
       for (unsigned s = 0; s < m.cfg.num_slots; s++)
-        if (((data >> s) & 1) && !m.slot[s].pending) before_commit_req |= 1u << s;
+        if (((data >> s) & 1) && !m.slot[s].pending && !m.pend_exact_now(s)) before_commit_req |= 1u << s;
     }
     if ((addr == 0x200 || addr == 0x218) && wstrb == 0xF) {
       // a clear that meets a refusal the host may not have answered yet leaves the bit open
@@ -890,7 +1029,18 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
         if (sc.pend_clear_cycle > m.ambig_until) m.ambig_until = sc.pend_clear_cycle;
       }
     }
+    if (addr == 0x400 && m.cycle_mode) {
+      m.acq_status_before = m.acq_status_word();
+      m.acq_ctrl_edge = m.perf_edge();
+    }
     want = m.write(addr, data);
+    const bool notch_reg = addr == 0x600 || (addr >= 0x640 && addr < 0x6C0 && !(addr & 4));
+    if (m.cycle_mode && m.cfg.notch_en && want == kOkay && notch_reg && !m.notch_stat.empty() &&
+        m.perf_edge() <= m.notch_stat.back().acc) {
+      // the bank takes its snapshot three cycles after the tick, which the model has already run
+      if (!m.notch_stat.back().exact) m.warn("notch register written close to a sample whose acceptance is open");
+      m.notch_run(true);
+    }
     if (addr == 0x100 && want == kOkay) {
       uint32_t b = data & 0x1F;
       bool event = b == 1 || b == 2 || (b == 4 && m.tb.reg_read_slew_cycles() != 0);
@@ -905,7 +1055,9 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
       // the host latches the last tick's n at the grant, a few cycles after the write
       uint64_t last_n = m.cycle_mode ? m.last_tick_n(m.now_cycle() ? m.now_cycle() - 1 : 0)
                                      : (m.samples_pushed ? m.samples_pushed - 1 : 0);
-      unsigned queued = 0;
+      unsigned queued = 0, disabled_req = 0;
+      for (unsigned s = 0; s < m.cfg.num_slots; s++)
+        if (((before_commit_req >> s) & 1) && !m.slot[s].enabled) disabled_req++;
       for (unsigned s = 0; s < m.cfg.num_slots; s++) {
         if (!((before_commit_req >> s) & 1)) continue;
         Impl::Sched& sc = m.sched[s];
@@ -915,7 +1067,8 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
           // granted at once; the host handles grants one at a time, about 40 cycles each
           queued++;
           uint64_t spread = m.cycle_mode ? (40 * queued + 16) / (m.div ? m.div : 320) + 1 : 1;
-          m.take_commit(s, last_n, last_n + spread, false);
+          // the round robin picks the first of several, so only a lone request is timed exactly
+          m.take_commit(s, last_n, last_n + spread, false, disabled_req == 1 ? m.perf_edge() : ~0ull);
         } else if (sc.adv_recent) {
           // request after the advance tick: taken there, open, or next advance
           uint64_t age = m.cycle_mode ? (m.now_cycle() - 1 - sc.adv_cycle) : 0;
@@ -950,6 +1103,11 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
         }
     }
     if (addr == 0x400 && want == kOkay) {
+      // the unit acts on the strobe at the edge after the write; up to four edges after the launching
+      // beat a START or STOP drops the pass, which the model has launched already
+      if (m.cycle_mode && (data & 3) && m.acq.pass_pending() && m.perf_edge() + 1 <= m.acq_launch_edge)
+        m.warn("acquisition START or STOP before the launch of a pass in the block: the dropped pass is not "
+               "modelled");
       if ((data & 3) && m.acq.pass_pending()) {
         m.acq_aborted = true;
         m.acq_abort_cycle = m.now_cycle();
@@ -958,29 +1116,14 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
       if (data & 1) {
         const bool ok = m.acq.start(m.acq_cfg());
         if (!ok) m.irq_status |= kIrqAcqRefused;
-        // the front end delivers a 62.5 kHz beat up to a few samples after the model makes it
-        if (ok && m.cycle_mode && m.acq_any_beat && m.samples_pushed <= m.acq_beat_pushed + 5)
-          m.warn("acquisition START within a few samples of a 62.5 kHz beat: whether that beat is folded is open");
+        // beats the model has made but the unit takes after the strobe's edge are folded
+        if (ok && m.cycle_mode) {
+          for (const Impl::AcqBeat& b : m.acq_beats)
+            if (b.edge > m.perf_edge() + 1) m.acq.beat(b.k, b.c[0], b.c[1]);
+        }
       } else if (data & 2) {
         m.acq.stop();
       }
-    }
-    if (addr == 0x520 && want == kOkay && m.handoff_done == 2) {
-      // the committed handoff requests the slot's commit, which a disabled slot takes at once
-      const unsigned s = (data >> 24) & 31;
-      const uint64_t last_n = m.cycle_mode ? m.last_tick_n(m.now_cycle() ? m.now_cycle() - 1 : 0)
-                                           : (m.samples_pushed ? m.samples_pushed - 1 : 0);
-      const uint64_t spread = m.cycle_mode ? (120 + m.div - 1) / (m.div ? m.div : 320) + 1 : 1;
-      m.sched[s].req_cycle = m.now_cycle();
-      m.sched[s].req_pushed = m.samples_pushed;
-      // the projection and the shadow writes take about 70 cycles before the pending bit is set
-      if (m.commit_busy_until < m.now_cycle() + 80) m.commit_busy_until = m.now_cycle() + 80;
-      m.take_commit(s, last_n, last_n + spread, false);
-    }
-    if (addr == 0x520 && want == kOkay && m.handoff_done > 0) {
-      // a handoff sent to the acquisition unit shows busy until its answer has been handled
-      m.handoff_busy_value = (m.handoff_status & 0x1F00u) | 1u;
-      m.handoff_until = m.now_cycle() + 120;
     }
     if (addr >= 0x1000 && addr < 0x1800 && want == kOkay) m.shadow_written |= 1u << ((addr - 0x1000) >> 6);
     if (addr == 0x038 && want == kOkay) {
@@ -1005,6 +1148,7 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
 
 int BgModel::reg_read(uint16_t addr, uint32_t* data) {
   Impl& m = *impl_;
+  m.handoff_settle(m.perf_edge());
   if (addr == 0x020) {
     // last tick at the performing edge
     uint64_t last;
@@ -1023,6 +1167,7 @@ int BgModel::reg_read(uint16_t addr, uint32_t* data) {
 
 bool BgModel::reg_check(uint16_t addr, uint32_t dut_data, int dut_resp, std::string* why) {
   Impl& m = *impl_;
+  m.handoff_settle(m.perf_edge());
   uint32_t want = 0;
   std::vector<uint32_t> allowed;
   int rc;
@@ -1053,6 +1198,10 @@ bool BgModel::reg_check(uint16_t addr, uint32_t dut_data, int dut_resp, std::str
     for (unsigned s = 0; s < m.cfg.num_slots; s++) {
       bool recent = m.cycle_mode ? m.now_cycle() < m.sched[s].pend_clear_cycle
                                  : m.samples_pushed < m.sched[s].pend_clear_pushed;
+      if (addr == 0x1800 && m.pend_exact_now(s)) {
+        want |= 1u << s;
+        recent = false;
+      }
       if (recent) free_bits |= 1u << s;
     }
     if (addr == 0x218) {
@@ -1069,10 +1218,29 @@ bool BgModel::reg_check(uint16_t addr, uint32_t dut_data, int dut_resp, std::str
     allowed = {want};
   }
   if (m.cfg.notch_en && (addr == 0x604 || (addr >= 0x644 && addr < 0x6C0 && (addr & 7) == 4))) {
-    // the notch status follows the samples a few cycles late: the last samples' values are allowed
+    // A sample's status is written during its pass, from its acceptance to the end of the pass 28
+    // cycles later (a notch's frequency 6 cycles after its read, the counts at the end), and the
+    // read samples the cycle before its performing edge.
     const unsigned k = (addr - 0x640) >> 3;
-    for (const auto& st : m.notch_stat) allowed.push_back(addr == 0x604 ? st.clip : st.freq[k >> 3][k & 7]);
-    if (m.samples_pushed < 4) allowed.push_back(0);
+    auto value = [&](const Impl::NotchStat& st) { return addr == 0x604 ? st.clip : st.freq[k >> 3][k & 7]; };
+    const uint64_t y = m.now_cycle() >= 2 ? m.now_cycle() - 2 : 0;
+    bool all_exact = m.cycle_mode;
+    for (const auto& st : m.notch_stat) all_exact = all_exact && st.exact;
+    if (all_exact) {
+      allowed.clear();
+      int newest = -1;
+      for (int i = 0; i < int(m.notch_stat.size()); i++)
+        if (m.notch_stat[i].acc <= y) newest = i;
+      if (newest < 0) {
+        allowed.push_back(0);
+      } else {
+        allowed.push_back(value(m.notch_stat[newest]));
+        if (y < m.notch_stat[newest].acc + 34) allowed.push_back(newest > 0 ? value(m.notch_stat[newest - 1]) : 0u);
+      }
+    } else {
+      for (const auto& st : m.notch_stat) allowed.push_back(value(st));
+      if (m.samples_pushed < 4) allowed.push_back(0);
+    }
   }
   if (m.cfg.notch_en && addr >= 0x6F0 && addr < 0x700) {
     // a report reaches the registers 4,096 cycles after the notch bank took its sample, which is a few
@@ -1081,16 +1249,39 @@ bool BgModel::reg_check(uint16_t addr, uint32_t dut_data, int dut_resp, std::str
     const uint64_t now = m.notch_now(), slack = m.notch_units(16);
     const unsigned l = (addr >> 2) & 1;
     for (const auto& r : m.notch_reports) {
-      if (now + slack >= r.eff && now <= r.eff + slack) {
+      if (!r.exact && now + slack >= r.eff && now <= r.eff + slack) {
         allowed.push_back(uint32_t(addr < 0x6F8 ? r.old.phase[l] : r.old.group[l]));
         allowed.push_back(uint32_t(addr < 0x6F8 ? r.rep.phase[l] : r.rep.group[l]));
       }
     }
   }
-  if (addr == 0x528 && m.cycle_mode && m.now_cycle() <= m.handoff_until) allowed.push_back(m.handoff_busy_value);
+  if (addr == 0x528 && m.handoff_open(m.perf_edge())) {
+    // the busy handoff may have ended: its outcome is allowed too
+    uint32_t after = (uint32_t(m.ho.slot) << 8) | (m.ho.a.ok ? 4u : 0xAu);
+    if (m.ho.refused_write != ~0ull && m.ho.refused_write >= m.ho.end_lo) after = m.handoff_status;
+    allowed.push_back(after);
+  }
+  if (m.cycle_mode && m.ho.active && m.ho.a.ok && addr >= 0x1000 && addr < 0x1800 &&
+      unsigned((addr - 0x1000) >> 6) == m.ho.slot && m.perf_edge() > m.ho.answer) {
+    // the engine writes the handoff's words one per cycle after the answer
+    const unsigned w = (addr >> 2) & 15;
+    const BgHandoffAnswer& a = m.ho.a;
+    const uint32_t ctrl = m.slot[m.ho.slot].shadow.w[0] | 1u;
+    const uint32_t v[16] = {ctrl, uint32_t(a.start_int), uint32_t(a.start_int >> 32), a.start_frac, 0, 0, 0,
+                            uint32_t(a.code_a) | (uint32_t(a.code_b) << 16)};
+    if (w <= 3 || w == 7) allowed.push_back(v[w]);
+  }
+  if (addr == 0x418 && m.cycle_mode && m.acq_ctrl_edge != ~0ull && m.perf_edge() == m.acq_ctrl_edge + 1) {
+    // the unit acts on ACQ_CTRL one edge after the write, so a read at that edge sees the status before
+    allowed = {m.acq_status_before};
+  } else if (addr == 0x418 && m.cycle_mode && m.acq_launch_edge && m.perf_edge() <= m.acq_launch_edge) {
+    // the block launches the pass four edges after it takes the completing beat
+    allowed = {m.acq_prelaunch_status};
+  }
   if (addr == 0x418 && m.acq_aborted && (!m.cycle_mode || m.now_cycle() <= m.acq_abort_cycle + 2000))
     allowed.push_back(want | 1u);  // the aborted pass's chunk still drains
-  if (m.acq.pass_pending() && (addr == 0x418 || addr == 0x200 || (addr >= 0x480 && addr < 0x514))) {
+  const bool prelaunch = m.cycle_mode && m.acq_launch_edge && m.perf_edge() <= m.acq_launch_edge;
+  if (m.acq.pass_pending() && !prelaunch && (addr == 0x418 || addr == 0x200 || (addr >= 0x480 && addr < 0x514))) {
     // the pending pass may already have ended in the block; once the block shows it, so does the model
     const bool write = !m.acq.done();
     uint32_t alt = want;

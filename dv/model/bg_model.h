@@ -39,7 +39,10 @@
 //
 // Commit timing
 //   A commit of a disabled slot is taken at once (its start check uses the last tick's n, with the
-//   spread of the host's one-at-a-time grant handling allowed). A commit of an enabled slot is taken at
+//   spread of the host's one-at-a-time grant handling allowed). With the commit engine idle its
+//   pending bit then reads 1, and refuses shadow writes, exactly up to the answer's edge (host
+//   section, commit). A HANDOFF claims its slot, edge by edge, up to the edge that sets the pending
+//   bit (host section, handoff). A commit of an enabled slot is taken at
 //   the slot's next ADVANCE event (scheduler section), which the model places at the tick of
 //   n = floor(G) + GRI - 768. A request performed before that tick is taken there; one
 //   performed more than kCommitOpenCycles cycles after it waits for the next advance; in between the
@@ -58,7 +61,8 @@
 //
 // Open in time (a case that the block may resolve either way shows in warnings()): cross-rate
 // decisions near an interval, amplitude or commit, notch reports near a group's first window, and
-// the end of an acquisition pass (see acq_pass_pending()). Group updates that arrive late at the
+// the end of an acquisition pass (see acq_pass_pending()). README.rst lists them with their
+// reasons. Group updates that arrive late at the
 // scheduler are outside the model (the model's chain is always in time).
 
 // Unit-level entry points (BgFe, bg_corr_window, BgCordic, BgTrack, BgEcd ...) are declared at the end

@@ -111,15 +111,38 @@ struct BgModel::Impl {
   uint32_t acq_pulses = 0;
   BgAcq acq;
   uint64_t acq_launch_cycle = 0, acq_launch_pushed = 0;  // when the pending pass started
+  // The acquisition unit takes beat k at the edge after cycle T + 95 (T + 77 without the notch
+  // bank), T being the tick of sample 16k + 15, and a pass launched by it shows from four edges
+  // later (front-end section, beats; acquisition section, status).
+  struct AcqBeat {
+    uint64_t k, edge;  // edge at which the unit takes it
+    BgCplx16 c[2];
+  };
+  std::deque<AcqBeat> acq_beats;
+  uint64_t acq_beat_edge(uint64_t tick) const { return tick + (cfg.notch_en ? 95 : 77) + 1; }
+  uint64_t acq_launch_edge = 0;     // edge of the model's latest launch in the block
+  uint32_t acq_prelaunch_status = 0;
+  uint64_t acq_ctrl_edge = ~0ull;   // edge that performed the last ACQ_CTRL write
+  uint32_t acq_status_before = 0;   // ACQ_STATUS before it
   uint64_t acq_newest = 0;                               // index of the newest 62.5 kHz beat
-  uint64_t acq_beat_pushed = 0;                          // samples pushed when it was made
   bool acq_any_beat = false;
-  uint32_t handoff_status = 0;
-  uint32_t handoff_busy_value = 0;  // HANDOFF_STATUS while the block still works on the last handoff
-  uint64_t handoff_until = 0;       // cycle by which the block has ended it
-  uint64_t handoff_cycle = 0;       // cycle of the last HANDOFF sent to the acquisition unit
-  bool handoff_sent = false;
-  int handoff_done = 0;  // outcome of the last HANDOFF write: 0 refused by the host, 1 by acquisition, 2 committed
+  uint32_t handoff_status = 0;  // HANDOFF_STATUS without busy
+  // The busy handoff in cycle mode, with its edges: performed at perf, answered at answer, ended at
+  // end_lo, or somewhere up to end_hi when the commit engine may read another slot's shadow meanwhile.
+  struct Handoff {
+    bool active = false;
+    unsigned slot = 0;
+    uint64_t perf = 0, answer = 0, end_lo = 0, end_hi = 0;
+    uint64_t refused_write = ~0ull;  // edge of the last HANDOFF refused while busy
+    BgHandoffAnswer a;
+  } ho;
+  void handoff_settle(uint64_t edge);  // applies the end when it lies before the edge
+  void handoff_end();
+  bool handoff_claims(unsigned s, uint64_t edge) const {
+    return ho.active && ho.slot == s && edge > ho.perf && edge <= ho.end_lo;
+  }
+  bool handoff_open(uint64_t edge) const { return ho.active && edge > ho.end_lo && edge <= ho.end_hi; }
+  uint64_t perf_edge() const { return now_cycle() ? now_cycle() - 1 : 0; }
   uint64_t acq_abort_cycle = 0;     // a pass was aborted: busy may stay up while its chunk drains
   bool acq_aborted = false;
   uint32_t shadow_written = 0;  // slots with a software shadow write since reset
@@ -136,16 +159,26 @@ struct BgModel::Impl {
   struct NotchStat {
     uint32_t freq[2][8];
     uint32_t clip;
+    uint64_t acc;  // cycle in which the bank accepted the sample
+    bool exact;    // ... exactly (no backlog before the bank)
   };
   std::deque<NotchStat> notch_stat;          // status after the last samples, newest last
-  // A report computed at sample n changes the delay registers exactly 4,096 cycles after the notch
-  // bank accepted that sample, which is a few cycles after the sample's tick, and bg_track publishes
-  // it within 100 cycles more. In cycles when the model runs them, else in samples.
+  // The bank accepts a sample three cycles after its tick when nothing is queued before it, and a
+  // report computed at sample n changes the delay registers 4,096 cycles after that, so a read
+  // performed at edge b - 1 (model cycle b) sees it from b = accept + 4,099. bg_track publishes it
+  // within 100 cycles more. In cycles when the model runs them, else in samples.
   struct NotchReport {
-    uint64_t eff;      // estimated time of the register change
+    uint64_t eff;  // first model cycle in which a register read shows the report
+    bool exact;
     BgNotchDly rep, old;
   };
   std::deque<NotchReport> notch_reports;  // changes not yet in effect, and recent ones
+  // The bank's last sample, kept so that a register write its snapshot still takes is applied late.
+  // The snapshot of sample n only acts after sample n, so the filtered sample is not changed.
+  BgNotch notch_before;
+  int16_t notch_in[2] = {0, 0}, notch_out[2] = {0, 0};
+  bool notch_pushed = false;  // the last sample added a report change
+  void notch_run(bool redo);
   uint64_t notch_now() const { return cycle_mode ? now_cycle() : samples_pushed; }
   uint64_t notch_units(uint64_t cycles) const { return cycle_mode ? cycles : (cycles + div - 1) / (div ? div : 320) + 1; }
   void notch_advance();
@@ -163,6 +196,7 @@ struct BgModel::Impl {
   unsigned drops_noted = 0;
   uint64_t last_record_cycle = 0, last_record_pushed = 0;
   uint64_t commit_busy_until = 0;
+  bool commit_busy_exact = false;  // commit_busy_until is the exact answer edge of the last commit
   // W1C clears that may have come before the host's answer to a refused commit
   uint32_t irq_ambig = 0, cerr_ambig = 0;
   uint64_t ambig_until = 0;
@@ -213,6 +247,7 @@ struct BgModel::Impl {
     bool adv_recent = false;
     uint64_t adv_n = 0, adv_cycle = 0;
     uint64_t pend_clear_cycle = 0;  // pending bit may still read 1 until this cycle
+    bool pend_exact = false;        // ... and reads 1 exactly until then (a disabled slot's commit)
     uint64_t pend_clear_pushed = 0;
     bool last_refused = false;
     // interval channel
@@ -274,7 +309,11 @@ struct BgModel::Impl {
   void do_token(unsigned s, uint64_t n);
   void do_window(unsigned s);
   void do_advance(unsigned s, uint64_t n);
-  void take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool at_advance);
+  // pend_edge: the edge that set the pending bit, when known (a request of a disabled slot)
+  void take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool at_advance, uint64_t pend_edge = ~0ull);
+  bool pend_exact_now(unsigned s) const {
+    return cycle_mode && sched[s].pend_exact && now_cycle() < sched[s].pend_clear_cycle;
+  }
   void group_done(const BgGroup& g);
   uint64_t now_cycle() const { return tb.cycle_count(); }
   uint64_t last_tick_n(uint64_t before_cycle) const;

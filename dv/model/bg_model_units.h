@@ -296,8 +296,9 @@ class BgNotch {
 
   static int32_t cos_table(unsigned j);  // T[j], j = 0 .. 256
   static int32_t cos_q15(unsigned theta);
-  // Per-notch phase and spread in 2^-24 turns for c, k, d (delay report)
-  static void notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread);
+  // Per-notch phase, spread and curvature in 2^-24 turns for c, k, d (delay report)
+  static void notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread,
+                           int32_t* curve = nullptr);
 
  private:
   uint64_t n_ = 0;
@@ -337,6 +338,7 @@ struct BgAcqTable {
 
 struct BgHandoffAnswer {
   bool ok = false;
+  bool divide = false;  // the projection needed its division (the answer takes 60 cycles)
   uint64_t start_int = 0;
   uint32_t start_frac = 0;
   uint16_t code_a = 0, code_b = 0;

@@ -66,7 +66,7 @@ int32_t BgNotch::cos_q15(unsigned theta) {
   return theta < 16384 ? v : -v;
 }
 
-void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread) {
+void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread, int32_t* curve) {
   const int64_t ck = int64_t(c) * 16384;
   const int64_t d1 = -ck + fshr(ck, k);
   const int64_t d2 = (int64_t(1) << 28) - (int64_t(1) << (29 - k)) + (int64_t(1) << (28 - 2 * k));
@@ -86,6 +86,7 @@ void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, in
   auto wrap24 = [](int64_t v) { return int32_t(int64_t(uint64_t(v) << 40) >> 40); };
   *phase = wrap24(ang[1][0] - ang[0][0]);
   *spread = wrap24((ang[1][1] - ang[0][1]) - (ang[1][2] - ang[0][2]));
+  if (curve) *curve = wrap24((ang[1][1] - ang[0][1]) + (ang[1][2] - ang[0][2]) - 2 * (ang[1][0] - ang[0][0]));
 }
 
 void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8], int16_t y[2]) {
@@ -110,8 +111,7 @@ void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8]
         if (yv != v + t || s != sr || e != er) clipped = true;
         if (!pw.frz) {
           const int64_t a = clamp(s1 >> k, -32768, 32767);
-          const int64_t h = sh > 0 ? (int64_t(1) << (sh - 1)) : 0;
-          const int64_t delta = fshr((__int128)e * a * 256 + h, sh);
+          const int64_t delta = int64_t((e > 0) - (e < 0)) * ((a > 0) - (a < 0)) * (int64_t(1) << (22 - sh));
           const int64_t f = int64_t(f_[l][i]) - delta;
 
           // The side comes from f0 of this sample's snapshot, not from the frequency reached.
@@ -149,16 +149,20 @@ void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8]
   if (reported_) {
     BgNotchDly r;
     for (int l = 0; l < 2; l++) {
-      int64_t P = 0, G = 0;
+      int64_t P = 0, G = 0, C = 0;
       for (int i = 0; i < 8; i++) {
         const Word w = decode(snap_ctrl_, snap_cfg_[l][i]);
         if (!w.en) continue;
-        int32_t ph, sp;
-        notch_angles(cos_q15(f_[l][i] >> 16), w.k, w.d, &ph, &sp);
+        int32_t ph, sp, cv;
+        notch_angles(cos_q15(f_[l][i] >> 16), w.k, w.d, &ph, &sp, &cv);
         P += ph;
         G += sp;
+        C += cv;
       }
-      r.phase[l] = int32_t(fshr((__int128)(-10) * P + 128, 8));
+
+      // phase at the tracking point: the phase at 100 kHz plus 133/8 of its curvature
+      const int64_t S = fshr((__int128)8 * P + (__int128)133 * C, 3);
+      r.phase[l] = int32_t(fshr((__int128)(-10) * S + 128, 8));
       r.group[l] = int32_t(-4 * G);
     }
     report_ = r;

@@ -256,5 +256,42 @@ int main() {
     e.group(g, &rec, &upd, &why);
     ck.expect(e.last().counts, "SG 0: no gate at " + std::to_string(snr));
   }
+
+  // The gate waits for the slot's SNR estimate, which fills at the first group since the start that
+  // is not coast and has two measured pulses. A header SNR of 0 passes SMIN -6 only from then on.
+  {
+    BgEcd e;
+    e.set_weights(kW0, kW1);
+    e.cfg_word(4, 13, kEcdWord);
+    e.cfg_word(4, 14, 0x01FA0000);
+    const std::vector<int64_t> pts = points(0, 0, 0, 10000.0);
+    const struct {
+      bool start;
+      unsigned measured;
+      bool coast, counts;
+      const char* what;
+    } steps[] = {
+        {true, 1, false, false, "one pulse after the start: no estimate yet"},
+        {false, 0, true, false, "coast group: no estimate yet"},
+        {false, 1, false, false, "one pulse again: still none"},
+        {false, 2, false, true, "two pulses fill the estimate and count"},
+        {false, 1, false, true, "one pulse after that counts"},
+        {true, 1, false, false, "a start empties the estimate"},
+    };
+    uint16_t seq = 1;
+    for (const auto& st : steps) {
+      BgGroup g = group(pts, seq++, st.start);
+      g.hdr.measured = st.measured;
+      g.hdr.coast = st.coast;
+      g.hdr.snr = 0;
+      e.group(g, &rec, &upd, &why);
+      ck.expect(e.last().counts == st.counts, std::string("SNR estimate: ") + st.what);
+    }
+    e.cfg_word(4, 14, 0x00FA0000);
+    BgGroup g = group(pts, seq++, true);
+    g.hdr.measured = 1;
+    e.group(g, &rec, &upd, &why);
+    ck.expect(e.last().counts, "SG 0: one pulse after the start counts");
+  }
   return ck.finish();
 }
