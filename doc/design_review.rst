@@ -226,7 +226,8 @@ Findings from verifying the new units
 
 The reference model and the top-level tests of the acquisition unit, the
 cross-rate unit, the notch bank and the data-pulse unit found the faults below
-in the specification or the design. Each is fixed in both.
+in the specification or the design (V10 came from the list of known
+weaknesses rather than from a test). Each is fixed in both.
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +272,7 @@ in the specification or the design. Each is fixed in both.
        and a tracked station fell to -4 dB SNR.
      - Adapting notches are held out of 90 to 110 kHz on the side of their
        initial frequency; a frozen notch may sit inside the band.
-     - ``tb_notch`` (band segment), ``notch_multi``, top test ``notch_sweep``
+     - ``tb_notch`` (band segment), ``notch_multi``, top test ``top_notch_sweep``
    * - V5
      - minor
      - At the reset values a handoff's projected start could land inside
@@ -287,3 +288,40 @@ in the specification or the design. Each is fixed in both.
      - An offset change moves the edge by the difference taken into one half
        second either way, and the skip rule counts it.
      - ``tb_tbase_skip`` (cases 9 and 10)
+   * - V7
+     - serious
+     - A CW tone of 3,000 LSB stepped across four notches (width 6, step 9)
+       left a settled carrier TOA bias of -27 to +39 ns: the product
+       correction let the station's pulses, beating with the tone, shake each
+       notch by up to 4 kHz, and the tone leaked past it.
+     - The frequency correction is sign-sign, a fixed step of ``2^(22-s)``
+       whose speed does not depend on the amplitudes; the settled notches
+       stay within about 100 Hz of the tone.
+     - ``notch_split``, ``tb_notch``, top test ``top_notch_sweep``
+   * - V8
+     - serious
+     - With the tone's leakage gone, a notch parked on a band edge still
+       moved the carrier TOA by about 4.6 ns, because the phase delay at
+       100 kHz alone misses the pulse's dispersion through it (-6.3 ns at
+       116 kHz in the sweep).
+     - The reported phase delay adds a curvature term from the phase at
+       plus and minus 488 Hz; the top-level sweep settles at -3.5 to -2.5 ns,
+       most of which is the front end's DC removal.
+     - ``notch_split``, ``notch_scipy``, top test ``top_notch_sweep``
+   * - V9
+     - minor
+     - The pass number in ``ACQ_STATUS`` and the cycle at which the 62.5 kHz
+       sample reaches the acquisition unit were stated for information only,
+       so the model started the next pass about 80 cycles early and refused a
+       handoff the design accepted.
+     - The front end states the exact cycle of every 250 kHz and 62.5 kHz
+       beat after its completing strobe, and the acquisition section the
+       edge at which the pass number changes.
+     - ``tb_fe_acq_time``, ``acq_race``, top test ``top_acq_handoff_refused``
+   * - V10
+     - minor
+     - A slot whose SNR estimate was still empty read 0 dB and passed the
+       ECD's -3 dB gate.
+     - The ECD keeps a bit per slot and counts a group under the gate only
+       from the group that fills the estimate.
+     - ``ecd_range``, ``ecd_rand``
