@@ -160,10 +160,25 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``reset_mid_traffic``
      - reset during a split write and a running strobe, then registers back
        at their reset values
+   * - ``reset_ring_burst``
+     - reset with ring bursts in flight, four times: in the middle of a
+       burst's beats, while its response is due, with four bursts waiting for
+       B and records queued, and with an overflow drop's mark pending. After
+       each release the ring registers and drop counters read zero, no beat of
+       an abandoned burst goes out, and the next records start at
+       ``RING_BASE`` without the dropped-before flag, one per group, each
+       against the model
    * - ``adc_timing``
      - DIV 32, 45, 320 and 1023 with converter latencies 0, 17, 100, 5, 700
        and 4,095, a missing and an extra valid, ``SAMPLE_LO``/``HI`` and
        ``ADC_ERR_COUNT``
+   * - ``adc_latency_max``
+     - ``ADC_LAT`` 4,095 from the first strobe after reset. At DIV 1023 a
+       missing answer gives one framing error and the pairing holds, and
+       strobes still pending when ``ADC_EN`` clears are answered. At DIV 32,
+       where 128 strobes are pending, one slot runs 8 groups end to end, each
+       record against the model and, from the fifth on, its carrier TOA within
+       100 ns of the truth
    * - ``pps_placement``
      - edges exactly on a cycle and one fraction LSB either side, offsets
        across a cycle, a fine increment over 40 seconds spreading the fine
@@ -190,6 +205,12 @@ still 1,000 ns, except where a test sets DIV itself.
        records (the burst engine and the 8-record FIFO hold 9, so exactly 5
        drops), BVALID held off over 16 records (4 in flight and 8 queued, so
        exactly 4 drops); no lost window and at most four bursts outstanding
+   * - ``ring_b_window``
+     - BVALID held off over 8 records: four bursts wait, ``RING_STATUS`` shows
+       them and ``RING_WR`` holds. When the window ends the four responses are
+       taken in its first four cycles, every B in the cycle it first shows,
+       and the records follow in group order at consecutive ring indices
+       without a drop
    * - ``ring_errors``
      - SLVERR and DECERR on chosen bursts, records arriving while stopped,
        re-arm: ``RING_ERR_DROP`` equals the refused and stale bursts plus the
@@ -299,21 +320,35 @@ needs each of these in at least one run:
      - ``reg_access``
    * - ``axil.write.resp2``, ``axil.read.resp2``
      - ``reg_access``
-   * - ``reset.during_register_access``, ``reset.during_ring_burst``
+   * - ``reset.during_register_access``
      - ``reset_mid_traffic``
-   * - ``adc.latency0``, ``adc.latency_max``, ``adc.missing_valid``,
-       ``adc.extra_valid``
+   * - ``reset.during_ring_burst``
+     - ``reset_ring_burst``
+   * - ``adc.latency0``, ``adc.missing_valid``, ``adc.extra_valid``
      - ``adc_timing``
+   * - ``adc.latency_max``
+     - ``adc_latency_max``
    * - ``pps.fine0`` to ``pps.fine31``
      - ``pps_placement`` (at least 16 distinct codes asserted)
-   * - ``axi.four_outstanding``, ``axi.aw_long_stall``,
-       ``axi.b_in_stall_window``, ``axi.w_before_aw``
+   * - ``axi.four_outstanding``, ``axi.aw_long_stall``, ``axi.w_before_aw``
      - ``ring_stalls``
+   * - ``axi.b_in_stall_window``
+     - none, it cannot be reached (below)
    * - ``axi.resp.slverr``, ``axi.resp.decerr``, ``ring.records_dropped``
      - ``ring_errors``, ``ring_full``
    * - ``record.flag.start``, ``record.flag.lock``, ``record.flag.slip``,
        ``record.flag.time_step``, ``record.flag.dropped_before``
      - ``e2e_short``, ``toa_step_slip``, ``tb_step_tracking``, ``ring_stalls``
+
+``axi.b_in_stall_window`` (BVALID high inside a B stall window) cannot be
+reached at legal settings. The ring writer holds ``bready`` high whenever it
+is out of reset, and the memory slave raises BVALID only outside its stall
+windows, so each response is taken in the cycle it first shows. A response
+that falls due inside a window waits until the window ends
+(``axi.b_due_in_stall_window``, reached by ``ring_b_window``, which checks
+this timing for every response). ``dv/top/coverage_exclude.txt`` lists the
+point with this reason, so ``make coverage`` reports it as not reached
+without failing, and it fails if a run ever reaches it.
 
 Line and branch coverage of the RTL comes from the Verilator build
 (``BG_COVERAGE=1``); the requirement is 90 % of lines and branches over the
@@ -449,12 +484,15 @@ by Verilator, unit tests on the simulator), 75 minutes in all. It closed with
      - pass: 47 of 50 trials with the right code set and offset, at -6 dB
        within 16 folds
 
-``make coverage`` was run once, on a copy of the tree taken during this work,
-with 20 top-level tests and the two RAM testbenches: 98.1 % of lines and
-95.2 % of branches of ``rtl/`` after the exclusions in
-``dv/top/coverage_exclude.txt``. It fails because three cover points of the
-plan (``reset.during_ring_burst``, ``adc.latency_max`` and
-``axi.b_in_stall_window``) were not reached, and it is not part of CI.
+The coverage script of ``make coverage`` was run with two jobs on a copy of
+the tree taken during this work, with 23 top-level tests and the two RAM
+testbenches, and it passed: 98.1 % of lines (5,438 of 5,543) and 95.2 % of
+branches (2,271 of 2,386) of ``rtl/`` after the exclusions in
+``dv/top/coverage_exclude.txt``. Every cover point of the plan was reached
+except ``axi.b_in_stall_window``, which is listed as unreachable (see "Cover
+points"). ``top_notch_eight`` failed as its listed known issue, and its data were
+counted. The runs took 21 minutes on a shared 8-core machine once the harness
+was built. The target is not part of CI.
 
 Known limits of the testbench
 -----------------------------

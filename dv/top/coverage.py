@@ -34,12 +34,15 @@ TESTS = [
     "top_xrate_two_sources",
     "top_ppm_offsets",
     "ring_stalls",
+    "reset_ring_burst",
     "tb_step_tracking",
     "e2e_short",
     "top_slots32_burst",
     "reprogram_midgroup",
     "ring_errors",
     "ring_full",
+    "adc_latency_max",
+    "ring_b_window",
     "e2e_latency",
     "adc_timing",
     "reg_access",
@@ -123,7 +126,8 @@ def function_span(path, name):
 
 
 def load_exclusions():
-    """Rows of 'pattern reason'; a pattern is a path glob, path:first-last, or path@function."""
+    """Rows of 'pattern reason'; a pattern is a path glob, path:first-last, path@function, or
+    cover:point for a cover point of the plan that no legal run can reach."""
     if not EXCLUDE_LIST.exists():
         raise Failure(f"{rel(EXCLUDE_LIST)} is missing")
     rows = []
@@ -137,6 +141,13 @@ def load_exclusions():
         pattern, reason = words
         text = pattern
         span = None
+        if pattern.startswith("cover:"):
+            point = pattern[len("cover:"):]
+            if point not in PLAN_POINTS:
+                raise Failure(f"{rel(EXCLUDE_LIST)} line {number}: {point} is not a cover point of the plan")
+            rows.append({"text": text, "point": point, "pattern": None, "span": None, "reason": reason,
+                         "line": number, "used": 0})
+            continue
         match = re.fullmatch(r"(.+):(\d+)-(\d+)", pattern)
         if match:
             pattern, span = match.group(1), (int(match.group(2)), int(match.group(3)))
@@ -149,7 +160,7 @@ def load_exclusions():
 
 def excluded(rows, path, line):
     for row in rows:
-        if fnmatch.fnmatch(path, row["pattern"]):
+        if row["pattern"] is not None and fnmatch.fnmatch(path, row["pattern"]):
             if row["span"] is None or row["span"][0] <= line <= row["span"][1]:
                 return row
     return None
@@ -219,7 +230,7 @@ def run_unit(suite, name, logs):
     sys.path.insert(0, str(ROOT / "dv"))
     import run_tests as runner
 
-    test = next((t for t in runner.load([suite], None) if t.name == name), None)
+    test = next((t for t in runner.load([suite]) if t.name == name), None)
     if test is None or test.kind in ("cpp", "script"):
         raise Failure(f"{name} is not a testbench in dv/{suite}/tests.txt")
     folder = OUT / "unit" / name
@@ -365,15 +376,32 @@ def write_report(rows, exclusions, points, path):
                       f" {r['branches_hit']:5}/{r['branches']:<5} {percent(r['branches_hit'], r['branches']):4.0f}%  {at}\n")
         out.write("\nexclusions\n")
         for e in exclusions:
+            if e.get("point"):
+                continue
             span = f" (lines {e['span'][0]}-{e['span'][1]})" if e["span"] else ""
             out.write(f"  {e['text']}{span}: matched {e['used']}, {e['reason']}\n")
         out.write("\ncover points\n")
         for point in sorted(points):
             out.write(f"  {point} {points[point]}\n")
+        out.write("\nplan cover points\n")
+        unreachable = {e["point"]: e["reason"] for e in exclusions if e.get("point")}
+        for point in PLAN_POINTS:
+            state = f"reached {points[point]}" if points.get(point) else "not reached"
+            why = f", excluded: {unreachable[point]}" if point in unreachable else ""
+            out.write(f"  {point}: {state}{why}\n")
 
 
-def check_points(points):
-    problems = [f"cover point {p} not reached" for p in PLAN_POINTS if not points.get(p)]
+def check_points(points, exclusions):
+    """Plan points that were not reached. An excluded point still fails if a run reaches it, so
+    that its exclusion is dropped rather than kept beside a reached point."""
+    unreachable = {}
+    for row in exclusions:
+        if row.get("point"):
+            unreachable[row["point"]] = row
+            row["used"] += 1
+    problems = [f"cover point {p} not reached" for p in PLAN_POINTS if not points.get(p) and p not in unreachable]
+    problems += [f"cover point {p} is excluded as unreachable but was reached {points[p]} times" for p in unreachable
+                 if points.get(p)]
     fine = {p for p, n in points.items() if re.fullmatch(r"pps\.fine\d+", p) and n}
     if len(fine) < PPS_FINE_MIN:
         problems.append(f"only {len(fine)} distinct pps.fine codes reached, the plan asks for {PPS_FINE_MIN}")
@@ -406,10 +434,13 @@ def unelaborated(rows, exclusions):
 
 
 def main():
+    global OUT
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report-only", action="store_true", help="merge the data of an earlier run again")
+    parser.add_argument("--out", default=str(OUT), help="folder for the harness, data, logs and report")
     args = parser.parse_args()
+    OUT = Path(args.out).resolve()
     start = time.time()
     try:
         for tool in ("verilator", "verilator_coverage"):
@@ -440,9 +471,9 @@ def main():
         if not rows:
             raise Failure("no rtl/ points in the coverage data")
         problems += unelaborated(rows, exclusions)
+        problems += check_points(points, exclusions)
         problems += [f"exclusion on line {e['line']} of {rel(EXCLUDE_LIST)} matches nothing" for e in exclusions
                      if not e["used"]]
-        problems += check_points(points)
         write_report(rows, exclusions, points, OUT / "report.txt")
 
         total_l = sum(r["lines"] for r in rows)
