@@ -89,9 +89,12 @@ Each figure names the make target that measured it.
 | cycle identification at 0 dB with a sky wave from 10 to 65 samples | 41 of 50 trials, ECD RMS 1.93 us (requirement: 49 of 50, ECD RMS 0.6 us) | `make test` (`target_cycle_id`) |
 | acquisition at -6 dB within 16 folds | 47 of 50 trials (requirement: 45 of 50) | `make test` (`target_acq`) |
 | acquisition pass at fold depth 16,384, 16 taps, no tracking load | 611,951 cycles (limit 1.1 million) | `make test` (`acq_full`) |
+| the same pass with 8 and 4 taps (SUM8, SUM4) | 320,739 and 179,015 cycles | `make test` (`acq_full_modes`) |
+| top-level carrier TOA bias with a CW tone stepped across four notches | settled means -3.47, -2.95, -3.25 and -2.50 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`) |
 | formal proofs (job queue at 4 and 5 entries, flop and RAM, ring pointer) | 5 of 5 proved, unbounded | `make test` (suite `formal`) |
-| mutants | 42 drawn: 36 killed, 2 proved equivalent by eqy, 2 waived as equivalent by reasoning, 2 survive (listed) | `make mutants` |
-| line and branch coverage of `rtl/`, 20 top-level tests and the RAM testbenches | 98.1 % lines, 95.2 % branches on a copy of the tree taken during this work; the target fails on three unreached cover points | `make coverage` |
+| mutants | 42 drawn: 36 killed, 6 survive their tests and are proved equivalent (5 on the netlist, 1 on the RTL) | `make mutants` |
+| equivalence of each unit's synthesized netlist with its RTL | 11 of 11 units proved | `make equiv-synth` |
+| line and branch coverage of `rtl/`, 23 top-level tests and the RAM testbenches | 98.1 % lines, 95.2 % branches on a copy of the tree taken during this work; every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool (`make synth-all`):
@@ -126,21 +129,22 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   cycle off correctly over plus or minus 1.5 cycles, but a sky wave 10 to 25
   samples into the leading edge can still hold a slot one cycle off
   (ECD review, E1). The specification's Cramer-Rao bound (about 2.7 us from
-  128 pulses at 0 dB) lies above the 0.6 us ECD target.
-- A handoff written right after a REARM commits a peak of the old pass where
-  it must be refused (`top_acq_handoff_refused` and its reduced twin). The
-  cause is not found yet.
-- The reference model ends a handoff's claim on its slot too early, so
-  `top_acq_handoff_commit` and its reduced twin fail on a SLOT_COMMIT that
-  the design refuses as specified.
-- Notch bank at the top level: with a CW tone stepping across the notches
-  (`top_notch_sweep`) the slot keeps its cycle, but the settled carrier TOA
-  bias is -64 to +39 ns against the 5 ns target and notches end 0.4 to
-  4.4 kHz from the tone; with eight settled notches (`top_notch_eight`) the
-  records differ from the model and one notch ends 4.9 kHz from its tone. The
-  LMS correction pulls a notch towards any stronger signal, so a weak tone can
-  lose its notch to the station, and a wide idle notch parked on the band
-  edge still reaches into the band.
+  128 pulses at 0 dB) lies above the 0.6 us ECD target. In the ECD unit's
+  floating-point study (`dv/ecd/ecd_float.py --draw`, 20 sets of 50 trials)
+  the sky-wave bias alone and the noise alone each give about one wrong cycle
+  per 50 and 2.0 to 2.2 us, so each cause alone is at the limit. The unit
+  study gives about 47 of 50 where the block gives 41; the difference has not
+  been traced.
+- The carrier TOA of every record carries about -2.8 ns from the front end's
+  DC removal (its phase lead at 100 kHz with `DC_SHIFT` 10), notch or not,
+  which takes more than half of the 5 ns bias budget. The notch bank's
+  reported phase delay includes a curvature term whose weight (133/8) was
+  fitted for the standard pulse, the front end and the 64-tap template with
+  the tracking point at 30 us; another template would want another weight.
+- In a test bench that feeds `bg_fe` strobes on consecutive cycles, its
+  `a_input_order` assertion fires under Verilator but not under the team
+  simulator. Legal settings never give such strobes; the cause has not been
+  looked into.
 - The canceller reconstructs the stronger station on the 250 kHz grid with
   its previous group's amplitude, which leaves 2 % (repeating carrier phase)
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
@@ -172,33 +176,30 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   has not been timed since. Replaying the last run's test times through the
   new schedule gives about 50 minutes, so half an hour needs fewer simulated
   cycles or a faster model.
-- After each reset with every unit busy (`top_reset_all_busy`), slot 15's
-  records differ from the model; the model warns that those groups' first
-  windows come close to a notch report change, where it cannot tell which
-  notch set the group latched.
-- Timing rests on synthesis estimates only. Place and route (`make pnr`),
-  hold timing, the equivalence check of a routed netlist and the netlist
-  simulation have not been run, and the tool include has no router or
-  equivalence commands yet.
+- Which notch set a group is corrected with depends on when its first
+  window's result reaches `bg_track`, so on the correlator queue, within
+  about 100 cycles of a report change. The specification bounds that time
+  but does not fix it. After each reset with every unit busy
+  (`top_reset_all_busy`), slot 15, whose GRI is a multiple of 256 samples,
+  has every group's first window about 135 cycles before a report change;
+  the design latches the new set where the model assumes the old one, and
+  seven records differ. A rule that latches by the report's sample index
+  would make the correction independent of the load, but it is not built.
+- Timing rests on synthesis estimates. Every unit's synthesized netlist is
+  proved equal to its RTL (`make equiv-synth`, run once on every unit, not in
+  CI), but place and route (`make pnr`), hold timing, the equivalence check
+  of a routed netlist and the netlist simulation have not been run.
 - The formal proofs cover the job queue's FIFO at 4 and 5 entries (not 128)
   and the ring writer's pointer module, not the burst engine or the record
   FIFO.
-- The reference model leaves seven outcomes open where the specification
-  does not fix the block's internal timing (a cross-rate decision near a table
-  event, the end of an acquisition pass, a START within a few samples of a
-  62.5 kHz sample, a second HANDOFF 64 to 100 cycles after the first, a
-  group's first window near a notch report change, the notch bank's
-  acceptance time, a disabled slot's pending commit); it accepts either value
-  or warns there.
+- The reference model still leaves open the outcomes where the
+  specification does not fix the block's internal timing, each listed with
+  its reason in `dv/model/README.rst` (among them commits of enabled slots at
+  their advance, cross-rate decisions near a table event, the notch set a
+  group latches, the end of an acquisition pass and a START or STOP in the
+  four edges before a pass launches); it accepts either value or warns there.
 - The acquisition unit's block accumulators hold 69,632 bits, well above the
-  architecture plan's few kbit. A re-arm in the cycle a pass ends, and a
-  start or stop in the four cycles between an accumulation's end and its
-  pass, are specified but not tested. The pass time of SUM8 and SUM4 is not
-  measured.
-- A slot whose SNR estimate is still empty reports 0 dB, which passes the
-  ECD's -3 dB gate.
-- Most ECD unit testbenches build the default configuration whatever build
-  the runner is given, so only `ecd_reduced` checks the reduced one.
+  architecture plan's few kbit.
 - At the first reset of a top-level run, assertion reports from the first
   clock edge are not counted: from a random start the reset synchronizer's
   output can already be low, so the flops behind it are cleared only at that
