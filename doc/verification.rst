@@ -447,9 +447,8 @@ Results
 -------
 
 One run of ``bash .ci/run`` on a clean clone (8 cores, the C++ testbench built
-by Verilator, unit tests on the simulator), 75 minutes in all. It closed with
-326 passed, 10 failed: nine failures were listed known issues and the tenth,
-``top_reset_all_busy``, was listed after the run.
+by Verilator, unit tests on the simulator), 49 minutes in all. It closed with
+352 passed, 2 failed, and both failures are listed known issues.
 
 .. list-table::
    :header-rows: 1
@@ -457,18 +456,15 @@ by Verilator, unit tests on the simulator), 75 minutes in all. It closed with
 
    * - test
      - result
-   * - default build
-     - 173 passed, 6 failed; the failures are ``target_cycle_id``,
-       ``top_notch_sweep``, ``top_notch_eight``, ``top_acq_handoff_refused``,
-       ``top_acq_handoff_commit`` and ``top_reset_all_busy``, each listed in
-       ``dv/known_failures.txt`` with its reason
-   * - reduced build
-     - 109 passed, 2 failed; the failures are the reduced twins of
-       ``top_acq_handoff_refused`` and ``top_acq_handoff_commit`` (listed)
+   * - both builds under one schedule (``make test BUILDS="default reduced"``)
+     - 306 passed, 2 failed (189 runs of the default build, 119 of the
+       reduced one); the failures are ``target_cycle_id`` and
+       ``top_reset_all_busy``, each listed in ``dv/known_failures.txt`` with
+       its reason
    * - mutants
-     - 42 rows: 36 killed in the full run. M08, M14, M32, M36 and M42 survive
-       and are proved equivalent on the netlist of the mutated module, M24 on
-       its RTL (each row run alone, 4 s to 145 s per proof)
+     - 42 rows: 36 killed, 6 survive their tests and are proved equivalent
+       (M08, M14, M32, M36 and M42 on the netlist of the mutated module, M24
+       on its RTL)
    * - ``target_toa_bias``
      - pass: worst bias 2.92 ns over the 40 combinations
    * - ``target_toa_rms``
@@ -483,6 +479,9 @@ by Verilator, unit tests on the simulator), 75 minutes in all. It closed with
    * - ``target_acq``
      - pass: 47 of 50 trials with the right code set and offset, at -6 dB
        within 16 folds
+   * - ``top_notch_sweep``
+     - pass: settled carrier TOA means -3.47, -2.95, -3.25 and -2.50 ns with
+       the tone at 84, 88, 112 and 116 kHz, against 5 ns
 
 The coverage script of ``make coverage`` was run with two jobs on a copy of
 the tree taken during this work, with 23 top-level tests and the two RAM

@@ -83,7 +83,7 @@ Each figure names the make target that measured it.
 
 | figure | value | target |
 | --- | --- | --- |
-| unit and top-level tests, default and reduced builds | see the closing line of `bash .ci/run` and the known issues below | `make test` |
+| unit and top-level tests, default and reduced builds | 306 passed, 2 failed (both listed known issues) in one run of `bash .ci/run`, 352 passed and 2 failed with the mutants | `make test` |
 | carrier TOA bias, no noise, 40 phase and fraction combinations | worst 2.92 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`) |
 | carrier TOA RMS after 64 groups at 10 dB | 15.3 ns at group 64 over 16 trials, 17.2 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`) |
 | cycle identification at 0 dB with a sky wave from 10 to 65 samples | 41 of 50 trials, ECD RMS 1.93 us (requirement: 49 of 50, ECD RMS 0.6 us) | `make test` (`target_cycle_id`) |
@@ -164,18 +164,16 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   always high, so BVALID is taken in the cycle it rises and is never high
   inside a stall window. It is listed as unreachable in
   `dv/top/coverage_exclude.txt` with that reason and reported as not reached.
-- `bash .ci/run` took about 70 minutes on 8 cores at the last full run,
-  over the half hour aimed at. Its top-level tests simulate about 1,200
+- `bash .ci/run` took 49 minutes on 8 cores (one run on a clean clone), over
+  the half hour aimed at, after a second attempt (the first run of the
+  previous layout took 75 minutes). Its top-level tests simulate about 1,200
   million cycles at 40 to 80 thousand cycles per second on each core, about
-  400 core-minutes, and the acquisition target's ten parts are 312 million of
-  those cycles. Every test runs at about the same speed per cycle, the
-  acquisition parts included. CI now runs both builds under one schedule on
-  every core, starting with the two harness builds (about 4 minutes on a
-  loaded machine) and then the longest runs, and the harness is compiled with
-  link-time optimisation, which took 10 to 17 % less CPU per run. A full run
-  has not been timed since. Replaying the last run's test times through the
-  new schedule gives about 50 minutes, so half an hour needs fewer simulated
-  cycles or a faster model.
+  400 core-minutes, so no ordering on 8 cores gets far below 50 minutes. The
+  acquisition target's ten parts are 312 million of those cycles and run at
+  the same speed per cycle as the rest. Both builds now share one schedule on
+  every core, the two harness builds run first (about a minute each), and the
+  harness is compiled with link-time optimisation (10 to 17 % less CPU per
+  run). Half an hour needs fewer simulated cycles or a faster model.
 - Which notch set a group is corrected with depends on when its first
   window's result reaches `bg_track`, so on the correlator queue, within
   about 100 cycles of a report change. The specification bounds that time
