@@ -373,13 +373,13 @@ module tb_host_timing #(
     tick_valid <= 1'b0;
     sched_on = 1'b1;
 
-    // C-T2: commit of a disabled slot, enabling, disabling and refused
+    // Commit of a disabled slot, enabling, disabling and refused
     commit_latency(8, 1'b1, 1'b1);
     commit_latency(9, 1'b0, 1'b1);
     commit_latency(10, 1'b1, 1'b0);
     commit_latency(11, 1'b0, 1'b0);
 
-    // C-T4: second HANDOFF while the first is busy, several answer lags, both outcomes
+    // Second HANDOFF while the first is busy, several answer lags, both outcomes
     configure_slot(4, 1'b0);
     configure_slot(6, 1'b0);
     handoff_pair(4, 6, 1'b1, 60);
