@@ -182,7 +182,6 @@ module bg_ecd #(
   );
 
   // Divider operands
-
   logic                   opnd_valid_q;
   logic     [EcdDotW-1:0] opnd_num_q;
   logic     [EcdDotW-2:0] opnd_den_q;

@@ -246,7 +246,6 @@ module bg_ecd_refit (
   );
 
   // Divider operands
-
   logic                    a_positive;
   logic      [EcdDotW-1:0] opnd_num_q;
   logic      [EcdDotW-2:0] opnd_den_q;
