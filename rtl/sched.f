@@ -6,4 +6,5 @@ rtl/sched/bg_sched_upd.sv
 rtl/sched/bg_sched_commit.sv
 rtl/sched/bg_sched_slots.sv
 rtl/sched/bg_sched_pipe.sv
+rtl/sched/bg_sched_queue.sv
 rtl/sched/bg_sched.sv

@@ -22,6 +22,7 @@ rtl/sched/bg_sched_upd.sv
 rtl/sched/bg_sched_commit.sv
 rtl/sched/bg_sched_slots.sv
 rtl/sched/bg_sched_pipe.sv
+rtl/sched/bg_sched_queue.sv
 rtl/sched/bg_sched.sv
 rtl/xrate/bg_xrate_cfg.sv
 rtl/xrate/bg_xrate_int.sv

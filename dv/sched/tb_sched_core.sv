@@ -632,6 +632,9 @@ module tb_sched_core #(
   logic corr_hold;
   int unsigned corr_quota;
   int unsigned queue_peak;
+  int unsigned queue_held;
+
+  assign queue_held = dut.u_queue.u_fifo.count_o;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -650,9 +653,9 @@ module tb_sched_core #(
     end else begin
       job_ready <= 1'b1;
     end
-    if (dut.queue_count > queue_peak) queue_peak = dut.queue_count;
-    if (SCEN == ScenRoom && rst_n && dut.entry_valid && dut.queue_count >= QueueDepth) begin
-      fail($sformatf("job pushed into a full queue (%0d entries)", dut.queue_count));
+    if (queue_held > queue_peak) queue_peak = queue_held;
+    if (SCEN == ScenRoom && rst_n && dut.entry_valid && queue_held >= QueueDepth) begin
+      fail($sformatf("job pushed into a full queue (%0d entries)", queue_held));
     end
   end
 
@@ -1153,7 +1156,7 @@ module tb_sched_core #(
     corr_hold = 1'b0;
     repeat (200000) begin
       @(posedge clk);
-      if (!job_valid && dut.queue_count == 0 && upd_plans.size() == 0) break;
+      if (!job_valid && queue_held == 0 && upd_plans.size() == 0) break;
     end
     repeat (2000) @(posedge clk);
     check_drained();

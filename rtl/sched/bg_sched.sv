@@ -67,9 +67,6 @@ module bg_sched
   localparam int unsigned Slots = bg_pkg::BG_SLOTS;
   localparam int unsigned SlotW = bg_pkg::BG_SLOT_W;
   localparam int unsigned IdxW = bg_pkg::BG_IDX_W;
-  localparam int unsigned QueueCntW = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned IntervalCntW = $clog2(IntervalDepth + 1);
-  localparam int unsigned RoomSpare = 3;
 
   // Stream inputs
   logic ready_q;
@@ -103,7 +100,7 @@ module bg_sched
     end
   end
 
-  // Queue room, counting the entries of events in the pipeline
+  // Events and their products
   logic event_valid;
   logic [SlotW-1:0] event_slot;
   event_e event_kind;
@@ -114,12 +111,6 @@ module bg_sched
   logic [SlotW-1:0] interval_slot;
   logic [IdxW-1:0] interval_first;
   logic [IdxW-1:0] interval_last;
-  logic [QueueCntW-1:0] queue_count;
-  logic [IntervalCntW-1:0] interval_count;
-  logic [QueueCntW-1:0] queue_flight_q;
-  logic [IntervalCntW-1:0] interval_flight_q;
-  logic [QueueCntW:0] queue_free;
-  logic [IntervalCntW:0] interval_free;
   logic window_room;
   logic token_room;
   logic interval_room;
@@ -128,27 +119,6 @@ module bg_sched
 
   assign event_entry = event_valid && (event_kind inside {EV_TOKEN, EV_WINDOW});
   assign event_interval = event_valid && (event_kind == EV_INTERVAL);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_flight_q <= '0;
-      interval_flight_q <= '0;
-    end else begin
-      queue_flight_q <= queue_flight_q + QueueCntW'(event_entry) - QueueCntW'(entry_valid);
-      interval_flight_q <= interval_flight_q + IntervalCntW'(event_interval) -
-          IntervalCntW'(interval_valid);
-    end
-  end
-
-  // A request seen here is granted in the next cycle, and the grants of this and the last
-  // cycle reach the flight counts only after it, so three entries are kept spare
-  assign queue_free = (QueueCntW + 1)'(QUEUE_DEPTH) - (QueueCntW + 1)'(queue_count) -
-      (QueueCntW + 1)'(queue_flight_q);
-  assign interval_free = (IntervalCntW + 1)'(IntervalDepth) -
-      (IntervalCntW + 1)'(interval_count) - (IntervalCntW + 1)'(interval_flight_q);
-  assign window_room = queue_free >= (QueueCntW + 1)'(TokenReserve + RoomSpare);
-  assign token_room = queue_free >= (QueueCntW + 1)'(RoomSpare);
-  assign interval_room = interval_free >= (IntervalCntW + 1)'(RoomSpare);
 
   // Slot channels and arbiter
   logic [Slots-1:0][IdxW-1:0] main_due;
@@ -324,28 +294,27 @@ module bg_sched
   );
 
   // Job queue
-  logic   queue_in_ready;
-  logic   queue_out_valid;
   entry_t queue_out;
 
-  bg_fifo #(
-      .T    (entry_t),
-      .DEPTH(QUEUE_DEPTH)
+  bg_sched_queue #(
+      .T      (entry_t),
+      .DEPTH  (QUEUE_DEPTH),
+      .RESERVE(TokenReserve)
   ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (entry_valid),
-      .in_ready_o (queue_in_ready),
-      .in_data_i  (entry),
-      .out_valid_o(queue_out_valid),
-      .out_ready_i(job_ready_i),
-      .out_data_o (queue_out),
-      .count_o    (queue_count),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (event_entry),
+      .in_valid_i    (entry_valid),
+      .in_data_i     (entry),
+      .out_valid_o   (job_valid_o),
+      .out_ready_i   (job_ready_i),
+      .out_data_o    (queue_out),
       /* verilator lint_off PINCONNECTEMPTY */
-      // Room is computed from the count and the grants in flight, not from full
-      .full_o     (),
-      .empty_o    ()
+      // Only the room flags are used
+      .free_o        (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .room_o        (token_room),
+      .reserve_room_o(window_room)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -353,8 +322,7 @@ module bg_sched
   window_aux_t queue_aux;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign queue_aux   = queue_out.aux;
-  assign job_valid_o = queue_out_valid;
+  assign queue_aux = queue_out.aux;
 
   always_comb begin
     job_o = '0;
@@ -382,7 +350,6 @@ module bg_sched
 
   // Interval port
   xint_t interval;
-  logic  interval_in_ready;
 
   always_comb begin
     interval = '0;
@@ -391,24 +358,25 @@ module bg_sched
     interval.last = interval_last;
   end
 
-  bg_fifo #(
-      .T    (xint_t),
-      .DEPTH(IntervalDepth)
+  bg_sched_queue #(
+      .T      (xint_t),
+      .DEPTH  (IntervalDepth),
+      .RESERVE(0)
   ) u_intervals (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (interval_valid),
-      .in_ready_o (interval_in_ready),
-      .in_data_i  (interval),
-      .out_valid_o(xint_valid_o),
-      .out_ready_i(xint_ready_i),
-      .out_data_o (xint_o),
-      .count_o    (interval_count),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (event_interval),
+      .in_valid_i    (interval_valid),
+      .in_data_i     (interval),
+      .out_valid_o   (xint_valid_o),
+      .out_ready_i   (xint_ready_i),
+      .out_data_o    (xint_o),
       /* verilator lint_off PINCONNECTEMPTY */
-      // Room is computed from the count and the grants in flight, not from full
-      .full_o     (),
-      .empty_o    ()
+      // Intervals have no reserve
+      .free_o        (),
+      .reserve_room_o(),
       /* verilator lint_on PINCONNECTEMPTY */
+      .room_o        (interval_room)
   );
 
   // Error pulses
@@ -431,19 +399,6 @@ module bg_sched
   end
 
 `ifndef SYNTHESIS
-  // The free counts never wrap
-  a_queue_free_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (QueueCntW + 1)'(queue_count) + (QueueCntW + 1)'(queue_flight_q) <=
-      (QueueCntW + 1)'(QUEUE_DEPTH));
-  a_interval_free_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (IntervalCntW + 1)'(interval_count) + (IntervalCntW + 1)'(interval_flight_q) <=
-      (IntervalCntW + 1)'(IntervalDepth));
-  a_queue_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid |-> queue_in_ready);
-  a_interval_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) interval_valid |-> interval_in_ready);
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i |=> job_valid_o && $stable(

@@ -20,9 +20,6 @@ package bg_sched_pkg;
   localparam int unsigned PhaseAccW = 52;
   localparam int unsigned CycleAccW = 12;
 
-  localparam int unsigned Channels = 2 * bg_pkg::BG_SLOTS;
-  localparam int unsigned ChannelW = bg_pkg::BG_SLOT_W + 1;
-
   typedef enum logic [2:0] {
     ST_DISABLED = 3'd0,
     ST_TOKEN    = 3'd1,

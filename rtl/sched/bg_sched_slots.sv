@@ -56,6 +56,10 @@ module bg_sched_slots
     output logic        [SLOT_W-1:0]            queue_full_slot_o
 );
 
+  // Main channels 0 to SLOTS - 1, interval channels above them
+  localparam int unsigned Channels = 2 * SLOTS;
+  localparam int unsigned ChannelW = SLOT_W + 1;
+
   main_state_e [SLOTS-1:0] state_q;
   logic [SLOTS-1:0][IDX_W-1:0] main_due_q;
   logic [SLOTS-1:0][IDX_W-1:0] interval_due_q;
@@ -269,6 +273,11 @@ module bg_sched_slots
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (SLOTS == 2 ** SLOT_W)
+    else $error("bg_sched_slots: SLOTS must be 2 ** SLOT_W");
+  end
+
   a_grant_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arb_valid |-> !busy_q[grant_slot]);
   a_wb_busy :
