@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-SymbiYosys proves the scheduler's job queue and the ring writer's pointer
-logic. Each proof puts the unit in a small formal top together with a checker
+SymbiYosys proves the scheduler's job queue, the scheduler's admission of
+tokens and windows into that queue, and the ring writer's pointer logic. Each proof puts the unit in a small formal top together with a checker
 that holds an independent reference of what the unit must do. Every input is
 free, apart from the few environment rules listed below, and the proof starts
 in reset and allows another reset in any later cycle. The checkers are written
@@ -43,6 +43,15 @@ The files are in ``dv/formal``, and the runs go to ``build/formal/proofs``.
      - ``bg_host_ring_ptr``, 32-bit indices, 4 bursts, ring sizes 1 to 20
      - smtbmc (yices), k-induction of length 10
      - proved, unbounded (about 1 min)
+   * - ``sched_queue4``
+     - ``bg_sched_slots`` with 4 slots and ``bg_sched_queue`` of 4 entries,
+       token reserve 1, 32-bit indices
+     - smtbmc (yices), k-induction of length 10
+     - proved, unbounded (about 6 s)
+   * - ``sched_queue5``
+     - the same with a queue of 5 entries
+     - smtbmc (yices), k-induction of length 10
+     - proved, unbounded (about 8 s)
 
 Job queue
 ---------
@@ -131,6 +140,89 @@ invariants on the shape of the reference list (stale bursts first, live
 indices consecutive from ``RING_WR``) and the match of the logic's stale
 count let the induction close.
 
+Scheduler admission
+-------------------
+
+This proof follows tokens and windows from the arbiter's grant through the
+room check to the output of the job queue. It contains the design's
+``bg_sched_slots`` (due compares, request gating by the room flags, the
+registered requests, the one-event-per-tick gates, the round-robin arbiter,
+the busy bits and the event register) and ``bg_sched_queue`` (the count of
+words in flight, the free count, the two room flags and the ``bg_fifo``), the
+same modules that ``bg_sched`` instantiates. They are sized through their
+parameters: 4 slots (8 channels), a queue of 4 or 5 entries with the words in
+flops, a token reserve of 1 and the spare of 3. A window is then granted only
+from a free count of at least 4 and a token from at least 3, and up to three
+grants can meet one reading, so requests collide at both thresholds. The
+indices keep their 32 bits.
+
+The event datapath, ``bg_sched_pipe``, is replaced by a pipeline of the
+specified latency, which writes back eight cycles after the grant and writes
+a word into the queue for each token and window. Its writeback follows the
+event table of the scheduler section. A token arms the first window, a
+window the next window or the advance, an interval the next interval or
+none, and an advance or an APPLY either arms the next group or sends the slot
+to GRANT (or DISABLED) with its interval channel disarmed. Which of the two
+outcomes is taken, and every due index written, are free. The commit
+handshake is modelled as the host runs it: one grant at a time to any
+candidate the channels offer, answered in any later cycle. Everything else is
+free in every cycle, including the stream indices and ``tick``, ``SCHED_EN``,
+the pending bits, the interval room and the consumer's ready. The payload of
+a word is its kind, its slot and two free bits.
+
+The checker keeps its own count of the words held and of the tokens and
+windows that have passed the event register but are not yet written, which
+is how the scheduler section defines the free count. It tags two jobs, A and a
+later B, at the event register, as the job-queue proof does, and follows each
+by the number of jobs ahead of it in the pipeline and in the queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - property
+     - statement
+   * - reset
+     - while ``rst_ni`` is low no event is on the event register, no job is
+       offered, and the free count equals the depth
+   * - free count
+     - the free count equals the depth less the jobs held and in flight, and
+       the jobs held and in flight never exceed the depth, so the free count
+       never goes below zero or above the depth
+   * - room flags
+     - the window room is set exactly when at least reserve plus 3 entries
+       are free, and the token room when at least 3 are
+   * - valid
+     - ``job_valid`` is high exactly when a job is held
+   * - tagged jobs
+     - A (and B) is written into the queue with the kind, slot and payload it
+       was issued with, and is at the output with them when no job is ahead
+       of it; while both are in flight A is ahead of B; B never leaves before
+       A
+   * - latency
+     - when the consumer is ready in every cycle from A's event register
+       cycle on, A leaves the queue no later than ``DEPTH + 7`` cycles after
+       that cycle (11 at 4 entries, 12 at 5), that is seven pipeline stages,
+       one cycle in the queue and one per job ahead of it
+
+As in the job-queue proof, the arbitrary choice of A, B and the payloads
+means that every token and window issued leaves exactly once, in issue order
+overall and so in issue order for each slot. A push that met a full queue
+would be lost, and the free count and tagged-job properties would fail. The
+latency bound was proved as an upper bound; whether it is reached was not
+checked.
+
+For the induction the formal top also asserts nine invariants, which read the
+design's internals: both flight counts equal the tokens and windows in the
+pipeline, the queue's count equals the checker's, the read and write
+pointers match the count, each slot is busy exactly while one event of it is
+on the event register or in the pipeline, a tagged job in the pipeline sits
+in the stage given by its age with the number of jobs behind it that its
+wait count says, a tagged job in the queue sits in the entry given by the
+read pointer and its jobs ahead, and a tagged job's age plus its jobs ahead
+stays within the bound while the consumer is ready. With them the induction
+closes in fewer than 10 steps.
+
 What is not proved
 ------------------
 
@@ -143,16 +235,29 @@ What is not proved
   saturation. The top-level ring scoreboard covers them in simulation.
 * Software that writes ``RING_RD`` backwards or past ``RING_WR``, or changes
   ``RING_SIZE`` with records unread, is outside the proof.
-* The scheduler's own use of the queue (its free count and the token
-  reserve) is not part of these proofs.
+* The scheduler admission proof does not contain the event datapath
+  (``bg_sched_pipe``), the update store, the commit unit, the stream
+  registers, the interval queue or the error pulses. It takes the pipeline's
+  latency and the writeback rules from the specification, not from
+  ``bg_sched_pipe``, and leaves the interval room free.
+* The admission is proved at 4 slots and 4 or 5 entries, with the words in
+  flops, not at 32 slots and 128 RAM-backed entries. The RAM-backed FIFO is
+  proved on its own in ``queue_ram4`` and ``queue_ram5``.
+* How long a due token or window waits for its grant is not proved, because
+  it depends on the other slots and on the room.
 
 Simulation of the same properties
 ---------------------------------
 
-Each proof has a testbench (``tb_queue_*``, ``tb_ring_ptr``) that drives the
-same formal top with random traffic on fixed seeds and runs the checker's
-properties as concurrent SVA, with the environment rules as assertions on the
-stimulus. The queue testbenches also compare every popped word with a plain
+Each proof has a testbench (``tb_queue_*``, ``tb_ring_ptr``,
+``tb_sched_queue*``) that drives the same formal top with random traffic on
+fixed seeds and runs the checker's properties as concurrent SVA, with the
+environment rules as assertions on the stimulus. The queue testbenches also compare every popped word with a plain
 queue, and the ring testbench requires a minimum number of takes, OKAYs,
 response drops, full and error drops, discards, waits at four bursts in flight
-and re-arms. Index wrap at 2^32 is not reached in simulation.
+and re-arms. The scheduler admission testbenches also run the nine induction
+invariants and the design's own assertions, compare every job leaving the
+queue with a plain queue of the jobs issued, and require at least 5,000
+tokens, 5,000 windows, 1,000 tagged pairs, 1,000 runs of three tokens or
+windows issued in three cycles and 1,000 cycles in which only the window room
+is low. Index wrap at 2^32 is not reached in simulation.

@@ -13,6 +13,8 @@ proofs=(
   "queue_ram4 dv/formal/queue.sby ram4"
   "queue_ram5 dv/formal/queue.sby ram5"
   "ring_ptr dv/formal/ring_ptr.sby"
+  "sched_queue4 dv/formal/sched_queue.sby d4"
+  "sched_queue5 dv/formal/sched_queue.sby d5"
 )
 limit="${FORMAL_TIMEOUT:-1200}"
 out="build/formal/proofs"
