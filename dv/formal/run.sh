@@ -13,6 +13,7 @@ proofs=(
   "queue_ram4 dv/formal/queue.sby ram4"
   "queue_ram5 dv/formal/queue.sby ram5"
   "ring_ptr dv/formal/ring_ptr.sby"
+  "ring dv/formal/ring.sby"
 )
 limit="${FORMAL_TIMEOUT:-1200}"
 out="build/formal/proofs"
@@ -29,7 +30,7 @@ for line in "${proofs[@]}"; do
     continue
   fi
   ran=$((ran + 1))
-  for tool in sby yosys yosys-abc yices-smt2; do
+  for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
     if ! command -v "$tool" >/dev/null; then
       echo "FAIL $name: $tool not found"
       failed=$((failed + 1))
