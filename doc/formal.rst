@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-SymbiYosys proves the scheduler's job queue and the ring writer's pointer
-logic. Each proof puts the unit in a small formal top together with a checker
+SymbiYosys proves the scheduler's job queue, the ring writer's pointer logic
+and the ring writer as a whole. Each proof puts the unit in a small formal top together with a checker
 that holds an independent reference of what the unit must do. Every input is
 free, apart from the few environment rules listed below, and the proof starts
 in reset and allows another reset in any later cycle. The checkers are written
@@ -43,6 +43,11 @@ The files are in ``dv/formal``, and the runs go to ``build/formal/proofs``.
      - ``bg_host_ring_ptr``, 32-bit indices, 4 bursts, ring sizes 1 to 20
      - smtbmc (yices), k-induction of length 10
      - proved, unbounded (about 1 min)
+   * - ``ring``
+     - ``bg_host_ring`` as built: 8-record FIFO, ring sizes 1 to 20, 32-bit
+       indices, 4 bursts, 40-bit addresses
+     - smtbmc (bitwuzla), k-induction of length 4
+     - proved, unbounded (about 55 s)
 
 Job queue
 ---------
@@ -131,28 +136,130 @@ invariants on the shape of the reference list (stale bursts first, live
 indices consecutive from ``RING_WR``) and the match of the logic's stale
 count let the induction close.
 
+Ring writer
+-----------
+
+This proof takes ``bg_host_ring`` whole: the register block at 0x300, the
+two input registers, the 8-record FIFO, the pointer logic and the burst
+engine. It runs the unit as the default build instantiates it, with every
+legal ring size, the 32-bit indices and counters and 40-bit addresses. The
+helper invariants below keep the induction short, so nothing had to be made
+smaller.
+
+The checker sees the unit's ports alone. Its reference keeps the ring
+registers and drop counters, the two input registers with the turn between
+them, the FIFO fill, ``RING_WR``, ``next``, the stop flag, the bursts in
+flight (stale ones first) and the burst engine, all following the host
+section's rules. A second, separate monitor watches only the AXI channels:
+the bursts accepted on AW and those whose last beat was accepted, neither
+answered yet, the beat count of the current burst and the accepted addresses
+in order. The properties are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - property
+     - statement
+   * - burst presented
+     - ``awvalid`` and ``wvalid`` are high exactly while a record taken by
+       the reference waits for its AW handshake and its four beats, from the
+       cycle after the take, so no burst appears that the rules did not take
+   * - burst fields
+     - AW carries ``RING_BASE + 32 * (next mod 2^RING_SIZE)`` of the take,
+       ID 0, ``awlen`` 3, ``awsize`` 3, INCR, ``awcache`` 4'b0011 and
+       ``awprot`` 0; ``wstrb`` is all ones and ``wlast`` is high exactly on
+       the fourth beat counted by the monitor
+   * - stall
+     - AW valid and not ready is followed by AW valid with every field
+       unchanged; W valid and not ready by W valid with the same data, strobe
+       and last
+   * - outstanding
+     - bursts accepted on AW and not answered, plus one still waiting on AW,
+       are at most four; the same holds on W, counted by last beats
+   * - confirm
+     - a live OKAY answers the oldest burst, and its AW address is the slot
+       of ``RING_WR``; the reference advances ``RING_WR`` on a live OKAY
+       alone
+   * - register reads
+     - every access is answered one cycle later with the reference's value or
+       SLVERR: ``RING_WR``, ``RING_RD``, ``RING_STATUS``, the three drop
+       counters (clear on write, saturation), base, size, enable and
+       threshold, and the refused writes
+   * - interrupt causes
+     - ``err_o`` is high in the cycle after a live error response,
+       ``ovf_o`` after a full or overflow drop, ``thresh_o`` after a cycle
+       in which the threshold rule held
+   * - reset
+     - the record readies and ``bready`` equal ``rst_ni``, and no AW or W is
+       valid during reset
+
+The ring writer's main guarantees follow from these. ``RING_WR`` as
+software reads it moves only on a live OKAY, for the oldest burst, whose
+address was the slot of ``RING_WR`` and whose four beats the slave had
+accepted. A record at the head of a full ring is dropped (no burst appears)
+and counted in ``RING_FULL_DROP``. After an error response no burst is taken
+until a re-arm, ``err_o`` rises, ``RING_STATUS`` shows the stop, and
+``RING_ERR_DROP`` counts the failed record, the stale responses and every
+record dropped at the head. Because reset is free in every cycle, a reset in
+the middle of a burst is covered: AW and W drop at once, ``RING_WR`` reads 0
+afterwards, the monitor restarts its beat count, and a burst cut off by the
+reset is never confirmed.
+
+The environment is a free AXI slave and free software. The slave's ready
+signals and response codes are free. It answers with ID 0 and only for a
+burst whose address and last beat it has accepted since the last reset,
+because the slave shares the block's reset. Records may arrive on both ports
+in any cycle outside reset. Software accesses any register in any cycle, with
+these limits: it moves ``RING_RD`` forward and never past ``RING_WR``, and it
+writes ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` only while the
+writer is enabled, when the write is refused, or with nothing in flight and
+nothing unread.
+
+The induction closes with helper invariants. The reference's own shape
+(stale bursts first, live addresses at consecutive indices from
+``RING_WR``, monitor counts that agree with the engine) is checked in the
+checker. The top compares the reference with the design's registers of the
+same meaning: ring registers, counters, input registers and turn, FIFO count,
+indices, flight and stale counts, stop flag, engine flags and beat count.
+
 What is not proved
 ------------------
 
 * The job queue is proved at 4 and 5 entries, not at 128. Its RAM is the
   behavioural array of ``bg_ram_tp``; the macro tiling used above 4,096 bits
   is not in the proof.
-* The rest of the ring writer is not proved: the two input registers and
-  their arbitration, the 8-record FIFO in front of the pointer logic, the
-  burst engine, the drop marks (flags bit 9) and the drop counters'
-  saturation. The top-level ring scoreboard covers them in simulation.
+* The W data is proved to hold while stalled, but not to carry the right
+  record: which record goes to which slot, its four beats in order and the
+  drop mark (flags bit 9) are left to the top-level ring scoreboard in
+  simulation.
+* The host section does not say which input register moves first at the
+  first tie after reset. The checker takes the group-record port.
+* The checker expects AW and W from the cycle after the take without gaps,
+  and ``err_o``, ``ovf_o`` and ``thresh_o`` one cycle after their cause.
+  These are timings of the unit's own ports, which the specification leaves
+  open.
 * Software that writes ``RING_RD`` backwards or past ``RING_WR``, or changes
-  ``RING_SIZE`` with records unread, is outside the proof.
+  ``RING_SIZE`` (or, for the whole writer, ``RING_BASE``) with records unread
+  or in flight, is outside the proofs. So is a slave that answers a burst
+  from before a reset.
 * The scheduler's own use of the queue (its free count and the token
   reserve) is not part of these proofs.
 
 Simulation of the same properties
 ---------------------------------
 
-Each proof has a testbench (``tb_queue_*``, ``tb_ring_ptr``) that drives the
-same formal top with random traffic on fixed seeds and runs the checker's
-properties as concurrent SVA, with the environment rules as assertions on the
-stimulus. The queue testbenches also compare every popped word with a plain
+Each proof has a testbench (``tb_queue_*``, ``tb_ring_ptr``, ``tb_ring``)
+that drives the same formal top with random traffic on fixed seeds and runs
+the checker's properties as concurrent SVA, with the environment rules as
+assertions on the stimulus. The queue testbenches also compare every popped word with a plain
 queue, and the ring testbench requires a minimum number of takes, OKAYs,
 response drops, full and error drops, discards, waits at four bursts in flight
-and re-arms. Index wrap at 2^32 is not reached in simulation.
+and re-arms. ``tb_ring`` runs the whole writer at the design's FIFO depth
+of 8 and ring sizes 1 to 4 for 500,000 cycles, with phases of AW and W
+backpressure, error responses, software that reads at changing rates and a
+reset in the middle of a burst every 9,000 cycles or so. It requires a
+minimum number of takes, OKAYs, error and stale responses, full, overflow and
+error drops, discards, re-arms, waits at four bursts in flight, AW and W
+stalls, ``RING_WR`` reads and resets in mid-burst. Index wrap at 2^32 is not
+reached in simulation.
