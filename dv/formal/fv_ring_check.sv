@@ -1,7 +1,8 @@
 // Reference model and properties of the whole ring writer, seen from its ports
 //
 // The model keeps the ring registers, the two input registers, the FIFO fill, RING_WR, next,
-// the bursts in flight (live and stale) and the burst engine, all from the host section's rules.
+// the bursts in flight (live and stale), the records held with their drop marks and the burst
+// engine, all from the host section's rules.
 // A separate monitor watches the AXI channels alone: bursts accepted on AW, last beats and
 // responses, the beat count and the addresses of the bursts not yet answered.
 module fv_ring_check
@@ -11,41 +12,43 @@ module fv_ring_check
     parameter int unsigned ADDR_W     = 40,
     parameter bit          PPM_EN     = 1'b1
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      bus_valid_i,
-    input  bg_host_req_t              bus_req_i,
-    input  logic                      rsp_valid_i,
-    input  bg_host_rsp_t              rsp_i,
-    input  logic                      rec_valid_i,
-    input  logic                      rec_ready_i,
-    input  logic                      pulse_rec_valid_i,
-    input  logic                      pulse_rec_ready_i,
-    input  logic         [       3:0] awid_i,
-    input  logic         [ADDR_W-1:0] awaddr_i,
-    input  logic         [       7:0] awlen_i,
-    input  logic         [       2:0] awsize_i,
-    input  logic         [       1:0] awburst_i,
-    input  logic         [       3:0] awcache_i,
-    input  logic         [       2:0] awprot_i,
-    input  logic                      awvalid_i,
-    input  logic                      awready_i,
-    input  logic         [      63:0] wdata_i,
-    input  logic         [       7:0] wstrb_i,
-    input  logic                      wlast_i,
-    input  logic                      wvalid_i,
-    input  logic                      wready_i,
-    input  logic         [       1:0] bresp_i,
-    input  logic                      bvalid_i,
-    input  logic                      bready_i,
-    input  logic                      thresh_i,
-    input  logic                      err_i,
-    input  logic                      ovf_i,
-    output logic         [      31:0] wr_o,
-    output logic         [      31:0] rd_o,
-    output logic         [       2:0] flight_o,
-    output logic                      enable_o,
-    output logic                      resp_allowed_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         bus_valid_i,
+    input  bg_host_req_t                 bus_req_i,
+    input  logic                         rsp_valid_i,
+    input  bg_host_rsp_t                 rsp_i,
+    input  logic                         rec_valid_i,
+    input  bg_pkg::bg_rec_t              rec_i,
+    input  logic                         rec_ready_i,
+    input  logic                         pulse_rec_valid_i,
+    input  bg_pkg::bg_rec_t              pulse_rec_i,
+    input  logic                         pulse_rec_ready_i,
+    input  logic            [       3:0] awid_i,
+    input  logic            [ADDR_W-1:0] awaddr_i,
+    input  logic            [       7:0] awlen_i,
+    input  logic            [       2:0] awsize_i,
+    input  logic            [       1:0] awburst_i,
+    input  logic            [       3:0] awcache_i,
+    input  logic            [       2:0] awprot_i,
+    input  logic                         awvalid_i,
+    input  logic                         awready_i,
+    input  logic            [      63:0] wdata_i,
+    input  logic            [       7:0] wstrb_i,
+    input  logic                         wlast_i,
+    input  logic                         wvalid_i,
+    input  logic                         wready_i,
+    input  logic            [       1:0] bresp_i,
+    input  logic                         bvalid_i,
+    input  logic                         bready_i,
+    input  logic                         thresh_i,
+    input  logic                         err_i,
+    input  logic                         ovf_i,
+    output logic            [      31:0] wr_o,
+    output logic            [      31:0] rd_o,
+    output logic            [       2:0] flight_o,
+    output logic                         enable_o,
+    output logic                         resp_allowed_o
 );
 
   localparam int unsigned MaxFlight = 4;
@@ -300,6 +303,64 @@ module fv_ring_check
   assign flight_o = flight_q;
   assign enable_o = enable_q;
 
+  // Records held: input registers, FIFO (oldest first) and the record in the burst engine. An
+  // overflow drop marks the next record to enter the FIFO; a counted drop at the head or of a
+  // burst in flight, or a discarded marked record, marks the next record taken.
+  localparam int unsigned MarkBit = 41;
+
+  bg_pkg::bg_rec_t a_rec_q;
+  bg_pkg::bg_rec_t b_rec_q;
+  bg_pkg::bg_rec_t queue_q[FIFO_DEPTH];
+  bg_pkg::bg_rec_t queue_left[FIFO_DEPTH];
+  bg_pkg::bg_rec_t push_rec;
+  bg_pkg::bg_rec_t head;
+  bg_pkg::bg_rec_t burst_q;
+  logic in_mark_q;
+  logic take_mark_q;
+  logic [FillW-1:0] fill_left;
+
+  assign head = queue_q[0];
+
+  always_comb begin
+    push_rec = move_a ? a_rec_q : b_rec_q;
+    push_rec[MarkBit] = push_rec[MarkBit] || in_mark_q;
+    fill_left = fill_q - FillW'(pop);
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) queue_left[entry] = queue_q[entry];
+    if (pop) begin
+      for (int entry = 0; entry < FIFO_DEPTH - 1; entry++) queue_left[entry] = queue_q[entry+1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_mark_q   <= 1'b0;
+      take_mark_q <= 1'b0;
+    end else begin
+      in_mark_q <= (in_mark_q && !push) || ovf_inc != '0;
+      take_mark_q <= !take && (take_mark_q || resp_drop || drop_full || drop_err
+          || (discard && head[MarkBit]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_a && (!a_full_q || move_a)) a_rec_q <= rec_i;
+    if (in_b && (!b_full_q || move_b)) b_rec_q <= pulse_rec_i;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      queue_q[entry] <= queue_left[entry];
+      if (push && fill_left == FillW'(entry)) queue_q[entry] <= push_rec;
+    end
+    if (take) begin
+      burst_q <= head;
+      burst_q[MarkBit] <= head[MarkBit] || take_mark_q || resp_drop;
+    end
+  end
+
+  logic [ 1:0] beat_index;
+  logic [63:0] beat_data;
+
+  assign beat_index = 2'(3'(Beats) - beats_left_q);
+  assign beat_data  = burst_q[64*beat_index+:64];
+
   // Expected outputs one cycle after the access or event
   logic sel_q;
   bg_host_rsp_t rsp_exp_q;
@@ -405,7 +466,8 @@ module fv_ring_check
   assign unread = wr_q - rd_q;
 
   always_comb begin
-    model_ok = size_q >= 5'd1 && size_q <= 5'(SizeMax) && stale_q <= flight_q && flight_q <= 3'(MaxFlight)
+    model_ok = size_q >= 5'd1 && size_q <= 5'(SizeMax) && fill_q <= FillW'(FIFO_DEPTH)
+        && stale_q <= flight_q && flight_q <= 3'(MaxFlight)
         && next_q == wr_q + 32'(live_count) && (!stopped_q || live_count == '0)
         && aw_ahead_q == flight_q - 3'(aw_pend_q)
         && w_ahead_q == flight_q - 3'(beats_left_q != '0)
@@ -428,6 +490,7 @@ module fv_ring_check
   logic p_w_valid;
   logic p_aw_fields;
   logic p_w_fields;
+  logic p_w_data;
   logic p_aw_hold;
   logic p_w_hold;
   logic p_outstanding;
@@ -442,6 +505,7 @@ module fv_ring_check
   assign p_w_valid = wvalid_i == (beats_left_q != '0);
   assign p_aw_fields = !awvalid_i || aw == aw_exp;
   assign p_w_fields = !wvalid_i || (wstrb_i == 8'hFF && wlast_i == (beat_q == 2'd3));
+  assign p_w_data = !wvalid_i || wdata_i == beat_data;
   assign p_aw_hold = !aw_stall_q || (awvalid_i && aw == aw_prev_q);
   assign p_w_hold = !w_stall_q || (wvalid_i && w == w_prev_q);
   assign p_outstanding = 4'(aw_ahead_q) + 4'(awvalid_i) <= 4'(MaxFlight)
@@ -462,6 +526,7 @@ module fv_ring_check
       a_w_valid : assert (p_w_valid);
       a_aw_fields : assert (p_aw_fields);
       a_w_fields : assert (p_w_fields);
+      a_w_data : assert (p_w_data);
       a_aw_hold : assert (p_aw_hold);
       a_w_hold : assert (p_w_hold);
       a_outstanding : assert (p_outstanding);
@@ -497,6 +562,11 @@ module fv_ring_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid_i |->
       wstrb_i == 8'hFF && wlast_i == (beat_q == 2'd3))
   else $error("FAIL ring: wlast %b on beat %0d, or wstrb %h", wlast_i, beat_q, wstrb_i);
+
+  // Beat k of the burst carries record bits [64k+63:64k], the drop mark included
+  a_w_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_w_data)
+  else $error("FAIL ring: beat %0d data %h, expected %h", beat_index, wdata_i, beat_data);
 
   // AW and W hold while stalled
   a_aw_hold :

@@ -99,8 +99,10 @@ module fv_ring_top
       .rsp_valid_i      (rsp_valid),
       .rsp_i            (rsp),
       .rec_valid_i      (rec_valid_i),
+      .rec_i            (rec_i),
       .rec_ready_i      (rec_ready),
       .pulse_rec_valid_i(pulse_rec_valid_i),
+      .pulse_rec_i      (pulse_rec_i),
       .pulse_rec_ready_i(pulse_rec_ready),
       .awid_i           (awid),
       .awaddr_i         (awaddr),
@@ -162,6 +164,23 @@ module fv_ring_top
       && u_ring.w_pend_q == (u_check.beats_left_q != '0)
       && u_ring.beat_q == u_check.beat_q;
 
+  // The records held match too: input registers, FIFO words from the read pointer on, the marks
+  // and the rest of the record in the burst engine
+  logic records_match;
+  always_comb begin
+    records_match = (!u_check.a_full_q || u_ring.a_q == u_check.a_rec_q)
+        && (!u_check.b_full_q || u_ring.b_q == u_check.b_rec_q)
+        && u_ring.in_mark_q == u_check.in_mark_q && u_ring.mark_q == u_check.take_mark_q
+        && u_ring.u_fifo.wptr_q == 3'(u_ring.u_fifo.rptr_q + 3'(u_check.fill_q))
+        && (u_check.beats_left_q == '0
+            || u_ring.cur_q == u_check.burst_q >> (64 * u_check.beat_index));
+    for (int entry = 0; entry < FifoDepth; entry++) begin
+      if (entry < int'(u_check.fill_q) && u_check.queue_q[entry]
+          != u_ring.u_fifo.g_flops.mem[3'(u_ring.u_fifo.rptr_q + 3'(entry))])
+        records_match = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   logic start_q = 1'b1;
   always_ff @(posedge clk_i) start_q <= 1'b0;
@@ -171,6 +190,7 @@ module fv_ring_top
     assume (slave_ok);
     assume (software_ok);
     if (rst_ni) a_state_match : assert (state_match);
+    if (rst_ni) a_records_match : assert (records_match);
   end
 `else
   a_env_reset :
@@ -185,6 +205,9 @@ module fv_ring_top
   a_state_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_match)
   else $error("FAIL ring: design state differs from the reference");
+  a_records_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) records_match)
+  else $error("FAIL ring: records held differ from the reference");
 `endif
 
 endmodule
