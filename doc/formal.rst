@@ -47,7 +47,7 @@ The files are in ``dv/formal``, and the runs go to ``build/formal/proofs``.
      - ``bg_host_ring`` as built: 8-record FIFO, ring sizes 1 to 20, 32-bit
        indices, 4 bursts, 40-bit addresses
      - smtbmc (bitwuzla), k-induction of length 4
-     - proved, unbounded (about 55 s)
+     - proved, unbounded (about 2 min)
 
 Job queue
 ---------
@@ -150,7 +150,11 @@ The checker sees the unit's ports alone. Its reference keeps the ring
 registers and drop counters, the two input registers with the turn between
 them, the FIFO fill, ``RING_WR``, ``next``, the stop flag, the bursts in
 flight (stale ones first) and the burst engine, all following the host
-section's rules. A second, separate monitor watches only the AXI channels:
+section's rules. It also holds every record on its way (input registers, FIFO
+words oldest first, the record in the burst engine) with the two drop marks
+of flags bit 9: the one an overflow drop leaves for the next record into the
+FIFO, and the one a counted drop at the head or of a burst in flight leaves
+for the next record taken. A second, separate monitor watches only the AXI channels:
 the bursts accepted on AW and those whose last beat was accepted, neither
 answered yet, the beat count of the current burst and the accepted addresses
 in order. The properties are:
@@ -170,6 +174,10 @@ in order. The properties are:
        ID 0, ``awlen`` 3, ``awsize`` 3, INCR, ``awcache`` 4'b0011 and
        ``awprot`` 0; ``wstrb`` is all ones and ``wlast`` is high exactly on
        the fourth beat counted by the monitor
+   * - beat data
+     - beat ``k`` of a burst carries bits ``[64k+63:64k]`` of the record the
+       reference took, with bit 41 set when the record was sent with it or
+       a drop mark fell to it
    * - stall
      - AW valid and not ready is followed by AW valid with every field
        unchanged; W valid and not ready by W valid with the same data, strobe
@@ -196,8 +204,8 @@ in order. The properties are:
 
 The ring writer's main guarantees follow from these. ``RING_WR`` as
 software reads it moves only on a live OKAY, for the oldest burst, whose
-address was the slot of ``RING_WR`` and whose four beats the slave had
-accepted. A record at the head of a full ring is dropped (no burst appears)
+address was the slot of ``RING_WR`` and whose four beats, carrying the next
+record in stream order, the slave had accepted. A record at the head of a full ring is dropped (no burst appears)
 and counted in ``RING_FULL_DROP``. After an error response no burst is taken
 until a re-arm, ``err_o`` rises, ``RING_STATUS`` shows the stop, and
 ``RING_ERR_DROP`` counts the failed record, the stale responses and every
@@ -220,8 +228,10 @@ The induction closes with helper invariants. The reference's own shape
 (stale bursts first, live addresses at consecutive indices from
 ``RING_WR``, monitor counts that agree with the engine) is checked in the
 checker. The top compares the reference with the design's registers of the
-same meaning: ring registers, counters, input registers and turn, FIFO count,
-indices, flight and stale counts, stop flag, engine flags and beat count.
+same meaning: ring registers, counters, input registers and turn, FIFO count
+and pointers, indices, flight and stale counts, stop flag, engine flags and
+beat count, the two marks, and the records in the input registers, in the
+FIFO from its read pointer on and in the burst engine.
 
 What is not proved
 ------------------
@@ -229,10 +239,6 @@ What is not proved
 * The job queue is proved at 4 and 5 entries, not at 128. Its RAM is the
   behavioural array of ``bg_ram_tp``; the macro tiling used above 4,096 bits
   is not in the proof.
-* The W data is proved to hold while stalled, but not to carry the right
-  record: which record goes to which slot, its four beats in order and the
-  drop mark (flags bit 9) are left to the top-level ring scoreboard in
-  simulation.
 * The host section does not say which input register moves first at the
   first tie after reset. The checker takes the group-record port.
 * The checker expects AW and W from the cycle after the take without gaps,
