@@ -2,12 +2,12 @@ Formal proofs
 =============
 
 SymbiYosys proves the scheduler's job queue, the ring writer's pointer logic
-and the ring writer as a whole. Each proof puts the unit in a small formal top together with a checker
-that holds an independent reference of what the unit must do. Every input is
-free, apart from the few environment rules listed below, and the proof starts
-in reset and allows another reset in any later cycle. The checkers are written
-so that the same properties run in simulation as concurrent SVA, with random
-traffic, in both simulators.
+and the ring writer as a whole. Each proof puts the unit in a small formal top
+together with a checker that holds an independent reference of what the unit
+must do. Every input is free, apart from the few environment rules listed
+below, and the proof starts in reset and allows another reset in any later
+cycle. The checkers are written so that the same properties run in simulation
+as concurrent SVA, with random traffic, in both simulators.
 
 ``bash dv/formal/run.sh`` runs every proof, or a single one when it is given
 its name, and prints ``PASS`` or ``FAIL`` per proof and a count line. A proof
@@ -239,12 +239,13 @@ What is not proved
 * The job queue is proved at 4 and 5 entries, not at 128. Its RAM is the
   behavioural array of ``bg_ram_tp``; the macro tiling used above 4,096 bits
   is not in the proof.
-* The host section does not say which input register moves first at the
-  first tie after reset. The checker takes the group-record port.
-* The checker expects AW and W from the cycle after the take without gaps,
-  and ``err_o``, ``ovf_o`` and ``thresh_o`` one cycle after their cause.
-  These are timings of the unit's own ports, which the specification leaves
-  open.
+* Where the host section leaves a detail of the ring writer open, its
+  checker takes one reading, and the design agrees with it. The group-record
+  port wins the first tie of the input registers after reset. The burst
+  engine presents AW and W from the cycle after the take without gaps, and
+  is free again in the cycle after its AW handshake and last beat. An error
+  response in the cycle of a re-arm leaves the writer stopped. ``err_o``,
+  ``ovf_o`` and ``thresh_o`` follow their cause by one cycle.
 * Software that writes ``RING_RD`` backwards or past ``RING_WR``, or changes
   ``RING_SIZE`` (or, for the whole writer, ``RING_BASE``) with records unread
   or in flight, is outside the proofs. So is a slave that answers a burst
