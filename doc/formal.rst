@@ -2,12 +2,13 @@ Formal proofs
 =============
 
 SymbiYosys proves the scheduler's job queue, the scheduler's admission of
-tokens and windows into that queue, and the ring writer's pointer logic. Each proof puts the unit in a small formal top together with a checker
-that holds an independent reference of what the unit must do. Every input is
-free, apart from the few environment rules listed below, and the proof starts
-in reset and allows another reset in any later cycle. The checkers are written
-so that the same properties run in simulation as concurrent SVA, with random
-traffic, in both simulators.
+tokens and windows into that queue, the ring writer's pointer logic and the
+ring writer as a whole. Each proof puts the unit in a small formal top
+together with a checker that holds an independent reference of what the unit
+must do. Every input is free, apart from the few environment rules listed
+below, and the proof starts in reset and allows another reset in any later
+cycle. The checkers are written so that the same properties run in simulation
+as concurrent SVA, with random traffic, in both simulators.
 
 ``bash dv/formal/run.sh`` runs every proof, or a single one when it is given
 its name, and prints ``PASS`` or ``FAIL`` per proof and a count line. A proof
@@ -52,6 +53,11 @@ The files are in ``dv/formal``, and the runs go to ``build/formal/proofs``.
      - the same with a queue of 5 entries
      - smtbmc (yices), k-induction of length 10
      - proved, unbounded (about 8 s)
+   * - ``ring``
+     - ``bg_host_ring`` as built: 8-record FIFO, ring sizes 1 to 20, 32-bit
+       indices, 4 bursts, 40-bit addresses
+     - smtbmc (bitwuzla), k-induction of length 4
+     - proved, unbounded (about 2 min)
 
 Job queue
 ---------
@@ -223,18 +229,120 @@ read pointer and its jobs ahead, and a tagged job's age plus its jobs ahead
 stays within the bound while the consumer is ready. With them the induction
 closes in fewer than 10 steps.
 
+Ring writer
+-----------
+
+This proof takes ``bg_host_ring`` whole: the register block at 0x300, the
+two input registers, the 8-record FIFO, the pointer logic and the burst
+engine. It runs the unit as the default build instantiates it, with every
+legal ring size, the 32-bit indices and counters and 40-bit addresses. The
+helper invariants below keep the induction short, so nothing had to be made
+smaller.
+
+The checker sees the unit's ports alone. Its reference keeps the ring
+registers and drop counters, the two input registers with the turn between
+them, the FIFO fill, ``RING_WR``, ``next``, the stop flag, the bursts in
+flight (stale ones first) and the burst engine, all following the host
+section's rules. It also holds every record on its way (input registers, FIFO
+words oldest first, the record in the burst engine) with the two drop marks
+of flags bit 9: the one an overflow drop leaves for the next record into the
+FIFO, and the one a counted drop at the head or of a burst in flight leaves
+for the next record taken. A second, separate monitor watches only the AXI channels:
+the bursts accepted on AW and those whose last beat was accepted, neither
+answered yet, the beat count of the current burst and the accepted addresses
+in order. The properties are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - property
+     - statement
+   * - burst presented
+     - ``awvalid`` and ``wvalid`` are high exactly while a record taken by
+       the reference waits for its AW handshake and its four beats, from the
+       cycle after the take, so no burst appears that the rules did not take
+   * - burst fields
+     - AW carries ``RING_BASE + 32 * (next mod 2^RING_SIZE)`` of the take,
+       ID 0, ``awlen`` 3, ``awsize`` 3, INCR, ``awcache`` 4'b0011 and
+       ``awprot`` 0; ``wstrb`` is all ones and ``wlast`` is high exactly on
+       the fourth beat counted by the monitor
+   * - beat data
+     - beat ``k`` of a burst carries bits ``[64k+63:64k]`` of the record the
+       reference took, with bit 41 set when the record was sent with it or
+       a drop mark fell to it
+   * - stall
+     - AW valid and not ready is followed by AW valid with every field
+       unchanged; W valid and not ready by W valid with the same data, strobe
+       and last
+   * - outstanding
+     - bursts accepted on AW and not answered, plus one still waiting on AW,
+       are at most four; the same holds on W, counted by last beats
+   * - confirm
+     - a live OKAY answers the oldest burst, and its AW address is the slot
+       of ``RING_WR``; the reference advances ``RING_WR`` on a live OKAY
+       alone
+   * - register reads
+     - every access is answered one cycle later with the reference's value or
+       SLVERR: ``RING_WR``, ``RING_RD``, ``RING_STATUS``, the three drop
+       counters (clear on write, saturation), base, size, enable and
+       threshold, and the refused writes
+   * - interrupt causes
+     - ``err_o`` is high in the cycle after a live error response,
+       ``ovf_o`` after a full or overflow drop, ``thresh_o`` after a cycle
+       in which the threshold rule held
+   * - reset
+     - the record readies and ``bready`` equal ``rst_ni``, and no AW or W is
+       valid during reset
+
+The ring writer's main guarantees follow from these. ``RING_WR`` as
+software reads it moves only on a live OKAY, for the oldest burst, whose
+address was the slot of ``RING_WR`` and whose four beats, carrying the next
+record in stream order, the slave had accepted. A record at the head of a full ring is dropped (no burst appears)
+and counted in ``RING_FULL_DROP``. After an error response no burst is taken
+until a re-arm, ``err_o`` rises, ``RING_STATUS`` shows the stop, and
+``RING_ERR_DROP`` counts the failed record, the stale responses and every
+record dropped at the head. Because reset is free in every cycle, a reset in
+the middle of a burst is covered: AW and W drop at once, ``RING_WR`` reads 0
+afterwards, the monitor restarts its beat count, and a burst cut off by the
+reset is never confirmed.
+
+The environment is a free AXI slave and free software. The slave's ready
+signals and response codes are free. It answers with ID 0 and only for a
+burst whose address and last beat it has accepted since the last reset,
+because the slave shares the block's reset. Records may arrive on both ports
+in any cycle outside reset. Software accesses any register in any cycle, with
+these limits: it moves ``RING_RD`` forward and never past ``RING_WR``, and it
+writes ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` only while the
+writer is enabled, when the write is refused, or with nothing in flight and
+nothing unread.
+
+The induction closes with helper invariants. The reference's own shape
+(stale bursts first, live addresses at consecutive indices from
+``RING_WR``, monitor counts that agree with the engine) is checked in the
+checker. The top compares the reference with the design's registers of the
+same meaning: ring registers, counters, input registers and turn, FIFO count
+and pointers, indices, flight and stale counts, stop flag, engine flags and
+beat count, the two marks, and the records in the input registers, in the
+FIFO from its read pointer on and in the burst engine.
+
 What is not proved
 ------------------
 
 * The job queue is proved at 4 and 5 entries, not at 128. Its RAM is the
   behavioural array of ``bg_ram_tp``; the macro tiling used above 4,096 bits
   is not in the proof.
-* The rest of the ring writer is not proved: the two input registers and
-  their arbitration, the 8-record FIFO in front of the pointer logic, the
-  burst engine, the drop marks (flags bit 9) and the drop counters'
-  saturation. The top-level ring scoreboard covers them in simulation.
+* Where the host section leaves a detail of the ring writer open, its
+  checker takes one reading, and the design agrees with it. The group-record
+  port wins the first tie of the input registers after reset. The burst
+  engine presents AW and W from the cycle after the take without gaps, and
+  is free again in the cycle after its AW handshake and last beat. An error
+  response in the cycle of a re-arm leaves the writer stopped. ``err_o``,
+  ``ovf_o`` and ``thresh_o`` follow their cause by one cycle.
 * Software that writes ``RING_RD`` backwards or past ``RING_WR``, or changes
-  ``RING_SIZE`` with records unread, is outside the proof.
+  ``RING_SIZE`` (or, for the whole writer, ``RING_BASE``) with records unread
+  or in flight, is outside the proofs. So is a slave that answers a burst
+  from before a reset.
 * The scheduler admission proof does not contain the event datapath
   (``bg_sched_pipe``), the update store, the commit unit, the stream
   registers, the interval queue or the error pulses. It takes the pipeline's
@@ -249,13 +357,21 @@ What is not proved
 Simulation of the same properties
 ---------------------------------
 
-Each proof has a testbench (``tb_queue_*``, ``tb_ring_ptr``,
+Each proof has a testbench (``tb_queue_*``, ``tb_ring_ptr``, ``tb_ring``,
 ``tb_sched_queue*``) that drives the same formal top with random traffic on
 fixed seeds and runs the checker's properties as concurrent SVA, with the
-environment rules as assertions on the stimulus. The queue testbenches also compare every popped word with a plain
-queue, and the ring testbench requires a minimum number of takes, OKAYs,
-response drops, full and error drops, discards, waits at four bursts in flight
-and re-arms. The scheduler admission testbenches also run the nine induction
+environment rules as assertions on the stimulus. The queue testbenches also
+compare every popped word with a plain queue, and the ring pointer testbench
+requires a minimum number of takes, OKAYs, response drops, full and error
+drops, discards, waits at four bursts in flight and re-arms.
+``tb_ring`` runs the whole writer at the design's FIFO depth
+of 8 and ring sizes 1 to 4 for 500,000 cycles, with phases of AW and W
+backpressure, error responses, software that reads at changing rates and a
+reset in the middle of a burst every 9,000 cycles or so. It requires a
+minimum number of takes, OKAYs, error and stale responses, full, overflow and
+error drops, discards, re-arms, waits at four bursts in flight, AW and W
+stalls, ``RING_WR`` reads and resets in mid-burst.
+The scheduler admission testbenches also run the nine induction
 invariants and the design's own assertions, compare every job leaving the
 queue with a plain queue of the jobs issued, and require at least 5,000
 tokens, 5,000 windows, 1,000 tagged pairs, 1,000 runs of three tokens or

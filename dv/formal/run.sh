@@ -15,6 +15,7 @@ proofs=(
   "ring_ptr dv/formal/ring_ptr.sby"
   "sched_queue4 dv/formal/sched_queue.sby d4"
   "sched_queue5 dv/formal/sched_queue.sby d5"
+  "ring dv/formal/ring.sby"
 )
 limit="${FORMAL_TIMEOUT:-1200}"
 out="build/formal/proofs"
@@ -31,7 +32,7 @@ for line in "${proofs[@]}"; do
     continue
   fi
   ran=$((ran + 1))
-  for tool in sby yosys yosys-abc yices-smt2; do
+  for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
     if ! command -v "$tool" >/dev/null; then
       echo "FAIL $name: $tool not found"
       failed=$((failed + 1))
