@@ -589,6 +589,17 @@ not arrived (stale ones included). ``RING_BASE_LO`` holds base [31:5],
 once: the valid outputs drop with ``rst_ni`` and nothing waits for a
 response.
 
+A few cycle-level details follow from the structure above and are relied on by
+the ring writer's proof. After reset the group-record port wins the first tie
+of the input registers. The burst engine presents AW and W from the cycle
+after the take, with no gap between beats while ``wready`` is high, and is
+free again in the cycle after both its AW handshake and its last beat. An
+error response in the cycle of a re-arm leaves the writer stopped, so
+software re-arms again after reading the error. The ring's interrupt causes
+follow their cause by one cycle: RING_ERR a live error response, RING_OVF a
+full or overflow drop, and RING_THRESH a cycle in which the threshold rule
+holds.
+
 Assertions
 ----------
 
