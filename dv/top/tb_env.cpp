@@ -19,7 +19,7 @@ struct Env::Top {
 
 Env::Env(int argc, char** argv, const EnvOptions& opt)
     : opt_(opt), top_(new Top), axil_(&chk_), adc_(&chk_), pps_(&chk_), irq_(&chk_) {
-  cfg_ = opt.build == 1 ? BgConfig::reduced() : BgConfig::full();
+  cfg_ = opt.build == 1 ? BgConfig::reduced() : opt.build == 2 ? BgConfig::pnr() : BgConfig::full();
   top_->ctx.reset(new VerilatedContext);
   top_->ctx->commandArgs(argc, argv);
   // assertion failures are collected and reported as a test failure, not an abort

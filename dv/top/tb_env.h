@@ -18,7 +18,7 @@
 namespace bgtb {
 
 struct EnvOptions {
-  int build = 0;  // 0 default, 1 reduced (must match the compiled top)
+  int build = 0;  // 0 default, 1 reduced, 2 layout (must match the compiled top)
   uint64_t seed = 1;
   uint64_t watchdog = 50000000;  // cycles; the test fails when it runs past them
   bool use_model = true;
