@@ -98,3 +98,25 @@ endef
 .PHONY: equiv-synth
 equiv-synth: check-tools
 	$(foreach u,$(EQUIV_UNITS),$(call EQUIV_UNIT,$(u)))
+
+# Gate-level checks of bg_top at the layout configuration (fold depth 1,024), for the release flow:
+#   make netlist-xcheck (reset check from unknown state, then the same check with a planted X)
+# NETLIST names a netlist made elsewhere, such as the layout's; without it bg_top is synthesized
+# here at the slow corner.
+NETLIST_DIR := build/netlist
+NETLIST ?= $(NETLIST_DIR)/synth/bg_top.v
+
+.PHONY: netlist-synth netlist-xcheck
+netlist-synth: $(NETLIST_DIR)/synth/bg_top.v
+
+$(NETLIST_DIR)/synth/bg_top.v: $(shell $(PYTHON) syn/flatten.py --synthesis $(TOP_LIST)) syn/bg_top.sdc
+	mkdir -p $(NETLIST_DIR)/synth
+	$(PYTHON) syn/flatten.py --synthesis $(TOP_LIST) > $(NETLIST_DIR)/synth/files.f
+	echo '-G CFG=bg_pkg::BG_CFG_PNR' >> $(NETLIST_DIR)/synth/files.f
+	$(call SYNTH_RUN,bg_top,$(NETLIST_DIR)/synth/files.f,syn/bg_top.sdc,$(NETLIST_DIR)/synth,$(foreach m,$(shell $(PYTHON) syn/flatten.py --macros $(TOP_LIST)),$(ASAP7_LIB)/$(m).lib))
+
+netlist-xcheck: check-tools $(NETLIST)
+	GATE_SIM_TEMPLATE='$(call GATE_SIM_RUN,{flist},{top},{dir},{seed})' \
+	  $(PYTHON) dv/netlist/xcheck.py --netlist $(NETLIST)
+	GATE_SIM_TEMPLATE='$(call GATE_SIM_RUN,{flist},{top},{dir},{seed})' \
+	  $(PYTHON) dv/netlist/xcheck.py --netlist $(NETLIST) --mutant
