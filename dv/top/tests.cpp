@@ -14,8 +14,10 @@ BG_TEST(reg_access, 200000) {
   expect(env, env.read(kId) == 0x42474C4E, "ID");
   expect(env, env.read(kVersion) == 0x00010000, "VERSION");
   uint32_t build = env.read(kBuild);
+  unsigned fold_log2 = 0;
+  while ((1u << fold_log2) < env.config().fold_depth) fold_log2++;
   uint32_t want = env.config().notch_en | (env.config().cancel_en << 1) |
-                  (env.config().ppm_en << 2) | (env.config().num_slots << 8) | (14u << 16);
+                  (env.config().ppm_en << 2) | (env.config().num_slots << 8) | (fold_log2 << 16);
   expect(env, build == want, "BUILD");
 
   // round trips and the refusal rules
