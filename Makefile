@@ -100,13 +100,19 @@ equiv-synth: check-tools
 	$(foreach u,$(EQUIV_UNITS),$(call EQUIV_UNIT,$(u)))
 
 # Gate-level checks of bg_top at the layout configuration (fold depth 1,024), for the release flow:
+#   make netlist-sim [NETLIST_TEST=e2e_short] [NETLIST_SEED=1] [NETLIST_ARGS=+groups+2]
+#     (one top-level test on the netlist, then on the RTL at the same configuration; the records
+#     of both must match the model and each other)
 #   make netlist-xcheck (reset check from unknown state, then the same check with a planted X)
 # NETLIST names a netlist made elsewhere, such as the layout's; without it bg_top is synthesized
 # here at the slow corner.
 NETLIST_DIR := build/netlist
 NETLIST ?= $(NETLIST_DIR)/synth/bg_top.v
+NETLIST_TEST ?= e2e_short
+NETLIST_SEED ?= 1
+NETLIST_ARGS ?= +groups+2
 
-.PHONY: netlist-synth netlist-xcheck
+.PHONY: netlist-synth netlist-sim netlist-xcheck
 netlist-synth: $(NETLIST_DIR)/synth/bg_top.v
 
 $(NETLIST_DIR)/synth/bg_top.v: $(shell $(PYTHON) syn/flatten.py --synthesis $(TOP_LIST)) syn/bg_top.sdc
@@ -114,6 +120,10 @@ $(NETLIST_DIR)/synth/bg_top.v: $(shell $(PYTHON) syn/flatten.py --synthesis $(TO
 	$(PYTHON) syn/flatten.py --synthesis $(TOP_LIST) > $(NETLIST_DIR)/synth/files.f
 	echo '-G CFG=bg_pkg::BG_CFG_PNR' >> $(NETLIST_DIR)/synth/files.f
 	$(call SYNTH_RUN,bg_top,$(NETLIST_DIR)/synth/files.f,syn/bg_top.sdc,$(NETLIST_DIR)/synth,$(foreach m,$(shell $(PYTHON) syn/flatten.py --macros $(TOP_LIST)),$(ASAP7_LIB)/$(m).lib))
+
+netlist-sim: check-tools $(NETLIST)
+	BG_NETLIST_VERILATE='$(SIM_VERILATE)' JOBS=$(JOBS) $(PYTHON) dv/netlist/sim.py --netlist $(NETLIST) \
+	  --test $(NETLIST_TEST) --seed $(NETLIST_SEED) --rtl $(NETLIST_ARGS)
 
 netlist-xcheck: check-tools $(NETLIST)
 	GATE_SIM_TEMPLATE='$(call GATE_SIM_RUN,{flist},{top},{dir},{seed})' \
