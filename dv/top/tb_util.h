@@ -93,8 +93,8 @@ inline void write_ecd_weights(Env& env, unsigned track_pt) {
   static const int16_t w0[16] = {0, 0, 0, 3917, -587, -4631, -6091, -3775, 1904, 8540, 11743, 5591, -16538, 0, 0, 0};
   static const int16_t w1[16] = {0, 0, 0, 2811, -600, -3444, -4353, -2670, 1177, 5515, 7537, 3678, -9841, 0, 0, 0};
   for (unsigned j = 0; j < 16; j++) {
-    env.write(uint16_t(0x800 + 4 * j), uint16_t(w0[j]), 0);
-    env.write(uint16_t(0x840 + 4 * j), uint16_t(w1[j]), 0);
+    env.write(bgreg::ecd_weight0(j), uint16_t(w0[j]), 0);
+    env.write(bgreg::ecd_weight1(j), uint16_t(w1[j]), 0);
   }
 }
 
