@@ -253,7 +253,8 @@ Global (0x0000)
    * - 0x01C
      - ``FE_CTRL``
      - RW
-     - [3:0] DC_SHIFT, DC removal time constant (10)
+     - [3:0] DC_SHIFT, DC removal time constant (10); set it before
+       enabling slots, since the carrier correction follows it
    * - 0x020
      - ``SAMPLE_LO``
      - RO
@@ -841,7 +842,7 @@ width and frequency after every 256th sample (``n mod 256 = 255``). They hold
 their value until the next report replaces all four in one cycle, exactly
 4,096 clock cycles after the notch bank accepted that sample (the unit section
 gives the edge). ``bg_track`` sees the same change on the bank's report port in
-the same cycle. They are zero from reset until the first report. The phase
+the same cycle, together with the sample index of the report. They are zero from reset until the first report. The phase
 delay is the one that ``bg_track`` removes from the carrier, and the group
 delay is what ``bg_ecd`` removes from the envelope.
 
@@ -1314,10 +1315,18 @@ times the sample period ``DIV * increment``. The raw per-group phase error is
 not used, because the loop's filtered estimate is the one that meets the
 carrier accuracy target.
 Notch delays are removed once each. ``bg_track`` rotates each loop by its notch
-phase delay before the loops are combined, so ``G`` and the carrier TOA are
-already free of it and nothing subtracts it again. The delays used for a group
-are those reported at its first window, for every pulse of the group, and they
-travel with the group to ``bg_ecd``, so a change of the notch report takes
+phase delay, and by the phase delay of the front end's DC removal, before the
+loops are combined, so ``G`` and the carrier TOA are already free of both and
+nothing subtracts them again. The DC removal's delay is a constant per
+``DC_SHIFT``, ``Ddc[DC_SHIFT]`` in 2^-16 samples (tracking section "Notch
+rotation"). It is -157 at the reset value 10, so the carrier TOA is 2.40 ns
+later at 1 MSPS than without the correction, and it applies in the reduced
+build as well. The notch report used for a group is fixed in sample time by
+the group's first window: with ``m0`` its window start, the group takes the
+newest report of a sample ``r < 4 m0 + 160`` (``r`` being the sample after
+which the report was computed, ``r mod 256 = 255``), or the report of zeros
+when there is none since reset. It applies to every pulse of the group, and
+it travels with the group to ``bg_ecd``, so a change of the notch report takes
 effect at a group boundary. The envelope then still
 lags by the group delay, weighted over the loops, and
 ``bg_ecd`` subtracts that lag from the envelope measurement before the

@@ -595,9 +595,9 @@ Group pipeline
 Notch correction
 ~~~~~~~~~~~~~~~~
 
-``bg_track`` has removed the notch phase delay from the carrier of each loop,
-so ``G``, the carrier TOA and the window placed from ``G`` sit at the true
-carrier time and need nothing more. That rotation moves only the carrier
+``bg_track`` has removed the notch phase delay and the front end's DC removal
+delay from the carrier of each loop, so ``G``, the carrier TOA and the window
+placed from ``G`` sit at the true carrier time and need nothing more. That rotation moves only the carrier
 phase, so the envelope in the window still lags by the whole group delay of
 each loop. We weight the two loops with ``NW``, which software sets from the
 bearing weights (for example ``16 |w0|^2 / (|w0|^2 + |w1|^2)``, or 8 when both

@@ -94,6 +94,10 @@ stage becomes a first difference. With a constant input the accumulator
 settles within ``2^k`` below ``x * 2^16``, so the residual DC is below half
 an LSB. The time constant is ``2^k`` samples (1,024 at the reset value 10).
 
+The stage leads the carrier a little (``k`` = 10 advances 100 kHz by 1.5
+mrad, 2.4 ns at 1 MSPS), so ``bg_track`` rotates the carrier back by a fixed
+delay per ``k`` (tracking section "Notch rotation").
+
 ``notch_o`` carries ``{n, phase, a = y_A, b = y_B}``. The stage takes at most
 one sample every two cycles, because the accumulator update is split over two
 cycles.

@@ -35,6 +35,7 @@ Ports
        parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
        parameter type rsp_t   = bg_pkg::bg_corr_rsp_t,
        parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
+       parameter type glb_t   = bg_pkg::bg_glb_t,
        parameter type notch_t = bg_pkg::bg_notch_dly_t,
        parameter type grp_t   = bg_pkg::bg_grp_t,
        parameter type ppm_t   = bg_pkg::bg_ppm_req_t,
@@ -48,7 +49,9 @@ Ports
        input  cfgbc_t cfg_i,
        input  logic   cfg_valid_i,
        output logic   cfg_ready_o,
+       input  glb_t   glb_i,
        input  notch_t notch_i,
+       input  logic [bg_pkg::BG_SAMPLE_W-1:0] notch_n_i,
        output grp_t   grp_o,
        output logic   grp_valid_o,
        input  logic   grp_ready_i,
@@ -75,10 +78,17 @@ Ports
      - in
      - config broadcast; ``cfg_ready_o`` is always 1 out of reset, so one
        word per cycle is taken
+   * - ``glb_i``
+     - in
+     - uses ``dc_shift`` only, for the DC removal correction
    * - ``notch_i``
      - in
      - notch delay report, a level without handshake; the phase delays set
        the rotation, and the whole report goes into the group header
+   * - ``notch_n_i``
+     - in
+     - sample index of the report on ``notch_i``, changing in the same cycle
+       (notch bank section "Delay report"); 0 before the first report
    * - ``grp_*``
      - out
      - group result to ``bg_ecd``, 16 beats per group
@@ -226,9 +236,10 @@ BLANK, LOST
   Count ``blanked`` or ``lost`` and add nothing.
 
 The group's first window, which is the slot's first beat after the token
-whatever its result, also latches the notch set for the slot (see Notch
-rotation). Every window of the group uses that copy, so a change of the notch
-report never takes effect inside a group.
+whatever its result, also latches the notch set for the slot. The set is
+chosen by the window's start ``m0``, not by the cycle in which the window
+arrives (see Notch rotation). Every window of the group uses that copy, so a
+change of the notch report never takes effect inside a group.
 
 OK
   A window. It is *accumulated* unless it is a data pulse
@@ -262,8 +273,8 @@ on exact integers, and ``floor`` is toward minus infinity.
    ``a_l = sat24(rnd(C_l, 12))``, where ``sat24`` clamps to
    ``[-2^23, 2^23 - 1]``.
 2. Notch rotation. ``r_l`` (two signed 16-bit components) is the rotation of
-   the notch phase delay of loop ``l`` (next section), latched at the group's
-   first window and used for every window of the group.
+   the notch and DC removal phase delay of loop ``l`` (next section), chosen
+   at the group's first window and used for every window of the group.
 3. Pulse alignment. Pulse ``p`` has its tracking point ``p * spacing`` after
    ``G``, so its expected phase is ``phi(G) - k/10`` turns with
    ``k = (p * s10) mod 10``. The table ``E[k] = (round(32767 cos(2 pi k/10)),
@@ -332,34 +343,132 @@ their carrier referred to ``phi(G)``, not to the pulse's own tracking point.
 Notch rotation
 ~~~~~~~~~~~~~~
 
-The notch delay ``tau_l`` (``notch_i.phase_delay<l>``, signed, 2^-16 samples)
-delays the carrier of loop ``l`` by ``tau_l / 10`` cycles, so the loop is
-rotated forward by that angle. In 2^-16 turns the angle is
+The notch delay ``tau_l`` (``phase_delay<l>`` of a notch report, signed,
+2^-16 samples) delays the carrier of loop ``l`` by ``tau_l / 10`` cycles, and
+the DC removal of the front end advances it by a fixed amount, so the loop is
+rotated forward by their sum. With ``Ddc[k]`` the DC removal's delay from the
+table below for ``k = DC_SHIFT``, the delay is ``t_l = tau_l + Ddc[k]``, an
+exact 33-bit signed sum, and in 2^-16 turns the angle is
 
-``alpha_l = floor((tau_l * 6710886 + 2^25) / 2^26) mod 2^16``
+``alpha_l = floor((t_l * 6710886 + 2^25) / 2^26) mod 2^16``
 
 (6,710,886 is ``2^26 / 10`` rounded). ``r_l`` is the library CORDIC in rotation
 mode (16-bit inputs, 16-bit angle, 16 iterations, default guard bits) applied to
 ``x = 19897``, ``y = 0`` and ``alpha_l``, each output component clamped to
 ``[-32767, 32767]``. 19,897 is ``32767 / K`` rounded down, so
-``r_l`` is close to ``32767 * exp(j 2 pi alpha_l / 2^16)``. One CORDIC
-computes both loops from one snapshot of the whole report and then publishes
-the snapshot and both phasors together, so the published set is always
-consistent. A change of ``notch_i`` is published within 100 cycles. Out of
-reset the published set is a report of zeros with both phasors ``(32767, 0)``
-until the first publication, 60 cycles at most. With the notch bank left out
-the delays are 0 and ``r_l`` is the CORDIC's result for angle 0.
+``r_l`` is close to ``32767 * exp(j 2 pi alpha_l / 2^16)``.
 
-The group's first window copies the published set into the slot's entry of
-two memories: the phasors for the pulse path and the report for the header.
-That window uses the published set directly, and the group's later windows
-read the slot's copy. The group header carries the copy in ``notch``, so
-``bg_ecd`` corrects the group with the delays that its pulses were rotated
-with.
+A *set* is one notch report (the four delays), its sample index ``r`` from
+``notch_n_i``, and the phasors ``r_0`` and ``r_1`` computed from it. The unit
+keeps two sets, the current one and the previous one. One CORDIC computes both
+phasors of the current set from one snapshot of ``notch_i``, ``notch_n_i`` and
+``DC_SHIFT``, and then publishes the snapshot and both phasors together, over
+and over. When the snapshot's ``r`` differs from that of the current set, the
+current set becomes the previous one and the snapshot the current one.
+Otherwise the snapshot replaces the current set. A change of ``notch_i`` and
+``notch_n_i`` is published within 100 cycles. Out of reset both sets are a
+report of zeros with no sample index and both phasors ``(32767, 0)``, and the
+first publication, 60 cycles at most after reset, gives the current set its
+phasors for the zero report and ``DC_SHIFT``. A report whose ``notch_n_i`` is
+0 has no sample index. With the notch bank left out ``notch_i`` and
+``notch_n_i`` are 0, so the current set is always the zero report, rotated by
+the DC removal's delay alone.
+
+The group's first window, with its start ``m0`` (``rsp_i.job.m0``, a 250 kHz
+index), chooses the newest report whose sample came before 250 kHz sample
+``m0 + 40``, that is with ``r < 4 m0 + 160``. In the unit the current set is
+chosen when it has no sample index or when ``(4 m0 + 160 - r) mod 2^34``,
+read as a 34-bit signed value, is positive. Otherwise the previous set is
+chosen. The choice is copied into the slot's entry of two memories, the
+phasors for the pulse path and the report for the header. That window uses
+the chosen set directly, and the group's later windows read the slot's copy.
+The group header carries the copy in ``notch``, so ``bg_ecd`` corrects the
+group with the delays that its pulses were rotated with.
+
+The rule depends only on sample indices, never on the load of the
+correlator, because the right report is always one of the two sets when the
+first window arrives. The notch bank publishes the report of sample ``r``
+4,096 cycles, at most 128 samples, after the sample reached it, and this unit
+takes it within 100 cycles more. A report with ``r < 4 m0 + 160`` is
+therefore here before sample ``4 m0 + 315`` reaches the front end, and the
+window cannot run before that sample, the newest of 250 kHz sample
+``m0 + 78``, has passed the front end. Reports come every 256 samples, so the
+newest report with ``r < 4 m0 + 160`` is the current or the previous set
+until the report after the next one, with ``r >= 4 m0 + 416``, arrives. That
+takes at least 101 samples and 4,100 cycles after sample ``4 m0 + 315``
+reached the front end, 7,332 cycles at ``DIV`` 32. A first window whose
+result is later than that, which only a window pushed late after a full job
+queue or long stalls of this unit's outputs can be, gets the previous set,
+which is then older than the rule's report.
+
+As an example, take ``m0 = 960`` for the first window of a group. The rule
+wants the newest report with ``r < 4,000``, which is ``r = 3,839``. If the
+window arrives after the report of sample 4,095 has been published, the
+current set is that of 4,095 and the previous one that of 3,839, and the
+previous set is chosen. The old report also applies when the window arrives
+before the report of 4,095, since it is then the current set.
+
+The DC removal's delay comes from the linear model of the front end's DC
+removal, ``H(z) = (1 - z^-1) / (1 - (1 - 2^-k) z^-1)``, by the notch bank's
+rule for the carrier phase that the tracking point sees (notch bank section
+"Delay report"). With ``phi(f)`` the phase of ``H`` in turns at ``f`` cycles
+per sample, ``S = P + (133 / 8) C`` with ``P = phi(0.1)`` and
+``C = phi(0.1 + 2^-11) + phi(0.1 - 2^-11) - 2 P``, and
+``Ddc[k] = floor(-10 S * 2^16 + 0.5)``, computed in double precision. The
+values are negative because the stage advances the carrier. The DC removal's
+group delay at 100 kHz (2.6 ns at ``k`` = 10 and 1 MSPS) is not removed from
+the envelope.
+
+.. list-table:: ``Ddc[k]``, 2^-16 samples
+   :header-rows: 1
+
+   * - ``k``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - ``Ddc``
+     - -131,072
+     - -83,272
+     - -43,232
+     - -21,124
+     - -10,330
+     - -5,096
+     - -2,529
+     - -1,260
+   * - ``k``
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - ``Ddc``
+     - -629
+     - -314
+     - -157
+     - -78
+     - -39
+     - -20
+     - -10
+     - -5
+
+At the reset value 10 the correction is -157 / 65,536 samples, which moves the
+carrier TOA of every record by +2.40 ns at 1 MSPS. ``DC_SHIFT`` is read into
+each snapshot, so a change reaches the current set within 100 cycles, and the
+previous set keeps the value it had as the current one. ``DC_SHIFT`` should
+be set before slots are enabled, since a change also starts a transient of the
+DC removal itself.
 
 The carrier phase that leaves this unit therefore has the notch phase delay
-removed once, here, and a later unit must not remove it again from the carrier
-time.
+and the DC removal's phase delay removed once, here, and a later unit must not
+remove them again from the carrier time.
 
 Expected phase
 ~~~~~~~~~~~~~~
@@ -589,7 +698,8 @@ The 16 beats carry the same header and ``point`` 0 to 15 with ``last`` on 15.
    * - ``snr``, ``lock``, ``lock_chg``
      - SNR and lock (held on coast)
    * - ``notch``
-     - the notch report latched at the group's first window
+     - the notch report chosen at the group's first window (without the DC
+       removal's delay)
 
 Latency and throughput
 ----------------------
@@ -647,8 +757,11 @@ has a cycle watchdog.
      - notch reports that change inside open groups of two slots: after some
        windows of a group, between a token and its first window, after a
        blanked first window, and at random between interleaved windows; every
-       group must keep the report of its first window in its points, data
-       beats and header
+       group must keep the report chosen by its first window in its points,
+       data beats and header. The first windows' ``m0`` choose the previous
+       set where the newest report came too late for them, the zero set of
+       reset before and after the first report, and both sets across the
+       34-bit wrap; ``DC_SHIFT`` takes the values 0, 10 and 15
    * - ``track_burst``
      - 32 slots whose groups of 8 pulses end together, windows back to back;
        the last result must leave within 8,000 cycles of the last window beat
