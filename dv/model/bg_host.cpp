@@ -222,7 +222,11 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
       if (ctrl & 1) return kSlverr;
       adc_lat = data & 0xFFF;
       return kOkay;
-    case 0x01C: fe_ctrl = data & 0xF; return kOkay;
+    case 0x01C:
+      fe_ctrl = data & 0xF;
+      dc_changes.push_back({notch_now(), fe_ctrl});
+      if (dc_changes.size() > 64) dc_changes.pop_front();
+      return kOkay;
     case 0x020: case 0x024: return kOkay;
     case 0x028: lost_count = 0; return kOkay;
     case 0x02C: adc_err_count = 0; return kOkay;

@@ -70,6 +70,11 @@ void BgModel::Impl::reset() {
   notch_pub = BgNotchDly();
   notch_stat.clear();
   notch_reports.clear();
+  notch_sets.clear();
+  notch_sets.push_back({false, 0, 0, BgNotchDly()});
+  notch_set_pushed = false;
+  dc_changes.clear();
+  dc_changes.push_back({0, 10});
   notch_ctrl = 0;
   notch_pushed = false;
   for (auto& l : notch_cfg)
@@ -398,7 +403,7 @@ void BgModel::Impl::do_window(unsigned s) {
   j.npulses = w.npulses();
 
   job_issue_n.push_back(samples_pushed);
-  if (p == 0) notch_latch(s);
+  if (p == 0) notch_latch(s, j.m0);
 
   // cross-rate decision
   BgXrateDecision xd = xrate.decide(s, j.m0, j.ntaps);
@@ -610,6 +615,7 @@ void BgModel::Impl::notch_run(bool redo) {
     exact = notch_stat.back().exact;
     notch_stat.pop_back();
     if (notch_pushed) notch_reports.pop_back();
+    if (notch_set_pushed) notch_sets.pop_back();
     notch = notch_before;
   } else if (cycle_mode && !ticks.empty()) {
     // accepted three cycles after the tick, or 28 after the previous sample when that is later
@@ -635,13 +641,17 @@ void BgModel::Impl::notch_run(bool redo) {
   notch_stat.push_back(st);
   if (notch_stat.size() > 4) notch_stat.pop_front();
   notch_pushed = false;
+  notch_set_pushed = false;
   if (notch.reported()) {
+    const uint64_t eff = cycle_mode ? acc + 4099 : acc + notch_units(4096 + 8);
     const BgNotchDly last = notch_reports.empty() ? notch_pub : notch_reports.back().rep;
     if (notch.report() != last) {
-      const uint64_t eff = cycle_mode ? acc + 4099 : acc + notch_units(4096 + 8);
       notch_reports.push_back({eff, cycle_mode && exact, notch.report(), last});
       notch_pushed = true;
     }
+    notch_sets.push_back({true, notch.samples() - 1, eff, notch.report()});
+    if (notch_sets.size() > 64) notch_sets.pop_front();
+    notch_set_pushed = true;
   }
 }
 
@@ -654,28 +664,60 @@ void BgModel::Impl::notch_advance() {
   if (notch_reports.size() == 1 && notch_reports.front().eff + notch_units(30000) < now) notch_reports.clear();
 }
 
-// A group's first window latches the set that bg_track has published when the window's first result
-// reaches it, between about 90 cycles and the queue delay after the window is issued. A report change
-// within that span, or up to 100 cycles before it, may be latched or not.
-void BgModel::Impl::notch_latch(unsigned s) {
-  if (!cfg.notch_en) return;
-  notch_advance();
-  const uint64_t now = notch_now();
-  BgNotchDly set = notch_pub;
-  for (const NotchReport& r : notch_reports)
-    if (r.eff <= now + (cycle_mode ? 40 : 0)) set = r.rep;
-  track.set_notch(set);
+// A group's first window takes the newest report of a sample r < 4 m0 + 160, compared in 34 bits,
+// or the zero report of reset. bg_track holds it as its current or previous set, with phasors
+// computed from the DC_SHIFT of the set's last snapshot.
+void BgModel::Impl::notch_latch(unsigned s, uint32_t m0) {
+  const uint64_t mask = (uint64_t(1) << 34) - 1;
+  const uint64_t want = (4 * uint64_t(m0) + 160) & mask;
+  size_t c = notch_sets.size();
+  while (c > 0) {
+    const NotchSet& e = notch_sets[c - 1];
+    const uint64_t ahead = (want - e.r) & mask;
+    if (!e.indexed || (ahead != 0 && ahead < (uint64_t(1) << 33))) break;
+    c--;
+  }
+  if (c == 0) {
+    error("slot " + std::to_string(s) + ": the notch report for m0 " + std::to_string(m0) +
+          " has left the model's history");
+    track.set_notch(BgNotchDly(), fe_ctrl);
+    return;
+  }
+  c--;
+  const NotchSet& chosen = notch_sets[c];
+
+  // the window's result reaches bg_track between lo and hi, which takes a report within 100 cycles
   const uint64_t d = div ? div : 320;
-  const uint64_t lo = now + (cycle_mode ? 90 : 0), hi = now + (cycle_mode ? xr_queue_samples(300) * d : xr_queue_samples(300));
-  for (const NotchReport& r : notch_reports) {
-    const uint64_t a = r.eff > notch_units(16) ? r.eff - notch_units(16) : 0, b = r.eff + notch_units(116);
-    if (b >= lo && a <= hi && r.rep != r.old) {
-      warn("slot " + std::to_string(s) + ": group's first window (issued at " + std::to_string(now) +
-           ") close to a notch report change (at " + std::to_string(r.eff) + "), the latched set is open: " +
-           (r.eff <= now + (cycle_mode ? 40 : 0) ? "new" : "old") + " set assumed");
-      break;
+  const uint64_t now = notch_now(), take = notch_units(100);
+  const uint64_t lo = now + (cycle_mode ? 90 : 0);
+  const uint64_t hi = now + (cycle_mode ? xr_queue_samples(300) * d : xr_queue_samples(300));
+  if (c + 2 < notch_sets.size() && notch_sets[c + 2].eff <= hi + take)
+    warn("slot " + std::to_string(s) + ": group's first window (m0 " + std::to_string(m0) +
+         ") may reach tracking after its report left both sets, the rule's report assumed");
+
+  // DC_SHIFT of the chosen set's last snapshot: while it is current, up to the arrival, and once the
+  // next report is taken, around that report's publication
+  uint64_t t_lo = lo > take ? lo - take : 0, t_hi = hi;
+  if (c + 1 < notch_sets.size()) {
+    const uint64_t e = notch_sets[c + 1].eff;
+    const uint64_t e_lo = e > 2 * take ? e - 2 * take : 0;
+    if (e + take < lo) {
+      t_lo = e_lo;
+      t_hi = e + take;
+    } else if (e <= hi) {
+      t_lo = std::min(t_lo, e_lo);
     }
   }
+  unsigned k = dc_changes.front().k;
+  bool open = false;
+  for (const DcChange& x : dc_changes) {
+    if (x.t <= t_hi) k = x.k;
+    if (x.t > t_lo && x.t <= t_hi && x.t > 0) open = true;
+  }
+  if (open)
+    warn("slot " + std::to_string(s) + ": DC_SHIFT changed while the notch set of a first window (m0 " +
+         std::to_string(m0) + ") was taken, the newer value assumed");
+  track.set_notch(chosen.rep, k);
 }
 
 uint64_t BgModel::Impl::xr_queue_samples(uint64_t extra_cycles) {

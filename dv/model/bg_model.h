@@ -60,7 +60,7 @@
 //   compared in full, with bit 41 handled like flag 9.
 //
 // Open in time (a case that the block may resolve either way shows in warnings()): cross-rate
-// decisions near an interval, amplitude or commit, notch reports near a group's first window, and
+// decisions near an interval, amplitude or commit, a DC_SHIFT write near a group's notch set, and
 // the end of an acquisition pass (see acq_pass_pending()). README.rst lists them with their
 // reasons. Group updates that arrive late at the
 // scheduler are outside the model (the model's chain is always in time).

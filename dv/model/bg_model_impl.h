@@ -182,7 +182,22 @@ struct BgModel::Impl {
   uint64_t notch_now() const { return cycle_mode ? now_cycle() : samples_pushed; }
   uint64_t notch_units(uint64_t cycles) const { return cycle_mode ? cycles : (cycles + div - 1) / (div ? div : 320) + 1; }
   void notch_advance();
-  void notch_latch(unsigned s);
+  // Every report since reset with its sample index r and publication time, oldest first, behind an
+  // entry without an index for the zero report of reset. A group's first window chooses from these.
+  struct NotchSet {
+    bool indexed;
+    uint64_t r;
+    uint64_t eff;
+    BgNotchDly rep;
+  };
+  std::deque<NotchSet> notch_sets;
+  bool notch_set_pushed = false;  // the last sample added a report
+  struct DcChange {
+    uint64_t t;  // in notch_now() units
+    unsigned k;
+  };
+  std::deque<DcChange> dc_changes;  // DC_SHIFT since reset, oldest first
+  void notch_latch(unsigned s, uint32_t m0);
   uint32_t ppm_ctrl = 0;
   uint32_t ppm_offset[8] = {};
   uint32_t ecd_w[2][16] = {};

@@ -115,8 +115,9 @@ class BgTrack {
   BgTrack& operator=(const BgTrack&) = delete;
   void reset();
   void cfg_word(unsigned slot, unsigned word, uint32_t data);
-  // Published notch report (zeros without the notch bank); a group latches it at its first window
-  void set_notch(const BgNotchDly& d);
+  // Notch set for the next first window: a report (zeros without the notch bank) and the DC_SHIFT
+  // its phasors were computed with. A group latches it at its first window.
+  void set_notch(const BgNotchDly& d, unsigned dc_shift = 10);
   void set_notch(int32_t tau0, int32_t tau1) {
     BgNotchDly d;
     d.phase[0] = tau0;
@@ -131,7 +132,8 @@ class BgTrack {
   struct Rot {
     int32_t re, im;
   };
-  static Rot notch_rotation(int32_t tau);
+  static Rot notch_rotation(int64_t delay);  // delay t_l = tau_l + Ddc[k], 2^-16 samples
+  static int32_t dc_delay(unsigned dc_shift);  // Ddc[k]
   static int32_t snr_log2(uint64_t x);  // L(x), 2^-12 log2 units
   static int16_t snr_estimate(uint64_t num, uint64_t den, unsigned n, int8_t snr_ofs);
   struct SnrDebug {
@@ -145,6 +147,7 @@ class BgTrack {
   std::vector<SlotState>* st_;
   Rot rot_[2];
   BgNotchDly published_;
+  unsigned dc_shift_ = 10;
   SnrDebug last_snr_;
 };
 

@@ -67,7 +67,7 @@ struct BgTrack::SlotState {
 };
 
 BgTrack::BgTrack() : st_(new std::vector<SlotState>(32)) {
-  rot_[0] = rot_[1] = notch_rotation(0);
+  rot_[0] = rot_[1] = notch_rotation(dc_delay(dc_shift_));
 }
 
 BgTrack::~BgTrack() { delete st_; }
@@ -79,6 +79,9 @@ void BgTrack::reset() {
     s.init = false;
     s.measured = s.blanked = s.lost = 0;
   }
+  published_ = BgNotchDly();
+  dc_shift_ = 10;
+  rot_[0] = rot_[1] = notch_rotation(dc_delay(dc_shift_));
 }
 
 void BgTrack::cfg_word(unsigned slot, unsigned word, uint32_t data) {
@@ -100,8 +103,14 @@ void BgTrack::cfg_word(unsigned slot, unsigned word, uint32_t data) {
   }
 }
 
-BgTrack::Rot BgTrack::notch_rotation(int32_t tau) {
-  uint32_t alpha = uint32_t(floordiv_pow2((__int128)tau * 6710886 + (1 << 25), 26)) & 0xFFFF;
+int32_t BgTrack::dc_delay(unsigned dc_shift) {
+  static const int32_t kDdc[16] = {-131072, -83272, -43232, -21124, -10330, -5096, -2529, -1260,
+                                   -629,    -314,   -157,   -78,    -39,    -20,   -10,   -5};
+  return kDdc[dc_shift & 15];
+}
+
+BgTrack::Rot BgTrack::notch_rotation(int64_t delay) {
+  uint32_t alpha = uint32_t(floordiv_pow2((__int128)delay * 6710886 + (1 << 25), 26)) & 0xFFFF;
   BgCordic c(16, 16, 16);
   BgCordicResult r = c.rotate(19897, 0, alpha);
   Rot o;
@@ -110,11 +119,13 @@ BgTrack::Rot BgTrack::notch_rotation(int32_t tau) {
   return o;
 }
 
-void BgTrack::set_notch(const BgNotchDly& d) {
-  if (d == published_) return;
+void BgTrack::set_notch(const BgNotchDly& d, unsigned dc_shift) {
+  dc_shift &= 15;
+  if (d == published_ && dc_shift == dc_shift_) return;
   published_ = d;
-  rot_[0] = notch_rotation(d.phase[0]);
-  rot_[1] = notch_rotation(d.phase[1]);
+  dc_shift_ = dc_shift;
+  rot_[0] = notch_rotation(int64_t(d.phase[0]) + dc_delay(dc_shift));
+  rot_[1] = notch_rotation(int64_t(d.phase[1]) + dc_delay(dc_shift));
 }
 
 int32_t BgTrack::snr_log2(uint64_t x) {
@@ -149,7 +160,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   }
   if (!s.open) return false;
 
-  // the group's first window, whatever its result, latches the published notch set
+  // the group's first window, whatever its result, latches the chosen notch set
   if (!s.latched) {
     s.latched = true;
     s.notch = published_;
