@@ -61,7 +61,8 @@ module tb_fe_acq_time #(
 
   // Notch hook as the top level builds it
   if (CFG.notch_en) begin : g_notch
-    bg_notch_dly_t  dly;
+    bg_notch_dly_t dly;
+    logic [63:0] dly_n;
     bg_notch_stat_t stat;
 
     bg_notch #(
@@ -77,6 +78,7 @@ module tb_fe_acq_time #(
         .out_ready_i(back_ready),
         .out_o      (back),
         .dly_o      (dly),
+        .dly_n_o    (dly_n),
         .stat_o     (stat)
     );
   end else begin : g_wire

@@ -21,6 +21,7 @@ module tb_notch #(
   logic out_ready = 1'b1;
   bg_real_t out_data;
   bg_notch_dly_t dly;
+  logic [63:0] dly_n;
   bg_notch_stat_t stat;
 
   always #5 clk = !clk;
@@ -36,6 +37,7 @@ module tb_notch #(
       .out_ready_i(out_ready),
       .out_o      (out_data),
       .dly_o      (dly),
+      .dly_n_o    (dly_n),
       .stat_o     (stat)
   );
 
@@ -92,6 +94,8 @@ module tb_notch #(
   int reports_changed = 0;
   logic [31:0] dly_cur[4];
   logic [31:0] dly_next[4];
+  logic [63:0] dly_n_cur;
+  logic [63:0] dly_n_next;
   bit next_pending;
   longint next_due;
   longint last_accept;
@@ -162,9 +166,9 @@ module tb_notch #(
 
   // Delay report: the old value up to its due edge, the new one from the edge after. The check at
   // an edge sees the value of the cycle before it, so the new value shows first at next_due + 1.
-  function automatic bit dly_is(logic [31:0] v[4]);
+  function automatic bit dly_is(logic [31:0] v[4], logic [63:0] n);
     return dly.phase_delay0 === v[0] && dly.phase_delay1 === v[1] && dly.group_delay0 === v[2] &&
-        dly.group_delay1 === v[3];
+        dly.group_delay1 === v[3] && dly_n === n;
   endfunction
 
   function automatic string dly_text(logic [31:0] v[4]);
@@ -177,29 +181,34 @@ module tb_notch #(
       seen = '{dly.phase_delay0, dly.phase_delay1, dly.group_delay0, dly.group_delay1};
       if (stat.dly !== dly) fail("status delays differ from dly_o");
       if (next_pending && now > next_due) begin
-        if (!dly_is(dly_next))
+        if (!dly_is(dly_next, dly_n_next))
           fail($sformatf(
-               "delay report not published at its cycle: %s, model %s",
+               "delay report not published at its cycle: %s of sample %0d, model %s of sample %0d",
                dly_text(
                    seen
                ),
+               dly_n,
                dly_text(
                    dly_next
-               )
+               ),
+               dly_n_next
                ));
-        if (!dly_is(dly_cur)) reports_changed++;
+        if (!dly_is(dly_cur, dly_n)) reports_changed++;
         dly_cur = dly_next;
+        dly_n_cur = dly_n_next;
         next_pending = 1'b0;
         reports_checked++;
-      end else if (!dly_is(dly_cur)) begin
+      end else if (!dly_is(dly_cur, dly_n_cur)) begin
         fail($sformatf(
-             "delay report %s where %s is due%s",
+             "delay report %s of sample %0d where %s of sample %0d is due%s",
              dly_text(
                  seen
              ),
+             dly_n,
              dly_text(
                  dly_cur
              ),
+             dly_n_cur,
              next_pending ? $sformatf(
                  " (next %s early)", dly_text(dly_next)
              ) : ""
@@ -284,6 +293,7 @@ module tb_notch #(
     acc_n = 0;
     next_pending = 1'b0;
     for (int k = 0; k < 4; k++) dly_cur[k] = '0;
+    dly_n_cur = '0;
   endtask
 
   // Drive one segment; returns 0 at end of file
@@ -337,6 +347,7 @@ module tb_notch #(
         if (rep.n != acc_n - 1) fail($sformatf("report of sample %0d out of step", rep.n));
         if (next_pending) fail("report due before the previous one was seen");
         dly_next = rep.v;
+        dly_n_next = 64'(rep.n);
         next_pending = 1'b1;
         next_due = last_accept + ReportLatency;
         reports_due++;

@@ -27,6 +27,7 @@ module tb_notch_fe #(
   logic acq_valid;
   bg_bb_t acq;
   bg_notch_dly_t dly;
+  logic [63:0] dly_n;
   bg_notch_stat_t stat;
 
   always #5 clk = !clk;
@@ -63,6 +64,7 @@ module tb_notch_fe #(
       .out_ready_i(back_ready),
       .out_o      (back),
       .dly_o      (dly),
+      .dly_n_o    (dly_n),
       .stat_o     (stat)
   );
 

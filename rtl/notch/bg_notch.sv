@@ -11,17 +11,18 @@ module bg_notch
     parameter type             stat_t = bg_pkg::bg_notch_stat_t,
     parameter bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT
 ) (
-    input  logic  clk_i,
-    input  logic  rst_ni,
-    input  glb_t  glb_i,
-    input  logic  in_valid_i,
-    output logic  in_ready_o,
-    input  real_t in_i,
-    output logic  out_valid_o,
-    input  logic  out_ready_i,
-    output real_t out_o,
-    output dly_t  dly_o,
-    output stat_t stat_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  glb_t                            glb_i,
+    input  logic                            in_valid_i,
+    output logic                            in_ready_o,
+    input  real_t                           in_i,
+    output logic                            out_valid_o,
+    input  logic                            out_ready_i,
+    output real_t                           out_o,
+    output dly_t                            dly_o,
+    output logic  [bg_pkg::BG_SAMPLE_W-1:0] dly_n_o,
+    output stat_t                           stat_o
 );
 
   localparam int unsigned Loops = 2;
@@ -177,6 +178,23 @@ module bg_notch
     end
   end
 
+  // Sample index of the report, published with it
+  logic [bg_pkg::BG_SAMPLE_W-1:0] report_n_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_n_q <= '0;
+      dly_n_o    <= '0;
+    end else begin
+      if (report_mark) begin
+        report_n_q <= in_i.n;
+      end
+      if (publish) begin
+        dly_n_o <= report_n_q;
+      end
+    end
+  end
+
   bg_notch_dly #(
       .dly_t(dly_t)
   ) u_dly (
@@ -240,6 +258,10 @@ module bg_notch
   // The report of one snapshot ends before the next snapshot pass
   assert property (@(posedge clk_i) disable iff (!rst_ni) coef_valid |-> !report_busy)
   else $error("notch delay report overrun");
+
+  // The report's sample is the 256th of its run, as its index says
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_mark |-> in_i.n[7:0] == 8'hFF)
+  else $error("notch report sample index out of step with the sample count");
 
   // A report is complete when it is published, and the next one is not yet due
   assert property (@(posedge clk_i) disable iff (!rst_ni) publish |-> !report_busy)
