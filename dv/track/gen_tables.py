@@ -1,11 +1,30 @@
 #!/usr/bin/env python3
 """Writes rtl/track/bg_track_pkg.sv, the constant tables of the tracking unit."""
+import cmath
 import math
 import sys
 
 
 def rnd(x):
     return math.floor(x + 0.5)
+
+
+def dc_delay(k):
+    """Carrier phase delay of the DC removal with DC_SHIFT k, 2^-16 samples, by the notch bank's
+    rule for the phase the tracking point sees (phase at 0.1 plus 133/8 of its curvature)."""
+    lag = 1 - 2.0 ** -k
+
+    def phase(f):
+        z = cmath.exp(-2j * math.pi * f)
+        return cmath.phase((1 - z) / (1 - lag * z)) / (2 * math.pi)
+
+    step = 2.0 ** -11
+    centre = phase(0.1)
+    curve = phase(0.1 + step) + phase(0.1 - step) - 2 * centre
+    return rnd(-10 * (centre + 133 / 8 * curve) * 65536)
+
+
+DC_DELAY = [dc_delay(k) for k in range(16)]
 
 
 def main(path):
@@ -62,6 +81,17 @@ def main(path):
     for n in range(1, 17):
         out.append(f"      5'd{n}: return 17'd{recip[n]};")
     out.append("      default: return 17'd0;")
+    out.append("    endcase")
+    out.append("  endfunction")
+    out.append("")
+    out.append("  // Carrier phase delay of the front end's DC removal per DC_SHIFT, 2^-16 samples")
+    out.append("  function automatic logic signed [17:0] dc_delay(logic [3:0] k);")
+    out.append("    case (k)")
+    for k in range(16):
+        # the most negative value has no positive literal in 18 bits
+        value = "18'sh20000" if DC_DELAY[k] == -(1 << 17) else f"-18'sd{-DC_DELAY[k]}"
+        out.append(f"      4'd{k}: return {value};")
+    out.append("      default: return 18'sd0;")
     out.append("    endcase")
     out.append("  endfunction")
     out.append("")

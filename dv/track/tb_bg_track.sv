@@ -10,24 +10,26 @@ module tb_bg_track #(
 
   import bg_pkg::*;
 
-  logic          clk;
-  logic          rst_n;
-  bg_corr_rsp_t  rsp;
-  logic          rsp_valid;
-  logic          rsp_ready;
-  bg_cfgbc_t     cfg;
-  logic          cfg_valid;
-  logic          cfg_ready;
-  bg_notch_dly_t notch;
-  bg_grp_t       grp;
-  logic          grp_valid;
-  logic          grp_ready;
-  bg_ppm_req_t   ppm;
-  logic          ppm_valid;
-  logic          ppm_ready;
-  bg_amp_t       amp;
-  logic          amp_valid;
-  logic          amp_ready;
+  logic                 clk;
+  logic                 rst_n;
+  bg_corr_rsp_t         rsp;
+  logic                 rsp_valid;
+  logic                 rsp_ready;
+  bg_cfgbc_t            cfg;
+  logic                 cfg_valid;
+  logic                 cfg_ready;
+  bg_glb_t              glb;
+  bg_notch_dly_t        notch;
+  logic          [63:0] notch_n;
+  bg_grp_t              grp;
+  logic                 grp_valid;
+  logic                 grp_ready;
+  bg_ppm_req_t          ppm;
+  logic                 ppm_valid;
+  logic                 ppm_ready;
+  bg_amp_t              amp;
+  logic                 amp_valid;
+  logic                 amp_ready;
 
   bg_track #(
       .CFG(CFG)
@@ -40,7 +42,9 @@ module tb_bg_track #(
       .cfg_i      (cfg),
       .cfg_valid_i(cfg_valid),
       .cfg_ready_o(cfg_ready),
+      .glb_i      (glb),
       .notch_i    (notch),
+      .notch_n_i  (notch_n),
       .grp_o      (grp),
       .grp_valid_o(grp_valid),
       .grp_ready_i(grp_ready),
@@ -168,9 +172,9 @@ module tb_bg_track #(
   end
 
   task automatic send_beat(int fd);
-    logic [63:0] f[22];
+    logic [63:0] f[23];
     int unsigned gap;
-    for (int i = 0; i < 22; i++) begin
+    for (int i = 0; i < 23; i++) begin
       if ($fscanf(fd, "%h", f[i]) != 1) $fatal(1, "FAIL %s: short beat line", NAME);
     end
     gap = (CHAIN_LIMIT != 0) ? 99 : $urandom_range(0, 99);
@@ -202,6 +206,7 @@ module tb_bg_track #(
     rsp.c0.im = f[19][39:0];
     rsp.c1.re = f[20][39:0];
     rsp.c1.im = f[21][39:0];
+    rsp.job.m0 = f[22][31:0];
     rsp_valid = 1'b1;
     #1;
     while (!rsp_ready) begin
@@ -219,6 +224,7 @@ module tb_bg_track #(
     logic [63:0] b;
     logic [63:0] c;
     logic [63:0] d;
+    logic [63:0] e;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     rsp_valid = 1'b0;
@@ -226,6 +232,9 @@ module tb_bg_track #(
     cfg_valid = 1'b0;
     cfg = '0;
     notch = '0;
+    notch_n = '0;
+    glb = '0;
+    glb.dc_shift = 4'd10;
     errors = 0;
     cycle = 0;
     n_grp = 0;
@@ -258,11 +267,17 @@ module tb_bg_track #(
           cfg_valid <= 1'b0;
         end
         "N": begin
-          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
+          void'($fscanf(fd, "%h %h %h %h %h", e, a, b, c, d));
+          notch_n <= e;
           notch.phase_delay0 <= a[31:0];
           notch.phase_delay1 <= b[31:0];
           notch.group_delay0 <= c[31:0];
           notch.group_delay1 <= d[31:0];
+          repeat (300) @(posedge clk);
+        end
+        "D": begin
+          void'($fscanf(fd, "%h", a));
+          glb.dc_shift <= a[3:0];
           repeat (300) @(posedge clk);
         end
         "I": begin

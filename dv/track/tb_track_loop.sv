@@ -25,6 +25,7 @@ module tb_track_loop;
   bg_cfgbc_t     cfg;
   logic          cfg_valid;
   logic          cfg_ready;
+  bg_glb_t       glb;
   bg_notch_dly_t notch;
   bg_grp_t       grp;
   logic          grp_valid;
@@ -45,7 +46,9 @@ module tb_track_loop;
       .cfg_i      (cfg),
       .cfg_valid_i(cfg_valid),
       .cfg_ready_o(cfg_ready),
+      .glb_i      (glb),
       .notch_i    (notch),
+      .notch_n_i  ('0),
       .grp_o      (grp),
       .grp_valid_o(grp_valid),
       .grp_ready_i(grp_ready),
@@ -130,6 +133,8 @@ module tb_track_loop;
     cfg_valid = 1'b0;
     cfg = '0;
     notch = '0;
+    glb = '0;
+    glb.dc_shift = 4'd10;
     grp_ready = 1'b1;
     cycle = 0;
     failures = 0;

@@ -74,10 +74,35 @@ def cordic(x, y, angle, rotate, in_w, angle_w=16, iters=16, guard=2, angle_guard
     return xo, yo, zo
 
 
+# Carrier phase delay of the front end's DC removal per DC_SHIFT, 2^-16 samples (specification table)
+DC_DELAY = [-131072, -83272, -43232, -21124, -10330, -5096, -2529, -1260,
+            -629, -314, -157, -78, -39, -20, -10, -5]
+INDEX_MOD = 1 << 34
+
+
 def notch_rotation(tau):
     alpha = ((tau * 6710886 + (1 << 25)) >> 26) & 0xFFFF
     xo, yo, _ = cordic(19897, 0, alpha, True, 16)
     return clamp(xo, -32767, 32767), clamp(yo, -32767, 32767)
+
+
+class NotchSet:
+    """One notch report with its sample index (None before the first report) and phasors."""
+
+    def __init__(self, report, index, rot):
+        self.report = report
+        self.index = index
+        self.rot = rot
+
+    @staticmethod
+    def of(report, index, dc_shift):
+        return NotchSet(report, index, [notch_rotation(report[l] + DC_DELAY[dc_shift]) for l in range(2)])
+
+    def takes(self, m0):
+        """The set serves a first window starting at m0 when its report's sample r < 4 m0 + 160."""
+        if self.index is None:
+            return True
+        return 0 < wrap((4 * m0 + 160 - self.index) % INDEX_MOD, 34)
 
 
 def cmul_rnd15(a, b):
@@ -130,21 +155,40 @@ class Slot:
 class Model:
     def __init__(self, ppm_en=True):
         self.slots = [Slot() for _ in range(32)]
-        self.notch = (0, 0, 0, 0)
-        self.rot = [notch_rotation(0), notch_rotation(0)]
+        self.dc_shift = 10
+        self.choices = [0, 0]
+        self.reset_sets()
+        self.set_notch(None, 0, 0, 0, 0)
         self.ppm_en = ppm_en
         self.grp = []
         self.ppm = []
         self.amp = []
 
+    def reset_sets(self):
+        self.cur = NotchSet((0, 0, 0, 0), None, [(32767, 0), (32767, 0)])
+        self.prev = self.cur
+
     def reset(self):
         for s in self.slots:
             s.reset_flops()
+        # both sets start from the reset value, and the inputs, which hold their last report, are
+        # published again
+        report, index = self.cur.report, self.cur.index
+        self.reset_sets()
+        self.set_notch(index, *report)
 
-    def set_notch(self, tau0, tau1, group0, group1):
-        """The delay report as published: phase delays of both loops, then group delays."""
-        self.notch = (tau0, tau1, group0, group1)
-        self.rot = [notch_rotation(tau0), notch_rotation(tau1)]
+    def set_notch(self, index, tau0, tau1, group0, group1):
+        """The delay report as published: its sample index, the phase delays of both loops, then
+        the group delays. A new index pushes the current set to the previous one."""
+        fresh = NotchSet.of((tau0, tau1, group0, group1), index, self.dc_shift)
+        if index != self.cur.index:
+            self.prev = self.cur
+        self.cur = fresh
+
+    def set_dc_shift(self, k):
+        """A new DC_SHIFT reaches the current set only."""
+        self.dc_shift = k
+        self.cur = NotchSet.of(self.cur.report, self.cur.index, k)
 
     def cfg(self, slot, word, data):
         s = self.slots[slot]
@@ -188,8 +232,10 @@ class Model:
         # the group's first window latches the notch report for every pulse of the group
         if s.first:
             s.first = False
-            s.rot_group = list(self.rot)
-            s.notch_group = self.notch
+            chosen = self.cur if self.cur.takes(b0['m0']) else self.prev
+            self.choices[chosen is self.prev] += 1
+            s.rot_group = list(chosen.rot)
+            s.notch_group = chosen.report
         if res == RES_BLANK:
             s.blanked += 1
         elif res == RES_LOST:
@@ -380,18 +426,30 @@ class Gen:
         self.seq = [0] * 32
         self.g = [0] * 32
         self.spacing = [1000] * 32
+        # sample index of the last report, and the window start of each slot's open group
+        self.report_n = None
+        self.m0_base = [None] * 32
 
     def cfg(self, slot, word, data):
         self.items.append(f"C {slot:x} {word:x} {data & 0xFFFFFFFF:x}")
         self.model.cfg(slot, word, data & 0xFFFFFFFF)
 
-    def notch(self, tau0, tau1, group0=None, group1=None):
+    def notch(self, tau0, tau1, group0=None, group1=None, index=None):
+        """A new report, by default one to three report intervals after the last one."""
         r = self.group_rng
         group0 = r.randint(-(1 << 31), (1 << 31) - 1) if group0 is None else group0
         group1 = r.randint(-(1 << 31), (1 << 31) - 1) if group1 is None else group1
-        self.items.append(f"N {tau0 & 0xFFFFFFFF:x} {tau1 & 0xFFFFFFFF:x} {group0 & 0xFFFFFFFF:x} "
-                          f"{group1 & 0xFFFFFFFF:x}")
-        self.model.set_notch(tau0, tau1, group0, group1)
+        if index is None:
+            index = (255 if self.report_n is None else self.report_n) + 256 * r.randint(1, 3)
+        assert index & 0xFF == 0xFF
+        self.report_n = index
+        self.items.append(f"N {index:x} {tau0 & 0xFFFFFFFF:x} {tau1 & 0xFFFFFFFF:x} "
+                          f"{group0 & 0xFFFFFFFF:x} {group1 & 0xFFFFFFFF:x}")
+        self.model.set_notch(index, tau0, tau1, group0, group1)
+
+    def dc_shift(self, k):
+        self.items.append(f"D {k:x}")
+        self.model.set_dc_shift(k)
 
     def idle(self, cycles):
         self.items.append(f"I {cycles:x}")
@@ -406,10 +464,26 @@ class Gen:
         c = [v & ((1 << 40) - 1) for v in b['c']]
         return ("B {res:x} {slot:x} {seq:x} {parity:x} {start:x} {late:x} {pulse:x} {job_last:x} {data:x} {cancel:x} "
                 "{sub:x} {g_n:x} {g_frac:x} {ts_sec:x} {ts_ns:x} {ts_frac:x} {point:x} {last:x} ".format(**b)
-                + " ".join(f"{v:x}" for v in c))
+                + " ".join(f"{v:x}" for v in c) + f" {b['m0']:x}")
 
     def job(self, beats):
+        """Sends one job. A window without its own start gets one from its group's first window,
+        which by default lies up to 2,000 samples after the last report, so the current set
+        serves it."""
+        b0 = beats[0]
+        slot = b0['slot']
+        if b0['res'] == RES_TOKEN:
+            self.m0_base[slot] = None
+        elif b0.get('m0') is None:
+            if self.m0_base[slot] is None:
+                self.m0_base[slot] = ((self.report_n or 0) >> 2) + self.rng.randint(0, 500)
+            m0 = (self.m0_base[slot] + b0['pulse'] * self.spacing[slot] // 4) & 0xFFFFFFFF
+            for b in beats:
+                b['m0'] = m0
+        else:
+            self.m0_base[slot] = b0['m0'] - b0['pulse'] * self.spacing[slot] // 4
         for b in beats:
+            b.setdefault('m0', 0)
             self.items.append(self.beat_line(b))
         self.model.window(beats)
 
@@ -499,7 +573,7 @@ def interleave(gen, streams):
 
 
 def group_jobs(gen, slot, npulses, start=0, kinds=None, data_mask=0, cancel_mask=0, sub=None,
-               amp=None, phase=None, zero=False, clean=False, center=8.0):
+               amp=None, phase=None, zero=False, clean=False, center=8.0, m0=None):
     jobs = [gen.token(slot, start)]
     r = gen.rng
     sub = r.getrandbits(32) if sub is None else sub
@@ -511,6 +585,9 @@ def group_jobs(gen, slot, npulses, start=0, kinds=None, data_mask=0, cancel_mask
         jobs.append(gen.window_beats(slot, p, int(p == npulses - 1), kind, data=(data_mask >> p) & 1,
                                      cancel=(cancel_mask >> p) & 1, sub=sub, amp=amp, phase=phase,
                                      zero=zero, clean=clean, center=center))
+        if m0 is not None:
+            for b in jobs[-1]:
+                b['m0'] = (m0 + p * gen.spacing[slot] // 4) & 0xFFFFFFFF
     return jobs
 
 
@@ -627,18 +704,27 @@ def test_burst(gen):
 
 
 def test_notch(gen):
-    """Notch reports that change inside open groups: each group keeps the report of its first window."""
+    """Notch reports that change inside open groups: each group keeps the report that its first
+    window's start chooses, the current set or, for a report that came too late, the previous one."""
     r = gen.rng
-    gen.notch(200000, -150000)
     for s in (4, 9):
         gen.slot_setup(s, spacing=1000, data_accum=r.randint(0, 1))
     gen.idle(300)
+    # before the first report: the zero set of reset, rotated by the DC removal alone
+    for j in group_jobs(gen, 4, 3, start=1, kinds=['ok'] * 3, m0=5000):
+        gen.job(j)
+    gen.notch(200000, -150000, index=1279)
+    # a first window that starts before the first report's sample plus 160 keeps the zero set
+    for j in group_jobs(gen, 9, 3, start=1, kinds=['ok'] * 3, m0=(1279 - 160) // 4):
+        gen.job(j)
+    for j in group_jobs(gen, 9, 3, kinds=['ok'] * 3, m0=(1279 - 159 + 3) // 4):
+        gen.job(j)
     # a change after the third window of slot 4, while slot 9 runs a whole group
-    jobs4 = group_jobs(gen, 4, 8, start=1, kinds=['ok'] * 8, data_mask=0x24)
+    jobs4 = group_jobs(gen, 4, 8, kinds=['ok'] * 8, data_mask=0x24)
     for j in jobs4[:4]:
         gen.job(j)
     gen.notch(-2500000, 900000)
-    for j in group_jobs(gen, 9, 6, start=1, kinds=['ok'] * 6, data_mask=0x3):
+    for j in group_jobs(gen, 9, 6, kinds=['ok'] * 6, data_mask=0x3):
         gen.job(j)
     for j in jobs4[4:]:
         gen.job(j)
@@ -651,16 +737,43 @@ def test_notch(gen):
     gen.notch(-40000, 40000)
     for j in jobs4[3:]:
         gen.job(j)
-    # a blanked first window latches the report as well
-    jobs9 = group_jobs(gen, 9, 6, kinds=['blank', 'lost', 'ok', 'ok', 'ok', 'ok'], data_mask=0x8)
+    # a report published before the first window but of a sample at or after its start plus 160:
+    # the window takes the previous set, at the edge and well before it
+    last = gen.report_n
+    gen.notch(700000, -800000, index=last + 256)
+    for m0 in ((last + 256 - 159) // 4 - 1, (last + 256 - 159 + 3) // 4, (last + 100) // 4):
+        for j in group_jobs(gen, 4, 4, kinds=['ok'] * 4, data_mask=0x2, m0=m0):
+            gen.job(j)
+    # a blanked first window chooses the set as well
+    jobs9 = group_jobs(gen, 9, 6, kinds=['blank', 'lost', 'ok', 'ok', 'ok', 'ok'], data_mask=0x8,
+                       m0=(gen.report_n - 200) // 4)
     for j in jobs9[:2]:
         gen.job(j)
     gen.notch(3000000, 3000000)
     for j in jobs9[2:]:
         gen.job(j)
-    # both slots interleaved, with changes between their windows
-    for _ in range(3):
-        streams = [group_jobs(gen, s, r.randint(3, 8), kinds=None, data_mask=r.getrandbits(8))
+    # the previous set keeps its DC_SHIFT, the current one follows it
+    for k in (0, 15, 10):
+        gen.dc_shift(k)
+        for m0 in (gen.report_n // 4, (gen.report_n - 300) // 4):
+            for j in group_jobs(gen, 9, 3, kinds=['ok'] * 3, m0=m0):
+                gen.job(j)
+        gen.notch(r.randint(-3000000, 3000000), r.randint(-3000000, 3000000))
+    # window starts and report indices across the 34-bit wrap
+    top = (1 << 34) - 1
+    gen.notch(-1500000, 2500000, index=top)
+    for m0 in ((1 << 32) - 10, (1 << 32) - 80):
+        for j in group_jobs(gen, 4, 3, kinds=['ok'] * 3, m0=m0):
+            gen.job(j)
+    gen.notch(600000, 650000, index=top + 256)
+    for m0 in ((1 << 32) - 10, 40, 24):
+        for j in group_jobs(gen, 4, 3, kinds=['ok'] * 3, m0=m0):
+            gen.job(j)
+    # both slots interleaved, with changes between their windows and random window starts around
+    # the last report
+    for _ in range(4):
+        streams = [group_jobs(gen, s, r.randint(3, 8), kinds=None, data_mask=r.getrandbits(8),
+                              m0=(gen.report_n + r.randint(-600, 400)) // 4 & 0xFFFFFFFF)
                    for s in (4, 9)]
         while any(streams):
             i = r.randrange(2)
@@ -684,7 +797,8 @@ def main():
     TESTS[args.test](gen)
     gen.write(args.out)
     print(f"{args.test}: {len(gen.model.grp) // 16} groups, {len(gen.model.ppm) // 16} data pulses, "
-          f"{len(gen.model.amp)} amplitudes")
+          f"{len(gen.model.amp)} amplitudes, notch set of {gen.model.choices[0]} groups current and "
+          f"{gen.model.choices[1]} previous")
 
 
 if __name__ == "__main__":

@@ -75,6 +75,7 @@ module bg_top #(
   bg_err_t        sched_err;
   bg_err_t        corr_err;
   bg_notch_dly_t  notch_dly;
+  logic [BG_SAMPLE_W-1:0] notch_dly_n;
   bg_notch_stat_t notch_stat;
 
   // Samples and ticks
@@ -344,6 +345,7 @@ module bg_top #(
         .out_ready_i(notch_back_ready),
         .out_o      (notch_back),
         .dly_o      (notch_dly),
+        .dly_n_o    (notch_dly_n),
         .stat_o     (notch_stat)
     );
   end else begin : g_no_notch
@@ -351,6 +353,7 @@ module bg_top #(
     assign notch_back_valid = notch_out_valid;
     assign notch_out_ready  = notch_back_ready;
     assign notch_dly        = '0;
+    assign notch_dly_n      = '0;
     assign notch_stat       = '0;
   end
 
@@ -495,7 +498,9 @@ module bg_top #(
       .cfg_i      (cfgbc),
       .cfg_valid_i(cfgbc_valid),
       .cfg_ready_o(cfgbc_ready_track),
+      .glb_i      (glb),
       .notch_i    (notch_dly),
+      .notch_n_i  (notch_dly_n),
       .grp_o      (grp),
       .grp_valid_o(grp_valid),
       .grp_ready_i(grp_ready),

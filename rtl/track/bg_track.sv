@@ -6,29 +6,32 @@ module bg_track #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type rsp_t = bg_pkg::bg_corr_rsp_t,
     parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
+    parameter type glb_t = bg_pkg::bg_glb_t,
     parameter type notch_t = bg_pkg::bg_notch_dly_t,
     parameter type grp_t = bg_pkg::bg_grp_t,
     parameter type ppm_t = bg_pkg::bg_ppm_req_t,
     parameter type amp_t = bg_pkg::bg_amp_t
 ) (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  rsp_t   rsp_i,
-    input  logic   rsp_valid_i,
-    output logic   rsp_ready_o,
-    input  cfgbc_t cfg_i,
-    input  logic   cfg_valid_i,
-    output logic   cfg_ready_o,
-    input  notch_t notch_i,
-    output grp_t   grp_o,
-    output logic   grp_valid_o,
-    input  logic   grp_ready_i,
-    output ppm_t   ppm_o,
-    output logic   ppm_valid_o,
-    input  logic   ppm_ready_i,
-    output amp_t   amp_o,
-    output logic   amp_valid_o,
-    input  logic   amp_ready_i
+    input logic clk_i,
+    input logic rst_ni,
+    input rsp_t rsp_i,
+    input logic rsp_valid_i,
+    output logic rsp_ready_o,
+    input cfgbc_t cfg_i,
+    input logic cfg_valid_i,
+    output logic cfg_ready_o,
+    input glb_t glb_i,
+    input notch_t notch_i,
+    input logic [bg_pkg::BG_SAMPLE_W-1:0] notch_n_i,
+    output grp_t grp_o,
+    output logic grp_valid_o,
+    input logic grp_ready_i,
+    output ppm_t ppm_o,
+    output logic ppm_valid_o,
+    input logic ppm_ready_i,
+    output amp_t amp_o,
+    output logic amp_valid_o,
+    input logic amp_ready_i
 );
 
   import bg_pkg::*;
@@ -99,7 +102,7 @@ module bg_track #(
     end
   end
 
-  // Notch rotation
+  // Notch rotation, the set chosen by the start of the beat's window
   notch_t             notch_pub;
   logic signed [15:0] rot_re    [2];
   logic signed [15:0] rot_im    [2];
@@ -107,12 +110,15 @@ module bg_track #(
   bg_track_notch #(
       .notch_t(notch_t)
   ) u_notch (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .notch_i (notch_i),
-      .notch_o (notch_pub),
-      .rot_re_o(rot_re),
-      .rot_im_o(rot_im)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .notch_i   (notch_i),
+      .notch_n_i (notch_n_i),
+      .dc_shift_i(glb_i.dc_shift),
+      .m0_i      (rsp_i.job.m0),
+      .notch_o   (notch_pub),
+      .rot_re_o  (rot_re),
+      .rot_im_o  (rot_im)
   );
 
   // Pulse path
@@ -512,7 +518,7 @@ module bg_track #(
 
   // Unused broadcast field
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.last, job_count, job_full, job_empty};
+  assign unused_cfg = ^{cfg_i.last, job_count, job_full, job_empty, glb_i};
 
 `ifndef SYNTHESIS
   track_job_fifo_never_full :

@@ -1,19 +1,29 @@
-// Notch rotation of both loops. One rotation CORDIC turns each loop's notch phase delay into a
-// unit phasor in turn. Both loops work from one snapshot of the delay report, and the snapshot and
-// its two phasors are published together, so a user that latches them gets a consistent set. The
-// angle is the delay over ten samples per carrier cycle, taken as a product with 2^26/10.
+// Notch rotation of both loops. One rotation CORDIC turns each loop's notch phase delay plus the
+// front end's DC removal delay into a unit phasor, over and over, from one snapshot of the delay
+// report. We keep the current and the previous report with their phasors, and a snapshot of a new
+// report pushes the current set down. A group's first window takes the newest report of a sample
+// before its start plus 160 samples, which is always one of the two, so the choice does not
+// depend on when the window arrives.
 module bg_track_notch #(
     parameter type notch_t = bg_pkg::bg_notch_dly_t
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  notch_t             notch_i,
-    output notch_t             notch_o,
-    output logic signed [15:0] rot_re_o[2],
-    output logic signed [15:0] rot_im_o[2]
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  notch_t                                notch_i,
+    input  logic        [bg_pkg::BG_SAMPLE_W-1:0] notch_n_i,
+    input  logic        [                    3:0] dc_shift_i,
+    input  logic        [   bg_pkg::BG_IDX_W-1:0] m0_i,
+    output notch_t                                notch_o,
+    output logic signed [                   15:0] rot_re_o  [2],
+    output logic signed [                   15:0] rot_im_o  [2]
 );
 
+  import bg_track_pkg::dc_delay;
+
   localparam int unsigned AngleW = 16;
+  localparam int unsigned DelayW = 33;
+  localparam int unsigned IndexW = bg_pkg::BG_IDX_W + 2;
+  localparam logic [IndexW-1:0] Lead = IndexW'(159);
   localparam logic [22:0] TenthQ26 = 23'd6710886;
   localparam logic signed [15:0] UnitX = 16'sd19897;
   localparam logic signed [17:0] RotMax = 18'sd32767;
@@ -25,15 +35,30 @@ module bg_track_notch #(
     NotchWait
   } notch_state_e;
 
+  // One report with its phasors
+  typedef struct packed {
+    notch_t           report;
+    logic [1:0][15:0] rot_re;
+    logic [1:0][15:0] rot_im;
+  } set_t;
+
   notch_state_e              state_q;
   notch_t                    snap_q;
+  logic                      snap_known_q;
+  logic         [IndexW-1:0] snap_base_q;
+  logic signed  [      17:0] snap_dc_q;
+  set_t                      cur_q;
+  set_t                      prev_q;
+  logic                      cur_known_q;
+  logic         [IndexW-1:0] cur_base_q;
+  set_t                      fresh;
   logic signed  [      15:0] first_re_q;
   logic signed  [      15:0] first_im_q;
   logic                      rsp_pending_q;
   logic                      loop_q;
-  logic signed  [      31:0] delay_q;
+  logic signed  [DelayW-1:0] delay_q;
   logic signed  [      39:0] part_lo_q;
-  logic signed  [      38:0] part_hi_q;
+  logic signed  [      40:0] part_hi_q;
   logic         [AngleW-1:0] angle_q;
   logic                      req_valid;
   logic                      req_ready;
@@ -43,6 +68,9 @@ module bg_track_notch #(
   logic         [AngleW-1:0] rsp_angle;
   logic                      rsp_zero;
   logic                      rsp_tag;
+  logic signed  [      17:0] dc_now;
+  logic         [IndexW-1:0] start_diff;
+  logic                      take_cur;
   /* verilator lint_off UNUSEDSIGNAL */  // the angle is taken modulo one turn
   logic signed  [      47:0] angle_sum;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -53,19 +81,37 @@ module bg_track_notch #(
     return value[15:0];
   endfunction
 
+  function automatic set_t reset_set();
+    set_t set;
+    set        = '0;
+    set.rot_re = {16'sd32767, 16'sd32767};
+    set.rot_im = '0;
+    return set;
+  endfunction
+
   // Angle in 2^-16 turns
   assign angle_sum = (48'(part_hi_q) <<< 16) + 48'(part_lo_q) + 48'sd33554432;
+  assign dc_now = dc_delay(dc_shift_i);
 
-  // Published set: the snapshot with both phasors, updated after loop 1
+  // Set of the snapshot once loop 1 is done
+  always_comb begin
+    fresh           = '0;
+    fresh.report    = snap_q;
+    fresh.rot_re[0] = first_re_q;
+    fresh.rot_im[0] = first_im_q;
+    fresh.rot_re[1] = clamp16(rsp_x);
+    fresh.rot_im[1] = clamp16(rsp_y);
+  end
+
+  // Published sets
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= NotchIdle;
-      loop_q  <= 1'b0;
-      notch_o <= '0;
-      for (int l = 0; l < 2; l++) begin
-        rot_re_o[l] <= 16'sd32767;
-        rot_im_o[l] <= 16'sd0;
-      end
+      state_q     <= NotchIdle;
+      loop_q      <= 1'b0;
+      cur_q       <= reset_set();
+      prev_q      <= reset_set();
+      cur_known_q <= 1'b0;
+      cur_base_q  <= '0 - Lead;
     end else begin
       case (state_q)
         NotchIdle: state_q <= NotchProd;
@@ -74,11 +120,12 @@ module bg_track_notch #(
         NotchWait: begin
           if (rsp_valid) begin
             if (loop_q) begin
-              notch_o     <= snap_q;
-              rot_re_o[0] <= first_re_q;
-              rot_im_o[0] <= first_im_q;
-              rot_re_o[1] <= clamp16(rsp_x);
-              rot_im_o[1] <= clamp16(rsp_y);
+              cur_q       <= fresh;
+              cur_known_q <= snap_known_q;
+              cur_base_q  <= snap_base_q;
+              if (snap_known_q != cur_known_q || snap_base_q != cur_base_q) begin
+                prev_q <= cur_q;
+              end
             end
             loop_q  <= ~loop_q;
             state_q <= NotchIdle;
@@ -89,12 +136,19 @@ module bg_track_notch #(
     end
   end
 
+  // Snapshot and angle of each loop
   always_ff @(posedge clk_i) begin
     if (state_q == NotchIdle) begin
       if (!loop_q) begin
-        snap_q <= notch_i;
+        snap_q       <= notch_i;
+        snap_known_q <= notch_n_i != '0;
+        // the report's index minus 159: a window start m0 takes the set when 4 m0 - base >= 0
+        snap_base_q  <= notch_n_i[IndexW-1:0] - Lead;
+        snap_dc_q    <= dc_now;
+        delay_q      <= DelayW'(notch_i.phase_delay0) + DelayW'(dc_now);
+      end else begin
+        delay_q <= DelayW'(snap_q.phase_delay1) + DelayW'(snap_dc_q);
       end
-      delay_q <= loop_q ? snap_q.phase_delay1 : notch_i.phase_delay0;
     end
     if (state_q == NotchWait && rsp_valid && !loop_q) begin
       first_re_q <= clamp16(rsp_x);
@@ -102,10 +156,22 @@ module bg_track_notch #(
     end
     if (state_q == NotchProd) begin
       part_lo_q <= $signed({1'b0, delay_q[15:0]}) * $signed({1'b0, TenthQ26});
-      part_hi_q <= $signed(delay_q[31:16]) * $signed({1'b0, TenthQ26});
+      part_hi_q <= $signed(delay_q[DelayW-1:16]) * $signed({1'b0, TenthQ26});
     end
     if (state_q == NotchSum) begin
       angle_q <= angle_sum[41:26];
+    end
+  end
+
+  // Choice for a window starting at m0: the current set unless its report came too late
+  assign start_diff = {m0_i, 2'b00} - cur_base_q;
+  assign take_cur   = !cur_known_q || !start_diff[IndexW-1];
+
+  always_comb begin
+    notch_o = take_cur ? cur_q.report : prev_q.report;
+    for (int l = 0; l < 2; l++) begin
+      rot_re_o[l] = take_cur ? cur_q.rot_re[l] : prev_q.rot_re[l];
+      rot_im_o[l] = take_cur ? cur_q.rot_im[l] : prev_q.rot_im[l];
     end
   end
 
@@ -145,13 +211,18 @@ module bg_track_notch #(
       .rsp_tag_o   (rsp_tag)
   );
 
-  // Unused CORDIC outputs
+  // Unused CORDIC outputs and index bits above the compared range
   logic unused_rsp;
-  assign unused_rsp = ^{rsp_angle, rsp_zero, rsp_tag};
+  assign unused_rsp = ^{rsp_angle, rsp_zero, rsp_tag, notch_n_i[bg_pkg::BG_SAMPLE_W-1:IndexW]};
 
 `ifndef SYNTHESIS
   notch_rsp_only_when_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid |-> rsp_pending_q);
+
+  // Reports come after samples with n mod 256 = 255
+  notch_index_of_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      notch_n_i != '0 |-> notch_n_i[7:0] == 8'hFF);
 `endif
 
 endmodule

@@ -342,4 +342,27 @@ package bg_track_pkg;
     endcase
   endfunction
 
+  // Carrier phase delay of the front end's DC removal per DC_SHIFT, 2^-16 samples
+  function automatic logic signed [17:0] dc_delay(logic [3:0] k);
+    case (k)
+      4'd0: return 18'sh20000;
+      4'd1: return -18'sd83272;
+      4'd2: return -18'sd43232;
+      4'd3: return -18'sd21124;
+      4'd4: return -18'sd10330;
+      4'd5: return -18'sd5096;
+      4'd6: return -18'sd2529;
+      4'd7: return -18'sd1260;
+      4'd8: return -18'sd629;
+      4'd9: return -18'sd314;
+      4'd10: return -18'sd157;
+      4'd11: return -18'sd78;
+      4'd12: return -18'sd39;
+      4'd13: return -18'sd20;
+      4'd14: return -18'sd10;
+      4'd15: return -18'sd5;
+      default: return 18'sd0;
+    endcase
+  endfunction
+
 endpackage
