@@ -72,6 +72,20 @@ and sends the numbers out on ``notch_o`` as ``n``, with ``phase = n mod 10``
 kept as a counter. A second assertion checks that ``sample_i.n`` counts up
 from 0 after reset, so both numberings agree.
 
+The time base can send samples in consecutive cycles, when a burst of
+converter valids answers several pending strobes, and the FIFO takes one per
+cycle. ``tb_fe_burst`` feeds bursts of up to 64 such samples, each followed
+by enough idle cycles to keep one sample per 32 cycles on average, from a
+clocked process that writes the inputs once per edge as the time base does.
+It compares every output with the model, and it runs on the team simulator
+and, through ``fe_burst_verilator``, under Verilator. A bench must not write
+``sample_valid_i`` twice with nonblocking assignments in one time step from
+a process that waits on clock edges (for example a clear at the end of one
+sample and a set for the next). Verilator 5.052 keeps the first of the two
+writes, so the samples after the first of a burst never reach the unit while
+``n`` goes on counting, and the second assertion reports the gap. The unit
+and the assertion are right in that case.
+
 DC removal
 ----------
 

@@ -1,0 +1,2 @@
+-f rtl/fe.f
+dv/fe/tb_fe_burst.sv
