@@ -377,8 +377,8 @@ the DC removal's delay alone.
 The group's first window, with its start ``m0`` (``rsp_i.job.m0``, a 250 kHz
 index), chooses the newest report whose sample came before 250 kHz sample
 ``m0 + 40``, that is with ``r < 4 m0 + 160``. In the unit the current set is
-chosen when it has no sample index or when ``(4 m0 + 160 - r) mod 2^34``,
-read as a 34-bit signed value, is positive. Otherwise the previous set is
+chosen when it has no sample index or when ``(4 m0 + 159 - r) mod 2^34``,
+read as a 34-bit signed value, is not negative. Otherwise the previous set is
 chosen. The choice is copied into the slot's entry of two memories, the
 phasors for the pulse path and the report for the header. That window uses
 the chosen set directly, and the group's later windows read the slot's copy.
