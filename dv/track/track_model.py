@@ -102,7 +102,7 @@ class NotchSet:
         """The set serves a first window starting at m0 when its report's sample r < 4 m0 + 160."""
         if self.index is None:
             return True
-        return 0 < wrap((4 * m0 + 160 - self.index) % INDEX_MOD, 34)
+        return 0 <= wrap((4 * m0 + 159 - self.index) % INDEX_MOD, 34)
 
 
 def cmul_rnd15(a, b):
@@ -768,6 +768,12 @@ def test_notch(gen):
     gen.notch(600000, 650000, index=top + 256)
     for m0 in ((1 << 32) - 10, 40, 24):
         for j in group_jobs(gen, 4, 3, kinds=['ok'] * 3, m0=m0):
+            gen.job(j)
+    # half the index range away, the last start that counts as after the report and the first that
+    # counts as before it
+    for ahead in ((1 << 33) - 4, 1 << 33):
+        for j in group_jobs(gen, 9, 3, kinds=['ok'] * 3,
+                            m0=((gen.report_n - 159 + ahead) >> 2) & 0xFFFFFFFF):
             gen.job(j)
     # both slots interleaved, with changes between their windows and random window starts around
     # the last report
