@@ -414,7 +414,8 @@ rule for the carrier phase that the tracking point sees (notch bank section
 "Delay report"). With ``phi(f)`` the phase of ``H`` in turns at ``f`` cycles
 per sample, ``S = P + (133 / 8) C`` with ``P = phi(0.1)`` and
 ``C = phi(0.1 + 2^-11) + phi(0.1 - 2^-11) - 2 P``, and
-``Ddc[k] = floor(-10 S * 2^16 + 0.5)``, computed in double precision. The
+``Ddc[k] = floor(-10 S * 2^16 + 0.5)``, computed in double precision by
+``dv/track/gen_tables.py``, which writes the table into ``bg_track_pkg``. The
 values are negative because the stage advances the carrier. The DC removal's
 group delay at 100 kHz (2.6 ns at ``k`` = 10 and 1 MSPS) is not removed from
 the envelope.
