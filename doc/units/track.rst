@@ -377,8 +377,8 @@ the DC removal's delay alone.
 The group's first window, with its start ``m0`` (``rsp_i.job.m0``, a 250 kHz
 index), chooses the newest report whose sample came before 250 kHz sample
 ``m0 + 40``, that is with ``r < 4 m0 + 160``. In the unit the current set is
-chosen when it has no sample index or when ``(4 m0 + 160 - r) mod 2^34``,
-read as a 34-bit signed value, is positive. Otherwise the previous set is
+chosen when it has no sample index or when ``(4 m0 + 159 - r) mod 2^34``,
+read as a 34-bit signed value, is not negative. Otherwise the previous set is
 chosen. The choice is copied into the slot's entry of two memories, the
 phasors for the pulse path and the report for the header. That window uses
 the chosen set directly, and the group's later windows read the slot's copy.
@@ -414,7 +414,8 @@ rule for the carrier phase that the tracking point sees (notch bank section
 "Delay report"). With ``phi(f)`` the phase of ``H`` in turns at ``f`` cycles
 per sample, ``S = P + (133 / 8) C`` with ``P = phi(0.1)`` and
 ``C = phi(0.1 + 2^-11) + phi(0.1 - 2^-11) - 2 P``, and
-``Ddc[k] = floor(-10 S * 2^16 + 0.5)``, computed in double precision. The
+``Ddc[k] = floor(-10 S * 2^16 + 0.5)``, computed in double precision by
+``dv/track/gen_tables.py``, which writes the table into ``bg_track_pkg``. The
 values are negative because the stage advances the carrier. The DC removal's
 group delay at 100 kHz (2.6 ns at ``k`` = 10 and 1 MSPS) is not removed from
 the envelope.
