@@ -664,17 +664,14 @@ void BgModel::Impl::notch_advance() {
   if (notch_reports.size() == 1 && notch_reports.front().eff + notch_units(30000) < now) notch_reports.clear();
 }
 
-// A group's first window takes the newest report of a sample r < 4 m0 + 160, compared in 34 bits,
-// or the zero report of reset. bg_track holds it as its current or previous set, with phasors
-// computed from the DC_SHIFT of the set's last snapshot.
+// A group's first window takes the newest report of a sample r < 4 m0 + 160, with 4 m0 + 159 - r
+// not negative in 34 bits, or the zero report of reset. bg_track holds it as its current or
+// previous set, with phasors computed from the DC_SHIFT of the set's last snapshot.
 void BgModel::Impl::notch_latch(unsigned s, uint32_t m0) {
-  const uint64_t mask = (uint64_t(1) << 34) - 1;
-  const uint64_t want = (4 * uint64_t(m0) + 160) & mask;
   size_t c = notch_sets.size();
   while (c > 0) {
     const NotchSet& e = notch_sets[c - 1];
-    const uint64_t ahead = (want - e.r) & mask;
-    if (!e.indexed || (ahead != 0 && ahead < (uint64_t(1) << 33))) break;
+    if (!e.indexed || bg_notch_report_before(m0, e.r)) break;
     c--;
   }
   if (c == 0) {

@@ -106,6 +106,13 @@ struct BgPpmPulse {
   std::array<BgCplx64, 16> c{};
 };
 
+// True when report r (34-bit sample index) may serve a group whose first window starts at m0:
+// 4 m0 + 159 - r is not negative in 34 bits (tracking section, notch rotation)
+inline bool bg_notch_report_before(uint32_t m0, uint64_t r) {
+  const uint64_t mask = (uint64_t(1) << 34) - 1;
+  return ((4 * uint64_t(m0) + 159 - r) & mask) < (uint64_t(1) << 33);
+}
+
 // Tracking unit (tracking section)
 class BgTrack {
  public:

@@ -28,6 +28,20 @@ struct First {
 int main() {
   Checker ck("model_notch_choice");
 
+  // the comparison in 34 bits: the section's example, its edge, and starts across the wrap
+  {
+    const uint64_t top = uint64_t(1) << 34;
+    ck.expect(bg_notch_report_before(960, 3839) && !bg_notch_report_before(960, 4095), "m0 960 takes 3,839, not 4,095");
+    ck.expect(bg_notch_report_before(24, 255) && !bg_notch_report_before(23, 255), "report 255 from m0 24, not 23");
+    ck.expect(bg_notch_report_before(0, top - 1) && bg_notch_report_before(0xFFFFFFFFu, top - 1) &&
+                  !bg_notch_report_before(0xFFFFFFFFu, 255),
+              "a report before the index wraps serves starts after it, one after it does not serve");
+    const uint32_t m0 = 0x20000000;  // 4 m0 + 159 = 2^31 + 159
+    ck.expect(bg_notch_report_before(m0, (uint64_t(1) << 31) + 159 - ((uint64_t(1) << 33) - 1) + top) &&
+                  !bg_notch_report_before(m0, (uint64_t(1) << 31) + 159 - (uint64_t(1) << 33) + top),
+              "half the index range behind is the farthest report that serves");
+  }
+
   // A frozen notch at 50 kHz on loop 0 runs for the reports of even blocks of 256 samples only
   // (NOTCH_CTRL written before sample 256 j), so neighbouring reports always differ.
   BgModel m(BgConfig::full());
