@@ -36,7 +36,7 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
        every update late until windows were lost.
      - serious
      - Records never back-pressure tracking; a full FIFO drops and counts.
-     - ``host_ring`` (AWREADY stall with exact drop counts), top test ``ring_stalls``
+     - ``host_ring`` (AWREADY stall with exact drop counts), top test ``ring_stalls``, proof ``ring`` (a full FIFO or ring drops and counts, whole writer) with its simulation ``ring_sim``
    * - R4
      - A fractional fold length left the extra entry of the fold buffer
        holding stale data.
@@ -110,7 +110,7 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
      - Thirty-two due events take a whole sample period at DIV 32.
      - minor
      - Pending bits and signed-difference compares.
-     - ``sched_stress`` (32 slots due on one sample at DIV 32, no window lost)
+     - ``sched_stress`` (32 slots due on one sample at DIV 32, no window lost), proofs ``sched_queue4`` and ``sched_queue5`` (every admitted token and window leaves once, in order, within a bound) with ``sched_queue4_sim`` and ``sched_queue5_sim``
    * - R17
      - The correlator load was stated for 1 ms spacing only.
      - minor
@@ -305,8 +305,8 @@ weaknesses rather than from a test). Each is fixed in both.
        100 kHz alone misses the pulse's dispersion through it (-6.3 ns at
        116 kHz in the sweep).
      - The reported phase delay adds a curvature term from the phase at
-       plus and minus 488 Hz; the top-level sweep settles at -3.5 to -2.5 ns,
-       most of which is the front end's DC removal.
+       plus and minus 488 Hz; the top-level sweep settled at -3.5 to -2.5 ns,
+       most of which was the front end's DC removal (V12).
      - ``notch_split``, ``notch_scipy``, top test ``top_notch_sweep``
    * - V9
      - minor
@@ -325,3 +325,40 @@ weaknesses rather than from a test). Each is fixed in both.
      - The ECD keeps a bit per slot and counts a group under the gate only
        from the group that fills the estimate.
      - ``ecd_range``, ``ecd_rand``
+   * - V11
+     - serious
+     - Slot 15 of a run with every unit busy (GRI 44,800, a multiple of 256
+       samples) had each group's first window about 135 cycles before a
+       notch report change, so whether the group got the old or the new
+       notch set depended on the correlator queue's load.
+     - A group takes the newest report of a sample before ``4 m0 + 160``,
+       with ``m0`` its first window's start. The notch bank publishes each
+       report's sample index, and ``bg_track`` keeps the current and the
+       previous set, so the choice is fixed in sample time.
+     - ``track_notch`` (both sets, the wrap), ``tb_notch`` (report index),
+       ``model_notch_choice``, top test ``top_reset_all_busy`` (both builds)
+   * - V12
+     - serious
+     - The DC removal leads 100 kHz by 1.5 mrad at ``DC_SHIFT`` 10, which
+       moved every record's carrier TOA by -2.4 ns, notch or not, about half
+       the 5 ns bias budget.
+     - ``bg_track`` adds the constant ``Ddc[DC_SHIFT]`` to each loop's
+       rotation together with the notch phase delay, in both builds.
+     - ``track_rand``, ``track_notch``, ``model_dc_rotation``, top tests
+       ``target_toa_bias`` and ``top_notch_sweep``
+   * - V13
+     - minor
+     - Built with fewer than 32 slots, the scheduler's interval channels
+       landed at a bit that its grant decoder does not read, because the
+       slot module took its channel count from the package.
+     - The channels are sized from the module's own slot count, with an
+       assertion that it is a power of two.
+     - proofs ``sched_queue4`` and ``sched_queue5`` (4 slots)
+   * - V14
+     - minor
+     - A front-end testbench that drove strobes on consecutive cycles made
+       ``a_input_order`` fire under Verilator only. The bench wrote its valid
+       twice in one time step, and Verilator 5.052 kept the first write, so
+       samples were lost in the bench and not in the design.
+     - No design change. The new bench writes each input once per clock edge.
+     - ``tb_fe_burst``, ``fe_burst_verilator``
