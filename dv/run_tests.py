@@ -89,7 +89,7 @@ def known_failures():
     return {l.split()[0] for l in lines if l.strip() and not l.startswith("#")}
 
 
-def sh(cmd, log, timeout):
+def sh(cmd, log, timeout, cpu, env=None):
     # scripts run under the interpreter that runs this file (Debian's, with NumPy and SciPy)
     if cmd.startswith("python3 "):
         cmd = sys.executable + cmd[len("python3"):]
@@ -98,16 +98,45 @@ def sh(cmd, log, timeout):
         out.flush()
         # a new session, so that a time-out ends the whole process group and no child keeps a core
         proc = subprocess.Popen(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                start_new_session=True)
-        try:
-            return proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, 9)
-            proc.wait()
-            raise
+                                start_new_session=True, env=env)
+        # wait4 gives the command's own CPU time (its shell and every child it waited for), which
+        # the runner sums per test; a thread pool cannot tell its children apart by getrusage
+        deadline = time.time() + timeout
+        pause = 0.05
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                proc.returncode = os.waitstatus_to_exitcode(status)
+                cpu[0] += usage.ru_utime + usage.ru_stime
+                return proc.returncode
+            if time.time() > deadline:
+                os.killpg(proc.pid, 9)
+                _, _, usage = os.wait4(proc.pid, 0)
+                proc.returncode = -9
+                cpu[0] += usage.ru_utime + usage.ru_stime
+                raise subprocess.TimeoutExpired(cmd, timeout)
+            time.sleep(pause)
+            pause = min(pause * 2, 1.0)
+
+
+def coverage_env(test):
+    """A test marked coverage=1 runs with BG_COVERAGE=1 when BG_COVERAGE_DIR names a folder for the
+    data; every other test runs without it."""
+    env = dict(os.environ)
+    env.pop("BG_COVERAGE", None)
+    if test.opts.get("coverage") == "1" and env.get("BG_COVERAGE_DIR"):
+        env["BG_COVERAGE"] = "1"
+    return env
 
 
 def run_one(test, build_name, args):
+    """Runs one test in one build; returns pass, reason, wall seconds and CPU seconds"""
+    cpu = [0.0]
+    ok, why, secs = run_steps(test, build_name, args, cpu)
+    return ok, why, secs, cpu[0]
+
+
+def run_steps(test, build_name, args, cpu):
     build = ROOT / "build" / "test" / build_name / test.name
     build.mkdir(parents=True, exist_ok=True)
     log = build / "log.txt"
@@ -118,28 +147,28 @@ def run_one(test, build_name, args):
     start = time.time()
     try:
         if "pre" in test.opts:
-            if sh(test.opts["pre"], log, timeout) != 0:
+            if sh(test.opts["pre"], log, timeout, cpu) != 0:
                 return False, "pre step failed", time.time() - start
         if test.kind == "cpp":
             srcs = " ".join(test.args)
-            if sh(f"g++ -O2 -std=c++17 -Idv/model -Idv/synth -Idv/top -o {build}/bin {srcs}", log, timeout):
+            if sh(f"g++ -O2 -std=c++17 -Idv/model -Idv/synth -Idv/top -o {build}/bin {srcs}", log, timeout, cpu):
                 return False, "build failed", time.time() - start
-            rc = sh(f"{build}/bin", log, timeout)
+            rc = sh(f"{build}/bin", log, timeout, cpu)
         elif test.kind == "script":
-            rc = sh(" ".join(test.args), log, timeout)
+            rc = sh(" ".join(test.args), log, timeout, cpu, coverage_env(test))
         else:
             top, flist = test.kind, test.args[0]
             if args.sim == "verilator":
                 cmd = VERILATOR_BUILD.format(defines=defines, flist=flist, top=top, dir=build)
-                if sh(cmd, log, timeout):
+                if sh(cmd, log, timeout, cpu):
                     return False, "build failed", time.time() - start
-                rc = sh(VERILATOR_RUN.format(dir=build, seed=seed), log, timeout)
+                rc = sh(VERILATOR_RUN.format(dir=build, seed=seed), log, timeout, cpu)
             else:
                 template = os.environ.get("SIM_RUN_TEMPLATE")
                 if not template:
                     return False, "no simulator command given", time.time() - start
                 cmd = template.format(flist=f"{flist} {defines}", top=top, dir=build, seed=seed)
-                rc = sh(cmd, log, timeout)
+                rc = sh(cmd, log, timeout, cpu)
     except subprocess.TimeoutExpired:
         return False, f"time-out after {timeout} s", time.time() - start
     text = log.read_text(errors="replace")
@@ -217,6 +246,7 @@ def main():
     # those have finished, pass or fail, and reads their results itself; needs= waits the same way
     # but only for tests that are part of this run. The two builds of one test never run at the
     # same time, because some unit tests write their reference files to fixed places.
+    started = time.time()
     waiting = sorted(runs, key=lambda r: (-r.rank, r.order))
     finished = set()
     busy_names = set()
@@ -240,23 +270,27 @@ def main():
             done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 run, need = active.pop(future)
-                ok, why, secs = future.result()
+                ok, why, secs, cpu = future.result()
                 free += need
                 busy_names.discard(run.test.name)
                 finished.add(run.order)
                 tag = "PASS" if ok else ("KNOWN" if run.test.name in known else "FAIL")
                 where = f"{run.build}, " if len(builds) > 1 else ""
-                print(f"{tag} {run.test.suite}/{run.test.name} ({where}{secs:.0f} s) {why}".rstrip(), flush=True)
-                results.append((run, ok))
+                print(f"{tag} {run.test.suite}/{run.test.name} ({where}{secs:.0f} s, CPU {cpu:.0f} s) {why}".rstrip(),
+                      flush=True)
+                results.append((run, ok, cpu))
 
-    passed = sum(ok for _, ok in results)
-    failed = [r.test.name for r, ok in results if not ok]
+    passed = sum(ok for _, ok, _ in results)
+    failed = [r.test.name for r, ok, _ in results if not ok]
     unexpected = [n for n in failed if n not in known]
     if not runs:
         print("no test registered")
         print("0 passed, 1 failed")
         return 1
     print(f"{' and '.join(builds)} build, {args.sim}: {len(failed) - len(unexpected)} failures are listed known issues")
+    cpu_total = sum(c for _, _, c in results)
+    print(f"{len(results)} runs on {args.jobs} jobs: {(time.time() - started) / 60:.1f} minutes, "
+          f"{cpu_total / 60:.1f} core-minutes of CPU")
     print(f"{passed} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 
