@@ -35,8 +35,14 @@ lint: check-tools
 
 # The C++ top-level harness is verilated by Verilator unless HARNESS=team. The team simulator's
 # Verilator-compatible mode ran it about 17 times slower (e2e_short 323 s), which does not fit the CI limit.
+# Unless COVERAGE=0, the top-level runs marked coverage=1 in dv/top/tests.txt take a second Verilator
+# harness with line and branch coverage and write their data to build/coverage/data for make
+# coverage. The instrumented harness runs about twice as slow, so the long runs keep the plain one.
 HARNESS ?= verilator
-HARNESS_ENV = $(if $(filter team,$(HARNESS)),BG_VERILATE='$(SIM_VERILATE)' BG_TB_TAG=sim,BG_VERILATE=verilator BG_TB_TAG=vl)
+COVERAGE ?= 1
+COVERAGE_DATA := $(CURDIR)/build/coverage/data
+HARNESS_ENV = $(if $(filter team,$(HARNESS)),BG_VERILATE='$(SIM_VERILATE)' BG_TB_TAG=sim,BG_VERILATE=verilator BG_TB_TAG=vl \
+  $(if $(filter 1,$(COVERAGE)),BG_COVERAGE_DIR=$(COVERAGE_DATA)))
 
 test: check-tools
 	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' $(HARNESS_ENV) \
@@ -50,10 +56,11 @@ mutants: check-tools
 	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' \
 	  $(PYTHON) dv/mutants/run.py --sim $(SIM) --jobs $(JOBS)
 
-# Line, branch and cover-point coverage of rtl/ over a fixed set of top-level tests (Verilator build)
+# Line, branch and cover-point coverage of rtl/ from the data that the coverage=1 runs of
+# make test BUILDS="default reduced" wrote, with the RAM testbenches run here
 .PHONY: coverage
 coverage: check-tools
-	$(PYTHON) dv/top/coverage.py --jobs $(JOBS)
+	$(PYTHON) dv/top/coverage.py --jobs $(JOBS) --data $(COVERAGE_DATA)
 
 clean:
 	rm -rf build

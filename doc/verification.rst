@@ -350,9 +350,35 @@ this timing for every response). ``dv/top/coverage_exclude.txt`` lists the
 point with this reason, so ``make coverage`` reports it as not reached
 without failing, and it fails if a run ever reaches it.
 
-Line and branch coverage of the RTL comes from the Verilator build
-(``BG_COVERAGE=1``); the requirement is 90 % of lines and branches over the
-whole suite.
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Line and branch coverage of ``rtl/`` comes from Verilator's line coverage,
+which places a counter on every procedural statement and on each arm of an
+``if`` or ``case``. CI runs ``make coverage`` after the tests of both builds,
+and it fails below 90 % of lines or 90 % of branches, on a cover point of the
+plan that was neither reached nor listed as unreachable, on an exclusion without
+a reason or one that matches nothing, and whenever a data file is missing or
+older than its harness, a run failed outside the known failures, a line of the
+merged lcov file cannot be parsed or a tool crashes.
+
+The data come from the test runs themselves. ``make test`` builds a second
+harness per build with coverage (``harness_default_cov`` and
+``harness_reduced_cov``), and the runs marked ``coverage=1`` in
+``dv/top/tests.txt`` use it and write one data file each to
+``build/coverage/data``. The instrumented harness needs about twice the CPU
+time per cycle (``e2e_short``: 46.6 s plain, 92.8 s with coverage, both on the
+same loaded machine), so only runs picked for breadth per second carry it: 23
+runs of the default build and six of the reduced build (registers, one slot
+end to end, the cross-rate and PPM runs, where the reduced build selects other
+code). The targets and the other long runs stay on the plain harness, and
+nothing is simulated twice. ``make coverage`` itself runs only the two RAM
+testbenches, with coverage, because they reach macro tilings that the top
+level does not use. It merges each build's data alone and then both builds with
+the RAM testbenches, prints the figures of each, and applies the 90 % limits to
+the merged figures, so that code that only the reduced build selects is
+counted. Exclusions are listed with their reasons in
+``dv/top/coverage_exclude.txt``.
 
 Targets
 -------

@@ -1,5 +1,5 @@
 #!/usr/bin/python3
-"""Line, branch and cover-point coverage of rtl/ over a fixed set of top-level tests."""
+"""Line, branch and cover-point coverage of rtl/ from the top-level test runs of both builds."""
 
 import argparse
 import concurrent.futures
@@ -20,37 +20,9 @@ OUT = ROOT / "build" / "coverage"
 TEST_LIST = ROOT / "dv" / "top" / "tests.txt"
 EXCLUDE_LIST = ROOT / "dv" / "top" / "coverage_exclude.txt"
 KNOWN_LIST = ROOT / "dv" / "known_failures.txt"
+RUNS = ROOT / "build" / "test"
+BUILDS = ["default", "reduced"]
 MIN_PERCENT = 90.0
-
-# Measured tests, by their name in dv/top/tests.txt, longest first. They were picked for breadth per
-# second of simulation: every unit in traffic, reset and error paths, and the tests that the plan
-# names for its cover points. A listed test that fails counts its data only if it is a known failure
-# (top_notch_eight is one, and it is the only short test that runs the notch bank).
-TESTS = [
-    "top_acq_handoff",
-    "toa_step_slip",
-    "top_notch_eight",
-    "top_xrate_source_disable",
-    "top_xrate_two_sources",
-    "top_ppm_offsets",
-    "ring_stalls",
-    "reset_ring_burst",
-    "tb_step_tracking",
-    "e2e_short",
-    "top_slots32_burst",
-    "reprogram_midgroup",
-    "ring_errors",
-    "ring_full",
-    "adc_latency_max",
-    "ring_b_window",
-    "e2e_latency",
-    "adc_timing",
-    "reg_access",
-    "reg_random",
-    "reset_first_access",
-    "reset_mid_traffic",
-    "pps_placement",
-]
 
 # Cover points the test plan asks for (verification document, "Cover points")
 PLAN_POINTS = [
@@ -166,24 +138,61 @@ def excluded(rows, path, line):
     return None
 
 
-def harness_env(env, variant):
-    return dict(env, BG_TB_OUT=str(OUT / f"harness-{variant}"))
+def harness_runs(builds):
+    """Runs of the harness marked coverage=1 in tests.txt: (name, build, harness test, seed), each
+    of which writes <harness test>-<build>-<seed>.dat."""
+    runs = []
+    for name, words in test_lines().items():
+        options = dict(w.split("=", 1) for w in words[2:] if "=" in w and not w.startswith("+"))
+        if words[1] != "script" or words[2] != "dv/top/run.sh" or options.get("coverage") != "1":
+            continue
+        command = [w for w in words[2:] if "=" not in w or w.startswith("+")]
+        build, harness_test = command[1], command[2]
+        seed = command[3] if len(command) > 3 and not command[3].startswith("+") else "1"
+        if build not in options.get("builds", build).split(","):
+            raise Failure(f"{name} runs the {build} harness but is registered for {options['builds']}")
+        if build in builds:
+            runs.append((name, build, harness_test, seed))
+    return runs
 
 
-def build(variant, env):
-    """Builds the coverage harness and checks that it landed in our own folder."""
-    for script, hook in (("build.sh", "BG_TB_OUT"), ("run.sh", "BG_COVERAGE_DIR")):
-        if hook not in (ROOT / "dv/top" / script).read_text():
-            raise Failure(f"dv/top/{script} does not take {hook}, so the coverage build would leave {rel(OUT)}")
-    proc = subprocess.run([str(ROOT / "dv/top/build.sh"), variant], cwd=ROOT, env=harness_env(env, variant),
-                          capture_output=True, text=True)
-    if proc.returncode:
-        sys.stderr.write(proc.stderr)
-        raise Failure(f"harness build ({variant}) failed")
-    binary = Path(proc.stdout.strip().splitlines()[-1])
-    if not (ROOT / binary).resolve().is_relative_to(OUT):
-        raise Failure(f"dv/top/build.sh ignores BG_TB_OUT and built {binary} outside {rel(OUT)}")
-    return ROOT / binary
+def harness_binary(build):
+    """Newest coverage harness of a build; data older than it came from an earlier design."""
+    found = sorted(ROOT.glob(f"build/top-*-{build}-cov/obj/bg_tb_sim"), key=lambda p: p.stat().st_mtime)
+    if not found:
+        raise Failure(f"no coverage harness of the {build} build (build/top-*-{build}-cov): run make test first")
+    return found[-1]
+
+
+def collect(data_dir, builds):
+    """Data files and cover points of the test runs, with a problem for each run that wrote no
+    data, wrote stale data or failed outside the known failures."""
+    known = known_failures()
+    problems = []
+    data = defaultdict(list)
+    points = defaultdict(int)
+    for build in builds:
+        built = harness_binary(build).stat().st_mtime
+        for name, _, harness_test, seed in harness_runs([build]):
+            dat = data_dir / f"{harness_test}-{build}-{seed}.dat"
+            log = RUNS / build / name / "log.txt"
+            if not log.exists():
+                problems.append(f"{name} ({build}) has no log {rel(log)}")
+                continue
+            text = log.read_text(errors="replace")
+            tag = harness_test + ("_reduced" if build == "reduced" else "")
+            if not re.search(rf"^PASS {re.escape(tag)}\b", text, re.M) and name not in known:
+                problems.append(f"{name} ({build}) did not pass")
+            if not dat.exists():
+                problems.append(f"{name} ({build}) wrote no coverage file {rel(dat)}")
+                continue
+            if dat.stat().st_mtime < built:
+                problems.append(f"{rel(dat)} is older than the {build} harness {rel(harness_binary(build))}")
+                continue
+            data[build].append(dat)
+            for point, count in re.findall(r"^COVER (\S+) (\d+)$", text, re.M):
+                points[point] += int(count)
+    return data, points, problems
 
 
 def shell(command, out, env, timeout):
@@ -198,33 +207,6 @@ def shell(command, out, env, timeout):
         return None
 
 
-def run_test(name, words, env, logs):
-    if words[1] != "script" or words[2] != "dv/top/run.sh":
-        raise Failure(f"{name} is not a harness run in {rel(TEST_LIST)}")
-    command = [w for w in words[2:] if "=" not in w or w.startswith("+")]
-    options = dict(w.split("=", 1) for w in words[2:] if "=" in w and not w.startswith("+"))
-    variant, harness_test = command[1], command[2]
-    seed = command[3] if len(command) > 3 else "1"
-    data = OUT / "data" / f"{harness_test}-{variant}-{seed}.dat"
-    log = logs / f"{name}.log"
-    start = time.time()
-    with open(log, "w") as out:
-        rc = shell(command, out, harness_env(env, variant), int(options.get("timeout", 300)))
-    text = log.read_text(errors="replace")
-    passed = rc == 0 and re.search(rf"^PASS {re.escape(harness_test)}\b", text, re.M)
-    if rc is None:
-        why = f"time-out after {options.get('timeout', 300)} s"
-    elif not passed:
-        found = re.search(rf"^FAIL {re.escape(harness_test)}.*$", text, re.M)
-        why = found.group(0) if found else f"exit {rc}, no PASS line"
-    else:
-        why = ""
-    points = defaultdict(int)
-    for point, count in re.findall(r"^COVER (\S+) (\d+)$", text, re.M):
-        points[point] += int(count)
-    return name, bool(passed), why, data, points, time.time() - start
-
-
 def run_unit(suite, name, logs):
     """Builds one unit testbench with coverage, the way the test runner builds it, and runs it."""
     sys.path.insert(0, str(ROOT / "dv"))
@@ -235,7 +217,8 @@ def run_unit(suite, name, logs):
         raise Failure(f"{name} is not a testbench in dv/{suite}/tests.txt")
     folder = OUT / "unit" / name
     folder.mkdir(parents=True, exist_ok=True)
-    data = OUT / "data" / f"unit-{name}.dat"
+    data = OUT / "unit" / f"{name}.dat"
+    data.unlink(missing_ok=True)
     log = logs / f"{name}.log"
     seed = test.opts.get("seed", "1")
     build = runner.VERILATOR_BUILD.format(defines="", flist=test.args[0], top=test.kind, dir=folder / "obj")
@@ -248,62 +231,41 @@ def run_unit(suite, name, logs):
     text = log.read_text(errors="replace")
     passed = rc == 0 and re.search(rf"^PASS {re.escape(name)}\b", text, re.M)
     why = "" if passed else ("time-out" if rc is None else f"exit {rc}, no PASS line")
-    return name, bool(passed), why, data, {}, time.time() - start
+    return name, bool(passed), why, data, time.time() - start
 
 
-def run_tests(jobs, env):
-    listed = test_lines()
-    missing = [t for t in TESTS if t not in listed]
-    if missing:
-        raise Failure(f"tests not in {rel(TEST_LIST)}: {' '.join(missing)}")
-    known = known_failures()
+def run_units(jobs):
     logs = OUT / "logs"
     logs.mkdir(parents=True, exist_ok=True)
-    variants = sorted({listed[t][3] for t in TESTS})
-    binaries = {}
-    for variant in variants:
-        binary = build(variant, env)
-        binaries[binary] = binary.stat().st_mtime
-
     problems = []
-    points = defaultdict(int)
     data = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        runs = [pool.submit(run_test, t, listed[t], env, logs) for t in TESTS]
-        runs += [pool.submit(run_unit, suite, name, logs) for suite, name in UNIT_TESTS]
-        for run in runs:
-            name, passed, why, dat, found, seconds = run.result()
-            state = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
-            print(f"{state:5} {name} ({seconds:.0f} s){' ' + why if why else ''}", flush=True)
-            if state == "FAIL":
+        for run in [pool.submit(run_unit, suite, name, logs) for suite, name in UNIT_TESTS]:
+            name, passed, why, dat, seconds = run.result()
+            print(f"{'PASS' if passed else 'FAIL':5} {name} ({seconds:.0f} s){' ' + why if why else ''}", flush=True)
+            if not passed:
                 problems.append(f"{name} failed: {why}")
             if not dat.exists():
                 problems.append(f"{name} wrote no coverage file {rel(dat)}")
             else:
                 data.append(dat)
-            for point, count in found.items():
-                points[point] += count
-    # A source edited during the runs makes run.sh rebuild, and the data would mix two designs
-    for binary, built in binaries.items():
-        if binary.stat().st_mtime != built:
-            problems.append(f"{rel(binary)} was rebuilt during the runs (sources changed)")
-    return data, points, problems
+    return data, problems
 
 
-def merge(data):
-    info = OUT / "merged.info"
-    for tool in ("verilator_coverage",):
-        if not shutil.which(tool):
-            raise Failure(f"{tool} not found")
-    subprocess.run(["verilator_coverage", "--write", str(OUT / "merged.dat")] + [str(d) for d in data], check=True,
+def merge(name, data, annotate=False):
+    """Merges data files into NAME.dat and its lcov file NAME.info."""
+    merged = OUT / f"{name}.dat"
+    info = OUT / f"{name}.info"
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data], check=True,
                    stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(OUT / "merged.dat")], check=True,
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True,
                    stdout=subprocess.DEVNULL)
-    annotated = OUT / "annotated"
-    shutil.rmtree(annotated, ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1",
-                    str(OUT / "merged.dat")], check=True, stdout=subprocess.DEVNULL)
-    return info
+    if annotate:
+        annotated = OUT / "annotated"
+        shutil.rmtree(annotated, ignore_errors=True)
+        subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1", str(merged)],
+                       check=True, stdout=subprocess.DEVNULL)
+    return merged, info
 
 
 def parse_info(info):
@@ -433,40 +395,48 @@ def unelaborated(rows, exclusions):
     return problems
 
 
+def totals(rows):
+    hit_l = sum(r["lines_hit"] for r in rows)
+    total_l = sum(r["lines"] for r in rows)
+    hit_b = sum(r["branches_hit"] for r in rows)
+    total_b = sum(r["branches"] for r in rows)
+    return (f"lines {percent(hit_l, total_l):.1f} % ({hit_l}/{total_l}), "
+            f"branches {percent(hit_b, total_b):.1f} % ({hit_b}/{total_b})")
+
+
 def main():
     global OUT
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--report-only", action="store_true", help="merge the data of an earlier run again")
-    parser.add_argument("--out", default=str(OUT), help="folder for the harness, data, logs and report")
+    parser.add_argument("--build", choices=BUILDS, action="append", help="build whose test runs are merged")
+    parser.add_argument("--data", default=str(ROOT / "build" / "coverage" / "data"),
+                        help="folder the test runs wrote their coverage files to (BG_COVERAGE_DIR)")
+    parser.add_argument("--out", default=str(OUT), help="folder for the merged data and the report")
     args = parser.parse_args()
     OUT = Path(args.out).resolve()
+    builds = list(dict.fromkeys(args.build or BUILDS))
     start = time.time()
     try:
         for tool in ("verilator", "verilator_coverage"):
             if not shutil.which(tool):
                 raise Failure(f"{tool} not found")
         exclusions = load_exclusions()
-        (OUT / "data").mkdir(parents=True, exist_ok=True)
-        problems = []
-        if args.report_only:
-            data = sorted((OUT / "data").glob("*.dat"))
-            points = defaultdict(int)
-            for log in sorted((OUT / "logs").glob("*.log")):
-                for point, count in re.findall(r"^COVER (\S+) (\d+)$", log.read_text(errors="replace"), re.M):
-                    points[point] += int(count)
-        else:
-            for old in (OUT / "data").glob("*.dat"):
-                old.unlink()
-            for old in (OUT / "logs").glob("*.log"):
-                old.unlink()
-            env = dict(os.environ, BG_COVERAGE="1", BG_VERILATE="verilator", BG_TB_TAG="coverage",
-                       BG_COVERAGE_DIR=str(OUT / "data"))
-            data, points, problems = run_tests(args.jobs, env)
-        if not data:
-            raise Failure(f"no coverage files in {rel(OUT / 'data')}")
+        OUT.mkdir(parents=True, exist_ok=True)
+        data, points, problems = collect(Path(args.data).resolve(), builds)
+        unit_data, unit_problems = run_units(args.jobs)
+        problems += unit_problems
 
-        lines, branches = parse_info(merge(data))
+        # each build alone, then both builds and the unit testbenches together
+        per_build = {}
+        merged = []
+        for build in builds:
+            if not data[build]:
+                raise Failure(f"no coverage files of the {build} build in {rel(args.data)}")
+            dat, info = merge(build, data[build])
+            merged.append(dat)
+            per_build[build] = report(*parse_info(info), exclusions)[0]
+        _, info = merge("merged", merged + unit_data, annotate=True)
+        lines, branches = parse_info(info)
         rows, excluded_points = report(lines, branches, exclusions)
         if not rows:
             raise Failure("no rtl/ points in the coverage data")
@@ -488,14 +458,18 @@ def main():
         worst = sorted(rows, key=lambda r: r["branches_hit"] - r["branches"])[:10]
         for r in worst:
             print(f"  {r['file']:52} branches {r['branches_hit']}/{r['branches']}, missed {r['branches'] - r['branches_hit']}")
-        print(f"{len(data)} runs, {excluded_points} points excluded, {time.time() - start:.0f} s")
-        print(f"lines {pl:.1f} % ({hit_l}/{total_l}), branches {pb:.1f} % ({hit_b}/{total_b})")
+        runs = sum(len(d) for d in data.values())
+        print(f"{runs} test runs and {len(unit_data)} unit testbenches, {excluded_points} points excluded, "
+              f"{time.time() - start:.0f} s")
+        for build in builds:
+            print(f"{build} build alone: {totals(per_build[build])}")
+        print(f"both builds and the unit testbenches: {totals(rows)}")
         if pl < MIN_PERCENT:
             problems.append(f"lines {pl:.1f} % below {MIN_PERCENT:.0f} %")
         if pb < MIN_PERCENT:
             problems.append(f"branches {pb:.1f} % below {MIN_PERCENT:.0f} %")
-        if args.report_only:
-            problems.append("report only: the tests were not run")
+        if set(builds) != set(BUILDS):
+            problems.append(f"only the {' and '.join(builds)} build measured")
     except (Failure, subprocess.CalledProcessError, OSError) as error:
         print(f"FAIL coverage: {error}")
         return 1

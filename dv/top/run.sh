@@ -17,10 +17,11 @@ case $test in
     ;;
 esac
 bin=$("$root/dv/top/build.sh" "$build")
-cov=""
+# a run that ends before writing its data must not leave an earlier run's file behind
 if [ "${BG_COVERAGE:-0}" = 1 ]; then
-  covdir=${BG_COVERAGE_DIR:-$root/build/top-coverage}
+  covdir=${BG_COVERAGE_DIR:-$root/build/coverage/data}
   mkdir -p "$covdir"
   export BG_COVERAGE_FILE="$covdir/$test-$build-$seed.dat"
+  rm -f "$BG_COVERAGE_FILE"
 fi
 exec "$bin" "$test" +seed+"$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"
