@@ -391,6 +391,11 @@ BG_TEST(top_acq_handoff_commit, 400000000) {
 // within 16 folds. Trials run back to back, one per accumulation of the ping-pong banks: trial i's
 // station is on the air only during accumulation i. Part k does trials 5(k-1) to 5k-1 on GRI
 // kAcqGris[(k-1)/2]; each trial's station comes from the seed and the trial's own number.
+//
+// The stations are laid out in the synthesizer's time from one accumulation after the START, and the
+// converter reads the synthesizer one accumulation ahead. The block then sees each trial's samples
+// and noise exactly as a run that first folded an accumulation of noise alone, without simulating
+// that accumulation. The shift is 16 fold circles, so a true offset on the circle is unchanged.
 
 static const uint32_t kAcqGris[5] = {4240, 4990, 5530, 6000, 4620};
 
@@ -440,19 +445,19 @@ void acq_trials(Env& env, const Args& args, unsigned part, std::vector<std::vect
     syn.add(st);
     sets.push_back(set);
   }
-  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n, x, y); };
-  // accumulation 0 folds noise only; trial i is accumulation i + 1
+  const uint64_t ahead = uint64_t(acc);
+  env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n + ahead, x, y); };
+  // trial i is accumulation i
   env.write(kAcqCtrl, 1, 0);
   uint64_t per_pass = uint64_t(acc) * 32;
-  for (unsigned i = 0; i <= per_part; i++) {
+  for (unsigned i = 0; i < per_part; i++) {
     if (!wait_done(env, i + 1, per_pass + 400000)) break;
     Table t = read_table(env);
     env.write(kAcqCtrl, 4, 0);  // rearm for the next pass
-    if (i == 0) continue;
-    unsigned trial = part * per_part + i - 1;
-    const bgsynth::Station& st = syn.station(i - 1);
-    double truth = true_offset(st, 0, t.origin, a.gri);
-    std::vector<double> row = {double(trial), double(sets[i - 1]), double(t.peak[0].code_set), truth,
+    unsigned trial = part * per_part + i;
+    const bgsynth::Station& st = syn.station(i);
+    double truth = true_offset(st, 0, t.origin + ahead, a.gri);
+    std::vector<double> row = {double(trial), double(sets[i]), double(t.peak[0].code_set), truth,
                                double(t.peak[0].offset), double(t.peak[0].valid), double(a.gri), double(t.pass)};
     rows->push_back(row);
   }
