@@ -509,15 +509,69 @@ by Verilator, unit tests on the simulator), 49 minutes in all. It closed with
      - pass: settled carrier TOA means -3.47, -2.95, -3.25 and -2.50 ns with
        the tone at 84, 88, 112 and 116 kHz, against 5 ns
 
-The coverage script of ``make coverage`` was run with two jobs on a copy of
-the tree taken during this work, with 23 top-level tests and the two RAM
-testbenches, and it passed: 98.1 % of lines (5,438 of 5,543) and 95.2 % of
-branches (2,271 of 2,386) of ``rtl/`` after the exclusions in
-``dv/top/coverage_exclude.txt``. Every cover point of the plan was reached
-except ``axi.b_in_stall_window``, which is listed as unreachable (see "Cover
-points"). ``top_notch_eight`` failed as its listed known issue, and its data were
-counted. The runs took 21 minutes on a shared 8-core machine once the harness
-was built. The target is not part of CI.
+Before coverage moved into CI, the coverage script built its own harness and
+ran the 23 tests that are now marked ``coverage=1`` in the default build, plus
+the two RAM testbenches. That run passed with 98.1 % of lines (5,438 of 5,543)
+and 95.2 % of branches (2,271 of 2,386) of ``rtl/`` after the exclusions, and
+every cover point of the plan was reached except ``axi.b_in_stall_window``,
+which is listed as unreachable (see "Cover points"). The runs took 21 minutes
+with two jobs on a shared 8-core machine once the harness was built. The
+figures of the CI step, for each build and merged, are those of the next full
+run of ``bash .ci/run``. A partial run of the new step, with only ``reg_access``
+and ``e2e_short`` of the default build and the RAM testbenches, gave 87.3 % of
+lines and 82.2 % of branches and failed as it should, naming every missing data
+file and unreached cover point.
+
+CI cost
+~~~~~~~
+
+The test runner prints each run's wall time and CPU time (the process and
+every child it waited for) and, at the end, the run's wall time and its
+core-minutes, the sum of the runs' CPU times. ``.ci/run`` copies that line
+into its output. The figures below are CPU times of single runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - run
+     - cycles
+     - CPU before
+     - CPU after
+   * - ``e2e_short``, plain harness
+     - 2.31 M
+     - 46.6 s
+     - 46.6 s
+   * - ``e2e_short``, coverage harness
+     - 2.31 M
+     - (not run)
+     - 92.8 s
+   * - ``target_acq_part1``
+     - 26.09 M, then 21.75 M
+     - 485 s
+     - 388 s
+   * - default harness build, plain
+     -
+     - 153 s
+     - 153 s
+   * - default harness build, coverage
+     -
+     - (not built)
+     - 646 s
+
+Both ``e2e_short`` figures were taken side by side on the same loaded machine,
+so the factor of two is the cost of the instrumentation. Most of the coverage
+build's time is one serial step of the link-time optimisation.
+
+``target_acq`` used to fold one accumulation of noise alone before its first
+trial, six accumulations for five trials. The converter now reads the
+synthesizer one accumulation ahead, so the block sees the same samples and
+noise for every trial without simulating that accumulation (a sixth less
+time). The true offsets are unchanged, because the shift is 16 fold circles.
+The five trials of ``target_acq_part1`` gave the same code sets, true offsets
+and found offsets as before, only the pass numbers are one lower. The whole
+target goes from about 312 M to 260 M cycles. The other parts were not run
+again.
 
 Known limits of the testbench
 -----------------------------
