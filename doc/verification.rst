@@ -516,11 +516,32 @@ and 95.2 % of branches (2,271 of 2,386) of ``rtl/`` after the exclusions, and
 every cover point of the plan was reached except ``axi.b_in_stall_window``,
 which is listed as unreachable (see "Cover points"). The runs took 21 minutes
 with two jobs on a shared 8-core machine once the harness was built. The
-figures of the CI step, for each build and merged, are those of the next full
-run of ``bash .ci/run``. A partial run of the new step, with only ``reg_access``
-and ``e2e_short`` of the default build and the RAM testbenches, gave 87.3 % of
-lines and 82.2 % of branches and failed as it should, naming every missing data
-file and unreached cover point.
+new step was run on this tree outside CI: the 23 default runs through the
+test runner with two jobs (41.0 core-minutes, 21.0 minutes), the six reduced
+runs one after the other straight from the reduced coverage harness (7.4
+core-minutes), then the coverage script (``dv/top/coverage.py``), which passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - data
+     - lines
+     - branches
+   * - default build alone
+     - 98.1 % (5,410 of 5,515)
+     - 95.1 % (2,209 of 2,324)
+   * - reduced build alone
+     - 91.7 % (4,447 of 4,849)
+     - 86.8 % (1,794 of 2,068)
+   * - both builds and the RAM testbenches
+     - 98.1 % (5,451 of 5,555)
+     - 95.8 % (2,287 of 2,387)
+
+Every cover point of the plan was reached except ``axi.b_in_stall_window``,
+which is listed as unreachable. The limits apply to the last row. The reduced
+harness used here held a diagnostic print in a test that is not a coverage run,
+and its runs were started by hand with the runner's arguments.
 
 CI cost
 ~~~~~~~
@@ -572,6 +593,20 @@ The five trials of ``target_acq_part1`` gave the same code sets, true offsets
 and found offsets as before, only the pass numbers are one lower. The whole
 target goes from about 312 M to 260 M cycles. The other parts were not run
 again.
+
+No full run of ``bash .ci/run`` was made with these changes, so its cost is
+estimated from the last full run and the runs above. That run spent about 560
+core-minutes in its tests and took 49 to 72 minutes on 8 cores. The two
+coverage harnesses add about 23 core-minutes of building (646 s and 757 s),
+the instrumentation adds about 24 core-minutes to the 29 coverage runs (half
+of their 48.4 instrumented core-minutes), and the coverage step itself takes
+under a minute. ``target_acq`` saves about 19 core-minutes (a fifth of its
+ten parts, about 97 core-minutes before at the rate of part 1). That gives
+about 590 core-minutes, or 55 to 75 minutes on 8 cores, because the coverage
+builds and runs fit beside the long target parts and do not lengthen the
+longest chain. On 2 cores the same work would take about five hours, far over
+the two-hour limit of CI. Meeting it needs several times fewer simulated
+cycles in the targets or a faster model.
 
 Known limits of the testbench
 -----------------------------
