@@ -350,9 +350,35 @@ this timing for every response). ``dv/top/coverage_exclude.txt`` lists the
 point with this reason, so ``make coverage`` reports it as not reached
 without failing, and it fails if a run ever reaches it.
 
-Line and branch coverage of the RTL comes from the Verilator build
-(``BG_COVERAGE=1``); the requirement is 90 % of lines and branches over the
-whole suite.
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Line and branch coverage of ``rtl/`` comes from Verilator's line coverage,
+which places a counter on every procedural statement and on each arm of an
+``if`` or ``case``. CI runs ``make coverage`` after the tests of both builds,
+and it fails below 90 % of lines or 90 % of branches, on a cover point of the
+plan that was neither reached nor listed as unreachable, on an exclusion without
+a reason or one that matches nothing, and whenever a data file is missing or
+older than its harness, a run failed outside the known failures, a line of the
+merged lcov file cannot be parsed or a tool crashes.
+
+The data come from the test runs themselves. ``make test`` builds a second
+harness per build with coverage (``harness_default_cov`` and
+``harness_reduced_cov``), and the runs marked ``coverage=1`` in
+``dv/top/tests.txt`` use it and write one data file each to
+``build/coverage/data``. The instrumented harness needs about twice the CPU
+time per cycle (``e2e_short``: 46.6 s plain, 92.8 s with coverage, both on the
+same loaded machine), so only runs picked for breadth per second carry it: 23
+runs of the default build and six of the reduced build (registers, one slot
+end to end, the cross-rate and PPM runs, where the reduced build selects other
+code). The targets and the other long runs stay on the plain harness, and
+nothing is simulated twice. ``make coverage`` itself runs only the two RAM
+testbenches, with coverage, because they reach macro tilings that the top
+level does not use. It merges each build's data alone and then both builds with
+the RAM testbenches, prints the figures of each, and applies the 90 % limits to
+the merged figures, so that code that only the reduced build selects is
+counted. Exclusions are listed with their reasons in
+``dv/top/coverage_exclude.txt``.
 
 Targets
 -------
@@ -483,15 +509,104 @@ by Verilator, unit tests on the simulator), 49 minutes in all. It closed with
      - pass: settled carrier TOA means -3.47, -2.95, -3.25 and -2.50 ns with
        the tone at 84, 88, 112 and 116 kHz, against 5 ns
 
-The coverage script of ``make coverage`` was run with two jobs on a copy of
-the tree taken during this work, with 23 top-level tests and the two RAM
-testbenches, and it passed: 98.1 % of lines (5,438 of 5,543) and 95.2 % of
-branches (2,271 of 2,386) of ``rtl/`` after the exclusions in
-``dv/top/coverage_exclude.txt``. Every cover point of the plan was reached
-except ``axi.b_in_stall_window``, which is listed as unreachable (see "Cover
-points"). ``top_notch_eight`` failed as its listed known issue, and its data were
-counted. The runs took 21 minutes on a shared 8-core machine once the harness
-was built. The target is not part of CI.
+Before coverage moved into CI, the coverage script built its own harness and
+ran the 23 tests that are now marked ``coverage=1`` in the default build, plus
+the two RAM testbenches. That run passed with 98.1 % of lines (5,438 of 5,543)
+and 95.2 % of branches (2,271 of 2,386) of ``rtl/`` after the exclusions, and
+every cover point of the plan was reached except ``axi.b_in_stall_window``,
+which is listed as unreachable (see "Cover points"). The runs took 21 minutes
+with two jobs on a shared 8-core machine once the harness was built. The
+new step was run on this tree outside CI: the 23 default runs through the
+test runner with two jobs (41.0 core-minutes, 21.0 minutes), the six reduced
+runs one after the other straight from the reduced coverage harness (7.4
+core-minutes), then the coverage script (``dv/top/coverage.py``), which passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - data
+     - lines
+     - branches
+   * - default build alone
+     - 98.1 % (5,410 of 5,515)
+     - 95.1 % (2,209 of 2,324)
+   * - reduced build alone
+     - 91.7 % (4,447 of 4,849)
+     - 86.8 % (1,794 of 2,068)
+   * - both builds and the RAM testbenches
+     - 98.1 % (5,451 of 5,555)
+     - 95.8 % (2,287 of 2,387)
+
+Every cover point of the plan was reached except ``axi.b_in_stall_window``,
+which is listed as unreachable. The limits apply to the last row. The reduced
+harness used here held a diagnostic print in a test that is not a coverage run,
+and its runs were started by hand with the runner's arguments.
+
+CI cost
+~~~~~~~
+
+The test runner prints each run's wall time and CPU time (the process and
+every child it waited for) and, at the end, the run's wall time and its
+core-minutes, the sum of the runs' CPU times. ``.ci/run`` copies that line
+into its output. The figures below are CPU times of single runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - run
+     - cycles
+     - CPU before
+     - CPU after
+   * - ``e2e_short``, plain harness
+     - 2.31 M
+     - 46.6 s
+     - 46.6 s
+   * - ``e2e_short``, coverage harness
+     - 2.31 M
+     - (not run)
+     - 92.8 s
+   * - ``target_acq_part1``
+     - 26.09 M, then 21.75 M
+     - 485 s
+     - 388 s
+   * - default harness build, plain
+     -
+     - 153 s
+     - 153 s
+   * - default harness build, coverage
+     -
+     - (not built)
+     - 646 s
+
+Both ``e2e_short`` figures were taken side by side on the same loaded machine,
+so the factor of two is the cost of the instrumentation. Most of the coverage
+build's time is one serial step of the link-time optimisation.
+
+``target_acq`` used to fold one accumulation of noise alone before its first
+trial, six accumulations for five trials. The converter now reads the
+synthesizer one accumulation ahead, so the block sees the same samples and
+noise for every trial without simulating that accumulation (a sixth less
+time). The true offsets are unchanged, because the shift is 16 fold circles.
+The five trials of ``target_acq_part1`` gave the same code sets, true offsets
+and found offsets as before, only the pass numbers are one lower. The whole
+target goes from about 312 M to 260 M cycles. The other parts were not run
+again.
+
+No full run of ``bash .ci/run`` was made with these changes, so its cost is
+estimated from the last full run and the runs above. That run spent about 560
+core-minutes in its tests and took 49 to 72 minutes on 8 cores. The two
+coverage harnesses add about 23 core-minutes of building (646 s and 757 s),
+the instrumentation adds about 24 core-minutes to the 29 coverage runs (half
+of their 48.4 instrumented core-minutes), and the coverage step itself takes
+under a minute. ``target_acq`` saves about 19 core-minutes (a fifth of its
+ten parts, about 97 core-minutes before at the rate of part 1). That gives
+about 590 core-minutes, or 55 to 75 minutes on 8 cores, because the coverage
+builds and runs fit beside the long target parts and do not lengthen the
+longest chain. On 2 cores the same work would take about five hours, far over
+the two-hour limit of CI. Meeting it needs several times fewer simulated
+cycles in the targets or a faster model.
 
 Known limits of the testbench
 -----------------------------
