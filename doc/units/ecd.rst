@@ -253,10 +253,22 @@ The points are moved by ``u`` so that point ``j`` lies ``4 (j - 8)`` samples
 from the tracking point:
 
 ``x[j] = y[j] + floor(((y[j+1] - y[j]) * u + 2^15) / 2^16)`` for ``j`` 0
-to 14, and ``x[15] = y[15]``.
+to 14.
+
+Point 15 has no next point, so it is extrapolated with the step of points 14
+and 15 and saturated to 32 bits:
+
+``x[15] = clamp(y[15] + floor(((y[15] - y[14]) * u + 2^15) / 2^16), -2^31, 2^31 - 1)``
+
+The rounded step is the one of ``x[14]``, so ``x[15] - x[14] = y[15] - y[14]``.
+The saturation only acts on points far beyond what ``bg_track`` delivers.
 
 Without this step the fit would see the envelope up to 4 samples off its
-linearisation point, and its bias would change with ``sub``.
+linearisation point, and its bias would change with ``sub``. That holds for
+point 15 as well, because a second pass with ``p`` 3 gives it the largest
+weight. At 0 dB, where noise makes ``p`` 3 common, a point 15 left where it
+stood pulls the readings down as ``sub`` grows, most of all for a slot one
+cycle early, and the study below loses more than twice as many cycles with it.
 
 The aligned points ``x[0]`` to ``x[15]`` of the group are kept for the
 second pass. Points of four groups are kept, one row each, written and read
@@ -588,6 +600,16 @@ late moves the noise-free reading of a slot on the right cycle by -5.2 to
 +4.2 samples over its phase (the script prints the span for each ``--sky``
 delay), which leaves well under a sample between the readings of the right
 cycle and those of a slot one cycle off.
+
+The figures above put the tracking point on point 8. In the block it lies
+anywhere up to one point later, and the alignment interpolates. With
+``--sub extrapolated`` each trial draws that offset and the points are aligned
+as this section specifies. In the same draw over 20 sets the script then finds
+5.3 wrong cycles per 50 and an ECD RMS error of 2.4 us. The interpolation
+smooths the noise of points 0 to 14 but not that of the extrapolated point
+15, which the second pass uses when ``p`` is 3, so some of the dependence on
+``sub`` remains. With ``--sub held``, point 15 left unaligned, the script
+finds 12.2 wrong cycles per 50.
 
 Group pipeline
 --------------

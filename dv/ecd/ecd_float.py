@@ -112,8 +112,21 @@ def fit_many(y, w0, w1, passes=2):
     return np.where(ok, 4 * shift + t2, np.nan)
 
 
-def run(model, w0, w1, passes, k, hyst_us, trials, groups, seed, snr_db, sky_delay, sky_amp):
-    """Returns the number of trials on the right cycle after `groups` groups and the ECD RMS."""
+def align(y, u, last):
+    """Points moved onto the tracking point by u delay points; point 15 extrapolated, or held
+    where it stood (last "held")."""
+    x = y.copy()
+    x[:, :15] = y[:, :15] + (y[:, 1:] - y[:, :15]) * u
+    if last == "extrapolated":
+        x[:, 15] = y[:, 15] + (y[:, 15] - y[:, 14]) * u[:, 0]
+    return x
+
+
+def run(model, w0, w1, passes, k, hyst_us, trials, groups, seed, snr_db, sky_delay, sky_amp,
+        sub=None):
+    """Returns the number of trials on the right cycle after `groups` groups and the ECD RMS.
+    With sub None the tracking point lies on point 8; otherwise each trial draws its offset u
+    after point 8 and its points are aligned with the rule `sub` names."""
     rng = np.random.default_rng(seed)
     amp = 2400.0  # both loops combined at 45 degrees: 0 dB per pulse in each loop
     sigma = 6000.0 * 10 ** (-snr_db / 20)
@@ -127,27 +140,34 @@ def run(model, w0, w1, passes, k, hyst_us, trials, groups, seed, snr_db, sky_del
         delay = rng.uniform(10.0, 65.0, trials)[:, None]
     else:
         delay = np.full((trials, 1), float(sky_delay))
+    u = np.zeros((trials, 1)) if sub is None else rng.uniform(0.0, 1.0, (trials, 1))
 
     def clean(tau):
         phase = np.exp(-2j * np.pi * tau / 10)[:, None]
-        ground = model.shape(T_POINT[None, :] - tau[:, None])
-        skyw = sky_amp * model.shape(T_POINT[None, :] - tau[:, None] - delay)
+        where = T_POINT[None, :] - 4 * u - tau[:, None]
+        ground = model.shape(where)
+        skyw = sky_amp * model.shape(where - delay)
         skyw = skyw * np.exp(1j * psi[:, None] - 2j * np.pi * delay / 10)
         return gain * phase * (ground + skyw)
+
+    def track(pts):
+        return pts[:, 8] + (pts[:, 9] - pts[:, 8]) * u[:, 0]
 
     # the carrier loop settles where the noise-free phase at the tracking point is 0
     tau = 10.0 * cycle0
     for _ in range(20):
-        tau = tau + 10 / (2 * np.pi) * np.angle(clean(tau)[:, 8])
+        tau = tau + 10 / (2 * np.pi) * np.angle(track(clean(tau)))
     bias = tau - 10.0 * cycle0
     filt = np.zeros(trials)
     count = np.zeros(trials, int)
     for _ in range(groups):
         noise = rng.standard_normal((trials, POINTS)) + 1j * rng.standard_normal((trials, POINTS))
         pts = clean(tau) + noise @ chol.T
-        theta = np.angle(pts[:, 8])
+        theta = np.angle(track(pts))
         carrier = -10 / (2 * np.pi) * theta
         y = np.real(pts * np.exp(-1j * theta)[:, None])
+        if sub is not None:
+            y = align(y, u, sub)
         meas = np.clip(fit_many(y, w0, w1, passes) - carrier, -32.768, 32.768)
         counts = ~np.isnan(meas)
         gexp = np.minimum(k, np.floor(np.log2(count + 1)).astype(int))
@@ -201,6 +221,9 @@ def main():
                         help="each trial draws its sky-wave delay from 10 to 65 samples instead")
     parser.add_argument("--sky-amp", type=float, default=0.5, help="sky-wave amplitude, relative")
     parser.add_argument("--sweep", action="store_true", help="compare weights, filters and hysteresis")
+    parser.add_argument("--sub", choices=["extrapolated", "held"],
+                        help="each trial draws the tracking point's offset after point 8, and point 15 "
+                        "is extrapolated (the unit's rule) or held where it stood")
     args = parser.parse_args()
     model = Model()
 
@@ -266,8 +289,9 @@ def main():
         runs.append(("plain fit points 0-8", bw0, bw1, 1, 4, 1.0))
     for sky_delay in ([None] if args.draw else args.sky):
         where = "10 to 65" if sky_delay is None else f"{sky_delay}"
+        track = "" if args.sub is None else f", tracking point 0 to 4 samples after point 8, point 15 {args.sub}"
         print(f"{args.trials} trials, {args.groups} groups of 8 pulses, {args.snr:+.1f} dB per pulse, "
-              f"sky wave {where} samples at {args.sky_amp}, random phase, start -1, 0 or +1 cycle")
+              f"sky wave {where} samples at {args.sky_amp}, random phase, start -1, 0 or +1 cycle{track}")
         for run_args in runs:
             report(model, args, run_args, sky_delay)
 
@@ -276,7 +300,7 @@ def report(model, args, run_args, sky_delay):
     name, ww0, ww1, passes, k, hyst = run_args
     seeds = range(args.seed, args.seed + args.seeds)
     results = [run(model, ww0, ww1, passes, k, hyst, args.trials, args.groups, seed, args.snr,
-                   sky_delay, args.sky_amp) for seed in seeds]
+                   sky_delay, args.sky_amp, args.sub) for seed in seeds]
     first = results[0]
     text = (f"  {name:36s} passes {passes} K {k} HYST {hyst:.2f} us: seed {args.seed}: "
             f"{first[0]:2d} of {args.trials} right cycle, ECD RMS {first[1]:.2f} us")

@@ -1,5 +1,6 @@
 // Bit-accurate model of the ECD unit, written from its specification section, plus the
 // testbench's pulse generator and the software computation of the fit weights
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -134,7 +135,9 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   for (int j = 0; j < 15; j++) {
     x[j] = y[j] + floor_shift((y[j + 1] - y[j]) * u + (1 << 15), 16);
   }
-  x[15] = y[15];
+  // point 15 has no next point: extrapolated with the step of points 14 and 15, saturated
+  const int64_t x15 = y[15] + floor_shift((y[15] - y[14]) * u + (1 << 15), 16);
+  x[15] = std::min<int64_t>(std::max<int64_t>(x15, INT32_MIN), INT32_MAX);
 
   // Dot products with the points moved by a shift, index held inside the group
   auto dots = [&](int shift, int64_t& a_out, int64_t& b_out) {

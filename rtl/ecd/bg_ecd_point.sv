@@ -3,7 +3,8 @@
 // dot products of the first fit pass. The aligned points also leave for the second pass. It
 // takes one point per cycle without a bubble between groups. Each point's
 // interpolation needs the next point, so point j leaves with beat j + 1 and point 15 in the
-// cycle after the last beat, which is free because a group's first beat leaves nothing.
+// cycle after the last beat, which is free because a group's first beat leaves nothing. Point 15
+// has no next point, so it is extrapolated with the step of points 14 and 15 and saturated.
 module bg_ecd_point (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
@@ -179,6 +180,7 @@ module bg_ecd_point (
   // Neighbour pairs for the interpolation
   logic signed [      31:0] prev_y_q;
   logic signed [      31:0] last_y_q;
+  logic signed [      32:0] last_diff_q;
   logic                     tail_q;
   logic        [      15:0] tail_sub_q;
 
@@ -194,7 +196,7 @@ module bg_ecd_point (
       pair_valid = 1'b1;
       pair_index = PointW'(BG_POINTS - 1);
       pair_base  = last_y_q;
-      pair_diff  = '0;
+      pair_diff  = last_diff_q;
       pair_sub   = tail_sub_q;
       pair_last  = 1'b1;
     end else begin
@@ -220,8 +222,9 @@ module bg_ecd_point (
       prev_y_q <= s4_y_q;
     end
     if (s4_valid_q && s4_last_q) begin
-      last_y_q   <= s4_y_q;
-      tail_sub_q <= s4_sub_q;
+      last_y_q    <= s4_y_q;
+      last_diff_q <= 33'(s4_y_q) - 33'(prev_y_q);
+      tail_sub_q  <= s4_sub_q;
     end
   end
 
@@ -287,9 +290,13 @@ module bg_ecd_point (
   logic signed [49:0] step_round;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [33:0] aligned;
+  logic               aligned_fits;
+  logic signed [31:0] aligned_sat;
 
-  assign step_round = (s6_prod_q + 50'sd32768) >>> 16;
-  assign aligned    = 34'(s6_base_q) + 34'(step_round);
+  assign step_round   = (s6_prod_q + 50'sd32768) >>> 16;
+  assign aligned      = 34'(s6_base_q) + 34'(step_round);
+  assign aligned_fits = aligned[33:31] == '0 || aligned[33:31] == '1;
+  assign aligned_sat  = aligned_fits ? aligned[31:0] : {aligned[33], {31{!aligned[33]}}};
 
   logic                     s7_valid_q;
   logic        [PointW-1:0] s7_index_q;
@@ -310,7 +317,7 @@ module bg_ecd_point (
     if (s6_valid_q) begin
       s7_index_q   <= s6_index_q;
       s7_last_q    <= s6_last_q;
-      s7_x_q       <= aligned[31:0];
+      s7_x_q       <= aligned_sat;
       s7_weight0_q <= s6_weight0_q;
       s7_weight1_q <= s6_weight1_q;
     end
@@ -368,13 +375,14 @@ module bg_ecd_point (
   assign dot_o.b = sum1;
 
 `ifndef SYNTHESIS
-  // The projection and the interpolation stay within 32 bits
+  // The projection and the interpolation stay within 32 bits; only the extrapolated point 15
+  // can saturate
   a_proj_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q |-> (proj_round[48:31] == '0 || proj_round[48:31] == '1));
   a_aligned_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s6_valid_q |-> (aligned[33:31] == '0 || aligned[33:31] == '1));
+      s6_valid_q && !s6_last_q |-> aligned_fits);
   // A group's beats follow each other in point order
   a_tail_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
