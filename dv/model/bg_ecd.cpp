@@ -83,7 +83,8 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
     y[j] = wrap32(rnd((__int128)g.p[j].re * cs + (__int128)g.p[j].im * sn, 15));
   const int64_t u = h.sub >> 16;
   for (int j = 0; j < 15; j++) x[j] = y[j] + floor_div_pow2((__int128)(y[j + 1] - y[j]) * u + (1 << 15), 16);
-  x[15] = y[15];
+  // point 15 is extrapolated with the step of points 14 and 15 and saturated to 32 bits
+  x[15] = clamp(y[15] + floor_div_pow2((__int128)(y[15] - y[14]) * u + (1 << 15), 16), INT32_MIN, INT32_MAX);
 
   // first pass: dot products, divider and the shift p in whole delay points
   __int128 a1 = 0, b1 = 0;
