@@ -175,7 +175,7 @@ The header fields used, with ``bg_track``'s units:
        ``phi(G)`` on a coast group), the phase the points are projected on
    * - ``sub``
      - 2^-32 of a delay point: the tracking point lies ``sub`` after point 8;
-       ``u = sub[31:16]`` is used
+       the unsigned ``u = sub[31:16]`` (0 to 65,535) is used
    * - ``phase_err``
      - ``e``, signed 2^-32 turns: the carrier of this group came
        ``delta = 10 e`` 2^-32 samples after ``G`` (the carrier residual)
@@ -260,8 +260,10 @@ and 15 and saturated to 32 bits:
 
 ``x[15] = clamp(y[15] + floor(((y[15] - y[14]) * u + 2^15) / 2^16), -2^31, 2^31 - 1)``
 
-The rounded step is the one of ``x[14]``, so ``x[15] - x[14] = y[15] - y[14]``.
-The saturation only acts on points far beyond what ``bg_track`` delivers.
+The rounded step is the one of ``x[14]``, so ``x[15] - x[14] = y[15] - y[14]``
+whenever point 15 does not saturate. ``bg_track`` keeps the points below
+2^30, so the saturation acts only when points 14 and 15 differ by more than
+that.
 
 Without this step the fit would see the envelope up to 4 samples off its
 linearisation point, and its bias would change with ``sub``. That holds for
