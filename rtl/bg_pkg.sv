@@ -41,9 +41,12 @@ package bg_pkg;
       axi_addr_w: 7'd40
   };
 
-  // Build chosen at compile time: the reduced build leaves out the notch bank, canceller and PPM
+  // Build chosen at compile time: the reduced build leaves out the notch bank, canceller and PPM,
+  // and the layout build folds the acquisition over 1,024 samples to keep its RAM within reach
 `ifdef BG_BUILD_REDUCED
   localparam bg_cfg_t BG_CFG_BUILD = BG_CFG_REDUCED;
+`elsif BG_BUILD_PNR
+  localparam bg_cfg_t BG_CFG_BUILD = BG_CFG_PNR;
 `else
   localparam bg_cfg_t BG_CFG_BUILD = BG_CFG_DEFAULT;
 `endif

@@ -4,7 +4,7 @@
 // and both code hypotheses. The eight strongest local maxima go into a peak table that is frozen
 // until software re-arms it, and a handoff projects a chosen peak to a start time for a slot.
 module bg_acq #(
-    parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
+    parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_BUILD,
     parameter type bb_t = bg_pkg::bg_bb_t,
     parameter type acq_cfg_t = bg_pkg::bg_acq_cfg_t,
     parameter type acq_stat_t = bg_pkg::bg_acq_stat_t,

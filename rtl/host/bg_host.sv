@@ -2,7 +2,7 @@
 // acquisition settings and handoff, the ring writer on AXI4 and the interrupt. The slave's access engine serves one access at a
 // time on an internal bus to the register blocks below.
 module bg_host #(
-    parameter bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
+    parameter bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_BUILD,
     parameter type             glb_t        = bg_pkg::bg_glb_t,
     parameter type             tb_cmd_t     = bg_pkg::bg_tb_cmd_t,
     parameter type             tb_stat_t    = bg_pkg::bg_tb_stat_t,
