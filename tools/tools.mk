@@ -49,3 +49,24 @@ EQ_JOB = printf '%s\n' "input_paths:" "  - ['out/ref.v', 'out/ref.v.boxes']" \
 EQ_PROVE = rm -rf $(5)/out && $(EQ_SYNTH) && $(EQ_REF) && $(EQ_JOB) && cd $(5) && \
   eqcheck --config job.yaml > check.log 2>&1; rc=$$?; grep -h 'FLOW-040' $(5)/synth.log; \
   sed -n 's/.*Verdict: \([A-Z-]*\).*/equivalence: \1/p' $(5)/check.log; exit $$rc
+
+# Layout of one unit: synthesis at the slow corner with the inner stages kept for the
+# equivalence check, then the stock flow on the router with that netlist
+#   $(1) top, $(2) file list, $(3) SDC, $(4) unit folder, $(5) macro libraries, $(6) flow config
+PNR_CORES ?= 3
+PNR_SYNTH = mkdir -p $(4)/synth && gatesyn --top $(1) $(foreach l,$(wildcard $(ASAP7_SS_LIBS)) $(5),--lib $(l)) \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --sdc $(3) --same-polarity --threads $(PNR_CORES) --stages $(4)/synth/st -o $(4)/synth/$(1).v -f $(2) \
+  > $(4)/synth/synth.log 2>&1; rc=$$?; grep -h 'FLOW-04[0-2]' $(4)/synth/synth.log; exit $$rc
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(6) UNIT=$(1) \
+  OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(4)/synth/$(1).v WORK_HOME=$(4)/flow \
+  NUM_CORES=$(PNR_CORES) > $(4)/flow.log 2>&1
+
+# Equivalence of one unit's routed netlist and its RTL: EQ_PROVE's reference and job, with the
+# routed netlist in place of a new synthesis and the layout synthesis's stages as hints
+#   $(1) top, $(2) reference file list, $(3) routed netlist, $(4) synthesis stages, $(5) work folder,
+#   $(6) macro names, $(7) wall-clock budget in seconds
+EQ_PROVE_ROUTED = rm -rf $(5)/out && mkdir -p $(5)/out && cp $(3) $(5)/out/net.v && cp -r $(4) $(5)/out/st && \
+  $(EQ_REF) && $(EQ_JOB) && cd $(5) && \
+  eqcheck --config job.yaml > check.log 2>&1; rc=$$?; \
+  sed -n 's/.*Verdict: \([A-Z-]*\).*/equivalence: \1/p' $(5)/check.log; exit $$rc
