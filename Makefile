@@ -98,3 +98,38 @@ endef
 .PHONY: equiv-synth
 equiv-synth: check-tools
 	$(foreach u,$(EQUIV_UNITS),$(call EQUIV_UNIT,$(u)))
+
+# Layout of each unit in the layout build (acquisition folded over 1,024 samples), one unit at a
+# time because the whole block is too large for one run: make pnr [UNIT=bg_fe] [PNR_CORES=3]
+UNIT ?= $(addprefix bg_,$(UNITS))
+PNR_DIR := $(CURDIR)/build/pnr
+PNR_SDC := $(CURDIR)/syn/pnr/bg_unit.sdc
+PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
+PNR_LIST = rtl/$(patsubst bg_%,%,$(1)).f
+PNR_MACROS = $(shell $(PYTHON) syn/flatten.py --macros $(call PNR_LIST,$(1)))
+
+.PHONY: pnr pnr-report equiv-pnr
+pnr: $(addprefix pnr-,$(UNIT))
+	$(PYTHON) syn/pnr/report.py $(foreach u,$(UNIT),$(PNR_DIR)/$(u))
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(foreach u,$(UNIT),$(PNR_DIR)/$(u))
+
+pnr-%: check-tools
+	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	$(PYTHON) syn/flatten.py --synthesis $(call PNR_LIST,$*) +define+BG_BUILD_PNR > $(PNR_DIR)/$*/files.f
+	start=$$(date +%s); \
+	( $(call PNR_SYNTH,$*,$(PNR_DIR)/$*/files.f,$(PNR_SDC),$(PNR_DIR)/$*,$(foreach m,$(call PNR_MACROS,$*),$(ASAP7_LIB)/$(m).lib)) ) && \
+	$(call PNR_FLOW,$*,$(PNR_DIR)/$*/files.f,$(PNR_SDC),$(PNR_DIR)/$*,,$(PNR_CONFIG)); \
+	rc=$$?; echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/wall_s; exit $$rc
+
+# Each unit's routed netlist proved equal to its RTL in the layout build:
+#   make equiv-pnr [UNIT=bg_fe] [EQUIV_BUDGET=600]
+define EQUIV_PNR_UNIT
+	@echo "$(1):"
+	@$(call EQ_PROVE_ROUTED,$(1),$(PNR_DIR)/$(1)/files.f,$(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v,$(PNR_DIR)/$(1)/synth/st,$(PNR_DIR)/$(1)/equiv,$(call PNR_MACROS,$(1)),$(EQUIV_BUDGET))
+
+endef
+
+equiv-pnr: check-tools
+	$(foreach u,$(UNIT),$(call EQUIV_PNR_UNIT,$(u)))

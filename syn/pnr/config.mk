@@ -1,0 +1,33 @@
+# Layout of one unit of the block on ASAP7: make pnr UNIT=bg_fe
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(UNIT)
+export DESIGN_NICKNAME  = $(UNIT)
+
+PNR_SETTINGS := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE         = $(PNR_SETTINGS)/bg_unit.sdc
+
+# Corners
+export CORNER           = WC
+export CORNERS          = WC BC
+
+# RAM macros that the unit's netlist instantiates
+PNR_MACROS := $(sort $(shell grep -o -w -E 'fake(ram|regfile)[0-9a-z_]*' $(SYNTH_NETLIST_FILES)))
+export ADDITIONAL_LEFS  = $(foreach m,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# Pins of the register-file macros sit next to their own power straps: a wide halo gives the
+# router room to reach them from outside
+export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(PNR_SETTINGS)/macro_align.tcl
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION       = 45
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# The reset is timed from the clock tree on, once placement has buffered it
+export PRE_CTS_TCL      = $(PNR_SETTINGS)/reset_timing.tcl
+
+# Slack by corner and unrouted nets, for syn/pnr/report.py
+export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS)/final_figures.tcl

@@ -1,0 +1,113 @@
+#!/usr/bin/python3
+"""Print one row of layout figures per unit from the flow's reports: make pnr-report [UNIT=...]"""
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+PATH_LINE = re.compile(r"^(\S+) \((\S+)\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
+HEADER = re.compile(r"^((max_delay/setup|min_delay/hold) group \S+|\s*Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.|)$")
+MARK = re.compile(r"^(worst|failing) (setup|hold) (WC|BC)$")
+UNROUTED = re.compile(r"^unrouted nets (\d+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def metrics(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as err:
+        raise ReportError(f"{path}: {err}") from err
+
+
+def metric(table, key, path):
+    if key not in table:
+        raise ReportError(f"{path}: no {key}")
+    return float(table[key])
+
+
+def slack_figures(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    slacks, block, unrouted = {}, None, None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.rstrip()
+        mark = MARK.match(line)
+        if mark:
+            block = mark.groups()
+            slacks.setdefault(block, [])
+            continue
+        found = UNROUTED.match(line)
+        if found:
+            unrouted = int(found.group(1))
+            continue
+        found = PATH_LINE.match(line)
+        if found and block:
+            slacks[block].append(float(found.group(5)))
+            continue
+        if HEADER.match(line):
+            continue
+        raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    figures = {}
+    for check in CHECKS:
+        for corner in CORNERS:
+            worst = slacks.get(("worst", check, corner))
+            failing = slacks.get(("failing", check, corner))
+            if not worst or failing is None:
+                raise ReportError(f"{path}: no {check} section for {corner}")
+            figures[check, corner] = (min(worst), sum(s for s in failing if s < 0))
+    if unrouted is None:
+        raise ReportError(f"{path}: no unrouted net count")
+    return figures, unrouted
+
+
+def unit_row(folder):
+    unit = folder.name
+    logs = folder / "flow" / "logs" / "asap7" / unit / "base"
+    reports = folder / "flow" / "reports" / "asap7" / unit / "base"
+    final = metrics(logs / "6_report.json")
+    route = metrics(logs / "5_2_route.json")
+    cells = metric(final, "finish__design__instance__count__stdcell", logs / "6_report.json")
+    macros = metric(final, "finish__design__instance__count__macros", logs / "6_report.json")
+    area = metric(final, "finish__design__instance__area", logs / "6_report.json")
+    util = metric(final, "finish__design__instance__utilization", logs / "6_report.json")
+    drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
+    slacks, unrouted = slack_figures(reports / "6_figures.rpt")
+    wall = folder / "wall_s"
+    minutes = f"{int(wall.read_text()) / 60:.1f}" if wall.is_file() else "-"
+    row = [unit, f"{cells:.0f}", f"{macros:.0f}", f"{area:.0f}", f"{100 * util:.1f}"]
+    for check in CHECKS:
+        for corner in CORNERS:
+            worst, total = slacks[check, corner]
+            row += [f"{worst:.1f}", f"{total:.1f}"]
+    row += [f"{drc:.0f}", str(unrouted), minutes]
+    return row
+
+
+def main():
+    head = ["unit", "cells", "macros", "area_um2", "util_%"]
+    for check in CHECKS:
+        for corner in CORNERS:
+            head += [f"{check}_ws_{corner}", f"{check}_tns_{corner}"]
+    head += ["drc", "unrouted", "wall_min"]
+    rows, failed = [head], False
+    for arg in sys.argv[1:]:
+        try:
+            rows.append(unit_row(Path(arg)))
+        except ReportError as err:
+            print(f"{Path(arg).name}: {err}", file=sys.stderr)
+            failed = True
+    widths = [max(len(r[i]) for r in rows) for i in range(len(head))]
+    for row in rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    return 1 if failed or len(rows) == 1 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
