@@ -26,6 +26,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION       = 45
 export PLACE_DENSITY_LB_ADDON = 0.20
 
+# The host's 5,044 ports, mostly its views of the other units' registers, outnumber every second
+# track of its edge, so its pins may take every track
+ifeq ($(UNIT),bg_host)
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
 # The reset is timed from the clock tree on, once placement has buffered it
 export PRE_CTS_TCL      = $(PNR_SETTINGS)/reset_timing.tcl
 
