@@ -19,9 +19,10 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Pins of the register-file macros sit next to their own power straps: a wide halo gives the
 # router room to reach them from outside
 export MACRO_PLACE_HALO = 10 10
-# The time base's four macros share a die of 80 um with its 2,165 ports. With 10 um the router
-# left several hundred violations at their pin edges, so they get 15 um
-ifeq ($(UNIT),bg_tbase)
+# The time base's four macros share a die of 80 um with its 2,165 ports, and the correlator's
+# three sit in a corner of its die. With 10 um the router left violations at their pin edges (several
+# hundred and three), so they get 15 um
+ifneq ($(filter $(UNIT),bg_tbase bg_corr),)
 export MACRO_PLACE_HALO = 15 15
 endif
 export POST_MACRO_PLACE_TCL = $(PNR_SETTINGS)/macro_align.tcl
