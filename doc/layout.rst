@@ -1,0 +1,226 @@
+Layout
+======
+
+The block is laid out unit by unit on ASAP7, because the whole top (some
+577,000 cells after synthesis) is far past what one run of the flow can take
+on our machines. Each of the eleven units goes through synthesis at the slow
+corner and then the stock OpenROAD flow scripts, whole and flat, with its RAM
+macros placed. The layout build folds the acquisition over 1,024 samples
+instead of 16,384 (``BG_BUILD_PNR`` selects ``BG_CFG_PNR`` in ``bg_pkg``), so
+the acquisition's fold buffer needs a few macros rather than hundreds. Every
+other unit is the same as in the default build.
+
+Running it
+----------
+
+``make pnr`` lays out every unit, one after the other, and then prints the
+table of figures. ``make pnr UNIT=bg_fe`` takes one unit, and ``UNIT`` may list
+several. ``PNR_CORES`` sets the cores of each run (3 by default). Each unit
+has its own folder ``build/pnr/<unit>``, with the synthesized netlist in
+``synth/`` and the flow's logs, reports and results in ``flow/``.
+``make pnr-report`` prints the table again from the reports there, and
+``make equiv-pnr`` proves every routed netlist equal to its RTL (see below).
+The tools that run each step are listed in ``tools/README.rst``.
+
+The settings are the same for every unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``syn/pnr/config.mk``
+     - flow settings, with ``UNIT`` naming the design
+   * - ``syn/pnr/bg_unit.sdc``
+     - the unit's clock and port timing
+   * - ``syn/pnr/macro_align.tcl``
+     - shifts each placed macro so its pins sit between two tracks of the
+       layer above
+   * - ``syn/pnr/reset_timing.tcl``
+     - times the reset from the clock tree step on
+   * - ``syn/pnr/final_figures.tcl``
+     - writes slack by corner and the count of unrouted nets
+   * - ``syn/pnr/report.py``
+     - prints one row of figures per unit
+
+Timing
+------
+
+Every unit runs at 320 MHz (3,125 ps) and is timed at the slow (WC) and the
+fast (BC) corner. The units talk to each other through registers, so we give
+each port the share of the period that its neighbour uses. A neighbour's
+register and output logic take at most 30 % of the period before an input, and
+its input logic and setup at most 30 % after an output. The earliest change at
+an input comes from the neighbour's register alone, clocked no earlier than
+the shortest clock tree (about 100 ps at the fast corner) plus its clock-to-Q
+(125 ps in all). At an output the neighbour, on the same balanced tree, only
+needs its hold time (10 ps).
+
+The reset comes from the top's synchronizer. Until placement has buffered it,
+it drives thousands of register pins from one net, so the SDC leaves it out of
+timing, and the clock tree step times its recovery and removal from then on
+(40 % of the period at the latest, 125 ps at the earliest).
+
+RAM macros
+----------
+
+The RAM wrapper's macros come from the platform's fakeram and fakeregfile
+views, and only those that the unit's netlist uses are read. The register-file
+macros have their signal pins on the left edge, one every three tracks, and
+each pin ends next to one of the macro's own power straps. A via that lands on
+such a pin under a track of the layer above reaches the strap, and the router
+cannot repair that. We therefore keep a 10 um halo around each macro and shift
+every macro after placement, by less than one track, so that its pins fall
+halfway between two tracks of that layer. The time base and the correlator
+get a 15 um halo. The time base packs four macros and 2,165 ports into a die
+of 80 um, and the correlator's macros sit in a corner of its die. With 10 um
+the router left several hundred and three violations at their pin edges.
+
+The host has 5,044 ports, mostly its views of the other units' registers,
+which is more than every second track along its edge can take, so its pins
+may use every track.
+
+Equivalence
+-----------
+
+``make equiv-pnr`` proves each unit's routed netlist (without fill and tap
+cells) equal to the RTL of the layout build. The reference and the job are the
+same as those of ``make equiv-synth``, and the inner stages of the layout
+synthesis guide the checker. Only a proof counts: a difference or a run
+without an answer fails.
+
+Results
+-------
+
+Every unit was laid out with the settings above (``make pnr UNIT=<unit>``),
+the large units (``bg_track``, ``bg_corr``, ``bg_xrate``) on two cores and the
+others on one, on a machine that other jobs shared. Cells are standard cells
+after the flow's repairs, tap cells included and fill cells left out. Area
+counts cells and macros. The slack columns give the worst slack in picoseconds
+at the slow (WC) and the fast (BC) corner. No unit has a negative slack, so
+every total negative slack is 0. The time covers synthesis and the whole flow.
+Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - area (um^2)
+     - utilization
+     - setup WC / BC
+     - hold WC / BC
+     - router violations
+     - unrouted nets
+     - time (min)
+   * - ``bg_tbase``
+     - 15,202
+     - 4
+     - 3,154
+     - 51.3 %
+     - 181 / 1207
+     - 43 / 6
+     - 0
+     - 0
+     - 2.5
+   * - ``bg_fe``
+     - 28,752
+     - 2
+     - 4,787
+     - 48.9 %
+     - 824 / 1098
+     - 47 / 6
+     - 0
+     - 0
+     - 2.9
+   * - ``bg_notch``
+     - 38,209
+     - 0
+     - 5,178
+     - 50.7 %
+     - 250 / 1616
+     - 43 / 4
+     - 0
+     - 0
+     - 3.0
+   * - ``bg_sched``
+     - 73,562
+     - 13
+     - 12,164
+     - 50.4 %
+     - 447 / 1411
+     - 35 / 3
+     - 0
+     - 0
+     - 6.3
+   * - ``bg_xrate``
+     - 107,714
+     - 0
+     - 14,593
+     - 51.0 %
+     - 241 / 948
+     - 34 / 7
+     - 0
+     - 0
+     - 6.8
+   * - ``bg_corr``
+     - 145,167
+     - 3
+     - 23,450
+     - 50.1 %
+     - 557 / 1348
+     - 47 / 5
+     - 0
+     - 0
+     - 8.6
+   * - ``bg_acq``
+     - 77,180
+     - 36
+     - 24,872
+     - 49.5 %
+     - 53 / 492
+     - 49 / 0.02
+     - 0
+     - 0
+     - 6.6
+   * - ``bg_track``
+     - 159,684
+     - 14
+     - 23,474
+     - 50.3 %
+     - 285 / 750
+     - 37 / 3
+     - 0
+     - 0
+     - 9.1
+   * - ``bg_ppm``
+     - 28,836
+     - 0
+     - 3,780
+     - 50.2 %
+     - 579 / 1710
+     - 36 / 5
+     - 0
+     - 0
+     - 2.5
+   * - ``bg_ecd``
+     - 64,382
+     - 0
+     - 8,566
+     - 50.3 %
+     - 222 / 1620
+     - 34 / 6
+     - 0
+     - 0
+     - 5.0
+   * - ``bg_host``
+     - 43,998
+     - 6
+     - 6,942
+     - 54.2 %
+     - 312 / 583
+     - 41 / 6
+     - 0
+     - 0
+     - 2.9
