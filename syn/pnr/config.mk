@@ -11,9 +11,9 @@ export CORNER           = WC
 export CORNERS          = WC BC
 
 # RAM macros that the unit's netlist instantiates
-PNR_MACROS := $(sort $(shell grep -o -w -E 'fake(ram|regfile)[0-9a-z_]*' $(SYNTH_NETLIST_FILES)))
-export ADDITIONAL_LEFS  = $(foreach m,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
-export ADDITIONAL_LIBS  = $(foreach m,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+UNIT_MACROS := $(sort $(shell grep -o -w -E 'fake(ram|regfile)[0-9a-z_]*' $(SYNTH_NETLIST_FILES)))
+export ADDITIONAL_LEFS  = $(foreach m,$(UNIT_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(UNIT_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Pins of the register-file macros sit next to their own power straps: a wide halo gives the
