@@ -22,7 +22,7 @@ has its own folder ``build/pnr/<unit>``, with the synthesized netlist in
 ``make equiv-pnr`` proves every routed netlist equal to its RTL (see below).
 The tools that run each step are listed in ``tools/README.rst``.
 
-The settings are the same for every unit:
+One set of files serves every unit:
 
 .. list-table::
    :header-rows: 1
@@ -47,8 +47,9 @@ Timing
 ------
 
 Every unit runs at 320 MHz (3,125 ps) and is timed at the slow (WC) and the
-fast (BC) corner. The units talk to each other through registers, so we give
-each port the share of the period that its neighbour uses. A neighbour's
+fast (BC) corner. Each port gets the share of the period that we budget for
+the neighbouring unit or the top's wires, on the assumption that the units
+meet at registers. A neighbour's
 register and output logic take at most 30 % of the period before an input, and
 its input logic and setup at most 30 % after an output. The earliest change at
 an input comes from the neighbour's register alone, clocked no earlier than
@@ -67,14 +68,15 @@ RAM macros
 The RAM wrapper's macros come from the platform's fakeram and fakeregfile
 views, and only those that the unit's netlist uses are read. The register-file
 macros have their signal pins on the left edge, one every three tracks, and
-each pin ends next to one of the macro's own power straps. A via that lands on
-such a pin under a track of the layer above reaches the strap, and the router
-cannot repair that. We therefore keep a 10 um halo around each macro and shift
+the pins end next to the macro's own power straps. In our runs, wires that
+reached such a pin through a via from the layer above ran into a strap, and
+the router did not repair them. We therefore keep a 10 um halo around each macro and shift
 every macro after placement, by less than one track, so that its pins fall
 halfway between two tracks of that layer. The time base and the correlator
 get a 15 um halo. The time base packs four macros and 2,165 ports into a die
 of 80 um, and the correlator's macros sit in a corner of its die. With 10 um
-the router left several hundred and three violations at their pin edges.
+the router left 652 violations at the time base's pin edges and 3 at the
+correlator's.
 
 The host has 5,044 ports, mostly its views of the other units' registers,
 which is more than every second track along its edge can take, so its pins
