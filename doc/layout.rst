@@ -94,11 +94,10 @@ without an answer fails.
 Results
 -------
 
-Every unit was laid out with the settings above (``make pnr UNIT=<unit>``),
-the large units (``bg_track``, ``bg_corr``, ``bg_xrate``) on two cores and the
-others on one, on a machine that other jobs shared. Cells are standard cells
-after the flow's repairs, tap cells included and fill cells left out. Area
-counts cells and macros. The slack columns give the worst slack in picoseconds
+One run of ``make pnr`` with three cores laid out every unit with the
+settings above in 34 minutes, on a machine that other jobs shared, and gave
+the figures below. Cells are standard cells after the flow's repairs, tap
+cells included and fill cells left out. Area counts cells and macros. The slack columns give the worst slack in picoseconds
 at the slow (WC) and the fast (BC) corner. No unit has a negative slack, so
 every total negative slack is 0. The time covers synthesis and the whole flow.
 Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
@@ -125,7 +124,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 43 / 6
      - 0
      - 0
-     - 2.5
+     - 1.6
    * - ``bg_fe``
      - 28,752
      - 2
@@ -135,7 +134,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 47 / 6
      - 0
      - 0
-     - 2.9
+     - 2.0
    * - ``bg_notch``
      - 38,209
      - 0
@@ -145,7 +144,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 43 / 4
      - 0
      - 0
-     - 3.0
+     - 3.2
    * - ``bg_sched``
      - 73,562
      - 13
@@ -155,7 +154,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 35 / 3
      - 0
      - 0
-     - 6.3
+     - 5.4
    * - ``bg_xrate``
      - 107,714
      - 0
@@ -165,7 +164,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 34 / 7
      - 0
      - 0
-     - 6.8
+     - 4.4
    * - ``bg_corr``
      - 145,167
      - 3
@@ -175,7 +174,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 47 / 5
      - 0
      - 0
-     - 8.6
+     - 6.0
    * - ``bg_acq``
      - 77,180
      - 36
@@ -185,7 +184,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 49 / 0.02
      - 0
      - 0
-     - 6.6
+     - 2.3
    * - ``bg_track``
      - 159,684
      - 14
@@ -195,7 +194,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 37 / 3
      - 0
      - 0
-     - 9.1
+     - 4.3
    * - ``bg_ppm``
      - 28,836
      - 0
@@ -205,7 +204,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 36 / 5
      - 0
      - 0
-     - 2.5
+     - 1.4
    * - ``bg_ecd``
      - 64,382
      - 0
@@ -215,7 +214,7 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 34 / 6
      - 0
      - 0
-     - 5.0
+     - 1.9
    * - ``bg_host``
      - 43,998
      - 6
@@ -225,4 +224,4 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 41 / 6
      - 0
      - 0
-     - 2.9
+     - 1.6
