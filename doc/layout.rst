@@ -72,11 +72,11 @@ the pins end next to the macro's own power straps. In our runs, wires that
 reached such a pin through a via from the layer above ran into a strap, and
 the router did not repair them. We therefore keep a 10 um halo around each macro and shift
 every macro after placement, by less than one track, so that its pins fall
-halfway between two tracks of that layer. The time base and the correlator
-get a 15 um halo. The time base packs four macros and 2,165 ports into a die
+halfway between two tracks of that layer. The time base, the correlator and
+the tracking unit get a 15 um halo. The time base packs four macros and 2,165 ports into a die
 of 80 um, and the correlator's macros sit in a corner of its die. With 10 um
-the router left 652 violations at the time base's pin edges and 3 at the
-correlator's.
+the router left 652 violations at the time base's pin edges, 3 at the
+correlator's and 12 at the tracking unit's accumulator macros.
 
 The host has 5,044 ports, mostly its views of the other units' registers,
 which is more than every second track along its edge can take, so its pins
@@ -95,8 +95,13 @@ Results
 -------
 
 One run of ``make pnr`` with three cores laid out every unit with the
-settings above in 34 minutes, on a machine that other jobs shared, and gave
-the figures below. Cells are standard cells after the flow's repairs, tap
+settings above in 34 minutes, on a machine that other jobs shared. The RTL of
+``bg_notch``, ``bg_ecd``, ``bg_sched`` and ``bg_track`` changed after that
+run, so those four were laid out again on the final RTL with two cores each
+(``make pnr UNIT="bg_notch bg_ecd bg_sched bg_track" PNR_CORES=2``), and their
+rows below come from that run. ``bg_track`` first left 12 violations at the
+pin edges of its accumulator macros with the 10 um halo, and met every target
+with 15 um. Cells are standard cells after the flow's repairs, tap
 cells included and fill cells left out. Area counts cells and macros. The slack columns give the worst slack in picoseconds
 at the slow (WC) and the fast (BC) corner. No unit has a negative slack, so
 every total negative slack is 0. The time covers synthesis and the whole flow.
@@ -136,25 +141,25 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 0
      - 2.0
    * - ``bg_notch``
-     - 38,209
+     - 38,619
      - 0
-     - 5,178
-     - 50.7 %
-     - 250 / 1616
-     - 43 / 4
+     - 5,233
+     - 50.4 %
+     - 300 / 1564
+     - 38 / 5
+     - 0
+     - 0
+     - 2.8
+   * - ``bg_sched``
+     - 72,672
+     - 13
+     - 12,118
+     - 50.2 %
+     - 412 / 1399
+     - 40 / 3
      - 0
      - 0
      - 3.2
-   * - ``bg_sched``
-     - 73,562
-     - 13
-     - 12,164
-     - 50.4 %
-     - 447 / 1411
-     - 35 / 3
-     - 0
-     - 0
-     - 5.4
    * - ``bg_xrate``
      - 107,714
      - 0
@@ -186,15 +191,15 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 0
      - 2.3
    * - ``bg_track``
-     - 159,684
+     - 165,205
      - 14
-     - 23,474
-     - 50.3 %
-     - 285 / 750
-     - 37 / 3
+     - 24,103
+     - 51.1 %
+     - 238 / 737
+     - 20 / 4
      - 0
      - 0
-     - 4.3
+     - 10.9
    * - ``bg_ppm``
      - 28,836
      - 0
@@ -206,15 +211,15 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - 0
      - 1.4
    * - ``bg_ecd``
-     - 64,382
+     - 63,890
      - 0
-     - 8,566
-     - 50.3 %
-     - 222 / 1620
-     - 34 / 6
+     - 8,546
+     - 50.0 %
+     - 274 / 1651
+     - 21 / 7
      - 0
      - 0
-     - 1.9
+     - 3.2
    * - ``bg_host``
      - 43,998
      - 6

@@ -21,8 +21,8 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 10 10
 # The time base's four macros share a die of 80 um with its 2,165 ports, and the correlator's
 # three sit in a corner of its die. With 10 um the router left 652 and 3 violations at their pin
-# edges, so they get 15 um
-ifneq ($(filter $(UNIT),bg_tbase bg_corr),)
+# edges, and the tracking unit 12 at its accumulator macros, so they get 15 um
+ifneq ($(filter $(UNIT),bg_tbase bg_corr bg_track),)
 export MACRO_PLACE_HALO = 15 15
 endif
 export POST_MACRO_PLACE_TCL = $(PNR_SETTINGS)/macro_align.tcl
