@@ -429,12 +429,14 @@ number, so the parts give the same trials as one unsplit run.
      - -6 dB per pulse at a 45 degree bearing, 8 pulses at spacing 320,
        master or secondary codes and an offset drawn per trial, 16 folds;
        the trials run back to back on the ping-pong banks, trial ``i`` on
-       the air only during accumulation ``i`` (the first accumulation folds
-       noise), and a trial is right when peak 0 has the code set and lies
+       the air only during accumulation ``i``, the converter reading the
+       synthesizer one accumulation ahead so that each trial sees what it
+       would after an accumulation of noise alone, and a trial is right
+       when peak 0 has the code set and lies
        within one 62.5 kHz sample of the true offset; each pair of parts has
        its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
      - 50 (10 parts of 5 trials)
-     - 6 accumulations x 32 GRIs x 32, 26 M to 37 M per part, 312 M in all
+     - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per part, 260 M in all
 
 At the noise level of the RMS target the mean error of 16 trials is known to
 about 8 ns only, so the bias target is measured without noise, where the
@@ -473,8 +475,8 @@ Results
 -------
 
 One run of ``bash .ci/run`` on a clean clone (8 cores, the C++ testbench built
-by Verilator, unit tests on the simulator), 49 minutes in all. It closed with
-352 passed, 2 failed, and both failures are listed known issues.
+by Verilator, unit tests on the simulator), 68 minutes in all. It closed with
+371 passed, 1 failed, and the failure is a listed known issue.
 
 .. list-table::
    :header-rows: 1
@@ -483,30 +485,32 @@ by Verilator, unit tests on the simulator), 49 minutes in all. It closed with
    * - test
      - result
    * - both builds under one schedule (``make test BUILDS="default reduced"``)
-     - 306 passed, 2 failed (189 runs of the default build, 119 of the
-       reduced one); the failures are ``target_cycle_id`` and
-       ``top_reset_all_busy``, each listed in ``dv/known_failures.txt`` with
-       its reason
+     - 324 passed, 1 failed (325 runs); the failure is ``target_cycle_id``,
+       listed in ``dv/known_failures.txt`` with its reason
+   * - coverage (``make coverage``)
+     - pass: 98.1 % of lines and 95.8 % of branches over both builds and the
+       RAM testbenches
    * - mutants
      - 42 rows: 36 killed, 6 survive their tests and are proved equivalent
        (M08, M14, M32, M36 and M42 on the netlist of the mutated module, M24
        on its RTL)
    * - ``target_toa_bias``
-     - pass: worst bias 2.92 ns over the 40 combinations
+     - pass: worst bias 0.53 ns over the 40 combinations
    * - ``target_toa_rms``
-     - pass: 15.3 ns RMS at group 64 over 16 trials (mean 0.2 ns), 17.2 ns
+     - pass: 15.5 ns RMS at group 64 over 16 trials (mean 2.6 ns), 17.2 ns
        over groups 64 to 95 (512 records), against 40 ns
    * - ``target_cycle_id``
-     - fail: 41 of 50 trials on the right cycle after 48 groups, ECD RMS
-       error 1.93 us (mean -0.72 us), with the sky wave drawn from 10 to 65
-       samples. The first design gave 28 of 50 and 3.04 us. The
-       specification's bound (about 2.7 us from 128 pulses at 0 dB for the
-       whole pulse) puts this target near its limit
+     - fail: 49 of 50 trials on the right cycle after 48 groups, ECD RMS
+       error 1.90 us (mean -0.50 us), with the sky wave drawn from 10 to 65
+       samples. Earlier designs gave 28 and 41 of 50. The specification's
+       bound (about 2.7 us from 128 pulses at 0 dB for the whole pulse) puts
+       the ECD target out of reach, and the run of 49 is above the average
+       of about 46 that the model and the floating-point study give
    * - ``target_acq``
      - pass: 47 of 50 trials with the right code set and offset, at -6 dB
        within 16 folds
    * - ``top_notch_sweep``
-     - pass: settled carrier TOA means -3.47, -2.95, -3.25 and -2.50 ns with
+     - pass: settled carrier TOA means -1.07, -0.49, -0.75 and -0.07 ns with
        the tone at 84, 88, 112 and 116 kHz, against 5 ns
 
 Before coverage moved into CI, the coverage script built its own harness and
@@ -594,19 +598,42 @@ and found offsets as before, only the pass numbers are one lower. The whole
 target goes from about 312 M to 260 M cycles. The other parts were not run
 again.
 
-No full run of ``bash .ci/run`` was made with these changes, so its cost is
-estimated from the last full run and the runs above. That run spent about 560
-core-minutes in its tests and took 49 to 72 minutes on 8 cores. The two
-coverage harnesses add about 23 core-minutes of building (646 s and 757 s),
-the instrumentation adds about 24 core-minutes to the 29 coverage runs (half
-of their 48.4 instrumented core-minutes), and the coverage step itself takes
-under a minute. ``target_acq`` saves about 19 core-minutes (a fifth of its
-ten parts, about 97 core-minutes before at the rate of part 1). That gives
-about 590 core-minutes, or 55 to 75 minutes on 8 cores, because the coverage
-builds and runs fit beside the long target parts and do not lengthen the
-longest chain. On 2 cores the same work would take about five hours, far over
-the two-hour limit of CI. Meeting it needs several times fewer simulated
-cycles in the targets or a faster model.
+One run of ``bash .ci/run`` on a clean clone of the final tree took 68
+minutes on 8 cores. Its 325 test runs spent 432 core-minutes of CPU, which
+the runner's closing line gives, and the mutants ran beside them. The machine
+also ran layout and netlist jobs on 2 to 3 cores for about 40 of those
+minutes. The CPU time of the runs, summed from the runner's lines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - runs
+     - core-minutes
+   * - top-level runs other than the targets and ``top_slots32_steps``
+     - 135.3
+   * - ``target_acq`` (ten parts)
+     - 79.9
+   * - ``target_cycle_id`` (five parts)
+     - 65.6
+   * - ``target_toa_rms`` (four parts)
+     - 41.1
+   * - unit suites, model self-tests and proofs
+     - 29.5
+   * - ``target_toa_bias`` (five parts)
+     - 27.1
+   * - ``top_slots32_steps``
+     - 24.4
+   * - harness builds with coverage
+     - 21.9
+   * - plain harness builds
+     - 6.8
+
+The aim of about 200 core-minutes, which would let CI finish within two hours
+on a 2-core machine, is not met. ``target_cycle_id`` needs its 48 groups,
+because fewer groups lower the score, and more of its trials side by side
+would need a longer GRI. Meeting the aim needs several times fewer simulated
+cycles in the targets and the long top-level runs, or a faster model.
 
 Known limits of the testbench
 -----------------------------

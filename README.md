@@ -65,17 +65,33 @@ configuration struct (`make ... BUILD=reduced`). The specification is in
 
 ```
 make lint      [BUILD=default|reduced]
-make test      [BUILD=default|reduced] [SIM=team|verilator]
+make test      [BUILD=default|reduced] [SIM=team|verilator] [COVERAGE=0|1]
 make elab      [BUILD=default|reduced]
+make coverage  (after make test BUILDS="default reduced")
 make mutants
 make synth     [TOP=bg_top | TOP=<unit> LIST=rtl/<unit>.f]
 make synth-all
-make coverage
+make equiv-synth
+make pnr       [UNIT="bg_fe bg_ecd ..."] [PNR_CORES=3]
+make equiv-pnr [UNIT=...]
+make netlist-sim
+make netlist-xcheck
 ```
 
 The test command used by CI is `bash .ci/run`, which installs what the checks
-need, runs lint, elab and test on both builds and the mutants, and ends with a
-line `N passed, N failed`.
+need, runs lint, elab and test on both builds (the formal proofs are the
+suite `formal` of `make test`), coverage of those test runs and the mutants,
+and ends with a line `N passed, N failed`.
+
+`make pnr` is the release layout flow and runs outside CI. bg_top is far past
+the size that one layout run handles well (about 570,000 cells after
+synthesis), so each of the eleven units is laid out whole, from one config
+and one SDC in `syn/pnr`, in the layout build with the acquisition folded over
+1,024 samples (`doc/layout.rst`). `make equiv-pnr` proves each routed netlist
+equal to its RTL. `make netlist-sim` runs one top-level test on the
+synthesized netlist of the whole block, and `make netlist-xcheck` checks that
+it leaves reset from unknown state with every control output known
+(`dv/netlist/README.rst`).
 
 ## Measured results
 
@@ -83,36 +99,45 @@ Each figure names the make target that measured it.
 
 | figure | value | target |
 | --- | --- | --- |
-| unit and top-level tests, default and reduced builds | 306 passed, 2 failed (both listed known issues) in one run of `bash .ci/run`, 352 passed and 2 failed with the mutants | `make test` |
-| carrier TOA bias, no noise, 40 phase and fraction combinations | worst 2.92 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`) |
-| carrier TOA RMS after 64 groups at 10 dB | 15.3 ns at group 64 over 16 trials, 17.2 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`) |
-| cycle identification at 0 dB with a sky wave from 10 to 65 samples | 41 of 50 trials, ECD RMS 1.93 us (requirement: 49 of 50, ECD RMS 0.6 us) | `make test` (`target_cycle_id`) |
+| lint, elab, tests of both builds, coverage and mutants | 371 passed, 1 failed (the listed known issue `target_cycle_id`) in one run of `bash .ci/run` on a clean clone | `bash .ci/run` |
+| unit and top-level tests, default and reduced builds | 324 passed, 1 failed (`target_cycle_id`, listed) | `make test BUILDS="default reduced"` |
+| carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`) |
+| carrier TOA RMS after 64 groups at 10 dB | 15.5 ns at group 64 over 16 trials, 17.2 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`) |
+| cycle identification at 0 dB with a sky wave from 10 to 65 samples | 49 of 50 trials, ECD RMS 1.90 us (requirement: 49 of 50, ECD RMS 0.6 us) | `make test` (`target_cycle_id`) |
 | acquisition at -6 dB within 16 folds | 47 of 50 trials (requirement: 45 of 50) | `make test` (`target_acq`) |
 | acquisition pass at fold depth 16,384, 16 taps, no tracking load | 611,951 cycles (limit 1.1 million) | `make test` (`acq_full`) |
 | the same pass with 8 and 4 taps (SUM8, SUM4) | 320,739 and 179,015 cycles | `make test` (`acq_full_modes`) |
-| top-level carrier TOA bias with a CW tone stepped across four notches | settled means -3.47, -2.95, -3.25 and -2.50 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`) |
-| formal proofs (job queue at 4 and 5 entries, flop and RAM, ring pointer) | 5 of 5 proved, unbounded | `make test` (suite `formal`) |
+| top-level carrier TOA bias with a CW tone stepped across four notches | settled means -1.07, -0.49, -0.75 and -0.07 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`) |
+| formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 42 drawn: 36 killed, 6 survive their tests and are proved equivalent (5 on the netlist, 1 on the RTL) | `make mutants` |
-| equivalence of each unit's synthesized netlist with its RTL | 11 of 11 units proved | `make equiv-synth` |
-| line and branch coverage of `rtl/`, 23 top-level tests and the RAM testbenches | 98.1 % lines, 95.2 % branches on a copy of the tree taken during this work; every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches | 98.1 % lines, 95.8 % branches (default build alone 98.1 % and 95.1 %, reduced alone 91.7 % and 86.8 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
+| cost of `bash .ci/run` on 8 cores | 68 minutes, 432 core-minutes in the tests (aim: about an hour on 8 cores and about 200 core-minutes); the run shared the machine with layout and netlist jobs on 2 to 3 cores for about 40 of its minutes | `bash .ci/run` |
+| layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 11 of 11 units: every net routed, no router violation, no negative setup or hold slack; thinnest setup 53 ps (`bg_acq`, WC), thinnest hold 0.02 ps (`bg_acq`, BC); per-unit figures in `doc/layout.rst` | `make pnr` |
+| equivalence of each unit's routed netlist with its RTL | 11 of 11 units proved | `make equiv-pnr` |
+| equivalence of each unit's synthesized netlist with its RTL | 11 of 11 units proved (on the RTL before the last changes to `bg_notch`, `bg_track`, `bg_ecd` and `bg_sched`, which `make equiv-pnr` proved again after layout) | `make equiv-synth` |
+| gate-level simulation of bg_top at fold depth 1,024 | NETLIST_SIM_RESULT | `make netlist-sim` |
+| reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
-estimate of the synthesis tool (`make synth-all`):
+estimate of the synthesis tool (`make synth-all`; the rows of `bg_notch`,
+`bg_track`, `bg_ecd` and `bg_top` are from `make synth` on the final RTL, the
+others from the last `make synth-all`; `bg_sched` was restructured since
+without a change of logic, and its layout synthesis gave the same figures):
 
 | block | cells | registers | area (um^2) | slack (ps) |
 | --- | --- | --- | --- | --- |
 | bg_tbase | 9,574 | 2,860 | 2,760 | 11 |
 | bg_fe | 23,007 | 5,863 | 4,406 | 180 |
-| bg_notch | 30,916 | 7,518 | 4,664 | 16 |
+| bg_notch | 31,022 | 7,552 | 4,677 | 3 |
 | bg_sched | 54,201 | 15,014 | 10,671 | 27 |
 | bg_xrate | 84,510 | 19,651 | 12,881 | 10 |
 | bg_corr | 116,132 | 24,678 | 21,047 | 7 |
 | bg_acq | 51,352 | 9,820 | 188,324 | 91 |
-| bg_track | 126,959 | 31,023 | 20,809 | 27 |
+| bg_track | 128,763 | 31,297 | 21,004 | 56 |
 | bg_ppm | 23,665 | 4,757 | 3,403 | 38 |
-| bg_ecd | 52,563 | 11,850 | 7,694 | 5 |
+| bg_ecd | 52,703 | 11,918 | 7,712 | 58 |
 | bg_host | 28,518 | 7,750 | 5,705 | 147 |
-| bg_top | 576,801 | 133,131 | 278,791 | 69 |
+| bg_top | 578,312 | 134,067 | 279,201 | 51 |
 
 The synthesis tool spends spare time on area, so slack near zero does not mean
 a path near its limit: for the thinnest units its speed estimate leaves
@@ -123,28 +148,30 @@ a path near its limit: for the thinnest units its speed estimate leaves
 
 Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
 
-- The cycle-identification target is missed after a second attempt: 41 of 50
-  trials end on the right cycle and the ECD RMS error is 1.93 us
-  (`target_cycle_id`; the first design gave 28 of 50 and 3.04 us). The two-pass ECD fit reads a slot one
-  cycle off correctly over plus or minus 1.5 cycles, but a sky wave 10 to 25
-  samples into the leading edge can still hold a slot one cycle off
-  (ECD review, E1). The specification's Cramer-Rao bound (about 2.7 us from
-  128 pulses at 0 dB) lies above the 0.6 us ECD target. In the ECD unit's
-  floating-point study (`dv/ecd/ecd_float.py --draw`, 20 sets of 50 trials)
-  the sky-wave bias alone and the noise alone each give about one wrong cycle
-  per 50 and 2.0 to 2.2 us, so each cause alone is at the limit. The unit
-  study gives about 47 of 50 where the block gives 41; the difference has not
-  been traced.
-- The carrier TOA of every record carries about -2.8 ns from the front end's
-  DC removal (its phase lead at 100 kHz with `DC_SHIFT` 10), notch or not,
-  which takes more than half of the 5 ns bias budget. The notch bank's
-  reported phase delay includes a curvature term whose weight (133/8) was
-  fitted for the standard pulse, the front end and the 64-tap template with
-  the tracking point at 30 us; another template would want another weight.
-- In a test bench that feeds `bg_fe` strobes on consecutive cycles, its
-  `a_input_order` assertion fires under Verilator but not under the team
-  simulator. Legal settings never give such strobes; the cause has not been
-  looked into.
+- The ECD RMS target is missed: 1.90 us against 0.6 us (`target_cycle_id`).
+  The same run puts 49 of 50 trials on the right cycle, which meets the cycle
+  requirement on its seed, but not on average: with the unit's point
+  alignment the ECD unit's floating-point study
+  (`dv/ecd/ecd_float.py --draw --sub extrapolated`, 20 sets of 50 trials)
+  averages 5.3 wrong cycles per 50, and a run of the reference model alone
+  over 20 seeds averages 45.75 of 50. The extrapolated last delay point is
+  noisier than the interpolated ones, so some dependence on the tracking
+  point's place within a delay point remains. The specification's
+  Cramer-Rao bound (about 2.7 us from 128 pulses at 0 dB) lies above the
+  0.6 us ECD target. Earlier designs gave 28 and 41 of 50.
+- The DC removal's phase lead is taken out of the carrier TOA in both builds,
+  but its group delay (about 2.6 ns at `DC_SHIFT` 10 and 1 MSPS) stays in the
+  envelope TOA and the ECD, as the tracking section says. A `DC_SHIFT` change
+  while slots run takes effect at a group boundary that depends on load, so
+  software sets it before enabling slots. The notch bank's reported phase
+  delay includes a curvature term whose weight (133/8) was fitted for the
+  standard pulse, the front end and the 64-tap template with the tracking
+  point at 30 us; another template would want another weight.
+- `bg_track` keeps the current and the previous notch report. A group's first
+  window whose result arrives more than 7,332 cycles (at DIV 32) after its
+  newest sample reached the front end would find its report pushed out and
+  take the previous set. Only a window held up by a full job queue or long
+  output stalls can be that late, and the model warns when it sees one.
 - The canceller reconstructs the stronger station on the 250 kHz grid with
   its previous group's amplitude, which leaves 2 % (repeating carrier phase)
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
@@ -157,45 +184,52 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   and M32 are reported killed, because Verilator treats an index past the end
   of a vector differently from the netlist. The figures of `make mutants` are
   those of the team simulator.
-- `make coverage` is not part of CI. It builds its own harness and runs 23
-  top-level tests and the two RAM testbenches (21 minutes with two jobs on a
-  shared 8-core machine, plus the harness build). The plan's cover point
-  `axi.b_in_stall_window` cannot be reached: the ring writer's `bready` is
-  always high, so BVALID is taken in the cycle it rises and is never high
-  inside a stall window. It is listed as unreachable in
-  `dv/top/coverage_exclude.txt` with that reason and reported as not reached.
-- `bash .ci/run` took 49 minutes on 8 cores (one run on a clean clone), over
-  the half hour aimed at, after a second attempt (the first run of the
-  previous layout took 75 minutes). Its top-level tests simulate about 1,200
-  million cycles at 40 to 80 thousand cycles per second on each core, about
-  400 core-minutes, so no ordering on 8 cores gets far below 50 minutes. The
-  acquisition target's ten parts are 312 million of those cycles and run at
-  the same speed per cycle as the rest. Both builds now share one schedule on
-  every core, the two harness builds run first (about a minute each), and the
-  harness is compiled with link-time optimisation (10 to 17 % less CPU per
-  run). Half an hour needs fewer simulated cycles or a faster model.
-- Which notch set a group is corrected with depends on when its first
-  window's result reaches `bg_track`, so on the correlator queue, within
-  about 100 cycles of a report change. The specification bounds that time
-  but does not fix it. After each reset with every unit busy
-  (`top_reset_all_busy`), slot 15, whose GRI is a multiple of 256 samples,
-  has every group's first window about 135 cycles before a report change;
-  the design latches the new set where the model assumes the old one, and
-  seven records differ. A rule that latches by the report's sample index
-  would make the correction independent of the load, but it is not built.
-- Timing rests on synthesis estimates. Every unit's synthesized netlist is
-  proved equal to its RTL (`make equiv-synth`, run once on every unit, not in
-  CI), but place and route (`make pnr`), hold timing, the equivalence check
-  of a routed netlist and the netlist simulation have not been run.
-- The formal proofs cover the job queue's FIFO at 4 and 5 entries (not 128)
-  and the ring writer's pointer module, not the burst engine or the record
-  FIFO.
+- `bash .ci/run` took 68 minutes on 8 cores and its tests 432 core-minutes,
+  against the aim of about an hour and about 200 core-minutes (a later
+  machine with 2 cores would need about four hours, over CI's two-hour
+  limit). The run shared the machine with layout and netlist jobs for part
+  of its time. Coverage added two instrumented harness builds (about 10 and
+  13 minutes, mostly one serial link-time optimisation step) and doubles the
+  CPU time of the 29 runs that carry it; the acquisition target no longer
+  folds an accumulation of noise before its first trial (a sixth less). The
+  four target measurements (the cycle-identification target alone about 70
+  core-minutes) and `top_slots32_steps` (about 25) are most of the cost. The
+  cycle-identification run was measured to need its 48 groups (fewer lower
+  the score) and cannot put more trials side by side without a longer GRI.
+  Reaching 200 core-minutes needs several times fewer simulated cycles in the
+  targets or a faster model. The test runner prints every run's CPU time and
+  the total.
+- The layout covers the eleven units one by one (`make pnr`), not the top
+  level, so the port budgets of the unit SDC (30 % of the period on each side
+  of a unit boundary, 125 ps earliest input change) are assumptions that no
+  top-level layout has checked. `bg_acq` passes hold at the fast corner by
+  0.02 ps. Three settings in the layout config apply to one unit each (every
+  pin track for `bg_host`, a 15 um macro halo for `bg_tbase` and `bg_corr`).
+  Neither `make pnr` nor `make equiv-pnr` runs in CI.
+- The netlist simulation (`make netlist-sim`) runs the first two of
+  `e2e_short`'s 16 groups (410,142 cycles, about 15 CPU minutes); the whole
+  test would take about 85. Synthesis turns 765 register bits that never
+  change into constants, some of them without a reset, so those bits start
+  known in the reset check from unknown state (`make netlist-xcheck`) where
+  silicon would start them unknown.
+- The shipped register header is checked for every register offset against
+  the register map of the interface specification (`regs_header`), and the
+  top-level harness programs the block through it, but only the fields of
+  `BUILD` and the ECD weights are checked field by field.
+- The formal proofs cover the job queue's FIFO at 4 and 5 entries (not 128),
+  the scheduler's admission into its job queue at 4 slots with a pipeline of
+  the specified latency in place of the event datapath, and the ring writer
+  whole. The event datapath, the commit unit, 32 slots and 128 RAM-backed
+  entries are not in a proof. The checkers of the scheduler and ring writer
+  proofs were written with the RTL at hand, and their induction helpers name
+  internal registers.
 - The reference model still leaves open the outcomes where the
   specification does not fix the block's internal timing, each listed with
   its reason in `dv/model/README.rst` (among them commits of enabled slots at
-  their advance, cross-rate decisions near a table event, the notch set a
-  group latches, the end of an acquisition pass and a START or STOP in the
-  four edges before a pass launches); it accepts either value or warns there.
+  their advance, cross-rate decisions near a table event, a `DC_SHIFT` write
+  near the moment `bg_track` copies a notch set, the end of an acquisition
+  pass and a START or STOP in the four edges before a pass launches); it
+  accepts either value or warns there.
 - The acquisition unit's block accumulators hold 69,632 bits, well above the
   architecture plan's few kbit.
 - At the first reset of a top-level run, assertion reports from the first
@@ -206,4 +240,7 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   overflow at legal settings and are guarded by assertions only.
 - The C++ top-level harness runs about 17 times slower when the team
   simulator verilates it, so `make test` verilates it with Verilator unless
-  `HARNESS=team` is given. The unit tests run on the team simulator.
+  `HARNESS=team` is given, and the netlist simulation takes the team
+  simulator's Verilator-compatible mode because Verilator did not finish
+  building the netlist with the kit's cell models. The unit tests run on the
+  team simulator.
