@@ -115,7 +115,7 @@ Each figure names the make target that measured it.
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 11 of 11 units: every net routed, no router violation, no negative setup or hold slack; thinnest setup 53 ps (`bg_acq`, WC), thinnest hold 0.02 ps (`bg_acq`, BC); per-unit figures in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 11 of 11 units proved | `make equiv-pnr` |
 | equivalence of each unit's synthesized netlist with its RTL | 11 of 11 units proved (on the RTL before the last changes to `bg_notch`, `bg_track`, `bg_ecd` and `bg_sched`, which `make equiv-pnr` proved again after layout) | `make equiv-synth` |
-| gate-level simulation of bg_top at fold depth 1,024 | NETLIST_SIM_RESULT | `make netlist-sim` |
+| gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 16 groups) passes on the synthesized netlist (573,045 cells) with both records equal to the model's and to the RTL run's; 410,142 cycles in 790 s | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
