@@ -1,15 +1,19 @@
-// Self-checking bench of bg_fe against vectors from the bit-exact model (fe_model.py)
+// Self-checking bench of bg_fe against vectors from the bit-exact model (fe_model.py). With
+// CLOCKED the strobes come from a clocked process, as the time base drives them, in bursts on
+// consecutive cycles; segments cut by a reset are then left to the other benches.
 module tb_fe_core #(
-    parameter string  NAME  = "fe",
-    parameter string  VECS  = "build/sigpath/fe/fe_vec.txt",
-    parameter bit     STALL = 1'b0,
-    parameter longint SEED  = 64'h0fe0_1234_5678_9abc
+    parameter string  NAME    = "fe",
+    parameter string  VECS    = "build/sigpath/fe/fe_vec.txt",
+    parameter bit     STALL   = 1'b0,
+    parameter bit     CLOCKED = 1'b0,
+    parameter longint SEED    = 64'h0fe0_1234_5678_9abc
 );
 
   import bg_pkg::*;
 
   localparam int unsigned SegmentWatchdog = 400000;
   localparam int unsigned Div = 32;
+  localparam int unsigned MaxBurst = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -132,11 +136,64 @@ module tb_fe_core #(
   int latency;
   longint issue_cycle[$];
   bit paced;
+  int skipped = 0;
+  int total_samples = 0;
+  int bursts = 0;
+  int longest = 0;
 
   task automatic fail(string what);
     errors++;
     if (errors <= 20) $display("FAIL %s: segment %0d: %s", NAME, segments, what);
   endtask
+
+  // Clocked strobes: each edge writes every input once, so a sample follows the previous one in
+  // the next cycle while a burst goes on. A burst of B samples is followed by B x (DIV - 1) idle
+  // cycles, which keeps the average at one sample per DIV cycles.
+  bit feed_on = 1'b0;
+  int next_sample = 0;
+
+  if (CLOCKED) begin : g_clocked_feed
+    int burst_left;
+    int idle_left;
+    int run;
+
+    always @(posedge clk) begin
+      if (!rst_n || !feed_on) begin
+        sample_valid <= 1'b0;
+        burst_left = 0;
+        idle_left = 0;
+        run = 0;
+      end else if (next_sample < stim_a.size() && idle_left == 0) begin
+        if (burst_left == 0) begin
+          burst_left = int'(urand(MaxBurst)) + 1;
+          bursts++;
+        end
+        sample_valid <= 1'b1;
+        sample.n <= BG_SAMPLE_W'(next_sample);
+        sample.phase <= BG_PHASE_W'(next_sample % 10);
+        sample.a <= stim_a[next_sample];
+        sample.b <= stim_b[next_sample];
+        next_sample++;
+        total_samples++;
+        run++;
+        if (run > longest) longest = run;
+        burst_left--;
+        if (burst_left == 0) begin
+          idle_left = run * int'(Div - 1);
+          run = 0;
+        end
+      end else begin
+        sample_valid <= 1'b0;
+        if (idle_left > 0) idle_left--;
+      end
+    end
+
+    // Every offered sample is taken (the unit also asserts it)
+    always @(posedge clk) begin
+      if (rst_n && sample_valid && !sample_ready)
+        fail("sample offered while the input FIFO is full");
+    end
+  end
 
   // Output checks
   always @(posedge clk) begin
@@ -213,6 +270,7 @@ module tb_fe_core #(
     if (r != 5) $fatal(1, "FAIL %s: bad segment header", NAME);
     for (int i = 0; i < nsamp; i++) begin
       r = $fscanf(fd, "%h %h", v0, v1);
+      if (r != 2) $fatal(1, "FAIL %s: bad sample line", NAME);
       stim_a.push_back(v0);
       stim_b.push_back(v1);
     end
@@ -229,13 +287,16 @@ module tb_fe_core #(
   endtask
 
   task automatic do_reset();
-    rst_n = 1'b0;
-    sample_valid = 1'b0;
+    rst_n   = 1'b0;
+    feed_on = 1'b0;
+    if (!CLOCKED) sample_valid = 1'b0;
     repeat (urand(4) + 1) @(negedge clk);
-    bb_seen  = 0;
+    bb_seen = 0;
     acq_seen = 0;
+    next_sample = 0;
     issue_cycle.delete();
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    feed_on = CLOCKED;
   endtask
 
   initial begin
@@ -247,7 +308,7 @@ module tb_fe_core #(
     longint start;
     glb = '0;
     sample = '0;
-    sample_valid = 1'b0;
+    if (!CLOCKED) sample_valid = 1'b0;
     stall_in_valid = 1'b0;
     stall_in = '0;
     fd = $fopen(VECS, "r");
@@ -261,16 +322,20 @@ module tb_fe_core #(
     forever begin
       read_segment(done, shift, cut);
       if (done) break;
+      if (CLOCKED && cut != 0) begin
+        skipped++;
+        continue;
+      end
       glb.dc_shift = 4'(shift);
       do_reset();
       mode = (segments == 0) ? 0 : urand(3);
-      paced = (mode == 0) && !STALL;
+      paced = (mode == 0) && !STALL && !CLOCKED;
       start = now;
       burst = 0;
       burst_len = 0;
 
       // feed: one sample per DIV cycles, bursts at one per cycle, or random gaps
-      for (int i = 0; i < stim_a.size(); i++) begin
+      for (int i = 0; i < stim_a.size() && !CLOCKED; i++) begin
         if (cut != 0 && i == cut) break;
         sample = '0;
         sample.n = 64'(i);
@@ -304,7 +369,8 @@ module tb_fe_core #(
         cuts++;
         if (bb_seen == 0) fail("no output before the mid-stream reset");
       end else begin
-        while (bb_seen < exp_bb.size() || acq_seen < exp_acq.size()) begin
+        while (bb_seen < exp_bb.size() || acq_seen < exp_acq.size() ||
+               (CLOCKED && next_sample < stim_a.size())) begin
           @(negedge clk);
           if (now - start > longint'(SegmentWatchdog) * 40) begin
             $display("FAIL %s: watchdog in segment %0d (%0d of %0d outputs)", NAME, segments,
@@ -317,10 +383,16 @@ module tb_fe_core #(
       segments++;
     end
 
-    if (segments < 5 || cuts < 1 || total_bb < 1000) fail("too little stimulus");
+    if (CLOCKED) begin
+      if (segments < 5 || total_bb < 1000 || longest < 32) fail("too little stimulus");
+      $display("%s: %0d segments (%0d cut ones left out), %0d samples in %0d bursts of up to %0d",
+               NAME, segments, skipped, total_samples, bursts, longest);
+    end else if (segments < 5 || cuts < 1 || total_bb < 1000) begin
+      fail("too little stimulus");
+    end
     $display("%s: %0d segments (%0d cut by reset), %0d outputs at 250 kHz, %0d at 62.5 kHz", NAME,
              segments, cuts, total_bb, total_acq);
-    if (!STALL)
+    if (!STALL && !CLOCKED)
       $display("%s: input to output latency at DIV 32: %0d to %0d cycles", NAME, lat_min, lat_max);
     if (errors == 0) begin
       $display("PASS %s", NAME);
