@@ -82,7 +82,10 @@ block is in reset, so no transfer is accepted then.
 Build configuration
 -------------------
 
-``bg_top`` takes one parameter, ``CFG`` of type ``bg_pkg::bg_cfg_t``.
+``bg_top`` takes one parameter, ``CFG`` of type ``bg_pkg::bg_cfg_t``. Its
+default is ``bg_pkg::BG_CFG_BUILD``, which is the default build below unless
+the sources are compiled with ``BG_BUILD_REDUCED`` (the reduced build) or
+``BG_BUILD_PNR`` (the layout build).
 
 .. list-table::
    :header-rows: 1
@@ -205,8 +208,8 @@ are in progress. When a read and a write to the same address are accepted in
 the same cycle, the write is performed first and the read returns the new
 value. Fields marked RO ignore writes; W1C bits clear where a 1 is written; a
 hardware set in the same cycle as a software clear leaves the bit set. A
-counter incremented by hardware in the cycle software clears it reads 1
-afterwards. Counters saturate at all ones.
+counter incremented by hardware in the cycle software clears it then holds
+that cycle's increments (1 for a single event). Counters saturate at all ones.
 
 Register map
 ------------
@@ -503,7 +506,8 @@ record counts; the record at index ``i`` is at
    * - 0x318
      - ``RING_THRESH``
      - RW
-     - RING_THRESH is raised when ``RING_WR - RING_RD`` reaches this count
+     - RING_THRESH is raised when ``RING_WR - RING_RD`` reaches this count;
+       0 never raises it
    * - 0x31C
      - ``RING_FULL_DROP``
      - RO, write clears
@@ -997,6 +1001,9 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - ``TEMPLATE[s][j]``
      - RW
      - tap j: {im[31:16], re[15:0]}; a written -32,768 is stored as -32,767
+
+The status words of a slot read zero until its first group record after
+reset, apart from bits [1:0] of ``SLOT_STATE``.
 
 Commit
 ------
