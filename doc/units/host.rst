@@ -472,7 +472,7 @@ when any of these holds, with ``P = CTRL[20:16]``, ``S = PULSES[15:0]``,
 ``G = GRI[23:0]``, ``T = TRACK[14:8]``:
 
 - ``P`` is 0 or above 16,
-- ``S`` is below 320,
+- ``S`` is below 320 or not a multiple of 4,
 - ``G < (P - 1) * S + 2000`` (evaluated only when ``P`` is 1 to 16),
 - ``T`` is above 64,
 - the commit enables the slot (``CTRL[0]`` is 1 and either ``SLOT_ENABLED``
