@@ -275,6 +275,8 @@
 #define BG_SW_WEIGHT_IM_SHIFT 16
 #define BG_SW_XRATE_RATIO_MASK BG_FIELD_MASK(7, 0)
 #define BG_SW_XRATE_CANCEL (1u << 8)
+#define BG_SW_XRATE_RATIO_CANCEL_MASK BG_FIELD_MASK(15, 9)
+#define BG_SW_XRATE_RATIO_CANCEL_SHIFT 9
 #define BG_SW_XRATE_GAIN_MASK BG_FIELD_MASK(31, 16)
 #define BG_SW_XRATE_GAIN_SHIFT 16
 #define BG_MIN_SPACING 320u
@@ -324,8 +326,6 @@
 #define BG_REC0_BLANKED_MASK (0x1Full << 48)
 #define BG_REC0_LOST_SHIFT 56
 #define BG_REC0_LOST_MASK (0x1Full << 56)
-#define BG_REC0_PULSE_SHIFT 60
-#define BG_REC0_PULSE_MASK (0xFull << 60)
 /* Beat 3 */
 #define BG_REC3_ECD_MASK 0xFFFFull
 #define BG_REC3_CYCLE_SHIFT 16
@@ -346,6 +346,8 @@
 #define BG_PREC0_NOFF_MASK (0x7ull << 51)
 #define BG_PREC0_EXP_SHIFT 54
 #define BG_PREC0_EXP_MASK (0x1Full << 54)
+#define BG_PREC0_PULSE_SHIFT 60
+#define BG_PREC0_PULSE_MASK (0xFull << 60)
 #define BG_PREC2_PHASE_MASK 0xFFFFull
 /* Metric m_i, 12 bits signed: m_0 to m_3 in beat 2, m_4 to m_7 in beat 3 */
 #define BG_PREC_METRIC_SHIFT(i) ((i) < 4 ? 16 + 12 * (i) : 12 * ((i) - 4))
