@@ -73,7 +73,7 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
        target.
      - serious
      - None to the targets; the bound is stated and any miss is listed.
-     - ``target_cycle_id`` (missed after a second attempt with the two-pass fit: 41 of 50, ECD RMS 1.93 us; the first design gave 28 of 50 and 3.04 us; listed as a known issue with the bound)
+     - ``target_cycle_id`` (missed: 49 of 50 trials on the right cycle, which meets the cycle requirement on this seed but not on average, and ECD RMS 1.90 us against 0.6 us; earlier designs gave 28 and 41 of 50; listed as a known issue with the bound)
    * - R10
      - The statistical targets as first planned needed far more simulated
        cycles than CI allows.
@@ -124,7 +124,7 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
      - Such a group coasts: loop and ECD state are held, the update keeps the
        rate with a zero step, and the record is flagged as having no
        measurement.
-     - ``track_coast``, ``ecd_rand`` (coast groups hold the filter and flag the record), top tests ``top_xrate_gri_real`` (fully blanked groups of GRI 6731 against 9960)
+     - ``track_coast``, ``ecd_rand`` (coast groups hold the filter and flag the record), top test ``top_xrate_gri_real`` (fully blanked groups of a 67,310-sample GRI against a 99,600-sample station)
    * - R19
      - One 64-tap template served both the leading-edge fit, which a sky wave
        spoils late in the pulse, and the canceller, which needs the whole
@@ -149,7 +149,7 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
      - serious
      - The code is driven a fixed number of cycles before the edge and held
        past the pulse.
-     - ``tb_tbase_finecode`` and the lead and hold assertions of ``bg_tbase``
+     - ``tb_tbase_finecode`` and the lead and hold assertions of ``bg_tbase_pps``, on in every run that contains the time base
    * - R22
      - A slot enabled with a start in the past made many groups due at once
        and flooded the job queue.
@@ -190,8 +190,8 @@ RTL together. E5 came from the same reviewer's work on the notch correction.
        phase at 20 and 25 samples an early slot, in anti-phase at 10 to 20 samples a late slot) or
        moves it by two. Two ignored columns cost too much noise at 0 dB. The section states the
        biases by delay, and a miss at those delays goes to the known-issues list.
-     - ``model_ecd_pass2`` (45 and 60 samples corrected, 20 samples not); the cycle-identification
-       target test is to draw the delay across the leading edge
+     - ``model_ecd_pass2`` (45 and 60 samples corrected, 20 samples not); ``target_cycle_id`` draws
+       the delay from 10 to 65 samples, across the leading edge
    * - E2
      - serious
      - No station in the input (noise only) with ``AMIN`` 0: a quarter of the groups counted, and in
