@@ -471,8 +471,8 @@ When ``err_o`` has several pulses in one cycle, ``slot`` is that of
 come from different slots only in that case.
 
 The interval port has an eight-entry FIFO. An INTERVAL event is taken only
-while at least two entries are free, so ``xint_o`` can stall the interval
-channel, and an ADVANCE waits for the interval channel to be disarmed.
+while at least three entries are free (the spare of the rule above), so
+``xint_o`` can stall the interval channel, and an ADVANCE waits for the interval channel to be disarmed.
 ``bg_xrate`` must therefore accept intervals within a few hundred cycles.
 
 Arbitration, latency and throughput
