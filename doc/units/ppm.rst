@@ -222,8 +222,9 @@ pulse pipeline three cycles after that beat entered the buffer, or later. The
 group engine then needs at least three cycles before its first group beat and
 16 beats, so the group's last beat is accepted by ``bg_ecd`` at least 21
 cycles after ``bg_ppm`` took the data pulse's last beat, and ``bg_ecd`` needs
-42 more cycles for the record. The group record therefore reaches ``bg_host``
-at least 63 cycles after that beat, the pulse record after 26. ``bg_host``
+83 more cycles for the record (ECD section "Latency and throughput"). The
+group record therefore reaches ``bg_host`` at least 104 cycles after that
+beat, the pulse record after 26. ``bg_host``
 takes the two record inputs in turn, so a record accepted earlier on either
 input enters its FIFO first. This holds while ``bg_ppm`` is ready, which it
 always is out of reset, so ``bg_track``'s PPM buffer never holds a beat back.
