@@ -195,7 +195,7 @@ still 1,000 ns, except where a test sets DIV itself.
      - new weights, loop gains and lock thresholds committed in the middle of
        a group, then the slot disabled in the middle of a group
    * - ``tb_step_tracking``
-     - a time-base step of -123,457.25 ns while tracking: the step flag, group
+     - a time-base step of -123,456.75 ns while tracking: the step flag, group
        times on the stepped time base, carrier TOA within 100 ns of the truth
    * - ``toa_step_slip``
      - a one-cycle (10 us) TOA step after 20 groups: exactly one slip and a
@@ -241,7 +241,7 @@ still 1,000 ns, except where a test sets DIV itself.
        after the release, then all 32 slots again
    * - ``top_slots32_steps``
      - a one-cycle TOA step on one station and a time-base step of
-       -98,765.5 ns while 32 slots track, 36 groups after the TOA step
+       -98,764.5 ns while 32 slots track, 36 groups after the TOA step
        (default build): one slip on that slot only, the time-step flag on
        every slot, every slot's last carrier TOA within 100 ns of the truth
    * - ``top_xrate_cancel``
