@@ -430,3 +430,50 @@ Latency summary
 
 Samples and ticks can leave once per cycle, and every strobe produces one
 sample. The time update, command handling and PPS test all run every cycle.
+
+Unit tests
+----------
+
+Five of the tests run one bench, ``tb_tbase_core``, which compares every
+output in every cycle with a cycle model written from this section
+(``dv/tbase/tbase_model.cpp``) and checks the fine-code lead and hold on its
+own. Each scenario also requires the activity it is meant to produce, so it
+cannot pass on a quiet unit. ``tb_tbase_finecode`` is a bench of its own with
+expected edges worked out from the placement rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it covers
+   * - ``tb_tbase_random``
+     - random loads, steps, slews, increments and several strobes in one
+       cycle, the largest increment with a load just before a second wrap and
+       a step of almost a second, random PPS settings, a converter with
+       missing, extra and early valids, ``adc_en`` toggled and resets in
+       mid-traffic; at least 1,000 samples, 10 zero fills, 20 framing errors,
+       10 steps and 3 PPS edges
+   * - ``tb_tbase_pps``
+     - loads that put the edge exactly on a cycle or one visible LSB either
+       side, random commands near the edge, changing offsets, widths and
+       increments (the largest included), ``pps_en`` toggled, resets; at
+       least 1,000 edges, 50 of them with code 0 and 50 with code 31
+   * - ``tb_tbase_latency``
+     - ``ADC_LAT`` 0, 10, 31, 70, 100 and 4,095 at DIV 32 or a random DIV up
+       to 131, a clean converter or one with missing, extra and early valids,
+       steps meanwhile; the two-cycle sample latency on at least 1,000 clean
+       samples and at least 10 zero fills
+   * - ``tb_tbase_fineinc``
+     - an increment 7 x 2^-32 ns above nominal from a load at zero, the time
+       of day compared in every cycle with its closed form over 1,000,000
+       cycles
+   * - ``tb_tbase_finecode``
+     - an edge on every fine-code boundary for four increments and offsets,
+       each also one hidden LSB and one visible LSB either side, ``pps_en``
+       cleared three cycles before the rise (edge dropped) or around it (edge
+       kept), and two edges in a row at several gaps and widths (the second
+       kept only after four low cycles)
+   * - ``tb_tbase_skip``
+     - the eleven skip cases of the table above, each in its own window, the
+       rises and skips of every window counted against the table
