@@ -283,9 +283,11 @@ The coefficients come from a Parks-McClellan design at 250 kHz with the
 passband 0 to 10 kHz shaped to undo the CIC droop, a low-weight stopband from
 40 to 52.5 kHz (where the CIC already removes the image) and a heavy stopband
 from 52.5 to 125 kHz (which aliases into +-10 kHz at 62.5 kHz), quantized to
-16 bits with the centre tap adjusted to make the sum 32,768. The unit tests
-recompute these figures in floating point from the coefficients above, for
-the cascade of CIC and FIR at the 1 MHz input rate:
+16 bits with the centre tap adjusted to make the sum 32,768. The figures
+below are for the cascade of CIC and FIR at the 1 MHz input rate, apart from
+the FIR's own stopband. ``fe_response`` recomputes the cascade figures in
+floating point from the coefficients above and checks each with the last
+digit as margin. No test checks the FIR's own stopband:
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +345,45 @@ Reset
 Reset empties the FIFO and clears the sample count, the DC accumulators, the
 CIC state, the FIR delay lines and the queue, so the unit starts again from
 sample 0 with all filter state zero, as after power-up.
+
+Unit tests
+----------
+
+The benches ``tb_fe_exact``, ``tb_fe_stall`` and ``tb_fe_burst`` compare
+every beat of both output streams with vectors that ``dv/fe/fe_gen.py`` writes
+from the bit-exact Python model ``dv/fe/fe_model.py`` before each run. The
+vectors hold eLoran-band tones with noise and a DC offset, full-scale random
+samples, square waves at the extremes with image and out-of-band tones,
+100 kHz square waves that saturate the output both ways, steps and impulses,
+and random segments at random ``DC_SHIFT``, half of them cut by a reset in
+mid-stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it covers
+   * - ``tb_fe_exact``
+     - the vectors with the notch hook as a wire
+   * - ``tb_fe_stall``
+     - the same with a stand-in hook that stalls and delays the samples
+       without changing them
+   * - ``tb_fe_burst``
+     - strobes from a clocked process, as the time base drives them, in
+       bursts on consecutive cycles; segments cut by a reset are left to the
+       other benches
+   * - ``fe_burst_verilator``
+     - ``tb_fe_burst`` built and run by Verilator with the test runner's
+       options, so that it also runs under Verilator when the suite runs on
+       the simulator
+   * - ``tb_fe_acq_time``
+     - the exact output cycle of every beat of both streams (above), in both
+       builds
+   * - ``fe_response``
+     - the response figures above, and the bit-exact model's delay: tones
+       across the passband land where ``BG_FE_DELAY_Q4`` and
+       ``BG_FE_ACQ_DELAY_Q4`` put them, and the package constants equal the
+       filters' group delays
+
+Every test but ``tb_fe_acq_time`` runs in the default build only.
