@@ -321,3 +321,45 @@ chunk in progress is dropped without a result. Every ready output is low
 while ``rst_ni`` is low and in the first cycle after, and ``bb_ready_o`` too.
 The RAMs and the datapath registers are not cleared. A job accepted after
 reset whose samples predate it is returned as LOST under rule 2 above.
+
+Unit tests
+----------
+
+One bench, ``tb_corr``, drives the unit with random jobs, templates, 250 kHz
+beats, host template accesses and acquisition chunks, and compares every
+result beat, template read and tap sum with a C++ model written from this
+section (``dv/corr/corr_model.cpp``). Its canceller hook is a stand-in with a
+latency of 0 to 5 cycles that XORs each sample with the two taps read
+through the tap port, so a wrong tap address or timing changes the result.
+Every test also requires the activity it is meant to produce. The templates
+are written with taps of -32,768, -32,767 and 32,767 among random ones, and
+window tap counts are drawn from 0 to 70.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it covers
+   * - ``corr_window``, ``corr_window_seed2``
+     - random windows and one-beat jobs with results back-pressured, host
+       template reads in between, windows that fall out of the sample ring;
+       at least 100 windows, 20 one-beat jobs, 5 lost to the ring and, with
+       the canceller, 20 cancelled windows (hook latency 5 and 1)
+   * - ``corr_acq``, ``corr_acq_seed2``
+     - chunks in every acquisition mode with random lengths, gaps and
+       response stalls, then chunks among tracking windows; at least 3,000
+       sum beats (hook latency 0 and 3)
+   * - ``corr_arb``
+     - windows back to back, each exactly ``2 x (15 + NT)`` cycles after the
+       previous one, then windows behind gapless chunks (the longest wait
+       must exceed 100 cycles), then the worst burst: 32 windows of 64 taps
+       just after a 256-beat chunk has started, all answered within
+       32 x 160 + 300 cycles
+   * - ``corr_reset``, ``corr_reset_seed2``
+     - six resets in the middle of windows and chunks, after which windows
+       whose samples predate the reset come back LOST (hook latency 2 and 0)
+
+Every test runs in the default and the reduced build. The bench prints the
+latency of the first window, but no test checks the latency of a lone window
+(``3 x NT + 41`` cycles, above).
