@@ -612,3 +612,59 @@ template response only while a read waits, a grant only for a slot within
 ``hreq_o`` while it waits, a handoff answer only while one is awaited and for
 the requested slot, no software shadow write to a claimed slot, and a claimed
 slot that stays disabled with no commit pending.
+
+Unit tests
+----------
+
+The benches in ``dv/host`` drive the register slave with random handshake
+delays and independent AW and W, and compare every response and read value
+with a C++ model of the unit's software-visible behaviour written from the
+interface specification and this section (``dv/host/host_model.cpp``). The
+benches whose names end in ``_reduced`` build the unit in the reduced
+configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it covers
+   * - ``host_regs``, ``host_regs_reduced``
+     - reset values and random reads and writes of every register of the
+       blocks 0x0000 to 0x08FF and of many unmapped addresses, the SLVERR
+       rules, AW and W in either order, a read and a write of one address in
+       one cycle, a hardware set against a software clear in the same cycle,
+       the snapshots, the error counters, the time-base strobes, and accesses
+       in reset and in the first cycle after it; in the reduced build the
+       notch and PPM registers read zero
+   * - ``host_commit``
+     - the commit protocol against a model scheduler and a model template
+       RAM: shadow words of every slot, pending commits, at least 50 accepted
+       and 50 refused commits, the start-lead cases (a start in the past, one
+       sample short of the lead, one past 2^30, and both limits exactly), the
+       broadcast, software accesses racing commits, template writes to enabled slots refused, -32,768 stored as
+       -32,767, a reset during a commit, and the slot status from random
+       group records
+   * - ``host_ring``
+     - the ring writer against a memory model with random AW, W and B stalls
+       and error responses: exact drop counts, no partial record below
+       ``RING_WR``, in-order advance, re-arm, a long AWREADY stall under
+       continuous records, reset in mid-burst, the dropped-record flag, and
+       the order of group and pulse records
+   * - ``host_acq``, ``host_acq_reduced``
+     - the acquisition registers and their settings and status ports, the
+       acquisition and PPS-skip interrupts, and every handoff outcome: host
+       refusals, refusal by the acquisition unit, the handoff's commit, and a
+       handoff meeting shadow writes, commit requests, a second handoff and
+       a reset
+   * - ``host_timing``, ``host_timing_reduced``
+     - the cycle timing of a disabled slot's commit (36 cycles accepted, 20
+       refused, after the grant handshake) and of the handoff engine (its
+       commit request 8 cycles after an answer that comes 60 edges after the
+       request), with the scheduler and the acquisition unit stood in by
+       their specified handshakes, and ``HANDOFF_STATUS`` while a second
+       handoff is refused
+   * - ``regs_header``
+     - every register row of the interface specification's register map
+       against a macro of the same offset in ``include/bg_regs.h``, and the
+       reverse for the macros it lists
