@@ -351,8 +351,9 @@ window tap counts are drawn from 0 to 70.
        response stalls, then chunks among tracking windows; at least 3,000
        sum beats (hook latency 0 and 3)
    * - ``corr_arb``
-     - windows back to back, each exactly ``2 x (15 + NT)`` cycles after the
-       previous one, then windows behind gapless chunks (the longest wait
+     - 64-tap windows back to back (with cancel requests in the canceller
+       build), each exactly ``2 x (15 + NT)`` cycles after the previous one,
+       then windows behind gapless chunks (the longest wait
        must exceed 100 cycles), then the worst burst: 32 windows of 64 taps
        just after a 256-beat chunk has started, all answered within
        32 x 160 + 300 cycles
