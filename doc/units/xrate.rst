@@ -238,7 +238,9 @@ on a unit that blanks or cancels nothing.
        and 300 random ratio and power pairs
    * - ``xrate_second``
      - a second interfering station, both pulses of one station, a second
-       station below the ratio, cancel not allowed and cancel disabled
+       station below the ratio, cancel not allowed, cancel disabled, and a
+       cancel limit of 2.0 with a source exactly at it (cancelled) and one
+       power step above it (blanked)
    * - ``xrate_same_id``
      - a far stronger slot with the same station id never blanks; lost
        windows and tokens pass unchanged
