@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 and a second time later. Each finding below has its failing case, severity,
 the fix (or the reason for none) and the test or run that covers it. A
-covering entry names unit tests by their names and top-level tests with
-their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
+covering entry names tests and proofs as they are listed in
+``dv/*/tests.txt``, with "top test" before those of the top level.
 
 .. list-table::
    :header-rows: 1
@@ -73,7 +73,7 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
        target.
      - serious
      - None to the targets; the bound is stated and any miss is listed.
-     - ``target_cycle_id`` (missed: 49 of 50 trials on the right cycle, which meets the cycle requirement on this seed but not on average, and ECD RMS 1.90 us against 0.6 us; earlier designs gave 28 and 41 of 50; listed as a known issue with the bound)
+     - top test ``target_cycle_id`` (missed: 49 of 50 trials on the right cycle, which meets the cycle requirement on this seed but not on average, and ECD RMS 1.90 us against 0.6 us; earlier designs gave 28 and 41 of 50; listed as a known issue with the bound)
    * - R10
      - The statistical targets as first planned needed far more simulated
        cycles than CI allows.
@@ -100,7 +100,7 @@ their ``top_`` prefix, as listed in ``dv/*/tests.txt``.
        80 cycles per loop.
      - minor
      - The 160-cycle window budget holds with the canceller.
-     - ``corr_window`` (158-cycle windows back to back with cancel requests), ``xrate_corr`` (canceller on every window with the real correlator: 158 cycles per window)
+     - ``corr_arb`` (64-tap windows with cancel requests back to back, each 158 cycles after the previous one), ``xrate_corr`` (canceller on every window with the real correlator: 158 cycles per window)
    * - R15
      - A template tap of -32,768 cannot be negated by the code sign.
      - minor
@@ -190,7 +190,7 @@ RTL together. E5 came from the same reviewer's work on the notch correction.
        phase at 20 and 25 samples an early slot, in anti-phase at 10 to 20 samples a late slot) or
        moves it by two. Two ignored columns cost too much noise at 0 dB. The section states the
        biases by delay, and a miss at those delays goes to the known-issues list.
-     - ``model_ecd_pass2`` (45 and 60 samples corrected, 20 samples not); ``target_cycle_id`` draws
+     - ``model_ecd_pass2`` (45 and 60 samples corrected, 20 samples not); top test ``target_cycle_id`` draws
        the delay from 10 to 65 samples, across the leading edge
    * - E2
      - serious
