@@ -424,7 +424,7 @@ it checked too little. The RAM tests compare every read with a reference
 array, include read-write collisions on the two-port RAM, and check that each
 configuration chose the expected array or macro. The FIFO test compares data,
 count and flags with a queue in every cycle under random valid/ready phases,
-which also proves one-cycle latency and the absence of bubbles. The reset
+which also checks the one-cycle latency and the absence of bubbles. The reset
 synchronizer test drives sub-cycle glitches and long pulses at random offsets.
 The CORDIC test compares every result bit for bit with an integer model of the
 algorithm above, whose table it rebuilds from real arithmetic, and checks it
