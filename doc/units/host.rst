@@ -642,9 +642,9 @@ configuration.
        RAM: shadow words of every slot, pending commits, at least 50 accepted
        and 50 refused commits, the start-lead cases (a start in the past, one
        sample short of the lead, one past 2^30, and both limits exactly), the
-       broadcast, software accesses racing commits, template writes to enabled slots refused, -32,768 stored as
-       -32,767, a reset during a commit, and the slot status from random
-       group records
+       broadcast, software accesses racing commits, template writes to
+       enabled slots refused, -32,768 stored as -32,767, a reset during a
+       commit, and the slot status from random group records
    * - ``host_ring``
      - the ring writer against a memory model with random AW, W and B stalls
        and error responses: exact drop counts, no partial record below
