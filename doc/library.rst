@@ -99,9 +99,10 @@ synthesis turns into flops. A larger one is a tiling of ASAP7 fakeram macros:
 rows of macros split the address range on the high address bits, and columns
 split the word, with the unused top bits tied to zero. The macro is chosen at
 elaboration for the smallest footprint, counted as the tile count times the
-macro's LEF area with its 2 um placement halo on every side. For example, the
-16,384 x 39 fold buffer takes eight ``fakeram7_2048x39``, the 2,048 x 32
-template RAM one ``fakeram7_2048x39`` and a 512 x 32 shadow RAM two
+macro's LEF area with its 2 um placement halo on every side. For example,
+each 4,096 x 44 fold-buffer RAM of the acquisition takes sixteen
+``fakeram_256x64`` (four ``fakeram7_2048x39`` would be larger), the 2,048 x 32
+template RAM one ``fakeram7_2048x39`` and the 512 x 32 shadow RAM two
 ``fakeram7_256x32``. The catalogue is ``fakeram7_2048x39``,
 ``fakeram7_256x256``, ``fakeram7_64x256``, ``fakeram_256x128``,
 ``fakeram_256x64``, ``fakeram7_256x32``, ``fakeram7_128x64`` and
