@@ -721,19 +721,23 @@ Reset
 
 Reset clears the open, empty, pending and initialised flags of every slot, the
 counters and the engine's job queue, so results of a group in flight are
-dropped and each slot's next group starts from initial state. The
-accumulators, statistics, stored tokens, latched notch sets, loop state and
-slot settings are memories and are not cleared; nothing reads them before they
-are written again.
+dropped and each slot's next group starts from initial state. It also
+clears DATA_ACCUM and ``s10``, the two settings kept in flops (section "Slot
+settings"). The accumulators, statistics, stored tokens, latched notch sets,
+loop state, weights and ``LOOP`` and ``LOCK`` words are memories and are not
+cleared; nothing reads them before they are written again.
 
 Unit tests
 ----------
 
 The tests in ``dv/track`` compare every output beat with ``dv/track/track_model.py``,
 a Python model written from this section, except ``track_loop`` and
-``track_gains``, which check behaviour. Each test drives random gaps on the
-input and random backpressure on all three outputs, with long PPM stalls, and
-has a cycle watchdog.
+``track_gains``, which check behaviour. The model-compared tests other than
+``track_burst`` drive random gaps on the input and random backpressure on all
+three outputs, with long PPM stalls. ``track_burst`` and ``track_loop`` keep
+every output ready, because they measure the unit's own time and its closed
+loop. Every bench has a cycle watchdog. ``track_reduced`` and ``track_loop``
+run in both builds, the other tests in the default build only.
 
 .. list-table::
    :header-rows: 1
