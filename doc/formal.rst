@@ -246,8 +246,9 @@ flight (stale ones first) and the burst engine, all following the host
 section's rules. It also holds every record on its way (input registers, FIFO
 words oldest first, the record in the burst engine) with the two drop marks
 of flags bit 9: the one an overflow drop leaves for the next record into the
-FIFO, and the one a counted drop at the head or of a burst in flight leaves
-for the next record taken. A second, separate monitor watches only the AXI channels:
+FIFO, and the one a counted drop at the head or of a burst in flight, or a
+marked record discarded while the writer is off, leaves for the next record
+taken. A second, separate monitor watches only the AXI channels:
 the bursts accepted on AW and those whose last beat was accepted, neither
 answered yet, the beat count of the current burst and the accepted addresses
 in order. The properties are:
@@ -312,10 +313,11 @@ signals and response codes are free. It answers with ID 0 and only for a
 burst whose address and last beat it has accepted since the last reset,
 because the slave shares the block's reset. Records may arrive on both ports
 in any cycle outside reset. Software accesses any register in any cycle, with
-these limits: it moves ``RING_RD`` forward and never past ``RING_WR``, and it
-writes ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` only while the
-writer is enabled, when the write is refused, or with nothing in flight and
-nothing unread.
+these limits: it moves ``RING_RD`` forward and never past ``RING_WR``, it
+writes ``RING_SIZE`` only with values up to 20, and it writes
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` only while the writer is
+enabled (when the write is refused) or with nothing in flight and nothing
+unread.
 
 The induction closes with helper invariants. The reference's own shape
 (stale bursts first, live addresses at consecutive indices from
@@ -339,6 +341,10 @@ What is not proved
   is free again in the cycle after its AW handshake and last beat. An error
   response in the cycle of a re-arm leaves the writer stopped. ``err_o``,
   ``ovf_o`` and ``thresh_o`` follow their cause by one cycle.
+* Two refused writes are left out by the software limits: a ``RING_SIZE``
+  above 20, and a ``RING_SIZE`` of 0 while the writer is off with records in
+  flight or unread. The refusal of a size of 0 is proved only while the
+  writer is on or idle.
 * Software that writes ``RING_RD`` backwards or past ``RING_WR``, or changes
   ``RING_SIZE`` (or, for the whole writer, ``RING_BASE``) with records unread
   or in flight, is outside the proofs. So is a slave that answers a burst
