@@ -24,6 +24,10 @@ SYNTH_RUN = mkdir -p $(4) && gatesyn --top $(1) $(foreach l,$(wildcard $(ASAP7_S
   --sdc $(3) --same-polarity --threads $(JOBS) $(foreach m,$(6),--blackbox $(m)) -o $(4)/$(1).v -f $(2) \
   > $(4)/synth.log 2>&1; rc=$$?; grep -E 'FLOW-04[0-2]' $(4)/synth.log; exit $$rc
 
+# Timing line of one synthesis log under a label, or a failure when the log has none
+#   $(1) log, $(2) label
+SYNTH_TIMING = sed -n "s/^Note: \[FLOW-040\]/$(2):/p" $(1) | grep .
+
 # Equivalence of one module's synthesized netlist and an RTL reference at the slow corner. The
 # netlist is built from the second list with the inner stages that guide the checker, the
 # reference from the first; a proof is exit 0 alone. The work folder must be an absolute path
