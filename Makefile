@@ -83,10 +83,10 @@ UNITS := tbase fe notch sched xrate corr acq track ppm ecd host
 synth-all: check-tools
 	@for u in $(UNITS); do \
 	  $(MAKE) --no-print-directory synth TOP=bg_$$u LIST=rtl/$$u.f >/dev/null 2>&1 || { echo "bg_$$u: synthesis failed"; exit 1; }; \
-	  grep -h 'FLOW-040' build/synth/$(BUILD)/bg_$$u/synth.log | sed "s/^Note: \[FLOW-040\]/bg_$$u:/" || { echo "bg_$$u: no timing line"; exit 1; }; \
+	  $(call SYNTH_TIMING,build/synth/$(BUILD)/bg_$$u/synth.log,bg_$$u) || { echo "bg_$$u: no timing line"; exit 1; }; \
 	done
 	@$(MAKE) --no-print-directory synth >/dev/null 2>&1 || { echo "bg_top: synthesis failed"; exit 1; }
-	@grep -h 'FLOW-040' build/synth/$(BUILD)/bg_top/synth.log | sed 's/^Note: \[FLOW-040\]/bg_top:/' || { echo "bg_top: no timing line"; exit 1; }
+	@$(call SYNTH_TIMING,build/synth/$(BUILD)/bg_top/synth.log,bg_top) || { echo "bg_top: no timing line"; exit 1; }
 
 # Each unit's netlist proved equal to its RTL at the slow corner, one unit after the other:
 #   make equiv-synth [EQUIV_UNITS="fe tbase"] [EQUIV_BUDGET=600]
