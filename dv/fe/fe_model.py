@@ -14,9 +14,6 @@ CIC_TAPS = np.array([1, 4, 10, 20, 31, 40, 44, 40, 31, 20, 10, 4, 1], dtype=np.i
 FIR_HALF = [15, 37, 40, -30, -216, -485, -693, -601, 21, 1260, 2958, 4727, 6068, 6566]
 FIR_TAPS = np.array(FIR_HALF + FIR_HALF[-2::-1], dtype=np.int64)
 
-DELAY_Q4 = 880
-ACQ_DELAY_Q4 = 688
-
 
 def sat16(v):
     return np.clip(v, -32768, 32767)
