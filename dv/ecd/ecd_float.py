@@ -8,7 +8,6 @@ import argparse
 import numpy as np
 
 ENV_PEAK = 65.0
-TRACK = 30  # tracking point, samples after the pulse start
 POINTS = 16
 T_POINT = 4.0 * (np.arange(POINTS) - 8)
 
