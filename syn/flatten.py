@@ -6,10 +6,9 @@ from pathlib import Path
 
 
 def walk(path, out):
-    for word in Path(path).read_text().split():
-        if word.startswith("//") or word.startswith("#"):
-            continue
-        out.append(word)
+    # A comment runs to the end of its line
+    for line in Path(path).read_text().splitlines():
+        out += line.split("//")[0].split("#")[0].split()
 
 
 def flatten(path):
