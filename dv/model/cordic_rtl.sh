@@ -10,6 +10,7 @@ for cfg in "16 16 16" "32 16 16" "32 16 14" "32 24 24"; do
   dir="$out/w${in_w}_a${angle_w}_i${iter}"
   mkdir -p "$dir"
   "$out/vectors" gen $in_w $angle_w $iter "$dir"
+  # make lint checks the library RTL, so this bench build leaves lint and style warnings out
   verilator --binary -Wno-fatal -Wno-lint -Wno-style --timing -f rtl/lib.f dv/model/cordic_rtl_tb.sv \
     --top-module cordic_rtl_tb -GIN_W=$in_w -GANGLE_W=$angle_w -GITER=$iter -Mdir "$dir/obj" \
     >"$dir/build.log" 2>&1 || { echo "FAIL model_cordic_rtl: build failed for $cfg"; exit 1; }

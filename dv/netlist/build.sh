@@ -47,7 +47,9 @@ else
 fi
 
 # The generated code of a netlist is large, so the C++ is built at -O2 without link-time
-# optimisation; the RTL comparison build takes the same options.
+# optimisation; the RTL comparison build takes the same options. Lint and style warnings are
+# left out and no warning stops the build, because make lint checks the RTL and the netlist and
+# the kit's cell models are not ours to change.
 exec 9>"$out/.lock"
 flock 9
 # shellcheck disable=SC2086
