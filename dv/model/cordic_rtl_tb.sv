@@ -43,8 +43,8 @@ module cordic_rtl_tb;
       .rsp_tag_o()
   );
 
-  string in_name;
-  string out_name;
+  string  in_name;
+  string  out_name;
   integer fin;
   integer fout;
   integer got;
@@ -67,7 +67,9 @@ module cordic_rtl_tb;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
-    while (!$feof(fin)) begin
+    while (!$feof(
+        fin
+    )) begin
       got = $fscanf(fin, "%d %d %d %d\n", vrot, vx, vy, vangle);
       if (got != 4) break;
       @(negedge clk);
@@ -78,7 +80,7 @@ module cordic_rtl_tb;
       req_valid = 1'b1;
       do @(posedge clk); while (!req_ready);
       @(negedge clk);
-      req_valid = 1'b0;
+      req_valid   = 1'b0;
       wait_cycles = 0;
       do begin
         @(posedge clk);
