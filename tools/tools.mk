@@ -50,6 +50,9 @@ EQ_PROVE = rm -rf $(5)/out && $(EQ_SYNTH) && $(EQ_REF) && $(EQ_JOB) && cd $(5) &
   eqcheck --config job.yaml > check.log 2>&1; rc=$$?; grep -h 'FLOW-040' $(5)/synth.log; \
   sed -n 's/.*Verdict: \([A-Z-]*\).*/equivalence: \1/p' $(5)/check.log; exit $$rc
 
+# Versions of the tools that EQ_PROVE runs, one line each; the mutants' proof records depend on them
+EQ_VERSIONS = gatesyn --version && eqcheck --version
+
 # Gate-level simulation of a synthesized netlist in four states, with the cell models' specify
 # blocks left out, so every register starts unknown
 #   $(1) file list, $(2) top module, $(3) build folder, $(4) seed
