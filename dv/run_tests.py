@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import fcntl
+import hashlib
 import os
 import re
 import shlex
@@ -19,6 +21,9 @@ VERILATOR_BUILD = (
     "-Wno-fatal -Wno-lint -Wno-style {defines} -f {flist} --top-module {top} -Mdir {dir} -o sim"
 )
 VERILATOR_RUN = "{dir}/sim +verilator+rand+reset+2 +verilator+seed+{seed}"
+CXX = "g++ -O2 -std=c++17"
+CXX_INCLUDES = ["dv/model", "dv/synth", "dv/top"]
+OBJECT_CACHE = ROOT / "build" / "cache" / "cpp"
 
 
 class Test:
@@ -119,6 +124,63 @@ def sh(cmd, log, timeout, cpu, env=None):
             pause = min(pause * 2, 1.0)
 
 
+def quoted_includes(path, seen):
+    """The project files that a source reads through #include "...", found the way the compiler
+    looks for them: beside the including file first, then in each -I folder."""
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r'\s*#\s*include\s*"([^"]+)"', line)
+        if not match:
+            continue
+        for folder in [path.parent] + [ROOT / d for d in CXX_INCLUDES]:
+            found = (folder / match.group(1)).resolve()
+            if found.is_file():
+                if found not in seen:
+                    seen.add(found)
+                    quoted_includes(found, seen)
+                break
+    return seen
+
+
+def compile_object(src, log, timeout, cpu):
+    """Compiles one C++ source into the object cache that the model self-tests share, and returns
+    the object or None. The key covers the compiler, its options, the source and the project headers
+    it includes (system headers are taken as fixed). A lock per key makes a second test wait for the
+    object instead of compiling it again."""
+    source = (ROOT / src).resolve()
+    flags = f"{CXX} {' '.join('-I' + d for d in CXX_INCLUDES)}"
+    digest = hashlib.sha256(f"{compiler_version()}\n{flags}\n{source.relative_to(ROOT)}\n".encode())
+    for path in [source] + sorted(quoted_includes(source, set())):
+        digest.update(str(path.relative_to(ROOT) if path.is_relative_to(ROOT) else path).encode())
+        digest.update(path.read_bytes())
+    key = digest.hexdigest()[:20]
+    OBJECT_CACHE.mkdir(parents=True, exist_ok=True)
+    obj = OBJECT_CACHE / f"{source.stem}-{key}.o"
+    with open(OBJECT_CACHE / f"{obj.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if obj.exists():
+            with open(log, "a") as out:
+                out.write(f"# {src}: cached object {obj.relative_to(ROOT)}\n")
+            return obj
+        part = obj.with_suffix(".part")
+        if sh(f"{flags} -c -o {part} {src}", log, timeout, cpu):
+            part.unlink(missing_ok=True)
+            return None
+        os.replace(part, obj)
+    return obj
+
+
+_compiler_version = []
+
+
+def compiler_version():
+    if not _compiler_version:
+        out = subprocess.run(CXX.split()[:1] + ["--version"], capture_output=True, text=True)
+        if out.returncode != 0:
+            raise SystemExit("the C++ compiler does not run")
+        _compiler_version.append(out.stdout.splitlines()[0])
+    return _compiler_version[0]
+
+
 def coverage_env(test):
     """A test marked coverage=1 runs with BG_COVERAGE=1 when BG_COVERAGE_DIR names a folder for the
     data; every other test runs without it."""
@@ -150,8 +212,10 @@ def run_steps(test, build_name, args, cpu):
             if sh(test.opts["pre"], log, timeout, cpu) != 0:
                 return False, "pre step failed", time.time() - start
         if test.kind == "cpp":
-            srcs = " ".join(test.args)
-            if sh(f"g++ -O2 -std=c++17 -Idv/model -Idv/synth -Idv/top -o {build}/bin {srcs}", log, timeout, cpu):
+            objects = [compile_object(src, log, timeout, cpu) for src in test.args]
+            if None in objects:
+                return False, "build failed", time.time() - start
+            if sh(f"{CXX} -o {build}/bin {' '.join(str(o) for o in objects)}", log, timeout, cpu):
                 return False, "build failed", time.time() - start
             rc = sh(f"{build}/bin", log, timeout, cpu)
         elif test.kind == "script":
