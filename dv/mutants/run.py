@@ -7,11 +7,18 @@ line or a wall-clock time-out is no kill and counts as a failure of this check. 
 passes only where the table's proof column names an equivalence proof and that proof ends in a pass
 (team: the mutated module's netlist against the module as written, by the equivalence checker of
 tools/tools.mk; eqy: the committed RTL job in proved/), or where waived.txt gives a reason.
+
+A passed proof is written to proved/records.tsv with a digest of everything it read: the sources,
+the mutated text, the job and the tools' versions. A later survivor whose digest matches its row
+takes the record in place of the proof, because the same inputs give the same verdict; any other
+survivor runs its proof.
 """
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -23,6 +30,11 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = ROOT / "dv" / "mutants"
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import known_failures  # noqa: E402
+
+RECORDS = HERE / "proved" / "records.tsv"
+RECORDS_HEAD = ("# Written by dv/mutants/run.py: one row per surviving mutant whose equivalence proof passed,\n"
+                "# with the digest of the proof's inputs. Commit it with the change that made the proof run.\n"
+                "id\tproof\tdigest\n")
 
 
 def rows():
@@ -62,6 +74,10 @@ def run(row, args):
     text[index] = text[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
     cmd = [sys.executable, "dv/run_tests.py", "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1"]
+    # MUTANTS_NICE lowers the priority of the test runs alone, so that they fill idle cores
+    nice = int(os.environ.get("MUTANTS_NICE", "0"))
+    if nice:
+        cmd = ["nice", "-n", str(nice)] + cmd
     try:
         proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=args.timeout,
                               env=os.environ)
@@ -81,13 +97,93 @@ def run(row, args):
 
 
 def prove(row, args):
-    """Run the equivalence proof that the table names for a surviving mutant: None where it names none."""
+    """Run the equivalence proof that the table names for a surviving mutant, or take its record: None
+    where it names none."""
     how = row.get("proof", "")
-    if how == "team":
-        return prove_netlist(row, args)
+    if how not in ("team", "eqy"):
+        return None
+    try:
+        digest = proof_digest(row, how, args.budget)
+    except (RuntimeError, OSError, subprocess.CalledProcessError) as error:
+        return False, f"inputs of the proof not read: {error}"
+    if read_records().get(row["id"]) == (how, digest):
+        return True, f"record {digest[:12]} of the proof matches the mutated text"
+    ok, note = prove_netlist(row, args) if how == "team" else prove_rtl(row, args)
+    if ok:
+        write_record(row["id"], how, digest)
+        note += f", record {digest[:12]} written"
+    return ok, note
+
+
+def read_records():
+    if not RECORDS.exists():
+        return {}
+    out = {}
+    for line in RECORDS.read_text().splitlines():
+        if line.strip() and not line.startswith(("#", "id\t")):
+            ident, how, digest = line.split("\t")
+            out[ident] = (how, digest)
+    return out
+
+
+def write_record(ident, how, digest):
+    records = read_records()
+    records[ident] = (how, digest)
+    rows = "".join(f"{i}\t{h}\t{d}\n" for i, (h, d) in sorted(records.items()))
+    RECORDS.write_text(RECORDS_HEAD + rows)
+
+
+def tool_versions(how):
+    """Version lines of the proof's tools; a tool that does not answer fails the check."""
     if how == "eqy":
-        return prove_rtl(row, args)
-    return None
+        commands = [["eqy", "--version"], ["yosys", "-V"]]
+    else:
+        # the equivalence flow's own tools are named in the tool include alone
+        mk = ROOT / "build" / "mutants" / "versions.mk"
+        mk.parent.mkdir(parents=True, exist_ok=True)
+        mk.write_text(f"include {ROOT}/tools/tools.mk\n\nversions:\n\t@$(EQ_VERSIONS)\n")
+        commands = [["make", "-s", "--no-print-directory", "-f", str(mk), "versions"]]
+    lines = []
+    for command in commands:
+        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if proc.returncode != 0 or not proc.stdout.strip():
+            raise RuntimeError(f"no version from {' '.join(command)}")
+        lines.append(proc.stdout.strip())
+    return "\n".join(lines)
+
+
+def proof_digest(row, how, budget):
+    """Digest of every input of a survivor's proof: each source as written and as mutated, the job
+    or the tool include and constraints, the budget and the tools' versions."""
+    work = ROOT / "build" / "mutants" / row["id"]
+    digest = hashlib.sha256(f"{how}\n{tool_versions(how)}\n{os.environ.get('FLOW_HOME', '')}\n".encode())
+
+    def add(name, gold, gate):
+        digest.update(f"{name}\n".encode())
+        digest.update(gold.read_bytes())
+        digest.update(b"\0")
+        digest.update(gate.read_bytes())
+
+    if how == "team":
+        unit_list = f"rtl/{row['unit']}.f"
+        files = subprocess.run([sys.executable, "syn/flatten.py", "--synthesis", unit_list], cwd=ROOT,
+                               capture_output=True, text=True, check=True).stdout.split()
+        macros = subprocess.run([sys.executable, "syn/flatten.py", "--macros", unit_list], cwd=ROOT,
+                                capture_output=True, text=True, check=True).stdout.split()
+        digest.update(f"{Path(row['file']).stem}\n{' '.join(macros)}\n{budget}\n".encode())
+        for name in files:
+            add(name, ROOT / name, work / name)
+        for name in ("tools/tools.mk", "syn/bg_unit.sdc"):
+            add(name, ROOT / name, ROOT / name)
+    else:
+        job = HERE / "proved" / f"{row['id']}.eqy"
+        text = job.read_text()
+        add(str(job.relative_to(ROOT)), job, job)
+        names = ["rtl/bg_pkg.sv", row["file"]] + re.findall(r"\{root\}/(\S+)", text)
+        for name in dict.fromkeys(names):
+            add(name, ROOT / name, work / name)
+    return digest.hexdigest()
+
 
 
 def prove_netlist(row, args):
