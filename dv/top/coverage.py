@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import hashlib
 import os
 import re
 import shlex
@@ -207,8 +208,34 @@ def shell(command, out, env, timeout):
         return None
 
 
+def unit_sources(flist):
+    """Sources that a file list names, through nested -f lists"""
+    words = (ROOT / flist).read_text().split()
+    files = []
+    for index, word in enumerate(words):
+        if word == "-f":
+            files += [words[index + 1]] + unit_sources(words[index + 1])
+        elif word.endswith((".sv", ".v", ".svh", ".vh")) and (index == 0 or words[index - 1] != "-f"):
+            files.append(word)
+    return files
+
+
+def unit_digest(flist, build, run):
+    """Digest of a unit testbench's coverage data: the tool's version, the commands and every source.
+    None where a source includes another file, which the digest would not see."""
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout
+    digest = hashlib.sha256(f"{version}\n{build}\n{run}\n".encode())
+    for name in [flist] + unit_sources(flist):
+        text = (ROOT / name).read_bytes()
+        if b"`include" in text:
+            return None
+        digest.update(f"{name}\n".encode() + text + b"\0")
+    return digest.hexdigest()
+
+
 def run_unit(suite, name, logs):
-    """Builds one unit testbench with coverage, the way the test runner builds it, and runs it."""
+    """Builds one unit testbench with coverage, the way the test runner builds it, and runs it. Data
+    that a passing run of the same digest left is taken as it is."""
     sys.path.insert(0, str(ROOT / "dv"))
     import run_tests as runner
 
@@ -218,12 +245,17 @@ def run_unit(suite, name, logs):
     folder = OUT / "unit" / name
     folder.mkdir(parents=True, exist_ok=True)
     data = OUT / "unit" / f"{name}.dat"
-    data.unlink(missing_ok=True)
+    stamp = OUT / "unit" / f"{name}.digest"
     log = logs / f"{name}.log"
     seed = test.opts.get("seed", "1")
     build = runner.VERILATOR_BUILD.format(defines="", flist=test.args[0], top=test.kind, dir=folder / "obj")
     run = runner.VERILATOR_RUN.format(dir=folder / "obj", seed=seed)
     start = time.time()
+    digest = unit_digest(test.args[0], f"{build} --coverage-line --coverage-user", run)
+    if digest and data.exists() and stamp.exists() and stamp.read_text() == digest:
+        return name, True, "data of an earlier run of the same sources", data, time.time() - start
+    data.unlink(missing_ok=True)
+    stamp.unlink(missing_ok=True)
     with open(log, "w") as out:
         rc = shell(f"{build} --coverage-line --coverage-user", out, os.environ, None)
         if rc == 0:
@@ -231,6 +263,8 @@ def run_unit(suite, name, logs):
     text = log.read_text(errors="replace")
     passed = rc == 0 and re.search(rf"^PASS {re.escape(name)}\b", text, re.M)
     why = "" if passed else ("time-out" if rc is None else f"exit {rc}, no PASS line")
+    if passed and digest and data.exists():
+        stamp.write_text(digest)
     return name, bool(passed), why, data, time.time() - start
 
 
@@ -412,6 +446,8 @@ def main():
     parser.add_argument("--data", default=str(ROOT / "build" / "coverage" / "data"),
                         help="folder the test runs wrote their coverage files to (BG_COVERAGE_DIR)")
     parser.add_argument("--out", default=str(OUT), help="folder for the merged data and the report")
+    parser.add_argument("--units-only", action="store_true",
+                        help="run the unit testbenches alone, ahead of the test runs, for a later merge")
     args = parser.parse_args()
     OUT = Path(args.out).resolve()
     builds = list(dict.fromkeys(args.build or BUILDS))
@@ -420,6 +456,12 @@ def main():
         for tool in ("verilator", "verilator_coverage"):
             if not shutil.which(tool):
                 raise Failure(f"{tool} not found")
+        if args.units_only:
+            OUT.mkdir(parents=True, exist_ok=True)
+            _, problems = run_units(args.jobs)
+            for problem in problems:
+                print(f"FAIL coverage units: {problem}")
+            return 1 if problems else 0
         exclusions = load_exclusions()
         OUT.mkdir(parents=True, exist_ok=True)
         data, points, problems = collect(Path(args.data).resolve(), builds)
