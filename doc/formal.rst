@@ -42,8 +42,8 @@ The files are in ``dv/formal``, and the runs go to ``build/formal/proofs``.
      - proved, unbounded (about 20 s)
    * - ``ring_ptr``
      - ``bg_host_ring_ptr``, 32-bit indices, 4 bursts, ring sizes 1 to 20
-     - smtbmc (yices), k-induction of length 10
-     - proved, unbounded (about 1 min)
+     - smtbmc (bitwuzla), k-induction of length 10
+     - proved, unbounded (about 20 s; about 40 s with yices)
    * - ``sched_queue4``
      - ``bg_sched_slots`` with 4 slots and ``bg_sched_queue`` of 4 entries,
        token reserve 1, 32-bit indices

@@ -5,7 +5,7 @@ mode prove
 depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS --top fv_ring_ptr_top -G IDX_W=32 -G SIZE_MAX=20 bg_host_ring_ptr.sv fv_ring_ptr_check.sv fv_ring_ptr_top.sv
