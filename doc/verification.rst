@@ -553,7 +553,13 @@ CI cost
 The test runner prints each run's wall time and CPU time (the process and
 every child it waited for) and, at the end, the run's wall time and its
 core-minutes, the sum of the runs' CPU times. ``.ci/run`` copies that line
-into its output. The figures below are CPU times of single runs.
+into its output. It also runs each of its steps in a subshell that writes the
+step's CPU time (bash's ``times``, user and system of the subshell and of
+every child it waited for), and it closes with one line of core-minutes per
+step, then its wall time and its core-minutes over every step, taken from the
+``times`` of its own shell, just before the closing count. A step whose time
+cannot be read fails the run. A process that leaves its parent and is never
+waited for is not counted. The figures below are CPU times of single runs.
 
 .. list-table::
    :header-rows: 1
@@ -634,6 +640,120 @@ on a 2-core machine, is not met. ``target_cycle_id`` needs its 48 groups,
 because fewer groups lower the score, and more of its trials side by side
 would need a longer GRI. Meeting the aim needs several times fewer simulated
 cycles in the targets and the long top-level runs, or a faster model.
+
+Steps other than the top-level runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every step of ``.ci/run`` other than the top-level runs was measured on this
+tree, once before the changes below and once after, from a clean build
+folder. The machine was shared with other test and layout work the whole
+time, and more so during the second run, so a figure that did not change can
+read up to a fifth higher there. The unit, model and formal suites ran through
+the runner as ``make test`` calls it, limited to those suites
+(``dv/run_tests.py --sim team --build default --build reduced --jobs 2`` with
+``--suite`` for each), and the figure is the runner's closing line. The other
+steps ran under ``/usr/bin/time`` (user plus system).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - step
+     - measured by
+     - before
+     - after
+   * - package install (``apt-get update``, then the install, with
+       ``python3-scipy`` new)
+     - ``/usr/bin/time``
+     - 11 s
+     - (unchanged)
+   * - ``make lint``, default and reduced
+     - ``/usr/bin/time``
+     - 3.2 s, 2.7 s
+     - (unchanged)
+   * - ``make elab``, default and reduced
+     - ``/usr/bin/time``
+     - 0.4 s, 0.5 s
+     - (unchanged)
+   * - unit, model and formal suites, both builds (222 runs)
+     - the runner
+     - 21.2 (12.7 minutes wall)
+     - 12.2 (9.3 minutes wall)
+   * - of these, the model self-tests (43 runs)
+     - the runner's lines
+     - 12.7
+     - 2.0
+   * - of these, the formal suite (8 proofs, 8 simulations)
+     - the runner's lines
+     - 2.1
+     - 2.6
+   * - of these, the notch suite (three SciPy scripts)
+     - the runner's lines
+     - 1.9
+     - 2.2
+   * - ``make mutants`` with one job (42 rows)
+     - ``/usr/bin/time``
+     - 6.0
+     - 2.0
+   * - coverage, the two RAM testbenches
+     - ``getrusage`` of the script's children
+     - 47 s
+     - 49 s, now beside the tests
+   * - coverage, the merge
+     - (not measured)
+     -
+     -
+
+The times are core-minutes unless given in seconds. Together these steps went
+from about 28 to about 15 core-minutes, which is small beside the 432
+core-minutes of the top-level runs.
+
+Each model self-test used to compile the dozen model sources itself, in both
+builds, for about 15 s of CPU a run against about 1 s for the test. The
+runner now compiles each C++ source once into ``build/cache/cpp``, under a key
+of the compiler's version, its options, the source and every project header
+that the source includes, and links each test from those objects. Both
+builds still run every self-test.
+
+Of the 6.0 core-minutes of the mutants, about 4 went to the six
+equivalence proofs of the survivors (M08, M14, M32, M36 and M42 on the
+netlist, M24 on the RTL), which gave the same verdict on every run. A proof
+that passes is now written to ``dv/mutants/proved/records.tsv`` with a
+digest of everything it reads: each source of the unit as written and as
+mutated, the tool include and the constraints (or the eqy job), the budget
+and the tools' versions. A survivor whose digest matches its row takes the
+record, and any other survivor runs its proof, which writes a new row to be
+committed. Every mutant is still applied to a copy of the tree and run
+against its test on every run, so a survivor is still found by its test.
+
+The coverage step used to build and run its two RAM testbenches after the
+tests, which put about 35 s on the tail. They now run at the start
+(``dv/top/coverage.py --units-only``) and leave their data under a digest of
+the Verilator version, the commands and the sources, and ``make coverage``
+takes that data when the digest still matches, so at the end it only merges.
+The merge reads the data of the top-level runs and was not measured, because
+that needs the coverage harnesses and runs.
+
+CI's wall time on 8 cores is set by the longest chain, a harness build
+followed by the longest run, and by the top-level CPU. The runner starts the
+chains with the longest sum of time-outs first, so the harness builds start at
+once. The unit suites, whose runs take seconds, rank below the top-level runs
+and fill the slots that free up towards the end. The mutants' test runs (on a
+quarter of the cores, one job on a 2-core machine) and the RAM testbenches
+(one at a time) run beside the tests at ``nice`` 10, so they take the cores
+that the tests leave idle, such as during the serial link of a harness build,
+and do not slow the chain. A proof that has to run keeps the normal priority,
+because its budget is wall-clock time. On a 2-core machine the same order
+holds, and a harness build takes both job slots while it runs.
+
+After the second measurement, ``ring_ptr`` moved from yices to bitwuzla. The
+same k-induction of length 10 passed in 15 s of CPU, where yices took 33 to 42
+s in the two runs above. Other solvers did not help ``ring`` (about 70 s on
+bitwuzla): with yices it had not finished after 154 s, and with boolector not
+after 391 s, so it stays on bitwuzla. Not changed: the three notch scripts
+compute in SciPy, and ``model_cordic_rtl`` builds its four Verilator benches
+one after the other (about 40 s). The simulator's unit benches take 0 to 5 s
+each.
 
 Known limits of the testbench
 -----------------------------
