@@ -748,12 +748,14 @@ holds, and a harness build takes both job slots while it runs.
 
 After the second measurement, ``ring_ptr`` moved from yices to bitwuzla. The
 same k-induction of length 10 passed in 15 s of CPU, where yices took 33 to 42
-s in the two runs above. Other solvers did not help ``ring`` (about 70 s on
-bitwuzla): with yices it had not finished after 154 s, and with boolector not
-after 391 s, so it stays on bitwuzla. Not changed: the three notch scripts
-compute in SciPy, and ``model_cordic_rtl`` builds its four Verilator benches
-one after the other (about 40 s). The simulator's unit benches take 0 to 5 s
-each.
+s in the two runs above. A third run of the three suites with this change gave
+12.4 core-minutes (formal 2.1, ``ring_ptr`` 16 s), at a load average of about
+19 on the 8 cores. Other solvers did not help ``ring`` (about 70 s on
+bitwuzla): with yices it had not finished after 154 s, with boolector not
+after 391 s, and with abc pdr not after 300 s, so it stays on bitwuzla. Not
+changed: the three notch scripts compute in SciPy, and ``model_cordic_rtl``
+builds its four Verilator benches one after the other (about 40 s). The
+simulator's unit benches take 0 to 5 s each.
 
 Known limits of the testbench
 -----------------------------
