@@ -213,6 +213,11 @@ BgCycleOut BgModel::cycle(const BgCycleIn& in) {
   return out;
 }
 
+bool BgModel::strobe_due() const {
+  const Impl& m = *impl_;
+  return m.tb.cycle_count() > 0 && (m.ctrl & 1) && m.div_count == 0;
+}
+
 const BgTbase& BgModel::tbase() const { return impl_->tb; }
 uint64_t BgModel::cycle_count() const { return impl_->tb.cycle_count(); }
 
@@ -1371,6 +1376,7 @@ bool BgModel::reg_check(uint16_t addr, uint32_t dut_data, int dut_resp, std::str
 bool BgModel::reg_known(uint16_t addr) const { return impl_->known(addr); }
 
 std::deque<BgRecord>& BgModel::records() { return impl_->records; }
+std::deque<BgRecord>& BgModel::pulse_records() { return impl_->pulse_records; }
 
 void BgModel::note_drop() { impl_->drops_noted++; }
 

@@ -253,6 +253,9 @@ class BgModel {
   BgCycleOut cycle(const BgCycleIn& in);
   const BgTbase& tbase() const;
   uint64_t cycle_count() const;  // index of the next cycle
+  // adc_sample_o of the next cycle() call, as the registers stand now (a harness without the block
+  // drives the converter from it)
+  bool strobe_due() const;
 
   // Sample level: one call per sample, in order, with the time of its strobe cycle (visible time,
   // hidden bits zero). `inserted` marks a zero sample put in by the framing logic. cycle() calls this
@@ -279,6 +282,7 @@ class BgModel {
 
   // Records
   std::deque<BgRecord>& records();
+  std::deque<BgRecord>& pulse_records();  // expected data-pulse records, in the order made
   bool match_record(const BgRecord& dut, std::string* why);
   void note_drop();  // the DUT dropped a record (any counted drop), so the next written one has flag 9
 

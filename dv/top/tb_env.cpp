@@ -20,11 +20,20 @@ struct Env::Top {
 Env::Env(int argc, char** argv, const EnvOptions& opt)
     : opt_(opt), top_(new Top), axil_(&chk_), adc_(&chk_), pps_(&chk_), irq_(&chk_) {
   cfg_ = opt.build == 1 ? BgConfig::reduced() : opt.build == 2 ? BgConfig::pnr() : BgConfig::full();
-  top_->ctx.reset(new VerilatedContext);
-  top_->ctx->commandArgs(argc, argv);
-  // assertion failures are collected and reported as a test failure, not an abort
-  top_->ctx->fatalOnError(false);
-  top_->dut.reset(new Vbg_tb(top_->ctx.get()));
+  if (!opt.rtl && !opt.use_model) throw std::runtime_error("a run without the block needs the model");
+  if (opt.rtl) {
+    top_->ctx.reset(new VerilatedContext);
+    top_->ctx->commandArgs(argc, argv);
+    // assertion failures are collected and reported as a test failure, not an abort
+    top_->ctx->fatalOnError(false);
+    top_->dut.reset(new Vbg_tb(top_->ctx.get()));
+  } else {
+    printf("model only: the block is not simulated; pins, ring memory and irq_o are not checked\n");
+    slave_.perform = [this](const AxilAccess& a, uint32_t* rdata) { return model_access(a, rdata); };
+  }
+  slave_.refuse = [this](uint64_t c, const std::string& what) {
+    chk_.fail(c, opt_.rtl ? "slave timing" : "model only", what);
+  };
   mem_.reset(new AxiMemSlave(&chk_, opt.mem));
   if (opt.use_model) model_.reset(new BgModel(cfg_));
   sb_.reset(new Scoreboard(&chk_, model_.get()));
@@ -37,13 +46,16 @@ Env::Env(int argc, char** argv, const EnvOptions& opt)
   mem_->on_response = [this](const AxiBurst& b) { on_burst(b); };
 
   // rst_n starts high so that the first reset is a real falling edge
-  Vbg_tb* d = top_->dut.get();
-  d->clk = 0;
-  d->rst_n = 1;
-  d->eval();
+  if (opt.rtl) {
+    Vbg_tb* d = top_->dut.get();
+    d->clk = 0;
+    d->rst_n = 1;
+    d->eval();
+  }
 }
 
 Env::~Env() {
+  if (!opt_.rtl) return;
   top_->dut->final();
 #if VM_COVERAGE
   const char* path = getenv("BG_COVERAGE_FILE");
@@ -60,10 +72,14 @@ void Env::assert_reset() {
   port_reset_ = true;
   sync_left_ = 0;
   model_live_ = false;
-  Vbg_tb* d = top_->dut.get();
-  d->rst_n = 0;
-  d->eval();
+  if (opt_.rtl) {
+    Vbg_tb* d = top_->dut.get();
+    d->rst_n = 0;
+    d->eval();
+  }
   axil_.reset();
+  slave_.reset();
+  slot_block_busy_until_ = 0;
   mem_->reset();
   adc_.reset();
   sb_->reset();
@@ -77,6 +93,7 @@ void Env::assert_reset() {
 void Env::release_reset() {
   rst_n_ = true;
   sync_left_ = 2;
+  if (!opt_.rtl) return;
   top_->dut->rst_n = 1;
   top_->dut->eval();
 }
@@ -133,6 +150,19 @@ void Env::sample_phase() {
     if (d->adc_sample_o) chk_.fail(cycle_, "reset", "adc_sample_o high during reset");
   }
   bool in_first = first_reset_cycle_;
+  if (!in_first && opt_.check_slave) {
+    AxilOut want = slave_.outputs(cycle_, port_reset_);
+    bool same = want.awready == lo.awready && want.wready == lo.wready && want.arready == lo.arready &&
+                want.bvalid == lo.bvalid && want.rvalid == lo.rvalid;
+    if (!same && slave_mismatch_++ < 10) {
+      char m[200];
+      snprintf(m, sizeof m, "block aw/w/ar ready %d%d%d bvalid %d rvalid %d, host section timing %d%d%d %d %d",
+               lo.awready, lo.wready, lo.arready, lo.bvalid, lo.rvalid, want.awready, want.wready,
+               want.arready, want.bvalid, want.rvalid);
+      chk_.fail(cycle_, "slave timing", m);
+    }
+    slave_.edge(cycle_, axil_in_, want, port_reset_);
+  }
   if (!in_first) {
     axil_.sample(cycle_, axil_in_, lo, port_reset_);
     mem_->sample(cycle_, mo, axi_in_, port_reset_);
@@ -207,7 +237,106 @@ void Env::drive_phase() {
   d->adc_b_i = uint16_t(adc_b_);
 }
 
+// A cycle without the block. The strobe of this cycle is the model's; it is taken after the
+// register accesses of the cycle, because a write performed at this cycle's edge can change it.
+void Env::model_phase() {
+  if (!ever_reset_) return;
+  bool in_first = first_reset_cycle_;
+  first_reset_cycle_ = first_edge_errors_ = false;
+  if (!in_first) {
+    slave_out_ = slave_.outputs(cycle_, port_reset_);
+    axil_.sample(cycle_, axil_in_, slave_out_, port_reset_);
+    slave_.edge(cycle_, axil_in_, slave_out_, port_reset_);
+  }
+  bool strobe = model_live_ && model_->strobe_due();
+  adc_.drive(cycle_, !port_reset_ && strobe, &adc_valid_, &adc_a_, &adc_b_);
+  if (model_live_) {
+    BgCycleIn in;
+    in.adc_valid = adc_valid_;
+    in.adc_a = adc_a_;
+    in.adc_b = adc_b_;
+    BgCycleOut o = model_->cycle(in);
+    if (o.adc_sample != strobe) chk_.fail(cycle_, "model only", "strobe differs from the one announced");
+    if (o.adc_sample) {
+      ts_[ts_count_ % kTsDepth] = o.now;
+      ts_count_++;
+    }
+    model_records();
+  }
+  if (on_cycle) on_cycle(cycle_);
+}
+
+// Records as the model makes them, taken off its expected list in the order the ring would get
+// them (a group's data-pulse records first)
+void Env::model_records() {
+  std::string why;
+  auto take = [&](std::deque<BgRecord>& q) {
+    while (!q.empty()) {
+      BgRecord r = q.front();
+      if (!model_->match_record(r, &why)) {
+        chk_.fail(cycle_, "model only", why);
+        q.pop_front();
+      }
+      sb_->model_record(r, cycle_);
+    }
+  };
+  take(model_->pulse_records());
+  take(model_->records());
+}
+
+void Env::model_only_refuse(const std::string& what) { chk_.fail(cycle_, "model only", what); }
+
+uint8_t Env::model_access(const AxilAccess& a, uint32_t* rdata) {
+  if (!model_live_) {
+    model_only_refuse("register access before the model runs");
+    return 0;
+  }
+  // The slot blocks answer later while the commit engine or the window loader holds their RAMs,
+  // by an amount the host section does not fix.
+  if (AxilSlave::slot_block(a.addr)) {
+    bool running = false;
+    for (unsigned s = 0; s < cfg_.num_slots; s++) running = running || model_->slot_enabled(s);
+    if (running || cycle_ < slot_block_busy_until_)
+      model_only_refuse("slot block access while slots run or a commit is answered");
+  }
+  if (a.write) {
+    size_t before = model_->errors().size();
+    int resp = model_->reg_write(a.addr, a.data, -1, a.strb);
+    if (model_->errors().size() > before) chk_.fail(cycle_, "register", model_->errors().back());
+    if (resp < 0) {
+      model_only_refuse("write " + std::to_string(a.addr) + " whose response the specification leaves open");
+      resp = 0;
+    }
+    if (resp == 0 && a.addr == 0x1800)
+      slot_block_busy_until_ = cycle_ + 40ull * (__builtin_popcount(a.data) + 1);
+    if (resp == 0 && a.addr == 0x520) slot_block_busy_until_ = cycle_ + 200;
+    return uint8_t(resp);
+  }
+  if (!model_->reg_known(a.addr)) model_only_refuse("read of a register the model does not compute");
+  return uint8_t(model_->reg_read(a.addr, rdata));
+}
+
 void Env::step() {
+  if (!opt_.rtl) {
+    model_phase();
+    cycle_++;
+    if (rst_n_ && sync_left_ > 0 && --sync_left_ == 0) {
+      port_reset_ = false;
+      model_live_ = true;
+    }
+    if (rst_n_) {
+      axil_.drive(cycle_, axil_in_);
+    } else {
+      axil_in_ = AxilIn();
+    }
+    if (cycle_ > opt_.watchdog) {
+      chk_.fail(cycle_, "watchdog", "cycle limit reached");
+      fprintf(stderr, "watchdog: %llu cycles\n", (unsigned long long)opt_.watchdog);
+      opt_.watchdog = ~0ull;
+      throw std::runtime_error("watchdog");
+    }
+    return;
+  }
   Vbg_tb* d = top_->dut.get();
   sample_phase();
   d->clk = 1;
@@ -279,7 +408,8 @@ uint32_t Env::read(uint16_t addr, uint8_t* resp, int expect_resp) {
 
 // The model performs an access just before the cycle in which the response is first valid
 void Env::on_response_valid(AxilTxn& t, uint8_t resp, uint32_t rdata) {
-  if (!model_ || !model_live_) return;
+  // without the block the slave has performed the access against the model already
+  if (!opt_.rtl || !model_ || !model_live_) return;
   if (t.write) {
     size_t before = model_->errors().size();
     model_->reg_write(t.addr, t.data, resp, t.strb);
@@ -305,6 +435,10 @@ void Env::on_done(AxilTxn& t) {
 void Env::on_burst(const AxiBurst& b) { sb_->burst(b); }
 
 void Env::check_irq(const char* where) {
+  if (!opt_.rtl) {
+    model_only_refuse(std::string("irq_o check at ") + where);
+    return;
+  }
   if (!model_ || !model_live_) return;
   bool want = model_->irq();
   if (irq_.level() != want) {
@@ -321,8 +455,18 @@ int Env::finish(const std::string& name) {
     if (chk_.ok())
       for (auto& e : model_->errors()) chk_.fail(cycle_, "model", e);
     for (auto& w : model_->warnings()) fprintf(stderr, "model warning: %s\n", w.c_str());
+    // an outcome the model assumed is one the block may not have taken
+    if (!opt_.rtl && !model_->warnings().empty())
+      model_only_refuse("the model assumed an open outcome: " + model_->warnings().front());
   }
-  if (top_->ctx->gotError() && chk_.ok()) chk_.fail(cycle_, "assert", "assertion failed");
+  if (!opt_.rtl) {
+    const AxiMemConfig& m = mem_->config();
+    if (m.aw_stall > 0 || m.w_stall > 0 || m.b_stall > 0 || m.b_min_delay || m.b_max_delay ||
+        !m.aw_windows.empty() || !m.w_windows.empty() || !m.b_windows.empty() || m.resp_of)
+      model_only_refuse("ring memory stalls or responses, which need the block");
+    printf("model only: %llu cycles of the model alone\n", (unsigned long long)cycle_);
+  }
+  if (opt_.rtl && top_->ctx->gotError() && chk_.ok()) chk_.fail(cycle_, "assert", "assertion failed");
   for (auto& c : cover_points()) printf("COVER %s %llu\n", c.first.c_str(), (unsigned long long)c.second);
   printf("cycles: %llu\n", (unsigned long long)cycle_);
   if (chk_.ok()) {

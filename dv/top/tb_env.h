@@ -12,6 +12,7 @@
 #include "tb_adc.h"
 #include "tb_axi_mem.h"
 #include "tb_axil.h"
+#include "tb_axil_slave.h"
 #include "tb_ports.h"
 #include "tb_scoreboard.h"
 
@@ -23,6 +24,11 @@ struct EnvOptions {
   uint64_t watchdog = 50000000;  // cycles; the test fails when it runs past them
   bool use_model = true;
   bool compare_pins = true;  // adc_sample_o, pps_o, pps_fine_o against the model every cycle
+  // false: the model alone, without the verilated top. The register slave is emulated with the
+  // host section's timing, and records come from the model's own stream.
+  bool rtl = true;
+  // beside the block: the emulated slave's response times are compared with the block's
+  bool check_slave = false;
   AxiMemConfig mem;
 };
 
@@ -62,6 +68,7 @@ class Env {
   Scoreboard& sb() { return *sb_; }
   BgModel* model() { return model_.get(); }
   const BgConfig& config() const { return cfg_; }
+  bool rtl() const { return opt_.rtl; }
 
   // Time of day of strobe n, as the model's time base gives it (strobes since reset)
   bool strobe_time(uint64_t n, BgTime* t) const;
@@ -85,12 +92,20 @@ class Env {
   void on_response_valid(AxilTxn& t, uint8_t resp, uint32_t rdata);
   void on_done(AxilTxn& t);
   void on_burst(const AxiBurst& b);
+  void model_phase();
+  void model_records();
+  uint8_t model_access(const AxilAccess& a, uint32_t* rdata);
+  void model_only_refuse(const std::string& what);
 
   EnvOptions opt_;
   BgConfig cfg_;
   std::unique_ptr<Top> top_;
   Checker chk_;
   AxilMaster axil_;
+  AxilSlave slave_;
+  AxilOut slave_out_;
+  uint64_t slave_mismatch_ = 0;
+  uint64_t slot_block_busy_until_ = 0;
   std::unique_ptr<AxiMemSlave> mem_;
   AdcDriver adc_;
   PpsMonitor pps_;

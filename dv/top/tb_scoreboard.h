@@ -98,6 +98,16 @@ class Scoreboard {
     if (on_record) on_record(r, b.b_cycle);
   }
 
+  // A record of the model's own stream, in a run without the block: kept and checked for the
+  // invariants as a written one, with no ring address and no comparison
+  void model_record(const BgRecord& r, uint64_t cycle) {
+    okay_++;
+    written.push_back(r);
+    written_cycle.push_back(cycle);
+    invariants(r, cycle);
+    if (on_record) on_record(r, cycle);
+  }
+
   void consume(const BgRecord& r, uint64_t cycle, bool written_ok) {
     if (!model_ || !compare_model) return;
     // records of this slot that the model has ahead of this one were dropped by the block

@@ -725,6 +725,12 @@ int main(int argc, char** argv) {
   opt.mem.seed = a.seed;
   // +nomodel+1 runs without the reference model (speed measurements only; records are not compared)
   opt.use_model = a.opt("nomodel", 0) == 0;
+  // +model_only runs the model without the block (register slave emulated, records from the
+  // model); +check_slave compares that slave's timing with the block's in a lockstep run
+  for (int i = 2; i < argc; i++) {
+    if (strcmp(argv[i], "+model_only") == 0) opt.rtl = false;
+    if (strcmp(argv[i], "+check_slave") == 0) opt.check_slave = true;
+  }
   Env env(argc, argv, opt);
   env.sb().verbose = a.opt("verbose", 0) != 0;
   env.trace_axil = a.opt("verbose", 0) > 1;
