@@ -1,6 +1,7 @@
 # burgundy-eloran build: lint, test, elab on the default and the reduced build
 #   make lint|test|elab [BUILD=default|reduced] [SIM=team|verilator] [HARNESS=verilator|team]
 #   make test BUILDS="default reduced" runs both builds under one schedule
+#   make targets runs every trial of the accuracy targets on the block (outside CI)
 
 include tools/tools.mk
 
@@ -44,9 +45,22 @@ COVERAGE_DATA := $(CURDIR)/build/coverage/data
 HARNESS_ENV = $(if $(filter team,$(HARNESS)),BG_VERILATE='$(SIM_VERILATE)' BG_TB_TAG=sim,BG_VERILATE=verilator BG_TB_TAG=vl \
   $(if $(filter 1,$(COVERAGE)),BG_COVERAGE_DIR=$(COVERAGE_DATA)))
 
+# ONLY=REGEX runs the tests whose names match it
+ONLY ?=
+ONLY_ARG = $(if $(ONLY),--only '$(ONLY)')
+
 test: check-tools
 	SIM_RUN_TEMPLATE='$(call SIM_RUN,{flist},{top},{dir},{seed})' $(HARNESS_ENV) \
-	  $(PYTHON) dv/run_tests.py --sim $(SIM) $(foreach b,$(BUILDS),--build $(b)) --jobs $(JOBS)
+	  $(PYTHON) dv/run_tests.py --sim $(SIM) $(foreach b,$(BUILDS),--build $(b)) --jobs $(JOBS) $(ONLY_ARG)
+
+# Every trial of the accuracy targets on the block in lockstep, each row against the model-only
+# row of its trial, with the figures judged (the runs of set=targets in dv/top/tests.txt; outside
+# make test and CI, several core-hours)
+.PHONY: targets
+targets: check-tools
+	BG_VERILATE=verilator BG_TB_TAG=vl $(PYTHON) dv/run_tests.py --suite top --set targets --jobs $(JOBS) $(ONLY_ARG); \
+	  rc=$$?; grep -h -e 'trials, error at' -e ' pooled: ' -e 'combinations, worst' -e 'on the right cycle after' \
+	  -e '^combine:' build/test/default/*_all/log.txt; exit $$rc
 
 # Synthesis tool's lint: no latch, loop, undriven or multiply driven net
 elab: check-tools

@@ -40,6 +40,10 @@ class Test:
     def builds(self):
         return self.opts.get("builds", ",".join(BUILDS)).split(",")
 
+    def sets(self):
+        """Named sets the test belongs to: "test" (make test) unless set= names others"""
+        return self.opts.get("set", "test").split(",")
+
     def slots(self):
         """Job slots the test holds while it runs, for a step that compiles in parallel"""
         return int(self.opts.get("slots", 1))
@@ -57,7 +61,7 @@ class Run:
         self.rank = 0
 
 
-def load(suites, only=None):
+def load(suites, only=None, chosen="test"):
     tests = []
     for suite in suites:
         listing = ROOT / "dv" / suite / "tests.txt"
@@ -71,6 +75,10 @@ def load(suites, only=None):
             if only and not re.search(only, test.name):
                 continue
             tests.append(test)
+    # a test of another set is left out, except a step that a chosen test needs (a harness build)
+    wanted = {t.name for t in tests if chosen in t.sets()}
+    wanted |= {n for t in tests if t.name in wanted for n in t.needs()}
+    tests = [t for t in tests if t.name in wanted]
     # build folders and the known-failures list go by name, so a name may appear once in all suites
     seen = {}
     for test in tests:
@@ -235,10 +243,12 @@ def main():
     parser.add_argument("--only")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--set", default="test",
+                        help="set of tests to run: test (make test) or targets (make targets)")
     args = parser.parse_args()
     builds = list(dict.fromkeys(args.build or ["default"]))
 
-    tests = load(args.suite or SUITES)
+    tests = load(args.suite or SUITES, chosen=args.set)
     runs = plan(tests, args.only, builds, args.timeout)
     known = known_failures()
 
