@@ -706,11 +706,19 @@ int main(int argc, char** argv) {
   a.build = BG_TB_BUILD;
 #endif
   std::string name = a.test + (a.build == 1 ? "_reduced" : "");
-  // TEST_partN is part N of a split target run
-  size_t cut = a.test.rfind("_part");
-  if (cut != std::string::npos && registry().count(a.test.substr(0, cut))) {
-    a.part = unsigned(strtoul(a.test.c_str() + cut + 5, nullptr, 10));
+  // TEST_partN, TEST_modelN and TEST_rtlN are parts of a split target run, TEST_all its full
+  // combining step
+  for (const char* kind : {"part", "model", "rtl", "all"}) {
+    size_t cut = a.test.rfind(std::string("_") + kind);
+    if (cut == std::string::npos || !registry().count(a.test.substr(0, cut))) continue;
+    const char* num = a.test.c_str() + cut + 1 + strlen(kind);
+    char* end;
+    unsigned long n = strtoul(num, &end, 10);
+    if (*end || (end == num) != (std::string(kind) == "all")) continue;
+    a.part = unsigned(n);
+    a.kind = kind;
     a.test = a.test.substr(0, cut);
+    break;
   }
   a.combine = a.str("combine", "");
   auto it = registry().find(a.test);

@@ -22,6 +22,7 @@ struct Args {
   uint64_t seed = 1;
   int build = 0;
   unsigned part = 0;    // split target run: this run does part `part` (1-based) only
+  std::string kind;     // kind of part: "part", "model", "rtl", or "all" for the full combining step
   std::string combine;  // combining step: folder holding the parts' run folders
   int argc;
   char** argv;
@@ -72,6 +73,34 @@ inline void avoid_open_commit(Env& env, unsigned slot) {
       },
       10000000, "a commit time outside the open window");
 }
+
+// A target measured on trials laid out into runs (each run one reset and one set of slots side by
+// side). Processes, by the suffix of the test name:
+//   TEST_modelN  model-only part N of every run, +model_only
+//   TEST_rtlN    part N of the named subset of runs, on the block in lockstep
+//   TEST_partN   part N of every run, on the block (make targets)
+//   TEST +combine+DIR      model rows judged, subset rows compared with them (make test)
+//   TEST_all +combine+DIR  every run's rows from the block judged and compared with the model's
+//   TEST         every run here, in the mode given, judged
+struct TargetRow {
+  unsigned trial = 0;
+  std::vector<double> v;
+  std::string text;  // the values as printed, compared character for character
+};
+struct TargetDef {
+  unsigned trials = 0;
+  unsigned per_run = 0;
+  size_t values = 0;                // values per row
+  std::vector<unsigned> subset;     // runs checked on the block in make test
+  unsigned subset_parts = 1;
+  unsigned model_parts = 1;
+  unsigned full_parts = 1;
+  // simulates run r and returns one row per trial of it (trial numbers are global)
+  std::function<void(unsigned r, std::vector<TargetRow>* rows)> simulate;
+  // prints the figures of rows (sorted by trial) and fails the test when they miss
+  std::function<void(const std::vector<TargetRow>& rows)> judge;
+};
+void run_target(Env& env, const Args& args, const TargetDef& def);
 
 // One slot from the converter to ring records
 struct E2e {

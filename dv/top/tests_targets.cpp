@@ -88,10 +88,11 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
   printf("clipped samples: %llu\n", (unsigned long long)syn.clipped());
 }
 
-// Split runs. A target is a number of runs; TEST_partN does run N - 1 alone and prints one TRIAL
-// line per trial, and TEST +combine+DIR reads the TRIAL lines of every part's log in DIR and applies
-// the target's criterion over all trials. TEST alone does every run and applies it too. The trials
-// of a run do not depend on which runs go before it, so the three ways give the same trials.
+// Split runs of target_acq. A target is a number of runs; TEST_partN does run N - 1 alone and
+// prints one TRIAL line per trial, and TEST +combine+DIR reads the TRIAL lines of every part's log
+// in DIR and applies the target's criterion over all trials. TEST alone does every run and applies
+// it too. The trials of a run do not depend on which runs go before it, so the three ways give the
+// same trials.
 struct TrialRow {
   std::string id;
   std::vector<double> v;
@@ -165,176 +166,341 @@ static void read_parts(Env& env, const Args& args, unsigned parts, std::vector<T
 }
 
 
-BG_TEST(target_toa_rms, 4000000000ull) {
-  unsigned runs = unsigned(args.opt("runs", 4));
-  unsigned per_run = unsigned(args.opt("slots", 4));
-  unsigned settle = unsigned(args.opt("settle", 64));
-  unsigned measure = unsigned(args.opt("measure", 32));
-  TargetPlan plan = plan_runs(args, runs);
-  std::vector<TrialRow> rows;
-  Rng rng(args.seed);
-  for (unsigned r = 0; r < runs; r++) {
-    std::vector<TrialSpec> spec(per_run);
-    for (unsigned i = 0; i < per_run; i++) {
-      // carrier phase and fractional delay spread over the trials, initial error up to 1.5 us
-      unsigned k = r * per_run + i;
-      spec[i].toa_part = double(k % 10) + 0.25 * ((k / 10) % 4) + 0.125 * (k % 2);
-      spec[i].offset = (rng.uniform() - 0.5) * 3.0;
+// Runs of a list cut into `parts` consecutive pieces of nearly equal length
+static std::vector<unsigned> piece(const std::vector<unsigned>& all, unsigned parts, unsigned k) {
+  std::vector<unsigned> out;
+  size_t n = all.size();
+  for (size_t i = n * k / parts; i < n * (k + 1) / parts; i++) out.push_back(all[i]);
+  return out;
+}
+
+static std::vector<unsigned> every_run(const TargetDef& def) {
+  std::vector<unsigned> all;
+  for (unsigned r = 0; r * def.per_run < def.trials; r++) all.push_back(r);
+  return all;
+}
+
+static std::string row_values(const TargetRow& row) {
+  std::string text;
+  char buf[40];
+  for (double x : row.v) {
+    snprintf(buf, sizeof buf, " %.17g", x);
+    text += buf;
+  }
+  return text;
+}
+
+// TRIAL rows of one mode from the logs of parts that must all have passed; each trial once
+static void read_rows(Env& env, const Args& args, const std::string& suffix, unsigned parts,
+                      bool rtl, size_t values, std::map<unsigned, TargetRow>* rows) {
+  const std::string tag = "TRIAL " + args.test + (rtl ? " rtl " : " model ");
+  for (unsigned k = 1; k <= parts; k++) {
+    std::string part = args.test + suffix + std::to_string(k);
+    std::string path = args.combine + "/" + part + "/log.txt";
+    FILE* f = fopen(path.c_str(), "r");
+    if (!f) {
+      env.chk().fail(0, "combine", "no log of " + part + " at " + path);
+      continue;
     }
-    if (r < plan.first || r >= plan.last) continue;
-    std::vector<Trial> trials;
-    run_trials(env, args, trials, spec, 10.0, settle + measure, args.seed * 100 + r);
-    for (unsigned i = 0; i < trials.size(); i++) {
-      const Trial& t = trials[i];
-      if (t.err_ns.size() < settle + measure) continue;
-      TrialRow row;
-      row.id = std::to_string(r) + "." + std::to_string(i);
-      for (unsigned g = settle - 1; g < settle + measure; g++) row.v.push_back(t.err_ns[g]);
-      print_row(args.test, row);
-      rows.push_back(row);
+    bool passed = false, said = false;
+    char line[8192];
+    while (fgets(line, sizeof line, f)) {
+      std::string s(line);
+      while (!s.empty() && (s.back() == '\n' || s.back() == '\r')) s.pop_back();
+      if (s == "PASS " + part) passed = true;
+      if (s.compare(0, 11, "model only:") == 0) said = true;
+      if (s.compare(0, 6, "TRIAL ") != 0) continue;
+      if (s.compare(0, tag.size(), tag) != 0) {
+        env.chk().fail(0, "combine", part + ": row of another target or mode: " + s);
+        continue;
+      }
+      TargetRow row;
+      const char* p = s.c_str() + tag.size();
+      char* end;
+      row.trial = unsigned(strtoul(p, &end, 10));
+      if (end == p) {
+        env.chk().fail(0, "combine", part + ": unreadable row: " + s);
+        continue;
+      }
+      row.text = end;
+      p = end;
+      while (*p) {
+        double x = strtod(p, &end);
+        if (end == p) break;
+        row.v.push_back(x);
+        p = end;
+      }
+      if (*p || row.v.size() != values) {
+        env.chk().fail(0, "combine", part + ": malformed row: " + s);
+        continue;
+      }
+      if (!rows->emplace(row.trial, row).second)
+        env.chk().fail(0, "combine", part + ": trial " + std::to_string(row.trial) + " reported twice");
+    }
+    fclose(f);
+    if (!passed) env.chk().fail(0, "combine", part + " did not pass");
+    if (said == rtl) env.chk().fail(0, "combine", part + (rtl ? " ran without the block" : " ran on the block"));
+  }
+}
+
+static void expect_trials(Env& env, const TargetDef& def, const std::vector<unsigned>& runs,
+                          const std::map<unsigned, TargetRow>& rows, const char* what) {
+  size_t want = 0;
+  for (unsigned r : runs)
+    for (unsigned t = r * def.per_run; t < std::min(def.trials, (r + 1) * def.per_run); t++) {
+      want++;
+      if (!rows.count(t)) env.chk().fail(0, "combine", std::string(what) + ": no row of trial " + std::to_string(t));
+    }
+  if (rows.size() != want)
+    env.chk().fail(0, "combine", std::string(what) + ": " + std::to_string(rows.size()) + " rows, " +
+                                     std::to_string(want) + " trials");
+}
+
+// Rows from the block against the model-only rows of the same trials, character for character
+static void compare_rows(Env& env, const std::map<unsigned, TargetRow>& rtl,
+                         const std::map<unsigned, TargetRow>& model) {
+  unsigned same = 0;
+  for (auto& e : rtl) {
+    auto m = model.find(e.first);
+    if (m == model.end()) {
+      env.chk().fail(0, "combine", "trial " + std::to_string(e.first) + " has no model-only row");
+    } else if (m->second.text != e.second.text) {
+      env.chk().fail(0, "combine", "trial " + std::to_string(e.first) + ": block" + e.second.text +
+                                       ", model only" + m->second.text);
+    } else {
+      same++;
+    }
+  }
+  printf("combine: %u of %zu rows from the block equal the model-only rows\n", same, rtl.size());
+}
+
+void run_target(Env& env, const Args& args, const TargetDef& def) {
+  const std::vector<unsigned> all = every_run(def);
+  std::vector<unsigned> runs;
+  bool need_rtl = false, need_model = false;
+  if (args.kind == "model") {
+    if (args.part < 1 || args.part > def.model_parts) throw std::runtime_error("no such model-only part");
+    runs = piece(all, def.model_parts, args.part - 1);
+    need_model = true;
+  } else if (args.kind == "rtl") {
+    if (args.part < 1 || args.part > def.subset_parts) throw std::runtime_error("no such subset part");
+    runs = piece(def.subset, def.subset_parts, args.part - 1);
+    need_rtl = true;
+  } else if (args.kind == "part") {
+    if (args.part < 1 || args.part > def.full_parts) throw std::runtime_error("no such part");
+    runs = piece(all, def.full_parts, args.part - 1);
+    need_rtl = true;
+  } else if (args.kind == "all" && args.combine.empty()) {
+    throw std::runtime_error("the full combining step needs +combine+");
+  } else if (args.combine.empty()) {
+    runs = all;
+  }
+  if (need_rtl && !env.rtl()) throw std::runtime_error("this part runs on the block, not with +model_only");
+  if (need_model && env.rtl()) throw std::runtime_error("this part needs +model_only");
+
+  std::map<unsigned, TargetRow> here;
+  for (unsigned r : runs) {
+    std::vector<TargetRow> rows;
+    def.simulate(r, &rows);
+    for (auto& row : rows) {
+      TargetRow kept = row;
+      kept.text = row_values(row);
+      printf("TRIAL %s %s %u%s\n", args.test.c_str(), env.rtl() ? "rtl" : "model", row.trial,
+             kept.text.c_str());
+      here[row.trial] = kept;
     }
     if (!env.chk().ok()) break;
   }
-  if (!plan.judge) {
-    expect(env, rows.size() == size_t(plan.last - plan.first) * per_run, "every trial of the part measured");
+  if (need_rtl || need_model) {
+    expect_trials(env, def, runs, here, "this part");
     return;
   }
-  if (!args.combine.empty()) read_parts(env, args, runs, &rows);
-  Stats at64, pooled;
-  for (auto& row : rows) {
-    if (row.v.size() != 1 + measure) {
-      env.chk().fail(env.cycle(), "combine", "trial " + row.id + " has the wrong number of groups");
-      continue;
+
+  std::map<unsigned, TargetRow> judged;
+  if (args.combine.empty()) {
+    expect_trials(env, def, all, here, "every run");
+    judged = here;
+  } else {
+    std::map<unsigned, TargetRow> model, rtl;
+    read_rows(env, args, "_model", def.model_parts, false, def.values, &model);
+    expect_trials(env, def, all, model, "model only");
+    if (args.kind == "all") {
+      read_rows(env, args, "_part", def.full_parts, true, def.values, &rtl);
+      expect_trials(env, def, all, rtl, "on the block");
+      compare_rows(env, rtl, model);
+      judged = rtl;
+    } else {
+      read_rows(env, args, "_rtl", def.subset_parts, true, def.values, &rtl);
+      expect_trials(env, def, def.subset, rtl, "subset on the block");
+      compare_rows(env, rtl, model);
+      judged = model;
     }
-    at64.add(row.v[0]);
-    for (unsigned g = 1; g <= measure; g++) pooled.add(row.v[g]);
   }
-  printf("target_toa_rms: %zu trials, error at group %u: RMS %.1f ns mean %.1f ns\n", at64.n(),
-         settle, at64.rms(), at64.mean());
-  printf("target_toa_rms: groups %u to %u pooled: RMS %.1f ns mean %.1f ns (%zu records)\n", settle,
-         settle + measure - 1, pooled.rms(), pooled.mean(), pooled.n());
-  expect(env, at64.n() == size_t(runs) * per_run, "every trial measured");
-  expect(env, pooled.rms() <= 40.0, "carrier TOA RMS error at most 40 ns");
+  std::vector<TargetRow> rows;
+  for (auto& e : judged) rows.push_back(e.second);
+  def.judge(rows);
+}
+
+// Trials side by side, two to a run on a GRI of 5,600 samples, so that a run of the named subset is
+// short on the block. The model-only statistic uses the same runs, so the subset's trials are
+// trials of the measurement.
+static const unsigned kPerRun = 2;
+
+BG_TEST(target_toa_rms, 4000000000ull) {
+  const unsigned settle = 64, measure = 32;
+  TargetDef def;
+  def.trials = unsigned(args.opt("trials", 16));
+  def.per_run = kPerRun;
+  def.values = 1 + measure;
+  // first and last run: carrier phases 0 and 1.125, 4.25 and 5.375 samples into a cycle
+  def.subset = {0, (def.trials + kPerRun - 1) / kPerRun - 1};
+  def.subset_parts = 2;
+  def.full_parts = 4;
+  Rng rng(args.seed);
+  std::vector<TrialSpec> spec(def.trials);
+  for (unsigned k = 0; k < def.trials; k++) {
+    // carrier phase and fractional delay spread over the trials, initial error up to 1.5 us
+    spec[k].toa_part = double(k % 10) + 0.25 * ((k / 10) % 4) + 0.125 * (k % 2);
+    spec[k].offset = (rng.uniform() - 0.5) * 3.0;
+  }
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
+    std::vector<TrialSpec> part(spec.begin() + k0, spec.begin() + k1);
+    std::vector<Trial> trials;
+    run_trials(env, args, trials, part, 10.0, settle + measure, args.seed * 100 + r);
+    for (unsigned i = 0; i < trials.size(); i++) {
+      if (trials[i].err_ns.size() < settle + measure) continue;
+      TargetRow row;
+      row.trial = k0 + i;
+      for (unsigned g = settle - 1; g < settle + measure; g++) row.v.push_back(trials[i].err_ns[g]);
+      rows->push_back(row);
+    }
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    Stats at64, pooled;
+    for (auto& row : rows) {
+      at64.add(row.v[0]);
+      for (unsigned g = 1; g <= measure; g++) pooled.add(row.v[g]);
+    }
+    printf("target_toa_rms: %zu trials, error at group %u: RMS %.1f ns mean %.1f ns\n", at64.n(),
+           settle, at64.rms(), at64.mean());
+    printf("target_toa_rms: groups %u to %u pooled: RMS %.1f ns mean %.1f ns (%zu records)\n", settle,
+           settle + measure - 1, pooled.rms(), pooled.mean(), pooled.n());
+    expect(env, at64.n() == def.trials, "every trial measured");
+    expect(env, pooled.rms() <= 40.0, "carrier TOA RMS error at most 40 ns");
+  };
+  run_target(env, args, def);
 }
 
 BG_TEST(target_toa_bias, 4000000000ull) {
-  // every carrier phase (10 sample positions in a cycle) times four fractional delays, no noise
-  const unsigned per_run = 8;
-  unsigned groups = unsigned(args.opt("groups", 24));
-  std::vector<double> combos;
-  for (int p = 0; p < 10; p++)
-    for (int f = 0; f < 4; f++) combos.push_back(p + 0.25 * f + 0.0625);
-  unsigned runs = unsigned((combos.size() + per_run - 1) / per_run);
-  TargetPlan plan = plan_runs(args, runs);
-  std::vector<TrialRow> rows;
-  for (unsigned r = plan.first; r < plan.last; r++) {
-    size_t c0 = size_t(r) * per_run;
-    std::vector<TrialSpec> spec;
-    std::vector<double> part;
-    for (size_t i = c0; i < std::min(combos.size(), c0 + per_run); i++) {
-      spec.push_back(TrialSpec());
-      spec.back().toa_part = combos[i];
-      part.push_back(combos[i]);
-    }
+  // every carrier phase (10 sample positions in a cycle) times four fractional delays, no noise.
+  // Trial i takes phase i mod 10 and fraction (i + i / 10) mod 4, so that trials 0 to 9 hold every
+  // phase and every fraction.
+  const unsigned groups = 24;
+  TargetDef def;
+  def.trials = 40;
+  def.per_run = kPerRun;
+  def.values = 2;
+  // runs 0 to 3 and the last one: phases 0 to 7, 8 and 9, every fraction
+  def.subset = {0, 1, 2, 3, 19};
+  def.subset_parts = 2;
+  def.full_parts = 4;
+  std::vector<double> combos(def.trials);
+  for (unsigned i = 0; i < def.trials; i++) combos[i] = (i % 10) + 0.25 * ((i + i / 10) % 4) + 0.0625;
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
+    std::vector<TrialSpec> part(k1 - k0);
+    for (unsigned k = k0; k < k1; k++) part[k - k0].toa_part = combos[k];
     std::vector<Trial> trials;
-    run_trials(env, args, trials, spec, 1e9, groups, args.seed);
-    for (size_t i = 0; i < trials.size(); i++) {
+    run_trials(env, args, trials, part, 1e9, groups, args.seed);
+    for (unsigned i = 0; i < trials.size(); i++) {
       if (trials[i].err_ns.size() < groups) continue;
       Stats b;
       for (unsigned g = groups / 2; g < groups; g++) b.add(trials[i].err_ns[g]);
-      TrialRow row;
-      row.id = std::to_string(c0 + i);
-      row.v = {part[i], b.mean()};
-      print_row(args.test, row);
-      rows.push_back(row);
+      TargetRow row;
+      row.trial = k0 + i;
+      row.v = {combos[k0 + i], b.mean()};
+      rows->push_back(row);
     }
-    if (!env.chk().ok()) break;
-  }
-  if (!plan.judge) {
-    size_t want = std::min(combos.size(), size_t(plan.last) * per_run) - size_t(plan.first) * per_run;
-    expect(env, rows.size() == want, "every combination of the part measured");
-    return;
-  }
-  if (!args.combine.empty()) read_parts(env, args, runs, &rows);
-  double worst = 0, worst_at = 0;
-  size_t n = 0;
-  for (auto& row : rows) {
-    if (row.v.size() != 2) {
-      env.chk().fail(env.cycle(), "combine", "trial " + row.id + " is malformed");
-      continue;
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    double worst = 0, worst_at = 0;
+    for (auto& row : rows) {
+      printf("target_toa_bias: TOA part %.4f samples: bias %.2f ns\n", row.v[0], row.v[1]);
+      if (std::fabs(row.v[1]) >= worst) {
+        worst = std::fabs(row.v[1]);
+        worst_at = row.v[0];
+      }
     }
-    n++;
-    printf("target_toa_bias: TOA part %.4f samples: bias %.2f ns\n", row.v[0], row.v[1]);
-    if (std::fabs(row.v[1]) >= worst) {
-      worst = std::fabs(row.v[1]);
-      worst_at = row.v[0];
-    }
-  }
-  printf("target_toa_bias: %zu combinations, worst |bias| %.2f ns at %.4f samples\n", n, worst,
-         worst_at);
-  expect(env, n == combos.size(), "every combination measured");
-  expect(env, worst <= 5.0, "carrier TOA bias at most 5 ns");
+    printf("target_toa_bias: %zu combinations, worst |bias| %.2f ns at %.4f samples\n", rows.size(),
+           worst, worst_at);
+    expect(env, rows.size() == def.trials, "every combination measured");
+    expect(env, worst <= 5.0, "carrier TOA bias at most 5 ns");
+  };
+  run_target(env, args, def);
 }
 
 // Cycle identification: 0 dB per pulse, a sky wave inside the leading edge (10 to 65 samples late),
 // 16-group ECD filter, slots started up to one carrier cycle off the true TOA
 BG_TEST(target_cycle_id, 4000000000ull) {
-  unsigned runs = unsigned(args.opt("runs", 5));
-  unsigned per_run = unsigned(args.opt("slots", 10));
-  unsigned groups = unsigned(args.opt("groups", 48));
-  TargetPlan plan = plan_runs(args, runs);
-  std::vector<TrialRow> rows;
+  const unsigned groups = 48;
+  TargetDef def;
+  def.trials = 50;
+  def.per_run = kPerRun;
+  def.values = 5;
+  // the first and last run, the shortest and the longest sky wave (trials 23 and 15) and every
+  // start; the verification plan lists them
+  def.subset = {0, 7, 11, 24};
+  def.subset_parts = 2;
+  def.full_parts = 5;
   Rng rng(args.seed);
-  for (unsigned r = 0; r < runs; r++) {
-    std::vector<TrialSpec> spec(per_run);
-    for (unsigned i = 0; i < per_run; i++) {
-      spec[i].toa_part = double(rng.range(0, 9)) + rng.uniform();
-      spec[i].offset = 10.0 * (double(rng.range(0, 2)) - 1.0);
-      // sky wave anywhere across the leading edge, 10 to 65 samples after the ground wave
-      double delay = 10.0 + 55.0 * rng.uniform();
-      spec[i].sky.push_back({delay, 0.5, 2 * bgsynth::kPi * rng.uniform()});
-    }
-    if (r < plan.first || r >= plan.last) continue;
+  std::vector<TrialSpec> spec(def.trials);
+  for (unsigned k = 0; k < def.trials; k++) {
+    spec[k].toa_part = double(rng.range(0, 9)) + rng.uniform();
+    spec[k].offset = 10.0 * (double(rng.range(0, 2)) - 1.0);
+    // sky wave anywhere across the leading edge, 10 to 65 samples after the ground wave
+    double delay = 10.0 + 55.0 * rng.uniform();
+    spec[k].sky.push_back({delay, 0.5, 2 * bgsynth::kPi * rng.uniform()});
+  }
+  if (args.opt("list", 0)) {
+    for (unsigned k = 0; k < def.trials; k++)
+      printf("target_cycle_id: trial %u run %u start %+.0f samples, sky wave %.2f samples late\n", k,
+             k / kPerRun, -spec[k].offset, spec[k].sky[0].delay);
+  }
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
+    std::vector<TrialSpec> part(spec.begin() + k0, spec.begin() + k1);
     std::vector<Trial> trials;
     std::vector<std::vector<BgRecord>> recs;
-    run_trials(env, args, trials, spec, 0.0, groups, args.seed * 1000 + r, &recs);
+    run_trials(env, args, trials, part, 0.0, groups, args.seed * 1000 + r, &recs);
     for (unsigned i = 0; i < trials.size(); i++) {
       if (trials[i].err_ns.size() < groups || recs[i].size() < groups) continue;
       // the synthesized ground wave has an ECD of 0; the record's ECD is in 0.25 ns
-      TrialRow row;
-      row.id = std::to_string(r) + "." + std::to_string(i);
-      row.v = {-spec[i].offset, trials[i].err_ns[groups - 1], recs[i][groups - 1].ecd() * 0.25,
-               double(recs[i][groups - 1].cycle())};
-      print_row(args.test, row);
-      rows.push_back(row);
+      TargetRow row;
+      row.trial = k0 + i;
+      row.v = {-part[i].offset, part[i].sky[0].delay, trials[i].err_ns[groups - 1],
+               recs[i][groups - 1].ecd() * 0.25, double(recs[i][groups - 1].cycle())};
+      rows->push_back(row);
     }
-    if (!env.chk().ok()) break;
-  }
-  if (!plan.judge) {
-    expect(env, rows.size() == size_t(plan.last - plan.first) * per_run, "every trial of the part measured");
-    return;
-  }
-  if (!args.combine.empty()) read_parts(env, args, runs, &rows);
-  unsigned correct = 0, total = 0;
-  Stats ecd_err;
-  for (auto& row : rows) {
-    if (row.v.size() != 4) {
-      env.chk().fail(env.cycle(), "combine", "trial " + row.id + " is malformed");
-      continue;
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    unsigned correct = 0;
+    Stats ecd_err;
+    for (auto& row : rows) {
+      bool ok = std::fabs(row.v[2]) < 5000;
+      correct += ok;
+      ecd_err.add(row.v[3]);
+      printf("target_cycle_id: trial %u start %+.0f samples, sky wave %.1f samples: TOA error %.0f ns, "
+             "ECD %.0f ns, cycle %d, %s\n", row.trial, row.v[0], row.v[1], row.v[2], row.v[3],
+             int(row.v[4]), ok ? "right cycle" : "WRONG CYCLE");
     }
-    total++;
-    bool ok = std::fabs(row.v[1]) < 5000;
-    correct += ok;
-    ecd_err.add(row.v[2]);
-    printf("target_cycle_id: trial %s start %+.0f samples: TOA error %.0f ns, ECD %.0f ns, cycle %d, "
-           "%s\n", row.id.c_str(), row.v[0], row.v[1], row.v[2], int(row.v[3]),
-           ok ? "right cycle" : "WRONG CYCLE");
-  }
-  printf("target_cycle_id: %u of %u trials on the right cycle after %u groups; ECD RMS %.0f ns, "
-         "mean %.0f ns\n", correct, total, groups, ecd_err.rms(), ecd_err.mean());
-  expect(env, total == runs * per_run, "every trial measured");
-  expect(env, correct * 50 >= 49 * total, "right cycle in at least 49 of 50 trials");
-  expect(env, ecd_err.rms() <= 600.0, "ECD RMS error at most 0.6 us");
+    printf("target_cycle_id: %u of %zu trials on the right cycle after %u groups; ECD RMS %.0f ns, "
+           "mean %.0f ns\n", correct, rows.size(), groups, ecd_err.rms(), ecd_err.mean());
+    expect(env, rows.size() == def.trials, "every trial measured");
+    expect(env, correct * 50 >= 49 * rows.size(), "right cycle in at least 49 of 50 trials");
+    expect(env, ecd_err.rms() <= 600.0, "ECD RMS error at most 0.6 us");
+  };
+  run_target(env, args, def);
 }
 
 // Acquisition: correct code set and offset in at least 45 of 50 trials at -6 dB per pulse within 16
