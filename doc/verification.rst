@@ -387,12 +387,8 @@ Target runs use DIV 32, spacing 320 and 8 pulses per group. Several slots
 share one GRI, each with its own station 2,800 samples after the previous
 one, so that their pulses and windows never meet; one station costs 2,800
 samples of 32 cycles, 89,600 cycles, per group. The trial counts below are
-never cut.
-
-Each target is split into fixed-seed parts, one run each, that CI runs in
-parallel, and a combining step that applies the criterion over all trials
-(``dv/top/README.rst``). A run's trials depend only on the seed and the run's
-number, so the parts give the same trials as one unsplit run.
+never cut. A run's trials depend only on the seed and the run's number, so a
+run gives the same trials whichever process runs it.
 
 .. list-table::
    :header-rows: 1
@@ -406,14 +402,15 @@ number, so the parts give the same trials as one unsplit run.
      - 10 dB per pulse, 45 degree bearing, start error up to 1.5 us,
        carrier phases and fractional delays spread over the trials; RMS of
        the error over groups 64 to 95
-     - 16 (4 parts of 4 slots)
-     - 96 groups x 11,200 samples x 32 = 34.4 M per part, 138 M in all
+     - 16 (8 runs of 2 slots)
+     - 96 groups x 5,600 samples x 32 = 17.2 M per run, 138 M in all
    * - carrier TOA bias at most 5 ns
      - no noise (16-bit quantisation only), every carrier phase (10 sample
-       positions in a cycle) times 4 fractional delays; mean error over
-       groups 12 to 23 of each
-     - 40 (5 parts of 8 slots)
-     - 24 x 22,400 x 32 = 17.2 M per part, 86 M in all
+       positions in a cycle) times 4 fractional delays, trial ``i`` at
+       position ``i mod 10`` and fraction ``(i + floor(i/10)) mod 4``; mean
+       error over groups 12 to 23 of each
+     - 40 (20 runs of 2 slots)
+     - 24 x 5,600 x 32 = 4.3 M per run, 86 M in all
    * - cycle identification, 49 of 50 correct, ECD RMS at most 0.6 us
      - 0 dB per pulse, a sky wave at half the ground wave's amplitude with a
        random phase and a delay drawn from 10 to 65 us (across the leading
@@ -423,8 +420,8 @@ number, so the parts give the same trials as one unsplit run.
        side; the cycle counts as right when the carrier TOA of group 48 is
        within 5 us of the truth, and the ECD error is the record's filtered
        ECD of group 48 against the ground wave's ECD of 0
-     - 50 (5 parts of 10 slots)
-     - 48 x 28,000 x 32 = 43.0 M per part, 215 M in all
+     - 50 (25 runs of 2 slots)
+     - 48 x 5,600 x 32 = 8.6 M per run, 215 M in all
    * - acquisition, 45 of 50 at -6 dB within 16 folds
      - -6 dB per pulse at a 45 degree bearing, 8 pulses at spacing 320,
        master or secondary codes and an offset drawn per trial, 16 folds;
@@ -437,6 +434,113 @@ number, so the parts give the same trials as one unsplit run.
        its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
      - 50 (10 parts of 5 trials)
      - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per part, 260 M in all
+
+Model-only statistics and subsets on the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of ``target_toa_rms``, ``target_toa_bias`` and ``target_cycle_id``
+are measured on the reference model alone, and a fixed subset of the same
+trials runs on the block. With ``+model_only`` the harness runs the same test
+code without the verilated top (``dv/top/README.rst``). Because the model is
+bit-accurate, a trial gives the same row of results either way, and the
+subset shows that it does. The model alone runs about 8.6 M cycles per second
+of CPU, the lockstep harness about 0.08 to 0.13 M.
+
+In ``make test`` each of the three targets has four runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - run
+     - job
+   * - ``TEST_model1``
+     - every trial on the model alone, one ``TRIAL`` row each
+   * - ``TEST_rtl1``, ``TEST_rtl2``
+     - the subset's runs on the block in lockstep. The scoreboard compares
+       every record and register read with the model, and ``+check_slave``
+       compares the register slave's readies and response cycles with those
+       the model-only runs use
+   * - ``TEST``
+     - judges the model-only figure against the requirement, and compares
+       each subset row with the model-only row of the same trial character
+       for character (17 significant digits)
+
+The combining step fails on a part that did not pass, a model-only part that
+ran on the block or the reverse, a missing, repeated or malformed row, and any
+difference between a subset row and its model-only row. The subsets are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 48
+
+   * - target
+     - runs
+     - trials
+     - what they hold
+   * - ``target_toa_rms``
+     - 0 and 7
+     - 0, 1, 14, 15
+     - the first and the last run, carrier positions 0, 1.125, 4.25 and
+       5.375 samples into a cycle, four drawn start errors
+   * - ``target_toa_bias``
+     - 0 to 3 and 19
+     - 0 to 7, 38, 39
+     - every carrier position (0 to 9) and every fraction, the first and the
+       last run
+   * - ``target_cycle_id``
+     - 0, 7, 11, 24
+     - 0, 1, 14, 15, 22, 23, 48, 49
+     - starts one cycle late (0, 1, 15), on time (14, 22, 49) and one cycle
+       early (23, 48), the shortest sky wave of the 50 (trial 23, 10.7
+       samples, on a wrong cycle in the model's run) and the longest (trial
+       15, 62.5 samples), the first and the last run
+
+Each subset holds the first and the last run of its target's model-only part,
+so a state carried from one run to the next in that process would show. The
+subsets of the cycle-identification target are tied to its seed (14), on
+which the trials above are drawn. ``target_acq`` and ``top_notch_sweep`` are
+not measured this way yet.
+
+One run of ``make test ONLY='^target_(toa_rms|toa_bias|cycle_id)' JOBS=2``
+on the shared 8-core machine (load about 14) gave these figures and CPU times.
+Every subset row equalled its model-only row. The first subset run of the RMS
+target also built the harness (about 100 s of its CPU time).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - target
+     - model-only figure, every trial
+     - model-only CPU
+     - subset on the block, CPU
+   * - ``target_toa_rms``
+     - 13.3 ns RMS at group 64 over 16 trials (mean -3.3 ns), 20.3 ns over
+       groups 64 to 95 (512 records)
+     - 16 s
+     - 358 s and 224 s
+   * - ``target_toa_bias``
+     - worst bias 0.53 ns over the 40 combinations
+     - 11 s
+     - 190 s and 171 s
+   * - ``target_cycle_id``
+     - 45 of 50 on the right cycle, ECD RMS 2.19 us (mean -0.45 us): missed,
+       a listed known issue
+     - 30 s
+     - 225 s and 229 s
+
+The three targets took 24.2 core-minutes in that run, against about 134 in
+the last CI run, where every trial ran on the block. The same subset run of
+``target_toa_bias_rtl1`` took 108 s of CPU in a run of its own, so
+these CPU times carry the machine's load.
+
+``make targets`` runs every trial of these targets on the block in lockstep
+(``TEST_part1`` to ``TEST_partN``, the runs of ``set=targets`` in
+``dv/top/tests.txt``), and ``TEST_all`` compares every row with the model-only
+row of its trial and judges the figures from the block's rows. It takes about
+440 M cycles, roughly an hour of CPU per target, and is not part of
+``make test`` or CI.
 
 At the noise level of the RMS target the mean error of 16 trials is known to
 about 8 ns only, so the bias target is measured without noise, where the
@@ -455,8 +559,9 @@ over points 0 to 8 (``bgsynth::make_ecd_weights``).
 
 The Verilator build runs about 120,000 to 140,000 cycles a second on this
 design while only slots run, and about 40,000 while an acquisition folds and
-correlates. The four targets take about 750 M cycles, roughly three hours of
-one core, spread over 24 parts of at most about 15 minutes each. The
+correlates. On the block the four targets take about 700 M cycles, roughly
+two and a half hours of one core (``make targets`` for three of them,
+``target_acq`` in ``make test``). The
 acquisition target has ten parts of five trials because a part of ten took
 20 minutes (47.8 M cycles in 1,204 s). The harness is built with Verilator's ``-O3``
 and ``-O3`` for the generated code. Randomised X assignments cost nothing
