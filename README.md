@@ -65,7 +65,8 @@ configuration struct (`make ... BUILD=reduced`). The specification is in
 
 ```
 make lint      [BUILD=default|reduced]
-make test      [BUILD=default|reduced] [SIM=team|verilator] [COVERAGE=0|1]
+make test      [BUILD=default|reduced] [SIM=team|verilator] [COVERAGE=0|1] [ONLY=REGEX]
+make targets   [ONLY=REGEX]
 make elab      [BUILD=default|reduced]
 make coverage  (after make test BUILDS="default reduced")
 make mutants
@@ -82,6 +83,11 @@ The test command used by CI is `bash .ci/run`, which installs what the checks
 need, runs lint, elab and test on both builds (the formal proofs are the
 suite `formal` of `make test`), coverage of those test runs and the mutants,
 and ends with a line `N passed, N failed`.
+
+`make test` judges the carrier TOA and cycle-identification targets on the
+reference model alone and checks a named subset of their trials on the RTL;
+`make targets` runs every one of those trials on the RTL and runs outside CI
+(`doc/verification.rst`, Targets).
 
 `make pnr` is the release layout flow and runs outside CI. bg_top is far past
 the size that one layout run handles well (about 570,000 cells after
