@@ -304,7 +304,9 @@ uint8_t Env::model_access(const AxilAccess& a, uint32_t* rdata) {
     int resp = model_->reg_write(a.addr, a.data, -1, a.strb);
     if (model_->errors().size() > before) chk_.fail(cycle_, "register", model_->errors().back());
     if (resp < 0) {
-      model_only_refuse("write " + std::to_string(a.addr) + " whose response the specification leaves open");
+      char m[96];
+      snprintf(m, sizeof m, "write of 0x%04x whose response the specification leaves open", a.addr);
+      model_only_refuse(m);
       resp = 0;
     }
     if (resp == 0 && a.addr == 0x1800)
