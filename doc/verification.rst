@@ -743,6 +743,12 @@ cycles in the targets and the long top-level runs, or a faster model.
 Known limits of the testbench
 -----------------------------
 
+* A model-only run checks no pin, ring memory or ``irq_o``, and its register
+  slave follows the host section's timing with the access engine idle. It
+  fails rather than guess where that timing is open (two accesses in the
+  engine together, slot block accesses while slots run or a commit is
+  answered, reads of status registers whose change the block may show
+  cycles apart from the model); the list is in ``dv/top/README.rst``.
 * A burst still behind an error response whose AW is accepted only after
   software re-arms the writer is taken as live; it then fails the address
   check rather than being counted as stale.

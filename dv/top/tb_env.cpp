@@ -286,6 +286,19 @@ void Env::model_records() {
 
 void Env::model_only_refuse(const std::string& what) { chk_.fail(cycle_, "model only", what); }
 
+// Registers whose read the model accepts with more than one value near some event, because the
+// block shows the change a few cycles apart from the model: the sample index, the counters, the
+// interrupt, event and commit registers, time-base status, the acquisition status and peak table,
+// the handoff status and the notch bank's status and delays. Without the block nothing chooses.
+static bool read_open(uint16_t addr, bool notch) {
+  if ((addr >= 0x020 && addr <= 0x030) || addr == 0x134 || addr == 0x160) return true;
+  if (addr == 0x200 || addr == 0x208 || addr == 0x210 || addr == 0x218 || addr == 0x21C) return true;
+  if (addr == 0x418 || (addr >= 0x480 && addr < 0x514) || addr == 0x528) return true;
+  if (notch && (addr == 0x604 || (addr >= 0x644 && addr < 0x6C0 && (addr & 7) == 4))) return true;
+  if (notch && addr >= 0x6F0 && addr < 0x700) return true;
+  return addr == 0x1800 || addr == 0x1804 || (addr >= 0x2000 && addr < 0x2400);
+}
+
 uint8_t Env::model_access(const AxilAccess& a, uint32_t* rdata) {
   if (!model_live_) {
     model_only_refuse("register access before the model runs");
@@ -315,6 +328,11 @@ uint8_t Env::model_access(const AxilAccess& a, uint32_t* rdata) {
     return uint8_t(resp);
   }
   if (!model_->reg_known(a.addr)) model_only_refuse("read of a register the model does not compute");
+  if (read_open(a.addr, cfg_.notch_en)) {
+    char m[96];
+    snprintf(m, sizeof m, "read of 0x%04x, whose value the block may show cycles apart from the model", a.addr);
+    model_only_refuse(m);
+  }
   return uint8_t(model_->reg_read(a.addr, rdata));
 }
 
