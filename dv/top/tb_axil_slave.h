@@ -22,10 +22,11 @@ struct AxilAccess {
 // is compared with the block's, access by access.
 class AxilSlave {
  public:
-  // An access refused for its alignment, its strobes or an address outside every block is
-  // answered without a bus access, one cycle early. The slot blocks latch an access before
-  // performing it, one cycle late, and a template access answers one cycle after that, after its
-  // request handshake with the correlator (host section, register access and template access).
+  // The host section fixes the engine's time (accepted at edge k, valid after edge k+3) and puts
+  // the slot blocks one or two cycles later. Which of the two a shadow word and a template take,
+  // and that a refusal without a bus access (alignment, strobes, an address outside every block)
+  // answers one cycle early, the section leaves open; these were read off the block with
+  // +check_slave, which keeps comparing them in every lockstep run that carries it.
   static unsigned latency(const AxilAccess& a) {
     const unsigned engine = 4;
     bool aligned = (a.addr & 3) == 0 && (!a.write || a.strb == 0xF);
