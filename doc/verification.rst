@@ -539,8 +539,13 @@ these CPU times carry the machine's load.
 (``TEST_part1`` to ``TEST_partN``, the runs of ``set=targets`` in
 ``dv/top/tests.txt``), and ``TEST_all`` compares every row with the model-only
 row of its trial and judges the figures from the block's rows. It takes about
-440 M cycles, roughly an hour of CPU per target, and is not part of
-``make test`` or CI.
+450 M cycles, one to one and a half hours of CPU at the lockstep harness's
+speed, and is not part of ``make test`` or CI. The four parts of
+``target_toa_bias`` were run this way (``make targets
+ONLY='^target_toa_bias_part[1-4]$'``, 292, 292, 293 and 359 s of CPU, the last
+with a harness build), and ``target_toa_bias_all`` then found all 40 rows from
+the block equal to the model-only rows, worst bias 0.53 ns. The other two
+targets were not run in full on the block.
 
 At the noise level of the RMS target the mean error of 16 trials is known to
 about 8 ns only, so the bias target is measured without noise, where the
