@@ -542,8 +542,8 @@ row of its trial and judges the figures from the block's rows. It takes about
 450 M cycles, one to one and a half hours of CPU at the lockstep harness's
 speed, and is not part of ``make test`` or CI. The four parts of
 ``target_toa_bias`` were run this way (``make targets
-ONLY='^target_toa_bias_part[1-4]$'``, 292, 292, 293 and 359 s of CPU, the last
-with a harness build), and ``target_toa_bias_all`` then found all 40 rows from
+ONLY='^target_toa_bias_part1$'``, then the same with ``part[234]``; 292, 292,
+293 and 359 s of CPU, the last with a harness build), and ``target_toa_bias_all`` then found all 40 rows from
 the block equal to the model-only rows, worst bias 0.53 ns. The other two
 targets were not run in full on the block.
 
