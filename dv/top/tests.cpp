@@ -706,11 +706,19 @@ int main(int argc, char** argv) {
   a.build = BG_TB_BUILD;
 #endif
   std::string name = a.test + (a.build == 1 ? "_reduced" : "");
-  // TEST_partN is part N of a split target run
-  size_t cut = a.test.rfind("_part");
-  if (cut != std::string::npos && registry().count(a.test.substr(0, cut))) {
-    a.part = unsigned(strtoul(a.test.c_str() + cut + 5, nullptr, 10));
+  // TEST_partN, TEST_modelN and TEST_rtlN are parts of a split target run, TEST_all its full
+  // combining step
+  for (const char* kind : {"part", "model", "rtl", "all"}) {
+    size_t cut = a.test.rfind(std::string("_") + kind);
+    if (cut == std::string::npos || !registry().count(a.test.substr(0, cut))) continue;
+    const char* num = a.test.c_str() + cut + 1 + strlen(kind);
+    char* end;
+    unsigned long n = strtoul(num, &end, 10);
+    if (*end || (end == num) != (std::string(kind) == "all")) continue;
+    a.part = unsigned(n);
+    a.kind = kind;
     a.test = a.test.substr(0, cut);
+    break;
   }
   a.combine = a.str("combine", "");
   auto it = registry().find(a.test);
@@ -725,6 +733,12 @@ int main(int argc, char** argv) {
   opt.mem.seed = a.seed;
   // +nomodel+1 runs without the reference model (speed measurements only; records are not compared)
   opt.use_model = a.opt("nomodel", 0) == 0;
+  // +model_only runs the model without the block (register slave emulated, records from the
+  // model); +check_slave compares that slave's timing with the block's in a lockstep run
+  for (int i = 2; i < argc; i++) {
+    if (strcmp(argv[i], "+model_only") == 0) opt.rtl = false;
+    if (strcmp(argv[i], "+check_slave") == 0) opt.check_slave = true;
+  }
   Env env(argc, argv, opt);
   env.sb().verbose = a.opt("verbose", 0) != 0;
   env.trace_axil = a.opt("verbose", 0) > 1;
