@@ -97,6 +97,10 @@ struct TargetDef {
   unsigned full_parts = 1;
   // simulates run r and returns one row per trial of it (trial numbers are global)
   std::function<void(unsigned r, std::vector<TargetRow>* rows)> simulate;
+  // Trials of a run that follow one another in time can be cut short on the block: subset run i
+  // then takes only the first subset_first[i] trials, through simulate_first (empty: whole runs)
+  std::vector<unsigned> subset_first;
+  std::function<void(unsigned r, unsigned count, std::vector<TargetRow>* rows)> simulate_first;
   // prints the figures of rows (sorted by trial) and fails the test when they miss
   std::function<void(const std::vector<TargetRow>& rows)> judge;
 };

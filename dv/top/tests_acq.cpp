@@ -389,8 +389,9 @@ BG_TEST(top_acq_handoff_commit, 400000000) {
 // ---------------------------------------------------------------------------------------------
 // Acquisition target: correct code set and offset in at least 45 of 50 trials at -6 dB per pulse
 // within 16 folds. Trials run back to back, one per accumulation of the ping-pong banks: trial i's
-// station is on the air only during accumulation i. Part k does trials 5(k-1) to 5k-1 on GRI
-// kAcqGris[(k-1)/2]; each trial's station comes from the seed and the trial's own number.
+// station is on the air only during accumulation i. Run r does trials 5r to 5r + 4 on GRI
+// kAcqGris[r / 2]; each trial's station comes from the seed and the trial's own number. A trial
+// depends only on the accumulations before it, so the first trials of a run can be taken alone.
 //
 // The stations are laid out in the synthesizer's time from one accumulation after the START, and the
 // converter reads the synthesizer one accumulation ahead. The block then sees each trial's samples
@@ -399,24 +400,19 @@ BG_TEST(top_acq_handoff_commit, 400000000) {
 
 static const uint32_t kAcqGris[5] = {4240, 4990, 5530, 6000, 4620};
 
-struct TrialRowAcq {
-  unsigned trial;
-  unsigned code_set, found_set;
-  double truth;
-  uint32_t offset;
-};
-
 // (declared in tests_targets.cpp)
-void acq_trials(Env& env, const Args& args, unsigned part, std::vector<std::vector<double>>* rows);
+void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
+                std::vector<std::vector<double>>* rows);
 
-void acq_trials(Env& env, const Args& args, unsigned part, std::vector<std::vector<double>>* rows) {
-  const unsigned per_part = 5;
+void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
+                std::vector<std::vector<double>>* rows) {
+  const unsigned per_run = 5;
   AcqSettings a;
-  a.gri = kAcqGris[part / 2];
+  a.gri = kAcqGris[run / 2];
   env.reset();
   bring_up(env, 32, 3);
   env.write(kCtrl, 1, 0);  // converter only, no slot
-  bgsynth::Synth syn(args.seed * 7919 + part);
+  bgsynth::Synth syn(args.seed * 7919 + run);
   acq_program(env, a);
   const double acc = 32.0 * a.gri;  // one accumulation: 16 folds of two GRIs
   const double span = 7 * 320 + 600;
@@ -426,8 +422,8 @@ void acq_trials(Env& env, const Args& args, unsigned part, std::vector<std::vect
   syn.set_noise(sigma, sigma);
   double n0 = double(env.strobes()) + 200;  // first accumulation begins after the START below
   std::vector<unsigned> sets;
-  for (unsigned i = 0; i < per_part; i++) {
-    unsigned trial = part * per_part + i;
+  for (unsigned i = 0; i < per_run; i++) {
+    unsigned trial = run * per_run + i;
     Rng rng(args.seed * 1000003 + trial);
     bgsynth::Station st;
     unsigned set = unsigned(rng.range(0, 1));
@@ -447,14 +443,16 @@ void acq_trials(Env& env, const Args& args, unsigned part, std::vector<std::vect
   }
   const uint64_t ahead = uint64_t(acc);
   env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n + ahead, x, y); };
-  // trial i is accumulation i
+  // Trial i is accumulation i. Without the block nothing shows the model when a pass ends, so the
+  // model closes it 1.2 million cycles after its launch. The table does not depend on that time, and
+  // the rearm still comes long before the next pass ends.
   env.write(kAcqCtrl, 1, 0);
   uint64_t per_pass = uint64_t(acc) * 32;
-  for (unsigned i = 0; i < per_part; i++) {
-    if (!wait_done(env, i + 1, per_pass + 400000)) break;
+  for (unsigned i = 0; i < std::min(count, per_run); i++) {
+    if (!wait_done(env, i + 1, per_pass + 1400000)) break;
     Table t = read_table(env);
     env.write(kAcqCtrl, 4, 0);  // rearm for the next pass
-    unsigned trial = part * per_part + i;
+    unsigned trial = run * per_run + i;
     const bgsynth::Station& st = syn.station(i);
     double truth = true_offset(st, 0, t.origin + ahead, a.gri);
     std::vector<double> row = {double(trial), double(sets[i]), double(t.peak[0].code_set), truth,

@@ -88,84 +88,6 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
   printf("clipped samples: %llu\n", (unsigned long long)syn.clipped());
 }
 
-// Split runs of target_acq. A target is a number of runs; TEST_partN does run N - 1 alone and
-// prints one TRIAL line per trial, and TEST +combine+DIR reads the TRIAL lines of every part's log
-// in DIR and applies the target's criterion over all trials. TEST alone does every run and applies
-// it too. The trials of a run do not depend on which runs go before it, so the three ways give the
-// same trials.
-struct TrialRow {
-  std::string id;
-  std::vector<double> v;
-};
-
-struct TargetPlan {
-  unsigned first = 0, last = 0;  // runs simulated here
-  bool judge = false;             // criterion applied here
-};
-
-static TargetPlan plan_runs(const Args& args, unsigned runs) {
-  TargetPlan p;
-  if (!args.combine.empty()) {
-    p.judge = true;
-  } else if (args.part) {
-    if (args.part > runs) throw std::runtime_error("part beyond the target's runs");
-    p.first = args.part - 1;
-    p.last = args.part;
-  } else {
-    p.last = runs;
-    p.judge = true;
-  }
-  return p;
-}
-
-static void print_row(const std::string& target, const TrialRow& row) {
-  printf("TRIAL %s %s", target.c_str(), row.id.c_str());
-  for (double x : row.v) printf(" %.17g", x);
-  printf("\n");
-}
-
-// Every part must have passed; its TRIAL lines are taken, each trial once
-static void read_parts(Env& env, const Args& args, unsigned parts, std::vector<TrialRow>* rows) {
-  std::set<std::string> seen;
-  for (unsigned k = 1; k <= parts; k++) {
-    std::string part = args.test + "_part" + std::to_string(k);
-    std::string path = args.combine + "/" + part + "/log.txt";
-    FILE* f = fopen(path.c_str(), "r");
-    if (!f) {
-      env.chk().fail(0, "combine", "no log of " + part + " at " + path);
-      continue;
-    }
-    bool passed = false;
-    char line[8192];
-    std::string tag = "TRIAL " + args.test + " ";
-    while (fgets(line, sizeof line, f)) {
-      std::string s(line);
-      while (!s.empty() && (s.back() == '\n' || s.back() == '\r')) s.pop_back();
-      if (s == "PASS " + part) passed = true;
-      if (s.compare(0, tag.size(), tag) != 0) continue;
-      TrialRow row;
-      const char* p = s.c_str() + tag.size();
-      const char* sp = strchr(p, ' ');
-      row.id = sp ? std::string(p, sp) : std::string(p);
-      while (sp && *sp) {
-        char* end;
-        double x = strtod(sp, &end);
-        if (end == sp) break;
-        row.v.push_back(x);
-        sp = end;
-      }
-      if (!seen.insert(row.id).second) {
-        env.chk().fail(0, "combine", "trial " + row.id + " reported twice");
-        continue;
-      }
-      rows->push_back(row);
-    }
-    fclose(f);
-    if (!passed) env.chk().fail(0, "combine", part + " did not pass");
-  }
-}
-
-
 // Runs of a list cut into `parts` consecutive pieces of nearly equal length
 static std::vector<unsigned> piece(const std::vector<unsigned>& all, unsigned parts, unsigned k) {
   std::vector<unsigned> out;
@@ -243,14 +165,23 @@ static void read_rows(Env& env, const Args& args, const std::string& suffix, uns
   }
 }
 
+// Trials of run r that the block takes in make test
+static unsigned subset_take(const TargetDef& def, unsigned r) {
+  for (size_t i = 0; i < def.subset.size() && i < def.subset_first.size(); i++)
+    if (def.subset[i] == r) return std::min(def.per_run, def.subset_first[i]);
+  return def.per_run;
+}
+
 static void expect_trials(Env& env, const TargetDef& def, const std::vector<unsigned>& runs,
-                          const std::map<unsigned, TargetRow>& rows, const char* what) {
+                          const std::map<unsigned, TargetRow>& rows, const char* what, bool cut = false) {
   size_t want = 0;
-  for (unsigned r : runs)
-    for (unsigned t = r * def.per_run; t < std::min(def.trials, (r + 1) * def.per_run); t++) {
+  for (unsigned r : runs) {
+    unsigned end = std::min(def.trials, r * def.per_run + (cut ? subset_take(def, r) : def.per_run));
+    for (unsigned t = r * def.per_run; t < end; t++) {
       want++;
       if (!rows.count(t)) env.chk().fail(0, "combine", std::string(what) + ": no row of trial " + std::to_string(t));
     }
+  }
   if (rows.size() != want)
     env.chk().fail(0, "combine", std::string(what) + ": " + std::to_string(rows.size()) + " rows, " +
                                      std::to_string(want) + " trials");
@@ -301,7 +232,13 @@ void run_target(Env& env, const Args& args, const TargetDef& def) {
   std::map<unsigned, TargetRow> here;
   for (unsigned r : runs) {
     std::vector<TargetRow> rows;
-    def.simulate(r, &rows);
+    unsigned take = args.kind == "rtl" ? subset_take(def, r) : def.per_run;
+    if (take < def.per_run) {
+      if (!def.simulate_first) throw std::runtime_error("a subset run cut short needs simulate_first");
+      def.simulate_first(r, take, &rows);
+    } else {
+      def.simulate(r, &rows);
+    }
     for (auto& row : rows) {
       TargetRow kept = row;
       kept.text = row_values(row);
@@ -312,7 +249,7 @@ void run_target(Env& env, const Args& args, const TargetDef& def) {
     if (!env.chk().ok()) break;
   }
   if (need_rtl || need_model) {
-    expect_trials(env, def, runs, here, "this part");
+    expect_trials(env, def, runs, here, "this part", args.kind == "rtl");
     return;
   }
 
@@ -331,7 +268,7 @@ void run_target(Env& env, const Args& args, const TargetDef& def) {
       judged = rtl;
     } else {
       read_rows(env, args, "_rtl", def.subset_parts, true, def.values, &rtl);
-      expect_trials(env, def, def.subset, rtl, "subset on the block");
+      expect_trials(env, def, def.subset, rtl, "subset on the block", true);
       compare_rows(env, rtl, model);
       judged = model;
     }
@@ -504,48 +441,51 @@ BG_TEST(target_cycle_id, 4000000000ull) {
 }
 
 // Acquisition: correct code set and offset in at least 45 of 50 trials at -6 dB per pulse within 16
-// folds (the trials are in tests_acq.cpp)
-void acq_trials(Env& env, const Args& args, unsigned part, std::vector<std::vector<double>>* rows);
+// folds. A run holds five trials back to back on one GRI (the trials are in tests_acq.cpp), so the
+// block can take the first trials of a run alone.
+void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
+                std::vector<std::vector<double>>* rows);
 
 BG_TEST(target_acq, 4000000000ull) {
-  const unsigned runs = 10, per_run = 5;
-  TargetPlan plan = plan_runs(args, runs);
-  std::vector<TrialRow> rows;
-  for (unsigned r = plan.first; r < plan.last; r++) {
+  TargetDef def;
+  def.trials = 50;
+  def.per_run = 5;
+  def.values = 7;
+  // trials 0, 15, 16, 25, 30 and 45: every GRI, both code sets, offsets near both ends of the fold
+  // circle, a second trial of its run and a miss (see the verification plan)
+  def.subset = {0, 3, 5, 6, 9};
+  def.subset_first = {1, 2, 1, 1, 1};
+  def.subset_parts = 2;
+  def.full_parts = 10;
+  auto take = [&](unsigned r, unsigned count, std::vector<TargetRow>* rows) {
     std::vector<std::vector<double>> got;
-    acq_trials(env, args, r, &got);
+    acq_trials(env, args, r, count, &got);
     for (auto& v : got) {
-      TrialRow row;
-      row.id = std::to_string(unsigned(v[0]));
+      TargetRow row;
+      row.trial = unsigned(v[0]);
       row.v.assign(v.begin() + 1, v.end());
-      print_row(args.test, row);
-      rows.push_back(row);
+      rows->push_back(row);
     }
-    if (!env.chk().ok()) break;
-  }
-  if (!plan.judge) {
-    expect(env, rows.size() == size_t(plan.last - plan.first) * per_run, "every trial of the part measured");
-    return;
-  }
-  if (!args.combine.empty()) read_parts(env, args, runs, &rows);
-  unsigned correct = 0, total = 0;
-  for (auto& row : rows) {
-    if (row.v.size() != 7) {
-      env.chk().fail(env.cycle(), "combine", "trial " + row.id + " is malformed");
-      continue;
+  };
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) { take(r, def.per_run, rows); };
+  def.simulate_first = take;
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    unsigned correct = 0;
+    for (auto& row : rows) {
+      // code set, code set found, true offset, offset found, valid, GRI, pass
+      double lc = std::ceil(row.v[5] / 8);
+      bool offset_ok = std::fabs(std::remainder(row.v[3] - row.v[2], lc)) <= 1.0;
+      bool ok = row.v[4] != 0 && row.v[0] == row.v[1] && offset_ok;
+      correct += ok;
+      printf("target_acq: trial %u GRI %.0f: code set %.0f found %.0f, offset %.2f of %.0f found %.0f, %s\n",
+             row.trial, row.v[5], row.v[0], row.v[1], row.v[2], lc, row.v[3], ok ? "right" : "WRONG");
     }
-    total++;
-    // code set, code set found, true offset, offset found, valid, GRI, pass
-    double lc = std::ceil(row.v[5] / 8);
-    bool offset_ok = std::fabs(std::remainder(row.v[3] - row.v[2], lc)) <= 1.0;
-    bool ok = row.v[4] != 0 && row.v[0] == row.v[1] && offset_ok;
-    correct += ok;
-    printf("target_acq: trial %s GRI %.0f: code set %.0f found %.0f, offset %.2f found %.0f, %s\n",
-           row.id.c_str(), row.v[5], row.v[0], row.v[1], row.v[2], row.v[3], ok ? "right" : "WRONG");
-  }
-  printf("target_acq: %u of %u trials with the right code set and offset\n", correct, total);
-  expect(env, total == runs * per_run, "every trial measured");
-  expect(env, correct * 50 >= 45 * total && total > 0, "right code set and offset in at least 45 of 50 trials");
+    printf("target_acq: %u of %zu trials with the right code set and offset\n", correct, rows.size());
+    expect(env, rows.size() == def.trials, "every trial measured");
+    expect(env, correct * 50 >= 45 * rows.size() && !rows.empty(),
+           "right code set and offset in at least 45 of 50 trials");
+  };
+  run_target(env, args, def);
 }
 
 }  // namespace bgtest
