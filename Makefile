@@ -60,7 +60,7 @@ test: check-tools
 targets: check-tools
 	BG_VERILATE=verilator BG_TB_TAG=vl $(PYTHON) dv/run_tests.py --suite top --set targets --jobs $(JOBS) $(ONLY_ARG); \
 	  rc=$$?; grep -h -e 'trials, error at' -e ' pooled: ' -e 'combinations, worst' -e 'on the right cycle after' \
-	  -e 'with the right code set' -e '^combine:' build/test/default/*_all/log.txt; exit $$rc
+	  -e 'with the right code set' -e 'worst settled carrier TOA' -e '^combine:' build/test/default/*_all/log.txt; exit $$rc
 
 # Synthesis tool's lint: no latch, loop, undriven or multiply driven net
 elab: check-tools

@@ -488,4 +488,49 @@ BG_TEST(target_acq, 4000000000ull) {
   run_target(env, args, def);
 }
 
+// Settled carrier TOA bias with a CW tone stepped across four notches. The steps follow one another
+// in one run (tests_units.cpp), so the block takes the first two.
+void notch_sweep_steps(Env& env, const Args& args, size_t count, std::vector<std::vector<double>>* rows);
+
+BG_TEST(top_notch_sweep, 600000000) {
+  const unsigned per = unsigned(args.opt("per", 24));
+  TargetDef def;
+  def.trials = 4;
+  def.per_run = 4;
+  def.values = 6;
+  def.subset = {0};
+  def.subset_first = {2};
+  auto take = [&](unsigned r, unsigned count, std::vector<TargetRow>* rows) {
+    std::vector<std::vector<double>> got;
+    notch_sweep_steps(env, args, count, &got);
+    for (size_t i = 0; i < got.size(); i++) {
+      TargetRow row;
+      row.trial = r * def.per_run + unsigned(i);
+      row.v = got[i];
+      rows->push_back(row);
+    }
+  };
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) { take(r, def.per_run, rows); };
+  def.simulate_first = take;
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    double worst = 0;
+    for (auto& row : rows) {
+      // tone, first settled group, mean and RMS error, records, nearest notch
+      printf("notch_sweep: tone %.0f Hz: nearest notch %.0f Hz away, settled from group %.0f, carrier TOA mean "
+             "%.2f ns RMS %.2f ns over %.0f records\n",
+             row.v[0], row.v[5], row.v[1], row.v[2], row.v[3], row.v[4]);
+      char m[120];
+      snprintf(m, sizeof m, "tone %.0f Hz: a notch within 300 Hz", row.v[0]);
+      expect(env, row.v[5] < 300, m);
+      snprintf(m, sizeof m, "tone %.0f Hz: at least %u settled records", row.v[0], per / 4);
+      expect(env, row.v[4] >= per / 4, m);
+      worst = std::max(worst, std::fabs(row.v[2]));
+    }
+    printf("notch_sweep: worst settled carrier TOA mean %.2f ns\n", worst);
+    expect(env, rows.size() == def.trials, "every tone step measured");
+    expect(env, worst <= 5.0, "settled carrier TOA mean within 5 ns at every step");
+  };
+  run_target(env, args, def);
+}
+
 }  // namespace bgtest

@@ -365,8 +365,10 @@ static double notch_miss(Env& env, const std::vector<double>& tones, bool show =
 // One slot tracks while a CW tone steps across four notches (84, 88, 112, 116 kHz, each started 300 Hz
 // off): no slip, notches on the tone, and once they settle the carrier TOA within the bias target.
 // Every group prints the notch frequencies and delays read back, and every record its error, for
-// the floating-point check of the remaining bias (dv/top/notch_bias.py).
-BG_TEST(top_notch_sweep, 600000000) {
+// the floating-point check of the remaining bias (dv/top/notch_bias.py). The first `count` steps are
+// run, and each gives one row: tone, first settled group, carrier TOA mean and RMS, records averaged
+// and the distance of the nearest notch.
+void notch_sweep_steps(Env& env, const Args& args, size_t count, std::vector<std::vector<double>>* rows) {
   Fleet f;
   SlotCfg c;
   c.gri = 4240;
@@ -384,27 +386,35 @@ BG_TEST(top_notch_sweep, 600000000) {
   printf("notch_sweep: config notches %zu width %u depth %u step %u bearing %.4f\n", init.size(), width, depth,
          step, c.bearing);
   unsigned per = unsigned(args.opt("per", 24));  // groups per tone frequency
-  const double group = 4240;
-  double t0 = double(base) + 8 * group;  // the tone comes after eight clean groups
+  const unsigned clean = 8;
+  const uint64_t group = 4240;
+  double t0 = double(base) + clean * double(group);  // the tone comes after eight clean groups
   for (size_t i = 0; i < steps.size(); i++) {
     bgsynth::CwTone tone;
     tone.freq_hz = steps[i];
     tone.amplitude = 3000;
     tone.bearing = 0.3;
-    tone.from = t0 + i * per * group;
-    tone.to = t0 + (i + 1) * per * group;
+    tone.from = t0 + double(i * per * group);
+    tone.to = t0 + double((i + 1) * per * group);
     f.syn->add(tone);
   }
   fleet_enable(env, f);
-  fleet_run(env, 1, 8, uint64_t(group) * 32 * 12, "clean records");
-  for (size_t i = 0; i < steps.size(); i++) {
-    size_t from = env.sb().written.size();
+  fleet_run(env, 1, clean, group * 32 * 12, "clean records");
 
-    // one group at a time, reading the notches back after each
+  // Group k's record is the k-th of the slot. The notches are read back at a fixed sample after its
+  // last pulse, not when the record arrives, because a record reaches the scoreboard later on the
+  // block than from the model alone.
+  const uint64_t quiet = 3400;
+  auto read_at = [&](uint64_t k) {
+    uint64_t at = base + k * group + quiet;
+    env.run_until([&]() { return env.strobes() >= at; }, (at + 10 - std::min(at, env.strobes())) * 32 + 1000,
+                  "the notch read-back sample");
+  };
+  for (size_t i = 0; i < std::min(count, steps.size()); i++) {
+    uint64_t first = clean + i * per;
     std::vector<std::vector<double>> freq;
-    std::vector<size_t> mark;
     for (unsigned g = 0; g < per; g++) {
-      fleet_run(env, 1, 1, uint64_t(group) * 32 * 4, "records with the tone");
+      read_at(first + g);
       std::vector<double> fr;
       for (unsigned l = 0; l < 2; l++)
         for (unsigned n = 0; n < init.size(); n++)
@@ -415,33 +425,39 @@ BG_TEST(top_notch_sweep, 600000000) {
       for (double x : fr) printf(" %.1f", x);
       printf(" phase_dly %d %d group_dly %d %d\n", p0, p1, g0, g1);
       freq.push_back(fr);
-      mark.push_back(env.sb().written.size());
     }
     double miss = notch_miss(env, {steps[i]});
     char m[200];
     snprintf(m, sizeof m, "tone %.0f Hz: nearest notch %.0f Hz away", steps[i], miss);
     printf("notch_sweep: %s\n", m);
-    expect(env, miss < 300, m);
 
-    // settled: from the group after which every notch stays within 300 Hz of where the step ends,
-    // one group later, because a group uses the delays reported at its first window. A settled notch
-    // still dithers by about 100 Hz around its tone.
+    // Settled: from the group after which a notch of each loop stays within 300 Hz of the tone, one
+    // group later, because a group uses the delays reported at its first window. The notches
+    // without a tone are left out, because at the band edges they move by several hundred hertz
+    // from group to group.
+    auto holds = [&](const std::vector<double>& fr) {
+      bool all = true;
+      for (size_t l = 0; l < 2; l++) {
+        double best = 1e9;
+        for (size_t n = 0; n < init.size(); n++)
+          best = std::min(best, std::fabs(fr[l * init.size() + n] - steps[i]));
+        all = all && best < 300;
+      }
+      return all;
+    };
     unsigned still = per;
-    while (still > 0) {
-      bool near = true;
-      for (size_t n = 0; n < freq.back().size(); n++)
-        near = near && std::fabs(freq[still - 1][n] - freq.back()[n]) < 300;
-      if (!near) break;
-      still--;
-    }
-    size_t settled_from = still < per ? mark[still] : env.sb().written.size();
+    while (still > 0 && holds(freq[still - 1])) still--;
+    env.run_until([&]() { return slot_records(env, 0) >= first + per; }, group * 32 * 4, "records of the step");
     Stats err;
-    for (size_t j = from; j < env.sb().written.size(); j++) {
+    size_t k = 0;
+    for (size_t j = 0; j < env.sb().written.size(); j++) {
       const BgRecord& r = env.sb().written[j];
-      if (r.type() != 1) continue;
+      if (r.type() != 1 || r.slot() != 0) continue;
+      size_t g = k++;
+      if (g < first || g >= first + per) continue;
       double e;
       bool known = fleet_err(f, j, &e);
-      bool use = j >= settled_from && known;
+      bool use = g >= first + still + 1 && known;
       printf("notch_sweep: tone %.0f record %zu sequence %u flags 0x%03x error %.2f ns%s\n", steps[i], j, r.seq(),
              r.flags(), known ? e : 0.0, use ? " settled" : "");
       if (use) err.add(e);
@@ -450,10 +466,18 @@ BG_TEST(top_notch_sweep, 600000000) {
              "tone %.0f Hz: settled from group %u, carrier TOA mean %.2f ns RMS %.2f ns over %zu records",
              steps[i], still + 1, err.mean(), err.rms(), err.n());
     printf("notch_sweep: %s\n", m);
-    expect(env, err.n() >= per / 4 && std::fabs(err.mean()) <= 5.0, m);
+    rows->push_back({steps[i], double(still + 1), err.mean(), err.rms(), double(err.n()), miss});
   }
   expect(env, env.sb().slots().at(0).slips == 0, "no slip while the tone steps");
-  fleet_finish(env, f);
+  if (env.rtl()) {
+    fleet_finish(env, f);
+    return;
+  }
+  // the ring and the slot block need the block
+  expect(env, env.read(kLostCount) == 0, "no lost window");
+  expect(env, env.read(kLateCount) == 0, "no late group update");
+  env.adc().source = nullptr;
+  env.sb().on_record = nullptr;
 }
 
 // Eight tones held by eight settled notches per loop while a station is tracked with cycle
