@@ -328,7 +328,7 @@ uint8_t Env::model_access(const AxilAccess& a, uint32_t* rdata) {
     return uint8_t(resp);
   }
   if (!model_->reg_known(a.addr)) model_only_refuse("read of a register the model does not compute");
-  if (read_open(a.addr, cfg_.notch_en)) {
+  if (read_open(a.addr, cfg_.notch_en) && !(model_value_ok && model_value_ok(a.addr))) {
     char m[96];
     snprintf(m, sizeof m, "read of 0x%04x, whose value the block may show cycles apart from the model", a.addr);
     model_only_refuse(m);

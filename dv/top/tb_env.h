@@ -85,6 +85,11 @@ class Env {
   // Per-cycle hook, called in the pre-edge phase after the monitors
   std::function<void(uint64_t cycle)> on_cycle;
 
+  // Model only: a read of a status register whose change the block may show cycles apart from the
+  // model fails the run, unless this names it. A test that sets it takes the model's own value and
+  // says why its results do not depend on the choice, or checks them on the block.
+  std::function<bool(uint16_t addr)> model_value_ok;
+
  private:
   struct Top;
   void sample_phase();

@@ -444,8 +444,12 @@ void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
   const uint64_t ahead = uint64_t(acc);
   env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n + ahead, x, y); };
   // Trial i is accumulation i. Without the block nothing shows the model when a pass ends, so the
-  // model closes it 1.2 million cycles after its launch. The table does not depend on that time, and
-  // the rearm still comes long before the next pass ends.
+  // model closes it 1.2 million cycles after its launch, and the status and table are read as the
+  // model holds them. The table does not depend on that time, and the rearm still comes long before
+  // the next pass ends.
+  env.model_value_ok = [](uint16_t addr) {
+    return addr == kAcqStatus || (addr >= peak_reg(0, 0) && addr <= kPeakOriginHi);
+  };
   env.write(kAcqCtrl, 1, 0);
   uint64_t per_pass = uint64_t(acc) * 32;
   for (unsigned i = 0; i < std::min(count, per_run); i++) {
@@ -461,6 +465,7 @@ void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
   }
   env.write(kAcqCtrl, 2, 0);
   env.adc().source = nullptr;
+  env.model_value_ok = nullptr;
 }
 
 }  // namespace bgtest

@@ -401,6 +401,15 @@ void notch_sweep_steps(Env& env, const Args& args, size_t count, std::vector<std
   fleet_enable(env, f);
   fleet_run(env, 1, clean, group * 32 * 12, "clean records");
 
+  // Without the block the notch readings are the model's newest. The section leaves a notch's
+  // frequency open by one sample for 34 cycles after each acceptance, which at DIV 32 is always,
+  // so the steps on the block check that choice. The counts stay zero.
+  env.model_value_ok = [](uint16_t addr) {
+    return addr == kLostCount || addr == kLateCount ||
+           (addr >= notch_freq(0, 0) && addr <= notch_freq(1, 7)) ||
+           (addr >= kNotchPhaseDly0 && addr <= kNotchGroupDly1);
+  };
+
   // Group k's record is the k-th of the slot. The notches are read back at a fixed sample after its
   // last pulse, not when the record arrives, because a record reaches the scoreboard later on the
   // block than from the model alone.
@@ -470,12 +479,14 @@ void notch_sweep_steps(Env& env, const Args& args, size_t count, std::vector<std
   }
   expect(env, env.sb().slots().at(0).slips == 0, "no slip while the tone steps");
   if (env.rtl()) {
+    env.model_value_ok = nullptr;
     fleet_finish(env, f);
     return;
   }
   // the ring and the slot block need the block
   expect(env, env.read(kLostCount) == 0, "no lost window");
   expect(env, env.read(kLateCount) == 0, "no late group update");
+  env.model_value_ok = nullptr;
   env.adc().source = nullptr;
   env.sb().on_record = nullptr;
 }
