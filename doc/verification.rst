@@ -270,8 +270,11 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_notch_sweep``
      - a CW tone steps over 84, 88, 112 and 116 kHz while a slot tracks,
        four narrow notches (width 6, step shift 9) started 300 Hz off the
-       tones (default build): a notch within 300 Hz of each tone, no slip, and
-       the mean carrier TOA error of the last third of each step within 5 ns
+       tones (default build): a notch of each loop within 300 Hz of each tone,
+       no slip, and the mean carrier TOA error of each step within 5 ns from
+       the group after which those notches hold the tone. The figures come
+       from the model alone and the first two steps run on the block
+       (Targets)
    * - ``top_notch_eight``
      - tones at 84, 86, 88, 90, 110, 112, 114 and 116 kHz held by eight
        notches per loop (width 6, step shift 8, started 300 Hz below the
@@ -430,10 +433,10 @@ run gives the same trials whichever process runs it.
        synthesizer one accumulation ahead so that each trial sees what it
        would after an accumulation of noise alone, and a trial is right
        when peak 0 has the code set and lies
-       within one 62.5 kHz sample of the true offset; each pair of parts has
+       within one 62.5 kHz sample of the true offset; each pair of runs has
        its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
-     - 50 (10 parts of 5 trials)
-     - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per part, 260 M in all
+     - 50 (10 runs of 5 trials)
+     - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per run, 260 M in all
 
 Model-only statistics and subsets on the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -499,8 +502,7 @@ difference between a subset row and its model-only row. The subsets are:
 Each subset holds the first and the last run of its target's model-only part,
 so a state carried from one run to the next in that process would show. The
 subsets of the cycle-identification target are tied to its seed (14), on
-which the trials above are drawn. ``target_acq`` and ``top_notch_sweep`` are
-not measured this way yet.
+which the trials above are drawn.
 
 One run of ``make test ONLY='^target_(toa_rms|toa_bias|cycle_id)' JOBS=2``
 on the shared 8-core machine (load about 14) gave these figures and CPU times.
@@ -535,6 +537,105 @@ the last CI run, where every trial ran on the block. The same subset run of
 ``target_toa_bias_rtl1`` took 108 s of CPU in a run of its own, so
 these CPU times carry the machine's load.
 
+The acquisition target and the notch sweep measure trials that follow one
+another in a run, so their subsets take the first trials of a run. A trial of
+``target_acq`` depends only on the accumulations before it, and a step of
+``top_notch_sweep`` only on the steps before it, so the block can stop after
+them and the rows of those trials are still those of the whole run. The runs
+are ``target_acq_model1``, ``target_acq_rtl1``, ``target_acq_rtl2`` and
+``target_acq``, and ``top_notch_sweep_model1``, ``top_notch_sweep_rtl1`` and
+``top_notch_sweep``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 48
+
+   * - test
+     - runs
+     - trials
+     - what they hold
+   * - ``target_acq``
+     - first trial of 0, 5, 6 and 9, first two of 3
+     - 0, 15, 16, 25, 30, 45
+     - every GRI of the trials (4,240 in trial 0, 4,990 in 15 and 16, 5,530
+       in 25, 6,000 in 30, 4,620 in 45), both code sets (master in 16 and
+       45), true offsets near both ends of the fold circle (19.8 of 750
+       samples in 30, 614.5 of 624 in 16), a trial folded while the pass
+       before it runs and read after a rearm (16), and one of the three
+       misses of the model's run (45, found 1.06 samples from the truth)
+   * - ``top_notch_sweep``
+     - first two steps of the one run
+     - 84 and 88 kHz
+     - the first adaptation from the start frequencies, and a notch pulled
+       back to its tone from the band edge where the step before left it
+
+The acquisition trials nearest the ends of the fold circle (trial 3 at 2.7 of
+530 samples and trial 18 at 620.7 of 624) are fourth in their runs and would
+cost four accumulations each on the block. The notch steps at 112 and 116 kHz,
+on the upper side of the band, are measured on the model alone in
+``make test``.
+
+Without the block nothing tells the model when an acquisition pass has ended,
+because the acquisition section bounds the pass time without fixing it. In a
+model-only run the model closes each pass 1.2 million cycles after its launch,
+its bound past the section's limit of 1.1 million. The peak table does not
+depend on that time, and the next accumulation takes at least 4.3 million
+cycles (GRI 4,240), so the rearm still comes before the next pass ends. The
+status and the peak table are read as the model holds them, which the test
+allows through ``Env::model_value_ok``, because the model-only harness
+otherwise fails a read of a status that the block may show cycles apart from
+the model. A trial's row holds its code set and the one found, the true offset
+and the one found, the valid bit, the GRI and the pass, and no time.
+
+``top_notch_sweep`` reads the notches back at a fixed sample of every group,
+3,400 samples after its start and after its last pulse, because the model
+alone hands a record to the scoreboard earlier than the block's ring writer
+does, and reads timed by the records would fall on other cycles. A step counts
+as settled from the group after which a notch of each loop holds the tone
+within 300 Hz. The notches without a tone are left out of that rule, because
+at the band edges they move by several hundred hertz from group to group. With
+the former rule (every notch within 300 Hz of its last reading) the 112 kHz
+step never counted as settled at any fixed read sample tried from 2,900 to
+3,600. Without the block the test takes the model's newest notch frequencies
+and delays. The notch section leaves a frequency open by one sample for 34
+cycles after each acceptance, which at DIV 32 covers every read, so that
+choice is checked only by the steps that run on the block.
+
+One run of these seven runs (``dv/run_tests.py --suite top --only
+'^(target_acq(_model1|_rtl1|_rtl2)?|top_notch_sweep(_model1|_rtl1)?)$' --jobs
+2``, the runs that ``make test ONLY=...`` selects) on the shared machine gave
+these figures and CPU times, 9.2 core-minutes in all. Every subset row
+equalled its model-only row. An earlier run of the same code, before the
+model-only harness refused open status reads, gave the same rows in 178, 201
+and 91 s of subset CPU.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - test
+     - model-only figure, every trial
+     - model-only CPU
+     - subset on the block, CPU
+   * - ``target_acq``
+     - 47 of 50 with the right code set and offset (trials 10, 22 and 45
+       found 1.07, 1.05 and 1.06 samples from the truth)
+     - 25 s
+     - 203 s and 229 s
+   * - ``top_notch_sweep``
+     - settled carrier TOA means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88,
+       112 and 116 kHz, nearest notches 30, 64, 31 and 74 Hz from the tones
+     - 2 s
+     - 95 s
+
+The model-only count of the acquisition target is the one that every trial
+on the block gave in the last CI run (47 of 50). That run's rows were not
+kept, so only the count was compared. ``target_acq`` took 79.9 core-minutes
+in that CI run, and the former ``top_notch_sweep`` took 145 s of CPU on the
+block, measured on the same machine before the change. The former notch
+figures, with the notches read when each record arrived and the former
+settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
+
 ``make targets`` runs every trial of these targets on the block in lockstep
 (``TEST_part1`` to ``TEST_partN``, the runs of ``set=targets`` in
 ``dv/top/tests.txt``), and ``TEST_all`` compares every row with the model-only
@@ -546,6 +647,16 @@ ONLY='^target_toa_bias_part1$'``, then the same with ``part[234]``; 292, 292,
 293 and 359 s of CPU, the last with a harness build), and ``target_toa_bias_all`` then found all 40 rows from
 the block equal to the model-only rows, worst bias 0.53 ns. The other two
 targets were not run in full on the block.
+
+``make targets`` also runs the 50 acquisition trials on the block in ten runs
+(``target_acq_part1`` to ``_part10``, about 260 M cycles, some 50 minutes of
+CPU at the subset's speed) and the whole notch sweep (``top_notch_sweep_part1``,
+14.4 M cycles). The sweep was run this way (``dv/run_tests.py --suite top
+--set targets --only '^top_notch_sweep_(model1|part1|all)$' --jobs 2``, the
+runner command of ``make targets``): 162 s of CPU for the part, and
+``top_notch_sweep_all`` found all four rows from the block equal to the
+model-only rows. The acquisition parts were not run on the block in this
+form.
 
 At the noise level of the RMS target the mean error of 16 trials is known to
 about 8 ns only, so the bias target is measured without noise, where the
@@ -565,8 +676,7 @@ over points 0 to 8 (``bgsynth::make_ecd_weights``).
 The Verilator build runs about 120,000 to 140,000 cycles a second on this
 design while only slots run, and about 40,000 while an acquisition folds and
 correlates. On the block the four targets take about 700 M cycles, roughly
-two and a half hours of one core (``make targets`` for three of them,
-``target_acq`` in ``make test``). The
+two and a half hours of one core, all in ``make targets``. The
 acquisition target has ten parts of five trials because a part of ten took
 20 minutes (47.8 M cycles in 1,204 s). The harness is built with Verilator's ``-O3``
 and ``-O3`` for the generated code. Randomised X assignments cost nothing

@@ -84,8 +84,9 @@ need, runs lint, elab and test on both builds (the formal proofs are the
 suite `formal` of `make test`), coverage of those test runs and the mutants,
 and ends with a line `N passed, N failed`.
 
-`make test` judges the carrier TOA and cycle-identification targets on the
-reference model alone and checks a named subset of their trials on the RTL;
+`make test` judges the carrier TOA, cycle-identification and acquisition
+targets and the notch sweep's bias on the reference model alone and checks a
+named subset of their trials on the RTL;
 `make targets` runs every one of those trials on the RTL and runs outside CI
 (`doc/verification.rst`, Targets).
 
