@@ -655,8 +655,10 @@ CPU at the subset's speed) and the whole notch sweep (``top_notch_sweep_part1``,
 --set targets --only '^top_notch_sweep_(model1|part1|all)$' --jobs 2``, the
 runner command of ``make targets``): 162 s of CPU for the part, and
 ``top_notch_sweep_all`` found all four rows from the block equal to the
-model-only rows. The acquisition parts were not run on the block in this
-form.
+model-only rows. Of the acquisition parts only ``target_acq_part1`` ran (run
+0, trials 0 to 4, 21.7 M cycles in 251 s of CPU), and its five rows, compared
+by hand, equal the model-only rows. ``target_acq_all`` needs all ten parts and
+was not run.
 
 At the noise level of the RMS target the mean error of 16 trials is known to
 about 8 ns only, so the bias target is measured without noise, where the
