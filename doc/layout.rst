@@ -94,18 +94,21 @@ without an answer fails.
 Results
 -------
 
-One run of ``make pnr`` with three cores laid out every unit with the
-settings above in 34 minutes, on a machine that other jobs shared. The RTL of
-``bg_notch``, ``bg_ecd``, ``bg_sched`` and ``bg_track`` changed after that
-run, so those four were laid out again on the final RTL with two cores each
-(``make pnr UNIT="bg_notch bg_ecd bg_sched bg_track" PNR_CORES=2``), and their
-rows below come from that run. ``bg_track`` first left 12 violations at the
-pin edges of its accumulator macros with the 10 um halo, and met every target
-with 15 um. Cells are standard cells after the flow's repairs, tap
-cells included and fill cells left out. Area counts cells and macros. The slack columns give the worst slack in picoseconds
-at the slow (WC) and the fast (BC) corner. No unit has a negative slack, so
-every total negative slack is 0. The time covers synthesis and the whole flow.
-Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
+The figures below come from one run of ``make pnr PNR_CORES=2`` on commit
+``424faca``, with every unit laid out on the settings above. The run took
+45 minutes on a machine that other jobs shared (load averages of 13 to 29 on
+its eight cores when sampled). Every unit met every target: every net is routed, the router
+left no violation, and no setup or hold slack is negative at either corner,
+so every total negative slack is 0. The reset's recovery and removal checks
+are part of the setup and hold figures, since the exception on the reset is
+taken off at the clock tree step.
+
+Cells are standard cells after the flow's repairs, tap cells included and fill
+cells left out. Area counts cells and macros. The slack columns give the worst
+slack in picoseconds at the slow (WC) and the fast (BC) corner. The time is
+wall time for synthesis and the whole flow, and the CPU column adds up the
+flow's steps from the floorplan on (the synthesis step does not report its CPU
+time).
 
 .. list-table::
    :header-rows: 1
@@ -114,119 +117,137 @@ Every routed netlist has been proved equal to its RTL (``make equiv-pnr``).
      - cells
      - macros
      - area (um^2)
-     - utilization
-     - setup WC / BC
-     - hold WC / BC
+     - utilization (%)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
      - router violations
      - unrouted nets
      - time (min)
+     - flow CPU (min)
    * - ``bg_tbase``
      - 15,202
      - 4
      - 3,154
-     - 51.3 %
-     - 181 / 1207
-     - 43 / 6
+     - 51.3
+     - 181 / 1,207
+     - 42.8 / 5.5
      - 0
      - 0
-     - 1.6
+     - 1.1
+     - 0.8
    * - ``bg_fe``
      - 28,752
      - 2
      - 4,787
-     - 48.9 %
-     - 824 / 1098
-     - 47 / 6
+     - 48.9
+     - 824 / 1,098
+     - 47.2 / 5.6
      - 0
      - 0
-     - 2.0
+     - 1.9
+     - 1.4
    * - ``bg_notch``
      - 38,619
      - 0
      - 5,233
-     - 50.4 %
-     - 300 / 1564
-     - 38 / 5
+     - 50.4
+     - 300 / 1,564
+     - 38.4 / 4.7
      - 0
      - 0
-     - 2.8
+     - 1.6
+     - 1.1
    * - ``bg_sched``
      - 72,672
      - 13
      - 12,118
-     - 50.2 %
-     - 412 / 1399
-     - 40 / 3
+     - 50.2
+     - 412 / 1,399
+     - 40.2 / 3.2
      - 0
      - 0
-     - 3.2
+     - 3.9
+     - 3.1
    * - ``bg_xrate``
      - 107,714
      - 0
      - 14,593
-     - 51.0 %
+     - 51.0
      - 241 / 948
-     - 34 / 7
+     - 34.1 / 7.0
      - 0
      - 0
-     - 4.4
+     - 5.5
+     - 4.3
    * - ``bg_corr``
      - 145,167
      - 3
      - 23,450
-     - 50.1 %
-     - 557 / 1348
-     - 47 / 5
+     - 50.1
+     - 557 / 1,348
+     - 47.4 / 4.9
      - 0
      - 0
-     - 6.0
+     - 10.4
+     - 7.3
    * - ``bg_acq``
      - 77,180
      - 36
      - 24,872
-     - 49.5 %
+     - 49.5
      - 53 / 492
-     - 49 / 0.02
+     - 48.9 / 0.02
      - 0
      - 0
-     - 2.3
+     - 5.6
+     - 2.9
    * - ``bg_track``
      - 165,205
      - 14
      - 24,103
-     - 51.1 %
+     - 51.1
      - 238 / 737
-     - 20 / 4
+     - 19.6 / 4.3
      - 0
      - 0
-     - 10.9
+     - 7.9
+     - 6.4
    * - ``bg_ppm``
      - 28,836
      - 0
      - 3,780
-     - 50.2 %
-     - 579 / 1710
-     - 36 / 5
+     - 50.2
+     - 579 / 1,710
+     - 36.1 / 4.8
      - 0
      - 0
-     - 1.4
+     - 1.5
+     - 1.3
    * - ``bg_ecd``
      - 63,890
      - 0
      - 8,546
-     - 50.0 %
-     - 274 / 1651
-     - 21 / 7
+     - 50.0
+     - 274 / 1,651
+     - 20.6 / 6.6
      - 0
      - 0
-     - 3.2
+     - 2.5
+     - 2.6
    * - ``bg_host``
      - 43,998
      - 6
      - 6,942
-     - 54.2 %
+     - 54.2
      - 312 / 583
-     - 41 / 6
+     - 41.4 / 5.9
      - 0
      - 0
-     - 1.6
+     - 3.2
+     - 2.1
+
+The thinnest margin is the hold slack of ``bg_acq`` at the fast corner,
+0.02 ps at the data pin of a fold buffer macro (``wd_in``). The flow repairs
+hold paths to a margin of 0 (``HOLD_SLACK_MARGIN`` is left at its default), so
+a path it has repaired can end up met with almost nothing to spare. The same
+unit has the thinnest setup slack of the block, 53 ps at the slow corner.
