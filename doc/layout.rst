@@ -91,6 +91,11 @@ same as those of ``make equiv-synth``, and the inner stages of the layout
 synthesis guide the checker. Only a proof counts: a difference or a run
 without an answer fails.
 
+On the routed netlists of the run in the results below, ``make equiv-pnr``
+proved all eleven units equal to their RTL, each macro compared at its pins.
+It ran one unit after the other with two threads and took 15 minutes
+(12.6 CPU minutes), from 14 s for ``bg_tbase`` to 199 s for ``bg_corr``.
+
 Results
 -------
 
