@@ -1,8 +1,8 @@
 Layout
 ======
 
-The block is laid out unit by unit on ASAP7, because the whole top (some
-577,000 cells after synthesis) is far past what one run of the flow can take
+The block is laid out unit by unit on ASAP7, because the whole top (578,312
+cells after ``make synth``) is far past what one run of the flow can take
 on our machines. Each of the eleven units goes through synthesis at the slow
 corner and then the stock OpenROAD flow scripts, whole and flat, with its RAM
 macros placed. The layout build folds the acquisition over 1,024 samples
