@@ -10,16 +10,20 @@ module fakeram7_128x64 (
 
   logic [63:0] mem[128];
 
-  // The Liberty view defines rd_out only after a read, so any other cycle leaves it unknown
+  // The Liberty view defines rd_out only after a read, so any other cycle leaves it unknown.
+  // Only this process reads mem, and a read and a write never share an edge, so mem takes a
+  // blocking write. That spares the simulator a delayed array update per tile and cycle.
   always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
     end else begin
       rd_out <= 'x;
     end
+    /* verilator lint_off BLKSEQ */
+    if (ce_in && we_in) begin
+      mem[addr_in] = wd_in;
+    end
+    /* verilator lint_on BLKSEQ */
   end
 
 endmodule
