@@ -56,14 +56,21 @@ double Synth::clean(int loop, double t) const {
       for (unsigned p = 0; p < s.pulses; p++) {
         double tp = t0 + p * s.spacing + (s.pulse_offset ? s.pulse_offset(k, p) : 0.0);
         double x = t - tp;
-        double sign = s.negative(k, p) ? -1.0 : 1.0;
+        // A term whose envelope is zero adds a signed zero, which leaves v as it is (v starts at
+        // +0 and never becomes -0), so its cosine is skipped without changing a bit
         double e = envelope(x + s.track_offset - s.ecd);
-        double acc = e * std::cos(2 * kPi * x / kCarrierPeriod + s.phase);
+        double acc = 0;
+        bool lit = e != 0;
+        if (lit) acc = e * std::cos(2 * kPi * x / kCarrierPeriod + s.phase);
         for (auto& w : s.sky) {
           double xs = x - w.delay;
-          acc += w.rel_amp * envelope(xs + s.track_offset - s.ecd) *
-                 std::cos(2 * kPi * xs / kCarrierPeriod + s.phase + w.phase);
+          double es = envelope(xs + s.track_offset - s.ecd);
+          if (es == 0) continue;
+          acc += w.rel_amp * es * std::cos(2 * kPi * xs / kCarrierPeriod + s.phase + w.phase);
+          lit = true;
         }
+        if (!lit) continue;
+        double sign = s.negative(k, p) ? -1.0 : 1.0;
         v += sign * s.amplitude * g * acc;
       }
     }
