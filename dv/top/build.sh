@@ -33,9 +33,10 @@ exec 9>"$out/.lock"
 flock 9
 # The optimisation levels go to make only: flags in -CFLAGS come after them on every compile line
 # and would override them. Link-time optimisation across the model's files and the runtime library
-# measured about 15 % less CPU per run. X assignments stay
-# randomised (the fast setting measured no quicker), and --threads is left out because CI fills
-# every core with split runs already.
+# measured about 15 % less CPU per run. The code that runs once at start-up is not optimised,
+# because at -O1 the coverage build spent about six minutes of one core on the function that
+# registers its 6,900 points. X assignments stay randomised (the fast setting measured no
+# quicker), and --threads is left out because CI fills every core with split runs already.
 # shellcheck disable=SC2086
 $verilate --cc --exe --build -j 0 -O3 \
   --assert --x-initial unique --x-assign unique \
@@ -45,7 +46,7 @@ $verilate --cc --exe --build -j 0 -O3 \
   -LDFLAGS "-flto=auto" \
   -f "$topf" dv/top/bg_tb.sv \
   $(ls dv/top/tests*.cpp) dv/top/tb_env.cpp dv/synth/bg_synth.cpp $(ls dv/model/*.cpp | grep -v "/test_") \
-  -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+  -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
   -Mdir "$out/obj" -o bg_tb_sim > "$out/build.log" 2>&1 || {
   tail -30 "$out/build.log" >&2
   echo "build.sh: build failed, log in $out/build.log" >&2
