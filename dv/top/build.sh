@@ -7,6 +7,8 @@
 #   BG_COVERAGE   1 adds line and branch coverage (Verilator only)
 #   BG_TOP_F      file list of the design (default: rtl/top.f)
 #   BG_TB_OUT     build folder (default: build/top-<tag>-<build>)
+#   BG_TB_LIB     folder of the objects that every build shares (default: build/top-harness)
+#   BG_JOBS       compile jobs (default: 0, every core)
 set -eu
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -25,27 +27,47 @@ out=${BG_TB_OUT:-build/top-$tag-$build}
 mkdir -p "$out"
 [ -f "$topf" ] || { echo "build.sh: $topf not found" >&2; exit 1; }
 
+jobs=${BG_JOBS:-0}
+lib=${BG_TB_LIB:-build/top-harness}
+
 cov=""
 [ "${BG_COVERAGE:-0}" = 1 ] && cov="--coverage-line --coverage-user"
+
+# shared objects first, one build at a time
+mkdir -p "$lib"
+(
+  flock 8
+  make -s -f dv/top/harness.mk OUT="$lib" -j "$( [ "$jobs" = 0 ] && nproc || echo "$jobs")" \
+    > "$lib/build.log" 2>&1
+) 8>"$lib/.lock" || {
+  tail -30 "$lib/build.log" >&2
+  echo "build.sh: shared harness objects failed, log in $lib/build.log" >&2
+  exit 1
+}
 
 # one build at a time per folder, so parallel tests share it
 exec 9>"$out/.lock"
 flock 9
+
+# The design is not told about the shared objects, so a change to one of them must relink it
+if [ -f "$out/obj/bg_tb_sim" ] && [ -n "$(find "$lib" -name '*.o' -newer "$out/obj/bg_tb_sim")" ]; then
+  rm -f "$out/obj/bg_tb_sim"
+fi
+
 # The optimisation levels go to make only: flags in -CFLAGS come after them on every compile line
-# and would override them. Link-time optimisation across the model's files and the runtime library
+# and would override them. Link-time optimisation across the design and the runtime library
 # measured about 15 % less CPU per run. The code that runs once at start-up is not optimised,
 # because at -O1 the coverage build spent about six minutes of one core on the function that
 # registers its 6,900 points. X assignments stay randomised (the fast setting measured no
 # quicker), and --threads is left out because CI fills every core with split runs already.
 # shellcheck disable=SC2086
-$verilate --cc --exe --build -j 0 -O3 \
+$verilate --cc --exe --build -j "$jobs" -O3 \
   --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style $cov \
   --top-module bg_tb -GBUILD=$param \
   -CFLAGS "-std=c++17 -flto=auto -DBG_TB_BUILD=$param -I$root/dv/top -I$root/dv/model -I$root/dv/synth" \
   -LDFLAGS "-flto=auto" \
-  -f "$topf" dv/top/bg_tb.sv \
-  $(ls dv/top/tests*.cpp) dv/top/tb_env.cpp dv/synth/bg_synth.cpp $(ls dv/model/*.cpp | grep -v "/test_") \
+  -f "$topf" dv/top/bg_tb.sv dv/top/tests.cpp dv/top/tb_env.cpp $(cat "$lib/objects.txt") \
   -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
   -Mdir "$out/obj" -o bg_tb_sim > "$out/build.log" 2>&1 || {
   tail -30 "$out/build.log" >&2
