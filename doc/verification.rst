@@ -459,7 +459,8 @@ correlates. The four targets take about 750 M cycles, roughly three hours of
 one core, spread over 24 parts of at most about 15 minutes each. The
 acquisition target has ten parts of five trials because a part of ten took
 20 minutes (47.8 M cycles in 1,204 s). The harness is built with Verilator's ``-O3``
-and ``-O3`` for the generated code. Randomised X assignments cost nothing
+and ``-O3`` for the generated code (``-O0`` for the code that runs once at
+start-up). Randomised X assignments cost nothing
 measurable and stay on, and ``--threads 2`` ran a test at most 1.35 times faster
 for twice the CPU time, so it is left out while CI fills every core with
 parts. Measured on a shared 8-core machine with ``target_toa_bias`` (86.9 M
@@ -597,6 +598,122 @@ The five trials of ``target_acq_part1`` gave the same code sets, true offsets
 and found offsets as before, only the pass numbers are one lower. The whole
 target goes from about 312 M to 260 M cycles. The other parts were not run
 again.
+
+A top-level run spends almost all of its CPU in the simulator's evaluation of
+the design. We sampled ``e2e_short`` and ``target_toa_bias_part1`` on the
+plain harness with perf, and the design took 97.8 % and 97.2 % of the
+samples. Of that, 9.9 % and 9.7 % of the run went to the runtime library's
+assertion enable checks and sampled values. The reference model took 0.8 % and
+0.9 %, the harness loop and the tests 0.7 % and 0.9 %, the drivers, monitors
+and scoreboard 0.3 %, and the synthesizer 0.2 % and 0.4 %. A second harness,
+built with Verilator's ``--prof-cfuncs`` and debug information so that every
+sample names its source module, split the runs as follows. The reference model
+and the harness took the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - part of the design
+     - ``e2e_short``
+     - ``target_toa_bias_part1``
+   * - FIFO, divider and CORDIC of ``rtl/lib``, almost all in their assertions
+     - 17.7 %
+     - 17.6 %
+   * - assertion enable checks and sampled values
+     - 12.9 %
+     - 15.5 %
+   * - ``bg_sched``
+     - 11.3 %
+     - 9.9 %
+   * - RAM macro models
+     - 11.1 %
+     - 11.5 %
+   * - ``bg_xrate``
+     - 9.7 %
+     - 10.4 %
+   * - ``bg_acq``
+     - 8.1 %
+     - 7.2 %
+   * - ``bg_track``
+     - 5.5 %
+     - 5.2 %
+   * - ``bg_host``
+     - 4.2 %
+     - 3.8 %
+   * - RAM wrappers
+     - 3.8 %
+     - 3.8 %
+   * - the simulator's scheduling
+     - 3.3 %
+     - 3.1 %
+   * - other units (``bg_corr``, ``bg_ecd``, ``bg_tbase``, ``bg_fe``, ``bg_ppm``, ``bg_notch``)
+     - 11.4 %
+     - 11.1 %
+
+The 256 ``fakeram_256x64`` tiles of the fold buffers took most of the RAM
+models' share, because the simulator handled a delayed array update for every
+tile in every cycle. The one-port models now write their array with a blocking
+assignment, which only their own process reads, and their pins behave as
+before. The RAM testbenches pass on both simulators and in the coverage
+build. The synthesizer now skips the cosine of a pulse whose envelope is
+zero. Its samples are bit-identical, and an eight-station sample takes a third
+of the time, which matters only where the design is not simulated.
+
+The coverage harness spent most of its build compiling one start-up function,
+which registers the 6,900 coverage points, at ``-O1``. The code that runs
+once at start-up is now compiled at ``-O0`` in every harness. The model, the
+synthesizer and the test files other than ``tests.cpp`` are compiled once and
+linked into all four harnesses. Link-time optimisation stays, because it
+inlines the runtime library's assertion checks into the design. A coverage
+harness without it ran ``e2e_short`` 9 % slower, even with the faster RAM
+models. Compiling the design at ``-O2`` instead of ``-O3`` made no difference
+to a run. The harness evaluates the design twice a cycle (the rising edge,
+then the new inputs at the falling edge), and each evaluation copies the
+sampled values of every assertion, which is 7 % of a run. Driving the inputs
+with the rising edge would save one copy, but it was not tried, because
+outputs that follow inputs in the same cycle would then be seen a cycle late.
+
+The figures below are CPU times (user plus system) from ``/usr/bin/time`` on
+the loaded 8-core machine. A run is the harness binary with the arguments that
+``dv/top/run.sh`` passes, and each pair of runs was taken side by side. A
+build is ``dv/top/build.sh`` with two compile jobs (``BG_JOBS=2``), except the
+former coverage build, which had one. The test logs before and after were
+identical, including the ``TRIAL`` lines of ``target_toa_bias_part1``, and the
+coverage data of ``e2e_short`` was identical point for point outside the macro
+models. An earlier pair at a higher load, with the RAM models and the
+synthesizer changed but the build as before, gave 30.4 s against 28.9 s on the
+plain harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - run or build
+     - CPU before
+     - CPU after
+   * - ``e2e_short``, plain harness
+     - 21.4 s
+     - 20.7 s
+   * - ``e2e_short``, coverage harness
+     - 33.2 s
+     - 30.4 s
+   * - ``target_toa_bias_part1``, plain harness
+     - 230.5 s
+     - 219.3 s
+   * - default harness build, plain
+     - 108 s
+     - 136 s, of which about 60 s are the shared objects
+   * - default harness build, coverage
+     - 588 s
+     - 153 s
+   * - reduced harness build, plain
+     - (not built)
+     - 76 s
+
+The reduced builds were not measured before, nor the reduced coverage build
+after. Counting each of them like its default build, the four harness builds
+of CI take about 8.6 core-minutes of CPU, against about 23 before.
 
 One run of ``bash .ci/run`` on a clean clone of the final tree took 68
 minutes on 8 cores. Its 325 test runs spent 432 core-minutes of CPU, which
