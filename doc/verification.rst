@@ -710,10 +710,13 @@ plain harness.
    * - reduced harness build, plain
      - (not built)
      - 76 s
+   * - reduced harness build, coverage
+     - (not built)
+     - 157 s
 
-The reduced builds were not measured before, nor the reduced coverage build
-after. Counting each of them like its default build, the four harness builds
-of CI take about 8.6 core-minutes of CPU, against about 23 before.
+The four harness builds of CI now take about 8.7 core-minutes of CPU. The
+reduced builds were not measured before, and counting each like its default
+build gives about 23 core-minutes then.
 
 One run of ``bash .ci/run`` on a clean clone of the final tree took 68
 minutes on 8 cores. Its 325 test runs spent 432 core-minutes of CPU, which
