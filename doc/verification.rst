@@ -667,8 +667,12 @@ synthesizer and the test files other than ``tests.cpp`` are compiled once and
 linked into all four harnesses. Link-time optimisation stays, because it
 inlines the runtime library's assertion checks into the design. A coverage
 harness without it ran ``e2e_short`` 9 % slower, even with the faster RAM
-models. Compiling the design at ``-O2`` instead of ``-O3`` made no difference
-to a run. The harness evaluates the design twice a cycle (the rising edge,
+models. In the new plain harness the link-time step inlined the enable checks
+at every call, and they no longer show in the profile (2.8 % of
+``e2e_short`` before). After the changes, the same sampling of
+``e2e_short`` gave the design 97.4 % of the run, 6.8 % of it in the sampled
+values. Compiling the design at ``-O2`` instead of ``-O3``, or without the
+compiler's if-conversion, made no difference to a run. The harness evaluates the design twice a cycle (the rising edge,
 then the new inputs at the falling edge), and each evaluation copies the
 sampled values of every assertion, which is 7 % of a run. Driving the inputs
 with the rising edge would save one copy, but it was not tried, because
