@@ -661,22 +661,24 @@ zero. Its samples are bit-identical, and an eight-station sample takes a third
 of the time, which matters only where the design is not simulated.
 
 The coverage harness spent most of its build compiling one start-up function,
-which registers the 6,900 coverage points, at ``-O1``. The code that runs
-once at start-up is now compiled at ``-O0`` in every harness. The model, the
+which registers the 6,900 coverage points, at ``-O1``. The code that runs once
+at start-up is now compiled at ``-O0`` in every harness. The model, the
 synthesizer and the test files other than ``tests.cpp`` are compiled once and
 linked into all four harnesses. Link-time optimisation stays, because it
 inlines the runtime library's assertion checks into the design. A coverage
 harness without it ran ``e2e_short`` 9 % slower, even with the faster RAM
 models. In the new plain harness the link-time step inlined the enable checks
-at every call, and they no longer show in the profile (2.8 % of
-``e2e_short`` before). After the changes, the same sampling of
-``e2e_short`` gave the design 97.4 % of the run, 6.8 % of it in the sampled
-values. Compiling the design at ``-O2`` instead of ``-O3``, or without the
-compiler's if-conversion, made no difference to a run. The harness evaluates the design twice a cycle (the rising edge,
-then the new inputs at the falling edge), and each evaluation copies the
-sampled values of every assertion, which is 7 % of a run. Driving the inputs
-with the rising edge would save one copy, but it was not tried, because
-outputs that follow inputs in the same cycle would then be seen a cycle late.
+at every call, and they no longer show in the profile (2.8 % of ``e2e_short``
+before). After the changes, the same sampling of ``e2e_short`` gave the design
+97.4 % of the run, 6.8 % of it in the sampled values. Compiling the design at
+``-O2`` instead of ``-O3``, or without the compiler's if-conversion, made no
+difference to a run.
+
+The harness evaluates the design twice a cycle (the rising edge, then the new
+inputs at the falling edge), and each evaluation copies the sampled values of
+every assertion. The copies take 7 % of a run. Driving the inputs with the rising
+edge would save one copy, but it was not tried, because outputs that follow
+inputs in the same cycle would then be seen a cycle late.
 
 The figures below are CPU times (user plus system) from ``/usr/bin/time`` on
 the loaded 8-core machine. A run is the harness binary with the arguments that
