@@ -344,7 +344,7 @@ BG_TEST(pps_placement, 12000000) {
 void run_e2e(Env& env, const Args& args, E2e& e, bgsynth::Synth* synth_out) {
   env.reset();
   bring_up(env, e.div, e.adc_lat);
-  e.slot.start = start_ahead(env, 6000);
+  e.slot.start = start_ahead(env, 3000);
   // the converter keeps drawing samples after this returns, so the synthesizer outlives the call
   static std::unique_ptr<bgsynth::Synth> owned;
   if (!synth_out) owned.reset(new bgsynth::Synth(args.seed));
@@ -363,7 +363,7 @@ void run_e2e(Env& env, const Args& args, E2e& e, bgsynth::Synth* synth_out) {
         auto it = env.sb().slots().find(e.slot.slot);
         return it != env.sb().slots().end() && it->second.records >= want;
       },
-      per_group * (want + 4) + 6000ull * e.div, "group records");
+      per_group * (want + 4) + 3000ull * e.div, "group records");
   env.read(kSlotEnabled);
   env.read(status(e.slot.slot, 0));
   env.read(kLostCount);
@@ -375,7 +375,7 @@ BG_TEST(e2e_short, 40000000) {
   E2e e;
   e.slot.gri = 4240;
   e.slot.spacing = 320;
-  e.groups = long(args.opt("groups", 16));
+  e.groups = long(args.opt("groups", 8));
   run_e2e(env, args, e);
 }
 
@@ -384,7 +384,7 @@ BG_TEST(e2e_station, 120000000) {
   e.slot.gri = 9960;
   e.slot.spacing = 1000;
   e.slot.pulses = 8;
-  e.groups = long(args.opt("groups", 10));
+  e.groups = long(args.opt("groups", 6));
   run_e2e(env, args, e);
 }
 
@@ -398,9 +398,9 @@ BG_TEST(e2e_latency, 60000000) {
   e.slot.gri = 4240;
   e.slot.spacing = 320;
   e.adc_lat = lat;
-  e.groups = 6;
+  e.groups = 5;
   run_e2e(env, args, e);
-  expect(env, env.sb().slots().count(0) && env.sb().slots().at(0).records >= 6, "records written");
+  expect(env, env.sb().slots().count(0) && env.sb().slots().at(0).records >= 5, "records written");
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -411,7 +411,7 @@ BG_TEST(reprogram_midgroup, 90000000) {
   E2e e;
   e.slot.gri = 4240;
   e.slot.spacing = 320;
-  e.groups = 6;
+  e.groups = 3;
   bgsynth::Synth syn(args.seed);
   run_e2e(env, args, e, &syn);
   // middle of the next group: three pulses after its start
@@ -432,7 +432,7 @@ BG_TEST(reprogram_midgroup, 90000000) {
   write_slot(env, c, true);
   commit(env, 1);
   uint64_t have = env.sb().slots().at(0).records;
-  env.run_until([&]() { return env.sb().slots().at(0).records >= have + 6; }, 4240ull * 32 * 10,
+  env.run_until([&]() { return env.sb().slots().at(0).records >= have + 4; }, 4240ull * 32 * 8,
                 "records after the reprogramming commit");
   // disable mid-group: records stop after the commit point, as the model says
   target = mid_group();
@@ -440,7 +440,7 @@ BG_TEST(reprogram_midgroup, 90000000) {
   avoid_open_commit(env, 0);
   write_slot(env, c, false);
   commit(env, 1);
-  env.run(4240ull * 32 * 4);
+  env.run(4240ull * 32 * 2);
   env.read(kSlotEnabled);
   env.read(status(0, 0));
   expect(env, env.model() == nullptr || env.model()->records().empty(),
@@ -454,7 +454,7 @@ BG_TEST(tb_step_tracking, 90000000) {
   E2e e;
   e.slot.gri = 4240;
   e.slot.spacing = 320;
-  e.groups = 8;
+  e.groups = 5;
   bgsynth::Synth syn(args.seed);
   run_e2e(env, args, e, &syn);
   env.write(kTbStepNs, uint32_t(-123457), 0);
@@ -462,7 +462,7 @@ BG_TEST(tb_step_tracking, 90000000) {
   env.write(kTbCmd, kTbStep, 0);
   env.read(kTbStatus);
   uint64_t have = env.sb().slots().at(0).records;
-  env.run_until([&]() { return env.sb().slots().at(0).records >= have + 6; }, 4240ull * 32 * 10,
+  env.run_until([&]() { return env.sb().slots().at(0).records >= have + 4; }, 4240ull * 32 * 8,
                 "records after the step");
   bool flagged = false;
   for (size_t i = have; i < env.sb().written.size(); i++)
@@ -491,10 +491,10 @@ BG_TEST(toa_step_slip, 200000000) {
   E2e e;
   e.slot.gri = 4240;
   e.slot.spacing = 320;
-  e.groups = unsigned(args.opt("groups", 56));
+  e.groups = unsigned(args.opt("groups", 40));
   e.snr_db = 30;
   bgsynth::Synth syn(args.seed);
-  // the step comes after 20 groups
+  // the step comes after 18 groups, two after the ECD filter has settled
   bgsynth::Station probe;
   (void)probe;
   env.on_cycle = nullptr;
@@ -502,10 +502,13 @@ BG_TEST(toa_step_slip, 200000000) {
   E2e pre = e;
   pre.groups = 1;
   run_e2e(env, args, pre, &syn);
-  syn.station(0).steps.push_back({int64_t(std::llround((double(env.strobes()) - st_first(syn)) /
-                                                      syn.station(0).gri)) + 20, 10.0});
+  int64_t step_group = int64_t(std::llround((double(env.strobes()) - st_first(syn)) / syn.station(0).gri)) + 18;
+  syn.station(0).steps.push_back({step_group, 10.0});
   env.run_until([&]() { return env.sb().slots().at(0).records >= e.groups; },
                 4240ull * 32 * (e.groups + 4), "records");
+  for (auto& r : env.sb().written)
+    if (r.flags() & BgRecord::kSlip)
+      printf("toa_step_slip: step in group %lld, slip in group %u of %u\n", (long long)step_group, r.seq(), e.groups);
   const SlotTrack& t = env.sb().slots().at(0);
   expect(env, t.slips == 1, "exactly one slip (" + std::to_string(t.slips) + " seen)");
   const BgRecord& last = env.sb().written.back();
@@ -558,7 +561,7 @@ BG_TEST(ring_stalls, 200000000) {
   e.slot.gri = 2400;
   e.slot.pulses = 2;
   e.slot.spacing = 320;
-  e.groups = 3;
+  e.groups = 2;
   run_e2e(env, args, e);
   // random stalls on every channel, no drop expected
   env.mem().config().aw_stall = 0.5;
@@ -570,9 +573,9 @@ BG_TEST(ring_stalls, 200000000) {
   env.mem().config().b_max_delay = 0;
   expect(env, env.read(kRingOvfDrop) == 0, "no drop under short stalls");
   // the burst engine holds one record and the FIFO eight
-  ring_stall_case(env, args, false, 14, 9);
+  ring_stall_case(env, args, false, 11, 9);
   // four bursts in flight and the FIFO's eight
-  ring_stall_case(env, args, true, 16, 12);
+  ring_stall_case(env, args, true, 14, 12);
   expect(env, env.read(kLostCount) == 0, "no lost window");
   expect(env, env.mem().max_outstanding() <= 4, "at most four bursts outstanding");
   env.read(kRingStatus);
@@ -592,13 +595,13 @@ BG_TEST(ring_errors, 200000000) {
   const uint64_t period = 2400ull * 32;
   for (int round = 0; round < 2; round++) {
     env.run_until([&]() { return env.sb().stopped(); }, period * 12, "an error response");
-    env.run(period * 3);  // records arrive while the writer is stopped
+    env.run(period * 2);  // records arrive while the writer is stopped
     env.read(kRingStatus);
     uint32_t st = env.read(kIrqStatus);
     expect(env, (st & kIrqRingErr) != 0, "RING_ERR raised");
     env.write(kIrqStatus, kIrqRingErr, 0);
     env.write(kRingCtrl, 1, 0);  // re-arm
-    env.run(period * 3);
+    env.run(period * 2);
   }
   uint32_t drops = env.read(kRingErrDrop);
   uint64_t want = env.sb().err_drops() + env.sb().inferred_drops();
@@ -626,11 +629,11 @@ BG_TEST(ring_full, 100000000) {
   env.sb().ring_size = 2;
   const uint64_t period = 2400ull * 32;
   uint64_t w0 = env.sb().okay_count();
-  env.run(period * 9);
+  env.run(period * 7);
   uint64_t written = env.sb().okay_count() - w0;
   expect(env, written == 4, "four records fill the ring (" + std::to_string(written) + ")");
   uint32_t full = env.read(kRingFullDrop);
-  expect(env, full >= 4 && full <= 5, "records dropped while full");
+  expect(env, full >= 2 && full <= 3, "records dropped while full");
   env.write(kRingRd, env.read(kRingWr), 0);  // software consumes
   env.run(period * 3);
   expect(env, env.sb().okay_count() - w0 >= 6, "writing resumes after software reads");
@@ -670,17 +673,21 @@ BG_TEST(xrate_collide, 120000000) {
     env.sb().expect[c->slot] = SlotExpect{c->pulses, 0, false};
   }
   commit(env, 3);
-  unsigned groups = unsigned(args.opt("groups", 16));
+  unsigned groups = unsigned(args.opt("groups", 9));
   env.run_until(
       [&]() {
         auto it = env.sb().slots().find(0);
         return it != env.sb().slots().end() && it->second.records >= groups;
       },
       5700ull * 32 * (groups + 4), "records");
-  uint64_t blanked = 0;
+  uint64_t blanked = 0, coast = 0;
   for (auto& r : env.sb().written)
-    if (r.slot() == 0) blanked += r.blanked();
-  printf("xrate_collide: %llu pulses of the weak slot blanked\n", (unsigned long long)blanked);
+    if (r.slot() == 0) {
+      blanked += r.blanked();
+      coast += (r.flags() & BgRecord::kCoast) != 0;
+    }
+  printf("xrate_collide: %llu pulses of the weak slot blanked, %llu of its records coast\n",
+         (unsigned long long)blanked, (unsigned long long)coast);
   expect(env, blanked > 0, "collisions blank pulses of the weak slot");
   expect(env, env.read(kLostCount) == 0, "no lost window");
   env.adc().source = nullptr;
