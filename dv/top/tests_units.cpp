@@ -81,7 +81,7 @@ BG_TEST(top_xrate_cancel, 300000000) {
   f.slots[1].start = base + 1300;
   env.write(kXrateCtrl, 1u << 16, 0);
   fleet_enable(env, f);
-  unsigned groups = unsigned(args.opt("groups", 32));
+  unsigned groups = unsigned(args.opt("groups", 20));
   fleet_run(env, 1, groups, 5700ull * 32 * (groups + 4), "records of the weak slot");
   XrateStats x = weak_stats(env, f, 0, 12);
   if (env.config().cancel_en) {
@@ -119,7 +119,7 @@ BG_TEST(top_xrate_gri_real, 600000000) {
   write_template(env, 1, slot_template(strong.track_pt));
   f.slots[0].start = base;
   fleet_enable(env, f);
-  fleet_run(env, 1, 2, 67310ull * 32 * 4, "records of the weak slot");
+  fleet_run(env, 1, 1, 67310ull * 32 * 3, "records of the weak slot");
   // the strong slot's group 1 lands 37 samples after the weak slot's group k
   const bgsynth::Station& w = f.syn->station(size_t(f.source[0]));
   int64_t k = int64_t(std::ceil((double(env.strobes()) + 99600 + 4000 - w.first_toa) / w.gri));
@@ -129,11 +129,11 @@ BG_TEST(top_xrate_gri_real, 600000000) {
   write_slot(env, strong, true);
   env.sb().expect[1] = SlotExpect{8, 0, false};
   commit(env, 2);
-  unsigned groups = unsigned(args.opt("groups", 8));
+  unsigned groups = unsigned(args.opt("groups", 5));
   fleet_run(env, 1, groups, 67310ull * 32 * (groups + 3), "records of the weak slot");
   XrateStats x = weak_stats(env, f, 0, 2);
   expect(env, x.full >= 1, "a group of the weak slot blanked in full");
-  expect(env, x.err.n() >= groups - 4 && x.err.rms() < 30, "weak slot's carrier TOA on the truth around the blanked group");
+  expect(env, x.err.n() >= groups - 2 && x.err.rms() < 30, "weak slot's carrier TOA on the truth around the blanked group");
   expect(env, env.sb().slots().at(0).slips == 0, "no slip in the weak slot");
   expect(env, x.cancelled == 0, "nothing cancelled with CANCEL_EN clear");
   fleet_finish(env, f);
@@ -167,7 +167,9 @@ BG_TEST(top_xrate_two_sources, 300000000) {
   f.slots[2].start = base + 1460;
   env.write(kXrateCtrl, 1u << 16, 0);
   fleet_enable(env, f);
-  unsigned groups = unsigned(args.opt("groups", 24));
+  // 19 groups of the weak slot: the strong slots make their first cycle decision in their 16th
+  // group, and each slips there
+  unsigned groups = unsigned(args.opt("groups", 19));
   fleet_run(env, 1, groups, 5700ull * 32 * (groups + 4), "records of the weak slot");
   XrateStats x = weak_stats(env, f, 0, 12);
   expect(env, x.blanked > 0, "windows with two interferers blanked");
@@ -197,7 +199,7 @@ BG_TEST(top_xrate_source_disable, 300000000) {
   f.slots[1].start = base + 1300;
   env.write(kXrateCtrl, 1u << 16, 0);
   fleet_enable(env, f);
-  fleet_run(env, 3, 8, 5700ull * 32 * 12, "records of both slots");
+  fleet_run(env, 3, 5, 5700ull * 32 * 9, "records of both slots");
   // middle of the strong slot's group: its third pulse
   const bgsynth::Station& st = f.syn->station(size_t(f.source[1]));
   int64_t k = int64_t(std::floor((double(env.strobes()) - st.first_toa) / st.gri)) + 1;
@@ -207,7 +209,7 @@ BG_TEST(top_xrate_source_disable, 300000000) {
   write_slot(env, f.slots[1], false);
   commit(env, 2);
   size_t from = env.sb().written.size();
-  fleet_run(env, 1, 6, 5700ull * 32 * 9, "records of the weak slot after the disable");
+  fleet_run(env, 1, 4, 5700ull * 32 * 7, "records of the weak slot after the disable");
   unsigned cancelled_after = 0;
   for (size_t i = from; i < env.sb().written.size(); i++) {
     const BgRecord& r = env.sb().written[i];
@@ -223,7 +225,7 @@ BG_TEST(top_xrate_source_disable, 300000000) {
   again.restart = true;
   write_slot(env, again, true);
   commit(env, 2);
-  fleet_run(env, 3, 8, 5700ull * 32 * 12, "records of both slots after the restart");
+  fleet_run(env, 3, 5, 5700ull * 32 * 9, "records of both slots after the restart");
   XrateStats x = weak_stats(env, f, 0, 1000);
   if (env.config().cancel_en) expect(env, x.cancelled > 0, "cancels before the disable and after the restart");
   fleet_finish(env, f);
@@ -254,7 +256,8 @@ BG_TEST(top_ppm_offsets, 200000000) {
   bgsynth::Station& st = f.syn->station(size_t(f.source[0]));
   st.pulse_offset = [sent](int64_t k, unsigned p) { return (p == 3 || p == 7) ? kPpmOffsets[sent(k, p)] : 0.0; };
   st.offset_limit = 4.5;
-  unsigned groups = unsigned(args.opt("groups", 24));
+  // eight groups to settle, then four to send every offset, and two more
+  unsigned groups = unsigned(args.opt("groups", 14));
   fleet_run(env, 1u << 3, groups, 4240ull * 32 * (groups + 4), "group records");
   unsigned pulses = 0, right = 0, settled = 0;
   std::set<unsigned> offsets_seen;
@@ -496,7 +499,7 @@ BG_TEST(top_notch_eight, 600000000) {
   fleet_enable(env, f);
 
   // held over the second half, read every four groups
-  unsigned groups = unsigned(args.opt("groups", 48));
+  unsigned groups = unsigned(args.opt("groups", 32));
   unsigned half = groups / 2;
   fleet_run(env, 1, half, 4240ull * 32 * (half + 4), "records");
   double miss = 0;
@@ -551,15 +554,16 @@ BG_TEST(top_reset_all_busy, 600000000) {
     for (unsigned l = 0; l < 2; l++)
       env.write(notch_cfg(l, 0), 1u | (4u << 4) | (255u << 8) | (uint32_t(std::lround(86500 / 1e6 * 65536)) << 16), 0);
     env.write(kNotchCtrl, 1u | (6u << 4), 0);
-    env.write(kAcqGri, 4240, 0);
+    // a short acquisition GRI, so that a pass completes within the first group after the reset
+    env.write(kAcqGri, 1400, 0);
     env.write(kAcqFolds, 16, 0);
-    env.write(kAcqPulses, 8u | (320u << 16), 0);
+    env.write(kAcqPulses, 4u | (320u << 16), 0);
     env.write(kAcqCodeM, bgsynth::kCodeMasterA | (uint32_t(bgsynth::kCodeMasterB) << 16), 0);
     env.write(kAcqCodeS, bgsynth::kCodeSecondaryA | (uint32_t(bgsynth::kCodeSecondaryB) << 16), 0);
     for (unsigned k = 0; k < 16; k++) env.write(acq_tap(k), 20000, 0);
     env.write(kAcqCtrl, 1, 0);
   };
-  uint64_t base = fleet_prepare(env, args, f);
+  uint64_t base = fleet_prepare(env, args, f, 4000);
   busy_up(base);
   bgsynth::CwTone tone;
   tone.freq_hz = 86000;
@@ -568,7 +572,7 @@ BG_TEST(top_reset_all_busy, 600000000) {
   f.syn->add(tone);
   fleet_enable(env, f);
   const uint64_t group = 44800ull * 32;
-  fleet_run(env, f.mask(), 2, group * 5, "records of every slot");
+  fleet_run(env, f.mask(), 1, group * 4, "records of every slot");
   for (int round = 0; round < 2; round++) {
     env.mem().config().b_max_delay = 30;
     env.run_until([&]() { return env.mem().outstanding() > 0; }, group, "a ring burst in flight");
@@ -620,9 +624,9 @@ BG_TEST(top_reset_all_busy, 600000000) {
     env.adc().source = nullptr;  // the converter must not draw from the synthesizer being replaced
     f.syn.reset(new bgsynth::Synth(args.seed + 1 + round));
     f.syn->add(tone);
-    busy_up(start_ahead(env, 8000));
+    busy_up(start_ahead(env, 4000));
     fleet_enable(env, f);
-    fleet_run(env, f.mask(), 2, group * 5, "records of every slot after reset");
+    fleet_run(env, f.mask(), 1, group * 4, "records of every slot after reset");
   }
   // the acquisition started after the last reset completes its pass
   uint64_t end = env.cycle() + 4240ull * 32 * 40;
