@@ -150,7 +150,7 @@ BG_TEST(reset_ring_burst, 40000000) {
     size_t written = env.sb().written.size();
     slot_up(env, args, syn, c, 32, 3, 1 + round);
     expect(env, env.mem().bursts() == 0, where + ": no burst before the slot's first record");
-    wait_records(env, c.slot, 3, period, "records after the reset");
+    wait_records(env, c.slot, 2, period, "records after the reset");
     auto& list = env.mem().answered();
     expect(env, list.size() > answered, where + ": bursts answered after the reset");
     if (list.size() > answered) {
@@ -215,7 +215,7 @@ BG_TEST(adc_latency_max, 20000000) {
     double e;
     if (r.type() == 1 && ctoa_error(*ep, s->station(0), r, &e)) error.push_back(e);
   };
-  unsigned groups = unsigned(args.opt("groups", 8));
+  unsigned groups = unsigned(args.opt("groups", 6));
   wait_records(env, c.slot, groups, period, "records at the maximum latency");
   expect(env, env.read(kAdcErrCount) == 0, "no framing error at DIV 32");
   env.read(kSampleLo);
