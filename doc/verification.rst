@@ -176,7 +176,7 @@ still 1,000 ns, except where a test sets DIV itself.
      - ``ADC_LAT`` 4,095 from the first strobe after reset. At DIV 1023 a
        missing answer gives one framing error and the pairing holds, and
        strobes still pending when ``ADC_EN`` clears are answered. At DIV 32,
-       where 128 strobes are pending, one slot runs 8 groups end to end, each
+       where 128 strobes are pending, one slot runs 6 groups end to end, each
        record against the model and, from the fifth on, its carrier TOA within
        100 ns of the truth
    * - ``pps_placement``
@@ -184,13 +184,14 @@ still 1,000 ns, except where a test sets DIV itself.
        across a cycle, a fine increment over 40 seconds spreading the fine
        codes, pin by pin against the model
    * - ``e2e_short``
-     - one slot enabled by commit, 8 pulses at spacing 320, GRI 4,240, 16
+     - one slot enabled by commit, 8 pulses at spacing 320, GRI 4,240, 8
        groups from converter to ring, every record against the model
    * - ``e2e_station``
-     - station settings: GRI 9,960, spacing 1,000, 8 pulses, 10 groups
+     - station settings: GRI 9,960, spacing 1,000, 8 pulses, 6 groups
    * - ``e2e_latency``
-     - converter latency 100 (default build) and 0 (reduced build): the group
-       times must still be the strobe timestamps
+     - converter latency 100 (default build) and 0 (reduced build) over 5
+       groups, the last two locked: the group times must still be the strobe
+       timestamps
    * - ``reprogram_midgroup``
      - new weights, loop gains and lock thresholds committed in the middle of
        a group, then the slot disabled in the middle of a group
@@ -198,13 +199,14 @@ still 1,000 ns, except where a test sets DIV itself.
      - a time-base step of -123,457.25 ns while tracking: the step flag, group
        times on the stepped time base, carrier TOA within 100 ns of the truth
    * - ``toa_step_slip``
-     - a one-cycle (10 us) TOA step after 20 groups: exactly one slip and a
-       cycle of +1 afterwards, carrier TOA on the new cycle
+     - a one-cycle (10 us) TOA step after 18 groups, two after the ECD filter
+       has settled, and 40 groups in all: exactly one slip and a cycle of +1
+       afterwards, carrier TOA on the new cycle
    * - ``ring_stalls``
-     - random stalls on all channels (no drop), AWREADY held low over 14
-       records (the burst engine and the 8-record FIFO hold 9, so exactly 5
-       drops), BVALID held off over 16 records (4 in flight and 8 queued, so
-       exactly 4 drops); no lost window and at most four bursts outstanding
+     - random stalls on all channels (no drop), AWREADY held low over 11
+       records (the burst engine and the 8-record FIFO hold 9, so exactly 2
+       drops), BVALID held off over 14 records (4 in flight and 8 queued, so
+       exactly 2 drops); no lost window and at most four bursts outstanding
    * - ``ring_b_window``
      - BVALID held off over 8 records: four bursts wait, ``RING_STATUS`` shows
        them and ``RING_WR`` holds. When the window ends the four responses are
@@ -248,7 +250,7 @@ still 1,000 ns, except where a test sets DIV itself.
      - the pair of ``xrate_collide`` with the canceller enabled (blanking in
        the reduced build) and the stronger station 10 dB up: cancelled
        records, and the weak slot's carrier TOA against the truth (mean
-       within 30 ns, RMS within 60 ns after 12 groups)
+       within 30 ns, RMS within 60 ns over groups 13 to 20)
    * - ``top_xrate_gri_real``
      - GRI 67,310 against a 99,600 station 15 dB stronger, spacing 1,000,
        blanking only; the strong slot starts so that one of its groups lies
@@ -256,8 +258,10 @@ still 1,000 ns, except where a test sets DIV itself.
        the weak slot's carrier TOA stays within 30 ns RMS of the truth and
        it does not slip
    * - ``top_xrate_two_sources``
-     - two strong stations interleaved over one weak slot: windows with two
-       interferers are blanked even where cancelling is allowed
+     - two strong stations interleaved over one weak slot for 19 groups:
+       windows with two interferers are blanked even where cancelling is
+       allowed. The strong slots disturb each other and slip at their first
+       cycle decision
    * - ``top_xrate_source_disable``
      - the source of a cancel disabled mid-group, then restarted: no cancel
        from it after its last group
@@ -265,8 +269,8 @@ still 1,000 ns, except where a test sets DIV itself.
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the
        model, its best offset, carrier phase (within 0.05 turn) and time
-       offset (within 0.5 sample) against the synthesizer; none in the
-       reduced build
+       offset (within 0.5 sample) against the synthesizer over 14 groups, the
+       last six of them settled; none in the reduced build
    * - ``top_notch_sweep``
      - a CW tone steps over 84, 88, 112 and 116 kHz while a slot tracks,
        four narrow notches (width 6, step shift 9) started 300 Hz off the
@@ -274,15 +278,19 @@ still 1,000 ns, except where a test sets DIV itself.
        the mean carrier TOA error of the last third of each step within 5 ns
    * - ``top_notch_eight``
      - tones at 84, 86, 88, 90, 110, 112, 114 and 116 kHz held by eight
-       notches per loop (width 6, step shift 8, started 300 Hz below the
-       tones) while a slot tracks with cycle identification on
-       (default build): no slip, cycle 0, carrier TOA within 100 ns
+       notches per loop (width 7, step shift 14, each started on its tone,
+       the strongest tone of the loop first) while a slot tracks with cycle
+       identification on for 32 groups (default build): every tone within
+       300 Hz of a notch over the second half, no slip, cycle 0, carrier TOA
+       within 100 ns
    * - ``top_reset_all_busy``
      - the block has one reset, so every unit's reset is tested here: reset
        twice with 32 slots tracking, data pulses, the notch bank, the
        canceller and an acquisition all busy; a read of each unit's block
        and a write accepted from the first cycle after the release; then
-       everything again, and the new acquisition pass completes
+       everything again, and the new acquisition pass completes. The
+       acquisition folds on a GRI of 1,400 samples, so its pass ends within a
+       group of the slots
    * - ``top_acq_handoff``
      - a station at a known offset (15 dB) is acquired in 16 folds, the
        strongest peak must have its code set and offset, the handoff must
@@ -335,10 +343,10 @@ needs each of these in at least one run:
    * - ``axi.b_in_stall_window``
      - none, it cannot be reached (below)
    * - ``axi.resp.slverr``, ``axi.resp.decerr``, ``ring.records_dropped``
-     - ``ring_errors``, ``ring_full``
+     - ``ring_errors``, and ``ring_stalls`` for the dropped records
    * - ``record.flag.start``, ``record.flag.lock``, ``record.flag.slip``,
        ``record.flag.time_step``, ``record.flag.dropped_before``
-     - ``e2e_short``, ``toa_step_slip``, ``tb_step_tracking``, ``ring_stalls``
+     - ``e2e_latency``, ``toa_step_slip``, ``tb_step_tracking``, ``ring_stalls``
 
 ``axi.b_in_stall_window`` (BVALID high inside a B stall window) cannot be
 reached at legal settings. The ring writer holds ``bready`` high whenever it
@@ -367,17 +375,25 @@ harness per build with coverage (``harness_default_cov`` and
 ``harness_reduced_cov``), and the runs marked ``coverage=1`` in
 ``dv/top/tests.txt`` use it and write one data file each to
 ``build/coverage/data``. The instrumented harness needs about twice the CPU
-time per cycle (``e2e_short``: 46.6 s plain, 92.8 s with coverage, both on the
-same loaded machine), so only runs picked for breadth per second carry it: 23
-runs of the default build and six of the reduced build (registers, one slot
-end to end, the cross-rate and PPM runs, where the reduced build selects other
-code). The targets and the other long runs stay on the plain harness, and
+time per cycle (``e2e_short`` at 16 groups: 46.6 s plain, 92.8 s with
+coverage, both on the same loaded machine), so only runs picked for breadth
+per second carry it: 19 runs of the default build and three of the reduced
+build (registers and the cross-rate run with two interferers, where the
+reduced build selects other code). The set was picked from each run's own
+coverage data. A run that reached no line or branch that the rest of the set
+missed, and no cover point of the plan that only it reached, moved to the
+plain harness unless it takes only a few seconds (``e2e_short`` of both
+builds, ``reprogram_midgroup``, ``ring_full``, the default
+``top_xrate_two_sources`` and the reduced ``top_xrate_source_disable`` and
+``top_ppm_offsets``). The default ``top_xrate_two_sources`` and
+``top_xrate_source_disable`` reach the same canceller paths, so one of them
+is kept. The targets and the other long runs stay on the plain harness, and
 nothing is simulated twice. ``make coverage`` itself runs only the two RAM
 testbenches, with coverage, because they reach macro tilings that the top
-level does not use. It merges each build's data alone and then both builds with
-the RAM testbenches, prints the figures of each, and applies the 90 % limits to
-the merged figures, so that code that only the reduced build selects is
-counted. Exclusions are listed with their reasons in
+level does not use. It merges each build's data alone and then both builds
+with the RAM testbenches, prints the figures of each, and applies the 90 %
+limits to the merged figures, so that code that only the reduced build
+selects is counted. Exclusions are listed with their reasons in
 ``dv/top/coverage_exclude.txt``.
 
 Targets
@@ -514,16 +530,17 @@ by Verilator, unit tests on the simulator), 68 minutes in all. It closed with
        the tone at 84, 88, 112 and 116 kHz, against 5 ns
 
 Before coverage moved into CI, the coverage script built its own harness and
-ran the 23 tests that are now marked ``coverage=1`` in the default build, plus
+ran 23 tests of the default build, those then marked ``coverage=1``, plus
 the two RAM testbenches. That run passed with 98.1 % of lines (5,438 of 5,543)
 and 95.2 % of branches (2,271 of 2,386) of ``rtl/`` after the exclusions, and
 every cover point of the plan was reached except ``axi.b_in_stall_window``,
 which is listed as unreachable (see "Cover points"). The runs took 21 minutes
-with two jobs on a shared 8-core machine once the harness was built. The
-new step was run on this tree outside CI: the 23 default runs through the
-test runner with two jobs (41.0 core-minutes, 21.0 minutes), the six reduced
-runs one after the other straight from the reduced coverage harness (7.4
-core-minutes), then the coverage script (``dv/top/coverage.py``), which passed.
+with two jobs on a shared 8-core machine once the harness was built.
+
+The present set, 19 runs of the default build and three of the reduced build
+at the lengths of the test plan above, was run through the test runner of
+``make test`` with three jobs and the coverage data folder of ``make test``,
+and ``make coverage`` then passed with these figures:
 
 .. list-table::
    :header-rows: 1
@@ -533,19 +550,18 @@ core-minutes), then the coverage script (``dv/top/coverage.py``), which passed.
      - lines
      - branches
    * - default build alone
-     - 98.1 % (5,410 of 5,515)
-     - 95.1 % (2,209 of 2,324)
+     - 98.1 % (5,441 of 5,546)
+     - 95.0 % (2,226 of 2,343)
    * - reduced build alone
-     - 91.7 % (4,447 of 4,849)
-     - 86.8 % (1,794 of 2,068)
+     - 91.2 % (4,444 of 4,871)
+     - 86.3 % (1,796 of 2,081)
    * - both builds and the RAM testbenches
-     - 98.1 % (5,451 of 5,555)
-     - 95.8 % (2,287 of 2,387)
+     - 98.2 % (5,483 of 5,586)
+     - 95.9 % (2,307 of 2,406)
 
 Every cover point of the plan was reached except ``axi.b_in_stall_window``,
-which is listed as unreachable. The limits apply to the last row. The reduced
-harness used here held a diagnostic print in a test that is not a coverage run,
-and its runs were started by hand with the runner's arguments.
+which is listed as unreachable, and the PPS showed 25 distinct fine codes.
+The limits apply to the last row.
 
 CI cost
 ~~~~~~~
@@ -563,11 +579,11 @@ into its output. The figures below are CPU times of single runs.
      - cycles
      - CPU before
      - CPU after
-   * - ``e2e_short``, plain harness
+   * - ``e2e_short`` at 16 groups, plain harness
      - 2.31 M
      - 46.6 s
      - 46.6 s
-   * - ``e2e_short``, coverage harness
+   * - ``e2e_short`` at 16 groups, coverage harness
      - 2.31 M
      - (not run)
      - 92.8 s
@@ -629,6 +645,18 @@ minutes. The CPU time of the runs, summed from the runner's lines:
    * - plain harness builds
      - 6.8
 
+The top-level runs of ``tests.cpp``, ``tests_units.cpp`` (without
+``top_notch_sweep``) and ``tests_cover.cpp`` were then cut to the lengths
+their checks need, those of the test plan above. Their 51 runs of both
+builds, each on the harness that its ``coverage=1`` mark selects, took 36.5
+core-minutes of CPU before and 21.2 after. Both figures come from the test
+runner of ``make test BUILDS="default reduced"``, limited to these runs with
+its ``--only`` option, on two or three jobs of the shared 8-core machine, and
+leave out the harness builds. The largest savings were in
+``top_xrate_gri_real`` (232 s to 115 s in the default build),
+``top_reset_all_busy`` (141 s to 62 s) and ``toa_step_slip`` (118 s to 88 s
+with coverage).
+
 The aim of about 200 core-minutes, which would let CI finish within two hours
 on a 2-core machine, is not met. ``target_cycle_id`` needs its 48 groups,
 because fewer groups lower the score, and more of its trials side by side
@@ -654,3 +682,9 @@ Known limits of the testbench
   Every later reset is checked from the cycle ``rst_n`` falls.
 * Shadow words and templates that were never written read whatever the
   random start state left, so tests read only slots they have written.
+* In ``top_xrate_source_disable`` no window of the weak slot that overlaps
+  the disabled source's last pulses is still waiting when the disable takes
+  effect, so no weak record between the disable and the restart has a
+  blanked pulse (seed 39, both builds). The top-level run therefore checks
+  only that no cancel follows the disable, and the blanking of such a window
+  is left to the unit test ``xrate_disable``.

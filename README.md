@@ -110,7 +110,7 @@ Each figure names the make target that measured it.
 | top-level carrier TOA bias with a CW tone stepped across four notches | settled means -1.07, -0.49, -0.75 and -0.07 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 42 drawn: 36 killed, 6 survive their tests and are proved equivalent (5 on the netlist, 1 on the RTL) | `make mutants` |
-| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches | 98.1 % lines, 95.8 % branches (default build alone 98.1 % and 95.1 %, reduced alone 91.7 % and 86.8 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches | 98.2 % lines, 95.9 % branches (default build alone 98.1 % and 95.0 %, reduced alone 91.2 % and 86.3 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
 | cost of `bash .ci/run` on 8 cores | 68 minutes, 432 core-minutes in the tests (aim: about an hour on 8 cores and about 200 core-minutes); the run shared the machine with layout and netlist jobs on 2 to 3 cores for about 40 of its minutes | `bash .ci/run` |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 11 of 11 units: every net routed, no router violation, no negative setup or hold slack; thinnest setup 53 ps (`bg_acq`, WC), thinnest hold 0.02 ps (`bg_acq`, BC); per-unit figures in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 11 of 11 units proved | `make equiv-pnr` |
