@@ -289,8 +289,8 @@ still 1,000 ns, except where a test sets DIV itself.
        canceller and an acquisition all busy; a read of each unit's block
        and a write accepted from the first cycle after the release; then
        everything again, and the new acquisition pass completes. The
-       acquisition folds on a GRI of 1,400 samples, so its pass ends within a
-       group of the slots
+       acquisition folds on a GRI of 1,400 samples, so that its 16 folds span
+       one group of the slots
    * - ``top_acq_handoff``
      - a station at a known offset (15 dB) is acquired in 16 folds, the
        strongest peak must have its code set and offset, the handoff must

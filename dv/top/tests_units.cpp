@@ -554,7 +554,7 @@ BG_TEST(top_reset_all_busy, 600000000) {
     for (unsigned l = 0; l < 2; l++)
       env.write(notch_cfg(l, 0), 1u | (4u << 4) | (255u << 8) | (uint32_t(std::lround(86500 / 1e6 * 65536)) << 16), 0);
     env.write(kNotchCtrl, 1u | (6u << 4), 0);
-    // a short acquisition GRI, so that a pass completes within the first group after the reset
+    // a short acquisition GRI: 16 folds of it span one group of the slots
     env.write(kAcqGri, 1400, 0);
     env.write(kAcqFolds, 16, 0);
     env.write(kAcqPulses, 4u | (320u << 16), 0);
