@@ -73,13 +73,15 @@ covering entry names tests and proofs as they are listed in
        target.
      - serious
      - None to the targets; the bound is stated and any miss is listed.
-     - top test ``target_cycle_id`` (missed: 49 of 50 trials on the right cycle, which meets the cycle requirement on this seed but not on average, and ECD RMS 1.90 us against 0.6 us; earlier designs gave 28 and 41 of 50; listed as a known issue with the bound)
+     - top test ``target_cycle_id``, missed and listed as a known issue with the bound. In ``make test`` all 50 trials run on the model alone and give the figure, 45 of 50 on the right cycle and ECD RMS 2.19 us against 0.6 us (earlier designs gave 28 and 41 of 50), and eight of them run on the block and match the model row for row. ``make targets`` runs all 50 on the block (``target_cycle_id_all``), which has not been run in full
    * - R10
      - The statistical targets as first planned needed far more simulated
        cycles than CI allows.
      - serious
-     - Target runs use DIV 32, minimum spacing and shared short GRIs.
-     - ``target_toa_rms``, ``target_toa_bias``, ``target_cycle_id`` and ``target_acq`` run in CI at DIV 32 on shared short GRIs, split into parts that run side by side; trials times cycles are in the verification plan
+     - Target runs use DIV 32, minimum spacing and shared short GRIs. The
+       figures are measured on the bit-accurate model, and a subset of the
+       same trials runs on the block.
+     - ``target_toa_rms``, ``target_toa_bias``, ``target_cycle_id`` and ``target_acq`` at DIV 32, the first three with two trials to a run on a GRI of 5,600 samples. In ``make test`` every trial runs on the model alone and gives the figure (13.3 ns RMS at group 64, worst bias 0.53 ns, 45 of 50 on the right cycle, 47 of 50 acquired), and a named subset of the same trials runs on the block in lockstep and must match the model row for row. ``make targets``, outside CI, runs every trial on the block. Trials, cycles and subsets are in the verification plan
    * - R11
      - A 48-bit sample index wrapped with the mixer phase broken.
      - minor
@@ -191,7 +193,9 @@ RTL together. E5 came from the same reviewer's work on the notch correction.
        moves it by two. Two ignored columns cost too much noise at 0 dB. The section states the
        biases by delay, and a miss at those delays goes to the known-issues list.
      - ``model_ecd_pass2`` (45 and 60 samples corrected, 20 samples not); top test ``target_cycle_id`` draws
-       the delay from 10 to 65 samples, across the leading edge
+       the delay from 10 to 65 samples, across the leading edge (45 of 50 on the model alone in
+       ``make test``, eight trials on the block, among them trial 23 at 10.7 samples on a wrong cycle;
+       all 50 on the block in ``make targets``)
    * - E2
      - serious
      - No station in the input (noise only) with ``AMIN`` 0: a quarter of the groups counted, and in
@@ -272,7 +276,7 @@ weaknesses rather than from a test). Each is fixed in both.
        and a tracked station fell to -4 dB SNR.
      - Adapting notches are held out of 90 to 110 kHz on the side of their
        initial frequency; a frozen notch may sit inside the band.
-     - ``tb_notch`` (band segment), ``notch_multi``, top test ``top_notch_sweep``
+     - ``tb_notch`` (band segment), ``notch_multi``, top test ``top_notch_sweep`` (as in V7)
    * - V5
      - minor
      - At the reset values a handoff's projected start could land inside
@@ -297,7 +301,11 @@ weaknesses rather than from a test). Each is fixed in both.
      - The frequency correction is sign-sign, a fixed step of ``2^(22-s)``
        whose speed does not depend on the amplitudes; the settled notches
        stay within about 100 Hz of the tone.
-     - ``notch_split``, ``tb_notch``, top test ``top_notch_sweep``
+     - ``notch_split``, ``tb_notch``, top test ``top_notch_sweep`` (in
+       ``make test`` all four steps on the model alone, settled means
+       -1.30 to -0.18 ns and notches 30 to 74 Hz from the tones, the 84
+       and 88 kHz steps also on the block; every step on the block in
+       ``make targets``)
    * - V8
      - serious
      - With the tone's leakage gone, a notch parked on a band edge still
@@ -307,7 +315,7 @@ weaknesses rather than from a test). Each is fixed in both.
      - The reported phase delay adds a curvature term from the phase at
        plus and minus 488 Hz; the top-level sweep settled at -3.5 to -2.5 ns,
        most of which was the front end's DC removal (V12).
-     - ``notch_split``, ``notch_scipy``, top test ``top_notch_sweep``
+     - ``notch_split``, ``notch_scipy``, top test ``top_notch_sweep`` (as in V7)
    * - V9
      - minor
      - The pass number in ``ACQ_STATUS`` and the cycle at which the 62.5 kHz
@@ -345,7 +353,10 @@ weaknesses rather than from a test). Each is fixed in both.
      - ``bg_track`` adds the constant ``Ddc[DC_SHIFT]`` to each loop's
        rotation together with the notch phase delay, in both builds.
      - ``track_rand``, ``track_notch``, ``model_dc_rotation``, top tests
-       ``target_toa_bias`` and ``top_notch_sweep``
+       ``target_toa_bias`` (worst bias 0.53 ns over 40 trials on the model
+       alone in ``make test``, ten of them on the block, all 40 on the block
+       in ``make targets`` with the same rows) and ``top_notch_sweep``
+       (V7)
    * - V13
      - minor
      - Built with fewer than 32 slots, the scheduler's interval channels
