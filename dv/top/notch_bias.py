@@ -201,7 +201,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("log")
     # The report comes from the frequencies after a sample n with n mod 256 = 255 and ours from the
-    # read after the group, so a notch that dithers in between costs up to about 1 ns here.
+    # read 3,400 samples into the group, so a notch that dithers in between costs up to about 1 ns here.
     ap.add_argument("--tolerance", type=float, default=1.5,
                     help="ns allowed between the report and the float phase delay")
     ap.add_argument("--no-curve", dest="curve", action="store_false",
@@ -210,7 +210,8 @@ def main():
                     help="carrier bias of the chain without notches (ns), from target_toa_bias, for the split")
     ap.add_argument("--settle-hz", type=float, default=None,
                     help="take the settled records from the notch readings instead of the log's marks: "
-                         "from one group after every notch stays within this distance of its last reading")
+                         "from one group after a notch of each loop stays within this distance of the tone "
+                         "(the test uses 300)")
     args = ap.parse_args()
     cfg, steps = parse(args.log)
     if cfg is None or not steps:
@@ -261,12 +262,17 @@ def main():
             settled = [e for _, e, s in st["records"] if s]
         else:
             # record k of a step is the one that ended group k of the readings
+            def holds(fr):
+                return all(min(abs(f - tone) for f in fr[l * notches:(l + 1) * notches]) < args.settle_hz
+                           for l in range(2))
+
             groups = [g[1] for g in st["groups"]]
             still = len(groups)
-            while still > 0 and all(abs(a - b) < args.settle_hz for a, b in zip(groups[still - 1], groups[-1])):
+            while still > 0 and holds(groups[still - 1]):
                 still -= 1
             settled = [e for k, (_, e, _) in enumerate(st["records"]) if k >= still + 1]
-            print(f"  settled from group {still + 1} (notches within {args.settle_hz:.0f} Hz of their last reading)")
+            print(f"  settled from group {still + 1} (a notch of each loop within {args.settle_hz:.0f} Hz "
+                  f"of the tone)")
         if settled:
             m = float(np.mean(settled))
             sd = float(np.std(settled, ddof=1)) if len(settled) > 1 else float("nan")
