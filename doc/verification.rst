@@ -636,17 +636,18 @@ block, measured on the same machine before the change. The former notch
 figures, with the notches read when each record arrived and the former
 settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
 
-``make targets`` runs every trial of these targets on the block in lockstep
-(``TEST_part1`` to ``TEST_partN``, the runs of ``set=targets`` in
-``dv/top/tests.txt``), and ``TEST_all`` compares every row with the model-only
-row of its trial and judges the figures from the block's rows. It takes about
-450 M cycles, one to one and a half hours of CPU at the lockstep harness's
-speed, and is not part of ``make test`` or CI. The four parts of
-``target_toa_bias`` were run this way (``make targets
+``make targets`` runs every trial of the RMS, bias and cycle-identification
+targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
+of ``set=targets`` in ``dv/top/tests.txt``), and ``TEST_all`` compares every
+row with the model-only row of its trial and judges the figures from the
+block's rows. It takes about 450 M cycles, one to one and a half hours of CPU
+at the lockstep harness's speed, and is not part of ``make test`` or CI. The
+four parts of ``target_toa_bias`` were run this way (``make targets
 ONLY='^target_toa_bias_part1$'``, then the same with ``part[234]``; 292, 292,
-293 and 359 s of CPU, the last with a harness build), and ``target_toa_bias_all`` then found all 40 rows from
-the block equal to the model-only rows, worst bias 0.53 ns. The other two
-targets were not run in full on the block.
+293 and 359 s of CPU, the last with a harness build), and
+``target_toa_bias_all`` then found all 40 rows from the block equal to the
+model-only rows, worst bias 0.53 ns. The other two targets were not run in
+full on the block.
 
 ``make targets`` also runs the 50 acquisition trials on the block in ten runs
 (``target_acq_part1`` to ``_part10``, about 260 M cycles, some 50 minutes of
@@ -677,21 +678,22 @@ over points 0 to 8 (``bgsynth::make_ecd_weights``).
 
 The Verilator build runs about 120,000 to 140,000 cycles a second on this
 design while only slots run, and about 40,000 while an acquisition folds and
-correlates. On the block the four targets take about 700 M cycles, roughly
-two and a half hours of one core, all in ``make targets``. The
-acquisition target has ten parts of five trials because a part of ten took
-20 minutes (47.8 M cycles in 1,204 s). The harness is built with Verilator's ``-O3``
-and ``-O3`` for the generated code. Randomised X assignments cost nothing
-measurable and stay on, and ``--threads 2`` ran a test at most 1.35 times faster
-for twice the CPU time, so it is left out while CI fills every core with
-parts. Measured on a shared 8-core machine with ``target_toa_bias`` (86.9 M
-cycles): the former build ran it unsplit in 976 s (719 s of CPU), and the
-five parts of the new build took 120 to 146 s each (650 s of CPU in all), so
-the target now costs its longest part plus the combining step, which takes
-under a second. The combined result was identical to the unsplit run in all
-40 biases. The simulator's build runs the same binary's tests about 17 times
-slower, so it runs the functional tests, and ``run.sh`` always runs the
-targets (``target_*``) on the Verilator build.
+correlates. On the block the four targets take about 700 M cycles, roughly two
+and a half hours of one core, all in ``make targets``. The acquisition target
+has ten parts of five trials because a part of ten took 20 minutes (47.8 M
+cycles in 1,204 s). The harness is built with Verilator's ``-O3`` and ``-O3``
+for the generated code. Randomised X assignments cost nothing measurable and
+stay on, and ``--threads 2`` ran a test at most 1.35 times faster for twice
+the CPU time, so it is left out while the runner fills every job slot with
+runs. Splitting a target into parts that run side by side was measured with
+``target_toa_bias`` (86.9 M cycles) on a shared 8-core machine, when every
+trial still ran on the block in CI: unsplit it took 976 s (719 s of CPU), and
+five parts took 120 to 146 s each (650 s of CPU in all), with a combining step
+of under a second and all 40 biases identical to the unsplit run.
+``make targets`` keeps such parts, four for that target. The simulator's
+build runs the same binary's tests about 17 times slower, so it runs the
+functional tests, and ``run.sh`` always runs the targets (``target_*``) on the
+Verilator build.
 
 Results
 -------
