@@ -195,7 +195,7 @@ RTL together. E5 came from the same reviewer's work on the notch correction.
      - ``model_ecd_pass2`` (45 and 60 samples corrected, 20 samples not); top test ``target_cycle_id`` draws
        the delay from 10 to 65 samples, across the leading edge (45 of 50 on the model alone in
        ``make test``, eight trials on the block, among them trial 23 at 10.7 samples on a wrong cycle;
-       all 50 on the block in ``make targets``)
+       all 50 on the block in ``make targets``, not yet run in full)
    * - E2
      - serious
      - No station in the input (noise only) with ``AMIN`` 0: a quarter of the groups counted, and in
