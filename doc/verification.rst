@@ -232,18 +232,24 @@ still 1,000 ns, except where a test sets DIV itself.
        station, so all 32 tokens, windows and intervals fall due on one
        sample (the worst burst); every slot must report the same values
    * - ``top_slots32_commit``
-     - 32 slots, each station in its own 1,400-sample place of a 44,800
-       sample group: one slot reprogrammed mid-group, one disabled mid-group
-       and restarted, eight committed at once with unchanged settings
+     - 32 slots of two pulses, each station in its own 760-sample place of a
+       24,320-sample group: one slot reprogrammed mid-group, one disabled
+       mid-group and restarted, eight committed at once with unchanged
+       settings
    * - ``top_slots32_reset``
-     - reset twice in 32-slot traffic with a split register write and a ring
-       burst outstanding, a read and a write accepted in the first cycle
-       after the release, then all 32 slots again
+     - reset twice in 32-slot traffic placed as in ``top_slots32_commit``,
+       with a split register write and a ring burst outstanding, a read and
+       a write accepted in the first cycle after the release, then all 32
+       slots again
    * - ``top_slots32_steps``
      - a one-cycle TOA step on one station and a time-base step of
-       -98,765.5 ns while 32 slots track, 36 groups after the TOA step
-       (default build): one slip on that slot only, the time-step flag on
-       every slot, every slot's last carrier TOA within 100 ns of the truth
+       -98,765.5 ns while 32 slots placed as in ``top_slots32_commit``
+       track, 8 groups before the TOA step and 13 from it on (default
+       build): one slip on that slot only, the time-step flag on every slot,
+       every slot's last carrier TOA within 100 ns of the truth. The slots
+       use a four-group ECD filter (``K`` 2, ``HYST`` 3.5 us), so that the
+       slip comes a few groups after the step, and the run prints the group
+       in which it fell
    * - ``top_xrate_cancel``
      - the pair of ``xrate_collide`` with the canceller enabled (blanking in
        the reduced build) and the stronger station 10 dB up: cancelled

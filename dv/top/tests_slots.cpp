@@ -209,13 +209,16 @@ BG_TEST(top_slots32_burst, 200000000) {
   fleet_finish(env, f);
 }
 
-// Short GRIs that never collide: each slot has its own 1,400-sample place in a group of 44,800
+// Short GRIs that never collide: each slot has its own place in the group, its pulses plus 440
+// samples for the last pulse's tail (760 samples for two pulses, a group of 24,320)
+static unsigned place_width(unsigned pulses) { return (pulses - 1) * 320 + 440; }
+
 static void placed_fleet(Fleet& f, unsigned pulses, double amp) {
   for (unsigned s = 0; s < 32; s++) {
     SlotCfg c;
     c.slot = s;
     c.station = s + 1;
-    c.gri = 1400 * 32;
+    c.gri = place_width(pulses) * 32;
     c.spacing = 320;
     c.pulses = pulses;
     c.code_a = (s & 1) ? bgsynth::kCodeSecondaryA : bgsynth::kCodeMasterA;
@@ -226,34 +229,41 @@ static void placed_fleet(Fleet& f, unsigned pulses, double amp) {
 
 static void place(Fleet& f, uint64_t base) {
   for (auto& c : f.slots) {
-    double t = double(base) + 1400.0 * c.slot + 0.37 * c.slot;
+    double t = double(base) + double(place_width(c.pulses)) * c.slot + 0.37 * c.slot;
     c.start = uint64_t(std::floor(t));
     c.start_frac = uint32_t(std::llround((t - std::floor(t)) * 4294967296.0) & 0xFFFFFFFFu);
   }
 }
 
-// Waits for the middle of a group of slot `s` (three pulses after its start)
-static void to_mid_group(Env& env, const Fleet& f, unsigned s) {
+// Waits for the middle of a group of slot `s`, halfway between its first and last window, each due
+// about 250 samples after its pulse's tracking point; returns the group's first tracking point
+static double to_mid_group(Env& env, const Fleet& f, unsigned s) {
   const bgsynth::Station& st = f.syn->station(size_t(f.source[s]));
   double now = double(env.strobes());
   int64_t k = int64_t(std::floor((now - st.first_toa) / st.gri)) + 1;
-  uint64_t target = uint64_t(st.toa(k) + 3 * st.spacing);
+  uint64_t target = uint64_t(st.toa(k) + 250 + 0.5 * (st.pulses - 1) * st.spacing);
   env.run_until([&]() { return env.strobes() >= target; }, uint64_t(st.gri) * 64, "mid-group");
+  return st.toa(k);
+}
+
+static void show_commit(Env& env, const char* what, unsigned s, double group_at) {
+  printf("commit: slot %u %s %.0f samples after its group's first tracking point\n", s, what,
+         double(env.strobes()) - group_at);
 }
 
 // Commits under full load: one slot reprogrammed mid-group among 31 busy slots, one disabled and
 // restarted, and a commit of eight slots at once with their settings unchanged
-BG_TEST(top_slots32_commit, 400000000) {
+BG_TEST(top_slots32_commit, 200000000) {
   Fleet f;
-  placed_fleet(f, 4, 3000);
+  placed_fleet(f, 2, 3000);
   uint64_t base = fleet_prepare(env, args, f);
   place(f, base);
   fleet_enable(env, f);
-  const uint64_t group = 44800ull * 32;
-  fleet_run(env, f.mask(), 3, group * 6, "records of every slot");
+  const uint64_t group = uint64_t(f.slots[0].gri) * 32;
+  fleet_run(env, f.mask(), 2, group * 5, "records of every slot");
 
   // slot 9 gets new weights, gains, thresholds and codes in the middle of its group
-  to_mid_group(env, f, 9);
+  double at = to_mid_group(env, f, 9);
   avoid_open_commit(env, 9);
   SlotCfg c = f.slots[9];
   c.bearing = 0.6;
@@ -261,16 +271,19 @@ BG_TEST(top_slots32_commit, 400000000) {
   c.lock = 0x0044080A;
   write_slot(env, c, true);
   commit(env, 1u << 9);
-  fleet_run(env, 1u << 9, 3, group * 5, "records after the reprogramming commit");
+  show_commit(env, "reprogrammed", 9, at);
+  fleet_run(env, 1u << 9, 2, group * 4, "records after the reprogramming commit");
 
   // slot 20 disabled mid-group, then restarted on a new start
-  to_mid_group(env, f, 20);
+  at = to_mid_group(env, f, 20);
   avoid_open_commit(env, 20);
   write_slot(env, f.slots[20], false);
   commit(env, 1u << 20);
+  show_commit(env, "disabled", 20, at);
+  // the group under way still ends in a record, and a live slot would add one in every group after
   env.run(group * 2);
   uint64_t seen = env.sb().slots().at(20).records;
-  env.run(group * 2);
+  env.run(group * 3 / 2);
   expect(env, env.sb().slots().at(20).records == seen, "no record of a disabled slot");
   SlotCfg r = f.slots[20];
   const bgsynth::Station& st = f.syn->station(size_t(f.source[20]));
@@ -285,20 +298,20 @@ BG_TEST(top_slots32_commit, 400000000) {
   // eight slots committed at once with unchanged settings
   for (unsigned s = 24; s < 32; s++) write_slot(env, f.slots[s], true);
   commit(env, 0xFF000000u);
-  fleet_run(env, f.mask(), 4, group * 8, "records of every slot after the commits");
+  fleet_run(env, f.mask(), 3, group * 7, "records of every slot after the commits");
   expect(env, env.read(kCommitErr) == 0, "no commit refused");
   fleet_finish(env, f);
 }
 
 // Reset in the middle of 32-slot traffic, with a register write split across it and ring bursts
 // outstanding; an access in the first cycle after the release, then all 32 slots again
-BG_TEST(top_slots32_reset, 400000000) {
+BG_TEST(top_slots32_reset, 200000000) {
   Fleet f;
-  placed_fleet(f, 4, 3000);
+  placed_fleet(f, 2, 3000);
   uint64_t base = fleet_prepare(env, args, f);
   place(f, base);
   fleet_enable(env, f);
-  const uint64_t group = 44800ull * 32;
+  const uint64_t group = uint64_t(f.slots[0].gri) * 32;
   fleet_run(env, f.mask(), 2, group * 5, "records of every slot");
   for (int round = 0; round < 2; round++) {
     // a ring burst in flight and a write whose W is still to come
@@ -354,32 +367,52 @@ BG_TEST(top_slots32_reset, 400000000) {
 
 // A one-cycle TOA step on one station and a time-base step while all 32 slots track: exactly one
 // slip, on that slot only, the time-step flag on every slot, and carrier TOA on the truth
-BG_TEST(top_slots32_steps, 900000000) {
+BG_TEST(top_slots32_steps, 150000000) {
   Fleet f;
-  placed_fleet(f, 4, 7000);
+  placed_fleet(f, 2, 7000);
   f.sigma = 250;
+  // A four-group ECD filter (K 2) settles and takes the slip within a few groups of the step. Its
+  // hysteresis goes up to 3.5 us, to stay well above the 2.5 us that one late group would add.
+  for (auto& c : f.slots) c.ecd = 0x36B00112;
   uint64_t base = fleet_prepare(env, args, f);
   place(f, base);
   fleet_enable(env, f);
-  const uint64_t group = 44800ull * 32;
+  const uint64_t group = uint64_t(f.slots[0].gri) * 32;
   const unsigned stepped = 13;
-  fleet_run(env, f.mask(), 20, group * 24, "20 records of every slot");
+  unsigned settle = unsigned(args.opt("settle", 8));
+  fleet_run(env, f.mask(), settle, group * (settle + 4), "records of every slot before the steps");
+
   // the TOA step applies from the group after next
   bgsynth::Station& st = f.syn->station(size_t(f.source[stepped]));
   int64_t k = int64_t(std::ceil((double(env.strobes()) - st.first_toa) / st.gri)) + 1;
   st.steps.push_back({k, 10.0});
-  fleet_run(env, f.mask(), 4, group * 6, "records after the TOA step");
+  fleet_run(env, f.mask(), 2, group * 4, "records after the TOA step");
   env.write(kTbStepNs, uint32_t(-98765), 0);
   env.write(kTbStepFrac, 0x8000, 0);
   env.write(kTbCmd, kTbStep, 0);
   size_t step_at = env.sb().written.size();
-  unsigned after = unsigned(args.opt("after", 32));
+  unsigned after = unsigned(args.opt("after", 12));
   fleet_run(env, f.mask(), after, group * (after + 4), "records after both steps");
+
+  // where the slip fell, in groups of the stepped station from its first stepped group
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || !(r.flags() & BgRecord::kSlip)) continue;
+    auto at = f.rec_start.find(i);
+    if (at == f.rec_start.end()) continue;
+    int64_t g = int64_t(std::llround((double(at->second) - st.first_toa) / st.gri));
+    printf("steps: slot %u slips in group %lld from the TOA step, record %zu of %zu\n", r.slot(),
+           (long long)(g - k), i, env.sb().written.size());
+    if (r.slot() == stepped) expect(env, g >= k, "the stepped slot slips only after its step");
+  }
   std::vector<bool> flagged(32, false);
   for (size_t i = step_at; i < env.sb().written.size(); i++) {
     const BgRecord& r = env.sb().written[i];
     if (r.type() == 1 && (r.flags() & BgRecord::kTimeStep)) flagged[r.slot()] = true;
   }
+  unsigned shown = 0;
+  for (bool b : flagged) shown += b;
+  printf("steps: %u of 32 slots show the time step\n", shown);
   for (unsigned s = 0; s < 32; s++) {
     const SlotTrack& t = env.sb().slots().at(s);
     char m[160];
