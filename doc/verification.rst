@@ -293,11 +293,14 @@ still 1,000 ns, except where a test sets DIV itself.
      - a station at a known offset (15 dB) is acquired in 16 folds, the
        strongest peak must have its code set and offset, the handoff must
        write a start on the peak's fold position within one 62.5 kHz sample
-       of the truth and the code words; the slot then tracks for 40 groups
+       of the truth and the code words; the slot then tracks for 24 groups,
+       enough for the ECD's 16-group filter to settle and correct a start
+       that is a cycle off (the run prints the record that slips)
    * - ``top_acq_while_tracking``
-     - two passes back to back while four slots track: no lost window,
-       every record against the model, and the fifth, untracked station
-       among each pass's eight peaks (the tracked ones are as strong)
+     - two passes back to back while four slots of four pulses track on GRI
+       8,480: no lost window, every record against the model, and the fifth,
+       untracked station among each pass's eight peaks (the tracked ones
+       have the same amplitude)
    * - ``top_acq_handoff_refused``
      - handoffs refused for an enabled slot, an unconfigured slot, a pass not
        in the table, an invalid peak, a second command while one is busy, no

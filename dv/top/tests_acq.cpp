@@ -109,7 +109,7 @@ static uint32_t wait_handoff(Env& env) {
 
 // A station at a known offset is acquired, handed off to slot 2, tracked, its records against the
 // model and its carrier TOA against the truth
-BG_TEST(top_acq_handoff, 400000000) {
+BG_TEST(top_acq_handoff, 200000000) {
   env.reset();
   bring_up(env, 32, 3);
   bgsynth::Synth syn(args.seed);
@@ -163,9 +163,15 @@ BG_TEST(top_acq_handoff, 400000000) {
   double err = std::remainder(double(start) - syn.station(0).first_toa, 2.0 * a.gri);
   printf("acq_handoff: start %llu, %.1f samples from the station's A group\n", (unsigned long long)start, err);
   expect(env, std::fabs(err) <= 16, "handed-off start within one 62.5 kHz sample of the truth");
+  // The start may be a cycle or more off, which the ECD corrects once its 16-group filter has
+  // settled, so 24 groups show the slot on its cycle.
   env.sb().expect[c.slot] = SlotExpect{8, 0, false};
-  env.run_until([&]() { return env.sb().slots().count(c.slot) && env.sb().slots().at(c.slot).records >= 40; },
-                uint64_t(a.gri) * 32 * 46, "records of the handed-off slot");
+  env.run_until([&]() { return env.sb().slots().count(c.slot) && env.sb().slots().at(c.slot).records >= 24; },
+                uint64_t(a.gri) * 32 * 30, "records of the handed-off slot");
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.flags() & BgRecord::kSlip) printf("acq_handoff: record %zu slips to cycle %d\n", i, r.cycle());
+  }
   const BgRecord& last = env.sb().written.back();
   double e;
   if (ctoa_error(env, syn.station(0), last, &e)) {
@@ -177,28 +183,29 @@ BG_TEST(top_acq_handoff, 400000000) {
 }
 
 // Acquisition running back to back while four slots track: no lost window, every record against
-// the model, and each pass finds the fifth station
-BG_TEST(top_acq_while_tracking, 600000000) {
+// the model, and each pass finds the fifth station. The tracked slots have four pulses in 1,400
+// samples each, so that with the eight pulses of the fifth station the GRI is 8,480.
+BG_TEST(top_acq_while_tracking, 200000000) {
   Fleet f;
   for (unsigned s = 0; s < 4; s++) {
     SlotCfg c;
     c.slot = s;
     c.station = s + 1;
-    c.gri = 16960;
-    c.pulses = 8;
+    c.gri = 8480;
+    c.pulses = 4;
     f.add(c, 3000);
   }
   uint64_t base = fleet_prepare(env, args, f);
-  for (auto& c : f.slots) c.start = base + 2800 * c.slot;
+  for (auto& c : f.slots) c.start = base + 1400 * c.slot;
   fleet_enable(env, f);
   AcqSettings a;
-  a.gri = 16960;
+  a.gri = 8480;
   bgsynth::Station st;
   st.gri = a.gri;
   st.pulses = 8;
   st.spacing = 320;
   st.amplitude = 3000;
-  st.first_toa = double(base) + 2800 * 4 + 37.3;
+  st.first_toa = double(base) + 1400 * 4 + 37.3;
   size_t idx = f.syn->add(st);
   acq_program(env, a);
   env.write(kAcqCtrl, 1, 0);
