@@ -244,7 +244,7 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_slots32_steps``
      - a one-cycle TOA step on one station and a time-base step of
        -98,765.5 ns while 32 slots placed as in ``top_slots32_commit``
-       track, 8 groups before the TOA step and 13 from it on (default
+       track, 9 groups before the TOA step and 13 from it on (default
        build): one slip on that slot only, the time-step flag on every slot,
        every slot's last carrier TOA within 100 ns of the truth. The slots
        use a four-group ECD filter (``K`` 2, ``HYST`` 3.5 us), so that the
