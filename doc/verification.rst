@@ -226,7 +226,8 @@ still 1,000 ns, except where a test sets DIV itself.
        GRIs (99,600 and 67,310 samples, spacing 1,000, the ninth master pulse
        as a one-pulse slot of the master's station) and 22 slots at the
        minimum spacing of 320 on GRIs from the minimum legal 4,240 up, some
-       with a GRI fraction, other tracking points and 48 taps
+       with a GRI fraction, other tracking points and 48 taps. The run ends
+       once every slot of both chains has written an A and a B group
    * - ``top_slots32_burst``
      - 32 slots with one start, GRI 4,240, spacing 320 and template on one
        station, so all 32 tokens, windows and intervals fall due on one

@@ -163,10 +163,13 @@ BG_TEST(top_slots32_mixed, 400000000) {
   uint64_t base = fleet_prepare(env, args, f);
   for (auto& c : f.slots) c.start += base;
   fleet_enable(env, f);
-  // three groups of the longest GRI
-  unsigned groups = unsigned(args.opt("groups", 3));
-  fleet_run(env, 0x3, groups, 99600ull * 32 * (groups + 2), "records of the 99,600 chain");
+  // an A and a B group of every slot of both chains
+  unsigned groups = unsigned(args.opt("groups", 2));
+  fleet_run(env, 0x3FF, groups, 99600ull * 32 * (groups + 2), "records of both chains");
   fleet_run(env, f.mask(), 1, 99600ull * 32 * 2, "a record of every slot");
+  printf("mixed: records per slot");
+  for (auto& t : env.sb().slots()) printf(" %u:%llu", t.first, (unsigned long long)t.second.records);
+  printf("\n");
   expect(env, env.read(kSlotEnabled) == 0xFFFFFFFFu, "all 32 slots enabled");
   fleet_finish(env, f);
 }
