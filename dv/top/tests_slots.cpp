@@ -291,6 +291,9 @@ BG_TEST(top_slots32_commit, 200000000) {
   SlotCfg r = f.slots[20];
   const bgsynth::Station& st = f.syn->station(size_t(f.source[20]));
   int64_t k = int64_t(std::ceil((double(env.strobes()) + 4000 - st.first_toa) / st.gri));
+  // The slot restarts on its A code, so it must start on one of the station's A groups. On a B
+  // group the two codes cancel and the slot coasts without signal.
+  k += k & 1;
   double t = st.toa(k);
   r.start = uint64_t(std::floor(t));
   r.start_frac = uint32_t(std::llround((t - std::floor(t)) * 4294967296.0) & 0xFFFFFFFFu);
@@ -303,6 +306,12 @@ BG_TEST(top_slots32_commit, 200000000) {
   commit(env, 0xFF000000u);
   fleet_run(env, f.mask(), 3, group * 7, "records of every slot after the commits");
   expect(env, env.read(kCommitErr) == 0, "no commit refused");
+  for (size_t i = env.sb().written.size(); i-- > 0;) {
+    const BgRecord& last = env.sb().written[i];
+    if (last.type() != 1 || last.slot() != 20) continue;
+    expect(env, !(last.flags() & BgRecord::kCoast), "the restarted slot tracks its station");
+    break;
+  }
   fleet_finish(env, f);
 }
 
