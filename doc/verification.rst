@@ -228,24 +228,31 @@ still 1,000 ns, except where a test sets DIV itself.
        GRIs (99,600 and 67,310 samples, spacing 1,000, the ninth master pulse
        as a one-pulse slot of the master's station) and 22 slots at the
        minimum spacing of 320 on GRIs from the minimum legal 4,240 up, some
-       with a GRI fraction, other tracking points and 48 taps
+       with a GRI fraction, other tracking points and 48 taps. The run ends
+       once every slot of both chains has written an A and a B group
    * - ``top_slots32_burst``
      - 32 slots with one start, GRI 4,240, spacing 320 and template on one
        station, so all 32 tokens, windows and intervals fall due on one
        sample (the worst burst); every slot must report the same values
    * - ``top_slots32_commit``
-     - 32 slots, each station in its own 1,400-sample place of a 44,800
-       sample group: one slot reprogrammed mid-group, one disabled mid-group
-       and restarted, eight committed at once with unchanged settings
+     - 32 slots of two pulses, each station in its own 760-sample place of a
+       24,320-sample group: one slot reprogrammed mid-group, one disabled
+       mid-group and restarted, eight committed at once with unchanged
+       settings
    * - ``top_slots32_reset``
-     - reset twice in 32-slot traffic with a split register write and a ring
-       burst outstanding, a read and a write accepted in the first cycle
-       after the release, then all 32 slots again
+     - reset twice in 32-slot traffic placed as in ``top_slots32_commit``,
+       with a split register write and a ring burst outstanding, a read and
+       a write accepted in the first cycle after the release, then all 32
+       slots again
    * - ``top_slots32_steps``
      - a one-cycle TOA step on one station and a time-base step of
-       -98,764.5 ns while 32 slots track, 36 groups after the TOA step
-       (default build): one slip on that slot only, the time-step flag on
-       every slot, every slot's last carrier TOA within 100 ns of the truth
+       -98,764.5 ns while 32 slots placed as in ``top_slots32_commit``
+       track, 9 groups before the TOA step and 13 from it on (default
+       build): one slip on that slot only, the time-step flag on every slot,
+       every slot's last carrier TOA within 100 ns of the truth. The slots
+       use a four-group ECD filter (``K`` 2, ``HYST`` 3.5 us), so that the
+       slip comes a few groups after the step, and the run prints the group
+       in which it fell
    * - ``top_xrate_cancel``
      - the pair of ``xrate_collide`` with the canceller enabled (blanking in
        the reduced build) and the stronger station 10 dB up: cancelled
@@ -298,11 +305,14 @@ still 1,000 ns, except where a test sets DIV itself.
      - a station at a known offset (15 dB) is acquired in 16 folds, the
        strongest peak must have its code set and offset, the handoff must
        write a start on the peak's fold position within one 62.5 kHz sample
-       of the truth and the code words; the slot then tracks for 40 groups
+       of the truth and the code words; the slot then tracks for 24 groups,
+       enough for the ECD's 16-group filter to settle and correct a start
+       that is a cycle off (the run prints the record that slips)
    * - ``top_acq_while_tracking``
-     - two passes back to back while four slots track: no lost window,
-       every record against the model, and the fifth, untracked station
-       among each pass's eight peaks (the tracked ones are as strong)
+     - two passes back to back while four slots of four pulses track on GRI
+       8,480: no lost window, every record against the model, and the fifth,
+       untracked station among each pass's eight peaks (the tracked ones
+       have the same amplitude)
    * - ``top_acq_handoff_refused``
      - handoffs refused for an enabled slot, an unconfigured slot, a pass not
        in the table, an invalid peak, a second command while one is busy, no
