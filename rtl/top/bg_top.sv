@@ -113,6 +113,7 @@ module bg_top #(
   logic           cfgbc_ready_sched;
   logic           cfgbc_ready_track;
   logic           cfgbc_ready_ecd;
+  logic           cfgbc_ready;
 
   // Jobs, results, groups, updates, records
   bg_job_t        job;
@@ -200,6 +201,9 @@ module bg_top #(
       .rst_no(rst_sync_n)
   );
 
+  // Broadcast ready of all four receivers
+  assign cfgbc_ready = cfgbc_ready_sched & cfgbc_ready_track & cfgbc_ready_ecd & cfgbc_ready_xrate;
+
   bg_host #(
       .CFG(CFG)
   ) u_host (
@@ -260,7 +264,7 @@ module bg_top #(
       .commit_pending_o (commit_pending),
       .slot_enabled_o   (slot_enabled),
       .cfgbc_valid_o    (cfgbc_valid),
-      .cfgbc_ready_i    (cfgbc_ready_sched & cfgbc_ready_track & cfgbc_ready_ecd & cfgbc_ready_xrate),
+      .cfgbc_ready_i    (cfgbc_ready),
       .cfgbc_o          (cfgbc),
       .tpl_req_valid_o  (tpl_req_valid),
       .tpl_req_ready_i  (tpl_req_ready),
@@ -565,7 +569,8 @@ module bg_top #(
   assert property (@(posedge clk) disable iff (!rst_sync_n) rec_valid |-> rec_ready);
   // Every consumer of the 250 kHz stream always accepts it
   a_bb_always_taken :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) bb_valid |-> (bb_ready_corr && bb_ready_sched));
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      bb_valid |-> (bb_ready_corr && bb_ready_sched));
   a_tick_always_taken :
   assert property (@(posedge clk) disable iff (!rst_sync_n) tick_valid |-> tick_ready);
   // The acquisition unit takes every 62.5 kHz sample
@@ -574,6 +579,12 @@ module bg_top #(
   // Pulse records never wait either
   a_pulse_rec_never_stalls :
   assert property (@(posedge clk) disable iff (!rst_sync_n) pulse_rec_valid |-> pulse_rec_ready);
+  // A broadcast beat finds all four receivers ready, or one of them would take it twice
+  a_cfgbc_always_taken :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      cfgbc_valid |-> (cfgbc_ready_sched && cfgbc_ready_track && cfgbc_ready_ecd &&
+                       cfgbc_ready_xrate))
+  else $error("configuration broadcast met a receiver that was not ready");
 `endif
 
 endmodule
