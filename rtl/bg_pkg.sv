@@ -188,25 +188,25 @@ package bg_pkg;
 
   // Job queue entry: a pulse window or a group token, in one stream
   typedef struct packed {
-    bg_job_kind_e            kind;
-    logic [BG_SLOT_W-1:0]    slot;
-    logic [BG_SEQ_W-1:0]     seq;
-    logic                    parity;
-    logic                    start;
-    logic [BG_PULSE_W-1:0]   pulse;
-    logic                    last;
-    logic                    data;
-    logic                    code_neg;
-    logic                    blank;
-    logic                    lost;
-    logic                    late;
-    logic [BG_IDX_W-1:0]     m0;
-    logic [BG_FRAC_W-1:0]    sub;
-    logic [BG_TAP_W:0]       ntaps;
-    bg_cancel_t              cancel;
-    bg_stime_t               g;
-    bg_time_t                ts;
-    logic [BG_PULSE_W:0]     npulses;
+    bg_job_kind_e          kind;
+    logic [BG_SLOT_W-1:0]  slot;
+    logic [BG_SEQ_W-1:0]   seq;
+    logic                  parity;
+    logic                  start;
+    logic [BG_PULSE_W-1:0] pulse;
+    logic                  last;
+    logic                  data;
+    logic                  code_neg;
+    logic                  blank;
+    logic                  lost;
+    logic                  late;
+    logic [BG_IDX_W-1:0]   m0;
+    logic [BG_FRAC_W-1:0]  sub;
+    logic [BG_TAP_W:0]     ntaps;
+    bg_cancel_t            cancel;
+    bg_stime_t             g;
+    bg_time_t              ts;
+    logic [BG_PULSE_W:0]   npulses;
   } bg_job_t;
 
   typedef enum logic [1:0] {
@@ -218,12 +218,12 @@ package bg_pkg;
 
   // Correlator result: one beat per delay point of a window, or one beat for a token or a blank or lost window
   typedef struct packed {
-    bg_job_t                job;
-    bg_res_e                res;
-    logic [BG_POINT_W-1:0]  point;
-    logic                   last;
-    bg_cplx40_t             c0;
-    bg_cplx40_t             c1;
+    bg_job_t               job;
+    bg_res_e               res;
+    logic [BG_POINT_W-1:0] point;
+    logic                  last;
+    bg_cplx40_t            c0;
+    bg_cplx40_t            c1;
   } bg_corr_rsp_t;
 
   typedef enum logic [1:0] {
@@ -234,9 +234,9 @@ package bg_pkg;
 
   // Acquisition chunk: coefficients and sample count, then nsamp sample beats
   typedef struct packed {
-    bg_acq_mode_e                      mode;
-    logic [BG_LANES-1:0][31:0]         coef;
-    logic [15:0]                       nbeats;
+    bg_acq_mode_e              mode;
+    logic [BG_LANES-1:0][31:0] coef;
+    logic [15:0]               nbeats;
   } bg_acq_req_t;
 
   typedef struct packed {
@@ -267,51 +267,51 @@ package bg_pkg;
 
   // Group result from bg_track: a header beat is repeated on each of the 16 point beats
   typedef struct packed {
-    logic [BG_SLOT_W-1:0]       slot;
-    logic [BG_SEQ_W-1:0]        seq;
-    logic                       parity;
-    logic                       start;
-    logic                       coast;
-    logic [BG_PULSE_W:0]        measured;
-    logic [BG_PULSE_W:0]        blanked;
-    logic [BG_PULSE_W:0]        lost;
-    logic                       cancelled;
-    logic                       late;
-    bg_stime_t                  g;
-    bg_time_t                   ts;
-    logic [BG_FRAC_W-1:0]       sub;
-    logic signed [31:0]         phase_err;
+    logic [BG_SLOT_W-1:0]        slot;
+    logic [BG_SEQ_W-1:0]         seq;
+    logic                        parity;
+    logic                        start;
+    logic                        coast;
+    logic [BG_PULSE_W:0]         measured;
+    logic [BG_PULSE_W:0]         blanked;
+    logic [BG_PULSE_W:0]         lost;
+    logic                        cancelled;
+    logic                        late;
+    bg_stime_t                   g;
+    bg_time_t                    ts;
+    logic [BG_FRAC_W-1:0]        sub;
+    logic signed [31:0]          phase_err;
     logic signed [BG_TRIM_W-1:0] phase_step;
     logic signed [BG_TRIM_W-1:0] rate;
-    logic signed [31:0]         env_err;
-    logic signed [15:0]         snr;
-    logic                       lock;
-    logic                       lock_chg;
-    logic [BG_FRAC_W-1:0]       carrier_phase;
-    bg_notch_dly_t              notch;
+    logic signed [31:0]          env_err;
+    logic signed [15:0]          snr;
+    logic                        lock;
+    logic                        lock_chg;
+    logic [BG_FRAC_W-1:0]        carrier_phase;
+    bg_notch_dly_t               notch;
   } bg_grp_hdr_t;
 
   typedef struct packed {
-    bg_grp_hdr_t            hdr;
-    logic [BG_POINT_W-1:0]  point;
-    logic                   last;
-    bg_cplx32_t             c;
+    bg_grp_hdr_t           hdr;
+    logic [BG_POINT_W-1:0] point;
+    logic                  last;
+    bg_cplx32_t            c;
   } bg_grp_t;
 
   // Group update from bg_ecd to bg_sched
   typedef struct packed {
-    logic [BG_SLOT_W-1:0]         slot;
-    logic [BG_SEQ_W-1:0]          seq;
-    logic signed [BG_STEP_W-1:0]  phase_step;
-    logic signed [BG_TRIM_W-1:0]  rate;
-    logic signed [7:0]            cycle_shift;
+    logic [BG_SLOT_W-1:0]        slot;
+    logic [BG_SEQ_W-1:0]         seq;
+    logic signed [BG_STEP_W-1:0] phase_step;
+    logic signed [BG_TRIM_W-1:0] rate;
+    logic signed [7:0]           cycle_shift;
   } bg_upd_t;
 
   // Predicted pulse interval for bg_xrate, in samples
   typedef struct packed {
-    logic [BG_SLOT_W-1:0]   slot;
-    logic [BG_IDX_W-1:0]    first;
-    logic [BG_IDX_W-1:0]    last;
+    logic [BG_SLOT_W-1:0] slot;
+    logic [BG_IDX_W-1:0]  first;
+    logic [BG_IDX_W-1:0]  last;
   } bg_xint_t;
 
   // Per-loop complex amplitude of a slot for the canceller
@@ -323,16 +323,16 @@ package bg_pkg;
 
   // Data pulse to bg_ppm
   typedef struct packed {
-    logic [BG_SLOT_W-1:0]   slot;
-    logic [BG_SEQ_W-1:0]    seq;
-    logic                   parity;
-    bg_time_t               ts;
-    logic [BG_PULSE_W-1:0]  pulse;
-    logic [BG_FRAC_W-1:0]   sub;
-    logic [BG_FRAC_W-1:0]   ref_phase;
-    logic [BG_POINT_W-1:0]  point;
-    logic                   last;
-    bg_cplx32_t             c;
+    logic [BG_SLOT_W-1:0]  slot;
+    logic [BG_SEQ_W-1:0]   seq;
+    logic                  parity;
+    bg_time_t              ts;
+    logic [BG_PULSE_W-1:0] pulse;
+    logic [BG_FRAC_W-1:0]  sub;
+    logic [BG_FRAC_W-1:0]  ref_phase;
+    logic [BG_POINT_W-1:0] point;
+    logic                  last;
+    bg_cplx32_t            c;
   } bg_ppm_req_t;
 
   // 32-byte record, layout in the interface specification
@@ -422,17 +422,17 @@ package bg_pkg;
 
   // Acquisition status and the frozen peak table; the *_evt bits are one-cycle event pulses
   typedef struct packed {
-    logic                               busy;
-    logic                               done;
-    logic                               err_depth;
-    logic [15:0]                        pass;
-    logic                               done_evt;
-    logic                               refused_evt;
-    logic [15:0]                        peak_pass;
-    logic [23:0]                        peak_gri;
-    logic [BG_FRAC_W-1:0]               peak_gri_frac;
-    logic [BG_SAMPLE_W-1:0]             peak_origin;
-    bg_acq_peak_t [BG_PEAKS-1:0]        peaks;
+    logic                        busy;
+    logic                        done;
+    logic                        err_depth;
+    logic [15:0]                 pass;
+    logic                        done_evt;
+    logic                        refused_evt;
+    logic [15:0]                 peak_pass;
+    logic [23:0]                 peak_gri;
+    logic [BG_FRAC_W-1:0]        peak_gri_frac;
+    logic [BG_SAMPLE_W-1:0]      peak_origin;
+    bg_acq_peak_t [BG_PEAKS-1:0] peaks;
   } bg_acq_stat_t;
 
   // Per-slot shadow word indices
@@ -455,38 +455,38 @@ package bg_pkg;
 
   // Global settings from bg_host
   typedef struct packed {
-    logic                    adc_en;
-    logic                    sched_en;
-    logic [BG_DIV_W-1:0]     div;
-    logic [BG_ADC_LAT_W-1:0] adc_lat;
-    logic [3:0]              dc_shift;
-    logic                    pps_en;
-    logic [BG_NS_W-1:0]      pps_offset_ns;
-    logic [BG_TFRAC_W-1:0]   pps_offset_frac;
-    logic [23:0]             pps_width;
-    logic [1:0][BG_POINTS-1:0][15:0] ecd_w;
-    logic [BG_NOTCHES-1:0][15:0]     ppm_offset;
-    logic                    ppm_en;
-    logic [2:0]              ppm_noff;
-    logic                    notch_en;
-    logic [3:0]              notch_step;
+    logic                             adc_en;
+    logic                             sched_en;
+    logic [BG_DIV_W-1:0]              div;
+    logic [BG_ADC_LAT_W-1:0]          adc_lat;
+    logic [3:0]                       dc_shift;
+    logic                             pps_en;
+    logic [BG_NS_W-1:0]               pps_offset_ns;
+    logic [BG_TFRAC_W-1:0]            pps_offset_frac;
+    logic [23:0]                      pps_width;
+    logic [1:0][BG_POINTS-1:0][15:0]  ecd_w;
+    logic [BG_NOTCHES-1:0][15:0]      ppm_offset;
+    logic                             ppm_en;
+    logic [2:0]                       ppm_noff;
+    logic                             notch_en;
+    logic [3:0]                       notch_step;
     logic [1:0][BG_NOTCHES-1:0][31:0] notch_cfg;
-    logic                    cancel_en;
-    logic [15:0]             xrate_guard;
+    logic                             cancel_en;
+    logic [15:0]                      xrate_guard;
   } bg_glb_t;
 
   // Time-base commands, each a one-cycle strobe with its operand
   typedef struct packed {
-    logic                       load;
-    bg_time_t                   load_time;
-    logic                       step;
+    logic                        load;
+    bg_time_t                    load_time;
+    logic                        step;
     logic signed [BG_STEP_W-1:0] step_val;
-    logic                       inc_set;
-    logic [BG_INC_W-1:0]        inc;
-    logic                       slew;
-    logic [BG_INC_W-1:0]        slew_inc;
-    logic [31:0]                slew_cycles;
-    logic                       slew_stop;
+    logic                        inc_set;
+    logic [BG_INC_W-1:0]         inc;
+    logic                        slew;
+    logic [BG_INC_W-1:0]         slew_inc;
+    logic [31:0]                 slew_cycles;
+    logic                        slew_stop;
   } bg_tb_cmd_t;
 
   typedef struct packed {
@@ -514,9 +514,7 @@ package bg_pkg;
     logic [31:0]          data;
   } bg_tpl_req_t;
 
-  typedef struct packed {
-    logic [31:0] data;
-  } bg_tpl_rsp_t;
+  typedef struct packed {logic [31:0] data;} bg_tpl_rsp_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -9,188 +9,188 @@
 module bg_top #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_BUILD
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Converter
-    output logic                      adc_sample_o,
-    input  logic                      adc_valid_i,
+    output logic                        adc_sample_o,
+    input  logic                        adc_valid_i,
     input  logic [bg_pkg::BG_ADC_W-1:0] adc_a_i,
     input  logic [bg_pkg::BG_ADC_W-1:0] adc_b_i,
     // Register slave
-    input  logic [              15:0] s_axil_awaddr,
-    input  logic [               2:0] s_axil_awprot,
-    input  logic                      s_axil_awvalid,
-    output logic                      s_axil_awready,
-    input  logic [              31:0] s_axil_wdata,
-    input  logic [               3:0] s_axil_wstrb,
-    input  logic                      s_axil_wvalid,
-    output logic                      s_axil_wready,
-    output logic [               1:0] s_axil_bresp,
-    output logic                      s_axil_bvalid,
-    input  logic                      s_axil_bready,
-    input  logic [              15:0] s_axil_araddr,
-    input  logic [               2:0] s_axil_arprot,
-    input  logic                      s_axil_arvalid,
-    output logic                      s_axil_arready,
-    output logic [              31:0] s_axil_rdata,
-    output logic [               1:0] s_axil_rresp,
-    output logic                      s_axil_rvalid,
-    input  logic                      s_axil_rready,
+    input  logic [                15:0] s_axil_awaddr,
+    input  logic [                 2:0] s_axil_awprot,
+    input  logic                        s_axil_awvalid,
+    output logic                        s_axil_awready,
+    input  logic [                31:0] s_axil_wdata,
+    input  logic [                 3:0] s_axil_wstrb,
+    input  logic                        s_axil_wvalid,
+    output logic                        s_axil_wready,
+    output logic [                 1:0] s_axil_bresp,
+    output logic                        s_axil_bvalid,
+    input  logic                        s_axil_bready,
+    input  logic [                15:0] s_axil_araddr,
+    input  logic [                 2:0] s_axil_arprot,
+    input  logic                        s_axil_arvalid,
+    output logic                        s_axil_arready,
+    output logic [                31:0] s_axil_rdata,
+    output logic [                 1:0] s_axil_rresp,
+    output logic                        s_axil_rvalid,
+    input  logic                        s_axil_rready,
     // Ring master
-    output logic [               3:0] m_axi_awid,
-    output logic [CFG.axi_addr_w-1:0] m_axi_awaddr,
-    output logic [               7:0] m_axi_awlen,
-    output logic [               2:0] m_axi_awsize,
-    output logic [               1:0] m_axi_awburst,
-    output logic [               3:0] m_axi_awcache,
-    output logic [               2:0] m_axi_awprot,
-    output logic                      m_axi_awvalid,
-    input  logic                      m_axi_awready,
-    output logic [              63:0] m_axi_wdata,
-    output logic [               7:0] m_axi_wstrb,
-    output logic                      m_axi_wlast,
-    output logic                      m_axi_wvalid,
-    input  logic                      m_axi_wready,
-    input  logic [               3:0] m_axi_bid,
-    input  logic [               1:0] m_axi_bresp,
-    input  logic                      m_axi_bvalid,
+    output logic [                 3:0] m_axi_awid,
+    output logic [  CFG.axi_addr_w-1:0] m_axi_awaddr,
+    output logic [                 7:0] m_axi_awlen,
+    output logic [                 2:0] m_axi_awsize,
+    output logic [                 1:0] m_axi_awburst,
+    output logic [                 3:0] m_axi_awcache,
+    output logic [                 2:0] m_axi_awprot,
+    output logic                        m_axi_awvalid,
+    input  logic                        m_axi_awready,
+    output logic [                63:0] m_axi_wdata,
+    output logic [                 7:0] m_axi_wstrb,
+    output logic                        m_axi_wlast,
+    output logic                        m_axi_wvalid,
+    input  logic                        m_axi_wready,
+    input  logic [                 3:0] m_axi_bid,
+    input  logic [                 1:0] m_axi_bresp,
+    input  logic                        m_axi_bvalid,
     // The host gates its readies with the synchronized reset, so no response is taken in reset
     /* verilator lint_off SYNCASYNCNET */
-    output logic                      m_axi_bready,
+    output logic                        m_axi_bready,
     /* verilator lint_on SYNCASYNCNET */
     // PPS and interrupt
-    output logic                      pps_o,
-    output logic [               4:0] pps_fine_o,
-    output logic                      irq_o
+    output logic                        pps_o,
+    output logic [                 4:0] pps_fine_o,
+    output logic                        irq_o
 );
 
   import bg_pkg::*;
 
-  logic rst_sync_n;
+  logic                              rst_sync_n;
 
-  bg_glb_t        glb;
-  bg_tb_cmd_t     tb_cmd;
-  bg_tb_stat_t    tb_stat;
-  bg_err_t        tbase_err;
-  bg_err_t        sched_err;
-  bg_err_t        corr_err;
-  bg_notch_dly_t  notch_dly;
-  logic [BG_SAMPLE_W-1:0] notch_dly_n;
-  bg_notch_stat_t notch_stat;
+  bg_glb_t                           glb;
+  bg_tb_cmd_t                        tb_cmd;
+  bg_tb_stat_t                       tb_stat;
+  bg_err_t                           tbase_err;
+  bg_err_t                           sched_err;
+  bg_err_t                           corr_err;
+  bg_notch_dly_t                     notch_dly;
+  logic            [BG_SAMPLE_W-1:0] notch_dly_n;
+  bg_notch_stat_t                    notch_stat;
 
   // Samples and ticks
-  bg_sample_t     sample;
-  logic           sample_valid;
-  logic           sample_ready;
-  bg_tick_t       tick;
-  logic           tick_valid;
-  logic           tick_ready;
+  bg_sample_t                        sample;
+  logic                              sample_valid;
+  logic                              sample_ready;
+  bg_tick_t                          tick;
+  logic                              tick_valid;
+  logic                              tick_ready;
 
   // Notch hook
-  bg_real_t       notch_out;
-  logic           notch_out_valid;
-  logic           notch_out_ready;
-  bg_real_t       notch_back;
-  logic           notch_back_valid;
-  logic           notch_back_ready;
+  bg_real_t                          notch_out;
+  logic                              notch_out_valid;
+  logic                              notch_out_ready;
+  bg_real_t                          notch_back;
+  logic                              notch_back_valid;
+  logic                              notch_back_ready;
 
   // Baseband
-  bg_bb_t         bb;
-  logic           bb_valid;
-  logic           bb_ready_corr;
-  logic           bb_ready_sched;
+  bg_bb_t                            bb;
+  logic                              bb_valid;
+  logic                              bb_ready_corr;
+  logic                              bb_ready_sched;
 
   // Commit and config broadcast
-  bg_grant_t      grant;
-  logic           grant_valid;
-  logic           grant_ready;
-  bg_commit_t     commit;
-  logic           commit_valid;
-  logic           commit_ready;
-  logic [BG_SLOTS-1:0] commit_pending;
-  bg_cfgbc_t      cfgbc;
-  logic           cfgbc_valid;
-  logic           cfgbc_ready_sched;
-  logic           cfgbc_ready_track;
-  logic           cfgbc_ready_ecd;
-  logic           cfgbc_ready;
+  bg_grant_t                         grant;
+  logic                              grant_valid;
+  logic                              grant_ready;
+  bg_commit_t                        commit;
+  logic                              commit_valid;
+  logic                              commit_ready;
+  logic            [   BG_SLOTS-1:0] commit_pending;
+  bg_cfgbc_t                         cfgbc;
+  logic                              cfgbc_valid;
+  logic                              cfgbc_ready_sched;
+  logic                              cfgbc_ready_track;
+  logic                              cfgbc_ready_ecd;
+  logic                              cfgbc_ready;
 
   // Jobs, results, groups, updates, records
-  bg_job_t        job;
-  logic           job_valid;
-  logic           job_ready;
-  bg_corr_rsp_t   rsp;
-  logic           rsp_valid;
-  logic           rsp_ready;
-  bg_grp_t        grp;
-  logic           grp_valid;
-  logic           grp_ready;
-  bg_upd_t        upd;
-  logic           upd_valid;
-  logic           upd_ready;
-  bg_rec_t        rec;
-  logic           rec_valid;
-  logic           rec_ready;
+  bg_job_t                           job;
+  logic                              job_valid;
+  logic                              job_ready;
+  bg_corr_rsp_t                      rsp;
+  logic                              rsp_valid;
+  logic                              rsp_ready;
+  bg_grp_t                           grp;
+  logic                              grp_valid;
+  logic                              grp_ready;
+  bg_upd_t                           upd;
+  logic                              upd_valid;
+  logic                              upd_ready;
+  bg_rec_t                           rec;
+  logic                              rec_valid;
+  logic                              rec_ready;
 
   // Templates
-  bg_tpl_req_t    tpl_req;
-  logic           tpl_req_valid;
-  logic           tpl_req_ready;
-  bg_tpl_rsp_t    tpl_rsp;
-  logic           tpl_rsp_valid;
+  bg_tpl_req_t                       tpl_req;
+  logic                              tpl_req_valid;
+  logic                              tpl_req_ready;
+  bg_tpl_rsp_t                       tpl_rsp;
+  logic                              tpl_rsp_valid;
 
   // Correlator feed and cancel taps through the cross-rate unit
-  bg_corr_feed_t  feed_out;
-  logic           feed_out_valid;
-  bg_corr_feed_t  feed_back;
-  logic           feed_back_valid;
-  logic           ctap_bank;
-  logic [BG_TAP_W-1:0] ctap_addr;
-  bg_cplx16_t [1:0] ctap;
+  bg_corr_feed_t                     feed_out;
+  logic                              feed_out_valid;
+  bg_corr_feed_t                     feed_back;
+  logic                              feed_back_valid;
+  logic                              ctap_bank;
+  logic            [   BG_TAP_W-1:0] ctap_addr;
+  bg_cplx16_t      [            1:0] ctap;
   // Jobs past the cross-rate unit
-  bg_job_t        xjob;
-  logic           xjob_valid;
-  logic           xjob_ready;
-  logic           cfgbc_ready_xrate;
+  bg_job_t                           xjob;
+  logic                              xjob_valid;
+  logic                              xjob_ready;
+  logic                              cfgbc_ready_xrate;
   // Predicted intervals and amplitudes
-  bg_xint_t       xint;
-  logic           xint_valid;
-  logic           xint_ready;
-  bg_amp_t        amp;
-  logic           amp_valid;
-  logic           amp_ready;
+  bg_xint_t                          xint;
+  logic                              xint_valid;
+  logic                              xint_ready;
+  bg_amp_t                           amp;
+  logic                              amp_valid;
+  logic                              amp_ready;
   // Data pulses
-  bg_ppm_req_t    ppm_req;
-  logic           ppm_req_valid;
-  logic           ppm_req_ready;
-  bg_rec_t        pulse_rec;
-  logic           pulse_rec_valid;
-  logic           pulse_rec_ready;
+  bg_ppm_req_t                       ppm_req;
+  logic                              ppm_req_valid;
+  logic                              ppm_req_ready;
+  bg_rec_t                           pulse_rec;
+  logic                              pulse_rec_valid;
+  logic                              pulse_rec_ready;
   // Acquisition
-  bg_bb_t         acq_bb;
-  logic           acq_bb_valid;
-  logic           acq_bb_ready;
-  bg_acq_cfg_t    acq_cfg;
-  bg_acq_stat_t   acq_stat;
-  bg_handoff_req_t hreq;
-  logic           hreq_valid;
-  logic           hreq_ready;
-  bg_handoff_t    hrsp;
-  logic           hrsp_valid;
-  logic           hrsp_ready;
-  bg_acq_req_t    acq_req;
-  logic           acq_req_valid;
-  logic           acq_req_ready;
-  bg_acq_smp_t    acq_smp;
-  logic           acq_smp_valid;
-  logic           acq_smp_ready;
-  bg_acq_rsp_t    acq_rsp;
-  logic           acq_rsp_valid;
-  logic           acq_rsp_ready;
+  bg_bb_t                            acq_bb;
+  logic                              acq_bb_valid;
+  logic                              acq_bb_ready;
+  bg_acq_cfg_t                       acq_cfg;
+  bg_acq_stat_t                      acq_stat;
+  bg_handoff_req_t                   hreq;
+  logic                              hreq_valid;
+  logic                              hreq_ready;
+  bg_handoff_t                       hrsp;
+  logic                              hrsp_valid;
+  logic                              hrsp_ready;
+  bg_acq_req_t                       acq_req;
+  logic                              acq_req_valid;
+  logic                              acq_req_ready;
+  bg_acq_smp_t                       acq_smp;
+  logic                              acq_smp_valid;
+  logic                              acq_smp_ready;
+  bg_acq_rsp_t                       acq_rsp;
+  logic                              acq_rsp_valid;
+  logic                              acq_rsp_ready;
   // Enabled-slot outputs of the host and the scheduler, which no unit at this level reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [BG_SLOTS-1:0] slot_enabled;
-  logic [BG_SLOTS-1:0] sched_enabled;
+  logic            [   BG_SLOTS-1:0] slot_enabled;
+  logic            [   BG_SLOTS-1:0] sched_enabled;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bg_rst_sync #(
@@ -535,7 +535,7 @@ module bg_top #(
     /* verilator lint_off UNUSEDSIGNAL */
     // bg_track holds the data-pulse stream at zero in this build
     logic unused_ppm;
-    assign unused_ppm = ppm_req_valid ^ (^ppm_req) ^ pulse_rec_ready;
+    assign unused_ppm      = ppm_req_valid ^ (^ppm_req) ^ pulse_rec_ready;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ppm_req_ready   = 1'b1;
     assign pulse_rec_valid = 1'b0;
