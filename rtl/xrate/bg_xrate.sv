@@ -218,16 +218,25 @@ module bg_xrate #(
     assign ctap_addr_o = '0;
   end
 
-  // Assertions
+`ifndef SYNTHESIS
+  a_no_handshake_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !cfg_ready_o && !xint_ready_o && !amp_ready_o
-                   && !job_ready_o && !job_valid_o);
+                   && !job_ready_o && !job_valid_o)
+  else $error("ready or valid output during reset");
+
+  a_xint_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    xint_valid_i && !xint_ready_o |=> xint_valid_i && $stable(
       xint_i
-  ));
+  ))
+  else $error("waiting predicted interval was dropped or changed");
+
+  a_amp_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    amp_valid_i && !amp_ready_o |=> amp_valid_i && $stable(
       amp_i
-  ));
+  ))
+  else $error("waiting amplitude was dropped or changed");
+`endif
 
 endmodule

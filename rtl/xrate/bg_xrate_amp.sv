@@ -113,7 +113,10 @@ module bg_xrate_amp #(
     end
   end
 
-  // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !amp_ready_o);
+`ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !amp_ready_o)
+  else $error("amplitude ready during reset");
+`endif
 
 endmodule

@@ -179,8 +179,14 @@ module bg_xrate_cancel #(
   assign feed_valid_o = b5_valid_q;
   assign feed_o = b5_beat_q;
 
-  // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !feed_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) feed_valid_i |-> ##5 feed_valid_o);
+`ifndef SYNTHESIS
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !feed_valid_o)
+  else $error("feed valid during reset");
+
+  a_feed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) feed_valid_i |-> ##5 feed_valid_o)
+  else $error("feed beat did not leave the canceller five cycles later");
+`endif
 
 endmodule

@@ -117,8 +117,14 @@ module bg_xrate_cfg #(
     end
   end
 
-  // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !cfg_ready_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(restart_o && disable_o));
+`ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !cfg_ready_o)
+  else $error("configuration ready during reset");
+
+  a_restart_or_disable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(restart_o && disable_o))
+  else $error("slot restarted and disabled in the same cycle");
+`endif
 
 endmodule

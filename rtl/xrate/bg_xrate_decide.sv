@@ -459,19 +459,37 @@ module bg_xrate_decide #(
   end
   assign job_valid_o = dec_valid;
 
-  // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !job_valid_o && !job_ready_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q |-> dec_ready);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid |-> pay_valid);
+`ifndef SYNTHESIS
+  a_no_handshake_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !job_valid_o && !job_ready_o)
+  else $error("job valid or ready during reset");
+
+  a_decision_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q |-> dec_ready)
+  else $error("decision FIFO had no room for a decision");
+
+  a_decision_has_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid |-> pay_valid)
+  else $error("decision ready before its job");
+
+  a_job_out_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
-  ));
+  ))
+  else $error("waiting output job was dropped or changed");
+
+  a_job_in_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    job_valid_i && !job_ready_o |=> job_valid_i && $stable(
       job_i
-  ));
+  ))
+  else $error("waiting input job was dropped or changed");
+
+  a_blank_or_cancel :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   job_valid_o |-> !(job_o.cancel.en && job_o.blank));
+                   job_valid_o |-> !(job_o.cancel.en && job_o.blank))
+  else $error("job both blanked and cancelled");
+`endif
 
 endmodule

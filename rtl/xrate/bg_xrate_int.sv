@@ -96,7 +96,10 @@ module bg_xrate_int #(
     end
   end
 
-  // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !xint_ready_o);
+`ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !xint_ready_o)
+  else $error("interval ready during reset");
+`endif
 
 endmodule
