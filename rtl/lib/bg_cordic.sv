@@ -175,8 +175,10 @@ module bg_cordic #(
 
 `ifndef SYNTHESIS
   initial begin
+    a_widths :
     assert (IN_W >= 2 && ANGLE_W >= 2 && GUARD >= 1 && ANGLE_GUARD >= 1)
     else $error("bg_cordic: IN_W and ANGLE_W need 2 bits, GUARD and ANGLE_GUARD 1");
+    a_iterations :
     assert (ITER >= 2 && ITER <= ATAN_LEN && ZW < ATAN_FRAC_W)
     else $error("bg_cordic: ITER or ANGLE_W + ANGLE_GUARD beyond the atan table");
   end
@@ -187,26 +189,54 @@ module bg_cordic #(
   assign rsp_stall = rsp_valid_o && !rsp_ready_i;
 
   // Request held while stalled
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> req_valid_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_rotate_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_x_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_y_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_angle_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_tag_i));
+  a_req_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> req_valid_i)
+  else $error("bg_cordic: request withdrawn while stalled");
+  a_req_rotate_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_rotate_i))
+  else $error("bg_cordic: req_rotate_i changed while stalled");
+  a_req_x_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_x_i))
+  else $error("bg_cordic: req_x_i changed while stalled");
+  a_req_y_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_y_i))
+  else $error("bg_cordic: req_y_i changed while stalled");
+  a_req_angle_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_angle_i))
+  else $error("bg_cordic: req_angle_i changed while stalled");
+  a_req_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_tag_i))
+  else $error("bg_cordic: req_tag_i changed while stalled");
 
   // Response held while stalled
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> rsp_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_x_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_y_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_angle_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_zero_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_tag_o));
+  a_rsp_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> rsp_valid_o)
+  else $error("bg_cordic: response withdrawn while stalled");
+  a_rsp_x_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_x_o))
+  else $error("bg_cordic: rsp_x_o changed while stalled");
+  a_rsp_y_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_y_o))
+  else $error("bg_cordic: rsp_y_o changed while stalled");
+  a_rsp_angle_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_angle_o))
+  else $error("bg_cordic: rsp_angle_o changed while stalled");
+  a_rsp_zero_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_zero_o))
+  else $error("bg_cordic: rsp_zero_o changed while stalled");
+  a_rsp_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_tag_o))
+  else $error("bg_cordic: rsp_tag_o changed while stalled");
 
   // Every request finishes its steps a fixed number of cycles after it is accepted
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> ##(ITER+1) state_q == DONE);
+  a_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> ##(ITER+1) state_q == DONE)
+  else $error("bg_cordic: request not done ITER+1 cycles after it was accepted");
 
   // No valid during reset
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rsp_valid_o && !req_valid_i);
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rsp_valid_o && !req_valid_i)
+  else $error("bg_cordic: valid during reset");
 `endif
 
 endmodule

@@ -155,6 +155,7 @@ module bg_div #(
 
 `ifndef SYNTHESIS
   initial begin
+    a_widths :
     assert (QUO_W >= 2 && DEN_W >= 1 && NUM_W >= 1)
     else $error("bg_div: QUO_W needs 2 bits, NUM_W and DEN_W 1");
   end
@@ -165,28 +166,54 @@ module bg_div #(
   assign rsp_stall = rsp_valid_o && !rsp_ready_i;
 
   // Request held while stalled
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> req_valid_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_num_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_den_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_tag_i));
+  a_req_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> req_valid_i)
+  else $error("bg_div: request withdrawn while stalled");
+  a_req_num_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_num_i))
+  else $error("bg_div: req_num_i changed while stalled");
+  a_req_den_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_den_i))
+  else $error("bg_div: req_den_i changed while stalled");
+  a_req_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stall |=> $stable(req_tag_i))
+  else $error("bg_div: req_tag_i changed while stalled");
 
   // Response held while stalled
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> rsp_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_quo_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_rem_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_div_zero_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_overflow_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_tag_o));
+  a_rsp_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> rsp_valid_o)
+  else $error("bg_div: response withdrawn while stalled");
+  a_rsp_quo_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_quo_o))
+  else $error("bg_div: rsp_quo_o changed while stalled");
+  a_rsp_rem_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_rem_o))
+  else $error("bg_div: rsp_rem_o changed while stalled");
+  a_rsp_div_zero_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_div_zero_o))
+  else $error("bg_div: rsp_div_zero_o changed while stalled");
+  a_rsp_overflow_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_overflow_o))
+  else $error("bg_div: rsp_overflow_o changed while stalled");
+  a_rsp_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_tag_o))
+  else $error("bg_div: rsp_tag_o changed while stalled");
 
   // Remainder below the denominator on every valid division
+  a_rem_below_den :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == DONE && !div_zero_q && !overflow_q |-> rem_q < den_q);
+                   state_q == DONE && !div_zero_q && !overflow_q |-> rem_q < den_q)
+  else $error("bg_div: remainder not below the denominator");
 
   // Every request finishes its steps a fixed number of cycles after it is accepted
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> ##(QUO_W+1) state_q == DONE);
+  a_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> ##(QUO_W+1) state_q == DONE)
+  else $error("bg_div: request not done QUO_W+1 cycles after it was accepted");
 
   // No valid during reset
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rsp_valid_o && !req_valid_i);
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rsp_valid_o && !req_valid_i)
+  else $error("bg_div: valid during reset");
 `endif
 
 endmodule

@@ -182,25 +182,37 @@ module bg_fifo #(
     assign out_valid_o = buf_count_q != '0;
 
 `ifndef SYNTHESIS
+    a_count_sum :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     count_q == ram_count_q + CNT_W'(inflight_q) + CNT_W'(buf_count_q));
+                     count_q == ram_count_q + CNT_W'(inflight_q) + CNT_W'(buf_count_q))
+    else $error("bg_fifo: count differs from the words in the RAM, in flight and in the buffer");
+    a_buffer_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     3'(buf_count_q) + 3'(inflight_q) + 3'(bypass) <= 3'(BufDepth) + 3'(pop));
+                     3'(buf_count_q) + 3'(inflight_q) + 3'(bypass) <= 3'(BufDepth) + 3'(pop))
+    else $error("bg_fifo: output buffer overfilled");
 `endif
   end
 
 `ifndef SYNTHESIS
   initial begin
+    a_depth :
     assert (DEPTH >= 1)
     else $error("bg_fifo: DEPTH must be at least 1");
+    a_count_width :
     assert (CNT_W == $clog2(DEPTH + 1))
     else $error("bg_fifo: CNT_W must keep its default");
   end
 
   // Every stored word is visible at the output, no push when full, no pop when empty
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == !empty_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < CNT_W'(DEPTH));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+  a_valid_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == !empty_o)
+  else $error("bg_fifo: output valid disagrees with empty");
+  a_no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < CNT_W'(DEPTH))
+  else $error("bg_fifo: push when full");
+  a_no_pop_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
+  else $error("bg_fifo: pop when empty");
 
   // Stable payload while stalled, on both sides
   logic out_stall;
@@ -208,13 +220,23 @@ module bg_fifo #(
   assign out_stall = out_valid_o && !out_ready_i;
   assign in_stall  = in_valid_i && !in_ready_o;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stall |=> out_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stall |=> $stable(out_data_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stall |=> in_valid_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stall |=> $stable(in_data_i));
+  a_out_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stall |=> out_valid_o)
+  else $error("bg_fifo: output withdrawn while stalled");
+  a_out_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stall |=> $stable(out_data_o))
+  else $error("bg_fifo: out_data_o changed while stalled");
+  a_in_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stall |=> in_valid_i)
+  else $error("bg_fifo: input withdrawn while stalled");
+  a_in_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stall |=> $stable(in_data_i))
+  else $error("bg_fifo: in_data_i changed while stalled");
 
   // No valid during reset
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !out_valid_o && !in_valid_i);
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !out_valid_o && !in_valid_i)
+  else $error("bg_fifo: valid during reset");
 `endif
 
 endmodule

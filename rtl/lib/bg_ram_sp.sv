@@ -268,17 +268,25 @@ module bg_ram_sp #(
 
 `ifndef SYNTHESIS
   initial begin
+    a_addr_width :
     assert (ADDR_W == ((DEPTH > 1) ? $clog2(DEPTH) : 1))
     else $error("bg_ram_sp: ADDR_W must keep its default");
+    a_impl :
     assert (IMPL == "auto" || IMPL == "behav" || IMPL == "macro")
     else $error("bg_ram_sp: IMPL must be auto, behav or macro");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown(we_i));
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_i))
+  else $error("bg_ram_sp: unknown request");
+  a_we_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown(we_i))
+  else $error("bg_ram_sp: unknown write enable on a request");
 
   if (DEPTH != 2 ** ADDR_W) begin : g_range_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> addr_i < ADDR_W'(DEPTH));
+    a_addr_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> addr_i < ADDR_W'(DEPTH))
+    else $error("bg_ram_sp: address beyond DEPTH");
   end
 `endif
 

@@ -223,17 +223,25 @@ module bg_ram_tp #(
 
 `ifndef SYNTHESIS
   initial begin
+    a_addr_width :
     assert (ADDR_W == ((DEPTH > 1) ? $clog2(DEPTH) : 1))
     else $error("bg_ram_tp: ADDR_W must keep its default");
+    a_impl :
     assert (IMPL == "auto" || IMPL == "behav" || IMPL == "macro")
     else $error("bg_ram_tp: IMPL must be auto, behav or macro");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({we_i, re_i}));
+  a_enables_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({we_i, re_i}))
+  else $error("bg_ram_tp: unknown write or read enable");
 
   if (DEPTH != 2 ** ADDR_W) begin : g_range_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> waddr_i < ADDR_W'(DEPTH));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> raddr_i < ADDR_W'(DEPTH));
+    a_waddr_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> waddr_i < ADDR_W'(DEPTH))
+    else $error("bg_ram_tp: write address beyond DEPTH");
+    a_raddr_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> raddr_i < ADDR_W'(DEPTH))
+    else $error("bg_ram_tp: read address beyond DEPTH");
   end
 `endif
 

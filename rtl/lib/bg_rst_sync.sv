@@ -24,13 +24,18 @@ module bg_rst_sync #(
 
 `ifndef SYNTHESIS
   initial begin
+    a_stages :
     assert (STAGES >= 2)
     else $error("bg_rst_sync: STAGES must be at least 2");
   end
 
   // Released only after STAGES edges with the input high
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, STAGES));
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  a_release_after_stages :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, STAGES))
+  else $error("bg_rst_sync: released before STAGES edges with the input high");
+  a_assert_at_once :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  else $error("bg_rst_sync: output high while the input is low");
 `endif
 
 endmodule
