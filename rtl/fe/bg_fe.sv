@@ -197,6 +197,12 @@ module bg_fe #(
       .acq_o      (acq_o)
   );
 
+  // Unused inputs and status
+  logic unused;
+  assign unused = ^{CFG, glb_i, sample_i, fifo_count, fifo_full, fifo_empty, queue_count,
+                    queue_full,
+                    queue_empty};
+
 `ifndef SYNTHESIS
   // Sample numbers on the input follow the unit's own count
   logic [BG_SAMPLE_W-1:0] expect_n_q;
@@ -245,11 +251,5 @@ module bg_fe #(
   assert property (@(posedge clk_i) !rst_ni |-> !notch_valid_o && !bb_valid_o && !acq_valid_o)
   else $error("valid output during reset");
 `endif
-
-  // Unused inputs and status
-  logic unused;
-  assign unused = ^{CFG, glb_i, sample_i, fifo_count, fifo_full, fifo_empty, queue_count,
-                    queue_full,
-                    queue_empty};
 
 endmodule

@@ -220,6 +220,10 @@ module bg_tbase #(
     err_o.pps_skip  = pps_skip;
   end
 
+  // Unused fields of the configuration and of the counters
+  logic unused;
+  assign unused = ^{CFG, glb_i, pend_count, pend_full, pend_empty};
+
 `ifndef SYNTHESIS
   a_pending_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_q |-> pend_in_ready)
@@ -246,9 +250,5 @@ module bg_tbase #(
       pend_head_valid |-> head_age <= StampW'(BG_ADC_LAT_W'('1)) + StampW'(PendDepth))
   else $error("pending strobe older than the stamp range");
 `endif
-
-  // Unused fields of the configuration and of the counters
-  logic unused;
-  assign unused = ^{CFG, glb_i, pend_count, pend_full, pend_empty};
 
 endmodule
