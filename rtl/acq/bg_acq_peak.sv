@@ -20,6 +20,13 @@ module bg_acq_peak (
   localparam int unsigned OfsW = ACQ_OFS_W;
   localparam int unsigned EW = ACQ_ENERGY_W;
 
+  // Wrap steps 1 to 4 take the last offset and then offset 0 of code set 0, then of code set 1.
+  // Step 3 is reached by counting and needs no name.
+  localparam logic [2:0] EndIdle = 3'd0;
+  localparam logic [2:0] EndSet0Last = 3'd1;
+  localparam logic [2:0] EndSet0Zero = 3'd2;
+  localparam logic [2:0] EndSet1Zero = 3'd4;
+
   typedef struct packed {
     logic [OfsW-1:0] offset;
     logic            code_set;
@@ -175,13 +182,14 @@ module bg_acq_peak (
       end
       // Wrap decisions for the last offset and offset 0 of each hypothesis
       if (end_start) begin
-        end_step_q <= 3'd1;
-      end else if (end_step_q != '0) begin
+        end_step_q <= EndSet0Last;
+      end else if (end_step_q != EndIdle) begin
         logic hyp;
-        hyp = (end_step_q == 3'd1 || end_step_q == 3'd2) ? 1'b0 : 1'b1;
-        end_step_q      <= (end_step_q == 3'd4) ? 3'd0 : end_step_q + 1'b1;
+        hyp = (end_step_q == EndSet0Last || end_step_q == EndSet0Zero) ? 1'b0 : 1'b1;
+        end_step_q      <= (end_step_q == EndSet1Zero) ? EndIdle : end_step_q + 1'b1;
         cand_q.valid    <= 1'b1;
         cand_q.code_set <= hyp;
+        // Odd steps take the last offset
         if (end_step_q[0]) begin
           cand_valid_q  <= prev_q[hyp] > prev2_q[hyp] && prev_q[hyp] >= first0_q[hyp];
           cand_q.offset <= prev_ofs_q[hyp];
@@ -213,7 +221,7 @@ module bg_acq_peak (
     end
   end
 
-  assign finish = (end_step_q == 3'd4);
+  assign finish = (end_step_q == EndSet1Zero);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

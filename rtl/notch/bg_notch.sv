@@ -27,6 +27,8 @@ module bg_notch
 
   localparam int unsigned Loops = 2;
   localparam int unsigned Notches = ENTRIES / Loops;
+  // Sample count of the last sample in each 256-sample report period
+  localparam logic [7:0] ReportCount = 8'd255;
 
   // Acceptance
   logic live_q;
@@ -101,7 +103,7 @@ module bg_notch
       .x0_i        (in_i.a),
       .x1_i        (in_i.b),
       .cfg_i       (cfg_q),
-      .report_i    (count_q == 8'd255),
+      .report_i    (count_q == ReportCount),
       .y_valid_o   (y_valid),
       .y0_o        (y0),
       .y1_o        (y1),
@@ -165,7 +167,7 @@ module bg_notch
 
   // The report is computed in at most 2,454 cycles but is published exactly PUBLISH_DELAY cycles
   // after its sample was accepted, so that a reader can tell which report a given cycle sees.
-  assign report_mark = accept && count_q == 8'd255;
+  assign report_mark = accept && count_q == ReportCount;
   assign publish     = publish_timer_q == PublishW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -28,6 +28,7 @@ module bg_ppm #(
   localparam int unsigned Offsets = BG_NOTCHES;
   localparam int unsigned Issues = Offsets + 1;
   localparam int unsigned CordicIter = 14;
+  localparam logic [BG_POINT_W-1:0] LastPoint = BG_POINT_W'(BG_POINTS - 1);
   localparam logic [22:0] TenthQ26 = 23'd6710886;
   localparam logic signed [24:0] PosMax = 25'sd983039;
   localparam int unsigned MetricW = 34;
@@ -72,7 +73,7 @@ module bg_ppm #(
 
   assign req_ready_o = live_q;
   assign accept = req_valid_i && req_ready_o;
-  assign launch = accept && collecting_q && (req_i.point == 4'd15) && (next_point_q == 4'd15);
+  assign launch = accept && collecting_q && (req_i.point == LastPoint) && (next_point_q == LastPoint);
 
   // Pulse collection: point 0 starts a pulse, any beat out of order ends it
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -62,7 +62,11 @@ module bg_track_group #(
   import bg_pkg::*;
 
   localparam int unsigned NumMulA = 16;
+  localparam int unsigned NumMulB = 3;
   localparam int unsigned NumReads = 7;
+  // The last read goes to the status table, the others to the accumulators
+  localparam logic [2:0] ReadStat = 3'(NumReads - 1);
+  localparam logic [BG_POINT_W-1:0] LastPoint = BG_POINT_W'(BG_POINTS - 1);
   localparam int unsigned TokenStartBit = 33;
 
   typedef enum logic [4:0] {
@@ -249,15 +253,15 @@ module bg_track_group #(
   end
 
   assign point_index = (state_q == GroupOutRead) ? out_point_q : read_point;
-  assign acc_req_o   = (state_q == GroupRead && read_index_q != 3'd6) ||
+  assign acc_req_o = (state_q == GroupRead && read_index_q != ReadStat) ||
       (state_q == GroupOutRead);
-  assign acc_addr_o  = {slot_q, point_index};
-  assign stat_req_o  = (state_q == GroupRead) && (read_index_q == 3'd6);
+  assign acc_addr_o = {slot_q, point_index};
+  assign stat_req_o = (state_q == GroupRead) && (read_index_q == ReadStat);
   assign stat_addr_o = slot_q;
 
-  assign slot_re_o    = (state_q == GroupIdle) && job_valid_i;
+  assign slot_re_o = (state_q == GroupIdle) && job_valid_i;
   assign slot_raddr_o = job_slot_i;
-  assign job_ready_o  = (state_q == GroupIdle);
+  assign job_ready_o = (state_q == GroupIdle);
 
   // Library units
   always_comb begin
@@ -355,7 +359,7 @@ module bg_track_group #(
           state_q      <= (count_q == '0) ? GroupWrite : GroupRead;
         end
         GroupRead: begin
-          if ((read_index_q == 3'd6) ? stat_gnt_i : acc_gnt_i) begin
+          if ((read_index_q == ReadStat) ? stat_gnt_i : acc_gnt_i) begin
             state_q <= GroupReadCap;
           end
         end
@@ -405,11 +409,11 @@ module bg_track_group #(
         end
         GroupMulB: begin
           mul_issue_q <= mul_issue_q + 1'b1;
-          if (mul_issue_q == 5'd2) begin
+          if (mul_issue_q == 5'(NumMulB - 1)) begin
             state_q <= GroupMulBWait;
           end
         end
-        GroupMulBWait:    if (mul_take_q == 5'd3) state_q <= GroupUpdate1;
+        GroupMulBWait:    if (mul_take_q == 5'(NumMulB)) state_q <= GroupUpdate1;
         GroupUpdate1:     state_q <= GroupUpdate2;
         GroupUpdate2:     state_q <= GroupUpdate3;
         GroupUpdate3:     state_q <= GroupUpdate4;
@@ -424,7 +428,7 @@ module bg_track_group #(
         GroupOutSend: begin
           if (grp_ready_i) begin
             out_point_q <= out_point_q + 1'b1;
-            if (out_point_q == 4'd15) begin
+            if (out_point_q == LastPoint) begin
               state_q <= GroupDone;
             end else begin
               state_q <= (count_q == '0) ? GroupOutSend : GroupOutRead;
@@ -538,7 +542,7 @@ module bg_track_group #(
     grp_o       = '0;
     grp_o.hdr   = hdr_q;
     grp_o.point = out_point_q;
-    grp_o.last  = (out_point_q == 4'd15);
+    grp_o.last  = (out_point_q == LastPoint);
     grp_o.c.re  = out_c_q[63:32];
     grp_o.c.im  = out_c_q[31:0];
   end
