@@ -84,16 +84,16 @@ package bg_pkg;
   localparam int unsigned BG_WORD_W = 4;
   localparam int unsigned BG_NOTCHES = 8;
 
-  // Timing constants fixed by the specification
+  // Strobe divider reset value and range, the 3.125 ns time increment at reset, ns per second
   localparam int unsigned BG_DIV_RESET = 320;
   localparam int unsigned BG_DIV_MIN = 32;
   localparam int unsigned BG_DIV_MAX = 1023;
   localparam logic [BG_INC_W-1:0] BG_INC_RESET = 48'h0003_2000_0000;
   localparam int unsigned BG_NS_PER_S = 1_000_000_000;
-  // Front-end group delays in 1/16 of an input sample (front-end section)
+  // Front-end group delays in 1/16 of an input sample
   localparam int unsigned BG_FE_DELAY_Q4 = 880;
   localparam int unsigned BG_FE_ACQ_DELAY_Q4 = 688;
-  // Time-base latencies in cycles (time-base section)
+  // Time-base latencies in cycles
   localparam int unsigned BG_TB_SAMPLE_LAT = 2;
   localparam int unsigned BG_TB_LEAD = 8;
   localparam int unsigned BG_PPS_FINE_LEAD = 2;
@@ -216,7 +216,8 @@ package bg_pkg;
     BG_RES_TOKEN = 2'd3
   } bg_res_e;
 
-  // Correlator result: one beat per delay point of a window, or one beat for a token or a blank or lost window
+  // Correlator result: one beat per delay point of a window, or one beat for a token or for a
+  // blank or lost window
   typedef struct packed {
     bg_job_t               job;
     bg_res_e               res;
@@ -335,7 +336,7 @@ package bg_pkg;
     bg_cplx32_t            c;
   } bg_ppm_req_t;
 
-  // 32-byte record, layout in the interface specification
+  // 32-byte ring record, with its type code in bits [7:0]
   typedef logic [BG_REC_W-1:0] bg_rec_t;
 
   localparam logic [7:0] BG_REC_GROUP = 8'h01;
