@@ -1,7 +1,8 @@
 // Handoff projection. A command is checked against the frozen peak table at once; an accepted one
-// takes the distance D from the peak's first_start start to now plus the lead and asks the divider for
-// the remainder R of D over the fold interval 2 x GRI, both in 2^-32 samples. The projected start
-// is then now + lead - R, plus one fold interval when R is not zero, so no multiply is needed.
+// takes the distance D from the peak's first_start start to now plus the lead and asks the divider
+// for the remainder R of D over the fold interval 2 x GRI, both in 2^-32 samples. The projected
+// start is then now + lead - R, plus one fold interval when R is not zero, so no multiply is
+// needed.
 module bg_acq_handoff #(
     parameter type hreq_t = bg_pkg::bg_handoff_req_t,
     parameter type hrsp_t = bg_pkg::bg_handoff_t

@@ -234,8 +234,8 @@ module bg_acq_seq #(
   logic [  LenW:0] ptr_four_raw;
   logic [LenW-1:0] ptr_four;
   assign ptr_four_raw = (LenW + 1)'(ptr_q) + (LenW + 1)'(4);
-  assign ptr_four = (ptr_four_raw >= (LenW + 1)'(len_i)) ? LenW'(ptr_four_raw - (LenW + 1)'(len_i)) :
-      LenW'(ptr_four_raw);
+  assign ptr_four = (ptr_four_raw >= (LenW + 1)'(len_i)) ?
+      LenW'(ptr_four_raw - (LenW + 1)'(len_i)) : LenW'(ptr_four_raw);
 
   assign room = (6'(count_q) + 6'(inflight_q)) <= 6'(IssueLevel);
   assign reader_idle = !rd_active_q && inflight_q == '0;

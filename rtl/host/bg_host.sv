@@ -1,6 +1,6 @@
 // bg_host: AXI4-Lite registers, per-slot shadow words and commit, slot status, template access,
-// acquisition settings and handoff, the ring writer on AXI4 and the interrupt. The slave's access engine serves one access at a
-// time on an internal bus to the register blocks below.
+// acquisition settings and handoff, the ring writer on AXI4 and the interrupt. The slave's access
+// engine serves one access at a time on an internal bus to the register blocks below.
 module bg_host #(
     parameter bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_BUILD,
     parameter type             glb_t        = bg_pkg::bg_glb_t,

@@ -392,7 +392,8 @@ module bg_host_slot
     ram_we |-> !pending_q[ram_addr[ShadowAddrW-1:BG_WORD_W]]);
   a_claim_no_sw_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ram_we && !ho_ram_req_i |-> !(ho_claim_i && ram_addr[ShadowAddrW-1:BG_WORD_W] == ho_claim_slot_i));
+    ram_we && !ho_ram_req_i |->
+        !(ho_claim_i && ram_addr[ShadowAddrW-1:BG_WORD_W] == ho_claim_slot_i));
   a_pending_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~SlotMask) == '0);
 `endif

@@ -63,7 +63,8 @@ module bg_notch_dly
   assign shift = {2'b00, coef.width} + 5'd3;
   assign c_scaled = 32'(coef.c) <<< 14;
   assign den1 = -c_scaled + (c_scaled >>> shift);
-  assign den2     = (32'sd1 <<< 28) - (32'sd1 <<< (5'd29 - shift)) + (32'sd1 <<< (5'd28 - (shift << 1)));
+  assign den2 = (32'sd1 <<< 28) - (32'sd1 <<< (5'd29 - shift)) +
+      (32'sd1 <<< (5'd28 - (shift << 1)));
   assign gain_c = (($signed({1'b0, 9'(coef.depth) + 9'd1}) * 32'(coef.c)) <<< 6) >>> shift;
   assign gain_r = $signed(
       {1'b0, 9'(coef.depth) + 9'd1}

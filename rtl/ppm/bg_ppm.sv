@@ -15,7 +15,7 @@ module bg_ppm #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic req_valid_i,
     output logic req_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // the time fraction and the high seconds are not recorded
+    /* verilator lint_off UNUSEDSIGNAL */  // the time fraction and high seconds are not recorded
     input  req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic rec_valid_o,
@@ -73,7 +73,8 @@ module bg_ppm #(
 
   assign req_ready_o = live_q;
   assign accept = req_valid_i && req_ready_o;
-  assign launch = accept && collecting_q && (req_i.point == LastPoint) && (next_point_q == LastPoint);
+  assign launch = accept && collecting_q && (req_i.point == LastPoint) &&
+      (next_point_q == LastPoint);
 
   // Pulse collection: point 0 starts a pulse, any beat out of order ends it
   always_ff @(posedge clk_i or negedge rst_ni) begin
