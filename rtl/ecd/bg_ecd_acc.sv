@@ -105,4 +105,25 @@ module bg_ecd_acc #(
   assign sum0_o = sum0_q;
   assign sum1_o = sum1_q;
 
+`ifndef SYNTHESIS
+  // Open group of the input stream
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (valid_i) begin
+      open_q <= !last_i;
+    end
+  end
+
+  a_first_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && first_i |-> !open_q)
+  else $error("group opened before the previous one took its last product");
+
+  a_product_in_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !first_i |-> open_q)
+  else $error("product outside a group");
+`endif
+
 endmodule

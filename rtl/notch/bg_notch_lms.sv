@@ -100,4 +100,29 @@ module bg_notch_lms
     end
   end
 
+`ifndef SYNTHESIS
+  // Side limits of each result
+  logic [FREQ_W-1:0] side_lo_c_q;
+  logic [FREQ_W-1:0] side_hi_c_q;
+
+  always_ff @(posedge clk_i) begin
+    side_lo_c_q <= side_lo[FREQ_W-1:0];
+    side_hi_c_q <= side_hi[FREQ_W-1:0];
+  end
+
+  a_adapt_within_side :
+  assert property (@(posedge clk_i) keep_b_q && adapt_b_q |=>
+      freq_o >= side_lo_c_q && freq_o <= side_hi_c_q)
+  else $error("adapted notch frequency outside its side of the band");
+
+  a_limit_at_edge :
+  assert property (@(posedge clk_i) keep_b_q && adapt_b_q |=>
+      !limit_o || freq_o == side_lo_c_q || freq_o == side_hi_c_q)
+  else $error("limit flag set with the frequency inside its side of the band");
+
+  a_no_limit_unless_adapting :
+  assert property (@(posedge clk_i) !(keep_b_q && adapt_b_q) |=> !limit_o)
+  else $error("limit flag set on a frozen or restarted notch");
+`endif
+
 endmodule

@@ -478,6 +478,28 @@ module bg_track_loop #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {load_i, prep1_i, prep2_i, update1_i, update2_i, update3_i, update4_i}
   ));
+
+  // Inputs of the SNR logarithms one and two cycles back
+  logic        log_read;
+  logic [63:0] num_d1_q;
+  logic [63:0] num_d2_q;
+  logic [63:0] den_d1_q;
+  logic [63:0] den_d2_q;
+
+  assign log_read = mul_b_i && mul_issue_i[1:0] > 2'd1;
+
+  always_ff @(posedge clk_i) begin
+    num_d1_q <= num_q;
+    num_d2_q <= num_d1_q;
+    den_d1_q <= den_q;
+    den_d2_q <= den_d1_q;
+  end
+
+  // bg_track_log needs its input for both of its stages before the SNR multiply reads it
+  a_log_input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_read |-> num_d1_q == num_d2_q && den_d1_q == den_d2_q)
+  else $error("SNR logarithm read before its inputs held for two cycles");
 `endif
 
 endmodule
