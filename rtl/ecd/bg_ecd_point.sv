@@ -31,13 +31,13 @@ module bg_ecd_point (
   localparam int unsigned PointW = BG_POINT_W;
 
   // Input and phase index
-  logic                     s1_valid_q;
-  logic        [PointW-1:0] s1_index_q;
-  logic                     s1_last_q;
-  logic signed [      31:0] s1_re_q;
-  logic signed [      31:0] s1_im_q;
-  logic        [       7:0] s1_phase_q;
-  logic        [      15:0] s1_sub_q;
+  logic                       s1_valid_q;
+  logic        [  PointW-1:0] s1_index_q;
+  logic                       s1_last_q;
+  logic signed [BG_GRP_W-1:0] s1_re_q;
+  logic signed [BG_GRP_W-1:0] s1_im_q;
+  logic        [         7:0] s1_phase_q;
+  logic        [        15:0] s1_sub_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,14 +92,14 @@ module bg_ecd_point (
     endcase
   end
 
-  logic                     s2_valid_q;
-  logic        [PointW-1:0] s2_index_q;
-  logic                     s2_last_q;
-  logic signed [      31:0] s2_re_q;
-  logic signed [      31:0] s2_im_q;
-  logic signed [      15:0] s2_cos_q;
-  logic signed [      15:0] s2_sin_q;
-  logic        [      15:0] s2_sub_q;
+  logic                       s2_valid_q;
+  logic        [  PointW-1:0] s2_index_q;
+  logic                       s2_last_q;
+  logic signed [BG_GRP_W-1:0] s2_re_q;
+  logic signed [BG_GRP_W-1:0] s2_im_q;
+  logic signed [        15:0] s2_cos_q;
+  logic signed [        15:0] s2_sin_q;
+  logic        [        15:0] s2_sub_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -39,7 +39,7 @@ module bg_ppm #(
     logic [BG_SLOT_W-1:0]  slot;
     logic [BG_SEQ_W-1:0]   seq;
     logic                  parity;
-    logic [31:0]           ts_ns;
+    logic [BG_NS_W-1:0]    ts_ns;
     logic [31:0]           ts_sec;
     logic [BG_PULSE_W-1:0] pulse;
     logic                  en;
@@ -48,20 +48,20 @@ module bg_ppm #(
   } ctx_t;
 
   // Input and point store
-  logic        live_q;
-  logic        accept;
-  logic        collecting_q;
-  logic [ 3:0] next_point_q;
-  logic        bank_q;
-  logic        launch;
-  logic        ctx_sel_q;
-  ctx_t        ctx_q        [      2];
-  logic [15:0] iss_sub_q;
-  logic [15:0] iss_off_q    [Offsets];
-  logic        iss_bank_q;
-  logic        iss_ctx_q;
-  logic        iss_active_q;
-  logic [ 3:0] iss_count_q;
+  logic                  live_q;
+  logic                  accept;
+  logic                  collecting_q;
+  logic [BG_POINT_W-1:0] next_point_q;
+  logic                  bank_q;
+  logic                  launch;
+  logic                  ctx_sel_q;
+  ctx_t                  ctx_q        [      2];
+  logic [          15:0] iss_sub_q;
+  logic [          15:0] iss_off_q    [Offsets];
+  logic                  iss_bank_q;
+  logic                  iss_ctx_q;
+  logic                  iss_active_q;
+  logic [           3:0] iss_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,13 +214,13 @@ module bg_ppm #(
 
   // Stage B: difference of the two points and the offset's carrier phase
   /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
-  logic signed [39:0] oq_round;
+  logic signed [        39:0] oq_round;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [32:0] diff_re_b;
-  logic signed [32:0] diff_im_b;
-  logic signed [31:0] base_re_b;
-  logic signed [31:0] base_im_b;
-  logic        [15:0] frac_b;
+  logic signed [        32:0] diff_re_b;
+  logic signed [        32:0] diff_im_b;
+  logic signed [BG_GRP_W-1:0] base_re_b;
+  logic signed [BG_GRP_W-1:0] base_im_b;
+  logic        [        15:0] frac_b;
 
   assign oq_round = 40'(oq_prod_a) + 40'sd131072;
 
@@ -234,15 +234,15 @@ module bg_ppm #(
   end
 
   // Stage C: interpolation products, split at bit 16 of the difference, and the table index
-  logic signed [33:0] part_hi_c   [2];
-  logic signed [33:0] part_lo_c   [2];
-  logic signed [31:0] base_re_c;
-  logic signed [31:0] base_im_c;
-  logic        [15:0] angle;
+  logic signed [        33:0] part_hi_c   [2];
+  logic signed [        33:0] part_lo_c   [2];
+  logic signed [BG_GRP_W-1:0] base_re_c;
+  logic signed [BG_GRP_W-1:0] base_im_c;
+  logic        [        15:0] angle;
   /* verilator lint_off UNUSEDSIGNAL */  // the index keeps the top ten bits
-  logic        [15:0] angle_round;
+  logic        [        15:0] angle_round;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ 9:0] index_c;
+  logic        [         9:0] index_c;
 
   assign angle = ctx_q[sel_q[1]].ref16 - oq_b;
   assign angle_round = angle + 16'd32;
@@ -258,13 +258,13 @@ module bg_ppm #(
   end
 
   // Stage D: rounded step and the projection phasor
-  logic signed [50:0] step_d     [2];
-  logic signed [31:0] base_re_d;
-  logic signed [31:0] base_im_d;
-  logic signed [15:0] cos_d;
-  logic signed [15:0] sin_d;
-  logic signed [15:0] quarter_lo;
-  logic signed [15:0] quarter_hi;
+  logic signed [        50:0] step_d     [2];
+  logic signed [BG_GRP_W-1:0] base_re_d;
+  logic signed [BG_GRP_W-1:0] base_im_d;
+  logic signed [        15:0] cos_d;
+  logic signed [        15:0] sin_d;
+  logic signed [        15:0] quarter_lo;
+  logic signed [        15:0] quarter_hi;
 
   assign quarter_lo = bg_ppm_pkg::quarter_sine({1'b0, index_c[7:0]});
   assign quarter_hi = bg_ppm_pkg::quarter_sine(9'd256 - {1'b0, index_c[7:0]});
@@ -297,13 +297,13 @@ module bg_ppm #(
 
   // Stage E: interpolated point
   /* verilator lint_off UNUSEDSIGNAL */  // the interpolated point lies between two 32-bit points
-  logic signed [34:0] z_re_sum;
-  logic signed [34:0] z_im_sum;
+  logic signed [        34:0] z_re_sum;
+  logic signed [        34:0] z_im_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [31:0] z_re_e;
-  logic signed [31:0] z_im_e;
-  logic signed [15:0] cos_e;
-  logic signed [15:0] sin_e;
+  logic signed [BG_GRP_W-1:0] z_re_e;
+  logic signed [BG_GRP_W-1:0] z_im_e;
+  logic signed [        15:0] cos_e;
+  logic signed [        15:0] sin_e;
 
   assign z_re_sum = 35'(base_re_d) + 35'(step_d[0] >>> 16);
   assign z_im_sum = 35'(base_im_d) + 35'(step_d[1] >>> 16);

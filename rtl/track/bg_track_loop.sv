@@ -59,6 +59,8 @@ module bg_track_loop #(
     output logic        [STATE_W-1:0] state_wdata_o
 );
 
+  import bg_pkg::*;
+
   localparam int unsigned MulA = 36;
   localparam int unsigned MulB = 18;
   localparam int unsigned MulP = MulA + MulB;
@@ -68,71 +70,71 @@ module bg_track_loop #(
   localparam logic signed [47:0] RateMax = 48'sh7fff_ffff_ffff;
 
   // Settings
-  logic        [     6:0] kp_m_q;
-  logic        [     3:0] kp_e_q;
-  logic        [     6:0] ki_m_q;
-  logic        [     3:0] ki_e_q;
-  logic        [     2:0] ke_e_q;
-  logic        [     1:0] snr_e_q;
-  logic        [     1:0] gear_q;
-  logic        [     2:0] gear_len_q;
-  logic        [     5:0] gear_count_q;
-  logic        [     1:0] boost_q;
-  logic        [     4:0] shift_p_q;
-  logic        [     4:0] shift_i_q;
-  logic signed [     7:0] lock_on_q;
-  logic signed [     7:0] lock_off_q;
-  logic        [     3:0] on_cnt_q;
-  logic        [     3:0] off_cnt_q;
-  logic signed [     7:0] snr_ofs_q;
+  logic        [          6:0] kp_m_q;
+  logic        [          3:0] kp_e_q;
+  logic        [          6:0] ki_m_q;
+  logic        [          3:0] ki_e_q;
+  logic        [          2:0] ke_e_q;
+  logic        [          1:0] snr_e_q;
+  logic        [          1:0] gear_q;
+  logic        [          2:0] gear_len_q;
+  logic        [          5:0] gear_count_q;
+  logic        [          1:0] boost_q;
+  logic        [          4:0] shift_p_q;
+  logic        [          4:0] shift_i_q;
+  logic signed [          7:0] lock_on_q;
+  logic signed [          7:0] lock_off_q;
+  logic        [          3:0] on_cnt_q;
+  logic        [          3:0] off_cnt_q;
+  logic signed [          7:0] snr_ofs_q;
 
   // Loop state
-  logic signed [    47:0] rate_q;
-  logic signed [    23:0] xenv_q;
-  logic signed [    15:0] snr_q;
-  logic                   snr_full_q;
-  logic                   lock_q;
-  logic                   lock_before_q;
-  logic        [     3:0] lock_count_q;
+  logic signed [BG_TRIM_W-1:0] rate_q;
+  logic signed [         23:0] xenv_q;
+  logic signed [         15:0] snr_q;
+  logic                        snr_full_q;
+  logic                        lock_q;
+  logic                        lock_before_q;
+  logic        [          3:0] lock_count_q;
 
   // Points and statistics
-  logic signed [    31:0] point_re_q    [      6];
-  logic signed [    31:0] point_im_q    [      6];
-  logic        [    55:0] q_sum_q;
-  logic signed [    27:0] a_sum_q       [      4];
+  logic signed [ BG_GRP_W-1:0] point_re_q    [      6];
+  logic signed [ BG_GRP_W-1:0] point_im_q    [      6];
+  logic        [         55:0] q_sum_q;
+  logic signed [         27:0] a_sum_q       [      4];
 
   // Multiplier
-  logic                   mul_valid;
-  logic signed [MulA-1:0] mul_a;
-  logic signed [MulB-1:0] mul_b;
-  logic signed [MulP-1:0] mul_p;
-  logic signed [MulP-1:0] prod_q        [NumMulA];
+  logic                        mul_valid;
+  logic signed [     MulA-1:0] mul_a;
+  logic signed [     MulB-1:0] mul_b;
+  logic signed [     MulP-1:0] mul_p;
+  logic signed [     MulP-1:0] prod_q        [NumMulA];
 
   // Derived values
-  logic signed [    31:0] z_re_q;
-  logic signed [    31:0] z_im_q;
-  logic signed [    31:0] early_re_q;
-  logic signed [    31:0] early_im_q;
-  logic signed [    31:0] late_re_q;
-  logic signed [    31:0] late_im_q;
-  logic signed [    33:0] round_q       [      6];
-  logic        [    63:0] sq_re_q;
-  logic        [    63:0] sq_im_q;
-  logic        [    63:0] nq_q;
-  logic        [    63:0] num_q;
-  logic        [    63:0] den_q;
-  logic signed [    15:0] amp_q         [      4];
-  logic signed [    35:0] delta_q;
-  logic signed [    47:0] step_q;
-  logic signed [    47:0] rate_inc_q;
-  logic signed [    18:0] db_q;
-  logic signed [    15:0] snr_group_q;
-  logic signed [    15:0] snr_new_q;
-  logic                   snr_update_q;
+  logic signed [ BG_GRP_W-1:0] z_re_q;
+  logic signed [ BG_GRP_W-1:0] z_im_q;
+  logic signed [ BG_GRP_W-1:0] early_re_q;
+  logic signed [ BG_GRP_W-1:0] early_im_q;
+  logic signed [ BG_GRP_W-1:0] late_re_q;
+  logic signed [ BG_GRP_W-1:0] late_im_q;
+  logic signed [         33:0] round_q       [      6];
+  logic        [         63:0] sq_re_q;
+  logic        [         63:0] sq_im_q;
+  logic        [         63:0] nq_q;
+  logic        [         63:0] num_q;
+  logic        [         63:0] den_q;
+  logic signed [         15:0] amp_q         [      4];
+  logic signed [         35:0] delta_q;
+  logic signed [BG_STEP_W-1:0] step_q;
+  logic signed [         47:0] rate_inc_q;
+  logic signed [         18:0] db_q;
+  logic signed [         15:0] snr_group_q;
+  logic signed [         15:0] snr_new_q;
+  logic                        snr_update_q;
 
   // Logarithms of the SNR terms
-  logic        [    17:0] log_num_q;
-  logic        [    17:0] log_den_q;
+  logic        [         17:0] log_num_q;
+  logic        [         17:0] log_den_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
   function automatic logic signed [31:0] round16(logic signed [MulP-1:0] value);

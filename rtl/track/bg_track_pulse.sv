@@ -537,12 +537,12 @@ module bg_track_pulse #(
 
   // Stage 11: accumulator sum and partial squares
   // Squares split y at bit 13: hh, hl, ll per component
-  logic signed [31:0] sum_s11   [2];
-  logic signed [27:0] sq_hh_s11 [2];
-  logic signed [27:0] sq_hl_s11 [2];
-  logic signed [27:0] sq_ll_s11 [2];
-  logic signed [31:0] acc_old_re;
-  logic signed [31:0] acc_old_im;
+  logic signed [BG_GRP_W-1:0] sum_s11    [2];
+  logic signed [        27:0] sq_hh_s11  [2];
+  logic signed [        27:0] sq_hl_s11  [2];
+  logic signed [        27:0] sq_ll_s11  [2];
+  logic signed [BG_GRP_W-1:0] acc_old_re;
+  logic signed [BG_GRP_W-1:0] acc_old_im;
 
   assign acc_old_re = acc_old[63:32];
   assign acc_old_im = acc_old[31:0];
