@@ -96,6 +96,11 @@ proved all eleven units equal to their RTL, each macro compared at its pins.
 It ran one unit after the other with two threads and took 15 minutes
 (12.6 CPU minutes), from 14 s for ``bg_tbase`` to 199 s for ``bg_corr``.
 
+The RTL read for the release then changed assertions, names and formatting
+without a change of logic. ``make equiv-pnr EQUIV_BUDGET=3000`` was run again
+on the same routed netlists against the release RTL and proved all eleven
+units equal.
+
 Results
 -------
 

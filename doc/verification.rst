@@ -725,9 +725,12 @@ Verilator build.
 Results
 -------
 
-One run of ``bash .ci/run`` on a clean clone (8 cores, the C++ testbench built
-by Verilator, unit tests on the simulator), 68 minutes in all. It closed with
-371 passed, 1 failed, and the failure is a listed known issue.
+One run of ``bash .ci/run`` on a clean clone of the release RTL and tests (8
+cores, the C++ testbench built by Verilator, unit tests on the simulator) took
+22.1 minutes and 91.9 core-minutes over every step. It closed with 361 passed,
+1 failed, and the failure is a listed known issue. The machine also ran
+``make targets`` at the lowest priority and, for part of the time, the
+routed-netlist proofs and the netlist simulation on two cores each.
 
 .. list-table::
    :header-rows: 1
@@ -736,33 +739,50 @@ by Verilator, unit tests on the simulator), 68 minutes in all. It closed with
    * - test
      - result
    * - both builds under one schedule (``make test BUILDS="default reduced"``)
-     - 324 passed, 1 failed (325 runs); the failure is ``target_cycle_id``,
-       listed in ``dv/known_failures.txt`` with its reason
+     - 314 passed, 1 failed (315 runs, 88.9 core-minutes); the failure is
+       ``target_cycle_id``, listed in ``dv/known_failures.txt`` with its
+       reason
    * - coverage (``make coverage``)
-     - pass: 98.1 % of lines and 95.8 % of branches over both builds and the
-       RAM testbenches
+     - pass: 98.2 % of lines and 95.9 % of branches over both builds and the
+       RAM testbenches (default build alone 98.1 % and 95.0 %, reduced alone
+       91.3 % and 86.3 %)
    * - mutants
      - 42 rows: 36 killed, 6 survive their tests and are proved equivalent
        (M08, M14, M32, M36 and M42 on the netlist of the mutated module, M24
-       on its RTL)
+       on its RTL), each by its committed proof record
    * - ``target_toa_bias``
-     - pass: worst bias 0.53 ns over the 40 combinations
+     - pass: worst bias 0.53 ns over the 40 combinations on the model, the
+       10 of the subset equal on the block
    * - ``target_toa_rms``
-     - pass: 15.5 ns RMS at group 64 over 16 trials (mean 2.6 ns), 17.2 ns
-       over groups 64 to 95 (512 records), against 40 ns
+     - pass: 13.3 ns RMS at group 64 over 16 trials (mean -3.3 ns), 20.3 ns
+       over groups 64 to 95 (512 records), against 40 ns; the 4 trials of
+       the subset equal on the block
    * - ``target_cycle_id``
-     - fail: 49 of 50 trials on the right cycle after 48 groups, ECD RMS
-       error 1.90 us (mean -0.50 us), with the sky wave drawn from 10 to 65
-       samples. Earlier designs gave 28 and 41 of 50. The specification's
-       bound (about 2.7 us from 128 pulses at 0 dB for the whole pulse) puts
-       the ECD target out of reach, and the run of 49 is above the average
-       of about 46 that the model and the floating-point study give
+     - fail: 45 of 50 trials on the right cycle after 48 groups, ECD RMS
+       error 2.19 us (mean -0.45 us), with the sky wave drawn from 10 to 65
+       samples; the 8 trials of the subset equal on the block. The
+       specification's bound (about 2.7 us from 128 pulses at 0 dB for the
+       whole pulse) puts the ECD target out of reach, and 45 is near the
+       average of about 46 that the model and the floating-point study give
    * - ``target_acq``
      - pass: 47 of 50 trials with the right code set and offset, at -6 dB
-       within 16 folds
+       within 16 folds; the 6 trials of the subset equal on the block
    * - ``top_notch_sweep``
-     - pass: settled carrier TOA means -1.07, -0.49, -0.75 and -0.07 ns with
-       the tone at 84, 88, 112 and 116 kHz, against 5 ns
+     - pass: settled carrier TOA means -1.30, -0.44, -0.85 and -0.18 ns with
+       the tone at 84, 88, 112 and 116 kHz, against 5 ns; the two steps of
+       the subset equal on the block
+
+One run of ``make targets`` on the same RTL and tests put every trial on the
+block in 23.8 minutes and 131.2 core-minutes (35 runs on 8 jobs, at the
+lowest priority beside the CI run). Every row equalled the model-only row of
+its trial: 16 of 16 (RMS), 40 of 40 (bias), 50 of 50 (cycle identification),
+50 of 50 (acquisition) and 4 of 4 (notch sweep), so the figures are those of
+the table above, and ``target_cycle_id_all`` fails as its listed twin does.
+
+The previous run of ``bash .ci/run``, before the targets moved to the model
+and the runs were shortened, took 68 minutes on 8 cores and its tests 432
+core-minutes (a later clean-clone run of the same tree took 97 minutes and
+631 core-minutes on a busier machine).
 
 Before coverage moved into CI, the coverage script built its own harness and
 ran 23 tests of the default build, those then marked ``coverage=1``, plus
@@ -811,6 +831,17 @@ step, then its wall time and its core-minutes over every step, taken from the
 ``times`` of its own shell, just before the closing count. A step whose time
 cannot be read fails the run. A process that leaves its parent and is never
 waited for is not counted. The figures below are CPU times of single runs.
+
+The clean-clone run of the release (see Results) took 22.1 minutes on 8 cores
+and 91.9 core-minutes over every step, within the budget of 45 minutes and
+200 core-minutes. Its closing lines gave, by step, 0.0 core-minutes for the
+install (the packages were already there), 0.1 and 0.0 for lint and elab of
+each build, 88.9 for the tests of both builds (315 runs), 0.8 for the
+coverage step's RAM testbenches, 0.0 for the coverage merge and 1.9 for the
+mutants. A 2-core machine was not measured. The runs that cost most were the
+subset runs of the targets on the block (about 3 minutes of CPU each),
+``top_acq_while_tracking`` and ``top_slots32_steps`` (about 3 each) and the
+coverage harness build of the default build.
 
 .. list-table::
    :header-rows: 1
