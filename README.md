@@ -1,5 +1,7 @@
 # burgundy-eloran
 
+Version 1.0
+
 burgundy-eloran is an eLoran timing-receiver IP block in SystemVerilog. It
 samples two crossed H-field loops at 1 MSPS, acquires stations by folding
 group pairs, tracks up to 32 station slots by carrier phase, identifies the
@@ -82,7 +84,8 @@ make netlist-xcheck
 The test command used by CI is `bash .ci/run`, which installs what the checks
 need, runs lint, elab and test on both builds (the formal proofs are the
 suite `formal` of `make test`), coverage of those test runs and the mutants,
-and ends with a line `N passed, N failed`.
+and ends with its wall time, its core-minutes over every step and a line
+`N passed, N failed`.
 
 `make test` judges the carrier TOA, cycle-identification and acquisition
 targets and the notch sweep's bias on the reference model alone and checks a
@@ -102,34 +105,52 @@ it leaves reset from unknown state with every control output known
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. `make test` takes the
+accuracy figures from the reference model alone over every trial and checks a
+named subset of the same trials on the RTL record for record;
+`make targets` puts every trial on the RTL (`doc/verification.rst`,
+Targets).
 
 | figure | value | target |
 | --- | --- | --- |
-| lint, elab, tests of both builds, coverage and mutants | 371 passed, 1 failed (the listed known issue `target_cycle_id`) in one run of `bash .ci/run` on a clean clone | `bash .ci/run` |
-| unit and top-level tests, default and reduced builds | 324 passed, 1 failed (`target_cycle_id`, listed) | `make test BUILDS="default reduced"` |
-| carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`) |
-| carrier TOA RMS after 64 groups at 10 dB | 15.5 ns at group 64 over 16 trials, 17.2 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`) |
-| cycle identification at 0 dB with a sky wave from 10 to 65 samples | 49 of 50 trials, ECD RMS 1.90 us (requirement: 49 of 50, ECD RMS 0.6 us) | `make test` (`target_cycle_id`) |
-| acquisition at -6 dB within 16 folds | 47 of 50 trials (requirement: 45 of 50) | `make test` (`target_acq`) |
+| lint, elab, tests of both builds, coverage and mutants | 361 passed, 1 failed (the listed known issue `target_cycle_id`) in one run of `bash .ci/run` on a clean clone | `bash .ci/run` |
+| cost of `bash .ci/run` on 8 cores | 22.1 minutes and 91.9 core-minutes over every step (tests 88.9, mutants 1.9, the rest under 1 each); a 2-core machine was not measured, and its CPU alone would need about 46 minutes there. The machine also ran `make targets` at the lowest priority and the netlist checks on two cores (budget: 45 minutes and 200 core-minutes) | `bash .ci/run` |
+| carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
+| the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
+| carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`, model; 10 combinations on the RTL) |
+| the same, every combination on the RTL | worst 0.53 ns, all 40 rows equal to the model's | `make targets` |
+| cycle identification at 0 dB with a sky wave from 10 to 65 samples, 50 trials | 45 of 50 on the right cycle, ECD RMS 2.19 us (requirement: 49 of 50, ECD RMS 0.6 us): missed | `make test` (`target_cycle_id`, model; 8 trials on the RTL) |
+| the same, every trial on the RTL | 45 of 50, ECD RMS 2.19 us, all 50 rows equal to the model's: missed | `make targets` |
+| acquisition at -6 dB within 16 folds, 50 trials | 47 of 50 (requirement: 45 of 50) | `make test` (`target_acq`, model; 6 trials on the RTL) |
+| the same, every trial on the RTL | 47 of 50, all 50 rows equal to the model's | `make targets` |
+| carrier TOA bias with a CW tone stepped across four notches | settled means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`, model; the first two steps on the RTL) |
+| the same, every step on the RTL | the same four means, all 4 rows equal to the model's | `make targets` |
+| PPS edge cycle and fine code | equal to the model's placement in every cycle, edges on a cycle and one fraction LSB either side, 25 distinct fine codes | `make test` (`pps_placement`, both builds) |
+| sample-to-timestamp latency | 2 cycles (`BG_TB_SAMPLE_LAT`) on every sample, and every group time equal to the model's at DIV 32 to 1023 and converter latencies 0 to 4,095 | `make test` (`tb_tbase_latency`, `adc_timing`, `adc_latency_max`) |
 | acquisition pass at fold depth 16,384, 16 taps, no tracking load | 611,951 cycles (limit 1.1 million) | `make test` (`acq_full`) |
 | the same pass with 8 and 4 taps (SUM8, SUM4) | 320,739 and 179,015 cycles | `make test` (`acq_full_modes`) |
-| top-level carrier TOA bias with a CW tone stepped across four notches | settled means -1.07, -0.49, -0.75 and -0.07 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`) |
+| 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 42 drawn: 36 killed, 6 survive their tests and are proved equivalent (5 on the netlist, 1 on the RTL) | `make mutants` |
-| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches | 98.2 % lines, 95.9 % branches (default build alone 98.1 % and 95.0 %, reduced alone 91.2 % and 86.3 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
-| cost of `bash .ci/run` on 8 cores | 68 minutes, 432 core-minutes in the tests (aim: about an hour on 8 cores and about 200 core-minutes); the run shared the machine with layout and netlist jobs on 2 to 3 cores for about 40 of its minutes | `bash .ci/run` |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches | 98.2 % lines, 95.9 % branches (default build alone 98.1 % and 95.0 %, reduced alone 91.3 % and 86.3 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 11 of 11 units: every net routed, no router violation, no negative setup or hold slack; thinnest setup 53 ps (`bg_acq`, WC), thinnest hold 0.02 ps (`bg_acq`, BC); per-unit figures in `doc/layout.rst` | `make pnr` |
-| equivalence of each unit's routed netlist with its RTL | 11 of 11 units proved | `make equiv-pnr` |
-| equivalence of each unit's synthesized netlist with its RTL | 11 of 11 units proved (on the RTL before the last changes to `bg_notch`, `bg_track`, `bg_ecd` and `bg_sched`, which `make equiv-pnr` proved again after layout) | `make equiv-synth` |
-| gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 16 groups) passes on the synthesized netlist (573,045 cells) with both records equal to the model's and to the RTL run's; 410,142 cycles in 790 s | `make netlist-sim` |
+| equivalence of each unit's routed netlist with the release RTL | 11 of 11 units proved | `make equiv-pnr` |
+| gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 8 groups) passes on the synthesized netlist of the release RTL (573,045 cells) with both records equal to the model's and to the RTL run's; 314,142 cycles in 214 s | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
+`make pnr` ran on the RTL before its last read for the release, which changed
+assertions, names and formatting only; `make equiv-pnr` then proved each of the
+eleven routed netlists equal to the release RTL. The CI run and
+`make targets` ran on the release RTL and tests; the commits after them change
+documents and the mutants' proof records only.
+
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
-estimate of the synthesis tool (`make synth-all`; the rows of `bg_notch`,
-`bg_track`, `bg_ecd` and `bg_top` are from `make synth` on the final RTL, the
-others from the last `make synth-all`; `bg_sched` was restructured since
-without a change of logic, and its layout synthesis gave the same figures):
+estimate of the synthesis tool. The `bg_top` row is from `make synth` on the
+RTL before its release read, the unit rows from the last `make synth-all`
+(`bg_notch`, `bg_track` and `bg_ecd` from `make synth` after their last logic
+change). The release read changed no logic: its units were proved equal to
+the RTL before it, and `make equiv-pnr` proved the routed netlists equal to
+the release RTL.
 
 | block | cells | registers | area (um^2) | slack (ps) |
 | --- | --- | --- | --- | --- |
@@ -155,17 +176,19 @@ a path near its limit: for the thinnest units its speed estimate leaves
 
 Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
 
-- The ECD RMS target is missed: 1.90 us against 0.6 us (`target_cycle_id`).
-  The same run puts 49 of 50 trials on the right cycle, which meets the cycle
-  requirement on its seed, but not on average: with the unit's point
+- The cycle-identification target is missed on both counts: 45 of 50 trials
+  on the right cycle against 49, and ECD RMS 2.19 us against 0.6 us
+  (`target_cycle_id` on the model, the same on the RTL in `make targets`).
+  The figure is near the average the design gives: with the unit's point
   alignment the ECD unit's floating-point study
   (`dv/ecd/ecd_float.py --draw --sub extrapolated`, 20 sets of 50 trials)
-  averages 5.3 wrong cycles per 50, and a run of the reference model alone
-  over 20 seeds averages 45.75 of 50. The extrapolated last delay point is
-  noisier than the interpolated ones, so some dependence on the tracking
-  point's place within a delay point remains. The specification's
-  Cramer-Rao bound (about 2.7 us from 128 pulses at 0 dB) lies above the
-  0.6 us ECD target. Earlier designs gave 28 and 41 of 50.
+  averages 5.3 wrong cycles per 50, and the reference model alone over 20
+  seeds averages 45.75 of 50. The earlier 49 of 50 came from a different
+  placing of the same seed's trials (ten to a run). The extrapolated last
+  delay point is noisier than the interpolated ones, so some dependence on
+  the tracking point's place within a delay point remains. The
+  specification's Cramer-Rao bound (about 2.7 us from 128 pulses at 0 dB)
+  lies above the 0.6 us ECD target.
 - The DC removal's phase lead is taken out of the carrier TOA in both builds,
   but its group delay (about 2.6 ns at `DC_SHIFT` 10 and 1 MSPS) stays in the
   envelope TOA and the ECD, as the tracking section says. A `DC_SHIFT` change
@@ -191,34 +214,49 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   and M32 are reported killed, because Verilator treats an index past the end
   of a vector differently from the netlist. The figures of `make mutants` are
   those of the team simulator.
-- `bash .ci/run` took 68 minutes on 8 cores and its tests 432 core-minutes,
-  against the aim of about an hour and about 200 core-minutes (a later
-  machine with 2 cores would need about four hours, over CI's two-hour
-  limit). The run shared the machine with layout and netlist jobs for part
-  of its time. Coverage added two instrumented harness builds (about 10 and
-  13 minutes, mostly one serial link-time optimisation step) and doubles the
-  CPU time of the 29 runs that carry it; the acquisition target no longer
-  folds an accumulation of noise before its first trial (a sixth less). The
-  four target measurements (the cycle-identification target alone about 70
-  core-minutes) and `top_slots32_steps` (about 25) are most of the cost. The
-  cycle-identification run was measured to need its 48 groups (fewer lower
-  the score) and cannot put more trials side by side without a longer GRI.
-  Reaching 200 core-minutes needs several times fewer simulated cycles in the
-  targets or a faster model. The test runner prints every run's CPU time and
-  the total.
+- The accuracy figures of `make test` come from the reference model alone;
+  the RTL runs a named subset of the same trials (28 of 160) record for
+  record, and `make targets` (every trial on the RTL, about 130
+  core-minutes) runs outside CI, on each release. In the model-only runs
+  the harness answers register accesses itself. Where the host section gives
+  a range, three response times (shadow word one cycle later, template two
+  cycles later, a refusal one cycle early) were taken from the RTL, and
+  `+check_slave` compares them with the RTL in every subset run. Model-only
+  runs fail rather than guess on what they cannot time (slot blocks while
+  slots run, open responses, irq_o). The subsets are tied to their seeds.
+- `top_notch_sweep` reads the notches at a fixed sample of each group and
+  counts a step as settled once a notch in each loop holds the tone within
+  300 Hz, which averages more of each step's records than the earlier rule
+  (every notch near its last reading). The specification leaves a notch
+  frequency open by one sample for 34 cycles after each update; the
+  model-only run takes the newest value, and only the two RTL steps (four in
+  `make targets`) check that choice.
+- The long functional runs were cut to what each one's case needs.
+  `top_slots32_steps` now runs a four-group ECD filter (`K` 2, hysteresis
+  3.5 us) so that the slip comes a few groups after its step, so the
+  recommended ECD settings run under a 32-slot load nowhere; the single-slot
+  `toa_step_slip` runs them. `top_xrate_source_disable` never has a weak
+  window overlapped by the disabled source, so its blanking rule is covered
+  by the unit test `xrate_disable` only.
+- A surviving mutant's equivalence proof runs again only when the digest of
+  its inputs (the sources as written and as mutated, the proof job and
+  constraints, the budget and the tool versions) differs from the committed
+  record in `dv/mutants/proved/records.tsv`; otherwise the record stands for
+  the proof.
 - The layout covers the eleven units one by one (`make pnr`), not the top
   level, so the port budgets of the unit SDC (30 % of the period on each side
   of a unit boundary, 125 ps earliest input change) are assumptions that no
   top-level layout has checked. `bg_acq` passes hold at the fast corner by
-  0.02 ps. Three settings in the layout config apply to one unit each (every
-  pin track for `bg_host`, a 15 um macro halo for `bg_tbase` and `bg_corr`).
+  0.02 ps. Two settings in the layout config apply to some units only (every
+  pin track for `bg_host`, a 15 um macro halo for `bg_tbase`, `bg_corr` and
+  `bg_track`).
   Neither `make pnr` nor `make equiv-pnr` runs in CI.
 - The netlist simulation (`make netlist-sim`) runs the first two of
-  `e2e_short`'s 16 groups (410,142 cycles, about 15 CPU minutes); the whole
-  test would take about 85. Synthesis turns 765 register bits that never
-  change into constants, some of them without a reset, so those bits start
-  known in the reset check from unknown state (`make netlist-xcheck`) where
-  silicon would start them unknown.
+  `e2e_short`'s 8 groups; the whole test would take several times longer.
+  Synthesis turns 766 register bits that never change into constants, some
+  of them without a reset, so those bits start known in the reset check
+  from unknown state (`make netlist-xcheck`) where silicon would start them
+  unknown.
 - The shipped register header is checked for every register offset against
   the register map of the interface specification (`regs_header`), and the
   top-level harness programs the block through it, but only the fields of
@@ -239,6 +277,17 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   accepts either value or warns there.
 - The acquisition unit's block accumulators hold 69,632 bits, well above the
   architecture plan's few kbit.
+- From the release read of `rtl/`, left as they are because each would change
+  the synthesized logic or the ports: about half of the vector declarations
+  still give their widths as numbers (ports above all), a few flops in
+  `bg_acq_accum` and `bg_acq_fold` sit in a reset block without a reset,
+  `CFG` of `bg_tbase` and `bg_fe` and `bg_acq_fold`'s `fill_bank_o` are
+  unused, and the host's and scheduler's enabled-slot outputs are read by
+  unit testbenches only.
+- No test measures the correlator's latency for a lone window (3 NT + 41), no
+  assertion checks the job queue depth the scheduler section asks for (at
+  least 64), and a `GUARD` above 64 is taken without an error response,
+  which the interface specification allows.
 - At the first reset of a top-level run, assertion reports from the first
   clock edge are not counted: from a random start the reset synchronizer's
   output can already be low, so the flops behind it are cleared only at that
