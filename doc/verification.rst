@@ -1176,6 +1176,32 @@ changed: the three notch scripts compute in SciPy, and ``model_cordic_rtl``
 builds its four Verilator benches one after the other (about 40 s). The
 simulator's unit benches take 0 to 5 s each.
 
+Mutants
+-------
+
+The mutant table (``dv/mutants/table.tsv``) holds one-line faults of the
+RTL, each as its file, line, old text, new text and the test that should catch
+it. These are deliberate test bugs and are never applied to the product.
+``dv/mutants/draw.sh UNIT CONTROL DATA TEST`` draws a unit's lines with
+``shuf`` from a fixed seed, as many control lines (conditions, cases,
+states, valids, readies, enables) and data lines as it is told (21 of each
+in the table), and gives each the first operator of a
+fixed list that its line holds (for example ``&&`` to ``||``, ``+`` to
+``-``, ``1'b0`` to ``1'b1``). Rows are appended and never redrawn. A row
+leaves the table only if it does not build or its line is gone, and a row
+whose statement moves follows it to its new line.
+
+``make mutants`` (``dv/mutants/run.py``) applies each row of the units listed
+in ``units.txt`` to a copy of the tree and runs its test there. A mutant is
+killed when the test reports a failure, the testbench's cycle watchdog
+included. A build error, a missing verdict or a wall-clock time-out fails the
+check instead. A survivor passes only where its proof column names an
+equivalence proof that passes: ``team`` proves the mutated module's netlist
+against the module as written, ``eqy`` runs the committed RTL job in
+``proved/``. A passed proof is recorded in ``proved/records.tsv`` with the
+digest of its inputs, and a later run takes the record while the digest
+matches. ``waived.txt`` holds waivers with their reasons and is empty.
+
 Known limits of the testbench
 -----------------------------
 
