@@ -157,7 +157,7 @@ module tb_corr #(
   endtask
 
   // Stand-in canceller with CANCEL_LAT cycles of latency: it XORs each sample with the two taps
-  // read through the tap port. With no latency it is the plain wire of the present top level.
+  // read through the tap port. With no latency it is a plain wire.
   localparam bit Cancelling = CFG.cancel_en && (CANCEL_LAT > 0);
 
   if (CANCEL_LAT == 0) begin : g_wire
