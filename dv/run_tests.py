@@ -16,6 +16,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 SUITES = ["lib", "tbase", "fe", "notch", "corr", "sched", "xrate", "acq", "track", "ppm", "ecd", "host", "model", "formal", "top"]
 BUILDS = ["default", "reduced"]
+# Lint warnings are off in the benches: make lint checks the RTL with -Wall, and testbench code is
+# not held to it.
 VERILATOR_BUILD = (
     "verilator --binary -j 2 --assert --timing --x-initial unique --x-assign unique "
     "-Wno-fatal -Wno-lint -Wno-style {defines} -f {flist} --top-module {top} -Mdir {dir} -o sim"

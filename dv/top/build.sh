@@ -59,7 +59,9 @@ fi
 # measured about 15 % less CPU per run. The code that runs once at start-up is not optimised,
 # because at -O1 the coverage build spent about six minutes of one core on the function that
 # registers its 6,900 points. X assignments stay randomised (the fast setting measured no
-# quicker), and --threads is left out because CI fills every core with split runs already.
+# quicker), and --threads is left out because CI fills every core with runs already.
+# Lint and style warnings are off because make lint checks the RTL with -Wall and the harness is
+# testbench code.
 # shellcheck disable=SC2086
 $verilate --cc --exe --build -j "$jobs" -O3 \
   --assert --x-initial unique --x-assign unique \
