@@ -99,7 +99,11 @@ It ran one unit after the other with two threads and took 15 minutes
 The RTL read for the release then changed assertions, names and formatting
 without a change of logic. ``make equiv-pnr EQUIV_BUDGET=3000`` was run again
 on the same routed netlists against the release RTL and proved all eleven
-units equal.
+units equal. ``make pnr PNR_CORES=8`` was then run once more on the release
+RTL, on an otherwise idle machine, and gave the same figures in every column
+of the table below in 12.7 minutes (35.8 CPU minutes, each unit between 40 s
+and 111 s). ``make equiv-pnr`` proved those routed netlists equal to the
+release RTL too (11 of 11, 4 minutes with four threads).
 
 Results
 -------
