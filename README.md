@@ -138,11 +138,12 @@ Targets).
 | gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 8 groups) passes on the synthesized netlist of the release RTL (573,045 cells) with both records equal to the model's and to the RTL run's; 314,142 cycles in 214 s | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
-`make pnr` ran on the RTL before its last read for the release, which changed
-assertions, names and formatting only; `make equiv-pnr` then proved each of the
-eleven routed netlists equal to the release RTL. The CI run and
-`make targets` ran on the release RTL and tests; the commits after them change
-documents and the mutants' proof records only.
+`make pnr`, `make equiv-pnr`, the netlist checks, the CI run and
+`make targets` ran on the release RTL. The layout was run twice, before and
+after the RTL's release read (assertions, names and formatting, no change of
+logic), with the same figures. `make targets` ran two commits before the CI
+run, which added only the mutant table's moved lines and proof records, and
+after the CI run the commits change documents and comments only.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool. The `bg_top` row is from `make synth` on the
