@@ -832,9 +832,12 @@ step, then its wall time and its core-minutes over every step, taken from the
 cannot be read fails the run. A process that leaves its parent and is never
 waited for is not counted. The figures below are CPU times of single runs.
 
-The clean-clone run of the release (see Results) took 22.1 minutes on 8 cores
-and 91.9 core-minutes over every step, within the budget of 45 minutes and
-200 core-minutes. Its closing lines gave, by step, 0.0 core-minutes for the
+The last clean-clone run of the release, alone on the machine, took 13.3
+minutes on 8 cores and 94.6 core-minutes over every step (tests 91.9, mutants
+1.8, the rest under 1), within the budget of 45 minutes and 200
+core-minutes, and closed with 361 passed, 1 failed (the listed
+``target_cycle_id``). The run in Results took 22.1 minutes on 8 cores
+and 91.9 core-minutes over every step beside other jobs. Its closing lines gave, by step, 0.0 core-minutes for the
 install (the packages were already there), 0.1 and 0.0 for lint and elab of
 each build, 88.9 for the tests of both builds (315 runs), 0.8 for the
 coverage step's RAM testbenches, 0.0 for the coverage merge and 1.9 for the

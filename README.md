@@ -114,7 +114,7 @@ Targets).
 | figure | value | target |
 | --- | --- | --- |
 | lint, elab, tests of both builds, coverage and mutants | 361 passed, 1 failed (the listed known issue `target_cycle_id`) in one run of `bash .ci/run` on a clean clone | `bash .ci/run` |
-| cost of `bash .ci/run` on 8 cores | 22.1 minutes and 91.9 core-minutes over every step (budget: 45 minutes and 200 core-minutes); tests 88.9, mutants 1.9, the rest under 1 each. The machine also ran `make targets` at the lowest priority, and the routed-netlist proofs and netlist checks on two cores. A 2-core machine was not measured; the CPU alone would take about 46 minutes there | `bash .ci/run` |
+| cost of `bash .ci/run` on 8 cores | 13.3 minutes and 94.6 core-minutes over every step on an otherwise idle machine (budget: 45 minutes and 200 core-minutes); tests 91.9, mutants 1.8, the rest under 1 each. An earlier run of the release RTL beside `make targets` and the netlist checks took 22.1 minutes and 91.9 core-minutes. A 2-core machine was not measured; the CPU alone would take about 47 minutes there | `bash .ci/run` |
 | carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`, model; 10 combinations on the RTL) |
@@ -141,9 +141,9 @@ Targets).
 `make pnr`, `make equiv-pnr`, the netlist checks, the CI run and
 `make targets` ran on the release RTL. The layout was run twice, before and
 after the RTL's release read (assertions, names and formatting, no change of
-logic), with the same figures. `make targets` ran two commits before the CI
-run, which added only the mutant table's moved lines and proof records, and
-after the CI run the commits change documents and comments only.
+logic), with the same figures. `make targets` ran two commits before the first
+CI run, which added only the mutant table's moved lines and proof records. The
+last CI run was on the commit before the one that records it.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool. The `bg_top` row is from `make synth` on the
