@@ -5,6 +5,7 @@
 #include <cstring>
 
 #include "Vbg_tb.h"
+#include "bg_regs.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -291,12 +292,19 @@ void Env::model_only_refuse(const std::string& what) { chk_.fail(cycle_, "model 
 // interrupt, event and commit registers, time-base status, the acquisition status and peak table,
 // the handoff status and the notch bank's status and delays. Without the block nothing chooses.
 static bool read_open(uint16_t addr, bool notch) {
-  if ((addr >= 0x020 && addr <= 0x030) || addr == 0x134 || addr == 0x160) return true;
-  if (addr == 0x200 || addr == 0x208 || addr == 0x210 || addr == 0x218 || addr == 0x21C) return true;
-  if (addr == 0x418 || (addr >= 0x480 && addr < 0x514) || addr == 0x528) return true;
-  if (notch && (addr == 0x604 || (addr >= 0x644 && addr < 0x6C0 && (addr & 7) == 4))) return true;
-  if (notch && addr >= 0x6F0 && addr < 0x700) return true;
-  return addr == 0x1800 || addr == 0x1804 || (addr >= 0x2000 && addr < 0x2400);
+  if ((addr >= BG_SAMPLE_LO && addr <= BG_LATE_COUNT) || addr == BG_TB_STATUS || addr == BG_PPS_SKIP_COUNT)
+    return true;
+  if (addr == BG_IRQ_STATUS || addr == BG_LOCK_EVENT || addr == BG_SLIP_EVENT || addr == BG_COMMIT_ERR ||
+      addr == BG_LOCK_STATE)
+    return true;
+  if (addr == BG_ACQ_STATUS || (addr >= BG_PEAK_OFFSET(0) && addr < BG_PEAK_ORIGIN_HI + 4) ||
+      addr == BG_HANDOFF_STATUS)
+    return true;
+  bool notch_freq = addr >= BG_NOTCH_FREQ(0, 0) && addr < BG_NOTCH_FREQ(1, 7) + 4 && (addr & 7) == 4;
+  if (notch && (addr == BG_NOTCH_CLIP || notch_freq)) return true;
+  if (notch && addr >= BG_NOTCH_PHASE_DLY0 && addr < BG_PPM_CTRL) return true;
+  return addr == BG_SLOT_COMMIT || addr == BG_SLOT_ENABLED ||
+         (addr >= BG_SLOT_STATE(0) && addr < BG_SLOT_STATE(BG_SLOTS));
 }
 
 uint8_t Env::model_access(const AxilAccess& a, uint32_t* rdata) {
@@ -322,9 +330,9 @@ uint8_t Env::model_access(const AxilAccess& a, uint32_t* rdata) {
       model_only_refuse(m);
       resp = 0;
     }
-    if (resp == 0 && a.addr == 0x1800)
+    if (resp == 0 && a.addr == BG_SLOT_COMMIT)
       slot_block_busy_until_ = cycle_ + 40ull * (__builtin_popcount(a.data) + 1);
-    if (resp == 0 && a.addr == 0x520) slot_block_busy_until_ = cycle_ + 200;
+    if (resp == 0 && a.addr == BG_HANDOFF) slot_block_busy_until_ = cycle_ + 200;
     return uint8_t(resp);
   }
   if (!model_->reg_known(a.addr)) model_only_refuse("read of a register the model does not compute");
