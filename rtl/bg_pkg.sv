@@ -9,6 +9,7 @@ package bg_pkg;
     logic        notch_en;
     logic        cancel_en;
     logic        ppm_en;
+    logic        e_en;
     logic [6:0]  num_slots;
     logic [17:0] fold_depth;
     logic [6:0]  axi_addr_w;
@@ -18,6 +19,7 @@ package bg_pkg;
       notch_en: 1'b1,
       cancel_en: 1'b1,
       ppm_en: 1'b1,
+      e_en: 1'b1,
       num_slots: 7'd32,
       fold_depth: 18'd16384,
       axi_addr_w: 7'd40
@@ -27,6 +29,7 @@ package bg_pkg;
       notch_en: 1'b0,
       cancel_en: 1'b0,
       ppm_en: 1'b0,
+      e_en: 1'b0,
       num_slots: 7'd32,
       fold_depth: 18'd16384,
       axi_addr_w: 7'd40
@@ -36,12 +39,14 @@ package bg_pkg;
       notch_en: 1'b1,
       cancel_en: 1'b1,
       ppm_en: 1'b1,
+      e_en: 1'b1,
       num_slots: 7'd32,
       fold_depth: 18'd1024,
       axi_addr_w: 7'd40
   };
 
-  // Build chosen at compile time: the reduced build leaves out the notch bank, canceller and PPM,
+  // Build chosen at compile time: the reduced build leaves out the notch bank, canceller, PPM and
+  // the E channel with its nulling,
   // and the layout build folds the acquisition over 1,024 samples to keep its RAM within reach
 `ifdef BG_BUILD_REDUCED
   localparam bg_cfg_t BG_CFG_BUILD = BG_CFG_REDUCED;
@@ -83,6 +88,13 @@ package bg_pkg;
   localparam int unsigned BG_SHADOW_WORDS = 16;
   localparam int unsigned BG_WORD_W = 4;
   localparam int unsigned BG_NOTCHES = 8;
+  localparam int unsigned BG_LOOPS = 2;
+  localparam int unsigned BG_CHANS = 3;
+  localparam int unsigned BG_CHAN_W = 2;
+  localparam int unsigned BG_WGT_W = 16;
+  localparam int unsigned BG_UWGT_W = 18;
+  localparam int unsigned BG_NULL_W = 16;
+  localparam int unsigned BG_POWER_W = 33;
 
   // Strobe divider reset value and range, the 3.125 ns time increment at reset, ns per second
   localparam int unsigned BG_DIV_RESET = 320;
@@ -114,6 +126,7 @@ package bg_pkg;
     logic [BG_PHASE_W-1:0]  phase;
     logic [BG_ADC_W-1:0]    a;
     logic [BG_ADC_W-1:0]    b;
+    logic [BG_ADC_W-1:0]    e;
     logic                   inserted;
     bg_time_t               ts;
   } bg_sample_t;
@@ -125,12 +138,13 @@ package bg_pkg;
     logic [BG_INC_W-1:0]    inc;
   } bg_tick_t;
 
-  // Real sample per loop, notch hook in both directions
+  // Real sample per channel (loop A, loop B, E), notch hook in both directions
   typedef struct packed {
     logic [BG_SAMPLE_W-1:0] n;
     logic [BG_PHASE_W-1:0]  phase;
     logic [BG_ADC_W-1:0]    a;
     logic [BG_ADC_W-1:0]    b;
+    logic [BG_ADC_W-1:0]    e;
   } bg_real_t;
 
   typedef struct packed {
@@ -148,11 +162,13 @@ package bg_pkg;
     logic signed [BG_GRP_W-1:0] im;
   } bg_cplx32_t;
 
-  // Baseband sample of both loops, 250 kHz (m = n/4) or 62.5 kHz (m = n/16)
+  // Baseband sample of the loops and the E channel (loop2), 250 kHz (m = n/4) or 62.5 kHz
+  // (m = n/16)
   typedef struct packed {
     logic [BG_SAMPLE_W-1:0] m;
     bg_cplx16_t             loop0;
     bg_cplx16_t             loop1;
+    bg_cplx16_t             loop2;
   } bg_bb_t;
 
   // Slot time: sample index and 2^-32 sample fraction
@@ -174,12 +190,13 @@ package bg_pkg;
     logic signed [15:0]   offset;
     bg_cplx16_t           amp0;
     bg_cplx16_t           amp1;
+    bg_cplx16_t           amp2;
   } bg_cancel_t;
 
-  // Correlator sample feed through the canceller hook, one beat per sample and loop
+  // Correlator sample feed through the canceller hook, one beat per sample and channel
   typedef struct packed {
-    logic [3:0] tag;
-    logic       loop;
+    logic [3:0]           tag;
+    logic [BG_CHAN_W-1:0] chan;
     logic [6:0] index;
     logic       bank;
     bg_cancel_t cancel;
@@ -225,6 +242,7 @@ package bg_pkg;
     logic                  last;
     bg_cplx40_t            c0;
     bg_cplx40_t            c1;
+    bg_cplx40_t            c2;
   } bg_corr_rsp_t;
 
   typedef enum logic [1:0] {
@@ -251,19 +269,21 @@ package bg_pkg;
     logic             last;
   } bg_acq_rsp_t;
 
-  // Notch delay report per loop, in 2^-16 samples
+  // Notch delay report per channel, in 2^-16 samples
   typedef struct packed {
     logic signed [31:0] phase_delay0;
     logic signed [31:0] phase_delay1;
+    logic signed [31:0] phase_delay2;
     logic signed [31:0] group_delay0;
     logic signed [31:0] group_delay1;
+    logic signed [31:0] group_delay2;
   } bg_notch_dly_t;
 
   typedef struct packed {
-    logic [1:0][BG_NOTCHES-1:0][15:0] freq;
-    logic [1:0][BG_NOTCHES-1:0]       limit;
-    logic [1:0][15:0]                 clip;
-    bg_notch_dly_t                    dly;
+    logic [BG_CHANS-1:0][BG_NOTCHES-1:0][15:0] freq;
+    logic [BG_CHANS-1:0][BG_NOTCHES-1:0]       limit;
+    logic [BG_CHANS-1:0][15:0]                 clip;
+    bg_notch_dly_t                             dly;
   } bg_notch_stat_t;
 
   // Group result from bg_track: a header beat is repeated on each of the 16 point beats
@@ -290,6 +310,8 @@ package bg_pkg;
     logic                        lock_chg;
     logic [BG_FRAC_W-1:0]        carrier_phase;
     bg_notch_dly_t               notch;
+    logic                        adaptive;
+    logic                        fallback;
   } bg_grp_hdr_t;
 
   typedef struct packed {
@@ -315,12 +337,63 @@ package bg_pkg;
     logic [BG_IDX_W-1:0]  last;
   } bg_xint_t;
 
-  // Per-loop complex amplitude of a slot for the canceller
+  // Per-channel complex amplitude of a slot for the canceller
   typedef struct packed {
     logic [BG_SLOT_W-1:0] slot;
     bg_cplx16_t           amp0;
     bg_cplx16_t           amp1;
+    bg_cplx16_t           amp2;
   } bg_amp_t;
+
+  // Predicted pulse interval of an enabled slot with its power, from bg_xrate to bg_null's gate
+  typedef struct packed {
+    logic [BG_SLOT_W-1:0]  slot;
+    logic [BG_IDX_W-1:0]   first;
+    logic [BG_IDX_W-1:0]   last;
+    logic [BG_POWER_W-1:0] power;
+  } bg_gate_t;
+
+  // Null matrix published by bg_null at a block end: Hermitian, diagonal real and non-negative,
+  // off-diagonal entries 01, 02 and 12 above the diagonal
+  typedef struct packed {
+    logic                                ident;
+    logic                                sat;
+    logic [BG_IDX_W-1:0]                 m_last;
+    logic [3:0]                          k;
+    logic [BG_CHANS-1:0][BG_NULL_W-1:0]  diag;
+    bg_cplx16_t [BG_CHANS-1:0]           off;
+  } bg_null_mat_t;
+
+  localparam int unsigned BG_OFF_01 = 0;
+  localparam int unsigned BG_OFF_02 = 1;
+  localparam int unsigned BG_OFF_12 = 2;
+
+  // Adaptive weight of one channel, Q3.15
+  typedef struct packed {
+    logic signed [BG_UWGT_W-1:0] re;
+    logic signed [BG_UWGT_W-1:0] im;
+  } bg_uwgt_t;
+
+  // Weights a group used, from bg_track to bg_host's slot status
+  typedef struct packed {
+    logic [BG_SLOT_W-1:0]       slot;
+    logic                       adaptive;
+    logic                       fallback;
+    bg_uwgt_t [BG_CHANS-1:0]    u;
+  } bg_null_u_t;
+
+  // Covariance and matrix state of bg_null for the host's snapshot and counters; the *_evt bits
+  // are one-cycle event pulses
+  typedef struct packed {
+    logic [BG_CHANS-1:0][31:0] r_diag;
+    bg_cplx32_t [BG_CHANS-1:0] r_off;
+    bg_null_mat_t              mat;
+    logic [5:0]                m_exp;
+    logic [3:0]                r_exp;
+    logic                      pub_evt;
+    logic                      sat_evt;
+    logic                      skip_evt;
+  } bg_null_stat_t;
 
   // Data pulse to bg_ppm
   typedef struct packed {
@@ -344,7 +417,9 @@ package bg_pkg;
 
   // Group record flags
   typedef struct packed {
-    logic [5:0] reserved;
+    logic [3:0] reserved;
+    logic       fallback;
+    logic       adaptive;
     logic       dropped_before;
     logic       start;
     logic       coast;
@@ -362,6 +437,7 @@ package bg_pkg;
     logic [BG_SLOT_W-1:0] slot;
     logic [BG_WORD_W-1:0] word;
     logic [31:0]          data;
+    logic [31:0]          ext;
     logic                 last;
   } bg_cfgbc_t;
 
@@ -454,6 +530,32 @@ package bg_pkg;
   localparam logic [BG_WORD_W-1:0] BG_SW_ECD_EXP = 4'd14;
   localparam logic [BG_WORD_W-1:0] BG_SW_XRATE = 4'd15;
 
+  // Shadow CTRL bits
+  localparam int unsigned BG_CTRL_ENABLE = 0;
+  localparam int unsigned BG_CTRL_RESTART = 1;
+  localparam int unsigned BG_CTRL_DATA_ACCUM = 2;
+  localparam int unsigned BG_CTRL_NULL = 3;
+
+  typedef enum logic [1:0] {
+    BG_NULL_OFF  = 2'd0,
+    BG_NULL_RUN  = 2'd1,
+    BG_NULL_HOLD = 2'd2
+  } bg_null_mode_e;
+
+  // Nulling settings from bg_host, taken by bg_null at each block end
+  typedef struct packed {
+    bg_null_mode_e mode;
+    logic [4:0]    b;
+    logic [3:0]    shift;
+    logic [3:0]    l;
+    logic [5:0]    den_e;
+    logic [3:0]    k;
+    logic [16:0]   min;
+    logic          gate_en;
+    logic [15:0]   thresh;
+    logic [11:0]   tail;
+  } bg_null_cfg_t;
+
   // Global settings from bg_host
   typedef struct packed {
     logic                             adc_en;
@@ -471,9 +573,11 @@ package bg_pkg;
     logic [2:0]                       ppm_noff;
     logic                             notch_en;
     logic [3:0]                       notch_step;
-    logic [1:0][BG_NOTCHES-1:0][31:0] notch_cfg;
+    logic [BG_CHANS-1:0][BG_NOTCHES-1:0][31:0] notch_cfg;
+    logic                             notch_link;
     logic                             cancel_en;
     logic [15:0]                      xrate_guard;
+    bg_null_cfg_t                     null_cfg;
   } bg_glb_t;
 
   // Time-base commands, each a one-cycle strobe with its operand
