@@ -47,6 +47,11 @@ Ports
      - 16
      - loop A and loop B samples, two's complement, taken when
        ``adc_valid_i`` is high
+   * - ``adc_e_i``
+     - in
+     - 16
+     - E-field channel sample, two's complement, taken with the loops'
+       samples; ignored in a build without the E channel
    * - ``s_axil_*``
      - --
      - --
@@ -105,6 +110,12 @@ the sources are compiled with ``BG_BUILD_REDUCED`` (the reduced build) or
      - 1
      - data-pulse demodulator built; otherwise data pulses are dropped after
        tracking and the PPM registers read as zero
+   * - ``e_en``
+     - 1
+     - E channel and adaptive nulling built (section "Adaptive nulling");
+       otherwise ``adc_e_i`` is ignored, the E channel's weight, notch and
+       nulling registers read as zero and ignore writes, and every window
+       correlates the two loops only
    * - ``num_slots``
      - 32
      - station slots
@@ -115,7 +126,15 @@ the sources are compiled with ``BG_BUILD_REDUCED`` (the reduced build) or
      - 40
      - ring master address width
 
-The reduced build has ``notch_en``, ``cancel_en`` and ``ppm_en`` cleared.
+The reduced build has ``notch_en``, ``cancel_en``, ``ppm_en`` and ``e_en``
+cleared.
+
+In the default build, with every slot's ``WEIGHT2`` zero, ``NOTCH_LINK`` 0,
+the E channel's notches disabled and ``NULL_MODE`` OFF, every record and every
+register outside the E channel's and the nulling blocks equals what the same
+loop inputs give in a build with ``e_en`` cleared, whatever ``adc_e_i``
+carries. Only the correlator's time per window differs (240 cycles instead of
+160, correlator section).
 
 Reset
 -----
@@ -236,7 +255,7 @@ Global (0x0000)
    * - 0x008
      - ``BUILD``
      - RO
-     - [0] notch_en, [1] cancel_en, [2] ppm_en, [14:8] num_slots,
+     - [0] notch_en, [1] cancel_en, [2] ppm_en, [3] e_en, [14:8] num_slots,
        [20:16] log2 of fold_depth
    * - 0x010
      - ``CTRL``
@@ -777,6 +796,12 @@ writes are ignored (OKAY response).
      - RO
      - [15:0] loop 0, [31:16] loop 1: samples in which a notch of the loop
        saturated, each a 16-bit count that wraps
+   * - 0x608
+     - ``NOTCH_LINK``
+     - RW
+     - [0] LINK: one coefficient set per notch for all three channels (notch
+       bank section "Link mode"); reads 0 and ignores writes without the E
+       channel
    * - 0x640 + 8(8l+i)
      - ``NOTCH_CFG[l][i]``
      - RW
@@ -850,6 +875,173 @@ the same cycle, together with the sample index of the report. They are zero from
 delay is the one that ``bg_track`` removes from the carrier, and the group
 delay is what ``bg_ecd`` removes from the envelope.
 
+The E channel (channel 2) has eight notches of its own, with registers in the
+same layout 0x400 higher, which read as zero and ignore writes without the E
+channel:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value 0)
+   * - 0xA04
+     - ``NOTCH_CLIP2``
+     - RO
+     - [15:0] samples in which a notch of the E channel saturated
+   * - 0xA40 + 8i
+     - ``NOTCH_CFG[2][i]``
+     - RW
+     - as ``NOTCH_CFG[l][i]`` (``glb.notch_cfg[2][i]``)
+   * - 0xA44 + 8i
+     - ``NOTCH_FREQ[2][i]``
+     - RO
+     - as ``NOTCH_FREQ[l][i]``
+   * - 0xAF0
+     - ``NOTCH_PHASE_DLY2``
+     - RO
+     - E channel carrier phase delay, as ``NOTCH_PHASE_DLY0``
+   * - 0xAF8
+     - ``NOTCH_GROUP_DLY2``
+     - RO
+     - E channel group delay, as ``NOTCH_GROUP_DLY0``
+
+With ``NOTCH_LINK`` set, notch ``i`` of every channel runs with the settings
+of ``NOTCH_CFG[0][i]`` and one frequency, adapted on the sum of the three
+channels' gradients, so the three channels see the same filter and the same
+delays, and ``NOTCH_FREQ[l][i]`` and the delay registers of all three
+channels read alike. ``NOTCH_CFG[1][i]`` and ``NOTCH_CFG[2][i]`` keep their
+values and take effect again when the link is cleared. A change of
+``NOTCH_LINK`` takes effect like a change of ``NOTCH_CFG`` and restarts every
+notch from its initial frequency.
+
+Nulling should run with the link on. Without it, notches that differ between
+channels give an interferer a different response per channel across its
+band, so it no longer looks like one direction to the array. The null then
+becomes shallower, about 20 dB instead of 60 dB for a 30 dB noise interferer
+with a CW notched on two channels only, and ``bg_track`` still corrects each
+channel's carrier by that channel's own phase delay. The envelope's group
+delay correction (``NW`` of the ECD section) uses loops 0 and 1 only.
+
+Adaptive nulling (0x0900)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bg_null`` estimates the covariance ``R`` of the three channels over blocks
+of ``2^B`` samples at 250 kHz, smooths it over blocks, loads its diagonal by
+``trace(R) x 2^-L`` and publishes the null matrix ``M``, the normalized
+adjugate of the loaded matrix, at every block end (its unit section gives the
+arithmetic). A slot with its NULL bit set then uses minimum-variance
+distortionless weights computed from ``M`` and its own measured spatial
+signature, while it is locked (tracking section "Three channels and adaptive
+weights"), and the acquisition folds two rows of ``M`` applied to the
+three-channel sample (acquisition section "Nulling"). Without the E channel
+every register of this block reads as zero and ignores writes (OKAY), and
+the nulling never engages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - offset
+     - name
+     - access
+     - fields (reset value)
+   * - 0x900
+     - ``NULL_MODE``
+     - RW
+     - [1:0] MODE: 0 OFF, 1 RUN, 2 HOLD (0); a write of 3 returns SLVERR
+   * - 0x904
+     - ``NULL_BLOCK``
+     - RW
+     - [4:0] B, block of ``2^B`` samples (12); [11:8] A, smoothing shift (2);
+       a write with B outside 8 to 16 returns SLVERR
+   * - 0x908
+     - ``NULL_LOAD``
+     - RW
+     - [3:0] L, loading ``trace x 2^-L`` (8); [13:8] DEN_E, fallback limit
+       ``2^DEN_E`` of ``a^H M a`` (16)
+   * - 0x90C
+     - ``NULL_AVG``
+     - RW
+     - [3:0] K, signature average over ``2^K`` groups (4)
+   * - 0x910
+     - ``NULL_MIN``
+     - RW
+     - [16:0] MIN, samples a block must take to publish (128)
+   * - 0x914
+     - ``NULL_GATE``
+     - RW
+     - [15:0] THRESH, a slot is left out of ``R`` when ``P > THRESH x 2^8``
+       (0); [27:16] TAIL, sky-wave tail after each pulse in input samples
+       (0); [31] GATE_EN (0)
+   * - 0x918
+     - ``NULL_STATUS``
+     - RO
+     - [0] ident and [1] sat of the last publication, [13:8] sm and [19:16]
+       sr of the last block that was not skipped
+   * - 0x91C
+     - ``NULL_LAST``
+     - RO
+     - ``m_last`` of the last publication
+   * - 0x920
+     - ``NULL_SAT_COUNT``
+     - RO, write clears
+     - blocks whose ``Rb`` or ``M`` saturated
+   * - 0x924
+     - ``NULL_SKIP_COUNT``
+     - RO, write clears
+     - blocks that took fewer than MIN samples
+   * - 0x928
+     - ``NULL_FALLBACK_COUNT``
+     - RO, write clears
+     - groups that fell back to the programmed weights
+   * - 0x92C
+     - ``NULL_PUB_COUNT``
+     - RO, write clears
+     - publications
+   * - 0x930
+     - ``NULL_SNAP``
+     - WO
+     - a write of any value copies ``Rs`` and ``M`` of the last block end, with
+       ``m_last``, into the snapshot below
+   * - 0x940 + 4i
+     - ``NULL_R[i]``
+     - RO
+     - snapshot of ``Rs``, signed 32-bit: i = 0 to 2 the diagonal ``d_0``,
+       ``d_1``, ``d_2``; 3, 4 ``re``, ``im`` of ``r01``; 5, 6 of ``r02``;
+       7, 8 of ``r12``
+   * - 0x970
+     - ``NULL_M_DIAG01``
+     - RO
+     - snapshot of ``M``: [15:0] ``M_00``, [31:16] ``M_11``
+   * - 0x974
+     - ``NULL_M_DIAG2``
+     - RO
+     - [15:0] ``M_22``, [16] ident, [17] sat
+   * - 0x978 + 4i
+     - ``NULL_M_OFF[i]``
+     - RO
+     - i = 0 to 2: ``M_01``, ``M_02``, ``M_12`` as {im[31:16], re[15:0]}
+   * - 0x984
+     - ``NULL_M_LAST``
+     - RO
+     - ``m_last`` of the snapshot's matrix
+
+The counters follow the rules of the other counters (32 bits, saturating, a
+write clears). A setting change takes effect at the next block end of
+``bg_null``, so it follows the same sample-time rule as a new matrix. ``K``
+travels with the matrix. ``DEN_E`` is read by tracking when a group's weights
+are computed. The snapshot registers are zero from reset until the first
+``NULL_SNAP`` write.
+
+The modes act at block ends. OFF publishes the identity marker, which a
+group takes as its programmed weights exactly, so a slot's records equal
+those of a slot without NULL. RUN publishes each new matrix. HOLD keeps the
+last published matrix (identity after reset) while the estimate continues,
+so a return to RUN starts from a current estimate.
+
 Data pulses and ECD weights (0x0700, 0x0800)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -905,6 +1097,7 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - ``CTRL``
      - [0] ENABLE, [1] RESTART (an enabled slot takes the new start),
        [2] DATA_ACCUM (data pulses also enter the group accumulator),
+       [3] NULL (adaptive weights while locked, section "Adaptive nulling"),
        [15:8] station id, [20:16] pulses per group (1 to 16)
    * - 1
      - ``START_LO``
@@ -965,6 +1158,12 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - name
      - access
      - fields
+   * - 0x3000 + 4s
+     - ``WEIGHT2``
+     - RW
+     - E channel weight of slot s {im[31:16], re[15:0]}, signed Q1.15; a
+       shadow word like the 16 above (same refusal, committed with them);
+       reads 0 and ignores writes without the E channel
    * - 0x1800
      - ``SLOT_COMMIT``
      - RW
@@ -1001,9 +1200,24 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - ``TEMPLATE[s][j]``
      - RW
      - tap j: {im[31:16], re[15:0]}; a written -32,768 is stored as -32,767
+   * - 0x2400 + 32s + 8l
+     - ``SLOT_U_RE[l]``
+     - RO
+     - l = 0 to 2: real part of the weight of channel l that the slot's last
+       group used, signed Q3.15 in [17:0], sign-extended
+   * - 0x2404 + 32s + 8l
+     - ``SLOT_U_IM[l]``
+     - RO
+     - imaginary part
+   * - 0x2418 + 32s
+     - ``SLOT_NULL``
+     - RO
+     - [0] the last group used adaptive weights, [1] it fell back
 
 The status words of a slot read zero until its first group record after
-reset, apart from bits [1:0] of ``SLOT_STATE``.
+reset, apart from bits [1:0] of ``SLOT_STATE``. The weight words
+(0x2400 to 0x27FF) read zero without the E channel, and are written when
+tracking sends the group's weights, shortly before its record.
 
 Commit
 ------
@@ -1063,7 +1277,9 @@ the window when all of these hold:
   ``(hi - f) mod 2^32`` are both below 2^31;
 - ``256 * P(y) > RATIO(x)^2 * P(x)``, where ``RATIO`` is ``XRATE[7:0]`` and
   ``P(s) = re0^2 + im0^2 + re1^2 + im1^2`` of the last amplitude that tracking
-  sent for slot ``s`` (``amp_o`` of the tracking section).
+  sent for slot ``s`` (``amp_o`` of the tracking section). The E channel's
+  amplitude takes no part in ``P``, so the E channel never changes a
+  blanking decision.
 
 So with ``RATIO`` 48 (3.0) a pulse is blanked when the other station is more
 than three times stronger, in RMS over both loops. ``P(s)`` is 0 after reset
@@ -1112,8 +1328,9 @@ is:
    * - ``offset``
      - ``(floor((16 * f + BG_FE_DELAY_Q4) / 64) - m0) mod 2^16``, signed: the
        window sample that holds tap 0 of ``y``'s template
-   * - ``amp0``, ``amp1``
-     - the cancel amplitude ``C(y)`` of loop 0 and loop 1
+   * - ``amp0``, ``amp1``, ``amp2``
+     - the cancel amplitude ``C(y)`` of loop 0, loop 1 and the E channel
+       (``amp2`` is 0 without the E channel)
 
 The code bit of an interval is bit ``p`` of ``CODE_A`` (parity 0) or
 ``CODE_B`` (parity 1) of slot ``y`` when the interval arrives. ``p`` and the
@@ -1140,7 +1357,7 @@ cancelled slot's 64 stored taps, whatever the window's own tap count:
 - for ``0 <= j <= 63``, ``g = h[j]`` (or ``-h[j]`` when ``code_neg`` is 1),
   ``r = C * g`` as a complex product with each part rounded as
   ``floor((x + 2^14) / 2^15)``, and ``s = clamp(s - r, -32768, 32767)`` per
-  part, with ``C`` the amplitude of the beat's loop;
+  part, with ``C`` the amplitude of the beat's channel;
 - otherwise the sample is unchanged.
 
 The reconstruction uses the source's last group amplitude at the source's
@@ -1279,7 +1496,8 @@ Beat ``k`` is bits ``[64k+63:64k]`` of ``bg_rec_t``.
      - flags: [0] lock, [1] slip, [2] time step, [3] cancelled,
        [4] notch active, [5] late update, [6] lost data, [7] no envelope
        measurement (the ECD fit did not count; set for every coast group),
-       [8] start, [9] a record was dropped before this one
+       [8] start, [9] a record was dropped before this one, [10] adaptive
+       weights used, [11] fell back to the programmed weights
    * - 0
      - [52:48]
      - pulses blanked

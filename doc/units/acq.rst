@@ -145,6 +145,36 @@ taken at edge ``E``, the pass launches at edge ``E + 4``, so a ``start`` or
 ``stop`` taken at ``E`` itself keeps the beat out of the fold. A refused start
 drops nothing.
 
+Nulling
+~~~~~~~
+
+In the build with the E channel the unit keeps the current and the previous
+matrix published by ``bg_null`` (``mat_i``, taken in the cycle of
+``mat_valid_i``), both the identity marker after reset. The first beat of an
+accumulation, with 62.5 kHz index ``q`` (``m`` of the beat), chooses the
+newest of the two with ``m_last < 4 q - 64``: the current one when ``(4 q -
+65 - m_last) mod 2^32`` read as a signed 32-bit value is not negative, and
+otherwise the previous one. The choice holds for the whole accumulation, so
+one accumulation uses one matrix. ``bg_null`` publishes a matrix within 400
+cycles of its block's last 250 kHz sample, and 64 samples at 250 kHz are at
+least 8,192 cycles, so the choice never depends on the load.
+
+When the chosen matrix has ``ident`` 0 and ``sat`` 0, every beat of the
+accumulation folds, in place of loop 0 and loop 1, the first two rows of
+``M`` applied to the three channels:
+
+``z_k = sat16(rnd(sum_j M_kj x_j, 15))`` for ``k`` = 0, 1,
+
+with ``x_j`` the beat's ``loop0``, ``loop1`` and ``loop2``, ``M_10 =
+conj(M_01)``, the complex products exact, ``rnd`` as in the tracking section
+and ``sat16`` clamping each part to ``[-32768, 32767]``. These are 20 real
+products per beat. For a strong interferer ``M`` is close to a projection
+that removes it, so it is removed from both folded outputs, and the two-loop
+non-coherent combination of the pass works on them unchanged. With an
+identity or saturated matrix, and without the E channel, the loops fold raw
+as above, so NULL_MODE OFF gives the two-loop acquisition bit for bit.
+The product adds 3 cycles between the front end and the fold write.
+
 Pass arithmetic
 ---------------
 

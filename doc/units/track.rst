@@ -702,6 +702,134 @@ The 16 beats carry the same header and ``point`` 0 to 15 with ``last`` on 15.
      - the notch report chosen at the group's first window (without the DC
        removal's delay)
 
+Three channels and adaptive weights
+-----------------------------------
+
+In the build with the E channel (``CFG.e_en``) every window result carries a
+third channel, ``c2``, and everything the pulse path does per loop it does for
+channel 2 as well: scaling ``a_2``, the notch rotation ``r_2`` from
+``phase_delay2`` (the same CORDIC runs a third time per set), the pulse
+alignment ``q_2`` and the statistics ``A_2``. The third weight ``w_2`` is the
+slot's ``WEIGHT2`` word, which the config broadcast carries in ``cfg_i.ext``
+of every beat (taken with word 10). The amplitude output carries ``amp_2``
+from ``A_2`` by the same rule. In the build without the E channel ``c2``,
+``w_2`` and ``amp_2`` are zero, and so is everything computed from them.
+
+Combining becomes
+
+``v_l = rnd15(w'_l * q_l)`` for ``l`` = 0, 1, 2 (20-bit signed), and
+``y = sat28(rnd(P_0 + P_1 + P_2, 15))`` per component, with ``P_l = a_l * v_l``
+exact and ``sat28`` clamping to ``[-2^27, 2^27 - 1]``,
+
+where ``w'`` is the group's weight set: the programmed weights ``w_l``
+(Q1.15, sign-extended) or the adaptive weights ``u_l`` (Q3.15, 18-bit). The
+accumulator stays 32-bit and cannot overflow. ``Q`` widens to 60 bits. With
+the programmed weights, ``w_2 = 0`` and the E channel at zero this is the
+two-loop arithmetic above, bit for bit, since ``|y| < 2^27`` there.
+
+Spatial signature
+~~~~~~~~~~~~~~~~~
+
+For point 8 of every accumulated window the pulse path also adds
+``b_l = rnd(a_l * q_l, 15)`` (complex, exact product, 26-bit) into
+``S_l``, 30-bit signed per component, starting from zero with the group's
+first accumulated window. ``b_l`` is channel ``l``'s contribution in the
+combine's domain before the weight, so the station's combined response is
+``sum(w'_l b_l)``. The pulse alignment has already referred every pulse to
+the group's expected carrier phase ``phi(G)``, which the carrier loop holds
+on the station's carrier, so ``S`` carries the station's spatial signature
+with the common carrier phase removed, without a further rotation.
+
+Each slot keeps a signature ``sig_l`` (32-bit signed per component) and a
+count ``nsig`` (0 to 2^15). The group engine updates them for every group
+that is not coast, with ``K`` the ``k`` of the group's matrix (below):
+``sig = S`` when ``nsig`` is 0, and otherwise ``sig_l = sig_l + ((S_l -
+sig_l) >>> K)`` per component, exact; then ``nsig = min(nsig + 1, 2^15)``.
+This is an exponential average over about ``2^K`` groups. Initialisation of
+the slot's state (start token or first group since reset) clears ``nsig``.
+The signature is *valid* once ``nsig >= 2^K``.
+
+Matrix choice
+~~~~~~~~~~~~~
+
+The unit keeps the current and the previous published matrix, from
+``bg_null``'s ``mat_*`` port, taken in the cycle of ``mat_valid_i``. A new
+publication makes the current matrix the previous one. Both are the identity
+marker after reset. The group's first window (the slot's first beat after
+the token, as for the notch set) chooses the newest matrix with ``m_last <
+m0 + 40``: the current one when ``(m0 + 39 - m_last) mod 2^32`` read as a
+signed 32-bit value is not negative, and otherwise the previous one. This is
+the notch set's rule in 250 kHz samples. The choice, with its ``k``, is kept
+for the group. A matrix for a block ending at ``m0 + 39`` is published by
+``bg_null`` 400 cycles at most after that sample, and the first window cannot
+arrive before sample ``m0 + 78`` has passed the front end, 39 samples
+(4,992 cycles at ``DIV`` 32) later.
+
+Adaptive weights
+~~~~~~~~~~~~~~~~
+
+A group uses adaptive weights when all of these hold at its first window:
+the slot's NULL bit (``CTRL[3]`` of the active settings) is 1, the chosen
+matrix has ``ident`` 0, and then the conditions below. A group with NULL set
+and an identity matrix uses the programmed weights with no flag, so NULL_MODE
+OFF gives exactly the programmed result. Otherwise, with NULL set and a
+non-identity matrix, the group *falls back* to the programmed weights and
+carries the fallback flag when the matrix has ``sat`` set, the slot is not
+locked (``lock`` of the loop state before this group), the signature is not
+valid, or the computation below meets one of its fallback cases.
+
+With ``M`` the chosen matrix (``M_ji = conj(M_ij)`` below the diagonal),
+``sig`` the slot's signature and ``w`` the programmed weights:
+
+1. ``sh`` is the smallest shift from 0 to 16 for which every component of
+   ``sig >>> sh`` lies in ``[-2^15, 2^15 - 1]``, and ``alpha_l = sig_l >>>
+   sh``. All ``alpha`` zero: fallback.
+2. ``b = M alpha`` exactly, ``b_i = sum_j M_ij alpha_j`` (34-bit signed).
+   ``sb`` is the smallest shift for which every component of ``b >>> sb``
+   lies in ``[-2^17, 2^17 - 1]``, and ``beta = b >>> sb``.
+3. ``den = sum_l (re(alpha_l) re(beta_l) + im(alpha_l) im(beta_l))``, which
+   is ``Re(alpha^H beta)``, exact. ``den < 2^DEN_E``: fallback, with
+   ``DEN_E`` the field of ``NULL_LOAD`` (``glb_i.null_cfg.den_e``) when the
+   weights are computed.
+4. ``num = sum_l w_l alpha_l``, complex and exact (``w^T alpha``, no
+   conjugate). ``sn`` is the smallest shift for which both components of
+   ``num >>> sn`` lie in ``[-2^17, 2^17 - 1]``, and ``nu = num >>> sn``.
+5. With ``e = msb(den)``, ``dn = den * 2^(17 - e)`` (a shift either way, exact
+   for a left shift and floor for a right one), so ``dn`` lies in
+   ``[2^17, 2^18)``, and ``rec = floor(2^35 / dn)`` from the library divider.
+6. ``f = rnd(nu * rec, 18)`` per component (19-bit signed).
+7. ``T = e - sn``. ``T < 1``: fallback. Otherwise
+   ``u_l = rnd(f * conj(beta_l), T)`` per component, where
+   ``f * conj(beta) = (re(f) re(beta) + im(f) im(beta), im(f) re(beta) -
+   re(f) im(beta))``. A component outside ``[-2^17, 2^17 - 1]``: fallback.
+
+The result is ``u = ((w^T a) / (a^H M a)) conj(M a)`` in Q3.15, the minimum
+variance distortionless weight in the combine's convention, where the
+combined output is ``u^T x`` without a conjugate: the station with signature
+``a`` is received with the gain ``u^T a = w^T a`` that the programmed
+weights give it, and the output power ``u^T R conj(u)`` is the least that
+meets this constraint. In the conjugating convention ``y = h^H x`` the same
+weight is ``h = conj(u) = ((a^H conj(w)) / (a^H M a)) M a``. ``u`` does not
+change when ``M`` or ``a`` are scaled by a positive number, so ``M``'s scale
+and the signature's amplitude cancel, and a dead channel, whose signature
+component is near zero, gets no weight.
+
+The adaptive weights are computed when the group's first window arrives, and
+its beats wait (``rsp_ready_o`` low) until they are ready, at most 200 cycles
+after the first beat is presented. The computation has 62 products on one
+multiplier and one division; the computations of different slots never
+overlap, and because a three-channel window takes 240 cycles in the
+correlator, whose result buffer holds two windows, 32 first windows back to
+back lose no window. A group that uses the programmed weights never waits. An
+assertion checks the 200-cycle bound.
+
+The group uses ``w'`` for every window, data pulses included. The header
+carries ``adaptive`` (adaptive weights used) and ``fallback``, which become
+the record flags, and after the group engine has sent the group the unit
+sends ``{slot, adaptive, fallback, u}`` on ``nullu_o`` (no ready needed: the
+host takes one beat per cycle), with ``u`` the adaptive weights or, for the
+programmed weights, ``w`` sign-extended to Q3.15.
+
 Latency and throughput
 ----------------------
 

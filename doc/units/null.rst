@@ -1,0 +1,229 @@
+Adaptive nulling (bg_null)
+==========================
+
+``bg_null`` estimates the spatial covariance ``R`` of the three channels (loop
+A, loop B and the E channel) from the 250 kHz samples and turns it into a null
+matrix ``M``, close to ``R^-1`` up to a positive scale. ``bg_track`` uses
+``M`` to give a slot minimum-variance distortionless weights (tracking section
+"Three channels and adaptive weights"), and ``bg_acq`` folds two rows of ``M``
+applied to the three-channel sample. The unit is built when ``CFG.e_en`` is 1.
+
+We accumulate the covariance over a block of samples, smooth it over blocks,
+load its diagonal, and compute the adjugate of the loaded matrix, which is its
+inverse times its determinant and needs no division. Samples that fall inside
+the predicted pulses of strong tracked stations are left out, so that those
+stations do not use up the array's two degrees of freedom. One pipelined
+24-by-24-bit multiplier serves the covariance and the adjugate.
+
+Ports
+-----
+
+.. code-block:: systemverilog
+
+   module bg_null #(
+       parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
+       parameter type bb_t   = bg_pkg::bg_bb_t,
+       parameter type glb_t  = bg_pkg::bg_glb_t,
+       parameter type gate_t = bg_pkg::bg_gate_t,
+       parameter type mat_t  = bg_pkg::bg_null_mat_t,
+       parameter type stat_t = bg_pkg::bg_null_stat_t
+   ) (
+       input  logic  clk_i,
+       input  logic  rst_ni,
+       input  glb_t  glb_i,
+       input  bb_t   bb_i,
+       input  logic  bb_valid_i,
+       input  gate_t gate_i,
+       input  logic  gate_valid_i,
+       output mat_t  mat_o,
+       output logic  mat_valid_o,
+       output stat_t stat_o
+   );
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - port
+     - dir
+     - use
+   * - ``glb_i``
+     - in
+     - ``null_cfg``, the nulling registers (interface section "Adaptive
+       nulling"); read only at block ends
+   * - ``bb_*``
+     - in
+     - the front end's 250 kHz stream of all three channels (``loop0``,
+       ``loop1``, ``loop2``), at most one beat per 128 cycles, no ready
+   * - ``gate_*``
+     - in
+     - predicted pulse intervals of enabled slots with their power, from
+       ``bg_xrate``, no ready
+   * - ``mat_*``
+     - out
+     - a published matrix, one cycle per publication, to ``bg_track`` and
+       ``bg_acq``; ``mat_o`` holds the last publication between strobes
+   * - ``stat_o``
+     - out
+     - smoothed ``R`` and the last ``M`` as of the last block end, with the
+       exponents and one-cycle events, to ``bg_host``
+
+After reset ``mat_o`` is the identity marker with ``m_last`` 0 and
+``mat_valid_o`` is 0.
+
+Blocks
+------
+
+Blocks are aligned to the 250 kHz sample index ``m``: a block ends with the
+sample for which ``(m + 1) mod 2^B = 0``. ``B`` is the block exponent of the
+settings in force (8 to 16). The settings (``glb_i.null_cfg``) are taken at
+reset and again at every block end, in the cycle the block's last sample is
+accepted, and hold for the whole next block. A change of a register therefore
+takes effect at the first block end after it, for the block that follows.
+The first block after reset and the block after an increase of ``B`` are
+shorter than ``2^B`` samples, which the sample count below takes care of.
+
+Covariance
+----------
+
+For each accepted sample that the gate does not exclude, with ``x_c`` the
+sample of channel ``c`` (``loop0``, ``loop1``, ``loop2``), the unit forms the
+exact products
+
+- ``p_cc = re(x_c)^2 + im(x_c)^2`` for ``c`` = 0, 1, 2,
+- ``p_ij = x_i * conj(x_j)`` for ``ij`` = 01, 02, 12, that is
+  ``re = re_i re_j + im_i im_j`` and ``im = im_i re_j - re_i im_j``,
+
+and adds them into the block sums, 49-bit signed, which start at zero with
+each block and cannot overflow. It also counts the samples taken. These are 18
+real products per sample.
+
+At the block end, with ``S`` the block sums and ``n`` the count:
+
+1. If ``n`` is below ``MIN``, the block is *skipped*: nothing below happens,
+   no matrix is published, and ``stat_o.skip_evt`` pulses.
+2. The block mean is ``Rb = clamp32(S >>> B)`` per real value, where ``>>>``
+   is the arithmetic shift (floor) and ``clamp32`` clamps to
+   ``[-2^31, 2^31 - 1]``. A clamp marks the block as saturated.
+3. Smoothing: ``Rs = Rb`` for the first block that is not skipped since
+   reset, and ``Rs = Rs + ((Rb - Rs) >>> A)`` per real value for every later
+   one, exact and then kept in 32 bits (the result lies between the old and
+   the new value). ``A`` is the smoothing shift, 0 to 15, so ``A = 0`` uses
+   the last block alone.
+
+Gate
+----
+
+``bg_xrate`` sends every predicted pulse interval of a slot that is enabled
+in its active settings, when the interval arrives from the scheduler, together
+with that slot's power ``P`` (cross-rate section "Window span and
+interferers", loops 0 and 1 only) at that time. The unit keeps the intervals
+in a 64-entry FIFO in arrival order. A gate entry is *strong* when
+``GATE_EN`` is 1 and ``P > THRESH * 2^8``, with the settings in force when it
+leaves the FIFO.
+
+The 250 kHz sample ``m`` stands for input samples ``lo = 4m - 55`` to ``hi =
+4m - 52``, both modulo 2^32 (55 is ``BG_FE_DELAY_Q4 / 16``). For each accepted
+sample the unit first removes from the FIFO every head entry with ``first <=
+hi``. A strong removed entry sets ``E = last + TAIL`` if ``E < last + TAIL``
+or no strong entry has been removed since reset. The sample is excluded when a
+strong entry has been removed since reset and ``lo <= E``. Every comparison
+``x <= y`` here means that ``(y - x) mod 2^32`` is below 2^31.
+
+The scheduler sends an interval 384 input samples before its first sample,
+so an interval is always in the FIFO before the samples it covers reach the
+unit. The FIFO holds 64 entries, which covers two pulses of each of 32 slots
+at the minimum spacing over the interval lead. An interval that arrives with
+the FIFO full is dropped; an assertion flags it.
+
+Loading and adjugate
+--------------------
+
+At the end of a block that is not skipped, with ``d_c`` the diagonal of
+``Rs``, ``r01``, ``r02``, ``r12`` its complex entries above the diagonal and
+``L`` the loading exponent:
+
+1. Loading: ``t = d_0 + d_1 + d_2`` and ``d'_c = d_c + (t >> L)``, exact.
+2. Scaling: ``sr`` is the smallest shift from 0 upward for which every
+   ``d'_c >> sr`` is below 2^23. The scaled entries are ``D_c = d'_c >> sr``
+   and ``Z_ij = clamp24(r_ij >>> sr)`` per part, ``clamp24`` to
+   ``[-2^23, 2^23 - 1]``. These are 24-bit signed values.
+3. Adjugate, exact (no entry exceeds 50 bits):
+
+   - ``C_00 = D_1 D_2 - |Z_12|^2``
+   - ``C_11 = D_0 D_2 - |Z_02|^2``
+   - ``C_22 = D_0 D_1 - |Z_01|^2``
+   - ``C_01 = Z_02 conj(Z_12) - D_2 Z_01``
+   - ``C_02 = Z_01 Z_12 - D_1 Z_02``
+   - ``C_12 = Z_02 conj(Z_01) - D_0 Z_12``
+
+   with ``|z|^2 = re^2 + im^2``. These are 27 real products.
+4. Normalization: with ``X = max(C_00, C_11, C_22)``, if ``X <= 0`` the
+   matrix is saturated and published as the identity entries with ``sat`` set.
+   Otherwise ``sm = msb(X) - 14``, where ``msb`` is the position of the
+   leading one, so ``X`` scaled by ``2^-sm`` lies in ``[2^14, 2^15)``; ``sm``
+   may be negative, which is a left shift. ``M_cc = clamp(C_cc >>> sm, 0,
+   32767)`` and ``M_ij = clamp16(C_ij >>> sm)`` per part, ``clamp16`` to
+   ``[-32768, 32767]``. A clamp marks ``M`` as saturated.
+
+``M`` is then close to ``(R + (t / 2^L) I)^-1`` times a positive scale. The
+scale does not matter to its users, because the weights and the acquisition
+are invariant to it. ``sm`` and ``sr`` are published in ``stat_o.m_exp``
+(6-bit two's complement) and ``stat_o.r_exp``.
+
+Publication and modes
+---------------------
+
+At each block end the unit acts by the mode in force for the block that ends:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - mode
+     - action at the block end
+   * - OFF
+     - publishes the identity marker: ``ident`` 1, ``sat`` 0, diagonal
+       16,384, off-diagonal 0
+   * - RUN
+     - publishes the new ``M`` (``ident`` 0, ``sat`` set when the block's
+       ``Rb`` or its ``M`` saturated); a skipped block publishes nothing
+   * - HOLD
+     - publishes the last published matrix again, with the new ``m_last`` and
+       ``k``; identity after reset
+
+The estimate (sums, smoothing, gate and counts) runs in every mode, so a
+switch from HOLD or OFF to RUN publishes a matrix of the running estimate at
+the first block end. Every publication carries ``m_last``, the low 32 bits of
+the index of the block's last sample, and ``k``, the signature exponent ``K``
+of the settings in force for the block that ends. ``stat_o.pub_evt`` pulses
+with every publication and ``stat_o.sat_evt`` with every block whose ``Rb``
+or ``M`` saturated.
+
+A matrix is published within 400 cycles of the acceptance of the block's
+last sample. Its users pick it by ``m_last``, never by its time of arrival:
+``bg_track`` takes for a group the newest matrix with ``m_last < m0 + 40``
+for the group's first window start ``m0``, and ``bg_acq`` the newest with
+``m_last < 4 q - 64`` for the first 62.5 kHz sample ``q`` of an accumulation
+(acquisition section "Nulling"), both compared modulo 2^32 as signed
+differences. Blocks are at least
+256 samples long, so the matrix a user needs is always the current one or the
+one before it.
+
+Reset
+-----
+
+Reset clears the sums, the count, ``Rs`` and its first-block flag, the gate
+FIFO and ``E``, takes the settings, and publishes nothing. ``mat_o`` returns
+to the identity marker. A reset in the middle of a block therefore starts the
+estimate afresh, and the first block after it is shorter.
+
+Budget
+------
+
+At ``DIV`` 32 a 250 kHz sample arrives every 128 cycles. The 18 products of a
+sample issue one per cycle, and the gate removes at most one FIFO entry per
+cycle before the sample's products issue. The adjugate's 27 products and its
+normalization take about 60 cycles after the last sample's products. The
+unit's own testbench (``dv/null``) checks every publication and the snapshot
+against the reference model.
