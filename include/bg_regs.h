@@ -16,6 +16,7 @@
 #define BG_BUILD_NOTCH_EN (1u << 0)
 #define BG_BUILD_CANCEL_EN (1u << 1)
 #define BG_BUILD_PPM_EN (1u << 2)
+#define BG_BUILD_E_EN (1u << 3)
 #define BG_BUILD_NUM_SLOTS_MASK BG_FIELD_MASK(14, 8)
 #define BG_BUILD_NUM_SLOTS_SHIFT 8
 #define BG_BUILD_FOLD_LOG2_MASK BG_FIELD_MASK(20, 16)
@@ -206,6 +207,8 @@
 #define BG_NOTCH_CLIP_LOOP0_MASK BG_FIELD_MASK(15, 0)
 #define BG_NOTCH_CLIP_LOOP1_MASK BG_FIELD_MASK(31, 16)
 #define BG_NOTCH_CLIP_LOOP1_SHIFT 16
+#define BG_NOTCH_LINK 0x0608u
+#define BG_NOTCH_LINK_EN (1u << 0)
 #define BG_NOTCH_CFG(l, i) (0x0640u + 8u * (8u * (unsigned)(l) + (unsigned)(i)))
 #define BG_NOTCH_CFG_EN (1u << 0)
 #define BG_NOTCH_CFG_FREEZE (1u << 1)
@@ -222,6 +225,58 @@
 #define BG_NOTCH_PHASE_DLY1 0x06F4u
 #define BG_NOTCH_GROUP_DLY0 0x06F8u
 #define BG_NOTCH_GROUP_DLY1 0x06FCu
+/* E channel notches, the loops' layout 0x400 higher */
+#define BG_NOTCH_CLIP2 0x0A04u
+#define BG_NOTCH_CFG2(i) (0x0A40u + 8u * (unsigned)(i))
+#define BG_NOTCH_FREQ2(i) (0x0A44u + 8u * (unsigned)(i))
+#define BG_NOTCH_PHASE_DLY2 0x0AF0u
+#define BG_NOTCH_GROUP_DLY2 0x0AF8u
+
+/* Adaptive nulling */
+#define BG_NULL_MODE 0x0900u
+#define BG_NULL_MODE_OFF 0u
+#define BG_NULL_MODE_RUN 1u
+#define BG_NULL_MODE_HOLD 2u
+#define BG_NULL_MODE_MASK BG_FIELD_MASK(1, 0)
+#define BG_NULL_BLOCK 0x0904u
+#define BG_NULL_BLOCK_B_MASK BG_FIELD_MASK(4, 0)
+#define BG_NULL_BLOCK_A_MASK BG_FIELD_MASK(11, 8)
+#define BG_NULL_BLOCK_A_SHIFT 8
+#define BG_NULL_LOAD 0x0908u
+#define BG_NULL_LOAD_L_MASK BG_FIELD_MASK(3, 0)
+#define BG_NULL_LOAD_DEN_E_MASK BG_FIELD_MASK(13, 8)
+#define BG_NULL_LOAD_DEN_E_SHIFT 8
+#define BG_NULL_AVG 0x090Cu
+#define BG_NULL_AVG_K_MASK BG_FIELD_MASK(3, 0)
+#define BG_NULL_MIN 0x0910u
+#define BG_NULL_MIN_MASK BG_FIELD_MASK(16, 0)
+#define BG_NULL_GATE 0x0914u
+#define BG_NULL_GATE_THRESH_MASK BG_FIELD_MASK(15, 0)
+#define BG_NULL_GATE_TAIL_MASK BG_FIELD_MASK(27, 16)
+#define BG_NULL_GATE_TAIL_SHIFT 16
+#define BG_NULL_GATE_EN (1u << 31)
+#define BG_NULL_STATUS 0x0918u
+#define BG_NULL_STATUS_IDENT (1u << 0)
+#define BG_NULL_STATUS_SAT (1u << 1)
+#define BG_NULL_STATUS_SM_MASK BG_FIELD_MASK(13, 8)
+#define BG_NULL_STATUS_SM_SHIFT 8
+#define BG_NULL_STATUS_SR_MASK BG_FIELD_MASK(19, 16)
+#define BG_NULL_STATUS_SR_SHIFT 16
+#define BG_NULL_LAST 0x091Cu
+#define BG_NULL_SAT_COUNT 0x0920u
+#define BG_NULL_SKIP_COUNT 0x0924u
+#define BG_NULL_FALLBACK_COUNT 0x0928u
+#define BG_NULL_PUB_COUNT 0x092Cu
+#define BG_NULL_SNAP 0x0930u
+/* R snapshot: 0 to 2 diagonal, then re and im of r01, r02, r12 */
+#define BG_NULL_R(i) (0x0940u + 4u * (unsigned)(i))
+#define BG_NULL_M_DIAG01 0x0970u
+#define BG_NULL_M_DIAG2 0x0974u
+#define BG_NULL_M_DIAG2_IDENT (1u << 16)
+#define BG_NULL_M_DIAG2_SAT (1u << 17)
+/* M snapshot above the diagonal: 0 is M01, 1 is M02, 2 is M12, {im, re} */
+#define BG_NULL_M_OFF(i) (0x0978u + 4u * (unsigned)(i))
+#define BG_NULL_M_LAST 0x0984u
 
 /* Data pulses and ECD weights */
 #define BG_PPM_CTRL 0x0700u
@@ -256,6 +311,7 @@
 #define BG_SW_CTRL_ENABLE (1u << 0)
 #define BG_SW_CTRL_RESTART (1u << 1)
 #define BG_SW_CTRL_DATA_ACCUM (1u << 2)
+#define BG_SW_CTRL_NULL (1u << 3)
 #define BG_SW_CTRL_STATION_MASK BG_FIELD_MASK(15, 8)
 #define BG_SW_CTRL_STATION_SHIFT 8
 #define BG_SW_CTRL_PULSES_MASK BG_FIELD_MASK(20, 16)
@@ -281,6 +337,7 @@
 #define BG_SW_XRATE_GAIN_SHIFT 16
 #define BG_MIN_SPACING 320u
 #define BG_GRI_SLACK 2000u
+#define BG_WEIGHT2(s) (0x3000u + 4u * (unsigned)(s))
 #define BG_SLOT_COMMIT 0x1800u
 #define BG_SLOT_ENABLED 0x1804u
 #define BG_SLOT_STATE(s) (0x2000u + 32u * (unsigned)(s))
@@ -295,6 +352,12 @@
 #define BG_SLOT_CTOA(s) (0x200Cu + 32u * (unsigned)(s))
 #define BG_SLOT_ETOA(s) (0x2010u + 32u * (unsigned)(s))
 #define BG_SLOT_TIME_NS(s) (0x2014u + 32u * (unsigned)(s))
+/* Weights of the slot's last group, Q3.15 sign-extended, channel l = 0 to 2 */
+#define BG_SLOT_U_RE(s, l) (0x2400u + 32u * (unsigned)(s) + 8u * (unsigned)(l))
+#define BG_SLOT_U_IM(s, l) (0x2404u + 32u * (unsigned)(s) + 8u * (unsigned)(l))
+#define BG_SLOT_NULL(s) (0x2418u + 32u * (unsigned)(s))
+#define BG_SLOT_NULL_ADAPTIVE (1u << 0)
+#define BG_SLOT_NULL_FALLBACK (1u << 1)
 #define BG_TEMPLATE(s, j) (0x4000u + 256u * (unsigned)(s) + 4u * (unsigned)(j))
 #define BG_TEMPLATE_TAPS 64u
 #define BG_TEMPLATE_RE_MASK BG_FIELD_MASK(15, 0)
@@ -322,6 +385,8 @@
 #define BG_REC_FLAG_COAST (1u << 7)
 #define BG_REC_FLAG_START (1u << 8)
 #define BG_REC_FLAG_DROPPED_BEFORE (1u << 9)
+#define BG_REC_FLAG_ADAPTIVE (1u << 10)
+#define BG_REC_FLAG_FALLBACK (1u << 11)
 #define BG_REC0_BLANKED_SHIFT 48
 #define BG_REC0_BLANKED_MASK (0x1Full << 48)
 #define BG_REC0_LOST_SHIFT 56
