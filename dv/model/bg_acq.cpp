@@ -26,6 +26,24 @@ void BgAcq::reset() {
   first_ = true;
   table_ = BgAcqTable();
   pending_valid_ = false;
+  mats_.reset();
+  acc_mat_ = BgNullMat::identity();
+}
+
+void BgAcq::null_fold(const BgNullMat& m, const BgCplx16 x[3], BgCplx16 z[2]) {
+  for (unsigned k = 0; k < 2; k++) {
+    int64_t re = 0, im = 0;
+    for (unsigned j = 0; j < 3; j++) {
+      int64_t mr, mi;
+      m.entry(k, j, &mr, &mi);
+      re += mr * x[j].re - mi * x[j].im;
+      im += mr * x[j].im + mi * x[j].re;
+    }
+    re = (re + (1 << 14)) >> 15;
+    im = (im + (1 << 14)) >> 15;
+    z[k].re = int16_t(re < -32768 ? -32768 : (re > 32767 ? 32767 : re));
+    z[k].im = int16_t(im < -32768 ? -32768 : (im > 32767 ? 32767 : im));
+  }
 }
 
 bool BgAcq::start(const BgAcqCfg& c) {
@@ -68,14 +86,19 @@ void BgAcq::begin_accumulation() {
   first_ = true;
 }
 
-bool BgAcq::beat(uint64_t m, BgCplx16 l0, BgCplx16 l1) {
+bool BgAcq::beat(uint64_t m, BgCplx16 l0, BgCplx16 l1, BgCplx16 l2) {
   beats_++;
   if (!folding_) return false;
   if (first_) {
     origin_ = 16 * m - 43;
     first_ = false;
+    acc_mat_ = mats_.choose(4 * uint32_t(m) - 64);
   }
-  const BgCplx16 in[2] = {l0, l1};
+  BgCplx16 in[2] = {l0, l1};
+  if (!acc_mat_.ident && !acc_mat_.sat) {
+    const BgCplx16 x[3] = {l0, l1, l2};
+    null_fold(acc_mat_, x, in);
+  }
   for (int l = 0; l < 2; l++) {
     BgCplx64& entry = bank_[cur_][l][e_];
     if (e_ >= written_) {

@@ -293,7 +293,7 @@ struct BgModel::Impl {
     unsigned slot;
     uint64_t n;
     uint64_t power;
-    BgCplx16 c[2];
+    BgCplx16 c[3];
     uint64_t q;
   };
   std::deque<XrAmp> xr_amp_old;  // amplitudes replaced recently, with their old values

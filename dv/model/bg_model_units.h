@@ -12,7 +12,7 @@ struct BgCancel {
   unsigned slot = 0;
   bool code_neg = false;
   int16_t offset = 0;
-  BgCplx16 amp[2];
+  BgCplx16 amp[3];  // loop 0, loop 1, E channel (0 without the E channel)
 };
 
 // Job descriptor (bg_job_t) as far as the units after the queue use it
@@ -42,22 +42,123 @@ struct BgJob {
 
 enum class BgRes { kOk, kBlank, kLost, kToken };
 
-// Notch delay report (bg_notch_dly_t), 2^-16 samples
+// Notch delay report (bg_notch_dly_t), 2^-16 samples, per channel (loop 0, loop 1, E)
 struct BgNotchDly {
-  int32_t phase[2] = {0, 0};
-  int32_t group[2] = {0, 0};
+  int32_t phase[3] = {0, 0, 0};
+  int32_t group[3] = {0, 0, 0};
   bool operator==(const BgNotchDly& o) const {
-    return phase[0] == o.phase[0] && phase[1] == o.phase[1] && group[0] == o.group[0] &&
-           group[1] == o.group[1];
+    for (int l = 0; l < 3; l++)
+      if (phase[l] != o.phase[l] || group[l] != o.group[l]) return false;
+    return true;
   }
   bool operator!=(const BgNotchDly& o) const { return !(*this == o); }
 };
 
-// One correlator result per job (16 points per loop for kOk)
+// One correlator result per job (16 points per channel for kOk; c2 is zero without the E channel)
 struct BgCorrRsp {
   BgJob job;
   BgRes res = BgRes::kToken;
-  std::array<BgCplx64, 16> c0{}, c1{};
+  std::array<BgCplx64, 16> c0{}, c1{}, c2{};
+};
+
+// Null matrix published by bg_null (bg_null_mat_t): Hermitian, off-diagonal entries 01, 02, 12
+struct BgNullMat {
+  bool ident = true;
+  bool sat = false;
+  uint32_t m_last = 0;
+  unsigned k = 0;
+  uint16_t diag[3] = {16384, 16384, 16384};
+  BgCplx16 off[3];
+  bool operator==(const BgNullMat& o) const {
+    for (int i = 0; i < 3; i++)
+      if (diag[i] != o.diag[i] || !(off[i] == o.off[i])) return false;
+    return ident == o.ident && sat == o.sat && m_last == o.m_last && k == o.k;
+  }
+  bool operator!=(const BgNullMat& o) const { return !(*this == o); }
+  // the identity marker (bg_null section, publication and modes)
+  static BgNullMat identity(uint32_t m_last = 0, unsigned k = 0) {
+    BgNullMat m;
+    m.m_last = m_last;
+    m.k = k & 15;
+    return m;
+  }
+  // entry (i, j) with M_ji = conj(M_ij) below the diagonal
+  void entry(unsigned i, unsigned j, int64_t* re, int64_t* im) const;
+};
+
+// Current and previous published matrix as kept by bg_track and bg_acq
+struct BgNullPair {
+  BgNullMat cur, prev;
+  void reset() { cur = prev = BgNullMat::identity(); }
+  void publish(const BgNullMat& m) {
+    prev = cur;
+    cur = m;
+  }
+  // newest matrix with m_last < limit: the current one when (limit - 1 - m_last) read as a signed
+  // 32-bit value is not negative
+  const BgNullMat& choose(uint32_t limit) const {
+    return int32_t(limit - 1u - cur.m_last) >= 0 ? cur : prev;
+  }
+};
+
+// Nulling settings (bg_null_cfg_t), reset values of the interface's nulling registers
+struct BgNullCfg {
+  unsigned mode = 0;  // 0 OFF, 1 RUN, 2 HOLD
+  unsigned b = 12, shift = 2, l = 8, den_e = 16, k = 4, min = 128;
+  bool gate_en = false;
+  unsigned thresh = 0, tail = 0;
+};
+
+// Predicted pulse interval of an enabled slot with its power (bg_gate_t)
+struct BgGate {
+  unsigned slot = 0;
+  uint32_t first = 0, last = 0;
+  uint64_t power = 0;  // 33 bits
+};
+
+// Covariance and matrix state of bg_null (bg_null_stat_t) as of the last block end
+struct BgNullStat {
+  int32_t r_diag[3] = {0, 0, 0};
+  int32_t r_off_re[3] = {0, 0, 0}, r_off_im[3] = {0, 0, 0};
+  BgNullMat mat;
+  int m_exp = 0;       // sm, -32 .. 31
+  unsigned r_exp = 0;  // sr
+};
+
+// Calls the chain makes on the nulling unit's model. The unit model (BgNull) implements it; the
+// chain takes the publications in order with their m_last.
+class BgNullIf {
+ public:
+  virtual ~BgNullIf() = default;
+  virtual void reset(const BgNullCfg& c) = 0;
+  // settings as they stand now; the unit takes them at its next block end
+  virtual void settings(const BgNullCfg& c) = 0;
+  virtual void gate(const BgGate& g) = 0;
+  // one 250 kHz sample m of the three channels; returns true and fills *pub (and *stat when not
+  // null) when it ended a block that publishes a matrix. Block-end events go to *events (bit 0
+  // publication, bit 1 saturated block, bit 2 skipped block) when not null.
+  virtual bool sample(uint32_t m, const BgCplx16 x[3], BgNullMat* pub, BgNullStat* stat,
+                      unsigned* events) = 0;
+};
+
+// Result of the adaptive weight computation (tracking section, adaptive weights)
+enum class BgWeightFall { kNone, kZeroSig, kDen, kShift, kRange };
+struct BgWeights {
+  BgWeightFall fall = BgWeightFall::kNone;
+  int32_t u_re[3] = {0, 0, 0}, u_im[3] = {0, 0, 0};  // Q3.15
+  // intermediate values, for unit tests
+  unsigned sh = 0, sb = 0, sn = 0;
+  int e = 0, t = 0;
+  int64_t den = 0;
+  uint64_t rec = 0;
+  int64_t f_re = 0, f_im = 0;
+};
+
+// Weights a group used ({slot, adaptive, fallback, u} on nullu_o)
+struct BgNullU {
+  unsigned slot = 0;
+  bool adaptive = false, fallback = false;
+  int32_t u_re[3] = {0, 0, 0}, u_im[3] = {0, 0, 0};
 };
 
 // Group result header (bg_grp_hdr_t)
@@ -83,6 +184,8 @@ struct BgGrpHdr {
   bool lock_chg = false;
   uint32_t carrier_phase = 0;  // 2^-32 turns
   BgNotchDly notch;            // report latched at the group's first window
+  bool adaptive = false;       // adaptive weights used
+  bool fallback = false;       // fell back to the programmed weights
 };
 
 struct BgGroup {
@@ -91,7 +194,9 @@ struct BgGroup {
   // per-loop amplitude beat for the canceller (tracking section, Amplitude); only for a group that is
   // not coast
   bool amp_valid = false;
-  int32_t amp_re[2] = {0, 0}, amp_im[2] = {0, 0};
+  int32_t amp_re[3] = {0, 0, 0}, amp_im[3] = {0, 0, 0};
+  bool nullu_valid = false;  // the build has the E channel, so the weights below are sent
+  BgNullU nullu;             // weights the group used, sent after the group
 };
 
 // Data-pulse points sent to the data-pulse unit
@@ -116,12 +221,18 @@ inline bool bg_notch_report_before(uint32_t m0, uint64_t r) {
 // Tracking unit (tracking section)
 class BgTrack {
  public:
-  BgTrack();
+  // e_built is CFG.e_en: without the E channel c2, w_2 and amp_2 are zero and no matrix is taken
+  explicit BgTrack(bool e_built = true);
   ~BgTrack();
   BgTrack(const BgTrack&) = delete;
   BgTrack& operator=(const BgTrack&) = delete;
   void reset();
-  void cfg_word(unsigned slot, unsigned word, uint32_t data);
+  // one config broadcast beat; ext is cfg_i.ext, the slot's WEIGHT2, taken with word 10
+  void cfg_word(unsigned slot, unsigned word, uint32_t data, uint32_t ext = 0);
+  // a publication on bg_null's mat_* port
+  void publish(const BgNullMat& m);
+  // NULL_LOAD.DEN_E as it stands (read when a group's weights are computed)
+  void set_den_e(unsigned den_e) { den_e_ = den_e & 63; }
   // Notch set for the next first window: a report (zeros without the notch bank) and the DC_SHIFT
   // its phasors were computed with. A group latches it at its first window.
   void set_notch(const BgNotchDly& d, unsigned dc_shift = 10);
@@ -148,11 +259,21 @@ class BgTrack {
     int16_t snr_g = 0;
   };
   const SnrDebug& last_snr() const { return last_snr_; }
+  // weight computation of the tracking section on a chosen matrix, a signature and the
+  // programmed weights (Q1.15)
+  static BgWeights null_weights(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
+                                const int32_t w_re[3], const int32_t w_im[3], unsigned den_e);
+  void signature(unsigned slot, int64_t re[3], int64_t im[3], unsigned* nsig) const;
+  const BgNullPair& matrices() const { return mats_; }
 
  private:
   struct SlotState;
   std::vector<SlotState>* st_;
-  Rot rot_[2];
+  bool e_built_ = true;
+  unsigned den_e_ = 16;
+  BgNullPair mats_;
+  void choose_weights(SlotState& s, const BgJob& first);
+  Rot rot_[3];
   BgNotchDly published_;
   unsigned dc_shift_ = 10;
   SnrDebug last_snr_;
@@ -234,7 +355,8 @@ struct BgXrateDecision {
   bool operator==(const BgXrateDecision& o) const {
     return blank == o.blank && cancel.en == o.cancel.en && cancel.slot == o.cancel.slot &&
            cancel.code_neg == o.cancel.code_neg && cancel.offset == o.cancel.offset &&
-           cancel.amp[0] == o.cancel.amp[0] && cancel.amp[1] == o.cancel.amp[1];
+           cancel.amp[0] == o.cancel.amp[0] && cancel.amp[1] == o.cancel.amp[1] &&
+           cancel.amp[2] == o.cancel.amp[2];
   }
   bool operator!=(const BgXrateDecision& o) const { return !(*this == o); }
 };
@@ -246,22 +368,30 @@ class BgXrate {
   void set_glb(unsigned guard, bool cancel_en);  // XRATE_CTRL
   // config broadcast of an accepted commit, all 16 words (words 0, 7 and 15 are kept)
   void commit(unsigned slot, const uint32_t words[16]);
-  void interval(unsigned slot, uint32_t first, uint32_t last);  // INTERVAL event of bg_sched
-  void amp(unsigned slot, const int32_t re[2], const int32_t im[2]);  // amplitude beat of bg_track
+  // INTERVAL event of bg_sched; for an enabled slot returns true and fills *gate (when not null)
+  // with the interval and the slot's power for bg_null's gate
+  bool interval(unsigned slot, uint32_t first, uint32_t last, BgGate* gate = nullptr);
+  // amplitude beat of bg_track, per channel (loop 0, loop 1, E)
+  void amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3]);
+  void amp(unsigned slot, const int32_t (&re)[2], const int32_t (&im)[2]) {
+    const int32_t r3[3] = {re[0], re[1], 0}, i3[3] = {im[0], im[1], 0};
+    amp(slot, r3, i3);
+  }
   void start_token(unsigned slot);  // a token with start set passes
   // Decision for a window of `slot`; tokens and lost windows are not passed here
   BgXrateDecision decide(unsigned slot, uint32_t m0, unsigned ntaps);
-  // Canceller on the samples s[0 .. count-1] (window samples m0 + index) of loop `loop`
+  // Canceller on the samples s[0 .. count-1] (window samples m0 + index) of channel `loop`
   static void cancel_samples(const BgCancel& c, unsigned loop, const BgCplx16 taps[64], BgCplx16* s,
                              unsigned count);
 
   uint64_t power(unsigned slot) const { return p_[slot & 31]; }
-  void set_power(unsigned slot, uint64_t p, BgCplx16 c0, BgCplx16 c1) {
+  void set_power(unsigned slot, uint64_t p, BgCplx16 c0, BgCplx16 c1, BgCplx16 c2 = BgCplx16()) {
     p_[slot & 31] = p;
     c_[slot & 31][0] = c0;
     c_[slot & 31][1] = c1;
+    c_[slot & 31][2] = c2;
   }
-  BgCplx16 cancel_amp(unsigned slot, unsigned loop) const { return c_[slot & 31][loop & 1]; }
+  BgCplx16 cancel_amp(unsigned slot, unsigned loop) const { return c_[slot & 31][loop < 3 ? loop : 0]; }
 
  private:
   struct Entry {
@@ -283,8 +413,8 @@ class BgXrate {
   Entry e_[32][kEntries];
   unsigned next_[32] = {};
   uint64_t p_[32] = {};
-  BgCplx16 c_[32][2];
-  int32_t amp_re_[32][2] = {}, amp_im_[32][2] = {};
+  BgCplx16 c_[32][3];
+  int32_t amp_re_[32][3] = {}, amp_im_[32][3] = {};
 };
 
 // Notch bank (notch bank section): both loops, one sample at a time
@@ -362,9 +492,15 @@ class BgAcq {
   bool start(const BgAcqCfg& c);
   void stop();
   void rearm();
-  // one 62.5 kHz beat (index m) of both loops; true when it completed an accumulation and a pass
-  // started (its result waits in pending() until finish_pass())
-  bool beat(uint64_t m, BgCplx16 loop0, BgCplx16 loop1);
+  // one 62.5 kHz beat (index m) of the three channels; true when it completed an accumulation and
+  // a pass started (its result waits in pending() until finish_pass())
+  bool beat(uint64_t m, BgCplx16 loop0, BgCplx16 loop1, BgCplx16 loop2 = BgCplx16());
+  // a publication on bg_null's mat_* port (never made without the E channel)
+  void publish(const BgNullMat& m) { mats_.publish(m); }
+  const BgNullPair& matrices() const { return mats_; }
+  const BgNullMat& accumulation_matrix() const { return acc_mat_; }
+  // z_k = sat16(rnd(sum_j M_kj x_j, 15)), k = 0, 1 (acquisition section, nulling)
+  static void null_fold(const BgNullMat& m, const BgCplx16 x[3], BgCplx16 z[2]);
   bool pass_pending() const { return pending_valid_; }
   const BgAcqTable& pending() const { return pending_; }
   // the pending pass ends: its table is written unless the table is frozen
@@ -402,5 +538,7 @@ class BgAcq {
   unsigned folds_ = 16;
   BgAcqTable table_, pending_;
   bool pending_valid_ = false;
+  BgNullPair mats_;
+  BgNullMat acc_mat_;
   void begin_accumulation();
 };

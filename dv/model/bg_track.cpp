@@ -13,6 +13,9 @@ inline int64_t rnd(__int128 x, unsigned s) {
 }
 inline int64_t floordiv_pow2(__int128 x, unsigned s) { return int64_t(x >> s); }
 inline int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (x > hi ? hi : x); }
+inline bool fits(__int128 x, unsigned bits) {
+  return x >= -((__int128)1 << (bits - 1)) && x < ((__int128)1 << (bits - 1));
+}
 
 const int32_t kEre[10] = {32767, 26509, 10126, -10126, -26509, -32767, -26509, -10126, 10126, 26509};
 const int32_t kEim[10] = {0, 19260, 31163, 31163, 19260, 0, -19260, -31163, -31163, -19260};
@@ -39,8 +42,9 @@ int32_t tlog_table(unsigned m) {
 struct BgTrack::SlotState {
   // settings
   bool data_accum = false;
+  bool null_bit = false;
   unsigned s10 = 0;
-  int32_t w_re[2] = {0, 0}, w_im[2] = {0, 0};
+  int32_t w_re[3] = {0, 0, 0}, w_im[3] = {0, 0, 0};
   uint32_t loop = 0, lock_word = 0;
   // group
   bool open = false;
@@ -50,11 +54,19 @@ struct BgTrack::SlotState {
   BgJob token;
   bool latched = false;  // notch set latched by the group's first window
   BgNotchDly notch;
-  Rot rot[2];
+  Rot rot[3];
+  // weight set chosen at the first window
+  unsigned mat_k = 0;
+  bool adaptive = false, fallback = false;
+  int32_t wg_re[3] = {0, 0, 0}, wg_im[3] = {0, 0, 0};
   uint32_t phi = 0;
   std::array<BgCplx64, 16> acc{};
   uint64_t q = 0;
-  int64_t a_re[2] = {0, 0}, a_im[2] = {0, 0};
+  int64_t a_re[3] = {0, 0, 0}, a_im[3] = {0, 0, 0};
+  int64_t b_re[3] = {0, 0, 0}, b_im[3] = {0, 0, 0};  // signature sums S_l of the group
+  // spatial signature
+  int64_t sig_re[3] = {0, 0, 0}, sig_im[3] = {0, 0, 0};
+  unsigned nsig = 0;
   // loop state
   bool init = false;
   int64_t rate = 0;
@@ -66,8 +78,9 @@ struct BgTrack::SlotState {
   unsigned gear = 0;
 };
 
-BgTrack::BgTrack() : st_(new std::vector<SlotState>(32)) {
-  rot_[0] = rot_[1] = notch_rotation(dc_delay(dc_shift_));
+BgTrack::BgTrack(bool e_built) : st_(new std::vector<SlotState>(32)), e_built_(e_built) {
+  rot_[0] = rot_[1] = rot_[2] = notch_rotation(dc_delay(dc_shift_));
+  mats_.reset();
 }
 
 BgTrack::~BgTrack() { delete st_; }
@@ -81,13 +94,141 @@ void BgTrack::reset() {
   }
   published_ = BgNotchDly();
   dc_shift_ = 10;
-  rot_[0] = rot_[1] = notch_rotation(dc_delay(dc_shift_));
+  rot_[0] = rot_[1] = rot_[2] = notch_rotation(dc_delay(dc_shift_));
+  mats_.reset();
 }
 
-void BgTrack::cfg_word(unsigned slot, unsigned word, uint32_t data) {
+void BgTrack::publish(const BgNullMat& m) {
+  if (e_built_) mats_.publish(m);
+}
+
+void BgTrack::signature(unsigned slot, int64_t re[3], int64_t im[3], unsigned* nsig) const {
+  const SlotState& s = (*st_)[slot & 31];
+  for (int l = 0; l < 3; l++) {
+    re[l] = s.sig_re[l];
+    im[l] = s.sig_im[l];
+  }
+  *nsig = s.nsig;
+}
+
+void BgNullMat::entry(unsigned i, unsigned j, int64_t* re, int64_t* im) const {
+  if (i == j) {
+    *re = diag[i];
+    *im = 0;
+    return;
+  }
+  const unsigned lo = i < j ? i : j, hi = i < j ? j : i;
+  const unsigned idx = lo == 0 ? (hi == 1 ? 0 : 1) : 2;
+  *re = off[idx].re;
+  *im = i < j ? off[idx].im : -int64_t(off[idx].im);
+}
+
+BgWeights BgTrack::null_weights(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
+                                const int32_t w_re[3], const int32_t w_im[3], unsigned den_e) {
+  BgWeights r;
+
+  // signature scaled to 16 bits
+  unsigned sh = 0;
+  for (; sh < 16; sh++) {
+    bool ok = true;
+    for (int l = 0; l < 3; l++) ok = ok && fits(sig_re[l] >> sh, 16) && fits(sig_im[l] >> sh, 16);
+    if (ok) break;
+  }
+  r.sh = sh;
+  int64_t al_re[3], al_im[3];
+  bool any = false;
+  for (int l = 0; l < 3; l++) {
+    al_re[l] = sig_re[l] >> sh;
+    al_im[l] = sig_im[l] >> sh;
+    any = any || al_re[l] != 0 || al_im[l] != 0;
+  }
+  if (!any) {
+    r.fall = BgWeightFall::kZeroSig;
+    return r;
+  }
+
+  // b = M alpha, scaled to 18 bits
+  int64_t b_re[3], b_im[3];
+  for (unsigned i = 0; i < 3; i++) {
+    b_re[i] = b_im[i] = 0;
+    for (unsigned j = 0; j < 3; j++) {
+      int64_t mr, mi;
+      m.entry(i, j, &mr, &mi);
+      b_re[i] += mr * al_re[j] - mi * al_im[j];
+      b_im[i] += mr * al_im[j] + mi * al_re[j];
+    }
+  }
+  unsigned sb = 0;
+  for (;; sb++) {
+    bool ok = true;
+    for (int l = 0; l < 3; l++) ok = ok && fits(b_re[l] >> sb, 18) && fits(b_im[l] >> sb, 18);
+    if (ok) break;
+  }
+  r.sb = sb;
+  int64_t be_re[3], be_im[3];
+  for (int l = 0; l < 3; l++) {
+    be_re[l] = b_re[l] >> sb;
+    be_im[l] = b_im[l] >> sb;
+  }
+
+  // den = Re(alpha^H beta)
+  int64_t den = 0;
+  for (int l = 0; l < 3; l++) den += al_re[l] * be_re[l] + al_im[l] * be_im[l];
+  r.den = den;
+  if ((__int128)den < ((__int128)1 << den_e)) {
+    r.fall = BgWeightFall::kDen;
+    return r;
+  }
+
+  // num = w^T alpha, scaled to 18 bits
+  int64_t num_re = 0, num_im = 0;
+  for (int l = 0; l < 3; l++) {
+    num_re += int64_t(w_re[l]) * al_re[l] - int64_t(w_im[l]) * al_im[l];
+    num_im += int64_t(w_re[l]) * al_im[l] + int64_t(w_im[l]) * al_re[l];
+  }
+  unsigned sn = 0;
+  while (!fits(num_re >> sn, 18) || !fits(num_im >> sn, 18)) sn++;
+  r.sn = sn;
+  const int64_t nu_re = num_re >> sn, nu_im = num_im >> sn;
+
+  // reciprocal of den normalized to [2^17, 2^18)
+  const int e = 63 - __builtin_clzll(uint64_t(den));
+  const uint64_t dn = e <= 17 ? uint64_t(den) << (17 - e) : uint64_t(den) >> (e - 17);
+  r.e = e;
+  r.rec = bg_div(uint64_t(1) << 17, dn, 18, 18, 19, 18).quo;
+  const int64_t f_re = rnd((__int128)nu_re * int64_t(r.rec), 18);
+  const int64_t f_im = rnd((__int128)nu_im * int64_t(r.rec), 18);
+  r.f_re = f_re;
+  r.f_im = f_im;
+
+  // u = f conj(beta) / 2^T
+  const int t = e - int(sn);
+  r.t = t;
+  if (t < 1) {
+    r.fall = BgWeightFall::kShift;
+    return r;
+  }
+  for (int l = 0; l < 3; l++) {
+    const int64_t ur = rnd((__int128)f_re * be_re[l] + (__int128)f_im * be_im[l], unsigned(t));
+    const int64_t ui = rnd((__int128)f_im * be_re[l] - (__int128)f_re * be_im[l], unsigned(t));
+    if (!fits(ur, 18) || !fits(ui, 18)) {
+      r.fall = BgWeightFall::kRange;
+      for (int k = 0; k < 3; k++) r.u_re[k] = r.u_im[k] = 0;
+      return r;
+    }
+    r.u_re[l] = int32_t(ur);
+    r.u_im[l] = int32_t(ui);
+  }
+  return r;
+}
+
+void BgTrack::cfg_word(unsigned slot, unsigned word, uint32_t data, uint32_t ext) {
   SlotState& s = (*st_)[slot & 31];
   switch (word) {
-    case 0: s.data_accum = (data >> 2) & 1; break;
+    case 0:
+      s.data_accum = (data >> 2) & 1;
+      s.null_bit = (data >> 3) & 1;
+      break;
     case 6: s.s10 = (data & 0xFFFF) % 10; break;
     case 9:
       s.w_re[0] = int16_t(data & 0xFFFF);
@@ -96,6 +237,8 @@ void BgTrack::cfg_word(unsigned slot, unsigned word, uint32_t data) {
     case 10:
       s.w_re[1] = int16_t(data & 0xFFFF);
       s.w_im[1] = int16_t(data >> 16);
+      s.w_re[2] = e_built_ ? int16_t(ext & 0xFFFF) : 0;
+      s.w_im[2] = e_built_ ? int16_t(ext >> 16) : 0;
       break;
     case 11: s.loop = data; break;
     case 12: s.lock_word = data; break;
@@ -124,8 +267,38 @@ void BgTrack::set_notch(const BgNotchDly& d, unsigned dc_shift) {
   if (d == published_ && dc_shift == dc_shift_) return;
   published_ = d;
   dc_shift_ = dc_shift;
-  rot_[0] = notch_rotation(int64_t(d.phase[0]) + dc_delay(dc_shift));
-  rot_[1] = notch_rotation(int64_t(d.phase[1]) + dc_delay(dc_shift));
+  for (int l = 0; l < 3; l++) rot_[l] = notch_rotation(int64_t(d.phase[l]) + dc_delay(dc_shift));
+}
+
+void BgTrack::choose_weights(SlotState& s, const BgJob& first) {
+  const BgNullMat& m = mats_.choose(first.m0 + 40);
+  s.mat_k = m.k & 15;
+  s.adaptive = s.fallback = false;
+  for (int l = 0; l < 3; l++) {
+    s.wg_re[l] = s.w_re[l];
+    s.wg_im[l] = s.w_im[l];
+  }
+  if (!e_built_ || !s.null_bit || m.ident) return;
+
+  // A group that initialises the slot's state counts as unlocked with no signature, because
+  // its loop state and signature are cleared by this very group.
+  const bool fresh = s.token.start || !s.init;
+  const bool locked = !fresh && s.lock;
+  const bool valid = !fresh && s.nsig >= (1u << s.mat_k);
+  if (m.sat || !locked || !valid) {
+    s.fallback = true;
+    return;
+  }
+  const BgWeights w = null_weights(m, s.sig_re, s.sig_im, s.w_re, s.w_im, den_e_);
+  if (w.fall != BgWeightFall::kNone) {
+    s.fallback = true;
+    return;
+  }
+  s.adaptive = true;
+  for (int l = 0; l < 3; l++) {
+    s.wg_re[l] = w.u_re[l];
+    s.wg_im[l] = w.u_im[l];
+  }
 }
 
 int32_t BgTrack::snr_log2(uint64_t x) {
@@ -154,18 +327,18 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
     s.token = r.job;
     s.phi = bg_phase_ref(r.job.g_int, r.job.g_frac);
     s.q = 0;
-    s.a_re[0] = s.a_re[1] = s.a_im[0] = s.a_im[1] = 0;
+    for (int l = 0; l < 3; l++) s.a_re[l] = s.a_im[l] = s.b_re[l] = s.b_im[l] = 0;
     s.latched = false;
     return false;
   }
   if (!s.open) return false;
 
-  // the group's first window, whatever its result, latches the chosen notch set
+  // the group's first window, whatever its result, latches the chosen notch set and weight set
   if (!s.latched) {
     s.latched = true;
     s.notch = published_;
-    s.rot[0] = rot_[0];
-    s.rot[1] = rot_[1];
+    for (int l = 0; l < 3; l++) s.rot[l] = rot_[l];
+    choose_weights(s, r.job);
   }
 
   if (r.res == BgRes::kBlank) {
@@ -175,26 +348,29 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   } else {
     bool accumulate = !r.job.data || s.data_accum;
     unsigned k = (r.job.pulse * s.s10) % 10;
-    // per-loop vectors: notch rotation, alignment, weight
-    int64_t v_re[2], v_im[2];
-    for (int l = 0; l < 2; l++) {
-      int64_t q_re = rnd((__int128)s.rot[l].re * kEre[k] - (__int128)s.rot[l].im * kEim[k], 15);
-      int64_t q_im = rnd((__int128)s.rot[l].re * kEim[k] + (__int128)s.rot[l].im * kEre[k], 15);
-      v_re[l] = rnd((__int128)s.w_re[l] * q_re - (__int128)s.w_im[l] * q_im, 15);
-      v_im[l] = rnd((__int128)s.w_re[l] * q_im + (__int128)s.w_im[l] * q_re, 15);
+    // per-channel vectors: notch rotation, alignment, weight
+    int64_t q_re[3], q_im[3], v_re[3], v_im[3];
+    for (int l = 0; l < 3; l++) {
+      q_re[l] = rnd((__int128)s.rot[l].re * kEre[k] - (__int128)s.rot[l].im * kEim[k], 15);
+      q_im[l] = rnd((__int128)s.rot[l].re * kEim[k] + (__int128)s.rot[l].im * kEre[k], 15);
+      v_re[l] = rnd((__int128)s.wg_re[l] * q_re[l] - (__int128)s.wg_im[l] * q_im[l], 15);
+      v_im[l] = rnd((__int128)s.wg_re[l] * q_im[l] + (__int128)s.wg_im[l] * q_re[l], 15);
     }
+    static const std::array<BgCplx64, 16> kZero{};
+    const std::array<BgCplx64, 16>& c2 = e_built_ ? r.c2 : kZero;
     BgPpmPulse pp;
     for (unsigned d = 0; d < 16; d++) {
-      const BgCplx64* c[2] = {&r.c0[d], &r.c1[d]};
-      int64_t a_re[2], a_im[2];
+      const BgCplx64* c[3] = {&r.c0[d], &r.c1[d], &c2[d]};
+      int64_t a_re[3], a_im[3];
       __int128 sum_re = 0, sum_im = 0;
-      for (int l = 0; l < 2; l++) {
+      for (int l = 0; l < 3; l++) {
         a_re[l] = clamp(rnd(c[l]->re, 12), -(1 << 23), (1 << 23) - 1);
         a_im[l] = clamp(rnd(c[l]->im, 12), -(1 << 23), (1 << 23) - 1);
         sum_re += (__int128)a_re[l] * v_re[l] - (__int128)a_im[l] * v_im[l];
         sum_im += (__int128)a_re[l] * v_im[l] + (__int128)a_im[l] * v_re[l];
       }
-      int64_t y_re = rnd(sum_re, 15), y_im = rnd(sum_im, 15);
+      const int64_t kY = int64_t(1) << 27;
+      int64_t y_re = clamp(rnd(sum_re, 15), -kY, kY - 1), y_im = clamp(rnd(sum_im, 15), -kY, kY - 1);
       pp.c[d].re = y_re;
       pp.c[d].im = y_im;
       if (accumulate) {
@@ -207,9 +383,11 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
         }
         if (d == 8) {
           s.q += uint64_t(y_re * y_re + y_im * y_im);
-          for (int l = 0; l < 2; l++) {
+          for (int l = 0; l < 3; l++) {
             s.a_re[l] += a_re[l];
             s.a_im[l] += a_im[l];
+            s.b_re[l] += rnd((__int128)a_re[l] * q_re[l] - (__int128)a_im[l] * q_im[l], 15);
+            s.b_im[l] += rnd((__int128)a_re[l] * q_im[l] + (__int128)a_im[l] * q_re[l], 15);
           }
         }
       }
@@ -250,6 +428,16 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   h.cancelled = s.cancelled;
   h.sub = r.job.sub;
   h.notch = s.notch;
+  h.adaptive = s.adaptive;
+  h.fallback = s.fallback;
+  g.nullu_valid = e_built_;
+  g.nullu.slot = h.slot;
+  g.nullu.adaptive = s.adaptive;
+  g.nullu.fallback = s.fallback;
+  for (int l = 0; l < 3; l++) {
+    g.nullu.u_re[l] = s.wg_re[l];
+    g.nullu.u_im[l] = s.wg_im[l];
+  }
   unsigned n = s.measured;
   if (n > 0) g.p = s.acc;
 
@@ -262,6 +450,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
     s.lock = false;
     s.count = 0;
     s.gear = 0;
+    s.nsig = 0;
   }
   bool lock_before = s.lock;
 
@@ -276,6 +465,20 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   const unsigned ke_e = (s.loop >> 22) & 0x7, snr_e = (s.loop >> 25) & 0x3;
   const unsigned gear_steps = (s.loop >> 27) & 0x3, gear_len = (s.loop >> 29) & 0x7;
   BgCordic cordic(32, 16, 16);
+
+  // spatial signature, for every group that is not coast
+  if (!h.coast) {
+    for (int l = 0; l < 3; l++) {
+      if (s.nsig == 0) {
+        s.sig_re[l] = s.b_re[l];
+        s.sig_im[l] = s.b_im[l];
+      } else {
+        s.sig_re[l] += (s.b_re[l] - s.sig_re[l]) >> s.mat_k;
+        s.sig_im[l] += (s.b_im[l] - s.sig_im[l]) >> s.mat_k;
+      }
+    }
+    if (s.nsig < (1u << 15)) s.nsig++;
+  }
 
   if (h.coast) {
     h.phase_err = 0;
@@ -372,7 +575,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   // amplitude for the canceller
   const int64_t rn = (65536 + int64_t(n) / 2) / int64_t(n);
   g.amp_valid = true;
-  for (int l = 0; l < 2; l++) {
+  for (int l = 0; l < 3; l++) {
     g.amp_re[l] = int32_t(clamp(floordiv_pow2((__int128)s.a_re[l] * rn + (1 << 21), 22), -32767, 32767));
     g.amp_im[l] = int32_t(clamp(floordiv_pow2((__int128)s.a_im[l] * rn + (1 << 21), 22), -32767, 32767));
   }

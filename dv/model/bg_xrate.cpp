@@ -24,7 +24,7 @@ void BgXrate::reset() {
     for (auto& e : e_[s]) e = Entry();
     next_[s] = 0;
     p_[s] = 0;
-    c_[s][0] = c_[s][1] = BgCplx16();
+    c_[s][0] = c_[s][1] = c_[s][2] = BgCplx16();
   }
 }
 
@@ -55,8 +55,16 @@ void BgXrate::commit(unsigned slot, const uint32_t w[16]) {
   gain_[s] = built_ ? (w[15] >> 16) : 0;
 }
 
-void BgXrate::interval(unsigned slot, uint32_t first, uint32_t last) {
+bool BgXrate::interval(unsigned slot, uint32_t first, uint32_t last, BgGate* gate) {
   const unsigned s = slot & 31;
+  // intervals of enabled slots also go to the nulling gate with the slot's power
+  const bool gated = en_[s];
+  if (gated && gate) {
+    gate->slot = s;
+    gate->first = first;
+    gate->last = last;
+    gate->power = p_[s];
+  }
   Entry& e = e_[s][next_[s]];
   next_[s] = (next_[s] + 1) % kEntries;
   e.valid = true;
@@ -72,13 +80,15 @@ void BgXrate::interval(unsigned slot, uint32_t first, uint32_t last) {
   } else {
     p_count_[s]++;
   }
+  return gated;
 }
 
-void BgXrate::amp(unsigned slot, const int32_t re[2], const int32_t im[2]) {
+void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3]) {
   const unsigned s = slot & 31;
   uint64_t p = 0;
-  for (int l = 0; l < 2; l++) {
-    p += uint64_t(int64_t(re[l]) * re[l]) + uint64_t(int64_t(im[l]) * im[l]);
+  for (int l = 0; l < 3; l++) {
+    // the E channel takes no part in the power
+    if (l < 2) p += uint64_t(int64_t(re[l]) * re[l]) + uint64_t(int64_t(im[l]) * im[l]);
     auto scale = [&](int32_t a) {
       return int16_t(clamp((int64_t(a) * gain_[s] + (1 << 10)) >> 11, -32767, 32767));
     };
@@ -93,7 +103,7 @@ void BgXrate::amp(unsigned slot, const int32_t re[2], const int32_t im[2]) {
 void BgXrate::start_token(unsigned slot) {
   const unsigned s = slot & 31;
   p_[s] = 0;
-  c_[s][0] = c_[s][1] = BgCplx16();
+  c_[s][0] = c_[s][1] = c_[s][2] = BgCplx16();
 }
 
 BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
@@ -137,6 +147,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
     d.cancel.offset = int16_t(uint16_t(tap0 - m0));
     d.cancel.amp[0] = c_[ys][0];
     d.cancel.amp[1] = c_[ys][1];
+    d.cancel.amp[2] = c_[ys][2];
   } else {
     d.blank = true;
   }
@@ -146,7 +157,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
 void BgXrate::cancel_samples(const BgCancel& c, unsigned loop, const BgCplx16 taps[64], BgCplx16* s,
                              unsigned count) {
   if (!c.en) return;
-  const BgCplx16 a = c.amp[loop & 1];
+  const BgCplx16 a = c.amp[loop < 3 ? loop : 0];
   for (unsigned i = 0; i < count; i++) {
     const int32_t j = int32_t(i) - c.offset;
     if (j < 0 || j > 63) continue;

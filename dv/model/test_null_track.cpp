@@ -1,0 +1,572 @@
+// Tracking and acquisition model with the E channel: three-way combine, signature, matrix choice,
+// adaptive weights with their fallbacks, and the acquisition's nulling fold
+
+#include <cmath>
+#include <complex>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bg_model.h"
+#include "test_check.h"
+
+namespace {
+
+using Cd = std::complex<double>;
+
+std::mt19937_64 rng(11);
+
+int64_t rnd(__int128 x, unsigned s) { return int64_t((x + ((__int128)1 << (s - 1))) >> s); }
+int64_t sat(int64_t x, unsigned bits) {
+  const int64_t lo = -(int64_t(1) << (bits - 1)), hi = (int64_t(1) << (bits - 1)) - 1;
+  return x < lo ? lo : (x > hi ? hi : x);
+}
+
+BgNullMat matrix(uint16_t d0, uint16_t d1, uint16_t d2, BgCplx16 o01, BgCplx16 o02, BgCplx16 o12,
+                 uint32_t m_last = 0, unsigned k = 2) {
+  BgNullMat m;
+  m.ident = false;
+  m.diag[0] = d0;
+  m.diag[1] = d1;
+  m.diag[2] = d2;
+  m.off[0] = o01;
+  m.off[1] = o02;
+  m.off[2] = o12;
+  m.m_last = m_last;
+  m.k = k;
+  return m;
+}
+
+BgCorrRsp token(unsigned slot, uint16_t seq, bool start) {
+  BgCorrRsp r;
+  r.res = BgRes::kToken;
+  r.job.token = true;
+  r.job.slot = slot;
+  r.job.seq = seq;
+  r.job.g_int = 100000 + 20000 * uint64_t(seq);
+  r.job.start = start;
+  return r;
+}
+
+// a window whose 16 points are the channels' steering times an envelope, with a little noise
+BgCorrRsp window(unsigned slot, uint16_t seq, unsigned p, unsigned n, uint32_t m0, const Cd a[3],
+                 double scale, double noise) {
+  BgCorrRsp r;
+  r.res = BgRes::kOk;
+  r.job.slot = slot;
+  r.job.seq = seq;
+  r.job.pulse = p;
+  r.job.last = p + 1 == n;
+  r.job.m0 = m0;
+  r.job.sub = 0x40000000;
+  std::normal_distribution<double> nd(0.0, noise > 0 ? noise : 1.0);
+  auto draw = [&]() { return noise > 0 ? nd(rng) : 0.0; };
+  for (int d = 0; d < 16; d++) {
+    const double env = std::exp(-0.5 * (d - 8) * (d - 8) / 9.0);
+    std::array<BgCplx64, 16>* c[3] = {&r.c0, &r.c1, &r.c2};
+    for (int l = 0; l < 3; l++) {
+      const Cd v = a[l] * scale * env;
+      (*c[l])[d] = {int64_t(std::llround(v.real() + draw())), int64_t(std::llround(v.imag() + draw()))};
+    }
+  }
+  return r;
+}
+
+void setup(BgTrack& t, unsigned slot, bool null_bit, uint32_t w0, uint32_t w1, uint32_t w2) {
+  t.cfg_word(slot, 0, 1u | (null_bit ? 8u : 0u) | (4u << 16));
+  t.cfg_word(slot, 6, 1000);
+  t.cfg_word(slot, 9, w0);
+  t.cfg_word(slot, 10, w1, w2);
+  t.cfg_word(slot, 11, 0x7C9E0140);
+  t.cfg_word(slot, 12, 0x00118080);  // lock at once, never unlock
+}
+
+// one group of n pulses; returns the group
+BgGroup run_group(BgTrack& t, unsigned slot, uint16_t seq, bool start, uint32_t m0, unsigned n, const Cd a[3],
+                  double scale, double noise) {
+  BgGroup g;
+  t.result(token(slot, seq, start), &g);
+  bool done = false;
+  for (unsigned p = 0; p < n; p++) done = t.result(window(slot, seq, p, n, m0 + 250 * p, a, scale, noise), &g);
+  if (!done) g = BgGroup();
+  return g;
+}
+
+Cd w_of(uint32_t word) { return Cd(int16_t(word & 0xFFFF), int16_t(word >> 16)) / 32768.0; }
+
+Cd mentry(const BgNullMat& m, unsigned i, unsigned j) {
+  int64_t re, im;
+  m.entry(i, j, &re, &im);
+  return Cd(double(re), double(im));
+}
+
+// floating-point MVDR weight in the combine's convention, and two conjugation errors of it
+struct Mvdr {
+  Cd u[3], no_conj[3], conj_w[3];
+};
+Mvdr mvdr(const BgNullMat& m, const Cd s[3], const Cd w[3]) {
+  Cd ms[3];
+  for (int i = 0; i < 3; i++) {
+    ms[i] = 0;
+    for (int j = 0; j < 3; j++) ms[i] += mentry(m, i, j) * s[j];
+  }
+  Cd den = 0, num = 0, num_cw = 0;
+  for (int l = 0; l < 3; l++) {
+    den += std::conj(s[l]) * ms[l];
+    num += w[l] * s[l];
+    num_cw += std::conj(w[l]) * s[l];
+  }
+  Mvdr r;
+  for (int l = 0; l < 3; l++) {
+    r.u[l] = num / den.real() * std::conj(ms[l]);
+    r.no_conj[l] = num / den.real() * ms[l];
+    r.conj_w[l] = num_cw / den.real() * std::conj(ms[l]);
+  }
+  return r;
+}
+
+// 3x3 complex inverse by the adjugate
+void inverse3(const Cd r[3][3], Cd out[3][3]) {
+  Cd c[3][3];
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++) {
+      const int i1 = (i + 1) % 3, i2 = (i + 2) % 3, j1 = (j + 1) % 3, j2 = (j + 2) % 3;
+      c[j][i] = r[i1][j1] * r[i2][j2] - r[i1][j2] * r[i2][j1];
+    }
+  Cd det = 0;
+  for (int j = 0; j < 3; j++) det += r[0][j] * c[j][0];
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++) out[i][j] = c[i][j] / det;
+}
+
+// quantized inverse of signal plus interferer plus noise, scaled like bg_null's M
+BgNullMat null_of(const Cd a[3], const Cd b[3], double p_sig, double p_int, double p_noise) {
+  Cd r[3][3], inv[3][3];
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++)
+      r[i][j] = p_sig * a[i] * std::conj(a[j]) + p_int * b[i] * std::conj(b[j]) + (i == j ? p_noise : 0.0);
+  inverse3(r, inv);
+  double mx = 0;
+  for (int i = 0; i < 3; i++) mx = std::max(mx, inv[i][i].real());
+  const double k = 30000.0 / mx;
+  auto q16 = [&](Cd v) {
+    return BgCplx16{int16_t(std::lround(v.real() * k)), int16_t(std::lround(v.imag() * k))};
+  };
+  auto d16 = [&](Cd v) { return uint16_t(std::lround(v.real() * k)); };
+  return matrix(d16(inv[0][0]), d16(inv[1][1]), d16(inv[2][2]), q16(inv[0][1]), q16(inv[0][2]), q16(inv[1][2]));
+}
+
+bool same_points(const BgGroup& x, const BgGroup& y) {
+  for (int d = 0; d < 16; d++)
+    if (!(x.p[d] == y.p[d])) return false;
+  const BgGrpHdr &a = x.hdr, &b = y.hdr;
+  return a.coast == b.coast && a.measured == b.measured && a.phase_err == b.phase_err && a.rate == b.rate &&
+         a.env_err == b.env_err && a.snr == b.snr && a.lock == b.lock && a.carrier_phase == b.carrier_phase &&
+         a.adaptive == b.adaptive && a.fallback == b.fallback && x.amp_re[0] == y.amp_re[0] &&
+         x.amp_im[1] == y.amp_im[1];
+}
+
+void test_combine(Checker& ck) {
+  // w_2 = 0: the E channel's correlation changes nothing, and the build without it agrees
+  BgTrack with_e, zero_e, no_e(false);
+  setup(with_e, 3, false, 0x10007000, 0xF0005000, 0);
+  setup(zero_e, 3, false, 0x10007000, 0xF0005000, 0);
+  setup(no_e, 3, false, 0x10007000, 0xF0005000, 0x7FFF7FFF);
+  std::uniform_int_distribution<int64_t> dist(-(int64_t(1) << 34), int64_t(1) << 34);
+  int groups = 0, equal = 0;
+  for (uint16_t seq = 0; seq < 12; seq++) {
+    const unsigned n = 1 + seq % 5;
+    BgGroup g[3];
+    bool done[3] = {false, false, false};
+    for (auto* t : {&with_e, &zero_e, &no_e}) t->result(token(3, seq, seq == 0), &g[0]);
+    for (unsigned p = 0; p < n; p++) {
+      BgCorrRsp r;
+      r.res = BgRes::kOk;
+      r.job.slot = 3;
+      r.job.seq = seq;
+      r.job.pulse = p;
+      r.job.last = p + 1 == n;
+      r.job.sub = 0x30000000;
+      for (int d = 0; d < 16; d++) {
+        r.c0[d] = {dist(rng), dist(rng)};
+        r.c1[d] = {dist(rng), dist(rng)};
+        r.c2[d] = {dist(rng), dist(rng)};
+      }
+      done[0] = with_e.result(r, &g[0]);
+      done[2] = no_e.result(r, &g[2]);
+      r.c2 = {};
+      done[1] = zero_e.result(r, &g[1]);
+    }
+    groups++;
+    if (done[0] && done[1] && done[2] && same_points(g[0], g[1]) && same_points(g[1], g[2]) && !g[2].nullu_valid &&
+        g[0].nullu_valid && g[2].amp_re[2] == 0)
+      equal++;
+  }
+  ck.expect(equal == groups, "w2 = 0 and the build without E: " + std::to_string(equal) + " of " +
+                                 std::to_string(groups) + " groups equal");
+
+  // one pulse on three channels against the combine written out
+  BgTrack t;
+  const uint32_t w0 = 0x2000C000, w1 = 0x00017FFF, w2 = 0x80007FFF;
+  setup(t, 4, false, w0, w1, w2);
+  BgGroup g;
+  t.result(token(4, 0, true), &g);
+  BgCorrRsp r;
+  r.res = BgRes::kOk;
+  r.job.slot = 4;
+  r.job.last = true;
+  r.job.sub = 0;
+  for (int d = 0; d < 16; d++) {
+    r.c0[d] = {dist(rng), dist(rng)};
+    r.c1[d] = {dist(rng), dist(rng)};
+    r.c2[d] = {dist(rng) * 4, dist(rng) * 4};  // some beyond sat24 after scaling
+  }
+  const bool done = t.result(r, &g);
+  const BgTrack::Rot rot = BgTrack::notch_rotation(BgTrack::dc_delay(10));
+  const int32_t wr[3] = {int16_t(w0 & 0xFFFF), int16_t(w1 & 0xFFFF), int16_t(w2 & 0xFFFF)};
+  const int32_t wi[3] = {int16_t(w0 >> 16), int16_t(w1 >> 16), int16_t(w2 >> 16)};
+  // k = 0: q = rnd15(r * 32767)
+  const int64_t qr = rnd((__int128)rot.re * 32767, 15), qi = rnd((__int128)rot.im * 32767, 15);
+  int bad = 0;
+  int64_t sig_re[3] = {0, 0, 0}, sig_im[3] = {0, 0, 0};
+  for (int d = 0; d < 16; d++) {
+    const BgCplx64* c[3] = {&r.c0[d], &r.c1[d], &r.c2[d]};
+    __int128 sr = 0, si = 0;
+    for (int l = 0; l < 3; l++) {
+      const int64_t vr = rnd((__int128)wr[l] * qr - (__int128)wi[l] * qi, 15);
+      const int64_t vi = rnd((__int128)wr[l] * qi + (__int128)wi[l] * qr, 15);
+      const int64_t ar = sat(rnd(c[l]->re, 12), 24), ai = sat(rnd(c[l]->im, 12), 24);
+      sr += (__int128)ar * vr - (__int128)ai * vi;
+      si += (__int128)ar * vi + (__int128)ai * vr;
+      if (d == 8) {
+        sig_re[l] = rnd((__int128)ar * qr - (__int128)ai * qi, 15);
+        sig_im[l] = rnd((__int128)ar * qi + (__int128)ai * qr, 15);
+      }
+    }
+    if (g.p[d].re != sat(rnd(sr, 15), 28) || g.p[d].im != sat(rnd(si, 15), 28)) bad++;
+  }
+  ck.expect(done && bad == 0, "three-way combine of one pulse: " + std::to_string(bad) + " points differ");
+  int64_t s_re[3], s_im[3];
+  unsigned nsig = 0;
+  t.signature(4, s_re, s_im, &nsig);
+  bool sig_ok = nsig == 1;
+  for (int l = 0; l < 3; l++) sig_ok = sig_ok && s_re[l] == sig_re[l] && s_im[l] == sig_im[l];
+  ck.expect(sig_ok, "signature of the first group is S");
+  ck.expect(g.nullu_valid && !g.nullu.adaptive && !g.nullu.fallback && g.nullu.u_re[2] == 32767 &&
+                g.nullu.u_im[2] == -32768 && g.nullu.u_re[0] == -16384 && g.nullu.u_im[0] == 8192,
+            "weight beat carries the programmed weights sign-extended");
+}
+
+void test_weights_exact(Checker& ck) {
+  // hand-worked cases of the seven steps
+  const int32_t w1r[3] = {16384, 0, 0}, w1i[3] = {0, 0, 0};
+  const int64_t s1r[3] = {1000, 0, 0}, s1i[3] = {0, 0, 0};
+  BgNullMat m1 = matrix(16384, 16384, 16384, {0, 0}, {0, 0}, {0, 0});
+  BgWeights r = BgTrack::null_weights(m1, s1r, s1i, w1r, w1i, 16);
+  ck.expect(r.fall == BgWeightFall::kNone && r.sh == 0 && r.sb == 7 && r.sn == 7 && r.e == 26 &&
+                r.den == 128000000 && r.rec == 137438 && r.f_re == 67108 && r.f_im == 0 && r.t == 19 &&
+                r.u_re[0] == 16384 && r.u_im[0] == 0 && r.u_re[1] == 0 && r.u_re[2] == 0,
+            "weights, single channel on a scaled identity");
+
+  const int32_t w2r[3] = {0x4000, 0, 0x1000}, w2i[3] = {0, 0x2000, -0x800};
+  const int64_t s2r[3] = {123456, -54321, 40000}, s2i[3] = {-65432, 98765, 70000};
+  BgNullMat m2 = matrix(20000, 15000, 9000, {3000, -1500}, {-2000, 4000}, {500, 2500});
+  r = BgTrack::null_weights(m2, s2r, s2i, w2r, w2i, 16);
+  const int32_t ur[3] = {8135, -5329, -901}, ui[3] = {-2531, -3312, -1451};
+  bool ok = r.fall == BgWeightFall::kNone && r.sh == 2 && r.sb == 12 && r.sn == 12 && r.e == 32 &&
+            r.den == 8215900972 && r.rec == 137039 && r.f_re == 48525 && r.f_im == -41870 && r.t == 20;
+  for (int l = 0; l < 3; l++) ok = ok && r.u_re[l] == ur[l] && r.u_im[l] == ui[l];
+  ck.expect(ok, "weights, complex matrix and signature (hand-worked)");
+
+  // every fallback of the computation
+  const int64_t z[3] = {0, 0, 0};
+  ck.expect(BgTrack::null_weights(m2, z, z, w2r, w2i, 16).fall == BgWeightFall::kZeroSig, "fallback: zero alpha");
+  const int64_t tiny[3] = {0, 0, 1};
+  ck.expect(BgTrack::null_weights(m2, z, tiny, w2r, w2i, 0).fall == BgWeightFall::kNone &&
+                BgTrack::null_weights(m2, tiny, z, w2r, w2i, 14).fall == BgWeightFall::kDen,
+            "den against 2^DEN_E (9000 with DEN_E 0 and 14)");
+  r = BgTrack::null_weights(m2, s2r, s2i, w2r, w2i, 40);
+  ck.expect(r.fall == BgWeightFall::kDen && r.den == 8215900972, "fallback: den below 2^40");
+  ck.expect(BgTrack::null_weights(m2, s2r, s2i, w2r, w2i, 32).fall == BgWeightFall::kNone,
+            "den 8,215,900,972 passes DEN_E 32");
+  ck.expect(BgTrack::null_weights(m2, s2r, s2i, w2r, w2i, 33).fall == BgWeightFall::kDen,
+            "den 8,215,900,972 fails DEN_E 33");
+  BgNullMat small = matrix(1, 1, 1, {0, 0}, {0, 0}, {0, 0});
+  const int64_t one[3] = {1, 0, 0};
+  r = BgTrack::null_weights(small, one, z, w1r, w1i, 0);
+  ck.expect(r.fall == BgWeightFall::kShift && r.t == 0, "fallback: T below 1");
+  BgNullMat wild = matrix(32767, 32767, 1, {-32768, 0}, {0, 0}, {0, 0});
+  const int64_t s3r[3] = {10000, 9000, 0};
+  const int32_t w3r[3] = {32767, 32767, 0}, w3i[3] = {0, 0, 0};
+  r = BgTrack::null_weights(wild, s3r, z, w3r, w3i, 0);
+  ck.expect(r.fall == BgWeightFall::kRange, "fallback: u outside 18 bits");
+}
+
+// u against the floating-point MVDR weight on a quantized inverse with complex steering
+void test_weights_mvdr(Checker& ck) {
+  const double kDeg = M_PI / 180.0;
+  const Cd w[3] = {w_of(0x00004CCD), w_of(0x3333D99A), w_of(0x20000000)};  // 0.6, -0.3+0.4j, 0.25j
+  const int32_t wr[3] = {int16_t(0x4CCD), int16_t(0xD99A), 0}, wi[3] = {0, int16_t(0x3333), int16_t(0x2000)};
+  double worst = 0;
+  int trials = 0, in_tol = 0, conj_caught = 0, distortionless = 0, nulled = 0;
+  for (double e_phase : {90.0, 45.0}) {
+    for (int t = 0; t < 8; t++) {
+      std::uniform_real_distribution<double> ph(0, 360), amp(0.5, 1.0);
+      const Cd a[3] = {1.0, std::polar(0.7, 20 * kDeg), std::polar(0.9, e_phase * kDeg)};
+      const Cd b[3] = {std::polar(amp(rng), ph(rng) * kDeg), 1.0, std::polar(amp(rng), ph(rng) * kDeg)};
+      const BgNullMat m = null_of(a, b, 0.05, 1000.0, 1.0);
+      const Cd common = std::polar(1.0, ph(rng) * kDeg);
+      const double scale = 2e6 * (0.25 + 0.1 * t);
+      int64_t sr[3], si[3];
+      Cd s[3];
+      for (int l = 0; l < 3; l++) {
+        const Cd v = a[l] * common * scale;
+        sr[l] = std::llround(v.real());
+        si[l] = std::llround(v.imag());
+        s[l] = Cd(double(sr[l]), double(si[l]));
+      }
+      const BgWeights r = BgTrack::null_weights(m, sr, si, wr, wi, 16);
+      const Mvdr f = mvdr(m, s, w);
+      trials++;
+      if (r.fall != BgWeightFall::kNone) continue;
+      double umax = 0, err = 0, err_nc = 0, err_cw = 0;
+      Cd gain_u = 0, gain_w = 0, int_u = 0, int_w = 0;
+      for (int l = 0; l < 3; l++) {
+        const Cd u = Cd(r.u_re[l], r.u_im[l]) / 32768.0;
+        umax = std::max(umax, std::abs(f.u[l]));
+        err = std::max(err, std::abs(u - f.u[l]));
+        err_nc = std::max(err_nc, std::abs(u - f.no_conj[l]));
+        err_cw = std::max(err_cw, std::abs(u - f.conj_w[l]));
+        gain_u += u * a[l];
+        gain_w += w[l] * a[l];
+        int_u += u * b[l];
+        int_w += w[l] * b[l];
+      }
+      // tolerance: 4 LSB of Q3.15 plus 2^-12 of the largest weight
+      const double tol = 4.0 / 32768 + umax / 4096;
+      worst = std::max(worst, err / tol);
+      if (err <= tol) in_tol++;
+      if (err_nc > 20 * tol && err_cw > 20 * tol) conj_caught++;
+      if (std::abs(gain_u - gain_w) <= 0.002 * std::abs(gain_w) + 8.0 / 32768) distortionless++;
+      if (std::abs(int_u) < 0.05 * std::abs(int_w) + 0.01) nulled++;
+    }
+  }
+  printf("  mvdr: %d trials, worst error %.3f of the tolerance\n", trials, worst);
+  ck.expect(in_tol == trials, "u within 4 LSB + 2^-12 max|u| of the MVDR weight: " + std::to_string(in_tol) +
+                                  " of " + std::to_string(trials) + ", worst " + std::to_string(worst) +
+                                  " of the tolerance");
+  ck.expect(conj_caught == trials, "a conjugation error moves u by more than 20 tolerances in " +
+                                       std::to_string(conj_caught) + " of " + std::to_string(trials));
+  ck.expect(distortionless == trials, "u^T a = w^T a in " + std::to_string(distortionless));
+  ck.expect(nulled == trials, "interferer response below 5 % in " + std::to_string(nulled));
+}
+
+// decisions of a slot with NULL set through groups: fresh, unlocked, signature, sat, identity, choice
+void test_track_decisions(Checker& ck) {
+  const double kDeg = M_PI / 180.0;
+  const Cd a[3] = {1.0, std::polar(0.7, 20 * kDeg), std::polar(0.9, 90 * kDeg)};
+  const Cd b[3] = {std::polar(0.8, 120 * kDeg), 1.0, std::polar(0.6, -60 * kDeg)};
+  BgNullMat m = null_of(a, b, 0.05, 1000.0, 1.0);
+  m.k = 2;
+  const uint32_t w0 = 0x00004CCD, w1 = 0x3333D99A, w2 = 0x20000000;
+  BgTrack t;
+  setup(t, 7, true, w0, w1, w2);
+  t.set_den_e(16);
+  t.publish(m);
+
+  uint32_t m0 = 5000;
+  uint16_t seq = 0;
+  auto next = [&](bool start = false) {
+    BgGroup g = run_group(t, 7, seq, start, m0, 4, a, 3e9, 2e6);
+    seq++;
+    m0 += 5000;
+    return g;
+  };
+  BgGroup g = next(true);
+  ck.expect(g.hdr.fallback && !g.hdr.adaptive, "start group falls back (fresh state)");
+  int fb = 0;
+  for (int i = 0; i < 3; i++) {
+    g = next();
+    if (g.hdr.fallback && !g.hdr.adaptive && g.hdr.lock) fb++;
+  }
+  ck.expect(fb == 3, "groups 1 to 3 fall back while the signature is not valid (nsig below 2^K = 4)");
+  const BgGroup programmed = g;
+
+  int64_t sr[3], si[3];
+  unsigned nsig;
+  t.signature(7, sr, si, &nsig);
+  const int32_t wr[3] = {int16_t(w0 & 0xFFFF), int16_t(w1 & 0xFFFF), int16_t(w2 & 0xFFFF)};
+  const int32_t wi[3] = {int16_t(w0 >> 16), int16_t(w1 >> 16), int16_t(w2 >> 16)};
+  const BgWeights want = BgTrack::null_weights(m, sr, si, wr, wi, 16);
+  g = next();
+  bool same_u = want.fall == BgWeightFall::kNone;
+  for (int l = 0; l < 3; l++)
+    same_u = same_u && g.nullu.u_re[l] == want.u_re[l] && g.nullu.u_im[l] == want.u_im[l];
+  ck.expect(nsig == 4 && g.hdr.adaptive && !g.hdr.fallback && g.nullu.adaptive && same_u,
+            "group 4 uses the adaptive weights of its signature");
+  // distortionless: the station's point 8 is kept within 0.5 % by the adaptive weights
+  const double p_prog = std::abs(Cd(double(programmed.p[8].re), double(programmed.p[8].im)));
+  const double p_adpt = std::abs(Cd(double(g.p[8].re), double(g.p[8].im)) -
+                                 Cd(double(programmed.p[8].re), double(programmed.p[8].im)));
+  ck.expect(p_adpt < 0.005 * p_prog, "adaptive point 8 within 0.5 % of the programmed one: " +
+                                         std::to_string(p_adpt / p_prog));
+
+  BgNullMat s = m;
+  s.sat = true;
+  s.m_last = m0;
+  t.publish(s);
+  g = next();
+  ck.expect(g.hdr.fallback && !g.hdr.adaptive, "saturated matrix: fallback");
+  t.publish(BgNullMat::identity(m0, 2));
+  g = next();
+  ck.expect(!g.hdr.fallback && !g.hdr.adaptive && g.nullu.u_re[0] == 0x4CCD, "identity: programmed, no flag");
+
+  // choice by m0: a matrix for a block ending at m0 + 39 is taken, one at m0 + 40 is not
+  m.m_last = m0 + 39;
+  t.publish(m);
+  g = next();
+  ck.expect(g.hdr.adaptive, "m_last = m0 + 39 is chosen");
+  t.publish(BgNullMat::identity(m0 + 40, 2));
+  g = next();
+  ck.expect(g.hdr.adaptive, "m_last = m0 + 40 is too new: the previous matrix is chosen");
+  t.publish(BgNullMat::identity(m0 + 39, 2));
+  g = next();
+  ck.expect(!g.hdr.adaptive && !g.hdr.fallback, "the newer identity at m0 + 39 is chosen");
+
+  // NULL clear with a matrix in force
+  m.m_last = m0;
+  t.publish(m);
+  t.cfg_word(7, 0, 1u | (4u << 16));
+  g = next();
+  ck.expect(!g.hdr.adaptive && !g.hdr.fallback && g.nullu.u_re[1] == int16_t(0xD99A), "NULL clear: programmed");
+
+  t.cfg_word(7, 0, 1u | 8u | (4u << 16));
+  g = next();
+  ck.expect(g.hdr.adaptive, "NULL set again: adaptive");
+
+  // a slot that never locks (threshold 63.5 dB, SNR about 30 dB) falls back once its signature is valid
+  BgTrack nl;
+  setup(nl, 9, true, w0, w1, w2);
+  nl.cfg_word(9, 12, 0x00117F7F);
+  m.m_last = 0;
+  nl.publish(m);
+  int unlocked = 0;
+  for (uint16_t q = 0; q < 7; q++) {
+    g = run_group(nl, 9, q, q == 0, 5000 + 5000 * q, 4, a, 3e9, 1e8);
+    if (g.hdr.fallback && !g.hdr.adaptive && !g.hdr.lock) unlocked++;
+  }
+  int64_t ur[3], ui[3];
+  unsigned un = 0;
+  nl.signature(9, ur, ui, &un);
+  ck.expect(unlocked == 7 && un == 7, "unlocked: fallback in all 7 groups");
+
+  // the signature follows an exponential average with K of the group's matrix
+  BgTrack u;
+  setup(u, 2, false, w0, w1, w2);
+  BgNullMat mk = m;
+  mk.k = 3;
+  mk.m_last = 0;
+  u.publish(mk);
+  const Cd a2[3] = {Cd(0.5, 0), Cd(0, 0.5), Cd(-0.5, 0.25)};
+  run_group(u, 2, 0, true, 9000, 2, a, 1e9, 0);
+  int64_t s0r[3], s0i[3], s1r[3], s1i[3];
+  unsigned n0, n1;
+  u.signature(2, s0r, s0i, &n0);
+  BgTrack v;
+  setup(v, 2, false, w0, w1, w2);
+  run_group(v, 2, 0, true, 9000, 2, a2, 1e9, 0);
+  int64_t vr[3], vi[3];
+  unsigned nv;
+  v.signature(2, vr, vi, &nv);
+  run_group(u, 2, 1, false, 14000, 2, a2, 1e9, 0);
+  u.signature(2, s1r, s1i, &n1);
+  bool avg = n0 == 1 && n1 == 2 && nv == 1;
+  for (int l = 0; l < 3; l++)
+    avg = avg && s1r[l] == s0r[l] + ((vr[l] - s0r[l]) >> 3) && s1i[l] == s0i[l] + ((vi[l] - s0i[l]) >> 3);
+  ck.expect(avg, "sig = sig + ((S - sig) >>> K) with K = 3");
+  run_group(u, 2, 2, true, 19000, 2, a2, 1e9, 0);
+  u.signature(2, s1r, s1i, &n1);
+  ck.expect(n1 == 1 && s1r[0] == vr[0] && s1i[2] == vi[2], "a start clears nsig and takes S");
+}
+
+void test_choice(Checker& ck) {
+  BgNullPair p;
+  p.reset();
+  BgNullMat a = BgNullMat::identity(100, 1), b = BgNullMat::identity(0xFFFFFFF0u, 2);
+  p.publish(a);
+  p.publish(b);
+  ck.expect(&p.choose(0xFFFFFFF1u) == &p.cur && &p.choose(0xFFFFFFF0u) == &p.prev, "choice at its edge");
+  ck.expect(&p.choose(0x00000010u) == &p.cur, "choice across the 32-bit wrap");
+  ck.expect(&p.choose(0x7FFFFFF0u) == &p.cur && &p.choose(0x7FFFFFF1u) == &p.prev,
+            "a matrix 2^31 samples behind the limit reads as ahead of it");
+}
+
+void test_acq_fold(Checker& ck) {
+  // hand-worked fold, z_1 saturating in both parts
+  const BgNullMat m = matrix(16384, 8192, 0, {1000, -2000}, {0, 16384}, {-32768, 0});
+  const BgCplx16 x[3] = {{100, -50}, {-300, 200}, {32767, -32768}};
+  BgCplx16 z[2];
+  BgAcq::null_fold(m, x, z);
+  ck.expect(z[0].re == 16437 && z[0].im == 16383 && z[1].re == -32768 && z[1].im == 32767,
+            "fold of two rows of M, hand-worked with saturation");
+
+  // a pass on a nulled accumulation equals a raw pass on the folded samples
+  BgAcqCfg c;
+  c.gri = 8 * 300;
+  c.folds = 16;
+  c.pulses = 1;
+  c.taps[0] = 0x7FFF;
+  const BgNullMat mn = matrix(20000, 15000, 9000, {3000, -1500}, {-2000, 4000}, {500, 2500}, 1000, 2);
+  BgAcq nulled(1024), raw(1024), sat_acq(1024);
+  nulled.publish(BgNullMat::identity(0, 2));
+  nulled.publish(mn);
+  BgNullMat ms = mn;
+  ms.sat = true;
+  sat_acq.publish(ms);
+  ck.expect(nulled.start(c) && raw.start(c) && sat_acq.start(c), "acquisition start");
+  std::uniform_int_distribution<int> d(-20000, 20000);
+  // first beat q = 267: 4 q - 65 = 1003 is not below m_last 1000, so mn is chosen (q = 266 gives 999)
+  uint64_t q = 267;
+  bool passed = false, raw_passed = false, sat_passed = false, raw_sat_same = true;
+  BgAcq raw2(1024);
+  raw2.start(c);
+  for (unsigned i = 0; i < 16 * 300 + 2 && !passed; i++, q++) {
+    const BgCplx16 s[3] = {{int16_t(d(rng)), int16_t(d(rng))}, {int16_t(d(rng)), int16_t(d(rng))},
+                           {int16_t(d(rng)), int16_t(d(rng))}};
+    BgCplx16 f[2];
+    BgAcq::null_fold(mn, s, f);
+    passed = nulled.beat(q, s[0], s[1], s[2]);
+    raw_passed = raw.beat(q, f[0], f[1]);
+    sat_passed = sat_acq.beat(q, s[0], s[1], s[2]);
+    const bool r2 = raw2.beat(q, s[0], s[1]);
+    raw_sat_same = raw_sat_same && r2 == sat_passed;
+  }
+  bool same = passed && raw_passed && nulled.accumulation_matrix() == mn;
+  for (int k = 0; k < 8 && same; k++)
+    same = nulled.pending().peaks[k].energy == raw.pending().peaks[k].energy &&
+           nulled.pending().peaks[k].offset == raw.pending().peaks[k].offset;
+  ck.expect(same, "nulled accumulation equals the raw pass on folded beats");
+  bool sat_same = sat_passed && raw_sat_same;
+  for (int k = 0; k < 8 && sat_same; k++) sat_same = sat_acq.pending().peaks[k].energy == raw2.pending().peaks[k].energy;
+  ck.expect(sat_same, "saturated matrix: the loops fold raw");
+
+  BgAcq early(1024);
+  early.publish(BgNullMat::identity(0, 2));
+  early.publish(mn);
+  early.start(c);
+  early.beat(266, x[0], x[1], x[2]);
+  ck.expect(early.accumulation_matrix().ident, "4 q - 65 below m_last: the previous matrix");
+}
+
+}  // namespace
+
+int main() {
+  Checker ck("model_null_track");
+  test_combine(ck);
+  test_weights_exact(ck);
+  test_weights_mvdr(ck);
+  test_track_decisions(ck);
+  test_choice(ck);
+  test_acq_fold(ck);
+  return ck.finish();
+}
