@@ -2,6 +2,7 @@
 
 #include <algorithm>
 
+#include "bg_model_null.h"
 #include "bg_model_units.h"
 
 namespace {
@@ -9,7 +10,7 @@ inline int64_t wrap22(int64_t v) { return int64_t(uint64_t(v) << 42) >> 42; }
 inline int64_t sx16(uint32_t v) { return int64_t(int16_t(uint16_t(v))); }
 }  // namespace
 
-BgAcq::BgAcq(unsigned fold_depth) : depth_(fold_depth) {
+BgAcq::BgAcq(unsigned fold_depth) : depth_(fold_depth), mats_(new BgNullPair), acc_mat_(new BgNullMat) {
   for (auto& b : bank_)
     for (auto& l : b) l.assign(fold_depth, BgCplx64());
   reset();
@@ -26,16 +27,24 @@ void BgAcq::reset() {
   first_ = true;
   table_ = BgAcqTable();
   pending_valid_ = false;
-  mats_.reset();
-  acc_mat_ = BgNullMat::identity();
+  mats_->reset();
+  *acc_mat_ = bg_null_identity();
 }
+
+BgAcq::~BgAcq() {
+  delete mats_;
+  delete acc_mat_;
+}
+
+void BgAcq::publish(const BgNullMat& m) { mats_->publish(m); }
+const BgNullMat& BgAcq::accumulation_matrix() const { return *acc_mat_; }
 
 void BgAcq::null_fold(const BgNullMat& m, const BgCplx16 x[3], BgCplx16 z[2]) {
   for (unsigned k = 0; k < 2; k++) {
     int64_t re = 0, im = 0;
     for (unsigned j = 0; j < 3; j++) {
       int64_t mr, mi;
-      m.entry(k, j, &mr, &mi);
+      bg_null_entry(m, k, j, &mr, &mi);
       re += mr * x[j].re - mi * x[j].im;
       im += mr * x[j].im + mi * x[j].re;
     }
@@ -92,12 +101,12 @@ bool BgAcq::beat(uint64_t m, BgCplx16 l0, BgCplx16 l1, BgCplx16 l2) {
   if (first_) {
     origin_ = 16 * m - 43;
     first_ = false;
-    acc_mat_ = mats_.choose(4 * uint32_t(m) - 64);
+    *acc_mat_ = mats_->choose(4 * uint32_t(m) - 64);
   }
   BgCplx16 in[2] = {l0, l1};
-  if (!acc_mat_.ident && !acc_mat_.sat) {
+  if (!acc_mat_->ident && !acc_mat_->sat) {
     const BgCplx16 x[3] = {l0, l1, l2};
-    null_fold(acc_mat_, x, in);
+    null_fold(*acc_mat_, x, in);
   }
   for (int l = 0; l < 2; l++) {
     BgCplx64& entry = bank_[cur_][l][e_];

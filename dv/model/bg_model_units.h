@@ -6,6 +6,10 @@
 
 #include "bg_model.h"
 
+// nulling types of bg_null.h and bg_model_null.h, which include this header
+struct BgNullMat;
+struct BgNullPair;
+
 // Cancel request of a window (bg_cancel_t), filled by the cross-rate unit
 struct BgCancel {
   bool en = false;
@@ -61,84 +65,11 @@ struct BgCorrRsp {
   std::array<BgCplx64, 16> c0{}, c1{}, c2{};
 };
 
-// Null matrix published by bg_null (bg_null_mat_t): Hermitian, off-diagonal entries 01, 02, 12
-struct BgNullMat {
-  bool ident = true;
-  bool sat = false;
-  uint32_t m_last = 0;
-  unsigned k = 0;
-  uint16_t diag[3] = {16384, 16384, 16384};
-  BgCplx16 off[3];
-  bool operator==(const BgNullMat& o) const {
-    for (int i = 0; i < 3; i++)
-      if (diag[i] != o.diag[i] || !(off[i] == o.off[i])) return false;
-    return ident == o.ident && sat == o.sat && m_last == o.m_last && k == o.k;
-  }
-  bool operator!=(const BgNullMat& o) const { return !(*this == o); }
-  // the identity marker (bg_null section, publication and modes)
-  static BgNullMat identity(uint32_t m_last = 0, unsigned k = 0) {
-    BgNullMat m;
-    m.m_last = m_last;
-    m.k = k & 15;
-    return m;
-  }
-  // entry (i, j) with M_ji = conj(M_ij) below the diagonal
-  void entry(unsigned i, unsigned j, int64_t* re, int64_t* im) const;
-};
-
-// Current and previous published matrix as kept by bg_track and bg_acq
-struct BgNullPair {
-  BgNullMat cur, prev;
-  void reset() { cur = prev = BgNullMat::identity(); }
-  void publish(const BgNullMat& m) {
-    prev = cur;
-    cur = m;
-  }
-  // newest matrix with m_last < limit: the current one when (limit - 1 - m_last) read as a signed
-  // 32-bit value is not negative
-  const BgNullMat& choose(uint32_t limit) const {
-    return int32_t(limit - 1u - cur.m_last) >= 0 ? cur : prev;
-  }
-};
-
-// Nulling settings (bg_null_cfg_t), reset values of the interface's nulling registers
-struct BgNullCfg {
-  unsigned mode = 0;  // 0 OFF, 1 RUN, 2 HOLD
-  unsigned b = 12, shift = 2, l = 8, den_e = 16, k = 4, min = 128;
-  bool gate_en = false;
-  unsigned thresh = 0, tail = 0;
-};
-
 // Predicted pulse interval of an enabled slot with its power (bg_gate_t)
 struct BgGate {
   unsigned slot = 0;
   uint32_t first = 0, last = 0;
   uint64_t power = 0;  // 33 bits
-};
-
-// Covariance and matrix state of bg_null (bg_null_stat_t) as of the last block end
-struct BgNullStat {
-  int32_t r_diag[3] = {0, 0, 0};
-  int32_t r_off_re[3] = {0, 0, 0}, r_off_im[3] = {0, 0, 0};
-  BgNullMat mat;
-  int m_exp = 0;       // sm, -32 .. 31
-  unsigned r_exp = 0;  // sr
-};
-
-// Calls the chain makes on the nulling unit's model. The unit model (BgNull) implements it; the
-// chain takes the publications in order with their m_last.
-class BgNullIf {
- public:
-  virtual ~BgNullIf() = default;
-  virtual void reset(const BgNullCfg& c) = 0;
-  // settings as they stand now; the unit takes them at its next block end
-  virtual void settings(const BgNullCfg& c) = 0;
-  virtual void gate(const BgGate& g) = 0;
-  // one 250 kHz sample m of the three channels; returns true and fills *pub (and *stat when not
-  // null) when it ended a block that publishes a matrix. Block-end events go to *events (bit 0
-  // publication, bit 1 saturated block, bit 2 skipped block) when not null.
-  virtual bool sample(uint32_t m, const BgCplx16 x[3], BgNullMat* pub, BgNullStat* stat,
-                      unsigned* events) = 0;
 };
 
 // Result of the adaptive weight computation (tracking section, adaptive weights)
@@ -264,14 +195,14 @@ class BgTrack {
   static BgWeights null_weights(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
                                 const int32_t w_re[3], const int32_t w_im[3], unsigned den_e);
   void signature(unsigned slot, int64_t re[3], int64_t im[3], unsigned* nsig) const;
-  const BgNullPair& matrices() const { return mats_; }
+  const BgNullPair& matrices() const { return *mats_; }
 
  private:
   struct SlotState;
   std::vector<SlotState>* st_;
   bool e_built_ = true;
   unsigned den_e_ = 16;
-  BgNullPair mats_;
+  BgNullPair* mats_;
   void choose_weights(SlotState& s, const BgJob& first);
   Rot rot_[3];
   BgNotchDly published_;
@@ -487,6 +418,9 @@ struct BgHandoffAnswer {
 class BgAcq {
  public:
   explicit BgAcq(unsigned fold_depth = 16384);
+  ~BgAcq();
+  BgAcq(const BgAcq&) = delete;
+  BgAcq& operator=(const BgAcq&) = delete;
   void reset();
   // START strobe with the settings of its cycle: false when refused (settings error)
   bool start(const BgAcqCfg& c);
@@ -496,9 +430,9 @@ class BgAcq {
   // a pass started (its result waits in pending() until finish_pass())
   bool beat(uint64_t m, BgCplx16 loop0, BgCplx16 loop1, BgCplx16 loop2 = BgCplx16());
   // a publication on bg_null's mat_* port (never made without the E channel)
-  void publish(const BgNullMat& m) { mats_.publish(m); }
-  const BgNullPair& matrices() const { return mats_; }
-  const BgNullMat& accumulation_matrix() const { return acc_mat_; }
+  void publish(const BgNullMat& m);
+  const BgNullPair& matrices() const { return *mats_; }
+  const BgNullMat& accumulation_matrix() const;
   // z_k = sat16(rnd(sum_j M_kj x_j, 15)), k = 0, 1 (acquisition section, nulling)
   static void null_fold(const BgNullMat& m, const BgCplx16 x[3], BgCplx16 z[2]);
   bool pass_pending() const { return pending_valid_; }
@@ -538,7 +472,7 @@ class BgAcq {
   unsigned folds_ = 16;
   BgAcqTable table_, pending_;
   bool pending_valid_ = false;
-  BgNullPair mats_;
-  BgNullMat acc_mat_;
+  BgNullPair* mats_;
+  BgNullMat* acc_mat_;
   void begin_accumulation();
 };

@@ -3,6 +3,7 @@
 #include <cmath>
 #include <vector>
 
+#include "bg_model_null.h"
 #include "bg_model_units.h"
 
 namespace {
@@ -78,12 +79,15 @@ struct BgTrack::SlotState {
   unsigned gear = 0;
 };
 
-BgTrack::BgTrack(bool e_built) : st_(new std::vector<SlotState>(32)), e_built_(e_built) {
+BgTrack::BgTrack(bool e_built) : st_(new std::vector<SlotState>(32)), e_built_(e_built), mats_(new BgNullPair) {
   rot_[0] = rot_[1] = rot_[2] = notch_rotation(dc_delay(dc_shift_));
-  mats_.reset();
+  mats_->reset();
 }
 
-BgTrack::~BgTrack() { delete st_; }
+BgTrack::~BgTrack() {
+  delete st_;
+  delete mats_;
+}
 
 void BgTrack::reset() {
   for (auto& s : *st_) {
@@ -95,11 +99,11 @@ void BgTrack::reset() {
   published_ = BgNotchDly();
   dc_shift_ = 10;
   rot_[0] = rot_[1] = rot_[2] = notch_rotation(dc_delay(dc_shift_));
-  mats_.reset();
+  mats_->reset();
 }
 
 void BgTrack::publish(const BgNullMat& m) {
-  if (e_built_) mats_.publish(m);
+  if (e_built_) mats_->publish(m);
 }
 
 void BgTrack::signature(unsigned slot, int64_t re[3], int64_t im[3], unsigned* nsig) const {
@@ -111,16 +115,32 @@ void BgTrack::signature(unsigned slot, int64_t re[3], int64_t im[3], unsigned* n
   *nsig = s.nsig;
 }
 
-void BgNullMat::entry(unsigned i, unsigned j, int64_t* re, int64_t* im) const {
+void bg_null_entry(const BgNullMat& m, unsigned i, unsigned j, int64_t* re, int64_t* im) {
   if (i == j) {
-    *re = diag[i];
+    *re = m.diag[i];
     *im = 0;
     return;
   }
   const unsigned lo = i < j ? i : j, hi = i < j ? j : i;
   const unsigned idx = lo == 0 ? (hi == 1 ? 0 : 1) : 2;
-  *re = off[idx].re;
-  *im = i < j ? off[idx].im : -int64_t(off[idx].im);
+  *re = m.off[idx].re;
+  *im = i < j ? m.off[idx].im : -int64_t(m.off[idx].im);
+}
+
+bool BgNullUnit::sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end, BgNullStat* stat) {
+  if (!unit_.sample(m, x, end)) return false;
+  if (stat) {
+    const BgNullR& r = unit_.rs();
+    for (int i = 0; i < 3; i++) {
+      stat->r_diag[i] = int32_t(r[i]);
+      stat->r_off_re[i] = int32_t(r[3 + 2 * i]);
+      stat->r_off_im[i] = int32_t(r[4 + 2 * i]);
+    }
+    stat->mat = unit_.mat();
+    stat->m_exp = unit_.sm();
+    stat->r_exp = unit_.sr();
+  }
+  return true;
 }
 
 BgWeights BgTrack::null_weights(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
@@ -153,7 +173,7 @@ BgWeights BgTrack::null_weights(const BgNullMat& m, const int64_t sig_re[3], con
     b_re[i] = b_im[i] = 0;
     for (unsigned j = 0; j < 3; j++) {
       int64_t mr, mi;
-      m.entry(i, j, &mr, &mi);
+      bg_null_entry(m, i, j, &mr, &mi);
       b_re[i] += mr * al_re[j] - mi * al_im[j];
       b_im[i] += mr * al_im[j] + mi * al_re[j];
     }
@@ -271,7 +291,7 @@ void BgTrack::set_notch(const BgNotchDly& d, unsigned dc_shift) {
 }
 
 void BgTrack::choose_weights(SlotState& s, const BgJob& first) {
-  const BgNullMat& m = mats_.choose(first.m0 + 40);
+  const BgNullMat& m = mats_->choose(first.m0 + 40);
   s.mat_k = m.k & 15;
   s.adaptive = s.fallback = false;
   for (int l = 0; l < 3; l++) {

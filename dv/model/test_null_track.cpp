@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "bg_model.h"
+#include "bg_model_null.h"
 #include "test_check.h"
 
 namespace {
@@ -96,7 +97,7 @@ Cd w_of(uint32_t word) { return Cd(int16_t(word & 0xFFFF), int16_t(word >> 16)) 
 
 Cd mentry(const BgNullMat& m, unsigned i, unsigned j) {
   int64_t re, im;
-  m.entry(i, j, &re, &im);
+  bg_null_entry(m, i, j, &re, &im);
   return Cd(double(re), double(im));
 }
 
@@ -417,7 +418,7 @@ void test_track_decisions(Checker& ck) {
   t.publish(s);
   g = next();
   ck.expect(g.hdr.fallback && !g.hdr.adaptive, "saturated matrix: fallback");
-  t.publish(BgNullMat::identity(m0, 2));
+  t.publish(bg_null_identity(m0, 2));
   g = next();
   ck.expect(!g.hdr.fallback && !g.hdr.adaptive && g.nullu.u_re[0] == 0x4CCD, "identity: programmed, no flag");
 
@@ -426,10 +427,10 @@ void test_track_decisions(Checker& ck) {
   t.publish(m);
   g = next();
   ck.expect(g.hdr.adaptive, "m_last = m0 + 39 is chosen");
-  t.publish(BgNullMat::identity(m0 + 40, 2));
+  t.publish(bg_null_identity(m0 + 40, 2));
   g = next();
   ck.expect(g.hdr.adaptive, "m_last = m0 + 40 is too new: the previous matrix is chosen");
-  t.publish(BgNullMat::identity(m0 + 39, 2));
+  t.publish(bg_null_identity(m0 + 39, 2));
   g = next();
   ck.expect(!g.hdr.adaptive && !g.hdr.fallback, "the newer identity at m0 + 39 is chosen");
 
@@ -492,7 +493,7 @@ void test_track_decisions(Checker& ck) {
 void test_choice(Checker& ck) {
   BgNullPair p;
   p.reset();
-  BgNullMat a = BgNullMat::identity(100, 1), b = BgNullMat::identity(0xFFFFFFF0u, 2);
+  BgNullMat a = bg_null_identity(100, 1), b = bg_null_identity(0xFFFFFFF0u, 2);
   p.publish(a);
   p.publish(b);
   ck.expect(&p.choose(0xFFFFFFF1u) == &p.cur && &p.choose(0xFFFFFFF0u) == &p.prev, "choice at its edge");
@@ -518,7 +519,7 @@ void test_acq_fold(Checker& ck) {
   c.taps[0] = 0x7FFF;
   const BgNullMat mn = matrix(20000, 15000, 9000, {3000, -1500}, {-2000, 4000}, {500, 2500}, 1000, 2);
   BgAcq nulled(1024), raw(1024), sat_acq(1024);
-  nulled.publish(BgNullMat::identity(0, 2));
+  nulled.publish(bg_null_identity(0, 2));
   nulled.publish(mn);
   BgNullMat ms = mn;
   ms.sat = true;
@@ -551,7 +552,7 @@ void test_acq_fold(Checker& ck) {
   ck.expect(sat_same, "saturated matrix: the loops fold raw");
 
   BgAcq early(1024);
-  early.publish(BgNullMat::identity(0, 2));
+  early.publish(bg_null_identity(0, 2));
   early.publish(mn);
   early.start(c);
   early.beat(266, x[0], x[1], x[2]);
