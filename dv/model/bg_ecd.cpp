@@ -209,6 +209,8 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   if (h.lost) flags |= BgRecord::kLostData;
   if (!counts) flags |= BgRecord::kCoast;
   if (h.start) flags |= BgRecord::kStart;
+  if (h.adaptive) flags |= BgRecord::kAdaptive;
+  if (h.fallback) flags |= BgRecord::kFallback;
 
   BgRecord r;
   r.beat[0] = 0x01 | (uint64_t(h.slot & 31) << 8) | (uint64_t(h.parity) << 13) | (uint64_t(h.seq) << 16) |

@@ -32,7 +32,8 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     return kOkay;
   }
   if (addr >= 0x100 && addr < 0x200) return tb.reg_read(addr, data);
-  if (addr >= 0x6F0 && addr < 0x700) notch_advance();
+  if ((addr >= 0x6F0 && addr < 0x700) || (addr >= 0xAF0 && addr < 0xB00)) notch_advance();
+  if (addr >= 0x900 && addr < 0xA00) return null_read(addr, data);
 
   switch (addr) {
     case 0x000: *data = 0x42474C4E; return kOkay;
@@ -40,7 +41,7 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     case 0x008: {
       unsigned lg = 0;
       while ((1u << lg) < cfg.fold_depth) lg++;
-      *data = (cfg.notch_en ? 1u : 0u) | (cfg.cancel_en ? 2u : 0u) | (cfg.ppm_en ? 4u : 0u) |
+      *data = (cfg.notch_en ? 1u : 0u) | (cfg.cancel_en ? 2u : 0u) | (cfg.ppm_en ? 4u : 0u) | (cfg.e_en ? 8u : 0u) |
               ((cfg.num_slots & 0x7F) << 8) | ((lg & 0x1F) << 16);
       return kOkay;
     }
@@ -110,6 +111,12 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     case 0x6F4: *data = cfg.notch_en ? uint32_t(notch_pub.phase[1]) : 0; return kOkay;
     case 0x6F8: *data = cfg.notch_en ? uint32_t(notch_pub.group[0]) : 0; return kOkay;
     case 0x6FC: *data = cfg.notch_en ? uint32_t(notch_pub.group[1]) : 0; return kOkay;
+    case 0x608: *data = e_notch() && notch_link ? 1u : 0u; return kOkay;
+
+    // E channel notches
+    case 0xA04: *data = e_notch() && !notch_stat.empty() ? notch_stat.back().clip2 : 0; return kOkay;
+    case 0xAF0: *data = e_notch() ? uint32_t(notch_pub.phase[2]) : 0; return kOkay;
+    case 0xAF8: *data = e_notch() ? uint32_t(notch_pub.group[2]) : 0; return kOkay;
 
     // data pulses
     case 0x700: *data = cfg.ppm_en ? (ppm_ctrl & 0xF) : 0; return kOkay;
@@ -156,8 +163,33 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
     *data = notch_cfg[k >> 3][k & 7] & 0xFFFFFF73u;
     return kOkay;
   }
+  if (addr >= 0xA40 && addr < 0xA80) {
+    const unsigned i = (addr - 0xA40) >> 3;
+    if (!e_notch()) return kOkay;
+    *data = (addr & 4) ? (notch_stat.empty() ? 0 : notch_stat.back().freq[2][i]) : (notch_cfg[2][i] & 0xFFFFFF73u);
+    return kOkay;
+  }
   if (addr >= 0x720 && addr < 0x740) {
     *data = cfg.ppm_en ? (ppm_offset[(addr - 0x720) >> 2] & 0xFFFF) : 0;
+    return kOkay;
+  }
+  if (addr >= 0x3000 && addr < 0x3080) {
+    const unsigned s = (addr - 0x3000) >> 2;
+    if (s >= cfg.num_slots) return kSlverr;
+    *data = cfg.e_en ? slot[s].shadow.weight2 : 0;
+    return kOkay;
+  }
+  if (addr >= 0x2400 && addr < 0x2800) {
+    const unsigned s = (addr - 0x2400) >> 5, w = (addr >> 2) & 7;
+    if (s >= cfg.num_slots || w == 7) return kSlverr;
+    const WeightStatus& ws = weight_status[s];
+    if (!cfg.e_en || !ws.valid) return kOkay;
+    if (w == 6) {
+      *data = (ws.u.adaptive ? 1u : 0u) | (ws.u.fallback ? 2u : 0u);
+    } else {
+      const int32_t v = (w & 1) ? ws.u.u_im[w >> 1] : ws.u.u_re[w >> 1];
+      *data = uint32_t(int32_t(uint32_t(v) << 14) >> 14);
+    }
     return kOkay;
   }
   if (addr >= 0x800 && addr < 0x880) {
@@ -288,6 +320,10 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
       }
       return kOkay;
     case 0x604: case 0x6F0: case 0x6F4: case 0x6F8: case 0x6FC: return kOkay;
+    case 0x608:
+      if (e_notch()) notch_link = data & 1;
+      return kOkay;
+    case 0xA04: case 0xAF0: case 0xAF8: return kOkay;
     case 0x700:
       if (cfg.ppm_en) ppm_ctrl = data & 0xF;
       return kOkay;
@@ -311,6 +347,23 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
     if (cfg.notch_en && !(addr & 4)) notch_cfg[k >> 3][k & 7] = data & 0xFFFFFF73u;
     return kOkay;
   }
+  if (addr >= 0xA40 && addr < 0xA80) {
+    if (e_notch() && !(addr & 4)) notch_cfg[2][(addr - 0xA40) >> 3] = data & 0xFFFFFF73u;
+    return kOkay;
+  }
+  if (addr >= 0x900 && addr < 0xA00) return null_write(addr, data);
+  if (addr >= 0x3000 && addr < 0x3080) {
+    const unsigned s = (addr - 0x3000) >> 2;
+    if (s >= cfg.num_slots) return kSlverr;
+    if (!cfg.e_en) return kOkay;
+    if (slot[s].pending) return kSlverr;
+    slot[s].shadow.weight2 = data;
+    return kOkay;
+  }
+  if (addr >= 0x2400 && addr < 0x2800) {
+    const unsigned s = (addr - 0x2400) >> 5, w = (addr >> 2) & 7;
+    return s >= cfg.num_slots || w == 7 ? kSlverr : kOkay;
+  }
   if (addr >= 0x720 && addr < 0x740) {
     if (cfg.ppm_en) ppm_offset[(addr - 0x720) >> 2] = data & 0xFFFF;
     return kOkay;
@@ -324,7 +377,8 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
     unsigned s = (addr - 0x1000) >> 6, w = (addr >> 2) & 15;
     if (s >= cfg.num_slots) return kSlverr;
     if (slot[s].pending) return kSlverr;
-    slot[s].shadow.w[w] = data;
+    // the NULL bit is stored as 0 without the E channel
+    slot[s].shadow.w[w] = w == 0 && !cfg.e_en ? (data & ~8u) : data;
     return kOkay;
   }
   if (addr >= 0x2000 && addr < 0x2400) {
@@ -344,4 +398,91 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
     return kOkay;
   }
   return kSlverr;
+}
+
+// Adaptive nulling block (interface section "Adaptive nulling", host section "Nulling")
+int BgModel::Impl::null_read(uint16_t addr, uint32_t* data) {
+  *data = 0;
+  if (!cfg.e_en) return kOkay;
+  const BgNullCfg& c = null_cfg;
+  const BgNullStat& p = null_snap;
+  auto off = [](const BgCplx16& z) { return (uint32_t(uint16_t(z.im)) << 16) | uint16_t(z.re); };
+  switch (addr) {
+    case 0x900: *data = c.mode & 3; return kOkay;
+    case 0x904: *data = (c.b & 0x1F) | ((c.shift & 15) << 8); return kOkay;
+    case 0x908: *data = (c.l & 15) | ((c.den_e & 63) << 8); return kOkay;
+    case 0x90C: *data = c.k & 15; return kOkay;
+    case 0x910: *data = c.min & 0x1FFFF; return kOkay;
+    case 0x914:
+      *data = (c.thresh & 0xFFFF) | ((c.tail & 0xFFF) << 16) | (c.gate_en ? 0x80000000u : 0u);
+      return kOkay;
+    case 0x918:
+      *data = null_status | ((uint32_t(null_stat.m_exp) & 63) << 8) | ((null_stat.r_exp & 15) << 16);
+      return kOkay;
+    case 0x91C: *data = null_last; return kOkay;
+    case 0x920: *data = null_sat_count; return kOkay;
+    case 0x924: *data = null_skip_count; return kOkay;
+    case 0x928: *data = null_fallback_count; return kOkay;
+    case 0x92C: *data = null_pub_count; return kOkay;
+    case 0x930: return kOkay;
+    case 0x970: *data = null_snap_valid ? (p.mat.diag[0] | (uint32_t(p.mat.diag[1]) << 16)) : 0; return kOkay;
+    case 0x974:
+      *data = null_snap_valid ? (p.mat.diag[2] | (p.mat.ident ? 0x10000u : 0u) | (p.mat.sat ? 0x20000u : 0u)) : 0;
+      return kOkay;
+    case 0x978: case 0x97C: case 0x980:
+      *data = null_snap_valid ? off(p.mat.off[(addr - 0x978) >> 2]) : 0;
+      return kOkay;
+    case 0x984: *data = null_snap_valid ? p.mat.m_last : 0; return kOkay;
+    default: break;
+  }
+  if (addr >= 0x940 && addr <= 0x960) {
+    const unsigned i = (addr - 0x940) >> 2;
+    if (!null_snap_valid) return kOkay;
+    if (i < 3) *data = uint32_t(p.r_diag[i]);
+    else *data = uint32_t((i & 1) ? p.r_off_re[(i - 3) >> 1] : p.r_off_im[(i - 3) >> 1]);
+    return kOkay;
+  }
+  return kSlverr;
+}
+
+int BgModel::Impl::null_write(uint16_t addr, uint32_t data) {
+  if (!cfg.e_en) return kOkay;
+  BgNullCfg& c = null_cfg;
+  switch (addr) {
+    case 0x900:
+      if ((data & 3) == 3) return kSlverr;
+      c.mode = data & 3;
+      break;
+    case 0x904:
+      if ((data & 0x1F) < 8 || (data & 0x1F) > 16) return kSlverr;
+      c.b = data & 0x1F;
+      c.shift = (data >> 8) & 15;
+      break;
+    case 0x908:
+      c.l = data & 15;
+      c.den_e = (data >> 8) & 63;
+      break;
+    case 0x90C: c.k = data & 15; break;
+    case 0x910: c.min = data & 0x1FFFF; break;
+    case 0x914:
+      c.thresh = data & 0xFFFF;
+      c.tail = (data >> 16) & 0xFFF;
+      c.gate_en = (data >> 31) & 1;
+      break;
+    case 0x918: case 0x91C: return kOkay;
+    case 0x920: null_sat_count = 0; return kOkay;
+    case 0x924: null_skip_count = 0; return kOkay;
+    case 0x928: null_fallback_count = 0; return kOkay;
+    case 0x92C: null_pub_count = 0; return kOkay;
+    case 0x930:
+      null_snap = null_stat;
+      null_snap_valid = true;
+      return kOkay;
+    case 0x970: case 0x974: case 0x978: case 0x97C: case 0x980: case 0x984: return kOkay;
+    default:
+      if (addr >= 0x940 && addr <= 0x960) return kOkay;
+      return kSlverr;
+  }
+  null_settings();
+  return kOkay;
 }

@@ -76,7 +76,17 @@ void BgModel::Impl::reset() {
   dc_changes.clear();
   dc_changes.push_back({0, 10});
   notch_ctrl = 0;
+  notch_link = false;
   notch_pushed = false;
+  null_cfg = BgNullCfg();
+  null_if->reset(null_cfg);
+  null_stat = BgNullStat();
+  null_status = null_last = 0;
+  null_sat_count = null_skip_count = null_fallback_count = null_pub_count = 0;
+  null_snap_valid = false;
+  null_snap = BgNullStat();
+  for (auto& w : weight_status) w = WeightStatus();
+  track.set_den_e(null_cfg.den_e);
   for (auto& l : notch_cfg)
     for (auto& c : l) c = 0;
   ppm_ctrl = 0;
@@ -102,8 +112,7 @@ void BgModel::Impl::reset() {
   strobe_next = false;
   prev_in = BgCycleIn();
   ticks.clear();
-  fe[0].reset();
-  fe[1].reset();
+  for (auto& f : fe) f.reset();
   m_count = 0;
   s250.clear();
   s250_base = 0;
@@ -153,13 +162,14 @@ BgCycleOut BgModel::cycle(const BgCycleIn& in) {
     const uint64_t c = x - 1;
     const BgCycleIn& v = m.prev_in;
     bool have = false, frame = false, inserted = false;
-    int16_t a = 0, b = 0;
+    int16_t a = 0, b = 0, e = 0;
     BgTime ts;
     if (v.adc_valid) {
       if (!m.outstanding.empty()) {
         have = true;
         a = v.adc_a;
         b = v.adc_b;
+        e = v.adc_e;
         ts = m.outstanding.front().ts;
         m.outstanding.pop_front();
       } else {
@@ -181,7 +191,7 @@ BgCycleOut BgModel::cycle(const BgCycleIn& in) {
     if (have) {
       m.ticks.push_back({m.samples_pushed, c + 2});
       if (m.ticks.size() > 64) m.ticks.pop_front();
-      m.sample(a, b, ts, inserted);
+      m.sample(a, b, e, ts, inserted);
     }
 
     // divider at the end of cycle x - 1
@@ -225,20 +235,24 @@ uint64_t BgModel::cycle_count() const { return impl_->tb.cycle_count(); }
 // Sample level
 
 void BgModel::push_sample(int16_t a, int16_t b, const BgTime& ts, bool inserted) {
-  impl_->sample(a, b, ts, inserted);
+  impl_->sample(a, b, 0, ts, inserted);
 }
 
-void BgModel::adc_sample(int16_t a, int16_t b) {
+void BgModel::push_sample(int16_t a, int16_t b, int16_t e, const BgTime& ts, bool inserted) {
+  impl_->sample(a, b, e, ts, inserted);
+}
+
+void BgModel::adc_sample(int16_t a, int16_t b, int16_t e) {
   Impl& m = *impl_;
   BgTime ts = m.ideal_time;
   ts.frac &= 0xFFFF0000u;
   m.strobes++;
-  m.sample(a, b, ts, false);
+  m.sample(a, b, e, ts, false);
   uint64_t inc = m.tb.inc();
   m.ideal_time = BgTbase::add(m.ideal_time, (__int128)inc * m.div);
 }
 
-void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted) {
+void BgModel::Impl::sample(int16_t a, int16_t b, int16_t e, const BgTime& ts, bool inserted) {
   (void)inserted;
   const uint64_t n = samples_pushed++;
   if (!cycle_mode && strobes < samples_pushed) strobes = samples_pushed;
@@ -248,32 +262,31 @@ void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted
     ts_base++;
   }
 
-  // front end, with the notch bank between DC removal and the mixer
-  int16_t x[2] = {a, b}, v[2];
-  for (int l = 0; l < 2; l++) {
+  // front end, with the notch bank between DC removal and the mixer; the E chain is the loops' chain
+  const int chans = cfg.e_en ? 3 : 2;
+  int16_t x[3] = {a, b, cfg.e_en ? e : int16_t(0)}, v[3] = {0, 0, 0};
+  for (int l = 0; l < chans; l++) {
     fe[l].set_dc_shift(fe_ctrl & 15);
     v[l] = fe[l].dc_remove(x[l]);
   }
   if (cfg.notch_en) {
-    notch_in[0] = v[0];
-    notch_in[1] = v[1];
+    for (int l = 0; l < 3; l++) notch_in[l] = v[l];
     notch_run(false);
-    v[0] = notch_out[0];
-    v[1] = notch_out[1];
+    for (int l = 0; l < chans; l++) v[l] = notch_out[l];
   }
   notch_advance();
-  BgCplx16 o[2], o62[2];
+  BgCplx16 o[3], o62[3];
   bool out = false, h62 = false;
-  for (int l = 0; l < 2; l++) out = fe[l].mix_decimate(n, v[l], &o[l], &h62, &o62[l]);
+  for (int l = 0; l < chans; l++) out = fe[l].mix_decimate(n, v[l], &o[l], &h62, &o62[l]);
   if (h62) {
     // acquisition beat k = n / 16
     acq_newest = n >> 4;
     acq_any_beat = true;
     const uint64_t edge = cycle_mode && !ticks.empty() ? acq_beat_edge(ticks.back().cycle) : 0;
-    acq_beats.push_back({acq_newest, edge, {o62[0], o62[1]}});
+    acq_beats.push_back({acq_newest, edge, {o62[0], o62[1], o62[2]}});
     if (acq_beats.size() > 4) acq_beats.pop_front();
     const uint32_t before = acq_status_word();
-    if (acq.beat(acq_newest, o62[0], o62[1])) {
+    if (acq.beat(acq_newest, o62[0], o62[1], o62[2])) {
       acq_prelaunch_status = before;
       acq_launch_cycle = now_cycle();
       acq_launch_pushed = samples_pushed;
@@ -288,7 +301,8 @@ void BgModel::Impl::sample(int16_t a, int16_t b, const BgTime& ts, bool inserted
       acq_finish();
   }
   if (out) {
-    s250.push_back({o[0], o[1]});
+    s250.push_back({{o[0], o[1], o[2]}});
+    if (cfg.e_en) null_sample(m_count, o);
     m_count++;
     if (s250.size() > kKeep250) {
       s250.pop_front();
@@ -446,18 +460,21 @@ void BgModel::Impl::do_window(unsigned s) {
     if (dist >= 240)
       warn("slot " + std::to_string(s) + ": window issued close to the sample ring's reach");
     r.res = BgRes::kOk;
-    std::vector<BgCplx16> s0(15 + nt), s1(15 + nt);
+    std::vector<BgCplx16> s0(15 + nt), s1(15 + nt), s2(15 + nt);
     for (unsigned i = 0; i < 15 + nt; i++) {
-      const auto& e = s250[win.m0 + i - s250_base];
-      s0[i] = e.first;
-      s1[i] = e.second;
+      const S250& e = s250[win.m0 + i - s250_base];
+      s0[i] = e.c[0];
+      s1[i] = e.c[1];
+      s2[i] = e.c[2];
     }
     if (j.cancel.en) {
       BgXrate::cancel_samples(j.cancel, 0, slot[j.cancel.slot].tmpl, s0.data(), 15 + nt);
       BgXrate::cancel_samples(j.cancel, 1, slot[j.cancel.slot].tmpl, s1.data(), 15 + nt);
+      if (cfg.e_en) BgXrate::cancel_samples(j.cancel, 2, slot[j.cancel.slot].tmpl, s2.data(), 15 + nt);
     }
     r.c0 = bg_corr_window(s0.data(), slot[s].tmpl, nt, j.code_neg);
     r.c1 = bg_corr_window(s1.data(), slot[s].tmpl, nt, j.code_neg);
+    if (cfg.e_en) r.c2 = bg_corr_window(s2.data(), slot[s].tmpl, nt, j.code_neg);
   }
 
   if (j.last) {
@@ -630,17 +647,17 @@ void BgModel::Impl::notch_run(bool redo) {
     exact = t >= prev && (notch_stat.empty() || notch_stat.back().exact || t >= prev + 64);
   }
   notch_before = notch;
-  int16_t y[2];
-  notch.sample(notch_in, notch_ctrl, notch_cfg, y);
-  if (redo && (y[0] != notch_out[0] || y[1] != notch_out[1]))
+  int16_t y[3];
+  notch.sample(notch_in, notch_ctrl, notch_cfg, cfg.e_en && notch_link, y);
+  if (redo && (y[0] != notch_out[0] || y[1] != notch_out[1] || y[2] != notch_out[2]))
     error("notch bank: a late snapshot changed the filtered sample");
-  notch_out[0] = y[0];
-  notch_out[1] = y[1];
+  for (int l = 0; l < 3; l++) notch_out[l] = y[l];
 
   NotchStat st;
-  for (unsigned l = 0; l < 2; l++)
+  for (unsigned l = 0; l < 3; l++)
     for (unsigned i = 0; i < 8; i++) st.freq[l][i] = notch.freq(l, i) | (notch.limit(l, i) ? 0x10000u : 0u);
   st.clip = notch.clip(0) | (uint32_t(notch.clip(1)) << 16);
+  st.clip2 = notch.clip(2);
   st.acc = acc;
   st.exact = exact;
   notch_stat.push_back(st);
@@ -754,6 +771,29 @@ void BgModel::Impl::xr_event(F apply) {
   }
 }
 
+// The nulling unit takes the 250 kHz stream of the three channels; its publications go to tracking
+// and the acquisition, which choose them by m_last, and its events to the host's counters.
+void BgModel::Impl::null_sample(uint64_t m, const BgCplx16 x[3]) {
+  BgNullEnd end;
+  BgNullStat st;
+  if (!null_if->sample(m, x, &end, &st)) return;
+  null_stat = st;
+  if (end.skipped) null_skip_count = sat_inc32(null_skip_count);
+  if (end.sat) null_sat_count = sat_inc32(null_sat_count);
+  if (end.published) {
+    null_pub_count = sat_inc32(null_pub_count);
+    null_status = (end.mat.ident ? 1u : 0u) | (end.mat.sat ? 2u : 0u);
+    null_last = end.mat.m_last;
+    track.publish(end.mat);
+    acq.publish(end.mat);
+  }
+}
+
+void BgModel::Impl::null_settings() {
+  null_if->settings(null_cfg);
+  track.set_den_e(null_cfg.den_e);
+}
+
 void BgModel::Impl::do_interval(unsigned s) {
   Sched& sc = sched[s];
   const SlotWords& w = slot[s].active;
@@ -762,6 +802,10 @@ void BgModel::Impl::do_interval(unsigned s) {
   const uint32_t first = uint32_t(uint64_t(t0 >> 32));
   const uint32_t last = first + 4 * w.ntaps() - 1;
   xr_event([s, first, last](BgXrate& x) { x.interval(s, first, last); });
+  // the nulling gate takes the interval of an enabled slot with its power at arrival
+  BgGate gate;
+  if (cfg.e_en && xrate.gate_of(s, first, last, &gate) && !null_if->gate(gate))
+    warn("slot " + std::to_string(s) + ": gate interval dropped by the nulling unit's full FIFO");
   if (sc.p_i + 1 < w.npulses()) {
     sc.p_i++;
   } else {
@@ -771,6 +815,14 @@ void BgModel::Impl::do_interval(unsigned s) {
 
 void BgModel::Impl::group_done(const BgGroup& g) {
   remember_chain(g.hdr.slot);
+  // the group's weights reach the host's weight status shortly before its record
+  if (g.nullu_valid) {
+    if (g.nullu.fallback) null_fallback_count = sat_inc32(null_fallback_count);
+    if (g.nullu.slot < cfg.num_slots) {
+      weight_status[g.nullu.slot].valid = true;
+      weight_status[g.nullu.slot].u = g.nullu;
+    }
+  }
   BgRecord rec;
   BgUpd upd;
   std::string why;
@@ -951,7 +1003,7 @@ void BgModel::Impl::take_commit(unsigned s, uint64_t n_lo, uint64_t n_hi, bool a
   bool was_enabled = sl.enabled;
   sl.active = w;
   for (unsigned k = 0; k < 16; k++) {
-    track.cfg_word(s, k, w.w[k]);
+    track.cfg_word(s, k, w.w[k], cfg.e_en ? w.weight2 : 0);
     ecd.cfg_word(s, k, w.w[k]);
   }
   {
@@ -1005,8 +1057,12 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
     fprintf(stderr, "model: cycle %llu write %04x %08x strb %x dut %d\n", (unsigned long long)m.now_cycle(), addr,
             data, wstrb, dut_resp);
   int want;
-  const bool claim_shadow = m.cycle_mode && m.ho.active && addr >= 0x1000 && addr < 0x1800 &&
-                            unsigned((addr - 0x1000) >> 6) == m.ho.slot && m.perf_edge() > m.ho.perf;
+  // WEIGHT2 takes the shadow words' refusals
+  const bool weight2 = m.cfg.e_en && addr >= 0x3000 && addr < 0x3080 && unsigned((addr - 0x3000) >> 2) < m.cfg.num_slots;
+  const unsigned weight2_slot = (addr - 0x3000) >> 2;
+  const bool claim_shadow = m.cycle_mode && m.ho.active && m.perf_edge() > m.ho.perf &&
+                            ((addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) == m.ho.slot) ||
+                             (weight2 && weight2_slot == m.ho.slot));
   const bool claim_commit = m.cycle_mode && m.ho.active && addr == 0x1800 && ((data >> m.ho.slot) & 1) &&
                             (m.handoff_claims(m.ho.slot, m.perf_edge()) || m.handoff_open(m.perf_edge()));
   const bool claim_open = claim_commit && !m.handoff_claims(m.ho.slot, m.perf_edge());
@@ -1026,8 +1082,9 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
     // SLOT_COMMIT during the claim: refused, no pending bit set
     if (claim_open) m.warn("SLOT_COMMIT at the open end of a handoff: refused as the block did");
     want = kSlverr;
-  } else if (addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) < m.cfg.num_slots &&
-             m.pend_exact_now((addr - 0x1000) >> 6)) {
+  } else if ((addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) < m.cfg.num_slots &&
+              m.pend_exact_now((addr - 0x1000) >> 6)) ||
+             (weight2 && m.pend_exact_now(weight2_slot))) {
     // the commit of a disabled slot is still pending
     want = kSlverr;
   } else if (addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) < m.cfg.num_slots &&
@@ -1163,13 +1220,14 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
         // beats the model has made but the unit takes after the strobe's edge are folded
         if (ok && m.cycle_mode) {
           for (const Impl::AcqBeat& b : m.acq_beats)
-            if (b.edge > m.perf_edge() + 1) m.acq.beat(b.k, b.c[0], b.c[1]);
+            if (b.edge > m.perf_edge() + 1) m.acq.beat(b.k, b.c[0], b.c[1], b.c[2]);
         }
       } else if (data & 2) {
         m.acq.stop();
       }
     }
     if (addr >= 0x1000 && addr < 0x1800 && want == kOkay) m.shadow_written |= 1u << ((addr - 0x1000) >> 6);
+    if (weight2 && want == kOkay) m.shadow_written |= 1u << weight2_slot;
     if (addr == 0x038 && want == kOkay) {
       const uint32_t v = m.xrate_ctrl;
       m.xr_event([v](BgXrate& x) { x.set_glb(v & 0xFFFF, (v >> 16) & 1); });

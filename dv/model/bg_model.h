@@ -86,6 +86,7 @@ struct BgConfig {
   bool notch_en = true;
   bool cancel_en = true;
   bool ppm_en = true;
+  bool e_en = true;
   unsigned num_slots = 32;
   unsigned fold_depth = 16384;
   unsigned axi_addr_w = 40;
@@ -93,7 +94,7 @@ struct BgConfig {
   static BgConfig full() { return BgConfig{}; }
   static BgConfig reduced() {
     BgConfig c;
-    c.notch_en = c.cancel_en = c.ppm_en = false;
+    c.notch_en = c.cancel_en = c.ppm_en = c.e_en = false;
     return c;
   }
   static BgConfig pnr() {
@@ -128,6 +129,7 @@ struct BgCycleIn {
   bool adc_valid = false;
   int16_t adc_a = 0;
   int16_t adc_b = 0;
+  int16_t adc_e = 0;  // adc_e_i, ignored without the E channel
 };
 
 struct BgCycleOut {
@@ -213,6 +215,8 @@ struct BgRecord {
     kCoast = 1u << 7,
     kStart = 1u << 8,
     kDroppedBefore = 1u << 9,
+    kAdaptive = 1u << 10,
+    kFallback = 1u << 11,
   };
   // beat 1
   uint32_t time_ns() const { return uint32_t(beat[1]); }
@@ -261,9 +265,10 @@ class BgModel {
   // hidden bits zero). `inserted` marks a zero sample put in by the framing logic. cycle() calls this
   // itself; a sample-level harness calls it directly.
   void push_sample(int16_t a, int16_t b, const BgTime& ts, bool inserted = false);
+  void push_sample(int16_t a, int16_t b, int16_t e, const BgTime& ts, bool inserted = false);
   // Sample-level convenience: timestamp from an ideal time base (time 0 at sample 0, DIV * INC per
   // sample with the current DIV and INC registers).
-  void adc_sample(int16_t a, int16_t b);
+  void adc_sample(int16_t a, int16_t b, int16_t e = 0);
 
   // Registers
   int reg_write(uint16_t addr, uint32_t data, int dut_resp = -1, uint8_t wstrb = 0xF);

@@ -4,6 +4,7 @@
 #include <map>
 
 #include "bg_model.h"
+#include "bg_model_null.h"
 #include "bg_model_units.h"
 
 namespace bgm {
@@ -35,6 +36,7 @@ inline uint32_t sat_inc32(uint32_t v) { return v == 0xFFFFFFFFu ? v : v + 1; }
 // Shadow word helpers
 struct SlotWords {
   uint32_t w[16] = {};
+  uint32_t weight2 = 0;  // WEIGHT2, committed with the 16 words
   bool enable() const { return w[0] & 1; }
   bool restart() const { return (w[0] >> 1) & 1; }
   bool data_accum() const { return (w[0] >> 2) & 1; }
@@ -116,7 +118,7 @@ struct BgModel::Impl {
   // later (front-end section, beats; acquisition section, status).
   struct AcqBeat {
     uint64_t k, edge;  // edge at which the unit takes it
-    BgCplx16 c[2];
+    BgCplx16 c[3];
   };
   std::deque<AcqBeat> acq_beats;
   uint64_t acq_beat_edge(uint64_t tick) const { return tick + (cfg.notch_en ? 95 : 77) + 1; }
@@ -153,12 +155,34 @@ struct BgModel::Impl {
 
   // notch bank and data-pulse registers
   uint32_t notch_ctrl = 0;
-  uint32_t notch_cfg[2][8] = {};
+  uint32_t notch_cfg[3][8] = {};
+  bool notch_link = false;
   BgNotch notch;
+
+  // adaptive nulling: settings, the unit's model, its status and the host's counters and snapshot
+  BgNullCfg null_cfg;
+  BgNullUnit null_unit;
+  BgNullIf* null_if = &null_unit;
+  BgNullStat null_stat;      // as of the last block end
+  uint32_t null_status = 0;  // ident and sat of the last publication
+  uint32_t null_last = 0;
+  uint32_t null_sat_count = 0, null_skip_count = 0, null_fallback_count = 0, null_pub_count = 0;
+  bool null_snap_valid = false;
+  BgNullStat null_snap;
+  struct WeightStatus {
+    bool valid = false;
+    BgNullU u;
+  };
+  WeightStatus weight_status[bgm::kSlots];
+  void null_sample(uint64_t m, const BgCplx16 x[3]);
+  void null_settings();
+  int null_read(uint16_t addr, uint32_t* data);
+  int null_write(uint16_t addr, uint32_t data);
+  bool e_notch() const { return cfg.notch_en && cfg.e_en; }
   BgNotchDly notch_pub;  // report published to tracking
   struct NotchStat {
-    uint32_t freq[2][8];
-    uint32_t clip;
+    uint32_t freq[3][8];
+    uint32_t clip, clip2;
     uint64_t acc;  // cycle in which the bank accepted the sample
     bool exact;    // ... exactly (no backlog before the bank)
   };
@@ -176,7 +200,7 @@ struct BgModel::Impl {
   // The bank's last sample, kept so that a register write its snapshot still takes is applied late.
   // The snapshot of sample n only acts after sample n, so the filtered sample is not changed.
   BgNotch notch_before;
-  int16_t notch_in[2] = {0, 0}, notch_out[2] = {0, 0};
+  int16_t notch_in[3] = {0, 0, 0}, notch_out[3] = {0, 0, 0};
   bool notch_pushed = false;  // the last sample added a report change
   void notch_run(bool redo);
   uint64_t notch_now() const { return cycle_mode ? now_cycle() : samples_pushed; }
@@ -232,9 +256,12 @@ struct BgModel::Impl {
   std::deque<Tick> ticks;  // recent ticks with their cycle
 
   // front end and streams
-  BgFe fe[2];
+  BgFe fe[3];
   uint64_t m_count = 0;  // 250 kHz outputs so far
-  std::deque<std::pair<BgCplx16, BgCplx16>> s250;  // last kKeep250 outputs
+  struct S250 {
+    BgCplx16 c[3];
+  };
+  std::deque<S250> s250;  // last kKeep250 outputs
   uint64_t s250_base = 0;                           // m of s250.front()
   std::deque<BgTime> ts_hist;                       // timestamps of the last samples
   uint64_t ts_base = 0;
@@ -309,7 +336,7 @@ struct BgModel::Impl {
   std::function<void(const BgUpd&)> update_hook;
   std::function<void(const BgRecord&)> pulse_hook;
 
-  explicit Impl(const BgConfig& c) : cfg(c), acq(c.fold_depth), xrate(c.cancel_en) {}
+  explicit Impl(const BgConfig& c) : cfg(c), acq(c.fold_depth), track(c.e_en), xrate(c.cancel_en) {}
   void reset();
 
   // registers
@@ -319,7 +346,7 @@ struct BgModel::Impl {
   uint32_t irq_status_view() const;
 
   // sample level
-  void sample(int16_t a, int16_t b, const BgTime& ts, bool inserted);
+  void sample(int16_t a, int16_t b, int16_t e, const BgTime& ts, bool inserted);
   void run_events(uint64_t n);
   void do_token(unsigned s, uint64_t n);
   void do_window(unsigned s);

@@ -315,6 +315,15 @@ class BgXrate {
   static void cancel_samples(const BgCancel& c, unsigned loop, const BgCplx16 taps[64], BgCplx16* s,
                              unsigned count);
 
+  // the gate interval of a slot's interval: false when the slot is not enabled
+  bool gate_of(unsigned slot, uint32_t first, uint32_t last, BgGate* gate) const {
+    if (!en_[slot & 31]) return false;
+    gate->slot = slot & 31;
+    gate->first = first;
+    gate->last = last;
+    gate->power = p_[slot & 31];
+    return true;
+  }
   uint64_t power(unsigned slot) const { return p_[slot & 31]; }
   void set_power(unsigned slot, uint64_t p, BgCplx16 c0, BgCplx16 c1, BgCplx16 c2 = BgCplx16()) {
     p_[slot & 31] = p;
@@ -348,7 +357,7 @@ class BgXrate {
   int32_t amp_re_[32][3] = {}, amp_im_[32][3] = {};
 };
 
-// Notch bank (notch bank section): both loops, one sample at a time
+// Notch bank (notch bank section): both loops and the E channel, one sample at a time
 class BgNotch {
  public:
   BgNotch();
@@ -356,6 +365,8 @@ class BgNotch {
   // Sample n (counted since reset) of both loops, DC removed, with NOTCH_CTRL and NOTCH_CFG as seen
   // at its acceptance (CFG.notch_en already folded into ctrl bit 0). Returns the filtered samples.
   void sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8], int16_t y[2]);
+  // the three channels with NOTCH_CFG[2] and the link bit (NOTCH_LINK) as seen at the acceptance
+  void sample(const int16_t x[3], uint32_t ctrl, const uint32_t cfg[3][8], bool link, int16_t y[3]);
   uint64_t samples() const { return n_; }
   // true when the last sample had n mod 256 = 255, so a new report was computed
   bool reported() const { return reported_; }
@@ -375,11 +386,12 @@ class BgNotch {
   uint64_t n_ = 0;
   bool written_ = false;
   bool reported_ = false;
-  uint32_t snap_ctrl_ = 0, snap_cfg_[2][8] = {};
-  int32_t s1_[2][8] = {}, s2_[2][8] = {};
-  uint32_t f_[2][8] = {};
-  bool lim_[2][8] = {};
-  uint16_t clip_[2] = {0, 0};
+  uint32_t snap_ctrl_ = 0, snap_cfg_[3][8] = {};
+  bool snap_link_ = false;
+  int32_t s1_[3][8] = {}, s2_[3][8] = {};
+  uint32_t f_[3][8] = {};
+  bool lim_[3][8] = {};
+  uint16_t clip_[3] = {0, 0, 0};
   BgNotchDly report_;
 };
 

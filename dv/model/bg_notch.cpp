@@ -41,7 +41,8 @@ void BgNotch::reset() {
   written_ = false;
   reported_ = false;
   snap_ctrl_ = 0;
-  for (int l = 0; l < 2; l++) {
+  snap_link_ = false;
+  for (int l = 0; l < 3; l++) {
     clip_[l] = 0;
     for (int i = 0; i < 8; i++) {
       snap_cfg_[l][i] = 0;
@@ -90,57 +91,98 @@ void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, in
 }
 
 void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8], int16_t y[2]) {
+  const int16_t x3[3] = {x[0], x[1], 0};
+  uint32_t cfg3[3][8] = {};
+  for (int l = 0; l < 2; l++)
+    for (int i = 0; i < 8; i++) cfg3[l][i] = cfg[l][i];
+  int16_t y3[3];
+  sample(x3, ctrl, cfg3, false, y3);
+  y[0] = y3[0];
+  y[1] = y3[1];
+}
+
+void BgNotch::sample(const int16_t x[3], uint32_t ctrl, const uint32_t cfg[3][8], bool link, int16_t y[3]) {
   // snapshot of sample n - 1 runs this sample; sample 0 has every notch off
-  for (int l = 0; l < 2; l++) {
-    int64_t v = x[l];
-    bool clipped = false;
-    for (int i = 0; i < 8; i++) {
-      const Word pw = decode(snap_ctrl_, snap_cfg_[l][i]);
-      const Word cw = decode(ctrl, cfg[l][i]);
-      const bool running = n_ > 0 && pw.en;
-      if (running) {
-        const unsigned k = pw.k, sh = (snap_ctrl_ >> 4) & 15;
-        const int64_t s1 = s1_[l][i], s2 = s2_[l][i];
-        const int64_t c = cos_q15(f_[l][i] >> 16);
-        const int64_t m = fshr((__int128)c * s1, 14);
-        const int64_t q = -(m >> k) + (s2 >> (k - 1)) - (s2 >> (2 * k));
-        const int64_t t = fshr((__int128)(pw.d + 1) * q + 128, 8);
-        const int64_t yv = clamp(v + t, -32768, 32767);
-        const int64_t sr = v + m - s2 + q, s = clamp(sr, INT32_MIN, INT32_MAX);
-        const int64_t er = v + q, e = clamp(er, -32768, 32767);
-        if (yv != v + t || s != sr || e != er) clipped = true;
-        if (!pw.frz) {
-          const int64_t a = clamp(s1 >> k, -32768, 32767);
-          const int64_t delta = int64_t((e > 0) - (e < 0)) * ((a > 0) - (a < 0)) * (int64_t(1) << (22 - sh));
+  int64_t v[3] = {x[0], x[1], x[2]};
+  bool clipped[3] = {false, false, false};
+  // a change of the link restarts every notch after this sample
+  const bool relink = link != snap_link_;
+  for (int i = 0; i < 8; i++) {
+    Word cw[3];
+    bool running[3];
+    int votes = 0;
+    bool adapt_linked = false;
+    for (int l = 0; l < 3; l++) {
+      const Word pw = decode(snap_ctrl_, snap_link_ ? snap_cfg_[0][i] : snap_cfg_[l][i]);
+      cw[l] = decode(ctrl, link ? cfg[0][i] : cfg[l][i]);
+      running[l] = n_ > 0 && pw.en;
+      if (!running[l]) continue;
+      const unsigned k = pw.k, sh = (snap_ctrl_ >> 4) & 15;
+      const int64_t s1 = s1_[l][i], s2 = s2_[l][i];
+      const int64_t c = cos_q15(f_[l][i] >> 16);
+      const int64_t m = fshr((__int128)c * s1, 14);
+      const int64_t q = -(m >> k) + (s2 >> (k - 1)) - (s2 >> (2 * k));
+      const int64_t t = fshr((__int128)(pw.d + 1) * q + 128, 8);
+      const int64_t yv = clamp(v[l] + t, -32768, 32767);
+      const int64_t sr = v[l] + m - s2 + q, sc = clamp(sr, INT32_MIN, INT32_MAX);
+      const int64_t er = v[l] + q, e = clamp(er, -32768, 32767);
+      if (yv != v[l] + t || sc != sr || e != er) clipped[l] = true;
+      if (!pw.frz) {
+        const int64_t a = clamp(s1 >> k, -32768, 32767);
+        const int sign = int((e > 0) - (e < 0)) * int((a > 0) - (a < 0));
+        if (snap_link_) {
+          // one frequency for the three channels, moved by the majority of their signs
+          votes += sign;
+          adapt_linked = true;
+        } else {
+          const int64_t delta = int64_t(sign) * (int64_t(1) << (22 - sh));
           const int64_t f = int64_t(f_[l][i]) - delta;
 
           // The side comes from f0 of this sample's snapshot, not from the frequency reached.
-          const bool upper = cw.f0 >= kBandSplit;
+          const bool upper = cw[l].f0 >= kBandSplit;
           const int64_t lo = upper ? int64_t(kBandHi) << 16 : kFmin;
           const int64_t hi = upper ? kFmax : int64_t(kBandLo) << 16;
           const int64_t fc = clamp(f, lo, hi);
           lim_[l][i] = fc != f;
           f_[l][i] = uint32_t(fc);
-        } else {
-          // a frozen notch makes no correction, so nothing was clamped
-          lim_[l][i] = false;
         }
-        s2_[l][i] = int32_t(s1);
-        s1_[l][i] = int32_t(s);
-        v = yv;
-      }
-      // not running, or disabled in the snapshot of this sample: back to the initial frequency
-      if (!running || !cw.en) {
-        s1_[l][i] = s2_[l][i] = 0;
-        f_[l][i] = uint32_t(cw.f0) << 16;
+      } else {
+        // a frozen notch makes no correction, so nothing was clamped
         lim_[l][i] = false;
       }
+      s2_[l][i] = int32_t(s1);
+      s1_[l][i] = int32_t(sc);
+      v[l] = yv;
     }
-    if (clipped) clip_[l] = uint16_t(clip_[l] + 1);
-    y[l] = int16_t(v);
+    if (adapt_linked) {
+      const unsigned sh = (snap_ctrl_ >> 4) & 15;
+      const int64_t delta = int64_t((votes > 0) - (votes < 0)) * (int64_t(1) << (22 - sh));
+      const int64_t f = int64_t(f_[0][i]) - delta;
+      const bool upper = cw[0].f0 >= kBandSplit;
+      const int64_t lo = upper ? int64_t(kBandHi) << 16 : kFmin;
+      const int64_t hi = upper ? kFmax : int64_t(kBandLo) << 16;
+      const int64_t fc = clamp(f, lo, hi);
+      for (int l = 0; l < 3; l++) {
+        lim_[l][i] = fc != f;
+        f_[l][i] = uint32_t(fc);
+      }
+    }
+    // not running, disabled in the snapshot of this sample, or the link changed: back to the initial
+    // frequency
+    for (int l = 0; l < 3; l++)
+      if (!running[l] || !cw[l].en || relink) {
+        s1_[l][i] = s2_[l][i] = 0;
+        f_[l][i] = uint32_t(cw[l].f0) << 16;
+        lim_[l][i] = false;
+      }
+  }
+  for (int l = 0; l < 3; l++) {
+    if (clipped[l]) clip_[l] = uint16_t(clip_[l] + 1);
+    y[l] = int16_t(v[l]);
   }
   snap_ctrl_ = ctrl;
-  for (int l = 0; l < 2; l++)
+  snap_link_ = link;
+  for (int l = 0; l < 3; l++)
     for (int i = 0; i < 8; i++) snap_cfg_[l][i] = cfg[l][i];
   written_ = true;
 
@@ -148,10 +190,10 @@ void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8]
   reported_ = (n_ & 255) == 255;
   if (reported_) {
     BgNotchDly r;
-    for (int l = 0; l < 2; l++) {
+    for (int l = 0; l < 3; l++) {
       int64_t P = 0, G = 0, C = 0;
       for (int i = 0; i < 8; i++) {
-        const Word w = decode(snap_ctrl_, snap_cfg_[l][i]);
+        const Word w = decode(snap_ctrl_, snap_link_ ? snap_cfg_[0][i] : snap_cfg_[l][i]);
         if (!w.en) continue;
         int32_t ph, sp, cv;
         notch_angles(cos_q15(f_[l][i] >> 16), w.k, w.d, &ph, &sp, &cv);

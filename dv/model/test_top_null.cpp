@@ -1,0 +1,170 @@
+// The three-channel chain through the whole model: the E input changes nothing at the regression
+// settings, and nulling removes a strong interferer seen on all three channels
+
+#include <cmath>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bg_model.h"
+#include "bg_model_units.h"
+#include "test_check.h"
+
+namespace {
+
+const double kPi = 3.14159265358979323846;
+
+double envelope(double t) {
+  if (t <= 0) return 0;
+  const double u = t / 65.0;
+  return u * u * std::exp(2.0 * (1.0 - u));
+}
+
+struct Run {
+  bool e_input = false;    // drive adc_e with the station and noise
+  bool null = false;       // NULL_MODE RUN and the slot's NULL bit
+  double interferer = 0;   // RMS of the common interferer
+  uint32_t weight2 = 0;
+  int groups = 40;
+};
+
+struct Out {
+  std::vector<BgRecord> recs;
+  std::vector<BgGroup> groups;
+  std::vector<uint32_t> regs;  // status words of slot 0 and the global counters
+  uint32_t slot_u[7] = {};
+  uint32_t null_status = 0, pub_count = 0, fallback_count = 0;
+  size_t errors = 0;
+};
+
+const uint16_t kRegs[] = {0x028, 0x02C, 0x030, 0x200, 0x208, 0x21C, 0x2000, 0x2004, 0x2008, 0x200C, 0x2010, 0x2014};
+
+Out run(const Run& c) {
+  const unsigned npulses = 8, spacing = 1000, track_pt = 30;
+  const uint32_t gri = 10000, gri_frac = 0x40000000;
+  const uint16_t code_a = 0x00AC, code_b = 0x0006;
+  const double g0 = 5000.3;
+  // station and interferer directions over loop A, loop B and E
+  const double a[3] = {1.0, 0.6, -0.5}, d[3] = {0.4, -1.0, 0.7};
+
+  BgModel m(BgConfig::full());
+  Out o;
+  m.on_group([&o](const BgGroup& g) { o.groups.push_back(g); });
+  m.reg_write(0x010, 3);
+  m.reg_write(0x308, 10);
+  m.reg_write(0x30C, 1);
+  if (c.null) m.reg_write(0x900, 1);
+  for (unsigned j = 0; j < 64; j++)
+    m.reg_write(uint16_t(0x4000 + 4 * j), uint16_t(int16_t(std::lround(32767.0 * envelope(4.0 * j)))));
+  const double st = g0 + 1.3;
+  const uint64_t si = uint64_t(std::floor(st));
+  uint32_t w[16] = {};
+  w[0] = 1 | (c.null ? 8u : 0u) | (npulses << 16);
+  w[1] = uint32_t(si);
+  w[3] = uint32_t(std::lround((st - double(si)) * 4294967296.0) & 0xFFFFFFFF);
+  w[4] = gri;
+  w[5] = gri_frac;
+  w[6] = spacing;
+  w[7] = code_a | (uint32_t(code_b) << 16);
+  w[8] = track_pt | (64u << 8);
+  w[9] = 32767;
+  w[11] = 0x7C9E0140;
+  w[12] = 0x00118080;  // lock at the first measured group, never unlock
+  w[13] = 4 | (1u << 4) | (8u << 5) | (10u << 10) | (4000u << 16);
+  w[14] = 2000;
+  for (unsigned k = 0; k < 16; k++) m.reg_write(uint16_t(0x1000 + 4 * k), w[k]);
+  m.reg_write(0x3000, c.weight2);
+  m.reg_write(0x1800, 1);
+
+  std::mt19937_64 rng(5);
+  std::normal_distribution<double> noise(0.0, 30.0), common(0.0, 1.0);
+  const double g = gri + gri_frac / 4294967296.0;
+  const uint64_t nsamples = uint64_t(g0 + g * c.groups);
+  for (uint64_t n = 0; n < nsamples; n++) {
+    double s = 0;
+    const long k = long(std::floor((double(n) - g0 + 400) / g));
+    if (k >= 0) {
+      const double gk = g0 + g * double(k);
+      for (unsigned p = 0; p < npulses; p++) {
+        const double tp = gk + double(p) * spacing;
+        const double tau = double(n) - (tp - track_pt) - 0.5;
+        if (tau <= 0 || tau > 400) continue;
+        const bool neg = (((k & 1) ? code_b : code_a) >> p) & 1;
+        s += (neg ? -1.0 : 1.0) * 8000 * envelope(tau) * std::cos(2 * kPi * (double(n) - tp) / 10.0);
+      }
+    }
+    const double i = c.interferer * common(rng);
+    int16_t x[3];
+    for (int l = 0; l < 3; l++) x[l] = int16_t(std::lround(a[l] * s + d[l] * i + noise(rng)));
+    m.adc_sample(x[0], x[1], c.e_input ? x[2] : int16_t(0));
+  }
+  for (const auto& r : m.records()) o.recs.push_back(r);
+  for (uint16_t r : kRegs) o.regs.push_back(m.reg_read(r));
+  for (unsigned k = 0; k < 7; k++) o.slot_u[k] = m.reg_read(uint16_t(0x2400 + 4 * k));
+  o.null_status = m.reg_read(0x918);
+  o.pub_count = m.reg_read(0x92C);
+  o.fallback_count = m.reg_read(0x928);
+  o.errors = m.errors().size();
+  return o;
+}
+
+double mean_snr(const std::vector<BgRecord>& r, size_t from) {
+  double s = 0;
+  size_t n = 0;
+  for (size_t i = from; i < r.size(); i++, n++) s += r[i].snr() / 256.0;
+  return n ? s / double(n) : -1e9;
+}
+
+}  // namespace
+
+int main() {
+  Checker ck("model_top_null");
+
+  // regression settings: the E input, whatever it carries, leaves every record and register alike
+  Run base;
+  Out zero = run(base);
+  base.e_input = true;
+  Out with_e = run(base);
+  bool same = zero.recs.size() == with_e.recs.size() && zero.recs.size() > 30;
+  for (size_t i = 0; same && i < zero.recs.size(); i++)
+    for (int b = 0; b < 4; b++) same = same && zero.recs[i].beat[b] == with_e.recs[i].beat[b];
+  ck.expect(same, "records equal with and without the E input (" + std::to_string(zero.recs.size()) + ")");
+  ck.expect(zero.regs == with_e.regs, "slot status and counters equal with and without the E input");
+  bool no_flags = true;
+  for (const auto& r : with_e.recs) no_flags = no_flags && !(r.flags() & (BgRecord::kAdaptive | BgRecord::kFallback));
+  ck.expect(no_flags && with_e.slot_u[0] == 32767 && with_e.slot_u[6] == 0 && (with_e.null_status & 3) == 1,
+            "no nulling flags, programmed weights in SLOT_U, identity published");
+
+  // a common interferer 30 dB above the pulses' noise, with and without nulling
+  Run jam;
+  jam.e_input = true;
+  jam.interferer = 3000;
+  Out plain = run(jam);
+  jam.null = true;
+  Out nulled = run(jam);
+  size_t first_adaptive = nulled.recs.size();
+  for (size_t i = 0; i < nulled.recs.size(); i++)
+    if (nulled.recs[i].flags() & BgRecord::kAdaptive) {
+      first_adaptive = i;
+      break;
+    }
+  bool stays = first_adaptive + 10 < nulled.recs.size();
+  for (size_t i = first_adaptive; stays && i < nulled.recs.size(); i++)
+    stays = (nulled.recs[i].flags() & BgRecord::kAdaptive) && !(nulled.recs[i].flags() & BgRecord::kFallback);
+  ck.expect(stays, "adaptive weights from record " + std::to_string(first_adaptive) + " on, without a fallback");
+  size_t fallbacks = 0;
+  for (const auto& r : nulled.recs) fallbacks += (r.flags() & BgRecord::kFallback) ? 1 : 0;
+  ck.expect(fallbacks > 0 && nulled.fallback_count == fallbacks,
+            "groups before the signature is valid fall back, and NULL_FALLBACK_COUNT counts them (" +
+                std::to_string(fallbacks) + ")");
+  ck.expect(nulled.pub_count > 10 && (nulled.null_status & 3) == 0, "matrices published, not identity");
+  const BgGroup& last = nulled.groups.back();
+  ck.expect(last.hdr.adaptive && nulled.slot_u[0] == uint32_t(last.nullu.u_re[0]) &&
+                nulled.slot_u[5] == uint32_t(last.nullu.u_im[2]) && nulled.slot_u[6] == 1,
+            "SLOT_U and SLOT_NULL hold the last group's weights");
+  const double snr_plain = mean_snr(plain.recs, first_adaptive), snr_null = mean_snr(nulled.recs, first_adaptive);
+  printf("  mean SNR over records %zu on: %.1f dB programmed, %.1f dB adaptive\n", first_adaptive, snr_plain, snr_null);
+  ck.expect(snr_null > snr_plain + 15.0, "nulling gains at least 15 dB of SNR");
+  ck.expect(zero.errors + with_e.errors + plain.errors + nulled.errors == 0, "no model errors");
+  return ck.finish();
+}
