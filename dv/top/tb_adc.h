@@ -4,6 +4,8 @@
 #include <deque>
 #include <functional>
 #include <set>
+#include <type_traits>
+#include <utility>
 
 #include "tb_ports.h"
 
@@ -14,12 +16,40 @@ struct AdcStrobe {
   uint64_t cycle;  // strobe cycle
 };
 
+// Sample source of a strobe: takes a callable of (n, a, b, e) or of (n, a, b), which leaves the E
+// channel at zero
+class AdcSource {
+ public:
+  using Fn = std::function<void(uint64_t n, int16_t* a, int16_t* b, int16_t* e)>;
+  AdcSource& operator=(std::nullptr_t) {
+    fn_ = nullptr;
+    return *this;
+  }
+  template <class F, std::enable_if_t<std::is_invocable_v<F&, uint64_t, int16_t*, int16_t*, int16_t*>, int> = 0>
+  AdcSource& operator=(F f) {
+    fn_ = Fn(std::move(f));
+    return *this;
+  }
+  template <class F, std::enable_if_t<std::is_invocable_v<F&, uint64_t, int16_t*, int16_t*> &&
+                                          !std::is_invocable_v<F&, uint64_t, int16_t*, int16_t*, int16_t*>,
+                                      int> = 0>
+  AdcSource& operator=(F f) {
+    fn_ = [f = std::move(f)](uint64_t n, int16_t* a, int16_t* b, int16_t*) mutable { f(n, a, b); };
+    return *this;
+  }
+  explicit operator bool() const { return bool(fn_); }
+  void operator()(uint64_t n, int16_t* a, int16_t* b, int16_t* e) const { fn_(n, a, b, e); }
+
+ private:
+  Fn fn_;
+};
+
 class AdcDriver {
  public:
   explicit AdcDriver(Checker* chk) : chk_(chk) {}
 
-  // Samples of strobe n; zero when unset
-  std::function<void(uint64_t n, int16_t* a, int16_t* b)> source;
+  // Samples of strobe n; zero when unset, and the E channel zero unless the source sets it
+  AdcSource source;
   // Called once per strobe, in the strobe cycle
   std::function<void(const AdcStrobe&)> on_strobe;
 
@@ -31,7 +61,7 @@ class AdcDriver {
   const std::deque<AdcStrobe>& history() const { return history_; }
 
   // Outputs of the block in the cycle now being driven (adc_sample_o is a register output)
-  void drive(uint64_t cycle, bool strobe, bool* valid, int16_t* a, int16_t* b) {
+  void drive(uint64_t cycle, bool strobe, bool* valid, int16_t* a, int16_t* b, int16_t* e) {
     if (strobe) {
       AdcStrobe s{count_++, cycle};
       if (s.n == 0) cover(latency_ == 0 ? "adc.latency0" : latency_ >= 4095 ? "adc.latency_max" : "adc.latency" );
@@ -42,12 +72,12 @@ class AdcDriver {
       if (on_strobe) on_strobe(s);
     }
     *valid = false;
-    *a = *b = 0;
+    *a = *b = *e = 0;
     if (!due_.empty() && due_.front().cycle + latency_ == cycle) {
       AdcStrobe s = due_.front();
       due_.pop_front();
       *valid = true;
-      if (source) source(s.n, a, b);
+      if (source) source(s.n, a, b, e);
     } else if (!due_.empty() && due_.front().cycle + latency_ < cycle) {
       chk_->fail(cycle, "adc", "strobe answer overtaken (latency changed while strobes were due)");
       due_.pop_front();
@@ -59,6 +89,11 @@ class AdcDriver {
       *a = 0x1234;
       *b = -0x1234;
     }
+  }
+
+  void drive(uint64_t cycle, bool strobe, bool* valid, int16_t* a, int16_t* b) {
+    int16_t e = 0;
+    drive(cycle, strobe, valid, a, b, &e);
   }
 
   // Faults planted for the run are cleared too
