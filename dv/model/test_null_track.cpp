@@ -490,6 +490,123 @@ void test_track_decisions(Checker& ck) {
   ck.expect(n1 == 1 && s1r[0] == vr[0] && s1i[2] == vi[2], "a start clears nsig and takes S");
 }
 
+// adaptive weights near their 18-bit limit on saturated correlations: the combined point clamps at sat28
+void test_sat28(Checker& ck) {
+  const double kDeg = M_PI / 180.0;
+  const Cd a[3] = {1.0, std::polar(0.8, 50 * kDeg), std::polar(0.9, -100 * kDeg)};
+  BgTrack t;
+  setup(t, 5, true, 0x00007FFF, 0x00007FFF, 0x00007FFF);
+  t.set_den_e(0);
+  BgNullMat m0 = matrix(16384, 16384, 16384, {0, 0}, {0, 0}, {0, 0}, 0, 0);
+  t.publish(m0);
+  run_group(t, 5, 0, true, 5000, 2, a, 3e9, 0);
+  int64_t sr[3], si[3];
+  unsigned nsig;
+  t.signature(5, sr, si, &nsig);
+
+  // a Hermitian M with M a = b for a chosen b and a small a^H M a: M = (b a^H + a b^H) / |a|^2 -
+  // den a a^H / |a|^4 + gamma (I - a a^H / |a|^2), so u = (w^T a) conj(b) / den
+  const int32_t wr[3] = {32767, 32767, 32767}, wi[3] = {0, 0, 0};
+  Cd av[3];
+  double a2 = 0;
+  for (int l = 0; l < 3; l++) {
+    av[l] = Cd(double(sr[l]), double(si[l]));
+    a2 += std::norm(av[l]);
+  }
+  // b close to a vector of parts +-1 that is nearly orthogonal to a, so that every part of u is large
+  Cd v[3], proj = 0;
+  double best = 1e300;
+  for (unsigned pat = 0; pat < 64; pat++) {
+    Cd t[3], pr = 0;
+    for (int l = 0; l < 3; l++) {
+      t[l] = Cd((pat >> (2 * l)) & 1 ? 1 : -1, (pat >> (2 * l + 1)) & 1 ? 1 : -1);
+      pr += std::conj(av[l]) * t[l];
+    }
+    if (std::abs(pr) < best) {
+      best = std::abs(pr);
+      proj = pr;
+      for (int l = 0; l < 3; l++) v[l] = t[l];
+    }
+  }
+  Cd bp[3];
+  for (int l = 0; l < 3; l++) bp[l] = v[l] - proj / a2 * av[l];
+  Cd wta = 0;
+  for (int l = 0; l < 3; l++) wta += av[l];
+  BgNullMat big;
+  BgWeights wb;
+  bool found = false;
+  for (double den = 0.01; den < 3.0 && !found; den *= 1.02) {
+    Cd bv[3], mm[3][3];
+    for (int l = 0; l < 3; l++) bv[l] = bp[l] + den * std::sqrt(a2) / a2 * av[l];
+    double gamma = 0;
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 3; j++) {
+        mm[i][j] = (bv[i] * std::conj(av[j]) + av[i] * std::conj(bv[j])) / a2 -
+                   den * std::sqrt(a2) * av[i] * std::conj(av[j]) / (a2 * a2);
+        gamma = std::max(gamma, 2 * std::abs(mm[i][j]));
+      }
+    double mx = 0;
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 3; j++) {
+        mm[i][j] += gamma * ((i == j ? 1.0 : 0.0) - av[i] * std::conj(av[j]) / a2);
+        mx = std::max(mx, std::max(std::fabs(mm[i][j].real()), std::fabs(mm[i][j].imag())));
+      }
+    const double k = 30000.0 / mx;
+    auto q16 = [&](Cd x) { return BgCplx16{int16_t(std::lround(x.real() * k)), int16_t(std::lround(x.imag() * k))}; };
+    big = matrix(uint16_t(std::lround(mm[0][0].real() * k)), uint16_t(std::lround(mm[1][1].real() * k)),
+                 uint16_t(std::lround(mm[2][2].real() * k)), q16(mm[0][1]), q16(mm[0][2]), q16(mm[1][2]), 0, 0);
+    wb = BgTrack::null_weights(big, sr, si, wr, wi, 0);
+    if (wb.fall != BgWeightFall::kNone) continue;
+    int64_t sum = 0;
+    for (int l = 0; l < 3; l++) sum += std::abs(int64_t(wb.u_re[l])) + std::abs(int64_t(wb.u_im[l]));
+    found = sum > 540000;
+  }
+  (void)wta;
+  ck.expect(found, "a matrix with weights near the 18-bit limit");
+  if (!found) return;
+  big.m_last = 5000;
+  t.publish(big);
+
+  // one pulse whose saturated correlations line up with the weights
+  const BgTrack::Rot rot = BgTrack::notch_rotation(BgTrack::dc_delay(10));
+  const int64_t qr = rnd((__int128)rot.re * 32767, 15), qi = rnd((__int128)rot.im * 32767, 15);
+  BgGroup g;
+  t.result(token(5, 1, false), &g);
+  BgCorrRsp r;
+  r.res = BgRes::kOk;
+  r.job.slot = 5;
+  r.job.seq = 1;
+  r.job.last = true;
+  r.job.m0 = 10000;
+  int64_t vr[3], vi[3];
+  std::array<BgCplx64, 16>* c[3] = {&r.c0, &r.c1, &r.c2};
+  for (int l = 0; l < 3; l++) {
+    vr[l] = rnd((__int128)wb.u_re[l] * qr - (__int128)wb.u_im[l] * qi, 15);
+    vi[l] = rnd((__int128)wb.u_re[l] * qi + (__int128)wb.u_im[l] * qr, 15);
+    for (int d = 0; d < 16; d++) {
+      const int64_t big_c = int64_t(1) << 37;  // far beyond sat24 after scaling
+      const int64_t sgn_re = d < 8 ? 1 : -1;
+      (*c[l])[d] = {sgn_re * (vr[l] >= 0 ? big_c : -big_c), sgn_re * (vi[l] >= 0 ? -big_c : big_c)};
+    }
+  }
+  const bool done = t.result(r, &g);
+  int clamped = 0, bad = 0;
+  for (int d = 0; d < 16; d++) {
+    __int128 sre = 0, sim = 0;
+    for (int l = 0; l < 3; l++) {
+      const int64_t ar = sat(rnd((*c[l])[d].re, 12), 24), ai = sat(rnd((*c[l])[d].im, 12), 24);
+      sre += (__int128)ar * vr[l] - (__int128)ai * vi[l];
+      sim += (__int128)ar * vi[l] + (__int128)ai * vr[l];
+    }
+    const int64_t yr = rnd(sre, 15), yi = rnd(sim, 15);
+    if (yr >= (int64_t(1) << 27) || yr < -(int64_t(1) << 27)) clamped++;
+    if (g.p[d].re != sat(yr, 28) || g.p[d].im != sat(yi, 28)) bad++;
+  }
+  ck.expect(done && g.hdr.adaptive && clamped == 16 && bad == 0,
+            "sat28 on adaptive weights: " + std::to_string(clamped) + " of 16 points beyond 2^27, " +
+                std::to_string(bad) + " differ");
+}
+
 void test_choice(Checker& ck) {
   BgNullPair p;
   p.reset();
@@ -567,6 +684,7 @@ int main() {
   test_weights_exact(ck);
   test_weights_mvdr(ck);
   test_track_decisions(ck);
+  test_sat28(ck);
   test_choice(ck);
   test_acq_fold(ck);
   return ck.finish();
