@@ -259,7 +259,7 @@ void test_combine(Checker& ck) {
 }
 
 void test_weights_exact(Checker& ck) {
-  // hand-worked cases of the seven steps
+  // cases of the seven steps worked out separately (null_track_values.py)
   const int32_t w1r[3] = {16384, 0, 0}, w1i[3] = {0, 0, 0};
   const int64_t s1r[3] = {1000, 0, 0}, s1i[3] = {0, 0, 0};
   BgNullMat m1 = matrix(16384, 16384, 16384, {0, 0}, {0, 0}, {0, 0});
@@ -277,7 +277,7 @@ void test_weights_exact(Checker& ck) {
   bool ok = r.fall == BgWeightFall::kNone && r.sh == 2 && r.sb == 12 && r.sn == 12 && r.e == 32 &&
             r.den == 8215900972 && r.rec == 137039 && r.f_re == 48525 && r.f_im == -41870 && r.t == 20;
   for (int l = 0; l < 3; l++) ok = ok && r.u_re[l] == ur[l] && r.u_im[l] == ui[l];
-  ck.expect(ok, "weights, complex matrix and signature (hand-worked)");
+  ck.expect(ok, "weights, complex matrix and signature");
 
   // every fallback of the computation
   const int64_t z[3] = {0, 0, 0};
@@ -620,13 +620,13 @@ void test_choice(Checker& ck) {
 }
 
 void test_acq_fold(Checker& ck) {
-  // hand-worked fold, z_1 saturating in both parts
+  // fold worked out separately (null_track_values.py), z_1 saturating in both parts
   const BgNullMat m = matrix(16384, 8192, 0, {1000, -2000}, {0, 16384}, {-32768, 0});
   const BgCplx16 x[3] = {{100, -50}, {-300, 200}, {32767, -32768}};
   BgCplx16 z[2];
   BgAcq::null_fold(m, x, z);
   ck.expect(z[0].re == 16437 && z[0].im == 16383 && z[1].re == -32768 && z[1].im == 32767,
-            "fold of two rows of M, hand-worked with saturation");
+            "fold of two rows of M with saturation");
 
   // a pass on a nulled accumulation equals a raw pass on the folded samples
   BgAcqCfg c;
