@@ -1,0 +1,926 @@
+// Unit testbench of bg_null: stimulus, reference model and checks, one case per run
+
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_null.h"
+#include "bg_null.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr unsigned kSpacing = 128;  // one beat per 128 cycles at DIV 32
+constexpr unsigned kLatency = 400;  // publication after the block's last sample
+constexpr unsigned kQuiet = 110;    // gate arrivals only this long after a beat, once its pops are done
+constexpr unsigned kLead = 384;     // interval sent this many input samples before its first
+
+std::string hex(uint64_t v) {
+  char b[24];
+  snprintf(b, sizeof b, "0x%llx", (unsigned long long)v);
+  return b;
+}
+
+std::string describe(const BgNullMat& m) {
+  char b[256];
+  snprintf(b, sizeof b, "ident %d sat %d m_last %u k %u diag %u %u %u off (%d,%d) (%d,%d) (%d,%d)", m.ident, m.sat,
+           m.m_last, m.k, m.diag[0], m.diag[1], m.diag[2], m.off[0].re, m.off[0].im, m.off[1].re, m.off[1].im,
+           m.off[2].re, m.off[2].im);
+  return b;
+}
+
+struct Pending {
+  uint64_t accept;  // cycle of the block's last sample
+  BgNullMat mat;
+};
+
+// Block end seen by the model: the stat_o the unit must show once its window has passed
+struct Window {
+  uint64_t accept;
+  unsigned pub = 0, sat = 0, skip = 0;  // expected events
+  unsigned seen_pub = 0, seen_sat = 0, seen_skip = 0;
+  BgNullR rs{};
+  bool exp_valid = false;
+  int sm = 0;
+  unsigned sr = 0;
+  bool mat_valid = false;
+  BgNullMat mat;
+};
+
+struct GateReq {
+  unsigned slot;
+  uint32_t first, last;
+  uint64_t power;
+};
+
+class Bench {
+ public:
+  // Starts with a reset under the settings c
+  Bench(const std::string& name, uint64_t seed, uint64_t max_cycles, const BgNullCfg& c)
+      : name_(name), rng_(seed), max_cycles_(max_cycles), cfg_(c) {
+    ctx_.randReset(2);
+    ctx_.randSeed(int(seed));
+    top_ = new Vtb_null(&ctx_);
+    apply_cfg();
+    top_->rst_ni = 0;
+    top_->clk_i = 0;
+    top_->eval();
+    model_.reset(cfg_);
+    for (int i = 0; i < 4; i++) step();
+    top_->rst_ni = 1;
+    top_->eval();
+    for (int i = 0; i < 4; i++) step();
+  }
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  std::mt19937_64& rng() { return rng_; }
+  BgNull& model() { return model_; }
+  const BgNullCfg& cfg() const { return cfg_; }
+  uint64_t m() const { return m_; }
+  uint64_t cycle() const { return cycle_; }
+  void set_m(uint64_t m) { m_ = m; }
+  void set_gap(unsigned lo, unsigned hi) {
+    gap_lo_ = lo;
+    gap_hi_ = hi;
+  }
+
+  // glb_i from the next edge on
+  void set_cfg(const BgNullCfg& c) {
+    cfg_ = c;
+    apply_cfg();
+    top_->eval();
+  }
+
+  // One beat with the next index, after its gap and the queued gate intervals. With at_accept the
+  // settings change in the cycle the beat is accepted. Returns true when the beat ended a block.
+  bool beat(const BgCplx16 x[3], const BgNullCfg* at_accept = nullptr) {
+    const unsigned gap = gap_lo_ + unsigned(rng_() % (gap_hi_ - gap_lo_ + 1));
+    const uint64_t due = last_accept_ == kNever ? cycle_ : last_accept_ + kSpacing + gap;
+    while (cycle_ < due || (!gates_.empty() && model_.fifo_size() < BgNull::kFifo)) {
+      if (!gates_.empty() && quiet() && model_.fifo_size() < BgNull::kFifo) {
+        const GateReq g = gates_.front();
+        gates_.pop_front();
+        top_->gate_slot_i = g.slot;
+        top_->gate_first_i = g.first;
+        top_->gate_last_i = g.last;
+        top_->gate_power_i = g.power;
+        top_->gate_valid_i = 1;
+      }
+      step();
+    }
+    if (at_accept) set_cfg(*at_accept);
+    top_->bb_m_i = m_;
+    uint64_t re = 0, im = 0;
+    for (int c = 0; c < 3; c++) {
+      re |= uint64_t(uint16_t(x[c].re)) << (16 * c);
+      im |= uint64_t(uint16_t(x[c].im)) << (16 * c);
+      x_[c] = x[c];
+    }
+    top_->bb_re_i = re;
+    top_->bb_im_i = im;
+    top_->bb_valid_i = 1;
+    ended_ = false;
+    step();
+    m_++;
+    return ended_;
+  }
+
+  void gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power) {
+    gates_.push_back(GateReq{slot, first, last, power});
+  }
+  size_t gates_queued() const { return gates_.size(); }
+
+  void idle(unsigned n) {
+    for (unsigned i = 0; i < n; i++) step();
+  }
+
+  // Reset for `cycles`; glb_i holds still around it. The next beat may come in the first cycle
+  // after it.
+  void reset(unsigned cycles) {
+    idle(3);
+    top_->rst_ni = 0;
+    top_->eval();
+    model_.reset(cfg_);
+    pending_.clear();
+    windows_.clear();
+    gates_.clear();
+    shown_ = BgNull::identity_marker();
+    stat_known_ = false;
+    last_accept_ = kNever;
+    resets_++;
+    idle(cycles);
+    top_->rst_ni = 1;
+    top_->eval();
+  }
+
+  // Lets every pending check run out, then reports
+  int finish(const std::string& extra) {
+    idle(kLatency + 8);
+    if (!pending_.empty()) fail("publication of the block ending at cycle " + std::to_string(pending_.front().accept) +
+                                " never came");
+    printf("%s: %llu cycles, %u beats, %u block ends (%u skipped), %u publications compared, "
+           "%u stat_o windows, longest publication latency %u cycles, %u resets, FIFO at most %u, %llu samples "
+           "left out%s\n",
+           name_.c_str(), (unsigned long long)cycle_, beats_, block_ends_, skips_, pubs_checked_, windows_checked_,
+           max_latency_, resets_, max_fifo_, (unsigned long long)excluded_, extra.c_str());
+    if (pubs_checked_ == 0) fail("no publication was compared");
+    if (fails_) {
+      printf("FAIL %s: %u mismatches\n", name_.c_str(), fails_);
+      return 1;
+    }
+    printf("PASS %s\n", name_.c_str());
+    return 0;
+  }
+
+  void fail(const std::string& what) {
+    if (fails_ < 20) printf("  cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    fails_++;
+  }
+
+  // Coverage of the case's purpose, counted from the model
+  unsigned rb_sats = 0, x_lows = 0, m_clamps = 0, sat_blocks = 0;
+  unsigned mode_pubs[3] = {0, 0, 0};
+  unsigned last_block_n = 0;
+
+ private:
+  static constexpr uint64_t kNever = ~uint64_t(0);
+
+  bool quiet() const { return last_accept_ == kNever || cycle_ >= last_accept_ + kQuiet; }
+
+  void apply_cfg() {
+    top_->mode_i = cfg_.mode & 3;
+    top_->b_i = cfg_.b & 31;
+    top_->shift_i = cfg_.shift & 15;
+    top_->l_i = cfg_.l & 15;
+    top_->den_e_i = cfg_.den_e & 63;
+    top_->k_i = cfg_.k & 15;
+    top_->min_i = cfg_.min & 0x1FFFF;
+    top_->gate_en_i = cfg_.gate_en;
+    top_->thresh_i = cfg_.thresh & 0xFFFF;
+    top_->tail_i = cfg_.tail & 0xFFF;
+  }
+
+  BgNullMat read_mat() const {
+    BgNullMat m;
+    m.ident = top_->mat_ident_o;
+    m.sat = top_->mat_sat_o;
+    m.m_last = top_->mat_m_last_o;
+    m.k = top_->mat_k_o;
+    for (int c = 0; c < 3; c++) {
+      m.diag[c] = uint16_t(top_->mat_diag_o >> (16 * c));
+      m.off[c].re = int16_t(uint16_t(top_->mat_off_re_o >> (16 * c)));
+      m.off[c].im = int16_t(uint16_t(top_->mat_off_im_o >> (16 * c)));
+    }
+    return m;
+  }
+
+  BgNullMat read_stat_mat() const {
+    BgNullMat m;
+    m.ident = top_->stat_ident_o;
+    m.sat = top_->stat_sat_o;
+    m.m_last = top_->stat_m_last_o;
+    m.k = top_->stat_k_o;
+    for (int c = 0; c < 3; c++) {
+      m.diag[c] = uint16_t(top_->stat_diag_o >> (16 * c));
+      m.off[c].re = int16_t(uint16_t(top_->stat_off_re_o >> (16 * c)));
+      m.off[c].im = int16_t(uint16_t(top_->stat_off_im_o >> (16 * c)));
+    }
+    return m;
+  }
+
+  void accept_beat() {
+    model_.set_cfg(cfg_);
+    const unsigned mode = model_.cfg().mode;
+    BgNullEnd e;
+    const bool end = model_.sample(m_, x_, &e);
+    beats_++;
+    if (model_.last_excluded()) excluded_++;
+    last_accept_ = cycle_;
+    if (!end) return;
+    ended_ = true;
+    block_ends_++;
+    last_block_n = e.n;
+    Window w;
+    w.accept = cycle_;
+    w.pub = e.published;
+    w.sat = e.sat;
+    w.skip = e.skipped;
+    w.rs = model_.rs();
+    w.exp_valid = model_.exp_valid();
+    w.sm = model_.sm();
+    w.sr = model_.sr();
+    w.mat_valid = model_.published_since_reset();
+    w.mat = model_.mat();
+    windows_.push_back(w);
+    if (e.skipped) skips_++;
+    if (e.rb_sat) rb_sats++;
+    if (!e.skipped && e.adj.x_low) x_lows++;
+    if (!e.skipped && e.adj.sat && !e.adj.x_low) m_clamps++;
+    if (e.sat) sat_blocks++;
+    if (e.published) {
+      pending_.push_back(Pending{cycle_, e.mat});
+      mode_pubs[mode % 3]++;
+    }
+  }
+
+  void step() {
+    top_->clk_i = 1;
+    top_->eval();
+    if (top_->rst_ni) {
+      if (top_->gate_valid_i) {
+        if (!model_.gate(top_->gate_slot_i, top_->gate_first_i, top_->gate_last_i, top_->gate_power_i))
+          fail("testbench sent an interval into a full FIFO");
+      }
+      if (top_->bb_valid_i) accept_beat();
+      if (model_.fifo_size() > max_fifo_) max_fifo_ = model_.fifo_size();
+    }
+    check();
+    top_->clk_i = 0;
+    top_->bb_valid_i = 0;
+    top_->gate_valid_i = 0;
+    top_->eval();
+    cycle_++;
+    if (cycle_ > max_cycles_) {
+      printf("FAIL %s: cycle watchdog at %llu cycles\n", name_.c_str(), (unsigned long long)cycle_);
+      exit(1);
+    }
+  }
+
+  void check_mat_hold(const BgNullMat& got) {
+    if (got == shown_) return;
+    BgNullMat k_free = got;
+    k_free.k = shown_.k;
+    if (!published_since_reset_ && k_free == shown_) {
+      // the identity marker of reset with another k: reported once per reset
+      if (!reset_k_reported_) fail("mat_o after reset has k " + std::to_string(got.k) + ", expected 0");
+      reset_k_reported_ = true;
+      return;
+    }
+    if (hold_fails_++ < 5) fail("mat_o between strobes: " + describe(got) + ", expected " + describe(shown_));
+  }
+
+  void check() {
+    const BgNullMat got = read_mat();
+    if (!top_->rst_ni) {
+      published_since_reset_ = false;
+      reset_k_reported_ = false;
+      if (top_->mat_valid_o) fail("mat_valid_o in reset");
+      if (top_->stat_pub_evt_o || top_->stat_sat_evt_o || top_->stat_skip_evt_o) fail("stat_o event in reset");
+      check_mat_hold(got);
+      return;
+    }
+
+    // publications
+    if (top_->mat_valid_o) {
+      if (pending_.empty()) {
+        fail("publication with none due: " + describe(got));
+      } else {
+        const Pending p = pending_.front();
+        pending_.pop_front();
+        const uint64_t latency = cycle_ - p.accept;
+        if (latency > max_latency_) max_latency_ = unsigned(latency);
+        if (latency > kLatency) fail("publication " + std::to_string(latency) + " cycles after its last sample");
+        if (got != p.mat) fail("publication " + describe(got) + ", expected " + describe(p.mat));
+        pubs_checked_++;
+        shown_ = p.mat;
+        published_since_reset_ = true;
+      }
+    } else {
+      check_mat_hold(got);
+      if (!pending_.empty() && cycle_ > pending_.front().accept + kLatency) {
+        fail("no publication within " + std::to_string(kLatency) + " cycles of the block ending at m_last " +
+             std::to_string(pending_.front().mat.m_last));
+        shown_ = pending_.front().mat;
+        published_since_reset_ = true;
+        pending_.pop_front();
+      }
+    }
+
+    // events and stat_o
+    const bool pub = top_->stat_pub_evt_o, sat = top_->stat_sat_evt_o, skip = top_->stat_skip_evt_o;
+    Window* open = nullptr;
+    for (auto& w : windows_)
+      if (cycle_ > w.accept && cycle_ <= w.accept + kLatency) open = &w;
+    if (open) {
+      open->seen_pub += pub;
+      open->seen_sat += sat;
+      open->seen_skip += skip;
+    } else if (pub || sat || skip) {
+      fail(std::string("stat_o event outside a block end:") + (pub ? " pub_evt" : "") + (sat ? " sat_evt" : "") +
+           (skip ? " skip_evt" : ""));
+    }
+    while (!windows_.empty() && cycle_ > windows_.front().accept + kLatency) {
+      const Window w = windows_.front();
+      windows_.pop_front();
+      if (w.seen_pub != w.pub || w.seen_sat != w.sat || w.seen_skip != w.skip) {
+        fail("events of the block end at cycle " + std::to_string(w.accept) + ": pub " + std::to_string(w.seen_pub) +
+             " sat " + std::to_string(w.seen_sat) + " skip " + std::to_string(w.seen_skip) + ", expected " +
+             std::to_string(w.pub) + " " + std::to_string(w.sat) + " " + std::to_string(w.skip));
+      }
+      stat_ = w;
+      stat_known_ = true;
+      windows_checked_++;
+    }
+    if (stat_known_ && !open) check_stat();
+  }
+
+  void check_stat() {
+    std::string diff;
+    for (int i = 0; i < 9; i++) {
+      const uint32_t got = top_->stat_r_o[i];
+      if (got != uint32_t(stat_.rs[i]))
+        diff += " r[" + std::to_string(i) + "] " + hex(got) + " (expected " + hex(uint32_t(stat_.rs[i])) + ")";
+    }
+    if (stat_.exp_valid) {
+      if (top_->stat_m_exp_o != (unsigned(stat_.sm) & 63))
+        diff += " m_exp " + std::to_string(top_->stat_m_exp_o) + " (expected " + std::to_string(stat_.sm & 63) + ")";
+      if (top_->stat_r_exp_o != stat_.sr)
+        diff += " r_exp " + std::to_string(top_->stat_r_exp_o) + " (expected " + std::to_string(stat_.sr) + ")";
+    }
+    if (stat_.mat_valid) {
+      const BgNullMat got = read_stat_mat();
+      if (got != stat_.mat) diff += " mat " + describe(got) + " (expected " + describe(stat_.mat) + ")";
+    }
+    if (!diff.empty() && stat_fails_++ < 5) fail("stat_o after the block end at cycle " + std::to_string(stat_.accept) + ":" + diff);
+  }
+
+  std::string name_;
+  std::mt19937_64 rng_;
+  uint64_t max_cycles_;
+  VerilatedContext ctx_;
+  Vtb_null* top_ = nullptr;
+  BgNull model_;
+  BgNullCfg cfg_;
+  uint64_t cycle_ = 0;
+  uint64_t m_ = 0;
+  uint64_t last_accept_ = kNever;
+  unsigned gap_lo_ = 0, gap_hi_ = 16;
+  BgCplx16 x_[3];
+  bool ended_ = false;
+  std::deque<GateReq> gates_;
+  std::deque<Pending> pending_;
+  std::deque<Window> windows_;
+  Window stat_;
+  bool stat_known_ = false;
+  BgNullMat shown_;
+  bool published_since_reset_ = false;
+  bool reset_k_reported_ = false;
+  unsigned fails_ = 0, hold_fails_ = 0, stat_fails_ = 0;
+  unsigned beats_ = 0, block_ends_ = 0, skips_ = 0, pubs_checked_ = 0, windows_checked_ = 0;
+  unsigned max_latency_ = 0, resets_ = 0, max_fifo_ = 0;
+  uint64_t excluded_ = 0;
+};
+
+// ---------------------------------------------------------------------------------------------
+// Stimulus
+
+// A direction 30 dB (or inr_db) above white noise of sigma per part on every channel
+struct Scene {
+  double a_re[3], a_im[3];
+  double amp, sigma;
+  std::normal_distribution<double> n{0.0, 1.0};
+  Scene(std::mt19937_64& r, double sigma_, double inr_db) : sigma(sigma_) {
+    double norm = 0;
+    for (int c = 0; c < 3; c++) {
+      a_re[c] = n(r);
+      a_im[c] = n(r);
+      norm += a_re[c] * a_re[c] + a_im[c] * a_im[c];
+    }
+    for (int c = 0; c < 3; c++) {
+      a_re[c] /= std::sqrt(norm);
+      a_im[c] /= std::sqrt(norm);
+    }
+    amp = sigma * std::sqrt(3.0) * std::pow(10.0, inr_db / 20.0);
+  }
+  static int16_t q(double v) { return int16_t(std::lround(std::fmax(-32768.0, std::fmin(32767.0, v)))); }
+  void next(std::mt19937_64& r, BgCplx16 x[3]) {
+    const double gr = n(r) * amp / std::sqrt(2.0), gi = n(r) * amp / std::sqrt(2.0);
+    for (int c = 0; c < 3; c++) {
+      x[c].re = q(gr * a_re[c] - gi * a_im[c] + sigma * n(r));
+      x[c].im = q(gr * a_im[c] + gi * a_re[c] + sigma * n(r));
+    }
+  }
+};
+
+// Pulse intervals of up to 32 slots, each sent kLead input samples before its first sample
+struct Slots {
+  struct Slot {
+    uint32_t next;
+    unsigned period, length;
+    uint64_t power;
+  };
+  std::vector<Slot> slots;
+  uint64_t sent = 0;
+  void add(uint32_t first, unsigned period, unsigned length, uint64_t power) {
+    slots.push_back(Slot{first, period, length, power});
+  }
+  // Queue every interval whose lead time has come by sample m
+  void pump(Bench& b, uint64_t m, unsigned tail_spread = 0) {
+    const uint32_t now = uint32_t(4 * m);
+    for (unsigned s = 0; s < slots.size(); s++) {
+      Slot& x = slots[s];
+      while (BgNull::le(x.next, now + kLead)) {
+        const unsigned spread = tail_spread ? unsigned(b.rng()() % tail_spread) : 0;
+        b.gate(s, x.next, x.next + x.length + spread, x.power);
+        x.next += x.period;
+        sent++;
+      }
+    }
+  }
+};
+
+BgCplx16 cplx(int re, int im) {
+  BgCplx16 c;
+  c.re = int16_t(re);
+  c.im = int16_t(im);
+  return c;
+}
+
+BgNullCfg run_cfg(unsigned b = 8) {
+  BgNullCfg c;
+  c.mode = 1;
+  c.b = b;
+  return c;
+}
+
+unsigned uniform(std::mt19937_64& r, unsigned lo, unsigned hi) { return lo + unsigned(r() % (hi - lo + 1)); }
+
+// Random settings of every field the unit reads
+BgNullCfg random_cfg(std::mt19937_64& r, unsigned bmax = 10) {
+  BgNullCfg c;
+  c.mode = uniform(r, 0, 2);
+  c.b = uniform(r, 8, bmax);
+  c.shift = uniform(r, 0, 15);
+  c.l = uniform(r, 0, 15);
+  c.den_e = uniform(r, 0, 63);
+  c.k = uniform(r, 0, 15);
+  c.min = (r() % 4 == 0) ? uniform(r, 0, 0x1FFFF) : uniform(r, 0, 300);
+  c.gate_en = r() & 1;
+  c.thresh = uniform(r, 0, 0xFFFF);
+  c.tail = uniform(r, 0, 0xFFF);
+  return c;
+}
+
+// Runs beats of the scene until `blocks` block ends, pumping the slots
+void run_blocks(Bench& b, Scene& s, Slots* slots, unsigned blocks,
+                const std::function<void(unsigned beat_in_block)>& each = nullptr) {
+  unsigned ends = 0, in_block = 0;
+  while (ends < blocks) {
+    if (slots) slots->pump(b, b.m());
+    if (each) each(in_block);
+    BgCplx16 x[3];
+    s.next(b.rng(), x);
+    in_block++;
+    if (b.beat(x)) {
+      ends++;
+      in_block = 0;
+    }
+  }
+}
+
+// Index of the last sample of the block that sample m belongs to under B
+uint64_t block_last(uint64_t m, unsigned b) { return m | ((uint64_t(1) << b) - 1); }
+
+// ---------------------------------------------------------------------------------------------
+// Cases
+
+int case_random(uint64_t seed) {
+  BgNullCfg c = run_cfg(8);
+  c.gate_en = true;
+  c.thresh = 4000;
+  c.tail = 40;
+  Bench b("null_random", seed, 3000000, c);
+  b.set_gap(0, 60);
+  b.set_m((uint64_t(1) << 30) - 700);  // the input index 4m wraps in the run
+  Scene s(b.rng(), 300.0, 30.0);
+  Slots slots;
+  for (unsigned k = 0; k < 8; k++)
+    slots.add(uint32_t(4 * b.m()) + 200 * k, 1000 + 37 * k, 60 + 10 * k, (k & 1) ? 2000000 : 500000);
+  run_blocks(b, s, &slots, 14);
+  return b.finish(", " + std::to_string(slots.sent) + " intervals");
+}
+
+int case_modes(uint64_t seed) {
+  Bench b("null_modes", seed, 6000000, run_cfg(8));
+  b.set_gap(0, 30);
+  Scene s(b.rng(), 200.0, 25.0);
+  unsigned at_accept = 0, after = 0;
+  for (unsigned blk = 0; blk < 30; blk++) {
+    const uint64_t last = block_last(b.m(), b.model().cfg().b);
+    // 0: with the block's last sample, 1: in the cycle after it, else anywhere in the block
+    const unsigned how = uniform(b.rng(), 0, 3);
+    const uint64_t when = how <= 1 ? last : b.m() + b.rng()() % (last - b.m() + 1);
+    BgNullCfg next = b.cfg();
+    next.mode = uniform(b.rng(), 0, 2);
+    next.k = uniform(b.rng(), 0, 15);
+    while (true) {
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      const uint64_t m = b.m();
+      if (m == when && how == 0) {
+        b.beat(x, &next);  // in the cycle of the block's last sample: taken now
+        at_accept++;
+      } else {
+        b.beat(x);
+        if (m == when) {
+          b.set_cfg(next);  // one cycle after acceptance, or mid-block
+          if (m == last) after++;
+        }
+      }
+      if (m == last) break;
+    }
+  }
+  for (int i = 0; i < 3; i++)
+    if (b.mode_pubs[i] == 0) b.fail("no publication in mode " + std::to_string(i));
+  return b.finish(", " + std::to_string(at_accept) + " changes with the last sample, " + std::to_string(after) +
+                  " in the cycle after it, publications OFF " + std::to_string(b.mode_pubs[0]) + " RUN " +
+                  std::to_string(b.mode_pubs[1]) + " HOLD " + std::to_string(b.mode_pubs[2]));
+}
+
+int case_settings(uint64_t seed) {
+  Bench b("null_settings", seed, 12000000, run_cfg(8));
+  b.set_gap(0, 20);
+  Scene s(b.rng(), 400.0, 20.0);
+  Slots slots;
+  for (unsigned k = 0; k < 6; k++)
+    slots.add(uint32_t(4 * b.m()) + 300 * k, 800 + 53 * k, 40 + 30 * k, uint64_t(1) << (10 + 4 * k));
+  unsigned changes = 0;
+  for (unsigned blk = 0; blk < 28; blk++) {
+    const uint64_t last = block_last(b.m(), b.model().cfg().b);
+    const unsigned how = uniform(b.rng(), 0, 3);
+    const uint64_t when = how == 0 ? last : b.m() + b.rng()() % (last - b.m() + 1);
+    BgNullCfg next = random_cfg(b.rng());
+    while (true) {
+      slots.pump(b, b.m(), 64);
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      const uint64_t m = b.m();
+      if (m == when && how == 0) {
+        b.beat(x, &next);
+      } else {
+        b.beat(x);
+        if (m == when) b.set_cfg(next);
+      }
+      if (m == when) changes++;
+      if (m == last) break;
+    }
+  }
+  return b.finish(", " + std::to_string(changes) + " setting changes, " + std::to_string(b.sat_blocks) +
+                  " saturated blocks");
+}
+
+int case_reset(uint64_t seed) {
+  BgNullCfg c = run_cfg(8);
+  c.gate_en = true;
+  c.thresh = 100;
+  c.tail = 20;
+  c.min = 16;
+  Bench b("null_reset", seed, 6000000, c);
+  b.set_gap(0, 20);
+  Scene s(b.rng(), 300.0, 30.0);
+  Slots slots;
+  for (unsigned k = 0; k < 4; k++) slots.add(uint32_t(4 * b.m()) + 500 * k, 1200 + 77 * k, 100, 1000000);
+  unsigned first_cycle = 0;
+  for (unsigned r = 0; r < 12; r++) {
+    run_blocks(b, s, &slots, 1 + r % 2);
+    // where the reset falls: mid-block, while a publication is due, or just before a block end
+    const unsigned where = r % 3;
+    const uint64_t last = block_last(b.m(), 8);
+    uint64_t stop = b.m() + b.rng()() % (last - b.m());
+    if (where == 2) stop = last - 1;
+    if (where == 1) stop = b.m();
+    while (b.m() < stop) {
+      slots.pump(b, b.m());
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      b.beat(x);
+    }
+    if (where == 1) b.idle(uniform(b.rng(), 0, 200));
+    if (r % 4 == 3) {
+      c.mode = uniform(b.rng(), 0, 2);
+      b.set_cfg(c);
+    }
+    b.reset(uniform(b.rng(), 1, 5));
+    // the index carries on, or jumps as a new front end would give it
+    if (r % 2) b.set_m(b.m() + b.rng()() % 1000);
+    BgCplx16 x[3];
+    s.next(b.rng(), x);
+    b.beat(x);  // in the first cycle after reset
+    first_cycle++;
+    // settings written at once after reset wait for the block end
+    slots.slots.clear();
+    for (unsigned k = 0; k < 4; k++) slots.add(uint32_t(4 * b.m()) + 500 * k, 1200 + 77 * k, 100, 1000000);
+  }
+  run_blocks(b, s, &slots, 2);
+  return b.finish(", " + std::to_string(first_cycle) + " beats in the first cycle after reset");
+}
+
+int case_sat(uint64_t seed) {
+  BgNullCfg c = run_cfg(8);
+  c.min = 0;
+  c.shift = 0;
+  Bench b("null_sat", seed, 12000000, c);
+  b.set_gap(0, 10);
+  BgCplx16 x[3];
+  auto block_of = [&](const std::function<void(uint64_t, BgCplx16*)>& gen) {
+    while (true) {
+      gen(b.m(), x);
+      if (b.beat(x)) break;
+    }
+  };
+  std::mt19937_64& r = b.rng();
+  for (unsigned round = 0; round < 4; round++) {
+    // full scale: Rb clamps
+    block_of([](uint64_t, BgCplx16* v) {
+      for (int ch = 0; ch < 3; ch++) v[ch] = cplx(-32768, -32768);
+    });
+    // full scale on one channel only, the others random
+    block_of([&](uint64_t, BgCplx16* v) {
+      v[0] = cplx(-32768, -32768);
+      for (int ch = 1; ch < 3; ch++) v[ch] = cplx(int(r() % 65536) - 32768, int(r() % 65536) - 32768);
+    });
+    // zero input: X = 0
+    block_of([](uint64_t, BgCplx16* v) {
+      for (int ch = 0; ch < 3; ch++) v[ch] = cplx(0, 0);
+    });
+    // negative correlations only, in units: X < 0
+    block_of([&](uint64_t m, BgCplx16* v) {
+      const unsigned k = unsigned(m & 255);
+      for (int ch = 0; ch < 3; ch++) v[ch] = cplx(0, 0);
+      if (k == 1) v[0] = cplx(1, 0), v[1] = cplx(-1, 0);
+      if (k == 2) v[0] = cplx(1, 0), v[2] = cplx(-1, 0);
+      if (k == 3) v[1] = cplx(1, 0), v[2] = cplx(-1, 0);
+    });
+    // small rank-one samples: the block mean's floor leaves the matrix indefinite, so X <= 0 or
+    // M clamps, with the least loading
+    c.l = 15;
+    b.set_cfg(c);
+    for (unsigned k = 0; k < 6; k++) {
+      block_of([&](uint64_t, BgCplx16* v) {
+        const int g = int(r() % 15) - 7, h = int(r() % 5) - 2;
+        v[0] = cplx(g, 0);
+        v[1] = cplx(2 * g, h == 0 ? 0 : g);
+        v[2] = cplx(3 * g, -g);
+      });
+    }
+    // a strong rank-one signal with the least loading
+    Scene one(r, 0.0, 0.0);
+    one.amp = 20000;
+    block_of([&](uint64_t, BgCplx16* v) { one.next(r, v); });
+    c.l = 8;
+    b.set_cfg(c);
+    // HOLD after saturated blocks keeps the last publication
+    BgNullCfg hold = c;
+    hold.mode = 2;
+    b.set_cfg(hold);
+    block_of([](uint64_t, BgCplx16* v) {
+      for (int ch = 0; ch < 3; ch++) v[ch] = cplx(-32768, -32768);
+    });
+    block_of([](uint64_t, BgCplx16* v) {
+      for (int ch = 0; ch < 3; ch++) v[ch] = cplx(0, 0);
+    });
+    b.set_cfg(c);
+    block_of([](uint64_t, BgCplx16* v) {
+      for (int ch = 0; ch < 3; ch++) v[ch] = cplx(0, 0);
+    });
+  }
+  if (!b.rb_sats) b.fail("no block saturated Rb");
+  if (!b.x_lows) b.fail("no block had X <= 0");
+  if (!b.m_clamps) b.fail("no block clamped M with X > 0");
+  return b.finish(", " + std::to_string(b.rb_sats) + " with Rb clamped, " + std::to_string(b.x_lows) +
+                  " with X <= 0, " + std::to_string(b.m_clamps) + " with M clamped");
+}
+
+int case_short(uint64_t seed) {
+  BgNullCfg c = run_cfg(8);
+  c.gate_en = true;
+  c.thresh = 1000;
+  c.tail = 100;
+  c.min = 128;
+  Bench b("null_short", seed, 8000000, c);
+  b.set_gap(0, 10);
+  Scene s(b.rng(), 300.0, 20.0);
+  // one strong slot covers about 70 % of the input samples, a weak one every sample
+  Slots slots;
+  slots.add(uint32_t(4 * b.m()) + 100, 1000, 600, 1000000);
+  slots.add(uint32_t(4 * b.m()) + 50, 500, 400, 1000);
+  for (unsigned blk = 0; blk < 10; blk++) {
+    if (blk == 4) {
+      c.thresh = 0xFFFF;  // the strong slot turns weak: the blocks are taken
+      b.set_cfg(c);
+    }
+    if (blk == 6) {
+      c.gate_en = false;
+      c.min = 300;  // above the block
+      b.set_cfg(c);
+    }
+    if (blk == 8) {
+      c.mode = 2;
+      b.set_cfg(c);
+    }
+    run_blocks(b, s, &slots, 1);
+  }
+  const uint64_t skips = b.model().skip_count(), pubs = b.model().pub_count();
+  if (skips < 7 || pubs < 2)
+    b.fail("testbench: " + std::to_string(skips) + " blocks skipped and " + std::to_string(pubs) +
+           " published, expected at least 7 and 2");
+  // a short first block after reset, MIN above it
+  c.mode = 1;
+  c.min = 100;
+  b.set_cfg(c);
+  b.idle(20);
+  while (b.m() % 256 != 200) {
+    BgCplx16 x[3];
+    s.next(b.rng(), x);
+    b.beat(x);
+  }
+  b.reset(2);
+  slots.slots.clear();
+  run_blocks(b, s, nullptr, 2);
+  if (b.last_block_n != 256) b.fail("testbench: the block after the short one took " + std::to_string(b.last_block_n));
+  return b.finish(", " + std::to_string(skips) + " blocks skipped before the reset");
+}
+
+int case_fifo(uint64_t seed) {
+  BgNullCfg c = run_cfg(8);
+  c.gate_en = true;
+  c.thresh = 3000;
+  c.tail = 8;
+  c.min = 0;
+  Bench b("null_fifo", seed, 6000000, c);
+  b.set_gap(0, 12);
+  Scene s(b.rng(), 300.0, 20.0);
+  // 32 slots, two or three intervals each within the lead and the spread below, so the FIFO
+  // stays near its 64 entries; the testbench holds an interval back while the FIFO is full
+  Slots slots;
+  // powers on both sides of THRESH 3000 and of THRESH 0, and up to the 33-bit limit
+  const uint64_t powers[4] = {3000 * 256, 3000 * 256 + 1, 0, 1};
+  for (unsigned k = 0; k < 32; k++) {
+    const uint64_t power = k < 16 ? powers[k % 4] : (b.rng()() & ((uint64_t(1) << 33) - 1)) >> (k % 12);
+    slots.add(uint32_t(4 * b.m()) + 7 * k, 200 + (k % 5), 20 + k, power);
+  }
+  unsigned held = 0;
+  for (unsigned blk = 0; blk < 6; blk++) {
+    unsigned ends = 0;
+    while (ends == 0) {
+      slots.pump(b, b.m() + 40);  // a longer lead than the scheduler's, to fill the FIFO
+      if (b.gates_queued() > 0 && b.model().fifo_size() >= BgNull::kFifo) held++;
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      ends += b.beat(x);
+    }
+    if (blk == 2) {
+      c.thresh = 0;
+      b.set_cfg(c);
+    }
+  }
+  if (b.model().drop_count()) b.fail("testbench: an interval was dropped");
+  if (held == 0) b.fail("testbench: the FIFO never filled");
+  return b.finish(", " + std::to_string(slots.sent) + " intervals from 32 slots, " + std::to_string(held) +
+                  " beats with the FIFO full");
+}
+
+int case_gate(uint64_t seed) {
+  BgNullCfg c = run_cfg(8);
+  c.gate_en = true;
+  c.thresh = 3000;
+  c.min = 0;
+  Bench b("null_gate", seed, 6000000, c);
+  b.set_gap(0, 20);
+  Scene s(b.rng(), 300.0, 20.0);
+  // intervals that never overlap, with powers on both sides of each threshold below
+  Slots slots;
+  const uint64_t powers[6] = {3000 * 256, 3000 * 256 + 1, 0, 1, 65535 * 256, (uint64_t(1) << 33) - 1};
+  for (unsigned k = 0; k < 6; k++) slots.add(uint32_t(4 * b.m()) + 1000 + 400 * k, 2400, 100 + 13 * k, powers[k]);
+  const unsigned thresh[4] = {3000, 0, 65535, 3000};
+  const unsigned tail[4] = {0, 4095, 7, 1};
+  for (unsigned phase = 0; phase < 4; phase++) {
+    c.thresh = thresh[phase];
+    c.tail = tail[phase];
+    b.set_cfg(c);
+    run_blocks(b, s, &slots, 3);
+  }
+  // GATE_EN changed with the block's last sample, while an interval leaves the FIFO at that sample:
+  // the block's own settings decide whether it is strong
+  c.tail = 0;
+  slots.slots.clear();
+  for (unsigned k = 0; k < 8; k++) {
+    while (b.m() % 256 != 100) {
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      b.beat(x);
+    }
+    const uint64_t last = block_last(b.m(), 8);
+    b.gate(k, uint32_t(4 * last) - 52, uint32_t(4 * last) + 200, 1000000);
+    while (b.m() < last) {
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      b.beat(x);
+    }
+    c.gate_en = !c.gate_en;
+    BgCplx16 x[3];
+    s.next(b.rng(), x);
+    b.beat(x, &c);
+  }
+  run_blocks(b, s, nullptr, 1);
+  return b.finish(", " + std::to_string(slots.sent) + " intervals");
+}
+
+int case_b16(uint64_t seed) {
+  BgNullCfg c = run_cfg(16);
+  c.gate_en = true;
+  c.thresh = 5000;
+  c.tail = 16;
+  Bench b("null_b16", seed, 12000000, c);
+  b.set_gap(0, 0);
+  b.set_m((uint64_t(7) << 16) - 700);  // a first block of 700 samples
+  Scene s(b.rng(), 300.0, 30.0);
+  Slots slots;
+  for (unsigned k = 0; k < 3; k++) slots.add(uint32_t(4 * b.m()) + 400 * k, 2000 + 111 * k, 80, 30000000);
+  run_blocks(b, s, &slots, 1);
+  if (b.last_block_n > 700) b.fail("testbench: the first block took " + std::to_string(b.last_block_n));
+  // B 8 and HOLD written mid-block of B 16
+  c.b = 8;
+  c.mode = 2;
+  unsigned n = 0;
+  run_blocks(b, s, &slots, 1, [&](unsigned) {
+    if (n++ == 30000) b.set_cfg(c);
+  });
+  const unsigned long_n = b.last_block_n;
+  c.mode = 1;
+  b.set_cfg(c);
+  run_blocks(b, s, &slots, 3);
+  return b.finish(", a block of B 16 took " + std::to_string(long_n) + " samples");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string name;
+  uint64_t seed = 1;
+  // tb_null_sim CASE [SEED]
+  if (argc > 1) name = argv[1];
+  if (argc > 2) seed = strtoull(argv[2], nullptr, 0);
+  const std::map<std::string, std::function<int(uint64_t)>> cases = {
+      {"null_random", case_random}, {"null_modes", case_modes}, {"null_settings", case_settings},
+      {"null_reset", case_reset},   {"null_sat", case_sat},     {"null_short", case_short},
+      {"null_fifo", case_fifo},     {"null_gate", case_gate},   {"null_b16", case_b16},
+  };
+  auto it = cases.find(name);
+  if (it == cases.end()) {
+    printf("FAIL %s: no such case\n", name.c_str());
+    return 1;
+  }
+  return it->second(seed);
+}
