@@ -14,7 +14,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-SUITES = ["lib", "tbase", "fe", "notch", "corr", "sched", "xrate", "acq", "track", "ppm", "ecd", "host", "model", "formal", "top"]
+SUITES = ["lib", "tbase", "fe", "notch", "corr", "sched", "xrate", "acq", "track", "ppm", "ecd", "host", "null", "model", "formal", "top"]
 BUILDS = ["default", "reduced"]
 # Lint warnings are off in the benches: make lint checks the RTL with -Wall, and testbench code is
 # not held to it.
