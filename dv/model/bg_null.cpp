@@ -95,8 +95,10 @@ void BgNull::block_end(uint64_t m, BgNullEnd* e) {
   n_ = 0;
 
   if (e->n < cfg_.min) {
+    // RUN publishes nothing, OFF and HOLD publish as usual
     e->skipped = true;
     skips_++;
+    if ((cfg_.mode & 3) != 1) publish(identity_or_held(), e);
     return;
   }
 
@@ -121,26 +123,24 @@ void BgNull::block_end(uint64_t m, BgNullEnd* e) {
   e->sat = e->rb_sat || e->adj.sat;
   if (e->sat) sats_++;
 
-  BgNullMat mat;
-  switch (cfg_.mode) {
-    case 0:
-      mat = identity_marker();
-      break;
-    case 1:
-      mat.ident = false;
-      mat.sat = e->sat;
-      for (int i = 0; i < 3; i++) {
-        mat.diag[i] = e->adj.diag[i];
-        mat.off[i] = e->adj.off[i];
-      }
-      break;
-    case 2:
-      mat = pub_;
-      break;
-    default:
-      fprintf(stderr, "bg_null model: mode 3 never reaches the unit\n");
-      abort();
+  BgNullMat mat = identity_or_held();
+  if ((cfg_.mode & 3) == 1) {
+    mat.ident = false;
+    mat.sat = e->sat;
+    for (int i = 0; i < 3; i++) {
+      mat.diag[i] = e->adj.diag[i];
+      mat.off[i] = e->adj.off[i];
+    }
   }
+  publish(mat, e);
+}
+
+BgNullMat BgNull::identity_or_held() const {
+  // HOLD repeats the last publication; OFF, and 3, which the register refuses, give the marker
+  return (cfg_.mode & 3) == 2 ? pub_ : identity_marker();
+}
+
+void BgNull::publish(BgNullMat mat, BgNullEnd* e) {
   mat.m_last = e->m_last;
   mat.k = cfg_.k & 15;
   e->published = true;
@@ -168,8 +168,8 @@ BgNullAdj BgNull::adjugate(const BgNullR& rs, unsigned l) {
   for (int c = 0; c < 3; c++) a.d[c] = a.dl[c] >> a.sr;
   for (int i = 0; i < 6; i++) {
     const int64_t v = rs[3 + i] >> a.sr;
+    // a clamp of Z does not mark saturation
     a.z[i] = clamp(v, -(int64_t(1) << 23), (int64_t(1) << 23) - 1);
-    if (a.z[i] != v) a.sat = true;
   }
 
   // adjugate

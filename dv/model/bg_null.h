@@ -9,7 +9,7 @@
 
 // Nulling settings (bg_null_cfg_t), as glb_i.null_cfg carries them
 struct BgNullCfg {
-  unsigned mode = 0;  // 0 OFF, 1 RUN, 2 HOLD
+  unsigned mode = 0;  // 0 OFF, 1 RUN, 2 HOLD, 3 acts as OFF
   unsigned b = 12;
   unsigned shift = 2;  // A
   unsigned l = 8;
@@ -50,7 +50,7 @@ struct BgNullAdj {
   int64_t c[9] = {};    // C00, C11, C22, then C01, C02, C12 (re, im)
   int64_t x = 0;        // max(C00, C11, C22)
   int sm = 0;
-  bool sat = false;     // X <= 0 or a clamp
+  bool sat = false;     // X <= 0 or a clamp of M
   bool x_low = false;   // X <= 0
   uint16_t diag[3] = {};
   BgCplx16 off[3];
@@ -132,4 +132,6 @@ class BgNull {
   bool excluded_ = false;
   uint64_t pubs_ = 0, sats_ = 0, skips_ = 0, drops_ = 0, excl_ = 0;
   void block_end(uint64_t m, BgNullEnd* end);
+  BgNullMat identity_or_held() const;
+  void publish(BgNullMat mat, BgNullEnd* e);
 };

@@ -171,10 +171,31 @@ int main() {
     ck.expect(!e.skipped && e.published, "MIN 300 written mid-block applies from the next block");
     feed(u, 512, 767, tone, &e);
     ck.expect(e.skipped && u.skip_count() == 2, "MIN 300 above a block of 256");
-    u.set_cfg(settings(0, 8, 300));
+    BgNullCfg off = settings(0, 8, 300);
+    off.k = 7;
+    u.set_cfg(off);
     feed(u, 768, 1023, tone, &e);
     feed(u, 1024, 1279, tone, &e);
-    ck.expect(e.skipped && !e.published && u.pub_count() == 1, "a skipped block publishes nothing in OFF either");
+    ck.expect(e.skipped && e.published && e.mat == BgNullMat{true, false, 1279, 7, {16384, 16384, 16384}, {}} &&
+                  u.pub_count() == 2 && u.skip_count() == 4,
+              "OFF publishes the identity marker at a skipped block");
+    BgNullCfg run = settings(1, 8, 0);
+    u.set_cfg(run);
+    feed(u, 1280, 1535, tone, &e);
+    feed(u, 1536, 1791, tone, &e);
+    const BgNullMat held = e.mat;
+    BgNullCfg hold = settings(2, 8, 300);
+    hold.k = 11;
+    u.set_cfg(hold);
+    feed(u, 1792, 2047, tone, &e);
+    const BgNullR rs = u.rs();
+    const int sm = u.sm();
+    feed(u, 2048, 2303, three(5, 0, 0, 0, 0, 0), &e);
+    BgNullMat want = held;
+    want.m_last = 2303;
+    want.k = 11;
+    ck.expect(e.skipped && e.published && e.mat == want && !e.sat, "HOLD republishes at a skipped block");
+    ck.expect(u.rs() == rs && u.sm() == sm, "a skipped block leaves Rs and the exponents");
   }
 
   // modes
@@ -203,6 +224,11 @@ int main() {
     feed(u, 1536, 1791, tone, &e);
     ck.expect(e.mat == BgNullMat{true, false, 1791, 4, {16384, 16384, 16384}, {}}, "OFF: identity marker");
     ck.expect(u.pub_count() == 7, "one publication per block");
+    u.set_cfg(settings(3, 8));
+    feed(u, 1792, 2047, tone, &e);
+    feed(u, 2048, 2303, tone, &e);
+    ck.expect(e.published && e.mat == BgNullMat{true, false, 2303, 4, {16384, 16384, 16384}, {}},
+              "mode 3 acts as OFF");
   }
 
   // gate
