@@ -44,6 +44,7 @@ struct Pending {
 // Block end seen by the model: the stat_o the unit must show once its window has passed
 struct Window {
   uint64_t accept;
+  bool strobed = false;
   unsigned pub = 0, sat = 0, skip = 0;  // expected events
   unsigned seen_pub = 0, seen_sat = 0, seen_skip = 0;
   BgNullR rs{};
@@ -68,6 +69,15 @@ class Bench {
     ctx_.randReset(2);
     ctx_.randSeed(int(seed));
     top_ = new Vtb_null(&ctx_);
+    top_->bb_valid_i = 0;
+    top_->gate_valid_i = 0;
+    top_->bb_m_i = 0;
+    top_->bb_re_i = 0;
+    top_->bb_im_i = 0;
+    top_->gate_slot_i = 0;
+    top_->gate_first_i = 0;
+    top_->gate_last_i = 0;
+    top_->gate_power_i = 0;
     apply_cfg();
     top_->rst_ni = 0;
     top_->clk_i = 0;
@@ -144,13 +154,14 @@ class Bench {
     for (unsigned i = 0; i < n; i++) step();
   }
 
-  // Reset for `cycles`; glb_i holds still around it. The next beat may come in the first cycle
-  // after it.
-  void reset(unsigned cycles) {
+  // Reset for `cycles`, with glb_i changed to *during while it is asserted. The unit takes the
+  // settings of the first cycle after it, and the next beat may come in that cycle.
+  void reset(unsigned cycles, const BgNullCfg* during = nullptr) {
     idle(3);
     top_->rst_ni = 0;
     top_->eval();
     model_.reset(cfg_);
+    take_cfg_ = true;
     pending_.clear();
     windows_.clear();
     gates_.clear();
@@ -159,6 +170,7 @@ class Bench {
     last_accept_ = kNever;
     resets_++;
     idle(cycles);
+    if (during) set_cfg(*during);
     top_->rst_ni = 1;
     top_->eval();
   }
@@ -277,6 +289,8 @@ class Bench {
     top_->clk_i = 1;
     top_->eval();
     if (top_->rst_ni) {
+      if (take_cfg_) model_.reset(cfg_);
+      take_cfg_ = false;
       if (top_->gate_valid_i) {
         if (!model_.gate(top_->gate_slot_i, top_->gate_first_i, top_->gate_last_i, top_->gate_power_i))
           fail("testbench sent an interval into a full FIFO");
@@ -312,6 +326,7 @@ class Bench {
   void check() {
     const BgNullMat got = read_mat();
     if (!top_->rst_ni) {
+      if (top_->gate_valid_i) fail("testbench: gate_valid_i in reset");
       published_since_reset_ = false;
       reset_k_reported_ = false;
       if (top_->mat_valid_o) fail("mat_valid_o in reset");
@@ -346,7 +361,8 @@ class Bench {
       }
     }
 
-    // events and stat_o
+    // events and stat_o: Rs, the exponents and mat change in the cycle of mat_valid_o, with
+    // sat_evt and pub_evt; skip_evt comes within the window of a skipped block
     const bool pub = top_->stat_pub_evt_o, sat = top_->stat_sat_evt_o, skip = top_->stat_skip_evt_o;
     Window* open = nullptr;
     for (auto& w : windows_)
@@ -355,6 +371,16 @@ class Bench {
       open->seen_pub += pub;
       open->seen_sat += sat;
       open->seen_skip += skip;
+      if (top_->mat_valid_o && open->pub) {
+        open->strobed = true;
+        if (pub != 1 || sat != open->sat)
+          fail(std::string("events with the strobe: pub_evt ") + (pub ? "1" : "0") + " sat_evt " + (sat ? "1" : "0") +
+               ", expected 1 " + (open->sat ? "1" : "0"));
+        stat_ = *open;
+        stat_known_ = true;
+      } else if ((pub || sat) && open->pub) {
+        fail(std::string("pub_evt or sat_evt outside the strobe cycle"));
+      }
     } else if (pub || sat || skip) {
       fail(std::string("stat_o event outside a block end:") + (pub ? " pub_evt" : "") + (sat ? " sat_evt" : "") +
            (skip ? " skip_evt" : ""));
@@ -367,11 +393,12 @@ class Bench {
              " sat " + std::to_string(w.seen_sat) + " skip " + std::to_string(w.seen_skip) + ", expected " +
              std::to_string(w.pub) + " " + std::to_string(w.sat) + " " + std::to_string(w.skip));
       }
+      // a skipped block leaves stat_o as it was, which its snapshot holds too
       stat_ = w;
       stat_known_ = true;
       windows_checked_++;
     }
-    if (stat_known_ && !open) check_stat();
+    if (stat_known_) check_stat();
   }
 
   void check_stat() {
@@ -412,6 +439,7 @@ class Bench {
   std::deque<Window> windows_;
   Window stat_;
   bool stat_known_ = false;
+  bool take_cfg_ = false;
   BgNullMat shown_;
   bool published_since_reset_ = false;
   bool reset_k_reported_ = false;
@@ -504,10 +532,10 @@ BgNullCfg random_cfg(std::mt19937_64& r, unsigned bmax = 10) {
   c.l = uniform(r, 0, 15);
   c.den_e = uniform(r, 0, 63);
   c.k = uniform(r, 0, 15);
-  c.min = (r() % 4 == 0) ? uniform(r, 0, 0x1FFFF) : uniform(r, 0, 300);
+  c.min = (r() % 8 == 0) ? uniform(r, 0, 0x1FFFF) : uniform(r, 0, 200);
   c.gate_en = r() & 1;
   c.thresh = uniform(r, 0, 0xFFFF);
-  c.tail = uniform(r, 0, 0xFFF);
+  c.tail = (r() % 4 == 0) ? uniform(r, 0, 0xFFF) : uniform(r, 0, 64);
   return c;
 }
 
@@ -534,12 +562,12 @@ uint64_t block_last(uint64_t m, unsigned b) { return m | ((uint64_t(1) << b) - 1
 // ---------------------------------------------------------------------------------------------
 // Cases
 
-int case_random(uint64_t seed) {
+int case_random(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(8);
   c.gate_en = true;
   c.thresh = 4000;
   c.tail = 40;
-  Bench b("null_random", seed, 3000000, c);
+  Bench b(label, seed, 3000000, c);
   b.set_gap(0, 60);
   b.set_m((uint64_t(1) << 30) - 700);  // the input index 4m wraps in the run
   Scene s(b.rng(), 300.0, 30.0);
@@ -550,8 +578,8 @@ int case_random(uint64_t seed) {
   return b.finish(", " + std::to_string(slots.sent) + " intervals");
 }
 
-int case_modes(uint64_t seed) {
-  Bench b("null_modes", seed, 6000000, run_cfg(8));
+int case_modes(uint64_t seed, const std::string& label) {
+  Bench b(label, seed, 6000000, run_cfg(8));
   b.set_gap(0, 30);
   Scene s(b.rng(), 200.0, 25.0);
   unsigned at_accept = 0, after = 0;
@@ -587,8 +615,8 @@ int case_modes(uint64_t seed) {
                   std::to_string(b.mode_pubs[1]) + " HOLD " + std::to_string(b.mode_pubs[2]));
 }
 
-int case_settings(uint64_t seed) {
-  Bench b("null_settings", seed, 12000000, run_cfg(8));
+int case_settings(uint64_t seed, const std::string& label) {
+  Bench b(label, seed, 12000000, run_cfg(8));
   b.set_gap(0, 20);
   Scene s(b.rng(), 400.0, 20.0);
   Slots slots;
@@ -619,13 +647,13 @@ int case_settings(uint64_t seed) {
                   " saturated blocks");
 }
 
-int case_reset(uint64_t seed) {
+int case_reset(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(8);
   c.gate_en = true;
   c.thresh = 100;
   c.tail = 20;
   c.min = 16;
-  Bench b("null_reset", seed, 6000000, c);
+  Bench b(label, seed, 6000000, c);
   b.set_gap(0, 20);
   Scene s(b.rng(), 300.0, 30.0);
   Slots slots;
@@ -635,7 +663,7 @@ int case_reset(uint64_t seed) {
     run_blocks(b, s, &slots, 1 + r % 2);
     // where the reset falls: mid-block, while a publication is due, or just before a block end
     const unsigned where = r % 3;
-    const uint64_t last = block_last(b.m(), 8);
+    const uint64_t last = block_last(b.m(), b.model().cfg().b);
     uint64_t stop = b.m() + b.rng()() % (last - b.m());
     if (where == 2) stop = last - 1;
     if (where == 1) stop = b.m();
@@ -646,30 +674,36 @@ int case_reset(uint64_t seed) {
       b.beat(x);
     }
     if (where == 1) b.idle(uniform(b.rng(), 0, 200));
-    if (r % 4 == 3) {
-      c.mode = uniform(b.rng(), 0, 2);
-      b.set_cfg(c);
-    }
-    b.reset(uniform(b.rng(), 1, 5));
+    // new settings while reset is asserted, in the first cycle after it (both taken at reset),
+    // or in the second (taken at the first block end)
+    BgNullCfg next = random_cfg(b.rng(), 9);
+    next.min = uniform(b.rng(), 0, 100);
+    const unsigned change = (r / 2) % 3;
+    b.reset(uniform(b.rng(), 1, 5), change == 0 ? &next : nullptr);
+    if (change == 1) b.set_cfg(next);
     // the index carries on, or jumps as a new front end would give it
     if (r % 2) b.set_m(b.m() + b.rng()() % 1000);
-    BgCplx16 x[3];
-    s.next(b.rng(), x);
-    b.beat(x);  // in the first cycle after reset
-    first_cycle++;
-    // settings written at once after reset wait for the block end
     slots.slots.clear();
     for (unsigned k = 0; k < 4; k++) slots.add(uint32_t(4 * b.m()) + 500 * k, 1200 + 77 * k, 100, 1000000);
+    if (r % 4 == 1) {
+      // an interval in the first cycle after reset, then the beat
+      slots.pump(b, b.m());
+    }
+    BgCplx16 x[3];
+    s.next(b.rng(), x);
+    b.beat(x);  // in the first cycle after reset, or right after the interval
+    first_cycle++;
+    if (change == 2) b.set_cfg(next);
   }
   run_blocks(b, s, &slots, 2);
   return b.finish(", " + std::to_string(first_cycle) + " beats in the first cycle after reset");
 }
 
-int case_sat(uint64_t seed) {
+int case_sat(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(8);
   c.min = 0;
   c.shift = 0;
-  Bench b("null_sat", seed, 12000000, c);
+  Bench b(label, seed, 12000000, c);
   b.set_gap(0, 10);
   BgCplx16 x[3];
   auto block_of = [&](const std::function<void(uint64_t, BgCplx16*)>& gen) {
@@ -741,20 +775,20 @@ int case_sat(uint64_t seed) {
                   " with X <= 0, " + std::to_string(b.m_clamps) + " with M clamped");
 }
 
-int case_short(uint64_t seed) {
+int case_short(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(8);
   c.gate_en = true;
   c.thresh = 1000;
   c.tail = 100;
   c.min = 128;
-  Bench b("null_short", seed, 8000000, c);
+  Bench b(label, seed, 8000000, c);
   b.set_gap(0, 10);
   Scene s(b.rng(), 300.0, 20.0);
   // one strong slot covers about 70 % of the input samples, a weak one every sample
   Slots slots;
   slots.add(uint32_t(4 * b.m()) + 100, 1000, 600, 1000000);
   slots.add(uint32_t(4 * b.m()) + 50, 500, 400, 1000);
-  for (unsigned blk = 0; blk < 10; blk++) {
+  for (unsigned blk = 0; blk < 12; blk++) {
     if (blk == 4) {
       c.thresh = 0xFFFF;  // the strong slot turns weak: the blocks are taken
       b.set_cfg(c);
@@ -764,8 +798,8 @@ int case_short(uint64_t seed) {
       c.min = 300;  // above the block
       b.set_cfg(c);
     }
-    if (blk == 8) {
-      c.mode = 2;
+    if (blk == 8 || blk == 10) {
+      c.mode = blk == 8 ? 2 : 0;  // HOLD and OFF still publish at a skipped block
       b.set_cfg(c);
     }
     run_blocks(b, s, &slots, 1);
@@ -791,13 +825,13 @@ int case_short(uint64_t seed) {
   return b.finish(", " + std::to_string(skips) + " blocks skipped before the reset");
 }
 
-int case_fifo(uint64_t seed) {
+int case_fifo(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(8);
   c.gate_en = true;
   c.thresh = 3000;
   c.tail = 8;
   c.min = 0;
-  Bench b("null_fifo", seed, 6000000, c);
+  Bench b(label, seed, 6000000, c);
   b.set_gap(0, 12);
   Scene s(b.rng(), 300.0, 20.0);
   // 32 slots, two or three intervals each within the lead and the spread below, so the FIFO
@@ -830,12 +864,12 @@ int case_fifo(uint64_t seed) {
                   " beats with the FIFO full");
 }
 
-int case_gate(uint64_t seed) {
+int case_gate(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(8);
   c.gate_en = true;
   c.thresh = 3000;
   c.min = 0;
-  Bench b("null_gate", seed, 6000000, c);
+  Bench b(label, seed, 6000000, c);
   b.set_gap(0, 20);
   Scene s(b.rng(), 300.0, 20.0);
   // intervals that never overlap, with powers on both sides of each threshold below
@@ -876,12 +910,12 @@ int case_gate(uint64_t seed) {
   return b.finish(", " + std::to_string(slots.sent) + " intervals");
 }
 
-int case_b16(uint64_t seed) {
+int case_b16(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(16);
   c.gate_en = true;
   c.thresh = 5000;
   c.tail = 16;
-  Bench b("null_b16", seed, 12000000, c);
+  Bench b(label, seed, 12000000, c);
   b.set_gap(0, 0);
   b.set_m((uint64_t(7) << 16) - 700);  // a first block of 700 samples
   Scene s(b.rng(), 300.0, 30.0);
@@ -912,15 +946,17 @@ int main(int argc, char** argv) {
   // tb_null_sim CASE [SEED]
   if (argc > 1) name = argv[1];
   if (argc > 2) seed = strtoull(argv[2], nullptr, 0);
-  const std::map<std::string, std::function<int(uint64_t)>> cases = {
+  const std::map<std::string, std::function<int(uint64_t, const std::string&)>> cases = {
       {"null_random", case_random}, {"null_modes", case_modes}, {"null_settings", case_settings},
       {"null_reset", case_reset},   {"null_sat", case_sat},     {"null_short", case_short},
       {"null_fifo", case_fifo},     {"null_gate", case_gate},   {"null_b16", case_b16},
   };
+  // a seed other than 1 is part of the test's name
+  const std::string label = seed == 1 ? name : name + "_seed" + std::to_string(seed);
   auto it = cases.find(name);
   if (it == cases.end()) {
-    printf("FAIL %s: no such case\n", name.c_str());
+    printf("FAIL %s: no such case\n", label.c_str());
     return 1;
   }
-  return it->second(seed);
+  return it->second(seed, label);
 }
