@@ -27,6 +27,7 @@ void BgNull::reset(const BgNullCfg& c) {
   e_ = 0;
   strong_seen_ = false;
   excluded_ = false;
+  removed_ = 0;
 }
 
 bool BgNull::gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power) {
@@ -42,9 +43,11 @@ bool BgNull::sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end) {
   // gate: head entries that started by this sample leave the FIFO
   const uint32_t lo = uint32_t(4 * m) - kFeDelay;
   const uint32_t hi = lo + 3;
+  removed_ = 0;
   while (!fifo_.empty() && le(fifo_.front().first, hi)) {
     const Gate g = fifo_.front();
     fifo_.pop_front();
+    removed_++;
     const bool strong = cfg_.gate_en && g.power > uint64_t(cfg_.thresh & 0xFFFF) * 256;
     if (!strong) continue;
     const uint32_t y = g.last + (cfg_.tail & 0xFFF);

@@ -93,6 +93,7 @@ class BgNull {
   bool rs_valid() const { return !first_; }
   bool published_since_reset() const { return published_; }
   unsigned fifo_size() const { return unsigned(fifo_.size()); }
+  unsigned last_removed() const { return removed_; }  // entries the last sample removed
   bool last_excluded() const { return excluded_; }
   uint32_t gate_e() const { return e_; }
   bool gate_strong_seen() const { return strong_seen_; }
@@ -130,6 +131,7 @@ class BgNull {
   uint32_t e_ = 0;
   bool strong_seen_ = false;
   bool excluded_ = false;
+  unsigned removed_ = 0;
   uint64_t pubs_ = 0, sats_ = 0, skips_ = 0, drops_ = 0, excl_ = 0;
   void block_end(uint64_t m, BgNullEnd* end);
   BgNullMat identity_or_held() const;

@@ -99,6 +99,9 @@ class Bench {
   uint64_t m() const { return m_; }
   uint64_t cycle() const { return cycle_; }
   void set_m(uint64_t m) { m_ = m; }
+  // lets intervals arrive during the removals of a beat as well
+  void set_early(bool on) { early_ = on; }
+  unsigned early_sent() const { return early_sent_; }
   void set_gap(unsigned lo, unsigned hi) {
     gap_lo_ = lo;
     gap_hi_ = hi;
@@ -117,7 +120,7 @@ class Bench {
     const unsigned gap = gap_lo_ + unsigned(rng_() % (gap_hi_ - gap_lo_ + 1));
     const uint64_t due = last_accept_ == kNever ? cycle_ : last_accept_ + kSpacing + gap;
     while (cycle_ < due || (!gates_.empty() && model_.fifo_size() < BgNull::kFifo)) {
-      if (!gates_.empty() && quiet() && model_.fifo_size() < BgNull::kFifo) {
+      if (!gates_.empty() && (quiet() ? model_.fifo_size() < BgNull::kFifo : early_ok(gates_.front()))) {
         const GateReq g = gates_.front();
         gates_.pop_front();
         top_->gate_slot_i = g.slot;
@@ -208,6 +211,19 @@ class Bench {
   static constexpr uint64_t kNever = ~uint64_t(0);
 
   bool quiet() const { return last_accept_ == kNever || cycle_ >= last_accept_ + kQuiet; }
+
+  // An interval may also arrive while the unit removes the last beat's head entries, when it
+  // starts after that beat, as every interval under the lead does, and the FIFO has room before
+  // the removals. Half of those cycles are taken, to spread the arrivals.
+  bool early_ok(const GateReq& g) {
+    if (!early_ || last_accept_ == kNever) return false;
+    const uint32_t hi = uint32_t(4 * (m_ - 1)) - 52;
+    if (BgNull::le(g.first, hi)) return false;
+    if (model_.fifo_size() + model_.last_removed() + 1 >= BgNull::kFifo) return false;
+    if (rng_() & 1) return false;
+    early_sent_++;
+    return true;
+  }
 
   void apply_cfg() {
     top_->mode_i = cfg_.mode & 3;
@@ -432,6 +448,8 @@ class Bench {
   uint64_t m_ = 0;
   uint64_t last_accept_ = kNever;
   unsigned gap_lo_ = 0, gap_hi_ = 16;
+  bool early_ = false;
+  unsigned early_sent_ = 0;
   BgCplx16 x_[3];
   bool ended_ = false;
   std::deque<GateReq> gates_;
@@ -569,13 +587,15 @@ int case_random(uint64_t seed, const std::string& label) {
   c.tail = 40;
   Bench b(label, seed, 3000000, c);
   b.set_gap(0, 60);
+  b.set_early(true);
   b.set_m((uint64_t(1) << 30) - 700);  // the input index 4m wraps in the run
   Scene s(b.rng(), 300.0, 30.0);
   Slots slots;
   for (unsigned k = 0; k < 8; k++)
     slots.add(uint32_t(4 * b.m()) + 200 * k, 1000 + 37 * k, 60 + 10 * k, (k & 1) ? 2000000 : 500000);
   run_blocks(b, s, &slots, 14);
-  return b.finish(", " + std::to_string(slots.sent) + " intervals");
+  return b.finish(", " + std::to_string(slots.sent) + " intervals, " + std::to_string(b.early_sent()) +
+                  " of them during removals");
 }
 
 int case_modes(uint64_t seed, const std::string& label) {
@@ -833,6 +853,7 @@ int case_fifo(uint64_t seed, const std::string& label) {
   c.min = 0;
   Bench b(label, seed, 6000000, c);
   b.set_gap(0, 12);
+  b.set_early(true);
   Scene s(b.rng(), 300.0, 20.0);
   // 32 slots, two or three intervals each within the lead and the spread below, so the FIFO
   // stays near its 64 entries; the testbench holds an interval back while the FIFO is full
@@ -860,8 +881,8 @@ int case_fifo(uint64_t seed, const std::string& label) {
   }
   if (b.model().drop_count()) b.fail("testbench: an interval was dropped");
   if (held == 0) b.fail("testbench: the FIFO never filled");
-  return b.finish(", " + std::to_string(slots.sent) + " intervals from 32 slots, " + std::to_string(held) +
-                  " beats with the FIFO full");
+  return b.finish(", " + std::to_string(slots.sent) + " intervals from 32 slots, " + std::to_string(b.early_sent()) +
+                  " during removals, " + std::to_string(held) + " beats with the FIFO full");
 }
 
 int case_gate(uint64_t seed, const std::string& label) {
