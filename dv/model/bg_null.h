@@ -9,7 +9,7 @@
 
 // Nulling settings (bg_null_cfg_t), as glb_i.null_cfg carries them
 struct BgNullCfg {
-  unsigned mode = 0;  // 0 OFF, 1 RUN, 2 HOLD
+  unsigned mode = 0;  // 0 OFF, 1 RUN, 2 HOLD, 3 acts as OFF
   unsigned b = 12;
   unsigned shift = 2;  // A
   unsigned l = 8;
@@ -50,7 +50,7 @@ struct BgNullAdj {
   int64_t c[9] = {};    // C00, C11, C22, then C01, C02, C12 (re, im)
   int64_t x = 0;        // max(C00, C11, C22)
   int sm = 0;
-  bool sat = false;     // X <= 0 or a clamp
+  bool sat = false;     // X <= 0 or a clamp of M
   bool x_low = false;   // X <= 0
   uint16_t diag[3] = {};
   BgCplx16 off[3];
@@ -93,6 +93,7 @@ class BgNull {
   bool rs_valid() const { return !first_; }
   bool published_since_reset() const { return published_; }
   unsigned fifo_size() const { return unsigned(fifo_.size()); }
+  unsigned last_removed() const { return removed_; }  // entries the last sample removed
   bool last_excluded() const { return excluded_; }
   uint32_t gate_e() const { return e_; }
   bool gate_strong_seen() const { return strong_seen_; }
@@ -130,6 +131,9 @@ class BgNull {
   uint32_t e_ = 0;
   bool strong_seen_ = false;
   bool excluded_ = false;
+  unsigned removed_ = 0;
   uint64_t pubs_ = 0, sats_ = 0, skips_ = 0, drops_ = 0, excl_ = 0;
   void block_end(uint64_t m, BgNullEnd* end);
+  BgNullMat identity_or_held() const;
+  void publish(BgNullMat mat, BgNullEnd* e);
 };
