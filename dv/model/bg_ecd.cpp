@@ -204,7 +204,10 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   if (st.time_step[s]) flags |= BgRecord::kTimeStep;
   st.time_step[s] = false;
   if (h.cancelled) flags |= BgRecord::kCancelled;
-  if (st.notch_en && h.notch != BgNotchDly()) flags |= BgRecord::kNotchActive;
+  // the four delays of the loops; the E channel's take no part (ECD section, record flags)
+  const bool notch_active = h.notch.phase[0] != 0 || h.notch.phase[1] != 0 || h.notch.group[0] != 0 ||
+                            h.notch.group[1] != 0;
+  if (st.notch_en && notch_active) flags |= BgRecord::kNotchActive;
   if (h.late) flags |= BgRecord::kLateUpdate;
   if (h.lost) flags |= BgRecord::kLostData;
   if (!counts) flags |= BgRecord::kCoast;

@@ -25,6 +25,7 @@ struct Run {
   bool null = false;       // NULL_MODE RUN and the slot's NULL bit
   double interferer = 0;   // RMS of the common interferer
   uint32_t weight2 = 0;
+  bool e_notch = false;    // a frozen notch on the E channel alone
   int groups = 40;
 };
 
@@ -33,7 +34,7 @@ struct Out {
   std::vector<BgGroup> groups;
   std::vector<uint32_t> regs;  // status words of slot 0 and the global counters
   uint32_t slot_u[7] = {};
-  uint32_t null_status = 0, pub_count = 0, fallback_count = 0;
+  uint32_t null_status = 0, pub_count = 0, fallback_count = 0, e_phase_delay = 0;
   size_t errors = 0;
 };
 
@@ -54,6 +55,10 @@ Out run(const Run& c) {
   m.reg_write(0x308, 10);
   m.reg_write(0x30C, 1);
   if (c.null) m.reg_write(0x900, 1);
+  if (c.e_notch) {
+    m.reg_write(0x600, 1);
+    m.reg_write(0xA40, 0x147BFF53u);  // E channel notch 0 frozen at 80 kHz
+  }
   for (unsigned j = 0; j < 64; j++)
     m.reg_write(uint16_t(0x4000 + 4 * j), uint16_t(int16_t(std::lround(32767.0 * envelope(4.0 * j)))));
   const double st = g0 + 1.3;
@@ -104,6 +109,7 @@ Out run(const Run& c) {
   o.null_status = m.reg_read(0x918);
   o.pub_count = m.reg_read(0x92C);
   o.fallback_count = m.reg_read(0x928);
+  o.e_phase_delay = m.reg_read(0xAF0);
   o.errors = m.errors().size();
   return o;
 }
@@ -135,6 +141,16 @@ int main() {
   ck.expect(no_flags && with_e.slot_u[0] == 32767 && with_e.slot_u[6] == 0 && (with_e.null_status & 3) == 1,
             "no nulling flags, programmed weights in SLOT_U, identity published");
 
+  // a notch on the E channel alone: it reports its delay, and the records keep no notch-active flag
+  // and stay equal, since the E channel's weight is zero
+  base.e_notch = true;
+  Out e_notch = run(base);
+  bool notch_same = e_notch.recs.size() == zero.recs.size();
+  for (size_t i = 0; notch_same && i < zero.recs.size(); i++)
+    for (int b = 0; b < 4; b++) notch_same = notch_same && zero.recs[i].beat[b] == e_notch.recs[i].beat[b];
+  ck.expect(notch_same && int32_t(e_notch.e_phase_delay) != 0,
+            "a notch on the E channel alone reports its delay and leaves every record alike");
+
   // a common interferer 30 dB above the pulses' noise, with and without nulling
   Run jam;
   jam.e_input = true;
@@ -165,6 +181,6 @@ int main() {
   const double snr_plain = mean_snr(plain.recs, first_adaptive), snr_null = mean_snr(nulled.recs, first_adaptive);
   printf("  mean SNR over records %zu on: %.1f dB programmed, %.1f dB adaptive\n", first_adaptive, snr_plain, snr_null);
   ck.expect(snr_null > snr_plain + 15.0, "nulling gains at least 15 dB of SNR");
-  ck.expect(zero.errors + with_e.errors + plain.errors + nulled.errors == 0, "no model errors");
+  ck.expect(zero.errors + with_e.errors + e_notch.errors + plain.errors + nulled.errors == 0, "no model errors");
   return ck.finish();
 }
