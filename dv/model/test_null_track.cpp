@@ -607,6 +607,44 @@ void test_sat28(Checker& ck) {
                 std::to_string(bad) + " differ");
 }
 
+// cross-rate unit with the E channel: third cancel amplitude, power over the loops only, gate intervals
+void test_xrate_e(Checker& ck) {
+  BgXrate x(true);
+  x.set_glb(0, true);
+  uint32_t w[16] = {};
+  // slot 5: enabled, station 7, 3 pulses, ratio 16, gain 1024
+  w[0] = 1 | (7u << 8) | (3u << 16);
+  w[15] = 16 | (1024u << 16);
+  x.commit(5, w);
+  const int32_t re[3] = {3001, 7, 20001}, im[3] = {-2000, -7, -4001};
+  x.amp(5, re, im);
+  const uint64_t p_loops = 3001ull * 3001 + 2000ull * 2000 + 49 + 49;
+  ck.expect(x.power(5) == p_loops, "power over loops 0 and 1 only");
+  ck.expect(x.cancel_amp(5, 2).re == 10001 && x.cancel_amp(5, 2).im == -2000,
+            "E channel cancel amplitude floor((a * 1024 + 1024) / 2048)");
+  BgGate g;
+  const bool sent = x.interval(5, 1000, 1255, &g);
+  ck.expect(sent && g.slot == 5 && g.first == 1000 && g.last == 1255 && g.power == p_loops,
+            "an enabled slot's interval goes to the gate with its power");
+  BgGate g6;
+  ck.expect(!x.interval(6, 2000, 2255, &g6), "a disabled slot's interval does not");
+
+  // the canceller on channel 2 subtracts with the third amplitude
+  BgCancel c;
+  c.en = true;
+  c.amp[0] = {100, 0};
+  c.amp[1] = {200, 0};
+  c.amp[2] = {0, 16384};
+  BgCplx16 taps[64];
+  for (int j = 0; j < 64; j++) taps[j] = {int16_t(1000 + j), 0};
+  BgCplx16 smp[4] = {{0, 0}, {0, 0}, {0, 0}, {0, 0}};
+  BgXrate::cancel_samples(c, 2, taps, smp, 4);
+  // r = C g = (0 + 16384 j)(1000 + j) / 2^15, rounded: im = floor(((1000 + j) * 16384 + 2^14) / 2^15)
+  bool ok = true;
+  for (int i = 0; i < 4; i++) ok = ok && smp[i].re == 0 && smp[i].im == -int16_t((1000 + i) / 2 + ((1000 + i) & 1));
+  ck.expect(ok, "canceller on the E channel uses amp2");
+}
+
 void test_choice(Checker& ck) {
   BgNullPair p;
   p.reset();
@@ -685,6 +723,7 @@ int main() {
   test_weights_mvdr(ck);
   test_track_decisions(ck);
   test_sat28(ck);
+  test_xrate_e(ck);
   test_choice(ck);
   test_acq_fold(ck);
   return ck.finish();
