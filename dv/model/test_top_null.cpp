@@ -114,6 +114,63 @@ Out run(const Run& c) {
   return o;
 }
 
+// the nulling, E notch, WEIGHT2 and weight status registers in both builds
+void registers(Checker& ck) {
+  BgModel m(BgConfig::full());
+  uint32_t d = 0;
+  const bool resets = m.reg_read(0x900) == 0 && m.reg_read(0x904) == 0x20C && m.reg_read(0x908) == 0x1008 &&
+                      m.reg_read(0x90C) == 4 && m.reg_read(0x910) == 128 && m.reg_read(0x914) == 0 &&
+                      m.reg_read(0x918) == 0 && m.reg_read(0x91C) == 0 && m.reg_read(0x940) == 0 &&
+                      m.reg_read(0x974) == 0;
+  ck.expect(resets, "nulling registers at reset, snapshot zero");
+  ck.expect(m.reg_write(0x900, 2) == 0 && m.reg_write(0x900, 3) == 2 && m.reg_read(0x900) == 2,
+            "NULL_MODE: a write of 3 is refused and changes nothing");
+  ck.expect(m.reg_write(0x904, 0x0F07) == 2 && m.reg_write(0x904, 0x0F11) == 2 && m.reg_read(0x904) == 0x20C &&
+                m.reg_write(0x904, 0xFFFFFF10u) == 0 && m.reg_read(0x904) == 0xF10,
+            "NULL_BLOCK: B outside 8 to 16 refused, fields kept");
+  ck.expect(m.reg_write(0x908, 0xFFFFFFFFu) == 0 && m.reg_read(0x908) == 0x3F0F && m.reg_write(0x90C, 0xFF) == 0 &&
+                m.reg_read(0x90C) == 15 && m.reg_write(0x910, 0xFFFFFFFFu) == 0 && m.reg_read(0x910) == 0x1FFFF &&
+                m.reg_write(0x914, 0xFFFFFFFFu) == 0 && m.reg_read(0x914) == 0x8FFFFFFFu,
+            "NULL_LOAD, NULL_AVG, NULL_MIN and NULL_GATE fields");
+  bool unmapped = true;
+  for (uint16_t addr : {0x934, 0x938, 0x93C, 0x964, 0x968, 0x96C, 0x988, 0x9FC, 0xA00, 0xAF4, 0xAFC, 0x3080, 0x30FC})
+    unmapped = unmapped && m.reg_read(addr, &d) == 2 && m.reg_write(addr, 1) == 2;
+  ck.expect(unmapped, "unmapped offsets of the nulling block, the E notch page and WEIGHT2 return SLVERR");
+  ck.expect(m.reg_write(0x608, 3) == 0 && m.reg_read(0x608) == 1 && m.reg_write(0xA48, 0xFFFFFFFFu) == 0 &&
+                m.reg_read(0xA48) == 0xFFFFFF73u && m.reg_read(0x0648) == 0,
+            "NOTCH_LINK and NOTCH_CFG[2][1], apart from the loops' words");
+  ck.expect(m.reg_write(0x307C, 0x80017FFFu) == 0 && m.reg_read(0x307C) == 0x80017FFFu && m.reg_read(0x3000) == 0,
+            "WEIGHT2 of slot 31 holds all 32 bits");
+  ck.expect(m.reg_read(0x2400, &d) == 0 && d == 0 && m.reg_read(0x241C, &d) == 2 && m.reg_write(0x2404, 5) == 0 &&
+                m.reg_read(0x2418) == 0,
+            "weight status zero before a group, word 7 unmapped, writes ignored");
+  ck.expect((m.reg_read(0x008) & 8) != 0, "BUILD bit 3 in the default build");
+
+  // a block end and the snapshot
+  m.reg_write(0x904, 0x0008);  // B = 8, A = 0
+  m.reg_write(0x910, 16);
+  m.reg_write(0x010, 1);
+  // B = 8 takes effect at the first block end, m = 4095, of the reset setting
+  for (int n = 0; n < 4 * (4096 + 600); n++) m.adc_sample(int16_t(3000 * std::cos(2 * kPi * 0.098 * n)), int16_t(n % 77), int16_t(-n % 50));
+  const uint32_t pubs = m.reg_read(0x92C), last = m.reg_read(0x91C);
+  ck.expect(pubs >= 2 && (m.reg_read(0x918) & 3) == 1 && m.reg_read(0x940) == 0, "identity published in OFF, no snapshot yet");
+  m.reg_write(0x930, 0);
+  ck.expect(m.reg_read(0x970) == (16384u | (16384u << 16)) && m.reg_read(0x974) == (16384u | 0x10000u) &&
+                m.reg_read(0x984) == last && int32_t(m.reg_read(0x940)) > 0,
+            "NULL_SNAP copies the identity marker, its m_last and a positive R diagonal");
+  m.reg_write(0x92C, 0);
+  ck.expect(m.reg_read(0x92C) == 0, "a write clears NULL_PUB_COUNT");
+
+  // without the E channel every one of these reads zero and takes writes with OKAY
+  BgModel r(BgConfig::reduced());
+  bool zero = (r.reg_read(0x008) & 8) == 0;
+  for (uint16_t addr : {0x900, 0x904, 0x908, 0x910, 0x934, 0x988, 0x608, 0xA40, 0xA04, 0xAF0, 0x3000, 0x2400, 0x2418})
+    zero = zero && r.reg_write(addr, 3) == 0 && r.reg_read(addr, &d) == 0 && d == 0;
+  r.reg_write(0x1000, 0x0008000Fu);
+  zero = zero && r.reg_read(0x1000) == 0x00080007u;
+  ck.expect(zero, "reduced build: nulling, E notch, WEIGHT2 and weight status read zero, CTRL[3] stored as 0");
+}
+
 double mean_snr(const std::vector<BgRecord>& r, size_t from) {
   double s = 0;
   size_t n = 0;
@@ -125,6 +182,7 @@ double mean_snr(const std::vector<BgRecord>& r, size_t from) {
 
 int main() {
   Checker ck("model_top_null");
+  registers(ck);
 
   // regression settings: the E input, whatever it carries, leaves every record and register alike
   Run base;
