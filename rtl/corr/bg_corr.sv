@@ -1,5 +1,5 @@
 // Correlator: 16 complex MAC lanes shared between tracking windows (DELAY mode, 16 delay points
-// of both loops per window) and acquisition chunks (SUM16, SUM8 and SUM4 tap sums). Windows are
+// of both loops, and of the E channel when it is built, per window) and acquisition chunks (SUM16, SUM8 and SUM4 tap sums). Windows are
 // fed from a 256-entry ring of 250 kHz samples through the canceller hook, with coefficients from
 // a per-window copy of the slot's template. Tracking has priority, and acquisition yields between
 // chunks.
@@ -60,6 +60,8 @@ module bg_corr #(
   import bg_pkg::*;
 
   localparam int unsigned FirstMacIndex = BG_POINTS - 1;
+  localparam logic [BG_CHAN_W-1:0] LastChan = CFG.e_en ? BG_CHAN_W'(BG_CHANS - 1)
+                                                      : BG_CHAN_W'(BG_LOOPS - 1);
 
   // Ready gate, low in reset and in the first cycle after it
   logic alive_q;
@@ -206,13 +208,15 @@ module bg_corr #(
   logic back_last;
   logic back_obank;
   logic back_mac;
+  logic back_final;
 
   assign back_mark = back.tag[3];
   assign back_last = back.tag[2];
   assign back_obank = back.tag[1];
   assign back_mac = !back_mark && (back.index >= 7'(FirstMacIndex));
-  assign track_done = back_valid && (back_mark || (back_last && back.loop));
-  assign back_rel_valid = back_valid && !back_mark && back_last && back.loop;
+  assign back_final = back_last && (back.chan == LastChan);
+  assign track_done = back_valid && (back_mark || back_final);
+  assign back_rel_valid = back_valid && !back_mark && back_final;
   assign back_rel_bank = back.bank;
 
   // The cancel request only matters to the canceller
@@ -283,7 +287,7 @@ module bg_corr #(
   end
 
   logic dump_valid;
-  logic dump_loop;
+  logic [BG_CHAN_W-1:0] dump_chan;
   logic dump_bank;
   bg_cplx40_t [BG_LANES-1:0] dump_acc;
   logic engine_done;
@@ -299,9 +303,9 @@ module bg_corr #(
       .in_mac_i    (back_valid && back_mac),
       .in_first_i  (back.index == 7'(FirstMacIndex)),
       .in_dump_i   (!back_mark && back_last),
-      .in_loop_i   (back.loop),
+      .in_chan_i   (back.chan),
       .in_obank_i  (back_obank),
-      .in_done_i   (back_mark || (back_last && back.loop)),
+      .in_done_i   (back_mark || back_final),
       .in_tbank_i  (back.bank),
       .in_tap_i    (BG_TAP_W'(back.index - 7'(FirstMacIndex))),
       .in_sum_i    (acq_op_sum),
@@ -313,7 +317,7 @@ module bg_corr #(
       .coef_load_i (coef_load),
       .coef_i      (coef),
       .dump_valid_o(dump_valid),
-      .dump_loop_o (dump_loop),
+      .dump_chan_o (dump_chan),
       .dump_bank_o (dump_bank),
       .dump_acc_o  (dump_acc),
       .done_o      (engine_done),
@@ -325,6 +329,7 @@ module bg_corr #(
 
   // Result buffer
   bg_corr_out #(
+      .CFG  (CFG),
       .job_t(job_t),
       .rsp_t(rsp_t)
   ) u_out (
@@ -337,7 +342,7 @@ module bg_corr #(
       .desc_bank_i (desc_bank),
       .obank_free_o(obank_free),
       .dump_valid_i(dump_valid),
-      .dump_loop_i (dump_loop),
+      .dump_chan_i (dump_chan),
       .dump_bank_i (dump_bank),
       .dump_acc_i  (dump_acc),
       .done_i      (engine_done),
@@ -359,6 +364,9 @@ module bg_corr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       back_valid && !back_mark |-> back.index <= 7'(BG_TAPS + FirstMacIndex - 1))
   else $error("bg_corr: returned beat index out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      back_valid && !back_mark |-> back.chan <= LastChan)
+  else $error("bg_corr: returned beat channel out of range");
 `endif
 
 endmodule

@@ -4,43 +4,43 @@
 // the reduction tree adds the lanes of a group, tapped after 4:1, 8:1 or 16:1. Stages: e0 input,
 // e1 multiply, e2 complex combine, e3 accumulate or first two tree levels, e4 last two levels.
 module bg_corr_engine (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Operation into e0
-    input  logic                                        in_valid_i,
-    input  logic                                        in_delay_i,
-    input  bg_pkg::bg_acq_mode_e                        in_mode_i,
-    input  bg_pkg::bg_cplx16_t   [                 3:0] in_smp_i,
-    input  logic                                        in_push_i,
-    input  logic                                        in_mac_i,
-    input  logic                                        in_first_i,
-    input  logic                                        in_dump_i,
-    input  logic                                        in_loop_i,
-    input  logic                                        in_obank_i,
-    input  logic                                        in_done_i,
-    input  logic                                        in_tbank_i,
-    input  logic                 [bg_pkg::BG_TAP_W-1:0] in_tap_i,
-    input  logic                                        in_sum_i,
-    input  logic                                        in_last_i,
+    input  logic                                         in_valid_i,
+    input  logic                                         in_delay_i,
+    input  bg_pkg::bg_acq_mode_e                         in_mode_i,
+    input  bg_pkg::bg_cplx16_t   [                  3:0] in_smp_i,
+    input  logic                                         in_push_i,
+    input  logic                                         in_mac_i,
+    input  logic                                         in_first_i,
+    input  logic                                         in_dump_i,
+    input  logic                 [bg_pkg::BG_CHAN_W-1:0] in_chan_i,
+    input  logic                                         in_obank_i,
+    input  logic                                         in_done_i,
+    input  logic                                         in_tbank_i,
+    input  logic                 [ bg_pkg::BG_TAP_W-1:0] in_tap_i,
+    input  logic                                         in_sum_i,
+    input  logic                                         in_last_i,
     // Coefficient buffer read for DELAY mode, data one cycle after the address
-    output logic                                        cf_re_o,
-    output logic                                        cf_bank_o,
-    output logic                 [bg_pkg::BG_TAP_W-1:0] cf_tap_o,
-    input  bg_pkg::bg_cplx16_t                          cf_i,
+    output logic                                         cf_re_o,
+    output logic                                         cf_bank_o,
+    output logic                 [ bg_pkg::BG_TAP_W-1:0] cf_tap_o,
+    input  bg_pkg::bg_cplx16_t                           cf_i,
     // Coefficient register load for the SUM modes
-    input  logic                                        coef_load_i,
-    input  bg_pkg::bg_cplx16_t   [bg_pkg::BG_LANES-1:0] coef_i,
+    input  logic                                         coef_load_i,
+    input  bg_pkg::bg_cplx16_t   [ bg_pkg::BG_LANES-1:0] coef_i,
     // DELAY results
-    output logic                                        dump_valid_o,
-    output logic                                        dump_loop_o,
-    output logic                                        dump_bank_o,
-    output bg_pkg::bg_cplx40_t   [bg_pkg::BG_LANES-1:0] dump_acc_o,
-    output logic                                        done_o,
+    output logic                                         dump_valid_o,
+    output logic                 [bg_pkg::BG_CHAN_W-1:0] dump_chan_o,
+    output logic                                         dump_bank_o,
+    output bg_pkg::bg_cplx40_t   [ bg_pkg::BG_LANES-1:0] dump_acc_o,
+    output logic                                         done_o,
     // SUM results
-    output logic                                        acq_valid_o,
-    output bg_pkg::bg_cplx40_t   [                 3:0] acq_sum_o,
-    output logic                 [                 2:0] acq_count_o,
-    output logic                                        acq_last_o
+    output logic                                         acq_valid_o,
+    output bg_pkg::bg_cplx40_t   [                  3:0] acq_sum_o,
+    output logic                 [                  2:0] acq_count_o,
+    output logic                                         acq_last_o
 );
 
   import bg_pkg::*;
@@ -73,16 +73,16 @@ module bg_corr_engine (
   } tree4_t;
 
   typedef struct packed {
-    logic         delay;
-    bg_acq_mode_e mode;
-    logic         mac;
-    logic         first;
-    logic         dump;
-    logic         loop;
-    logic         obank;
-    logic         done;
-    logic         emit;
-    logic         last;
+    logic                 delay;
+    bg_acq_mode_e         mode;
+    logic                 mac;
+    logic                 first;
+    logic                 dump;
+    logic [BG_CHAN_W-1:0] chan;
+    logic                 obank;
+    logic                 done;
+    logic                 emit;
+    logic                 last;
   } ctrl_t;
 
   // Lane operand positions in the shift register
@@ -126,7 +126,7 @@ module bg_corr_engine (
       e0_ctrl_q.mac <= in_mac_i;
       e0_ctrl_q.first <= in_first_i;
       e0_ctrl_q.dump <= in_dump_i;
-      e0_ctrl_q.loop <= in_loop_i;
+      e0_ctrl_q.chan <= in_chan_i;
       e0_ctrl_q.obank <= in_obank_i;
       e0_ctrl_q.done <= in_done_i;
       e0_ctrl_q.emit <= in_sum_i;
@@ -294,7 +294,7 @@ module bg_corr_engine (
   end
 
   assign dump_valid_o = e4_valid_q && e4_ctrl_q.delay && e4_ctrl_q.dump;
-  assign dump_loop_o = e4_ctrl_q.loop;
+  assign dump_chan_o = e4_ctrl_q.chan;
   assign dump_bank_o = e4_ctrl_q.obank;
   assign dump_acc_o = acc_q;
   assign done_o = e4_valid_q && e4_ctrl_q.delay && e4_ctrl_q.done;

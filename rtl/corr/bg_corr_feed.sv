@@ -1,7 +1,8 @@
 // Sample ring and window sequencer of the correlator. Jobs wait in a head register while their
 // template is loaded, are checked against the ring's write index, and then either become a
-// one-beat marker or issue one ring read per cycle for both loops of the window. Each read sample
-// leaves on the canceller hook with the control that the datapath needs.
+// one-beat marker or issue one ring read per cycle for every channel of the window (both loops,
+// and the E channel when it is built). Each read sample leaves on the canceller hook with the
+// control that the datapath needs.
 module bg_corr_feed #(
     parameter bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
     parameter type             bb_t   = bg_pkg::bg_bb_t,
@@ -54,12 +55,17 @@ module bg_corr_feed #(
 
   localparam int unsigned RingDepth = 256;
   localparam int unsigned RingAddrW = 8;
-  localparam int unsigned RingW = 4 * BG_BB_W;
+  localparam int unsigned Chans = CFG.e_en ? BG_CHANS : BG_LOOPS;
+  localparam int unsigned SampleW = 2 * BG_BB_W;
+  localparam int unsigned RingW = Chans * SampleW;
+  localparam int unsigned ChanSelW = $clog2(Chans);
+  localparam logic [BG_CHAN_W-1:0] LastChan = BG_CHAN_W'(Chans - 1);
   localparam int unsigned FillW = 9;
   localparam int unsigned IndexW = 7;
   localparam int unsigned InflightW = 8;
-  // A window reads its oldest sample again up to 79 cycles after the check, so we keep room for
-  // three more ring writes below the ring size
+  // A window reads its oldest sample for the last time up to 79 cycles per channel after the
+  // check (159 with the E channel), so we keep room for three more ring writes below the ring
+  // size, where DIV 32 allows two
   localparam int signed LostDistance = 252;
   localparam int unsigned FillFull = RingDepth;
 
@@ -76,6 +82,15 @@ module bg_corr_feed #(
   logic [RingW-1:0] ring_rdata;
   logic ring_re;
   logic [RingAddrW-1:0] ring_raddr;
+  logic [RingW-1:0] ring_wdata;
+
+  if (CFG.e_en) begin : g_ring_e
+    assign ring_wdata = {bb_i.loop2, bb_i.loop1, bb_i.loop0};
+  end else begin : g_ring_loops
+    logic unused_loop2;
+    assign unused_loop2 = ^bb_i.loop2;
+    assign ring_wdata   = {bb_i.loop1, bb_i.loop0};
+  end
 
   bg_ram_tp #(
       .DEPTH(RingDepth),
@@ -85,7 +100,7 @@ module bg_corr_feed #(
       .rst_ni (rst_ni),
       .we_i   (bb_valid_i && alive_i),
       .waddr_i(bb_i.m[RingAddrW-1:0]),
-      .wdata_i({bb_i.loop0, bb_i.loop1}),
+      .wdata_i(ring_wdata),
       .re_i   (ring_re),
       .raddr_i(ring_raddr),
       .rdata_o(ring_rdata)
@@ -167,7 +182,7 @@ module bg_corr_feed #(
   // Start decision
   logic seq_active_q;
   logic seq_mark_q;
-  logic seq_loop_q;
+  logic [BG_CHAN_W-1:0] seq_chan_q;
   logic [IndexW-1:0] seq_index_q;
   logic [IndexW-1:0] seq_last_index_q;
   logic [RingAddrW-1:0] seq_m0_q;
@@ -222,15 +237,15 @@ module bg_corr_feed #(
   assign rel_valid_o = start && head_run && !run;
   assign rel_bank_o = head_bank_q;
 
-  // Sequencer: one marker beat, or both loops of a window
-  assign seq_last_op = seq_active_q
-                       && (seq_mark_q || (seq_loop_q && (seq_index_q == seq_last_index_q)));
+  // Sequencer: one marker beat, or every channel of a window
+  assign seq_last_op = seq_active_q && (seq_mark_q || ((seq_chan_q == LastChan)
+                                                       && (seq_index_q == seq_last_index_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_active_q <= 1'b0;
       seq_mark_q <= 1'b0;
-      seq_loop_q <= 1'b0;
+      seq_chan_q <= '0;
       seq_index_q <= '0;
       seq_last_index_q <= '0;
       next_obank_q <= 1'b0;
@@ -238,7 +253,7 @@ module bg_corr_feed #(
       if (start) begin
         seq_active_q <= 1'b1;
         seq_mark_q <= !run;
-        seq_loop_q <= 1'b0;
+        seq_chan_q <= '0;
         seq_index_q <= '0;
         seq_last_index_q <= last_index;
         if (run) next_obank_q <= !next_obank_q;
@@ -246,7 +261,7 @@ module bg_corr_feed #(
         seq_active_q <= 1'b0;
       end else if (seq_active_q) begin
         if (seq_index_q == seq_last_index_q) begin
-          seq_loop_q  <= 1'b1;
+          seq_chan_q  <= seq_chan_q + 1'b1;
           seq_index_q <= '0;
         end else begin
           seq_index_q <= seq_index_q + 1'b1;
@@ -271,7 +286,7 @@ module bg_corr_feed #(
   logic f1_valid_q;
   logic f1_mark_q;
   logic f1_last_q;
-  logic f1_loop_q;
+  logic [BG_CHAN_W-1:0] f1_chan_q;
   logic [IndexW-1:0] f1_index_q;
   logic f1_tbank_q;
   logic f1_obank_q;
@@ -290,7 +305,7 @@ module bg_corr_feed #(
     if (seq_active_q) begin
       f1_mark_q   <= seq_mark_q;
       f1_last_q   <= seq_mark_q || (seq_index_q == seq_last_index_q);
-      f1_loop_q   <= seq_loop_q;
+      f1_chan_q   <= seq_chan_q;
       f1_index_q  <= seq_index_q;
       f1_tbank_q  <= seq_tbank_q;
       f1_obank_q  <= seq_obank_q;
@@ -298,12 +313,16 @@ module bg_corr_feed #(
     end
   end
 
-  assign f1_sample = f1_loop_q ? ring_rdata[RingW/2-1:0] : ring_rdata[RingW-1:RingW/2];
+  // The ring word holds channel c in bits [32c +: 32]
+  bg_cplx16_t [Chans-1:0] ring_words;
+
+  assign ring_words = ring_rdata;
+  assign f1_sample  = ring_words[ChanSelW'(f1_chan_q)];
 
   always_comb begin
     feed_o = '0;
     feed_o.tag = {f1_mark_q, f1_last_q, f1_obank_q, 1'b0};
-    feed_o.loop = f1_loop_q;
+    feed_o.chan = f1_chan_q;
     feed_o.index = f1_index_q;
     feed_o.bank = f1_tbank_q;
     feed_o.cancel = f1_cancel_q;
@@ -355,6 +374,8 @@ module bg_corr_feed #(
   else $error("bg_corr_feed: tracking start during an acquisition chunk");
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q != '1)
   else $error("bg_corr_feed: in-flight counter overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_active_q |-> seq_chan_q <= LastChan)
+  else $error("bg_corr_feed: channel count out of range");
 
   // A window that waits for its samples is legal here but never happens behind the scheduler
   cover property (@(posedge clk_i) disable iff (!rst_ni)

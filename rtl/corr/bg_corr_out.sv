@@ -1,29 +1,30 @@
 // Result buffer of the correlator. Descriptors are queued in job order when a job starts; a
-// window's accumulators land in one of two banks when each loop finishes, and a descriptor is
+// window's accumulators land in one of two banks when each channel finishes, and a descriptor is
 // sent once the datapath has completed its job, as 16 point beats or as one beat.
 module bg_corr_out #(
-    parameter type job_t = bg_pkg::bg_job_t,
-    parameter type rsp_t = bg_pkg::bg_corr_rsp_t
+    parameter bg_pkg::bg_cfg_t CFG   = bg_pkg::BG_CFG_DEFAULT,
+    parameter type             job_t = bg_pkg::bg_job_t,
+    parameter type             rsp_t = bg_pkg::bg_corr_rsp_t
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Descriptors in job order
-    input  logic                                      desc_valid_i,
-    output logic                                      desc_ready_o,
-    input  job_t                                      desc_job_i,
-    input  bg_pkg::bg_res_e                           desc_res_i,
-    input  logic                                      desc_bank_i,
-    output logic               [                 1:0] obank_free_o,
+    input  logic                                       desc_valid_i,
+    output logic                                       desc_ready_o,
+    input  job_t                                       desc_job_i,
+    input  bg_pkg::bg_res_e                            desc_res_i,
+    input  logic                                       desc_bank_i,
+    output logic               [                  1:0] obank_free_o,
     // Datapath results
-    input  logic                                      dump_valid_i,
-    input  logic                                      dump_loop_i,
-    input  logic                                      dump_bank_i,
-    input  bg_pkg::bg_cplx40_t [bg_pkg::BG_LANES-1:0] dump_acc_i,
-    input  logic                                      done_i,
+    input  logic                                       dump_valid_i,
+    input  logic               [bg_pkg::BG_CHAN_W-1:0] dump_chan_i,
+    input  logic                                       dump_bank_i,
+    input  bg_pkg::bg_cplx40_t [ bg_pkg::BG_LANES-1:0] dump_acc_i,
+    input  logic                                       done_i,
     // Results
-    output rsp_t                                      rsp_o,
-    output logic                                      rsp_valid_o,
-    input  logic                                      rsp_ready_i
+    output rsp_t                                       rsp_o,
+    output logic                                       rsp_valid_o,
+    input  logic                                       rsp_ready_i
 );
 
   import bg_pkg::*;
@@ -71,15 +72,25 @@ module bg_corr_out #(
   // Result banks
   bg_cplx40_t [1:0][BG_POINTS-1:0] loop0_q;
   bg_cplx40_t [1:0][BG_POINTS-1:0] loop1_q;
+  bg_cplx40_t [1:0][BG_POINTS-1:0] loop2;
 
   always_ff @(posedge clk_i) begin
     if (dump_valid_i) begin
-      if (dump_loop_i) begin
-        loop1_q[dump_bank_i] <= dump_acc_i;
-      end else begin
-        loop0_q[dump_bank_i] <= dump_acc_i;
-      end
+      if (dump_chan_i == BG_CHAN_W'(0)) loop0_q[dump_bank_i] <= dump_acc_i;
+      if (dump_chan_i == BG_CHAN_W'(1)) loop1_q[dump_bank_i] <= dump_acc_i;
     end
+  end
+
+  if (CFG.e_en) begin : g_loop2
+    bg_cplx40_t [1:0][BG_POINTS-1:0] loop2_q;
+
+    always_ff @(posedge clk_i) begin
+      if (dump_valid_i && (dump_chan_i == BG_CHAN_W'(2))) loop2_q[dump_bank_i] <= dump_acc_i;
+    end
+
+    assign loop2 = loop2_q;
+  end else begin : g_no_loop2
+    assign loop2 = '0;
   end
 
   // Completion count and bank ownership
@@ -134,6 +145,7 @@ module bg_corr_out #(
       rsp_o.last <= beat_last;
       rsp_o.c0 <= head_window ? loop0_q[head.bank][point_q] : '0;
       rsp_o.c1 <= head_window ? loop1_q[head.bank][point_q] : '0;
+      rsp_o.c2 <= head_window ? loop2[head.bank][point_q] : '0;
     end
   end
 
@@ -152,6 +164,9 @@ module bg_corr_out #(
   else $error("bg_corr_out: completion without a queued job");
   assert property (@(posedge clk_i) disable iff (!rst_ni) dump_valid_i |-> busy_q[dump_bank_i])
   else $error("bg_corr_out: dump into a free bank");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dump_valid_i |-> (dump_chan_i < BG_CHAN_W'(CFG.e_en ? BG_CHANS : BG_LOOPS)))
+  else $error("bg_corr_out: dump of a channel that is not built");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_i && (desc_res_i == BG_RES_OK) |-> !busy_q[desc_bank_i])
   else $error("bg_corr_out: window started on a busy bank");
