@@ -12,13 +12,12 @@ struct Cplx {
 
 // Stored template words, {im[31:16], re[15:0]}
 uint32_t templates[32][64];
-// Every baseband sample ever written, by full index m: loop 0 and loop 1
-std::map<int64_t, Cplx> loop0;
-std::map<int64_t, Cplx> loop1;
+// Every baseband sample ever written, by full index m: loop 0, loop 1 and the E channel
+std::map<int64_t, Cplx> channel[3];
 int64_t newest = 0;
 
-// Window results: [loop][point]
-Cplx window[2][16];
+// Window results: [channel][point]
+Cplx window[3][16];
 
 // Acquisition chunk
 int acq_mode = 0;
@@ -52,8 +51,7 @@ int64_t full_index(uint32_t low) {
 extern "C" {
 
 void cm_reset_all() {
-  loop0.clear();
-  loop1.clear();
+  for (auto& history : channel) history.clear();
   newest = 0;
 }
 
@@ -68,29 +66,31 @@ void cm_tpl_write(int slot, int tap, int data) {
 int cm_tpl_read(int slot, int tap) { return static_cast<int>(templates[slot][tap]); }
 
 // Words are {re[31:16], im[15:0]} as in bg_cplx16_t
-void cm_bb(long long m, int word0, int word1) {
-  uint32_t w0 = static_cast<uint32_t>(word0);
-  uint32_t w1 = static_cast<uint32_t>(word1);
-  loop0[m] = Cplx{static_cast<int16_t>(w0 >> 16), static_cast<int16_t>(w0 & 0xffff)};
-  loop1[m] = Cplx{static_cast<int16_t>(w1 >> 16), static_cast<int16_t>(w1 & 0xffff)};
+void cm_bb(long long m, int word0, int word1, int word2) {
+  int words[3] = {word0, word1, word2};
+  for (int c = 0; c < 3; c++) {
+    uint32_t w = static_cast<uint32_t>(words[c]);
+    channel[c][m] = Cplx{static_cast<int16_t>(w >> 16), static_cast<int16_t>(w & 0xffff)};
+  }
   newest = m;
 }
 
 // The testbench's stand-in canceller XORs each sample with the cancelled station's taps
-// k = index mod 64 and k + 1: re ^= tap_k.re ^ tap_k1.im, im ^= tap_k.im ^ tap_k1.re
-Cplx cancelled(Cplx sample, int index, int cslot) {
+// k = index mod 64 and k + 1 and with the channel c: re ^= tap_k.re ^ tap_k1.im ^ c,
+// im ^= tap_k.im ^ tap_k1.re
+Cplx cancelled(Cplx sample, int index, int cslot, int chan) {
   int k = index & 63;
   Cplx t0 = unpack_word(templates[cslot][k]);
   Cplx t1 = k == 63 ? Cplx{0, 0} : unpack_word(templates[cslot][k + 1]);
   int16_t re = static_cast<int16_t>(sample.re) ^ static_cast<int16_t>(t0.re) ^
-               static_cast<int16_t>(t1.im);
+               static_cast<int16_t>(t1.im) ^ static_cast<int16_t>(chan);
   int16_t im = static_cast<int16_t>(sample.im) ^ static_cast<int16_t>(t0.im) ^
                static_cast<int16_t>(t1.re);
   return Cplx{re, im};
 }
 
-// Returns 0 when a needed sample was never written
-int cm_window(int slot, int neg, int m0_low, int ntaps, int cancel, int cslot) {
+// Correlates the first chans channels; returns 0 when a needed sample was never written
+int cm_window(int chans, int slot, int neg, int m0_low, int ntaps, int cancel, int cslot) {
   int nt = (ntaps == 0 || ntaps > 64) ? 64 : ntaps;
   int64_t m0 = full_index(static_cast<uint32_t>(m0_low));
   Cplx g[64];
@@ -98,27 +98,30 @@ int cm_window(int slot, int neg, int m0_low, int ntaps, int cancel, int cslot) {
     Cplx h = unpack_word(templates[slot][j]);
     g[j] = neg ? Cplx{-h.re, -h.im} : h;
   }
-  for (int loop = 0; loop < 2; loop++) {
-    std::map<int64_t, Cplx>& history = loop ? loop1 : loop0;
+  for (int c = 0; c < 3; c++) {
+    for (int d = 0; d < 16; d++) window[c][d] = Cplx{0, 0};
+  }
+  for (int c = 0; c < chans; c++) {
+    std::map<int64_t, Cplx>& history = channel[c];
     for (int d = 0; d < 16; d++) {
       Cplx acc{0, 0};
       for (int j = 0; j < nt; j++) {
         auto it = history.find(m0 + d + j);
         if (it == history.end()) return 0;
         Cplx s = it->second;
-        if (cancel) s = cancelled(s, d + j, cslot);
+        if (cancel) s = cancelled(s, d + j, cslot, c);
         Cplx p = mul(s, g[j]);
         acc.re += p.re;
         acc.im += p.im;
       }
-      window[loop][d] = acc;
+      window[c][d] = acc;
     }
   }
   return 1;
 }
 
-long long cm_win(int loop, int point, int part) {
-  return part ? window[loop][point].im : window[loop][point].re;
+long long cm_win(int chan, int point, int part) {
+  return part ? window[chan][point].im : window[chan][point].re;
 }
 
 void cm_acq_begin(int mode, int nbeats) {

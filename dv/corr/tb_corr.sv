@@ -26,9 +26,11 @@ module tb_corr #(
   import "DPI-C" function void cm_bb(
     longint m,
     int word0,
-    int word1
+    int word1,
+    int word2
   );
   import "DPI-C" function int cm_window(
+    int chans,
     int slot,
     int neg,
     int m0_low,
@@ -62,6 +64,9 @@ module tb_corr #(
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned StallLimit = 20_000;
   localparam int unsigned WaitBound = 300;
+  // Channels per window and the cycles one 64-tap window may take in the worst burst
+  localparam int unsigned Chans = CFG.e_en ? BG_CHANS : BG_LOOPS;
+  localparam int unsigned WindowBudget = CFG.e_en ? 240 : 160;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -157,7 +162,8 @@ module tb_corr #(
   endtask
 
   // Stand-in canceller with CANCEL_LAT cycles of latency: it XORs each sample with the two taps
-  // read through the tap port. With no latency it is a plain wire.
+  // read through the tap port and with the beat's channel number. With no latency it is a plain
+  // wire.
   localparam bit Cancelling = CFG.cancel_en && (CANCEL_LAT > 0);
 
   if (CANCEL_LAT == 0) begin : g_wire
@@ -185,7 +191,8 @@ module tb_corr #(
     always_comb begin
       feed_back = delay_q[CANCEL_LAT];
       if (delay_q[CANCEL_LAT].cancel.en) begin
-        feed_back.s.re = delay_q[CANCEL_LAT].s.re ^ ctap[0].re ^ ctap[1].im;
+        feed_back.s.re = delay_q[CANCEL_LAT].s.re ^ ctap[0].re ^ ctap[1].im
+                         ^ 16'(delay_q[CANCEL_LAT].chan);
         feed_back.s.im = delay_q[CANCEL_LAT].s.im ^ ctap[0].im ^ ctap[1].re;
       end
       feed_back_valid = delay_valid_q[CANCEL_LAT];
@@ -211,7 +218,7 @@ module tb_corr #(
 
   always @(negedge clk) begin
     if (bb_take && !reset_at_edge) begin
-      cm_bb(bb.m, bb.loop0, bb.loop1);
+      cm_bb(bb.m, bb.loop0, bb.loop1, bb.loop2);
       newest_m = bb.m;
       if (ring_fill < 256) ring_fill++;
       next_m++;
@@ -226,6 +233,8 @@ module tb_corr #(
         bb.loop0.im = rand_sample();
         bb.loop1.re = rand_sample();
         bb.loop1.im = rand_sample();
+        bb.loop2.re = rand_sample();
+        bb.loop2.im = rand_sample();
         bb_valid = 1'b1;
       end
     end
@@ -317,6 +326,7 @@ module tb_corr #(
   int unsigned results_one = 0;
   int unsigned cancels_checked = 0;
   int unsigned waits_seen = 0;
+  int unsigned c2_checked = 0;
 
   function automatic bg_job_t make_job();
     bg_job_t value;
@@ -472,6 +482,7 @@ module tb_corr #(
       return;
     end
     if (cm_window(
+            Chans,
             want.slot,
             want.code_neg,
             want.m0,
@@ -483,11 +494,11 @@ module tb_corr #(
     end
     if (Cancelling && want.cancel.en) cancels_checked++;
     if (measure_rate && (last_ok_cycle != 0)) begin
-      if (cycle - last_ok_cycle != 2 * (15 + last_ok_taps)) begin
+      if (cycle - last_ok_cycle != Chans * (15 + last_ok_taps)) begin
         fail($sformatf(
              "window spacing %0d cycles, expected %0d",
              cycle - last_ok_cycle,
-             2 * (15 + last_ok_taps)
+             Chans * (15 + last_ok_taps)
              ));
       end
       rate_checked++;
@@ -537,6 +548,25 @@ module tb_corr #(
            )
            ));
     end
+    if (CFG.e_en) begin
+      if (beat.c2.re != cm_win(2, point, 0) || beat.c2.im != cm_win(2, point, 1)) begin
+        fail($sformatf(
+             "point %0d: c2 (%0d,%0d), expected (%0d,%0d)",
+             point,
+             beat.c2.re,
+             beat.c2.im,
+             cm_win(
+                 2, point, 0
+             ),
+             cm_win(
+                 2, point, 1
+             )
+             ));
+      end
+      c2_checked++;
+    end else if (beat.c2 != '0) begin
+      fail("c2 not zero without the E channel");
+    end
   endtask
 
   always @(negedge clk) begin
@@ -551,7 +581,7 @@ module tb_corr #(
           check_point(rsp);
           point = 1;
         end else begin
-          if (rsp.point != 0 || !rsp.last || rsp.c0 != '0 || rsp.c1 != '0) begin
+          if (rsp.point != 0 || !rsp.last || rsp.c0 != '0 || rsp.c1 != '0 || rsp.c2 != '0) begin
             fail("one-beat result fields wrong");
           end
         end
@@ -757,7 +787,9 @@ module tb_corr #(
           host_access(1'b0, $urandom_range(0, 31), $urandom_range(0, 63), '0);
         end
         rsp_ready_pct = 95;
-        bb_period = 32;
+        // A three-channel window reads its oldest sample up to 159 cycles after the ring check,
+        // so the fast phase writes no faster than one beat per 64 cycles there (DIV 32 gives 128)
+        bb_period = CFG.e_en ? 64 : 32;
         repeat (20000) @(negedge clk);
         job_on = 1'b0;
         drain();
@@ -810,7 +842,8 @@ module tb_corr #(
         $display("longest tracking wait behind acquisition: %0d cycles", wait_max);
 
         // Worst burst: 32 windows of 64 taps arrive just after a 256-beat chunk has started
-        // and must all be answered within 32 x 160 + 300 cycles
+        // and must all be answered within 32 windows of 160 cycles (240 with the E channel)
+        // and 300 more
         job_mix = CFG.cancel_en ? 2 : 1;
         fork
           acq_chunk(256);
@@ -824,7 +857,9 @@ module tb_corr #(
             job_on = 1'b0;
             drain();
             $display("burst of 32 windows answered in %0d cycles", cycle - burst_start);
-            if (cycle - burst_start > 32 * 160 + 300) fail("burst took longer than 32 x 160 + 300");
+            if (cycle - burst_start > 32 * WindowBudget + 300) begin
+              fail($sformatf("burst took longer than 32 x %0d + 300", WindowBudget));
+            end
           end
         join
         job_budget = -1;
@@ -864,10 +899,13 @@ module tb_corr #(
 
     if (host_expect.size() != 0) fail("template read without response");
     if (err_slots.size() != 0) fail("error pulse without a lost result");
+    if (CFG.e_en && (results_ok != 0) && (c2_checked != 16 * results_ok)) begin
+      fail($sformatf("c2 checked on %0d beats of %0d windows", c2_checked, results_ok));
+    end
     $display(
-        "ok %0d one-beat %0d ring-lost %0d cancelled %0d waits %0d sum beats %0d host reads %0d",
+        "ok %0d one-beat %0d ring-lost %0d cancelled %0d waits %0d sum beats %0d host reads %0d c2 %0d",
         results_ok, results_one, results_lost_ring, cancels_checked, waits_seen, acq_beats_checked,
-        host_reads);
+        host_reads, c2_checked);
     if (errors == 0) $display("PASS %s", NAME);
     else $display("FAIL %s: %0d errors", NAME, errors);
     $finish;
