@@ -58,7 +58,6 @@ module bg_corr_feed #(
   localparam int unsigned Chans = CFG.e_en ? BG_CHANS : BG_LOOPS;
   localparam int unsigned SampleW = 2 * BG_BB_W;
   localparam int unsigned RingW = Chans * SampleW;
-  localparam int unsigned ChanSelW = $clog2(Chans);
   localparam logic [BG_CHAN_W-1:0] LastChan = BG_CHAN_W'(Chans - 1);
   localparam int unsigned FillW = 9;
   localparam int unsigned IndexW = 7;
@@ -317,7 +316,13 @@ module bg_corr_feed #(
   bg_cplx16_t [Chans-1:0] ring_words;
 
   assign ring_words = ring_rdata;
-  assign f1_sample  = ring_words[ChanSelW'(f1_chan_q)];
+
+  always_comb begin
+    f1_sample = ring_words[0];
+    for (int c = 1; c < Chans; c++) begin
+      if (f1_chan_q == BG_CHAN_W'(c)) f1_sample = ring_words[c];
+    end
+  end
 
   always_comb begin
     feed_o = '0;
