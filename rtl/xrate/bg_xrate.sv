@@ -2,7 +2,9 @@
 // pulse intervals and tracked amplitudes of every slot and decides for each window whether a
 // stronger station of another id overlaps it: such a window is blanked, or, with the canceller
 // built and enabled, gets a cancel request that the canceller on the correlator's sample feed
-// carries out by subtracting that station's reconstructed pulse.
+// carries out by subtracting that station's reconstructed pulse. With the E channel built, it
+// also passes every predicted interval of an enabled slot, with the slot's power, to the nulling
+// unit's gate.
 module bg_xrate #(
     parameter bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
     parameter type             glb_t       = bg_pkg::bg_glb_t,
@@ -11,6 +13,7 @@ module bg_xrate #(
     parameter type             amp_t       = bg_pkg::bg_amp_t,
     parameter type             job_t       = bg_pkg::bg_job_t,
     parameter type             feed_t      = bg_pkg::bg_corr_feed_t,
+    parameter type             gate_t      = bg_pkg::bg_gate_t,
     parameter int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4
 ) (
     input  logic                                      clk_i,
@@ -45,7 +48,10 @@ module bg_xrate #(
     output feed_t                                     feed_o,
     output logic                                      ctap_bank_o,
     output logic               [bg_pkg::BG_TAP_W-1:0] ctap_addr_o,
-    input  bg_pkg::bg_cplx16_t [                 1:0] ctap_i
+    input  bg_pkg::bg_cplx16_t [                 1:0] ctap_i,
+    // Intervals and powers towards the nulling unit
+    output gate_t                                     gate_o,
+    output logic                                      gate_valid_o
 );
 
   import bg_pkg::*;
@@ -138,7 +144,7 @@ module bg_xrate #(
 
   // Amplitude table
   logic [Slots-1:0][32:0] power;
-  bg_cplx16_t [Slots-1:0][1:0] cancel_amp;
+  bg_cplx16_t [Slots-1:0][BG_CHANS-1:0] cancel_amp;
   logic clear;
   logic [BG_SLOT_W-1:0] clear_slot;
 
@@ -218,6 +224,33 @@ module bg_xrate #(
     assign ctap_addr_o = '0;
   end
 
+  // Gate stream: the interval as it arrives, with EN and P of its slot in the handshake cycle
+  if (CFG.e_en) begin : g_gate
+    logic xint_take;
+
+    assign xint_take = xint_valid_i && xint_ready_o;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gate_valid_o <= 1'b0;
+      end else begin
+        gate_valid_o <= xint_take && en[xint_i.slot];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (xint_take) begin
+        gate_o.slot  <= xint_i.slot;
+        gate_o.first <= xint_i.first;
+        gate_o.last  <= xint_i.last;
+        gate_o.power <= power[xint_i.slot];
+      end
+    end
+  end else begin : g_no_gate
+    assign gate_o = '0;
+    assign gate_valid_o = 1'b0;
+  end
+
 `ifndef SYNTHESIS
   a_no_handshake_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !cfg_ready_o && !xint_ready_o && !amp_ready_o
@@ -237,6 +270,14 @@ module bg_xrate #(
       amp_i
   ))
   else $error("waiting amplitude was dropped or changed");
+
+  a_no_gate_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !gate_valid_o)
+  else $error("gate valid during reset");
+
+  a_gate_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_valid_o |-> CFG.e_en)
+  else $error("gate beat without the E channel");
 `endif
 
 endmodule

@@ -1,27 +1,29 @@
 // Per-slot amplitude table. Each amplitude beat from tracking is turned into the power used by the
-// blanking compare and into the per-loop cancel amplitude (the tracked amplitude times the slot's
-// cancel gain), and both are written two cycles after the beat. A slot's start token clears its
+// blanking compare (loops 0 and 1 only) and into the per-channel cancel amplitude (the tracked
+// amplitude times the slot's cancel gain), and both are written two cycles after the beat. A slot's start token clears its
 // entry.
 module bg_xrate_amp #(
     parameter bg_pkg::bg_cfg_t CFG   = bg_pkg::BG_CFG_DEFAULT,
     parameter type             amp_t = bg_pkg::bg_amp_t
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             alive_i,
-    input  logic                                             amp_valid_i,
-    output logic                                             amp_ready_o,
-    input  amp_t                                             amp_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][15:0] gain_i,
-    input  logic                                             clear_i,
-    input  logic               [bg_pkg::BG_SLOT_W-1:0]       clear_slot_i,
-    output logic               [ bg_pkg::BG_SLOTS-1:0][32:0] power_o,
-    output bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][ 1:0] cancel_amp_o
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic                                                             alive_i,
+    input  logic                                                             amp_valid_i,
+    output logic                                                             amp_ready_o,
+    input  amp_t                                                             amp_i,
+    input  logic               [ bg_pkg::BG_SLOTS-1:0][                15:0] gain_i,
+    input  logic                                                             clear_i,
+    input  logic               [bg_pkg::BG_SLOT_W-1:0]                       clear_slot_i,
+    output logic               [ bg_pkg::BG_SLOTS-1:0][                32:0] power_o,
+    output bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_o
 );
 
   import bg_pkg::*;
 
-  localparam int unsigned Parts = 4;
+  // The four parts of loops 0 and 1 enter the power, and all six parts take the gain
+  localparam int unsigned PowerParts = 4;
+  localparam int unsigned Parts = 6;
   localparam int unsigned GainShift = 11;
   localparam int unsigned ProdW = 33;
   localparam int signed AmpMax = 32767;
@@ -40,6 +42,10 @@ module bg_xrate_amp #(
   logic a1_valid_q;
   logic [BG_SLOT_W-1:0] a1_slot_q;
   logic signed [Parts-1:0][15:0] a1_part_q;
+  bg_cplx16_t amp2;
+
+  // Without the E channel its amplitude is taken as 0, so its products drop out in synthesis
+  assign amp2 = CFG.e_en ? amp_i.amp2 : '0;
   logic [15:0] a1_gain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -53,7 +59,7 @@ module bg_xrate_amp #(
   always_ff @(posedge clk_i) begin
     if (take) begin
       a1_slot_q <= amp_i.slot;
-      a1_part_q <= {amp_i.amp1.im, amp_i.amp1.re, amp_i.amp0.im, amp_i.amp0.re};
+      a1_part_q <= {amp2.im, amp2.re, amp_i.amp1.im, amp_i.amp1.re, amp_i.amp0.im, amp_i.amp0.re};
       a1_gain_q <= gain_i[amp_i.slot];
     end
   end
@@ -61,7 +67,7 @@ module bg_xrate_amp #(
   // Squares and gain products
   logic a2_valid_q;
   logic [BG_SLOT_W-1:0] a2_slot_q;
-  logic [Parts-1:0][30:0] a2_square_q;
+  logic [PowerParts-1:0][30:0] a2_square_q;
   logic signed [Parts-1:0][ProdW-1:0] a2_scaled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,8 +81,10 @@ module bg_xrate_amp #(
   always_ff @(posedge clk_i) begin
     if (a1_valid_q) begin
       a2_slot_q <= a1_slot_q;
-      for (int i = 0; i < Parts; i++) begin
+      for (int i = 0; i < PowerParts; i++) begin
         a2_square_q[i] <= 31'($signed(a1_part_q[i]) * $signed(a1_part_q[i]));
+      end
+      for (int i = 0; i < Parts; i++) begin
         a2_scaled_q[i] <= ProdW'($signed(a1_part_q[i]) * $signed({1'b0, a1_gain_q}));
       end
     end
@@ -108,6 +116,7 @@ module bg_xrate_amp #(
         if (CFG.cancel_en) begin
           cancel_amp_o[a2_slot_q][0] <= '{re: scaled[0], im: scaled[1]};
           cancel_amp_o[a2_slot_q][1] <= '{re: scaled[2], im: scaled[3]};
+          if (CFG.e_en) cancel_amp_o[a2_slot_q][2] <= '{re: scaled[4], im: scaled[5]};
         end
       end
     end

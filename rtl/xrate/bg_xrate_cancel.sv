@@ -1,6 +1,7 @@
 // Canceller on the correlator's sample feed. For a beat whose window carries a cancel request it
 // reads the cancelled station's tap at the beat's place in the reconstructed pulse, forms the
-// tap times the code sign and the loop's cancel amplitude, and subtracts it from the sample.
+// tap times the code sign and the beat channel's cancel amplitude, and subtracts it from the
+// sample.
 // Every beat leaves exactly once, in order, after a fixed latency; only the sample changes.
 module bg_xrate_cancel #(
     parameter type feed_t = bg_pkg::bg_corr_feed_t
@@ -93,7 +94,13 @@ module bg_xrate_cancel #(
   // Stage 2: products
   bg_cplx16_t b2_amp;
 
-  assign b2_amp = b2_beat_q.loop ? b2_beat_q.cancel.amp1 : b2_beat_q.cancel.amp0;
+  always_comb begin
+    unique case (b2_beat_q.chan)
+      BG_CHAN_W'(1): b2_amp = b2_beat_q.cancel.amp1;
+      BG_CHAN_W'(2): b2_amp = b2_beat_q.cancel.amp2;
+      default: b2_amp = b2_beat_q.cancel.amp0;
+    endcase
+  end
 
   logic b3_valid_q;
   feed_t b3_beat_q;
@@ -187,6 +194,11 @@ module bg_xrate_cancel #(
   a_feed_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) feed_valid_i |-> ##5 feed_valid_o)
   else $error("feed beat did not leave the canceller five cycles later");
+
+  a_feed_chan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   feed_valid_i |-> feed_i.chan < BG_CHAN_W'(BG_CHANS))
+  else $error("feed beat of a channel that does not exist");
 `endif
 
 endmodule

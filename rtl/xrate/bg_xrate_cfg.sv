@@ -40,6 +40,10 @@ module bg_xrate_cfg #(
   assign cfg_ready_o = alive_i;
   assign beat = cfg_valid_i && cfg_ready_o;
 
+  // The E channel's weight rides on every beat and is not a cross-rate setting
+  logic unused_ext;
+  assign unused_ext = ^cfg_i.ext;
+
   // Staging of the words in use
   logic [31:0] ctrl_q;
   logic [31:0] code_q;

@@ -34,7 +34,7 @@ module bg_xrate_decide #(
     input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0][bg_pkg::BG_IDX_W-1:0] int_last_i,
     output logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] expire_o,
     input logic [bg_pkg::BG_SLOTS-1:0][32:0] power_i,
-    input bg_pkg::bg_cplx16_t [bg_pkg::BG_SLOTS-1:0][1:0] cancel_amp_i,
+    input bg_pkg::bg_cplx16_t [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_i,
     output logic clear_o,
     output logic [bg_pkg::BG_SLOT_W-1:0] clear_slot_o
 );
@@ -358,7 +358,7 @@ module bg_xrate_decide #(
   logic s6_code_neg_q;
   logic [OffsetW-1:0] s6_place_q;
   logic [OffsetW-1:0] s6_m0_q;
-  bg_cplx16_t [1:0] s6_amp_q;
+  bg_cplx16_t [BG_CHANS-1:0] s6_amp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,6 +396,7 @@ module bg_xrate_decide #(
       s6_decision.cancel.offset = s6_offset;
       s6_decision.cancel.amp0 = s6_amp_q[0];
       s6_decision.cancel.amp1 = s6_amp_q[1];
+      s6_decision.cancel.amp2 = s6_amp_q[2];
     end
   end
 
