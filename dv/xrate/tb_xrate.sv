@@ -1,5 +1,5 @@
-// Unit testbench of bg_xrate's decision path against a model written from the interface
-// specification (cross-rate blanking and cancelling)
+// Unit testbench of bg_xrate's decision path and gate stream against a model written from the
+// interface specification (cross-rate blanking and cancelling) and the unit section
 module tb_xrate #(
     parameter string TEST = "random",
     parameter string NAME = {"xrate_", TEST},
@@ -9,6 +9,7 @@ module tb_xrate #(
 
   localparam bg_cfg_t CFG = BG_CFG_BUILD;
   localparam bit CancelBuilt = CFG.cancel_en;
+  localparam bit EBuilt = CFG.e_en;
   localparam int unsigned FeDelayQ4 = BG_FE_DELAY_Q4;
   localparam int unsigned FeDelay = BG_FE_DELAY_Q4 / 16;
   localparam int unsigned Slots = BG_SLOTS;
@@ -32,6 +33,10 @@ module tb_xrate #(
   int unsigned seen_limit = 0;
   int unsigned seen_missed = 0;
   int unsigned seen_overlaps = 0;
+  int unsigned seen_cancel_e = 0;
+  int unsigned gates_checked = 0;
+  int unsigned gates_powered = 0;
+  int unsigned gates_skipped = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -59,6 +64,8 @@ module tb_xrate #(
   logic ctap_bank;
   logic [BG_TAP_W-1:0] ctap_addr;
   bg_cplx16_t [1:0] ctap;
+  bg_gate_t gate;
+  logic gate_valid;
 
   bg_xrate #(
       .CFG(CFG)
@@ -87,7 +94,9 @@ module tb_xrate #(
       .feed_o      (feed_out),
       .ctap_bank_o (ctap_bank),
       .ctap_addr_o (ctap_addr),
-      .ctap_i      (ctap)
+      .ctap_i      (ctap),
+      .gate_o      (gate),
+      .gate_valid_o(gate_valid)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -115,7 +124,10 @@ module tb_xrate #(
   // Every interval ever sent, to check that the kept ones are enough
   entry_t m_history[Slots][$];
   longint m_power[Slots];
-  int m_camp[Slots][4];
+  // Cancel amplitudes re, im of loop 0, loop 1 and the E channel
+  int m_camp[Slots][6];
+  // Gate beats due, in interval order
+  bg_gate_t m_gates[$];
   int m_guard;
   bit m_cancel_en;
 
@@ -135,8 +147,9 @@ module tb_xrate #(
       m_history[s].delete();
       m_limit[s] = 0;
       m_power[s] = 0;
-      for (int i = 0; i < 4; i++) m_camp[s][i] = 0;
+      for (int i = 0; i < 6; i++) m_camp[s][i] = 0;
     end
+    m_gates.delete();
   endfunction
 
   function automatic void model_commit(int slot, int unsigned ctrl, int unsigned code,
@@ -171,6 +184,12 @@ module tb_xrate #(
     e.last = last;
     e.code_neg = word[p];
     e.gone = 0;
+    if (EBuilt && m_en[slot]) begin
+      m_gates.push_back('{slot: BG_SLOT_W'(slot), first: first, last: last, power: m_power[slot]
+                        });
+    end else begin
+      gates_skipped++;
+    end
     m_entries[slot].push_back(e);
     if (m_entries[slot].size() > Keep) void'(m_entries[slot].pop_front());
     m_history[slot].push_back(e);
@@ -195,12 +214,14 @@ module tb_xrate #(
     return q;
   endfunction
 
-  function automatic void model_amp(int slot, int parts[4]);
+  // The E channel's parts take the gain but stay out of the power
+  function automatic void model_amp(int slot, int parts[4], int e_re = 0, int e_im = 0);
+    int all[6] = '{parts[0], parts[1], parts[2], parts[3], e_re, e_im};
     m_power[slot] = 0;
-    for (int i = 0; i < 4; i++) begin
-      m_power[slot] += longint'(parts[i]) * longint'(parts[i]);
-      m_camp[slot][i] = CancelBuilt ?
-          clamp_amp(floor_div(longint'(parts[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
+    for (int i = 0; i < 4; i++) m_power[slot] += longint'(parts[i]) * longint'(parts[i]);
+    for (int i = 0; i < 6; i++) begin
+      m_camp[slot][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
+          clamp_amp(floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
     end
   endfunction
 
@@ -225,7 +246,7 @@ module tb_xrate #(
     out.cancel = '0;
     if (job.kind == BG_JOB_TOKEN && job.start) begin
       m_power[x] = 0;
-      for (int i = 0; i < 4; i++) m_camp[x][i] = 0;
+      for (int i = 0; i < 6; i++) m_camp[x][i] = 0;
       seen_clear++;
     end
     if (job.kind != BG_JOB_WINDOW || job.lost) return out;
@@ -284,6 +305,9 @@ module tb_xrate #(
       out.cancel.amp0.im = 16'(m_camp[src][1]);
       out.cancel.amp1.re = 16'(m_camp[src][2]);
       out.cancel.amp1.im = 16'(m_camp[src][3]);
+      out.cancel.amp2.re = 16'(m_camp[src][4]);
+      out.cancel.amp2.im = 16'(m_camp[src][5]);
+      if (m_camp[src][4] != 0 || m_camp[src][5] != 0) seen_cancel_e++;
       seen_cancel++;
     end else begin
       if (count == 1 && m_entries[src][src_entry].gone) seen_gone++;
@@ -349,18 +373,25 @@ module tb_xrate #(
     idle(2);
   endtask
 
+  // The E channel's amplitude is drawn here, extremes included, in every build
   task automatic send_amp(int slot, int parts[4]);
+    int e_re = $urandom_range(65534) - 32767;
+    int e_im = $urandom_range(65534) - 32767;
+    if ($urandom_range(7) == 0) e_re = ($urandom_range(1) == 0) ? 32767 : -32767;
+    if ($urandom_range(3) == 0) e_im = e_im / 64;
     amp_valid = 1;
     amp.slot = BG_SLOT_W'(slot);
     amp.amp0.re = 16'(parts[0]);
     amp.amp0.im = 16'(parts[1]);
     amp.amp1.re = 16'(parts[2]);
     amp.amp1.im = 16'(parts[3]);
+    amp.amp2.re = 16'(e_re);
+    amp.amp2.im = 16'(e_im);
     @(posedge clk);
     while (!amp_ready) @(posedge clk);
     @(negedge clk);
     amp_valid = 0;
-    model_amp(slot, parts);
+    model_amp(slot, parts, e_re, e_im);
     idle(3);
   endtask
 
@@ -468,6 +499,39 @@ module tb_xrate #(
                 $signed(
                     want.cancel.amp0.im
                 )
+            );
+        end
+      end
+    end
+  end
+
+  // Gate stream, no ready: every beat against the model's next one
+  always @(posedge clk) begin
+    if (rst_n && gate_valid) begin
+      if (!EBuilt) begin
+        $error("%s: gate beat without the E channel", NAME);
+        errors++;
+      end else if (m_gates.size() == 0) begin
+        $error("%s: unexpected gate beat slot %0d first %0d", NAME, gate.slot, gate.first);
+        errors++;
+      end else begin
+        automatic bg_gate_t want = m_gates.pop_front();
+        gates_checked++;
+        if (want.power != 0) gates_powered++;
+        if (gate !== want) begin
+          errors++;
+          if (errors < 20)
+            $error(
+                "%s: gate slot %0d/%0d first %0d/%0d last %0d/%0d power %0d/%0d",
+                NAME,
+                gate.slot,
+                want.slot,
+                gate.first,
+                want.first,
+                gate.last,
+                want.last,
+                gate.power,
+                want.power
             );
         end
       end
@@ -937,6 +1001,7 @@ module tb_xrate #(
     idle(3);
     expected.delete();
     model_reset();
+    gates_skipped = 0;
     @(negedge clk);
     rst_n = 1;
     in_reset = 0;
@@ -1067,10 +1132,28 @@ module tb_xrate #(
       $error("%s: the reduced build cancelled", NAME);
       errors++;
     end
+    // Every interval of an enabled slot has left on the gate, and the stream saw both outcomes
+    if (m_gates.size() != 0) begin
+      $error("%s: %0d gate beats never came out", NAME, m_gates.size());
+      errors++;
+    end
+    if (EBuilt && (gates_checked < 5 || gates_powered == 0)) begin
+      $error("%s: gate stream too weak: %0d beats, %0d with power", NAME, gates_checked,
+             gates_powered);
+      errors++;
+    end
+    if (EBuilt && (TEST == "random" || TEST == "reset") && gates_skipped == 0) begin
+      $error("%s: no interval of a disabled slot", NAME);
+      errors++;
+    end
+    if (EBuilt && CancelBuilt && seen_cancel >= 10 && seen_cancel_e == 0) begin
+      $error("%s: no cancel carried an E channel amplitude", NAME);
+      errors++;
+    end
     $display(
-        "%s: %0d jobs checked, blank %0d, cancel %0d, multi %0d, r6 %0d, clears %0d, limited %0d, missed %0d",
-        NAME, checked, seen_blank, seen_cancel, seen_multi, seen_r6, seen_clear, seen_limit,
-        seen_missed);
+        "%s: %0d jobs checked, blank %0d, cancel %0d (%0d with amp2), multi %0d, r6 %0d, clears %0d, limited %0d, missed %0d, gate %0d (%0d with power, %0d intervals not gated)",
+        NAME, checked, seen_blank, seen_cancel, seen_cancel_e, seen_multi, seen_r6, seen_clear,
+        seen_limit, seen_missed, gates_checked, gates_powered, gates_skipped);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
     $finish;

@@ -1,7 +1,8 @@
 // bg_xrate in front of the real bg_corr: windows of a weak slot overlapped by one strong station
 // are cancelled, and their delay points are checked against the correlation of the cancelled
 // samples (interface specification, window placement and cross-rate blanking and cancelling).
-// The time between windows measures the cost of the canceller.
+// The time between windows measures the cost of the canceller. Every channel of the build is
+// checked, the E channel with its own cancel amplitude.
 module tb_xrate_corr #(
     parameter string NAME = "xrate_corr"
 );
@@ -12,7 +13,8 @@ module tb_xrate_corr #(
   localparam int unsigned Own = 1;
   localparam int unsigned Source = 2;
   localparam int unsigned Samples = 230;
-  localparam int unsigned WindowCycles = 160;
+  localparam int unsigned Chans = CFG.e_en ? BG_CHANS : BG_LOOPS;
+  localparam int unsigned WindowCycles = CFG.e_en ? 240 : 160;
   localparam int unsigned Gain = 1500;
 
   logic clk = 1'b0;
@@ -63,6 +65,8 @@ module tb_xrate_corr #(
   bg_acq_rsp_t acq_rsp;
   logic acq_rsp_valid;
   bg_err_t err;
+  bg_gate_t gate;
+  logic gate_valid;
 
   bg_xrate #(
       .CFG(CFG)
@@ -91,7 +95,9 @@ module tb_xrate_corr #(
       .feed_o      (feed_back),
       .ctap_bank_o (ctap_bank),
       .ctap_addr_o (ctap_addr),
-      .ctap_i      (ctap)
+      .ctap_i      (ctap),
+      .gate_o      (gate),
+      .gate_valid_o(gate_valid)
   );
 
   bg_corr #(
@@ -133,19 +139,19 @@ module tb_xrate_corr #(
   );
 
   // Stimulus and reference data
-  int sample[2][Samples][2];  // loop, m, re/im
+  int sample[3][Samples][2];  // channel, m, re/im
   int tpl[32][64][2];
   int source_first;
   int source_code;
-  int amp_source[4];
-  int amp_own[4];
+  int amp_source[6];
+  int amp_own[6];
 
   typedef struct {
     int unsigned m0;
     int ntaps;
     bit code_neg;
     bit cancel;
-    longint c[2][16][2];
+    longint c[3][16][2];
   } window_t;
 
   window_t windows[$];
@@ -166,17 +172,18 @@ module tb_xrate_corr #(
   // Expected delay points of one window of the own slot
   function automatic window_t model_window(int unsigned m0, int ntaps, bit code_neg, bit cancel);
     window_t w;
-    int camp[4];
+    int camp[6];
     int offset;
-    int s[2][80][2];
+    int s[3][80][2];
     w.m0 = m0;
     w.ntaps = ntaps;
     w.code_neg = code_neg;
     w.cancel = cancel;
-    for (int i = 0; i < 4; i++)
+    w.c = '{default: 0};
+    for (int i = 0; i < 6; i++)
     camp[i] = clamp(floor_div(longint'(amp_source[i]) * Gain + 1024, 2048), -32767, 32767);
     offset = int'(floor_div(16 * longint'(source_first) + FeDelayQ4, 64)) - int'(m0);
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < Chans; l++) begin
       for (int k = 0; k <= 14 + ntaps; k++) begin
         int j = k - offset;
         s[l][k][0] = sample[l][m0+k][0];
@@ -220,11 +227,12 @@ module tb_xrate_corr #(
         automatic int d = rsp.point;
         if (rsp.res != BG_RES_OK || rsp.job.cancel.en != w.cancel || rsp.job.m0 != w.m0
             || rsp.c0.re != w.c[0][d][0] || rsp.c0.im != w.c[0][d][1]
-            || rsp.c1.re != w.c[1][d][0] || rsp.c1.im != w.c[1][d][1]) begin
+            || rsp.c1.re != w.c[1][d][0] || rsp.c1.im != w.c[1][d][1]
+            || rsp.c2.re != w.c[2][d][0] || rsp.c2.im != w.c[2][d][1]) begin
           errors++;
           if (errors < 20)
             $error(
-                "%s: window %0d point %0d res %0d cancel %0d/%0d c0 %0d,%0d want %0d,%0d",
+                "%s: window %0d point %0d res %0d cancel %0d/%0d c0 %0d,%0d want %0d,%0d c2 %0d,%0d want %0d,%0d",
                 NAME,
                 window_index,
                 d,
@@ -234,7 +242,11 @@ module tb_xrate_corr #(
                 rsp.c0.re,
                 rsp.c0.im,
                 w.c[0][d][0],
-                w.c[0][d][1]
+                w.c[0][d][1],
+                rsp.c2.re,
+                rsp.c2.im,
+                w.c[2][d][0],
+                w.c[2][d][1]
             );
         end
         checked++;
@@ -278,13 +290,15 @@ module tb_xrate_corr #(
     idle(3);
   endtask
 
-  task automatic send_amp(int slot, int parts[4]);
+  task automatic send_amp(int slot, int parts[6]);
     amp_valid = 1;
     amp.slot = 5'(slot);
     amp.amp0.re = 16'(parts[0]);
     amp.amp0.im = 16'(parts[1]);
     amp.amp1.re = 16'(parts[2]);
     amp.amp1.im = 16'(parts[3]);
+    amp.amp2.re = 16'(parts[4]);
+    amp.amp2.im = 16'(parts[5]);
     @(posedge clk);
     while (!amp_ready) @(posedge clk);
     @(negedge clk);
@@ -325,15 +339,31 @@ module tb_xrate_corr #(
       $display("%s: %0d windows of %0d taps, cancel %0d: worst gap %0d cycles, mean %0d.%02d", NAME,
                count, ntaps, cancel, worst, total / (count - 2), (100 * total / (count - 2)) % 100);
       if (worst > WindowCycles) begin
-        $error("%s: a window took %0d cycles, over the %0d of two loops", NAME, worst,
-               WindowCycles);
+        $error("%s: a window took %0d cycles, over the %0d of %0d channels", NAME, worst,
+               WindowCycles, Chans);
         errors++;
       end
     end
   endtask
 
+  // Gate beats of the one interval sent
+  int unsigned gates = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && gate_valid) begin
+      longint power = 0;
+      for (int i = 0; i < 4; i++) power += longint'(amp_source[i]) * longint'(amp_source[i]);
+      gates++;
+      if (gate.slot != 5'(Source) || gate.first != 32'(source_first)
+          || gate.last != 32'(source_first + 255) || gate.power != 33'(power)) begin
+        $error("%s: gate beat slot %0d first %0d power %0d, want %0d %0d %0d", NAME, gate.slot,
+               gate.first, gate.power, Source, source_first, power);
+        errors++;
+      end
+    end
+  end
+
   initial begin
-    int parts[4];
     glb = '0;
     cfg_valid = 0;
     cfg = '0;
@@ -365,7 +395,7 @@ module tb_xrate_corr #(
     source_first = 200;
     source_code  = 1;
     for (int m = 0; m < Samples; m++) begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < 3; l++) begin
         sample[l][m][0] = $urandom_range(6000) - 3000;
         sample[l][m][1] = $urandom_range(6000) - 3000;
       end
@@ -375,6 +405,8 @@ module tb_xrate_corr #(
       bb.loop0.im = 16'(sample[0][m][1]);
       bb.loop1.re = 16'(sample[1][m][0]);
       bb.loop1.im = 16'(sample[1][m][1]);
+      bb.loop2.re = 16'(sample[2][m][0]);
+      bb.loop2.im = 16'(sample[2][m][1]);
       @(posedge clk);
       while (!bb_ready) @(posedge clk);
       @(negedge clk);
@@ -386,8 +418,8 @@ module tb_xrate_corr #(
     glb.xrate_guard = 16'd0;
     send_commit(Own, 32'h0008_0101, 32'h0, 32'h0000_0110);
     send_commit(Source, 32'h0008_0201, 32'h0000_0001, {16'(Gain), 16'h0000});
-    amp_own = '{50, 20, -30, 10};
-    amp_source = '{9000, -4000, 3000, 7000};
+    amp_own = '{50, 20, -30, 10, 40, -25};
+    amp_source = '{9000, -4000, 3000, 7000, -6000, 5000};
     send_amp(Own, amp_own);
     send_amp(Source, amp_source);
     xint_valid = 1;
@@ -405,12 +437,16 @@ module tb_xrate_corr #(
     run_windows(12, 16, 1, 40);
     glb.cancel_en = 0;
     glb.xrate_guard = 16'd0;
-    amp_source = '{0, 0, 0, 0};
+    amp_source = '{0, 0, 0, 0, 0, 0};
     send_amp(Source, amp_source);
     run_windows(12, 64, 0, 25);
 
     if (windows.size() != window_index) begin
       $error("%s: %0d windows without results", NAME, windows.size() - window_index);
+      errors++;
+    end
+    if (gates != (CFG.e_en ? 1 : 0)) begin
+      $error("%s: %0d gate beats for one interval", NAME, gates);
       errors++;
     end
     $display("%s: %0d result beats checked", NAME, checked);

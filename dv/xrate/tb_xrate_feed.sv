@@ -1,5 +1,5 @@
-// Testbench of bg_xrate's canceller on the sample feed: random windows of beats with and without
-// cancel requests, a tap memory behind the tap port, and a model of the subtraction written from
+// Testbench of bg_xrate's canceller on the sample feed: random windows of beats of every channel
+// with and without cancel requests, a tap memory behind the tap port, and a model of the subtraction written from
 // the interface specification (cross-rate blanking and cancelling, subtraction)
 module tb_xrate_feed #(
     parameter string NAME = "xrate_feed"
@@ -10,6 +10,7 @@ module tb_xrate_feed #(
   localparam bit CancelBuilt = CFG.cancel_en;
   localparam int unsigned Latency = CancelBuilt ? 5 : 0;
   localparam int unsigned Windows = 600;
+  localparam int unsigned Chans = CFG.e_en ? BG_CHANS : BG_LOOPS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -20,6 +21,7 @@ module tb_xrate_feed #(
   int unsigned checked = 0;
   int unsigned changed = 0;
   int unsigned saturated = 0;
+  int unsigned changed_e = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -37,6 +39,7 @@ module tb_xrate_feed #(
   logic cfg_ready;
   logic xint_ready;
   logic amp_ready;
+  logic gate_valid;
 
   bg_xrate #(
       .CFG(CFG)
@@ -65,7 +68,9 @@ module tb_xrate_feed #(
       .feed_o      (feed_out),
       .ctap_bank_o (ctap_bank),
       .ctap_addr_o (ctap_addr),
-      .ctap_i      (ctap)
+      .ctap_i      (ctap),
+      .gate_o      (),
+      .gate_valid_o(gate_valid)
   );
 
   // Tap memory of the two cancel-tap banks, read one cycle after the address
@@ -107,13 +112,26 @@ module tb_xrate_feed #(
       tre = -tre;
       tim = -tim;
     end
-    are = beat.loop ? beat.cancel.amp1.re : beat.cancel.amp0.re;
-    aim = beat.loop ? beat.cancel.amp1.im : beat.cancel.amp0.im;
+    case (beat.chan)
+      2'd1: begin
+        are = beat.cancel.amp1.re;
+        aim = beat.cancel.amp1.im;
+      end
+      2'd2: begin
+        are = beat.cancel.amp2.re;
+        aim = beat.cancel.amp2.im;
+      end
+      default: begin
+        are = beat.cancel.amp0.re;
+        aim = beat.cancel.amp0.im;
+      end
+    endcase
     rre = round15(are * tre - aim * tim);
     rim = round15(are * tim + aim * tre);
     out.s.re = 16'(clamp(longint'(beat.s.re) - rre, -32768, 32767));
     out.s.im = 16'(clamp(longint'(beat.s.im) - rim, -32768, 32767));
     if (out.s != beat.s) changed++;
+    if (out.s != beat.s && beat.chan == 2'd2) changed_e++;
     if (out.s.re == -32768 || out.s.re == 32767 || out.s.im == -32768 || out.s.im == 32767)
       saturated++;
     return out;
@@ -145,9 +163,9 @@ module tb_xrate_feed #(
           errors++;
           if (errors < 20)
             $error(
-                "%s: beat loop %0d index %0d: s %0d,%0d want %0d,%0d, cycle %0d want %0d",
+                "%s: beat chan %0d index %0d: s %0d,%0d want %0d,%0d, cycle %0d want %0d",
                 NAME,
-                p.beat.loop,
+                p.beat.chan,
                 p.beat.index,
                 $signed(
                     feed_out.s.re
@@ -166,6 +184,14 @@ module tb_xrate_feed #(
             );
         end
       end
+    end
+  end
+
+  // No interval comes in, so no gate beat goes out
+  always @(posedge clk) begin
+    if (rst_n && gate_valid) begin
+      $error("%s: gate beat with no interval in", NAME);
+      errors++;
     end
   end
 
@@ -208,11 +234,15 @@ module tb_xrate_feed #(
       cancel.amp0.im = random16(15);
       cancel.amp1.re = random16(15);
       cancel.amp1.im = random16(15);
+      cancel.amp2.re = random16(15);
+      cancel.amp2.im = random16(15);
       if ($urandom_range(3) == 0) begin
         cancel.amp0.re = cancel.amp0.re >>> 6;
         cancel.amp0.im = cancel.amp0.im >>> 6;
         cancel.amp1.re = cancel.amp1.re >>> 6;
         cancel.amp1.im = cancel.amp1.im >>> 6;
+        cancel.amp2.re = cancel.amp2.re >>> 6;
+        cancel.amp2.im = cancel.amp2.im >>> 6;
       end
     end
     if (mark) begin
@@ -224,12 +254,12 @@ module tb_xrate_feed #(
       feed_in_valid = 0;
       return;
     end
-    for (int loop = 0; loop < 2; loop++) begin
+    for (int chan = 0; chan < Chans; chan++) begin
       for (int index = 0; index <= last; index++) begin
         @(negedge clk);
         feed_in_valid = 1;
         feed_in.tag = {1'b0, index == last, 2'($urandom)};
-        feed_in.loop = 1'(loop);
+        feed_in.chan = BG_CHAN_W'(chan);
         feed_in.index = 7'(index);
         feed_in.bank = 1'(bank);
         feed_in.cancel = cancel;
@@ -288,12 +318,16 @@ module tb_xrate_feed #(
       $error("%s: too few changed (%0d) or saturated (%0d) samples", NAME, changed, saturated);
       errors++;
     end
+    if (CancelBuilt && CFG.e_en && changed_e < 300) begin
+      $error("%s: too few changed E channel samples (%0d)", NAME, changed_e);
+      errors++;
+    end
     if (job_out_valid) begin
       $error("%s: a job came out with none in", NAME);
       errors++;
     end
-    $display("%s: %0d beats checked, %0d changed, %0d saturated", NAME, checked, changed,
-             saturated);
+    $display("%s: %0d beats checked, %0d changed (%0d of the E channel), %0d saturated", NAME,
+             checked, changed, changed_e, saturated);
     if (errors == 0 && checked > 1000) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d", NAME, errors);
     $finish;
