@@ -1,8 +1,8 @@
 bg_corr: correlator
 ===================
 
-``bg_corr`` correlates the 250 kHz baseband of both loops against each slot's
-envelope template. Its datapath follows the Convolution Engine of Qadeer et
+``bg_corr`` correlates the 250 kHz baseband of both loops, and of the E
+channel in the build that has it, against each slot's envelope template. Its datapath follows the Convolution Engine of Qadeer et
 al., "Convolution Engine: Balancing Efficiency and Flexibility in Specialized
 Computing" (ISCA 2013), section 4: one sample shift register feeds 16 complex
 multiply lanes by shifted broadcast, a coefficient register supplies the
@@ -23,7 +23,7 @@ Ports
 Every stream is a packed ``bg_pkg`` struct with a valid/ready handshake unless
 the table says otherwise. The struct types are type parameters with the
 ``bg_pkg`` types as defaults, and ``CFG`` is the usual configuration
-parameter. Only ``CFG.cancel_en`` changes this unit.
+parameter. ``CFG.cancel_en`` and ``CFG.e_en`` change this unit.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +126,7 @@ window sequencer.
      - OK
      - 16 beats, ``point`` 0 to 15, ``last`` on point 15
 
-A one-beat result has ``point`` 0, ``last`` 1 and ``c0`` = ``c1`` = 0. Every
+A one-beat result has ``point`` 0, ``last`` 1 and ``c0`` = ``c1`` = ``c2`` = 0. Every
 beat carries the job exactly as it was received in ``rsp_o.job``.
 
 Window arithmetic
@@ -135,9 +135,10 @@ Window arithmetic
 A window has a tap count ``NT`` taken from ``job.ntaps``: 0 and every value
 above 64 mean 64, and 1 to 64 are used as they are. The tap count lets a slot
 correlate against a short leading-edge template while another user of the
-same template RAM (the canceller) still sees all 64 taps. For loop ``l``
-(``s_0`` is ``bb.loop0``, ``s_1`` is ``bb.loop1``), delay point ``d`` (0 to
-15) of a window with start ``m0`` is
+same template RAM (the canceller) still sees all 64 taps. For channel ``l``
+(``s_0`` is ``bb.loop0``, ``s_1`` is ``bb.loop1`` and, with ``CFG.e_en``,
+``s_2`` is ``bb.loop2``), delay point ``d`` (0 to 15) of a window with start
+``m0`` is
 
 ``C_l[d] = sum over j = 0 .. NT-1 of s_l[m0 + d + j] * g[j]``
 
@@ -153,16 +154,19 @@ formed exactly. Each real product of two 16-bit operands fits 31 bits plus
 sign, each complex part fits 33 bits, and all sums are exact two's complement
 integers with no rounding, truncation or saturation anywhere. The largest
 possible magnitude of a part is 64 x 2 x 32,768 x 32,767, just under 2^38,
-so the 40-bit ``c0`` and ``c1`` can never overflow. ``rsp_o.c0`` is ``C_0[d]``
-and ``rsp_o.c1`` is ``C_1[d]`` for ``d = point``.
+so the 40-bit results can never overflow. ``rsp_o.c0`` is ``C_0[d]``,
+``rsp_o.c1`` is ``C_1[d]`` and ``rsp_o.c2`` is ``C_2[d]`` for ``d = point``.
+Without the E channel ``c2`` is 0 and ``bb.loop2`` is not read.
 
 In the datapath, lane ``d`` owns delay point ``d``. Loop 0's samples are
 pushed into the shift register one per cycle, and once the first 16 are in,
 every push broadcasts coefficient ``g[j]`` to all lanes while lane ``d``
 reads the sample ``d`` places after the oldest of the newest 16. After
 ``NT`` such steps the 16 accumulators hold ``C_0``, they are copied into the
-result buffer, and loop 1 follows with the same coefficients. A window
-therefore takes ``2 x (15 + NT)`` cycles of the datapath, 158 for 64 taps.
+result buffer, and loop 1 follows with the same coefficients, then the E
+channel when it is built. With ``K`` channels (2, or 3 with ``CFG.e_en``) a
+window therefore takes ``K x (15 + NT)`` cycles of the datapath, 158 or 237
+for 64 taps.
 The broadcast coefficient comes straight from the window's coefficient buffer
 (see the template RAM), one read per step, and the 16-entry coefficient
 register serves the SUM modes.
@@ -178,8 +182,9 @@ level) or the tree's first two levels, and the tree's last two levels.
 Sample ring
 -----------
 
-Every ``bb_i`` beat is written into a two-port ring of 256 entries of 64 bits
-at address ``bb.m mod 256``. The ring keeps two registers: ``W``, the low 32
+Every ``bb_i`` beat is written into a two-port ring of 256 entries at
+address ``bb.m mod 256``. An entry holds ``loop0`` and ``loop1`` (64 bits),
+and ``loop2`` too (96 bits) with the E channel.
 bits of ``m`` of the last beat written, and ``F``, the number of beats written
 since reset, saturating at 256. The ring contents survive reset, ``W`` and
 ``F`` do not.
@@ -194,8 +199,9 @@ When a window reaches the head of the sequencer, the unit forms
 3. runs otherwise.
 
 The distance 252 leaves room for three more ring writes before the window
-reads its oldest sample for the second time (for loop 1, at most 80 cycles
-after the check), where at the smallest DIV of 32 only one write can happen.
+reads its oldest sample for the last time (at most 80 cycles after the check
+per channel, so 160 for the E channel), where at the smallest DIV of 32 at
+most two writes can happen.
 The decision uses ``W`` of the previous cycle, so a testbench must accept either LOST or OK for a window
 whose ``D`` reaches 252 between its acceptance on ``job_i`` and its first
 result beat, and must require LOST when ``D >= 252`` already at acceptance
@@ -225,15 +231,16 @@ is free: the loader copies ``g[0..NT-1]`` (code sign applied) into one bank of
 a two-bank coefficient buffer, and in the canceller build
 (``CFG.cancel_en`` = 1) with ``job.cancel.en`` set it also copies all 64 taps of ``job.cancel.slot``, as
 stored and without any code sign, into one bank of a two-bank cancel-tap
-buffer. Both loops then use the buffered copy, so the RAM is read at most
-``NT + 64`` times per window, and the next window's load overlaps the current
-window's run. Blank, lost and token jobs are not loaded.
+buffer. Every channel then uses the buffered copy, so the RAM is read at
+most ``NT + 64`` times per window whatever the channel count, and the next
+window's load overlaps the current window's run. This is what keeps one RAM
+port enough for three channels with the canceller. Blank, lost and token jobs are not loaded.
 
 Canceller hook
 --------------
 
 Every sample that enters the datapath for a window leaves on ``feed_o`` as one
-beat (``loop``, ``index`` = sample ``m0 + index``, the window's tap bank in
+beat (``chan``, the channel 0 to 2, ``index`` = sample ``m0 + index``, the window's tap bank in
 ``bank``, the job's ``cancel`` request, the sample in ``s``), and one-beat
 results pass as a beat with ``cancel.en`` = 0. The canceller must return every
 beat on ``feed_i`` exactly once and in order, at most one per cycle, with any
@@ -291,11 +298,15 @@ stretch the wait.
 Timing
 ------
 
-Windows of ``NT`` taps follow each other every ``2 x (15 + NT)`` cycles
-(158 for 64 taps) as long as jobs are queued, results are taken and the
-loader keeps up. The loader needs ``NT + 64`` reads for a window with a
-cancel request, so such windows with fewer than 35 taps take about
-``NT + 70`` cycles instead. The result buffer holds two windows and four
+Windows of ``NT`` taps follow each other every ``K x (15 + NT)`` cycles
+(158 for 64 taps with two channels, 237 with three) as long as jobs are
+queued, results are taken and the loader keeps up. The loader needs
+``NT + 64`` reads for a window with a cancel request, so such windows take
+about ``NT + 70`` cycles instead when that is longer, which is below 35 taps
+with two channels and below 13 taps with three. Thirty-two 64-tap windows
+that arrive together therefore drain within 32 x 160 + 300 cycles, or
+32 x 240 + 300 with the E channel, even behind a 256-beat acquisition chunk
+that has just started. The result buffer holds two windows and four
 jobs, so the next window starts while the previous one's 16 beats leave, and
 they leave in consecutive cycles while ``rsp_ready_i`` is high. A one-beat
 job takes one cycle of the sequencer, but because at most four jobs can wait
@@ -303,9 +314,10 @@ for their results, a long run of one-beat jobs passes at about four every
 nine cycles.
 
 On an idle unit without a cancel request, ``rsp_valid_o`` rises ``3 x NT +
-41`` cycles after the job's handshake cycle (233 for 64 taps): one cycle to
-take the job, ``NT + 2`` to load its coefficients, one to start, ``2 x (15 +
-NT)`` to feed both loops and 8 through the datapath and the result buffer. In
+41`` cycles after the job's handshake cycle with two channels (233 for 64
+taps) and ``4 x NT + 56`` with three (312): one cycle to take the job,
+``NT + 2`` to load its coefficients, one to start, ``K x (15 + NT)`` to feed
+the channels and the rest through the datapath and the result buffer. In
 the canceller build every window is later by the canceller's latency, and a
 window with a cancel request also by its 64 extra load cycles. The response
 to an acquisition sample beat is valid 6 cycles after the beat's handshake
@@ -328,9 +340,11 @@ Unit tests
 One bench, ``tb_corr``, drives the unit with random jobs, templates, 250 kHz
 beats, host template accesses and acquisition chunks, and compares every
 result beat, template read and tap sum with a C++ model written from this
-section (``dv/corr/corr_model.cpp``). Its canceller hook is a stand-in with a
-latency of 0 to 5 cycles that XORs each sample with the two taps read
-through the tap port, so a wrong tap address or timing changes the result.
+section (``dv/corr/corr_model.cpp``), ``c2`` included in the default build
+and required to be 0 in the reduced one. Its canceller hook is a stand-in
+with a latency of 0 to 5 cycles that XORs each sample with the two taps read
+through the tap port and with the beat's channel, so a wrong tap address,
+timing or channel changes the result.
 Every test also requires the activity it is meant to produce. The templates
 are written with taps of -32,768, -32,767 and 32,767 among random ones, and
 window tap counts are drawn from 0 to 70.
@@ -343,8 +357,10 @@ window tap counts are drawn from 0 to 70.
      - what it covers
    * - ``corr_window``, ``corr_window_seed2``
      - random windows and one-beat jobs with results back-pressured, host
-       template reads in between, windows that fall out of the sample ring;
-       at least 100 windows, 20 one-beat jobs, 5 lost to the ring and, with
+       template reads in between, windows that fall out of the sample ring,
+       baseband beats every 128 cycles and then every 32 (every 64 with the
+       E channel, whose windows read their oldest sample up to 160 cycles
+       after the ring check); at least 100 windows, 20 one-beat jobs, 5 lost to the ring and, with
        the canceller, 20 cancelled windows (hook latency 5 and 1)
    * - ``corr_acq``, ``corr_acq_seed2``
      - chunks in every acquisition mode with random lengths, gaps and
@@ -352,15 +368,15 @@ window tap counts are drawn from 0 to 70.
        sum beats (hook latency 0 and 3)
    * - ``corr_arb``
      - 64-tap windows back to back (with cancel requests in the canceller
-       build), each exactly ``2 x (15 + NT)`` cycles after the previous one,
+       build), each exactly ``K x (15 + NT)`` cycles after the previous one,
        then windows behind gapless chunks (the longest wait
        must exceed 100 cycles), then the worst burst: 32 windows of 64 taps
        just after a 256-beat chunk has started, all answered within
-       32 x 160 + 300 cycles
+       32 x 160 + 300 cycles (32 x 240 + 300 with the E channel)
    * - ``corr_reset``, ``corr_reset_seed2``
      - six resets in the middle of windows and chunks, after which windows
        whose samples predate the reset come back LOST (hook latency 2 and 0)
 
 Every test runs in the default and the reduced build. The bench prints the
 latency of the first window, but no test checks the latency of a lone window
-(``3 x NT + 41`` cycles, above).
+(``3 x NT + 41`` or ``4 x NT + 56`` cycles, above).

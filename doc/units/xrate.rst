@@ -7,9 +7,11 @@ tracked station is, and for each window it decides whether a stronger station
 of another id lands in it. Such a window is blanked, or, in the canceller
 build, carries a cancel request that the canceller carries out on the
 correlator's sample feed by subtracting the other station's reconstructed
-pulse. The rules, the arithmetic and the outcome where requests meet are in
-the interface specification, section "Cross-rate blanking and cancelling";
-this section describes the unit that implements them.
+pulse. In the build with the E channel it also passes every predicted pulse
+interval of an enabled slot, with that slot's power, to the gate of
+``bg_null``. The rules, the arithmetic and the outcome where requests meet
+are in the interface specification, section "Cross-rate blanking and
+cancelling"; this section describes the unit that implements them.
 
 The unit has five parts, each a module of its own:
 
@@ -28,8 +30,9 @@ The unit has five parts, each a module of its own:
      - four interval entries per slot, written as a ring, each with its code
        bit and disabled mark; the pulse counter and group parity per slot
    * - ``bg_xrate_amp``
-     - power ``P`` and cancel amplitude ``C`` per slot, computed from the
-       amplitude stream in a two-stage pipeline
+     - power ``P`` (loops 0 and 1) and the cancel amplitude ``C`` of every
+       channel per slot, computed from the amplitude stream in a two-stage
+       pipeline
    * - ``bg_xrate_decide``
      - the decision pipeline and the job FIFOs
    * - ``bg_xrate_cancel``
@@ -39,9 +42,9 @@ Ports
 -----
 
 The struct types are type parameters with the ``bg_pkg`` defaults
-(``glb_t``, ``cfgbc_t``, ``xint_t``, ``amp_t``, ``job_t``, ``feed_t``).
-``CFG`` is the configuration parameter, of which ``cancel_en`` and
-``num_slots`` are used, and ``FE_DELAY_Q4`` (default
+(``glb_t``, ``cfgbc_t``, ``xint_t``, ``amp_t``, ``job_t``, ``feed_t``,
+``gate_t``). ``CFG`` is the configuration parameter, of which ``cancel_en``,
+``e_en`` and ``num_slots`` are used, and ``FE_DELAY_Q4`` (default
 ``bg_pkg::BG_FE_DELAY_Q4``) must match the value given to ``bg_sched``.
 
 .. list-table::
@@ -71,7 +74,7 @@ The struct types are type parameters with the ``bg_pkg`` defaults
    * - ``amp_valid_i``, ``amp_ready_o``, ``amp_i``
      - in
      - ``bg_amp_t``
-     - per-loop amplitudes from ``bg_track``
+     - per-channel amplitudes from ``bg_track``
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in
      - ``bg_job_t``
@@ -96,6 +99,11 @@ The struct types are type parameters with the ``bg_pkg`` defaults
      - in
      - ``bg_cplx16_t [1:0]``
      - the addressed tap (element 0) one cycle later; element 1 is not used
+   * - ``gate_valid_o``, ``gate_o``
+     - out
+     - ``bg_gate_t``
+     - intervals of enabled slots with their power, to ``bg_null``, no
+       ready; 0 without the E channel
 
 ``cfg_ready_o``, ``xint_ready_o`` and ``amp_ready_o`` are low while
 ``rst_ni`` is low and in the first cycle after its release, and high
@@ -153,20 +161,23 @@ visibility rule of the interface specification.
 
 The canceller takes the tap address from ``feed_i`` in the beat's own cycle
 and returns the beat five cycles later: the tap with its code sign is
-registered, then the four products, the complex sums with rounding, and the
-saturated difference. Beats without a cancel request and beats outside the
+registered, then the four products with the amplitude of the beat's channel
+(``amp0``, ``amp1`` or ``amp2`` by ``feed_i.chan``), the complex sums with
+rounding, and the saturated difference. Beats without a cancel request and beats outside the
 source's 64 taps go through the same stages unchanged.
 
-Measured in ``xrate_corr`` with the real correlator, windows follow each
-other every 158 cycles (79 per loop) with the canceller in the feed and a
-cancel request on every window, the same as without it, and windows of 16
-own taps with all 64 source taps every 83 cycles.
+Measured in ``xrate_corr`` with the real correlator of the default build,
+windows follow each other every 237 cycles (79 per channel) with the
+canceller in the feed and a cancel request on every window, the same as
+without it, and windows of 16 own taps with all 64 source taps every 93
+cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``) gives 84,510 cells, 19,651 of them
-registers, and meets the 3,125 ps clock with 10 ps to spare. Most of the
-registers hold the tables (about 13,800 bits for 32 slots, of which 8,192 are
-the four intervals per slot) and the eight-entry payload FIFO.
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 91,647 cells, 21,307 of
+them registers, and meets the 3,125 ps clock with 30 ps to spare. Most of the
+registers hold the tables (about 14,800 bits for 32 slots, of which 8,192 are
+the four intervals per slot and 3,072 the cancel amplitudes of three
+channels) and the eight-entry payload FIFO.
 
 Four intervals per slot are enough because a slot's fourth interval after a
 pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
@@ -182,6 +193,21 @@ is off by ``a`` leaves ``2 sin(a / 2)`` on top (11.8 % at 6.75 degrees), which
 is what a source GRI that is not a multiple of 10 samples gives between
 groups.
 
+Gate stream
+-----------
+
+With ``CFG.e_en`` every interval taken on ``xint_i`` leaves on ``gate_o``
+in the next cycle, with ``gate_valid_o`` high for that one cycle, when its
+slot's ``EN`` is set in the active settings. The beat carries the interval's
+``slot``, ``first`` and ``last`` and ``power``, the slot's ``P`` as the
+table holds it in the interval's handshake cycle, so an amplitude beat is
+seen by intervals that arrive three or more cycles after it, the same
+visibility as for a window. ``P`` is the blanking power over loops 0 and 1,
+0 after reset and after the slot's start token. Intervals of a slot that is
+not enabled leave nothing, and ``bg_null`` takes one beat per cycle, so the
+stream needs no ready. Without the E channel ``gate_o`` and
+``gate_valid_o`` are 0.
+
 Reduced build
 -------------
 
@@ -189,13 +215,16 @@ With ``CFG.cancel_en`` = 0 the canceller is not built: ``feed_o`` and
 ``feed_valid_o`` are wires from ``feed_i`` and ``feed_valid_i``, the tap
 address is 0, ``CANCEL_ALLOWED`` and ``CANCEL_GAIN`` are kept as 0, and no
 job leaves with ``cancel.en`` set. Blanking works as in the default build.
+Without the E channel (also cleared in the reduced build) the E channel's
+amplitude is taken as 0, so ``cancel.amp2`` is 0, and the gate stream is
+silent.
 
 Reset
 -----
 
 ``rst_ni`` clears the settings copy, the interval entries and their marks,
 the pulse counters and parities, the power and cancel-amplitude table, the
-stage valids, both FIFOs and the canceller's valids. Jobs and feed beats in
+stage valids, both FIFOs, the canceller's valids and ``gate_valid_o``. Jobs and feed beats in
 flight are dropped. The interval values and the payload data are not
 cleared, because every use is qualified by a cleared valid bit.
 
@@ -208,7 +237,12 @@ interval and amplitude ports are kept at least two cycles before and five
 cycles after each job handshake, so every outcome is exact; jobs come in
 bursts and the output has random back-pressure. Each test also checks that
 its scenario produced the outcomes it is meant to cover, so it cannot pass
-on a unit that blanks or cancels nothing.
+on a unit that blanks or cancels nothing. Every amplitude beat also carries a
+random E channel amplitude, which must reach ``cancel.amp2`` by the gain rule
+and must not change ``P``, and the model predicts every gate beat: in the
+default build each test requires at least five gate beats and one with a
+nonzero power, the random and reset tests also an interval of a disabled
+slot that is not gated, and the reduced build requires none.
 
 .. list-table::
    :header-rows: 1
@@ -261,14 +295,16 @@ on a unit that blanks or cancels nothing.
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in
-       the feed, marker beats, a reset with beats in flight; each beat exact,
-       once, in order and five cycles late (passing straight through in the
-       reduced build)
+       the feed, marker beats, a reset with beats in flight, every channel of
+       the build; each beat exact, once, in order and five cycles late
+       (passing straight through in the reduced build), and at least 300
+       changed E channel samples in the default build
    * - ``xrate_corr``
      - ``bg_xrate`` in front of ``bg_corr``: every delay point of 36 windows
-       against the correlation of the cancelled samples (64 own taps, then
-       16 own taps with the source's 64), and the time between windows
-       against the 160 cycles of two loops (default build only)
+       against the correlation of the cancelled samples on all three
+       channels (64 own taps, then 16 own taps with the source's 64), the
+       time between windows against the 240 cycles of three channels, and
+       the one gate beat of the source's interval (default build only)
 
 Every test except ``xrate_corr`` and ``xrate_suppression`` runs in the
 default and the reduced build. ``xrate_random`` also draws cancel limits.
