@@ -367,16 +367,18 @@ window tap counts are drawn from 0 to 70.
        response stalls, then chunks among tracking windows; at least 3,000
        sum beats (hook latency 0 and 3)
    * - ``corr_arb``
-     - 64-tap windows back to back (with cancel requests in the canceller
-       build), each exactly ``K x (15 + NT)`` cycles after the previous one,
-       then windows behind gapless chunks (the longest wait
-       must exceed 100 cycles), then the worst burst: 32 windows of 64 taps
-       just after a 256-beat chunk has started, all answered within
-       32 x 160 + 300 cycles (32 x 240 + 300 with the E channel)
+     - the latency of its first window, a 64-tap window on an idle unit,
+       exactly as above (with a cancel request and a hook without latency in
+       the canceller build, so 64 cycles later); 64-tap windows back to back
+       (with cancel requests in the canceller build), each exactly
+       ``K x (15 + NT)`` cycles after the previous one, then windows behind
+       gapless chunks (the longest wait must exceed 100 cycles), then the
+       worst burst: 32 windows of 64 taps just after a 256-beat chunk has
+       started, all answered within 32 x 160 + 300 cycles (32 x 240 + 300
+       with the E channel)
    * - ``corr_reset``, ``corr_reset_seed2``
      - six resets in the middle of windows and chunks, after which windows
        whose samples predate the reset come back LOST (hook latency 2 and 0)
 
-Every test runs in the default and the reduced build. The bench prints the
-latency of the first window, but no test checks the latency of a lone window
-(``3 x NT + 41`` or ``4 x NT + 56`` cycles, above).
+Every test runs in the default and the reduced build. In ``make test``
+(team simulator, both builds) each run takes 1 to 2 s of CPU.

@@ -327,6 +327,7 @@ module tb_corr #(
   int unsigned cancels_checked = 0;
   int unsigned waits_seen = 0;
   int unsigned c2_checked = 0;
+  bit latency_checked = 1'b0;
 
   function automatic bg_job_t make_job();
     bg_job_t value;
@@ -506,6 +507,19 @@ module tb_corr #(
     if (results_ok == 0) begin
       $display("first window: %0d taps, cancel %0d, first beat %0d cycles after acceptance", nt_of(
                want), Cancelling && want.cancel.en, cycle - current.cycle);
+    end
+    // The first window of corr_arb meets an idle unit: its latency is the section's figure, plus
+    // the cancel taps' load and the hook's latency
+    if ((TEST == "arb") && (results_ok == 0)) begin
+      int unsigned nt = nt_of(want);
+      int unsigned lat = CFG.e_en ? 4 * nt + 56 : 3 * nt + 41;
+      if (CFG.cancel_en && want.cancel.en) lat += 64;
+      if (CFG.cancel_en) lat += CANCEL_LAT;
+      if (cycle - current.cycle != lat) begin
+        fail($sformatf("first window latency %0d cycles, expected %0d", cycle - current.cycle, lat
+             ));
+      end
+      latency_checked = 1'b1;
     end
     last_ok_cycle = cycle;
     last_ok_taps  = nt_of(want);
@@ -830,6 +844,7 @@ module tb_corr #(
         drain();
         measure_rate = 1'b0;
         if (rate_checked < 20) fail($sformatf("only %0d window spacings measured", rate_checked));
+        if (!latency_checked) fail("latency of the first window not measured");
         job_mix = 0;
         check_wait = 1'b1;
         acq_gapless = 1'b1;
