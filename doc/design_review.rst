@@ -101,8 +101,10 @@ covering entry names tests and proofs as they are listed in
      - The canceller's template reads did not fit a one-port template RAM in
        80 cycles per loop.
      - minor
-     - The 160-cycle window budget holds with the canceller.
-     - ``corr_arb`` (64-tap windows with cancel requests back to back, each 158 cycles after the previous one), ``xrate_corr`` (canceller on every window with the real correlator: 158 cycles per window)
+     - Each window's template and cancel taps are read once into buffers
+       that every channel uses, so the 160-cycle window budget holds with
+       the canceller, and the 240-cycle budget of three channels too.
+     - ``corr_arb`` (64-tap windows with cancel requests back to back, each 158 cycles after the previous one, 237 with the E channel), ``xrate_corr`` (canceller on every window with the real correlator of the default build: 237 cycles per window of three channels)
    * - R15
      - A template tap of -32,768 cannot be negated by the code sign.
      - minor
