@@ -345,6 +345,8 @@ module tb_xrate #(
       cfg.slot  = BG_SLOT_W'(slot);
       cfg.word  = BG_WORD_W'(order[i]);
       cfg.last  = (i == 15);
+      // The E channel's weight rides along and must not matter here
+      cfg.ext   = $urandom;
       case (order[i])
         0: cfg.data = ctrl;
         7: cfg.data = code;
@@ -1009,7 +1011,7 @@ module tb_xrate #(
     job_in_valid = 1;
     job_in = window_job(0, 1000, 64);
     cfg_valid = 1;
-    cfg = '{slot: 5'd0, word: BG_SW_CTRL, data: 32'h1, last: 1'b1};
+    cfg = '{slot: 5'd0, word: BG_SW_CTRL, data: 32'h1, ext: 32'h0, last: 1'b1};
     xint_valid = 1;
     xint = '{slot: 5'd1, first: 32'd4000, last: 32'd4255};
     amp_valid = 1;
