@@ -184,6 +184,15 @@ pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
 first sample, while a window that overlaps the pulse falls due at most
 ``625 + GUARD`` samples after it. The interface section gives the bound.
 
+With the E channel a window takes 240 cycles in the correlator, so the 32
+windows that can fall due together leave the job queue over 32 x 240 + 300
+cycles, 249 input samples at ``DIV`` 32, which is more than the 207 samples
+that the four intervals leave at ``GUARD`` 64. A window is decided when it
+enters this unit, though, and the eight jobs held here and the correlator's
+head and running window are ahead of it, so the last of the 32 enters after
+22 windows and a 300-cycle stall, about 5,600 cycles or 175 input samples.
+This count comes from reasoning only, and no test holds a window that long.
+
 The canceller's suppression is computed in floating point by
 ``xrate_suppression`` from the front end's filters and the placement rule: a
 standard pulse cancelled at its grid point leaves 2.0 % of its correlation
