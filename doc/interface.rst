@@ -1376,7 +1376,7 @@ in the weak window is that fraction times the amplitude ratio, so
 fraction ``r``, which blanks where the residual would exceed half the weak
 pulse: 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34 (4.2) for
 12 %. The canceller adds 5 cycles to every window and does not change the
-correlator's rate of one window per 160 cycles.
+correlator's rate of one window per 160 cycles, or 240 with the E channel.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
