@@ -7,6 +7,8 @@ matrix ``M``, close to ``R^-1`` up to a positive scale. ``bg_track`` uses
 ``M`` to give a slot minimum-variance distortionless weights (tracking section
 "Three channels and adaptive weights"), and ``bg_acq`` folds two rows of ``M``
 applied to the three-channel sample. The unit is built when ``CFG.e_en`` is 1.
+Without the E channel ``mat_o`` is the identity marker, ``mat_valid_o`` stays 0
+and ``stat_o`` is zero.
 
 We accumulate the covariance over a block of samples, smooth it over blocks,
 load its diagonal, and compute the adjugate of the loaded matrix, which is its
@@ -68,8 +70,8 @@ Ports
      - smoothed ``R`` and the last ``M`` as of the last block end, with the
        exponents and one-cycle events, to ``bg_host``
 
-After reset ``mat_o`` is the identity marker with ``m_last`` 0 and
-``mat_valid_o`` is 0.
+After reset ``mat_o`` is the identity marker with ``m_last`` 0 and ``k`` 0,
+and ``mat_valid_o`` is 0.
 
 Blocks
 ------
@@ -80,6 +82,9 @@ settings in force (8 to 16). The settings (``glb_i.null_cfg``) are taken at
 reset and again at every block end, in the cycle the block's last sample is
 accepted, and hold for the whole next block. A change of a register therefore
 takes effect at the first block end after it, for the block that follows.
+"At reset" means the value of ``glb_i.null_cfg`` in the first cycle after
+reset, which a sample accepted in that cycle already uses. The block's last
+sample belongs to the block that ends, so its gate uses that block's settings.
 The first block after reset and the block after an increase of ``B`` are
 shorter than ``2^B`` samples, which the sample count below takes care of.
 
@@ -134,7 +139,10 @@ The scheduler sends an interval 384 input samples before its first sample,
 so an interval is always in the FIFO before the samples it covers reach the
 unit. The FIFO holds 64 entries, which covers two pulses of each of 32 slots
 at the minimum spacing over the interval lead. An interval that arrives with
-the FIFO full is dropped; an assertion flags it.
+the FIFO full is dropped; an assertion flags it. The unit removes the entries
+of one sample after its acceptance, one per cycle, so an interval that arrives
+during that time can meet the sample's test. Under the lead such an interval
+starts after the sample and stays in the FIFO.
 
 Loading and adjugate
 --------------------
@@ -147,7 +155,8 @@ At the end of a block that is not skipped, with ``d_c`` the diagonal of
 2. Scaling: ``sr`` is the smallest shift from 0 upward for which every
    ``d'_c >> sr`` is below 2^23. The scaled entries are ``D_c = d'_c >> sr``
    and ``Z_ij = clamp24(r_ij >>> sr)`` per part, ``clamp24`` to
-   ``[-2^23, 2^23 - 1]``. These are 24-bit signed values.
+   ``[-2^23, 2^23 - 1]``. These are 24-bit signed values. A clamp of ``Z``
+   does not mark saturation.
 3. Adjugate, exact (no entry exceeds 50 bits):
 
    - ``C_00 = D_1 D_2 - |Z_12|^2``
@@ -159,7 +168,8 @@ At the end of a block that is not skipped, with ``d_c`` the diagonal of
 
    with ``|z|^2 = re^2 + im^2``. These are 27 real products.
 4. Normalization: with ``X = max(C_00, C_11, C_22)``, if ``X <= 0`` the
-   matrix is saturated and published as the identity entries with ``sat`` set.
+   matrix is saturated and published as the identity entries with ``sat`` set,
+   and ``sm`` is reported as 0.
    Otherwise ``sm = msb(X) - 14``, where ``msb`` is the position of the
    leading one, so ``X`` scaled by ``2^-sm`` lies in ``[2^14, 2^15)``; ``sm``
    may be negative, which is a left shift. ``M_cc = clamp(C_cc >>> sm, 0,
@@ -169,7 +179,10 @@ At the end of a block that is not skipped, with ``d_c`` the diagonal of
 ``M`` is then close to ``(R + (t / 2^L) I)^-1`` times a positive scale. The
 scale does not matter to its users, because the weights and the acquisition
 are invariant to it. ``sm`` and ``sr`` are published in ``stat_o.m_exp``
-(6-bit two's complement) and ``stat_o.r_exp``.
+(6-bit two's complement) and ``stat_o.r_exp``. Loading, adjugate and
+normalization run at every block that is not skipped, in every mode, so these
+exponents and ``sat_evt`` follow the estimate even when the mode publishes
+something else.
 
 Publication and modes
 ---------------------
@@ -194,11 +207,19 @@ At each block end the unit acts by the mode in force for the block that ends:
 
 The estimate (sums, smoothing, gate and counts) runs in every mode, so a
 switch from HOLD or OFF to RUN publishes a matrix of the running estimate at
-the first block end. Every publication carries ``m_last``, the low 32 bits of
+the first block end. A skipped block publishes nothing in any mode, as step 1
+of the covariance says, and a mode value of 3, which the register refuses,
+acts as OFF. Every publication carries ``m_last``, the low 32 bits of
 the index of the block's last sample, and ``k``, the signature exponent ``K``
 of the settings in force for the block that ends. ``stat_o.pub_evt`` pulses
 with every publication and ``stat_o.sat_evt`` with every block whose ``Rb``
 or ``M`` saturated.
+
+``stat_o.mat`` is the last publication, the same value as ``mat_o``. The
+fields ``r_diag``, ``r_off``, ``m_exp`` and ``r_exp`` of ``stat_o`` change in
+the cycle of ``mat_valid_o`` together with it, so the host never sees ``Rs`` of
+one block end beside ``M`` of another. ``sat_evt`` pulses in that cycle too,
+and ``skip_evt`` a few cycles after the skipped block's last sample.
 
 A matrix is published within 400 cycles of the acceptance of the block's
 last sample. Its users pick it by ``m_last``, never by its time of arrival:
@@ -224,6 +245,19 @@ Budget
 At ``DIV`` 32 a 250 kHz sample arrives every 128 cycles. The 18 products of a
 sample issue one per cycle, and the gate removes at most one FIFO entry per
 cycle before the sample's products issue. The adjugate's 27 products and its
-normalization take about 60 cycles after the last sample's products. The
-unit's own testbench (``dv/null``) checks every publication and the snapshot
-against the reference model.
+normalization take about 60 cycles after the last sample's products.
+
+The sample path and the block-end engine take the multiplier a whole schedule
+at a time, the engine first when both ask in the same cycle, so a sample's
+products wait at most for the rest of one adjugate schedule. By the schedule
+the block's last sample takes at most 65 cycles of gate removals, then its
+products and their three-cycle pipeline, and the engine then walks the nine
+sums into ``Rs``, loads and scales in four cycles, issues the adjugate and
+normalizes nine entries, about 150 cycles in all from the last sample to the
+publication. The engine reads the block sums within the first 100 cycles after
+the block's last sample, before the next sample's products can reach them. The
+gate FIFO is the library FIFO, which keeps its 64 entries (interval and power,
+97 bits) in the two-port RAM wrapper.
+
+The unit's own testbench (``dv/null``) checks every publication and the
+snapshot against the reference model.
