@@ -84,7 +84,9 @@ accepted, and hold for the whole next block. A change of a register therefore
 takes effect at the first block end after it, for the block that follows.
 "At reset" means the value of ``glb_i.null_cfg`` in the first cycle after
 reset, which a sample accepted in that cycle already uses. The block's last
-sample belongs to the block that ends, so its gate uses that block's settings.
+sample belongs to the block that ends, so its gate uses that block's settings,
+and so does the block end itself: ``B``, ``A``, ``L``, ``MIN``, the mode and
+``K`` below are those in force for the block that ends.
 The first block after reset and the block after an increase of ``B`` are
 shorter than ``2^B`` samples, which the sample count below takes care of.
 
