@@ -12,10 +12,7 @@ module bg_null #(
     parameter type stat_t = bg_pkg::bg_null_stat_t
 ) (
     input  logic  clk_i,
-    /* verilator lint_off SYNCASYNCNET */
-    // The assertions sample the reset as data
     input  logic  rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     /* verilator lint_off UNUSEDSIGNAL */  // only the nulling settings are read
     input  glb_t  glb_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -361,7 +358,7 @@ module bg_null #(
   end else begin : g_none
 
     // Nothing is built; the matrix stays the identity marker
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the inputs have no reader in this build
     logic unused;
     assign unused = ^{clk_i, rst_ni, bb_i, bb_valid_i, gate_i, gate_valid_i};
     /* verilator lint_on UNUSEDSIGNAL */

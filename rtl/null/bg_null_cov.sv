@@ -11,11 +11,8 @@ module bg_null_cov
     parameter type gate_t = bg_pkg::bg_gate_t
 ) (
     input  logic                                        clk_i,
-    /* verilator lint_off SYNCASYNCNET */
-    // The assertions sample the reset as data
     input  logic                                        rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    /* verilator lint_off UNUSEDSIGNAL */  // only the low 30 bits of the index are needed
+    /* verilator lint_off UNUSEDSIGNAL */  // only the low 32 bits of the index are needed
     input  bb_t                                         bb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                        bb_valid_i,

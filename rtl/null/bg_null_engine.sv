@@ -7,10 +7,7 @@ module bg_null_engine
   import bg_null_pkg::*;
 (
     input  logic                                         clk_i,
-    /* verilator lint_off SYNCASYNCNET */
-    // The assertions sample the reset as data
     input  logic                                         rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // block end and the settings of the block that ends
     input  logic                                         start_i,
     output logic                                         ready_o,

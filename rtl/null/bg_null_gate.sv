@@ -10,10 +10,7 @@ module bg_null_gate
     parameter type gate_t = bg_pkg::bg_gate_t
 ) (
     input  logic                 clk_i,
-    /* verilator lint_off SYNCASYNCNET */
-    // The assertions sample the reset as data
     input  logic                 rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     /* verilator lint_off UNUSEDSIGNAL */  // the slot number plays no part in the gate
     input  gate_t                gate_i,
     /* verilator lint_on UNUSEDSIGNAL */

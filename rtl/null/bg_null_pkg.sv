@@ -3,8 +3,6 @@ package bg_null_pkg;
 
   import bg_pkg::*;
 
-  /* verilator lint_off UNUSEDPARAM */
-
   // Widths
   localparam int unsigned NullSmpW = BG_BB_W;
   localparam int unsigned NullOpW = 24;
@@ -159,7 +157,5 @@ package bg_null_pkg;
   function automatic logic idx_lt(logic [BG_IDX_W-1:0] x, logic [BG_IDX_W-1:0] y);
     return idx_le(x, y) && x != y;
   endfunction
-
-  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
