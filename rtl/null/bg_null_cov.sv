@@ -59,7 +59,7 @@ module bg_null_cov
   logic                   block_end;
   logic                   scan_done;
   logic                   exclude;
-  logic                   taken;
+  logic                   counted;
   logic                   issue;
   logic                   issue_done;
   logic   [NullStepW-1:0] step_q;
@@ -76,7 +76,7 @@ module bg_null_cov
   assign block_end_o = accept && block_end;
 
   // Sample kept for its scan and products, with the gate settings of its own block
-  logic signed [NullSmpW-1:0] part_q    [6];
+  logic signed [NullSmpW-1:0] part_q    [NullParts];
   logic        [BG_IDX_W-1:0] lo_q;
   logic        [BG_IDX_W-1:0] hi_q;
   logic                       gate_en_q;
@@ -120,7 +120,7 @@ module bg_null_cov
       .exclude_o   (exclude)
   );
 
-  assign taken      = scan_done && !exclude;
+  assign counted    = scan_done && !exclude;
 
   // Sequence: scan, then the products once the multiplier is ours
   assign issue      = state_q == ISSUE && mul_grant_i;
@@ -169,7 +169,7 @@ module bg_null_cov
   always_comb begin
     part_a = part_q[0];
     part_b = part_q[0];
-    for (int part = 1; part < 6; part++) begin
+    for (int part = 1; part < NullParts; part++) begin
       if (op.a == NullSmpSelW'(part)) part_a = part_q[part];
       if (op.b == NullSmpSelW'(part)) part_b = part_q[part];
     end
@@ -232,7 +232,7 @@ module bg_null_cov
       count_q <= '0;
     end else if (take) begin
       count_q <= '0;
-    end else if (taken) begin
+    end else if (counted) begin
       count_q <= count_q + 1'b1;
     end
   end
@@ -258,7 +258,7 @@ module bg_null_cov
   end
 
 `ifndef SYNTHESIS
-  // A sample arrives only when the last one is done and its block end taken
+  // A sample arrives only when the last one is done and its block end counted
   a_sample_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_i |-> state_q == IDLE)
   else $error("bg_null_cov: sample arrived while the previous one was in progress");
@@ -266,7 +266,7 @@ module bg_null_cov
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !end_pending_q)
   else $error("bg_null_cov: sample arrived before the engine took the block end");
   a_count_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) taken |-> count_q != '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) counted |-> count_q != '1)
   else $error("bg_null_cov: sample count overflow");
   a_flight_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,6 +21,7 @@ package bg_null_pkg;
   localparam int unsigned NullEntryW = 4;
   localparam int unsigned NullStepW = 5;
   localparam int unsigned NullSmpSelW = 3;
+  localparam int unsigned NullParts = 2 * BG_CHANS;
 
   // Schedule and budget
   localparam int unsigned NullCovSteps = 18;
