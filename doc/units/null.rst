@@ -239,7 +239,9 @@ Reset
 Reset clears the sums, the count, ``Rs`` and its first-block flag, the gate
 FIFO and ``E``, takes the settings, and publishes nothing. ``mat_o`` returns
 to the identity marker. A reset in the middle of a block therefore starts the
-estimate afresh, and the first block after it is shorter.
+estimate afresh, and the first block after it is shorter. A sample or an
+interval is taken from the first cycle after reset on. ``gate_valid_i`` must
+be low while reset is asserted, which the library FIFO's assertions check.
 
 Budget
 ------
