@@ -108,7 +108,9 @@ real products per sample.
 At the block end, with ``S`` the block sums and ``n`` the count:
 
 1. If ``n`` is below ``MIN``, the block is *skipped*: nothing below happens,
-   no matrix is published, and ``stat_o.skip_evt`` pulses.
+   and ``stat_o.skip_evt`` pulses. In RUN a skipped block publishes nothing,
+   while OFF and HOLD publish as usual (below), so a mode change always takes
+   effect at the next block end.
 2. The block mean is ``Rb = clamp32(S >>> B)`` per real value, where ``>>>``
    is the arithmetic shift (floor) and ``clamp32`` clamps to
    ``[-2^31, 2^31 - 1]``. A clamp marks the block as saturated.
@@ -209,9 +211,9 @@ At each block end the unit acts by the mode in force for the block that ends:
 
 The estimate (sums, smoothing, gate and counts) runs in every mode, so a
 switch from HOLD or OFF to RUN publishes a matrix of the running estimate at
-the first block end. A skipped block publishes nothing in any mode, as step 1
-of the covariance says, and a mode value of 3, which the register refuses,
-acts as OFF. Every publication carries ``m_last``, the low 32 bits of
+the first block end. A skipped block publishes nothing in RUN and publishes
+as usual in OFF and HOLD, as step 1 of the covariance says, and a mode value
+of 3, which the register refuses, acts as OFF. Every publication carries ``m_last``, the low 32 bits of
 the index of the block's last sample, and ``k``, the signature exponent ``K``
 of the settings in force for the block that ends. ``stat_o.pub_evt`` pulses
 with every publication and ``stat_o.sat_evt`` with every block whose ``Rb``
@@ -219,8 +221,9 @@ or ``M`` saturated.
 
 ``stat_o.mat`` is the last publication, the same value as ``mat_o``. The
 fields ``r_diag``, ``r_off``, ``m_exp`` and ``r_exp`` of ``stat_o`` change in
-the cycle of ``mat_valid_o`` together with it, so the host never sees ``Rs`` of
-one block end beside ``M`` of another. ``sat_evt`` pulses in that cycle too,
+the cycle of ``mat_valid_o`` of every block that is not skipped, so the host
+never sees ``Rs`` of one block end beside ``M`` of another. A publication at a
+skipped block end leaves them as they were. ``sat_evt`` pulses in that cycle too,
 and ``skip_evt`` a few cycles after the skipped block's last sample.
 
 A matrix is published within 400 cycles of the acceptance of the block's

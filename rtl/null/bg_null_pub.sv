@@ -1,6 +1,7 @@
-// Publication of bg_null: at every block end that was not skipped the mode of the ending block
-// picks the matrix (the identity marker, the new M or the last one again), stamped with the
-// block's m_last and K, and the snapshot state for the host is updated in the same cycle.
+// Publication of bg_null: at every block end the mode of the ending block picks the matrix (the
+// identity marker, the new M or the last one again), stamped with the block's m_last and K. A
+// skipped block publishes nothing in RUN only. The snapshot state for the host follows every block
+// that was not skipped, in its publication cycle.
 module bg_null_pub
   import bg_pkg::*;
   import bg_null_pkg::*;
@@ -42,6 +43,10 @@ module bg_null_pub
   mat_t mat_q;
   mat_t mat_d;
   logic mat_valid_q;
+  logic publish;
+
+  // OFF and HOLD publish at a skipped block end too, so a mode change always reaches the users
+  assign publish = done_i || skip_i && mode_i != BG_NULL_RUN;
 
   always_comb begin
     case (mode_i)
@@ -63,10 +68,10 @@ module bg_null_pub
       mat_q       <= ident;
       mat_valid_q <= 1'b0;
     end else begin
-      if (done_i) begin
+      if (publish) begin
         mat_q <= mat_d;
       end
-      mat_valid_q <= done_i;
+      mat_valid_q <= publish;
     end
   end
 
