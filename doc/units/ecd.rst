@@ -831,9 +831,18 @@ The record is the group record of the interface specification:
    * - 8
      - start
      - header ``start``
-   * - 9 to 15
+   * - 9
+     - dropped before
+     - set by ``bg_host``, 0 here
+   * - 10
+     - adaptive
+     - header ``adaptive`` (0 without the E channel)
+   * - 11
+     - fallback
+     - header ``fallback`` (0 without the E channel)
+   * - 12 to 15
      - 0
-     - bit 9 is set by ``bg_host``
+     - never
 
 Each slot has a time-step bit, reset to 0 and set in every cycle in which
 ``tb_event_i`` is high. A record reports its slot's bit as it stood at the

@@ -109,6 +109,8 @@ module bg_ecd #(
     hdr_in.snr        = grp_i.hdr.snr;
     hdr_in.lock       = grp_i.hdr.lock;
     hdr_in.notch      = grp_i.hdr.notch;
+    hdr_in.adaptive   = CFG.e_en && grp_i.hdr.adaptive;
+    hdr_in.fallback   = CFG.e_en && grp_i.hdr.fallback;
   end
 
   logic hdr_in_ready;

@@ -102,7 +102,9 @@ module bg_ecd_group #(
   ecd_fit_t                     fit_q;
   logic          [BG_DIV_W-1:0] div_q;
   logic          [BG_INC_W-1:0] inc_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the E channel's delays take no part in the envelope
   bg_notch_dly_t                notch_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
@@ -468,6 +470,8 @@ module bg_ecd_group #(
     rec_d.flags.lost_data    = hdr_q.lost != '0;
     rec_d.flags.coast        = !s1_counts_q;
     rec_d.flags.start        = hdr_q.start;
+    rec_d.flags.adaptive     = hdr_q.adaptive;
+    rec_d.flags.fallback     = hdr_q.fallback;
     rec_d.blanked            = hdr_q.blanked;
     rec_d.lost               = hdr_q.lost;
     rec_d.ns                 = hdr_q.ns;

@@ -32,6 +32,8 @@ package bg_ecd_pkg;
     logic signed [15:0]          snr;
     logic                        lock;
     bg_notch_dly_t               notch;
+    logic                        adaptive;
+    logic                        fallback;
   } ecd_hdr_t;
 
   // Dot products of one group
