@@ -127,6 +127,16 @@ Ports
      - ``bg_handoff_t``
      - handoff answer; ``hrsp_ready_o`` is high only while a request waits
        for its answer
+   * - ``null_stat_i``
+     - in
+     - ``bg_null_stat_t``
+     - ``bg_null``'s status for the nulling registers; ignored without the E
+       channel
+   * - ``nullu_valid_i``, ``nullu_i``
+     - in
+     - ``bg_null_u_t``
+     - the weights of each group from ``bg_track``, no ready; ignored
+       without the E channel
 
 Both record inputs are always ready outside reset (``rec_ready_o`` and
 ``pulse_rec_ready_o`` equal ``rst_ni``). Every ready output of the unit
@@ -250,8 +260,71 @@ bits [31:16] and [8] as 0, so they read and broadcast as 0. ``NOTCH_FREQ[l][i]``
 ``NOTCH_CLIP`` reads ``{clip[1], clip[0]}`` and the four delay registers read
 ``notch_stat_i.dly``.
 
+The E channel's notch registers follow the loops' rules with ``l`` = 2:
+``glb_o.notch_cfg[2][i] = NOTCH_CFG[2][i]`` with the same fields,
+``NOTCH_FREQ[2][i]`` reads ``{15'b0, limit[2][i], freq[2][i]}``,
+``NOTCH_CLIP2`` reads ``{16'b0, clip[2]}`` and the two delay registers read
+``phase_delay2`` and ``group_delay2``. ``glb_o.notch_link`` is
+``NOTCH_LINK[0]``. The offsets of page 0x0A00 that the interface table does
+not list (0x0A00, 0x0AF4 and 0x0AFC among them) are unmapped. Without the E
+channel or without the notch bank these registers read zero and ignore writes
+(OKAY), and ``notch_cfg[2]`` and ``notch_link`` are zero.
+
 ``PPS_SKIP_COUNT`` counts the ``pps_skip`` bits of the three error inputs
 like the other counters, and any of them sets ``IRQ_STATUS`` PPS_SKIP.
+
+Nulling
+-------
+
+The nulling registers (0x0900 to 0x09FF) sit in their own block, which
+answers one cycle after the access like the plain registers. The offsets that
+the interface table does not list (0x0934 to 0x093C, 0x0964 to 0x096C and
+0x0988 upward) are unmapped. ``glb_o.null_cfg`` carries the settings without
+delay:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - field
+     - value (reset)
+   * - ``mode``
+     - ``NULL_MODE[1:0]`` (OFF); a write of 3 is refused with SLVERR
+   * - ``b``, ``shift``
+     - ``NULL_BLOCK[4:0]`` (12) and ``[11:8]`` (2); a write with ``[4:0]``
+       outside 8 to 16 is refused with SLVERR, and neither field changes
+   * - ``l``, ``den_e``
+     - ``NULL_LOAD[3:0]`` (8) and ``[13:8]`` (16)
+   * - ``k``
+     - ``NULL_AVG[3:0]`` (4)
+   * - ``min``
+     - ``NULL_MIN[16:0]`` (128)
+   * - ``thresh``, ``tail``, ``gate_en``
+     - ``NULL_GATE[15:0]``, ``[27:16]`` and ``[31]`` (all 0)
+
+``NULL_STATUS`` [1:0] and ``NULL_LAST`` are taken from ``null_stat_i.mat``
+(``ident``, ``sat`` and ``m_last``) in every cycle in which
+``null_stat_i.pub_evt`` is high, so ``bg_null`` must present the published
+matrix on ``stat_o.mat`` in the cycle of the event. Both are 0 from reset
+until the first publication. ``NULL_STATUS`` [13:8] and [19:16] read
+``null_stat_i.m_exp`` and ``r_exp`` as they are in the cycle of the read.
+
+The four counters follow the rules of the error counters: 32 bits,
+saturating, a write clears, and a clear in a cycle with an event leaves a
+count of one. ``NULL_SAT_COUNT``, ``NULL_SKIP_COUNT`` and
+``NULL_PUB_COUNT`` count the cycles with ``sat_evt``, ``skip_evt`` and
+``pub_evt``, and ``NULL_FALLBACK_COUNT`` the beats on ``nullu_i`` with
+``fallback`` set, whatever their slot.
+
+A ``NULL_SNAP`` write copies, at the edge that performs it,
+``null_stat_i.r_diag`` and ``r_off`` into ``NULL_R[0..8]`` (the diagonal,
+then ``re`` and ``im`` of ``r01``, ``r02`` and ``r12``) and
+``null_stat_i.mat`` into ``NULL_M_DIAG01`` to ``NULL_M_LAST``. The
+snapshot is zero from reset until the first such write.
+
+Without the E channel the whole block reads zero and ignores writes with
+OKAY, the refusals included, the counters stay at zero and ``null_cfg`` is
+zero.
 
 Acquisition
 -----------
@@ -301,7 +374,9 @@ not disturbed by a refused one.
 
 Otherwise the handoff is busy and claims slot ``s``. It sends ``hreq_o =
 {pass HANDOFF[15:0], peak HANDOFF[18:16], slot s, lead HANDOFF_LEAD[23:0]}``
-from the next cycle until ``hreq_ready_i``, and then waits for the answer
+from the next cycle until ``hreq_ready_i``, with the lead as it stood when the
+``HANDOFF`` write was performed, so a later ``HANDOFF_LEAD`` write leaves a
+waiting request alone, and then waits for the answer
 with ``hrsp_ready_o`` high. An answer with ``ok`` 0 ends the handoff as
 refused with cause 1 (and HANDOFF_REFUSED). An answer with ``ok`` 1 makes the
 engine read the slot's ``CTRL`` word and write, one word per cycle, ``CTRL``
@@ -375,8 +450,8 @@ followed by ``HANDOFF`` for slot 6 while the first is busy reads 0x603 (slot 6
 refused, busy) until slot 4's handoff ends, and 0x404 (slot 4 committed)
 after it.
 
-``BUILD`` reads ``{11'b0, log2(fold_depth)[4:0], 1'b0, num_slots[6:0], 5'b0,
-ppm_en, cancel_en, notch_en}``.
+``BUILD`` reads ``{11'b0, log2(fold_depth)[4:0], 1'b0, num_slots[6:0], 4'b0,
+e_en, ppm_en, cancel_en, notch_en}``.
 
 Interrupts
 ----------
@@ -515,6 +590,35 @@ handshake of the ``SLOT_COMMIT`` write with ``bready`` high (``P+2``), the bit
 clears 36 cycles later, or 20 for a refused commit. A commit that waits
 behind other grants starts only after the scheduler has applied them, because
 it holds one grant at a time and serves them round robin.
+
+E channel weight and weight status
+----------------------------------
+
+``WEIGHT2`` (0x3000 + 4s) is a shadow word of its own, held in flops beside
+the shadow RAM. It takes the shadow words' rules: a write is refused with
+SLVERR while ``SLOT_COMMIT`` bit ``s`` is pending or a handoff claims the
+slot, a write marks the slot as configured for the handoff checks, and all 32
+bits are held. A write is answered in the cycle after the slot block takes
+it, and a read one cycle later, like a shadow read with the RAM free.
+Offsets 0x3080 to 0x30FF are unmapped.
+
+The commit engine copies the granted slot's ``WEIGHT2`` while it checks the
+words and sends it in ``cfgbc_o.ext`` of every one of the 16 beats. It cannot
+change during a commit, because writes to a pending slot are refused. The
+commit keeps its timing (36 and 20 cycles). ``ext`` is zero without the E
+channel.
+
+``CTRL[3]`` (NULL) is a plain shadow bit. Without the E channel a shadow
+write to word 0 stores it as 0, so it reads and broadcasts as 0.
+
+The weight status (0x2400 + 32s + 4w, ``w`` = 0 to 6) is held in a two-port
+RAM written by every beat on ``nullu_i`` for a slot below ``num_slots``:
+word ``2l`` reads ``u[l].re`` and word ``2l + 1`` reads ``u[l].im``, each
+sign-extended from 18 bits, and word 6 (``SLOT_NULL``) reads ``{30'b0,
+fallback, adaptive}``. A per-slot valid bit (reset 0) makes the words read
+zero until the slot's first beat after reset. Word 7 is unmapped, writes to
+words 0 to 6 are ignored with OKAY, and reads answer like the status words.
+Without the E channel nothing is built and the words read zero.
 
 Template access
 ---------------
@@ -664,6 +768,14 @@ configuration.
        request), with the scheduler and the acquisition unit stood in by
        their specified handshakes, and ``HANDOFF_STATUS`` while a second
        handoff is refused
+   * - ``host_regs`` (both builds), nulling and E channel part
+     - the notch link and E channel notch registers, the nulling settings
+       with their refusals and their ``null_cfg`` fields, ``NULL_STATUS`` and
+       ``NULL_LAST`` from random publications, the four counters under
+       random events and a clear at the edge of an event, the snapshot,
+       ``WEIGHT2`` of every slot with its refusal while pending, and the
+       weight status of four slots from random weight beats; in the reduced
+       build all of these read zero
    * - ``regs_header``
      - every register row of the interface specification's register map
        against a macro of the same offset in ``include/bg_regs.h``, and the

@@ -1,5 +1,6 @@
 // bg_host: AXI4-Lite registers, per-slot shadow words and commit, slot status, template access,
-// acquisition settings and handoff, the ring writer on AXI4 and the interrupt. The slave's access
+// acquisition settings and handoff, the nulling registers, the ring writer on AXI4 and the
+// interrupt. The slave's access
 // engine serves one access at a time on an internal bus to the register blocks below.
 module bg_host #(
     parameter bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_BUILD,
@@ -18,7 +19,9 @@ module bg_host #(
     parameter type             acq_cfg_t    = bg_pkg::bg_acq_cfg_t,
     parameter type             acq_stat_t   = bg_pkg::bg_acq_stat_t,
     parameter type             hreq_t       = bg_pkg::bg_handoff_req_t,
-    parameter type             hrsp_t       = bg_pkg::bg_handoff_t
+    parameter type             hrsp_t       = bg_pkg::bg_handoff_t,
+    parameter type             null_stat_t  = bg_pkg::bg_null_stat_t,
+    parameter type             null_u_t     = bg_pkg::bg_null_u_t
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -106,7 +109,11 @@ module bg_host #(
     output hreq_t                              hreq_o,
     input  logic                               hrsp_valid_i,
     output logic                               hrsp_ready_o,
-    input  hrsp_t                              hrsp_i
+    input  hrsp_t                              hrsp_i,
+    // Nulling status and the weights of each group
+    input  null_stat_t                         null_stat_i,
+    input  logic                               nullu_valid_i,
+    input  null_u_t                            nullu_i
 );
 
   import bg_pkg::*;
@@ -124,6 +131,12 @@ module bg_host #(
   bg_host_rsp_t slot_rsp;
   logic acq_rsp_valid;
   bg_host_rsp_t acq_rsp;
+  logic null_rsp_valid;
+  bg_host_rsp_t null_rsp;
+  glb_t regs_glb;
+  bg_null_cfg_t null_cfg;
+  logic wgt_rd_en;
+  logic [31:0] wgt_rd_data;
 
   logic [BG_SAMPLE_W-1:0] sample_n;
   logic [23:0] start_lead;
@@ -185,7 +198,9 @@ module bg_host #(
       .slot_rsp_valid_i(slot_rsp_valid),
       .slot_rsp_i      (slot_rsp),
       .acq_rsp_valid_i (acq_rsp_valid),
-      .acq_rsp_i       (acq_rsp)
+      .acq_rsp_i       (acq_rsp),
+      .null_rsp_valid_i(null_rsp_valid),
+      .null_rsp_i      (null_rsp)
   );
 
   // Global, time base, notch, PPM and ECD registers
@@ -198,7 +213,7 @@ module bg_host #(
       .bus_req_i   (bus_req),
       .rsp_valid_o (regs_rsp_valid),
       .rsp_o       (regs_rsp),
-      .glb_o       (glb_o),
+      .glb_o       (regs_glb),
       .tb_cmd_o    (tb_cmd_o),
       .tb_stat_i   (tb_stat_i),
       .tick_valid_i(tick_valid_i),
@@ -210,6 +225,29 @@ module bg_host #(
       .sample_n_o  (sample_n),
       .start_lead_o(start_lead)
   );
+
+  // Nulling registers
+  bg_host_null #(
+      .CFG        (CFG),
+      .null_stat_t(null_stat_t),
+      .null_u_t   (null_u_t)
+  ) u_null (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .bus_valid_i  (bus_valid),
+      .bus_req_i    (bus_req),
+      .rsp_valid_o  (null_rsp_valid),
+      .rsp_o        (null_rsp),
+      .null_cfg_o   (null_cfg),
+      .null_stat_i  (null_stat_i),
+      .nullu_valid_i(nullu_valid_i),
+      .nullu_i      (nullu_i)
+  );
+
+  always_comb begin
+    glb_o = regs_glb;
+    glb_o.null_cfg = null_cfg;
+  end
 
   // Acquisition registers and handoff
   bg_host_acq #(
@@ -310,6 +348,8 @@ module bg_host #(
       .stat_rd_slot_o (stat_rd_slot),
       .stat_rd_word_o (stat_rd_word),
       .stat_rd_data_i (stat_rd_data),
+      .wgt_rd_en_o    (wgt_rd_en),
+      .wgt_rd_data_i  (wgt_rd_data),
       .ho_claim_i     (ho_claim),
       .ho_claim_slot_i(ho_claim_slot),
       .ho_ram_req_i   (ho_ram_req),
@@ -341,6 +381,21 @@ module bg_host #(
       .lock_state_o  (lock_state),
       .lock_event_o  (lock_event),
       .slip_event_o  (slip_event)
+  );
+
+  // Weights of each slot's last group
+  bg_host_wgt #(
+      .CFG     (CFG),
+      .null_u_t(null_u_t)
+  ) u_wgt (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .nullu_valid_i(nullu_valid_i),
+      .nullu_i      (nullu_i),
+      .rd_en_i      (wgt_rd_en),
+      .rd_slot_i    (stat_rd_slot),
+      .rd_word_i    (stat_rd_word),
+      .rd_data_o    (wgt_rd_data)
   );
 
   // Ring writer
@@ -386,7 +441,7 @@ module bg_host #(
 `ifndef SYNTHESIS
   a_no_rsp_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {regs_rsp_valid, irq_rsp_valid, ring_rsp_valid, slot_rsp_valid, acq_rsp_valid}
+      {regs_rsp_valid, irq_rsp_valid, ring_rsp_valid, slot_rsp_valid, acq_rsp_valid, null_rsp_valid}
   ));
 `endif
 

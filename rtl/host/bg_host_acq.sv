@@ -101,6 +101,7 @@ module bg_host_acq
   logic [BG_SLOT_W-1:0] ho_slot_q;
   logic [15:0] ho_pass_q;
   logic [2:0] ho_peak_q;
+  logic [23:0] ho_lead_q;
   bg_stime_t ho_start_q;
   logic [31:0] ho_code_q;
   logic [2:0] ho_word_q;
@@ -303,6 +304,7 @@ module bg_host_acq
       ho_slot_q <= '0;
       ho_pass_q <= '0;
       ho_peak_q <= '0;
+      ho_lead_q <= '0;
       ho_start_q <= '0;
       ho_code_q <= '0;
       ho_word_q <= '0;
@@ -327,6 +329,7 @@ module bg_host_acq
             ho_slot_q  <= ho_new_slot;
             ho_pass_q  <= wdata[15:0];
             ho_peak_q  <= wdata[18:16];
+            ho_lead_q  <= lead_q;
           end
         end
         HoReq: begin
@@ -385,7 +388,7 @@ module bg_host_acq
     hreq_o.pass = ho_pass_q;
     hreq_o.peak = ho_peak_q;
     hreq_o.slot = ho_slot_q;
-    hreq_o.lead = lead_q;
+    hreq_o.lead = ho_lead_q;
   end
 
   assign hreq_valid_o = ho_state_q == HoReq;

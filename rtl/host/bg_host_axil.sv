@@ -43,7 +43,9 @@ module bg_host_axil
     input  logic                        slot_rsp_valid_i,
     input  bg_host_rsp_t                slot_rsp_i,
     input  logic                        acq_rsp_valid_i,
-    input  bg_host_rsp_t                acq_rsp_i
+    input  bg_host_rsp_t                acq_rsp_i,
+    input  logic                        null_rsp_valid_i,
+    input  bg_host_rsp_t                null_rsp_i
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -114,11 +116,12 @@ module bg_host_axil
   // Block decode
   function automatic bg_host_tgt_e block_of(logic [7:0] page);
     unique casez (page)
-      8'h00, 8'h01, 8'h06, 8'h07, 8'h08: block_of = TGT_REGS;
+      8'h00, 8'h01, 8'h06, 8'h07, 8'h08, 8'h0A: block_of = TGT_REGS;
       8'h04, 8'h05: block_of = TGT_ACQ;
       8'h02: block_of = TGT_IRQ;
       8'h03: block_of = TGT_RING;
-      8'b0001_????, 8'b0010_00??, 8'b010?_????: block_of = TGT_SLOT;
+      8'h09: block_of = TGT_NULL;
+      8'b0001_????, 8'b0010_0???, 8'b010?_????, 8'h30: block_of = TGT_SLOT;
       default: block_of = TGT_NONE;
     endcase
   endfunction
@@ -153,6 +156,10 @@ module bg_host_axil
       TGT_ACQ: begin
         rsp_valid = acq_rsp_valid_i;
         rsp = acq_rsp_i;
+      end
+      TGT_NULL: begin
+        rsp_valid = null_rsp_valid_i;
+        rsp = null_rsp_i;
       end
       default: begin
         rsp_valid = local_rsp_q;
@@ -271,7 +278,7 @@ module bg_host_axil
   a_no_stray_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (regs_rsp_valid_i || irq_rsp_valid_i || ring_rsp_valid_i || slot_rsp_valid_i
-        || acq_rsp_valid_i) |-> busy_q);
+        || acq_rsp_valid_i || null_rsp_valid_i) |-> busy_q);
   a_rsp_from_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     regs_rsp_valid_i |-> bus_req_o.tgt == TGT_REGS);
@@ -281,6 +288,9 @@ module bg_host_axil
   a_rsp_from_acq :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     acq_rsp_valid_i |-> bus_req_o.tgt == TGT_ACQ);
+  a_rsp_from_null :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    null_rsp_valid_i |-> bus_req_o.tgt == TGT_NULL);
   a_b_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_axil_bvalid |-> aw_held_q && w_held_q && wr_issued_q);

@@ -1,6 +1,6 @@
 // Commit engine of bg_host. On a grant from the scheduler it reads the slot's 16 shadow words into
 // a buffer, checks them in two pipeline stages, and either broadcasts all 16 words and answers
-// accepted, or answers refused. The answer always comes after the last beat, so the scheduler
+// accepted, or answers refused. Every beat also carries the slot's E channel weight in ext. The answer always comes after the last beat, so the scheduler
 // knows every unit holds the new settings when it sees an acceptance.
 module bg_host_commit #(
     parameter bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
@@ -31,6 +31,7 @@ module bg_host_commit #(
     output logic                                              done_pending_o,
     output logic                                              done_accept_o,
     output logic                                              done_enable_o,
+    input  logic    [                                   31:0] ext_i,
     output logic    [                   bg_pkg::BG_SLOTS-1:0] refused_o
 );
 
@@ -61,6 +62,7 @@ module bg_host_commit #(
   logic rd_valid_q;
   logic [BG_WORD_W-1:0] rd_word_q;
   logic [Words-1:0][31:0] buf_q;
+  logic [31:0] ext_q;
 
   logic grant_take;
   logic bc_take;
@@ -88,6 +90,15 @@ module bg_host_commit #(
   always_ff @(posedge clk_i) begin
     if (rd_valid_q) begin
       buf_q[rd_word_q] <= ram_rdata_i;
+    end
+  end
+
+  // The weight cannot change while the slot is pending, so one copy serves the whole broadcast
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_q <= '0;
+    end else if (state_q == StWait) begin
+      ext_q <= ext_i;
     end
   end
 
@@ -198,7 +209,7 @@ module bg_host_commit #(
             state_q <= StBcast;
             accept_q <= 1'b1;
             cfgbc_valid_o <= 1'b1;
-            cfgbc_o <= '{slot: slot_q, word: '0, data: buf_q[0], last: 1'b0};
+            cfgbc_o <= '{slot: slot_q, word: '0, data: buf_q[0], ext: ext_q, last: 1'b0};
             word_q <= BG_WORD_W'(1);
           end
         end
@@ -213,6 +224,7 @@ module bg_host_commit #(
                   slot: slot_q,
                   word: word_q,
                   data: buf_q[word_q],
+                  ext: ext_q,
                   last: word_q == BG_WORD_W'(Words - 1)
               };
               word_q <= word_q + 1'b1;
@@ -269,6 +281,11 @@ module bg_host_commit #(
   a_last_on_word15 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cfgbc_valid_o |-> cfgbc_o.last == (cfgbc_o.word == BG_WORD_W'(Words - 1)));
+  a_ext_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bc_take && !cfgbc_o.last |=> cfgbc_o.ext == $past(
+      cfgbc_o.ext
+  ));
   a_no_bcast_and_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfgbc_valid_o && commit_valid_o));
 `endif

@@ -11,7 +11,8 @@ package bg_host_pkg;
     TGT_IRQ  = 3'd2,
     TGT_RING = 3'd3,
     TGT_SLOT = 3'd4,
-    TGT_ACQ  = 3'd5
+    TGT_ACQ  = 3'd5,
+    TGT_NULL = 3'd6
   } bg_host_tgt_e;
 
   typedef struct packed {

@@ -1,5 +1,5 @@
-// Plain registers of bg_host: global, time base and PPS, notch bank, data pulses and ECD
-// weights. Each access on the internal bus is answered one cycle later. The time-base
+// Plain registers of bg_host: global, time base and PPS, notch bank of all three channels, data
+// pulses and ECD weights. Each access on the internal bus is answered one cycle later. The time-base
 // commands leave as one-cycle strobes beside operands taken straight from the registers.
 module bg_host_regs
   import bg_host_pkg::*;
@@ -35,8 +35,10 @@ module bg_host_regs
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam logic [4:0] FoldLog2 = 5'($clog2(CFG.fold_depth));
   localparam logic [31:0] BuildValue = {
-    11'b0, FoldLog2, 1'b0, CFG.num_slots, 5'b0, CFG.ppm_en, CFG.cancel_en, CFG.notch_en
+    11'b0, FoldLog2, 1'b0, CFG.num_slots, 4'b0, CFG.e_en, CFG.ppm_en, CFG.cancel_en, CFG.notch_en
   };
+  // The E channel's notches exist only with both the notch bank and the E channel
+  localparam bit NotchE = CFG.notch_en && CFG.e_en;
   localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
   localparam int unsigned PpmOffsets = 8;
 
@@ -79,6 +81,7 @@ module bg_host_regs
   localparam logic [9:0] AddrPpsSkipCount = 10'h058;
   localparam logic [9:0] AddrNotchCtrl = 10'h180;
   localparam logic [9:0] AddrNotchClip = 10'h181;
+  localparam logic [9:0] AddrNotchLink = 10'h182;
   localparam logic [9:0] AddrNotchCfg = 10'h190;
   localparam logic [9:0] AddrNotchPhaseDly0 = 10'h1BC;
   localparam logic [9:0] AddrNotchPhaseDly1 = 10'h1BD;
@@ -88,6 +91,10 @@ module bg_host_regs
   localparam logic [9:0] AddrPpmOffset = 10'h1C8;
   localparam logic [9:0] AddrEcdW0 = 10'h200;
   localparam logic [9:0] AddrEcdW1 = 10'h210;
+  localparam logic [9:0] AddrNotchClip2 = 10'h281;
+  localparam logic [9:0] AddrNotchCfg2 = 10'h290;
+  localparam logic [9:0] AddrNotchPhaseDly2 = 10'h2BC;
+  localparam logic [9:0] AddrNotchGroupDly2 = 10'h2BE;
 
   // Settings
   logic ctrl_adc_en_q;
@@ -135,6 +142,8 @@ module bg_host_regs
   localparam logic [31:0] NotchCfgFields = 32'hFFFF_FF73;
 
   logic [1:0][BG_NOTCHES-1:0][31:0] notch_cfg_q;
+  logic [BG_NOTCHES-1:0][31:0] notch_cfg2_q;
+  logic notch_link_q;
 
   logic ppm_ctrl_en_q;
   logic [2:0] ppm_noff_q;
@@ -155,12 +164,16 @@ module bg_host_regs
   logic [4:0] tb_cmd_bits;
   logic tb_cmd_one;
   logic [4:0] notch_index;
+  logic [3:0] notch2_index;
+  logic in_notch2;
 
   assign sel = bus_valid_i && bus_req_i.tgt == TGT_REGS;
   assign wr = bus_req_i.write;
   assign word = bus_req_i.addr[11:2];
   assign wdata = bus_req_i.wdata;
   assign notch_index = word[4:0] - AddrNotchCfg[4:0];
+  assign notch2_index = word[3:0];
+  assign in_notch2 = word >= AddrNotchCfg2 && word < AddrNotchCfg2 + 10'd16;
 
   // A step of 10^9 ns or more in magnitude, in 2^-16 ns: {ns, frac} beyond +-10^9 * 2^16
   assign step_bad = ($signed(
@@ -190,6 +203,12 @@ module bg_host_regs
           notch_stat_i.limit[notch_index[4]][notch_index[3:1]],
           notch_stat_i.freq[notch_index[4]][notch_index[3:1]]
         } : notch_cfg_q[notch_index[4]][notch_index[3:1]];
+      end
+    end else if (in_notch2) begin
+      if (NotchE) begin
+        rdata = notch2_index[0] ? {
+          15'b0, notch_stat_i.limit[2][notch2_index[3:1]], notch_stat_i.freq[2][notch2_index[3:1]]
+        } : notch_cfg2_q[notch2_index[3:1]];
       end
     end else if (word >= AddrPpmOffset && word < AddrPpmOffset + 10'(PpmOffsets)) begin
       if (CFG.ppm_en) begin
@@ -261,6 +280,10 @@ module bg_host_regs
         AddrNotchPhaseDly1: rdata = CFG.notch_en ? notch_stat_i.dly.phase_delay1 : '0;
         AddrNotchGroupDly0: rdata = CFG.notch_en ? notch_stat_i.dly.group_delay0 : '0;
         AddrNotchGroupDly1: rdata = CFG.notch_en ? notch_stat_i.dly.group_delay1 : '0;
+        AddrNotchLink: rdata = {31'b0, NotchE && notch_link_q};
+        AddrNotchClip2: rdata = NotchE ? {16'b0, notch_stat_i.clip[2]} : '0;
+        AddrNotchPhaseDly2: rdata = NotchE ? notch_stat_i.dly.phase_delay2 : '0;
+        AddrNotchGroupDly2: rdata = NotchE ? notch_stat_i.dly.group_delay2 : '0;
         AddrPpmCtrl: begin
           if (CFG.ppm_en) begin
             rdata = {28'b0, ppm_noff_q, ppm_ctrl_en_q};
@@ -390,6 +413,8 @@ module bg_host_regs
       notch_ctrl_en_q <= 1'b0;
       notch_step_q <= '0;
       notch_cfg_q <= '0;
+      notch_cfg2_q <= '0;
+      notch_link_q <= 1'b0;
       ppm_ctrl_en_q <= 1'b0;
       ppm_noff_q <= '0;
       ppm_offset_q <= '0;
@@ -398,6 +423,9 @@ module bg_host_regs
       if (CFG.notch_en && word >= AddrNotchCfg && word < AddrNotchCfg + 10'd32
           && !notch_index[0]) begin
         notch_cfg_q[notch_index[4]][notch_index[3:1]] <= wdata & NotchCfgFields;
+      end
+      if (NotchE && in_notch2 && !notch2_index[0]) begin
+        notch_cfg2_q[notch2_index[3:1]] <= wdata & NotchCfgFields;
       end
       if (CFG.ppm_en && word >= AddrPpmOffset && word < AddrPpmOffset + 10'(PpmOffsets)) begin
         ppm_offset_q[word[2:0]] <= wdata[15:0];
@@ -445,6 +473,7 @@ module bg_host_regs
             ppm_noff_q <= wdata[3:1];
           end
         end
+        AddrNotchLink: notch_link_q <= NotchE && wdata[0];
         default: ;
       endcase
     end
@@ -468,7 +497,9 @@ module bg_host_regs
     glb_o.ppm_noff = CFG.ppm_en ? ppm_noff_q : '0;
     glb_o.notch_en = CFG.notch_en && notch_ctrl_en_q;
     glb_o.notch_step = CFG.notch_en ? notch_step_q : '0;
-    glb_o.notch_cfg = CFG.notch_en ? notch_cfg_q : '0;
+    glb_o.notch_cfg[1:0] = CFG.notch_en ? notch_cfg_q : '0;
+    glb_o.notch_cfg[2] = NotchE ? notch_cfg2_q : '0;
+    glb_o.notch_link = NotchE && notch_link_q;
     glb_o.cancel_en = CFG.cancel_en && xrate_cancel_q;
     glb_o.xrate_guard = xrate_guard_q;
   end

@@ -1,5 +1,5 @@
-// Slot registers of bg_host: the shadow RAM with its commit requests, the enabled slots, the
-// status block read port and template access to bg_corr. Accesses here take a variable number
+// Slot registers of bg_host: the shadow RAM with its commit requests, the E channel weights, the
+// enabled slots, the read ports of the status and weight blocks and template access to bg_corr. Accesses here take a variable number
 // of cycles, because the commit engine and then the handoff engine have priority on the shadow
 // RAM and template accesses wait for the correlator. A slot claimed by a handoff refuses
 // software shadow writes and commit requests until the handoff has requested its own commit.
@@ -42,6 +42,8 @@ module bg_host_slot
     output logic         [                  bg_pkg::BG_SLOT_W-1:0] stat_rd_slot_o,
     output logic         [                                    2:0] stat_rd_word_o,
     input  logic         [                                   31:0] stat_rd_data_i,
+    output logic                                                   wgt_rd_en_o,
+    input  logic         [                                   31:0] wgt_rd_data_i,
     input  logic                                                   ho_claim_i,
     input  logic         [                  bg_pkg::BG_SLOT_W-1:0] ho_claim_slot_i,
     input  logic                                                   ho_ram_req_i,
@@ -64,6 +66,16 @@ module bg_host_slot
   localparam int unsigned StatusWords = 6;
   // Word 15 bits that exist only with the canceller: [31:16] gain and [8] cancel allowed
   localparam logic [31:0] XrateKeep = CFG.cancel_en ? 32'hFFFF_FFFF : 32'h0000_FEFF;
+  // Word 0 bit 3 (NULL) exists only with the E channel
+  localparam logic [31:0] CtrlKeep = CFG.e_en ? 32'hFFFF_FFFF : ~(32'd1 << BG_CTRL_NULL);
+  localparam int unsigned WgtWords = 7;
+
+  typedef enum logic [1:0] {
+    SrcShadow,
+    SrcStatus,
+    SrcWeight,
+    SrcWeight2
+  } src_e;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -80,7 +92,8 @@ module bg_host_slot
   logic [15:0] op_addr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] op_wdata_q;
-  logic data_from_stat_q;
+  src_e data_src_q;
+  logic [31:0] weight2_rdata_q;
 
   logic [BG_SLOTS-1:0] pending_q;
   logic [BG_SLOTS-1:0] enabled_q;
@@ -95,6 +108,7 @@ module bg_host_slot
   logic done_pending;
   logic done_accept;
   logic done_enable;
+  logic [31:0] commit_ext;
 
   bg_host_commit #(
       .CFG     (CFG),
@@ -125,6 +139,7 @@ module bg_host_slot
       .done_pending_o(done_pending),
       .done_accept_o (done_accept),
       .done_enable_o (done_enable),
+      .ext_i         (commit_ext),
       .refused_o     (commit_err_o)
   );
 
@@ -132,6 +147,8 @@ module bg_host_slot
   logic is_shadow;
   logic is_commit_regs;
   logic is_status;
+  logic is_weight;
+  logic is_weight2;
   logic is_template;
   logic [BG_SLOT_W-1:0] op_slot;
   logic [BG_WORD_W-1:0] op_word;
@@ -144,14 +161,18 @@ module bg_host_slot
   assign is_shadow = op_addr_q[15:11] == 5'b0001_0;
   assign is_commit_regs = op_addr_q[15:8] == 8'h18;
   assign is_status = op_addr_q[15:10] == 6'b0010_00;
+  assign is_weight = op_addr_q[15:10] == 6'b0010_01;
+  assign is_weight2 = op_addr_q[15:7] == 9'b0011_0000_0;
   assign is_template = op_addr_q[15:13] == 3'b010;
   assign status_word = op_addr_q[4:2];
 
   always_comb begin
     if (is_shadow) begin
       op_slot = op_addr_q[10:6];
-    end else if (is_status) begin
+    end else if (is_status || is_weight) begin
       op_slot = op_addr_q[9:5];
+    end else if (is_weight2) begin
+      op_slot = op_addr_q[6:2];
     end else begin
       op_slot = op_addr_q[12:8];
     end
@@ -175,6 +196,9 @@ module bg_host_slot
   logic to_data_wait;
   logic to_tpl;
   logic stat_rd;
+  logic wgt_rd;
+  logic weight2_we;
+  src_e data_src;
 
   assign ram_free = !commit_ram_req && !ho_ram_req_i;
   assign ho_ram_gnt_o = !commit_ram_req;
@@ -188,6 +212,9 @@ module bg_host_slot
     to_data_wait = 1'b0;
     to_tpl = 1'b0;
     stat_rd = 1'b0;
+    wgt_rd = 1'b0;
+    weight2_we = 1'b0;
+    data_src = SrcShadow;
     unique case (state_q)
       StExec: begin
         if (is_shadow && slot_ok) begin
@@ -213,6 +240,27 @@ module bg_host_slot
           end else begin
             stat_rd = 1'b1;
             to_data_wait = 1'b1;
+            data_src = SrcStatus;
+          end
+        end else if (is_weight && slot_ok && 32'(status_word) < WgtWords) begin
+          if (op_write_q) begin
+            respond = 1'b1;
+          end else begin
+            wgt_rd = 1'b1;
+            to_data_wait = 1'b1;
+            data_src = SrcWeight;
+          end
+        end else if (is_weight2 && slot_ok) begin
+          // Refused like a shadow word; answered after the data cycle like a shadow read
+          if (op_write_q && (pending_q[op_slot] || claimed)) begin
+            respond = 1'b1;
+            rsp_err = 1'b1;
+          end else if (op_write_q) begin
+            respond = 1'b1;
+            weight2_we = CFG.e_en;
+          end else begin
+            to_data_wait = 1'b1;
+            data_src = SrcWeight2;
           end
         end else if (is_template && slot_ok) begin
           if (op_write_q && enabled_q[op_slot]) begin
@@ -228,7 +276,12 @@ module bg_host_slot
       end
       StDataWait: begin
         respond  = 1'b1;
-        rsp_data = data_from_stat_q ? stat_rd_data_i : ram_rdata;
+        unique case (data_src_q)
+          SrcStatus: rsp_data = stat_rd_data_i;
+          SrcWeight: rsp_data = wgt_rd_data_i;
+          SrcWeight2: rsp_data = weight2_rdata_q;
+          default: rsp_data = ram_rdata;
+        endcase
       end
       StTplReq: begin
         respond = op_write_q && tpl_req_ready_i;
@@ -247,7 +300,7 @@ module bg_host_slot
       op_write_q <= 1'b0;
       op_addr_q <= '0;
       op_wdata_q <= '0;
-      data_from_stat_q <= 1'b0;
+      data_src_q <= SrcShadow;
       rsp_valid_o <= 1'b0;
       rsp_o <= '0;
     end else begin
@@ -270,7 +323,7 @@ module bg_host_slot
             state_q <= StIdle;
           end else if (to_data_wait) begin
             state_q <= StDataWait;
-            data_from_stat_q <= stat_rd;
+            data_src_q <= data_src;
           end else if (to_tpl) begin
             state_q <= StTplReq;
           end
@@ -318,9 +371,41 @@ module bg_host_slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       configured_q <= '0;
-    end else if (sw_write) begin
+    end else if (sw_write || weight2_we) begin
       configured_q[op_slot] <= 1'b1;
     end
+  end
+
+  // E channel weights, a shadow word per slot outside the shadow RAM; the commit engine carries
+  // the granted slot's word on every beat
+  if (CFG.e_en) begin : g_weight2
+    logic [BG_SLOTS-1:0][31:0] weight2_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        weight2_q <= '0;
+      end else if (weight2_we) begin
+        weight2_q[op_slot] <= op_wdata_q;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        weight2_rdata_q <= '0;
+      end else if (state_q == StExec) begin
+        weight2_rdata_q <= weight2_q[op_slot];
+      end
+    end
+
+    assign commit_ext = weight2_q[done_slot];
+
+`ifndef SYNTHESIS
+    a_no_weight2_to_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) weight2_we |-> !pending_q[op_slot]);
+`endif
+  end else begin : g_no_weight2
+    assign weight2_rdata_q = '0;
+    assign commit_ext = '0;
   end
 
   assign configured_o = configured_q;
@@ -340,7 +425,8 @@ module bg_host_slot
     end
   end
   assign ram_wdata = ho_ram_req_i ? ho_ram_wdata_i
-      : (op_word == BG_SW_XRATE ? op_wdata_q & XrateKeep : op_wdata_q);
+      : (op_word == BG_SW_XRATE ? op_wdata_q & XrateKeep
+      : (op_word == BG_SW_CTRL ? op_wdata_q & CtrlKeep : op_wdata_q));
   assign ram_rdata_o = ram_rdata;
 
   bg_ram_sp #(
@@ -362,6 +448,7 @@ module bg_host_slot
   endfunction
 
   assign stat_rd_en_o = stat_rd;
+  assign wgt_rd_en_o = wgt_rd;
   assign stat_rd_slot_o = op_slot;
   assign stat_rd_word_o = status_word;
 
