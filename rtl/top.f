@@ -69,6 +69,8 @@ rtl/host/bg_host_irq.sv
 rtl/host/bg_host_commit.sv
 rtl/host/bg_host_slot.sv
 rtl/host/bg_host_status.sv
+rtl/host/bg_host_wgt.sv
+rtl/host/bg_host_null.sv
 rtl/host/bg_host_ring_ptr.sv
 rtl/host/bg_host_ring.sv
 rtl/host/bg_host.sv
