@@ -14,7 +14,7 @@ struct Reg {
   uint32_t mask;   // writable (RW) or readable bits
   uint32_t reset;  // reset value
   Kind kind;
-  int unit;        // 0 always built, 1 notch bank, 2 data pulses
+  int unit;        // 0 always built, 1 notch bank, 2 data pulses, 3 E channel, 4 E notches
   uint32_t value;
 };
 
@@ -26,6 +26,7 @@ struct Model {
   bool notch_en = true;
   bool cancel_en = true;
   bool ppm_en = true;
+  bool e_en = true;
   int num_slots = 32;
   int fold_log2 = 14;
   std::map<uint32_t, Reg> regs;
@@ -38,9 +39,22 @@ struct Model {
   uint32_t snap_sec_lo = 0, snap_sec_hi = 0, snap_ns = 0, snap_frac = 0;
   bool slew_active = false;
   bool stepped = false;
-  uint32_t notch_freq[2][8] = {};
-  uint32_t notch_dly[4] = {};
+  uint32_t notch_freq[3][8] = {};
+  uint32_t notch_dly[6] = {};
   uint32_t notch_clip = 0;
+  uint32_t notch_clip2 = 0;
+
+  // Nulling status as driven on the status port, the last publication and the snapshot
+  uint32_t null_r[9] = {};
+  uint32_t null_m[6] = {};  // DIAG01, DIAG2 with ident and sat, M_OFF 0 to 2, m_last
+  uint32_t null_exp = 0;    // NULL_STATUS [19:8] as driven: sm and sr
+  uint32_t null_last_flags = 0, null_last_m = 0;
+  uint32_t snap_r[9] = {}, snap_m[6] = {};
+
+  // E channel weights and the weights of each slot's last group
+  uint32_t weight2[32] = {};
+  bool wgt_seen[32] = {};
+  uint32_t wgt_words[32][7] = {};
   int last_tb_cmd = -1;
 
   // Interrupts and slots
@@ -78,7 +92,8 @@ struct Model {
     add(0x000, 0xFFFFFFFF, 0x42474C4E, Kind::kConst);
     add(0x004, 0xFFFFFFFF, 0x00010000, Kind::kConst);
     uint32_t build_word = (notch_en ? 1u : 0u) | (cancel_en ? 2u : 0u) | (ppm_en ? 4u : 0u) |
-                          (uint32_t(num_slots) << 8) | (uint32_t(fold_log2) << 16);
+                          (e_en ? 8u : 0u) | (uint32_t(num_slots) << 8) |
+                          (uint32_t(fold_log2) << 16);
     add(0x008, 0xFFFFFFFF, build_word, Kind::kConst);
     add(0x010, 0x3, 0, Kind::kRw);
     add(0x014, 0x3FF, 320, Kind::kRw);
@@ -155,6 +170,28 @@ struct Model {
       add(0x644 + 8 * k, 0, 0, Kind::kHw, 1);
     }
     for (uint32_t a = 0x6F0; a <= 0x6FC; a += 4) add(a, 0, 0, Kind::kHw, 1);
+    add(0x608, 0x1, 0, Kind::kRw, 4);
+    // E channel notches
+    add(0xA04, 0, 0, Kind::kHw, 4);
+    for (uint32_t i = 0; i < 8; ++i) {
+      add(0xA40 + 8 * i, 0xFFFFFF73, 0, Kind::kRw, 4);
+      add(0xA44 + 8 * i, 0, 0, Kind::kHw, 4);
+    }
+    add(0xAF0, 0, 0, Kind::kHw, 4);
+    add(0xAF8, 0, 0, Kind::kHw, 4);
+    // Adaptive nulling, with the reset values of the interface table
+    add(0x900, 0x3, 0, Kind::kRw, 3);
+    add(0x904, 0xF1F, (2u << 8) | 12u, Kind::kRw, 3);
+    add(0x908, 0x3F0F, (16u << 8) | 8u, Kind::kRw, 3);
+    add(0x90C, 0xF, 4, Kind::kRw, 3);
+    add(0x910, 0x1FFFF, 128, Kind::kRw, 3);
+    add(0x914, 0x8FFFFFFF, 0, Kind::kRw, 3);
+    add(0x918, 0, 0, Kind::kHw, 3);
+    add(0x91C, 0, 0, Kind::kHw, 3);
+    for (uint32_t a = 0x920; a <= 0x92C; a += 4) add(a, 0xFFFFFFFF, 0, Kind::kCounter, 3);
+    add(0x930, 0, 0, Kind::kWo, 3);
+    for (uint32_t a = 0x940; a <= 0x960; a += 4) add(a, 0, 0, Kind::kHw, 3);
+    for (uint32_t a = 0x970; a <= 0x984; a += 4) add(a, 0, 0, Kind::kHw, 3);
     // Data pulses and ECD weights
     add(0x700, 0xF, 0, Kind::kRw, 2);
     for (uint32_t i = 0; i < 8; ++i) add(0x720 + 4 * i, 0xFFFF, 0, Kind::kRw, 2);
@@ -178,10 +215,16 @@ struct Model {
     ho_busy = false;
     ho_slot = 0;
     ho_status = 0;
+    null_last_flags = null_last_m = 0;
+    std::memset(snap_r, 0, sizeof(snap_r));
+    std::memset(snap_m, 0, sizeof(snap_m));
+    std::memset(weight2, 0, sizeof(weight2));
+    std::memset(wgt_seen, 0, sizeof(wgt_seen));
   }
 
   bool unit_built(int unit) const {
-    return unit == 0 || (unit == 1 && notch_en) || (unit == 2 && ppm_en);
+    return unit == 0 || (unit == 1 && notch_en) || (unit == 2 && ppm_en) || (unit == 3 && e_en) ||
+           (unit == 4 && notch_en && e_en);
   }
 
   uint32_t& val(uint32_t addr) { return regs.at(addr).value; }
@@ -228,9 +271,29 @@ struct Model {
       if (int(slot) >= num_slots) return kSlvErr;
       if (pending >> slot & 1) return kSlvErr;
       if (ho_busy && int(slot) == ho_slot) return kSlvErr;
-      // word 15 keeps its canceller fields only in a build with the canceller
-      shadow[slot][word] = (word == 15 && !cancel_en) ? (data & 0x0000FEFFu) : data;
+      // word 15 keeps its canceller fields only in a build with the canceller, word 0 its NULL
+      // bit only in a build with the E channel
+      if (word == 15 && !cancel_en) data &= 0x0000FEFFu;
+      if (word == 0 && !e_en) data &= ~8u;
+      shadow[slot][word] = data;
       configured |= 1u << slot;
+      return kOkay;
+    }
+    if (addr >= 0x3000 && addr < 0x3100) {
+      uint32_t slot = (addr - 0x3000) / 4;
+      if (addr >= 0x3080 || int(slot) >= num_slots) return kSlvErr;
+      if (pending >> slot & 1) return kSlvErr;
+      if (ho_busy && int(slot) == ho_slot) return kSlvErr;
+      // without the E channel the write is ignored and does not configure the slot
+      if (e_en) {
+        weight2[slot] = data;
+        configured |= 1u << slot;
+      }
+      return kOkay;
+    }
+    if (addr >= 0x2400 && addr < 0x2800) {
+      uint32_t slot = (addr - 0x2400) / 32, word = (addr % 32) / 4;
+      if (int(slot) >= num_slots || word > 6) return kSlvErr;
       return kOkay;
     }
     if (addr == 0x1800) {
@@ -265,6 +328,13 @@ struct Model {
       int which = -1;
       if (!tb_cmd_ok(data, &which)) return kSlvErr;
       last_tb_cmd = which;
+      return kOkay;
+    }
+    if (addr == 0x900 && (data & 3) == 3) return kSlvErr;
+    if (addr == 0x904 && ((data & 0x1F) < 8 || (data & 0x1F) > 16)) return kSlvErr;
+    if (addr == 0x930) {
+      std::memcpy(snap_r, null_r, sizeof(snap_r));
+      std::memcpy(snap_m, null_m, sizeof(snap_m));
       return kOkay;
     }
     switch (r.kind) {
@@ -343,6 +413,18 @@ struct Model {
       *data = v;
       return kOkay;
     }
+    if (addr >= 0x2400 && addr < 0x2800) {
+      uint32_t slot = (addr - 0x2400) / 32, word = (addr % 32) / 4;
+      if (int(slot) >= num_slots || word > 6) return kSlvErr;
+      *data = (e_en && wgt_seen[slot]) ? wgt_words[slot][word] : 0;
+      return kOkay;
+    }
+    if (addr >= 0x3000 && addr < 0x3100) {
+      uint32_t slot = (addr - 0x3000) / 4;
+      if (addr >= 0x3080 || int(slot) >= num_slots) return kSlvErr;
+      *data = e_en ? weight2[slot] : 0;
+      return kOkay;
+    }
     if (addr >= 0x4000 && addr < 0x6000) return kSlvErr;
     auto it = regs.find(addr);
     if (it == regs.end()) return kSlvErr;
@@ -398,7 +480,15 @@ struct Model {
       case 0x6F4: return notch_dly[1];
       case 0x6F8: return notch_dly[2];
       case 0x6FC: return notch_dly[3];
+      case 0xA04: return notch_clip2;
+      case 0xAF0: return notch_dly[4];
+      case 0xAF8: return notch_dly[5];
+      case 0x918: return null_exp | null_last_flags;
+      case 0x91C: return null_last_m;
       default:
+        if (addr >= 0x940 && addr <= 0x960) return snap_r[(addr - 0x940) / 4];
+        if (addr >= 0x970 && addr <= 0x984) return snap_m[(addr - 0x970) / 4];
+        if (addr >= 0xA44 && addr < 0xA80) return notch_freq[2][(addr - 0xA44) / 8] & 0x1FFFF;
         if (addr >= 0x480 && addr < 0x500) return peak_words[(addr - 0x480) / 16][(addr / 4) % 4];
         if (addr >= 0x644 && addr < 0x6C0 && (addr % 8) == 4) {
           uint32_t k = (addr - 0x644) / 8;
@@ -464,8 +554,9 @@ Model g_model;
 
 extern "C" {
 
-void hm_config(int notch_en, int cancel_en, int ppm_en, int num_slots, int fold_log2) {
+void hm_config(int notch_en, int cancel_en, int ppm_en, int e_en, int num_slots, int fold_log2) {
   g_model.notch_en = notch_en;
+  g_model.e_en = e_en;
   g_model.cancel_en = cancel_en;
   g_model.ppm_en = ppm_en;
   g_model.num_slots = num_slots;
@@ -505,7 +596,7 @@ void hm_set_time(long long sec, int ns, int frac, int slew_active) {
 void hm_stepped() { g_model.stepped = true; }
 
 // Adapted frequency in [15:0] and the limit flag in bit 16
-void hm_set_notch(int loop, int index, int freq) {
+void hm_set_notch(int loop, int index, int freq) {  // loop 2 is the E channel
   g_model.notch_freq[loop][index] = uint32_t(freq) & 0x1FFFF;
 }
 
@@ -513,7 +604,52 @@ void hm_set_notch_clip(int loop0, int loop1) {
   g_model.notch_clip = (uint32_t(loop0) & 0xFFFF) | (uint32_t(loop1) & 0xFFFF) << 16;
 }
 
+// 0 to 5: phase delay of loops 0, 1, group delay of loops 0, 1, phase and group delay of channel 2
 void hm_set_notch_dly(int which, int value) { g_model.notch_dly[which] = uint32_t(value); }
+
+void hm_set_notch_clip2(int clip) { g_model.notch_clip2 = uint32_t(clip) & 0xFFFF; }
+
+// Nulling status port: R words as in NULL_R, the matrix words as in NULL_M_DIAG01 to NULL_M_LAST,
+// and sm and sr
+void hm_null_r(int index, int value) { g_model.null_r[index] = uint32_t(value); }
+
+void hm_null_m(int index, int value) { g_model.null_m[index] = uint32_t(value); }
+
+void hm_null_exp(int sm, int sr) {
+  g_model.null_exp = (uint32_t(sm) & 0x3F) << 8 | (uint32_t(sr) & 0xF) << 16;
+}
+
+// One cycle of nulling events: a publication (with the matrix driven at that time), a saturated
+// block, a skipped block and a fallback beat
+void hm_null_events(int pub, int sat, int skip, int fallback) {
+  auto& m = g_model;
+  if (!m.e_en) return;
+  if (pub) {
+    m.null_last_flags = (m.null_m[1] >> 16) & 3;
+    m.null_last_m = m.null_m[5];
+  }
+  m.val(0x920) = Model::sat_add(m.val(0x920), sat ? 1u : 0u);
+  m.val(0x924) = Model::sat_add(m.val(0x924), skip ? 1u : 0u);
+  m.val(0x928) = Model::sat_add(m.val(0x928), fallback ? 1u : 0u);
+  m.val(0x92C) = Model::sat_add(m.val(0x92C), pub ? 1u : 0u);
+}
+
+// A weight beat: the six Q3.15 components (re and im of channels 0 to 2) and the flags
+void hm_nullu(int slot, int adaptive, int fallback, int re0, int im0, int re1, int im1, int re2,
+              int im2) {
+  auto& m = g_model;
+  if (slot >= m.num_slots) return;
+  const int parts[6] = {re0, im0, re1, im1, re2, im2};
+  m.wgt_seen[slot] = true;
+  for (int k = 0; k < 6; ++k) {
+    // 18-bit signed, sign-extended
+    int32_t v = int32_t(uint32_t(parts[k]) << 14) >> 14;
+    m.wgt_words[slot][k] = uint32_t(v);
+  }
+  m.wgt_words[slot][6] = uint32_t(adaptive & 1) | uint32_t(fallback & 1) << 1;
+}
+
+int hm_weight2(int slot) { return int(g_model.weight2[slot]); }
 
 // One cycle of error pulses: counts of lost, adc and late bits, and whether any queue_full bit
 void hm_errors(int lost, int adc, int late, int queue_full) {

@@ -111,6 +111,20 @@ const std::map<std::string, std::function<unsigned(const Vars&)>> kHeader = {
     {"SLOT_ETOA", [](const Vars& v) { return unsigned(BG_SLOT_ETOA(v.s)); }},
     {"SLOT_TIME_NS", [](const Vars& v) { return unsigned(BG_SLOT_TIME_NS(v.s)); }},
     {"TEMPLATE[s][j]", [](const Vars& v) { return unsigned(BG_TEMPLATE(v.s, v.j)); }},
+    REG(NOTCH_LINK), REG(NOTCH_CLIP2), REG(NOTCH_PHASE_DLY2), REG(NOTCH_GROUP_DLY2),
+    {"NOTCH_CFG[2][i]", [](const Vars& v) { return unsigned(BG_NOTCH_CFG2(v.i)); }},
+    {"NOTCH_FREQ[2][i]", [](const Vars& v) { return unsigned(BG_NOTCH_FREQ2(v.i)); }},
+    REG(NULL_MODE), REG(NULL_BLOCK), REG(NULL_LOAD), REG(NULL_AVG), REG(NULL_MIN), REG(NULL_GATE),
+    REG(NULL_STATUS), REG(NULL_LAST), REG(NULL_SAT_COUNT), REG(NULL_SKIP_COUNT),
+    REG(NULL_FALLBACK_COUNT), REG(NULL_PUB_COUNT), REG(NULL_SNAP),
+    {"NULL_R[i]", [](const Vars& v) { return unsigned(BG_NULL_R(v.i)); }},
+    REG(NULL_M_DIAG01), REG(NULL_M_DIAG2),
+    {"NULL_M_OFF[i]", [](const Vars& v) { return unsigned(BG_NULL_M_OFF(v.i)); }},
+    REG(NULL_M_LAST),
+    {"WEIGHT2", [](const Vars& v) { return unsigned(BG_WEIGHT2(v.s)); }},
+    {"SLOT_U_RE[l]", [](const Vars& v) { return unsigned(BG_SLOT_U_RE(v.s, v.l)); }},
+    {"SLOT_U_IM[l]", [](const Vars& v) { return unsigned(BG_SLOT_U_IM(v.s, v.l)); }},
+    {"SLOT_NULL", [](const Vars& v) { return unsigned(BG_SLOT_NULL(v.s)); }},
 };
 
 }  // namespace

@@ -50,6 +50,7 @@ module tb_host_commit;
   task automatic run_grant(input int slot);
     logic [63:0] n_at_grant;
     logic [31:0] beats[$];
+    logic [31:0] exts[$];
     int exp_result;
     grant.slot <= 5'(slot);
     grant.enabled <= slot_enabled[slot];
@@ -77,6 +78,7 @@ module tb_host_commit;
         if (cfgbc.word != 4'(beats.size())) fail("beat out of order");
         if (cfgbc.last != (beats.size() == 15)) fail("last flag");
         beats.push_back(cfgbc.data);
+        exts.push_back(cfgbc.ext);
       end
       if (commit_valid && commit_ready) break;
     end
@@ -89,6 +91,10 @@ module tb_host_commit;
       if (!commit.accepted) fail($sformatf("slot %0d commit refused, expected accepted", slot));
       if (beats.size() != 16) fail($sformatf("slot %0d: %0d beats", slot, beats.size()));
       foreach (beats[w]) begin
+        if (exts[w] != 32'(hm_weight2(slot))) begin
+          fail($sformatf("slot %0d beat %0d: ext 0x%08h, expected WEIGHT2 0x%08h", slot, w, exts[w],
+                         hm_weight2(slot)));
+        end
         if (beats[w] != 32'(hm_shadow(slot, w))) begin
           fail($sformatf(
                "slot %0d word %0d: 0x%08h, expected 0x%08h", slot, w, beats[w], hm_shadow(slot, w)
@@ -223,6 +229,7 @@ module tb_host_commit;
 
   task automatic write_slot(input int slot, input logic [31:0] words[16]);
     for (int w = 0; w < 16; w++) locked_write(16'h1000 + 16'(64 * slot + 4 * w), words[w]);
+    locked_write(16'h3000 + 16'(4 * slot), $urandom);
   endtask
 
   task automatic wait_commits_done();
@@ -403,6 +410,10 @@ module tb_host_commit;
           d = $urandom;
         end
         locked_write(16'h1000 + 16'(64 * s + 4 * w), d);
+      end else if (choice < 44) begin
+        // E channel weight, refused like the shadow words while pending
+        locked_write(16'h3000 + 16'(4 * s), $urandom);
+        if ($urandom_range(0, 1)) check_read(16'h3000 + 16'(4 * s));
       end else if (choice < 50) begin
         locked_write(16'h1800, $urandom & $urandom);
       end else if (choice < 65) begin

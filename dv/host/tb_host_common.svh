@@ -10,6 +10,7 @@ import "DPI-C" function void hm_config(
   int notch_en,
   int cancel_en,
   int ppm_en,
+  int e_en,
   int num_slots,
   int fold_log2
 );
@@ -114,6 +115,37 @@ import "DPI-C" function void hm_handoff_answer(
   int code
 );
 import "DPI-C" function int hm_configured();
+import "DPI-C" function void hm_set_notch_clip2(int clip);
+import "DPI-C" function void hm_null_r(
+  int index,
+  int value
+);
+import "DPI-C" function void hm_null_m(
+  int index,
+  int value
+);
+import "DPI-C" function void hm_null_exp(
+  int sm,
+  int sr
+);
+import "DPI-C" function void hm_null_events(
+  int pub,
+  int sat,
+  int skip,
+  int fallback
+);
+import "DPI-C" function void hm_nullu(
+  int slot,
+  int adaptive,
+  int fallback,
+  int re0,
+  int im0,
+  int re1,
+  int im1,
+  int re2,
+  int im2
+);
+import "DPI-C" function int hm_weight2(int slot);
 
 // Clock, reset and watchdog
 logic clk = 1'b0;
@@ -219,6 +251,9 @@ bg_handoff_req_t hreq;
 logic hrsp_valid = 1'b0;
 logic hrsp_ready;
 bg_handoff_t hrsp = '0;
+bg_null_stat_t null_stat = '0;
+logic nullu_valid = 1'b0;
+bg_null_u_t nullu = '0;
 
 bg_host #(
     .CFG(CFG)
@@ -301,7 +336,10 @@ bg_host #(
     .hreq_o           (hreq),
     .hrsp_valid_i     (hrsp_valid),
     .hrsp_ready_o     (hrsp_ready),
-    .hrsp_i           (hrsp)
+    .hrsp_i           (hrsp),
+    .null_stat_i      (null_stat),
+    .nullu_valid_i    (nullu_valid),
+    .nullu_i          (nullu)
 );
 
 // Register port: random handshake delays, AW and W independent, one access at a time
@@ -440,6 +478,6 @@ task automatic finish_test();
 endtask
 
 initial begin
-  hm_config(int'(CFG.notch_en), int'(CFG.cancel_en), int'(CFG.ppm_en), int'(CFG.num_slots), $clog2(
-            CFG.fold_depth));
+  hm_config(int'(CFG.notch_en), int'(CFG.cancel_en), int'(CFG.ppm_en), int'(CFG.e_en),
+            int'(CFG.num_slots), $clog2(CFG.fold_depth));
 end

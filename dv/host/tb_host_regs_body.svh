@@ -1,5 +1,5 @@
 // Body of the register map test, shared by the default and the reduced build
-// Registers of blocks 0x0000 to 0x08FF, and slot-region addresses that need no template port
+// Registers of blocks 0x0000 to 0x0AFF, and slot-region addresses that need no template port
 logic [15:0] map_addrs[$];
 
 function automatic bit skip_addr(logic [15:0] addr);
@@ -8,9 +8,12 @@ function automatic bit skip_addr(logic [15:0] addr);
 endfunction
 
 task automatic sweep_reads();
-  for (int a = 0; a < 16'h0900; a += 4) check_read(16'(a));
+  for (int a = 0; a < 16'h0B00; a += 4) check_read(16'(a));
   for (int a = 16'h1800; a < 16'h1810; a += 4) check_read(16'(a));
   for (int a = 16'h2000; a < 16'h2040; a += 4) check_read(16'(a));
+  for (int a = 16'h2400; a < 16'h2440; a += 4) check_read(16'(a));
+  for (int a = 16'h23F0; a < 16'h2410; a += 4) check_read(16'(a));
+  for (int a = 16'h3000; a < 16'h3090; a += 4) check_read(16'(a));
   for (int k = 0; k < 200; k++) begin
     logic [15:0] addr;
     addr = 16'($urandom) & 16'hFFFC;
@@ -103,6 +106,93 @@ task automatic check_glb();
     r = hm_read(16'h640 + 16'(8 * k), v);
     if (glb.notch_cfg[k/8][k%8] != 32'(v)) fail($sformatf("glb notch_cfg %0d", k));
   end
+  for (int i = 0; i < 8; i++) begin
+    r = hm_read(16'hA40 + 16'(8 * i), v);
+    if (glb.notch_cfg[2][i] != 32'(v)) fail($sformatf("glb notch_cfg[2][%0d]", i));
+  end
+  r = hm_read(16'h608, v);
+  if (glb.notch_link != v[0]) fail("glb notch_link");
+  r = hm_read(16'h900, v);
+  if (glb.null_cfg.mode != bg_null_mode_e'(v[1:0])) fail("glb null_cfg.mode");
+  r = hm_read(16'h904, v);
+  if (glb.null_cfg.b != v[4:0] || glb.null_cfg.shift != v[11:8]) fail("glb NULL_BLOCK");
+  r = hm_read(16'h908, v);
+  if (glb.null_cfg.l != v[3:0] || glb.null_cfg.den_e != v[13:8]) fail("glb NULL_LOAD");
+  r = hm_read(16'h90C, v);
+  if (glb.null_cfg.k != v[3:0]) fail("glb NULL_AVG");
+  r = hm_read(16'h910, v);
+  if (glb.null_cfg.min != v[16:0]) fail("glb NULL_MIN");
+  r = hm_read(16'h914, v);
+  if (glb.null_cfg.thresh != v[15:0] || glb.null_cfg.tail != v[27:16]
+      || glb.null_cfg.gate_en != v[31]) begin
+    fail("glb NULL_GATE");
+  end
+endtask
+
+// Nulling status port: random covariance, matrix and exponents, held while registers are read
+task automatic null_status_random();
+  for (int c = 0; c < 3; c++) begin
+    null_stat.r_diag[c] <= $urandom;
+    null_stat.r_off[c] <= {$urandom, $urandom};
+    null_stat.mat.diag[c] <= 16'($urandom);
+    null_stat.mat.off[c] <= $urandom;
+  end
+  null_stat.mat.ident <= 1'($urandom);
+  null_stat.mat.sat <= 1'($urandom);
+  null_stat.mat.m_last <= $urandom;
+  null_stat.mat.k <= 4'($urandom);
+  null_stat.m_exp <= 6'($urandom);
+  null_stat.r_exp <= 4'($urandom);
+  @(posedge clk);
+  for (int c = 0; c < 3; c++) begin
+    hm_null_r(c, int'(null_stat.r_diag[c]));
+    hm_null_r(3 + 2 * c, int'(null_stat.r_off[c].re));
+    hm_null_r(4 + 2 * c, int'(null_stat.r_off[c].im));
+    hm_null_m(2 + c, int'({null_stat.mat.off[c].im, null_stat.mat.off[c].re}));
+  end
+  hm_null_m(0, int'({null_stat.mat.diag[1], null_stat.mat.diag[0]}));
+  hm_null_m(1, int'({14'b0, null_stat.mat.sat, null_stat.mat.ident, null_stat.mat.diag[2]}));
+  hm_null_m(5, int'(null_stat.mat.m_last));
+  hm_null_exp(int'(null_stat.m_exp), int'(null_stat.r_exp));
+endtask
+
+// Cycles of random nulling events and weight beats, each beat for a random slot
+task automatic null_events_random(input int cycles);
+  repeat (cycles) begin
+    logic pub;
+    logic sat;
+    logic skip;
+    pub = ($urandom_range(0, 3) == 0);
+    sat = ($urandom_range(0, 3) == 0);
+    skip = ($urandom_range(0, 3) == 0);
+    null_stat.pub_evt <= pub;
+    null_stat.sat_evt <= sat;
+    null_stat.skip_evt <= skip;
+    nullu_valid <= ($urandom_range(0, 2) == 0);
+    nullu.slot <= 5'($urandom);
+    nullu.adaptive <= 1'($urandom);
+    nullu.fallback <= 1'($urandom);
+    for (int c = 0; c < 3; c++) nullu.u[c] <= {18'($urandom), 18'($urandom)};
+    @(posedge clk);
+    hm_null_events(int'(pub), int'(sat), int'(skip), int'(nullu_valid && nullu.fallback));
+    if (nullu_valid) begin
+      hm_nullu(int'(nullu.slot), int'(nullu.adaptive), int'(nullu.fallback), int'(nullu.u[0].re),
+               int'(nullu.u[0].im), int'(nullu.u[1].re), int'(nullu.u[1].im),
+               int'(nullu.u[2].re), int'(nullu.u[2].im));
+    end
+  end
+  null_stat.pub_evt <= 1'b0;
+  null_stat.sat_evt <= 1'b0;
+  null_stat.skip_evt <= 1'b0;
+  nullu_valid <= 1'b0;
+  @(posedge clk);
+endtask
+
+task automatic check_null_block();
+  for (int a = 16'h0900; a < 16'h0990; a += 4) check_read(16'(a));
+  for (int s = 0; s < 4; s++) begin
+    for (int w = 0; w < 8; w++) check_read(16'h2400 + 16'(32 * s + 4 * w));
+  end
 endtask
 
 task automatic check_irq_line();
@@ -134,6 +224,8 @@ function automatic logic [31:0] pick_data(logic [15:0] addr);
       if (r < 6) return 32'(1) << $urandom_range(0, 4);
       return $urandom;
     end
+    16'h900: return (r < 7) ? 32'($urandom_range(0, 2)) | ($urandom & ~32'h3) : $urandom;
+    16'h904: return (r < 7) ? 32'($urandom_range(8, 16)) | ($urandom & ~32'h1F) : $urandom;
     default: return $urandom;
   endcase
 endfunction
@@ -170,6 +262,27 @@ task automatic write_against_event(input logic [15:0] addr, input logic [31:0] d
             int'(tb_e.queue_full || sc_e.queue_full || co_e.queue_full));
   hm_pps_skip(int'(tb_e.pps_skip) + int'(sc_e.pps_skip) + int'(co_e.pps_skip));
   if (stepped_pulse) hm_stepped();
+endtask
+
+// The same with a publication at the performing edge of a write accepted with the engine idle
+task automatic write_against_null_event(input logic [15:0] addr, input logic [31:0] data);
+  logic [1:0] resp;
+  s_axil_awaddr  <= addr;
+  s_axil_awvalid <= 1'b1;
+  s_axil_wdata   <= data;
+  s_axil_wstrb   <= 4'hF;
+  s_axil_wvalid  <= 1'b1;
+  @(posedge clk);
+  if (!(s_axil_awready && s_axil_wready)) fail("write not accepted at once");
+  s_axil_awvalid <= 1'b0;
+  s_axil_wvalid  <= 1'b0;
+  @(posedge clk);
+  null_stat.pub_evt <= 1'b1;
+  @(posedge clk);
+  null_stat.pub_evt <= 1'b0;
+  wait_b(resp);
+  if (resp != 2'(hm_write(int'(addr), int'(data), 4'hF))) fail("race write response");
+  hm_null_events(1, 0, 0, 0);
 endtask
 
 // Read performed at edge k + 2 of an idle engine, with a step pulse in that cycle
@@ -233,18 +346,19 @@ initial begin
       frac: 16'($urandom)
   };
   tb_stat.slew_active <= 1'b1;
-  for (int l = 0; l < 2; l++) begin
+  for (int l = 0; l < 3; l++) begin
     for (int i = 0; i < 8; i++) begin
       notch_stat.freq[l][i]  <= 16'($urandom);
       notch_stat.limit[l][i] <= 1'($urandom);
     end
   end
-  notch_stat.dly  <= '{$urandom, $urandom, $urandom, $urandom};
-  notch_stat.clip <= {16'($urandom), 16'($urandom)};
+  notch_stat.dly  <= '{$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  notch_stat.clip <= {16'($urandom), 16'($urandom), 16'($urandom)};
   @(posedge clk);
   hm_set_notch_clip(int'(notch_stat.clip[0]), int'(notch_stat.clip[1]));
+  hm_set_notch_clip2(int'(notch_stat.clip[2]));
   hm_set_time(longint'(tb_stat.now.sec), int'(tb_stat.now.ns), int'(tb_stat.now.frac), 1);
-  for (int l = 0; l < 2; l++) begin
+  for (int l = 0; l < 3; l++) begin
     for (int i = 0; i < 8; i++) begin
       hm_set_notch(l, i, int'({notch_stat.limit[l][i], notch_stat.freq[l][i]}));
     end
@@ -253,6 +367,9 @@ initial begin
   hm_set_notch_dly(1, notch_stat.dly.phase_delay1);
   hm_set_notch_dly(2, notch_stat.dly.group_delay0);
   hm_set_notch_dly(3, notch_stat.dly.group_delay1);
+  hm_set_notch_dly(4, notch_stat.dly.phase_delay2);
+  hm_set_notch_dly(5, notch_stat.dly.group_delay2);
+  null_status_random();
 
   // Nothing is accepted during reset, and a transfer in the first cycle after it is
   s_axil_awvalid <= 1'b1;
@@ -296,9 +413,11 @@ initial begin
   check_glb();
 
   // Every mapped register and many unmapped addresses, random data
-  for (int a = 0; a < 16'h0900; a += 4) map_addrs.push_back(16'(a));
+  for (int a = 0; a < 16'h0B00; a += 4) map_addrs.push_back(16'(a));
   for (int a = 16'h1800; a < 16'h1810; a += 4) map_addrs.push_back(16'(a));
   for (int a = 16'h2000; a < 16'h2040; a += 4) map_addrs.push_back(16'(a));
+  for (int a = 16'h2400; a < 16'h2440; a += 4) map_addrs.push_back(16'(a));
+  for (int a = 16'h3000; a < 16'h3090; a += 4) map_addrs.push_back(16'(a));
   for (int pass = 0; pass < 3; pass++) begin
     map_addrs.shuffle();
     foreach (map_addrs[i]) begin
@@ -493,6 +612,23 @@ initial begin
     hm_set_time(longint'(tb_stat.now.sec), int'(tb_stat.now.ns), int'(tb_stat.now.frac), 1);
     for (int a = 16'h144; a <= 16'h14C; a += 4) check_read(16'(a));
   end
+
+  // Nulling: events and weight beats, the last publication, counters and the snapshot
+  repeat (6) begin
+    null_status_random();
+    null_events_random(40);
+    check_null_block();
+    check_write(16'h0930, $urandom);
+    null_status_random();
+    check_null_block();
+    if ($urandom_range(0, 1)) check_write(16'h0920 + 16'(4 * $urandom_range(0, 3)), $urandom);
+  end
+  // A counter cleared at the edge of an event counts the event, and the publication is kept
+  null_status_random();
+  write_against_null_event(16'h092C, 32'h0);
+  check_read(16'h092C);
+  check_read(16'h091C);
+  check_read(16'h0918);
 
   // Reset in mid-access: a write with only AW accepted, and a read whose data waits
   s_axil_awaddr  <= 16'h0034;
