@@ -20,7 +20,8 @@ The RTL has one module per job. ``bg_acq`` holds the settings, the pass control
 and the peak table. ``bg_acq_fold`` keeps the fold state and the fold RAMs,
 ``bg_acq_seq`` walks the pass and drives the chunks, ``bg_acq_accum`` holds the
 block accumulators, ``bg_acq_peak`` forms energies, local maxima and the
-running top eight, and ``bg_acq_handoff`` answers handoff commands.
+running top eight, ``bg_acq_handoff`` answers handoff commands, and
+``bg_acq_null`` forms the nulling product in the build with the E channel.
 ``bg_acq_pkg`` has the types that pass between them.
 
 Ports
@@ -50,6 +51,11 @@ must be a multiple of four and at least 64.
        ``bb_ready_o`` equals ``rst_ni``, so every beat out of reset is
        taken, the first cycle after reset included. Beats must be at least
        four cycles apart (they are 16 x DIV apart in the system)
+   * - ``mat_i``, ``mat_valid_i``
+     - in
+     - ``bg_null_mat_t``
+     - matrix publications of ``bg_null``, one cycle each, no ready; ignored
+       without the E channel
    * - ``cfg_i``
      - in
      - ``bg_acq_cfg_t``
@@ -143,7 +149,11 @@ taken at edge ``E``, the pass launches at edge ``E + 4``, so a ``start`` or
 ``stop`` taken at ``E + 1`` to ``E + 4`` drops it uncounted, and one taken at
 ``E + 5`` or later aborts a pass that has been counted. A ``start`` or
 ``stop`` taken at ``E`` itself keeps the beat out of the fold. A refused start
-drops nothing.
+drops nothing. In the build with the E channel the nulling product (below)
+puts three more cycles before every fold write, so the pass launches at edge
+``E + 7``, and a ``start`` or ``stop`` taken at ``E + 1`` to ``E + 7`` drops it
+uncounted. What a ``start`` or ``stop`` at ``E`` does to the beat is the same
+in both builds.
 
 Nulling
 ~~~~~~~
@@ -173,7 +183,22 @@ that removes it, so it is removed from both folded outputs, and the two-loop
 non-coherent combination of the pass works on them unchanged. With an
 identity or saturated matrix, and without the E channel, the loops fold raw
 as above, so NULL_MODE OFF gives the two-loop acquisition bit for bit.
-The product adds 3 cycles between the front end and the fold write.
+
+The product adds 3 cycles between the front end and the fold write, in every
+accumulation whatever its matrix, so the timing never depends on the
+matrix. The beat is counted (its entry, its fold interval, first reach and
+last beat) in the cycle it is taken, exactly as without the E channel, and
+the choice of the first beat is made in that cycle too. Its read, add and
+write then follow three cycles later than in the two-loop build, and the
+bank they use is the filling bank at that time. So the bank swap, the pass
+launch and ``pass`` all come three cycles later, and a ``start`` or ``stop``
+drops a completed accumulation up to ``E + 7`` (section "Folding"). Beats are
+at least four cycles apart, so the choice of one accumulation never meets the
+product of another. The three stages hold the channels, the 20 products and
+the row sums with the rounding constant; the shift and the clamp are done in
+the cycle the fold takes the result. ``M_10 = conj(M_01)`` is formed in the
+row sum from the products of ``M_01``, so an imaginary part of -32,768 needs
+no negation.
 
 Pass arithmetic
 ---------------
@@ -327,8 +352,8 @@ in the cycle that ends at ``K``):
    * - ``rearm`` at ``K``
      - ``done`` 0 from ``K``, unless a pass writes the table at ``K``
    * - last beat of an accumulation taken at ``E``
-     - ``pass`` incremented from ``E + 4`` (the launch), unless the pass is
-       dropped
+     - ``pass`` incremented from ``E + 4`` (the launch, ``E + 7`` with the E
+       channel), unless the pass is dropped
    * - pass end at ``F``
      - table, ``peak_pass`` and ``done`` 1 from ``F`` if the table is written,
        ``done_evt`` high in the cycle after ``F``
@@ -391,7 +416,9 @@ The testbench ``dv/acq/tb_acq.sv`` connects the unit to the real
 ``bg_corr`` (with the canceller left out, and no tracking jobs except the
 held-back headers of ``acq_load``) and replays event files written by
 the reference model ``dv/acq/acq_model.py``, which implements this section
-with integer arithmetic. The model's folds, sums, energies, local maxima,
+with integer arithmetic. The bench builds the unit without the E channel,
+except in the tests whose names end in ``_e`` and in ``acq_null``, whatever
+the build of the run. The model's folds, sums, energies, local maxima,
 ordering and handoff starts are independent of the RTL. The testbench checks
 every table field, status bit, event count and handoff answer, and monitors
 that chunks have at most 256 beats and no gaps and that sums are never
@@ -454,3 +481,19 @@ exactly as long on the idle correlator.
        edge; ``start`` and then ``stop`` from the last beat's cycle to one
        cycle after the launch, and a refused ``start`` between the two, with
        the pass number and the next table
+   * - ``acq_null``
+     - the unit built with the E channel: the identity marker from reset,
+       matrices published with ``m_last`` exactly at the choice boundary and
+       one above it, a matrix published in the middle of an accumulation, a
+       saturated matrix, entries at their limits (``M_01`` with an imaginary
+       part of -32,768) with a strong interferer in all three channels so
+       that both clamps act, the identity marker again, and indices past
+       2^30 so that ``4 q`` wraps; every table against the model's fold of
+       ``z``
+   * - ``acq_race_e``
+     - ``acq_race`` with the E channel built and the identity marker, with
+       the launch at ``E + 7``, so ``start`` and ``stop`` run from the last
+       beat's cycle to ``E + 8``
+   * - ``acq_fold_e``
+     - ``acq_fold`` with the E channel built and the identity marker: the
+       tables equal the two-loop ones

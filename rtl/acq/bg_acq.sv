@@ -12,7 +12,8 @@ module bg_acq #(
     parameter type hrsp_t = bg_pkg::bg_handoff_t,
     parameter type acq_req_t = bg_pkg::bg_acq_req_t,
     parameter type acq_smp_t = bg_pkg::bg_acq_smp_t,
-    parameter type acq_rsp_t = bg_pkg::bg_acq_rsp_t
+    parameter type acq_rsp_t = bg_pkg::bg_acq_rsp_t,
+    parameter type mat_t = bg_pkg::bg_null_mat_t
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
@@ -20,6 +21,9 @@ module bg_acq #(
     input  logic      bb_valid_i,
     output logic      bb_ready_o,
     input  bb_t       bb_i,
+    // Null matrix from bg_null
+    input  mat_t      mat_i,
+    input  logic      mat_valid_i,
     // Settings and status
     input  acq_cfg_t  cfg_i,
     output acq_stat_t stat_o,
@@ -207,13 +211,16 @@ module bg_acq #(
   assign unused_fill = fill_bank;
 
   bg_acq_fold #(
-      .CFG (CFG),
-      .bb_t(bb_t)
+      .CFG  (CFG),
+      .bb_t (bb_t),
+      .mat_t(mat_t)
   ) u_fold (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .bb_valid_i   (beat),
       .bb_i         (bb_i),
+      .mat_i        (mat_i),
+      .mat_valid_i  (mat_valid_i),
       .run_i        (running_q && !(cfg_i.stop && !cfg_i.start)),
       .restart_i    (start_go),
       .lint_i       (lint),

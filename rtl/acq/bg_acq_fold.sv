@@ -4,9 +4,12 @@
 // is written instead of added the first time an accumulation reaches it, so the banks are never
 // cleared. Every bank and loop is split over four one-port RAMs by the low two address bits, so the
 // pass reader can fetch four consecutive entries per cycle from the bank that is not filling.
+// With the E channel each beat reaches the read, add and write three cycles after its fold entry
+// has been counted, carrying the nulling product in place of the two loops.
 module bg_acq_fold #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type bb_t = bg_pkg::bg_bb_t,
+    parameter type mat_t = bg_pkg::bg_null_mat_t,
     localparam int unsigned FoldDepth = int'(CFG.fold_depth),
     localparam int unsigned SubDepth = FoldDepth / 4,
     localparam int unsigned SubAddrW = $clog2(SubDepth),
@@ -18,6 +21,9 @@ module bg_acq_fold #(
     // 62.5 kHz beats, already qualified by the ready
     input  logic                          bb_valid_i,
     input  bb_t                           bb_i,
+    // Null matrix publications
+    input  mat_t                          mat_i,
+    input  logic                          mat_valid_i,
     // Accumulation control and settings
     input  logic                          run_i,
     input  logic                          restart_i,
@@ -101,6 +107,91 @@ module bg_acq_fold #(
     end
   end
 
+  // Fold input: the counted beat itself, or three cycles later with the nulling product
+  logic                  in_valid;
+  logic       [LenW-1:0] in_addr;
+  logic                  in_first;
+  logic                  in_final;
+  bg_cplx16_t            in_x0;
+  bg_cplx16_t            in_x1;
+  logic       [    59:0] wr_origin;
+
+  if (CFG.e_en) begin : g_null
+    typedef struct packed {
+      logic [LenW-1:0] addr;
+      logic            first;
+      logic            final_write;
+    } ctl_t;
+
+    localparam int unsigned Delay = 3;
+
+    logic [Delay-1:0] dvalid_q;
+    ctl_t [Delay-1:0] dctl_q;
+    logic [     59:0] fin_origin_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dvalid_q <= '0;
+        dctl_q <= '0;
+        fin_origin_q <= '0;
+      end else begin
+        dvalid_q <= {dvalid_q[Delay-2:0], beat};
+        if (beat) begin
+          dctl_q[0] <= '{addr: entry_q, first: entry_q >= reach_q, final_write: accum_end};
+        end
+        for (int d = 1; d < Delay; d++) begin
+          if (dvalid_q[d-1]) begin
+            dctl_q[d] <= dctl_q[d-1];
+          end
+        end
+        // A restart turns a last write still in the product into an ordinary one
+        if (restart_i) begin
+          for (int d = 0; d < Delay; d++) begin
+            dctl_q[d].final_write <= 1'b0;
+          end
+        end
+        // The next accumulation may set its origin before this one's last write
+        if (beat && accum_end) begin
+          fin_origin_q <= origin_q;
+        end
+      end
+    end
+
+    bg_acq_null #(
+        .bb_t (bb_t),
+        .mat_t(mat_t)
+    ) u_null (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .mat_i      (mat_i),
+        .mat_valid_i(mat_valid_i),
+        .beat_i     (beat),
+        .first_i    (entry_q == '0 && fold_q == '0),
+        .bb_i       (bb_i),
+        .z0_o       (in_x0),
+        .z1_o       (in_x1)
+    );
+
+    assign in_valid  = dvalid_q[Delay-1];
+    assign in_addr   = dctl_q[Delay-1].addr;
+    assign in_first  = dctl_q[Delay-1].first;
+    assign in_final  = dctl_q[Delay-1].final_write;
+    assign wr_origin = fin_origin_q;
+  end else begin : g_direct
+    assign in_valid  = beat;
+    assign in_addr   = entry_q;
+    assign in_first  = entry_q >= reach_q;
+    assign in_final  = accum_end;
+    assign in_x0     = bb_i.loop0;
+    assign in_x1     = bb_i.loop1;
+    assign wr_origin = origin_q;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_mat;
+    assign unused_mat = mat_valid_i ^ (^mat_i) ^ (^bb_i.loop2);
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   // Read, add, write pipeline
   op_t                                            op1_q;
   op_t                                            op2_q;
@@ -142,16 +233,16 @@ module bg_acq_fold #(
       op2_q.final_write <= 1'b0;
       final3_q <= 1'b0;
     end else begin
-      valid1_q <= beat;
+      valid1_q <= in_valid;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
-      if (beat) begin
+      if (in_valid) begin
         op1_q.bank <= fill_bank_q;
-        op1_q.addr <= entry_q;
-        op1_q.first <= entry_q >= reach_q;
-        op1_q.final_write <= accum_end;
-        op1_q.x0 <= bb_i.loop0;
-        op1_q.x1 <= bb_i.loop1;
+        op1_q.addr <= in_addr;
+        op1_q.first <= in_first;
+        op1_q.final_write <= in_final;
+        op1_q.x0 <= in_x0;
+        op1_q.x1 <= in_x1;
       end
       if (valid1_q) begin
         op2_q <= op1_q;
@@ -174,7 +265,7 @@ module bg_acq_fold #(
     if (valid2_q) begin
       wdata0_q  <= sum0;
       wdata1_q  <= sum1;
-      origin3_q <= origin_q;
+      origin3_q <= wr_origin;
     end
   end
 
