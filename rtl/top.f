@@ -31,6 +31,7 @@ rtl/xrate/bg_xrate_decide.sv
 rtl/xrate/bg_xrate_cancel.sv
 rtl/xrate/bg_xrate.sv
 rtl/acq/bg_acq_pkg.sv
+rtl/acq/bg_acq_null.sv
 rtl/acq/bg_acq_fold.sv
 rtl/acq/bg_acq_seq.sv
 rtl/acq/bg_acq_accum.sv
