@@ -161,6 +161,62 @@ def peaks(energy):
     return top, len(cands)
 
 
+# Nulling: the matrix a publication carries, and the product the fold takes in place of the loops
+
+IDENT_DIAG = 16384
+
+
+class Matrix:
+    def __init__(self, ident=1, sat=0, m_last=0, k=0, diag=(IDENT_DIAG,) * 3,
+                 off=((0, 0), (0, 0), (0, 0))):
+        self.ident, self.sat, self.m_last, self.k = ident, sat, m_last & 0xFFFFFFFF, k
+        self.diag = tuple(diag)
+        self.off = tuple(off)  # M01, M02, M12 as (re, im)
+
+    def line(self):
+        o = " ".join("%d %d" % c for c in self.off)
+        return "MT %d %d %d %d %d %d %d %s" % (self.ident, self.sat, self.m_last, self.k,
+                                               self.diag[0], self.diag[1], self.diag[2], o)
+
+
+def cmul(a, b):
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+def conj(a):
+    return (a[0], -a[1])
+
+
+def rnd15_sat16(v):
+    r = (v + (1 << 14)) >> 15
+    return max(-32768, min(32767, r))
+
+
+def null_product(mat, x0, x1, x2):
+    """z_k = sat16(rnd(sum_j M_kj x_j, 15)) for rows 0 and 1, or the raw loops."""
+    if mat.ident or mat.sat:
+        return x0, x1
+    m00 = (mat.diag[0], 0)
+    m11 = (mat.diag[1], 0)
+    m01, m02, m12 = mat.off
+    rows = ((m00, m01, m02), (conj(m01), m11, m12))
+    out = []
+    for row in rows:
+        acc = [0, 0]
+        for m, x in zip(row, (x0, x1, x2)):
+            p = cmul(m, x)
+            acc[0] += p[0]
+            acc[1] += p[1]
+        out.append((rnd15_sat16(acc[0]), rnd15_sat16(acc[1])))
+    return out[0], out[1]
+
+
+def choose(cur, prev, q):
+    """The newest of the two with m_last < 4q - 64, as a signed 32-bit difference."""
+    d = (4 * q - 65 - cur.m_last) & 0xFFFFFFFF
+    return prev if d >= (1 << 31) else cur
+
+
 def project(origin_n, offset, settings_gri_q32, now, lead):
     base = (origin_n + 16 * offset) << 32
     target = (now + lead) << 32
@@ -184,6 +240,14 @@ class Scenario:
         self.stations = []
         self.noise = 300
         self.notes = []
+        # E channel: matrices, the choice of the current accumulation and a common interferer
+        self.e_chan = False
+        self.cur = Matrix()
+        self.prev = Matrix()
+        self.chosen = None
+        self.interferer = None
+        # Cycles the nulling product adds before the fold write, which move the pass launch
+        self.fold_delay = 0
 
     # stimulus
     def sample(self, m):
@@ -199,14 +263,51 @@ class Scenario:
                         max(-32768, min(32767, int(round(i))))))
         return out
 
+    def sample3(self, m):
+        """Both loops and the E channel, with the interferer in all three."""
+        x = self.sample(m)
+        r = self.rng.gauss(0, self.noise) if self.noise else 0.0
+        i = self.rng.gauss(0, self.noise) if self.noise else 0.0
+        x.append((r, i))
+        if self.interferer is not None:
+            amp, step, gains = self.interferer
+            ang = 2 * np.pi * step * m
+            base = (amp * np.cos(ang), amp * np.sin(ang))
+            for c in range(3):
+                g = gains[c]
+                r, i = x[c]
+                x[c] = (r + base[0] * g[0] - base[1] * g[1], i + base[0] * g[1] + base[1] * g[0])
+        return [(max(-32768, min(32767, int(round(r)))), max(-32768, min(32767, int(round(i)))))
+                for r, i in x]
+
+    def publish(self, mat):
+        self.lines.append(mat.line())
+        self.prev = self.cur
+        self.cur = mat
+
     def beats(self, count):
         for _ in range(count):
-            x0, x1 = self.sample(self.m)
-            self.lines.append("B %d %d %d %d %d" % (self.m, x0[0], x0[1], x1[0], x1[1]))
-            if self.epoch is not None:
-                self.epoch[1].append((self.m, x0, x1))
-                self.check_accumulation()
+            if self.e_chan:
+                x0, x1, x2 = self.sample3(self.m)
+                self.lines.append("B3 %d %d %d %d %d %d %d" % (self.m, x0[0], x0[1], x1[0], x1[1],
+                                                             x2[0], x2[1]))
+                self.fold_beat(self.m, x0, x1, x2)
+            else:
+                x0, x1 = self.sample(self.m)
+                self.lines.append("B %d %d %d %d %d" % (self.m, x0[0], x0[1], x1[0], x1[1]))
+                if self.epoch is not None:
+                    self.epoch[1].append((self.m, x0, x1))
+                    self.check_accumulation()
             self.m += 1
+
+    def fold_beat(self, m, x0, x1, x2):
+        if self.epoch is None:
+            return
+        if not self.epoch[1]:
+            self.chosen = choose(self.cur, self.prev, m)
+        z0, z1 = null_product(self.chosen, x0, x1, x2)
+        self.epoch[1].append((m, z0, z1))
+        self.check_accumulation()
 
     def check_accumulation(self):
         settings, beats, acc = self.epoch
@@ -284,8 +385,9 @@ class Scenario:
             before = self.pass_count
             self.epoch[1].append((self.m, x0, x1))
             self.check_accumulation()
-            # A restart or stop up to four cycles after the last beat drops the pass uncounted
-            if self.pass_count != before and halt and delay <= 4:
+            # A restart or stop up to the launch (four cycles after the last beat, seven with the
+            # nulling product) drops the pass uncounted
+            if self.pass_count != before and halt and delay <= 4 + self.fold_delay:
                 del self.tables[self.pass_count]
                 self.pass_count -= 1
         self.m += 1
@@ -653,9 +755,11 @@ def sc_race(sc):
             frozen = sc.pass_count
             sc.wait_done(frozen)
 
-    # START and STOP from the last beat's cycle to one cycle after the launch (delay 5)
+    # START and STOP from the last beat's cycle to one cycle after the launch (delay 5, or 8 with
+    # the nulling product)
+    last = 5 + sc.fold_delay
     sc.strobe(rearm=1)
-    for delay in range(6):
+    for delay in range(last + 1):
         sc.beats(acc - 1)
         sc.beat_with_strobe(delay, start=1)
         sc.lines.append("P %d" % sc.pass_count)
@@ -665,7 +769,7 @@ def sc_race(sc):
     sc.strobe(rearm=1)
     # A refused START one cycle after the last beat, or at the launch, drops nothing
     sc.config(settings_for(rng, 0, 100, 0, folds=16, pulses=2, spacing=300))
-    for delay in (1, 4):
+    for delay in (1, last - 1):
         sc.beats(acc - 1)
         sc.beat_with_strobe(delay, start=1)
         sc.lines.append("F 1")
@@ -673,7 +777,7 @@ def sc_race(sc):
         sc.wait_done(sc.pass_count)
         sc.strobe(rearm=1)
     sc.config(a)
-    for delay in range(6):
+    for delay in range(last + 1):
         sc.beats(acc - 1)
         sc.beat_with_strobe(delay, stop=1)
         sc.lines.append("P %d" % sc.pass_count)
@@ -683,6 +787,13 @@ def sc_race(sc):
         sc.strobe(start=1)
     sc.beats(acc)
     sc.wait_done(sc.pass_count)
+
+
+def sc_race_e(sc):
+    """The race scenario in the build with the E channel, where the launch comes three cycles
+    later and the loops fold through the identity marker."""
+    sc.fold_delay = 3
+    sc_race(sc)
 
 
 def sc_full_modes(sc):
@@ -698,6 +809,67 @@ def sc_full_modes(sc):
         sc.wait_done(sc.pass_count)
 
 
+def random_matrix(rng, m_last, big=False):
+    """A matrix that is not the identity; big puts its entries at the limits."""
+    if big:
+        diag = (32767, 32767, rng.randrange(32768))
+        off = ((32767, -32768), (-32768, 32767), (rng.choice((-32768, 32767)), -32768))
+    else:
+        diag = tuple(rng.randrange(32768) for _ in range(3))
+        off = tuple((rng.randrange(-32768, 32768), rng.randrange(-32768, 32768)) for _ in range(3))
+    return Matrix(ident=0, sat=0, m_last=m_last, k=rng.randrange(16), diag=diag, off=off)
+
+
+def sc_null(sc):
+    """The nulling product: identity from reset, chosen matrices at the choice boundary, a matrix
+    published in mid-accumulation, a saturated matrix, clamped results and the identity again."""
+    rng = sc.rng
+    sc.e_chan = True
+    a = settings_for(rng, 0, 1200, 0x9000_0000, folds=16, pulses=4, spacing=250)
+    sc.stations = [Station(a, 60, 6000, 0, (1, 0))]
+    sc.interferer = (3000, 0.0137, ((1.0, 0.0), (0.6, -0.5), (-0.8, 0.3)))
+    acc = accumulation_length(a)
+    sc.config(a)
+
+    def run(mid=None):
+        sc.strobe(start=1, rearm=1)
+        if mid is None:
+            sc.beats(acc + 1)
+        else:
+            sc.beats(acc // 2)
+            sc.publish(mid)
+            sc.beats(acc - acc // 2 + 1)
+        sc.wait_done(sc.pass_count)
+
+    # The identity marker after reset folds the loops raw
+    run()
+    # Exactly at the boundary the current matrix is taken, one above it the previous one
+    sc.publish(random_matrix(rng, 4 * sc.m - 65))
+    run()
+    sc.publish(random_matrix(rng, 4 * sc.m - 64))
+    run()
+    # A matrix published in mid-accumulation waits for the next one
+    sc.publish(random_matrix(rng, 4 * sc.m - 100))
+    run(mid=random_matrix(rng, 4 * sc.m - 100))
+    run()
+    # Saturated: raw; entries at their limits with a strong interferer: every clamp
+    sat = random_matrix(rng, 4 * sc.m - 1000)
+    sat.sat = 1
+    sc.publish(sat)
+    run()
+    sc.interferer = (12000, 0.0137, ((1.0, 0.0), (0.9, -0.4), (-0.7, 0.7)))
+    sc.publish(random_matrix(rng, 4 * sc.m - 1000, big=True))
+    run()
+    # The identity marker as NULL_MODE OFF publishes it
+    sc.publish(Matrix(ident=1, m_last=4 * sc.m - 1000))
+    run()
+    # Sample indices past 2^30 wrap the choice's 32-bit arithmetic
+    sc.m += (1 << 30) - 2000
+    sc.interferer = (3000, 0.0137, ((1.0, 0.0), (0.6, -0.5), (-0.8, 0.3)))
+    sc.publish(random_matrix(rng, 4 * sc.m - 65))
+    run()
+
+
 SCENARIOS = {
     "fold": (sc_fold, 256),
     "modes": (sc_modes, 256),
@@ -710,6 +882,8 @@ SCENARIOS = {
     "full": (sc_full, 16384),
     "race": (sc_race, 256),
     "full_modes": (sc_full_modes, 16384),
+    "null": (sc_null, 256),
+    "race_e": (sc_race_e, 256),
 }
 
 

@@ -6,7 +6,9 @@ module tb_acq #(
     parameter string       EVENTS = "build/acq/acq/events.txt",
     parameter int unsigned DEPTH  = 256,
     // Share of chunk headers held back, in percent, as if tracking had the correlator
-    parameter int unsigned HOLD   = 0
+    parameter int unsigned HOLD   = 0,
+    // Build the unit with the E channel and its nulling product
+    parameter bit          E_EN   = 1'b0
 );
 
   import bg_pkg::*;
@@ -15,6 +17,7 @@ module tb_acq #(
       notch_en: 1'b0,
       cancel_en: 1'b0,
       ppm_en: 1'b0,
+      e_en: E_EN,
       num_slots: 7'd32,
       fold_depth: 18'(DEPTH),
       axi_addr_w: 7'd40
@@ -53,6 +56,8 @@ module tb_acq #(
   logic            rsp_valid;
   logic            rsp_ready;
   bg_acq_rsp_t     rsp;
+  bg_null_mat_t    mat;
+  logic            mat_valid;
 
   bg_acq #(
       .CFG(Cfg)
@@ -62,6 +67,8 @@ module tb_acq #(
       .bb_valid_i     (bb_valid),
       .bb_ready_o     (bb_ready),
       .bb_i           (bb),
+      .mat_i          (mat),
+      .mat_valid_i    (mat_valid),
       .cfg_i          (cfg),
       .stat_o         (stat),
       .hreq_valid_i   (hreq_valid),
@@ -295,12 +302,14 @@ module tb_acq #(
   initial begin
     string kind;
     int code;
-    longint a, b, c, d, e, f;
+    longint a, b, c, d, e, f, r2;
     bit ok;
 
     cfg = '0;
     bb = '0;
     bb_valid = 1'b0;
+    mat = '0;
+    mat_valid = 1'b0;
     hreq = '0;
     hreq_valid = 1'b0;
     hrsp_ready = 1'b0;
@@ -423,6 +432,33 @@ module tb_acq #(
         "B": begin
           code = $fscanf(fd, "%d %d %d %d %d", a, b, c, d, e);
           beat(a, int'(b), int'(c), int'(d), int'(e));
+        end
+        "B3": begin
+          // A beat with the E channel
+          code = $fscanf(fd, "%d %d %d %d %d %d %d", a, b, c, d, e, f, r2);
+          bb.loop2.re = 16'(f);
+          bb.loop2.im = 16'(r2);
+          beat(a, int'(b), int'(c), int'(d), int'(e));
+        end
+        "MT": begin
+          // One publication of bg_null, for one cycle
+          longint v[13];
+          for (int i = 0; i < 13; i++) code = $fscanf(fd, "%d", v[i]);
+          mat.ident = v[0][0];
+          mat.sat = v[1][0];
+          mat.m_last = 32'(v[2]);
+          mat.k = 4'(v[3]);
+          for (int c2 = 0; c2 < 3; c2++) begin
+            mat.diag[c2]   = 16'(v[4+c2]);
+            mat.off[c2].re = 16'(v[7+2*c2]);
+            mat.off[c2].im = 16'(v[8+2*c2]);
+          end
+          mat_valid = 1'b1;
+          @(negedge clk);
+          mat_valid = 1'b0;
+          // The unit must take the matrix only with its strobe
+          mat = bg_null_mat_t'(
+              $bits(bg_null_mat_t)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom}));
         end
         "D": begin
           code = $fscanf(fd, "%d", a);
