@@ -102,9 +102,9 @@ module bg_host_null
     refuse = 1'b0;
     rdata = '0;
     if (word >= AddrR && word < AddrR + 6'(RWords)) begin
-      rdata = snap_r_q[4'(word - AddrR)];
+      rdata = snap_r_q[4'(word-AddrR)];
     end else if (word >= AddrMOff && word < AddrMOff + 6'(BG_CHANS)) begin
-      rdata = {snap_m_q.off[2'(word - AddrMOff)].im, snap_m_q.off[2'(word - AddrMOff)].re};
+      rdata = {snap_m_q.off[2'(word-AddrMOff)].im, snap_m_q.off[2'(word-AddrMOff)].re};
     end else begin
       unique case (word)
         AddrMode: begin
@@ -120,7 +120,9 @@ module bg_host_null
         AddrMin: rdata = {15'b0, min_q};
         AddrGate: rdata = {gate_en_q, 3'b0, tail_q, thresh_q};
         AddrStatus: begin
-          rdata = {12'b0, null_stat_i.r_exp, 2'b0, null_stat_i.m_exp, 6'b0, last_sat_q, last_ident_q};
+          rdata = {
+            12'b0, null_stat_i.r_exp, 2'b0, null_stat_i.m_exp, 6'b0, last_sat_q, last_ident_q
+          };
         end
         AddrLast: rdata = last_m_q;
         AddrSatCount: rdata = sat_count_q;
@@ -179,14 +181,14 @@ module bg_host_null
           load_q  <= wdata[3:0];
           den_e_q <= wdata[13:8];
         end
-        AddrAvg: avg_q <= wdata[3:0];
-        AddrMin: min_q <= wdata[16:0];
+        AddrAvg:  avg_q <= wdata[3:0];
+        AddrMin:  min_q <= wdata[16:0];
         AddrGate: begin
           thresh_q  <= wdata[15:0];
           tail_q    <= wdata[27:16];
           gate_en_q <= wdata[31];
         end
-        default: ;
+        default:  ;
       endcase
     end
   end
@@ -228,10 +230,12 @@ module bg_host_null
       pub_count_q <= '0;
     end else if (CFG.e_en) begin
       sat_count_q <= count_next(sat_count_q, wr_ok && word == AddrSatCount, null_stat_i.sat_evt);
-      skip_count_q <= count_next(skip_count_q, wr_ok && word == AddrSkipCount,
-                                 null_stat_i.skip_evt);
-      fallback_count_q <= count_next(fallback_count_q, wr_ok && word == AddrFallbackCount,
-                                     fallback_inc);
+      skip_count_q <= count_next(
+          skip_count_q, wr_ok && word == AddrSkipCount, null_stat_i.skip_evt
+      );
+      fallback_count_q <= count_next(
+          fallback_count_q, wr_ok && word == AddrFallbackCount, fallback_inc
+      );
       pub_count_q <= count_next(pub_count_q, wr_ok && word == AddrPubCount, null_stat_i.pub_evt);
     end
   end

@@ -275,7 +275,7 @@ module bg_host_slot
         end
       end
       StDataWait: begin
-        respond  = 1'b1;
+        respond = 1'b1;
         unique case (data_src_q)
           SrcStatus: rsp_data = stat_rd_data_i;
           SrcWeight: rsp_data = wgt_rd_data_i;

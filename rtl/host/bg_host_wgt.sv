@@ -6,14 +6,14 @@ module bg_host_wgt #(
     parameter bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
     parameter type             null_u_t = bg_pkg::bg_null_u_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         nullu_valid_i,
-    input  null_u_t                      nullu_i,
-    input  logic                         rd_en_i,
-    input  logic [bg_pkg::BG_SLOT_W-1:0] rd_slot_i,
-    input  logic [                  2:0] rd_word_i,
-    output logic [                 31:0] rd_data_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            nullu_valid_i,
+    input  null_u_t                         nullu_i,
+    input  logic                            rd_en_i,
+    input  logic    [bg_pkg::BG_SLOT_W-1:0] rd_slot_i,
+    input  logic    [                  2:0] rd_word_i,
+    output logic    [                 31:0] rd_data_o
 );
 
   import bg_pkg::*;
@@ -35,9 +35,11 @@ module bg_host_wgt #(
     assign we = nullu_valid_i && 7'(nullu_i.slot) < CFG.num_slots;
     assign wdata = '{adaptive: nullu_i.adaptive, fallback: nullu_i.fallback, u: nullu_i.u};
 
+    // Macros rather than 3,520 flops
     bg_ram_tp #(
         .DEPTH(BG_SLOTS),
-        .WIDTH(WgtW)
+        .WIDTH(WgtW),
+        .IMPL ("macro")
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
