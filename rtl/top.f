@@ -75,4 +75,5 @@ rtl/host/bg_host_null.sv
 rtl/host/bg_host_ring_ptr.sv
 rtl/host/bg_host_ring.sv
 rtl/host/bg_host.sv
+-f rtl/null.f
 rtl/top/bg_top.sv

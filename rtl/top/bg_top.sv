@@ -6,6 +6,8 @@
 // correlator reduces them to delay points. Tracking and the ECD close the loops per group and send
 // one update back to the scheduler and one record to the host, data pulses go through bg_ppm, and
 // the acquisition unit folds the 62.5 kHz stream and correlates it in the correlator's idle time.
+// With the E channel, bg_null turns the three channels' covariance into the null matrix that
+// tracking and acquisition apply, leaving out the predicted pulses that bg_xrate reports.
 module bg_top #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_BUILD
 ) (
@@ -16,6 +18,7 @@ module bg_top #(
     input  logic                        adc_valid_i,
     input  logic [bg_pkg::BG_ADC_W-1:0] adc_a_i,
     input  logic [bg_pkg::BG_ADC_W-1:0] adc_b_i,
+    input  logic [bg_pkg::BG_ADC_W-1:0] adc_e_i,
     // Register slave
     input  logic [                15:0] s_axil_awaddr,
     input  logic [                 2:0] s_axil_awprot,
@@ -185,6 +188,13 @@ module bg_top #(
   logic                              acq_smp_valid;
   logic                              acq_smp_ready;
   bg_acq_rsp_t                       acq_rsp;
+  logic                              gate_valid;
+  bg_gate_t                          gate;
+  logic                              null_mat_valid;
+  bg_null_mat_t                      null_mat;
+  bg_null_stat_t                     null_stat;
+  logic                              nullu_valid;
+  bg_null_u_t                        nullu;
   logic                              acq_rsp_valid;
   logic                              acq_rsp_ready;
   // Enabled-slot outputs of the host and the scheduler, which no unit at this level reads
@@ -285,7 +295,10 @@ module bg_top #(
       .hreq_o           (hreq),
       .hrsp_valid_i     (hrsp_valid),
       .hrsp_ready_o     (hrsp_ready),
-      .hrsp_i           (hrsp)
+      .hrsp_i           (hrsp),
+      .null_stat_i      (null_stat),
+      .nullu_valid_i    (nullu_valid),
+      .nullu_i          (nullu)
   );
 
   bg_tbase #(
@@ -299,6 +312,7 @@ module bg_top #(
       .adc_valid_i   (adc_valid_i),
       .adc_a_i       (adc_a_i),
       .adc_b_i       (adc_b_i),
+      .adc_e_i       (adc_e_i),
       .sample_valid_o(sample_valid),
       .sample_ready_i(sample_ready),
       .sample_o      (sample),
@@ -423,8 +437,37 @@ module bg_top #(
       .feed_o      (feed_back),
       .ctap_bank_o (ctap_bank),
       .ctap_addr_o (ctap_addr),
-      .ctap_i      (ctap)
+      .ctap_i      (ctap),
+      .gate_valid_o(gate_valid),
+      .gate_o      (gate)
   );
+
+  // Adaptive nulling on the 250 kHz stream; without the E channel no matrix is ever published
+  if (CFG.e_en) begin : g_null
+    bg_null #(
+        .CFG(CFG)
+    ) u_null (
+        .clk_i       (clk),
+        .rst_ni      (rst_sync_n),
+        .glb_i       (glb),
+        .bb_i        (bb),
+        .bb_valid_i  (bb_valid),
+        .gate_i      (gate),
+        .gate_valid_i(gate_valid),
+        .mat_o       (null_mat),
+        .mat_valid_o (null_mat_valid),
+        .stat_o      (null_stat)
+    );
+  end else begin : g_no_null
+    /* verilator lint_off UNUSEDSIGNAL */
+    // bg_xrate holds the gate stream at zero in this build
+    logic unused_gate;
+    assign unused_gate    = gate_valid ^ (^gate);
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign null_mat       = '0;
+    assign null_mat_valid = 1'b0;
+    assign null_stat      = '0;
+  end
 
   bg_acq #(
       .CFG(CFG)
@@ -434,6 +477,8 @@ module bg_top #(
       .bb_valid_i     (acq_bb_valid),
       .bb_ready_o     (acq_bb_ready),
       .bb_i           (acq_bb),
+      .mat_i          (null_mat),
+      .mat_valid_i    (null_mat_valid),
       .cfg_i          (acq_cfg),
       .stat_o         (acq_stat),
       .hreq_valid_i   (hreq_valid),
@@ -494,26 +539,30 @@ module bg_top #(
   bg_track #(
       .CFG(CFG)
   ) u_track (
-      .clk_i      (clk),
-      .rst_ni     (rst_sync_n),
-      .rsp_i      (rsp),
-      .rsp_valid_i(rsp_valid),
-      .rsp_ready_o(rsp_ready),
-      .cfg_i      (cfgbc),
-      .cfg_valid_i(cfgbc_valid),
-      .cfg_ready_o(cfgbc_ready_track),
-      .glb_i      (glb),
-      .notch_i    (notch_dly),
-      .notch_n_i  (notch_dly_n),
-      .grp_o      (grp),
-      .grp_valid_o(grp_valid),
-      .grp_ready_i(grp_ready),
-      .ppm_o      (ppm_req),
-      .ppm_valid_o(ppm_req_valid),
-      .ppm_ready_i(ppm_req_ready),
-      .amp_o      (amp),
-      .amp_valid_o(amp_valid),
-      .amp_ready_i(amp_ready)
+      .clk_i        (clk),
+      .rst_ni       (rst_sync_n),
+      .rsp_i        (rsp),
+      .rsp_valid_i  (rsp_valid),
+      .rsp_ready_o  (rsp_ready),
+      .cfg_i        (cfgbc),
+      .cfg_valid_i  (cfgbc_valid),
+      .cfg_ready_o  (cfgbc_ready_track),
+      .glb_i        (glb),
+      .notch_i      (notch_dly),
+      .notch_n_i    (notch_dly_n),
+      .grp_o        (grp),
+      .grp_valid_o  (grp_valid),
+      .grp_ready_i  (grp_ready),
+      .ppm_o        (ppm_req),
+      .ppm_valid_o  (ppm_req_valid),
+      .ppm_ready_i  (ppm_req_ready),
+      .amp_o        (amp),
+      .amp_valid_o  (amp_valid),
+      .amp_ready_i  (amp_ready),
+      .mat_i        (null_mat),
+      .mat_valid_i  (null_mat_valid),
+      .nullu_o      (nullu),
+      .nullu_valid_o(nullu_valid)
   );
 
   // Data pulses, or nothing in a build without bg_ppm: bg_track then sends none
