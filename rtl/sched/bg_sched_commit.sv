@@ -25,7 +25,9 @@ module bg_sched_commit
     input  commit_t                    commit_i,
     input  logic                       cfgbc_valid_i,
     output logic                       cfgbc_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // the E channel weight in ext is tracking's
     input  cfgbc_t                     cfgbc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Slot state changes
     output logic                       granted_o,
     output logic                       to_apply_o,
