@@ -933,7 +933,9 @@ only.
        delays in the header, pulse delays from -16 to +16 samples, DIV and
        increment (saturating values included), beat gaps, update
        backpressure, time-base events, start bits and coast groups (with and
-       without points), the SNR gate on about half the slots with random
+       without points), random adaptive and fallback bits in the header
+       (record flags 10 and 11, which stay 0 in the reduced build), the SNR
+       gate on about half the slots with random
        thresholds; every shift from -3 to 3 at least five times; 60
        groups built so that every rounding step lands on its half-way point,
        and 8 whose first delay lies exactly half a point from a whole point or

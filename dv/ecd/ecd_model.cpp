@@ -106,7 +106,8 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
                 int lost, int cancelled, int late, int lock, int snr, long long g_n, int g_frac,
                 int sec, int ns, int phase_err, long long phase_step, int carrier_phase, int sub, const int* re,
                 const int* im, const int* w0, const int* w1, int pd0, int pd1, int gd0, int gd1,
-                int notch_en, int div, long long inc, svBitVecVal* rec) {
+                int notch_en, int adaptive, int fallback, int e_en, int div, long long inc,
+                svBitVecVal* rec) {
   Slot& st = slots[slot & 31];
   if (start || !st.init) {
     st.init = true;
@@ -258,6 +259,9 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   flags |= (uint64_t)((lost & 31) != 0) << 6;
   flags |= (uint64_t)(!counts) << 7;
   flags |= (uint64_t)(start & 1) << 8;
+  // Adaptive and fallback pass through from the header, and exist only with the E channel
+  flags |= (uint64_t)(e_en && (adaptive & 1)) << 10;
+  flags |= (uint64_t)(e_en && (fallback & 1)) << 11;
   put_bits(rec, 0, 8, 0x01);
   put_bits(rec, 8, 5, (uint64_t)slot);
   put_bits(rec, 13, 1, (uint64_t)parity);

@@ -143,6 +143,9 @@ module tb_ecd_env #(
         it.notch.group_delay0,
         it.notch.group_delay1,
         int'(CFG.notch_en),
+        int'(it.hdr.adaptive),
+        int'(it.hdr.fallback),
+        int'(CFG.e_en),
         it.div,
         it.inc,
         expect_rec
@@ -388,6 +391,8 @@ module tb_ecd_env #(
     it.hdr.snr = 16'($urandom());
     it.hdr.lock = $urandom_range(1);
     it.hdr.lock_chg = $urandom_range(1);
+    it.hdr.adaptive = $urandom_range(1);
+    it.hdr.fallback = !it.hdr.adaptive && $urandom_range(3) == 0;
     theta = ecd_g_uniform();
     sub = ecd_g_uniform();
     if (coast) begin

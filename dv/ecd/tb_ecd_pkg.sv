@@ -39,6 +39,9 @@ package tb_ecd_pkg;
     input int gd0,
     input int gd1,
     input int notch_en,
+    input int adaptive,
+    input int fallback,
+    input int e_en,
     input int div,
     input longint inc,
     output bit [255:0] rec
