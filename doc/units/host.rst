@@ -14,7 +14,8 @@ access engine (``bg_host_axil``), the plain registers (``bg_host_regs``), the
 interrupt block (``bg_host_irq``), the slot block with shadow RAM and template
 access (``bg_host_slot``), the commit engine (``bg_host_commit``), the
 acquisition registers with the handoff engine (``bg_host_acq``), the slot
-status monitor (``bg_host_status``), the ring writer (``bg_host_ring``) and its
+status monitor (``bg_host_status``), the nulling registers (``bg_host_null``),
+the weight status (``bg_host_wgt``), the ring writer (``bg_host_ring``) and its
 pointer logic (``bg_host_ring_ptr``).
 
 Ports
