@@ -740,8 +740,15 @@ configuration.
        rules, AW and W in either order, a read and a write of one address in
        one cycle, a hardware set against a software clear in the same cycle,
        the snapshots, the error counters, the time-base strobes, and accesses
-       in reset and in the first cycle after it; in the reduced build the
-       notch and PPM registers read zero
+       in reset and in the first cycle after it; with the E channel also the
+       notch link and E channel notch registers, the nulling settings with
+       their refusals and ``null_cfg`` fields, ``NULL_STATUS`` and
+       ``NULL_LAST`` from random publications, the four nulling counters
+       under random events and a clear at the edge of an event, the
+       snapshot, ``WEIGHT2`` of every slot with its refusal while pending,
+       and the weight status of four slots from random weight beats; in the
+       reduced build the notch, PPM, E channel and nulling registers read
+       zero
    * - ``host_commit``
      - the commit protocol against a model scheduler and a model template
        RAM: shadow words of every slot, pending commits, at least 50 accepted
@@ -749,7 +756,8 @@ configuration.
        sample short of the lead, one past 2^30, and both limits exactly), the
        broadcast, software accesses racing commits, template writes to
        enabled slots refused, -32,768 stored as -32,767, a reset during a
-       commit, and the slot status from random group records
+       commit, the slot status from random group records, and ``WEIGHT2``
+       written beside the shadow words and checked in ``ext`` of every beat
    * - ``host_ring``
      - the ring writer against a memory model with random AW, W and B stalls
        and error responses: exact drop counts, no partial record below
@@ -769,14 +777,6 @@ configuration.
        request), with the scheduler and the acquisition unit stood in by
        their specified handshakes, and ``HANDOFF_STATUS`` while a second
        handoff is refused
-   * - ``host_regs`` (both builds), nulling and E channel part
-     - the notch link and E channel notch registers, the nulling settings
-       with their refusals and their ``null_cfg`` fields, ``NULL_STATUS`` and
-       ``NULL_LAST`` from random publications, the four counters under
-       random events and a clear at the edge of an event, the snapshot,
-       ``WEIGHT2`` of every slot with its refusal while pending, and the
-       weight status of four slots from random weight beats; in the reduced
-       build all of these read zero
    * - ``regs_header``
      - every register row of the interface specification's register map
        against a macro of the same offset in ``include/bg_regs.h``, and the
