@@ -195,7 +195,7 @@ launch and ``pass`` all come three cycles later, and a ``start`` or ``stop``
 drops a completed accumulation up to ``E + 7`` (section "Folding"). Beats are
 at least four cycles apart, so the choice of one accumulation never meets the
 product of another. The three stages hold the channels, the 20 products and
-the row sums with the rounding constant; the shift and the clamp are done in
+the row sums with the rounding constant. The shift and the clamp are done in
 the cycle the fold takes the result. ``M_10 = conj(M_01)`` is formed in the
 row sum from the products of ``M_01``, so an imaginary part of -32,768 needs
 no negation.
