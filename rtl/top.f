@@ -31,6 +31,7 @@ rtl/xrate/bg_xrate_decide.sv
 rtl/xrate/bg_xrate_cancel.sv
 rtl/xrate/bg_xrate.sv
 rtl/acq/bg_acq_pkg.sv
+rtl/acq/bg_acq_null.sv
 rtl/acq/bg_acq_fold.sv
 rtl/acq/bg_acq_seq.sv
 rtl/acq/bg_acq_accum.sv
@@ -69,7 +70,10 @@ rtl/host/bg_host_irq.sv
 rtl/host/bg_host_commit.sv
 rtl/host/bg_host_slot.sv
 rtl/host/bg_host_status.sv
+rtl/host/bg_host_wgt.sv
+rtl/host/bg_host_null.sv
 rtl/host/bg_host_ring_ptr.sv
 rtl/host/bg_host_ring.sv
 rtl/host/bg_host.sv
+-f rtl/null.f
 rtl/top/bg_top.sv
