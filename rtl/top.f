@@ -75,5 +75,11 @@ rtl/host/bg_host_null.sv
 rtl/host/bg_host_ring_ptr.sv
 rtl/host/bg_host_ring.sv
 rtl/host/bg_host.sv
--f rtl/null.f
+rtl/null/bg_null_pkg.sv
+rtl/null/bg_null_mul.sv
+rtl/null/bg_null_gate.sv
+rtl/null/bg_null_cov.sv
+rtl/null/bg_null_engine.sv
+rtl/null/bg_null_pub.sv
+rtl/null/bg_null.sv
 rtl/top/bg_top.sv
