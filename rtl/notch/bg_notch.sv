@@ -1,7 +1,9 @@
-// Adaptive notch bank: eight LMS-tracked second-order notches per loop on the real 1 MSPS stream
-// after DC removal. An accepted sample takes a snapshot of the notch registers and starts one
-// pass of the shared section datapath over all 16 notches, and the filtered sample leaves through
-// a two-entry output FIFO. Every 256th pass also captures the coefficients for the delay report.
+// Adaptive notch bank: eight LMS-tracked second-order notches per channel on the real 1 MSPS
+// streams after DC removal. An accepted sample takes a snapshot of the notch registers and starts
+// one pass of the section datapath, the loops' 16 notches in one lane and the E channel's eight
+// in a second lane beside it, and the filtered sample leaves through a two-entry output FIFO.
+// Every 256th pass also captures the coefficients for the delay report. In link mode notch i of
+// every channel runs with loop 0's register and adapts on the vote of the three channels.
 module bg_notch
   import bg_notch_pkg::*;
 #(
@@ -26,7 +28,9 @@ module bg_notch
 );
 
   localparam int unsigned Loops = 2;
-  localparam int unsigned Notches = ENTRIES / Loops;
+  localparam int unsigned LoopEntries = NOTCHES * Loops;
+  localparam int unsigned Chans = CFG.e_en ? 3 : 2;
+  localparam int unsigned Entries = NOTCHES * Chans;
   // Sample count of the last sample in each 256-sample report period
   localparam logic [7:0] ReportCount = 8'd255;
 
@@ -54,25 +58,44 @@ module bg_notch
     end
   end
 
-  // Register snapshot of the accepted sample, entry 2i + l for loop l and notch i
-  cfg_t [ENTRIES-1:0] cfg_q;
+  // Register snapshot of the accepted sample, entry 2i + l for loop l and notch i, then E notch i
+  // at 16 + i. In link mode every channel takes loop 0's words, and a change of the link restarts
+  // every notch after the sample of the snapshot that changed it.
+  cfg_t [Entries-1:0] cfg_q;
   real_t meta_q;
   logic [7:0] count_q;
+  logic link;
+  logic link_q;
+  logic restart_q;
+
+  logic [Chans-1:0][NOTCHES-1:0][31:0] word;
+
+  assign link = CFG.e_en && glb_i.notch_link;
+
+  always_comb begin
+    for (int c = 0; c < Chans; c++) begin
+      word[c] = glb_i.notch_cfg[link?0 : c];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q   <= '0;
-      count_q <= '0;
+      cfg_q     <= '0;
+      count_q   <= '0;
+      link_q    <= 1'b0;
+      restart_q <= 1'b0;
     end else if (accept) begin
-      count_q <= count_q + 8'd1;
-      for (int l = 0; l < Loops; l++) begin
-        for (int i = 0; i < Notches; i++) begin
-          cfg_q[2*i+l] <= '{
-              en: glb_i.notch_en && glb_i.notch_cfg[l][i][0],
-              frz: glb_i.notch_cfg[l][i][1],
-              width: glb_i.notch_cfg[l][i][6:4],
-              depth: glb_i.notch_cfg[l][i][15:8],
-              init: glb_i.notch_cfg[l][i][31:16],
+      count_q   <= count_q + 8'd1;
+      link_q    <= link;
+      restart_q <= link != link_q;
+      for (int c = 0; c < Chans; c++) begin
+        for (int i = 0; i < NOTCHES; i++) begin
+          cfg_q[(c<Loops)?2*i+c : LoopEntries+i] <= '{
+              en: glb_i.notch_en && word[c][i][0],
+              frz: word[c][i][1],
+              width: word[c][i][6:4],
+              depth: word[c][i][15:8],
+              init: word[c][i][31:16],
               step: glb_i.notch_step
           };
         end
@@ -86,34 +109,109 @@ module bg_notch
     end
   end
 
-  // Section datapath
+  // Loops' lane
   logic                            y_valid;
-  logic signed [       15:0]       y0;
-  logic signed [       15:0]       y1;
-  logic        [        1:0]       clip;
-  logic        [ENTRIES-1:0][15:0] freq;
-  logic        [ENTRIES-1:0]       limit;
-  coef_t       [ENTRIES-1:0]       coef;
+  logic signed [  Loops-1:0][15:0] y_loops;
+  logic        [  Chans-1:0]       clip;
+  logic        [Entries-1:0][15:0] freq;
+  logic        [Entries-1:0]       limit;
+  coef_t       [Entries-1:0]       coef;
   logic                            coef_valid;
+  grad_t                           loop_grad1;
+  grad_t                           loop_grad2;
+  logic                            loop_chan2;
+  grad_t                           loop_vote;
 
-  bg_notch_sect u_sect (
+  bg_notch_sect #(
+      .CHANS(Loops)
+  ) u_sect (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (accept),
-      .x0_i        (in_i.a),
-      .x1_i        (in_i.b),
-      .cfg_i       (cfg_q),
+      .x_i         ({in_i.b, in_i.a}),
+      .cfg_i       (cfg_q[LoopEntries-1:0]),
       .report_i    (count_q == ReportCount),
+      .restart_i   (restart_q),
+      .link_i      (link_q),
+      .vote_i      (loop_vote),
+      .grad1_o     (loop_grad1),
+      .grad2_o     (loop_grad2),
+      .chan2_o     (loop_chan2),
       .y_valid_o   (y_valid),
-      .y0_o        (y0),
-      .y1_o        (y1),
+      .y_o         (y_loops),
       .done_o      (done),
-      .clip_o      (clip),
-      .freq_o      (freq),
-      .limit_o     (limit),
-      .coef_o      (coef),
+      .clip_o      (clip[Loops-1:0]),
+      .freq_o      (freq[LoopEntries-1:0]),
+      .limit_o     (limit[LoopEntries-1:0]),
+      .coef_o      (coef[LoopEntries-1:0]),
       .coef_valid_o(coef_valid)
   );
+
+  // E lane and the link vote. Loop 0's notch i is at stage 2 while loop 1's and the E channel's
+  // are at stage 1, so loop 0 takes the vote at once and the other two take it registered.
+  logic signed [15:0] y_e;
+
+  if (CFG.e_en) begin : g_e_lane
+    logic              y_valid_e;
+    logic              done_e;
+    logic              coef_valid_e;
+    grad_t             e_grad1;
+    grad_t             e_grad2;
+    logic              e_chan2;
+    logic signed [2:0] vote_sum;
+    grad_t             vote;
+    grad_t             vote_q;
+
+    bg_notch_sect #(
+        .CHANS(1)
+    ) u_sect_e (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (accept),
+        .x_i         (in_i.e),
+        .cfg_i       (cfg_q[Entries-1:LoopEntries]),
+        .report_i    (count_q == ReportCount),
+        .restart_i   (restart_q),
+        .link_i      (link_q),
+        .vote_i      (vote_q),
+        .grad1_o     (e_grad1),
+        .grad2_o     (e_grad2),
+        .chan2_o     (e_chan2),
+        .y_valid_o   (y_valid_e),
+        .y_o         (y_e),
+        .done_o      (done_e),
+        .clip_o      (clip[Chans-1]),
+        .freq_o      (freq[Entries-1:LoopEntries]),
+        .limit_o     (limit[Entries-1:LoopEntries]),
+        .coef_o      (coef[Entries-1:LoopEntries]),
+        .coef_valid_o(coef_valid_e)
+    );
+
+    assign vote_sum = 3'(loop_grad2) + 3'(loop_grad1) + 3'(e_grad1);
+    assign vote = (vote_sum == '0) ? grad_t'(0) : (vote_sum[2] ? -grad_t'(1) : grad_t'(1));
+    assign loop_vote = loop_chan2 ? vote_q : vote;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        vote_q <= '0;
+      end else begin
+        vote_q <= vote;
+      end
+    end
+
+    logic unused_e;
+    assign unused_e = ^{e_grad2, e_chan2};
+
+`ifndef SYNTHESIS
+    // Both lanes run in step
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      y_valid_e == y_valid && done_e == done && coef_valid_e == coef_valid)
+    else $error("notch lanes out of step");
+`endif
+  end else begin : g_no_e_lane
+    assign y_e = '0;
+    assign loop_vote = '0;
+  end
 
   // Output FIFO, checked for room before a sample is accepted
   real_t out_sample;
@@ -123,8 +221,9 @@ module bg_notch
 
   always_comb begin
     out_sample   = meta_q;
-    out_sample.a = y0;
-    out_sample.b = y1;
+    out_sample.a = y_loops[0];
+    out_sample.b = y_loops[1];
+    out_sample.e = y_e;
   end
 
   bg_fifo #(
@@ -144,15 +243,15 @@ module bg_notch
       .empty_o    (fifo_empty)
   );
 
-  // Saturation counts per loop
-  logic [Loops-1:0][15:0] clip_count_q;
+  // Saturation counts per channel
+  logic [Chans-1:0][15:0] clip_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clip_count_q <= '0;
     end else if (done) begin
-      for (int l = 0; l < Loops; l++) begin
-        clip_count_q[l] <= clip_count_q[l] + 16'(clip[l]);
+      for (int c = 0; c < Chans; c++) begin
+        clip_count_q[c] <= clip_count_q[c] + 16'(clip[c]);
       end
     end
   end
@@ -198,7 +297,8 @@ module bg_notch
   end
 
   bg_notch_dly #(
-      .dly_t(dly_t)
+      .dly_t(dly_t),
+      .CHANS(Chans)
   ) u_dly (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -212,19 +312,19 @@ module bg_notch
   // Status
   always_comb begin
     stat_o = '0;
-    for (int l = 0; l < Loops; l++) begin
-      for (int i = 0; i < Notches; i++) begin
-        stat_o.freq[l][i]  = freq[2*i+l];
-        stat_o.limit[l][i] = limit[2*i+l];
+    for (int c = 0; c < Chans; c++) begin
+      for (int i = 0; i < NOTCHES; i++) begin
+        stat_o.freq[c][i]  = freq[(c<Loops)?2*i+c : LoopEntries+i];
+        stat_o.limit[c][i] = limit[(c<Loops)?2*i+c : LoopEntries+i];
       end
+      stat_o.clip[c] = clip_count_q[c];
     end
-    stat_o.clip = clip_count_q;
-    stat_o.dly  = dly_o;
+    stat_o.dly = dly_o;
   end
 
   // Unused inputs and status
   logic unused;
-  assign unused = ^{CFG, glb_i, fifo_full, fifo_empty, fifo_count, report_busy};
+  assign unused = ^{CFG, glb_i, word, fifo_full, fifo_empty, fifo_count, report_busy};
 
 `ifndef SYNTHESIS
   initial begin

@@ -1,14 +1,16 @@
-// Phase and group delay of each loop's running notches at 100 kHz. For every running notch the
+// Phase and group delay of each channel's running notches at 100 kHz. For every running notch the
 // denominator and the numerator of the section are evaluated at 100 kHz and 2^-11 cycles per
 // sample either side, and one CORDIC turns each value into an angle. The group delay comes from
 // the angle difference across 2^-10 cycles per sample, so no division is needed. The phase delay
 // is the phase at 100 kHz plus a fixed multiple of its curvature across the three points, which
-// is the phase the tracking point sees through the pulse's spectrum. The four results change
+// is the phase the tracking point sees through the pulse's spectrum. The results change
 // together at publish_i.
 module bg_notch_dly
   import bg_notch_pkg::*;
 #(
-    parameter type dly_t = bg_pkg::bg_notch_dly_t
+    parameter type         dly_t   = bg_pkg::bg_notch_dly_t,
+    parameter int unsigned CHANS   = 2,
+    parameter int unsigned ENTRIES = NOTCHES * CHANS
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -23,11 +25,15 @@ module bg_notch_dly
   localparam int unsigned SumW = 28;
   localparam int unsigned Jobs = 6;
   localparam int unsigned SeenW = 40;
+  localparam int unsigned Loops = 2;
+  localparam int unsigned LoopEntries = NOTCHES * Loops;
+  localparam int unsigned EntryW = $clog2(ENTRIES + 1);
+  localparam int unsigned ChanW = 2;
 
-  // Job tag: loop and job number within the notch
+  // Job tag: channel and job number within the notch
   typedef struct packed {
-    logic       loop;
-    logic [2:0] job;
+    logic [ChanW-1:0] chan;
+    logic [2:0]       job;
   } tag_t;
 
   typedef enum logic [2:0] {
@@ -40,7 +46,7 @@ module bg_notch_dly
   } state_e;
 
   state_e state_q;
-  logic [ENTRY_W:0] entry_q;
+  logic [EntryW-1:0] entry_q;
   logic [2:0] job_q;
   logic [7:0] pending_q;
 
@@ -59,7 +65,7 @@ module bg_notch_dly
   logic signed [31:0] b1;
   logic signed [31:0] b2;
 
-  assign coef = coef_i[entry_q[ENTRY_W-1:0]];
+  assign coef = coef_i[entry_q];
   assign shift = {2'b00, coef.width} + 5'd3;
   assign c_scaled = 32'(coef.c) <<< 14;
   assign den1 = -c_scaled + (c_scaled >>> shift);
@@ -167,7 +173,7 @@ module bg_notch_dly
           end
         end
         FIND: begin
-          if (entry_q == (ENTRY_W + 1)'(ENTRIES)) begin
+          if (entry_q == EntryW'(ENTRIES)) begin
             state_q <= FINISH;
           end else if (coef.en) begin
             state_q <= PREP;
@@ -206,9 +212,12 @@ module bg_notch_dly
 
   always_ff @(posedge clk_i) begin
     if (state_q == LOAD) begin
-      b1_q  <= b1;
-      b2_q  <= b2;
-      tag_q <= '{loop: entry_q[0], job: job_q};
+      b1_q <= b1;
+      b2_q <= b2;
+      tag_q <= '{
+          chan: (entry_q < EntryW'(LoopEntries)) ? ChanW'(entry_q[0]) : ChanW'(2),
+          job: job_q
+      };
     end
   end
 
@@ -221,9 +230,9 @@ module bg_notch_dly
   logic [AngleW-1:0] centre_q;
   logic [AngleW-1:0] spread;
   logic [AngleW-1:0] curve;
-  logic signed [SumW-1:0] phase_sum_q[2];
-  logic signed [SumW-1:0] group_sum_q[2];
-  logic signed [SumW-1:0] curve_sum_q[2];
+  logic signed [SumW-1:0] phase_sum_q[CHANS];
+  logic signed [SumW-1:0] group_sum_q[CHANS];
+  logic signed [SumW-1:0] curve_sum_q[CHANS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,28 +261,27 @@ module bg_notch_dly
     end
   end
 
-  // Angle sums per loop
+  // Angle sums per channel
   assign spread = upper_q - diff_q;
   assign curve  = upper_q + diff_q - (centre_q << 1);
 
   always_ff @(posedge clk_i) begin
     if (state_q == IDLE && start_i) begin
-      phase_sum_q[0] <= '0;
-      phase_sum_q[1] <= '0;
-      group_sum_q[0] <= '0;
-      group_sum_q[1] <= '0;
-      curve_sum_q[0] <= '0;
-      curve_sum_q[1] <= '0;
+      for (int c = 0; c < CHANS; c++) begin
+        phase_sum_q[c] <= '0;
+        group_sum_q[c] <= '0;
+        curve_sum_q[c] <= '0;
+      end
     end else if (valid_a_q) begin
       unique case (tag_a_q.job)
         3'd1: begin
-          phase_sum_q[tag_a_q.loop] <= phase_sum_q[tag_a_q.loop] + SumW'($signed(diff_q));
+          phase_sum_q[tag_a_q.chan] <= phase_sum_q[tag_a_q.chan] + SumW'($signed(diff_q));
           centre_q <= diff_q;
         end
         3'd3: upper_q <= diff_q;
         3'd5: begin
-          group_sum_q[tag_a_q.loop] <= group_sum_q[tag_a_q.loop] + SumW'($signed(spread));
-          curve_sum_q[tag_a_q.loop] <= curve_sum_q[tag_a_q.loop] + SumW'($signed(curve));
+          group_sum_q[tag_a_q.chan] <= group_sum_q[tag_a_q.chan] + SumW'($signed(spread));
+          curve_sum_q[tag_a_q.chan] <= curve_sum_q[tag_a_q.chan] + SumW'($signed(curve));
         end
         default: ;
       endcase
@@ -283,10 +291,10 @@ module bg_notch_dly
   // Phase seen by the tracking point in 2^-27 turns, 8 P + 133 C, one stage ahead of
   // publication. The sums are complete long before publish_i, which comes at least 1,600 cycles
   // after the last job.
-  logic signed [SeenW-1:0] seen_q[2];
+  logic signed [SeenW-1:0] seen_q[CHANS];
 
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < CHANS; l++) begin
       seen_q[l] <= (SeenW'(phase_sum_q[l]) <<< 3) + (SeenW'(curve_sum_q[l]) <<< 7) +
           (SeenW'(curve_sum_q[l]) <<< 2) + SeenW'(curve_sum_q[l]);
     end
@@ -309,6 +317,10 @@ module bg_notch_dly
       dly_o.phase_delay1 <= phase_delay(seen_q[1]);
       dly_o.group_delay0 <= -(32'(group_sum_q[0]) <<< 2);
       dly_o.group_delay1 <= -(32'(group_sum_q[1]) <<< 2);
+      if (CHANS > Loops) begin
+        dly_o.phase_delay2 <= phase_delay(seen_q[CHANS-1]);
+        dly_o.group_delay2 <= -(32'(group_sum_q[CHANS-1]) <<< 2);
+      end
     end
   end
 

@@ -1,21 +1,21 @@
 // Frequency adaptation of one notch per cycle, sign-sign: the frequency moves by 2^(22-step)
-// against the product of the signs of the notch error and the delayed state, and is then held
+// against the sign of its gradient (the product of the signs of the notch error and the delayed
+// state, or in link mode the sign of the three channels' sum of them), and is then held
 // inside the range of the notch's side of the eLoran band (below 90 kHz or above 110 kHz, the side
 // chosen by the initial frequency). A notch that stops running restarts from its initial
 // frequency. Three register stages, so a result leaves three cycles after its input.
 module bg_notch_lms
   import bg_notch_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic signed [      15:0] err_i,
-    input  logic signed [      15:0] reg_i,
-    input  logic        [FREQ_W-1:0] freq_i,
-    input  logic        [       3:0] step_i,
-    input  logic                     adapt_i,
-    input  logic                     keep_i,
-    input  logic        [FREQ_W-1:0] init_i,
-    output logic        [FREQ_W-1:0] freq_o,
-    output logic                     limit_o
+    input  logic               clk_i,
+    input  grad_t              grad_i,
+    input  logic  [FREQ_W-1:0] freq_i,
+    input  logic  [       3:0] step_i,
+    input  logic               adapt_i,
+    input  logic               keep_i,
+    input  logic  [FREQ_W-1:0] init_i,
+    output logic  [FREQ_W-1:0] freq_o,
+    output logic               limit_o
 );
 
   localparam int unsigned DeltaW = 24;
@@ -25,7 +25,7 @@ module bg_notch_lms
   localparam logic signed [WideW-1:0] BandLo = WideW'({BAND_LO, 16'd0});
   localparam logic signed [WideW-1:0] BandHi = WideW'({BAND_HI, 16'd0});
 
-  // Signs of error and regressor: the correction is zero when either is zero
+  // Direction of the correction, none for a zero gradient
   logic move_a_q;
   logic down_a_q;
   logic [FREQ_W-1:0] freq_a_q;
@@ -36,8 +36,8 @@ module bg_notch_lms
   logic upper_a_q;
 
   always_ff @(posedge clk_i) begin
-    move_a_q  <= err_i != '0 && reg_i != '0;
-    down_a_q  <= err_i[15] ^ reg_i[15];
+    move_a_q  <= grad_i != '0;
+    down_a_q  <= grad_i[1];
     freq_a_q  <= freq_i;
     step_a_q  <= step_i;
     adapt_a_q <= adapt_i;

@@ -1,8 +1,10 @@
 // Types shared by the parts of the notch bank
 package bg_notch_pkg;
 
-  localparam int unsigned ENTRIES = 16;
-  localparam int unsigned ENTRY_W = 4;
+  localparam int unsigned NOTCHES = 8;
+  // Issue slots of a pass: the loops' lane reads one notch per slot, the E lane every other slot
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_W = 4;
   localparam int unsigned STATE_W = 32;
   localparam int unsigned M_W = 34;
   localparam int unsigned Q_W = 32;
@@ -15,6 +17,9 @@ package bg_notch_pkg;
   localparam logic [15:0] BAND_HI = 16'd7209;
   localparam logic [15:0] BAND_SPLIT = 16'd6554;
   localparam int unsigned PUBLISH_DELAY = 4096;
+
+  // Sign-sign gradient of one notch, -1, 0 or 1
+  typedef logic signed [1:0] grad_t;
 
   // One notch of the register snapshot
   typedef struct packed {

@@ -1,23 +1,33 @@
-// Shared section datapath of the notch bank. A sample starts a pass that reads the 16 notch
-// states in the order loop 0 notch 0, loop 1 notch 0, loop 0 notch 1 and so on, one per cycle.
-// Each state carries the feed-forward term t prepared during the previous pass, so the cascade
-// itself is one saturating add per notch, and the rest of the pass (state update, frequency
-// adaptation, cosine and the terms for the next sample) runs behind it in a 12-stage pipeline.
+// One lane of the notch bank's section datapath. A sample starts a pass over 16 issue slots.
+// The loops' lane (CHANS 2) reads a notch state in every slot, in the order loop 0 notch 0, loop
+// 1 notch 0, loop 0 notch 1 and so on, and the E lane (CHANS 1) reads E notch i in slot 2i + 1,
+// beside loop 1's. Each state carries the feed-forward term t prepared during the previous pass,
+// so the cascade itself is one saturating add per notch, and the rest of the pass (state update,
+// frequency adaptation, cosine and the terms for the next sample) runs behind it in a 12-stage
+// pipeline.
 module bg_notch_sect
   import bg_notch_pkg::*;
-(
+#(
+    parameter int unsigned CHANS   = 2,
+    parameter int unsigned ENTRIES = NOTCHES * CHANS,
+    parameter int unsigned ENTRY_W = $clog2(ENTRIES)
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            start_i,
-    input  logic signed [       15:0]       x0_i,
-    input  logic signed [       15:0]       x1_i,
+    input  logic signed [  CHANS-1:0][15:0] x_i,
     input  cfg_t        [ENTRIES-1:0]       cfg_i,
     input  logic                            report_i,
+    input  logic                            restart_i,
+    input  logic                            link_i,
+    input  grad_t                           vote_i,
+    output grad_t                           grad1_o,
+    output grad_t                           grad2_o,
+    output logic                            chan2_o,
     output logic                            y_valid_o,
-    output logic signed [       15:0]       y0_o,
-    output logic signed [       15:0]       y1_o,
+    output logic signed [  CHANS-1:0][15:0] y_o,
     output logic                            done_o,
-    output logic        [        1:0]       clip_o,
+    output logic        [  CHANS-1:0]       clip_o,
     output logic        [ENTRIES-1:0][15:0] freq_o,
     output logic        [ENTRIES-1:0]       limit_o,
     output coef_t       [ENTRIES-1:0]       coef_o,
@@ -28,16 +38,25 @@ module bg_notch_sect
   localparam int unsigned WideS = 36;
   localparam int unsigned ProdT = 42;
   localparam logic [ENTRY_W-1:0] LastEntry = ENTRY_W'(ENTRIES - 1);
+  localparam logic [SLOT_W-1:0] LastSlot = SLOT_W'(SLOTS - 1);
 
-  // Issue of the 16 reads
+  // Issue over the 16 slots, the E lane in the odd ones
   logic               issuing_q;
-  logic [ENTRY_W-1:0] issue_q;
+  logic [ SLOT_W-1:0] issue_q;
+  logic [ SLOT_W-1:0] slot;
   logic               rd_en;
   logic [ENTRY_W-1:0] rd_addr;
   logic               report_q;
 
-  assign rd_en   = start_i || issuing_q;
-  assign rd_addr = start_i ? '0 : issue_q;
+  assign slot = start_i ? '0 : issue_q;
+
+  if (CHANS == 2) begin : g_every_slot
+    assign rd_en   = start_i || issuing_q;
+    assign rd_addr = slot;
+  end else begin : g_odd_slots
+    assign rd_en   = issuing_q && slot[0];
+    assign rd_addr = slot[SLOT_W-1:1];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -47,11 +66,11 @@ module bg_notch_sect
     end else begin
       if (start_i) begin
         issuing_q <= 1'b1;
-        issue_q   <= ENTRY_W'(1);
+        issue_q   <= SLOT_W'(1);
         report_q  <= report_i;
       end else if (issuing_q) begin
         issue_q <= issue_q + 1'b1;
-        if (issue_q == LastEntry) begin
+        if (issue_q == LastSlot) begin
           issuing_q <= 1'b0;
         end
       end
@@ -82,7 +101,9 @@ module bg_notch_sect
   logic   wr_en;
   state_t wr_state;
 
-  bg_notch_store u_store (
+  bg_notch_store #(
+      .DEPTH(ENTRIES)
+  ) u_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rd_en_i   (rd_en),
@@ -94,7 +115,7 @@ module bg_notch_sect
   );
 
   // Stage 1: cascade add, state update and error
-  logic                      loop1;
+  logic                      chan1;
   logic                      next_en1;
   logic        [       15:0] init1;
   logic signed [       15:0] x1;
@@ -110,7 +131,8 @@ module bg_notch_sect
   logic signed [       15:0] r1;
   logic                      keep1;
   logic                      clip1;
-  logic signed [       15:0] chain_q  [2];
+  logic signed [       15:0] chain_q  [CHANS];
+  grad_t                     grad1;
 
   function automatic logic signed [15:0] sat16(logic signed [WideS-1:0] value);
     if (value > WideS'(32767)) return 16'sh7fff;
@@ -124,10 +146,10 @@ module bg_notch_sect
     return value[STATE_W-1:0];
   endfunction
 
-  assign loop1 = entry_q[1][0];
+  assign chan1 = (CHANS == 2) ? entry_q[1][0] : 1'b0;
   assign next_en1 = cfg_i[entry_q[1]].en;
   assign init1 = cfg_i[entry_q[1]].init;
-  assign x1 = chain_q[loop1];
+  assign x1 = chain_q[chan1];
   assign run1 = rd_state.ctrl.en;
   assign shift1 = {1'b0, rd_state.ctrl.width} + 4'd3;
   assign y_wide = 33'(x1) + 33'(rd_state.t);
@@ -138,22 +160,32 @@ module bg_notch_sect
   assign e1 = sat16(WideS'(e_wide));
   assign r_wide = rd_state.s1 >>> shift1;
   assign r1 = sat16(WideS'(r_wide));
-  assign keep1 = run1 && next_en1;
+  assign keep1 = run1 && next_en1 && !restart_i;
   assign clip1  = run1 && (WideS'(y1) != WideS'(y_wide) || WideS'(sum1) != s_wide ||
                            WideS'(e1) != WideS'(e_wide));
 
-  // Cascade registers, loaded with the sample and advanced by each notch of the loop
+  // Gradient sign of the notch, the product of the signs of e and the regressor
+  function automatic grad_t sign_product(logic signed [15:0] err, logic signed [15:0] regr);
+    if (err == '0 || regr == '0) return grad_t'(0);
+    if (err[15] ^ regr[15]) return -grad_t'(1);
+    return grad_t'(1);
+  endfunction
+
+  assign grad1 = sign_product(e1, r1);
+
+  // Cascade registers, loaded with the sample and advanced by each notch of the channel
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      chain_q[0] <= x0_i;
-      chain_q[1] <= x1_i;
+      for (int c = 0; c < CHANS; c++) begin
+        chain_q[c] <= x_i[c];
+      end
     end else if (valid_q[1]) begin
-      chain_q[loop1] <= y1;
+      chain_q[chan1] <= y1;
     end
   end
 
-  // Clip flags of the sample per loop
-  logic [1:0] clip_q;
+  // Clip flags of the sample per channel
+  logic [CHANS-1:0] clip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,13 +193,13 @@ module bg_notch_sect
     end else if (start_i) begin
       clip_q <= '0;
     end else if (valid_q[1] && clip1) begin
-      clip_q[loop1] <= 1'b1;
+      clip_q[chan1] <= 1'b1;
     end
   end
 
   // Stage 2 registers: adaptation inputs and next state
-  logic signed [       15:0] e2_q;
-  logic signed [       15:0] r2_q;
+  grad_t                     grad2_q;
+  logic                      chan2_q;
   logic        [ FREQ_W-1:0] freq2_q;
   logic        [        3:0] step2_q;
   logic                      adapt2_q;
@@ -177,8 +209,8 @@ module bg_notch_sect
   logic signed [STATE_W-1:0] s2n_q    [Stages:2];
 
   always_ff @(posedge clk_i) begin
-    e2_q     <= e1;
-    r2_q     <= r1;
+    grad2_q  <= grad1;
+    chan2_q  <= chan1;
     freq2_q  <= rd_state.freq;
     step2_q  <= rd_state.ctrl.step;
     adapt2_q <= run1 && !rd_state.ctrl.frz;
@@ -192,14 +224,17 @@ module bg_notch_sect
     end
   end
 
-  // Stages 2 to 4: frequency adaptation, result in stage 5
-  logic [FREQ_W-1:0] freq5;
-  logic              limit5;
+  // Stages 2 to 4: frequency adaptation, result in stage 5. In link mode the gradient is the
+  // three channels' vote for the notch, which bg_notch forms from both lanes.
+  logic  [FREQ_W-1:0] freq5;
+  logic               limit5;
+  grad_t              grad2;
+
+  assign grad2 = link_i ? vote_i : grad2_q;
 
   bg_notch_lms u_lms (
       .clk_i  (clk_i),
-      .err_i  (e2_q),
-      .reg_i  (r2_q),
+      .grad_i (grad2),
       .freq_i (freq2_q),
       .step_i (step2_q),
       .adapt_i(adapt2_q),
@@ -349,9 +384,16 @@ module bg_notch_sect
   assign done_o       = wr_en && entry_q[Stages] == LastEntry;
   assign coef_valid_o = done_o && report_q;
   assign y_valid_o    = y_valid_q;
-  assign y0_o         = chain_q[0];
-  assign y1_o         = chain_q[1];
   assign clip_o       = clip_q;
+  assign grad1_o      = grad1;
+  assign grad2_o      = grad2_q;
+  assign chan2_o      = chan2_q;
+
+  always_comb begin
+    for (int c = 0; c < CHANS; c++) begin
+      y_o[c] = chain_q[c];
+    end
+  end
 
   // Upper bits of q and t, zero or sign by the range assertions
   logic unused;

@@ -3,25 +3,28 @@
 // never written reads as zero state with the notch off.
 module bg_notch_store
   import bg_notch_pkg::*;
-(
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 rd_en_i,
-    input  logic   [ENTRY_W-1:0] rd_addr_i,
-    output state_t               rd_state_o,
-    input  logic                 wr_en_i,
-    input  logic   [ENTRY_W-1:0] wr_addr_i,
-    input  state_t               wr_state_i
+#(
+    parameter int unsigned DEPTH  = 16,
+    parameter int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                rd_en_i,
+    input  logic   [ADDR_W-1:0] rd_addr_i,
+    output state_t              rd_state_o,
+    input  logic                wr_en_i,
+    input  logic   [ADDR_W-1:0] wr_addr_i,
+    input  state_t              wr_state_i
 );
 
   localparam int unsigned StateBits = $bits(state_t);
 
-  logic [  ENTRIES-1:0] written_q;
+  logic [    DEPTH-1:0] written_q;
   logic                 rd_written_q;
   logic [StateBits-1:0] rdata;
 
   bg_ram_tp #(
-      .DEPTH(ENTRIES),
+      .DEPTH(DEPTH),
       .WIDTH(StateBits)
   ) u_ram (
       .clk_i  (clk_i),
