@@ -1,8 +1,9 @@
-// Front end: DC removal, notch hook, 100 kHz mixer, CIC and FIR decimation for both loops.
-// Samples from the time base wait in a FIFO, leave through DC removal to the notch hook, and
-// come back into the mixer and CIC at up to one per cycle. A block-ending sample is taken from
-// the hook only while the FIR's two-entry queue has room for its CIC output, which keeps the
-// shared FIR multiplier from ever being overrun.
+// Front end: DC removal, notch hook, 100 kHz mixer, CIC and FIR decimation for both loops and,
+// when the build has it, the E channel. Samples from the time base wait in a FIFO, leave through
+// DC removal to the notch hook, and come back into the mixer and CIC at up to one per cycle. A
+// block-ending sample is taken from the hook only while the FIR's two-entry queue has room for its
+// CIC output, which keeps the shared FIR multiplier from ever being overrun. The E channel has its
+// own FIR beside the loops' one, started by the same block, so the loops' timing is unchanged.
 module bg_fe #(
     parameter bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
     parameter type             glb_t    = bg_pkg::bg_glb_t,
@@ -38,30 +39,38 @@ module bg_fe #(
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned CreditW = 2;
   localparam int unsigned BlockW = BG_SAMPLE_W - 2;
+  localparam int unsigned Loops = 2;
+  localparam int unsigned Reals = CFG.e_en ? 3 : 2;
+  localparam int unsigned LoopChans = 2 * Loops;
+  localparam int unsigned MixChans = 2 * Reals;
+  localparam int unsigned FirInW = 20;
+
+  typedef logic [Reals-1:0][BG_ADC_W-1:0] real_set_t;
 
   typedef struct packed {
-    logic [BG_ADC_W-1:0] a;
-    logic [BG_ADC_W-1:0] b;
-  } pair_t;
-
-  typedef struct packed {
-    logic [BlockW-1:0] m;
-    logic [3:0][19:0]  d;
+    logic [BlockW-1:0]               m;
+    logic [MixChans-1:0][FirInW-1:0] d;
   } block_t;
 
   // Input FIFO
-  pair_t in_data;
-  pair_t fifo_data;
+  real_set_t in_data;
+  real_set_t fifo_data;
   logic fifo_valid;
   logic fifo_ready;
   logic [InCntW-1:0] fifo_count;
   logic fifo_full;
   logic fifo_empty;
 
-  assign in_data = '{a: sample_i.a, b: sample_i.b};
+  always_comb begin
+    in_data[0] = sample_i.a;
+    in_data[1] = sample_i.b;
+    if (CFG.e_en) begin
+      in_data[Reals-1] = sample_i.e;
+    end
+  end
 
   bg_fifo #(
-      .T    (pair_t),
+      .T    (real_set_t),
       .DEPTH(InDepth)
   ) u_input (
       .clk_i      (clk_i),
@@ -78,21 +87,20 @@ module bg_fe #(
   );
 
   // DC removal
-  logic [BG_ADC_W-1:0] dc_a;
-  logic [BG_ADC_W-1:0] dc_b;
+  real_set_t dc_out;
 
-  bg_fe_dc u_dc (
+  bg_fe_dc #(
+      .CHANS(Reals)
+  ) u_dc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (fifo_valid),
       .in_ready_o (fifo_ready),
-      .in_a_i     (fifo_data.a),
-      .in_b_i     (fifo_data.b),
+      .in_i       (fifo_data),
       .shift_i    (glb_i.dc_shift),
       .out_valid_o(notch_valid_o),
       .out_ready_i(notch_ready_i),
-      .out_a_o    (dc_a),
-      .out_b_o    (dc_b)
+      .out_o      (dc_out)
   );
 
   // Sample numbering towards the notch hook
@@ -113,8 +121,11 @@ module bg_fe #(
     notch_o       = '0;
     notch_o.n     = count_q;
     notch_o.phase = phase_q;
-    notch_o.a     = dc_a;
-    notch_o.b     = dc_b;
+    notch_o.a     = dc_out[0];
+    notch_o.b     = dc_out[1];
+    if (CFG.e_en) begin
+      notch_o.e = dc_out[Reals-1];
+    end
   end
 
   // Credits for the FIR queue
@@ -138,16 +149,26 @@ module bg_fe #(
   // Mixer and CIC
   logic mix_valid;
   logic [BlockW-1:0] mix_m;
-  logic [3:0][19:0] mix_d;
+  logic [MixChans-1:0][FirInW-1:0] mix_d;
+  real_set_t mix_in;
 
-  bg_fe_mix u_mix (
+  always_comb begin
+    mix_in[0] = notch_i.a;
+    mix_in[1] = notch_i.b;
+    if (CFG.e_en) begin
+      mix_in[Reals-1] = notch_i.e;
+    end
+  end
+
+  bg_fe_mix #(
+      .REALS(Reals)
+  ) u_mix (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (notch_take),
       .in_n_i     (notch_i.n),
       .in_phase_i (notch_i.phase),
-      .in_a_i     (notch_i.a),
-      .in_b_i     (notch_i.b),
+      .in_i       (mix_in),
       .out_valid_o(mix_valid),
       .out_m_o    (mix_m),
       .out_d_o    (mix_d)
@@ -181,21 +202,75 @@ module bg_fe #(
       .empty_o    (queue_empty)
   );
 
-  // FIR
+  // FIR of the loops
+  bb_t loop_bb;
+  bb_t loop_acq;
+
   bg_fe_fir #(
-      .bb_t(bb_t)
+      .bb_t (bb_t),
+      .CHANS(LoopChans)
   ) u_fir (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (queue_valid),
       .in_m_i     (queue_out.m),
-      .in_d_i     (queue_out.d),
+      .in_d_i     (queue_out.d[LoopChans-1:0]),
       .in_pop_o   (fir_pop),
       .bb_valid_o (bb_valid_o),
-      .bb_o       (bb_o),
+      .bb_o       (loop_bb),
       .acq_valid_o(acq_valid_o),
-      .acq_o      (acq_o)
+      .acq_o      (loop_acq)
   );
+
+  // FIR of the E channel, taking each block with the loops' one and done 28 steps earlier. Its
+  // result register holds until its next block, so it is read when the loops' result leaves.
+  if (CFG.e_en) begin : g_e_fir
+    logic e_pop;
+    logic e_bb_valid;
+    logic e_acq_valid;
+    bb_t  e_bb;
+    bb_t  e_acq;
+
+    bg_fe_fir #(
+        .bb_t (bb_t),
+        .CHANS(MixChans - LoopChans)
+    ) u_fir_e (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (fir_pop),
+        .in_m_i     (queue_out.m),
+        .in_d_i     (queue_out.d[MixChans-1:LoopChans]),
+        .in_pop_o   (e_pop),
+        .bb_valid_o (e_bb_valid),
+        .bb_o       (e_bb),
+        .acq_valid_o(e_acq_valid),
+        .acq_o      (e_acq)
+    );
+
+    always_comb begin
+      bb_o        = loop_bb;
+      bb_o.loop2  = e_bb.loop0;
+      acq_o       = loop_acq;
+      acq_o.loop2 = e_acq.loop0;
+    end
+
+    logic unused_e;
+    assign unused_e = ^{e_bb_valid, e_acq_valid, e_bb.loop1, e_bb.loop2, e_acq.m, e_acq.loop1,
+                        e_acq.loop2};
+
+`ifndef SYNTHESIS
+    a_e_fir_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fir_pop |-> e_pop)
+    else $error("E-channel FIR busy when the loops' FIR takes a block");
+
+    a_e_fir_block :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_o |-> e_bb.m == loop_bb.m)
+    else $error("E-channel FIR result of another block");
+`endif
+  end else begin : g_no_e_fir
+    assign bb_o  = loop_bb;
+    assign acq_o = loop_acq;
+  end
 
   // Unused inputs and status
   logic unused;

@@ -1,23 +1,23 @@
-// DC removal for both loops, one sample every two cycles.
+// DC removal for each channel, one sample every two cycles.
 // The output uses the estimate before the update; the accumulator update is split over two
 // cycles (difference and shift, then the add), so the next sample is taken only after it.
-module bg_fe_dc (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        in_valid_i,
-    output logic                        in_ready_o,
-    input  logic [bg_pkg::BG_ADC_W-1:0] in_a_i,
-    input  logic [bg_pkg::BG_ADC_W-1:0] in_b_i,
-    input  logic [                 3:0] shift_i,
-    output logic                        out_valid_o,
-    input  logic                        out_ready_i,
-    output logic [bg_pkg::BG_ADC_W-1:0] out_a_o,
-    output logic [bg_pkg::BG_ADC_W-1:0] out_b_o
+module bg_fe_dc #(
+    parameter int unsigned CHANS = 2
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   in_valid_i,
+    output logic                                   in_ready_o,
+    input  logic [CHANS-1:0][bg_pkg::BG_ADC_W-1:0] in_i,
+    input  logic [      3:0]                       shift_i,
+    output logic                                   out_valid_o,
+    input  logic                                   out_ready_i,
+    output logic [CHANS-1:0][bg_pkg::BG_ADC_W-1:0] out_o
 );
 
   import bg_pkg::*;
 
-  localparam int unsigned Loops = 2;
+  localparam int unsigned Chans = CHANS;
   localparam int unsigned AccW = 32;
   localparam int unsigned DiffW = AccW + 1;
   localparam int unsigned WideW = BG_ADC_W + 2;
@@ -27,7 +27,7 @@ module bg_fe_dc (
   // Take and hold the input
   logic take;
   logic take_q;
-  logic [Loops-1:0][BG_ADC_W-1:0] x_q;
+  logic [Chans-1:0][BG_ADC_W-1:0] x_q;
   logic [3:0] shift_q;
 
   assign in_ready_o = !take_q && (!out_valid_o || out_ready_i);
@@ -41,23 +41,23 @@ module bg_fe_dc (
     end else begin
       take_q <= take;
       if (take) begin
-        x_q     <= {in_b_i, in_a_i};
+        x_q     <= in_i;
         shift_q <= shift_i;
       end
     end
   end
 
   // Output and accumulator step
-  logic [Loops-1:0][AccW-1:0] acc_q;
-  logic [Loops-1:0][DiffW-1:0] step_q;
-  logic [Loops-1:0][BG_ADC_W-1:0] y_q;
-  logic [Loops-1:0][WideW-1:0] y_wide;
-  logic [Loops-1:0][DiffW-1:0] diff;
-  logic [Loops-1:0][DiffW-1:0] diff_shifted;
+  logic [Chans-1:0][AccW-1:0] acc_q;
+  logic [Chans-1:0][DiffW-1:0] step_q;
+  logic [Chans-1:0][BG_ADC_W-1:0] y_q;
+  logic [Chans-1:0][WideW-1:0] y_wide;
+  logic [Chans-1:0][DiffW-1:0] diff;
+  logic [Chans-1:0][DiffW-1:0] diff_shifted;
   logic update_q;
 
   always_comb begin
-    for (int l = 0; l < Loops; l++) begin
+    for (int l = 0; l < Chans; l++) begin
       // Rounding half up adds bit 15 of the accumulator to its upper half
       y_wide[l] = WideW'($signed(x_q[l])) - WideW'($signed(acc_q[l][AccW-1:16])) -
           WideW'({1'b0, acc_q[l][15]});
@@ -77,7 +77,7 @@ module bg_fe_dc (
       update_q <= take_q;
       if (take_q) begin
         step_q <= diff_shifted;
-        for (int l = 0; l < Loops; l++) begin
+        for (int l = 0; l < Chans; l++) begin
           if ($signed(y_wide[l]) > SatMax) begin
             y_q[l] <= 16'h7FFF;
           end else if ($signed(y_wide[l]) < SatMin) begin
@@ -88,7 +88,7 @@ module bg_fe_dc (
         end
       end
       if (update_q) begin
-        for (int l = 0; l < Loops; l++) begin
+        for (int l = 0; l < Chans; l++) begin
           // The sum always fits in 32 bits, so the step's top bit can be dropped
           acc_q[l] <= acc_q[l] + step_q[l][AccW-1:0];
         end
@@ -101,16 +101,13 @@ module bg_fe_dc (
     end
   end
 
-  assign out_a_o = y_q[0];
-  assign out_b_o = y_q[1];
+  assign out_o = y_q;
 
 `ifndef SYNTHESIS
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_a_o
-  ) && $stable(
-      out_b_o
+      out_o
   ))
   else $error("DC output changed while stalled");
 

@@ -1,16 +1,17 @@
-// 27-tap symmetric FIR at 250 kHz with one shared multiplier for the four channels.
-// A new CIC output is shifted into the delay lines, then 56 steps (14 pre-added tap pairs per
-// channel) run through read, pre-add, multiply and accumulate stages; a last stage rounds and
-// saturates each channel. The 250 kHz output leaves when the fourth channel is done, and every
+// 27-tap symmetric FIR at 250 kHz with one shared multiplier for its channels (four for the loops,
+// two for the E channel). A new CIC output is shifted into the delay lines, then 14 pre-added tap
+// pairs per channel run through read, pre-add, multiply and accumulate stages; a last stage rounds
+// and saturates each channel. The 250 kHz output leaves when the last channel is done, and every
 // fourth output also leaves on the 62.5 kHz port.
 module bg_fe_fir #(
-    parameter type bb_t = bg_pkg::bg_bb_t
+    parameter type         bb_t  = bg_pkg::bg_bb_t,
+    parameter int unsigned CHANS = 4
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 in_valid_i,
     input  logic [bg_pkg::BG_SAMPLE_W-3:0]       in_m_i,
-    input  logic [                    3:0][19:0] in_d_i,
+    input  logic [              CHANS-1:0][19:0] in_d_i,
     output logic                                 in_pop_o,
     output logic                                 bb_valid_o,
     output bb_t                                  bb_o,
@@ -20,8 +21,8 @@ module bg_fe_fir #(
 
   import bg_pkg::*;
 
-  localparam int unsigned Chans = 4;
-  localparam int unsigned ChanW = 2;
+  localparam int unsigned Chans = CHANS;
+  localparam int unsigned ChanW = $clog2(Chans);
   localparam int unsigned Taps = 27;
   localparam int unsigned Half = 14;
   localparam int unsigned HalfW = 4;
@@ -240,7 +241,18 @@ module bg_fe_fir #(
 
   logic out_valid_q;
   logic acq_valid_q;
-  bb_t  out_q;
+  bb_t out_q;
+  logic [Chans-1:0][OutW-1:0] result;
+  bg_cplx16_t [1:0] pair_out;
+
+  assign result = {sum_out, chan_out_q};
+
+  always_comb begin
+    pair_out = '0;
+    for (int l = 0; l < Chans / 2; l++) begin
+      pair_out[l] = '{re: result[2*l], im: result[2*l+1]};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,8 +268,8 @@ module bg_fe_fir #(
           out_valid_q <= 1'b1;
           acq_valid_q <= sum_block_q[1:0] == 2'd3;
           out_q.m     <= {2'b00, sum_block_q};
-          out_q.loop0 <= '{re: chan_out_q[0], im: chan_out_q[1]};
-          out_q.loop1 <= '{re: chan_out_q[2], im: sum_out};
+          out_q.loop0 <= pair_out[0];
+          out_q.loop1 <= pair_out[1];
         end else begin
           chan_out_q[sum_chan_q] <= sum_out;
         end

@@ -1,23 +1,25 @@
-// 100 kHz mixer and CIC decimator by 4 for both loops, one sample per cycle.
-// Each loop's real sample is multiplied by the ten-phase cosine and negated sine table, and the
-// four channels run through four pipelined integrators. Every sample that ends a block of four
+// 100 kHz mixer and CIC decimator by 4 for each real channel, one sample per cycle.
+// Each real sample is multiplied by the ten-phase cosine and negated sine table, and the
+// I and Q channels run through four pipelined integrators. Every sample that ends a block of four
 // goes on through four combs and the rounding to the FIR's 20-bit input.
-module bg_fe_mix (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 in_valid_i,
-    input  logic [bg_pkg::BG_SAMPLE_W-1:0]       in_n_i,
-    input  logic [ bg_pkg::BG_PHASE_W-1:0]       in_phase_i,
-    input  logic [   bg_pkg::BG_ADC_W-1:0]       in_a_i,
-    input  logic [   bg_pkg::BG_ADC_W-1:0]       in_b_i,
-    output logic                                 out_valid_o,
-    output logic [bg_pkg::BG_SAMPLE_W-3:0]       out_m_o,
-    output logic [                    3:0][19:0] out_d_o
+module bg_fe_mix #(
+    parameter int unsigned REALS = 2,
+    parameter int unsigned CHANS = 2 * REALS
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 in_valid_i,
+    input  logic [bg_pkg::BG_SAMPLE_W-1:0]                       in_n_i,
+    input  logic [ bg_pkg::BG_PHASE_W-1:0]                       in_phase_i,
+    input  logic [              REALS-1:0][bg_pkg::BG_ADC_W-1:0] in_i,
+    output logic                                                 out_valid_o,
+    output logic [bg_pkg::BG_SAMPLE_W-3:0]                       out_m_o,
+    output logic [              CHANS-1:0][                19:0] out_d_o
 );
 
   import bg_pkg::*;
 
-  localparam int unsigned Chans = 4;
+  localparam int unsigned Chans = CHANS;
   localparam int unsigned CoefW = 16;
   localparam int unsigned ProdW = 32;
   localparam int unsigned MixW = 19;
@@ -73,14 +75,13 @@ module bg_fe_mix (
     end else begin
       in_q <= in_valid_i;
       if (in_valid_i) begin
-        data_q <= {in_b_i, in_b_i, in_a_i, in_a_i};
-        coef_q <= {
-          NegSinTable[in_phase_i],
-          CosTable[in_phase_i],
-          NegSinTable[in_phase_i],
-          CosTable[in_phase_i]
-        };
-        end_q <= in_n_i[1:0] == 2'd3;
+        for (int r = 0; r < REALS; r++) begin
+          data_q[2*r]   <= in_i[r];
+          data_q[2*r+1] <= in_i[r];
+          coef_q[2*r]   <= CosTable[in_phase_i];
+          coef_q[2*r+1] <= NegSinTable[in_phase_i];
+        end
+        end_q   <= in_n_i[1:0] == 2'd3;
         block_q <= in_n_i[BG_SAMPLE_W-1:2];
       end
     end
@@ -259,12 +260,17 @@ module bg_fe_mix (
   else $error("mixer phase out of range");
 
   // The CIC output magnitude stays below 2^25, so the 27-bit wrap never shows
+  function automatic bit cic_in_range(logic [Chans-1:0][CicW-1:0] value);
+    for (int c = 0; c < Chans; c++) begin
+      if (!(value[c][CicW-1-:2] inside {2'b00, 2'b11})) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   a_cic_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      comb_valid_q[Stages-1] |-> comb_q[Stages-1][0][CicW-1-:2] inside {2'b00, 2'b11} &&
-      comb_q[Stages-1][1][CicW-1-:2] inside {2'b00, 2'b11} &&
-      comb_q[Stages-1][2][CicW-1-:2] inside {2'b00, 2'b11} &&
-      comb_q[Stages-1][3][CicW-1-:2] inside {2'b00, 2'b11})
+  assert property (@(posedge clk_i) disable iff (!rst_ni) comb_valid_q[Stages-1] |-> cic_in_range(
+      comb_q[Stages-1]
+  ))
   else $error("CIC output beyond 2^25");
 `endif
 
