@@ -80,6 +80,11 @@ module tb_tbase_core #(
   logic adc_valid;
   logic [15:0] adc_a;
   logic [15:0] adc_b;
+  // The E sample is driven as a fixed scramble of loop A's, so its expected value follows from the
+  // model's A sample
+  localparam logic [15:0] EScramble = 16'h5a5a;
+  logic [15:0] adc_e;
+  logic [15:0] exp_e;
   logic sample_valid;
   bg_sample_t sample;
   logic tick_valid;
@@ -100,6 +105,7 @@ module tb_tbase_core #(
       .adc_valid_i   (adc_valid),
       .adc_a_i       (adc_a),
       .adc_b_i       (adc_b),
+      .adc_e_i       (adc_e),
       .sample_valid_o(sample_valid),
       .sample_ready_i(1'b1),
       .sample_o      (sample),
@@ -158,6 +164,8 @@ module tb_tbase_core #(
     if (m_sv != 0 && sample_valid === 1'b1) begin
       samples_seen++;
       if (m_ins != 0) inserted_seen++;
+      exp_e = (m_ins != 0) ? 16'h0 : 16'(m_a) ^ EScramble;
+      if (sample.e !== exp_e) fail($sformatf("sample n %0d e %h, expected %h", m_n, sample.e, exp_e));
       if (sample.n !== 64'(m_n) || sample.phase !== 4'(m_phase) || sample.a !== 16'(m_a) ||
           sample.b !== 16'(m_b) || sample.inserted !== 1'(m_ins) ||
           sample.ts.sec !== 48'(m_tssec) || sample.ts.ns !== 32'(m_tsns) ||
@@ -270,6 +278,7 @@ module tb_tbase_core #(
     adc_valid = 1'b0;
     adc_a = '0;
     adc_b = '0;
+    adc_e = EScramble;
   endtask
 
   function automatic longint unsigned rand_inc();
@@ -360,6 +369,7 @@ module tb_tbase_core #(
     adc_valid = 1'b0;
     adc_a = '0;
     adc_b = '0;
+    adc_e = EScramble;
 
     // converter answers
     if (adc_sample) begin
@@ -378,6 +388,7 @@ module tb_tbase_core #(
     if (adc_valid) begin
       adc_a = 16'(rand64());
       adc_b = 16'(rand64());
+      adc_e = adc_a ^ EScramble;
       if (clean_converter) expect_out.push_back(cycle + BG_TB_SAMPLE_LAT);
     end
 

@@ -49,6 +49,7 @@ module tb_tbase_finecode;
       .adc_valid_i   (1'b0),
       .adc_a_i       (16'd0),
       .adc_b_i       (16'd0),
+      .adc_e_i       (16'd0),
       .sample_valid_o(sample_valid),
       .sample_ready_i(1'b1),
       .sample_o      (sample),

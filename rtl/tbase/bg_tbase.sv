@@ -20,6 +20,7 @@ module bg_tbase #(
     input  logic                           adc_valid_i,
     input  logic    [bg_pkg::BG_ADC_W-1:0] adc_a_i,
     input  logic    [bg_pkg::BG_ADC_W-1:0] adc_b_i,
+    input  logic    [bg_pkg::BG_ADC_W-1:0] adc_e_i,
     output logic                           sample_valid_o,
     input  logic                           sample_ready_i,
     output sample_t                        sample_o,
@@ -142,6 +143,7 @@ module bg_tbase #(
   logic valid_q;
   logic [BG_ADC_W-1:0] a_q;
   logic [BG_ADC_W-1:0] b_q;
+  logic [BG_ADC_W-1:0] e_q;
   logic [BG_ADC_LAT_W-1:0] lat_q;
   logic [StampW-1:0] valid_cycle_q;
 
@@ -150,12 +152,14 @@ module bg_tbase #(
       valid_q       <= 1'b0;
       a_q           <= '0;
       b_q           <= '0;
+      e_q           <= '0;
       lat_q         <= '0;
       valid_cycle_q <= '0;
     end else begin
       valid_q       <= adc_valid_i;
       a_q           <= adc_a_i;
       b_q           <= adc_b_i;
+      e_q           <= CFG.e_en ? adc_e_i : '0;
       lat_q         <= glb_i.adc_lat;
       valid_cycle_q <= cycle_q;
     end
@@ -195,6 +199,7 @@ module bg_tbase #(
         out_q.phase <= phase_q;
         out_q.a <= pair ? a_q : '0;
         out_q.b <= pair ? b_q : '0;
+        out_q.e <= pair ? e_q : '0;
         out_q.inserted <= expire;
         out_q.ts <= pend_head.ts;
         index_q <= index_q + 1'b1;
@@ -222,7 +227,7 @@ module bg_tbase #(
 
   // Unused fields of the configuration and of the counters
   logic unused;
-  assign unused = ^{CFG, glb_i, pend_count, pend_full, pend_empty};
+  assign unused = ^{CFG, glb_i, adc_e_i, pend_count, pend_full, pend_empty};
 
 `ifndef SYNTHESIS
   a_pending_room :
