@@ -70,11 +70,29 @@ module bg_notch
 
   logic [Chans-1:0][NOTCHES-1:0][31:0] word;
 
+  function automatic int unsigned entry(int unsigned chan, int unsigned notch);
+    return (chan < Loops) ? 2 * notch + chan : LoopEntries + notch;
+  endfunction
+
   assign link = CFG.e_en && glb_i.notch_link;
+
+  cfg_t [Entries-1:0] cfg_new;
 
   always_comb begin
     for (int c = 0; c < Chans; c++) begin
-      word[c] = glb_i.notch_cfg[link?0 : c];
+      word[c] = link ? glb_i.notch_cfg[0] : glb_i.notch_cfg[c];
+      for (int i = 0; i < NOTCHES; i++) begin
+        cfg_t value;
+        value = '{
+            en: glb_i.notch_en && word[c][i][0],
+            frz: word[c][i][1],
+            width: word[c][i][6:4],
+            depth: word[c][i][15:8],
+            init: word[c][i][31:16],
+            step: glb_i.notch_step
+        };
+        cfg_new[entry(c, i)] = value;
+      end
     end
   end
 
@@ -85,21 +103,10 @@ module bg_notch
       link_q    <= 1'b0;
       restart_q <= 1'b0;
     end else if (accept) begin
+      cfg_q     <= cfg_new;
       count_q   <= count_q + 8'd1;
       link_q    <= link;
       restart_q <= link != link_q;
-      for (int c = 0; c < Chans; c++) begin
-        for (int i = 0; i < NOTCHES; i++) begin
-          cfg_q[(c<Loops)?2*i+c : LoopEntries+i] <= '{
-              en: glb_i.notch_en && word[c][i][0],
-              frz: word[c][i][1],
-              width: word[c][i][6:4],
-              depth: word[c][i][15:8],
-              init: word[c][i][31:16],
-              step: glb_i.notch_step
-          };
-        end
-      end
     end
   end
 
@@ -117,9 +124,9 @@ module bg_notch
   logic        [Entries-1:0]       limit;
   coef_t       [Entries-1:0]       coef;
   logic                            coef_valid;
-  grad_t                           loop_grad1;
-  grad_t                           loop_grad2;
-  logic                            loop_chan2;
+  logic signed [ PROD_W-1:0]       loop_prod2;
+  logic signed [ PROD_W-1:0]       loop_prod3;
+  logic                            loop_chan3;
   grad_t                           loop_vote;
 
   bg_notch_sect #(
@@ -134,9 +141,9 @@ module bg_notch
       .restart_i   (restart_q),
       .link_i      (link_q),
       .vote_i      (loop_vote),
-      .grad1_o     (loop_grad1),
-      .grad2_o     (loop_grad2),
-      .chan2_o     (loop_chan2),
+      .prod2_o     (loop_prod2),
+      .prod3_o     (loop_prod3),
+      .chan3_o     (loop_chan3),
       .y_valid_o   (y_valid),
       .y_o         (y_loops),
       .done_o      (done),
@@ -147,20 +154,21 @@ module bg_notch
       .coef_valid_o(coef_valid)
   );
 
-  // E lane and the link vote. Loop 0's notch i is at stage 2 while loop 1's and the E channel's
-  // are at stage 1, so loop 0 takes the vote at once and the other two take it registered.
+  // E lane and the link vote. Loop 0's notch i is at stage 3 while loop 1's and the E channel's
+  // are at stage 2, so loop 0 takes the sign of the gradient sum at once and the other two take it
+  // registered one cycle later.
   logic signed [15:0] y_e;
 
   if (CFG.e_en) begin : g_e_lane
-    logic              y_valid_e;
-    logic              done_e;
-    logic              coef_valid_e;
-    grad_t             e_grad1;
-    grad_t             e_grad2;
-    logic              e_chan2;
-    logic signed [2:0] vote_sum;
-    grad_t             vote;
-    grad_t             vote_q;
+    logic                     y_valid_e;
+    logic                     done_e;
+    logic                     coef_valid_e;
+    logic signed [PROD_W-1:0] e_prod2;
+    logic signed [PROD_W-1:0] e_prod3;
+    logic                     e_chan3;
+    logic signed [VOTE_W-1:0] vote_sum;
+    grad_t                    vote;
+    grad_t                    vote_q;
 
     bg_notch_sect #(
         .CHANS(1)
@@ -174,9 +182,9 @@ module bg_notch
         .restart_i   (restart_q),
         .link_i      (link_q),
         .vote_i      (vote_q),
-        .grad1_o     (e_grad1),
-        .grad2_o     (e_grad2),
-        .chan2_o     (e_chan2),
+        .prod2_o     (e_prod2),
+        .prod3_o     (e_prod3),
+        .chan3_o     (e_chan3),
         .y_valid_o   (y_valid_e),
         .y_o         (y_e),
         .done_o      (done_e),
@@ -187,9 +195,9 @@ module bg_notch
         .coef_valid_o(coef_valid_e)
     );
 
-    assign vote_sum = 3'(loop_grad2) + 3'(loop_grad1) + 3'(e_grad1);
-    assign vote = (vote_sum == '0) ? grad_t'(0) : (vote_sum[2] ? -grad_t'(1) : grad_t'(1));
-    assign loop_vote = loop_chan2 ? vote_q : vote;
+    assign vote_sum = VOTE_W'(loop_prod3) + VOTE_W'(loop_prod2) + VOTE_W'(e_prod2);
+    assign vote = (vote_sum == '0) ? grad_t'(0) : (vote_sum[VOTE_W-1] ? -grad_t'(1) : grad_t'(1));
+    assign loop_vote = loop_chan3 ? vote_q : vote;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -200,7 +208,7 @@ module bg_notch
     end
 
     logic unused_e;
-    assign unused_e = ^{e_grad2, e_chan2};
+    assign unused_e = ^{e_prod3, e_chan3};
 
 `ifndef SYNTHESIS
     // Both lanes run in step
@@ -209,8 +217,10 @@ module bg_notch
     else $error("notch lanes out of step");
 `endif
   end else begin : g_no_e_lane
+    logic unused_link;
     assign y_e = '0;
     assign loop_vote = '0;
+    assign unused_link = ^{loop_prod2, loop_prod3, loop_chan3};
   end
 
   // Output FIFO, checked for room before a sample is accepted
@@ -314,8 +324,8 @@ module bg_notch
     stat_o = '0;
     for (int c = 0; c < Chans; c++) begin
       for (int i = 0; i < NOTCHES; i++) begin
-        stat_o.freq[c][i]  = freq[(c<Loops)?2*i+c : LoopEntries+i];
-        stat_o.limit[c][i] = limit[(c<Loops)?2*i+c : LoopEntries+i];
+        stat_o.freq[c][i]  = freq[entry(c, i)];
+        stat_o.limit[c][i] = limit[entry(c, i)];
       end
       stat_o.clip[c] = clip_count_q[c];
     end

@@ -1,6 +1,6 @@
 // Frequency adaptation of one notch per cycle, sign-sign: the frequency moves by 2^(22-step)
-// against the sign of its gradient (the product of the signs of the notch error and the delayed
-// state, or in link mode the sign of the three channels' sum of them), and is then held
+// against the product of the signs of the notch error and the delayed state, or in link mode
+// against the sign of the three channels' gradient sum, which comes one cycle later; it is then held
 // inside the range of the notch's side of the eLoran band (below 90 kHz or above 110 kHz, the side
 // chosen by the initial frequency). A notch that stops running restarts from its initial
 // frequency. Three register stages, so a result leaves three cycles after its input.
@@ -9,6 +9,8 @@ module bg_notch_lms
 (
     input  logic               clk_i,
     input  grad_t              grad_i,
+    input  logic               link_i,
+    input  grad_t              vote_i,
     input  logic  [FREQ_W-1:0] freq_i,
     input  logic  [       3:0] step_i,
     input  logic               adapt_i,
@@ -47,6 +49,8 @@ module bg_notch_lms
   end
 
   // Step of 2^(22-step) with its sign
+  logic move_b;
+  logic down_b;
   logic signed [DeltaW-1:0] size;
   logic signed [DeltaW-1:0] delta_q;
   logic [FREQ_W-1:0] freq_b_q;
@@ -55,12 +59,14 @@ module bg_notch_lms
   logic [FREQ_W-1:0] init_b_q;
   logic upper_b_q;
 
-  assign size = DeltaW'(1) <<< (5'd22 - {1'b0, step_a_q});
+  assign size   = DeltaW'(1) <<< (5'd22 - {1'b0, step_a_q});
+  assign move_b = link_i ? vote_i != '0 : move_a_q;
+  assign down_b = link_i ? vote_i[1] : down_a_q;
 
   always_ff @(posedge clk_i) begin
-    if (!move_a_q) begin
+    if (!move_b) begin
       delta_q <= '0;
-    end else if (down_a_q) begin
+    end else if (down_b) begin
       delta_q <= -size;
     end else begin
       delta_q <= size;

@@ -18,8 +18,11 @@ package bg_notch_pkg;
   localparam logic [15:0] BAND_SPLIT = 16'd6554;
   localparam int unsigned PUBLISH_DELAY = 4096;
 
-  // Sign-sign gradient of one notch, -1, 0 or 1
+  // Sign of a gradient, -1, 0 or 1
   typedef logic signed [1:0] grad_t;
+  // Gradient product e * a of one notch, and the link mode's sum of three of them
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned VOTE_W = 33;
 
   // One notch of the register snapshot
   typedef struct packed {

@@ -21,9 +21,9 @@ module bg_notch_sect
     input  logic                            restart_i,
     input  logic                            link_i,
     input  grad_t                           vote_i,
-    output grad_t                           grad1_o,
-    output grad_t                           grad2_o,
-    output logic                            chan2_o,
+    output logic signed [ PROD_W-1:0]       prod2_o,
+    output logic signed [ PROD_W-1:0]       prod3_o,
+    output logic                            chan3_o,
     output logic                            y_valid_o,
     output logic signed [  CHANS-1:0][15:0] y_o,
     output logic                            done_o,
@@ -199,6 +199,8 @@ module bg_notch_sect
 
   // Stage 2 registers: adaptation inputs and next state
   grad_t                     grad2_q;
+  logic signed [       15:0] e2_q;
+  logic signed [       15:0] r2_q;
   logic                      chan2_q;
   logic        [ FREQ_W-1:0] freq2_q;
   logic        [        3:0] step2_q;
@@ -210,6 +212,8 @@ module bg_notch_sect
 
   always_ff @(posedge clk_i) begin
     grad2_q  <= grad1;
+    e2_q     <= e1;
+    r2_q     <= r1;
     chan2_q  <= chan1;
     freq2_q  <= rd_state.freq;
     step2_q  <= rd_state.ctrl.step;
@@ -224,17 +228,28 @@ module bg_notch_sect
     end
   end
 
-  // Stages 2 to 4: frequency adaptation, result in stage 5. In link mode the gradient is the
-  // three channels' vote for the notch, which bg_notch forms from both lanes.
-  logic  [FREQ_W-1:0] freq5;
-  logic               limit5;
-  grad_t              grad2;
+  // Gradient product for the link mode, at stage 2 and registered for stage 3
+  logic signed [PROD_W-1:0] prod2;
+  logic signed [PROD_W-1:0] prod3_q;
+  logic                     chan3_q;
 
-  assign grad2 = link_i ? vote_i : grad2_q;
+  assign prod2 = PROD_W'(e2_q) * PROD_W'(r2_q);
+
+  always_ff @(posedge clk_i) begin
+    prod3_q <= prod2;
+    chan3_q <= chan2_q;
+  end
+
+  // Stages 2 to 4: frequency adaptation, result in stage 5. In link mode the direction comes at
+  // stage 3 from the sign of the three channels' gradient sum, which bg_notch forms from both lanes.
+  logic [FREQ_W-1:0] freq5;
+  logic              limit5;
 
   bg_notch_lms u_lms (
       .clk_i  (clk_i),
-      .grad_i (grad2),
+      .grad_i (grad2_q),
+      .link_i (link_i),
+      .vote_i (vote_i),
       .freq_i (freq2_q),
       .step_i (step2_q),
       .adapt_i(adapt2_q),
@@ -385,9 +400,9 @@ module bg_notch_sect
   assign coef_valid_o = done_o && report_q;
   assign y_valid_o    = y_valid_q;
   assign clip_o       = clip_q;
-  assign grad1_o      = grad1;
-  assign grad2_o      = grad2_q;
-  assign chan2_o      = chan2_q;
+  assign prod2_o      = prod2;
+  assign prod3_o      = prod3_q;
+  assign chan3_o      = chan3_q;
 
   always_comb begin
     for (int c = 0; c < CHANS; c++) begin
