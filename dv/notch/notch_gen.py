@@ -2,10 +2,12 @@
 """Write stimulus and expected values of the bg_notch bench from the bit-accurate model.
 
 Usage: notch_gen.py OUT_FILE SEED
-Each segment starts from reset: 'seg NAME NSAMP CUT MODE', then 'cfg EN STEP W0..W15' whenever
-the registers change (word 8l+i is NOTCH_CFG[l][i]), 'smp XA XB YA YB LIMIT CLIP0 CLIP1 F0..F15'
-per sample with the status after it, and 'rep N CYCLES PD0 PD1 GD0 GD1' after each report sample,
-CYCLES being the publication delay after the sample's acceptance. CUT > 0
+Each segment starts from reset: 'seg NAME NSAMP CUT MODE', then 'cfg EN STEP LINK W0..W23' whenever
+the registers change (word 8c+i is NOTCH_CFG[c][i], channel 2 being the E channel),
+'smp XA XB XE YA YB YE LIMIT CLIP0 CLIP1 CLIP2 F0..F23' per sample with the status after it (limit
+bit and frequency 2i+l for loop l, 16+i for the E channel), and
+'rep N CYCLES PD0 PD1 PD2 GD0 GD1 GD2' after each report sample, CYCLES being the publication delay
+after the sample's acceptance. CUT > 0
 asks the bench to reset the unit in mid-traffic after that many samples. MODE 0 drives samples
 back to back, 1 one per 32 cycles, 2 with random gaps and output stalls. The file ends with 'end'.
 """
@@ -48,11 +50,12 @@ class Segment:
         self.name = name
         self.cut = cut
         self.mode = mode
-        self.samples = []  # (xa, xb, glb_en, step, words)
+        self.samples = []  # (xa, xb, glb_en, step, words, link)
+        self.e = []  # E-channel sample and words, set by e_channel
 
-    def add(self, xa, xb, glb_en, step, words):
+    def add(self, xa, xb, glb_en, step, words, link=0):
         for a, b in zip(xa, xb):
-            self.samples.append((a, b, glb_en, step, [list(w) for w in words]))
+            self.samples.append((a, b, glb_en, step, [list(w) for w in words], link))
 
 
 def segments(rng):
@@ -177,7 +180,7 @@ def segments(rng):
 
 def band_check(seg, bank, words, n, state):
     """Adapting notches stay on their side of the band; frozen ones hold their initial frequency."""
-    for l in range(2):
+    for l in range(len(words)):
         for i in range(8):
             w = words[l][i]
             if not (w & 1) or n == 0:
@@ -195,46 +198,170 @@ def band_check(seg, bank, words, n, state):
             state["edge"] += f in (nm.BAND_LO, nm.BAND_HI) and not (w >> 1) & 1
 
 
-def emit(seg, lines):
+def e_channel(rng, segs):
+    """E-channel stimulus and registers for the loops' segments, from a generator of its own so that
+    the loops' stimulus of a seed stays as it was."""
+    raw = 1 / 65536
+    for seg in segs:
+        n = len(seg.samples)
+        name = seg.name
+        loops = [s[4] for s in seg.samples]
+        if name == "adapt":
+            x = to16(tone(n, 0.2017, 5000, 0.5) + rng.normal(0, 200, n))
+            words = [[word(width=1, freq=0.19), 0, word(width=3, depth=180, freq=0.42)] + [0] * 5] * n
+        elif name == "freeze_depth":
+            x = to16(tone(n, 0.0555, 4000) + rng.normal(0, 200, n))
+            # the loop 0 sequence of freeze, width and depth changes, moved onto the E tone
+            words = [[(w & 0xFFFF) | word(freq=0.06) & ~0xFFFF if w & 1 else w for w in ws[0]] for ws in loops]
+        elif name in ("enable", "random0", "random1", "random2", "random3", "random4", "random5"):
+            x = to16(tone(n, rng.uniform(0.01, 0.49), rng.uniform(100, 20000)) +
+                     rng.normal(0, rng.uniform(1, 3000), n))
+            if name == "enable":
+                words = [ws[0] for ws in loops]
+            else:
+                words = []
+                while len(words) < n:
+                    run = int(rng.integers(1, 300))
+                    ws = [int(rng.integers(0, 1 << 32)) if rng.random() < 0.7 else 0 for _ in range(8)]
+                    words += [ws] * run
+                words = words[:n]
+        elif name == "stepped":
+            # E notches off: the samples pass unchanged
+            x = to16(rng.normal(0, 3000, n))
+            words = [[0] * 8] * n
+        elif name == "limits":
+            x = to16(rng.integers(-32768, 32768, n))
+            words = [[word(width=7, freq=0.495), word(width=0, freq=0.0), word(width=7, freq=0.003)] + [0] * 5] * n
+        elif name == "all16":
+            # all 24 notches running, the longest delay report
+            x = to16(tone(n, 0.211, 3000) + tone(n, 0.333, 3000) + rng.normal(0, 300, n))
+            words = [[word(frz=i % 3 == 0, width=(3 * i) % 8, depth=250 - 25 * i, freq=0.02 + 0.065 * i)
+                      for i in range(8)]] * n
+        elif name == "band":
+            x = to16(pulses(n, 9000, spacing=210) + tone(n, 0.1, 3000, 1.2) + rng.normal(0, 30, n))
+            words = [[word(width=4, freq=0.086), word(width=4, freq=0.114), word(width=2, freq=6553 * raw),
+                      word(width=2, freq=6554 * raw), word(frz=1, width=5, freq=0.1), 0, 0,
+                      word(width=3, freq=0.0999)]] * n
+        else:
+            x = [0] * n
+            words = [[0] * 8] * n
+        seg.e = list(zip(x, words))
+
+
+def link_segments(rng):
+    """Link mode: a CW on one channel with the link on, so all three channels must see the same
+    filter, the link cleared and set again with other words in NOTCH_CFG[1] and [2], and random
+    link changes with stalls and a reset in mid-traffic."""
+    segs = []
+    seg = Segment("link", mode=1)
+    n = 900
+    xa = to16(pulses(4 * n, 1500) + rng.normal(0, 100, 4 * n))
+    xb = to16(pulses(4 * n, 1000, spacing=190) + rng.normal(0, 100, 4 * n))
+    xe = to16(tone(4 * n, 0.1421, 7000) + rng.normal(0, 100, 4 * n))
+    own = [[word(width=2, freq=0.136), word(width=4, freq=0.3), 0, 0, 0, 0, 0, word(width=6, freq=0.02)],
+           [word(width=1, freq=0.25), 0, word(width=3, depth=128, freq=0.41)] + [0] * 5,
+           [word(width=5, freq=0.17), word(frz=1, width=2, freq=0.44)] + [0] * 6]
+    other = [list(own[0]), [word(width=0, freq=0.07)] + [0] * 7, [word(width=7, freq=0.38)] * 8]
+    seg.add(xa[:n], xb[:n], 1, 6, own, link=1)
+    seg.add(xa[n:2 * n], xb[n:2 * n], 1, 6, own, link=0)
+    seg.add(xa[2 * n:3 * n], xb[2 * n:3 * n], 1, 6, other, link=0)
+    seg.add(xa[3 * n:], xb[3 * n:], 1, 6, other, link=1)
+    seg.e = [(v, None) for v in xe]
+    segs.append(seg)
+    for r in range(2):
+        n = int(rng.integers(1200, 2000))
+        seg = Segment(f"link_random{r}", cut=int(rng.integers(300, n)) if r == 0 else 0, mode=2)
+        xs = [to16(tone(n, rng.uniform(0.01, 0.49), rng.uniform(100, 20000)) +
+                   rng.normal(0, rng.uniform(1, 3000), n)) for _ in range(3)]
+        pos = 0
+        while pos < n:
+            run = int(rng.integers(1, 200))
+            words = [[int(rng.integers(0, 1 << 32)) if rng.random() < 0.7 else 0 for _ in range(8)]
+                     for _ in range(3)]
+            seg.add(xs[0][pos:pos + run], xs[1][pos:pos + run], int(rng.random() < 0.95),
+                    int(rng.integers(0, 16)), words, link=int(rng.random() < 0.6))
+            pos += run
+        seg.e = [(v, None) for v in xs[2]]
+        segs.append(seg)
+    return segs
+
+
+def link_check(seg, bank, link, held, n):
+    """With the link held since the previous sample the three channels run one filter."""
+    if not (link and held):
+        return 0
+    for i in range(8):
+        if len({bank.freq[c][i] for c in range(3)}) != 1 or len({bank.limit[c][i] for c in range(3)}) != 1:
+            sys.exit(f"{seg.name}: sample {n}, linked notch {i} differs between channels")
+    return 1
+
+
+def emit(seg, lines, stats):
     total = len(seg.samples) if seg.cut == 0 else seg.cut
     lines.append(f"seg {seg.name} {total} {seg.cut} {seg.mode}")
-    bank = nm.Bank()
+    bank = nm.Bank(nm.CHANS)
     last = None
     state = {"edge": 0}
-    for n, (xa, xb, en, step, words) in enumerate(seg.samples[:total]):
-        key = (en, step, tuple(tuple(w) for w in words))
+    held = False
+    prev_link = 0
+    for n, ((xa, xb, en, step, words, link), (xe, e_words)) in enumerate(zip(seg.samples[:total], seg.e)):
+        if e_words is not None:
+            words = words[:2] + [list(e_words)]
+        key = (en, step, link, tuple(tuple(w) for w in words))
         if key != last:
-            flat = [words[l][i] for l in range(2) for i in range(8)]
-            lines.append(f"cfg {en} {step:x} " + " ".join(f"{w:08x}" for w in flat))
+            flat = [words[c][i] for c in range(3) for i in range(8)]
+            lines.append(f"cfg {en} {step:x} {link} " + " ".join(f"{w:08x}" for w in flat))
             last = key
-        ya, yb = bank.sample(xa, xb, en, step, words)
+        held = link == prev_link and n > 0
+        prev_link = link
+        ys = bank.sample(xa, xb, en, step, words, xe, link)
+        stats["linked"] += link_check(seg, bank, link, held, n)
         if seg.name == "band":
             band_check(seg, bank, words, n, state)
         limit = sum(bank.limit[l][i] << (2 * i + l) for l in range(2) for i in range(8))
+        limit |= sum(bank.limit[2][i] << (16 + i) for i in range(8))
         freqs = " ".join(f"{bank.freq[l][i]:04x}" for i in range(8) for l in range(2))
-        lines.append(f"smp {xa & 0xffff:04x} {xb & 0xffff:04x} {ya & 0xffff:04x} {yb & 0xffff:04x} "
-                     f"{limit:04x} {bank.clip[0]:04x} {bank.clip[1]:04x} {freqs}")
+        freqs += " " + " ".join(f"{bank.freq[2][i]:04x}" for i in range(8))
+        outs = " ".join(f"{v & 0xffff:04x}" for v in (xa, xb, xe, *ys))
+        clips = " ".join(f"{c:04x}" for c in bank.clip)
+        lines.append(f"smp {outs} {limit:06x} {clips} {freqs}")
         if bank.reports and bank.reports[-1][0] == n:
             d = bank.reports[-1][1]
-            vals = [d["phase_delay0"], d["phase_delay1"], d["group_delay0"], d["group_delay1"]]
+            vals = [d[f"phase_delay{c}"] for c in range(3)] + [d[f"group_delay{c}"] for c in range(3)]
+            if link and held and len(set(vals[:3])) + len(set(vals[3:])) != 2:
+                sys.exit(f"{seg.name}: linked report of sample {n} differs between channels")
             lines.append(f"rep {n} {nm.PUBLISH_DELAY} " +
                          " ".join(f"{v & 0xffffffff:08x}" for v in vals))
     if seg.name == "band":
-        ends = [[bank.sections[l][i].f / 65536 for i in range(8)] for l in range(2)]
+        ends = [[bank.sections[l][i].f / 65536 for i in range(8)] for l in range(3)]
         print(f"band: final frequencies {ends}, {state['edge']} notch-samples on a band edge")
         if state["edge"] == 0:
             sys.exit("band: no notch reached a band edge, the segment does not exercise the rule")
+    if seg.name == "link":
+        # the E tone is held by a linked notch, so the loops' notches sit on it too
+        f_tone = round(0.1421 * 65536)
+        near = [abs(bank.freq[c][0] - f_tone) for c in range(3)]
+        print(f"link: linked notch 0 at {bank.freq[0][0]}, tone at {f_tone}")
+        sys.stdout.flush()
+        if max(near) > 64:
+            sys.exit("link: the linked notch did not settle on the E-channel tone")
 
 
 def main():
     out = Path(sys.argv[1])
     out.parent.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(int(sys.argv[2]))
+    e_rng = np.random.default_rng(int(sys.argv[2]) + 1000)
+    segs = segments(rng)
+    e_channel(e_rng, segs)
+    segs += link_segments(e_rng)
     lines = []
-    for seg in segments(rng):
-        emit(seg, lines)
+    stats = {"linked": 0}
+    for seg in segs:
+        emit(seg, lines, stats)
     lines.append("end")
     out.write_text("\n".join(lines) + "\n")
+    print(f"{stats['linked']} linked samples with one filter in the three channels")
 
 
 if __name__ == "__main__":

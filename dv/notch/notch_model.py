@@ -4,6 +4,8 @@ import math
 
 NOTCHES = 8
 LOOPS = 2
+# Loops A and B and the E channel
+CHANS = 3
 F_MIN = 256 << 16
 F_MAX = 32512 << 16
 # eLoran band kept free of adapting notches (90 and 110 kHz at 1 MSPS), sides split at 100 kHz
@@ -122,35 +124,49 @@ class Section:
 
     def run(self, x, prev, cur):
         """Sample x through the notch: prev governs this sample, cur is the newest snapshot."""
+        y, grad = self.filt(x, prev)
+        self.finish(grad, prev, cur)
+        return y
+
+    def filt(self, x, prev):
+        """Output and gradient product e * a of the notch for sample x, before its update."""
         self.clip = 0
+        self.pending = None
+        if not prev.en:
+            return x, 0
+        k = prev.k
+        c = cos_q15(self.f >> 16)
+        m = (c * self.s1) >> 14
+        q = -(m >> k) + (self.s2 >> (k - 1)) - (self.s2 >> (2 * k))
+        t = ((prev.d + 1) * q + 128) >> 8
+        y = sat(x + t, 16)
+        s_wide = x + m - self.s2 + q
+        s = sat(s_wide, 32)
+        e = sat(x + q, 16)
+        self.clip = int(y != x + t or s != s_wide or e != x + q)
+        r = sat(self.s1 >> k, 16)
+        self.pending = s
+        return y, e * r
+
+    def finish(self, grad, prev, cur, restart=False):
+        """Frequency correction by the sign of grad (one channel's gradient product, or in link
+        mode the sum of the channels' products), state update, and the reset of a notch that stops
+        running or whose link setting changed."""
         self.limit = 0
-        y = x
         if prev.en:
-            k = prev.k
-            c = cos_q15(self.f >> 16)
-            m = (c * self.s1) >> 14
-            q = -(m >> k) + (self.s2 >> (k - 1)) - (self.s2 >> (2 * k))
-            t = ((prev.d + 1) * q + 128) >> 8
-            y = sat(x + t, 16)
-            s_wide = x + m - self.s2 + q
-            s = sat(s_wide, 32)
-            e = sat(x + q, 16)
-            self.clip = int(y != x + t or s != s_wide or e != x + q)
             if not prev.frz:
-                r = sat(self.s1 >> k, 16)
-                delta = sign(e) * sign(r) * (1 << (STEP_TOP - prev.step))
+                delta = sign(grad) * (1 << (STEP_TOP - prev.step))
                 wide = self.f - delta
                 lo, hi = side_range(cur.init)
                 self.f = min(max(wide, lo), hi)
                 self.limit = int(wide != self.f)
             self.s2 = self.s1
-            self.s1 = s
-        if not (prev.en and cur.en):
+            self.s1 = self.pending
+        if not (prev.en and cur.en) or restart:
             self.s1 = 0
             self.s2 = 0
             self.f = cur.init
             self.limit = 0
-        return y
 
 
 def coeffs(c, k, d):
@@ -183,56 +199,68 @@ def section_delay(c, k, d):
 
 
 def report(snap):
-    """snap[l][i] = (run, c, k, d): the four delays in 2^-16 samples."""
-    out = []
-    for loop in range(LOOPS):
+    """snap[c][i] = (run, c, k, d): the delays of each channel in 2^-16 samples."""
+    out = {}
+    for chan, notches in enumerate(snap):
         phase = 0
         group = 0
         curve = 0
-        for run, c, k, d in snap[loop]:
+        for run, c, k, d in notches:
             if run:
                 ph, gd, cv = section_delay(c, k, d)
                 phase += ph
                 group += gd
                 curve += cv
         seen = (8 * phase + CURVE_WEIGHT * curve) >> 3
-        out.append(((-10 * seen + 128) >> 8, -4 * group))
-    return {"phase_delay0": out[0][0], "phase_delay1": out[1][0],
-            "group_delay0": out[0][1], "group_delay1": out[1][1]}
+        out[f"phase_delay{chan}"] = (-10 * seen + 128) >> 8
+        out[f"group_delay{chan}"] = -4 * group
+    return out
 
 
 class Bank:
-    """Both loops from reset: feed samples with the register snapshot taken at each one."""
+    """The channels from reset: feed samples with the register snapshot taken at each one. chans
+    is 2 for the loops alone or 3 with the E channel."""
 
-    def __init__(self):
-        self.sections = [[Section() for _ in range(NOTCHES)] for _ in range(LOOPS)]
-        self.prev = [[Ctrl() for _ in range(NOTCHES)] for _ in range(LOOPS)]
+    def __init__(self, chans=LOOPS):
+        self.chans = chans
+        self.sections = [[Section() for _ in range(NOTCHES)] for _ in range(chans)]
+        self.prev = [[Ctrl() for _ in range(NOTCHES)] for _ in range(chans)]
+        self.link = 0
         self.count = 0
-        self.clip = [0, 0]
-        self.freq = [[0] * NOTCHES for _ in range(LOOPS)]
-        self.limit = [[0] * NOTCHES for _ in range(LOOPS)]
-        self.dly = {"phase_delay0": 0, "phase_delay1": 0, "group_delay0": 0, "group_delay1": 0}
+        self.clip = [0] * chans
+        self.freq = [[0] * NOTCHES for _ in range(chans)]
+        self.limit = [[0] * NOTCHES for _ in range(chans)]
+        self.dly = {f"{kind}_delay{c}": 0 for kind in ("phase", "group") for c in range(chans)}
         self.reports = []
 
-    def sample(self, xa, xb, glb_en, step, words):
-        """words[l][i] are the NOTCH_CFG words; returns the two output samples."""
-        cur = [[Ctrl(glb_en, step, words[l][i]) for i in range(NOTCHES)] for l in range(LOOPS)]
-        ys = []
-        for loop, x in enumerate((xa, xb)):
-            clip = 0
-            for i in range(NOTCHES):
-                sec = self.sections[loop][i]
-                x = sec.run(x, self.prev[loop][i], cur[loop][i])
-                clip |= sec.clip
-                self.freq[loop][i] = sec.f >> 16
-                self.limit[loop][i] = sec.limit
-            self.clip[loop] = (self.clip[loop] + clip) & 0xFFFF
-            ys.append(x)
+    def sample(self, xa, xb, glb_en, step, words, xe=0, link=0):
+        """words[c][i] are the NOTCH_CFG words, link the NOTCH_LINK bit (kept only with the E
+        channel); returns the output samples of the channels."""
+        link = link & 1 if self.chans == CHANS else 0
+        restart = link != self.link
+        cur = [[Ctrl(glb_en, step, words[0 if link else c][i]) for i in range(NOTCHES)]
+               for c in range(self.chans)]
+        xs = [xa, xb, xe][:self.chans]
+        clip = [0] * self.chans
+        for i in range(NOTCHES):
+            grads = []
+            for c in range(self.chans):
+                xs[c], grad = self.sections[c][i].filt(xs[c], self.prev[c][i])
+                grads.append(grad)
+            for c in range(self.chans):
+                sec = self.sections[c][i]
+                sec.finish(sum(grads) if link else grads[c], self.prev[c][i], cur[c][i], restart)
+                clip[c] |= sec.clip
+                self.freq[c][i] = sec.f >> 16
+                self.limit[c][i] = sec.limit
+        for c in range(self.chans):
+            self.clip[c] = (self.clip[c] + clip[c]) & 0xFFFF
         if self.count % REPORT_PERIOD == REPORT_PERIOD - 1:
-            snap = [[(cur[l][i].en, cos_q15(self.sections[l][i].f >> 16), cur[l][i].k, cur[l][i].d)
-                     for i in range(NOTCHES)] for l in range(LOOPS)]
+            snap = [[(cur[c][i].en, cos_q15(self.sections[c][i].f >> 16), cur[c][i].k, cur[c][i].d)
+                     for i in range(NOTCHES)] for c in range(self.chans)]
             self.dly = report(snap)
             self.reports.append((self.count, dict(self.dly)))
         self.prev = cur
+        self.link = link
         self.count += 1
-        return ys
+        return xs

@@ -1,4 +1,5 @@
-// Self-checking bench of bg_notch against vectors from the bit-accurate model (notch_model.py)
+// Self-checking bench of bg_notch against vectors from the bit-accurate model (notch_model.py), for
+// the two loops, the E channel and the link mode
 module tb_notch #(
     parameter string  NAME = "tb_notch",
     parameter string  VECS = "build/notch/tb_notch.txt",
@@ -10,6 +11,9 @@ module tb_notch #(
   localparam int unsigned Div = 32;
   localparam int unsigned ReportLatency = 4096;
   localparam int unsigned PassLimit = 32;
+  localparam int unsigned Chans = 3;
+  localparam int unsigned Entries = 24;
+  localparam int unsigned Fields = 2 * Chans;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -74,17 +78,15 @@ module tb_notch #(
 
   // Expected values of the running segment
   typedef struct {
-    logic [15:0] ya;
-    logic [15:0] yb;
-    logic [15:0] limit;
-    logic [15:0] clip0;
-    logic [15:0] clip1;
-    logic [15:0] freq[16];
+    logic [15:0] y[Chans];
+    logic [23:0] limit;
+    logic [15:0] clip[Chans];
+    logic [15:0] freq[Entries];
   } expect_t;
 
   typedef struct {
     int n;
-    logic [31:0] v[4];
+    logic [31:0] v[Fields];
   } report_t;
 
   expect_t exp_q[$];
@@ -92,8 +94,8 @@ module tb_notch #(
   int acc_n;
   int reports_due = 0;
   int reports_changed = 0;
-  logic [31:0] dly_cur[4];
-  logic [31:0] dly_next[4];
+  logic [31:0] dly_cur[Fields];
+  logic [31:0] dly_next[Fields];
   logic [63:0] dly_n_cur;
   logic [63:0] dly_n_next;
   bit next_pending;
@@ -102,28 +104,30 @@ module tb_notch #(
   bit paced_run;
 
   // Acceptance: status of the previous sample is complete when the next one is taken
+  // Entry of the vectors: 2i + l for loop l and notch i, 16 + i for E notch i
+  function automatic int entry(int c, int i);
+    return (c < 2) ? 2 * i + c : 16 + i;
+  endfunction
+
   function automatic void check_status(int idx);
     expect_t e;
-    logic [15:0] clip0;
-    logic [15:0] clip1;
-    logic [15:0] limit;
+    logic [23:0] limit;
     e = exp_q[idx];
-    for (int l = 0; l < 2; l++) begin
+    for (int c = 0; c < Chans; c++) begin
       for (int i = 0; i < 8; i++) begin
-        if (stat.freq[l][i] !== e.freq[2*i+l])
+        if (stat.freq[c][i] !== e.freq[entry(c, i)])
           fail($sformatf(
-               "sample %0d: freq[%0d][%0d] %h, model %h", idx, l, i, stat.freq[l][i], e.freq[2*i+l]
+               "sample %0d: freq[%0d][%0d] %h, model %h", idx, c, i, stat.freq[c][i], e.freq[entry(c, i)]
                ));
+        limit[entry(c, i)] = stat.limit[c][i];
       end
     end
-    for (int l = 0; l < 2; l++) for (int i = 0; i < 8; i++) limit[2*i+l] = stat.limit[l][i];
     if (limit !== e.limit)
       fail($sformatf("sample %0d: limit flags %h, model %h", idx, limit, e.limit));
-    clip0 = stat.clip[0];
-    clip1 = stat.clip[1];
-    if (clip0 !== e.clip0 || clip1 !== e.clip1)
-      fail($sformatf(
-           "sample %0d: clip counts %h %h, model %h %h", idx, clip0, clip1, e.clip0, e.clip1));
+    for (int c = 0; c < Chans; c++) begin
+      if (stat.clip[c] !== e.clip[c])
+        fail($sformatf("sample %0d: clip count %0d %h, model %h", idx, c, stat.clip[c], e.clip[c]));
+    end
     status_checked++;
   endfunction
 
@@ -149,14 +153,17 @@ module tb_notch #(
         if (out_data.n !== 64'(out_n))
           fail($sformatf("output n %0d, expected %0d", out_data.n, out_n));
         if (out_data.phase !== 4'(out_n % 10)) fail("output phase is not the input's");
-        if (out_data.a !== exp_q[out_n].ya || out_data.b !== exp_q[out_n].yb)
+        if (out_data.a !== exp_q[out_n].y[0] || out_data.b !== exp_q[out_n].y[1] ||
+            out_data.e !== exp_q[out_n].y[2])
           fail($sformatf(
-               "sample %0d: out %h %h, model %h %h",
+               "sample %0d: out %h %h %h, model %h %h %h",
                out_n,
                out_data.a,
                out_data.b,
-               exp_q[out_n].ya,
-               exp_q[out_n].yb
+               out_data.e,
+               exp_q[out_n].y[0],
+               exp_q[out_n].y[1],
+               exp_q[out_n].y[2]
                ));
         outputs_checked++;
       end
@@ -166,19 +173,27 @@ module tb_notch #(
 
   // Delay report: the old value up to its due edge, the new one from the edge after. The check at
   // an edge sees the value of the cycle before it, so the new value shows first at next_due + 1.
-  function automatic bit dly_is(logic [31:0] v[4], logic [63:0] n);
-    return dly.phase_delay0 === v[0] && dly.phase_delay1 === v[1] && dly.group_delay0 === v[2] &&
-        dly.group_delay1 === v[3] && dly_n === n;
+  function automatic bit dly_is(logic [31:0] v[Fields], logic [63:0] n);
+    return dly.phase_delay0 === v[0] && dly.phase_delay1 === v[1] && dly.phase_delay2 === v[2] &&
+        dly.group_delay0 === v[3] && dly.group_delay1 === v[4] && dly.group_delay2 === v[5] &&
+        dly_n === n;
   endfunction
 
-  function automatic string dly_text(logic [31:0] v[4]);
-    return $sformatf("%h %h %h %h", v[0], v[1], v[2], v[3]);
+  function automatic string dly_text(logic [31:0] v[Fields]);
+    return $sformatf("%h %h %h %h %h %h", v[0], v[1], v[2], v[3], v[4], v[5]);
   endfunction
 
   always @(posedge clk) begin
-    logic [31:0] seen[4];
+    logic [31:0] seen[Fields];
     if (rst_n) begin
-      seen = '{dly.phase_delay0, dly.phase_delay1, dly.group_delay0, dly.group_delay1};
+      seen = '{
+          dly.phase_delay0,
+          dly.phase_delay1,
+          dly.phase_delay2,
+          dly.group_delay0,
+          dly.group_delay1,
+          dly.group_delay2
+      };
       if (stat.dly !== dly) fail("status delays differ from dly_o");
       if (next_pending && now > next_due) begin
         if (!dly_is(dly_next, dly_n_next))
@@ -246,40 +261,44 @@ module tb_notch #(
   string line;
   string kind;
 
+  // Hex fields of a vector line after its first skip words
+  function automatic void hex_fields(string text, int skip, ref logic [31:0] vals[$]);
+    int pos;
+    int start;
+    vals.delete();
+    pos = 0;
+    for (int f = 0; pos < text.len(); f++) begin
+      while (pos < text.len() && (text[pos] == " " || text[pos] == "\n")) pos++;
+      if (pos >= text.len()) break;
+      start = pos;
+      while (pos < text.len() && text[pos] != " " && text[pos] != "\n") pos++;
+      if (f >= skip) vals.push_back(32'(text.substr(start, pos - 1).atohex()));
+    end
+  endfunction
+
+  // 'cfg EN STEP LINK W0..W23', word 8c + i being NOTCH_CFG[c][i]
   function automatic void set_cfg(string text);
     int en;
     int step;
-    logic [31:0] w[16];
+    int link;
+    logic [31:0] vals[$];
+    logic [31:0] w[Entries];
     int r;
-    r = $sscanf(
-        text,
-        "cfg %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-        en,
-        step,
-        w[0],
-        w[1],
-        w[2],
-        w[3],
-        w[4],
-        w[5],
-        w[6],
-        w[7],
-        w[8],
-        w[9],
-        w[10],
-        w[11],
-        w[12],
-        w[13],
-        w[14],
-        w[15]
-    );
-    if (r != 18) begin
+    r = $sscanf(text, "cfg %d %h %d", en, step, link);
+    if (r != 3) begin
       fail($sformatf("unparsed line: %s", text));
       return;
     end
+    hex_fields(text, 4, vals);
+    if (vals.size() != Entries) begin
+      fail($sformatf("unparsed line: %s", text));
+      return;
+    end
+    for (int k = 0; k < Entries; k++) w[k] = vals[k];
     glb.notch_en   = en[0];
     glb.notch_step = 4'(step);
-    for (int l = 0; l < 2; l++) for (int i = 0; i < 8; i++) glb.notch_cfg[l][i] = w[8*l+i];
+    glb.notch_link = link[0];
+    for (int c = 0; c < Chans; c++) for (int i = 0; i < 8; i++) glb.notch_cfg[c][i] = w[8*c+i];
   endfunction
 
   task automatic reset_unit(bit first_access);
@@ -292,7 +311,7 @@ module tb_notch #(
     out_n = 0;
     acc_n = 0;
     next_pending = 1'b0;
-    for (int k = 0; k < 4; k++) dly_cur[k] = '0;
+    for (int k = 0; k < Fields; k++) dly_cur[k] = '0;
     dly_n_cur = '0;
   endtask
 
@@ -322,8 +341,8 @@ module tb_notch #(
     sent  = 0;
     first = 1'b1;
     while (sent < nsamp) begin
-      int xa, xb, ya, yb, lim, c0, c1;
-      int f[16];
+      logic [31:0] v[$];
+      logic [15:0] x[Chans];
       expect_t e;
       if ($fgets(line, fd) == 0) begin
         fail("vector file ends inside a segment");
@@ -337,9 +356,10 @@ module tb_notch #(
       if (kind == "rep") begin
         report_t rep;
         int delay;
-        r = $sscanf(line, "rep %d %d %h %h %h %h", rep.n, delay, rep.v[0], rep.v[1], rep.v[2],
-                    rep.v[3]);
-        if (r != 6) fail($sformatf("unparsed line: %s", line));
+        r = $sscanf(line, "rep %d %d", rep.n, delay);
+        hex_fields(line, 3, v);
+        if (r != 2 || v.size() != Fields) fail($sformatf("unparsed line: %s", line));
+        for (int k = 0; k < Fields && k < v.size(); k++) rep.v[k] = v[k];
         if (delay != ReportLatency)
           fail($sformatf("model publishes after %0d cycles, bench expects %0d", delay, ReportLatency
                ));
@@ -353,43 +373,19 @@ module tb_notch #(
         reports_due++;
         continue;
       end
-      r = $sscanf(
-          line,
-          "smp %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-          xa,
-          xb,
-          ya,
-          yb,
-          lim,
-          c0,
-          c1,
-          f[0],
-          f[1],
-          f[2],
-          f[3],
-          f[4],
-          f[5],
-          f[6],
-          f[7],
-          f[8],
-          f[9],
-          f[10],
-          f[11],
-          f[12],
-          f[13],
-          f[14],
-          f[15]
-      );
-      if (r != 23) begin
+      // 'smp XA XB XE YA YB YE LIMIT CLIP0 CLIP1 CLIP2 F0..F23'
+      hex_fields(line, 1, v);
+      if (kind != "smp" || v.size() != 3 * Chans + 1 + Entries) begin
         fail($sformatf("unparsed line: %s", line));
         return;
       end
-      e.ya = 16'(ya);
-      e.yb = 16'(yb);
-      e.limit = 16'(lim);
-      e.clip0 = 16'(c0);
-      e.clip1 = 16'(c1);
-      for (int k = 0; k < 16; k++) e.freq[k] = 16'(f[k]);
+      for (int c = 0; c < Chans; c++) begin
+        x[c] = 16'(v[c]);
+        e.y[c] = 16'(v[Chans+c]);
+        e.clip[c] = 16'(v[2*Chans+1+c]);
+      end
+      e.limit = 24'(v[2*Chans]);
+      for (int k = 0; k < Entries; k++) e.freq[k] = 16'(v[3*Chans+1+k]);
       exp_q.push_back(e);
       // Pacing: back to back, one per DIV, or random gaps
       if (!first) begin
@@ -403,8 +399,9 @@ module tb_notch #(
       in_data = '0;
       in_data.n = 64'(sent);
       in_data.phase = 4'(sent % 10);
-      in_data.a = 16'(xa);
-      in_data.b = 16'(xb);
+      in_data.a = x[0];
+      in_data.b = x[1];
+      in_data.e = x[2];
       in_valid = 1'b1;
       if (first) begin
         // Offered in the first cycle after reset: taken at the next edge but one at the latest
