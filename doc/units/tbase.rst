@@ -45,10 +45,11 @@ Ports
      - out
      - 1
      - convert strobe (a register; goes straight to the top-level port)
-   * - ``adc_valid_i``, ``adc_a_i``, ``adc_b_i``
+   * - ``adc_valid_i``, ``adc_a_i``, ``adc_b_i``, ``adc_e_i``
      - in
-     - 1, 16, 16
-     - converter answer, straight from the top-level ports
+     - 1, 16, 16, 16
+     - converter answer, straight from the top-level ports; ``adc_e_i`` is the
+       E channel's sample, ignored in a build without the E channel
    * - ``sample_valid_o``, ``sample_ready_i``, ``sample_o``
      - out
      - ``bg_sample_t``
@@ -203,12 +204,13 @@ cycle ``c`` and ``v = adc_valid_i``:
    * - case in cycle ``c``
      - outcome
    * - ``v``, a strobe pending
-     - sample with ``a = adc_a_i``, ``b = adc_b_i``, ``inserted = 0`` and the
-       oldest strobe's timestamp; the strobe leaves the list
+     - sample with ``a = adc_a_i``, ``b = adc_b_i``, ``e = adc_e_i`` (0
+       without the E channel), ``inserted = 0`` and the oldest strobe's
+       timestamp; the strobe leaves the list
    * - ``v``, nothing pending
      - the data are dropped; framing error
    * - no ``v``, oldest strobe with ``c - s >= L``
-     - zero sample (``a = b = 0``, ``inserted = 1``) with that strobe's
+     - zero sample (``a = b = e = 0``, ``inserted = 1``) with that strobe's
        timestamp; the strobe leaves the list; framing error
    * - otherwise
      - nothing
@@ -437,8 +439,11 @@ Unit tests
 Five of the tests run one bench, ``tb_tbase_core``, which compares every
 output in every cycle with a cycle model written from this section
 (``dv/tbase/tbase_model.cpp``) and checks the fine-code lead and hold on its
-own. Each scenario also requires the activity it is meant to produce, so it
-cannot pass on a quiet unit. ``tb_tbase_finecode`` is a bench of its own with
+own. The cycle model carries the loops' samples only, so the bench drives
+``adc_e_i`` as loop A's sample XOR 0x5A5A and expects that value in ``e`` of
+every paired sample and zero in every inserted one. Each scenario also
+requires the activity it is meant to produce, so it cannot pass on a quiet
+unit. ``tb_tbase_finecode`` is a bench of its own with
 expected edges worked out from the placement rule.
 
 .. list-table::
