@@ -2,9 +2,10 @@
 """Write stimulus and expected outputs of the bg_fe benches from the bit-exact model.
 
 Usage: fe_gen.py OUT_FILE SEED
-Each segment: 'seg NSAMP SHIFT CUT NBB NACQ', NSAMP lines 'a b', NBB lines 'm reA imA reB imB',
-NACQ lines 'k reA imA reB imB', all hex; the file ends with 'end'. CUT > 0 asks the bench to
-reset the unit after that many samples.
+Each segment: 'seg NSAMP SHIFT CUT NBB NACQ', NSAMP lines 'a b e', NBB lines
+'m reA imA reB imB reE imE', NACQ lines 'k reA imA reB imB reE imE', all hex; the file ends with
+'end'. CUT > 0 asks the bench to reset the unit after that many samples. The E channel's stimulus
+comes from a second generator, so the loops' stimulus of a seed is the same as without it.
 """
 
 import sys
@@ -68,16 +69,42 @@ def segments(rng):
     return segs
 
 
+def e_channel(rng, segs):
+    """An E-channel stream per segment, unlike both loops: a 100 kHz tone with a DC offset, full-scale
+    random samples, a phase-shifted 100 kHz square wave, an impulse train and random tones."""
+    streams = []
+    for i, (a, _, _, _) in enumerate(segs):
+        n = len(a)
+        if i == 0:
+            x = tone(n, 100e3, 11000, 2.1) + tone(n, 96e3, 3000) + rng.normal(0, 500, n) - 2500
+        elif i == 1:
+            x = rng.integers(-32768, 32768, n)
+        elif i == 2:
+            x = np.where((np.arange(n) + 3) % 10 < 5, -32768, 32767)
+        elif i == 3:
+            x = np.zeros(n)
+            x[::41] = -32768
+            x[7::53] = 32767
+        else:
+            x = tone(n, rng.uniform(85e3, 115e3), rng.uniform(100, 30000), rng.uniform(0, 6.3))
+            x += rng.normal(0, rng.uniform(1, 5000), n)
+        streams.append(to_int16(x))
+    return streams
+
+
 def main():
     out = Path(sys.argv[1])
     out.parent.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(int(sys.argv[2]))
+    e_rng = np.random.default_rng(int(sys.argv[2]) + 1000)
     lines = []
-    for a, b, shift, cut in segments(rng):
-        bb = fe_model.front_end(a, b, shift)
+    segs = segments(rng)
+    for (a, b, shift, cut), e in zip(segs, e_channel(e_rng, segs)):
+        bb = fe_model.front_end(a, b, shift, e)
         acq = fe_model.acquisition(bb)
         lines.append(f"seg {len(a)} {shift} {cut} {len(bb)} {len(acq)}")
-        lines += [f"{int(x) & 0xffff:04x} {int(y) & 0xffff:04x}" for x, y in zip(a, b)]
+        lines += [f"{int(x) & 0xffff:04x} {int(y) & 0xffff:04x} {int(z) & 0xffff:04x}"
+                  for x, y, z in zip(a, b, e)]
         for m, row in enumerate(bb):
             lines.append(f"{m:x} " + " ".join(f"{int(v) & 0xffff:04x}" for v in row))
         for k, row in enumerate(acq):

@@ -54,10 +54,11 @@ def fir(d):
     return sat16((acc + (1 << 16)) >> 17)
 
 
-def front_end(a, b, shift):
-    """Return the 250 kHz outputs as an (M, 4) array of re_A, im_A, re_B, im_B."""
+def front_end(a, b, shift, e=None):
+    """Return the 250 kHz outputs as an (M, 4) array of re_A, im_A, re_B, im_B, or with the E
+    channel's samples an (M, 6) array that adds re_E, im_E."""
     chans = []
-    for x in (a, b):
+    for x in (a, b) if e is None else (a, b, e):
         y = dc_removal(x, shift)
         for v in mixer(y):
             c = cic(v)

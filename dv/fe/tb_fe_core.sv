@@ -122,8 +122,11 @@ module tb_fe_core #(
   int fd;
   logic [15:0] stim_a[$];
   logic [15:0] stim_b[$];
-  logic [15:0] exp_bb[$][4];
-  logic [15:0] exp_acq[$][4];
+  logic [15:0] stim_e[$];
+  logic [15:0] exp_bb[$][6];
+  logic [15:0] exp_acq[$][6];
+  // Without the E channel its outputs must stay zero
+  localparam bit EChannel = BG_CFG_BUILD.e_en;
   int bb_seen;
   int acq_seen;
   int errors = 0;
@@ -173,6 +176,7 @@ module tb_fe_core #(
         sample.phase <= BG_PHASE_W'(next_sample % 10);
         sample.a <= stim_a[next_sample];
         sample.b <= stim_b[next_sample];
+        sample.e <= stim_e[next_sample];
         next_sample++;
         total_samples++;
         run++;
@@ -215,6 +219,16 @@ module tb_fe_core #(
                exp_bb[bb_seen][2],
                exp_bb[bb_seen][3]
                ));
+        if (bb.loop2.re !== (EChannel ? exp_bb[bb_seen][4] : 16'h0) ||
+            bb.loop2.im !== (EChannel ? exp_bb[bb_seen][5] : 16'h0))
+          fail($sformatf(
+               "bb m %0d: E channel %h %h, model %h %h",
+               bb_seen,
+               bb.loop2.re,
+               bb.loop2.im,
+               exp_bb[bb_seen][4],
+               exp_bb[bb_seen][5]
+               ));
         if (paced && issue_cycle.size() > bb_seen) begin
           latency = int'(now - issue_cycle[bb_seen]);
           if (latency < lat_min) lat_min = latency;
@@ -233,6 +247,9 @@ module tb_fe_core #(
         if (acq.loop0.re !== exp_acq[acq_seen][0] || acq.loop0.im !== exp_acq[acq_seen][1] ||
             acq.loop1.re !== exp_acq[acq_seen][2] || acq.loop1.im !== exp_acq[acq_seen][3])
           fail($sformatf("acq k %0d differs from the model", acq_seen));
+        if (acq.loop2.re !== (EChannel ? exp_acq[acq_seen][4] : 16'h0) ||
+            acq.loop2.im !== (EChannel ? exp_acq[acq_seen][5] : 16'h0))
+          fail($sformatf("acq k %0d: E channel differs from the model", acq_seen));
       end
       acq_seen++;
       total_acq++;
@@ -255,9 +272,10 @@ module tb_fe_core #(
     int nsamp, nbb, nacq;
     int r;
     logic [63:0] idx;
-    logic [15:0] v0, v1, v2, v3;
+    logic [15:0] v0, v1, v2, v3, v4, v5;
     stim_a.delete();
     stim_b.delete();
+    stim_e.delete();
     exp_bb.delete();
     exp_acq.delete();
     r = $fscanf(fd, "%s", word);
@@ -269,20 +287,21 @@ module tb_fe_core #(
     r = $fscanf(fd, "%d %d %d %d %d", nsamp, shift, cut, nbb, nacq);
     if (r != 5) $fatal(1, "FAIL %s: bad segment header", NAME);
     for (int i = 0; i < nsamp; i++) begin
-      r = $fscanf(fd, "%h %h", v0, v1);
-      if (r != 2) $fatal(1, "FAIL %s: bad sample line", NAME);
+      r = $fscanf(fd, "%h %h %h", v0, v1, v2);
+      if (r != 3) $fatal(1, "FAIL %s: bad sample line", NAME);
       stim_a.push_back(v0);
       stim_b.push_back(v1);
+      stim_e.push_back(v2);
     end
     for (int i = 0; i < nbb; i++) begin
-      r = $fscanf(fd, "%h %h %h %h %h", idx, v0, v1, v2, v3);
-      if (r != 5 || idx != 64'(i)) $fatal(1, "FAIL %s: bad vector line", NAME);
-      exp_bb.push_back('{v0, v1, v2, v3});
+      r = $fscanf(fd, "%h %h %h %h %h %h %h", idx, v0, v1, v2, v3, v4, v5);
+      if (r != 7 || idx != 64'(i)) $fatal(1, "FAIL %s: bad vector line", NAME);
+      exp_bb.push_back('{v0, v1, v2, v3, v4, v5});
     end
     for (int i = 0; i < nacq; i++) begin
-      r = $fscanf(fd, "%h %h %h %h %h", idx, v0, v1, v2, v3);
-      if (r != 5 || idx != 64'(i)) $fatal(1, "FAIL %s: bad vector line", NAME);
-      exp_acq.push_back('{v0, v1, v2, v3});
+      r = $fscanf(fd, "%h %h %h %h %h %h %h", idx, v0, v1, v2, v3, v4, v5);
+      if (r != 7 || idx != 64'(i)) $fatal(1, "FAIL %s: bad vector line", NAME);
+      exp_acq.push_back('{v0, v1, v2, v3, v4, v5});
     end
   endtask
 
@@ -342,6 +361,7 @@ module tb_fe_core #(
         sample.phase = 4'(i % 10);
         sample.a = stim_a[i];
         sample.b = stim_b[i];
+        sample.e = stim_e[i];
         sample_valid = 1'b1;
         if (!sample_ready) fail("input FIFO not ready");
         issue_cycle.push_back(now);
