@@ -1,14 +1,17 @@
 bg_fe: front end
 ================
 
-``bg_fe`` turns the two real 1 MSPS loop streams into complex baseband. Each
-loop goes through DC removal, out through the notch hook and back, then an
+``bg_fe`` turns the real 1 MSPS streams of the two loops and, in a build with
+``CFG.e_en``, of the E channel into complex baseband. Each channel goes
+through DC removal, out through the notch hook and back, then an
 exact 100 kHz mixer, a fourth-order CIC decimator by 4 and a 27-tap FIR at
 250 kHz. The FIR output is the 250 kHz tracking stream, and every fourth FIR
 output is also the 62.5 kHz acquisition stream, because the FIR already
 rejects everything that would alias into the +-10 kHz band at 62.5 kHz. A
-256-entry input FIFO absorbs bursts from the time base, and one multiplier,
-shared over both loops and both components, runs the FIR.
+256-entry input FIFO absorbs bursts from the time base. One multiplier,
+shared over both loops and both components, runs the loops' FIR, and the E
+channel has a FIR of its own beside it, so that its third chain leaves every
+cycle of the loops' chains as it was.
 
 The arithmetic is exact and deterministic: given the samples in order, every
 output value follows from this section alone. Only the cycle in which an
@@ -36,8 +39,8 @@ Ports
    * - ``sample_valid_i``, ``sample_ready_o``, ``sample_i``
      - in
      - ``bg_sample_t``
-     - samples from ``bg_tbase``; ``a`` and ``b`` are used, ``n`` is checked
-       against the unit's own count by an assertion
+     - samples from ``bg_tbase``; ``a``, ``b`` and ``e`` are used, ``n`` is
+       checked against the unit's own count by an assertion
    * - ``notch_valid_o``, ``notch_ready_i``, ``notch_o``
      - out
      - ``bg_real_t``
@@ -45,8 +48,8 @@ Ports
    * - ``notch_valid_i``, ``notch_ready_o``, ``notch_i``
      - in
      - ``bg_real_t``
-     - samples back from the notch bank; ``n``, ``phase``, ``a`` and ``b``
-       are used
+     - samples back from the notch bank; ``n``, ``phase``, ``a``, ``b`` and
+       ``e`` are used
    * - ``bb_valid_o``, ``bb_ready_i``, ``bb_o``
      - out
      - ``bg_bb_t``
@@ -59,12 +62,16 @@ Ports
        accept at once (asserted)
 
 Where the notch bank is not built, the top connects ``notch_o`` to
-``notch_i`` with its valid and ready, so the hook is a wire.
+``notch_i`` with its valid and ready, so the hook is a wire. With
+``CFG.e_en`` clear the third chain is not built, ``sample_i.e`` and
+``notch_i.e`` are ignored, and ``notch_o.e`` and ``loop2`` of both output
+streams are zero.
 
 Input and numbering
 -------------------
 
-Samples from ``bg_tbase`` enter a 256-entry FIFO of ``{a, b}``.
+Samples from ``bg_tbase`` enter a 256-entry FIFO of ``{a, b, e}`` (``{a, b}``
+without the E channel).
 ``sample_ready_o`` is the FIFO's not-full flag, and an assertion checks that
 it is high whenever a sample arrives, since the time base cannot wait. The
 unit numbers the samples it takes from the FIFO itself, from 0 after reset,
@@ -89,7 +96,7 @@ and the assertion are right in that case.
 DC removal
 ----------
 
-Each loop has a 32-bit signed accumulator ``acc``, the DC estimate in units of
+Each channel has a 32-bit signed accumulator ``acc``, the DC estimate in units of
 2^-16 input LSB, reset to zero. For each input sample ``x`` (16-bit two's
 complement) with ``k = glb_i.dc_shift`` (0 to 15) as it is in the cycle the
 sample leaves the FIFO:
@@ -112,7 +119,7 @@ The stage leads the carrier a little (``k`` = 10 advances 100 kHz by 1.5
 mrad, 2.4 ns at 1 MSPS), so ``bg_track`` rotates the carrier back by a fixed
 delay per ``k`` (tracking section "Notch rotation").
 
-``notch_o`` carries ``{n, phase, a = y_A, b = y_B}``. The stage takes at most
+``notch_o`` carries ``{n, phase, a = y_A, b = y_B, e = y_E}``. The stage takes at most
 one sample every two cycles, because the accumulator update is split over two
 cycles.
 
@@ -133,8 +140,8 @@ samples, the others queued behind a burst of strobes).
 Mixer
 -----
 
-The samples back from the notch hook (``y`` is ``notch_i.a`` for loop A and
-``notch_i.b`` for loop B) are mixed with ``exp(-j 2 pi n / 10)`` using
+The samples back from the notch hook (``y`` is ``notch_i.a`` for loop A,
+``notch_i.b`` for loop B and ``notch_i.e`` for the E channel) are mixed with ``exp(-j 2 pi n / 10)`` using
 ``p = notch_i.phase``, and ``notch_i.n`` gives the block boundaries and the
 output index below:
 
@@ -191,7 +198,8 @@ baseband term of ``2 A exp(j phi)`` at this point, plus the image at
 CIC decimator
 -------------
 
-Each of the four channels (loop A and B, ``re`` and ``im``) has a CIC with
+Each of the six channels (loop A, loop B and E, ``re`` and ``im``) has a CIC
+with
 ``N = 4`` stages, decimation ``R = 4`` and differential delay 1. The four
 integrators run on every sample and the four combs on every sample with
 ``n mod 4 = 3``, all in 27-bit two's-complement arithmetic that wraps. The
@@ -256,7 +264,8 @@ exactly (``d`` is zero before ``m = 0``), and the output component is
 ``A cos(2 pi n / 10 + phi)`` come out as ``A exp(j phi)`` (to within the
 passband ripple and rounding), so a full-scale tone just reaches full scale.
 
-``bb_o`` carries ``m``, ``loop0 = {re_A, im_A}`` and ``loop1 = {re_B, im_B}``.
+``bb_o`` carries ``m``, ``loop0 = {re_A, im_A}``, ``loop1 = {re_B, im_B}``
+and ``loop2 = {re_E, im_E}``.
 When ``m mod 4 = 3`` the same values also leave on ``acq_o`` in the same
 cycle, with ``acq_o.m = k = m / 4`` (integer division), so the acquisition
 stream is sample ``k = n / 16`` of the sample ``n = 16k + 15`` that completes
@@ -317,7 +326,13 @@ cycle, and then runs 56 multiply steps (14 per channel, pairs pre-added, the
 four channels in the order ``re_A``, ``im_A``, ``re_B``, ``im_B``) through a
 pipeline of read, pre-add, multiply, accumulate and round stages. It can take
 the next CIC output right after its last read step, so it finishes one ``m``
-every 57 cycles. ``notch_ready_o`` goes low for a sample with
+every 57 cycles. The E channel's FIR is the same engine with two channels
+(``re_E``, ``im_E``, 28 steps). It takes each CIC output in the same cycle as
+the loops' FIR, from the same queue entry, and finishes 28 steps earlier. Its
+result stays in its output register until its next block, and the unit puts
+it into ``loop2`` of the beat that the loops' FIR sends. Two assertions check
+that the E FIR is idle whenever the loops' FIR takes a block and that both
+results carry the same ``m``. ``notch_ready_o`` goes low for a sample with
 ``n mod 4 = 3`` while that queue has no free entry for the CIC output it will
 produce, and is high otherwise. So the front end sustains four samples per 57
 cycles, against the 128 cycles that four samples take at DIV 32, and a burst
@@ -343,20 +358,26 @@ Reset
 -----
 
 Reset empties the FIFO and clears the sample count, the DC accumulators, the
-CIC state, the FIR delay lines and the queue, so the unit starts again from
+CIC state, the delay lines of both FIRs and the queue, so the unit starts again from
 sample 0 with all filter state zero, as after power-up.
 
 Unit tests
 ----------
 
 The benches ``tb_fe_exact``, ``tb_fe_stall`` and ``tb_fe_burst`` compare
-every beat of both output streams with vectors that ``dv/fe/fe_gen.py`` writes
-from the bit-exact Python model ``dv/fe/fe_model.py`` before each run. The
+every beat of both output streams, the E channel's ``loop2`` included, with
+vectors that ``dv/fe/fe_gen.py`` writes from the bit-exact Python model
+``dv/fe/fe_model.py`` before each run. Built without the E channel, the
+benches require ``loop2`` to be zero instead. The
 vectors hold eLoran-band tones with noise and a DC offset, full-scale random
 samples, square waves at the extremes with image and out-of-band tones,
 100 kHz square waves that saturate the output both ways, steps and impulses,
 and random segments at random ``DC_SHIFT``, half of them cut by a reset in
-mid-stream.
+mid-stream. The E channel gets a stream of its own in every segment (a
+100 kHz tone with a large DC offset, full-scale random samples, a 100 kHz
+square wave in another phase than loop A's, an impulse train and random
+tones), from a second generator, so the loops' samples of a seed are those
+of the two-channel benches.
 
 .. list-table::
    :header-rows: 1
@@ -387,3 +408,11 @@ mid-stream.
        filters' group delays
 
 Every test but ``tb_fe_acq_time`` runs in the default build only.
+
+Synthesis of the unit alone at the ASAP7 slow corner
+(``make synth TOP=bg_fe LIST=rtl/fe.f``, default build, with the E channel)
+gives 32,815 cells, 8,188 of them registers, area 6,041 um^2, and meets
+320 MHz by the synthesis estimate of the layout with 4 ps to spare (latest
+path in the loops' FIR multiplier, whose speed estimate leaves about
+1,045 ps). The two-channel unit gave 23,007 cells, 5,863 registers and
+180 ps.
