@@ -65,7 +65,13 @@ module bg_notch_dly
   logic signed [31:0] b1;
   logic signed [31:0] b2;
 
-  assign coef = coef_i[entry_q];
+  // Selected by comparison, because the count runs one past the last entry
+  always_comb begin
+    coef = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (entry_q == EntryW'(k)) coef = coef_i[k];
+    end
+  end
   assign shift = {2'b00, coef.width} + 5'd3;
   assign c_scaled = 32'(coef.c) <<< 14;
   assign den1 = -c_scaled + (c_scaled >>> shift);
@@ -273,18 +279,19 @@ module bg_notch_dly
         curve_sum_q[c] <= '0;
       end
     end else if (valid_a_q) begin
-      unique case (tag_a_q.job)
-        3'd1: begin
-          phase_sum_q[tag_a_q.chan] <= phase_sum_q[tag_a_q.chan] + SumW'($signed(diff_q));
-          centre_q <= diff_q;
+      if (tag_a_q.job == 3'd1) centre_q <= diff_q;
+      if (tag_a_q.job == 3'd3) upper_q <= diff_q;
+      for (int c = 0; c < CHANS; c++) begin
+        if (tag_a_q.chan == ChanW'(c)) begin
+          if (tag_a_q.job == 3'd1) begin
+            phase_sum_q[c] <= phase_sum_q[c] + SumW'($signed(diff_q));
+          end
+          if (tag_a_q.job == 3'd5) begin
+            group_sum_q[c] <= group_sum_q[c] + SumW'($signed(spread));
+            curve_sum_q[c] <= curve_sum_q[c] + SumW'($signed(curve));
+          end
         end
-        3'd3: upper_q <= diff_q;
-        3'd5: begin
-          group_sum_q[tag_a_q.chan] <= group_sum_q[tag_a_q.chan] + SumW'($signed(spread));
-          curve_sum_q[tag_a_q.chan] <= curve_sum_q[tag_a_q.chan] + SumW'($signed(curve));
-        end
-        default: ;
-      endcase
+      end
     end
   end
 

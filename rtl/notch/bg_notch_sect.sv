@@ -149,7 +149,13 @@ module bg_notch_sect
   assign chan1 = (CHANS == 2) ? entry_q[1][0] : 1'b0;
   assign next_en1 = cfg_i[entry_q[1]].en;
   assign init1 = cfg_i[entry_q[1]].init;
-  assign x1 = chain_q[chan1];
+  // Channel select by comparison, because the E lane's single cascade register has no index
+  always_comb begin
+    x1 = chain_q[0];
+    for (int c = 1; c < CHANS; c++) begin
+      if (chan1 == 1'(c)) x1 = chain_q[c];
+    end
+  end
   assign run1 = rd_state.ctrl.en;
   assign shift1 = {1'b0, rd_state.ctrl.width} + 4'd3;
   assign y_wide = 33'(x1) + 33'(rd_state.t);
@@ -180,7 +186,9 @@ module bg_notch_sect
         chain_q[c] <= x_i[c];
       end
     end else if (valid_q[1]) begin
-      chain_q[chan1] <= y1;
+      for (int c = 0; c < CHANS; c++) begin
+        if (chan1 == 1'(c)) chain_q[c] <= y1;
+      end
     end
   end
 
@@ -193,7 +201,9 @@ module bg_notch_sect
     end else if (start_i) begin
       clip_q <= '0;
     end else if (valid_q[1] && clip1) begin
-      clip_q[chan1] <= 1'b1;
+      for (int c = 0; c < CHANS; c++) begin
+        if (chan1 == 1'(c)) clip_q[c] <= 1'b1;
+      end
     end
   end
 
