@@ -117,7 +117,14 @@ module tb_notch #(
       for (int i = 0; i < 8; i++) begin
         if (stat.freq[c][i] !== e.freq[entry(c, i)])
           fail($sformatf(
-               "sample %0d: freq[%0d][%0d] %h, model %h", idx, c, i, stat.freq[c][i], e.freq[entry(c, i)]
+               "sample %0d: freq[%0d][%0d] %h, model %h",
+               idx,
+               c,
+               i,
+               stat.freq[c][i],
+               e.freq[entry(
+                   c, i
+               )]
                ));
         limit[entry(c, i)] = stat.limit[c][i];
       end

@@ -165,7 +165,8 @@ module tb_tbase_core #(
       samples_seen++;
       if (m_ins != 0) inserted_seen++;
       exp_e = (m_ins != 0) ? 16'h0 : 16'(m_a) ^ EScramble;
-      if (sample.e !== exp_e) fail($sformatf("sample n %0d e %h, expected %h", m_n, sample.e, exp_e));
+      if (sample.e !== exp_e)
+        fail($sformatf("sample n %0d e %h, expected %h", m_n, sample.e, exp_e));
       if (sample.n !== 64'(m_n) || sample.phase !== 4'(m_phase) || sample.a !== 16'(m_a) ||
           sample.b !== 16'(m_b) || sample.inserted !== 1'(m_ins) ||
           sample.ts.sec !== 48'(m_tssec) || sample.ts.ns !== 32'(m_tsns) ||

@@ -203,8 +203,13 @@ module bg_fe #(
   );
 
   // FIR of the loops
-  bb_t loop_bb;
-  bb_t loop_acq;
+  bb_t  loop_bb;
+  bb_t  loop_acq;
+  logic e_pop;
+  logic e_bb_valid;
+  logic e_acq_valid;
+  bb_t  e_bb;
+  bb_t  e_acq;
 
   bg_fe_fir #(
       .bb_t (bb_t),
@@ -225,12 +230,6 @@ module bg_fe #(
   // FIR of the E channel, taking each block with the loops' one and done 28 steps earlier. Its
   // result register holds until its next block, so it is read when the loops' result leaves.
   if (CFG.e_en) begin : g_e_fir
-    logic e_pop;
-    logic e_bb_valid;
-    logic e_acq_valid;
-    bb_t  e_bb;
-    bb_t  e_acq;
-
     bg_fe_fir #(
         .bb_t (bb_t),
         .CHANS(MixChans - LoopChans)
@@ -257,19 +256,17 @@ module bg_fe #(
     logic unused_e;
     assign unused_e = ^{e_bb_valid, e_acq_valid, e_bb.loop1, e_bb.loop2, e_acq.m, e_acq.loop1,
                         e_acq.loop2};
-
-`ifndef SYNTHESIS
-    a_e_fir_free :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) fir_pop |-> e_pop)
-    else $error("E-channel FIR busy when the loops' FIR takes a block");
-
-    a_e_fir_block :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_o |-> e_bb.m == loop_bb.m)
-    else $error("E-channel FIR result of another block");
-`endif
   end else begin : g_no_e_fir
-    assign bb_o  = loop_bb;
-    assign acq_o = loop_acq;
+    assign bb_o        = loop_bb;
+    assign acq_o       = loop_acq;
+    assign e_pop       = fir_pop;
+    assign e_bb_valid  = 1'b0;
+    assign e_acq_valid = 1'b0;
+    assign e_bb        = loop_bb;
+    assign e_acq       = '0;
+
+    logic unused_e;
+    assign unused_e = ^{e_bb_valid, e_acq_valid, e_bb, e_acq};
   end
 
   // Unused inputs and status
@@ -321,6 +318,14 @@ module bg_fe #(
   a_acq_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acq_valid_o |-> acq_ready_i)
   else $error("62.5 kHz output not accepted at once");
+
+  a_e_fir_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fir_pop |-> e_pop)
+  else $error("E-channel FIR busy when the loops' FIR takes a block");
+
+  a_e_fir_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_o |-> e_bb.m == loop_bb.m)
+  else $error("E-channel FIR result of another block");
 
   a_no_valid_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !notch_valid_o && !bb_valid_o && !acq_valid_o)

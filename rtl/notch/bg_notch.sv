@@ -158,11 +158,11 @@ module bg_notch
   // are at stage 2, so loop 0 takes the sign of the gradient sum at once and the other two take it
   // registered one cycle later.
   logic signed [15:0] y_e;
+  logic               y_valid_e;
+  logic               done_e;
+  logic               coef_valid_e;
 
   if (CFG.e_en) begin : g_e_lane
-    logic                     y_valid_e;
-    logic                     done_e;
-    logic                     coef_valid_e;
     logic signed [PROD_W-1:0] e_prod2;
     logic signed [PROD_W-1:0] e_prod3;
     logic                     e_chan3;
@@ -209,16 +209,12 @@ module bg_notch
 
     logic unused_e;
     assign unused_e = ^{e_prod3, e_chan3};
-
-`ifndef SYNTHESIS
-    // Both lanes run in step
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      y_valid_e == y_valid && done_e == done && coef_valid_e == coef_valid)
-    else $error("notch lanes out of step");
-`endif
   end else begin : g_no_e_lane
     logic unused_link;
     assign y_e = '0;
+    assign y_valid_e = y_valid;
+    assign done_e = done;
+    assign coef_valid_e = coef_valid;
     assign loop_vote = '0;
     assign unused_link = ^{loop_prod2, loop_prod3, loop_chan3};
   end
@@ -356,6 +352,11 @@ module bg_notch
   // No transfer in reset
   assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o && !out_valid_o)
   else $error("notch port active in reset");
+
+  // Both lanes run in step
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    y_valid_e == y_valid && done_e == done && coef_valid_e == coef_valid)
+  else $error("notch lanes out of step");
 
   // A pass takes at most 28 cycles, so a sample per DIV of 32 is always taken
   logic [5:0] pass_cycles_q;
