@@ -128,6 +128,7 @@ struct BgCycleIn {
   bool adc_valid = false;
   int16_t adc_a = 0;
   int16_t adc_b = 0;
+  int16_t adc_e = 0;  // E channel, taken with the loops
 };
 
 struct BgCycleOut {

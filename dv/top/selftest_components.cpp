@@ -306,9 +306,10 @@ static void test_adc() {
   Checker chk;
     chk.quiet = true;
   AdcDriver adc(&chk);
-  adc.source = [](uint64_t n, int16_t* a, int16_t* b) {
+  adc.source = [](uint64_t n, int16_t* a, int16_t* b, int16_t* e) {
     *a = int16_t(n);
     *b = int16_t(-int64_t(n));
+    *e = int16_t(3 * n + 1);
   };
   for (unsigned lat : {0u, 7u, 75u}) {
     adc.reset();
@@ -316,19 +317,21 @@ static void test_adc() {
     adc.drop_strobe(4);
     adc.extra_valid(3000 + lat + 5);
     std::vector<uint64_t> valid_cycles;
-    std::vector<int16_t> got;
+    std::vector<int16_t> got, got_e;
     for (uint64_t c = 0; c < 4000; c++) {
       bool strobe = c % 32 == 0 && c < 3000;
       bool v;
-      int16_t a, b;
-      adc.drive(c, strobe, &v, &a, &b);
-      if (v) valid_cycles.push_back(c), got.push_back(a);
+      int16_t a, b, e;
+      adc.drive(c, strobe, &v, &a, &b, &e);
+      if (v) valid_cycles.push_back(c), got.push_back(a), got_e.push_back(e);
     }
     bool timing = true;
     size_t k = 0;
     for (uint64_t n = 0; n < 94; n++) {
       if (n == 4) continue;
-      if (k >= valid_cycles.size() || valid_cycles[k] != 32 * n + lat || got[k] != int16_t(n)) timing = false;
+      if (k >= valid_cycles.size() || valid_cycles[k] != 32 * n + lat || got[k] != int16_t(n) ||
+          got_e[k] != int16_t(3 * n + 1))
+        timing = false;
       k++;
     }
     check(timing, "converter answers each strobe after " + std::to_string(lat) + " cycles, one dropped");

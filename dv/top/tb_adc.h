@@ -18,8 +18,9 @@ class AdcDriver {
  public:
   explicit AdcDriver(Checker* chk) : chk_(chk) {}
 
-  // Samples of strobe n; zero when unset
-  std::function<void(uint64_t n, int16_t* a, int16_t* b)> source;
+  // Samples of strobe n (loop A, loop B, E channel); zero when unset, and the E channel is zero
+  // unless the source writes it
+  std::function<void(uint64_t n, int16_t* a, int16_t* b, int16_t* e)> source;
   // Called once per strobe, in the strobe cycle
   std::function<void(const AdcStrobe&)> on_strobe;
 
@@ -31,7 +32,7 @@ class AdcDriver {
   const std::deque<AdcStrobe>& history() const { return history_; }
 
   // Outputs of the block in the cycle now being driven (adc_sample_o is a register output)
-  void drive(uint64_t cycle, bool strobe, bool* valid, int16_t* a, int16_t* b) {
+  void drive(uint64_t cycle, bool strobe, bool* valid, int16_t* a, int16_t* b, int16_t* e) {
     if (strobe) {
       AdcStrobe s{count_++, cycle};
       if (s.n == 0) cover(latency_ == 0 ? "adc.latency0" : latency_ >= 4095 ? "adc.latency_max" : "adc.latency" );
@@ -42,12 +43,12 @@ class AdcDriver {
       if (on_strobe) on_strobe(s);
     }
     *valid = false;
-    *a = *b = 0;
+    *a = *b = *e = 0;
     if (!due_.empty() && due_.front().cycle + latency_ == cycle) {
       AdcStrobe s = due_.front();
       due_.pop_front();
       *valid = true;
-      if (source) source(s.n, a, b);
+      if (source) source(s.n, a, b, e);
     } else if (!due_.empty() && due_.front().cycle + latency_ < cycle) {
       chk_->fail(cycle, "adc", "strobe answer overtaken (latency changed while strobes were due)");
       due_.pop_front();

@@ -188,6 +188,7 @@ void Env::sample_phase() {
     in.adc_valid = adc_valid_;
     in.adc_a = adc_a_;
     in.adc_b = adc_b_;
+    in.adc_e = adc_e_;
     BgCycleOut o = model_->cycle(in);
     if (o.adc_sample) {
       ts_[ts_count_ % kTsDepth] = o.now;
@@ -216,7 +217,7 @@ void Env::drive_phase() {
     axil_in_ = AxilIn();
     axi_in_ = AxiIn();
   }
-  adc_.drive(cycle_, !port_reset_ && d->adc_sample_o, &adc_valid_, &adc_a_, &adc_b_);
+  adc_.drive(cycle_, !port_reset_ && d->adc_sample_o, &adc_valid_, &adc_a_, &adc_b_, &adc_e_);
   d->s_axil_awaddr = axil_in_.awaddr;
   d->s_axil_awprot = axil_in_.awprot;
   d->s_axil_awvalid = axil_in_.awvalid;
@@ -236,6 +237,7 @@ void Env::drive_phase() {
   d->adc_valid_i = adc_valid_;
   d->adc_a_i = uint16_t(adc_a_);
   d->adc_b_i = uint16_t(adc_b_);
+  d->adc_e_i = uint16_t(adc_e_);
 }
 
 // A cycle without the block. The strobe of this cycle is the model's; it is taken after the
@@ -250,12 +252,13 @@ void Env::model_phase() {
     slave_.edge(cycle_, axil_in_, slave_out_, port_reset_);
   }
   bool strobe = model_live_ && model_->strobe_due();
-  adc_.drive(cycle_, !port_reset_ && strobe, &adc_valid_, &adc_a_, &adc_b_);
+  adc_.drive(cycle_, !port_reset_ && strobe, &adc_valid_, &adc_a_, &adc_b_, &adc_e_);
   if (model_live_) {
     BgCycleIn in;
     in.adc_valid = adc_valid_;
     in.adc_a = adc_a_;
     in.adc_b = adc_b_;
+    in.adc_e = adc_e_;
     BgCycleOut o = model_->cycle(in);
     if (o.adc_sample != strobe) chk_.fail(cycle_, "model only", "strobe differs from the one announced");
     if (o.adc_sample) {

@@ -128,7 +128,7 @@ class Env {
   AxilIn axil_in_;
   AxiIn axi_in_;
   bool adc_valid_ = false;
-  int16_t adc_a_ = 0, adc_b_ = 0;
+  int16_t adc_a_ = 0, adc_b_ = 0, adc_e_ = 0;
   uint64_t pin_mismatch_ = 0;
 
   // strobe timestamps, indexed by n mod kTsDepth

@@ -351,7 +351,7 @@ void run_e2e(Env& env, const Args& args, E2e& e, bgsynth::Synth* synth_out) {
   bgsynth::Synth& syn = synth_out ? *synth_out : *owned;
   syn.add(station_for(e.slot, e.amplitude));
   syn.set_snr(0, e.snr_db);
-  env.adc().source = [&syn](uint64_t n, int16_t* a, int16_t* b) { syn.sample(n, a, b); };
+  env.adc().source = [&syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn.sample(n, a, b); };
   write_template(env, e.slot.slot, slot_template(e.slot.track_pt));
   write_slot(env, e.slot, true);
   env.sb().expect[e.slot.slot] = SlotExpect{e.slot.pulses, e.slot.data_mask, e.slot.data_accum};
@@ -666,7 +666,7 @@ BG_TEST(xrate_collide, 120000000) {
   syn.add(station_for(weak, 2000));
   syn.add(station_for(strong, 20000));
   syn.set_snr(0, 30);
-  env.adc().source = [&syn](uint64_t n, int16_t* a, int16_t* b) { syn.sample(n, a, b); };
+  env.adc().source = [&syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn.sample(n, a, b); };
   for (const SlotCfg* c : {&weak, &strong}) {
     write_template(env, c->slot, slot_template(c->track_pt));
     write_slot(env, *c, true);

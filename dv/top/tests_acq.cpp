@@ -125,7 +125,7 @@ BG_TEST(top_acq_handoff, 200000000) {
   st.first_toa = double(env.strobes()) + 3000 + rng.uniform() * 2 * a.gri;
   syn.add(st);
   syn.set_snr(0, 15);
-  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n, x, y); };
+  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n, x, y); };
   acq_program(env, a);
   SlotCfg c;
   c.slot = 2;
@@ -245,7 +245,7 @@ BG_TEST(top_acq_handoff_refused, 400000000) {
   st.first_toa = double(env.strobes()) + 5000.5;
   syn.add(st);
   syn.set_snr(0, 20);
-  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n, x, y); };
+  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n, x, y); };
   acq_program(env, a);
   SlotCfg c;
   c.slot = 4;
@@ -327,7 +327,7 @@ BG_TEST(top_acq_handoff_commit, 400000000) {
   st.first_toa = double(env.strobes()) + 4100.25;
   syn.add(st);
   syn.set_snr(0, 20);
-  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n, x, y); };
+  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n, x, y); };
   acq_program(env, a);
   SlotCfg c;
   c.slot = 8;
@@ -449,7 +449,7 @@ void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
     sets.push_back(set);
   }
   const uint64_t ahead = uint64_t(acc);
-  env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y) { syn.sample(n + ahead, x, y); };
+  env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n + ahead, x, y); };
   // Trial i is accumulation i. Without the block nothing shows the model when a pass ends, so the
   // model closes it 1.2 million cycles after its launch, and the status and table are read as the
   // model holds them. The table does not depend on that time, and the rearm still comes long before

@@ -33,7 +33,7 @@ void slot_up(Env& env, const Args& args, std::unique_ptr<bgsynth::Synth>& syn, S
   syn->add(station_for(c, 6000));
   syn->set_snr(0, 40);
   bgsynth::Synth* s = syn.get();
-  env.adc().source = [s](uint64_t n, int16_t* a, int16_t* b) { s->sample(n, a, b); };
+  env.adc().source = [s](uint64_t n, int16_t* a, int16_t* b, int16_t*) { s->sample(n, a, b); };
   write_template(env, c.slot, slot_template(c.track_pt));
   write_slot(env, c, true);
   env.sb().expect[c.slot] = SlotExpect{c.pulses, c.data_mask, c.data_accum};

@@ -19,7 +19,7 @@ uint64_t fleet_prepare(Env& env, const Args& args, Fleet& f, uint64_t lead) {
 
 void fleet_enable(Env& env, Fleet& f) {
   bgsynth::Synth* syn = f.syn.get();
-  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b) { syn->sample(n, a, b); };
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
   f.source.assign(f.slots.size(), -1);
   for (size_t i = 0; i < f.slots.size(); i++) {
     const SlotCfg& c = f.slots[i];

@@ -62,7 +62,7 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
     env.sb().expect[i] = SlotExpect{8, 0, false};
   }
   if (snr_db < 100) syn.set_snr(0, snr_db);
-  env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b) { syn.sample(k, a, b); };
+  env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b, int16_t*) { syn.sample(k, a, b); };
   commit(env, (n == 32) ? 0xFFFFFFFFu : ((1u << n) - 1));
   env.sb().on_record = [&](const BgRecord& r, uint64_t) {
     if (r.type() != 1 || r.slot() >= n) return;
