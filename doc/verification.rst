@@ -97,12 +97,33 @@ with ``env(x) = (x/65)^2 exp(2 - 2x/65)`` for ``0 <= x < 500`` (peak 1 at
 (``cos`` of the bearing for loop A, ``sin`` for loop B). The carrier peaks at
 ``T``, which is the slot time convention of the interface specification, and
 the tracking point sits 30 us into the envelope for an ECD of 0. A sky-wave
-copy adds the same pulse delayed, scaled and turned by its own phase. A
+copy adds the same pulse delayed, scaled and turned by its own phase, and
+may arrive from a bearing of its own. A
 station repeats its group every GRI (samples with a fraction) and takes the
 standard eLoran codes: master A ``++--+-+-``, master B ``+--+++++``, secondary
 A ``+++++--+``, secondary B ``+-+-++--``. A TOA step from a chosen group on, a
 CW tone with its own bearing and single-sample impulses can be added. The
 result is rounded and saturated to 16 bits.
+
+Every source is a plane wave from its bearing ``theta``. The loops take
+``cos(theta)`` and ``sin(theta)``, and the E channel takes ``g exp(j psi)``,
+where the gain ``g`` and phase ``psi`` of the E antenna are the same for every
+source. We make the E channel by advancing the carrier of each narrowband
+source (pulses, sky waves, tones, band noise) by ``psi`` and scaling it by
+``g``, so that its baseband after the front end's mixer ``exp(-j 2 pi n / 10)``
+is exactly ``g exp(j psi)`` times that of a loop of unit gain. This is
+``g (cos(psi) s - sin(psi) H{s})`` with ``H`` the Hilbert transform.
+Directional impulses are broadband, so their E channel goes through a 63-tap
+Hamming-windowed Hilbert transformer, which gives the same factor within
+0.1 % in the eLoran band. Three more interferers arrive this way: band noise
+(complex white Gaussian noise through a 129-tap lowpass of half the chosen
+bandwidth, 100 kHz unless a test sets it, moved up to a centre frequency),
+directional single-sample impulses and the CW tone. Each channel has its own
+independent receiver noise. The E channel is zero unless a test sets the
+antenna gain or the E noise, and without the new options the loop samples
+are the release generator's bit for bit (a digest in the self-test). For
+ground truth the synthesizer also returns each sample split into stations,
+interferers and noise per channel.
 
 The noise is white Gaussian with standard deviation ``sigma_l`` in each
 loop. White noise of variance ``sigma^2`` at 1 MSPS puts
@@ -144,7 +165,11 @@ still 1,000 ns, except where a test sets DIV itself.
        shown to fire on a planted violation (plain C++, no design)
    * - ``synth_selftest``
      - SNR, carrier phase, envelope, codes, sky wave, tone, quantisation and
-       template against floating-point computations (plain C++)
+       template against floating-point computations; the loop samples of a
+       fixed scenario against the release generator's digest; the E channel
+       of a station, a sky wave, a tone, band noise and impulses against
+       ``g exp(j psi)`` at 90 and 45 degrees, the band noise's RMS and band,
+       the E noise's independence, and the split by source (plain C++)
    * - ``reg_access``
      - ID, VERSION, BUILD, round trips, every SLVERR rule reachable without
        traffic, either AW/W order with gaps, slow response acceptance, a read

@@ -39,11 +39,16 @@ void Synth::set_snr(size_t ref, double snr_db) {
   for (int l = 0; l < 2; l++) sigma_[l] = sigma_for_snr(s.amplitude * std::fabs(s.gain(l)), snr_db);
 }
 
-double Synth::clean(int loop, double t) const {
+double Synth::stations_only(int c, double t) const {
   double v = 0;
+  double shift = c == 2 ? e_phase_ : 0.0;
   for (auto& s : stations_) {
-    double g = s.gain(loop);
-    if (g == 0 || s.amplitude == 0) continue;
+    if (s.amplitude == 0) continue;
+    double g = channel_gain(c, s.bearing);
+    bool own = false;
+    for (auto& w : s.sky) own = own || (c < 2 && !std::isnan(w.bearing) && channel_gain(c, w.bearing) != 0);
+    if (g == 0 && !own) continue;
+    double ph = c == 2 ? s.phase + shift : s.phase;
     double max_sky = 0;
     for (auto& w : s.sky) max_sky = std::max(max_sky, w.delay);
     // groups whose pulses can reach t
@@ -59,27 +64,42 @@ double Synth::clean(int loop, double t) const {
         // A term whose envelope is zero adds a signed zero, which leaves v as it is (v starts at
         // +0 and never becomes -0), so its cosine is skipped without changing a bit
         double e = envelope(x + s.track_offset - s.ecd);
-        double acc = 0;
+        double acc = 0, acc_own = 0;
         bool lit = e != 0;
-        if (lit) acc = e * std::cos(2 * kPi * x / kCarrierPeriod + s.phase);
+        if (lit) acc = e * std::cos(2 * kPi * x / kCarrierPeriod + ph);
         for (auto& w : s.sky) {
           double xs = x - w.delay;
           double es = envelope(xs + s.track_offset - s.ecd);
           if (es == 0) continue;
-          acc += w.rel_amp * es * std::cos(2 * kPi * xs / kCarrierPeriod + s.phase + w.phase);
+          double term = w.rel_amp * es * std::cos(2 * kPi * xs / kCarrierPeriod + ph + w.phase);
+          if (c < 2 && !std::isnan(w.bearing))
+            acc_own += term * channel_gain(c, w.bearing);
+          else
+            acc += term;
           lit = true;
         }
         if (!lit) continue;
         double sign = s.negative(k, p) ? -1.0 : 1.0;
         v += sign * s.amplitude * g * acc;
+        if (own) v += sign * s.amplitude * acc_own;
       }
     }
   }
-  for (auto& c : tones_) {
-    if (t < c.from || t >= c.to) continue;
-    double g = loop == 0 ? std::cos(c.bearing) : std::sin(c.bearing);
-    v += c.amplitude * g * std::cos(2 * kPi * c.freq_hz * t * 1e-6 + c.phase);
+  return v;
+}
+
+void Synth::tones(int c, double t, double* v) const {
+  for (auto& tone : tones_) {
+    if (t < tone.from || t >= tone.to) continue;
+    double g = channel_gain(c, tone.bearing);
+    double ph = c == 2 ? tone.phase + e_phase_ : tone.phase;
+    *v += tone.amplitude * g * std::cos(2 * kPi * tone.freq_hz * t * 1e-6 + ph);
   }
+}
+
+double Synth::clean(int c, double t) const {
+  double v = stations_only(c, t);
+  tones(c, t, &v);
   return v;
 }
 
@@ -92,24 +112,110 @@ static uint64_t mix64(uint64_t z) {
 
 static double unit(uint64_t z) { return (double(z >> 11) + 0.5) * (1.0 / 9007199254740992.0); }
 
-double Synth::noise(int loop, uint64_t n) const {
-  if (sigma_[loop] == 0) return 0;
+double Synth::noise(int c, uint64_t n) const {
+  if (sigma_[c] == 0) return 0;
   // Box-Muller on a counter-based generator, so any sample can be drawn in any order
-  uint64_t key = mix64(seed_ * 0x100000001B3ull + uint64_t(loop) * 0x5851F42D4C957F2Dull);
+  uint64_t key = mix64(seed_ * 0x100000001B3ull + uint64_t(c) * 0x5851F42D4C957F2Dull);
   double u1 = unit(mix64(key ^ (2 * n)));
   double u2 = unit(mix64(key ^ (2 * n + 1)));
-  return sigma_[loop] * std::sqrt(-2.0 * std::log(u1)) * std::cos(2 * kPi * u2);
+  return sigma_[c] * std::sqrt(-2.0 * std::log(u1)) * std::cos(2 * kPi * u2);
 }
 
-void Synth::sample(uint64_t n, int16_t* a, int16_t* b) {
-  int16_t* out[2] = {a, b};
+// Band noise taps: a Hamming-windowed sinc with its cut-off at half the bandwidth
+static constexpr int kBandTaps = 129;
+static constexpr size_t kBandCache = 256;
+
+void Synth::add(const BandNoise& b) {
+  BandState st;
+  st.cfg = b;
+  double fc = 0.5 * b.bandwidth_hz * 1e-6;
+  double power = 0;
+  for (int k = 0; k < kBandTaps; k++) {
+    int i = k - kBandTaps / 2;
+    double sinc = i == 0 ? 2 * fc : std::sin(2 * kPi * fc * i) / (kPi * i);
+    double h = sinc * (0.54 + 0.46 * std::cos(2 * kPi * i / (kBandTaps - 1)));
+    st.taps.push_back(h);
+    power += h * h;
+  }
+  // each part of the complex noise has unit variance, so Re{z exp(j w n)} has variance `power`
+  st.scale = power > 0 ? b.rms / std::sqrt(power) : 0;
+  st.tag.assign(kBandCache, ~0ull);
+  st.re.assign(kBandCache, 0);
+  st.im.assign(kBandCache, 0);
+  bands_.push_back(st);
+}
+
+double Synth::white(const BandState& b, uint64_t n, int part) const {
+  uint64_t key = mix64(seed_ * 0x9E3779B97F4A7C15ull + b.cfg.salt * 0xD6E8FEB86659FD93ull + uint64_t(part));
+  double u1 = unit(mix64(key ^ (2 * n)));
+  double u2 = unit(mix64(key ^ (2 * n + 1)));
+  return std::sqrt(-2.0 * std::log(u1)) * std::cos(2 * kPi * u2);
+}
+
+double Synth::spike(const ImpulseSource& s, uint64_t n) const {
+  uint64_t z = mix64(seed_ ^ 0x5A5A5A5A5A5A5A5Aull ^ mix64(s.salt * 0x2545F4914F6CDD1Dull) ^ mix64(n));
+  if (unit(z) >= s.probability) return 0;
+  return (z & 1) ? s.amplitude : -s.amplitude;
+}
+
+double Synth::interference(int c, uint64_t n) {
+  double v = 0;
+  for (auto& b : bands_) {
+    double t = double(n);
+    if (t < b.cfg.from || t >= b.cfg.to) continue;
+    double g = channel_gain(c, b.cfg.bearing);
+    if (g == 0 || b.scale == 0) continue;
+    // complex baseband of the taps centred on n
+    double zr = 0, zi = 0;
+    for (int k = 0; k < kBandTaps; k++) {
+      uint64_t m = n + uint64_t(kBandTaps / 2) - uint64_t(k);
+      size_t slot = m % kBandCache;
+      if (b.tag[slot] != m) {
+        b.tag[slot] = m;
+        b.re[slot] = white(b, m, 0);
+        b.im[slot] = white(b, m, 1);
+      }
+      zr += b.taps[k] * b.re[slot];
+      zi += b.taps[k] * b.im[slot];
+    }
+    double arg = 2 * kPi * b.cfg.centre_hz * 1e-6 * t + (c == 2 ? e_phase_ : 0.0);
+    v += g * b.scale * (zr * std::cos(arg) - zi * std::sin(arg));
+  }
+  for (auto& s : spikes_) {
+    double g = channel_gain(c, s.bearing);
+    if (g == 0 || s.probability <= 0) continue;
+    if (c < 2) {
+      v += g * spike(s, n);
+      continue;
+    }
+    // E channel: g (cos psi x - sin psi H{x}) advances every frequency by psi, with H a 63-tap
+    // Hamming-windowed Hilbert transformer (h[k] = 2 / (pi k) for odd k)
+    double acc = std::cos(e_phase_) * spike(s, n);
+    double sp = std::sin(e_phase_);
+    if (sp != 0)
+      for (int k = 1; k <= 31; k += 2) {
+        double h = 2.0 / (kPi * k) * (0.54 + 0.46 * std::cos(kPi * k / 32.0));
+        acc -= sp * h * (spike(s, n - uint64_t(k)) - spike(s, n + uint64_t(k)));
+      }
+    v += g * acc;
+  }
+  return v;
+}
+
+void Synth::sample(uint64_t n, int16_t* a, int16_t* b) { sample(n, a, b, nullptr); }
+
+void Synth::sample(uint64_t n, int16_t* a, int16_t* b, int16_t* e) {
+  int16_t* out[3] = {a, b, e};
   double spike = 0;
   if (impulses_.probability > 0) {
     uint64_t z = mix64(seed_ ^ 0xA5A5A5A5ull ^ mix64(n));
     if (unit(z) < impulses_.probability) spike = (z & 1) ? impulses_.amplitude : -impulses_.amplitude;
   }
-  for (int l = 0; l < 2; l++) {
-    double v = clean(l, double(n)) + noise(l, n) + spike;
+  bool directional = !bands_.empty() || !spikes_.empty();
+  for (int c = 0; c < 3; c++) {
+    if (!out[c]) continue;
+    double v = clean(c, double(n)) + noise(c, n) + (c < 2 ? spike : 0.0);
+    if (directional) v += interference(c, n);
     double r = std::nearbyint(v);
     if (r > 32767) {
       r = 32767;
@@ -118,7 +224,22 @@ void Synth::sample(uint64_t n, int16_t* a, int16_t* b) {
       r = -32768;
       clipped_++;
     }
-    *out[l] = int16_t(r);
+    *out[c] = int16_t(r);
+  }
+}
+
+void Synth::parts(uint64_t n, Parts* p) {
+  double spike = 0;
+  if (impulses_.probability > 0) {
+    uint64_t z = mix64(seed_ ^ 0xA5A5A5A5ull ^ mix64(n));
+    if (unit(z) < impulses_.probability) spike = (z & 1) ? impulses_.amplitude : -impulses_.amplitude;
+  }
+  for (int c = 0; c < 3; c++) {
+    p->station[c] = stations_only(c, double(n));
+    double v = 0;
+    tones(c, double(n), &v);
+    p->interferer[c] = v + (c < 2 ? spike : 0.0) + interference(c, n);
+    p->noise[c] = noise(c, n);
   }
 }
 

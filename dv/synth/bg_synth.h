@@ -1,13 +1,20 @@
-// eLoran signal synthesizer for both loops at 1 MSPS, with ground truth
+// eLoran signal synthesizer for both loops and the E channel at 1 MSPS, with ground truth
 //
 // Time is in samples (1 us). A pulse whose tracking point is at T has the carrier
 // cos(2 pi (t - T) / 10 + phase), which peaks at T as the slot reference of the interface
 // specification does, and the envelope env(t - T + track_offset - ecd) with
 // env(x) = (x/65)^2 exp(2 - 2x/65) for x >= 0 (peak 1 at 65 us). A positive ECD delays the
 // envelope against the carrier.
+//
+// Every source is a plane wave from its bearing: loop A takes cos(bearing), loop B sin(bearing)
+// and the E channel g exp(j psi), where the E antenna's gain g and phase psi are the same for
+// every source. In the E channel each narrowband source has its carrier advanced by psi, so that
+// its baseband after the front end's mixer exp(-j 2 pi n / 10) is g exp(j psi) times the one a
+// loop of unit gain sees; impulses go through a Hilbert transformer for the same effect.
 #pragma once
 
 #include <array>
+#include <cmath>
 #include <cstddef>
 #include <cstdint>
 #include <functional>
@@ -33,6 +40,7 @@ struct SkyWave {
   double delay = 0;      // samples after the ground wave
   double rel_amp = 0;    // amplitude against the ground wave
   double phase = 0;      // extra carrier phase, rad
+  double bearing = NAN;  // own bearing on the loops, rad; NaN: the station's
 };
 
 struct ToaStep {
@@ -76,9 +84,37 @@ struct CwTone {
   double to = 1e300;
 };
 
+// Single-sample impulses added alike to both loops (not a plane wave) and never to the E channel
 struct Impulses {
   double probability = 0;  // per sample
   double amplitude = 0;    // LSB, sign drawn per impulse
+};
+
+// Directional single-sample impulses, sign drawn per impulse
+struct ImpulseSource {
+  double probability = 0;  // per sample
+  double amplitude = 0;    // LSB, unit channel gain
+  double bearing = 0;
+  uint64_t salt = 1;       // sources with different salts draw independent impulses
+};
+
+// Directional Gaussian noise in a band: white complex noise through a lowpass of half the
+// bandwidth, moved up to the centre frequency
+struct BandNoise {
+  double centre_hz = 100000;
+  double bandwidth_hz = 100000;
+  double rms = 0;  // LSB, unit channel gain
+  double bearing = 0;
+  double from = -1e300;  // on for from <= n < to, samples
+  double to = 1e300;
+  uint64_t salt = 1;
+};
+
+// One sample split into its sources, per channel (A, B, E), before rounding
+struct Parts {
+  double station[3] = {0, 0, 0};     // stations and their sky waves
+  double interferer[3] = {0, 0, 0};  // tones, band noise and impulses
+  double noise[3] = {0, 0, 0};       // receiver noise
 };
 
 class Synth {
@@ -94,13 +130,33 @@ class Synth {
   size_t stations() const { return stations_.size(); }
   void add(const CwTone& c) { tones_.push_back(c); }
   void set_impulses(const Impulses& i) { impulses_ = i; }
+  void add(const ImpulseSource& i) { spikes_.push_back(i); }
+  void add(const BandNoise& b);
 
-  // Gaussian noise of standard deviation sigma per loop at 1 MSPS
+  // E antenna: gain and carrier phase (rad) against a loop of unit gain; gain 0 (the default)
+  // leaves every source out of the E channel
+  void set_e_antenna(double gain, double phase) {
+    e_gain_ = gain;
+    e_phase_ = phase;
+  }
+  double e_gain() const { return e_gain_; }
+  double e_phase() const { return e_phase_; }
+  // Gain of channel c (0 A, 1 B, 2 E) for a plane wave from `bearing`; the E channel's phase is
+  // e_phase()
+  double channel_gain(int c, double bearing) const {
+    return c == 0 ? std::cos(bearing) : c == 1 ? std::sin(bearing) : e_gain_;
+  }
+
+  // Gaussian noise of standard deviation sigma per channel at 1 MSPS, independent per channel
   void set_noise(double sigma_a, double sigma_b) {
     sigma_[0] = sigma_a;
     sigma_[1] = sigma_b;
   }
-  double noise_sigma(int loop) const { return sigma_[loop]; }
+  void set_noise(double sigma_a, double sigma_b, double sigma_e) {
+    set_noise(sigma_a, sigma_b);
+    sigma_[2] = sigma_e;
+  }
+  double noise_sigma(int c) const { return sigma_[c]; }
   // Sets each loop's noise so that station `ref` has a per-pulse SNR of snr_db in that loop
   void set_snr(size_t ref, double snr_db);
   // Noise standard deviation that gives snr_db for a carrier of peak amplitude `peak`:
@@ -109,20 +165,44 @@ class Synth {
   static double sigma_for_snr(double peak, double snr_db);
   static double snr_for_sigma(double peak, double sigma);
 
-  // Noise-free signal of one loop at time t (samples, may be fractional)
-  double clean(int loop, double t) const;
-  // Noise of one loop at sample n (deterministic in seed and n)
-  double noise(int loop, uint64_t n) const;
+  // Stations and tones of one channel at time t (samples, may be fractional), without noise,
+  // band noise or impulses
+  double clean(int c, double t) const;
+  // Stations and their sky waves alone
+  double stations_only(int c, double t) const;
+  // Receiver noise of one channel at sample n (deterministic in seed and n)
+  double noise(int c, uint64_t n) const;
+  // Band noise and directional impulses of one channel at sample n
+  double interference(int c, uint64_t n);
   // Quantized sample n of both loops (16-bit, rounded, saturated)
   void sample(uint64_t n, int16_t* a, int16_t* b);
+  // The same with the E channel; e may be null
+  void sample(uint64_t n, int16_t* a, int16_t* b, int16_t* e);
+  // Sample n by source, for ground truth
+  void parts(uint64_t n, Parts* p);
   uint64_t clipped() const { return clipped_; }
 
  private:
+  struct BandState {
+    BandNoise cfg;
+    std::vector<double> taps;
+    double scale = 0;
+    std::vector<uint64_t> tag;  // white noise cache by sample index
+    std::vector<double> re, im;
+  };
+  void tones(int c, double t, double* v) const;
+  double spike(const ImpulseSource& s, uint64_t n) const;
+  double white(const BandState& b, uint64_t n, int part) const;
+
   uint64_t seed_;
   std::vector<Station> stations_;
   std::vector<CwTone> tones_;
   Impulses impulses_;
-  double sigma_[2] = {0, 0};
+  std::vector<ImpulseSource> spikes_;
+  std::vector<BandState> bands_;
+  double e_gain_ = 0;
+  double e_phase_ = 0;
+  double sigma_[3] = {0, 0, 0};
   uint64_t clipped_ = 0;
 };
 

@@ -47,6 +47,71 @@ static cd baseband(const Synth& s, int loop, double n0) {
 
 static double wrap(double a) { return std::remainder(a, 2 * kPi); }
 
+// A fixed scenario of stations, sky wave, step, data-pulse offsets, tones, impulses, noise and
+// clipping, as a digest of its loop samples
+static uint64_t loop_digest(bool with_e) {
+  Synth s(23);
+  Station a;
+  a.amplitude = 6000;
+  a.bearing = 0.7;
+  a.first_toa = 1000.375;
+  a.gri = 9960.25;
+  a.pulses = 8;
+  a.spacing = 1000;
+  a.ecd = 1.5;
+  a.phase = 0.4;
+  a.sky.push_back({41.0, 0.5, 2.0});
+  a.steps.push_back({2, 10.0});
+  s.add(a);
+  Station b;
+  b.amplitude = 30000;
+  b.bearing = -2.1;
+  b.first_toa = 3100.5;
+  b.gri = 6000;
+  b.pulses = 4;
+  b.spacing = 400;
+  b.code_a = kCodeSecondaryA;
+  b.code_b = kCodeSecondaryB;
+  b.pulse_offset = [](int64_t k, unsigned p) { return 0.25 * double((k + p) % 5) - 0.5; };
+  b.offset_limit = 0.5;
+  s.add(b);
+  s.add(CwTone{93000, 700, 0.2, 1.1});
+  CwTone t2;
+  t2.freq_hz = 112000;
+  t2.amplitude = 300;
+  t2.bearing = 2.5;
+  t2.from = 5000;
+  t2.to = 30000;
+  s.add(t2);
+  s.set_impulses(Impulses{0.002, 9000});
+  s.set_noise(800, 1300);
+  uint64_t h = 1469598103934665603ull;
+  bool e_zero = true;
+  for (uint64_t n = 0; n < 60000; n++) {
+    int16_t x, y, e = 1;
+    if (with_e) {
+      s.sample(n, &x, &y, &e);
+      e_zero = e_zero && e == 0;
+    } else {
+      s.sample(n, &x, &y);
+    }
+    for (int16_t v : {x, y}) {
+      h ^= uint16_t(v);
+      h *= 1099511628211ull;
+    }
+  }
+  h ^= s.clipped();
+  h *= 1099511628211ull;
+  return e_zero ? h : 0;
+}
+
+// Complex amplitude of frequency f (cycles per sample) in x, as sum x[n] exp(-j 2 pi f n)
+static cd dft_at(const std::vector<double>& x, double f) {
+  cd acc = 0;
+  for (size_t i = 0; i < x.size(); i++) acc += x[i] * std::polar(1.0, -2 * kPi * f * double(i));
+  return acc;
+}
+
 int main() {
   // codes in the usual + / - notation
   auto code_str = [](uint16_t c) {
@@ -322,6 +387,209 @@ int main() {
     check(s.clean(0, 99.5) == 0 && s.clean(0, 200) == 0, "tone off outside its times", s.clean(0, 99.5), 0);
     check(std::fabs(s.clean(0, 150) - 1000 * std::cos(2 * kPi * 86000 * 150e-6)) < 1e-9, "tone inside its times",
           s.clean(0, 150), 1000 * std::cos(2 * kPi * 86000 * 150e-6));
+  }
+
+  // Loops unchanged by the E channel: the generator gave this digest for the scenario before the
+  // E channel and the directional sources were added, and the E channel stays zero without them
+  {
+    const uint64_t release = 0x495b00dfb8c8f02cull;
+    uint64_t h2 = loop_digest(false), h3 = loop_digest(true);
+    check(h2 == release, "loop samples as before the E channel", double(h2 == release), 1);
+    check(h3 == release, "the same through the E channel's call, E zero", double(h3 == release), 1);
+  }
+
+  // E channel of a station: g exp(j psi) against a loop of unit gain, at 90 and 45 degrees
+  for (double psi_deg : {90.0, 45.0}) {
+    Synth s(1);
+    Station st;
+    st.amplitude = 2000;
+    st.bearing = 0.5;
+    st.first_toa = 4000.3;
+    st.gri = 20000;
+    st.pulses = 1;
+    st.phase = 0.7;
+    s.add(st);
+    double psi = psi_deg * kPi / 180;
+    s.set_e_antenna(0.8, psi);
+    cd r = baseband(s, 2, 4040) / baseband(s, 0, 4040);
+    cd want = std::polar(0.8, psi) / std::cos(0.5);
+    char what[64];
+    snprintf(what, sizeof what, "station E/A at psi %.0f, error", psi_deg);
+    check(std::abs(r - want) < 1e-3 * std::abs(want), what, std::abs(r - want), 0);
+  }
+
+  // sky wave from its own bearing on the loops, and through the E antenna
+  {
+    Synth g(1), sk(1);
+    Station st;
+    st.amplitude = 1000;
+    st.bearing = 0.2;
+    st.first_toa = 3000;
+    st.gri = 20000;
+    st.pulses = 1;
+    g.add(st);
+    SkyWave w{37.5, 0.6, 1.1};
+    w.bearing = 1.3;
+    st.sky.push_back(w);
+    sk.add(st);
+    g.set_e_antenna(1.0, kPi / 2);
+    sk.set_e_antenna(1.0, kPi / 2);
+    double worst = 0;
+    for (double t = 2950; t < 3500; t += 0.5) {
+      double x = t - 3000 - 37.5;
+      for (int c = 0; c < 3; c++) {
+        double ph = 1.1 + (c == 2 ? kPi / 2 : 0.0);
+        double gain = c == 0 ? std::cos(1.3) : c == 1 ? std::sin(1.3) : 1.0;
+        double copy = gain * 0.6 * 1000 * envelope(x + kTrackOffsetUs) * std::cos(2 * kPi * x / 10 + ph);
+        worst = std::max(worst, std::fabs(sk.clean(c, t) - g.clean(c, t) - copy));
+      }
+    }
+    check(worst < 1e-9, "sky wave from its own bearing, three channels", worst, 0);
+  }
+
+  // CW tone: loop gains by its bearing, E channel g exp(j psi)
+  {
+    Synth s(1);
+    s.set_e_antenna(1.0, kPi / 4);
+    s.add(CwTone{96500, 800, 0.3, 2.0});
+    std::vector<double> x[3];
+    for (int c = 0; c < 3; c++)
+      for (int i = 0; i < 4000; i++) x[c].push_back(s.clean(c, i));
+    cd d[3];
+    for (int c = 0; c < 3; c++) d[c] = dft_at(x[c], 0.0965);
+    cd want_e = std::polar(1.0, kPi / 4) / std::cos(2.0);
+    double err = std::abs(d[2] / d[0] - want_e) + std::fabs(std::abs(d[1] / d[0]) - std::fabs(std::tan(2.0)));
+    check(err < 1e-3, "CW tone on three channels, error", err, 0);
+  }
+
+  // band noise: RMS per channel, power inside the band, steering and receiver noise
+  {
+    Synth s(5);
+    s.set_e_antenna(1.0, kPi / 2);
+    BandNoise bn;
+    bn.rms = 1000;
+    bn.bearing = 0.9;
+    bn.bandwidth_hz = 100000;
+    s.add(bn);
+    const int n = 100000;
+    std::vector<double> x[3];
+    for (int c = 0; c < 3; c++) x[c].resize(n);
+    for (int i = 0; i < n; i++)
+      for (int c = 0; c < 3; c++) x[c][i] = s.interference(c, uint64_t(i) + 777);
+    for (int c = 0; c < 3; c++) {
+      double var = 0;
+      for (double v : x[c]) var += v * v;
+      double rms = std::sqrt(var / n), want = 1000 * std::fabs(s.channel_gain(c, 0.9));
+      char what[64];
+      snprintf(what, sizeof what, "band noise RMS, channel %d", c);
+      check(std::fabs(rms / want - 1) < 0.03, what, rms, want);
+    }
+    // spectrum by 500-sample blocks, 2 kHz bins
+    double in = 0, all = 0;
+    for (int b = 0; b + 500 <= 40000; b += 500)
+      for (int k = 0; k <= 250; k++) {
+        cd acc = 0;
+        for (int i = 0; i < 500; i++) acc += x[0][b + i] * std::polar(1.0, -2 * kPi * k * i / 500.0);
+        double p = std::norm(acc);
+        all += p;
+        if (std::fabs(k * 2000.0 - 100000) <= 50000) in += p;
+      }
+    check(in / all > 0.95, "band noise power within 50 to 150 kHz", in / all, 1);
+    // baseband by an 81-tap lowpass (cut-off 60 kHz), which removes the image at 200 kHz
+    std::vector<double> lp;
+    for (int i = -40; i <= 40; i++)
+      lp.push_back((i == 0 ? 0.12 : std::sin(2 * kPi * 0.06 * i) / (kPi * i)) * (0.54 + 0.46 * std::cos(kPi * i / 40)));
+    cd cross = 0;
+    double pa = 0;
+    for (int i = 40; i + 40 < n; i += 5) {
+      cd za = 0, ze = 0;
+      for (int k = -40; k <= 40; k++) {
+        cd lo = std::polar(lp[k + 40], -2 * kPi * 0.1 * (i + k));
+        za += x[0][i + k] * lo;
+        ze += x[2][i + k] * lo;
+      }
+      cross += ze * std::conj(za);
+      pa += std::norm(za);
+    }
+    cd r = cross / pa, want = std::polar(1.0, kPi / 2) / std::cos(0.9);
+    check(std::abs(r - want) < 1e-3 * std::abs(want), "band noise E/A at baseband, error", std::abs(r - want), 0);
+  }
+
+  // directional impulses: loop gains per impulse, E channel through the Hilbert transformer
+  for (double psi : {0.0, kPi / 2, kPi / 4}) {
+    Synth s(9);
+    s.set_e_antenna(1.0, psi);
+    ImpulseSource is;
+    is.probability = 0.01;
+    is.amplitude = 5000;
+    is.bearing = 0.4;
+    s.add(is);
+    const int n = 100000;
+    std::vector<double> x[3];
+    unsigned count = 0;
+    double ratio_err = 0;
+    for (int i = 0; i < n; i++) {
+      for (int c = 0; c < 3; c++) x[c].push_back(s.interference(c, uint64_t(i)));
+      if (x[0][i] != 0) count++;
+      ratio_err = std::max(ratio_err, std::fabs(x[1][i] * std::cos(0.4) - x[0][i] * std::sin(0.4)));
+      if (psi == 0.0) ratio_err = std::max(ratio_err, std::fabs(x[2][i] * std::cos(0.4) - x[0][i]));
+    }
+    char what[64];
+    snprintf(what, sizeof what, "impulses per sample, channel ratios (psi %.2f)", psi);
+    check(std::fabs(count / double(n) - 0.01) < 0.002 && ratio_err < 1e-6, what, count / double(n), 0.01);
+    cd r = dft_at(x[2], 0.1) / dft_at(x[0], 0.1), want = std::polar(1.0, psi) / std::cos(0.4);
+    snprintf(what, sizeof what, "impulses E/A at 100 kHz (psi %.2f), error", psi);
+    check(std::abs(r - want) < 0.01 * std::abs(want), what, std::abs(r - want), 0);
+  }
+
+  // E channel receiver noise: its own sigma, independent of the loops
+  {
+    Synth s(3);
+    s.set_noise(100, 200, 300);
+    const int n = 100000;
+    double var = 0, cross = 0;
+    for (int i = 0; i < n; i++) {
+      double e = s.noise(2, uint64_t(i)), a = s.noise(0, uint64_t(i));
+      var += e * e;
+      cross += e * a;
+    }
+    double sigma = std::sqrt(var / n), rho = cross / n / (sigma * 100);
+    check(std::fabs(sigma / 300 - 1) < 0.01, "E channel noise sigma", sigma, 300);
+    check(std::fabs(rho) < 0.015, "E channel noise against loop A, correlation", rho, 0);
+  }
+
+  // parts add up to the sample before rounding
+  {
+    Synth s(4);
+    s.set_e_antenna(1.0, kPi / 4);
+    Station st;
+    st.amplitude = 3000;
+    st.bearing = 1.0;
+    st.first_toa = 500;
+    st.gri = 4240;
+    st.pulses = 8;
+    st.spacing = 320;
+    s.add(st);
+    s.add(CwTone{95000, 400, 0.1, 2.5});
+    BandNoise bn;
+    bn.rms = 600;
+    bn.bearing = -0.5;
+    s.add(bn);
+    ImpulseSource is;
+    is.probability = 0.003;
+    is.amplitude = 2000;
+    is.bearing = 2.0;
+    s.add(is);
+    s.set_noise(300, 300, 300);
+    double worst = 0;
+    for (uint64_t i = 0; i < 6000; i++) {
+      int16_t v[3];
+      s.sample(i, &v[0], &v[1], &v[2]);
+      Parts p;
+      s.parts(i, &p);
+      for (int c = 0; c < 3; c++) worst = std::max(worst, std::fabs(p.station[c] + p.interferer[c] + p.noise[c] - v[c]));
+    }
+    check(worst <= 0.5 + 1e-6, "parts against the rounded sample, worst (LSB)", worst, 0.5);
   }
 
   printf("%s synth_selftest\n", failures ? "FAIL" : "PASS");
