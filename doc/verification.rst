@@ -163,6 +163,9 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``selftest_components``
      - the drivers and monitors against scripted peers, each protocol check
        shown to fire on a planted violation (plain C++, no design)
+   * - ``null_scipy``
+     - floating-point MVDR figures of the nulling targets (Targets, "Nulling
+       figures in floating point"; default build)
    * - ``synth_selftest``
      - SNR, carrier phase, envelope, codes, sky wave, tone, quantisation and
        template against floating-point computations; the loop samples of a
@@ -488,6 +491,95 @@ run gives the same trials whichever process runs it.
        its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
      - 50 (10 runs of 5 trials)
      - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per run, 260 M in all
+
+Nulling figures in floating point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The null-depth target is judged against the figures that a floating-point
+MVDR gives with the same steering. ``dv/top/null_scipy.py`` computes them for
+steering vectors ``[cos(theta), sin(theta), g exp(j psi)]`` with ``g`` 1 and
+``psi`` 90 and 45 degrees, unit noise per channel, an interferer 30 dB above
+that noise and the reset loading ``trace x 2^-8``. It forms the weights in the
+combine's convention, ``u = ((w^T a) / (a^H M a)) conj(M a)`` with
+``M = (R + trace(R) 2^-8 I)^-1``, and checks them against the textbook form
+``h = R^-1 a (a^H conj(w)) / (a^H R^-1 a)`` with ``u = conj(h)``, against the
+distortionless constraint ``u^T a = w^T a`` and against scaling of ``M`` and
+``a``, all within 1e-9. The figures depend on the separation alone, and on
+neither ``psi`` nor the programmed weights, which the study also checks.
+Each case is repeated with the covariance estimated from 1,024 independent
+snapshots (fewer than a block of 2^12 band-limited samples holds), worst of
+200 trials. It runs in ``make test`` (``null_scipy``, about 1 s of CPU) and
+fails when a held separation misses the target in either form, when the
+estimated covariance loses more than 0.5 dB against the exact one, or when
+the conjugation error below still nulls at 90 degrees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 14 14 14 16
+
+   * - separation
+     - interferer, programmed weights (loops / loops and E)
+     - interferer, MVDR
+     - interferer, MVDR from 1,024 snapshots (worst)
+     - SINR, MVDR
+     - SINR, optimum
+     - interferer, M for conj(M), psi 90 / 45
+   * - 30 (reported)
+     - 28.75 / 32.41
+     - -5.86
+     - -4.64
+     - -6.62
+     - -5.85
+     - 32.43 / 28.95
+   * - 60 (reported)
+     - 23.98 / 30.51
+     - -13.04
+     - -11.14
+     - -0.74
+     - -0.58
+     - 30.79 / 26.61
+   * - 90
+     - null / 26.99
+     - -18.91
+     - -15.14
+     - 1.72
+     - 1.76
+     - 28.24 / 25.23
+   * - 120
+     - 23.98 / 20.97
+     - -25.90
+     - -19.25
+     - 2.72
+     - 2.73
+     - 24.56 / 26.55
+   * - 150
+     - 28.75 / 9.53
+     - -37.60
+     - -20.56
+     - 2.99
+     - 2.99
+     - 18.41 / 28.87
+   * - 180
+     - 30.00 / null
+     - null
+     - -22.11
+     - 3.01
+     - 3.01
+     - null / 29.96
+
+Interferer figures are dB over the noise in the combined output, SINR figures
+dB for a station of unit power per channel, from ``make test``
+(``null_scipy``); the worst estimated figure is the larger of the two E
+phases. The target holds the interferer at least 10 dB below the noise at
+separations of 90 degrees and more, and the block's SINR within 1 dB of the
+MVDR column. "loops" programs the loops' bearing with ``WEIGHT2`` zero, which
+already nulls at 90 degrees, and "loops and E" adds the E channel in phase,
+which already nulls at 180 degrees. Those bearings are reported, not held.
+At 30 degrees even the exact MVDR leaves the interferer 5.9 dB below the
+noise, and the loading costs 0.8 dB of SINR against the optimum. With ``M``
+in place of ``conj(M)`` the interferer stays 25 to 28 dB above the noise at 90
+degrees, while at an E phase of 0 the two weights are identical, which is why
+every nulling run uses an E phase of 90 or 45 degrees.
 
 Model-only statistics and subsets on the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
