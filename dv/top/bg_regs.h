@@ -112,12 +112,22 @@ constexpr uint16_t kXrateCtrl = BG_XRATE_CTRL;
 constexpr uint16_t kPpsSkipCount = BG_PPS_SKIP_COUNT;
 constexpr uint16_t kNotchCtrl = BG_NOTCH_CTRL;
 constexpr uint16_t kNotchClip = BG_NOTCH_CLIP;
-inline uint16_t notch_cfg(unsigned loop, unsigned i) { return uint16_t(BG_NOTCH_CFG(loop, i)); }
-inline uint16_t notch_freq(unsigned loop, unsigned i) { return uint16_t(BG_NOTCH_FREQ(loop, i)); }
+// channel 2, the E channel, has its notches 0x400 above loop 0's
+inline uint16_t notch_cfg(unsigned loop, unsigned i) {
+  return uint16_t(loop == 2 ? BG_NOTCH_CFG2(i) : BG_NOTCH_CFG(loop, i));
+}
+inline uint16_t notch_freq(unsigned loop, unsigned i) {
+  return uint16_t(loop == 2 ? BG_NOTCH_FREQ2(i) : BG_NOTCH_FREQ(loop, i));
+}
 constexpr uint16_t kNotchPhaseDly0 = BG_NOTCH_PHASE_DLY0;
 constexpr uint16_t kNotchPhaseDly1 = BG_NOTCH_PHASE_DLY1;
 constexpr uint16_t kNotchGroupDly0 = BG_NOTCH_GROUP_DLY0;
 constexpr uint16_t kNotchGroupDly1 = BG_NOTCH_GROUP_DLY1;
+constexpr uint16_t kNotchLink = BG_NOTCH_LINK;
+constexpr uint32_t kNotchLinkEn = BG_NOTCH_LINK_EN;
+constexpr uint16_t kNotchClip2 = BG_NOTCH_CLIP2;
+constexpr uint16_t kNotchPhaseDly2 = BG_NOTCH_PHASE_DLY2;
+constexpr uint16_t kNotchGroupDly2 = BG_NOTCH_GROUP_DLY2;
 constexpr uint16_t kPpmCtrl = BG_PPM_CTRL;
 inline uint16_t ppm_offset(unsigned i) { return uint16_t(BG_PPM_OFFSET(i)); }
 inline uint16_t ecd_weight0(unsigned j) { return uint16_t(BG_ECD_W0(j)); }
@@ -150,5 +160,47 @@ constexpr uint32_t kIrqAcqDone = BG_IRQ_ACQ_DONE;
 constexpr uint32_t kIrqHandoffRefused = BG_IRQ_HANDOFF_REFUSED;
 constexpr uint32_t kIrqPpsSkip = BG_IRQ_PPS_SKIP;
 constexpr uint32_t kIrqAcqRefused = BG_IRQ_ACQ_REFUSED;
+
+// E channel and adaptive nulling
+constexpr uint32_t kBuildEEn = BG_BUILD_E_EN;
+constexpr uint32_t kSwCtrlNull = BG_SW_CTRL_NULL;
+constexpr uint16_t weight2(unsigned s) { return uint16_t(BG_WEIGHT2(s)); }
+constexpr uint16_t slot_u_re(unsigned s, unsigned l) { return uint16_t(BG_SLOT_U_RE(s, l)); }
+constexpr uint16_t slot_u_im(unsigned s, unsigned l) { return uint16_t(BG_SLOT_U_IM(s, l)); }
+constexpr uint16_t slot_null(unsigned s) { return uint16_t(BG_SLOT_NULL(s)); }
+constexpr uint32_t kSlotNullAdaptive = BG_SLOT_NULL_ADAPTIVE;
+constexpr uint32_t kSlotNullFallback = BG_SLOT_NULL_FALLBACK;
+constexpr uint32_t kRecFlagAdaptive = BG_REC_FLAG_ADAPTIVE;
+constexpr uint32_t kRecFlagFallback = BG_REC_FLAG_FALLBACK;
+
+constexpr uint16_t kNullMode = BG_NULL_MODE;
+constexpr uint32_t kNullOff = BG_NULL_MODE_OFF;
+constexpr uint32_t kNullRun = BG_NULL_MODE_RUN;
+constexpr uint32_t kNullHold = BG_NULL_MODE_HOLD;
+constexpr uint16_t kNullBlock = BG_NULL_BLOCK;
+constexpr unsigned kNullBlockAShift = BG_NULL_BLOCK_A_SHIFT;
+constexpr uint16_t kNullLoad = BG_NULL_LOAD;
+constexpr unsigned kNullLoadDenEShift = BG_NULL_LOAD_DEN_E_SHIFT;
+constexpr uint16_t kNullAvg = BG_NULL_AVG;
+constexpr uint16_t kNullMin = BG_NULL_MIN;
+constexpr uint16_t kNullGate = BG_NULL_GATE;
+constexpr unsigned kNullGateTailShift = BG_NULL_GATE_TAIL_SHIFT;
+constexpr uint32_t kNullGateEn = BG_NULL_GATE_EN;
+constexpr uint16_t kNullStatus = BG_NULL_STATUS;
+constexpr uint32_t kNullStatusIdent = BG_NULL_STATUS_IDENT;
+constexpr uint32_t kNullStatusSat = BG_NULL_STATUS_SAT;
+constexpr uint16_t kNullLast = BG_NULL_LAST;
+constexpr uint16_t kNullSatCount = BG_NULL_SAT_COUNT;
+constexpr uint16_t kNullSkipCount = BG_NULL_SKIP_COUNT;
+constexpr uint16_t kNullFallbackCount = BG_NULL_FALLBACK_COUNT;
+constexpr uint16_t kNullPubCount = BG_NULL_PUB_COUNT;
+constexpr uint16_t kNullSnap = BG_NULL_SNAP;
+constexpr uint16_t null_r(unsigned i) { return uint16_t(BG_NULL_R(i)); }
+constexpr uint16_t kNullMDiag01 = BG_NULL_M_DIAG01;
+constexpr uint16_t kNullMDiag2 = BG_NULL_M_DIAG2;
+constexpr uint32_t kNullMDiag2Ident = BG_NULL_M_DIAG2_IDENT;
+constexpr uint32_t kNullMDiag2Sat = BG_NULL_M_DIAG2_SAT;
+constexpr uint16_t null_m_off(unsigned i) { return uint16_t(BG_NULL_M_OFF(i)); }
+constexpr uint16_t kNullMLast = BG_NULL_M_LAST;
 
 }  // namespace bgreg
