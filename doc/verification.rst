@@ -151,7 +151,10 @@ Tests
 -----
 
 Each test runs on the default and on the reduced build unless the table says
-otherwise. Times are DIV 32 with an increment of 31.25 ns, so one sample is
+otherwise. The tests of the E channel and nulling program ``WEIGHT2`` in every
+slot, zero included, because reset leaves that shadow word as it was, and
+they use E phases of 90 and 45 degrees, at which a conjugation error in the
+weights shows. Times are DIV 32 with an increment of 31.25 ns, so one sample is
 still 1,000 ns, except where a test sets DIV itself.
 
 .. list-table::
@@ -348,6 +351,86 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_acq_handoff_commit``
      - a software commit performed before the handoff makes it refused, and a
        shadow write during the handoff's claim gets SLVERR
+   * - ``top_e_regression``
+     - two slots (one with NULL set) twice from the same fixed starts, first
+       with the stations and noise of 6,000 LSB on the E channel, then with
+       the E channel at zero, ``WEIGHT2`` 0, ``NOTCH_LINK`` 0, the E notches
+       off and ``NULL_MODE`` OFF: every record against the model, no nulling
+       flag, and the two runs' records equal apart from the group time
+   * - ``top_e_weight``
+     - two slots on one station, the E antenna at 90 degrees, one slot with
+       ``WEIGHT2`` adding the E channel in phase (default build): its SNR
+       3 dB above the other's within 1 dB, its carrier TOA within 50 ns of
+       the other's on average
+   * - ``top_notch_link``
+     - a CW at 112 kHz on loop B alone, notch 0 of each channel enabled and
+       the E notch frozen at 120 kHz (default build): with the link off loop
+       B's notch holds the tone and the E notch its own frequency; with it on
+       all three read one frequency within 300 Hz of the tone and equal
+       delays; cleared again, the E notch is back on its own settings
+   * - ``top_null_modes``
+     - a 30 dB band-noise interferer 120 degrees from a NULL slot, the mode
+       written in the middle of a group OFF, RUN, HOLD, RUN, OFF (default
+       build): the adaptive flag per mode, the publication count and
+       status, and the interferer in the slot's combined output, taken
+       through the block's own weights from the synthesizer's components,
+       above +10 dB with the programmed weights and at least 10 dB below the
+       noise in RUN and HOLD
+   * - ``top_null_settings``
+     - a weak NULL slot beside a tracked station 20 dB stronger and 30
+       degrees away; B, L, K, the gate (THRESH 0, TAIL 400) and THRESH
+       written just before, on and just after block ends (default build):
+       the publications' ``m_last`` on the new B, the snapshot's trace of
+       ``Rs`` halved or more by the gate, the weak slot adaptive
+   * - ``top_null_reset``
+     - reset in the middle of a block with a slot adaptive, then the slot
+       again from the same start (default build): counters cleared, the
+       first group after the reset without a nulling flag, adaptive again
+   * - ``top_null_reset_first``
+     - reset in the middle of a block (default build): the first
+       publication after it ends at ``m`` 4,095 on reset's B of 12, the next
+       one block of the written B later
+   * - ``top_null_saturation``
+     - 100 kHz square waves at full scale on every channel (R at its
+       largest, the diagonal above 2^29), then a zero input that leaves the
+       adjugate without a positive diagonal, then the station again
+       (default build): M published with sat, the sat counter, the NULL
+       slot's groups falling back and counted, adaptive again afterwards.
+       R's own clamp needs both parts of a channel at -32,768 for a whole
+       block, which no converter input reaches, so it is compared with the
+       model only
+   * - ``top_null_fallback``
+     - a NULL slot started after the first matrices (default build): groups
+       after an unlocked group fall back, the locked slot adapts;
+       ``DEN_E`` 63 makes every later group fall back, counted in
+       ``NULL_FALLBACK_COUNT``, with ``SLOT_NULL`` and the weight words
+       holding the programmed weights exactly; ``DEN_E`` 16 adapts again
+   * - ``top_null_dead_e``
+     - the E antenna off with receiver noise on the E channel and
+       ``WEIGHT2`` programmed, nulling switched on after five groups
+       (default build): adaptive weights with at most 10 % on the dead
+       channel, the station's gain ``u^T a`` within 10 % of ``w^T a``, the
+       SNR at least 1.5 dB above the programmed weights'
+   * - ``top_null_few_samples``
+     - MIN above the block length, then 128, then 900 with the gate and a
+       3,000-sample tail on the slot's own pulses (default build): every
+       block skipped and counted with nothing published, publications and
+       adaptive groups with MIN 128, skipped blocks again with the gate
+   * - ``top_null_commit``
+     - the NULL bit committed in the middle of a group and cleared again,
+       with a 20 dB interferer (default build): the groups after each commit
+       point adaptive, then without a flag
+   * - ``top_null_handoff``
+     - an acquisition of 8 folds with nulling on and a 10 dB interferer,
+       handed off to a slot whose shadow has NULL set (default build): the
+       NULL bit kept, the first group on the programmed weights, groups
+       after unlocked ones falling back, adaptive once locked, no lost
+       window
+   * - ``top_null_slots32``
+     - 32 NULL slots on one station and one start at DIV 32 with a 20 dB
+       interferer, so that 32 first windows ask for their weights back to
+       back (default build): no lost window, no late update, every slot
+       adaptive in its last group
    * - ``target_*``
      - accuracy targets (default build), below
 

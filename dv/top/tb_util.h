@@ -35,6 +35,8 @@ struct SlotCfg {
   uint32_t ecd = 0x0BB80114;
   uint32_t ecd_exp = 0x01FA0000;
   uint32_t xrate = 0xFF;  // blank only for a station 24 dB stronger
+  bool null = false;      // CTRL NULL: adaptive weights while locked
+  uint32_t weight2 = 0;   // E channel weight, written by write_slot_e only
 };
 
 inline uint32_t q15_pair(double re, double im) {
@@ -49,7 +51,7 @@ inline uint32_t q15_pair(double re, double im) {
 
 inline uint32_t slot_ctrl_word(const SlotCfg& c, bool enable) {
   return (enable ? 1u : 0u) | (c.restart ? 2u : 0u) | (c.data_accum ? 4u : 0u) |
-         ((c.station & 0xFF) << 8) | ((c.pulses & 31) << 16);
+         (c.null ? bgreg::kSwCtrlNull : 0u) | ((c.station & 0xFF) << 8) | ((c.pulses & 31) << 16);
 }
 
 // All 16 shadow words, then the template; the commit is separate
@@ -74,6 +76,13 @@ inline void write_slot(Env& env, const SlotCfg& c, bool enable) {
   w[kSwEcdExp] = c.ecd_exp;
   w[kSwXrate] = c.xrate;
   for (unsigned i = 0; i < 16; i++) env.write(shadow(c.slot, i), w[i], 0);
+}
+
+// The same with WEIGHT2. Reset leaves that shadow word as it was, like the other 16, so every test
+// of the E channel writes it, zero included.
+inline void write_slot_e(Env& env, const SlotCfg& c, bool enable) {
+  write_slot(env, c, enable);
+  env.write(bgreg::weight2(c.slot), c.weight2, 0);
 }
 
 inline void write_template(Env& env, unsigned slot, const std::array<uint32_t, 64>& t) {

@@ -1,0 +1,998 @@
+// Top-level tests of the E channel, the notch link and adaptive nulling
+#include <algorithm>
+#include <array>
+#include <complex>
+
+#include "tests.h"
+
+using namespace bgtb;
+using namespace bgreg;
+
+namespace bgtest {
+
+using cd = std::complex<double>;
+using Weights = std::array<cd, 3>;
+constexpr double kPi = bgsynth::kPi;
+
+// Nulling registers, with blocks of 1,024 samples at 250 kHz (about one GRI of 4,240) so that
+// matrices follow one another quickly
+struct NullSettings {
+  unsigned mode = kNullRun;
+  unsigned block = 10;  // B
+  unsigned smooth = 1;  // A
+  unsigned load = 8;    // L
+  unsigned den_e = 16;
+  unsigned avg = 1;  // K, signature valid after two groups
+  unsigned min = 128;
+  unsigned thresh = 0;
+  unsigned tail = 0;
+  bool gate = false;
+};
+
+static uint32_t gate_word(const NullSettings& s) {
+  return (s.thresh & 0xFFFF) | ((s.tail & 0xFFF) << kNullGateTailShift) | (s.gate ? kNullGateEn : 0);
+}
+
+static void write_null(Env& env, const NullSettings& s) {
+  env.write(kNullBlock, s.block | (s.smooth << kNullBlockAShift), 0);
+  env.write(kNullLoad, s.load | (s.den_e << kNullLoadDenEShift), 0);
+  env.write(kNullAvg, s.avg, 0);
+  env.write(kNullMin, s.min, 0);
+  env.write(kNullGate, gate_word(s), 0);
+  env.write(kNullMode, s.mode, 0);
+}
+
+// E channel weight that adds the E antenna's signal in phase: conj(exp(j psi)), since the combine
+// does not conjugate
+static uint32_t e_weight(double psi, double scale = 0.999) {
+  return q15_pair(scale * std::cos(psi), -scale * std::sin(psi));
+}
+
+// Programmed weights as the block holds them, Q1.15
+static Weights programmed(const SlotCfg& c) {
+  auto part = [](uint32_t w) { return cd(int16_t(w & 0xFFFF), int16_t(w >> 16)) / 32768.0; };
+  return {part(q15_pair(std::cos(c.bearing) * 0.999, 0)), part(q15_pair(std::sin(c.bearing) * 0.999, 0)),
+          part(c.weight2)};
+}
+
+// Weights of the slot's last group, Q3.15
+static Weights slot_weights(Env& env, unsigned s) {
+  Weights u;
+  for (unsigned l = 0; l < 3; l++)
+    u[l] = cd(int32_t(env.read(slot_u_re(s, l))), int32_t(env.read(slot_u_im(s, l)))) / 32768.0;
+  return u;
+}
+
+// Steering of a plane wave from `bearing` for the synthesizer's E antenna
+static Weights steering(const bgsynth::Synth& syn, double bearing) {
+  return {cd(std::cos(bearing), 0), cd(std::sin(bearing), 0), std::polar(syn.e_gain(), syn.e_phase())};
+}
+
+static cd dot(const Weights& u, const Weights& a) { return u[0] * a[0] + u[1] * a[1] + u[2] * a[2]; }
+
+static std::vector<BgRecord> records_of(Env& env, unsigned s, size_t from = 0) {
+  std::vector<BgRecord> out;
+  for (size_t i = from; i < env.sb().written.size(); i++)
+    if (env.sb().written[i].type() == 1 && env.sb().written[i].slot() == s) out.push_back(env.sb().written[i]);
+  return out;
+}
+
+static unsigned count_flag(const std::vector<BgRecord>& v, uint32_t flag) {
+  unsigned n = 0;
+  for (auto& r : v) n += (r.flags() & flag) ? 1 : 0;
+  return n;
+}
+
+static double mean_snr_db(const std::vector<BgRecord>& v, size_t skip) {
+  double s = 0;
+  size_t n = 0;
+  for (size_t i = skip; i < v.size(); i++, n++) s += v[i].snr() / 256.0;
+  return n ? s / double(n) : -999;
+}
+
+// The synthesizer's interferer and noise components taken through the front end's baseband
+// response (fe_response, every fourth sample), as 3 x 3 covariances, so that the block's own
+// weights can be judged on what they do to each
+class Components {
+ public:
+  explicit Components(bgsynth::Synth* syn) : syn_(syn), h_(bgsynth::fe_response()) {
+    ring_.resize(h_.size());
+  }
+  void clear() {
+    for (auto& r : ri_) r.fill(0);
+    for (auto& r : rn_) r.fill(0);
+    count_ = 0;
+  }
+  // sample n of the converter, in order
+  void sample(uint64_t n) {
+    if (have_ && n != last_ + 1) filled_ = 0;
+    have_ = true;
+    last_ = n;
+    bgsynth::Parts p;
+    syn_->parts(n, &p);
+    ring_[n % ring_.size()] = p;
+    if (++filled_ < ring_.size() || n % 4) return;
+    Weights bi{}, bn{};
+    for (size_t k = 0; k < h_.size(); k++) {
+      uint64_t m = n - k;
+      const bgsynth::Parts& q = ring_[m % ring_.size()];
+      cd lo = std::polar(h_[k], -2 * kPi * double(m % 10) / 10);
+      for (int c = 0; c < 3; c++) {
+        bi[c] += q.interferer[c] * lo;
+        bn[c] += q.noise[c] * lo;
+      }
+    }
+    for (int c = 0; c < 3; c++)
+      for (int d = 0; d < 3; d++) {
+        ri_[c][d] += bi[c] * std::conj(bi[d]);
+        rn_[c][d] += bn[c] * std::conj(bn[d]);
+      }
+    count_++;
+  }
+  // interferer over noise in the output u^T x, dB
+  double inr_db(const Weights& u) const {
+    auto power = [&](const std::array<std::array<cd, 3>, 3>& r) {
+      cd acc = 0;
+      for (int c = 0; c < 3; c++)
+        for (int d = 0; d < 3; d++) acc += u[c] * r[c][d] * std::conj(u[d]);
+      return acc.real();
+    };
+    double pn = power(rn_);
+    return pn > 0 ? 10 * std::log10(std::max(power(ri_), 1e-30) / pn) : 999;
+  }
+  uint64_t count() const { return count_; }
+
+ private:
+  bgsynth::Synth* syn_;
+  std::vector<double> h_;
+  std::vector<bgsynth::Parts> ring_;
+  size_t filled_ = 0;
+  bool have_ = false;
+  uint64_t last_ = 0;
+  std::array<std::array<cd, 3>, 3> ri_{}, rn_{};
+  uint64_t count_ = 0;
+};
+
+// Like fleet_enable, with WEIGHT2, the E antenna and receiver noise on all three channels; a
+// Components, when given, sees every sample the converter draws
+static void scene_enable(Env& env, Fleet& f, double e_gain, double e_phase, double e_sigma,
+                         Components* parts = nullptr) {
+  bgsynth::Synth* syn = f.syn.get();
+  syn->set_e_antenna(e_gain, e_phase);
+  env.adc().source = [syn, parts](uint64_t n, int16_t* a, int16_t* b, int16_t* e) {
+    syn->sample(n, a, b, e);
+    if (parts) parts->sample(n);
+  };
+  f.source.assign(f.slots.size(), -1);
+  for (size_t i = 0; i < f.slots.size(); i++) {
+    const SlotCfg& c = f.slots[i];
+    if (f.amplitude[i] > 0) f.source[i] = int(syn->add(station_for(c, f.amplitude[i])));
+    write_slot_e(env, c, true);
+    env.sb().expect[c.slot] = SlotExpect{c.pulses, c.data_mask, c.data_accum};
+  }
+  syn->set_noise(f.sigma, f.sigma, e_sigma);
+  commit(env, f.mask());
+}
+
+// Band noise that lies `inr_db` above the white receiver noise of standard deviation sigma inside
+// the band, for a channel of unit gain: white noise spreads over 500 kHz, the band over its width
+static bgsynth::BandNoise band_interferer(double bearing, double sigma, double inr_db) {
+  bgsynth::BandNoise b;
+  b.bearing = bearing;
+  b.rms = sigma * std::sqrt(std::pow(10.0, inr_db / 10) * b.bandwidth_hz / 500000.0);
+  return b;
+}
+
+// Runs until `pulse` pulses into the next group of station st
+static void to_mid_group(Env& env, const bgsynth::Station& st, unsigned pulse = 3) {
+  double now = double(env.strobes());
+  int64_t k = int64_t(std::floor((now - st.first_toa) / st.gri)) + 1;
+  uint64_t target = uint64_t(st.toa(k) + pulse * st.spacing);
+  env.run_until([&]() { return env.strobes() >= target; }, uint64_t(st.gri) * 64 * 2, "mid-group");
+}
+
+// Runs until the strobe of the input sample that starts the next block of 2^b samples at 250 kHz
+// (4 x 2^b input samples), then `cycles` more (negative: that many before it)
+static void to_block_edge(Env& env, unsigned b, int64_t cycles, unsigned div = 32) {
+  uint64_t len = 4ull << b;
+  uint64_t edge = (env.strobes() / len + 1) * len;
+  if (cycles < 0) {
+    uint64_t lead = uint64_t(-cycles) / div + 1;
+    if (edge - env.strobes() <= lead) edge += len;
+    env.run_until([&]() { return env.strobes() + lead >= edge; }, len * div * 2, "block edge");
+    env.run(uint64_t(lead * div + cycles));
+    return;
+  }
+  env.run_until([&]() { return env.strobes() >= edge; }, len * div * 2, "block edge");
+  env.run(uint64_t(cycles));
+}
+
+// Reads every nulling register once, so that each is compared with the model
+static void read_null_block(Env& env) {
+  env.write(kNullSnap, 1, 0);
+  for (uint16_t a : {kNullMode, kNullBlock, kNullLoad, kNullAvg, kNullMin, kNullGate, kNullStatus, kNullLast,
+                     kNullSatCount, kNullSkipCount, kNullFallbackCount, kNullPubCount, kNullMDiag01, kNullMDiag2,
+                     kNullMLast})
+    env.read(a);
+  for (unsigned i = 0; i < 9; i++) env.read(null_r(i));
+  for (unsigned i = 0; i < 3; i++) env.read(null_m_off(i));
+}
+
+static void read_slot_null(Env& env, unsigned s) {
+  env.read(slot_null(s));
+  slot_weights(env, s);
+}
+
+// Checks a condition that reads registers every `every` cycles
+static bool poll(Env& env, const std::function<bool()>& ok, uint64_t max_cycles, const char* what,
+                 uint64_t every = 2000) {
+  uint64_t end = env.cycle() + max_cycles;
+  while (env.cycle() < end) {
+    if (ok()) return true;
+    env.run(every);
+  }
+  if (ok()) return true;
+  env.chk().fail(env.cycle(), "wait", std::string("timed out waiting for ") + what);
+  return false;
+}
+
+// One slot with NULL set on a station from 0.3 rad at 3,000 LSB, noise of 300 per channel, the E
+// antenna at gain 1 and phase psi
+static SlotCfg null_slot(unsigned slot = 0) {
+  SlotCfg c;
+  c.slot = slot;
+  c.bearing = 0.3;
+  c.gri = 4240;
+  c.spacing = 320;
+  c.null = true;
+  return c;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Regression: a random E channel with WEIGHT2 0, NOTCH_LINK 0, the E notches off and NULL_MODE
+// OFF gives the records of a zero E channel, bit for bit apart from the group time
+
+// Records without beat 1 (the group time follows the time base, which the register accesses of
+// each phase start at a different cycle)
+static std::vector<std::array<uint64_t, 3>> record_bodies(Env& env, size_t from) {
+  std::vector<std::array<uint64_t, 3>> out;
+  for (size_t i = from; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    out.push_back({r.beat[0], r.beat[2], r.beat[3]});
+  }
+  return out;
+}
+
+BG_TEST(top_e_regression, 120000000) {
+  const unsigned groups = unsigned(args.opt("groups", 6));
+  std::vector<std::array<uint64_t, 3>> phase[2];
+  for (int p = 0; p < 2; p++) {
+    Fleet f;
+    SlotCfg a;
+    a.slot = 0;
+    a.bearing = 0.7;
+    a.pulses = 4;  // the two groups of a GRI do not overlap
+    f.add(a, 3000);
+    SlotCfg b = a;
+    b.slot = 1;
+    b.station = 2;
+    b.bearing = 2.0;
+    b.null = true;  // NULL set with NULL_MODE OFF: the programmed weights exactly
+    b.code_a = bgsynth::kCodeSecondaryA;
+    b.code_b = bgsynth::kCodeSecondaryB;
+    f.add(b, 2500);
+    fleet_prepare(env, args, f);
+    NullSettings ns;
+    ns.mode = kNullOff;
+    write_null(env, ns);
+    env.write(kNotchLink, 0, 0);
+    // fixed starts, so that both phases see the same samples whatever the register timing
+    f.slots[0].start = 12000;
+    f.slots[1].start = 12000 + 2120;
+    expect(env, env.strobes() + 3000 < 12000, "the fixed start lies ahead");
+    size_t from = env.sb().written.size();
+    // phase 0: the E channel carries both stations through the antenna and noise of 6,000 LSB,
+    // which leave the loops' samples as they are
+    scene_enable(env, f, p == 0 ? 1.0 : 0.0, kPi / 2, p == 0 ? 6000.0 : 0.0);
+    fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), "group records");
+    fleet_finish(env, f);
+    phase[p] = record_bodies(env, from);
+    std::sort(phase[p].begin(), phase[p].end());
+    for (auto& r : records_of(env, 1, from))
+      expect(env, !(r.flags() & (kRecFlagAdaptive | kRecFlagFallback)), "no nulling flag with NULL_MODE OFF");
+    for (unsigned s = 0; s < 2; s++) read_slot_null(env, s);
+    read_null_block(env);
+  }
+  printf("e_regression: %zu records with a random E channel, %zu with a zero one\n", phase[0].size(),
+         phase[1].size());
+  expect(env, phase[0].size() == phase[1].size() && phase[0] == phase[1],
+         "records with a random E channel equal those with a zero one");
+}
+
+// ---------------------------------------------------------------------------------------------
+// E channel weight: two slots on one station, one with WEIGHT2 adding the E channel in phase; the
+// E antenna at phase 90 degrees. Three channels of equal noise add 3 dB to the SNR, and the
+// carrier TOA does not move.
+
+BG_TEST(top_e_weight, 80000000) {
+  const unsigned groups = unsigned(args.opt("groups", 8));
+  Fleet f;
+  SlotCfg a = null_slot(0);
+  a.null = false;
+  a.bearing = 0.8;
+  f.add(a, 4000);
+  SlotCfg b = a;
+  b.slot = 1;
+  b.weight2 = e_weight(kPi / 2);
+  f.add(b, 0);  // the same station
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = f.slots[1].start = base;
+  f.sigma = 2000;
+  scene_enable(env, f, 1.0, kPi / 2, 2000);
+  fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), "group records");
+  auto ra = records_of(env, 0), rb = records_of(env, 1);
+  double sa = mean_snr_db(ra, 3), sb = mean_snr_db(rb, 3);
+  printf("e_weight: mean SNR from group 3 on, loops %.2f dB, loops and E %.2f dB\n", sa, sb);
+  expect(env, std::fabs(sb - sa - 3.01) < 1.0, "the E channel adds 3 dB within 1 dB");
+  // an E weight of the wrong phase would turn the combined carrier and move the TOA by microseconds
+  Stats diff;
+  size_t n = std::min(ra.size(), rb.size());
+  for (size_t i = 3; i < n; i++) diff.add(record_ctoa_ns(rb[i]) - record_ctoa_ns(ra[i]));
+  printf("e_weight: carrier TOA with the E channel %.2f ns after the loops' on average\n", diff.mean());
+  expect(env, diff.n() > 0 && std::fabs(diff.mean()) < 50, "the carrier TOA with the E channel within 50 ns of the loops'");
+  expect(env, (env.read(weight2(1)) == b.weight2) && env.read(weight2(0)) == 0, "WEIGHT2 read back");
+  for (unsigned s = 0; s < 2; s++) read_slot_null(env, s);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Notch link: a CW on loop B alone, notch 0 of every channel enabled, the E channel's frozen on
+// its own frequency. Without the link loop B's notch takes the tone and the E notch stays; with it
+// all three channels read one frequency on the tone and equal delays; clearing it restarts them.
+
+static uint32_t notch_word(bool freeze, unsigned width, double khz) {
+  uint32_t f = uint32_t(std::lround(khz * 1000.0 / 1e6 * 65536.0));
+  return 1u | (freeze ? 2u : 0u) | ((width & 7) << 4) | (255u << 8) | (f << 16);
+}
+
+static double notch_khz(uint32_t reg) { return double(reg & 0xFFFF) / 65536.0 * 1000.0; }
+
+BG_TEST(top_notch_link, 80000000) {
+  const unsigned groups = unsigned(args.opt("groups", 3));
+  Fleet f;
+  SlotCfg a = null_slot(0);
+  a.null = false;
+  a.bearing = 0.8;
+  f.add(a, 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  f.syn->add(bgsynth::CwTone{112000, 2000, 0.3, kPi / 2});  // loop B alone (cos 90 degrees rounds to 0)
+  env.write(kNotchCtrl, 1 | (9 << 4), 0);
+  env.write(notch_cfg(0, 0), notch_word(false, 6, 112.3), 0);
+  env.write(notch_cfg(1, 0), notch_word(false, 6, 111.7), 0);
+  env.write(notch_cfg(2, 0), notch_word(true, 6, 120.0), 0);
+  // the E antenna is off, so the tone reaches loop B only; the E channel has noise
+  scene_enable(env, f, 0.0, 0.0, 300);
+  auto read_freqs = [&](double* k) {
+    for (unsigned l = 0; l < 3; l++) k[l] = notch_khz(env.read(notch_freq(l, 0)));
+  };
+  double k[3];
+
+  fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), "records, link off");
+  read_freqs(k);
+  printf("notch_link off: %.3f %.3f %.3f kHz\n", k[0], k[1], k[2]);
+  expect(env, std::fabs(k[1] - 112.0) < 0.3, "link off: loop B's notch on the tone");
+  expect(env, std::fabs(k[2] - 120.0) < 0.02, "link off: the E notch frozen on its own frequency");
+
+  env.write(kNotchLink, kNotchLinkEn, 0);
+  expect(env, env.read(kNotchLink) == kNotchLinkEn, "NOTCH_LINK reads back");
+  fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), "records, link on");
+  read_freqs(k);
+  printf("notch_link on: %.3f %.3f %.3f kHz\n", k[0], k[1], k[2]);
+  // the three reads lie a few samples apart, and an adapting notch moves by at most one LSB of
+  // the register per sample; the model checks each read exactly
+  double lsb = 1000.0 / 65536;
+  expect(env, std::fabs(k[0] - k[1]) <= 2 * lsb && std::fabs(k[1] - k[2]) <= 2 * lsb,
+         "link on: one frequency on every channel");
+  expect(env, std::fabs(k[0] - 112.0) < 0.3, "link on: the shared notch on the tone");
+  // the delays change together once per 256 samples, so a set read across a report is read again
+  bool same = false;
+  for (int attempt = 0; attempt < 3 && !same; attempt++) {
+    uint32_t pd[3] = {env.read(kNotchPhaseDly0), env.read(kNotchPhaseDly1), env.read(kNotchPhaseDly2)};
+    uint32_t gd[3] = {env.read(kNotchGroupDly0), env.read(kNotchGroupDly1), env.read(kNotchGroupDly2)};
+    same = pd[0] == pd[1] && pd[1] == pd[2] && gd[0] == gd[1] && gd[1] == gd[2] &&
+           env.read(kNotchPhaseDly0) == pd[0];
+  }
+  expect(env, same, "link on: every channel reports the same delays");
+  env.read(kNotchClip);
+  env.read(kNotchClip2);
+
+  env.write(kNotchLink, 0, 0);
+  env.run(2000);
+  read_freqs(k);
+  expect(env, std::fabs(k[2] - 120.0) < 0.02, "link cleared: the E notch back on its own settings");
+  fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), "records, link off again");
+  read_freqs(k);
+  printf("notch_link off again: %.3f %.3f %.3f kHz\n", k[0], k[1], k[2]);
+  expect(env, std::fabs(k[1] - 112.0) < 0.3, "link off again: loop B's notch on the tone");
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Modes under traffic: OFF, RUN, HOLD, RUN and OFF, each written in the middle of a group, with a
+// 30 dB band-noise interferer 120 degrees from the station
+
+BG_TEST(top_null_modes, 120000000) {
+  const unsigned groups = unsigned(args.opt("groups", 4));
+  Fleet f;
+  f.add(null_slot(0), 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  ns.mode = kNullOff;
+  write_null(env, ns);
+  Components parts(f.syn.get());
+  f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 30));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma, &parts);
+  const bgsynth::Station& st = f.syn->station(0);
+  auto phase = [&](unsigned mode, const char* name) {
+    to_mid_group(env, st);
+    env.write(kNullMode, mode, 0);
+    size_t from = env.sb().written.size();
+    parts.clear();
+    fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), name);
+    auto rec = records_of(env, 0, from);
+    Weights u = slot_weights(env, 0);
+    double inr = parts.inr_db(u);
+    env.read(slot_null(0));
+    env.read(kNullStatus);
+    env.read(kNullPubCount);
+    printf("null_modes %s: %u of %zu records adaptive, interferer %.1f dB over the noise\n", name,
+           count_flag(rec, kRecFlagAdaptive), rec.size(), inr);
+    return std::make_pair(rec, inr);
+  };
+
+  auto off = phase(kNullOff, "OFF");
+  expect(env, count_flag(off.first, kRecFlagAdaptive | kRecFlagFallback) == 0, "OFF: no nulling flag");
+  expect(env, off.second > 10, "OFF: the programmed weights leave the interferer above the noise");
+  uint32_t pubs = env.read(kNullPubCount);
+
+  auto run = phase(kNullRun, "RUN");
+  expect(env, !run.first.empty() && (run.first.back().flags() & kRecFlagAdaptive), "RUN: the last group adaptive");
+  expect(env, run.second <= -10, "RUN: the interferer at least 10 dB below the noise");
+  expect(env, env.read(kNullPubCount) > pubs, "RUN: matrices published");
+  expect(env, !(env.read(kNullStatus) & kNullStatusIdent), "RUN: the last publication is not the identity");
+  env.write(kNullSnap, 1, 0);
+  uint32_t m01 = env.read(kNullMDiag01), m2 = env.read(kNullMDiag2);
+
+  auto hold = phase(kNullHold, "HOLD");
+  expect(env, count_flag(hold.first, kRecFlagAdaptive) == hold.first.size(), "HOLD: every group adaptive");
+  expect(env, hold.second <= -10, "HOLD: the held matrix keeps the interferer below the noise");
+  read_null_block(env);
+  printf("null_modes HOLD: M diagonal 0x%08x 0x%08x before, 0x%08x 0x%08x now\n", m01, m2,
+         env.read(kNullMDiag01), env.read(kNullMDiag2));
+
+  auto again = phase(kNullRun, "RUN again");
+  expect(env, again.second <= -10, "RUN again: the interferer below the noise");
+  auto last = phase(kNullOff, "OFF again");
+  // The group under way at the write, and the next one whose first window can come before the
+  // identity's block end, may still take the last matrix; the ones after cannot.
+  unsigned late = 0;
+  for (size_t i = 2; i < last.first.size(); i++) late += (last.first[i].flags() & kRecFlagAdaptive) ? 1 : 0;
+  expect(env, last.first.size() > 2 && late == 0, "OFF again: no adaptive group after the next one");
+  expect(env, (env.read(kNullStatus) & kNullStatusIdent) != 0, "OFF again: the identity marker published");
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// B, L, K and the gate changed around block ends, with a strong tracked station 30 degrees from
+// the weak slot
+
+BG_TEST(top_null_settings, 150000000) {
+  Fleet f;
+  SlotCfg weak = null_slot(0);
+  weak.pulses = 4;
+  f.add(weak, 2000);
+  SlotCfg strong = null_slot(1);
+  strong.pulses = 4;
+  strong.null = false;
+  strong.station = 2;
+  strong.bearing = 0.3 + kPi / 6;
+  strong.code_a = bgsynth::kCodeSecondaryA;
+  strong.code_b = bgsynth::kCodeSecondaryB;
+  f.add(strong, 20000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  f.slots[1].start = base + 2120;  // its pulses between the weak slot's groups
+  NullSettings ns;
+  write_null(env, ns);
+  scene_enable(env, f, 1.0, kPi / 4, f.sigma);
+  fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 10, "records before the changes");
+
+  auto snapshot_trace = [&]() {
+    env.write(kNullSnap, 1, 0);
+    return double(int32_t(env.read(null_r(0)))) + double(int32_t(env.read(null_r(1)))) +
+           double(int32_t(env.read(null_r(2))));
+  };
+  double ungated = snapshot_trace();
+
+  // B from 10 to 11 just before an edge, L to 4 on it, K to 2 just after, the gate 8 cycles after
+  NullSettings next = ns;
+  next.block = 11;
+  to_block_edge(env, ns.block, -40);
+  env.write(kNullBlock, next.block | (next.smooth << kNullBlockAShift), 0);
+  next.load = 4;
+  to_block_edge(env, next.block, 0);
+  env.write(kNullLoad, next.load | (next.den_e << kNullLoadDenEShift), 0);
+  next.avg = 2;
+  to_block_edge(env, next.block, 8);
+  env.write(kNullAvg, next.avg, 0);
+  next.gate = true;
+  next.tail = 400;
+  to_block_edge(env, next.block, 8);
+  env.write(kNullGate, gate_word(next), 0);
+  fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 10, "records after the changes");
+  uint32_t last = env.read(kNullLast);
+  expect(env, ((last + 1) & ((1u << next.block) - 1)) == 0, "blocks end on the new B");
+  double gated = snapshot_trace();
+  printf("null_settings: trace of Rs %.4g before the gate, %.4g with it\n", ungated, gated);
+  expect(env, gated < 0.5 * ungated, "the gate leaves the strong station out of R");
+
+  // back down to B 9 and the threshold above every slot's power, then a short tail
+  next.block = 9;
+  to_block_edge(env, 11, -8);
+  env.write(kNullBlock, next.block | (next.smooth << kNullBlockAShift), 0);
+  next.thresh = 0xFFFF;
+  to_block_edge(env, next.block, 0);
+  env.write(kNullGate, gate_word(next), 0);
+  fleet_run(env, f.mask(), 3, uint64_t(4240) * 32 * 8, "records after B 9");
+  last = env.read(kNullLast);
+  expect(env, ((last + 1) & ((1u << next.block) - 1)) == 0, "blocks end on B 9");
+  auto weak_rec = records_of(env, 0);
+  expect(env, !weak_rec.empty() && (weak_rec.back().flags() & kRecFlagAdaptive), "the weak slot still adaptive");
+  read_null_block(env);
+  read_slot_null(env, 0);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Reset in the middle of a block with the slot adaptive: the estimate starts afresh, the counters
+// clear, and the slot, enabled again, starts on its programmed weights
+
+BG_TEST(top_null_reset, 150000000) {
+  Fleet f;
+  f.add(null_slot(0), 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  write_null(env, ns);
+  f.syn->add(band_interferer(0.3 + kPi / 2, f.sigma, 20));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 12, "records before the reset");
+  auto before = records_of(env, 0);
+  expect(env, !before.empty() && (before.back().flags() & kRecFlagAdaptive), "adaptive before the reset");
+  read_null_block(env);
+
+  // halfway through a block of 4 x 2^B input samples
+  to_block_edge(env, ns.block, int64_t(2) << ns.block << 5);
+  size_t from = env.sb().written.size();
+  env.reset();
+  expect(env, env.read(kNullPubCount) == 0 && env.read(kNullFallbackCount) == 0, "counters cleared by the reset");
+  read_slot_null(env, 0);  // compared with the model
+  bring_up(env, f.div, f.adc_lat, 0x10000000, 16);
+  write_null(env, ns);
+  // The sample index starts again from 0 and so does the synthesizer's time line, so the old
+  // start lies ahead once more and the same station is there.
+  expect(env, env.strobes() + 3000 < base, "the old start lies ahead after the reset");
+  write_slot_e(env, f.slots[0], true);
+  env.sb().expect[0] = SlotExpect{f.slots[0].pulses, 0, false};
+  commit(env, 1);
+  fleet_run(env, f.mask(), 7, uint64_t(4240) * 32 * 14, "records after the reset");
+  auto after = records_of(env, 0, from);
+  printf("null_reset: %zu records after the reset, first flags 0x%04x, last 0x%04x\n", after.size(),
+         after.empty() ? 0 : after.front().flags(), after.empty() ? 0 : after.back().flags());
+  expect(env, !after.empty() && !(after.front().flags() & (kRecFlagAdaptive | kRecFlagFallback)),
+         "the first group after the reset takes neither flag");
+  expect(env, !after.empty() && (after.back().flags() & kRecFlagAdaptive), "adaptive again");
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// The first publication after a reset: the block exponent of reset (12) holds for the first
+// block, which ends at m = 4,095 counted from the reset, and the written B from then on
+BG_TEST(top_null_reset_first, 60000000) {
+  env.reset();
+  bring_up(env, 32, 3);
+  NullSettings ns;
+  write_null(env, ns);
+  bgsynth::Synth syn(args.seed);
+  syn.set_e_antenna(1.0, kPi / 2);
+  syn.set_noise(300, 300, 300);
+  env.adc().source = [&syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) { syn.sample(n, a, b, e); };
+  poll(env, [&]() { return env.read(kNullPubCount) >= 2; }, 16384ull * 32 * 3, "two publications");
+  to_block_edge(env, ns.block, int64_t(1) << ns.block << 6);
+  env.reset();
+  expect(env, env.read(kNullPubCount) == 0, "the counters cleared by the reset");
+  bring_up(env, 32, 3);
+  write_null(env, ns);
+  poll(env, [&]() { return env.read(kNullPubCount) >= 1; }, 16384ull * 32 * 3, "the first publication");
+  uint32_t first = env.read(kNullLast);
+  poll(env, [&]() { return env.read(kNullPubCount) >= 2; }, 4096ull * 32 * 3, "the second publication");
+  uint32_t second = env.read(kNullLast);
+  printf("null_reset_first: m_last %u then %u after the reset\n", first, second);
+  expect(env, first == 4095, "the first block after the reset ends at m = 2^12 - 1");
+  expect(env, second == 4095 + (1u << ns.block), "the next one a block of the written B later");
+  read_null_block(env);
+  env.adc().source = nullptr;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Saturation. A zero input leaves the loaded matrix without a positive adjugate, so M is published
+// saturated and NULL groups fall back; the largest input the converter can give (100 kHz square
+// waves on every channel) runs R at its largest. R's clamp needs a baseband mean of 2^31, both
+// parts of a channel at -32,768 for a whole block, which no input reaches, so that part is
+// compared with the model only.
+
+BG_TEST(top_null_saturation, 150000000) {
+  Fleet f;
+  f.add(null_slot(0), 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  ns.smooth = 0;  // Rs is the last block's mean, so one block of zeros reaches it
+  write_null(env, ns);
+  scene_enable(env, f, 1.0, kPi / 4, f.sigma);
+  fleet_run(env, f.mask(), 5, uint64_t(4240) * 32 * 10, "records before");
+  bgsynth::Synth* syn = f.syn.get();
+
+  // full scale: square waves at 100 kHz, 3 and 5 samples apart
+  env.write(kNullSatCount, 0, 0);
+  size_t from = env.sb().written.size();
+  env.adc().source = [](uint64_t n, int16_t* a, int16_t* b, int16_t* e) {
+    *a = (n % 10) < 5 ? 32767 : -32768;
+    *b = ((n + 3) % 10) < 5 ? 32767 : -32768;
+    *e = ((n + 5) % 10) < 5 ? 32767 : -32768;
+  };
+  to_block_edge(env, ns.block, 0);
+  to_block_edge(env, ns.block, 0);
+  to_block_edge(env, ns.block, 600);
+  read_null_block(env);
+  int32_t d0 = int32_t(env.read(null_r(0)));
+  printf("null_saturation: full scale, NULL_SAT_COUNT %u, NULL_R d0 %d\n", env.read(kNullSatCount), d0);
+  // the fundamental, 4 / pi of full scale, saturates the front end's output
+  expect(env, d0 > (1 << 29), "full-scale input runs R's diagonal near its largest");
+
+  // zero input: the adjugate's diagonal is zero
+  env.write(kNullSatCount, 0, 0);
+  env.write(kNullFallbackCount, 0, 0);
+  env.adc().source = nullptr;
+  to_block_edge(env, ns.block, 0);
+  to_block_edge(env, ns.block, 0);
+  to_block_edge(env, ns.block, 600);
+  uint32_t sat = env.read(kNullSatCount);
+  expect(env, sat >= 1, "a zero input saturates M");
+  expect(env, (env.read(kNullStatus) & kNullStatusSat) != 0, "the last publication carries sat");
+  read_null_block(env);
+  expect(env, (env.read(kNullMDiag2) & kNullMDiag2Sat) != 0, "the snapshot's M carries sat");
+  env.run(uint64_t(4240) * 32 * 2);
+  auto during = records_of(env, 0, from);
+  unsigned fell = count_flag(during, kRecFlagFallback);
+  printf("null_saturation: zero input, NULL_SAT_COUNT %u, %u of %zu records fell back\n", sat, fell,
+         during.size());
+  expect(env, env.read(kNullFallbackCount) >= 1, "groups on the saturated matrix fall back");
+
+  // back to the station
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) { syn->sample(n, a, b, e); };
+  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 12, "records after");
+  auto after = records_of(env, 0);
+  expect(env, !after.empty() && (after.back().flags() & kRecFlagAdaptive), "adaptive again afterwards");
+  expect(env, !(env.read(kNullStatus) & kNullStatusSat), "the last publication is not saturated");
+  read_null_block(env);
+  read_slot_null(env, 0);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Fallback: groups before lock fall back, then adapt; a limit that a^H M a cannot reach makes
+// every group fall back, and the counter, the flags and the weight status follow
+
+BG_TEST(top_null_fallback, 150000000) {
+  Fleet f;
+  SlotCfg c = null_slot(0);
+  c.weight2 = e_weight(kPi / 2, 0.5);
+  f.add(c, 3000);
+  // the first block of reset's B takes about four GRIs, so the slot starts after six
+  uint64_t base = fleet_prepare(env, args, f, 26000);
+  f.slots[0].start = base;
+  NullSettings ns;
+  write_null(env, ns);
+  f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 20));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 12, "records while locking");
+  auto first = records_of(env, 0);
+  unsigned unlocked_fb = 0, unlocked = 0;
+  for (size_t i = 1; i < first.size(); i++)
+    if (!(first[i - 1].flags() & BgRecord::kLock)) {
+      unlocked++;
+      unlocked_fb += (first[i].flags() & kRecFlagFallback) ? 1 : 0;
+    }
+  printf("null_fallback: %u groups after an unlocked one, %u fell back\n", unlocked, unlocked_fb);
+  expect(env, unlocked > 0 && unlocked_fb > 0, "groups of an unlocked slot fall back");
+  expect(env, !first.empty() && (first.back().flags() & kRecFlagAdaptive), "the locked slot adapts");
+  read_slot_null(env, 0);
+
+  // DEN_E 63: a^H M a is never above 2^63
+  uint32_t count0 = env.read(kNullFallbackCount);
+  NullSettings high = ns;
+  high.den_e = 63;
+  to_mid_group(env, f.syn->station(0));
+  env.write(kNullLoad, high.load | (high.den_e << kNullLoadDenEShift), 0);
+  size_t from = env.sb().written.size();
+  fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 8, "records with DEN_E 63");
+  auto fb = records_of(env, 0, from);
+  unsigned fell = count_flag(fb, kRecFlagFallback);
+  uint32_t count1 = env.read(kNullFallbackCount);
+  printf("null_fallback: DEN_E 63, %u of %zu records fell back, counter %u to %u\n", fell, fb.size(), count0,
+         count1);
+  expect(env, fell + 1 >= fb.size() && fell >= 2, "every group after the change falls back");
+  expect(env, count1 - count0 >= fell, "the fallback counter counts them");
+  expect(env, (env.read(slot_null(0)) & (kSlotNullAdaptive | kSlotNullFallback)) == kSlotNullFallback,
+         "SLOT_NULL shows the fallback");
+  Weights u = slot_weights(env, 0), w = programmed(c);
+  double diff = 0;
+  for (int l = 0; l < 3; l++) diff = std::max(diff, std::abs(u[l] - w[l]));
+  expect(env, diff == 0, "the weight status holds the programmed weights exactly");
+
+  to_mid_group(env, f.syn->station(0));
+  env.write(kNullLoad, ns.load | (ns.den_e << kNullLoadDenEShift), 0);
+  fleet_run(env, f.mask(), 3, uint64_t(4240) * 32 * 8, "records with DEN_E 16");
+  auto back = records_of(env, 0);
+  expect(env, !back.empty() && (back.back().flags() & kRecFlagAdaptive), "adaptive again with DEN_E 16");
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// A dead E channel (no antenna, receiver noise only) with WEIGHT2 programmed: the programmed
+// weights add its noise to the station, the adaptive weights move off it, and the station keeps
+// its gain
+
+BG_TEST(top_null_dead_e, 120000000) {
+  Fleet f;
+  SlotCfg c = null_slot(0);
+  c.weight2 = e_weight(kPi / 2);
+  f.add(c, 1500);
+  f.sigma = 600;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  ns.mode = kNullOff;
+  write_null(env, ns);
+  scene_enable(env, f, 0.0, 0.0, f.sigma);
+  fleet_run(env, f.mask(), 5, uint64_t(4240) * 32 * 10, "records before nulling");
+  auto before = records_of(env, 0);
+  double snr0 = mean_snr_db(before, 3);
+
+  to_mid_group(env, f.syn->station(0));
+  env.write(kNullMode, kNullRun, 0);
+  size_t from = env.sb().written.size();
+  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 12, "records with nulling");
+  auto after = records_of(env, 0, from);
+  double snr1 = mean_snr_db(after, 3);
+  Weights u = slot_weights(env, 0), w = programmed(c);
+  Weights a = steering(*f.syn, c.bearing);
+  cd gain_u = dot(u, a), gain_w = dot(w, a);
+  printf("null_dead_e: SNR %.2f dB programmed, %.2f dB adaptive; |u2| %.4f; gain %.4f%+.4fj against %.4f%+.4fj\n",
+         snr0, snr1, std::abs(u[2]), gain_u.real(), gain_u.imag(), gain_w.real(), gain_w.imag());
+  expect(env, !after.empty() && (after.back().flags() & kRecFlagAdaptive), "adaptive with the E channel dead");
+  // the signature's E part is noise of a few percent of the loops' after two groups
+  expect(env, std::abs(u[2]) < 0.1 * (std::abs(u[0]) + std::abs(u[1])), "no weight on the dead channel");
+  expect(env, std::abs(gain_u - gain_w) < 0.1 * std::abs(gain_w), "the station keeps its gain within 10 %");
+  expect(env, snr1 > snr0 + 1.5, "the SNR regains most of the 3 dB that the dead channel's noise took");
+  read_slot_null(env, 0);
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Blocks with too few samples: MIN above the block length skips every block, MIN 128 publishes,
+// and a gate that leaves out most samples makes blocks skip again
+
+BG_TEST(top_null_few_samples, 150000000) {
+  Fleet f;
+  f.add(null_slot(0), 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  ns.min = (1u << ns.block) + 1;
+  write_null(env, ns);
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+  // the first block runs on reset's settings (B 12, MIN 128) and publishes; the written MIN holds
+  // from its end on
+  poll(env, [&]() { return env.read(kNullPubCount) >= 1; }, 16384ull * 32 * 3, "the first publication");
+  env.run(4000);
+  env.write(kNullSkipCount, 0, 0);
+  uint32_t pubs = env.read(kNullPubCount), last = env.read(kNullLast);
+  uint64_t blocks = 6;
+  env.run((4ull << ns.block) * 32 * blocks);
+  uint32_t skips = env.read(kNullSkipCount);
+  printf("null_few_samples: MIN %u, %u blocks skipped in about %llu\n", ns.min, skips, (unsigned long long)blocks);
+  expect(env, skips + 1 >= blocks && skips <= blocks + 1, "every block skipped");
+  expect(env, env.read(kNullPubCount) == pubs && env.read(kNullLast) == last, "nothing published");
+  read_null_block(env);
+  std::vector<BgRecord> rec;
+
+  ns.min = 128;
+  env.write(kNullMin, ns.min, 0);
+  fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 8, "records with MIN 128");
+  expect(env, env.read(kNullPubCount) > pubs, "MIN 128 publishes");
+  rec = records_of(env, 0);
+  expect(env, !rec.empty() && (rec.back().flags() & kRecFlagAdaptive), "adaptive once published");
+
+  // the slot's own pulses with a long tail cover most of each block
+  ns.gate = true;
+  ns.tail = 3000;
+  ns.min = 900;
+  env.write(kNullGate, gate_word(ns), 0);
+  env.write(kNullMin, ns.min, 0);
+  env.write(kNullSkipCount, 0, 0);
+  fleet_run(env, f.mask(), 3, uint64_t(4240) * 32 * 8, "records with the gate");
+  skips = env.read(kNullSkipCount);
+  printf("null_few_samples: gate with tail %u and MIN %u, %u blocks skipped\n", ns.tail, ns.min, skips);
+  expect(env, skips >= 1, "blocks that the gate leaves short are skipped");
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// The NULL bit committed in the middle of a group and cleared again, with a 20 dB interferer
+
+BG_TEST(top_null_commit, 150000000) {
+  Fleet f;
+  SlotCfg c = null_slot(0);
+  c.null = false;
+  f.add(c, 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  write_null(env, ns);
+  f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 20));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+  fleet_run(env, f.mask(), 5, uint64_t(4240) * 32 * 10, "records without NULL");
+  expect(env, count_flag(records_of(env, 0), kRecFlagAdaptive | kRecFlagFallback) == 0, "no flag without NULL");
+
+  c.null = true;
+  to_mid_group(env, f.syn->station(0));
+  avoid_open_commit(env, 0);
+  write_slot_e(env, c, true);
+  commit(env, 1);
+  size_t from = env.sb().written.size();
+  fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 8, "records with NULL");
+  auto on = records_of(env, 0, from);
+  unsigned adaptive = count_flag(on, kRecFlagAdaptive);
+  printf("null_commit: %u of %zu records adaptive after the commit\n", adaptive, on.size());
+  expect(env, adaptive + 1 >= on.size() && adaptive >= 2, "the groups after the commit point adapt");
+  read_slot_null(env, 0);
+
+  c.null = false;
+  to_mid_group(env, f.syn->station(0));
+  avoid_open_commit(env, 0);
+  write_slot_e(env, c, true);
+  commit(env, 1);
+  from = env.sb().written.size();
+  fleet_run(env, f.mask(), 3, uint64_t(4240) * 32 * 8, "records with NULL cleared");
+  auto off = records_of(env, 0, from);
+  unsigned late = 0;
+  for (size_t i = 1; i < off.size(); i++) late += (off[i].flags() & (kRecFlagAdaptive | kRecFlagFallback)) ? 1 : 0;
+  expect(env, late == 0, "no flag once NULL is cleared");
+  read_slot_null(env, 0);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// A handoff to a slot whose shadow has NULL set: the slot starts on its programmed weights, falls
+// back until locked and adapts after
+
+BG_TEST(top_null_handoff, 200000000) {
+  env.reset();
+  bring_up(env, 32, 3);
+  NullSettings ns;
+  write_null(env, ns);
+  bgsynth::Synth syn(args.seed);
+  syn.set_e_antenna(1.0, kPi / 4);
+  bgsynth::Station st;
+  st.gri = 4240;
+  st.pulses = 8;
+  st.spacing = 320;
+  st.code_a = bgsynth::kCodeSecondaryA;
+  st.code_b = bgsynth::kCodeSecondaryB;
+  st.amplitude = 5000;
+  st.bearing = 0.3;
+  Rng rng(args.seed);
+  st.first_toa = double(env.strobes()) + 3000 + rng.uniform() * 2 * st.gri;
+  syn.add(st);
+  syn.set_snr(0, 15);
+  syn.set_noise(syn.noise_sigma(0), syn.noise_sigma(1), syn.noise_sigma(0));
+  syn.add(band_interferer(0.3 + 2 * kPi / 3, syn.noise_sigma(0), 10));
+  env.adc().source = [&syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) { syn.sample(n, a, b, e); };
+
+  // acquisition of the station in four folds
+  env.write(kAcqGri, st.gri, 0);
+  env.write(kAcqGriFrac, 0, 0);
+  env.write(kAcqFolds, 8, 0);
+  env.write(kAcqPulses, 8 | (320u << 16), 0);
+  env.write(kAcqCodeM, bgsynth::kCodeMasterA | (uint32_t(bgsynth::kCodeMasterB) << 16), 0);
+  env.write(kAcqCodeS, bgsynth::kCodeSecondaryA | (uint32_t(bgsynth::kCodeSecondaryB) << 16), 0);
+  double top = 0;
+  for (int k = 0; k < 16; k++) top = std::max(top, bgsynth::envelope(bgsynth::kTrackOffsetUs + 16 * k));
+  for (unsigned k = 0; k < 16; k++)
+    env.write(acq_tap(k),
+              uint32_t(uint16_t(int16_t(std::lround(bgsynth::envelope(bgsynth::kTrackOffsetUs + 16.0 * k) / top * 32000)))),
+              0);
+  SlotCfg c = null_slot(2);
+  c.station = 9;
+  c.code_a = c.code_b = 0;
+  write_template(env, c.slot, slot_template(c.track_pt));
+  write_slot_e(env, c, false);
+  env.write(kAcqCtrl, 1, 0);
+  bool done = poll(env, [&]() { return (env.read(kAcqStatus) & 2) != 0; }, uint64_t(st.gri) * 32 * 2 * 12,
+                   "the acquisition pass", 20000);
+  if (!done) return;
+  unsigned pass = env.read(kPeakPass) & 0xFFFF;
+  env.read(peak_reg(0, 0));
+  env.read(peak_reg(0, 1));
+  env.write(kHandoff, (pass & 0xFFFF) | (0u << 16) | (uint32_t(c.slot) << 24), 0);
+  uint32_t hs = 0;
+  for (int i = 0; i < 50 && ((hs = env.read(kHandoffStatus)) & 1); i++) env.run(20);
+  expect(env, (hs & 0x6) == 0x4 && ((hs >> 8) & 31) == c.slot, "handoff committed for slot 2");
+  expect(env, (env.read(shadow(c.slot, kSwCtrl)) & kSwCtrlNull) != 0, "the slot's NULL bit kept by the handoff");
+  env.sb().expect[c.slot] = SlotExpect{8, 0, false};
+  env.run_until([&]() { return env.sb().slots().count(c.slot) && env.sb().slots().at(c.slot).records >= 8; },
+                uint64_t(st.gri) * 32 * 14, "records of the handed-off slot");
+  auto rec = records_of(env, c.slot);
+  expect(env, !rec.empty() && !(rec.front().flags() & kRecFlagAdaptive), "the first group on programmed weights");
+  unsigned fb = 0;
+  for (size_t i = 1; i < rec.size(); i++)
+    if (!(rec[i - 1].flags() & BgRecord::kLock)) fb += (rec[i].flags() & kRecFlagFallback) ? 1 : 0;
+  printf("null_handoff: %zu records, %u fell back while unlocked, last flags 0x%04x\n", rec.size(), fb,
+         rec.empty() ? 0 : rec.back().flags());
+  expect(env, !rec.empty() && (rec.back().flags() & kRecFlagAdaptive), "the handed-off slot adapts once locked");
+  read_slot_null(env, c.slot);
+  read_null_block(env);
+  expect(env, env.read(kLostCount) == 0, "no lost window");
+  env.adc().source = nullptr;
+}
+
+// ---------------------------------------------------------------------------------------------
+// 32 slots at DIV 32 with nulling on: every slot on one station and one start, so that 32 first
+// windows ask for their weights back to back, and none is lost
+
+BG_TEST(top_null_slots32, 300000000) {
+  const unsigned groups = unsigned(args.opt("groups", 6));
+  Fleet f;
+  for (unsigned s = 0; s < 32; s++) {
+    SlotCfg c = null_slot(s);
+    f.add(c, s == 0 ? 3000 : 0);
+  }
+  uint64_t base = fleet_prepare(env, args, f, 12000);
+  for (auto& c : f.slots) c.start = base;
+  NullSettings ns;
+  write_null(env, ns);
+  f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 20));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+  fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 6), "records of 32 slots");
+  unsigned adaptive = 0;
+  for (unsigned s = 0; s < 32; s++) {
+    auto r = records_of(env, s);
+    adaptive += !r.empty() && (r.back().flags() & kRecFlagAdaptive) ? 1 : 0;
+  }
+  printf("null_slots32: %u of 32 slots adaptive in their last group\n", adaptive);
+  expect(env, adaptive == 32, "every slot adaptive");
+  read_slot_null(env, 0);
+  read_slot_null(env, 31);
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+}  // namespace bgtest
