@@ -295,6 +295,12 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   edge.
 - The front end's pending-sample FIFO and the time base's strobe FIFO cannot
   overflow at legal settings and are guarded by assertions only.
+- The clamp of the nulling unit's block mean `Rb` cannot be reached from the
+  ports: it needs a mean of 2^31 in one real value, which only a front-end
+  output with both parts at -32,768 for a whole block gives, and a full-scale
+  100 kHz square wave stays about a fifth below it. `top_null_saturation` runs R
+  at its largest and checks it against the model, and saturates `M` through
+  a zero input instead.
 - The C++ top-level harness runs about 17 times slower when the team
   simulator verilates it, so `make test` verilates it with Verilator unless
   `HARNESS=team` is given, and the netlist simulation takes the team
