@@ -8,4 +8,5 @@ rtl/track/bg_track_token.sv
 rtl/track/bg_track_pulse.sv
 rtl/track/bg_track_loop.sv
 rtl/track/bg_track_group.sv
+rtl/track/bg_track_null.sv
 rtl/track/bg_track.sv

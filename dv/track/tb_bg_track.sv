@@ -1,11 +1,13 @@
 // Testbench of bg_track against the model's vectors: drives the stimulus with random gaps and
-// random backpressure on every output, and compares each output beat in order.
+// random backpressure on every output, and compares each output beat in order. WAIT_LIMIT bounds
+// the cycles any window beat waits at the input.
 module tb_bg_track #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter string NAME = "track",
     parameter string DIR = "build/track/rand",
     parameter int unsigned WATCHDOG = 3_000_000,
-    parameter int unsigned CHAIN_LIMIT = 0
+    parameter int unsigned CHAIN_LIMIT = 0,
+    parameter int unsigned WAIT_LIMIT = 0
 );
 
   import bg_pkg::*;
@@ -30,6 +32,10 @@ module tb_bg_track #(
   bg_amp_t              amp;
   logic                 amp_valid;
   logic                 amp_ready;
+  bg_null_mat_t         mat;
+  logic                 mat_valid;
+  bg_null_u_t           nullu;
+  logic                 nullu_valid;
 
   bg_track #(
       .CFG(CFG)
@@ -53,7 +59,11 @@ module tb_bg_track #(
       .ppm_ready_i(ppm_ready),
       .amp_o      (amp),
       .amp_valid_o(amp_valid),
-      .amp_ready_i(amp_ready)
+      .amp_ready_i(amp_ready),
+      .mat_i(mat),
+      .mat_valid_i(mat_valid),
+      .nullu_o(nullu),
+      .nullu_valid_o(nullu_valid)
   );
 
   initial clk = 1'b0;
@@ -63,6 +73,8 @@ module tb_bg_track #(
   bg_grp_t                     exp_grp   [       $];
   bg_ppm_req_t                 exp_ppm   [       $];
   bg_amp_t                     exp_amp   [       $];
+  bg_null_u_t                  exp_nullu [       $];
+  int                          n_nullu;
   int                          n_grp;
   int                          n_ppm;
   int                          n_amp;
@@ -72,6 +84,7 @@ module tb_bg_track #(
   logic signed [BG_TRIM_W-1:0] last_rate [BG_SLOTS];
   logic        [ BG_SLOTS-1:0] have_rate;
   longint                      last_out;
+  longint                      wait_max;
   bit                          done;
 
   task automatic load_expected();
@@ -79,6 +92,7 @@ module tb_bg_track #(
     bg_grp_t g;
     bg_ppm_req_t p;
     bg_amp_t a;
+    bg_null_u_t u;
     fd = $fopen({DIR, "/grp.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL %s: no %s/grp.txt", NAME, DIR);
     while ($fscanf(fd, "%h", g) == 1) exp_grp.push_back(g);
@@ -90,6 +104,10 @@ module tb_bg_track #(
     fd = $fopen({DIR, "/amp.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL %s: no %s/amp.txt", NAME, DIR);
     while ($fscanf(fd, "%h", a) == 1) exp_amp.push_back(a);
+    $fclose(fd);
+    fd = $fopen({DIR, "/nullu.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL %s: no %s/nullu.txt", NAME, DIR);
+    while ($fscanf(fd, "%h", u) == 1) exp_nullu.push_back(u);
     $fclose(fd);
   endtask
 
@@ -152,6 +170,17 @@ module tb_bg_track #(
       end
       n_amp++;
     end
+    if (rst_n && nullu_valid) begin
+      if (n_nullu >= exp_nullu.size()) begin
+        $display("FAIL %s: extra weight beat %h", NAME, nullu);
+        errors++;
+      end else if (nullu !== exp_nullu[n_nullu]) begin
+        $display("FAIL %s: weight beat %0d differs\n  got %h\n  exp %h", NAME, n_nullu, nullu,
+                 exp_nullu[n_nullu]);
+        errors++;
+      end
+      n_nullu++;
+    end
     if (errors > 10) begin
       $display("FAIL %s: too many errors", NAME);
       $finish;
@@ -159,6 +188,7 @@ module tb_bg_track #(
     if (cycle > longint'(WATCHDOG)) begin
       $display("FAIL %s: watchdog at cycle %0d (groups %0d/%0d, ppm %0d/%0d, amp %0d/%0d)", NAME,
                cycle, n_grp, exp_grp.size(), n_ppm, exp_ppm.size(), n_amp, exp_amp.size());
+      $display("  weights %0d/%0d", n_nullu, exp_nullu.size());
       $fatal(1);
     end
   end
@@ -172,9 +202,10 @@ module tb_bg_track #(
   end
 
   task automatic send_beat(int fd);
-    logic [63:0] f[23];
+    logic [63:0] f[25];
     int unsigned gap;
-    for (int i = 0; i < 23; i++) begin
+    longint presented;
+    for (int i = 0; i < 25; i++) begin
       if ($fscanf(fd, "%h", f[i]) != 1) $fatal(1, "FAIL %s: short beat line", NAME);
     end
     gap = (CHAIN_LIMIT != 0) ? 99 : $urandom_range(0, 99);
@@ -206,13 +237,17 @@ module tb_bg_track #(
     rsp.c0.im = f[19][39:0];
     rsp.c1.re = f[20][39:0];
     rsp.c1.im = f[21][39:0];
-    rsp.job.m0 = f[22][31:0];
+    rsp.c2.re = f[22][39:0];
+    rsp.c2.im = f[23][39:0];
+    rsp.job.m0 = f[24][31:0];
     rsp_valid = 1'b1;
+    presented = cycle;
     #1;
     while (!rsp_ready) begin
       @(negedge clk);
       #1;
     end
+    if (rsp.res != BG_RES_TOKEN && cycle - presented > wait_max) wait_max = cycle - presented;
     @(posedge clk);
     rsp_valid <= 1'b0;
   endtask
@@ -235,6 +270,11 @@ module tb_bg_track #(
     notch_n = '0;
     glb = '0;
     glb.dc_shift = 4'd10;
+    glb.null_cfg.den_e = 6'd16;
+    mat = '0;
+    mat_valid = 1'b0;
+    n_nullu = 0;
+    wait_max = 0;
     errors = 0;
     cycle = 0;
     n_grp = 0;
@@ -251,11 +291,12 @@ module tb_bg_track #(
       if ($fscanf(fd, "%s", kind) != 1) $fatal(1, "FAIL %s: stimulus ends without E", NAME);
       case (kind)
         "C": begin
-          void'($fscanf(fd, "%h %h %h", a, b, c));
+          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
           @(negedge clk);
           cfg.slot  = a[4:0];
           cfg.word  = b[3:0];
           cfg.data  = c[31:0];
+          cfg.ext   = d[31:0];
           cfg.last  = 1'b0;
           cfg_valid = 1'b1;
           #1;
@@ -267,13 +308,39 @@ module tb_bg_track #(
           cfg_valid <= 1'b0;
         end
         "N": begin
-          void'($fscanf(fd, "%h %h %h %h %h", e, a, b, c, d));
+          logic [63:0] tau2;
+          logic [63:0] group2;
+          void'($fscanf(fd, "%h %h %h %h %h %h %h", e, a, b, tau2, c, d, group2));
           notch_n <= e;
           notch.phase_delay0 <= a[31:0];
           notch.phase_delay1 <= b[31:0];
+          notch.phase_delay2 <= tau2[31:0];
           notch.group_delay0 <= c[31:0];
           notch.group_delay1 <= d[31:0];
+          notch.group_delay2 <= group2[31:0];
           repeat (300) @(posedge clk);
+        end
+        "M": begin
+          logic [63:0] m[13];
+          for (int i = 0; i < 13; i++) void'($fscanf(fd, "%h", m[i]));
+          @(negedge clk);
+          mat.ident  = m[0][0];
+          mat.sat    = m[1][0];
+          mat.m_last = m[2][31:0];
+          mat.k      = m[3][3:0];
+          for (int i = 0; i < 3; i++) begin
+            mat.diag[i]   = m[4+i][15:0];
+            mat.off[i].re = m[7+2*i][15:0];
+            mat.off[i].im = m[8+2*i][15:0];
+          end
+          mat_valid = 1'b1;
+          @(negedge clk);
+          mat_valid = 1'b0;
+        end
+        "L": begin
+          void'($fscanf(fd, "%h", a));
+          glb.null_cfg.den_e <= a[5:0];
+          @(posedge clk);
         end
         "D": begin
           void'($fscanf(fd, "%h", a));
@@ -285,12 +352,16 @@ module tb_bg_track #(
           repeat (int'(a)) @(posedge clk);
         end
         "R": begin
-          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
+          void'($fscanf(fd, "%h %h %h %h %h", a, b, c, e, d));
           if (d[0]) begin
             // The last group's amplitude is out and half its beats: the rest is lost in reset
-            while (n_grp < int'(a) - 8 || n_ppm < int'(b) || n_amp < int'(c)) @(posedge clk);
+            while (n_grp < int'(a) - 8 || n_ppm < int'(b) || n_amp < int'(c) || n_nullu < int'(e))
+              @(posedge clk);
           end else begin
-            while (n_grp < int'(a) || n_ppm < int'(b) || n_amp < int'(c)) @(posedge clk);
+            while (n_grp < int'(a) || n_ppm < int'(b) || n_amp < int'(c) || n_nullu < int'(e))
+              @(posedge clk);
+            // the weight beat follows the group's last beat
+            repeat (2) @(posedge clk);
           end
           rst_n <= 1'b0;
           repeat (4) @(posedge clk);
@@ -303,7 +374,8 @@ module tb_bg_track #(
         default: $fatal(1, "FAIL %s: bad stimulus item %s", NAME, kind);
       endcase
     end
-    while (n_grp < exp_grp.size() || n_ppm < exp_ppm.size() || n_amp < exp_amp.size()) begin
+    while (n_grp < exp_grp.size() || n_ppm < exp_ppm.size() || n_amp < exp_amp.size() ||
+           n_nullu < exp_nullu.size()) begin
       @(posedge clk);
     end
     repeat (3000) @(posedge clk);
@@ -316,10 +388,18 @@ module tb_bg_track #(
         errors++;
       end
     end
+    if (WAIT_LIMIT != 0) begin
+      $display("%s: longest wait of a window beat %0d cycles", NAME, wait_max);
+      if (wait_max > longint'(WAIT_LIMIT)) begin
+        $display("FAIL %s: a window beat waited %0d cycles, limit %0d", NAME, wait_max,
+                 WAIT_LIMIT);
+        errors++;
+      end
+    end
     if (errors == 0 && n_grp == exp_grp.size() && n_ppm == exp_ppm.size() &&
-        n_amp == exp_amp.size()) begin
-      $display("PASS %s (%0d group beats, %0d PPM beats, %0d amplitudes, %0d cycles)", NAME, n_grp,
-               n_ppm, n_amp, cycle);
+        n_amp == exp_amp.size() && n_nullu == exp_nullu.size()) begin
+      $display("PASS %s (%0d group beats, %0d PPM beats, %0d amplitudes, %0d weight beats, %0d cycles)",
+               NAME, n_grp, n_ppm, n_amp, n_nullu, cycle);
     end else begin
       $display("FAIL %s: %0d errors", NAME, errors);
       $fatal(1);

@@ -57,7 +57,11 @@ module tb_track_loop;
       .ppm_ready_i(1'b1),
       .amp_o      (amp),
       .amp_valid_o(amp_valid),
-      .amp_ready_i(1'b1)
+      .amp_ready_i(1'b1),
+      .mat_i('0),
+      .mat_valid_i(1'b0),
+      .nullu_o(),
+      .nullu_valid_o()
   );
 
   initial clk = 1'b0;

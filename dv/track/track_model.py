@@ -96,7 +96,7 @@ class NotchSet:
 
     @staticmethod
     def of(report, index, dc_shift):
-        return NotchSet(report, index, [notch_rotation(report[l] + DC_DELAY[dc_shift]) for l in range(2)])
+        return NotchSet(report, index, [notch_rotation(report[l] + DC_DELAY[dc_shift]) for l in range(3)])
 
     def takes(self, m0):
         """The set serves a first window starting at m0 when its report's sample r < 4 m0 + 160."""
@@ -128,15 +128,20 @@ class Slot:
         # memories (not reset)
         self.acc = [(0, 0)] * 16
         self.q = 0
-        self.a = [0, 0, 0, 0]
+        self.a = [0] * 6
+        self.s = [0] * 6
         self.token = None
         self.state = None
         self.w0 = (0, 0)
         self.w1 = (0, 0)
+        self.w2 = (0, 0)
         self.loop = 0
         self.lock = 0
         self.rot_group = None
-        self.notch_group = (0, 0, 0, 0)
+        self.notch_group = (0, 0, 0, 0, 0, 0)
+        self.sig = [0] * 6
+        self.nsig = 0
+        self.wgt_group = None
         self.reset_flops()
 
     def reset_flops(self):
@@ -150,25 +155,100 @@ class Slot:
         self.initialised = False
         self.data_accum = 0
         self.s10 = 0
+        self.null_en = 0
+        self.adaptive = 0
+        self.fallback = 0
+        self.k_group = 0
+
+
+IDENT_MAT = dict(ident=1, sat=0, m_last=0, k=0, diag=(16384, 16384, 16384), off=((0, 0), (0, 0), (0, 0)))
+W_WEIGHT2_EXT = W_WEIGHT1
+CTRL_NULL = 3
+
+
+def fit_shift(values, width):
+    """Smallest shift after which every value lies in [-2^(width-1), 2^(width-1) - 1]."""
+    bits = max((v if v >= 0 else ~v).bit_length() for v in values)
+    return max(0, bits - (width - 1))
+
+
+def mat_entries(mat):
+    """The full Hermitian matrix as complex entries (re, im)."""
+    d, o = mat['diag'], mat['off']
+    m = [[None] * 3 for _ in range(3)]
+    for c in range(3):
+        m[c][c] = (d[c], 0)
+    for (i, j), v in zip(((0, 1), (0, 2), (1, 2)), o):
+        m[i][j] = v
+        m[j][i] = (v[0], -v[1])
+    return m
+
+
+def null_weights(mat, sig, w, den_e):
+    """Steps 1 to 7 of the adaptive weights: the weights u, or None with the reason of the fallback."""
+    sh = fit_shift(sig, 16)
+    alpha = [v >> sh for v in sig]
+    if not any(alpha):
+        return None, 'alpha'
+    m = mat_entries(mat)
+    al = [(alpha[2 * l], alpha[2 * l + 1]) for l in range(3)]
+    b = []
+    for i in range(3):
+        re = sum(m[i][j][0] * al[j][0] - m[i][j][1] * al[j][1] for j in range(3))
+        im = sum(m[i][j][0] * al[j][1] + m[i][j][1] * al[j][0] for j in range(3))
+        b += [re, im]
+    sb = fit_shift(b, 18)
+    beta = [v >> sb for v in b]
+    den = sum(alpha[i] * beta[i] for i in range(6))
+    if den < (1 << den_e):
+        return None, 'den'
+    num_re = sum(w[l][0] * al[l][0] - w[l][1] * al[l][1] for l in range(3))
+    num_im = sum(w[l][0] * al[l][1] + w[l][1] * al[l][0] for l in range(3))
+    sn = fit_shift([num_re, num_im], 18)
+    nu = (num_re >> sn, num_im >> sn)
+    e = den.bit_length() - 1
+    dn = den << (17 - e) if e < 17 else den >> (e - 17)
+    assert (1 << 17) <= dn < (1 << 18)
+    rec = (1 << 35) // dn
+    f = [(nu[c] * rec + (1 << 17)) >> 18 for c in range(2)]
+    t = e - sn
+    if t < 1:
+        return None, 'shift'
+    u = []
+    for l in range(3):
+        br, bi = beta[2 * l], beta[2 * l + 1]
+        re = f[0] * br + f[1] * bi
+        im = f[1] * br - f[0] * bi
+        u.append(((re + (1 << (t - 1))) >> t, (im + (1 << (t - 1))) >> t))
+    if any(not -(1 << 17) <= v < (1 << 17) for p in u for v in p):
+        return None, 'range'
+    return u, None
 
 
 class Model:
-    def __init__(self, ppm_en=True):
+    def __init__(self, ppm_en=True, e_en=True):
         self.slots = [Slot() for _ in range(32)]
         self.dc_shift = 10
         self.choices = [0, 0]
+        self.e_en = e_en
         self.reset_sets()
-        self.set_notch(None, 0, 0, 0, 0)
+        self.set_notch(None, 0, 0, 0, 0, 0, 0)
         self.ppm_en = ppm_en
+        self.den_e = 16
         self.grp = []
         self.ppm = []
         self.amp = []
+        self.nullu = []
+        # weight choices: adaptive, fallback by reason, programmed with NULL set
+        self.weight_cases = {}
 
     def reset_sets(self):
-        self.cur = NotchSet((0, 0, 0, 0), None, [(32767, 0), (32767, 0)])
+        self.cur = NotchSet((0,) * 6, None, [(32767, 0)] * 3)
         self.prev = self.cur
+        self.mat_cur = dict(IDENT_MAT)
+        self.mat_prev = dict(IDENT_MAT)
 
-    def reset(self):
+    def reset(self, during_output=False):
         for s in self.slots:
             s.reset_flops()
         # both sets start from the reset value, and the inputs, which hold their last report, are
@@ -176,11 +256,17 @@ class Model:
         report, index = self.cur.report, self.cur.index
         self.reset_sets()
         self.set_notch(index, *report)
+        if during_output and self.e_en:
+            # the weights of the group cut off by reset are never sent
+            self.nullu.pop()
 
-    def set_notch(self, index, tau0, tau1, group0, group1):
-        """The delay report as published: its sample index, the phase delays of both loops, then
-        the group delays. A new index pushes the current set to the previous one."""
-        fresh = NotchSet.of((tau0, tau1, group0, group1), index, self.dc_shift)
+    def set_notch(self, index, tau0, tau1, tau2, group0, group1, group2):
+        """The delay report as published: its sample index, the phase delays of the channels, then
+        the group delays. A new index pushes the current set to the previous one. Without the E
+        channel its delays are left out."""
+        if not self.e_en:
+            tau2 = group2 = 0
+        fresh = NotchSet.of((tau0, tau1, tau2, group0, group1, group2), index, self.dc_shift)
         if index != self.cur.index:
             self.prev = self.cur
         self.cur = fresh
@@ -190,20 +276,69 @@ class Model:
         self.dc_shift = k
         self.cur = NotchSet.of(self.cur.report, self.cur.index, k)
 
-    def cfg(self, slot, word, data):
+    def publish(self, mat):
+        """A matrix from bg_null: the current one becomes the previous one."""
+        self.mat_prev = self.mat_cur
+        self.mat_cur = dict(mat)
+
+    def choose_mat(self, m0):
+        """The newest matrix with m_last < m0 + 40, by the signed 32-bit difference."""
+        return self.mat_cur if wrap(m0 + 39 - self.mat_cur['m_last'], 32) >= 0 else self.mat_prev
+
+    def cfg(self, slot, word, data, ext=0):
         s = self.slots[slot]
         if word == W_CTRL:
             s.data_accum = (data >> 2) & 1
+            s.null_en = (data >> CTRL_NULL) & 1 if self.e_en else 0
         elif word == W_PULSES:
             s.s10 = (data & 0xFFFF) % 10
         elif word == W_WEIGHT0:
             s.w0 = (wrap(data, 16), wrap(data >> 16, 16))
         elif word == W_WEIGHT1:
             s.w1 = (wrap(data, 16), wrap(data >> 16, 16))
+            if self.e_en:
+                s.w2 = (wrap(ext, 16), wrap(ext >> 16, 16))
         elif word == W_LOOP:
             s.loop = data
         elif word == W_LOCK:
             s.lock = data
+
+    def count(self, case):
+        self.weight_cases[case] = self.weight_cases.get(case, 0) + 1
+
+    def first_window(self, s, m0):
+        """The group's first window chooses its notch set, matrix and weight set."""
+        chosen = self.cur if self.cur.takes(m0) else self.prev
+        self.choices[chosen is self.prev] += 1
+        s.rot_group = list(chosen.rot)
+        s.notch_group = chosen.report
+        mat = self.choose_mat(m0)
+        s.k_group = mat['k']
+        s.adaptive = s.fallback = 0
+        s.wgt_group = None
+        if not (self.e_en and s.null_en):
+            return
+        if mat['ident']:
+            self.count('identity')
+            return
+        init = s.token['start'] or not s.initialised
+        locked = not init and s.state is not None and s.state['lock']
+        nsig = 0 if init else s.nsig
+        if mat['sat']:
+            reason = 'sat'
+        elif not locked:
+            reason = 'unlocked'
+        elif nsig < (1 << mat['k']):
+            reason = 'invalid'
+        else:
+            u, reason = null_weights(mat, s.sig, [s.w0, s.w1, s.w2], self.den_e)
+        if reason is None:
+            s.adaptive = 1
+            s.wgt_group = u
+            self.count('adaptive')
+        else:
+            s.fallback = 1
+            self.count('fallback ' + reason)
 
     @staticmethod
     def expected_phase(g_n, g_frac):
@@ -216,12 +351,14 @@ class Model:
         b0 = beat[0]
         s = self.slots[b0['slot']]
         res = b0['res']
+        chans = 3 if self.e_en else 2
         if res == RES_TOKEN:
             s.open = True
             s.fresh = True
             s.first = True
             s.measured = s.blanked = s.lost = 0
             s.cancelled = False
+            s.adaptive = s.fallback = 0
             s.token = dict(g_n=b0['g_n'], g_frac=b0['g_frac'], ts_sec=b0['ts_sec'], ts_ns=b0['ts_ns'],
                            ts_frac=b0['ts_frac'], seq=b0['seq'], parity=b0['parity'], start=b0['start'],
                            late=b0['late'],
@@ -229,13 +366,12 @@ class Model:
             return
         if not s.open:
             return
-        # the group's first window latches the notch report for every pulse of the group
+        # the group's first window latches the notch report and the weights for every pulse of the group
         if s.first:
             s.first = False
-            chosen = self.cur if self.cur.takes(b0['m0']) else self.prev
-            self.choices[chosen is self.prev] += 1
-            s.rot_group = list(chosen.rot)
-            s.notch_group = chosen.report
+            self.first_window(s, b0['m0'])
+            s.gw_first = [(wrap(w[0], 18), wrap(w[1], 18)) for w in
+                          (s.wgt_group or [s.w0, s.w1, s.w2 if self.e_en else (0, 0)])]
         if res == RES_BLANK:
             s.blanked += 1
         elif res == RES_LOST:
@@ -246,17 +382,22 @@ class Model:
             accum = (not b0['data']) or s.data_accum
             k = (b0['pulse'] * s.s10) % 10
             for bt in beat:
-                a = [clamp(rshift_round(v, 12), -(1 << 23), (1 << 23) - 1) for v in bt['c']]
+                cs = list(bt['c']) + [0] * (6 - len(bt['c']))
+                if not self.e_en:
+                    cs[4] = cs[5] = 0
+                a = [clamp(rshift_round(v, 12), -(1 << 23), (1 << 23) - 1) for v in cs]
+                wset = s.wgt_group or [s.w0, s.w1, s.w2 if self.e_en else (0, 0)]
                 y = [0, 0]
-                for loop in range(2):
+                b = [0] * 6
+                for loop in range(chans):
                     q = cmul_rnd15(s.rot_group[loop], ALIGN[k])
-                    w = s.w0 if loop == 0 else s.w1
-                    v = cmul_rnd15(w, q)
+                    v = cmul_rnd15(wset[loop], q)
+                    assert all(-(1 << 19) <= x < (1 << 19) for x in v)
                     al = (a[2 * loop], a[2 * loop + 1])
                     y[0] += al[0] * v[0] - al[1] * v[1]
                     y[1] += al[0] * v[1] + al[1] * v[0]
-                y = (rshift_round(y[0], 15), rshift_round(y[1], 15))
-                assert abs(y[0]) < (1 << 26) and abs(y[1]) < (1 << 26)
+                    b[2 * loop], b[2 * loop + 1] = cmul_rnd15(al, q)
+                y = tuple(clamp(rshift_round(y[c], 15), -(1 << 27), (1 << 27) - 1) for c in range(2))
                 d = bt['point']
                 if accum:
                     if s.fresh:
@@ -267,9 +408,11 @@ class Model:
                         if s.fresh:
                             s.q = y[0] ** 2 + y[1] ** 2
                             s.a = list(a)
+                            s.s = list(b)
                         else:
                             s.q += y[0] ** 2 + y[1] ** 2
-                            s.a = [s.a[i] + a[i] for i in range(4)]
+                            s.a = [s.a[i] + a[i] for i in range(6)]
+                            s.s = [s.s[i] + b[i] for i in range(6)]
                 if b0['data'] and self.ppm_en:
                     tok = s.token
                     self.ppm.append(dict(slot=b0['slot'], seq=b0['seq'], parity=b0['parity'],
@@ -308,7 +451,7 @@ class Model:
         hdr = dict(slot=slot, seq=tok['seq'], parity=tok['parity'], start=tok['start'], measured=n,
                    blanked=s.blanked, lost=s.lost, cancelled=int(s.cancelled), late=tok['late'], g_n=tok['g_n'],
                    g_frac=tok['g_frac'], ts_sec=tok['ts_sec'], ts_ns=tok['ts_ns'], ts_frac=tok['ts_frac'],
-                   sub=sub, notch=s.notch_group)
+                   sub=sub, notch=s.notch_group, adaptive=s.adaptive, fallback=s.fallback)
         err = step = theta = 0
         if not coast:
             p = s.acc
@@ -371,10 +514,20 @@ class Model:
                             st['count'] += 1
                     else:
                         st['count'] = 0
-            amp = [clamp((s.a[c] * RECIP[n] + (1 << 21)) >> 22, -32767, 32767) for c in range(4)]
+            amp = [clamp((s.a[c] * RECIP[n] + (1 << 21)) >> 22, -32767, 32767) for c in range(6)]
             self.amp.append(dict(slot=slot, amp=amp))
         s.state = st
         s.initialised = True
+        if self.e_en:
+            # signature average over about 2^K groups, cleared by an initialisation
+            if init:
+                s.nsig = 0
+            if not coast:
+                if s.nsig == 0:
+                    s.sig = list(s.s)
+                else:
+                    s.sig = [s.sig[i] + ((s.s[i] - s.sig[i]) >> s.k_group) for i in range(6)]
+                s.nsig = min(s.nsig + 1, 1 << 15)
         hdr.update(coast=int(coast), phase_err=0 if coast else err, phase_step=0 if coast else step,
                    rate=st['rate'], env_err=4 * st['xenv'], snr=st['snr'] if st['snr_full'] else 0,
                    lock=st['lock'], lock_chg=int(st['lock'] != lock_before),
@@ -382,6 +535,8 @@ class Model:
         for d in range(16):
             c = (0, 0) if n == 0 else s.acc[d]
             self.grp.append(dict(hdr=hdr, point=d, last=int(d == 15), re=c[0], im=c[1]))
+        if self.e_en:
+            self.nullu.append(dict(slot=slot, adaptive=s.adaptive, fallback=s.fallback, u=s.gw_first))
 
 
 # Packing into the bg_pkg struct layouts, most significant field first
@@ -399,8 +554,8 @@ def pack_grp(b):
                  (64, h['g_n']), (32, h['g_frac']), (48, h['ts_sec']), (32, h['ts_ns']), (16, h['ts_frac']),
                  (32, h['sub']), (32, h['phase_err']), (48, h['phase_step']), (48, h['rate']),
                  (32, h['env_err']), (16, h['snr']), (1, h['lock']), (1, h['lock_chg']),
-                 (32, h['carrier_phase']),
-                 (32, h['notch'][0]), (32, h['notch'][1]), (32, h['notch'][2]), (32, h['notch'][3]),
+                 (32, h['carrier_phase'])] + [(32, v) for v in h['notch']] +
+                [(1, h['adaptive']), (1, h['fallback']),
                  (4, b['point']), (1, b['last']), (32, b['re']), (32, b['im'])])
 
 
@@ -411,18 +566,26 @@ def pack_ppm(b):
 
 
 def pack_amp(b):
-    a = b['amp']
-    return pack([(5, b['slot']), (16, a[0]), (16, a[1]), (16, a[2]), (16, a[3])])
+    return pack([(5, b['slot'])] + [(16, v) for v in b['amp']])
+
+
+def pack_nullu(b):
+    return pack([(5, b['slot']), (1, b['adaptive']), (1, b['fallback'])] +
+                [(18, v) for l in (2, 1, 0) for v in b['u'][l]])
 
 
 # Stimulus generation
 class Gen:
-    def __init__(self, seed, ppm_en=True):
+    def __init__(self, seed, ppm_en=True, e_en=True):
         self.rng = random.Random(seed)
         # group delays come from a stream of their own, so the rest of the stimulus does not move
         self.group_rng = random.Random(seed + 1000)
+        # the E channel's values come from a third stream, and only in tests that drive it, so the
+        # two-channel tests keep their stimulus
+        self.e_rng = random.Random(seed + 2000)
+        self.echan = False
         self.items = []
-        self.model = Model(ppm_en)
+        self.model = Model(ppm_en, e_en)
         self.seq = [0] * 32
         self.g = [0] * 32
         self.spacing = [1000] * 32
@@ -430,22 +593,40 @@ class Gen:
         self.report_n = None
         self.m0_base = [None] * 32
 
-    def cfg(self, slot, word, data):
-        self.items.append(f"C {slot:x} {word:x} {data & 0xFFFFFFFF:x}")
-        self.model.cfg(slot, word, data & 0xFFFFFFFF)
+    def cfg(self, slot, word, data, ext=0):
+        self.items.append(f"C {slot:x} {word:x} {data & 0xFFFFFFFF:x} {ext & 0xFFFFFFFF:x}")
+        self.model.cfg(slot, word, data & 0xFFFFFFFF, ext & 0xFFFFFFFF)
 
-    def notch(self, tau0, tau1, group0=None, group1=None, index=None):
+    def notch(self, tau0, tau1, group0=None, group1=None, index=None, tau2=None, group2=None):
         """A new report, by default one to three report intervals after the last one."""
         r = self.group_rng
         group0 = r.randint(-(1 << 31), (1 << 31) - 1) if group0 is None else group0
         group1 = r.randint(-(1 << 31), (1 << 31) - 1) if group1 is None else group1
         if index is None:
             index = (255 if self.report_n is None else self.report_n) + 256 * r.randint(1, 3)
+        if tau2 is None:
+            tau2 = self.e_rng.randint(-3000000, 3000000) if self.echan else 0
+        if group2 is None:
+            group2 = self.e_rng.randint(-(1 << 31), (1 << 31) - 1) if self.echan else 0
         assert index & 0xFF == 0xFF
         self.report_n = index
         self.items.append(f"N {index:x} {tau0 & 0xFFFFFFFF:x} {tau1 & 0xFFFFFFFF:x} "
-                          f"{group0 & 0xFFFFFFFF:x} {group1 & 0xFFFFFFFF:x}")
-        self.model.set_notch(index, tau0, tau1, group0, group1)
+                          f"{tau2 & 0xFFFFFFFF:x} {group0 & 0xFFFFFFFF:x} {group1 & 0xFFFFFFFF:x} "
+                          f"{group2 & 0xFFFFFFFF:x}")
+        self.model.set_notch(index, tau0, tau1, tau2, group0, group1, group2)
+
+    def publish(self, ident=0, sat=0, m_last=0, k=0, diag=(16384, 16384, 16384),
+                off=((0, 0), (0, 0), (0, 0))):
+        """A matrix publication of bg_null."""
+        mat = dict(ident=ident, sat=sat, m_last=m_last & 0xFFFFFFFF, k=k, diag=tuple(diag),
+                   off=tuple(tuple(v) for v in off))
+        fields = [ident, sat, mat['m_last'], k] + list(diag) + [v & 0xFFFF for p in off for v in p]
+        self.items.append("M " + " ".join(f"{v:x}" for v in fields))
+        self.model.publish(mat)
+
+    def den_limit(self, den_e):
+        self.items.append(f"L {den_e:x}")
+        self.model.den_e = den_e
 
     def dc_shift(self, k):
         self.items.append(f"D {k:x}")
@@ -457,11 +638,13 @@ class Gen:
     def reset(self, during_output=False):
         """Reset once every earlier output is out, or in the middle of the last group's beats."""
         m = self.model
-        self.items.append(f"R {len(m.grp):x} {len(m.ppm):x} {len(m.amp):x} {int(during_output)}")
-        m.reset()
+        nullu = len(m.nullu) - int(during_output and m.e_en)
+        self.items.append(f"R {len(m.grp):x} {len(m.ppm):x} {len(m.amp):x} {nullu:x} "
+                          f"{int(during_output)}")
+        m.reset(during_output)
 
     def beat_line(self, b):
-        c = [v & ((1 << 40) - 1) for v in b['c']]
+        c = [v & ((1 << 40) - 1) for v in list(b['c']) + [0] * (6 - len(b['c']))]
         return ("B {res:x} {slot:x} {seq:x} {parity:x} {start:x} {late:x} {pulse:x} {job_last:x} {data:x} {cancel:x} "
                 "{sub:x} {g_n:x} {g_frac:x} {ts_sec:x} {ts_ns:x} {ts_frac:x} {point:x} {last:x} ".format(**b)
                 + " ".join(f"{v:x}" for v in c) + f" {b['m0']:x}")
@@ -488,8 +671,10 @@ class Gen:
         self.model.window(beats)
 
     def slot_setup(self, slot, weights=None, loop=None, lock=None, spacing=None,
-                   data_accum=None):
+                   data_accum=None, w2=None, null=0):
         r = self.rng
+        if w2 is None:
+            w2 = (self.e_rng.randint(-32768, 32767), self.e_rng.randint(-32768, 32767)) if self.echan else (0, 0)
         if weights is None:
             weights = [(r.randint(-32768, 32767), r.randint(-32768, 32767)) for _ in range(2)]
         spacing = r.choice([320, 324, 1000, 332, 1016, 328]) if spacing is None else spacing
@@ -497,10 +682,11 @@ class Gen:
         data_accum = r.randint(0, 1) if data_accum is None else data_accum
         loop = r.choice([0x7C9E0140, r.getrandbits(32), 0x7C9E0140 & ~(7 << 29)]) if loop is None else loop
         lock = r.choice([0x0844060C, 0x0844060C, r.getrandbits(32)]) if lock is None else lock
-        self.cfg(slot, W_CTRL, 1 | (data_accum << 2) | (8 << 16))
+        self.cfg(slot, W_CTRL, 1 | (data_accum << 2) | (null << CTRL_NULL) | (8 << 16))
         self.cfg(slot, W_PULSES, spacing | (r.randint(0, 0xFFFF) << 16))
         self.cfg(slot, W_WEIGHT0, (weights[0][0] & 0xFFFF) | ((weights[0][1] & 0xFFFF) << 16))
-        self.cfg(slot, W_WEIGHT1, (weights[1][0] & 0xFFFF) | ((weights[1][1] & 0xFFFF) << 16))
+        self.cfg(slot, W_WEIGHT1, (weights[1][0] & 0xFFFF) | ((weights[1][1] & 0xFFFF) << 16),
+                 (w2[0] & 0xFFFF) | ((w2[1] & 0xFFFF) << 16))
         self.cfg(slot, W_LOOP, loop)
         self.cfg(slot, W_LOCK, lock)
         self.cfg(slot, 3, r.randint(0, 0xFFFFFFFF))
@@ -522,7 +708,8 @@ class Gen:
         return [self.base(RES_TOKEN, slot, start=start)]
 
     def window_beats(self, slot, pulse, job_last, kind='ok', data=0, cancel=0, sub=None, amp=None,
-                     phase=None, zero=False, clean=False, center=8.0):
+                     phase=None, zero=False, clean=False, center=8.0, e_gain=0.5, e_phase=0.3,
+                     zero_points=()):
         r = self.rng
         sub = r.getrandbits(32) if sub is None else sub
         if kind in ('blank', 'lost'):
@@ -541,6 +728,16 @@ class Gen:
                 for v in (math.cos(ph), math.sin(ph)):
                     noise = 0 if clean else r.gauss(0, amp / 20)
                     c.append(0 if zero else clamp(int(gain * v + noise), -(1 << 39), (1 << 39) - 1))
+            if self.echan:
+                # the E channel sees the same pulse with its own gain and carrier phase
+                er = self.e_rng
+                gain = amp * env * e_gain
+                ph = 2 * math.pi * (phase + e_phase - (pulse * self.spacing[slot] % 10) / 10)
+                for v in (math.cos(ph), math.sin(ph)):
+                    noise = 0 if clean else er.gauss(0, amp / 20)
+                    c.append(0 if zero else clamp(int(gain * v + noise), -(1 << 39), (1 << 39) - 1))
+            if d in zero_points:
+                c = [0] * len(c)
             beats.append(self.base(RES_OK, slot, pulse=pulse, job_last=job_last, data=data, cancel=cancel,
                                    sub=sub, point=d, last=int(d == 15), c=c))
         return beats
@@ -558,8 +755,12 @@ class Gen:
         with open(os.path.join(out_dir, "amp.txt"), "w") as f:
             for b in self.model.amp:
                 f.write(f"{pack_amp(b):x}\n")
+        with open(os.path.join(out_dir, "nullu.txt"), "w") as f:
+            for b in self.model.nullu:
+                f.write(f"{pack_nullu(b):x}\n")
         with open(os.path.join(out_dir, "counts.txt"), "w") as f:
-            f.write(f"{len(self.model.grp)} {len(self.model.ppm)} {len(self.model.amp)}\n")
+            f.write(f"{len(self.model.grp)} {len(self.model.ppm)} {len(self.model.amp)} "
+                    f"{len(self.model.nullu)}\n")
 
 
 def interleave(gen, streams):
@@ -573,8 +774,12 @@ def interleave(gen, streams):
 
 
 def group_jobs(gen, slot, npulses, start=0, kinds=None, data_mask=0, cancel_mask=0, sub=None,
-               amp=None, phase=None, zero=False, clean=False, center=8.0, m0=None):
+               amp=None, phase=None, zero=False, clean=False, center=8.0, m0=None, e_gain=None,
+               e_phase=None, zero_points=()):
     jobs = [gen.token(slot, start)]
+    if gen.echan:
+        e_gain = gen.e_rng.uniform(0.0, 1.2) if e_gain is None else e_gain
+        e_phase = gen.e_rng.random() if e_phase is None else e_phase
     r = gen.rng
     sub = r.getrandbits(32) if sub is None else sub
     phase = r.random() if phase is None else phase
@@ -584,7 +789,8 @@ def group_jobs(gen, slot, npulses, start=0, kinds=None, data_mask=0, cancel_mask
         kind = kinds[p] if kinds else r.choices(['ok', 'blank', 'lost'], [8, 1, 1])[0]
         jobs.append(gen.window_beats(slot, p, int(p == npulses - 1), kind, data=(data_mask >> p) & 1,
                                      cancel=(cancel_mask >> p) & 1, sub=sub, amp=amp, phase=phase,
-                                     zero=zero, clean=clean, center=center))
+                                     zero=zero, clean=clean, center=center, e_gain=e_gain,
+                                     e_phase=e_phase, zero_points=zero_points))
         if m0 is not None:
             for b in jobs[-1]:
                 b['m0'] = (m0 + p * gen.spacing[slot] // 4) & 0xFFFFFFFF
@@ -797,9 +1003,9 @@ def main():
     parser.add_argument("--test", required=True, choices=sorted(TESTS))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--reduced", action="store_true", help="build without bg_ppm")
+    parser.add_argument("--reduced", action="store_true", help="build without bg_ppm and the E channel")
     args = parser.parse_args()
-    gen = Gen(args.seed, ppm_en=not args.reduced)
+    gen = Gen(args.seed, ppm_en=not args.reduced, e_en=not args.reduced)
     TESTS[args.test](gen)
     gen.write(args.out)
     print(f"{args.test}: {len(gen.model.grp) // 16} groups, {len(gen.model.ppm) // 16} data pulses, "

@@ -1,7 +1,8 @@
 // Tracking unit: per-pulse combining and group accumulation, then one carrier, envelope, SNR and
 // lock update per group. The pulse path and the group engine share the accumulator and statistics
 // memories; the pulse path has the read ports whenever it needs them and the engine takes the
-// cycles in between. A slot's next token waits until the engine has finished its last group.
+// cycles in between. A slot's next token waits until the engine has finished its last group. In
+// the build with the E channel a weight engine gives slots with NULL set adaptive weights.
 module bg_track #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type rsp_t = bg_pkg::bg_corr_rsp_t,
@@ -10,7 +11,9 @@ module bg_track #(
     parameter type notch_t = bg_pkg::bg_notch_dly_t,
     parameter type grp_t = bg_pkg::bg_grp_t,
     parameter type ppm_t = bg_pkg::bg_ppm_req_t,
-    parameter type amp_t = bg_pkg::bg_amp_t
+    parameter type amp_t = bg_pkg::bg_amp_t,
+    parameter type mat_t = bg_pkg::bg_null_mat_t,
+    parameter type nullu_t = bg_pkg::bg_null_u_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +34,11 @@ module bg_track #(
     input logic ppm_ready_i,
     output amp_t amp_o,
     output logic amp_valid_o,
-    input logic amp_ready_i
+    input logic amp_ready_i,
+    input mat_t mat_i,
+    input logic mat_valid_i,
+    output nullu_t nullu_o,
+    output logic nullu_valid_o
 );
 
   import bg_pkg::*;
@@ -39,7 +46,9 @@ module bg_track #(
   localparam int unsigned Slots = BG_SLOTS;
   localparam int unsigned SlotW = BG_SLOT_W;
   localparam int unsigned AccAddrW = SlotW + BG_POINT_W;
-  localparam int unsigned StatW = 168;
+  localparam int unsigned Chans = CFG.e_en ? BG_CHANS : BG_LOOPS;
+  localparam int unsigned StatW = 60 + 56 * Chans + (CFG.e_en ? 180 : 0);
+  localparam int unsigned GwW = 2 * BG_UWGT_W * BG_CHANS;
   localparam int unsigned TokenW = 243;
   localparam int unsigned StateW = 100;
 
@@ -64,6 +73,7 @@ module bg_track #(
 
   // Slot settings
   logic [Slots-1:0] data_accum_q;
+  logic [Slots-1:0] null_en_q;
   logic [      3:0] spacing_mod_q[Slots];
   logic             cfg_take;
 
@@ -89,12 +99,14 @@ module bg_track #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_accum_q <= '0;
+      null_en_q    <= '0;
       for (int s = 0; s < Slots; s++) begin
         spacing_mod_q[s] <= '0;
       end
     end else if (cfg_take) begin
       if (cfg_i.word == BG_SW_CTRL) begin
-        data_accum_q[cfg_i.slot] <= cfg_i.data[2];
+        data_accum_q[cfg_i.slot] <= cfg_i.data[BG_CTRL_DATA_ACCUM];
+        null_en_q[cfg_i.slot]    <= CFG.e_en && cfg_i.data[BG_CTRL_NULL];
       end
       if (cfg_i.word == BG_SW_PULSES) begin
         spacing_mod_q[cfg_i.slot] <= mod10_16(cfg_i.data[15:0]);
@@ -104,11 +116,17 @@ module bg_track #(
 
   // Notch rotation, the set chosen by the start of the beat's window
   notch_t             notch_pub;
-  logic signed [15:0] rot_re    [2];
-  logic signed [15:0] rot_im    [2];
+  logic signed [15:0] rot_re    [Chans];
+  logic signed [15:0] rot_im    [Chans];
+  logic [Chans*32-1:0] rot_wdata;
+
+  for (genvar l = 0; l < Chans; l++) begin : g_rot_wdata
+    assign rot_wdata[32*(Chans-1-l)+:32] = {rot_re[l], rot_im[l]};
+  end
 
   bg_track_notch #(
-      .notch_t(notch_t)
+      .notch_t(notch_t),
+      .CHANS  (Chans)
   ) u_notch (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -126,6 +144,8 @@ module bg_track #(
   logic [   SlotW-1:0] weight_raddr;
   logic [        31:0] weight0;
   logic [        31:0] weight1;
+  logic [        31:0] weight2;
+  bg_uwgt_t [      2:0] uwgt;
   logic                phase_re;
   logic [   SlotW-1:0] phase_raddr;
   logic [       127:0] phase_rdata;
@@ -133,7 +153,7 @@ module bg_track #(
   logic [   SlotW-1:0] notch_slot;
   logic                rot_read;
   logic [   SlotW-1:0] rot_raddr;
-  logic [        63:0] rot_rdata;
+  logic [Chans*32-1:0] rot_rdata;
   logic                token_valid;
   logic                token_busy;
   logic [   Slots-1:0] pending_q;
@@ -155,6 +175,22 @@ module bg_track #(
   logic                job_push;
   job_t                job_in;
   logic                job_in_ready;
+  logic                mat_ident;
+  logic                wgt_req;
+  logic                wgt_done;
+  logic                wgt_adaptive;
+  logic                wgt_fallback;
+  logic [   SlotW-1:0] wgt_slot;
+  bg_uwgt_t [      2:0] wgt_u;
+  logic                first_take;
+  logic                first_need;
+  logic [   Slots-1:0] group_start;
+  logic [   Slots-1:0] adaptive;
+  logic [   Slots-1:0] fallback;
+  logic                gw_we;
+  logic [   SlotW-1:0] gw_waddr;
+  logic [     GwW-1:0] gw_wdata;
+  logic [     GwW-1:0] gw_rdata;
 
   bg_track_pulse #(
       .CFG       (CFG),
@@ -163,7 +199,9 @@ module bg_track #(
       .SLOTS     (Slots),
       .SLOT_W    (SlotW),
       .ACC_ADDR_W(AccAddrW),
-      .STAT_W    (StatW)
+      .CHANS     (Chans),
+      .STAT_W    (StatW),
+      .GW_W      (GwW)
   ) u_pulse (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -176,6 +214,8 @@ module bg_track #(
       .weight_raddr_o (weight_raddr),
       .weight0_i      (weight0),
       .weight1_i      (weight1),
+      .weight2_i      (weight2),
+      .uwgt_i         (uwgt),
       .phase_re_o     (phase_re),
       .phase_raddr_o  (phase_raddr),
       .phase_i        (phase_rdata[31:0]),
@@ -187,6 +227,20 @@ module bg_track #(
       .rot_re_o       (rot_read),
       .rot_raddr_o    (rot_raddr),
       .rot_rdata_i    (rot_rdata),
+      .null_en_i      (null_en_q),
+      .mat_ident_i    (mat_ident),
+      .wgt_req_o      (wgt_req),
+      .wgt_done_i     (wgt_done),
+      .wgt_adaptive_i (wgt_adaptive),
+      .wgt_fallback_i (wgt_fallback),
+      .first_take_o   (first_take),
+      .first_need_o   (first_need),
+      .start_o        (group_start),
+      .adaptive_o     (adaptive),
+      .fallback_o     (fallback),
+      .gw_we_o        (gw_we),
+      .gw_waddr_o     (gw_waddr),
+      .gw_wdata_o     (gw_wdata),
       .token_valid_o  (token_valid),
       .token_busy_i   (token_busy),
       .pending_i      (pending_q),
@@ -284,15 +338,22 @@ module bg_track #(
   logic                  group_stat_req;
   logic   [   SlotW-1:0] group_stat_addr;
   notch_t                notch_rdata;
+  logic                  sig_cap;
+  logic                  sig_upd;
+  logic                  sig_init;
+  logic                  sig_coast;
 
   bg_track_group #(
       .grp_t     (grp_t),
       .notch_t   (notch_t),
       .amp_t     (amp_t),
+      .nullu_t   (nullu_t),
+      .CHANS     (Chans),
       .SLOTS     (Slots),
       .SLOT_W    (SlotW),
       .ACC_ADDR_W(AccAddrW),
       .STAT_W    (StatW),
+      .GW_W      (GwW),
       .TOKEN_W   (TokenW),
       .STATE_W   (StateW)
   ) u_group (
@@ -313,6 +374,13 @@ module bg_track #(
       .lock_word_i    (lock_word),
       .state_i        (state_rdata),
       .notch_i        (notch_rdata),
+      .gw_i           (gw_rdata),
+      .adaptive_i     (adaptive),
+      .fallback_i     (fallback),
+      .sig_cap_o      (sig_cap),
+      .sig_upd_o      (sig_upd),
+      .sig_init_o     (sig_init),
+      .sig_coast_o    (sig_coast),
       .state_we_o     (state_we),
       .state_waddr_o  (state_waddr),
       .state_wdata_o  (state_wdata),
@@ -332,15 +400,23 @@ module bg_track #(
       .grp_ready_i    (grp_ready_i),
       .amp_o          (amp_o),
       .amp_valid_o    (amp_valid_o),
-      .amp_ready_i    (amp_ready_i)
+      .amp_ready_i    (amp_ready_i),
+      .nullu_o        (nullu_o),
+      .nullu_valid_o  (nullu_valid_o)
   );
 
-  // Group interlock and initialised slots
+  // Group interlock, initialised slots and the lock of each slot's loop state
+  logic [Slots-1:0] locked_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q     <= '0;
       initialised_q <= '0;
+      locked_q      <= '0;
     end else begin
+      if (state_we) begin
+        locked_q[state_waddr] <= state_wdata[10];
+      end
       if (done) begin
         pending_q[done_slot]     <= 1'b0;
         initialised_q[done_slot] <= 1'b1;
@@ -426,13 +502,13 @@ module bg_track #(
   // header
   bg_ram_tp #(
       .DEPTH(Slots),
-      .WIDTH(64)
+      .WIDTH(Chans * 32)
   ) u_rot_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (notch_we),
       .waddr_i(notch_slot),
-      .wdata_i({rot_re[0], rot_im[0], rot_re[1], rot_im[1]}),
+      .wdata_i(rot_wdata),
       .re_i   (rot_read),
       .raddr_i(rot_raddr),
       .rdata_o(rot_rdata)
@@ -516,9 +592,105 @@ module bg_track #(
       .rdata_o(lock_word)
   );
 
+  // E channel: its programmed weight, the adaptive weights and the weight engine
+  if (CFG.e_en) begin : g_null
+    bg_ram_tp #(
+        .DEPTH(Slots),
+        .WIDTH(32)
+    ) u_weight2_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (word_we[1]),
+        .waddr_i(cfg_i.slot),
+        .wdata_i(cfg_i.ext),
+        .re_i   (weight_re),
+        .raddr_i(weight_raddr),
+        .rdata_o(weight2)
+    );
+
+    bg_ram_tp #(
+        .DEPTH(Slots),
+        .WIDTH($bits(wgt_u))
+    ) u_uwgt_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (wgt_done && wgt_adaptive),
+        .waddr_i(wgt_slot),
+        .wdata_i(wgt_u),
+        .re_i   (weight_re),
+        .raddr_i(weight_raddr),
+        .rdata_o(uwgt)
+    );
+
+    // Weights each group used, for the weight status after the group
+    bg_ram_tp #(
+        .DEPTH(Slots),
+        .WIDTH(GwW)
+    ) u_gw_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (gw_we),
+        .waddr_i(gw_waddr),
+        .wdata_i(gw_wdata),
+        .re_i   (slot_re),
+        .raddr_i(slot_raddr),
+        .rdata_o(gw_rdata)
+    );
+
+    bg_track_null #(
+        .cfgbc_t(cfgbc_t),
+        .mat_t  (mat_t),
+        .SLOTS  (Slots),
+        .SLOT_W (SlotW)
+    ) u_null (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_i       (cfg_i),
+        .cfg_take_i  (cfg_take),
+        .mat_i       (mat_i),
+        .mat_valid_i (mat_valid_i),
+        .den_e_i     (glb_i.null_cfg.den_e),
+        .m0_i        (rsp_i.job.m0),
+        .mat_ident_o (mat_ident),
+        .req_i       (wgt_req),
+        .req_slot_i  (rsp_i.job.slot),
+        .locked_i    (locked_q),
+        .init_i      (group_start | ~initialised_q),
+        .done_o      (wgt_done),
+        .adaptive_o  (wgt_adaptive),
+        .fallback_o  (wgt_fallback),
+        .done_slot_o (wgt_slot),
+        .u_o         (wgt_u),
+        .first_take_i(first_take),
+        .first_need_i(first_need),
+        .first_slot_i(notch_slot),
+        .sig_cap_i   (sig_cap),
+        .sig_s_i     (stat_rdata[179:0]),
+        .sig_upd_i   (sig_upd),
+        .sig_slot_i  (state_waddr),
+        .sig_init_i  (sig_init),
+        .sig_coast_i (sig_coast)
+    );
+  end else begin : g_no_null
+    // Nothing of the E channel is built: programmed weights, no weight status
+    assign weight2       = '0;
+    assign uwgt          = '0;
+    assign gw_rdata      = '0;
+    assign mat_ident     = 1'b1;
+    assign wgt_done      = 1'b0;
+    assign wgt_adaptive  = 1'b0;
+    assign wgt_fallback  = 1'b0;
+    assign wgt_slot      = '0;
+    assign wgt_u         = '0;
+    logic unused_null;
+    assign unused_null = ^{mat_i, mat_valid_i, wgt_req, first_take, first_need, group_start,
+                           gw_we, gw_waddr, gw_wdata, sig_cap, sig_upd, sig_init, sig_coast,
+                           locked_q, wgt_slot, wgt_u};
+  end
+
   // Unused broadcast field
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.last, job_count, job_full, job_empty, glb_i};
+  assign unused_cfg = ^{cfg_i.last, cfg_i.ext, job_count, job_full, job_empty, glb_i};
 
 `ifndef SYNTHESIS
   track_job_fifo_never_full :

@@ -1,17 +1,21 @@
 // Group engine of the tracking unit. For each closed group it reads the slot's token, settings,
 // loop state, statistics and six accumulated points, then runs the carrier loop (CORDIC phase
 // against the expected phase), the envelope loop (early and late magnitudes through the divider),
-// the log-domain SNR, lock and the per-loop amplitude, and streams the header with the 16 points.
+// the log-domain SNR, lock and the per-channel amplitude, and streams the header with the 16 points,
+// then the weights the group used.
 // This module is the sequencer: it steps the loop arithmetic, the CORDIC and the divider through
 // one group at a time, and builds the header and the output beats.
 module bg_track_group #(
     parameter type grp_t = bg_pkg::bg_grp_t,
     parameter type amp_t = bg_pkg::bg_amp_t,
     parameter type notch_t = bg_pkg::bg_notch_dly_t,
+    parameter type nullu_t = bg_pkg::bg_null_u_t,
+    parameter int unsigned CHANS = 2,
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
     parameter int unsigned ACC_ADDR_W = SLOT_W + bg_pkg::BG_POINT_W,
-    parameter int unsigned STAT_W = 168,
+    parameter int unsigned STAT_W = 172,
+    parameter int unsigned GW_W = 108,
     parameter int unsigned TOKEN_W = 243,
     parameter int unsigned STATE_W = 100
 ) (
@@ -35,6 +39,15 @@ module bg_track_group #(
     input  logic   [   STATE_W-1:0] state_i,
     // The slot's notch delays, held by the memory from the job's read until the next job
     input  notch_t                  notch_i,
+    // The weight set the group used, and its flags
+    input  logic   [      GW_W-1:0] gw_i,
+    input  logic   [     SLOTS-1:0] adaptive_i,
+    input  logic   [     SLOTS-1:0] fallback_i,
+    // Signature update
+    output logic                    sig_cap_o,
+    output logic                    sig_upd_o,
+    output logic                    sig_init_o,
+    output logic                    sig_coast_o,
     output logic                    state_we_o,
     output logic   [    SLOT_W-1:0] state_waddr_o,
     output logic   [   STATE_W-1:0] state_wdata_o,
@@ -56,12 +69,14 @@ module bg_track_group #(
     input  logic                    grp_ready_i,
     output amp_t                    amp_o,
     output logic                    amp_valid_o,
-    input  logic                    amp_ready_i
+    input  logic                    amp_ready_i,
+    output nullu_t                  nullu_o,
+    output logic                    nullu_valid_o
 );
 
   import bg_pkg::*;
 
-  localparam int unsigned NumMulA = 16;
+  localparam int unsigned NumMulA = 12 + 2 * CHANS;
   localparam int unsigned NumMulB = 3;
   localparam int unsigned NumReads = 7;
   // The last read goes to the status table, the others to the accumulators
@@ -140,7 +155,7 @@ module bg_track_group #(
   logic signed  [        31:0] early_im;
   logic signed  [        31:0] late_re;
   logic signed  [        31:0] late_im;
-  logic signed  [        15:0] amp              [4];
+  logic signed  [        15:0] amp              [2*CHANS];
   logic signed  [        47:0] step;
   logic signed  [        47:0] rate;
   logic signed  [        23:0] xenv;
@@ -188,6 +203,7 @@ module bg_track_group #(
 
   // Loop arithmetic
   bg_track_loop #(
+      .CHANS  (CHANS),
       .STAT_W (STAT_W),
       .STATE_W(STATE_W)
   ) u_loop (
@@ -207,8 +223,8 @@ module bg_track_group #(
       .stat_rdata_i (stat_rdata_i),
       .mul_a_i      (state_q == GroupMulA),
       .mul_b_i      (state_q == GroupMulB),
-      .mul_issue_i  (mul_issue_q[3:0]),
-      .mul_take_i   (mul_take_q[3:0]),
+      .mul_issue_i  (mul_issue_q),
+      .mul_take_i   (mul_take_q),
       .mul_done_o   (mul_done),
       .prep1_i      (state_q == GroupPrep1),
       .prep2_i      (state_q == GroupPrep2),
@@ -482,6 +498,25 @@ module bg_track_group #(
     endcase
   end
 
+  // Signature update of a measured group, or the clear of an initialised one
+  assign sig_cap_o   = (state_q == GroupReadCap) && (read_index_q == ReadStat);
+  assign sig_upd_o   = (state_q == GroupWrite) && (init || !coast_q);
+  assign sig_init_o  = init;
+  assign sig_coast_o = coast_q;
+
+  // Weights the group used, after its last beat
+  always_comb begin
+    nullu_o          = '0;
+    nullu_o.slot     = slot_q;
+    nullu_o.adaptive = adaptive_i[slot_q];
+    nullu_o.fallback = fallback_i[slot_q];
+    for (int l = 0; l < BG_CHANS; l++) begin
+      nullu_o.u[l].re = gw_i[2*BG_UWGT_W*(2-l)+BG_UWGT_W+:BG_UWGT_W];
+      nullu_o.u[l].im = gw_i[2*BG_UWGT_W*(2-l)+:BG_UWGT_W];
+    end
+  end
+  assign nullu_valid_o = (CHANS > 2) && (state_q == GroupDone);
+
   // State write
   assign state_we_o    = (state_q == GroupWrite);
   assign state_waddr_o = slot_q;
@@ -497,6 +532,10 @@ module bg_track_group #(
     amp_o.amp0.im = amp[1];
     amp_o.amp1.re = amp[2];
     amp_o.amp1.im = amp[3];
+    if (CHANS > 2) begin
+      amp_o.amp2.re = amp[2*CHANS-2];
+      amp_o.amp2.im = amp[2*CHANS-1];
+    end
   end
   assign amp_valid_o = (state_q == GroupAmp);
 
@@ -525,6 +564,8 @@ module bg_track_group #(
     hdr_q.lock_chg      = lock != lock_before;
     hdr_q.carrier_phase = coast_q ? phi_q : {theta_q, 16'd0};
     hdr_q.notch         = notch_i;
+    hdr_q.adaptive      = adaptive_i[slot_q];
+    hdr_q.fallback      = fallback_i[slot_q];
   end
 
   // Output beat

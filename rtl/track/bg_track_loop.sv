@@ -3,7 +3,8 @@
 // interpolation, squares, amplitude and gain products. Every register here moves only on a strobe
 // from the sequencer, so the two modules together behave as one state machine.
 module bg_track_loop #(
-    parameter int unsigned STAT_W  = 168,
+    parameter int unsigned CHANS   = 2,
+    parameter int unsigned STAT_W  = 172,
     parameter int unsigned STATE_W = 100
 ) (
     input  logic                      clk_i,
@@ -25,8 +26,8 @@ module bg_track_loop #(
     // Multiplier steps
     input  logic                      mul_a_i,
     input  logic                      mul_b_i,
-    input  logic        [        3:0] mul_issue_i,
-    input  logic        [        3:0] mul_take_i,
+    input  logic        [        4:0] mul_issue_i,
+    input  logic        [        4:0] mul_take_i,
     output logic                      mul_done_o,
     // Derived values
     input  logic                      prep1_i,
@@ -37,7 +38,7 @@ module bg_track_loop #(
     output logic signed [       31:0] early_im_o,
     output logic signed [       31:0] late_re_o,
     output logic signed [       31:0] late_im_o,
-    output logic signed [       15:0] amp_o        [4],
+    output logic signed [       15:0] amp_o        [2*CHANS],
     // Carrier and envelope inputs
     input  logic                      err_take_i,
     input  logic signed [       31:0] err_i,
@@ -64,7 +65,13 @@ module bg_track_loop #(
   localparam int unsigned MulA = 36;
   localparam int unsigned MulB = 18;
   localparam int unsigned MulP = MulA + MulB;
-  localparam int unsigned NumMulA = 16;
+  localparam int unsigned Parts = 2 * CHANS;
+  localparam int unsigned NumMulA = 12 + Parts;
+  localparam int unsigned QW = 60;
+  localparam int unsigned SumW = 28;
+  localparam int unsigned ALsb = (CHANS > 2) ? 180 : 0;
+  localparam int unsigned TakeW = $clog2(NumMulA);
+  localparam int unsigned AmpW = $clog2(Parts);
   localparam logic signed [23:0] XenvMin = -24'sd393216;
   localparam logic signed [23:0] XenvMax = 24'sd327680;
   localparam logic signed [47:0] RateMax = 48'sh7fff_ffff_ffff;
@@ -100,8 +107,8 @@ module bg_track_loop #(
   // Points and statistics
   logic signed [ BG_GRP_W-1:0] point_re_q    [      6];
   logic signed [ BG_GRP_W-1:0] point_im_q    [      6];
-  logic        [         55:0] q_sum_q;
-  logic signed [         27:0] a_sum_q       [      4];
+  logic        [       QW-1:0] q_sum_q;
+  logic signed [     SumW-1:0] a_sum_q       [  Parts];
 
   // Multiplier
   logic                        mul_valid;
@@ -123,7 +130,7 @@ module bg_track_loop #(
   logic        [         63:0] nq_q;
   logic        [         63:0] num_q;
   logic        [         63:0] den_q;
-  logic signed [         15:0] amp_q         [      4];
+  logic signed [         15:0] amp_q         [  Parts];
   logic signed [         35:0] delta_q;
   logic signed [BG_STEP_W-1:0] step_q;
   logic signed [         47:0] rate_inc_q;
@@ -179,6 +186,11 @@ module bg_track_loop #(
   assign diff_l_im = 33'(point_im_q[5]) - 33'(point_im_q[4]);
   assign recip     = bg_track_pkg::recip(count_i);
 
+  // Amplitude products follow the twelve loop products
+  logic [AmpW-1:0] amp_index;
+
+  assign amp_index = AmpW'(mul_issue_i - 5'd12);
+
   always_comb begin
     mul_valid = 1'b0;
     mul_a     = '0;
@@ -186,56 +198,56 @@ module bg_track_loop #(
     if (mul_a_i) begin
       mul_valid = 1'b1;
       case (mul_issue_i)
-        4'd0: begin
+        5'd0: begin
           mul_a = MulA'(diff_z_re);
           mul_b = MulB'({1'b0, sub16_i});
         end
-        4'd1: begin
+        5'd1: begin
           mul_a = MulA'(diff_z_im);
           mul_b = MulB'({1'b0, sub16_i});
         end
-        4'd2: begin
+        5'd2: begin
           mul_a = MulA'(diff_e_re);
           mul_b = MulB'({1'b0, env_frac_i});
         end
-        4'd3: begin
+        5'd3: begin
           mul_a = MulA'(diff_e_im);
           mul_b = MulB'({1'b0, env_frac_i});
         end
-        4'd4: begin
+        5'd4: begin
           mul_a = MulA'(diff_l_re);
           mul_b = MulB'({1'b0, env_frac_i});
         end
-        4'd5: begin
+        5'd5: begin
           mul_a = MulA'(diff_l_im);
           mul_b = MulB'({1'b0, env_frac_i});
         end
-        4'd6: begin
+        5'd6: begin
           mul_a = MulA'(point_re_q[0]);
           mul_b = MulB'($signed(point_re_q[0][31:16]));
         end
-        4'd7: begin
+        5'd7: begin
           mul_a = MulA'(point_re_q[0]);
           mul_b = MulB'({1'b0, point_re_q[0][15:0]});
         end
-        4'd8: begin
+        5'd8: begin
           mul_a = MulA'(point_im_q[0]);
           mul_b = MulB'($signed(point_im_q[0][31:16]));
         end
-        4'd9: begin
+        5'd9: begin
           mul_a = MulA'(point_im_q[0]);
           mul_b = MulB'({1'b0, point_im_q[0][15:0]});
         end
-        4'd10: begin
-          mul_a = MulA'({1'b0, q_sum_q[55:28]});
+        5'd10: begin
+          mul_a = MulA'({1'b0, q_sum_q[QW-1:28]});
           mul_b = MulB'({1'b0, count_i});
         end
-        4'd11: begin
+        5'd11: begin
           mul_a = MulA'({1'b0, q_sum_q[27:0]});
           mul_b = MulB'({1'b0, count_i});
         end
         default: begin
-          mul_a = MulA'(a_sum_q[mul_issue_i[1:0]]);
+          mul_a = MulA'(a_sum_q[amp_index]);
           mul_b = MulB'({1'b0, recip});
         end
       endcase
@@ -273,7 +285,7 @@ module bg_track_loop #(
 
   always_ff @(posedge clk_i) begin
     if (mul_done_o) begin
-      prod_q[mul_take_i] <= mul_p;
+      prod_q[mul_take_i[TakeW-1:0]] <= mul_p;
     end
   end
 
@@ -325,11 +337,10 @@ module bg_track_loop #(
   always_ff @(posedge clk_i) begin
     if (read_cap_i) begin
       if (read_index_i == 3'd6) begin
-        q_sum_q    <= stat_rdata_i[STAT_W-1-:56];
-        a_sum_q[0] <= stat_rdata_i[111:84];
-        a_sum_q[1] <= stat_rdata_i[83:56];
-        a_sum_q[2] <= stat_rdata_i[55:28];
-        a_sum_q[3] <= stat_rdata_i[27:0];
+        q_sum_q <= stat_rdata_i[STAT_W-1-:QW];
+        for (int i = 0; i < Parts; i++) begin
+          a_sum_q[i] <= stat_rdata_i[ALsb+SumW*(Parts-1-i)+:SumW];
+        end
       end else begin
         point_re_q[read_index_i] <= acc_rdata_i[63:32];
         point_im_q[read_index_i] <= acc_rdata_i[31:0];
@@ -346,7 +357,7 @@ module bg_track_loop #(
       sq_re_q <= (64'(prod_q[6]) <<< 16) + 64'(prod_q[7]);
       sq_im_q <= (64'(prod_q[8]) <<< 16) + 64'(prod_q[9]);
       nq_q    <= (64'(prod_q[10]) <<< 28) + 64'(prod_q[11]);
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < Parts; i++) begin
         amp_q[i] <= clamp_amp(prod_q[12+i]);
       end
     end
@@ -455,6 +466,14 @@ module bg_track_loop #(
         end
       end
     end
+  end
+
+  // Signature sums below the amplitude sums belong to the weight engine
+  logic unused_take;
+  assign unused_take = ^(mul_take_i >> TakeW);
+  if (ALsb > 0) begin : g_unused_sig
+    logic unused_sig;
+    assign unused_sig = ^stat_rdata_i[ALsb-1:0];
   end
 
   assign z_re_o        = z_re_q;

@@ -1,11 +1,12 @@
-// Notch rotation of both loops. One rotation CORDIC turns each loop's notch phase delay plus the
-// front end's DC removal delay into a unit phasor, over and over, from one snapshot of the delay
+// Notch rotation of every channel. One rotation CORDIC turns each channel's notch phase delay plus
+// the front end's DC removal delay into a unit phasor, over and over, from one snapshot of the delay
 // report. We keep the current and the previous report with their phasors, and a snapshot of a new
 // report pushes the current set down. A group's first window takes the newest report of a sample
 // before its start plus 160 samples, which is always one of the two, so the choice does not
 // depend on when the window arrives.
 module bg_track_notch #(
-    parameter type notch_t = bg_pkg::bg_notch_dly_t
+    parameter type notch_t = bg_pkg::bg_notch_dly_t,
+    parameter int unsigned CHANS = 2
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -14,8 +15,8 @@ module bg_track_notch #(
     input  logic        [                    3:0] dc_shift_i,
     input  logic        [   bg_pkg::BG_IDX_W-1:0] m0_i,
     output notch_t                                notch_o,
-    output logic signed [                   15:0] rot_re_o  [2],
-    output logic signed [                   15:0] rot_im_o  [2]
+    output logic signed [                   15:0] rot_re_o  [CHANS],
+    output logic signed [                   15:0] rot_im_o  [CHANS]
 );
 
   import bg_track_pkg::dc_delay;
@@ -37,10 +38,12 @@ module bg_track_notch #(
 
   // One report with its phasors
   typedef struct packed {
-    notch_t           report;
-    logic [1:0][15:0] rot_re;
-    logic [1:0][15:0] rot_im;
+    notch_t                 report;
+    logic [CHANS-1:0][15:0] rot_re;
+    logic [CHANS-1:0][15:0] rot_im;
   } set_t;
+
+  localparam logic [1:0] LastChan = 2'(CHANS - 1);
 
   notch_state_e              state_q;
   notch_t                    snap_q;
@@ -52,10 +55,10 @@ module bg_track_notch #(
   logic                      cur_known_q;
   logic         [IndexW-1:0] cur_base_q;
   set_t                      fresh;
-  logic signed  [      15:0] first_re_q;
-  logic signed  [      15:0] first_im_q;
+  logic signed  [      15:0] done_re_q     [CHANS];
+  logic signed  [      15:0] done_im_q     [CHANS];
   logic                      rsp_pending_q;
-  logic                      loop_q;
+  logic         [       1:0] chan_q;
   logic signed  [DelayW-1:0] delay_q;
   logic signed  [      39:0] part_lo_q;
   logic signed  [      40:0] part_hi_q;
@@ -67,7 +70,7 @@ module bg_track_notch #(
   logic signed  [      17:0] rsp_y;
   logic         [AngleW-1:0] rsp_angle;
   logic                      rsp_zero;
-  logic                      rsp_tag;
+  logic         [       1:0] rsp_tag;
   logic signed  [      17:0] dc_now;
   logic         [IndexW-1:0] start_diff;
   logic                      take_cur;
@@ -83,9 +86,10 @@ module bg_track_notch #(
 
   function automatic set_t reset_set();
     set_t set;
-    set        = '0;
-    set.rot_re = {16'sd32767, 16'sd32767};
-    set.rot_im = '0;
+    set = '0;
+    for (int c = 0; c < CHANS; c++) begin
+      set.rot_re[c] = 16'sd32767;
+    end
     return set;
   endfunction
 
@@ -93,21 +97,23 @@ module bg_track_notch #(
   assign angle_sum = (48'(part_hi_q) <<< 16) + 48'(part_lo_q) + 48'sd33554432;
   assign dc_now = dc_delay(dc_shift_i);
 
-  // Set of the snapshot once loop 1 is done
+  // Set of the snapshot once the last channel is done
   always_comb begin
-    fresh           = '0;
-    fresh.report    = snap_q;
-    fresh.rot_re[0] = first_re_q;
-    fresh.rot_im[0] = first_im_q;
-    fresh.rot_re[1] = clamp16(rsp_x);
-    fresh.rot_im[1] = clamp16(rsp_y);
+    fresh        = '0;
+    fresh.report = snap_q;
+    for (int c = 0; c < CHANS - 1; c++) begin
+      fresh.rot_re[c] = done_re_q[c];
+      fresh.rot_im[c] = done_im_q[c];
+    end
+    fresh.rot_re[CHANS-1] = clamp16(rsp_x);
+    fresh.rot_im[CHANS-1] = clamp16(rsp_y);
   end
 
   // Published sets
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= NotchIdle;
-      loop_q      <= 1'b0;
+      chan_q      <= '0;
       cur_q       <= reset_set();
       prev_q      <= reset_set();
       cur_known_q <= 1'b0;
@@ -119,7 +125,7 @@ module bg_track_notch #(
         NotchSum:  state_q <= NotchWait;
         NotchWait: begin
           if (rsp_valid) begin
-            if (loop_q) begin
+            if (chan_q == LastChan) begin
               cur_q       <= fresh;
               cur_known_q <= snap_known_q;
               cur_base_q  <= snap_base_q;
@@ -127,7 +133,7 @@ module bg_track_notch #(
                 prev_q <= cur_q;
               end
             end
-            loop_q  <= ~loop_q;
+            chan_q  <= (chan_q == LastChan) ? '0 : chan_q + 1'b1;
             state_q <= NotchIdle;
           end
         end
@@ -136,23 +142,37 @@ module bg_track_notch #(
     end
   end
 
-  // Snapshot and angle of each loop
+  // Snapshot and angle of each channel; the E channel's delays are left out of a build without it
+  notch_t report_in;
+
+  always_comb begin
+    report_in = notch_i;
+    if (CHANS < 3) begin
+      report_in.phase_delay2 = '0;
+      report_in.group_delay2 = '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q == NotchIdle) begin
-      if (!loop_q) begin
-        snap_q       <= notch_i;
+      if (chan_q == '0) begin
+        snap_q       <= report_in;
         snap_known_q <= notch_n_i != '0;
         // the report's index minus 159: a window start m0 takes the set when 4 m0 - base >= 0
         snap_base_q  <= notch_n_i[IndexW-1:0] - Lead;
         snap_dc_q    <= dc_now;
         delay_q      <= DelayW'(notch_i.phase_delay0) + DelayW'(dc_now);
-      end else begin
+      end else if (chan_q == 2'd1) begin
         delay_q <= DelayW'(snap_q.phase_delay1) + DelayW'(snap_dc_q);
+      end else begin
+        delay_q <= DelayW'(snap_q.phase_delay2) + DelayW'(snap_dc_q);
       end
     end
-    if (state_q == NotchWait && rsp_valid && !loop_q) begin
-      first_re_q <= clamp16(rsp_x);
-      first_im_q <= clamp16(rsp_y);
+    for (int c = 0; c < CHANS - 1; c++) begin
+      if (state_q == NotchWait && rsp_valid && chan_q == 2'(c)) begin
+        done_re_q[c] <= clamp16(rsp_x);
+        done_im_q[c] <= clamp16(rsp_y);
+      end
     end
     if (state_q == NotchProd) begin
       part_lo_q <= $signed({1'b0, delay_q[15:0]}) * $signed({1'b0, TenthQ26});
@@ -169,7 +189,7 @@ module bg_track_notch #(
 
   always_comb begin
     notch_o = take_cur ? cur_q.report : prev_q.report;
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < CHANS; l++) begin
       rot_re_o[l] = take_cur ? cur_q.rot_re[l] : prev_q.rot_re[l];
       rot_im_o[l] = take_cur ? cur_q.rot_im[l] : prev_q.rot_im[l];
     end
@@ -191,7 +211,7 @@ module bg_track_notch #(
       .IN_W(16),
       .ANGLE_W(AngleW),
       .ITER(16),
-      .TAG_T(logic)
+      .TAG_T(logic [1:0])
   ) u_cordic (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -201,7 +221,7 @@ module bg_track_notch #(
       .req_x_i     (UnitX),
       .req_y_i     (16'sd0),
       .req_angle_i (angle_q),
-      .req_tag_i   (loop_q),
+      .req_tag_i   (chan_q),
       .rsp_valid_o (rsp_valid),
       .rsp_ready_i (1'b1),
       .rsp_x_o     (rsp_x),

@@ -1,9 +1,11 @@
-// Pulse path of the tracking unit. Each correlator beat is scaled, rotated by the loop's notch
-// phasor and the pulse's carrier alignment, weighted, combined over both loops and added into the
+// Pulse path of the tracking unit. Each correlator beat is scaled, rotated by the channel's notch
+// phasor and the pulse's carrier alignment, weighted, combined over the channels and added into the
 // slot's group accumulator, all in a pipeline that takes one beat per cycle and stalls as a whole
-// only when the PPM buffer is full. The notch phasors are latched per slot at the group's first
-// window and used for the whole group. Point 8 of each accumulated pulse also updates the slot's
-// statistics, and the beat that ends a group leaves the pipeline as a job for the group engine.
+// only when the PPM buffer is full. The notch phasors and the weight set are chosen per slot at the
+// group's first window and used for the whole group; a first window that needs adaptive weights
+// waits at the input until the weight engine has them. Point 8 of each accumulated pulse also
+// updates the slot's statistics and signature, and the beat that ends a group leaves the pipeline
+// as a job for the group engine.
 module bg_track_pulse #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type rsp_t = bg_pkg::bg_corr_rsp_t,
@@ -11,7 +13,9 @@ module bg_track_pulse #(
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
     parameter int unsigned ACC_ADDR_W = SLOT_W + bg_pkg::BG_POINT_W,
-    parameter int unsigned STAT_W = 168
+    parameter int unsigned CHANS = 2,
+    parameter int unsigned STAT_W = 172,
+    parameter int unsigned GW_W = 108
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -26,18 +30,35 @@ module bg_track_pulse #(
     output logic             [    SLOT_W-1:0] weight_raddr_o,
     input  logic             [          31:0] weight0_i,
     input  logic             [          31:0] weight1_i,
+    input  logic             [          31:0] weight2_i,
+    input  bg_pkg::bg_uwgt_t [           2:0] uwgt_i,
     output logic                              phase_re_o,
     output logic             [    SLOT_W-1:0] phase_raddr_o,
     input  logic             [          31:0] phase_i,
     input  bg_pkg::bg_time_t                  ts_i,
-    input  logic signed      [          15:0] rot_re_i       [    2],
-    input  logic signed      [          15:0] rot_im_i       [    2],
+    input  logic signed      [          15:0] rot_re_i       [CHANS],
+    input  logic signed      [          15:0] rot_im_i       [CHANS],
     // Notch phasors and delays latched per slot
     output logic                              notch_we_o,
     output logic             [    SLOT_W-1:0] notch_slot_o,
     output logic                              rot_re_o,
     output logic             [    SLOT_W-1:0] rot_raddr_o,
-    input  logic             [          63:0] rot_rdata_i,
+    input  logic             [CHANS*32-1:0] rot_rdata_i,
+    // Adaptive weights of the group's first window
+    input  logic             [     SLOTS-1:0] null_en_i,
+    input  logic                              mat_ident_i,
+    output logic                              wgt_req_o,
+    input  logic                              wgt_done_i,
+    input  logic                              wgt_adaptive_i,
+    input  logic                              wgt_fallback_i,
+    output logic                              first_take_o,
+    output logic                              first_need_o,
+    output logic             [     SLOTS-1:0] start_o,
+    output logic             [     SLOTS-1:0] adaptive_o,
+    output logic             [     SLOTS-1:0] fallback_o,
+    output logic                              gw_we_o,
+    output logic             [    SLOT_W-1:0] gw_waddr_o,
+    output logic             [      GW_W-1:0] gw_wdata_o,
     // Token handoff and group interlock
     output logic                              token_valid_o,
     input  logic                              token_busy_i,
@@ -77,7 +98,14 @@ module bg_track_pulse #(
   localparam int unsigned Stages = 13;
   localparam int unsigned CntW = 5;
   localparam int unsigned SumW = 28;
-  localparam int unsigned QW = 56;
+  localparam int unsigned SigSumW = 30;
+  localparam int unsigned QW = 60;
+  localparam int unsigned YW = 28;
+  localparam int unsigned VW = 20;
+  localparam int unsigned Parts = 2 * CHANS;
+  localparam bit Signature = (CHANS > 2);
+  localparam int unsigned SigW = Signature ? 6 * SigSumW : 0;
+  localparam int unsigned WaitMax = 200;
 
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
@@ -88,6 +116,7 @@ module bg_track_pulse #(
     logic                  ends;
     logic                  fresh;
     logic                  first;
+    logic                  adaptive;
     logic                  parity;
     logic [BG_PULSE_W-1:0] pulse;
     logic [3:0]            spacing_mod;
@@ -104,6 +133,10 @@ module bg_track_pulse #(
   logic               in_open;
   logic               in_accum;
   logic               in_ends;
+  logic               in_first;
+  logic               in_adaptive;
+  logic               need_wgt;
+  logic               wgt_wait;
   logic               ppm_full;
   logic  [  Stages:1] valid_q;
   meta_t              meta_q      [1:Stages];
@@ -113,9 +146,17 @@ module bg_track_pulse #(
   logic  [ SLOTS-1:0] fresh_q;
   logic  [ SLOTS-1:0] first_q;
   logic  [ SLOTS-1:0] cancelled_q;
+  logic  [ SLOTS-1:0] start_q;
+  logic  [ SLOTS-1:0] adaptive_q;
+  logic  [ SLOTS-1:0] fallback_q;
   logic  [  CntW-1:0] measured_q  [   SLOTS];
   logic  [  CntW-1:0] blanked_q   [   SLOTS];
   logic  [  CntW-1:0] lost_q      [   SLOTS];
+
+  // Weights of the waiting first window
+  logic               wgt_got_q;
+  logic               wgt_adaptive_q;
+  logic               wgt_fallback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,21 +170,48 @@ module bg_track_pulse #(
   assign in_slot = rsp_i.job.slot;
   assign is_token = (rsp_i.res == BG_RES_TOKEN);
   assign in_open = open_q[in_slot];
+  assign in_first = !is_token && in_open && first_q[in_slot];
   assign in_accum = (rsp_i.res == BG_RES_OK) && (!rsp_i.job.data || data_accum_i[in_slot]);
   assign in_ends = !is_token && rsp_i.job.last && rsp_i.last;
 
-  assign rsp_ready_o = live_q && advance && !token_busy_i &&
+  // A first window of a slot with NULL set and a matrix that is not the identity waits for the
+  // weight engine; every other beat passes at once
+  assign need_wgt = Signature && rsp_valid_i && in_first && null_en_i[in_slot] && !mat_ident_i;
+  assign wgt_wait = need_wgt && !wgt_got_q;
+  assign wgt_req_o = wgt_wait;
+  assign in_adaptive = in_first ? (need_wgt && wgt_adaptive_q) : adaptive_q[in_slot];
+
+  assign rsp_ready_o = live_q && advance && !token_busy_i && !wgt_wait &&
       !(rsp_valid_i && is_token && pending_i[in_slot]);
   assign accept = rsp_valid_i && rsp_ready_o;
   assign token_valid_o = accept && is_token;
   assign close_valid_o = accept && in_open && in_ends;
   assign close_slot_o = in_slot;
 
-  // The group's first window latches the published notch set for its slot
-  assign notch_we_o = accept && !is_token && in_open && first_q[in_slot];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wgt_got_q      <= 1'b0;
+      wgt_adaptive_q <= 1'b0;
+      wgt_fallback_q <= 1'b0;
+    end else if (accept) begin
+      wgt_got_q <= 1'b0;
+    end else if (wgt_done_i) begin
+      wgt_got_q      <= 1'b1;
+      wgt_adaptive_q <= wgt_adaptive_i;
+      wgt_fallback_q <= wgt_fallback_i;
+    end
+  end
+
+  // The group's first window latches the published notch set and the weight choice for its slot
+  assign notch_we_o = accept && in_first;
   assign notch_slot_o = in_slot;
   assign rot_re_o = accept && !is_token && (rsp_i.point == '0);
   assign rot_raddr_o = in_slot;
+  assign first_take_o = notch_we_o;
+  assign first_need_o = need_wgt;
+  assign start_o = start_q;
+  assign adaptive_o = adaptive_q;
+  assign fallback_o = fallback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,6 +219,9 @@ module bg_track_pulse #(
       fresh_q     <= '0;
       first_q     <= '0;
       cancelled_q <= '0;
+      start_q     <= '0;
+      adaptive_q  <= '0;
+      fallback_q  <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         measured_q[s] <= '0;
         blanked_q[s]  <= '0;
@@ -162,11 +233,18 @@ module bg_track_pulse #(
         fresh_q[in_slot]     <= 1'b1;
         first_q[in_slot]     <= 1'b1;
         cancelled_q[in_slot] <= 1'b0;
+        start_q[in_slot]     <= rsp_i.job.start;
+        adaptive_q[in_slot]  <= 1'b0;
+        fallback_q[in_slot]  <= 1'b0;
         measured_q[in_slot]  <= '0;
         blanked_q[in_slot]   <= '0;
         lost_q[in_slot]      <= '0;
       end else if (in_open) begin
         first_q[in_slot] <= 1'b0;
+        if (first_q[in_slot]) begin
+          adaptive_q[in_slot] <= need_wgt && wgt_adaptive_q;
+          fallback_q[in_slot] <= need_wgt && wgt_fallback_q;
+        end
         if (rsp_i.res == BG_RES_BLANK) begin
           blanked_q[in_slot] <= blanked_q[in_slot] + 1'b1;
         end
@@ -188,11 +266,25 @@ module bg_track_pulse #(
   end
 
   // Stage 1: input register
-  logic signed [BG_ACC_W-1:0] c_s1     [4];
-  logic signed [        15:0] rot_s1   [4];
-  logic signed [        15:0] rot_win_q[4];
-  logic signed [        15:0] rot_held [4];
-  logic signed [        15:0] rot_cur  [4];
+  logic signed [BG_ACC_W-1:0] c_s1     [Parts];
+  logic signed [        15:0] rot_s1   [Parts];
+  logic signed [        15:0] rot_win_q[Parts];
+  logic signed [        15:0] rot_held [Parts];
+  logic signed [        15:0] rot_cur  [Parts];
+  logic signed [BG_ACC_W-1:0] c_in     [Parts];
+
+  assign c_in[0] = rsp_i.c0.re;
+  assign c_in[1] = rsp_i.c0.im;
+  assign c_in[2] = rsp_i.c1.re;
+  assign c_in[3] = rsp_i.c1.im;
+  if (CHANS > 2) begin : g_c2_in
+    assign c_in[4] = rsp_i.c2.re;
+    assign c_in[5] = rsp_i.c2.im;
+  end else begin : g_no_c2_in
+    logic unused_c2;
+    assign unused_c2 = ^{rsp_i.c2, weight2_i, uwgt_i, null_en_i, mat_ident_i, wgt_done_i,
+                         wgt_adaptive_i, wgt_fallback_i};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,19 +307,18 @@ module bg_track_pulse #(
       meta_q[1].ends        <= in_ends;
       meta_q[1].fresh       <= fresh_q[in_slot];
       meta_q[1].first       <= first_q[in_slot];
+      meta_q[1].adaptive    <= in_adaptive;
       meta_q[1].parity      <= rsp_i.job.parity;
       meta_q[1].pulse       <= rsp_i.job.pulse;
       meta_q[1].spacing_mod <= spacing_mod_i[in_slot];
       meta_q[1].seq         <= rsp_i.job.seq;
       meta_q[1].sub         <= rsp_i.job.sub;
-      c_s1[0]               <= rsp_i.c0.re;
-      c_s1[1]               <= rsp_i.c0.im;
-      c_s1[2]               <= rsp_i.c1.re;
-      c_s1[3]               <= rsp_i.c1.im;
-      rot_s1[0]             <= rot_re_i[0];
-      rot_s1[1]             <= rot_im_i[0];
-      rot_s1[2]             <= rot_re_i[1];
-      rot_s1[3]             <= rot_im_i[1];
+      for (int l = 0; l < CHANS; l++) begin
+        c_s1[2*l]     <= c_in[2*l];
+        c_s1[2*l+1]   <= c_in[2*l+1];
+        rot_s1[2*l]   <= rot_re_i[l];
+        rot_s1[2*l+1] <= rot_im_i[l];
+      end
       for (int k = 2; k <= Stages; k++) begin
         meta_q[k] <= meta_q[k-1];
       end
@@ -236,10 +327,9 @@ module bg_track_pulse #(
 
   // A window's phasors: the published set for the group's first window, the slot's latched set
   // for the others, chosen at point 0 and kept for the window's other points
-  assign rot_held[0] = rot_rdata_i[63:48];
-  assign rot_held[1] = rot_rdata_i[47:32];
-  assign rot_held[2] = rot_rdata_i[31:16];
-  assign rot_held[3] = rot_rdata_i[15:0];
+  for (genvar i = 0; i < Parts; i++) begin : g_rot_held
+    assign rot_held[i] = rot_rdata_i[16*(Parts-1-i)+:16];
+  end
 
   always_comb begin
     if (meta_q[1].point != '0) begin
@@ -254,6 +344,38 @@ module bg_track_pulse #(
   always_ff @(posedge clk_i) begin
     if (advance && valid_q[1] && meta_q[1].point == '0) begin
       rot_win_q <= rot_cur;
+    end
+  end
+
+  // Weight set of the beat: the programmed weights sign-extended to Q3.15 or the adaptive ones
+  logic signed [BG_UWGT_W-1:0] w_sel[Parts];
+
+  always_comb begin
+    w_sel[0] = BG_UWGT_W'($signed(weight0_i[15:0]));
+    w_sel[1] = BG_UWGT_W'($signed(weight0_i[31:16]));
+    w_sel[2] = BG_UWGT_W'($signed(weight1_i[15:0]));
+    w_sel[3] = BG_UWGT_W'($signed(weight1_i[31:16]));
+    if (CHANS > 2) begin
+      w_sel[CHANS*2-2] = BG_UWGT_W'($signed(weight2_i[15:0]));
+      w_sel[CHANS*2-1] = BG_UWGT_W'($signed(weight2_i[31:16]));
+      if (meta_q[1].adaptive) begin
+        for (int l = 0; l < CHANS; l++) begin
+          w_sel[2*l]   = uwgt_i[l].re;
+          w_sel[2*l+1] = uwgt_i[l].im;
+        end
+      end
+    end
+  end
+
+  // The group's weight set goes to the weight status once, at its first window
+  assign gw_we_o    = advance && valid_q[1] && meta_q[1].first;
+  assign gw_waddr_o = meta_q[1].slot;
+
+  always_comb begin
+    gw_wdata_o = '0;
+    for (int l = 0; l < CHANS; l++) begin
+      gw_wdata_o[2*BG_UWGT_W*(2-l)+BG_UWGT_W+:BG_UWGT_W] = w_sel[2*l];
+      gw_wdata_o[2*BG_UWGT_W*(2-l)+:BG_UWGT_W]           = w_sel[2*l+1];
     end
   end
 
@@ -280,27 +402,24 @@ module bg_track_pulse #(
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [23:0] a_s2    [4];
-  logic signed [15:0] w_s2    [4];
-  logic signed [15:0] e_s2    [2];
-  logic signed [15:0] rot_s2  [4];
-  logic signed [23:0] point8_q[4];
+  logic signed [         23:0] a_s2    [Parts];
+  logic signed [BG_UWGT_W-1:0] w_s2    [Parts];
+  logic signed [         15:0] e_s2    [    2];
+  logic signed [         15:0] rot_s2  [Parts];
+  logic signed [         23:0] point8_q[Parts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < Parts; i++) begin
         a_s2[i]   <= scale24(c_s1[i]);
         rot_s2[i] <= rot_cur[i];
+        w_s2[i]   <= w_sel[i];
       end
-      w_s2[0] <= weight0_i[15:0];
-      w_s2[1] <= weight0_i[31:16];
-      w_s2[2] <= weight1_i[15:0];
-      w_s2[3] <= weight1_i[31:16];
       e_s2[0] <= bg_track_pkg::align_re(align_index(meta_q[1].pulse, meta_q[1].spacing_mod));
       e_s2[1] <= bg_track_pkg::align_im(align_index(meta_q[1].pulse, meta_q[1].spacing_mod));
       // Point 8 is needed again at the statistics stage, at most 11 beats later
       if (valid_q[1] && meta_q[1].stat) begin
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < Parts; i++) begin
           point8_q[i] <= scale24(c_s1[i]);
         end
       end
@@ -308,13 +427,13 @@ module bg_track_pulse #(
   end
 
   // Stage 3: rotation times alignment products
-  logic signed [31:0] qprod_s3[8];
-  logic signed [23:0] a_s3    [4];
-  logic signed [15:0] w_s3    [4];
+  logic signed [         31:0] qprod_s3[4*CHANS];
+  logic signed [         23:0] a_s3    [Parts];
+  logic signed [BG_UWGT_W-1:0] w_s3    [Parts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < CHANS; l++) begin
         qprod_s3[4*l+0] <= rot_s2[2*l] * e_s2[0];
         qprod_s3[4*l+1] <= rot_s2[2*l+1] * e_s2[1];
         qprod_s3[4*l+2] <= rot_s2[2*l] * e_s2[1];
@@ -334,13 +453,13 @@ module bg_track_pulse #(
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [16:0] q_s4[4];
-  logic signed [23:0] a_s4[4];
-  logic signed [15:0] w_s4[4];
+  logic signed [         16:0] q_s4[Parts];
+  logic signed [         23:0] a_s4[Parts];
+  logic signed [BG_UWGT_W-1:0] w_s4[Parts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < CHANS; l++) begin
         q_s4[2*l]   <= round15_17(33'(qprod_s3[4*l+0]) - 33'(qprod_s3[4*l+1]));
         q_s4[2*l+1] <= round15_17(33'(qprod_s3[4*l+2]) + 33'(qprod_s3[4*l+3]));
       end
@@ -350,12 +469,12 @@ module bg_track_pulse #(
   end
 
   // Stage 5: weight times phasor products
-  logic signed [32:0] vprod_s5[8];
-  logic signed [23:0] a_s5    [4];
+  logic signed [34:0] vprod_s5[4*CHANS];
+  logic signed [23:0] a_s5    [  Parts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < CHANS; l++) begin
         vprod_s5[4*l+0] <= w_s4[2*l] * q_s4[2*l];
         vprod_s5[4*l+1] <= w_s4[2*l+1] * q_s4[2*l+1];
         vprod_s5[4*l+2] <= w_s4[2*l] * q_s4[2*l+1];
@@ -365,23 +484,23 @@ module bg_track_pulse #(
     end
   end
 
-  // Stage 6: rounded loop coefficient v
+  // Stage 6: rounded channel coefficient v
   /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
-  function automatic logic signed [17:0] round15_18(logic signed [33:0] value);
-    logic signed [34:0] rounded;
-    rounded = 35'(value) + 35'sd16384;
-    return rounded[32:15];
+  function automatic logic signed [VW-1:0] round15_v(logic signed [35:0] value);
+    logic signed [36:0] rounded;
+    rounded = 37'(value) + 37'sd16384;
+    return rounded[VW+14:15];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [17:0] v_s6[4];
-  logic signed [23:0] a_s6[4];
+  logic signed [VW-1:0] v_s6[Parts];
+  logic signed [  23:0] a_s6[Parts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        v_s6[2*l]   <= round15_18(34'(vprod_s5[4*l+0]) - 34'(vprod_s5[4*l+1]));
-        v_s6[2*l+1] <= round15_18(34'(vprod_s5[4*l+2]) + 34'(vprod_s5[4*l+3]));
+      for (int l = 0; l < CHANS; l++) begin
+        v_s6[2*l]   <= round15_v(36'(vprod_s5[4*l+0]) - 36'(vprod_s5[4*l+1]));
+        v_s6[2*l+1] <= round15_v(36'(vprod_s5[4*l+2]) + 36'(vprod_s5[4*l+3]));
       end
       a_s6 <= a_s5;
     end
@@ -389,15 +508,15 @@ module bg_track_pulse #(
 
   // Stage 7: partial products of a times v, split at bit 12 of a
   // Index 4*l + {rr, ii, ri, ir}
-  logic signed [29:0] part_hi_s7[8];
-  logic signed [30:0] part_lo_s7[8];
+  logic signed [VW+11:0] part_hi_s7[4*CHANS];
+  logic signed [VW+12:0] part_lo_s7[4*CHANS];
 
   /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
-  function automatic logic signed [29:0] mul_hi(logic signed [23:0] a, logic signed [17:0] v);
+  function automatic logic signed [VW+11:0] mul_hi(logic signed [23:0] a, logic signed [VW-1:0] v);
     return $signed(a[23:12]) * v;
   endfunction
 
-  function automatic logic signed [30:0] mul_lo(logic signed [23:0] a, logic signed [17:0] v);
+  function automatic logic signed [VW+12:0] mul_lo(logic signed [23:0] a, logic signed [VW-1:0] v);
     return $signed({1'b0, a[11:0]}) * v;
   endfunction
 
@@ -405,7 +524,7 @@ module bg_track_pulse #(
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < CHANS; l++) begin
         part_hi_s7[4*l+0] <= mul_hi(a_s6[2*l], v_s6[2*l]);
         part_lo_s7[4*l+0] <= mul_lo(a_s6[2*l], v_s6[2*l]);
         part_hi_s7[4*l+1] <= mul_hi(a_s6[2*l+1], v_s6[2*l+1]);
@@ -419,41 +538,109 @@ module bg_track_pulse #(
   end
 
   // Stage 8: full real products
-  logic signed [41:0] prod_s8[8];
+  logic signed [VW+23:0] prod_s8[4*CHANS];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int i = 0; i < 8; i++) begin
-        prod_s8[i] <= (42'(part_hi_s7[i]) <<< 12) + 42'(part_lo_s7[i]);
+      for (int i = 0; i < 4 * CHANS; i++) begin
+        prod_s8[i] <= ((VW + 24)'(part_hi_s7[i]) <<< 12) + (VW + 24)'(part_lo_s7[i]);
       end
     end
   end
 
-  // Stage 9: complex products per loop
-  logic signed [42:0] loop_s9[4];
+  // Stage 9: complex products per channel
+  logic signed [VW+24:0] chan_s9[Parts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        loop_s9[2*l]   <= 43'(prod_s8[4*l+0]) - 43'(prod_s8[4*l+1]);
-        loop_s9[2*l+1] <= 43'(prod_s8[4*l+2]) + 43'(prod_s8[4*l+3]);
+      for (int l = 0; l < CHANS; l++) begin
+        chan_s9[2*l]   <= (VW + 25)'(prod_s8[4*l+0]) - (VW + 25)'(prod_s8[4*l+1]);
+        chan_s9[2*l+1] <= (VW + 25)'(prod_s8[4*l+2]) + (VW + 25)'(prod_s8[4*l+3]);
       end
     end
   end
 
-  // Stage 10: combined point y
-  logic signed [43:0] y_sum[2];
-  logic signed [26:0] y_s10[2];
+  // Stage 10: combined point y, saturated to 28 bits
+  localparam int unsigned YSumW = VW + 27;
 
-  for (genvar c = 0; c < 2; c++) begin : g_combine
-    assign y_sum[c] = 44'(loop_s9[c]) + 44'(loop_s9[2+c]) + 44'sd16384;
+  /* verilator lint_off UNUSEDSIGNAL */  // the rounding drops the low 15 bits
+  function automatic logic signed [YW-1:0] sat_y(logic signed [YSumW-1:0] sum);
+    logic signed [YSumW-16:0] shifted;
+    shifted = sum[YSumW-1:15];
+    if (shifted > (YSumW - 15)'((1 << (YW - 1)) - 1)) return {1'b0, {(YW - 1) {1'b1}}};
+    if (shifted < -(YSumW - 15)'(1 << (YW - 1))) return {1'b1, {(YW - 1) {1'b0}}};
+    return shifted[YW-1:0];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [YSumW-1:0] y_sum[2];
+  logic signed [   YW-1:0] y_s10[2];
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      y_sum[c] = YSumW'(16384);
+      for (int l = 0; l < CHANS; l++) begin
+        y_sum[c] = y_sum[c] + YSumW'(chan_s9[2*l+c]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      y_s10[0] <= y_sum[0][41:15];
-      y_s10[1] <= y_sum[1][41:15];
+      y_s10[0] <= sat_y(y_sum[0]);
+      y_s10[1] <= sat_y(y_sum[1]);
     end
+  end
+
+  // Signature term b = rnd(a q, 15) of the point-8 beat, through stages 5 to 7 beside the combine
+  localparam int unsigned BW = 27;
+  logic signed [BW-1:0] sig_b_q[6];
+
+  if (Signature) begin : g_sig
+    logic signed [28:0] sig_hi_s5[4*CHANS];
+    logic signed [29:0] sig_lo_s5[4*CHANS];
+    logic signed [40:0] sig_prod_s6[4*CHANS];
+    logic signed [42:0] sig_sum[Parts];
+
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        for (int l = 0; l < CHANS; l++) begin
+          sig_hi_s5[4*l+0] <= $signed(a_s4[2*l][23:12]) * q_s4[2*l];
+          sig_lo_s5[4*l+0] <= $signed({1'b0, a_s4[2*l][11:0]}) * q_s4[2*l];
+          sig_hi_s5[4*l+1] <= $signed(a_s4[2*l+1][23:12]) * q_s4[2*l+1];
+          sig_lo_s5[4*l+1] <= $signed({1'b0, a_s4[2*l+1][11:0]}) * q_s4[2*l+1];
+          sig_hi_s5[4*l+2] <= $signed(a_s4[2*l][23:12]) * q_s4[2*l+1];
+          sig_lo_s5[4*l+2] <= $signed({1'b0, a_s4[2*l][11:0]}) * q_s4[2*l+1];
+          sig_hi_s5[4*l+3] <= $signed(a_s4[2*l+1][23:12]) * q_s4[2*l];
+          sig_lo_s5[4*l+3] <= $signed({1'b0, a_s4[2*l+1][11:0]}) * q_s4[2*l];
+        end
+        for (int i = 0; i < 4 * CHANS; i++) begin
+          sig_prod_s6[i] <= (41'(sig_hi_s5[i]) <<< 12) + 41'(sig_lo_s5[i]);
+        end
+      end
+    end
+
+    for (genvar l = 0; l < CHANS; l++) begin : g_chan
+      assign sig_sum[2*l]   = 43'(sig_prod_s6[4*l+0]) - 43'(sig_prod_s6[4*l+1]) + 43'sd16384;
+      assign sig_sum[2*l+1] = 43'(sig_prod_s6[4*l+2]) + 43'(sig_prod_s6[4*l+3]) + 43'sd16384;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (advance && valid_q[6] && meta_q[6].stat) begin
+        for (int i = 0; i < Parts; i++) begin
+          sig_b_q[i] <= sig_sum[i][BW+14:15];
+        end
+      end
+    end
+
+    // The rounding drops the low bits of each sum
+    logic unused_sig;
+    assign unused_sig = ^{sig_sum[0][14:0], sig_sum[0][42:BW+15], sig_sum[1][14:0],
+                          sig_sum[1][42:BW+15], sig_sum[2][14:0], sig_sum[2][42:BW+15],
+                          sig_sum[3][14:0], sig_sum[3][42:BW+15], sig_sum[4][14:0],
+                          sig_sum[4][42:BW+15], sig_sum[5][14:0], sig_sum[5][42:BW+15]};
+  end else begin : g_no_sig
+    assign sig_b_q = '{default: '0};
   end
 
   // Accumulator read for the beat entering stage 10
@@ -538,8 +725,8 @@ module bg_track_pulse #(
   // Stage 11: accumulator sum and partial squares
   // Squares split y at bit 13: hh, hl, ll per component
   logic signed [BG_GRP_W-1:0] sum_s11    [2];
-  logic signed [        27:0] sq_hh_s11  [2];
-  logic signed [        27:0] sq_hl_s11  [2];
+  logic signed [        29:0] sq_hh_s11  [2];
+  logic signed [        28:0] sq_hl_s11  [2];
   logic signed [        27:0] sq_ll_s11  [2];
   logic signed [BG_GRP_W-1:0] acc_old_re;
   logic signed [BG_GRP_W-1:0] acc_old_im;
@@ -557,8 +744,8 @@ module bg_track_pulse #(
         sum_s11[1] <= acc_old_im + 32'(y_s10[1]);
       end
       for (int c = 0; c < 2; c++) begin
-        sq_hh_s11[c] <= $signed(y_s10[c][26:13]) * $signed(y_s10[c][26:13]);
-        sq_hl_s11[c] <= $signed(y_s10[c][26:13]) * $signed({1'b0, y_s10[c][12:0]});
+        sq_hh_s11[c] <= $signed(y_s10[c][YW-1:13]) * $signed(y_s10[c][YW-1:13]);
+        sq_hl_s11[c] <= $signed(y_s10[c][YW-1:13]) * $signed({1'b0, y_s10[c][12:0]});
         sq_ll_s11[c] <= $signed({1'b0, y_s10[c][12:0]}) * $signed({1'b0, y_s10[c][12:0]});
       end
     end
@@ -596,14 +783,16 @@ module bg_track_pulse #(
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int c = 0; c < 2; c++) begin
-        sq_s12[c] <= QW'((56'(sq_hh_s11[c]) <<< 26) + (56'(sq_hl_s11[c]) <<< 14) +
-                         56'(sq_ll_s11[c]));
+        sq_s12[c] <= QW'((QW'(sq_hh_s11[c]) <<< 26) + (QW'(sq_hl_s11[c]) <<< 14) +
+                         QW'(sq_ll_s11[c]));
       end
       stat_old_s12 <= stat_first_q ? stat_rdata_i : stat_hold_q;
     end
   end
 
   // Stage 13: statistics update
+  // Layout from the top: Q, then A per channel and part, then S per channel and part
+  localparam int unsigned ALsb = SigW;
   logic [QW-1:0] q_old;
   logic [STAT_W-1:0] stat_s13;
 
@@ -613,14 +802,25 @@ module bg_track_pulse #(
     if (advance) begin
       if (meta_q[12].fresh) begin
         stat_s13[STAT_W-1-:QW] <= sq_s12[0] + sq_s12[1];
-        for (int i = 0; i < 4; i++) begin
-          stat_s13[SumW*(3-i)+:SumW] <= SumW'(point8_q[i]);
+        for (int i = 0; i < Parts; i++) begin
+          stat_s13[ALsb+SumW*(Parts-1-i)+:SumW] <= SumW'(point8_q[i]);
+        end
+        if (Signature) begin
+          for (int i = 0; i < 6; i++) begin
+            stat_s13[SigSumW*(5-i)+:SigSumW] <= SigSumW'(sig_b_q[i]);
+          end
         end
       end else begin
         stat_s13[STAT_W-1-:QW] <= q_old + sq_s12[0] + sq_s12[1];
-        for (int i = 0; i < 4; i++) begin
-          stat_s13[SumW*(3-i)+:SumW] <= $signed(stat_old_s12[SumW*(3-i)+:SumW]) +
-              SumW'(point8_q[i]);
+        for (int i = 0; i < Parts; i++) begin
+          stat_s13[ALsb+SumW*(Parts-1-i)+:SumW] <=
+              $signed(stat_old_s12[ALsb+SumW*(Parts-1-i)+:SumW]) + SumW'(point8_q[i]);
+        end
+        if (Signature) begin
+          for (int i = 0; i < 6; i++) begin
+            stat_s13[SigSumW*(5-i)+:SigSumW] <=
+                $signed(stat_old_s12[SigSumW*(5-i)+:SigSumW]) + SigSumW'(sig_b_q[i]);
+          end
         end
       end
     end
@@ -676,6 +876,23 @@ module bg_track_pulse #(
                    rsp_valid_i |-> 32'(rsp_i.job.slot) < 32'(CFG.num_slots));
   pulse_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o);
+
+  // A first window waits for its weights at most WaitMax cycles
+  int unsigned wait_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= 0;
+    end else begin
+      wait_count_q <= wgt_wait ? wait_count_q + 1 : 0;
+    end
+  end
+
+  pulse_weight_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count_q <= WaitMax)
+  else $error("first window waited more than %0d cycles for its weights", WaitMax);
+  pulse_weight_done_when_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wgt_done_i |-> wgt_wait);
 `endif
 
 endmodule
