@@ -995,7 +995,174 @@ def test_notch(gen):
                 gen.notch(r.randint(-3000000, 3000000), r.randint(-3000000, 3000000))
 
 
-TESTS = dict(rand=test_rand, coast=test_coast, reset=test_reset, burst=test_burst, notch=test_notch)
+def test_echan(gen):
+    """Random three-channel traffic: the E channel's correlations, weight and notch delay set."""
+    gen.echan = True
+    test_rand(gen)
+
+
+LOCK_EASY = 0x00118080    # ON and OFF at -64 dB, one group each: locked at the first SNR update
+LOCK_NEVER = 0x0011807F   # ON at 63.5 dB: never locks
+
+
+def null_matrix(rng, scale=1000.0, load=0.05):
+    """A matrix as bg_null would publish it: the normalized adjugate of a loaded random covariance."""
+    a = [[complex(rng.gauss(0, scale), rng.gauss(0, scale)) for _ in range(3)] for _ in range(3)]
+    r = [[sum(a[i][k] * a[j][k].conjugate() for k in range(3)) for j in range(3)] for i in range(3)]
+    t = sum(r[c][c].real for c in range(3))
+    for c in range(3):
+        r[c][c] += t * load
+    d = [r[c][c].real for c in range(3)]
+    c00 = d[1] * d[2] - abs(r[1][2]) ** 2
+    c11 = d[0] * d[2] - abs(r[0][2]) ** 2
+    c22 = d[0] * d[1] - abs(r[0][1]) ** 2
+    c01 = r[0][2] * r[1][2].conjugate() - d[2] * r[0][1]
+    c02 = r[0][1] * r[1][2] - d[1] * r[0][2]
+    c12 = r[0][2] * r[0][1].conjugate() - d[0] * r[1][2]
+    x = max(c00, c11, c22)
+    g = 2 ** (14 - math.floor(math.log2(x)))
+    diag = tuple(clamp(int(v * g), 0, 32767) for v in (c00, c11, c22))
+    off = tuple((clamp(int(v.real * g), -32768, 32767), clamp(int(v.imag * g), -32768, 32767))
+                for v in (c01, c02, c12))
+    return diag, off
+
+
+def search_matrix(gen, slot, reason, tries=20000):
+    """A small matrix that sends the slot's next weights into the given fallback case."""
+    m = gen.model
+    s = m.slots[slot]
+    r = gen.e_rng
+    for i in range(tries):
+        top = 3 if i % 2 else 3000
+        diag = tuple(r.randint(0, 3) for _ in range(3))
+        off = tuple((r.randint(-top, top), r.randint(-top, top)) for _ in range(3))
+        mat = dict(ident=0, sat=0, m_last=0, k=0, diag=diag, off=off)
+        _, why = null_weights(mat, s.sig, [s.w0, s.w1, s.w2], m.den_e)
+        if why == reason:
+            return diag, off
+    raise RuntimeError(f"no matrix found for the {reason} case of slot {slot}")
+
+
+def null_groups(gen, slots, npulses=4, start=0, kinds='ok', **kw):
+    kinds = [kinds] * npulses if kinds else None
+    streams = [group_jobs(gen, s, npulses, start=start, kinds=kinds, **kw) for s in slots]
+    interleave(gen, streams)
+
+
+def test_null(gen):
+    """Groups with NULL set: identity matrices, adaptive weights from published matrices and the
+    slots' signatures, each fallback case, and the matrix choice across publications."""
+    gen.echan = True
+    r = gen.rng
+    m = gen.model
+    slots = [2, 5, 11]
+    gen.notch(r.randint(-300000, 300000), r.randint(-300000, 300000))
+    for s in slots:
+        gen.slot_setup(s, lock=LOCK_EASY, null=1, spacing=1000, data_accum=1)
+    gen.slot_setup(20, lock=LOCK_NEVER, null=1, spacing=1000)
+    gen.slot_setup(24, lock=LOCK_EASY, null=0, spacing=1000)
+    gen.idle(300)
+
+    def block_end():
+        return ((gen.report_n >> 2) - 100) & 0xFFFFFFFF
+
+    # identity after reset: programmed weights; the groups lock the slots and start the signatures
+    null_groups(gen, slots + [20, 24], start=1, data_mask=0x2)
+    null_groups(gen, slots + [20, 24])
+    # matrices in RUN with K = 2, which needs four groups of signature, and K = 0
+    for k in (2, 2, 0, 0, 2, 2, 0):
+        diag, off = null_matrix(gen.e_rng)
+        gen.publish(m_last=block_end(), k=k, diag=diag, off=off)
+        null_groups(gen, slots + [20, 24], npulses=r.randint(2, 6), data_mask=r.getrandbits(6))
+    # a saturated matrix, and a start token, fall back
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=block_end(), sat=1, diag=diag, off=off)
+    null_groups(gen, slots)
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=block_end(), diag=diag, off=off)
+    null_groups(gen, [5], start=1)
+    null_groups(gen, slots, kinds=None)
+    # a zero signature: point 8 empty, the tracking point taken from point 9
+    null_groups(gen, [11], npulses=3, zero_points=(8,), sub=0xC0000000)
+    null_groups(gen, [11])
+    # a fallback limit above every den, then back to the reset value
+    gen.den_limit(63)
+    null_groups(gen, slots)
+    gen.den_limit(16)
+    # matrices chosen for the shift and range cases of slot 2, after a group whose only point-8
+    # value is one LSB of loop 0 has made its signature about (1, 0); the shift case needs a DEN_E below
+    # 15, so the limit is 0 here
+    gen.den_limit(0)
+    gen.notch(0, 0)
+    for reason in ('shift', 'range'):
+        diag, off = null_matrix(gen.e_rng)
+        gen.publish(m_last=block_end(), k=0, diag=diag, off=off)
+        jobs = group_jobs(gen, 2, 1, kinds=['ok'], zero=True, sub=0x80000000)
+        jobs[1][8]['c'] = [4096, 0, 0, 0, 0, 0]
+        # point 9 keeps the tracking point away from zero
+        jobs[1][9]['c'] = [1 << 32, 1 << 31, 1 << 32, -(1 << 31), 1 << 31, 1 << 31]
+        for j in jobs:
+            gen.job(j)
+        diag, off = search_matrix(gen, 2, reason)
+        gen.publish(m_last=block_end(), diag=diag, off=off)
+        null_groups(gen, [2])
+    gen.den_limit(16)
+    # a blanked first window waits as well, and data pulses take the adaptive weights
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=block_end(), diag=diag, off=off)
+    for s in slots:
+        for j in group_jobs(gen, s, 5, kinds=['blank', 'ok', 'ok', 'lost', 'ok'], data_mask=0x6):
+            gen.job(j)
+    # matrix choice: the previous matrix for windows starting before the newest block end plus 40
+    first = (gen.report_n >> 2) + 1000
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=first, diag=diag, off=off)
+    gen.publish(ident=1, m_last=first + 4096, k=0)
+    for m0 in (first + 4096 - 40, first + 4096 - 39, first + 100, first + 5000):
+        for s in slots:
+            for j in group_jobs(gen, s, 3, kinds=['ok'] * 3, m0=m0):
+                gen.job(j)
+    # and across the 32-bit wrap of the sample index
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(ident=1, m_last=(1 << 32) - 5000, k=0)
+    gen.publish(m_last=(1 << 32) - 5, diag=diag, off=off)
+    for m0 in ((1 << 32) - 50, (1 << 32) - 44, 10, (1 << 32) - 3000):
+        for j in group_jobs(gen, 5, 3, kinds=['ok'] * 3, m0=m0):
+            gen.job(j)
+    # an identity matrix with NULL set never waits and gives the programmed result
+    gen.publish(ident=1, m_last=block_end(), k=4)
+    null_groups(gen, slots)
+    gen.idle(2000)
+    need = ['identity', 'adaptive', 'fallback sat', 'fallback unlocked', 'fallback invalid',
+            'fallback alpha', 'fallback den', 'fallback shift', 'fallback range']
+    missing = [c for c in need if not m.weight_cases.get(c)]
+    assert not missing, f"weight cases not reached: {missing}"
+
+
+def test_null_burst(gen):
+    """32 slots with NULL set and a published matrix: every first window of a round of groups
+    waits for its weights, and the first windows come back to back."""
+    gen.echan = True
+    gen.notch(1000, -2000)
+    for s in range(32):
+        gen.slot_setup(s, spacing=1000, data_accum=0, lock=LOCK_EASY, null=1)
+    gen.idle(300)
+    streams = [group_jobs(gen, s, 8, start=1, kinds=['ok'] * 8) for s in range(32)]
+    for p in range(9):
+        for s in range(32):
+            gen.job(streams[s][p])
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=0, diag=diag, off=off)
+    streams = [group_jobs(gen, s, 8, kinds=['ok'] * 8) for s in range(32)]
+    for p in range(9):
+        for s in range(32):
+            gen.job(streams[s][p])
+    gen.idle(12000)
+    assert gen.model.weight_cases.get('adaptive', 0) >= 28, gen.model.weight_cases
+
+
+TESTS = dict(rand=test_rand, coast=test_coast, reset=test_reset, burst=test_burst, notch=test_notch,
+             echan=test_echan, null=test_null, null_burst=test_null_burst)
 
 
 def main():
@@ -1011,6 +1178,8 @@ def main():
     print(f"{args.test}: {len(gen.model.grp) // 16} groups, {len(gen.model.ppm) // 16} data pulses, "
           f"{len(gen.model.amp)} amplitudes, notch set of {gen.model.choices[0]} groups current and "
           f"{gen.model.choices[1]} previous")
+    if gen.model.weight_cases:
+        print("weights: " + ", ".join(f"{k} {v}" for k, v in sorted(gen.model.weight_cases.items())))
 
 
 if __name__ == "__main__":
