@@ -40,29 +40,29 @@ module tb_bg_track #(
   bg_track #(
       .CFG(CFG)
   ) dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .rsp_i      (rsp),
-      .rsp_valid_i(rsp_valid),
-      .rsp_ready_o(rsp_ready),
-      .cfg_i      (cfg),
-      .cfg_valid_i(cfg_valid),
-      .cfg_ready_o(cfg_ready),
-      .glb_i      (glb),
-      .notch_i    (notch),
-      .notch_n_i  (notch_n),
-      .grp_o      (grp),
-      .grp_valid_o(grp_valid),
-      .grp_ready_i(grp_ready),
-      .ppm_o      (ppm),
-      .ppm_valid_o(ppm_valid),
-      .ppm_ready_i(ppm_ready),
-      .amp_o      (amp),
-      .amp_valid_o(amp_valid),
-      .amp_ready_i(amp_ready),
-      .mat_i(mat),
-      .mat_valid_i(mat_valid),
-      .nullu_o(nullu),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .rsp_i        (rsp),
+      .rsp_valid_i  (rsp_valid),
+      .rsp_ready_o  (rsp_ready),
+      .cfg_i        (cfg),
+      .cfg_valid_i  (cfg_valid),
+      .cfg_ready_o  (cfg_ready),
+      .glb_i        (glb),
+      .notch_i      (notch),
+      .notch_n_i    (notch_n),
+      .grp_o        (grp),
+      .grp_valid_o  (grp_valid),
+      .grp_ready_i  (grp_ready),
+      .ppm_o        (ppm),
+      .ppm_valid_o  (ppm_valid),
+      .ppm_ready_i  (ppm_ready),
+      .amp_o        (amp),
+      .amp_valid_o  (amp_valid),
+      .amp_ready_i  (amp_ready),
+      .mat_i        (mat),
+      .mat_valid_i  (mat_valid),
+      .nullu_o      (nullu),
       .nullu_valid_o(nullu_valid)
   );
 
@@ -356,10 +356,10 @@ module tb_bg_track #(
           if (d[0]) begin
             // The last group's amplitude is out and half its beats: the rest is lost in reset
             while (n_grp < int'(a) - 8 || n_ppm < int'(b) || n_amp < int'(c) || n_nullu < int'(e))
-              @(posedge clk);
+            @(posedge clk);
           end else begin
             while (n_grp < int'(a) || n_ppm < int'(b) || n_amp < int'(c) || n_nullu < int'(e))
-              @(posedge clk);
+            @(posedge clk);
             // the weight beat follows the group's last beat
             repeat (2) @(posedge clk);
           end
@@ -391,15 +391,15 @@ module tb_bg_track #(
     if (WAIT_LIMIT != 0) begin
       $display("%s: longest wait of a window beat %0d cycles", NAME, wait_max);
       if (wait_max > longint'(WAIT_LIMIT)) begin
-        $display("FAIL %s: a window beat waited %0d cycles, limit %0d", NAME, wait_max,
-                 WAIT_LIMIT);
+        $display("FAIL %s: a window beat waited %0d cycles, limit %0d", NAME, wait_max, WAIT_LIMIT);
         errors++;
       end
     end
     if (errors == 0 && n_grp == exp_grp.size() && n_ppm == exp_ppm.size() &&
         n_amp == exp_amp.size() && n_nullu == exp_nullu.size()) begin
-      $display("PASS %s (%0d group beats, %0d PPM beats, %0d amplitudes, %0d weight beats, %0d cycles)",
-               NAME, n_grp, n_ppm, n_amp, n_nullu, cycle);
+      $display(
+          "PASS %s (%0d group beats, %0d PPM beats, %0d amplitudes, %0d weight beats, %0d cycles)",
+          NAME, n_grp, n_ppm, n_amp, n_nullu, cycle);
     end else begin
       $display("FAIL %s: %0d errors", NAME, errors);
       $fatal(1);

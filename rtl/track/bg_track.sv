@@ -115,10 +115,10 @@ module bg_track #(
   end
 
   // Notch rotation, the set chosen by the start of the beat's window
-  notch_t             notch_pub;
-  logic signed [15:0] rot_re    [Chans];
-  logic signed [15:0] rot_im    [Chans];
-  logic [Chans*32-1:0] rot_wdata;
+  notch_t                     notch_pub;
+  logic signed [        15:0] rot_re    [Chans];
+  logic signed [        15:0] rot_im    [Chans];
+  logic        [Chans*32-1:0] rot_wdata;
 
   for (genvar l = 0; l < Chans; l++) begin : g_rot_wdata
     assign rot_wdata[32*(Chans-1-l)+:32] = {rot_re[l], rot_im[l]};
@@ -140,57 +140,57 @@ module bg_track #(
   );
 
   // Pulse path
-  logic                weight_re;
-  logic [   SlotW-1:0] weight_raddr;
-  logic [        31:0] weight0;
-  logic [        31:0] weight1;
-  logic [        31:0] weight2;
-  bg_uwgt_t [      2:0] uwgt;
-  logic                phase_re;
-  logic [   SlotW-1:0] phase_raddr;
-  logic [       127:0] phase_rdata;
-  logic                notch_we;
-  logic [   SlotW-1:0] notch_slot;
-  logic                rot_read;
-  logic [   SlotW-1:0] rot_raddr;
-  logic [Chans*32-1:0] rot_rdata;
-  logic                token_valid;
-  logic                token_busy;
-  logic [   Slots-1:0] pending_q;
-  logic [   Slots-1:0] initialised_q;
-  logic                close_valid;
-  logic [   SlotW-1:0] close_slot;
-  logic                pulse_acc_re;
-  logic [AccAddrW-1:0] pulse_acc_raddr;
-  logic [        63:0] acc_rdata;
-  logic                acc_we;
-  logic [AccAddrW-1:0] acc_waddr;
-  logic [        63:0] acc_wdata;
-  logic                pulse_stat_re;
-  logic [   SlotW-1:0] pulse_stat_raddr;
-  logic [   StatW-1:0] stat_rdata;
-  logic                stat_we;
-  logic [   SlotW-1:0] stat_waddr;
-  logic [   StatW-1:0] stat_wdata;
-  logic                job_push;
-  job_t                job_in;
-  logic                job_in_ready;
-  logic                mat_ident;
-  logic                wgt_req;
-  logic                wgt_done;
-  logic                wgt_adaptive;
-  logic                wgt_fallback;
-  logic [   SlotW-1:0] wgt_slot;
-  bg_uwgt_t [      2:0] wgt_u;
-  logic                first_take;
-  logic                first_need;
-  logic [   Slots-1:0] group_start;
-  logic [   Slots-1:0] adaptive;
-  logic [   Slots-1:0] fallback;
-  logic                gw_we;
-  logic [   SlotW-1:0] gw_waddr;
-  logic [     GwW-1:0] gw_wdata;
-  logic [     GwW-1:0] gw_rdata;
+  logic                    weight_re;
+  logic     [   SlotW-1:0] weight_raddr;
+  logic     [        31:0] weight0;
+  logic     [        31:0] weight1;
+  logic     [        31:0] weight2;
+  bg_uwgt_t [         2:0] uwgt;
+  logic                    phase_re;
+  logic     [   SlotW-1:0] phase_raddr;
+  logic     [       127:0] phase_rdata;
+  logic                    notch_we;
+  logic     [   SlotW-1:0] notch_slot;
+  logic                    rot_read;
+  logic     [   SlotW-1:0] rot_raddr;
+  logic     [Chans*32-1:0] rot_rdata;
+  logic                    token_valid;
+  logic                    token_busy;
+  logic     [   Slots-1:0] pending_q;
+  logic     [   Slots-1:0] initialised_q;
+  logic                    close_valid;
+  logic     [   SlotW-1:0] close_slot;
+  logic                    pulse_acc_re;
+  logic     [AccAddrW-1:0] pulse_acc_raddr;
+  logic     [        63:0] acc_rdata;
+  logic                    acc_we;
+  logic     [AccAddrW-1:0] acc_waddr;
+  logic     [        63:0] acc_wdata;
+  logic                    pulse_stat_re;
+  logic     [   SlotW-1:0] pulse_stat_raddr;
+  logic     [   StatW-1:0] stat_rdata;
+  logic                    stat_we;
+  logic     [   SlotW-1:0] stat_waddr;
+  logic     [   StatW-1:0] stat_wdata;
+  logic                    job_push;
+  job_t                    job_in;
+  logic                    job_in_ready;
+  logic                    mat_ident;
+  logic                    wgt_req;
+  logic                    wgt_done;
+  logic                    wgt_adaptive;
+  logic                    wgt_fallback;
+  logic     [   SlotW-1:0] wgt_slot;
+  bg_uwgt_t [         2:0] wgt_u;
+  logic                    first_take;
+  logic                    first_need;
+  logic     [   Slots-1:0] group_start;
+  logic     [   Slots-1:0] adaptive;
+  logic     [   Slots-1:0] fallback;
+  logic                    gw_we;
+  logic     [   SlotW-1:0] gw_waddr;
+  logic     [     GwW-1:0] gw_wdata;
+  logic     [     GwW-1:0] gw_rdata;
 
   bg_track_pulse #(
       .CFG       (CFG),
@@ -673,15 +673,15 @@ module bg_track #(
     );
   end else begin : g_no_null
     // Nothing of the E channel is built: programmed weights, no weight status
-    assign weight2       = '0;
-    assign uwgt          = '0;
-    assign gw_rdata      = '0;
-    assign mat_ident     = 1'b1;
-    assign wgt_done      = 1'b0;
-    assign wgt_adaptive  = 1'b0;
-    assign wgt_fallback  = 1'b0;
-    assign wgt_slot      = '0;
-    assign wgt_u         = '0;
+    assign weight2      = '0;
+    assign uwgt         = '0;
+    assign gw_rdata     = '0;
+    assign mat_ident    = 1'b1;
+    assign wgt_done     = 1'b0;
+    assign wgt_adaptive = 1'b0;
+    assign wgt_fallback = 1'b0;
+    assign wgt_slot     = '0;
+    assign wgt_u        = '0;
     logic unused_null;
     assign unused_null = ^{mat_i, mat_valid_i, wgt_req, first_take, first_need, group_start,
                            gw_we, gw_waddr, gw_wdata, sig_cap, sig_upd, sig_init, sig_coast,

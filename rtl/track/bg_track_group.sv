@@ -1,8 +1,8 @@
 // Group engine of the tracking unit. For each closed group it reads the slot's token, settings,
 // loop state, statistics and six accumulated points, then runs the carrier loop (CORDIC phase
 // against the expected phase), the envelope loop (early and late magnitudes through the divider),
-// the log-domain SNR, lock and the per-channel amplitude, and streams the header with the 16 points,
-// then the weights the group used.
+// the log-domain SNR, lock and the per-channel amplitude, and streams the header with the 16
+// points, then the weights the group used.
 // This module is the sequencer: it steps the loop arithmetic, the CORDIC and the divider through
 // one group at a time, and builds the header and the output beats.
 module bg_track_group #(

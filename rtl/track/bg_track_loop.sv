@@ -469,8 +469,10 @@ module bg_track_loop #(
   end
 
   // Signature sums below the amplitude sums belong to the weight engine
-  logic unused_take;
-  assign unused_take = ^(mul_take_i >> TakeW);
+  if (TakeW < 5) begin : g_unused_take
+    logic unused_take;
+    assign unused_take = ^mul_take_i[4:TakeW];
+  end
   if (ALsb > 0) begin : g_unused_sig
     logic unused_sig;
     assign unused_sig = ^stat_rdata_i[ALsb-1:0];

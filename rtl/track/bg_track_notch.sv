@@ -1,8 +1,8 @@
-// Notch rotation of every channel. One rotation CORDIC turns each channel's notch phase delay plus
-// the front end's DC removal delay into a unit phasor, over and over, from one snapshot of the delay
-// report. We keep the current and the previous report with their phasors, and a snapshot of a new
-// report pushes the current set down. A group's first window takes the newest report of a sample
-// before its start plus 160 samples, which is always one of the two, so the choice does not
+// Notch rotation of every channel. One rotation CORDIC turns each channel's notch phase delay
+// plus the front end's DC removal delay into a unit phasor, over and over, from one snapshot of the
+// delay report. We keep the current and the previous report with their phasors, and a snapshot of
+// a new report pushes the current set down. A group's first window takes the newest report of a
+// sample before its start plus 160 samples, which is always one of the two, so the choice does not
 // depend on when the window arrives.
 module bg_track_notch #(
     parameter type notch_t = bg_pkg::bg_notch_dly_t,

@@ -11,39 +11,39 @@ module bg_track_null #(
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
     parameter int unsigned SIG_S_W = 180
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Programmed weights from the config broadcast
-    input  cfgbc_t                               cfg_i,
-    input  logic                                 cfg_take_i,
+    input  cfgbc_t                                  cfg_i,
+    input  logic                                    cfg_take_i,
     // Published matrices and the fallback limit
-    input  mat_t                                 mat_i,
-    input  logic                                 mat_valid_i,
-    input  logic             [              5:0] den_e_i,
+    input  mat_t                                    mat_i,
+    input  logic                                    mat_valid_i,
+    input  logic             [                 5:0] den_e_i,
     // Matrix choice for the beat at the pulse path's input
     input  logic             [bg_pkg::BG_IDX_W-1:0] m0_i,
-    output logic                                 mat_ident_o,
+    output logic                                    mat_ident_o,
     // Weights of a waiting first window
-    input  logic                                 req_i,
-    input  logic             [       SLOT_W-1:0] req_slot_i,
-    input  logic             [        SLOTS-1:0] locked_i,
-    input  logic             [        SLOTS-1:0] init_i,
-    output logic                                 done_o,
-    output logic                                 adaptive_o,
-    output logic                                 fallback_o,
-    output logic             [       SLOT_W-1:0] done_slot_o,
-    output bg_pkg::bg_uwgt_t [              2:0] u_o,
+    input  logic                                    req_i,
+    input  logic             [          SLOT_W-1:0] req_slot_i,
+    input  logic             [           SLOTS-1:0] locked_i,
+    input  logic             [           SLOTS-1:0] init_i,
+    output logic                                    done_o,
+    output logic                                    adaptive_o,
+    output logic                                    fallback_o,
+    output logic             [          SLOT_W-1:0] done_slot_o,
+    output bg_pkg::bg_uwgt_t [                 2:0] u_o,
     // The group's first window, which fixes the group's matrix
-    input  logic                                 first_take_i,
-    input  logic                                 first_need_i,
-    input  logic             [       SLOT_W-1:0] first_slot_i,
+    input  logic                                    first_take_i,
+    input  logic                                    first_need_i,
+    input  logic             [          SLOT_W-1:0] first_slot_i,
     // Signature update from the group engine
-    input  logic                                 sig_cap_i,
-    input  logic             [      SIG_S_W-1:0] sig_s_i,
-    input  logic                                 sig_upd_i,
-    input  logic             [       SLOT_W-1:0] sig_slot_i,
-    input  logic                                 sig_init_i,
-    input  logic                                 sig_coast_i
+    input  logic                                    sig_cap_i,
+    input  logic             [         SIG_S_W-1:0] sig_s_i,
+    input  logic                                    sig_upd_i,
+    input  logic             [          SLOT_W-1:0] sig_slot_i,
+    input  logic                                    sig_init_i,
+    input  logic                                    sig_coast_i
 );
 
   import bg_pkg::*;
@@ -256,12 +256,12 @@ module bg_track_null #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Matrices
-  mat_t                  cur_q;
-  mat_t                  prev_q;
-  logic [  BG_IDX_W-1:0] cur_lead_q;
-  logic [  BG_IDX_W-1:0] choice_diff;
-  logic                  take_cur;
-  mat_t                  chosen;
+  mat_t                cur_q;
+  mat_t                prev_q;
+  logic [BG_IDX_W-1:0] cur_lead_q;
+  logic [BG_IDX_W-1:0] choice_diff;
+  logic                take_cur;
+  mat_t                chosen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +282,7 @@ module bg_track_null #(
   assign mat_ident_o = chosen.ident;
 
   // Signature exponent of each slot's group
-  logic [3:0] k_q[SLOTS];
+  logic [3:0] k_q   [SLOTS];
   mat_t       mat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,9 +298,9 @@ module bg_track_null #(
   // Programmed weights
   logic              wgt_re;
   logic [SLOT_W-1:0] wgt_raddr;
-  logic [      31:0] wgt_rdata  [3];
+  logic [      31:0] wgt_rdata [3];
   logic [       2:0] wgt_we;
-  logic [      31:0] wgt_wdata  [3];
+  logic [      31:0] wgt_wdata [3];
 
   assign wgt_we[0]    = cfg_take_i && (cfg_i.word == BG_SW_WEIGHT0);
   assign wgt_we[1]    = cfg_take_i && (cfg_i.word == BG_SW_WEIGHT1);
@@ -348,14 +348,14 @@ module bg_track_null #(
   );
 
   // Signature update
-  upd_state_e                      upd_state_q;
-  logic                            upd_pending_q;
-  logic        [       SLOT_W-1:0] upd_slot_q;
-  logic                            upd_init_q;
-  logic                            upd_coast_q;
-  logic        [              3:0] upd_k_q;
-  logic signed [         SumW-1:0] upd_s_q      [Parts];
-  logic        [      SigRamW-1:0] upd_word_q;
+  upd_state_e                upd_state_q;
+  logic                      upd_pending_q;
+  logic        [ SLOT_W-1:0] upd_slot_q;
+  logic                      upd_init_q;
+  logic                      upd_coast_q;
+  logic        [        3:0] upd_k_q;
+  logic signed [   SumW-1:0] upd_s_q       [Parts];
+  logic        [SigRamW-1:0] upd_word_q;
 
   always_ff @(posedge clk_i) begin
     if (sig_cap_i) begin
@@ -415,30 +415,30 @@ module bg_track_null #(
   assign sig_wdata = upd_word_q;
 
   // Computation
-  null_state_e                 state_q;
-  logic        [   SLOT_W-1:0] slot_q;
-  logic                        locked_q;
-  logic                        init_q;
-  logic signed [     SigW-1:0] sig_q       [Parts];
-  logic signed [         15:0] w_q         [Parts];
-  logic        [    NsigW-1:0] nsig_q;
-  logic signed [         15:0] alpha_q     [Parts];
-  logic signed [         17:0] beta_q      [Parts];
-  logic signed [         17:0] nu_q        [    2];
-  logic signed [         18:0] f_q         [    2];
-  logic        [          5:0] sn_q;
-  logic        [          5:0] e_q;
-  logic        [         17:0] dn_q;
-  logic        [         18:0] rec_q;
-  logic signed [     AccW-1:0] acc_q       [ Accs];
-  logic signed [     AccW-1:0] u_wide_q    [Parts];
-  logic        [          5:0] index_q;
-  logic        [          5:0] issue_end_q;
-  logic        [          2:0] inflight_q;
-  logic                        adaptive_q;
-  logic                        fallback_q;
-  bg_uwgt_t    [          2:0] u_q;
-  logic                        read_free;
+  null_state_e              state_q;
+  logic        [SLOT_W-1:0] slot_q;
+  logic                     locked_q;
+  logic                     init_q;
+  logic signed [  SigW-1:0] sig_q       [Parts];
+  logic signed [      15:0] w_q         [Parts];
+  logic        [ NsigW-1:0] nsig_q;
+  logic signed [      15:0] alpha_q     [Parts];
+  logic signed [      17:0] beta_q      [Parts];
+  logic signed [      17:0] nu_q        [    2];
+  logic signed [      18:0] f_q         [    2];
+  logic        [       5:0] sn_q;
+  logic        [       5:0] e_q;
+  logic        [      17:0] dn_q;
+  logic        [      18:0] rec_q;
+  logic signed [  AccW-1:0] acc_q       [ Accs];
+  logic signed [  AccW-1:0] u_wide_q    [Parts];
+  logic        [       5:0] index_q;
+  logic        [       5:0] issue_end_q;
+  logic        [       2:0] inflight_q;
+  logic                     adaptive_q;
+  logic                     fallback_q;
+  bg_uwgt_t    [       2:0] u_q;
+  logic                     read_free;
 
   assign read_free = (upd_state_q != UpdRead);
   assign sig_re    = (upd_state_q == UpdRead) || (state_q == NullRead && read_free);
@@ -453,7 +453,7 @@ module bg_track_null #(
   logic                    mul_in_valid_q;
   logic signed [  OpW-1:0] mul_a_q;
   logic signed [  OpW-1:0] mul_b_q;
-  logic        [      3:0] dest_pipe_q      [3];
+  logic        [      3:0] dest_pipe_q    [3];
   logic        [      2:0] neg_pipe_q;
   logic                    mul_valid;
   logic signed [ProdW-1:0] mul_p;
@@ -570,17 +570,17 @@ module bg_track_null #(
   );
 
   // Shifts and normalisation
-  logic [AccW-1:0] sig_fold;
-  logic [AccW-1:0] b_fold;
-  logic [AccW-1:0] num_fold;
-  logic [     5:0] sh;
-  logic [     5:0] sb;
-  logic [     5:0] sn;
-  logic [     5:0] den_bits;
-  logic            den_low;
-  logic            alpha_zero;
-  logic signed [6:0] shift_t;
-  logic            valid_sig;
+  logic        [AccW-1:0] sig_fold;
+  logic        [AccW-1:0] b_fold;
+  logic        [AccW-1:0] num_fold;
+  logic        [     5:0] sh;
+  logic        [     5:0] sb;
+  logic        [     5:0] sn;
+  logic        [     5:0] den_bits;
+  logic                   den_low;
+  logic                   alpha_zero;
+  logic signed [     6:0] shift_t;
+  logic                   valid_sig;
 
   always_comb begin
     sig_fold = '0;
@@ -617,9 +617,9 @@ module bg_track_null #(
     end else begin
       inflight_q <= inflight_q + 3'(issue) - 3'(mul_valid);
       case (state_q)
-        NullIdle: if (req_i) state_q <= NullRead;
-        NullRead: if (read_free) state_q <= NullLoad;
-        NullLoad: state_q <= NullShift;
+        NullIdle:  if (req_i) state_q <= NullRead;
+        NullRead:  if (read_free) state_q <= NullLoad;
+        NullLoad:  state_q <= NullShift;
         NullShift: begin
           state_q <= (mat_q.sat || !locked_q || !valid_sig) ? NullDone : NullAlpha;
         end
@@ -646,9 +646,9 @@ module bg_track_null #(
           issue_end_q <= EndD;
           state_q     <= NullIssue;
         end
-        NullDen:     state_q <= den_low ? NullDone : NullNorm;
-        NullNorm:    state_q <= NullDiv;
-        NullDiv:     if (div_req_ready) state_q <= NullDivWait;
+        NullDen:   state_q <= den_low ? NullDone : NullNorm;
+        NullNorm:  state_q <= NullDiv;
+        NullDiv:   if (div_req_ready) state_q <= NullDivWait;
         NullDivWait: begin
           if (div_rsp_valid) begin
             issue_end_q <= EndF;
@@ -659,10 +659,10 @@ module bg_track_null #(
           issue_end_q <= EndU;
           state_q     <= (shift_t < 7'sd1) ? NullDone : NullIssue;
         end
-        NullRound:   state_q <= NullCheck;
-        NullCheck:   state_q <= NullDone;
-        NullDone:    state_q <= NullIdle;
-        default:     state_q <= NullIdle;
+        NullRound: state_q <= NullCheck;
+        NullCheck: state_q <= NullDone;
+        NullDone:  state_q <= NullIdle;
+        default:   state_q <= NullIdle;
       endcase
     end
   end
@@ -771,8 +771,7 @@ module bg_track_null #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    div_rsp_valid |-> !div_overflow && !div_zero);
   null_norm_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == NullDiv |-> dn_q[17]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[17]);
   null_schedule_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(index_q) < NumProducts);
   null_inflight_bound :

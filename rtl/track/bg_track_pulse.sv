@@ -43,7 +43,7 @@ module bg_track_pulse #(
     output logic             [    SLOT_W-1:0] notch_slot_o,
     output logic                              rot_re_o,
     output logic             [    SLOT_W-1:0] rot_raddr_o,
-    input  logic             [CHANS*32-1:0] rot_rdata_i,
+    input  logic             [  CHANS*32-1:0] rot_rdata_i,
     // Adaptive weights of the group's first window
     input  logic             [     SLOTS-1:0] null_en_i,
     input  logic                              mat_ident_i,
@@ -139,7 +139,7 @@ module bg_track_pulse #(
   logic               wgt_wait;
   logic               ppm_full;
   logic  [  Stages:1] valid_q;
-  meta_t              meta_q      [1:Stages];
+  meta_t              meta_q         [1:Stages];
 
   // Per-slot group state
   logic  [ SLOTS-1:0] open_q;
@@ -149,9 +149,9 @@ module bg_track_pulse #(
   logic  [ SLOTS-1:0] start_q;
   logic  [ SLOTS-1:0] adaptive_q;
   logic  [ SLOTS-1:0] fallback_q;
-  logic  [  CntW-1:0] measured_q  [   SLOTS];
-  logic  [  CntW-1:0] blanked_q   [   SLOTS];
-  logic  [  CntW-1:0] lost_q      [   SLOTS];
+  logic  [  CntW-1:0] measured_q     [   SLOTS];
+  logic  [  CntW-1:0] blanked_q      [   SLOTS];
+  logic  [  CntW-1:0] lost_q         [   SLOTS];
 
   // Weights of the waiting first window
   logic               wgt_got_q;
@@ -428,8 +428,8 @@ module bg_track_pulse #(
 
   // Stage 3: rotation times alignment products
   logic signed [         31:0] qprod_s3[4*CHANS];
-  logic signed [         23:0] a_s3    [Parts];
-  logic signed [BG_UWGT_W-1:0] w_s3    [Parts];
+  logic signed [         23:0] a_s3    [  Parts];
+  logic signed [BG_UWGT_W-1:0] w_s3    [  Parts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
@@ -818,8 +818,8 @@ module bg_track_pulse #(
         end
         if (Signature) begin
           for (int i = 0; i < 6; i++) begin
-            stat_s13[SigSumW*(5-i)+:SigSumW] <=
-                $signed(stat_old_s12[SigSumW*(5-i)+:SigSumW]) + SigSumW'(sig_b_q[i]);
+            stat_s13[SigSumW*(5-i)+:SigSumW] <= $signed(stat_old_s12[SigSumW*(5-i)+:SigSumW]) +
+                SigSumW'(sig_b_q[i]);
           end
         end
       end
