@@ -24,7 +24,10 @@ the sequencer, which reads the memories, drives the CORDIC and the divider and
 sends the results, and ``bg_track_loop`` is the loop arithmetic, which holds
 the captured points, the multiplier, the slot's loop settings and state, and
 their updates. Each register of ``bg_track_loop`` moves only on a strobe from
-the sequencer.
+the sequencer. In the build with the E channel ``bg_track_null`` is the weight
+engine: it holds the two null matrices, the slots' signatures and its own copy
+of the programmed weights, and computes the adaptive weights with a multiplier
+and a divider of its own.
 
 Ports
 -----
@@ -39,7 +42,9 @@ Ports
        parameter type notch_t = bg_pkg::bg_notch_dly_t,
        parameter type grp_t   = bg_pkg::bg_grp_t,
        parameter type ppm_t   = bg_pkg::bg_ppm_req_t,
-       parameter type amp_t   = bg_pkg::bg_amp_t
+       parameter type amp_t   = bg_pkg::bg_amp_t,
+       parameter type mat_t   = bg_pkg::bg_null_mat_t,
+       parameter type nullu_t = bg_pkg::bg_null_u_t
    ) (
        input  logic   clk_i,
        input  logic   rst_ni,
@@ -60,7 +65,11 @@ Ports
        input  logic   ppm_ready_i,
        output amp_t   amp_o,
        output logic   amp_valid_o,
-       input  logic   amp_ready_i
+       input  logic   amp_ready_i,
+       input  mat_t   mat_i,
+       input  logic   mat_valid_i,
+       output nullu_t nullu_o,
+       output logic   nullu_valid_o
    );
 
 .. list-table::
@@ -80,7 +89,8 @@ Ports
        word per cycle is taken
    * - ``glb_i``
      - in
-     - uses ``dc_shift`` only, for the DC removal correction
+     - uses ``dc_shift`` for the DC removal correction and
+       ``null_cfg.den_e`` for the fallback limit of the adaptive weights
    * - ``notch_i``
      - in
      - notch delay report, a level without handshake; the phase delays set
@@ -98,7 +108,15 @@ Ports
        when ``CFG.ppm_en`` is 0
    * - ``amp_*``
      - out
-     - per-loop amplitude for the canceller, one beat per measured group
+     - per-channel amplitude for the canceller, one beat per measured group
+   * - ``mat_*``
+     - in
+     - null matrix publications of ``bg_null``, taken in the cycle of
+       ``mat_valid_i``; ignored without the E channel
+   * - ``nullu_*``
+     - out
+     - the weights a group used, one cycle after the group's last beat, no
+       ready; never valid without the E channel
 
 All ready outputs are 0 during reset and in the first cycle after it, and every
 valid output is 0 during reset. No ready output depends combinationally on a
@@ -111,7 +129,7 @@ Slot settings
 The unit keeps its own copy of these shadow words, written by the config
 broadcast (``cfg_i.word``, ``cfg_i.slot``, ``cfg_i.data``). Other words are
 ignored. The weights, ``LOOP`` and ``LOCK`` are held in memories and keep
-their values through reset. DATA_ACCUM and ``s10`` are flops that reset to 0,
+their values through reset. DATA_ACCUM, NULL and ``s10`` are flops that reset to 0,
 so software commits a slot's words again after a reset, as it must before
 enabling it anyway.
 
@@ -123,14 +141,16 @@ enabling it anyway.
      - field
      - use
    * - 0 ``CTRL``
-     - [2] DATA_ACCUM
-     - data pulses also enter the accumulator
+     - [2] DATA_ACCUM, [3] NULL
+     - data pulses also enter the accumulator; NULL asks for adaptive
+       weights (section "Three channels and adaptive weights")
    * - 6 ``PULSES``
      - [15:0] spacing
      - only ``s10 = spacing mod 10`` is kept, for the per-pulse alignment
    * - 9, 10
      - ``WEIGHT0``, ``WEIGHT1``
-     - ``w_l = {im[31:16], re[15:0]}``, signed Q1.15
+     - ``w_l = {im[31:16], re[15:0]}``, signed Q1.15; word 10 carries
+       ``WEIGHT2`` in ``cfg_i.ext``
    * - 11 ``LOOP``
      - see below
      - loop gains
@@ -369,7 +389,10 @@ Otherwise the snapshot replaces the current set. A change of ``notch_i`` and
 ``notch_n_i`` is published within 100 cycles. Out of reset both sets are a
 report of zeros with no sample index and both phasors ``(32767, 0)``, and the
 first publication, 60 cycles at most after reset, gives the current set its
-phasors for the zero report and ``DC_SHIFT``. A report whose ``notch_n_i`` is
+phasors for the zero report and ``DC_SHIFT``. With the E channel the CORDIC
+runs three times per snapshot, about 22 cycles each, so there a change is
+published within 140 cycles and the first publication comes 70 cycles at most
+after reset. A report whose ``notch_n_i`` is
 0 has no sample index. With the notch bank left out ``notch_i`` and
 ``notch_n_i`` are 0, so the current set is always the zero report, rotated by
 the DC removal's delay alone.
@@ -389,7 +412,8 @@ The rule depends only on sample indices, never on the load of the
 correlator, because the right report is always one of the two sets when the
 first window arrives. The notch bank publishes the report of sample ``r``
 4,096 cycles, at most 128 samples, after the sample reached it, and this unit
-takes it within 100 cycles more. A report with ``r < 4 m0 + 160`` is
+takes it within 100 cycles more (140 with the E channel, about five samples
+at ``DIV`` 32). A report with ``r < 4 m0 + 160`` is
 therefore here before sample ``4 m0 + 315`` reaches the front end, and the
 window cannot run before that sample, the newest of 250 kHz sample
 ``m0 + 78``, has passed the front end. Reports come every 256 samples, so the
@@ -462,7 +486,8 @@ the envelope.
 
 At the reset value 10 the correction is -157 / 65,536 samples, which moves the
 carrier TOA of every record by +2.40 ns at 1 MSPS. ``DC_SHIFT`` is read into
-each snapshot, so a change reaches the current set within 100 cycles, and the
+each snapshot, so a change reaches the current set within 100 cycles (140
+with the E channel), and the
 previous set keeps the value it had as the current one. ``DC_SHIFT`` should
 be set before slots are enabled, since a change also starts a transient of the
 DC removal itself.
@@ -713,7 +738,9 @@ alignment ``q_2`` and the statistics ``A_2``. The third weight ``w_2`` is the
 slot's ``WEIGHT2`` word, which the config broadcast carries in ``cfg_i.ext``
 of every beat (taken with word 10). The amplitude output carries ``amp_2``
 from ``A_2`` by the same rule. In the build without the E channel ``c2``,
-``w_2`` and ``amp_2`` are zero, and so is everything computed from them.
+``w_2`` and ``amp_2`` are zero, and so is everything computed from them. The
+E channel's delays of the notch report are then left out of the sets, so the
+header's ``phase_delay2`` and ``group_delay2`` are zero as well.
 
 Combining becomes
 
@@ -755,12 +782,14 @@ Matrix choice
 The unit keeps the current and the previous published matrix, from
 ``bg_null``'s ``mat_*`` port, taken in the cycle of ``mat_valid_i``. A new
 publication makes the current matrix the previous one. Both are the identity
-marker after reset. The group's first window (the slot's first beat after
+marker after reset, with ``m_last`` 0 and ``k`` 0. The group's first window (the slot's first beat after
 the token, as for the notch set) chooses the newest matrix with ``m_last <
 m0 + 40``: the current one when ``(m0 + 39 - m_last) mod 2^32`` read as a
 signed 32-bit value is not negative, and otherwise the previous one. This is
 the notch set's rule in 250 kHz samples. The choice, with its ``k``, is kept
-for the group. A matrix for a block ending at ``m0 + 39`` is published by
+for the group. A first window that waits for its weights keeps the matrix it
+chose when it was first presented, even if a publication comes during the
+wait. A matrix for a block ending at ``m0 + 39`` is published by
 ``bg_null`` 400 cycles at most after that sample, and the first window cannot
 arrive before sample ``m0 + 78`` has passed the front end, 39 samples
 (4,992 cycles at ``DIV`` 32) later.
@@ -776,7 +805,10 @@ OFF gives exactly the programmed result. Otherwise, with NULL set and a
 non-identity matrix, the group *falls back* to the programmed weights and
 carries the fallback flag when the matrix has ``sat`` set, the slot is not
 locked (``lock`` of the loop state before this group), the signature is not
-valid, or the computation below meets one of its fallback cases.
+valid, or the computation below meets one of its fallback cases. A group
+whose state is initialised (a start token, or the slot's first group since
+reset) counts as not locked with a signature that is not valid, because the
+initialisation clears both.
 
 With ``M`` the chosen matrix (``M_ji = conj(M_ij)`` below the diagonal),
 ``sig`` the slot's signature and ``w`` the programmed weights:
@@ -820,8 +852,14 @@ after the first beat is presented. The computation has 62 products on one
 multiplier and one division; the computations of different slots never
 overlap, and because a three-channel window takes 240 cycles in the
 correlator, whose result buffer holds two windows, 32 first windows back to
-back lose no window. A group that uses the programmed weights never waits. An
-assertion checks the 200-cycle bound.
+back lose no window. A group without NULL, or with an identity matrix, never
+waits. Every other first window waits until its weights or its fallback are
+known, including the fallbacks for ``sat``, the lock and the signature, which
+take a few cycles to read the slot's signature. ``track_null_burst`` presents
+32 such first windows back to back, and the longest wait of a window beat
+there is 112 cycles (``make test``). An assertion checks the 200-cycle bound.
+The weight engine keeps its own copy of the programmed weights, so the
+computation never takes a read port of the pulse path.
 
 The group uses ``w'`` for every window, data pulses included. The header
 carries ``adaptive`` (adaptive weights used) and ``fallback``, which become
@@ -835,11 +873,13 @@ Latency and throughput
 
 The pulse path accepts one beat per cycle and writes the accumulator 11 cycles
 after a beat is accepted. It stalls only while a token computes its expected
-phase, while a token waits for its slot's previous group, and while the PPM
-output buffer (4 beats) is full. The group engine takes about 180 cycles per
+phase, while a token waits for its slot's previous group, while a first window
+waits for its weights (section "Adaptive weights") and while the PPM output
+buffer (4 beats) is full. The group engine takes about 180 cycles per
 group plus the time ``bg_ecd`` and the canceller take to accept its output.
 With both always ready, 32 groups of 8 pulses that end together have left
-5,640 cycles after the last window beat (the ``track_burst`` test checks a
+5,702 cycles after the last window beat in the build with the E channel (the
+``track_burst`` test checks a
 limit of 8,000). At DIV 32 and 32
 slots a window arrives at most every 160 cycles on average, far below the
 pulse path's rate.
@@ -850,10 +890,14 @@ Reset
 Reset clears the open, empty, pending and initialised flags of every slot, the
 counters and the engine's job queue, so results of a group in flight are
 dropped and each slot's next group starts from initial state. It also
-clears DATA_ACCUM and ``s10``, the two settings kept in flops (section "Slot
-settings"). The accumulators, statistics, stored tokens, latched notch sets,
+clears DATA_ACCUM, NULL and ``s10``, the settings kept in flops (section
+"Slot settings"). In the weight engine it returns both matrices to the
+identity marker, clears each slot's ``k`` and ends a computation in flight. The accumulators, statistics, stored tokens, latched notch sets,
 loop state, weights and ``LOOP`` and ``LOCK`` words are memories and are not
-cleared; nothing reads them before they are written again.
+cleared; nothing reads them before they are written again. The signatures,
+their counts and the engine's copy of the weights are memories too, and the
+first group of a slot after reset initialises its state, which clears
+``nsig``.
 
 Unit tests
 ----------
@@ -861,10 +905,13 @@ Unit tests
 The tests in ``dv/track`` compare every output beat with ``dv/track/track_model.py``,
 a Python model written from this section, except ``track_loop`` and
 ``track_gains``, which check behaviour. The model-compared tests other than
-``track_burst`` drive random gaps on the input and random backpressure on all
-three outputs, with long PPM stalls. ``track_burst`` and ``track_loop`` keep
-every output ready, because they measure the unit's own time and its closed
-loop. Every bench has a cycle watchdog. ``track_reduced`` and ``track_loop``
+``track_burst`` and ``track_null_burst`` drive random gaps on the input and
+random backpressure on the three outputs with a ready, with long PPM stalls.
+``track_burst``, ``track_null_burst`` and ``track_loop`` keep every output
+ready, because they measure the unit's own time and its closed loop. The
+tests written before the E channel drive it at zero with ``WEIGHT2`` zero and
+NULL clear, so their expected records are those of the two-channel
+arithmetic. Every bench has a cycle watchdog. ``track_reduced`` and ``track_loop``
 run in both builds, the other tests in the default build only.
 
 .. list-table::
@@ -898,6 +945,20 @@ run in both builds, the other tests in the default build only.
    * - ``track_burst``
      - 32 slots whose groups of 8 pulses end together, windows back to back;
        the last result must leave within 8,000 cycles of the last window beat
+   * - ``track_echan``
+     - ``track_rand`` traffic with E channel correlations, non-zero
+       ``WEIGHT2`` and E notch delays
+   * - ``track_null``
+     - slots with NULL set: identity, published and saturated matrices with
+       ``k`` 0 and 2, every fallback case (not locked, signature not valid,
+       zero signature, ``den`` below ``2^DEN_E``, ``T < 1``, ``u`` out of
+       range), a blanked first window, data pulses with adaptive weights, and
+       the matrix choice on both sides of ``m_last + 40`` and across the 32-bit
+       wrap; the header flags and every ``nullu_o`` beat are compared as well
+   * - ``track_null_burst``
+     - 32 slots with NULL set whose first windows come back to back, each
+       waiting for its weights; no window beat may wait more than 200 cycles
+       and the last result must leave within 8,000 cycles
    * - ``track_reduced``
      - ``track_rand`` traffic on the reduced build (no PPM output)
    * - ``track_loop``
