@@ -167,16 +167,20 @@ module bg_track_pulse #(
   end
 
   // Input classification
-  assign in_slot = rsp_i.job.slot;
+  assign in_slot  = rsp_i.job.slot;
   assign is_token = (rsp_i.res == BG_RES_TOKEN);
-  assign in_open = open_q[in_slot];
+  assign in_open  = open_q[in_slot];
   assign in_first = !is_token && in_open && first_q[in_slot];
   assign in_accum = (rsp_i.res == BG_RES_OK) && (!rsp_i.job.data || data_accum_i[in_slot]);
-  assign in_ends = !is_token && rsp_i.job.last && rsp_i.last;
+  assign in_ends  = !is_token && rsp_i.job.last && rsp_i.last;
 
   // A first window of a slot with NULL set and a matrix that is not the identity waits for the
-  // weight engine; every other beat passes at once
-  assign need_wgt = Signature && rsp_valid_i && in_first && null_en_i[in_slot] && !mat_ident_i;
+  // weight engine; every other beat passes at once. Once the engine has started, the beat keeps
+  // waiting for it even if a broadcast or a publication changes NULL or the choice meanwhile.
+  logic wgt_started_q;
+
+  assign need_wgt = Signature && rsp_valid_i && in_first &&
+      (wgt_started_q || (null_en_i[in_slot] && !mat_ident_i));
   assign wgt_wait = need_wgt && !wgt_got_q;
   assign wgt_req_o = wgt_wait;
   assign in_adaptive = in_first ? (need_wgt && wgt_adaptive_q) : adaptive_q[in_slot];
@@ -191,14 +195,18 @@ module bg_track_pulse #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wgt_got_q      <= 1'b0;
+      wgt_started_q  <= 1'b0;
       wgt_adaptive_q <= 1'b0;
       wgt_fallback_q <= 1'b0;
     end else if (accept) begin
-      wgt_got_q <= 1'b0;
+      wgt_got_q     <= 1'b0;
+      wgt_started_q <= 1'b0;
     end else if (wgt_done_i) begin
       wgt_got_q      <= 1'b1;
       wgt_adaptive_q <= wgt_adaptive_i;
       wgt_fallback_q <= wgt_fallback_i;
+    end else if (wgt_req_o) begin
+      wgt_started_q <= 1'b1;
     end
   end
 
