@@ -142,6 +142,11 @@ module bg_track #(
   // Pulse path
   logic                    weight_re;
   logic     [   SlotW-1:0] weight_raddr;
+  logic                    weight_port_re;
+  logic     [   SlotW-1:0] weight_port_raddr;
+  logic                    wgt_free;
+  logic                    null_wgt_re;
+  logic     [   SlotW-1:0] null_wgt_raddr;
   logic     [        31:0] weight0;
   logic     [        31:0] weight1;
   logic     [        31:0] weight2;
@@ -212,6 +217,7 @@ module bg_track #(
       .spacing_mod_i  (spacing_mod_q),
       .weight_re_o    (weight_re),
       .weight_raddr_o (weight_raddr),
+      .weight_free_o  (wgt_free),
       .weight0_i      (weight0),
       .weight1_i      (weight1),
       .weight2_i      (weight2),
@@ -528,7 +534,11 @@ module bg_track #(
       .rdata_o(notch_rdata)
   );
 
-  // Slot words held in memories: weights for the pulse path, loop and lock for the engine
+  // Slot words held in memories: weights for the pulse path, loop and lock for the engine. The
+  // weight engine reads the weights only in cycles in which the pulse path takes no beat.
+  assign weight_port_re    = weight_re || null_wgt_re;
+  assign weight_port_raddr = null_wgt_re ? null_wgt_raddr : weight_raddr;
+
   logic [3:0] word_we;
 
   assign word_we[0] = cfg_take && (cfg_i.word == BG_SW_WEIGHT0);
@@ -545,8 +555,8 @@ module bg_track #(
       .we_i   (word_we[0]),
       .waddr_i(cfg_i.slot),
       .wdata_i(cfg_i.data),
-      .re_i   (weight_re),
-      .raddr_i(weight_raddr),
+      .re_i   (weight_port_re),
+      .raddr_i(weight_port_raddr),
       .rdata_o(weight0)
   );
 
@@ -559,8 +569,8 @@ module bg_track #(
       .we_i   (word_we[1]),
       .waddr_i(cfg_i.slot),
       .wdata_i(cfg_i.data),
-      .re_i   (weight_re),
-      .raddr_i(weight_raddr),
+      .re_i   (weight_port_re),
+      .raddr_i(weight_port_raddr),
       .rdata_o(weight1)
   );
 
@@ -603,8 +613,8 @@ module bg_track #(
         .we_i   (word_we[1]),
         .waddr_i(cfg_i.slot),
         .wdata_i(cfg_i.ext),
-        .re_i   (weight_re),
-        .raddr_i(weight_raddr),
+        .re_i   (weight_port_re),
+        .raddr_i(weight_port_raddr),
         .rdata_o(weight2)
     );
 
@@ -638,15 +648,16 @@ module bg_track #(
     );
 
     bg_track_null #(
-        .cfgbc_t(cfgbc_t),
-        .mat_t  (mat_t),
-        .SLOTS  (Slots),
-        .SLOT_W (SlotW)
+        .mat_t (mat_t),
+        .SLOTS (Slots),
+        .SLOT_W(SlotW)
     ) u_null (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .cfg_i       (cfg_i),
-        .cfg_take_i  (cfg_take),
+        .wgt_re_o    (null_wgt_re),
+        .wgt_raddr_o (null_wgt_raddr),
+        .wgt_free_i  (wgt_free),
+        .wgt_rdata_i ('{weight0, weight1, weight2}),
         .mat_i       (mat_i),
         .mat_valid_i (mat_valid_i),
         .den_e_i     (glb_i.null_cfg.den_e),
@@ -673,19 +684,21 @@ module bg_track #(
     );
   end else begin : g_no_null
     // Nothing of the E channel is built: programmed weights, no weight status
-    assign weight2      = '0;
-    assign uwgt         = '0;
-    assign gw_rdata     = '0;
-    assign mat_ident    = 1'b1;
-    assign wgt_done     = 1'b0;
-    assign wgt_adaptive = 1'b0;
-    assign wgt_fallback = 1'b0;
-    assign wgt_slot     = '0;
-    assign wgt_u        = '0;
+    assign weight2        = '0;
+    assign uwgt           = '0;
+    assign gw_rdata       = '0;
+    assign mat_ident      = 1'b1;
+    assign wgt_done       = 1'b0;
+    assign wgt_adaptive   = 1'b0;
+    assign wgt_fallback   = 1'b0;
+    assign wgt_slot       = '0;
+    assign wgt_u          = '0;
+    assign null_wgt_re    = 1'b0;
+    assign null_wgt_raddr = '0;
     logic unused_null;
     assign unused_null = ^{mat_i, mat_valid_i, wgt_req, first_take, first_need, group_start,
                            gw_we, gw_waddr, gw_wdata, sig_cap, sig_upd, sig_init, sig_coast,
-                           locked_q, wgt_slot, wgt_u};
+                           locked_q, wgt_slot, wgt_u, wgt_free};
   end
 
   // Unused broadcast field
@@ -695,6 +708,8 @@ module bg_track #(
 `ifndef SYNTHESIS
   track_job_fifo_never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_in_ready);
+  track_weight_port_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(null_wgt_re && weight_re));
   track_close_not_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid |-> !pending_q[close_slot]);
   track_no_ready_in_reset :

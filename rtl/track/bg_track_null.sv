@@ -1,11 +1,11 @@
-// Weight engine of the tracking unit. It keeps the current and previous null matrix, each slot's
-// spatial signature and its own copy of the programmed weights, and computes a slot's minimum
-// variance distortionless weights while the slot's first window waits at the pulse path's input.
-// The 62 real products run one per cycle through one pipelined multiplier, the reciprocal through
-// the library divider. The group engine sends each group's signature update, which takes the RAM's
-// read port ahead of a computation.
+// Weight engine of the tracking unit. It keeps the current and previous null matrix and each
+// slot's spatial signature, and computes a slot's minimum variance distortionless weights while the
+// slot's first window waits at the pulse path's input. The 62 real products run one per cycle
+// through one pipelined multiplier, the reciprocal through the library divider. The programmed
+// weights are read through the pulse path's weight port, which is free while the window waits. The
+// group engine sends each group's signature update, which takes the RAM's read port ahead of a
+// computation.
 module bg_track_null #(
-    parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
     parameter type mat_t = bg_pkg::bg_null_mat_t,
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
@@ -13,9 +13,11 @@ module bg_track_null #(
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
-    // Programmed weights from the config broadcast
-    input  cfgbc_t                                  cfg_i,
-    input  logic                                    cfg_take_i,
+    // Programmed weights through the pulse path's read port, when it is free
+    output logic                                    wgt_re_o,
+    output logic             [          SLOT_W-1:0] wgt_raddr_o,
+    input  logic                                    wgt_free_i,
+    input  logic             [                31:0] wgt_rdata_i [3],
     // Published matrices and the fallback limit
     input  mat_t                                    mat_i,
     input  logic                                    mat_valid_i,
@@ -295,36 +297,6 @@ module bg_track_null #(
     end
   end
 
-  // Programmed weights
-  logic              wgt_re;
-  logic [SLOT_W-1:0] wgt_raddr;
-  logic [      31:0] wgt_rdata [3];
-  logic [       2:0] wgt_we;
-  logic [      31:0] wgt_wdata [3];
-
-  assign wgt_we[0]    = cfg_take_i && (cfg_i.word == BG_SW_WEIGHT0);
-  assign wgt_we[1]    = cfg_take_i && (cfg_i.word == BG_SW_WEIGHT1);
-  assign wgt_we[2]    = wgt_we[1];
-  assign wgt_wdata[0] = cfg_i.data;
-  assign wgt_wdata[1] = cfg_i.data;
-  assign wgt_wdata[2] = cfg_i.ext;
-
-  for (genvar l = 0; l < 3; l++) begin : g_wgt_ram
-    bg_ram_tp #(
-        .DEPTH(SLOTS),
-        .WIDTH(32)
-    ) u_wgt_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (wgt_we[l]),
-        .waddr_i(cfg_i.slot),
-        .wdata_i(wgt_wdata[l]),
-        .re_i   (wgt_re),
-        .raddr_i(wgt_raddr),
-        .rdata_o(wgt_rdata[l])
-    );
-  end
-
   // Signature memory: sig per channel and part, then nsig
   logic               sig_re;
   logic [ SLOT_W-1:0] sig_raddr;
@@ -440,11 +412,12 @@ module bg_track_null #(
   bg_uwgt_t    [       2:0] u_q;
   logic                     read_free;
 
-  assign read_free = (upd_state_q != UpdRead);
-  assign sig_re    = (upd_state_q == UpdRead) || (state_q == NullRead && read_free);
-  assign sig_raddr = (upd_state_q == UpdRead) ? upd_slot_q : slot_q;
-  assign wgt_re    = (state_q == NullRead && read_free);
-  assign wgt_raddr = slot_q;
+  // The signature and the weights are read in the same cycle
+  assign read_free   = (upd_state_q != UpdRead) && wgt_free_i;
+  assign sig_re      = (upd_state_q == UpdRead) || (state_q == NullRead && read_free);
+  assign sig_raddr   = (upd_state_q == UpdRead) ? upd_slot_q : slot_q;
+  assign wgt_re_o    = (state_q == NullRead && read_free);
+  assign wgt_raddr_o = slot_q;
 
   // Multiplier: registered operands, then two stages
   step_t                   step;
@@ -693,8 +666,8 @@ module bg_track_null #(
         end
         nsig_q <= sig_rdata[NsigW-1:0];
         for (int l = 0; l < 3; l++) begin
-          w_q[2*l]   <= wgt_rdata[l][15:0];
-          w_q[2*l+1] <= wgt_rdata[l][31:16];
+          w_q[2*l]   <= wgt_rdata_i[l][15:0];
+          w_q[2*l+1] <= wgt_rdata_i[l][31:16];
         end
       end
       NullShift: begin
@@ -761,8 +734,7 @@ module bg_track_null #(
 
   // Unused divider outputs, broadcast and matrix fields
   logic unused_div;
-  assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag, cfg_i.last, mat_q.ident,
-                        mat_q.m_last};
+  assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag, mat_q.ident, mat_q.m_last};
 
 `ifndef SYNTHESIS
   null_one_request :

@@ -28,6 +28,7 @@ module bg_track_pulse #(
     input  logic             [           3:0] spacing_mod_i  [SLOTS],
     output logic                              weight_re_o,
     output logic             [    SLOT_W-1:0] weight_raddr_o,
+    output logic                              weight_free_o,
     input  logic             [          31:0] weight0_i,
     input  logic             [          31:0] weight1_i,
     input  logic             [          31:0] weight2_i,
@@ -304,6 +305,9 @@ module bg_track_pulse #(
 
   assign weight_re_o    = accept;
   assign weight_raddr_o = in_slot;
+  // Another read may use the port when no beat is taken and stage 1 moves on, so the word read for
+  // the beat in stage 1 is no longer needed
+  assign weight_free_o  = advance && !accept;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
