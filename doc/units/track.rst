@@ -25,9 +25,8 @@ sends the results, and ``bg_track_loop`` is the loop arithmetic, which holds
 the captured points, the multiplier, the slot's loop settings and state, and
 their updates. Each register of ``bg_track_loop`` moves only on a strobe from
 the sequencer. In the build with the E channel ``bg_track_null`` is the weight
-engine: it holds the two null matrices, the slots' signatures and its own copy
-of the programmed weights, and computes the adaptive weights with a multiplier
-and a divider of its own.
+engine: it holds the two null matrices and the slots' signatures, and computes
+the adaptive weights with a multiplier and a divider of its own.
 
 Ports
 -----
@@ -858,8 +857,10 @@ known, including the fallbacks for ``sat``, the lock and the signature, which
 take a few cycles to read the slot's signature. ``track_null_burst`` presents
 32 such first windows back to back, and the longest wait of a window beat
 there is 112 cycles (``make test``). An assertion checks the 200-cycle bound.
-The weight engine keeps its own copy of the programmed weights, so the
-computation never takes a read port of the pulse path.
+The weight engine reads the programmed weights through the pulse path's
+weight port, in a cycle in which the pulse path takes no beat and its first
+stage moves on, which is the case while the window waits unless the PPM
+output is stalled.
 
 The group uses ``w'`` for every window, data pulses included. The header
 carries ``adaptive`` (adaptive weights used) and ``fallback``, which become
