@@ -17,7 +17,8 @@ CORDIC and divider are the library's, and their exact arithmetic, given in the
 library section, is part of this unit's results.
 
 The RTL follows that structure. ``bg_track`` holds the slot memories and the
-settings. ``bg_track_pulse`` is the pulse path, ``bg_track_token`` stores a
+settings. ``bg_track_pulse`` is the pulse path, with its combining datapath
+(stages 2 to 10) in ``bg_track_combine``, ``bg_track_token`` stores a
 token and computes its expected phase, and ``bg_track_notch`` turns the notch
 delays into phasors. The group engine is split in two: ``bg_track_group`` is
 the sequencer, which reads the memories, drives the CORDIC and the divider and
