@@ -201,16 +201,13 @@ module tb_bg_track #(
     end
   end
 
-  task automatic send_beat(int fd);
+  // One beat line into a response
+  task automatic read_beat(int fd, output bg_corr_rsp_t beat);
     logic [63:0] f[25];
-    int unsigned gap;
-    longint presented;
+    bg_corr_rsp_t rsp;
     for (int i = 0; i < 25; i++) begin
       if ($fscanf(fd, "%h", f[i]) != 1) $fatal(1, "FAIL %s: short beat line", NAME);
     end
-    gap = (CHAIN_LIMIT != 0) ? 99 : $urandom_range(0, 99);
-    @(negedge clk);
-    if (gap < 30) repeat ($urandom_range(1, 4)) @(negedge clk);
     rsp = '0;
     rsp.res = bg_res_e'(f[0][1:0]);
     rsp.job.kind = (f[0][1:0] == 2'd3) ? BG_JOB_TOKEN : BG_JOB_WINDOW;
@@ -240,6 +237,18 @@ module tb_bg_track #(
     rsp.c2.re = f[22][39:0];
     rsp.c2.im = f[23][39:0];
     rsp.job.m0 = f[24][31:0];
+    beat = rsp;
+  endtask
+
+  task automatic send_beat(int fd);
+    bg_corr_rsp_t beat;
+    int unsigned gap;
+    longint presented;
+    read_beat(fd, beat);
+    gap = (CHAIN_LIMIT != 0) ? 99 : $urandom_range(0, 99);
+    @(negedge clk);
+    if (gap < 30) repeat ($urandom_range(1, 4)) @(negedge clk);
+    rsp = beat;
     rsp_valid = 1'b1;
     presented = cycle;
     #1;
@@ -260,6 +269,7 @@ module tb_bg_track #(
     logic [63:0] c;
     logic [63:0] d;
     logic [63:0] e;
+    logic [63:0] f_skip;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     rsp_valid = 1'b0;
@@ -368,6 +378,38 @@ module tb_bg_track #(
           n_grp = int'(a);
           // The next item drives its request in the first cycle after reset
           rst_n <= 1'b1;
+        end
+        "W": begin
+          // Reset while the next beat waits at the input; the rest of its window is never sent
+          bg_corr_rsp_t beat;
+          string item;
+          void'($fscanf(fd, "%h %h %h %h %h %h", a, b, c, e, d, f_skip));
+          while (n_grp < int'(a) || n_ppm < int'(b) || n_amp < int'(c) || n_nullu < int'(e))
+          @(posedge clk);
+          repeat (2) @(posedge clk);
+          if ($fscanf(fd, "%s", item) != 1 || item != "B")
+            $fatal(1, "FAIL %s: W without a beat", NAME);
+          read_beat(fd, beat);
+          @(negedge clk);
+          rsp = beat;
+          rsp_valid = 1'b1;
+          repeat (int'(d)) begin
+            #1;
+            if (rsp_ready) begin
+              $display("FAIL %s: beat taken %0d cycles before the reset it should wait for", NAME,
+                       d);
+              errors++;
+            end
+            @(negedge clk);
+          end
+          rsp_valid = 1'b0;
+          rst_n <= 1'b0;
+          repeat (4) @(posedge clk);
+          rst_n <= 1'b1;
+          for (int i = 0; i < int'(f_skip); i++) begin
+            if ($fscanf(fd, "%s", item) != 1 || item != "B") $fatal(1, "FAIL %s: short W", NAME);
+            read_beat(fd, beat);
+          end
         end
         "B": send_beat(fd);
         "E": done = 1'b1;

@@ -643,6 +643,17 @@ class Gen:
                           f"{int(during_output)}")
         m.reset(during_output)
 
+    def reset_waiting(self, beats, cycles):
+        """Reset while the window's first beat waits at the input, once every earlier output is out.
+        The window never reaches the unit."""
+        m = self.model
+        self.items.append(f"W {len(m.grp):x} {len(m.ppm):x} {len(m.amp):x} {len(m.nullu):x} "
+                          f"{cycles:x} {len(beats) - 1:x}")
+        for b in beats:
+            b.setdefault('m0', ((self.report_n or 0) >> 2) + 200)
+            self.items.append(self.beat_line(b))
+        m.reset()
+
     def beat_line(self, b):
         c = [v & ((1 << 40) - 1) for v in list(b['c']) + [0] * (6 - len(b['c']))]
         return ("B {res:x} {slot:x} {seq:x} {parity:x} {start:x} {late:x} {pulse:x} {job_last:x} {data:x} {cancel:x} "
@@ -1131,6 +1142,24 @@ def test_null(gen):
             gen.job(j)
     # an identity matrix with NULL set never waits and gives the programmed result
     gen.publish(ident=1, m_last=block_end(), k=4)
+    null_groups(gen, slots)
+    # reset while a first window waits for its weights: the computation is dropped with the window,
+    # the matrices return to the identity, and the slots start again
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=block_end(), k=0, diag=diag, off=off)
+    s5 = m.slots[5]
+    u, why = null_weights(m.mat_cur, s5.sig, [s5.w0, s5.w1, s5.w2], m.den_e)
+    assert why is None and s5.state['lock'] and s5.nsig >= 1, "slot 5 would not compute its weights"
+    jobs = group_jobs(gen, 5, 2, kinds=['ok'] * 2)
+    gen.job(jobs[0])
+    gen.reset_waiting(jobs[1], 30)
+    for s in slots:
+        gen.slot_setup(s, lock=LOCK_EASY, null=1, spacing=1000, data_accum=1)
+    gen.idle(300)
+    null_groups(gen, slots, start=1)
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=block_end(), k=0, diag=diag, off=off)
+    null_groups(gen, slots)
     null_groups(gen, slots)
     gen.idle(2000)
     need = ['identity', 'adaptive', 'fallback sat', 'fallback unlocked', 'fallback invalid',
