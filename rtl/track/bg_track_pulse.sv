@@ -1,9 +1,11 @@
-// Pulse path of the tracking unit. Each correlator beat is scaled, rotated by the loop's notch
-// phasor and the pulse's carrier alignment, weighted, combined over both loops and added into the
+// Pulse path of the tracking unit. Each correlator beat is scaled, rotated by the channel's notch
+// phasor and the pulse's carrier alignment, weighted, combined over the channels and added into the
 // slot's group accumulator, all in a pipeline that takes one beat per cycle and stalls as a whole
-// only when the PPM buffer is full. The notch phasors are latched per slot at the group's first
-// window and used for the whole group. Point 8 of each accumulated pulse also updates the slot's
-// statistics, and the beat that ends a group leaves the pipeline as a job for the group engine.
+// only when the PPM buffer is full. The notch phasors and the weight set are chosen per slot at the
+// group's first window and used for the whole group; a first window that needs adaptive weights
+// waits at the input until the weight engine has them. Point 8 of each accumulated pulse also
+// updates the slot's statistics and signature, and the beat that ends a group leaves the pipeline
+// as a job for the group engine.
 module bg_track_pulse #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type rsp_t = bg_pkg::bg_corr_rsp_t,
@@ -11,7 +13,9 @@ module bg_track_pulse #(
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
     parameter int unsigned ACC_ADDR_W = SLOT_W + bg_pkg::BG_POINT_W,
-    parameter int unsigned STAT_W = 168
+    parameter int unsigned CHANS = 2,
+    parameter int unsigned STAT_W = 172,
+    parameter int unsigned GW_W = 108
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -24,20 +28,38 @@ module bg_track_pulse #(
     input  logic             [           3:0] spacing_mod_i  [SLOTS],
     output logic                              weight_re_o,
     output logic             [    SLOT_W-1:0] weight_raddr_o,
+    output logic                              weight_free_o,
     input  logic             [          31:0] weight0_i,
     input  logic             [          31:0] weight1_i,
+    input  logic             [          31:0] weight2_i,
+    input  bg_pkg::bg_uwgt_t [           2:0] uwgt_i,
     output logic                              phase_re_o,
     output logic             [    SLOT_W-1:0] phase_raddr_o,
     input  logic             [          31:0] phase_i,
     input  bg_pkg::bg_time_t                  ts_i,
-    input  logic signed      [          15:0] rot_re_i       [    2],
-    input  logic signed      [          15:0] rot_im_i       [    2],
+    input  logic signed      [          15:0] rot_re_i       [CHANS],
+    input  logic signed      [          15:0] rot_im_i       [CHANS],
     // Notch phasors and delays latched per slot
     output logic                              notch_we_o,
     output logic             [    SLOT_W-1:0] notch_slot_o,
     output logic                              rot_re_o,
     output logic             [    SLOT_W-1:0] rot_raddr_o,
-    input  logic             [          63:0] rot_rdata_i,
+    input  logic             [  CHANS*32-1:0] rot_rdata_i,
+    // Adaptive weights of the group's first window
+    input  logic             [     SLOTS-1:0] null_en_i,
+    input  logic                              mat_ident_i,
+    output logic                              wgt_req_o,
+    input  logic                              wgt_done_i,
+    input  logic                              wgt_adaptive_i,
+    input  logic                              wgt_fallback_i,
+    output logic                              first_take_o,
+    output logic                              first_need_o,
+    output logic             [     SLOTS-1:0] start_o,
+    output logic             [     SLOTS-1:0] adaptive_o,
+    output logic             [     SLOTS-1:0] fallback_o,
+    output logic                              gw_we_o,
+    output logic             [    SLOT_W-1:0] gw_waddr_o,
+    output logic             [      GW_W-1:0] gw_wdata_o,
     // Token handoff and group interlock
     output logic                              token_valid_o,
     input  logic                              token_busy_i,
@@ -77,7 +99,13 @@ module bg_track_pulse #(
   localparam int unsigned Stages = 13;
   localparam int unsigned CntW = 5;
   localparam int unsigned SumW = 28;
-  localparam int unsigned QW = 56;
+  localparam int unsigned SigSumW = 30;
+  localparam int unsigned QW = 60;
+  localparam int unsigned YW = 28;
+  localparam int unsigned Parts = 2 * CHANS;
+  localparam bit Signature = (CHANS > 2);
+  localparam int unsigned SigW = Signature ? 6 * SigSumW : 0;
+  localparam int unsigned WaitMax = 200;
 
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
@@ -88,6 +116,7 @@ module bg_track_pulse #(
     logic                  ends;
     logic                  fresh;
     logic                  first;
+    logic                  adaptive;
     logic                  parity;
     logic [BG_PULSE_W-1:0] pulse;
     logic [3:0]            spacing_mod;
@@ -104,18 +133,30 @@ module bg_track_pulse #(
   logic               in_open;
   logic               in_accum;
   logic               in_ends;
+  logic               in_first;
+  logic               in_adaptive;
+  logic               need_wgt;
+  logic               wgt_wait;
   logic               ppm_full;
   logic  [  Stages:1] valid_q;
-  meta_t              meta_q      [1:Stages];
+  meta_t              meta_q         [1:Stages];
 
   // Per-slot group state
   logic  [ SLOTS-1:0] open_q;
   logic  [ SLOTS-1:0] fresh_q;
   logic  [ SLOTS-1:0] first_q;
   logic  [ SLOTS-1:0] cancelled_q;
-  logic  [  CntW-1:0] measured_q  [   SLOTS];
-  logic  [  CntW-1:0] blanked_q   [   SLOTS];
-  logic  [  CntW-1:0] lost_q      [   SLOTS];
+  logic  [ SLOTS-1:0] start_q;
+  logic  [ SLOTS-1:0] adaptive_q;
+  logic  [ SLOTS-1:0] fallback_q;
+  logic  [  CntW-1:0] measured_q     [   SLOTS];
+  logic  [  CntW-1:0] blanked_q      [   SLOTS];
+  logic  [  CntW-1:0] lost_q         [   SLOTS];
+
+  // Weights of the waiting first window
+  logic               wgt_got_q;
+  logic               wgt_adaptive_q;
+  logic               wgt_fallback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,24 +167,59 @@ module bg_track_pulse #(
   end
 
   // Input classification
-  assign in_slot = rsp_i.job.slot;
+  assign in_slot  = rsp_i.job.slot;
   assign is_token = (rsp_i.res == BG_RES_TOKEN);
-  assign in_open = open_q[in_slot];
+  assign in_open  = open_q[in_slot];
+  assign in_first = !is_token && in_open && first_q[in_slot];
   assign in_accum = (rsp_i.res == BG_RES_OK) && (!rsp_i.job.data || data_accum_i[in_slot]);
-  assign in_ends = !is_token && rsp_i.job.last && rsp_i.last;
+  assign in_ends  = !is_token && rsp_i.job.last && rsp_i.last;
 
-  assign rsp_ready_o = live_q && advance && !token_busy_i &&
+  // A first window of a slot with NULL set and a matrix that is not the identity waits for the
+  // weight engine; every other beat passes at once. Once the engine has started, the beat keeps
+  // waiting for it even if a broadcast or a publication changes NULL or the choice meanwhile.
+  logic wgt_started_q;
+
+  assign need_wgt = Signature && rsp_valid_i && in_first &&
+      (wgt_started_q || (null_en_i[in_slot] && !mat_ident_i));
+  assign wgt_wait = need_wgt && !wgt_got_q;
+  assign wgt_req_o = wgt_wait;
+  assign in_adaptive = in_first ? (need_wgt && wgt_adaptive_q) : adaptive_q[in_slot];
+
+  assign rsp_ready_o = live_q && advance && !token_busy_i && !wgt_wait &&
       !(rsp_valid_i && is_token && pending_i[in_slot]);
   assign accept = rsp_valid_i && rsp_ready_o;
   assign token_valid_o = accept && is_token;
   assign close_valid_o = accept && in_open && in_ends;
   assign close_slot_o = in_slot;
 
-  // The group's first window latches the published notch set for its slot
-  assign notch_we_o = accept && !is_token && in_open && first_q[in_slot];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wgt_got_q      <= 1'b0;
+      wgt_started_q  <= 1'b0;
+      wgt_adaptive_q <= 1'b0;
+      wgt_fallback_q <= 1'b0;
+    end else if (accept) begin
+      wgt_got_q     <= 1'b0;
+      wgt_started_q <= 1'b0;
+    end else if (wgt_done_i) begin
+      wgt_got_q      <= 1'b1;
+      wgt_adaptive_q <= wgt_adaptive_i;
+      wgt_fallback_q <= wgt_fallback_i;
+    end else if (wgt_req_o) begin
+      wgt_started_q <= 1'b1;
+    end
+  end
+
+  // The group's first window latches the published notch set and the weight choice for its slot
+  assign notch_we_o = accept && in_first;
   assign notch_slot_o = in_slot;
   assign rot_re_o = accept && !is_token && (rsp_i.point == '0);
   assign rot_raddr_o = in_slot;
+  assign first_take_o = notch_we_o;
+  assign first_need_o = need_wgt;
+  assign start_o = start_q;
+  assign adaptive_o = adaptive_q;
+  assign fallback_o = fallback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,6 +227,9 @@ module bg_track_pulse #(
       fresh_q     <= '0;
       first_q     <= '0;
       cancelled_q <= '0;
+      start_q     <= '0;
+      adaptive_q  <= '0;
+      fallback_q  <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         measured_q[s] <= '0;
         blanked_q[s]  <= '0;
@@ -162,11 +241,18 @@ module bg_track_pulse #(
         fresh_q[in_slot]     <= 1'b1;
         first_q[in_slot]     <= 1'b1;
         cancelled_q[in_slot] <= 1'b0;
+        start_q[in_slot]     <= rsp_i.job.start;
+        adaptive_q[in_slot]  <= 1'b0;
+        fallback_q[in_slot]  <= 1'b0;
         measured_q[in_slot]  <= '0;
         blanked_q[in_slot]   <= '0;
         lost_q[in_slot]      <= '0;
       end else if (in_open) begin
         first_q[in_slot] <= 1'b0;
+        if (first_q[in_slot]) begin
+          adaptive_q[in_slot] <= need_wgt && wgt_adaptive_q;
+          fallback_q[in_slot] <= need_wgt && wgt_fallback_q;
+        end
         if (rsp_i.res == BG_RES_BLANK) begin
           blanked_q[in_slot] <= blanked_q[in_slot] + 1'b1;
         end
@@ -188,11 +274,25 @@ module bg_track_pulse #(
   end
 
   // Stage 1: input register
-  logic signed [BG_ACC_W-1:0] c_s1     [4];
-  logic signed [        15:0] rot_s1   [4];
-  logic signed [        15:0] rot_win_q[4];
-  logic signed [        15:0] rot_held [4];
-  logic signed [        15:0] rot_cur  [4];
+  logic signed [BG_ACC_W-1:0] c_s1     [Parts];
+  logic signed [        15:0] rot_s1   [Parts];
+  logic signed [        15:0] rot_win_q[Parts];
+  logic signed [        15:0] rot_held [Parts];
+  logic signed [        15:0] rot_cur  [Parts];
+  logic signed [BG_ACC_W-1:0] c_in     [Parts];
+
+  assign c_in[0] = rsp_i.c0.re;
+  assign c_in[1] = rsp_i.c0.im;
+  assign c_in[2] = rsp_i.c1.re;
+  assign c_in[3] = rsp_i.c1.im;
+  if (CHANS > 2) begin : g_c2_in
+    assign c_in[4] = rsp_i.c2.re;
+    assign c_in[5] = rsp_i.c2.im;
+  end else begin : g_no_c2_in
+    logic unused_c2;
+    assign unused_c2 = ^{rsp_i.c2, weight2_i, uwgt_i, null_en_i, mat_ident_i, wgt_done_i,
+                         wgt_adaptive_i, wgt_fallback_i};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,6 +304,9 @@ module bg_track_pulse #(
 
   assign weight_re_o    = accept;
   assign weight_raddr_o = in_slot;
+  // Another read may use the port when no beat is taken and stage 1 moves on, so the word read for
+  // the beat in stage 1 is no longer needed
+  assign weight_free_o  = advance && !accept;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
@@ -215,19 +318,18 @@ module bg_track_pulse #(
       meta_q[1].ends        <= in_ends;
       meta_q[1].fresh       <= fresh_q[in_slot];
       meta_q[1].first       <= first_q[in_slot];
+      meta_q[1].adaptive    <= in_adaptive;
       meta_q[1].parity      <= rsp_i.job.parity;
       meta_q[1].pulse       <= rsp_i.job.pulse;
       meta_q[1].spacing_mod <= spacing_mod_i[in_slot];
       meta_q[1].seq         <= rsp_i.job.seq;
       meta_q[1].sub         <= rsp_i.job.sub;
-      c_s1[0]               <= rsp_i.c0.re;
-      c_s1[1]               <= rsp_i.c0.im;
-      c_s1[2]               <= rsp_i.c1.re;
-      c_s1[3]               <= rsp_i.c1.im;
-      rot_s1[0]             <= rot_re_i[0];
-      rot_s1[1]             <= rot_im_i[0];
-      rot_s1[2]             <= rot_re_i[1];
-      rot_s1[3]             <= rot_im_i[1];
+      for (int l = 0; l < CHANS; l++) begin
+        c_s1[2*l]     <= c_in[2*l];
+        c_s1[2*l+1]   <= c_in[2*l+1];
+        rot_s1[2*l]   <= rot_re_i[l];
+        rot_s1[2*l+1] <= rot_im_i[l];
+      end
       for (int k = 2; k <= Stages; k++) begin
         meta_q[k] <= meta_q[k-1];
       end
@@ -236,10 +338,9 @@ module bg_track_pulse #(
 
   // A window's phasors: the published set for the group's first window, the slot's latched set
   // for the others, chosen at point 0 and kept for the window's other points
-  assign rot_held[0] = rot_rdata_i[63:48];
-  assign rot_held[1] = rot_rdata_i[47:32];
-  assign rot_held[2] = rot_rdata_i[31:16];
-  assign rot_held[3] = rot_rdata_i[15:0];
+  for (genvar i = 0; i < Parts; i++) begin : g_rot_held
+    assign rot_held[i] = rot_rdata_i[16*(Parts-1-i)+:16];
+  end
 
   always_comb begin
     if (meta_q[1].point != '0) begin
@@ -257,204 +358,60 @@ module bg_track_pulse #(
     end
   end
 
-  // Stage 2: scaling, alignment phasor, weights
-  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
-  function automatic logic signed [23:0] scale24(logic signed [BG_ACC_W-1:0] value);
-    logic signed [BG_ACC_W:0] rounded;
-    logic signed [BG_ACC_W-12:0] shifted;
-    rounded = (BG_ACC_W + 1)'(value) + (BG_ACC_W + 1)'(2048);
-    shifted = rounded[BG_ACC_W:12];
-    if (shifted > (BG_ACC_W - 11)'(8388607)) return 24'sh7fffff;
-    if (shifted < -(BG_ACC_W - 11)'(8388608)) return -24'sh800000;
-    return shifted[23:0];
-  endfunction
+  // Weight set of the beat: the programmed weights sign-extended to Q3.15 or the adaptive ones
+  logic signed [BG_UWGT_W-1:0] w_sel[Parts];
 
-  function automatic logic [3:0] align_index(logic [3:0] pulse, logic [3:0] spacing_mod);
-    logic [ 7:0] product;
-    logic [15:0] tenth;
-    logic [ 7:0] quotient;
-    product  = pulse * spacing_mod;
-    tenth    = product * 8'd205;
-    quotient = 8'(tenth >> 11);
-    return 4'(product - quotient * 8'd10);
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [23:0] a_s2    [4];
-  logic signed [15:0] w_s2    [4];
-  logic signed [15:0] e_s2    [2];
-  logic signed [15:0] rot_s2  [4];
-  logic signed [23:0] point8_q[4];
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int i = 0; i < 4; i++) begin
-        a_s2[i]   <= scale24(c_s1[i]);
-        rot_s2[i] <= rot_cur[i];
-      end
-      w_s2[0] <= weight0_i[15:0];
-      w_s2[1] <= weight0_i[31:16];
-      w_s2[2] <= weight1_i[15:0];
-      w_s2[3] <= weight1_i[31:16];
-      e_s2[0] <= bg_track_pkg::align_re(align_index(meta_q[1].pulse, meta_q[1].spacing_mod));
-      e_s2[1] <= bg_track_pkg::align_im(align_index(meta_q[1].pulse, meta_q[1].spacing_mod));
-      // Point 8 is needed again at the statistics stage, at most 11 beats later
-      if (valid_q[1] && meta_q[1].stat) begin
-        for (int i = 0; i < 4; i++) begin
-          point8_q[i] <= scale24(c_s1[i]);
+  always_comb begin
+    w_sel[0] = BG_UWGT_W'($signed(weight0_i[15:0]));
+    w_sel[1] = BG_UWGT_W'($signed(weight0_i[31:16]));
+    w_sel[2] = BG_UWGT_W'($signed(weight1_i[15:0]));
+    w_sel[3] = BG_UWGT_W'($signed(weight1_i[31:16]));
+    if (CHANS > 2) begin
+      w_sel[CHANS*2-2] = BG_UWGT_W'($signed(weight2_i[15:0]));
+      w_sel[CHANS*2-1] = BG_UWGT_W'($signed(weight2_i[31:16]));
+      if (meta_q[1].adaptive) begin
+        for (int l = 0; l < CHANS; l++) begin
+          w_sel[2*l]   = uwgt_i[l].re;
+          w_sel[2*l+1] = uwgt_i[l].im;
         end
       end
     end
   end
 
-  // Stage 3: rotation times alignment products
-  logic signed [31:0] qprod_s3[8];
-  logic signed [23:0] a_s3    [4];
-  logic signed [15:0] w_s3    [4];
+  // The group's weight set goes to the weight status once, at its first window
+  assign gw_we_o    = advance && valid_q[1] && meta_q[1].first;
+  assign gw_waddr_o = meta_q[1].slot;
 
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        qprod_s3[4*l+0] <= rot_s2[2*l] * e_s2[0];
-        qprod_s3[4*l+1] <= rot_s2[2*l+1] * e_s2[1];
-        qprod_s3[4*l+2] <= rot_s2[2*l] * e_s2[1];
-        qprod_s3[4*l+3] <= rot_s2[2*l+1] * e_s2[0];
-      end
-      a_s3 <= a_s2;
-      w_s3 <= w_s2;
+  always_comb begin
+    gw_wdata_o = '0;
+    for (int l = 0; l < CHANS; l++) begin
+      gw_wdata_o[2*BG_UWGT_W*(2-l)+BG_UWGT_W+:BG_UWGT_W] = w_sel[2*l];
+      gw_wdata_o[2*BG_UWGT_W*(2-l)+:BG_UWGT_W]           = w_sel[2*l+1];
     end
   end
 
-  // Stage 4: rounded phasor q
-  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
-  function automatic logic signed [16:0] round15_17(logic signed [32:0] value);
-    logic signed [33:0] rounded;
-    rounded = 34'(value) + 34'sd16384;
-    return rounded[31:15];
-  endfunction
+  // Stages 2 to 10: the combining datapath
+  localparam int unsigned BW = 27;
+  logic signed [YW-1:0] y_s10   [    2];
+  logic signed [  23:0] point8_q[Parts];
+  logic signed [BW-1:0] sig_b_q [    6];
 
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [16:0] q_s4[4];
-  logic signed [23:0] a_s4[4];
-  logic signed [15:0] w_s4[4];
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        q_s4[2*l]   <= round15_17(33'(qprod_s3[4*l+0]) - 33'(qprod_s3[4*l+1]));
-        q_s4[2*l+1] <= round15_17(33'(qprod_s3[4*l+2]) + 33'(qprod_s3[4*l+3]));
-      end
-      a_s4 <= a_s3;
-      w_s4 <= w_s3;
-    end
-  end
-
-  // Stage 5: weight times phasor products
-  logic signed [32:0] vprod_s5[8];
-  logic signed [23:0] a_s5    [4];
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        vprod_s5[4*l+0] <= w_s4[2*l] * q_s4[2*l];
-        vprod_s5[4*l+1] <= w_s4[2*l+1] * q_s4[2*l+1];
-        vprod_s5[4*l+2] <= w_s4[2*l] * q_s4[2*l+1];
-        vprod_s5[4*l+3] <= w_s4[2*l+1] * q_s4[2*l];
-      end
-      a_s5 <= a_s4;
-    end
-  end
-
-  // Stage 6: rounded loop coefficient v
-  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
-  function automatic logic signed [17:0] round15_18(logic signed [33:0] value);
-    logic signed [34:0] rounded;
-    rounded = 35'(value) + 35'sd16384;
-    return rounded[32:15];
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [17:0] v_s6[4];
-  logic signed [23:0] a_s6[4];
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        v_s6[2*l]   <= round15_18(34'(vprod_s5[4*l+0]) - 34'(vprod_s5[4*l+1]));
-        v_s6[2*l+1] <= round15_18(34'(vprod_s5[4*l+2]) + 34'(vprod_s5[4*l+3]));
-      end
-      a_s6 <= a_s5;
-    end
-  end
-
-  // Stage 7: partial products of a times v, split at bit 12 of a
-  // Index 4*l + {rr, ii, ri, ir}
-  logic signed [29:0] part_hi_s7[8];
-  logic signed [30:0] part_lo_s7[8];
-
-  /* verilator lint_off UNUSEDSIGNAL */  // rounding shifts drop the low and guard bits
-  function automatic logic signed [29:0] mul_hi(logic signed [23:0] a, logic signed [17:0] v);
-    return $signed(a[23:12]) * v;
-  endfunction
-
-  function automatic logic signed [30:0] mul_lo(logic signed [23:0] a, logic signed [17:0] v);
-    return $signed({1'b0, a[11:0]}) * v;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        part_hi_s7[4*l+0] <= mul_hi(a_s6[2*l], v_s6[2*l]);
-        part_lo_s7[4*l+0] <= mul_lo(a_s6[2*l], v_s6[2*l]);
-        part_hi_s7[4*l+1] <= mul_hi(a_s6[2*l+1], v_s6[2*l+1]);
-        part_lo_s7[4*l+1] <= mul_lo(a_s6[2*l+1], v_s6[2*l+1]);
-        part_hi_s7[4*l+2] <= mul_hi(a_s6[2*l], v_s6[2*l+1]);
-        part_lo_s7[4*l+2] <= mul_lo(a_s6[2*l], v_s6[2*l+1]);
-        part_hi_s7[4*l+3] <= mul_hi(a_s6[2*l+1], v_s6[2*l]);
-        part_lo_s7[4*l+3] <= mul_lo(a_s6[2*l+1], v_s6[2*l]);
-      end
-    end
-  end
-
-  // Stage 8: full real products
-  logic signed [41:0] prod_s8[8];
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int i = 0; i < 8; i++) begin
-        prod_s8[i] <= (42'(part_hi_s7[i]) <<< 12) + 42'(part_lo_s7[i]);
-      end
-    end
-  end
-
-  // Stage 9: complex products per loop
-  logic signed [42:0] loop_s9[4];
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        loop_s9[2*l]   <= 43'(prod_s8[4*l+0]) - 43'(prod_s8[4*l+1]);
-        loop_s9[2*l+1] <= 43'(prod_s8[4*l+2]) + 43'(prod_s8[4*l+3]);
-      end
-    end
-  end
-
-  // Stage 10: combined point y
-  logic signed [43:0] y_sum[2];
-  logic signed [26:0] y_s10[2];
-
-  for (genvar c = 0; c < 2; c++) begin : g_combine
-    assign y_sum[c] = 44'(loop_s9[c]) + 44'(loop_s9[2+c]) + 44'sd16384;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      y_s10[0] <= y_sum[0][41:15];
-      y_s10[1] <= y_sum[1][41:15];
-    end
-  end
+  bg_track_combine #(
+      .CHANS(CHANS)
+  ) u_combine (
+      .clk_i        (clk_i),
+      .advance_i    (advance),
+      .c_i          (c_s1),
+      .rot_i        (rot_cur),
+      .w_i          (w_sel),
+      .pulse_i      (meta_q[1].pulse),
+      .spacing_mod_i(meta_q[1].spacing_mod),
+      .point8_take_i(valid_q[1] && meta_q[1].stat),
+      .sig_take_i   (valid_q[6] && meta_q[6].stat),
+      .y_o          (y_s10),
+      .point8_o     (point8_q),
+      .sig_b_o      (sig_b_q)
+  );
 
   // Accumulator read for the beat entering stage 10
   logic        acc_first_q;
@@ -538,8 +495,8 @@ module bg_track_pulse #(
   // Stage 11: accumulator sum and partial squares
   // Squares split y at bit 13: hh, hl, ll per component
   logic signed [BG_GRP_W-1:0] sum_s11    [2];
-  logic signed [        27:0] sq_hh_s11  [2];
-  logic signed [        27:0] sq_hl_s11  [2];
+  logic signed [        29:0] sq_hh_s11  [2];
+  logic signed [        28:0] sq_hl_s11  [2];
   logic signed [        27:0] sq_ll_s11  [2];
   logic signed [BG_GRP_W-1:0] acc_old_re;
   logic signed [BG_GRP_W-1:0] acc_old_im;
@@ -557,8 +514,8 @@ module bg_track_pulse #(
         sum_s11[1] <= acc_old_im + 32'(y_s10[1]);
       end
       for (int c = 0; c < 2; c++) begin
-        sq_hh_s11[c] <= $signed(y_s10[c][26:13]) * $signed(y_s10[c][26:13]);
-        sq_hl_s11[c] <= $signed(y_s10[c][26:13]) * $signed({1'b0, y_s10[c][12:0]});
+        sq_hh_s11[c] <= $signed(y_s10[c][YW-1:13]) * $signed(y_s10[c][YW-1:13]);
+        sq_hl_s11[c] <= $signed(y_s10[c][YW-1:13]) * $signed({1'b0, y_s10[c][12:0]});
         sq_ll_s11[c] <= $signed({1'b0, y_s10[c][12:0]}) * $signed({1'b0, y_s10[c][12:0]});
       end
     end
@@ -596,14 +553,16 @@ module bg_track_pulse #(
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int c = 0; c < 2; c++) begin
-        sq_s12[c] <= QW'((56'(sq_hh_s11[c]) <<< 26) + (56'(sq_hl_s11[c]) <<< 14) +
-                         56'(sq_ll_s11[c]));
+        sq_s12[c] <= QW'((QW'(sq_hh_s11[c]) <<< 26) + (QW'(sq_hl_s11[c]) <<< 14) +
+                         QW'(sq_ll_s11[c]));
       end
       stat_old_s12 <= stat_first_q ? stat_rdata_i : stat_hold_q;
     end
   end
 
   // Stage 13: statistics update
+  // Layout from the top: Q, then A per channel and part, then S per channel and part
+  localparam int unsigned ALsb = SigW;
   logic [QW-1:0] q_old;
   logic [STAT_W-1:0] stat_s13;
 
@@ -613,14 +572,25 @@ module bg_track_pulse #(
     if (advance) begin
       if (meta_q[12].fresh) begin
         stat_s13[STAT_W-1-:QW] <= sq_s12[0] + sq_s12[1];
-        for (int i = 0; i < 4; i++) begin
-          stat_s13[SumW*(3-i)+:SumW] <= SumW'(point8_q[i]);
+        for (int i = 0; i < Parts; i++) begin
+          stat_s13[ALsb+SumW*(Parts-1-i)+:SumW] <= SumW'(point8_q[i]);
+        end
+        if (Signature) begin
+          for (int i = 0; i < 6; i++) begin
+            stat_s13[SigSumW*(5-i)+:SigSumW] <= SigSumW'(sig_b_q[i]);
+          end
         end
       end else begin
         stat_s13[STAT_W-1-:QW] <= q_old + sq_s12[0] + sq_s12[1];
-        for (int i = 0; i < 4; i++) begin
-          stat_s13[SumW*(3-i)+:SumW] <= $signed(stat_old_s12[SumW*(3-i)+:SumW]) +
-              SumW'(point8_q[i]);
+        for (int i = 0; i < Parts; i++) begin
+          stat_s13[ALsb+SumW*(Parts-1-i)+:SumW] <=
+              $signed(stat_old_s12[ALsb+SumW*(Parts-1-i)+:SumW]) + SumW'(point8_q[i]);
+        end
+        if (Signature) begin
+          for (int i = 0; i < 6; i++) begin
+            stat_s13[SigSumW*(5-i)+:SigSumW] <= $signed(stat_old_s12[SigSumW*(5-i)+:SigSumW]) +
+                SigSumW'(sig_b_q[i]);
+          end
         end
       end
     end
@@ -676,6 +646,23 @@ module bg_track_pulse #(
                    rsp_valid_i |-> 32'(rsp_i.job.slot) < 32'(CFG.num_slots));
   pulse_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o);
+
+  // A first window waits for its weights at most WaitMax cycles
+  int unsigned wait_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= 0;
+    end else begin
+      wait_count_q <= wgt_wait ? wait_count_q + 1 : 0;
+    end
+  end
+
+  pulse_weight_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count_q <= WaitMax)
+  else $error("first window waited more than %0d cycles for its weights", WaitMax);
+  pulse_weight_done_when_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wgt_done_i |-> wgt_wait);
 `endif
 
 endmodule
