@@ -49,9 +49,11 @@ rtl/track/bg_track_mul.sv
 rtl/track/bg_track_log.sv
 rtl/track/bg_track_notch.sv
 rtl/track/bg_track_token.sv
+rtl/track/bg_track_combine.sv
 rtl/track/bg_track_pulse.sv
 rtl/track/bg_track_loop.sv
 rtl/track/bg_track_group.sv
+rtl/track/bg_track_null.sv
 rtl/track/bg_track.sv
 rtl/ppm/bg_ppm_pkg.sv
 rtl/ppm/bg_ppm.sv
