@@ -276,7 +276,7 @@ module bg_xrate #(
   else $error("gate valid during reset");
 
   a_gate_enabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_valid_o |-> CFG.e_en)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CFG.e_en || !gate_valid_o)
   else $error("gate beat without the E channel");
 `endif
 
