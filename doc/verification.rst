@@ -166,7 +166,7 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``selftest_components``
      - the drivers and monitors against scripted peers, each protocol check
        shown to fire on a planted violation (plain C++, no design)
-   * - ``null_scipy``
+   * - ``mvdr_scipy``
      - floating-point MVDR figures of the nulling targets (Targets, "Nulling
        figures in floating point"; default build)
    * - ``synth_selftest``
@@ -579,7 +579,7 @@ Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The null-depth target is judged against the figures that a floating-point
-MVDR gives with the same steering. ``dv/top/null_scipy.py`` computes them for
+MVDR gives with the same steering. ``dv/top/mvdr_scipy.py`` computes them for
 steering vectors ``[cos(theta), sin(theta), g exp(j psi)]`` with ``g`` 1 and
 ``psi`` 90 and 45 degrees, unit noise per channel, an interferer 30 dB above
 that noise and the reset loading ``trace x 2^-8``. It forms the weights in the
@@ -591,7 +591,7 @@ distortionless constraint ``u^T a = w^T a`` and against scaling of ``M`` and
 neither ``psi`` nor the programmed weights, which the study also checks.
 Each case is repeated with the covariance estimated from 1,024 independent
 snapshots (fewer than a block of 2^12 band-limited samples holds), worst of
-200 trials. It runs in ``make test`` (``null_scipy``, about 1 s of CPU) and
+200 trials. It runs in ``make test`` (``mvdr_scipy``, about 1 s of CPU) and
 fails when a held separation misses the target in either form, when the
 estimated covariance loses more than 0.5 dB against the exact one, or when
 the conjugation error below still nulls at 90 degrees.
@@ -652,7 +652,7 @@ the conjugation error below still nulls at 90 degrees.
 
 Interferer figures are dB over the noise in the combined output, SINR figures
 dB for a station of unit power per channel, from ``make test``
-(``null_scipy``); the worst estimated figure is the larger of the two E
+(``mvdr_scipy``); the worst estimated figure is the larger of the two E
 phases. The target holds the interferer at least 10 dB below the noise at
 separations of 90 degrees and more, and the block's SINR within 1 dB of the
 MVDR column. "loops" programs the loops' bearing with ``WEIGHT2`` zero, which

@@ -9,7 +9,7 @@ import sys
 import numpy as np
 from scipy import linalg
 
-NAME = "null_scipy"
+NAME = "mvdr_scipy"
 LOAD_SHIFT = 8          # L of NULL_LOAD at reset
 INR_DB = 30.0           # interferer power over the noise of one channel of unit gain
 SEPARATIONS = (30, 60, 90, 120, 150, 180)
