@@ -97,12 +97,33 @@ with ``env(x) = (x/65)^2 exp(2 - 2x/65)`` for ``0 <= x < 500`` (peak 1 at
 (``cos`` of the bearing for loop A, ``sin`` for loop B). The carrier peaks at
 ``T``, which is the slot time convention of the interface specification, and
 the tracking point sits 30 us into the envelope for an ECD of 0. A sky-wave
-copy adds the same pulse delayed, scaled and turned by its own phase. A
+copy adds the same pulse delayed, scaled and turned by its own phase, and
+may arrive from a bearing of its own. A
 station repeats its group every GRI (samples with a fraction) and takes the
 standard eLoran codes: master A ``++--+-+-``, master B ``+--+++++``, secondary
 A ``+++++--+``, secondary B ``+-+-++--``. A TOA step from a chosen group on, a
 CW tone with its own bearing and single-sample impulses can be added. The
 result is rounded and saturated to 16 bits.
+
+Every source is a plane wave from its bearing ``theta``. The loops take
+``cos(theta)`` and ``sin(theta)``, and the E channel takes ``g exp(j psi)``,
+where the gain ``g`` and phase ``psi`` of the E antenna are the same for every
+source. We make the E channel by advancing the carrier of each narrowband
+source (pulses, sky waves, tones, band noise) by ``psi`` and scaling it by
+``g``, so that its baseband after the front end's mixer ``exp(-j 2 pi n / 10)``
+is exactly ``g exp(j psi)`` times that of a loop of unit gain. This is
+``g (cos(psi) s - sin(psi) H{s})`` with ``H`` the Hilbert transform.
+Directional impulses are broadband, so their E channel goes through a 63-tap
+Hamming-windowed Hilbert transformer, which gives the same factor within
+0.1 % in the eLoran band. Three more interferers arrive this way: band noise
+(complex white Gaussian noise through a 129-tap lowpass of half the chosen
+bandwidth, 100 kHz unless a test sets it, moved up to a centre frequency),
+directional single-sample impulses and the CW tone. Each channel has its own
+independent receiver noise. The E channel is zero unless a test sets the
+antenna gain or the E noise, and without the new options the loop samples
+are the release generator's bit for bit (a digest in the self-test). For
+ground truth the synthesizer also returns each sample split into stations,
+interferers and noise per channel.
 
 The noise is white Gaussian with standard deviation ``sigma_l`` in each
 loop. White noise of variance ``sigma^2`` at 1 MSPS puts
@@ -130,7 +151,10 @@ Tests
 -----
 
 Each test runs on the default and on the reduced build unless the table says
-otherwise. Times are DIV 32 with an increment of 31.25 ns, so one sample is
+otherwise. The tests of the E channel and nulling program ``WEIGHT2`` in every
+slot, zero included, because reset leaves that shadow word as it was, and
+they use E phases of 90 and 45 degrees, at which a conjugation error in the
+weights shows. Times are DIV 32 with an increment of 31.25 ns, so one sample is
 still 1,000 ns, except where a test sets DIV itself.
 
 .. list-table::
@@ -142,9 +166,16 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``selftest_components``
      - the drivers and monitors against scripted peers, each protocol check
        shown to fire on a planted violation (plain C++, no design)
+   * - ``mvdr_scipy``
+     - floating-point MVDR figures of the nulling targets (Targets, "Nulling
+       figures in floating point"; default build)
    * - ``synth_selftest``
      - SNR, carrier phase, envelope, codes, sky wave, tone, quantisation and
-       template against floating-point computations (plain C++)
+       template against floating-point computations; the loop samples of a
+       fixed scenario against the release generator's digest; the E channel
+       of a station, a sky wave, a tone, band noise and impulses against
+       ``g exp(j psi)`` at 90 and 45 degrees, the band noise's RMS and band,
+       the E noise's independence, and the split by source (plain C++)
    * - ``reg_access``
      - ID, VERSION, BUILD, round trips, every SLVERR rule reachable without
        traffic, either AW/W order with gaps, slow response acceptance, a read
@@ -320,6 +351,86 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_acq_handoff_commit``
      - a software commit performed before the handoff makes it refused, and a
        shadow write during the handoff's claim gets SLVERR
+   * - ``top_e_regression``
+     - two slots (one with NULL set) twice from the same fixed starts, first
+       with the stations and noise of 6,000 LSB on the E channel, then with
+       the E channel at zero, ``WEIGHT2`` 0, ``NOTCH_LINK`` 0, the E notches
+       off and ``NULL_MODE`` OFF: every record against the model, no nulling
+       flag, and the two runs' records equal apart from the group time
+   * - ``top_e_weight``
+     - two slots on one station, the E antenna at 90 degrees, one slot with
+       ``WEIGHT2`` adding the E channel in phase (default build): its SNR
+       3 dB above the other's within 1 dB, its carrier TOA within 50 ns of
+       the other's on average
+   * - ``top_notch_link``
+     - a CW at 112 kHz on loop B alone, notch 0 of each channel enabled and
+       the E notch frozen at 120 kHz (default build): with the link off loop
+       B's notch holds the tone and the E notch its own frequency; with it on
+       all three read one frequency within 300 Hz of the tone and equal
+       delays; cleared again, the E notch is back on its own settings
+   * - ``top_null_modes``
+     - a 30 dB band-noise interferer 120 degrees from a NULL slot, the mode
+       written in the middle of a group OFF, RUN, HOLD, RUN, OFF (default
+       build): the adaptive flag per mode, the publication count and
+       status, and the interferer in the slot's combined output, taken
+       through the block's own weights from the synthesizer's components,
+       above +10 dB with the programmed weights and at least 10 dB below the
+       noise in RUN and HOLD
+   * - ``top_null_settings``
+     - a weak NULL slot beside a tracked station 20 dB stronger and 30
+       degrees away; B, L, K, the gate (THRESH 0, TAIL 400) and THRESH
+       written just before, on and just after block ends (default build):
+       the publications' ``m_last`` on the new B, the snapshot's trace of
+       ``Rs`` halved or more by the gate, the weak slot adaptive
+   * - ``top_null_reset``
+     - reset in the middle of a block with a slot adaptive, then the slot
+       again from the same start (default build): counters cleared, the
+       first group after the reset without a nulling flag, adaptive again
+   * - ``top_null_reset_first``
+     - reset in the middle of a block (default build): the first
+       publication after it ends at ``m`` 4,095 on reset's B of 12, the next
+       one block of the written B later
+   * - ``top_null_saturation``
+     - 100 kHz square waves at full scale on every channel (R at its
+       largest, the diagonal above 2^29), then a zero input that leaves the
+       adjugate without a positive diagonal, then the station again
+       (default build): M published with sat, the sat counter, the NULL
+       slot's groups falling back and counted, adaptive again afterwards.
+       R's own clamp needs both parts of a channel at -32,768 for a whole
+       block, which no converter input reaches, so it is compared with the
+       model only
+   * - ``top_null_fallback``
+     - a NULL slot started after the first matrices (default build): groups
+       after an unlocked group fall back, the locked slot adapts;
+       ``DEN_E`` 63 makes every later group fall back, counted in
+       ``NULL_FALLBACK_COUNT``, with ``SLOT_NULL`` and the weight words
+       holding the programmed weights exactly; ``DEN_E`` 16 adapts again
+   * - ``top_null_dead_e``
+     - the E antenna off with receiver noise on the E channel and
+       ``WEIGHT2`` programmed, nulling switched on after five groups
+       (default build): adaptive weights with at most 10 % on the dead
+       channel, the station's gain ``u^T a`` within 10 % of ``w^T a``, the
+       SNR at least 1.5 dB above the programmed weights'
+   * - ``top_null_few_samples``
+     - MIN above the block length, then 128, then 900 with the gate and a
+       3,000-sample tail on the slot's own pulses (default build): every
+       block skipped and counted with nothing published, publications and
+       adaptive groups with MIN 128, skipped blocks again with the gate
+   * - ``top_null_commit``
+     - the NULL bit committed in the middle of a group and cleared again,
+       with a 20 dB interferer (default build): the groups after each commit
+       point adaptive, then without a flag
+   * - ``top_null_handoff``
+     - an acquisition of 8 folds with nulling on and a 10 dB interferer,
+       handed off to a slot whose shadow has NULL set (default build): the
+       NULL bit kept, the first group on the programmed weights, groups
+       after unlocked ones falling back, adaptive once locked, no lost
+       window
+   * - ``top_null_slots32``
+     - 32 NULL slots on one station and one start at DIV 32 with a 20 dB
+       interferer, so that 32 first windows ask for their weights back to
+       back (default build): no lost window, no late update, every slot
+       adaptive in its last group
    * - ``target_*``
      - accuracy targets (default build), below
 
@@ -463,6 +574,95 @@ run gives the same trials whichever process runs it.
        its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
      - 50 (10 runs of 5 trials)
      - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per run, 260 M in all
+
+Nulling figures in floating point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The null-depth target is judged against the figures that a floating-point
+MVDR gives with the same steering. ``dv/top/mvdr_scipy.py`` computes them for
+steering vectors ``[cos(theta), sin(theta), g exp(j psi)]`` with ``g`` 1 and
+``psi`` 90 and 45 degrees, unit noise per channel, an interferer 30 dB above
+that noise and the reset loading ``trace x 2^-8``. It forms the weights in the
+combine's convention, ``u = ((w^T a) / (a^H M a)) conj(M a)`` with
+``M = (R + trace(R) 2^-8 I)^-1``, and checks them against the textbook form
+``h = R^-1 a (a^H conj(w)) / (a^H R^-1 a)`` with ``u = conj(h)``, against the
+distortionless constraint ``u^T a = w^T a`` and against scaling of ``M`` and
+``a``, all within 1e-9. The figures depend on the separation alone, and on
+neither ``psi`` nor the programmed weights, which the study also checks.
+Each case is repeated with the covariance estimated from 1,024 independent
+snapshots (fewer than a block of 2^12 band-limited samples holds), worst of
+200 trials. It runs in ``make test`` (``mvdr_scipy``, about 1 s of CPU) and
+fails when a held separation misses the target in either form, when the
+estimated covariance loses more than 0.5 dB against the exact one, or when
+the conjugation error below still nulls at 90 degrees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 14 14 14 16
+
+   * - separation
+     - interferer, programmed weights (loops / loops and E)
+     - interferer, MVDR
+     - interferer, MVDR from 1,024 snapshots (worst)
+     - SINR, MVDR
+     - SINR, optimum
+     - interferer, M for conj(M), psi 90 / 45
+   * - 30 (reported)
+     - 28.75 / 32.41
+     - -5.86
+     - -4.64
+     - -6.62
+     - -5.85
+     - 32.43 / 28.95
+   * - 60 (reported)
+     - 23.98 / 30.51
+     - -13.04
+     - -11.14
+     - -0.74
+     - -0.58
+     - 30.79 / 26.61
+   * - 90
+     - null / 26.99
+     - -18.91
+     - -15.14
+     - 1.72
+     - 1.76
+     - 28.24 / 25.23
+   * - 120
+     - 23.98 / 20.97
+     - -25.90
+     - -19.25
+     - 2.72
+     - 2.73
+     - 24.56 / 26.55
+   * - 150
+     - 28.75 / 9.53
+     - -37.60
+     - -20.56
+     - 2.99
+     - 2.99
+     - 18.41 / 28.87
+   * - 180
+     - 30.00 / null
+     - null
+     - -22.11
+     - 3.01
+     - 3.01
+     - null / 29.96
+
+Interferer figures are dB over the noise in the combined output, SINR figures
+dB for a station of unit power per channel, from ``make test``
+(``mvdr_scipy``); the worst estimated figure is the larger of the two E
+phases. The target holds the interferer at least 10 dB below the noise at
+separations of 90 degrees and more, and the block's SINR within 1 dB of the
+MVDR column. "loops" programs the loops' bearing with ``WEIGHT2`` zero, which
+already nulls at 90 degrees, and "loops and E" adds the E channel in phase,
+which already nulls at 180 degrees. Those bearings are reported, not held.
+At 30 degrees even the exact MVDR leaves the interferer 5.9 dB below the
+noise, and the loading costs 0.8 dB of SINR against the optimum. With ``M``
+in place of ``conj(M)`` the interferer stays 25 to 28 dB above the noise at 90
+degrees, while at an E phase of 0 the two weights are identical, which is why
+every nulling run uses an E phase of 90 or 45 degrees.
 
 Model-only statistics and subsets on the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

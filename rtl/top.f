@@ -31,6 +31,7 @@ rtl/xrate/bg_xrate_decide.sv
 rtl/xrate/bg_xrate_cancel.sv
 rtl/xrate/bg_xrate.sv
 rtl/acq/bg_acq_pkg.sv
+rtl/acq/bg_acq_null.sv
 rtl/acq/bg_acq_fold.sv
 rtl/acq/bg_acq_seq.sv
 rtl/acq/bg_acq_accum.sv
@@ -48,9 +49,11 @@ rtl/track/bg_track_mul.sv
 rtl/track/bg_track_log.sv
 rtl/track/bg_track_notch.sv
 rtl/track/bg_track_token.sv
+rtl/track/bg_track_combine.sv
 rtl/track/bg_track_pulse.sv
 rtl/track/bg_track_loop.sv
 rtl/track/bg_track_group.sv
+rtl/track/bg_track_null.sv
 rtl/track/bg_track.sv
 rtl/ppm/bg_ppm_pkg.sv
 rtl/ppm/bg_ppm.sv
@@ -69,7 +72,16 @@ rtl/host/bg_host_irq.sv
 rtl/host/bg_host_commit.sv
 rtl/host/bg_host_slot.sv
 rtl/host/bg_host_status.sv
+rtl/host/bg_host_wgt.sv
+rtl/host/bg_host_null.sv
 rtl/host/bg_host_ring_ptr.sv
 rtl/host/bg_host_ring.sv
 rtl/host/bg_host.sv
+rtl/null/bg_null_pkg.sv
+rtl/null/bg_null_mul.sv
+rtl/null/bg_null_gate.sv
+rtl/null/bg_null_cov.sv
+rtl/null/bg_null_engine.sv
+rtl/null/bg_null_pub.sv
+rtl/null/bg_null.sv
 rtl/top/bg_top.sv

@@ -831,9 +831,18 @@ The record is the group record of the interface specification:
    * - 8
      - start
      - header ``start``
-   * - 9 to 15
+   * - 9
+     - dropped before
+     - set by ``bg_host``, 0 here
+   * - 10
+     - adaptive
+     - header ``adaptive`` (0 without the E channel)
+   * - 11
+     - fallback
+     - header ``fallback`` (0 without the E channel)
+   * - 12 to 15
      - 0
-     - bit 9 is set by ``bg_host``
+     - never
 
 Each slot has a time-step bit, reset to 0 and set in every cycle in which
 ``tb_event_i`` is high. A record reports its slot's bit as it stood at the
@@ -924,7 +933,9 @@ only.
        delays in the header, pulse delays from -16 to +16 samples, DIV and
        increment (saturating values included), beat gaps, update
        backpressure, time-base events, start bits and coast groups (with and
-       without points), the SNR gate on about half the slots with random
+       without points), random adaptive and fallback bits in the header
+       (record flags 10 and 11, which stay 0 in the reduced build), the SNR
+       gate on about half the slots with random
        thresholds; every shift from -3 to 3 at least five times; 60
        groups built so that every rounding step lands on its half-way point,
        and 8 whose first delay lies exactly half a point from a whole point or

@@ -4,8 +4,6 @@
 #include <deque>
 #include <functional>
 #include <set>
-#include <type_traits>
-#include <utility>
 
 #include "tb_ports.h"
 
@@ -16,40 +14,13 @@ struct AdcStrobe {
   uint64_t cycle;  // strobe cycle
 };
 
-// Sample source of a strobe: takes a callable of (n, a, b, e) or of (n, a, b), which leaves the E
-// channel at zero
-class AdcSource {
- public:
-  using Fn = std::function<void(uint64_t n, int16_t* a, int16_t* b, int16_t* e)>;
-  AdcSource& operator=(std::nullptr_t) {
-    fn_ = nullptr;
-    return *this;
-  }
-  template <class F, std::enable_if_t<std::is_invocable_v<F&, uint64_t, int16_t*, int16_t*, int16_t*>, int> = 0>
-  AdcSource& operator=(F f) {
-    fn_ = Fn(std::move(f));
-    return *this;
-  }
-  template <class F, std::enable_if_t<std::is_invocable_v<F&, uint64_t, int16_t*, int16_t*> &&
-                                          !std::is_invocable_v<F&, uint64_t, int16_t*, int16_t*, int16_t*>,
-                                      int> = 0>
-  AdcSource& operator=(F f) {
-    fn_ = [f = std::move(f)](uint64_t n, int16_t* a, int16_t* b, int16_t*) mutable { f(n, a, b); };
-    return *this;
-  }
-  explicit operator bool() const { return bool(fn_); }
-  void operator()(uint64_t n, int16_t* a, int16_t* b, int16_t* e) const { fn_(n, a, b, e); }
-
- private:
-  Fn fn_;
-};
-
 class AdcDriver {
  public:
   explicit AdcDriver(Checker* chk) : chk_(chk) {}
 
-  // Samples of strobe n; zero when unset, and the E channel zero unless the source sets it
-  AdcSource source;
+  // Samples of strobe n (loop A, loop B, E channel); zero when unset, and the E channel is zero
+  // unless the source writes it
+  std::function<void(uint64_t n, int16_t* a, int16_t* b, int16_t* e)> source;
   // Called once per strobe, in the strobe cycle
   std::function<void(const AdcStrobe&)> on_strobe;
 
@@ -89,11 +60,6 @@ class AdcDriver {
       *a = 0x1234;
       *b = -0x1234;
     }
-  }
-
-  void drive(uint64_t cycle, bool strobe, bool* valid, int16_t* a, int16_t* b) {
-    int16_t e = 0;
-    drive(cycle, strobe, valid, a, b, &e);
   }
 
   // Faults planted for the run are cleared too
