@@ -110,7 +110,7 @@ void BgNotch::sample(const int16_t x[3], uint32_t ctrl, const uint32_t cfg[3][8]
   for (int i = 0; i < 8; i++) {
     Word cw[3];
     bool running[3];
-    int votes = 0;
+    int64_t gradient = 0;
     bool adapt_linked = false;
     for (int l = 0; l < 3; l++) {
       const Word pw = decode(snap_ctrl_, snap_link_ ? snap_cfg_[0][i] : snap_cfg_[l][i]);
@@ -131,8 +131,8 @@ void BgNotch::sample(const int16_t x[3], uint32_t ctrl, const uint32_t cfg[3][8]
         const int64_t a = clamp(s1 >> k, -32768, 32767);
         const int sign = int((e > 0) - (e < 0)) * int((a > 0) - (a < 0));
         if (snap_link_) {
-          // one frequency for the three channels, moved by the majority of their signs
-          votes += sign;
+          // one frequency for the three channels, moved by the sign of their summed products
+          gradient += e * a;
           adapt_linked = true;
         } else {
           const int64_t delta = int64_t(sign) * (int64_t(1) << (22 - sh));
@@ -156,7 +156,7 @@ void BgNotch::sample(const int16_t x[3], uint32_t ctrl, const uint32_t cfg[3][8]
     }
     if (adapt_linked) {
       const unsigned sh = (snap_ctrl_ >> 4) & 15;
-      const int64_t delta = int64_t((votes > 0) - (votes < 0)) * (int64_t(1) << (22 - sh));
+      const int64_t delta = int64_t((gradient > 0) - (gradient < 0)) * (int64_t(1) << (22 - sh));
       const int64_t f = int64_t(f_[0][i]) - delta;
       const bool upper = cw[0].f0 >= kBandSplit;
       const int64_t lo = upper ? int64_t(kBandHi) << 16 : kFmin;

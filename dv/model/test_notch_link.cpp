@@ -105,18 +105,19 @@ int main() {
     }
     ck.expect(diff == 0, "linked: the three channels see one filter and report alike");
 
-    // majority: both loops carry a tone above f0, the E channel one below it; two of three votes
-    // decide, so the linked notch settles on the loops' tone
-    BgNotch maj;
+    // the products are summed, not their signs: a strong CW on loop 0 decides the direction on its
+    // own against weaker tones on the other side on loop 1 and the E channel, which two of three
+    // sign votes would follow
+    BgNotch sum;
     for (uint64_t n = 0; n < 8000; n++) {
-      const int16_t v = tone(n, 0.055, 7000), e = tone(n, 0.02, 7000);
-      const int16_t x[3] = {v, v, e};
+      const int16_t v = tone(n, 0.055, 7000), weak = tone(n, 0.02, 300);
+      const int16_t x[3] = {v, weak, weak};
       int16_t y[3];
-      maj.sample(x, ctrl, cl, true, y);
+      sum.sample(x, ctrl, cl, true, y);
     }
-    const int f_end = int(maj.freq(0, 0));
-    ck.expect(std::abs(f_end - int(std::lround(0.055 * 65536))) < 40 && maj.freq(2, 0) == maj.freq(0, 0),
-              "two of three votes decide the linked frequency: " + std::to_string(f_end) + " (3,604 wanted)");
+    const int f_end = int(sum.freq(0, 0));
+    ck.expect(std::abs(f_end - int(std::lround(0.055 * 65536))) < 40 && sum.freq(2, 0) == sum.freq(0, 0),
+              "the summed products follow the strong CW: " + std::to_string(f_end) + " (3,604 wanted)");
   }
 
   // a change of the link restarts every notch from its initial frequency
