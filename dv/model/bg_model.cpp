@@ -2,6 +2,7 @@
 
 #include <cstdio>
 #include <cstdlib>
+#include <iterator>
 #include <sstream>
 
 #include "bg_model_impl.h"
@@ -80,6 +81,7 @@ void BgModel::Impl::reset() {
   notch_pushed = false;
   null_cfg = BgNullCfg();
   null_if->reset(null_cfg);
+  null_events.clear();
   null_stat = BgNullStat();
   null_status = null_last = 0;
   null_sat_count = null_skip_count = null_fallback_count = null_pub_count = 0;
@@ -156,6 +158,7 @@ BgCycleOut BgModel::cycle(const BgCycleIn& in) {
   m.cycle_mode = true;
   const uint64_t x = m.tb.cycle_count();
   if (x > 0) m.handoff_settle(x - 1);
+  if (x > 0) m.null_run(x - 1);
 
   if (x > 0) {
     // pairing in cycle x - 1
@@ -302,7 +305,14 @@ void BgModel::Impl::sample(int16_t a, int16_t b, int16_t e, const BgTime& ts, bo
   }
   if (out) {
     s250.push_back({{o[0], o[1], o[2]}});
-    if (cfg.e_en) null_sample(m_count, o);
+    if (cfg.e_en) {
+      NullEvent e{};
+      e.cycle = cycle_mode && !ticks.empty() ? ticks.back().cycle + 77 + (cfg.notch_en ? 18 : 0) : 0;
+      e.beat = true;
+      e.m = m_count;
+      for (int l = 0; l < 3; l++) e.x[l] = o[l];
+      null_push(e);
+    }
     m_count++;
     if (s250.size() > kKeep250) {
       s250.pop_front();
@@ -789,6 +799,29 @@ void BgModel::Impl::null_sample(uint64_t m, const BgCplx16 x[3]) {
   }
 }
 
+void BgModel::Impl::null_push(const NullEvent& e) {
+  if (!cycle_mode) {
+    null_events.push_back(e);
+    null_run(0);
+    return;
+  }
+  auto at = null_events.end();
+  while (at != null_events.begin() && std::prev(at)->cycle > e.cycle) --at;
+  null_events.insert(at, e);
+}
+
+void BgModel::Impl::null_run(uint64_t upto_cycle) {
+  while (!null_events.empty() && (!cycle_mode || null_events.front().cycle <= upto_cycle)) {
+    const NullEvent e = null_events.front();
+    null_events.pop_front();
+    if (e.beat) {
+      null_sample(e.m, e.x);
+    } else if (!null_if->gate(e.gate)) {
+      warn("slot " + std::to_string(e.gate.slot) + ": gate interval dropped by the nulling unit's full FIFO");
+    }
+  }
+}
+
 void BgModel::Impl::null_settings() {
   null_if->settings(null_cfg);
   track.set_den_e(null_cfg.den_e);
@@ -803,9 +836,11 @@ void BgModel::Impl::do_interval(unsigned s) {
   const uint32_t last = first + 4 * w.ntaps() - 1;
   xr_event([s, first, last](BgXrate& x) { x.interval(s, first, last); });
   // the nulling gate takes the interval of an enabled slot with its power at arrival
-  BgGate gate;
-  if (cfg.e_en && xrate.gate_of(s, first, last, &gate) && !null_if->gate(gate))
-    warn("slot " + std::to_string(s) + ": gate interval dropped by the nulling unit's full FIFO");
+  NullEvent e{};
+  if (cfg.e_en && xrate.gate_of(s, first, last, &e.gate)) {
+    e.cycle = cycle_mode && !ticks.empty() ? ticks.back().cycle : 0;
+    null_push(e);
+  }
   if (sc.p_i + 1 < w.npulses()) {
     sc.p_i++;
   } else {
@@ -1135,7 +1170,8 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
       m.acq_ctrl_edge = m.perf_edge();
     }
     want = m.write(addr, data);
-    const bool notch_reg = addr == 0x600 || (addr >= 0x640 && addr < 0x6C0 && !(addr & 4));
+    const bool notch_reg = addr == 0x600 || (addr >= 0x640 && addr < 0x6C0 && !(addr & 4)) ||
+                           (m.cfg.e_en && (addr == 0x608 || (addr >= 0xA40 && addr < 0xA80 && !(addr & 4))));
     if (m.cycle_mode && m.cfg.notch_en && want == kOkay && notch_reg && !m.notch_stat.empty() &&
         m.perf_edge() <= m.notch_stat.back().acc) {
       // the bank takes its snapshot three cycles after the tick, which the model has already run

@@ -174,6 +174,20 @@ struct BgModel::Impl {
     BgNullU u;
   };
   WeightStatus weight_status[bgm::kSlots];
+  // Beats and gate intervals reach bg_null in cycle order: a 250 kHz beat for m in cycle T + 77 + H
+  // (T the tick of sample 4m + 3, H 18 with the notch bank), an interval when the cross-rate unit
+  // sends it. The unit takes its settings in the cycle of a block's last beat, so in cycle mode the
+  // model holds both back until their cycle has passed.
+  struct NullEvent {
+    uint64_t cycle;
+    bool beat;
+    uint64_t m;
+    BgCplx16 x[3];
+    BgGate gate;
+  };
+  std::deque<NullEvent> null_events;
+  void null_push(const NullEvent& e);
+  void null_run(uint64_t upto_cycle);
   void null_sample(uint64_t m, const BgCplx16 x[3]);
   void null_settings();
   int null_read(uint16_t addr, uint32_t* data);
