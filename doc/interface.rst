@@ -131,9 +131,9 @@ cleared.
 
 In the default build, with every slot's ``WEIGHT2`` zero, ``NOTCH_LINK`` 0,
 the E channel's notches disabled and ``NULL_MODE`` OFF, every record and every
-register outside the E channel's and the nulling blocks equals what the same
-loop inputs give in a build with ``e_en`` cleared, whatever ``adc_e_i``
-carries. Only the correlator's time per window differs (240 cycles instead of
+register outside ``BUILD`` (whose bit 3 tells the builds apart) and the E
+channel's and the nulling blocks equals what the same loop inputs give in a
+build with ``e_en`` cleared, whatever ``adc_e_i`` carries. Only the correlator's time per window differs (240 cycles instead of
 160, correlator section).
 
 Reset

@@ -818,7 +818,8 @@ The record is the group record of the interface specification:
    * - 4
      - notch active
      - ``CFG.notch_en`` is 1 and one of the four notch delays of the
-       header is non-zero
+       loops in the header is non-zero (the E channel's delays do not
+       count, so a notch on the E channel alone leaves the flag clear)
    * - 5
      - late update
      - header ``late``
