@@ -609,8 +609,9 @@ change during a commit, because writes to a pending slot are refused. The
 commit keeps its timing (36 and 20 cycles). ``ext`` is zero without the E
 channel.
 
-``CTRL[3]`` (NULL) is a plain shadow bit. Without the E channel a shadow
-write to word 0 stores it as 0, so it reads and broadcasts as 0.
+``CTRL[3]`` (NULL) is a plain shadow bit, stored, read and broadcast like the
+word's other bits in both builds, as before the E channel existed. Without
+the E channel no unit reads it.
 
 The weight status (0x2400 + 32s + 4w, ``w`` = 0 to 6) is held in a two-port
 RAM written by every beat on ``nullu_i`` for a slot below ``num_slots``:

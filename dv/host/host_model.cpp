@@ -271,10 +271,8 @@ struct Model {
       if (int(slot) >= num_slots) return kSlvErr;
       if (pending >> slot & 1) return kSlvErr;
       if (ho_busy && int(slot) == ho_slot) return kSlvErr;
-      // word 15 keeps its canceller fields only in a build with the canceller, word 0 its NULL
-      // bit only in a build with the E channel
+      // word 15 keeps its canceller fields only in a build with the canceller
       if (word == 15 && !cancel_en) data &= 0x0000FEFFu;
-      if (word == 0 && !e_en) data &= ~8u;
       shadow[slot][word] = data;
       configured |= 1u << slot;
       return kOkay;

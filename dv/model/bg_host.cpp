@@ -377,8 +377,7 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
     unsigned s = (addr - 0x1000) >> 6, w = (addr >> 2) & 15;
     if (s >= cfg.num_slots) return kSlverr;
     if (slot[s].pending) return kSlverr;
-    // the NULL bit is stored as 0 without the E channel
-    slot[s].shadow.w[w] = w == 0 && !cfg.e_en ? (data & ~8u) : data;
+    slot[s].shadow.w[w] = data;
     return kOkay;
   }
   if (addr >= 0x2000 && addr < 0x2400) {

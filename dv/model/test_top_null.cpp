@@ -167,8 +167,8 @@ void registers(Checker& ck) {
   for (uint16_t addr : {0x900, 0x904, 0x908, 0x910, 0x934, 0x988, 0x608, 0xA40, 0xA04, 0xAF0, 0x3000, 0x2400, 0x2418})
     zero = zero && r.reg_write(addr, 3) == 0 && r.reg_read(addr, &d) == 0 && d == 0;
   r.reg_write(0x1000, 0x0008000Fu);
-  zero = zero && r.reg_read(0x1000) == 0x00080007u;
-  ck.expect(zero, "reduced build: nulling, E notch, WEIGHT2 and weight status read zero, CTRL[3] stored as 0");
+  zero = zero && r.reg_read(0x1000) == 0x0008000Fu;
+  ck.expect(zero, "reduced build: nulling, E notch, WEIGHT2 and weight status read zero, CTRL[3] kept as written");
 }
 
 double mean_snr(const std::vector<BgRecord>& r, size_t from) {

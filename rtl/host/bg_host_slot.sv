@@ -66,8 +66,6 @@ module bg_host_slot
   localparam int unsigned StatusWords = 6;
   // Word 15 bits that exist only with the canceller: [31:16] gain and [8] cancel allowed
   localparam logic [31:0] XrateKeep = CFG.cancel_en ? 32'hFFFF_FFFF : 32'h0000_FEFF;
-  // Word 0 bit 3 (NULL) exists only with the E channel
-  localparam logic [31:0] CtrlKeep = CFG.e_en ? 32'hFFFF_FFFF : ~(32'd1 << BG_CTRL_NULL);
   localparam int unsigned WgtWords = 7;
 
   typedef enum logic [1:0] {
@@ -425,8 +423,7 @@ module bg_host_slot
     end
   end
   assign ram_wdata = ho_ram_req_i ? ho_ram_wdata_i
-      : (op_word == BG_SW_XRATE ? op_wdata_q & XrateKeep
-      : (op_word == BG_SW_CTRL ? op_wdata_q & CtrlKeep : op_wdata_q));
+      : (op_word == BG_SW_XRATE ? op_wdata_q & XrateKeep : op_wdata_q);
   assign ram_rdata_o = ram_rdata;
 
   bg_ram_sp #(
