@@ -3,7 +3,8 @@
 Version 1.0
 
 burgundy-eloran is an eLoran timing-receiver IP block in SystemVerilog. It
-samples two crossed H-field loops at 1 MSPS, acquires stations by folding
+samples two crossed H-field loops and an E-field channel at 1 MSPS, nulls
+directional interference adaptively, acquires stations by folding
 group pairs, tracks up to 32 station slots by carrier phase, identifies the
 carrier cycle from the envelope-to-cycle difference (ECD), keeps a disciplined
 time of day with a PPS output, and writes 32-byte group and data-pulse records
@@ -11,14 +12,15 @@ into a ring in memory. It runs on one 320 MHz clock and targets ASAP7.
 
 ```
  adc_sample_o <── bg_tbase: divider, sample index and timestamps, time of day, PPS ──> pps_o, pps_fine_o
- adc_valid_i, adc_a_i, adc_b_i
+ adc_valid_i, adc_a_i, adc_b_i, adc_e_i
       │
       ▼
- bg_fe: DC removal ─► bg_notch (8 LMS notches per loop) ─► 100 kHz mixer, CIC, FIR
+ bg_fe: DC removal ─► bg_notch (8 LMS notches per channel) ─► 100 kHz mixer, CIC, FIR
       │ 250 kHz (tracking)                                 │ 62.5 kHz (acquisition)
+      ├─► bg_null: covariance, null matrix M               │ M to bg_track, bg_acq
       ▼                                                    ▼
  bg_sched (32 slots) ─► bg_xrate (blank or cancel) ─► bg_corr ◄─ chunks ─ bg_acq (fold buffers, peaks)
-      ▲                        ▲ canceller on the feed      │ 16 delay points per loop
+      ▲                        ▲ canceller on the feed      │ 16 delay points per channel
       │ group update           └──── amplitudes ────┐      ▼
       └──────────── bg_ecd ◄───────────────────── bg_track ─► bg_ppm (data pulses)
                        │ group records                            │ pulse records
@@ -56,9 +58,20 @@ into a ring in memory. It runs on one 320 MHz clock and targets ASAP7.
   load, step and slew; PPS with a 5-bit fine delay code and a skipped-edge
   interrupt.
 - AXI4-Lite register slave and an AXI4 64-bit ring writer for records.
+- An E-field channel beside the loops: a third front-end chain, eight notches
+  of its own or one coefficient set per notch for all three channels
+  (`NOTCH_LINK`), three-channel correlation and a three-way combine with a
+  per-slot E weight.
+- Adaptive nulling (`bg_null`): the 3 x 3 covariance over blocks of 2^8 to
+  2^16 samples with exponential smoothing, strong tracked stations' pulses
+  left out, diagonal loading and the adjugate published as a null matrix.
+  Slots with their NULL bit take minimum-variance distortionless weights from
+  it and their own measured spatial signature while locked, with fallback to
+  the programmed weights, and the acquisition folds two rows of the matrix
+  applied to the three channels.
 
-The notch bank, the canceller and `bg_ppm` can be left out through the
-configuration struct (`make ... BUILD=reduced`). The specification is in
+The notch bank, the canceller, `bg_ppm` and the E channel with its nulling
+can be left out through the configuration struct (`make ... BUILD=reduced`). The specification is in
 `doc/` (start with `doc/interface.rst`); the register header is
 `include/bg_regs.h`. The team tools and the steps they run are listed in
 `tools/README.rst`.
