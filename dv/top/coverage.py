@@ -51,6 +51,8 @@ PLAN_POINTS = [
     "record.flag.slip",
     "record.flag.time_step",
     "record.flag.dropped_before",
+    "record.flag.adaptive",
+    "record.flag.fallback",
 ]
 PPS_FINE_MIN = 16
 
