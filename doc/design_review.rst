@@ -375,3 +375,110 @@ weaknesses rather than from a test). Each is fixed in both.
        samples were lost in the bench and not in the design.
      - No design change. The new bench writes each input once per clock edge.
      - ``tb_fe_burst``, ``fe_burst_verilator``
+
+Third channel and adaptive nulling
+----------------------------------
+
+The plan's section on the E-field channel and ``bg_null`` was reviewed the
+same way before its design work, across ordinary operation, limits and mode
+changes, and budgets. The figures assume steering vectors ``[cos, sin,
+g e^(j psi)]`` with ``g = 1`` and ``psi = 90`` degrees, unit noise per channel
+and loading ``trace x 2^-8``. Where a row's covering run is a target of the
+feature that is not yet built, the row says so, and the README lists it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - N1
+     - The first target, "attenuated by at least 30 dB, on against off",
+       cannot be met: with interferer and noise in the output the ratio is
+       at most ``1 + INR |w^H v|^2 / |w|^2``, 25.7 dB at 90 degrees and
+       10 dB at 150 degrees for an INR of 30 dB, and negative where the
+       programmed weights already null the interferer.
+     - serious
+     - Target restated: the interferer at least 10 dB below the noise in the
+       combined output and the SINR within 1 dB of a floating-point MVDR,
+       measured by passing the synthesizer's components through the
+       block's own weights; bearings the programmed pattern nulls are
+       reported.
+     - ``mvdr_scipy`` (floating-point figures at 30 to 180 degrees), top
+       test ``top_null_modes`` (30 dB interferer 120 degrees off through the
+       weights read from ``SLOT_U``); the null-depth target run is not built
+       yet
+   * - N2
+     - Weights constrained on the programmed weights: an E-channel phase
+       error of 5 degrees moves the carrier TOA by 23 ns when a 20 dB
+       interferer at 90 degrees is nulled, and an open E antenna moves the
+       weight onto the dead channel and drops the station by 36 dB.
+     - serious
+     - Constrain on the slot's measured signature ``a``, averaged over
+       ``2^K`` groups, ``u = ((w^T a)/(a^H M a)) conj(M a)`` in the combine's
+       convention, only while locked.
+     - ``track_null`` (every weight and fallback case against the unit
+       model), ``model_null_track``, top test ``top_null_dead_e``; the
+       10-degree E-phase target run is not built yet
+   * - N3
+     - Tracked stations in the covariance: a 50 dB-per-pulse station is a
+       28 dB average source at GRI 9960, so a second slot 30 degrees away
+       loses 8.6 dB on every group, and two strong stations leave the
+       interferer unnulled.
+     - serious
+     - Samples inside the predicted pulse intervals plus a sky-wave tail of
+       enabled slots above a power threshold are left out of ``R``; a block
+       with too few samples publishes nothing in RUN.
+     - ``null_gate`` and ``null_fifo`` (the gate against the unit model),
+       ``xrate_random`` (the gate stream), top tests ``top_null_settings``
+       and ``top_null_few_samples``; the strong-station SINR target run is
+       not built yet
+   * - N4
+     - Notches that differ per channel: a CW at 95 kHz from 90 degrees is
+       notched on loop B and E only, and a 30 dB noise interferer then
+       looks rank 2, with a null of 19.8 dB at 120 degrees against 62 dB
+       with identical notches.
+     - serious
+     - ``NOTCH_LINK``: one coefficient set per notch for the three channels,
+       adapted on the sum of their gradient products; the interface states
+       the outcome without it.
+     - ``tb_notch`` (linked segments, a CW on the E channel alone), top test
+       ``top_notch_link``; the null depth with the link on and off under a
+       noise interferer is not measured yet
+   * - N5
+     - A cancel amplitude measured after notch rotation leaves a -16 dB
+       coherent residual with a 98 kHz notch, about 740 ns of carrier error
+       on a pulse from a station 10 dB stronger.
+     - serious
+     - The cancel amplitude stays per channel and before notch rotation.
+     - ``xrate_feed`` (channel-2 subtraction with ``amp2``), ``track_echan``
+       (``amp_2`` from the scaled value before rotation); a top-level run
+       with a notch near 98 kHz on the E channel is not built yet
+   * - N6
+     - Weights computed in the previous group's update contradict the
+       matrix-choice rule, so at the minimum GRI every adaptive record would
+       differ from the model.
+     - minor
+     - ``u`` is computed when the group's first window arrives, within 200
+       cycles, from the matrix chosen by ``m0``.
+     - ``track_null`` (choice across publications), ``track_null_burst``
+       (32 first windows back to back, longest wait 112 cycles)
+   * - N7
+     - The factor ``a^H w / a^H M a`` reaches 8.8 at 30 degrees and up to
+       ``2^L`` near the interferer, so ``u`` in the weights' 16-bit format
+       saturates silently.
+     - minor
+     - ``u`` is Q3.15, and a component outside it falls back with the flag.
+     - ``track_null`` (the range fallback), ``model_null_track``
+   * - N8
+     - With real steering vectors ``M`` is real, so ``M`` in place of
+       ``conj(M)`` passes every test and gives no null at 90 degrees.
+     - minor
+     - The tracking and acquisition forms are both written out; runs use E
+       phases of 90 and 45 degrees.
+     - ``mvdr_scipy`` (the conjugation error leaves the interferer at
+       +28 dB), ``model_null_track``, top tests ``top_e_weight`` and
+       ``top_null_modes``
