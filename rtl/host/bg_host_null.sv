@@ -101,10 +101,15 @@ module bg_host_null
     hit = 1'b1;
     refuse = 1'b0;
     rdata = '0;
+    // Snapshot words selected by comparison, because neither array is a power of two long
     if (word >= AddrR && word < AddrR + 6'(RWords)) begin
-      rdata = snap_r_q[4'(word-AddrR)];
+      for (int k = 0; k < RWords; k++) begin
+        if (word == AddrR + 6'(k)) rdata = snap_r_q[k];
+      end
     end else if (word >= AddrMOff && word < AddrMOff + 6'(BG_CHANS)) begin
-      rdata = {snap_m_q.off[2'(word-AddrMOff)].im, snap_m_q.off[2'(word-AddrMOff)].re};
+      for (int c = 0; c < BG_CHANS; c++) begin
+        if (word == AddrMOff + 6'(c)) rdata = {snap_m_q.off[c].im, snap_m_q.off[c].re};
+      end
     end else begin
       unique case (word)
         AddrMode: begin

@@ -73,8 +73,14 @@ module bg_host_wgt #(
     end
 
     // Word 2l is the real part of channel l, 2l+1 its imaginary part, word 6 the flags
+    // The channel is selected by comparison, because word 7 would index past the third channel
     bg_uwgt_t chan;
-    assign chan = rdata.u[rd_word_q[2:1]];
+    always_comb begin
+      chan = '0;
+      for (int c = 0; c < BG_CHANS; c++) begin
+        if (rd_word_q[2:1] == 2'(c)) chan = rdata.u[c];
+      end
+    end
 
     always_comb begin
       rd_data_o = '0;
