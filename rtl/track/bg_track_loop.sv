@@ -188,8 +188,17 @@ module bg_track_loop #(
 
   // Amplitude products follow the twelve loop products
   logic [AmpW-1:0] amp_index;
+  logic signed [SumW-1:0] amp_sum;
 
   assign amp_index = AmpW'(mul_issue_i - 5'd12);
+
+  // Selected by comparison, because six sums leave two indices past the end
+  always_comb begin
+    amp_sum = '0;
+    for (int i = 0; i < Parts; i++) begin
+      if (amp_index == AmpW'(i)) amp_sum = a_sum_q[i];
+    end
+  end
 
   always_comb begin
     mul_valid = 1'b0;
@@ -247,7 +256,7 @@ module bg_track_loop #(
           mul_b = MulB'({1'b0, count_i});
         end
         default: begin
-          mul_a = MulA'(a_sum_q[amp_index]);
+          mul_a = MulA'(amp_sum);
           mul_b = MulB'({1'b0, recip});
         end
       endcase

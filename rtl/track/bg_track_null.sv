@@ -640,13 +640,24 @@ module bg_track_null #(
     end
   end
 
+  // The eleven accumulators are read and written by comparison, so that no index passes the end
+  logic signed [AccW-1:0] acc_dest;
+  logic signed [AccW-1:0] acc_next;
+
+  always_comb begin
+    acc_dest = '0;
+    for (int i = 0; i < Accs; i++) begin
+      if (dest_pipe_q[2] == 4'(i)) acc_dest = acc_q[i];
+    end
+  end
+
+  assign acc_next = neg_pipe_q[2] ? acc_dest - AccW'(mul_p) : acc_dest + AccW'(mul_p);
+
   // Datapath
   always_ff @(posedge clk_i) begin
     if (mul_valid) begin
-      if (neg_pipe_q[2]) begin
-        acc_q[dest_pipe_q[2]] <= acc_q[dest_pipe_q[2]] - AccW'(mul_p);
-      end else begin
-        acc_q[dest_pipe_q[2]] <= acc_q[dest_pipe_q[2]] + AccW'(mul_p);
+      for (int i = 0; i < Accs; i++) begin
+        if (dest_pipe_q[2] == 4'(i)) acc_q[i] <= acc_next;
       end
     end
     case (state_q)
