@@ -92,7 +92,7 @@ synth: check-tools
 	$(call SYNTH_RUN,$(TOP),$(SYNTH_DIR)/files.f,$(SDC),$(SYNTH_DIR),$(MACRO_LIBS))
 
 # Every unit alone, then the top, each at the slow corner; prints one line per synthesis
-UNITS := tbase fe notch sched xrate corr acq track ppm ecd host
+UNITS := tbase fe notch sched xrate null corr acq track ppm ecd host
 .PHONY: synth-all
 synth-all: check-tools
 	@for u in $(UNITS); do \
