@@ -1387,12 +1387,45 @@ RTL, each as its file, line, old text, new text and the test that should catch
 it. These are deliberate test bugs and are never applied to the product.
 ``dv/mutants/draw.sh UNIT CONTROL DATA TEST`` draws a unit's lines with
 ``shuf`` from a fixed seed, as many control lines (conditions, cases,
-states, valids, readies, enables) and data lines as it is told (21 of each
-in the table), and gives each the first operator of a
+states, valids, readies, enables) and data lines as it is told, and gives
+each the first operator of a
 fixed list that its line holds (for example ``&&`` to ``||``, ``+`` to
 ``-``, ``1'b0`` to ``1'b1``). Rows are appended and never redrawn. A row
 leaves the table only if it does not build or its line is gone, and a row
 whose statement moves follows it to its new line.
+
+With ``--base COMMIT`` the draw takes only the lines that the working tree
+adds or changes since that commit (``git diff -U0`` with renames followed),
+and its seed names the commit. ``--either N`` draws N rows of whichever class
+comes up first, for a unit that gets a single row. Without the options the
+script draws as it always did.
+
+M01 to M42 were drawn over whole units, 21 control and 21 data lines. M43 to
+M54 cover the E channel and were drawn on the RTL of the three-channel design
+after its synthesis lint was cleaned:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - rows
+     - draw
+     - lines
+   * - M43 to M46
+     - ``null 2 2``
+     - the whole of ``bg_null``, two control and two data lines
+   * - M47, M48
+     - ``--base v1.0 track 1 1``
+     - lines of ``bg_track`` changed since release 1.0
+   * - M49 to M54
+     - ``--base v1.0 --either 1``
+     - one changed line each of ``bg_notch``, ``bg_fe``, ``bg_corr``,
+       ``bg_xrate``, ``bg_acq`` and ``bg_host``, in that order
+
+Each of these rows names the unit test that exercises its line, chosen after
+the draw (``null_gate`` for the gate line, ``null_sat`` for the clamp of
+``M``). M50 lies in the front end's branch for the build without the E
+channel, which the default build does not elaborate.
 
 ``make mutants`` (``dv/mutants/run.py``) applies each row of the units listed
 in ``units.txt`` to a copy of the tree and runs its test there. A mutant is
