@@ -29,7 +29,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = ROOT / "dv" / "mutants"
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import known_failures  # noqa: E402
+from run_tests import SUITES, known_failures, load  # noqa: E402
 
 RECORDS = HERE / "proved" / "records.tsv"
 RECORDS_HEAD = ("# Written by dv/mutants/run.py: one row per surviving mutant whose equivalence proof passed,\n"
@@ -73,7 +73,10 @@ def run(row, args):
         return row, "error", "line is gone or no longer holds the old text"
     text[index] = text[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
-    cmd = [sys.executable, "dv/run_tests.py", "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1"]
+    # The steps that the test needs (a harness build) run with it, in the mutated copy
+    steps = args.needs.get(row["test"], [])
+    only = "^(" + "|".join(re.escape(name) for name in [row["test"]] + steps) + ")$"
+    cmd = [sys.executable, "dv/run_tests.py", "--sim", args.sim, "--only", only, "--jobs", "1"]
     # MUTANTS_NICE lowers the priority of the test runs alone, so that they fill idle cores
     nice = int(os.environ.get("MUTANTS_NICE", "0"))
     if nice:
@@ -91,7 +94,10 @@ def run(row, args):
         return row, "error", "build failed"
     if "time-out" in out:
         return row, "error", "time-out"
-    if proc.returncode != 0 and "FAIL " in out:
+    for step in steps:
+        if not re.search(rf"^PASS \S+/{re.escape(step)} ", out, re.M):
+            return row, "error", f"step {step} failed"
+    if proc.returncode != 0 and re.search(rf"^FAIL \S+/{re.escape(row['test'])} ", out, re.M):
         return row, "killed", ""
     return row, "survived", ""
 
@@ -248,6 +254,7 @@ def main():
     parser.add_argument("--only", action="append", help="run only these rows, e.g. M36")
     parser.add_argument("--budget", type=int, default=300, help="wall-clock budget of a netlist proof in s")
     args = parser.parse_args()
+    args.needs = {test.name: test.needs() for test in load(SUITES)}
     units_file = HERE / "units.txt"
     units = set(units_file.read_text().split()) if units_file.exists() else set()
     todo = [r for r in rows() if r["unit"] in units and (not args.unit or r["unit"] in args.unit)
