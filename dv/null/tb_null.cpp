@@ -203,12 +203,19 @@ class Bench {
   }
 
   // Coverage of the case's purpose, counted from the model
-  unsigned rb_sats = 0, x_lows = 0, m_clamps = 0, sat_blocks = 0;
+  unsigned rb_sats = 0, x_lows = 0, m_clamps = 0, m_bounds = 0, sat_blocks = 0;
   unsigned mode_pubs[3] = {0, 0, 0};
   unsigned last_block_n = 0;
 
  private:
   static constexpr uint64_t kNever = ~uint64_t(0);
+
+  // An entry of M exactly on the low end of its range, which is no clamp
+  static bool on_bound(const BgNullAdj& a) {
+    for (int i = 0; i < 3; i++)
+      if (a.diag[i] == 0 || a.off[i].re == -32768 || a.off[i].im == -32768) return true;
+    return false;
+  }
 
   bool quiet() const { return last_accept_ == kNever || cycle_ >= last_accept_ + kQuiet; }
 
@@ -294,6 +301,7 @@ class Bench {
     if (e.rb_sat) rb_sats++;
     if (!e.skipped && e.adj.x_low) x_lows++;
     if (!e.skipped && e.adj.sat && !e.adj.x_low) m_clamps++;
+    if (!e.skipped && !e.adj.sat && on_bound(e.adj)) m_bounds++;
     if (e.sat) sat_blocks++;
     if (e.published) {
       pending_.push_back(Pending{cycle_, e.mat});
@@ -771,6 +779,16 @@ int case_sat(uint64_t seed, const std::string& label) {
     Scene one(r, 0.0, 0.0);
     one.amp = 20000;
     block_of([&](uint64_t, BgCplx16* v) { one.next(r, v); });
+    // one channel alone with the least loading: C_00 is about 2^-15 of X, so M_00 floors to
+    // exactly 0, the low end of its range, and M is not saturated
+    for (unsigned k = 0; k < 2; k++) {
+      const int a = int(12000 + r() % 8000);
+      block_of([&](uint64_t, BgCplx16* v) {
+        v[0] = cplx(a, -a / 2);
+        v[1] = cplx(0, 0);
+        v[2] = cplx(0, 0);
+      });
+    }
     c.l = 8;
     b.set_cfg(c);
     // HOLD after saturated blocks keeps the last publication
@@ -791,8 +809,10 @@ int case_sat(uint64_t seed, const std::string& label) {
   if (!b.rb_sats) b.fail("no block saturated Rb");
   if (!b.x_lows) b.fail("no block had X <= 0");
   if (!b.m_clamps) b.fail("no block clamped M with X > 0");
+  if (!b.m_bounds) b.fail("no block put an entry of M on the low end of its range without a clamp");
   return b.finish(", " + std::to_string(b.rb_sats) + " with Rb clamped, " + std::to_string(b.x_lows) +
-                  " with X <= 0, " + std::to_string(b.m_clamps) + " with M clamped");
+                  " with X <= 0, " + std::to_string(b.m_clamps) + " with M clamped, " +
+                  std::to_string(b.m_bounds) + " with an entry of M on its bound");
 }
 
 int case_short(uint64_t seed, const std::string& label) {
