@@ -956,8 +956,10 @@ run in both builds, the other tests in the default build only.
        zero signature, ``den`` below ``2^DEN_E``, ``T < 1``, ``u`` out of
        range), a blanked first window, data pulses with adaptive weights, and
        the matrix choice on both sides of ``m_last + 40`` and across the 32-bit
-       wrap, and a reset while a first window waits for its weights; the
-       header flags and every ``nullu_o`` beat are compared as well
+       wrap, a reset while a first window waits for its weights, and an
+       identity publication during such a wait that the window would choose
+       if it were presented again (it keeps its matrix); the header flags and
+       every ``nullu_o`` beat are compared as well
    * - ``track_null_burst``
      - 32 slots with NULL set whose first windows come back to back, each
        waiting for its weights; no window beat may wait more than 200 cycles

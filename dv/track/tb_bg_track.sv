@@ -347,6 +347,51 @@ module tb_bg_track #(
           @(negedge clk);
           mat_valid = 1'b0;
         end
+        "P": begin
+          // A publication while the next beat, a first window, waits for its weights
+          logic [63:0] m[13];
+          bg_corr_rsp_t beat;
+          string item;
+          void'($fscanf(fd, "%h", d));
+          for (int i = 0; i < 13; i++) void'($fscanf(fd, "%h", m[i]));
+          if ($fscanf(fd, "%s", item) != 1 || item != "B")
+            $fatal(1, "FAIL %s: P without a beat", NAME);
+          read_beat(fd, beat);
+          @(negedge clk);
+          rsp = beat;
+          rsp_valid = 1'b1;
+          repeat (int'(d)) begin
+            #1;
+            if (rsp_ready) begin
+              $display("FAIL %s: beat taken before the publication %0d cycles after it", NAME, d);
+              errors++;
+            end
+            @(negedge clk);
+          end
+          mat.ident  = m[0][0];
+          mat.sat    = m[1][0];
+          mat.m_last = m[2][31:0];
+          mat.k      = m[3][3:0];
+          for (int i = 0; i < 3; i++) begin
+            mat.diag[i]   = m[4+i][15:0];
+            mat.off[i].re = m[7+2*i][15:0];
+            mat.off[i].im = m[8+2*i][15:0];
+          end
+          mat_valid = 1'b1;
+          #1;
+          if (!rsp_ready) begin
+            @(negedge clk);
+            mat_valid = 1'b0;
+            #1;
+            while (!rsp_ready) begin
+              @(negedge clk);
+              #1;
+            end
+          end
+          @(posedge clk);
+          rsp_valid <= 1'b0;
+          mat_valid <= 1'b0;
+        end
         "L": begin
           void'($fscanf(fd, "%h", a));
           glb.null_cfg.den_e <= a[5:0];

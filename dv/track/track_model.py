@@ -624,6 +624,19 @@ class Gen:
         self.items.append("M " + " ".join(f"{v:x}" for v in fields))
         self.model.publish(mat)
 
+    def job_publishing(self, beats, cycles, ident=0, sat=0, m_last_after_m0=0, k=0,
+                       diag=(16384, 16384, 16384), off=((0, 0), (0, 0), (0, 0))):
+        """Sends a first window and publishes a matrix `cycles` cycles after its first beat is
+        presented, while the beat waits for its weights. The window keeps the matrix it chose when
+        it was presented; the publication's m_last counts from the window's m0."""
+        at = len(self.items)
+        self.job(beats)
+        mat = dict(ident=ident, sat=sat, m_last=(beats[0]['m0'] + m_last_after_m0) & 0xFFFFFFFF, k=k,
+                   diag=tuple(diag), off=tuple(tuple(v) for v in off))
+        fields = [cycles, ident, sat, mat['m_last'], k] + list(diag) + [v & 0xFFFF for p in off for v in p]
+        self.items.insert(at, "P " + " ".join(f"{v:x}" for v in fields))
+        self.model.publish(mat)
+
     def den_limit(self, den_e):
         self.items.append(f"L {den_e:x}")
         self.model.den_e = den_e
@@ -1160,6 +1173,19 @@ def test_null(gen):
     diag, off = null_matrix(gen.e_rng)
     gen.publish(m_last=block_end(), k=0, diag=diag, off=off)
     null_groups(gen, slots)
+    null_groups(gen, slots)
+    # an identity publication that the waiting first window would choose if it were presented
+    # again: the window keeps its matrix and its adaptive weights, and later groups take the identity
+    s5 = m.slots[5]
+    u, why = null_weights(m.mat_cur, s5.sig, [s5.w0, s5.w1, s5.w2], m.den_e)
+    assert why is None and s5.state['lock'] and s5.nsig >= 1, "slot 5 would not compute its weights"
+    adaptive_before = m.weight_cases.get('adaptive', 0)
+    jobs = group_jobs(gen, 5, 3, kinds=['ok'] * 3)
+    gen.job(jobs[0])
+    gen.job_publishing(jobs[1], 6, ident=1, m_last_after_m0=0, k=0)
+    for j in jobs[2:]:
+        gen.job(j)
+    assert m.weight_cases.get('adaptive', 0) == adaptive_before + 1, "the waiting window lost its weights"
     null_groups(gen, slots)
     gen.idle(2000)
     need = ['identity', 'adaptive', 'fallback sat', 'fallback unlocked', 'fallback invalid',
