@@ -6,7 +6,8 @@ test reports FAIL, which includes the testbench's cycle watchdog. A build error,
 line or a wall-clock time-out is no kill and counts as a failure of this check. A mutant that survives
 passes only where the table's proof column names an equivalence proof and that proof ends in a pass
 (team: the mutated module's netlist against the module as written, by the equivalence checker of
-tools/tools.mk; eqy: the committed RTL job in proved/), or where waived.txt gives a reason.
+tools/tools.mk, and team-reduced the same in the reduced build's configuration; eqy: the committed
+RTL job in proved/), or where waived.txt gives a reason.
 
 A passed proof is written to proved/records.tsv with a digest of everything it read: the sources,
 the mutated text, the job and the tools' versions. A later survivor whose digest matches its row
@@ -106,7 +107,7 @@ def prove(row, args):
     """Run the equivalence proof that the table names for a surviving mutant, or take its record: None
     where it names none."""
     how = row.get("proof", "")
-    if how not in ("team", "eqy"):
+    if how not in ("team", "team-reduced", "eqy"):
         return None
     try:
         digest = proof_digest(row, how, args.budget)
@@ -114,7 +115,7 @@ def prove(row, args):
         return False, f"inputs of the proof not read: {error}"
     if read_records().get(row["id"]) == (how, digest):
         return True, f"record {digest[:12]} of the proof matches the mutated text"
-    ok, note = prove_netlist(row, args) if how == "team" else prove_rtl(row, args)
+    ok, note = prove_rtl(row, args) if how == "eqy" else prove_netlist(row, args)
     if ok:
         write_record(row["id"], how, digest)
         note += f", record {digest[:12]} written"
@@ -170,7 +171,7 @@ def proof_digest(row, how, budget):
         digest.update(b"\0")
         digest.update(gate.read_bytes())
 
-    if how == "team":
+    if how != "eqy":
         unit_list = f"rtl/{row['unit']}.f"
         files = subprocess.run([sys.executable, "syn/flatten.py", "--synthesis", unit_list], cwd=ROOT,
                                capture_output=True, text=True, check=True).stdout.split()
@@ -204,8 +205,11 @@ def prove_netlist(row, args):
                            capture_output=True, text=True, check=True).stdout.split()
     macros = subprocess.run([sys.executable, "syn/flatten.py", "--macros", unit_list], cwd=ROOT,
                             capture_output=True, text=True, check=True).stdout.split()
-    (proof / "gold.f").write_text("".join(f"{ROOT / f}\n" for f in files))
-    (proof / "gate.f").write_text("".join(f"{work / f}\n" for f in files))
+    # team-reduced elaborates both sides in the reduced build's configuration, for a fault in a
+    # branch that only that build has
+    config = ["-D BG_BUILD_REDUCED", "-G CFG=bg_pkg::BG_CFG_REDUCED"] if row["proof"] == "team-reduced" else []
+    (proof / "gold.f").write_text("".join(f"{ROOT / f}\n" for f in files) + "".join(f"{c}\n" for c in config))
+    (proof / "gate.f").write_text("".join(f"{work / f}\n" for f in files) + "".join(f"{c}\n" for c in config))
     top = Path(row["file"]).stem
     call = ",".join([top, str(proof / "gold.f"), str(proof / "gate.f"), str(ROOT / "syn" / "bg_unit.sdc"),
                      str(proof), " ".join(macros), str(args.budget)])
