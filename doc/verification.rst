@@ -1428,15 +1428,29 @@ the draw (``null_gate`` for the gate line, ``null_sat`` for the clamp of
 channel, which the default build does not elaborate.
 
 ``make mutants`` (``dv/mutants/run.py``) applies each row of the units listed
-in ``units.txt`` to a copy of the tree and runs its test there. A mutant is
+in ``units.txt`` to a copy of the tree and runs its test there, together with
+the steps the test needs (the nulling unit's harness build). A mutant is
 killed when the test reports a failure, the testbench's cycle watchdog
-included. A build error, a missing verdict or a wall-clock time-out fails the
-check instead. A survivor passes only where its proof column names an
+included. A build error, a needed step that fails, a missing verdict or a
+wall-clock time-out fails the check instead. The runs take the default
+build. A survivor passes only where its proof column names an
 equivalence proof that passes: ``team`` proves the mutated module's netlist
-against the module as written, ``eqy`` runs the committed RTL job in
+against the module as written, ``team-reduced`` does the same in the reduced
+build's configuration, and ``eqy`` runs the committed RTL job in
 ``proved/``. A passed proof is recorded in ``proved/records.tsv`` with the
 digest of its inputs, and a later run takes the record while the digest
 matches. ``waived.txt`` holds waivers with their reasons and is empty.
+
+One run of ``make mutants`` on two jobs passed all 54 rows: 46 killed and 8
+survivors proved equivalent, M08, M14, M32, M36, M42, M50 (``team-reduced``)
+and M52 on the netlist and M24 on the RTL, each by its record. It took 4.1
+core-minutes of CPU (``/usr/bin/time``), of which the nulling unit's four
+harness builds took about 1.3. Of the twelve E-channel rows, M46 and M48
+survived their tests when first run. ``null_sat`` now puts an entry of ``M``
+exactly on the low end of its range, and ``track_null`` publishes a matrix
+while a first window waits for its weights, and both rows are killed since.
+M50 sets a valid that only feeds the unused-signal reduction, and M52 runs a
+loop one part past the end of a packed array, a write that synthesis drops.
 
 Known limits of the testbench
 -----------------------------

@@ -131,7 +131,7 @@ Targets).
 | the same pass with 8 and 4 taps (SUM8, SUM4) | 320,739 and 179,015 cycles | `make test` (`acq_full_modes`) |
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
-| mutants | 42 drawn: 36 killed, 6 survive their tests and are proved equivalent (5 on the netlist, 1 on the RTL) | `make mutants` |
+| mutants | 54 drawn (12 of them over `bg_null` and the lines changed for the E channel): 46 killed, 8 survive their tests and are proved equivalent (7 on the netlist, 1 on the RTL) | `make mutants` |
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches | 98.2 % lines, 95.9 % branches (default build alone 98.1 % and 95.0 %, reduced alone 91.3 % and 86.3 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 11 of 11 units: every net routed, no router violation, no negative setup or hold slack; thinnest setup 53 ps (`bg_acq`, WC), thinnest hold 0.02 ps (`bg_acq`, BC); per-unit figures in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with the release RTL | 11 of 11 units proved | `make equiv-pnr` |
@@ -208,13 +208,17 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
   correlation peak. A per-slot cancel limit blanks instead where that would
   exceed the slot's own pulse.
-- Six mutants survive their tests and pass as proved equivalent. M08, M14,
-  M32, M36 and M42 are proved on the synthesized netlist of the mutated
-  module. For M24 the netlist proof gives no answer, so it is proved on the
-  RTL by the open equivalence tool instead (see tools/). Under Verilator, M08
-  and M32 are reported killed, because Verilator treats an index past the end
-  of a vector differently from the netlist. The figures of `make mutants` are
-  those of the team simulator.
+- Eight mutants survive their tests and pass as proved equivalent. M08, M14,
+  M32, M36, M42, M50 and M52 are proved on the synthesized netlist of the
+  mutated module. M50 changes a line of the front end that only the reduced
+  build elaborates, where it drives an unused signal, so its proof runs in
+  the reduced build's configuration. For M24 the netlist proof gives no
+  answer, so it is proved on the RTL by the open equivalence tool instead
+  (see tools/).
+  Under Verilator, M08 and M32 are reported killed, because Verilator treats
+  an index past the end of a vector differently from the netlist. The figures
+  of `make mutants` are those of the team simulator, except for the nulling
+  unit's rows, whose cases always run on their own Verilator harness.
 - The accuracy figures of `make test` come from the reference model alone;
   the RTL runs a named subset of the same trials (28 of 160) record for
   record, and `make targets` (every trial on the RTL, about 130
