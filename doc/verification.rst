@@ -1387,23 +1387,70 @@ RTL, each as its file, line, old text, new text and the test that should catch
 it. These are deliberate test bugs and are never applied to the product.
 ``dv/mutants/draw.sh UNIT CONTROL DATA TEST`` draws a unit's lines with
 ``shuf`` from a fixed seed, as many control lines (conditions, cases,
-states, valids, readies, enables) and data lines as it is told (21 of each
-in the table), and gives each the first operator of a
+states, valids, readies, enables) and data lines as it is told, and gives
+each the first operator of a
 fixed list that its line holds (for example ``&&`` to ``||``, ``+`` to
 ``-``, ``1'b0`` to ``1'b1``). Rows are appended and never redrawn. A row
 leaves the table only if it does not build or its line is gone, and a row
 whose statement moves follows it to its new line.
 
+With ``--base COMMIT`` the draw takes only the lines that the working tree
+adds or changes since that commit (``git diff -U0`` with renames followed),
+and its seed names the commit. ``--either N`` draws N rows of whichever class
+comes up first, for a unit that gets a single row. Without the options the
+script draws as it always did.
+
+M01 to M42 were drawn over whole units, 21 control and 21 data lines. M43 to
+M54 cover the E channel and were drawn on the RTL of the three-channel design
+after its synthesis lint was cleaned:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - rows
+     - draw
+     - lines
+   * - M43 to M46
+     - ``null 2 2``
+     - the whole of ``bg_null``, two control and two data lines
+   * - M47, M48
+     - ``--base v1.0 track 1 1``
+     - lines of ``bg_track`` changed since release 1.0
+   * - M49 to M54
+     - ``--base v1.0 --either 1``
+     - one changed line each of ``bg_notch``, ``bg_fe``, ``bg_corr``,
+       ``bg_xrate``, ``bg_acq`` and ``bg_host``, in that order
+
+Each of these rows names the unit test that exercises its line, chosen after
+the draw (``null_gate`` for the gate line, ``null_sat`` for the clamp of
+``M``). M50 lies in the front end's branch for the build without the E
+channel, which the default build does not elaborate.
+
 ``make mutants`` (``dv/mutants/run.py``) applies each row of the units listed
-in ``units.txt`` to a copy of the tree and runs its test there. A mutant is
+in ``units.txt`` to a copy of the tree and runs its test there, together with
+the steps the test needs (the nulling unit's harness build). A mutant is
 killed when the test reports a failure, the testbench's cycle watchdog
-included. A build error, a missing verdict or a wall-clock time-out fails the
-check instead. A survivor passes only where its proof column names an
+included. A build error, a needed step that fails, a missing verdict or a
+wall-clock time-out fails the check instead. The runs take the default
+build. A survivor passes only where its proof column names an
 equivalence proof that passes: ``team`` proves the mutated module's netlist
-against the module as written, ``eqy`` runs the committed RTL job in
+against the module as written, ``team-reduced`` does the same in the reduced
+build's configuration, and ``eqy`` runs the committed RTL job in
 ``proved/``. A passed proof is recorded in ``proved/records.tsv`` with the
 digest of its inputs, and a later run takes the record while the digest
 matches. ``waived.txt`` holds waivers with their reasons and is empty.
+
+One run of ``make mutants`` on two jobs passed all 54 rows: 46 killed and 8
+survivors proved equivalent, M08, M14, M32, M36, M42, M50 (``team-reduced``)
+and M52 on the netlist and M24 on the RTL, each by its record. It took 4.1
+core-minutes of CPU (``/usr/bin/time``), of which the nulling unit's four
+harness builds took about 1.3. Of the twelve E-channel rows, M46 and M48
+survived their tests when first run. ``null_sat`` now puts an entry of ``M``
+exactly on the low end of its range, and ``track_null`` publishes a matrix
+while a first window waits for its weights, and both rows are killed since.
+M50 sets a valid that only feeds the unused-signal reduction, and M52 runs a
+loop one part past the end of a packed array, a write that synthesis drops.
 
 Known limits of the testbench
 -----------------------------
