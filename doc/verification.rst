@@ -431,6 +431,28 @@ still 1,000 ns, except where a test sets DIV itself.
        interferer, so that 32 first windows ask for their weights back to
        back (default build): no lost window, no late update, every slot
        adaptive in its last group
+   * - ``top_null_link_depth``
+     - a CW at 95 kHz from 90 degrees under notches frozen on it, a 30 dB
+       band-noise interferer 120 degrees from a NULL slot, nulling in RUN
+       (default build). With the link off the notch runs on loop B and the
+       E channel only, with it on every channel runs loop 0's notch. The
+       interferer in the combined output is taken from the synthesizer's
+       components through a floating-point copy of each channel's notch, the
+       front end's response, the slot's own weights and the rotation of each
+       channel's reported phase delay. With the link on it must lie at least
+       10 dB below the noise, with the link off the null must be shallower,
+       and the run prints both, with every channel's phase delay equal under
+       the link
+   * - ``top_null_cancel_notch``
+     - a weak slot (GRI 5,000) and a station 10 dB stronger (GRI 5,700)
+       whose windows collide in most groups, cancel allowed, a notch frozen
+       at 98 kHz (width 6) on the E channel alone and ``WEIGHT2`` adding the
+       E channel in phase in the weak slot (default build): windows
+       cancelled, and the weak slot's carrier TOA after 12 groups within
+       200 ns of the truth and 100 ns RMS, well below the 740 ns that an E
+       amplitude taken after the notch rotation would leave on a single
+       pulse. ``+strong+0`` leaves out the strong station and ``+notch+0``
+       the notch, to tell the two effects apart. A listed known issue
    * - ``target_*``
      - accuracy targets (default build), below
 

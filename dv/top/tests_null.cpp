@@ -90,9 +90,36 @@ static double mean_snr_db(const std::vector<BgRecord>& v, size_t skip) {
   return n ? s / double(n) : -999;
 }
 
-// The synthesizer's interferer and noise components taken through the front end's baseband
-// response (fe_response, every fourth sample), as 3 x 3 covariances, so that the block's own
-// weights can be judged on what they do to each
+// A frozen notch of full depth (255) as a floating-point section on the real stream: f0 in 2^-16
+// of the sample rate, pole radius 1 - 2^-(w + 3), one state per part
+class FrozenNotch {
+ public:
+  FrozenNotch() = default;
+  FrozenNotch(unsigned f0, unsigned width) : on_(true) {
+    double c = std::cos(2 * kPi * double(f0) / 65536), r = 1 - std::ldexp(1.0, -int(width + 3));
+    b1_ = -2 * c;
+    a1_ = -2 * r * c;
+    a2_ = r * r;
+  }
+  double step(int part, double x) {
+    if (!on_) return x;
+    double* s = state_[part];
+    double v = x - a1_ * s[0] - a2_ * s[1];
+    double y = v + b1_ * s[0] + s[1];
+    s[1] = s[0];
+    s[0] = v;
+    return y;
+  }
+
+ private:
+  bool on_ = false;
+  double b1_ = 0, a1_ = 0, a2_ = 0;
+  double state_[2][2] = {};
+};
+
+// The synthesizer's interferer and noise components taken through each channel's frozen notch, if
+// any, and the front end's baseband response (fe_response, every fourth sample), as 3 x 3
+// covariances, so that the block's own weights can be judged on what they do to each
 class Components {
  public:
   explicit Components(bgsynth::Synth* syn) : syn_(syn), h_(bgsynth::fe_response()) {
@@ -103,6 +130,11 @@ class Components {
     for (auto& r : rn_) r.fill(0);
     count_ = 0;
   }
+  // The block restarts a notch whose settings change, so the state starts afresh here too
+  void set_notch(int c, const FrozenNotch& n) {
+    notch_[c] = n;
+    filled_ = 0;
+  }
   // sample n of the converter, in order
   void sample(uint64_t n) {
     if (have_ && n != last_ + 1) filled_ = 0;
@@ -110,6 +142,10 @@ class Components {
     last_ = n;
     bgsynth::Parts p;
     syn_->parts(n, &p);
+    for (int c = 0; c < 3; c++) {
+      p.interferer[c] = notch_[c].step(0, p.interferer[c]);
+      p.noise[c] = notch_[c].step(1, p.noise[c]);
+    }
     ring_[n % ring_.size()] = p;
     if (++filled_ < ring_.size() || n % 4) return;
     Weights bi{}, bn{};
@@ -146,6 +182,7 @@ class Components {
   bgsynth::Synth* syn_;
   std::vector<double> h_;
   std::vector<bgsynth::Parts> ring_;
+  FrozenNotch notch_[3];
   size_t filled_ = 0;
   bool have_ = false;
   uint64_t last_ = 0;
@@ -992,6 +1029,179 @@ BG_TEST(top_null_slots32, 300000000) {
   read_slot_null(env, 0);
   read_slot_null(env, 31);
   read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Notches that differ per channel: a CW at 95 kHz from 90 degrees under frozen notches on loop B
+// and the E channel only, a 30 dB band-noise interferer 120 degrees from the station, nulling in
+// RUN. Notching two channels of three makes the interferer rank 2 to the array, so the null is
+// shallower than with the link, which puts the same notch on all three channels.
+
+// Weight of each channel on its own notched baseband: the slot's weight times the rotation that
+// the tracking unit applies for the channel's reported phase delay (2^-16 samples, 10 samples per
+// carrier cycle)
+static Weights rotated(Env& env, const Weights& u) {
+  const uint16_t reg[3] = {kNotchPhaseDly0, kNotchPhaseDly1, kNotchPhaseDly2};
+  Weights v;
+  for (int l = 0; l < 3; l++) {
+    double tau = double(int32_t(env.read(reg[l]))) / 65536;
+    v[l] = u[l] * std::polar(1.0, 2 * kPi * tau / 10);
+  }
+  return v;
+}
+
+BG_TEST(top_null_link_depth, 150000000) {
+  const unsigned groups = unsigned(args.opt("groups", 4));
+  const unsigned width = 6;
+  const double tone_khz = 95.0;
+  const unsigned f0 = unsigned(std::lround(tone_khz * 1000.0 / 1e6 * 65536.0));
+  Fleet f;
+  SlotCfg c = null_slot(0);
+  f.add(c, 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  write_null(env, ns);
+
+  // link off: loop A without a notch, loop B and the E channel frozen on the tone
+  env.write(kNotchLink, 0, 0);
+  env.write(kNotchCtrl, 1 | (9 << 4), 0);
+  env.write(notch_cfg(0, 0), 0, 0);
+  env.write(notch_cfg(1, 0), notch_word(true, width, tone_khz), 0);
+  env.write(notch_cfg(2, 0), notch_word(true, width, tone_khz), 0);
+  Components parts(f.syn.get());
+  parts.set_notch(1, FrozenNotch(f0, width));
+  parts.set_notch(2, FrozenNotch(f0, width));
+  f.syn->add(bgsynth::CwTone{tone_khz * 1000, 2000, 0.3, kPi / 2});
+  f.syn->add(band_interferer(c.bearing + 2 * kPi / 3, f.sigma, 30));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma, &parts);
+  fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), "records while locking");
+
+  auto measure = [&](const char* name) {
+    size_t from = env.sb().written.size();
+    parts.clear();
+    fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), name);
+    auto rec = records_of(env, 0, from);
+    double inr = parts.inr_db(rotated(env, slot_weights(env, 0)));
+    double inr_prog = parts.inr_db(rotated(env, programmed(c)));
+    for (unsigned l = 0; l < 3; l++) env.read(notch_freq(l, 0));
+    read_slot_null(env, 0);
+    printf("null_link_depth %s: %u of %zu records adaptive, interferer %.1f dB over the noise, %.1f dB with the "
+           "programmed weights, null %.1f dB\n",
+           name, count_flag(rec, kRecFlagAdaptive), rec.size(), inr, inr_prog, inr_prog - inr);
+    expect(env, !rec.empty() && (rec.back().flags() & kRecFlagAdaptive), std::string(name) + ": the last group adaptive");
+    return inr;
+  };
+  double off = measure("link off");
+
+  // link on: notch 0 of loop 0's word on every channel
+  to_mid_group(env, f.syn->station(0));
+  env.write(notch_cfg(0, 0), notch_word(true, width, tone_khz), 0);
+  env.write(kNotchLink, kNotchLinkEn, 0);
+  parts.set_notch(0, FrozenNotch(f0, width));
+  parts.set_notch(1, FrozenNotch(f0, width));
+  parts.set_notch(2, FrozenNotch(f0, width));
+  fleet_run(env, f.mask(), 2, uint64_t(4240) * 32 * 6, "records after the link");
+  double on = measure("link on");
+  uint32_t pd[3] = {env.read(kNotchPhaseDly0), env.read(kNotchPhaseDly1), env.read(kNotchPhaseDly2)};
+  expect(env, pd[0] == pd[1] && pd[1] == pd[2], "link on: every channel reports the same phase delay");
+  expect(env, on <= -10, "link on: the interferer at least 10 dB below the noise");
+  expect(env, off > on, "link off: the null shallower than with the link");
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Cancelling beside an E notch: a weak slot (GRI 5,000) and a station 10 dB stronger (GRI 5,700)
+// whose windows collide in most groups, cancel allowed, a notch frozen near 98 kHz on the E
+// channel alone (about 9 degrees at 100 kHz) and WEIGHT2 adding the E channel in phase in the weak
+// slot. The canceller subtracts from samples that still carry the notch phase, so its E amplitude
+// must be the one measured before the notch rotation; one measured after it would leave a
+// residual of about -16 dB of the strong pulse, some 740 ns on a single weak pulse. +strong+0
+// leaves the strong station out and +notch+0 the notch, so that the two can be told apart.
+
+static uint32_t cancel_word(unsigned track_pt) {
+  auto t = slot_template(track_pt);
+  double e = 0;
+  for (uint32_t w : t) {
+    double re = int16_t(w & 0xFFFF), im = int16_t(w >> 16);
+    e += re * re + im * im;
+  }
+  uint32_t gain = uint32_t(std::min(65535.0, double(std::llround(17592186044416.0 / e))));
+  return 0x20 | (1u << 8) | (gain << 16);  // RATIO_CANCEL 0: cancel whatever the ratio
+}
+
+BG_TEST(top_null_cancel_notch, 300000000) {
+  const unsigned groups = unsigned(args.opt("groups", 20));
+  const unsigned settle = 12;
+  // the bound sits well below the 740 ns of a post-rotation amplitude, and above the 4 % at most
+  // of the source's peak that the grid placement leaves (about 7 degrees on the weak pulse)
+  const double bound_ns = 200, rms_ns = 100;
+  Fleet f;
+  SlotCfg weak, strong;
+  weak.slot = 0;
+  weak.station = 1;
+  weak.gri = 5000;
+  weak.xrate = cancel_word(weak.track_pt);
+  weak.weight2 = e_weight(kPi / 2);
+  strong.slot = 1;
+  strong.station = 2;
+  strong.gri = 5700;
+  strong.bearing = 1.1;
+  strong.code_a = bgsynth::kCodeSecondaryA;
+  strong.code_b = bgsynth::kCodeSecondaryB;
+  strong.xrate = cancel_word(strong.track_pt);
+  f.add(weak, 2000);
+  f.add(strong, double(args.opt("strong", 6300)));
+  f.sigma = 60;
+  const bool notch = args.opt("notch", 1) != 0;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  f.slots[1].start = base + 1300;
+  env.write(kXrateCtrl, 1u << 16, 0);
+  env.write(kNotchLink, 0, 0);
+  env.write(kNotchCtrl, 1 | (9 << 4), 0);
+  env.write(notch_cfg(2, 0), notch ? notch_word(true, 6, 98.0) : 0, 0);
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+
+  // the truth is known only near the time the record arrives
+  std::map<size_t, double> err;
+  const bgsynth::Station& st = f.syn->station(size_t(f.source[0]));
+  env.sb().on_record = [&](const BgRecord& r, uint64_t) {
+    double e;
+    if (r.type() == 1 && r.slot() == 0 && ctoa_error(env, st, r, &e)) err[env.sb().written.size() - 1] = e;
+  };
+  fleet_run(env, 1, groups, uint64_t(5700) * 32 * (groups + 4), "records of the weak slot");
+  env.sb().on_record = nullptr;
+
+  double delay_deg = double(int32_t(env.read(kNotchPhaseDly2))) / 65536 / 10 * 360;
+  printf("null_cancel_notch: E channel phase delay report %.2f degrees of carrier\n", delay_deg);
+  if (notch) expect(env, std::fabs(delay_deg) > 5, "the E notch reports a phase delay of several degrees");
+
+  unsigned records = 0, cancelled = 0;
+  Stats all;
+  double worst = 0;
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() != 0) continue;
+    records++;
+    bool cancel = (r.flags() & BgRecord::kCancelled) != 0;
+    cancelled += cancel ? 1 : 0;
+    auto it = err.find(i);
+    printf("null_cancel_notch: record %u flags 0x%04x blanked %u carrier TOA error %.1f ns\n", records, r.flags(),
+           r.blanked(), it == err.end() ? 0.0 : it->second);
+    if (records <= settle || (r.flags() & BgRecord::kCoast) || it == err.end()) continue;
+    all.add(it->second);
+    worst = std::max(worst, std::fabs(it->second));
+  }
+  printf("null_cancel_notch: %u records, %u cancelled, carrier TOA RMS %.1f ns mean %.1f ns worst %.1f ns over %zu "
+         "settled records\n",
+         records, cancelled, all.rms(), all.mean(), worst, all.n());
+  expect(env, cancelled > 0, "collisions cancelled in the weak slot");
+  expect(env, all.n() >= (groups - settle) / 2, "carrier TOA measured in the weak slot");
+  expect(env, worst < bound_ns && all.rms() < rms_ns, "weak slot's carrier TOA on the truth");
+  expect(env, env.read(weight2(0)) == weak.weight2, "WEIGHT2 read back");
   fleet_finish(env, f);
 }
 
