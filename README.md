@@ -198,6 +198,17 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   delay includes a curvature term whose weight (133/8) was fitted for the
   standard pulse, the front end and the 64-tap template with the tracking
   point at 30 us; another template would want another weight.
+- A notch frozen close to 100 kHz on one channel no longer has a phase delay
+  report that describes the pulse, as the notch section says. At 98 kHz,
+  width 6, on the E channel the report gives -27.23 degrees of carrier, where
+  the notch's own phase at 100 kHz is a lead of about 9 degrees, and a slot
+  with `WEIGHT2` adding the E channel in phase is then about 300 ns off in
+  carrier TOA (`top_null_cancel_notch` in `make test`, a listed known issue).
+  The same run without the stronger station
+  (`dv/top/run.sh default top_null_cancel_notch 75 +strong+0`) is 300.6 ns
+  off as well, and with the stronger station cancelled but without the notch
+  (`+notch+0`) it is on the truth within 1.1 ns RMS, so the canceller's E
+  amplitude is not the cause.
 - `bg_track` keeps the current and the previous notch report. A group's first
   window whose result arrives more than 7,332 cycles (at DIV 32) after its
   newest sample reached the front end would find its report pushed out and
