@@ -445,9 +445,10 @@ feature that is not yet built, the row says so, and the README lists it.
      - ``NOTCH_LINK``: one coefficient set per notch for the three channels,
        adapted on the sum of their gradient products; the interface states
        the outcome without it.
-     - ``tb_notch`` (linked segments, a CW on the E channel alone), top test
-       ``top_notch_link``; the null depth with the link on and off under a
-       noise interferer is not measured yet
+     - ``tb_notch`` (linked segments, a CW on the E channel alone), top tests
+       ``top_notch_link`` and ``top_null_link_depth`` (a notched CW and a
+       30 dB noise interferer: interferer 21.1 dB below the noise with the
+       link on, 8.6 dB above it with the link off)
    * - N5
      - A cancel amplitude measured after notch rotation leaves a -16 dB
        coherent residual with a 98 kHz notch, about 740 ns of carrier error
@@ -455,8 +456,12 @@ feature that is not yet built, the row says so, and the README lists it.
      - serious
      - The cancel amplitude stays per channel and before notch rotation.
      - ``xrate_feed`` (channel-2 subtraction with ``amp2``), ``track_echan``
-       (``amp_2`` from the scaled value before rotation); a top-level run
-       with a notch near 98 kHz on the E channel is not built yet
+       (``amp_2`` from the scaled value before rotation), top test
+       ``top_null_cancel_notch``, which fails and is a listed known issue:
+       the weak slot is about 300 ns off with or without the strong
+       station, because the E notch's reported phase delay at 98 kHz does
+       not describe the pulse, and on the truth (1.1 ns RMS) with the
+       cancelling and no notch
    * - N6
      - Weights computed in the previous group's update contradict the
        matrix-choice rule, so at the minimum GRI every adaptive record would
