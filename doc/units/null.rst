@@ -14,7 +14,8 @@ We accumulate the covariance over a block of samples, smooth it over blocks,
 load its diagonal, and compute the adjugate of the loaded matrix, which is its
 inverse times its determinant and needs no division. Samples that fall inside
 the predicted pulses of strong tracked stations are left out, so that those
-stations do not use up the array's two degrees of freedom. One pipelined
+stations do not use up the array's two degrees of freedom. Beats wait in a
+small input FIFO while the sample path is busy, and one pipelined
 24-by-24-bit multiplier serves the covariance and the adjugate.
 
 Ports
@@ -56,7 +57,9 @@ Ports
    * - ``bb_*``
      - in
      - the front end's 250 kHz stream of all three channels (``loop0``,
-       ``loop1``, ``loop2``), at most one beat per 128 cycles, no ready
+       ``loop1``, ``loop2``), no ready; one beat per ``4 DIV`` cycles on
+       average, and at least 57 cycles apart while the front end works off a
+       burst (front end section "Flow control and throughput")
    * - ``gate_*``
      - in
      - predicted pulse intervals of enabled slots with their power, from
@@ -89,6 +92,9 @@ and so does the block end itself: ``B``, ``A``, ``L``, ``MIN``, the mode and
 ``K`` below are those in force for the block that ends.
 The first block after reset and the block after an increase of ``B`` are
 shorter than ``2^B`` samples, which the sample count below takes care of.
+A sample is accepted in the cycle it arrives on ``bb_valid_i``, even when it
+then waits in the input FIFO, so its block and its settings never depend on
+the load.
 
 Covariance
 ----------
@@ -143,10 +149,22 @@ The scheduler sends an interval 384 input samples before its first sample,
 so an interval is always in the FIFO before the samples it covers reach the
 unit. The FIFO holds 64 entries, which covers two pulses of each of 32 slots
 at the minimum spacing over the interval lead. An interval that arrives with
-the FIFO full is dropped; an assertion flags it. The unit removes the entries
-of one sample after its acceptance, one per cycle, so an interval that arrives
-during that time can meet the sample's test. Under the lead such an interval
-starts after the sample and stays in the FIFO.
+the FIFO full is dropped; an assertion flags it.
+
+The unit removes the entries of a sample when the sample leaves the input
+FIFO, one per cycle, so an interval that arrives between the sample's
+acceptance and the end of its removals can meet the sample's test. Under the
+lead such an interval starts after the sample and stays in the FIFO.
+
+Note that the span of intervals waiting in the FIFO also grows with any
+backlog of the front end, because the scheduler sends them by the time base's
+count while the samples that remove them come later. In steady flow the span
+is about 440 input samples, two intervals per slot at the least spacing of
+320. After a burst the front end can hold up to 256 samples, and a backlog
+above about 200 samples with all 32 slots at the least spacing could bring a
+third interval of a slot and fill the 64 entries. Such an interval would be
+dropped and flagged. We have not changed the depth, which the reference model
+shares.
 
 Loading and adjugate
 --------------------
@@ -226,15 +244,15 @@ never sees ``Rs`` of one block end beside ``M`` of another. A publication at a
 skipped block end leaves them as they were. ``sat_evt`` pulses in that cycle too,
 and ``skip_evt`` a few cycles after the skipped block's last sample.
 
-A matrix is published within 400 cycles of the acceptance of the block's
-last sample. Its users pick it by ``m_last``, never by its time of arrival:
-``bg_track`` takes for a group the newest matrix with ``m_last < m0 + 40``
-for the group's first window start ``m0``, and ``bg_acq`` the newest with
+A matrix is published within 400 cycles of the acceptance of the block's last
+sample (Budget below). Its users pick it by ``m_last``, never by its time of
+arrival: ``bg_track`` takes for a group the newest matrix with
+``m_last < m0 + 40`` for the group's first window start ``m0``, and
+``bg_acq`` the newest with
 ``m_last < 4 q - 64`` for the first 62.5 kHz sample ``q`` of an accumulation
 (acquisition section "Nulling"), both compared modulo 2^32 as signed
-differences. Blocks are at least
-256 samples long, so the matrix a user needs is always the current one or the
-one before it.
+differences. Blocks are at least 256 samples long, so the matrix a user needs
+is always the current one or the one before it.
 
 Reset
 -----
@@ -249,22 +267,46 @@ be low while reset is asserted, which the library FIFO's assertions check.
 Budget
 ------
 
-At ``DIV`` 32 a 250 kHz sample arrives every 128 cycles. The 18 products of a
-sample issue one per cycle, and the gate removes at most one FIFO entry per
-cycle before the sample's products issue. The adjugate's 27 products and its
-normalization take about 60 cycles after the last sample's products.
+Beats come one per ``4 DIV`` cycles on average, 128 cycles apart at ``DIV``
+32, but after a burst of converter samples the front end sends them 57 cycles
+apart for up to 64 beats. Every beat goes into a four-entry input FIFO (the
+library FIFO, in flops) in its cycle, together with its block-end flag and its
+block's gate settings. The sample path takes one sample at a time from the
+FIFO. A sample takes 21 cycles plus one for every gate entry it removes: one
+to leave the FIFO, the removals and the last test, one to win the multiplier
+and its 18 products, which issue one per cycle. An excluded sample is done
+after its test. In a burst the path therefore gains 36 cycles on every beat
+that removes nothing.
 
-The sample path and the block-end engine take the multiplier a whole schedule
-at a time, the engine first when both ask in the same cycle, so a sample's
-products wait at most for the rest of one adjugate schedule. By the schedule
-the block's last sample takes at most 65 cycles of gate removals, then its
-products and their three-cycle pipeline, and the engine then walks the nine
-sums into ``Rs``, loads and scales in four cycles, issues the adjugate and
-normalizes nine entries, about 150 cycles in all from the last sample to the
-publication. The engine reads the block sums within the first 100 cycles after
-the block's last sample, before the next sample's products can reach them. The
-gate FIFO is the library FIFO, which keeps its 64 entries (interval and power,
-97 bits) in the two-port RAM wrapper.
+Two things hold the path up. At a block end the next sample stays in the FIFO
+until the last sample's sums are in, four cycles after its last product, and
+the engine has taken the count and read and cleared the nine block sums, nine
+cycles more. The next block's products therefore never reach the sums while
+the engine reads them. The engine then takes the multiplier for its 27
+adjugate products, as a whole schedule: it goes first when both ask in the
+same cycle, and otherwise waits for the sample's products, at most 18 cycles.
+The other hold-up is gate removals, which come in clusters of at most 64 (a
+full gate FIFO), while a slot sends at most one interval per 320 input samples
+(80 beats), its least pulse spacing. The worst case is a sample that removes
+64 entries at a block end. It takes 85 cycles, the block end and the adjugate
+add about 42, and two more beats arrive in those 127 cycles. So at most two
+beats wait, and the FIFO's four entries leave two of margin. A beat that found
+the FIFO full would be lost, which an assertion flags.
+
+Two block ends are at least 256 samples apart, so the engine is always idle
+when a block end reaches it. Assertions check this, and that no pair sum is
+written into the block sums while the engine reads or clears them. Once it has
+the block end, the engine walks the nine sums into ``Rs``, loads and scales in
+four cycles, issues the adjugate and normalizes nine entries, about 80 cycles
+in all. Added to the worst case above (two samples ahead of the last one, 64
+removals and its own products) the publication comes about 250 cycles after
+the last sample is accepted, within the bound of 400. The unit's testbench
+measures at most 85 cycles in every case, bursts included (``make test
+ONLY=null``, the longest publication latency that each case prints). Tracking
+and acquisition pick a matrix at least 39 and 64 samples after its ``m_last``,
+which even in a burst are 2,223 and 3,648 cycles. The gate FIFO is the library
+FIFO, which keeps its 64 entries (interval and power, 97 bits) in the two-port
+RAM wrapper.
 
 The unit's own testbench (``dv/null``) checks every publication and the
 snapshot against the reference model.

@@ -1,8 +1,9 @@
 // Adaptive nulling: estimates the three-channel covariance over blocks of 250 kHz samples,
 // leaving out samples under strong stations' pulses, and publishes the normalized adjugate of
-// the smoothed and loaded covariance at every block end. The sample path and the block-end
-// engine share one pipelined multiplier a whole schedule at a time. Without the E channel the
-// unit is a tie-off that holds the identity marker.
+// the smoothed and loaded covariance at every block end. Beats wait in a small FIFO while the
+// sample path is busy, and the sample path and the block-end engine share one pipelined
+// multiplier a whole schedule at a time. Without the E channel the unit is a tie-off that holds
+// the identity marker.
 module bg_null #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type bb_t = bg_pkg::bg_bb_t,
@@ -200,6 +201,7 @@ module bg_null #(
         .end_ready_i (eng_ready),
         .count_o     (count),
         .sums_o      (sums),
+        .sums_read_i (sums_read),
         .sums_clear_i(sums_clear)
     );
 
@@ -276,25 +278,6 @@ module bg_null #(
     );
 
 `ifndef SYNTHESIS
-    // Input rate: one sample at most per 128 cycles
-    localparam int unsigned GapW = $clog2(NullSampleGap + 1);
-    logic [GapW-1:0] gap_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        gap_q <= GapW'(NullSampleGap);
-      end else if (bb_valid_i) begin
-        gap_q <= GapW'(1);
-      end else if (gap_q != GapW'(NullSampleGap)) begin
-        gap_q <= gap_q + 1'b1;
-      end
-    end
-
-    a_sample_gap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     bb_valid_i |-> gap_q == GapW'(NullSampleGap))
-    else $error("bg_null: two samples closer than %0d cycles", NullSampleGap);
-
     // Publication or skip within 400 cycles of the block's last sample
     localparam int unsigned WaitW = $clog2(NullPubLimit + 2);
     logic             waiting_q;
@@ -318,6 +301,9 @@ module bg_null #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      waiting_q |-> wait_q <= WaitW'(NullPubLimit))
     else $error("bg_null: no publication within %0d cycles of a block end", NullPubLimit);
+    a_end_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) block_end |-> !waiting_q)
+    else $error("bg_null: block end before the previous one was published");
     a_pub_expected :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      mat_valid_o || stat_o.skip_evt |-> waiting_q)
@@ -338,7 +324,11 @@ module bg_null #(
                      (owner_q != OWN_COV || cov_valid) && (owner_q != OWN_ENG || eng_valid))
     else $error("bg_null: a schedule paused while it owned the multiplier");
 
-    // The engine reads the block sums before the next block writes them
+    // The engine is idle at every block end and reads the block sums before the next block
+    // writes them
+    a_end_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) end_valid |-> eng_ready)
+    else $error("bg_null: block end waits for the engine");
     a_sums_read_first :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      sums_read |-> !(sum_valid && !sum_tag.adj))

@@ -1,8 +1,10 @@
-// Sample path of bg_null. An accepted sample first scans the gate, then, unless it is excluded,
-// counts and issues its 18 covariance products once it owns the multiplier; their pair sums
-// come back and are added into the nine block sums. After the last sample of a block has been
-// scanned and its sums are in, the block end is offered to the engine, which takes the count,
-// reads the sums and clears them.
+// Sample path of bg_null. Every beat is taken in its cycle into a small input FIFO with its
+// block-end flag and its block's gate settings. The path takes one sample at a time from the
+// FIFO: it scans the gate, then, unless the sample is excluded, counts it and issues its 18
+// covariance products once it owns the multiplier, and adds the returning pair sums into the
+// nine block sums. After a block's last sample is in, the block end is offered to the engine,
+// which takes the count, reads the sums and clears them, and the next block's samples wait in
+// the FIFO until it has.
 module bg_null_cov
   import bg_pkg::*;
   import bg_null_pkg::*;
@@ -22,7 +24,7 @@ module bg_null_cov
     input  logic        [           11:0]               tail_i,
     input  gate_t                                       gate_i,
     input  logic                                        gate_valid_i,
-    // last sample of a block accepted
+    // last sample of a block arrived
     output logic                                        block_end_o,
     // multiplier
     output logic                                        mul_req_o,
@@ -45,6 +47,7 @@ module bg_null_cov
     input  logic                                        end_ready_i,
     output logic        [ NullCountW-1:0]               count_o,
     output logic signed [NullEntries-1:0][NullCovW-1:0] sums_o,
+    input  logic                                        sums_read_i,
     input  logic                                        sums_clear_i
 );
 
@@ -67,15 +70,57 @@ module bg_null_cov
   logic                   end_pending_q;
   logic                   take;
 
-  // Acceptance and block end: the low B bits of m all ones
+  // Block end on arrival: the low B bits of m all ones
   logic   [ BG_IDX_W-1:0] block_mask;
 
   assign block_mask  = ~({BG_IDX_W{1'b1}} << block_exp_i);
-  assign accept      = bb_valid_i && state_q == IDLE;
   assign block_end   = (bb_i.m[BG_IDX_W-1:0] & block_mask) == block_mask;
-  assign block_end_o = accept && block_end;
+  assign block_end_o = bb_valid_i && block_end;
 
-  // Sample kept for its scan and products, with the gate settings of its own block
+  // Input FIFO
+  null_in_t in_word;
+  null_in_t head;
+  logic     head_valid;
+  logic     in_room;
+
+  always_comb begin
+    in_word              = '0;
+    in_word.part[SmpRe0] = bb_i.loop0.re;
+    in_word.part[SmpIm0] = bb_i.loop0.im;
+    in_word.part[SmpRe1] = bb_i.loop1.re;
+    in_word.part[SmpIm1] = bb_i.loop1.im;
+    in_word.part[SmpRe2] = bb_i.loop2.re;
+    in_word.part[SmpIm2] = bb_i.loop2.im;
+    in_word.m            = bb_i.m[BG_IDX_W-3:0];
+    in_word.last         = block_end;
+    in_word.gate_en      = gate_en_i;
+    in_word.thresh       = thresh_i;
+    in_word.tail         = tail_i;
+  end
+
+  bg_fifo #(
+      .T    (null_in_t),
+      .DEPTH(NullInDepth)
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (bb_valid_i),
+      .in_ready_o (in_room),
+      .in_data_i  (in_word),
+      .out_valid_o(head_valid),
+      .out_ready_i(accept),
+      .out_data_o (head),
+      /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The next block waits in the FIFO until the engine has read the block sums
+  assign accept = head_valid && state_q == IDLE && !end_pending_q && !sums_read_i;
+
+  // Sample kept for its scan and products
   logic signed [NullSmpW-1:0] part_q    [NullParts];
   logic        [BG_IDX_W-1:0] lo_q;
   logic        [BG_IDX_W-1:0] hi_q;
@@ -84,21 +129,18 @@ module bg_null_cov
   logic        [        11:0] tail_q;
   logic        [BG_IDX_W-1:0] origin;
 
-  assign origin = {bb_i.m[BG_IDX_W-3:0], 2'b00};
+  assign origin = {head.m, 2'b00};
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      part_q[SmpRe0] <= bb_i.loop0.re;
-      part_q[SmpIm0] <= bb_i.loop0.im;
-      part_q[SmpRe1] <= bb_i.loop1.re;
-      part_q[SmpIm1] <= bb_i.loop1.im;
-      part_q[SmpRe2] <= bb_i.loop2.re;
-      part_q[SmpIm2] <= bb_i.loop2.im;
-      lo_q           <= origin - NullLoLead;
-      hi_q           <= origin - NullHiLead;
-      gate_en_q      <= gate_en_i;
-      thresh_q       <= thresh_i;
-      tail_q         <= tail_i;
+      for (int part = 0; part < NullParts; part++) begin
+        part_q[part] <= head.part[part];
+      end
+      lo_q      <= origin - NullLoLead;
+      hi_q      <= origin - NullHiLead;
+      gate_en_q <= head.gate_en;
+      thresh_q  <= head.thresh;
+      tail_q    <= head.tail;
     end
   end
 
@@ -136,7 +178,7 @@ module bg_null_cov
         IDLE: begin
           if (accept) begin
             state_q <= SCAN;
-            end_q   <= block_end;
+            end_q   <= head.last;
           end
         end
         SCAN: begin
@@ -258,13 +300,16 @@ module bg_null_cov
   end
 
 `ifndef SYNTHESIS
-  // A sample arrives only when the last one is done and its block end counted
-  a_sample_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_i |-> state_q == IDLE)
-  else $error("bg_null_cov: sample arrived while the previous one was in progress");
-  a_end_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !end_pending_q)
-  else $error("bg_null_cov: sample arrived before the engine took the block end");
+  // Every beat finds room, and the block end's count and clear never meet a sample
+  a_in_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_i |-> in_room)
+  else $error("bg_null_cov: beat lost, input FIFO full");
+  a_take_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !counted)
+  else $error("bg_null_cov: sample counted while the block end is taken");
+  a_clear_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sums_clear_i && sum_valid_i))
+  else $error("bg_null_cov: block sums written while the engine clears them");
   a_count_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) counted |-> count_q != '1)
   else $error("bg_null_cov: sample count overflow");
@@ -272,9 +317,6 @@ module bg_null_cov
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    flight_q <= FlightW'(NullEntries) && !(sum_valid_i && flight_q == '0))
   else $error("bg_null_cov: pair sums in flight out of range");
-  a_clear_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sums_clear_i && sum_valid_i))
-  else $error("bg_null_cov: block sums written while the engine clears them");
   a_grant_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid_o |-> mul_req_o)
   else $error("bg_null_cov: product issued without a request");

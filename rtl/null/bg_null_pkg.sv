@@ -27,7 +27,7 @@ package bg_null_pkg;
   localparam int unsigned NullCovSteps = 18;
   localparam int unsigned NullAdjSteps = 27;
   localparam int unsigned NullGateDepth = 64;
-  localparam int unsigned NullSampleGap = 128;
+  localparam int unsigned NullInDepth = 4;
   localparam int unsigned NullPubLimit = 400;
   localparam int unsigned NullBlockMin = 8;
   localparam int unsigned NullBlockMax = 16;
@@ -58,6 +58,16 @@ package bg_null_pkg;
   localparam logic [NullSmpSelW-1:0] SmpIm1 = 3'd3;
   localparam logic [NullSmpSelW-1:0] SmpRe2 = 3'd4;
   localparam logic [NullSmpSelW-1:0] SmpIm2 = 3'd5;
+
+  // Input FIFO entry: a sample with its block-end flag and the gate settings of its block
+  typedef struct packed {
+    logic [NullParts-1:0][NullSmpW-1:0] part;
+    logic [BG_IDX_W-3:0]                m;
+    logic                               last;
+    logic                               gate_en;
+    logic [15:0]                        thresh;
+    logic [11:0]                        tail;
+  } null_in_t;
 
   // Gate FIFO entry
   typedef struct packed {
