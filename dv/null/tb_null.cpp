@@ -1,5 +1,6 @@
 // Unit testbench of bg_null: stimulus, reference model and checks, one case per run
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -9,6 +10,7 @@
 #include <map>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vtb_null.h"
@@ -21,6 +23,9 @@ constexpr unsigned kSpacing = 128;  // one beat per 128 cycles at DIV 32
 constexpr unsigned kLatency = 400;  // publication after the block's last sample
 constexpr unsigned kQuiet = 110;    // gate arrivals only this long after a beat, once its pops are done
 constexpr unsigned kLead = 384;     // interval sent this many input samples before its first
+constexpr unsigned kBurstSpacing = 57;  // beats of a front-end burst, four input samples per 57 cycles
+constexpr unsigned kBurstMax = 64;      // beats in a burst at most
+constexpr unsigned kSettle = 400;       // in burst mode, the unit has done every removal this long after a beat
 
 std::string hex(uint64_t v) {
   char b[24];
@@ -106,6 +111,11 @@ class Bench {
     gap_lo_ = lo;
     gap_hi_ = hi;
   }
+  // Beats in bursts of 1 to 64, 57 cycles apart, each burst followed by idle cycles that keep one
+  // beat per 128 cycles on average
+  void set_burst(bool on) { burst_ = on; }
+  bool in_burst() const { return burst_left_ > 0; }
+  unsigned burst_beats() const { return burst_beats_; }
 
   // glb_i from the next edge on
   void set_cfg(const BgNullCfg& c) {
@@ -117,20 +127,43 @@ class Bench {
   // One beat with the next index, after its gap and the queued gate intervals. With at_accept the
   // settings change in the cycle the beat is accepted. Returns true when the beat ended a block.
   bool beat(const BgCplx16 x[3], const BgNullCfg* at_accept = nullptr) {
+    if (burst_) return burst_beat(x, at_accept);
     const unsigned gap = gap_lo_ + unsigned(rng_() % (gap_hi_ - gap_lo_ + 1));
     const uint64_t due = last_accept_ == kNever ? cycle_ : last_accept_ + kSpacing + gap;
     while (cycle_ < due || (!gates_.empty() && model_.fifo_size() < BgNull::kFifo)) {
-      if (!gates_.empty() && (quiet() ? model_.fifo_size() < BgNull::kFifo : early_ok(gates_.front()))) {
-        const GateReq g = gates_.front();
-        gates_.pop_front();
-        top_->gate_slot_i = g.slot;
-        top_->gate_first_i = g.first;
-        top_->gate_last_i = g.last;
-        top_->gate_power_i = g.power;
-        top_->gate_valid_i = 1;
-      }
+      if (!gates_.empty() && (quiet() ? model_.fifo_size() < BgNull::kFifo : early_ok(gates_.front()))) send_gate();
       step();
     }
+    return drive_beat(x, at_accept);
+  }
+
+  // A beat in burst mode. Intervals go out in the cycles before it whenever the outcome cannot
+  // depend on the unit's timing, and never hold the beat back.
+  bool burst_beat(const BgCplx16 x[3], const BgNullCfg* at_accept) {
+    uint64_t due;
+    if (last_accept_ == kNever) {
+      due = cycle_;
+      burst_left_ = 0;
+    } else if (burst_left_ > 0) {
+      due = last_accept_ + kBurstSpacing;
+    } else {
+      due = std::max(last_accept_ + kBurstSpacing, burst_start_ + uint64_t(burst_len_) * kSpacing);
+    }
+    while (cycle_ < due) {
+      if (!gates_.empty() && burst_gate_ok(gates_.front())) send_gate();
+      step();
+    }
+    if (burst_left_ == 0) {
+      burst_len_ = unsigned(1 + rng_() % kBurstMax);
+      burst_left_ = burst_len_;
+      burst_start_ = cycle_;
+    }
+    burst_left_--;
+    if (burst_left_ < burst_len_ - 1) burst_beats_++;
+    return drive_beat(x, at_accept);
+  }
+
+  bool drive_beat(const BgCplx16 x[3], const BgNullCfg* at_accept) {
     if (at_accept) set_cfg(*at_accept);
     top_->bb_m_i = m_;
     uint64_t re = 0, im = 0;
@@ -171,6 +204,9 @@ class Bench {
     shown_ = BgNull::identity_marker();
     stat_known_ = false;
     last_accept_ = kNever;
+    recent_.clear();
+    burst_left_ = 0;
+    burst_len_ = 0;
     resets_++;
     idle(cycles);
     if (during) set_cfg(*during);
@@ -211,6 +247,30 @@ class Bench {
   static constexpr uint64_t kNever = ~uint64_t(0);
 
   bool quiet() const { return last_accept_ == kNever || cycle_ >= last_accept_ + kQuiet; }
+
+  void send_gate() {
+    const GateReq g = gates_.front();
+    gates_.pop_front();
+    top_->gate_slot_i = g.slot;
+    top_->gate_first_i = g.first;
+    top_->gate_last_i = g.last;
+    top_->gate_power_i = g.power;
+    top_->gate_valid_i = 1;
+  }
+
+  // In burst mode beats can wait inside the unit, so its gate FIFO may still hold the entries
+  // that the model removed for the beats of the last kSettle cycles. An interval goes out when
+  // the unit has settled and the model's FIFO has room, or when it starts after the last beat sent
+  // and the FIFO has room even with those entries still in it.
+  bool burst_gate_ok(const GateReq& g) {
+    while (!recent_.empty() && cycle_ >= recent_.front().first + kSettle) recent_.pop_front();
+    if (recent_.empty()) return model_.fifo_size() < BgNull::kFifo;
+    unsigned unsettled = 0;
+    for (const auto& r : recent_) unsettled += r.second;
+    if (model_.fifo_size() + unsettled + 1 >= BgNull::kFifo) return false;
+    const uint32_t hi = uint32_t(4 * (m_ - 1)) - 52;
+    return !BgNull::le(g.first, hi);
+  }
 
   // An interval may also arrive while the unit removes the last beat's head entries, when it
   // starts after that beat, as every interval under the lead does, and the FIFO has room before
@@ -274,6 +334,7 @@ class Bench {
     beats_++;
     if (model_.last_excluded()) excluded_++;
     last_accept_ = cycle_;
+    recent_.push_back({cycle_, model_.last_removed()});
     if (!end) return;
     ended_ = true;
     block_ends_++;
@@ -450,6 +511,10 @@ class Bench {
   unsigned gap_lo_ = 0, gap_hi_ = 16;
   bool early_ = false;
   unsigned early_sent_ = 0;
+  bool burst_ = false;
+  unsigned burst_left_ = 0, burst_len_ = 0, burst_beats_ = 0;
+  uint64_t burst_start_ = 0;
+  std::deque<std::pair<uint64_t, unsigned>> recent_;
   BgCplx16 x_[3];
   bool ended_ = false;
   std::deque<GateReq> gates_;
@@ -517,7 +582,7 @@ struct Slots {
       Slot& x = slots[s];
       while (BgNull::le(x.next, now + kLead)) {
         const unsigned spread = tail_spread ? unsigned(b.rng()() % tail_spread) : 0;
-        b.gate(s, x.next, x.next + x.length + spread, x.power);
+        b.gate(s % 32, x.next, x.next + x.length + spread, x.power);
         x.next += x.period;
         sent++;
       }
@@ -958,6 +1023,66 @@ int case_b16(uint64_t seed, const std::string& label) {
   return b.finish(", a block of B 16 took " + std::to_string(long_n) + " samples");
 }
 
+int case_burst(uint64_t seed, const std::string& label) {
+  BgNullCfg c = run_cfg(8);
+  c.gate_en = true;
+  c.thresh = 4000;
+  c.tail = 40;
+  Bench b(label, seed, 12000000, c);
+  b.set_burst(true);
+  b.set_m((uint64_t(1) << 30) - 3000);  // the input index 4m wraps in the run
+  Scene s(b.rng(), 300.0, 30.0);
+  // eight slots of their own and 48 intervals every 1,000 input samples that share their first
+  // sample, weak so that the beat that removes them still issues its products and the next
+  // beats wait in the unit
+  Slots slots;
+  for (unsigned k = 0; k < 8; k++)
+    slots.add(uint32_t(4 * b.m()) + 200 * k, 1000 + 37 * k, 60 + 10 * k, (k & 1) ? 2000000 : 500000);
+  for (unsigned k = 0; k < 48; k++) slots.add(uint32_t(4 * b.m()) + 1500, 1000, 30 + k, 1000 + k);
+  unsigned changes = 0, ends_in_burst = 0;
+  for (unsigned blk = 0; blk < 24; blk++) {
+    const uint64_t last = block_last(b.m(), b.model().cfg().b);
+    // 0: with the block's last sample, 1: in the cycle after it, else anywhere in the block
+    const unsigned how = uniform(b.rng(), 0, 3);
+    const uint64_t when = how <= 1 ? last : b.m() + b.rng()() % (last - b.m() + 1);
+    BgNullCfg next = random_cfg(b.rng());
+    if (blk % 3 != 2) {
+      next.gate_en = true;
+      next.min = uniform(b.rng(), 0, 200);
+    }
+    while (true) {
+      slots.pump(b, b.m());
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      const uint64_t m = b.m();
+      bool ended;
+      if (m == when && how == 0) {
+        ended = b.beat(x, &next);
+      } else {
+        ended = b.beat(x);
+        if (m == when) b.set_cfg(next);
+      }
+      if (m == when) changes++;
+      if (ended && b.in_burst()) ends_in_burst++;
+      if (m == last) break;
+    }
+    // a reset in the middle of a burst, with beats possibly waiting in the unit
+    if (blk % 8 == 5) {
+      while (!b.in_burst()) {
+        slots.pump(b, b.m());
+        BgCplx16 x[3];
+        s.next(b.rng(), x);
+        b.beat(x);
+      }
+      b.reset(uniform(b.rng(), 1, 5));
+    }
+  }
+  if (ends_in_burst < 4) b.fail("testbench: only " + std::to_string(ends_in_burst) + " block ends inside a burst");
+  return b.finish(", " + std::to_string(b.burst_beats()) + " beats 57 cycles after the previous, " +
+                  std::to_string(ends_in_burst) + " block ends inside a burst, " + std::to_string(changes) +
+                  " setting changes, " + std::to_string(slots.sent) + " intervals");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -971,6 +1096,7 @@ int main(int argc, char** argv) {
       {"null_random", case_random}, {"null_modes", case_modes}, {"null_settings", case_settings},
       {"null_reset", case_reset},   {"null_sat", case_sat},     {"null_short", case_short},
       {"null_fifo", case_fifo},     {"null_gate", case_gate},   {"null_b16", case_b16},
+      {"null_burst", case_burst},
   };
   // a seed other than 1 is part of the test's name
   const std::string label = seed == 1 ? name : name + "_seed" + std::to_string(seed);
