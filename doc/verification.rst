@@ -369,19 +369,29 @@ still 1,000 ns, except where a test sets DIV itself.
        all three read one frequency within 300 Hz of the tone and equal
        delays; cleared again, the E notch is back on its own settings
    * - ``top_null_modes``
-     - a 30 dB band-noise interferer 120 degrees from a NULL slot, the mode
+     - a 30 dB band-noise interferer 120 degrees from a NULL slot, the gate
+       on the slot's own pulses (``THRESH`` 0, ``TAIL`` 400), the mode
        written in the middle of a group OFF, RUN, HOLD, RUN, OFF (default
        build): the adaptive flag per mode, the publication count and
-       status, and the interferer in the slot's combined output, taken
-       through the block's own weights from the synthesizer's components,
-       above +10 dB with the programmed weights and at least 10 dB below the
-       noise in RUN and HOLD
+       status, and the interferer in the slot's combined output after each
+       group, taken through the block's own weights from the synthesizer's
+       components, above +10 dB with the programmed weights and at least
+       10 dB below the noise in every adaptive group of RUN and HOLD
+   * - ``top_null_ungated``
+     - the scene of ``top_null_modes`` with the gate off, so that the
+       slot's own station stays in ``R``, and the signature averaged over
+       eight groups (``K`` 3), eight groups in RUN (default build): the
+       interferer at least 10 dB below the noise in every adaptive group; a
+       listed known failure
    * - ``top_null_settings``
      - a weak NULL slot beside a tracked station 20 dB stronger and 30
        degrees away; B, L, K, the gate (THRESH 0, TAIL 400) and THRESH
        written just before, on and just after block ends (default build):
        the publications' ``m_last`` on the new B, the snapshot's trace of
-       ``Rs`` halved or more by the gate, the weak slot adaptive
+       ``Rs`` six block ends after the gate write below a tenth of the
+       ungated one (the smoothing's remainder of at most 0.064 after five
+       gated blocks at ``A`` 1, the gated estimate itself below 10^-3), the
+       weak slot adaptive
    * - ``top_null_reset``
      - reset in the middle of a block with a slot adaptive, then the slot
        again from the same start (default build): counters cleared, the
@@ -395,7 +405,9 @@ still 1,000 ns, except where a test sets DIV itself.
        largest, the diagonal above 2^29), then a zero input that leaves the
        adjugate without a positive diagonal, then the station again
        (default build): M published with sat, the sat counter, the NULL
-       slot's groups falling back and counted, adaptive again afterwards.
+       slot's groups falling back and counted; with the station back for
+       12 groups, fallbacks only while the slot locks again (the zero
+       input's coasting groups unlock it), adaptive again afterwards.
        R's own clamp needs both parts of a channel at -32,768 for a whole
        block, which no converter input reaches, so it is compared with the
        model only
@@ -410,7 +422,11 @@ still 1,000 ns, except where a test sets DIV itself.
        ``WEIGHT2`` programmed, nulling switched on after five groups
        (default build): adaptive weights with at most 10 % on the dead
        channel, the station's gain ``u^T a`` within 10 % of ``w^T a``, the
-       SNR at least 1.5 dB above the programmed weights'
+       weights' station over noise, taken through the front end's response
+       from the synthesizer's noise, at least 2.5 dB above the programmed
+       weights' (3.0 dB expected), and the records' SNR higher (an 8-pulse
+       estimate that the SNR filter still lags, so only its direction is
+       held)
    * - ``top_null_few_samples``
      - MIN above the block length, then 128, then 900 with the gate and a
        3,000-sample tail on the slot's own pulses (default build): every
@@ -421,7 +437,7 @@ still 1,000 ns, except where a test sets DIV itself.
        with a 20 dB interferer (default build): the groups after each commit
        point adaptive, then without a flag
    * - ``top_null_handoff``
-     - an acquisition of 8 folds with nulling on and a 10 dB interferer,
+     - an acquisition of 16 folds with nulling on and a 10 dB interferer,
        handed off to a slot whose shadow has NULL set (default build): the
        NULL bit kept, the first group on the programmed weights, groups
        after unlocked ones falling back, adaptive once locked, no lost

@@ -140,6 +140,13 @@ class Components {
     double pn = power(rn_);
     return pn > 0 ? 10 * std::log10(std::max(power(ri_), 1e-30) / pn) : 999;
   }
+  // a plane wave of steering a over the noise in the output u^T x, dB, on the steering's scale
+  double snr_db(const Weights& u, const Weights& a) const {
+    cd acc = 0;
+    for (int c = 0; c < 3; c++)
+      for (int d = 0; d < 3; d++) acc += u[c] * rn_[c][d] * std::conj(u[d]);
+    return 10 * std::log10(std::norm(dot(u, a)) * double(count_) / acc.real());
+  }
   uint64_t count() const { return count_; }
 
  private:
@@ -422,14 +429,40 @@ BG_TEST(top_notch_link, 80000000) {
 // Modes under traffic: OFF, RUN, HOLD, RUN and OFF, each written in the middle of a group, with a
 // 30 dB band-noise interferer 120 degrees from the station
 
+// Interferer over noise of the slot's weights after each of `groups` records, and the worst of the
+// adaptive ones (-999 when none adapted)
+struct NullPhase {
+  std::vector<BgRecord> rec;
+  double last = 0;
+  double worst = -999;
+};
+
+static NullPhase null_phase(Env& env, Fleet& f, Components& parts, unsigned groups, const char* name) {
+  NullPhase p;
+  size_t from = env.sb().written.size();
+  parts.clear();
+  for (unsigned g = 0; g < groups; g++) {
+    fleet_run(env, f.mask(), 1, uint64_t(4240) * 32 * 5, name);
+    p.rec = records_of(env, 0, from);
+    p.last = parts.inr_db(slot_weights(env, 0));
+    if (!p.rec.empty() && (p.rec.back().flags() & kRecFlagAdaptive)) p.worst = std::max(p.worst, p.last);
+  }
+  return p;
+}
+
 BG_TEST(top_null_modes, 120000000) {
   const unsigned groups = unsigned(args.opt("groups", 4));
   Fleet f;
   f.add(null_slot(0), 3000);
   uint64_t base = fleet_prepare(env, args, f);
   f.slots[0].start = base;
+  // The gate leaves the slot's own pulses out of R. With its station in R the null of single groups
+  // scattered from +3 to -29 dB in RUN as in HOLD with the signature over two groups, and stays near
+  // the noise with it over eight (top_null_ungated), which would hide what the modes do.
   NullSettings ns;
   ns.mode = kNullOff;
+  ns.gate = true;
+  ns.tail = 400;
   write_null(env, ns);
   Components parts(f.syn.get());
   f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 30));
@@ -438,49 +471,72 @@ BG_TEST(top_null_modes, 120000000) {
   auto phase = [&](unsigned mode, const char* name) {
     to_mid_group(env, st);
     env.write(kNullMode, mode, 0);
-    size_t from = env.sb().written.size();
-    parts.clear();
-    fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), name);
-    auto rec = records_of(env, 0, from);
-    Weights u = slot_weights(env, 0);
-    double inr = parts.inr_db(u);
+    NullPhase p = null_phase(env, f, parts, groups, name);
     env.read(slot_null(0));
     env.read(kNullStatus);
     env.read(kNullPubCount);
-    printf("null_modes %s: %u of %zu records adaptive, interferer %.1f dB over the noise\n", name,
-           count_flag(rec, kRecFlagAdaptive), rec.size(), inr);
-    return std::make_pair(rec, inr);
+    char worst[40] = "none adaptive";
+    if (p.worst > -999) snprintf(worst, sizeof worst, "%.1f dB in the worst adaptive one", p.worst);
+    printf("null_modes %s: %u of %zu records adaptive, interferer %.1f dB over the noise in the last group, %s\n",
+           name, count_flag(p.rec, kRecFlagAdaptive), p.rec.size(), p.last, worst);
+    return p;
   };
 
-  auto off = phase(kNullOff, "OFF");
-  expect(env, count_flag(off.first, kRecFlagAdaptive | kRecFlagFallback) == 0, "OFF: no nulling flag");
-  expect(env, off.second > 10, "OFF: the programmed weights leave the interferer above the noise");
+  NullPhase off = phase(kNullOff, "OFF");
+  expect(env, count_flag(off.rec, kRecFlagAdaptive | kRecFlagFallback) == 0, "OFF: no nulling flag");
+  expect(env, off.last > 10, "OFF: the programmed weights leave the interferer above the noise");
   uint32_t pubs = env.read(kNullPubCount);
 
-  auto run = phase(kNullRun, "RUN");
-  expect(env, !run.first.empty() && (run.first.back().flags() & kRecFlagAdaptive), "RUN: the last group adaptive");
-  expect(env, run.second <= -10, "RUN: the interferer at least 10 dB below the noise");
+  NullPhase run = phase(kNullRun, "RUN");
+  expect(env, !run.rec.empty() && (run.rec.back().flags() & kRecFlagAdaptive), "RUN: the last group adaptive");
+  expect(env, run.worst > -999 && run.worst <= -10, "RUN: the interferer at least 10 dB below the noise");
   expect(env, env.read(kNullPubCount) > pubs, "RUN: matrices published");
   expect(env, !(env.read(kNullStatus) & kNullStatusIdent), "RUN: the last publication is not the identity");
   env.write(kNullSnap, 1, 0);
   uint32_t m01 = env.read(kNullMDiag01), m2 = env.read(kNullMDiag2);
 
-  auto hold = phase(kNullHold, "HOLD");
-  expect(env, count_flag(hold.first, kRecFlagAdaptive) == hold.first.size(), "HOLD: every group adaptive");
-  expect(env, hold.second <= -10, "HOLD: the held matrix keeps the interferer below the noise");
+  NullPhase hold = phase(kNullHold, "HOLD");
+  expect(env, count_flag(hold.rec, kRecFlagAdaptive) == hold.rec.size(), "HOLD: every group adaptive");
+  expect(env, hold.worst <= -10, "HOLD: the held matrix keeps the interferer below the noise");
   read_null_block(env);
   printf("null_modes HOLD: M diagonal 0x%08x 0x%08x before, 0x%08x 0x%08x now\n", m01, m2,
          env.read(kNullMDiag01), env.read(kNullMDiag2));
 
-  auto again = phase(kNullRun, "RUN again");
-  expect(env, again.second <= -10, "RUN again: the interferer below the noise");
-  auto last = phase(kNullOff, "OFF again");
+  NullPhase again = phase(kNullRun, "RUN again");
+  expect(env, again.worst > -999 && again.worst <= -10, "RUN again: the interferer below the noise");
+  NullPhase last = phase(kNullOff, "OFF again");
   // The group under way at the write, and the next one whose first window can come before the
   // identity's block end, may still take the last matrix; the ones after cannot.
   unsigned late = 0;
-  for (size_t i = 2; i < last.first.size(); i++) late += (last.first[i].flags() & kRecFlagAdaptive) ? 1 : 0;
-  expect(env, last.first.size() > 2 && late == 0, "OFF again: no adaptive group after the next one");
+  for (size_t i = 2; i < last.rec.size(); i++) late += (last.rec[i].flags() & kRecFlagAdaptive) ? 1 : 0;
+  expect(env, last.rec.size() > 2 && late == 0, "OFF again: no adaptive group after the next one");
   expect(env, (env.read(kNullStatus) & kNullStatusIdent) != 0, "OFF again: the identity marker published");
+  read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// The scene of top_null_modes without the gate, so that the NULL slot's own station stays in R,
+// and with the signature averaged over eight groups (K 3): every adaptive group of a RUN phase is
+// judged.
+BG_TEST(top_null_ungated, 120000000) {
+  const unsigned groups = unsigned(args.opt("groups", 8));
+  Fleet f;
+  f.add(null_slot(0), 3000);
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  ns.avg = 3;
+  write_null(env, ns);
+  Components parts(f.syn.get());
+  f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 30));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma, &parts);
+  fleet_run(env, f.mask(), 9, uint64_t(4240) * 32 * 14, "records while locking");
+  NullPhase run = null_phase(env, f, parts, groups, "records in RUN");
+  printf("null_ungated: %u of %zu records adaptive, interferer %.1f dB over the noise in the worst adaptive group\n",
+         count_flag(run.rec, kRecFlagAdaptive), run.rec.size(), run.worst);
+  expect(env, count_flag(run.rec, kRecFlagAdaptive) >= groups / 2, "most groups adaptive");
+  expect(env, run.worst <= -10, "every adaptive group holds the interferer at least 10 dB below the noise");
+  read_slot_null(env, 0);
   read_null_block(env);
   fleet_finish(env, f);
 }
@@ -532,12 +588,25 @@ BG_TEST(top_null_settings, 150000000) {
   next.tail = 400;
   to_block_edge(env, next.block, 8);
   env.write(kNullGate, gate_word(next), 0);
+  uint32_t gate_written = env.read(kNullLast);
   fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 10, "records after the changes");
   uint32_t last = env.read(kNullLast);
   expect(env, ((last + 1) & ((1u << next.block) - 1)) == 0, "blocks end on the new B");
+
+  // With THRESH 0 both slots' intervals are strong, and with the 400-sample tail they leave out
+  // 76 % of the samples, every pulse of the strong station whole among them. The gated Rb is then
+  // the kept noise, below 10^-3 of the ungated trace, which the strong station sets. With A 1 each
+  // gated block halves what is left of the ungated estimate, and a block before the gate can hold
+  // up to twice the ungated snapshot (a block of 2^11 samples holds one or two groups of the strong
+  // station). After the sixth block end from the write, at least five gated blocks are in Rs, so
+  // the ratio lies below 2 x 2^-5 + 10^-3, about 0.064; the check allows 0.1.
+  const uint32_t block_len = 1u << next.block;
+  poll(env, [&]() { return int32_t(env.read(kNullLast) - (gate_written + 6 * block_len)) >= 0; },
+       uint64_t(block_len) * 4 * 32 * 8, "six block ends with the gate", 20000);
   double gated = snapshot_trace();
-  printf("null_settings: trace of Rs %.4g before the gate, %.4g with it\n", ungated, gated);
-  expect(env, gated < 0.5 * ungated, "the gate leaves the strong station out of R");
+  printf("null_settings: trace of Rs %.4g before the gate, %.4g with it (ratio %.4f)\n", ungated, gated,
+         gated / ungated);
+  expect(env, gated < 0.1 * ungated, "the gate leaves the strong station out of R");
 
   // back down to B 9 and the threshold above every slot's power, then a short tail
   next.block = 9;
@@ -682,10 +751,26 @@ BG_TEST(top_null_saturation, 150000000) {
          during.size());
   expect(env, env.read(kNullFallbackCount) >= 1, "groups on the saturated matrix fall back");
 
-  // back to the station
+  // Back to the station. The zero input's groups coast with a filtered SNR near -9 dB, so the slot
+  // unlocks (OFF_CNT 4) soon after the station returns and its groups fall back as unlocked. The
+  // SNR filter (SNR_E 2) needs about four groups to climb above ON and the lock four more in a row
+  // (ON_CNT 4), so the slot adapts again about ten groups after the return.
   env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) { syn->sample(n, a, b, e); };
-  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 12, "records after");
-  auto after = records_of(env, 0);
+  size_t back = env.sb().written.size();
+  fleet_run(env, f.mask(), 12, uint64_t(4240) * 32 * 18, "records after");
+  auto after = records_of(env, 0, back);
+  unsigned unlocked_fb = 0, locked_fb = 0;
+  for (size_t i = 1; i < after.size(); i++)
+    if (after[i].flags() & kRecFlagFallback) {
+      if (after[i - 1].flags() & BgRecord::kLock)
+        locked_fb++;
+      else
+        unlocked_fb++;
+    }
+  printf("null_saturation: station back, %zu records, %u fell back after an unlocked group, %u after a locked one, "
+         "last flags 0x%04x\n",
+         after.size(), unlocked_fb, locked_fb, after.empty() ? 0 : after.back().flags());
+  expect(env, locked_fb <= 1, "after the return only the first group can fall back on a saturated matrix while locked");
   expect(env, !after.empty() && (after.back().flags() & kRecFlagAdaptive), "adaptive again afterwards");
   expect(env, !(env.read(kNullStatus) & kNullStatusSat), "the last publication is not saturated");
   read_null_block(env);
@@ -769,27 +854,37 @@ BG_TEST(top_null_dead_e, 120000000) {
   NullSettings ns;
   ns.mode = kNullOff;
   write_null(env, ns);
-  scene_enable(env, f, 0.0, 0.0, f.sigma);
+  Components parts(f.syn.get());
+  scene_enable(env, f, 0.0, 0.0, f.sigma, &parts);
   fleet_run(env, f.mask(), 5, uint64_t(4240) * 32 * 10, "records before nulling");
   auto before = records_of(env, 0);
-  double snr0 = mean_snr_db(before, 3);
+  double snr0 = mean_snr_db(before, 2);
 
   to_mid_group(env, f.syn->station(0));
   env.write(kNullMode, kNullRun, 0);
   size_t from = env.sb().written.size();
-  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 12, "records with nulling");
+  fleet_run(env, f.mask(), 10, uint64_t(4240) * 32 * 16, "records with nulling");
   auto after = records_of(env, 0, from);
-  double snr1 = mean_snr_db(after, 3);
+  double snr1 = mean_snr_db(after, 4);
   Weights u = slot_weights(env, 0), w = programmed(c);
   Weights a = steering(*f.syn, c.bearing);
   cd gain_u = dot(u, a), gain_w = dot(w, a);
-  printf("null_dead_e: SNR %.2f dB programmed, %.2f dB adaptive; |u2| %.4f; gain %.4f%+.4fj against %.4f%+.4fj\n",
-         snr0, snr1, std::abs(u[2]), gain_u.real(), gain_u.imag(), gain_w.real(), gain_w.imag());
+  // equal noise on three channels: the programmed weights' output noise is 1 + |w_2|^2 times the
+  // loops', so weights that drop the dead channel gain 10 log10(1.998) = 3.0 dB
+  double regain = parts.snr_db(u, a) - parts.snr_db(w, a);
+  printf("null_dead_e: weights' station over noise %.2f dB better adaptive; record SNR %.2f dB programmed, %.2f dB "
+         "adaptive; |u2| %.4f; gain %.4f%+.4fj against %.4f%+.4fj\n",
+         regain, snr0, snr1, std::abs(u[2]), gain_u.real(), gain_u.imag(), gain_w.real(), gain_w.imag());
   expect(env, !after.empty() && (after.back().flags() & kRecFlagAdaptive), "adaptive with the E channel dead");
   // the signature's E part is noise of a few percent of the loops' after two groups
   expect(env, std::abs(u[2]) < 0.1 * (std::abs(u[0]) + std::abs(u[1])), "no weight on the dead channel");
   expect(env, std::abs(gain_u - gain_w) < 0.1 * std::abs(gain_w), "the station keeps its gain within 10 %");
-  expect(env, snr1 > snr0 + 1.5, "the SNR regains most of the 3 dB that the dead channel's noise took");
+  expect(env, regain > 2.5, "the adaptive weights regain the 3 dB that the dead channel's noise took, within 0.5 dB");
+  // The records' SNR is an 8-pulse estimate whose noise variance has 7 degrees of freedom, about
+  // 2.3 dB RMS per group before the SNR filter, and the filter (SNR_E 2) still lags by about a
+  // quarter of the step over groups 4 to 9, so the means are expected about 2.3 dB apart with a
+  // spread near 1.4 dB. Only the direction is held.
+  expect(env, snr1 > snr0, "the records' SNR rises with the adaptive weights");
   read_slot_null(env, 0);
   read_null_block(env);
   fleet_finish(env, f);
@@ -917,10 +1012,11 @@ BG_TEST(top_null_handoff, 200000000) {
   syn.add(band_interferer(0.3 + 2 * kPi / 3, syn.noise_sigma(0), 10));
   env.adc().source = [&syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) { syn.sample(n, a, b, e); };
 
-  // acquisition of the station in four folds
+  // acquisition of the station in the fewest folds the register takes
+  const unsigned folds = 16;
   env.write(kAcqGri, st.gri, 0);
   env.write(kAcqGriFrac, 0, 0);
-  env.write(kAcqFolds, 8, 0);
+  env.write(kAcqFolds, folds, 0);
   env.write(kAcqPulses, 8 | (320u << 16), 0);
   env.write(kAcqCodeM, bgsynth::kCodeMasterA | (uint32_t(bgsynth::kCodeMasterB) << 16), 0);
   env.write(kAcqCodeS, bgsynth::kCodeSecondaryA | (uint32_t(bgsynth::kCodeSecondaryB) << 16), 0);
@@ -936,7 +1032,7 @@ BG_TEST(top_null_handoff, 200000000) {
   write_template(env, c.slot, slot_template(c.track_pt));
   write_slot_e(env, c, false);
   env.write(kAcqCtrl, 1, 0);
-  bool done = poll(env, [&]() { return (env.read(kAcqStatus) & 2) != 0; }, uint64_t(st.gri) * 32 * 2 * 12,
+  bool done = poll(env, [&]() { return (env.read(kAcqStatus) & 2) != 0; }, uint64_t(st.gri) * 32 * 2 * (folds + 4),
                    "the acquisition pass", 20000);
   if (!done) return;
   unsigned pass = env.read(kPeakPass) & 0xFFFF;
