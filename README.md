@@ -301,6 +301,16 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   100 kHz square wave stays about a fifth below it. `top_null_saturation` runs R
   at its largest and checks it against the model, and saturates `M` through
   a zero input instead.
+- With the gate off (`GATE_EN` 0, its reset value) a NULL slot's own station
+  stays in the covariance, and the adaptive weights then leave a 30 dB
+  interferer 120 degrees away only 0.7 to 5 dB below the noise in the groups
+  measured with the signature averaged over eight groups
+  (`top_null_ungated`, worst group 2.0 dB below), against the target of
+  10 dB below. With the gate on the slot's own pulses (`THRESH` 0, `TAIL`
+  400) the same scene stays 15.6 dB or more below, and `top_null_modes`
+  runs that way. With the signature over two groups the null of single
+  groups scatters from 3 dB above to 29 dB below the noise. The
+  specification does not say whether the nulling target assumes the gate.
 - The C++ top-level harness runs about 17 times slower when the team
   simulator verilates it, so `make test` verilates it with Verilator unless
   `HARNESS=team` is given, and the netlist simulation takes the team
