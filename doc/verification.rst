@@ -517,9 +517,13 @@ harness per build with coverage (``harness_default_cov`` and
 ``build/coverage/data``. The instrumented harness needs about twice the CPU
 time per cycle (``e2e_short`` at 16 groups: 46.6 s plain, 92.8 s with
 coverage, both on the same loaded machine), so only runs picked for breadth
-per second carry it: 19 runs of the default build and three of the reduced
+per second carry it: 22 runs of the default build and three of the reduced
 build (registers and the cross-rate run with two interferers, where the
-reduced build selects other code). The set was picked from each run's own
+reduced build selects other code). Three short nulling runs
+(``top_null_reset_first``, ``top_null_few_samples`` and ``top_null_commit``)
+are among them, so that ``bg_null`` and the adaptive weights are in the data,
+which only the default build can give because the reduced build has no
+``bg_null``. The set was picked from each run's own
 coverage data. A run that reached no line or branch that the rest of the set
 missed, and no cover point of the plan that only it reached, moved to the
 plain harness unless it takes only a few seconds (``e2e_short`` of both
@@ -1008,8 +1012,10 @@ every cover point of the plan was reached except ``axi.b_in_stall_window``,
 which is listed as unreachable (see "Cover points"). The runs took 21 minutes
 with two jobs on a shared 8-core machine once the harness was built.
 
-The present set, 19 runs of the default build and three of the reduced build
-at the lengths of the test plan above, was run through the test runner of
+The three nulling runs were added to the set after the figures below, and
+``make coverage`` has not been run with them yet. The set of the figures, 19
+runs of the default build and three of the reduced build at the lengths of
+the test plan above, was run through the test runner of
 ``make test`` with three jobs and the coverage data folder of ``make test``,
 and ``make coverage`` then passed with these figures:
 
