@@ -1036,6 +1036,12 @@ travels with the matrix. ``DEN_E`` is read by tracking when a group's weights
 are computed. The snapshot registers are zero from reset until the first
 ``NULL_SNAP`` write.
 
+Nulling is meant to run with the gate on and the NULL slots' own pulses left
+out of ``R`` (``GATE_EN`` 1, ``THRESH`` at or below their power, ``TAIL``
+covering their sky wave). A slot's own station left in ``R`` meets its
+measured signature only approximately, so its weights partly cancel it and
+the interferer's null becomes shallow and unsteady from group to group.
+
 The modes act at block ends. OFF publishes the identity marker, which a
 group takes as its programmed weights exactly, so a slot's records equal
 those of a slot without NULL. RUN publishes each new matrix. HOLD keeps the
