@@ -539,11 +539,12 @@ harness per build with coverage (``harness_default_cov`` and
 ``build/coverage/data``. The instrumented harness needs about twice the CPU
 time per cycle (``e2e_short`` at 16 groups: 46.6 s plain, 92.8 s with
 coverage, both on the same loaded machine), so only runs picked for breadth
-per second carry it: 22 runs of the default build and three of the reduced
+per second carry it: 23 runs of the default build and three of the reduced
 build (registers and the cross-rate run with two interferers, where the
-reduced build selects other code). Three short nulling runs
-(``top_null_reset_first``, ``top_null_few_samples`` and ``top_null_commit``)
-are among them, so that ``bg_null`` and the adaptive weights are in the data,
+reduced build selects other code). Four short nulling runs
+(``top_null_reset_first``, ``top_null_few_samples``, ``top_null_commit`` and
+``top_null_fallback``) are among them, so that ``bg_null``, the adaptive
+weights and their fallback are in the data,
 which only the default build can give because the reduced build has no
 ``bg_null``. The set was picked from each run's own
 coverage data. A run that reached no line or branch that the rest of the set
