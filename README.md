@@ -71,7 +71,8 @@ into a ring in memory. It runs on one 320 MHz clock and targets ASAP7.
   applied to the three channels.
 
 The notch bank, the canceller, `bg_ppm` and the E channel with its nulling
-can be left out through the configuration struct (`make ... BUILD=reduced`). The specification is in
+can be left out through the configuration struct (`make ... BUILD=reduced`).
+The specification is in
 `doc/` (start with `doc/interface.rst`); the register header is
 `include/bg_regs.h`. The team tools and the steps they run are listed in
 `tools/README.rst`.
@@ -337,8 +338,9 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   10 dB below. With the gate on the slot's own pulses (`THRESH` 0, `TAIL`
   400) the same scene stays 15.6 dB or more below, and `top_null_modes`
   runs that way. With the signature over two groups the null of single
-  groups scatters from 3 dB above to 29 dB below the noise. The
-  specification does not say whether the nulling target assumes the gate.
+  groups scatters from 3 dB above to 29 dB below the noise. The interface
+  specification now says that nulling runs with the NULL slots' own pulses
+  gated, but the gate's reset value still leaves it off.
 - The C++ top-level harness runs about 17 times slower when the team
   simulator verilates it, so `make test` verilates it with Verilator unless
   `HARNESS=team` is given, and the netlist simulation takes the team
