@@ -72,10 +72,9 @@ into a ring in memory. It runs on one 320 MHz clock and targets ASAP7.
 
 The notch bank, the canceller, `bg_ppm` and the E channel with its nulling
 can be left out through the configuration struct (`make ... BUILD=reduced`).
-The specification is in
-`doc/` (start with `doc/interface.rst`); the register header is
-`include/bg_regs.h`. The team tools and the steps they run are listed in
-`tools/README.rst`.
+The specification is in `doc/` (start with `doc/interface.rst`); the register
+header is `include/bg_regs.h`. The team tools and the steps they run are
+listed in `tools/README.rst`.
 
 ## Build and test
 
