@@ -159,32 +159,34 @@ CI run, which added only the mutant table's moved lines and proof records. The
 last CI run was on the commit before the one that records it.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
-estimate of the synthesis tool. The `bg_top` row is from `make synth` on the
-RTL before its release read, the unit rows from the last `make synth-all`
-(`bg_notch`, `bg_track` and `bg_ecd` from `make synth` after their last logic
-change). The release read changed no logic: its units were proved equal to
-the RTL before it, and `make equiv-pnr` proved the routed netlists equal to
-the release RTL.
+estimate of the synthesis tool, each row from `make synth` of the block (the
+unit rows with `TOP=<unit> LIST=rtl/<unit>.f`). The rows of `bg_null`,
+`bg_host`, `bg_track`, `bg_tbase`, `bg_ecd` and `bg_top` are from the RTL with
+the E channel and nulling as integrated; those of `bg_fe`, `bg_notch`,
+`bg_corr`, `bg_xrate` and `bg_acq` from each unit after its last logic change
+for the E channel; `bg_sched` and `bg_ppm` are unchanged since the release's
+`make synth-all`. `make synth-all` was not run on the three-channel RTL.
 
 | block | cells | registers | area (um^2) | slack (ps) |
 | --- | --- | --- | --- | --- |
-| bg_tbase | 9,574 | 2,860 | 2,760 | 11 |
-| bg_fe | 23,007 | 5,863 | 4,406 | 180 |
-| bg_notch | 31,022 | 7,552 | 4,677 | 3 |
+| bg_tbase | 9,731 | 2,892 | 2,780 | 27 |
+| bg_fe | 32,815 | 8,188 | 6,041 | 4 |
+| bg_notch | 47,360 | 11,647 | 7,279 | 2 |
 | bg_sched | 54,201 | 15,014 | 10,671 | 27 |
-| bg_xrate | 84,510 | 19,651 | 12,881 | 10 |
-| bg_corr | 116,132 | 24,678 | 21,047 | 7 |
-| bg_acq | 51,352 | 9,820 | 188,324 | 91 |
-| bg_track | 128,763 | 31,297 | 21,004 | 56 |
+| bg_xrate | 91,647 | 21,307 | 14,015 | 30 |
+| bg_corr | 125,630 | 27,613 | 23,101 | 8 |
+| bg_acq | 64,013 | 11,286 | 190,233 | 33 |
+| bg_track | 194,557 | 43,907 | 31,863 | 5 |
+| bg_null | 18,004 | 3,867 | 3,146 | 15 |
 | bg_ppm | 23,665 | 4,757 | 3,403 | 38 |
-| bg_ecd | 52,703 | 11,918 | 7,712 | 58 |
-| bg_host | 28,518 | 7,750 | 5,705 | 147 |
-| bg_top | 578,312 | 134,067 | 279,201 | 51 |
+| bg_ecd | 52,572 | 11,930 | 7,707 | 25 |
+| bg_host | 36,698 | 10,010 | 7,400 | 65 |
+| bg_top | 725,509 | 164,423 | 304,082 | 71 |
 
 The synthesis tool spends spare time on area, so slack near zero does not mean
-a path near its limit: for the thinnest units its speed estimate leaves
-900 ps (`bg_tbase`) and 600 ps (`bg_corr`) at 3,125 ps, and both meet a
-2,500 ps clock. The acquisition unit's area is mostly its fold-buffer macros.
+a path near its limit: for the thinnest units its speed estimate leaves more
+than 1 ns (`bg_fe`, `bg_notch`, `bg_null`) and 690 ps (`bg_track`) at
+3,125 ps. The acquisition unit's area is mostly its fold-buffer macros.
 
 ## Known issues
 
