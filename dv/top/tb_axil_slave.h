@@ -24,23 +24,25 @@ class AxilSlave {
  public:
   // The host section fixes the engine's time (accepted at edge k, valid after edge k+3) and puts
   // the slot blocks one or two cycles later. Which of the two a shadow word and a template take,
-  // and that a refusal without a bus access (alignment, strobes, an address outside every block)
-  // answers one cycle early, the section leaves open; these were read off the block with
+  // that the slots' weight words take the later one, and that a refusal without a bus access
+  // (alignment, strobes, an address outside every block) answers one cycle early, the section
+  // leaves open; these were read off the block with
   // +check_slave, which keeps comparing them in every lockstep run that carries it.
   static unsigned latency(const AxilAccess& a) {
     const unsigned engine = 4;
     bool aligned = (a.addr & 3) == 0 && (!a.write || a.strb == 0xF);
     if (!aligned || !in_block(a.addr)) return engine - 1;
     if (!slot_block(a.addr)) return engine;
-    return template_block(a.addr) ? engine + 2 : engine + 1;
+    return template_block(a.addr) || weight_block(a.addr) ? engine + 2 : engine + 1;
   }
-  // Blocks of the register map: global to data pulses and ECD weights, then the slots' shadow
-  // words and commit, status and templates
-  static bool in_block(uint16_t addr) { return addr < 0x0900 || slot_block(addr); }
+  // Blocks of the register map: global to data pulses, ECD weights and nulling, then the slots'
+  // shadow words and commit, status, weights, WEIGHT2 and templates
+  static bool in_block(uint16_t addr) { return addr < 0x0988 || slot_block(addr); }
   static bool slot_block(uint16_t addr) {
-    return (addr >= 0x1000 && addr < 0x2400) || template_block(addr);
+    return (addr >= 0x1000 && addr < 0x2800) || (addr >= 0x3000 && addr < 0x3080) || template_block(addr);
   }
   static bool template_block(uint16_t addr) { return addr >= 0x4000 && addr < 0x6000; }
+  static bool weight_block(uint16_t addr) { return addr >= 0x2400 && addr < 0x2800; }
 
   // Response (0 OKAY, 2 SLVERR) and read data of an access
   std::function<uint8_t(const AxilAccess&, uint32_t* rdata)> perform;
