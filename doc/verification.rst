@@ -574,6 +574,17 @@ run gives the same trials whichever process runs it.
        its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
      - 50 (10 runs of 5 trials)
      - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per run, 260 M in all
+   * - null depth: a 30 dB directional noise interferer at least 10 dB below
+       the noise in the slot's combined output, SINR within 1 dB of a
+       floating-point MVDR, at separations of 90 degrees and more
+     - one ``NULL`` slot on a 3,000 LSB station (bearing 0.3 rad, GRI 4,240),
+       noise of 200 LSB per channel, band noise 30 dB above it at 30 to 180
+       degrees in steps of 30, E gain 1 and phase 90 or 45 degrees, the slot
+       programmed on the loops alone or on the loops and E; 8 groups to
+       settle, then the components over 4 groups (below)
+     - 24 (24 runs of 1 slot)
+     - 12 groups x 4,240 x 32 and the start and drain, 1.8 M per run, 44 M
+       in all
 
 Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -664,6 +675,79 @@ in place of ``conj(M)`` the interferer stays 25 to 28 dB above the noise at 90
 degrees, while at an E phase of 0 the two weights are identical, which is why
 every nulling run uses an E phase of 90 or 45 degrees.
 
+Null depth on the block's weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``target_null_depth`` runs the nulling unit at its test settings (``B`` 10,
+``A`` 1, ``L`` 8, ``K`` 1, ``MIN`` 128, no gate, ``DEN_E`` 16, mode RUN).
+Trial ``t`` takes the separation ``30 (t mod 6 + 1)`` degrees, the E phase 90
+degrees for ``floor(t / 6)`` even and 45 otherwise, and ``WEIGHT2`` zero for
+trials 0 to 11 and the E channel in phase for 12 to 23. From the station's
+group 8 to its group 12, counted by sample index, the harness passes the
+synthesizer's interferer and noise parts of every sample through the front
+end's baseband response and sums their 3 x 3 covariances. The weights ``u``
+are those that group 11 used, taken from the model's stream of group weights
+(the ``nullu`` output), because a model-only run may not read the slot block
+while slots run. The block's run also reads ``SLOT_U_RE`` and ``SLOT_U_IM``
+after the last measured record, and the scoreboard compares them with the
+model. The interferer over the noise in ``u^T x`` comes from those sums. The reference is the MVDR weight formed in double
+precision from the same sums (interferer plus noise, loaded by
+``trace x 2^-8``) and the synthesizer's steering
+``[cos(theta), sin(theta), exp(j psi)]``. SINR is for a station of unit power
+per channel against the mean noise power per channel. A trial is held when
+the separation is 90 degrees or more and the programmed weights leave the
+interferer above -10 dB (90 degrees on the loops alone and 180 degrees on the
+loops and E already null it). A held trial passes when the interferer lies at
+least 10 dB below the noise, the SINR is at most 1 dB below the reference's,
+and every measured group carried the adaptive flag. The 30 and 60 degree
+trials are printed only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - separation
+     - interferer, block's weights (dB over the noise)
+     - SINR, block's weights (dB)
+     - SINR, floating-point MVDR (dB)
+   * - 30 (reported)
+     - -3.5 to -4.5
+     - -6.94 to -7.28
+     - -6.70 to -6.76
+   * - 60 (reported)
+     - -11.6 to -14.2
+     - -0.61 to -0.90
+     - -0.58 to -0.85
+   * - 90
+     - -16.1 to -21.6
+     - 1.54 to 1.76
+     - 1.56 to 1.75
+   * - 120
+     - -16.9 to -23.1
+     - 2.45 to 2.78
+     - 2.53 to 2.79
+   * - 150
+     - -20.6 to -31.6
+     - 3.07 to 3.12
+     - 3.09 to 3.16
+   * - 180
+     - -18.7 to -29.6
+     - 2.88 to 3.15
+     - 2.91 to 3.15
+
+The ranges are over the four combinations of E phase and programmed weights
+of each separation, from the model-only run of ``make test``, and include the
+two trials at 90 and the two at 180 degrees whose programmed weights already
+null the interferer and which are therefore not held. Every held trial
+met the target: the worst interferer is -16.9 dB (120 degrees, E phase 45,
+loops and E), and the block's SINR is at most 0.07 dB below the reference's.
+The interferer lies 6 to 13 dB above the exact MVDR's at 120 degrees and more,
+about where the study's MVDR from 1,024 snapshots puts it, because the block
+estimates ``R`` from blocks of 1,024 samples.
+The block's weights come from the slot's signature and the published matrix,
+so they differ from the reference by the estimation noise of both, which is
+why the interferer figures scatter more than the SINR.
+
 Model-only statistics and subsets on the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -724,6 +808,12 @@ difference between a subset row and its model-only row. The subsets are:
        early (23, 48), the shortest sky wave of the 50 (trial 23, 10.7
        samples, on a wrong cycle in the model's run) and the longest (trial
        15, 62.5 samples), the first and the last run
+   * - ``target_null_depth``
+     - 0, 9, 14, 23
+     - 0, 9, 14, 23
+     - the first and the last run (30 degrees, loops alone, E phase 90; 180
+       degrees, loops and E, E phase 45), 120 degrees on the loops alone at E
+       phase 45 and 90 degrees on the loops and E at E phase 90, both held
 
 Each subset holds the first and the last run of its target's model-only part,
 so a state carried from one run to the next in that process would show. The
@@ -762,6 +852,23 @@ The three targets took 24.2 core-minutes in that run, against about 134 in
 the last CI run, where every trial ran on the block. The same subset run of
 ``target_toa_bias_rtl1`` took 108 s of CPU in a run of its own, so
 these CPU times carry the machine's load.
+
+One run of ``make test ONLY='^target_null_(depth|phase|rms)' JOBS=2`` gave
+these figures, with every subset row equal to its model-only row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - target
+     - model-only figure, every trial
+     - model-only CPU
+     - subset on the block, CPU
+   * - ``target_null_depth``
+     - 12 of 12 held trials met: interferer -16.9 dB at worst, SINR at most
+       0.07 dB below the floating-point MVDR (table above)
+     - 9 s
+     - 42 s and 40 s
 
 The acquisition target and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of

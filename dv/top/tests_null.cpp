@@ -3,6 +3,7 @@
 #include <array>
 #include <complex>
 
+#include "bg_model_units.h"
 #include "tests.h"
 
 using namespace bgtb;
@@ -103,6 +104,12 @@ class Components {
     for (auto& r : rn_) r.fill(0);
     count_ = 0;
   }
+  // only the converter samples from <= n < to count from now on
+  void window(uint64_t from, uint64_t to) {
+    clear();
+    from_ = from;
+    to_ = to;
+  }
   // sample n of the converter, in order
   void sample(uint64_t n) {
     if (have_ && n != last_ + 1) filled_ = 0;
@@ -111,7 +118,7 @@ class Components {
     bgsynth::Parts p;
     syn_->parts(n, &p);
     ring_[n % ring_.size()] = p;
-    if (++filled_ < ring_.size() || n % 4) return;
+    if (++filled_ < ring_.size() || n % 4 || n < from_ || n >= to_) return;
     Weights bi{}, bn{};
     for (size_t k = 0; k < h_.size(); k++) {
       uint64_t m = n - k;
@@ -141,6 +148,8 @@ class Components {
     return pn > 0 ? 10 * std::log10(std::max(power(ri_), 1e-30) / pn) : 999;
   }
   uint64_t count() const { return count_; }
+  const std::array<std::array<cd, 3>, 3>& interferer() const { return ri_; }
+  const std::array<std::array<cd, 3>, 3>& noise() const { return rn_; }
 
  private:
   bgsynth::Synth* syn_;
@@ -149,6 +158,7 @@ class Components {
   size_t filled_ = 0;
   bool have_ = false;
   uint64_t last_ = 0;
+  uint64_t from_ = 0, to_ = UINT64_MAX;
   std::array<std::array<cd, 3>, 3> ri_{}, rn_{};
   uint64_t count_ = 0;
 };
@@ -993,6 +1003,180 @@ BG_TEST(top_null_slots32, 300000000) {
   read_slot_null(env, 31);
   read_null_block(env);
   fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Null depth: one NULL slot and a 30 dB band-noise interferer at separations of 30 to 180
+// degrees, both E phases, the slot programmed on the loops alone and on the loops and E. The
+// slot's own weights are judged on the synthesizer's interferer and noise components against a
+// floating-point MVDR formed from the same components with the same steering.
+
+using Cov = std::array<std::array<cd, 3>, 3>;
+
+static double cov_power(const Cov& r, const Weights& u) {
+  cd acc = 0;
+  for (int c = 0; c < 3; c++)
+    for (int d = 0; d < 3; d++) acc += u[c] * r[c][d] * std::conj(u[d]);
+  return acc.real();
+}
+
+// Inverse of a 3 x 3 matrix by its cofactors
+static Cov inverse3(const Cov& m) {
+  Cov adj;
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++) {
+      int r0 = (j + 1) % 3, r1 = (j + 2) % 3, c0 = (i + 1) % 3, c1 = (i + 2) % 3;
+      adj[i][j] = m[r0][c0] * m[r1][c1] - m[r0][c1] * m[r1][c0];
+    }
+  cd det = m[0][0] * adj[0][0] + m[0][1] * adj[1][0] + m[0][2] * adj[2][0];
+  for (auto& row : adj)
+    for (auto& x : row) x /= det;
+  return adj;
+}
+
+static Weights times(const Cov& m, const Weights& a) {
+  Weights out{};
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++) out[i] += m[i][j] * a[j];
+  return out;
+}
+
+static cd hdot(const Weights& x, const Weights& y) {
+  return std::conj(x[0]) * y[0] + std::conj(x[1]) * y[1] + std::conj(x[2]) * y[2];
+}
+
+// MVDR weight in the combine's convention, u = ((w^T a) / (a^H M a)) conj(M a), with M the
+// inverse of R loaded by trace(R) 2^-load
+static Weights mvdr(const Cov& r, const Weights& a, const Weights& w, unsigned load) {
+  Cov loaded = r;
+  double trace = (r[0][0] + r[1][1] + r[2][2]).real();
+  for (int c = 0; c < 3; c++) loaded[c][c] += trace * std::ldexp(1.0, -int(load));
+  Weights ma = times(inverse3(loaded), a);
+  cd scale = dot(w, a) / hdot(a, ma);
+  Weights u;
+  for (int c = 0; c < 3; c++) u[c] = scale * std::conj(ma[c]);
+  return u;
+}
+
+// SINR of the output u^T x for a station of unit power per channel, dB
+static double sinr_db(const Components& parts, const Weights& u, const Weights& a) {
+  Cov total;
+  for (int c = 0; c < 3; c++)
+    for (int d = 0; d < 3; d++) total[c][d] = parts.interferer()[c][d] + parts.noise()[c][d];
+  double unit = (parts.noise()[0][0] + parts.noise()[1][1] + parts.noise()[2][2]).real() / 3;
+  return 10 * std::log10(std::norm(dot(u, a)) * unit / cov_power(total, u));
+}
+
+struct DepthCase {
+  double separation;  // degrees
+  double psi;         // E phase, degrees
+  bool with_e;        // programmed weights add the E channel in phase
+};
+
+// Trial t: separation 30, 60, ..., 180 by t mod 6, E phase 90 then 45, loops alone then with E
+static DepthCase depth_case(unsigned t) {
+  return {30.0 * (t % 6 + 1), (t / 6) % 2 ? 45.0 : 90.0, t >= 12};
+}
+
+BG_TEST(target_null_depth, 1000000000ull) {
+  const unsigned settle = unsigned(args.opt("settle", 8)), measure = unsigned(args.opt("measure", 4));
+  TargetDef def;
+  def.trials = 24;
+  def.per_run = 1;
+  def.values = 11;
+  // first and last run, 90 and 120 degrees on both programmed weights and both E phases
+  def.subset = {0, 9, 14, 23};
+  def.subset_parts = 2;
+  def.full_parts = 4;
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    DepthCase dc = depth_case(r);
+    double psi = dc.psi * kPi / 180;
+    Fleet f;
+    SlotCfg c = null_slot(0);
+    if (dc.with_e) c.weight2 = e_weight(psi);
+    f.add(c, 3000);
+    uint64_t base = fleet_prepare(env, args, f);
+    f.syn.reset(new bgsynth::Synth(args.seed * 100 + r));
+    f.slots[0].start = base;
+    NullSettings ns;
+    write_null(env, ns);
+    Components parts(f.syn.get());
+    f.syn->add(band_interferer(c.bearing + dc.separation * kPi / 180, f.sigma, 30));
+    // The model hands a record over earlier than the block's ring writer does, so the measured
+    // groups are fixed by sample index, and the weights come from the model's stream of the
+    // weights each group used. The block's run reads them back as well, against the model.
+    std::vector<Weights> used;
+    env.model()->on_group([&](const BgGroup& g) {
+      if (g.hdr.slot != 0 || !g.nullu_valid) return;
+      Weights x;
+      for (unsigned l = 0; l < 3; l++) x[l] = cd(g.nullu.u_re[l], g.nullu.u_im[l]) / 32768.0;
+      used.push_back(x);
+    });
+    scene_enable(env, f, 1.0, psi, f.sigma, &parts);
+    const bgsynth::Station& st = f.syn->station(0);
+    uint64_t first = uint64_t(st.toa(settle)), last = uint64_t(st.toa(settle + measure));
+    parts.window(first, last);
+    env.run_until(
+        [&]() {
+          // one sample past the window, so that the converter has answered its last strobe
+          return env.strobes() > last && env.sb().slots().count(0) && env.sb().slots().at(0).records >= settle + measure;
+        },
+        uint64_t(c.gri) * 32 * (settle + measure + 4), "measured groups");
+    env.model()->on_group(nullptr);
+    auto all = records_of(env, 0);
+    std::vector<BgRecord> rec(all.begin() + std::min<size_t>(settle, all.size()),
+                              all.begin() + std::min<size_t>(settle + measure, all.size()));
+    expect(env, used.size() >= settle + measure, "weights of every measured group");
+    Weights u = used.size() >= settle + measure ? used[settle + measure - 1] : Weights{};
+    Weights w = programmed(c);
+    Weights a = steering(*f.syn, c.bearing);
+    Cov total;
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 3; j++) total[i][j] = parts.interferer()[i][j] + parts.noise()[i][j];
+    Weights uf = mvdr(total, a, w, ns.load);
+    Weights opt = times(inverse3(total), a);
+    for (auto& x : opt) x = std::conj(x);
+    TargetRow row;
+    row.trial = r;
+    row.v = {dc.separation, dc.psi, dc.with_e ? 1.0 : 0.0, parts.inr_db(w), parts.inr_db(u), parts.inr_db(uf),
+             sinr_db(parts, u, a), sinr_db(parts, uf, a), sinr_db(parts, opt, a),
+             double(count_flag(rec, kRecFlagAdaptive)), double(rec.size())};
+    rows->push_back(row);
+    if (env.rtl()) {
+      slot_weights(env, 0);
+      fleet_finish(env, f);
+      return;
+    }
+    // the ring and the slot block need the block; the counts stay zero, so their timing is moot
+    env.model_value_ok = [](uint16_t addr) { return addr == kLostCount || addr == kLateCount; };
+    expect(env, env.read(kLostCount) == 0, "no lost window");
+    expect(env, env.read(kLateCount) == 0, "no late group update");
+    env.model_value_ok = nullptr;
+    env.adc().source = nullptr;
+    env.sb().on_record = nullptr;
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    unsigned held = 0, met = 0;
+    for (auto& row : rows) {
+      const std::vector<double>& v = row.v;
+      // a separation of 90 degrees or more is held unless the programmed weights already null it
+      bool hold = v[0] >= 90 && v[3] > -10;
+      bool ok = v[4] <= -10 && v[6] >= v[7] - 1 && v[9] == v[10];
+      held += hold;
+      met += hold && ok;
+      printf("null_depth: trial %2u %3.0f degrees, E phase %2.0f, %-11s: interferer %6.1f programmed, "
+             "%6.1f adaptive, %6.1f MVDR dB; SINR %6.2f adaptive, %6.2f MVDR, %6.2f optimum dB; "
+             "%.0f of %.0f groups adaptive; %s\n",
+             row.trial, v[0], v[1], v[2] != 0 ? "loops and E" : "loops", v[3], v[4], v[5], v[6], v[7], v[8], v[9],
+             v[10], hold ? (ok ? "held, met" : "held, MISSED") : v[0] < 90 ? "reported" : "reported, programmed null");
+    }
+    printf("null_depth: %u of %u held trials meet the target\n", met, held);
+    expect(env, rows.size() == def.trials, "every trial measured");
+    expect(env, held > 0 && met == held,
+           "interferer at least 10 dB below the noise, SINR within 1 dB of the MVDR and every measured group "
+           "adaptive at 90 degrees and more");
+  };
+  run_target(env, args, def);
 }
 
 }  // namespace bgtest
