@@ -583,8 +583,18 @@ run gives the same trials whichever process runs it.
        programmed on the loops alone or on the loops and E; 8 groups to
        settle, then the components over 4 groups (below)
      - 24 (24 runs of 1 slot)
-     - 12 groups x 4,240 x 32 and the start and drain, 1.8 M per run, 44 M
+     - 12 groups x 4,240 x 32 and the start and drain, 1.9 M per run, 45 M
        in all
+   * - carrier TOA moved at most 5 ns when nulling engages with ``WEIGHT2``
+       10 degrees off the E antenna
+     - two slots on one 6,000 LSB station (bearing 0.3 rad, GRI 4,240, noise
+       200 LSB per channel), both with ``WEIGHT2`` 10 degrees ahead of or
+       behind the E phase (90 or 45 degrees), slot 1 with ``NULL`` set, band
+       noise 20 dB above the noise 90 degrees away, nulling in RUN from the
+       start; the mean of slot 1's carrier TOA minus slot 0's over groups 8
+       to 47, counting only groups that slot 1 ran adaptive
+     - 4 (4 runs of 2 slots)
+     - 48 x 4,240 x 32 and the start and drain, 6.7 M per run, 27 M in all
 
 Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -814,6 +824,11 @@ difference between a subset row and its model-only row. The subsets are:
      - the first and the last run (30 degrees, loops alone, E phase 90; 180
        degrees, loops and E, E phase 45), 120 degrees on the loops alone at E
        phase 45 and 90 degrees on the loops and E at E phase 90, both held
+   * - ``target_null_phase``
+     - 0 and 3
+     - 0, 3
+     - the first and the last run, E phase 90 with ``WEIGHT2`` 10 degrees
+       ahead and E phase 45 with it 10 degrees behind
 
 Each subset holds the first and the last run of its target's model-only part,
 so a state carried from one run to the next in that process would show. The
@@ -869,6 +884,12 @@ these figures, with every subset row equal to its model-only row.
        0.07 dB below the floating-point MVDR (table above)
      - 9 s
      - 42 s and 40 s
+   * - ``target_null_phase``
+     - worst move 1.83 ns (means 1.07, 1.83, -0.72 and -0.72 ns, 40
+       adaptive groups each), while the programmed weights put the carrier
+       TOA 139 to 142 ns off
+     - 4 s
+     - 69 s and 73 s
 
 The acquisition target and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of

@@ -1179,4 +1179,91 @@ BG_TEST(target_null_depth, 1000000000ull) {
   run_target(env, args, def);
 }
 
+// ---------------------------------------------------------------------------------------------
+// E phase error: both slots on one station with WEIGHT2 programmed 10 degrees off the E antenna,
+// a 20 dB interferer 90 degrees away, nulling in RUN. Slot 0 keeps the programmed weights and slot
+// 1 has NULL set, so the difference of their carrier TOAs over the adaptive groups is what the
+// nulling moves.
+
+BG_TEST(target_null_phase, 1000000000ull) {
+  const unsigned groups = unsigned(args.opt("groups", 48)), settle = unsigned(args.opt("settle", 8));
+  TargetDef def;
+  def.trials = 4;
+  def.per_run = 1;
+  def.values = 6;
+  def.subset = {0, 3};
+  def.subset_parts = 2;
+  def.full_parts = 2;
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    // trial r: E phase 90 then 45 degrees, WEIGHT2 10 degrees ahead then behind
+    double psi_deg = r < 2 ? 90.0 : 45.0, off_deg = r % 2 ? -10.0 : 10.0;
+    double psi = psi_deg * kPi / 180;
+    Fleet f;
+    SlotCfg plain = null_slot(0);
+    plain.null = false;
+    plain.weight2 = e_weight(psi + off_deg * kPi / 180);
+    f.add(plain, 6000);
+    SlotCfg nulled = plain;
+    nulled.slot = 1;
+    nulled.null = true;
+    f.add(nulled, 0);  // the same station
+    uint64_t base = fleet_prepare(env, args, f);
+    f.syn.reset(new bgsynth::Synth(args.seed * 100 + r));
+    f.slots[0].start = f.slots[1].start = base;
+    NullSettings ns;
+    write_null(env, ns);
+    f.syn->add(band_interferer(plain.bearing + kPi / 2, f.sigma, 20));
+    scene_enable(env, f, 1.0, psi, f.sigma);
+    const bgsynth::Station& st = f.syn->station(0);
+    std::vector<double> err[2];
+    std::vector<bool> adaptive;
+    env.sb().on_record = [&](const BgRecord& rec, uint64_t) {
+      if (rec.type() != 1 || rec.slot() > 1) return;
+      double e;
+      if (!ctoa_error(env, st, rec, &e)) e = NAN;
+      err[rec.slot()].push_back(e);
+      if (rec.slot() == 1) adaptive.push_back((rec.flags() & kRecFlagAdaptive) != 0);
+    };
+    fleet_run(env, f.mask(), groups, uint64_t(plain.gri) * 32 * (groups + 4), "group records");
+    Stats diff, e0, e1;
+    size_t n = std::min(err[0].size(), err[1].size());
+    for (size_t g = settle; g < n; g++) {
+      if (!adaptive[g] || std::isnan(err[0][g]) || std::isnan(err[1][g])) continue;
+      diff.add(err[1][g] - err[0][g]);
+      e0.add(err[0][g]);
+      e1.add(err[1][g]);
+    }
+    TargetRow row;
+    row.trial = r;
+    row.v = {psi_deg, off_deg, double(diff.n()), diff.mean(), diff.rms(), e0.mean()};
+    rows->push_back(row);
+    if (env.rtl()) {
+      fleet_finish(env, f);
+      return;
+    }
+    // the ring and the slot block need the block; the counts stay zero, so their timing is moot
+    env.model_value_ok = [](uint16_t addr) { return addr == kLostCount || addr == kLateCount; };
+    expect(env, env.read(kLostCount) == 0, "no lost window");
+    expect(env, env.read(kLateCount) == 0, "no late group update");
+    env.model_value_ok = nullptr;
+    env.adc().source = nullptr;
+    env.sb().on_record = nullptr;
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    double worst = 0;
+    for (auto& row : rows) {
+      const std::vector<double>& v = row.v;
+      printf("null_phase: trial %u E phase %.0f, WEIGHT2 %+.0f degrees off: nulled minus programmed carrier TOA "
+             "%.2f ns mean, %.2f ns RMS over %.0f adaptive groups (programmed slot's mean error %.2f ns)\n",
+             row.trial, v[0], v[1], v[3], v[4], v[2], v[5]);
+      expect(env, v[2] >= groups - settle - 2, "the nulled slot adaptive in the measured groups");
+      worst = std::max(worst, std::fabs(v[3]));
+    }
+    printf("null_phase: worst carrier TOA move %.2f ns\n", worst);
+    expect(env, rows.size() == def.trials, "every trial measured");
+    expect(env, worst <= 5.0, "nulling moves the carrier TOA by at most 5 ns");
+  };
+  run_target(env, args, def);
+}
+
 }  // namespace bgtest
