@@ -595,6 +595,15 @@ run gives the same trials whichever process runs it.
        to 47, counting only groups that slot 1 ran adaptive
      - 4 (4 runs of 2 slots)
      - 48 x 4,240 x 32 and the start and drain, 6.7 M per run, 27 M in all
+   * - carrier TOA RMS at most 40 ns after 64 groups with nulling
+     - the trials of the RMS target above (10 dB per pulse, 45 degree
+       bearing), stations and noise scaled by 0.1, the E antenna at phase 90
+       degrees in even runs and 45 in odd ones with noise like the loops',
+       ``WEIGHT2`` zero, ``NULL`` set on both slots, band noise 20 dB above
+       the noise 90 degrees from the stations; RMS over groups 64 to 95, and
+       every measured group adaptive
+     - 16 (8 runs of 2 slots)
+     - 96 groups x 5,600 x 32 = 17.2 M per run, 139 M in all
 
 Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -829,6 +838,11 @@ difference between a subset row and its model-only row. The subsets are:
      - 0, 3
      - the first and the last run, E phase 90 with ``WEIGHT2`` 10 degrees
        ahead and E phase 45 with it 10 degrees behind
+   * - ``target_null_rms``
+     - 0
+     - 0, 1
+     - the first run only (E phase 90, carrier positions 0 and 1.125
+       samples), because one run takes about 4 minutes of CPU on the block
 
 Each subset holds the first and the last run of its target's model-only part,
 so a state carried from one run to the next in that process would show. The
@@ -869,7 +883,8 @@ the last CI run, where every trial ran on the block. The same subset run of
 these CPU times carry the machine's load.
 
 One run of ``make test ONLY='^target_null_(depth|phase|rms)' JOBS=2`` gave
-these figures, with every subset row equal to its model-only row.
+these figures, 8.6 core-minutes in all, with every subset row equal to its
+model-only row. The RMS target's subset run also linked the harness.
 
 .. list-table::
    :header-rows: 1
@@ -890,6 +905,20 @@ these figures, with every subset row equal to its model-only row.
        TOA 139 to 142 ns off
      - 4 s
      - 69 s and 73 s
+   * - ``target_null_rms``
+     - 19.1 ns RMS over groups 64 to 95 (mean 0.3 ns, 512 records), 19.4 ns
+       at group 64; 528 of 528 measured groups adaptive
+     - 21 s
+     - 257 s
+
+In ``target_null_rms`` ``WEIGHT2`` is zero, so the programmed weights already
+null the interferer at 90 degrees and the slots lock before the nulling takes
+over. The same trials with ``WEIGHT2`` adding the E channel in phase were run
+once on the model alone (not a test). The programmed weights then pass the
+interferer about 17 dB above the noise (the study's 27 dB at 30 dB), and no
+group of any trial used adaptive weights, because the tracking section
+computes them only for a locked slot. A slot whose programmed weights let a strong interferer
+through therefore never starts nulling.
 
 The acquisition target and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of

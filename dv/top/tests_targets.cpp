@@ -11,6 +11,20 @@ struct Trial {
   size_t station = 0;
   std::vector<double> err_ns;  // carrier TOA error per record, in group order
   std::vector<unsigned> group;
+  std::vector<bool> adaptive;
+};
+
+// Nulling scene of a target run: the E antenna at gain 1 and phase psi with receiver noise like the
+// loops', WEIGHT2 zero or adding it in phase, NULL set on every slot, nulling in RUN at the unit's test
+// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128, no gate) and band noise `inr_db` above the
+// receiver noise from `separation` off the stations' bearing. The stations and the noise are
+// scaled down together, so the per-pulse SNR stays.
+struct NullScene {
+  double psi = 0;
+  double separation = 0;
+  double inr_db = 0;
+  double scale = 0.1;  // of the stations' amplitude, so that the interferer stays inside 16 bits
+  bool e_weight = false;  // WEIGHT2 adds the E channel in phase; otherwise zero
 };
 
 struct TrialSpec {
@@ -30,19 +44,29 @@ static double amplitude_for(double snr_db) {
 // station; runs until every slot has `groups` records and fills each trial's errors
 static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
                        const std::vector<TrialSpec>& spec, double snr_db, unsigned groups,
-                       uint64_t seed, std::vector<std::vector<BgRecord>>* recs = nullptr) {
+                       uint64_t seed, std::vector<std::vector<BgRecord>>* recs = nullptr,
+                       const NullScene* scene = nullptr) {
   (void)args;
   const unsigned n = unsigned(spec.size());
   const uint32_t gri = 2800 * std::max(2u, n);
   env.reset();
   bring_up(env, 32, 3);
   bgsynth::Synth syn(seed);
+  if (scene) {
+    env.write(kNullBlock, 10 | (1u << kNullBlockAShift), 0);
+    env.write(kNullLoad, 8 | (16u << kNullLoadDenEShift), 0);
+    env.write(kNullAvg, 1, 0);
+    env.write(kNullMin, 128, 0);
+    env.write(kNullGate, 0, 0);
+    env.write(kNullMode, kNullRun, 0);
+    syn.set_e_antenna(1.0, scene->psi);
+  }
   uint64_t base = start_ahead(env, 6000);
   base -= base % 10;
   trials.assign(n, Trial());
   if (recs) recs->assign(n, {});
   env.sb().single_slot = n == 1;
-  double amp = amplitude_for(snr_db);
+  double amp = amplitude_for(snr_db) * (scene ? scene->scale : 1.0);
   for (unsigned i = 0; i < n; i++) {
     Trial& t = trials[i];
     t.slot.slot = i;
@@ -58,11 +82,27 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
     st.sky = spec[i].sky;
     t.station = syn.add(st);
     write_template(env, i, slot_template(t.slot.track_pt));
-    write_slot(env, t.slot, true);
+    if (scene) {
+      t.slot.null = true;
+      if (scene->e_weight) t.slot.weight2 = q15_pair(0.999 * std::cos(scene->psi), -0.999 * std::sin(scene->psi));
+      write_slot_e(env, t.slot, true);
+    } else {
+      write_slot(env, t.slot, true);
+    }
     env.sb().expect[i] = SlotExpect{8, 0, false};
   }
   if (snr_db < 100) syn.set_snr(0, snr_db);
-  env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b, int16_t*) { syn.sample(k, a, b); };
+  if (scene) {
+    double sigma = syn.noise_sigma(0);
+    syn.set_noise(sigma, syn.noise_sigma(1), sigma);
+    bgsynth::BandNoise band;
+    band.bearing = trials[0].slot.bearing + scene->separation;
+    band.rms = sigma * std::sqrt(std::pow(10.0, scene->inr_db / 10) * band.bandwidth_hz / 500000.0);
+    syn.add(band);
+    env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b, int16_t* e) { syn.sample(k, a, b, e); };
+  } else {
+    env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b, int16_t*) { syn.sample(k, a, b); };
+  }
   commit(env, (n == 32) ? 0xFFFFFFFFu : ((1u << n) - 1));
   env.sb().on_record = [&](const BgRecord& r, uint64_t) {
     if (r.type() != 1 || r.slot() >= n) return;
@@ -74,6 +114,7 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
     if (!sample_time_ns(env, st.toa(k), &truth)) return;
     t.err_ns.push_back(record_ctoa_ns(r) - truth);
     t.group.push_back(unsigned(t.err_ns.size()));
+    t.adaptive.push_back((r.flags() & kRecFlagAdaptive) != 0);
     if (recs) (*recs)[r.slot()].push_back(r);
   };
   env.run_until(
@@ -325,6 +366,64 @@ BG_TEST(target_toa_rms, 4000000000ull) {
            settle + measure - 1, pooled.rms(), pooled.mean(), pooled.n());
     expect(env, at64.n() == def.trials, "every trial measured");
     expect(env, pooled.rms() <= 40.0, "carrier TOA RMS error at most 40 ns");
+  };
+  run_target(env, args, def);
+}
+
+// Carrier TOA RMS with nulling: the RMS target's trials with a 20 dB band-noise interferer 90
+// degrees from the stations, every slot nulling, the E phase 90 degrees in even runs and 45 in odd
+BG_TEST(target_null_rms, 4000000000ull) {
+  const unsigned settle = 64, measure = 32;
+  TargetDef def;
+  def.trials = 16;
+  def.per_run = kPerRun;
+  def.values = 2 + measure;
+  // the first run, E phase 90 degrees, carrier phases 0 and 1.125 samples into a cycle
+  def.subset = {0};
+  def.subset_parts = 1;
+  def.full_parts = 4;
+  Rng rng(args.seed);
+  std::vector<TrialSpec> spec(def.trials);
+  for (unsigned k = 0; k < def.trials; k++) {
+    spec[k].toa_part = double(k % 10) + 0.25 * ((k / 10) % 4) + 0.125 * (k % 2);
+    spec[k].offset = (rng.uniform() - 0.5) * 3.0;
+  }
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
+    std::vector<TrialSpec> part(spec.begin() + k0, spec.begin() + k1);
+    std::vector<Trial> trials;
+    NullScene scene;
+    scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
+    scene.separation = bgsynth::kPi / 2;
+    scene.inr_db = 20;
+    run_trials(env, args, trials, part, 10.0, settle + measure, args.seed * 100 + r, nullptr, &scene);
+    for (unsigned i = 0; i < trials.size(); i++) {
+      if (trials[i].err_ns.size() < settle + measure) continue;
+      TargetRow row;
+      row.trial = k0 + i;
+      unsigned adaptive = 0;
+      for (unsigned g = settle - 1; g < settle + measure; g++) adaptive += trials[i].adaptive[g];
+      row.v.push_back(double(adaptive));
+      for (unsigned g = settle - 1; g < settle + measure; g++) row.v.push_back(trials[i].err_ns[g]);
+      rows->push_back(row);
+    }
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    Stats at64, pooled;
+    unsigned adaptive = 0;
+    for (auto& row : rows) {
+      adaptive += unsigned(row.v[0]);
+      at64.add(row.v[1]);
+      for (unsigned g = 2; g <= measure + 1; g++) pooled.add(row.v[g]);
+    }
+    printf("target_null_rms: %zu trials, error at group %u: RMS %.1f ns mean %.1f ns\n", at64.n(), settle,
+           at64.rms(), at64.mean());
+    printf("target_null_rms: groups %u to %u pooled: RMS %.1f ns mean %.1f ns (%zu records); %u of %zu groups "
+           "adaptive\n", settle, settle + measure - 1, pooled.rms(), pooled.mean(), pooled.n(), adaptive,
+           rows.size() * (measure + 1));
+    expect(env, at64.n() == def.trials, "every trial measured");
+    expect(env, adaptive == rows.size() * (measure + 1), "every measured group adaptive");
+    expect(env, pooled.rms() <= 40.0, "carrier TOA RMS error at most 40 ns with nulling");
   };
   run_target(env, args, def);
 }
