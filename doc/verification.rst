@@ -604,6 +604,14 @@ run gives the same trials whichever process runs it.
        every measured group adaptive
      - 16 (8 runs of 2 slots)
      - 96 groups x 5,600 x 32 = 17.2 M per run, 139 M in all
+   * - carrier TOA bias at most 5 ns with a 20 dB CW interferer nulled
+     - the bias target's 40 combinations, stations scaled by 0.1, no noise,
+       the E antenna at phase 90 degrees in even runs and 45 in odd ones,
+       ``WEIGHT2`` zero, ``NULL`` set on both slots, a CW at 104.3 kHz 20 dB
+       above the stations' peak and 90 degrees from them, notch bank off;
+       mean error over groups 12 to 23, every one of them adaptive
+     - 40 (20 runs of 2 slots)
+     - 24 x 5,600 x 32 and the start, 4.5 M per run, 90 M in all
 
 Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -843,6 +851,11 @@ difference between a subset row and its model-only row. The subsets are:
      - 0, 1
      - the first run only (E phase 90, carrier positions 0 and 1.125
        samples), because one run takes about 4 minutes of CPU on the block
+   * - ``target_null_bias``
+     - 0 and 19
+     - 0, 1, 38, 39
+     - the first and the last run, both E phases, carrier positions 0, 1, 8
+       and 9
 
 Each subset holds the first and the last run of its target's model-only part,
 so a state carried from one run to the next in that process would show. The
@@ -910,6 +923,11 @@ model-only row. The RMS target's subset run also linked the harness.
        at group 64; 528 of 528 measured groups adaptive
      - 21 s
      - 257 s
+   * - ``target_null_bias``
+     - worst bias 9.66 ns (-3.6 to -9.7 ns over the 40 combinations, every
+       measured group adaptive): missed, a listed known issue
+     - 12 s
+     - 116 s
 
 In ``target_null_rms`` ``WEIGHT2`` is zero, so the programmed weights already
 null the interferer at 90 degrees and the slots lock before the nulling takes
@@ -919,6 +937,13 @@ interferer about 17 dB above the noise (the study's 27 dB at 30 dB), and no
 group of any trial used adaptive weights, because the tracking section
 computes them only for a locked slot. A slot whose programmed weights let a strong interferer
 through therefore never starts nulling.
+
+The bias figures come from a second run,
+``make test ONLY='^target_null_(bias|strong)' JOBS=2``, whose first subset
+run linked the harness. The same bias runs without the CW (the tone 200 dB
+down, a test option) gave at most 1 ns on the first 12 combinations, so the
+bias comes from what the nulling leaves of the CW. The miss has not been
+traced further.
 
 The acquisition target and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of

@@ -25,6 +25,7 @@ struct NullScene {
   double inr_db = 0;
   double scale = 0.1;  // of the stations' amplitude, so that the interferer stays inside 16 bits
   bool e_weight = false;  // WEIGHT2 adds the E channel in phase; otherwise zero
+  double cw_hz = 0;       // a CW tone `inr_db` above the stations' peak in place of the band noise
 };
 
 struct TrialSpec {
@@ -95,10 +96,18 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
   if (scene) {
     double sigma = syn.noise_sigma(0);
     syn.set_noise(sigma, syn.noise_sigma(1), sigma);
-    bgsynth::BandNoise band;
-    band.bearing = trials[0].slot.bearing + scene->separation;
-    band.rms = sigma * std::sqrt(std::pow(10.0, scene->inr_db / 10) * band.bandwidth_hz / 500000.0);
-    syn.add(band);
+    if (scene->cw_hz > 0) {
+      bgsynth::CwTone cw;
+      cw.freq_hz = scene->cw_hz;
+      cw.amplitude = amp * std::pow(10.0, scene->inr_db / 20);
+      cw.bearing = trials[0].slot.bearing + scene->separation;
+      syn.add(cw);
+    } else {
+      bgsynth::BandNoise band;
+      band.bearing = trials[0].slot.bearing + scene->separation;
+      band.rms = sigma * std::sqrt(std::pow(10.0, scene->inr_db / 10) * band.bandwidth_hz / 500000.0);
+      syn.add(band);
+    }
     env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b, int16_t* e) { syn.sample(k, a, b, e); };
   } else {
     env.adc().source = [&syn](uint64_t k, int16_t* a, int16_t* b, int16_t*) { syn.sample(k, a, b); };
@@ -472,6 +481,66 @@ BG_TEST(target_toa_bias, 4000000000ull) {
            worst, worst_at);
     expect(env, rows.size() == def.trials, "every combination measured");
     expect(env, worst <= 5.0, "carrier TOA bias at most 5 ns");
+  };
+  run_target(env, args, def);
+}
+
+// Bias with nulling: the bias target's combinations with a CW tone 20 dB above the stations' peak
+// at 104.3 kHz, 90 degrees from them, nulled by both slots; no noise
+BG_TEST(target_null_bias, 4000000000ull) {
+  const unsigned groups = 24;
+  TargetDef def;
+  def.trials = 40;
+  def.per_run = kPerRun;
+  def.values = 3;
+  // the first and the last run: carrier positions 0, 1, 8 and 9
+  def.subset = {0, 19};
+  def.subset_parts = 1;
+  def.full_parts = 4;
+  std::vector<double> combos(def.trials);
+  for (unsigned i = 0; i < def.trials; i++) combos[i] = (i % 10) + 0.25 * ((i + i / 10) % 4) + 0.0625;
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
+    std::vector<TrialSpec> part(k1 - k0);
+    for (unsigned k = k0; k < k1; k++) part[k - k0].toa_part = combos[k];
+    NullScene scene;
+    scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
+    scene.separation = bgsynth::kPi / 2;
+    scene.inr_db = args.opt("cw_db", 20);
+    scene.cw_hz = 104300;
+    std::vector<Trial> trials;
+    run_trials(env, args, trials, part, 1e9, groups, args.seed, nullptr, &scene);
+    for (unsigned i = 0; i < trials.size(); i++) {
+      if (trials[i].err_ns.size() < groups) continue;
+      Stats b;
+      unsigned adaptive = 0;
+      for (unsigned g = groups / 2; g < groups; g++) {
+        b.add(trials[i].err_ns[g]);
+        adaptive += trials[i].adaptive[g];
+      }
+      TargetRow row;
+      row.trial = k0 + i;
+      row.v = {combos[k0 + i], b.mean(), double(adaptive)};
+      rows->push_back(row);
+    }
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    double worst = 0, worst_at = 0;
+    unsigned adaptive = 0;
+    for (auto& row : rows) {
+      printf("target_null_bias: TOA part %.4f samples: bias %.2f ns, %.0f of %u groups adaptive\n", row.v[0],
+             row.v[1], row.v[2], groups / 2);
+      adaptive += unsigned(row.v[2]);
+      if (std::fabs(row.v[1]) >= worst) {
+        worst = std::fabs(row.v[1]);
+        worst_at = row.v[0];
+      }
+    }
+    printf("target_null_bias: %zu combinations, worst |bias| %.2f ns at %.4f samples\n", rows.size(), worst,
+           worst_at);
+    expect(env, rows.size() == def.trials, "every combination measured");
+    expect(env, adaptive == rows.size() * (groups / 2), "every measured group adaptive");
+    expect(env, worst <= 5.0, "carrier TOA bias at most 5 ns with the CW nulled");
   };
   run_target(env, args, def);
 }
