@@ -612,6 +612,18 @@ run gives the same trials whichever process runs it.
        mean error over groups 12 to 23, every one of them adaptive
      - 40 (20 runs of 2 slots)
      - 24 x 5,600 x 32 and the start, 4.5 M per run, 90 M in all
+   * - a station 30 dB stronger and 30 degrees away costs a weak slot at most
+       1 dB of SINR
+     - a weak ``NULL`` slot (600 LSB, 4 pulses, bearing 0.3 rad, GRI 4,240)
+       and a tracked station 30 dB stronger 30 degrees away whose pulses fall
+       2,120 samples later, the gate on (``THRESH`` 0x8000, ``TAIL`` 400),
+       noise of 200 LSB per channel and band noise 20 dB above it 90 degrees
+       from the weak station; the weak slot's SINR over its groups 8 to 11
+       through the weights of its group 11, as in the null-depth target,
+       against a run of the same seed without the strong station, at E
+       phases 90 and 45 degrees
+     - 4 (4 runs of 1 or 2 slots)
+     - 12 x 4,240 x 32 and the start and drain, 1.9 M per run, 7.5 M in all
 
 Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -856,6 +868,10 @@ difference between a subset row and its model-only row. The subsets are:
      - 0, 1, 38, 39
      - the first and the last run, both E phases, carrier positions 0, 1, 8
        and 9
+   * - ``target_null_strong``
+     - 0 and 1
+     - 0, 1
+     - the pair at E phase 90 degrees, without and with the strong station
 
 Each subset holds the first and the last run of its target's model-only part,
 so a state carried from one run to the next in that process would show. The
@@ -928,6 +944,12 @@ model-only row. The RMS target's subset run also linked the harness.
        measured group adaptive): missed, a listed known issue
      - 12 s
      - 116 s
+   * - ``target_null_strong``
+     - weak slot's SINR 1.80 and 1.75 dB alone, 0.35 and 0.40 dB beside the
+       strong station (E phase 90 and 45), cost 1.45 dB at worst: missed, a
+       listed known issue
+     - 2 s
+     - 108 s and 24 s
 
 In ``target_null_rms`` ``WEIGHT2`` is zero, so the programmed weights already
 null the interferer at 90 degrees and the slots lock before the nulling takes
@@ -938,12 +960,16 @@ group of any trial used adaptive weights, because the tracking section
 computes them only for a locked slot. A slot whose programmed weights let a strong interferer
 through therefore never starts nulling.
 
-The bias figures come from a second run,
-``make test ONLY='^target_null_(bias|strong)' JOBS=2``, whose first subset
-run linked the harness. The same bias runs without the CW (the tone 200 dB
-down, a test option) gave at most 1 ns on the first 12 combinations, so the
-bias comes from what the nulling leaves of the CW. The miss has not been
-traced further.
+The bias and strong-station figures come from a second run,
+``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4 core-minutes in
+all, whose first subset run linked the harness. The same bias runs without
+the CW (the tone 200 dB down, a test option) gave at most 1 ns on the first 12
+combinations, so the bias comes from what the nulling leaves of the CW. With
+the gate's ``THRESH`` at 0 every slot is strong, so the weak slot's own pulses
+would leave ``R`` as well. The model's amplitude beats put the weak slot's
+power ``P`` near 2.5e6 and the strong one's near 2.3e9, and ``THRESH`` 0x8000
+(8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost was 1.7 to
+2.2 dB in single model-only runs. Neither miss has been traced further.
 
 The acquisition target and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of

@@ -1266,4 +1266,106 @@ BG_TEST(target_null_phase, 1000000000ull) {
   run_target(env, args, def);
 }
 
+// ---------------------------------------------------------------------------------------------
+// A tracked station 30 dB above a weak NULL slot and 30 degrees from it, with the gate on: the weak
+// slot's SINR against a run of the same seed without the strong station, a 20 dB band-noise
+// interferer 90 degrees from the weak station in both
+
+BG_TEST(target_null_strong, 1000000000ull) {
+  const unsigned settle = unsigned(args.opt("settle", 8)), measure = unsigned(args.opt("measure", 4));
+  TargetDef def;
+  def.trials = 4;
+  def.per_run = 1;
+  def.values = 5;
+  def.subset = {0, 1};
+  def.subset_parts = 2;
+  def.full_parts = 2;
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
+    // trials 0 and 1 at E phase 90 degrees, 2 and 3 at 45; the odd one with the strong station
+    bool with = r % 2;
+    double psi_deg = r < 2 ? 90.0 : 45.0, psi = psi_deg * kPi / 180;
+    Fleet f;
+    SlotCfg weak = null_slot(0);
+    weak.pulses = 4;
+    f.add(weak, 600);
+    SlotCfg strong = null_slot(1);
+    strong.pulses = 4;
+    strong.null = false;
+    strong.station = 2;
+    strong.bearing = weak.bearing + kPi / 6;
+    strong.code_a = bgsynth::kCodeSecondaryA;
+    strong.code_b = bgsynth::kCodeSecondaryB;
+    if (with) f.add(strong, 600 * std::pow(10.0, 30.0 / 20));
+    uint64_t base = fleet_prepare(env, args, f);
+    f.syn.reset(new bgsynth::Synth(args.seed * 100 + r / 2));
+    f.slots[0].start = base;
+    if (with) f.slots[1].start = base + 2120;  // its pulses between the weak slot's groups
+    NullSettings ns;
+    // The weak slot's P is near 2.5e6 and the strong one's near 2.3e9, so a threshold of
+    // 0x8000 x 2^8 (8.4e6) leaves out the strong station alone
+    ns.gate = true;
+    ns.thresh = unsigned(args.opt("thresh", 0x8000));
+    ns.tail = unsigned(args.opt("tail", 400));
+    write_null(env, ns);
+    Components parts(f.syn.get());
+    f.syn->add(band_interferer(weak.bearing + kPi / 2, f.sigma, 20));
+    std::vector<Weights> used;
+    env.model()->on_group([&](const BgGroup& g) {
+      if (g.hdr.slot != 0 || !g.nullu_valid) return;
+      Weights x;
+      for (unsigned l = 0; l < 3; l++) x[l] = cd(g.nullu.u_re[l], g.nullu.u_im[l]) / 32768.0;
+      used.push_back(x);
+    });
+    scene_enable(env, f, 1.0, psi, f.sigma, &parts);
+    const bgsynth::Station& st = f.syn->station(0);
+    uint64_t first = uint64_t(st.toa(settle)), last = uint64_t(st.toa(settle + measure));
+    parts.window(first, last);
+    env.run_until(
+        [&]() {
+          return env.strobes() > last && env.sb().slots().count(0) && env.sb().slots().at(0).records >= settle + measure;
+        },
+        uint64_t(weak.gri) * 32 * (settle + measure + 4), "measured groups");
+    env.model()->on_group(nullptr);
+    auto all = records_of(env, 0);
+    std::vector<BgRecord> rec(all.begin() + std::min<size_t>(settle, all.size()),
+                              all.begin() + std::min<size_t>(settle + measure, all.size()));
+    expect(env, used.size() >= settle + measure, "weights of every measured group");
+    Weights u = used.size() >= settle + measure ? used[settle + measure - 1] : Weights{};
+    TargetRow row;
+    row.trial = r;
+    row.v = {psi_deg, with ? 1.0 : 0.0, sinr_db(parts, u, steering(*f.syn, weak.bearing)),
+             double(count_flag(rec, kRecFlagAdaptive)), double(rec.size())};
+    rows->push_back(row);
+    if (env.rtl()) {
+      slot_weights(env, 0);
+      fleet_finish(env, f);
+      return;
+    }
+    // the ring and the slot block need the block; the counts stay zero, so their timing is moot
+    env.model_value_ok = [](uint16_t addr) { return addr == kLostCount || addr == kLateCount; };
+    expect(env, env.read(kLostCount) == 0, "no lost window");
+    expect(env, env.read(kLateCount) == 0, "no late group update");
+    env.model_value_ok = nullptr;
+    env.adc().source = nullptr;
+    env.sb().on_record = nullptr;
+  };
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    double worst = -999;
+    for (size_t i = 0; i + 1 < rows.size(); i += 2) {
+      const TargetRow &alone = rows[i], &beside = rows[i + 1];
+      double cost = alone.v[2] - beside.v[2];
+      printf("null_strong: E phase %.0f: weak slot's SINR %.2f dB alone, %.2f dB beside the strong station, "
+             "cost %.2f dB; %.0f and %.0f of %.0f groups adaptive\n", alone.v[0], alone.v[2], beside.v[2], cost,
+             alone.v[3], beside.v[3], alone.v[4]);
+      expect(env, alone.v[3] == alone.v[4] && beside.v[3] == beside.v[4] && alone.v[4] == measure,
+             "every measured group adaptive");
+      worst = std::max(worst, cost);
+    }
+    printf("null_strong: worst SINR cost %.2f dB\n", worst);
+    expect(env, rows.size() == def.trials, "every trial measured");
+    expect(env, worst <= 1.0, "the strong station costs the weak slot at most 1 dB of SINR");
+  };
+  run_target(env, args, def);
+}
+
 }  // namespace bgtest
