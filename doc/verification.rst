@@ -1070,6 +1070,11 @@ block, measured on the same machine before the change. The former notch
 figures, with the notches read when each record arrived and the former
 settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
 
+One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
+put every trial of those three targets on the block, 20.0 core-minutes in
+all, and every row equalled its model-only row (24, 4 and 4). The nulling RMS
+and bias targets have not yet run there.
+
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
 of ``set=targets`` in ``dv/top/tests.txt``), and ``TEST_all`` compares every

@@ -124,10 +124,13 @@ Targets).
 | acquisition at -6 dB within 16 folds, 50 trials | 47 of 50 (requirement: 45 of 50) | `make test` (`target_acq`, model; 6 trials on the RTL) |
 | the same, every trial on the RTL | 47 of 50, all 50 rows equal to the model's | `make targets` |
 | null depth, a 30 dB band-noise interferer at 30 to 180 degrees, both E phases, programmed weights on the loops or the loops and E, 24 trials | 12 of 12 held trials (90 degrees and more, where the programmed weights do not already null it) with the interferer 16.9 dB below the noise at worst and the SINR at most 0.07 dB below a floating-point MVDR; reported: -3.5 to -4.5 dB at 30 degrees, -11.6 to -14.2 dB at 60 (requirement: at most -10 dB and within 1 dB) | `make test` (`target_null_depth`, model; 4 trials on the RTL) |
+| the same, every trial on the RTL | 12 of 12 held trials met, the same figures, all 24 rows equal to the model's | `make targets` |
 | carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 1.83 ns over 40 adaptive groups per trial (requirement: at most 5 ns) | `make test` (`target_null_phase`, model; 2 trials on the RTL) |
+| the same, every trial on the RTL | worst 1.83 ns, all 4 rows equal to the model's | `make targets` |
 | carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.1 ns over groups 64 to 95, 19.4 ns at group 64, every measured group adaptive (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `make test` (`target_null_rms`, model; 2 trials on the RTL) |
 | carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled, no noise, 40 phase and fraction combinations | worst 9.66 ns, -3.6 to -9.7 ns over the combinations (requirement: at most 5 ns): missed | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, 2 pairs of runs | 1.45 dB at E phase 90, 1.35 dB at 45 (requirement: at most 1 dB): missed | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
+| the same, every trial on the RTL | 1.45 dB at worst, all 4 rows equal to the model's: missed | `make targets` |
 | carrier TOA bias with a CW tone stepped across four notches | settled means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`, model; the first two steps on the RTL) |
 | the same, every step on the RTL | the same four means, all 4 rows equal to the model's | `make targets` |
 | PPS edge cycle and fine code | equal to the model's placement in every cycle, edges on a cycle and one fraction LSB either side, 25 distinct fine codes | `make test` (`pps_placement`, both builds) |
@@ -226,7 +229,8 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   noise interferer 90 degrees away, no group of the carrier TOA RMS trials
   used adaptive weights (one model-only run, not a test), so
   `target_null_rms` programs `WEIGHT2` zero, whose loops already null that
-  bearing. The nulling targets have not yet run in `make targets`, and
+  bearing. The RMS and bias targets with nulling have not yet run in
+  `make targets` (the null-depth, phase and strong-station targets have), and
   the acquisition target with nulling (45 of 50 at -3 dB within 16 folds
   beside a 20 dB interferer) is not built.
 - Two nulling targets are missed on the model-only figures. A 20 dB CW
