@@ -617,6 +617,56 @@ run gives the same trials whichever process runs it.
        its own GRI (4,240, 4,990, 5,530, 6,000, 4,620)
      - 50 (10 runs of 5 trials)
      - 5 accumulations x 32 GRIs x 32, 22 M to 31 M per run, 260 M in all
+   * - null depth: a 30 dB directional noise interferer at least 10 dB below
+       the noise in the slot's combined output, SINR within 1 dB of a
+       floating-point MVDR, at separations of 90 degrees and more
+     - one ``NULL`` slot on a 3,000 LSB station (bearing 0.3 rad, GRI 4,240),
+       noise of 200 LSB per channel, band noise 30 dB above it at 30 to 180
+       degrees in steps of 30, E gain 1 and phase 90 or 45 degrees, the slot
+       programmed on the loops alone or on the loops and E; 8 groups to
+       settle, then the components over 4 groups (below)
+     - 24 (24 runs of 1 slot)
+     - 12 groups x 4,240 x 32 and the start and drain, 1.9 M per run, 45 M
+       in all
+   * - carrier TOA moved at most 5 ns when nulling engages with ``WEIGHT2``
+       10 degrees off the E antenna
+     - two slots on one 6,000 LSB station (bearing 0.3 rad, GRI 4,240, noise
+       200 LSB per channel), both with ``WEIGHT2`` 10 degrees ahead of or
+       behind the E phase (90 or 45 degrees), slot 1 with ``NULL`` set, band
+       noise 20 dB above the noise 90 degrees away, nulling in RUN from the
+       start; the mean of slot 1's carrier TOA minus slot 0's over groups 8
+       to 47, counting only groups that slot 1 ran adaptive
+     - 4 (4 runs of 2 slots)
+     - 48 x 4,240 x 32 and the start and drain, 6.7 M per run, 27 M in all
+   * - carrier TOA RMS at most 40 ns after 64 groups with nulling
+     - the trials of the RMS target above (10 dB per pulse, 45 degree
+       bearing), stations and noise scaled by 0.1, the E antenna at phase 90
+       degrees in even runs and 45 in odd ones with noise like the loops',
+       ``WEIGHT2`` zero, ``NULL`` set on both slots, band noise 20 dB above
+       the noise 90 degrees from the stations; RMS over groups 64 to 95, and
+       every measured group adaptive
+     - 16 (8 runs of 2 slots)
+     - 96 groups x 5,600 x 32 = 17.2 M per run, 139 M in all
+   * - carrier TOA bias at most 5 ns with a 20 dB CW interferer nulled
+     - the bias target's 40 combinations, stations scaled by 0.1, no noise,
+       the E antenna at phase 90 degrees in even runs and 45 in odd ones,
+       ``WEIGHT2`` zero, ``NULL`` set on both slots, a CW at 104.3 kHz 20 dB
+       above the stations' peak and 90 degrees from them, notch bank off;
+       mean error over groups 12 to 23, every one of them adaptive
+     - 40 (20 runs of 2 slots)
+     - 24 x 5,600 x 32 and the start, 4.5 M per run, 90 M in all
+   * - a station 30 dB stronger and 30 degrees away costs a weak slot at most
+       1 dB of SINR
+     - a weak ``NULL`` slot (600 LSB, 4 pulses, bearing 0.3 rad, GRI 4,240)
+       and a tracked station 30 dB stronger 30 degrees away whose pulses fall
+       2,120 samples later, the gate on (``THRESH`` 0x8000, ``TAIL`` 400),
+       noise of 200 LSB per channel and band noise 20 dB above it 90 degrees
+       from the weak station; the weak slot's SINR over its groups 8 to 11
+       through the weights of its group 11, as in the null-depth target,
+       against a run of the same seed without the strong station, at E
+       phases 90 and 45 degrees
+     - 4 (4 runs of 1 or 2 slots)
+     - 12 x 4,240 x 32 and the start and drain, 1.9 M per run, 7.5 M in all
 
 Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -707,6 +757,79 @@ in place of ``conj(M)`` the interferer stays 25 to 28 dB above the noise at 90
 degrees, while at an E phase of 0 the two weights are identical, which is why
 every nulling run uses an E phase of 90 or 45 degrees.
 
+Null depth on the block's weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``target_null_depth`` runs the nulling unit at its test settings (``B`` 10,
+``A`` 1, ``L`` 8, ``K`` 1, ``MIN`` 128, no gate, ``DEN_E`` 16, mode RUN).
+Trial ``t`` takes the separation ``30 (t mod 6 + 1)`` degrees, the E phase 90
+degrees for ``floor(t / 6)`` even and 45 otherwise, and ``WEIGHT2`` zero for
+trials 0 to 11 and the E channel in phase for 12 to 23. From the station's
+group 8 to its group 12, counted by sample index, the harness passes the
+synthesizer's interferer and noise parts of every sample through the front
+end's baseband response and sums their 3 x 3 covariances. The weights ``u``
+are those that group 11 used, taken from the model's stream of group weights
+(the ``nullu`` output), because a model-only run may not read the slot block
+while slots run. The block's run also reads ``SLOT_U_RE`` and ``SLOT_U_IM``
+after the last measured record, and the scoreboard compares them with the
+model. The interferer over the noise in ``u^T x`` comes from those sums. The reference is the MVDR weight formed in double
+precision from the same sums (interferer plus noise, loaded by
+``trace x 2^-8``) and the synthesizer's steering
+``[cos(theta), sin(theta), exp(j psi)]``. SINR is for a station of unit power
+per channel against the mean noise power per channel. A trial is held when
+the separation is 90 degrees or more and the programmed weights leave the
+interferer above -10 dB (90 degrees on the loops alone and 180 degrees on the
+loops and E already null it). A held trial passes when the interferer lies at
+least 10 dB below the noise, the SINR is at most 1 dB below the reference's,
+and every measured group carried the adaptive flag. The 30 and 60 degree
+trials are printed only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - separation
+     - interferer, block's weights (dB over the noise)
+     - SINR, block's weights (dB)
+     - SINR, floating-point MVDR (dB)
+   * - 30 (reported)
+     - -3.5 to -4.5
+     - -6.94 to -7.28
+     - -6.70 to -6.76
+   * - 60 (reported)
+     - -11.6 to -14.2
+     - -0.61 to -0.90
+     - -0.58 to -0.85
+   * - 90
+     - -16.1 to -21.6
+     - 1.54 to 1.76
+     - 1.56 to 1.75
+   * - 120
+     - -16.9 to -23.1
+     - 2.45 to 2.78
+     - 2.53 to 2.79
+   * - 150
+     - -20.6 to -31.6
+     - 3.07 to 3.12
+     - 3.09 to 3.16
+   * - 180
+     - -18.7 to -29.6
+     - 2.88 to 3.15
+     - 2.91 to 3.15
+
+The ranges are over the four combinations of E phase and programmed weights
+of each separation, from the model-only run of ``make test``, and include the
+two trials at 90 and the two at 180 degrees whose programmed weights already
+null the interferer and which are therefore not held. Every held trial
+met the target: the worst interferer is -16.9 dB (120 degrees, E phase 45,
+loops and E), and the block's SINR is at most 0.07 dB below the reference's.
+The interferer lies 6 to 13 dB above the exact MVDR's at 120 degrees and more,
+about where the study's MVDR from 1,024 snapshots puts it, because the block
+estimates ``R`` from blocks of 1,024 samples.
+The block's weights come from the slot's signature and the published matrix,
+so they differ from the reference by the estimation noise of both, which is
+why the interferer figures scatter more than the SINR.
+
 Model-only statistics and subsets on the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -767,6 +890,31 @@ difference between a subset row and its model-only row. The subsets are:
        early (23, 48), the shortest sky wave of the 50 (trial 23, 10.7
        samples, on a wrong cycle in the model's run) and the longest (trial
        15, 62.5 samples), the first and the last run
+   * - ``target_null_depth``
+     - 0, 9, 14, 23
+     - 0, 9, 14, 23
+     - the first and the last run (30 degrees, loops alone, E phase 90; 180
+       degrees, loops and E, E phase 45), 120 degrees on the loops alone at E
+       phase 45 and 90 degrees on the loops and E at E phase 90, both held
+   * - ``target_null_phase``
+     - 0 and 3
+     - 0, 3
+     - the first and the last run, E phase 90 with ``WEIGHT2`` 10 degrees
+       ahead and E phase 45 with it 10 degrees behind
+   * - ``target_null_rms``
+     - 0
+     - 0, 1
+     - the first run only (E phase 90, carrier positions 0 and 1.125
+       samples), because one run takes about 4 minutes of CPU on the block
+   * - ``target_null_bias``
+     - 0 and 19
+     - 0, 1, 38, 39
+     - the first and the last run, both E phases, carrier positions 0, 1, 8
+       and 9
+   * - ``target_null_strong``
+     - 0 and 1
+     - 0, 1
+     - the pair at E phase 90 degrees, without and with the strong station
 
 Each subset holds the first and the last run of its target's model-only part,
 so a state carried from one run to the next in that process would show. The
@@ -805,6 +953,66 @@ The three targets took 24.2 core-minutes in that run, against about 134 in
 the last CI run, where every trial ran on the block. The same subset run of
 ``target_toa_bias_rtl1`` took 108 s of CPU in a run of its own, so
 these CPU times carry the machine's load.
+
+One run of ``make test ONLY='^target_null_(depth|phase|rms)' JOBS=2`` gave
+these figures, 8.6 core-minutes in all, with every subset row equal to its
+model-only row. The RMS target's subset run also linked the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - target
+     - model-only figure, every trial
+     - model-only CPU
+     - subset on the block, CPU
+   * - ``target_null_depth``
+     - 12 of 12 held trials met: interferer -16.9 dB at worst, SINR at most
+       0.07 dB below the floating-point MVDR (table above)
+     - 9 s
+     - 42 s and 40 s
+   * - ``target_null_phase``
+     - worst move 1.83 ns (means 1.07, 1.83, -0.72 and -0.72 ns, 40
+       adaptive groups each), while the programmed weights put the carrier
+       TOA 139 to 142 ns off
+     - 4 s
+     - 69 s and 73 s
+   * - ``target_null_rms``
+     - 19.1 ns RMS over groups 64 to 95 (mean 0.3 ns, 512 records), 19.4 ns
+       at group 64; 528 of 528 measured groups adaptive
+     - 21 s
+     - 257 s
+   * - ``target_null_bias``
+     - worst bias 9.66 ns (-3.6 to -9.7 ns over the 40 combinations, every
+       measured group adaptive): missed, a listed known issue
+     - 12 s
+     - 116 s
+   * - ``target_null_strong``
+     - weak slot's SINR 1.80 and 1.75 dB alone, 0.35 and 0.40 dB beside the
+       strong station (E phase 90 and 45), cost 1.45 dB at worst: missed, a
+       listed known issue
+     - 2 s
+     - 108 s and 24 s
+
+In ``target_null_rms`` ``WEIGHT2`` is zero, so the programmed weights already
+null the interferer at 90 degrees and the slots lock before the nulling takes
+over. The same trials with ``WEIGHT2`` adding the E channel in phase were run
+once on the model alone (not a test). The programmed weights then pass the
+interferer about 17 dB above the noise (the study's 27 dB at 30 dB), and no
+group of any trial used adaptive weights, because the tracking section
+computes them only for a locked slot. A slot whose programmed weights let a strong interferer
+through therefore never starts nulling.
+
+The bias and strong-station figures come from a second run,
+``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4 core-minutes in
+all, whose first subset run linked the harness. The same bias runs without
+the CW (the tone 200 dB down, a test option) gave at most 1 ns on the first 12
+combinations, so the bias comes from what the nulling leaves of the CW. With
+the gate's ``THRESH`` at 0 every slot is strong, so the weak slot's own pulses
+would leave ``R`` as well. The model's amplitude beats put the weak slot's
+power ``P`` near 2.5e6 and the strong one's near 2.3e9, and ``THRESH`` 0x8000
+(8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost was 1.7 to
+2.2 dB in single model-only runs. Neither miss has been traced further.
 
 The acquisition target and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of
@@ -904,6 +1112,11 @@ in that CI run, and the former ``top_notch_sweep`` took 145 s of CPU on the
 block, measured on the same machine before the change. The former notch
 figures, with the notches read when each record arrived and the former
 settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
+
+One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
+put every trial of those three targets on the block, 20.0 core-minutes in
+all, and every row equalled its model-only row (24, 4 and 4). The nulling RMS
+and bias targets have not yet run there.
 
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
