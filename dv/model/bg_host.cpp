@@ -399,9 +399,16 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
   return kSlverr;
 }
 
+// Offsets of the nulling block that the interface lists; the others are unmapped in both builds
+static bool null_mapped(uint16_t addr) {
+  return (addr >= 0x900 && addr <= 0x930) || (addr >= 0x940 && addr <= 0x960) ||
+         (addr >= 0x970 && addr <= 0x984);
+}
+
 // Adaptive nulling block (interface section "Adaptive nulling", host section "Nulling")
 int BgModel::Impl::null_read(uint16_t addr, uint32_t* data) {
   *data = 0;
+  if (!null_mapped(addr)) return kSlverr;
   if (!cfg.e_en) return kOkay;
   const BgNullCfg& c = null_cfg;
   const BgNullStat& p = null_snap;
@@ -445,6 +452,7 @@ int BgModel::Impl::null_read(uint16_t addr, uint32_t* data) {
 }
 
 int BgModel::Impl::null_write(uint16_t addr, uint32_t data) {
+  if (!null_mapped(addr)) return kSlverr;
   if (!cfg.e_en) return kOkay;
   BgNullCfg& c = null_cfg;
   switch (addr) {

@@ -17,7 +17,7 @@ BG_TEST(reg_access, 200000) {
   unsigned fold_log2 = 0;
   while ((1u << fold_log2) < env.config().fold_depth) fold_log2++;
   uint32_t want = (env.config().notch_en ? BG_BUILD_NOTCH_EN : 0) | (env.config().cancel_en ? BG_BUILD_CANCEL_EN : 0) |
-                  (env.config().ppm_en ? BG_BUILD_PPM_EN : 0) |
+                  (env.config().ppm_en ? BG_BUILD_PPM_EN : 0) | (env.config().e_en ? BG_BUILD_E_EN : 0) |
                   ((env.config().num_slots << BG_BUILD_NUM_SLOTS_SHIFT) & BG_BUILD_NUM_SLOTS_MASK) |
                   ((fold_log2 << BG_BUILD_FOLD_LOG2_SHIFT) & BG_BUILD_FOLD_LOG2_MASK);
   expect(env, build == want, "BUILD");
