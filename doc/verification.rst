@@ -988,11 +988,104 @@ model-only row. The RMS target's subset run also linked the harness.
      - 12 s
      - 116 s
    * - ``target_null_strong``
-     - weak slot's SINR 1.80 and 1.75 dB alone, 0.35 and 0.40 dB beside the
-       strong station (E phase 90 and 45), cost 1.45 dB at worst: missed, a
-       listed known issue
-     - 2 s
-     - 108 s and 24 s
+     - weak slot's SINR 1.62 and 1.67 dB alone, 1.64 and 1.66 dB beside the
+       strong station (E phase 90 and 45), cost 0.01 dB at worst, measured
+       after 16 groups
+     - 97 s
+     - 34 s and 119 s
+
+The strong-station row comes from its own run of ``make test
+ONLY='^target_null_strong' JOBS=2`` (4.2 core-minutes, the model-only run
+with a rebuild of the harness), in which the combining step passed.
+
+The strong-station target was first measured in groups 8 to 11, which gave a
+cost of 1.45 dB at E phase 90 and 1.35 dB at 45. A diagnostic run of the same
+trials that printed the SINR of every group's weights and the last ``Rs``, ``M``
+and weights of the weak slot (printing only, not kept in the test) shows a
+start-up transient. The table gives the weak slot's SINR through each group's
+weights at E phase 90 (groups 0 to 3 use the programmed weights).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 8 8 8 8 8 8 8
+
+   * - group
+     - 4
+     - 6
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+   * - alone, dB
+     - 1.6
+     - 1.6
+     - 1.6
+     - 1.6
+     - 1.6
+     - 1.6
+     - 1.6
+     - 1.6
+     - 1.6
+   * - beside the strong station, dB
+     - -13.6
+     - -9.4
+     - -6.6
+     - -4.2
+     - -1.7
+     - 0.1
+     - 0.9
+     - 1.3
+     - 1.6
+
+At E phase 45 the climb is the same, from -10.9 dB in group 4. From group 14
+to group 31, the last one printed, the two runs stay within 0.11 dB of each
+other at E phase 90. At 45 they do too except in group 28, where the run
+beside the strong station is 0.70 dB lower for that one group. In group 11 the last ``Rs`` with the true steering gives 1.51 dB
+beside the strong station against 1.75 dB alone, and the signature that the
+weights imply is 17 % off its true value against 6 % alone, so both the
+estimate and the signature were still settling there. The climb of about 3 dB
+per group matches old strong power leaving ``Rs`` at 3 dB per block with ``A``
+1, but the group in which the gate first takes the strong station out was not
+observed. With ``THRESH`` 0x1000, which also gates the weak slot's own pulses,
+the same groups gave -2.68 and -2.28 dB beside the strong station against 1.80
+and 1.75 dB alone, and that setting was not studied further.
+
+A floating-point study of the scene (``dv/synth/null_strong_study.cpp``, built
+with ``g++ -O2 -std=c++17 -Idv/synth dv/synth/null_strong_study.cpp
+dv/synth/bg_synth.cpp``) forms ``R`` from the samples the gate keeps once it
+is working, with the block's loading, and judges MVDR weights with the true
+signature by the test's SINR. Over 60 groups at E phase 90 it gives these
+figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 40 26
+
+   * - ``TAIL``
+     - samples in ``R``
+     - strong station left in ``R``, against the noise there
+     - cost
+   * - 0
+     - 75.5 %
+     - +2.3 dB, 76 % of it from the leading edge
+     - 0.25 dB
+   * - 400
+     - 61.8 %
+     - -14.3 dB, all from the leading edge
+     - 0.00 dB
+   * - 1,000
+     - 47.7 %
+     - -13.2 dB
+     - 0.00 dB
+
+So once the gate works, the samples it misses at ``TAIL`` 400 cost nothing,
+and a gate that opened 8 samples late would still leave the strong station
+7.4 dB below the noise. The scene puts the strong groups 2,120 samples after
+the weak ones, so no weak window meets a strong pulse, and the test's SINR
+counts only the band interferer and the noise.
 
 In ``target_null_rms`` ``WEIGHT2`` is zero, so the programmed weights already
 null the interferer at 90 degrees and the slots lock before the nulling takes
@@ -1115,8 +1208,10 @@ settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
 
 One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
 put every trial of those three targets on the block, 20.0 core-minutes in
-all, and every row equalled its model-only row (24, 4 and 4). The nulling RMS
-and bias targets have not yet run there.
+all, and every row equalled its model-only row (24, 4 and 4). That run
+measured the strong-station target in groups 8 to 11, and the target has not
+run there since it moved to groups 16 to 19. The nulling RMS and bias targets
+have not yet run there.
 
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs

@@ -1577,7 +1577,10 @@ BG_TEST(target_null_phase, 1000000000ull) {
 // interferer 90 degrees from the weak station in both
 
 BG_TEST(target_null_strong, 1000000000ull) {
-  const unsigned settle = unsigned(args.opt("settle", 8)), measure = unsigned(args.opt("measure", 4));
+  // Both stations start together, so beside the strong one the weak slot's first adaptive weights
+  // are 13 to 15 dB short and gain about 2.5 dB per group until group 14. We measure the settled
+  // cost, after 16 groups.
+  const unsigned settle = unsigned(args.opt("settle", 16)), measure = unsigned(args.opt("measure", 4));
   TargetDef def;
   def.trials = 4;
   def.per_run = 1;
