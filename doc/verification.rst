@@ -651,10 +651,12 @@ run gives the same trials whichever process runs it.
      - the bias target's 40 combinations, stations scaled by 0.1, no noise,
        the E antenna at phase 90 degrees in even runs and 45 in odd ones,
        ``WEIGHT2`` zero, ``NULL`` set on both slots, a CW at 104.3 kHz 20 dB
-       above the stations' peak and 90 degrees from them, notch bank off;
-       mean error over groups 12 to 23, every one of them adaptive
+       above the stations' peak and 90 degrees from them, notch bank off,
+       nulling at the reset settings (``B`` 12, ``A`` 2, ``L`` 8, ``K`` 4,
+       ``MIN`` 128) with the gate on at ``THRESH`` 0 and ``TAIL`` 0; mean
+       error over groups 28 to 39, every one of them adaptive
      - 40 (20 runs of 2 slots)
-     - 24 x 5,600 x 32 and the start, 4.5 M per run, 90 M in all
+     - 40 x 5,600 x 32 and the start, 7.2 M per run, 143 M in all
    * - a station 30 dB stronger and 30 degrees away costs a weak slot at most
        1 dB of SINR
      - a weak ``NULL`` slot (600 LSB, 4 pulses, bearing 0.3 rad, GRI 4,240)
@@ -983,10 +985,10 @@ model-only row. The RMS target's subset run also linked the harness.
      - 21 s
      - 257 s
    * - ``target_null_bias``
-     - worst bias 9.66 ns (-3.6 to -9.7 ns over the 40 combinations, every
-       measured group adaptive): missed, a listed known issue
-     - 12 s
-     - 116 s
+     - worst bias 3.78 ns (-1.53 to -3.78 ns over the 40 combinations, every
+       measured group adaptive)
+     - 20 s
+     - 290 s
    * - ``target_null_strong``
      - weak slot's SINR 1.80 and 1.75 dB alone, 0.35 and 0.40 dB beside the
        strong station (E phase 90 and 45), cost 1.45 dB at worst: missed, a
@@ -1003,16 +1005,123 @@ group of any trial used adaptive weights, because the tracking section
 computes them only for a locked slot. A slot whose programmed weights let a strong interferer
 through therefore never starts nulling.
 
-The bias and strong-station figures come from a second run,
+The strong-station figures come from a second run,
 ``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4 core-minutes in
-all, whose first subset run linked the harness. The same bias runs without
-the CW (the tone 200 dB down, a test option) gave at most 1 ns on the first 12
-combinations, so the bias comes from what the nulling leaves of the CW. With
+all, whose first subset run linked the harness. The bias figures come from
+``make test ONLY='^target_null_bias' JOBS=2`` at the settings of the target
+above (section "Bias under a nulled CW" below). With
 the gate's ``THRESH`` at 0 every slot is strong, so the weak slot's own pulses
 would leave ``R`` as well. The model's amplitude beats put the weak slot's
 power ``P`` near 2.5e6 and the strong one's near 2.3e9, and ``THRESH`` 0x8000
 (8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost was 1.7 to
 2.2 dB in single model-only runs. Neither miss has been traced further.
+
+Bias under a nulled CW
+~~~~~~~~~~~~~~~~~~~~~~
+
+A CW at 104.3 kHz lies inside the pulse's band, so it reaches the
+correlator's tracking point. At 20 dB above the stations' peak it adds 2.8
+times the station's own contribution there in A groups and 1.1 times in B
+groups, along the CW's steering vector ``c`` (``dv/top/null_bias_float.py``,
+a floating-point study of this scene). The slot's signature is then ``a = s +
+r c``, with ``s`` the station's steering and ``r`` the leak averaged over about
+``2^K`` groups, while a group's own combined point holds that group's leak
+``r_g``. The weights keep ``u^T a = w^T a``, and the programmed weights null
+``c`` exactly, so the station comes out of the combine as ``w^T s + (r_g - r)
+u^T c``. The loaded null leaves ``u^T c`` near ``2^(1-L) conj(r)`` in the
+station's scale (1/128 at ``L`` 8), so the error holds the product ``(r_g -
+r) conj(r)``. The leak turns by 28.8 degrees from one group to the next (the
+CW advances 24.08 cycles per GRI of 5,600 samples) and the average lags
+behind it, so that product keeps a mean phase, which is the bias. It grows
+with the square of the leak and shrinks with a longer average (larger ``K``)
+and a lighter loading (larger ``L``). The part that turns with the CW averages
+out over a long run but not fully over 12 groups, which spreads the figure
+over the combinations. The E phase changes nothing, because it multiplies
+channel 2 of every source alike and the weights undo it.
+
+The target was first run at the nulling unit's test settings (``B`` 10,
+``A`` 1, ``L`` 8, ``K`` 1, no gate) over groups 12 to 23, and missed with
+-3.6 to -9.7 ns. ``K`` 1 averages the signature over two groups, which is far
+from the reset value of 4, so the target now runs at the reset settings,
+with the gate on as the interface section recommends for nulling. The model
+runs below (each 11 to 24 s of CPU) took the test's options on one
+model-only run of every combination, ``dv/top/run.sh default
+target_null_bias_model1 83 +model_only`` followed by the options. The earlier
+settings are ``+groups+24 +null_b+10 +null_a+1 +null_k+1 +null_gate+0``, and
+the rows with ``K`` 4 take 40 groups. The study column is the floating-point
+mean over the same 12 groups, without the front end's filters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 30 26
+
+   * - settings and scene
+     - model, bias over the 40 combinations
+     - study
+   * - ``B`` 10, ``A`` 1, ``L`` 8, ``K`` 1, no gate
+     - -9.66 to -3.58 ns (mean -6.79)
+     - -14.2 ns
+   * - the same, E phases of even and odd runs swapped
+     - -9.68 to -3.52 ns (mean -6.79)
+     - -14.2 ns
+   * - the same, CW 14 dB above the peak
+     - -3.31 to 1.38 ns (mean -1.13)
+     - -6.9 ns
+   * - the same, CW 26 dB above the peak
+     - -34.71 to -25.76 ns (mean -30.17)
+     - -43.7 ns
+   * - the same, CW at 104,286 Hz, whose leak repeats every two groups
+     - -0.29 to 4.40 ns (mean 2.12)
+     - 0.1 ns
+   * - ``L`` 10, no gate
+     - -2.99 to 1.10 ns
+     - -6.8 ns
+   * - ``L`` 12, no gate
+     - -1.56 to 2.82 ns
+     - -5.0 ns
+   * - gate on
+     - -9.33 to -5.98 ns
+     - -9.7 ns
+   * - ``L`` 10, gate on
+     - -2.70 to -1.38 ns
+     - -2.4 ns
+   * - ``L`` 12, gate on
+     - -1.03 to -0.21 ns
+     - -0.6 ns
+   * - ``K`` 4, no gate
+     - -0.68 to 4.06 ns
+     - -5.5 ns
+   * - ``K`` 4, gate on
+     - -2.97 to -0.53 ns
+     - -4.2 ns
+   * - ``L`` 12, ``K`` 4, gate on
+     - -0.18 to 0.34 ns
+     - -0.3 ns
+   * - reset settings (``B`` 12, ``A`` 2, ``L`` 8, ``K`` 4), no gate
+     - -3.78 to -1.06 ns
+     - as ``K`` 4
+   * - reset settings, gate on (the target)
+     - -3.78 to -1.53 ns
+     - as ``K`` 4
+   * - reset settings, gate on, CW 26 dB above the peak
+     - -10.85 to -6.46 ns (mean -8.58)
+     - -13.9 ns
+   * - the same with ``L`` 12
+     - -1.40 to -0.95 ns
+     - -0.9 ns
+
+The study has no blocks or smoothing, overstates the model's bias at ``L`` 8
+by about 1.5 to 2 times, and without the gate it strays further (-5.0 ns at
+``L`` 12, where the model gives -1.56 to 2.82 ns), because it takes the
+stations' share of ``R`` from their duty cycle alone. It follows every trend of
+the model: the square law in the CW's level, the collapse when the
+leak stops turning, and the fall with ``K`` and ``L``. At the reset settings
+the target holds with 1.2 ns of margin. The bias still grows with the square
+of the leak, so a CW 6 dB stronger misses it again at the reset loading, and
+``L`` 12 brings that case back to 1.4 ns. The reset ``L`` of 8 therefore suits
+a CW up to about 20 dB over the peak inside the pulse band, and a stronger
+one needs ``L`` 12. We have not checked what ``L`` 12 does to the noise
+targets, whose loading then falls far below the receiver noise.
 
 The acquisition target and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of

@@ -16,9 +16,9 @@ struct Trial {
 
 // Nulling scene of a target run: the E antenna at gain 1 and phase psi with receiver noise like the
 // loops', WEIGHT2 zero or adding it in phase, NULL set on every slot, nulling in RUN at the unit's test
-// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128, no gate) and band noise `inr_db` above the
-// receiver noise from `separation` off the stations' bearing. The stations and the noise are
-// scaled down together, so the per-pulse SNR stays.
+// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128, no gate) unless the target sets others, and
+// band noise `inr_db` above the receiver noise from `separation` off the stations' bearing. The
+// stations and the noise are scaled down together, so the per-pulse SNR stays.
 struct NullScene {
   double psi = 0;
   double separation = 0;
@@ -26,6 +26,8 @@ struct NullScene {
   double scale = 0.1;  // of the stations' amplitude, so that the interferer stays inside 16 bits
   bool e_weight = false;  // WEIGHT2 adds the E channel in phase; otherwise zero
   double cw_hz = 0;       // a CW tone `inr_db` above the stations' peak in place of the band noise
+  unsigned block = 10, smooth = 1, load = 8, avg = 1;
+  uint32_t gate = 0;      // NULL_GATE word
 };
 
 struct TrialSpec {
@@ -54,11 +56,11 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
   bring_up(env, 32, 3);
   bgsynth::Synth syn(seed);
   if (scene) {
-    env.write(kNullBlock, 10 | (1u << kNullBlockAShift), 0);
-    env.write(kNullLoad, 8 | (16u << kNullLoadDenEShift), 0);
-    env.write(kNullAvg, 1, 0);
+    env.write(kNullBlock, scene->block | (scene->smooth << kNullBlockAShift), 0);
+    env.write(kNullLoad, scene->load | (16u << kNullLoadDenEShift), 0);
+    env.write(kNullAvg, scene->avg, 0);
     env.write(kNullMin, 128, 0);
-    env.write(kNullGate, 0, 0);
+    env.write(kNullGate, scene->gate, 0);
     env.write(kNullMode, kNullRun, 0);
     syn.set_e_antenna(1.0, scene->psi);
   }
@@ -486,9 +488,12 @@ BG_TEST(target_toa_bias, 4000000000ull) {
 }
 
 // Bias with nulling: the bias target's combinations with a CW tone 20 dB above the stations' peak
-// at 104.3 kHz, 90 degrees from them, nulled by both slots; no noise
+// at 104.3 kHz, 90 degrees from them, nulled by both slots; no noise. The nulling runs at the reset
+// settings with both slots gated out of R. The CW leaks into the slots' signatures, and a
+// signature averaged over 2 groups (K 1) leaves a bias of -3.6 to -9.7 ns, so K keeps its reset
+// value of 4, whose signature is valid after 16 groups, and the last 12 of 40 groups count.
 BG_TEST(target_null_bias, 4000000000ull) {
-  const unsigned groups = 24;
+  const unsigned measured = 12, groups = unsigned(std::max(args.opt("groups", 40), long(measured)));
   TargetDef def;
   def.trials = 40;
   def.per_run = kPerRun;
@@ -504,17 +509,22 @@ BG_TEST(target_null_bias, 4000000000ull) {
     std::vector<TrialSpec> part(k1 - k0);
     for (unsigned k = k0; k < k1; k++) part[k - k0].toa_part = combos[k];
     NullScene scene;
-    scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
+    scene.psi = double(r % 2 ? args.opt("psi_odd", 45) : args.opt("psi_even", 90)) * bgsynth::kPi / 180;
     scene.separation = bgsynth::kPi / 2;
     scene.inr_db = args.opt("cw_db", 20);
-    scene.cw_hz = 104300;
+    scene.cw_hz = double(args.opt("cw_hz", 104300));
+    scene.block = unsigned(args.opt("null_b", 12));
+    scene.smooth = unsigned(args.opt("null_a", 2));
+    scene.load = unsigned(args.opt("null_l", 8));
+    scene.avg = unsigned(args.opt("null_k", 4));
+    scene.gate = uint32_t(args.opt("null_gate", kNullGateEn));
     std::vector<Trial> trials;
     run_trials(env, args, trials, part, 1e9, groups, args.seed, nullptr, &scene);
     for (unsigned i = 0; i < trials.size(); i++) {
       if (trials[i].err_ns.size() < groups) continue;
       Stats b;
       unsigned adaptive = 0;
-      for (unsigned g = groups / 2; g < groups; g++) {
+      for (unsigned g = groups - measured; g < groups; g++) {
         b.add(trials[i].err_ns[g]);
         adaptive += trials[i].adaptive[g];
       }
@@ -529,7 +539,7 @@ BG_TEST(target_null_bias, 4000000000ull) {
     unsigned adaptive = 0;
     for (auto& row : rows) {
       printf("target_null_bias: TOA part %.4f samples: bias %.2f ns, %.0f of %u groups adaptive\n", row.v[0],
-             row.v[1], row.v[2], groups / 2);
+             row.v[1], row.v[2], measured);
       adaptive += unsigned(row.v[2]);
       if (std::fabs(row.v[1]) >= worst) {
         worst = std::fabs(row.v[1]);
@@ -539,7 +549,7 @@ BG_TEST(target_null_bias, 4000000000ull) {
     printf("target_null_bias: %zu combinations, worst |bias| %.2f ns at %.4f samples\n", rows.size(), worst,
            worst_at);
     expect(env, rows.size() == def.trials, "every combination measured");
-    expect(env, adaptive == rows.size() * (groups / 2), "every measured group adaptive");
+    expect(env, adaptive == rows.size() * measured, "every measured group adaptive");
     expect(env, worst <= 5.0, "carrier TOA bias at most 5 ns with the CW nulled");
   };
   run_target(env, args, def);

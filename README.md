@@ -141,7 +141,7 @@ Targets).
 | carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 1.83 ns over 40 adaptive groups per trial (requirement: at most 5 ns) | `make test` (`target_null_phase`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | worst 1.83 ns, all 4 rows equal to the model's | `make targets` |
 | carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.1 ns over groups 64 to 95, 19.4 ns at group 64, every measured group adaptive (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `make test` (`target_null_rms`, model; 2 trials on the RTL) |
-| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled, no noise, 40 phase and fraction combinations | worst 9.66 ns, -3.6 to -9.7 ns over the combinations (requirement: at most 5 ns): missed | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
+| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 3.78 ns, -1.53 to -3.78 ns over the combinations (requirement: at most 5 ns); -3.6 to -9.7 ns with `K` 1, see Known issues | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, 2 pairs of runs | 1.45 dB at E phase 90, 1.35 dB at 45 (requirement: at most 1 dB): missed | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
 | the same, every trial on the RTL | 1.45 dB at worst, all 4 rows equal to the model's: missed | `make targets` |
 | carrier TOA bias with a CW tone stepped across four notches | settled means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`, model; the first two steps on the RTL) |
@@ -263,15 +263,24 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   `make targets` (the null-depth, phase and strong-station targets have), and
   the acquisition target with nulling (45 of 50 at -3 dB within 16 folds
   beside a 20 dB interferer) is not built.
-- Two nulling targets are missed on the model-only figures. A 20 dB CW
-  interferer 90 degrees from the stations, nulled with `WEIGHT2` zero,
-  leaves a carrier TOA bias of -3.6 to -9.7 ns against at most 5 ns
-  (`target_null_bias`), larger at an E phase of 45 degrees than at 90; the
-  same runs without the CW stay within 1 ns. A tracked station 30 dB
-  stronger and 30 degrees from a weak slot costs it 1.35 to 1.45 dB of SINR
-  against at most 1 dB with the gate at `THRESH` 0x8000 and `TAIL` 400
+- A nulling target is missed on the model-only figure. A tracked station
+  30 dB stronger and 30 degrees from a weak slot costs it 1.35 to 1.45 dB of
+  SINR against at most 1 dB with the gate at `THRESH` 0x8000 and `TAIL` 400
   (`target_null_strong`); with `TAIL` 0 and 1,000 the cost was 1.7 to 2.2
-  dB in single model-only runs. Neither cause has been traced.
+  dB in single model-only runs. The cause has not been traced.
+- A CW inside the pulse band leaks into a `NULL` slot's spatial signature at
+  the tracking point, and the loaded null passes a share of that leak back
+  into the carrier phase, which the signature average does not remove while
+  the CW turns against the group rate. The bias grows with the square of the
+  leak. A CW 20 dB above the stations' peak at 104.3 kHz, 90 degrees away,
+  leaves -1.5 to -3.8 ns at the reset nulling settings (`target_null_bias`,
+  requirement at most 5 ns), but -3.6 to -9.7 ns with the signature averaged
+  over two groups (`K` 1). A CW 26 dB above the peak misses with -6.5 to
+  -10.9 ns at the reset settings and stays within 1.4 ns with `L` 12, a
+  setting not tried on the other nulling targets. The E phase has no part
+  in it. The mechanism and the
+  model runs are in the verification plan, section "Bias under a nulled
+  CW".
 - The accuracy figures of `make test` come from the reference model alone;
   the RTL runs a named subset of the same trials (42 of 248) record for
   record, and `make targets` (every trial on the RTL, about 130
