@@ -1028,9 +1028,9 @@ r c``, with ``s`` the station's steering and ``r`` the leak averaged over about
 ``2^K`` groups, while a group's own combined point holds that group's leak
 ``r_g``. The weights keep ``u^T a = w^T a``, and the programmed weights null
 ``c`` exactly, so the station comes out of the combine as ``w^T s + (r_g - r)
-u^T c``. The loaded null leaves ``u^T c`` near ``2^(1-L) conj(r)`` in the
-station's scale (1/128 at ``L`` 8), so the error holds the product ``(r_g -
-r) conj(r)``. The leak turns by 28.8 degrees from one group to the next (the
+u^T c``. With the gate on, the loaded null leaves ``u^T c`` near ``(2/3)
+2^(1-L) (conj(r) + 1/2)`` in the station's scale (1/192 of it at ``L`` 8), so
+the error holds the product ``(r_g - r) conj(r)``. The leak turns by 28.8 degrees from one group to the next (the
 CW advances 24.08 cycles per GRI of 5,600 samples) and the average lags
 behind it, so that product keeps a mean phase, which is the bias. It grows
 with the square of the leak and shrinks with a longer average (larger ``K``)
@@ -1113,8 +1113,8 @@ mean over the same 12 groups, without the front end's filters.
 The study has no blocks or smoothing, overstates the model's bias at ``L`` 8
 by about 1.5 to 2 times, and without the gate it strays further (-5.0 ns at
 ``L`` 12, where the model gives -1.56 to 2.82 ns), because it takes the
-stations' share of ``R`` from their duty cycle alone. It follows every trend of
-the model: the square law in the CW's level, the collapse when the
+stations' share of ``R`` from their duty cycle alone. With the gate on it
+follows the model's trends: the square law in the CW's level, the collapse when the
 leak stops turning, and the fall with ``K`` and ``L``. At the reset settings
 the target holds with 1.2 ns of margin. The bias still grows with the square
 of the leak, so a CW 6 dB stronger misses it again at the reset loading, and
