@@ -987,8 +987,8 @@ model-only row. The RMS target's subset run also linked the harness.
    * - ``target_null_bias``
      - worst bias 3.78 ns (-1.53 to -3.78 ns over the 40 combinations, every
        measured group adaptive)
-     - 20 s
-     - 290 s
+     - 13 s
+     - 172 s
    * - ``target_null_strong``
      - weak slot's SINR 1.80 and 1.75 dB alone, 0.35 and 0.40 dB beside the
        strong station (E phase 90 and 45), cost 1.45 dB at worst: missed, a
@@ -1009,7 +1009,8 @@ The strong-station figures come from a second run,
 ``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4 core-minutes in
 all, whose first subset run linked the harness. The bias figures come from
 ``make test ONLY='^target_null_bias' JOBS=2`` at the settings of the target
-above (section "Bias under a nulled CW" below). With
+above (section "Bias under a nulled CW" below), 3.1 core-minutes with the
+harness already built, and its 4 subset rows equalled their model-only rows. With
 the gate's ``THRESH`` at 0 every slot is strong, so the weak slot's own pulses
 would leave ``R`` as well. The model's amplitude beats put the weak slot's
 power ``P`` near 2.5e6 and the strong one's near 2.3e9, and ``THRESH`` 0x8000
