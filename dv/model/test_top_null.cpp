@@ -164,8 +164,11 @@ void registers(Checker& ck) {
   // without the E channel every one of these reads zero and takes writes with OKAY
   BgModel r(BgConfig::reduced());
   bool zero = (r.reg_read(0x008) & 8) == 0;
-  for (uint16_t addr : {0x900, 0x904, 0x908, 0x910, 0x934, 0x988, 0x608, 0xA40, 0xA04, 0xAF0, 0x3000, 0x2400, 0x2418})
+  for (uint16_t addr : {0x900, 0x904, 0x908, 0x910, 0x608, 0xA40, 0xA04, 0xAF0, 0x3000, 0x2400, 0x2418})
     zero = zero && r.reg_write(addr, 3) == 0 && r.reg_read(addr, &d) == 0 && d == 0;
+  // offsets the nulling block does not list are unmapped in both builds
+  for (uint16_t addr : {0x934, 0x988})
+    zero = zero && r.reg_write(addr, 3) == 2 && r.reg_read(addr, &d) == 2 && m.reg_read(addr, &d) == 2;
   r.reg_write(0x1000, 0x0008000Fu);
   zero = zero && r.reg_read(0x1000) == 0x0008000Fu;
   ck.expect(zero, "reduced build: nulling, E notch, WEIGHT2 and weight status read zero, CTRL[3] kept as written");
