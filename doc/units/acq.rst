@@ -166,8 +166,9 @@ newest of the two with ``m_last < 4 q - 64``: the current one when ``(4 q -
 65 - m_last) mod 2^32`` read as a signed 32-bit value is not negative, and
 otherwise the previous one. The choice holds for the whole accumulation, so
 one accumulation uses one matrix. ``bg_null`` publishes a matrix within 400
-cycles of its block's last 250 kHz sample, and 64 samples at 250 kHz are at
-least 8,192 cycles, so the choice never depends on the load.
+cycles of its block's last 250 kHz sample, and 64 samples at 250 kHz take
+8,192 cycles at ``DIV`` 32, and at least 3,648 while the front end catches up
+after a burst, so the choice never depends on the load.
 
 When the chosen matrix has ``ident`` 0 and ``sat`` 0, every beat of the
 accumulation folds, in place of loop 0 and loop 1, the first two rows of

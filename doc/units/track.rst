@@ -792,7 +792,8 @@ chose when it was first presented, even if a publication comes during the
 wait. A matrix for a block ending at ``m0 + 39`` is published by
 ``bg_null`` 400 cycles at most after that sample, and the first window cannot
 arrive before sample ``m0 + 78`` has passed the front end, 39 samples
-(4,992 cycles at ``DIV`` 32) later.
+(4,992 cycles at ``DIV`` 32, at least 2,223 while the front end catches up
+after a burst) later.
 
 Adaptive weights
 ~~~~~~~~~~~~~~~~
