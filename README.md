@@ -153,7 +153,7 @@ Targets).
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 54 drawn (12 of them over `bg_null` and the lines changed for the E channel): 46 killed, 8 survive their tests and are proved equivalent (7 on the netlist, 1 on the RTL) | `make mutants` |
-| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches | 98.2 % lines, 95.9 % branches (default build alone 98.1 % and 95.0 %, reduced alone 91.3 % and 86.3 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.4 % lines, 96.2 % branches (default build alone 97.2 % and 94.7 %, reduced alone 90.1 % and 84.7 %); every cover point of the plan reached, the records with adaptive weights and with a fallback among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 11 of 11 units: every net routed, no router violation, no negative setup or hold slack; thinnest setup 53 ps (`bg_acq`, WC), thinnest hold 0.02 ps (`bg_acq`, BC); per-unit figures in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with the release RTL | 11 of 11 units proved | `make equiv-pnr` |
 | gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 8 groups) passes on the synthesized netlist of the release RTL (573,045 cells) with both records equal to the model's and to the RTL run's; 314,142 cycles in 214 s | `make netlist-sim` |
