@@ -121,6 +121,18 @@ void run_e2e(Env& env, const Args& args, E2e& e, bgsynth::Synth* synth_out = nul
 
 namespace bgtest {
 
+// Acquisition trials beside a directional band-noise interferer with nulling in RUN: the E antenna
+// at gain 1 and phase psi, receiver noise alike on the three channels, the stations and the noise
+// scaled down together so that the interferer stays inside 16 bits
+struct AcqNullScene {
+  double psi = 0;         // rad
+  double separation = 0;  // interferer bearing minus the stations', rad
+  double inr_db = 20;
+  double snr_db = -3;
+  double scale = 0.2;
+  unsigned block = 10;  // B
+};
+
 // Many slots, each tracking its own synthesized station (or sharing one), programmed and enabled
 // by one commit
 struct Fleet {

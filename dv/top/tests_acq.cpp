@@ -410,9 +410,11 @@ static const uint32_t kAcqGris[5] = {4240, 4990, 5530, 6000, 4620};
 // (declared in tests_targets.cpp)
 void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
                 std::vector<std::vector<double>>* rows);
+void acq_null_trials(Env& env, const Args& args, unsigned run, unsigned count, const AcqNullScene& scene,
+                     std::vector<std::vector<double>>* rows);
 
-void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
-                std::vector<std::vector<double>>* rows) {
+static void acq_run(Env& env, const Args& args, unsigned run, unsigned count, const AcqNullScene* scene,
+                    std::vector<std::vector<double>>* rows) {
   const unsigned per_run = 5;
   AcqSettings a;
   a.gri = kAcqGris[run / 2];
@@ -423,10 +425,36 @@ void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
   acq_program(env, a);
   const double acc = 32.0 * a.gri;  // one accumulation: 16 folds of two GRIs
   const double span = 7 * 320 + 600;
-  // amplitude and noise for -6 dB per pulse at a 45 degree bearing
-  const double amp = 1500;
-  double sigma = bgsynth::Synth::sigma_for_snr(amp * std::cos(bgsynth::kPi / 4), -6.0);
-  syn.set_noise(sigma, sigma);
+  const uint64_t ahead = uint64_t(acc);
+  // amplitude and noise for the per-pulse SNR at a 45 degree bearing
+  const double amp = scene ? 1500 * scene->scale : 1500;
+  double sigma = bgsynth::Synth::sigma_for_snr(amp * std::cos(bgsynth::kPi / 4), scene ? scene->snr_db : -6.0);
+  if (scene) {
+    syn.set_noise(sigma, sigma, sigma);
+    syn.set_e_antenna(1.0, scene->psi);
+    bgsynth::BandNoise band;
+    band.bearing = bgsynth::Station().bearing + scene->separation;
+    band.rms = sigma * std::sqrt(std::pow(10.0, scene->inr_db / 10) * band.bandwidth_hz / 500000.0);
+    syn.add(band);
+    env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y, int16_t* e) {
+      syn.sample(n + ahead, x, y, e);
+    };
+
+    // The first accumulation must find a published matrix. The block that runs from reset keeps the
+    // reset settings (2^12 samples, mode OFF) and publishes the identity marker, so the covariance
+    // runs that block and four of its own before the START (four samples of 32 cycles per 250 kHz
+    // sample at DIV 32).
+    env.write(kNullBlock, scene->block | (1u << kNullBlockAShift), 0);
+    env.write(kNullLoad, 8 | (16u << kNullLoadDenEShift), 0);
+    env.write(kNullAvg, 1, 0);
+    env.write(kNullMin, 128, 0);
+    env.write(kNullGate, 0, 0);
+    env.write(kNullMode, kNullRun, 0);
+    env.run(((uint64_t(1) << 12) + (uint64_t(4) << scene->block)) * 4 * 32);
+    expect(env, (env.read(kNullStatus) & kNullStatusIdent) == 0, "a matrix published before the START");
+  } else {
+    syn.set_noise(sigma, sigma);
+  }
   double n0 = double(env.strobes()) + 200;  // first accumulation begins after the START below
   std::vector<unsigned> sets;
   for (unsigned i = 0; i < per_run; i++) {
@@ -448,8 +476,8 @@ void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
     syn.add(st);
     sets.push_back(set);
   }
-  const uint64_t ahead = uint64_t(acc);
-  env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n + ahead, x, y); };
+  if (!scene)
+    env.adc().source = [&syn, ahead](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n + ahead, x, y); };
   // Trial i is accumulation i. Without the block nothing shows the model when a pass ends, so the
   // model closes it 1.2 million cycles after its launch, and the status and table are read as the
   // model holds them. The table does not depend on that time, and the rearm still comes long before
@@ -468,11 +496,27 @@ void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
     double truth = true_offset(st, 0, t.origin + ahead, a.gri);
     std::vector<double> row = {double(trial), double(sets[i]), double(t.peak[0].code_set), truth,
                                double(t.peak[0].offset), double(t.peak[0].valid), double(a.gri), double(t.pass)};
+    if (scene) {
+      // a new matrix comes with every block, so the row keeps only whether one was published
+      row.push_back(scene->psi * 180 / bgsynth::kPi);
+      row.push_back(scene->separation * 180 / bgsynth::kPi);
+      row.push_back(double(env.read(kNullStatus) & kNullStatusIdent));
+    }
     rows->push_back(row);
   }
   env.write(kAcqCtrl, 2, 0);
   env.adc().source = nullptr;
   env.model_value_ok = nullptr;
+}
+
+void acq_trials(Env& env, const Args& args, unsigned run, unsigned count,
+                std::vector<std::vector<double>>* rows) {
+  acq_run(env, args, run, count, nullptr, rows);
+}
+
+void acq_null_trials(Env& env, const Args& args, unsigned run, unsigned count, const AcqNullScene& scene,
+                     std::vector<std::vector<double>>* rows) {
+  acq_run(env, args, run, count, &scene, rows);
 }
 
 }  // namespace bgtest

@@ -656,6 +656,64 @@ BG_TEST(target_acq, 4000000000ull) {
   run_target(env, args, def);
 }
 
+// Acquisition with nulling: correct code set and offset in at least 45 of 50 trials at -3 dB per
+// pulse within 16 folds beside a 20 dB directional band-noise interferer, nulling in RUN. The trials
+// and their placing are those of target_acq. Runs alternate the E phase between 90 and 45 degrees,
+// and each pair of runs (one GRI) takes the interferer 90, 120, 150, 180 and again 90 degrees from
+// the stations.
+void acq_null_trials(Env& env, const Args& args, unsigned run, unsigned count, const AcqNullScene& scene,
+                     std::vector<std::vector<double>>* rows);
+
+BG_TEST(target_null_acq, 4000000000ull) {
+  TargetDef def;
+  def.trials = 50;
+  def.per_run = 5;
+  def.values = 10;
+  // first trials of runs 0 and 3: both E phases, interferer 90 and 120 degrees away
+  def.subset = {0, 3};
+  def.subset_first = {1, 1};
+  def.subset_parts = 2;
+  def.full_parts = 10;
+  auto take = [&](unsigned r, unsigned count, std::vector<TargetRow>* rows) {
+    AcqNullScene scene;
+    scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
+    scene.separation = (90.0 + 30.0 * ((r / 2) % 4)) * bgsynth::kPi / 180;
+    std::vector<std::vector<double>> got;
+    acq_null_trials(env, args, r, count, scene, &got);
+    for (auto& v : got) {
+      TargetRow row;
+      row.trial = unsigned(v[0]);
+      row.v.assign(v.begin() + 1, v.end());
+      rows->push_back(row);
+    }
+  };
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) { take(r, def.per_run, rows); };
+  def.simulate_first = take;
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    unsigned correct = 0, nulled = 0;
+    for (auto& row : rows) {
+      // code set, code set found, true offset, offset found, valid, GRI, pass, E phase, separation,
+      // identity matrix at the end of the pass
+      double lc = std::ceil(row.v[5] / 8);
+      bool offset_ok = std::fabs(std::remainder(row.v[3] - row.v[2], lc)) <= 1.0;
+      bool ok = row.v[4] != 0 && row.v[0] == row.v[1] && offset_ok;
+      correct += ok;
+      nulled += row.v[9] == 0;
+      printf("target_null_acq: trial %u GRI %.0f, E phase %.0f, interferer %.0f degrees away: code set %.0f found "
+             "%.0f, offset %.2f of %.0f found %.0f, %s%s\n",
+             row.trial, row.v[5], row.v[7], row.v[8], row.v[0], row.v[1], row.v[2], lc, row.v[3],
+             ok ? "right" : "WRONG", row.v[9] != 0 ? ", identity matrix" : "");
+    }
+    printf("target_null_acq: %u of %zu trials with the right code set and offset, %u with a published matrix\n",
+           correct, rows.size(), nulled);
+    expect(env, rows.size() == def.trials, "every trial measured");
+    expect(env, nulled == rows.size(), "a published matrix at the end of every pass");
+    expect(env, correct * 50 >= 45 * rows.size() && !rows.empty(),
+           "right code set and offset in at least 45 of 50 trials");
+  };
+  run_target(env, args, def);
+}
+
 // Settled carrier TOA bias with a CW tone stepped across four notches. The steps follow one another
 // in one run (tests_units.cpp), so the block takes the first two.
 void notch_sweep_steps(Env& env, const Args& args, size_t count, std::vector<std::vector<double>>* rows);
