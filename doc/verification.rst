@@ -667,6 +667,19 @@ run gives the same trials whichever process runs it.
        phases 90 and 45 degrees
      - 4 (4 runs of 1 or 2 slots)
      - 12 x 4,240 x 32 and the start and drain, 1.9 M per run, 7.5 M in all
+   * - acquisition with nulling, 45 of 50 at -3 dB within 16 folds beside a
+       20 dB directional noise interferer
+     - the trials, placing and judge of the acquisition target above at
+       -3 dB per pulse, stations and noise scaled by 0.2, the E antenna at
+       gain 1 and phase 90 degrees in even runs and 45 in odd ones with noise
+       like the loops', band noise 20 dB above the noise 90, 120, 150, 180
+       and again 90 degrees from the stations for the five pairs of runs,
+       nulling in RUN at the test settings of the null-depth target; the
+       reset block and four blocks of 2^10 samples run before the START, so
+       that the first accumulation already folds through a published matrix
+     - 50 (10 runs of 5 trials)
+     - 1.0 M before the START, then as the acquisition target, 23 M to 32 M
+       per run, 271 M in all
 
 Nulling figures in floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1014,14 +1027,15 @@ power ``P`` near 2.5e6 and the strong one's near 2.3e9, and ``THRESH`` 0x8000
 (8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost was 1.7 to
 2.2 dB in single model-only runs. Neither miss has been traced further.
 
-The acquisition target and the notch sweep measure trials that follow one
+The acquisition targets and the notch sweep measure trials that follow one
 another in a run, so their subsets take the first trials of a run. A trial of
-``target_acq`` depends only on the accumulations before it, and a step of
-``top_notch_sweep`` only on the steps before it, so the block can stop after
-them and the rows of those trials are still those of the whole run. The runs
-are ``target_acq_model1``, ``target_acq_rtl1``, ``target_acq_rtl2`` and
-``target_acq``, and ``top_notch_sweep_model1``, ``top_notch_sweep_rtl1`` and
-``top_notch_sweep``.
+``target_acq`` or ``target_null_acq`` depends only on the accumulations
+before it, and a step of ``top_notch_sweep`` only on the steps before it, so
+the block can stop after them and the rows of those trials are still those of
+the whole run. The runs are ``target_acq_model1``, ``target_acq_rtl1``,
+``target_acq_rtl2`` and ``target_acq``, the same four of
+``target_null_acq``, and ``top_notch_sweep_model1``, ``top_notch_sweep_rtl1``
+and ``top_notch_sweep``.
 
 .. list-table::
    :header-rows: 1
@@ -1040,6 +1054,14 @@ are ``target_acq_model1``, ``target_acq_rtl1``, ``target_acq_rtl2`` and
        samples in 30, 614.5 of 624 in 16), a trial folded while the pass
        before it runs and read after a rearm (16), and one of the three
        misses of the model's run (45, found 1.06 samples from the truth)
+   * - ``target_null_acq``
+     - first trial of 0 and 3
+     - 0, 15
+     - both E phases and two bearings of the interferer (90 degrees away at
+       E phase 90 on GRI 4,240 in trial 0, 120 degrees away at E phase 45 on
+       GRI 4,990 in trial 15), the first accumulation of a run, whose matrix
+       comes from the blocks before the START (both), and one of the two
+       misses of the model's run (15, found 1.05 samples from the truth)
    * - ``top_notch_sweep``
      - first two steps of the one run
      - 84 and 88 kHz
@@ -1112,6 +1134,16 @@ in that CI run, and the former ``top_notch_sweep`` took 145 s of CPU on the
 block, measured on the same machine before the change. The former notch
 figures, with the notches read when each record arrived and the former
 settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
+
+One run of ``make test ONLY='^target_null_acq' JOBS=3`` took 5.1 core-minutes,
+50 s of CPU for the model-only part (282.5 M cycles) and 79 s and 178 s for
+the two subset runs, and both subset rows equalled their model-only rows. On
+the model 48 of 50 trials have the right code set and offset, and every pass
+ended with a published matrix. The two misses are at E phase 45, trial 15
+(120 degrees) and trial 27 (150 degrees), with the code set right and the
+offset 1.05 and 1.25 samples from the truth, just outside the one-sample
+window. The same trials with nulling off were not run, so these figures do
+not show how far the interferer alone would push the count down.
 
 One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
 put every trial of those three targets on the block, 20.0 core-minutes in

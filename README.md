@@ -144,6 +144,7 @@ Targets).
 | carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled, no noise, 40 phase and fraction combinations | worst 9.66 ns, -3.6 to -9.7 ns over the combinations (requirement: at most 5 ns): missed | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, 2 pairs of runs | 1.45 dB at E phase 90, 1.35 dB at 45 (requirement: at most 1 dB): missed | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
 | the same, every trial on the RTL | 1.45 dB at worst, all 4 rows equal to the model's: missed | `make targets` |
+| acquisition at -3 dB within 16 folds beside a 20 dB noise interferer 90 to 180 degrees away, nulling in RUN, 50 trials | 48 of 50 (requirement: 45 of 50) | `make test` (`target_null_acq`, model; 2 trials on the RTL) |
 | carrier TOA bias with a CW tone stepped across four notches | settled means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`, model; the first two steps on the RTL) |
 | the same, every step on the RTL | the same four means, all 4 rows equal to the model's | `make targets` |
 | PPS edge cycle and fine code | equal to the model's placement in every cycle, edges on a cycle and one fraction LSB either side, 25 distinct fine codes | `make test` (`pps_placement`, both builds) |
@@ -259,10 +260,9 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   noise interferer 90 degrees away, no group of the carrier TOA RMS trials
   used adaptive weights (one model-only run, not a test), so
   `target_null_rms` programs `WEIGHT2` zero, whose loops already null that
-  bearing. The RMS and bias targets with nulling have not yet run in
-  `make targets` (the null-depth, phase and strong-station targets have), and
-  the acquisition target with nulling (45 of 50 at -3 dB within 16 folds
-  beside a 20 dB interferer) is not built.
+  bearing. The RMS, bias and acquisition targets with nulling have not yet
+  run in `make targets` (the null-depth, phase and strong-station targets
+  have).
 - Two nulling targets are missed on the model-only figures. A 20 dB CW
   interferer 90 degrees from the stations, nulled with `WEIGHT2` zero,
   leaves a carrier TOA bias of -3.6 to -9.7 ns against at most 5 ns
@@ -273,7 +273,7 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   (`target_null_strong`); with `TAIL` 0 and 1,000 the cost was 1.7 to 2.2
   dB in single model-only runs. Neither cause has been traced.
 - The accuracy figures of `make test` come from the reference model alone;
-  the RTL runs a named subset of the same trials (42 of 248) record for
+  the RTL runs a named subset of the same trials (46 of 298) record for
   record, and `make targets` (every trial on the RTL, about 130
   core-minutes) runs outside CI, on each release. In the model-only runs
   the harness answers register accesses itself. Where the host section gives
