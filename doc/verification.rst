@@ -1142,8 +1142,9 @@ the model 48 of 50 trials have the right code set and offset, and every pass
 ended with a published matrix. The two misses are at E phase 45, trial 15
 (120 degrees) and trial 27 (150 degrees), with the code set right and the
 offset 1.05 and 1.25 samples from the truth, just outside the one-sample
-window. The same trials with nulling off were not run, so these figures do
-not show how far the interferer alone would push the count down.
+window. The same model-only run with nulling off (``+null_mode+0``, not a
+test) found 4 of 50, with every pass folding the loops raw, so the count
+comes from the nulling.
 
 One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
 put every trial of those three targets on the block, 20.0 core-minutes in

@@ -131,6 +131,7 @@ struct AcqNullScene {
   double snr_db = -3;
   double scale = 0.2;
   unsigned block = 10;  // B
+  unsigned mode = bgreg::kNullRun;
 };
 
 // Many slots, each tracking its own synthesized station (or sharing one), programmed and enabled

@@ -449,9 +449,10 @@ static void acq_run(Env& env, const Args& args, unsigned run, unsigned count, co
     env.write(kNullAvg, 1, 0);
     env.write(kNullMin, 128, 0);
     env.write(kNullGate, 0, 0);
-    env.write(kNullMode, kNullRun, 0);
+    env.write(kNullMode, scene->mode, 0);
     env.run(((uint64_t(1) << 12) + (uint64_t(4) << scene->block)) * 4 * 32);
-    expect(env, (env.read(kNullStatus) & kNullStatusIdent) == 0, "a matrix published before the START");
+    if (scene->mode == kNullRun)
+      expect(env, (env.read(kNullStatus) & kNullStatusIdent) == 0, "a matrix published before the START");
   } else {
     syn.set_noise(sigma, sigma);
   }

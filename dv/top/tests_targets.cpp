@@ -678,6 +678,7 @@ BG_TEST(target_null_acq, 4000000000ull) {
     AcqNullScene scene;
     scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
     scene.separation = (90.0 + 30.0 * ((r / 2) % 4)) * bgsynth::kPi / 180;
+    scene.mode = unsigned(args.opt("null_mode", kNullRun));  // OFF shows what the interferer does alone
     std::vector<std::vector<double>> got;
     acq_null_trials(env, args, r, count, scene, &got);
     for (auto& v : got) {
