@@ -126,8 +126,8 @@ Targets).
 
 | figure | value | target |
 | --- | --- | --- |
-| lint, elab, tests of both builds, coverage and mutants | 361 passed, 1 failed (the listed known issue `target_cycle_id`) in one run of `bash .ci/run` on a clean clone | `bash .ci/run` |
-| cost of `bash .ci/run` on 8 cores | 13.3 minutes and 94.6 core-minutes over every step on an otherwise idle machine (budget: 45 minutes and 200 core-minutes); tests 91.9, mutants 1.8, the rest under 1 each. An earlier run of the release RTL beside `make targets` and the netlist checks took 22.1 minutes and 91.9 core-minutes. A 2-core machine was not measured; the CPU alone would take about 47 minutes there | `bash .ci/run` |
+| lint, elab, tests of both builds, coverage and mutants | 446 passed, 3 failed (the listed known issues `target_cycle_id`, `top_null_ungated` and `top_null_cancel_notch`) in one run of `bash .ci/run` on a clean clone | `bash .ci/run` |
+| cost of `bash .ci/run` on 8 cores | 17.7 minutes and 128.6 core-minutes over every step on an otherwise idle machine (budget: 45 minutes and 200 core-minutes); tests 124.1, mutants 3.5, the rest under 1 each. A 2-core machine was not measured; the CPU alone would take about 64 minutes there | `bash .ci/run` |
 | carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`, model; 10 combinations on the RTL) |
@@ -160,12 +160,15 @@ Targets).
 | gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 8 groups) passes on the synthesized netlist of the release RTL (573,045 cells) with both records equal to the model's and to the RTL run's; 314,142 cycles in 214 s | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
-`make pnr`, `make equiv-pnr`, the netlist checks, the CI run and
-`make targets` ran on the release RTL. The layout was run twice, before and
+`make pnr`, `make equiv-pnr`, the netlist checks and the `make targets` rows
+of the release's targets ran on the release 1.0 RTL, without the E channel, and
+have not run on the three-channel RTL. The layout was run twice, before and
 after the RTL's release read (assertions, names and formatting, no change of
-logic), with the same figures. `make targets` ran two commits before the first
-CI run, which added only the mutant table's moved lines and proof records. The
-last CI run was on the commit before the one that records it.
+logic), with the same figures. The nulling targets' `make targets` rows ran
+on the three-channel RTL for the null-depth, phase and strong-station targets
+(the last before its measurement moved to 16 groups). The CI run and the
+coverage and mutant figures are from the three-channel RTL, on the commit
+before the one that records them.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool, each row from `make synth` of the block (the
