@@ -1,6 +1,8 @@
 # burgundy-eloran
 
-Version 1.0
+Version 1.0 (tag `v1.0`). The E channel and adaptive nulling have been built
+since and are not yet part of a release: their layout and netlist checks
+have not run.
 
 burgundy-eloran is an eLoran timing-receiver IP block in SystemVerilog. It
 samples two crossed H-field loops and an E-field channel at 1 MSPS, nulls
