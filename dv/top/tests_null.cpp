@@ -1372,6 +1372,46 @@ static double sinr_db(const Components& parts, const Weights& u, const Weights& 
   return 10 * std::log10(std::norm(dot(u, a)) * unit / cov_power(total, u));
 }
 
+
+// Groups settle to settle + measure - 1 of slot 0 with the E antenna on: the records of the
+// measured groups, and the weights the last of them used. The model hands a record over earlier
+// than the block's ring writer does, so the measured span is fixed by sample index, and the
+// weights come from the model's stream of the weights each group used; the block's run reads
+// them back as well, against the model.
+struct Measured {
+  Weights u{};
+  std::vector<BgRecord> rec;
+};
+
+static Measured measure_groups(Env& env, Fleet& f, Components& parts, double psi, uint32_t gri,
+                               unsigned settle, unsigned measure) {
+  std::vector<Weights> used;
+  env.model()->on_group([&](const BgGroup& g) {
+    if (g.hdr.slot != 0 || !g.nullu_valid) return;
+    Weights x;
+    for (unsigned l = 0; l < 3; l++) x[l] = cd(g.nullu.u_re[l], g.nullu.u_im[l]) / 32768.0;
+    used.push_back(x);
+  });
+  scene_enable(env, f, 1.0, psi, f.sigma, &parts);
+  const bgsynth::Station& st = f.syn->station(0);
+  uint64_t first = uint64_t(st.toa(settle)), last = uint64_t(st.toa(settle + measure));
+  parts.window(first, last);
+  env.run_until(
+      [&]() {
+        // one sample past the window, so that the converter has answered its last strobe
+        return env.strobes() > last && env.sb().slots().count(0) && env.sb().slots().at(0).records >= settle + measure;
+      },
+      uint64_t(gri) * 32 * (settle + measure + 4), "measured groups");
+  env.model()->on_group(nullptr);
+  Measured m;
+  auto all = records_of(env, 0);
+  m.rec.assign(all.begin() + std::min<size_t>(settle, all.size()),
+               all.begin() + std::min<size_t>(settle + measure, all.size()));
+  expect(env, used.size() >= settle + measure, "weights of every measured group");
+  if (used.size() >= settle + measure) m.u = used[settle + measure - 1];
+  return m;
+}
+
 struct DepthCase {
   double separation;  // degrees
   double psi;         // E phase, degrees
@@ -1407,32 +1447,9 @@ BG_TEST(target_null_depth, 1000000000ull) {
     write_null(env, ns);
     Components parts(f.syn.get());
     f.syn->add(band_interferer(c.bearing + dc.separation * kPi / 180, f.sigma, 30));
-    // The model hands a record over earlier than the block's ring writer does, so the measured
-    // groups are fixed by sample index, and the weights come from the model's stream of the
-    // weights each group used. The block's run reads them back as well, against the model.
-    std::vector<Weights> used;
-    env.model()->on_group([&](const BgGroup& g) {
-      if (g.hdr.slot != 0 || !g.nullu_valid) return;
-      Weights x;
-      for (unsigned l = 0; l < 3; l++) x[l] = cd(g.nullu.u_re[l], g.nullu.u_im[l]) / 32768.0;
-      used.push_back(x);
-    });
-    scene_enable(env, f, 1.0, psi, f.sigma, &parts);
-    const bgsynth::Station& st = f.syn->station(0);
-    uint64_t first = uint64_t(st.toa(settle)), last = uint64_t(st.toa(settle + measure));
-    parts.window(first, last);
-    env.run_until(
-        [&]() {
-          // one sample past the window, so that the converter has answered its last strobe
-          return env.strobes() > last && env.sb().slots().count(0) && env.sb().slots().at(0).records >= settle + measure;
-        },
-        uint64_t(c.gri) * 32 * (settle + measure + 4), "measured groups");
-    env.model()->on_group(nullptr);
-    auto all = records_of(env, 0);
-    std::vector<BgRecord> rec(all.begin() + std::min<size_t>(settle, all.size()),
-                              all.begin() + std::min<size_t>(settle + measure, all.size()));
-    expect(env, used.size() >= settle + measure, "weights of every measured group");
-    Weights u = used.size() >= settle + measure ? used[settle + measure - 1] : Weights{};
+    Measured m = measure_groups(env, f, parts, psi, c.gri, settle, measure);
+    const Weights& u = m.u;
+    const std::vector<BgRecord>& rec = m.rec;
     Weights w = programmed(c);
     Weights a = steering(*f.syn, c.bearing);
     Cov total;
@@ -1617,28 +1634,9 @@ BG_TEST(target_null_strong, 1000000000ull) {
     write_null(env, ns);
     Components parts(f.syn.get());
     f.syn->add(band_interferer(weak.bearing + kPi / 2, f.sigma, 20));
-    std::vector<Weights> used;
-    env.model()->on_group([&](const BgGroup& g) {
-      if (g.hdr.slot != 0 || !g.nullu_valid) return;
-      Weights x;
-      for (unsigned l = 0; l < 3; l++) x[l] = cd(g.nullu.u_re[l], g.nullu.u_im[l]) / 32768.0;
-      used.push_back(x);
-    });
-    scene_enable(env, f, 1.0, psi, f.sigma, &parts);
-    const bgsynth::Station& st = f.syn->station(0);
-    uint64_t first = uint64_t(st.toa(settle)), last = uint64_t(st.toa(settle + measure));
-    parts.window(first, last);
-    env.run_until(
-        [&]() {
-          return env.strobes() > last && env.sb().slots().count(0) && env.sb().slots().at(0).records >= settle + measure;
-        },
-        uint64_t(weak.gri) * 32 * (settle + measure + 4), "measured groups");
-    env.model()->on_group(nullptr);
-    auto all = records_of(env, 0);
-    std::vector<BgRecord> rec(all.begin() + std::min<size_t>(settle, all.size()),
-                              all.begin() + std::min<size_t>(settle + measure, all.size()));
-    expect(env, used.size() >= settle + measure, "weights of every measured group");
-    Weights u = used.size() >= settle + measure ? used[settle + measure - 1] : Weights{};
+    Measured m = measure_groups(env, f, parts, psi, weak.gri, settle, measure);
+    const Weights& u = m.u;
+    const std::vector<BgRecord>& rec = m.rec;
     TargetRow row;
     row.trial = r;
     row.v = {psi_deg, with ? 1.0 : 0.0, sinr_db(parts, u, steering(*f.syn, weak.bearing)),
