@@ -251,7 +251,7 @@ Global (0x0000)
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
    * - 0x008
      - ``BUILD``
      - RO

@@ -11,7 +11,7 @@
 #define BG_ID 0x0000u
 #define BG_ID_VALUE 0x42474C4Eu
 #define BG_VERSION 0x0004u
-#define BG_VERSION_VALUE 0x00010000u
+#define BG_VERSION_VALUE 0x00010001u
 #define BG_BUILD 0x0008u
 #define BG_BUILD_NOTCH_EN (1u << 0)
 #define BG_BUILD_CANCEL_EN (1u << 1)

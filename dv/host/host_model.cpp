@@ -90,7 +90,7 @@ struct Model {
   void build() {
     regs.clear();
     add(0x000, 0xFFFFFFFF, 0x42474C4E, Kind::kConst);
-    add(0x004, 0xFFFFFFFF, 0x00010000, Kind::kConst);
+    add(0x004, 0xFFFFFFFF, 0x00010001, Kind::kConst);
     uint32_t build_word = (notch_en ? 1u : 0u) | (cancel_en ? 2u : 0u) | (ppm_en ? 4u : 0u) |
                           (e_en ? 8u : 0u) | (uint32_t(num_slots) << 8) |
                           (uint32_t(fold_log2) << 16);

@@ -37,7 +37,7 @@ int BgModel::Impl::read(uint16_t addr, uint32_t* data) {
 
   switch (addr) {
     case 0x000: *data = 0x42474C4E; return kOkay;
-    case 0x004: *data = 0x00010000; return kOkay;
+    case 0x004: *data = 0x00010001; return kOkay;
     case 0x008: {
       unsigned lg = 0;
       while ((1u << lg) < cfg.fold_depth) lg++;

@@ -53,7 +53,7 @@ int main() {
   // register file basics
   {
     BgModel m(BgConfig::full());
-    ck.expect(m.reg_read(0x000) == 0x42474C4E && m.reg_read(0x004) == 0x00010000, "ID and VERSION");
+    ck.expect(m.reg_read(0x000) == 0x42474C4E && m.reg_read(0x004) == 0x00010001, "ID and VERSION");
     ck.expect(m.reg_read(0x008) == (15u | (32u << 8) | (14u << 16)), "BUILD of the default build");
     BgModel r(BgConfig::reduced());
     ck.expect(r.reg_read(0x008) == ((32u << 8) | (14u << 16)), "BUILD of the reduced build");

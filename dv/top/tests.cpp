@@ -12,7 +12,7 @@ BG_TEST(reg_access, 200000) {
   (void)args;
   env.reset();
   expect(env, env.read(kId) == 0x42474C4E, "ID");
-  expect(env, env.read(kVersion) == 0x00010000, "VERSION");
+  expect(env, env.read(kVersion) == 0x00010001, "VERSION");
   uint32_t build = env.read(kBuild);
   unsigned fold_log2 = 0;
   while ((1u << fold_log2) < env.config().fold_depth) fold_log2++;

@@ -32,7 +32,7 @@ module bg_host_regs
   import bg_pkg::*;
 
   localparam logic [31:0] IdValue = 32'h4247_4C4E;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
   localparam logic [4:0] FoldLog2 = 5'($clog2(CFG.fold_depth));
   localparam logic [31:0] BuildValue = {
     11'b0, FoldLog2, 1'b0, CFG.num_slots, 4'b0, CFG.e_en, CFG.ppm_en, CFG.cancel_en, CFG.notch_en
