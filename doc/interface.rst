@@ -130,11 +130,13 @@ The reduced build has ``notch_en``, ``cancel_en``, ``ppm_en`` and ``e_en``
 cleared.
 
 In the default build, with every slot's ``WEIGHT2`` zero, ``NOTCH_LINK`` 0,
-the E channel's notches disabled and ``NULL_MODE`` OFF, every record and every
-register outside ``BUILD`` (whose bit 3 tells the builds apart) and the E
-channel's and the nulling blocks equals what the same loop inputs give in a
-build with ``e_en`` cleared, whatever ``adc_e_i`` carries. Only the correlator's time per window differs (240 cycles instead of
-160, correlator section).
+the E channel's notches disabled and ``NULL_MODE`` OFF, every record equals
+what the same loop inputs give in a build with ``e_en`` cleared, whatever
+``adc_e_i`` carries. So does every register except ``BUILD`` (whose bit 3
+tells the builds apart), the E channel's notch registers, the nulling block
+and the weight status words at 0x2400 (which show the programmed weights).
+Only the correlator's time per window differs (240 cycles instead of 160,
+correlator section).
 
 Reset
 -----
@@ -553,10 +555,12 @@ Acquisition (0x0400)
 
 Acquisition folds the 62.5 kHz baseband of both loops modulo two group
 intervals, correlates every offset of the fold against the master and
-secondary code hypotheses and keeps the eight strongest peaks in a table. The
-arithmetic, the peak order and the energy scale are in the acquisition unit
-section. A START latches every
-acquisition setting below, so later writes take effect at the next START.
+secondary code hypotheses and keeps the eight strongest peaks in a table.
+With the E channel and a null matrix in force it folds two rows of the matrix
+applied to the three channels in place of the loops (section "Adaptive
+nulling"). The arithmetic, the peak order and the energy scale are in the
+acquisition unit section. A START latches every acquisition setting below, so
+later writes take effect at the next START.
 
 .. list-table::
    :header-rows: 1
@@ -688,8 +692,8 @@ that edge shows the effect: busy set and the settings error cleared or set
 after START, busy cleared after STOP when no pass was running, done cleared
 after REARM. START never changes the pass number, even when it aborts a pass.
 The pass number changes four edges after the unit takes the 62.5 kHz sample
-that completes an accumulation, and a START or STOP taken in those four edges
-drops that pass uncounted. That sample reaches the unit exactly 95 cycles
+that completes an accumulation, seven with the E channel, and a START or STOP
+taken in those edges drops that pass uncounted. That sample reaches the unit exactly 95 cycles
 after the strobe of the input sample that completes it, or 77 cycles in a
 build without the notch bank, at every DIV (front-end section "Flow control
 and throughput").
@@ -866,18 +870,20 @@ the bank accepts a sample exactly 3 cycles after its strobe from the time base
 (its ``tick_valid_o`` cycle) at every legal ``DIV``, as the notch bank's unit
 section states.
 
-The four delay registers describe the notches that run, with their depth,
-width and frequency after every 256th sample (``n mod 256 = 255``). They hold
-their value until the next report replaces all four in one cycle, exactly
-4,096 clock cycles after the notch bank accepted that sample (the unit section
-gives the edge). ``bg_track`` sees the same change on the bank's report port in
-the same cycle, together with the sample index of the report. They are zero from reset until the first report. The phase
-delay is the one that ``bg_track`` removes from the carrier, and the group
-delay is what ``bg_ecd`` removes from the envelope.
+The delay registers (these four, and the E channel's two below) describe the
+notches that run, with their depth, width and frequency after every 256th
+sample (``n mod 256 = 255``). They hold their value until the next report
+replaces all of them in one cycle, exactly 4,096 clock cycles after the notch
+bank accepted that sample (the unit section gives the edge). ``bg_track`` sees
+the same change on the bank's report port in the same cycle, together with the
+sample index of the report. They are zero from reset until the first report.
+The phase delay is the one that ``bg_track`` removes from the carrier, and the
+group delay is what ``bg_ecd`` removes from the envelope.
 
 The E channel (channel 2) has eight notches of its own, with registers in the
 same layout 0x400 higher, which read as zero and ignore writes without the E
-channel:
+channel. Only the offsets below exist, so the page has no ``NOTCH_CTRL`` or
+``NOTCH_LINK`` of its own and its other offsets are unmapped:
 
 .. list-table::
    :header-rows: 1
@@ -969,7 +975,9 @@ the nulling never engages.
    * - 0x910
      - ``NULL_MIN``
      - RW
-     - [16:0] MIN, samples a block must take to publish (128)
+     - [16:0] MIN, samples a block must take not to be skipped (128); a
+       skipped block publishes nothing in RUN and the identity or the held
+       matrix in OFF and HOLD
    * - 0x914
      - ``NULL_GATE``
      - RW
@@ -979,12 +987,13 @@ the nulling never engages.
    * - 0x918
      - ``NULL_STATUS``
      - RO
-     - [0] ident and [1] sat of the last publication, [13:8] sm and [19:16]
-       sr of the last block that was not skipped
+     - [0] ident and [1] sat of the last publication (0 until the first),
+       [13:8] sm (signed) and [19:16] sr of the last block that was not
+       skipped
    * - 0x91C
      - ``NULL_LAST``
      - RO
-     - ``m_last`` of the last publication
+     - ``m_last`` of the last publication (0 until the first)
    * - 0x920
      - ``NULL_SAT_COUNT``
      - RO, write clears
@@ -1004,8 +1013,9 @@ the nulling never engages.
    * - 0x930
      - ``NULL_SNAP``
      - WO
-     - a write of any value copies ``Rs`` and ``M`` of the last block end, with
-       ``m_last``, into the snapshot below
+     - a write of any value copies ``Rs`` of the last block that was not
+       skipped and the last published matrix, with its ``m_last``, into the
+       snapshot below; in OFF the matrix is the identity marker
    * - 0x940 + 4i
      - ``NULL_R[i]``
      - RO
@@ -1168,8 +1178,8 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - ``WEIGHT2``
      - RW
      - E channel weight of slot s {im[31:16], re[15:0]}, signed Q1.15; a
-       shadow word like the 16 above (same refusal, committed with them);
-       reads 0 and ignores writes without the E channel
+       shadow word like the 16 above (same refusal, committed with them),
+       but 0 after reset; reads 0 and ignores writes without the E channel
    * - 0x1800
      - ``SLOT_COMMIT``
      - RW
@@ -1222,8 +1232,9 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
 
 The status words of a slot read zero until its first group record after
 reset, apart from bits [1:0] of ``SLOT_STATE``. The weight words
-(0x2400 to 0x27FF) read zero without the E channel, and are written when
-tracking sends the group's weights, shortly before its record.
+(0x2400 to 0x27FF) read zero without the E channel and until the slot's
+first group after reset, and are written when tracking sends the group's
+weights, shortly before its record.
 
 Commit
 ------
@@ -1411,9 +1422,10 @@ register changes.
        ``first + 4 * 320 - 384``. A window that overlaps the pulse falls due
        no later than ``first + 625 + GUARD``, so with ``GUARD`` at most 64 it
        sees the pulse when it passes ``bg_xrate`` within 200 samples after it
-       falls due. At legal settings the job queue holds a window for at most
-       5,420 cycles (scheduler section), under 170 samples at ``DIV`` 32, so
-       every overlapping pulse is decided
+       falls due. At legal settings a window passes ``bg_xrate`` at most
+       5,420 cycles after it falls due (scheduler section), under 170 samples
+       at ``DIV`` 32, and about 5,600 cycles or 175 samples with the E channel
+       (cross-rate section), so every overlapping pulse is decided
    * - commit of the window's own slot
      - ``RATIO``, station id and ``CANCEL_ALLOWED`` are those in effect when
        the window passes
@@ -1545,24 +1557,26 @@ the envelope TOA adds the envelope loop's residual instead (ECD section), both
 times the sample period ``DIV * increment``. The raw per-group phase error is
 not used, because the loop's filtered estimate is the one that meets the
 carrier accuracy target.
-Notch delays are removed once each. ``bg_track`` rotates each loop by its notch
-phase delay, and by the phase delay of the front end's DC removal, before the
-loops are combined, so ``G`` and the carrier TOA are already free of both and
-nothing subtracts them again. The DC removal's delay is a constant per
-``DC_SHIFT``, ``Ddc[DC_SHIFT]`` in 2^-16 samples (tracking section "Notch
-rotation"). It is -157 at the reset value 10, so the carrier TOA is 2.40 ns
-later at 1 MSPS than without the correction, and it applies in the reduced
-build as well. The notch report used for a group is fixed in sample time by
-the group's first window: with ``m0`` its window start, the group takes the
-newest report of a sample ``r < 4 m0 + 160`` (``r`` being the sample after
-which the report was computed, ``r mod 256 = 255``), or the report of zeros
-when there is none since reset. It applies to every pulse of the group, and
-it travels with the group to ``bg_ecd``, so a change of the notch report takes
-effect at a group boundary. The envelope then still
-lags by the group delay, weighted over the loops, and
-``bg_ecd`` subtracts that lag from the envelope measurement before the
-ECD filter and the cycle choice, so the envelope TOA and the ECD are both
-corrected by the group delay.
+
+Notch delays are removed once each. ``bg_track`` rotates each channel (the
+loops and the E channel) by its notch phase delay, and by the phase delay of
+the front end's DC removal, before the channels are combined, so ``G`` and
+the carrier TOA are already free of both and nothing subtracts them again.
+The DC removal's delay is a constant per ``DC_SHIFT``, ``Ddc[DC_SHIFT]`` in
+2^-16 samples (tracking section "Notch rotation"). It is -157 at the reset
+value 10, so the carrier TOA is 2.40 ns later at 1 MSPS than without the
+correction, and it applies in the reduced build as well. The notch report
+used for a group is fixed in sample time by the group's first window: with
+``m0`` its window start, the group takes the newest report of a sample
+``r < 4 m0 + 160`` (``r`` being the sample after which the report was
+computed, ``r mod 256 = 255``), or the report of zeros when there is none
+since reset. It applies to every pulse of the group, and it travels with the
+group to ``bg_ecd``, so a change of the notch report takes effect at a group
+boundary. The envelope then still lags by the group delay, weighted over the
+loops (the E channel's group delay takes no part), and ``bg_ecd`` subtracts
+that lag from the envelope measurement before the ECD filter and the cycle
+choice, so the envelope TOA and the ECD are both corrected by the group
+delay.
 
 Pulse records (type 0x02) carry one data pulse each. Beat 0 holds the type,
 slot, parity and sequence as above, and beat 1 the group time. Within one
