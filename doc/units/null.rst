@@ -134,8 +134,10 @@ in its active settings, when the interval arrives from the scheduler, together
 with that slot's power ``P`` (cross-rate section "Window span and
 interferers", loops 0 and 1 only) at that time. The unit keeps the intervals
 in a 64-entry FIFO in arrival order. A gate entry is *strong* when
-``GATE_EN`` is 1 and ``P > THRESH * 2^8``, with the settings in force when it
-leaves the FIFO.
+``GATE_EN`` is 1 and ``P > THRESH * 2^8``. ``GATE_EN``, ``THRESH`` and
+``TAIL`` are those of the block of the sample that removes the entry, which
+travel with the sample through the input FIFO (Budget below), so a setting
+that changes at a block end never applies to a sample of the block before.
 
 The 250 kHz sample ``m`` stands for input samples ``lo = 4m - 55`` to ``hi =
 4m - 52``, both modulo 2^32 (55 is ``BG_FE_DELAY_Q4 / 16``). For each accepted
@@ -297,9 +299,9 @@ Two block ends are at least 256 samples apart, so the engine is always idle
 when a block end reaches it. Assertions check this, and that no pair sum is
 written into the block sums while the engine reads or clears them. Once it has
 the block end, the engine walks the nine sums into ``Rs``, loads and scales in
-four cycles, issues the adjugate and normalizes nine entries, about 80 cycles
+four cycles, issues the adjugate and normalizes nine entries, about 60 cycles
 in all. Added to the worst case above (two samples ahead of the last one, 64
-removals and its own products) the publication comes about 250 cycles after
+removals and its own products) the publication comes under 250 cycles after
 the last sample is accepted, within the bound of 400. The unit's testbench
 measures at most 85 cycles in every case, bursts included (``make test
 ONLY=null``, the longest publication latency that each case prints). Tracking
