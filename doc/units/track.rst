@@ -348,7 +348,7 @@ on exact integers, and ``floor`` is toward minus infinity.
 
 For point 8 of an accumulated window the statistics are updated, starting from
 zero with the group's first accumulated window:
-``Q += y_re^2 + y_im^2`` (56 bits unsigned) and ``A_l += a_l`` for each loop
+``Q += y_re^2 + y_im^2`` (60 bits unsigned) and ``A_l += a_l`` for each loop
 (28-bit signed per component, the scaled value before rotation and weights).
 
 Data-pulse beats
@@ -750,7 +750,7 @@ exact and ``sat28`` clamping to ``[-2^27, 2^27 - 1]``,
 
 where ``w'`` is the group's weight set: the programmed weights ``w_l``
 (Q1.15, sign-extended) or the adaptive weights ``u_l`` (Q3.15, 18-bit). The
-accumulator stays 32-bit and cannot overflow. ``Q`` widens to 60 bits. With
+accumulator stays 32-bit and cannot overflow, nor can the 60-bit ``Q``. With
 the programmed weights, ``w_2 = 0`` and the E channel at zero this is the
 two-loop arithmetic above, bit for bit, since ``|y| < 2^27`` there.
 
@@ -758,7 +758,7 @@ Spatial signature
 ~~~~~~~~~~~~~~~~~
 
 For point 8 of every accumulated window the pulse path also adds
-``b_l = rnd(a_l * q_l, 15)`` (complex, exact product, 26-bit) into
+``b_l = rnd(a_l * q_l, 15)`` (complex, exact product, 27-bit) into
 ``S_l``, 30-bit signed per component, starting from zero with the group's
 first accumulated window. ``b_l`` is channel ``l``'s contribution in the
 combine's domain before the weight, so the station's combined response is
@@ -882,10 +882,9 @@ buffer (4 beats) is full. The group engine takes about 180 cycles per
 group plus the time ``bg_ecd`` and the canceller take to accept its output.
 With both always ready, 32 groups of 8 pulses that end together have left
 5,702 cycles after the last window beat in the build with the E channel (the
-``track_burst`` test checks a
-limit of 8,000). At DIV 32 and 32
-slots a window arrives at most every 160 cycles on average, far below the
-pulse path's rate.
+``track_burst`` test checks a limit of 8,000). At DIV 32 and 32 slots a window
+arrives at most every 160 cycles on average, or every 240 with the E channel,
+far below the pulse path's rate.
 
 Reset
 -----
