@@ -184,9 +184,9 @@ Sample ring
 
 Every ``bb_i`` beat is written into a two-port ring of 256 entries at
 address ``bb.m mod 256``. An entry holds ``loop0`` and ``loop1`` (64 bits),
-and ``loop2`` too (96 bits) with the E channel.
-bits of ``m`` of the last beat written, and ``F``, the number of beats written
-since reset, saturating at 256. The ring contents survive reset, ``W`` and
+and ``loop2`` too (96 bits) with the E channel. The ring keeps two registers:
+``W``, the low 32 bits of ``m`` of the last beat written, and ``F``, the
+number of beats written since reset, saturating at 256. The ring contents survive reset, ``W`` and
 ``F`` do not.
 
 When a window reaches the head of the sequencer, the unit forms
