@@ -463,8 +463,8 @@ is pushed later it carries ``lost = 1`` and ``err_o.lost_window`` pulses. So a
 window is never dropped: it reaches the queue exactly once, marked when the
 queue overflowed, and ``bg_corr`` returns it as lost. The job queue cannot
 fill under legal settings with ``bg_corr`` taking one window per 160 cycles
-and stalls of 300 cycles: 32 windows due on one sample drain in 5,420
-cycles.
+(240 with the E channel) and stalls of 300 cycles: 32 windows due on one
+sample drain in 5,420 cycles (7,980 with the E channel).
 
 When ``err_o`` has several pulses in one cycle, ``slot`` is that of
 ``lost_window``, else of ``late_update``, else of ``queue_full``. The three
