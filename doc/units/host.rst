@@ -323,9 +323,9 @@ then ``re`` and ``im`` of ``r01``, ``r02`` and ``r12``) and
 ``null_stat_i.mat`` into ``NULL_M_DIAG01`` to ``NULL_M_LAST``. The
 snapshot is zero from reset until the first such write.
 
-Without the E channel the whole block reads zero and ignores writes with
-OKAY, the refusals included, the counters stay at zero and ``null_cfg`` is
-zero.
+Without the E channel every register of the block reads zero and ignores
+writes with OKAY, the refusals included, the counters stay at zero and
+``null_cfg`` is zero. The unmapped offsets still answer SLVERR.
 
 Acquisition
 -----------
@@ -596,7 +596,7 @@ E channel weight and weight status
 ----------------------------------
 
 ``WEIGHT2`` (0x3000 + 4s) is a shadow word of its own, held in flops beside
-the shadow RAM. It takes the shadow words' rules: a write is refused with
+the shadow RAM and cleared by reset. It takes the shadow words' rules: a write is refused with
 SLVERR while ``SLOT_COMMIT`` bit ``s`` is pending or a handoff claims the
 slot, a write marks the slot as configured for the handoff checks, and all 32
 bits are held. A write is answered in the cycle after the slot block takes
