@@ -1179,7 +1179,9 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - RW
      - E channel weight of slot s {im[31:16], re[15:0]}, signed Q1.15; a
        shadow word like the 16 above (same refusal, committed with them),
-       but 0 after reset; reads 0 and ignores writes without the E channel
+       but 0 after reset; reads 0 and ignores writes without the E channel,
+       where it still refuses a write with SLVERR while its slot's commit
+       is pending or a handoff claims the slot, like every shadow word
    * - 0x1800
      - ``SLOT_COMMIT``
      - RW
