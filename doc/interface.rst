@@ -693,10 +693,10 @@ after START, busy cleared after STOP when no pass was running, done cleared
 after REARM. START never changes the pass number, even when it aborts a pass.
 The pass number changes four edges after the unit takes the 62.5 kHz sample
 that completes an accumulation, seven with the E channel, and a START or STOP
-taken in those edges drops that pass uncounted. That sample reaches the unit exactly 95 cycles
-after the strobe of the input sample that completes it, or 77 cycles in a
-build without the notch bank, at every DIV (front-end section "Flow control
-and throughput").
+taken in those edges drops that pass uncounted. That sample reaches the unit
+exactly 95 cycles after the strobe of the input sample that completes it, or
+77 cycles in a build without the notch bank, at every DIV (front-end section
+"Flow control and throughput").
 
 The handoff sequence is:
 
