@@ -57,7 +57,7 @@ The files are in ``dv/formal``, and the runs go to ``build/formal/proofs``.
      - ``bg_host_ring`` as built: 8-record FIFO, ring sizes 1 to 20, 32-bit
        indices, 4 bursts, 40-bit addresses
      - smtbmc (bitwuzla), k-induction of length 4
-     - proved, unbounded (about 2 min)
+     - proved, unbounded (about 70 s)
 
 Job queue
 ---------
@@ -327,6 +327,96 @@ same meaning: ring registers, counters, input registers and turn, FIFO count
 and pointers, indices, flight and stale counts, stop flag, engine flags and
 beat count, the two marks, and the records in the input registers, in the
 FIFO from its read pointer on and in the burst engine.
+
+The proofs on the three-channel RTL
+-----------------------------------
+
+Every proof reads the design's own files from ``rtl/``, as its ``.sby`` file
+lists them, and sizes them only through their parameters. No proof holds a
+copy of a design module. The words that each proof carries are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 44
+
+   * - proof
+     - design modules
+     - payload
+   * - ``queue_*``
+     - ``bg_fifo``, ``bg_ram_tp``
+     - a 4-bit word. The job queue's FIFO holds the scheduler's 230-bit
+       queue entry, and the FIFO only stores and moves its words
+   * - ``sched_queue4``, ``sched_queue5``
+     - ``bg_sched_slots``, ``bg_sched_arb``, ``bg_sched_queue``,
+       ``bg_fifo``, ``bg_ram_tp``
+     - the scheduler's own queue entry (``entry_t`` of ``bg_sched_pkg``,
+       230 bits), as ``bg_sched`` gives it to ``bg_sched_queue``, with the
+       kind, the slot and two bits of the sequence field driven and the
+       rest zero
+   * - ``ring_ptr``
+     - ``bg_host_ring_ptr``
+     - no record, 32-bit indices as ``bg_host_ring`` sets them
+   * - ``ring``
+     - ``bg_host_ring`` with ``bg_host_ring_ptr``, ``bg_fifo`` and
+       ``bg_ram_tp``
+     - the 256-bit record ``bg_rec_t`` of ``bg_pkg``, every bit free
+
+Of the files that the ``.sby`` files read, only ``rtl/bg_pkg.sv`` and
+``rtl/host/bg_host_pkg.sv`` have changed since release 1.0 (tag ``v1.0``),
+and neither change touches what is proved:
+
+* The job descriptor ``bg_job_t`` grew from 390 to 422 bits, because its
+  cancel field gained the E channel's amplitude ``amp2``. The job queue does
+  not hold ``bg_job_t``. It holds the scheduler's entry, still 230 bits, and
+  ``bg_sched`` forms the descriptor at the queue's output with the cancel
+  field zero, which the cross-rate unit fills in later. So the admission
+  proof already runs on the entry that the design queues.
+* The group record's flags gained bit 10 (adaptive weights) and bit 11
+  (fallback) in place of two reserved bits, so the record stays 256 bits and
+  its flags 16. The ring writer sets only bit 41 (flags bit 9, dropped
+  before) and carries every other bit through. The ring proof drives every
+  record bit freely and checks each beat against the record taken, so the
+  two new flags are covered like any other bit.
+* The host's internal bus gained the target ``TGT_NULL`` in the same 3-bit
+  field. The ring writer answers ``TGT_RING`` alone, and the proof drives
+  the target freely, so accesses to the nulling page are among those it
+  must ignore.
+
+No harness fixes a width that the package no longer has, so no harness was
+changed. We ran every proof again on commit aa8f579 (the three-channel RTL)
+through the runner, as ``make test`` runs the formal suite in CI, with
+``make test ONLY='^(queue_(flop|ram)[45]|ring_ptr|sched_queue[45]|ring)$'
+JOBS=2`` (Yosys 0.69, Bitwuzla 0.8.2, Yices 2.7.0). All eight were proved,
+2.0 core-minutes in all, with these CPU times from the runner's lines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - proof
+     - CPU
+     - proof
+     - CPU
+   * - ``queue_flop4``
+     - 3 s
+     - ``ring_ptr``
+     - 14 s
+   * - ``queue_flop5``
+     - 6 s
+     - ``sched_queue4``
+     - 4 s
+   * - ``queue_ram4``
+     - 5 s
+     - ``sched_queue5``
+     - 4 s
+   * - ``queue_ram5``
+     - 15 s
+     - ``ring``
+     - 68 s
+
+The eight simulations of the same tops (``make test
+ONLY='^(queue_(flop|ram)[45]|ring_ptr|sched_queue[45]|ring)_sim$' JOBS=2``)
+passed on the same commit, 0.1 core-minutes in all.
 
 What is not proved
 ------------------
