@@ -663,8 +663,8 @@ run gives the same trials whichever process runs it.
        and a tracked station 30 dB stronger 30 degrees away whose pulses fall
        2,120 samples later, the gate on (``THRESH`` 0x8000, ``TAIL`` 400),
        noise of 200 LSB per channel and band noise 20 dB above it 90 degrees
-       from the weak station; the weak slot's SINR over its groups 8 to 11
-       through the weights of its group 11, as in the null-depth target,
+       from the weak station; the weak slot's SINR over its groups 16 to 19
+       through the weights of its group 19, as in the null-depth target,
        against a run of the same seed without the strong station, at E
        phases 90 and 45 degrees
      - 4 (4 runs of 1 or 2 slots)
@@ -1111,17 +1111,20 @@ group of any trial used adaptive weights, because the tracking section
 computes them only for a locked slot. A slot whose programmed weights let a strong interferer
 through therefore never starts nulling.
 
-The strong-station figures come from a second run,
-``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4 core-minutes in
-all, whose first subset run linked the harness. The bias figures come from
+The first strong-station figures, those of groups 8 to 11, came from a
+second run, ``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4
+core-minutes in all, whose first subset run linked the harness. The bias
+figures come from
 ``make test ONLY='^target_null_bias' JOBS=2`` at the settings of the target
 above (section "Bias under a nulled CW" below), 3.1 core-minutes with the
 harness already built, and its 4 subset rows equalled their model-only rows. With
 the gate's ``THRESH`` at 0 every slot is strong, so the weak slot's own pulses
 would leave ``R`` as well. The model's amplitude beats put the weak slot's
 power ``P`` near 2.5e6 and the strong one's near 2.3e9, and ``THRESH`` 0x8000
-(8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost was 1.7 to
-2.2 dB in single model-only runs. Neither miss has been traced further.
+(8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost in groups
+8 to 11 was 1.7 to 2.2 dB in single model-only runs. Neither miss has been
+traced further, and neither setting has run since the measurement moved to
+groups 16 to 19.
 
 Bias under a nulled CW
 ~~~~~~~~~~~~~~~~~~~~~~
