@@ -509,6 +509,9 @@ needs each of these in at least one run:
    * - ``record.flag.start``, ``record.flag.lock``, ``record.flag.slip``,
        ``record.flag.time_step``, ``record.flag.dropped_before``
      - ``e2e_latency``, ``toa_step_slip``, ``tb_step_tracking``, ``ring_stalls``
+   * - ``record.flag.adaptive``, ``record.flag.fallback``
+     - ``top_null_commit`` and ``top_null_fallback`` for the adaptive flag,
+       ``top_null_fallback`` for the fallback flag
 
 ``axi.b_in_stall_window`` (BVALID high inside a B stall window) cannot be
 reached at legal settings. The ring writer holds ``bready`` high whenever it
