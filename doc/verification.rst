@@ -1492,8 +1492,8 @@ every cover point of the plan was reached except ``axi.b_in_stall_window``,
 which is listed as unreachable (see "Cover points"). The runs took 21 minutes
 with two jobs on a shared 8-core machine once the harness was built.
 
-The three nulling runs were added to the set after the figures below, and
-``make coverage`` has not been run with them yet. The set of the figures, 19
+The four nulling runs were added to the set after the figures below, which
+are those of the release RTL. The set of the figures, 19
 runs of the default build and three of the reduced build at the lengths of
 the test plan above, was run through the test runner of
 ``make test`` with three jobs and the coverage data folder of ``make test``,
