@@ -1425,6 +1425,12 @@ Verilator build.
 Results
 -------
 
+The figures of this section are those of release 1.0, the RTL with the two
+loops alone. The clean-clone CI run, coverage and mutant figures of the
+three-channel RTL are in the README's table of measured results, and the
+mutant rows of the E channel in "Mutants" below. None of this section's
+tables was measured again on the three-channel RTL.
+
 One run of ``bash .ci/run`` on a clean clone of the release RTL and tests (8
 cores, the C++ testbench built by Verilator, unit tests on the simulator) took
 22.1 minutes and 91.9 core-minutes over every step. It closed with 361 passed,
