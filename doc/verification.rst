@@ -671,7 +671,8 @@ run gives the same trials whichever process runs it.
        against a run of the same seed without the strong station, at E
        phases 90 and 45 degrees
      - 4 (4 runs of 1 or 2 slots)
-     - 12 x 4,240 x 32 and the start and drain, 1.9 M per run, 7.5 M in all
+     - 20 x 4,240 x 32 and the start and drain, 3.0 M per run, 11.9 M in
+       all
    * - acquisition with nulling, 45 of 50 at -3 dB within 16 folds beside a
        20 dB directional noise interferer
      - the trials, placing and judge of the acquisition target above at
