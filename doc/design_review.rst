@@ -119,7 +119,7 @@ covering entry names tests and proofs as they are listed in
      - The correlator load was stated for 1 ms spacing only.
      - minor
      - Budget corrected to 50% at 320-sample spacing.
-     - ``corr_arb`` (32 windows behind a 256-beat chunk drain in 5,336 cycles, under 5,420), ``sched_stress``
+     - ``corr_arb`` (32 windows behind a 256-beat chunk drain in 5,336 cycles, under 5,420, on the two loops of the reduced build, and in 7,864 cycles, under 7,980, on the three channels of the default build), ``sched_stress``
    * - R18
      - A group whose pulses were all blanked or lost fed the CORDIC a zero
        vector and the ECD fit a zero over zero, moving the loops and the
