@@ -383,8 +383,9 @@ The plan's section on the E-field channel and ``bg_null`` was reviewed the
 same way before its design work, across ordinary operation, limits and mode
 changes, and budgets. The figures assume steering vectors ``[cos, sin,
 g e^(j psi)]`` with ``g = 1`` and ``psi = 90`` degrees, unit noise per channel
-and loading ``trace x 2^-8``. Where a row's covering run is a target of the
-feature that is not yet built, the row says so, and the README lists it.
+and loading ``trace x 2^-8``. A target that a row names runs every trial on
+the model in ``make test``, with a subset of the same trials on the block, as
+the verification plan describes.
 
 .. list-table::
    :header-rows: 1
@@ -408,9 +409,10 @@ feature that is not yet built, the row says so, and the README lists it.
        block's own weights; bearings the programmed pattern nulls are
        reported.
      - ``mvdr_scipy`` (floating-point figures at 30 to 180 degrees), top
-       test ``top_null_modes`` (30 dB interferer 120 degrees off through the
-       weights read from ``SLOT_U``); the null-depth target run is not built
-       yet
+       tests ``top_null_modes`` (30 dB interferer 120 degrees off through the
+       weights read from ``SLOT_U``) and ``target_null_depth`` (12 of 12
+       held trials, the interferer 16.9 dB below the noise at worst and the
+       SINR at most 0.07 dB below the floating-point MVDR)
    * - N2
      - Weights constrained on the programmed weights: an E-channel phase
        error of 5 degrees moves the carrier TOA by 23 ns when a 20 dB
@@ -421,8 +423,9 @@ feature that is not yet built, the row says so, and the README lists it.
        ``2^K`` groups, ``u = ((w^T a)/(a^H M a)) conj(M a)`` in the combine's
        convention, only while locked.
      - ``track_null`` (every weight and fallback case against the unit
-       model), ``model_null_track``, top test ``top_null_dead_e``; the
-       10-degree E-phase target run is not built yet
+       model), ``model_null_track``, top tests ``top_null_dead_e`` and
+       ``target_null_phase`` (``WEIGHT2`` 10 degrees off the E antenna, a
+       20 dB interferer nulled: the carrier TOA moves 1.83 ns at worst)
    * - N3
      - Tracked stations in the covariance: a 50 dB-per-pulse station is a
        28 dB average source at GRI 9960, so a second slot 30 degrees away
@@ -433,9 +436,10 @@ feature that is not yet built, the row says so, and the README lists it.
        enabled slots above a power threshold are left out of ``R``; a block
        with too few samples publishes nothing in RUN.
      - ``null_gate`` and ``null_fifo`` (the gate against the unit model),
-       ``xrate_random`` (the gate stream), top tests ``top_null_settings``
-       and ``top_null_few_samples``; the strong-station SINR target run is
-       not built yet
+       ``xrate_random`` (the gate stream), top tests ``top_null_settings``,
+       ``top_null_few_samples`` and ``target_null_strong`` (a
+       station 30 dB stronger 30 degrees away costs the weak slot 0.01 dB of
+       SINR at worst, measured after 16 groups)
    * - N4
      - Notches that differ per channel: a CW at 95 kHz from 90 degrees is
        notched on loop B and E only, and a 30 dB noise interferer then
