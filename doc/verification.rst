@@ -659,7 +659,7 @@ run gives the same trials whichever process runs it.
        ``MIN`` 128) with the gate on at ``THRESH`` 0 and ``TAIL`` 0; mean
        error over groups 28 to 39, every one of them adaptive
      - 40 (20 runs of 2 slots)
-     - 40 x 5,600 x 32 and the start, 7.2 M per run, 143 M in all
+     - 40 x 5,600 x 32 and the start, 7.4 M per run, 147 M in all
    * - a station 30 dB stronger and 30 degrees away costs a weak slot at most
        1 dB of SINR
      - a weak ``NULL`` slot (600 LSB, 4 pulses, bearing 0.3 rad, GRI 4,240)
