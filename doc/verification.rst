@@ -1360,8 +1360,9 @@ One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
 put every trial of those three targets on the block, 20.0 core-minutes in
 all, and every row equalled its model-only row (24, 4 and 4). That run
 measured the strong-station target in groups 8 to 11, and the target has not
-run there since it moved to groups 16 to 19. The nulling RMS and bias targets
-have not yet run there.
+run there since it moved to groups 16 to 19, so ``target_null_strong_all``
+is a listed known issue until it does. The nulling RMS, bias and acquisition
+targets have not yet run there.
 
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
