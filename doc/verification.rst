@@ -406,8 +406,9 @@ still 1,000 ns, except where a test sets DIV itself.
        adjugate without a positive diagonal, then the station again
        (default build): M published with sat, the sat counter, the NULL
        slot's groups falling back and counted; with the station back for
-       12 groups, fallbacks only while the slot locks again (the zero
-       input's coasting groups unlock it), adaptive again afterwards.
+       12 groups, fallbacks while the slot locks again (the zero input's
+       coasting groups unlock it) and at most one after a locked group,
+       adaptive again afterwards.
        R's own clamp needs both parts of a channel at -32,768 for a whole
        block, which no converter input reaches, so it is compared with the
        model only
