@@ -406,8 +406,9 @@ still 1,000 ns, except where a test sets DIV itself.
        adjugate without a positive diagonal, then the station again
        (default build): M published with sat, the sat counter, the NULL
        slot's groups falling back and counted; with the station back for
-       12 groups, fallbacks only while the slot locks again (the zero
-       input's coasting groups unlock it), adaptive again afterwards.
+       12 groups, fallbacks while the slot locks again (the zero input's
+       coasting groups unlock it) and at most one after a locked group,
+       adaptive again afterwards.
        R's own clamp needs both parts of a channel at -32,768 for a whole
        block, which no converter input reaches, so it is compared with the
        model only
@@ -509,6 +510,9 @@ needs each of these in at least one run:
    * - ``record.flag.start``, ``record.flag.lock``, ``record.flag.slip``,
        ``record.flag.time_step``, ``record.flag.dropped_before``
      - ``e2e_latency``, ``toa_step_slip``, ``tb_step_tracking``, ``ring_stalls``
+   * - ``record.flag.adaptive``, ``record.flag.fallback``
+     - ``top_null_commit`` and ``top_null_fallback`` for the adaptive flag,
+       ``top_null_fallback`` for the fallback flag
 
 ``axi.b_in_stall_window`` (BVALID high inside a B stall window) cannot be
 reached at legal settings. The ring writer holds ``bready`` high whenever it
@@ -656,19 +660,20 @@ run gives the same trials whichever process runs it.
        ``MIN`` 128) with the gate on at ``THRESH`` 0 and ``TAIL`` 0; mean
        error over groups 28 to 39, every one of them adaptive
      - 40 (20 runs of 2 slots)
-     - 40 x 5,600 x 32 and the start, 7.2 M per run, 143 M in all
+     - 40 x 5,600 x 32 and the start, 7.4 M per run, 147 M in all
    * - a station 30 dB stronger and 30 degrees away costs a weak slot at most
        1 dB of SINR
      - a weak ``NULL`` slot (600 LSB, 4 pulses, bearing 0.3 rad, GRI 4,240)
        and a tracked station 30 dB stronger 30 degrees away whose pulses fall
        2,120 samples later, the gate on (``THRESH`` 0x8000, ``TAIL`` 400),
        noise of 200 LSB per channel and band noise 20 dB above it 90 degrees
-       from the weak station; the weak slot's SINR over its groups 8 to 11
-       through the weights of its group 11, as in the null-depth target,
+       from the weak station; the weak slot's SINR over its groups 16 to 19
+       through the weights of its group 19, as in the null-depth target,
        against a run of the same seed without the strong station, at E
        phases 90 and 45 degrees
      - 4 (4 runs of 1 or 2 slots)
-     - 12 x 4,240 x 32 and the start and drain, 1.9 M per run, 7.5 M in all
+     - 20 x 4,240 x 32 and the start and drain, 3.0 M per run, 11.9 M in
+       all
    * - acquisition with nulling, 45 of 50 at -3 dB within 16 folds beside a
        20 dB directional noise interferer
      - the trials, placing and judge of the acquisition target above at
@@ -1111,17 +1116,20 @@ group of any trial used adaptive weights, because the tracking section
 computes them only for a locked slot. A slot whose programmed weights let a strong interferer
 through therefore never starts nulling.
 
-The strong-station figures come from a second run,
-``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4 core-minutes in
-all, whose first subset run linked the harness. The bias figures come from
+The first strong-station figures, those of groups 8 to 11, came from a
+second run, ``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4
+core-minutes in all, whose first subset run linked the harness. The bias
+figures come from
 ``make test ONLY='^target_null_bias' JOBS=2`` at the settings of the target
 above (section "Bias under a nulled CW" below), 3.1 core-minutes with the
 harness already built, and its 4 subset rows equalled their model-only rows. With
 the gate's ``THRESH`` at 0 every slot is strong, so the weak slot's own pulses
 would leave ``R`` as well. The model's amplitude beats put the weak slot's
 power ``P`` near 2.5e6 and the strong one's near 2.3e9, and ``THRESH`` 0x8000
-(8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost was 1.7 to
-2.2 dB in single model-only runs. Neither miss has been traced further.
+(8.4e6) lies between them. With ``TAIL`` 0 and 1,000 the SINR cost in groups
+8 to 11 was 1.7 to 2.2 dB in single model-only runs. Neither miss has been
+traced further, and neither setting has run since the measurement moved to
+groups 16 to 19.
 
 Bias under a nulled CW
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1353,8 +1361,9 @@ One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
 put every trial of those three targets on the block, 20.0 core-minutes in
 all, and every row equalled its model-only row (24, 4 and 4). That run
 measured the strong-station target in groups 8 to 11, and the target has not
-run there since it moved to groups 16 to 19. The nulling RMS and bias targets
-have not yet run there.
+run there since it moved to groups 16 to 19, so ``target_null_strong_all``
+is a listed known issue until it does. The nulling RMS, bias and acquisition
+targets have not yet run there.
 
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
@@ -1418,6 +1427,12 @@ Verilator build.
 
 Results
 -------
+
+The figures of this section are those of release 1.0, the RTL with the two
+loops alone. The clean-clone CI run, coverage and mutant figures of the
+three-channel RTL are in the README's table of measured results, and the
+mutant rows of the E channel in "Mutants" below. None of this section's
+tables was measured again on the three-channel RTL.
 
 One run of ``bash .ci/run`` on a clean clone of the release RTL and tests (8
 cores, the C++ testbench built by Verilator, unit tests on the simulator) took
@@ -1486,8 +1501,8 @@ every cover point of the plan was reached except ``axi.b_in_stall_window``,
 which is listed as unreachable (see "Cover points"). The runs took 21 minutes
 with two jobs on a shared 8-core machine once the harness was built.
 
-The three nulling runs were added to the set after the figures below, and
-``make coverage`` has not been run with them yet. The set of the figures, 19
+The four nulling runs were added to the set after the figures below, which
+are those of the release RTL. The set of the figures, 19
 runs of the default build and three of the reduced build at the lengths of
 the test plan above, was run through the test runner of
 ``make test`` with three jobs and the coverage data folder of ``make test``,
