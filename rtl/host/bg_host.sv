@@ -1,7 +1,7 @@
 // bg_host: AXI4-Lite registers, per-slot shadow words and commit, slot status, template access,
 // acquisition settings and handoff, the nulling registers, the ring writer on AXI4 and the
-// interrupt. The slave's access
-// engine serves one access at a time on an internal bus to the register blocks below.
+// interrupt. The slave's access engine serves one access at a time on an internal bus to the
+// register blocks below.
 module bg_host #(
     parameter bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_BUILD,
     parameter type             glb_t        = bg_pkg::bg_glb_t,
@@ -442,7 +442,8 @@ module bg_host #(
   a_no_rsp_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {regs_rsp_valid, irq_rsp_valid, ring_rsp_valid, slot_rsp_valid, acq_rsp_valid, null_rsp_valid}
-  ));
+  ))
+  else $error("bg_host: two register blocks answered in one cycle");
 `endif
 
 endmodule

@@ -405,7 +405,8 @@ module bg_host_acq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hreq_valid_o && !hreq_ready_i |=> hreq_valid_o && $stable(
       hreq_o
-  ));
+  ))
+  else $error("bg_host_acq: handoff request changed or dropped while it waited");
   a_hrsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hrsp_valid_i |-> ho_state_q == HoRsp)
   else $error("handoff answer without a request");
@@ -413,13 +414,15 @@ module bg_host_acq
   assert property (@(posedge clk_i) disable iff (!rst_ni) ho_answer |-> hrsp_i.slot == ho_slot_q)
   else $error("handoff answer for another slot");
   a_no_hrsp_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !hrsp_valid_i);
+  assert property (@(posedge clk_i) !rst_ni |-> !hrsp_valid_i)
+  else $error("bg_host_acq: handoff answer during reset");
   a_claimed_slot_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     claim_o |-> !slot_enabled_i[ho_slot_q] && !slot_pending_i[ho_slot_q])
   else $error("claimed slot became enabled or pending during the handoff");
   a_strobes_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_q |=> !start_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_q |=> !start_q)
+  else $error("bg_host_acq: start strobe longer than one cycle");
 `endif
 
 endmodule

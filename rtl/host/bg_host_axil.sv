@@ -260,40 +260,50 @@ module bg_host_axil
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
-  ));
+  ))
+  else $error("bg_host_axil: write response changed or dropped while it waited");
   a_rvalid_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rresp
   ) && $stable(
       s_axil_rdata
-  ));
+  ))
+  else $error("bg_host_axil: read response changed or dropped while it waited");
   a_no_ready_in_reset :
   assert property (@(posedge clk_i)
-    !rst_ni |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+    !rst_ni |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("bg_host_axil: ready during reset");
 
   // Engine
   a_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> free)
+  else $error("bg_host_axil: access issued while another was in progress");
   a_no_stray_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (regs_rsp_valid_i || irq_rsp_valid_i || ring_rsp_valid_i || slot_rsp_valid_i
-        || acq_rsp_valid_i || null_rsp_valid_i) |-> busy_q);
+        || acq_rsp_valid_i || null_rsp_valid_i) |-> busy_q)
+  else $error("bg_host_axil: answer with no access in progress");
   a_rsp_from_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    regs_rsp_valid_i |-> bus_req_o.tgt == TGT_REGS);
+    regs_rsp_valid_i |-> bus_req_o.tgt == TGT_REGS)
+  else $error("bg_host_axil: plain registers answered an access to another block");
   a_rsp_from_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slot_rsp_valid_i |-> bus_req_o.tgt == TGT_SLOT);
+    slot_rsp_valid_i |-> bus_req_o.tgt == TGT_SLOT)
+  else $error("bg_host_axil: slot registers answered an access to another block");
   a_rsp_from_acq :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    acq_rsp_valid_i |-> bus_req_o.tgt == TGT_ACQ);
+    acq_rsp_valid_i |-> bus_req_o.tgt == TGT_ACQ)
+  else $error("bg_host_axil: acquisition registers answered an access to another block");
   a_rsp_from_null :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    null_rsp_valid_i |-> bus_req_o.tgt == TGT_NULL);
+    null_rsp_valid_i |-> bus_req_o.tgt == TGT_NULL)
+  else $error("bg_host_axil: nulling registers answered an access to another block");
   a_b_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s_axil_bvalid |-> aw_held_q && w_held_q && wr_issued_q);
+    s_axil_bvalid |-> aw_held_q && w_held_q && wr_issued_q)
+  else $error("bg_host_axil: write response before the write was issued");
 `endif
 
 endmodule

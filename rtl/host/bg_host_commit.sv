@@ -1,7 +1,8 @@
 // Commit engine of bg_host. On a grant from the scheduler it reads the slot's 16 shadow words into
 // a buffer, checks them in two pipeline stages, and either broadcasts all 16 words and answers
-// accepted, or answers refused. Every beat also carries the slot's E channel weight in ext. The answer always comes after the last beat, so the scheduler
-// knows every unit holds the new settings when it sees an acceptance.
+// accepted, or answers refused. Every beat also carries the slot's E channel weight in ext. The
+// answer always comes after the last beat, so the scheduler knows every unit holds the new
+// settings when it sees an acceptance.
 module bg_host_commit #(
     parameter bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
     parameter type             grant_t  = bg_pkg::bg_grant_t,
@@ -131,7 +132,7 @@ module bg_host_commit #(
   assign pulses = w_ctrl[20:16];
   assign pulses_m1 = 4'(pulses - 5'd1);
   assign ntaps = w_track[14:8];
-  assign enabling = w_ctrl[0] && (!enabled_i[slot_q] || w_ctrl[1]);
+  assign enabling = w_ctrl[BG_CTRL_ENABLE] && (!enabled_i[slot_q] || w_ctrl[BG_CTRL_RESTART]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,45 +250,54 @@ module bg_host_commit #(
   assign done_slot_o = slot_q;
   assign done_pending_o = pending_q;
   assign done_accept_o = accept_q;
-  assign done_enable_o = buf_q[BG_SW_CTRL][0];
+  assign done_enable_o = buf_q[BG_SW_CTRL][BG_CTRL_ENABLE];
   assign refused_o = (answer_take && pending_q && !accept_q) ? (BG_SLOTS'(1) << slot_q) : '0;
 
 `ifndef SYNTHESIS
   a_grant_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_valid_i |-> 7'(grant_i.slot) < CFG.num_slots);
+    grant_valid_i |-> 7'(grant_i.slot) < CFG.num_slots)
+  else $error("bg_host_commit: grant for a slot the build does not have");
   a_grant_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant_valid_i && !grant_ready_o |=> grant_valid_i && $stable(
       grant_i
-  ));
+  ))
+  else $error("bg_host_commit: grant changed or dropped while it waited");
   a_no_grant_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_i);
+  assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_i)
+  else $error("bg_host_commit: grant during reset");
   a_cfgbc_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cfgbc_valid_o && !cfgbc_ready_i |=> cfgbc_valid_o && $stable(
       cfgbc_o
-  ));
+  ))
+  else $error("bg_host_commit: broadcast beat changed or dropped while it waited");
   a_commit_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit_valid_o && !commit_ready_i |=> commit_valid_o && $stable(
       commit_o
-  ));
+  ))
+  else $error("bg_host_commit: commit answer changed or dropped while it waited");
   a_beat_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bc_take && !cfgbc_o.last |=> cfgbc_valid_o && cfgbc_o.word == $past(
       cfgbc_o.word
-  ) + 1'b1);
+  ) + 1'b1)
+  else $error("bg_host_commit: broadcast words out of order");
   a_last_on_word15 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cfgbc_valid_o |-> cfgbc_o.last == (cfgbc_o.word == BG_WORD_W'(Words - 1)));
+    cfgbc_valid_o |-> cfgbc_o.last == (cfgbc_o.word == BG_WORD_W'(Words - 1)))
+  else $error("bg_host_commit: last flag not on word 15");
   a_ext_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bc_take && !cfgbc_o.last |=> cfgbc_o.ext == $past(
       cfgbc_o.ext
-  ));
+  ))
+  else $error("bg_host_commit: E channel weight changed within a broadcast");
   a_no_bcast_and_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfgbc_valid_o && commit_valid_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfgbc_valid_o && commit_valid_o))
+  else $error("bg_host_commit: answer during the broadcast");
 `endif
 
 endmodule

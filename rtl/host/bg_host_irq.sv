@@ -166,9 +166,11 @@ module bg_host_irq
 
 `ifndef SYNTHESIS
   a_irq_follows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(|(status & enable_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(|(status & enable_q)))
+  else $error("bg_host_irq: irq_o does not follow the enabled status");
   a_event_bits_not_sticky :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sticky_q[1:0] == 2'b00);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sticky_q[1:0] == 2'b00)
+  else $error("bg_host_irq: event bit 0 or 1 held in the sticky status");
 `endif
 
 endmodule

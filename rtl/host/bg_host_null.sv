@@ -276,12 +276,15 @@ module bg_host_null
 
 `ifndef SYNTHESIS
   a_mode_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_q != 2'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_q != 2'd3)
+  else $error("bg_host_null: mode 3 was stored");
   a_block_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_q >= BlockMin && block_q <= BlockMax);
+    block_q >= BlockMin && block_q <= BlockMax)
+  else $error("bg_host_null: block exponent outside its range was stored");
   a_req_in_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sel |-> bus_req_i.addr[15:8] == 8'h09);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel |-> bus_req_i.addr[15:8] == 8'h09)
+  else $error("bg_host_null: access outside the nulling page");
 `endif
 
 endmodule

@@ -1,6 +1,6 @@
 // Plain registers of bg_host: global, time base and PPS, notch bank of all three channels, data
-// pulses and ECD weights. Each access on the internal bus is answered one cycle later. The time-base
-// commands leave as one-cycle strobes beside operands taken straight from the registers.
+// pulses and ECD weights. Each access on the internal bus is answered one cycle later. The
+// time-base commands leave as one-cycle strobes beside operands taken straight from the registers.
 module bg_host_regs
   import bg_host_pkg::*;
 #(
@@ -529,13 +529,17 @@ module bg_host_regs
   a_one_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {load_q, step_q, slew_q, inc_set_q, slew_stop_q}
-  ));
+  ))
+  else $error("bg_host_regs: two time-base commands in one cycle");
   a_div_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) div_q >= BG_DIV_W'(BG_DIV_MIN));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_q >= BG_DIV_W'(BG_DIV_MIN))
+  else $error("bg_host_regs: strobe divider below its minimum");
   a_pps_width_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pps_width_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pps_width_q != '0)
+  else $error("bg_host_regs: PPS width of zero");
   a_pps_offset_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pps_offset_ns_q < NsPerSecond);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pps_offset_ns_q < NsPerSecond)
+  else $error("bg_host_regs: PPS offset of a second or more");
 `endif
 
 endmodule

@@ -405,25 +405,32 @@ module bg_host_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awaddr
-  ));
+  ))
+  else $error("bg_host_ring: AW address changed or dropped while it waited");
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
       m_axi_wlast
-  ));
+  ))
+  else $error("bg_host_ring: W beat changed or dropped while it waited");
   a_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axi_awvalid |-> m_axi_awaddr[RecLog2-1:0] == '0);
+    m_axi_awvalid |-> m_axi_awaddr[RecLog2-1:0] == '0)
+  else $error("bg_host_ring: burst address not aligned to a record");
   a_bid_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid |-> m_axi_bid == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid |-> m_axi_bid == '0)
+  else $error("bg_host_ring: write response with an ID other than 0");
   a_no_take_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> engine_free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> engine_free)
+  else $error("bg_host_ring: record taken while the engine was busy");
   a_no_rec_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !m_axi_awvalid && !m_axi_wvalid);
+  assert property (@(posedge clk_i) !rst_ni |-> !m_axi_awvalid && !m_axi_wvalid)
+  else $error("bg_host_ring: AW or W valid during reset");
   a_rec_valid_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rec_valid_i && !pulse_rec_valid_i);
+  assert property (@(posedge clk_i) !rst_ni |-> !rec_valid_i && !pulse_rec_valid_i)
+  else $error("bg_host_ring: record offered during reset");
 `endif
 
 endmodule

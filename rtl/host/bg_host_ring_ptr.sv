@@ -102,23 +102,30 @@ module bg_host_ring_ptr #(
 
 `ifndef SYNTHESIS
   a_flight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q <= FLIGHT_W'(MAX_FLIGHT));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q <= FLIGHT_W'(MAX_FLIGHT))
+  else $error("bg_host_ring_ptr: more bursts in flight than allowed");
   a_stale_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q <= flight_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q <= flight_q)
+  else $error("bg_host_ring_ptr: more stale bursts than bursts in flight");
   a_resp_needs_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_i |-> flight_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_i |-> flight_q != '0)
+  else $error("bg_host_ring_ptr: write response with no burst in flight");
   a_one_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {drop_err_o, discard_o, drop_full_o, take_o}
-  ));
+  ))
+  else $error("bg_host_ring_ptr: two decisions on one record");
   a_next_tracks_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    next_q == wr_q + IDX_W'(flight_q - stale_q));
+    next_q == wr_q + IDX_W'(flight_q - stale_q))
+  else $error("bg_host_ring_ptr: next index out of step with the live bursts");
   a_stopped_has_no_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_q |-> stale_q == flight_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_q |-> stale_q == flight_q)
+  else $error("bg_host_ring_ptr: live burst while stopped");
   a_no_overwrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_o |-> (next_q - rd_i) < (IDX_W'(1) << size_i));
+    take_o |-> (next_q - rd_i) < (IDX_W'(1) << size_i))
+  else $error("bg_host_ring_ptr: record would overwrite one not yet read");
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
 // Slot registers of bg_host: the shadow RAM with its commit requests, the E channel weights, the
-// enabled slots, the read ports of the status and weight blocks and template access to bg_corr. Accesses here take a variable number
-// of cycles, because the commit engine and then the handoff engine have priority on the shadow
-// RAM and template accesses wait for the correlator. A slot claimed by a handoff refuses
-// software shadow writes and commit requests until the handoff has requested its own commit.
+// enabled slots, the read ports of the status and weight blocks and template access to bg_corr.
+// Accesses here take a variable number of cycles, because the commit engine and then the handoff
+// engine have priority on the shadow RAM and template accesses wait for the correlator. A slot
+// claimed by a handoff refuses software shadow writes and commit requests until the handoff has
+// requested its own commit.
 module bg_host_slot
   import bg_host_pkg::*;
 #(
@@ -396,11 +397,6 @@ module bg_host_slot
     end
 
     assign commit_ext = weight2_q[done_slot];
-
-`ifndef SYNTHESIS
-    a_no_weight2_to_pending :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) weight2_we |-> !pending_q[op_slot]);
-`endif
   end else begin : g_no_weight2
     assign weight2_rdata_q = '0;
     assign commit_ext = '0;
@@ -461,25 +457,35 @@ module bg_host_slot
 `ifndef SYNTHESIS
   a_req_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bus_valid_i && bus_req_i.tgt == TGT_SLOT |-> state_q == StIdle);
+    bus_valid_i && bus_req_i.tgt == TGT_SLOT |-> state_q == StIdle)
+  else $error("bg_host_slot: access while the previous one was in progress");
   a_tpl_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tpl_rsp_valid_i |-> state_q == StTplRsp);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tpl_rsp_valid_i |-> state_q == StTplRsp)
+  else $error("bg_host_slot: template answer without a request");
   a_tpl_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tpl_req_valid_o && !tpl_req_ready_i |=> tpl_req_valid_o && $stable(
       tpl_req_o
-  ));
+  ))
+  else $error("bg_host_slot: template request changed or dropped while it waited");
   a_no_tpl_rsp_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !tpl_rsp_valid_i);
+  assert property (@(posedge clk_i) !rst_ni |-> !tpl_rsp_valid_i)
+  else $error("bg_host_slot: template answer during reset");
   a_no_write_to_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ram_we |-> !pending_q[ram_addr[ShadowAddrW-1:BG_WORD_W]]);
+    ram_we |-> !pending_q[ram_addr[ShadowAddrW-1:BG_WORD_W]])
+  else $error("bg_host_slot: shadow write to a pending slot");
   a_claim_no_sw_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ram_we && !ho_ram_req_i |->
-        !(ho_claim_i && ram_addr[ShadowAddrW-1:BG_WORD_W] == ho_claim_slot_i));
+        !(ho_claim_i && ram_addr[ShadowAddrW-1:BG_WORD_W] == ho_claim_slot_i))
+  else $error("bg_host_slot: software shadow write to a slot claimed by a handoff");
   a_pending_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~SlotMask) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~SlotMask) == '0)
+  else $error("bg_host_slot: commit pending for a slot the build does not have");
+  a_no_weight2_to_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) weight2_we |-> !pending_q[op_slot])
+  else $error("bg_host_slot: E channel weight written to a pending slot");
 `endif
 
 endmodule

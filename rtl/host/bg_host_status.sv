@@ -173,7 +173,8 @@ module bg_host_status #(
       lock_event_o
   ) && $onehot0(
       slip_event_o
-  ));
+  ))
+  else $error("bg_host_status: lock or slip events of two slots in one cycle");
 `endif
 
 endmodule

@@ -97,12 +97,13 @@ module bg_host_wgt #(
 
 `ifndef SYNTHESIS
     a_word_in_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> 32'(rd_word_i) <= WordNull);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> 32'(rd_word_i) <= WordNull)
+    else $error("bg_host_wgt: read of a word past the flags");
 `endif
   end else begin : g_no_wgt
     assign rd_data_o = '0;
 
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // nothing is stored or read without the E channel
     logic unused;
     assign unused = ^{clk_i, rst_ni, nullu_valid_i, nullu_i, rd_en_i, rd_slot_i, rd_word_i};
     /* verilator lint_on UNUSEDSIGNAL */
