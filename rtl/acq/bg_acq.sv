@@ -412,12 +412,15 @@ module bg_acq #(
     assert (FoldDepth % 4 == 0 && FoldDepth >= 64)
     else $error("bg_acq: fold depth must be a multiple of four and at least 64");
   end
+  a_no_handshake_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !bb_ready_o && !hreq_ready_o && !hrsp_valid_o
                                                && !acq_req_valid_o && !acq_smp_valid_o
                                                && !acq_rsp_ready_o)
   else $error("bg_acq: handshake during reset");
+  a_launch_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch |-> !engine_busy)
   else $error("bg_acq: pass launched while the engine is busy");
+  a_beat_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_i |-> bb_ready_o)
   else $error("bg_acq: beat while not ready");
 `endif

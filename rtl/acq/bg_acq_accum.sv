@@ -306,12 +306,16 @@ module bg_acq_accum #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_rsp_with_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fire |-> head_valid)
   else $error("bg_acq_accum: tap sums without a chunk");
+  a_desc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i |-> desc_ready)
   else $error("bg_acq_accum: chunk descriptor FIFO overflow");
+  a_scan_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_read |-> a_en_q == '0)
   else $error("bg_acq_accum: scan read meets a tap sum");
+  a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !acq_rsp_ready_o)
   else $error("bg_acq_accum: ready during reset");
 `endif

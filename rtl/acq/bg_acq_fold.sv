@@ -186,7 +186,7 @@ module bg_acq_fold #(
     assign in_x1     = bb_i.loop1;
     assign wr_origin = origin_q;
 
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the loops go to the fold unchanged in this build
     logic unused_mat;
     assign unused_mat = mat_valid_i ^ (^mat_i) ^ (^bb_i.loop2);
     /* verilator lint_on UNUSEDSIGNAL */
@@ -352,6 +352,7 @@ module bg_acq_fold #(
         );
 
 `ifndef SYNTHESIS
+        a_pass_apart :
         assert property (@(posedge clk_i) disable iff (!rst_ni) !((fold_rd || fold_wr) && pass_rd))
         else $error("bg_acq_fold: pass read of the bank that is folding");
 `endif
@@ -367,10 +368,13 @@ module bg_acq_fold #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_beat_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_i |=> !bb_valid_i [* 3])
   else $error("bg_acq_fold: 62.5 kHz beats closer than four cycles");
+  a_entry_in_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat |-> entry_q < LenW'(FoldDepth))
   else $error("bg_acq_fold: entry beyond the fold depth");
+  a_pipe_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid1_q && valid3_q))
   else $error("bg_acq_fold: read and write of one fold pipeline collide");
 `endif

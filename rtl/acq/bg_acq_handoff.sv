@@ -169,16 +169,20 @@ module bg_acq_handoff #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hrsp_valid_o && !hrsp_ready_i |=> hrsp_valid_o && $stable(
       hrsp_o
   ))
   else $error("bg_acq_handoff: answer changed while waiting");
+  a_div_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_valid |-> !div_zero && !div_overflow)
   else $error("bg_acq_handoff: divider out of range");
+  a_distance_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && ok && !distance[64] |-> !distance[63])
   else $error("bg_acq_handoff: distance beyond 2^63 samples");
+  a_no_handshake_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !hreq_ready_o && !hrsp_valid_o)
   else $error("bg_acq_handoff: handshake during reset");
 `endif

@@ -25,7 +25,7 @@ module bg_acq_null #(
   localparam int unsigned ProdW = 2 * BG_BB_W;
   localparam int unsigned SumW = ProdW + 3;
   localparam int unsigned RndShift = 15;
-  localparam logic [BG_IDX_W-1:0] ChoiceLead = 32'd65;
+  localparam logic [BG_IDX_W-1:0] ChoiceLead = BG_IDX_W'(65);
   localparam logic [BG_NULL_W-1:0] IdentDiag = 16'd16384;
 
   function automatic mat_t ident_marker();
@@ -210,10 +210,12 @@ module bg_acq_null #(
   // The choice must stay put while a beat is in the product
   a_choice_after_product :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_i && first_i |-> !valid1_q && !valid2_q);
+    beat_i && first_i |-> !valid1_q && !valid2_q)
+  else $error("bg_acq_null: matrix chosen while a beat was in the product");
   a_diag_non_negative :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mat_valid_i |-> !mat_i.diag[0][15]
-      && !mat_i.diag[1][15]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mat_valid_i |-> !mat_i.diag[0][BG_NULL_W-1] && !mat_i.diag[1][BG_NULL_W-1])
+  else $error("bg_acq_null: negative diagonal entry published");
 `endif
 
 endmodule

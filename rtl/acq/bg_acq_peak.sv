@@ -264,12 +264,14 @@ module bg_acq_peak (
 `ifndef SYNTHESIS
   // Assertions
   for (genvar i = 1; i < BG_PEAKS; i++) begin : g_order
+    a_list_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         list_q[i].valid |-> list_q[i-1].valid && !better(
         list_q[i], list_q[i-1]
     ))
     else $error("bg_acq_peak: peak list out of order");
   end
+  a_end_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_step_q != '0 |-> !v5_q)
   else $error("bg_acq_peak: item after the last one of a pass");
 `endif

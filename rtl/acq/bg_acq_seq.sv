@@ -408,23 +408,29 @@ module bg_acq_seq #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acq_req_valid_o && !acq_req_ready_i |=> acq_req_valid_o && $stable(
       acq_req_o
   ))
   else $error("bg_acq_seq: header dropped or changed while waiting");
+  a_beats_unbroken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beats_active_q |-> acq_smp_valid_o)
   else $error("bg_acq_seq: gap in a chunk's beats");
+  a_smp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acq_smp_valid_o && !acq_smp_ready_i |=> acq_smp_valid_o && $stable(
       acq_smp_o
   ))
   else $error("bg_acq_seq: beat changed while waiting");
+  a_fifo_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       6'(count_q) + 6'(inflight_q) <= 6'(FifoDepth))
   else $error("bg_acq_seq: sample FIFO overflow");
+  a_no_traffic_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !acq_req_valid_o && !acq_smp_valid_o)
   else $error("bg_acq_seq: chunk traffic during reset");
+  a_issue_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> count_q == '0)
   else $error("bg_acq_seq: chunk started with samples left over");
 `endif
