@@ -335,38 +335,49 @@ module bg_ecd #(
 `ifndef SYNTHESIS
   // Admission keeps every FIFO from overflowing
   a_hdr_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) group_open |-> hdr_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_open |-> hdr_in_ready)
+  else $error("bg_ecd: group admitted with the header FIFO full");
   a_dot_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dot_valid |-> dot_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dot_valid |-> dot_in_ready)
+  else $error("bg_ecd: dot products met a full FIFO");
   a_upd_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_push |-> upd_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_push |-> upd_in_ready)
+  else $error("bg_ecd: update met a full FIFO");
   a_hdr_with_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fit_valid |-> hdr_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fit_valid |-> hdr_valid)
+  else $error("bg_ecd: fit without its header");
   a_held_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= CountW'(Groups));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= CountW'(Groups))
+  else $error("bg_ecd: more groups held than the FIFOs take");
   // A new group starts only after the last beat of the previous one
   a_group_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_take && in_group_q |-> grp_i.point != '0);
+      beat_take && in_group_q |-> grp_i.point != '0)
+  else $error("bg_ecd: new group before the last beat of the previous one");
   a_group_points :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_take && in_group_q |-> (grp_i.last == (grp_i.point == 4'd15)));
+      beat_take && in_group_q |-> (grp_i.last == (grp_i.point == 4'd15)))
+  else $error("bg_ecd: last flag not on point 15");
   // Handshake rules
   a_upd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_valid_o && !upd_ready_i |=> upd_valid_o && $stable(
       upd_o
-  ));
+  ))
+  else $error("bg_ecd: update changed or dropped while it waited");
   a_no_valid_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !upd_valid_o && !rec_valid_o && !grp_ready_o &&
-      !cfg_ready_o);
+      !cfg_ready_o)
+  else $error("bg_ecd: valid or ready during reset");
   a_grp_input_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !grp_valid_i && !cfg_valid_i);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !grp_valid_i && !cfg_valid_i)
+  else $error("bg_ecd: group or broadcast beat during reset");
   a_grp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grp_valid_i && !grp_ready_o |=> grp_valid_i && $stable(
       grp_i
-  ));
+  ))
+  else $error("bg_ecd: group beat changed or dropped while it waited");
 `endif
 
 endmodule

@@ -534,22 +534,27 @@ module bg_ecd_group #(
 `ifndef SYNTHESIS
   // One group at a time
   a_one_group :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stage_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stage_q == '0)
+  else $error("bg_ecd_group: group taken while another was in the pipeline");
   // The moved filter and the filter step stay within their widths
   a_filt_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[10] |-> (filt_moved[27:25] == '0 || filt_moved[27:25] == '1));
+      stage_q[10] |-> (filt_moved[27:25] == '0 || filt_moved[27:25] == '1))
+  else $error("bg_ecd_group: moved ECD filter past its width");
   // The cycle changes exactly when a slip is reported
   a_slip_with_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[10] |-> ((state_wdata.cycle != s1_state_q.cycle) == (s10_shift_q != '0)));
+      stage_q[10] |-> ((state_wdata.cycle != s1_state_q.cycle) == (s10_shift_q != '0)))
+  else $error("bg_ecd_group: cycle change and slip report disagree");
   a_toa_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_q[7] |-> (ctoa_rounded[57:31] == '0 || ctoa_rounded[57:31] == '1) &&
-      (etoa_rounded[57:31] == '0 || etoa_rounded[57:31] == '1));
+      (etoa_rounded[57:31] == '0 || etoa_rounded[57:31] == '1))
+  else $error("bg_ecd_group: rounded TOA past 32 bits");
   a_shift_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[9] && s1_counts_q && s1_en_q && s9_settled_q && outside |-> cycles_near != '0);
+      stage_q[9] && s1_counts_q && s1_en_q && s9_settled_q && outside |-> cycles_near != '0)
+  else $error("bg_ecd_group: settled ECD outside the band without a cycle shift");
 `endif
 
 endmodule

@@ -313,14 +313,18 @@ module bg_ecd_refit (
 `ifndef SYNTHESIS
   // Operands leave before the next group's products arrive
   a_opnd_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_done_q |-> !opnd_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_done_q |-> !opnd_valid_q)
+  else $error("bg_ecd_refit: operands still held when the next group's products arrived");
   a_hand_with_operands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == HAND |-> opnd_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == HAND |-> opnd_valid_q)
+  else $error("bg_ecd_refit: hand-over without operands");
   a_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SHIFT |-> shift_next <= 3'sd3 && shift_next >= -3'sd3);
+      state_q == SHIFT |-> shift_next <= 3'sd3 && shift_next >= -3'sd3)
+  else $error("bg_ecd_refit: shift outside -3 to 3");
   a_take_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> state_q == IDLE);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> state_q == IDLE)
+  else $error("bg_ecd_refit: group taken while busy");
 `endif
 
 endmodule
