@@ -338,7 +338,8 @@ module bg_null #(
     a_block_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      block_end |-> cfg.b >= 5'(NullBlockMin) && cfg.b <= 5'(NullBlockMax))
-    else $error("bg_null: block exponent %0d outside 8 to 16", cfg.b);
+    else
+      $error("bg_null: block exponent %0d outside %0d to %0d", cfg.b, NullBlockMin, NullBlockMax);
     a_mode_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      block_end |-> cfg.mode != bg_null_mode_e'(2'd3))
@@ -347,7 +348,7 @@ module bg_null #(
 
   end else begin : g_none
 
-    // Nothing is built; the matrix stays the identity marker
+    // Nothing is built, and the matrix stays the identity marker
     /* verilator lint_off UNUSEDSIGNAL */  // the inputs have no reader in this build
     logic unused;
     assign unused = ^{clk_i, rst_ni, bb_i, bb_valid_i, gate_i, gate_valid_i};

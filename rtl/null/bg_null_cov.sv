@@ -1,10 +1,9 @@
-// Sample path of bg_null. Every beat is taken in its cycle into a small input FIFO with its
-// block-end flag and its block's gate settings. The path takes one sample at a time from the
-// FIFO: it scans the gate, then, unless the sample is excluded, counts it and issues its 18
-// covariance products once it owns the multiplier, and adds the returning pair sums into the
-// nine block sums. After a block's last sample is in, the block end is offered to the engine,
-// which takes the count, reads the sums and clears them, and the next block's samples wait in
-// the FIFO until it has.
+// Sample path of bg_null. Every beat enters a small input FIFO in its own cycle, with its
+// block-end flag and its block's gate settings. One sample at a time, the path scans the gate and,
+// unless the sample is excluded, counts it, issues its 18 covariance products once it owns the
+// multiplier and adds the returning pair sums into the nine block sums. After a block's last
+// sample the engine takes the count, reads the sums and clears them, and the next block's samples
+// wait in the FIFO until it has.
 module bg_null_cov
   import bg_pkg::*;
   import bg_null_pkg::*;
