@@ -615,19 +615,24 @@ module bg_top #(
 `ifndef SYNTHESIS
   // Records must never wait: the host drops them itself when its FIFO is full
   a_rec_never_stalls :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) rec_valid |-> rec_ready);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) rec_valid |-> rec_ready)
+  else $error("bg_top: group record waited for the host");
   // Every consumer of the 250 kHz stream always accepts it
   a_bb_always_taken :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-      bb_valid |-> (bb_ready_corr && bb_ready_sched));
+      bb_valid |-> (bb_ready_corr && bb_ready_sched))
+  else $error("bg_top: 250 kHz beat not taken by the correlator or the scheduler");
   a_tick_always_taken :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) tick_valid |-> tick_ready);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) tick_valid |-> tick_ready)
+  else $error("bg_top: time-base tick not taken");
   // The acquisition unit takes every 62.5 kHz sample
   a_acq_bb_always_taken :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) acq_bb_valid |-> acq_bb_ready);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) acq_bb_valid |-> acq_bb_ready)
+  else $error("bg_top: 62.5 kHz beat not taken by the acquisition unit");
   // Pulse records never wait either
   a_pulse_rec_never_stalls :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) pulse_rec_valid |-> pulse_rec_ready);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) pulse_rec_valid |-> pulse_rec_ready)
+  else $error("bg_top: pulse record waited for the host");
   // A broadcast beat finds all four receivers ready, or one of them would take it twice
   a_cfgbc_always_taken :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
