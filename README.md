@@ -243,12 +243,6 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   newest sample reached the front end would find its report pushed out and
   take the previous set. Only a window held up by a full job queue or long
   output stalls can be that late, and the model warns when it sees one.
-- In the build without the E channel, a `WEIGHT2` write to a slot whose
-  commit is pending or that a handoff has claimed is answered with SLVERR,
-  although the interface specification says that this build ignores such
-  writes and the reference model answers OKAY. The slot registers apply the
-  shadow words' refusal before they look at the build. No test makes such a
-  write, so no test shows it.
 - The canceller reconstructs the stronger station on the 250 kHz grid with
   its previous group's amplitude, which leaves 2 % (repeating carrier phase)
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
