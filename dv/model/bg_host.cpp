@@ -355,8 +355,8 @@ int BgModel::Impl::write(uint16_t addr, uint32_t data) {
   if (addr >= 0x3000 && addr < 0x3080) {
     const unsigned s = (addr - 0x3000) >> 2;
     if (s >= cfg.num_slots) return kSlverr;
-    if (!cfg.e_en) return kOkay;
     if (slot[s].pending) return kSlverr;
+    if (!cfg.e_en) return kOkay;
     slot[s].shadow.weight2 = data;
     return kOkay;
   }

@@ -1092,8 +1092,8 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
     fprintf(stderr, "model: cycle %llu write %04x %08x strb %x dut %d\n", (unsigned long long)m.now_cycle(), addr,
             data, wstrb, dut_resp);
   int want;
-  // WEIGHT2 takes the shadow words' refusals
-  const bool weight2 = m.cfg.e_en && addr >= 0x3000 && addr < 0x3080 && unsigned((addr - 0x3000) >> 2) < m.cfg.num_slots;
+  // WEIGHT2 takes the shadow words' refusals, also in a build without the E channel
+  const bool weight2 = addr >= 0x3000 && addr < 0x3080 && unsigned((addr - 0x3000) >> 2) < m.cfg.num_slots;
   const unsigned weight2_slot = (addr - 0x3000) >> 2;
   const bool claim_shadow = m.cycle_mode && m.ho.active && m.perf_edge() > m.ho.perf &&
                             ((addr >= 0x1000 && addr < 0x1800 && unsigned((addr - 0x1000) >> 6) == m.ho.slot) ||
@@ -1263,7 +1263,7 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
       }
     }
     if (addr >= 0x1000 && addr < 0x1800 && want == kOkay) m.shadow_written |= 1u << ((addr - 0x1000) >> 6);
-    if (weight2 && want == kOkay) m.shadow_written |= 1u << weight2_slot;
+    if (weight2 && m.cfg.e_en && want == kOkay) m.shadow_written |= 1u << weight2_slot;
     if (addr == 0x038 && want == kOkay) {
       const uint32_t v = m.xrate_ctrl;
       m.xr_event([v](BgXrate& x) { x.set_glb(v & 0xFFFF, (v >> 16) & 1); });
