@@ -351,7 +351,7 @@ module bg_null #(
     // Nothing is built, and the matrix stays the identity marker
     /* verilator lint_off UNUSEDSIGNAL */  // the inputs have no reader in this build
     logic unused;
-    assign unused = ^{clk_i, rst_ni, bb_i, bb_valid_i, gate_i, gate_valid_i};
+    assign unused = ^{clk_i, rst_ni, glb_i, bb_i, bb_valid_i, gate_i, gate_valid_i};
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin

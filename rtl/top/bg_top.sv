@@ -442,32 +442,21 @@ module bg_top #(
       .gate_o      (gate)
   );
 
-  // Adaptive nulling on the 250 kHz stream; without the E channel no matrix is ever published
-  if (CFG.e_en) begin : g_null
-    bg_null #(
-        .CFG(CFG)
-    ) u_null (
-        .clk_i       (clk),
-        .rst_ni      (rst_sync_n),
-        .glb_i       (glb),
-        .bb_i        (bb),
-        .bb_valid_i  (bb_valid),
-        .gate_i      (gate),
-        .gate_valid_i(gate_valid),
-        .mat_o       (null_mat),
-        .mat_valid_o (null_mat_valid),
-        .stat_o      (null_stat)
-    );
-  end else begin : g_no_null
-    /* verilator lint_off UNUSEDSIGNAL */
-    // bg_xrate holds the gate stream at zero in this build
-    logic unused_gate;
-    assign unused_gate    = gate_valid ^ (^gate);
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign null_mat       = '0;
-    assign null_mat_valid = 1'b0;
-    assign null_stat      = '0;
-  end
+  // Adaptive nulling on the 250 kHz stream; without the E channel it publishes nothing
+  bg_null #(
+      .CFG(CFG)
+  ) u_null (
+      .clk_i       (clk),
+      .rst_ni      (rst_sync_n),
+      .glb_i       (glb),
+      .bb_i        (bb),
+      .bb_valid_i  (bb_valid),
+      .gate_i      (gate),
+      .gate_valid_i(gate_valid),
+      .mat_o       (null_mat),
+      .mat_valid_o (null_mat_valid),
+      .stat_o      (null_stat)
+  );
 
   bg_acq #(
       .CFG(CFG)
