@@ -46,8 +46,8 @@ package bg_pkg;
   };
 
   // Build chosen at compile time: the reduced build leaves out the notch bank, canceller, PPM and
-  // the E channel with its nulling,
-  // and the layout build folds the acquisition over 1,024 samples to keep its RAM within reach
+  // the E channel with its nulling, and the layout build folds the acquisition over 1,024 samples
+  // to keep its RAM within reach
 `ifdef BG_BUILD_REDUCED
   localparam bg_cfg_t BG_CFG_BUILD = BG_CFG_REDUCED;
 `elsif BG_BUILD_PNR
@@ -91,7 +91,6 @@ package bg_pkg;
   localparam int unsigned BG_LOOPS = 2;
   localparam int unsigned BG_CHANS = 3;
   localparam int unsigned BG_CHAN_W = 2;
-  localparam int unsigned BG_WGT_W = 16;
   localparam int unsigned BG_UWGT_W = 18;
   localparam int unsigned BG_NULL_W = 16;
   localparam int unsigned BG_POWER_W = 33;
@@ -197,10 +196,10 @@ package bg_pkg;
   typedef struct packed {
     logic [3:0]           tag;
     logic [BG_CHAN_W-1:0] chan;
-    logic [6:0] index;
-    logic       bank;
-    bg_cancel_t cancel;
-    bg_cplx16_t s;
+    logic [6:0]           index;
+    logic                 bank;
+    bg_cancel_t           cancel;
+    bg_cplx16_t           s;
   } bg_corr_feed_t;
 
   // Job queue entry: a pulse window or a group token, in one stream
@@ -356,12 +355,12 @@ package bg_pkg;
   // Null matrix published by bg_null at a block end: Hermitian, diagonal real and non-negative,
   // off-diagonal entries 01, 02 and 12 above the diagonal
   typedef struct packed {
-    logic                                ident;
-    logic                                sat;
-    logic [BG_IDX_W-1:0]                 m_last;
-    logic [3:0]                          k;
-    logic [BG_CHANS-1:0][BG_NULL_W-1:0]  diag;
-    bg_cplx16_t [BG_CHANS-1:0]           off;
+    logic                               ident;
+    logic                               sat;
+    logic [BG_IDX_W-1:0]                m_last;
+    logic [3:0]                         k;
+    logic [BG_CHANS-1:0][BG_NULL_W-1:0] diag;
+    bg_cplx16_t [BG_CHANS-1:0]          off;
   } bg_null_mat_t;
 
   localparam int unsigned BG_OFF_01 = 0;
@@ -376,10 +375,10 @@ package bg_pkg;
 
   // Weights a group used, from bg_track to bg_host's slot status
   typedef struct packed {
-    logic [BG_SLOT_W-1:0]       slot;
-    logic                       adaptive;
-    logic                       fallback;
-    bg_uwgt_t [BG_CHANS-1:0]    u;
+    logic [BG_SLOT_W-1:0]    slot;
+    logic                    adaptive;
+    logic                    fallback;
+    bg_uwgt_t [BG_CHANS-1:0] u;
   } bg_null_u_t;
 
   // Covariance and matrix state of bg_null for the host's snapshot and counters; the *_evt bits
@@ -558,26 +557,26 @@ package bg_pkg;
 
   // Global settings from bg_host
   typedef struct packed {
-    logic                             adc_en;
-    logic                             sched_en;
-    logic [BG_DIV_W-1:0]              div;
-    logic [BG_ADC_LAT_W-1:0]          adc_lat;
-    logic [3:0]                       dc_shift;
-    logic                             pps_en;
-    logic [BG_NS_W-1:0]               pps_offset_ns;
-    logic [BG_TFRAC_W-1:0]            pps_offset_frac;
-    logic [23:0]                      pps_width;
-    logic [1:0][BG_POINTS-1:0][15:0]  ecd_w;
-    logic [BG_NOTCHES-1:0][15:0]      ppm_offset;
-    logic                             ppm_en;
-    logic [2:0]                       ppm_noff;
-    logic                             notch_en;
-    logic [3:0]                       notch_step;
+    logic                                      adc_en;
+    logic                                      sched_en;
+    logic [BG_DIV_W-1:0]                       div;
+    logic [BG_ADC_LAT_W-1:0]                   adc_lat;
+    logic [3:0]                                dc_shift;
+    logic                                      pps_en;
+    logic [BG_NS_W-1:0]                        pps_offset_ns;
+    logic [BG_TFRAC_W-1:0]                     pps_offset_frac;
+    logic [23:0]                               pps_width;
+    logic [1:0][BG_POINTS-1:0][15:0]           ecd_w;
+    logic [BG_NOTCHES-1:0][15:0]               ppm_offset;
+    logic                                      ppm_en;
+    logic [2:0]                                ppm_noff;
+    logic                                      notch_en;
+    logic [3:0]                                notch_step;
     logic [BG_CHANS-1:0][BG_NOTCHES-1:0][31:0] notch_cfg;
-    logic                             notch_link;
-    logic                             cancel_en;
-    logic [15:0]                      xrate_guard;
-    bg_null_cfg_t                     null_cfg;
+    logic                                      notch_link;
+    logic                                      cancel_en;
+    logic [15:0]                               xrate_guard;
+    bg_null_cfg_t                              null_cfg;
   } bg_glb_t;
 
   // Time-base commands, each a one-cycle strobe with its operand
