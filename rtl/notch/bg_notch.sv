@@ -339,6 +339,7 @@ module bg_notch
   end
 
   // Upstream holds a stalled sample
+  a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_i
@@ -346,14 +347,17 @@ module bg_notch
   else $error("notch input changed while stalled");
 
   // The output FIFO always has room for the sample of a pass
+  a_out_fifo_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) y_valid |-> !fifo_full)
   else $error("notch output FIFO overflow");
 
   // No transfer in reset
+  a_no_transfer_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o && !out_valid_o)
   else $error("notch port active in reset");
 
   // Both lanes run in step
+  a_lanes_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     y_valid_e == y_valid && done_e == done && coef_valid_e == coef_valid)
   else $error("notch lanes out of step");
@@ -365,21 +369,26 @@ module bg_notch
     else if (accept) pass_cycles_q <= 6'd1;
     else if (busy_q) pass_cycles_q <= pass_cycles_q + 6'd1;
   end
+  a_pass_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> pass_cycles_q <= 6'd28)
   else $error("notch pass longer than 28 cycles");
 
   // The report of one snapshot ends before the next snapshot pass
+  a_report_before_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni) coef_valid |-> !report_busy)
   else $error("notch delay report overrun");
 
   // The report's sample is the 256th of its run, as its index says
+  a_report_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) report_mark |-> in_i.n[7:0] == 8'hFF)
   else $error("notch report sample index out of step with the sample count");
 
   // A report is complete when it is published, and the next one is not yet due
+  a_publish_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) publish |-> !report_busy)
   else $error("notch delay report published before it was complete");
 
+  a_report_not_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni) report_mark |-> publish_timer_q == '0)
   else $error("notch delay report due while the previous one waits");
 `endif

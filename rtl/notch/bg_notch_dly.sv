@@ -339,6 +339,7 @@ module bg_notch_dly
 
 `ifndef SYNTHESIS
   // A report ends before the next one is due
+  a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == IDLE)
   else $error("notch delay report started while one is running");
 `endif

@@ -1,8 +1,8 @@
 // Frequency adaptation of one notch per cycle, sign-sign: the frequency moves by 2^(22-step)
 // against the product of the signs of the notch error and the delayed state, or in link mode
-// against the sign of the three channels' gradient sum, which comes one cycle later; it is then held
-// inside the range of the notch's side of the eLoran band (below 90 kHz or above 110 kHz, the side
-// chosen by the initial frequency). A notch that stops running restarts from its initial
+// against the sign of the three channels' gradient sum, which comes one cycle later. It is then
+// held inside the range of the notch's side of the eLoran band (below 90 kHz or above 110 kHz, the
+// side chosen by the initial frequency). A notch that stops running restarts from its initial
 // frequency. Three register stages, so a result leaves three cycles after its input.
 module bg_notch_lms
   import bg_notch_pkg::*;

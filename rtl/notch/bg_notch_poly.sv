@@ -192,16 +192,19 @@ module bg_notch_poly #(
 
 `ifndef SYNTHESIS
   // Results fit 32 bits
+  a_re_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> re_wide == AccW'($signed(
       re_wide[31:0]
   )))
   else $error("notch report value out of range");
+  a_im_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> im_wide == AccW'($signed(
       im_wide[31:0]
   )))
   else $error("notch report value out of range");
 
   // Response held while stalled
+  a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
       rsp_re_o

@@ -251,7 +251,8 @@ module bg_notch_sect
   end
 
   // Stages 2 to 4: frequency adaptation, result in stage 5. In link mode the direction comes at
-  // stage 3 from the sign of the three channels' gradient sum, which bg_notch forms from both lanes.
+  // stage 3 from the sign of the three channels' gradient sum, which bg_notch forms from both
+  // lanes.
   logic [FREQ_W-1:0] freq5;
   logic              limit5;
 
@@ -426,13 +427,16 @@ module bg_notch_sect
 
 `ifndef SYNTHESIS
   // A new sample waits for the whole pass of the previous one
+  a_start_after_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !issuing_q && valid_q == '0)
   else $error("notch pass started while one is running");
 
   // Intermediate terms fit their fields
+  a_q_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[10] |-> q_wide == WideS'(Q_W'(q_wide)))
   else $error("notch q term out of range");
+  a_t_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[Stages] |-> t_wide == ProdT'(Q_W'(t_wide)))
   else $error("notch t term out of range");

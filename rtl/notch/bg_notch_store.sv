@@ -56,6 +56,7 @@ module bg_notch_store
 
 `ifndef SYNTHESIS
   // The datapath never reads the entry it writes in the same cycle
+  a_no_read_write_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_en_i && wr_en_i |-> rd_addr_i != wr_addr_i)
   else $error("notch state read and write meet on one entry");
