@@ -1,8 +1,8 @@
 // Correlator: 16 complex MAC lanes shared between tracking windows (DELAY mode, 16 delay points
-// of both loops, and of the E channel when it is built, per window) and acquisition chunks (SUM16, SUM8 and SUM4 tap sums). Windows are
-// fed from a 256-entry ring of 250 kHz samples through the canceller hook, with coefficients from
-// a per-window copy of the slot's template. Tracking has priority, and acquisition yields between
-// chunks.
+// of both loops per window, and of the E channel when it is built) and acquisition chunks (SUM16,
+// SUM8 and SUM4 tap sums). Windows are fed from a 256-entry ring of 250 kHz samples through the
+// canceller hook, with coefficients from a per-window copy of the slot's template. Tracking has
+// priority, and acquisition yields between chunks.
 module bg_corr #(
     parameter bg_pkg::bg_cfg_t CFG       = bg_pkg::BG_CFG_DEFAULT,
     parameter type             bb_t      = bg_pkg::bg_bb_t,
@@ -353,17 +353,22 @@ module bg_corr #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_no_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(back_valid && acq_op_valid))
   else $error("bg_corr: tracking beat and acquisition operation collide");
+  a_acq_yields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       track_ready |-> !acq_op_valid || acq_active)
   else $error("bg_corr: acquisition started while tracking was ready");
+  a_no_handshake_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !job_ready_o && !bb_ready_o && !rsp_valid_o
                                               && !tpl_req_ready_o && !acq_req_ready_o)
   else $error("bg_corr: handshake during reset");
+  a_beat_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       back_valid && !back_mark |-> back.index <= 7'(BG_TAPS + FirstMacIndex - 1))
   else $error("bg_corr: returned beat index out of range");
+  a_beat_chan :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       back_valid && !back_mark |-> back.chan <= LastChan)
   else $error("bg_corr: returned beat channel out of range");

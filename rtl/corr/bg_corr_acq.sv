@@ -164,30 +164,37 @@ module bg_corr_acq #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acq_req_valid_i && !acq_req_ready_o |=> acq_req_valid_i && $stable(
       acq_req_i
   ))
   else $error("bg_corr_acq: chunk header dropped or changed while waiting");
+  a_smp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acq_smp_valid_i && !acq_smp_ready_o && active_q |=> acq_smp_valid_i && $stable(
       acq_smp_i
   ))
   else $error("bg_corr_acq: sample beat dropped or changed while waiting");
+  a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acq_rsp_valid_o && !acq_rsp_ready_i |=> acq_rsp_valid_o && $stable(
       acq_rsp_o
   ))
   else $error("bg_corr_acq: response changed while waiting");
+  a_no_handshake_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !acq_req_ready_o && !acq_smp_ready_o
                                                && !acq_rsp_valid_o)
   else $error("bg_corr_acq: handshake during reset");
+  a_sum_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sum_valid_i |-> rsp_in_ready && (reserved_q != '0))
   else $error("bg_corr_acq: sum without a reserved FIFO entry");
+  a_chunk_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_accept |-> acq_req_i.nbeats <= BeatW'(MaxBeats))
   else $error("bg_corr_acq: chunk longer than 256 beats");
+  a_smp_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       smp_accept |-> (acq_smp_i.last == (beat_q == nbeats_q - 1'b1)))
   else $error("bg_corr_acq: sample last flag does not match the beat count");

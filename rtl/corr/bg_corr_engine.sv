@@ -351,9 +351,11 @@ module bg_corr_engine (
 
 `ifndef SYNTHESIS
   // Assertions
+  a_mac_with_sample :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && in_delay_i && in_mac_i |-> in_push_i)
   else $error("bg_corr_engine: multiply without a sample");
+  a_coef_load_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       coef_load_i |-> !(e0_valid_q && !e0_ctrl_q.delay))
   else $error("bg_corr_engine: coefficient load under a sum operation");

@@ -363,26 +363,34 @@ module bg_corr_feed #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i && !job_ready_o |=> job_valid_i && $stable(
       job_i
   ))
   else $error("bg_corr_feed: job dropped or changed while waiting");
+  a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !job_ready_o)
   else $error("bg_corr_feed: job ready during reset");
+  a_bb_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bb_valid_i && (fill_q != '0) |-> bb_i.m[BG_IDX_W-1:0] == write_index_q + 1'b1)
   else $error("bg_corr_feed: baseband index not contiguous");
+  a_done_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_i && (inflight_q == '0) && !start))
   else $error("bg_corr_feed: job completion without a job in flight");
+  a_start_outside_acq :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !acq_active_i)
   else $error("bg_corr_feed: tracking start during an acquisition chunk");
+  a_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q != '1)
   else $error("bg_corr_feed: in-flight counter overflow");
+  a_chan_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seq_active_q |-> seq_chan_q <= LastChan)
   else $error("bg_corr_feed: channel count out of range");
 
   // A window that waits for its samples is legal here but never happens behind the scheduler
+  c_window_waits :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (head_q == HEAD_READY) && head_run && distance_ok_q && !samples_written);
 `endif

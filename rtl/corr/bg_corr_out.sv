@@ -151,22 +151,29 @@ module bg_corr_out #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
       rsp_o
   ))
   else $error("bg_corr_out: result changed while waiting");
+  a_no_valid_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid_o)
   else $error("bg_corr_out: result valid during reset");
+  a_desc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i |-> desc_ready_o)
   else $error("bg_corr_out: descriptor pushed into a full queue");
+  a_done_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> (completed_q < queued))
   else $error("bg_corr_out: completion without a queued job");
+  a_dump_busy_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dump_valid_i |-> busy_q[dump_bank_i])
   else $error("bg_corr_out: dump into a free bank");
+  a_dump_chan :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dump_valid_i |-> (dump_chan_i < BG_CHAN_W'(CFG.e_en ? BG_CHANS : BG_LOOPS)))
   else $error("bg_corr_out: dump of a channel that is not built");
+  a_start_free_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_i && (desc_res_i == BG_RES_OK) |-> !busy_q[desc_bank_i])
   else $error("bg_corr_out: window started on a busy bank");

@@ -305,28 +305,35 @@ module bg_corr_tpl #(
 
 `ifndef SYNTHESIS
   // Assertions
+  a_ld_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_i && !ld_ready_o |=> $stable(
       ld_slot_i
   ) && $stable(
       ld_ntaps_i
   ))
   else $error("bg_corr_tpl: load request changed while waiting");
+  a_ld_taps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ld_accept |-> (ld_ntaps_i >= 1) && (ld_ntaps_i <= (BG_TAP_W + 1)'(BG_TAPS)))
   else $error("bg_corr_tpl: load tap count out of range");
+  a_host_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tpl_req_valid_i && !tpl_req_ready_o |=> tpl_req_valid_i && $stable(
       tpl_req_i
   ))
   else $error("bg_corr_tpl: host request dropped or changed while waiting");
+  a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !tpl_req_ready_o && !ld_ready_o)
   else $error("bg_corr_tpl: ready during reset");
+  a_release_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rel_a_valid_i && rel_b_valid_i) |-> (rel_a_bank_i != rel_b_bank_i))
   else $error("bg_corr_tpl: one bank released twice in one cycle");
+  a_release_a_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rel_a_valid_i |-> bank_busy_q[rel_a_bank_i])
   else $error("bg_corr_tpl: release of a free bank");
+  a_release_b_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rel_b_valid_i |-> bank_busy_q[rel_b_bank_i])
   else $error("bg_corr_tpl: release of a free bank");
