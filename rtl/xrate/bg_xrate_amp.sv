@@ -1,7 +1,7 @@
 // Per-slot amplitude table. Each amplitude beat from tracking is turned into the power used by the
 // blanking compare (loops 0 and 1 only) and into the per-channel cancel amplitude (the tracked
-// amplitude times the slot's cancel gain), and both are written two cycles after the beat. A slot's start token clears its
-// entry.
+// amplitude times the slot's cancel gain), and both are written two cycles after the beat. A
+// slot's start token clears its entry.
 module bg_xrate_amp #(
     parameter bg_pkg::bg_cfg_t CFG   = bg_pkg::BG_CFG_DEFAULT,
     parameter type             amp_t = bg_pkg::bg_amp_t
@@ -42,11 +42,11 @@ module bg_xrate_amp #(
   logic a1_valid_q;
   logic [BG_SLOT_W-1:0] a1_slot_q;
   logic signed [Parts-1:0][15:0] a1_part_q;
+  logic [15:0] a1_gain_q;
   bg_cplx16_t amp2;
 
   // Without the E channel its amplitude is taken as 0, so its products drop out in synthesis
   assign amp2 = CFG.e_en ? amp_i.amp2 : '0;
-  logic [15:0] a1_gain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
