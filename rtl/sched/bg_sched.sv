@@ -403,21 +403,26 @@ module bg_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
-  ));
+  ))
+  else $error("bg_sched: job dropped or changed while waiting");
   a_xint_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       xint_valid_o && !xint_ready_i |=> xint_valid_o && $stable(
       xint_o
-  ));
+  ))
+  else $error("bg_sched: interval dropped or changed while waiting");
   a_no_valid_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !job_valid_o && !xint_valid_o && !grant_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !job_valid_o && !xint_valid_o && !grant_valid_o)
+  else $error("bg_sched: valid output during reset");
   a_no_ready_in_reset :
   assert property (@(posedge clk_i)
-      !rst_ni |-> !tick_ready_o && !bb_ready_o && !upd_ready_o && !cfgbc_ready_o);
+      !rst_ni |-> !tick_ready_o && !bb_ready_o && !upd_ready_o && !cfgbc_ready_o)
+  else $error("bg_sched: ready during reset");
   // Ticks come one sample apart
   a_tick_consecutive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tick && n_seen_q |-> tick_i.n[IdxW-1:0] == n_last_q + 1'b1);
+      tick && n_seen_q |-> tick_i.n[IdxW-1:0] == n_last_q + 1'b1)
+  else $error("bg_sched: ticks not one sample apart");
 `endif
 
 endmodule

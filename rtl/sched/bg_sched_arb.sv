@@ -47,9 +47,11 @@ module bg_sched_arb #(
 
 `ifndef SYNTHESIS
   a_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $onehot(onehot_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $onehot(onehot_o))
+  else $error("bg_sched_arb: grant not one-hot");
   a_granted_requests :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> |(onehot_o & req_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> |(onehot_o & req_i))
+  else $error("bg_sched_arb: grant without a request");
 `endif
 
 endmodule

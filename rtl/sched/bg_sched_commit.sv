@@ -194,16 +194,21 @@ module bg_sched_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_valid_o && !grant_ready_i |=> grant_valid_o && $stable(
       grant_o
-  ));
+  ))
+  else $error("bg_sched_commit: grant dropped or changed while waiting");
   a_commit_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> commit_i.slot == slot_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> commit_i.slot == slot_q)
+  else $error("bg_sched_commit: commit answer for another slot");
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cfgbc_valid_i |-> (state_q == CM_ANSWER) && (cfgbc_i.slot == slot_q) && !last_q);
+      cfgbc_valid_i |-> (state_q == CM_ANSWER) && (cfgbc_i.slot == slot_q) && !last_q)
+  else $error("bg_sched_commit: configuration beat not expected");
   a_no_grant_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_o)
+  else $error("bg_sched_commit: grant valid during reset");
   a_done_in_apply :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> state_q == CM_APPLY);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> state_q == CM_APPLY)
+  else $error("bg_sched_commit: apply done outside the apply state");
 `endif
 
 endmodule

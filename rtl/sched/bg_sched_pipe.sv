@@ -540,10 +540,12 @@ module bg_sched_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply_o && commit_accepted_i && commit_words_i.enable |->
       (commit_words_i.settings.npulses inside {[5'd1 : 5'd16]}) &&
-      (commit_words_i.settings.ntaps inside {[7'd1 : 7'd64]}));
+      (commit_words_i.settings.ntaps inside {[7'd1 : 7'd64]}))
+  else $error("bg_sched_pipe: applied pulse or tap count out of range");
   a_one_event_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_i |-> !(valid_q[FirstStage] && (ctx_q[FirstStage].slot == event_slot_i)));
+      event_valid_i |-> !(valid_q[FirstStage] && (ctx_q[FirstStage].slot == event_slot_i)))
+  else $error("bg_sched_pipe: second event of a slot in the pipeline");
 `endif
 
 endmodule

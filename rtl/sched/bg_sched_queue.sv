@@ -75,9 +75,11 @@ module bg_sched_queue #(
   // The free count never wraps, and a push always finds room
   a_free_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (CNT_W + 1)'(count) + (CNT_W + 1)'(flight_q) <= (CNT_W + 1)'(DEPTH));
+      (CNT_W + 1)'(count) + (CNT_W + 1)'(flight_q) <= (CNT_W + 1)'(DEPTH))
+  else $error("bg_sched_queue: free count wrapped");
   a_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_ready)
+  else $error("bg_sched_queue: push without room");
 `endif
 
 endmodule

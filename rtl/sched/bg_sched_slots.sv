@@ -279,22 +279,28 @@ module bg_sched_slots
   end
 
   a_grant_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arb_valid |-> !busy_q[grant_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arb_valid |-> !busy_q[grant_slot])
+  else $error("bg_sched_slots: grant of a busy slot");
   a_wb_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_i |-> busy_q[wb_slot_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_i |-> busy_q[wb_slot_i])
+  else $error("bg_sched_slots: write-back of a slot that is not busy");
   a_granted_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      granted_i |-> state_q[commit_slot_i] inside {ST_GRANT, ST_DISABLED});
+      granted_i |-> state_q[commit_slot_i] inside {ST_GRANT, ST_DISABLED})
+  else $error("bg_sched_slots: commit grant of a slot not waiting for one");
   a_apply_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      to_apply_i |-> state_q[commit_slot_i] == ST_ANSWER);
+      to_apply_i |-> state_q[commit_slot_i] == ST_ANSWER)
+  else $error("bg_sched_slots: apply of a slot outside the answer state");
   a_commit_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      granted_i || to_apply_i |-> !busy_q[commit_slot_i]);
+      granted_i || to_apply_i |-> !busy_q[commit_slot_i])
+  else $error("bg_sched_slots: commit of a busy slot");
   a_no_event_while_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arb_valid && grant_interval |->
-      !(state_q[grant_slot] inside {ST_GRANT, ST_ANSWER, ST_APPLY, ST_DISABLED}));
+      !(state_q[grant_slot] inside {ST_GRANT, ST_ANSWER, ST_APPLY, ST_DISABLED}))
+  else $error("bg_sched_slots: interval granted to a slot in a commit or disabled");
 `endif
 
 endmodule

@@ -176,20 +176,25 @@ module bg_sched_upd
   // An advance and a commit never meet on one slot
   a_take_apply :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_i && apply_i |-> take_slot_i != apply_slot_i);
+      take_i && apply_i |-> take_slot_i != apply_slot_i)
+  else $error("bg_sched_upd: advance and commit on one slot");
   a_take_enabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> enabled_q[take_slot_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> enabled_q[take_slot_i])
+  else $error("bg_sched_upd: advance of a disabled slot");
   // Sums stay far from their limits: at most a few updates per group
   a_phase_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && stored.valid |->
-      (summed.phase[PhaseAccW-1 -: 3] == '0) || (summed.phase[PhaseAccW-1 -: 3] == '1));
+      (summed.phase[PhaseAccW-1 -: 3] == '0) || (summed.phase[PhaseAccW-1 -: 3] == '1))
+  else $error("bg_sched_upd: phase sum near its limit");
   a_cycle_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && stored.valid |->
-      (summed.cycle[CycleAccW-1 -: 3] == '0) || (summed.cycle[CycleAccW-1 -: 3] == '1));
+      (summed.cycle[CycleAccW-1 -: 3] == '0) || (summed.cycle[CycleAccW-1 -: 3] == '1))
+  else $error("bg_sched_upd: cycle sum near its limit");
   a_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !upd_ready_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !upd_ready_o)
+  else $error("bg_sched_upd: update ready during reset");
 `endif
 
 endmodule
