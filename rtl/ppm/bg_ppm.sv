@@ -596,21 +596,27 @@ module bg_ppm #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_valid_i && !req_ready_o |=> req_valid_i && $stable(
       req_i
-  ));
+  ))
+  else $error("bg_ppm: request dropped or changed while waiting");
   ppm_rec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_o
-  ));
+  ))
+  else $error("bg_ppm: record dropped or changed while waiting");
   ppm_no_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !req_ready_o && !rec_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !req_ready_o && !rec_valid_o)
+  else $error("bg_ppm: handshake during reset");
   ppm_cordic_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_req_valid |-> cordic_req_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_req_valid |-> cordic_req_ready)
+  else $error("bg_ppm: CORDIC request refused");
   ppm_launch_after_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch |-> !iss_active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch |-> !iss_active_q)
+  else $error("bg_ppm: launch while the issue is active");
   ppm_result_before_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cordic_rsp_valid |-> !scale_j && cordic_rsp_tag == sel_j);
+                   cordic_rsp_valid |-> !scale_j && cordic_rsp_tag == sel_j)
+  else $error("bg_ppm: CORDIC result outside the phase step of its tag");
 `endif
 
 endmodule
