@@ -599,19 +599,24 @@ module bg_track_group #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    grp_valid_o && !grp_ready_i |=> grp_valid_o && $stable(
       grp_o
-  ));
+  ))
+  else $error("bg_track_group: group beat dropped or changed while waiting");
   group_amp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    amp_valid_o && !amp_ready_i |=> amp_valid_o && $stable(
       amp_o
-  ));
+  ))
+  else $error("bg_track_group: amplitude beat dropped or changed while waiting");
   group_no_valid_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !grp_valid_o && !amp_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !grp_valid_o && !amp_valid_o)
+  else $error("bg_track_group: valid output during reset");
   group_div_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) div_rsp_valid |-> !div_overflow);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_rsp_valid |-> !div_overflow)
+  else $error("bg_track_group: divider overflow");
   group_env_index_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == GroupRead |-> env_index_q >= 4'd2 && env_index_q <= 4'd13);
+                   state_q == GroupRead |-> env_index_q >= 4'd2 && env_index_q <= 4'd13)
+  else $error("bg_track_group: envelope index outside 2 to 13");
 `endif
 
 endmodule

@@ -477,11 +477,13 @@ module bg_track_loop #(
     end
   end
 
-  // Signature sums below the amplitude sums belong to the weight engine
+  // Take indices above the last amplitude product
   if (TakeW < 5) begin : g_unused_take
     logic unused_take;
     assign unused_take = ^mul_take_i[4:TakeW];
   end
+
+  // Signature sums below the amplitude sums belong to the weight engine
   if (ALsb > 0) begin : g_unused_sig
     logic unused_sig;
     assign unused_sig = ^stat_rdata_i[ALsb-1:0];
@@ -505,11 +507,13 @@ module bg_track_loop #(
 
 `ifndef SYNTHESIS
   loop_one_multiplier_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_a_i && mul_b_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_a_i && mul_b_i))
+  else $error("bg_track_loop: both multiplier steps at once");
   loop_one_update_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {load_i, prep1_i, prep2_i, update1_i, update2_i, update3_i, update4_i}
-  ));
+  ))
+  else $error("bg_track_loop: more than one update step at once");
 
   // Inputs of the SNR logarithms one and two cycles back
   logic        log_read;

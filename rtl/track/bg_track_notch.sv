@@ -237,12 +237,14 @@ module bg_track_notch #(
 
 `ifndef SYNTHESIS
   notch_rsp_only_when_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid |-> rsp_pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid |-> rsp_pending_q)
+  else $error("bg_track_notch: CORDIC result without a request");
 
   // Reports come after samples with n mod 256 = 255
   notch_index_of_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      notch_n_i != '0 |-> notch_n_i[7:0] == 8'hFF);
+      notch_n_i != '0 |-> notch_n_i[7:0] == 8'hFF)
+  else $error("bg_track_notch: report index not at the end of a 256-sample period");
 `endif
 
 endmodule

@@ -627,25 +627,32 @@ module bg_track_pulse #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_valid_i && !rsp_ready_o |=> rsp_valid_i && $stable(
       rsp_i
-  ));
+  ))
+  else $error("bg_track_pulse: correlator result dropped or changed while waiting");
   pulse_window_points_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_valid_i && in_window_q |-> rsp_i.res == BG_RES_OK &&
-                   rsp_i.point == next_point_q);
+                   rsp_i.point == next_point_q)
+  else $error("bg_track_pulse: window point out of order");
   pulse_window_starts_at_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_i && !in_window_q && rsp_i.res == BG_RES_OK |-> rsp_i.point == '0);
+                   rsp_valid_i && !in_window_q && rsp_i.res == BG_RES_OK |-> rsp_i.point == '0)
+  else $error("bg_track_pulse: window does not start at point 0");
   pulse_window_last_on_15 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_i && rsp_i.res == BG_RES_OK |-> rsp_i.last == (rsp_i.point == '1));
+                   rsp_valid_i && rsp_i.res == BG_RES_OK |-> rsp_i.last == (rsp_i.point == '1))
+  else $error("bg_track_pulse: last flag not on point 15");
   pulse_single_beat_jobs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_i && rsp_i.res != BG_RES_OK |-> rsp_i.last);
+                   rsp_valid_i && rsp_i.res != BG_RES_OK |-> rsp_i.last)
+  else $error("bg_track_pulse: result without points longer than one beat");
   pulse_slot_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_i |-> 32'(rsp_i.job.slot) < 32'(CFG.num_slots));
+                   rsp_valid_i |-> 32'(rsp_i.job.slot) < 32'(CFG.num_slots))
+  else $error("bg_track_pulse: slot beyond the built slots");
   pulse_no_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o)
+  else $error("bg_track_pulse: ready during reset");
 
   // A first window waits for its weights at most WaitMax cycles
   int unsigned wait_count_q;
@@ -662,7 +669,8 @@ module bg_track_pulse #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count_q <= WaitMax)
   else $error("first window waited more than %0d cycles for its weights", WaitMax);
   pulse_weight_done_when_asked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wgt_done_i |-> wgt_wait);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wgt_done_i |-> wgt_wait)
+  else $error("bg_track_pulse: weights delivered without a request");
 `endif
 
 endmodule

@@ -141,10 +141,12 @@ module bg_track_token #(
 
 `ifndef SYNTHESIS
   token_no_overlap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid_i |-> state_q == TokenIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid_i |-> state_q == TokenIdle)
+  else $error("bg_track_token: token while one is in progress");
   token_no_div_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   div_rsp_valid |-> !div_zero && !div_overflow);
+                   div_rsp_valid |-> !div_zero && !div_overflow)
+  else $error("bg_track_token: divider error");
 `endif
 
 endmodule
