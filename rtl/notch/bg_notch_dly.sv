@@ -296,8 +296,8 @@ module bg_notch_dly
   end
 
   // Phase seen by the tracking point in 2^-27 turns, 8 P + 133 C, one stage ahead of
-  // publication. The sums are complete long before publish_i, which comes at least 1,600 cycles
-  // after the last job.
+  // publication. The sums are complete before publish_i, which comes at least 440 cycles after
+  // the last job with all 24 notches running.
   logic signed [SeenW-1:0] seen_q[CHANS];
 
   always_ff @(posedge clk_i) begin
