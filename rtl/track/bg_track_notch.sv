@@ -240,6 +240,12 @@ module bg_track_notch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid |-> rsp_pending_q)
   else $error("bg_track_notch: CORDIC result without a request");
 
+  // The phasor of a result belongs to the channel in turn
+  notch_rsp_of_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid |-> state_q == NotchWait && rsp_tag == chan_q)
+  else $error("bg_track_notch: CORDIC result of another channel");
+
   // Reports come after samples with n mod 256 = 255
   notch_index_of_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
