@@ -43,7 +43,8 @@ module bg_track_notch #(
     logic [CHANS-1:0][15:0] rot_im;
   } set_t;
 
-  localparam logic [1:0] LastChan = 2'(CHANS - 1);
+  localparam int unsigned ChanW = 2;
+  localparam logic [ChanW-1:0] LastChan = ChanW'(CHANS - 1);
 
   notch_state_e              state_q;
   notch_t                    snap_q;
@@ -58,7 +59,7 @@ module bg_track_notch #(
   logic signed  [      15:0] done_re_q     [CHANS];
   logic signed  [      15:0] done_im_q     [CHANS];
   logic                      rsp_pending_q;
-  logic         [       1:0] chan_q;
+  logic         [ ChanW-1:0] chan_q;
   logic signed  [DelayW-1:0] delay_q;
   logic signed  [      39:0] part_lo_q;
   logic signed  [      40:0] part_hi_q;
@@ -70,7 +71,7 @@ module bg_track_notch #(
   logic signed  [      17:0] rsp_y;
   logic         [AngleW-1:0] rsp_angle;
   logic                      rsp_zero;
-  logic         [       1:0] rsp_tag;
+  logic         [ ChanW-1:0] rsp_tag;
   logic signed  [      17:0] dc_now;
   logic         [IndexW-1:0] start_diff;
   logic                      take_cur;
@@ -162,14 +163,14 @@ module bg_track_notch #(
         snap_base_q  <= notch_n_i[IndexW-1:0] - Lead;
         snap_dc_q    <= dc_now;
         delay_q      <= DelayW'(notch_i.phase_delay0) + DelayW'(dc_now);
-      end else if (chan_q == 2'd1) begin
+      end else if (chan_q == ChanW'(1)) begin
         delay_q <= DelayW'(snap_q.phase_delay1) + DelayW'(snap_dc_q);
       end else begin
         delay_q <= DelayW'(snap_q.phase_delay2) + DelayW'(snap_dc_q);
       end
     end
     for (int c = 0; c < CHANS - 1; c++) begin
-      if (state_q == NotchWait && rsp_valid && chan_q == 2'(c)) begin
+      if (state_q == NotchWait && rsp_valid && chan_q == ChanW'(c)) begin
         done_re_q[c] <= clamp16(rsp_x);
         done_im_q[c] <= clamp16(rsp_y);
       end
@@ -211,7 +212,7 @@ module bg_track_notch #(
       .IN_W(16),
       .ANGLE_W(AngleW),
       .ITER(16),
-      .TAG_T(logic [1:0])
+      .TAG_T(logic [ChanW-1:0])
   ) u_cordic (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

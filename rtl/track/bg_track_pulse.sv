@@ -104,7 +104,8 @@ module bg_track_pulse #(
   localparam int unsigned YW = 28;
   localparam int unsigned Parts = 2 * CHANS;
   localparam bit Signature = (CHANS > 2);
-  localparam int unsigned SigW = Signature ? 6 * SigSumW : 0;
+  localparam int unsigned SigParts = 2 * BG_CHANS;
+  localparam int unsigned SigW = Signature ? SigParts * SigSumW : 0;
   localparam int unsigned WaitMax = 200;
 
   typedef struct packed {
@@ -392,9 +393,9 @@ module bg_track_pulse #(
 
   // Stages 2 to 10: the combining datapath
   localparam int unsigned BW = 27;
-  logic signed [YW-1:0] y_s10   [    2];
-  logic signed [  23:0] point8_q[Parts];
-  logic signed [BW-1:0] sig_b_q [    6];
+  logic signed [YW-1:0] y_s10   [       2];
+  logic signed [  23:0] point8_q[   Parts];
+  logic signed [BW-1:0] sig_b_q [SigParts];
 
   bg_track_combine #(
       .CHANS(CHANS)
@@ -576,8 +577,8 @@ module bg_track_pulse #(
           stat_s13[ALsb+SumW*(Parts-1-i)+:SumW] <= SumW'(point8_q[i]);
         end
         if (Signature) begin
-          for (int i = 0; i < 6; i++) begin
-            stat_s13[SigSumW*(5-i)+:SigSumW] <= SigSumW'(sig_b_q[i]);
+          for (int i = 0; i < SigParts; i++) begin
+            stat_s13[SigSumW*(SigParts-1-i)+:SigSumW] <= SigSumW'(sig_b_q[i]);
           end
         end
       end else begin
@@ -587,9 +588,9 @@ module bg_track_pulse #(
               $signed(stat_old_s12[ALsb+SumW*(Parts-1-i)+:SumW]) + SumW'(point8_q[i]);
         end
         if (Signature) begin
-          for (int i = 0; i < 6; i++) begin
-            stat_s13[SigSumW*(5-i)+:SigSumW] <= $signed(stat_old_s12[SigSumW*(5-i)+:SigSumW]) +
-                SigSumW'(sig_b_q[i]);
+          for (int i = 0; i < SigParts; i++) begin
+            stat_s13[SigSumW*(SigParts-1-i)+:SigSumW] <=
+                $signed(stat_old_s12[SigSumW*(SigParts-1-i)+:SigSumW]) + SigSumW'(sig_b_q[i]);
           end
         end
       end
