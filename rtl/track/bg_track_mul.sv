@@ -42,4 +42,20 @@ module bg_track_mul #(
     p_o       <= P_W'((P_W'(part_hi_q) <<< LoW) + P_W'(part_lo_q));
   end
 
+`ifndef SYNTHESIS
+  // The two partial products add up to the whole product two cycles later
+  logic signed [P_W-1:0] expected_d1_q;
+  logic signed [P_W-1:0] expected_q;
+
+  always_ff @(posedge clk_i) begin
+    expected_d1_q <= P_W'(a_i) * P_W'(b_i);
+    expected_q    <= expected_d1_q;
+  end
+
+  a_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> ##2 valid_o && p_o == expected_q)
+  else $error("bg_track_mul: product differs from a times b");
+`endif
+
 endmodule
