@@ -275,9 +275,13 @@ module bg_xrate #(
   assert property (@(posedge clk_i) !rst_ni |-> !gate_valid_o)
   else $error("gate valid during reset");
 
-  a_gate_enabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) CFG.e_en || !gate_valid_o)
-  else $error("gate beat without the E channel");
+  a_gate_follows_interval :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_valid_o |-> $past(
+      xint_valid_i && xint_ready_o
+  ) && gate_o.slot == $past(
+      xint_i.slot
+  ))
+  else $error("gate beat without an interval in the cycle before");
 `endif
 
 endmodule
