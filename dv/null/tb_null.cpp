@@ -107,6 +107,7 @@ class Bench {
   // lets intervals arrive during the removals of a beat as well
   void set_early(bool on) { early_ = on; }
   unsigned early_sent() const { return early_sent_; }
+  uint64_t excluded() const { return excluded_; }
   void set_gap(unsigned lo, unsigned hi) {
     gap_lo_ = lo;
     gap_hi_ = hi;
@@ -305,32 +306,30 @@ class Bench {
     top_->tail_i = cfg_.tail & 0xFFF;
   }
 
-  BgNullMat read_mat() const {
+  // Matrix from one set of packed port vectors
+  static BgNullMat unpack(bool ident, bool sat, uint32_t m_last, unsigned k, uint64_t diag, uint64_t off_re,
+                          uint64_t off_im) {
     BgNullMat m;
-    m.ident = top_->mat_ident_o;
-    m.sat = top_->mat_sat_o;
-    m.m_last = top_->mat_m_last_o;
-    m.k = top_->mat_k_o;
+    m.ident = ident;
+    m.sat = sat;
+    m.m_last = m_last;
+    m.k = k;
     for (int c = 0; c < 3; c++) {
-      m.diag[c] = uint16_t(top_->mat_diag_o >> (16 * c));
-      m.off[c].re = int16_t(uint16_t(top_->mat_off_re_o >> (16 * c)));
-      m.off[c].im = int16_t(uint16_t(top_->mat_off_im_o >> (16 * c)));
+      m.diag[c] = uint16_t(diag >> (16 * c));
+      m.off[c].re = int16_t(uint16_t(off_re >> (16 * c)));
+      m.off[c].im = int16_t(uint16_t(off_im >> (16 * c)));
     }
     return m;
   }
 
+  BgNullMat read_mat() const {
+    return unpack(top_->mat_ident_o, top_->mat_sat_o, top_->mat_m_last_o, top_->mat_k_o, top_->mat_diag_o,
+                  top_->mat_off_re_o, top_->mat_off_im_o);
+  }
+
   BgNullMat read_stat_mat() const {
-    BgNullMat m;
-    m.ident = top_->stat_ident_o;
-    m.sat = top_->stat_sat_o;
-    m.m_last = top_->stat_m_last_o;
-    m.k = top_->stat_k_o;
-    for (int c = 0; c < 3; c++) {
-      m.diag[c] = uint16_t(top_->stat_diag_o >> (16 * c));
-      m.off[c].re = int16_t(uint16_t(top_->stat_off_re_o >> (16 * c)));
-      m.off[c].im = int16_t(uint16_t(top_->stat_off_im_o >> (16 * c)));
-    }
-    return m;
+    return unpack(top_->stat_ident_o, top_->stat_sat_o, top_->stat_m_last_o, top_->stat_k_o, top_->stat_diag_o,
+                  top_->stat_off_re_o, top_->stat_off_im_o);
   }
 
   void accept_beat() {
@@ -667,6 +666,8 @@ int case_random(uint64_t seed, const std::string& label) {
   for (unsigned k = 0; k < 8; k++)
     slots.add(uint32_t(4 * b.m()) + 200 * k, 1000 + 37 * k, 60 + 10 * k, (k & 1) ? 2000000 : 500000);
   run_blocks(b, s, &slots, 14);
+  if (b.early_sent() == 0) b.fail("testbench: no interval arrived during removals");
+  if (b.excluded() == 0) b.fail("testbench: the gate left no sample out");
   return b.finish(", " + std::to_string(slots.sent) + " intervals, " + std::to_string(b.early_sent()) +
                   " of them during removals");
 }
@@ -1013,6 +1014,7 @@ int case_gate(uint64_t seed, const std::string& label) {
     b.beat(x, &c);
   }
   run_blocks(b, s, nullptr, 1);
+  if (b.excluded() == 0) b.fail("testbench: the gate left no sample out");
   return b.finish(", " + std::to_string(slots.sent) + " intervals");
 }
 
