@@ -240,6 +240,24 @@ module tb_bg_track #(
     beat = rsp;
   endtask
 
+  // Matrix fields of an M or P line
+  task automatic read_mat(int fd, output bg_null_mat_t published);
+    logic [63:0] f[13];
+    for (int i = 0; i < 13; i++) begin
+      if ($fscanf(fd, "%h", f[i]) != 1) $fatal(1, "FAIL %s: short matrix line", NAME);
+    end
+    published = '0;
+    published.ident = f[0][0];
+    published.sat = f[1][0];
+    published.m_last = f[2][31:0];
+    published.k = f[3][3:0];
+    for (int i = 0; i < 3; i++) begin
+      published.diag[i]   = f[4+i][15:0];
+      published.off[i].re = f[7+2*i][15:0];
+      published.off[i].im = f[8+2*i][15:0];
+    end
+  endtask
+
   task automatic send_beat(int fd);
     bg_corr_rsp_t beat;
     int unsigned gap;
@@ -301,7 +319,8 @@ module tb_bg_track #(
       if ($fscanf(fd, "%s", kind) != 1) $fatal(1, "FAIL %s: stimulus ends without E", NAME);
       case (kind)
         "C": begin
-          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
+          if ($fscanf(fd, "%h %h %h %h", a, b, c, d) != 4)
+            $fatal(1, "FAIL %s: short %s line", NAME, kind);
           @(negedge clk);
           cfg.slot  = a[4:0];
           cfg.word  = b[3:0];
@@ -320,7 +339,8 @@ module tb_bg_track #(
         "N": begin
           logic [63:0] tau2;
           logic [63:0] group2;
-          void'($fscanf(fd, "%h %h %h %h %h %h %h", e, a, b, tau2, c, d, group2));
+          if ($fscanf(fd, "%h %h %h %h %h %h %h", e, a, b, tau2, c, d, group2) != 7)
+            $fatal(1, "FAIL %s: short %s line", NAME, kind);
           notch_n <= e;
           notch.phase_delay0 <= a[31:0];
           notch.phase_delay1 <= b[31:0];
@@ -331,29 +351,21 @@ module tb_bg_track #(
           repeat (300) @(posedge clk);
         end
         "M": begin
-          logic [63:0] m[13];
-          for (int i = 0; i < 13; i++) void'($fscanf(fd, "%h", m[i]));
+          bg_null_mat_t published;
+          read_mat(fd, published);
           @(negedge clk);
-          mat.ident  = m[0][0];
-          mat.sat    = m[1][0];
-          mat.m_last = m[2][31:0];
-          mat.k      = m[3][3:0];
-          for (int i = 0; i < 3; i++) begin
-            mat.diag[i]   = m[4+i][15:0];
-            mat.off[i].re = m[7+2*i][15:0];
-            mat.off[i].im = m[8+2*i][15:0];
-          end
+          mat = published;
           mat_valid = 1'b1;
           @(negedge clk);
           mat_valid = 1'b0;
         end
         "P": begin
           // A publication while the next beat, a first window, waits for its weights
-          logic [63:0] m[13];
+          bg_null_mat_t published;
           bg_corr_rsp_t beat;
           string item;
-          void'($fscanf(fd, "%h", d));
-          for (int i = 0; i < 13; i++) void'($fscanf(fd, "%h", m[i]));
+          if ($fscanf(fd, "%h", d) != 1) $fatal(1, "FAIL %s: short P line", NAME);
+          read_mat(fd, published);
           if ($fscanf(fd, "%s", item) != 1 || item != "B")
             $fatal(1, "FAIL %s: P without a beat", NAME);
           read_beat(fd, beat);
@@ -368,15 +380,7 @@ module tb_bg_track #(
             end
             @(negedge clk);
           end
-          mat.ident  = m[0][0];
-          mat.sat    = m[1][0];
-          mat.m_last = m[2][31:0];
-          mat.k      = m[3][3:0];
-          for (int i = 0; i < 3; i++) begin
-            mat.diag[i]   = m[4+i][15:0];
-            mat.off[i].re = m[7+2*i][15:0];
-            mat.off[i].im = m[8+2*i][15:0];
-          end
+          mat = published;
           mat_valid = 1'b1;
           #1;
           if (!rsp_ready) begin
@@ -393,21 +397,22 @@ module tb_bg_track #(
           mat_valid <= 1'b0;
         end
         "L": begin
-          void'($fscanf(fd, "%h", a));
+          if ($fscanf(fd, "%h", a) != 1) $fatal(1, "FAIL %s: short %s line", NAME, kind);
           glb.null_cfg.den_e <= a[5:0];
           @(posedge clk);
         end
         "D": begin
-          void'($fscanf(fd, "%h", a));
+          if ($fscanf(fd, "%h", a) != 1) $fatal(1, "FAIL %s: short %s line", NAME, kind);
           glb.dc_shift <= a[3:0];
           repeat (300) @(posedge clk);
         end
         "I": begin
-          void'($fscanf(fd, "%h", a));
+          if ($fscanf(fd, "%h", a) != 1) $fatal(1, "FAIL %s: short %s line", NAME, kind);
           repeat (int'(a)) @(posedge clk);
         end
         "R": begin
-          void'($fscanf(fd, "%h %h %h %h %h", a, b, c, e, d));
+          if ($fscanf(fd, "%h %h %h %h %h", a, b, c, e, d) != 5)
+            $fatal(1, "FAIL %s: short %s line", NAME, kind);
           if (d[0]) begin
             // The last group's amplitude is out and half its beats: the rest is lost in reset
             while (n_grp < int'(a) - 8 || n_ppm < int'(b) || n_amp < int'(c) || n_nullu < int'(e))
@@ -428,7 +433,8 @@ module tb_bg_track #(
           // Reset while the next beat waits at the input; the rest of its window is never sent
           bg_corr_rsp_t beat;
           string item;
-          void'($fscanf(fd, "%h %h %h %h %h %h", a, b, c, e, d, f_skip));
+          if ($fscanf(fd, "%h %h %h %h %h %h", a, b, c, e, d, f_skip) != 6)
+            $fatal(1, "FAIL %s: short %s line", NAME, kind);
           while (n_grp < int'(a) || n_ppm < int'(b) || n_amp < int'(c) || n_nullu < int'(e))
           @(posedge clk);
           repeat (2) @(posedge clk);
