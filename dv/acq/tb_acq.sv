@@ -436,6 +436,7 @@ module tb_acq #(
         "B3": begin
           // A beat with the E channel
           code = $fscanf(fd, "%d %d %d %d %d %d %d", a, b, c, d, e, f, r2);
+          if (code != 7) fail("short B3 event");
           bb.loop2.re = 16'(f);
           bb.loop2.im = 16'(r2);
           beat(a, int'(b), int'(c), int'(d), int'(e));
@@ -443,7 +444,9 @@ module tb_acq #(
         "MT": begin
           // One publication of bg_null, for one cycle
           longint v[13];
-          for (int i = 0; i < 13; i++) code = $fscanf(fd, "%d", v[i]);
+          for (int i = 0; i < 13; i++) begin
+            if ($fscanf(fd, "%d", v[i]) != 1) fail("short MT event");
+          end
           mat.ident = v[0][0];
           mat.sat = v[1][0];
           mat.m_last = 32'(v[2]);
