@@ -19,6 +19,20 @@ def entry(diag, off, i, j):
     return (re, im) if i < j else (re, -im)
 
 
+def times(diag, off, v, rows=3):
+    """The first `rows` entries of M v, v a list of (re, im)."""
+    out = []
+    for i in range(rows):
+        re = im = 0
+        for j in range(3):
+            mr, mi = entry(diag, off, i, j)
+            vr, vi = v[j]
+            re += mr * vr - mi * vi
+            im += mr * vi + mi * vr
+        out.append((re, im))
+    return out
+
+
 def weights(diag, off, sig, w, den_e):
     sh = 0
     while not all(fits(c >> sh, 16) for part in sig for c in part):
@@ -27,15 +41,7 @@ def weights(diag, off, sig, w, den_e):
     if all(a == (0, 0) for a in alpha):
         return "zero alpha", {}
 
-    b = []
-    for i in range(3):
-        re = im = 0
-        for j in range(3):
-            mr, mi = entry(diag, off, i, j)
-            ar, ai = alpha[j]
-            re += mr * ar - mi * ai
-            im += mr * ai + mi * ar
-        b.append((re, im))
+    b = times(diag, off, alpha)
     sb = 0
     while not all(fits(c >> sb, 18) for part in b for c in part):
         sb += 1
@@ -72,16 +78,7 @@ def weights(diag, off, sig, w, den_e):
 
 
 def fold(diag, off, x):
-    z = []
-    for k in range(2):
-        re = im = 0
-        for j in range(3):
-            mr, mi = entry(diag, off, k, j)
-            xr, xi = x[j]
-            re += mr * xr - mi * xi
-            im += mr * xi + mi * xr
-        z.append(tuple(max(-32768, min(32767, rnd(v, 15))) for v in (re, im)))
-    return z
+    return [tuple(max(-32768, min(32767, rnd(v, 15))) for v in part) for part in times(diag, off, x, rows=2)]
 
 
 def main():
