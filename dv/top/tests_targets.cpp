@@ -335,6 +335,31 @@ void run_target(Env& env, const Args& args, const TargetDef& def) {
 // trials of the measurement.
 static const unsigned kPerRun = 2;
 
+// Trials of the RMS targets: carrier phase and fractional delay spread over the trials, initial
+// error up to 1.5 us
+static std::vector<TrialSpec> rms_trials(unsigned trials, uint64_t seed) {
+  Rng rng(seed);
+  std::vector<TrialSpec> spec(trials);
+  for (unsigned k = 0; k < trials; k++) {
+    spec[k].toa_part = double(k % 10) + 0.25 * ((k / 10) % 4) + 0.125 * (k % 2);
+    spec[k].offset = (rng.uniform() - 0.5) * 3.0;
+  }
+  return spec;
+}
+
+// Trials of the bias targets, one per carrier phase and fraction
+static std::vector<TrialSpec> bias_trials(unsigned trials) {
+  std::vector<TrialSpec> spec(trials);
+  for (unsigned i = 0; i < trials; i++) spec[i].toa_part = (i % 10) + 0.25 * ((i + i / 10) % 4) + 0.0625;
+  return spec;
+}
+
+// The trials of run r
+static std::vector<TrialSpec> run_part(const std::vector<TrialSpec>& spec, unsigned r) {
+  size_t k0 = size_t(r) * kPerRun, k1 = std::min(spec.size(), k0 + kPerRun);
+  return std::vector<TrialSpec>(spec.begin() + k0, spec.begin() + k1);
+}
+
 BG_TEST(target_toa_rms, 4000000000ull) {
   const unsigned settle = 64, measure = 32;
   TargetDef def;
@@ -345,18 +370,11 @@ BG_TEST(target_toa_rms, 4000000000ull) {
   def.subset = {0, (def.trials + kPerRun - 1) / kPerRun - 1};
   def.subset_parts = 2;
   def.full_parts = 4;
-  Rng rng(args.seed);
-  std::vector<TrialSpec> spec(def.trials);
-  for (unsigned k = 0; k < def.trials; k++) {
-    // carrier phase and fractional delay spread over the trials, initial error up to 1.5 us
-    spec[k].toa_part = double(k % 10) + 0.25 * ((k / 10) % 4) + 0.125 * (k % 2);
-    spec[k].offset = (rng.uniform() - 0.5) * 3.0;
-  }
+  const std::vector<TrialSpec> spec = rms_trials(def.trials, args.seed);
   def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
-    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
-    std::vector<TrialSpec> part(spec.begin() + k0, spec.begin() + k1);
+    const unsigned k0 = r * kPerRun;
     std::vector<Trial> trials;
-    run_trials(env, args, trials, part, 10.0, settle + measure, args.seed * 100 + r);
+    run_trials(env, args, trials, run_part(spec, r), 10.0, settle + measure, args.seed * 100 + r);
     for (unsigned i = 0; i < trials.size(); i++) {
       if (trials[i].err_ns.size() < settle + measure) continue;
       TargetRow row;
@@ -393,21 +411,16 @@ BG_TEST(target_null_rms, 4000000000ull) {
   def.subset = {0};
   def.subset_parts = 1;
   def.full_parts = 4;
-  Rng rng(args.seed);
-  std::vector<TrialSpec> spec(def.trials);
-  for (unsigned k = 0; k < def.trials; k++) {
-    spec[k].toa_part = double(k % 10) + 0.25 * ((k / 10) % 4) + 0.125 * (k % 2);
-    spec[k].offset = (rng.uniform() - 0.5) * 3.0;
-  }
+  const std::vector<TrialSpec> spec = rms_trials(def.trials, args.seed);
   def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
-    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
-    std::vector<TrialSpec> part(spec.begin() + k0, spec.begin() + k1);
+    const unsigned k0 = r * kPerRun;
     std::vector<Trial> trials;
     NullScene scene;
     scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
     scene.separation = bgsynth::kPi / 2;
     scene.inr_db = 20;
-    run_trials(env, args, trials, part, 10.0, settle + measure, args.seed * 100 + r, nullptr, &scene);
+    run_trials(env, args, trials, run_part(spec, r), 10.0, settle + measure, args.seed * 100 + r, nullptr,
+               &scene);
     for (unsigned i = 0; i < trials.size(); i++) {
       if (trials[i].err_ns.size() < settle + measure) continue;
       TargetRow row;
@@ -452,21 +465,18 @@ BG_TEST(target_toa_bias, 4000000000ull) {
   def.subset = {0, 1, 2, 3, 19};
   def.subset_parts = 2;
   def.full_parts = 4;
-  std::vector<double> combos(def.trials);
-  for (unsigned i = 0; i < def.trials; i++) combos[i] = (i % 10) + 0.25 * ((i + i / 10) % 4) + 0.0625;
+  const std::vector<TrialSpec> spec = bias_trials(def.trials);
   def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
-    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
-    std::vector<TrialSpec> part(k1 - k0);
-    for (unsigned k = k0; k < k1; k++) part[k - k0].toa_part = combos[k];
+    const unsigned k0 = r * kPerRun;
     std::vector<Trial> trials;
-    run_trials(env, args, trials, part, 1e9, groups, args.seed);
+    run_trials(env, args, trials, run_part(spec, r), 1e9, groups, args.seed);
     for (unsigned i = 0; i < trials.size(); i++) {
       if (trials[i].err_ns.size() < groups) continue;
       Stats b;
       for (unsigned g = groups / 2; g < groups; g++) b.add(trials[i].err_ns[g]);
       TargetRow row;
       row.trial = k0 + i;
-      row.v = {combos[k0 + i], b.mean()};
+      row.v = {spec[k0 + i].toa_part, b.mean()};
       rows->push_back(row);
     }
   };
@@ -502,12 +512,9 @@ BG_TEST(target_null_bias, 4000000000ull) {
   def.subset = {0, 19};
   def.subset_parts = 1;
   def.full_parts = 4;
-  std::vector<double> combos(def.trials);
-  for (unsigned i = 0; i < def.trials; i++) combos[i] = (i % 10) + 0.25 * ((i + i / 10) % 4) + 0.0625;
+  const std::vector<TrialSpec> spec = bias_trials(def.trials);
   def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
-    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
-    std::vector<TrialSpec> part(k1 - k0);
-    for (unsigned k = k0; k < k1; k++) part[k - k0].toa_part = combos[k];
+    const unsigned k0 = r * kPerRun;
     NullScene scene;
     scene.psi = double(r % 2 ? args.opt("psi_odd", 45) : args.opt("psi_even", 90)) * bgsynth::kPi / 180;
     scene.separation = bgsynth::kPi / 2;
@@ -519,7 +526,7 @@ BG_TEST(target_null_bias, 4000000000ull) {
     scene.avg = unsigned(args.opt("null_k", 4));
     scene.gate = uint32_t(args.opt("null_gate", kNullGateEn));
     std::vector<Trial> trials;
-    run_trials(env, args, trials, part, 1e9, groups, args.seed, nullptr, &scene);
+    run_trials(env, args, trials, run_part(spec, r), 1e9, groups, args.seed, nullptr, &scene);
     for (unsigned i = 0; i < trials.size(); i++) {
       if (trials[i].err_ns.size() < groups) continue;
       Stats b;
@@ -530,7 +537,7 @@ BG_TEST(target_null_bias, 4000000000ull) {
       }
       TargetRow row;
       row.trial = k0 + i;
-      row.v = {combos[k0 + i], b.mean(), double(adaptive)};
+      row.v = {spec[k0 + i].toa_part, b.mean(), double(adaptive)};
       rows->push_back(row);
     }
   };
@@ -583,8 +590,8 @@ BG_TEST(target_cycle_id, 4000000000ull) {
              k / kPerRun, -spec[k].offset, spec[k].sky[0].delay);
   }
   def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
-    unsigned k0 = r * kPerRun, k1 = std::min(def.trials, k0 + kPerRun);
-    std::vector<TrialSpec> part(spec.begin() + k0, spec.begin() + k1);
+    const unsigned k0 = r * kPerRun;
+    const std::vector<TrialSpec> part = run_part(spec, r);
     std::vector<Trial> trials;
     std::vector<std::vector<BgRecord>> recs;
     run_trials(env, args, trials, part, 0.0, groups, args.seed * 1000 + r, &recs);
