@@ -549,8 +549,8 @@ reduced build selects other code). Four short nulling runs
 (``top_null_reset_first``, ``top_null_few_samples``, ``top_null_commit`` and
 ``top_null_fallback``) are among them, so that ``bg_null``, the adaptive
 weights and their fallback are in the data,
-which only the default build can give because the reduced build has no
-``bg_null``. The set was picked from each run's own
+which only the default build can give because in the reduced build
+``bg_null`` holds only its constant outputs. The set was picked from each run's own
 coverage data. A run that reached no line or branch that the rest of the set
 missed, and no cover point of the plan that only it reached, moved to the
 plain harness unless it takes only a few seconds (``e2e_short`` of both
