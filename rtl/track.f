@@ -9,5 +9,7 @@ rtl/track/bg_track_combine.sv
 rtl/track/bg_track_pulse.sv
 rtl/track/bg_track_loop.sv
 rtl/track/bg_track_group.sv
+rtl/track/bg_track_null_product.sv
+rtl/track/bg_track_null_signature.sv
 rtl/track/bg_track_null.sv
 rtl/track/bg_track.sv

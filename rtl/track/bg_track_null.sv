@@ -1,10 +1,9 @@
-// Weight engine of the tracking unit. It keeps the current and previous null matrix and each
-// slot's spatial signature, and computes a slot's minimum variance distortionless weights while the
-// slot's first window waits at the pulse path's input. The 62 real products run one per cycle
-// through one pipelined multiplier, the reciprocal through the library divider. The programmed
-// weights are read through the pulse path's weight port, which is free while the window waits. The
-// group engine sends each group's signature update, which takes the RAM's read port ahead of a
-// computation.
+// Weight engine of the tracking unit. It keeps the current and previous null matrix, and computes
+// a slot's minimum variance distortionless weights while the slot's first window waits at the pulse
+// path's input. The products run through bg_track_null_product and the reciprocal through the
+// library divider, and this module normalizes between the steps and makes the fallback decision.
+// The programmed weights are read through the pulse path's weight port together with the slot's
+// signature from bg_track_null_signature, which the group engine updates after each group.
 module bg_track_null #(
     parameter type mat_t = bg_pkg::bg_null_mat_t,
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
@@ -52,79 +51,13 @@ module bg_track_null #(
 
   localparam int unsigned Parts = 6;
   localparam int unsigned SigW = 32;
-  localparam int unsigned SumW = 30;
   localparam int unsigned NsigW = 16;
-  localparam int unsigned SigRamW = Parts * SigW + NsigW;
-  localparam logic [NsigW-1:0] NsigMax = NsigW'(1 << 15);
-  localparam int unsigned OpW = 20;
-  localparam int unsigned ProdW = 2 * OpW;
   localparam int unsigned AccW = 42;
-  localparam int unsigned Accs = 11;
-  localparam int unsigned NumProducts = 62;
   localparam logic [5:0] EndB = 6'd42;
   localparam logic [5:0] EndD = 6'd48;
   localparam logic [5:0] EndF = 6'd50;
   localparam logic [5:0] EndU = 6'd62;
   localparam logic [BG_IDX_W-1:0] Lead = BG_IDX_W'(39);
-
-  // Accumulators
-  localparam logic [3:0] AccNumRe = 4'd6;
-  localparam logic [3:0] AccNumIm = 4'd7;
-  localparam logic [3:0] AccDen = 4'd8;
-  localparam logic [3:0] AccFRe = 4'd9;
-  localparam logic [3:0] AccFIm = 4'd10;
-
-  // Operand sources: the first factor from M, w, alpha, nu or f, the second from alpha, beta or rec
-  typedef enum logic [4:0] {
-    SrcM00,
-    SrcM11,
-    SrcM22,
-    SrcM01Re,
-    SrcM01Im,
-    SrcM02Re,
-    SrcM02Im,
-    SrcM12Re,
-    SrcM12Im,
-    SrcW0Re,
-    SrcW0Im,
-    SrcW1Re,
-    SrcW1Im,
-    SrcW2Re,
-    SrcW2Im,
-    SrcA0Re,
-    SrcA0Im,
-    SrcA1Re,
-    SrcA1Im,
-    SrcA2Re,
-    SrcA2Im,
-    SrcNuRe,
-    SrcNuIm,
-    SrcFRe,
-    SrcFIm
-  } src_a_e;
-
-  typedef enum logic [3:0] {
-    OpA0Re,
-    OpA0Im,
-    OpA1Re,
-    OpA1Im,
-    OpA2Re,
-    OpA2Im,
-    OpB0Re,
-    OpB0Im,
-    OpB1Re,
-    OpB1Im,
-    OpB2Re,
-    OpB2Im,
-    OpRec
-  } src_b_e;
-
-  typedef struct packed {
-    src_a_e     a;
-    src_b_e     b;
-    logic [3:0] dest;
-    logic       neg;
-  } step_t;
 
   typedef enum logic [3:0] {
     NullIdle,
@@ -144,82 +77,6 @@ module bg_track_null #(
     NullCheck,
     NullDone
   } null_state_e;
-
-  typedef enum logic [1:0] {
-    UpdIdle,
-    UpdRead,
-    UpdCalc,
-    UpdWrite
-  } upd_state_e;
-
-  // Product schedule: b = M alpha (30), num = w^T alpha (12), den (6), f (2), u = f conj(beta) (12)
-  function automatic step_t schedule(logic [5:0] index);
-    case (index)
-      6'd0: return '{SrcM00, OpA0Re, 4'd0, 1'b0};
-      6'd1: return '{SrcM01Re, OpA1Re, 4'd0, 1'b0};
-      6'd2: return '{SrcM01Im, OpA1Im, 4'd0, 1'b1};
-      6'd3: return '{SrcM02Re, OpA2Re, 4'd0, 1'b0};
-      6'd4: return '{SrcM02Im, OpA2Im, 4'd0, 1'b1};
-      6'd5: return '{SrcM00, OpA0Im, 4'd1, 1'b0};
-      6'd6: return '{SrcM01Re, OpA1Im, 4'd1, 1'b0};
-      6'd7: return '{SrcM01Im, OpA1Re, 4'd1, 1'b0};
-      6'd8: return '{SrcM02Re, OpA2Im, 4'd1, 1'b0};
-      6'd9: return '{SrcM02Im, OpA2Re, 4'd1, 1'b0};
-      6'd10: return '{SrcM01Re, OpA0Re, 4'd2, 1'b0};
-      6'd11: return '{SrcM01Im, OpA0Im, 4'd2, 1'b0};
-      6'd12: return '{SrcM11, OpA1Re, 4'd2, 1'b0};
-      6'd13: return '{SrcM12Re, OpA2Re, 4'd2, 1'b0};
-      6'd14: return '{SrcM12Im, OpA2Im, 4'd2, 1'b1};
-      6'd15: return '{SrcM01Re, OpA0Im, 4'd3, 1'b0};
-      6'd16: return '{SrcM01Im, OpA0Re, 4'd3, 1'b1};
-      6'd17: return '{SrcM11, OpA1Im, 4'd3, 1'b0};
-      6'd18: return '{SrcM12Re, OpA2Im, 4'd3, 1'b0};
-      6'd19: return '{SrcM12Im, OpA2Re, 4'd3, 1'b0};
-      6'd20: return '{SrcM02Re, OpA0Re, 4'd4, 1'b0};
-      6'd21: return '{SrcM02Im, OpA0Im, 4'd4, 1'b0};
-      6'd22: return '{SrcM12Re, OpA1Re, 4'd4, 1'b0};
-      6'd23: return '{SrcM12Im, OpA1Im, 4'd4, 1'b0};
-      6'd24: return '{SrcM22, OpA2Re, 4'd4, 1'b0};
-      6'd25: return '{SrcM02Re, OpA0Im, 4'd5, 1'b0};
-      6'd26: return '{SrcM02Im, OpA0Re, 4'd5, 1'b1};
-      6'd27: return '{SrcM12Re, OpA1Im, 4'd5, 1'b0};
-      6'd28: return '{SrcM12Im, OpA1Re, 4'd5, 1'b1};
-      6'd29: return '{SrcM22, OpA2Im, 4'd5, 1'b0};
-      6'd30: return '{SrcW0Re, OpA0Re, AccNumRe, 1'b0};
-      6'd31: return '{SrcW0Im, OpA0Im, AccNumRe, 1'b1};
-      6'd32: return '{SrcW1Re, OpA1Re, AccNumRe, 1'b0};
-      6'd33: return '{SrcW1Im, OpA1Im, AccNumRe, 1'b1};
-      6'd34: return '{SrcW2Re, OpA2Re, AccNumRe, 1'b0};
-      6'd35: return '{SrcW2Im, OpA2Im, AccNumRe, 1'b1};
-      6'd36: return '{SrcW0Re, OpA0Im, AccNumIm, 1'b0};
-      6'd37: return '{SrcW0Im, OpA0Re, AccNumIm, 1'b0};
-      6'd38: return '{SrcW1Re, OpA1Im, AccNumIm, 1'b0};
-      6'd39: return '{SrcW1Im, OpA1Re, AccNumIm, 1'b0};
-      6'd40: return '{SrcW2Re, OpA2Im, AccNumIm, 1'b0};
-      6'd41: return '{SrcW2Im, OpA2Re, AccNumIm, 1'b0};
-      6'd42: return '{SrcA0Re, OpB0Re, AccDen, 1'b0};
-      6'd43: return '{SrcA0Im, OpB0Im, AccDen, 1'b0};
-      6'd44: return '{SrcA1Re, OpB1Re, AccDen, 1'b0};
-      6'd45: return '{SrcA1Im, OpB1Im, AccDen, 1'b0};
-      6'd46: return '{SrcA2Re, OpB2Re, AccDen, 1'b0};
-      6'd47: return '{SrcA2Im, OpB2Im, AccDen, 1'b0};
-      6'd48: return '{SrcNuRe, OpRec, AccFRe, 1'b0};
-      6'd49: return '{SrcNuIm, OpRec, AccFIm, 1'b0};
-      6'd50: return '{SrcFRe, OpB0Re, 4'd0, 1'b0};
-      6'd51: return '{SrcFIm, OpB0Im, 4'd0, 1'b0};
-      6'd52: return '{SrcFIm, OpB0Re, 4'd1, 1'b0};
-      6'd53: return '{SrcFRe, OpB0Im, 4'd1, 1'b1};
-      6'd54: return '{SrcFRe, OpB1Re, 4'd2, 1'b0};
-      6'd55: return '{SrcFIm, OpB1Im, 4'd2, 1'b0};
-      6'd56: return '{SrcFIm, OpB1Re, 4'd3, 1'b0};
-      6'd57: return '{SrcFRe, OpB1Im, 4'd3, 1'b1};
-      6'd58: return '{SrcFRe, OpB2Re, 4'd4, 1'b0};
-      6'd59: return '{SrcFIm, OpB2Im, 4'd4, 1'b0};
-      6'd60: return '{SrcFIm, OpB2Re, 4'd5, 1'b0};
-      6'd61: return '{SrcFRe, OpB2Im, 4'd5, 1'b1};
-      default: return '{SrcM00, OpA0Re, 4'd0, 1'b0};
-    endcase
-  endfunction
 
   // Bits needed beyond the sign: a value fits in n + 1 signed bits when this is at most n
   function automatic logic [5:0] magnitude_bits(logic [AccW-1:0] folded);
@@ -244,18 +101,6 @@ module bg_track_null #(
     end
     return mat;
   endfunction
-
-  // Signature step of one part: sig + ((S - sig) >>> K), which stays within 32 bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [SigW-1:0] sig_step(logic signed [SigW-1:0] old,
-                                                      logic signed [SumW-1:0] s, logic [3:0] k);
-    logic signed [SigW:0] diff;
-    logic signed [SigW:0] moved;
-    diff  = (SigW + 1)'(s) - (SigW + 1)'(old);
-    moved = (SigW + 1)'(old) + (diff >>> k);
-    return moved[SigW-1:0];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Matrices
   mat_t                cur_q;
@@ -283,112 +128,10 @@ module bg_track_null #(
   assign chosen      = take_cur ? cur_q : prev_q;
   assign mat_ident_o = chosen.ident;
 
-  // Signature exponent of each slot's group
-  logic [3:0] k_q   [SLOTS];
-  mat_t       mat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        k_q[s] <= '0;
-      end
-    end else if (first_take_i) begin
-      k_q[first_slot_i] <= first_need_i ? mat_q.k : chosen.k;
-    end
-  end
-
-  // Signature memory: sig per channel and part, then nsig
-  logic               sig_re;
-  logic [ SLOT_W-1:0] sig_raddr;
-  logic [SigRamW-1:0] sig_rdata;
-  logic               sig_we;
-  logic [ SLOT_W-1:0] sig_waddr;
-  logic [SigRamW-1:0] sig_wdata;
-
-  bg_ram_tp #(
-      .DEPTH(SLOTS),
-      .WIDTH(SigRamW)
-  ) u_sig_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (sig_we),
-      .waddr_i(sig_waddr),
-      .wdata_i(sig_wdata),
-      .re_i   (sig_re),
-      .raddr_i(sig_raddr),
-      .rdata_o(sig_rdata)
-  );
-
-  // Signature update
-  upd_state_e                upd_state_q;
-  logic                      upd_pending_q;
-  logic        [ SLOT_W-1:0] upd_slot_q;
-  logic                      upd_init_q;
-  logic                      upd_coast_q;
-  logic        [        3:0] upd_k_q;
-  logic signed [   SumW-1:0] upd_s_q       [Parts];
-  logic        [SigRamW-1:0] upd_word_q;
-
-  always_ff @(posedge clk_i) begin
-    if (sig_cap_i) begin
-      for (int i = 0; i < Parts; i++) begin
-        upd_s_q[i] <= sig_s_i[SumW*(Parts-1-i)+:SumW];
-      end
-    end
-    if (sig_upd_i) begin
-      upd_slot_q  <= sig_slot_i;
-      upd_init_q  <= sig_init_i;
-      upd_coast_q <= sig_coast_i;
-      upd_k_q     <= k_q[sig_slot_i];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      upd_state_q   <= UpdIdle;
-      upd_pending_q <= 1'b0;
-    end else begin
-      case (upd_state_q)
-        UpdIdle:  if (sig_upd_i) upd_state_q <= UpdRead;
-        UpdRead:  upd_state_q <= UpdCalc;
-        UpdCalc:  upd_state_q <= UpdWrite;
-        UpdWrite: upd_state_q <= UpdIdle;
-        default:  upd_state_q <= UpdIdle;
-      endcase
-      upd_pending_q <= (upd_state_q == UpdIdle) ? sig_upd_i : (upd_state_q != UpdWrite);
-    end
-  end
-
-  // sig = S when empty, else sig + ((S - sig) >>> K); the count saturates at 2^15
-  logic [NsigW-1:0] upd_nsig_old;
-
-  assign upd_nsig_old = upd_init_q ? '0 : sig_rdata[NsigW-1:0];
-
-  always_ff @(posedge clk_i) begin
-    if (upd_state_q == UpdCalc) begin
-      upd_word_q <= sig_rdata;
-      upd_word_q[NsigW-1:0] <= '0;
-      if (!upd_coast_q) begin
-        for (int i = 0; i < Parts; i++) begin
-          if (upd_nsig_old == '0) begin
-            upd_word_q[NsigW+SigW*(Parts-1-i)+:SigW] <= SigW'(upd_s_q[i]);
-          end else begin
-            upd_word_q[NsigW+SigW*(Parts-1-i)+:SigW] <=
-                sig_step(sig_rdata[NsigW+SigW*(Parts-1-i)+:SigW], upd_s_q[i], upd_k_q);
-          end
-        end
-        upd_word_q[NsigW-1:0] <= (upd_nsig_old == NsigMax) ? NsigMax : upd_nsig_old + 1'b1;
-      end
-    end
-  end
-
-  assign sig_we    = (upd_state_q == UpdWrite);
-  assign sig_waddr = upd_slot_q;
-  assign sig_wdata = upd_word_q;
-
   // Computation
   null_state_e              state_q;
   logic        [SLOT_W-1:0] slot_q;
+  mat_t                     mat_q;
   logic                     locked_q;
   logic                     init_q;
   logic signed [  SigW-1:0] sig_q       [Parts];
@@ -402,7 +145,6 @@ module bg_track_null #(
   logic        [       5:0] e_q;
   logic        [      17:0] dn_q;
   logic        [      18:0] rec_q;
-  logic signed [  AccW-1:0] acc_q       [ Accs];
   logic signed [  AccW-1:0] u_wide_q    [Parts];
   logic        [       5:0] index_q;
   logic        [       5:0] issue_end_q;
@@ -412,102 +154,72 @@ module bg_track_null #(
   bg_uwgt_t    [       2:0] u_q;
   logic                     read_free;
 
+  // Signature store
+  logic signed [  SigW-1:0] sig_rdata   [Parts];
+  logic        [ NsigW-1:0] nsig_rdata;
+
+  bg_track_null_signature #(
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .PARTS  (Parts),
+      .SIG_S_W(SIG_S_W)
+  ) u_signature (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .first_take_i(first_take_i),
+      .first_slot_i(first_slot_i),
+      .first_k_i   (first_need_i ? mat_q.k : chosen.k),
+      .cap_i       (sig_cap_i),
+      .s_i         (sig_s_i),
+      .upd_i       (sig_upd_i),
+      .upd_slot_i  (sig_slot_i),
+      .init_i      (sig_init_i),
+      .coast_i     (sig_coast_i),
+      .read_wait_i (state_q == NullRead),
+      .read_slot_i (slot_q),
+      .port_free_i (wgt_free_i),
+      .read_free_o (read_free),
+      .sig_o       (sig_rdata),
+      .nsig_o      (nsig_rdata)
+  );
+
   // The signature and the weights are read in the same cycle
-  assign read_free   = (upd_state_q != UpdRead) && wgt_free_i;
-  assign sig_re      = (upd_state_q == UpdRead) || (state_q == NullRead && read_free);
-  assign sig_raddr   = (upd_state_q == UpdRead) ? upd_slot_q : slot_q;
   assign wgt_re_o    = (state_q == NullRead && read_free);
   assign wgt_raddr_o = slot_q;
 
-  // Multiplier: registered operands, then two stages
-  step_t                   step;
-  logic signed [  OpW-1:0] op_a;
-  logic signed [  OpW-1:0] op_b;
-  logic                    mul_in_valid_q;
-  logic signed [  OpW-1:0] mul_a_q;
-  logic signed [  OpW-1:0] mul_b_q;
-  logic        [      3:0] dest_pipe_q    [3];
-  logic        [      2:0] neg_pipe_q;
-  logic                    mul_valid;
-  logic signed [ProdW-1:0] mul_p;
-  logic                    issue;
+  // Products
+  logic                   issue;
+  logic                   mul_valid;
+  logic signed [AccW-1:0] part_sum  [Parts];
+  logic signed [AccW-1:0] num_sum   [    2];
+  logic signed [AccW-1:0] den_sum;
+  logic signed [AccW-1:0] f_sum     [    2];
 
-  assign step  = schedule(index_q);
   assign issue = (state_q == NullIssue);
 
-  always_comb begin
-    case (step.a)
-      SrcM00:   op_a = OpW'({1'b0, mat_q.diag[0]});
-      SrcM11:   op_a = OpW'({1'b0, mat_q.diag[1]});
-      SrcM22:   op_a = OpW'({1'b0, mat_q.diag[2]});
-      SrcM01Re: op_a = OpW'(mat_q.off[BG_OFF_01].re);
-      SrcM01Im: op_a = OpW'(mat_q.off[BG_OFF_01].im);
-      SrcM02Re: op_a = OpW'(mat_q.off[BG_OFF_02].re);
-      SrcM02Im: op_a = OpW'(mat_q.off[BG_OFF_02].im);
-      SrcM12Re: op_a = OpW'(mat_q.off[BG_OFF_12].re);
-      SrcM12Im: op_a = OpW'(mat_q.off[BG_OFF_12].im);
-      SrcW0Re:  op_a = OpW'(w_q[0]);
-      SrcW0Im:  op_a = OpW'(w_q[1]);
-      SrcW1Re:  op_a = OpW'(w_q[2]);
-      SrcW1Im:  op_a = OpW'(w_q[3]);
-      SrcW2Re:  op_a = OpW'(w_q[4]);
-      SrcW2Im:  op_a = OpW'(w_q[5]);
-      SrcA0Re:  op_a = OpW'(alpha_q[0]);
-      SrcA0Im:  op_a = OpW'(alpha_q[1]);
-      SrcA1Re:  op_a = OpW'(alpha_q[2]);
-      SrcA1Im:  op_a = OpW'(alpha_q[3]);
-      SrcA2Re:  op_a = OpW'(alpha_q[4]);
-      SrcA2Im:  op_a = OpW'(alpha_q[5]);
-      SrcNuRe:  op_a = OpW'(nu_q[0]);
-      SrcNuIm:  op_a = OpW'(nu_q[1]);
-      SrcFRe:   op_a = OpW'(f_q[0]);
-      default:  op_a = OpW'(f_q[1]);
-    endcase
-    case (step.b)
-      OpA0Re:  op_b = OpW'(alpha_q[0]);
-      OpA0Im:  op_b = OpW'(alpha_q[1]);
-      OpA1Re:  op_b = OpW'(alpha_q[2]);
-      OpA1Im:  op_b = OpW'(alpha_q[3]);
-      OpA2Re:  op_b = OpW'(alpha_q[4]);
-      OpA2Im:  op_b = OpW'(alpha_q[5]);
-      OpB0Re:  op_b = OpW'(beta_q[0]);
-      OpB0Im:  op_b = OpW'(beta_q[1]);
-      OpB1Re:  op_b = OpW'(beta_q[2]);
-      OpB1Im:  op_b = OpW'(beta_q[3]);
-      OpB2Re:  op_b = OpW'(beta_q[4]);
-      OpB2Im:  op_b = OpW'(beta_q[5]);
-      default: op_b = OpW'({1'b0, rec_q});
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mul_in_valid_q <= 1'b0;
-    end else begin
-      mul_in_valid_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    mul_a_q        <= op_a;
-    mul_b_q        <= op_b;
-    dest_pipe_q[0] <= step.dest;
-    dest_pipe_q[1] <= dest_pipe_q[0];
-    dest_pipe_q[2] <= dest_pipe_q[1];
-    neg_pipe_q     <= {neg_pipe_q[1:0], step.neg};
-  end
-
-  bg_track_mul #(
-      .A_W(OpW),
-      .B_W(OpW)
-  ) u_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(mul_in_valid_q),
-      .a_i    (mul_a_q),
-      .b_i    (mul_b_q),
-      .valid_o(mul_valid),
-      .p_o    (mul_p)
+  bg_track_null_product #(
+      .mat_t(mat_t),
+      .PARTS(Parts),
+      .ACC_W(AccW)
+  ) u_product (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (issue),
+      .index_i      (index_q),
+      .clear_all_i  (state_q == NullShift),
+      .clear_parts_i(state_q == NullF),
+      .mat_i        (mat_q),
+      .w_i          (w_q),
+      .alpha_i      (alpha_q),
+      .beta_i       (beta_q),
+      .nu_i         (nu_q),
+      .f_i          (f_q),
+      .rec_i        (rec_q),
+      .valid_o      (mul_valid),
+      .part_o       (part_sum),
+      .num_o        (num_sum),
+      .den_o        (den_sum),
+      .f_sum_o      (f_sum)
   );
 
   // Divider for rec = floor(2^35 / dn)
@@ -560,17 +272,17 @@ module bg_track_null #(
     b_fold   = '0;
     for (int i = 0; i < Parts; i++) begin
       sig_fold = sig_fold | fold(AccW'(sig_q[i]));
-      b_fold   = b_fold | fold(acc_q[i]);
+      b_fold   = b_fold | fold(part_sum[i]);
     end
-    num_fold = fold(acc_q[AccNumRe]) | fold(acc_q[AccNumIm]);
+    num_fold = fold(num_sum[0]) | fold(num_sum[1]);
   end
 
   assign sh = (magnitude_bits(sig_fold) > 6'd15) ? magnitude_bits(sig_fold) - 6'd15 : '0;
   assign sb = (magnitude_bits(b_fold) > 6'd17) ? magnitude_bits(b_fold) - 6'd17 : '0;
   assign sn = (magnitude_bits(num_fold) > 6'd17) ? magnitude_bits(num_fold) - 6'd17 : '0;
-  assign den_bits = magnitude_bits(acc_q[AccDen]);
+  assign den_bits = magnitude_bits(den_sum);
   // den < 2^DEN_E, a negative den included
-  assign den_low = acc_q[AccDen][AccW-1] || (den_bits <= den_e_i);
+  assign den_low = den_sum[AccW-1] || (den_bits <= den_e_i);
   assign shift_t = 7'(e_q) - 7'(sn_q);
   assign valid_sig = !init_q && (nsig_q >= (NsigW'(1) << mat_q.k));
 
@@ -640,26 +352,8 @@ module bg_track_null #(
     end
   end
 
-  // The eleven accumulators are read and written by comparison, so that no index passes the end
-  logic signed [AccW-1:0] acc_dest;
-  logic signed [AccW-1:0] acc_next;
-
-  always_comb begin
-    acc_dest = '0;
-    for (int i = 0; i < Accs; i++) begin
-      if (dest_pipe_q[2] == 4'(i)) acc_dest = acc_q[i];
-    end
-  end
-
-  assign acc_next = neg_pipe_q[2] ? acc_dest - AccW'(mul_p) : acc_dest + AccW'(mul_p);
-
   // Datapath
   always_ff @(posedge clk_i) begin
-    if (mul_valid) begin
-      for (int i = 0; i < Accs; i++) begin
-        if (dest_pipe_q[2] == 4'(i)) acc_q[i] <= acc_next;
-      end
-    end
     case (state_q)
       NullIdle: begin
         if (req_i) begin
@@ -673,9 +367,9 @@ module bg_track_null #(
       end
       NullLoad: begin
         for (int i = 0; i < Parts; i++) begin
-          sig_q[i] <= sig_rdata[NsigW+SigW*(Parts-1-i)+:SigW];
+          sig_q[i] <= sig_rdata[i];
         end
-        nsig_q <= sig_rdata[NsigW-1:0];
+        nsig_q <= nsig_rdata;
         for (int l = 0; l < 3; l++) begin
           w_q[2*l]   <= wgt_rdata_i[l][15:0];
           w_q[2*l+1] <= wgt_rdata_i[l][31:16];
@@ -685,38 +379,32 @@ module bg_track_null #(
         for (int i = 0; i < Parts; i++) begin
           alpha_q[i] <= 16'(sig_q[i] >>> sh);
         end
-        for (int i = 0; i < Accs; i++) begin
-          acc_q[i] <= '0;
-        end
       end
       NullBeta: begin
         for (int i = 0; i < Parts; i++) begin
-          beta_q[i] <= 18'(acc_q[i] >>> sb);
+          beta_q[i] <= 18'(part_sum[i] >>> sb);
         end
-        nu_q[0] <= 18'(acc_q[AccNumRe] >>> sn);
-        nu_q[1] <= 18'(acc_q[AccNumIm] >>> sn);
+        nu_q[0] <= 18'(num_sum[0] >>> sn);
+        nu_q[1] <= 18'(num_sum[1] >>> sn);
         sn_q    <= sn;
       end
       NullDen: e_q <= den_bits - 6'd1;
       NullNorm: begin
         if (e_q >= 6'd17) begin
-          dn_q <= 18'(acc_q[AccDen] >>> (e_q - 6'd17));
+          dn_q <= 18'(den_sum >>> (e_q - 6'd17));
         end else begin
-          dn_q <= 18'(acc_q[AccDen] <<< (6'd17 - e_q));
+          dn_q <= 18'(den_sum <<< (6'd17 - e_q));
         end
       end
       NullDivWait: if (div_rsp_valid) rec_q <= div_quo;
       NullF: begin
-        // f = rnd(nu rec, 18); the u products start from cleared accumulators
-        f_q[0] <= 19'((acc_q[AccFRe] + AccW'(1 << 17)) >>> 18);
-        f_q[1] <= 19'((acc_q[AccFIm] + AccW'(1 << 17)) >>> 18);
-        for (int i = 0; i < Parts; i++) begin
-          acc_q[i] <= '0;
-        end
+        // f = rnd(nu rec, 18); the product engine clears the u accumulators meanwhile
+        f_q[0] <= 19'((f_sum[0] + AccW'(1 << 17)) >>> 18);
+        f_q[1] <= 19'((f_sum[1] + AccW'(1 << 17)) >>> 18);
       end
       NullRound: begin
         for (int i = 0; i < Parts; i++) begin
-          u_wide_q[i] <= (acc_q[i] + (AccW'(1) <<< (shift_t[5:0] - 6'd1))) >>> shift_t[5:0];
+          u_wide_q[i] <= (part_sum[i] + (AccW'(1) <<< (shift_t[5:0] - 6'd1))) >>> shift_t[5:0];
         end
       end
       NullCheck: begin
@@ -743,9 +431,9 @@ module bg_track_null #(
   assign done_slot_o = slot_q;
   assign u_o         = u_q;
 
-  // Unused divider outputs, broadcast and matrix fields
+  // Unused divider outputs
   logic unused_div;
-  assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag, mat_q.ident, mat_q.m_last};
+  assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag};
 
 `ifndef SYNTHESIS
   null_one_request :
@@ -755,15 +443,8 @@ module bg_track_null #(
                    div_rsp_valid |-> !div_overflow && !div_zero);
   null_norm_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[17]);
-  null_schedule_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(index_q) < NumProducts);
   null_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= 3'd3);
-  null_update_one_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sig_upd_i |-> upd_state_q == UpdIdle);
-  null_update_not_read_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   upd_pending_q && state_q == NullRead |-> upd_slot_q != slot_q);
 `endif
 
 endmodule

@@ -1,0 +1,317 @@
+// Product engine of the weight engine. The sequencer steps an index through a fixed schedule of
+// 62 real products, one per cycle; each index picks two operands, and their product is added to
+// or subtracted from one of eleven accumulators three cycles later. The schedule computes
+// b = M alpha, the numerator w^T alpha, the quadratic form alpha^H b, f = nu rec and u = f b^*.
+module bg_track_null_product #(
+    parameter type mat_t = bg_pkg::bg_null_mat_t,
+    parameter int unsigned PARTS = 6,
+    parameter int unsigned ACC_W = 42
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // Step of the schedule
+    input  logic                    issue_i,
+    input  logic        [      5:0] index_i,
+    // Clearing of every accumulator, or of the six vector accumulators
+    input  logic                    clear_all_i,
+    input  logic                    clear_parts_i,
+    // Operands
+    /* verilator lint_off UNUSEDSIGNAL */  // the products use only the matrix entries
+    input  mat_t                    mat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic signed [     15:0] w_i          [PARTS],
+    input  logic signed [     15:0] alpha_i      [PARTS],
+    input  logic signed [     17:0] beta_i       [PARTS],
+    input  logic signed [     17:0] nu_i         [    2],
+    input  logic signed [     18:0] f_i          [    2],
+    input  logic        [     18:0] rec_i,
+    // Accumulators
+    output logic                    valid_o,
+    output logic signed [ACC_W-1:0] part_o       [PARTS],
+    output logic signed [ACC_W-1:0] num_o        [    2],
+    output logic signed [ACC_W-1:0] den_o,
+    output logic signed [ACC_W-1:0] f_sum_o      [    2]
+);
+
+  import bg_pkg::*;
+
+  localparam int unsigned OpW = 20;
+  localparam int unsigned ProdW = 2 * OpW;
+  localparam int unsigned Accs = 11;
+  localparam int unsigned NumProducts = 62;
+
+  // Accumulators
+  localparam logic [3:0] AccNumRe = 4'd6;
+  localparam logic [3:0] AccNumIm = 4'd7;
+  localparam logic [3:0] AccDen = 4'd8;
+  localparam logic [3:0] AccFRe = 4'd9;
+  localparam logic [3:0] AccFIm = 4'd10;
+
+  // Operand sources: the first factor from M, w, alpha, nu or f, the second from alpha, beta or rec
+  typedef enum logic [4:0] {
+    SrcM00,
+    SrcM11,
+    SrcM22,
+    SrcM01Re,
+    SrcM01Im,
+    SrcM02Re,
+    SrcM02Im,
+    SrcM12Re,
+    SrcM12Im,
+    SrcW0Re,
+    SrcW0Im,
+    SrcW1Re,
+    SrcW1Im,
+    SrcW2Re,
+    SrcW2Im,
+    SrcA0Re,
+    SrcA0Im,
+    SrcA1Re,
+    SrcA1Im,
+    SrcA2Re,
+    SrcA2Im,
+    SrcNuRe,
+    SrcNuIm,
+    SrcFRe,
+    SrcFIm
+  } src_a_e;
+
+  typedef enum logic [3:0] {
+    OpA0Re,
+    OpA0Im,
+    OpA1Re,
+    OpA1Im,
+    OpA2Re,
+    OpA2Im,
+    OpB0Re,
+    OpB0Im,
+    OpB1Re,
+    OpB1Im,
+    OpB2Re,
+    OpB2Im,
+    OpRec
+  } src_b_e;
+
+  typedef struct packed {
+    src_a_e     a;
+    src_b_e     b;
+    logic [3:0] dest;
+    logic       neg;
+  } step_t;
+
+  // Product schedule: b = M alpha (30), num = w^T alpha (12), den (6), f (2), u = f conj(beta) (12)
+  function automatic step_t schedule(logic [5:0] index);
+    case (index)
+      6'd0: return '{SrcM00, OpA0Re, 4'd0, 1'b0};
+      6'd1: return '{SrcM01Re, OpA1Re, 4'd0, 1'b0};
+      6'd2: return '{SrcM01Im, OpA1Im, 4'd0, 1'b1};
+      6'd3: return '{SrcM02Re, OpA2Re, 4'd0, 1'b0};
+      6'd4: return '{SrcM02Im, OpA2Im, 4'd0, 1'b1};
+      6'd5: return '{SrcM00, OpA0Im, 4'd1, 1'b0};
+      6'd6: return '{SrcM01Re, OpA1Im, 4'd1, 1'b0};
+      6'd7: return '{SrcM01Im, OpA1Re, 4'd1, 1'b0};
+      6'd8: return '{SrcM02Re, OpA2Im, 4'd1, 1'b0};
+      6'd9: return '{SrcM02Im, OpA2Re, 4'd1, 1'b0};
+      6'd10: return '{SrcM01Re, OpA0Re, 4'd2, 1'b0};
+      6'd11: return '{SrcM01Im, OpA0Im, 4'd2, 1'b0};
+      6'd12: return '{SrcM11, OpA1Re, 4'd2, 1'b0};
+      6'd13: return '{SrcM12Re, OpA2Re, 4'd2, 1'b0};
+      6'd14: return '{SrcM12Im, OpA2Im, 4'd2, 1'b1};
+      6'd15: return '{SrcM01Re, OpA0Im, 4'd3, 1'b0};
+      6'd16: return '{SrcM01Im, OpA0Re, 4'd3, 1'b1};
+      6'd17: return '{SrcM11, OpA1Im, 4'd3, 1'b0};
+      6'd18: return '{SrcM12Re, OpA2Im, 4'd3, 1'b0};
+      6'd19: return '{SrcM12Im, OpA2Re, 4'd3, 1'b0};
+      6'd20: return '{SrcM02Re, OpA0Re, 4'd4, 1'b0};
+      6'd21: return '{SrcM02Im, OpA0Im, 4'd4, 1'b0};
+      6'd22: return '{SrcM12Re, OpA1Re, 4'd4, 1'b0};
+      6'd23: return '{SrcM12Im, OpA1Im, 4'd4, 1'b0};
+      6'd24: return '{SrcM22, OpA2Re, 4'd4, 1'b0};
+      6'd25: return '{SrcM02Re, OpA0Im, 4'd5, 1'b0};
+      6'd26: return '{SrcM02Im, OpA0Re, 4'd5, 1'b1};
+      6'd27: return '{SrcM12Re, OpA1Im, 4'd5, 1'b0};
+      6'd28: return '{SrcM12Im, OpA1Re, 4'd5, 1'b1};
+      6'd29: return '{SrcM22, OpA2Im, 4'd5, 1'b0};
+      6'd30: return '{SrcW0Re, OpA0Re, AccNumRe, 1'b0};
+      6'd31: return '{SrcW0Im, OpA0Im, AccNumRe, 1'b1};
+      6'd32: return '{SrcW1Re, OpA1Re, AccNumRe, 1'b0};
+      6'd33: return '{SrcW1Im, OpA1Im, AccNumRe, 1'b1};
+      6'd34: return '{SrcW2Re, OpA2Re, AccNumRe, 1'b0};
+      6'd35: return '{SrcW2Im, OpA2Im, AccNumRe, 1'b1};
+      6'd36: return '{SrcW0Re, OpA0Im, AccNumIm, 1'b0};
+      6'd37: return '{SrcW0Im, OpA0Re, AccNumIm, 1'b0};
+      6'd38: return '{SrcW1Re, OpA1Im, AccNumIm, 1'b0};
+      6'd39: return '{SrcW1Im, OpA1Re, AccNumIm, 1'b0};
+      6'd40: return '{SrcW2Re, OpA2Im, AccNumIm, 1'b0};
+      6'd41: return '{SrcW2Im, OpA2Re, AccNumIm, 1'b0};
+      6'd42: return '{SrcA0Re, OpB0Re, AccDen, 1'b0};
+      6'd43: return '{SrcA0Im, OpB0Im, AccDen, 1'b0};
+      6'd44: return '{SrcA1Re, OpB1Re, AccDen, 1'b0};
+      6'd45: return '{SrcA1Im, OpB1Im, AccDen, 1'b0};
+      6'd46: return '{SrcA2Re, OpB2Re, AccDen, 1'b0};
+      6'd47: return '{SrcA2Im, OpB2Im, AccDen, 1'b0};
+      6'd48: return '{SrcNuRe, OpRec, AccFRe, 1'b0};
+      6'd49: return '{SrcNuIm, OpRec, AccFIm, 1'b0};
+      6'd50: return '{SrcFRe, OpB0Re, 4'd0, 1'b0};
+      6'd51: return '{SrcFIm, OpB0Im, 4'd0, 1'b0};
+      6'd52: return '{SrcFIm, OpB0Re, 4'd1, 1'b0};
+      6'd53: return '{SrcFRe, OpB0Im, 4'd1, 1'b1};
+      6'd54: return '{SrcFRe, OpB1Re, 4'd2, 1'b0};
+      6'd55: return '{SrcFIm, OpB1Im, 4'd2, 1'b0};
+      6'd56: return '{SrcFIm, OpB1Re, 4'd3, 1'b0};
+      6'd57: return '{SrcFRe, OpB1Im, 4'd3, 1'b1};
+      6'd58: return '{SrcFRe, OpB2Re, 4'd4, 1'b0};
+      6'd59: return '{SrcFIm, OpB2Im, 4'd4, 1'b0};
+      6'd60: return '{SrcFIm, OpB2Re, 4'd5, 1'b0};
+      6'd61: return '{SrcFRe, OpB2Im, 4'd5, 1'b1};
+      default: return '{SrcM00, OpA0Re, 4'd0, 1'b0};
+    endcase
+  endfunction
+
+  // Operand selection
+  step_t                 step;
+  logic signed [OpW-1:0] op_a;
+  logic signed [OpW-1:0] op_b;
+
+  assign step = schedule(index_i);
+
+  always_comb begin
+    case (step.a)
+      SrcM00:   op_a = OpW'({1'b0, mat_i.diag[0]});
+      SrcM11:   op_a = OpW'({1'b0, mat_i.diag[1]});
+      SrcM22:   op_a = OpW'({1'b0, mat_i.diag[2]});
+      SrcM01Re: op_a = OpW'(mat_i.off[BG_OFF_01].re);
+      SrcM01Im: op_a = OpW'(mat_i.off[BG_OFF_01].im);
+      SrcM02Re: op_a = OpW'(mat_i.off[BG_OFF_02].re);
+      SrcM02Im: op_a = OpW'(mat_i.off[BG_OFF_02].im);
+      SrcM12Re: op_a = OpW'(mat_i.off[BG_OFF_12].re);
+      SrcM12Im: op_a = OpW'(mat_i.off[BG_OFF_12].im);
+      SrcW0Re:  op_a = OpW'(w_i[0]);
+      SrcW0Im:  op_a = OpW'(w_i[1]);
+      SrcW1Re:  op_a = OpW'(w_i[2]);
+      SrcW1Im:  op_a = OpW'(w_i[3]);
+      SrcW2Re:  op_a = OpW'(w_i[4]);
+      SrcW2Im:  op_a = OpW'(w_i[5]);
+      SrcA0Re:  op_a = OpW'(alpha_i[0]);
+      SrcA0Im:  op_a = OpW'(alpha_i[1]);
+      SrcA1Re:  op_a = OpW'(alpha_i[2]);
+      SrcA1Im:  op_a = OpW'(alpha_i[3]);
+      SrcA2Re:  op_a = OpW'(alpha_i[4]);
+      SrcA2Im:  op_a = OpW'(alpha_i[5]);
+      SrcNuRe:  op_a = OpW'(nu_i[0]);
+      SrcNuIm:  op_a = OpW'(nu_i[1]);
+      SrcFRe:   op_a = OpW'(f_i[0]);
+      default:  op_a = OpW'(f_i[1]);
+    endcase
+    case (step.b)
+      OpA0Re:  op_b = OpW'(alpha_i[0]);
+      OpA0Im:  op_b = OpW'(alpha_i[1]);
+      OpA1Re:  op_b = OpW'(alpha_i[2]);
+      OpA1Im:  op_b = OpW'(alpha_i[3]);
+      OpA2Re:  op_b = OpW'(alpha_i[4]);
+      OpA2Im:  op_b = OpW'(alpha_i[5]);
+      OpB0Re:  op_b = OpW'(beta_i[0]);
+      OpB0Im:  op_b = OpW'(beta_i[1]);
+      OpB1Re:  op_b = OpW'(beta_i[2]);
+      OpB1Im:  op_b = OpW'(beta_i[3]);
+      OpB2Re:  op_b = OpW'(beta_i[4]);
+      OpB2Im:  op_b = OpW'(beta_i[5]);
+      default: op_b = OpW'({1'b0, rec_i});
+    endcase
+  end
+
+  // Multiplier: registered operands, then two stages
+  logic                    mul_in_valid_q;
+  logic signed [  OpW-1:0] mul_a_q;
+  logic signed [  OpW-1:0] mul_b_q;
+  logic        [      3:0] dest_pipe_q    [3];
+  logic        [      2:0] neg_pipe_q;
+  logic                    mul_valid;
+  logic signed [ProdW-1:0] mul_p;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_in_valid_q <= 1'b0;
+    end else begin
+      mul_in_valid_q <= issue_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_a_q        <= op_a;
+    mul_b_q        <= op_b;
+    dest_pipe_q[0] <= step.dest;
+    dest_pipe_q[1] <= dest_pipe_q[0];
+    dest_pipe_q[2] <= dest_pipe_q[1];
+    neg_pipe_q     <= {neg_pipe_q[1:0], step.neg};
+  end
+
+  bg_track_mul #(
+      .A_W(OpW),
+      .B_W(OpW)
+  ) u_mul (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mul_in_valid_q),
+      .a_i    (mul_a_q),
+      .b_i    (mul_b_q),
+      .valid_o(mul_valid),
+      .p_o    (mul_p)
+  );
+
+  // The eleven accumulators are read and written by comparison, so that no index passes the end
+  logic signed [ACC_W-1:0] acc_q   [Accs];
+  logic signed [ACC_W-1:0] acc_dest;
+  logic signed [ACC_W-1:0] acc_next;
+
+  always_comb begin
+    acc_dest = '0;
+    for (int i = 0; i < Accs; i++) begin
+      if (dest_pipe_q[2] == 4'(i)) acc_dest = acc_q[i];
+    end
+  end
+
+  assign acc_next = neg_pipe_q[2] ? acc_dest - ACC_W'(mul_p) : acc_dest + ACC_W'(mul_p);
+
+  // A clear comes after the sum, so it wins in the same cycle
+  always_ff @(posedge clk_i) begin
+    if (mul_valid) begin
+      for (int i = 0; i < Accs; i++) begin
+        if (dest_pipe_q[2] == 4'(i)) acc_q[i] <= acc_next;
+      end
+    end
+    if (clear_all_i) begin
+      for (int i = 0; i < Accs; i++) begin
+        acc_q[i] <= '0;
+      end
+    end
+    if (clear_parts_i) begin
+      for (int i = 0; i < PARTS; i++) begin
+        acc_q[i] <= '0;
+      end
+    end
+  end
+
+  // Results
+  for (genvar i = 0; i < PARTS; i++) begin : g_part
+    assign part_o[i] = acc_q[i];
+  end
+
+  assign valid_o    = mul_valid;
+  assign num_o[0]   = acc_q[AccNumRe];
+  assign num_o[1]   = acc_q[AccNumIm];
+  assign den_o      = acc_q[AccDen];
+  assign f_sum_o[0] = acc_q[AccFRe];
+  assign f_sum_o[1] = acc_q[AccFIm];
+
+`ifndef SYNTHESIS
+  null_schedule_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> 32'(index_i) < NumProducts);
+  null_product_dest_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid |-> 32'(dest_pipe_q[2]) < Accs);
+  null_clear_with_no_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_all_i || clear_parts_i |-> !issue_i && !mul_in_valid_q && !mul_valid);
+`endif
+
+endmodule
