@@ -12,4 +12,6 @@ rtl/track/bg_track_group.sv
 rtl/track/bg_track_null_product.sv
 rtl/track/bg_track_null_signature.sv
 rtl/track/bg_track_null.sv
+rtl/track/bg_track_settings.sv
+rtl/track/bg_track_weights.sv
 rtl/track/bg_track.sv
