@@ -14,4 +14,5 @@ rtl/track/bg_track_null_signature.sv
 rtl/track/bg_track_null.sv
 rtl/track/bg_track_settings.sv
 rtl/track/bg_track_weights.sv
+rtl/track/bg_track_store.sv
 rtl/track/bg_track.sv

@@ -51,6 +51,7 @@ module bg_track #(
   localparam int unsigned GwW = 2 * BG_UWGT_W * BG_CHANS;
   localparam int unsigned TokenW = 243;
   localparam int unsigned StateW = 100;
+  localparam int unsigned StateLockBit = 10;
 
   typedef struct packed {
     logic [SlotW-1:0]     slot;
@@ -309,8 +310,10 @@ module bg_track #(
   logic   [   SlotW-1:0] done_slot;
   logic                  group_acc_req;
   logic   [AccAddrW-1:0] group_acc_addr;
+  logic                  group_acc_gnt;
   logic                  group_stat_req;
   logic   [   SlotW-1:0] group_stat_addr;
+  logic                  group_stat_gnt;
   notch_t                notch_rdata;
   logic                  sig_cap;
   logic                  sig_upd;
@@ -363,11 +366,11 @@ module bg_track #(
       .done_slot_o    (done_slot),
       .acc_req_o      (group_acc_req),
       .acc_addr_o     (group_acc_addr),
-      .acc_gnt_i      (group_acc_req && !pulse_acc_re),
+      .acc_gnt_i      (group_acc_gnt),
       .acc_rdata_i    (acc_rdata),
       .stat_req_o     (group_stat_req),
       .stat_addr_o    (group_stat_addr),
-      .stat_gnt_i     (group_stat_req && !pulse_stat_re),
+      .stat_gnt_i     (group_stat_gnt),
       .stat_rdata_i   (stat_rdata),
       .grp_o          (grp_o),
       .grp_valid_o    (grp_valid_o),
@@ -389,7 +392,7 @@ module bg_track #(
       locked_q      <= '0;
     end else begin
       if (state_we) begin
-        locked_q[state_waddr] <= state_wdata[10];
+        locked_q[state_waddr] <= state_wdata[StateLockBit];
       end
       if (done) begin
         pending_q[done_slot]     <= 1'b0;
@@ -401,106 +404,63 @@ module bg_track #(
     end
   end
 
-  // Memories
-  bg_ram_tp #(
-      .DEPTH(Slots * BG_POINTS),
-      .WIDTH(64)
-  ) u_acc_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (acc_we),
-      .waddr_i(acc_waddr),
-      .wdata_i(acc_wdata),
-      .re_i   (pulse_acc_re || group_acc_req),
-      .raddr_i(pulse_acc_re ? pulse_acc_raddr : group_acc_addr),
-      .rdata_o(acc_rdata)
+  // Shared slot memories
+  bg_track_store #(
+      .notch_t   (notch_t),
+      .SLOTS     (Slots),
+      .SLOT_W    (SlotW),
+      .ACC_ADDR_W(AccAddrW),
+      .CHANS     (Chans),
+      .STAT_W    (StatW),
+      .TOKEN_W   (TokenW),
+      .STATE_W   (StateW)
+  ) u_store (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .acc_we_i          (acc_we),
+      .acc_waddr_i       (acc_waddr),
+      .acc_wdata_i       (acc_wdata),
+      .pulse_acc_re_i    (pulse_acc_re),
+      .pulse_acc_raddr_i (pulse_acc_raddr),
+      .group_acc_req_i   (group_acc_req),
+      .group_acc_addr_i  (group_acc_addr),
+      .group_acc_gnt_o   (group_acc_gnt),
+      .acc_rdata_o       (acc_rdata),
+      .stat_we_i         (stat_we),
+      .stat_waddr_i      (stat_waddr),
+      .stat_wdata_i      (stat_wdata),
+      .pulse_stat_re_i   (pulse_stat_re),
+      .pulse_stat_raddr_i(pulse_stat_raddr),
+      .group_stat_req_i  (group_stat_req),
+      .group_stat_addr_i (group_stat_addr),
+      .group_stat_gnt_o  (group_stat_gnt),
+      .stat_rdata_o      (stat_rdata),
+      .token_we_i        (token_we),
+      .token_waddr_i     (token_waddr),
+      .token_wdata_i     (token_wdata),
+      .phase_we_i        (phase_we),
+      .phase_waddr_i     (phase_waddr),
+      .phase_wdata_i     (phase_wdata),
+      .phase_re_i        (phase_re),
+      .phase_raddr_i     (phase_raddr),
+      .phase_rdata_o     (phase_rdata),
+      .state_we_i        (state_we),
+      .state_waddr_i     (state_waddr),
+      .state_wdata_i     (state_wdata),
+      .notch_we_i        (notch_we),
+      .notch_slot_i      (notch_slot),
+      .rot_wdata_i       (rot_wdata),
+      .notch_i           (notch_pub),
+      .rot_re_i          (rot_read),
+      .rot_raddr_i       (rot_raddr),
+      .rot_rdata_o       (rot_rdata),
+      .slot_re_i         (slot_re),
+      .slot_raddr_i      (slot_raddr),
+      .token_rdata_o     (token_rdata),
+      .state_rdata_o     (state_rdata),
+      .notch_rdata_o     (notch_rdata)
   );
 
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(StatW)
-  ) u_stat_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (stat_we),
-      .waddr_i(stat_waddr),
-      .wdata_i(stat_wdata),
-      .re_i   (pulse_stat_re || group_stat_req),
-      .raddr_i(pulse_stat_re ? pulse_stat_raddr : group_stat_addr),
-      .rdata_o(stat_rdata)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(TokenW)
-  ) u_token_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (token_we),
-      .waddr_i(token_waddr),
-      .wdata_i(token_wdata),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(token_rdata)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(128)
-  ) u_phase_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (phase_we),
-      .waddr_i(phase_waddr),
-      .wdata_i(phase_wdata),
-      .re_i   (phase_re),
-      .raddr_i(phase_raddr),
-      .rdata_o(phase_rdata)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(StateW)
-  ) u_state_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (state_we),
-      .waddr_i(state_waddr),
-      .wdata_i(state_wdata),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(state_rdata)
-  );
-
-  // Notch set latched at each group's first window: phasors for the pulse path, delays for the
-  // header
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(Chans * 32)
-  ) u_rot_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (notch_we),
-      .waddr_i(notch_slot),
-      .wdata_i(rot_wdata),
-      .re_i   (rot_read),
-      .raddr_i(rot_raddr),
-      .rdata_o(rot_rdata)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH($bits(notch_t))
-  ) u_notch_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (notch_we),
-      .waddr_i(notch_slot),
-      .wdata_i(notch_pub),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(notch_rdata)
-  );
   // Programmed and adaptive weights, and the weight engine
   bg_track_weights #(
       .CFG    (CFG),
