@@ -53,10 +53,27 @@ module bg_track_null #(
   localparam int unsigned SigW = 32;
   localparam int unsigned NsigW = 16;
   localparam int unsigned AccW = 42;
+
+  // Operand widths
+  localparam int unsigned WeightW = 16;
+  localparam int unsigned AlphaW = 16;
+  localparam int unsigned BetaW = 18;
+  localparam int unsigned NuW = 18;
+  localparam int unsigned FW = 19;
+  localparam int unsigned FracF = 18;
+  localparam int unsigned DnW = 18;
+  localparam int unsigned RecW = 19;
+  localparam int unsigned DivNumW = 36;
+  localparam logic [DivNumW-1:0] RecNum = DivNumW'(1) << (DivNumW - 1);
+  localparam logic signed [AccW-1:0] UMax = AccW'((1 << (BG_UWGT_W - 1)) - 1);
+  localparam logic signed [AccW-1:0] UMin = -AccW'(1 << (BG_UWGT_W - 1));
+
+  // Section ends of the product schedule in bg_track_null_product
   localparam logic [5:0] EndB = 6'd42;
   localparam logic [5:0] EndD = 6'd48;
   localparam logic [5:0] EndF = 6'd50;
   localparam logic [5:0] EndU = 6'd62;
+
   localparam logic [BG_IDX_W-1:0] Lead = BG_IDX_W'(39);
 
   typedef enum logic [3:0] {
@@ -129,34 +146,34 @@ module bg_track_null #(
   assign mat_ident_o = chosen.ident;
 
   // Computation
-  null_state_e              state_q;
-  logic        [SLOT_W-1:0] slot_q;
-  mat_t                     mat_q;
-  logic                     locked_q;
-  logic                     init_q;
-  logic signed [  SigW-1:0] sig_q       [Parts];
-  logic signed [      15:0] w_q         [Parts];
-  logic        [ NsigW-1:0] nsig_q;
-  logic signed [      15:0] alpha_q     [Parts];
-  logic signed [      17:0] beta_q      [Parts];
-  logic signed [      17:0] nu_q        [    2];
-  logic signed [      18:0] f_q         [    2];
-  logic        [       5:0] sn_q;
-  logic        [       5:0] e_q;
-  logic        [      17:0] dn_q;
-  logic        [      18:0] rec_q;
-  logic signed [  AccW-1:0] u_wide_q    [Parts];
-  logic        [       5:0] index_q;
-  logic        [       5:0] issue_end_q;
-  logic        [       2:0] inflight_q;
-  logic                     adaptive_q;
-  logic                     fallback_q;
-  bg_uwgt_t    [       2:0] u_q;
-  logic                     read_free;
+  null_state_e               state_q;
+  logic        [ SLOT_W-1:0] slot_q;
+  mat_t                      mat_q;
+  logic                      locked_q;
+  logic                      init_q;
+  logic signed [   SigW-1:0] sig_q       [Parts];
+  logic signed [WeightW-1:0] w_q         [Parts];
+  logic        [  NsigW-1:0] nsig_q;
+  logic signed [ AlphaW-1:0] alpha_q     [Parts];
+  logic signed [  BetaW-1:0] beta_q      [Parts];
+  logic signed [    NuW-1:0] nu_q        [    2];
+  logic signed [     FW-1:0] f_q         [    2];
+  logic        [        5:0] sn_q;
+  logic        [        5:0] e_q;
+  logic        [    DnW-1:0] dn_q;
+  logic        [   RecW-1:0] rec_q;
+  logic signed [   AccW-1:0] u_wide_q    [Parts];
+  logic        [        5:0] index_q;
+  logic        [        5:0] issue_end_q;
+  logic        [        2:0] inflight_q;
+  logic                      adaptive_q;
+  logic                      fallback_q;
+  bg_uwgt_t    [        2:0] u_q;
+  logic                      read_free;
 
   // Signature store
-  logic signed [  SigW-1:0] sig_rdata   [Parts];
-  logic        [ NsigW-1:0] nsig_rdata;
+  logic signed [   SigW-1:0] sig_rdata   [Parts];
+  logic        [  NsigW-1:0] nsig_rdata;
 
   bg_track_null_signature #(
       .SLOTS  (SLOTS),
@@ -198,9 +215,15 @@ module bg_track_null #(
   assign issue = (state_q == NullIssue);
 
   bg_track_null_product #(
-      .mat_t(mat_t),
-      .PARTS(Parts),
-      .ACC_W(AccW)
+      .mat_t   (mat_t),
+      .PARTS   (Parts),
+      .WEIGHT_W(WeightW),
+      .ALPHA_W (AlphaW),
+      .BETA_W  (BetaW),
+      .NU_W    (NuW),
+      .F_W     (FW),
+      .REC_W   (RecW),
+      .ACC_W   (AccW)
   ) u_product (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -223,18 +246,18 @@ module bg_track_null #(
   );
 
   // Divider for rec = floor(2^35 / dn)
-  logic        div_req_ready;
-  logic        div_rsp_valid;
-  logic [18:0] div_quo;
-  logic [17:0] div_rem;
-  logic        div_zero;
-  logic        div_overflow;
-  logic        div_tag;
+  logic            div_req_ready;
+  logic            div_rsp_valid;
+  logic [RecW-1:0] div_quo;
+  logic [ DnW-1:0] div_rem;
+  logic            div_zero;
+  logic            div_overflow;
+  logic            div_tag;
 
   bg_div #(
-      .NUM_W (36),
-      .DEN_W (18),
-      .QUO_W (19),
+      .NUM_W (DivNumW),
+      .DEN_W (DnW),
+      .QUO_W (RecW),
       .FRAC_W(0),
       .TAG_T (logic)
   ) u_div (
@@ -242,7 +265,7 @@ module bg_track_null #(
       .rst_ni        (rst_ni),
       .req_valid_i   (state_q == NullDiv),
       .req_ready_o   (div_req_ready),
-      .req_num_i     (36'h8_0000_0000),
+      .req_num_i     (RecNum),
       .req_den_i     (dn_q),
       .req_tag_i     (1'b0),
       .rsp_valid_o   (div_rsp_valid),
@@ -277,9 +300,21 @@ module bg_track_null #(
     num_fold = fold(num_sum[0]) | fold(num_sum[1]);
   end
 
-  assign sh = (magnitude_bits(sig_fold) > 6'd15) ? magnitude_bits(sig_fold) - 6'd15 : '0;
-  assign sb = (magnitude_bits(b_fold) > 6'd17) ? magnitude_bits(b_fold) - 6'd17 : '0;
-  assign sn = (magnitude_bits(num_fold) > 6'd17) ? magnitude_bits(num_fold) - 6'd17 : '0;
+  assign sh = (magnitude_bits(
+      sig_fold
+  ) > 6'(AlphaW - 1)) ? magnitude_bits(
+      sig_fold
+  ) - 6'(AlphaW - 1) : '0;
+  assign sb = (magnitude_bits(
+      b_fold
+  ) > 6'(BetaW - 1)) ? magnitude_bits(
+      b_fold
+  ) - 6'(BetaW - 1) : '0;
+  assign sn = (magnitude_bits(
+      num_fold
+  ) > 6'(NuW - 1)) ? magnitude_bits(
+      num_fold
+  ) - 6'(NuW - 1) : '0;
   assign den_bits = magnitude_bits(den_sum);
   // den < 2^DEN_E, a negative den included
   assign den_low = den_sum[AccW-1] || (den_bits <= den_e_i);
@@ -370,37 +405,37 @@ module bg_track_null #(
           sig_q[i] <= sig_rdata[i];
         end
         nsig_q <= nsig_rdata;
-        for (int l = 0; l < 3; l++) begin
-          w_q[2*l]   <= wgt_rdata_i[l][15:0];
-          w_q[2*l+1] <= wgt_rdata_i[l][31:16];
+        for (int l = 0; l < BG_CHANS; l++) begin
+          w_q[2*l]   <= wgt_rdata_i[l][WeightW-1:0];
+          w_q[2*l+1] <= wgt_rdata_i[l][2*WeightW-1:WeightW];
         end
       end
       NullShift: begin
         for (int i = 0; i < Parts; i++) begin
-          alpha_q[i] <= 16'(sig_q[i] >>> sh);
+          alpha_q[i] <= AlphaW'(sig_q[i] >>> sh);
         end
       end
       NullBeta: begin
         for (int i = 0; i < Parts; i++) begin
-          beta_q[i] <= 18'(part_sum[i] >>> sb);
+          beta_q[i] <= BetaW'(part_sum[i] >>> sb);
         end
-        nu_q[0] <= 18'(num_sum[0] >>> sn);
-        nu_q[1] <= 18'(num_sum[1] >>> sn);
+        nu_q[0] <= NuW'(num_sum[0] >>> sn);
+        nu_q[1] <= NuW'(num_sum[1] >>> sn);
         sn_q    <= sn;
       end
       NullDen: e_q <= den_bits - 6'd1;
       NullNorm: begin
-        if (e_q >= 6'd17) begin
-          dn_q <= 18'(den_sum >>> (e_q - 6'd17));
+        if (e_q >= 6'(DnW - 1)) begin
+          dn_q <= DnW'(den_sum >>> (e_q - 6'(DnW - 1)));
         end else begin
-          dn_q <= 18'(den_sum <<< (6'd17 - e_q));
+          dn_q <= DnW'(den_sum <<< (6'(DnW - 1) - e_q));
         end
       end
       NullDivWait: if (div_rsp_valid) rec_q <= div_quo;
       NullF: begin
         // f = rnd(nu rec, 18); the product engine clears the u accumulators meanwhile
-        f_q[0] <= 19'((f_sum[0] + AccW'(1 << 17)) >>> 18);
-        f_q[1] <= 19'((f_sum[1] + AccW'(1 << 17)) >>> 18);
+        f_q[0] <= FW'((f_sum[0] + AccW'(1 << (FracF - 1))) >>> FracF);
+        f_q[1] <= FW'((f_sum[1] + AccW'(1 << (FracF - 1))) >>> FracF);
       end
       NullRound: begin
         for (int i = 0; i < Parts; i++) begin
@@ -411,12 +446,12 @@ module bg_track_null #(
         adaptive_q <= 1'b1;
         fallback_q <= 1'b0;
         for (int i = 0; i < Parts; i++) begin
-          if (u_wide_q[i] > AccW'(131071) || u_wide_q[i] < -AccW'(131072)) begin
+          if (u_wide_q[i] > UMax || u_wide_q[i] < UMin) begin
             adaptive_q <= 1'b0;
             fallback_q <= 1'b1;
           end
         end
-        for (int l = 0; l < 3; l++) begin
+        for (int l = 0; l < BG_CHANS; l++) begin
           u_q[l].re <= u_wide_q[2*l][BG_UWGT_W-1:0];
           u_q[l].im <= u_wide_q[2*l+1][BG_UWGT_W-1:0];
         end
@@ -442,7 +477,10 @@ module bg_track_null #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    div_rsp_valid |-> !div_overflow && !div_zero);
   null_norm_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[17]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[DnW-1]);
+  null_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q != NullIdle |-> req_i && req_slot_i == slot_q);
   null_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= 3'd3);
 `endif

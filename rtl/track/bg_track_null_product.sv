@@ -5,32 +5,38 @@
 module bg_track_null_product #(
     parameter type mat_t = bg_pkg::bg_null_mat_t,
     parameter int unsigned PARTS = 6,
+    parameter int unsigned WEIGHT_W = 16,
+    parameter int unsigned ALPHA_W = 16,
+    parameter int unsigned BETA_W = 18,
+    parameter int unsigned NU_W = 18,
+    parameter int unsigned F_W = 19,
+    parameter int unsigned REC_W = 19,
     parameter int unsigned ACC_W = 42
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // Step of the schedule
-    input  logic                    issue_i,
-    input  logic        [      5:0] index_i,
+    input  logic                       issue_i,
+    input  logic        [         5:0] index_i,
     // Clearing of every accumulator, or of the six vector accumulators
-    input  logic                    clear_all_i,
-    input  logic                    clear_parts_i,
+    input  logic                       clear_all_i,
+    input  logic                       clear_parts_i,
     // Operands
     /* verilator lint_off UNUSEDSIGNAL */  // the products use only the matrix entries
-    input  mat_t                    mat_i,
+    input  mat_t                       mat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [     15:0] w_i          [PARTS],
-    input  logic signed [     15:0] alpha_i      [PARTS],
-    input  logic signed [     17:0] beta_i       [PARTS],
-    input  logic signed [     17:0] nu_i         [    2],
-    input  logic signed [     18:0] f_i          [    2],
-    input  logic        [     18:0] rec_i,
+    input  logic signed [WEIGHT_W-1:0] w_i          [PARTS],
+    input  logic signed [ ALPHA_W-1:0] alpha_i      [PARTS],
+    input  logic signed [  BETA_W-1:0] beta_i       [PARTS],
+    input  logic signed [    NU_W-1:0] nu_i         [    2],
+    input  logic signed [     F_W-1:0] f_i          [    2],
+    input  logic        [   REC_W-1:0] rec_i,
     // Accumulators
-    output logic                    valid_o,
-    output logic signed [ACC_W-1:0] part_o       [PARTS],
-    output logic signed [ACC_W-1:0] num_o        [    2],
-    output logic signed [ACC_W-1:0] den_o,
-    output logic signed [ACC_W-1:0] f_sum_o      [    2]
+    output logic                       valid_o,
+    output logic signed [   ACC_W-1:0] part_o       [PARTS],
+    output logic signed [   ACC_W-1:0] num_o        [    2],
+    output logic signed [   ACC_W-1:0] den_o,
+    output logic signed [   ACC_W-1:0] f_sum_o      [    2]
 );
 
   import bg_pkg::*;
