@@ -523,7 +523,8 @@ module bg_track #(
   track_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o && !cfg_ready_o);
   track_no_valid_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !grp_valid_o && !ppm_valid_o && !amp_valid_o);
+  assert property (@(posedge clk_i)
+                   !rst_ni |-> !grp_valid_o && !ppm_valid_o && !amp_valid_o && !nullu_valid_o);
   track_grp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    grp_valid_o && !grp_ready_i |=> grp_valid_o && $stable(
