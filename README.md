@@ -379,8 +379,6 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   samples with all 32 slots at the minimum spacing could bring a third one
   per slot and overflow it; the interval is then dropped and an assertion
   fires. No test reaches that case.
-- `bg_track_null` holds about 680 lines of logic and assertions, past the
-  size at which the project splits a module; it is not split yet.
 - The clamp of the nulling unit's block mean `Rb` cannot be reached from the
   ports: it needs a mean of 2^31 in one real value, which only a front-end
   output with both parts at -32,768 for a whole block gives, and a full-scale
