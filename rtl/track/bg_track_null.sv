@@ -1,10 +1,14 @@
-// Weight engine of the tracking unit. It keeps the current and previous null matrix, and computes
-// a slot's minimum variance distortionless weights while the slot's first window waits at the pulse
-// path's input. The products run through bg_track_null_product and the reciprocal through the
-// library divider, and this module normalizes between the steps and makes the fallback decision.
-// The programmed weights are read through the pulse path's weight port together with the slot's
-// signature from bg_track_null_signature, which the group engine updates after each group.
-module bg_track_null #(
+// Weight engine of the tracking unit. It keeps the current and previous null matrix and each
+// slot's spatial signature, and computes a slot's minimum variance distortionless weights while the
+// slot's first window waits at the pulse path's input. The 62 real products of
+// bg_track_null_schedule run one per cycle through one pipelined multiplier, the reciprocal through
+// the library divider, and bg_track_null_norm sizes the operands between the steps. The programmed
+// weights are read through the pulse path's weight port, which is free while the window waits. The
+// group engine sends each group's signature update, which takes the RAM's read port ahead of a
+// computation.
+module bg_track_null
+  import bg_track_null_pkg::*;
+#(
     parameter type mat_t = bg_pkg::bg_null_mat_t,
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
@@ -49,32 +53,31 @@ module bg_track_null #(
 
   import bg_pkg::*;
 
-  localparam int unsigned Parts = 6;
+  localparam int unsigned Parts = NULL_PARTS;
   localparam int unsigned SigW = 32;
+  localparam int unsigned SumW = 30;
   localparam int unsigned NsigW = 16;
-  localparam int unsigned AccW = 42;
+  localparam int unsigned SigRamW = Parts * SigW + NsigW;
+  localparam logic [NsigW-1:0] NsigMax = NsigW'(1 << 15);
+  localparam int unsigned OpW = NULL_OP_W;
+  localparam int unsigned ProdW = 2 * OpW;
+  localparam int unsigned AccW = NULL_ACC_W;
+  localparam int unsigned Accs = NULL_ACCS;
+  localparam logic [BG_IDX_W-1:0] Lead = BG_IDX_W'(39);
 
-  // Operand widths
-  localparam int unsigned WeightW = 16;
-  localparam int unsigned AlphaW = 16;
-  localparam int unsigned BetaW = 18;
-  localparam int unsigned NuW = 18;
-  localparam int unsigned FW = 19;
+  // Operand widths, the rounding of f, the divider and the range of a weight
+  localparam int unsigned WeightW = NULL_WEIGHT_W;
+  localparam int unsigned AlphaW = NULL_ALPHA_W;
+  localparam int unsigned BetaW = NULL_BETA_W;
+  localparam int unsigned NuW = NULL_NU_W;
+  localparam int unsigned FW = NULL_F_W;
+  localparam int unsigned RecW = NULL_REC_W;
   localparam int unsigned FracF = 18;
   localparam int unsigned DnW = 18;
-  localparam int unsigned RecW = 19;
   localparam int unsigned DivNumW = 36;
   localparam logic [DivNumW-1:0] RecNum = DivNumW'(1) << (DivNumW - 1);
   localparam logic signed [AccW-1:0] UMax = AccW'((1 << (BG_UWGT_W - 1)) - 1);
   localparam logic signed [AccW-1:0] UMin = -AccW'(1 << (BG_UWGT_W - 1));
-
-  // Section ends of the product schedule in bg_track_null_product
-  localparam logic [5:0] EndB = 6'd42;
-  localparam logic [5:0] EndD = 6'd48;
-  localparam logic [5:0] EndF = 6'd50;
-  localparam logic [5:0] EndU = 6'd62;
-
-  localparam logic [BG_IDX_W-1:0] Lead = BG_IDX_W'(39);
 
   typedef enum logic [3:0] {
     NullIdle,
@@ -95,19 +98,12 @@ module bg_track_null #(
     NullDone
   } null_state_e;
 
-  // Bits needed beyond the sign: a value fits in n + 1 signed bits when this is at most n
-  function automatic logic [5:0] magnitude_bits(logic [AccW-1:0] folded);
-    logic [5:0] bits;
-    bits = '0;
-    for (int i = 0; i < AccW; i++) begin
-      if (folded[i]) bits = 6'(i + 1);
-    end
-    return bits;
-  endfunction
-
-  function automatic logic [AccW-1:0] fold(logic signed [AccW-1:0] value);
-    return value ^ {AccW{value[AccW-1]}};
-  endfunction
+  typedef enum logic [1:0] {
+    UpdIdle,
+    UpdRead,
+    UpdCalc,
+    UpdWrite
+  } upd_state_e;
 
   function automatic mat_t ident_mat();
     mat_t mat;
@@ -118,6 +114,18 @@ module bg_track_null #(
     end
     return mat;
   endfunction
+
+  // Signature step of one part: sig + ((S - sig) >>> K), which stays within 32 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [SigW-1:0] sig_step(logic signed [SigW-1:0] old,
+                                                      logic signed [SumW-1:0] s, logic [3:0] k);
+    logic signed [SigW:0] diff;
+    logic signed [SigW:0] moved;
+    diff  = (SigW + 1)'(s) - (SigW + 1)'(old);
+    moved = (SigW + 1)'(old) + (diff >>> k);
+    return moved[SigW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Matrices
   mat_t                cur_q;
@@ -145,10 +153,112 @@ module bg_track_null #(
   assign chosen      = take_cur ? cur_q : prev_q;
   assign mat_ident_o = chosen.ident;
 
+  // Signature exponent of each slot's group
+  logic [3:0] k_q   [SLOTS];
+  mat_t       mat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        k_q[s] <= '0;
+      end
+    end else if (first_take_i) begin
+      k_q[first_slot_i] <= first_need_i ? mat_q.k : chosen.k;
+    end
+  end
+
+  // Signature memory: sig per channel and part, then nsig
+  logic               sig_re;
+  logic [ SLOT_W-1:0] sig_raddr;
+  logic [SigRamW-1:0] sig_rdata;
+  logic               sig_we;
+  logic [ SLOT_W-1:0] sig_waddr;
+  logic [SigRamW-1:0] sig_wdata;
+
+  bg_ram_tp #(
+      .DEPTH(SLOTS),
+      .WIDTH(SigRamW)
+  ) u_sig_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (sig_we),
+      .waddr_i(sig_waddr),
+      .wdata_i(sig_wdata),
+      .re_i   (sig_re),
+      .raddr_i(sig_raddr),
+      .rdata_o(sig_rdata)
+  );
+
+  // Signature update
+  upd_state_e                upd_state_q;
+  logic                      upd_pending_q;
+  logic        [ SLOT_W-1:0] upd_slot_q;
+  logic                      upd_init_q;
+  logic                      upd_coast_q;
+  logic        [        3:0] upd_k_q;
+  logic signed [   SumW-1:0] upd_s_q       [Parts];
+  logic        [SigRamW-1:0] upd_word_q;
+
+  always_ff @(posedge clk_i) begin
+    if (sig_cap_i) begin
+      for (int i = 0; i < Parts; i++) begin
+        upd_s_q[i] <= sig_s_i[SumW*(Parts-1-i)+:SumW];
+      end
+    end
+    if (sig_upd_i) begin
+      upd_slot_q  <= sig_slot_i;
+      upd_init_q  <= sig_init_i;
+      upd_coast_q <= sig_coast_i;
+      upd_k_q     <= k_q[sig_slot_i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_state_q   <= UpdIdle;
+      upd_pending_q <= 1'b0;
+    end else begin
+      case (upd_state_q)
+        UpdIdle:  if (sig_upd_i) upd_state_q <= UpdRead;
+        UpdRead:  upd_state_q <= UpdCalc;
+        UpdCalc:  upd_state_q <= UpdWrite;
+        UpdWrite: upd_state_q <= UpdIdle;
+        default:  upd_state_q <= UpdIdle;
+      endcase
+      upd_pending_q <= (upd_state_q == UpdIdle) ? sig_upd_i : (upd_state_q != UpdWrite);
+    end
+  end
+
+  // sig = S when empty, else sig + ((S - sig) >>> K); the count saturates at 2^15
+  logic [NsigW-1:0] upd_nsig_old;
+
+  assign upd_nsig_old = upd_init_q ? '0 : sig_rdata[NsigW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (upd_state_q == UpdCalc) begin
+      upd_word_q <= sig_rdata;
+      upd_word_q[NsigW-1:0] <= '0;
+      if (!upd_coast_q) begin
+        for (int i = 0; i < Parts; i++) begin
+          if (upd_nsig_old == '0) begin
+            upd_word_q[NsigW+SigW*(Parts-1-i)+:SigW] <= SigW'(upd_s_q[i]);
+          end else begin
+            upd_word_q[NsigW+SigW*(Parts-1-i)+:SigW] <=
+                sig_step(sig_rdata[NsigW+SigW*(Parts-1-i)+:SigW], upd_s_q[i], upd_k_q);
+          end
+        end
+        upd_word_q[NsigW-1:0] <= (upd_nsig_old == NsigMax) ? NsigMax : upd_nsig_old + 1'b1;
+      end
+    end
+  end
+
+  assign sig_we    = (upd_state_q == UpdWrite);
+  assign sig_waddr = upd_slot_q;
+  assign sig_wdata = upd_word_q;
+
   // Computation
   null_state_e               state_q;
   logic        [ SLOT_W-1:0] slot_q;
-  mat_t                      mat_q;
   logic                      locked_q;
   logic                      init_q;
   logic signed [   SigW-1:0] sig_q       [Parts];
@@ -162,6 +272,7 @@ module bg_track_null #(
   logic        [        5:0] e_q;
   logic        [    DnW-1:0] dn_q;
   logic        [   RecW-1:0] rec_q;
+  logic signed [   AccW-1:0] acc_q       [ Accs];
   logic signed [   AccW-1:0] u_wide_q    [Parts];
   logic        [        5:0] index_q;
   logic        [        5:0] issue_end_q;
@@ -171,78 +282,74 @@ module bg_track_null #(
   bg_uwgt_t    [        2:0] u_q;
   logic                      read_free;
 
-  // Signature store
-  logic signed [   SigW-1:0] sig_rdata   [Parts];
-  logic        [  NsigW-1:0] nsig_rdata;
-
-  bg_track_null_signature #(
-      .SLOTS  (SLOTS),
-      .SLOT_W (SLOT_W),
-      .PARTS  (Parts),
-      .SIG_S_W(SIG_S_W)
-  ) u_signature (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .first_take_i(first_take_i),
-      .first_slot_i(first_slot_i),
-      .first_k_i   (first_need_i ? mat_q.k : chosen.k),
-      .cap_i       (sig_cap_i),
-      .s_i         (sig_s_i),
-      .upd_i       (sig_upd_i),
-      .upd_slot_i  (sig_slot_i),
-      .init_i      (sig_init_i),
-      .coast_i     (sig_coast_i),
-      .read_wait_i (state_q == NullRead),
-      .read_slot_i (slot_q),
-      .port_free_i (wgt_free_i),
-      .read_free_o (read_free),
-      .sig_o       (sig_rdata),
-      .nsig_o      (nsig_rdata)
-  );
-
   // The signature and the weights are read in the same cycle
+  assign read_free   = (upd_state_q != UpdRead) && wgt_free_i;
+  assign sig_re      = (upd_state_q == UpdRead) || (state_q == NullRead && read_free);
+  assign sig_raddr   = (upd_state_q == UpdRead) ? upd_slot_q : slot_q;
   assign wgt_re_o    = (state_q == NullRead && read_free);
   assign wgt_raddr_o = slot_q;
 
-  // Products
-  logic                   issue;
-  logic                   mul_valid;
-  logic signed [AccW-1:0] part_sum  [Parts];
-  logic signed [AccW-1:0] num_sum   [    2];
-  logic signed [AccW-1:0] den_sum;
-  logic signed [AccW-1:0] f_sum     [    2];
+  // Multiplier: registered operands, then two stages
+  logic signed [  OpW-1:0] op_a;
+  logic signed [  OpW-1:0] op_b;
+  logic                    mul_in_valid_q;
+  logic signed [  OpW-1:0] mul_a_q;
+  logic signed [  OpW-1:0] mul_b_q;
+  logic        [      3:0] dest_pipe_q    [3];
+  logic        [      2:0] neg_pipe_q;
+  logic                    mul_valid;
+  logic signed [ProdW-1:0] mul_p;
+  logic                    issue;
+  logic        [      3:0] step_dest;
+  logic                    step_neg;
 
   assign issue = (state_q == NullIssue);
 
-  bg_track_null_product #(
-      .mat_t   (mat_t),
-      .PARTS   (Parts),
-      .WEIGHT_W(WeightW),
-      .ALPHA_W (AlphaW),
-      .BETA_W  (BetaW),
-      .NU_W    (NuW),
-      .F_W     (FW),
-      .REC_W   (RecW),
-      .ACC_W   (AccW)
-  ) u_product (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .issue_i      (issue),
-      .index_i      (index_q),
-      .clear_all_i  (state_q == NullShift),
-      .clear_parts_i(state_q == NullF),
-      .mat_i        (mat_q),
-      .w_i          (w_q),
-      .alpha_i      (alpha_q),
-      .beta_i       (beta_q),
-      .nu_i         (nu_q),
-      .f_i          (f_q),
-      .rec_i        (rec_q),
-      .valid_o      (mul_valid),
-      .part_o       (part_sum),
-      .num_o        (num_sum),
-      .den_o        (den_sum),
-      .f_sum_o      (f_sum)
+  bg_track_null_schedule #(
+      .mat_t(mat_t)
+  ) u_schedule (
+      .index_i(index_q),
+      .mat_i  (mat_q),
+      .w_i    (w_q),
+      .alpha_i(alpha_q),
+      .beta_i (beta_q),
+      .nu_i   (nu_q),
+      .f_i    (f_q),
+      .rec_i  (rec_q),
+      .op_a_o (op_a),
+      .op_b_o (op_b),
+      .dest_o (step_dest),
+      .neg_o  (step_neg)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_in_valid_q <= 1'b0;
+    end else begin
+      mul_in_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_a_q        <= op_a;
+    mul_b_q        <= op_b;
+    dest_pipe_q[0] <= step_dest;
+    dest_pipe_q[1] <= dest_pipe_q[0];
+    dest_pipe_q[2] <= dest_pipe_q[1];
+    neg_pipe_q     <= {neg_pipe_q[1:0], step_neg};
+  end
+
+  bg_track_mul #(
+      .A_W(OpW),
+      .B_W(OpW)
+  ) u_mul (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mul_in_valid_q),
+      .a_i    (mul_a_q),
+      .b_i    (mul_b_q),
+      .valid_o(mul_valid),
+      .p_o    (mul_p)
   );
 
   // Divider for rec = floor(2^35 / dn)
@@ -277,56 +384,34 @@ module bg_track_null #(
       .rsp_tag_o     (div_tag)
   );
 
-  // Shifts and normalisation
-  logic        [AccW-1:0] sig_fold;
-  logic        [AccW-1:0] b_fold;
-  logic        [AccW-1:0] num_fold;
-  logic        [     5:0] sh;
-  logic        [     5:0] sb;
-  logic        [     5:0] sn;
-  logic        [     5:0] den_bits;
-  logic                   den_low;
-  logic                   alpha_zero;
-  logic signed [     6:0] shift_t;
-  logic                   valid_sig;
+  logic        [5:0] sh;
+  logic        [5:0] sb;
+  logic        [5:0] sn;
+  logic        [5:0] den_bits;
+  logic              den_low;
+  logic              alpha_zero;
+  logic signed [6:0] shift_t;
+  logic              valid_sig;
 
-  always_comb begin
-    sig_fold = '0;
-    b_fold   = '0;
-    for (int i = 0; i < Parts; i++) begin
-      sig_fold = sig_fold | fold(AccW'(sig_q[i]));
-      b_fold   = b_fold | fold(part_sum[i]);
-    end
-    num_fold = fold(num_sum[0]) | fold(num_sum[1]);
-  end
+  bg_track_null_norm #(
+      .SIG_W(SigW)
+  ) u_norm (
+      .sig_i       (sig_q),
+      .acc_i       (acc_q),
+      .alpha_i     (alpha_q),
+      .den_e_i     (den_e_i),
+      .e_i         (e_q),
+      .sn_i        (sn_q),
+      .sh_o        (sh),
+      .sb_o        (sb),
+      .sn_o        (sn),
+      .den_bits_o  (den_bits),
+      .den_low_o   (den_low),
+      .shift_t_o   (shift_t),
+      .alpha_zero_o(alpha_zero)
+  );
 
-  assign sh = (magnitude_bits(
-      sig_fold
-  ) > 6'(AlphaW - 1)) ? magnitude_bits(
-      sig_fold
-  ) - 6'(AlphaW - 1) : '0;
-  assign sb = (magnitude_bits(
-      b_fold
-  ) > 6'(BetaW - 1)) ? magnitude_bits(
-      b_fold
-  ) - 6'(BetaW - 1) : '0;
-  assign sn = (magnitude_bits(
-      num_fold
-  ) > 6'(NuW - 1)) ? magnitude_bits(
-      num_fold
-  ) - 6'(NuW - 1) : '0;
-  assign den_bits = magnitude_bits(den_sum);
-  // den < 2^DEN_E, a negative den included
-  assign den_low = den_sum[AccW-1] || (den_bits <= den_e_i);
-  assign shift_t = 7'(e_q) - 7'(sn_q);
   assign valid_sig = !init_q && (nsig_q >= (NsigW'(1) << mat_q.k));
-
-  always_comb begin
-    alpha_zero = 1'b1;
-    for (int i = 0; i < Parts; i++) begin
-      if (alpha_q[i] != '0) alpha_zero = 1'b0;
-    end
-  end
 
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,7 +430,7 @@ module bg_track_null #(
         end
         NullAlpha: begin
           index_q     <= '0;
-          issue_end_q <= EndB;
+          issue_end_q <= NULL_END_B;
           state_q     <= alpha_zero ? NullDone : NullIssue;
         end
         NullIssue: begin
@@ -355,15 +440,15 @@ module bg_track_null #(
         NullDrain: begin
           if (inflight_q == '0 && !mul_valid) begin
             case (index_q)
-              EndB:    state_q <= NullBeta;
-              EndD:    state_q <= NullDen;
-              EndF:    state_q <= NullF;
+              NULL_END_B:    state_q <= NullBeta;
+              NULL_END_D:    state_q <= NullDen;
+              NULL_END_F:    state_q <= NullF;
               default: state_q <= NullRound;
             endcase
           end
         end
         NullBeta: begin
-          issue_end_q <= EndD;
+          issue_end_q <= NULL_END_D;
           state_q     <= NullIssue;
         end
         NullDen:   state_q <= den_low ? NullDone : NullNorm;
@@ -371,12 +456,12 @@ module bg_track_null #(
         NullDiv:   if (div_req_ready) state_q <= NullDivWait;
         NullDivWait: begin
           if (div_rsp_valid) begin
-            issue_end_q <= EndF;
+            issue_end_q <= NULL_END_F;
             state_q     <= NullIssue;
           end
         end
         NullF: begin
-          issue_end_q <= EndU;
+          issue_end_q <= NULL_END_U;
           state_q     <= (shift_t < 7'sd1) ? NullDone : NullIssue;
         end
         NullRound: state_q <= NullCheck;
@@ -387,8 +472,26 @@ module bg_track_null #(
     end
   end
 
+  // The eleven accumulators are read and written by comparison, so that no index passes the end
+  logic signed [AccW-1:0] acc_dest;
+  logic signed [AccW-1:0] acc_next;
+
+  always_comb begin
+    acc_dest = '0;
+    for (int i = 0; i < Accs; i++) begin
+      if (dest_pipe_q[2] == 4'(i)) acc_dest = acc_q[i];
+    end
+  end
+
+  assign acc_next = neg_pipe_q[2] ? acc_dest - AccW'(mul_p) : acc_dest + AccW'(mul_p);
+
   // Datapath
   always_ff @(posedge clk_i) begin
+    if (mul_valid) begin
+      for (int i = 0; i < Accs; i++) begin
+        if (dest_pipe_q[2] == 4'(i)) acc_q[i] <= acc_next;
+      end
+    end
     case (state_q)
       NullIdle: begin
         if (req_i) begin
@@ -402,9 +505,9 @@ module bg_track_null #(
       end
       NullLoad: begin
         for (int i = 0; i < Parts; i++) begin
-          sig_q[i] <= sig_rdata[i];
+          sig_q[i] <= sig_rdata[NsigW+SigW*(Parts-1-i)+:SigW];
         end
-        nsig_q <= nsig_rdata;
+        nsig_q <= sig_rdata[NsigW-1:0];
         for (int l = 0; l < BG_CHANS; l++) begin
           w_q[2*l]   <= wgt_rdata_i[l][WeightW-1:0];
           w_q[2*l+1] <= wgt_rdata_i[l][2*WeightW-1:WeightW];
@@ -414,32 +517,38 @@ module bg_track_null #(
         for (int i = 0; i < Parts; i++) begin
           alpha_q[i] <= AlphaW'(sig_q[i] >>> sh);
         end
+        for (int i = 0; i < Accs; i++) begin
+          acc_q[i] <= '0;
+        end
       end
       NullBeta: begin
         for (int i = 0; i < Parts; i++) begin
-          beta_q[i] <= BetaW'(part_sum[i] >>> sb);
+          beta_q[i] <= BetaW'(acc_q[i] >>> sb);
         end
-        nu_q[0] <= NuW'(num_sum[0] >>> sn);
-        nu_q[1] <= NuW'(num_sum[1] >>> sn);
+        nu_q[0] <= NuW'(acc_q[NULL_ACC_NUM_RE] >>> sn);
+        nu_q[1] <= NuW'(acc_q[NULL_ACC_NUM_IM] >>> sn);
         sn_q    <= sn;
       end
       NullDen: e_q <= den_bits - 6'd1;
       NullNorm: begin
         if (e_q >= 6'(DnW - 1)) begin
-          dn_q <= DnW'(den_sum >>> (e_q - 6'(DnW - 1)));
+          dn_q <= DnW'(acc_q[NULL_ACC_DEN] >>> (e_q - 6'(DnW - 1)));
         end else begin
-          dn_q <= DnW'(den_sum <<< (6'(DnW - 1) - e_q));
+          dn_q <= DnW'(acc_q[NULL_ACC_DEN] <<< (6'(DnW - 1) - e_q));
         end
       end
       NullDivWait: if (div_rsp_valid) rec_q <= div_quo;
       NullF: begin
-        // f = rnd(nu rec, 18); the product engine clears the u accumulators meanwhile
-        f_q[0] <= FW'((f_sum[0] + AccW'(1 << (FracF - 1))) >>> FracF);
-        f_q[1] <= FW'((f_sum[1] + AccW'(1 << (FracF - 1))) >>> FracF);
+        // f = rnd(nu rec, 18); the u products start from cleared accumulators
+        f_q[0] <= FW'((acc_q[NULL_ACC_F_RE] + AccW'(1 << (FracF - 1))) >>> FracF);
+        f_q[1] <= FW'((acc_q[NULL_ACC_F_IM] + AccW'(1 << (FracF - 1))) >>> FracF);
+        for (int i = 0; i < Parts; i++) begin
+          acc_q[i] <= '0;
+        end
       end
       NullRound: begin
         for (int i = 0; i < Parts; i++) begin
-          u_wide_q[i] <= (part_sum[i] + (AccW'(1) <<< (shift_t[5:0] - 6'd1))) >>> shift_t[5:0];
+          u_wide_q[i] <= (acc_q[i] + (AccW'(1) <<< (shift_t[5:0] - 6'd1))) >>> shift_t[5:0];
         end
       end
       NullCheck: begin
@@ -466,9 +575,9 @@ module bg_track_null #(
   assign done_slot_o = slot_q;
   assign u_o         = u_q;
 
-  // Unused divider outputs
+  // Unused divider outputs and matrix fields
   logic unused_div;
-  assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag};
+  assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag, mat_q.ident, mat_q.m_last};
 
 `ifndef SYNTHESIS
   null_one_request :
@@ -478,11 +587,23 @@ module bg_track_null #(
                    div_rsp_valid |-> !div_overflow && !div_zero);
   null_norm_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[DnW-1]);
+  null_schedule_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(index_q) < NULL_PRODUCTS);
   null_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q != NullIdle |-> req_i && req_slot_i == slot_q);
+  null_product_dest_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid |-> 32'(dest_pipe_q[2]) < Accs);
+  null_clear_with_no_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == NullShift || state_q == NullF |-> !mul_in_valid_q && !mul_valid);
   null_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= 3'd3);
+  null_update_one_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sig_upd_i |-> upd_state_q == UpdIdle);
+  null_update_not_read_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   upd_pending_q && state_q == NullRead |-> upd_slot_q != slot_q);
 `endif
 
 endmodule

@@ -1,57 +1,36 @@
-// Product engine of the weight engine. The sequencer steps an index through a fixed schedule of
-// 62 real products, one per cycle; each index picks two operands, and their product is added to
-// or subtracted from one of eleven accumulators three cycles later. The schedule computes
-// b = M alpha, the numerator w^T alpha, the quadratic form alpha^H b, f = nu rec and u = f b^*.
-module bg_track_null_product #(
-    parameter type mat_t = bg_pkg::bg_null_mat_t,
-    parameter int unsigned PARTS = 6,
-    parameter int unsigned WEIGHT_W = 16,
-    parameter int unsigned ALPHA_W = 16,
-    parameter int unsigned BETA_W = 18,
-    parameter int unsigned NU_W = 18,
-    parameter int unsigned F_W = 19,
-    parameter int unsigned REC_W = 19,
-    parameter int unsigned ACC_W = 42
+// Product schedule of the weight engine, without state. Each step index names two operands, the
+// accumulator that takes their product and whether the product is subtracted. The 62 steps compute
+// b = M alpha, the numerator w^T alpha, the quadratic form alpha^H b, f = nu rec and u = f b^*, in
+// the sections that the sequencer runs one after the other.
+module bg_track_null_schedule
+  import bg_track_null_pkg::*;
+#(
+    parameter type mat_t = bg_pkg::bg_null_mat_t
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    // Step of the schedule
-    input  logic                       issue_i,
-    input  logic        [         5:0] index_i,
-    // Clearing of every accumulator, or of the six vector accumulators
-    input  logic                       clear_all_i,
-    input  logic                       clear_parts_i,
-    // Operands
+    input  logic        [              5:0] index_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the products use only the matrix entries
-    input  mat_t                       mat_i,
+    input  mat_t                            mat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [WEIGHT_W-1:0] w_i          [PARTS],
-    input  logic signed [ ALPHA_W-1:0] alpha_i      [PARTS],
-    input  logic signed [  BETA_W-1:0] beta_i       [PARTS],
-    input  logic signed [    NU_W-1:0] nu_i         [    2],
-    input  logic signed [     F_W-1:0] f_i          [    2],
-    input  logic        [   REC_W-1:0] rec_i,
-    // Accumulators
-    output logic                       valid_o,
-    output logic signed [   ACC_W-1:0] part_o       [PARTS],
-    output logic signed [   ACC_W-1:0] num_o        [    2],
-    output logic signed [   ACC_W-1:0] den_o,
-    output logic signed [   ACC_W-1:0] f_sum_o      [    2]
+    input  logic signed [NULL_WEIGHT_W-1:0] w_i    [NULL_PARTS],
+    input  logic signed [ NULL_ALPHA_W-1:0] alpha_i[NULL_PARTS],
+    input  logic signed [  NULL_BETA_W-1:0] beta_i [NULL_PARTS],
+    input  logic signed [    NULL_NU_W-1:0] nu_i   [         2],
+    input  logic signed [     NULL_F_W-1:0] f_i    [         2],
+    input  logic        [   NULL_REC_W-1:0] rec_i,
+    output logic signed [    NULL_OP_W-1:0] op_a_o,
+    output logic signed [    NULL_OP_W-1:0] op_b_o,
+    output logic        [              3:0] dest_o,
+    output logic                            neg_o
 );
 
   import bg_pkg::*;
 
-  localparam int unsigned OpW = 20;
-  localparam int unsigned ProdW = 2 * OpW;
-  localparam int unsigned Accs = 11;
-  localparam int unsigned NumProducts = 62;
-
-  // Accumulators
-  localparam logic [3:0] AccNumRe = 4'd6;
-  localparam logic [3:0] AccNumIm = 4'd7;
-  localparam logic [3:0] AccDen = 4'd8;
-  localparam logic [3:0] AccFRe = 4'd9;
-  localparam logic [3:0] AccFIm = 4'd10;
+  localparam int unsigned OpW = NULL_OP_W;
+  localparam logic [3:0] AccNumRe = NULL_ACC_NUM_RE;
+  localparam logic [3:0] AccNumIm = NULL_ACC_NUM_IM;
+  localparam logic [3:0] AccDen = NULL_ACC_DEN;
+  localparam logic [3:0] AccFRe = NULL_ACC_F_RE;
+  localparam logic [3:0] AccFIm = NULL_ACC_F_IM;
 
   // Operand sources: the first factor from M, w, alpha, nu or f, the second from alpha, beta or rec
   typedef enum logic [4:0] {
@@ -174,8 +153,7 @@ module bg_track_null_product #(
     endcase
   endfunction
 
-  // Operand selection
-  step_t                 step;
+  step_t step;
   logic signed [OpW-1:0] op_a;
   logic signed [OpW-1:0] op_b;
 
@@ -226,98 +204,9 @@ module bg_track_null_product #(
     endcase
   end
 
-  // Multiplier: registered operands, then two stages
-  logic                    mul_in_valid_q;
-  logic signed [  OpW-1:0] mul_a_q;
-  logic signed [  OpW-1:0] mul_b_q;
-  logic        [      3:0] dest_pipe_q    [3];
-  logic        [      2:0] neg_pipe_q;
-  logic                    mul_valid;
-  logic signed [ProdW-1:0] mul_p;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mul_in_valid_q <= 1'b0;
-    end else begin
-      mul_in_valid_q <= issue_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    mul_a_q        <= op_a;
-    mul_b_q        <= op_b;
-    dest_pipe_q[0] <= step.dest;
-    dest_pipe_q[1] <= dest_pipe_q[0];
-    dest_pipe_q[2] <= dest_pipe_q[1];
-    neg_pipe_q     <= {neg_pipe_q[1:0], step.neg};
-  end
-
-  bg_track_mul #(
-      .A_W(OpW),
-      .B_W(OpW)
-  ) u_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(mul_in_valid_q),
-      .a_i    (mul_a_q),
-      .b_i    (mul_b_q),
-      .valid_o(mul_valid),
-      .p_o    (mul_p)
-  );
-
-  // The eleven accumulators are read and written by comparison, so that no index passes the end
-  logic signed [ACC_W-1:0] acc_q   [Accs];
-  logic signed [ACC_W-1:0] acc_dest;
-  logic signed [ACC_W-1:0] acc_next;
-
-  always_comb begin
-    acc_dest = '0;
-    for (int i = 0; i < Accs; i++) begin
-      if (dest_pipe_q[2] == 4'(i)) acc_dest = acc_q[i];
-    end
-  end
-
-  assign acc_next = neg_pipe_q[2] ? acc_dest - ACC_W'(mul_p) : acc_dest + ACC_W'(mul_p);
-
-  // A clear comes after the sum, so it wins in the same cycle
-  always_ff @(posedge clk_i) begin
-    if (mul_valid) begin
-      for (int i = 0; i < Accs; i++) begin
-        if (dest_pipe_q[2] == 4'(i)) acc_q[i] <= acc_next;
-      end
-    end
-    if (clear_all_i) begin
-      for (int i = 0; i < Accs; i++) begin
-        acc_q[i] <= '0;
-      end
-    end
-    if (clear_parts_i) begin
-      for (int i = 0; i < PARTS; i++) begin
-        acc_q[i] <= '0;
-      end
-    end
-  end
-
-  // Results
-  for (genvar i = 0; i < PARTS; i++) begin : g_part
-    assign part_o[i] = acc_q[i];
-  end
-
-  assign valid_o    = mul_valid;
-  assign num_o[0]   = acc_q[AccNumRe];
-  assign num_o[1]   = acc_q[AccNumIm];
-  assign den_o      = acc_q[AccDen];
-  assign f_sum_o[0] = acc_q[AccFRe];
-  assign f_sum_o[1] = acc_q[AccFIm];
-
-`ifndef SYNTHESIS
-  null_schedule_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> 32'(index_i) < NumProducts);
-  null_product_dest_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid |-> 32'(dest_pipe_q[2]) < Accs);
-  null_clear_with_no_product :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   clear_all_i || clear_parts_i |-> !issue_i && !mul_in_valid_q && !mul_valid);
-`endif
+  assign op_a_o = op_a;
+  assign op_b_o = op_b;
+  assign dest_o = step.dest;
+  assign neg_o  = step.neg;
 
 endmodule
