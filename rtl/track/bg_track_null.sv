@@ -384,6 +384,7 @@ module bg_track_null
       .rsp_tag_o     (div_tag)
   );
 
+  // Shift amounts and tests
   logic        [5:0] sh;
   logic        [5:0] sb;
   logic        [5:0] sn;
@@ -440,10 +441,10 @@ module bg_track_null
         NullDrain: begin
           if (inflight_q == '0 && !mul_valid) begin
             case (index_q)
-              NULL_END_B:    state_q <= NullBeta;
-              NULL_END_D:    state_q <= NullDen;
-              NULL_END_F:    state_q <= NullF;
-              default: state_q <= NullRound;
+              NULL_END_B: state_q <= NullBeta;
+              NULL_END_D: state_q <= NullDen;
+              NULL_END_F: state_q <= NullF;
+              default:    state_q <= NullRound;
             endcase
           end
         end

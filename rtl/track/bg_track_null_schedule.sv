@@ -153,6 +153,7 @@ module bg_track_null_schedule
     endcase
   endfunction
 
+  // Operand selection
   step_t step;
   logic signed [OpW-1:0] op_a;
   logic signed [OpW-1:0] op_b;
