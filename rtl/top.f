@@ -53,6 +53,9 @@ rtl/track/bg_track_combine.sv
 rtl/track/bg_track_pulse.sv
 rtl/track/bg_track_loop.sv
 rtl/track/bg_track_group.sv
+rtl/track/bg_track_null_pkg.sv
+rtl/track/bg_track_null_schedule.sv
+rtl/track/bg_track_null_norm.sv
 rtl/track/bg_track_null.sv
 rtl/track/bg_track.sv
 rtl/ppm/bg_ppm_pkg.sv

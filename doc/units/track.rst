@@ -27,7 +27,11 @@ the captured points, the multiplier, the slot's loop settings and state, and
 their updates. Each register of ``bg_track_loop`` moves only on a strobe from
 the sequencer. In the build with the E channel ``bg_track_null`` is the weight
 engine: it holds the two null matrices and the slots' signatures, and computes
-the adaptive weights with a multiplier and a divider of its own.
+the adaptive weights with a multiplier and a divider of its own. Two modules
+without state serve it: ``bg_track_null_schedule`` turns the step index into
+the operands and the accumulator of each product, and ``bg_track_null_norm``
+works out the shifts that fit the intermediate results to the operand widths
+and the denominator's test against ``DEN_E``.
 
 Ports
 -----

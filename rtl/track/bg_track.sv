@@ -51,6 +51,7 @@ module bg_track #(
   localparam int unsigned GwW = 2 * BG_UWGT_W * BG_CHANS;
   localparam int unsigned TokenW = 243;
   localparam int unsigned StateW = 100;
+  localparam int unsigned StateLockBit = 10;
 
   typedef struct packed {
     logic [SlotW-1:0]     slot;
@@ -421,7 +422,7 @@ module bg_track #(
       locked_q      <= '0;
     end else begin
       if (state_we) begin
-        locked_q[state_waddr] <= state_wdata[10];
+        locked_q[state_waddr] <= state_wdata[StateLockBit];
       end
       if (done) begin
         pending_q[done_slot]     <= 1'b0;
@@ -701,7 +702,7 @@ module bg_track #(
                            locked_q, wgt_slot, wgt_u, wgt_free};
   end
 
-  // Unused broadcast field
+  // Unused broadcast fields, FIFO status and global settings
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.last, cfg_i.ext, job_count, job_full, job_empty, glb_i};
 
@@ -715,7 +716,8 @@ module bg_track #(
   track_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o && !cfg_ready_o);
   track_no_valid_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !grp_valid_o && !ppm_valid_o && !amp_valid_o);
+  assert property (@(posedge clk_i)
+                   !rst_ni |-> !grp_valid_o && !ppm_valid_o && !amp_valid_o && !nullu_valid_o);
   track_grp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    grp_valid_o && !grp_ready_i |=> grp_valid_o && $stable(

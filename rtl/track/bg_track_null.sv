@@ -1,11 +1,14 @@
 // Weight engine of the tracking unit. It keeps the current and previous null matrix and each
 // slot's spatial signature, and computes a slot's minimum variance distortionless weights while the
-// slot's first window waits at the pulse path's input. The 62 real products run one per cycle
-// through one pipelined multiplier, the reciprocal through the library divider. The programmed
+// slot's first window waits at the pulse path's input. The 62 real products of
+// bg_track_null_schedule run one per cycle through one pipelined multiplier, the reciprocal through
+// the library divider, and bg_track_null_norm sizes the operands between the steps. The programmed
 // weights are read through the pulse path's weight port, which is free while the window waits. The
 // group engine sends each group's signature update, which takes the RAM's read port ahead of a
 // computation.
-module bg_track_null #(
+module bg_track_null
+  import bg_track_null_pkg::*;
+#(
     parameter type mat_t = bg_pkg::bg_null_mat_t,
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
@@ -50,81 +53,31 @@ module bg_track_null #(
 
   import bg_pkg::*;
 
-  localparam int unsigned Parts = 6;
+  localparam int unsigned Parts = NULL_PARTS;
   localparam int unsigned SigW = 32;
   localparam int unsigned SumW = 30;
   localparam int unsigned NsigW = 16;
   localparam int unsigned SigRamW = Parts * SigW + NsigW;
   localparam logic [NsigW-1:0] NsigMax = NsigW'(1 << 15);
-  localparam int unsigned OpW = 20;
+  localparam int unsigned OpW = NULL_OP_W;
   localparam int unsigned ProdW = 2 * OpW;
-  localparam int unsigned AccW = 42;
-  localparam int unsigned Accs = 11;
-  localparam int unsigned NumProducts = 62;
-  localparam logic [5:0] EndB = 6'd42;
-  localparam logic [5:0] EndD = 6'd48;
-  localparam logic [5:0] EndF = 6'd50;
-  localparam logic [5:0] EndU = 6'd62;
+  localparam int unsigned AccW = NULL_ACC_W;
+  localparam int unsigned Accs = NULL_ACCS;
   localparam logic [BG_IDX_W-1:0] Lead = BG_IDX_W'(39);
 
-  // Accumulators
-  localparam logic [3:0] AccNumRe = 4'd6;
-  localparam logic [3:0] AccNumIm = 4'd7;
-  localparam logic [3:0] AccDen = 4'd8;
-  localparam logic [3:0] AccFRe = 4'd9;
-  localparam logic [3:0] AccFIm = 4'd10;
-
-  // Operand sources: the first factor from M, w, alpha, nu or f, the second from alpha, beta or rec
-  typedef enum logic [4:0] {
-    SrcM00,
-    SrcM11,
-    SrcM22,
-    SrcM01Re,
-    SrcM01Im,
-    SrcM02Re,
-    SrcM02Im,
-    SrcM12Re,
-    SrcM12Im,
-    SrcW0Re,
-    SrcW0Im,
-    SrcW1Re,
-    SrcW1Im,
-    SrcW2Re,
-    SrcW2Im,
-    SrcA0Re,
-    SrcA0Im,
-    SrcA1Re,
-    SrcA1Im,
-    SrcA2Re,
-    SrcA2Im,
-    SrcNuRe,
-    SrcNuIm,
-    SrcFRe,
-    SrcFIm
-  } src_a_e;
-
-  typedef enum logic [3:0] {
-    OpA0Re,
-    OpA0Im,
-    OpA1Re,
-    OpA1Im,
-    OpA2Re,
-    OpA2Im,
-    OpB0Re,
-    OpB0Im,
-    OpB1Re,
-    OpB1Im,
-    OpB2Re,
-    OpB2Im,
-    OpRec
-  } src_b_e;
-
-  typedef struct packed {
-    src_a_e     a;
-    src_b_e     b;
-    logic [3:0] dest;
-    logic       neg;
-  } step_t;
+  // Operand widths, the rounding of f, the divider and the range of a weight
+  localparam int unsigned WeightW = NULL_WEIGHT_W;
+  localparam int unsigned AlphaW = NULL_ALPHA_W;
+  localparam int unsigned BetaW = NULL_BETA_W;
+  localparam int unsigned NuW = NULL_NU_W;
+  localparam int unsigned FW = NULL_F_W;
+  localparam int unsigned RecW = NULL_REC_W;
+  localparam int unsigned FracF = 18;
+  localparam int unsigned DnW = 18;
+  localparam int unsigned DivNumW = 36;
+  localparam logic [DivNumW-1:0] RecNum = DivNumW'(1) << (DivNumW - 1);
+  localparam logic signed [AccW-1:0] UMax = AccW'((1 << (BG_UWGT_W - 1)) - 1);
+  localparam logic signed [AccW-1:0] UMin = -AccW'(1 << (BG_UWGT_W - 1));
 
   typedef enum logic [3:0] {
     NullIdle,
@@ -151,89 +104,6 @@ module bg_track_null #(
     UpdCalc,
     UpdWrite
   } upd_state_e;
-
-  // Product schedule: b = M alpha (30), num = w^T alpha (12), den (6), f (2), u = f conj(beta) (12)
-  function automatic step_t schedule(logic [5:0] index);
-    case (index)
-      6'd0: return '{SrcM00, OpA0Re, 4'd0, 1'b0};
-      6'd1: return '{SrcM01Re, OpA1Re, 4'd0, 1'b0};
-      6'd2: return '{SrcM01Im, OpA1Im, 4'd0, 1'b1};
-      6'd3: return '{SrcM02Re, OpA2Re, 4'd0, 1'b0};
-      6'd4: return '{SrcM02Im, OpA2Im, 4'd0, 1'b1};
-      6'd5: return '{SrcM00, OpA0Im, 4'd1, 1'b0};
-      6'd6: return '{SrcM01Re, OpA1Im, 4'd1, 1'b0};
-      6'd7: return '{SrcM01Im, OpA1Re, 4'd1, 1'b0};
-      6'd8: return '{SrcM02Re, OpA2Im, 4'd1, 1'b0};
-      6'd9: return '{SrcM02Im, OpA2Re, 4'd1, 1'b0};
-      6'd10: return '{SrcM01Re, OpA0Re, 4'd2, 1'b0};
-      6'd11: return '{SrcM01Im, OpA0Im, 4'd2, 1'b0};
-      6'd12: return '{SrcM11, OpA1Re, 4'd2, 1'b0};
-      6'd13: return '{SrcM12Re, OpA2Re, 4'd2, 1'b0};
-      6'd14: return '{SrcM12Im, OpA2Im, 4'd2, 1'b1};
-      6'd15: return '{SrcM01Re, OpA0Im, 4'd3, 1'b0};
-      6'd16: return '{SrcM01Im, OpA0Re, 4'd3, 1'b1};
-      6'd17: return '{SrcM11, OpA1Im, 4'd3, 1'b0};
-      6'd18: return '{SrcM12Re, OpA2Im, 4'd3, 1'b0};
-      6'd19: return '{SrcM12Im, OpA2Re, 4'd3, 1'b0};
-      6'd20: return '{SrcM02Re, OpA0Re, 4'd4, 1'b0};
-      6'd21: return '{SrcM02Im, OpA0Im, 4'd4, 1'b0};
-      6'd22: return '{SrcM12Re, OpA1Re, 4'd4, 1'b0};
-      6'd23: return '{SrcM12Im, OpA1Im, 4'd4, 1'b0};
-      6'd24: return '{SrcM22, OpA2Re, 4'd4, 1'b0};
-      6'd25: return '{SrcM02Re, OpA0Im, 4'd5, 1'b0};
-      6'd26: return '{SrcM02Im, OpA0Re, 4'd5, 1'b1};
-      6'd27: return '{SrcM12Re, OpA1Im, 4'd5, 1'b0};
-      6'd28: return '{SrcM12Im, OpA1Re, 4'd5, 1'b1};
-      6'd29: return '{SrcM22, OpA2Im, 4'd5, 1'b0};
-      6'd30: return '{SrcW0Re, OpA0Re, AccNumRe, 1'b0};
-      6'd31: return '{SrcW0Im, OpA0Im, AccNumRe, 1'b1};
-      6'd32: return '{SrcW1Re, OpA1Re, AccNumRe, 1'b0};
-      6'd33: return '{SrcW1Im, OpA1Im, AccNumRe, 1'b1};
-      6'd34: return '{SrcW2Re, OpA2Re, AccNumRe, 1'b0};
-      6'd35: return '{SrcW2Im, OpA2Im, AccNumRe, 1'b1};
-      6'd36: return '{SrcW0Re, OpA0Im, AccNumIm, 1'b0};
-      6'd37: return '{SrcW0Im, OpA0Re, AccNumIm, 1'b0};
-      6'd38: return '{SrcW1Re, OpA1Im, AccNumIm, 1'b0};
-      6'd39: return '{SrcW1Im, OpA1Re, AccNumIm, 1'b0};
-      6'd40: return '{SrcW2Re, OpA2Im, AccNumIm, 1'b0};
-      6'd41: return '{SrcW2Im, OpA2Re, AccNumIm, 1'b0};
-      6'd42: return '{SrcA0Re, OpB0Re, AccDen, 1'b0};
-      6'd43: return '{SrcA0Im, OpB0Im, AccDen, 1'b0};
-      6'd44: return '{SrcA1Re, OpB1Re, AccDen, 1'b0};
-      6'd45: return '{SrcA1Im, OpB1Im, AccDen, 1'b0};
-      6'd46: return '{SrcA2Re, OpB2Re, AccDen, 1'b0};
-      6'd47: return '{SrcA2Im, OpB2Im, AccDen, 1'b0};
-      6'd48: return '{SrcNuRe, OpRec, AccFRe, 1'b0};
-      6'd49: return '{SrcNuIm, OpRec, AccFIm, 1'b0};
-      6'd50: return '{SrcFRe, OpB0Re, 4'd0, 1'b0};
-      6'd51: return '{SrcFIm, OpB0Im, 4'd0, 1'b0};
-      6'd52: return '{SrcFIm, OpB0Re, 4'd1, 1'b0};
-      6'd53: return '{SrcFRe, OpB0Im, 4'd1, 1'b1};
-      6'd54: return '{SrcFRe, OpB1Re, 4'd2, 1'b0};
-      6'd55: return '{SrcFIm, OpB1Im, 4'd2, 1'b0};
-      6'd56: return '{SrcFIm, OpB1Re, 4'd3, 1'b0};
-      6'd57: return '{SrcFRe, OpB1Im, 4'd3, 1'b1};
-      6'd58: return '{SrcFRe, OpB2Re, 4'd4, 1'b0};
-      6'd59: return '{SrcFIm, OpB2Im, 4'd4, 1'b0};
-      6'd60: return '{SrcFIm, OpB2Re, 4'd5, 1'b0};
-      6'd61: return '{SrcFRe, OpB2Im, 4'd5, 1'b1};
-      default: return '{SrcM00, OpA0Re, 4'd0, 1'b0};
-    endcase
-  endfunction
-
-  // Bits needed beyond the sign: a value fits in n + 1 signed bits when this is at most n
-  function automatic logic [5:0] magnitude_bits(logic [AccW-1:0] folded);
-    logic [5:0] bits;
-    bits = '0;
-    for (int i = 0; i < AccW; i++) begin
-      if (folded[i]) bits = 6'(i + 1);
-    end
-    return bits;
-  endfunction
-
-  function automatic logic [AccW-1:0] fold(logic signed [AccW-1:0] value);
-    return value ^ {AccW{value[AccW-1]}};
-  endfunction
 
   function automatic mat_t ident_mat();
     mat_t mat;
@@ -387,30 +257,30 @@ module bg_track_null #(
   assign sig_wdata = upd_word_q;
 
   // Computation
-  null_state_e              state_q;
-  logic        [SLOT_W-1:0] slot_q;
-  logic                     locked_q;
-  logic                     init_q;
-  logic signed [  SigW-1:0] sig_q       [Parts];
-  logic signed [      15:0] w_q         [Parts];
-  logic        [ NsigW-1:0] nsig_q;
-  logic signed [      15:0] alpha_q     [Parts];
-  logic signed [      17:0] beta_q      [Parts];
-  logic signed [      17:0] nu_q        [    2];
-  logic signed [      18:0] f_q         [    2];
-  logic        [       5:0] sn_q;
-  logic        [       5:0] e_q;
-  logic        [      17:0] dn_q;
-  logic        [      18:0] rec_q;
-  logic signed [  AccW-1:0] acc_q       [ Accs];
-  logic signed [  AccW-1:0] u_wide_q    [Parts];
-  logic        [       5:0] index_q;
-  logic        [       5:0] issue_end_q;
-  logic        [       2:0] inflight_q;
-  logic                     adaptive_q;
-  logic                     fallback_q;
-  bg_uwgt_t    [       2:0] u_q;
-  logic                     read_free;
+  null_state_e               state_q;
+  logic        [ SLOT_W-1:0] slot_q;
+  logic                      locked_q;
+  logic                      init_q;
+  logic signed [   SigW-1:0] sig_q       [Parts];
+  logic signed [WeightW-1:0] w_q         [Parts];
+  logic        [  NsigW-1:0] nsig_q;
+  logic signed [ AlphaW-1:0] alpha_q     [Parts];
+  logic signed [  BetaW-1:0] beta_q      [Parts];
+  logic signed [    NuW-1:0] nu_q        [    2];
+  logic signed [     FW-1:0] f_q         [    2];
+  logic        [        5:0] sn_q;
+  logic        [        5:0] e_q;
+  logic        [    DnW-1:0] dn_q;
+  logic        [   RecW-1:0] rec_q;
+  logic signed [   AccW-1:0] acc_q       [ Accs];
+  logic signed [   AccW-1:0] u_wide_q    [Parts];
+  logic        [        5:0] index_q;
+  logic        [        5:0] issue_end_q;
+  logic        [        2:0] inflight_q;
+  logic                      adaptive_q;
+  logic                      fallback_q;
+  bg_uwgt_t    [        2:0] u_q;
+  logic                      read_free;
 
   // The signature and the weights are read in the same cycle
   assign read_free   = (upd_state_q != UpdRead) && wgt_free_i;
@@ -420,7 +290,6 @@ module bg_track_null #(
   assign wgt_raddr_o = slot_q;
 
   // Multiplier: registered operands, then two stages
-  step_t                   step;
   logic signed [  OpW-1:0] op_a;
   logic signed [  OpW-1:0] op_b;
   logic                    mul_in_valid_q;
@@ -431,54 +300,27 @@ module bg_track_null #(
   logic                    mul_valid;
   logic signed [ProdW-1:0] mul_p;
   logic                    issue;
+  logic        [      3:0] step_dest;
+  logic                    step_neg;
 
-  assign step  = schedule(index_q);
   assign issue = (state_q == NullIssue);
 
-  always_comb begin
-    case (step.a)
-      SrcM00:   op_a = OpW'({1'b0, mat_q.diag[0]});
-      SrcM11:   op_a = OpW'({1'b0, mat_q.diag[1]});
-      SrcM22:   op_a = OpW'({1'b0, mat_q.diag[2]});
-      SrcM01Re: op_a = OpW'(mat_q.off[BG_OFF_01].re);
-      SrcM01Im: op_a = OpW'(mat_q.off[BG_OFF_01].im);
-      SrcM02Re: op_a = OpW'(mat_q.off[BG_OFF_02].re);
-      SrcM02Im: op_a = OpW'(mat_q.off[BG_OFF_02].im);
-      SrcM12Re: op_a = OpW'(mat_q.off[BG_OFF_12].re);
-      SrcM12Im: op_a = OpW'(mat_q.off[BG_OFF_12].im);
-      SrcW0Re:  op_a = OpW'(w_q[0]);
-      SrcW0Im:  op_a = OpW'(w_q[1]);
-      SrcW1Re:  op_a = OpW'(w_q[2]);
-      SrcW1Im:  op_a = OpW'(w_q[3]);
-      SrcW2Re:  op_a = OpW'(w_q[4]);
-      SrcW2Im:  op_a = OpW'(w_q[5]);
-      SrcA0Re:  op_a = OpW'(alpha_q[0]);
-      SrcA0Im:  op_a = OpW'(alpha_q[1]);
-      SrcA1Re:  op_a = OpW'(alpha_q[2]);
-      SrcA1Im:  op_a = OpW'(alpha_q[3]);
-      SrcA2Re:  op_a = OpW'(alpha_q[4]);
-      SrcA2Im:  op_a = OpW'(alpha_q[5]);
-      SrcNuRe:  op_a = OpW'(nu_q[0]);
-      SrcNuIm:  op_a = OpW'(nu_q[1]);
-      SrcFRe:   op_a = OpW'(f_q[0]);
-      default:  op_a = OpW'(f_q[1]);
-    endcase
-    case (step.b)
-      OpA0Re:  op_b = OpW'(alpha_q[0]);
-      OpA0Im:  op_b = OpW'(alpha_q[1]);
-      OpA1Re:  op_b = OpW'(alpha_q[2]);
-      OpA1Im:  op_b = OpW'(alpha_q[3]);
-      OpA2Re:  op_b = OpW'(alpha_q[4]);
-      OpA2Im:  op_b = OpW'(alpha_q[5]);
-      OpB0Re:  op_b = OpW'(beta_q[0]);
-      OpB0Im:  op_b = OpW'(beta_q[1]);
-      OpB1Re:  op_b = OpW'(beta_q[2]);
-      OpB1Im:  op_b = OpW'(beta_q[3]);
-      OpB2Re:  op_b = OpW'(beta_q[4]);
-      OpB2Im:  op_b = OpW'(beta_q[5]);
-      default: op_b = OpW'({1'b0, rec_q});
-    endcase
-  end
+  bg_track_null_schedule #(
+      .mat_t(mat_t)
+  ) u_schedule (
+      .index_i(index_q),
+      .mat_i  (mat_q),
+      .w_i    (w_q),
+      .alpha_i(alpha_q),
+      .beta_i (beta_q),
+      .nu_i   (nu_q),
+      .f_i    (f_q),
+      .rec_i  (rec_q),
+      .op_a_o (op_a),
+      .op_b_o (op_b),
+      .dest_o (step_dest),
+      .neg_o  (step_neg)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -491,10 +333,10 @@ module bg_track_null #(
   always_ff @(posedge clk_i) begin
     mul_a_q        <= op_a;
     mul_b_q        <= op_b;
-    dest_pipe_q[0] <= step.dest;
+    dest_pipe_q[0] <= step_dest;
     dest_pipe_q[1] <= dest_pipe_q[0];
     dest_pipe_q[2] <= dest_pipe_q[1];
-    neg_pipe_q     <= {neg_pipe_q[1:0], step.neg};
+    neg_pipe_q     <= {neg_pipe_q[1:0], step_neg};
   end
 
   bg_track_mul #(
@@ -511,18 +353,18 @@ module bg_track_null #(
   );
 
   // Divider for rec = floor(2^35 / dn)
-  logic        div_req_ready;
-  logic        div_rsp_valid;
-  logic [18:0] div_quo;
-  logic [17:0] div_rem;
-  logic        div_zero;
-  logic        div_overflow;
-  logic        div_tag;
+  logic            div_req_ready;
+  logic            div_rsp_valid;
+  logic [RecW-1:0] div_quo;
+  logic [ DnW-1:0] div_rem;
+  logic            div_zero;
+  logic            div_overflow;
+  logic            div_tag;
 
   bg_div #(
-      .NUM_W (36),
-      .DEN_W (18),
-      .QUO_W (19),
+      .NUM_W (DivNumW),
+      .DEN_W (DnW),
+      .QUO_W (RecW),
       .FRAC_W(0),
       .TAG_T (logic)
   ) u_div (
@@ -530,7 +372,7 @@ module bg_track_null #(
       .rst_ni        (rst_ni),
       .req_valid_i   (state_q == NullDiv),
       .req_ready_o   (div_req_ready),
-      .req_num_i     (36'h8_0000_0000),
+      .req_num_i     (RecNum),
       .req_den_i     (dn_q),
       .req_tag_i     (1'b0),
       .rsp_valid_o   (div_rsp_valid),
@@ -542,44 +384,35 @@ module bg_track_null #(
       .rsp_tag_o     (div_tag)
   );
 
-  // Shifts and normalisation
-  logic        [AccW-1:0] sig_fold;
-  logic        [AccW-1:0] b_fold;
-  logic        [AccW-1:0] num_fold;
-  logic        [     5:0] sh;
-  logic        [     5:0] sb;
-  logic        [     5:0] sn;
-  logic        [     5:0] den_bits;
-  logic                   den_low;
-  logic                   alpha_zero;
-  logic signed [     6:0] shift_t;
-  logic                   valid_sig;
+  // Shift amounts and tests
+  logic        [5:0] sh;
+  logic        [5:0] sb;
+  logic        [5:0] sn;
+  logic        [5:0] den_bits;
+  logic              den_low;
+  logic              alpha_zero;
+  logic signed [6:0] shift_t;
+  logic              valid_sig;
 
-  always_comb begin
-    sig_fold = '0;
-    b_fold   = '0;
-    for (int i = 0; i < Parts; i++) begin
-      sig_fold = sig_fold | fold(AccW'(sig_q[i]));
-      b_fold   = b_fold | fold(acc_q[i]);
-    end
-    num_fold = fold(acc_q[AccNumRe]) | fold(acc_q[AccNumIm]);
-  end
+  bg_track_null_norm #(
+      .SIG_W(SigW)
+  ) u_norm (
+      .sig_i       (sig_q),
+      .acc_i       (acc_q),
+      .alpha_i     (alpha_q),
+      .den_e_i     (den_e_i),
+      .e_i         (e_q),
+      .sn_i        (sn_q),
+      .sh_o        (sh),
+      .sb_o        (sb),
+      .sn_o        (sn),
+      .den_bits_o  (den_bits),
+      .den_low_o   (den_low),
+      .shift_t_o   (shift_t),
+      .alpha_zero_o(alpha_zero)
+  );
 
-  assign sh = (magnitude_bits(sig_fold) > 6'd15) ? magnitude_bits(sig_fold) - 6'd15 : '0;
-  assign sb = (magnitude_bits(b_fold) > 6'd17) ? magnitude_bits(b_fold) - 6'd17 : '0;
-  assign sn = (magnitude_bits(num_fold) > 6'd17) ? magnitude_bits(num_fold) - 6'd17 : '0;
-  assign den_bits = magnitude_bits(acc_q[AccDen]);
-  // den < 2^DEN_E, a negative den included
-  assign den_low = acc_q[AccDen][AccW-1] || (den_bits <= den_e_i);
-  assign shift_t = 7'(e_q) - 7'(sn_q);
   assign valid_sig = !init_q && (nsig_q >= (NsigW'(1) << mat_q.k));
-
-  always_comb begin
-    alpha_zero = 1'b1;
-    for (int i = 0; i < Parts; i++) begin
-      if (alpha_q[i] != '0) alpha_zero = 1'b0;
-    end
-  end
 
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -598,7 +431,7 @@ module bg_track_null #(
         end
         NullAlpha: begin
           index_q     <= '0;
-          issue_end_q <= EndB;
+          issue_end_q <= NULL_END_B;
           state_q     <= alpha_zero ? NullDone : NullIssue;
         end
         NullIssue: begin
@@ -608,15 +441,15 @@ module bg_track_null #(
         NullDrain: begin
           if (inflight_q == '0 && !mul_valid) begin
             case (index_q)
-              EndB:    state_q <= NullBeta;
-              EndD:    state_q <= NullDen;
-              EndF:    state_q <= NullF;
-              default: state_q <= NullRound;
+              NULL_END_B: state_q <= NullBeta;
+              NULL_END_D: state_q <= NullDen;
+              NULL_END_F: state_q <= NullF;
+              default:    state_q <= NullRound;
             endcase
           end
         end
         NullBeta: begin
-          issue_end_q <= EndD;
+          issue_end_q <= NULL_END_D;
           state_q     <= NullIssue;
         end
         NullDen:   state_q <= den_low ? NullDone : NullNorm;
@@ -624,12 +457,12 @@ module bg_track_null #(
         NullDiv:   if (div_req_ready) state_q <= NullDivWait;
         NullDivWait: begin
           if (div_rsp_valid) begin
-            issue_end_q <= EndF;
+            issue_end_q <= NULL_END_F;
             state_q     <= NullIssue;
           end
         end
         NullF: begin
-          issue_end_q <= EndU;
+          issue_end_q <= NULL_END_U;
           state_q     <= (shift_t < 7'sd1) ? NullDone : NullIssue;
         end
         NullRound: state_q <= NullCheck;
@@ -676,14 +509,14 @@ module bg_track_null #(
           sig_q[i] <= sig_rdata[NsigW+SigW*(Parts-1-i)+:SigW];
         end
         nsig_q <= sig_rdata[NsigW-1:0];
-        for (int l = 0; l < 3; l++) begin
-          w_q[2*l]   <= wgt_rdata_i[l][15:0];
-          w_q[2*l+1] <= wgt_rdata_i[l][31:16];
+        for (int l = 0; l < BG_CHANS; l++) begin
+          w_q[2*l]   <= wgt_rdata_i[l][WeightW-1:0];
+          w_q[2*l+1] <= wgt_rdata_i[l][2*WeightW-1:WeightW];
         end
       end
       NullShift: begin
         for (int i = 0; i < Parts; i++) begin
-          alpha_q[i] <= 16'(sig_q[i] >>> sh);
+          alpha_q[i] <= AlphaW'(sig_q[i] >>> sh);
         end
         for (int i = 0; i < Accs; i++) begin
           acc_q[i] <= '0;
@@ -691,25 +524,25 @@ module bg_track_null #(
       end
       NullBeta: begin
         for (int i = 0; i < Parts; i++) begin
-          beta_q[i] <= 18'(acc_q[i] >>> sb);
+          beta_q[i] <= BetaW'(acc_q[i] >>> sb);
         end
-        nu_q[0] <= 18'(acc_q[AccNumRe] >>> sn);
-        nu_q[1] <= 18'(acc_q[AccNumIm] >>> sn);
+        nu_q[0] <= NuW'(acc_q[NULL_ACC_NUM_RE] >>> sn);
+        nu_q[1] <= NuW'(acc_q[NULL_ACC_NUM_IM] >>> sn);
         sn_q    <= sn;
       end
       NullDen: e_q <= den_bits - 6'd1;
       NullNorm: begin
-        if (e_q >= 6'd17) begin
-          dn_q <= 18'(acc_q[AccDen] >>> (e_q - 6'd17));
+        if (e_q >= 6'(DnW - 1)) begin
+          dn_q <= DnW'(acc_q[NULL_ACC_DEN] >>> (e_q - 6'(DnW - 1)));
         end else begin
-          dn_q <= 18'(acc_q[AccDen] <<< (6'd17 - e_q));
+          dn_q <= DnW'(acc_q[NULL_ACC_DEN] <<< (6'(DnW - 1) - e_q));
         end
       end
       NullDivWait: if (div_rsp_valid) rec_q <= div_quo;
       NullF: begin
         // f = rnd(nu rec, 18); the u products start from cleared accumulators
-        f_q[0] <= 19'((acc_q[AccFRe] + AccW'(1 << 17)) >>> 18);
-        f_q[1] <= 19'((acc_q[AccFIm] + AccW'(1 << 17)) >>> 18);
+        f_q[0] <= FW'((acc_q[NULL_ACC_F_RE] + AccW'(1 << (FracF - 1))) >>> FracF);
+        f_q[1] <= FW'((acc_q[NULL_ACC_F_IM] + AccW'(1 << (FracF - 1))) >>> FracF);
         for (int i = 0; i < Parts; i++) begin
           acc_q[i] <= '0;
         end
@@ -723,12 +556,12 @@ module bg_track_null #(
         adaptive_q <= 1'b1;
         fallback_q <= 1'b0;
         for (int i = 0; i < Parts; i++) begin
-          if (u_wide_q[i] > AccW'(131071) || u_wide_q[i] < -AccW'(131072)) begin
+          if (u_wide_q[i] > UMax || u_wide_q[i] < UMin) begin
             adaptive_q <= 1'b0;
             fallback_q <= 1'b1;
           end
         end
-        for (int l = 0; l < 3; l++) begin
+        for (int l = 0; l < BG_CHANS; l++) begin
           u_q[l].re <= u_wide_q[2*l][BG_UWGT_W-1:0];
           u_q[l].im <= u_wide_q[2*l+1][BG_UWGT_W-1:0];
         end
@@ -743,7 +576,7 @@ module bg_track_null #(
   assign done_slot_o = slot_q;
   assign u_o         = u_q;
 
-  // Unused divider outputs, broadcast and matrix fields
+  // Unused divider outputs and matrix fields
   logic unused_div;
   assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag, mat_q.ident, mat_q.m_last};
 
@@ -754,9 +587,17 @@ module bg_track_null #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    div_rsp_valid |-> !div_overflow && !div_zero);
   null_norm_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[17]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[DnW-1]);
   null_schedule_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(index_q) < NumProducts);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(index_q) < NULL_PRODUCTS);
+  null_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q != NullIdle |-> req_i && req_slot_i == slot_q);
+  null_product_dest_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid |-> 32'(dest_pipe_q[2]) < Accs);
+  null_clear_with_no_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == NullShift || state_q == NullF |-> !mul_in_valid_q && !mul_valid);
   null_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= 3'd3);
   null_update_one_at_a_time :
