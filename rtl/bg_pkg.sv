@@ -93,6 +93,9 @@ package bg_pkg;
   localparam int unsigned BG_CHAN_W = 2;
   localparam int unsigned BG_UWGT_W = 18;
   localparam int unsigned BG_NULL_W = 16;
+  localparam logic [BG_NULL_W-1:0] BG_NULL_IDENT_DIAG = 16'd16384;
+  localparam int unsigned BG_NULL_BLOCK_MIN = 8;
+  localparam int unsigned BG_NULL_BLOCK_MAX = 16;
   localparam int unsigned BG_POWER_W = 33;
 
   // Strobe divider reset value and range, the 3.125 ns time increment at reset, ns per second

@@ -26,14 +26,13 @@ module bg_acq_null #(
   localparam int unsigned SumW = ProdW + 3;
   localparam int unsigned RndShift = 15;
   localparam logic [BG_IDX_W-1:0] ChoiceLead = BG_IDX_W'(65);
-  localparam logic [BG_NULL_W-1:0] IdentDiag = 16'd16384;
 
   function automatic mat_t ident_marker();
     mat_t value;
     value = '0;
     value.ident = 1'b1;
     for (int c = 0; c < BG_CHANS; c++) begin
-      value.diag[c] = IdentDiag;
+      value.diag[c] = BG_NULL_IDENT_DIAG;
     end
     return value;
   endfunction
@@ -71,7 +70,7 @@ module bg_acq_null #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_q <= '{diag: {IdentDiag, IdentDiag}, off: '0};
+      sel_q <= '{diag: {BG_NULL_IDENT_DIAG, BG_NULL_IDENT_DIAG}, off: '0};
       use_q <= 1'b0;
     end else if (beat_i && first_i) begin
       sel_q <= '{diag: chosen.diag[1:0], off: chosen.off};

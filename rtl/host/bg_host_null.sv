@@ -31,8 +31,8 @@ module bg_host_null
   import bg_pkg::*;
 
   localparam int unsigned RWords = 9;
-  localparam logic [4:0] BlockMin = 5'd8;
-  localparam logic [4:0] BlockMax = 5'd16;
+  localparam logic [4:0] BlockMin = 5'(BG_NULL_BLOCK_MIN);
+  localparam logic [4:0] BlockMax = 5'(BG_NULL_BLOCK_MAX);
 
   // Word addresses within the block (byte address [7:2])
   localparam logic [5:0] AddrMode = 6'h00;

@@ -337,9 +337,14 @@ module bg_null #(
     // Settings within their register ranges
     a_block_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     block_end |-> cfg.b >= 5'(NullBlockMin) && cfg.b <= 5'(NullBlockMax))
+                     block_end |-> cfg.b >= 5'(BG_NULL_BLOCK_MIN) && cfg.b <= 5'(BG_NULL_BLOCK_MAX))
     else
-      $error("bg_null: block exponent %0d outside %0d to %0d", cfg.b, NullBlockMin, NullBlockMax);
+      $error(
+          "bg_null: block exponent %0d outside %0d to %0d",
+          cfg.b,
+          BG_NULL_BLOCK_MIN,
+          BG_NULL_BLOCK_MAX
+      );
     a_mode_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      block_end |-> cfg.mode != bg_null_mode_e'(2'd3))
@@ -358,7 +363,7 @@ module bg_null #(
       mat_o       = '0;
       mat_o.ident = 1'b1;
       for (int chan = 0; chan < BG_CHANS; chan++) begin
-        mat_o.diag[chan] = NullIdentDiag;
+        mat_o.diag[chan] = BG_NULL_IDENT_DIAG;
       end
     end
 

@@ -465,7 +465,7 @@ module bg_null_engine
   always_ff @(posedge clk_i) begin
     if (state_q == NORM_EXP && !x_pos) begin
       for (int entry = 0; entry < NullEntries; entry++) begin
-        m_q[entry] <= (entry < BG_CHANS) ? NullIdentDiag : '0;
+        m_q[entry] <= (entry < BG_CHANS) ? BG_NULL_IDENT_DIAG : '0;
       end
     end else if (norm_valid_q) begin
       for (int entry = 0; entry < NullEntries; entry++) begin

@@ -29,15 +29,12 @@ package bg_null_pkg;
   localparam int unsigned NullGateDepth = 64;
   localparam int unsigned NullInDepth = 4;
   localparam int unsigned NullPubLimit = 400;
-  localparam int unsigned NullBlockMin = 8;
-  localparam int unsigned NullBlockMax = 16;
 
   // Arithmetic constants
   localparam int unsigned NullNormShift = 14;
   localparam int unsigned NullScaleMsb = NullScaleW - 2;
   localparam logic [BG_IDX_W-1:0] NullLoLead = BG_IDX_W'(BG_FE_DELAY_Q4 / 16);
   localparam logic [BG_IDX_W-1:0] NullHiLead = NullLoLead - BG_IDX_W'(3);
-  localparam logic [BG_NULL_W-1:0] NullIdentDiag = 16'd16384;
 
   // Entries of R, C and M: the diagonal, then re and im of 01, 02 and 12. The adjugate's
   // operands use the same order for D and Z.

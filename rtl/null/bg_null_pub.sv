@@ -35,7 +35,7 @@ module bg_null_pub
     ident       = '0;
     ident.ident = 1'b1;
     for (int chan = 0; chan < BG_CHANS; chan++) begin
-      ident.diag[chan] = NullIdentDiag;
+      ident.diag[chan] = BG_NULL_IDENT_DIAG;
     end
   end
 
