@@ -544,7 +544,8 @@ BG_TEST(top_null_modes, 120000000) {
 
   NullPhase hold = phase(kNullHold, "HOLD");
   expect(env, count_flag(hold.rec, kRecFlagAdaptive) == hold.rec.size(), "HOLD: every group adaptive");
-  expect(env, hold.worst <= -10, "HOLD: the held matrix keeps the interferer below the noise");
+  expect(env, !hold.rec.empty() && hold.worst > -999 && hold.worst <= -10,
+         "HOLD: the held matrix keeps the interferer below the noise");
   read_null_block(env);
   printf("null_modes HOLD: M diagonal 0x%08x 0x%08x before, 0x%08x 0x%08x now\n", m01, m2,
          env.read(kNullMDiag01), env.read(kNullMDiag2));
@@ -1027,7 +1028,7 @@ BG_TEST(top_null_commit, 150000000) {
   auto off = records_of(env, 0, from);
   unsigned late = 0;
   for (size_t i = 1; i < off.size(); i++) late += (off[i].flags() & (kRecFlagAdaptive | kRecFlagFallback)) ? 1 : 0;
-  expect(env, late == 0, "no flag once NULL is cleared");
+  expect(env, off.size() > 1 && late == 0, "no flag once NULL is cleared");
   read_slot_null(env, 0);
   fleet_finish(env, f);
 }
