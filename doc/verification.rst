@@ -417,6 +417,14 @@ still 1,000 ns, except where a test sets DIV itself.
        ``DEN_E`` 63 makes every later group fall back, counted in
        ``NULL_FALLBACK_COUNT``, with ``SLOT_NULL`` and the weight words
        holding the programmed weights exactly; ``DEN_E`` 16 adapts again
+   * - ``top_null_short``
+     - a NULL slot with ``WEIGHT2`` adding the E channel, a 20 dB
+       interferer, the gate on (``THRESH`` 0), ``B`` 8, ``MIN`` 32, ``K`` 0
+       and ``ON_CNT`` 1, started three groups before the first matrix of
+       RUN, which ends the block after the reset block's identity (default
+       build, and the test of ``make netlist-sim``): the three groups before
+       it without a nulling flag, the first group after it adaptive, and
+       every nulling register read against the model, in 719,051 cycles
    * - ``top_null_dead_e``
      - the E antenna off with receiver noise on the E channel and
        ``WEIGHT2`` programmed, nulling switched on after five groups

@@ -886,6 +886,49 @@ BG_TEST(top_null_fallback, 150000000) {
 }
 
 // ---------------------------------------------------------------------------------------------
+// The E channel and the nulling path in the fewest cycles, short enough for the gate-level run. The
+// first block after reset runs on the reset settings (B 12, mode OFF), so its end at input sample
+// 16,384 publishes the identity, and the first matrix of RUN comes at the end of the next block of
+// B 8, 1,024 samples later. We start the slot three groups before that. ON_CNT 1 locks it after its
+// first group and K 0 makes its signature valid after one, so the first group after the matrix
+// adapts. The gate takes the slot's own pulses out of R, and MIN 32 keeps the short gated blocks.
+
+BG_TEST(top_null_short, 3000000) {
+  constexpr uint64_t kFirstMatrix = (4ull << 12) + (4ull << 8);
+  Fleet f;
+  SlotCfg c = null_slot(0);
+  c.weight2 = e_weight(kPi / 2, 0.5);
+  c.lock = 0x0041060C;
+  f.add(c, 3000);
+  uint64_t base = fleet_prepare(env, args, f, 1000);
+  f.slots[0].start = kFirstMatrix + 600 - 3 * uint64_t(c.gri);
+  expect(env, f.slots[0].start > base, "the slot starts after the commit");
+  NullSettings ns;
+  ns.block = 8;
+  ns.avg = 0;
+  ns.min = 32;
+  ns.gate = true;
+  write_null(env, ns);
+  f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 20));
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+  fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 6, "four records");
+
+  auto rec = records_of(env, 0);
+  printf("null_short: %zu records, flags", rec.size());
+  for (auto& r : rec) printf(" 0x%x", unsigned(r.flags()));
+  printf("; %u matrices published, the last for m %u\n", env.read(kNullPubCount), env.read(kNullLast));
+  expect(env, rec.size() >= 4, "four records");
+  if (rec.size() < 4) return;
+  std::vector<BgRecord> before(rec.begin(), rec.begin() + 3);
+  expect(env, count_flag(before, kRecFlagAdaptive | kRecFlagFallback) == 0,
+         "the groups before the first matrix on the programmed weights");
+  expect(env, (rec[3].flags() & kRecFlagAdaptive) != 0, "the group after it adaptive");
+  read_null_block(env);
+  read_slot_null(env, 0);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
 // A dead E channel (no antenna, receiver noise only) with WEIGHT2 programmed: the programmed
 // weights add its noise to the station, the adaptive weights move off it, and the station keeps
 // its gain
