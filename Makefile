@@ -121,17 +121,18 @@ equiv-synth: check-tools
 	$(foreach u,$(EQUIV_UNITS),$(call EQUIV_UNIT,$(u)))
 
 # Gate-level checks of bg_top at the layout configuration (fold depth 1,024), for the release flow:
-#   make netlist-sim [NETLIST_TEST=e2e_short] [NETLIST_SEED=1] [NETLIST_ARGS=+groups+2]
+#   make netlist-sim [NETLIST_TEST=top_null_short] [NETLIST_SEED=1] [NETLIST_ARGS=+groups+2]
 #     (one top-level test on the netlist, then on the RTL at the same configuration; the records
-#     of both must match the model and each other)
+#     of both must match the model and each other. The default test drives the E channel with
+#     nulling in RUN and takes no plusargs.)
 #   make netlist-xcheck (reset check from unknown state, then the same check with a planted X)
 # NETLIST names a netlist made elsewhere, such as the layout's; without it bg_top is synthesized
 # here at the slow corner.
 NETLIST_DIR := build/netlist
 NETLIST ?= $(NETLIST_DIR)/synth/bg_top.v
-NETLIST_TEST ?= e2e_short
+NETLIST_TEST ?= top_null_short
 NETLIST_SEED ?= 1
-NETLIST_ARGS ?= +groups+2
+NETLIST_ARGS ?=
 
 .PHONY: netlist-synth netlist-sim netlist-xcheck
 netlist-synth: $(NETLIST_DIR)/synth/bg_top.v

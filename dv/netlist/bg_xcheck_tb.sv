@@ -24,6 +24,7 @@ module bg_xcheck_tb;
   logic        adc_valid_i;
   logic [15:0] adc_a_i;
   logic [15:0] adc_b_i;
+  logic [15:0] adc_e_i;
   logic [15:0] s_axil_awaddr;
   logic [ 2:0] s_axil_awprot;
   logic        s_axil_awvalid;
@@ -72,6 +73,7 @@ module bg_xcheck_tb;
       .adc_valid_i   (adc_valid_i),
       .adc_a_i       (adc_a_i),
       .adc_b_i       (adc_b_i),
+      .adc_e_i       (adc_e_i),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
@@ -189,6 +191,7 @@ module bg_xcheck_tb;
     if (strobe_line[AdcLatency-1]) begin
       adc_a_i <= adc_a_i + 16'd37;
       adc_b_i <= adc_b_i - 16'd53;
+      adc_e_i <= adc_e_i + 16'd71;
     end
   end
 
@@ -258,6 +261,7 @@ module bg_xcheck_tb;
     rst_n          = 1'b0;
     adc_a_i        = '0;
     adc_b_i        = '0;
+    adc_e_i        = '0;
     strobe_line    = '0;
     adc_valid_i    = 1'b0;
     s_axil_awaddr  = '0;
