@@ -298,8 +298,9 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   record, and `make targets` (every trial on the RTL, about 130
   core-minutes) runs outside CI, on each release. In the model-only runs
   the harness answers register accesses itself. Where the host section gives
-  a range, three response times (shadow word one cycle later, template two
-  cycles later, a refusal one cycle early) were taken from the RTL, and
+  a range, four response times (shadow word one cycle later, template and
+  slot weight words two cycles later, a refusal one cycle early) were taken
+  from the RTL, and
   `+check_slave` compares them with the RTL in every subset run. Model-only
   runs fail rather than guess on what they cannot time (slot blocks while
   slots run, open responses, irq_o). The subsets are tied to their seeds.
@@ -352,8 +353,8 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   its reason in `dv/model/README.rst` (among them commits of enabled slots at
   their advance, cross-rate decisions near a table event, a `DC_SHIFT` write
   near the moment `bg_track` copies a notch set, the end of an acquisition
-  pass and a START or STOP in the four edges before a pass launches); it
-  accepts either value or warns there.
+  pass and a START or STOP in the four edges, seven with the E channel, before
+  a pass launches); it accepts either value or warns there.
 - The acquisition unit's block accumulators hold 69,632 bits, well above the
   architecture plan's few kbit.
 - From the release read of `rtl/`, left as they are because each would change
@@ -363,8 +364,7 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   `CFG` of `bg_tbase` and `bg_fe` and `bg_acq_fold`'s `fill_bank_o` are
   unused, and the host's and scheduler's enabled-slot outputs are read by
   unit testbenches only.
-- No test measures the correlator's latency for a lone window (3 NT + 41), no
-  assertion checks the job queue depth the scheduler section asks for (at
+- No assertion checks the job queue depth the scheduler section asks for (at
   least 64), and a `GUARD` above 64 is taken without an error response,
   which the interface specification allows.
 - At the first reset of a top-level run, assertion reports from the first
@@ -391,7 +391,8 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   output with both parts at -32,768 for a whole block gives, and a full-scale
   100 kHz square wave stays about a fifth below it. `top_null_saturation` runs R
   at its largest and checks it against the model, and saturates `M` through
-  a zero input instead.
+  a zero input instead. The unit testbench drives the clamp directly
+  (`null_sat`, 12 blocks with `Rb` clamped, compared with the model).
 - With the gate off (`GATE_EN` 0, its reset value) a NULL slot's own station
   stays in the covariance, and the adaptive weights then leave a 30 dB
   interferer 120 degrees away only 0.7 to 5 dB below the noise in the groups
