@@ -175,7 +175,10 @@ void Env::sample_phase() {
       // the same artefact as above: assertions on "nothing valid in reset" sample the random
       // start state at the first edge of the first reset
       printf("note: assertion reports at the first clock edge of the first reset are not counted\n");
+      // The $stop of that report also set the finish flag, and while it is set the runtime
+      // prints every later assertion but no longer raises the error flag, so clear both
       top_->ctx->gotError(false);
+      top_->ctx->gotFinish(false);
     } else if (chk_.count() == 0) {
       chk_.fail(cycle_, "assert", "an assertion or $error fired in the design");
     }
