@@ -448,6 +448,22 @@ still 1,000 ns, except where a test sets DIV itself.
        interferer, so that 32 first windows ask for their weights back to
        back (default build): no lost window, no late update, every slot
        adaptive in its last group
+   * - ``top_null_gate_burst``
+     - the gate FIFO at the largest front-end backlog that legal settings
+       give (default build). At ``ADC_LAT`` 4,095 and DIV 32 the converter
+       holds its valids until the oldest strobe's deadline and then answers
+       the 128 pending strobes on consecutive cycles, and the notch bank
+       takes them one per 28 cycles. 32 NULL slots at the least spacing have
+       their intervals on the same samples, with the gate on in RUN, and the
+       bursts are placed so that a full one ends where each pulse ``p + 2``'s
+       intervals are sent. Every record against the model, no assertion, no
+       framing error and no interval dropped in the model. The run prints the
+       backlog and the lag between the time base's count and the beats,
+       taken from the flow rules of the time-base, front-end and notch-bank
+       sections (at most 123 samples waiting, a lag of 127 to 128 when the
+       third intervals fall due, against about 200 for a third interval of a
+       slot, and at most 64 intervals in flight). The tokens of slot ``s``
+       come ``s`` samples after slot 0's
    * - ``top_null_link_depth``
      - a CW at 95 kHz from 90 degrees under notches frozen on it, a 30 dB
        band-noise interferer 120 degrees from a NULL slot, nulling in RUN

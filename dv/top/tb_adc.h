@@ -23,8 +23,19 @@ class AdcDriver {
   std::function<void(uint64_t n, int16_t* a, int16_t* b, int16_t* e)> source;
   // Called once per strobe, in the strobe cycle
   std::function<void(const AdcStrobe&)> on_strobe;
+  // Called for every answered strobe, in the cycle of its valid
+  std::function<void(uint64_t n, uint64_t cycle)> on_answer;
+  // With bursts on, a burst also ends after the strobe this names
+  std::function<bool(uint64_t n)> burst_stop;
 
   void set_latency(unsigned lat) { latency_ = lat; }
+  // Bursts: the valids wait until the oldest strobe's deadline, and then every strobe pending at
+  // that moment is answered on consecutive cycles, which the time base allows for any valid from
+  // the strobe cycle up to its deadline
+  void set_bursts(bool on) {
+    bursts_ = on;
+    burst_left_ = 0;
+  }
   unsigned latency() const { return latency_; }
   void drop_strobe(uint64_t n) { drop_.insert(n); }       // never answer strobe n
   void extra_valid(uint64_t cycle) { extra_.insert(cycle); }  // a valid with no strobe behind it
@@ -44,11 +55,17 @@ class AdcDriver {
     }
     *valid = false;
     *a = *b = *e = 0;
-    if (!due_.empty() && due_.front().cycle + latency_ == cycle) {
+    if (bursts_ && !burst_left_ && !due_.empty() && due_.front().cycle + latency_ == cycle) {
+      burst_left_ = due_.size();
+      cover("adc.burst");
+    }
+    if (!due_.empty() && (bursts_ ? burst_left_ > 0 : due_.front().cycle + latency_ == cycle)) {
       AdcStrobe s = due_.front();
       due_.pop_front();
       *valid = true;
       if (source) source(s.n, a, b, e);
+      if (on_answer) on_answer(s.n, cycle);
+      if (burst_left_) burst_left_ = burst_stop && burst_stop(s.n) ? 0 : burst_left_ - 1;
     } else if (!due_.empty() && due_.front().cycle + latency_ < cycle) {
       chk_->fail(cycle, "adc", "strobe answer overtaken (latency changed while strobes were due)");
       due_.pop_front();
@@ -69,11 +86,14 @@ class AdcDriver {
     history_.clear();
     drop_.clear();
     extra_.clear();
+    burst_left_ = 0;
   }
 
  private:
   Checker* chk_;
   unsigned latency_ = 0;
+  bool bursts_ = false;
+  size_t burst_left_ = 0;
   uint64_t count_ = 0;
   std::deque<AdcStrobe> due_, history_;
   std::set<uint64_t> drop_, extra_;

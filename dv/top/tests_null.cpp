@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <array>
 #include <complex>
+#include <deque>
 
 #include "bg_model_units.h"
 #include "tests.h"
@@ -1135,6 +1136,154 @@ BG_TEST(top_null_slots32, 300000000) {
   read_slot_null(env, 0);
   read_slot_null(env, 31);
   read_null_block(env);
+  fleet_finish(env, f);
+}
+
+// ---------------------------------------------------------------------------------------------
+// The gate FIFO at the largest front-end backlog that legal settings allow. The converter holds
+// its valids at ADC_LAT 4,095 and DIV 32 until the oldest strobe's deadline and then answers all
+// 128 pending strobes on consecutive cycles, which the notch bank takes one per 28 cycles, so the
+// front end holds about 124 samples after each burst. 32 NULL slots at the least spacing have
+// their pulse intervals on the same samples, so every pulse puts 64 intervals in the FIFO, and a
+// shorter burst at every pulse's first sample makes the burst two bursts later end where pulse
+// p + 2's intervals are sent (first(p) + 256). A third interval per slot would need the samples up
+// to first(p) + 55 to be still waiting then, a lag above about 200 samples.
+//
+// Slot s has its start and its tracking point s samples later than slot 0, which keeps the
+// intervals and windows together but puts the 32 tokens on consecutive samples. With +one_start+1
+// every slot has one start, and in a burst the later tokens are served more than 16 ticks after
+// their tick, past the scheduler's tick history.
+
+// Front-end flow from the time base's sample to the 250 kHz beat, after the time-base, front-end
+// and notch-bank sections: the sample leaves the time base two cycles after its valid, the notch
+// bank takes it three cycles later or 28 cycles after the one before, whichever is later, and the
+// beat of m leaves 92 cycles after the bank took sample 4m + 3
+struct FeFlow {
+  bool any = false;
+  uint64_t last_accept = 0;
+  uint64_t accepted = 0;  // index of the next sample the notch bank takes
+  std::deque<uint64_t> accepts;
+  std::deque<std::pair<uint64_t, int64_t>> beats;  // beat-out cycle, m
+  int64_t m_out = -1;                              // last beat out
+
+  // sample n ticks in cycle t; returns the lag n - (4 m_out + 3) then, or -1 before the first beat
+  int64_t tick(uint64_t n, uint64_t t) {
+    if (!any) accepted = n;
+    uint64_t acc = any ? std::max(t + 3, last_accept + 28) : t + 3;
+    any = true;
+    last_accept = acc;
+    accepts.push_back(acc);
+    if (n % 4 == 3) beats.push_back({acc + 92, int64_t(n / 4)});
+    while (!beats.empty() && beats.front().first <= t) {
+      m_out = beats.front().second;
+      beats.pop_front();
+    }
+    while (!accepts.empty() && accepts.front() <= t) {
+      accepts.pop_front();
+      accepted++;
+    }
+    return m_out < 0 ? -1 : int64_t(n) - (4 * m_out + 3);
+  }
+  // samples ticked but not yet taken by the notch bank, n included
+  uint64_t backlog(uint64_t n) const { return n + 1 - accepted; }
+};
+
+BG_TEST(top_null_gate_burst, 20000000) {
+  const unsigned groups = unsigned(args.opt("groups", 3));
+  const bool one_start = args.opt("one_start", 0) != 0;
+  const unsigned lat = 4095;
+  Fleet f;
+  f.adc_lat = lat;
+  for (unsigned s = 0; s < 32; s++) {
+    SlotCfg c = null_slot(s);
+    if (!one_start) c.track_pt += s;
+    f.add(c, s == 0 ? 3000 : 0);
+  }
+  const SlotCfg& c0 = f.slots[0];
+  uint64_t base = fleet_prepare(env, args, f, 6000);
+  for (auto& c : f.slots) c.start = base + (c.track_pt - c0.track_pt);
+  NullSettings ns;
+  ns.gate = true;
+  ns.tail = 400;
+  write_null(env, ns);
+  f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 20));
+
+  // burst ends at every pulse's first sample, from slot 0's group start in the model
+  BgModel* model = env.model();
+  auto first_of = [&](uint64_t* first0) {
+    uint64_t g = 0;
+    uint32_t frac = 0;
+    uint16_t seq = 0;
+    if (!model || !model->slot_time(c0.slot, &g, &frac, &seq)) return false;
+    *first0 = g - c0.track_pt;
+    return true;
+  };
+  env.adc().burst_stop = [&](uint64_t n) {
+    uint64_t first0 = 0;
+    if (!first_of(&first0) || n < first0) return false;
+    return (n - first0) % c0.spacing == 0 && (n - first0) / c0.spacing <= c0.pulses;
+  };
+
+  // the lag at every sample, and the interval count the flow implies
+  FeFlow flow;
+  int64_t lag_max = 0;
+  uint64_t backlog_max = 0;
+  unsigned full_bursts = 0;
+  bool full = false;
+  unsigned inflight_max = 0;
+  std::vector<int64_t> lag_at_send;  // lag when pulse p + 2's intervals fall due
+  env.adc().on_answer = [&](uint64_t n, uint64_t cycle) {
+    const uint64_t t = cycle + 2;
+    const int64_t lag = flow.tick(n, t);
+    const uint64_t backlog = flow.backlog(n);
+    lag_max = std::max(lag_max, lag);
+    backlog_max = std::max(backlog_max, backlog);
+    if (backlog >= 120 && !full) full_bursts++;
+    full = backlog >= 120 || (full && backlog > 8);
+    uint64_t first0 = 0;
+    if (!first_of(&first0) || flow.m_out < 0) return;
+    const int64_t removed_upto = 4 * flow.m_out - 52;
+    unsigned inflight = 0;
+    for (unsigned p = 0; p < c0.pulses; p++) {
+      const int64_t first = int64_t(first0 + uint64_t(p) * c0.spacing);
+      if (first - 384 <= int64_t(n) && first > removed_upto) inflight++;
+      if (p + 2 < c0.pulses && int64_t(n) == first + 256) lag_at_send.push_back(lag);
+    }
+    inflight_max = std::max(inflight_max, 32 * inflight);
+  };
+  env.adc().set_bursts(true);
+
+  scene_enable(env, f, 1.0, kPi / 2, f.sigma);
+  fleet_run(env, f.mask(), groups, uint64_t(4240) * 32 * (groups + 4), "records of 32 slots");
+
+  int64_t send_min = INT64_MAX, send_max = 0;
+  for (int64_t l : lag_at_send) {
+    send_min = std::min(send_min, l);
+    send_max = std::max(send_max, l);
+  }
+  printf("null_gate_burst: %u bursts left 120 samples or more in the front end, at most %llu; lag up to %lld "
+         "samples, %lld to %lld when %zu sets of pulse p + 2 intervals fell due (a third interval per slot "
+         "needs above about 200); at most %u intervals in flight by the flow\n",
+         full_bursts, (unsigned long long)backlog_max, (long long)lag_max, (long long)send_min,
+         (long long)send_max, lag_at_send.size(), inflight_max);
+
+  // the stimulus reached what it is for
+  expect(env, full_bursts >= 20 * groups, "at least 20 bursts a group left 120 samples in the front end");
+  expect(env, lag_at_send.size() >= 6 * groups, "pulse p + 2's intervals fell due at least 6 times a group");
+  expect(env, send_min >= 120, "every one of them fell due at the end of a full burst");
+  expect(env, inflight_max == 64, "64 intervals in flight at the peaks");
+
+  // the block's outcome, against the model
+  expect(env, env.read(kAdcErrCount) == 0, "no framing error: every burst answers pending strobes");
+  if (model)
+    for (auto& w : model->warnings())
+      expect(env, w.find("gate interval dropped") == std::string::npos, "model: " + w);
+  read_slot_null(env, 0);
+  read_slot_null(env, 31);
+  read_null_block(env);
+  env.adc().set_bursts(false);
+  env.adc().on_answer = nullptr;
+  env.adc().burst_stop = nullptr;
   fleet_finish(env, f);
 }
 
