@@ -464,6 +464,9 @@ still 1,000 ns, except where a test sets DIV itself.
        third intervals fall due, against about 200 for a third interval of a
        slot, and at most 64 intervals in flight). The tokens of slot ``s``
        come ``s`` samples after slot 0's
+   * - ``top_null_gate_burst_one_start``
+     - the same with every slot on one start, so that 32 tokens fall due on
+       one sample inside a burst; a listed known failure
    * - ``top_null_link_depth``
      - a CW at 95 kHz from 90 degrees under notches frozen on it, a 30 dB
        band-noise interferer 120 degrees from a NULL slot, nulling in RUN

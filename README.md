@@ -238,6 +238,15 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   off as well, and with the stronger station cancelled but without the notch
   (`+notch+0`) it is on the truth within 1.1 ns RMS, so the canceller's E
   amplitude is not the cause.
+- When the converter answers its pending strobes in a burst (legal up to
+  128 strobes at `ADC_LAT` 4,095 and DIV 32), the samples leave the time
+  base one per cycle, and so do the ticks. The scheduler takes a token's
+  timestamp from a history of the last 16 ticks. With 32 slots' tokens due
+  on one sample inside a burst, those of slots 13 to 31 are served after
+  their tick has left it, and their records carry group time 0 where the
+  model gives the timestamp (`top_null_gate_burst_one_start` in `make test`,
+  a listed known issue). Tokens one sample apart are served in time, as
+  `top_null_gate_burst` shows.
 - `bg_track` keeps the current and the previous notch report. A group's first
   window whose result arrives more than 7,332 cycles (at DIV 32) after its
   newest sample reached the front end would find its report pushed out and
