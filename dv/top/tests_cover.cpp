@@ -172,6 +172,32 @@ BG_TEST(reset_ring_burst, 40000000) {
 }
 
 // ---------------------------------------------------------------------------------------------
+// ADC_EN cleared and set again by the host, one write after the other at DIV 1023. The divider
+// restarts with a strobe in the cycle after ADC_EN is set, so the strobes come one per two
+// register writes, far closer than DIV, and nothing in the registers refuses that. Every sample
+// must still reach the front end, with no framing error and no assertion.
+
+BG_TEST(adc_en_toggle, 2000000) {
+  env.reset();
+  bring_up(env, 1023, 0);
+  const uint64_t cycle0 = env.cycle(), strobe0 = env.strobes();
+  const unsigned pairs = unsigned(args.opt("pairs", 4000));
+  for (unsigned i = 0; i < pairs; i++) {
+    env.write(kCtrl, 2, 0);
+    env.write(kCtrl, 3, 0);
+  }
+  const uint64_t strobes = env.strobes() - strobe0, cycles = env.cycle() - cycle0;
+  printf("adc_en_toggle: %llu strobes in %llu cycles, %.1f cycles apart\n", (unsigned long long)strobes,
+         (unsigned long long)cycles, strobes ? double(cycles) / double(strobes) : 0.0);
+  expect(env, strobes >= pairs, "a strobe after every set of ADC_EN");
+  env.write(kCtrl, 0, 0);
+  env.run(20000);
+  expect(env, env.read(kAdcErrCount) == 0, "no framing error");
+  env.read(kSampleLo);
+  env.read(kSampleHi);
+}
+
+// ---------------------------------------------------------------------------------------------
 // The converter at its maximum latency: the slowest strobe with a missing answer, then DIV 32,
 // where the pending list fills to its 128 strobes, end to end against the model and the truth
 
