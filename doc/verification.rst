@@ -210,6 +210,11 @@ still 1,000 ns, except where a test sets DIV itself.
        where 128 strobes are pending, one slot runs 6 groups end to end, each
        record against the model and, from the fifth on, its carrier TOA within
        100 ns of the truth
+   * - ``adc_en_toggle``
+     - ``ADC_EN`` cleared and set 4,000 times by one ``CTRL`` write after the
+       other at DIV 1023, both builds: a strobe after every set, no framing
+       error and no assertion; a listed known failure, because the strobes
+       come 12 cycles apart and the front end's input FIFO fills
    * - ``pps_placement``
      - edges exactly on a cycle and one fraction LSB either side, offsets
        across a cycle, a fine increment over 40 seconds spreading the fine
@@ -456,6 +461,25 @@ still 1,000 ns, except where a test sets DIV itself.
        interferer, so that 32 first windows ask for their weights back to
        back (default build): no lost window, no late update, every slot
        adaptive in its last group
+   * - ``top_null_gate_burst``
+     - the gate FIFO at the largest front-end backlog that legal settings
+       give (default build). At ``ADC_LAT`` 4,095 and DIV 32 the converter
+       holds its valids until the oldest strobe's deadline and then answers
+       the 128 pending strobes on consecutive cycles, and the notch bank
+       takes them one per 28 cycles. 32 NULL slots at the least spacing have
+       their intervals on the same samples, with the gate on in RUN, and the
+       bursts are placed so that a full one ends where each pulse ``p + 2``'s
+       intervals are sent. Every record against the model, no assertion, no
+       framing error and no interval dropped in the model. The run prints the
+       backlog and the lag between the time base's count and the beats,
+       taken from the flow rules of the time-base, front-end and notch-bank
+       sections (at most 123 samples waiting, a lag of 127 to 128 when the
+       third intervals fall due, against about 200 for a third interval of a
+       slot, and at most 64 intervals in flight). The tokens of slot ``s``
+       come ``s`` samples after slot 0's
+   * - ``top_null_gate_burst_one_start``
+     - the same with every slot on one start, so that 32 tokens fall due on
+       one sample inside a burst; a listed known failure
    * - ``top_null_link_depth``
      - a CW at 95 kHz from 90 degrees under notches frozen on it, a 30 dB
        band-noise interferer 120 degrees from a NULL slot, nulling in RUN
