@@ -162,11 +162,13 @@ Note that the span of intervals waiting in the FIFO also grows with any
 backlog of the front end, because the scheduler sends them by the time base's
 count while the samples that remove them come later. In steady flow the span
 is about 440 input samples, two intervals per slot at the least spacing of
-320. After a burst the front end can hold up to 256 samples, and a backlog
-above about 200 samples with all 32 slots at the least spacing could bring a
-third interval of a slot and fill the 64 entries. Such an interval would be
-dropped and flagged. We have not changed the depth, which the reference model
-shares.
+320. A backlog above about 200 samples with all 32 slots at the least spacing
+could bring a third interval of a slot and fill the 64 entries, and such an
+interval would be dropped and flagged. At legal settings the backlog stays
+near 128 samples: the time base holds at most 128 pending strobes (``ADC_LAT``
+4,095 at DIV 32), and the notch bank drains a burst of them at one sample per
+28 cycles. ``top_null_gate_burst`` drives that case and measures a lag of 128
+samples when a slot's third interval is sent.
 
 Loading and adjugate
 --------------------
