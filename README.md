@@ -396,7 +396,11 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   the time base's count, so a front-end backlog of more than about 200 input
   samples with all 32 slots at the minimum spacing could bring a third one
   per slot and overflow it; the interval is then dropped and an assertion
-  fires. No test reaches that case.
+  fires. At legal settings the backlog stays near 128 samples (the time
+  base's 128 pending strobes), and `top_null_gate_burst`, which drives that
+  case with 32 NULL slots, finds no drop. A copy of the design with a
+  16-entry gate FIFO (a deliberate test bug, not committed) fails it on the
+  assertion alone, because the dropped intervals duplicate ones that stay.
 - `bg_track` holds about 670 lines of logic, past the size at which the
   project splits a module. It is not split in release 1.1 because its layout
   was made on the RTL as it stands, and the check of the routed netlist
