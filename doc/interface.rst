@@ -155,21 +155,27 @@ Sample timing
 -------------
 
 The strobe divider counts ``DIV`` cycles per sample (reset 320, legal 32 to
-1023). A new DIV value is taken at the next strobe. Each strobe gets a 64-bit
-sample index ``n``, counted from 0 after reset, and the timestamp of the time
-base in the strobe cycle. The converter answers ``ADC_LAT`` cycles after each
-strobe (0 to 4,095; a latency of 0 means ``adc_valid_i`` in the strobe cycle
-itself). Each valid is paired with the oldest unanswered strobe. A valid that
-arrives with no strobe outstanding is dropped, and a strobe still unanswered
-``ADC_LAT`` + 1 cycles after it was issued gets a zero sample. Both set
-``ADC_FRAME`` and count in ``ADC_ERR_COUNT``. So sample ``n`` always belongs to
-strobe ``n``, and its timestamp is exactly the time of day in the strobe
-cycle. Only the oldest pending strobe is examined in a cycle, so a valid
-arriving ``ADC_LAT`` + 1 cycles after its strobe pairs with the next pending
-strobe or is dropped. The sample leaves the time base a fixed
-``BG_TB_SAMPLE_LAT`` cycles after its ``adc_valid_i``, or, for an inserted
-zero, after the strobe's deadline ``ADC_LAT`` cycles after the strobe
-(time-base section).
+1023). A new DIV value is taken at the next strobe. The divider keeps counting
+while ``ADC_EN`` is clear and then waits at the end of its count, so two
+strobes are never closer than the DIV taken at the first of them, whatever the
+host writes. When ``ADC_EN`` is set, the first strobe comes at once if the last
+strobe since reset lies at least that DIV back, and otherwise exactly that DIV
+after the last strobe (time-base section).
+
+Each strobe gets a 64-bit sample index ``n``, counted from 0 after reset, and
+the timestamp of the time base in the strobe cycle. The converter answers
+``ADC_LAT`` cycles after each strobe (0 to 4,095; a latency of 0 means
+``adc_valid_i`` in the strobe cycle itself). Each valid is paired with the
+oldest unanswered strobe. A valid that arrives with no strobe outstanding is
+dropped, and a strobe still unanswered ``ADC_LAT`` + 1 cycles after it was
+issued gets a zero sample. Both set ``ADC_FRAME`` and count in
+``ADC_ERR_COUNT``. So sample ``n`` always belongs to strobe ``n``, and its
+timestamp is exactly the time of day in the strobe cycle. Only the oldest
+pending strobe is examined in a cycle, so a valid arriving ``ADC_LAT`` + 1
+cycles after its strobe pairs with the next pending strobe or is dropped. The
+sample leaves the time base a fixed ``BG_TB_SAMPLE_LAT`` cycles after its
+``adc_valid_i``, or, for an inserted zero, after the strobe's deadline
+``ADC_LAT`` cycles after the strobe (time-base section).
 
 The mixer phase of sample ``n`` is ``n mod 10``. The 250 kHz stream has index
 ``m`` and the 62.5 kHz stream index ``k``. Front-end output ``m`` represents
@@ -262,13 +268,14 @@ Global (0x0000)
    * - 0x010
      - ``CTRL``
      - RW
-     - [0] ADC_EN, runs the strobe divider (0); [1] SCHED_EN, lets slots
-       schedule windows (0)
+     - [0] ADC_EN, lets the strobe divider issue strobes (0), never closer
+       than DIV (sample timing); [1] SCHED_EN, lets slots schedule windows
+       (0)
    * - 0x014
      - ``DIV``
      - RW
-     - [9:0] cycles per sample (320); a value outside 32 to 1023 returns
-       SLVERR
+     - [9:0] cycles per sample (320), taken at the next strobe; a value
+       outside 32 to 1023 returns SLVERR
    * - 0x018
      - ``ADC_LAT``
      - RW

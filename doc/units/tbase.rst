@@ -178,13 +178,24 @@ Sample strobe
 -------------
 
 The divider is a 10-bit down counter ``cnt`` and the strobe is a register. In
-every cycle ``x``: if ``glb_i.adc_en`` is 0, ``cnt`` becomes 0 and there is no
-strobe in cycle ``x + 1``; otherwise there is a strobe in cycle ``x + 1`` when
-``cnt`` is 0, and ``cnt`` becomes ``(glb_i.div - 1) mod 1024`` when it is 0
-and ``cnt - 1`` when it is not. So the first strobe comes in the cycle after
-``adc_en`` is first seen set, and the period that follows a strobe in cycle
-``s`` is the ``div`` value of cycle ``s - 1`` (a new DIV is taken at the next
-strobe). DIV below 32 is refused by the registers and is not checked here.
+every cycle ``x`` there is a strobe in cycle ``x + 1`` when ``glb_i.adc_en``
+is 1 and ``cnt`` is 0. A nonzero ``cnt`` counts down whatever ``adc_en`` is. A
+``cnt`` of 0 becomes ``(glb_i.div - 1) mod 1024`` when ``adc_en`` is 1 and
+stays 0 when it is 0. Reset clears ``cnt``.
+
+So the period that follows a strobe in cycle ``s`` is the ``div`` value of
+cycle ``s - 1`` (a new DIV is taken at the next strobe), and clearing
+``adc_en`` does not shorten it. After ``adc_en`` is set in cycle ``x``, the
+next strobe is in cycle ``x + 1`` when there was no strobe since reset or the
+last one was at least its period before, and otherwise exactly one period
+after the last strobe. For example, at DIV 1023 a host that clears and sets
+``ADC_EN`` 300 cycles after a strobe gets the next strobe 1,023 cycles after
+that one, as if it had not written at all, and one that clears it for 2,000
+cycles gets a strobe in the cycle after it sets it again. A DIV written while
+``adc_en`` is clear sets the period after the next strobe, and the gap up to
+that strobe is still at least the old period. DIV below 32 is refused by the
+registers and is not checked here. An assertion in the unit checks that no
+strobe comes before the period taken at the previous one.
 
 The strobe cycle is the cycle in which ``adc_sample_o`` is high. Its timestamp
 is ``T(s)``, the visible time in that cycle.
@@ -439,12 +450,13 @@ Unit tests
 Five of the tests run one bench, ``tb_tbase_core``, which compares every
 output in every cycle with a cycle model written from this section
 (``dv/tbase/tbase_model.cpp``) and checks the fine-code lead and hold on its
-own. The cycle model carries the loops' samples only, so the bench drives
-``adc_e_i`` as loop A's sample XOR 0x5A5A and expects that value in ``e`` of
-every paired sample and zero in every inserted one. Each scenario also
-requires the activity it is meant to produce, so it cannot pass on a quiet
-unit. ``tb_tbase_finecode`` is a bench of its own with
-expected edges worked out from the placement rule.
+own, and that no strobe comes sooner than the DIV the bench drove in the cycle
+before the previous one. The cycle model carries the loops' samples only, so
+the bench drives ``adc_e_i`` as loop A's sample XOR 0x5A5A and expects that
+value in ``e`` of every paired sample and zero in every inserted one. Each
+scenario also requires the activity it is meant to produce, so it cannot pass
+on a quiet unit. ``tb_tbase_finecode`` is a bench of its own with expected
+edges worked out from the placement rule.
 
 .. list-table::
    :header-rows: 1
@@ -456,9 +468,11 @@ expected edges worked out from the placement rule.
      - random loads, steps, slews, increments and several strobes in one
        cycle, the largest increment with a load just before a second wrap and
        a step of almost a second, random PPS settings, a converter with
-       missing, extra and early valids, ``adc_en`` toggled and resets in
+       missing, extra and early valids, ``adc_en`` toggled (also cleared for
+       1 to 12 cycles only), DIV written while strobes run, and resets in
        mid-traffic; at least 1,000 samples, 10 zero fills, 20 framing errors,
-       10 steps and 3 PPS edges
+       10 steps, 3 PPS edges and 100 strobes held back to their period after
+       ``adc_en`` was set
    * - ``tb_tbase_pps``
      - loads that put the edge exactly on a cycle or one visible LSB either
        side, random commands near the edge, changing offsets, widths and

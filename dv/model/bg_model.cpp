@@ -112,6 +112,7 @@ void BgModel::Impl::reset() {
     sc.p_i = 0;
   }
   strobe_next = false;
+  div_count = 0;
   prev_in = BgCycleIn();
   ticks.clear();
   for (auto& f : fe) f.reset();
@@ -197,14 +198,12 @@ BgCycleOut BgModel::cycle(const BgCycleIn& in) {
       m.sample(a, b, e, ts, inserted);
     }
 
-    // divider at the end of cycle x - 1
-    if (!(m.ctrl & 1)) {
-      m.div_count = 0;
-      m.strobe_next = false;
-    } else {
-      m.strobe_next = m.div_count == 0;
-      m.div_count = m.div_count == 0 ? ((m.div - 1) & 1023) : m.div_count - 1;
-    }
+    // divider at the end of cycle x - 1, running on while ADC_EN is clear
+    m.strobe_next = (m.ctrl & 1) && m.div_count == 0;
+    if (m.div_count != 0)
+      m.div_count = m.div_count - 1;
+    else if (m.ctrl & 1)
+      m.div_count = (m.div - 1) & 1023;
   }
 
   BgCycleOut out = m.tb.cycle();

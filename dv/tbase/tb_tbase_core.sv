@@ -145,6 +145,7 @@ module tb_tbase_core #(
   int skips_drop = 0;
   longint cycle = 0;
   longint total = 0;
+  int unsigned toggle_left = 0;
 
   task automatic fail(string what);
     errors++;
@@ -413,6 +414,45 @@ module tb_tbase_core #(
     end
   end
 
+  // Strobe spacing, independent of the model: a strobe never follows the previous one by less
+  // than the DIV in force the cycle before that one, however adc_en is cleared and set
+  longint spacing_cycle = 0;
+  longint last_strobe = 0;
+  int unsigned strobe_period = 0;
+  int unsigned div_before = 0;
+  bit strobe_seen = 1'b0;
+  bit en_cleared = 1'b0;
+  int spacing_checked = 0;
+  int strobes_held = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spacing_cycle = 0;
+      strobe_seen = 1'b0;
+      en_cleared = 1'b0;
+    end else begin
+      if (adc_sample) begin
+        if (strobe_seen) begin
+          if (spacing_cycle - last_strobe < longint'(strobe_period))
+            fail($sformatf(
+                 "strobe %0d cycles after the previous one, DIV %0d",
+                 spacing_cycle - last_strobe,
+                 strobe_period
+                 ));
+          spacing_checked++;
+          if (en_cleared && spacing_cycle - last_strobe == longint'(strobe_period)) strobes_held++;
+        end
+        last_strobe = spacing_cycle;
+        strobe_period = div_before;
+        strobe_seen = 1'b1;
+        en_cleared = 1'b0;
+      end
+      if (!glb.adc_en) en_cleared = 1'b1;
+      div_before = int'(glb.div);
+      spacing_cycle++;
+    end
+  end
+
   task automatic check_latency();
     if (!clean_converter) return;
     if (expect_out.size() > 0 && expect_out[0] == cycle) begin
@@ -636,6 +676,15 @@ module tb_tbase_core #(
             glb.adc_en = !glb.adc_en;
             if (!glb.adc_en) pick_timing();
           end
+          // adc_en cleared for a few cycles only, and DIV written while the divider runs
+          if (toggle_left > 0) begin
+            toggle_left--;
+            if (toggle_left == 0) glb.adc_en = 1'b1;
+          end else if (glb.adc_en && chance(3000)) begin
+            glb.adc_en  = 1'b0;
+            toggle_left = urand(12) + 1;
+          end
+          if (glb.adc_en && chance(100)) glb.div = 10'(chance(500000) ? 32 : urand(40) + 32);
           // a forward step of almost a second right after a wrap, with the largest increment,
           // which moves the time by more than two seconds' worth of nanoseconds in one update
           if (cycle % 100000 == 5000) begin
@@ -763,14 +812,18 @@ module tb_tbase_core #(
     case (SCENARIO)
       ScRandom: begin
         if (samples_seen < 1000 || inserted_seen < 10 || frames_seen < 20 || steps_seen < 10 ||
-            pps_edges < 3)
+            pps_edges < 3 || strobes_held < 100)
           fail($sformatf(
-               "too little activity: %0d samples, %0d inserted, %0d frames, %0d steps, %0d edges",
+               {
+                 "too little activity: %0d samples, %0d inserted, %0d frames, %0d steps, ",
+                 "%0d edges, %0d strobes held back after adc_en was set"
+               },
                samples_seen,
                inserted_seen,
                frames_seen,
                steps_seen,
-               pps_edges
+               pps_edges,
+               strobes_held
                ));
       end
       ScPps: begin
@@ -801,6 +854,8 @@ module tb_tbase_core #(
              pps_edges, fine_zero, fine_top, latency_checked);
     $display("%s: %0d PPS skips by a jump, %0d by a dropped candidate", NAME, skips_jump,
              skips_drop);
+    $display("%s: %0d strobe gaps checked, %0d held back to DIV after adc_en was set", NAME,
+             spacing_checked, strobes_held);
     if (errors == 0) begin
       $display("PASS %s", NAME);
       $finish;

@@ -266,14 +266,12 @@ extern "C" void tbm_clock(int adc_en, int div, int adc_lat, int pps_en, int off_
     s.out_pipe.push_back(ev);
   }
 
-  // Divider
-  if (!adc_en) {
-    s.cnt = 0;
-    s.strobe = false;
-  } else {
-    s.strobe = s.cnt == 0;
-    s.cnt = s.cnt == 0 ? ((div & 0x3ff) + 1023) % 1024 : s.cnt - 1;
-  }
+  // Divider: runs on while adc_en is clear, rests at zero
+  s.strobe = adc_en && s.cnt == 0;
+  if (s.cnt != 0)
+    s.cnt = s.cnt - 1;
+  else if (adc_en)
+    s.cnt = ((div & 0x3ff) + 1023) % 1024;
 
   // Visible history gets this cycle's accumulator
   View v;

@@ -87,9 +87,14 @@ module bg_tbase #(
   );
 
   // Strobe divider
+  // The count runs on while adc_en is clear and rests at zero, so a quick clear and set of
+  // adc_en cannot bring the next strobe closer than the period taken at the last one.
   logic [BG_DIV_W-1:0] div_count_q;
+  logic div_done;
   logic strobe_q;
   logic [StampW-1:0] cycle_q;
+
+  assign div_done = div_count_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,13 +102,12 @@ module bg_tbase #(
       strobe_q    <= 1'b0;
       cycle_q     <= '0;
     end else begin
-      cycle_q <= cycle_q + 1'b1;
-      if (!glb_i.adc_en) begin
-        div_count_q <= '0;
-        strobe_q    <= 1'b0;
-      end else begin
-        strobe_q <= div_count_q == '0;
-        div_count_q <= (div_count_q == '0) ? glb_i.div - 1'b1 : div_count_q - 1'b1;
+      cycle_q  <= cycle_q + 1'b1;
+      strobe_q <= glb_i.adc_en && div_done;
+      if (!div_done) begin
+        div_count_q <= div_count_q - 1'b1;
+      end else if (glb_i.adc_en) begin
+        div_count_q <= glb_i.div - 1'b1;
       end
     end
   end
@@ -230,6 +234,32 @@ module bg_tbase #(
   assign unused = ^{CFG, glb_i, adc_e_i, pend_count, pend_full, pend_empty};
 
 `ifndef SYNTHESIS
+  // Strobe spacing
+  int unsigned strobe_since;
+  int unsigned strobe_period;
+  logic strobe_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_since  <= 0;
+      strobe_period <= 0;
+      strobe_seen   <= 1'b0;
+    end else begin
+      if (strobe_q) begin
+        strobe_since <= 1;
+        strobe_seen  <= 1'b1;
+      end else if (strobe_since < BG_DIV_MAX) begin
+        strobe_since <= strobe_since + 1;
+      end
+      if (glb_i.adc_en && div_done) strobe_period <= int'(glb_i.div);
+    end
+  end
+
+  a_strobe_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      glb_i.adc_en && div_done && strobe_seen |-> strobe_since + 1 >= strobe_period)
+  else $error("strobe closer than the period taken at the previous one");
+
   a_pending_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_q |-> pend_in_ready)
   else $error("pending strobe list overflow (DIV below 32?)");
