@@ -212,9 +212,9 @@ still 1,000 ns, except where a test sets DIV itself.
        100 ns of the truth
    * - ``adc_en_toggle``
      - ``ADC_EN`` cleared and set 4,000 times by one ``CTRL`` write after the
-       other at DIV 1023, both builds: a strobe after every set, no framing
-       error and no assertion; a listed known failure, because the strobes
-       come 12 cycles apart and the front end's input FIFO fills
+       other at DIV 1023, both builds: no two strobes closer than 1,023
+       cycles, none more than 64 cycles later than that, no framing error and
+       no assertion
    * - ``pps_placement``
      - edges exactly on a cycle and one fraction LSB either side, offsets
        across a cycle, a fine increment over 40 seconds spreading the fine

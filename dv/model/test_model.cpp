@@ -166,6 +166,43 @@ int main() {
     ck.expect(m.samples_pushed() + 1 >= m.sample_index(), "every strobe gives a sample");
   }
 
+  // cycle level: ADC_EN cleared and set keeps the strobes DIV apart, a DIV written meanwhile sets
+  // the period after the next strobe
+  {
+    BgModel m(BgConfig::full());
+    m.reset();
+    std::vector<uint64_t> strobes;
+    auto run = [&](uint64_t upto) {
+      while (m.cycle_count() < upto) {
+        BgCycleOut o = m.cycle(BgCycleIn());
+        if (o.adc_sample) strobes.push_back(m.cycle_count() - 1);
+      }
+    };
+    run(10);
+    m.reg_write(0x014, 100);
+    m.reg_write(0x010, 1);
+    run(40);
+    ck.expect(strobes.size() == 1 && strobes[0] == 10, "first strobe at once after ADC_EN");
+    m.reg_write(0x010, 0);
+    run(41);
+    m.reg_write(0x010, 1);
+    run(260);
+    ck.expect(strobes.size() == 3 && strobes[1] == 110 && strobes[2] == 210,
+              "a quick clear and set of ADC_EN keeps the period");
+    m.reg_write(0x010, 0);
+    run(700);
+    m.reg_write(0x010, 1);
+    run(710);
+    ck.expect(strobes.size() == 4 && strobes[3] == 700, "a strobe at once after a long pause");
+    m.reg_write(0x010, 0);
+    m.reg_write(0x014, 40);
+    run(720);
+    m.reg_write(0x010, 1);
+    run(900);
+    ck.expect(strobes.size() >= 6 && strobes[4] == 800 && strobes[5] == 840,
+              "DIV written while ADC_EN is clear: old period up to the next strobe, new one after");
+  }
+
   // cycle level end to end: converter latency over a sample period, token timestamps are the time of
   // day in the strobe cycle of sample floor(G)
   {

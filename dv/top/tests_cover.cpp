@@ -173,9 +173,8 @@ BG_TEST(reset_ring_burst, 40000000) {
 
 // ---------------------------------------------------------------------------------------------
 // ADC_EN cleared and set again by the host, one write after the other at DIV 1023. The divider
-// restarts with a strobe in the cycle after ADC_EN is set, so the strobes come one per two
-// register writes, far closer than DIV, and nothing in the registers refuses that. Every sample
-// must still reach the front end, with no framing error and no assertion.
+// runs on while ADC_EN is clear, so the strobes keep to DIV whatever the host writes, and every
+// sample must reach the front end with no framing error and no assertion.
 
 BG_TEST(adc_en_toggle, 2000000) {
   env.reset();
@@ -189,7 +188,19 @@ BG_TEST(adc_en_toggle, 2000000) {
   const uint64_t strobes = env.strobes() - strobe0, cycles = env.cycle() - cycle0;
   printf("adc_en_toggle: %llu strobes in %llu cycles, %.1f cycles apart\n", (unsigned long long)strobes,
          (unsigned long long)cycles, strobes ? double(cycles) / double(strobes) : 0.0);
-  expect(env, strobes >= pairs, "a strobe after every set of ADC_EN");
+  uint64_t closest = ~uint64_t(0), widest = 0;
+  const auto& history = env.adc().history();
+  for (size_t i = 1; i < history.size(); i++) {
+    const uint64_t gap = history[i].cycle - history[i - 1].cycle;
+    if (history[i].cycle < cycle0) continue;
+    closest = std::min(closest, gap);
+    widest = std::max(widest, gap);
+  }
+  printf("adc_en_toggle: strobe gaps %llu to %llu cycles\n", (unsigned long long)closest,
+         (unsigned long long)widest);
+  expect(env, strobes >= 2 && closest >= 1023, "strobes never closer than DIV");
+  // a set of ADC_EN follows every clear within two register writes, so no strobe waits longer
+  expect(env, widest <= 1023 + 64, "strobes still come about once per DIV while toggling");
   env.write(kCtrl, 0, 0);
   env.run(20000);
   expect(env, env.read(kAdcErrCount) == 0, "no framing error");

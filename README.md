@@ -247,15 +247,6 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   model gives the timestamp (`top_null_gate_burst_one_start` in `make test`,
   a listed known issue). Tokens one sample apart are served in time, as
   `top_null_gate_burst` shows.
-- The strobe divider restarts when `ADC_EN` is set, with a strobe in the
-  next cycle, and the registers accept any rate of clearing and setting it.
-  A host that writes `CTRL` with `ADC_EN` clear and then set, one write
-  after the other, gets a strobe every 12 cycles whatever `DIV` is. The
-  front end works off at most one sample per 28 cycles (one per 14.25
-  without the notch bank), so its 256-entry input FIFO fills, the time base
-  cannot wait, and samples are lost with assertions firing (`adc_en_toggle`
-  in both builds, a listed known issue). Every other path to a burst is
-  bounded by the 128 pending strobes at `ADC_LAT` 4,095 and DIV 32.
 - `bg_track` keeps the current and the previous notch report. A group's first
   window whose result arrives more than 7,332 cycles (at DIV 32) after its
   newest sample reached the front end would find its report pushed out and
