@@ -1226,6 +1226,8 @@ BG_TEST(top_null_link_depth, 150000000) {
 // must be the one measured before the notch rotation; one measured after it would leave a
 // residual of about -16 dB of the strong pulse, some 740 ns on a single weak pulse. +strong+0
 // leaves the strong station out and +notch+0 the notch, so that the two can be told apart.
+// +notch_hz+ and +notch_width+ move the E notch. At 98 kHz and width 6 the notch sits where its
+// phase delay report no longer describes the pulse; at 90,000 Hz and width 4 the report holds.
 
 static uint32_t cancel_word(unsigned track_pt) {
   auto t = slot_template(track_pt);
@@ -1268,7 +1270,9 @@ BG_TEST(top_null_cancel_notch, 300000000) {
   env.write(kXrateCtrl, 1u << 16, 0);
   env.write(kNotchLink, 0, 0);
   env.write(kNotchCtrl, 1 | (9 << 4), 0);
-  env.write(notch_cfg(2, 0), notch ? notch_word(true, 6, 98.0) : 0, 0);
+  const double notch_khz = double(args.opt("notch_hz", 98000)) / 1000;
+  const unsigned notch_width = unsigned(args.opt("notch_width", 6));
+  env.write(notch_cfg(2, 0), notch ? notch_word(true, notch_width, notch_khz) : 0, 0);
   scene_enable(env, f, 1.0, kPi / 2, f.sigma);
 
   // the truth is known only near the time the record arrives
