@@ -237,7 +237,12 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   (`dv/top/run.sh default top_null_cancel_notch 75 +strong+0`) is 300.6 ns
   off as well, and with the stronger station cancelled but without the notch
   (`+notch+0`) it is on the truth within 1.1 ns RMS, so the canceller's E
-  amplitude is not the cause.
+  amplitude is not the cause. The report follows the notch section's rule
+  exactly, and the model and RTL agree; the pulse through that notch turns
+  only about 4 degrees at the tracking point (floating point, not a test).
+  At width 6 the rule is off by more than 5 ns within about 6 kHz of the
+  carrier. With the notch at 90 kHz, width 4, the same scene passes
+  (`top_null_cancel_notch_90k`, RMS 2.8 ns).
 - When the converter answers its pending strobes in a burst (legal up to
   128 strobes at `ADC_LAT` 4,095 and DIV 32), the samples leave the time
   base one per cycle, and so do the ticks. The scheduler takes a token's
