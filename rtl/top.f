@@ -57,6 +57,9 @@ rtl/track/bg_track_null_pkg.sv
 rtl/track/bg_track_null_schedule.sv
 rtl/track/bg_track_null_norm.sv
 rtl/track/bg_track_null.sv
+rtl/track/bg_track_settings.sv
+rtl/track/bg_track_weights.sv
+rtl/track/bg_track_store.sv
 rtl/track/bg_track.sv
 rtl/ppm/bg_ppm_pkg.sv
 rtl/ppm/bg_ppm.sv

@@ -62,58 +62,36 @@ module bg_track #(
     logic [BG_FRAC_W-1:0] sub;
   } job_t;
 
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
   // Slot settings
-  logic [Slots-1:0] data_accum_q;
-  logic [Slots-1:0] null_en_q;
-  logic [      3:0] spacing_mod_q[Slots];
   logic             cfg_take;
+  logic [Slots-1:0] data_accum;
+  logic [Slots-1:0] null_en;
+  logic [      3:0] spacing_mod[Slots];
+  logic             slot_re;
+  logic [SlotW-1:0] slot_raddr;
+  logic [     31:0] loop_word;
+  logic [     31:0] lock_word;
 
-  function automatic logic [3:0] mod10_16(logic [15:0] value);
-    logic [5:0] digits;
-    logic [4:0] folded;
-    logic [2:0] mod5;
-    digits = 6'(value[3:0]) + 6'(value[7:4]) + 6'(value[11:8]) + 6'(value[15:12]);
-    folded = 5'(digits[5:4]) + 5'(digits[3:0]);
-    case (folded)
-      5'd0, 5'd5, 5'd10, 5'd15: mod5 = 3'd0;
-      5'd1, 5'd6, 5'd11, 5'd16: mod5 = 3'd1;
-      5'd2, 5'd7, 5'd12, 5'd17: mod5 = 3'd2;
-      5'd3, 5'd8, 5'd13, 5'd18: mod5 = 3'd3;
-      default: mod5 = 3'd4;
-    endcase
-    return (mod5[0] == value[0]) ? 4'(mod5) : 4'(mod5) + 4'd5;
-  endfunction
-
-  assign cfg_ready_o = live_q;
-  assign cfg_take    = cfg_valid_i && live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_accum_q <= '0;
-      null_en_q    <= '0;
-      for (int s = 0; s < Slots; s++) begin
-        spacing_mod_q[s] <= '0;
-      end
-    end else if (cfg_take) begin
-      if (cfg_i.word == BG_SW_CTRL) begin
-        data_accum_q[cfg_i.slot] <= cfg_i.data[BG_CTRL_DATA_ACCUM];
-        null_en_q[cfg_i.slot]    <= CFG.e_en && cfg_i.data[BG_CTRL_NULL];
-      end
-      if (cfg_i.word == BG_SW_PULSES) begin
-        spacing_mod_q[cfg_i.slot] <= mod10_16(cfg_i.data[15:0]);
-      end
-    end
-  end
+  bg_track_settings #(
+      .CFG    (CFG),
+      .cfgbc_t(cfgbc_t),
+      .SLOTS  (Slots),
+      .SLOT_W (SlotW)
+  ) u_settings (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .cfg_valid_i  (cfg_valid_i),
+      .cfg_ready_o  (cfg_ready_o),
+      .cfg_take_o   (cfg_take),
+      .data_accum_o (data_accum),
+      .null_en_o    (null_en),
+      .spacing_mod_o(spacing_mod),
+      .slot_re_i    (slot_re),
+      .slot_raddr_i (slot_raddr),
+      .loop_word_o  (loop_word),
+      .lock_word_o  (lock_word)
+  );
 
   // Notch rotation, the set chosen by the start of the beat's window
   notch_t                     notch_pub;
@@ -143,11 +121,7 @@ module bg_track #(
   // Pulse path
   logic                    weight_re;
   logic     [   SlotW-1:0] weight_raddr;
-  logic                    weight_port_re;
-  logic     [   SlotW-1:0] weight_port_raddr;
   logic                    wgt_free;
-  logic                    null_wgt_re;
-  logic     [   SlotW-1:0] null_wgt_raddr;
   logic     [        31:0] weight0;
   logic     [        31:0] weight1;
   logic     [        31:0] weight2;
@@ -186,8 +160,6 @@ module bg_track #(
   logic                    wgt_done;
   logic                    wgt_adaptive;
   logic                    wgt_fallback;
-  logic     [   SlotW-1:0] wgt_slot;
-  bg_uwgt_t [         2:0] wgt_u;
   logic                    first_take;
   logic                    first_need;
   logic     [   Slots-1:0] group_start;
@@ -214,8 +186,8 @@ module bg_track #(
       .rsp_i          (rsp_i),
       .rsp_valid_i    (rsp_valid_i),
       .rsp_ready_o    (rsp_ready_o),
-      .data_accum_i   (data_accum_q),
-      .spacing_mod_i  (spacing_mod_q),
+      .data_accum_i   (data_accum),
+      .spacing_mod_i  (spacing_mod),
       .weight_re_o    (weight_re),
       .weight_raddr_o (weight_raddr),
       .weight_free_o  (wgt_free),
@@ -234,7 +206,7 @@ module bg_track #(
       .rot_re_o       (rot_read),
       .rot_raddr_o    (rot_raddr),
       .rot_rdata_i    (rot_rdata),
-      .null_en_i      (null_en_q),
+      .null_en_i      (null_en),
       .mat_ident_i    (mat_ident),
       .wgt_req_o      (wgt_req),
       .wgt_done_i     (wgt_done),
@@ -329,11 +301,7 @@ module bg_track #(
   );
 
   // Group engine
-  logic                  slot_re;
-  logic   [   SlotW-1:0] slot_raddr;
   logic   [  TokenW-1:0] token_rdata;
-  logic   [        31:0] loop_word;
-  logic   [        31:0] lock_word;
   logic   [  StateW-1:0] state_rdata;
   logic                  state_we;
   logic   [   SlotW-1:0] state_waddr;
@@ -342,8 +310,10 @@ module bg_track #(
   logic   [   SlotW-1:0] done_slot;
   logic                  group_acc_req;
   logic   [AccAddrW-1:0] group_acc_addr;
+  logic                  group_acc_gnt;
   logic                  group_stat_req;
   logic   [   SlotW-1:0] group_stat_addr;
+  logic                  group_stat_gnt;
   notch_t                notch_rdata;
   logic                  sig_cap;
   logic                  sig_upd;
@@ -396,11 +366,11 @@ module bg_track #(
       .done_slot_o    (done_slot),
       .acc_req_o      (group_acc_req),
       .acc_addr_o     (group_acc_addr),
-      .acc_gnt_i      (group_acc_req && !pulse_acc_re),
+      .acc_gnt_i      (group_acc_gnt),
       .acc_rdata_i    (acc_rdata),
       .stat_req_o     (group_stat_req),
       .stat_addr_o    (group_stat_addr),
-      .stat_gnt_i     (group_stat_req && !pulse_stat_re),
+      .stat_gnt_i     (group_stat_gnt),
       .stat_rdata_i   (stat_rdata),
       .grp_o          (grp_o),
       .grp_valid_o    (grp_valid_o),
@@ -434,283 +404,120 @@ module bg_track #(
     end
   end
 
-  // Memories
-  bg_ram_tp #(
-      .DEPTH(Slots * BG_POINTS),
-      .WIDTH(64)
-  ) u_acc_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (acc_we),
-      .waddr_i(acc_waddr),
-      .wdata_i(acc_wdata),
-      .re_i   (pulse_acc_re || group_acc_req),
-      .raddr_i(pulse_acc_re ? pulse_acc_raddr : group_acc_addr),
-      .rdata_o(acc_rdata)
+  // Shared slot memories
+  bg_track_store #(
+      .notch_t   (notch_t),
+      .SLOTS     (Slots),
+      .SLOT_W    (SlotW),
+      .ACC_ADDR_W(AccAddrW),
+      .CHANS     (Chans),
+      .STAT_W    (StatW),
+      .TOKEN_W   (TokenW),
+      .STATE_W   (StateW)
+  ) u_store (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .acc_we_i          (acc_we),
+      .acc_waddr_i       (acc_waddr),
+      .acc_wdata_i       (acc_wdata),
+      .pulse_acc_re_i    (pulse_acc_re),
+      .pulse_acc_raddr_i (pulse_acc_raddr),
+      .group_acc_req_i   (group_acc_req),
+      .group_acc_addr_i  (group_acc_addr),
+      .group_acc_gnt_o   (group_acc_gnt),
+      .acc_rdata_o       (acc_rdata),
+      .stat_we_i         (stat_we),
+      .stat_waddr_i      (stat_waddr),
+      .stat_wdata_i      (stat_wdata),
+      .pulse_stat_re_i   (pulse_stat_re),
+      .pulse_stat_raddr_i(pulse_stat_raddr),
+      .group_stat_req_i  (group_stat_req),
+      .group_stat_addr_i (group_stat_addr),
+      .group_stat_gnt_o  (group_stat_gnt),
+      .stat_rdata_o      (stat_rdata),
+      .token_we_i        (token_we),
+      .token_waddr_i     (token_waddr),
+      .token_wdata_i     (token_wdata),
+      .phase_we_i        (phase_we),
+      .phase_waddr_i     (phase_waddr),
+      .phase_wdata_i     (phase_wdata),
+      .phase_re_i        (phase_re),
+      .phase_raddr_i     (phase_raddr),
+      .phase_rdata_o     (phase_rdata),
+      .state_we_i        (state_we),
+      .state_waddr_i     (state_waddr),
+      .state_wdata_i     (state_wdata),
+      .notch_we_i        (notch_we),
+      .notch_slot_i      (notch_slot),
+      .rot_wdata_i       (rot_wdata),
+      .notch_i           (notch_pub),
+      .rot_re_i          (rot_read),
+      .rot_raddr_i       (rot_raddr),
+      .rot_rdata_o       (rot_rdata),
+      .slot_re_i         (slot_re),
+      .slot_raddr_i      (slot_raddr),
+      .token_rdata_o     (token_rdata),
+      .state_rdata_o     (state_rdata),
+      .notch_rdata_o     (notch_rdata)
   );
 
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(StatW)
-  ) u_stat_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (stat_we),
-      .waddr_i(stat_waddr),
-      .wdata_i(stat_wdata),
-      .re_i   (pulse_stat_re || group_stat_req),
-      .raddr_i(pulse_stat_re ? pulse_stat_raddr : group_stat_addr),
-      .rdata_o(stat_rdata)
+  // Programmed and adaptive weights, and the weight engine
+  bg_track_weights #(
+      .CFG    (CFG),
+      .cfgbc_t(cfgbc_t),
+      .mat_t  (mat_t),
+      .SLOTS  (Slots),
+      .SLOT_W (SlotW),
+      .GW_W   (GwW),
+      .STAT_W (StatW)
+  ) u_weights (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .cfg_take_i    (cfg_take),
+      .weight_re_i   (weight_re),
+      .weight_raddr_i(weight_raddr),
+      .weight_free_i (wgt_free),
+      .weight0_o     (weight0),
+      .weight1_o     (weight1),
+      .weight2_o     (weight2),
+      .uwgt_o        (uwgt),
+      .mat_i         (mat_i),
+      .mat_valid_i   (mat_valid_i),
+      .den_e_i       (glb_i.null_cfg.den_e),
+      .m0_i          (rsp_i.job.m0),
+      .mat_ident_o   (mat_ident),
+      .req_i         (wgt_req),
+      .req_slot_i    (rsp_i.job.slot),
+      .locked_i      (locked_q),
+      .init_i        (group_start | ~initialised_q),
+      .done_o        (wgt_done),
+      .adaptive_o    (wgt_adaptive),
+      .fallback_o    (wgt_fallback),
+      .first_take_i  (first_take),
+      .first_need_i  (first_need),
+      .first_slot_i  (notch_slot),
+      .sig_cap_i     (sig_cap),
+      .sig_stat_i    (stat_rdata),
+      .sig_upd_i     (sig_upd),
+      .sig_slot_i    (state_waddr),
+      .sig_init_i    (sig_init),
+      .sig_coast_i   (sig_coast),
+      .gw_we_i       (gw_we),
+      .gw_waddr_i    (gw_waddr),
+      .gw_wdata_i    (gw_wdata),
+      .gw_re_i       (slot_re),
+      .gw_raddr_i    (slot_raddr),
+      .gw_rdata_o    (gw_rdata)
   );
 
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(TokenW)
-  ) u_token_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (token_we),
-      .waddr_i(token_waddr),
-      .wdata_i(token_wdata),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(token_rdata)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(128)
-  ) u_phase_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (phase_we),
-      .waddr_i(phase_waddr),
-      .wdata_i(phase_wdata),
-      .re_i   (phase_re),
-      .raddr_i(phase_raddr),
-      .rdata_o(phase_rdata)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(StateW)
-  ) u_state_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (state_we),
-      .waddr_i(state_waddr),
-      .wdata_i(state_wdata),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(state_rdata)
-  );
-
-  // Notch set latched at each group's first window: phasors for the pulse path, delays for the
-  // header
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(Chans * 32)
-  ) u_rot_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (notch_we),
-      .waddr_i(notch_slot),
-      .wdata_i(rot_wdata),
-      .re_i   (rot_read),
-      .raddr_i(rot_raddr),
-      .rdata_o(rot_rdata)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH($bits(notch_t))
-  ) u_notch_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (notch_we),
-      .waddr_i(notch_slot),
-      .wdata_i(notch_pub),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(notch_rdata)
-  );
-
-  // Slot words held in memories: weights for the pulse path, loop and lock for the engine. The
-  // weight engine reads the weights only in cycles in which the pulse path takes no beat.
-  assign weight_port_re    = weight_re || null_wgt_re;
-  assign weight_port_raddr = null_wgt_re ? null_wgt_raddr : weight_raddr;
-
-  logic [3:0] word_we;
-
-  assign word_we[0] = cfg_take && (cfg_i.word == BG_SW_WEIGHT0);
-  assign word_we[1] = cfg_take && (cfg_i.word == BG_SW_WEIGHT1);
-  assign word_we[2] = cfg_take && (cfg_i.word == BG_SW_LOOP);
-  assign word_we[3] = cfg_take && (cfg_i.word == BG_SW_LOCK);
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(32)
-  ) u_weight0_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (word_we[0]),
-      .waddr_i(cfg_i.slot),
-      .wdata_i(cfg_i.data),
-      .re_i   (weight_port_re),
-      .raddr_i(weight_port_raddr),
-      .rdata_o(weight0)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(32)
-  ) u_weight1_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (word_we[1]),
-      .waddr_i(cfg_i.slot),
-      .wdata_i(cfg_i.data),
-      .re_i   (weight_port_re),
-      .raddr_i(weight_port_raddr),
-      .rdata_o(weight1)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(32)
-  ) u_loop_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (word_we[2]),
-      .waddr_i(cfg_i.slot),
-      .wdata_i(cfg_i.data),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(loop_word)
-  );
-
-  bg_ram_tp #(
-      .DEPTH(Slots),
-      .WIDTH(32)
-  ) u_lock_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (word_we[3]),
-      .waddr_i(cfg_i.slot),
-      .wdata_i(cfg_i.data),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(lock_word)
-  );
-
-  // E channel: its programmed weight, the adaptive weights and the weight engine
-  if (CFG.e_en) begin : g_null
-    bg_ram_tp #(
-        .DEPTH(Slots),
-        .WIDTH(32)
-    ) u_weight2_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (word_we[1]),
-        .waddr_i(cfg_i.slot),
-        .wdata_i(cfg_i.ext),
-        .re_i   (weight_port_re),
-        .raddr_i(weight_port_raddr),
-        .rdata_o(weight2)
-    );
-
-    bg_ram_tp #(
-        .DEPTH(Slots),
-        .WIDTH($bits(wgt_u))
-    ) u_uwgt_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (wgt_done && wgt_adaptive),
-        .waddr_i(wgt_slot),
-        .wdata_i(wgt_u),
-        .re_i   (weight_re),
-        .raddr_i(weight_raddr),
-        .rdata_o(uwgt)
-    );
-
-    // Weights each group used, for the weight status after the group
-    bg_ram_tp #(
-        .DEPTH(Slots),
-        .WIDTH(GwW)
-    ) u_gw_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (gw_we),
-        .waddr_i(gw_waddr),
-        .wdata_i(gw_wdata),
-        .re_i   (slot_re),
-        .raddr_i(slot_raddr),
-        .rdata_o(gw_rdata)
-    );
-
-    bg_track_null #(
-        .mat_t (mat_t),
-        .SLOTS (Slots),
-        .SLOT_W(SlotW)
-    ) u_null (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wgt_re_o    (null_wgt_re),
-        .wgt_raddr_o (null_wgt_raddr),
-        .wgt_free_i  (wgt_free),
-        .wgt_rdata_i ('{weight0, weight1, weight2}),
-        .mat_i       (mat_i),
-        .mat_valid_i (mat_valid_i),
-        .den_e_i     (glb_i.null_cfg.den_e),
-        .m0_i        (rsp_i.job.m0),
-        .mat_ident_o (mat_ident),
-        .req_i       (wgt_req),
-        .req_slot_i  (rsp_i.job.slot),
-        .locked_i    (locked_q),
-        .init_i      (group_start | ~initialised_q),
-        .done_o      (wgt_done),
-        .adaptive_o  (wgt_adaptive),
-        .fallback_o  (wgt_fallback),
-        .done_slot_o (wgt_slot),
-        .u_o         (wgt_u),
-        .first_take_i(first_take),
-        .first_need_i(first_need),
-        .first_slot_i(notch_slot),
-        .sig_cap_i   (sig_cap),
-        .sig_s_i     (stat_rdata[179:0]),
-        .sig_upd_i   (sig_upd),
-        .sig_slot_i  (state_waddr),
-        .sig_init_i  (sig_init),
-        .sig_coast_i (sig_coast)
-    );
-  end else begin : g_no_null
-    // Nothing of the E channel is built: programmed weights, no weight status
-    assign weight2        = '0;
-    assign uwgt           = '0;
-    assign gw_rdata       = '0;
-    assign mat_ident      = 1'b1;
-    assign wgt_done       = 1'b0;
-    assign wgt_adaptive   = 1'b0;
-    assign wgt_fallback   = 1'b0;
-    assign wgt_slot       = '0;
-    assign wgt_u          = '0;
-    assign null_wgt_re    = 1'b0;
-    assign null_wgt_raddr = '0;
-    logic unused_null;
-    assign unused_null = ^{mat_i, mat_valid_i, wgt_req, first_take, first_need, group_start,
-                           gw_we, gw_waddr, gw_wdata, sig_cap, sig_upd, sig_init, sig_coast,
-                           locked_q, wgt_slot, wgt_u, wgt_free};
-  end
-
-  // Unused broadcast fields, FIFO status and global settings
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.last, cfg_i.ext, job_count, job_full, job_empty, glb_i};
+  // Unused FIFO status and global settings
+  logic unused_status;
+  assign unused_status = ^{job_count, job_full, job_empty, glb_i};
 
 `ifndef SYNTHESIS
   track_job_fifo_never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_in_ready);
-  track_weight_port_shared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(null_wgt_re && weight_re));
   track_close_not_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid |-> !pending_q[close_slot]);
   track_no_ready_in_reset :
