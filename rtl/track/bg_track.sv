@@ -47,7 +47,15 @@ module bg_track #(
   localparam int unsigned SlotW = BG_SLOT_W;
   localparam int unsigned AccAddrW = SlotW + BG_POINT_W;
   localparam int unsigned Chans = CFG.e_en ? BG_CHANS : BG_LOOPS;
-  localparam int unsigned StatW = 60 + 56 * Chans + (CFG.e_en ? 180 : 0);
+  localparam int unsigned CountW = 5;
+  localparam int unsigned JobCountW = $clog2(Slots + 1);
+
+  // Statistics word: Q, then A per channel and part, then S of the E channel's signature
+  localparam int unsigned StatQW = 60;
+  localparam int unsigned StatSumW = 28;
+  localparam int unsigned SigSumW = 30;
+  localparam int unsigned SigSW = 2 * BG_CHANS * SigSumW;
+  localparam int unsigned StatW = StatQW + 2 * StatSumW * Chans + (CFG.e_en ? SigSW : 0);
   localparam int unsigned GwW = 2 * BG_UWGT_W * BG_CHANS;
   localparam int unsigned TokenW = 243;
   localparam int unsigned StateW = 100;
@@ -55,9 +63,9 @@ module bg_track #(
 
   typedef struct packed {
     logic [SlotW-1:0]     slot;
-    logic [4:0]           measured;
-    logic [4:0]           blanked;
-    logic [4:0]           lost;
+    logic [CountW-1:0]    measured;
+    logic [CountW-1:0]    blanked;
+    logic [CountW-1:0]    lost;
     logic                 cancelled;
     logic [BG_FRAC_W-1:0] sub;
   } job_t;
@@ -277,7 +285,7 @@ module bg_track #(
 
   // Closed groups, at most one per slot
   logic job_valid;
-  logic [5:0] job_count;
+  logic [JobCountW-1:0] job_count;
   logic job_full;
   logic job_empty;
   logic job_ready;
@@ -469,7 +477,8 @@ module bg_track #(
       .SLOTS  (Slots),
       .SLOT_W (SlotW),
       .GW_W   (GwW),
-      .STAT_W (StatW)
+      .STAT_W (StatW),
+      .SIG_S_W(SigSW)
   ) u_weights (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

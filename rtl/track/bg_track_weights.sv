@@ -10,7 +10,8 @@ module bg_track_weights #(
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
     parameter int unsigned GW_W = 2 * bg_pkg::BG_UWGT_W * bg_pkg::BG_CHANS,
-    parameter int unsigned STAT_W = 408
+    parameter int unsigned STAT_W = 408,
+    parameter int unsigned SIG_S_W = 180
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -64,8 +65,6 @@ module bg_track_weights #(
 );
 
   import bg_pkg::*;
-
-  localparam int unsigned SigSW = 180;
 
   // Shared read port of the programmed weights
   logic              null_wgt_re;
@@ -162,7 +161,7 @@ module bg_track_weights #(
         .mat_t  (mat_t),
         .SLOTS  (SLOTS),
         .SLOT_W (SLOT_W),
-        .SIG_S_W(SigSW)
+        .SIG_S_W(SIG_S_W)
     ) u_null (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -188,7 +187,7 @@ module bg_track_weights #(
         .first_need_i(first_need_i),
         .first_slot_i(first_slot_i),
         .sig_cap_i   (sig_cap_i),
-        .sig_s_i     (sig_stat_i[SigSW-1:0]),
+        .sig_s_i     (sig_stat_i[SIG_S_W-1:0]),
         .sig_upd_i   (sig_upd_i),
         .sig_slot_i  (sig_slot_i),
         .sig_init_i  (sig_init_i),
