@@ -417,9 +417,10 @@ module bg_track_null
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= NullIdle;
-      index_q    <= '0;
-      inflight_q <= '0;
+      state_q     <= NullIdle;
+      index_q     <= '0;
+      issue_end_q <= '0;
+      inflight_q  <= '0;
     end else begin
       inflight_q <= inflight_q + 3'(issue) - 3'(mul_valid);
       case (state_q)
