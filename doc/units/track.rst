@@ -16,11 +16,15 @@ divider, and it works on one group at a time while the pulse path goes on. The
 CORDIC and divider are the library's, and their exact arithmetic, given in the
 library section, is part of this unit's results.
 
-The RTL follows that structure. ``bg_track`` holds the slot memories and the
-settings. ``bg_track_pulse`` is the pulse path, with its combining datapath
-(stages 2 to 10) in ``bg_track_combine``, ``bg_track_token`` stores a
-token and computes its expected phase, and ``bg_track_notch`` turns the notch
-delays into phasors. The group engine is split in two: ``bg_track_group`` is
+The RTL follows that structure. ``bg_track`` connects the parts and keeps the
+group interlock. ``bg_track_settings`` holds the slot settings from the config
+broadcast, ``bg_track_store`` the memories that the pulse path and the group
+engine share, with the pulse path first on the accumulator and statistics
+ports, and ``bg_track_weights`` the programmed weights and, with the E
+channel, the adaptive weights and the weight engine. ``bg_track_pulse`` is the
+pulse path, with its combining datapath (stages 2 to 10) in
+``bg_track_combine``, ``bg_track_token`` stores a token and computes its
+expected phase, and ``bg_track_notch`` turns the notch delays into phasors. The group engine is split in two: ``bg_track_group`` is
 the sequencer, which reads the memories, drives the CORDIC and the divider and
 sends the results, and ``bg_track_loop`` is the loop arithmetic, which holds
 the captured points, the multiplier, the slot's loop settings and state, and

@@ -379,13 +379,6 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   samples with all 32 slots at the minimum spacing could bring a third one
   per slot and overflow it; the interval is then dropped and an assertion
   fires. No test reaches that case.
-- `bg_track` holds about 670 lines of logic, past the size at which the
-  project splits a module. It is not split in release 1.1 because its layout
-  was made on the RTL as it stands, and the check of the routed netlist
-  against the RTL pairs registers and memories by their hierarchical names,
-  which a move into a submodule changes. `bg_track_null` keeps its registers
-  and memory in place and has its two stateless steps, the product schedule
-  and the normalization, in modules of their own.
 - The clamp of the nulling unit's block mean `Rb` cannot be reached from the
   ports: it needs a mean of 2^31 in one real value, which only a front-end
   output with both parts at -32,768 for a whole block gives, and a full-scale
