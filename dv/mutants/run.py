@@ -93,6 +93,8 @@ def run(row, args):
         return row, "error", f"test {row['test']} not found"
     if "build failed" in out:
         return row, "error", "build failed"
+    if "no simulator command given" in out:
+        return row, "error", "no simulator command given"
     if "time-out" in out:
         return row, "error", "time-out"
     for step in steps:
@@ -258,6 +260,9 @@ def main():
     parser.add_argument("--only", action="append", help="run only these rows, e.g. M36")
     parser.add_argument("--budget", type=int, default=300, help="wall-clock budget of a netlist proof in s")
     args = parser.parse_args()
+    if args.sim != "verilator" and not os.environ.get("SIM_RUN_TEMPLATE"):
+        # A mutant whose test cannot start would look killed
+        sys.exit("mutants: no simulator command given (SIM_RUN_TEMPLATE); run them through make mutants")
     args.needs = {test.name: test.needs() for test in load(SUITES)}
     units_file = HERE / "units.txt"
     units = set(units_file.read_text().split()) if units_file.exists() else set()
