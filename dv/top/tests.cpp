@@ -713,6 +713,8 @@ int main(int argc, char** argv) {
   a.build = BG_TB_BUILD;
 #endif
   std::string name = a.test + (a.build == 1 ? "_reduced" : "");
+  // +as+NAME reports a run of the test with other options under the name its list gives it
+  name = a.str("as", name);
   // TEST_partN, TEST_modelN and TEST_rtlN are parts of a split target run, TEST_all its full
   // combining step
   for (const char* kind : {"part", "model", "rtl", "all"}) {
