@@ -438,9 +438,17 @@ entries, RAM-backed) and leave it in order on ``job_o``.
      - ``N``
      - ``N``
 
-The token's timestamp comes from a history of the last 16 ticks, indexed by
-the low four bits of ``n``. It hits when ``0 <= n_last - floor(G) < 16``
+The token's timestamp comes from a history of the last 128 ticks, indexed by
+the low seven bits of ``n``. It hits when ``0 <= n_last - floor(G) < 128``
 (modulo 2^32) and that entry has been written since reset.
+
+The depth covers the largest delay a token can see under legal settings. When
+the converter answers its pending strobes in a burst, ticks arrive one per
+cycle, so a token ages by one tick for every cycle it waits. The lookup is made
+three ticks after the token's own tick when the token is granted at once. A
+request waits at most 63 grants (see the arbitration section below), and at
+most ten more cycles when its slot is in the pipeline, so the token is at most
+76 ticks old at the lookup. Thirty-two tokens due on one sample need only 34.
 
 The queue keeps ``TOKEN_RESERVE = 32`` entries for tokens. The free count is
 ``QUEUE_DEPTH`` minus the entries held minus the entries that events already

@@ -12,8 +12,8 @@ package bg_sched_pkg;
   // Queue and tick history
   localparam int unsigned TokenReserve = 32;
   localparam int unsigned IntervalDepth = 8;
-  localparam int unsigned HistDepth = 16;
-  localparam int unsigned HistW = 4;
+  localparam int unsigned HistDepth = 128;
+  localparam int unsigned HistW = 7;
   localparam int unsigned HistTagW = 8;
 
   // Update store widths
