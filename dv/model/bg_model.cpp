@@ -15,6 +15,8 @@ namespace {
 constexpr unsigned kFeDelayQ4 = 880;
 constexpr size_t kKeep250 = 1024;
 constexpr size_t kKeepTs = 4096;
+// Depth of the scheduler's tick history
+constexpr uint32_t kTickHistory = 128;
 constexpr unsigned kMaxEventsPerTick = 8;
 
 inline bool due32(uint64_t x, uint64_t d) { return uint32_t(x - d) < 0x80000000u; }
@@ -390,7 +392,7 @@ void BgModel::Impl::do_token(unsigned s, uint64_t n) {
   j.g_frac = g_frac(sc.g);
   j.npulses = w.npulses();
   uint64_t gi = g_int(sc.g);
-  if (uint32_t(n - gi) < 16 && gi >= ts_base && gi < ts_base + ts_hist.size()) {
+  if (uint32_t(n - gi) < kTickHistory && gi >= ts_base && gi < ts_base + ts_hist.size()) {
     j.ts = ts_hist[gi - ts_base];
   } else {
     j.lost = true;
