@@ -805,6 +805,10 @@ module tb_sched_core #(
           job.m0 != 0 || job.sub != 0 || job.ntaps != 0) begin
         fail($sformatf("slot %0d seq %0d: token fields differ", slot, seq));
       end
+      // The first token of a start 3,000 samples in the past is far older than the tick history
+      if (past_slot_on && slot == PastSlot && job.start && !job.lost) begin
+        fail($sformatf("slot %0d seq %0d: token of a start in the past not lost", slot, seq));
+      end
       if (job.lost) begin
         lost_tokens++;
         if (job.ts != '0) fail("lost token with a timestamp");
