@@ -570,7 +570,7 @@ is missing after the queue drains, and the error pulses.
      - reset in mid-traffic with a commit in flight, then a new run
    * - ``sched_lead``
      - starts at exactly ``START_LEAD`` with ``TP`` 255 (no burst), and a start
-       3,000 samples in the past (paced catch-up)
+       3,000 samples in the past (paced catch-up, first token lost)
    * - ``sched_freeze``
      - ``sched_en_i`` low for 600 samples while slots run
    * - ``sched_keep``, ``sched_keep_apply``
