@@ -479,7 +479,7 @@ still 1,000 ns, except where a test sets DIV itself.
        come ``s`` samples after slot 0's
    * - ``top_null_gate_burst_one_start``
      - the same with every slot on one start, so that 32 tokens fall due on
-       one sample inside a burst; a listed known failure
+       one sample inside a burst and every one keeps its timestamp
    * - ``top_null_link_depth``
      - a CW at 95 kHz from 90 degrees under notches frozen on it, a 30 dB
        band-noise interferer 120 degrees from a NULL slot, nulling in RUN

@@ -1194,9 +1194,9 @@ BG_TEST(top_null_slots32, 300000000) {
 // to first(p) + 55 to be still waiting then, a lag above about 200 samples.
 //
 // Slot s has its start and its tracking point s samples later than slot 0, which keeps the
-// intervals and windows together but puts the 32 tokens on consecutive samples. With +one_start+1
-// every slot has one start, and in a burst the later tokens are served more than 16 ticks after
-// their tick, past the scheduler's tick history.
+// intervals and windows together but puts the 32 tokens on consecutive samples. In the one-start
+// case every slot has one start, so the 32 tokens fall due on one sample and, in a burst, the later
+// ones are served more than 16 ticks after their tick, still inside the scheduler's tick history.
 
 // Front-end flow from the time base's sample to the 250 kHz beat, after the time-base, front-end
 // and notch-bank sections: the sample leaves the time base two cycles after its valid, the notch
@@ -1232,9 +1232,8 @@ struct FeFlow {
   uint64_t backlog(uint64_t n) const { return n + 1 - accepted; }
 };
 
-BG_TEST(top_null_gate_burst, 20000000) {
+static void gate_burst(Env& env, const Args& args, bool one_start) {
   const unsigned groups = unsigned(args.opt("groups", 3));
-  const bool one_start = args.opt("one_start", 0) != 0;
   const unsigned lat = 4095;
   Fleet f;
   f.adc_lat = lat;
@@ -1330,6 +1329,11 @@ BG_TEST(top_null_gate_burst, 20000000) {
   env.adc().burst_stop = nullptr;
   fleet_finish(env, f);
 }
+
+BG_TEST(top_null_gate_burst, 20000000) { gate_burst(env, args, args.opt("one_start", 0) != 0); }
+
+// Every slot with one start, so the 32 tokens fall due on one sample inside a burst
+BG_TEST(top_null_gate_burst_one_start, 20000000) { gate_burst(env, args, true); }
 
 // ---------------------------------------------------------------------------------------------
 // Notches that differ per channel: a CW at 95 kHz from 90 degrees under frozen notches on loop B
