@@ -238,15 +238,6 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   off as well, and with the stronger station cancelled but without the notch
   (`+notch+0`) it is on the truth within 1.1 ns RMS, so the canceller's E
   amplitude is not the cause.
-- When the converter answers its pending strobes in a burst (legal up to
-  128 strobes at `ADC_LAT` 4,095 and DIV 32), the samples leave the time
-  base one per cycle, and so do the ticks. The scheduler takes a token's
-  timestamp from a history of the last 16 ticks. With 32 slots' tokens due
-  on one sample inside a burst, those of slots 13 to 31 are served after
-  their tick has left it, and their records carry group time 0 where the
-  model gives the timestamp (`top_null_gate_burst_one_start` in `make test`,
-  a listed known issue). Tokens one sample apart are served in time, as
-  `top_null_gate_burst` shows.
 - The strobe divider restarts when `ADC_EN` is set, with a strobe in the
   next cycle, and the registers accept any rate of clearing and setting it.
   A host that writes `CTRL` with `ADC_EN` clear and then set, one write
