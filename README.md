@@ -1,8 +1,8 @@
 # burgundy-eloran
 
-Version 1.0 (tag `v1.0`). The E channel and adaptive nulling have been built
-since and are not yet part of a release: their layout and netlist checks
-have not run.
+Version 1.1 (tag `v1.1`): the two-loop receiver of version 1.0 with the
+E-field channel and adaptive nulling. The `VERSION` register reads
+0x00010001.
 
 burgundy-eloran is an eLoran timing-receiver IP block in SystemVerilog. It
 samples two crossed H-field loops and an E-field channel at 1 MSPS, nulls
@@ -109,12 +109,13 @@ checks a named subset of their trials on the RTL;
 (`doc/verification.rst`, Targets).
 
 `make pnr` is the release layout flow and runs outside CI. bg_top is far past
-the size that one layout run handles well (about 570,000 cells after
-synthesis), so each of the eleven units is laid out whole, from one config
+the size that one layout run handles well (about 720,000 cells after
+synthesis), so each of the twelve units is laid out whole, from one config
 and one SDC in `syn/pnr`, in the layout build with the acquisition folded over
 1,024 samples (`doc/layout.rst`). `make equiv-pnr` proves each routed netlist
 equal to its RTL. `make netlist-sim` runs one top-level test on the
-synthesized netlist of the whole block, and `make netlist-xcheck` checks that
+synthesized netlist of the whole block (by default `top_null_short`, which
+runs the E channel with nulling on), and `make netlist-xcheck` checks that
 it leaves reset from unknown state with every control output known
 (`dv/netlist/README.rst`).
 
