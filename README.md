@@ -174,34 +174,31 @@ coverage and mutant figures are from the three-channel RTL, on the commit
 before the one that records them.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
-estimate of the synthesis tool, each row from `make synth` of the block (the
-unit rows with `TOP=<unit> LIST=rtl/<unit>.f`). The rows of `bg_null`,
-`bg_host`, `bg_track`, `bg_tbase`, `bg_ecd` and `bg_top` are from the RTL with
-the E channel and nulling as integrated; those of `bg_fe`, `bg_notch`,
-`bg_corr`, `bg_xrate` and `bg_acq` from each unit after its last logic change
-for the E channel; `bg_sched` and `bg_ppm` are unchanged since the release's
-`make synth-all`. `make synth-all` was not run on the three-channel RTL.
+estimate of the synthesis tool, from one run of `make synth-all` on the
+release RTL (each unit alone, then the whole block).
 
 | block | cells | registers | area (um^2) | slack (ps) |
 | --- | --- | --- | --- | --- |
-| bg_tbase | 9,731 | 2,892 | 2,780 | 27 |
+| bg_tbase | 9,686 | 2,892 | 2,778 | 33 |
 | bg_fe | 32,815 | 8,188 | 6,041 | 4 |
 | bg_notch | 47,360 | 11,647 | 7,279 | 2 |
-| bg_sched | 54,201 | 15,014 | 10,671 | 27 |
+| bg_sched | 96,030 | 26,774 | 17,005 | 47 |
 | bg_xrate | 91,647 | 21,307 | 14,015 | 30 |
+| bg_null | 18,004 | 3,867 | 3,146 | 15 |
 | bg_corr | 125,630 | 27,613 | 23,101 | 8 |
 | bg_acq | 64,013 | 11,286 | 190,233 | 33 |
-| bg_track | 194,557 | 43,907 | 31,863 | 5 |
-| bg_null | 18,004 | 3,867 | 3,146 | 15 |
-| bg_ppm | 23,665 | 4,757 | 3,403 | 38 |
+| bg_track | 194,735 | 43,907 | 31,865 | 33 |
+| bg_ppm | 23,673 | 4,757 | 3,405 | 22 |
 | bg_ecd | 52,572 | 11,930 | 7,707 | 25 |
-| bg_host | 36,698 | 10,010 | 7,400 | 65 |
-| bg_top | 725,509 | 164,423 | 304,082 | 71 |
+| bg_host | 36,660 | 10,010 | 7,400 | 64 |
+| bg_top | 766,317 | 176,184 | 310,448 | 29 |
 
 The synthesis tool spends spare time on area, so slack near zero does not mean
 a path near its limit: for the thinnest units its speed estimate leaves more
-than 1 ns (`bg_fe`, `bg_notch`, `bg_null`) and 690 ps (`bg_track`) at
-3,125 ps. The acquisition unit's area is mostly its fold-buffer macros.
+than 1 ns (`bg_fe`, `bg_notch`, `bg_corr`, `bg_null`) and 689 ps
+(`bg_track`) at 3,125 ps. The scheduler grew by 42,000 cells in this release,
+because its tick history now keeps 128 timestamps, enough for every token
+of a legal load served during a burst of samples. The acquisition unit's area is mostly its fold-buffer macros.
 
 ## Known issues
 
