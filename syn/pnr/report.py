@@ -11,6 +11,9 @@ PATH_LINE = re.compile(r"^(\S+) \((\S+)\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+
 HEADER = re.compile(r"^((max_delay/setup|min_delay/hold) group \S+|\s*Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.|)$")
 MARK = re.compile(r"^(worst|failing) (setup|hold) (WC|BC)$")
 UNROUTED = re.compile(r"^unrouted nets (\d+)$")
+PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay \S+ .*-(min|max) .*\[get_ports \{(\S+)\}\]$")
+CLOCK_PORT = re.compile(r"^create_clock .*\[get_ports \{(\S+)\}\]$")
 
 
 class ReportError(Exception):
@@ -67,6 +70,49 @@ def slack_figures(path):
     return figures, unrouted
 
 
+def port_bits(netlist, unit):
+    if not netlist.is_file():
+        raise ReportError(f"missing {netlist}")
+    bits, inside = [], False
+    for line in netlist.read_text().splitlines():
+        if line.startswith(f"module {unit} "):
+            inside = True
+        elif inside and line.startswith("endmodule"):
+            break
+        found = PORT_DECL.match(line) if inside else None
+        if found:
+            direction, msb, lsb, name = found.groups()
+            if msb is None:
+                bits.append(name)
+            else:
+                low, high = sorted((int(msb), int(lsb)))
+                bits += [f"{name}[{i}]" for i in range(low, high + 1)]
+    if not bits:
+        raise ReportError(f"{netlist}: no ports of {unit}")
+    return bits
+
+
+def port_check(sdc, netlist, unit):
+    # Every port but the clock needs its own minimum and maximum delay
+    if not sdc.is_file():
+        raise ReportError(f"missing {sdc}")
+    delays, clocks = {}, set()
+    for line in sdc.read_text().splitlines():
+        found = PORT_DELAY.match(line)
+        if found:
+            delays.setdefault(found.group(3), set()).add(found.group(2))
+            continue
+        found = CLOCK_PORT.match(line)
+        if found:
+            clocks.add(found.group(1))
+    ports = [p for p in port_bits(netlist, unit) if p not in clocks]
+    missing = [p for p in ports if delays.get(p) != {"min", "max"}]
+    if missing:
+        raise ReportError(f"{sdc}: {len(missing)} of {len(ports)} ports without both a minimum "
+                          f"and a maximum delay, first {missing[0]}")
+    return len(ports)
+
+
 def unit_row(folder):
     unit = folder.name
     logs = folder / "flow" / "logs" / "asap7" / unit / "base"
@@ -79,6 +125,8 @@ def unit_row(folder):
     util = metric(final, "finish__design__instance__utilization", logs / "6_report.json")
     drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
     slacks, unrouted = slack_figures(reports / "6_figures.rpt")
+    results = folder / "flow" / "results" / "asap7" / unit / "base"
+    ports = port_check(results / "6_final.sdc", results / "6_final.v", unit)
     wall = folder / "wall_s"
     minutes = f"{int(wall.read_text()) / 60:.1f}" if wall.is_file() else "-"
     row = [unit, f"{cells:.0f}", f"{macros:.0f}", f"{area:.0f}", f"{100 * util:.1f}"]
@@ -86,7 +134,7 @@ def unit_row(folder):
         for corner in CORNERS:
             worst, total = slacks[check, corner]
             row += [f"{worst:.1f}", f"{total:.1f}"]
-    row += [f"{drc:.0f}", str(unrouted), minutes]
+    row += [f"{drc:.0f}", str(unrouted), str(ports), minutes]
     return row
 
 
@@ -95,7 +143,7 @@ def main():
     for check in CHECKS:
         for corner in CORNERS:
             head += [f"{check}_ws_{corner}", f"{check}_tns_{corner}"]
-    head += ["drc", "unrouted", "wall_min"]
+    head += ["drc", "unrouted", "ports_min_max", "wall_min"]
     rows, failed = [head], False
     for arg in sys.argv[1:]:
         try:
