@@ -38,6 +38,14 @@ ifeq ($(UNIT),bg_host)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The tracking unit's repairs keep slack in hand. Without it, an input path that met setup by
+# 43 ps after global routing failed by 35 ps after detailed routing, because the routed clock
+# reached its register 79 ps earlier, and hold at the fast corner ended 3.5 ps short
+ifeq ($(UNIT),bg_track)
+export SETUP_SLACK_MARGIN = 100
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # The reset is timed from the clock tree on, once placement has buffered it
 export PRE_CTS_TCL      = $(PNR_SETTINGS)/reset_timing.tcl
 
