@@ -19,8 +19,8 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Pins of the register-file macros sit next to their own power straps: a wide halo gives the
 # router room to reach them from outside
 export MACRO_PLACE_HALO = 10 10
-# The time base's four macros share a die of 80 um with its 2,165 ports, and the correlator's
-# three sit in a corner of its die. With 10 um the router left 652 and 3 violations at their pin
+# The time base's four macros share a die of 80 um with its 2,522 port bits, and the correlator's
+# macros sit in a corner of its die. With 10 um the router left 652 and 3 violations at their pin
 # edges, and the tracking unit 12 at its accumulator macros, so they get 15 um
 ifneq ($(filter $(UNIT),bg_tbase bg_corr bg_track),)
 export MACRO_PLACE_HALO = 15 15
@@ -32,8 +32,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION       = 45
 export PLACE_DENSITY_LB_ADDON = 0.20
 
-# The host's 5,044 ports, mostly its views of the other units' registers, outnumber every second
-# track of its edge, so its pins may take every track
+# The host's 6,218 port bits, mostly its views of the other units' registers, outnumber every
+# second track of its edge, so its pins may take every track
 ifeq ($(UNIT),bg_host)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
