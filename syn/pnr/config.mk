@@ -38,10 +38,11 @@ ifeq ($(UNIT),bg_host)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 
-# The tracking unit's repairs keep slack in hand. Without it, an input path that met setup by
-# 43 ps after global routing failed by 35 ps after detailed routing, because the routed clock
-# reached its register 79 ps earlier, and hold at the fast corner ended 3.5 ps short
-ifeq ($(UNIT),bg_track)
+# The repairs of the tracking unit and the host keep slack in hand. Without it, an input path of
+# the tracking unit that met setup by 43 ps after global routing failed by 35 ps after detailed
+# routing, because the routed clock reached its register 79 ps earlier, and hold at the fast
+# corner ended 3.5 ps short there and 2.8 ps short at a RAM macro's data pin in the host
+ifneq ($(filter $(UNIT),bg_track bg_host),)
 export SETUP_SLACK_MARGIN = 100
 export HOLD_SLACK_MARGIN = 10
 endif
