@@ -25,6 +25,11 @@ export MACRO_PLACE_HALO = 10 10
 ifneq ($(filter $(UNIT),bg_tbase bg_corr bg_track),)
 export MACRO_PLACE_HALO = 15 15
 endif
+# With its slot memories in a module of their own, the tracking unit's accumulator macros were
+# placed where the router left 2 shorts to a strap at their pins with 15 um, so it gets 20 um
+ifeq ($(UNIT),bg_track)
+export MACRO_PLACE_HALO = 20 20
+endif
 export POST_MACRO_PLACE_TCL = $(PNR_SETTINGS)/macro_align.tcl
 export GDS_ALLOW_EMPTY  = fake.*
 
