@@ -66,14 +66,15 @@ timing, and the clock tree step times its recovery and removal from then on
 (40 % of the period at the latest, 125 ps at the earliest). The SDC has no
 other exception.
 
-The flow's timing repairs aim for zero slack, except in the tracking unit,
-where they keep 100 ps of setup and 10 ps of hold slack in hand
-(``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``). Without the margins that
-unit met setup by 43 ps after global routing on a path from ``glb_i`` into the
-delay register of its notch stage, and then failed it by 35 ps at the slow
-corner after detailed routing, because the routed clock tree reached that
+The flow's timing repairs aim for zero slack, except in the tracking unit and
+the host, where they keep 100 ps of setup and 10 ps of hold slack in hand
+(``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``). Without the margins the
+tracking unit met setup by 43 ps after global routing on a path from ``glb_i``
+into the delay register of its notch stage, and then failed it by 35 ps at the
+slow corner after detailed routing, because the routed clock tree reached that
 register 79 ps earlier than the estimate. Its hold at the fast corner also
-ended 3.5 ps short, at the write data of its RAM macros and at some registers.
+ended 3.5 ps short, and the host's 2.8 ps short, at the write data of RAM
+macros.
 
 RAM macros
 ----------
@@ -85,11 +86,14 @@ pins end next to the macro's own power straps. In our runs, wires that reached
 such a pin through a via from the layer above ran into a strap, and the router
 did not repair them. We therefore keep a 10 um halo around each macro and shift
 every macro after placement, by less than one track, so that its pins fall
-halfway between two tracks of that layer. The time base, the correlator and the
-tracking unit get a 15 um halo. The time base packs four macros and 2,522 port
-bits into a die of 80 um, and the correlator's macros sit in a corner of its
-die. With 10 um the router left 652 violations at the time base's pin edges, 3
-at the correlator's and 12 at the tracking unit's accumulator macros.
+halfway between two tracks of that layer. The time base and the correlator get
+a 15 um halo, and the tracking unit 20 um. The time base packs four macros and
+2,522 port bits into a die of 80 um, and the correlator's macros sit in a
+corner of its die. With 10 um the router left 652 violations at the time base's
+pin edges, 3 at the correlator's and 12 at the tracking unit's accumulator
+macros. With its slot memories in a module of their own, the tracking unit's
+macros were placed again, and with 15 um the router left 8 violations next to
+an accumulator macro, 2 of them shorts to a strap.
 
 The host has 6,218 port bits, mostly its views of the other units' registers,
 which is more than every second track along its edge can take, so its pins
@@ -104,69 +108,96 @@ same as those of ``make equiv-synth``, and the inner stages of the layout
 synthesis guide the checker. Only a proof counts: a difference or a run
 without an answer fails.
 
-On the routed netlists of the results below, ``make equiv-pnr
-EQUIV_BUDGET=1800`` proved all twelve units equal to the RTL of commit
-``aa8f579``, each macro compared at its pins. It ran one unit after the other
-with two threads, on the shared machine, in 6 min 8 s (8.1 CPU minutes) for
-the eleven units of the first layout and 1 min 35 s (2.7 CPU minutes) for
-``bg_track`` after its second layout. Each time covers the reference and the
-proof:
+The routed netlists of the results below were proved equal to the release RTL
+of commit ``0b1e639``, each macro compared at its pins. Each unit's folder for
+that run held a file list of that commit's RTL, the routed netlist and the
+stages of its layout synthesis, and ``make equiv-pnr EQUIV_BUDGET=1800`` ran
+with ``PNR_DIR`` pointing at those folders, one unit after the other with two
+threads. It took 6 min 39 s (12.3 CPU minutes) for the ten units laid out
+earlier and 45 s (1.4 CPU minutes) for the time base and the scheduler, on the
+shared machine. Each time covers the reference and the proof:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - RTL of the layout
      - macros compared at their pins
      - verdict
      - time (s)
    * - ``bg_tbase``
+     - ``0b1e639``
      - 4
      - EQUIVALENT (exit 0)
-     - 9
+     - 3
    * - ``bg_fe``
+     - ``aa8f579``
      - 2
      - EQUIVALENT (exit 0)
-     - 121
+     - 51
    * - ``bg_notch``
+     - ``aa8f579``
      - 0
      - EQUIVALENT (exit 0)
-     - 31
+     - 37
    * - ``bg_sched``
+     - ``0b1e639``
      - 13
      - EQUIVALENT (exit 0)
-     - 22
+     - 42
    * - ``bg_xrate``
+     - ``aa8f579``
      - 0
      - EQUIVALENT (exit 0)
-     - 29
+     - 39
    * - ``bg_null``
+     - ``aa8f579``
      - 2
      - EQUIVALENT (exit 0)
-     - 4
+     - 5
    * - ``bg_corr``
+     - ``aa8f579``
      - 5
      - EQUIVALENT (exit 0)
-     - 65
+     - 71
    * - ``bg_acq``
+     - ``aa8f579``
      - 36
      - EQUIVALENT (exit 0)
-     - 31
+     - 38
    * - ``bg_track``
+     - ``6f422f1``
      - 29
      - EQUIVALENT (exit 0)
-     - 95
+     - 98
    * - ``bg_ppm``
+     - ``aa8f579``
      - 0
      - EQUIVALENT (exit 0)
-     - 20
+     - 26
    * - ``bg_ecd``
+     - ``aa8f579``
      - 0
      - EQUIVALENT (exit 0)
-     - 20
+     - 19
    * - ``bg_host``
+     - ``62a57ba``
      - 9
      - EQUIVALENT (exit 0)
-     - 14
+     - 15
+
+Each netlist of the results was also proved equal to the RTL it was laid out on
+(the host's and the tracking unit's with the same job, the time base's and the
+scheduler's by the run above). The twelve netlists of the first run were proved
+against ``aa8f579`` with ``make equiv-pnr EQUIV_BUDGET=1800`` in 6 min 8 s and
+8.1 CPU minutes for eleven units, and in 1 min 35 s for the second layout of
+``bg_track`` on that RTL.
+
+A proof of those netlists against the RTL of commit ``3071c4b`` found eleven
+units equal and the host different, at ``s_axil_rdata[0]`` after 21 cycles.
+That commit sets the VERSION register to 0x00010001. The same host netlist
+proved equal to that RTL with the old VERSION value put back, so the new value
+was the only change of logic, and the host was laid out again.
 
 A copy of the routed ``bg_null`` netlist with one AND2 cell turned into an OR2
 ended as NOT-EQUIVALENT (exit 1) in 22 s, so the job does read the routed
@@ -175,31 +206,39 @@ netlist.
 Results
 -------
 
-The figures below are from ``make pnr PNR_CORES=4`` on the RTL of commit
-``aa8f579``, where the RTL freeze of release 1.1 began. The run laid out all
-twelve units one after the other in 49 minutes, on a machine that other jobs
-shared (one-minute load averages from 4 to 28 on its eight cores when sampled).
-Eleven units met every target on the settings of that commit. ``bg_track`` did
-not (below), and its row comes from ``make pnr UNIT=bg_track PNR_CORES=4`` on
-the settings of commit ``204e94b``, which add its slack margins and leave every
-other unit's settings as they were. For every unit, every net is routed, the
-router left no violation, no setup or hold slack is negative at either corner,
-so every total negative slack is 0, and every port bit but the clock has its
-own minimum and maximum delay. The reset's recovery and removal checks are part
-of the setup and hold figures, since the exception on the reset is taken off at
-the clock tree step.
+Every unit of release 1.1 has been laid out with ``make pnr PNR_CORES=4``. The
+layout started on the RTL of commit ``aa8f579``, where the RTL freeze began,
+and eight units keep that layout. Four units changed their logic after it and
+were laid out again: the host for its VERSION value, the tracking unit for its
+split into modules (which also gives one more register a reset value), and the
+time base and the scheduler for their fixes of the strobe spacing and the tick
+history. The RTL column names the commit each layout was synthesized from. The
+settings are those of ``syn/pnr`` at commit ``0a54f9e``, which differ from
+those of ``aa8f579`` only for the tracking unit and the host (their slack
+margins and the tracking unit's halo), so each row can be run again on them.
+
+Eleven units meet every target: every net is routed, the router left no
+violation, no setup or hold slack is negative at either corner, so every total
+negative slack is 0, and every port bit but the clock has its own minimum and
+maximum delay. ``bg_track`` misses one, with hold at the fast corner 0.9 ps
+short at worst and 1.6 ps in total, at three write data pins of its accumulator
+macros, where the flow had kept 10 ps in hand before detailed routing. That is
+its best figure after two attempts on the split RTL (below). The reset's
+recovery and removal checks are part of the setup and hold figures, since the
+exception on the reset is taken off at the clock tree step.
 
 Cells are standard cells after the flow's repairs, tap cells included and fill
 cells left out. Area counts cells and macros. The slack columns give the worst
 slack in picoseconds at the slow (WC) and the fast (BC) corner. The time is
 wall time for synthesis and the whole flow, and the CPU column adds up the
 flow's steps from the floorplan on (the synthesis step does not report its CPU
-time).
+time). The machine was shared with other jobs throughout.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - RTL
      - cells
      - macros
      - area (um^2)
@@ -211,17 +250,19 @@ time).
      - time (min)
      - flow CPU (min)
    * - ``bg_tbase``
-     - 15,084
+     - ``0b1e639``
+     - 15,297
      - 4
-     - 3,155
-     - 50.9
-     - 192 / 1,242
-     - 38.2 / 6.5
+     - 3,174
+     - 51.2
+     - 246 / 1,252
+     - 37.1 / 4.8
      - 0
      - 0
-     - 1.4
-     - 1.6
+     - 1.2
+     - 1.9
    * - ``bg_fe``
+     - ``aa8f579``
      - 39,964
      - 2
      - 6,560
@@ -233,6 +274,7 @@ time).
      - 3.0
      - 2.1
    * - ``bg_notch``
+     - ``aa8f579``
      - 61,453
      - 0
      - 8,315
@@ -244,17 +286,19 @@ time).
      - 4.2
      - 2.5
    * - ``bg_sched``
-     - 73,131
+     - ``0b1e639``
+     - 134,013
      - 13
-     - 12,203
-     - 50.6
-     - 296 / 1,293
-     - 30.4 / 2.7
+     - 20,091
+     - 52.7
+     - 337 / 1,342
+     - 37.4 / 1.4
      - 0
      - 0
-     - 5.8
-     - 3.9
+     - 2.4
+     - 5.2
    * - ``bg_xrate``
+     - ``aa8f579``
      - 117,867
      - 0
      - 15,983
@@ -266,6 +310,7 @@ time).
      - 6.8
      - 4.5
    * - ``bg_null``
+     - ``aa8f579``
      - 24,260
      - 2
      - 3,600
@@ -277,6 +322,7 @@ time).
      - 1.7
      - 0.9
    * - ``bg_corr``
+     - ``aa8f579``
      - 164,648
      - 5
      - 26,281
@@ -288,6 +334,7 @@ time).
      - 9.6
      - 7.6
    * - ``bg_acq``
+     - ``aa8f579``
      - 94,966
      - 36
      - 27,186
@@ -299,17 +346,19 @@ time).
      - 3.3
      - 2.8
    * - ``bg_track``
-     - 282,707
+     - ``6f422f1``
+     - 278,783
      - 29
-     - 39,157
-     - 54.5
-     - 30 / 667
-     - 37.8 / 1.9
+     - 38,677
+     - 53.8
+     - 110 / 692
+     - 17.7 / **-0.9**
      - 0
      - 0
-     - 8.9
-     - 8.1
+     - 4.5
+     - 10.5
    * - ``bg_ppm``
+     - ``aa8f579``
      - 29,177
      - 0
      - 3,809
@@ -321,6 +370,7 @@ time).
      - 0.8
      - 0.9
    * - ``bg_ecd``
+     - ``aa8f579``
      - 63,662
      - 0
      - 8,532
@@ -332,27 +382,59 @@ time).
      - 1.6
      - 1.7
    * - ``bg_host``
-     - 61,833
+     - ``62a57ba``
+     - 64,280
      - 9
-     - 9,533
-     - 56.9
-     - 285 / 566
-     - 24.7 / 3.9
+     - 9,729
+     - 58.1
+     - 363 / 614
+     - 26.9 / 7.4
      - 0
      - 0
-     - 3.8
-     - 1.8
+     - 1.2
+     - 2.2
 
-On the settings of ``aa8f579`` (repairs aiming at zero slack), ``bg_track`` had
-279,386 cells and 54.0 % utilization, and missed two targets. Its worst setup
-slack at the slow corner was -34.6 ps at one register, and its hold at the fast
-corner was -3.5 ps at worst and -60.3 ps in total, at the write data of its
-state and token RAM macros and at registers of the pulse combiner and the loop
-multiplier. Every net was routed and the router left no violation. That run
-took 7.0 minutes. The timing section above gives the cause.
+The first run laid out all twelve units on the RTL and settings of ``aa8f579``
+one after the other in 49 minutes (one-minute load averages from 4 to 28 on the
+eight cores when sampled). Eleven units met every target there. The table below
+lists every other layout of this release, in order.
 
-The thinnest margins are now in the tracking unit, 30 ps of setup at the slow
-corner and 1.9 ps of hold at the fast corner, where the flow kept 10 ps in hand
-before detailed routing. The acquisition is next for setup (59 ps at the slow
-corner). Hold at the fast corner is below 4 ps in ``bg_sched``, ``bg_ppm`` and
-``bg_host`` too, since the repairs of every other unit aim at zero.
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL
+     - settings
+     - result
+   * - ``bg_track``
+     - ``aa8f579``
+     - ``aa8f579``
+     - setup -34.6 ps (WC), hold -3.5 ps at worst and -60.3 ps in total (BC); 279,386 cells; 7.0 min
+   * - ``bg_track``
+     - ``aa8f579``
+     - ``204e94b`` (margins)
+     - every target met: setup 30 / 667 ps, hold 37.8 / 1.9 ps; 282,707 cells; 8.9 min
+   * - ``bg_host``
+     - ``3071c4b``
+     - ``204e94b``
+     - hold -2.8 ps at one macro data pin (BC), every other target met; 1.4 min
+   * - ``bg_host``
+     - ``62a57ba``
+     - ``fef1f08`` (margins)
+     - every target met (row above)
+   * - ``bg_track``
+     - ``6f422f1``
+     - ``fef1f08``
+     - 8 router violations next to an accumulator macro, 2 of them shorts to a strap; the flow stopped at its final report, whose extraction refuses shorts; 3.8 min
+   * - ``bg_track``
+     - ``6f422f1``
+     - ``0a54f9e`` (20 um halo)
+     - every net routed, no router violation, hold -0.9 ps (BC) (row above)
+   * - ``bg_tbase``, ``bg_sched``
+     - ``0b1e639``
+     - ``0a54f9e``
+     - every target met (rows above)
+
+The thinnest margins that are met are the scheduler's and the time base's hold
+at the fast corner (1.4 ps and 4.8 ps), where the repairs aim at zero, and the
+acquisition's setup at the slow corner (59 ps).
