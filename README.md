@@ -158,20 +158,21 @@ Targets).
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 54 drawn (12 of them over `bg_null` and the lines changed for the E channel): 46 killed, 8 survive their tests and are proved equivalent (7 on the netlist, 1 on the RTL) | `make mutants` |
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.4 % lines, 96.2 % branches (default build alone 97.2 % and 94.7 %, reduced alone 90.1 % and 84.7 %); every cover point of the plan reached, the records with adaptive weights and with a fallback among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
-| layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 11 of 11 units: every net routed, no router violation, no negative setup or hold slack; thinnest setup 53 ps (`bg_acq`, WC), thinnest hold 0.02 ps (`bg_acq`, BC); per-unit figures in `doc/layout.rst` | `make pnr` |
-| equivalence of each unit's routed netlist with the release RTL | 11 of 11 units proved | `make equiv-pnr` |
+| layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 12 units, each laid out on its release RTL: every net routed, no router violation, and every port bit with its own minimum and maximum delay in all 12. 11 of 12 with no negative setup or hold slack, thinnest setup 59 ps (`bg_acq`, WC), thinnest hold 1.4 ps (`bg_sched`, BC). `bg_track` misses hold at BC by 0.9 ps (total -1.6 ps, three data pins of its accumulator macros) after two attempts on its split RTL: missed. Per-unit figures in `doc/layout.rst` | `make pnr` |
+| equivalence of each unit's routed netlist with the release RTL | 12 of 12 units proved | `make equiv-pnr` |
 | gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 8 groups) passes on the synthesized netlist of the release RTL (573,045 cells) with both records equal to the model's and to the RTL run's; 314,142 cycles in 214 s | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
-`make pnr`, `make equiv-pnr`, the netlist checks and the `make targets` rows
-of the release's targets ran on the release 1.0 RTL, without the E channel, and
-have not run on the three-channel RTL. The layout was run twice, before and
-after the RTL's release read (assertions, names and formatting, no change of
-logic), with the same figures. The nulling targets' `make targets` rows ran
-on the three-channel RTL for the null-depth, phase and strong-station targets
-(the last before its measurement moved to 16 groups). The CI run and the
-coverage and mutant figures are from the three-channel RTL, on the commit
-before the one that records them.
+The layout of eight units (`bg_fe`, `bg_notch`, `bg_xrate`, `bg_null`,
+`bg_corr`, `bg_acq`, `bg_ppm`, `bg_ecd`) ran on the RTL of commit `aa8f579`,
+whose logic the release keeps; the release read changed only comments,
+names, assertions and formatting there. `bg_host` was laid out again on
+`62a57ba` (the `VERSION` value), `bg_track` on `6f422f1` (its split into
+smaller modules and one reset value), and `bg_tbase` and `bg_sched` on
+`0b1e639` (the strobe spacing and the tick history). `make equiv-pnr` then
+proved all twelve routed netlists equal to the RTL of `0b1e639`, which is the
+release's RTL. The other rows of this table ran on the release's RTL and
+tests.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool, from one run of `make synth-all` on the
@@ -326,13 +327,20 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   constraints, the budget and the tool versions) differs from the committed
   record in `dv/mutants/proved/records.tsv`; otherwise the record stands for
   the proof.
-- The layout covers the eleven units one by one (`make pnr`), not the top
+- The layout covers the twelve units one by one (`make pnr`), not the top
   level, so the port budgets of the unit SDC (30 % of the period on each side
   of a unit boundary, 125 ps earliest input change) are assumptions that no
-  top-level layout has checked. `bg_acq` passes hold at the fast corner by
-  0.02 ps. Two settings in the layout config apply to some units only (every
-  pin track for `bg_host`, a 15 um macro halo for `bg_tbase`, `bg_corr` and
-  `bg_track`).
+  top-level layout has checked. `bg_track` misses hold at the fast corner by
+  0.9 ps on three data pins of its accumulator macros, after two attempts on
+  its split RTL (a 15 um halo left 8 router violations there, 20 um routes
+  clean with this hold miss); a larger hold margin for its repairs was not
+  tried. Hold at the fast corner is met but thin in `bg_sched` (1.4 ps) and
+  `bg_ppm` (3.6 ps). The 125 ps earliest input change also applies at the
+  slow corner, where it costs about 300 ps of hold buffering on input paths
+  (about 45,000 buffers in `bg_track`). Some settings in the layout config
+  apply to some units only (every pin track for `bg_host`, a 15 um macro halo
+  for `bg_tbase` and `bg_corr`, 20 um for `bg_track`, slack margins for the
+  repairs of `bg_track` and `bg_host`).
   Neither `make pnr` nor `make equiv-pnr` runs in CI.
 - The netlist simulation (`make netlist-sim`) runs the first two of
   `e2e_short`'s 8 groups; the whole test would take several times longer.
