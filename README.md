@@ -375,6 +375,23 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   `CFG` of `bg_tbase` and `bg_fe` and `bg_acq_fold`'s `fill_bank_o` are
   unused, and the host's and scheduler's enabled-slot outputs are read by
   unit testbenches only.
+- The RTL written last in this release (the split tracking modules, the
+  strobe divider and the scheduler's tick history) had its reviewer's read
+  after its layout and equivalence had run, so its findings are left for
+  the next release rather than change the RTL that those runs and the CI run
+  checked. The scheduler's tick history of 128 timestamps is a flop array of
+  about 13,400 bits with a 128-way read, where a two-port RAM behind the
+  project's wrapper (or one timestamp latched per slot) would be much
+  smaller; this would change logic. The others keep logic: 22 assertions in
+  `bg_track`, `bg_track_settings`, `bg_track_store`, `bg_track_weights` and
+  `bg_track_null` have no failure message; `null_one_request` in
+  `bg_track_null` cannot fail, because the engine's done state always
+  returns to idle; `bg_track_null` writes the identity diagonal as a number
+  instead of `BG_NULL_IDENT_DIAG` and has one unused-signal waiver without
+  a reason; the lock bit of the loop state (`StateLockBit`), several widths
+  repeated between the tracking modules and some shift, index and channel
+  widths are bare numbers; the headers of `bg_track_null` and
+  `bg_track_weights` run past the team's few sentences.
 - No assertion checks the job queue depth the scheduler section asks for (at
   least 64), and a `GUARD` above 64 is taken without an error response,
   which the interface specification allows.
