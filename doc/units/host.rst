@@ -601,7 +601,11 @@ SLVERR while ``SLOT_COMMIT`` bit ``s`` is pending or a handoff claims the
 slot, a write marks the slot as configured for the handoff checks, and all 32
 bits are held. A write is answered in the cycle after the slot block takes
 it, and a read one cycle later, like a shadow read with the RAM free.
-Offsets 0x3080 to 0x30FF are unmapped.
+Offsets 0x3080 to 0x30FF are unmapped. Without the E channel no word is
+stored. A read returns zero and a write is answered OKAY and ignored, and it
+does not mark the slot as configured. The refusal stays, so a write while the
+slot's commit is pending or a handoff claims it still gets SLVERR, as in the
+default build.
 
 The commit engine copies the granted slot's ``WEIGHT2`` while it checks the
 words and sends it in ``cfgbc_o.ext`` of every one of the 16 beats. It cannot
