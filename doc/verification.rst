@@ -1979,7 +1979,10 @@ the steps the test needs (the nulling unit's harness build). A mutant is
 killed when the test reports a failure, the testbench's cycle watchdog
 included. A build error, a needed step that fails, a missing verdict or a
 wall-clock time-out fails the check instead. The runs take the default
-build. A survivor passes only where its proof column names an
+build. With the simulator in place of Verilator the runner needs the
+simulator's run command, which ``make mutants`` passes, and it stops before
+the first row without it, because a test that cannot start would otherwise
+look killed. A survivor passes only where its proof column names an
 equivalence proof that passes: ``team`` proves the mutated module's netlist
 against the module as written, ``team-reduced`` does the same in the reduced
 build's configuration, and ``eqy`` runs the committed RTL job in
@@ -2020,7 +2023,8 @@ Known limits of the testbench
   the reset synchronizer can start from the random state with its reset net
   already low, and event-driven simulation then resets it only at the first
   clock edge (seen in the simulator's build; Verilator resets it at once).
-  Every later reset is checked from the cycle ``rst_n`` falls.
+  Every later report fails the run, and every later reset is checked from
+  the cycle ``rst_n`` falls.
 * Shadow words and templates that were never written read whatever the
   random start state left, so tests read only slots they have written.
 * In ``top_xrate_source_disable`` no window of the weak slot that overlaps
