@@ -6,9 +6,10 @@ A, loop B and the E channel) from the 250 kHz samples and turns it into a null
 matrix ``M``, close to ``R^-1`` up to a positive scale. ``bg_track`` uses
 ``M`` to give a slot minimum-variance distortionless weights (tracking section
 "Three channels and adaptive weights"), and ``bg_acq`` folds two rows of ``M``
-applied to the three-channel sample. The unit is built when ``CFG.e_en`` is 1.
-Without the E channel ``mat_o`` is the identity marker, ``mat_valid_o`` stays 0
-and ``stat_o`` is zero.
+applied to the three-channel sample. ``bg_top`` places the unit in both
+builds, and its logic is built when ``CFG.e_en`` is 1. Without the E channel
+the unit holds only constant outputs: ``mat_o`` is the identity marker,
+``mat_valid_o`` stays 0 and ``stat_o`` is zero.
 
 We accumulate the covariance over a block of samples, smooth it over blocks,
 load its diagonal, and compute the adjugate of the loaded matrix, which is its
