@@ -465,7 +465,8 @@ the verification plan describes.
        the weak slot is about 300 ns off with or without the strong
        station, because the E notch's reported phase delay at 98 kHz does
        not describe the pulse, and on the truth (1.1 ns RMS) with the
-       cancelling and no notch
+       cancelling and no notch; ``top_null_cancel_notch_90k`` runs the scene
+       with the notch at 90 kHz, width 4, and passes (2.8 ns RMS)
    * - N6
      - Weights computed in the previous group's update contradict the
        matrix-choice rule, so at the minimum GRI every adaptive record would
