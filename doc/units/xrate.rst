@@ -214,8 +214,9 @@ seen by intervals that arrive three or more cycles after it, the same
 visibility as for a window. ``P`` is the blanking power over loops 0 and 1,
 0 after reset and after the slot's start token. Intervals of a slot that is
 not enabled leave nothing, and ``bg_null`` takes one beat per cycle, so the
-stream needs no ready. Without the E channel ``gate_o`` and
-``gate_valid_o`` are 0.
+stream needs no ready. An assertion checks that every beat follows an
+interval of its slot taken in the cycle before. Without the E channel
+``gate_o`` and ``gate_valid_o`` are 0.
 
 Reduced build
 -------------
