@@ -16,26 +16,28 @@ divider, and it works on one group at a time while the pulse path goes on. The
 CORDIC and divider are the library's, and their exact arithmetic, given in the
 library section, is part of this unit's results.
 
-The RTL follows that structure. ``bg_track`` connects the parts and keeps the
-group interlock. ``bg_track_settings`` holds the slot settings from the config
-broadcast, ``bg_track_store`` the memories that the pulse path and the group
-engine share, with the pulse path first on the accumulator and statistics
-ports, and ``bg_track_weights`` the programmed weights and, with the E
-channel, the adaptive weights and the weight engine. ``bg_track_pulse`` is the
-pulse path, with its combining datapath (stages 2 to 10) in
-``bg_track_combine``, ``bg_track_token`` stores a token and computes its
-expected phase, and ``bg_track_notch`` turns the notch delays into phasors. The group engine is split in two: ``bg_track_group`` is
-the sequencer, which reads the memories, drives the CORDIC and the divider and
-sends the results, and ``bg_track_loop`` is the loop arithmetic, which holds
-the captured points, the multiplier, the slot's loop settings and state, and
-their updates. Each register of ``bg_track_loop`` moves only on a strobe from
-the sequencer. In the build with the E channel ``bg_track_null`` is the weight
-engine: it holds the two null matrices and the slots' signatures, and computes
-the adaptive weights with a multiplier and a divider of its own. Two modules
-without state serve it: ``bg_track_null_schedule`` turns the step index into
-the operands and the accumulator of each product, and ``bg_track_null_norm``
-works out the shifts that fit the intermediate results to the operand widths
-and the denominator's test against ``DEN_E``.
+The RTL follows that structure. ``bg_track`` connects the parts and
+keeps the group interlock. ``bg_track_settings`` holds the slot settings
+from the config broadcast, ``bg_track_store`` the memories that the
+pulse path and the group engine share, with the pulse path first on
+the accumulator and statistics ports, and ``bg_track_weights`` the
+programmed weights and, with the E channel, the adaptive weights and the
+weight engine. ``bg_track_pulse`` is the pulse path, with its combining
+datapath (stages 2 to 10) in ``bg_track_combine``, ``bg_track_token``
+stores a token and computes its expected phase, and ``bg_track_notch``
+turns the notch delays into phasors. The group engine is split in two:
+``bg_track_group`` is the sequencer, which reads the memories, drives
+the CORDIC and the divider and sends the results, and ``bg_track_loop``
+is the loop arithmetic, which holds the captured points, the multiplier,
+the slot's loop settings and state, and their updates. Each register of
+``bg_track_loop`` moves only on a strobe from the sequencer. In the build
+with the E channel ``bg_track_null`` is the weight engine: it holds the
+two null matrices and the slots' signatures, and computes the adaptive
+weights with a multiplier and a divider of its own. Two modules without
+state serve it: ``bg_track_null_schedule`` turns the step index into the
+operands and the accumulator of each product, and ``bg_track_null_norm``
+works out the shifts that fit the intermediate results to the operand
+widths and the denominator's test against ``DEN_E``.
 
 Ports
 -----
@@ -897,17 +899,18 @@ far below the pulse path's rate.
 Reset
 -----
 
-Reset clears the open, empty, pending and initialised flags of every slot, the
-counters and the engine's job queue, so results of a group in flight are
-dropped and each slot's next group starts from initial state. It also
+Reset clears the open, empty, pending and initialised flags of every slot,
+the counters and the engine's job queue, so results of a group in flight
+are dropped and each slot's next group starts from initial state. It also
 clears DATA_ACCUM, NULL and ``s10``, the settings kept in flops (section
 "Slot settings"). In the weight engine it returns both matrices to the
-identity marker, clears each slot's ``k`` and ends a computation in flight. The accumulators, statistics, stored tokens, latched notch sets,
-loop state, weights and ``LOOP`` and ``LOCK`` words are memories and are not
-cleared; nothing reads them before they are written again. The signatures,
-their counts and the engine's copy of the weights are memories too, and the
-first group of a slot after reset initialises its state, which clears
-``nsig``.
+identity marker, clears each slot's ``k`` and ends a computation in flight,
+with the sequencer's state, step index and issue bound. The accumulators,
+statistics, stored tokens, latched notch sets, loop state, weights and
+``LOOP`` and ``LOCK`` words are memories and are not cleared; nothing reads
+them before they are written again. The signatures, their counts and the
+engine's copy of the weights are memories too, and the first group of a
+slot after reset initialises its state, which clears ``nsig``.
 
 Unit tests
 ----------
