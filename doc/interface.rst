@@ -114,8 +114,9 @@ the sources are compiled with ``BG_BUILD_REDUCED`` (the reduced build) or
      - 1
      - E channel and adaptive nulling built (section "Adaptive nulling");
        otherwise ``adc_e_i`` is ignored, the E channel's weight, notch and
-       nulling registers read as zero and ignore writes, and every window
-       correlates the two loops only
+       nulling registers read as zero and ignore writes (``WEIGHT2`` keeps
+       the shadow words' refusal), and every window correlates the two loops
+       only
    * - ``num_slots``
      - 32
      - station slots
