@@ -1395,10 +1395,12 @@ comes from the nulling.
 One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
 put every trial of those three targets on the block, 20.0 core-minutes in
 all, and every row equalled its model-only row (24, 4 and 4). That run
-measured the strong-station target in groups 8 to 11, and the target has not
-run there since it moved to groups 16 to 19, so ``target_null_strong_all``
-is a listed known issue until it does. The nulling RMS, bias and acquisition
-targets have not yet run there.
+measured the strong-station target in groups 8 to 11. After it moved to
+groups 16 to 19, ``make targets
+ONLY='^(harness_default|target_null_strong_(model1|part[0-9]+|all))$'
+JOBS=2`` put its four trials on the block again. Every row equalled its
+model-only row, and the worst SINR cost was 0.01 dB, within the 1 dB target.
+The nulling RMS, bias and acquisition targets have not yet run there.
 
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
@@ -1962,7 +1964,7 @@ after its synthesis lint was cleaned:
      - the whole of ``bg_null``, two control and two data lines
    * - M47, M48
      - ``--base v1.0 track 1 1``
-     - lines of ``bg_track`` changed since release 1.0
+     - lines of the tracking unit changed since release 1.0
    * - M49 to M54
      - ``--base v1.0 --either 1``
      - one changed line each of ``bg_notch``, ``bg_fe``, ``bg_corr``,
