@@ -1395,10 +1395,12 @@ comes from the nulling.
 One run of ``make targets ONLY='^target_null_(depth|phase|strong)' JOBS=2``
 put every trial of those three targets on the block, 20.0 core-minutes in
 all, and every row equalled its model-only row (24, 4 and 4). That run
-measured the strong-station target in groups 8 to 11, and the target has not
-run there since it moved to groups 16 to 19, so ``target_null_strong_all``
-is a listed known issue until it does. The nulling RMS, bias and acquisition
-targets have not yet run there.
+measured the strong-station target in groups 8 to 11. After it moved to
+groups 16 to 19, ``make targets
+ONLY='^(harness_default|target_null_strong_(model1|part[0-9]+|all))$'
+JOBS=2`` put its four trials on the block again. Every row equalled its
+model-only row, and the worst SINR cost was 0.01 dB, within the 1 dB target.
+The nulling RMS, bias and acquisition targets have not yet run there.
 
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
@@ -1962,7 +1964,7 @@ after its synthesis lint was cleaned:
      - the whole of ``bg_null``, two control and two data lines
    * - M47, M48
      - ``--base v1.0 track 1 1``
-     - lines of ``bg_track`` changed since release 1.0
+     - lines of the tracking unit changed since release 1.0
    * - M49 to M54
      - ``--base v1.0 --either 1``
      - one changed line each of ``bg_notch``, ``bg_fe``, ``bg_corr``,
@@ -1979,7 +1981,10 @@ the steps the test needs (the nulling unit's harness build). A mutant is
 killed when the test reports a failure, the testbench's cycle watchdog
 included. A build error, a needed step that fails, a missing verdict or a
 wall-clock time-out fails the check instead. The runs take the default
-build. A survivor passes only where its proof column names an
+build. With the simulator in place of Verilator the runner needs the
+simulator's run command, which ``make mutants`` passes, and it stops before
+the first row without it, because a test that cannot start would otherwise
+look killed. A survivor passes only where its proof column names an
 equivalence proof that passes: ``team`` proves the mutated module's netlist
 against the module as written, ``team-reduced`` does the same in the reduced
 build's configuration, and ``eqy`` runs the committed RTL job in
@@ -2020,7 +2025,8 @@ Known limits of the testbench
   the reset synchronizer can start from the random state with its reset net
   already low, and event-driven simulation then resets it only at the first
   clock edge (seen in the simulator's build; Verilator resets it at once).
-  Every later reset is checked from the cycle ``rst_n`` falls.
+  Every later report fails the run, and every later reset is checked from
+  the cycle ``rst_n`` falls.
 * Shadow words and templates that were never written read whatever the
   random start state left, so tests read only slots they have written.
 * In ``top_xrate_source_disable`` no window of the weak slot that overlaps
