@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-and a second time later. Each finding below has its failing case, severity,
+The findings below are those of the design review of the plan, a first set
+from before design work and a second set, the N rows, on the third channel
+and adaptive nulling. Each finding has its failing case, severity,
 the fix (or the reason for none) and the test or run that covers it. A
 covering entry names tests and proofs as they are listed in
 ``dv/*/tests.txt``, with "top test" before those of the top level.
