@@ -22,10 +22,10 @@ PLANT = """
     wait (strobes == 2);
     @(posedge clk);
     #0.5;
-    force u_dut.\\u_tbase.div_count_q[0]$_DFF_PN0_ .QN = 1'bx;
+    force u_dut.\\{flop} .QN = 1'bx;
     @(posedge clk);
     #0.5;
-    release u_dut.\\u_tbase.div_count_q[0]$_DFF_PN0_ .QN;
+    release u_dut.\\{flop} .QN;
   end
 
 endmodule
@@ -75,8 +75,12 @@ def main():
         cut = text.rstrip().rfind("endmodule")
         if cut < 0:
             sys.exit("xcheck: no endmodule in the testbench")
+        # the flop's name carries the cell type that synthesis chose for it
+        flops = sorted(set(re.findall(r"\\(u_tbase\.div_count_q\[0\]\$_\w+) ", netlist.read_text())))
+        if len(flops) != 1:
+            sys.exit(f"xcheck: {len(flops)} flops of the divider's bit 0 in the netlist, one expected")
         tb = out / TB.name
-        tb.write_text(text[:cut].rstrip() + "\n" + PLANT)
+        tb.write_text(text[:cut].rstrip() + "\n" + PLANT.replace("{flop}", flops[0]))
 
     flist = out / "files.f"
     flist.write_text("\n".join(str(f) for f in cell_models() + macro_models() + [netlist, tb]) + "\n")
