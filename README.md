@@ -160,7 +160,7 @@ Targets).
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.4 % lines, 96.2 % branches (default build alone 97.2 % and 94.7 %, reduced alone 90.1 % and 84.7 %); every cover point of the plan reached, the records with adaptive weights and with a fallback among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 12 units, each laid out on its release RTL: every net routed, no router violation, and every port bit with its own minimum and maximum delay in all 12. 11 of 12 with no negative setup or hold slack, thinnest setup 59 ps (`bg_acq`, WC), thinnest hold 1.4 ps (`bg_sched`, BC). `bg_track` misses hold at BC by 0.9 ps (total -1.6 ps, three data pins of its accumulator macros) after two attempts on its split RTL: missed. Per-unit figures in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with the release RTL | 12 of 12 units proved | `make equiv-pnr` |
-| gate-level simulation of bg_top at fold depth 1,024 | `e2e_short` (seed 1, its first 2 of 8 groups) passes on the synthesized netlist of the release RTL (573,045 cells) with both records equal to the model's and to the RTL run's; 314,142 cycles in 214 s | `make netlist-sim` |
+| gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of the release RTL (757,352 cells) with all 4 records equal to the model's and to the RTL run's; 719,051 cycles in 1,523 s on a busy machine | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
 The layout of eight units (`bg_fe`, `bg_notch`, `bg_xrate`, `bg_null`,
@@ -342,9 +342,11 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   for `bg_tbase` and `bg_corr`, 20 um for `bg_track`, slack margins for the
   repairs of `bg_track` and `bg_host`).
   Neither `make pnr` nor `make equiv-pnr` runs in CI.
-- The netlist simulation (`make netlist-sim`) runs the first two of
-  `e2e_short`'s 8 groups; the whole test would take several times longer.
-  Synthesis turns 766 register bits that never change into constants, some
+- The netlist simulation (`make netlist-sim`) runs `top_null_short`, whose
+  only adaptive record is its fourth; the acquisition's nulling fold is not
+  in it, because a pass of 16 folds would take about 2.2 million cycles at
+  gate level. Synthesis turns 1,020 register bits that never change into
+  constants, some
   of them without a reset, so those bits start known in the reset check
   from unknown state (`make netlist-xcheck`) where silicon would start them
   unknown.
