@@ -418,6 +418,17 @@ The eight simulations of the same tops (``make test
 ONLY='^(queue_(flop|ram)[45]|ring_ptr|sched_queue[45]|ring)_sim$' JOBS=2``)
 passed on the same commit, 0.1 core-minutes in all.
 
+After that run the files the proofs read changed again before the release,
+in ways that leave what is proved as it was. ``bg_pkg.sv`` was reformatted
+and gained three nulling constants, ``bg_sched_pkg.sv`` gained a deeper tick
+history, which lives in ``bg_sched_pipe`` and so outside the proofs, and the
+assertions of ``bg_sched_arb``, ``bg_sched_queue``, ``bg_sched_slots``,
+``bg_host_ring`` and ``bg_host_ring_ptr`` gained failure messages. The queue
+entry stays 230 bits and the record 256. All eight proofs and their
+simulations ran again in the formal suite of the clean-clone
+``bash .ci/run`` of the release's RTL and passed; the proofs took 3 s to 16 s
+of CPU each and ``ring`` 74 s, on a machine busy with other runs.
+
 What is not proved
 ------------------
 
