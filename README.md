@@ -129,8 +129,8 @@ Targets).
 
 | figure | value | target |
 | --- | --- | --- |
-| lint, elab, tests of both builds, coverage and mutants | 446 passed, 3 failed (the listed known issues `target_cycle_id`, `top_null_ungated` and `top_null_cancel_notch`) in one run of `bash .ci/run` on a clean clone | `bash .ci/run` |
-| cost of `bash .ci/run` on 8 cores | 17.7 minutes and 128.6 core-minutes over every step on an otherwise idle machine (budget: 45 minutes and 200 core-minutes); tests 124.1, mutants 3.5, the rest under 1 each. A 2-core machine was not measured; the CPU alone would take about 64 minutes there | `bash .ci/run` |
+| lint, elab, tests of both builds, coverage and mutants | 452 passed, 3 failed (the listed known issues `target_cycle_id`, `top_null_ungated` and `top_null_cancel_notch`), exit 0, in one run of `bash .ci/run` on a clean clone of the release's RTL and tests (commit `91ab1df`; the commits after it change documents only) | `bash .ci/run` |
+| cost of `bash .ci/run` on 8 cores | 34.3 minutes and 164.4 core-minutes over every step (budget: 45 minutes and 200 core-minutes); tests 158.3, mutants 4.8, the rest under 1 each. The machine ran `make targets` on four cores beside it, with the CI run at a lower priority, so both figures are above those of an idle machine (an earlier run of this release's tests beside the same load took 33.5 minutes and 153.3 core-minutes). A 2-core machine was not measured; the CPU alone would take about 82 minutes there | `bash .ci/run` |
 | carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`, model; 10 combinations on the RTL) |
@@ -156,8 +156,8 @@ Targets).
 | the same pass with 8 and 4 taps (SUM8, SUM4) | 320,739 and 179,015 cycles | `make test` (`acq_full_modes`) |
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
-| mutants | 54 drawn (12 of them over `bg_null` and the lines changed for the E channel): 46 killed, 8 survive their tests and are proved equivalent (7 on the netlist, 1 on the RTL) | `make mutants` |
-| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.4 % lines, 96.2 % branches (default build alone 97.2 % and 94.7 %, reduced alone 90.1 % and 84.7 %); every cover point of the plan reached, the records with adaptive weights and with a fallback among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
+| mutants | 54 drawn (12 of them over `bg_null` and the lines changed for the E channel): 46 killed, 8 survive their tests and are proved equivalent (7 on the netlist, 1 on the RTL), with the proof records written again on the release RTL | `make mutants` |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.3 % lines, 96.1 % branches (default build alone 97.2 % and 94.7 %, reduced alone 90.1 % and 84.8 %); every cover point of the plan reached, the records with adaptive weights and with a fallback among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 12 units, each laid out on its release RTL: every net routed, no router violation, and every port bit with its own minimum and maximum delay in all 12. 11 of 12 with no negative setup or hold slack, thinnest setup 59 ps (`bg_acq`, WC), thinnest hold 1.4 ps (`bg_sched`, BC). `bg_track` misses hold at BC by 0.9 ps (total -1.6 ps, three data pins of its accumulator macros) after two attempts on its split RTL: missed. Per-unit figures in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with the release RTL | 12 of 12 units proved | `make equiv-pnr` |
 | gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of the release RTL (757,352 cells) with all 4 records equal to the model's and to the RTL run's; 719,051 cycles in 1,523 s on a busy machine | `make netlist-sim` |
