@@ -1465,13 +1465,21 @@ Verilator build.
 Results
 -------
 
-The figures of this section are those of release 1.0, the RTL with the two
-loops alone. The clean-clone CI run, coverage and mutant figures of the
-three-channel RTL are in the README's table of measured results, and the
-mutant rows of the E channel in "Mutants" below. None of this section's
-tables was measured again on the three-channel RTL.
+Release 1.1 (the three-channel RTL) was checked by one run of
+``bash .ci/run`` on a clean clone of its RTL and tests (commit ``91ab1df``, 8
+cores, beside ``make targets`` on four cores). It took 34.3 minutes and 164.4
+core-minutes over every step and closed with 452 passed, 3 failed, the three
+failures being the listed known issues ``target_cycle_id``,
+``top_null_ungated`` and ``top_null_cancel_notch``. The tests of both builds
+were 396 runs and 158.3 core-minutes, the mutants 4.8 (54 rows, 46 killed, 8
+survivors each taken from its committed proof record) and coverage gave
+97.3 % of lines and 96.1 % of branches over both builds and the RAM
+testbenches (default build alone 97.2 % and 94.7 %, reduced alone 90.1 % and
+84.8 %). ``make targets`` on the same RTL is in the README's table of
+measured results. The rest of this section gives the figures of release 1.0,
+the RTL with the two loops alone, which were not measured again.
 
-One run of ``bash .ci/run`` on a clean clone of the release RTL and tests (8
+One run of ``bash .ci/run`` on a clean clone of the release 1.0 RTL and tests (8
 cores, the C++ testbench built by Verilator, unit tests on the simulator) took
 22.1 minutes and 91.9 core-minutes over every step. It closed with 361 passed,
 1 failed, and the failure is a listed known issue. The machine also ran
@@ -1580,7 +1588,8 @@ step, then its wall time and its core-minutes over every step, taken from the
 cannot be read fails the run. A process that leaves its parent and is never
 waited for is not counted. The figures below are CPU times of single runs.
 
-The last clean-clone run of the release, alone on the machine, took 13.3
+The clean-clone run of release 1.1 is in Results above. The last
+clean-clone run of release 1.0, alone on the machine, took 13.3
 minutes on 8 cores and 94.6 core-minutes over every step (tests 91.9, mutants
 1.8, the rest under 1), within the budget of 45 minutes and 200
 core-minutes, and closed with 361 passed, 1 failed (the listed
