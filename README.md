@@ -144,10 +144,13 @@ Targets).
 | carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 1.83 ns over 40 adaptive groups per trial (requirement: at most 5 ns) | `make test` (`target_null_phase`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | worst 1.83 ns, all 4 rows equal to the model's | `make targets` |
 | carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.1 ns over groups 64 to 95, 19.4 ns at group 64, every measured group adaptive (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `make test` (`target_null_rms`, model; 2 trials on the RTL) |
+| the same, every trial on the RTL | 19.1 ns and 19.4 ns, 528 of 528 groups adaptive, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 3.78 ns, -1.53 to -3.78 ns over the combinations (requirement: at most 5 ns); -3.6 to -9.7 ns with `K` 1, see Known issues | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
+| the same, every combination on the RTL | worst 3.78 ns, all 40 rows equal to the model's | `make targets` |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, measured after 16 groups, 2 pairs of runs | -0.02 dB at E phase 90, 0.01 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
-| the same, every trial on the RTL | not run since the measurement moved to 16 groups (1.45 dB at worst after 8 groups, all 4 rows equal to the model's) | `make targets` |
+| the same, every trial on the RTL | -0.02 dB and 0.01 dB, all 4 rows equal to the model's | `make targets` |
 | acquisition at -3 dB within 16 folds beside a 20 dB noise interferer 90 to 180 degrees away, nulling in RUN, 50 trials | 48 of 50 (requirement: 45 of 50) | `make test` (`target_null_acq`, model; 2 trials on the RTL) |
+| the same, every trial on the RTL | 48 of 50, every trial with a published matrix, all 50 rows equal to the model's | `make targets` |
 | carrier TOA bias with a CW tone stepped across four notches | settled means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`, model; the first two steps on the RTL) |
 | the same, every step on the RTL | the same four means, all 4 rows equal to the model's | `make targets` |
 | PPS edge cycle and fine code | equal to the model's placement in every cycle, edges on a cycle and one fraction LSB either side, 25 distinct fine codes | `make test` (`pps_placement`, both builds) |
@@ -172,7 +175,10 @@ smaller modules and one reset value), and `bg_tbase` and `bg_sched` on
 `0b1e639` (the strobe spacing and the tick history). `make equiv-pnr` then
 proved all twelve routed netlists equal to the RTL of `0b1e639`, which is the
 release's RTL. The other rows of this table ran on the release's RTL and
-tests.
+tests: `make targets` on commit `a46c11a` (its parts through the runner in two
+sittings, the second with eight jobs after the first was stopped, and the
+eleven combining steps through `dv/top/run.sh` as the list gives them), and
+the CI run on `91ab1df`.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool, from one run of `make synth-all` on the
@@ -269,9 +275,7 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   noise interferer 90 degrees away, no group of the carrier TOA RMS trials
   used adaptive weights (one model-only run, not a test), so
   `target_null_rms` programs `WEIGHT2` zero, whose loops already null that
-  bearing. The RMS, bias and acquisition targets with nulling have not yet
-  run in `make targets` (the null-depth, phase and strong-station targets
-  have).
+  bearing.
 - A NULL slot that starts together with a station 30 dB stronger and 30
   degrees away takes about 11 adaptive groups to reach its settled SINR. In
   `target_null_strong` (gate on, `THRESH` 0x8000, `TAIL` 400, `B` 10, `A`
@@ -299,8 +303,8 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   CW".
 - The accuracy figures of `make test` come from the reference model alone;
   the RTL runs a named subset of the same trials (46 of 298) record for
-  record, and `make targets` (every trial on the RTL, about 130
-  core-minutes) runs outside CI, on each release. In the model-only runs
+  record, and `make targets` (every trial on the RTL, about 350
+  core-minutes on a loaded machine) runs outside CI, on each release. In the model-only runs
   the harness answers register accesses itself. Where the host section gives
   a range, four response times (shadow word one cycle later, template and
   slot weight words two cycles later, a refusal one cycle early) were taken
