@@ -1400,7 +1400,10 @@ groups 16 to 19, ``make targets
 ONLY='^(harness_default|target_null_strong_(model1|part[0-9]+|all))$'
 JOBS=2`` put its four trials on the block again. Every row equalled its
 model-only row, and the worst SINR cost was 0.01 dB, within the 1 dB target.
-The nulling RMS, bias and acquisition targets have not yet run there.
+On the release RTL ``make targets`` ran every target, nulling included, and
+every block row equalled its model-only row: 16 of 16 (nulling RMS), 40 of 40
+(nulling bias) and 50 of 50 (nulling acquisition) with the figures of the
+model-only runs. The README's table of measured results gives them.
 
 ``make targets`` runs every trial of the RMS, bias and cycle-identification
 targets on the block in lockstep (``TEST_part1`` to ``TEST_partN``, the runs
