@@ -93,8 +93,6 @@ def run(row, args):
         return row, "error", f"test {row['test']} not found"
     if "build failed" in out:
         return row, "error", "build failed"
-    if "no simulator command given" in out:
-        return row, "error", "no simulator command given"
     if "time-out" in out:
         return row, "error", "time-out"
     for step in steps:
