@@ -26,13 +26,15 @@ endif
 all: lint test elab
 
 check-tools:
-	@for t in verilator slang sby eqy $(PYTHON) g++ $(TEAM_TOOLS); do \
+	@for t in verilator slang verible-verilog-lint sby eqy $(PYTHON) g++ $(TEAM_TOOLS); do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 
-# Verilator -Wall and slang over the whole design
+# Verilator -Wall and slang over the whole design, Verible over every file of rtl/ with the rules
+# of .rules.verible_lint
 lint: check-tools
 	verilator --lint-only -Wall $(DEFINES) -f $(TOP_LIST) --top-module $(TOP)
 	slang --top $(TOP) $(subst +define+,-D,$(DEFINES)) -f $(TOP_LIST)
+	verible-verilog-lint --rules_config_search $$(find rtl -name '*.sv' | sort)
 
 # The C++ top-level harness is verilated by Verilator unless HARNESS=team. The team simulator's
 # Verilator-compatible mode ran it about 17 times slower (e2e_short 323 s), which does not fit the CI limit.

@@ -21,6 +21,7 @@ module fakeram7_2048x39 (
     end
     /* verilator lint_off BLKSEQ */
     if (ce_in && we_in) begin
+      // verilog_lint: waive always-ff-non-blocking
       mem[addr_in] = wd_in;
     end
     /* verilator lint_on BLKSEQ */
