@@ -51,9 +51,9 @@ module bg_acq #(
 
   localparam int unsigned FoldDepth = int'(CFG.fold_depth);
   localparam int unsigned LenW = $clog2(FoldDepth) + 1;
-  localparam int unsigned SubAddrW = $clog2(FoldDepth / 4);
-  localparam int unsigned WordW = 44;
-  localparam logic [63:0] AcqDelay = 64'(BG_FE_ACQ_DELAY_Q4 / 16);
+  localparam int unsigned SubAddrW = $clog2(FoldDepth / ACQ_SUBS);
+  localparam int unsigned WordW = ACQ_WORD_W;
+  localparam logic [BG_SAMPLE_W-1:0] AcqDelay = BG_SAMPLE_W'(BG_FE_ACQ_DELAY_Q4 / 16);
 
   // Out of reset from the first edge after reset
   logic alive_q;
@@ -66,11 +66,11 @@ module bg_acq #(
   end
 
   logic beat;
-  logic [63:0] now_q;
+  logic [BG_SAMPLE_W-1:0] now_q;
   logic unused_m_high;
 
   // Sample indices stay below 2^64, so the 62.5 kHz index never uses its top four bits
-  assign unused_m_high = ^bb_i.m[63:60];
+  assign unused_m_high = ^bb_i.m[BG_SAMPLE_W-1:ACQ_ORIGIN_W];
 
   // The front end does not look at the ready, so beats are taken from the first cycle after reset
   assign bb_ready_o = rst_ni;
@@ -80,20 +80,20 @@ module bg_acq #(
     if (!rst_ni) begin
       now_q <= '0;
     end else if (beat) begin
-      now_q <= {bb_i.m[59:0], 4'd0};
+      now_q <= {bb_i.m[ACQ_ORIGIN_W-1:0], 4'd0};
     end
   end
 
   // Start check
-  logic [ 4:0] pulses_in;
-  logic [ 6:0] folds_in;
-  logic [19:0] span_in;
-  logic        gri_low;
-  logic        gri_high;
-  logic        span_long;
-  logic        start_ok;
-  logic        start_go;
-  logic        start_refused;
+  logic [ACQ_PULSES_W-1:0] pulses_in;
+  logic [ ACQ_FOLDS_W-1:0] folds_in;
+  logic [            19:0] span_in;
+  logic                    gri_low;
+  logic                    gri_high;
+  logic                    span_long;
+  logic                    start_ok;
+  logic                    start_go;
+  logic                    start_refused;
 
   assign pulses_in = (cfg_i.pulses == '0) ? 5'd1 : (cfg_i.pulses > 5'd16) ? 5'd16 : cfg_i.pulses;
   assign folds_in = (cfg_i.folds < 7'd16) ? 7'd16 : (cfg_i.folds > 7'd64) ? 7'd64 : cfg_i.folds;
@@ -109,14 +109,14 @@ module bg_acq #(
 
   // Latched settings
   typedef struct packed {
-    bg_acq_mode_e              mode;
-    logic [23:0]               gri;
-    logic [31:0]               gri_frac;
-    logic [6:0]                folds;
-    logic [4:0]                pulses;
-    logic [15:0]               spacing;
-    logic [3:0][15:0]          codes;
-    logic [BG_LANES-1:0][31:0] taps;
+    bg_acq_mode_e                         mode;
+    logic [ACQ_GRI_W-1:0]                 gri;
+    logic [BG_FRAC_W-1:0]                 gri_frac;
+    logic [ACQ_FOLDS_W-1:0]               folds;
+    logic [ACQ_PULSES_W-1:0]              pulses;
+    logic [ACQ_SPACING_W-1:0]             spacing;
+    logic [ACQ_CODES-1:0][ACQ_CODE_W-1:0] codes;
+    logic [BG_LANES-1:0][ACQ_TAP_W-1:0]   taps;
   } set_t;
 
   set_t set_q;
@@ -150,9 +150,9 @@ module bg_acq #(
   end
 
   logic [LenW-1:0] lint;
-  logic [    34:0] lfrac;
+  logic [ACQ_LFRAC_W-1:0] lfrac;
   logic [LenW-1:0] len;
-  logic [     2:0] shift;
+  logic [ACQ_SHIFT_W-1:0] shift;
 
   assign lint  = LenW'(set_q.gri[23:3]);
   assign lfrac = {set_q.gri[2:0], set_q.gri_frac};
@@ -160,21 +160,20 @@ module bg_acq #(
   assign shift = (set_q.folds <= 7'd16) ? 3'd4 : (set_q.folds <= 7'd32) ? 3'd5 : 3'd6;
 
   // Pass control
-  logic        abort;
-  logic        pass_q;
-  logic [15:0] pass_num_q;
-  logic        pass_bank_q;
-  logic [59:0] pass_origin_q;
-  logic        launch;
-  logic        engine_busy;
-  logic        seq_busy;
-  logic        accum_busy;
-  logic        peak_busy;
-  logic        fold_done;
-  logic        fold_done_bank;
-  logic [59:0] fold_done_origin;
-  logic        fill_bank;
-  logic        pass_end;
+  logic                    abort;
+  logic                    pass_q;
+  logic [  ACQ_PASS_W-1:0] pass_num_q;
+  logic                    pass_bank_q;
+  logic [ACQ_ORIGIN_W-1:0] pass_origin_q;
+  logic                    launch;
+  logic                    engine_busy;
+  logic                    seq_busy;
+  logic                    accum_busy;
+  logic                    peak_busy;
+  logic                    fold_done;
+  logic                    fold_done_bank;
+  logic [ACQ_ORIGIN_W-1:0] fold_done_origin;
+  logic                    pass_end;
 
   assign abort = pass_q && (cfg_i.start ? start_ok : cfg_i.stop);
   assign engine_busy = pass_q || seq_busy || accum_busy || peak_busy;
@@ -201,14 +200,11 @@ module bg_acq #(
   end
 
   // Fold buffers
-  logic                     rd_bank;
-  logic                     rd_loop;
-  logic [3:0]               rd_en;
-  logic [3:0][SubAddrW-1:0] rd_addr;
-  logic [3:0][   WordW-1:0] rd_data;
-  logic                     unused_fill;
-
-  assign unused_fill = fill_bank;
+  logic                              rd_bank;
+  logic                              rd_loop;
+  logic [ACQ_SUBS-1:0]               rd_en;
+  logic [ACQ_SUBS-1:0][SubAddrW-1:0] rd_addr;
+  logic [ACQ_SUBS-1:0][   WordW-1:0] rd_data;
 
   bg_acq_fold #(
       .CFG  (CFG),
@@ -230,7 +226,6 @@ module bg_acq #(
       .done_o       (fold_done),
       .done_bank_o  (fold_done_bank),
       .done_origin_o(fold_done_origin),
-      .fill_bank_o  (fill_bank),
       .rd_bank_i    (rd_bank),
       .rd_loop_i    (rd_loop),
       .rd_en_i      (rd_en),
@@ -321,16 +316,16 @@ module bg_acq #(
   assign pass_end = list_done && pass_q && !abort;
 
   // Peak table, frozen at done
-  logic                              done_q;
-  logic                              done_evt_q;
-  logic         [        15:0]       table_pass_q;
-  logic         [        23:0]       table_gri_q;
-  logic         [        31:0]       table_frac_q;
-  logic         [        63:0]       table_origin_q;
-  logic         [         3:0][15:0] table_codes_q;
-  bg_acq_peak_t [BG_PEAKS-1:0]       table_q;
-  logic                              rearm;
-  logic                              refused_evt_q;
+  logic                                           done_q;
+  logic                                           done_evt_q;
+  logic         [ ACQ_PASS_W-1:0]                 table_pass_q;
+  logic         [  ACQ_GRI_W-1:0]                 table_gri_q;
+  logic         [  BG_FRAC_W-1:0]                 table_frac_q;
+  logic         [BG_SAMPLE_W-1:0]                 table_origin_q;
+  logic         [  ACQ_CODES-1:0][ACQ_CODE_W-1:0] table_codes_q;
+  bg_acq_peak_t [   BG_PEAKS-1:0]                 table_q;
+  logic                                           rearm;
+  logic                                           refused_evt_q;
 
   assign rearm = cfg_i.rearm;
 

@@ -93,6 +93,14 @@ module bg_acq_accum #(
   assign rsp_fire = acq_rsp_valid_i && acq_rsp_ready_o;
   assign head_pop = rsp_fire && acq_rsp_i.last;
 
+  logic [3:0][10:0] beat_pos;
+
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      beat_pos[q] = 11'(resp_q) * 11'(per_beat) + 11'(q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_q    <= '0;
@@ -104,18 +112,25 @@ module bg_acq_accum #(
       if (rsp_fire) begin
         resp_q <= acq_rsp_i.last ? 9'd0 : resp_q + 1'b1;
         for (int q = 0; q < 4; q++) begin
-          logic [10:0] rel;
-          rel = 11'(resp_q) * 11'(per_beat) + 11'(q);
           if (3'(q) < acq_rsp_i.count) begin
-            a_en_q[rel[1:0]]   <= 1'b1;
-            a_addr_q[rel[1:0]] <= AddrW'(rel >> 2);
-            a_z_q[rel[1:0]][0] <= rsp_sums[q][79:ReLo];
-            a_z_q[rel[1:0]][1] <= rsp_sums[q][ImHi:8];
+            a_en_q[beat_pos[q][1:0]] <= 1'b1;
           end
         end
-        a_desc_q  <= head;
         a_final_q <= acq_rsp_i.last && head.final_chunk;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_fire) begin
+      for (int q = 0; q < 4; q++) begin
+        if (3'(q) < acq_rsp_i.count) begin
+          a_addr_q[beat_pos[q][1:0]] <= AddrW'(beat_pos[q] >> 2);
+          a_z_q[beat_pos[q][1:0]][0] <= rsp_sums[q][79:ReLo];
+          a_z_q[beat_pos[q][1:0]][1] <= rsp_sums[q][ImHi:8];
+        end
+      end
+      a_desc_q <= head;
     end
   end
 

@@ -1,46 +1,47 @@
 // Fold buffers of the acquisition unit. Each 62.5 kHz beat of both loops is added into entry e of
-// the filling bank, where e counts samples from the start of the current fold interval; the
-// interval length alternates between floor(L) and ceil(L) under an exact 35-bit fraction. An entry
-// is written instead of added the first time an accumulation reaches it, so the banks are never
-// cleared. Every bank and loop is split over four one-port RAMs by the low two address bits, so the
-// pass reader can fetch four consecutive entries per cycle from the bank that is not filling.
-// With the E channel each beat reaches the read, add and write three cycles after its fold entry
-// has been counted, carrying the nulling product in place of the two loops.
+// the filling bank, where e counts samples from the start of the current fold interval, whose
+// length alternates between floor(L) and ceil(L) under an exact 35-bit fraction. An entry is
+// written instead of added the first time an accumulation reaches it, so the banks are never
+// cleared. Every bank and loop is split over four one-port RAMs by the low two address bits, so
+// the pass reader fetches four consecutive entries per cycle from the bank that is not filling.
 module bg_acq_fold #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type bb_t = bg_pkg::bg_bb_t,
     parameter type mat_t = bg_pkg::bg_null_mat_t,
     localparam int unsigned FoldDepth = int'(CFG.fold_depth),
-    localparam int unsigned SubDepth = FoldDepth / 4,
+    localparam int unsigned SubDepth = FoldDepth / bg_acq_pkg::ACQ_SUBS,
     localparam int unsigned SubAddrW = $clog2(SubDepth),
     localparam int unsigned LenW = $clog2(FoldDepth) + 1,
-    localparam int unsigned WordW = 44
+    localparam int unsigned WordW = bg_acq_pkg::ACQ_WORD_W,
+    localparam int unsigned Subs = bg_acq_pkg::ACQ_SUBS,
+    localparam int unsigned LfracW = bg_acq_pkg::ACQ_LFRAC_W,
+    localparam int unsigned FoldsW = bg_acq_pkg::ACQ_FOLDS_W,
+    localparam int unsigned OriginW = bg_acq_pkg::ACQ_ORIGIN_W
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // 62.5 kHz beats, already qualified by the ready
-    input  logic                          bb_valid_i,
-    input  bb_t                           bb_i,
+    input  logic                             bb_valid_i,
+    input  bb_t                              bb_i,
     // Null matrix publications
-    input  mat_t                          mat_i,
-    input  logic                          mat_valid_i,
+    input  mat_t                             mat_i,
+    input  logic                             mat_valid_i,
     // Accumulation control and settings
-    input  logic                          run_i,
-    input  logic                          restart_i,
-    input  logic [LenW-1:0]               lint_i,
-    input  logic [    34:0]               lfrac_i,
-    input  logic [     6:0]               folds_i,
-    input  logic                          swap_ok_i,
-    output logic                          done_o,
-    output logic                          done_bank_o,
-    output logic [    59:0]               done_origin_o,
-    output logic                          fill_bank_o,
+    input  logic                             run_i,
+    input  logic                             restart_i,
+    input  logic [   LenW-1:0]               lint_i,
+    input  logic [ LfracW-1:0]               lfrac_i,
+    input  logic [ FoldsW-1:0]               folds_i,
+    input  logic                             swap_ok_i,
+    output logic                             done_o,
+    output logic                             done_bank_o,
+    output logic [OriginW-1:0]               done_origin_o,
     // Pass reader, data one cycle after the enables
-    input  logic                          rd_bank_i,
-    input  logic                          rd_loop_i,
-    input  logic [     3:0]               rd_en_i,
-    input  logic [     3:0][SubAddrW-1:0] rd_addr_i,
-    output logic [     3:0][   WordW-1:0] rd_data_o
+    input  logic                             rd_bank_i,
+    input  logic                             rd_loop_i,
+    input  logic [   Subs-1:0]               rd_en_i,
+    input  logic [   Subs-1:0][SubAddrW-1:0] rd_addr_i,
+    output logic [   Subs-1:0][   WordW-1:0] rd_data_o
 );
 
   import bg_pkg::*;
@@ -51,22 +52,21 @@ module bg_acq_fold #(
     logic            bank;
     logic [LenW-1:0] addr;
     logic            first;
-    logic            final_write;
     bg_cplx16_t      x0;
     bg_cplx16_t      x1;
   } op_t;
 
   // Accumulation state
-  logic            fill_bank_q;
-  logic [LenW-1:0] entry_q;
-  logic [     6:0] fold_q;
-  logic [    34:0] phi_q;
-  logic [LenW-1:0] reach_q;
-  logic [    59:0] origin_q;
-  logic [LenW-1:0] fold_len;
-  logic            beat;
-  logic            fold_end;
-  logic            accum_end;
+  logic               fill_bank_q;
+  logic [   LenW-1:0] entry_q;
+  logic [ FoldsW-1:0] fold_q;
+  logic [ LfracW-1:0] phi_q;
+  logic [   LenW-1:0] reach_q;
+  logic [OriginW-1:0] origin_q;
+  logic [   LenW-1:0] fold_len;
+  logic               beat;
+  logic               fold_end;
+  logic               accum_end;
 
   assign beat = bb_valid_i && run_i && !restart_i;
   assign fold_len = lint_i + LenW'(phi_q < lfrac_i);
@@ -87,7 +87,7 @@ module bg_acq_fold #(
       reach_q <= '0;
     end else if (beat) begin
       if (entry_q == '0 && fold_q == '0) begin
-        origin_q <= bb_i.m[59:0];
+        origin_q <= bb_i.m[OriginW-1:0];
       end
       if (entry_q >= reach_q) begin
         reach_q <= entry_q + 1'b1;
@@ -108,13 +108,13 @@ module bg_acq_fold #(
   end
 
   // Fold input: the counted beat itself, or three cycles later with the nulling product
-  logic                  in_valid;
-  logic       [LenW-1:0] in_addr;
-  logic                  in_first;
-  logic                  in_final;
-  bg_cplx16_t            in_x0;
-  bg_cplx16_t            in_x1;
-  logic       [    59:0] wr_origin;
+  logic                     in_valid;
+  logic       [   LenW-1:0] in_addr;
+  logic                     in_first;
+  logic                     in_final;
+  bg_cplx16_t               in_x0;
+  bg_cplx16_t               in_x1;
+  logic       [OriginW-1:0] wr_origin;
 
   if (CFG.e_en) begin : g_null
     typedef struct packed {
@@ -125,9 +125,9 @@ module bg_acq_fold #(
 
     localparam int unsigned Delay = 3;
 
-    logic [Delay-1:0] dvalid_q;
-    ctl_t [Delay-1:0] dctl_q;
-    logic [     59:0] fin_origin_q;
+    logic [  Delay-1:0] dvalid_q;
+    ctl_t [  Delay-1:0] dctl_q;
+    logic [OriginW-1:0] fin_origin_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -193,21 +193,23 @@ module bg_acq_fold #(
   end
 
   // Read, add, write pipeline
-  op_t                                            op1_q;
-  op_t                                            op2_q;
-  logic                                           bank3_q;
-  logic [SubAddrW+1:0]                            addr3_q;
-  logic                                           final3_q;
-  logic                                           valid1_q;
-  logic                                           valid2_q;
-  logic                                           valid3_q;
-  logic [        59:0]                            origin3_q;
-  logic [   WordW-1:0]                            wdata0_q;
-  logic [   WordW-1:0]                            wdata1_q;
-  logic [         1:0][3:0][WordW-1:0]            bank_data;
-  logic [         1:0][1:0][      3:0][WordW-1:0] ram_rdata;
-  logic [   WordW-1:0]                            sum0;
-  logic [   WordW-1:0]                            sum1;
+  op_t                                                 op1_q;
+  op_t                                                 op2_q;
+  logic                                                final1_q;
+  logic                                                final2_q;
+  logic                                                bank3_q;
+  logic [SubAddrW+1:0]                                 addr3_q;
+  logic                                                final3_q;
+  logic                                                valid1_q;
+  logic                                                valid2_q;
+  logic                                                valid3_q;
+  logic [ OriginW-1:0]                                 origin3_q;
+  logic [   WordW-1:0]                                 wdata0_q;
+  logic [   WordW-1:0]                                 wdata1_q;
+  logic [         1:0][Subs-1:0][WordW-1:0]            bank_data;
+  logic [         1:0][     1:0][ Subs-1:0][WordW-1:0] ram_rdata;
+  logic [   WordW-1:0]                                 sum0;
+  logic [   WordW-1:0]                                 sum1;
 
   function automatic logic [WordW-1:0] add_word(logic [WordW-1:0] old, bg_cplx16_t x, logic first);
     logic signed [PartW-1:0] re;
@@ -229,35 +231,41 @@ module bg_acq_fold #(
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid3_q <= 1'b0;
-      op1_q.final_write <= 1'b0;
-      op2_q.final_write <= 1'b0;
+      final1_q <= 1'b0;
+      final2_q <= 1'b0;
       final3_q <= 1'b0;
     end else begin
       valid1_q <= in_valid;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
       if (in_valid) begin
-        op1_q.bank <= fill_bank_q;
-        op1_q.addr <= in_addr;
-        op1_q.first <= in_first;
-        op1_q.final_write <= in_final;
-        op1_q.x0 <= in_x0;
-        op1_q.x1 <= in_x1;
+        final1_q <= in_final;
       end
       if (valid1_q) begin
-        op2_q <= op1_q;
+        final2_q <= final1_q;
       end
       if (valid2_q) begin
-        bank3_q  <= op2_q.bank;
-        addr3_q  <= op2_q.addr[SubAddrW+1:0];
-        final3_q <= op2_q.final_write;
+        final3_q <= final2_q;
       end
       // A restart turns the old accumulation's last write into an ordinary one
       if (restart_i) begin
-        op1_q.final_write <= 1'b0;
-        op2_q.final_write <= 1'b0;
+        final1_q <= 1'b0;
+        final2_q <= 1'b0;
         final3_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid) begin
+      op1_q <= '{bank: fill_bank_q, addr: in_addr, first: in_first, x0: in_x0, x1: in_x1};
+    end
+    if (valid1_q) begin
+      op2_q <= op1_q;
+    end
+    if (valid2_q) begin
+      bank3_q <= op2_q.bank;
+      addr3_q <= op2_q.addr[SubAddrW+1:0];
     end
   end
 
@@ -272,7 +280,7 @@ module bg_acq_fold #(
   // Swap at the last write of an accumulation
   logic done_q;
   logic done_bank_q;
-  logic [59:0] done_origin_q;
+  logic [OriginW-1:0] done_origin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,7 +302,6 @@ module bg_acq_fold #(
   assign done_o = done_q;
   assign done_bank_o = done_bank_q;
   assign done_origin_o = done_origin_q;
-  assign fill_bank_o = fill_bank_q;
 
   // RAMs: bank k, loop l, sub-RAM s holds entries with address mod 4 equal to s
   logic rd_bank_q;

@@ -7,25 +7,25 @@ module bg_acq_handoff #(
     parameter type hreq_t = bg_pkg::bg_handoff_req_t,
     parameter type hrsp_t = bg_pkg::bg_handoff_t
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              alive_i,
-    input  logic                 [                63:0]       now_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alive_i,
+    input logic [bg_pkg::BG_SAMPLE_W-1:0] now_i,
     // Frozen table
-    input  logic                                              done_i,
-    input  logic                 [                15:0]       pass_i,
-    input  bg_pkg::bg_acq_peak_t [bg_pkg::BG_PEAKS-1:0]       peaks_i,
-    input  logic                 [                63:0]       origin_i,
-    input  logic                 [                23:0]       gri_i,
-    input  logic                 [                31:0]       gri_frac_i,
-    input  logic                 [                 3:0][15:0] codes_i,
+    input logic done_i,
+    input logic [bg_acq_pkg::ACQ_PASS_W-1:0] pass_i,
+    input bg_pkg::bg_acq_peak_t [bg_pkg::BG_PEAKS-1:0] peaks_i,
+    input logic [bg_pkg::BG_SAMPLE_W-1:0] origin_i,
+    input logic [bg_acq_pkg::ACQ_GRI_W-1:0] gri_i,
+    input logic [bg_pkg::BG_FRAC_W-1:0] gri_frac_i,
+    input logic [bg_acq_pkg::ACQ_CODES-1:0][bg_acq_pkg::ACQ_CODE_W-1:0] codes_i,
     // Command and answer
-    input  logic                                              hreq_valid_i,
-    output logic                                              hreq_ready_o,
-    input  hreq_t                                             hreq_i,
-    output logic                                              hrsp_valid_o,
-    input  logic                                              hrsp_ready_i,
-    output hrsp_t                                             hrsp_o
+    input logic hreq_valid_i,
+    output logic hreq_ready_o,
+    input hreq_t hreq_i,
+    output logic hrsp_valid_o,
+    input logic hrsp_ready_i,
+    output hrsp_t hrsp_o
 );
 
   import bg_pkg::*;
@@ -41,7 +41,7 @@ module bg_acq_handoff #(
 
   state_e                                                        state_q;
   hrsp_t                                                         rsp_q;
-  logic   [                     63:0]                            target_q;
+  logic   [          BG_SAMPLE_W-1:0]                            target_q;
   logic   [                 DenW-1:0]                            den_q;
   logic                                                          div_req_q;
   logic                                                          accept;
@@ -52,8 +52,8 @@ module bg_acq_handoff #(
   logic   [             BG_PEAKS-1:0]                            set_bits;
   logic   [             BG_PEAKS-1:0][bg_pkg::BG_FOLD_IDX_W-1:0] offsets;
   logic                                                          ok;
-  logic   [                     63:0]                            target;
-  logic   [                     63:0]                            first_start;
+  logic   [          BG_SAMPLE_W-1:0]                            target;
+  logic   [          BG_SAMPLE_W-1:0]                            first_start;
   logic   [                     64:0]                            distance;
 
   assign accept = hreq_valid_i && hreq_ready_o;
