@@ -80,10 +80,6 @@ Ports
      - out
      - 32
      - ``SLOT_COMMIT`` pending bits, registered, for ``bg_sched``
-   * - ``slot_enabled_o``
-     - out
-     - 32
-     - ``SLOT_ENABLED``
    * - ``cfgbc_valid_o``, ``cfgbc_ready_i``, ``cfgbc_o``
      - out
      - ``bg_cfgbc_t``

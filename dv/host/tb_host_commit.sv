@@ -482,7 +482,7 @@ module tb_host_commit;
     end
     repeat (3) @(posedge clk);
     if (irq_o != ((hm_irq_status() & hm_irq_enable()) != 0)) fail("irq_o");
-    if (slot_enabled != 32'(hm_enabled())) fail("slot_enabled_o");
+    if (slot_enabled != 32'(hm_enabled())) fail("enabled slots differ from the model");
     $display("%s: %0d grants, %0d accepted, %0d refused, %0d without a pending commit", TestName,
              grants_done, accepted_count, refused_count, stray_grants);
     if (accepted_count < 50 || refused_count < 50) fail("too few commits of each outcome");

@@ -227,7 +227,6 @@ logic commit_valid;
 logic commit_ready = 1'b1;
 bg_commit_t commit;
 logic [31:0] commit_pending;
-logic [31:0] slot_enabled;
 logic cfgbc_valid;
 logic cfgbc_ready = 1'b1;
 bg_cfgbc_t cfgbc;
@@ -313,7 +312,6 @@ bg_host #(
     .commit_ready_i   (commit_ready),
     .commit_o         (commit),
     .commit_pending_o (commit_pending),
-    .slot_enabled_o   (slot_enabled),
     .cfgbc_valid_o    (cfgbc_valid),
     .cfgbc_ready_i    (cfgbc_ready),
     .cfgbc_o          (cfgbc),
@@ -341,6 +339,10 @@ bg_host #(
     .nullu_valid_i    (nullu_valid),
     .nullu_i          (nullu)
 );
+
+// SLOT_ENABLED bits inside the block, for checks at the cycle they change
+logic [31:0] slot_enabled;
+assign slot_enabled = dut.enabled;
 
 // Register port: random handshake delays, AW and W independent, one access at a time
 semaphore bus_lock = new(1);

@@ -38,8 +38,8 @@ module bg_host_acq
     input  logic                                                   ram_gnt_i,
     output logic                                                   ram_we_o,
     output logic         [bg_pkg::BG_SLOT_W+bg_pkg::BG_WORD_W-1:0] ram_addr_o,
-    output logic         [                                   31:0] ram_wdata_o,
-    input  logic         [                                   31:0] ram_rdata_i,
+    output logic         [                           RegDataW-1:0] ram_wdata_o,
+    input  logic         [                           RegDataW-1:0] ram_rdata_i,
     output logic                                                   commit_req_o,
     output logic                                                   refused_o
 );
@@ -116,9 +116,9 @@ module bg_host_acq
   logic sel;
   logic wr;
   logic [6:0] word;
-  logic [31:0] wdata;
+  logic [RegDataW-1:0] wdata;
   logic hit;
-  logic [31:0] rdata;
+  logic [RegDataW-1:0] rdata;
   logic wr_ok;
   bg_acq_peak_t peak;
 
@@ -262,7 +262,7 @@ module bg_host_acq
 
   // Shadow writes: CTRL with ENABLE set, then START_LO, START_HI, START_FRAC and CODE
   logic [BG_WORD_W-1:0] ho_word_index;
-  logic [31:0] ho_word_data;
+  logic [ RegDataW-1:0] ho_word_data;
 
   always_comb begin
     unique case (ho_word_q)

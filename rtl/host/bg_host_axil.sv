@@ -19,7 +19,7 @@ module bg_host_axil
     input  logic                        s_axil_awvalid,
     output logic                        s_axil_awready,
     input  logic         [RegDataW-1:0] s_axil_wdata,
-    input  logic         [         3:0] s_axil_wstrb,
+    input  logic         [RegStrbW-1:0] s_axil_wstrb,
     input  logic                        s_axil_wvalid,
     output logic                        s_axil_wready,
     output logic         [         1:0] s_axil_bresp,

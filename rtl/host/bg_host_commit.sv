@@ -23,16 +23,16 @@ module bg_host_commit #(
     input  logic    [                   bg_pkg::BG_SLOTS-1:0] pending_i,
     input  logic    [                   bg_pkg::BG_SLOTS-1:0] enabled_i,
     input  logic    [                bg_pkg::BG_SAMPLE_W-1:0] sample_n_i,
-    input  logic    [                                   23:0] start_lead_i,
+    input  logic    [            bg_host_pkg::StartLeadW-1:0] start_lead_i,
     output logic                                              ram_req_o,
     output logic    [bg_pkg::BG_SLOT_W+bg_pkg::BG_WORD_W-1:0] ram_addr_o,
-    input  logic    [                                   31:0] ram_rdata_i,
+    input  logic    [              bg_host_pkg::RegDataW-1:0] ram_rdata_i,
     output logic                                              done_o,
     output logic    [                  bg_pkg::BG_SLOT_W-1:0] done_slot_o,
     output logic                                              done_pending_o,
     output logic                                              done_accept_o,
     output logic                                              done_enable_o,
-    input  logic    [                                   31:0] ext_i,
+    input  logic    [              bg_host_pkg::RegDataW-1:0] ext_i,
     output logic    [                   bg_pkg::BG_SLOTS-1:0] refused_o
 );
 

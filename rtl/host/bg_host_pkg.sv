@@ -3,6 +3,17 @@ package bg_host_pkg;
 
   localparam int unsigned RegAddrW = 16;
   localparam int unsigned RegDataW = 32;
+  localparam int unsigned RegStrbW = RegDataW / 8;
+
+  // Word index within a slot's status or weight block
+  localparam int unsigned StatWordW = 3;
+
+  localparam int unsigned StartLeadW = 24;
+
+  // Ring writer's AXI4 master
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiDataW = 64;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
 
   // Register block that serves an access
   typedef enum logic [2:0] {

@@ -26,7 +26,7 @@ module bg_host_regs
     /* verilator lint_on UNUSEDSIGNAL */
     input  bg_pkg::bg_notch_stat_t                           notch_stat_i,
     output logic                   [bg_pkg::BG_SAMPLE_W-1:0] sample_n_o,
-    output logic                   [                   23:0] start_lead_o
+    output logic                   [         StartLeadW-1:0] start_lead_o
 );
 
   import bg_pkg::*;

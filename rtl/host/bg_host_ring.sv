@@ -23,7 +23,7 @@ module bg_host_ring
     input  logic                              pulse_rec_valid_i,
     output logic                              pulse_rec_ready_o,
     input  rec_t                              pulse_rec_i,
-    output logic         [               3:0] m_axi_awid,
+    output logic         [        AxiIdW-1:0] m_axi_awid,
     output logic         [CFG.axi_addr_w-1:0] m_axi_awaddr,
     output logic         [               7:0] m_axi_awlen,
     output logic         [               2:0] m_axi_awsize,
@@ -32,14 +32,14 @@ module bg_host_ring
     output logic         [               2:0] m_axi_awprot,
     output logic                              m_axi_awvalid,
     input  logic                              m_axi_awready,
-    output logic         [              63:0] m_axi_wdata,
-    output logic         [               7:0] m_axi_wstrb,
+    output logic         [      AxiDataW-1:0] m_axi_wdata,
+    output logic         [      AxiStrbW-1:0] m_axi_wstrb,
     output logic                              m_axi_wlast,
     output logic                              m_axi_wvalid,
     input  logic                              m_axi_wready,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only ID 0 is ever issued; the assertions check the returned ID
-    input  logic         [               3:0] m_axi_bid,
+    input  logic         [        AxiIdW-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [               1:0] m_axi_bresp,
     input  logic                              m_axi_bvalid,

@@ -30,7 +30,7 @@ module bg_host_slot
     input  logic                                                   cfgbc_ready_i,
     output cfgbc_t                                                 cfgbc_o,
     input  logic         [                bg_pkg::BG_SAMPLE_W-1:0] sample_n_i,
-    input  logic         [                                   23:0] start_lead_i,
+    input  logic         [                         StartLeadW-1:0] start_lead_i,
     output logic                                                   tpl_req_valid_o,
     input  logic                                                   tpl_req_ready_i,
     output tpl_req_t                                               tpl_req_o,
@@ -41,18 +41,18 @@ module bg_host_slot
     output logic         [                   bg_pkg::BG_SLOTS-1:0] commit_err_o,
     output logic                                                   stat_rd_en_o,
     output logic         [                  bg_pkg::BG_SLOT_W-1:0] stat_rd_slot_o,
-    output logic         [                                    2:0] stat_rd_word_o,
-    input  logic         [                                   31:0] stat_rd_data_i,
+    output logic         [                          StatWordW-1:0] stat_rd_word_o,
+    input  logic         [                           RegDataW-1:0] stat_rd_data_i,
     output logic                                                   wgt_rd_en_o,
-    input  logic         [                                   31:0] wgt_rd_data_i,
+    input  logic         [                           RegDataW-1:0] wgt_rd_data_i,
     input  logic                                                   ho_claim_i,
     input  logic         [                  bg_pkg::BG_SLOT_W-1:0] ho_claim_slot_i,
     input  logic                                                   ho_ram_req_i,
     output logic                                                   ho_ram_gnt_o,
     input  logic                                                   ho_ram_we_i,
     input  logic         [bg_pkg::BG_SLOT_W+bg_pkg::BG_WORD_W-1:0] ho_ram_addr_i,
-    input  logic         [                                   31:0] ho_ram_wdata_i,
-    output logic         [                                   31:0] ram_rdata_o,
+    input  logic         [                           RegDataW-1:0] ho_ram_wdata_i,
+    output logic         [                           RegDataW-1:0] ram_rdata_o,
     input  logic                                                   ho_commit_i,
     output logic         [                   bg_pkg::BG_SLOTS-1:0] configured_o
 );
@@ -88,11 +88,11 @@ module bg_host_slot
   logic op_write_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bits [1:0] are zero for every access that reaches this block
-  logic [15:0] op_addr_q;
+  logic [RegAddrW-1:0] op_addr_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [31:0] op_wdata_q;
+  logic [RegDataW-1:0] op_wdata_q;
   src_e data_src_q;
-  logic [31:0] weight2_rdata_q;
+  logic [RegDataW-1:0] weight2_rdata_q;
 
   logic [BG_SLOTS-1:0] pending_q;
   logic [BG_SLOTS-1:0] enabled_q;
@@ -101,13 +101,13 @@ module bg_host_slot
   // Commit engine
   logic commit_ram_req;
   logic [ShadowAddrW-1:0] commit_ram_addr;
-  logic [31:0] ram_rdata;
+  logic [RegDataW-1:0] ram_rdata;
   logic done;
   logic [BG_SLOT_W-1:0] done_slot;
   logic done_pending;
   logic done_accept;
   logic done_enable;
-  logic [31:0] commit_ext;
+  logic [RegDataW-1:0] commit_ext;
 
   bg_host_commit #(
       .CFG     (CFG),
@@ -152,7 +152,7 @@ module bg_host_slot
   logic [BG_SLOT_W-1:0] op_slot;
   logic [BG_WORD_W-1:0] op_word;
   logic slot_ok;
-  logic [2:0] status_word;
+  logic [StatWordW-1:0] status_word;
   logic claimed;
   logic commit_claimed;
   logic [BG_SLOTS-1:0] commit_mask;
@@ -190,7 +190,7 @@ module bg_host_slot
   logic sw_ram;
   logic respond;
   logic rsp_err;
-  logic [31:0] rsp_data;
+  logic [RegDataW-1:0] rsp_data;
   logic [BG_SLOTS-1:0] commit_set;
   logic to_data_wait;
   logic to_tpl;
@@ -405,7 +405,7 @@ module bg_host_slot
   assign configured_o = configured_q;
 
   // Shadow RAM: commit engine first, then the handoff, then software
-  logic [31:0] ram_wdata;
+  logic [RegDataW-1:0] ram_wdata;
 
   assign ram_req = commit_ram_req || ho_ram_req_i || sw_ram;
   assign ram_we  = !commit_ram_req && (ho_ram_req_i ? ho_ram_we_i : sw_write);

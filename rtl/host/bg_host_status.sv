@@ -5,18 +5,18 @@ module bg_host_status #(
     parameter bg_pkg::bg_cfg_t CFG   = bg_pkg::BG_CFG_DEFAULT,
     parameter type             rec_t = bg_pkg::bg_rec_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         rec_valid_i,
-    input  rec_t                         rec_i,
-    input  logic                         rd_en_i,
-    input  logic [bg_pkg::BG_SLOT_W-1:0] rd_slot_i,
-    input  logic [                  2:0] rd_word_i,
-    output logic [                 31:0] rd_data_o,
-    input  logic [ bg_pkg::BG_SLOTS-1:0] slot_enabled_i,
-    output logic [ bg_pkg::BG_SLOTS-1:0] lock_state_o,
-    output logic [ bg_pkg::BG_SLOTS-1:0] lock_event_o,
-    output logic [ bg_pkg::BG_SLOTS-1:0] slip_event_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              rec_valid_i,
+    input  rec_t                              rec_i,
+    input  logic                              rd_en_i,
+    input  logic [     bg_pkg::BG_SLOT_W-1:0] rd_slot_i,
+    input  logic [bg_host_pkg::StatWordW-1:0] rd_word_i,
+    output logic [ bg_host_pkg::RegDataW-1:0] rd_data_o,
+    input  logic [      bg_pkg::BG_SLOTS-1:0] slot_enabled_i,
+    output logic [      bg_pkg::BG_SLOTS-1:0] lock_state_o,
+    output logic [      bg_pkg::BG_SLOTS-1:0] lock_event_o,
+    output logic [      bg_pkg::BG_SLOTS-1:0] slip_event_o
 );
 
   import bg_pkg::*;
@@ -131,7 +131,7 @@ module bg_host_status #(
   // Read port
   logic rd_seen_q;
   logic [BG_SLOT_W-1:0] rd_slot_q;
-  logic [2:0] rd_word_q;
+  logic [bg_host_pkg::StatWordW-1:0] rd_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

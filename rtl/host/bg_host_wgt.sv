@@ -6,14 +6,14 @@ module bg_host_wgt #(
     parameter bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
     parameter type             null_u_t = bg_pkg::bg_null_u_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            nullu_valid_i,
-    input  null_u_t                         nullu_i,
-    input  logic                            rd_en_i,
-    input  logic    [bg_pkg::BG_SLOT_W-1:0] rd_slot_i,
-    input  logic    [                  2:0] rd_word_i,
-    output logic    [                 31:0] rd_data_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 nullu_valid_i,
+    input  null_u_t                              nullu_i,
+    input  logic                                 rd_en_i,
+    input  logic    [     bg_pkg::BG_SLOT_W-1:0] rd_slot_i,
+    input  logic    [bg_host_pkg::StatWordW-1:0] rd_word_i,
+    output logic    [ bg_host_pkg::RegDataW-1:0] rd_data_o
 );
 
   import bg_pkg::*;
@@ -54,7 +54,7 @@ module bg_host_wgt #(
     // Valid bits and the read's word
     logic [BG_SLOTS-1:0] seen_q;
     logic rd_seen_q;
-    logic [2:0] rd_word_q;
+    logic [bg_host_pkg::StatWordW-1:0] rd_word_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -197,9 +197,8 @@ module bg_top #(
   bg_null_u_t                        nullu;
   logic                              acq_rsp_valid;
   logic                              acq_rsp_ready;
-  // Enabled-slot outputs of the host and the scheduler, which no unit at this level reads
+  // Enabled-slot output of the scheduler, which no unit at this level reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [   BG_SLOTS-1:0] slot_enabled;
   logic            [   BG_SLOTS-1:0] sched_enabled;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -272,7 +271,6 @@ module bg_top #(
       .commit_ready_i   (commit_ready),
       .commit_o         (commit),
       .commit_pending_o (commit_pending),
-      .slot_enabled_o   (slot_enabled),
       .cfgbc_valid_o    (cfgbc_valid),
       .cfgbc_ready_i    (cfgbc_ready),
       .cfgbc_o          (cfgbc),
