@@ -4,13 +4,15 @@
 // sample. The registered pairing result leaves as one sample and one tick, BG_TB_SAMPLE_LAT
 // cycles after the valid or the deadline.
 module bg_tbase #(
-    parameter bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             glb_t    = bg_pkg::bg_glb_t,
-    parameter type             cmd_t    = bg_pkg::bg_tb_cmd_t,
-    parameter type             sample_t = bg_pkg::bg_sample_t,
-    parameter type             tick_t   = bg_pkg::bg_tick_t,
-    parameter type             stat_t   = bg_pkg::bg_tb_stat_t,
-    parameter type             err_t    = bg_pkg::bg_err_t
+    parameter  bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             glb_t    = bg_pkg::bg_glb_t,
+    parameter  type             cmd_t    = bg_pkg::bg_tb_cmd_t,
+    parameter  type             sample_t = bg_pkg::bg_sample_t,
+    parameter  type             tick_t   = bg_pkg::bg_tick_t,
+    parameter  type             stat_t   = bg_pkg::bg_tb_stat_t,
+    parameter  type             err_t    = bg_pkg::bg_err_t,
+    localparam int unsigned     FineW    = 5,
+    localparam int unsigned     AccFracW = 32
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -29,7 +31,7 @@ module bg_tbase #(
     output tick_t                          tick_o,
     output stat_t                          stat_o,
     output logic                           pps_o,
-    output logic    [                 4:0] pps_fine_o,
+    output logic    [           FineW-1:0] pps_fine_o,
     output err_t                           err_o
 );
 
@@ -49,8 +51,8 @@ module bg_tbase #(
 
   // Time of day
   logic [BG_SEC_W-1:0] acc_sec;
-  logic [BG_NS_W-1:0] acc_ns;
-  logic [31:0] acc_frac;
+  logic [ BG_NS_W-1:0] acc_ns;
+  logic [AccFracW-1:0] acc_frac;
   logic [BG_INC_W-1:0] acc_inc;
 
   bg_tbase_tod #(
@@ -229,9 +231,9 @@ module bg_tbase #(
     err_o.pps_skip  = pps_skip;
   end
 
-  // Unused fields of the configuration and of the counters
+  // Unused inputs and counters
   logic unused;
-  assign unused = ^{CFG, glb_i, adc_e_i, pend_count, pend_full, pend_empty};
+  assign unused = ^{glb_i, adc_e_i, pend_count, pend_full, pend_empty};
 
 `ifndef SYNTHESIS
   // Strobe spacing

@@ -1,32 +1,33 @@
-// PPS edge placement on the leading time accumulator.
-// Every cycle we measure the distance from the accumulator to the next edge; when it is below the
-// increment, the visible time will reach that edge BG_TB_LEAD cycles later. A five-stage
-// restoring division turns the distance into the fine code meanwhile, and the acceptance stage
-// keeps the code stable around each pulse for the external delay line. We also count the edges
-// each accumulator update passes; an update that passes an edge without a candidate (a jump of
-// the time or the offset), or a candidate the acceptance stage drops, is reported as a skip.
-module bg_tbase_pps (
+// PPS edge placement on the leading time accumulator. When the distance from the accumulator to
+// the next edge drops below the increment, the visible time reaches that edge BG_TB_LEAD cycles
+// later, and a five-stage restoring division turns the distance into the fine code meanwhile. The
+// code is held stable around each pulse for the external delay line. An update that passes an
+// edge without a candidate (a jump of the time or the offset), or a candidate that the acceptance
+// stage drops, is reported as a skip.
+module bg_tbase_pps #(
+    localparam int unsigned CodeW  = 5,
+    localparam int unsigned WidthW = 24,
+    localparam int unsigned FracW  = 32
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          pps_en_i,
     input  logic [   bg_pkg::BG_NS_W-1:0] offset_ns_i,
     input  logic [bg_pkg::BG_TFRAC_W-1:0] offset_frac_i,
-    input  logic [                  23:0] width_i,
+    input  logic [            WidthW-1:0] width_i,
     input  logic [  bg_pkg::BG_SEC_W-1:0] acc_sec_i,
     input  logic [   bg_pkg::BG_NS_W-1:0] acc_ns_i,
-    input  logic [                  31:0] acc_frac_i,
+    input  logic [             FracW-1:0] acc_frac_i,
     input  logic [  bg_pkg::BG_INC_W-1:0] acc_inc_i,
     output logic                          pps_o,
-    output logic [                   4:0] pps_fine_o,
+    output logic [             CodeW-1:0] pps_fine_o,
     output logic                          skip_o
 );
 
   import bg_pkg::*;
 
   localparam int unsigned DistW = 64;
-  localparam int unsigned CodeW = 5;
   localparam int unsigned Stages = CodeW - 1;
-  localparam int unsigned WidthW = 24;
   localparam logic [BG_NS_W:0] NsPerSec = (BG_NS_W + 1)'(BG_NS_PER_S);
 
   // Offset, registered

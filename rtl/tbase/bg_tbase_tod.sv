@@ -4,8 +4,9 @@
 // completes in one cycle. The visible time is the accumulator delayed by BG_TB_LEAD registers,
 // which gives the PPS logic its look-ahead.
 module bg_tbase_tod #(
-    parameter type cmd_t  = bg_pkg::bg_tb_cmd_t,
-    parameter type stat_t = bg_pkg::bg_tb_stat_t
+    parameter type cmd_t = bg_pkg::bg_tb_cmd_t,
+    parameter type stat_t = bg_pkg::bg_tb_stat_t,
+    localparam int unsigned FracW = 32
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -13,13 +14,12 @@ module bg_tbase_tod #(
     output stat_t                        stat_o,
     output logic  [bg_pkg::BG_SEC_W-1:0] acc_sec_o,
     output logic  [ bg_pkg::BG_NS_W-1:0] acc_ns_o,
-    output logic  [                31:0] acc_frac_o,
+    output logic  [           FracW-1:0] acc_frac_o,
     output logic  [bg_pkg::BG_INC_W-1:0] acc_inc_o
 );
 
   import bg_pkg::*;
 
-  localparam int unsigned FracW = 32;
   localparam int unsigned AddW = 64;
   localparam int unsigned SumW = 34;
   localparam int unsigned Lead = BG_TB_LEAD;
