@@ -1,9 +1,9 @@
-// Front end: DC removal, notch hook, 100 kHz mixer, CIC and FIR decimation for both loops and,
-// when the build has it, the E channel. Samples from the time base wait in a FIFO, leave through
-// DC removal to the notch hook, and come back into the mixer and CIC at up to one per cycle. A
-// block-ending sample is taken from the hook only while the FIR's two-entry queue has room for its
-// CIC output, which keeps the shared FIR multiplier from ever being overrun. The E channel has its
-// own FIR beside the loops' one, started by the same block, so the loops' timing is unchanged.
+// Front end: DC removal, notch hook, 100 kHz mixer, CIC and FIR decimation for both loops and, when
+// the build has it, the E channel. Samples wait in a FIFO, pass DC removal to the notch hook and
+// come back into the mixer and CIC at up to one per cycle. A block-ending sample is taken from the
+// hook only while the FIR's two-entry queue has room for its CIC output, so the shared FIR
+// multiplier is never overrun. The E channel has its own FIR, started by the same block, so the
+// loops' timing is unchanged.
 module bg_fe #(
     parameter bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
     parameter type             glb_t    = bg_pkg::bg_glb_t,
@@ -271,7 +271,7 @@ module bg_fe #(
 
   // Unused inputs and status
   logic unused;
-  assign unused = ^{CFG, glb_i, sample_i, fifo_count, fifo_full, fifo_empty, queue_count,
+  assign unused = ^{glb_i, sample_i, fifo_count, fifo_full, fifo_empty, queue_count,
                     queue_full,
                     queue_empty};
 

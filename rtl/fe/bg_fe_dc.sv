@@ -2,17 +2,18 @@
 // The output uses the estimate before the update; the accumulator update is split over two
 // cycles (difference and shift, then the add), so the next sample is taken only after it.
 module bg_fe_dc #(
-    parameter int unsigned CHANS = 2
+    parameter  int unsigned CHANS  = 2,
+    localparam int unsigned ShiftW = 4
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   in_valid_i,
-    output logic                                   in_ready_o,
-    input  logic [CHANS-1:0][bg_pkg::BG_ADC_W-1:0] in_i,
-    input  logic [      3:0]                       shift_i,
-    output logic                                   out_valid_o,
-    input  logic                                   out_ready_i,
-    output logic [CHANS-1:0][bg_pkg::BG_ADC_W-1:0] out_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    in_valid_i,
+    output logic                                    in_ready_o,
+    input  logic [ CHANS-1:0][bg_pkg::BG_ADC_W-1:0] in_i,
+    input  logic [ShiftW-1:0]                       shift_i,
+    output logic                                    out_valid_o,
+    input  logic                                    out_ready_i,
+    output logic [ CHANS-1:0][bg_pkg::BG_ADC_W-1:0] out_o
 );
 
   import bg_pkg::*;

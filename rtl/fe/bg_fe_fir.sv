@@ -4,19 +4,20 @@
 // and saturates each channel. The 250 kHz output leaves when the last channel is done, and every
 // fourth output also leaves on the 62.5 kHz port.
 module bg_fe_fir #(
-    parameter type         bb_t  = bg_pkg::bg_bb_t,
-    parameter int unsigned CHANS = 4
+    parameter  type         bb_t  = bg_pkg::bg_bb_t,
+    parameter  int unsigned CHANS = 4,
+    localparam int unsigned DataW = 20
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 in_valid_i,
-    input  logic [bg_pkg::BG_SAMPLE_W-3:0]       in_m_i,
-    input  logic [              CHANS-1:0][19:0] in_d_i,
-    output logic                                 in_pop_o,
-    output logic                                 bb_valid_o,
-    output bb_t                                  bb_o,
-    output logic                                 acq_valid_o,
-    output bb_t                                  acq_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      in_valid_i,
+    input  logic [bg_pkg::BG_SAMPLE_W-3:0]            in_m_i,
+    input  logic [              CHANS-1:0][DataW-1:0] in_d_i,
+    output logic                                      in_pop_o,
+    output logic                                      bb_valid_o,
+    output bb_t                                       bb_o,
+    output logic                                      acq_valid_o,
+    output bb_t                                       acq_o
 );
 
   import bg_pkg::*;
@@ -27,7 +28,6 @@ module bg_fe_fir #(
   localparam int unsigned Half = 14;
   localparam int unsigned HalfW = 4;
   localparam int unsigned CoefSize = 1 << HalfW;
-  localparam int unsigned DataW = 20;
   localparam int unsigned PairW = DataW + 1;
   localparam int unsigned CoefW = 16;
   localparam int unsigned ProdW = PairW + CoefW;

@@ -3,8 +3,9 @@
 // I and Q channels run through four pipelined integrators. Every sample that ends a block of four
 // goes on through four combs and the rounding to the FIR's 20-bit input.
 module bg_fe_mix #(
-    parameter int unsigned REALS = 2,
-    parameter int unsigned CHANS = 2 * REALS
+    parameter  int unsigned REALS  = 2,
+    parameter  int unsigned CHANS  = 2 * REALS,
+    localparam int unsigned FirInW = 20
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -14,7 +15,7 @@ module bg_fe_mix #(
     input  logic [              REALS-1:0][bg_pkg::BG_ADC_W-1:0] in_i,
     output logic                                                 out_valid_o,
     output logic [bg_pkg::BG_SAMPLE_W-3:0]                       out_m_o,
-    output logic [              CHANS-1:0][                19:0] out_d_o
+    output logic [              CHANS-1:0][          FirInW-1:0] out_d_o
 );
 
   import bg_pkg::*;
@@ -25,7 +26,6 @@ module bg_fe_mix #(
   localparam int unsigned MixW = 19;
   localparam int unsigned CicW = 27;
   localparam int unsigned Stages = 4;
-  localparam int unsigned FirInW = 20;
   localparam int unsigned BlockW = BG_SAMPLE_W - 2;
   localparam int unsigned Phases = 10;
   localparam int unsigned TableSize = 1 << BG_PHASE_W;
