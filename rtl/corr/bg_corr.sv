@@ -4,17 +4,21 @@
 // canceller hook, with coefficients from a per-window copy of the slot's template. Tracking has
 // priority, and acquisition yields between chunks.
 module bg_corr #(
-    parameter bg_pkg::bg_cfg_t CFG       = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             bb_t      = bg_pkg::bg_bb_t,
-    parameter type             job_t     = bg_pkg::bg_job_t,
-    parameter type             rsp_t     = bg_pkg::bg_corr_rsp_t,
-    parameter type             tpl_req_t = bg_pkg::bg_tpl_req_t,
-    parameter type             tpl_rsp_t = bg_pkg::bg_tpl_rsp_t,
-    parameter type             acq_req_t = bg_pkg::bg_acq_req_t,
-    parameter type             acq_smp_t = bg_pkg::bg_acq_smp_t,
-    parameter type             acq_rsp_t = bg_pkg::bg_acq_rsp_t,
-    parameter type             feed_t    = bg_pkg::bg_corr_feed_t,
-    parameter type             err_t     = bg_pkg::bg_err_t
+    parameter  bg_pkg::bg_cfg_t CFG       = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             bb_t      = bg_pkg::bg_bb_t,
+    parameter  type             job_t     = bg_pkg::bg_job_t,
+    parameter  type             rsp_t     = bg_pkg::bg_corr_rsp_t,
+    parameter  type             tpl_req_t = bg_pkg::bg_tpl_req_t,
+    parameter  type             tpl_rsp_t = bg_pkg::bg_tpl_rsp_t,
+    parameter  type             acq_req_t = bg_pkg::bg_acq_req_t,
+    parameter  type             acq_smp_t = bg_pkg::bg_acq_smp_t,
+    parameter  type             acq_rsp_t = bg_pkg::bg_acq_rsp_t,
+    parameter  type             feed_t    = bg_pkg::bg_corr_feed_t,
+    parameter  type             err_t     = bg_pkg::bg_err_t,
+    localparam int unsigned     TapPair   = 2,
+    localparam int unsigned     BeatSums  = 4,
+    localparam int unsigned     SumCountW = 3,
+    localparam int unsigned     OutBanks  = 2
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -52,7 +56,7 @@ module bg_corr #(
     input  logic                                      feed_valid_i,
     input  logic                                      ctap_bank_i,
     input  logic               [bg_pkg::BG_TAP_W-1:0] ctap_addr_i,
-    output bg_pkg::bg_cplx16_t [                 1:0] ctap_o,
+    output bg_pkg::bg_cplx16_t [         TapPair-1:0] ctap_o,
     // Errors
     output err_t                                      err_o
 );
@@ -136,7 +140,7 @@ module bg_corr #(
   job_t desc_job;
   bg_res_e desc_res;
   logic desc_bank;
-  logic [1:0] obank_free;
+  logic [OutBanks-1:0] obank_free;
   feed_t feed_out;
   logic feed_out_valid;
   logic track_done;
@@ -226,15 +230,15 @@ module bg_corr #(
   // Acquisition sequencer
   logic acq_op_valid;
   bg_acq_mode_e acq_op_mode;
-  bg_cplx16_t [3:0] acq_op_smp;
+  bg_cplx16_t [BeatSums-1:0] acq_op_smp;
   logic acq_op_push;
   logic acq_op_sum;
   logic acq_op_last;
   logic coef_load;
   bg_cplx16_t [BG_LANES-1:0] coef;
   logic sum_valid;
-  bg_cplx40_t [3:0] sum;
-  logic [2:0] sum_count;
+  bg_cplx40_t [BeatSums-1:0] sum;
+  logic [SumCountW-1:0] sum_count;
   logic sum_last;
 
   bg_corr_acq #(
@@ -274,7 +278,7 @@ module bg_corr #(
   logic op_valid;
   logic op_delay;
   bg_acq_mode_e op_mode;
-  bg_cplx16_t [3:0] op_smp;
+  bg_cplx16_t [BeatSums-1:0] op_smp;
   logic op_push;
 
   always_comb begin

@@ -5,7 +5,9 @@
 module bg_corr_acq #(
     parameter type acq_req_t = bg_pkg::bg_acq_req_t,
     parameter type acq_smp_t = bg_pkg::bg_acq_smp_t,
-    parameter type acq_rsp_t = bg_pkg::bg_acq_rsp_t
+    parameter type acq_rsp_t = bg_pkg::bg_acq_rsp_t,
+    localparam int unsigned BeatSums = 4,
+    localparam int unsigned SumCountW = 3
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -26,7 +28,7 @@ module bg_corr_acq #(
     // Operations into the datapath
     output logic                                        op_valid_o,
     output bg_pkg::bg_acq_mode_e                        op_mode_o,
-    output bg_pkg::bg_cplx16_t   [                 3:0] op_smp_o,
+    output bg_pkg::bg_cplx16_t   [        BeatSums-1:0] op_smp_o,
     output logic                                        op_push_o,
     output logic                                        op_sum_o,
     output logic                                        op_last_o,
@@ -34,8 +36,8 @@ module bg_corr_acq #(
     output bg_pkg::bg_cplx16_t   [bg_pkg::BG_LANES-1:0] coef_o,
     // Results from the datapath
     input  logic                                        sum_valid_i,
-    input  bg_pkg::bg_cplx40_t   [                 3:0] sum_i,
-    input  logic                 [                 2:0] sum_count_i,
+    input  bg_pkg::bg_cplx40_t   [        BeatSums-1:0] sum_i,
+    input  logic                 [       SumCountW-1:0] sum_count_i,
     input  logic                                        sum_last_i
 );
 

@@ -3,14 +3,17 @@
 // own delay point, in the SUM modes each lane takes its tap from the coefficient register and
 // the reduction tree adds the lanes of a group, tapped after 4:1, 8:1 or 16:1. Stages: e0 input,
 // e1 multiply, e2 complex combine, e3 accumulate or first two tree levels, e4 last two levels.
-module bg_corr_engine (
+module bg_corr_engine #(
+    localparam int unsigned BeatSums  = 4,
+    localparam int unsigned SumCountW = 3
+) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     // Operation into e0
     input  logic                                         in_valid_i,
     input  logic                                         in_delay_i,
     input  bg_pkg::bg_acq_mode_e                         in_mode_i,
-    input  bg_pkg::bg_cplx16_t   [                  3:0] in_smp_i,
+    input  bg_pkg::bg_cplx16_t   [         BeatSums-1:0] in_smp_i,
     input  logic                                         in_push_i,
     input  logic                                         in_mac_i,
     input  logic                                         in_first_i,
@@ -38,8 +41,8 @@ module bg_corr_engine (
     output logic                                         done_o,
     // SUM results
     output logic                                         acq_valid_o,
-    output bg_pkg::bg_cplx40_t   [                  3:0] acq_sum_o,
-    output logic                 [                  2:0] acq_count_o,
+    output bg_pkg::bg_cplx40_t   [         BeatSums-1:0] acq_sum_o,
+    output logic                 [        SumCountW-1:0] acq_count_o,
     output logic                                         acq_last_o
 );
 
@@ -109,7 +112,7 @@ module bg_corr_engine (
   logic e0_push_q;
   logic e0_tbank_q;
   logic [BG_TAP_W-1:0] e0_tap_q;
-  bg_cplx16_t [3:0] e0_smp_q;
+  bg_cplx16_t [BeatSums-1:0] e0_smp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

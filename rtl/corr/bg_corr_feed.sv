@@ -4,11 +4,12 @@
 // and the E channel when it is built). Each read sample leaves on the canceller hook with the
 // control that the datapath needs.
 module bg_corr_feed #(
-    parameter bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             bb_t   = bg_pkg::bg_bb_t,
-    parameter type             job_t  = bg_pkg::bg_job_t,
-    parameter type             feed_t = bg_pkg::bg_corr_feed_t,
-    parameter type             err_t  = bg_pkg::bg_err_t
+    parameter  bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             bb_t     = bg_pkg::bg_bb_t,
+    parameter  type             job_t    = bg_pkg::bg_job_t,
+    parameter  type             feed_t   = bg_pkg::bg_corr_feed_t,
+    parameter  type             err_t    = bg_pkg::bg_err_t,
+    localparam int unsigned     OutBanks = 2
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -38,7 +39,7 @@ module bg_corr_feed #(
     output job_t                                    desc_job_o,
     output bg_pkg::bg_res_e                         desc_res_o,
     output logic                                    desc_bank_o,
-    input  logic            [                  1:0] obank_free_i,
+    input  logic            [         OutBanks-1:0] obank_free_i,
     // Samples towards the canceller hook
     output feed_t                                   feed_o,
     output logic                                    feed_valid_o,

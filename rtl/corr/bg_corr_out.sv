@@ -2,9 +2,10 @@
 // window's accumulators land in one of two banks when each channel finishes, and a descriptor is
 // sent once the datapath has completed its job, as 16 point beats or as one beat.
 module bg_corr_out #(
-    parameter bg_pkg::bg_cfg_t CFG   = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             job_t = bg_pkg::bg_job_t,
-    parameter type             rsp_t = bg_pkg::bg_corr_rsp_t
+    parameter  bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             job_t    = bg_pkg::bg_job_t,
+    parameter  type             rsp_t    = bg_pkg::bg_corr_rsp_t,
+    localparam int unsigned     OutBanks = 2
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -14,7 +15,7 @@ module bg_corr_out #(
     input  job_t                                       desc_job_i,
     input  bg_pkg::bg_res_e                            desc_res_i,
     input  logic                                       desc_bank_i,
-    output logic               [                  1:0] obank_free_o,
+    output logic               [         OutBanks-1:0] obank_free_o,
     // Datapath results
     input  logic                                       dump_valid_i,
     input  logic               [bg_pkg::BG_CHAN_W-1:0] dump_chan_i,

@@ -3,9 +3,10 @@
 // canceller build the cancelled station's 64 raw taps into a two-bank even/odd tap buffer, so each
 // template is read from the RAM once per window. The loader has priority over the host on the RAM.
 module bg_corr_tpl #(
-    parameter bg_pkg::bg_cfg_t CFG       = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             tpl_req_t = bg_pkg::bg_tpl_req_t,
-    parameter type             tpl_rsp_t = bg_pkg::bg_tpl_rsp_t
+    parameter  bg_pkg::bg_cfg_t CFG       = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             tpl_req_t = bg_pkg::bg_tpl_req_t,
+    parameter  type             tpl_rsp_t = bg_pkg::bg_tpl_rsp_t,
+    localparam int unsigned     TapPair   = 2
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -39,7 +40,7 @@ module bg_corr_tpl #(
     // Cancel tap read for the canceller
     input  logic                                       ctap_bank_i,
     input  logic               [ bg_pkg::BG_TAP_W-1:0] ctap_addr_i,
-    output bg_pkg::bg_cplx16_t [                  1:0] ctap_o
+    output bg_pkg::bg_cplx16_t [          TapPair-1:0] ctap_o
 );
 
   import bg_pkg::*;
