@@ -6,15 +6,16 @@
 // also passes every predicted interval of an enabled slot, with the slot's power, to the nulling
 // unit's gate.
 module bg_xrate #(
-    parameter bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             glb_t       = bg_pkg::bg_glb_t,
-    parameter type             cfgbc_t     = bg_pkg::bg_cfgbc_t,
-    parameter type             xint_t      = bg_pkg::bg_xint_t,
-    parameter type             amp_t       = bg_pkg::bg_amp_t,
-    parameter type             job_t       = bg_pkg::bg_job_t,
-    parameter type             feed_t      = bg_pkg::bg_corr_feed_t,
-    parameter type             gate_t      = bg_pkg::bg_gate_t,
-    parameter int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4
+    parameter  bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             glb_t       = bg_pkg::bg_glb_t,
+    parameter  type             cfgbc_t     = bg_pkg::bg_cfgbc_t,
+    parameter  type             xint_t      = bg_pkg::bg_xint_t,
+    parameter  type             amp_t       = bg_pkg::bg_amp_t,
+    parameter  type             job_t       = bg_pkg::bg_job_t,
+    parameter  type             feed_t      = bg_pkg::bg_corr_feed_t,
+    parameter  type             gate_t      = bg_pkg::bg_gate_t,
+    parameter  int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4,
+    localparam int unsigned     TapPair     = 2
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -48,7 +49,7 @@ module bg_xrate #(
     output feed_t                                     feed_o,
     output logic                                      ctap_bank_o,
     output logic               [bg_pkg::BG_TAP_W-1:0] ctap_addr_o,
-    input  bg_pkg::bg_cplx16_t [                 1:0] ctap_i,
+    input  bg_pkg::bg_cplx16_t [         TapPair-1:0] ctap_i,
     // Intervals and powers towards the nulling unit
     output gate_t                                     gate_o,
     output logic                                      gate_valid_o
@@ -71,17 +72,22 @@ module bg_xrate #(
 
   // Intervals kept per slot
   localparam int unsigned Keep = 4;
+  localparam int unsigned StationW = 8;
+  localparam int unsigned CodeW = 16;
+  localparam int unsigned RatioW = 8;
+  localparam int unsigned GainW = 16;
+  localparam int unsigned LimitW = 7;
 
   // Slot settings
   logic [Slots-1:0] en;
-  logic [Slots-1:0][7:0] station;
+  logic [Slots-1:0][StationW-1:0] station;
   logic [Slots-1:0][BG_PULSE_W:0] npulses;
-  logic [Slots-1:0][15:0] code_a;
-  logic [Slots-1:0][15:0] code_b;
-  logic [Slots-1:0][7:0] ratio;
+  logic [Slots-1:0][CodeW-1:0] code_a;
+  logic [Slots-1:0][CodeW-1:0] code_b;
+  logic [Slots-1:0][RatioW-1:0] ratio;
   logic [Slots-1:0] allow;
-  logic [Slots-1:0][15:0] gain;
-  logic [Slots-1:0][6:0] ratio_cancel;
+  logic [Slots-1:0][GainW-1:0] gain;
+  logic [Slots-1:0][LimitW-1:0] ratio_cancel;
   logic restart;
   logic disable_slot;
   logic [BG_SLOT_W-1:0] event_slot;
@@ -143,7 +149,7 @@ module bg_xrate #(
   );
 
   // Amplitude table
-  logic [Slots-1:0][32:0] power;
+  logic [Slots-1:0][BG_POWER_W-1:0] power;
   bg_cplx16_t [Slots-1:0][BG_CHANS-1:0] cancel_amp;
   logic clear;
   logic [BG_SLOT_W-1:0] clear_slot;

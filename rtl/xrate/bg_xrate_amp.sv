@@ -3,8 +3,10 @@
 // amplitude times the slot's cancel gain), and both are written two cycles after the beat. A
 // slot's start token clears its entry.
 module bg_xrate_amp #(
-    parameter bg_pkg::bg_cfg_t CFG   = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             amp_t = bg_pkg::bg_amp_t
+    parameter  bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             amp_t  = bg_pkg::bg_amp_t,
+    localparam int unsigned     GainW  = 16,
+    localparam int unsigned     PowerW = bg_pkg::BG_POWER_W
 ) (
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
@@ -12,10 +14,10 @@ module bg_xrate_amp #(
     input  logic                                                             amp_valid_i,
     output logic                                                             amp_ready_o,
     input  amp_t                                                             amp_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][                15:0] gain_i,
+    input  logic               [ bg_pkg::BG_SLOTS-1:0][           GainW-1:0] gain_i,
     input  logic                                                             clear_i,
     input  logic               [bg_pkg::BG_SLOT_W-1:0]                       clear_slot_i,
-    output logic               [ bg_pkg::BG_SLOTS-1:0][                32:0] power_o,
+    output logic               [ bg_pkg::BG_SLOTS-1:0][          PowerW-1:0] power_o,
     output bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_o
 );
 
@@ -42,7 +44,7 @@ module bg_xrate_amp #(
   logic a1_valid_q;
   logic [BG_SLOT_W-1:0] a1_slot_q;
   logic signed [Parts-1:0][15:0] a1_part_q;
-  logic [15:0] a1_gain_q;
+  logic [GainW-1:0] a1_gain_q;
   bg_cplx16_t amp2;
 
   // Without the E channel its amplitude is taken as 0, so its products drop out in synthesis
@@ -91,7 +93,7 @@ module bg_xrate_amp #(
   end
 
   // Table write; an amplitude written in the cycle of a clear is kept
-  logic [32:0] power;
+  logic [PowerW-1:0] power;
   logic signed [Parts-1:0][15:0] scaled;
 
   always_comb begin

@@ -4,7 +4,8 @@
 // sample.
 // Every beat leaves exactly once, in order, after a fixed latency; only the sample changes.
 module bg_xrate_cancel #(
-    parameter type feed_t = bg_pkg::bg_corr_feed_t
+    parameter type feed_t = bg_pkg::bg_corr_feed_t,
+    localparam int unsigned TapPair = 2
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -16,7 +17,7 @@ module bg_xrate_cancel #(
     output logic               [bg_pkg::BG_TAP_W-1:0] ctap_addr_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // The second tap is there for interpolation, and the reconstruction uses whole taps
-    input  bg_pkg::bg_cplx16_t [                 1:0] ctap_i
+    input  bg_pkg::bg_cplx16_t [         TapPair-1:0] ctap_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 

@@ -2,8 +2,13 @@
 // Words of one broadcast are staged and applied together with its last beat, which also tells the
 // interval table whether the commit enabled (or restarted) or disabled the slot.
 module bg_xrate_cfg #(
-    parameter bg_pkg::bg_cfg_t CFG     = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             cfgbc_t = bg_pkg::bg_cfgbc_t
+    parameter  bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             cfgbc_t  = bg_pkg::bg_cfgbc_t,
+    localparam int unsigned     StationW = 8,
+    localparam int unsigned     CodeW    = 16,
+    localparam int unsigned     RatioW   = 8,
+    localparam int unsigned     GainW    = 16,
+    localparam int unsigned     LimitW   = 7
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -12,14 +17,14 @@ module bg_xrate_cfg #(
     output logic                                                 cfg_ready_o,
     input  cfgbc_t                                               cfg_i,
     output logic   [ bg_pkg::BG_SLOTS-1:0]                       en_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][                 7:0] station_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][        StationW-1:0] station_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_PULSE_W:0] npulses_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][                15:0] code_a_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][                15:0] code_b_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][                 7:0] ratio_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][           CodeW-1:0] code_a_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][           CodeW-1:0] code_b_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][          RatioW-1:0] ratio_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0]                       allow_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][                15:0] gain_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][                 6:0] cancel_limit_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][           GainW-1:0] gain_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][          LimitW-1:0] cancel_limit_o,
     output logic                                                 restart_o,
     output logic                                                 disable_o,
     output logic   [bg_pkg::BG_SLOT_W-1:0]                       event_slot_o
@@ -99,9 +104,9 @@ module bg_xrate_cfg #(
       en_o[slot]           <= en_new;
       station_o[slot]      <= ctrl_next[CtrlIdLsb+:8];
       npulses_o[slot]      <= ctrl_next[CtrlNLsb+:BG_PULSE_W+1];
-      code_a_o[slot]       <= code_next[15:0];
+      code_a_o[slot]       <= code_next[CodeW-1:0];
       code_b_o[slot]       <= code_next[31:16];
-      ratio_o[slot]        <= xrate_next[7:0];
+      ratio_o[slot]        <= xrate_next[RatioW-1:0];
       allow_o[slot]        <= CFG.cancel_en && xrate_next[XrateAllowBit];
       gain_o[slot]         <= CFG.cancel_en ? xrate_next[XrateGainLsb+:16] : 16'd0;
       cancel_limit_o[slot] <= CFG.cancel_en ? xrate_next[XrateLimitLsb+:7] : 7'd0;

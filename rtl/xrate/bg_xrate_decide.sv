@@ -5,17 +5,22 @@
 // the cancel limit, and any other outcome with interferers blanks the pulse. Jobs wait in a FIFO
 // while their decision runs alongside.
 module bg_xrate_decide #(
-    parameter bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
-    parameter type             job_t       = bg_pkg::bg_job_t,
-    parameter int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4,
-    parameter int unsigned     DEPTH       = 8,
-    parameter int unsigned     KEEP        = 4
+    parameter  bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             job_t       = bg_pkg::bg_job_t,
+    parameter  int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4,
+    parameter  int unsigned     DEPTH       = 8,
+    parameter  int unsigned     KEEP        = 4,
+    localparam int unsigned     GuardW      = 16,
+    localparam int unsigned     StationW    = 8,
+    localparam int unsigned     RatioW      = 8,
+    localparam int unsigned     LimitW      = 7,
+    localparam int unsigned     PowerW      = bg_pkg::BG_POWER_W
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic alive_i,
     input logic cancel_en_i,
-    input logic [15:0] guard_i,
+    input logic [GuardW-1:0] guard_i,
     input logic job_valid_i,
     output logic job_ready_o,
     input job_t job_i,
@@ -23,17 +28,17 @@ module bg_xrate_decide #(
     input logic job_ready_i,
     output job_t job_o,
     input logic [bg_pkg::BG_SLOTS-1:0] en_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][7:0] station_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][7:0] ratio_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][StationW-1:0] station_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][RatioW-1:0] ratio_i,
     input logic [bg_pkg::BG_SLOTS-1:0] allow_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][6:0] cancel_limit_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][LimitW-1:0] cancel_limit_i,
     input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_valid_i,
     input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_code_neg_i,
     input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_gone_i,
     input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0][bg_pkg::BG_IDX_W-1:0] int_first_i,
     input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0][bg_pkg::BG_IDX_W-1:0] int_last_i,
     output logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] expire_o,
-    input logic [bg_pkg::BG_SLOTS-1:0][32:0] power_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][PowerW-1:0] power_i,
     input bg_pkg::bg_cplx16_t [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_i,
     output logic clear_o,
     output logic [bg_pkg::BG_SLOT_W-1:0] clear_slot_o
@@ -46,9 +51,7 @@ module bg_xrate_decide #(
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned PtrW = $clog2(KEEP);
   localparam int unsigned IdxW = BG_IDX_W;
-  localparam int unsigned PowerW = 33;
   localparam int unsigned ThrW = PowerW + 16;
-  localparam int unsigned LimitW = 7;
   localparam int unsigned LimitThrW = PowerW + 2 * LimitW;
   // The cancel limit counts in eighths, so the source power is scaled by 8^2
   localparam int unsigned LimitScale = 6;
@@ -153,8 +156,8 @@ module bg_xrate_decide #(
   logic [IdxW-1:0] s2_lo_q;
   logic [IdxW-1:0] s2_hi_q;
   logic [PowerW+7:0] s2_scaled_q;
-  logic [7:0] s2_ratio_q;
-  logic [7:0] s2_station_q;
+  logic [RatioW-1:0] s2_ratio_q;
+  logic [StationW-1:0] s2_station_q;
   logic s2_allow_q;
   logic [PowerW+LimitW-1:0] s2_limit_scaled_q;
   logic [LimitW-1:0] s2_limit_q;

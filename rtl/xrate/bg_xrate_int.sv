@@ -3,8 +3,9 @@
 // pulse's code sign, found by counting the slot's intervals through its groups, and a mark that the
 // slot has been disabled since the interval arrived.
 module bg_xrate_int #(
-    parameter type         xint_t = bg_pkg::bg_xint_t,
-    parameter int unsigned KEEP   = 4
+    parameter  type         xint_t = bg_pkg::bg_xint_t,
+    parameter  int unsigned KEEP   = 4,
+    localparam int unsigned CodeW  = 16
 ) (
     input  logic                                                                      clk_i,
     input  logic                                                                      rst_ni,
@@ -13,8 +14,8 @@ module bg_xrate_int #(
     output logic                                                                      xint_ready_o,
     input  xint_t                                                                     xint_i,
     input  logic  [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_PULSE_W:0]                       npulses_i,
-    input  logic  [ bg_pkg::BG_SLOTS-1:0][                15:0]                       code_a_i,
-    input  logic  [ bg_pkg::BG_SLOTS-1:0][                15:0]                       code_b_i,
+    input  logic  [ bg_pkg::BG_SLOTS-1:0][           CodeW-1:0]                       code_a_i,
+    input  logic  [ bg_pkg::BG_SLOTS-1:0][           CodeW-1:0]                       code_b_i,
     input  logic                                                                      restart_i,
     input  logic                                                                      disable_i,
     input  logic  [bg_pkg::BG_SLOT_W-1:0]                                             event_slot_i,
