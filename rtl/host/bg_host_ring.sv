@@ -299,10 +299,10 @@ module bg_host_ring
   logic sel;
   logic wr;
   logic [5:0] word;
-  logic [31:0] wdata;
+  logic [RegDataW-1:0] wdata;
   logic hit;
   logic refuse;
-  logic [31:0] rdata;
+  logic [RegDataW-1:0] rdata;
   logic wr_ok;
   logic [63:0] base_full;
 
