@@ -48,25 +48,27 @@ module bg_host_acq
 
   localparam int unsigned Taps = BG_LANES;
 
+  localparam int unsigned WordAddrW = 7;
+
   // Word addresses within the block (byte address [8:2])
-  localparam logic [6:0] AddrCtrl = 7'h00;
-  localparam logic [6:0] AddrGri = 7'h01;
-  localparam logic [6:0] AddrGriFrac = 7'h02;
-  localparam logic [6:0] AddrFolds = 7'h03;
-  localparam logic [6:0] AddrCodeM = 7'h04;
-  localparam logic [6:0] AddrCodeS = 7'h05;
-  localparam logic [6:0] AddrStatus = 7'h06;
-  localparam logic [6:0] AddrPulses = 7'h07;
-  localparam logic [6:0] AddrTap = 7'h10;
-  localparam logic [6:0] AddrPeak = 7'h20;
-  localparam logic [6:0] AddrPeakPass = 7'h40;
-  localparam logic [6:0] AddrPeakGri = 7'h41;
-  localparam logic [6:0] AddrPeakGriFrac = 7'h42;
-  localparam logic [6:0] AddrPeakOriginLo = 7'h43;
-  localparam logic [6:0] AddrPeakOriginHi = 7'h44;
-  localparam logic [6:0] AddrHandoff = 7'h48;
-  localparam logic [6:0] AddrHandoffLead = 7'h49;
-  localparam logic [6:0] AddrHandoffStatus = 7'h4A;
+  localparam logic [WordAddrW-1:0] AddrCtrl = 7'h00;
+  localparam logic [WordAddrW-1:0] AddrGri = 7'h01;
+  localparam logic [WordAddrW-1:0] AddrGriFrac = 7'h02;
+  localparam logic [WordAddrW-1:0] AddrFolds = 7'h03;
+  localparam logic [WordAddrW-1:0] AddrCodeM = 7'h04;
+  localparam logic [WordAddrW-1:0] AddrCodeS = 7'h05;
+  localparam logic [WordAddrW-1:0] AddrStatus = 7'h06;
+  localparam logic [WordAddrW-1:0] AddrPulses = 7'h07;
+  localparam logic [WordAddrW-1:0] AddrTap = 7'h10;
+  localparam logic [WordAddrW-1:0] AddrPeak = 7'h20;
+  localparam logic [WordAddrW-1:0] AddrPeakPass = 7'h40;
+  localparam logic [WordAddrW-1:0] AddrPeakGri = 7'h41;
+  localparam logic [WordAddrW-1:0] AddrPeakGriFrac = 7'h42;
+  localparam logic [WordAddrW-1:0] AddrPeakOriginLo = 7'h43;
+  localparam logic [WordAddrW-1:0] AddrPeakOriginHi = 7'h44;
+  localparam logic [WordAddrW-1:0] AddrHandoff = 7'h48;
+  localparam logic [WordAddrW-1:0] AddrHandoffLead = 7'h49;
+  localparam logic [WordAddrW-1:0] AddrHandoffStatus = 7'h4A;
 
   // Refusal causes shown in HANDOFF_STATUS
   localparam logic [1:0] CauseHost = 2'd0;
@@ -115,7 +117,7 @@ module bg_host_acq
   // Access decode
   logic sel;
   logic wr;
-  logic [6:0] word;
+  logic [WordAddrW-1:0] word;
   logic [RegDataW-1:0] wdata;
   logic hit;
   logic [RegDataW-1:0] rdata;
@@ -124,16 +126,16 @@ module bg_host_acq
 
   assign sel = bus_valid_i && bus_req_i.tgt == TGT_ACQ;
   assign wr = bus_req_i.write;
-  assign word = bus_req_i.addr[8:2];
+  assign word = bus_req_i.addr[WordAddrW+1:2];
   assign wdata = bus_req_i.wdata;
   assign peak = acq_stat_i.peaks[word[4:2]];
 
   always_comb begin
     hit   = 1'b1;
     rdata = '0;
-    if (word >= AddrTap && word < AddrTap + 7'(Taps)) begin
+    if (word >= AddrTap && word < AddrTap + WordAddrW'(Taps)) begin
       rdata = tap_q[word[3:0]];
-    end else if (word >= AddrPeak && word < AddrPeak + 7'(4 * BG_PEAKS)) begin
+    end else if (word >= AddrPeak && word < AddrPeak + WordAddrW'(4 * BG_PEAKS)) begin
       unique case (word[1:0])
         2'd0: rdata = 32'(peak.offset);
         2'd1: rdata = {30'b0, peak.valid, peak.code_set};
@@ -205,7 +207,7 @@ module bg_host_acq
       stop_q  <= wr_ok && word == AddrCtrl && wdata[1];
       rearm_q <= wr_ok && word == AddrCtrl && wdata[2];
       if (wr_ok) begin
-        if (word >= AddrTap && word < AddrTap + 7'(Taps)) begin
+        if (word >= AddrTap && word < AddrTap + WordAddrW'(Taps)) begin
           tap_q[word[3:0]] <= wdata;
         end
         unique case (word)
@@ -255,7 +257,7 @@ module bg_host_acq
 
   assign ho_write = wr_ok && word == AddrHandoff;
   assign ho_new_slot = wdata[28:24];
-  assign ho_slot_ok = 7'(ho_new_slot) < CFG.num_slots && !slot_enabled_i[ho_new_slot]
+  assign ho_slot_ok = WordAddrW'(ho_new_slot) < CFG.num_slots && !slot_enabled_i[ho_new_slot]
       && !slot_pending_i[ho_new_slot] && slot_configured_i[ho_new_slot];
   assign ho_pass = ho_write && ho_state_q == HoIdle && ho_slot_ok;
   assign ho_answer = hrsp_valid_i && hrsp_ready_o;

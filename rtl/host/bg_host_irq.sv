@@ -45,14 +45,16 @@ module bg_host_irq
   localparam int unsigned BitPpsSkip = 11;
   localparam int unsigned BitAcqRefused = 12;
 
-  localparam logic [5:0] AddrStatus = 6'h00;
-  localparam logic [5:0] AddrEnable = 6'h01;
-  localparam logic [5:0] AddrLockEvent = 6'h02;
-  localparam logic [5:0] AddrLockMask = 6'h03;
-  localparam logic [5:0] AddrSlipEvent = 6'h04;
-  localparam logic [5:0] AddrSlipMask = 6'h05;
-  localparam logic [5:0] AddrCommitErr = 6'h06;
-  localparam logic [5:0] AddrLockState = 6'h07;
+  localparam int unsigned WordAddrW = 6;
+
+  localparam logic [WordAddrW-1:0] AddrStatus = 6'h00;
+  localparam logic [WordAddrW-1:0] AddrEnable = 6'h01;
+  localparam logic [WordAddrW-1:0] AddrLockEvent = 6'h02;
+  localparam logic [WordAddrW-1:0] AddrLockMask = 6'h03;
+  localparam logic [WordAddrW-1:0] AddrSlipEvent = 6'h04;
+  localparam logic [WordAddrW-1:0] AddrSlipMask = 6'h05;
+  localparam logic [WordAddrW-1:0] AddrCommitErr = 6'h06;
+  localparam logic [WordAddrW-1:0] AddrLockState = 6'h07;
 
   logic [ IrqBits-1:0] sticky_q;
   logic [ IrqBits-1:0] enable_q;
@@ -93,14 +95,14 @@ module bg_host_irq
   // Access
   logic sel;
   logic wr;
-  logic [5:0] word;
-  logic [31:0] wdata;
+  logic [WordAddrW-1:0] word;
+  logic [RegDataW-1:0] wdata;
   logic hit;
-  logic [31:0] rdata;
+  logic [RegDataW-1:0] rdata;
 
   assign sel = bus_valid_i && bus_req_i.tgt == TGT_IRQ;
   assign wr = bus_req_i.write;
-  assign word = bus_req_i.addr[7:2];
+  assign word = bus_req_i.addr[WordAddrW+1:2];
   assign wdata = bus_req_i.wdata;
 
   always_comb begin

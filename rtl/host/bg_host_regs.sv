@@ -42,59 +42,61 @@ module bg_host_regs
   localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
   localparam int unsigned PpmOffsets = 8;
 
+  localparam int unsigned WordAddrW = 10;
+
   // Word addresses (byte address [11:2])
-  localparam logic [9:0] AddrId = 10'h000;
-  localparam logic [9:0] AddrVersion = 10'h001;
-  localparam logic [9:0] AddrBuild = 10'h002;
-  localparam logic [9:0] AddrCtrl = 10'h004;
-  localparam logic [9:0] AddrDiv = 10'h005;
-  localparam logic [9:0] AddrAdcLat = 10'h006;
-  localparam logic [9:0] AddrFeCtrl = 10'h007;
-  localparam logic [9:0] AddrSampleLo = 10'h008;
-  localparam logic [9:0] AddrSampleHi = 10'h009;
-  localparam logic [9:0] AddrLostCount = 10'h00A;
-  localparam logic [9:0] AddrAdcErrCount = 10'h00B;
-  localparam logic [9:0] AddrLateCount = 10'h00C;
-  localparam logic [9:0] AddrStartLead = 10'h00D;
-  localparam logic [9:0] AddrXrateCtrl = 10'h00E;
-  localparam logic [9:0] AddrTbCmd = 10'h040;
-  localparam logic [9:0] AddrTbIncFrac = 10'h041;
-  localparam logic [9:0] AddrTbIncNs = 10'h042;
-  localparam logic [9:0] AddrTbLoadSecLo = 10'h044;
-  localparam logic [9:0] AddrTbLoadSecHi = 10'h045;
-  localparam logic [9:0] AddrTbLoadNs = 10'h046;
-  localparam logic [9:0] AddrTbLoadFrac = 10'h047;
-  localparam logic [9:0] AddrTbStepNs = 10'h048;
-  localparam logic [9:0] AddrTbStepFrac = 10'h049;
-  localparam logic [9:0] AddrTbSlewFrac = 10'h04A;
-  localparam logic [9:0] AddrTbSlewNs = 10'h04B;
-  localparam logic [9:0] AddrTbSlewCycles = 10'h04C;
-  localparam logic [9:0] AddrTbStatus = 10'h04D;
-  localparam logic [9:0] AddrTbSnapSecLo = 10'h050;
-  localparam logic [9:0] AddrTbSnapSecHi = 10'h051;
-  localparam logic [9:0] AddrTbSnapNs = 10'h052;
-  localparam logic [9:0] AddrTbSnapFrac = 10'h053;
-  localparam logic [9:0] AddrPpsCtrl = 10'h054;
-  localparam logic [9:0] AddrPpsOffsetNs = 10'h055;
-  localparam logic [9:0] AddrPpsOffsetFrac = 10'h056;
-  localparam logic [9:0] AddrPpsWidth = 10'h057;
-  localparam logic [9:0] AddrPpsSkipCount = 10'h058;
-  localparam logic [9:0] AddrNotchCtrl = 10'h180;
-  localparam logic [9:0] AddrNotchClip = 10'h181;
-  localparam logic [9:0] AddrNotchLink = 10'h182;
-  localparam logic [9:0] AddrNotchCfg = 10'h190;
-  localparam logic [9:0] AddrNotchPhaseDly0 = 10'h1BC;
-  localparam logic [9:0] AddrNotchPhaseDly1 = 10'h1BD;
-  localparam logic [9:0] AddrNotchGroupDly0 = 10'h1BE;
-  localparam logic [9:0] AddrNotchGroupDly1 = 10'h1BF;
-  localparam logic [9:0] AddrPpmCtrl = 10'h1C0;
-  localparam logic [9:0] AddrPpmOffset = 10'h1C8;
-  localparam logic [9:0] AddrEcdW0 = 10'h200;
-  localparam logic [9:0] AddrEcdW1 = 10'h210;
-  localparam logic [9:0] AddrNotchClip2 = 10'h281;
-  localparam logic [9:0] AddrNotchCfg2 = 10'h290;
-  localparam logic [9:0] AddrNotchPhaseDly2 = 10'h2BC;
-  localparam logic [9:0] AddrNotchGroupDly2 = 10'h2BE;
+  localparam logic [WordAddrW-1:0] AddrId = 10'h000;
+  localparam logic [WordAddrW-1:0] AddrVersion = 10'h001;
+  localparam logic [WordAddrW-1:0] AddrBuild = 10'h002;
+  localparam logic [WordAddrW-1:0] AddrCtrl = 10'h004;
+  localparam logic [WordAddrW-1:0] AddrDiv = 10'h005;
+  localparam logic [WordAddrW-1:0] AddrAdcLat = 10'h006;
+  localparam logic [WordAddrW-1:0] AddrFeCtrl = 10'h007;
+  localparam logic [WordAddrW-1:0] AddrSampleLo = 10'h008;
+  localparam logic [WordAddrW-1:0] AddrSampleHi = 10'h009;
+  localparam logic [WordAddrW-1:0] AddrLostCount = 10'h00A;
+  localparam logic [WordAddrW-1:0] AddrAdcErrCount = 10'h00B;
+  localparam logic [WordAddrW-1:0] AddrLateCount = 10'h00C;
+  localparam logic [WordAddrW-1:0] AddrStartLead = 10'h00D;
+  localparam logic [WordAddrW-1:0] AddrXrateCtrl = 10'h00E;
+  localparam logic [WordAddrW-1:0] AddrTbCmd = 10'h040;
+  localparam logic [WordAddrW-1:0] AddrTbIncFrac = 10'h041;
+  localparam logic [WordAddrW-1:0] AddrTbIncNs = 10'h042;
+  localparam logic [WordAddrW-1:0] AddrTbLoadSecLo = 10'h044;
+  localparam logic [WordAddrW-1:0] AddrTbLoadSecHi = 10'h045;
+  localparam logic [WordAddrW-1:0] AddrTbLoadNs = 10'h046;
+  localparam logic [WordAddrW-1:0] AddrTbLoadFrac = 10'h047;
+  localparam logic [WordAddrW-1:0] AddrTbStepNs = 10'h048;
+  localparam logic [WordAddrW-1:0] AddrTbStepFrac = 10'h049;
+  localparam logic [WordAddrW-1:0] AddrTbSlewFrac = 10'h04A;
+  localparam logic [WordAddrW-1:0] AddrTbSlewNs = 10'h04B;
+  localparam logic [WordAddrW-1:0] AddrTbSlewCycles = 10'h04C;
+  localparam logic [WordAddrW-1:0] AddrTbStatus = 10'h04D;
+  localparam logic [WordAddrW-1:0] AddrTbSnapSecLo = 10'h050;
+  localparam logic [WordAddrW-1:0] AddrTbSnapSecHi = 10'h051;
+  localparam logic [WordAddrW-1:0] AddrTbSnapNs = 10'h052;
+  localparam logic [WordAddrW-1:0] AddrTbSnapFrac = 10'h053;
+  localparam logic [WordAddrW-1:0] AddrPpsCtrl = 10'h054;
+  localparam logic [WordAddrW-1:0] AddrPpsOffsetNs = 10'h055;
+  localparam logic [WordAddrW-1:0] AddrPpsOffsetFrac = 10'h056;
+  localparam logic [WordAddrW-1:0] AddrPpsWidth = 10'h057;
+  localparam logic [WordAddrW-1:0] AddrPpsSkipCount = 10'h058;
+  localparam logic [WordAddrW-1:0] AddrNotchCtrl = 10'h180;
+  localparam logic [WordAddrW-1:0] AddrNotchClip = 10'h181;
+  localparam logic [WordAddrW-1:0] AddrNotchLink = 10'h182;
+  localparam logic [WordAddrW-1:0] AddrNotchCfg = 10'h190;
+  localparam logic [WordAddrW-1:0] AddrNotchPhaseDly0 = 10'h1BC;
+  localparam logic [WordAddrW-1:0] AddrNotchPhaseDly1 = 10'h1BD;
+  localparam logic [WordAddrW-1:0] AddrNotchGroupDly0 = 10'h1BE;
+  localparam logic [WordAddrW-1:0] AddrNotchGroupDly1 = 10'h1BF;
+  localparam logic [WordAddrW-1:0] AddrPpmCtrl = 10'h1C0;
+  localparam logic [WordAddrW-1:0] AddrPpmOffset = 10'h1C8;
+  localparam logic [WordAddrW-1:0] AddrEcdW0 = 10'h200;
+  localparam logic [WordAddrW-1:0] AddrEcdW1 = 10'h210;
+  localparam logic [WordAddrW-1:0] AddrNotchClip2 = 10'h281;
+  localparam logic [WordAddrW-1:0] AddrNotchCfg2 = 10'h290;
+  localparam logic [WordAddrW-1:0] AddrNotchPhaseDly2 = 10'h2BC;
+  localparam logic [WordAddrW-1:0] AddrNotchGroupDly2 = 10'h2BE;
 
   // Settings
   logic ctrl_adc_en_q;
@@ -153,11 +155,11 @@ module bg_host_regs
   // Access decode
   logic sel;
   logic wr;
-  logic [9:0] word;
-  logic [31:0] wdata;
+  logic [WordAddrW-1:0] word;
+  logic [RegDataW-1:0] wdata;
   logic hit;
   logic refuse;
-  logic [31:0] rdata;
+  logic [RegDataW-1:0] rdata;
   logic wr_ok;
   logic rd_ok;
   logic step_bad;
@@ -169,7 +171,7 @@ module bg_host_regs
 
   assign sel = bus_valid_i && bus_req_i.tgt == TGT_REGS;
   assign wr = bus_req_i.write;
-  assign word = bus_req_i.addr[11:2];
+  assign word = bus_req_i.addr[WordAddrW+1:2];
   assign wdata = bus_req_i.wdata;
   assign notch_index = word[4:0] - AddrNotchCfg[4:0];
   assign notch2_index = word[3:0];
@@ -210,11 +212,11 @@ module bg_host_regs
           15'b0, notch_stat_i.limit[2][notch2_index[3:1]], notch_stat_i.freq[2][notch2_index[3:1]]
         } : notch_cfg2_q[notch2_index[3:1]];
       end
-    end else if (word >= AddrPpmOffset && word < AddrPpmOffset + 10'(PpmOffsets)) begin
+    end else if (word >= AddrPpmOffset && word < AddrPpmOffset + WordAddrW'(PpmOffsets)) begin
       if (CFG.ppm_en) begin
         rdata = {16'b0, ppm_offset_q[word[2:0]]};
       end
-    end else if (word >= AddrEcdW0 && word < AddrEcdW1 + 10'(BG_POINTS)) begin
+    end else if (word >= AddrEcdW0 && word < AddrEcdW1 + WordAddrW'(BG_POINTS)) begin
       rdata = {16'b0, ecd_w_q[word[4]][word[3:0]]};
     end else begin
       unique case (word)
@@ -427,10 +429,11 @@ module bg_host_regs
       if (NotchE && in_notch2 && !notch2_index[0]) begin
         notch_cfg2_q[notch2_index[3:1]] <= wdata & NotchCfgFields;
       end
-      if (CFG.ppm_en && word >= AddrPpmOffset && word < AddrPpmOffset + 10'(PpmOffsets)) begin
+      if (CFG.ppm_en && word >= AddrPpmOffset
+          && word < AddrPpmOffset + WordAddrW'(PpmOffsets)) begin
         ppm_offset_q[word[2:0]] <= wdata[15:0];
       end
-      if (word >= AddrEcdW0 && word < AddrEcdW1 + 10'(BG_POINTS)) begin
+      if (word >= AddrEcdW0 && word < AddrEcdW1 + WordAddrW'(BG_POINTS)) begin
         ecd_w_q[word[4]][word[3:0]] <= wdata[15:0];
       end
       unique case (word)

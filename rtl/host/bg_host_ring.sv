@@ -60,17 +60,19 @@ module bg_host_ring
   localparam int unsigned DroppedBit = 41;
   localparam int unsigned RecLog2 = 5;
 
-  localparam logic [5:0] AddrBaseLo = 6'h00;
-  localparam logic [5:0] AddrBaseHi = 6'h01;
-  localparam logic [5:0] AddrSize = 6'h02;
-  localparam logic [5:0] AddrCtrl = 6'h03;
-  localparam logic [5:0] AddrWr = 6'h04;
-  localparam logic [5:0] AddrRd = 6'h05;
-  localparam logic [5:0] AddrThresh = 6'h06;
-  localparam logic [5:0] AddrFullDrop = 6'h07;
-  localparam logic [5:0] AddrOvfDrop = 6'h08;
-  localparam logic [5:0] AddrErrDrop = 6'h09;
-  localparam logic [5:0] AddrStatus = 6'h0A;
+  localparam int unsigned WordAddrW = 6;
+
+  localparam logic [WordAddrW-1:0] AddrBaseLo = 6'h00;
+  localparam logic [WordAddrW-1:0] AddrBaseHi = 6'h01;
+  localparam logic [WordAddrW-1:0] AddrSize = 6'h02;
+  localparam logic [WordAddrW-1:0] AddrCtrl = 6'h03;
+  localparam logic [WordAddrW-1:0] AddrWr = 6'h04;
+  localparam logic [WordAddrW-1:0] AddrRd = 6'h05;
+  localparam logic [WordAddrW-1:0] AddrThresh = 6'h06;
+  localparam logic [WordAddrW-1:0] AddrFullDrop = 6'h07;
+  localparam logic [WordAddrW-1:0] AddrOvfDrop = 6'h08;
+  localparam logic [WordAddrW-1:0] AddrErrDrop = 6'h09;
+  localparam logic [WordAddrW-1:0] AddrStatus = 6'h0A;
 
   // Registers
   logic [AddrW-1:RecLog2] base_q;
@@ -298,7 +300,7 @@ module bg_host_ring
   // Register access
   logic sel;
   logic wr;
-  logic [5:0] word;
+  logic [WordAddrW-1:0] word;
   logic [RegDataW-1:0] wdata;
   logic hit;
   logic refuse;
@@ -308,7 +310,7 @@ module bg_host_ring
 
   assign sel = bus_valid_i && bus_req_i.tgt == TGT_RING;
   assign wr = bus_req_i.write;
-  assign word = bus_req_i.addr[7:2];
+  assign word = bus_req_i.addr[WordAddrW+1:2];
   assign wdata = bus_req_i.wdata;
   assign base_full = 64'({base_q, 5'b0});
 
