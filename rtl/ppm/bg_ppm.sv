@@ -33,6 +33,14 @@ module bg_ppm #(
   localparam logic signed [24:0] PosMax = 25'sd983039;
   localparam int unsigned MetricW = 34;
   localparam int unsigned DropW = 6;
+  localparam int unsigned OffsetW = $clog2(Offsets);
+  localparam int unsigned OqW = 16;
+  localparam int unsigned ExpW = 5;
+  localparam int unsigned ScaledW = 12;
+  // Point store: two banks of 16 complex points, {re, im} of 32 bits each
+  localparam int unsigned PointW = 64;
+  localparam int unsigned StoreDepth = 2 * BG_POINTS;
+  localparam int unsigned StoreAddrW = $clog2(StoreDepth);
 
   // Context of a pulse, kept until its record leaves
   typedef struct packed {
@@ -43,7 +51,7 @@ module bg_ppm #(
     logic [31:0]           ts_sec;
     logic [BG_PULSE_W-1:0] pulse;
     logic                  en;
-    logic [2:0]            noff;
+    logic [OffsetW-1:0]    noff;
     logic [15:0]           ref16;
   } ctx_t;
 
@@ -132,15 +140,15 @@ module bg_ppm #(
   end
 
   // Two copies of the point store give the two points of an interpolation in one read
-  logic [63:0] point_a;
-  logic [63:0] point_b;
-  logic        read;
-  logic [ 4:0] read_addr_a;
-  logic [ 4:0] read_addr_b;
+  logic [    PointW-1:0] point_a;
+  logic [    PointW-1:0] point_b;
+  logic                  read;
+  logic [StoreAddrW-1:0] read_addr_a;
+  logic [StoreAddrW-1:0] read_addr_b;
 
   bg_ram_tp #(
-      .DEPTH(32),
-      .WIDTH(64)
+      .DEPTH(StoreDepth),
+      .WIDTH(PointW)
   ) u_points_a (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -153,8 +161,8 @@ module bg_ppm #(
   );
 
   bg_ram_tp #(
-      .DEPTH(32),
-      .WIDTH(64)
+      .DEPTH(StoreDepth),
+      .WIDTH(PointW)
   ) u_points_b (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -183,10 +191,10 @@ module bg_ppm #(
   logic        [Stages-1:0] valid_q;
   logic        [       3:0] issue_q   [    Stages];
   logic                     sel_q     [    Stages];
-  logic        [      15:0] oq_q      [2:Stages-1];
+  logic        [   OqW-1:0] oq_q      [2:Stages-1];
 
   logic signed [      38:0] oq_prod_a;
-  logic        [      15:0] oq_b;
+  logic        [   OqW-1:0] oq_b;
   logic        [      15:0] frac_a;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,16 +358,16 @@ module bg_ppm #(
   // Stage I: metrics of the offsets in use, the best one and the largest magnitude
   logic signed [MetricW-1:0] metric_q     [Offsets];
   logic signed [MetricW-1:0] best_q;
-  logic        [        2:0] best_index_q;
-  logic        [       15:0] best_oq_q;
+  logic        [OffsetW-1:0] best_index_q;
+  logic        [    OqW-1:0] best_oq_q;
   logic        [MetricW-2:0] largest_q;
   logic        [MetricW-2:0] magnitude;
-  logic        [        2:0] offset_index;
+  logic        [OffsetW-1:0] offset_index;
   logic                      in_use;
   logic                      first_offset;
   logic                      last_offset;
 
-  assign offset_index = 3'(issue_q[7] - 4'd1);
+  assign offset_index = OffsetW'(issue_q[7] - 4'd1);
   assign in_use = offset_index <= ctx_q[sel_q[7]].noff;
   assign first_offset = (issue_q[7] == 4'd1);
   assign last_offset = valid_q[8] && (issue_q[8] == 4'(Issues - 1));
@@ -387,10 +395,10 @@ module bg_ppm #(
   end
 
   // Stage J: exponent, then stage K: scaled metrics
-  logic [4:0] exponent_j;
-  logic [5:0] length;
-  logic       scale_j;
-  logic       sel_j;
+  logic [ExpW-1:0] exponent_j;
+  logic [     5:0] length;
+  logic            scale_j;
+  logic            sel_j;
 
   always_comb begin
     length = '0;
@@ -409,18 +417,18 @@ module bg_ppm #(
 
   always_ff @(posedge clk_i) begin
     if (last_offset) begin
-      exponent_j <= (length > 6'd11) ? 5'(length - 6'd11) : 5'd0;
+      exponent_j <= (length > 6'd11) ? ExpW'(length - 6'd11) : '0;
       sel_j      <= sel_q[8];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // the clamp reads the sign and the high bits only
-  function automatic logic signed [11:0] scale12(logic signed [MetricW-1:0] value,
-                                                 logic [4:0] exponent);
+  function automatic logic signed [ScaledW-1:0] scale12(logic signed [MetricW-1:0] value,
+                                                        logic [ExpW-1:0] exponent);
     logic signed [MetricW:0] rounded;
     logic signed [MetricW:0] shifted;
     rounded = (exponent == '0) ? (MetricW + 1)'(value) :
-        (MetricW + 1)'(value) + ((MetricW + 1)'(1) <<< (exponent - 5'd1));
+        (MetricW + 1)'(value) + ((MetricW + 1)'(1) <<< (exponent - 1'b1));
     shifted = rounded >>> exponent;
     if (shifted > (MetricW + 1)'(2047)) return 12'sd2047;
     if (shifted < -(MetricW + 1)'(2048)) return -12'sd2048;
@@ -428,10 +436,10 @@ module bg_ppm #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic signed [11:0] scaled_q       [Offsets];
-  logic        [ 4:0] exponent_q;
-  logic        [ 2:0] result_index_q;
-  logic        [15:0] result_oq_q;
+  logic signed [ScaledW-1:0] scaled_q       [Offsets];
+  logic        [   ExpW-1:0] exponent_q;
+  logic        [OffsetW-1:0] result_index_q;
+  logic        [    OqW-1:0] result_oq_q;
 
   always_ff @(posedge clk_i) begin
     if (scale_j) begin
