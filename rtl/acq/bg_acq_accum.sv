@@ -33,10 +33,13 @@ module bg_acq_accum #(
   localparam int unsigned WordW = 8 * AccW;
   localparam int unsigned Depth = 64;
   localparam int unsigned AddrW = 6;
+  localparam int unsigned Lanes = 4;
   localparam int unsigned ZW = 32;
-  // Tap sums are {re[79:40], im[39:0]}; we keep bits 8 and up of each part
-  localparam int unsigned ReLo = 80 - ZW;
-  localparam int unsigned ImHi = ZW + 7;
+  // Tap sums are {re, im} of BG_ACC_W bits each, and we keep the top ZW bits of each part
+  localparam int unsigned TapW = 2 * BG_ACC_W;
+  localparam int unsigned ReLo = TapW - ZW;
+  localparam int unsigned ImHi = BG_ACC_W - 1;
+  localparam int unsigned ImLo = BG_ACC_W - ZW;
 
   // Descriptor FIFO
   acq_chunk_t head;
@@ -81,22 +84,22 @@ module bg_acq_accum #(
   // Stage A: lane mapping of one response beat
   logic rsp_fire;
   logic [8:0] resp_q;
-  logic [3:0] a_en_q;
-  logic [3:0][AddrW-1:0] a_addr_q;
-  logic [3:0][1:0][ZW-1:0] a_z_q;
+  logic [Lanes-1:0] a_en_q;
+  logic [Lanes-1:0][AddrW-1:0] a_addr_q;
+  logic [Lanes-1:0][1:0][ZW-1:0] a_z_q;
   acq_chunk_t a_desc_q;
   logic a_final_q;
 
-  logic [3:0][79:0] rsp_sums;
+  logic [Lanes-1:0][TapW-1:0] rsp_sums;
 
   assign rsp_sums = acq_rsp_i.sum;
   assign rsp_fire = acq_rsp_valid_i && acq_rsp_ready_o;
   assign head_pop = rsp_fire && acq_rsp_i.last;
 
-  logic [3:0][10:0] beat_pos;
+  logic [Lanes-1:0][10:0] beat_pos;
 
   always_comb begin
-    for (int q = 0; q < 4; q++) begin
+    for (int q = 0; q < Lanes; q++) begin
       beat_pos[q] = 11'(resp_q) * 11'(per_beat) + 11'(q);
     end
   end
@@ -111,7 +114,7 @@ module bg_acq_accum #(
       a_final_q <= 1'b0;
       if (rsp_fire) begin
         resp_q <= acq_rsp_i.last ? 9'd0 : resp_q + 1'b1;
-        for (int q = 0; q < 4; q++) begin
+        for (int q = 0; q < Lanes; q++) begin
           if (3'(q) < acq_rsp_i.count) begin
             a_en_q[beat_pos[q][1:0]] <= 1'b1;
           end
@@ -123,11 +126,11 @@ module bg_acq_accum #(
 
   always_ff @(posedge clk_i) begin
     if (rsp_fire) begin
-      for (int q = 0; q < 4; q++) begin
+      for (int q = 0; q < Lanes; q++) begin
         if (3'(q) < acq_rsp_i.count) begin
           a_addr_q[beat_pos[q][1:0]] <= AddrW'(beat_pos[q] >> 2);
-          a_z_q[beat_pos[q][1:0]][0] <= rsp_sums[q][79:ReLo];
-          a_z_q[beat_pos[q][1:0]][1] <= rsp_sums[q][ImHi:8];
+          a_z_q[beat_pos[q][1:0]][0] <= rsp_sums[q][TapW-1:ReLo];
+          a_z_q[beat_pos[q][1:0]][1] <= rsp_sums[q][ImHi:ImLo];
         end
       end
       a_desc_q <= head;
@@ -135,16 +138,16 @@ module bg_acq_accum #(
   end
 
   // Stage B: read data arrives, new coherent sums
-  logic [3:0] b_en_q;
-  logic [3:0][AddrW-1:0] b_addr_q;
-  logic [3:0][1:0][ZW-1:0] b_z_q;
+  logic [Lanes-1:0] b_en_q;
+  logic [Lanes-1:0][AddrW-1:0] b_addr_q;
+  logic [Lanes-1:0][1:0][ZW-1:0] b_z_q;
   // The final-chunk flag travels in the reset b_final_q, so that bit of the copy is not read
   /* verilator lint_off UNUSEDSIGNAL */
   acq_chunk_t b_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic b_final_q;
-  logic [3:0][WordW-1:0] rdata;
-  logic [3:0][WordW-1:0] wdata;
+  logic [Lanes-1:0][WordW-1:0] rdata;
+  logic [Lanes-1:0][WordW-1:0] wdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,7 +177,7 @@ module bg_acq_accum #(
 
   // Word layout: field (loop, hypothesis, part) at ((2 x loop + hypothesis) x 2 + part) x AccW
   always_comb begin
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < Lanes; s++) begin
       wdata[s] = rdata[s];
       for (int l = 0; l < 2; l++) begin
         for (int h = 0; h < 2; h++) begin
@@ -194,9 +197,9 @@ module bg_acq_accum #(
   end
 
   // Stage C: write back
-  logic [3:0] c_en_q;
-  logic [3:0][AddrW-1:0] c_addr_q;
-  logic [3:0][WordW-1:0] c_data_q;
+  logic [Lanes-1:0] c_en_q;
+  logic [Lanes-1:0][AddrW-1:0] c_addr_q;
+  logic [Lanes-1:0][WordW-1:0] c_data_q;
   logic c_final_q;
   logic c_last_q;
   logic [ACQ_OFS_W-1:0] c_base_q;
@@ -278,7 +281,7 @@ module bg_acq_accum #(
   end
 
   // Lane RAMs
-  for (genvar s = 0; s < 4; s++) begin : g_lane
+  for (genvar s = 0; s < Lanes; s++) begin : g_lane
     logic             re;
     logic [AddrW-1:0] raddr;
 

@@ -19,6 +19,9 @@ module bg_acq_peak (
 
   localparam int unsigned OfsW = ACQ_OFS_W;
   localparam int unsigned EW = ACQ_ENERGY_W;
+  localparam int unsigned Sums = ACQ_ITEM_SUMS;
+  // Each sum loses its two low bits before the split squares
+  localparam int unsigned XW = ACQ_ACC_W - 2;
 
   // Wrap steps 1 to 4 take the last offset and then offset 0 of code set 0, then of code set 1.
   // Step 3 is reached by counting and needs no name.
@@ -34,9 +37,9 @@ module bg_acq_peak (
   } tag_t;
 
   // Stage 1: scale
-  logic             v1_q;
-  tag_t             t1_q;
-  logic [3:0][31:0] x1_q;
+  logic                    v1_q;
+  tag_t                    t1_q;
+  logic [Sums-1:0][XW-1:0] x1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,17 +53,17 @@ module bg_acq_peak (
     t1_q.offset   <= item_i.offset;
     t1_q.code_set <= item_i.code_set;
     t1_q.last     <= item_i.last;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < Sums; k++) begin
       x1_q[k] <= item_i.sums[k][ACQ_ACC_W-1:2];
     end
   end
 
   // Stage 2: partial products of the squares
-  logic             v2_q;
-  tag_t             t2_q;
-  logic [3:0][31:0] hh_q;
-  logic [3:0][32:0] hl_q;
-  logic [3:0][31:0] ll_q;
+  logic                  v2_q;
+  tag_t                  t2_q;
+  logic [Sums-1:0][31:0] hh_q;
+  logic [Sums-1:0][32:0] hl_q;
+  logic [Sums-1:0][31:0] ll_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,10 +75,10 @@ module bg_acq_peak (
 
   always_ff @(posedge clk_i) begin
     t2_q <= t1_q;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < Sums; k++) begin
       logic signed [15:0] hi;
       logic signed [16:0] lo;
-      hi = $signed(x1_q[k][31:16]);
+      hi = $signed(x1_q[k][XW-1:16]);
       lo = $signed({1'b0, x1_q[k][15:0]});
       hh_q[k] <= 32'(hi * hi);
       hl_q[k] <= 33'(hi * lo);
@@ -84,9 +87,9 @@ module bg_acq_peak (
   end
 
   // Stage 3: squares
-  logic               v3_q;
-  tag_t               t3_q;
-  logic [3:0][EW-1:0] sq_q;
+  logic                    v3_q;
+  tag_t                    t3_q;
+  logic [Sums-1:0][EW-1:0] sq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +101,7 @@ module bg_acq_peak (
 
   always_ff @(posedge clk_i) begin
     t3_q <= t2_q;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < Sums; k++) begin
       sq_q[k] <= ({hh_q[k], 32'd0}) + (EW'($signed(hl_q[k])) << 17) + EW'(ll_q[k]);
     end
   end

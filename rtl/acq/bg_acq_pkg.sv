@@ -36,11 +36,13 @@ package bg_acq_pkg;
   } acq_chunk_t;
 
   // Coherent sums of one offset and hypothesis: loop 0 re, im, loop 1 re, im
+  localparam int unsigned ACQ_ITEM_SUMS = 4;
+
   typedef struct packed {
-    logic [ACQ_OFS_W-1:0]      offset;
-    logic                      code_set;
-    logic                      last;
-    logic [3:0][ACQ_ACC_W-1:0] sums;
+    logic [ACQ_OFS_W-1:0]                    offset;
+    logic                                    code_set;
+    logic                                    last;
+    logic [ACQ_ITEM_SUMS-1:0][ACQ_ACC_W-1:0] sums;
   } acq_item_t;
 
 endpackage

@@ -209,16 +209,16 @@ module bg_acq_seq #(
   logic [         8:0]           remaining_q;
   logic                          rd_loop_q;
   logic [         2:0]           inflight_q;
-  logic [         3:0][     1:0] inflight_sub_q;
+  logic [    Subs-1:0][     1:0] inflight_sub_q;
   logic [FifoCntW-1:0]           count_q;
-  logic [         3:0][LenW-1:0] addr;
-  logic [         3:0][     1:0] sub;
+  logic [    Subs-1:0][LenW-1:0] addr;
+  logic [    Subs-1:0][     1:0] sub;
   logic [         2:0]           take;
   logic [         2:0]           prefix;
   logic                          room;
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < Subs; k++) begin
       logic [LenW:0] raw;
       raw = (LenW + 1)'(ptr_q) + (LenW + 1)'(k);
       addr[k] = (raw >= (LenW + 1)'(len_i)) ? LenW'(raw - (LenW + 1)'(len_i)) : LenW'(raw);
@@ -245,7 +245,7 @@ module bg_acq_seq #(
     rd_en_o   = '0;
     rd_addr_o = '0;
     if (rd_active_q && room) begin
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < Subs; k++) begin
         if (3'(k) < take) begin
           rd_en_o[sub[k]]   = 1'b1;
           rd_addr_o[sub[k]] = SubAddrW'(addr[k] >> 2);
@@ -287,14 +287,15 @@ module bg_acq_seq #(
   // Sample FIFO
   bg_cplx16_t [FifoDepth-1:0] fifo_q;
   bg_cplx16_t [FifoDepth-1:0] fifo_d;
-  bg_cplx16_t [3:0] push_data;
+  bg_cplx16_t [Subs-1:0] push_data;
   logic [2:0] pop;
   logic smp_fire;
 
   // The fold count bounds every entry by 2^shift full-scale samples, so the shifted parts fit 16
   // bits and their upper bits are copies of the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bg_cplx16_t scale(logic [WordW-1:0] word, logic [2:0] shift);
+  function automatic bg_cplx16_t scale(logic [WordW-1:0] word,
+                                       logic [bg_acq_pkg::ACQ_SHIFT_W-1:0] shift);
     bg_cplx16_t value;
     logic signed [PartW-1:0] re;
     logic signed [PartW-1:0] im;
@@ -307,7 +308,7 @@ module bg_acq_seq #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < Subs; k++) begin
       push_data[k] = scale(rd_data_i[inflight_sub_q[k]], shift_i);
     end
   end
@@ -323,7 +324,7 @@ module bg_acq_seq #(
       end
     end
     level = count_q - FifoCntW'(pop);
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < Subs; k++) begin
       if (3'(k) < inflight_q) begin
         fifo_d[level+FifoCntW'(k)] = push_data[k];
       end
