@@ -55,7 +55,7 @@ module bg_acq #(
   localparam int unsigned WordW = ACQ_WORD_W;
   localparam logic [BG_SAMPLE_W-1:0] AcqDelay = BG_SAMPLE_W'(BG_FE_ACQ_DELAY_Q4 / 16);
 
-  // Out of reset from the first edge after reset
+  // Alive flag
   logic alive_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
