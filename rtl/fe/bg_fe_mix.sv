@@ -58,7 +58,7 @@ module bg_fe_mix #(
     16'sd0
   };
 
-  // Register the input and look up the table
+  // Input register and table lookup
   logic in_q;
   logic [Chans-1:0][BG_ADC_W-1:0] data_q;
   logic [Chans-1:0][CoefW-1:0] coef_q;
