@@ -319,7 +319,7 @@ module bg_acq_fold #(
 
   for (genvar k = 0; k < 2; k++) begin : g_bank
     for (genvar l = 0; l < 2; l++) begin : g_loop
-      for (genvar s = 0; s < 4; s++) begin : g_sub
+      for (genvar s = 0; s < Subs; s++) begin : g_sub
         logic                fold_rd;
         logic                fold_wr;
         logic                pass_rd;
@@ -357,24 +357,30 @@ module bg_acq_fold #(
             .wdata_i(wdata),
             .rdata_o(ram_rdata[k][l][s])
         );
-
-`ifndef SYNTHESIS
-        a_pass_apart :
-        assert property (@(posedge clk_i) disable iff (!rst_ni) !((fold_rd || fold_wr) && pass_rd))
-        else $error("bg_acq_fold: pass read of the bank that is folding");
-`endif
       end
     end
   end
 
-  for (genvar s = 0; s < 4; s++) begin : g_out
+  for (genvar s = 0; s < Subs; s++) begin : g_out
     assign bank_data[0][s] = ram_rdata[rd_bank_q][0][s];
     assign bank_data[1][s] = ram_rdata[rd_bank_q][1][s];
     assign rd_data_o[s] = bank_data[rd_loop_q][s];
   end
 
 `ifndef SYNTHESIS
+  // Sub-RAMs of the pass reader's bank that the fold pipeline reads or writes
+  logic [Subs-1:0] fold_touch;
+
+  always_comb begin
+    fold_touch = '0;
+    if (valid1_q && op1_q.bank == rd_bank_i) fold_touch[op1_q.addr[1:0]] = 1'b1;
+    if (valid3_q && bank3_q == rd_bank_i) fold_touch[addr3_q[1:0]] = 1'b1;
+  end
+
   // Assertions
+  a_pass_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fold_touch & rd_en_i) == '0)
+  else $error("bg_acq_fold: pass read of the bank that is folding");
   a_beat_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_i |=> !bb_valid_i [* 3])
   else $error("bg_acq_fold: 62.5 kHz beats closer than four cycles");
