@@ -59,9 +59,8 @@ module bg_sched
     output logic                           xint_valid_o,
     input  logic                           xint_ready_i,
     output xint_t                          xint_o,
-    // Errors and state
-    output err_t                           err_o,
-    output logic    [bg_pkg::BG_SLOTS-1:0] enabled_o
+    // Errors
+    output err_t                           err_o
 );
 
   localparam int unsigned Slots = bg_pkg::BG_SLOTS;
@@ -182,7 +181,8 @@ module bg_sched
   );
 
   // Update store
-  logic [Slots-1:0][15:0] seq;
+  logic [Slots-1:0][SeqW-1:0] seq;
+  logic [Slots-1:0] enabled;
   logic take;
   logic [SlotW-1:0] take_slot;
   update_t take_update;
@@ -209,7 +209,7 @@ module bg_sched
       .apply_enable_i(apply_enable),
       .apply_start_i (apply_start),
       .seq_o         (seq),
-      .enabled_o     (enabled_o),
+      .enabled_o     (enabled),
       .late_o        (late),
       .late_slot_o   (late_slot)
   );
@@ -259,11 +259,11 @@ module bg_sched
       .main_due_i          (main_due),
       .interval_due_i      (interval_due),
       .tick_i              (tick),
-      .tick_n_i            (tick_i.n[HistW+HistTagW-1:0]),
+      .tick_n_i            (tick_i.n[HistW-1:0]),
       .tick_ts_i           (tick_i.ts),
       .n_last_i            (n_last_q),
       .seq_i               (seq),
-      .enabled_i           (enabled_o),
+      .enabled_i           (enabled),
       .commit_pending_i    (commit_pending_i),
       .take_o              (take),
       .take_slot_o         (take_slot),
@@ -399,6 +399,13 @@ module bg_sched
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    a_queue_depth :
+    assert (QUEUE_DEPTH >= MinQueueDepth)
+    else
+      $error("bg_sched: QUEUE_DEPTH %0d is below the minimum of %0d", QUEUE_DEPTH, MinQueueDepth);
+  end
+
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i |=> job_valid_o && $stable(
@@ -418,7 +425,6 @@ module bg_sched
   assert property (@(posedge clk_i)
       !rst_ni |-> !tick_ready_o && !bb_ready_o && !upd_ready_o && !cfgbc_ready_o)
   else $error("bg_sched: ready during reset");
-  // Ticks come one sample apart
   a_tick_consecutive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tick && n_seen_q |-> tick_i.n[IdxW-1:0] == n_last_q + 1'b1)

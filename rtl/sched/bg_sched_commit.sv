@@ -25,7 +25,8 @@ module bg_sched_commit
     input  commit_t                    commit_i,
     input  logic                       cfgbc_valid_i,
     output logic                       cfgbc_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // the E channel weight in ext is tracking's
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only some data bits are kept here, and the E channel weight in ext is the tracking unit's
     input  cfgbc_t                     cfgbc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Slot state changes
@@ -37,6 +38,13 @@ module bg_sched_commit
     output logic                       accepted_o,
     output commit_words_t              words_o
 );
+
+  // Shadow word layout
+  localparam int unsigned ShadowWordW = 32;
+  localparam int unsigned CtrlPulsesLsb = 16;
+  localparam int unsigned PulsesMaskLsb = 16;
+  localparam int unsigned CodeBLsb = 16;
+  localparam int unsigned TrackTapsLsb = 8;
 
   typedef enum logic [1:0] {
     CM_IDLE   = 2'd0,
@@ -66,16 +74,8 @@ module bg_sched_commit
   logic accepted;
   logic last_seen;
 
-  // Staging words used by the scheduler
-  logic [6:0] w_ctrl_q;
-  logic [31:0] w_start_lo_q;
-  logic [31:0] w_start_hi_q;
-  logic [31:0] w_start_frac_q;
-  logic [23:0] w_gri_q;
-  logic [31:0] w_gri_frac_q;
-  logic [31:0] w_pulses_q;
-  logic [31:0] w_code_q;
-  logic [14:0] w_track_q;
+  // Staging buffer, in the fields the scheduler keeps
+  commit_words_t staged_q;
 
   bg_sched_arb #(
       .N(SLOTS)
@@ -147,35 +147,39 @@ module bg_sched_commit
   always_ff @(posedge clk_i) begin
     if (beat) begin
       unique case (cfgbc_i.word)
-        bg_pkg::BG_SW_CTRL: w_ctrl_q <= {cfgbc_i.data[20:16], cfgbc_i.data[1:0]};
-        bg_pkg::BG_SW_START_LO: w_start_lo_q <= cfgbc_i.data;
-        bg_pkg::BG_SW_START_HI: w_start_hi_q <= cfgbc_i.data;
-        bg_pkg::BG_SW_START_FRAC: w_start_frac_q <= cfgbc_i.data;
-        bg_pkg::BG_SW_GRI: w_gri_q <= cfgbc_i.data[23:0];
-        bg_pkg::BG_SW_GRI_FRAC: w_gri_frac_q <= cfgbc_i.data;
-        bg_pkg::BG_SW_PULSES: w_pulses_q <= cfgbc_i.data;
-        bg_pkg::BG_SW_CODE: w_code_q <= cfgbc_i.data;
-        bg_pkg::BG_SW_TRACK: w_track_q <= cfgbc_i.data[14:0];
+        bg_pkg::BG_SW_CTRL: begin
+          staged_q.enable <= cfgbc_i.data[bg_pkg::BG_CTRL_ENABLE];
+          staged_q.restart <= cfgbc_i.data[bg_pkg::BG_CTRL_RESTART];
+          staged_q.settings.npulses <= cfgbc_i.data[CtrlPulsesLsb+:PulseCountW];
+        end
+        bg_pkg::BG_SW_START_LO: staged_q.start.n[0+:ShadowWordW] <= cfgbc_i.data;
+        bg_pkg::BG_SW_START_HI: staged_q.start.n[ShadowWordW+:ShadowWordW] <= cfgbc_i.data;
+        bg_pkg::BG_SW_START_FRAC: staged_q.start.frac <= cfgbc_i.data;
+        bg_pkg::BG_SW_GRI: staged_q.settings.gri_int <= cfgbc_i.data[0+:GriIntW];
+        bg_pkg::BG_SW_GRI_FRAC: staged_q.settings.gri_frac <= cfgbc_i.data;
+        bg_pkg::BG_SW_PULSES: begin
+          staged_q.settings.spacing   <= cfgbc_i.data[0+:SpacingW];
+          staged_q.settings.data_mask <= cfgbc_i.data[PulsesMaskLsb+:PulseMaskW];
+        end
+        bg_pkg::BG_SW_CODE: begin
+          staged_q.settings.code_a <= cfgbc_i.data[0+:PulseMaskW];
+          staged_q.settings.code_b <= cfgbc_i.data[CodeBLsb+:PulseMaskW];
+        end
+        bg_pkg::BG_SW_TRACK: begin
+          staged_q.settings.track_pt <= cfgbc_i.data[0+:TrackPtW];
+          staged_q.settings.ntaps <= cfgbc_i.data[TrackTapsLsb+:TapCountW];
+        end
         default: ;
       endcase
     end
   end
 
-  // Decoded words
+  // A tap count of 0 stands for the full template
   always_comb begin
-    words_o.enable = w_ctrl_q[0];
-    words_o.restart = w_ctrl_q[1];
-    words_o.start.n = {w_start_hi_q, w_start_lo_q};
-    words_o.start.frac = w_start_frac_q;
-    words_o.settings.npulses = w_ctrl_q[6:2];
-    words_o.settings.gri_int = w_gri_q[23:0];
-    words_o.settings.gri_frac = w_gri_frac_q;
-    words_o.settings.spacing = w_pulses_q[15:0];
-    words_o.settings.data_mask = w_pulses_q[31:16];
-    words_o.settings.code_a = w_code_q[15:0];
-    words_o.settings.code_b = w_code_q[31:16];
-    words_o.settings.track_pt = w_track_q[7:0];
-    words_o.settings.ntaps = (w_track_q[14:8] == '0) ? 7'd64 : w_track_q[14:8];
+    words_o = staged_q;
+    if (staged_q.settings.ntaps == '0) begin
+      words_o.settings.ntaps = TapCountW'(bg_pkg::BG_TAPS);
+    end
   end
 
   assign accepted_o = accepted_q;

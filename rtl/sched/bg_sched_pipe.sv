@@ -1,8 +1,9 @@
 // Event datapath of the scheduler. One event per cycle enters with its slot; the slot's
-// settings and timing row are read from two register files, the group advance and the pulse
-// times are computed over five stages with at most two adder levels each, and the last stage
-// writes the timing row, the channel state, and the token, window or interval it produced.
-// The slot is kept out of arbitration until that write, so a row is never read stale.
+// settings and timing row are read from two register files, and a token's timestamp from the
+// tick history one stage later. The group advance and the pulse times are computed over five
+// stages with at most two adder levels each, and the last stage writes the timing row, the
+// channel state, and the token, window or interval it produced. The slot is kept out of
+// arbitration until that write, so a row is never read stale.
 module bg_sched_pipe
   import bg_sched_pkg::*;
 #(
@@ -11,54 +12,54 @@ module bg_sched_pipe
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
     parameter int unsigned IDX_W = bg_pkg::BG_IDX_W
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
     // Event from the arbiter
-    input  logic                                             event_valid_i,
-    input  logic             [        SLOT_W-1:0]            event_slot_i,
-    input  event_e                                           event_kind_i,
-    input  logic                                             event_lost_i,
-    input  logic             [         SLOTS-1:0][IDX_W-1:0] main_due_i,
-    input  logic             [         SLOTS-1:0][IDX_W-1:0] interval_due_i,
+    input  logic                                     event_valid_i,
+    input  logic             [SLOT_W-1:0]            event_slot_i,
+    input  event_e                                   event_kind_i,
+    input  logic                                     event_lost_i,
+    input  logic             [ SLOTS-1:0][IDX_W-1:0] main_due_i,
+    input  logic             [ SLOTS-1:0][IDX_W-1:0] interval_due_i,
     // Tick history
-    input  logic                                             tick_i,
-    input  logic             [HistW+HistTagW-1:0]            tick_n_i,
-    input  bg_pkg::bg_time_t                                 tick_ts_i,
-    input  logic             [         IDX_W-1:0]            n_last_i,
+    input  logic                                     tick_i,
+    input  logic             [ HistW-1:0]            tick_n_i,
+    input  bg_pkg::bg_time_t                         tick_ts_i,
+    input  logic             [ IDX_W-1:0]            n_last_i,
     // Slot flags
-    input  logic             [         SLOTS-1:0][     15:0] seq_i,
-    input  logic             [         SLOTS-1:0]            enabled_i,
-    input  logic             [         SLOTS-1:0]            commit_pending_i,
+    input  logic             [ SLOTS-1:0][ SeqW-1:0] seq_i,
+    input  logic             [ SLOTS-1:0]            enabled_i,
+    input  logic             [ SLOTS-1:0]            commit_pending_i,
     // Update store
-    output logic                                             take_o,
-    output logic             [        SLOT_W-1:0]            take_slot_o,
-    input  update_t                                          take_i,
+    output logic                                     take_o,
+    output logic             [SLOT_W-1:0]            take_slot_o,
+    input  update_t                                  take_i,
     // Commit
-    output logic                                             apply_o,
-    output logic             [        SLOT_W-1:0]            apply_slot_o,
-    output logic                                             apply_enable_o,
-    output logic                                             apply_start_o,
-    input  logic                                             commit_accepted_i,
-    input  commit_words_t                                    commit_words_i,
+    output logic                                     apply_o,
+    output logic             [SLOT_W-1:0]            apply_slot_o,
+    output logic                                     apply_enable_o,
+    output logic                                     apply_start_o,
+    input  logic                                     commit_accepted_i,
+    input  commit_words_t                            commit_words_i,
     // Channel writeback
-    output logic                                             wb_valid_o,
-    output logic             [        SLOT_W-1:0]            wb_slot_o,
-    output logic                                             wb_state_we_o,
-    output main_state_e                                      wb_state_o,
-    output logic                                             wb_main_due_we_o,
-    output logic             [         IDX_W-1:0]            wb_main_due_o,
-    output logic                                             wb_armed_we_o,
-    output logic                                             wb_armed_o,
-    output logic                                             wb_interval_due_we_o,
-    output logic             [         IDX_W-1:0]            wb_interval_due_o,
+    output logic                                     wb_valid_o,
+    output logic             [SLOT_W-1:0]            wb_slot_o,
+    output logic                                     wb_state_we_o,
+    output main_state_e                              wb_state_o,
+    output logic                                     wb_main_due_we_o,
+    output logic             [ IDX_W-1:0]            wb_main_due_o,
+    output logic                                     wb_armed_we_o,
+    output logic                                     wb_armed_o,
+    output logic                                     wb_interval_due_we_o,
+    output logic             [ IDX_W-1:0]            wb_interval_due_o,
     // Products
-    output logic                                             entry_valid_o,
-    output entry_t                                           entry_o,
-    output logic                                             interval_valid_o,
-    output logic             [        SLOT_W-1:0]            interval_slot_o,
-    output logic             [         IDX_W-1:0]            interval_first_o,
-    output logic             [         IDX_W-1:0]            interval_last_o,
-    output logic                                             lost_o
+    output logic                                     entry_valid_o,
+    output entry_t                                   entry_o,
+    output logic                                     interval_valid_o,
+    output logic             [SLOT_W-1:0]            interval_slot_o,
+    output logic             [ IDX_W-1:0]            interval_first_o,
+    output logic             [ IDX_W-1:0]            interval_last_o,
+    output logic                                     lost_o
 );
 
   localparam int unsigned FirstStage = 1;
@@ -67,20 +68,20 @@ module bg_sched_pipe
 
   // Context carried down the pipeline
   typedef struct packed {
-    event_e            kind;
-    logic [SLOT_W-1:0] slot;
-    logic              lost;
-    logic [IDX_W-1:0]  main_due;
-    logic [IDX_W-1:0]  interval_due;
-    logic [15:0]       seq;
-    logic              pending;
-    logic              enable;
-    settings_t         settings;
-    timing_t           timing;
-    update_t           update;
-    logic              hit;
-    bg_pkg::bg_time_t  ts;
-    logic [4:0]        q;
+    event_e                 kind;
+    logic [SLOT_W-1:0]      slot;
+    logic                   lost;
+    logic [IDX_W-1:0]       main_due;
+    logic [IDX_W-1:0]       interval_due;
+    logic [SeqW-1:0]        seq;
+    logic                   pending;
+    logic                   enable;
+    settings_t              settings;
+    timing_t                timing;
+    update_t                update;
+    logic                   hit;
+    bg_pkg::bg_time_t       ts;
+    logic [PulseCountW-1:0] q;
   } ctx_t;
 
   // Values computed on the way. The next group start is summed in carry-save form (sum and
@@ -166,32 +167,40 @@ module bg_sched_pipe
     ctx0.interval_due = interval_due_i[event_slot_i];
   end
 
-  // Tick history
-  logic [HistDepth-1:0] hist_valid_q;
-  logic [HistDepth-1:0][HistTagW-1:0] hist_tag_q;
-  bg_pkg::bg_time_t [HistDepth-1:0] hist_ts_q;
+  // Tick history. Ticks come one sample apart, so the entry of an index less than HistDepth
+  // ticks old holds that tick's timestamp exactly when the tick came after reset, and the
+  // count of ticks since reset stands in for a valid bit and a tag per entry.
+  logic [HistCountW-1:0] hist_count_q;
+  logic hist_read;
+  logic [HistW-1:0] hist_index;
+  bg_pkg::bg_time_t hist_ts;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_valid_q <= '0;
-      hist_tag_q   <= '0;
-    end else if (tick_i) begin
-      hist_valid_q[tick_n_i[HistW-1:0]] <= 1'b1;
-      hist_tag_q[tick_n_i[HistW-1:0]]   <= tick_n_i[HistW+:HistTagW];
+      hist_count_q <= '0;
+    end else if (tick_i && (hist_count_q != HistCountW'(HistDepth))) begin
+      hist_count_q <= hist_count_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (tick_i) begin
-      hist_ts_q[tick_n_i[HistW-1:0]] <= tick_ts_i;
-    end
-  end
+  bg_ram_tp #(
+      .DEPTH(HistDepth),
+      .WIDTH($bits(bg_pkg::bg_time_t))
+  ) u_history (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (tick_i),
+      .waddr_i(tick_n_i),
+      .wdata_i(tick_ts_i),
+      .re_i   (hist_read),
+      .raddr_i(hist_index),
+      .rdata_o(hist_ts)
+  );
 
   // Stage 1: slot flags, update store, commit words, timestamp
   ctx_t ctx1;
   ctx_t ctx1_in;
   logic [IDX_W-1:0] token_age;
-  logic [HistW-1:0] hist_index;
   logic enabled1;
   logic accepted1;
   logic start1;
@@ -206,6 +215,7 @@ module bg_sched_pipe
   assign start1 = accepted1 && commit_words_i.enable && (!enabled1 || commit_words_i.restart);
   assign apply_enable_o = accepted1 ? commit_words_i.enable : enabled1;
   assign apply_start_o = start1;
+  assign hist_read = valid_q[FirstStage] && (ctx1_in.kind == EV_TOKEN);
   assign hist_index = timing_rd.g.n[HistW-1:0];
   assign token_age = n_last_i - timing_rd.g.n[IDX_W-1:0];
 
@@ -217,12 +227,10 @@ module bg_sched_pipe
     ctx1.settings = settings_rd;
     ctx1.timing = timing_rd;
     ctx1.update = '0;
-    ctx1.hit = (token_age < IDX_W'(HistDepth)) && hist_valid_q[hist_index] &&
-        (hist_tag_q[hist_index] == timing_rd.g.n[HistW+:HistTagW]);
-    ctx1.ts = hist_ts_q[hist_index];
+    ctx1.hit = token_age < IDX_W'(hist_count_q);
     unique case (ctx1_in.kind)
-      EV_WINDOW: ctx1.q = 5'(timing_rd.p_window) + 5'd1;
-      EV_INTERVAL: ctx1.q = 5'(timing_rd.p_interval) + 5'd1;
+      EV_WINDOW: ctx1.q = PulseCountW'(timing_rd.p_window) + 1'b1;
+      EV_INTERVAL: ctx1.q = PulseCountW'(timing_rd.p_interval) + 1'b1;
       default: ctx1.q = '0;
     endcase
     if (ctx1_in.kind == EV_ADVANCE) begin
@@ -251,7 +259,7 @@ module bg_sched_pipe
     return {carry, sum};
   endfunction
 
-  // Stage 2: products, first carry-save level
+  // Stage 2: timestamp, products, first carry-save level
   /* verilator lint_off UNUSEDSIGNAL */
   // Each stage reads only the context fields it needs; the rest only ride along
   ctx_t ctx2;
@@ -260,11 +268,17 @@ module bg_sched_pipe
   logic signed [bg_pkg::BG_TRIM_W-1:0] rate2;
   logic [GW-1:0] gri2;
   logic [GW-1:0] rate_word2;
-  logic [3:0] p_window2;
-  logic [3:0] p_interval2;
-  logic [15:0] code2;
+  logic [PulseW-1:0] p_window2;
+  logic [PulseW-1:0] p_interval2;
+  logic [PulseMaskW-1:0] code2;
 
-  assign ctx2 = ctx_q[2];
+  always_comb begin
+    ctx2 = ctx_q[2];
+    if (ctx_q[2].kind == EV_TOKEN && ctx_q[2].hit) begin
+      ctx2.ts = hist_ts;
+    end
+  end
+
   assign p_window2 = ctx2.timing.p_window;
   assign p_interval2 = ctx2.timing.p_interval;
   assign code2 = ctx2.timing.parity ? ctx2.settings.code_b : ctx2.settings.code_a;
@@ -295,8 +309,8 @@ module bg_sched_pipe
     // Window and interval fields
     calc2.code_neg = code2[p_window2];
     calc2.data = ctx2.settings.data_mask[p_window2];
-    calc2.last_window = 5'(p_window2) == (ctx2.settings.npulses - 5'd1);
-    calc2.last_interval = 5'(p_interval2) == (ctx2.settings.npulses - 5'd1);
+    calc2.last_window = PulseCountW'(p_window2) == (ctx2.settings.npulses - 1'b1);
+    calc2.last_interval = PulseCountW'(p_interval2) == (ctx2.settings.npulses - 1'b1);
     calc2.m0 = ctx2.main_due - IDX_W'(WindowLast);
     calc2.first = ctx2.interval_due + IDX_W'(IntervalLead);
   end
@@ -411,7 +425,7 @@ module bg_sched_pipe
         result6.entry.start = ctx6.timing.start;
         result6.entry.late = ctx6.timing.late;
         result6.entry.lost = !ctx6.hit;
-        result6.entry.aux = ctx6.hit ? ctx6.ts : '0;
+        result6.entry.aux = ctx6.ts;
         result6.state_we = 1'b1;
         result6.state = ST_WINDOW;
         result6.main_due_we = 1'b1;
@@ -502,7 +516,8 @@ module bg_sched_pipe
   always_ff @(posedge clk_i) begin
     ctx_q[FirstStage] <= ctx0;
     ctx_q[2] <= ctx1;
-    for (int unsigned k = 3; k <= LastStage; k++) begin
+    ctx_q[3] <= ctx2;
+    for (int unsigned k = 4; k <= LastStage; k++) begin
       ctx_q[k] <= ctx_q[k-1];
     end
     calc_q[FirstStage] <= '0;
@@ -539,13 +554,16 @@ module bg_sched_pipe
   a_apply_pulses :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply_o && commit_accepted_i && commit_words_i.enable |->
-      (commit_words_i.settings.npulses inside {[5'd1 : 5'd16]}) &&
-      (commit_words_i.settings.ntaps inside {[7'd1 : 7'd64]}))
+      (commit_words_i.settings.npulses inside {[PulseCountW'(1) : PulseCountW'(bg_pkg::BG_PULSES)]}) &&
+      (commit_words_i.settings.ntaps inside {[TapCountW'(1) : TapCountW'(bg_pkg::BG_TAPS)]}))
   else $error("bg_sched_pipe: applied pulse or tap count out of range");
   a_one_event_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_i |-> !(valid_q[FirstStage] && (ctx_q[FirstStage].slot == event_slot_i)))
   else $error("bg_sched_pipe: second event of a slot in the pipeline");
+  a_hist_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hist_count_q <= HistCountW'(HistDepth))
+  else $error("bg_sched_pipe: tick history count past the history depth");
 `endif
 
 endmodule

@@ -10,15 +10,28 @@ package bg_sched_pkg;
   localparam int unsigned WindowSpanSamples = 4 * (WindowLast - WindowFront);
 
   // Queue and tick history
+  localparam int unsigned MinQueueDepth = 64;
   localparam int unsigned TokenReserve = 32;
   localparam int unsigned IntervalDepth = 8;
   localparam int unsigned HistDepth = 128;
-  localparam int unsigned HistW = 7;
-  localparam int unsigned HistTagW = 8;
+  localparam int unsigned HistW = $clog2(HistDepth);
+  localparam int unsigned HistCountW = $clog2(HistDepth + 1);
 
   // Update store widths
   localparam int unsigned PhaseAccW = 52;
   localparam int unsigned CycleAccW = 12;
+
+  // Settings and entry field widths
+  localparam int unsigned SeqW = bg_pkg::BG_SEQ_W;
+  localparam int unsigned PulseW = bg_pkg::BG_PULSE_W;
+  localparam int unsigned PulseCountW = bg_pkg::BG_PULSE_W + 1;
+  localparam int unsigned PulseMaskW = bg_pkg::BG_PULSES;
+  localparam int unsigned GriIntW = 24;
+  localparam int unsigned SpacingW = 16;
+  localparam int unsigned TrackPtW = 8;
+  localparam int unsigned TapCountW = bg_pkg::BG_TAP_W + 1;
+  localparam int unsigned FracW = bg_pkg::BG_FRAC_W;
+  localparam int unsigned AuxW = $bits(bg_pkg::bg_time_t);
 
   typedef enum logic [2:0] {
     ST_DISABLED = 3'd0,
@@ -40,25 +53,25 @@ package bg_sched_pkg;
 
   // Active settings of one slot, as kept in the settings file
   typedef struct packed {
-    logic [4:0]  npulses;
-    logic [23:0] gri_int;
-    logic [31:0] gri_frac;
-    logic [15:0] spacing;
-    logic [15:0] data_mask;
-    logic [15:0] code_a;
-    logic [15:0] code_b;
-    logic [7:0]  track_pt;
-    logic [6:0]  ntaps;
+    logic [PulseCountW-1:0] npulses;
+    logic [GriIntW-1:0]     gri_int;
+    logic [FracW-1:0]       gri_frac;
+    logic [SpacingW-1:0]    spacing;
+    logic [PulseMaskW-1:0]  data_mask;
+    logic [PulseMaskW-1:0]  code_a;
+    logic [PulseMaskW-1:0]  code_b;
+    logic [TrackPtW-1:0]    track_pt;
+    logic [TapCountW-1:0]   ntaps;
   } settings_t;
 
   // Timing row of one slot
   typedef struct packed {
     bg_pkg::bg_stime_t                   g;
     logic signed [bg_pkg::BG_TRIM_W-1:0] rate;
-    logic [31:0]                         sub;
+    logic [FracW-1:0]                    sub;
     logic                                parity;
-    logic [3:0]                          p_window;
-    logic [3:0]                          p_interval;
+    logic [PulseW-1:0]                   p_window;
+    logic [PulseW-1:0]                   p_interval;
     logic                                start;
     logic                                late;
   } timing_t;
@@ -82,28 +95,28 @@ package bg_sched_pkg;
 
   // Window fields in the queue entry's second half
   typedef struct packed {
-    logic [24:0] pad;
-    logic [6:0]  ntaps;
-    logic [31:0] m0;
-    logic [31:0] sub;
+    logic [AuxW-TapCountW-bg_pkg::BG_IDX_W-FracW-1:0] pad;
+    logic [TapCountW-1:0]                             ntaps;
+    logic [bg_pkg::BG_IDX_W-1:0]                      m0;
+    logic [FracW-1:0]                                 sub;
   } window_aux_t;
 
   // Job queue entry; aux holds the token's timestamp or a window_aux_t
   typedef struct packed {
-    logic              token;
-    logic [4:0]        slot;
-    logic [15:0]       seq;
-    logic              parity;
-    logic              start;
-    logic              late;
-    logic              lost;
-    logic [3:0]        pulse;
-    logic              last;
-    logic              data;
-    logic              code_neg;
-    logic [4:0]        npulses;
-    bg_pkg::bg_stime_t g;
-    logic [95:0]       aux;
+    logic                         token;
+    logic [bg_pkg::BG_SLOT_W-1:0] slot;
+    logic [SeqW-1:0]              seq;
+    logic                         parity;
+    logic                         start;
+    logic                         late;
+    logic                         lost;
+    logic [PulseW-1:0]            pulse;
+    logic                         last;
+    logic                         data;
+    logic                         code_neg;
+    logic [PulseCountW-1:0]       npulses;
+    bg_pkg::bg_stime_t            g;
+    logic [AuxW-1:0]              aux;
   } entry_t;
 
 endpackage

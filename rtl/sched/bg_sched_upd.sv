@@ -9,33 +9,33 @@ module bg_sched_upd
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Group updates
-    input  logic                       upd_valid_i,
-    output logic                       upd_ready_o,
-    input  upd_t                       upd_i,
+    input  logic                           upd_valid_i,
+    output logic                           upd_ready_o,
+    input  upd_t                           upd_i,
     // Advance takes the store
-    input  logic                       take_i,
-    input  logic    [SLOT_W-1:0]       take_slot_i,
-    output update_t                    take_o,
+    input  logic                           take_i,
+    input  logic    [SLOT_W-1:0]           take_slot_i,
+    output update_t                        take_o,
     // Commit applied
-    input  logic                       apply_i,
-    input  logic    [SLOT_W-1:0]       apply_slot_i,
-    input  logic                       apply_enable_i,
-    input  logic                       apply_start_i,
+    input  logic                           apply_i,
+    input  logic    [SLOT_W-1:0]           apply_slot_i,
+    input  logic                           apply_enable_i,
+    input  logic                           apply_start_i,
     // Slot sequence and enable
-    output logic    [ SLOTS-1:0][15:0] seq_o,
-    output logic    [ SLOTS-1:0]       enabled_o,
+    output logic    [ SLOTS-1:0][SeqW-1:0] seq_o,
+    output logic    [ SLOTS-1:0]           enabled_o,
     // Late update pulse
-    output logic                       late_o,
-    output logic    [SLOT_W-1:0]       late_slot_o
+    output logic                           late_o,
+    output logic    [SLOT_W-1:0]           late_slot_o
 );
 
   logic ready_q;
   logic in_valid_q;
   logic [SLOT_W-1:0] in_slot_q;
-  logic [bg_pkg::BG_SEQ_W-1:0] in_seq_q;
+  logic [SeqW-1:0] in_seq_q;
   logic signed [bg_pkg::BG_TRIM_W-1:0] in_rate_q;
   update_t stored_q;
   update_t stored_next;
@@ -43,12 +43,12 @@ module bg_sched_upd
   logic signed [CycleAccW-1:0] cycle_sum_q;
 
   update_t [SLOTS-1:0] store_q;
-  logic [SLOTS-1:0][15:0] seq_q;
-  logic [SLOTS-1:0][15:0] start_seq_q;
+  logic [SLOTS-1:0][SeqW-1:0] seq_q;
+  logic [SLOTS-1:0][SeqW-1:0] start_seq_q;
   logic [SLOTS-1:0] enabled_q;
 
-  logic [15:0] age;
-  logic [15:0] span;
+  logic [SeqW-1:0] age;
+  logic [SeqW-1:0] span;
   logic accept;
   logic is_late;
   update_t stored;
@@ -173,7 +173,6 @@ module bg_sched_upd
   end
 
 `ifndef SYNTHESIS
-  // An advance and a commit never meet on one slot
   a_take_apply :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_i && apply_i |-> take_slot_i != apply_slot_i)
