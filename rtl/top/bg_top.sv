@@ -197,10 +197,9 @@ module bg_top #(
   bg_null_u_t                        nullu;
   logic                              acq_rsp_valid;
   logic                              acq_rsp_ready;
-  // Enabled-slot outputs of the host and the scheduler, which no unit at this level reads
+  // Enabled-slot output of the host, which no unit at this level reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [   BG_SLOTS-1:0] slot_enabled;
-  logic            [   BG_SLOTS-1:0] sched_enabled;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bg_rst_sync #(
@@ -406,8 +405,7 @@ module bg_top #(
       .xint_valid_o    (xint_valid),
       .xint_ready_i    (xint_ready),
       .xint_o          (xint),
-      .err_o           (sched_err),
-      .enabled_o       (sched_enabled)
+      .err_o           (sched_err)
   );
 
   bg_xrate #(
