@@ -28,6 +28,7 @@ module tb_sched_core #(
   localparam int unsigned ScenKeep = 10;
   localparam int unsigned ScenFull = 11;
   localparam int unsigned ScenRoom = 12;
+  localparam int unsigned ScenHistory = 13;
   localparam bit Overflowing = (SCEN == ScenOverflow) || (SCEN == ScenFull) || (SCEN == ScenRoom);
 
   localparam int unsigned QueueDepth = 128;
@@ -35,6 +36,10 @@ module tb_sched_core #(
   localparam int unsigned LateBound = (SCEN == ScenLead) ? 24 : 160;
   localparam longint unsigned WatchdogCycles = 64'(RUN_SAMPLES + 30000) * 64'(DIV) + 400000;
   localparam int unsigned PastSlot = 5;
+  // Tick history depth of the specification, and the first slot of the history test's starts
+  // around the first tick after reset
+  localparam int unsigned HistDepth = 128;
+  localparam int unsigned FirstTickSlot = 8;
 
   // Clock and reset
   logic clk;
@@ -67,8 +72,7 @@ module tb_sched_core #(
   bg_job_t job;
   logic xint_valid, xint_ready;
   bg_xint_t xint;
-  bg_err_t err;
-  logic [BG_SLOTS-1:0] enabled;
+  bg_err_t  err;
 
   bg_sched #(
       .CFG        (bg_pkg::BG_CFG_BUILD),
@@ -102,8 +106,7 @@ module tb_sched_core #(
       .xint_valid_o    (xint_valid),
       .xint_ready_i    (xint_ready),
       .xint_o          (xint),
-      .err_o           (err),
-      .enabled_o       (enabled)
+      .err_o           (err)
   );
 
   // Model
@@ -228,6 +231,7 @@ module tb_sched_core #(
   longint unsigned bb_seen_cycle[65536];
   longint unsigned n_next;
   longint unsigned n_last;
+  longint unsigned n_first;
   logic n_any;
   longint unsigned m_last;
   logic m_any;
@@ -271,6 +275,7 @@ module tb_sched_core #(
         // due, and an update is classified one cycle after its handshake, so an update handed
         // over up to three cycles after that tick is in time
         if (race_armed && n_next[31:0] == race_due) race_at = cycle + 1 + 64'(race_offset);
+        if (!n_any) n_first = n_next;
         n_last = n_next;
         n_any  = 1'b1;
       end
@@ -348,8 +353,10 @@ module tb_sched_core #(
     if (SCEN == ScenLead && slot < 2 && !past_slot_on) begin
       {shadow[slot][2], shadow[slot][1]} = n_last + 64'(2000 + slot);
     end
-    // The host refuses an enabling start outside START_LEAD to 2^30 samples ahead
-    if (shadow[slot][0][0] && (!was_enabled || shadow[slot][0][1]) && !past_slot_on) begin
+    // The host refuses an enabling start outside START_LEAD to 2^30 samples ahead, except
+    // the starts in the past of the lead and history tests
+    if (shadow[slot][0][0] && (!was_enabled || shadow[slot][0][1]) && !past_slot_on &&
+        SCEN != ScenHistory) begin
       longint lead;
       lead = longint'({shadow[slot][2], shadow[slot][1]} - n_last);
       if (lead < 2000 || lead > (64'd1 << 30)) accept = 1'b0;
@@ -470,6 +477,41 @@ module tb_sched_core #(
     commit_pending[slot] = 1'b1;
     pending_since[slot]  = cycle;
   endtask
+
+  // Tick history: a token finds its tick's timestamp when the tick came after the first tick
+  // since reset and is less than HistDepth ticks old at the lookup. The lookup is six cycles
+  // before the push and our n_last runs at most one cycle ahead of the block's, so at most one
+  // tick lies between them at DIV 32: an age of HistDepth at the push may go either way.
+  int unsigned hist_hit_near;
+  int unsigned hist_miss_near;
+  int unsigned hist_hit_early;
+  int unsigned hist_miss_first;
+
+  always @(posedge clk) begin
+    if (rst_n && n_any && dut.entry_valid && dut.entry.token) begin
+      logic [31:0] age;
+      logic [31:0] since;
+      logic before_first;
+      age = n_last[31:0] - dut.entry.g.n[31:0];
+      since = n_last[31:0] - n_first[31:0];
+      before_first = age > since;
+      if (!before_first && age < 32'(HistDepth) && dut.entry.lost) begin
+        fail($sformatf("slot %0d: token %0d ticks old marked lost", dut.entry.slot, age));
+      end
+      if ((before_first || age > 32'(HistDepth)) && !dut.entry.lost) begin
+        fail($sformatf(
+             "slot %0d: token %0d ticks old, %0d ticks after reset, not marked lost",
+             dut.entry.slot,
+             age,
+             since
+             ));
+      end
+      if (!dut.entry.lost && age >= 32'(HistDepth - 8)) hist_hit_near++;
+      if (dut.entry.lost && age > 32'(HistDepth) && age <= 32'(HistDepth + 8)) hist_miss_near++;
+      if (!dut.entry.lost && since < 32'(HistDepth)) hist_hit_early++;
+      if (dut.entry.lost && before_first && age < 32'(HistDepth)) hist_miss_first++;
+    end
+  end
 
   // The commit point of an enabled slot lies between its groups
   longint unsigned last_interval_seq[BG_SLOTS];
@@ -991,6 +1033,11 @@ module tb_sched_core #(
   initial begin
     rng_state = 32'(SEED) ^ 32'h1234_5678 ^ 32'(SCEN * 977);
     errors = 0;
+    hist_hit_near = 0;
+    hist_miss_near = 0;
+    hist_hit_early = 0;
+    hist_miss_first = 0;
+    n_first = 0;
     epoch = 0;
     host_free = 0;
     refusals = 0;
@@ -1104,6 +1151,34 @@ module tb_sched_core #(
         sched_en = 1'b1;
         wait_samples(run_samples / 2);
       end
+      ScenHistory: begin
+        longint unsigned start;
+        relaxed = 1'b1;
+        // Starts in the past, one just before the first tick after reset and one just after it
+        for (int unsigned k = 0; k < 2; k++) begin
+          start = n_first - 64'd5 + 64'(10 * k);
+          make_settings(FirstTickSlot + k, 1'b1, 1'b0, 64'(0), 1);
+          shadow[FirstTickSlot+k][1] = start[31:0];
+          shadow[FirstTickSlot+k][2] = start[63:32];
+          request_commit(FirstTickSlot + k);
+        end
+        wait_samples(200);
+        // Eight tokens due on consecutive samples while scheduling is stopped, resumed so that
+        // their ages at the lookup straddle the history depth
+        start = n_last + 3000;
+        for (int unsigned k = 0; k < 8; k++) begin
+          make_settings(k, 1'b1, 1'b0, 64'(0), 1);
+          shadow[k][1] = 32'(start + 64'(k));
+          shadow[k][2] = 32'((start + 64'(k)) >> 32);
+          request_commit(k);
+        end
+        while (n_last < start - 64'd40) @(negedge clk);
+        freeze_at = cycle;
+        sched_en  = 1'b0;
+        while (n_last < start + 64'(HistDepth + 3)) @(negedge clk);
+        sched_en = 1'b1;
+        wait_samples(run_samples);
+      end
       ScenRoom: begin
         // One pulse per group on one start: the correlator takes 31 jobs and stops, so the
         // windows of group 2 end on the window reserve exactly and the 32 tokens of group 3 meet
@@ -1204,6 +1279,16 @@ module tb_sched_core #(
       fail($sformatf("a job was pushed %0d cycles after it was due", push_late_max));
     end
     if (SCEN == ScenLead && start_tokens != 3) fail("a start in the lead test was refused");
+    if (SCEN == ScenHistory && (hist_hit_near == 0 || hist_miss_near == 0 || hist_hit_early == 0 ||
+                                hist_miss_first == 0)) begin
+      fail($sformatf(
+           "history bounds not reached: %0d and %0d near the depth, %0d and %0d after reset",
+           hist_hit_near,
+           hist_miss_near,
+           hist_hit_early,
+           hist_miss_first
+           ));
+    end
     if (SCEN == ScenCommit && (grants_enabled < 5 || grants_disabled < 5 || refusals < 3 ||
                                start_tokens < SLOTS_USED + 3)) begin
       fail("too few commits of each kind");
@@ -1223,6 +1308,11 @@ module tb_sched_core #(
              commits_done, grants_enabled, refusals, start_tokens);
     $display("%s: %0d lost windows, %0d lost tokens, queue peak %0d, push lateness %0d, %0d cycles",
              NAME, lost_windows, lost_tokens, queue_peak, push_late_max, cycle);
+    if (SCEN == ScenHistory) begin
+      $display(
+          "%s: tokens near the history depth: %0d found, %0d lost; after reset: %0d found, %0d lost before the first tick",
+          NAME, hist_hit_near, hist_miss_near, hist_hit_early, hist_miss_first);
+    end
     if (SCEN == ScenKeep) begin
       $display("%s: %0d updates stored across a commit (%0d late, %0d with a refusal)", NAME,
                kept_updates, kept_late, kept_refused);
