@@ -81,10 +81,6 @@ Ports
      - ``bg_err_t``
      - one-cycle error pulses: ``lost_window``, ``late_update``,
        ``queue_full`` and ``slot``; ``adc_frame`` is always 0
-   * - ``enabled_o``
-     - out
-     - 32
-     - bit ``s`` is 1 while slot ``s`` is enabled in the active settings
 
 Every ready output is low while ``rst_ni`` is low and in the first cycle after
 its release, and high otherwise, except ``commit_ready_o``, which is high only
@@ -94,7 +90,8 @@ while a grant is waiting for its answer. ``tick``, ``bb``, ``upd`` and
 Parameters are ``CFG`` (slots at or above ``CFG.num_slots`` are never granted
 and stay disabled), the stream types with the ``bg_pkg`` defaults,
 ``FE_DELAY_Q4`` (default ``bg_pkg::BG_FE_DELAY_Q4``) and ``QUEUE_DEPTH``
-(default 128, at least 64).
+(default 128). An assertion stops the simulation when ``QUEUE_DEPTH`` is
+below 64.
 
 Slot settings
 -------------
@@ -438,9 +435,16 @@ entries, RAM-backed) and leave it in order on ``job_o``.
      - ``N``
      - ``N``
 
-The token's timestamp comes from a history of the last 128 ticks, indexed by
-the low seven bits of ``n``. It hits when ``0 <= n_last - floor(G) < 128``
-(modulo 2^32) and that entry has been written since reset.
+The token's timestamp comes from a history of the last 128 ticks. Every
+tick writes its ``ts`` into a two-port RAM of 128 words at the low seven
+bits of ``n``. A token reads the word at the low seven bits of ``floor(G)``
+and hits when the tick of ``floor(G)`` came after reset and is less than 128
+ticks old, that is, when ``n_last - floor(G)`` (modulo 2^32) is below both
+128 and the number of ticks since reset. Because ticks come one sample apart,
+the word read then holds exactly the timestamp of ``floor(G)``, so the RAM
+needs no tag or valid bit, only a tick count that stops at 128. For example,
+with the first tick after reset at ``n = 1000`` and ``n_last = 1060``, a
+token with ``floor(G) = 1003`` hits and one with ``floor(G) = 998`` is lost.
 
 The depth covers the largest delay a token can see under legal settings. When
 the converter answers its pending strobes in a burst, ticks arrive one per
@@ -500,9 +504,19 @@ The datapath takes one event per cycle. From the cycle a tick or 250 kHz beat
 is accepted to the job being written into the queue is 10 cycles with no
 competing request, and it is valid on ``job_o`` (or ``xint_o``) one cycle
 later when the queue is empty. With 32 slots at DIV 32 the worst burst is 32
-tokens, 32 windows or 32 intervals due on one sample, which take 32 cycles. Under legal settings each slot has at most two
-due events in any 20 samples, so the load stays below two events per slot
-per 20 samples.
+tokens, 32 windows or 32 intervals due on one sample, which take 32 cycles.
+Under legal settings each slot has at most two due events in any 20 samples,
+so the load stays below two events per slot per 20 samples.
+
+The datapath has eight stages. In stage 0 the granted slot addresses the
+settings and timing register files. Stage 1 takes their rows, the update
+store or the commit words and the slot flags, and for a token it addresses
+the tick history with the low bits of ``floor(G)`` and decides the hit. Stage
+2 takes the timestamp from the history, one cycle after its read, and starts
+the group advance with the first carry-save level. Stages 3 to 5 resolve the
+next group start 32 bits per stage, stage 6 computes the due indices and the
+queue entry, and stage 7 writes the timing row, the channel state and the
+queue or interval FIFO.
 
 A slot enabled with a start at least ``TP + 384`` samples ahead (the host
 asks for ``START_LEAD``, 2,000 by default) has every due index in the future
@@ -521,14 +535,52 @@ paced as above. Software should disable the slots before clearing
 ``SCHED_EN`` for longer than a few hundred samples, because windows issued
 late come back from the correlator as lost.
 
+Memories
+--------
+
+The scheduler holds four RAMs, each a ``bg_ram_tp`` (one write and one read
+port), which map to the ASAP7 register-file macros as the library section
+describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 24 42
+
+   * - RAM
+     - words x bits
+     - macros
+     - use
+   * - settings
+     - 32 x 140
+     - 4 ``fakeregfile_32x46``
+     - written by an accepted APPLY in stage 1, read in stage 0
+   * - timing rows
+     - 32 x 187
+     - 5 ``fakeregfile_32x46``
+     - written in stage 7, read in stage 0
+   * - tick history
+     - 128 x 96
+     - 2 ``fakeregfile_128x64``
+     - written by every tick, read by a token in stage 1
+   * - job queue
+     - 128 x 230
+     - 4 ``fakeregfile_128x64``
+     - the ``bg_fifo`` of ``QUEUE_DEPTH`` entries
+
+A read of a word written in the same cycle returns the old word. For the
+history that is the timestamp of the tick 128 samples before the one being
+written, which is the word a token that is 127 ticks old needs.
+
 Reset
 -----
 
 ``rst_ni`` clears every slot to DISABLED with its interval channel disarmed,
 empties the pipeline, the queue, the interval FIFO and the update store,
 clears the commit handshake, ``seq`` and ``start_seq``, and drops every valid
-and error output. The register file holding ``G``, ``R`` and the settings is
-not cleared; the enabling commit writes every field a slot uses.
+and error output. The register files holding ``G``, ``R`` and the settings are
+not cleared, because the enabling commit writes every field a slot uses, and
+neither is the tick history, whose count of ticks since reset is cleared
+instead.
 
 Unit tests
 ----------
@@ -537,7 +589,9 @@ The testbench in ``dv/sched`` drives ticks, 250 kHz beats, the host's commit
 handshake, group updates and a correlator, and checks every job and interval
 against a transaction model written from this section. It also checks that no
 job or interval comes before its due beat, how late it comes, that nothing due
-is missing after the queue drains, and the error pulses.
+is missing after the queue drains, and the error pulses. Every token written
+into the queue is checked against the history rule above, with one tick of
+tolerance for the lookup's cycle, which the testbench does not see.
 
 .. list-table::
    :header-rows: 1
@@ -583,3 +637,8 @@ is missing after the queue drains, and the error pulses.
    * - ``sched_room``
      - a burst of 32 tokens that meets a queue filled to the window reserve;
        tokens wait for room and the queue never overfills
+   * - ``sched_history``
+     - token timestamps at the bounds of the tick history: eight tokens due
+       on consecutive samples while ``sched_en_i`` is low, looked up 124 to
+       132 ticks after their ticks, and two starts just before and just after
+       the first tick after reset
