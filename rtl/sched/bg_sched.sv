@@ -34,7 +34,7 @@ module bg_sched
     input  logic                           bb_valid_i,
     output logic                           bb_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the beat's index is used; the samples go to the correlator's ring
+    // Only the beat's index is used, because the samples go to the correlator's ring
     input  bb_t                            bb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Group updates

@@ -6,7 +6,7 @@ package bg_sched_pkg;
   localparam int unsigned AdvanceLead = 768;
   localparam int unsigned WindowLast = 78;
   localparam int unsigned WindowFront = 8;
-  // Offset from tap 0 to the window's last sample: 4 * (WindowLast - WindowFront)
+  // Offset from tap 0 to the window's last sample
   localparam int unsigned WindowSpanSamples = 4 * (WindowLast - WindowFront);
 
   // Queue and tick history
@@ -101,7 +101,7 @@ package bg_sched_pkg;
     logic [FracW-1:0]                                 sub;
   } window_aux_t;
 
-  // Job queue entry; aux holds the token's timestamp or a window_aux_t
+  // Job queue entry, whose aux holds a token's timestamp or a window's fields
   typedef struct packed {
     logic                         token;
     logic [bg_pkg::BG_SLOT_W-1:0] slot;

@@ -72,7 +72,6 @@ module bg_sched_queue #(
     else $error("bg_sched_queue: DEPTH must hold the reserve and the spare words");
   end
 
-  // The free count never wraps, and a push always finds room
   a_free_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (CNT_W + 1)'(count) + (CNT_W + 1)'(flight_q) <= (CNT_W + 1)'(DEPTH))

@@ -252,7 +252,7 @@ module bg_sched_slots
     end
   end
 
-  // Queue overflow pulse; a window granted in this cycle took its entry
+  // Queue overflow pulse. A window granted in this cycle has taken its entry.
   assign main_granted = arb_valid && !grant_interval ? arb_onehot[SLOTS-1:0] : '0;
   assign blocked_now = blocked & ~main_granted;
   assign lost_rise = blocked_now & ~lost_mark_q;
