@@ -1309,9 +1309,9 @@ module tb_sched_core #(
     $display("%s: %0d lost windows, %0d lost tokens, queue peak %0d, push lateness %0d, %0d cycles",
              NAME, lost_windows, lost_tokens, queue_peak, push_late_max, cycle);
     if (SCEN == ScenHistory) begin
-      $display(
-          "%s: tokens near the history depth: %0d found, %0d lost; after reset: %0d found, %0d lost before the first tick",
-          NAME, hist_hit_near, hist_miss_near, hist_hit_early, hist_miss_first);
+      $display("%s: near the history depth %0d tokens found and %0d lost, %s", NAME, hist_hit_near,
+               hist_miss_near, $sformatf("after reset %0d found and %0d lost before the first tick",
+                                         hist_hit_early, hist_miss_first));
     end
     if (SCEN == ScenKeep) begin
       $display("%s: %0d updates stored across a commit (%0d late, %0d with a refusal)", NAME,

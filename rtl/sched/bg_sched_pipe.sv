@@ -65,6 +65,8 @@ module bg_sched_pipe
   localparam int unsigned FirstStage = 1;
   localparam int unsigned LastStage = 7;
   localparam int unsigned GW = $bits(bg_pkg::bg_stime_t);
+  localparam logic [PulseCountW-1:0] PulsesMax = PulseCountW'(bg_pkg::BG_PULSES);
+  localparam logic [TapCountW-1:0] TapsMax = TapCountW'(bg_pkg::BG_TAPS);
 
   // Context carried down the pipeline
   typedef struct packed {
@@ -554,8 +556,8 @@ module bg_sched_pipe
   a_apply_pulses :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply_o && commit_accepted_i && commit_words_i.enable |->
-      (commit_words_i.settings.npulses inside {[PulseCountW'(1) : PulseCountW'(bg_pkg::BG_PULSES)]}) &&
-      (commit_words_i.settings.ntaps inside {[TapCountW'(1) : TapCountW'(bg_pkg::BG_TAPS)]}))
+      (commit_words_i.settings.npulses inside {[PulseCountW'(1) : PulsesMax]}) &&
+      (commit_words_i.settings.ntaps inside {[TapCountW'(1) : TapsMax]}))
   else $error("bg_sched_pipe: applied pulse or tap count out of range");
   a_one_event_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
