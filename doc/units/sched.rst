@@ -640,5 +640,7 @@ tolerance for the lookup's cycle, which the testbench does not see.
    * - ``sched_history``
      - token timestamps at the bounds of the tick history: eight tokens due
        on consecutive samples while ``sched_en_i`` is low, looked up 124 to
-       132 ticks after their ticks, and two starts just before and just after
-       the first tick after reset
+       132 ticks after their ticks, two starts just before and just after the
+       first tick after reset, and eight rounds of one token 127 ticks old
+       resumed at successive cycles, so that one reads its entry in the cycle
+       the next tick overwrites it and must get the old word

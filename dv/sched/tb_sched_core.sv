@@ -39,7 +39,10 @@ module tb_sched_core #(
   // Tick history depth of the specification, and the first slot of the history test's starts
   // around the first tick after reset
   localparam int unsigned HistDepth = 128;
+  localparam int unsigned HistIndexW = $clog2(HistDepth);
   localparam int unsigned FirstTickSlot = 8;
+  localparam int unsigned CollisionSlot = 10;
+  localparam int unsigned CollisionRounds = 8;
 
   // Clock and reset
   logic clk;
@@ -486,6 +489,29 @@ module tb_sched_core #(
   int unsigned hist_miss_near;
   int unsigned hist_hit_early;
   int unsigned hist_miss_first;
+  int unsigned hist_collisions;
+  logic collision_on[BG_SLOTS];
+  logic [31:0] collision_n[BG_SLOTS];
+
+  // A token that reads the history in the cycle in which the tick 128 samples after its own
+  // overwrites that entry is 127 ticks old and must get the old word
+  always @(posedge clk) begin
+    if (rst_n && dut.u_pipe.hist_read && dut.tick &&
+        dut.tick_i.n[HistIndexW-1:0] == dut.u_pipe.hist_index) begin
+      collision_on[dut.u_pipe.ctx_q[1].slot] = 1'b1;
+      collision_n[dut.u_pipe.ctx_q[1].slot]  = dut.tick_i.n[31:0];
+    end
+    if (rst_n && dut.entry_valid && dut.entry.token && collision_on[dut.entry.slot]) begin
+      collision_on[dut.entry.slot] = 1'b0;
+      if (collision_n[dut.entry.slot] == dut.entry.g.n[31:0] + 32'(HistDepth)) begin
+        hist_collisions++;
+        if (dut.entry.lost) begin
+          fail($sformatf(
+               "slot %0d: token read with its entry's next write marked lost", dut.entry.slot));
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && n_any && dut.entry_valid && dut.entry.token) begin
@@ -1037,6 +1063,8 @@ module tb_sched_core #(
     hist_miss_near = 0;
     hist_hit_early = 0;
     hist_miss_first = 0;
+    hist_collisions = 0;
+    for (int s = 0; s < BG_SLOTS; s++) collision_on[s] = 1'b0;
     n_first = 0;
     epoch = 0;
     host_free = 0;
@@ -1177,6 +1205,27 @@ module tb_sched_core #(
         sched_en  = 1'b0;
         while (n_last < start + 64'(HistDepth + 3)) @(negedge clk);
         sched_en = 1'b1;
+        wait_samples(200);
+        // One token per round, 127 ticks old, resumed from one to eight cycles before the tick
+        // that overwrites its entry, so that one lookup meets that write
+        for (int unsigned round = 0; round < CollisionRounds; round++) begin
+          int unsigned slot;
+          slot  = CollisionSlot + round;
+          start = n_last + 3000;
+          make_settings(slot, 1'b1, 1'b0, 64'(0), 1);
+          shadow[slot][0][20:16] = 5'd1;
+          shadow[slot][1] = start[31:0];
+          shadow[slot][2] = start[63:32];
+          request_commit(slot);
+          while (n_last < start - 64'd40) @(negedge clk);
+          freeze_at = cycle;
+          sched_en  = 1'b0;
+          while (!(n_last == start + 64'(HistDepth - 1) && phase == DIV - 1 - round)) begin
+            @(negedge clk);
+          end
+          sched_en = 1'b1;
+          wait_samples(200);
+        end
         wait_samples(run_samples);
       end
       ScenRoom: begin
@@ -1280,13 +1329,16 @@ module tb_sched_core #(
     end
     if (SCEN == ScenLead && start_tokens != 3) fail("a start in the lead test was refused");
     if (SCEN == ScenHistory && (hist_hit_near == 0 || hist_miss_near == 0 || hist_hit_early == 0 ||
-                                hist_miss_first == 0)) begin
+                                hist_miss_first == 0 || hist_collisions == 0)) begin
       fail($sformatf(
-           "history bounds not reached: %0d and %0d near the depth, %0d and %0d after reset",
+           "history bounds not reached: %0d and %0d near the depth, %0d and %0d %s, %0d %s",
            hist_hit_near,
            hist_miss_near,
            hist_hit_early,
-           hist_miss_first
+           hist_miss_first,
+           "after reset",
+           hist_collisions,
+           "reads that met a write"
            ));
     end
     if (SCEN == ScenCommit && (grants_enabled < 5 || grants_disabled < 5 || refusals < 3 ||
@@ -1312,6 +1364,8 @@ module tb_sched_core #(
       $display("%s: near the history depth %0d tokens found and %0d lost, %s", NAME, hist_hit_near,
                hist_miss_near, $sformatf("after reset %0d found and %0d lost before the first tick",
                                          hist_hit_early, hist_miss_first));
+      $display("%s: %0d tokens read the history in the cycle their entry was written", NAME,
+               hist_collisions);
     end
     if (SCEN == ScenKeep) begin
       $display("%s: %0d updates stored across a commit (%0d late, %0d with a refusal)", NAME,

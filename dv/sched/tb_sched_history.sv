@@ -5,7 +5,7 @@ module tb_sched_history;
       .NAME("sched_history"),
       .SCEN(13),
       .N0(64'd1000000),
-      .SLOTS_USED(10),
+      .SLOTS_USED(18),
       .RUN_SAMPLES(12000)
   ) u_core ();
 endmodule
