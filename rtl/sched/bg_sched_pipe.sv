@@ -199,7 +199,7 @@ module bg_sched_pipe
       .rdata_o(hist_ts)
   );
 
-  // Stage 1: slot flags, update store, commit words, timestamp
+  // Stage 1: slot flags, update store, commit words, history read
   ctx_t ctx1;
   ctx_t ctx1_in;
   logic [IDX_W-1:0] token_age;
