@@ -197,10 +197,6 @@ module bg_top #(
   bg_null_u_t                        nullu;
   logic                              acq_rsp_valid;
   logic                              acq_rsp_ready;
-  // Enabled-slot output of the scheduler, which no unit at this level reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [   BG_SLOTS-1:0] sched_enabled;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bg_rst_sync #(
       .STAGES(2)
@@ -404,8 +400,7 @@ module bg_top #(
       .xint_valid_o    (xint_valid),
       .xint_ready_i    (xint_ready),
       .xint_o          (xint),
-      .err_o           (sched_err),
-      .enabled_o       (sched_enabled)
+      .err_o           (sched_err)
   );
 
   bg_xrate #(
