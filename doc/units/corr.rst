@@ -376,6 +376,13 @@ window tap counts are drawn from 0 to 70.
        worst burst: 32 windows of 64 taps just after a 256-beat chunk has
        started, all answered within 32 x 160 + 300 cycles (32 x 240 + 300
        with the E channel)
+   * - ``corr_lone``
+     - the latency of a window alone on an idle unit, each window sent after
+       the previous one has left, exactly as in the Timing section for
+       ``NTAPS`` 0, 1, 2, 7, 12, 13, 34, 35, 48, 63, 64, 65, 70 and 127 (0 and
+       values above 64 taken as 64). In the canceller build each count runs
+       with and without a cancel request through a hook of 3 cycles, so the
+       figure there is 3 cycles later and 64 more with the request
    * - ``corr_reset``, ``corr_reset_seed2``
      - six resets in the middle of windows and chunks, after which windows
        whose samples predate the reset come back LOST (hook latency 2 and 0)

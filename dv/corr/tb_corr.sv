@@ -328,6 +328,10 @@ module tb_corr #(
   int unsigned waits_seen = 0;
   int unsigned c2_checked = 0;
   bit latency_checked = 1'b0;
+  // corr_lone: tap count and cancel request of the next window, and the windows measured
+  logic [6:0] lone_taps = '0;
+  bit lone_cancel = 1'b0;
+  int unsigned lone_checked = 0;
 
   function automatic bg_job_t make_job();
     bg_job_t value;
@@ -348,7 +352,11 @@ module tb_corr #(
     value.cancel.offset = 16'($urandom);
     value.ts = {$urandom, $urandom, $urandom};
     back = $urandom_range(80, 140);
-    if (job_mix == 1) begin
+    if (job_mix == 3) begin
+      value.ntaps = lone_taps;
+      value.cancel.en = lone_cancel;
+      back = 200;
+    end else if (job_mix == 1) begin
       value.ntaps = 7'd64;
       value.cancel.en = 1'b0;
       back = 200;
@@ -520,6 +528,20 @@ module tb_corr #(
              ));
       end
       latency_checked = 1'b1;
+    end
+    // corr_lone sends every window alone on an idle unit
+    if (TEST == "lone") begin
+      int unsigned nt = nt_of(want);
+      int unsigned lat = CFG.e_en ? 4 * nt + 56 : 3 * nt + 41;
+      if (CFG.cancel_en && want.cancel.en) lat += 64;
+      if (CFG.cancel_en) lat += CANCEL_LAT;
+      $display("lone window: NTAPS %0d (%0d taps), cancel %0d, first beat %0d cycles after acceptance, expected %0d",
+               want.ntaps, nt, want.cancel.en, cycle - current.cycle, lat);
+      if (cycle - current.cycle != lat) begin
+        fail($sformatf("lone window of NTAPS %0d, cancel %0d: latency %0d cycles, expected %0d",
+                       want.ntaps, want.cancel.en, cycle - current.cycle, lat));
+      end
+      lone_checked++;
     end
     last_ok_cycle = cycle;
     last_ok_taps  = nt_of(want);
@@ -878,6 +900,33 @@ module tb_corr #(
           end
         join
         job_budget = -1;
+      end
+      "lone": begin
+        // One window at a time on an idle unit, over tap counts at and around the edges of the
+        // field's meaning (0 and above 64 read as 64) and, with the canceller, with and without
+        // a cancel request
+        int unsigned want_checked = 0;
+        logic [6:0] taps[] = '{7'd0, 7'd1, 7'd2, 7'd7, 7'd12, 7'd13, 7'd34, 7'd35, 7'd48, 7'd63,
+                               7'd64, 7'd65, 7'd70, 7'd127};
+        job_mix = 3;
+        foreach (taps[i]) begin
+          for (int c = 0; c <= int'(CFG.cancel_en); c++) begin
+            lone_taps = taps[i];
+            lone_cancel = c[0];
+            job_budget = 1;
+            job_on = 1'b1;
+            wait (job_budget == 0);
+            job_on = 1'b0;
+            drain();
+            repeat (40) @(negedge clk);
+            want_checked++;
+          end
+        end
+        job_budget = -1;
+        job_mix = 0;
+        if (lone_checked != want_checked) begin
+          fail($sformatf("%0d lone windows measured of %0d sent", lone_checked, want_checked));
+        end
       end
       "reset": begin
         // Resets in the middle of windows and chunks, then old windows must come back LOST
