@@ -452,4 +452,83 @@ BG_TEST(top_slots32_steps, 150000000) {
   fleet_finish(env, f);
 }
 
+// The ECD section's recommended settings (the slot defaults: K 4, HYST 0.75 us, the SNR gate)
+// under a 32-slot load: two stations of four pulses on GRI 4,240, half a group apart, the even
+// slots on one and the odd slots on the other, each set on one start, so that 16 windows, fits and
+// filter updates fall due together. The odd slots' station steps by one carrier cycle after a few
+// groups, so their filter crosses the threshold while it still fills, and the first decision the
+// settle rule allows, in the 16th counted group, slips them by one cycle.
+BG_TEST(top_slots32_ecd, 8000000) {
+  Fleet f;
+  for (unsigned s = 0; s < 32; s++) {
+    SlotCfg c;
+    c.slot = s;
+    c.station = 1 + (s & 1);
+    c.gri = 4240;
+    c.pulses = 4;
+    c.code_a = (s & 1) ? bgsynth::kCodeSecondaryA : bgsynth::kCodeMasterA;
+    c.code_b = (s & 1) ? bgsynth::kCodeSecondaryB : bgsynth::kCodeMasterB;
+    f.add(c, (s < 2) ? 6000 : 0);  // one synthesized station per start
+  }
+  f.sigma = 300;
+  uint64_t base = fleet_prepare(env, args, f);
+  for (auto& c : f.slots) c.start = base + ((c.slot & 1) ? 2120 : 0);
+  fleet_enable(env, f);
+  const uint64_t group = 4240ull * 32;
+
+  // the step applies from the fourth group of the odd station on
+  bgsynth::Station& st = f.syn->station(size_t(f.source[1]));
+  const int64_t step_group = 3;
+  st.steps.push_back({step_group, 10.0});
+  unsigned groups = unsigned(args.opt("groups", 20));
+  fleet_run(env, f.mask(), groups, group * (groups + 4), "records of every slot");
+
+  // per slot: the record (counted from the slot's first) that slipped, and its last record
+  std::vector<int> slip_at(32, -1);
+  std::vector<unsigned> count(32, 0);
+  std::vector<size_t> last(32, 0);
+  unsigned late = 0;
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1) continue;
+    unsigned s = r.slot();
+    count[s]++;
+    last[s] = i;
+    if (r.flags() & BgRecord::kLateUpdate) late++;
+    if ((r.flags() & BgRecord::kSlip) && slip_at[s] < 0) slip_at[s] = int(count[s]);
+  }
+  printf("ecd: slot 1 slips in its record %d, stepped from station group %lld; %u late updates\n",
+         slip_at[1], (long long)step_group, late);
+  for (unsigned s = 0; s < 32; s++) {
+    const SlotTrack& t = env.sb().slots().at(s);
+    bool stepped = s & 1;
+    char m[160];
+    snprintf(m, sizeof m, "slot %u: %llu slips, expected %u", s, (unsigned long long)t.slips, stepped ? 1u : 0u);
+    expect(env, t.slips == (stepped ? 1u : 0u), m);
+    expect(env, t.cycle == (stepped ? 1 : 0), "slot " + std::to_string(s) + " on its cycle");
+    if (stepped) {
+      // no decision before the filter holds 16 counted groups, and the first one it allows is taken
+      snprintf(m, sizeof m, "slot %u slips in its record %d, expected the 16th to 18th", s, slip_at[s]);
+      expect(env, slip_at[s] >= 16 && slip_at[s] <= 18, m);
+      expect(env, slip_at[s] == slip_at[1], "slot " + std::to_string(s) + " slips with slot 1");
+    }
+    // without a sky wave the noise-free reading is 0.2 samples below 0 (ECD section)
+    const int ecd = env.sb().written[last[s]].ecd();
+    if (!stepped) {
+      snprintf(m, sizeof m, "slot %u filtered ECD %.0f ns, expected within 1 us of 0", s, ecd / 4.0);
+      expect(env, std::abs(ecd) < 4000, m);
+    }
+  }
+  expect(env, late == 0, "no late group update at the recommended settings");
+  // carrier TOA of the two measured slots against the truth
+  for (unsigned s = 0; s < 2; s++) {
+    double err = 0;
+    bool known = fleet_err(f, last[s], &err);
+    char m[120];
+    snprintf(m, sizeof m, "slot %u carrier TOA %.1f ns from the truth", s, err);
+    expect(env, known && std::fabs(err) < 100, m);
+  }
+  fleet_finish(env, f);
+}
+
 }  // namespace bgtest
