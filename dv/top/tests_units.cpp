@@ -231,6 +231,83 @@ BG_TEST(top_xrate_source_disable, 300000000) {
   fleet_finish(env, f);
 }
 
+// A window of the weak slot overlapped by a pulse that its source predicted before a disable
+// took effect. The disable takes effect at the source's advance, at least 1,232 samples after the
+// last pulse's tracking point, while at GUARD 64 every window that the pulse overlaps falls due
+// within 625 + 64 samples of its first sample and passes within about 175 more (cross-rate
+// section), so no legal setting reaches this case. GUARD 1,250 does. The source sends one pulse
+// per GRI of 2,000, so its fourth interval after a pulse still comes 7,616 samples later and every
+// overlapping pulse is stored. The weak slot's even groups start 1,150 samples after a source
+// pulse: pulse 0 of such a group has that pulse as its one interferer (the next one is predicted
+// only after the window passes), so it would be cancelled but for the disable, and pulse 1 has
+// it and, with the source enabled, the next one too.
+BG_TEST(top_xrate_disable_overlap, 60000000) {
+  Fleet f;
+  SlotCfg weak, strong;
+  weak.slot = 0;
+  weak.station = 1;
+  weak.gri = 5000;
+  weak.xrate = xrate_word(0x20, true, weak.track_pt);
+  strong.slot = 1;
+  strong.station = 2;
+  strong.gri = 2000;
+  strong.pulses = 1;
+  strong.code_a = bgsynth::kCodeSecondaryA;
+  strong.code_b = bgsynth::kCodeSecondaryB;
+  strong.xrate = xrate_word(0x20, true, strong.track_pt);
+  f.add(weak, 2000);
+  f.add(strong, 6300);
+  f.sigma = 60;
+  const unsigned guard = unsigned(args.opt("guard", 1250));
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base + 2000;
+  f.slots[1].start = base + 2000 - 1150 + 2000;
+  env.write(kXrateCtrl, guard | (1u << 16), 0);
+  fleet_enable(env, f);
+  fleet_run(env, 1, 5, 5000ull * 32 * 8, "records of the weak slot");
+
+  // an even weak group j, at least one source GRI ahead, and the source pulse k 1,150 before it
+  const bgsynth::Station& ws = f.syn->station(size_t(f.source[0]));
+  const bgsynth::Station& ss = f.syn->station(size_t(f.source[1]));
+  int64_t j = int64_t(std::ceil((double(env.strobes()) + 3000 - ws.first_toa) / ws.gri));
+  j += j & 1;
+  double tw = ws.toa(j);
+  int64_t k = int64_t(std::llround((tw - 1150 - ss.first_toa) / ss.gri));
+  double ts = ss.toa(k);
+  expect(env, std::fabs(tw - ts - 1150) < 1, "weak group 1,150 samples after a source pulse");
+  // the disable is requested between the source's advances before and after pulse k
+  write_slot(env, f.slots[1], false);
+  uint64_t at = uint64_t(ts - 400);
+  env.run_until([&]() { return env.strobes() >= at; }, 5000ull * 32 * 4, "the time of the disable");
+  avoid_open_commit(env, 1);
+  expect(env, double(env.strobes()) < ts + 1000, "disable requested before the source's advance after pulse k");
+  commit(env, 2);
+  fleet_run(env, 1, 3, 5000ull * 32 * 6, "records of the weak slot after the disable");
+  expect(env, (env.read(kSlotEnabled) & 2) == 0, "source slot disabled");
+
+  // the weak records from group j on: j has its pulses 0 and 1 blanked, the later ones nothing
+  bool seen = false;
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() != 0 || !f.rec_start.count(i)) continue;
+    int64_t g = int64_t(std::llround((double(f.rec_start.at(i)) - ws.first_toa) / ws.gri));
+    if (g < j) continue;
+    printf("weak group %lld: blanked %u, cancelled %d\n", (long long)(g - j), r.blanked(),
+           (r.flags() & BgRecord::kCancelled) != 0);
+    char m[160];
+    unsigned want = g == j ? 2 : 0;
+    snprintf(m, sizeof m, "weak group %lld after the disable: %u pulses blanked, expected %u", (long long)(g - j),
+             r.blanked(), want);
+    expect(env, r.blanked() == want, m);
+    expect(env, !(r.flags() & BgRecord::kCancelled), "no cancel from the disabled source");
+    seen |= g == j;
+  }
+  expect(env, seen, "record of the weak group after the disable");
+  XrateStats x = weak_stats(env, f, 0, 1000);
+  if (env.config().cancel_en) expect(env, x.cancelled > 0, "cancels before the disable");
+  fleet_finish(env, f);
+}
+
 // ---------------------------------------------------------------------------------------------
 // Data pulses at every nominal offset with noise: each pulse record against the model, and its
 // best offset, carrier phase and time offset against the synthesizer's
@@ -609,8 +686,12 @@ BG_TEST(top_reset_all_busy, 600000000) {
   const uint64_t group = 44800ull * 32;
   fleet_run(env, f.mask(), 1, group * 4, "records of every slot");
   for (int round = 0; round < 2; round++) {
-    env.mem().config().b_max_delay = 30;
+    // A ring burst in flight when the reset comes: its B is held 400 cycles after the last beat,
+    // and in the first round its beats are stalled too, so the reset falls between them
+    AxiMemConfig& mem = env.mem().config();
+    mem.b_min_delay = mem.b_max_delay = 400;
     env.run_until([&]() { return env.mem().outstanding() > 0; }, group, "a ring burst in flight");
+    if (round == 0) mem.w_windows.push_back({env.cycle(), env.cycle() + 200});
     env.run(5 + 7 * round);
     AxilTxn w;
     w.write = true;
@@ -620,6 +701,10 @@ BG_TEST(top_reset_all_busy, 600000000) {
     w.gap = 10;
     env.post(w);
     env.run(3);
+    expect(env, env.mem().outstanding() > 0, "a ring burst in flight at the reset");
+    printf("reset %d: %u ring bursts outstanding at cycle %llu\n", round, env.mem().outstanding(),
+           (unsigned long long)env.cycle());
+    size_t answered = env.mem().answered().size();
     env.assert_reset();
     env.run(3);
     env.release_reset();
@@ -649,10 +734,17 @@ BG_TEST(top_reset_all_busy, 600000000) {
         if (t.id == ids[i]) expect(env, t.rdata == 0, "register back at its reset value");
       if (t.id == wid) expect(env, t.aw_cycle == first_cycle && t.w_cycle == first_cycle, "write accepted in the first cycle");
     }
-    env.mem().config().b_max_delay = 0;
+    mem.w_windows.clear();
+    mem.b_min_delay = mem.b_max_delay = 0;
     expect(env, env.read(kAcqGri) == 4240, "first-cycle write took effect");
     for (uint16_t a : {kPeakPass, kNotchPhaseDly0, kNotchGroupDly1, notch_freq(0, 0), kLostCount, kRingCtrl})
       env.read(a);
+    // the abandoned burst stays abandoned, and the ring starts again at its base
+    expect(env, env.read(kRingWr) == 0, "RING_WR 0 after reset");
+    expect(env, env.read(kRingStatus) == 0, "RING_STATUS 0 after reset");
+    expect(env, env.mem().bursts() == 0 && env.mem().outstanding() == 0, "no ring beat after the release");
+    uint64_t released = env.cycle();
+    size_t written = env.sb().written.size();
     // everything again
     bring_up(env, f.div, f.adc_lat, 0x10000000, 16);  // a ring of 65,536 records, never full here
     env.sb().single_slot = false;
@@ -662,6 +754,15 @@ BG_TEST(top_reset_all_busy, 600000000) {
     busy_up(start_ahead(env, 4000));
     fleet_enable(env, f);
     fleet_run(env, f.mask(), 1, group * 4, "records of every slot after reset");
+    auto& list = env.mem().answered();
+    expect(env, list.size() > answered, "bursts answered after the reset");
+    if (list.size() > answered) {
+      const AxiBurst& b = list[answered];
+      expect(env, b.index == 0 && b.addr == 0x10000000 && b.aw_cycle > released,
+             "first burst after the reset is burst 0 at RING_BASE");
+    }
+    for (size_t i = written; i < env.sb().written.size(); i++)
+      expect(env, !(env.sb().written[i].flags() & BgRecord::kDroppedBefore), "no dropped-before flag after the reset");
   }
   // the acquisition started after the last reset completes its pass
   uint64_t end = env.cycle() + 4240ull * 32 * 40;
