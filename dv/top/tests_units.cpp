@@ -689,8 +689,9 @@ BG_TEST(top_reset_all_busy, 600000000) {
     // A ring burst in flight when the reset comes: its B is held 400 cycles after the last beat,
     // and in the first round its beats are stalled too, so the reset falls between them
     AxiMemConfig& mem = env.mem().config();
+    env.run_until([&]() { return env.mem().outstanding() == 0; }, group, "no ring burst in flight");
     mem.b_min_delay = mem.b_max_delay = 400;
-    env.run_until([&]() { return env.mem().outstanding() > 0; }, group, "a ring burst in flight");
+    env.run_until([&]() { return env.mem().outstanding() > 0; }, group, "a ring burst starting");
     if (round == 0) mem.w_windows.push_back({env.cycle(), env.cycle() + 200});
     env.run(5 + 7 * round);
     AxilTxn w;
