@@ -236,8 +236,9 @@ still 1,000 ns, except where a test sets DIV itself.
        times on the stepped time base, carrier TOA within 100 ns of the truth
    * - ``toa_step_slip``
      - a one-cycle (10 us) TOA step after 18 groups, two after the ECD filter
-       has settled, and 40 groups in all: exactly one slip and a cycle of +1
-       afterwards, carrier TOA on the new cycle
+       has settled, and 36 groups in all, three after the group of the slip:
+       exactly one slip and a cycle of +1 afterwards, carrier TOA on the new
+       cycle
    * - ``ring_stalls``
      - random stalls on all channels (no drop), AWREADY held low over 11
        records (the burst engine and the 8-record FIFO hold 9, so exactly 2
@@ -283,12 +284,26 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_slots32_steps``
      - a one-cycle TOA step on one station and a time-base step of
        -98,764.5 ns while 32 slots placed as in ``top_slots32_commit``
-       track, 9 groups before the TOA step and 13 from it on (default
+       track, 7 groups before the TOA step and 12 from it on (default
        build): one slip on that slot only, the time-step flag on every slot,
        every slot's last carrier TOA within 100 ns of the truth. The slots
        use a four-group ECD filter (``K`` 2, ``HYST`` 3.5 us), so that the
        slip comes a few groups after the step, and the run prints the group
        in which it fell
+   * - ``top_slots32_ecd``
+     - the ECD section's recommended settings (``K`` 4, ``HYST`` 0.75 us, the
+       SNR gate at -3 dB, the recommended fit weights) in all 32 slots at DIV
+       32: two stations of four pulses on GRI 4,240, half a group apart, the
+       even slots on one and the odd slots on the other, each set on one
+       start, so that 16 windows, fits and filter updates fall due together.
+       The odd slots' station steps by one cycle (10 us) from its fourth
+       group, so their filter passes the threshold while it still fills
+       (default build): each odd slot slips exactly once, all in the same
+       group, in its 16th to 18th record (no decision before 16 counted
+       groups, then the first one allowed), and ends on cycle 1, no even slot
+       slips and each reads a filtered ECD within 1 us of 0, no late group
+       update, carrier TOA of one slot per station within 100 ns of the truth,
+       20 groups
    * - ``top_xrate_cancel``
      - the pair of ``xrate_collide`` with the canceller enabled (blanking in
        the reduced build) and the stronger station 10 dB up: cancelled
@@ -298,8 +313,8 @@ still 1,000 ns, except where a test sets DIV itself.
      - GRI 67,310 against a 99,600 station 15 dB stronger, spacing 1,000,
        blanking only; the strong slot starts so that one of its groups lies
        on a group of the tracking weak slot, which is then blanked in full;
-       the weak slot's carrier TOA stays within 30 ns RMS of the truth and
-       it does not slip
+       the weak slot's carrier TOA stays within 30 ns RMS of the truth over
+       the two groups after the blanked one, and it does not slip
    * - ``top_xrate_two_sources``
      - two strong stations interleaved over one weak slot for 19 groups:
        windows with two interferers are blanked even where cancelling is
@@ -308,6 +323,18 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_xrate_source_disable``
      - the source of a cancel disabled mid-group, then restarted: no cancel
        from it after its last group
+   * - ``top_xrate_disable_overlap``
+     - a window overlapped by a pulse that its source predicted before the
+       source was disabled (default build). The source has one pulse per GRI
+       of 2,000, 10 dB above the weak slot (GRI 5,000, cancel allowed), and
+       ``GUARD`` is 1,250, above the legal 64, because at legal settings a
+       disable takes effect only after every window that the source's last
+       pulse overlaps has been decided (Known limits of the testbench). The
+       disable is committed so that it takes effect at the source's advance
+       after pulse ``k``, and the weak group ``j`` starts 1,150 samples after
+       that pulse: its pulses 0 and 1 have that pulse as their one stored
+       interferer and are blanked, not cancelled, and its later groups have
+       nothing blanked or cancelled. Windows are cancelled before the disable
    * - ``top_ppm_offsets``
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the
@@ -326,15 +353,19 @@ still 1,000 ns, except where a test sets DIV itself.
      - tones at 84, 86, 88, 90, 110, 112, 114 and 116 kHz held by eight
        notches per loop (width 7, step shift 14, each started on its tone,
        the strongest tone of the loop first) while a slot tracks with cycle
-       identification on for 32 groups (default build): every tone within
-       300 Hz of a notch over the second half, no slip, cycle 0, carrier TOA
-       within 100 ns
+       identification on for 24 groups (default build): every tone within
+       300 Hz of a notch over the second half, no slip, cycle 0 after eight
+       groups in which the ECD may decide, carrier TOA within 100 ns
    * - ``top_reset_all_busy``
      - the block has one reset, so every unit's reset is tested here: reset
        twice with 32 slots tracking, data pulses, the notch bank, the
-       canceller and an acquisition all busy; a read of each unit's block
-       and a write accepted from the first cycle after the release; then
-       everything again, and the new acquisition pass completes. The
+       canceller and an acquisition all busy, and a ring burst in flight (its
+       response held 400 cycles, and in the first reset its beats stalled
+       too); a read of each unit's block and a write accepted from the first
+       cycle after the release; ``RING_WR`` and ``RING_STATUS`` zero, no beat
+       of the abandoned burst, the first burst afterwards burst 0 at
+       ``RING_BASE`` and no dropped-before flag; then everything again, and
+       the new acquisition pass completes. The
        acquisition folds on a GRI of 1,400 samples, so that its 16 folds span
        one group of the slots
    * - ``top_acq_handoff``
@@ -346,7 +377,8 @@ still 1,000 ns, except where a test sets DIV itself.
        that is a cycle off (the run prints the record that slips)
    * - ``top_acq_while_tracking``
      - two passes back to back while four slots of four pulses track on GRI
-       8,480: no lost window, every record against the model, and the fifth,
+       7,000, which five stations of four pulses in 1,400 samples each fill:
+       no lost window, every record against the model, and the fifth,
        untracked station among each pass's eight peaks (the tracked ones
        have the same amplitude)
    * - ``top_acq_handoff_refused``
@@ -1823,6 +1855,117 @@ because fewer groups lower the score, and more of its trials side by side
 would need a longer GRI. Meeting the aim needs several times fewer simulated
 cycles in the targets and the long top-level runs, or a faster model.
 
+Cycles of the top-level runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A clean-clone run of release 1.1 on another 8-core machine, alone there, took
+33.5 minutes and 241 core-minutes, of which the tests took 234.5, over the
+budget of 200. The CPU time of a lockstep run follows its cycle count: two runs
+cut at 3 M cycles by ``+watchdog``, ``top_acq_while_tracking`` (the
+acquisition folds from its first cycles) and ``top_slots32_steps`` (tracking
+only), took 85.5 s and 84.7 s of CPU side by side on the shared machine. A
+run with ``+model_only`` counts the same cycles about 60 times faster. It
+refuses the reads that it cannot time but runs on to the end, so its closing
+``cycles:`` line gives the length of the lockstep run (3,019,401 against
+3,023,682 cycles for ``top_slots32_ecd``). A run that waits for the ring
+memory, which the model-only harness does not have, waits out its limit
+there instead, so its count is an upper bound (``top_reset_all_busy``: 8.7 M
+alone, 4.9 M in lockstep). We counted every top-level run of ``make test`` of the default build
+that way, and every target's model-only part, whose subset runs on the block
+are the same runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - runs
+     - M cycles
+     - note
+   * - the target subsets on the block
+     - about 250
+     - RMS 35, bias 22, cycle identification 35, the ten nulling and
+       acquisition subsets the rest, estimated as the subset's share of the
+       model-only cycles
+   * - the other runs of the default build
+     - 231
+     - coverage runs counted twice, for the instrumented harness
+   * - the other runs of the reduced build
+     - 124
+     - each counted as its default twin
+   * - of these, ``top_acq_while_tracking``
+     - 18.9 per build
+     - the longest
+   * - ``top_slots32_steps``
+     - 17.5
+     - default build
+   * - ``top_xrate_gri_real``
+     - 11.3 per build
+     -
+   * - ``top_slots32_commit``, ``top_slots32_mixed``
+     - 8.5 to 8.6 per build
+     -
+   * - ``top_slots32_reset``
+     - at most 7.1 per build
+     - it waits for ring bursts
+   * - the acquisition handoff runs (four)
+     - 5.4 each
+     - one pass of 16 folds at GRI 4,240 each
+
+The runs below were cut to what their case needs. Each cut was checked on the
+model alone with the test's own checks (a model-only run refuses the reads it
+cannot time, and no other check failed), and the figure is the cycle count of
+that run before and after.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 16 16
+
+   * - run
+     - what the case needs
+     - M cycles before
+     - after
+   * - ``top_slots32_steps``
+     - the four-group filter settles in four counted groups, so 7 groups
+       before the TOA step are enough, and the slip falls 8 groups after the
+       step, so 12 groups from the step leave three after it
+       (``+settle+6 +after+10``). The slip, the flag on every slot and the
+       truth are checked as before
+     - 17.45
+     - 14.34
+   * - ``toa_step_slip``, both builds
+     - the slip falls in group 33, so 36 groups leave three after it
+       (``+groups+36``); the default build runs with coverage
+     - 5.47
+     - 4.93
+   * - ``top_xrate_gri_real``, both builds
+     - the weak slot's group 2 is blanked in full; four groups (``+groups+4``)
+       keep the groups before it and two after it for the truth, whose check
+       counts the records after it (two, as it requires)
+     - 11.32
+     - 9.17
+   * - ``top_notch_eight``, coverage
+     - the notches hold their tones within 19 Hz from the first reading, and
+       the ECD may decide from group 16, so 24 groups (``+groups+24``) read
+       the notches over groups 12 to 24 and leave eight groups of decisions
+     - 4.60
+     - 3.52
+   * - ``top_acq_while_tracking``, both builds
+     - the four tracked stations had four pulses each and the fifth eight, on
+       GRI 8,480. With four pulses in the fifth station too the five fill a
+       GRI of 7,000 in the same 1,400-sample places, the tracking load per
+       sample is higher, and both passes still find the fifth station
+     - 18.90
+     - 15.81
+
+Counting the coverage runs twice, these cuts save about 17.4 M cycles, 2.9 %
+of the 605 M above, and the two new runs for the gaps of release 1.1 add 4.8 M
+(``top_slots32_ecd`` 3.0 M, ``top_xrate_disable_overlap`` 1.7 M).
+The aim of 70 % of release 1.1's test CPU is therefore not met by cuts of
+this kind: the target subsets on the block hold about two fifths of the
+cycles and cannot be shortened without dropping trials from the block, and
+the long functional runs left are each set by their scene (a real GRI, two
+acquisition passes of at least 16 folds, 32 slots at their places).
+
 Steps other than the top-level runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2041,9 +2184,13 @@ Known limits of the testbench
   the cycle ``rst_n`` falls.
 * Shadow words and templates that were never written read whatever the
   random start state left, so tests read only slots they have written.
-* In ``top_xrate_source_disable`` no window of the weak slot that overlaps
-  the disabled source's last pulses is still waiting when the disable takes
-  effect, so no weak record between the disable and the restart has a
-  blanked pulse (seed 39, both builds). The top-level run therefore checks
-  only that no cancel follows the disable, and the blanking of such a window
-  is left to the unit test ``xrate_disable``.
+* At legal settings no window that a disabled source's stored pulse
+  overlaps is still undecided when the disable takes effect. A disable of
+  an enabled slot takes effect at its advance, at least 1,232 samples after
+  the tracking point of its last pulse, and the interface specification's
+  bound puts every window that the pulse overlaps through ``bg_xrate``
+  within 625 + ``GUARD`` + 175 samples of the pulse's first sample (864 at
+  ``GUARD`` 64). ``top_xrate_source_disable`` therefore checks only that no
+  cancel follows the disable, and ``top_xrate_disable_overlap`` reaches the
+  rule of blanking instead of cancelling with ``GUARD`` 1,250, above the
+  legal range, besides the unit test ``xrate_disable``.

@@ -320,12 +320,19 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   model-only run takes the newest value, and only the two RTL steps (four in
   `make targets`) check that choice.
 - The long functional runs were cut to what each one's case needs.
-  `top_slots32_steps` now runs a four-group ECD filter (`K` 2, hysteresis
-  3.5 us) so that the slip comes a few groups after its step, so the
-  recommended ECD settings run under a 32-slot load nowhere; the single-slot
-  `toa_step_slip` runs them. `top_xrate_source_disable` never has a weak
-  window overlapped by the disabled source, so its blanking rule is covered
-  by the unit test `xrate_disable` only.
+  `top_slots32_steps` runs a four-group ECD filter (`K` 2, hysteresis
+  3.5 us) so that the slip comes a few groups after its step. The
+  recommended ECD settings run under a 32-slot load in `top_slots32_ecd`,
+  whose step comes while the filter fills, so the slip falls on the first
+  decision the settle rule allows and the filter's later gain of 1/16 is
+  run by the single-slot `toa_step_slip` only.
+- At legal settings a disabled source's stored pulses can never overlap a
+  window that is decided after the disable takes effect (the source's
+  advance comes at least 1,232 samples after its last pulse, the last
+  overlapping window passes within about 864 samples of it at `GUARD` 64).
+  The rule that such a window is blanked instead of cancelled is therefore
+  reached at the top level only with `GUARD` 1,250, above the legal 64
+  (`top_xrate_disable_overlap`), and in the unit test `xrate_disable`.
 - A surviving mutant's equivalence proof runs again only when the digest of
   its inputs (the sources as written and as mutated, the proof job and
   constraints, the budget and the tool versions) differs from the committed
