@@ -183,15 +183,15 @@ BG_TEST(top_acq_handoff, 200000000) {
 }
 
 // Acquisition running back to back while four slots track: no lost window, every record against
-// the model, and each pass finds the fifth station. The tracked slots have four pulses in 1,400
-// samples each, so that with the eight pulses of the fifth station the GRI is 8,480.
+// the model, and each pass finds the fifth station. Every station has four pulses in 1,400
+// samples, so the five fill a GRI of 7,000.
 BG_TEST(top_acq_while_tracking, 200000000) {
   Fleet f;
   for (unsigned s = 0; s < 4; s++) {
     SlotCfg c;
     c.slot = s;
     c.station = s + 1;
-    c.gri = 8480;
+    c.gri = 7000;
     c.pulses = 4;
     f.add(c, 3000);
   }
@@ -199,10 +199,11 @@ BG_TEST(top_acq_while_tracking, 200000000) {
   for (auto& c : f.slots) c.start = base + 1400 * c.slot;
   fleet_enable(env, f);
   AcqSettings a;
-  a.gri = 8480;
+  a.gri = 7000;
+  a.pulses = 4;
   bgsynth::Station st;
   st.gri = a.gri;
-  st.pulses = 8;
+  st.pulses = 4;
   st.spacing = 320;
   st.amplitude = 3000;
   st.first_toa = double(base) + 1400 * 4 + 37.3;
