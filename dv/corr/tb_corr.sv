@@ -535,11 +535,16 @@ module tb_corr #(
       int unsigned lat = CFG.e_en ? 4 * nt + 56 : 3 * nt + 41;
       if (CFG.cancel_en && want.cancel.en) lat += 64;
       if (CFG.cancel_en) lat += CANCEL_LAT;
-      $display("lone window: NTAPS %0d (%0d taps), cancel %0d, first beat %0d cycles after acceptance, expected %0d",
+      $display("lone window: NTAPS %0d (%0d taps), cancel %0d, latency %0d cycles, expected %0d",
                want.ntaps, nt, want.cancel.en, cycle - current.cycle, lat);
       if (cycle - current.cycle != lat) begin
-        fail($sformatf("lone window of NTAPS %0d, cancel %0d: latency %0d cycles, expected %0d",
-                       want.ntaps, want.cancel.en, cycle - current.cycle, lat));
+        fail($sformatf(
+             "lone window of NTAPS %0d, cancel %0d: latency %0d cycles, expected %0d",
+             want.ntaps,
+             want.cancel.en,
+             cycle - current.cycle,
+             lat
+             ));
       end
       lone_checked++;
     end
@@ -906,8 +911,22 @@ module tb_corr #(
         // field's meaning (0 and above 64 read as 64) and, with the canceller, with and without
         // a cancel request
         int unsigned want_checked = 0;
-        logic [6:0] taps[] = '{7'd0, 7'd1, 7'd2, 7'd7, 7'd12, 7'd13, 7'd34, 7'd35, 7'd48, 7'd63,
-                               7'd64, 7'd65, 7'd70, 7'd127};
+        logic [6:0] taps[] = '{
+            7'd0,
+            7'd1,
+            7'd2,
+            7'd7,
+            7'd12,
+            7'd13,
+            7'd34,
+            7'd35,
+            7'd48,
+            7'd63,
+            7'd64,
+            7'd65,
+            7'd70,
+            7'd127
+        };
         job_mix = 3;
         foreach (taps[i]) begin
           for (int c = 0; c <= int'(CFG.cancel_en); c++) begin
