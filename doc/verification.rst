@@ -1959,12 +1959,61 @@ that run before and after.
 
 Counting the coverage runs twice, these cuts save about 17.4 M cycles, 2.9 %
 of the 605 M above, and the two new runs for the gaps of release 1.1 add 4.8 M
-(``top_slots32_ecd`` 3.0 M, ``top_xrate_disable_overlap`` 1.7 M).
-The aim of 70 % of release 1.1's test CPU is therefore not met by cuts of
-this kind: the target subsets on the block hold about two fifths of the
-cycles and cannot be shortened without dropping trials from the block, and
-the long functional runs left are each set by their scene (a real GRI, two
-acquisition passes of at least 16 folds, 32 slots at their places).
+(``top_slots32_ecd`` 3.0 M, ``top_xrate_disable_overlap`` 1.7 M). Cuts of
+this kind cannot reach the aim of 70 % of release 1.1's test CPU: the target
+subsets on the block hold about two fifths of the cycles and cannot be
+shortened without dropping trials from the block, and the long functional
+runs left are each set by their scene (a real GRI, two acquisition passes of
+at least 16 folds, 32 slots at their places).
+
+The harness itself can run faster. The compiler optimises the plain Verilator
+harness for a profile of its own branches (``build.sh``): an instrumented
+build runs 800,000 cycles of ``top_slots32_ecd`` and of
+``top_acq_while_tracking``, and a second build in the same object folder uses
+the profile. Pairs of runs side by side on the loaded machine, the harness of
+the same sources built once and built with the profile, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - run
+     - CPU, built once
+     - with the profile
+     - less
+   * - ``top_slots32_ecd`` (a training test, whole run)
+     - 68.5 s
+     - 40.3 s
+     - 41 %
+   * - ``top_notch_eight +groups+24`` (not trained)
+     - 70.4 s
+     - 45.4 s
+     - 36 %
+   * - ``top_reset_all_busy``, reduced build (not trained)
+     - 75.1 s
+     - 54.8 s
+     - 27 %
+
+Each pair printed identical logs, cover counts included, and passed. The profile changes only how the compiler lays out and
+inlines the code, so every run computes what it did. For the default harness the two builds and the
+training took 486 and 515 s of CPU in two trials, against 375 s for one build,
+and for the reduced harness 464 s against 150 s, so the two plain harnesses
+of CI cost about seven core-minutes more. Through the test
+runner, the harness built this way ran ``top_slots32_ecd`` in 43 s and
+``top_xrate_disable_overlap`` in 30 s of CPU, against 86 s and 61 s for the
+harness built once, measured under a higher load. The coverage
+harness keeps one build, because its counters are part of what it measures.
+
+Applied to the 513 M cycles that run on the plain harness (the 605 M less the
+coverage runs counted twice), a quarter to two fifths less CPU per cycle, a
+third on average over these pairs, is about 28 % of the top-level runs' CPU.
+With release 1.1's 234.5 core-minutes of tests, about 210 of which are
+top-level runs, that is about 59 core-minutes less, or about 52 with the
+longer builds, which with the cuts above would bring the tests near 176 and
+the whole run near 183 on that machine, before this release's new runs. This
+is an estimate from three pairs of runs on a loaded machine and not a
+measurement of CI: the gain on an idle machine, on the coverage harness and
+on the target subsets was not measured.
 
 Steps other than the top-level runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
