@@ -92,7 +92,8 @@ pgo=${BG_PGO:-1}
 if [ "$pgo" = 1 ]; then
   bin=$out/obj/bg_tb_sim
   if [ -f "$bin" ] && [ -f "$out/obj/pgo.done" ] &&
-    [ -z "$(find rtl dv/top dv/model dv/synth "$topf" -type f -newer "$bin" | head -n 1)" ] &&
+    [ -z "$(find rtl dv/top dv/model dv/synth "$topf" -type f \( -name '*.sv' -o -name '*.f' \
+      -o -name '*.cpp' -o -name '*.h' -o -name build.sh \) -newer "$bin" | head -n 1)" ] &&
     [ -z "$(find "$lib" -name '*.o' -newer "$bin" | head -n 1)" ]; then
     echo "$bin"
     [ -z "$name" ] || echo "PASS $name"
