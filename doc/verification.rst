@@ -1870,9 +1870,9 @@ refuses the reads that it cannot time but runs on to the end, so its closing
 3,023,682 cycles for ``top_slots32_ecd``). A run that waits for the ring
 memory, which the model-only harness does not have, waits out its limit
 there instead, so its count is an upper bound (``top_reset_all_busy``: 8.7 M
-alone, 4.9 M in lockstep). We counted every top-level run of ``make test`` of the default build
-that way, and every target's model-only part, whose subset runs on the block
-are the same runs.
+alone, 4.9 M in lockstep). We counted every top-level run of ``make test``
+of the default build that way, and every target's model-only part, whose
+subset runs on the block are the same runs.
 
 .. list-table::
    :header-rows: 1
@@ -1994,15 +1994,16 @@ the same sources built once and built with the profile, gave:
      - 54.8 s
      - 27 %
 
-Each pair printed identical logs, cover counts included, and passed. The profile changes only how the compiler lays out and
-inlines the code, so every run computes what it did. For the default harness the two builds and the
-training took 486 and 515 s of CPU in two trials, against 375 s for one build,
-and for the reduced harness 464 s against 150 s, so the two plain harnesses
-of CI cost about seven core-minutes more. Through the test
-runner, the harness built this way ran ``top_slots32_ecd`` in 43 s and
+Each pair printed identical logs, cover counts included, and passed. The
+profile changes only how the compiler lays out and inlines the code, so every
+run computes what it did. For the default harness the two builds and the
+training took 486 and 515 s of CPU in two trials, against 375 s for one
+build, and for the reduced harness 464 s against 150 s, so the two plain
+harnesses of CI cost about seven core-minutes more. Through the test runner
+the harness built this way ran ``top_slots32_ecd`` in 43 s and
 ``top_xrate_disable_overlap`` in 30 s of CPU, against 86 s and 61 s for the
-harness built once, measured under a higher load. The coverage
-harness keeps one build, because its counters are part of what it measures.
+harness built once, measured under a higher load. The coverage harness keeps
+one build, and a profile for it was not tried.
 
 Applied to the 513 M cycles that run on the plain harness (the 605 M less the
 coverage runs counted twice), a quarter to two fifths less CPU per cycle, a
