@@ -947,12 +947,48 @@ of ``2^B`` samples at 250 kHz, smooths it over blocks, loads its diagonal by
 ``trace(R) x 2^-L`` and publishes the null matrix ``M``, the normalized
 adjugate of the loaded matrix, at every block end (its unit section gives the
 arithmetic). A slot with its NULL bit set then uses minimum-variance
-distortionless weights computed from ``M`` and its own measured spatial
-signature, while it is locked (tracking section "Three channels and adaptive
-weights"), and the acquisition folds two rows of ``M`` applied to the
+distortionless weights computed from ``M`` (tracking section "Three channels
+and adaptive weights"), and the acquisition folds two rows of ``M`` applied to the
 three-channel sample (acquisition section "Nulling"). Without the E channel
 every register of this block reads as zero and ignores writes (OKAY), and
 the nulling never engages.
+
+A NULL slot takes adaptive weights from its first group that has a published
+matrix, locked or not. Until it is locked with a full signature, the
+programmed weights stand in for the signature, which steers the null on the
+programmed pattern's look direction. Then it switches to its measured
+signature, and it returns to the steered weights when it loses lock. A
+station that the programmed weights do not match is received with a
+different carrier phase under the two, the steered bias. In the group where
+the source changes the tracking unit removes that step from its carrier loop,
+so the carrier TOA and the windows move once by the bias, the ECD filter
+moves with them, and the record has the signature switch flag. The flags of
+each kind of group are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 14 14 14
+
+   * - group
+     - adaptive [10]
+     - fallback [11]
+     - switch [12]
+   * - NULL clear, identity matrix (NULL_MODE OFF), or no E channel
+     - 0
+     - 0
+     - 0
+   * - NULL set, adaptive weights computed (steered or measured)
+     - 1
+     - 0
+     - s
+   * - NULL set, fell back to the programmed weights (saturated matrix, zero
+       look direction, small denominator, or a weight out of range)
+     - 0
+     - 1
+     - s
+
+``s`` is set in the group where the source changes, and never in a slot's
+first group after a start.
 
 .. list-table::
    :header-rows: 1
@@ -1121,7 +1157,7 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - ``CTRL``
      - [0] ENABLE, [1] RESTART (an enabled slot takes the new start),
        [2] DATA_ACCUM (data pulses also enter the group accumulator),
-       [3] NULL (adaptive weights while locked, section "Adaptive nulling"),
+       [3] NULL (adaptive weights, section "Adaptive nulling"),
        [15:8] station id, [20:16] pulses per group (1 to 16)
    * - 1
      - ``START_LO``
@@ -1525,7 +1561,9 @@ Beat ``k`` is bits ``[64k+63:64k]`` of ``bg_rec_t``.
        [4] notch active, [5] late update, [6] lost data, [7] no envelope
        measurement (the ECD fit did not count; set for every coast group),
        [8] start, [9] a record was dropped before this one, [10] adaptive
-       weights used, [11] fell back to the programmed weights
+       weights used, [11] fell back to the programmed weights, [12] signature
+       switch (the carrier TOA moved by the steered bias, section "Adaptive
+       nulling")
    * - 0
      - [52:48]
      - pulses blanked

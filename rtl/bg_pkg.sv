@@ -314,6 +314,8 @@ package bg_pkg;
     bg_notch_dly_t               notch;
     logic                        adaptive;
     logic                        fallback;
+    logic                        sig_switch;
+    logic signed [15:0]          switch_phase;
   } bg_grp_hdr_t;
 
   typedef struct packed {
@@ -419,7 +421,8 @@ package bg_pkg;
 
   // Group record flags
   typedef struct packed {
-    logic [3:0] reserved;
+    logic [2:0] reserved;
+    logic       sig_switch;
     logic       fallback;
     logic       adaptive;
     logic       dropped_before;

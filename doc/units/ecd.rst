@@ -712,14 +712,32 @@ multiples of 40,000 (no divider). ``d`` lies within +-163,839, so ``k`` is
 between -4 and 4, and the condition above makes it non-zero. Without a
 decision ``k = 0``. Then
 
-``f2 = f1 - 40000 * 256 * k`` and ``cyc2 = (cyc + k) mod 256``,
+``f2 = clamp(f1 - 40000 * 256 * k + sw, -2^25, 2^25 - 1)`` and
+``cyc2 = (cyc + k) mod 256``,
 
-and the state ``(f2, n1, cyc2, v1)`` is written back. A positive ``k`` means the
+where ``sw = floor((625 * switch_phase + 2) / 4)`` when the header's
+``sig_switch`` is set and 0 otherwise, and the state ``(f2, n1, cyc2, v1)``
+is written back. The clamp can act only in a switch group (below). A
+positive ``k`` means the
 tracked carrier was ``k`` cycles early, and ``bg_sched`` moves ``G`` by
 ``10 k`` samples later, which lowers the next measurements by
 ``40000 k``. The filter is moved by the same amount in the same group, and
 the slip flag is set exactly when ``k`` is non-zero. The filtered ECD that is
 reported is ``ecd = clamp(floor(f2 / 256), -32768, 32767)``.
+
+A source switch of a NULL slot (tracking section "Source switch") moves the
+carrier in the same way. Its header's ``phase_step`` contains
+``-655,360 switch_phase`` (2^-32 samples), so ``bg_sched`` moves ``G`` by
+``-10 switch_phase / 2^16`` samples, and the measurements from the next
+group on rise by ``4000 * 10 * switch_phase / 2^16``, that is
+``625 * switch_phase / 1024`` ECD units or ``625 * switch_phase / 4`` in
+the filter's 2^-8 units. ``sw`` moves the filter by that amount, rounded, in
+the switch group itself, as ``k`` does for a cycle. The switch group's own
+measurement is not affected, because its ``phase_err`` carries no step.
+Without the shift the filter would ramp through the next ``2^K'`` groups
+and could cross the cycle threshold on the way. ``sw`` lies within
++-5,120,000, half a carrier cycle in 2^-8 ECD units at ``switch_phase`` of
++-32,768.
 
 Settling counts only groups whose fit counts, from the last initialisation. A
 late update (one that ``bg_sched`` applies a group late) means that the next
@@ -757,7 +775,8 @@ Update and record
 
 The update carries ``slot``, ``seq``, ``phase_step`` and ``rate`` from the
 header and ``cycle_shift = k``. A coast group thus sends ``bg_track``'s zero
-step, its held rate and no shift.
+step (or a switch group's ``-655,360 switch_phase``), its held rate and no
+shift.
 
 The record is the group record of the interface specification:
 
@@ -841,7 +860,10 @@ The record is the group record of the interface specification:
    * - 11
      - fallback
      - header ``fallback`` (0 without the E channel)
-   * - 12 to 15
+   * - 12
+     - signature switch
+     - header ``sig_switch`` (0 without the E channel)
+   * - 13 to 15
      - 0
      - never
 

@@ -531,6 +531,12 @@ State is initialised first when the token had ``start`` set, or when the slot
 has not been initialised since reset: ``rate = 0``, ``xenv = 0``, SNR empty,
 ``lock = 0``, lock counter 0, ``gear = 0``.
 
+The engine then works through the group in this order: the source switch's
+phase difference (switch groups only, section "Source switch"), the
+interpolation and the carrier loop, the envelope loop, the SNR, lock, the
+amplitude, the write of the loop state and the signature rules (section
+"Spatial signature"), the 16 result beats, and the weights on ``nullu_o``.
+
 .. list-table:: Loop state per slot
    :header-rows: 1
    :widths: 16 14 70
@@ -590,7 +596,9 @@ and ``gear`` counts up by one, to at most 63.
 ``carrier_phase = theta * 2^16``. ``bg_sched`` moves the next group start by
 ``step`` once and uses ``rate'`` as the trim of every group interval from then
 on. A coast group sends ``phase_err = 0``, ``phase_step = 0``,
-``rate = rate`` (held) and ``carrier_phase = phi(G)``.
+``rate = rate`` (held) and ``carrier_phase = phi(G)``. A switch group of a
+slot with adaptive weights changes ``e`` and ``phase_step`` (section "Source
+switch").
 
 Envelope loop
 ~~~~~~~~~~~~~
@@ -736,6 +744,11 @@ The 16 beats carry the same header and ``point`` 0 to 15 with ``last`` on 15.
    * - ``notch``
      - the notch report chosen at the group's first window (without the DC
        removal's delay)
+   * - ``adaptive``, ``fallback``
+     - the group's weights (section "Adaptive weights")
+   * - ``sig_switch``, ``switch_phase``
+     - a switch group and its ``d`` in 2^-16 turns, else 0 and 0 (section
+       "Source switch")
 
 Three channels and adaptive weights
 -----------------------------------
@@ -778,14 +791,27 @@ on the station's carrier, so ``S`` carries the station's spatial signature
 with the common carrier phase removed, without a further rotation.
 
 Each slot keeps a signature ``sig_l`` (32-bit signed per component) and a
-count ``nsig`` (0 to 2^15). The group engine updates them for every group
-that is not coast, with ``K`` the ``k`` of the group's matrix (below):
-``sig = S`` when ``nsig`` is 0, and otherwise ``sig_l = sig_l + ((S_l -
-sig_l) >>> K)`` per component, exact; then ``nsig = min(nsig + 1, 2^15)``.
-This is an exponential average over about ``2^K`` groups. Initialisation of
-the slot's state (start token or first group since reset) clears ``nsig``.
-The signature is *valid* once ``nsig >= 2^K``.
+count ``nsig`` (0 to 2^15) of the groups it holds. Only groups in which the
+slot was locked enter it, because an unlocked carrier loop does not hold
+``phi(G)`` on the station's carrier, so its ``S`` is turned by the loop's
+phase error. At the end of every group the group engine applies these rules
+in order, with ``K`` the ``k`` of the group's matrix (below) and *locked
+before* meaning ``lock`` of the loop state before this group, which is 0
+after an initialisation:
 
+1. Initialisation of the slot's state (start token or first group since
+   reset) sets ``nsig`` to 0.
+2. A group that is not coast and was locked before is counted:
+   ``sig = S`` when ``nsig`` is 0, and otherwise
+   ``sig_l = sig_l + ((S_l - sig_l) >>> K)`` per component, exact. Then
+   ``nsig = min(nsig + 1, 2^15)``.
+3. A group whose lock update clears ``lock`` (locked before, ``lock`` 0
+   after) sets ``nsig`` to 0, after rule 2.
+
+The words ``sig_l`` keep their values through rules 1 and 3 until the next
+counted group loads ``S``, and a source switch on loss of lock (section
+"Source switch") reads them. The signature is *full* once ``nsig >= 2^K``.
+This is an exponential average over about ``2^K`` locked groups.
 Matrix choice
 ~~~~~~~~~~~~~
 
@@ -808,25 +834,35 @@ after a burst) later.
 Adaptive weights
 ~~~~~~~~~~~~~~~~
 
-A group uses adaptive weights when all of these hold at its first window:
-the slot's NULL bit (``CTRL[3]`` of the active settings) is 1, the chosen
-matrix has ``ident`` 0, and then the conditions below. A group with NULL set
-and an identity matrix uses the programmed weights with no flag, so NULL_MODE
-OFF gives exactly the programmed result. Otherwise, with NULL set and a
-non-identity matrix, the group *falls back* to the programmed weights and
-carries the fallback flag when the matrix has ``sat`` set, the slot is not
-locked (``lock`` of the loop state before this group), the signature is not
-valid, or the computation below meets one of its fallback cases. A group
-whose state is initialised (a start token, or the slot's first group since
-reset) counts as not locked with a signature that is not valid, because the
-initialisation clears both.
+A group of a slot whose NULL bit (``CTRL[3]`` of the active settings) is 1
+and whose chosen matrix has ``ident`` 0 is a *nulling group*. Every other
+group uses the programmed weights with no flag, so NULL_MODE OFF gives exactly
+the programmed result. A nulling group takes adaptive weights from its first
+group on, locked or not. It computes them for a look direction ``a`` that
+comes from one of two *sources*, chosen at its first window:
 
-With ``M`` the chosen matrix (``M_ji = conj(M_ij)`` below the diagonal),
-``sig`` the slot's signature and ``w`` the programmed weights:
+measured
+  The slot is locked (``lock`` of the loop state before this group) and its
+  signature is full. ``a = sig``.
 
-1. ``sh`` is the smallest shift from 0 to 16 for which every component of
-   ``sig >>> sh`` lies in ``[-2^15, 2^15 - 1]``, and ``alpha_l = sig_l >>>
-   sh``. All ``alpha`` zero: fallback.
+steered
+  Otherwise. The programmed weights stand in for the signature, with the
+  look direction of the programmed pattern, ``a = conj(w)``. A group whose
+  state is initialised (a start token, or the slot's first group since
+  reset) counts as not locked, so it is steered.
+
+The group *falls back* to the programmed weights, and carries the fallback
+flag, when the matrix has ``sat`` set or the computation below meets one of
+its fallback cases. Not being locked is no reason to fall back, and zero
+programmed weights always fall back (step 1). With ``M`` the chosen matrix
+(``M_ji = conj(M_ij)`` below the diagonal) and ``w`` the programmed weights:
+
+1. The components of ``a`` are 32-bit signed: ``sig_l`` for the measured
+   source, and ``(re(w_l), -im(w_l))`` sign-extended for the steered one.
+   ``sh`` is the smallest shift from 0 to 16 for which every component of
+   ``a >>> sh`` lies in ``[-2^15, 2^15 - 1]``, and ``alpha_l = a_l >>> sh``.
+   A programmed weight with an imaginary part of -32768 gives 32768 here, so
+   ``sh`` is 1. All ``alpha`` zero: fallback.
 2. ``b = M alpha`` exactly, ``b_i = sum_j M_ij alpha_j`` (34-bit signed).
    ``sb`` is the smallest shift for which every component of ``b >>> sb``
    lies in ``[-2^17, 2^17 - 1]``, and ``beta = b >>> sb``.
@@ -848,7 +884,7 @@ With ``M`` the chosen matrix (``M_ji = conj(M_ij)`` below the diagonal),
 
 The result is ``u = ((w^T a) / (a^H M a)) conj(M a)`` in Q3.15, the minimum
 variance distortionless weight in the combine's convention, where the
-combined output is ``u^T x`` without a conjugate: the station with signature
+combined output is ``u^T x`` without a conjugate. A station with signature
 ``a`` is received with the gain ``u^T a = w^T a`` that the programmed
 weights give it, and the output power ``u^T R conj(u)`` is the least that
 meets this constraint. In the conjugating convention ``y = h^H x`` the same
@@ -857,29 +893,134 @@ change when ``M`` or ``a`` are scaled by a positive number, so ``M``'s scale
 and the signature's amplitude cancel, and a dead channel, whose signature
 component is near zero, gets no weight.
 
+For the steered source ``a = conj(w)`` this is
+``u = ((w^T conj(w)) / (w^T M conj(w))) conj(M conj(w))``, or
+``h = ((w^H w) / (w^H M w)) M w`` in the conjugating convention: a null
+steered on the programmed pattern, which keeps the programmed pattern's gain
+in its look direction and removes an interferer that the programmed weights
+pass, so the slot can lock. With an identity matrix the steered weights would
+be ``w`` itself, which is why an identity matrix needs no computation.
+
 The adaptive weights are computed when the group's first window arrives, and
-its beats wait (``rsp_ready_o`` low) until they are ready, at most 200 cycles
-after the first beat is presented. The computation has 62 products on one
-multiplier and one division; the computations of different slots never
-overlap, and because a three-channel window takes 240 cycles in the
-correlator, whose result buffer holds two windows, 32 first windows back to
-back lose no window. A group without NULL, or with an identity matrix, never
-waits. Every other first window waits until its weights or its fallback are
-known, including the fallbacks for ``sat``, the lock and the signature, which
-take a few cycles to read the slot's signature. ``track_null_burst`` presents
-32 such first windows back to back, and the longest wait of a window beat
-there is 112 cycles (``make test``). An assertion checks the 200-cycle bound.
-The weight engine reads the programmed weights through the pulse path's
-weight port, in a cycle in which the pulse path takes no beat and its first
-stage moves on, which is the case while the window waits unless the PPM
-output is stalled.
+its beats wait (``rsp_ready_o`` low) until they are ready. A group that is not
+a nulling group never waits. Every other first window waits until its weights
+or its fallback are known, including the fallback for ``sat``, which takes a
+few cycles to read the slot's signature and weights. The computation has 62
+products on one multiplier and one division, and a switch group (next
+section) adds the products of its responses: 12 for a switch to the measured
+source and 54 for a switch to the steered one, whose responses need a pass
+over the signature ahead of the steered computation. The computations of
+different slots never overlap, and because a three-channel window takes 240
+cycles in the correlator, whose result buffer holds two windows, 32 first
+windows back to back lose no window. A window beat waits at most 200 cycles
+after it is first presented, which an assertion checks (section "Latency and
+throughput" gives the measured figure). The weight engine reads the
+programmed weights through the pulse path's weight port, in a cycle in which
+the pulse path takes no beat and its first stage moves on, which is the case
+while the window waits unless the PPM output is stalled.
 
 The group uses ``w'`` for every window, data pulses included. The header
-carries ``adaptive`` (adaptive weights used) and ``fallback``, which become
-the record flags, and after the group engine has sent the group the unit
-sends ``{slot, adaptive, fallback, u}`` on ``nullu_o`` (no ready needed: the
-host takes one beat per cycle), with ``u`` the adaptive weights or, for the
-programmed weights, ``w`` sign-extended to Q3.15.
+carries ``adaptive`` (adaptive weights used), ``fallback`` and
+``sig_switch``, which become the record flags, and after the group engine has
+sent the group the unit sends ``{slot, adaptive, fallback, u}`` on
+``nullu_o`` (no ready needed: the host takes one beat per cycle), with ``u``
+the adaptive weights or, for the programmed weights, ``w`` sign-extended to
+Q3.15.
+
+.. list-table:: Flags of each kind of group
+   :header-rows: 1
+   :widths: 52 12 12 12 12
+
+   * - group
+     - adaptive
+     - fallback
+     - sig_switch
+     - weights
+   * - without the E channel, NULL clear, or an identity matrix
+     - 0
+     - 0
+     - 0
+     - ``w``
+   * - nulling group, steered or measured, computed
+     - 1
+     - 0
+     - s
+     - ``u``
+   * - nulling group, ``sat``, zero ``alpha``, low ``den``, ``T < 1`` or
+       ``u`` out of range
+     - 0
+     - 1
+     - s
+     - ``w``
+
+``s`` is 1 exactly in a switch group. A nulling group with an initialised
+state is steered and never a switch group, so zero programmed weights in a
+freshly started NULL slot give fallback 1 and switch 0.
+
+Source switch
+~~~~~~~~~~~~~
+
+Each slot keeps ``src``, the source of its last nulling group. Initialisation
+of the slot's state sets it to steered, and so does reset. A nulling group
+whose state is not initialised and whose source differs from ``src`` is a
+*switch group*. Every nulling group then sets ``src`` to its own source. A
+group that is not a nulling group leaves ``src`` as it is, so a slot that
+meets an identity matrix or has NULL cleared for a while continues with the
+source it had. An identity matrix gives the same carrier phase under either
+source, but clearing NULL of a slot on steered weights steps its carrier
+phase by the steered bias without a switch, so software sets NULL before it
+starts a slot.
+
+A station with signature ``s`` is received with ``w^T s`` under the
+measured weights and with ``c w^T M s``, ``c`` real and positive, under the
+steered weights. The arguments of the two differ by the *steered bias* when
+the programmed weights do not match the station, and the carrier loop would
+see that as a phase step at a switch. The switch group measures the step with
+the newest signature, the ``sig`` that its first window reads (after every
+earlier group's update), and the unit takes it out of the loop in the same
+group:
+
+1. The weight engine runs steps 1, 2 and 4 above with the measured source's
+   ``a = sig``, whatever the group's source, and forms the two responses,
+   complex and exact: ``r_m = num = sum_l w_l alpha_l`` (34-bit signed per
+   component) and ``r_s = sum_l w_l beta_l`` (36-bit signed). These are
+   ``w^T a`` and ``w^T M a`` scaled by positive powers of two. It does this
+   also when the matrix has ``sat`` set or the weights fall back, and a zero
+   signature gives zero responses.
+2. Each response is fitted to the CORDIC: ``c = r >>> s`` with the smallest
+   ``s`` from 0 for which both components lie in ``[-2^31, 2^31 - 1]``. The
+   new response is that of the group's source: ``c_new = c_m`` and
+   ``c_old = c_s`` for a switch to the measured source, the other way round
+   for a switch to the steered source.
+3. The group engine runs the CORDIC (as for ``Z``) on ``c_new`` and then on
+   ``c_old``, which gives ``t_new`` and ``t_old`` in 2^-16 turns (0 for a
+   zero vector), and ``d = (t_new - t_old) mod 2^16`` read as 16-bit signed.
+   This is done ahead of the carrier loop, for coast groups as well.
+4. The carrier loop uses ``e = (phi(G) + d * 2^16 - theta * 2^16) mod 2^32``,
+   read as signed, instead of the rule of section "Carrier loop", and
+   everything after it (``delta``, ``step``, ``rate'``, the header's
+   ``phase_err``) follows from this ``e`` as usual.
+5. The header carries ``phase_step = step - 655,360 d``, or ``-655,360 d``
+   in a coast group, ``sig_switch = 1`` and ``switch_phase = d``. Every other
+   group carries ``sig_switch = 0`` and ``switch_phase = 0``.
+
+``bg_sched`` moves ``G`` once by ``phase_step``, and the extra
+``-10 d / 2^16`` samples raise ``phi(G)`` by ``d / 2^16`` turns, so from the
+next group on ``phi(G)`` sits on the new source's response and the carrier
+loop never sees a step. The rate is untouched. The carrier TOA of the switch
+group, which includes ``phase_step``, moves once by the steered bias, and
+``bg_ecd`` shifts its filter state by the same step (ECD section "Cycle
+choice"). As an example, take a station whose response under the steered
+weights leads its response under the measured ones by 60 degrees. At the
+switch to the measured source ``d`` is about -10,923, ``phase_step`` gains
+7,158,497,280 (2^-32 samples), and the carrier TOA and the windows move 1.67
+samples later.
+
+A loss of lock clears ``nsig`` in the group that loses it (section "Spatial
+signature"), so the next nulling group is steered and switches back, with the
+signature of the groups before the loss. A switch group to the measured
+source is the first nulling group with a full signature while locked, which
+may be later than the lock itself when ``K`` grows with a new matrix.
 
 Latency and throughput
 ----------------------
@@ -889,12 +1030,20 @@ after a beat is accepted. It stalls only while a token computes its expected
 phase, while a token waits for its slot's previous group, while a first window
 waits for its weights (section "Adaptive weights") and while the PPM output
 buffer (4 beats) is full. The group engine takes about 180 cycles per
-group plus the time ``bg_ecd`` and the canceller take to accept its output.
+group plus the time ``bg_ecd`` and the canceller take to accept its output,
+and a switch group adds two CORDIC runs, about 50 cycles.
 With both always ready, 32 groups of 8 pulses that end together have left
 5,702 cycles after the last window beat in the build with the E channel (the
 ``track_burst`` test checks a limit of 8,000). At DIV 32 and 32 slots a window
 arrives at most every 160 cycles on average, or every 240 with the E channel,
 far below the pulse path's rate.
+
+A first window of a nulling group waits for its own computation only, at
+most 200 cycles. The longest is a switch to the steered source, which runs
+the response pass and then the whole steered computation.
+``track_null_burst`` presents 32 first windows of nulling groups back to
+back, each of them a switch to the steered source, and checks the 200-cycle
+bound.
 
 Reset
 -----
@@ -904,13 +1053,16 @@ the counters and the engine's job queue, so results of a group in flight
 are dropped and each slot's next group starts from initial state. It also
 clears DATA_ACCUM, NULL and ``s10``, the settings kept in flops (section
 "Slot settings"). In the weight engine it returns both matrices to the
-identity marker, clears each slot's ``k`` and ends a computation in flight,
-with the sequencer's state, step index and issue bound. The accumulators,
+identity marker, clears each slot's ``k``, sets each slot's ``src`` to
+steered and ends a computation in flight, with the sequencer's state, step
+index and issue bound. The accumulators,
 statistics, stored tokens, latched notch sets, loop state, weights and
 ``LOOP`` and ``LOCK`` words are memories and are not cleared; nothing reads
 them before they are written again. The signatures, their counts and the
-engine's copy of the weights are memories too, and the first group of a
-slot after reset initialises its state, which clears ``nsig``.
+engine's copy of the weights and the switch responses are memories too, and
+the first group of a slot after reset initialises its state, which clears
+``nsig``. A switch response is read only in a switch group, which comes after
+the weight engine has written it.
 
 Unit tests
 ----------
@@ -963,9 +1115,13 @@ run in both builds, the other tests in the default build only.
        ``WEIGHT2`` and E notch delays
    * - ``track_null``
      - slots with NULL set: identity, published and saturated matrices with
-       ``k`` 0 and 2, every fallback case (not locked, signature not valid,
-       zero signature, ``den`` below ``2^DEN_E``, ``T < 1``, ``u`` out of
-       range), a blanked first window, data pulses with adaptive weights, and
+       ``k`` 0 and 2, steered and measured weights, every fallback case (zero
+       programmed weights, zero signature, ``den`` below ``2^DEN_E``,
+       ``T < 1``, ``u`` out of range), switch groups in both directions
+       (lock with a full signature, loss of lock), a switch group that is
+       coast, NULL cleared and set again on a running slot, a start token on
+       a slot with the measured source, a blanked first window, data pulses
+       with adaptive weights, and
        the matrix choice on both sides of ``m_last + 40`` and across the 32-bit
        wrap, a reset while a first window waits for its weights, and an
        identity publication during such a wait that the window would choose
@@ -973,7 +1129,8 @@ run in both builds, the other tests in the default build only.
        every ``nullu_o`` beat are compared as well
    * - ``track_null_burst``
      - 32 slots with NULL set whose first windows come back to back, each
-       waiting for its weights; no window beat may wait more than 200 cycles
+       waiting for its weights, first all steered and then all switching to
+       the steered source; no window beat may wait more than 200 cycles
        and the last result must leave within 8,000 cycles
    * - ``track_reduced``
      - ``track_rand`` traffic on the reduced build (no PPM output)
