@@ -122,7 +122,8 @@ module tb_bg_track #(
     if (!rst_n) have_rate <= '0;
     if (rst_n && grp_valid && grp_ready) begin
       // No measurement: no phase step, rate kept, empty points
-      if (grp.hdr.coast && (grp.hdr.phase_step != '0 || grp.hdr.phase_err != '0 ||
+      if (grp.hdr.coast && ((grp.hdr.phase_step != '0 && !grp.hdr.sig_switch) ||
+                            grp.hdr.phase_err != '0 ||
                             (have_rate[grp.hdr.slot] && !grp.hdr.start &&
                              grp.hdr.rate != last_rate[grp.hdr.slot]))) begin
         $display("FAIL %s: coast group of slot %0d moved the loop", NAME, grp.hdr.slot);

@@ -142,6 +142,7 @@ class Slot:
         self.sig = [0] * 6
         self.nsig = 0
         self.wgt_group = None
+        self.resp = None
         self.reset_flops()
 
     def reset_flops(self):
@@ -158,6 +159,8 @@ class Slot:
         self.null_en = 0
         self.adaptive = 0
         self.fallback = 0
+        self.switch = 0
+        self.src = 0
         self.k_group = 0
 
 
@@ -184,12 +187,10 @@ def mat_entries(mat):
     return m
 
 
-def null_weights(mat, sig, w, den_e):
-    """Steps 1 to 7 of the adaptive weights: the weights u, or None with the reason of the fallback."""
-    sh = fit_shift(sig, 16)
-    alpha = [v >> sh for v in sig]
-    if not any(alpha):
-        return None, 'alpha'
+def steps_124(mat, look, w):
+    """Steps 1, 2 and 4 for the look direction a: alpha, beta and num."""
+    sh = fit_shift(look, 16)
+    alpha = [v >> sh for v in look]
     m = mat_entries(mat)
     al = [(alpha[2 * l], alpha[2 * l + 1]) for l in range(3)]
     b = []
@@ -199,11 +200,33 @@ def null_weights(mat, sig, w, den_e):
         b += [re, im]
     sb = fit_shift(b, 18)
     beta = [v >> sb for v in b]
+    num_re = sum(w[l][0] * al[l][0] - w[l][1] * al[l][1] for l in range(3))
+    num_im = sum(w[l][0] * al[l][1] + w[l][1] * al[l][0] for l in range(3))
+    return alpha, beta, (num_re, num_im)
+
+
+def steered_look(w):
+    """conj(w) with 32-bit components."""
+    return [v for l in range(3) for v in (w[l][0], -w[l][1])]
+
+
+def switch_responses(mat, sig, w):
+    """r_m = w^T alpha and r_s = w^T beta for a = sig, each fitted to the CORDIC's 32 bits."""
+    _, beta, r_m = steps_124(mat, sig, w)
+    r_s = (sum(w[l][0] * beta[2 * l] - w[l][1] * beta[2 * l + 1] for l in range(3)),
+           sum(w[l][0] * beta[2 * l + 1] + w[l][1] * beta[2 * l] for l in range(3)))
+    fit = lambda r: tuple(v >> fit_shift(r, 32) for v in r)
+    return fit(r_m), fit(r_s)
+
+
+def null_weights(mat, look, w, den_e):
+    """Steps 1 to 7 of the adaptive weights: the weights u, or None with the reason of the fallback."""
+    alpha, beta, (num_re, num_im) = steps_124(mat, look, w)
+    if not any(alpha):
+        return None, 'alpha'
     den = sum(alpha[i] * beta[i] for i in range(6))
     if den < (1 << den_e):
         return None, 'den'
-    num_re = sum(w[l][0] * al[l][0] - w[l][1] * al[l][1] for l in range(3))
-    num_im = sum(w[l][0] * al[l][1] + w[l][1] * al[l][0] for l in range(3))
     sn = fit_shift([num_re, num_im], 18)
     nu = (num_re >> sn, num_im >> sn)
     e = den.bit_length() - 1
@@ -314,31 +337,49 @@ class Model:
         s.notch_group = chosen.report
         mat = self.choose_mat(m0)
         s.k_group = mat['k']
-        s.adaptive = s.fallback = 0
+        s.adaptive = s.fallback = s.switch = 0
         s.wgt_group = None
+        init = s.token['start'] or not s.initialised
+        if init:
+            s.src = 0
         if not (self.e_en and s.null_en):
             return
         if mat['ident']:
             self.count('identity')
             return
-        init = s.token['start'] or not s.initialised
         locked = not init and s.state is not None and s.state['lock']
         nsig = 0 if init else s.nsig
+        measured = int(locked and nsig >= (1 << mat['k']))
+        w = [s.w0, s.w1, s.w2]
+        if not init and measured != s.src:
+            s.switch = 1
+            c_m, c_s = switch_responses(mat, s.sig, w)
+            s.resp = (c_m, c_s) if measured else (c_s, c_m)
+            self.count('switch to ' + ('measured' if measured else 'steered'))
+        s.src = measured
+        source = 'measured' if measured else 'steered'
         if mat['sat']:
             reason = 'sat'
-        elif not locked:
-            reason = 'unlocked'
-        elif nsig < (1 << mat['k']):
-            reason = 'invalid'
         else:
-            u, reason = null_weights(mat, s.sig, [s.w0, s.w1, s.w2], self.den_e)
+            u, reason = null_weights(mat, s.sig if measured else steered_look(w), w, self.den_e)
         if reason is None:
             s.adaptive = 1
             s.wgt_group = u
-            self.count('adaptive')
+            self.count('adaptive ' + source)
         else:
             s.fallback = 1
             self.count('fallback ' + reason)
+            if reason == 'alpha' and not measured:
+                self.count('zero weights')
+
+    def next_look(self, slot, mat, start=0):
+        """The look direction of the slot's next nulling group: its signature when it is locked with a
+        full signature, otherwise its programmed weights' conj(w)."""
+        s = self.slots[slot]
+        init = start or not s.initialised
+        measured = (not init and s.state is not None and s.state['lock'] and
+                    s.nsig >= (1 << mat['k']))
+        return s.sig if measured else steered_look([s.w0, s.w1, s.w2])
 
     @staticmethod
     def expected_phase(g_n, g_frac):
@@ -358,7 +399,7 @@ class Model:
             s.first = True
             s.measured = s.blanked = s.lost = 0
             s.cancelled = False
-            s.adaptive = s.fallback = 0
+            s.adaptive = s.fallback = s.switch = 0
             s.token = dict(g_n=b0['g_n'], g_frac=b0['g_frac'], ts_sec=b0['ts_sec'], ts_ns=b0['ts_ns'],
                            ts_frac=b0['ts_frac'], seq=b0['seq'], parity=b0['parity'], start=b0['start'],
                            late=b0['late'],
@@ -453,6 +494,11 @@ class Model:
                    g_frac=tok['g_frac'], ts_sec=tok['ts_sec'], ts_ns=tok['ts_ns'], ts_frac=tok['ts_frac'],
                    sub=sub, notch=s.notch_group, adaptive=s.adaptive, fallback=s.fallback)
         err = step = theta = 0
+        d = 0
+        if s.switch:
+            t_new = cordic(s.resp[0][0], s.resp[0][1], 0, False, 32)[2]
+            t_old = cordic(s.resp[1][0], s.resp[1][1], 0, False, 32)[2]
+            d = wrap(t_new - t_old, 16)
         if not coast:
             p = s.acc
             z = interp(p[8], p[9], s16)
@@ -460,7 +506,7 @@ class Model:
                 coast = True
         if not coast:
             _, _, theta = cordic(z[0], z[1], 0, False, 32)
-            err = wrap(tok['phi'] - (theta << 16), 32)
+            err = wrap(tok['phi'] + (d << 16) - (theta << 16), 32)
             delta = 10 * err
             pos = 8 * 65536 + s16 + st['xenv']
             i, u = pos >> 16, pos & 0xFFFF
@@ -519,16 +565,20 @@ class Model:
         s.state = st
         s.initialised = True
         if self.e_en:
-            # signature average over about 2^K groups, cleared by an initialisation
+            # signature average over about 2^K locked groups, cleared by initialisation and loss of lock
             if init:
                 s.nsig = 0
-            if not coast:
+            if not coast and lock_before:
                 if s.nsig == 0:
                     s.sig = list(s.s)
                 else:
                     s.sig = [s.sig[i] + ((s.s[i] - s.sig[i]) >> s.k_group) for i in range(6)]
                 s.nsig = min(s.nsig + 1, 1 << 15)
-        hdr.update(coast=int(coast), phase_err=0 if coast else err, phase_step=0 if coast else step,
+            if lock_before and not st['lock']:
+                s.nsig = 0
+        jump = -655360 * d
+        hdr.update(coast=int(coast), phase_err=0 if coast else err,
+                   phase_step=jump if coast else step + jump, sig_switch=s.switch, switch_phase=d,
                    rate=st['rate'], env_err=4 * st['xenv'], snr=st['snr'] if st['snr_full'] else 0,
                    lock=st['lock'], lock_chg=int(st['lock'] != lock_before),
                    carrier_phase=tok['phi'] if coast else theta << 16)
@@ -555,7 +605,7 @@ def pack_grp(b):
                  (32, h['sub']), (32, h['phase_err']), (48, h['phase_step']), (48, h['rate']),
                  (32, h['env_err']), (16, h['snr']), (1, h['lock']), (1, h['lock_chg']),
                  (32, h['carrier_phase'])] + [(32, v) for v in h['notch']] +
-                [(1, h['adaptive']), (1, h['fallback']),
+                [(1, h['adaptive']), (1, h['fallback']), (1, h['sig_switch']), (16, h['switch_phase']),
                  (4, b['point']), (1, b['last']), (32, b['re']), (32, b['im'])])
 
 
@@ -1061,7 +1111,7 @@ def search_matrix(gen, slot, reason, tries=20000):
         diag = tuple(r.randint(0, 3) for _ in range(3))
         off = tuple((r.randint(-top, top), r.randint(-top, top)) for _ in range(3))
         mat = dict(ident=0, sat=0, m_last=0, k=0, diag=diag, off=off)
-        _, why = null_weights(mat, s.sig, [s.w0, s.w1, s.w2], m.den_e)
+        _, why = null_weights(mat, m.next_look(slot, mat), [s.w0, s.w1, s.w2], m.den_e)
         if why == reason:
             return diag, off
     raise RuntimeError(f"no matrix found for the {reason} case of slot {slot}")
@@ -1161,8 +1211,8 @@ def test_null(gen):
     diag, off = null_matrix(gen.e_rng)
     gen.publish(m_last=block_end(), k=0, diag=diag, off=off)
     s5 = m.slots[5]
-    u, why = null_weights(m.mat_cur, s5.sig, [s5.w0, s5.w1, s5.w2], m.den_e)
-    assert why is None and s5.state['lock'] and s5.nsig >= 1, "slot 5 would not compute its weights"
+    u, why = null_weights(m.mat_cur, m.next_look(5, m.mat_cur), [s5.w0, s5.w1, s5.w2], m.den_e)
+    assert why is None, "slot 5 would not compute its weights"
     jobs = group_jobs(gen, 5, 2, kinds=['ok'] * 2)
     gen.job(jobs[0])
     gen.reset_waiting(jobs[1], 30)
@@ -1177,21 +1227,74 @@ def test_null(gen):
     # an identity publication that the waiting first window would choose if it were presented
     # again: the window keeps its matrix and its adaptive weights, and later groups take the identity
     s5 = m.slots[5]
-    u, why = null_weights(m.mat_cur, s5.sig, [s5.w0, s5.w1, s5.w2], m.den_e)
-    assert why is None and s5.state['lock'] and s5.nsig >= 1, "slot 5 would not compute its weights"
-    adaptive_before = m.weight_cases.get('adaptive', 0)
+    u, why = null_weights(m.mat_cur, m.next_look(5, m.mat_cur), [s5.w0, s5.w1, s5.w2], m.den_e)
+    assert why is None, "slot 5 would not compute its weights"
+    adaptive_before = adaptive_count(m)
     jobs = group_jobs(gen, 5, 3, kinds=['ok'] * 3)
     gen.job(jobs[0])
     gen.job_publishing(jobs[1], 6, ident=1, m_last_after_m0=0, k=0)
     for j in jobs[2:]:
         gen.job(j)
-    assert m.weight_cases.get('adaptive', 0) == adaptive_before + 1, "the waiting window lost its weights"
+    assert adaptive_count(m) == adaptive_before + 1, "the waiting window lost its weights"
     null_groups(gen, slots)
+    null_switches(gen, slots)
     gen.idle(2000)
-    need = ['identity', 'adaptive', 'fallback sat', 'fallback unlocked', 'fallback invalid',
-            'fallback alpha', 'fallback den', 'fallback shift', 'fallback range']
+    need = ['identity', 'adaptive steered', 'adaptive measured', 'fallback sat', 'fallback alpha',
+            'zero weights', 'fallback den', 'fallback shift', 'fallback range', 'switch to measured',
+            'switch to steered', 'coast switch']
     missing = [c for c in need if not m.weight_cases.get(c)]
     assert not missing, f"weight cases not reached: {missing}"
+
+
+LOCK_DROP = 0x00117F80    # ON at -64 dB, OFF at 63.5 dB, one group each: lock flaps every group
+
+
+def adaptive_count(m):
+    return sum(v for k, v in m.weight_cases.items() if k.startswith('adaptive'))
+
+
+def null_switches(gen, slots):
+    """Switch groups in both directions, one of them coast, NULL cleared and set again on a running
+    slot, a start token on a slot with the measured source, and zero programmed weights."""
+    m = gen.model
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=1, diag=diag, off=off)
+    # K = 1: two locked groups fill the signature, then the slots switch to it
+    for _ in range(3):
+        null_groups(gen, slots)
+    assert all(m.slots[s].src == 1 for s in slots), "slots did not reach the measured source"
+    # loss of lock clears the signature count, and the next group switches back, coast for slot 5
+    gen.idle(3000)
+    for s in slots:
+        gen.cfg(s, W_LOCK, LOCK_DROP)
+    null_groups(gen, slots)
+    gen.idle(3000)
+    for s in slots:
+        gen.cfg(s, W_LOCK, LOCK_EASY)
+    before = m.weight_cases.get('switch to steered', 0)
+    null_groups(gen, [2, 11])
+    for j in group_jobs(gen, 5, 3, kinds=['blank'] * 3):
+        gen.job(j)
+    if m.weight_cases.get('switch to steered', 0) == before + 3 and m.grp[-1]['hdr']['coast']:
+        m.count('coast switch')
+    for _ in range(4):
+        null_groups(gen, slots)
+    # NULL cleared for two groups and set again: the source is kept
+    gen.idle(3000)
+    gen.cfg(2, W_CTRL, 1 | (8 << 16))
+    null_groups(gen, [2])
+    null_groups(gen, [2])
+    gen.idle(3000)
+    gen.cfg(2, W_CTRL, 1 | (1 << CTRL_NULL) | (8 << 16))
+    null_groups(gen, [2])
+    # a start token on a slot with the measured source: steered, no switch
+    null_groups(gen, [11], start=1)
+    null_groups(gen, [11])
+    # zero programmed weights fall back
+    gen.idle(3000)
+    gen.slot_setup(20, lock=LOCK_EASY, null=1, spacing=1000, weights=[(0, 0), (0, 0)], w2=(0, 0))
+    null_groups(gen, [20], start=1)
+    null_groups(gen, [20])
 
 
 def test_null_burst(gen):
@@ -1208,12 +1311,22 @@ def test_null_burst(gen):
             gen.job(streams[s][p])
     diag, off = null_matrix(gen.e_rng)
     gen.publish(m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=0, diag=diag, off=off)
-    streams = [group_jobs(gen, s, 8, kinds=['ok'] * 8) for s in range(32)]
-    for p in range(9):
-        for s in range(32):
-            gen.job(streams[s][p])
+    # steered, then a switch to the measured signature, a round that loses lock, and a switch back
+    # to the steered weights, the longest computation
+    for rnd in range(4):
+        if rnd == 2:
+            # the lock words change once every group of the round has left the group engine
+            gen.idle(9000)
+            for s in range(32):
+                gen.cfg(s, W_LOCK, LOCK_DROP)
+        streams = [group_jobs(gen, s, 8, kinds=['ok'] * 8) for s in range(32)]
+        for p in range(9):
+            for s in range(32):
+                gen.job(streams[s][p])
     gen.idle(12000)
-    assert gen.model.weight_cases.get('adaptive', 0) >= 28, gen.model.weight_cases
+    cases = gen.model.weight_cases
+    assert adaptive_count(gen.model) >= 100, cases
+    assert cases.get('switch to steered', 0) >= 28 and cases.get('switch to measured', 0) >= 28, cases
 
 
 TESTS = dict(rand=test_rand, coast=test_coast, reset=test_reset, burst=test_burst, notch=test_notch,

@@ -111,6 +111,8 @@ module bg_ecd #(
     hdr_in.notch      = grp_i.hdr.notch;
     hdr_in.adaptive   = CFG.e_en && grp_i.hdr.adaptive;
     hdr_in.fallback   = CFG.e_en && grp_i.hdr.fallback;
+    hdr_in.sig_switch = CFG.e_en && grp_i.hdr.sig_switch;
+    hdr_in.switch_phase = grp_i.hdr.switch_phase;
   end
 
   logic hdr_in_ready;

@@ -35,6 +35,13 @@ module bg_ecd_group #(
   localparam int signed HalfCycle = 20000;
   localparam int signed Cycle = 40000;
 
+  // Filter shift of a signature switch, rnd(625 d, 2), and the filter's range
+  localparam int unsigned SwitchW = 24;
+  localparam int unsigned SwitchProdW = 27;
+  localparam logic signed [SwitchProdW-1:0] SwitchGain = 27'sd625;
+  localparam logic signed [25:0] FiltMax = 26'sd33554431;
+  localparam logic signed [25:0] FiltMin = -26'sd33554432;
+
   logic [Stages-1:0] stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,6 +186,7 @@ module bg_ecd_group #(
   logic        [33:0] s1_period_lo_q;
   logic        [33:0] s1_period_hi_q;
   logic               s1_notch_on_q;
+  logic signed [SwitchW-1:0] s1_switch_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
@@ -194,6 +202,8 @@ module bg_ecd_group #(
       s1_lag0_q <= 33'(notch_q.group_delay0);
       s1_lag1_q <= 33'(notch_q.group_delay1);
       s1_carrier_q <= (36'(hdr_q.phase_err) <<< 3) + (36'(hdr_q.phase_err) <<< 1);
+      s1_switch_q <= hdr_q.sig_switch ? SwitchW'((SwitchProdW'(hdr_q.switch_phase) * SwitchGain +
+                                                  SwitchProdW'(2)) >>> 2) : '0;
       s1_period_lo_q <= 34'(div_q) * 34'(inc_q[23:0]);
       s1_period_hi_q <= 34'(div_q) * 34'(inc_q[47:24]);
       s1_notch_on_q <= |{notch_q.phase_delay0, notch_q.phase_delay1,
@@ -422,11 +432,13 @@ module bg_ecd_group #(
     end
   end
 
-  logic signed [3:0] s10_shift_q;
+  logic signed [ 3:0] s10_shift_q;
+  logic signed [27:0] s10_filt_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[9]) begin
       s10_shift_q <= (s1_counts_q && s1_en_q && s9_settled_q && outside) ? cycles_near : '0;
+      s10_filt_q  <= 28'(s8_filt_q) + 28'(s1_switch_q);
     end
   end
 
@@ -435,13 +447,17 @@ module bg_ecd_group #(
   logic signed [17:0] ecd_full;
   logic signed [15:0] ecd_report;
 
-  assign filt_moved = 28'(s8_filt_q) - 28'(s10_shift_q) * 28'sd10240000;
-  assign ecd_full = 18'(filt_moved >>> 8);
+  logic signed [25:0] filt_kept;
+
+  assign filt_moved = s10_filt_q - 28'(s10_shift_q) * 28'sd10240000;
+  assign filt_kept = (filt_moved > 28'(FiltMax)) ? FiltMax :
+      (filt_moved < 28'(FiltMin)) ? FiltMin : filt_moved[25:0];
+  assign ecd_full = 18'(filt_kept >>> 8);
   assign ecd_report = (ecd_full > 18'sd32767) ? 16'sd32767 :
       (ecd_full < -18'sd32768) ? -16'sd32768 : ecd_full[15:0];
 
   assign state_we = stage_q[10];
-  assign state_wdata.filt = filt_moved[25:0];
+  assign state_wdata.filt = filt_kept;
   assign state_wdata.count = s8_count_q;
   assign state_wdata.cycle = s1_state_q.cycle + 8'(s10_shift_q);
   assign state_wdata.snr_valid = s1_state_q.snr_valid;
@@ -472,6 +488,7 @@ module bg_ecd_group #(
     rec_d.flags.start        = hdr_q.start;
     rec_d.flags.adaptive     = hdr_q.adaptive;
     rec_d.flags.fallback     = hdr_q.fallback;
+    rec_d.flags.sig_switch   = hdr_q.sig_switch;
     rec_d.blanked            = hdr_q.blanked;
     rec_d.lost               = hdr_q.lost;
     rec_d.ns                 = hdr_q.ns;

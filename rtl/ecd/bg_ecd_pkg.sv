@@ -34,6 +34,8 @@ package bg_ecd_pkg;
     bg_notch_dly_t               notch;
     logic                        adaptive;
     logic                        fallback;
+    logic                        sig_switch;
+    logic signed [15:0]          switch_phase;
   } ecd_hdr_t;
 
   // Dot products of one group

@@ -57,6 +57,7 @@ module bg_track #(
   localparam int unsigned SigSW = 2 * BG_CHANS * SigSumW;
   localparam int unsigned StatW = StatQW + 2 * StatSumW * Chans + (CFG.e_en ? SigSW : 0);
   localparam int unsigned GwW = 2 * BG_UWGT_W * BG_CHANS;
+  localparam int unsigned RespW = 4 * bg_track_null_pkg::NULL_RESP_W;
   localparam int unsigned TokenW = 243;
   localparam int unsigned StateW = 100;
   localparam int unsigned StateLockBit = 10;
@@ -173,6 +174,9 @@ module bg_track #(
   logic     [   Slots-1:0] group_start;
   logic     [   Slots-1:0] adaptive;
   logic     [   Slots-1:0] fallback;
+  logic                    wgt_switch;
+  logic     [   Slots-1:0] sig_switch;
+  logic     [    RespW-1:0] resp_rdata;
   logic                    gw_we;
   logic     [   SlotW-1:0] gw_waddr;
   logic     [     GwW-1:0] gw_wdata;
@@ -220,11 +224,13 @@ module bg_track #(
       .wgt_done_i     (wgt_done),
       .wgt_adaptive_i (wgt_adaptive),
       .wgt_fallback_i (wgt_fallback),
+      .wgt_switch_i   (wgt_switch),
       .first_take_o   (first_take),
       .first_need_o   (first_need),
       .start_o        (group_start),
       .adaptive_o     (adaptive),
       .fallback_o     (fallback),
+      .switch_o       (sig_switch),
       .gw_we_o        (gw_we),
       .gw_waddr_o     (gw_waddr),
       .gw_wdata_o     (gw_wdata),
@@ -326,7 +332,8 @@ module bg_track #(
   logic                  sig_cap;
   logic                  sig_upd;
   logic                  sig_init;
-  logic                  sig_coast;
+  logic                  sig_count;
+  logic                  sig_clear;
 
   bg_track_group #(
       .grp_t     (grp_t),
@@ -339,6 +346,7 @@ module bg_track #(
       .ACC_ADDR_W(AccAddrW),
       .STAT_W    (StatW),
       .GW_W      (GwW),
+      .RESP_W    (RespW),
       .TOKEN_W   (TokenW),
       .STATE_W   (StateW)
   ) u_group (
@@ -362,10 +370,13 @@ module bg_track #(
       .gw_i           (gw_rdata),
       .adaptive_i     (adaptive),
       .fallback_i     (fallback),
+      .switch_i       (sig_switch),
+      .resp_i         (resp_rdata),
       .sig_cap_o      (sig_cap),
       .sig_upd_o      (sig_upd),
       .sig_init_o     (sig_init),
-      .sig_coast_o    (sig_coast),
+      .sig_count_o    (sig_count),
+      .sig_clear_o    (sig_clear),
       .state_we_o     (state_we),
       .state_waddr_o  (state_waddr),
       .state_wdata_o  (state_wdata),
@@ -478,7 +489,8 @@ module bg_track #(
       .SLOT_W (SlotW),
       .GW_W   (GwW),
       .STAT_W (StatW),
-      .SIG_S_W(SigSW)
+      .SIG_S_W(SigSW),
+      .RESP_W (RespW)
   ) u_weights (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -503,6 +515,7 @@ module bg_track #(
       .done_o        (wgt_done),
       .adaptive_o    (wgt_adaptive),
       .fallback_o    (wgt_fallback),
+      .switch_o      (wgt_switch),
       .first_take_i  (first_take),
       .first_need_i  (first_need),
       .first_slot_i  (notch_slot),
@@ -511,13 +524,15 @@ module bg_track #(
       .sig_upd_i     (sig_upd),
       .sig_slot_i    (state_waddr),
       .sig_init_i    (sig_init),
-      .sig_coast_i   (sig_coast),
+      .sig_count_i   (sig_count),
+      .sig_clear_i   (sig_clear),
       .gw_we_i       (gw_we),
       .gw_waddr_i    (gw_waddr),
       .gw_wdata_i    (gw_wdata),
       .gw_re_i       (slot_re),
       .gw_raddr_i    (slot_raddr),
-      .gw_rdata_o    (gw_rdata)
+      .gw_rdata_o    (gw_rdata),
+      .resp_rdata_o  (resp_rdata)
   );
 
   // Unused FIFO status and global settings
@@ -526,29 +541,36 @@ module bg_track #(
 
 `ifndef SYNTHESIS
   track_job_fifo_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_in_ready)
+  else $error("bg_track: closed group pushed into a full job queue");
   track_close_not_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid |-> !pending_q[close_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid |-> !pending_q[close_slot])
+  else $error("bg_track: group closed while the slot's previous group is pending");
   track_no_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o && !cfg_ready_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !rsp_ready_o && !cfg_ready_o)
+  else $error("bg_track: ready output during reset");
   track_no_valid_in_reset :
   assert property (@(posedge clk_i)
-                   !rst_ni |-> !grp_valid_o && !ppm_valid_o && !amp_valid_o && !nullu_valid_o);
+                   !rst_ni |-> !grp_valid_o && !ppm_valid_o && !amp_valid_o && !nullu_valid_o)
+  else $error("bg_track: valid output during reset");
   track_grp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    grp_valid_o && !grp_ready_i |=> grp_valid_o && $stable(
       grp_o
-  ));
+  ))
+  else $error("bg_track: group beat dropped or changed while waiting");
   track_ppm_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ppm_valid_o && !ppm_ready_i |=> ppm_valid_o && $stable(
       ppm_o
-  ));
+  ))
+  else $error("bg_track: data beat dropped or changed while waiting");
   track_amp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    amp_valid_o && !amp_ready_i |=> amp_valid_o && $stable(
       amp_o
-  ));
+  ))
+  else $error("bg_track: amplitude beat dropped or changed while waiting");
 `endif
 
 endmodule

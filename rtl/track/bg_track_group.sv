@@ -1,10 +1,8 @@
-// Group engine of the tracking unit. For each closed group it reads the slot's token, settings,
-// loop state, statistics and six accumulated points, then runs the carrier loop (CORDIC phase
-// against the expected phase), the envelope loop (early and late magnitudes through the divider),
-// the log-domain SNR, lock and the per-channel amplitude, and streams the header with the 16
-// points, then the weights the group used.
-// This module is the sequencer: it steps the loop arithmetic, the CORDIC and the divider through
-// one group at a time, and builds the header and the output beats.
+// Sequencer of the tracking unit's group engine. For each closed group it reads the slot's token,
+// settings, loop state, statistics and six accumulated points, measures a switch group's phase
+// difference, then steps bg_track_loop, the CORDIC and the divider through the carrier loop, the
+// envelope loop, the SNR, lock and the amplitude, and streams the header with the 16 points and the
+// weights the group used.
 module bg_track_group #(
     parameter type grp_t = bg_pkg::bg_grp_t,
     parameter type amp_t = bg_pkg::bg_amp_t,
@@ -16,6 +14,7 @@ module bg_track_group #(
     parameter int unsigned ACC_ADDR_W = SLOT_W + bg_pkg::BG_POINT_W,
     parameter int unsigned STAT_W = 172,
     parameter int unsigned GW_W = 108,
+    parameter int unsigned RESP_W = 128,
     parameter int unsigned TOKEN_W = 243,
     parameter int unsigned STATE_W = 100
 ) (
@@ -43,11 +42,15 @@ module bg_track_group #(
     input  logic   [      GW_W-1:0] gw_i,
     input  logic   [     SLOTS-1:0] adaptive_i,
     input  logic   [     SLOTS-1:0] fallback_i,
-    // Signature update
+    // Switch groups and their responses, new then old
+    input  logic   [     SLOTS-1:0] switch_i,
+    input  logic   [    RESP_W-1:0] resp_i,
+    // Signature rules
     output logic                    sig_cap_o,
     output logic                    sig_upd_o,
     output logic                    sig_init_o,
-    output logic                    sig_coast_o,
+    output logic                    sig_count_o,
+    output logic                    sig_clear_o,
     output logic                    state_we_o,
     output logic   [    SLOT_W-1:0] state_waddr_o,
     output logic   [   STATE_W-1:0] state_wdata_o,
@@ -83,10 +86,20 @@ module bg_track_group #(
   localparam logic [2:0] ReadStat = 3'(NumReads - 1);
   localparam logic [BG_POINT_W-1:0] LastPoint = BG_POINT_W'(BG_POINTS - 1);
   localparam int unsigned TokenStartBit = 33;
+  localparam int unsigned AngleW = 16;
+  localparam int unsigned RespPartW = RESP_W / 4;
+  // 655,360 = 10 * 2^16 as 2^19 + 2^17
+  localparam int unsigned JumpShiftHi = 19;
+  localparam int unsigned JumpShiftLo = 17;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     GroupIdle,
     GroupLoad,
+    GroupSwNew,
+    GroupSwNewWait,
+    GroupSwOld,
+    GroupSwOldWait,
+    GroupSwJump,
     GroupRead,
     GroupReadCap,
     GroupMulA,
@@ -139,6 +152,12 @@ module bg_track_group #(
   logic         [         4:0] mul_issue_q;
   logic         [         4:0] mul_take_q;
   logic                        mul_done;
+
+  // Switch phase difference and the step it adds
+  logic         [  AngleW-1:0] t_new_q;
+  logic signed  [  AngleW-1:0] d_q;
+  logic signed  [BG_TRIM_W-1:0] jump_q;
+  logic signed  [BG_TRIM_W-1:0] phase_step_q;
 
   // Carrier and envelope results
   logic                        coast_q;
@@ -285,6 +304,16 @@ module bg_track_group #(
     cordic_x         = z_re;
     cordic_y         = z_im;
     case (state_q)
+      GroupSwNew: begin
+        cordic_req_valid = 1'b1;
+        cordic_x         = resp_i[3*RespPartW+:RespPartW];
+        cordic_y         = resp_i[2*RespPartW+:RespPartW];
+      end
+      GroupSwOld: begin
+        cordic_req_valid = 1'b1;
+        cordic_x         = resp_i[RespPartW+:RespPartW];
+        cordic_y         = resp_i[0+:RespPartW];
+      end
       GroupCordicZ: cordic_req_valid = !coast_q;
       GroupCordicE: begin
         cordic_req_valid = 1'b1;
@@ -372,8 +401,17 @@ module bg_track_group #(
         end
         GroupLoad: begin
           read_index_q <= '0;
-          state_q      <= (count_q == '0) ? GroupWrite : GroupRead;
+          if (switch_i[slot_q]) begin
+            state_q <= GroupSwNew;
+          end else begin
+            state_q <= (count_q == '0) ? GroupWrite : GroupRead;
+          end
         end
+        GroupSwNew:       if (cordic_req_ready) state_q <= GroupSwNewWait;
+        GroupSwNewWait:   if (cordic_rsp_valid) state_q <= GroupSwOld;
+        GroupSwOld:       if (cordic_req_ready) state_q <= GroupSwOldWait;
+        GroupSwOldWait:   if (cordic_rsp_valid) state_q <= GroupSwJump;
+        GroupSwJump:      state_q <= (count_q == '0) ? GroupWrite : GroupRead;
         GroupRead: begin
           if ((read_index_q == ReadStat) ? stat_gnt_i : acc_gnt_i) begin
             state_q <= GroupReadCap;
@@ -475,7 +513,10 @@ module bg_track_group #(
         env_index_q                                          <= env_pos[19:16];
         env_frac_q                                           <= env_pos[15:0];
         coast_q                                              <= (count_q == '0);
+        d_q                                                  <= '0;
       end
+      GroupSwNewWait: if (cordic_rsp_valid) t_new_q <= cordic_rsp_angle;
+      GroupSwOldWait: if (cordic_rsp_valid) d_q <= $signed(t_new_q - cordic_rsp_angle);
       GroupCheck: begin
         if (z_re == '0 && z_im == '0) begin
           coast_q <= 1'b1;
@@ -484,7 +525,7 @@ module bg_track_group #(
       GroupCordicZWait: begin
         if (cordic_rsp_valid) begin
           theta_q <= cordic_rsp_angle;
-          err_q   <= $signed(phi_q - {cordic_rsp_angle, 16'd0});
+          err_q   <= $signed({phi_q[31:16] + d_q - cordic_rsp_angle, phi_q[15:0]});
         end
       end
       GroupCordicEWait: if (cordic_rsp_valid) mag_early_q <= cordic_rsp_x[32:0];
@@ -498,11 +539,21 @@ module bg_track_group #(
     endcase
   end
 
-  // Signature update of a measured group, or the clear of an initialised one
+  // A switch moves G by -655,360 d on top of the loop's step. GroupSwJump gives jump_q a cycle to
+  // settle before a coast group's write.
+  always_ff @(posedge clk_i) begin
+    jump_q <= -((BG_TRIM_W'(d_q) <<< JumpShiftHi) + (BG_TRIM_W'(d_q) <<< JumpShiftLo));
+    if (state_q == GroupWrite) begin
+      phase_step_q <= (coast_q ? '0 : step) + jump_q;
+    end
+  end
+
+  // Signature rules: counted when locked before and measured, cleared when lock is lost
   assign sig_cap_o   = (state_q == GroupReadCap) && (read_index_q == ReadStat);
-  assign sig_upd_o   = (state_q == GroupWrite) && (init || !coast_q);
+  assign sig_count_o = !coast_q && lock_before;
+  assign sig_clear_o = lock_before && !lock;
   assign sig_init_o  = init;
-  assign sig_coast_o = coast_q;
+  assign sig_upd_o   = (state_q == GroupWrite) && (init || sig_count_o || sig_clear_o);
 
   // Weights the group used, after its last beat
   always_comb begin
@@ -556,7 +607,7 @@ module bg_track_group #(
     hdr_q.ts            = ts_q;
     hdr_q.sub           = sub_q;
     hdr_q.phase_err     = coast_q ? '0 : err_q;
-    hdr_q.phase_step    = coast_q ? '0 : step;
+    hdr_q.phase_step    = phase_step_q;
     hdr_q.rate          = rate;
     hdr_q.env_err       = 32'(xenv) <<< 2;
     hdr_q.snr           = snr_full ? snr : '0;
@@ -566,6 +617,8 @@ module bg_track_group #(
     hdr_q.notch         = notch_i;
     hdr_q.adaptive      = adaptive_i[slot_q];
     hdr_q.fallback      = fallback_i[slot_q];
+    hdr_q.sig_switch    = switch_i[slot_q];
+    hdr_q.switch_phase  = d_q;
   end
 
   // Output beat

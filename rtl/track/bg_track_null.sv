@@ -1,68 +1,78 @@
-// Weight engine of the tracking unit. It keeps the current and previous null matrix and each
-// slot's spatial signature, and computes a slot's minimum variance distortionless weights while the
-// slot's first window waits at the pulse path's input. The 62 real products of
-// bg_track_null_schedule run one per cycle through one pipelined multiplier, the reciprocal through
-// the library divider, and bg_track_null_norm sizes the operands between the steps. The programmed
-// weights are read through the pulse path's weight port, which is free while the window waits. The
-// group engine sends each group's signature update, which takes the RAM's read port ahead of a
-// computation.
+// Weight engine of the tracking unit. It keeps the two newest null matrices and each slot's
+// signature, and computes a nulling group's minimum variance weights while the group's first window
+// waits, for the measured signature or for the programmed weights' look direction. A switch group
+// first runs a pass over the signature for the two responses whose phase difference the group
+// engine takes out of the carrier loop.
 module bg_track_null
   import bg_track_null_pkg::*;
 #(
     parameter type mat_t = bg_pkg::bg_null_mat_t,
     parameter int unsigned SLOTS = bg_pkg::BG_SLOTS,
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
-    parameter int unsigned SIG_S_W = 180
+    parameter int unsigned SIG_S_W = 180,
+    parameter int unsigned RESP_W = 4 * NULL_RESP_W
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Programmed weights through the pulse path's read port, when it is free
-    output logic                                    wgt_re_o,
-    output logic             [          SLOT_W-1:0] wgt_raddr_o,
-    input  logic                                    wgt_free_i,
-    input  logic             [                31:0] wgt_rdata_i [3],
+    output logic                                           wgt_re_o,
+    output logic             [                 SLOT_W-1:0] wgt_raddr_o,
+    input  logic                                           wgt_free_i,
+    input  logic             [                       31:0] wgt_rdata_i [bg_pkg::BG_CHANS],
     // Published matrices and the fallback limit
-    input  mat_t                                    mat_i,
-    input  logic                                    mat_valid_i,
-    input  logic             [                 5:0] den_e_i,
+    input  mat_t                                           mat_i,
+    input  logic                                           mat_valid_i,
+    input  logic             [           NULL_SHIFT_W-1:0] den_e_i,
     // Matrix choice for the beat at the pulse path's input
-    input  logic             [bg_pkg::BG_IDX_W-1:0] m0_i,
-    output logic                                    mat_ident_o,
+    input  logic             [       bg_pkg::BG_IDX_W-1:0] m0_i,
+    output logic                                           mat_ident_o,
     // Weights of a waiting first window
-    input  logic                                    req_i,
-    input  logic             [          SLOT_W-1:0] req_slot_i,
-    input  logic             [           SLOTS-1:0] locked_i,
-    input  logic             [           SLOTS-1:0] init_i,
-    output logic                                    done_o,
-    output logic                                    adaptive_o,
-    output logic                                    fallback_o,
-    output logic             [          SLOT_W-1:0] done_slot_o,
-    output bg_pkg::bg_uwgt_t [                 2:0] u_o,
+    input  logic                                           req_i,
+    input  logic             [                 SLOT_W-1:0] req_slot_i,
+    input  logic             [                  SLOTS-1:0] locked_i,
+    input  logic             [                  SLOTS-1:0] init_i,
+    output logic                                           done_o,
+    output logic                                           adaptive_o,
+    output logic                                           fallback_o,
+    output logic                                           switch_o,
+    output logic             [                 SLOT_W-1:0] done_slot_o,
+    output bg_pkg::bg_uwgt_t [       bg_pkg::BG_CHANS-1:0] u_o,
+    // Responses of a switch group, new then old
+    output logic                                           resp_we_o,
+    output logic             [                 SLOT_W-1:0] resp_slot_o,
+    output logic             [                 RESP_W-1:0] resp_o,
     // The group's first window, which fixes the group's matrix
-    input  logic                                    first_take_i,
-    input  logic                                    first_need_i,
-    input  logic             [          SLOT_W-1:0] first_slot_i,
-    // Signature update from the group engine
-    input  logic                                    sig_cap_i,
-    input  logic             [         SIG_S_W-1:0] sig_s_i,
-    input  logic                                    sig_upd_i,
-    input  logic             [          SLOT_W-1:0] sig_slot_i,
-    input  logic                                    sig_init_i,
-    input  logic                                    sig_coast_i
+    input  logic                                           first_take_i,
+    input  logic                                           first_need_i,
+    input  logic             [                 SLOT_W-1:0] first_slot_i,
+    // Signature rules of a group from the group engine
+    input  logic                                           sig_cap_i,
+    input  logic             [                SIG_S_W-1:0] sig_s_i,
+    input  logic                                           sig_upd_i,
+    input  logic             [                 SLOT_W-1:0] sig_slot_i,
+    input  logic                                           sig_init_i,
+    input  logic                                           sig_count_i,
+    input  logic                                           sig_clear_i
 );
 
   import bg_pkg::*;
 
   localparam int unsigned Parts = NULL_PARTS;
-  localparam int unsigned SigW = 32;
-  localparam int unsigned SumW = 30;
-  localparam int unsigned NsigW = 16;
+  localparam int unsigned SigW = NULL_SIG_W;
+  localparam int unsigned SumW = NULL_SUM_W;
+  localparam int unsigned NsigW = NULL_NSIG_W;
+  localparam int unsigned KW = NULL_K_W;
   localparam int unsigned SigRamW = Parts * SigW + NsigW;
   localparam logic [NsigW-1:0] NsigMax = NsigW'(1 << 15);
   localparam int unsigned OpW = NULL_OP_W;
   localparam int unsigned ProdW = 2 * OpW;
   localparam int unsigned AccW = NULL_ACC_W;
   localparam int unsigned Accs = NULL_ACCS;
+  localparam int unsigned IndexW = NULL_INDEX_W;
+  localparam int unsigned DestW = NULL_DEST_W;
+  localparam int unsigned ShiftW = NULL_SHIFT_W;
+  localparam int unsigned RespW = NULL_RESP_W;
+  localparam int unsigned InflightW = 3;
   localparam logic [BG_IDX_W-1:0] Lead = BG_IDX_W'(39);
 
   // Operand widths, the rounding of f, the divider and the range of a weight
@@ -79,15 +89,17 @@ module bg_track_null
   localparam logic signed [AccW-1:0] UMax = AccW'((1 << (BG_UWGT_W - 1)) - 1);
   localparam logic signed [AccW-1:0] UMin = -AccW'(1 << (BG_UWGT_W - 1));
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     NullIdle,
     NullRead,
     NullLoad,
+    NullSource,
     NullShift,
     NullAlpha,
     NullIssue,
     NullDrain,
     NullBeta,
+    NullResp,
     NullDen,
     NullNorm,
     NullDiv,
@@ -110,15 +122,15 @@ module bg_track_null
     mat       = '0;
     mat.ident = 1'b1;
     for (int c = 0; c < BG_CHANS; c++) begin
-      mat.diag[c] = BG_NULL_W'(16384);
+      mat.diag[c] = BG_NULL_IDENT_DIAG;
     end
     return mat;
   endfunction
 
-  // Signature step of one part: sig + ((S - sig) >>> K), which stays within 32 bits
+  // sig + ((S - sig) >>> K) stays within 32 bits, so the top bit of the sum is dropped
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic signed [SigW-1:0] sig_step(logic signed [SigW-1:0] old,
-                                                      logic signed [SumW-1:0] s, logic [3:0] k);
+                                                      logic signed [SumW-1:0] s, logic [KW-1:0] k);
     logic signed [SigW:0] diff;
     logic signed [SigW:0] moved;
     diff  = (SigW + 1)'(s) - (SigW + 1)'(old);
@@ -154,8 +166,8 @@ module bg_track_null
   assign mat_ident_o = chosen.ident;
 
   // Signature exponent of each slot's group
-  logic [3:0] k_q   [SLOTS];
-  mat_t       mat_q;
+  logic [KW-1:0] k_q  [SLOTS];
+  mat_t          mat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,13 +201,14 @@ module bg_track_null
       .rdata_o(sig_rdata)
   );
 
-  // Signature update
+  // Signature rules
   upd_state_e                upd_state_q;
   logic                      upd_pending_q;
   logic        [ SLOT_W-1:0] upd_slot_q;
   logic                      upd_init_q;
-  logic                      upd_coast_q;
-  logic        [        3:0] upd_k_q;
+  logic                      upd_count_q;
+  logic                      upd_clear_q;
+  logic        [     KW-1:0] upd_k_q;
   logic signed [   SumW-1:0] upd_s_q       [Parts];
   logic        [SigRamW-1:0] upd_word_q;
 
@@ -208,7 +221,8 @@ module bg_track_null
     if (sig_upd_i) begin
       upd_slot_q  <= sig_slot_i;
       upd_init_q  <= sig_init_i;
-      upd_coast_q <= sig_coast_i;
+      upd_count_q <= sig_count_i;
+      upd_clear_q <= sig_clear_i;
       upd_k_q     <= k_q[sig_slot_i];
     end
   end
@@ -229,16 +243,18 @@ module bg_track_null
     end
   end
 
-  // sig = S when empty, else sig + ((S - sig) >>> K); the count saturates at 2^15
+  // Initialisation clears nsig, a counted group moves sig, and a loss of lock clears nsig again
   logic [NsigW-1:0] upd_nsig_old;
+  logic [NsigW-1:0] upd_nsig_counted;
 
   assign upd_nsig_old = upd_init_q ? '0 : sig_rdata[NsigW-1:0];
+  assign upd_nsig_counted = !upd_count_q ? upd_nsig_old :
+      (upd_nsig_old == NsigMax) ? NsigMax : upd_nsig_old + 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (upd_state_q == UpdCalc) begin
       upd_word_q <= sig_rdata;
-      upd_word_q[NsigW-1:0] <= '0;
-      if (!upd_coast_q) begin
+      if (upd_count_q) begin
         for (int i = 0; i < Parts; i++) begin
           if (upd_nsig_old == '0) begin
             upd_word_q[NsigW+SigW*(Parts-1-i)+:SigW] <= SigW'(upd_s_q[i]);
@@ -247,8 +263,8 @@ module bg_track_null
                 sig_step(sig_rdata[NsigW+SigW*(Parts-1-i)+:SigW], upd_s_q[i], upd_k_q);
           end
         end
-        upd_word_q[NsigW-1:0] <= (upd_nsig_old == NsigMax) ? NsigMax : upd_nsig_old + 1'b1;
       end
+      upd_word_q[NsigW-1:0] <= upd_clear_q ? '0 : upd_nsig_counted;
     end
   end
 
@@ -257,30 +273,41 @@ module bg_track_null
   assign sig_wdata = upd_word_q;
 
   // Computation
-  null_state_e               state_q;
-  logic        [ SLOT_W-1:0] slot_q;
-  logic                      locked_q;
-  logic                      init_q;
-  logic signed [   SigW-1:0] sig_q       [Parts];
-  logic signed [WeightW-1:0] w_q         [Parts];
-  logic        [  NsigW-1:0] nsig_q;
-  logic signed [ AlphaW-1:0] alpha_q     [Parts];
-  logic signed [  BetaW-1:0] beta_q      [Parts];
-  logic signed [    NuW-1:0] nu_q        [    2];
-  logic signed [     FW-1:0] f_q         [    2];
-  logic        [        5:0] sn_q;
-  logic        [        5:0] e_q;
-  logic        [    DnW-1:0] dn_q;
-  logic        [   RecW-1:0] rec_q;
-  logic signed [   AccW-1:0] acc_q       [ Accs];
-  logic signed [   AccW-1:0] u_wide_q    [Parts];
-  logic        [        5:0] index_q;
-  logic        [        5:0] issue_end_q;
-  logic        [        2:0] inflight_q;
-  logic                      adaptive_q;
-  logic                      fallback_q;
-  bg_uwgt_t    [        2:0] u_q;
-  logic                      read_free;
+  null_state_e                state_q;
+  logic        [  SLOT_W-1:0] slot_q;
+  logic                       locked_q;
+  logic                       init_q;
+  logic signed [    SigW-1:0] sig_q         [ Parts];
+  logic signed [ WeightW-1:0] w_q           [ Parts];
+  logic        [   NsigW-1:0] nsig_q;
+  logic                       measured_q;
+  logic                       switch_q;
+  logic                       look_sig_q;
+  logic                       resp_pass_q;
+  logic signed [    SigW-1:0] look          [ Parts];
+  logic signed [  AlphaW-1:0] alpha_q       [ Parts];
+  logic signed [   BetaW-1:0] beta_q        [ Parts];
+  logic signed [     NuW-1:0] nu_q          [     2];
+  logic signed [      FW-1:0] f_q           [     2];
+  logic        [  ShiftW-1:0] sn_q;
+  logic        [  ShiftW-1:0] e_q;
+  logic        [     DnW-1:0] dn_q;
+  logic        [    RecW-1:0] rec_q;
+  logic signed [    AccW-1:0] acc_q         [  Accs];
+  logic signed [    AccW-1:0] u_wide_q      [ Parts];
+  logic        [  IndexW-1:0] index_q;
+  logic        [  IndexW-1:0] issue_end_q;
+  logic        [InflightW-1:0] inflight_q;
+  logic                       adaptive_q;
+  logic                       fallback_q;
+  bg_uwgt_t    [BG_CHANS-1:0] u_q;
+  logic signed [   RespW-1:0] resp_m_q      [     2];
+  logic signed [   RespW-1:0] resp_s_q      [     2];
+  logic                       resp_we_q;
+  logic        [   SLOTS-1:0] src_q;
+  logic                       read_free;
+  logic                       measured;
+  logic                       switching;
 
   // The signature and the weights are read in the same cycle
   assign read_free   = (upd_state_q != UpdRead) && wgt_free_i;
@@ -289,19 +316,30 @@ module bg_track_null
   assign wgt_re_o    = (state_q == NullRead && read_free);
   assign wgt_raddr_o = slot_q;
 
+  // Source: measured when locked with a full signature, otherwise steered on conj(w)
+  assign measured    = !init_q && locked_q && (nsig_q >= (NsigW'(1) << mat_q.k));
+  assign switching   = !init_q && (measured != src_q[slot_q]);
+
+  always_comb begin
+    for (int l = 0; l < BG_CHANS; l++) begin
+      look[2*l]   = look_sig_q ? sig_q[2*l] : SigW'(w_q[2*l]);
+      look[2*l+1] = look_sig_q ? sig_q[2*l+1] : -SigW'(w_q[2*l+1]);
+    end
+  end
+
   // Multiplier: registered operands, then two stages
-  logic signed [  OpW-1:0] op_a;
-  logic signed [  OpW-1:0] op_b;
-  logic                    mul_in_valid_q;
-  logic signed [  OpW-1:0] mul_a_q;
-  logic signed [  OpW-1:0] mul_b_q;
-  logic        [      3:0] dest_pipe_q    [3];
-  logic        [      2:0] neg_pipe_q;
-  logic                    mul_valid;
-  logic signed [ProdW-1:0] mul_p;
-  logic                    issue;
-  logic        [      3:0] step_dest;
-  logic                    step_neg;
+  logic signed [   OpW-1:0] op_a;
+  logic signed [   OpW-1:0] op_b;
+  logic                     mul_in_valid_q;
+  logic signed [   OpW-1:0] mul_a_q;
+  logic signed [   OpW-1:0] mul_b_q;
+  logic        [ DestW-1:0] dest_pipe_q    [3];
+  logic        [       2:0] neg_pipe_q;
+  logic                     mul_valid;
+  logic signed [ ProdW-1:0] mul_p;
+  logic                     issue;
+  logic        [ DestW-1:0] step_dest;
+  logic                     step_neg;
 
   assign issue = (state_q == NullIssue);
 
@@ -385,19 +423,18 @@ module bg_track_null
   );
 
   // Shift amounts and tests
-  logic        [5:0] sh;
-  logic        [5:0] sb;
-  logic        [5:0] sn;
-  logic        [5:0] den_bits;
-  logic              den_low;
-  logic              alpha_zero;
-  logic signed [6:0] shift_t;
-  logic              valid_sig;
+  logic        [ShiftW-1:0] sh;
+  logic        [ShiftW-1:0] sb;
+  logic        [ShiftW-1:0] sn;
+  logic        [ShiftW-1:0] sm;
+  logic        [ShiftW-1:0] ss;
+  logic        [ShiftW-1:0] den_bits;
+  logic                     den_low;
+  logic                     alpha_zero;
+  logic signed [  ShiftW:0] shift_t;
 
-  bg_track_null_norm #(
-      .SIG_W(SigW)
-  ) u_norm (
-      .sig_i       (sig_q),
+  bg_track_null_norm u_norm (
+      .look_i      (look),
       .acc_i       (acc_q),
       .alpha_i     (alpha_q),
       .den_e_i     (den_e_i),
@@ -406,13 +443,13 @@ module bg_track_null
       .sh_o        (sh),
       .sb_o        (sb),
       .sn_o        (sn),
+      .sm_o        (sm),
+      .ss_o        (ss),
       .den_bits_o  (den_bits),
       .den_low_o   (den_low),
       .shift_t_o   (shift_t),
       .alpha_zero_o(alpha_zero)
   );
-
-  assign valid_sig = !init_q && (nsig_q >= (NsigW'(1) << mat_q.k));
 
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,18 +459,19 @@ module bg_track_null
       issue_end_q <= '0;
       inflight_q  <= '0;
     end else begin
-      inflight_q <= inflight_q + 3'(issue) - 3'(mul_valid);
+      inflight_q <= inflight_q + InflightW'(issue) - InflightW'(mul_valid);
       case (state_q)
         NullIdle:  if (req_i) state_q <= NullRead;
         NullRead:  if (read_free) state_q <= NullLoad;
-        NullLoad:  state_q <= NullShift;
-        NullShift: begin
-          state_q <= (mat_q.sat || !locked_q || !valid_sig) ? NullDone : NullAlpha;
+        NullLoad:  state_q <= NullSource;
+        NullSource: begin
+          state_q <= (mat_q.sat && !switching) ? NullDone : NullShift;
         end
+        NullShift: state_q <= NullAlpha;
         NullAlpha: begin
           index_q     <= '0;
           issue_end_q <= NULL_END_B;
-          state_q     <= alpha_zero ? NullDone : NullIssue;
+          state_q     <= (alpha_zero && !resp_pass_q) ? NullDone : NullIssue;
         end
         NullIssue: begin
           index_q <= index_q + 1'b1;
@@ -445,13 +483,30 @@ module bg_track_null
               NULL_END_B: state_q <= NullBeta;
               NULL_END_D: state_q <= NullDen;
               NULL_END_F: state_q <= NullF;
+              NULL_END_R: state_q <= NullResp;
               default:    state_q <= NullRound;
             endcase
           end
         end
         NullBeta: begin
-          issue_end_q <= NULL_END_D;
-          state_q     <= NullIssue;
+          if (resp_pass_q) begin
+            index_q     <= NULL_END_U;
+            issue_end_q <= NULL_END_R;
+          end else begin
+            issue_end_q <= NULL_END_D;
+          end
+          state_q <= NullIssue;
+        end
+        NullResp: begin
+          if (mat_q.sat || (measured_q && alpha_zero)) begin
+            state_q <= NullDone;
+          end else if (measured_q) begin
+            index_q     <= NULL_END_B;
+            issue_end_q <= NULL_END_D;
+            state_q     <= NullIssue;
+          end else begin
+            state_q <= NullShift;
+          end
         end
         NullDen:   state_q <= den_low ? NullDone : NullNorm;
         NullNorm:  state_q <= NullDiv;
@@ -464,13 +519,27 @@ module bg_track_null
         end
         NullF: begin
           issue_end_q <= NULL_END_U;
-          state_q     <= (shift_t < 7'sd1) ? NullDone : NullIssue;
+          state_q     <= (shift_t < (ShiftW + 1)'(1)) ? NullDone : NullIssue;
         end
         NullRound: state_q <= NullCheck;
         NullCheck: state_q <= NullDone;
         NullDone:  state_q <= NullIdle;
         default:   state_q <= NullIdle;
       endcase
+    end
+  end
+
+  // Source of each slot's last nulling group; initialisation returns it to steered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_q <= '0;
+    end else begin
+      if (first_take_i && init_i[first_slot_i]) begin
+        src_q[first_slot_i] <= 1'b0;
+      end
+      if (state_q == NullDone) begin
+        src_q[slot_q] <= measured_q;
+      end
     end
   end
 
@@ -481,7 +550,7 @@ module bg_track_null
   always_comb begin
     acc_dest = '0;
     for (int i = 0; i < Accs; i++) begin
-      if (dest_pipe_q[2] == 4'(i)) acc_dest = acc_q[i];
+      if (dest_pipe_q[2] == DestW'(i)) acc_dest = acc_q[i];
     end
   end
 
@@ -491,7 +560,7 @@ module bg_track_null
   always_ff @(posedge clk_i) begin
     if (mul_valid) begin
       for (int i = 0; i < Accs; i++) begin
-        if (dest_pipe_q[2] == 4'(i)) acc_q[i] <= acc_next;
+        if (dest_pipe_q[2] == DestW'(i)) acc_q[i] <= acc_next;
       end
     end
     case (state_q)
@@ -515,9 +584,15 @@ module bg_track_null
           w_q[2*l+1] <= wgt_rdata_i[l][2*WeightW-1:WeightW];
         end
       end
+      NullSource: begin
+        measured_q  <= measured;
+        switch_q    <= switching;
+        look_sig_q  <= measured || switching;
+        resp_pass_q <= switching;
+      end
       NullShift: begin
         for (int i = 0; i < Parts; i++) begin
-          alpha_q[i] <= AlphaW'(sig_q[i] >>> sh);
+          alpha_q[i] <= AlphaW'(look[i] >>> sh);
         end
         for (int i = 0; i < Accs; i++) begin
           acc_q[i] <= '0;
@@ -531,17 +606,27 @@ module bg_track_null
         nu_q[1] <= NuW'(acc_q[NULL_ACC_NUM_IM] >>> sn);
         sn_q    <= sn;
       end
-      NullDen: e_q <= den_bits - 6'd1;
+      NullResp: begin
+        resp_m_q[0] <= RespW'(acc_q[NULL_ACC_NUM_RE] >>> sm);
+        resp_m_q[1] <= RespW'(acc_q[NULL_ACC_NUM_IM] >>> sm);
+        resp_s_q[0] <= RespW'(acc_q[NULL_ACC_F_RE] >>> ss);
+        resp_s_q[1] <= RespW'(acc_q[NULL_ACC_F_IM] >>> ss);
+        acc_q[NULL_ACC_F_RE] <= '0;
+        acc_q[NULL_ACC_F_IM] <= '0;
+        resp_pass_q <= 1'b0;
+        look_sig_q <= measured_q;
+      end
+      NullDen: e_q <= den_bits - 1'b1;
       NullNorm: begin
-        if (e_q >= 6'(DnW - 1)) begin
-          dn_q <= DnW'(acc_q[NULL_ACC_DEN] >>> (e_q - 6'(DnW - 1)));
+        if (e_q >= ShiftW'(DnW - 1)) begin
+          dn_q <= DnW'(acc_q[NULL_ACC_DEN] >>> (e_q - ShiftW'(DnW - 1)));
         end else begin
-          dn_q <= DnW'(acc_q[NULL_ACC_DEN] <<< (6'(DnW - 1) - e_q));
+          dn_q <= DnW'(acc_q[NULL_ACC_DEN] <<< (ShiftW'(DnW - 1) - e_q));
         end
       end
       NullDivWait: if (div_rsp_valid) rec_q <= div_quo;
       NullF: begin
-        // f = rnd(nu rec, 18); the u products start from cleared accumulators
+        // The u products start from cleared accumulators
         f_q[0] <= FW'((acc_q[NULL_ACC_F_RE] + AccW'(1 << (FracF - 1))) >>> FracF);
         f_q[1] <= FW'((acc_q[NULL_ACC_F_IM] + AccW'(1 << (FracF - 1))) >>> FracF);
         for (int i = 0; i < Parts; i++) begin
@@ -550,7 +635,8 @@ module bg_track_null
       end
       NullRound: begin
         for (int i = 0; i < Parts; i++) begin
-          u_wide_q[i] <= (acc_q[i] + (AccW'(1) <<< (shift_t[5:0] - 6'd1))) >>> shift_t[5:0];
+          u_wide_q[i] <= (acc_q[i] + (AccW'(1) <<< (shift_t[ShiftW-1:0] - 1'b1))) >>>
+              shift_t[ShiftW-1:0];
         end
       end
       NullCheck: begin
@@ -571,41 +657,71 @@ module bg_track_null
     endcase
   end
 
+  // Responses of a switch group, written the cycle after they are fitted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_we_q <= 1'b0;
+    end else begin
+      resp_we_q <= (state_q == NullResp);
+    end
+  end
+
+  assign resp_we_o   = resp_we_q;
+  assign resp_slot_o = slot_q;
+  assign resp_o      = measured_q ? {resp_m_q[0], resp_m_q[1], resp_s_q[0], resp_s_q[1]} :
+      {resp_s_q[0], resp_s_q[1], resp_m_q[0], resp_m_q[1]};
+
   assign done_o      = (state_q == NullDone);
   assign adaptive_o  = adaptive_q;
   assign fallback_o  = fallback_q;
+  assign switch_o    = switch_q;
   assign done_slot_o = slot_q;
   assign u_o         = u_q;
 
-  // Unused divider outputs and matrix fields
+  // The divider's remainder and flags, and the matrix fields that only the choice uses
   logic unused_div;
   assign unused_div = ^{div_rem, div_zero, div_overflow, div_tag, mat_q.ident, mat_q.m_last};
 
 `ifndef SYNTHESIS
-  null_one_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+  null_request_drops_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !req_i || req_slot_i != slot_q)
+  else $error("bg_track_null: the waiting window asked again after its weights were done");
   null_div_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   div_rsp_valid |-> !div_overflow && !div_zero);
+                   div_rsp_valid |-> !div_overflow && !div_zero)
+  else $error("bg_track_null: reciprocal overflow or zero denominator");
   null_norm_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[DnW-1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == NullDiv |-> dn_q[DnW-1])
+  else $error("bg_track_null: normalized denominator below 2^17");
   null_schedule_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(index_q) < NULL_PRODUCTS);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(index_q) < NULL_PRODUCTS)
+  else $error("bg_track_null: product index past the schedule");
   null_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q != NullIdle |-> req_i && req_slot_i == slot_q);
+                   state_q != NullIdle |-> req_i && req_slot_i == slot_q)
+  else $error("bg_track_null: request dropped or changed during a computation");
   null_product_dest_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid |-> 32'(dest_pipe_q[2]) < Accs);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid |-> 32'(dest_pipe_q[2]) < Accs)
+  else $error("bg_track_null: product to an accumulator that does not exist");
   null_clear_with_no_product :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == NullShift || state_q == NullF |-> !mul_in_valid_q && !mul_valid);
+                   state_q == NullShift || state_q == NullF || state_q == NullResp
+                   |-> !mul_in_valid_q && !mul_valid)
+  else $error("bg_track_null: accumulators cleared with a product in flight");
   null_inflight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= 3'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= 3'd3)
+  else $error("bg_track_null: more than three products in flight");
   null_update_one_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sig_upd_i |-> upd_state_q == UpdIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sig_upd_i |-> upd_state_q == UpdIdle)
+  else $error("bg_track_null: signature update while the previous one runs");
   null_update_not_read_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   upd_pending_q && state_q == NullRead |-> upd_slot_q != slot_q);
+                   upd_pending_q && state_q == NullRead |-> upd_slot_q != slot_q)
+  else $error("bg_track_null: signature read for a slot whose update is pending");
+  null_response_pass_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == NullResp |-> switch_q && !init_q)
+  else $error("bg_track_null: response pass outside a switch group");
 `endif
 
 endmodule

@@ -52,11 +52,13 @@ module bg_track_pulse #(
     input  logic                              wgt_done_i,
     input  logic                              wgt_adaptive_i,
     input  logic                              wgt_fallback_i,
+    input  logic                              wgt_switch_i,
     output logic                              first_take_o,
     output logic                              first_need_o,
     output logic             [     SLOTS-1:0] start_o,
     output logic             [     SLOTS-1:0] adaptive_o,
     output logic             [     SLOTS-1:0] fallback_o,
+    output logic             [     SLOTS-1:0] switch_o,
     output logic                              gw_we_o,
     output logic             [    SLOT_W-1:0] gw_waddr_o,
     output logic             [      GW_W-1:0] gw_wdata_o,
@@ -150,6 +152,7 @@ module bg_track_pulse #(
   logic  [ SLOTS-1:0] start_q;
   logic  [ SLOTS-1:0] adaptive_q;
   logic  [ SLOTS-1:0] fallback_q;
+  logic  [ SLOTS-1:0] switch_q;
   logic  [  CntW-1:0] measured_q     [   SLOTS];
   logic  [  CntW-1:0] blanked_q      [   SLOTS];
   logic  [  CntW-1:0] lost_q         [   SLOTS];
@@ -158,6 +161,7 @@ module bg_track_pulse #(
   logic               wgt_got_q;
   logic               wgt_adaptive_q;
   logic               wgt_fallback_q;
+  logic               wgt_switch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,6 +203,7 @@ module bg_track_pulse #(
       wgt_started_q  <= 1'b0;
       wgt_adaptive_q <= 1'b0;
       wgt_fallback_q <= 1'b0;
+      wgt_switch_q   <= 1'b0;
     end else if (accept) begin
       wgt_got_q     <= 1'b0;
       wgt_started_q <= 1'b0;
@@ -206,6 +211,7 @@ module bg_track_pulse #(
       wgt_got_q      <= 1'b1;
       wgt_adaptive_q <= wgt_adaptive_i;
       wgt_fallback_q <= wgt_fallback_i;
+      wgt_switch_q   <= wgt_switch_i;
     end else if (wgt_req_o) begin
       wgt_started_q <= 1'b1;
     end
@@ -221,6 +227,7 @@ module bg_track_pulse #(
   assign start_o = start_q;
   assign adaptive_o = adaptive_q;
   assign fallback_o = fallback_q;
+  assign switch_o   = switch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,6 +238,7 @@ module bg_track_pulse #(
       start_q     <= '0;
       adaptive_q  <= '0;
       fallback_q  <= '0;
+      switch_q    <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         measured_q[s] <= '0;
         blanked_q[s]  <= '0;
@@ -245,6 +253,7 @@ module bg_track_pulse #(
         start_q[in_slot]     <= rsp_i.job.start;
         adaptive_q[in_slot]  <= 1'b0;
         fallback_q[in_slot]  <= 1'b0;
+        switch_q[in_slot]    <= 1'b0;
         measured_q[in_slot]  <= '0;
         blanked_q[in_slot]   <= '0;
         lost_q[in_slot]      <= '0;
@@ -253,6 +262,7 @@ module bg_track_pulse #(
         if (first_q[in_slot]) begin
           adaptive_q[in_slot] <= need_wgt && wgt_adaptive_q;
           fallback_q[in_slot] <= need_wgt && wgt_fallback_q;
+          switch_q[in_slot]   <= need_wgt && wgt_switch_q;
         end
         if (rsp_i.res == BG_RES_BLANK) begin
           blanked_q[in_slot] <= blanked_q[in_slot] + 1'b1;
@@ -292,7 +302,7 @@ module bg_track_pulse #(
   end else begin : g_no_c2_in
     logic unused_c2;
     assign unused_c2 = ^{rsp_i.c2, weight2_i, uwgt_i, null_en_i, mat_ident_i, wgt_done_i,
-                         wgt_adaptive_i, wgt_fallback_i};
+                         wgt_adaptive_i, wgt_fallback_i, wgt_switch_i};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,8 +1,7 @@
-// Weight store of the tracking unit. It holds each slot's programmed weights, which the pulse path
-// reads for every window. In the build with the E channel it also holds the adaptive weights that
-// the weight engine computes for slots with NULL set, and the weights each group used, which the
-// group engine reads for the weight status. The weight engine borrows the programmed-weight port
-// in cycles in which the pulse path takes no beat.
+// Weight store of the tracking unit: the programmed weights for every window and, with the E
+// channel, the weight engine with its adaptive weights, the weights each group used and the
+// responses of switch groups. The engine borrows the programmed-weight port in cycles in which the
+// pulse path takes no beat.
 module bg_track_weights #(
     parameter bg_pkg::bg_cfg_t CFG = bg_pkg::BG_CFG_DEFAULT,
     parameter type cfgbc_t = bg_pkg::bg_cfgbc_t,
@@ -11,7 +10,8 @@ module bg_track_weights #(
     parameter int unsigned SLOT_W = bg_pkg::BG_SLOT_W,
     parameter int unsigned GW_W = 2 * bg_pkg::BG_UWGT_W * bg_pkg::BG_CHANS,
     parameter int unsigned STAT_W = 408,
-    parameter int unsigned SIG_S_W = 180
+    parameter int unsigned SIG_S_W = 180,
+    parameter int unsigned RESP_W = 4 * bg_track_null_pkg::NULL_RESP_W
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -27,11 +27,11 @@ module bg_track_weights #(
     output logic             [                31:0] weight0_o,
     output logic             [                31:0] weight1_o,
     output logic             [                31:0] weight2_o,
-    output bg_pkg::bg_uwgt_t [                 2:0] uwgt_o,
+    output bg_pkg::bg_uwgt_t [bg_pkg::BG_CHANS-1:0] uwgt_o,
     // Published matrices, the fallback limit and the matrix choice
     input  mat_t                                    mat_i,
     input  logic                                    mat_valid_i,
-    input  logic             [                 5:0] den_e_i,
+    input  logic             [bg_track_null_pkg::NULL_SHIFT_W-1:0] den_e_i,
     input  logic             [bg_pkg::BG_IDX_W-1:0] m0_i,
     output logic                                    mat_ident_o,
     // Weights of a waiting first window
@@ -42,6 +42,7 @@ module bg_track_weights #(
     output logic                                    done_o,
     output logic                                    adaptive_o,
     output logic                                    fallback_o,
+    output logic                                    switch_o,
     // The group's first window, which fixes the group's matrix
     input  logic                                    first_take_i,
     input  logic                                    first_need_i,
@@ -54,14 +55,16 @@ module bg_track_weights #(
     input  logic                                    sig_upd_i,
     input  logic             [          SLOT_W-1:0] sig_slot_i,
     input  logic                                    sig_init_i,
-    input  logic                                    sig_coast_i,
+    input  logic                                    sig_count_i,
+    input  logic                                    sig_clear_i,
     // Weights each group used
     input  logic                                    gw_we_i,
     input  logic             [          SLOT_W-1:0] gw_waddr_i,
     input  logic             [            GW_W-1:0] gw_wdata_i,
     input  logic                                    gw_re_i,
     input  logic             [          SLOT_W-1:0] gw_raddr_i,
-    output logic             [            GW_W-1:0] gw_rdata_o
+    output logic             [            GW_W-1:0] gw_rdata_o,
+    output logic             [          RESP_W-1:0] resp_rdata_o
 );
 
   import bg_pkg::*;
@@ -109,10 +112,13 @@ module bg_track_weights #(
 
   // E channel: its programmed weight, the adaptive weights and the weight engine
   if (CFG.e_en) begin : g_null
-    logic                  wgt_done;
-    logic                  wgt_adaptive;
-    logic     [SLOT_W-1:0] wgt_slot;
-    bg_uwgt_t [       2:0] wgt_u;
+    logic                    wgt_done;
+    logic                    wgt_adaptive;
+    logic     [  SLOT_W-1:0] wgt_slot;
+    bg_uwgt_t [BG_CHANS-1:0] wgt_u;
+    logic                    resp_we;
+    logic     [  SLOT_W-1:0] resp_slot;
+    logic     [  RESP_W-1:0] resp_wdata;
 
     bg_ram_tp #(
         .DEPTH(SLOTS),
@@ -157,11 +163,27 @@ module bg_track_weights #(
         .rdata_o(gw_rdata_o)
     );
 
+    // Responses of each slot's last switch group, for the group engine
+    bg_ram_tp #(
+        .DEPTH(SLOTS),
+        .WIDTH(RESP_W)
+    ) u_resp_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (resp_we),
+        .waddr_i(resp_slot),
+        .wdata_i(resp_wdata),
+        .re_i   (gw_re_i),
+        .raddr_i(gw_raddr_i),
+        .rdata_o(resp_rdata_o)
+    );
+
     bg_track_null #(
         .mat_t  (mat_t),
         .SLOTS  (SLOTS),
         .SLOT_W (SLOT_W),
-        .SIG_S_W(SIG_S_W)
+        .SIG_S_W(SIG_S_W),
+        .RESP_W (RESP_W)
     ) u_null (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -181,8 +203,12 @@ module bg_track_weights #(
         .done_o      (wgt_done),
         .adaptive_o  (wgt_adaptive),
         .fallback_o  (fallback_o),
+        .switch_o    (switch_o),
         .done_slot_o (wgt_slot),
         .u_o         (wgt_u),
+        .resp_we_o   (resp_we),
+        .resp_slot_o (resp_slot),
+        .resp_o      (resp_wdata),
         .first_take_i(first_take_i),
         .first_need_i(first_need_i),
         .first_slot_i(first_slot_i),
@@ -191,16 +217,19 @@ module bg_track_weights #(
         .sig_upd_i   (sig_upd_i),
         .sig_slot_i  (sig_slot_i),
         .sig_init_i  (sig_init_i),
-        .sig_coast_i (sig_coast_i)
+        .sig_count_i (sig_count_i),
+        .sig_clear_i (sig_clear_i)
     );
 
     assign done_o     = wgt_done;
     assign adaptive_o = wgt_adaptive;
   end else begin : g_no_null
-    // Nothing of the E channel is built: programmed weights, no weight status
+    // Programmed weights only
     assign weight2_o      = '0;
     assign uwgt_o         = '0;
     assign gw_rdata_o     = '0;
+    assign resp_rdata_o   = '0;
+    assign switch_o       = 1'b0;
     assign mat_ident_o    = 1'b1;
     assign done_o         = 1'b0;
     assign adaptive_o     = 1'b0;
@@ -210,13 +239,14 @@ module bg_track_weights #(
     logic unused_null;
     assign unused_null = ^{cfg_i.ext, mat_i, mat_valid_i, den_e_i, m0_i, req_i, req_slot_i,
                            locked_i, init_i, first_take_i, first_need_i, first_slot_i, sig_cap_i,
-                           sig_stat_i, sig_upd_i, sig_slot_i, sig_init_i, sig_coast_i, gw_we_i,
+                           sig_stat_i, sig_upd_i, sig_slot_i, sig_init_i, sig_count_i, sig_clear_i, gw_we_i,
                            gw_waddr_i, gw_wdata_i, gw_re_i, gw_raddr_i, weight_free_i};
   end
 
 `ifndef SYNTHESIS
   track_weight_port_shared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(null_wgt_re && weight_re_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(null_wgt_re && weight_re_i))
+  else $error("bg_track_weights: weight engine and pulse path read the weights in one cycle");
 `endif
 
 endmodule
