@@ -957,7 +957,10 @@ only.
        increment (saturating values included), beat gaps, update
        backpressure, time-base events, start bits and coast groups (with and
        without points), random adaptive and fallback bits in the header
-       (record flags 10 and 11, which stay 0 in the reduced build), the SNR
+       (record flags 10 and 11, which stay 0 in the reduced build), signature
+       switches in about one group in eight with random steps and the
+       extremes -32,768 and 32,767 (flag 12 and the filter shift, clamped
+       where the step takes the filter past its width), the SNR
        gate on about half the slots with random
        thresholds; every shift from -3 to 3 at least five times; 60
        groups built so that every rounding step lands on its half-way point,
@@ -974,7 +977,11 @@ only.
        then coast groups that hold everything, a start bit that clears
        the cycle, and one group replayed with the expected ECD set so that
        the distance lies exactly on the band edges, one unit beyond them and
-       on the rounding steps between one and two cycles on both sides
+       on the rounding steps between one and two cycles on both sides; then
+       a settled slot whose signature switch of -10,923 (60 degrees) moves
+       ``G`` 1.67 samples later: the record of the switch carries flag 12 and
+       the ECD moved by about -6,667, and the next 12 records stay within 500
+       of it with no slip
    * - ``ecd_range``
      - noise-free delays from -15 to +15 samples in steps of 0.5, read from
        the envelope TOA, must rise with the delay and lie within 0.6 samples

@@ -106,8 +106,8 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
                 int lost, int cancelled, int late, int lock, int snr, long long g_n, int g_frac,
                 int sec, int ns, int phase_err, long long phase_step, int carrier_phase, int sub, const int* re,
                 const int* im, const int* w0, const int* w1, int pd0, int pd1, int gd0, int gd1,
-                int notch_en, int adaptive, int fallback, int e_en, int div, long long inc,
-                svBitVecVal* rec) {
+                int notch_en, int adaptive, int fallback, int sig_switch, int switch_phase,
+                int e_en, int div, long long inc, svBitVecVal* rec) {
   Slot& st = slots[slot & 31];
   if (start || !st.init) {
     st.init = true;
@@ -228,7 +228,10 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   if (counts && en && settled && (d > 20000 + hyst || d < -(20000 + hyst))) {
     shift = floor_div(d + 20000, 40000);
   }
-  int64_t f2 = f1 - 40000 * 256 * shift;
+  // A signature switch moves the filter by rnd(625 d, 2), and the filter keeps 26 signed bits
+  bool switched = e_en && (sig_switch & 1);
+  int64_t sw = switched ? floor_shift(625 * (int64_t)(int16_t)switch_phase + 2, 2) : 0;
+  int64_t f2 = clamp(f1 - 40000 * 256 * shift + sw, -(1 << 25), (1 << 25) - 1);
   int64_t cyc2 = (st.cycle + shift) & 255;
   st.filt = f2;
   st.count = n1;
@@ -262,6 +265,7 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   // Adaptive and fallback pass through from the header, and exist only with the E channel
   flags |= (uint64_t)(e_en && (adaptive & 1)) << 10;
   flags |= (uint64_t)(e_en && (fallback & 1)) << 11;
+  flags |= (uint64_t)switched << 12;
   put_bits(rec, 0, 8, 0x01);
   put_bits(rec, 8, 5, (uint64_t)slot);
   put_bits(rec, 13, 1, (uint64_t)parity);

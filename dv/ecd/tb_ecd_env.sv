@@ -145,6 +145,8 @@ module tb_ecd_env #(
         int'(CFG.notch_en),
         int'(it.hdr.adaptive),
         int'(it.hdr.fallback),
+        int'(it.hdr.sig_switch),
+        int'(it.hdr.switch_phase),
         int'(CFG.e_en),
         it.div,
         it.inc,

@@ -41,6 +41,8 @@ package tb_ecd_pkg;
     input int notch_en,
     input int adaptive,
     input int fallback,
+    input int sig_switch,
+    input int switch_phase,
     input int e_en,
     input int div,
     input longint inc,

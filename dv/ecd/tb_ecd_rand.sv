@@ -92,6 +92,15 @@ module tb_ecd_rand;
           it = env.make_item(slot, seq[slot], start, 0, amp, 0.0, amp * 0.01);
           it.hdr.coast = 1'b1;
         end
+        // Signature switches of every size, the extremes included
+        if (!start && $urandom_range(7) == 0) begin
+          it.hdr.sig_switch = 1'b1;
+          case ($urandom_range(3))
+            0: it.hdr.switch_phase = 16'sh8000;
+            1: it.hdr.switch_phase = 16'sh7FFF;
+            default: it.hdr.switch_phase = 16'($urandom());
+          endcase
+        end
         env.send_group(it, (round % 2 == 0) ? 0 : 15);
       end
       env.drain(20000);

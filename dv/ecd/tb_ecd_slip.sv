@@ -1,5 +1,6 @@
 // An ECD drifting across the hysteresis band: exactly one slip, the cycle moves by one, the
-// filter moves with it; coast groups then hold the state and a start bit clears it
+// filter moves with it; coast groups then hold the state and a start bit clears it. A signature
+// switch of 60 degrees moves the filter in its own record, with no ramp after it and no slip.
 module tb_ecd_slip;
 
   tb_ecd_env #(.WATCHDOG(200000)) env ();
@@ -65,6 +66,56 @@ module tb_ecd_slip;
     replay(it, 1, 1000, f - 21001, 1);
     replay(it, 1, 0, f - 60000, 2);
     replay(it, 1, 0, f - 59999, 1);
+  endtask
+
+  // A steady pulse, then a switch whose step of -10,923 (2^-16 turns) moves G 1.667 samples later,
+  // so the later groups see the pulse that much earlier. The filter must take the step of 6,667
+  // units at once; the fit reads the two delays about 300 units apart from the exact step, so the
+  // later records may move by 500 at most, where a filter without the shift would ramp by 6,667.
+  // The record checks against the model run in every group as well.
+  task automatic switch_step();
+    localparam int SwSlot = Slot + 2;
+    localparam int Phase = -10923;
+    tb_ecd_pkg::item_t it;
+    int ecd_settled;
+    int ecd_moved;
+    int step_units;
+    env.set_slot(SwSlot, 2, 1, 8, 10, 4000, 0);
+    for (int g = 0; g < 12; g++) begin
+      it = env.make_item(SwSlot, g, g == 0, 0, 1.0e7, 2.0, 0.0);
+      it.hdr.phase_err = 0;
+      env.send_group(it, 0);
+      env.drain(2000);
+    end
+    ecd_settled = env.rec_ecd(SwSlot);
+    it = env.make_item(SwSlot, 12, 0, 0, 1.0e7, 2.0, 0.0);
+    it.hdr.phase_err = 0;
+    it.hdr.sig_switch = 1'b1;
+    it.hdr.switch_phase = 16'(Phase);
+    it.hdr.phase_step = -48'sd655360 * Phase;
+    env.send_group(it, 0);
+    env.drain(2000);
+    ecd_moved = env.rec_ecd(SwSlot);
+    step_units = (625 * Phase) / 1024;
+    if (!env.rec_flag(SwSlot, 12) || env.rec_flag(SwSlot, 1) ||
+        ecd_moved - ecd_settled < step_units - 50 || ecd_moved - ecd_settled > step_units + 50) begin
+      $display("ERROR: switch moved the ECD from %0d to %0d, expected a step of %0d with its flag",
+               ecd_settled, ecd_moved, step_units);
+      env.errors++;
+    end
+    for (int g = 13; g < 25; g++) begin
+      it = env.make_item(SwSlot, g, 0, 0, 1.0e7, 2.0 + 10.0 * Phase / 65536.0, 0.0);
+      it.hdr.phase_err = 0;
+      env.send_group(it, 0);
+      env.drain(2000);
+      if (env.rec_flag(SwSlot, 12) || env.rec_flag(SwSlot, 1) ||
+          env.rec_ecd(SwSlot) - ecd_moved > 500 || env.rec_ecd(SwSlot) - ecd_moved < -500) begin
+        $display("ERROR: group %0d after the switch: ECD %0d, %0d at the switch", g,
+                 env.rec_ecd(SwSlot), ecd_moved);
+        env.errors++;
+      end
+    end
+    $display("switch: ECD %0d -> %0d, then %0d", ecd_settled, ecd_moved, env.rec_ecd(SwSlot));
   endtask
 
   initial begin
@@ -144,8 +195,9 @@ module tb_ecd_slip;
     // Band and rounding edges: the same group replayed with the expected ECD placed so that
     // the distance sits exactly on the hysteresis band and on a half-cycle rounding step
     edges();
+    switch_step();
     $display("slip at group %0d, ECD %0d -> %0d", slip_group, ecd_pre_slip, ecd_slip);
-    env.finish(87);
+    env.finish(112);
   end
 
 endmodule

@@ -553,11 +553,11 @@ module bg_ecd_group #(
   a_one_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stage_q == '0)
   else $error("bg_ecd_group: group taken while another was in the pipeline");
-  // The moved filter and the filter step stay within their widths
+  // Only a switch group's shift can take the moved filter past its width, where it is clamped
   a_filt_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[10] |-> (filt_moved[27:25] == '0 || filt_moved[27:25] == '1))
-  else $error("bg_ecd_group: moved ECD filter past its width");
+      stage_q[10] && !hdr_q.sig_switch |-> (filt_moved[27:25] == '0 || filt_moved[27:25] == '1))
+  else $error("bg_ecd_group: moved ECD filter past its width without a switch");
   // The cycle changes exactly when a slip is reported
   a_slip_with_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
