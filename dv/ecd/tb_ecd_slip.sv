@@ -72,7 +72,8 @@ module tb_ecd_slip;
   // so the later groups see the pulse that much earlier. The filter must take the step of 6,667
   // units at once; the fit reads the two delays about 300 units apart from the exact step, so the
   // later records may move by 500 at most, where a filter without the shift would ramp by 6,667.
-  // The record checks against the model run in every group as well.
+  // The record checks against the model run in every group as well. Without the E channel the
+  // switch bit of the header is ignored: no flag, no step, and the later records ramp.
   task automatic switch_step();
     localparam int SwSlot = Slot + 2;
     localparam int Phase = -10923;
@@ -96,8 +97,8 @@ module tb_ecd_slip;
     env.send_group(it, 0);
     env.drain(2000);
     ecd_moved = env.rec_ecd(SwSlot);
-    step_units = (625 * Phase) / 1024;
-    if (!env.rec_flag(SwSlot, 12) || env.rec_flag(SwSlot, 1) ||
+    step_units = env.CFG.e_en ? (625 * Phase) / 1024 : 0;
+    if (env.rec_flag(SwSlot, 12) != env.CFG.e_en || env.rec_flag(SwSlot, 1) ||
         ecd_moved - ecd_settled < step_units - 50 || ecd_moved - ecd_settled > step_units + 50) begin
       $display("ERROR: switch moved the ECD from %0d to %0d, expected a step of %0d with its flag",
                ecd_settled, ecd_moved, step_units);
@@ -108,8 +109,8 @@ module tb_ecd_slip;
       it.hdr.phase_err = 0;
       env.send_group(it, 0);
       env.drain(2000);
-      if (env.rec_flag(SwSlot, 12) || env.rec_flag(SwSlot, 1) ||
-          env.rec_ecd(SwSlot) - ecd_moved > 500 || env.rec_ecd(SwSlot) - ecd_moved < -500) begin
+      if (env.CFG.e_en && (env.rec_flag(SwSlot, 12) || env.rec_flag(SwSlot, 1) ||
+          env.rec_ecd(SwSlot) - ecd_moved > 500 || env.rec_ecd(SwSlot) - ecd_moved < -500)) begin
         $display("ERROR: group %0d after the switch: ECD %0d, %0d at the switch", g,
                  env.rec_ecd(SwSlot), ecd_moved);
         env.errors++;
