@@ -95,7 +95,9 @@ module tb_ecd_rand;
         // Signature switches of every size, the extremes included
         if (!start && $urandom_range(7) == 0) begin
           it.hdr.sig_switch = 1'b1;
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0: it.hdr.switch_phase = 16'sh8000;
             1: it.hdr.switch_phase = 16'sh7FFF;
             default: it.hdr.switch_phase = 16'($urandom());

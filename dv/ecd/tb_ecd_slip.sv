@@ -96,10 +96,14 @@ module tb_ecd_slip;
     it.hdr.phase_step = -48'sd655360 * Phase;
     env.send_group(it, 0);
     env.drain(2000);
-    ecd_moved = env.rec_ecd(SwSlot);
+    ecd_moved  = env.rec_ecd(SwSlot);
     step_units = env.CFG.e_en ? (625 * Phase) / 1024 : 0;
-    if (env.rec_flag(SwSlot, 12) != env.CFG.e_en || env.rec_flag(SwSlot, 1) ||
-        ecd_moved - ecd_settled < step_units - 50 || ecd_moved - ecd_settled > step_units + 50) begin
+    if (env.rec_flag(
+            SwSlot, 12
+        ) != env.CFG.e_en || env.rec_flag(
+            SwSlot, 1
+        ) || ecd_moved - ecd_settled < step_units - 50 ||
+            ecd_moved - ecd_settled > step_units + 50) begin
       $display("ERROR: switch moved the ECD from %0d to %0d, expected a step of %0d with its flag",
                ecd_settled, ecd_moved, step_units);
       env.errors++;
@@ -109,10 +113,17 @@ module tb_ecd_slip;
       it.hdr.phase_err = 0;
       env.send_group(it, 0);
       env.drain(2000);
-      if (env.CFG.e_en && (env.rec_flag(SwSlot, 12) || env.rec_flag(SwSlot, 1) ||
-          env.rec_ecd(SwSlot) - ecd_moved > 500 || env.rec_ecd(SwSlot) - ecd_moved < -500)) begin
-        $display("ERROR: group %0d after the switch: ECD %0d, %0d at the switch", g,
-                 env.rec_ecd(SwSlot), ecd_moved);
+      if (env.CFG.e_en && (env.rec_flag(
+              SwSlot, 12
+          ) || env.rec_flag(
+              SwSlot, 1
+          ) || env.rec_ecd(
+              SwSlot
+          ) - ecd_moved > 500 || env.rec_ecd(
+              SwSlot
+          ) - ecd_moved < -500)) begin
+        $display("ERROR: group %0d after the switch: ECD %0d, %0d at the switch", g, env.rec_ecd(
+                 SwSlot), ecd_moved);
         env.errors++;
       end
     end

@@ -88,30 +88,30 @@ module bg_ecd #(
   logic     hdr_valid;
 
   always_comb begin
-    hdr_in            = '0;
-    hdr_in.slot       = grp_i.hdr.slot;
-    hdr_in.seq        = grp_i.hdr.seq;
-    hdr_in.parity     = grp_i.hdr.parity;
-    hdr_in.start      = grp_i.hdr.start;
-    hdr_in.coast      = grp_i.hdr.coast;
-    hdr_in.measured   = grp_i.hdr.measured;
-    hdr_in.blanked    = grp_i.hdr.blanked;
-    hdr_in.lost       = grp_i.hdr.lost;
-    hdr_in.cancelled  = grp_i.hdr.cancelled;
-    hdr_in.late       = grp_i.hdr.late;
-    hdr_in.g_n        = grp_i.hdr.g.n[15:0];
-    hdr_in.g_frac     = grp_i.hdr.g.frac;
-    hdr_in.sec        = grp_i.hdr.ts.sec[31:0];
-    hdr_in.ns         = grp_i.hdr.ts.ns;
-    hdr_in.phase_err  = grp_i.hdr.phase_err;
-    hdr_in.phase_step = grp_i.hdr.phase_step;
-    hdr_in.rate       = grp_i.hdr.rate;
-    hdr_in.snr        = grp_i.hdr.snr;
-    hdr_in.lock       = grp_i.hdr.lock;
-    hdr_in.notch      = grp_i.hdr.notch;
-    hdr_in.adaptive   = CFG.e_en && grp_i.hdr.adaptive;
-    hdr_in.fallback   = CFG.e_en && grp_i.hdr.fallback;
-    hdr_in.sig_switch = CFG.e_en && grp_i.hdr.sig_switch;
+    hdr_in              = '0;
+    hdr_in.slot         = grp_i.hdr.slot;
+    hdr_in.seq          = grp_i.hdr.seq;
+    hdr_in.parity       = grp_i.hdr.parity;
+    hdr_in.start        = grp_i.hdr.start;
+    hdr_in.coast        = grp_i.hdr.coast;
+    hdr_in.measured     = grp_i.hdr.measured;
+    hdr_in.blanked      = grp_i.hdr.blanked;
+    hdr_in.lost         = grp_i.hdr.lost;
+    hdr_in.cancelled    = grp_i.hdr.cancelled;
+    hdr_in.late         = grp_i.hdr.late;
+    hdr_in.g_n          = grp_i.hdr.g.n[15:0];
+    hdr_in.g_frac       = grp_i.hdr.g.frac;
+    hdr_in.sec          = grp_i.hdr.ts.sec[31:0];
+    hdr_in.ns           = grp_i.hdr.ts.ns;
+    hdr_in.phase_err    = grp_i.hdr.phase_err;
+    hdr_in.phase_step   = grp_i.hdr.phase_step;
+    hdr_in.rate         = grp_i.hdr.rate;
+    hdr_in.snr          = grp_i.hdr.snr;
+    hdr_in.lock         = grp_i.hdr.lock;
+    hdr_in.notch        = grp_i.hdr.notch;
+    hdr_in.adaptive     = CFG.e_en && grp_i.hdr.adaptive;
+    hdr_in.fallback     = CFG.e_en && grp_i.hdr.fallback;
+    hdr_in.sig_switch   = CFG.e_en && grp_i.hdr.sig_switch;
     hdr_in.switch_phase = grp_i.hdr.switch_phase;
   end
 

@@ -172,20 +172,20 @@ module bg_ecd_group #(
   assign quo_signed = fit_q.tag.b_neg ? -$signed({1'b0, fit_q.quo}) : $signed({1'b0, fit_q.quo});
   assign tau_signed = (19'(fit_q.shift) <<< 14) + 19'(quo_signed);
 
-  logic               s1_counts_q;
-  logic signed [18:0] s1_tau_q;
-  ecd_state_t         s1_state_q;
-  logic        [ 3:0] s1_k_q;
-  logic               s1_en_q;
-  logic        [ 4:0] s1_nw_q;
-  logic        [15:0] s1_hyst_q;
-  logic signed [15:0] s1_exp_q;
-  logic signed [32:0] s1_lag0_q;
-  logic signed [32:0] s1_lag1_q;
-  logic signed [35:0] s1_carrier_q;
-  logic        [33:0] s1_period_lo_q;
-  logic        [33:0] s1_period_hi_q;
-  logic               s1_notch_on_q;
+  logic                      s1_counts_q;
+  logic signed [       18:0] s1_tau_q;
+  ecd_state_t                s1_state_q;
+  logic        [        3:0] s1_k_q;
+  logic                      s1_en_q;
+  logic        [        4:0] s1_nw_q;
+  logic        [       15:0] s1_hyst_q;
+  logic signed [       15:0] s1_exp_q;
+  logic signed [       32:0] s1_lag0_q;
+  logic signed [       32:0] s1_lag1_q;
+  logic signed [       35:0] s1_carrier_q;
+  logic        [       33:0] s1_period_lo_q;
+  logic        [       33:0] s1_period_hi_q;
+  logic                      s1_notch_on_q;
   logic signed [SwitchW-1:0] s1_switch_q;
 
   always_ff @(posedge clk_i) begin

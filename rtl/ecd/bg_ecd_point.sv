@@ -379,18 +379,21 @@ module bg_ecd_point (
   // can saturate
   a_proj_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_valid_q |-> (proj_round[48:31] == '0 || proj_round[48:31] == '1));
+      s3_valid_q |-> (proj_round[48:31] == '0 || proj_round[48:31] == '1))
+  else $error("bg_ecd_point: projection past 32 bits");
   a_aligned_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s6_valid_q && !s6_last_q |-> aligned_fits);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && !s6_last_q |-> aligned_fits)
+  else $error("bg_ecd_point: aligned point past 32 bits before point 15");
   // A group's beats follow each other in point order
   a_tail_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tail_q |-> !(s4_valid_q && s4_index_q != '0));
+      tail_q |-> !(s4_valid_q && s4_index_q != '0))
+  else $error("bg_ecd_point: extrapolated point overlaps a beat of the next group");
   a_point_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s5_valid_q && !s5_last_q && s6_valid_q |->
-      s5_index_q == s6_index_q + 1'b1 || s5_index_q == '0);
+      s5_index_q == s6_index_q + 1'b1 || s5_index_q == '0)
+  else $error("bg_ecd_point: beats of a group out of point order");
 `endif
 
 endmodule

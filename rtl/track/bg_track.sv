@@ -176,7 +176,7 @@ module bg_track #(
   logic     [   Slots-1:0] fallback;
   logic                    wgt_switch;
   logic     [   Slots-1:0] sig_switch;
-  logic     [    RespW-1:0] resp_rdata;
+  logic     [   RespW-1:0] resp_rdata;
   logic                    gw_we;
   logic     [   SlotW-1:0] gw_waddr;
   logic     [     GwW-1:0] gw_wdata;
@@ -336,19 +336,20 @@ module bg_track #(
   logic                  sig_clear;
 
   bg_track_group #(
-      .grp_t     (grp_t),
-      .notch_t   (notch_t),
-      .amp_t     (amp_t),
-      .nullu_t   (nullu_t),
-      .CHANS     (Chans),
-      .SLOTS     (Slots),
-      .SLOT_W    (SlotW),
-      .ACC_ADDR_W(AccAddrW),
-      .STAT_W    (StatW),
-      .GW_W      (GwW),
-      .RESP_W    (RespW),
-      .TOKEN_W   (TokenW),
-      .STATE_W   (StateW)
+      .grp_t         (grp_t),
+      .notch_t       (notch_t),
+      .amp_t         (amp_t),
+      .nullu_t       (nullu_t),
+      .CHANS         (Chans),
+      .SLOTS         (Slots),
+      .SLOT_W        (SlotW),
+      .ACC_ADDR_W    (AccAddrW),
+      .STAT_W        (StatW),
+      .GW_W          (GwW),
+      .RESP_W        (RespW),
+      .TOKEN_W       (TokenW),
+      .STATE_W       (StateW),
+      .STATE_LOCK_BIT(StateLockBit)
   ) u_group (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

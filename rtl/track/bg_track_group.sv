@@ -16,7 +16,8 @@ module bg_track_group #(
     parameter int unsigned GW_W = 108,
     parameter int unsigned RESP_W = 128,
     parameter int unsigned TOKEN_W = 243,
-    parameter int unsigned STATE_W = 100
+    parameter int unsigned STATE_W = 100,
+    parameter int unsigned STATE_LOCK_BIT = 10
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -128,93 +129,93 @@ module bg_track_group #(
     GroupOutSend,
     GroupDone
   } group_state_e;
-  group_state_e                state_q;
+  group_state_e                 state_q;
 
   // Job and token
-  logic         [  SLOT_W-1:0] slot_q;
-  logic         [         4:0] count_q;
-  logic         [         4:0] blanked_q;
-  logic         [         4:0] lost_q;
-  logic                        cancelled_q;
-  logic         [        31:0] sub_q;
-  bg_stime_t                   g_q;
-  bg_time_t                    ts_q;
-  logic         [BG_SEQ_W-1:0] seq_q;
-  logic                        parity_q;
-  logic                        start_q;
-  logic                        late_q;
-  logic         [        31:0] phi_q;
+  logic         [   SLOT_W-1:0] slot_q;
+  logic         [          4:0] count_q;
+  logic         [          4:0] blanked_q;
+  logic         [          4:0] lost_q;
+  logic                         cancelled_q;
+  logic         [         31:0] sub_q;
+  bg_stime_t                    g_q;
+  bg_time_t                     ts_q;
+  logic         [ BG_SEQ_W-1:0] seq_q;
+  logic                         parity_q;
+  logic                         start_q;
+  logic                         late_q;
+  logic         [         31:0] phi_q;
 
   // Steps
-  logic         [         3:0] env_index_q;
-  logic         [        15:0] env_frac_q;
-  logic         [         2:0] read_index_q;
-  logic         [         4:0] mul_issue_q;
-  logic         [         4:0] mul_take_q;
-  logic                        mul_done;
+  logic         [          3:0] env_index_q;
+  logic         [         15:0] env_frac_q;
+  logic         [          2:0] read_index_q;
+  logic         [          4:0] mul_issue_q;
+  logic         [          4:0] mul_take_q;
+  logic                         mul_done;
 
   // Switch phase difference and the step it adds
-  logic         [  AngleW-1:0] t_new_q;
-  logic signed  [  AngleW-1:0] d_q;
+  logic         [   AngleW-1:0] t_new_q;
+  logic signed  [   AngleW-1:0] d_q;
   logic signed  [BG_TRIM_W-1:0] jump_q;
   logic signed  [BG_TRIM_W-1:0] phase_step_q;
 
   // Carrier and envelope results
-  logic                        coast_q;
-  logic         [        15:0] theta_q;
-  logic signed  [        31:0] err_q;
-  logic         [        32:0] mag_early_q;
-  logic         [        32:0] mag_late_q;
-  logic signed  [        17:0] disc_q;
+  logic                         coast_q;
+  logic         [         15:0] theta_q;
+  logic signed  [         31:0] err_q;
+  logic         [         32:0] mag_early_q;
+  logic         [         32:0] mag_late_q;
+  logic signed  [         17:0] disc_q;
 
   // Loop arithmetic outputs
-  logic signed  [        31:0] z_re;
-  logic signed  [        31:0] z_im;
-  logic signed  [        31:0] early_re;
-  logic signed  [        31:0] early_im;
-  logic signed  [        31:0] late_re;
-  logic signed  [        31:0] late_im;
-  logic signed  [        15:0] amp              [2*CHANS];
-  logic signed  [        47:0] step;
-  logic signed  [        47:0] rate;
-  logic signed  [        23:0] xenv;
-  logic signed  [        15:0] snr;
-  logic                        snr_full;
-  logic                        lock;
-  logic                        lock_before;
+  logic signed  [         31:0] z_re;
+  logic signed  [         31:0] z_im;
+  logic signed  [         31:0] early_re;
+  logic signed  [         31:0] early_im;
+  logic signed  [         31:0] late_re;
+  logic signed  [         31:0] late_im;
+  logic signed  [         15:0] amp              [2*CHANS];
+  logic signed  [         47:0] step;
+  logic signed  [         47:0] rate;
+  logic signed  [         23:0] xenv;
+  logic signed  [         15:0] snr;
+  logic                         snr_full;
+  logic                         lock;
+  logic                         lock_before;
 
   // Output
-  bg_grp_hdr_t                 hdr_q;
-  logic         [         3:0] out_point_q;
+  bg_grp_hdr_t                  hdr_q;
+  logic         [          3:0] out_point_q;
 
   // Library units
-  logic                        cordic_req_valid;
-  logic                        cordic_req_ready;
-  logic signed  [        31:0] cordic_x;
-  logic signed  [        31:0] cordic_y;
-  logic                        cordic_rsp_valid;
-  logic signed  [        33:0] cordic_rsp_x;
-  logic signed  [        33:0] cordic_rsp_y;
-  logic         [        15:0] cordic_rsp_angle;
-  logic                        cordic_rsp_zero;
-  logic                        cordic_rsp_tag;
-  logic                        div_req_valid;
-  logic                        div_req_ready;
-  logic         [        34:0] div_num;
-  logic         [        34:0] div_den;
-  logic                        div_rsp_valid;
-  logic         [        16:0] div_quo;
-  logic         [        34:0] div_rem;
-  logic                        div_zero;
-  logic                        div_overflow;
-  logic                        div_tag;
+  logic                         cordic_req_valid;
+  logic                         cordic_req_ready;
+  logic signed  [         31:0] cordic_x;
+  logic signed  [         31:0] cordic_y;
+  logic                         cordic_rsp_valid;
+  logic signed  [         33:0] cordic_rsp_x;
+  logic signed  [         33:0] cordic_rsp_y;
+  logic         [         15:0] cordic_rsp_angle;
+  logic                         cordic_rsp_zero;
+  logic                         cordic_rsp_tag;
+  logic                         div_req_valid;
+  logic                         div_req_ready;
+  logic         [         34:0] div_num;
+  logic         [         34:0] div_den;
+  logic                         div_rsp_valid;
+  logic         [         16:0] div_quo;
+  logic         [         34:0] div_rem;
+  logic                         div_zero;
+  logic                         div_overflow;
+  logic                         div_tag;
 
   // Envelope position for the state just loaded
   /* verilator lint_off UNUSEDSIGNAL */  // the clamped position fits in 20 bits
-  logic signed  [        23:0] xenv_load;
+  logic signed  [         23:0] xenv_load;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [        19:0] env_pos;
-  logic                        init;
+  logic         [         19:0] env_pos;
+  logic                         init;
 
   assign init      = token_i[TokenStartBit] || !initialised_i[slot_q];
   assign xenv_load = init ? '0 : state_i[STATE_W-49-:24];
@@ -222,9 +223,10 @@ module bg_track_group #(
 
   // Loop arithmetic
   bg_track_loop #(
-      .CHANS  (CHANS),
-      .STAT_W (STAT_W),
-      .STATE_W(STATE_W)
+      .CHANS(CHANS),
+      .STAT_W(STAT_W),
+      .STATE_W(STATE_W),
+      .STATE_LOCK_BIT(STATE_LOCK_BIT)
   ) u_loop (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -515,8 +517,8 @@ module bg_track_group #(
         coast_q                                              <= (count_q == '0);
         d_q                                                  <= '0;
       end
-      GroupSwNewWait: if (cordic_rsp_valid) t_new_q <= cordic_rsp_angle;
-      GroupSwOldWait: if (cordic_rsp_valid) d_q <= $signed(t_new_q - cordic_rsp_angle);
+      GroupSwNewWait:   if (cordic_rsp_valid) t_new_q <= cordic_rsp_angle;
+      GroupSwOldWait:   if (cordic_rsp_valid) d_q <= $signed(t_new_q - cordic_rsp_angle);
       GroupCheck: begin
         if (z_re == '0 && z_im == '0) begin
           coast_q <= 1'b1;

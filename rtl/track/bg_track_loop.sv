@@ -3,9 +3,10 @@
 // interpolation, squares, amplitude and gain products. Every register here moves only on a strobe
 // from the sequencer, so the two modules together behave as one state machine.
 module bg_track_loop #(
-    parameter int unsigned CHANS   = 2,
-    parameter int unsigned STAT_W  = 172,
-    parameter int unsigned STATE_W = 100
+    parameter int unsigned CHANS = 2,
+    parameter int unsigned STAT_W = 172,
+    parameter int unsigned STATE_W = 100,
+    parameter int unsigned STATE_LOCK_BIT = 10
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -410,7 +411,7 @@ module bg_track_loop #(
         gear_count_q  <= '0;
       end else begin
         {rate_q, xenv_q, snr_q, snr_full_q, lock_q, lock_count_q, gear_count_q} <= state_i;
-        lock_before_q <= state_i[10];
+        lock_before_q <= state_i[STATE_LOCK_BIT];
       end
     end
     if (update1_i) begin
@@ -506,6 +507,9 @@ module bg_track_loop #(
   assign state_wdata_o = {rate_q, xenv_q, snr_q, snr_full_q, lock_q, lock_count_q, gear_count_q};
 
 `ifndef SYNTHESIS
+  if (STATE_LOCK_BIT != $bits(lock_count_q) + $bits(gear_count_q)) begin : g_lock_bit_check
+    $error("bg_track_loop: STATE_LOCK_BIT does not name the lock bit of the state word");
+  end
   loop_one_multiplier_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_a_i && mul_b_i))
   else $error("bg_track_loop: both multiplier steps at once");

@@ -12,47 +12,47 @@ module bg_track_null
     parameter int unsigned SIG_S_W = 180,
     parameter int unsigned RESP_W = 4 * NULL_RESP_W
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Programmed weights through the pulse path's read port, when it is free
-    output logic                                           wgt_re_o,
-    output logic             [                 SLOT_W-1:0] wgt_raddr_o,
-    input  logic                                           wgt_free_i,
-    input  logic             [                       31:0] wgt_rdata_i [bg_pkg::BG_CHANS],
+    output logic                                    wgt_re_o,
+    output logic             [          SLOT_W-1:0] wgt_raddr_o,
+    input  logic                                    wgt_free_i,
+    input  logic             [                31:0] wgt_rdata_i [bg_pkg::BG_CHANS],
     // Published matrices and the fallback limit
-    input  mat_t                                           mat_i,
-    input  logic                                           mat_valid_i,
-    input  logic             [           NULL_SHIFT_W-1:0] den_e_i,
+    input  mat_t                                    mat_i,
+    input  logic                                    mat_valid_i,
+    input  logic             [    NULL_SHIFT_W-1:0] den_e_i,
     // Matrix choice for the beat at the pulse path's input
-    input  logic             [       bg_pkg::BG_IDX_W-1:0] m0_i,
-    output logic                                           mat_ident_o,
+    input  logic             [bg_pkg::BG_IDX_W-1:0] m0_i,
+    output logic                                    mat_ident_o,
     // Weights of a waiting first window
-    input  logic                                           req_i,
-    input  logic             [                 SLOT_W-1:0] req_slot_i,
-    input  logic             [                  SLOTS-1:0] locked_i,
-    input  logic             [                  SLOTS-1:0] init_i,
-    output logic                                           done_o,
-    output logic                                           adaptive_o,
-    output logic                                           fallback_o,
-    output logic                                           switch_o,
-    output logic             [                 SLOT_W-1:0] done_slot_o,
-    output bg_pkg::bg_uwgt_t [       bg_pkg::BG_CHANS-1:0] u_o,
+    input  logic                                    req_i,
+    input  logic             [          SLOT_W-1:0] req_slot_i,
+    input  logic             [           SLOTS-1:0] locked_i,
+    input  logic             [           SLOTS-1:0] init_i,
+    output logic                                    done_o,
+    output logic                                    adaptive_o,
+    output logic                                    fallback_o,
+    output logic                                    switch_o,
+    output logic             [          SLOT_W-1:0] done_slot_o,
+    output bg_pkg::bg_uwgt_t [bg_pkg::BG_CHANS-1:0] u_o,
     // Responses of a switch group, new then old
-    output logic                                           resp_we_o,
-    output logic             [                 SLOT_W-1:0] resp_slot_o,
-    output logic             [                 RESP_W-1:0] resp_o,
+    output logic                                    resp_we_o,
+    output logic             [          SLOT_W-1:0] resp_slot_o,
+    output logic             [          RESP_W-1:0] resp_o,
     // The group's first window, which fixes the group's matrix
-    input  logic                                           first_take_i,
-    input  logic                                           first_need_i,
-    input  logic             [                 SLOT_W-1:0] first_slot_i,
+    input  logic                                    first_take_i,
+    input  logic                                    first_need_i,
+    input  logic             [          SLOT_W-1:0] first_slot_i,
     // Signature rules of a group from the group engine
-    input  logic                                           sig_cap_i,
-    input  logic             [                SIG_S_W-1:0] sig_s_i,
-    input  logic                                           sig_upd_i,
-    input  logic             [                 SLOT_W-1:0] sig_slot_i,
-    input  logic                                           sig_init_i,
-    input  logic                                           sig_count_i,
-    input  logic                                           sig_clear_i
+    input  logic                                    sig_cap_i,
+    input  logic             [         SIG_S_W-1:0] sig_s_i,
+    input  logic                                    sig_upd_i,
+    input  logic             [          SLOT_W-1:0] sig_slot_i,
+    input  logic                                    sig_init_i,
+    input  logic                                    sig_count_i,
+    input  logic                                    sig_clear_i
 );
 
   import bg_pkg::*;
@@ -127,8 +127,8 @@ module bg_track_null
     return mat;
   endfunction
 
-  // sig + ((S - sig) >>> K) stays within 32 bits, so the top bit of the sum is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Signature step of one part
+  /* verilator lint_off UNUSEDSIGNAL */  // sig + ((S - sig) >>> K) stays within 32 bits
   function automatic logic signed [SigW-1:0] sig_step(logic signed [SigW-1:0] old,
                                                       logic signed [SumW-1:0] s, logic [KW-1:0] k);
     logic signed [SigW:0] diff;
@@ -166,7 +166,7 @@ module bg_track_null
   assign mat_ident_o = chosen.ident;
 
   // Signature exponent of each slot's group
-  logic [KW-1:0] k_q  [SLOTS];
+  logic [KW-1:0] k_q   [SLOTS];
   mat_t          mat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,41 +273,41 @@ module bg_track_null
   assign sig_wdata = upd_word_q;
 
   // Computation
-  null_state_e                state_q;
-  logic        [  SLOT_W-1:0] slot_q;
-  logic                       locked_q;
-  logic                       init_q;
-  logic signed [    SigW-1:0] sig_q         [ Parts];
-  logic signed [ WeightW-1:0] w_q           [ Parts];
-  logic        [   NsigW-1:0] nsig_q;
-  logic                       measured_q;
-  logic                       switch_q;
-  logic                       look_sig_q;
-  logic                       resp_pass_q;
-  logic signed [    SigW-1:0] look          [ Parts];
-  logic signed [  AlphaW-1:0] alpha_q       [ Parts];
-  logic signed [   BetaW-1:0] beta_q        [ Parts];
-  logic signed [     NuW-1:0] nu_q          [     2];
-  logic signed [      FW-1:0] f_q           [     2];
-  logic        [  ShiftW-1:0] sn_q;
-  logic        [  ShiftW-1:0] e_q;
-  logic        [     DnW-1:0] dn_q;
-  logic        [    RecW-1:0] rec_q;
-  logic signed [    AccW-1:0] acc_q         [  Accs];
-  logic signed [    AccW-1:0] u_wide_q      [ Parts];
-  logic        [  IndexW-1:0] index_q;
-  logic        [  IndexW-1:0] issue_end_q;
+  null_state_e                 state_q;
+  logic        [   SLOT_W-1:0] slot_q;
+  logic                        locked_q;
+  logic                        init_q;
+  logic signed [     SigW-1:0] sig_q       [Parts];
+  logic signed [  WeightW-1:0] w_q         [Parts];
+  logic        [    NsigW-1:0] nsig_q;
+  logic                        measured_q;
+  logic                        switch_q;
+  logic                        look_sig_q;
+  logic                        resp_pass_q;
+  logic signed [     SigW-1:0] look        [Parts];
+  logic signed [   AlphaW-1:0] alpha_q     [Parts];
+  logic signed [    BetaW-1:0] beta_q      [Parts];
+  logic signed [      NuW-1:0] nu_q        [    2];
+  logic signed [       FW-1:0] f_q         [    2];
+  logic        [   ShiftW-1:0] sn_q;
+  logic        [   ShiftW-1:0] e_q;
+  logic        [      DnW-1:0] dn_q;
+  logic        [     RecW-1:0] rec_q;
+  logic signed [     AccW-1:0] acc_q       [ Accs];
+  logic signed [     AccW-1:0] u_wide_q    [Parts];
+  logic        [   IndexW-1:0] index_q;
+  logic        [   IndexW-1:0] issue_end_q;
   logic        [InflightW-1:0] inflight_q;
-  logic                       adaptive_q;
-  logic                       fallback_q;
-  bg_uwgt_t    [BG_CHANS-1:0] u_q;
-  logic signed [   RespW-1:0] resp_m_q      [     2];
-  logic signed [   RespW-1:0] resp_s_q      [     2];
-  logic                       resp_we_q;
-  logic        [   SLOTS-1:0] src_q;
-  logic                       read_free;
-  logic                       measured;
-  logic                       switching;
+  logic                        adaptive_q;
+  logic                        fallback_q;
+  bg_uwgt_t    [ BG_CHANS-1:0] u_q;
+  logic signed [    RespW-1:0] resp_m_q    [    2];
+  logic signed [    RespW-1:0] resp_s_q    [    2];
+  logic                        resp_we_q;
+  logic        [    SLOTS-1:0] src_q;
+  logic                        read_free;
+  logic                        measured;
+  logic                        switching;
 
   // The signature and the weights are read in the same cycle
   assign read_free   = (upd_state_q != UpdRead) && wgt_free_i;
@@ -328,18 +328,18 @@ module bg_track_null
   end
 
   // Multiplier: registered operands, then two stages
-  logic signed [   OpW-1:0] op_a;
-  logic signed [   OpW-1:0] op_b;
-  logic                     mul_in_valid_q;
-  logic signed [   OpW-1:0] mul_a_q;
-  logic signed [   OpW-1:0] mul_b_q;
-  logic        [ DestW-1:0] dest_pipe_q    [3];
-  logic        [       2:0] neg_pipe_q;
-  logic                     mul_valid;
-  logic signed [ ProdW-1:0] mul_p;
-  logic                     issue;
-  logic        [ DestW-1:0] step_dest;
-  logic                     step_neg;
+  logic signed [  OpW-1:0] op_a;
+  logic signed [  OpW-1:0] op_b;
+  logic                    mul_in_valid_q;
+  logic signed [  OpW-1:0] mul_a_q;
+  logic signed [  OpW-1:0] mul_b_q;
+  logic        [DestW-1:0] dest_pipe_q    [3];
+  logic        [      2:0] neg_pipe_q;
+  logic                    mul_valid;
+  logic signed [ProdW-1:0] mul_p;
+  logic                    issue;
+  logic        [DestW-1:0] step_dest;
+  logic                    step_neg;
 
   assign issue = (state_q == NullIssue);
 
@@ -666,17 +666,17 @@ module bg_track_null
     end
   end
 
-  assign resp_we_o   = resp_we_q;
+  assign resp_we_o = resp_we_q;
   assign resp_slot_o = slot_q;
   assign resp_o      = measured_q ? {resp_m_q[0], resp_m_q[1], resp_s_q[0], resp_s_q[1]} :
       {resp_s_q[0], resp_s_q[1], resp_m_q[0], resp_m_q[1]};
 
-  assign done_o      = (state_q == NullDone);
-  assign adaptive_o  = adaptive_q;
-  assign fallback_o  = fallback_q;
-  assign switch_o    = switch_q;
+  assign done_o = (state_q == NullDone);
+  assign adaptive_o = adaptive_q;
+  assign fallback_o = fallback_q;
+  assign switch_o = switch_q;
   assign done_slot_o = slot_q;
-  assign u_o         = u_q;
+  assign u_o = u_q;
 
   // The divider's remainder and flags, and the matrix fields that only the choice uses
   logic unused_div;

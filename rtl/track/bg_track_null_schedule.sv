@@ -79,8 +79,8 @@ module bg_track_null_schedule
   } src_b_e;
 
   typedef struct packed {
-    src_a_e     a;
-    src_b_e     b;
+    src_a_e           a;
+    src_b_e           b;
     logic [DestW-1:0] dest;
     logic             neg;
   } step_t;

@@ -227,7 +227,7 @@ module bg_track_pulse #(
   assign start_o = start_q;
   assign adaptive_o = adaptive_q;
   assign fallback_o = fallback_q;
-  assign switch_o   = switch_q;
+  assign switch_o = switch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

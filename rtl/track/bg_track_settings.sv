@@ -125,10 +125,12 @@ module bg_track_settings #(
 
 `ifndef SYNTHESIS
   track_settings_clear_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !cfg_take && data_accum_q == '0 && null_en_q == '0);
+  assert property (@(posedge clk_i) !rst_ni |-> !cfg_take && data_accum_q == '0 && null_en_q == '0)
+  else $error("bg_track_settings: setting taken or flop settings not cleared during reset");
   if (!CFG.e_en) begin : g_no_null_en
     track_null_en_only_with_e :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) null_en_q == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) null_en_q == '0)
+    else $error("bg_track_settings: NULL set in a build without the E channel");
   end
 `endif
 

@@ -176,12 +176,14 @@ module bg_track_store #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    group_acc_req_i && !group_acc_gnt_o |=> group_acc_req_i && $stable(
       group_acc_addr_i
-  ));
+  ))
+  else $error("bg_track_store: accumulator request dropped or moved before its grant");
   track_stat_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    group_stat_req_i && !group_stat_gnt_o |=> group_stat_req_i && $stable(
       group_stat_addr_i
-  ));
+  ))
+  else $error("bg_track_store: statistics request dropped or moved before its grant");
 `endif
 
 endmodule

@@ -13,58 +13,58 @@ module bg_track_weights #(
     parameter int unsigned SIG_S_W = 180,
     parameter int unsigned RESP_W = 4 * bg_track_null_pkg::NULL_RESP_W
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
     // Programmed weights from the config broadcast
     /* verilator lint_off UNUSEDSIGNAL */  // last is not needed
-    input  cfgbc_t                                  cfg_i,
+    input  cfgbc_t                                                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    cfg_take_i,
+    input  logic                                                   cfg_take_i,
     // Weights for the pulse path
-    input  logic                                    weight_re_i,
-    input  logic             [          SLOT_W-1:0] weight_raddr_i,
-    input  logic                                    weight_free_i,
-    output logic             [                31:0] weight0_o,
-    output logic             [                31:0] weight1_o,
-    output logic             [                31:0] weight2_o,
-    output bg_pkg::bg_uwgt_t [bg_pkg::BG_CHANS-1:0] uwgt_o,
+    input  logic                                                   weight_re_i,
+    input  logic             [                         SLOT_W-1:0] weight_raddr_i,
+    input  logic                                                   weight_free_i,
+    output logic             [                               31:0] weight0_o,
+    output logic             [                               31:0] weight1_o,
+    output logic             [                               31:0] weight2_o,
+    output bg_pkg::bg_uwgt_t [               bg_pkg::BG_CHANS-1:0] uwgt_o,
     // Published matrices, the fallback limit and the matrix choice
-    input  mat_t                                    mat_i,
-    input  logic                                    mat_valid_i,
+    input  mat_t                                                   mat_i,
+    input  logic                                                   mat_valid_i,
     input  logic             [bg_track_null_pkg::NULL_SHIFT_W-1:0] den_e_i,
-    input  logic             [bg_pkg::BG_IDX_W-1:0] m0_i,
-    output logic                                    mat_ident_o,
+    input  logic             [               bg_pkg::BG_IDX_W-1:0] m0_i,
+    output logic                                                   mat_ident_o,
     // Weights of a waiting first window
-    input  logic                                    req_i,
-    input  logic             [          SLOT_W-1:0] req_slot_i,
-    input  logic             [           SLOTS-1:0] locked_i,
-    input  logic             [           SLOTS-1:0] init_i,
-    output logic                                    done_o,
-    output logic                                    adaptive_o,
-    output logic                                    fallback_o,
-    output logic                                    switch_o,
+    input  logic                                                   req_i,
+    input  logic             [                         SLOT_W-1:0] req_slot_i,
+    input  logic             [                          SLOTS-1:0] locked_i,
+    input  logic             [                          SLOTS-1:0] init_i,
+    output logic                                                   done_o,
+    output logic                                                   adaptive_o,
+    output logic                                                   fallback_o,
+    output logic                                                   switch_o,
     // The group's first window, which fixes the group's matrix
-    input  logic                                    first_take_i,
-    input  logic                                    first_need_i,
-    input  logic             [          SLOT_W-1:0] first_slot_i,
+    input  logic                                                   first_take_i,
+    input  logic                                                   first_need_i,
+    input  logic             [                         SLOT_W-1:0] first_slot_i,
     // Signature update from the group engine
-    input  logic                                    sig_cap_i,
+    input  logic                                                   sig_cap_i,
     /* verilator lint_off UNUSEDSIGNAL */  // S is the low 180 bits of the group's statistics
-    input  logic             [          STAT_W-1:0] sig_stat_i,
+    input  logic             [                         STAT_W-1:0] sig_stat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    sig_upd_i,
-    input  logic             [          SLOT_W-1:0] sig_slot_i,
-    input  logic                                    sig_init_i,
-    input  logic                                    sig_count_i,
-    input  logic                                    sig_clear_i,
+    input  logic                                                   sig_upd_i,
+    input  logic             [                         SLOT_W-1:0] sig_slot_i,
+    input  logic                                                   sig_init_i,
+    input  logic                                                   sig_count_i,
+    input  logic                                                   sig_clear_i,
     // Weights each group used
-    input  logic                                    gw_we_i,
-    input  logic             [          SLOT_W-1:0] gw_waddr_i,
-    input  logic             [            GW_W-1:0] gw_wdata_i,
-    input  logic                                    gw_re_i,
-    input  logic             [          SLOT_W-1:0] gw_raddr_i,
-    output logic             [            GW_W-1:0] gw_rdata_o,
-    output logic             [          RESP_W-1:0] resp_rdata_o
+    input  logic                                                   gw_we_i,
+    input  logic             [                         SLOT_W-1:0] gw_waddr_i,
+    input  logic             [                           GW_W-1:0] gw_wdata_i,
+    input  logic                                                   gw_re_i,
+    input  logic             [                         SLOT_W-1:0] gw_raddr_i,
+    output logic             [                           GW_W-1:0] gw_rdata_o,
+    output logic             [                         RESP_W-1:0] resp_rdata_o
 );
 
   import bg_pkg::*;
