@@ -171,7 +171,9 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
     __int128 t = (__int128)d + 20000;
     k = int64_t(t >= 0 ? t / 40000 : -((-t + 39999) / 40000));
   }
-  const int64_t f2 = f1 - (int64_t)40000 * 256 * k;
+  // a source switch moves the carrier by -10 d / 2^16 samples, and the filter with it
+  const int64_t sw = h.sig_switch ? floor_div_pow2((__int128)625 * h.switch_phase + 2, 2) : 0;
+  const int64_t f2 = clamp(f1 - (int64_t)40000 * 256 * k + sw, -(int64_t(1) << 25), (int64_t(1) << 25) - 1);
   const int cyc2 = int(int8_t(uint8_t(st.cyc[s] + int(k))));
   st.f[s] = f2;
   st.n[s] = n1;
@@ -214,6 +216,7 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   if (h.start) flags |= BgRecord::kStart;
   if (h.adaptive) flags |= BgRecord::kAdaptive;
   if (h.fallback) flags |= BgRecord::kFallback;
+  if (h.sig_switch) flags |= BgRecord::kSigSwitch;
 
   BgRecord r;
   r.beat[0] = 0x01 | (uint64_t(h.slot & 31) << 8) | (uint64_t(h.parity) << 13) | (uint64_t(h.seq) << 16) |

@@ -217,6 +217,7 @@ struct BgRecord {
     kDroppedBefore = 1u << 9,
     kAdaptive = 1u << 10,
     kFallback = 1u << 11,
+    kSigSwitch = 1u << 12,
   };
   // beat 1
   uint32_t time_ns() const { return uint32_t(beat[1]); }

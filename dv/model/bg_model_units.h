@@ -85,6 +85,13 @@ struct BgWeights {
   int64_t f_re = 0, f_im = 0;
 };
 
+// Responses of a station with the slot's signature under the programmed weights: w^T alpha
+// (measured) and w^T beta (steered), exact, before they are fitted to the CORDIC
+struct BgSwitchResp {
+  int64_t m_re = 0, m_im = 0;
+  int64_t s_re = 0, s_im = 0;
+};
+
 // Weights a group used ({slot, adaptive, fallback, u} on nullu_o)
 struct BgNullU {
   unsigned slot = 0;
@@ -117,6 +124,8 @@ struct BgGrpHdr {
   BgNotchDly notch;            // report latched at the group's first window
   bool adaptive = false;       // adaptive weights used
   bool fallback = false;       // fell back to the programmed weights
+  bool sig_switch = false;     // the group switched the source of its look direction
+  int16_t switch_phase = 0;    // d of the switch, 2^-16 turns
 };
 
 struct BgGroup {
@@ -194,6 +203,12 @@ class BgTrack {
   // programmed weights (Q1.15)
   static BgWeights null_weights(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
                                 const int32_t w_re[3], const int32_t w_im[3], unsigned den_e);
+  static BgSwitchResp switch_responses(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
+                                       const int32_t w_re[3], const int32_t w_im[3]);
+  // c = r >>> s with the smallest s that fits both components into 32 bits
+  static void fit32(int64_t* re, int64_t* im);
+  // d = (t_new - t_old) mod 2^16 from the CORDIC's angles (0 for a zero vector)
+  static int16_t switch_phase(int64_t new_re, int64_t new_im, int64_t old_re, int64_t old_im);
   void signature(unsigned slot, int64_t re[3], int64_t im[3], unsigned* nsig) const;
   const BgNullPair& matrices() const { return *mats_; }
 
@@ -204,6 +219,7 @@ class BgTrack {
   unsigned den_e_ = 16;
   BgNullPair* mats_;
   void choose_weights(SlotState& s, const BgJob& first);
+  void update_signature(SlotState& s, bool lock_before);
   Rot rot_[3];
   BgNotchDly published_;
   unsigned dc_shift_ = 10;

@@ -59,6 +59,10 @@ struct BgTrack::SlotState {
   // weight set chosen at the first window
   unsigned mat_k = 0;
   bool adaptive = false, fallback = false;
+  // source of the last nulling group, and a switch group's responses (new, old) fitted to 32 bits
+  bool src_measured = false;
+  bool sig_switch = false;
+  int64_t sw_new_re = 0, sw_new_im = 0, sw_old_re = 0, sw_old_im = 0;
   int32_t wg_re[3] = {0, 0, 0}, wg_im[3] = {0, 0, 0};
   uint32_t phi = 0;
   std::array<BgCplx64, 16> acc{};
@@ -94,6 +98,7 @@ void BgTrack::reset() {
     s.open = false;
     s.empty = true;
     s.init = false;
+    s.src_measured = false;
     s.measured = s.blanked = s.lost = 0;
   }
   published_ = BgNotchDly();
@@ -242,6 +247,65 @@ BgWeights BgTrack::null_weights(const BgNullMat& m, const int64_t sig_re[3], con
   return r;
 }
 
+BgSwitchResp BgTrack::switch_responses(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
+                                       const int32_t w_re[3], const int32_t w_im[3]) {
+  BgSwitchResp r;
+
+  // steps 1, 2 and 4 of the weights on the signature, with the responses unshifted
+  unsigned sh = 0;
+  for (; sh < 16; sh++) {
+    bool ok = true;
+    for (int l = 0; l < 3; l++) ok = ok && fits(sig_re[l] >> sh, 16) && fits(sig_im[l] >> sh, 16);
+    if (ok) break;
+  }
+  int64_t al_re[3], al_im[3];
+  for (int l = 0; l < 3; l++) {
+    al_re[l] = sig_re[l] >> sh;
+    al_im[l] = sig_im[l] >> sh;
+  }
+  int64_t b_re[3], b_im[3];
+  for (unsigned i = 0; i < 3; i++) {
+    b_re[i] = b_im[i] = 0;
+    for (unsigned j = 0; j < 3; j++) {
+      int64_t mr, mi;
+      bg_null_entry(m, i, j, &mr, &mi);
+      b_re[i] += mr * al_re[j] - mi * al_im[j];
+      b_im[i] += mr * al_im[j] + mi * al_re[j];
+    }
+  }
+  unsigned sb = 0;
+  for (;; sb++) {
+    bool ok = true;
+    for (int l = 0; l < 3; l++) ok = ok && fits(b_re[l] >> sb, 18) && fits(b_im[l] >> sb, 18);
+    if (ok) break;
+  }
+  for (int l = 0; l < 3; l++) {
+    const int64_t be_re = b_re[l] >> sb, be_im = b_im[l] >> sb;
+    r.m_re += int64_t(w_re[l]) * al_re[l] - int64_t(w_im[l]) * al_im[l];
+    r.m_im += int64_t(w_re[l]) * al_im[l] + int64_t(w_im[l]) * al_re[l];
+    r.s_re += int64_t(w_re[l]) * be_re - int64_t(w_im[l]) * be_im;
+    r.s_im += int64_t(w_re[l]) * be_im + int64_t(w_im[l]) * be_re;
+  }
+  return r;
+}
+
+void BgTrack::fit32(int64_t* re, int64_t* im) {
+  unsigned sh = 0;
+  while (!fits(*re >> sh, 32) || !fits(*im >> sh, 32)) sh++;
+  *re >>= sh;
+  *im >>= sh;
+}
+
+int16_t BgTrack::switch_phase(int64_t new_re, int64_t new_im, int64_t old_re, int64_t old_im) {
+  BgCordic cordic(32, 16, 16);
+  auto turn = [&](int64_t re, int64_t im) -> uint32_t {
+    if (re == 0 && im == 0) return 0;
+    return cordic.vector(re, im).angle & 0xFFFF;
+  };
+  const uint32_t t_new = turn(new_re, new_im), t_old = turn(old_re, old_im);
+  return int16_t(uint16_t((t_new - t_old) & 0xFFFF));
+}
+
 void BgTrack::cfg_word(unsigned slot, unsigned word, uint32_t data, uint32_t ext) {
   SlotState& s = (*st_)[slot & 31];
   switch (word) {
@@ -293,23 +357,39 @@ void BgTrack::set_notch(const BgNotchDly& d, unsigned dc_shift) {
 void BgTrack::choose_weights(SlotState& s, const BgJob& first) {
   const BgNullMat& m = mats_->choose(first.m0 + 40);
   s.mat_k = m.k & 15;
-  s.adaptive = s.fallback = false;
+  s.adaptive = s.fallback = s.sig_switch = false;
   for (int l = 0; l < 3; l++) {
     s.wg_re[l] = s.w_re[l];
     s.wg_im[l] = s.w_im[l];
   }
   if (!e_built_ || !s.null_bit || m.ident) return;
 
-  // A group that initialises the slot's state counts as unlocked with no signature, because
-  // its loop state and signature are cleared by this very group.
+  // A group that initialises the slot's state counts as unlocked, because its loop state and
+  // signature are cleared by this very group, so it is steered and never a switch group.
   const bool fresh = s.token.start || !s.init;
-  const bool locked = !fresh && s.lock;
-  const bool valid = !fresh && s.nsig >= (1u << s.mat_k);
-  if (m.sat || !locked || !valid) {
+  const bool measured = !fresh && s.lock && s.nsig >= (1u << s.mat_k);
+  s.sig_switch = !fresh && measured != s.src_measured;
+  s.src_measured = measured;
+  if (s.sig_switch) {
+    BgSwitchResp r = switch_responses(m, s.sig_re, s.sig_im, s.w_re, s.w_im);
+    fit32(&r.m_re, &r.m_im);
+    fit32(&r.s_re, &r.s_im);
+    s.sw_new_re = measured ? r.m_re : r.s_re;
+    s.sw_new_im = measured ? r.m_im : r.s_im;
+    s.sw_old_re = measured ? r.s_re : r.m_re;
+    s.sw_old_im = measured ? r.s_im : r.m_im;
+  }
+  if (m.sat) {
     s.fallback = true;
     return;
   }
-  const BgWeights w = null_weights(m, s.sig_re, s.sig_im, s.w_re, s.w_im, den_e_);
+  // look direction: the signature, or conj(w) for the steered source
+  int64_t a_re[3], a_im[3];
+  for (int l = 0; l < 3; l++) {
+    a_re[l] = measured ? s.sig_re[l] : int64_t(s.w_re[l]);
+    a_im[l] = measured ? s.sig_im[l] : -int64_t(s.w_im[l]);
+  }
+  const BgWeights w = null_weights(m, a_re, a_im, s.w_re, s.w_im, den_e_);
   if (w.fall != BgWeightFall::kNone) {
     s.fallback = true;
     return;
@@ -334,6 +414,24 @@ int16_t BgTrack::snr_estimate(uint64_t num, uint64_t den, unsigned n, int8_t snr
   int64_t d = int64_t(snr_log2(num)) - int64_t(snr_log2(den));
   int64_t v = floordiv_pow2((__int128)d * 12330 + (1 << 15), 16) + kC[n] - 64 * int64_t(snr_ofs);
   return int16_t(clamp(v, -32768, 32767));
+}
+
+// Signature rules of a group that is not coast: a group locked before is counted, and a group that
+// loses lock empties the average (its words stay for a switch group to read)
+void BgTrack::update_signature(SlotState& s, bool lock_before) {
+  if (lock_before) {
+    for (int l = 0; l < 3; l++) {
+      if (s.nsig == 0) {
+        s.sig_re[l] = s.b_re[l];
+        s.sig_im[l] = s.b_im[l];
+      } else {
+        s.sig_re[l] += (s.b_re[l] - s.sig_re[l]) >> s.mat_k;
+        s.sig_im[l] += (s.b_im[l] - s.sig_im[l]) >> s.mat_k;
+      }
+    }
+    if (s.nsig < (1u << 15)) s.nsig++;
+  }
+  if (lock_before && !s.lock) s.nsig = 0;
 }
 
 bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* ppm) {
@@ -450,6 +548,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   h.notch = s.notch;
   h.adaptive = s.adaptive;
   h.fallback = s.fallback;
+  h.sig_switch = s.sig_switch;
   g.nullu_valid = e_built_;
   g.nullu.slot = h.slot;
   g.nullu.adaptive = s.adaptive;
@@ -471,8 +570,9 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
     s.count = 0;
     s.gear = 0;
     s.nsig = 0;
+    s.src_measured = false;
   }
-  bool lock_before = s.lock;
+  const bool lock_before = s.lock;
 
   uint32_t s16 = r.job.sub >> 16;
   Cplx z{0, 0};
@@ -486,23 +586,17 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   const unsigned gear_steps = (s.loop >> 27) & 0x3, gear_len = (s.loop >> 29) & 0x7;
   BgCordic cordic(32, 16, 16);
 
-  // spatial signature, for every group that is not coast
-  if (!h.coast) {
-    for (int l = 0; l < 3; l++) {
-      if (s.nsig == 0) {
-        s.sig_re[l] = s.b_re[l];
-        s.sig_im[l] = s.b_im[l];
-      } else {
-        s.sig_re[l] += (s.b_re[l] - s.sig_re[l]) >> s.mat_k;
-        s.sig_im[l] += (s.b_im[l] - s.sig_im[l]) >> s.mat_k;
-      }
-    }
-    if (s.nsig < (1u << 15)) s.nsig++;
+  // source switch: the responses' phase difference, taken out of the carrier loop
+  int32_t d = 0;
+  if (s.sig_switch) {
+    d = switch_phase(s.sw_new_re, s.sw_new_im, s.sw_old_re, s.sw_old_im);
+    h.switch_phase = int16_t(d);
   }
+  const int64_t switch_step = -655360 * int64_t(d);
 
   if (h.coast) {
     h.phase_err = 0;
-    h.phase_step = 0;
+    h.phase_step = switch_step;
     h.rate = s.rate;
     h.carrier_phase = s.phi;
     h.env_err = 4 * s.xenv;
@@ -516,7 +610,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   // carrier loop
   BgCordicResult zc = cordic.vector(z.re, z.im);
   uint32_t theta32 = (zc.angle & 0xFFFF) << 16;
-  int32_t e = int32_t(s.phi - theta32);
+  int32_t e = int32_t(s.phi + (uint32_t(d) << 16) - theta32);
   int64_t delta = 10 * int64_t(e);
   // gear boost from the measured groups since initialisation (state before this group)
   int boost = 0;
@@ -534,7 +628,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   const int64_t kMax48 = (int64_t(1) << 47) - 1;
   s.rate = clamp(s.rate + rinc, -kMax48, kMax48);
   h.phase_err = e;
-  h.phase_step = step;
+  h.phase_step = step + switch_step;
   h.rate = s.rate;
   h.carrier_phase = theta32;
 
@@ -591,6 +685,7 @@ bool BgTrack::result(const BgCorrRsp& r, BgGroup* grp, std::vector<BgPpmPulse>* 
   h.snr = s.snr_valid ? s.snr : 0;
   h.lock = s.lock;
   h.lock_chg = s.lock != lock_before;
+  update_signature(s, lock_before);
 
   // amplitude for the canceller
   const int64_t rn = (65536 + int64_t(n) / 2) / int64_t(n);

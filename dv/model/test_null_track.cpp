@@ -210,11 +210,19 @@ void test_combine(Checker& ck) {
   BgTrack t;
   const uint32_t w0 = 0x2000C000, w1 = 0x00017FFF, w2 = 0x80007FFF;
   setup(t, 4, false, w0, w1, w2);
-  BgGroup g;
-  t.result(token(4, 0, true), &g);
+  // a start group locks the slot (ON_CNT 1) and leaves the signature empty, because the slot was
+  // not locked before it; the group under test then counts
+  const Cd lock_a[3] = {1.0, 0.5, 0.25};
+  BgGroup g = run_group(t, 4, 0, true, 5000, 2, lock_a, 1e9, 0);
+  int64_t s_re[3], s_im[3];
+  unsigned nsig = 0;
+  t.signature(4, s_re, s_im, &nsig);
+  ck.expect(g.hdr.lock && nsig == 0, "a start group locks and leaves nsig at 0");
+  t.result(token(4, 1, false), &g);
   BgCorrRsp r;
   r.res = BgRes::kOk;
   r.job.slot = 4;
+  r.job.seq = 1;
   r.job.last = true;
   r.job.sub = 0;
   for (int d = 0; d < 16; d++) {
@@ -247,12 +255,10 @@ void test_combine(Checker& ck) {
     if (g.p[d].re != sat(rnd(sr, 15), 28) || g.p[d].im != sat(rnd(si, 15), 28)) bad++;
   }
   ck.expect(done && bad == 0, "three-way combine of one pulse: " + std::to_string(bad) + " points differ");
-  int64_t s_re[3], s_im[3];
-  unsigned nsig = 0;
   t.signature(4, s_re, s_im, &nsig);
   bool sig_ok = nsig == 1;
   for (int l = 0; l < 3; l++) sig_ok = sig_ok && s_re[l] == sig_re[l] && s_im[l] == sig_im[l];
-  ck.expect(sig_ok, "signature of the first group is S");
+  ck.expect(sig_ok, "signature of the first locked group is S");
   ck.expect(g.nullu_valid && !g.nullu.adaptive && !g.nullu.fallback && g.nullu.u_re[2] == 32767 &&
                 g.nullu.u_im[2] == -32768 && g.nullu.u_re[0] == -16384 && g.nullu.u_im[0] == 8192,
             "weight beat carries the programmed weights sign-extended");
@@ -362,7 +368,46 @@ void test_weights_mvdr(Checker& ck) {
   ck.expect(nulled == trials, "interferer response below 5 % in " + std::to_string(nulled));
 }
 
-// decisions of a slot with NULL set through groups: fresh, unlocked, signature, sat, identity, choice
+// Phase difference d of a switch in 2^-16 turns, from the arguments of the two responses in double
+// precision: w^T s under the measured source and w^T M s under the steered one
+double switch_phase_float(const BgNullMat& m, const int64_t sr[3], const int64_t si[3], const Cd w[3],
+                          bool to_measured) {
+  Cd meas = 0, steer = 0;
+  for (int i = 0; i < 3; i++) {
+    const Cd s_i(double(sr[i]), double(si[i]));
+    meas += w[i] * s_i;
+    for (int j = 0; j < 3; j++) steer += w[i] * mentry(m, i, j) * Cd(double(sr[j]), double(si[j]));
+  }
+  double d = (to_measured ? std::arg(meas) - std::arg(steer) : std::arg(steer) - std::arg(meas)) / (2 * M_PI);
+  d -= std::floor(d + 0.5);
+  return d * 65536.0;
+}
+
+// phase_err and phase_step of a switch group against the carrier loop written out: e with d added,
+// and the step of the LOOP word 0x7C9E0140 (KP_M 64, KP_E 2, gear of 3 steps of 3 groups) minus
+// 655,360 d
+bool switch_loop_ok(const BgGroup& g, uint32_t phi, unsigned gear) {
+  const BgGrpHdr& h = g.hdr;
+  const int64_t d = h.switch_phase;
+  if (h.coast) return h.phase_err == 0 && h.phase_step == -655360 * d;
+  const int32_t e = int32_t(phi + (uint32_t(d) << 16) - h.carrier_phase);
+  int passed = 0;
+  for (unsigned t = 1; t <= 3; t++) passed += 4 * t * 3 <= gear;
+  const unsigned sp = unsigned(7 + 2 - std::max(0, 3 - passed));
+  const int64_t step = int64_t(((__int128)10 * e * 64 + ((__int128)1 << (sp - 1))) >> sp);
+  return h.phase_err == e && h.phase_step == step - 655360 * d;
+}
+
+uint32_t phi_of(uint16_t seq) { return bg_phase_ref(100000 + 20000 * uint64_t(seq), 0); }
+
+bool same_u(const BgGroup& g, const BgWeights& want) {
+  bool ok = want.fall == BgWeightFall::kNone;
+  for (int l = 0; l < 3; l++) ok = ok && g.nullu.u_re[l] == want.u_re[l] && g.nullu.u_im[l] == want.u_im[l];
+  return ok;
+}
+
+// decisions of a slot with NULL set through groups: steered from the start, the switch to the
+// measured source, sat, identity, choice, NULL cleared, loss of lock and the switch back
 void test_track_decisions(Checker& ck) {
   const double kDeg = M_PI / 180.0;
   const Cd a[3] = {1.0, std::polar(0.7, 20 * kDeg), std::polar(0.9, 90 * kDeg)};
@@ -370,6 +415,12 @@ void test_track_decisions(Checker& ck) {
   BgNullMat m = null_of(a, b, 0.05, 1000.0, 1.0);
   m.k = 2;
   const uint32_t w0 = 0x00004CCD, w1 = 0x3333D99A, w2 = 0x20000000;
+  const Cd w[3] = {w_of(w0), w_of(w1), w_of(w2)};
+  const int32_t wr[3] = {int16_t(w0 & 0xFFFF), int16_t(w1 & 0xFFFF), int16_t(w2 & 0xFFFF)};
+  const int32_t wi[3] = {int16_t(w0 >> 16), int16_t(w1 >> 16), int16_t(w2 >> 16)};
+  // the steered look direction conj(w), 32-bit
+  const int64_t cw_re[3] = {wr[0], wr[1], wr[2]}, cw_im[3] = {-wi[0], -wi[1], -wi[2]};
+  const BgWeights steered = BgTrack::null_weights(m, cw_re, cw_im, wr, wi, 16);
   BgTrack t;
   setup(t, 7, true, w0, w1, w2);
   t.set_den_e(16);
@@ -377,56 +428,78 @@ void test_track_decisions(Checker& ck) {
 
   uint32_t m0 = 5000;
   uint16_t seq = 0;
-  auto next = [&](bool start = false) {
-    BgGroup g = run_group(t, 7, seq, start, m0, 4, a, 3e9, 2e6);
+  unsigned gear = 0;
+  auto next = [&](bool start = false, double noise = 2e6) {
+    if (start) gear = 0;
+    BgGroup g = run_group(t, 7, seq, start, m0, 4, a, 3e9, noise);
     seq++;
     m0 += 5000;
+    if (!g.hdr.coast) gear++;
     return g;
   };
   BgGroup g = next(true);
-  ck.expect(g.hdr.fallback && !g.hdr.adaptive, "start group falls back (fresh state)");
-  int fb = 0;
-  for (int i = 0; i < 3; i++) {
-    g = next();
-    if (g.hdr.fallback && !g.hdr.adaptive && g.hdr.lock) fb++;
+  ck.expect(g.hdr.adaptive && !g.hdr.fallback && !g.hdr.sig_switch && same_u(g, steered),
+            "start group: steered weights, no switch");
+
+  // the steered weights against ((w^T conj(w)) / (w^T M conj(w))) conj(M conj(w)) in double precision
+  const Cd cw[3] = {std::conj(w[0]), std::conj(w[1]), std::conj(w[2])};
+  const Mvdr fs = mvdr(m, cw, w);
+  double umax = 0, err = 0;
+  Cd gain_u = 0, gain_w = 0, int_u = 0, int_w = 0;
+  for (int l = 0; l < 3; l++) {
+    const Cd u = Cd(steered.u_re[l], steered.u_im[l]) / 32768.0;
+    umax = std::max(umax, std::abs(fs.u[l]));
+    err = std::max(err, std::abs(u - fs.u[l]));
+    gain_u += u * cw[l];
+    gain_w += w[l] * cw[l];
+    int_u += u * b[l];
+    int_w += w[l] * b[l];
   }
-  ck.expect(fb == 3, "groups 1 to 3 fall back while the signature is not valid (nsig below 2^K = 4)");
-  const BgGroup programmed = g;
+  ck.expect(err <= 4.0 / 32768 + umax / 4096, "steered u within 4 LSB + 2^-12 max|u| of the formula: " +
+                                                  std::to_string(err * 32768) + " LSB");
+  ck.expect(std::abs(gain_u - gain_w) <= 0.002 * std::abs(gain_w) + 8.0 / 32768,
+            "steered u keeps the programmed gain toward conj(w)");
+  ck.expect(std::abs(int_u) < 0.05 * std::abs(int_w), "steered u nulls the interferer that w passes: " +
+                                                          std::to_string(std::abs(int_u) / std::abs(int_w)));
+
+  int steady = 0;
+  for (int i = 1; i <= 4; i++) {
+    g = next();
+    if (g.hdr.adaptive && !g.hdr.fallback && !g.hdr.sig_switch && g.hdr.lock && same_u(g, steered)) steady++;
+  }
+  ck.expect(steady == 4, "groups 1 to 4 stay steered while the signature fills (nsig 0 to 3 of 2^K = 4)");
 
   int64_t sr[3], si[3];
   unsigned nsig;
   t.signature(7, sr, si, &nsig);
-  const int32_t wr[3] = {int16_t(w0 & 0xFFFF), int16_t(w1 & 0xFFFF), int16_t(w2 & 0xFFFF)};
-  const int32_t wi[3] = {int16_t(w0 >> 16), int16_t(w1 >> 16), int16_t(w2 >> 16)};
   const BgWeights want = BgTrack::null_weights(m, sr, si, wr, wi, 16);
+  const unsigned gear5 = gear;
   g = next();
-  bool same_u = want.fall == BgWeightFall::kNone;
-  for (int l = 0; l < 3; l++)
-    same_u = same_u && g.nullu.u_re[l] == want.u_re[l] && g.nullu.u_im[l] == want.u_im[l];
-  ck.expect(nsig == 4 && g.hdr.adaptive && !g.hdr.fallback && g.nullu.adaptive && same_u,
-            "group 4 uses the adaptive weights of its signature");
-  // distortionless: the station's point 8 is kept within 0.5 % by the adaptive weights
-  const double p_prog = std::abs(Cd(double(programmed.p[8].re), double(programmed.p[8].im)));
-  const double p_adpt = std::abs(Cd(double(g.p[8].re), double(g.p[8].im)) -
-                                 Cd(double(programmed.p[8].re), double(programmed.p[8].im)));
-  ck.expect(p_adpt < 0.005 * p_prog, "adaptive point 8 within 0.5 % of the programmed one: " +
-                                         std::to_string(p_adpt / p_prog));
+  const double d5 = switch_phase_float(m, sr, si, w, true);
+  printf("  switch to the measured source: d %d, %.2f in double precision\n", g.hdr.switch_phase, d5);
+  ck.expect(nsig == 4 && g.hdr.adaptive && !g.hdr.fallback && g.hdr.sig_switch && same_u(g, want),
+            "group 5 switches to the measured weights of its signature");
+  ck.expect(std::fabs(g.hdr.switch_phase - d5) <= 3, "switch_phase within 3 LSB of the responses' phase difference");
+  ck.expect(switch_loop_ok(g, phi_of(seq - 1), gear5), "switch group: phase_err with d, phase_step minus 655,360 d");
+  g = next();
+  ck.expect(g.hdr.adaptive && !g.hdr.sig_switch && g.hdr.switch_phase == 0, "group 6: measured, no switch");
 
   BgNullMat s = m;
   s.sat = true;
   s.m_last = m0;
   t.publish(s);
   g = next();
-  ck.expect(g.hdr.fallback && !g.hdr.adaptive, "saturated matrix: fallback");
+  ck.expect(g.hdr.fallback && !g.hdr.adaptive && !g.hdr.sig_switch, "saturated matrix: fallback, no switch");
   t.publish(bg_null_identity(m0, 2));
   g = next();
-  ck.expect(!g.hdr.fallback && !g.hdr.adaptive && g.nullu.u_re[0] == 0x4CCD, "identity: programmed, no flag");
+  ck.expect(!g.hdr.fallback && !g.hdr.adaptive && !g.hdr.sig_switch && g.nullu.u_re[0] == 0x4CCD,
+            "identity: programmed, no flag");
 
   // choice by m0: a matrix for a block ending at m0 + 39 is taken, one at m0 + 40 is not
   m.m_last = m0 + 39;
   t.publish(m);
   g = next();
-  ck.expect(g.hdr.adaptive, "m_last = m0 + 39 is chosen");
+  ck.expect(g.hdr.adaptive && !g.hdr.sig_switch, "m_last = m0 + 39 is chosen, the source kept across the identity");
   t.publish(bg_null_identity(m0 + 40, 2));
   g = next();
   ck.expect(g.hdr.adaptive, "m_last = m0 + 40 is too new: the previous matrix is chosen");
@@ -439,27 +512,107 @@ void test_track_decisions(Checker& ck) {
   t.publish(m);
   t.cfg_word(7, 0, 1u | (4u << 16));
   g = next();
-  ck.expect(!g.hdr.adaptive && !g.hdr.fallback && g.nullu.u_re[1] == int16_t(0xD99A), "NULL clear: programmed");
+  ck.expect(!g.hdr.adaptive && !g.hdr.fallback && !g.hdr.sig_switch && g.nullu.u_re[1] == int16_t(0xD99A),
+            "NULL clear: programmed");
 
   t.cfg_word(7, 0, 1u | 8u | (4u << 16));
   g = next();
-  ck.expect(g.hdr.adaptive, "NULL set again: adaptive");
+  ck.expect(g.hdr.adaptive && !g.hdr.sig_switch, "NULL set again: measured, no switch");
 
-  // a slot that never locks (threshold 63.5 dB, SNR about 30 dB) falls back once its signature is valid
+  // loss of lock (OFF at 63.5 dB): the losing group is still measured, the next one switches back
+  t.cfg_word(7, 12, 0x00117F80);
+  int tries = 0;
+  for (; tries < 12; tries++) {
+    g = next(false, 1e8);
+    if (!g.hdr.lock) break;
+  }
+  ck.expect(tries < 12 && g.hdr.lock_chg && g.hdr.adaptive && !g.hdr.sig_switch, "the group that loses lock: measured");
+  t.signature(7, sr, si, &nsig);
+  const unsigned gear_back = gear;
+  g = next(false, 1e8);
+  const double d_back = switch_phase_float(m, sr, si, w, false);
+  printf("  switch back to the steered source: d %d, %.2f in double precision\n", g.hdr.switch_phase, d_back);
+  ck.expect(nsig == 0 && g.hdr.adaptive && g.hdr.sig_switch && same_u(g, steered),
+            "after the loss: steered weights in a switch group");
+  ck.expect(std::fabs(g.hdr.switch_phase - d_back) <= 3, "switch back: d from the signature kept through the loss");
+  ck.expect(switch_loop_ok(g, phi_of(seq - 1), gear_back), "switch back: phase_err and phase_step");
+
+  // a start on the measured source: steered, no switch; the signature fills again before a switch
+  BgTrack r;
+  setup(r, 3, true, w0, w1, w2);
+  BgNullMat m0k = m;
+  m0k.k = 0;
+  m0k.m_last = 0;
+  r.publish(m0k);
+  run_group(r, 3, 0, true, 5000, 4, a, 3e9, 2e6);
+  run_group(r, 3, 1, false, 10000, 4, a, 3e9, 2e6);
+  g = run_group(r, 3, 2, false, 15000, 4, a, 3e9, 2e6);
+  ck.expect(g.hdr.sig_switch && g.hdr.adaptive, "K 0: the third group switches to the measured source");
+  g = run_group(r, 3, 3, true, 20000, 4, a, 3e9, 2e6);
+  ck.expect(!g.hdr.sig_switch && g.hdr.adaptive && same_u(g, BgTrack::null_weights(m0k, cw_re, cw_im, wr, wi, 16)),
+            "a start on the measured source: steered, no switch");
+  g = run_group(r, 3, 4, false, 25000, 4, a, 3e9, 2e6);
+  ck.expect(!g.hdr.sig_switch, "the group after the start: steered, signature empty");
+  g = run_group(r, 3, 5, false, 30000, 4, a, 3e9, 2e6);
+  ck.expect(g.hdr.sig_switch, "then a switch to the measured source again");
+
+  // a coast switch group: every window of the group is blanked
+  BgTrack c;
+  setup(c, 6, true, w0, w1, w2);
+  c.publish(m0k);
+  run_group(c, 6, 0, true, 5000, 4, a, 3e9, 2e6);
+  run_group(c, 6, 1, false, 10000, 4, a, 3e9, 2e6);
+  c.signature(6, sr, si, &nsig);
+  BgGroup cg;
+  c.result(token(6, 2, false), &cg);
+  bool closed = false;
+  for (unsigned p = 0; p < 4; p++) {
+    BgCorrRsp bl = window(6, 2, p, 4, 15000 + 250 * p, a, 0, 0);
+    bl.res = BgRes::kBlank;
+    closed = c.result(bl, &cg);
+  }
+  const double d_coast = switch_phase_float(m0k, sr, si, w, true);
+  ck.expect(closed && cg.hdr.coast && cg.hdr.sig_switch && cg.hdr.adaptive && cg.hdr.blanked == 4,
+            "a blanked group switches and is coast");
+  ck.expect(std::fabs(cg.hdr.switch_phase - d_coast) <= 3 && switch_loop_ok(cg, 0, 0),
+            "coast switch group: phase_err 0 and phase_step -655,360 d");
+
+  // zero programmed weights fall back from the first group, with no switch
+  m.m_last = 0;
+  BgTrack z;
+  setup(z, 1, true, 0, 0, 0);
+  z.publish(m);
+  int zero_fb = 0;
+  for (uint16_t i = 0; i < 4; i++) {
+    g = run_group(z, 1, i, i == 0, 5000 + 5000 * i, 4, a, 3e9, 2e6);
+    zero_fb += g.hdr.fallback && !g.hdr.adaptive && !g.hdr.sig_switch && g.nullu.u_re[0] == 0;
+  }
+  ck.expect(zero_fb == 4, "zero programmed weights: fallback in every group, no switch");
+
+  // an imaginary part of -32768 gives 32768 in conj(w), so sh is 1
+  BgTrack h;
+  setup(h, 2, true, 0x80000000, w1, w2);
+  h.publish(m);
+  g = run_group(h, 2, 0, true, 5000, 4, a, 3e9, 2e6);
+  const int32_t hr[3] = {0, wr[1], wr[2]}, hi[3] = {-32768, wi[1], wi[2]};
+  const int64_t h_re[3] = {0, wr[1], wr[2]}, h_im[3] = {32768, -wi[1], -wi[2]};
+  const BgWeights hw = BgTrack::null_weights(m, h_re, h_im, hr, hi, 16);
+  ck.expect(hw.sh == 1 && g.hdr.adaptive && same_u(g, hw), "w_0 = -32768j: steered with sh 1");
+
+  // a slot that never locks (threshold 63.5 dB, SNR about 30 dB) stays steered with an empty signature
   BgTrack nl;
   setup(nl, 9, true, w0, w1, w2);
   nl.cfg_word(9, 12, 0x00117F7F);
-  m.m_last = 0;
   nl.publish(m);
   int unlocked = 0;
   for (uint16_t q = 0; q < 7; q++) {
     g = run_group(nl, 9, q, q == 0, 5000 + 5000 * q, 4, a, 3e9, 1e8);
-    if (g.hdr.fallback && !g.hdr.adaptive && !g.hdr.lock) unlocked++;
+    if (g.hdr.adaptive && !g.hdr.fallback && !g.hdr.sig_switch && !g.hdr.lock && same_u(g, steered)) unlocked++;
   }
   int64_t ur[3], ui[3];
   unsigned un = 0;
   nl.signature(9, ur, ui, &un);
-  ck.expect(unlocked == 7 && un == 7, "unlocked: fallback in all 7 groups");
+  ck.expect(unlocked == 7 && un == 0, "never locked: steered in all 7 groups, nsig 0");
 
   // the signature follows an exponential average with K of the group's matrix
   BgTrack u;
@@ -469,25 +622,54 @@ void test_track_decisions(Checker& ck) {
   mk.m_last = 0;
   u.publish(mk);
   const Cd a2[3] = {Cd(0.5, 0), Cd(0, 0.5), Cd(-0.5, 0.25)};
-  run_group(u, 2, 0, true, 9000, 2, a, 1e9, 0);
+  run_group(u, 2, 0, true, 4000, 2, a, 1e9, 0);
+  run_group(u, 2, 1, false, 9000, 2, a, 1e9, 0);
   int64_t s0r[3], s0i[3], s1r[3], s1i[3];
   unsigned n0, n1;
   u.signature(2, s0r, s0i, &n0);
   BgTrack v;
   setup(v, 2, false, w0, w1, w2);
-  run_group(v, 2, 0, true, 9000, 2, a2, 1e9, 0);
+  run_group(v, 2, 0, true, 4000, 2, a2, 1e9, 0);
+  run_group(v, 2, 1, false, 9000, 2, a2, 1e9, 0);
   int64_t vr[3], vi[3];
   unsigned nv;
   v.signature(2, vr, vi, &nv);
-  run_group(u, 2, 1, false, 14000, 2, a2, 1e9, 0);
+  run_group(u, 2, 2, false, 14000, 2, a2, 1e9, 0);
   u.signature(2, s1r, s1i, &n1);
   bool avg = n0 == 1 && n1 == 2 && nv == 1;
   for (int l = 0; l < 3; l++)
     avg = avg && s1r[l] == s0r[l] + ((vr[l] - s0r[l]) >> 3) && s1i[l] == s0i[l] + ((vi[l] - s0i[l]) >> 3);
   ck.expect(avg, "sig = sig + ((S - sig) >>> K) with K = 3");
-  run_group(u, 2, 2, true, 19000, 2, a2, 1e9, 0);
+  int64_t s2r[3], s2i[3];
+  unsigned n2;
+  run_group(u, 2, 3, true, 19000, 2, a2, 1e9, 0);
+  u.signature(2, s2r, s2i, &n2);
+  bool kept = n2 == 0;
+  for (int l = 0; l < 3; l++) kept = kept && s2r[l] == s1r[l] && s2i[l] == s1i[l];
+  ck.expect(kept, "a start clears nsig and keeps the words");
+  run_group(u, 2, 4, false, 24000, 2, a2, 1e9, 0);
+  u.signature(2, s2r, s2i, &n2);
+  ck.expect(n2 == 1 && s2r[0] == vr[0] && s2i[2] == vi[2], "the next locked group takes S");
+
+  // a group that loses lock is counted first and then empties the average
+  u.cfg_word(2, 12, 0x00117F80);  // OFF at 63.5 dB, OFF_CNT 1
+  // the filtered SNR falls from its noiseless 128 dB by a quarter of the gap per group
+  uint16_t q = 5;
+  BgGroup lost;
+  unsigned before = n2;
+  for (; q < 16; q++) {
+    u.signature(2, s2r, s2i, &before);
+    lost = run_group(u, 2, q, false, 5000 * q + 4000, 2, a, 1e9, 1e8);
+    if (!lost.hdr.lock) break;
+  }
   u.signature(2, s1r, s1i, &n1);
-  ck.expect(n1 == 1 && s1r[0] == vr[0] && s1i[2] == vi[2], "a start clears nsig and takes S");
+  bool moved = false;
+  for (int l = 0; l < 3; l++) moved = moved || s1r[l] != s2r[l] || s1i[l] != s2i[l];
+  ck.expect(q > 5 && before == q - 4 && lost.hdr.lock_chg && n1 == 0 && moved,
+            "loss of lock: the group is counted, then nsig is 0");
+  run_group(u, 2, q + 1, false, 5000 * q + 9000, 2, a2, 1e9, 1e8);
+  u.signature(2, s2r, s2i, &n2);
+  ck.expect(n2 == 0 && s2r[1] == s1r[1] && s2i[1] == s1i[1], "an unlocked group is not counted");
 }
 
 // adaptive weights near their 18-bit limit on saturated correlations: the combined point clamps at sat28
@@ -499,7 +681,8 @@ void test_sat28(Checker& ck) {
   t.set_den_e(0);
   BgNullMat m0 = matrix(16384, 16384, 16384, {0, 0}, {0, 0}, {0, 0}, 0, 0);
   t.publish(m0);
-  run_group(t, 5, 0, true, 5000, 2, a, 3e9, 0);
+  run_group(t, 5, 0, true, 2000, 2, a, 3e9, 0);
+  run_group(t, 5, 1, false, 5000, 2, a, 3e9, 0);
   int64_t sr[3], si[3];
   unsigned nsig;
   t.signature(5, sr, si, &nsig);
@@ -571,11 +754,11 @@ void test_sat28(Checker& ck) {
   const BgTrack::Rot rot = BgTrack::notch_rotation(BgTrack::dc_delay(10));
   const int64_t qr = rnd((__int128)rot.re * 32767, 15), qi = rnd((__int128)rot.im * 32767, 15);
   BgGroup g;
-  t.result(token(5, 1, false), &g);
+  t.result(token(5, 2, false), &g);
   BgCorrRsp r;
   r.res = BgRes::kOk;
   r.job.slot = 5;
-  r.job.seq = 1;
+  r.job.seq = 2;
   r.job.last = true;
   r.job.m0 = 10000;
   int64_t vr[3], vi[3];
@@ -716,6 +899,40 @@ void test_acq_fold(Checker& ck) {
 
 }  // namespace
 
+// bg_ecd at a switch group: the filter moves by floor((625 d + 2) / 4) in 2^-8 ECD units, the
+// record carries flag 12, and the update carries the header's phase_step
+void test_ecd_switch(Checker& ck) {
+  BgEcd e;
+  e.cfg_word(0, 13, 4 | (1u << 4) | (8u << 5) | (10u << 10) | (4000u << 16));
+  BgGroup g;
+  g.hdr.slot = 0;
+  g.hdr.start = true;
+  g.hdr.coast = true;
+  BgRecord rec;
+  BgUpd upd;
+  std::string why;
+  e.group(g, &rec, &upd, &why);
+  const bool plain = rec.ecd() == 0 && !(rec.flags() & BgRecord::kSigSwitch);
+  g.hdr.start = false;
+  g.hdr.sig_switch = true;
+  g.hdr.switch_phase = -10923;  // 60 degrees
+  g.hdr.phase_step = 655360LL * 10923;
+  e.group(g, &rec, &upd, &why);
+  // sw = floor(-6,826,873 / 4) = -1,706,719, and floor(sw / 256) = -6,667
+  const bool moved = rec.ecd() == -6667 && (rec.flags() & BgRecord::kSigSwitch) && upd.phase_step == 655360LL * 10923;
+  g.hdr.sig_switch = false;
+  g.hdr.switch_phase = 0;
+  g.hdr.phase_step = 0;
+  e.group(g, &rec, &upd, &why);
+  const bool kept = rec.ecd() == -6667 && !(rec.flags() & BgRecord::kSigSwitch);
+  g.hdr.sig_switch = true;
+  g.hdr.switch_phase = 32767;
+  e.group(g, &rec, &upd, &why);
+  // -1,706,719 + floor(20,479,377 / 4) = 3,413,125, and floor of that / 256 = 13,332
+  const bool half = rec.ecd() == 13332;
+  ck.expect(plain && moved && kept && half, "ECD filter shifted by the switch phase (" + std::to_string(rec.ecd()) + ")");
+}
+
 int main() {
   Checker ck("model_null_track");
   test_combine(ck);
@@ -726,5 +943,6 @@ int main() {
   test_xrate_e(ck);
   test_choice(ck);
   test_acq_fold(ck);
+  test_ecd_switch(ck);
   return ck.finish();
 }

@@ -229,18 +229,26 @@ int main() {
   for (size_t i = first_adaptive; stays && i < nulled.recs.size(); i++)
     stays = (nulled.recs[i].flags() & BgRecord::kAdaptive) && !(nulled.recs[i].flags() & BgRecord::kFallback);
   ck.expect(stays, "adaptive weights from record " + std::to_string(first_adaptive) + " on, without a fallback");
-  size_t fallbacks = 0;
-  for (const auto& r : nulled.recs) fallbacks += (r.flags() & BgRecord::kFallback) ? 1 : 0;
-  ck.expect(fallbacks > 0 && nulled.fallback_count == fallbacks,
-            "groups before the signature is valid fall back, and NULL_FALLBACK_COUNT counts them (" +
-                std::to_string(fallbacks) + ")");
+  // steered from the first matrix, locked after record 0, so the signature is full (K 4 at reset) after
+  // records 1 to 16 and record 17 switches to the measured source
+  std::vector<size_t> switches;
+  for (size_t i = 0; i < nulled.recs.size(); i++)
+    if (nulled.recs[i].flags() & BgRecord::kSigSwitch) switches.push_back(i);
+  ck.expect(first_adaptive < 5 && switches.size() == 1 && switches[0] == 17,
+            "steered from record " + std::to_string(first_adaptive) + ", one switch at record 17 (" +
+                std::to_string(switches.size()) + " switches, the first at " +
+                std::to_string(switches.empty() ? 0 : switches[0]) + ")");
+  ck.expect(nulled.fallback_count == 0, "no group falls back, and NULL_FALLBACK_COUNT is 0");
   ck.expect(nulled.pub_count > 10 && (nulled.null_status & 3) == 0, "matrices published, not identity");
   const BgGroup& last = nulled.groups.back();
   ck.expect(last.hdr.adaptive && nulled.slot_u[0] == uint32_t(last.nullu.u_re[0]) &&
                 nulled.slot_u[5] == uint32_t(last.nullu.u_im[2]) && nulled.slot_u[6] == 1,
             "SLOT_U and SLOT_NULL hold the last group's weights");
-  const double snr_plain = mean_snr(plain.recs, first_adaptive), snr_null = mean_snr(nulled.recs, first_adaptive);
-  printf("  mean SNR over records %zu on: %.1f dB programmed, %.1f dB adaptive\n", first_adaptive, snr_plain, snr_null);
+  // the station is in R (no gate), so the weights steered on loop A alone take part of it too; the
+  // gain is judged once the measured weights have settled the SNR filter
+  const size_t settled = 25;
+  const double snr_plain = mean_snr(plain.recs, settled), snr_null = mean_snr(nulled.recs, settled);
+  printf("  mean SNR over records %zu on: %.1f dB programmed, %.1f dB adaptive\n", settled, snr_plain, snr_null);
   ck.expect(snr_null > snr_plain + 15.0, "nulling gains at least 15 dB of SNR");
   ck.expect(zero.errors + with_e.errors + e_notch.errors + plain.errors + nulled.errors == 0, "no model errors");
   return ck.finish();

@@ -181,10 +181,11 @@ class Scoreboard {
       }
     }
     if (r.flags() & BgRecord::kSlip) t.slips++;
-    static const char* const names[12] = {"lock",       "slip",        "time_step", "cancelled",
+    static const char* const names[13] = {"lock",       "slip",        "time_step", "cancelled",
                                           "notch_active", "late_update", "lost_data", "coast",
-                                          "start",      "dropped_before", "adaptive", "fallback"};
-    for (int f = 0; f < 12; f++)
+                                          "start",      "dropped_before", "adaptive", "fallback",
+                                          "sig_switch"};
+    for (int f = 0; f < 13; f++)
       if (r.flags() & (1u << f)) cover(std::string("record.flag.") + names[f]);
     if (r.blanked()) cover("record.blanked");
     if (r.lost()) cover("record.lost");
