@@ -1041,9 +1041,10 @@ far below the pulse path's rate.
 A first window of a nulling group waits for its own computation only, at
 most 200 cycles. The longest is a switch to the steered source, which runs
 the response pass and then the whole steered computation.
-``track_null_burst`` presents 32 first windows of nulling groups back to
-back, each of them a switch to the steered source, and checks the 200-cycle
-bound.
+``track_null_burst`` presents rounds of 32 first windows of nulling groups
+back to back, steered, switching to the measured source and switching back
+to the steered one, and checks the 200-cycle bound. The longest wait of a
+window beat there is 179 cycles (``make test ONLY=track_null_burst``).
 
 Reset
 -----

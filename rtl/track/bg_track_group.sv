@@ -543,14 +543,18 @@ module bg_track_group #(
 
   // A switch moves G by -655,360 d on top of the loop's step. GroupSwJump gives jump_q a cycle to
   // settle before a coast group's write.
+  logic signed [AngleW:0] d_neg;
+
+  assign d_neg = -(AngleW + 1)'(d_q);
+
   always_ff @(posedge clk_i) begin
-    jump_q <= -((BG_TRIM_W'(d_q) <<< JumpShiftHi) + (BG_TRIM_W'(d_q) <<< JumpShiftLo));
+    jump_q <= (BG_TRIM_W'(d_neg) <<< JumpShiftHi) + (BG_TRIM_W'(d_neg) <<< JumpShiftLo);
     if (state_q == GroupWrite) begin
       phase_step_q <= (coast_q ? '0 : step) + jump_q;
     end
   end
 
-  // Signature rules: counted when locked before and measured, cleared when lock is lost
+  // Signature rules
   assign sig_cap_o   = (state_q == GroupReadCap) && (read_index_q == ReadStat);
   assign sig_count_o = !coast_q && lock_before;
   assign sig_clear_o = lock_before && !lock;

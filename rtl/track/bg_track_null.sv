@@ -243,7 +243,7 @@ module bg_track_null
     end
   end
 
-  // Initialisation clears nsig, a counted group moves sig, and a loss of lock clears nsig again
+  // New signature word
   logic [NsigW-1:0] upd_nsig_old;
   logic [NsigW-1:0] upd_nsig_counted;
 
@@ -316,7 +316,7 @@ module bg_track_null
   assign wgt_re_o    = (state_q == NullRead && read_free);
   assign wgt_raddr_o = slot_q;
 
-  // Source: measured when locked with a full signature, otherwise steered on conj(w)
+  // Source and look direction
   assign measured    = !init_q && locked_q && (nsig_q >= (NsigW'(1) << mat_q.k));
   assign switching   = !init_q && (measured != src_q[slot_q]);
 
@@ -529,7 +529,7 @@ module bg_track_null
     end
   end
 
-  // Source of each slot's last nulling group; initialisation returns it to steered
+  // Source of each slot's last nulling group
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_q <= '0;
@@ -657,7 +657,7 @@ module bg_track_null
     endcase
   end
 
-  // Responses of a switch group, written the cycle after they are fitted
+  // Switch responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_we_q <= 1'b0;
