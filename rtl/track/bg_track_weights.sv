@@ -239,8 +239,8 @@ module bg_track_weights #(
     logic unused_null;
     assign unused_null = ^{cfg_i.ext, mat_i, mat_valid_i, den_e_i, m0_i, req_i, req_slot_i,
                            locked_i, init_i, first_take_i, first_need_i, first_slot_i, sig_cap_i,
-                           sig_stat_i, sig_upd_i, sig_slot_i, sig_init_i, sig_count_i, sig_clear_i, gw_we_i,
-                           gw_waddr_i, gw_wdata_i, gw_re_i, gw_raddr_i, weight_free_i};
+                           sig_stat_i, sig_upd_i, sig_slot_i, sig_init_i, sig_count_i, sig_clear_i,
+                           gw_we_i, gw_waddr_i, gw_wdata_i, gw_re_i, gw_raddr_i, weight_free_i};
   end
 
 `ifndef SYNTHESIS
