@@ -1007,7 +1007,7 @@ group:
 ``bg_sched`` moves ``G`` once by ``phase_step``, and the extra
 ``-10 d / 2^16`` samples raise ``phi(G)`` by ``d / 2^16`` turns, so from the
 next group on ``phi(G)`` sits on the new source's response and the carrier
-loop never sees a step. The rate is untouched. The carrier TOA of the switch
+loop sees no step. The rate is untouched. The carrier TOA of the switch
 group, which includes ``phase_step``, moves once by the steered bias, and
 ``bg_ecd`` shifts its filter state by the same step (ECD section "Cycle
 choice"). As an example, take a station whose response under the steered
@@ -1017,8 +1017,9 @@ switch to the measured source ``d`` is about -10,923, ``phase_step`` gains
 samples later.
 
 A loss of lock clears ``nsig`` in the group that loses it (section "Spatial
-signature"), so the next nulling group is steered and switches back, with the
-signature of the groups before the loss. A switch group to the measured
+signature"), so the next nulling group is steered and switches back. Its
+responses use the signature words as the losing group left them, that group
+included, because it was locked before. A switch group to the measured
 source is the first nulling group with a full signature while locked, which
 may be later than the lock itself when ``K`` grows with a new matrix.
 
