@@ -1241,7 +1241,7 @@ def test_null(gen):
     gen.idle(2000)
     need = ['identity', 'adaptive steered', 'adaptive measured', 'fallback sat', 'fallback alpha',
             'zero weights', 'fallback den', 'fallback shift', 'fallback range', 'switch to measured',
-            'switch to steered', 'coast switch']
+            'switch to steered', 'coast switch', 'switch sat']
     missing = [c for c in need if not m.weight_cases.get(c)]
     assert not missing, f"weight cases not reached: {missing}"
 
@@ -1271,12 +1271,19 @@ def null_switches(gen, slots):
     gen.idle(3000)
     for s in slots:
         gen.cfg(s, W_LOCK, LOCK_EASY)
+    # the switches back meet a saturated matrix: they fall back, with the responses of that matrix
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=1, sat=1, diag=diag, off=off)
     before = m.weight_cases.get('switch to steered', 0)
     null_groups(gen, [2, 11])
+    if all(b['hdr']['fallback'] and b['hdr']['sig_switch'] for b in m.grp[-32:]):
+        m.count('switch sat')
     for j in group_jobs(gen, 5, 3, kinds=['blank'] * 3):
         gen.job(j)
     if m.weight_cases.get('switch to steered', 0) == before + 3 and m.grp[-1]['hdr']['coast']:
         m.count('coast switch')
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=1, diag=diag, off=off)
     for _ in range(4):
         null_groups(gen, slots)
     # NULL cleared for two groups and set again: the source is kept
