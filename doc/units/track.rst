@@ -1121,10 +1121,11 @@ run in both builds, the other tests in the default build only.
        programmed weights, zero signature, ``den`` below ``2^DEN_E``,
        ``T < 1``, ``u`` out of range), switch groups in both directions
        (lock with a full signature, loss of lock), a switch group that is
-       coast, switch groups with a saturated matrix, NULL cleared and set again on a running slot, a start token on
-       a slot with the measured source, a blanked first window, data pulses
-       with adaptive weights, and
-       the matrix choice on both sides of ``m_last + 40`` and across the 32-bit
+       coast, switch groups with a saturated matrix, NULL cleared and set
+       again on a running slot, a start token on a slot with the measured
+       source (in a nulling group, and in a group with an identity matrix), a
+       blanked first window, data pulses with adaptive weights, and the
+       matrix choice on both sides of ``m_last + 40`` and across the 32-bit
        wrap, a reset while a first window waits for its weights, and an
        identity publication during such a wait that the window would choose
        if it were presented again (it keeps its matrix); the header flags and

@@ -1241,7 +1241,7 @@ def test_null(gen):
     gen.idle(2000)
     need = ['identity', 'adaptive steered', 'adaptive measured', 'fallback sat', 'fallback alpha',
             'zero weights', 'fallback den', 'fallback shift', 'fallback range', 'switch to measured',
-            'switch to steered', 'coast switch', 'switch sat']
+            'switch to steered', 'coast switch', 'switch sat', 'start without nulling']
     missing = [c for c in need if not m.weight_cases.get(c)]
     assert not missing, f"weight cases not reached: {missing}"
 
@@ -1297,6 +1297,18 @@ def null_switches(gen, slots):
     # a start token on a slot with the measured source: steered, no switch
     null_groups(gen, [11], start=1)
     null_groups(gen, [11])
+    # a start token in a group with an identity matrix returns the source to steered as well
+    for _ in range(3):
+        null_groups(gen, [11])
+    assert m.slots[11].src == 1, "slot 11 did not reach the measured source again"
+    gen.publish(ident=1, m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=0)
+    null_groups(gen, [11], start=1)
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=1, diag=diag, off=off)
+    before = m.weight_cases.get('switch to steered', 0)
+    null_groups(gen, [11])
+    if m.weight_cases.get('switch to steered', 0) == before and m.slots[11].src == 0:
+        m.count('start without nulling')
     # zero programmed weights fall back
     gen.idle(3000)
     gen.slot_setup(20, lock=LOCK_EASY, null=1, spacing=1000, weights=[(0, 0), (0, 0)], w2=(0, 0))
