@@ -1023,5 +1023,6 @@ the accumulation and the overflow shift (``ecd_rand``), the shift's weight in
 the delay (``ecd_range``), the notch delays taken as 0 (``ecd_notch``), the
 SNR gate held open or its compare made strict (``ecd_range``), the gate opened
 without an SNR estimate (``ecd_range``, ``ecd_rand``), a coast group or a
-group of one pulse taken as filling the estimate (``ecd_range``), and the
-estimate bit never written back (``ecd_range``, ``ecd_rand``).
+group of one pulse taken as filling the estimate (``ecd_range``), the
+estimate bit never written back (``ecd_range``, ``ecd_rand``), and the
+switch shift applied with the wrong sign (``ecd_rand``, ``ecd_slip``).

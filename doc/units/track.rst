@@ -1144,3 +1144,11 @@ run in both builds, the other tests in the default build only.
        match the drift and the slot must be locked
    * - ``track_gains``
      - the recommended gains against the carrier TOA figure, in floating point
+
+Planted faults in the switch logic, each on a copy of the RTL, were all
+caught by ``track_null``: the jump of ``G`` with the wrong sign, the phase
+difference left out of ``e``, the two responses swapped, the steered look
+direction without the conjugate, unlocked groups counted into the signature,
+``nsig`` kept at a loss of lock, and ``src`` not returned to steered by a
+start token in a group that is not a nulling group. ``track_null_burst``
+caught the first five as well.
