@@ -56,6 +56,7 @@ rtl/track/bg_track_group.sv
 rtl/track/bg_track_null_pkg.sv
 rtl/track/bg_track_null_schedule.sv
 rtl/track/bg_track_null_norm.sv
+rtl/track/bg_track_null_sig.sv
 rtl/track/bg_track_null.sv
 rtl/track/bg_track_settings.sv
 rtl/track/bg_track_weights.sv

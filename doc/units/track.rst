@@ -32,10 +32,11 @@ is the loop arithmetic, which holds the captured points, the multiplier,
 the slot's loop settings and state, and their updates. Each register of
 ``bg_track_loop`` moves only on a strobe from the sequencer. In the build
 with the E channel ``bg_track_null`` is the weight engine: it holds the
-two null matrices and the slots' signatures, and computes the adaptive
-weights with a multiplier and a divider of its own. Two modules without
-state serve it: ``bg_track_null_schedule`` turns the step index into the
-operands and the accumulator of each product, and ``bg_track_null_norm``
+two null matrices and computes the adaptive weights and a switch group's
+responses with a multiplier and a divider of its own. ``bg_track_null_sig``
+keeps the signatures and applies the signature rules for it. Two modules
+without state serve it: ``bg_track_null_schedule`` turns the step index into
+the operands and the accumulator of each product, and ``bg_track_null_norm``
 works out the shifts that fit the intermediate results to the operand
 widths and the denominator's test against ``DEN_E``.
 

@@ -59,11 +59,8 @@ module bg_track_null
 
   localparam int unsigned Parts = NULL_PARTS;
   localparam int unsigned SigW = NULL_SIG_W;
-  localparam int unsigned SumW = NULL_SUM_W;
   localparam int unsigned NsigW = NULL_NSIG_W;
-  localparam int unsigned KW = NULL_K_W;
   localparam int unsigned SigRamW = Parts * SigW + NsigW;
-  localparam logic [NsigW-1:0] NsigMax = NsigW'(1 << 15);
   localparam int unsigned OpW = NULL_OP_W;
   localparam int unsigned ProdW = 2 * OpW;
   localparam int unsigned AccW = NULL_ACC_W;
@@ -110,13 +107,6 @@ module bg_track_null
     NullDone
   } null_state_e;
 
-  typedef enum logic [1:0] {
-    UpdIdle,
-    UpdRead,
-    UpdCalc,
-    UpdWrite
-  } upd_state_e;
-
   function automatic mat_t ident_mat();
     mat_t mat;
     mat       = '0;
@@ -126,18 +116,6 @@ module bg_track_null
     end
     return mat;
   endfunction
-
-  // Signature step of one part
-  /* verilator lint_off UNUSEDSIGNAL */  // sig + ((S - sig) >>> K) stays within 32 bits
-  function automatic logic signed [SigW-1:0] sig_step(logic signed [SigW-1:0] old,
-                                                      logic signed [SumW-1:0] s, logic [KW-1:0] k);
-    logic signed [SigW:0] diff;
-    logic signed [SigW:0] moved;
-    diff  = (SigW + 1)'(s) - (SigW + 1)'(old);
-    moved = (SigW + 1)'(old) + (diff >>> k);
-    return moved[SigW-1:0];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Matrices
   mat_t                cur_q;
@@ -164,113 +142,6 @@ module bg_track_null
   assign take_cur    = !choice_diff[BG_IDX_W-1];
   assign chosen      = take_cur ? cur_q : prev_q;
   assign mat_ident_o = chosen.ident;
-
-  // Signature exponent of each slot's group
-  logic [KW-1:0] k_q   [SLOTS];
-  mat_t          mat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        k_q[s] <= '0;
-      end
-    end else if (first_take_i) begin
-      k_q[first_slot_i] <= first_need_i ? mat_q.k : chosen.k;
-    end
-  end
-
-  // Signature memory: sig per channel and part, then nsig
-  logic               sig_re;
-  logic [ SLOT_W-1:0] sig_raddr;
-  logic [SigRamW-1:0] sig_rdata;
-  logic               sig_we;
-  logic [ SLOT_W-1:0] sig_waddr;
-  logic [SigRamW-1:0] sig_wdata;
-
-  bg_ram_tp #(
-      .DEPTH(SLOTS),
-      .WIDTH(SigRamW)
-  ) u_sig_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (sig_we),
-      .waddr_i(sig_waddr),
-      .wdata_i(sig_wdata),
-      .re_i   (sig_re),
-      .raddr_i(sig_raddr),
-      .rdata_o(sig_rdata)
-  );
-
-  // Signature rules
-  upd_state_e                upd_state_q;
-  logic                      upd_pending_q;
-  logic        [ SLOT_W-1:0] upd_slot_q;
-  logic                      upd_init_q;
-  logic                      upd_count_q;
-  logic                      upd_clear_q;
-  logic        [     KW-1:0] upd_k_q;
-  logic signed [   SumW-1:0] upd_s_q       [Parts];
-  logic        [SigRamW-1:0] upd_word_q;
-
-  always_ff @(posedge clk_i) begin
-    if (sig_cap_i) begin
-      for (int i = 0; i < Parts; i++) begin
-        upd_s_q[i] <= sig_s_i[SumW*(Parts-1-i)+:SumW];
-      end
-    end
-    if (sig_upd_i) begin
-      upd_slot_q  <= sig_slot_i;
-      upd_init_q  <= sig_init_i;
-      upd_count_q <= sig_count_i;
-      upd_clear_q <= sig_clear_i;
-      upd_k_q     <= k_q[sig_slot_i];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      upd_state_q   <= UpdIdle;
-      upd_pending_q <= 1'b0;
-    end else begin
-      case (upd_state_q)
-        UpdIdle:  if (sig_upd_i) upd_state_q <= UpdRead;
-        UpdRead:  upd_state_q <= UpdCalc;
-        UpdCalc:  upd_state_q <= UpdWrite;
-        UpdWrite: upd_state_q <= UpdIdle;
-        default:  upd_state_q <= UpdIdle;
-      endcase
-      upd_pending_q <= (upd_state_q == UpdIdle) ? sig_upd_i : (upd_state_q != UpdWrite);
-    end
-  end
-
-  // New signature word
-  logic [NsigW-1:0] upd_nsig_old;
-  logic [NsigW-1:0] upd_nsig_counted;
-
-  assign upd_nsig_old = upd_init_q ? '0 : sig_rdata[NsigW-1:0];
-  assign upd_nsig_counted = !upd_count_q ? upd_nsig_old :
-      (upd_nsig_old == NsigMax) ? NsigMax : upd_nsig_old + 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    if (upd_state_q == UpdCalc) begin
-      upd_word_q <= sig_rdata;
-      if (upd_count_q) begin
-        for (int i = 0; i < Parts; i++) begin
-          if (upd_nsig_old == '0) begin
-            upd_word_q[NsigW+SigW*(Parts-1-i)+:SigW] <= SigW'(upd_s_q[i]);
-          end else begin
-            upd_word_q[NsigW+SigW*(Parts-1-i)+:SigW] <=
-                sig_step(sig_rdata[NsigW+SigW*(Parts-1-i)+:SigW], upd_s_q[i], upd_k_q);
-          end
-        end
-      end
-      upd_word_q[NsigW-1:0] <= upd_clear_q ? '0 : upd_nsig_counted;
-    end
-  end
-
-  assign sig_we    = (upd_state_q == UpdWrite);
-  assign sig_waddr = upd_slot_q;
-  assign sig_wdata = upd_word_q;
 
   // Computation
   null_state_e                 state_q;
@@ -305,14 +176,40 @@ module bg_track_null
   logic signed [    RespW-1:0] resp_s_q    [    2];
   logic                        resp_we_q;
   logic        [    SLOTS-1:0] src_q;
-  logic                        read_free;
   logic                        measured;
   logic                        switching;
 
+  // Signature store
+  mat_t                        mat_q;
+  logic        [  SigRamW-1:0] sig_rdata;
+  logic                        read_free;
+
+  bg_track_null_sig #(
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .SIG_S_W(SIG_S_W),
+      .WORD_W (SigRamW)
+  ) u_sig (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .first_take_i(first_take_i),
+      .first_slot_i(first_slot_i),
+      .first_k_i   (first_need_i ? mat_q.k : chosen.k),
+      .sig_cap_i   (sig_cap_i),
+      .sig_s_i     (sig_s_i),
+      .sig_upd_i   (sig_upd_i),
+      .sig_slot_i  (sig_slot_i),
+      .sig_init_i  (sig_init_i),
+      .sig_count_i (sig_count_i),
+      .sig_clear_i (sig_clear_i),
+      .read_req_i  (state_q == NullRead),
+      .read_slot_i (slot_q),
+      .wgt_free_i  (wgt_free_i),
+      .read_free_o (read_free),
+      .rdata_o     (sig_rdata)
+  );
+
   // The signature and the weights are read in the same cycle
-  assign read_free   = (upd_state_q != UpdRead) && wgt_free_i;
-  assign sig_re      = (upd_state_q == UpdRead) || (state_q == NullRead && read_free);
-  assign sig_raddr   = (upd_state_q == UpdRead) ? upd_slot_q : slot_q;
   assign wgt_re_o    = (state_q == NullRead && read_free);
   assign wgt_raddr_o = slot_q;
 
@@ -711,13 +608,6 @@ module bg_track_null
   null_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= 3'd3)
   else $error("bg_track_null: more than three products in flight");
-  null_update_one_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sig_upd_i |-> upd_state_q == UpdIdle)
-  else $error("bg_track_null: signature update while the previous one runs");
-  null_update_not_read_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   upd_pending_q && state_q == NullRead |-> upd_slot_q != slot_q)
-  else $error("bg_track_null: signature read for a slot whose update is pending");
   null_response_pass_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == NullResp |-> switch_q && !init_q)
