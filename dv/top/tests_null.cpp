@@ -845,14 +845,15 @@ BG_TEST(top_null_fallback, 150000000) {
   scene_enable(env, f, 1.0, kPi / 2, f.sigma);
   fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 12, "records while locking");
   auto first = records_of(env, 0);
-  unsigned unlocked_fb = 0, unlocked = 0;
+  unsigned unlocked_steered = 0, unlocked = 0;
   for (size_t i = 1; i < first.size(); i++)
     if (!(first[i - 1].flags() & BgRecord::kLock)) {
       unlocked++;
-      unlocked_fb += (first[i].flags() & kRecFlagFallback) ? 1 : 0;
+      unlocked_steered += (first[i].flags() & (kRecFlagAdaptive | kRecFlagFallback)) == kRecFlagAdaptive ? 1 : 0;
     }
-  printf("null_fallback: %u groups after an unlocked one, %u fell back\n", unlocked, unlocked_fb);
-  expect(env, unlocked > 0 && unlocked_fb > 0, "groups of an unlocked slot fall back");
+  printf("null_fallback: %u groups after an unlocked one, %u on steered weights\n", unlocked, unlocked_steered);
+  // not being locked is no reason to fall back
+  expect(env, unlocked > 0 && unlocked_steered == unlocked, "groups of an unlocked slot take the steered weights");
   expect(env, !first.empty() && (first.back().flags() & kRecFlagAdaptive), "the locked slot adapts");
   read_slot_null(env, 0);
 
@@ -1078,8 +1079,8 @@ BG_TEST(top_null_commit, 150000000) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// A handoff to a slot whose shadow has NULL set: the slot starts on its programmed weights, falls
-// back until locked and adapts after
+// A handoff to a slot whose shadow has NULL set: the slot starts on its steered weights and keeps
+// adaptive weights through its lock
 
 BG_TEST(top_null_handoff, 200000000) {
   env.reset();
@@ -1139,13 +1140,17 @@ BG_TEST(top_null_handoff, 200000000) {
   env.run_until([&]() { return env.sb().slots().count(c.slot) && env.sb().slots().at(c.slot).records >= 8; },
                 uint64_t(st.gri) * 32 * 14, "records of the handed-off slot");
   auto rec = records_of(env, c.slot);
-  expect(env, !rec.empty() && !(rec.front().flags() & kRecFlagAdaptive), "the first group on programmed weights");
+  // a matrix is published long before the handoff, so the slot's start group is steered
+  expect(env, !rec.empty() && (rec.front().flags() & (kRecFlagAdaptive | kRecFlagFallback | kRecFlagSwitch)) ==
+                                  kRecFlagAdaptive,
+         "the first group on steered weights, no switch");
   unsigned fb = 0;
   for (size_t i = 1; i < rec.size(); i++)
     if (!(rec[i - 1].flags() & BgRecord::kLock)) fb += (rec[i].flags() & kRecFlagFallback) ? 1 : 0;
-  printf("null_handoff: %zu records, %u fell back while unlocked, last flags 0x%04x\n", rec.size(), fb,
-         rec.empty() ? 0 : rec.back().flags());
-  expect(env, !rec.empty() && (rec.back().flags() & kRecFlagAdaptive), "the handed-off slot adapts once locked");
+  printf("null_handoff: %zu records, %u fell back while unlocked, %u switched, last flags 0x%04x\n", rec.size(), fb,
+         count_flag(rec, kRecFlagSwitch), rec.empty() ? 0 : rec.back().flags());
+  expect(env, fb == 0, "no group falls back while unlocked");
+  expect(env, count_flag(rec, kRecFlagAdaptive) == rec.size(), "the handed-off slot adapts from its first group");
   read_slot_null(env, c.slot);
   read_null_block(env);
   expect(env, env.read(kLostCount) == 0, "no lost window");
@@ -1705,15 +1710,16 @@ BG_TEST(target_null_depth, 1000000000ull) {
 // ---------------------------------------------------------------------------------------------
 // E phase error: both slots on one station with WEIGHT2 programmed 10 degrees off the E antenna,
 // a 20 dB interferer 90 degrees away, nulling in RUN. Slot 0 keeps the programmed weights and slot
-// 1 has NULL set, so the difference of their carrier TOAs over the adaptive groups is what the
-// nulling moves.
+// 1 has NULL set, so the difference of their carrier TOAs over the adaptive groups after slot 1's
+// switch to its measured signature is what the nulling moves. The steered groups before the switch
+// carry the steered bias, which the switch takes out.
 
 BG_TEST(target_null_phase, 1000000000ull) {
   const unsigned groups = unsigned(args.opt("groups", 48)), settle = unsigned(args.opt("settle", 8));
   TargetDef def;
   def.trials = 4;
   def.per_run = 1;
-  def.values = 6;
+  def.values = 7;
   def.subset = {0, 3};
   def.subset_parts = 2;
   def.full_parts = 2;
@@ -1740,25 +1746,29 @@ BG_TEST(target_null_phase, 1000000000ull) {
     const bgsynth::Station& st = f.syn->station(0);
     std::vector<double> err[2];
     std::vector<bool> adaptive;
+    int switched = -1;
     env.sb().on_record = [&](const BgRecord& rec, uint64_t) {
       if (rec.type() != 1 || rec.slot() > 1) return;
       double e;
       if (!ctoa_error(env, st, rec, &e)) e = NAN;
       err[rec.slot()].push_back(e);
-      if (rec.slot() == 1) adaptive.push_back((rec.flags() & kRecFlagAdaptive) != 0);
+      if (rec.slot() != 1) return;
+      if ((rec.flags() & kRecFlagSwitch) && switched < 0) switched = int(adaptive.size());
+      adaptive.push_back((rec.flags() & kRecFlagAdaptive) != 0);
     };
     fleet_run(env, f.mask(), groups, uint64_t(plain.gri) * 32 * (groups + 4), "group records");
     Stats diff, e0, e1;
     size_t n = std::min(err[0].size(), err[1].size());
     for (size_t g = settle; g < n; g++) {
-      if (!adaptive[g] || std::isnan(err[0][g]) || std::isnan(err[1][g])) continue;
+      if (switched < 0 || int(g) <= switched || !adaptive[g] || std::isnan(err[0][g]) || std::isnan(err[1][g]))
+        continue;
       diff.add(err[1][g] - err[0][g]);
       e0.add(err[0][g]);
       e1.add(err[1][g]);
     }
     TargetRow row;
     row.trial = r;
-    row.v = {psi_deg, off_deg, double(diff.n()), diff.mean(), diff.rms(), e0.mean()};
+    row.v = {psi_deg, off_deg, double(diff.n()), diff.mean(), diff.rms(), e0.mean(), double(switched)};
     rows->push_back(row);
     if (env.rtl()) {
       fleet_finish(env, f);
@@ -1777,8 +1787,10 @@ BG_TEST(target_null_phase, 1000000000ull) {
     for (auto& row : rows) {
       const std::vector<double>& v = row.v;
       printf("null_phase: trial %u E phase %.0f, WEIGHT2 %+.0f degrees off: nulled minus programmed carrier TOA "
-             "%.2f ns mean, %.2f ns RMS over %.0f adaptive groups (programmed slot's mean error %.2f ns)\n",
-             row.trial, v[0], v[1], v[3], v[4], v[2], v[5]);
+             "%.2f ns mean, %.2f ns RMS over %.0f adaptive groups after the switch in group %.0f (programmed slot's "
+             "mean error %.2f ns)\n",
+             row.trial, v[0], v[1], v[3], v[4], v[2], v[6], v[5]);
+      expect(env, v[6] >= 0 && v[6] < settle, "the nulled slot switches to its signature before the measured groups");
       expect(env, v[2] >= groups - settle - 2, "the nulled slot adaptive in the measured groups");
       worst = std::max(worst, std::fabs(v[3]));
     }
@@ -1873,6 +1885,288 @@ BG_TEST(target_null_strong, 1000000000ull) {
     expect(env, worst <= 1.0, "the strong station costs the weak slot at most 1 dB of SINR");
   };
   run_target(env, args, def);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Nulling before lock. The slot's programmed weights add the E channel (phase 90 degrees) to the
+// loops, and band noise 40 dB above the noise 90 degrees from the station passes them at half the
+// station's gain, so the slot cannot lock on its programmed weights. The steered weights null it, the
+// slot locks, and with K 3 its signature is full after eight locked groups. The signature is taken
+// on the channels before the weights, where the interferer stays, so it needs those groups. The gate
+// leaves the slot's own pulses out of R, so weights steered off the station do not take it as well.
+// The receiver noise is low (60 LSB), so that the nulled slot's carrier TOA holds within a few ns
+// from group to group and the switch's step stands out.
+
+// fleet_finish on the block; with the model alone only the counts that stay zero, whose timing is moot
+static void finish_either(Env& env, Fleet& f) {
+  if (env.rtl()) {
+    fleet_finish(env, f);
+    return;
+  }
+  env.model_value_ok = [](uint16_t addr) { return addr == kLostCount || addr == kLateCount; };
+  expect(env, env.read(kLostCount) == 0, "no lost window");
+  expect(env, env.read(kLateCount) == 0, "no late group update");
+  env.model_value_ok = nullptr;
+  env.adc().source = nullptr;
+  env.sb().on_record = nullptr;
+}
+
+// Group headers of slot 0 as the model sends them, by sequence number, for the switch phase d, and
+// the carrier TOA error of each of its records, taken when the record arrives
+struct HeaderLog {
+  std::map<uint16_t, BgGrpHdr> by_seq;
+  std::map<uint16_t, double> err;
+  void attach(Env& env, Fleet& f) {
+    env.model()->on_group([this](const BgGroup& g) {
+      if (g.hdr.slot == 0) by_seq[g.hdr.seq] = g.hdr;
+    });
+    Env* ep = &env;
+    Fleet* fp = &f;
+    env.sb().on_record = [this, ep, fp](const BgRecord& r, uint64_t) {
+      double e;
+      if (r.type() == 1 && r.slot() == 0 && ctoa_error(*ep, fp->syn->station(0), r, &e)) err[r.seq()] = e;
+    };
+  }
+  int d(const BgRecord& r) const {
+    auto it = by_seq.find(r.seq());
+    return it == by_seq.end() ? 0 : it->second.switch_phase;
+  }
+  double e(const BgRecord& r) const {
+    auto it = err.find(r.seq());
+    return it == err.end() ? NAN : it->second;
+  }
+};
+
+// One NULL slot with WEIGHT2 `off_deg` off the E antenna's phase; settings written, not committed
+static void pass_scene(Env& env, const Args& args, Fleet& f, double off_deg, unsigned mode, bool zero_weights = false) {
+  const double psi = kPi / 2;
+  SlotCfg c = null_slot(0);
+  c.weight2 = zero_weights ? 0 : e_weight(psi + off_deg * kPi / 180);
+  f.add(c, double(args.opt("amp", 700)));
+  f.sigma = double(args.opt("sigma", 60));
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  NullSettings ns;
+  ns.avg = unsigned(args.opt("avg", 3));
+  ns.mode = mode;
+  ns.gate = true;
+  ns.tail = 400;
+  write_null(env, ns);
+  f.syn->add(band_interferer(c.bearing + kPi / 2, f.sigma, double(args.opt("inr", 40))));
+  if (!zero_weights) {
+    scene_enable(env, f, 1.0, psi, f.sigma);
+    return;
+  }
+  // scene_enable with both loop weights written as zero before the commit
+  bgsynth::Synth* syn = f.syn.get();
+  syn->set_e_antenna(1.0, psi);
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) { syn->sample(n, a, b, e); };
+  f.source.assign(1, int(syn->add(station_for(f.slots[0], f.amplitude[0]))));
+  write_slot_e(env, f.slots[0], true);
+  env.write(shadow(0, kSwWeight0), 0, 0);
+  env.write(shadow(0, kSwWeight1), 0, 0);
+  env.sb().expect[0] = SlotExpect{c.pulses, c.data_mask, c.data_accum};
+  syn->set_noise(f.sigma, f.sigma, f.sigma);
+  commit(env, f.mask());
+}
+
+// Runs until slot 0 has a record with any of `flags` after record `from` of the scoreboard, at most
+// `groups` records; returns the slot's records after `from`
+static std::vector<BgRecord> run_to_flag(Env& env, Fleet& f, size_t from, uint32_t flags, unsigned groups,
+                                         const char* what) {
+  for (unsigned g = 0; g < groups; g++) {
+    auto rec = records_of(env, 0, from);
+    if (count_flag(rec, flags)) return rec;
+    fleet_run(env, f.mask(), 1, uint64_t(4240) * 32 * 4, what);
+  }
+  return records_of(env, 0, from);
+}
+
+static int first_with(const std::vector<BgRecord>& v, uint32_t flag, size_t from = 0) {
+  for (size_t i = from; i < v.size(); i++)
+    if (v[i].flags() & flag) return int(i);
+  return -1;
+}
+
+// The switch record `s` of `rec` against the one before: carrier TOA step and ECD step, and their
+// expected values from d (-10 d / 2^16 samples and 625 d / 1024 ECD units)
+struct SwitchStep {
+  int d = 0;
+  double toa_step = NAN, toa_want = 0, ecd_step = NAN, ecd_want = 0;
+};
+
+static SwitchStep switch_step(const HeaderLog& hl, const std::vector<BgRecord>& rec, int s) {
+  SwitchStep out;
+  if (s < 2 || size_t(s) + 1 >= rec.size()) return out;
+  out.d = hl.d(rec[s]);
+  out.toa_step = hl.e(rec[s]) - hl.e(rec[s - 1]);
+  out.toa_want = -10000.0 * out.d / 65536;
+  // the filter's own movement, from the steps on either side of the switch
+  const double trend = 0.5 * (rec[s - 1].ecd() - rec[s - 2].ecd() + rec[s + 1].ecd() - rec[s].ecd()) * 0.25;
+  out.ecd_step = (rec[s].ecd() - rec[s - 1].ecd()) * 0.25 - trend;
+  out.ecd_want = 625.0 * out.d / 1024 * 0.25;
+  printf("switch: d %d, carrier TOA step %.1f ns (bias %.1f ns), ECD step %.1f ns beside the filter's own %.1f ns "
+         "(shift %.1f ns)\n",
+         out.d, out.toa_step, out.toa_want, out.ecd_step, trend, out.ecd_want);
+  return out;
+}
+
+// Flags of slot 0's records, printed
+static void print_flags(const HeaderLog& hl, const char* name, const std::vector<BgRecord>& rec) {
+  printf("%s: %zu records, flags, SNR (dB), carrier TOA error and ECD (ns):", name, rec.size());
+  for (auto& r : rec) printf(" %x/%.1f/%.0f/%.0f", unsigned(r.flags()), r.snr() / 256.0, hl.e(r), r.ecd() * 0.25);
+  printf("\n");
+}
+
+// The slot does not lock on its programmed weights with NULL_MODE OFF; in RUN it locks on the
+// steered weights and switches to its signature two locked groups later
+static void pass_lock(Env& env, const Args& args, double off_deg, const char* name) {
+  Fleet f;
+  pass_scene(env, args, f, off_deg, kNullOff);
+  HeaderLog hl;
+  hl.attach(env, f);
+  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 10, "records with nulling off");
+  auto off = records_of(env, 0);
+  print_flags(hl, name, off);
+  expect(env, count_flag(off, BgRecord::kLock | kRecFlagAdaptive | kRecFlagFallback | kRecFlagSwitch) == 0,
+         "nulling off: no lock and no nulling flag in 6 groups");
+
+  to_mid_group(env, f.syn->station(0));
+  env.write(kNullMode, kNullRun, 0);
+  size_t from = env.sb().written.size();
+  auto on = run_to_flag(env, f, from, kRecFlagSwitch, 30, "records until the switch");
+  fleet_run(env, f.mask(), 5, uint64_t(4240) * 32 * 8, "records after the switch");
+  on = records_of(env, 0, from);
+  print_flags(hl, name, on);
+  const int a = first_with(on, kRecFlagAdaptive), l = first_with(on, BgRecord::kLock),
+            s = first_with(on, kRecFlagSwitch);
+  expect(env, a >= 0 && l > a, "steered groups before the lock");
+  const int full = 1 << args.opt("avg", 3);
+  expect(env, s >= 0 && s == l + 1 + full, "the switch 2^K + 1 groups after the lock record");
+  expect(env, count_flag(on, kRecFlagSwitch) == 1, "one switch");
+  expect(env, count_flag(on, kRecFlagFallback) == 0, "no fallback");
+  bool held = a >= 0;
+  for (size_t i = a >= 0 ? size_t(a) : 0; held && i < on.size(); i++) held = (on[i].flags() & kRecFlagAdaptive) != 0;
+  expect(env, held, "adaptive from the first matrix on");
+  bool locked = l >= 0;
+  for (size_t i = l >= 0 ? size_t(l) : 0; locked && i < on.size(); i++) locked = (on[i].flags() & BgRecord::kLock) != 0;
+  expect(env, locked, "locked from the lock record on");
+  expect(env, count_flag(on, BgRecord::kSlip) == 0, "no slip");
+  SwitchStep st = switch_step(hl, on, s);
+  // the loop's own step in a locked group is a few ns at this SNR, and the ECD filter's own update
+  // at its gain of 1/16 tens of ns
+  expect(env, std::fabs(st.toa_step - st.toa_want) < 30, "the carrier TOA moves by the steered bias at the switch");
+  expect(env, std::fabs(st.ecd_step - st.ecd_want) < 40, "the ECD moves by the switch's shift");
+  if (off_deg != 0) expect(env, std::abs(st.d) > 2000, "a large steered bias");
+  if (env.rtl()) {
+    read_slot_null(env, 0);
+    read_null_block(env);
+  }
+  env.model()->on_group(nullptr);
+  finish_either(env, f);
+}
+
+BG_TEST(top_null_pass_lock, 150000000) { pass_lock(env, args, 0, "null_pass_lock"); }
+
+// WEIGHT2 60 degrees off the E antenna, so the steered weights receive the station with a large
+// phase bias that the switch takes out of the loop (the carrier TOA and windows move once, the ECD
+// filter with them)
+BG_TEST(top_null_switch_bias, 150000000) { pass_lock(env, args, 60, "null_switch_bias"); }
+
+// Loss of lock on the measured source: the next group switches back to the steered weights, and after
+// the relock the signature fills again before the slot switches to it once more
+BG_TEST(top_null_relock, 200000000) {
+  Fleet f;
+  pass_scene(env, args, f, 30, kNullRun);
+  HeaderLog hl;
+  hl.attach(env, f);
+  SlotCfg c = f.slots[0];
+  auto first = run_to_flag(env, f, 0, kRecFlagSwitch, 30, "records until the switch");
+  expect(env, count_flag(first, kRecFlagSwitch) == 1, "switched to the signature");
+
+  // OFF and ON at 63.5 dB with counts of 1: the next group loses lock and none locks again
+  c.lock = 0x00117F7F;
+  to_mid_group(env, f.syn->station(0));
+  avoid_open_commit(env, 0);
+  write_slot_e(env, c, true);
+  commit(env, 1);
+  size_t from = env.sb().written.size();
+  fleet_run(env, f.mask(), 5, uint64_t(4240) * 32 * 8, "records after the lock word");
+  auto lost = records_of(env, 0, from);
+  print_flags(hl, "null_relock, unlocking", lost);
+  int x = -1;
+  for (size_t i = 0; i < lost.size(); i++)
+    if (!(lost[i].flags() & BgRecord::kLock)) {
+      x = int(i);
+      break;
+    }
+  expect(env, x >= 0 && size_t(x) + 2 < lost.size(), "lock lost");
+  if (x >= 0 && size_t(x) + 1 < lost.size()) {
+    expect(env, (lost[x].flags() & kRecFlagAdaptive) && !(lost[x].flags() & kRecFlagSwitch),
+           "the group that loses lock keeps the measured weights");
+    expect(env, (lost[x + 1].flags() & (kRecFlagAdaptive | kRecFlagSwitch)) == (kRecFlagAdaptive | kRecFlagSwitch),
+           "the next group switches to the steered weights");
+    switch_step(hl, lost, x + 1);
+  }
+  expect(env, count_flag(lost, kRecFlagSwitch) == 1 && count_flag(lost, kRecFlagFallback) == 0,
+         "one switch back, no fallback");
+
+  c.lock = f.slots[0].lock;
+  to_mid_group(env, f.syn->station(0));
+  avoid_open_commit(env, 0);
+  write_slot_e(env, c, true);
+  commit(env, 1);
+  from = env.sb().written.size();
+  auto again = run_to_flag(env, f, from, kRecFlagSwitch, 30, "records until the switch after the relock");
+  fleet_run(env, f.mask(), 2, uint64_t(4240) * 32 * 4, "records after it");
+  again = records_of(env, 0, from);
+  print_flags(hl, "null_relock, relocking", again);
+  const int l = first_with(again, BgRecord::kLock), s = first_with(again, kRecFlagSwitch);
+  // the signature restarted at the loss, so it needs two new locked groups
+  expect(env, l >= 0 && s == l + 1 + (1 << args.opt("avg", 3)),
+         "the switch to the signature 2^K + 1 groups after the relock record");
+  expect(env, count_flag(again, kRecFlagSwitch) == 1 && count_flag(again, kRecFlagFallback) == 0 &&
+                  count_flag(again, kRecFlagAdaptive) == again.size(),
+         "adaptive throughout, one switch, no fallback");
+  if (s >= 0) switch_step(hl, again, s);
+  if (env.rtl()) read_slot_null(env, 0);
+  env.model()->on_group(nullptr);
+  finish_either(env, f);
+}
+
+// Zero programmed weights: every group with a matrix falls back, none switches, and the weight status
+// holds zeros
+BG_TEST(top_null_zero_weights, 100000000) {
+  Fleet f;
+  unsigned groups = 0, zero_u = 0;
+  env.model()->on_group([&](const BgGroup& g) {
+    if (g.hdr.slot != 0 || !g.nullu_valid) return;
+    groups++;
+    bool zero = true;
+    for (unsigned l = 0; l < 3; l++) zero = zero && g.nullu.u_re[l] == 0 && g.nullu.u_im[l] == 0;
+    zero_u += zero;
+  });
+  pass_scene(env, args, f, 0, kNullRun, true);
+  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 10, "records");
+  env.model()->on_group(nullptr);
+  auto rec = records_of(env, 0);
+  HeaderLog hl;
+  print_flags(hl, "null_zero_weights", rec);
+  const int fb = first_with(rec, kRecFlagFallback);
+  bool all = fb >= 0 && fb <= 2;
+  for (size_t i = fb >= 0 ? size_t(fb) : 0; all && i < rec.size(); i++)
+    all = (rec[i].flags() & (kRecFlagFallback | kRecFlagAdaptive | kRecFlagSwitch)) == kRecFlagFallback;
+  expect(env, all, "every group with a matrix falls back, none adaptive or switching");
+  expect(env, count_flag(rec, BgRecord::kLock) == 0, "no lock on zero weights");
+  expect(env, groups >= rec.size() && zero_u == groups, "every group's weights are zero");
+  if (env.rtl()) {
+    expect(env, env.read(kNullFallbackCount) >= count_flag(rec, kRecFlagFallback), "the fallback counter counts them");
+    expect(env, (env.read(slot_null(0)) & (kSlotNullAdaptive | kSlotNullFallback)) == kSlotNullFallback,
+           "SLOT_NULL shows the fallback");
+    Weights u = slot_weights(env, 0);
+    expect(env, std::abs(u[0]) + std::abs(u[1]) + std::abs(u[2]) == 0, "the weight status holds zeros");
+  }
+  finish_either(env, f);
 }
 
 }  // namespace bgtest

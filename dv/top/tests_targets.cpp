@@ -400,8 +400,10 @@ BG_TEST(target_toa_rms, 4000000000ull) {
 }
 
 // Carrier TOA RMS with nulling: the RMS target's trials with a 20 dB band-noise interferer 90
-// degrees from the stations, every slot nulling, the E phase 90 degrees in even runs and 45 in odd
-BG_TEST(target_null_rms, 4000000000ull) {
+// degrees from the stations, every slot nulling, the E phase 90 degrees in even runs and 45 in odd.
+// With WEIGHT2 zero the programmed weights already null the interferer; with WEIGHT2 adding the E
+// channel in phase they pass it, and the slots lock only through the steered weights.
+static void null_rms_target(Env& env, const Args& args, bool e_weight, const char* name) {
   const unsigned settle = 64, measure = 32;
   TargetDef def;
   def.trials = 16;
@@ -419,6 +421,7 @@ BG_TEST(target_null_rms, 4000000000ull) {
     scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
     scene.separation = bgsynth::kPi / 2;
     scene.inr_db = 20;
+    scene.e_weight = e_weight;
     run_trials(env, args, trials, run_part(spec, r), 10.0, settle + measure, args.seed * 100 + r, nullptr,
                &scene);
     for (unsigned i = 0; i < trials.size(); i++) {
@@ -440,10 +443,10 @@ BG_TEST(target_null_rms, 4000000000ull) {
       at64.add(row.v[1]);
       for (unsigned g = 2; g <= measure + 1; g++) pooled.add(row.v[g]);
     }
-    printf("target_null_rms: %zu trials, error at group %u: RMS %.1f ns mean %.1f ns\n", at64.n(), settle,
-           at64.rms(), at64.mean());
-    printf("target_null_rms: groups %u to %u pooled: RMS %.1f ns mean %.1f ns (%zu records); %u of %zu groups "
-           "adaptive\n", settle, settle + measure - 1, pooled.rms(), pooled.mean(), pooled.n(), adaptive,
+    printf("%s: %zu trials, error at group %u: RMS %.1f ns mean %.1f ns\n", name, at64.n(), settle, at64.rms(),
+           at64.mean());
+    printf("%s: groups %u to %u pooled: RMS %.1f ns mean %.1f ns (%zu records); %u of %zu groups adaptive\n", name,
+           settle, settle + measure - 1, pooled.rms(), pooled.mean(), pooled.n(), adaptive,
            rows.size() * (measure + 1));
     expect(env, at64.n() == def.trials, "every trial measured");
     expect(env, adaptive == rows.size() * (measure + 1), "every measured group adaptive");
@@ -451,6 +454,10 @@ BG_TEST(target_null_rms, 4000000000ull) {
   };
   run_target(env, args, def);
 }
+
+BG_TEST(target_null_rms, 4000000000ull) { null_rms_target(env, args, false, "target_null_rms"); }
+
+BG_TEST(target_null_rms_e, 4000000000ull) { null_rms_target(env, args, true, "target_null_rms_e"); }
 
 BG_TEST(target_toa_bias, 4000000000ull) {
   // every carrier phase (10 sample positions in a cycle) times four fractional delays, no noise.
