@@ -419,7 +419,8 @@ still 1,000 ns, except where a test sets DIV itself.
        model only
    * - ``top_null_fallback``
      - a NULL slot started after the first matrices (default build): groups
-       after an unlocked group fall back, the locked slot adapts;
+       after an unlocked group take the steered weights without a fallback,
+       the locked slot adapts;
        ``DEN_E`` 63 makes every later group fall back, counted in
        ``NULL_FALLBACK_COUNT``, with ``SLOT_NULL`` and the weight words
        holding the programmed weights exactly; ``DEN_E`` 16 adapts again
@@ -453,9 +454,44 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_null_handoff``
      - an acquisition of 16 folds with nulling on and a 10 dB interferer,
        handed off to a slot whose shadow has NULL set (default build): the
-       NULL bit kept, the first group on the programmed weights, groups
-       after unlocked ones falling back, adaptive once locked, no lost
+       NULL bit kept, the first group on the steered weights without a
+       switch, no fallback while unlocked, every group adaptive, no lost
        window
+   * - ``top_null_pass_lock``
+     - a NULL slot (700 LSB, noise 60 LSB per channel) whose ``WEIGHT2``
+       adds the E channel in phase, band noise 40 dB above the noise 90
+       degrees away that those weights pass, the gate on (``TAIL`` 400),
+       ``K`` 3 (default build): six groups with ``NULL_MODE`` OFF without a
+       lock or a nulling flag, then RUN: steered groups before the lock,
+       the switch exactly ``2^K + 1`` groups after the lock record, one
+       switch, adaptive and locked from then on, the switch record's carrier
+       TOA step within 30 ns of ``-10 d / 2^16`` samples and its ECD step,
+       less the filter's own movement, within half the shift plus 60 ns,
+       with ``d`` from the model's header; every record against the model
+   * - ``top_null_switch_bias``
+     - the slot of ``top_null_pass_lock`` with ``WEIGHT2`` 60 degrees off
+       the E antenna and a 10 dB interferer, in RUN from the start (default
+       build): the switch ``2^K + 1`` groups after the lock record with
+       ``|d|`` above 1,000 (5.5 degrees), no slip, the carrier TOA step as
+       above and the ECD step within half the shift plus 60 ns; the measured
+       groups' carrier TOA error within 40 ns of the programmed weights'
+       (groups before the first matrix, about 830 ns off the truth, since
+       both receive the station with the phase of ``w^T a``) and the three
+       steered groups before the switch off them by the bias within 40 ns;
+       every record, the switch group's included, against the model
+   * - ``top_null_relock``
+     - the scene of ``top_null_pass_lock`` with ``WEIGHT2`` 30 degrees off,
+       in RUN (default build): after the switch to the signature a commit
+       of ``LOCK`` 0x00117F7F loses the lock in the next group, which keeps
+       the measured weights, and the group after it switches to the steered
+       weights; the original ``LOCK`` committed again, the slot relocks and
+       switches to the signature exactly ``2^K + 1`` groups after the relock
+       record, which shows that the signature restarted; no fallback
+   * - ``top_null_zero_weights``
+     - a NULL slot with all three programmed weights zero, in RUN (default
+       build): every group from the first matrix on falls back with no
+       adaptive or switch flag, no lock, every group's weights zero, the
+       fallback counter, ``SLOT_NULL`` and the weight words
    * - ``top_null_slots32``
      - 32 NULL slots on one station and one start at DIV 32 with a 20 dB
        interferer, so that 32 first windows ask for their weights back to
@@ -674,7 +710,9 @@ run gives the same trials whichever process runs it.
        behind the E phase (90 or 45 degrees), slot 1 with ``NULL`` set, band
        noise 20 dB above the noise 90 degrees away, nulling in RUN from the
        start; the mean of slot 1's carrier TOA minus slot 0's over groups 8
-       to 47, counting only groups that slot 1 ran adaptive
+       to 47, counting only groups after slot 1's switch to its measured
+       signature that it ran adaptive (the steered groups before it carry
+       the steered bias)
      - 4 (4 runs of 2 slots)
      - 48 x 4,240 x 32 and the start and drain, 6.7 M per run, 27 M in all
    * - carrier TOA RMS at most 40 ns after 64 groups with nulling
@@ -686,6 +724,14 @@ run gives the same trials whichever process runs it.
        every measured group adaptive
      - 16 (8 runs of 2 slots)
      - 96 groups x 5,600 x 32 = 17.2 M per run, 139 M in all
+   * - the same with ``WEIGHT2`` adding the E channel in phase
+       (``target_null_rms_e``)
+     - the trials and scene of the row above with ``WEIGHT2`` at
+       ``0.999 conj(exp(j psi))``, whose programmed weights pass the
+       interferer, so that every slot locks only through the steered
+       weights of nulling before lock
+     - 16 (8 runs of 2 slots)
+     - 139 M in all
    * - carrier TOA bias at most 5 ns with a 20 dB CW interferer nulled
      - the bias target's 40 combinations, stations scaled by 0.1, no noise,
        the E antenna at phase 90 degrees in even runs and 45 in odd ones,
@@ -961,6 +1007,10 @@ difference between a subset row and its model-only row. The subsets are:
      - 0, 1
      - the first run only (E phase 90, carrier positions 0 and 1.125
        samples), because one run takes about 4 minutes of CPU on the block
+   * - ``target_null_rms_e``
+     - 0
+     - 0, 1
+     - as ``target_null_rms``
    * - ``target_null_bias``
      - 0 and 19
      - 0, 1, 38, 39

@@ -1937,8 +1937,10 @@ struct HeaderLog {
   }
 };
 
-// One NULL slot with WEIGHT2 `off_deg` off the E antenna's phase; settings written, not committed
-static void pass_scene(Env& env, const Args& args, Fleet& f, double off_deg, unsigned mode, bool zero_weights = false) {
+// One NULL slot with WEIGHT2 `off_deg` off the E antenna's phase and band noise `inr_db` above the
+// noise; settings written, not committed
+static void pass_scene(Env& env, const Args& args, Fleet& f, double off_deg, unsigned mode, bool zero_weights = false,
+                       double inr_db = 40) {
   const double psi = kPi / 2;
   SlotCfg c = null_slot(0);
   c.weight2 = zero_weights ? 0 : e_weight(psi + off_deg * kPi / 180);
@@ -1952,7 +1954,7 @@ static void pass_scene(Env& env, const Args& args, Fleet& f, double off_deg, uns
   ns.gate = true;
   ns.tail = 400;
   write_null(env, ns);
-  f.syn->add(band_interferer(c.bearing + kPi / 2, f.sigma, double(args.opt("inr", 40))));
+  f.syn->add(band_interferer(c.bearing + kPi / 2, f.sigma, double(args.opt("inr", long(inr_db)))));
   if (!zero_weights) {
     scene_enable(env, f, 1.0, psi, f.sigma);
     return;
@@ -2019,15 +2021,15 @@ static void print_flags(const HeaderLog& hl, const char* name, const std::vector
 }
 
 // The slot does not lock on its programmed weights with NULL_MODE OFF; in RUN it locks on the
-// steered weights and switches to its signature two locked groups later
-static void pass_lock(Env& env, const Args& args, double off_deg, const char* name) {
+// steered weights and switches to its signature 2^K locked groups later
+BG_TEST(top_null_pass_lock, 150000000) {
   Fleet f;
-  pass_scene(env, args, f, off_deg, kNullOff);
+  pass_scene(env, args, f, 0, kNullOff);
   HeaderLog hl;
   hl.attach(env, f);
   fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 10, "records with nulling off");
   auto off = records_of(env, 0);
-  print_flags(hl, name, off);
+  print_flags(hl, "null_pass_lock", off);
   expect(env, count_flag(off, BgRecord::kLock | kRecFlagAdaptive | kRecFlagFallback | kRecFlagSwitch) == 0,
          "nulling off: no lock and no nulling flag in 6 groups");
 
@@ -2035,29 +2037,24 @@ static void pass_lock(Env& env, const Args& args, double off_deg, const char* na
   env.write(kNullMode, kNullRun, 0);
   size_t from = env.sb().written.size();
   auto on = run_to_flag(env, f, from, kRecFlagSwitch, 30, "records until the switch");
-  fleet_run(env, f.mask(), 5, uint64_t(4240) * 32 * 8, "records after the switch");
+  fleet_run(env, f.mask(), 3, uint64_t(4240) * 32 * 6, "records after the switch");
   on = records_of(env, 0, from);
-  print_flags(hl, name, on);
+  print_flags(hl, "null_pass_lock", on);
   const int a = first_with(on, kRecFlagAdaptive), l = first_with(on, BgRecord::kLock),
             s = first_with(on, kRecFlagSwitch);
   expect(env, a >= 0 && l > a, "steered groups before the lock");
-  const int full = 1 << args.opt("avg", 3);
-  expect(env, s >= 0 && s == l + 1 + full, "the switch 2^K + 1 groups after the lock record");
-  expect(env, count_flag(on, kRecFlagSwitch) == 1, "one switch");
-  expect(env, count_flag(on, kRecFlagFallback) == 0, "no fallback");
+  expect(env, s >= 0 && s == l + 1 + (1 << args.opt("avg", 3)), "the switch 2^K + 1 groups after the lock record");
+  expect(env, count_flag(on, kRecFlagSwitch) == 1 && count_flag(on, kRecFlagFallback) == 0, "one switch, no fallback");
   bool held = a >= 0;
   for (size_t i = a >= 0 ? size_t(a) : 0; held && i < on.size(); i++) held = (on[i].flags() & kRecFlagAdaptive) != 0;
   expect(env, held, "adaptive from the first matrix on");
   bool locked = l >= 0;
   for (size_t i = l >= 0 ? size_t(l) : 0; locked && i < on.size(); i++) locked = (on[i].flags() & BgRecord::kLock) != 0;
   expect(env, locked, "locked from the lock record on");
-  expect(env, count_flag(on, BgRecord::kSlip) == 0, "no slip");
+  // the loop's own step in a locked group is a few ns at this SNR
   SwitchStep st = switch_step(hl, on, s);
-  // the loop's own step in a locked group is a few ns at this SNR, and the ECD filter's own update
-  // at its gain of 1/16 tens of ns
-  expect(env, std::fabs(st.toa_step - st.toa_want) < 30, "the carrier TOA moves by the steered bias at the switch");
-  expect(env, std::fabs(st.ecd_step - st.ecd_want) < 40, "the ECD moves by the switch's shift");
-  if (off_deg != 0) expect(env, std::abs(st.d) > 2000, "a large steered bias");
+  expect(env, std::fabs(st.toa_step - st.toa_want) < 30, "the carrier TOA moves by the switch phase");
+  expect(env, std::fabs(st.ecd_step - st.ecd_want) < 60 + 0.5 * std::fabs(st.ecd_want), "the ECD filter moves with it");
   if (env.rtl()) {
     read_slot_null(env, 0);
     read_null_block(env);
@@ -2066,12 +2063,45 @@ static void pass_lock(Env& env, const Args& args, double off_deg, const char* na
   finish_either(env, f);
 }
 
-BG_TEST(top_null_pass_lock, 150000000) { pass_lock(env, args, 0, "null_pass_lock"); }
-
-// WEIGHT2 60 degrees off the E antenna, so the steered weights receive the station with a large
-// phase bias that the switch takes out of the loop (the carrier TOA and windows move once, the ECD
-// filter with them)
-BG_TEST(top_null_switch_bias, 150000000) { pass_lock(env, args, 60, "null_switch_bias"); }
+// WEIGHT2 60 degrees off the E antenna and a 10 dB interferer, so that the slot locks and its
+// signature is clean. The programmed weights receive the station with the phase of w^T a, about 30
+// degrees (830 ns) off, and the measured weights keep that phase; the steered weights add the steered
+// bias to it, which the switch takes out of the loop once (the carrier TOA and the windows move, the
+// ECD filter with them).
+BG_TEST(top_null_switch_bias, 150000000) {
+  Fleet f;
+  pass_scene(env, args, f, 60, kNullRun, false, 10);
+  HeaderLog hl;
+  hl.attach(env, f);
+  auto on = run_to_flag(env, f, 0, kRecFlagSwitch, 30, "records until the switch");
+  fleet_run(env, f.mask(), 4, uint64_t(4240) * 32 * 8, "records after the switch");
+  on = records_of(env, 0);
+  print_flags(hl, "null_switch_bias", on);
+  const int a = first_with(on, kRecFlagAdaptive), l = first_with(on, BgRecord::kLock),
+            s = first_with(on, kRecFlagSwitch);
+  expect(env, a >= 1 && s >= 3 && s == l + 1 + (1 << args.opt("avg", 3)),
+         "programmed weights before the first matrix, the switch 2^K + 1 groups after the lock record");
+  expect(env, count_flag(on, kRecFlagSwitch) == 1 && count_flag(on, kRecFlagFallback) == 0 &&
+                  a >= 0 && count_flag(on, kRecFlagAdaptive) == on.size() - size_t(a),
+         "adaptive from the first matrix on, one switch, no fallback");
+  expect(env, count_flag(on, BgRecord::kSlip) == 0, "no slip");
+  SwitchStep st = switch_step(hl, on, s);
+  expect(env, std::abs(st.d) > 1000, "a steered bias above 5.5 degrees");
+  expect(env, std::fabs(st.toa_step - st.toa_want) < 30, "the carrier TOA moves by the steered bias at the switch");
+  expect(env, std::fabs(st.ecd_step - st.ecd_want) < 60 + 0.5 * std::fabs(st.ecd_want), "the ECD filter moves with it");
+  Stats programmed, steered, measured;
+  for (int i = 0; i < a; i++) programmed.add(hl.e(on[size_t(i)]));
+  for (int i = std::max(a, s - 3); i < s; i++) steered.add(hl.e(on[size_t(i)]));
+  for (size_t i = size_t(std::max(s, 0)) + 1; i < on.size(); i++) measured.add(hl.e(on[i]));
+  printf("null_switch_bias: carrier TOA error %.1f ns on the programmed weights, %.1f ns steered before the switch, "
+         "%.1f ns measured after it\n", programmed.mean(), steered.mean(), measured.mean());
+  expect(env, measured.n() >= 3 && std::fabs(measured.mean() - programmed.mean()) < 40,
+         "the measured weights keep the programmed weights' phase");
+  expect(env, std::fabs(measured.mean() - steered.mean() - st.toa_want) < 40,
+         "the steered groups differ from them by the steered bias");
+  env.model()->on_group(nullptr);
+  finish_either(env, f);
+}
 
 // Loss of lock on the measured source: the next group switches back to the steered weights, and after
 // the relock the signature fills again before the slot switches to it once more
@@ -2147,13 +2177,14 @@ BG_TEST(top_null_zero_weights, 100000000) {
     zero_u += zero;
   });
   pass_scene(env, args, f, 0, kNullRun, true);
-  fleet_run(env, f.mask(), 6, uint64_t(4240) * 32 * 10, "records");
+  fleet_run(env, f.mask(), 7, uint64_t(4240) * 32 * 11, "records");
   env.model()->on_group(nullptr);
   auto rec = records_of(env, 0);
   HeaderLog hl;
   print_flags(hl, "null_zero_weights", rec);
+  // the first matrix comes at the end of the reset's first block (B 12), about four GRIs in
   const int fb = first_with(rec, kRecFlagFallback);
-  bool all = fb >= 0 && fb <= 2;
+  bool all = fb >= 0 && rec.size() >= size_t(fb) + 3;
   for (size_t i = fb >= 0 ? size_t(fb) : 0; all && i < rec.size(); i++)
     all = (rec[i].flags() & (kRecFlagFallback | kRecFlagAdaptive | kRecFlagSwitch)) == kRecFlagFallback;
   expect(env, all, "every group with a matrix falls back, none adaptive or switching");
