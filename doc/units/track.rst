@@ -1007,7 +1007,7 @@ group:
 ``bg_sched`` moves ``G`` once by ``phase_step``, and the extra
 ``-10 d / 2^16`` samples raise ``phi(G)`` by ``d / 2^16`` turns, so from the
 next group on ``phi(G)`` sits on the new source's response and the carrier
-loop never sees a step. The rate is untouched. The carrier TOA of the switch
+loop sees no step. The rate is untouched. The carrier TOA of the switch
 group, which includes ``phase_step``, moves once by the steered bias, and
 ``bg_ecd`` shifts its filter state by the same step (ECD section "Cycle
 choice"). As an example, take a station whose response under the steered
@@ -1017,8 +1017,9 @@ switch to the measured source ``d`` is about -10,923, ``phase_step`` gains
 samples later.
 
 A loss of lock clears ``nsig`` in the group that loses it (section "Spatial
-signature"), so the next nulling group is steered and switches back, with the
-signature of the groups before the loss. A switch group to the measured
+signature"), so the next nulling group is steered and switches back. Its
+responses use the signature words as the losing group left them, that group
+included, because it was locked before. A switch group to the measured
 source is the first nulling group with a full signature while locked, which
 may be later than the lock itself when ``K`` grows with a new matrix.
 
@@ -1120,10 +1121,11 @@ run in both builds, the other tests in the default build only.
        programmed weights, zero signature, ``den`` below ``2^DEN_E``,
        ``T < 1``, ``u`` out of range), switch groups in both directions
        (lock with a full signature, loss of lock), a switch group that is
-       coast, NULL cleared and set again on a running slot, a start token on
-       a slot with the measured source, a blanked first window, data pulses
-       with adaptive weights, and
-       the matrix choice on both sides of ``m_last + 40`` and across the 32-bit
+       coast, switch groups with a saturated matrix, NULL cleared and set
+       again on a running slot, a start token on a slot with the measured
+       source (in a nulling group, and in a group with an identity matrix), a
+       blanked first window, data pulses with adaptive weights, and the
+       matrix choice on both sides of ``m_last + 40`` and across the 32-bit
        wrap, a reset while a first window waits for its weights, and an
        identity publication during such a wait that the window would choose
        if it were presented again (it keeps its matrix); the header flags and
@@ -1142,3 +1144,11 @@ run in both builds, the other tests in the default build only.
        match the drift and the slot must be locked
    * - ``track_gains``
      - the recommended gains against the carrier TOA figure, in floating point
+
+Planted faults in the switch logic, each on a copy of the RTL, were all
+caught by ``track_null``: the jump of ``G`` with the wrong sign, the phase
+difference left out of ``e``, the two responses swapped, the steered look
+direction without the conjugate, unlocked groups counted into the signature,
+``nsig`` kept at a loss of lock, and ``src`` not returned to steered by a
+start token in a group that is not a nulling group. ``track_null_burst``
+caught the first five as well.
