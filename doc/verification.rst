@@ -729,7 +729,9 @@ run gives the same trials whichever process runs it.
      - the trials and scene of the row above with ``WEIGHT2`` at
        ``0.999 conj(exp(j psi))``, whose programmed weights pass the
        interferer, so that every slot locks only through the steered
-       weights of nulling before lock
+       weights of nulling before lock; the nulling at its reset settings
+       (``B`` 12, ``A`` 2, ``L`` 8, ``K`` 4, ``MIN`` 128, the gate on with
+       ``THRESH`` 0 and ``TAIL`` 400), written by the test
      - 16 (8 runs of 2 slots)
      - 139 M in all
    * - carrier TOA bias at most 5 ns with a 20 dB CW interferer nulled

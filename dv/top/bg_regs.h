@@ -172,11 +172,7 @@ constexpr uint32_t kSlotNullAdaptive = BG_SLOT_NULL_ADAPTIVE;
 constexpr uint32_t kSlotNullFallback = BG_SLOT_NULL_FALLBACK;
 constexpr uint32_t kRecFlagAdaptive = BG_REC_FLAG_ADAPTIVE;
 constexpr uint32_t kRecFlagFallback = BG_REC_FLAG_FALLBACK;
-#ifdef BG_REC_FLAG_SIG_SWITCH
 constexpr uint32_t kRecFlagSwitch = BG_REC_FLAG_SIG_SWITCH;
-#else
-constexpr uint32_t kRecFlagSwitch = 1u << 12;  // interface specification, group record flags
-#endif
 
 constexpr uint16_t kNullMode = BG_NULL_MODE;
 constexpr uint32_t kNullOff = BG_NULL_MODE_OFF;

@@ -401,8 +401,10 @@ BG_TEST(target_toa_rms, 4000000000ull) {
 
 // Carrier TOA RMS with nulling: the RMS target's trials with a 20 dB band-noise interferer 90
 // degrees from the stations, every slot nulling, the E phase 90 degrees in even runs and 45 in odd.
-// With WEIGHT2 zero the programmed weights already null the interferer; with WEIGHT2 adding the E
-// channel in phase they pass it, and the slots lock only through the steered weights.
+// With WEIGHT2 zero the programmed weights already null the interferer (test settings, K 1). With
+// WEIGHT2 adding the E channel in phase they pass it, the slots lock only through the steered
+// weights, and the nulling runs at its reset settings (B 12, A 2, L 8, K 4, MIN 128, the gate on
+// with THRESH 0 and TAIL 400), written out so that the run does not depend on them; +null_k+ sets K.
 static void null_rms_target(Env& env, const Args& args, bool e_weight, const char* name) {
   const unsigned settle = 64, measure = 32;
   TargetDef def;
@@ -422,6 +424,13 @@ static void null_rms_target(Env& env, const Args& args, bool e_weight, const cha
     scene.separation = bgsynth::kPi / 2;
     scene.inr_db = 20;
     scene.e_weight = e_weight;
+    if (e_weight) {
+      scene.block = 12;
+      scene.smooth = 2;
+      scene.load = 8;
+      scene.avg = unsigned(args.opt("null_k", 4));
+      scene.gate = kNullGateEn | (400u << kNullGateTailShift);
+    }
     run_trials(env, args, trials, run_part(spec, r), 10.0, settle + measure, args.seed * 100 + r, nullptr,
                &scene);
     for (unsigned i = 0; i < trials.size(); i++) {
