@@ -508,6 +508,7 @@ module bg_track_group #(
           lost_q      <= job_lost_i;
           cancelled_q <= job_cancelled_i;
           sub_q       <= job_sub_i;
+          d_q         <= '0;
         end
       end
       GroupLoad: begin
@@ -515,7 +516,6 @@ module bg_track_group #(
         env_index_q                                          <= env_pos[19:16];
         env_frac_q                                           <= env_pos[15:0];
         coast_q                                              <= (count_q == '0);
-        d_q                                                  <= '0;
       end
       GroupSwNewWait:   if (cordic_rsp_valid) t_new_q <= cordic_rsp_angle;
       GroupSwOldWait:   if (cordic_rsp_valid) d_q <= $signed(t_new_q - cordic_rsp_angle);
@@ -541,8 +541,9 @@ module bg_track_group #(
     endcase
   end
 
-  // A switch moves G by -655,360 d on top of the loop's step. GroupSwJump gives jump_q a cycle to
-  // settle before a coast group's write.
+  // A switch moves G by -655,360 d on top of the loop's step. d_q is cleared when a job is taken,
+  // so jump_q is zero by GroupWrite of a group without a switch, which can follow GroupLoad
+  // directly. GroupSwJump gives jump_q a cycle to settle before a switch group's coast write.
   logic signed [AngleW:0] d_neg;
 
   assign d_neg = -(AngleW + 1)'(d_q);
