@@ -1136,6 +1136,13 @@ run in both builds, the other tests in the default build only.
        waiting for its weights, first all steered and then all switching to
        the steered source; no window beat may wait more than 200 cycles
        and the last result must leave within 8,000 cycles
+   * - ``track_switch_coast``
+     - coast groups that the engine takes right after a switch group: of
+       the same slot, of a slot without nulling after a switch to the
+       measured source, and of a nulling slot that keeps its source after a
+       switch to the steered one; a coast group as the first group after
+       power-up, and as the first group after a reset that follows a switch
+       group. Each must carry ``phase_step = 0`` and ``switch_phase = 0``
    * - ``track_reduced``
      - ``track_rand`` traffic on the reduced build (no PPM output)
    * - ``track_loop``
@@ -1152,4 +1159,7 @@ difference left out of ``e``, the two responses swapped, the steered look
 direction without the conjugate, unlocked groups counted into the signature,
 ``nsig`` kept at a loss of lock, and ``src`` not returned to steered by a
 start token in a group that is not a nulling group. ``track_null_burst``
-caught the first five as well.
+caught the first five as well. With the engine's ``d`` cleared when it loads
+a group instead of when it takes the job, every coast group of
+``track_switch_coast`` fails: the first one after power-up sends an unknown
+``phase_step``, and the others send the previous switch group's jump.

@@ -1348,8 +1348,84 @@ def test_null_burst(gen):
     assert cases.get('switch to steered', 0) >= 28 and cases.get('switch to measured', 0) >= 28, cases
 
 
+def coast_group(gen, slot, start=0):
+    """A group whose windows are all blanked or lost, which goes straight to its write."""
+    for j in group_jobs(gen, slot, 3, start=start, kinds=['blank', 'lost', 'blank']):
+        gen.job(j)
+    hdr = gen.model.grp[-1]['hdr']
+    assert hdr['coast'] and not hdr['sig_switch'], f"slot {slot}: no coast group without a switch"
+
+
+def switch_group(gen, slot, tries=6):
+    """Measured groups of the slot up to and including its next switch group, which must move G."""
+    m = gen.model
+    for _ in range(tries):
+        null_groups(gen, [slot])
+        hdr = m.grp[-1]['hdr']
+        if hdr['sig_switch']:
+            assert hdr['switch_phase'] != 0, f"slot {slot}: switch group without a phase step"
+            return
+    raise RuntimeError(f"slot {slot} did not switch")
+
+
+def lose_lock(gen, slot):
+    """One group of the slot that loses its lock, so that its next nulling group switches back."""
+    gen.idle(3000)
+    gen.cfg(slot, W_LOCK, LOCK_DROP)
+    null_groups(gen, [slot])
+    gen.idle(3000)
+    gen.cfg(slot, W_LOCK, LOCK_EASY)
+    assert not gen.model.slots[slot].state['lock'], f"slot {slot} kept its lock"
+
+
+def test_switch_coast(gen):
+    """Coast groups that the engine takes right after a switch group, of another slot and of the
+    same slot, and coast groups as the first group after reset, at power-up and after a switch
+    group. Each must carry no jump of G."""
+    gen.echan = True
+    r = gen.rng
+    m = gen.model
+    slot_a, slot_b, slot_c = 2, 5, 24
+    gen.notch(r.randint(-300000, 300000), r.randint(-300000, 300000))
+
+    def setup():
+        for s in (slot_a, slot_b):
+            gen.slot_setup(s, lock=LOCK_EASY, null=1, spacing=1000, data_accum=1)
+        gen.slot_setup(slot_c, lock=LOCK_EASY, null=0, spacing=1000)
+        gen.idle(300)
+
+    # the first group after power-up
+    setup()
+    coast_group(gen, slot_c, start=1)
+    null_groups(gen, [slot_a, slot_b], start=1)
+    null_groups(gen, [slot_a, slot_b])
+    diag, off = null_matrix(gen.e_rng)
+    gen.publish(m_last=((gen.report_n >> 2) - 100) & 0xFFFFFFFF, k=1, diag=diag, off=off)
+    # switches to the measured source, then a coast group of the same slot and of a slot without
+    # nulling
+    switch_group(gen, slot_b)
+    coast_group(gen, slot_b)
+    switch_group(gen, slot_a)
+    coast_group(gen, slot_c)
+    # a switch back to the steered source, then a coast group of a nulling slot that stays measured
+    lose_lock(gen, slot_a)
+    switch_group(gen, slot_a)
+    coast_group(gen, slot_b)
+    assert m.slots[slot_b].src == 1, "slot b left the measured source"
+    null_groups(gen, [slot_a, slot_b, slot_c])
+    # the first group after a reset that follows a switch group
+    lose_lock(gen, slot_b)
+    switch_group(gen, slot_b)
+    gen.reset()
+    setup()
+    coast_group(gen, slot_a)
+    null_groups(gen, [slot_a, slot_b, slot_c], start=1)
+    gen.idle(2000)
+
+
 TESTS = dict(rand=test_rand, coast=test_coast, reset=test_reset, burst=test_burst, notch=test_notch,
-             echan=test_echan, null=test_null, null_burst=test_null_burst)
+             echan=test_echan, null=test_null, null_burst=test_null_burst,
+             switch_coast=test_switch_coast)
 
 
 def main():

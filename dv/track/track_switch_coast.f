@@ -1,0 +1,3 @@
+-f rtl/track.f
+dv/track/tb_bg_track.sv
+dv/track/tb_track_switch_coast.sv
