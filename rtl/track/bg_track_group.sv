@@ -1,10 +1,8 @@
-// Group engine of the tracking unit. For each closed group it reads the slot's token, settings,
-// loop state, statistics and six accumulated points, then runs the carrier loop (CORDIC phase
-// against the expected phase), the envelope loop (early and late magnitudes through the divider),
-// the log-domain SNR, lock and the per-channel amplitude, and streams the header with the 16
-// points, then the weights the group used.
-// This module is the sequencer: it steps the loop arithmetic, the CORDIC and the divider through
-// one group at a time, and builds the header and the output beats.
+// Sequencer of the tracking unit's group engine. For each closed group it reads the slot's token,
+// settings, loop state, statistics and six accumulated points, measures a switch group's phase
+// difference, then steps bg_track_loop, the CORDIC and the divider through the carrier loop, the
+// envelope loop, the SNR, lock and the amplitude, and streams the header with the 16 points and the
+// weights the group used.
 module bg_track_group #(
     parameter type grp_t = bg_pkg::bg_grp_t,
     parameter type amp_t = bg_pkg::bg_amp_t,
@@ -16,8 +14,10 @@ module bg_track_group #(
     parameter int unsigned ACC_ADDR_W = SLOT_W + bg_pkg::BG_POINT_W,
     parameter int unsigned STAT_W = 172,
     parameter int unsigned GW_W = 108,
+    parameter int unsigned RESP_W = 128,
     parameter int unsigned TOKEN_W = 243,
-    parameter int unsigned STATE_W = 100
+    parameter int unsigned STATE_W = 100,
+    parameter int unsigned STATE_LOCK_BIT = 10
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -43,11 +43,15 @@ module bg_track_group #(
     input  logic   [      GW_W-1:0] gw_i,
     input  logic   [     SLOTS-1:0] adaptive_i,
     input  logic   [     SLOTS-1:0] fallback_i,
-    // Signature update
+    // Switch groups and their responses, new then old
+    input  logic   [     SLOTS-1:0] switch_i,
+    input  logic   [    RESP_W-1:0] resp_i,
+    // Signature rules
     output logic                    sig_cap_o,
     output logic                    sig_upd_o,
     output logic                    sig_init_o,
-    output logic                    sig_coast_o,
+    output logic                    sig_count_o,
+    output logic                    sig_clear_o,
     output logic                    state_we_o,
     output logic   [    SLOT_W-1:0] state_waddr_o,
     output logic   [   STATE_W-1:0] state_wdata_o,
@@ -83,10 +87,20 @@ module bg_track_group #(
   localparam logic [2:0] ReadStat = 3'(NumReads - 1);
   localparam logic [BG_POINT_W-1:0] LastPoint = BG_POINT_W'(BG_POINTS - 1);
   localparam int unsigned TokenStartBit = 33;
+  localparam int unsigned AngleW = 16;
+  localparam int unsigned RespPartW = RESP_W / 4;
+  // 655,360 = 10 * 2^16 as 2^19 + 2^17
+  localparam int unsigned JumpShiftHi = 19;
+  localparam int unsigned JumpShiftLo = 17;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     GroupIdle,
     GroupLoad,
+    GroupSwNew,
+    GroupSwNewWait,
+    GroupSwOld,
+    GroupSwOldWait,
+    GroupSwJump,
     GroupRead,
     GroupReadCap,
     GroupMulA,
@@ -115,87 +129,93 @@ module bg_track_group #(
     GroupOutSend,
     GroupDone
   } group_state_e;
-  group_state_e                state_q;
+  group_state_e                 state_q;
 
   // Job and token
-  logic         [  SLOT_W-1:0] slot_q;
-  logic         [         4:0] count_q;
-  logic         [         4:0] blanked_q;
-  logic         [         4:0] lost_q;
-  logic                        cancelled_q;
-  logic         [        31:0] sub_q;
-  bg_stime_t                   g_q;
-  bg_time_t                    ts_q;
-  logic         [BG_SEQ_W-1:0] seq_q;
-  logic                        parity_q;
-  logic                        start_q;
-  logic                        late_q;
-  logic         [        31:0] phi_q;
+  logic         [   SLOT_W-1:0] slot_q;
+  logic         [          4:0] count_q;
+  logic         [          4:0] blanked_q;
+  logic         [          4:0] lost_q;
+  logic                         cancelled_q;
+  logic         [         31:0] sub_q;
+  bg_stime_t                    g_q;
+  bg_time_t                     ts_q;
+  logic         [ BG_SEQ_W-1:0] seq_q;
+  logic                         parity_q;
+  logic                         start_q;
+  logic                         late_q;
+  logic         [         31:0] phi_q;
 
   // Steps
-  logic         [         3:0] env_index_q;
-  logic         [        15:0] env_frac_q;
-  logic         [         2:0] read_index_q;
-  logic         [         4:0] mul_issue_q;
-  logic         [         4:0] mul_take_q;
-  logic                        mul_done;
+  logic         [          3:0] env_index_q;
+  logic         [         15:0] env_frac_q;
+  logic         [          2:0] read_index_q;
+  logic         [          4:0] mul_issue_q;
+  logic         [          4:0] mul_take_q;
+  logic                         mul_done;
+
+  // Switch phase difference and the step it adds
+  logic         [   AngleW-1:0] t_new_q;
+  logic signed  [   AngleW-1:0] d_q;
+  logic signed  [BG_TRIM_W-1:0] jump_q;
+  logic signed  [BG_TRIM_W-1:0] phase_step_q;
 
   // Carrier and envelope results
-  logic                        coast_q;
-  logic         [        15:0] theta_q;
-  logic signed  [        31:0] err_q;
-  logic         [        32:0] mag_early_q;
-  logic         [        32:0] mag_late_q;
-  logic signed  [        17:0] disc_q;
+  logic                         coast_q;
+  logic         [         15:0] theta_q;
+  logic signed  [         31:0] err_q;
+  logic         [         32:0] mag_early_q;
+  logic         [         32:0] mag_late_q;
+  logic signed  [         17:0] disc_q;
 
   // Loop arithmetic outputs
-  logic signed  [        31:0] z_re;
-  logic signed  [        31:0] z_im;
-  logic signed  [        31:0] early_re;
-  logic signed  [        31:0] early_im;
-  logic signed  [        31:0] late_re;
-  logic signed  [        31:0] late_im;
-  logic signed  [        15:0] amp              [2*CHANS];
-  logic signed  [        47:0] step;
-  logic signed  [        47:0] rate;
-  logic signed  [        23:0] xenv;
-  logic signed  [        15:0] snr;
-  logic                        snr_full;
-  logic                        lock;
-  logic                        lock_before;
+  logic signed  [         31:0] z_re;
+  logic signed  [         31:0] z_im;
+  logic signed  [         31:0] early_re;
+  logic signed  [         31:0] early_im;
+  logic signed  [         31:0] late_re;
+  logic signed  [         31:0] late_im;
+  logic signed  [         15:0] amp              [2*CHANS];
+  logic signed  [         47:0] step;
+  logic signed  [         47:0] rate;
+  logic signed  [         23:0] xenv;
+  logic signed  [         15:0] snr;
+  logic                         snr_full;
+  logic                         lock;
+  logic                         lock_before;
 
   // Output
-  bg_grp_hdr_t                 hdr_q;
-  logic         [         3:0] out_point_q;
+  bg_grp_hdr_t                  hdr_q;
+  logic         [          3:0] out_point_q;
 
   // Library units
-  logic                        cordic_req_valid;
-  logic                        cordic_req_ready;
-  logic signed  [        31:0] cordic_x;
-  logic signed  [        31:0] cordic_y;
-  logic                        cordic_rsp_valid;
-  logic signed  [        33:0] cordic_rsp_x;
-  logic signed  [        33:0] cordic_rsp_y;
-  logic         [        15:0] cordic_rsp_angle;
-  logic                        cordic_rsp_zero;
-  logic                        cordic_rsp_tag;
-  logic                        div_req_valid;
-  logic                        div_req_ready;
-  logic         [        34:0] div_num;
-  logic         [        34:0] div_den;
-  logic                        div_rsp_valid;
-  logic         [        16:0] div_quo;
-  logic         [        34:0] div_rem;
-  logic                        div_zero;
-  logic                        div_overflow;
-  logic                        div_tag;
+  logic                         cordic_req_valid;
+  logic                         cordic_req_ready;
+  logic signed  [         31:0] cordic_x;
+  logic signed  [         31:0] cordic_y;
+  logic                         cordic_rsp_valid;
+  logic signed  [         33:0] cordic_rsp_x;
+  logic signed  [         33:0] cordic_rsp_y;
+  logic         [         15:0] cordic_rsp_angle;
+  logic                         cordic_rsp_zero;
+  logic                         cordic_rsp_tag;
+  logic                         div_req_valid;
+  logic                         div_req_ready;
+  logic         [         34:0] div_num;
+  logic         [         34:0] div_den;
+  logic                         div_rsp_valid;
+  logic         [         16:0] div_quo;
+  logic         [         34:0] div_rem;
+  logic                         div_zero;
+  logic                         div_overflow;
+  logic                         div_tag;
 
   // Envelope position for the state just loaded
   /* verilator lint_off UNUSEDSIGNAL */  // the clamped position fits in 20 bits
-  logic signed  [        23:0] xenv_load;
+  logic signed  [         23:0] xenv_load;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [        19:0] env_pos;
-  logic                        init;
+  logic         [         19:0] env_pos;
+  logic                         init;
 
   assign init      = token_i[TokenStartBit] || !initialised_i[slot_q];
   assign xenv_load = init ? '0 : state_i[STATE_W-49-:24];
@@ -203,9 +223,10 @@ module bg_track_group #(
 
   // Loop arithmetic
   bg_track_loop #(
-      .CHANS  (CHANS),
-      .STAT_W (STAT_W),
-      .STATE_W(STATE_W)
+      .CHANS(CHANS),
+      .STAT_W(STAT_W),
+      .STATE_W(STATE_W),
+      .STATE_LOCK_BIT(STATE_LOCK_BIT)
   ) u_loop (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -285,6 +306,16 @@ module bg_track_group #(
     cordic_x         = z_re;
     cordic_y         = z_im;
     case (state_q)
+      GroupSwNew: begin
+        cordic_req_valid = 1'b1;
+        cordic_x         = resp_i[3*RespPartW+:RespPartW];
+        cordic_y         = resp_i[2*RespPartW+:RespPartW];
+      end
+      GroupSwOld: begin
+        cordic_req_valid = 1'b1;
+        cordic_x         = resp_i[RespPartW+:RespPartW];
+        cordic_y         = resp_i[0+:RespPartW];
+      end
       GroupCordicZ: cordic_req_valid = !coast_q;
       GroupCordicE: begin
         cordic_req_valid = 1'b1;
@@ -372,8 +403,17 @@ module bg_track_group #(
         end
         GroupLoad: begin
           read_index_q <= '0;
-          state_q      <= (count_q == '0) ? GroupWrite : GroupRead;
+          if (switch_i[slot_q]) begin
+            state_q <= GroupSwNew;
+          end else begin
+            state_q <= (count_q == '0) ? GroupWrite : GroupRead;
+          end
         end
+        GroupSwNew:       if (cordic_req_ready) state_q <= GroupSwNewWait;
+        GroupSwNewWait:   if (cordic_rsp_valid) state_q <= GroupSwOld;
+        GroupSwOld:       if (cordic_req_ready) state_q <= GroupSwOldWait;
+        GroupSwOldWait:   if (cordic_rsp_valid) state_q <= GroupSwJump;
+        GroupSwJump:      state_q <= (count_q == '0) ? GroupWrite : GroupRead;
         GroupRead: begin
           if ((read_index_q == ReadStat) ? stat_gnt_i : acc_gnt_i) begin
             state_q <= GroupReadCap;
@@ -468,6 +508,7 @@ module bg_track_group #(
           lost_q      <= job_lost_i;
           cancelled_q <= job_cancelled_i;
           sub_q       <= job_sub_i;
+          d_q         <= '0;
         end
       end
       GroupLoad: begin
@@ -476,6 +517,8 @@ module bg_track_group #(
         env_frac_q                                           <= env_pos[15:0];
         coast_q                                              <= (count_q == '0);
       end
+      GroupSwNewWait:   if (cordic_rsp_valid) t_new_q <= cordic_rsp_angle;
+      GroupSwOldWait:   if (cordic_rsp_valid) d_q <= $signed(t_new_q - cordic_rsp_angle);
       GroupCheck: begin
         if (z_re == '0 && z_im == '0) begin
           coast_q <= 1'b1;
@@ -484,7 +527,7 @@ module bg_track_group #(
       GroupCordicZWait: begin
         if (cordic_rsp_valid) begin
           theta_q <= cordic_rsp_angle;
-          err_q   <= $signed(phi_q - {cordic_rsp_angle, 16'd0});
+          err_q   <= $signed({phi_q[31:16] + d_q - cordic_rsp_angle, phi_q[15:0]});
         end
       end
       GroupCordicEWait: if (cordic_rsp_valid) mag_early_q <= cordic_rsp_x[32:0];
@@ -498,11 +541,26 @@ module bg_track_group #(
     endcase
   end
 
-  // Signature update of a measured group, or the clear of an initialised one
+  // A switch moves G by -655,360 d on top of the loop's step. d_q is cleared when a job is taken,
+  // so jump_q is zero by GroupWrite of a group without a switch, which can follow GroupLoad
+  // directly. GroupSwJump gives jump_q a cycle to settle before a switch group's coast write.
+  logic signed [AngleW:0] d_neg;
+
+  assign d_neg = -(AngleW + 1)'(d_q);
+
+  always_ff @(posedge clk_i) begin
+    jump_q <= (BG_TRIM_W'(d_neg) <<< JumpShiftHi) + (BG_TRIM_W'(d_neg) <<< JumpShiftLo);
+    if (state_q == GroupWrite) begin
+      phase_step_q <= (coast_q ? '0 : step) + jump_q;
+    end
+  end
+
+  // Signature rules
   assign sig_cap_o   = (state_q == GroupReadCap) && (read_index_q == ReadStat);
-  assign sig_upd_o   = (state_q == GroupWrite) && (init || !coast_q);
+  assign sig_count_o = !coast_q && lock_before;
+  assign sig_clear_o = lock_before && !lock;
   assign sig_init_o  = init;
-  assign sig_coast_o = coast_q;
+  assign sig_upd_o   = (state_q == GroupWrite) && (init || sig_count_o || sig_clear_o);
 
   // Weights the group used, after its last beat
   always_comb begin
@@ -556,7 +614,7 @@ module bg_track_group #(
     hdr_q.ts            = ts_q;
     hdr_q.sub           = sub_q;
     hdr_q.phase_err     = coast_q ? '0 : err_q;
-    hdr_q.phase_step    = coast_q ? '0 : step;
+    hdr_q.phase_step    = phase_step_q;
     hdr_q.rate          = rate;
     hdr_q.env_err       = 32'(xenv) <<< 2;
     hdr_q.snr           = snr_full ? snr : '0;
@@ -566,6 +624,8 @@ module bg_track_group #(
     hdr_q.notch         = notch_i;
     hdr_q.adaptive      = adaptive_i[slot_q];
     hdr_q.fallback      = fallback_i[slot_q];
+    hdr_q.sig_switch    = switch_i[slot_q];
+    hdr_q.switch_phase  = d_q;
   end
 
   // Output beat
