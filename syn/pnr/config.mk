@@ -51,6 +51,11 @@ ifneq ($(filter $(UNIT),bg_track bg_host),)
 export SETUP_SLACK_MARGIN = 100
 export HOLD_SLACK_MARGIN = 10
 endif
+# With 10 ps in hand before detailed routing the tracking unit still ended 0.9 ps short of hold at
+# the fast corner, at write data pins of its accumulator macros, so its hold repair keeps 25 ps
+ifeq ($(UNIT),bg_track)
+export HOLD_SLACK_MARGIN = 25
+endif
 
 # The reset is timed from the clock tree on, once placement has buffered it
 export PRE_CTS_TCL      = $(PNR_SETTINGS)/reset_timing.tcl
