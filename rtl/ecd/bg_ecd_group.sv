@@ -35,6 +35,13 @@ module bg_ecd_group #(
   localparam int signed HalfCycle = 20000;
   localparam int signed Cycle = 40000;
 
+  // Filter shift of a signature switch, rnd(625 d, 2), and the filter's range
+  localparam int unsigned SwitchW = 24;
+  localparam int unsigned SwitchProdW = 27;
+  localparam logic signed [SwitchProdW-1:0] SwitchGain = 27'sd625;
+  localparam logic signed [25:0] FiltMax = 26'sd33554431;
+  localparam logic signed [25:0] FiltMin = -26'sd33554432;
+
   logic [Stages-1:0] stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,20 +172,21 @@ module bg_ecd_group #(
   assign quo_signed = fit_q.tag.b_neg ? -$signed({1'b0, fit_q.quo}) : $signed({1'b0, fit_q.quo});
   assign tau_signed = (19'(fit_q.shift) <<< 14) + 19'(quo_signed);
 
-  logic               s1_counts_q;
-  logic signed [18:0] s1_tau_q;
-  ecd_state_t         s1_state_q;
-  logic        [ 3:0] s1_k_q;
-  logic               s1_en_q;
-  logic        [ 4:0] s1_nw_q;
-  logic        [15:0] s1_hyst_q;
-  logic signed [15:0] s1_exp_q;
-  logic signed [32:0] s1_lag0_q;
-  logic signed [32:0] s1_lag1_q;
-  logic signed [35:0] s1_carrier_q;
-  logic        [33:0] s1_period_lo_q;
-  logic        [33:0] s1_period_hi_q;
-  logic               s1_notch_on_q;
+  logic                      s1_counts_q;
+  logic signed [       18:0] s1_tau_q;
+  ecd_state_t                s1_state_q;
+  logic        [        3:0] s1_k_q;
+  logic                      s1_en_q;
+  logic        [        4:0] s1_nw_q;
+  logic        [       15:0] s1_hyst_q;
+  logic signed [       15:0] s1_exp_q;
+  logic signed [       32:0] s1_lag0_q;
+  logic signed [       32:0] s1_lag1_q;
+  logic signed [       35:0] s1_carrier_q;
+  logic        [       33:0] s1_period_lo_q;
+  logic        [       33:0] s1_period_hi_q;
+  logic                      s1_notch_on_q;
+  logic signed [SwitchW-1:0] s1_switch_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
@@ -194,6 +202,8 @@ module bg_ecd_group #(
       s1_lag0_q <= 33'(notch_q.group_delay0);
       s1_lag1_q <= 33'(notch_q.group_delay1);
       s1_carrier_q <= (36'(hdr_q.phase_err) <<< 3) + (36'(hdr_q.phase_err) <<< 1);
+      s1_switch_q <= hdr_q.sig_switch ? SwitchW'((SwitchProdW'(hdr_q.switch_phase) * SwitchGain +
+                                                  SwitchProdW'(2)) >>> 2) : '0;
       s1_period_lo_q <= 34'(div_q) * 34'(inc_q[23:0]);
       s1_period_hi_q <= 34'(div_q) * 34'(inc_q[47:24]);
       s1_notch_on_q <= |{notch_q.phase_delay0, notch_q.phase_delay1,
@@ -422,11 +432,13 @@ module bg_ecd_group #(
     end
   end
 
-  logic signed [3:0] s10_shift_q;
+  logic signed [ 3:0] s10_shift_q;
+  logic signed [27:0] s10_filt_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[9]) begin
       s10_shift_q <= (s1_counts_q && s1_en_q && s9_settled_q && outside) ? cycles_near : '0;
+      s10_filt_q  <= 28'(s8_filt_q) + 28'(s1_switch_q);
     end
   end
 
@@ -435,13 +447,17 @@ module bg_ecd_group #(
   logic signed [17:0] ecd_full;
   logic signed [15:0] ecd_report;
 
-  assign filt_moved = 28'(s8_filt_q) - 28'(s10_shift_q) * 28'sd10240000;
-  assign ecd_full = 18'(filt_moved >>> 8);
+  logic signed [25:0] filt_kept;
+
+  assign filt_moved = s10_filt_q - 28'(s10_shift_q) * 28'sd10240000;
+  assign filt_kept = (filt_moved > 28'(FiltMax)) ? FiltMax :
+      (filt_moved < 28'(FiltMin)) ? FiltMin : filt_moved[25:0];
+  assign ecd_full = 18'(filt_kept >>> 8);
   assign ecd_report = (ecd_full > 18'sd32767) ? 16'sd32767 :
       (ecd_full < -18'sd32768) ? -16'sd32768 : ecd_full[15:0];
 
   assign state_we = stage_q[10];
-  assign state_wdata.filt = filt_moved[25:0];
+  assign state_wdata.filt = filt_kept;
   assign state_wdata.count = s8_count_q;
   assign state_wdata.cycle = s1_state_q.cycle + 8'(s10_shift_q);
   assign state_wdata.snr_valid = s1_state_q.snr_valid;
@@ -472,6 +488,7 @@ module bg_ecd_group #(
     rec_d.flags.start        = hdr_q.start;
     rec_d.flags.adaptive     = hdr_q.adaptive;
     rec_d.flags.fallback     = hdr_q.fallback;
+    rec_d.flags.sig_switch   = hdr_q.sig_switch;
     rec_d.blanked            = hdr_q.blanked;
     rec_d.lost               = hdr_q.lost;
     rec_d.ns                 = hdr_q.ns;
@@ -536,11 +553,11 @@ module bg_ecd_group #(
   a_one_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stage_q == '0)
   else $error("bg_ecd_group: group taken while another was in the pipeline");
-  // The moved filter and the filter step stay within their widths
+  // Only a switch group's shift can take the moved filter past its width, where it is clamped
   a_filt_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[10] |-> (filt_moved[27:25] == '0 || filt_moved[27:25] == '1))
-  else $error("bg_ecd_group: moved ECD filter past its width");
+      stage_q[10] && !hdr_q.sig_switch |-> (filt_moved[27:25] == '0 || filt_moved[27:25] == '1))
+  else $error("bg_ecd_group: moved ECD filter past its width without a switch");
   // The cycle changes exactly when a slip is reported
   a_slip_with_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
