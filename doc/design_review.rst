@@ -493,3 +493,79 @@ the verification plan describes.
      - ``mvdr_scipy`` (the conjugation error leaves the interferer at
        +28 dB), ``model_null_track``, top tests ``top_e_weight`` and
        ``top_null_modes``
+
+Changes after release 1.1 and sky-wave estimation
+-------------------------------------------------
+
+The plan's sections on the changes after release 1.1 and on ``bg_sky`` had the
+same kind of review, by one reviewer who had no part in them, with the
+standard pulse ``t^2 exp(-2t/65 us)`` and the requirements' SNR. The reviewer
+also recomputed the correlator load at the spacing rule, the queue backlog,
+the worst burst, the memory sizes and the engine time, and found them to
+hold. ``bg_sky`` is specified (its unit section) and studied in floating
+point (``dv/sky/sky_study.py``) but not built, so rows S1, S2 and S4 have no
+test on the block yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - The deconvolved response to one wave is about 20 us wide, so "the
+       first tap that reaches a fraction of the largest" puts the ground
+       wave 12 us early for a sky wave of amplitude 0.5 and 4 us early for
+       2.0, and the parabola through that flank has no maximum.
+     - serious
+     - Ground wave at the first local maximum that reaches the fraction,
+       sky wave at the strongest local maximum at least the programmed
+       distance later, interpolation only at a local maximum.
+     - The floating-point study (``dv/sky/sky_study.py``, the rows at
+       amplitudes 0.5 and 2.0); no test on the block, because the unit is
+       not built
+   * - S2
+     - 32 samples end about 112 us after the ground wave, so a sky wave at
+       100 us leaves three samples of its edge and about 2 dB of
+       power-ratio error even at the bound.
+     - serious
+     - 48 samples per channel (about 176 us), with the budgets recomputed
+       (about 408 cycles per window, a SKY spacing of about 544 samples).
+     - The floating-point study (48 samples, delays to 100 us); no test on
+       the block yet
+   * - S3
+     - A steered bias of 60 degrees moves the carrier TOA and the windows
+       by 1.67 us at the signature switch, while ``bg_ecd`` shifts its
+       filter only at a cycle change, so the ECD ramps through the next
+       records.
+     - minor
+     - At a switch ``bg_ecd`` shifts its filter state by the same step
+       (ECD section "Cycle choice"), and the record carries the switch
+       flag. The sky period's restart at a switch comes with ``bg_sky``.
+     - ``ecd_slip`` (a 60 degree switch), ``ecd_rand`` (random switch
+       headers), ``track_null``, ``track_switch_coast``, top tests
+       ``top_null_switch_bias`` (``WEIGHT2`` 60 degrees off: the switch
+       group's carrier TOA and ECD steps, every record against the model)
+       and ``top_null_pass_lock``
+   * - S4
+     - Moving slots off a ``G`` bank to rewrite it restarts their periods,
+       because the bank is a sky setting, and throws away up to 2^12
+       groups.
+     - minor
+     - The bank is latched into the engine's queue entry at the period's
+       end, and a bank change does not restart the period.
+     - Specified in the sky unit section; no test yet, because the unit is
+       not built
+   * - S5
+     - Steered weights for an unlocked NULL slot never take effect while
+       the fallback list still sends an unlocked slot to its programmed
+       weights, and model and RTL could disagree on the flag.
+     - minor
+     - Not being locked is no longer a fallback reason. The tracking
+       section gives the flags of every kind of group in a table.
+     - ``track_null``, top tests ``top_null_pass_lock`` (locks only through
+       the steered weights), ``top_null_fallback``,
+       ``top_null_zero_weights`` and ``top_null_relock``
