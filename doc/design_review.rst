@@ -2,8 +2,9 @@ Design review
 =============
 
 The findings below are those of the design review of the plan, a first set
-from before design work and a second set, the N rows, on the third channel
-and adaptive nulling. Each finding has its failing case, severity,
+from before design work, the N rows on the third channel and adaptive
+nulling, and the S rows on the changes after release 1.1 and on sky-wave
+estimation. Each finding has its failing case, severity,
 the fix (or the reason for none) and the test or run that covers it. A
 covering entry names tests and proofs as they are listed in
 ``dv/*/tests.txt``, with "top test" before those of the top level.
