@@ -1,0 +1,482 @@
+#!/usr/bin/env python3
+"""Sky-wave estimator of bg_sky in floating point: the recommended G and thresholds, the
+acceptance rows beside their Cramer-Rao bounds, and the sky-aided cycle-identification scene.
+
+Run dv/sky/sky_study.py (about 40 s on one core); --sets 10 repeats the cycle scene over ten sets
+(about 5 minutes), --sweep compares offsets, widths and regularizations, --dump-g prints G.
+"""
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "ecd"))
+import ecd_float as ef  # noqa: E402
+
+SAMPLES = 48
+TAPS = 32
+STEP = 4.0             # us between samples and between taps
+TRACK_OFFSET = 30.0    # tracking point after the ground wave's start, ECD 0
+AMP = 2400.0           # combined carrier peak of one pulse, both loops at 45 degrees
+PULSES = 8
+CARRIER = 10.0
+
+# recommended settings
+SKY_OFS = 0            # first sample after the window start (the ground wave starts at 8 + sub)
+FIRST_TAP = -16.0      # delay of tap 0 after the ground wave's nominal start, us
+WIDTH = 6.0            # Gaussian response of G to one wave, standard deviation, us
+RIDGE = 3e-3           # noise weight of the G fit
+WHITE = 0.01           # white part of the noise term, against one sample's front-end noise
+FLOOR_SAMPLES = 4      # noise floor from the first samples, 20 us or more ahead of the ground wave
+GROUND_FRAC = 1 / 8    # ground: first local maximum reaching this part of the largest tap power
+SKY_FRAC = 1 / 25      # sky: power at least this part of the ground wave's
+SKY_DIST = 3           # sky: at least this many taps after the ground wave
+NOISE_MULT = 4.0       # sky: tap power at least this many times the largest tap noise (from the floor)
+LEADING_EDGE = 65.0    # inside the leading edge: sky delay below this, us
+
+
+def sigma_combined(snr_db):
+    """Noise of the combined channel at 1 MSPS for the requirements' per-pulse SNR in each loop.
+    Each loop sees the peak AMP cos 45 and noise sigma, whose in-band RMS is sigma sqrt(20/500)
+    against a carrier RMS of peak / sqrt(2). Combining the loops with weights cos 45 and sin 45
+    gives the peak AMP over the same sigma."""
+    loop_peak = AMP * np.cos(np.pi / 4)
+    return loop_peak / np.sqrt(2) / (np.sqrt(20 / 500) * 10 ** (snr_db / 20))
+
+
+def noise_cov(samples):
+    """Covariance of complex baseband noise at 250 kHz after the front end, per unit variance of
+    the real 1 MSPS noise (the mixer gives E|z|^2 = sigma^2)."""
+    fe = ef.FE
+    ac = np.correlate(fe, fe, "full")
+    mid = len(fe) - 1
+    lag = 4 * (np.arange(samples)[:, None] - np.arange(samples)[None, :])
+    inside = np.abs(lag) <= mid
+    return np.where(inside, ac[np.clip(mid + lag, 0, 2 * mid)], 0.0)
+
+
+def sample_times(sky_ofs):
+    """Aligned sample times after the ground wave's nominal start, us."""
+    return STEP * (np.arange(SAMPLES) + sky_ofs - 8)
+
+
+def align_matrix(u):
+    """Linear interpolation by u of a sample toward the next, the last extrapolated (as bg_ecd)."""
+    a = np.zeros((SAMPLES, SAMPLES))
+    k = np.arange(SAMPLES - 1)
+    a[k, k] = 1 - u
+    a[k, k + 1] = u
+    a[-1, -1] = 1 + u
+    a[-1, -2] = -u
+    return a
+
+
+class Design:
+    """G for one tap grid. Each row is fitted so that a wave of unit amplitude starting d after
+    the nominal start gives the Gaussian exp(-(tap - d)^2 / (2 width^2)) across the taps, for
+    every d on a 0.5 us grid over the taps, with the row's noise weighted by `ridge`. The noise
+    term is the front end's covariance plus a white part, because the normalization's rounding
+    is white and a weight on the covariance alone lets G grow where the front end has no noise."""
+
+    def __init__(self, sky_ofs=SKY_OFS, first_tap=FIRST_TAP, ridge=RIDGE, width=WIDTH):
+        self.sky_ofs = sky_ofs
+        self.t = sample_times(sky_ofs)
+        self.taps = first_tap + STEP * np.arange(TAPS)
+        self.cov = noise_cov(SAMPLES)
+        fine = np.arange(self.taps[0] - 8, self.taps[-1] + 4, 0.5)
+        e = ef.filtered_envelope(self.t[:, None] - fine[None, :])
+        target = np.exp(-0.5 * ((self.taps[:, None] - fine[None, :]) / width) ** 2)
+        n = e @ e.T
+        c = self.cov / self.cov[0, 0] + WHITE * np.eye(SAMPLES)
+        g = np.linalg.solve(n + ridge * np.trace(n) / np.trace(c) * c, e @ target.T).T
+        # 16-bit coefficients under a power-of-two scale
+        self.scale = 2.0 ** np.floor(np.log2(32767 / np.abs(g).max()))
+        self.gq = np.round(g * self.scale)
+        self.g = self.gq / self.scale
+        # tap noise power against the power of one sample, and the programmed noise multiple
+        self.tap_noise = np.einsum("ij,jk,ik->i", self.g, self.cov, self.g) / self.cov[0, 0]
+        self.mult = NOISE_MULT * self.tap_noise[1:-1].max()
+
+    def response(self, delay):
+        """Taps for one wave of unit amplitude starting `delay` after the nominal start."""
+        return self.g @ ef.filtered_envelope(self.t - delay)
+
+
+def lock_bias(model, rho, delay, start=0.0):
+    """Where the ground wave lies after the tracking point once the carrier loop sits where the
+    noise-free composite phase at the tracking point is 0 (as the ECD study's loop does)."""
+    rho = np.asarray(rho, complex)
+    delay = np.asarray(delay, float)
+    tau = np.zeros(rho.shape) + start
+    for _ in range(30):
+        z = np.exp(-2j * np.pi * tau / CARRIER) * (model.shape(-tau) + rho * model.shape(-tau - delay))
+        tau = tau + CARRIER / (2 * np.pi) * np.angle(z)
+    return tau
+
+
+def period_samples(rng, design, snr_db, groups, ground, rho, delay, normalize=True):
+    """Aligned period sums, one row per trial. The ground wave starts `ground` after the nominal
+    start with the carrier phase the loop gives it there, every trial draws its sub-sample offset
+    and the noise of 8 * groups pulses, and the sums are normalized to 16 bits as the engine does."""
+    trials = len(ground)
+    n = PULSES * groups
+    sigma = sigma_combined(snr_db)
+    chol = np.linalg.cholesky(design.cov + 1e-12 * np.eye(SAMPLES))
+    u = rng.uniform(0, 1, trials)
+    phase0 = np.exp(-2j * np.pi * ground / CARRIER)
+    out = np.zeros((trials, SAMPLES), complex)
+    for i in range(trials):
+        t = design.t - STEP * u[i]
+        clean = ef.filtered_envelope(t - ground[i]) + rho[i] * ef.filtered_envelope(t - ground[i] - delay[i])
+        white = rng.standard_normal(SAMPLES) + 1j * rng.standard_normal(SAMPLES)
+        raw = n * AMP / 2 * phase0[i] * clean + np.sqrt(n / 2) * sigma * (chol @ white)
+        out[i] = align_matrix(u[i]) @ raw
+    if normalize:
+        # the engine's power-of-two normalization to 16-bit samples
+        top = np.abs(np.concatenate([out.real, out.imag], 1)).max(1)
+        shift = 2.0 ** (np.floor(np.log2(32767 / top)))
+        out = np.round(out.real * shift[:, None]) + 1j * np.round(out.imag * shift[:, None])
+    return out
+
+
+def parabola(p, i):
+    """Offset and peak of the parabola through taps i - 1, i, i + 1 (i a local maximum)."""
+    den = p[i - 1] - 2 * p[i] + p[i + 1]
+    if den >= 0:
+        return 0.0, p[i]
+    off = 0.5 * (p[i - 1] - p[i + 1]) / den
+    return off, p[i] + 0.25 * (p[i + 1] - p[i - 1]) * off
+
+
+def scan(design, r, ground_frac=GROUND_FRAC, sky_frac=SKY_FRAC, dist=SKY_DIST, floor_samples=FLOOR_SAMPLES):
+    """The engine's rules on one period: h = G r, local maxima, thresholds, interpolation."""
+    h = design.g @ r
+    p = h.real ** 2 + h.imag ** 2
+    floor = np.mean(np.abs(r[:floor_samples]) ** 2)
+    peak = np.zeros(TAPS, bool)
+    peak[1:-1] = (p[1:-1] >= p[:-2]) & (p[1:-1] >= p[2:])
+    top = p.max()
+    cand = np.flatnonzero(peak & (p >= ground_frac * top))
+    res = {"found": False, "floor": floor}
+    if len(cand) == 0:
+        res["ground"] = np.nan
+        return res
+    ig = cand[0]
+    og, pg = parabola(p, ig)
+    res["ground"] = design.taps[ig] + STEP * og
+    later = np.flatnonzero(peak & (np.arange(TAPS) >= ig + dist))
+    if len(later) == 0:
+        return res
+    js = later[np.argmax(p[later])]
+    limit = design.mult * floor
+    if p[js] < sky_frac * p[ig] or p[js] < limit:
+        return res
+    osk, ps = parabola(p, js)
+    res.update(found=True, delay=STEP * (js + osk - ig - og), ratio=ps / pg,
+               phase=np.angle(h[js] * np.conj(h[ig])))
+    res["edge"] = res["delay"] < LEADING_EDGE
+    return res
+
+
+def crb(design, snr_db, groups, ground, rho, delay):
+    """Cramer-Rao bounds on the sky delay (us), power ratio (dB) and relative phase (degrees)
+    of the two-wave model: ground amplitude, phase and delay, sky ratio, phase and delay, in
+    white noise after the front end, on the aligned sample grid."""
+    n = PULSES * groups
+    sigma2 = sigma_combined(snr_db) ** 2 * n
+    cinv = np.linalg.inv(sigma2 * design.cov + 1e-9 * sigma2 * np.eye(SAMPLES))
+    a0 = n * AMP / 2
+
+    def wave(x):
+        amp, ph, tg, ratio, psi, d = x
+        e = ef.filtered_envelope
+        return amp * np.exp(1j * ph) * (e(design.t - tg) + ratio * np.exp(1j * psi) * e(design.t - tg - d))
+
+    x0 = np.array([a0, 0.0, ground, abs(rho), np.angle(rho), delay])
+    steps = np.array([a0 * 1e-4, 1e-4, 1e-3, 1e-4, 1e-4, 1e-3])
+    jac = np.stack([(wave(x0 + s * np.eye(6)[k]) - wave(x0 - s * np.eye(6)[k])) / (2 * s)
+                    for k, s in enumerate(steps)], 1)
+    fim = 2 * np.real(jac.conj().T @ cinv @ jac)
+    var = np.diag(np.linalg.inv(fim))
+    return (np.sqrt(var[5]), 20 / np.log(10) * np.sqrt(var[3]) / abs(rho), np.degrees(np.sqrt(var[4])))
+
+
+def wrap_deg(x):
+    return (np.degrees(x) + 180) % 360 - 180
+
+
+def row(design, model, seed, snr_db, groups, amp, low, high, trials=50, with_bound=True):
+    """One acceptance row: estimates and bounds over `trials` draws."""
+    rng = np.random.default_rng(seed)
+    delay = rng.uniform(low, high, trials)
+    psi = rng.uniform(0, 2 * np.pi, trials)
+    rho = amp * np.exp(1j * psi)
+    ground = lock_bias(model, rho, delay)
+    r = period_samples(rng, design, snr_db, groups, ground, rho, delay)
+    found = 0
+    err_d, err_p, err_ph, bounds = [], [], [], []
+    for i in range(trials):
+        res = scan(design, r[i])
+        if amp > 0 and with_bound:
+            bounds.append(crb(design, snr_db, groups, ground[i], rho[i], delay[i]))
+        if not res["found"]:
+            continue
+        found += 1
+        if amp > 0:
+            err_d.append(res["delay"] - delay[i])
+            err_p.append(10 * np.log10(res["ratio"] / amp ** 2))
+            err_ph.append(wrap_deg(res["phase"] - psi[i]))
+    out = {"found": found, "trials": trials}
+    if err_d:
+        err_d, err_p, err_ph = map(np.array, (err_d, err_p, err_ph))
+        out.update(d_rms=np.sqrt(np.mean(err_d ** 2)), d_mean=err_d.mean(), d_worst=np.abs(err_d).max(),
+                   p_rms=np.sqrt(np.mean(err_p ** 2)), ph_rms=np.sqrt(np.mean(err_ph ** 2)))
+    if bounds:
+        b = np.array(bounds)
+        out.update(b_d=np.sqrt(np.mean(b[:, 0] ** 2)), b_p=np.sqrt(np.mean(b[:, 1] ** 2)),
+                   b_ph=np.sqrt(np.mean(b[:, 2] ** 2)))
+    return out
+
+
+def describe(name, out):
+    text = f"{name}: found {out['found']} of {out['trials']}"
+    if "d_rms" in out:
+        text += (f"; sky delay RMS {out['d_rms']:.2f} us (bound {out['b_d']:.2f}), mean {out['d_mean']:+.2f} us, "
+                 f"worst {out['d_worst']:.2f} us; power ratio RMS {out['p_rms']:.2f} dB (bound {out['b_p']:.2f}); "
+                 f"phase RMS {out['ph_rms']:.1f} deg (bound {out['b_ph']:.1f})")
+    elif "b_d" in out:
+        text += f"; bounds {out['b_d']:.2f} us, {out['b_p']:.2f} dB, {out['b_ph']:.1f} deg"
+    return text
+
+
+def target_rows(design, model, seed, quick=False):
+    rows = [
+        ("10 dB, 64 groups, amplitude 0.5, 25 to 100 us", 10.0, 64, 0.5, 25.0, 100.0),
+        ("10 dB, 64 groups, amplitude 2.0, 25 to 100 us", 10.0, 64, 2.0, 25.0, 100.0),
+        ("10 dB, 64 groups, amplitude 0.3, 30 to 100 us", 10.0, 64, 0.3, 30.0, 100.0),
+        ("10 dB, 64 groups, no sky wave", 10.0, 64, 0.0, 25.0, 100.0),
+        ("10 dB, 64 groups, amplitude 0.5, 10 to 25 us", 10.0, 64, 0.5, 10.0, 25.0),
+    ]
+    results = []
+    for k, (name, snr, groups, amp, low, high) in enumerate(rows):
+        out = row(design, model, seed + k, snr, groups, amp, low, high, with_bound=not quick)
+        results.append((name, out))
+    return results
+
+
+# ECD weights from a sky record
+
+
+def fit_weights(cols, pts, ridge, model):
+    """Weights of the ECD fit over points `pts` for the columns [shape, -slope, ignored...],
+    weighted by (C + ridge I)^-1 with C the points' noise covariance at unit mean diagonal."""
+    m = np.stack([c[pts] for c in cols], 1)
+    cov = model.gram[np.ix_(pts, pts)]
+    cov = cov * len(pts) / np.trace(cov)
+    cinv = np.linalg.inv(cov + ridge * np.eye(len(pts)))
+    fit = np.linalg.solve(m.T @ cinv @ m, m.T @ cinv)
+    top = max(np.abs(fit[0]).max(), np.abs(fit[1]).max() / 64)
+    k0 = 2.0 ** np.floor(np.log2(32767 / top))
+    w0 = np.zeros(ef.POINTS)
+    w1 = np.zeros(ef.POINTS)
+    w0[pts] = np.round(k0 * fit[0])
+    w1[pts] = np.round(k0 * fit[1] / 64)
+    return w0, w1
+
+
+def sky_set(model, record, procedure):
+    """The weight set that software writes for a slot from its sky record.
+
+    "envelope": the fitted shape is the expected composite of the ground wave and the reported
+    sky wave, projected on the carrier where the loop will sit, so the fit reads the ground
+    wave's envelope against that carrier and no column is spent on the sky wave.
+    "column": the recommended cold fit with its ignored column moved to the reported delay and
+    its shape moved to the expected lock point.
+    Both are fitted on points 3 to 12 with the ridge 1e-4 of the cold weights."""
+    pts = np.arange(3, 13)
+    tp = ef.T_POINT
+    rho = np.sqrt(record["ratio"]) * np.exp(1j * record["phase"])
+    d = record["delay"]
+    bias = float(lock_bias(model, np.array([rho]), np.array([d]))[0])
+    if procedure == "envelope":
+        rot = np.exp(-2j * np.pi * bias / CARRIER)
+
+        def shape(t):
+            return np.real(rot * (model.exact_shape(t - bias) + rho * model.exact_shape(t - bias - d)))
+
+        cols = [shape(tp), -(shape(tp + 0.01) - shape(tp - 0.01)) / 0.02]
+    else:
+        s = model.exact_shape(tp - bias)
+        slope = (model.exact_shape(tp - bias + 0.01) - model.exact_shape(tp - bias - 0.01)) / 0.02
+        cols = [s, -slope, model.exact_shape(tp - bias - d)]
+    return fit_weights(cols, pts, 1e-4, model)
+
+
+def fit_rows(y, w0, w1):
+    """ecd_float.fit_many with one weight set per trial."""
+    a = np.sum(y * w0, 1)
+    b = np.sum(y * w1, 1)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        t1 = np.where(a > 0, 64 * b / a, 0.0)
+    shift = np.where(a > 0, np.clip(np.floor(t1 / 4 + 0.5), -3, 3), 0).astype(int)
+    over = (a > 0) & (np.abs(t1) >= 16)
+    shift = np.where(over, np.where(b >= 0, 3, -3), shift)
+    idx = np.clip(np.arange(ef.POINTS)[None, :] + shift[:, None], 0, ef.POINTS - 1)
+    moved = np.take_along_axis(y, idx, 1)
+    a = np.sum(moved * w0, 1)
+    b = np.sum(moved * w1, 1)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        t2 = 64 * b / a
+    ok = (a > 0) & (np.abs(t2) < 16)
+    return np.where(ok, 4 * shift + t2, np.nan)
+
+
+def ecd_run(model, w0, w1, scene, seed, groups=48, k=4, hyst_us=0.75):
+    """ecd_float.run with one weight set per trial and the unit's alignment (point 15
+    extrapolated); returns the trials on the right cycle and the ECD RMS error (us)."""
+    rng = np.random.default_rng(seed)
+    trials = len(scene["delay"])
+    chol = np.linalg.cholesky(ef.self_cov(model, sigma_combined(0.0), PULSES))
+    gain = PULSES * AMP / 2
+    delay = scene["delay"][:, None]
+    rho = scene["rho"][:, None]
+    u = scene["u"][:, None]
+
+    def clean(tau):
+        where = ef.T_POINT[None, :] - 4 * u - tau[:, None]
+        return gain * np.exp(-2j * np.pi * tau / CARRIER)[:, None] * (model.shape(where) + rho * model.shape(where - delay))
+
+    def track(pts):
+        return pts[:, 8] + (pts[:, 9] - pts[:, 8]) * u[:, 0]
+
+    tau = CARRIER * scene["cycle"]
+    for _ in range(20):
+        tau = tau + CARRIER / (2 * np.pi) * np.angle(track(clean(tau)))
+    bias = tau - CARRIER * scene["cycle"]
+    filt = np.zeros(trials)
+    count = np.zeros(trials, int)
+    for _ in range(groups):
+        noise = rng.standard_normal((trials, ef.POINTS)) + 1j * rng.standard_normal((trials, ef.POINTS))
+        pts = clean(tau) + noise @ chol.T
+        theta = np.angle(track(pts))
+        carrier = -CARRIER / (2 * np.pi) * theta
+        y = ef.align(np.real(pts * np.exp(-1j * theta)[:, None]), u, "extrapolated")
+        meas = np.clip(fit_rows(y, w0, w1) - carrier, -32.768, 32.768)
+        counts = ~np.isnan(meas)
+        gexp = np.minimum(k, np.floor(np.log2(count + 1)).astype(int))
+        new = np.where(count == 0, meas, filt + (meas - filt) / 2.0 ** gexp)
+        filt = np.where(counts, new, filt)
+        count = count + counts
+        decide = counts & (count >= 2 ** k) & (np.abs(filt) > CARRIER / 2 + hyst_us)
+        step = np.where(decide, np.floor((filt + CARRIER / 2) / CARRIER), 0)
+        filt = filt - CARRIER * step
+        tau = tau - CARRIER * step
+    right = np.abs(tau - bias) < CARRIER / 2
+    return int(right.sum()), float(np.sqrt(np.mean(filt ** 2))), right
+
+
+def cycle_scene(design, model, seed, trials=50, sets=1):
+    """The requirements' cycle-identification scene, cold and with a weight set written from a
+    sky period ahead of it. The sky period runs on the cycle that the slot starts on, and the ECD
+    filter then starts afresh on that cycle with the new set."""
+    cold_w0, cold_w1, _ = model.weights(3, 12, (45.0,), 1e-4)
+    tally = {"cold": [], "envelope": [], "column": [], "known": []}
+    reports = []
+    for k in range(sets):
+        rng = np.random.default_rng(seed + 1000 * k)
+        delay = rng.uniform(10.0, 65.0, trials)
+        psi = rng.uniform(0, 2 * np.pi, trials)
+        rho = 0.5 * np.exp(1j * psi)
+        scene = {"delay": delay, "rho": rho, "u": rng.uniform(0, 1, trials),
+                 "cycle": rng.integers(-1, 2, trials).astype(float)}
+        ground = lock_bias(model, rho, delay, CARRIER * scene["cycle"])
+        r = period_samples(rng, design, 0.0, 256, ground, rho, delay)
+        weights = {name: (np.zeros((trials, ef.POINTS)), np.zeros((trials, ef.POINTS))) for name in tally}
+        for i in range(trials):
+            res = scan(design, r[i])
+            reports.append((res, delay[i], psi[i]))
+            truth = {"delay": delay[i], "ratio": 0.25, "phase": psi[i]}
+            for name in tally:
+                if name == "known":
+                    w0, w1 = sky_set(model, truth, "envelope")
+                elif name == "cold" or not res["found"]:
+                    w0, w1 = cold_w0, cold_w1
+                else:
+                    w0, w1 = sky_set(model, res, name)
+                weights[name][0][i] = w0
+                weights[name][1][i] = w1
+        for name in tally:
+            tally[name].append(ecd_run(model, *weights[name], scene, seed + 7 + 1000 * k)[:2])
+    return tally, reports
+
+
+def print_design(design):
+    p = design.response(40.0) ** 2
+    i0 = int(np.argmax(p))
+    early = " ".join(f"{p[i0 - k] / p[i0]:.2f}" for k in range(1, 6))
+    side = max(p[:i0 - 6].max(initial=0), p[i0 + 7:].max(initial=0)) / p[i0]
+    print(f"G: {TAPS} taps every {STEP:.0f} us from {design.taps[0]:+.0f} us after the ground wave's nominal start "
+          f"({design.taps[0] - TRACK_OFFSET:+.0f} us from the tracking point), Gaussian response of {WIDTH:g} us, "
+          f"ridge {RIDGE:g}, 16-bit coefficients at scale 2^{int(np.log2(design.scale))}, largest |G| {int(np.abs(design.gq).max())}")
+    print(f"  samples {design.sky_ofs} to {design.sky_ofs + SAMPLES - 1} of the window: {design.t[0]:+.0f} to "
+          f"{design.t[-1]:+.0f} us after the ground wave's start")
+    print(f"  response to one wave at 40 us: power {early} of the peak 4 to 20 us early; "
+          f"largest 28 us or more away {10 * np.log10(max(side, 1e-12)):.1f} dB")
+    print(f"  tap noise power against one sample's: {design.tap_noise.min():.3f} to {design.tap_noise.max():.3f}; "
+          f"ground-wave power leaking into the floor samples: "
+          f"{10 * np.log10(np.mean(ef.filtered_envelope(design.t[:FLOOR_SAMPLES]) ** 2) + 1e-30):.1f} dB of the peak; "
+          f"programmed noise multiple {design.mult:.1f}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sweep", action="store_true", help="compare regularizations and sample offsets")
+    parser.add_argument("--sets", type=int, default=1, help="sets of 50 trials in the cycle scene")
+    parser.add_argument("--dump-g", action="store_true", help="print the 16-bit G of the recommended bank")
+    args = parser.parse_args()
+    model = ef.Model()
+
+    if args.sweep:
+        for ofs in (0, 2, 4):
+            for width in (5.0, 6.0, 7.0):
+                for ridge in (1e-3, 3e-3):
+                    d = Design(ofs, FIRST_TAP, ridge, width)
+                    res = target_rows(d, model, args.seed, quick=True)
+                    text = " | ".join(f"{o['found']}" + (f" {o['d_rms']:.2f}/{o['d_mean']:+.2f}us {o['p_rms']:.2f}dB "
+                                                         f"{o['ph_rms']:.1f}deg" if "d_rms" in o else "")
+                                      for _, o in res)
+                    print(f"SKY_OFS {ofs} width {width:g} ridge {ridge:g}: {text}")
+        return
+
+    design = Design()
+    print_design(design)
+    if args.dump_g:
+        for i in range(TAPS):
+            print(f"  G[{i}]:", " ".join(str(int(v)) for v in design.gq[i]))
+    print(f"settings: SKY_OFS {SKY_OFS}, floor from samples 0 to {FLOOR_SAMPLES - 1}, ground fraction "
+          f"{GROUND_FRAC:g}, sky fraction {SKY_FRAC:g}, distance {SKY_DIST} taps ({SKY_DIST * STEP:.0f} us), "
+          f"noise multiple {NOISE_MULT:g} times the largest tap noise")
+    for name, out in target_rows(design, model, args.seed):
+        print(describe(name, out))
+
+    tally, reports = cycle_scene(design, model, args.seed + 100, sets=args.sets)
+    found = [r for r, _, _ in reports if r["found"]]
+    errs = np.array([r["delay"] - d for r, d, _ in reports if r["found"]])
+    print(f"cycle scene, 0 dB, sky wave 0.5 at 10 to 65 us, one 256-group sky period on the starting cycle: "
+          f"found {len(found)} of {len(reports)}, sky delay RMS {np.sqrt(np.mean(errs ** 2)):.2f} us")
+    for name, label in (("cold", "cold, set 0 (column at 45 us)"),
+                        ("column", "sky set, column at the reported delay (recommended)"),
+                        ("envelope", "sky set, two-wave envelope"),
+                        ("known", "two-wave envelope from the true sky wave (reference)")):
+        per = tally[name]
+        right = np.mean([r for r, _ in per])
+        rms = np.mean([e for _, e in per])
+        text = f"  {label}: {right:.1f} of 50 on the right cycle, ECD RMS {rms:.2f} us"
+        if len(per) > 1:
+            text += f" (mean of {len(per)} sets; {sum(r >= 49 for r, _ in per)} reach 49)"
+        print(text)
+
+if __name__ == "__main__":
+    main()
