@@ -381,7 +381,7 @@ def cycle_scene(design, model, seed, trials=50, sets=1):
     sky period ahead of it. The sky period runs on the cycle that the slot starts on, and the ECD
     filter then starts afresh on that cycle with the new set."""
     cold_w0, cold_w1, _ = model.weights(3, 12, (45.0,), 1e-4)
-    tally = {"cold": [], "envelope": [], "column": [], "known": []}
+    tally = {"cold": [], "envelope": [], "column": [], "known": [], "known column": []}
     reports = []
     for k in range(sets):
         rng = np.random.default_rng(seed + 1000 * k)
@@ -398,8 +398,8 @@ def cycle_scene(design, model, seed, trials=50, sets=1):
             reports.append((res, delay[i], psi[i]))
             truth = {"delay": delay[i], "ratio": 0.25, "phase": psi[i]}
             for name in tally:
-                if name == "known":
-                    w0, w1 = sky_set(model, truth, "envelope")
+                if name.startswith("known"):
+                    w0, w1 = sky_set(model, truth, "column" if name.endswith("column") else "envelope")
                 elif name == "cold" or not res["found"]:
                     w0, w1 = cold_w0, cold_w1
                 else:
@@ -435,6 +435,8 @@ def main():
     parser.add_argument("--sweep", action="store_true", help="compare regularizations and sample offsets")
     parser.add_argument("--sets", type=int, default=1, help="sets of 50 trials in the cycle scene")
     parser.add_argument("--dump-g", action="store_true", help="print the 16-bit G of the recommended bank")
+    parser.add_argument("--seeds", type=int, default=0, help="repeat the target rows, without bounds, for this many "
+                        "further seeds")
     args = parser.parse_args()
     model = ef.Model()
 
@@ -460,6 +462,10 @@ def main():
           f"noise multiple {NOISE_MULT:g} times the largest tap noise")
     for name, out in target_rows(design, model, args.seed):
         print(describe(name, out))
+    for seed in range(args.seed + 10, args.seed + 10 * (args.seeds + 1), 10):
+        text = " | ".join(f"{o['found']}" + (f" {o['d_rms']:.2f}/{o['d_mean']:+.2f} us {o['p_rms']:.2f} dB {o['ph_rms']:.1f} deg"
+                                             if "d_rms" in o else "") for _, o in target_rows(design, model, seed, quick=True))
+        print(f"  seed {seed}: {text}")
 
     tally, reports = cycle_scene(design, model, args.seed + 100, sets=args.sets)
     found = [r for r, _, _ in reports if r["found"]]
@@ -467,9 +473,10 @@ def main():
     print(f"cycle scene, 0 dB, sky wave 0.5 at 10 to 65 us, one 256-group sky period on the starting cycle: "
           f"found {len(found)} of {len(reports)}, sky delay RMS {np.sqrt(np.mean(errs ** 2)):.2f} us")
     for name, label in (("cold", "cold, set 0 (column at 45 us)"),
-                        ("column", "sky set, column at the reported delay (recommended)"),
-                        ("envelope", "sky set, two-wave envelope"),
-                        ("known", "two-wave envelope from the true sky wave (reference)")):
+                        ("envelope", "sky set, two-wave envelope (recommended)"),
+                        ("column", "sky set, column at the reported delay"),
+                        ("known", "two-wave envelope from the true sky wave (reference)"),
+                        ("known column", "column at the true delay (reference)")):
         per = tally[name]
         right = np.mean([r for r, _ in per])
         rms = np.mean([e for _, e in per])

@@ -1,0 +1,725 @@
+Sky-wave estimation (bg_sky)
+============================
+
+.. note::
+
+   This is the specification of a unit that is not yet in the RTL. The
+   registers, the shadow word and the record below are proposals of this
+   section. The interface specification does not list them yet, and they
+   change there first if the two disagree.
+
+``bg_sky`` estimates, for every slot with its SKY bit set, the sky wave that
+follows the ground wave: its delay after the ground wave, its power against
+the ground wave and its carrier phase against the ground wave. For every
+tracked pulse of the slot the correlator returns 48 consecutive 250 kHz
+samples per channel around the leading edge, and ``bg_track`` combines the
+channels as it does for the delay points. We turn each pulse back by the
+group's predicted carrier phase, move it onto the tracking point's grid and
+add it into the slot's period accumulator. After ``2^S`` locked groups the
+accumulator holds a clean copy of the pulse as received, ground and sky wave
+together. An engine then deconvolves it with a matrix ``G`` that software
+computes from the pulse shape, finds the ground and the sky wave as local
+maxima of the result and sends one sky record per period.
+
+Software uses the record to tell the ECD fit where the sky wave is. The ECD
+weights become eight sets, and a slot names the set it uses. With every SKY
+bit clear and every slot on set 0, all records and registers are those of
+release 1.1.
+
+The unit exists when ``CFG.sky_en`` is 1 (the default build). The reduced
+build leaves it out, together with weight sets 1 to 7.
+
+Operation
+---------
+
+The unit has three parts, each a module of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - job
+   * - ``bg_sky_acc``
+     - per-slot period bookkeeping, rotation, alignment and accumulation
+       into the double-banked accumulators; queues finished banks
+   * - ``bg_sky_engine``
+     - normalization, ``h = G r``, tap powers, noise floor, the local-maximum
+       rules, interpolation, phase and the record
+   * - ``bg_sky_gram``
+     - the two ``G`` banks and their host port
+
+Ports
+-----
+
+The struct types are type parameters with ``bg_pkg`` defaults. ``CFG`` is
+the configuration parameter (``sky_en``, ``num_slots``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 20 48
+
+   * - port
+     - dir
+     - type
+     - use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - core clock, asynchronous active-low reset
+   * - ``smp_i``, ``smp_valid_i``, ``smp_ready_o``
+     - in
+     - ``bg_sky_smp_t``
+     - combined sky samples from ``bg_track``, 48 beats per pulse
+   * - ``grec_i``, ``grec_valid_i``
+     - in
+     - ``bg_rec_t``
+     - group records of ``bg_ecd`` as they go to ``bg_host`` (watched, no
+       ready)
+   * - ``cfg_i``, ``cfg_valid_i``, ``cfg_ready_o``
+     - in
+     - ``bg_cfgbc_t``
+     - config broadcast; the ``SKY`` word and the commit's ``restart`` mark
+       are used
+   * - ``glb_i``
+     - in
+     - ``bg_glb_t``
+     - levels: the ``SKY_*`` global registers
+   * - ``g_req_i``, ``g_req_valid_i``, ``g_req_ready_o``
+     - in
+     - ``bg_sky_greq_t``
+     - host access to the ``G`` banks
+   * - ``g_rsp_o``, ``g_rsp_valid_o``
+     - out
+     - ``bg_sky_grsp_t``
+     - read data, one cycle after the request's handshake
+   * - ``rec_o``, ``rec_valid_o``, ``rec_ready_i``
+     - out
+     - ``bg_rec_t``
+     - sky records to ``bg_host``
+   * - ``stat_o``, ``stat_valid_o``
+     - out
+     - ``bg_sky_stat_t``
+     - newest result of a slot, with every record, for its status words
+   * - ``evt_o``
+     - out
+     - ``bg_sky_evt_t``
+     - one-cycle pulse with the slot when its found or leading-edge flag
+       changes; period dropped
+   * - ``eng_o``
+     - out
+     - ``bg_sky_eng_t``
+     - level: engine busy, ``G`` bank in use, queue entries
+
+Every ready and valid output is 0 during reset.
+
+``bg_sky_smp_t`` carries ``slot``, ``seq`` and ``parity`` of the group,
+``pulse``, ``k`` (0 to 47) with ``last`` on 47, ``grp_last`` on the beats
+of the group's last tracked pulse, ``phase`` (the group's predicted carrier
+phase ``phi(G)``, 2^-32 turns), ``sub`` of the window, ``sat`` (the
+correlator's sample was at full scale in a channel) and the combined sample
+``re``, ``im`` (22-bit signed each). ``bg_track`` forms the sample exactly as
+a combined point (notch rotation, pulse alignment, bearing weights), with
+the correlator's 16-bit sample in place of the scaled correlation.
+
+Samples
+-------
+
+The correlator's sample pass returns samples ``m0 + SKY_OFS`` to
+``m0 + SKY_OFS + 47`` of the window, where ``m0`` is the window start of the
+interface specification. The ground wave's envelope starts about 8 + ``sub``
+samples of 4 us after ``m0`` (exactly there for a template with ``TRACK_PT`` 30 and an
+ECD of 0), so with ``SKY_OFS`` 0 the samples cover 32 us ahead of the ground
+wave's start to 156 us after it. ``SKY_OFS`` is 0 to 31, so the samples always
+lie inside the window's 79.
+
+Accumulation
+------------
+
+Per beat, with ``T`` the quarter-wave table of the ECD section and
+``q = rnd(-phase, 24) mod 256``:
+
+1. Rotation. ``z = rnd15((re, im) * (cs[q], sn[q]))``, complex, 23-bit
+   signed per part.
+2. Alignment. With ``u = sub[31:16]``, sample ``k`` is moved toward sample
+   ``k + 1``: ``x[k] = z[k] + floor(((z[k+1] - z[k]) * u + 2^15) / 2^16)``
+   for ``k`` 0 to 46, and ``x[47]`` is extrapolated with the step of samples
+   46 and 47, as ``bg_ecd`` does with point 15, and saturated to 24 bits
+   per part. Beat ``k`` leaves the alignment when beat ``k + 1`` has
+   arrived.
+3. Accumulation. ``acc[s][b][k] = x[k]`` for the first pulse of a period and
+   ``acc[s][b][k] + x[k]`` after it, 40-bit signed per part, where ``b`` is
+   the slot's fill bank. No overflow can occur, because a period has at
+   most 2^16 pulses of at most 2^23.
+
+After the alignment, sample ``k`` lies ``4 (k + SKY_OFS - 8)`` samples after
+the template's tap 0, whatever ``sub`` and ``m0`` are, so pulses of different
+groups add on one grid even when the window start moves by a sample.
+
+A group's pulses are accumulated when the slot has SKY set and its last group
+record had lock set. The group counts when its own record arrives with lock
+set, and the period ends with the record of its ``2^S``-th counted group.
+The period restarts, with no record, when any of these arrives for the slot:
+
+* a group record without lock, with slip, with start, or marking a
+  signature switch of a NULL slot;
+* a commit with ``restart`` marked (``bg_host`` marks a commit that changes
+  words 1 to 8 of the slot or its ``SKY``, ``S`` or ``SKY_OFS``), and a
+  commit that disables the slot;
+* a pulse of a new group before the record of the slot's previous accumulated
+  group (a late group update).
+
+A time-base step and a change of ``GBANK`` or ``ESET`` do not restart it. A
+restart clears the slot's group count, so the next accumulated pulse writes.
+
+Double banks and the queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slot has two banks of 48 complex sums. At a period end the fill bank is
+handed to the engine and the other bank becomes the fill bank. The queue
+entry holds the slot, the bank, the ``G`` bank named by the slot's ``GBANK``
+at that moment, the group count, the sequence, parity and time of the last
+group and the saturation flag. The queue has one entry per slot at most, so
+it is 32 deep. If a slot's period ends while its previous entry is still
+queued, the finished period is dropped (``SKY_DROP`` counts it), and its bank
+stays the fill bank. With the engine's pace below this cannot happen while
+``S`` is at least 4.
+
+The accumulators are one ``bg_ram_tp`` of 3,072 words of 80 bits (32 slots,
+two banks, 48 samples), 245,760 bits. The accumulation's read-modify-write
+owns the read port while beats flow, and the engine reads in the gaps. A
+pulse's 48 beats write 48 different words, and two pulses of one slot are a
+window apart, so the read-modify-write needs no bypass.
+
+Engine
+------
+
+The engine takes one queue entry at a time.
+
+Normalization. It reads the bank once to find
+``m = max |acc|`` over the 96 parts, and then again to form
+``r[k] = rnd(acc[k], sr)`` with ``sr`` the smallest shift such that
+``m < 2^(14 + sr)``, so every part of ``r`` fits 16 bits. The noise floor is
+formed on the second pass from the first ``2^NFS`` samples:
+``fl = (sum over k < 2^NFS of re^2 + im^2) >> NFS``.
+
+Deconvolution. ``h[i] = sum over k of G[i][k] r[k]`` for ``i`` below the
+bank's ``NT`` rows, separately for the real and imaginary parts, exact
+(38-bit signed). ``G`` is 16-bit signed. Two multipliers take the real and
+the imaginary product of one coefficient per cycle, with multiply and
+accumulate in separate stages, so a bank of 32 rows takes 1,536 cycles.
+
+Powers. With ``sh`` the smallest shift such that every part of every ``h[i]``
+is below ``2^(14 + sh)`` in magnitude, ``h16[i] = rnd(h[i], sh)`` and
+``p[i] = h16_re^2 + h16_im^2`` (30-bit unsigned). The powers are kept in
+registers, and the scan below reads them one per cycle.
+
+Local maxima. Tap ``i`` (1 to ``NT - 2``) is a local maximum when
+``p[i] >= p[i-1]`` and ``p[i] >= p[i+1]``. With ``pmax`` the largest power:
+
+* The ground wave is the first local maximum ``g`` with
+  ``256 p[g] >= GFRAC * pmax``. Without one, the record has the no-ground
+  flag and no estimate.
+* The sky wave is the strongest local maximum ``s`` with ``s >= g + DIST``
+  (the first of equal ones). It is found when
+  ``65536 p[s] >= SFRAC * p[g]`` and
+  ``16 p[s] 2^(2 sh) >= NM * 2^NE * fl``. Both comparisons are exact.
+
+Interpolation. At a local maximum ``i`` with ``a = p[i-1]``, ``b = p[i]``,
+``c = p[i+1]`` and ``den = 2 (2b - a - c)``, the library divider
+(``FRAC_W`` 8) gives ``d = floor(|c - a| * 2^8 / den)``, signed like
+``c - a``, which is the offset of the parabola's vertex toward tap ``i + 1``
+in 2^-8 taps, from -128 to 128. A ``den`` of 0 gives ``d = 0``. The
+interpolated power is ``P = b + floor((c - a) * d / 2^10)``.
+
+Delays, in 2^-8 samples, with the bank's grid ``FIRST`` and ``TSTEP``:
+
+``ground = FIRST + g * TSTEP + rnd(dg * TSTEP, 8)``
+
+``sky = (s - g) * TSTEP + rnd((ds - dg) * TSTEP, 8)``
+
+Ratio. The library divider gives ``floor(Ps * 2^12 / Pg)``, saturated to
+16 bits.
+
+Phase. The library CORDIC (vectoring, 16-bit angle) gives the angles of
+``h16[g]`` and ``h16[s]``, and the relative phase is their difference modulo
+2^16, in 2^-16 turns. It is the phase of the sky wave's baseband against the
+ground wave's. The synthesizer's sky-wave phase ``psi`` at delay ``D``
+samples shows as ``psi - 2 pi D / 10``.
+
+The leading-edge flag is set when the sky wave is found and ``sky < EDGE``.
+
+An entry takes about 1,850 cycles: two reads of the bank (about 110 cycles),
+1,536 products, 32 power products, the scan, three divisions of about 25
+cycles and two CORDIC runs. 32 entries thus finish in under 60,000 cycles,
+200 us at 320 MHz, while the shortest period (16 groups) lasts more than
+0.6 s.
+
+The ``G`` banks
+~~~~~~~~~~~~~~~
+
+Each bank holds 32 rows of 48 coefficients (1,536 words of 16 bits), and the
+two banks are one ``bg_ram_tp`` of 3,072 words. The host port and the engine
+share the RAM (the host's write uses the write port, and its read waits for a
+free read cycle of the engine). Each bank has its tap grid and row count in
+``SKY_GRID``.
+
+A write to a bank's coefficients or grid while the engine computes ``h`` from
+that bank takes effect at once. The engine then marks the entry: its record
+has the ``G`` written flag, found 0 and no estimate, and the slot's status
+and its events stay as they were. ``SKY_ENGINE`` shows the bank in use, so
+software that rewrites a bank can wait until no slot names it and the engine
+is not using it.
+
+Records and status
+------------------
+
+Every queue entry gives one sky record (type 0x03). The period ends with the
+slot's group record of its last group on ``grec_i``, so the sky record
+always follows that record in the ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 15 73
+
+   * - beat
+     - bits
+     - sky record field
+   * - 0
+     - [7:0]
+     - type, 0x03
+   * - 0
+     - [12:8]
+     - slot
+   * - 0
+     - [13]
+     - parity of the period's last group
+   * - 0
+     - [31:16]
+     - sequence of the period's last group
+   * - 0
+     - [47:32]
+     - flags: [0] found, [1] inside the leading edge, [2] saturated,
+       [3] ``G`` bank, [4] no ground wave, [5] ``G`` written during the
+       computation, [9] a record was dropped before this one
+   * - 0
+     - [63:48]
+     - groups in the period
+   * - 1
+     - [31:0], [63:32]
+     - time of the period's last group, nanoseconds and seconds [31:0]
+   * - 2
+     - [15:0]
+     - ground-wave delay after the tracking point, signed 2^-8 samples
+   * - 2
+     - [31:16]
+     - sky delay after the ground wave, unsigned 2^-8 samples (0 when not
+       found)
+   * - 2
+     - [47:32]
+     - sky-to-ground power ratio, unsigned 2^-12
+   * - 2
+     - [63:48]
+     - relative phase, 2^-16 turns
+   * - 3
+     - [15:0], [21:16]
+     - noise floor: ``fl`` with the exponent ``2 sr``, so the floor is
+       ``fl * 2^(2 sr)`` in squared sample units per period
+   * - 3
+     - [28:24], [36:32]
+     - taps ``g`` and ``s``
+
+Other bits are 0. Saturated means that a sample of the period came from a
+full-scale correlator sample. With the no-ground or the ``G`` written flag,
+beats 2 and 3 are 0.
+
+The status words of slot ``s`` hold the fields of its newest record that
+has neither of those flags. The event fires when found or inside the leading
+edge differs from the slot's previous status (after reset, from 0).
+
+Registers
+---------
+
+The proposed addresses lie in blocks that the register map leaves free.
+
+.. list-table:: Global registers (``SKY_*``, reset 0 unless given)
+   :header-rows: 1
+   :widths: 14 18 8 60
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0xA00
+     - ``SKY_RULE``
+     - RW
+     - [4:0] ``DIST`` taps, [9:8] ``NFS``, [23:16] ``GFRAC`` in 2^-8
+   * - 0xA04
+     - ``SKY_SFRAC``
+     - RW
+     - [15:0] ``SFRAC`` in 2^-16
+   * - 0xA08
+     - ``SKY_NOISE``
+     - RW
+     - [15:0] ``NM`` in 2^-4, [21:16] ``NE``
+   * - 0xA0C
+     - ``SKY_EDGE``
+     - RW
+     - [15:0] ``EDGE``, 2^-8 samples
+   * - 0xA10 + 4b
+     - ``SKY_GRID[b]``
+     - RW
+     - bank ``b``: [15:0] ``FIRST``, signed 2^-8 samples after the tracking
+       point; [31:16] ``TSTEP``, 2^-8 samples
+   * - 0xA18
+     - ``SKY_ROWS``
+     - RW
+     - [5:0] ``NT`` of bank 0, [13:8] of bank 1 (3 to 32; other values act
+       as 32)
+   * - 0xA20
+     - ``SKY_ENGINE``
+     - RO
+     - [0] busy, [1] bank in use, [13:8] queue entries
+   * - 0xA24
+     - ``SKY_DROP``
+     - RO, write clears
+     - periods dropped
+   * - 0xA28
+     - ``SKY_EVENT``
+     - W1C
+     - per slot: found or leading-edge flag changed
+   * - 0xA2C
+     - ``SKY_MASK``
+     - RW
+     - per slot: the event raises ``IRQ_STATUS`` bit 13 (SKY)
+   * - 0x6000 + 0x1000b + 0x80i + 4j
+     - ``SKY_G[b][i]``
+     - RW
+     - bank ``b``, row ``i``: [15:0] column ``2j``, [31:16] column
+       ``2j + 1``, ``j`` 0 to 23
+   * - 0xB00 + 0x80(n-1) + 4j
+     - ``ECD_W0[n][j]``
+     - RW
+     - weight set ``n`` (1 to 7), first weight of delay point ``j``
+   * - 0xB40 + 0x80(n-1) + 4j
+     - ``ECD_W1[n][j]``
+     - RW
+     - second weight
+
+Set 0 stays at ``ECD_W0`` and ``ECD_W1`` (0x800, 0x840).
+
+.. list-table:: ``SKY`` shadow word of slot ``s`` (0x3080 + 4s, reset 0)
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - [0]
+     - ``SKY``
+     - sky estimation on
+   * - [4:1]
+     - ``S``
+     - period of ``2^S`` groups, 4 to 12
+   * - [12:8]
+     - ``SKY_OFS``
+     - first sample after the window start, 0 to 31
+   * - [13]
+     - ``GBANK``
+     - ``G`` bank
+   * - [18:16]
+     - ``ESET``
+     - ECD weight set, also with ``SKY`` clear
+
+The word is a shadow word like ``WEIGHT2``: committed with the slot's 16,
+refused while the slot's commit is pending, and 0 after reset.
+
+.. list-table:: Status words of slot ``s`` (0x2800 + 16s, RO)
+   :header-rows: 1
+   :widths: 14 86
+
+   * - offset
+     - fields
+   * - +0x0
+     - [0] found, [1] inside the leading edge, [2] saturated, [3] bank,
+       [31:16] sequence
+   * - +0x4
+     - [15:0] ground delay, [31:16] sky delay
+   * - +0x8
+     - [15:0] power ratio, [31:16] relative phase
+   * - +0xC
+     - [15:0] noise floor, [21:16] its exponent
+
+Spacing rule
+~~~~~~~~~~~~
+
+A SKY slot's window costs ``136 K`` cycles of the correlator (``K``
+channels: 272 with two, 408 with three). A commit of a slot with ``SKY`` set
+is refused, like the other refused commits, when ``S`` is outside 4 to 12 or
+when ``SPACING * DIV`` is below ``ceil(32 * 136 K / 0.75)`` cycles (11,606
+with two channels, 17,408 with three), with the ``DIV`` in force at the
+commit. That keeps the correlator at or below 75% with all 32 slots on SKY,
+for example 544 samples at ``DIV`` 32 with the E channel. A burst of 32 SKY
+windows then drains in about 104 samples at ``DIV`` 32, inside the 256-entry
+sample ring. Software that lowers ``DIV`` commits its SKY slots again.
+
+ECD weight sets
+---------------
+
+``bg_ecd`` keeps eight weight sets of 16 pairs of weights, and each group
+uses the set named by its slot's ``ESET``, taken from the same commit as the
+slot's other ECD settings. The sets are a flop array of 4,096 bits, read at
+the group's point beats and again in the refit, as the single set was. Software writes a set only while no slot names it, and then moves a
+slot onto it with a commit, which takes effect at a group boundary.
+
+Recommended settings
+--------------------
+
+``dv/sky/sky_study.py`` models the estimator in floating point and sets the
+values below for the standard pulse through the front end, a 64-tap template
+and ``TRACK_PT`` 30. It prints ``G`` with ``--dump-g``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - setting
+     - value
+     - reason
+   * - ``SKY_OFS``
+     - 0
+     - four samples 20 to 32 us ahead of the ground wave for the floor,
+       where the ground wave's front-end ringing is 50 dB down
+   * - ``NT``, ``FIRST``, ``TSTEP``
+     - 32, -11,776 (-46 samples), 1,024 (4 samples)
+     - taps from 16 us before the ground wave's start to 108 us after it
+   * - ``G``
+     - coefficients at 2^13
+     - fitted to a Gaussian response of 6 us per wave (below)
+   * - ``NFS``
+     - 2
+     - four floor samples
+   * - ``GFRAC``
+     - 32 (1/8)
+     - below a ground wave 6 dB under a sky wave of amplitude 2.0
+   * - ``SFRAC``
+     - 2,621 (1/25)
+     - between the response's sidelobes (-22.6 dB) with noise on them and a sky
+       wave of amplitude 0.3 (-10.5 dB)
+   * - ``DIST``
+     - 3 (12 us)
+     - past the ground wave's own peak
+   * - ``NM``, ``NE``
+     - 442, 26
+     - four times the largest tap noise (27.6 sample noise powers) at the
+       coefficients' scale of 2^13
+   * - ``EDGE``
+     - 16,640 (65 samples)
+     - the envelope's peak
+
+Software computes ``G`` row by row. With ``e(t)`` the pulse envelope after
+the front end and ``t_k = 4 (k + SKY_OFS - 8)`` the sample times after the
+ground wave's nominal start, the rows minimize, over waves starting at every
+``d`` on a 0.5 us grid across the taps, the distance between ``G e(t_k - d)``
+and the Gaussian ``exp(-(tap_i - d)^2 / 72)``, plus ``3 * 10^-3`` times the
+row's noise power (the front end's noise covariance plus 1% white noise).
+The response is wider than the Gaussian: a wave at a tap gives 0.91, 0.68,
+0.42, 0.20 and 0.07 of the peak power 4 to 20 us away, and nothing above
+-22.6 dB further out. A narrower fit raises the noise, a wider one merges a
+sky wave 25 to 35 us late into the ground wave.
+
+A bank serves the slots with one pulse shape, ``TRACK_PT`` and
+``SKY_OFS``.
+
+Figures of the study
+~~~~~~~~~~~~~~~~~~~~
+
+At a per-pulse SNR of 10 dB in each loop (the loops combined at 45 degrees),
+one period of 64 groups, random sky-wave phase and 50 trials per row (seed
+1), the study finds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - row
+     - found
+     - delay RMS (bound), mean
+     - ratio RMS (bound)
+     - phase RMS (bound)
+     - target
+   * - 0.5, 25 to 100 us
+     - 49 of 50
+     - 2.26 (1.06), +0.39 us
+     - 0.86 (0.26) dB
+     - 6.5 (1.4) deg
+     - 2 us, 1 us, 1 dB, 10 deg
+   * - 2.0, 25 to 100 us
+     - 49 of 50
+     - 1.46 (0.52), -0.55 us
+     - 0.67 (0.13) dB
+     - 4.1 (0.6) deg
+     - the same
+   * - 0.3, 30 to 100 us
+     - 47 of 50
+     - 3.87 (1.62), +0.89 us
+     - 1.20 (0.36) dB
+     - 11.2 (2.0) deg
+     - found in 48
+   * - no sky wave
+     - 0 of 50
+     -
+     -
+     -
+     - at most 1
+   * - 0.5, 10 to 25 us
+     - 17 of 50
+     - 10.6 (3.0), +9.4 us
+     - 1.83 (3.20) dB
+     - 8.0 (8.1) deg
+     - reported only
+
+The bounds are the Cramer-Rao bounds of the two-wave model (ground amplitude,
+phase and delay, sky ratio, phase and delay) on the same 48 samples in the
+front end's noise, as an RMS over the row's draws. They hold for unbiased
+estimates, so a biased figure (10 to 25 us) can lie below its bound. With
+``--seeds 8`` the
+study repeats the rows for eight further seeds (11 to 81), which span:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 28 14 14
+
+   * - row
+     - found
+     - delay RMS, mean
+     - ratio RMS
+     - phase RMS
+   * - 0.5, 25 to 100 us
+     - 45 to 50
+     - 1.77 to 2.90 us, within 0.45 us
+     - 0.68 to 0.98 dB
+     - 5.4 to 8.2 deg
+   * - 2.0, 25 to 100 us
+     - 46 to 49
+     - 1.16 to 1.62 us, within 0.33 us
+     - 0.58 to 0.75 dB
+     - 3.3 to 5.0 deg
+   * - 0.3, 30 to 100 us
+     - 47 to 49
+     - 3.18 to 4.83 us
+     - 1.14 to 1.42 dB
+     - 9.3 to 12.3 deg
+   * - no sky wave
+     - 0 (seven seeds), 2 (one)
+     -
+     -
+     -
+   * - 0.5, 10 to 25 us
+     - 13 to 19
+     - 11.1 to 15.1 us
+     - 2.3 to 3.4 dB
+     - 10.5 to 16.7 deg
+
+So the study meets the power-ratio, phase and mean-delay targets in every
+seed. It misses the delay RMS target at amplitude 0.5 in seven of the nine
+seeds, the detection target at 0.3 in two, and the false-report target in
+one (2 of 50). About half of
+the delay error at amplitude 0.5 remains without noise, because the two
+responses overlap and a sky wave up to about 60 us late pulls both peaks. A
+sky wave of 0.5 from 25 to 36 us late near the ground wave's phase merges
+with it and is not found, and a sky wave of 2.0 up to about 33 us late hides
+the ground wave's peak, so neither wave is reported. The estimator stays
+about twice the bound in delay, because a ``G`` sharp enough to separate the
+waves amplifies the noise.
+
+Software procedure for the ECD weights
+--------------------------------------
+
+After a record with found set (and neither the no-ground nor the ``G``
+written flag), software writes a weight set for the slot:
+
+1. Take ``D`` (sky delay, samples) and ``rho = sqrt(ratio) exp(j phase)``.
+2. Find where the carrier loop will sit: starting from ``b = 0``, repeat
+   ``b = b + 10 / (2 pi) arg(exp(-j 2 pi b / 10) (R(-b) + rho R(-b - D)))``
+   until it settles, with ``R`` the correlation of the ECD section.
+3. Form the expected composite on the carrier there,
+   ``c(t) = Re(exp(-j 2 pi b / 10) (R(t - b) + rho R(t - b - D)))``, and fit
+   it as the ECD section does over points 3 to 12 with the two columns
+   ``c(t_j)`` and ``-c'(t_j)``, weighted by ``(C + 10^-4 I)^-1``, scaled to
+   16 bits as there.
+4. Write the weights into a set that no slot names, and commit the slot
+   with ``ESET`` naming it. Without a found sky wave the slot goes back to
+   set 0.
+
+The fit then reads the ground wave's envelope against the carrier where the
+sky wave has pulled it, so the expected ECD stays the station's own, and it
+spends no column on the sky wave. In the cycle-identification scene of the
+requirements (0 dB, a sky wave of 0.5 from 10 to 65 us, 16-group filter, 48
+groups from a start up to one cycle off), after one 256-group sky period the
+study finds (``--sets 10``, mean of 10 sets of 50, seed 101):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - weights
+     - right cycle
+     - ECD RMS
+   * - set 0 (cold)
+     - 45.5 of 50
+     - 2.31 us
+   * - procedure above
+     - 46.7 of 50
+     - 2.32 us
+   * - set 0 with its ignored column moved to the reported delay
+     - 46.6 of 50
+     - 2.24 us
+   * - procedure above with the true sky wave
+     - 50.0 of 50
+     - 1.37 us
+   * - ignored column at the true delay
+     - 38.2 of 50
+     - 2.58 us
+
+The target is 49 of 50 with an ECD RMS of 0.6 us, and neither is met. The
+sky period at 0 dB finds 75% of the sky waves (those 10 to 25 us late are
+mostly merged) with a delay RMS of 6.4 us, and those errors take away most of
+what the fit gains. Both fits from the record do about equally well, but
+with the exact sky wave the procedure above reaches 50 of 50 in every set,
+while an ignored column close to the ground wave is nearly the slope column
+and its noise grows. So the procedure above is the one recommended, and its
+figure rises with the record's accuracy. Seed 1's single set gives 49 (cold),
+47 and 48 of 50. The top-level test measures the row on the block.
+
+What the study leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The study models the combined channel of both loops at 45 degrees, the
+front end's CIC and FIR (not its DC removal), the carrier loop at its
+noise-free lock point, the alignment with a random ``sub`` per trial (fixed
+through the period) and the 16-bit normalization and coefficients. It leaves
+out the notch, the canceller, blanking, the rounding of the accumulation and
+of the powers, the loop's phase noise within the period, clock drift across
+the period, ADC quantization and clipping, and interferers. The cycle scene
+runs the ECD filter afresh after the sky period on the cycle the slot started
+on, rather than on the block.
+
+Reset
+-----
+
+Reset empties the queue and the engine and clears every slot's group count,
+so each slot's next period starts afresh with a write. The accumulators, the
+``G`` banks and the weight sets are memories and keep their contents. A
+record in the engine at reset is lost.
+
+Verification
+------------
+
+The reference model computes the accumulators, ``h``, the powers, the rules
+and every record field bit for bit from this section. The unit tests drive
+``bg_sky`` with sample beats from the synthesizer's sky waves and with random
+beats, and check the records, the restarts, the queue's drop rule, a ``G``
+write during a computation and a ``GBANK`` change mid-period against the
+model. The acceptance rows of the plan are measured on the block by the
+suite with the recommended settings.
