@@ -29,7 +29,7 @@ release 1.1.
 The unit exists when ``CFG.sky_en`` is 1 (the default build). The reduced
 build leaves it out, together with weight sets 1 to 7.
 
-Operation
+Structure
 ---------
 
 The unit has three parts, each a module of its own:
@@ -114,9 +114,8 @@ the configuration parameter (``sky_en``, ``num_slots``).
 Every ready and valid output is 0 during reset.
 
 ``bg_sky_smp_t`` carries ``slot``, ``seq`` and ``parity`` of the group,
-``pulse``, ``k`` (0 to 47) with ``last`` on 47, ``grp_last`` on the beats
-of the group's last tracked pulse, ``phase`` (the group's predicted carrier
-phase ``phi(G)``, 2^-32 turns), ``sub`` of the window, ``sat`` (the
+``pulse``, ``k`` (0 to 47) with ``last`` on 47, ``phase`` (the group's
+predicted carrier phase ``phi(G)``, 2^-32 turns), ``sub`` of the window, ``sat`` (the
 correlator's sample was at full scale in a channel) and the combined sample
 ``re``, ``im`` (22-bit signed each). ``bg_track`` forms the sample exactly as
 a combined point (notch rotation, pulse alignment, bearing weights), with
@@ -128,8 +127,8 @@ Samples
 The correlator's sample pass returns samples ``m0 + SKY_OFS`` to
 ``m0 + SKY_OFS + 47`` of the window, where ``m0`` is the window start of the
 interface specification. The ground wave's envelope starts about 8 + ``sub``
-samples of 4 us after ``m0`` (exactly there for a template with ``TRACK_PT`` 30 and an
-ECD of 0), so with ``SKY_OFS`` 0 the samples cover 32 us ahead of the ground
+samples of 4 us after ``m0`` (exactly there with ``TRACK_PT`` 30 and an ECD
+of 0), so with ``SKY_OFS`` 0 the samples cover 32 us ahead of the ground
 wave's start to 156 us after it. ``SKY_OFS`` is 0 to 31, so the samples always
 lie inside the window's 79.
 
@@ -139,8 +138,8 @@ Accumulation
 Per beat, with ``T`` the quarter-wave table of the ECD section and
 ``q = rnd(-phase, 24) mod 256``:
 
-1. Rotation. ``z = rnd15((re, im) * (cs[q], sn[q]))``, complex, 23-bit
-   signed per part.
+1. Rotation. ``z = (re, im) * (cs[q], sn[q])``, complex, each part
+   ``rnd(x, 15)`` of the exact sum, 23-bit signed.
 2. Alignment. With ``u = sub[31:16]``, sample ``k`` is moved toward sample
    ``k + 1``: ``x[k] = z[k] + floor(((z[k+1] - z[k]) * u + 2^15) / 2^16)``
    for ``k`` 0 to 46, and ``x[47]`` is extrapolated with the step of samples
@@ -261,11 +260,12 @@ The ``G`` banks
 Each bank holds 32 rows of 48 coefficients (1,536 words of 16 bits), and the
 two banks are one ``bg_ram_tp`` of 3,072 words. The host port and the engine
 share the RAM (the host's write uses the write port, and its read waits for a
-free read cycle of the engine). Each bank has its tap grid and row count in
-``SKY_GRID``.
+free read cycle of the engine). Each bank has its tap grid in ``SKY_GRID``
+and its row count in ``SKY_ROWS``.
 
-A write to a bank's coefficients or grid while the engine computes ``h`` from
-that bank takes effect at once. The engine then marks the entry: its record
+A write to a bank's coefficients, grid or row count while the engine works on
+an entry of that bank (from its first product to its record) takes effect at
+once. The engine then marks the entry: its record
 has the ``G`` written flag, found 0 and no estimate, and the slot's status
 and its events stay as they were. ``SKY_ENGINE`` shows the bank in use, so
 software that rewrites a bank can wait until no slot names it and the engine
@@ -323,8 +323,10 @@ always follows that record in the ring.
      - relative phase, 2^-16 turns
    * - 3
      - [15:0], [21:16]
-     - noise floor: ``fl`` with the exponent ``2 sr``, so the floor is
-       ``fl * 2^(2 sr)`` in squared sample units per period
+     - noise floor ``F`` and its exponent ``E``: the floor samples' mean
+       power in the period's sums is ``F * 2^E``, with ``F = fl >> e``
+       for the smallest ``e`` that leaves ``F`` below 2^16 and
+       ``E = 2 sr + e``
    * - 3
      - [28:24], [36:32]
      - taps ``g`` and ``s``
@@ -448,7 +450,7 @@ refused while the slot's commit is pending, and 0 after reset.
    * - +0x8
      - [15:0] power ratio, [31:16] relative phase
    * - +0xC
-     - [15:0] noise floor, [21:16] its exponent
+     - [15:0] noise floor ``F``, [21:16] its exponent ``E``
 
 Spacing rule
 ~~~~~~~~~~~~
@@ -469,8 +471,9 @@ ECD weight sets
 ``bg_ecd`` keeps eight weight sets of 16 pairs of weights, and each group
 uses the set named by its slot's ``ESET``, taken from the same commit as the
 slot's other ECD settings. The sets are a flop array of 4,096 bits, read at
-the group's point beats and again in the refit, as the single set was. Software writes a set only while no slot names it, and then moves a
-slot onto it with a commit, which takes effect at a group boundary.
+the group's point beats and again in the refit, as the single set was.
+Software writes a set only while no slot names it, and then moves a slot
+onto it with a commit, which takes effect at a group boundary.
 
 Recommended settings
 --------------------
@@ -504,8 +507,8 @@ and ``TRACK_PT`` 30. It prints ``G`` with ``--dump-g``.
      - below a ground wave 6 dB under a sky wave of amplitude 2.0
    * - ``SFRAC``
      - 2,621 (1/25)
-     - between the response's sidelobes (-22.6 dB) with noise on them and a sky
-       wave of amplitude 0.3 (-10.5 dB)
+     - between the response's sidelobes (-22.6 dB) with noise on them and
+       a sky wave of amplitude 0.3 (-10.5 dB)
    * - ``DIST``
      - 3 (12 us)
      - past the ground wave's own peak
@@ -643,21 +646,26 @@ written flag), software writes a weight set for the slot:
 2. Find where the carrier loop will sit: starting from ``b = 0``, repeat
    ``b = b + 10 / (2 pi) arg(exp(-j 2 pi b / 10) (R(-b) + rho R(-b - D)))``
    until it settles, with ``R`` the correlation of the ECD section.
-3. Form the expected composite on the carrier there,
-   ``c(t) = Re(exp(-j 2 pi b / 10) (R(t - b) + rho R(t - b - D)))``, and fit
-   it as the ECD section does over points 3 to 12 with the two columns
-   ``c(t_j)`` and ``-c'(t_j)``, weighted by ``(C + 10^-4 I)^-1``, scaled to
-   16 bits as there.
+3. Form the expected composite on that carrier,
+   ``c(t) = Re(exp(-j 2 pi b / 10) (R(t - b) + rho R(t - b - D)))``, and
+   fit it as the ECD section does over points 3 to 12, weighted by
+   ``(C + 10^-4 I)^-1``, with the columns ``c(t_j)``, ``-c'(t_j)`` and
+   ``R(t_j - b - D)``. The third column's diagonal element of ``M^T W M`` is
+   raised by a tenth before the inverse, which holds that column's
+   coefficient toward 0. Scale to 16 bits as there.
 4. Write the weights into a set that no slot names, and commit the slot
    with ``ESET`` naming it. Without a found sky wave the slot goes back to
    set 0.
 
 The fit then reads the ground wave's envelope against the carrier where the
-sky wave has pulled it, so the expected ECD stays the station's own, and it
-spends no column on the sky wave. In the cycle-identification scene of the
-requirements (0 dB, a sky wave of 0.5 from 10 to 65 us, 16-group filter, 48
-groups from a start up to one cycle off), after one 256-group sky period the
-study finds (``--sets 10``, mean of 10 sets of 50, seed 101):
+sky wave has pulled it, so the expected ECD stays the station's own. The
+third column lets the fit take up part of an error in the reported sky wave,
+and the hold keeps it from costing the noise of a free column.
+
+In the cycle-identification scene of the requirements (0 dB, a sky wave of
+0.5 from 10 to 65 us, 16-group filter, 48 groups from a start up to one cycle
+off), after one 256-group sky period the study finds (``--sets 10``, mean of
+10 sets of 50):
 
 .. list-table::
    :header-rows: 1
@@ -670,27 +678,37 @@ study finds (``--sets 10``, mean of 10 sets of 50, seed 101):
      - 45.5 of 50
      - 2.31 us
    * - procedure above
+     - 48.3 of 50 (5 sets reach 49)
+     - 2.09 us
+   * - composite and slope alone (no third column)
      - 46.7 of 50
      - 2.32 us
    * - set 0 with its ignored column moved to the reported delay
      - 46.6 of 50
      - 2.24 us
-   * - procedure above with the true sky wave
+   * - procedure above, from the true sky wave
+     - 49.5 of 50
+     - 1.66 us
+   * - composite and slope alone, from the true sky wave
      - 50.0 of 50
      - 1.37 us
    * - ignored column at the true delay
      - 38.2 of 50
      - 2.58 us
 
-The target is 49 of 50 with an ECD RMS of 0.6 us, and neither is met. The
-sky period at 0 dB finds 75% of the sky waves (those 10 to 25 us late are
-mostly merged) with a delay RMS of 6.4 us, and those errors take away most of
-what the fit gains. Both fits from the record do about equally well, but
-with the exact sky wave the procedure above reaches 50 of 50 in every set,
-while an ignored column close to the ground wave is nearly the slope column
-and its noise grows. So the procedure above is the one recommended, and its
-figure rises with the record's accuracy. Seed 1's single set gives 49 (cold),
-47 and 48 of 50. The top-level test measures the row on the block.
+The targets are 49 of 50 and an ECD RMS of 0.6 us. The procedure reaches 49
+in half the sets, and no set of weights reaches the ECD RMS target, which lies
+below the noise of the ECD fit at 0 dB (even with the true sky wave the RMS is
+1.4 to 1.7 us). The sky period at 0 dB finds 75% of the sky waves (those 10
+to 25 us late are mostly merged) with a delay RMS of 6.4 us, and those errors
+spoil the fit of the composite alone. An ignored column close to the ground
+wave is nearly the slope column, so its noise grows even at the true delay.
+The hold of 0.1 was chosen among 0, 0.1, 1 and 10 on these ten sets. On ten
+other sets (``--seed 49901 --sets 10``) the procedure gives 48.2 of 50 (5
+sets reach 49) and 2.11 us against 45.2 and 2.29 us cold, where holds of
+0.03 and 0.3 gave 47.4 and 47.5 of 50. Seed 1's single set gives 49 of 50
+cold and 50 of 50 with the procedure. The top-level test measures the row
+on the block.
 
 What the study leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~

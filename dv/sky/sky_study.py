@@ -34,6 +34,7 @@ SKY_FRAC = 1 / 25      # sky: power at least this part of the ground wave's
 SKY_DIST = 3           # sky: at least this many taps after the ground wave
 NOISE_MULT = 4.0       # sky: tap power at least this many times the largest tap noise (from the floor)
 LEADING_EDGE = 65.0    # inside the leading edge: sky delay below this, us
+SOFT_PENALTY = 0.1     # ECD weight sets: hold on the sky-wave column
 
 
 def sigma_combined(snr_db):
@@ -268,14 +269,19 @@ def target_rows(design, model, seed, quick=False):
 # ECD weights from a sky record
 
 
-def fit_weights(cols, pts, ridge, model):
+def fit_weights(cols, pts, ridge, model, penalty=0.0):
     """Weights of the ECD fit over points `pts` for the columns [shape, -slope, ignored...],
-    weighted by (C + ridge I)^-1 with C the points' noise covariance at unit mean diagonal."""
+    weighted by (C + ridge I)^-1 with C the points' noise covariance at unit mean diagonal.
+    `penalty` holds the coefficient of the third column toward 0, in parts of its own
+    information."""
     m = np.stack([c[pts] for c in cols], 1)
     cov = model.gram[np.ix_(pts, pts)]
     cov = cov * len(pts) / np.trace(cov)
     cinv = np.linalg.inv(cov + ridge * np.eye(len(pts)))
-    fit = np.linalg.solve(m.T @ cinv @ m, m.T @ cinv)
+    info = m.T @ cinv @ m
+    if penalty:
+        info[2, 2] *= 1 + penalty
+    fit = np.linalg.solve(info, m.T @ cinv)
     top = max(np.abs(fit[0]).max(), np.abs(fit[1]).max() / 64)
     k0 = 2.0 ** np.floor(np.log2(32767 / top))
     w0 = np.zeros(ef.POINTS)
@@ -286,31 +292,35 @@ def fit_weights(cols, pts, ridge, model):
 
 
 def sky_set(model, record, procedure):
-    """The weight set that software writes for a slot from its sky record.
+    """The weight set that software writes for a slot from its sky record, fitted on points 3
+    to 12 with the ridge 1e-4 of the cold weights. All three move the fit to the expected lock
+    point, so that the fit reads the ground wave's envelope against the carrier there.
 
-    "envelope": the fitted shape is the expected composite of the ground wave and the reported
-    sky wave, projected on the carrier where the loop will sit, so the fit reads the ground
-    wave's envelope against that carrier and no column is spent on the sky wave.
-    "column": the recommended cold fit with its ignored column moved to the reported delay and
-    its shape moved to the expected lock point.
-    Both are fitted on points 3 to 12 with the ridge 1e-4 of the cold weights."""
+    "soft": the expected composite of the ground wave and the reported sky wave, projected on the
+    carrier where the loop will sit, with its slope, and a third column of the sky wave's shape
+    whose coefficient is held toward 0 by a penalty of 0.1 of its information, so that the fit
+    takes up part of an error in the reported sky wave without the noise of a free column.
+    "envelope": the composite and its slope alone.
+    "column": the cold fit's ignored column moved to the reported delay."""
     pts = np.arange(3, 13)
     tp = ef.T_POINT
     rho = np.sqrt(record["ratio"]) * np.exp(1j * record["phase"])
     d = record["delay"]
     bias = float(lock_bias(model, np.array([rho]), np.array([d]))[0])
-    if procedure == "envelope":
-        rot = np.exp(-2j * np.pi * bias / CARRIER)
-
-        def shape(t):
-            return np.real(rot * (model.exact_shape(t - bias) + rho * model.exact_shape(t - bias - d)))
-
-        cols = [shape(tp), -(shape(tp + 0.01) - shape(tp - 0.01)) / 0.02]
-    else:
+    sky = model.exact_shape(tp - bias - d)
+    if procedure == "column":
         s = model.exact_shape(tp - bias)
         slope = (model.exact_shape(tp - bias + 0.01) - model.exact_shape(tp - bias - 0.01)) / 0.02
-        cols = [s, -slope, model.exact_shape(tp - bias - d)]
-    return fit_weights(cols, pts, 1e-4, model)
+        return fit_weights([s, -slope, sky], pts, 1e-4, model)
+    rot = np.exp(-2j * np.pi * bias / CARRIER)
+
+    def shape(t):
+        return np.real(rot * (model.exact_shape(t - bias) + rho * model.exact_shape(t - bias - d)))
+
+    cols = [shape(tp), -(shape(tp + 0.01) - shape(tp - 0.01)) / 0.02]
+    if procedure == "envelope":
+        return fit_weights(cols, pts, 1e-4, model)
+    return fit_weights(cols + [sky], pts, 1e-4, model, SOFT_PENALTY)
 
 
 def fit_rows(y, w0, w1):
@@ -381,7 +391,8 @@ def cycle_scene(design, model, seed, trials=50, sets=1):
     sky period ahead of it. The sky period runs on the cycle that the slot starts on, and the ECD
     filter then starts afresh on that cycle with the new set."""
     cold_w0, cold_w1, _ = model.weights(3, 12, (45.0,), 1e-4)
-    tally = {"cold": [], "envelope": [], "column": [], "known": [], "known column": []}
+    tally = {"cold": [], "soft": [], "envelope": [], "column": [], "known": [], "known envelope": [],
+             "known column": []}
     reports = []
     for k in range(sets):
         rng = np.random.default_rng(seed + 1000 * k)
@@ -399,7 +410,7 @@ def cycle_scene(design, model, seed, trials=50, sets=1):
             truth = {"delay": delay[i], "ratio": 0.25, "phase": psi[i]}
             for name in tally:
                 if name.startswith("known"):
-                    w0, w1 = sky_set(model, truth, "column" if name.endswith("column") else "envelope")
+                    w0, w1 = sky_set(model, truth, name.split()[1] if " " in name else "soft")
                 elif name == "cold" or not res["found"]:
                     w0, w1 = cold_w0, cold_w1
                 else:
@@ -473,9 +484,11 @@ def main():
     print(f"cycle scene, 0 dB, sky wave 0.5 at 10 to 65 us, one 256-group sky period on the starting cycle: "
           f"found {len(found)} of {len(reports)}, sky delay RMS {np.sqrt(np.mean(errs ** 2)):.2f} us")
     for name, label in (("cold", "cold, set 0 (column at 45 us)"),
-                        ("envelope", "sky set, two-wave envelope (recommended)"),
+                        ("soft", "sky set, two-wave envelope with a held sky column (recommended)"),
+                        ("envelope", "sky set, two-wave envelope alone"),
                         ("column", "sky set, column at the reported delay"),
-                        ("known", "two-wave envelope from the true sky wave (reference)"),
+                        ("known", "recommended set from the true sky wave (reference)"),
+                        ("known envelope", "two-wave envelope alone from the true sky wave (reference)"),
                         ("known column", "column at the true delay (reference)")):
         per = tally[name]
         right = np.mean([r for r, _ in per])
