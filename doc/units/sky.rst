@@ -115,9 +115,9 @@ Every ready and valid output is 0 during reset.
 
 ``bg_sky_smp_t`` carries ``slot``, ``seq`` and ``parity`` of the group,
 ``pulse``, ``k`` (0 to 47) with ``last`` on 47, ``phase`` (the group's
-predicted carrier phase ``phi(G)``, 2^-32 turns), ``sub`` of the window, ``sat`` (the
-correlator's sample was at full scale in a channel) and the combined sample
-``re``, ``im`` (22-bit signed each). ``bg_track`` forms the sample exactly as
+predicted carrier phase ``phi(G)``, 2^-32 turns), ``sub`` of the window,
+``sat`` (the correlator's sample was at full scale in a channel) and the
+combined sample ``re``, ``im`` (22-bit signed each). ``bg_track`` forms the sample exactly as
 a combined point (notch rotation, pulse alignment, bearing weights), with
 the correlator's 16-bit sample in place of the scaled correlation.
 
@@ -198,18 +198,20 @@ The engine takes one queue entry at a time.
 Normalization. It reads the bank once to find
 ``m = max |acc|`` over the 96 parts, and then again to form
 ``r[k] = rnd(acc[k], sr)`` with ``sr`` the smallest shift such that
-``m < 2^(14 + sr)``, so every part of ``r`` fits 16 bits. The noise floor is
+``m < 2^(14 + sr)`` (``r = acc`` when ``sr`` is 0), so every part of ``r``
+fits 16 bits. The noise floor is
 formed on the second pass from the first ``2^NFS`` samples:
 ``fl = (sum over k < 2^NFS of re^2 + im^2) >> NFS``.
 
 Deconvolution. ``h[i] = sum over k of G[i][k] r[k]`` for ``i`` below the
 bank's ``NT`` rows, separately for the real and imaginary parts, exact
-(38-bit signed). ``G`` is 16-bit signed. Two multipliers take the real and
+(36-bit signed). ``G`` is 16-bit signed. Two multipliers take the real and
 the imaginary product of one coefficient per cycle, with multiply and
 accumulate in separate stages, so a bank of 32 rows takes 1,536 cycles.
 
 Powers. With ``sh`` the smallest shift such that every part of every ``h[i]``
-is below ``2^(14 + sh)`` in magnitude, ``h16[i] = rnd(h[i], sh)`` and
+is below ``2^(14 + sh)`` in magnitude, ``h16[i] = rnd(h[i], sh)`` (``h``
+itself when ``sh`` is 0) and
 ``p[i] = h16_re^2 + h16_im^2`` (30-bit unsigned). The powers are kept in
 registers, and the scan below reads them one per cycle.
 

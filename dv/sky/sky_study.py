@@ -2,8 +2,8 @@
 """Sky-wave estimator of bg_sky in floating point: the recommended G and thresholds, the
 acceptance rows beside their Cramer-Rao bounds, and the sky-aided cycle-identification scene.
 
-Run dv/sky/sky_study.py (about 40 s on one core); --sets 10 repeats the cycle scene over ten sets
-(about 5 minutes), --sweep compares offsets, widths and regularizations, --dump-g prints G.
+Run dv/sky/sky_study.py (about a minute on one core); --sets 10 repeats the cycle scene over ten
+sets (about 8 minutes), --sweep compares offsets, widths and regularizations, --dump-g prints G.
 """
 import argparse
 import pathlib
