@@ -117,9 +117,10 @@ Every ready and valid output is 0 during reset.
 ``pulse``, ``k`` (0 to 47) with ``last`` on 47, ``phase`` (the group's
 predicted carrier phase ``phi(G)``, 2^-32 turns), ``sub`` of the window,
 ``sat`` (the correlator's sample was at full scale in a channel) and the
-combined sample ``re``, ``im`` (22-bit signed each). ``bg_track`` forms the sample exactly as
-a combined point (notch rotation, pulse alignment, bearing weights), with
-the correlator's 16-bit sample in place of the scaled correlation.
+combined sample ``re``, ``im`` (22-bit signed each). ``bg_track`` forms the
+sample exactly as a combined point (notch rotation, pulse alignment, bearing
+weights), with the correlator's 16-bit sample in place of the scaled
+correlation.
 
 Samples
 -------
@@ -588,8 +589,8 @@ The bounds are the Cramer-Rao bounds of the two-wave model (ground amplitude,
 phase and delay, sky ratio, phase and delay) on the same 48 samples in the
 front end's noise, as an RMS over the row's draws. They hold for unbiased
 estimates, so a biased figure (10 to 25 us) can lie below its bound. With
-``--seeds 8`` the
-study repeats the rows for eight further seeds (11 to 81), which span:
+``--seeds 8`` the study repeats the rows for eight further seeds (11 to 81),
+which span:
 
 .. list-table::
    :header-rows: 1
@@ -629,14 +630,14 @@ study repeats the rows for eight further seeds (11 to 81), which span:
 So the study meets the power-ratio, phase and mean-delay targets in every
 seed. It misses the delay RMS target at amplitude 0.5 in seven of the nine
 seeds, the detection target at 0.3 in two, and the false-report target in
-one (2 of 50). About half of
-the delay error at amplitude 0.5 remains without noise, because the two
-responses overlap and a sky wave up to about 60 us late pulls both peaks. A
-sky wave of 0.5 from 25 to 36 us late near the ground wave's phase merges
-with it and is not found, and a sky wave of 2.0 up to about 33 us late hides
-the ground wave's peak, so neither wave is reported. The estimator stays
-about twice the bound in delay, because a ``G`` sharp enough to separate the
-waves amplifies the noise.
+one (2 of 50). About half of the delay error at amplitude 0.5 remains without
+noise, because the two responses overlap and a sky wave up to about 60 us
+late pulls both peaks. A sky wave of 0.5 from 25 to 36 us late near the
+ground wave's phase merges with it and is not found. A sky wave of 2.0 up to
+about 33 us late hides the ground wave's peak, so the record gives the sky
+wave as the ground wave and finds no sky wave. The estimator stays about
+twice the bound in delay, because a ``G`` sharp enough to separate the waves
+amplifies the noise.
 
 Software procedure for the ECD weights
 --------------------------------------
@@ -719,11 +720,13 @@ The study models the combined channel of both loops at 45 degrees, the
 front end's CIC and FIR (not its DC removal), the carrier loop at its
 noise-free lock point, the alignment with a random ``sub`` per trial (fixed
 through the period) and the 16-bit normalization and coefficients. It leaves
-out the notch, the canceller, blanking, the rounding of the accumulation and
-of the powers, the loop's phase noise within the period, clock drift across
-the period, ADC quantization and clipping, and interferers. The cycle scene
-runs the ECD filter afresh after the sky period on the cycle the slot started
-on, rather than on the block.
+out the notch, the canceller, blanking, the rounding of the accumulation, of
+the powers, of the divider and of the CORDIC, the loop's phase noise within
+the period, clock drift across the period, ADC quantization and clipping,
+interferers, and the period's restart rules. The cycle scene models the ECD
+points directly, as the ECD section's study does (without the SNR gate), and
+runs the ECD filter afresh after the sky period on the cycle the slot
+started on, rather than on the block.
 
 Reset
 -----
@@ -736,10 +739,11 @@ record in the engine at reset is lost.
 Verification
 ------------
 
-The reference model computes the accumulators, ``h``, the powers, the rules
-and every record field bit for bit from this section. The unit tests drive
-``bg_sky`` with sample beats from the synthesizer's sky waves and with random
-beats, and check the records, the restarts, the queue's drop rule, a ``G``
-write during a computation and a ``GBANK`` change mid-period against the
-model. The acceptance rows of the plan are measured on the block by the
-suite with the recommended settings.
+None of this is written yet. The reference model is to compute the
+accumulators, ``h``, the powers, the rules and every record field bit for bit
+from this section. The unit tests are to drive ``bg_sky`` with sample beats
+from the synthesizer's sky waves and with random beats, and check the
+records, the restarts, the queue's drop rule, a ``G`` write during a
+computation and a ``GBANK`` change mid-period against the model. The
+acceptance figures are to be measured on the block by the suite, with the
+requirements' per-pulse SNR and the settings above.
