@@ -542,7 +542,8 @@ Figures of the study
 
 At a per-pulse SNR of 10 dB in each loop (the loops combined at 45 degrees),
 one period of 64 groups, random sky-wave phase and 50 trials per row (seed
-1), the study finds:
+1), the study finds the figures below. Delay, ratio and phase errors are
+taken over the trials in which the sky wave was found.
 
 .. list-table::
    :header-rows: 1
