@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
-"""Sky-wave estimator of bg_sky in floating point: the recommended G and thresholds, the
-acceptance rows beside their Cramer-Rao bounds, and the sky-aided cycle-identification scene.
+"""Sky-wave estimator of bg_sky in floating point, with its recommended settings.
 
-Run dv/sky/sky_study.py (about a minute on one core); --sets 10 repeats the cycle scene over ten
-sets (about 8 minutes), --sweep compares offsets, widths and regularizations, --dump-g prints G.
+It gives the recommended G and thresholds, the software refinement of the record, the acceptance
+rows beside their Cramer-Rao bounds over nine seeds, and the sky-aided cycle-identification scene.
+
+Run dv/sky/sky_study.py (about two minutes on one core, nine seeds); --sets 10 repeats the cycle
+scene over ten sets (about 8 minutes more), --compare measures the variants that were tried
+(about 8 minutes), --sweep compares widths and ridges of G, --dump-g prints G.
 """
 import argparse
 import pathlib
@@ -16,7 +19,7 @@ import ecd_float as ef  # noqa: E402
 
 SAMPLES = 48
 TAPS = 32
-STEP = 4.0             # us between samples and between taps
+STEP = 4.0             # us between samples
 TRACK_OFFSET = 30.0    # tracking point after the ground wave's start, ECD 0
 AMP = 2400.0           # combined carrier peak of one pulse, both loops at 45 degrees
 PULSES = 8
@@ -24,9 +27,11 @@ CARRIER = 10.0
 
 # recommended settings
 SKY_OFS = 0            # first sample after the window start (the ground wave starts at 8 + sub)
-FIRST_TAP = -16.0      # delay of tap 0 after the ground wave's nominal start, us
-WIDTH = 6.0            # Gaussian response of G to one wave, standard deviation, us
-RIDGE = 3e-3           # noise weight of the G fit
+FIRST_TAP = -10.0      # delay of tap 0 after the ground wave's nominal start, us
+TAP_STEP = 3.625       # us between taps, so the last lies at 102.4 us
+WIDTH = (5.0, 8.0)     # Gaussian response of a row, standard deviation, us: near, far
+RIDGE = (3e-3, 0.1)    # noise weight of a row's fit: near, far
+BLEND = (25.0, 50.0)   # rows at taps up to the first delay are near, from the second far, us
 WHITE = 0.01           # white part of the noise term, against one sample's front-end noise
 FLOOR_SAMPLES = 4      # noise floor from the first samples, 20 us or more ahead of the ground wave
 GROUND_FRAC = 1 / 8    # ground: first local maximum reaching this part of the largest tap power
@@ -34,7 +39,11 @@ SKY_FRAC = 1 / 25      # sky: power at least this part of the ground wave's
 SKY_DIST = 3           # sky: at least this many taps after the ground wave
 NOISE_MULT = 4.0       # sky: tap power at least this many times the largest tap noise (from the floor)
 LEADING_EDGE = 65.0    # inside the leading edge: sky delay below this, us
+REFINE_PASSES = 10     # software refinement of a record: passes at most
 SOFT_PENALTY = 0.1     # ECD weight sets: hold on the sky-wave column
+
+# the first plan's G, kept for the comparison
+FIRST_PLAN = {"width": (6.0, 6.0), "ridge": (3e-3, 3e-3), "normalize": False, "first_tap": -16.0, "tap_step": 4.0}
 
 
 def sigma_combined(snr_db):
@@ -74,23 +83,37 @@ def align_matrix(u):
 
 
 class Design:
-    """G for one tap grid. Each row is fitted so that a wave of unit amplitude starting d after
-    the nominal start gives the Gaussian exp(-(tap - d)^2 / (2 width^2)) across the taps, for
-    every d on a 0.5 us grid over the taps, with the row's noise weighted by `ridge`. The noise
-    term is the front end's covariance plus a white part, because the normalization's rounding
-    is white and a weight on the covariance alone lets G grow where the front end has no noise."""
+    """G for one tap grid. Row i is fitted so that a wave of unit amplitude starting d after the
+    nominal start gives the Gaussian exp(-(tap_i - d)^2 / (2 w_i^2)) at that tap, for every d on
+    a 0.5 us grid over the taps, with the row's noise weighted by its ridge. Width and ridge go
+    from their near to their far values over the BLEND span of tap delays (the ridge
+    geometrically): a narrow, noisy response where a sky wave must be told from the ground wave,
+    a wide, quiet one where it lies well clear. With `normalize` every row is scaled so that its
+    largest response to one wave is 1, so tap powers compare across rows of different ridge.
+    The noise term is the front end's covariance plus a white part, because the normalization's
+    rounding is white and a weight on the covariance alone lets G grow where the front end has
+    no noise."""
 
-    def __init__(self, sky_ofs=SKY_OFS, first_tap=FIRST_TAP, ridge=RIDGE, width=WIDTH):
+    def __init__(self, sky_ofs=SKY_OFS, first_tap=FIRST_TAP, width=WIDTH, ridge=RIDGE, blend=BLEND,
+                 tap_step=TAP_STEP, normalize=True):
         self.sky_ofs = sky_ofs
+        self.tap_step = tap_step
         self.t = sample_times(sky_ofs)
-        self.taps = first_tap + STEP * np.arange(TAPS)
+        self.taps = first_tap + tap_step * np.arange(TAPS)
         self.cov = noise_cov(SAMPLES)
         fine = np.arange(self.taps[0] - 8, self.taps[-1] + 4, 0.5)
         e = ef.filtered_envelope(self.t[:, None] - fine[None, :])
-        target = np.exp(-0.5 * ((self.taps[:, None] - fine[None, :]) / width) ** 2)
         n = e @ e.T
         c = self.cov / self.cov[0, 0] + WHITE * np.eye(SAMPLES)
-        g = np.linalg.solve(n + ridge * np.trace(n) / np.trace(c) * c, e @ target.T).T
+        part = np.clip((self.taps - blend[0]) / (blend[1] - blend[0]), 0, 1)
+        self.width = width[0] + (width[1] - width[0]) * part
+        self.ridge = ridge[0] * (ridge[1] / ridge[0]) ** part
+        g = np.zeros((TAPS, SAMPLES))
+        for i in range(TAPS):
+            target = np.exp(-0.5 * ((self.taps[i] - fine) / self.width[i]) ** 2)
+            g[i] = np.linalg.solve(n + self.ridge[i] * np.trace(n) / np.trace(c) * c, e @ target)
+        if normalize:
+            g = g / (g @ e).max(1)[:, None]
         # 16-bit coefficients under a power-of-two scale
         self.scale = 2.0 ** np.floor(np.log2(32767 / np.abs(g).max()))
         self.gq = np.round(g * self.scale)
@@ -141,43 +164,99 @@ def period_samples(rng, design, snr_db, groups, ground, rho, delay, normalize=Tr
     return out
 
 
-def parabola(p, i):
-    """Offset and peak of the parabola through taps i - 1, i, i + 1 (i a local maximum)."""
-    den = p[i - 1] - 2 * p[i] + p[i + 1]
+def parabola(p, i, log=False):
+    """Offset and peak of the parabola through taps i - 1, i, i + 1 (i a local maximum), on the
+    powers or, with `log`, on their logarithms (exact for a Gaussian response)."""
+    a, b, c = p[i - 1], p[i], p[i + 1]
+    if log:
+        a, b, c = np.log(max(a, 1e-30)), np.log(b), np.log(max(c, 1e-30))
+    den = a - 2 * b + c
     if den >= 0:
         return 0.0, p[i]
-    off = 0.5 * (p[i - 1] - p[i + 1]) / den
-    return off, p[i] + 0.25 * (p[i + 1] - p[i - 1]) * off
+    off = 0.5 * (a - c) / den
+    top = b + 0.25 * (c - a) * off
+    return off, (np.exp(top) if log else top)
 
 
-def scan(design, r, ground_frac=GROUND_FRAC, sky_frac=SKY_FRAC, dist=SKY_DIST, floor_samples=FLOOR_SAMPLES):
-    """The engine's rules on one period: h = G r, local maxima, thresholds, interpolation."""
-    h = design.g @ r
+def rules(design, h, floor=None, ground_frac=GROUND_FRAC, sky_frac=SKY_FRAC, dist=SKY_DIST, per_tap=False,
+          log=False):
+    """The engine's rules on the taps h: local maxima, thresholds, interpolation. Without a floor
+    the noise test is left out (the noise-free model of the refinement)."""
     p = h.real ** 2 + h.imag ** 2
-    floor = np.mean(np.abs(r[:floor_samples]) ** 2)
     peak = np.zeros(TAPS, bool)
     peak[1:-1] = (p[1:-1] >= p[:-2]) & (p[1:-1] >= p[2:])
-    top = p.max()
-    cand = np.flatnonzero(peak & (p >= ground_frac * top))
-    res = {"found": False, "floor": floor}
+    cand = np.flatnonzero(peak & (p >= ground_frac * p.max()))
+    res = {"found": False}
     if len(cand) == 0:
         res["ground"] = np.nan
         return res
     ig = cand[0]
-    og, pg = parabola(p, ig)
-    res["ground"] = design.taps[ig] + STEP * og
+    og, pg = parabola(p, ig, log)
+    res["ground"] = design.taps[ig] + design.tap_step * og
     later = np.flatnonzero(peak & (np.arange(TAPS) >= ig + dist))
     if len(later) == 0:
         return res
     js = later[np.argmax(p[later])]
-    limit = design.mult * floor
-    if p[js] < sky_frac * p[ig] or p[js] < limit:
+    if p[js] < sky_frac * p[ig]:
         return res
-    osk, ps = parabola(p, js)
-    res.update(found=True, delay=STEP * (js + osk - ig - og), ratio=ps / pg,
-               phase=np.angle(h[js] * np.conj(h[ig])))
+    if floor is not None:
+        limit = NOISE_MULT * design.tap_noise[js] if per_tap else design.mult
+        if p[js] < limit * floor:
+            return res
+    osk, ps = parabola(p, js, log)
+    res.update(found=True, delay=design.tap_step * (js + osk - ig - og), ratio=ps / pg,
+               phase=np.angle(h[js] * np.conj(h[ig])), g=ig, s=js)
     res["edge"] = res["delay"] < LEADING_EDGE
     return res
+
+
+def scan(design, r, floor_samples=FLOOR_SAMPLES, refined=True, **opts):
+    """One period through the engine, and the software refinement of its record."""
+    h = design.g @ r
+    floor = np.mean(np.abs(r[:floor_samples]) ** 2)
+    res = rules(design, h, floor, **opts)
+    res["floor"] = floor
+    if res["found"] and refined == "2x2":
+        res = amplitude_2x2(design, h, res)
+    elif res["found"] and refined:
+        res = refine(design, res, **opts)
+    return res
+
+
+def refine(design, record, **opts):
+    """Software refinement of a found record. The engine's figures are biased by the overlap of
+    the two waves' responses and by the interpolation, and both are fixed functions of the two
+    waves. So software runs the engine's rules on the noise-free taps of its current estimate,
+    moves the estimate by what separates their result from the record, and repeats: ground and
+    sky delay by the differences, the complex sky-to-ground amplitude by the quotient. It stops
+    when the sky delay moves less than 0.01 us, and keeps the record unchanged if the model loses
+    the sky wave before then."""
+    zrec = np.sqrt(record["ratio"]) * np.exp(1j * record["phase"])
+    ground, delay, rho = record["ground"], record["delay"], zrec
+    for _ in range(REFINE_PASSES):
+        x = ef.filtered_envelope(design.t - ground) + rho * ef.filtered_envelope(design.t - ground - delay)
+        model = rules(design, design.g @ x, **opts)
+        if not model["found"]:
+            return dict(record, refined=False)
+        ground += record["ground"] - model["ground"]
+        step = record["delay"] - model["delay"]
+        delay += step
+        rho *= zrec / (np.sqrt(model["ratio"]) * np.exp(1j * model["phase"]))
+        if abs(step) < 0.01:
+            break
+    out = dict(record, ground=ground, delay=delay, ratio=abs(rho) ** 2, phase=np.angle(rho), refined=True)
+    out["edge"] = delay < LEADING_EDGE
+    return out
+
+
+def amplitude_2x2(design, h, record):
+    """The sky-to-ground amplitude from the taps g and s by the 2x2 solve of the two waves at
+    the record's delays (the delays themselves unchanged)."""
+    ig, js = record["g"], record["s"]
+    wg = design.response(record["ground"])
+    ws = design.response(record["ground"] + record["delay"])
+    rho = (h[js] * wg[ig] - h[ig] * wg[js]) / (h[ig] * ws[js] - h[js] * ws[ig])
+    return dict(record, ratio=abs(rho) ** 2, phase=np.angle(rho))
 
 
 def crb(design, snr_db, groups, ground, rho, delay):
@@ -207,18 +286,37 @@ def wrap_deg(x):
     return (np.degrees(x) + 180) % 360 - 180
 
 
-def row(design, model, seed, snr_db, groups, amp, low, high, trials=50, with_bound=True):
+ROWS = [
+    ("0.5, 25 to 100 us", 10.0, 64, 0.5, 25.0, 100.0),
+    ("2.0, 25 to 100 us", 10.0, 64, 2.0, 25.0, 100.0),
+    ("0.3, 30 to 100 us", 10.0, 64, 0.3, 30.0, 100.0),
+    ("no sky wave", 10.0, 64, 0.0, 25.0, 100.0),
+    ("0.5, 10 to 25 us", 10.0, 64, 0.5, 10.0, 25.0),
+]
+_draws = {}
+
+
+def draws(design, model, seed, snr_db, groups, amp, low, high, trials):
+    """A row's waves and period sums, kept for the other variants (they depend on SKY_OFS only)."""
+    key = (design.sky_ofs, seed, snr_db, groups, amp, low, high, trials)
+    if key not in _draws:
+        rng = np.random.default_rng(seed)
+        delay = rng.uniform(low, high, trials)
+        psi = rng.uniform(0, 2 * np.pi, trials)
+        rho = amp * np.exp(1j * psi)
+        ground = lock_bias(model, rho, delay)
+        r = period_samples(rng, design, snr_db, groups, ground, rho, delay)
+        _draws[key] = (delay, psi, rho, ground, r)
+    return _draws[key]
+
+
+def row(design, model, seed, snr_db, groups, amp, low, high, trials=50, with_bound=True, **opts):
     """One acceptance row: estimates and bounds over `trials` draws."""
-    rng = np.random.default_rng(seed)
-    delay = rng.uniform(low, high, trials)
-    psi = rng.uniform(0, 2 * np.pi, trials)
-    rho = amp * np.exp(1j * psi)
-    ground = lock_bias(model, rho, delay)
-    r = period_samples(rng, design, snr_db, groups, ground, rho, delay)
+    delay, psi, rho, ground, r = draws(design, model, seed, snr_db, groups, amp, low, high, trials)
     found = 0
     err_d, err_p, err_ph, bounds = [], [], [], []
     for i in range(trials):
-        res = scan(design, r[i])
+        res = scan(design, r[i], **opts)
         if amp > 0 and with_bound:
             bounds.append(crb(design, snr_db, groups, ground[i], rho[i], delay[i]))
         if not res["found"]:
@@ -240,30 +338,56 @@ def row(design, model, seed, snr_db, groups, amp, low, high, trials=50, with_bou
     return out
 
 
-def describe(name, out):
-    text = f"{name}: found {out['found']} of {out['trials']}"
-    if "d_rms" in out:
-        text += (f"; sky delay RMS {out['d_rms']:.2f} us (bound {out['b_d']:.2f}), mean {out['d_mean']:+.2f} us, "
-                 f"worst {out['d_worst']:.2f} us; power ratio RMS {out['p_rms']:.2f} dB (bound {out['b_p']:.2f}); "
-                 f"phase RMS {out['ph_rms']:.1f} deg (bound {out['b_ph']:.1f})")
-    elif "b_d" in out:
-        text += f"; bounds {out['b_d']:.2f} us, {out['b_p']:.2f} dB, {out['b_ph']:.1f} deg"
-    return text
+def target_rows(design, model, seed, with_bound=True, **opts):
+    """The rows for one seed; row k draws from seed + k."""
+    return [row(design, model, seed + k, snr, groups, amp, low, high, with_bound=with_bound, **opts)
+            for k, (_, snr, groups, amp, low, high) in enumerate(ROWS)]
 
 
-def target_rows(design, model, seed, quick=False):
-    rows = [
-        ("10 dB, 64 groups, amplitude 0.5, 25 to 100 us", 10.0, 64, 0.5, 25.0, 100.0),
-        ("10 dB, 64 groups, amplitude 2.0, 25 to 100 us", 10.0, 64, 2.0, 25.0, 100.0),
-        ("10 dB, 64 groups, amplitude 0.3, 30 to 100 us", 10.0, 64, 0.3, 30.0, 100.0),
-        ("10 dB, 64 groups, no sky wave", 10.0, 64, 0.0, 25.0, 100.0),
-        ("10 dB, 64 groups, amplitude 0.5, 10 to 25 us", 10.0, 64, 0.5, 10.0, 25.0),
-    ]
-    results = []
-    for k, (name, snr, groups, amp, low, high) in enumerate(rows):
-        out = row(design, model, seed + k, snr, groups, amp, low, high, with_bound=not quick)
-        results.append((name, out))
-    return results
+def seed_line(seed, outs):
+    return f"  seed {seed}: " + " | ".join(
+        f"{o['found']}" + (f" {o['d_rms']:.2f}/{o['d_mean']:+.2f} us {o['p_rms']:.2f} dB {o['ph_rms']:.1f} deg"
+                           if "d_rms" in o else "") for o in outs)
+
+
+def summarize(per_seed, bounds=True):
+    """Mean and worst over seeds per row: found (fewest, or most for the row without a sky wave),
+    delay RMS, the largest mean delay error, ratio RMS and phase RMS, with the mean bounds."""
+    lines = []
+    for k, (name, *_rest) in enumerate(ROWS):
+        outs = [seed[k] for seed in per_seed]
+        found = [o["found"] for o in outs]
+        worst = max(found) if ROWS[k][3] == 0 else min(found)
+        text = f"  {name}: found {np.mean(found):.1f} (worst {worst})"
+        if any("d_rms" in o for o in outs):
+            have = [o for o in outs if "d_rms" in o]
+
+            def stat(key, fmt, bound=None):
+                v = [o[key] for o in have]
+                t = f"{np.mean(v):{fmt}} (worst {max(v):{fmt}}"
+                if bound and bounds:
+                    t += f", bound {np.mean([o[bound] for o in have]):{fmt}}"
+                return t + ")"
+            mean_worst = max((o["d_mean"] for o in have), key=abs)
+            text += (f"; delay RMS {stat('d_rms', '.2f', 'b_d')} us, mean error worst {mean_worst:+.2f} us; "
+                     f"ratio RMS {stat('p_rms', '.2f', 'b_p')} dB; phase RMS {stat('ph_rms', '.1f', 'b_ph')} deg")
+        lines.append(text)
+    return "\n".join(lines)
+
+
+# the variants of the comparison, each with its G and its options of scan()
+VARIANTS = [
+    ("first plan: G of 6 us, record as the engine gives it", FIRST_PLAN, {"refined": False}),
+    ("first plan's G, refined record", FIRST_PLAN, {}),
+    ("first plan's G, 2x2 amplitude", FIRST_PLAN, {"refined": "2x2"}),
+    ("recommended G, record as the engine gives it", {}, {"refined": False}),
+    ("recommended G, 2x2 amplitude", {}, {"refined": "2x2"}),
+    ("recommended G, refined record (recommended)", {}, {}),
+    ("recommended G, refined, noise threshold per tap", {}, {"per_tap": True}),
+    ("recommended G, refined, parabola on log power", {}, {"log": True}),
+    ("recommended rows on the first plan's taps (4 us from -16 us), refined", {"first_tap": -16.0, "tap_step": 4.0}, {}),
+    ("recommended rows on taps every 3.75 us from -12 us, refined", {"first_tap": -12.0, "tap_step": 3.75}, {}),
+]
 
 
 # ECD weights from a sky record
@@ -423,17 +547,21 @@ def cycle_scene(design, model, seed, trials=50, sets=1):
 
 
 def print_design(design):
-    p = design.response(40.0) ** 2
-    i0 = int(np.argmax(p))
-    early = " ".join(f"{p[i0 - k] / p[i0]:.2f}" for k in range(1, 6))
-    side = max(p[:i0 - 6].max(initial=0), p[i0 + 7:].max(initial=0)) / p[i0]
-    print(f"G: {TAPS} taps every {STEP:.0f} us from {design.taps[0]:+.0f} us after the ground wave's nominal start "
-          f"({design.taps[0] - TRACK_OFFSET:+.0f} us from the tracking point), Gaussian response of {WIDTH:g} us, "
-          f"ridge {RIDGE:g}, 16-bit coefficients at scale 2^{int(np.log2(design.scale))}, largest |G| {int(np.abs(design.gq).max())}")
+    print(f"G: {TAPS} taps every {design.tap_step:g} us from {design.taps[0]:+.0f} us after the ground wave's nominal "
+          f"start ({design.taps[0] - TRACK_OFFSET:+.0f} us from the tracking point), Gaussian rows of {WIDTH[0]:g} us "
+          f"and ridge {RIDGE[0]:g} up to {BLEND[0]:g} us, {WIDTH[1]:g} us and {RIDGE[1]:g} from {BLEND[1]:g} us, rows "
+          f"normalized, 16-bit coefficients at scale 2^{int(np.log2(design.scale))}, "
+          f"largest |G| {int(np.abs(design.gq).max())}")
     print(f"  samples {design.sky_ofs} to {design.sky_ofs + SAMPLES - 1} of the window: {design.t[0]:+.0f} to "
           f"{design.t[-1]:+.0f} us after the ground wave's start")
-    print(f"  response to one wave at 40 us: power {early} of the peak 4 to 20 us early; "
-          f"largest 28 us or more away {10 * np.log10(max(side, 1e-12)):.1f} dB")
+    for at in (0.0, 30.0, 80.0):
+        p = design.response(at) ** 2
+        i0 = int(np.argmax(p))
+        near = " ".join(f"{p[i0 - k] / p[i0]:.2f}" for k in range(1, 5) if i0 - k >= 0)
+        late = " ".join(f"{p[i0 + k] / p[i0]:.2f}" for k in range(1, 5) if i0 + k < TAPS)
+        side = max(p[:max(i0 - 6, 0)].max(initial=0), p[i0 + 7:].max(initial=0)) / p[i0]
+        print(f"  response to one wave at {at:g} us: power {near} of the peak 1 to 4 taps early, {late} late; "
+              f"largest 7 taps or more away {10 * np.log10(max(side, 1e-12)):.1f} dB")
     print(f"  tap noise power against one sample's: {design.tap_noise.min():.3f} to {design.tap_noise.max():.3f}; "
           f"ground-wave power leaking into the floor samples: "
           f"{10 * np.log10(np.mean(ef.filtered_envelope(design.t[:FLOOR_SAMPLES]) ** 2) + 1e-30):.1f} dB of the peak; "
@@ -443,24 +571,30 @@ def print_design(design):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--sweep", action="store_true", help="compare regularizations and sample offsets")
+    parser.add_argument("--seeds", type=int, default=8, help="further seeds for the target rows (seed + 10, + 20, ...)")
+    parser.add_argument("--sweep", action="store_true", help="compare widths and ridges of G on the first three seeds")
+    parser.add_argument("--compare", action="store_true", help="measure the variants that were tried")
     parser.add_argument("--sets", type=int, default=1, help="sets of 50 trials in the cycle scene")
     parser.add_argument("--dump-g", action="store_true", help="print the 16-bit G of the recommended bank")
-    parser.add_argument("--seeds", type=int, default=0, help="repeat the target rows, without bounds, for this many "
-                        "further seeds")
     args = parser.parse_args()
     model = ef.Model()
+    seeds = [args.seed + 10 * k for k in range(args.seeds + 1)]
 
     if args.sweep:
-        for ofs in (0, 2, 4):
-            for width in (5.0, 6.0, 7.0):
-                for ridge in (1e-3, 3e-3):
-                    d = Design(ofs, FIRST_TAP, ridge, width)
-                    res = target_rows(d, model, args.seed, quick=True)
-                    text = " | ".join(f"{o['found']}" + (f" {o['d_rms']:.2f}/{o['d_mean']:+.2f}us {o['p_rms']:.2f}dB "
-                                                         f"{o['ph_rms']:.1f}deg" if "d_rms" in o else "")
-                                      for _, o in res)
-                    print(f"SKY_OFS {ofs} width {width:g} ridge {ridge:g}: {text}")
+        for width in ((5.0, 8.0), (5.0, 10.0), (6.0, 8.0), (4.0, 8.0)):
+            for ridge in ((3e-3, 3e-2), (3e-3, 0.1), (3e-3, 0.3)):
+                d = Design(width=width, ridge=ridge)
+                per_seed = [target_rows(d, model, seed, with_bound=False) for seed in seeds[:3]]
+                print(f"width {width[0]:g} to {width[1]:g} us, ridge {ridge[0]:g} to {ridge[1]:g}:")
+                print(summarize(per_seed, bounds=False))
+        return
+
+    if args.compare:
+        for name, shape, opts in VARIANTS:
+            d = Design(**shape)
+            per_seed = [target_rows(d, model, seed, with_bound=False, **opts) for seed in seeds]
+            print(f"{name}:")
+            print(summarize(per_seed, bounds=False))
         return
 
     design = Design()
@@ -469,14 +603,17 @@ def main():
         for i in range(TAPS):
             print(f"  G[{i}]:", " ".join(str(int(v)) for v in design.gq[i]))
     print(f"settings: SKY_OFS {SKY_OFS}, floor from samples 0 to {FLOOR_SAMPLES - 1}, ground fraction "
-          f"{GROUND_FRAC:g}, sky fraction {SKY_FRAC:g}, distance {SKY_DIST} taps ({SKY_DIST * STEP:.0f} us), "
-          f"noise multiple {NOISE_MULT:g} times the largest tap noise")
-    for name, out in target_rows(design, model, args.seed):
-        print(describe(name, out))
-    for seed in range(args.seed + 10, args.seed + 10 * (args.seeds + 1), 10):
-        text = " | ".join(f"{o['found']}" + (f" {o['d_rms']:.2f}/{o['d_mean']:+.2f} us {o['p_rms']:.2f} dB {o['ph_rms']:.1f} deg"
-                                             if "d_rms" in o else "") for _, o in target_rows(design, model, seed, quick=True))
-        print(f"  seed {seed}: {text}")
+          f"{GROUND_FRAC:g}, sky fraction {SKY_FRAC:g}, distance {SKY_DIST} taps ({SKY_DIST * TAP_STEP:.0f} us), "
+          f"noise multiple {NOISE_MULT:g} times the largest tap noise; records refined in software")
+    print("per seed, rows " + ", ".join(name for name, *_ in ROWS) + ": found, sky delay RMS/mean, ratio RMS, "
+          "phase RMS")
+    per_seed = []
+    for seed in seeds:
+        per_seed.append(target_rows(design, model, seed))
+        print(seed_line(seed, per_seed[-1]))
+    print(f"over {len(seeds)} seeds, mean (worst) against the mean Cramer-Rao bound; targets: delay RMS 2 us, mean "
+          f"error 1 us, ratio 1 dB, phase 10 deg (0.5 and 2.0), found 48 (0.3), at most 1 (no sky wave):")
+    print(summarize(per_seed))
 
     tally, reports = cycle_scene(design, model, args.seed + 100, sets=args.sets)
     found = [r for r, _, _ in reports if r["found"]]
