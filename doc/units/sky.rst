@@ -497,11 +497,13 @@ and ``TRACK_PT`` 30. It prints ``G`` with ``--dump-g``.
      - four samples 20 to 32 us ahead of the ground wave for the floor,
        where the ground wave's front-end ringing is 50 dB down
    * - ``NT``, ``FIRST``, ``TSTEP``
-     - 32, -11,776 (-46 samples), 1,024 (4 samples)
-     - taps from 16 us before the ground wave's start to 108 us after it
+     - 32, -10,240 (-40 samples), 928 (3.625 samples)
+     - taps from 10 us before the ground wave's start to 102.4 us after it,
+       so a sky wave 100 us late still has a tap on either side
    * - ``G``
      - coefficients at 2^13
-     - fitted to a Gaussian response of 6 us per wave (below)
+     - rows fitted to a narrow response near the ground wave and a quiet one
+       further out (below)
    * - ``NFS``
      - 2
      - four floor samples
@@ -510,14 +512,14 @@ and ``TRACK_PT`` 30. It prints ``G`` with ``--dump-g``.
      - below a ground wave 6 dB under a sky wave of amplitude 2.0
    * - ``SFRAC``
      - 2,621 (1/25)
-     - between the response's sidelobes (-22.6 dB) with noise on them and
-       a sky wave of amplitude 0.3 (-10.5 dB)
+     - above the ground wave's sidelobes (-23.3 dB) with noise on them and
+       below a sky wave of amplitude 0.3 (-10.5 dB)
    * - ``DIST``
-     - 3 (12 us)
+     - 3 (10.9 us)
      - past the ground wave's own peak
    * - ``NM``, ``NE``
-     - 442, 26
-     - four times the largest tap noise (27.6 sample noise powers) at the
+     - 1,619, 26
+     - four times the largest tap noise (101.2 sample noise powers) at the
        coefficients' scale of 2^13
    * - ``EDGE``
      - 16,640 (65 samples)
@@ -525,120 +527,213 @@ and ``TRACK_PT`` 30. It prints ``G`` with ``--dump-g``.
 
 Software computes ``G`` row by row. With ``e(t)`` the pulse envelope after
 the front end and ``t_k = 4 (k + SKY_OFS - 8)`` the sample times after the
-ground wave's nominal start, the rows minimize, over waves starting at every
-``d`` on a 0.5 us grid across the taps, the distance between ``G e(t_k - d)``
-and the Gaussian ``exp(-(tap_i - d)^2 / 72)``, plus ``3 * 10^-3`` times the
-row's noise power (the front end's noise covariance plus 1% white noise).
-The response is wider than the Gaussian: a wave at a tap gives 0.91, 0.68,
-0.42, 0.20 and 0.07 of the peak power 4 to 20 us away, and nothing above
--22.6 dB further out. A narrower fit raises the noise, a wider one merges a
-sky wave 25 to 35 us late into the ground wave.
+ground wave's nominal start, row ``i`` minimizes, over waves starting at every
+``d`` on a 0.5 us grid across the taps, the distance between ``G_i e(t_k - d)``
+and the Gaussian ``exp(-(tap_i - d)^2 / (2 w_i^2))``, plus ``q_i`` times the
+row's noise power (the front end's noise covariance plus 1% white noise). Up
+to a tap delay of 25 us ``w_i`` is 5 us and ``q_i`` is ``3 * 10^-3``, and from
+50 us on they are 8 us and 0.1. In between ``w_i`` goes linearly and ``q_i``
+geometrically. Each row is then scaled so that its largest response to one
+wave is 1, so that powers compare across rows, and the whole matrix by the
+power of two that brings its largest coefficient into 16 bits.
+
+The near rows keep the ground wave's response narrow, so a sky wave 25 to
+40 us late still shows as a maximum of its own. A wave at the ground wave's
+start gives 0.93, 0.59 and 0.16 of its peak power one to three taps early,
+0.89, 0.68, 0.43 and 0.21 one to four taps late, and nothing above -23.3 dB
+further out. The far rows, with their heavier weight on noise, have about a
+twentieth of the near rows' tap noise (1.3 against 25 sample noise powers) and
+a wide response: a wave at 80 us gives 0.95, 0.84, 0.70 and 0.55 of its peak
+power one to four taps early and about the same late. The delay of such a
+wide peak is biased by the ground wave's response under it, and the
+refinement below takes that bias out.
 
 A bank serves the slots with one pulse shape, ``TRACK_PT`` and
 ``SKY_OFS``.
+
+Refining the record
+~~~~~~~~~~~~~~~~~~~
+
+The engine's delays, ratio and phase are biased, because the two waves'
+responses overlap and a parabola does not have the response's shape. Both
+effects are fixed functions of the two waves, so software that knows ``G``
+removes them from the record alone before it uses the record:
+
+1. Start from the record: ground delay ``tg``, sky delay ``D`` and
+   ``rho = sqrt(ratio) exp(j phase)``, and keep the record's ``rho`` as
+   ``z``.
+2. Form the noise-free samples ``x_k = e(t_k - tg) + rho e(t_k - tg - D)``,
+   the taps ``G x`` with ``G`` as written, and apply the engine's rules to
+   them in floating point (local maxima, ``GFRAC``, ``DIST``, ``SFRAC``,
+   parabolic interpolation and the phase of the two taps, without the noise
+   test).
+3. Add to ``tg`` and ``D`` the record's delays minus the model's, and
+   multiply ``rho`` by ``z`` over the model's
+   ``sqrt(ratio) exp(j phase)``.
+4. Repeat from step 2 until ``D`` moves by less than 0.01 us, ten passes at
+   most. If the model finds no sky wave, the record is used unchanged.
+
+The result is the sky delay ``D``, the ratio ``|rho|^2`` and the phase
+``arg rho``, and the leading-edge decision is made again on ``D``. The
+procedure needs no change to the engine or the record. Without noise, over
+200 draws from 25 to 100 us, the sky delay error falls from 3.50 to 0.41 us
+RMS at amplitude 0.5 and from 3.17 to 0.32 us at 2.0, the ratio error to
+0.07 and 0.02 dB and the phase error to 0.8 and 0.7 degrees. A sky wave that
+nearly merges with the ground wave moves the engine's delay little, and the
+inversion then multiplies the noise. That gives the few large delay errors
+of the 0.5 row, most of them for sky waves 28 to 40 us late.
 
 Figures of the study
 ~~~~~~~~~~~~~~~~~~~~
 
 At a per-pulse SNR of 10 dB in each loop (the loops combined at 45 degrees),
-one period of 64 groups, random sky-wave phase and 50 trials per row (seed
-1), the study finds the figures below. Delay, ratio and phase errors are
-taken over the trials in which the sky wave was found.
+one period of 64 groups, random sky-wave phase and 50 trials per row, the
+study's default run takes nine seeds (1, 11 to 81) and finds the figures
+below. Each cell gives the mean over the seeds, the worst seed in
+parentheses, and the mean Cramer-Rao bound. Delay, ratio and phase errors are
+taken over the trials in which the sky wave was found, after the refinement.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14 14 14
+   :widths: 18 12 22 12 16 20
 
    * - row
      - found
-     - delay RMS (bound), mean
-     - ratio RMS (bound)
-     - phase RMS (bound)
+     - delay RMS (worst), bound; worst mean
+     - ratio RMS (worst), bound
+     - phase RMS (worst), bound
      - target
    * - 0.5, 25 to 100 us
-     - 49 of 50
-     - 2.26 (1.06), +0.39 us
-     - 0.86 (0.26) dB
-     - 6.5 (1.4) deg
-     - 2 us, 1 us, 1 dB, 10 deg
+     - 48.7 (47)
+     - 1.56 (2.09), 1.08 us; -0.25 us
+     - 0.52 (0.59), 0.32 dB
+     - 3.8 (4.8), 1.4 deg
+     - 2 us, mean 1 us, 1 dB, 10 deg
    * - 2.0, 25 to 100 us
-     - 49 of 50
-     - 1.46 (0.52), -0.55 us
-     - 0.67 (0.13) dB
-     - 4.1 (0.6) deg
+     - 48.1 (46)
+     - 0.97 (1.22), 0.52 us; -0.18 us
+     - 0.49 (0.54), 0.15 dB
+     - 2.8 (3.3), 0.7 deg
      - the same
    * - 0.3, 30 to 100 us
-     - 47 of 50
-     - 3.87 (1.62), +0.89 us
-     - 1.20 (0.36) dB
-     - 11.2 (2.0) deg
+     - 49.2 (48)
+     - 2.52 (3.14), 1.69 us; -0.30 us
+     - 0.77 (0.90), 0.40 dB
+     - 4.9 (6.1), 2.0 deg
      - found in 48
    * - no sky wave
-     - 0 of 50
+     - 0 (0)
      -
      -
      -
      - at most 1
    * - 0.5, 10 to 25 us
-     - 17 of 50
-     - 10.6 (3.0), +9.4 us
-     - 1.83 (3.20) dB
-     - 8.0 (8.1) deg
+     - 16.6 (13)
+     - 7.34 (10.84), 3.24 us; +5.66 us
+     - 2.36 (3.60), 3.33 dB
+     - 11.3 (17.9), 7.8 deg
      - reported only
 
 The bounds are the Cramer-Rao bounds of the two-wave model (ground amplitude,
 phase and delay, sky ratio, phase and delay) on the same 48 samples in the
 front end's noise, as an RMS over the row's draws. They hold for unbiased
-estimates, so a biased figure (10 to 25 us) can lie below its bound. With
-``--seeds 8`` the study repeats the rows for eight further seeds (11 to 81),
-which span:
+estimates, so a biased figure (10 to 25 us) can lie below its bound.
 
-.. list-table::
+The power-ratio, phase, mean-delay, detection and false-report targets are
+met in every seed. The delay RMS target at amplitude 0.5 is met on average
+(1.56 us) and in eight of the nine seeds, and missed in seed 61 (2.09 us),
+where a single trial near 31 us carries most of the error. The estimator stays
+about 1.4 times the bound in delay at amplitude 0.5, and 1.9 times at 2.0. A
+sky wave of 0.5 from 25 to about 31 us late still merges with the ground wave
+and is not found, and a sky wave of 2.0 up to about 32 us late still hides the
+ground wave's peak, so the record gives the sky wave as the ground wave and
+no sky wave. The 2.0 row has no detection target, and it
+finds 46 to 50.
+
+Variants measured
+~~~~~~~~~~~~~~~~~
+
+``--compare`` runs the rows over the same nine seeds for the variants below
+(without bounds). The first plan's ``G`` is the single Gaussian response of
+6 us with the weight ``3 * 10^-3`` on every row, unscaled rows and taps every
+4 us from -16 us.
+
+.. list-table:: Mean over nine seeds (worst seed)
    :header-rows: 1
-   :widths: 30 14 28 14 14
+   :widths: 34 26 14 13 13
 
-   * - row
-     - found
-     - delay RMS, mean
-     - ratio RMS
-     - phase RMS
-   * - 0.5, 25 to 100 us
-     - 45 to 50
-     - 1.77 to 2.90 us, within 0.45 us
-     - 0.68 to 0.98 dB
-     - 5.4 to 8.2 deg
-   * - 2.0, 25 to 100 us
-     - 46 to 49
-     - 1.16 to 1.62 us, within 0.33 us
-     - 0.58 to 0.75 dB
-     - 3.3 to 5.0 deg
-   * - 0.3, 30 to 100 us
-     - 47 to 49
-     - 3.18 to 4.83 us
-     - 1.14 to 1.42 dB
-     - 9.3 to 12.3 deg
-   * - no sky wave
-     - 0 (seven seeds), 2 (one)
-     -
-     -
-     -
-   * - 0.5, 10 to 25 us
-     - 13 to 19
-     - 11.1 to 15.1 us
-     - 2.3 to 3.4 dB
-     - 10.5 to 16.7 deg
+   * - variant
+     - 0.5: delay RMS, ratio RMS, phase RMS
+     - 2.0: delay RMS
+     - 0.3: found
+     - no sky wave: found
+   * - first plan's ``G``, record as the engine gives it
+     - 2.28 (2.90) us, 0.87 dB, 6.8 deg
+     - 1.41 (1.62) us
+     - 48.0 (47)
+     - 0.2 (2)
+   * - first plan's ``G``, refined record
+     - 2.19 (2.72) us, 0.81 dB, 5.9 deg
+     - 1.21 (1.42) us
+     - 48.0 (47)
+     - 0.2 (2)
+   * - first plan's ``G``, 2x2 amplitude
+     - 2.28 (2.90) us, 0.81 dB, 5.9 deg
+     - 1.41 (1.62) us
+     - 48.0 (47)
+     - 0.2 (2)
+   * - recommended ``G``, record as the engine gives it
+     - 3.77 (4.34) us, 0.72 dB, 5.1 deg
+     - 3.17 (3.70) us
+     - 49.2 (48)
+     - 0 (0)
+   * - recommended ``G``, 2x2 amplitude
+     - 3.77 (4.34) us, 0.54 dB, 3.7 deg
+     - 3.17 (3.70) us
+     - 49.2 (48)
+     - 0 (0)
+   * - recommended ``G``, refined record (recommended)
+     - 1.56 (2.09) us, 0.52 dB, 3.8 deg
+     - 0.97 (1.22) us
+     - 49.2 (48)
+     - 0 (0)
+   * - the same with a noise threshold per tap
+     - 1.56 (2.09) us, 0.52 dB, 3.8 deg
+     - 0.97 (1.22) us
+     - 49.7 (49)
+     - 0 (0)
+   * - the same with the parabola on log power
+     - 1.56 (2.09) us, 0.52 dB, 3.8 deg
+     - 0.97 (1.24) us
+     - 49.2 (48)
+     - 0 (0)
+   * - recommended rows on taps every 4 us from -16 us, refined
+     - 1.72 (2.12) us, 0.50 dB, 3.6 deg
+     - 1.14 (1.34) us
+     - 49.4 (49)
+     - 0 (0)
+   * - recommended rows on taps every 3.75 us from -12 us, refined
+     - 1.64 (2.08) us, 0.52 dB, 3.8 deg
+     - 1.01 (1.15) us
+     - 49.2 (48)
+     - 0 (0)
 
-So the study meets the power-ratio, phase and mean-delay targets in every
-seed. It misses the delay RMS target at amplitude 0.5 in seven of the nine
-seeds, the detection target at 0.3 in two, and the false-report target in
-one (2 of 50). About half of the delay error at amplitude 0.5 remains without
-noise, because the two responses overlap and a sky wave up to about 60 us
-late pulls both peaks. A sky wave of 0.5 from 25 to 36 us late near the
-ground wave's phase merges with it and is not found. A sky wave of 2.0 up to
-about 33 us late hides the ground wave's peak, so the record gives the sky
-wave as the ground wave and finds no sky wave. The estimator stays about
-twice the bound in delay, because a ``G`` sharp enough to separate the waves
-amplifies the noise.
+The refinement is what makes a wide, quiet response usable: without it the
+recommended ``G`` reads the sky delay about 2 us short (3.77 us RMS at
+amplitude 0.5). The 2x2 solve takes
+the sky wave's complex amplitude from the taps ``g`` and ``s`` with the
+responses of two waves at the record's delays; it gives the same ratio and
+phase as the refinement but leaves the delays biased, so it adds nothing
+once software refines the record. A noise threshold per tap (a table of 32
+multiples per bank in place of ``NM``) raises the detections of the 0.3 row
+from 49.2 to 49.7 of 50 (worst seed 48 to 49) and changes nothing else. The
+single multiple meets the target in every seed, so the engine keeps it, and
+the table is the change to make if the block shows too thin a margin. A
+parabola on log power (a log table and an exponent table beside the divider)
+changes nothing that the refinement does not already correct, so the engine
+keeps the parabola on power. Taps every 3.625 us in place of 4 us lower the
+delay error by about a tenth at amplitude 0.5 and by 15% at 2.0, and both
+grids are in the registers' format.
 
 Software procedure for the ECD weights
 --------------------------------------
@@ -646,7 +741,8 @@ Software procedure for the ECD weights
 After a record with found set (and neither the no-ground nor the ``G``
 written flag), software writes a weight set for the slot:
 
-1. Take ``D`` (sky delay, samples) and ``rho = sqrt(ratio) exp(j phase)``.
+1. Take ``D`` (sky delay, samples) and ``rho = sqrt(ratio) exp(j phase)``
+   from the record refined as above.
 2. Find where the carrier loop will sit: starting from ``b = 0``, repeat
    ``b = b + 10 / (2 pi) arg(exp(-j 2 pi b / 10) (R(-b) + rho R(-b - D)))``
    until it settles, with ``R`` the correlation of the ECD section.
@@ -724,7 +820,10 @@ through the period) and the 16-bit normalization and coefficients. It leaves
 out the notch, the canceller, blanking, the rounding of the accumulation, of
 the powers, of the divider and of the CORDIC, the loop's phase noise within
 the period, clock drift across the period, ADC quantization and clipping,
-interferers, and the period's restart rules. The cycle scene models the ECD
+interferers, and the period's restart rules. The refinement's model takes the
+same pulse shape as the trials and leaves out the alignment's interpolation,
+so a pulse that differs from the one ``G`` was computed for is not
+measured. The cycle scene models the ECD
 points directly, as the ECD section's study does (without the SNR gate), and
 runs the ECD filter afresh after the sky period on the cycle the slot
 started on, rather than on the block.

@@ -4,9 +4,9 @@
 It gives the recommended G and thresholds, the software refinement of the record, the acceptance
 rows beside their Cramer-Rao bounds over nine seeds, and the sky-aided cycle-identification scene.
 
-Run dv/sky/sky_study.py (about two minutes on one core, nine seeds); --sets 10 repeats the cycle
-scene over ten sets (about 8 minutes more), --compare measures the variants that were tried
-(about 8 minutes), --sweep compares widths and ridges of G, --dump-g prints G.
+Run dv/sky/sky_study.py (about three and a half minutes on one core); --sets 10 repeats the
+cycle scene over ten sets (about 8 minutes more), --compare measures the variants that were tried
+(about 12 minutes), --sweep compares widths and ridges of G, --dump-g prints G.
 """
 import argparse
 import pathlib
@@ -375,6 +375,31 @@ def summarize(per_seed, bounds=True):
     return "\n".join(lines)
 
 
+def noise_free(design, amp, draws=200, seed=5):
+    """Sky delay, ratio and phase errors without noise over 25 to 100 us, as the engine gives
+    them and refined: found, RMS and largest of each."""
+    rng = np.random.default_rng(seed)
+    errs = {False: [], True: []}
+    for _ in range(draws):
+        delay = rng.uniform(25, 100)
+        rho = amp * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        ground = rng.uniform(-3, 3)
+        r = 1e4 * (ef.filtered_envelope(design.t - ground) + rho * ef.filtered_envelope(design.t - ground - delay))
+        for refined in errs:
+            res = scan(design, r, refined=refined)
+            if res["found"]:
+                errs[refined].append((res["delay"] - delay, 10 * np.log10(res["ratio"] / amp ** 2),
+                                      wrap_deg(res["phase"] - np.angle(rho))))
+    out = []
+    for refined in (False, True):
+        e = np.array(errs[refined])
+        rms = np.sqrt(np.mean(e ** 2, 0))
+        top = np.abs(e).max(0)
+        out.append(f"{'refined' if refined else 'engine'}: found {len(e)} of {draws}, delay {rms[0]:.2f} us RMS "
+                   f"(largest {top[0]:.2f}), ratio {rms[1]:.2f} dB ({top[1]:.2f}), phase {rms[2]:.1f} deg ({top[2]:.1f})")
+    return "; ".join(out)
+
+
 # the variants of the comparison, each with its G and its options of scan()
 VARIANTS = [
     ("first plan: G of 6 us, record as the engine gives it", FIRST_PLAN, {"refined": False}),
@@ -614,6 +639,8 @@ def main():
     print(f"over {len(seeds)} seeds, mean (worst) against the mean Cramer-Rao bound; targets: delay RMS 2 us, mean "
           f"error 1 us, ratio 1 dB, phase 10 deg (0.5 and 2.0), found 48 (0.3), at most 1 (no sky wave):")
     print(summarize(per_seed))
+    for amp in (0.5, 2.0):
+        print(f"without noise, amplitude {amp:g} at 25 to 100 us, {noise_free(design, amp)}")
 
     tally, reports = cycle_scene(design, model, args.seed + 100, sets=args.sets)
     found = [r for r, _, _ in reports if r["found"]]
