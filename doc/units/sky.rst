@@ -21,10 +21,11 @@ together. An engine then deconvolves it with a matrix ``G`` that software
 computes from the pulse shape, finds the ground and the sky wave as local
 maxima of the result and sends one sky record per period.
 
-Software uses the record to tell the ECD fit where the sky wave is. The ECD
-weights become eight sets, and a slot names the set it uses. With every SKY
-bit clear and every slot on set 0, all records and registers are those of
-release 1.1.
+Software refines the record against a noise-free model of the engine, which
+takes out the bias of the overlapping responses, and uses it to tell the ECD
+fit where the sky wave is. The ECD weights become eight sets, and a slot
+names the set it uses. With every SKY bit clear and every slot on set 0, all
+records and registers are those of release 1.1.
 
 The unit exists when ``CFG.sky_en`` is 1 (the default build). The reduced
 build leaves it out, together with weight sets 1 to 7.
@@ -846,4 +847,7 @@ from the synthesizer's sky waves and with random beats, and check the
 records, the restarts, the queue's drop rule, a ``G`` write during a
 computation and a ``GBANK`` change mid-period against the model. The
 acceptance figures are to be measured on the block by the suite, with the
-requirements' per-pulse SNR and the settings above.
+requirements' per-pulse SNR and the settings above. The harness refines each
+record as software would (Refining the record) before it compares the sky
+delay, ratio and phase with the synthesizer's, and it reports the figures of
+the unrefined record beside them.
