@@ -776,17 +776,17 @@ off), after one 256-group sky period the study finds (``--sets 10``, mean of
      - right cycle
      - ECD RMS
    * - set 0 (cold)
-     - 45.5 of 50
+     - 45.5 of 50 (1 set reaches 49)
      - 2.31 us
    * - procedure above
-     - 48.3 of 50 (5 sets reach 49)
-     - 2.09 us
+     - 48.1 of 50 (3 sets reach 49)
+     - 2.03 us
    * - composite and slope alone (no third column)
-     - 46.7 of 50
-     - 2.32 us
+     - 48.0 of 50 (5 sets reach 49)
+     - 2.05 us
    * - set 0 with its ignored column moved to the reported delay
-     - 46.6 of 50
-     - 2.24 us
+     - 45.7 of 50
+     - 2.26 us
    * - procedure above, from the true sky wave
      - 49.5 of 50
      - 1.66 us
@@ -797,19 +797,23 @@ off), after one 256-group sky period the study finds (``--sets 10``, mean of
      - 38.2 of 50
      - 2.58 us
 
-The targets are 49 of 50 and an ECD RMS of 0.6 us. The procedure reaches 49
-in half the sets, and no set of weights reaches the ECD RMS target, which lies
-below the noise of the ECD fit at 0 dB (even with the true sky wave the RMS is
-1.4 to 1.7 us). The sky period at 0 dB finds 75% of the sky waves (those 10
-to 25 us late are mostly merged) with a delay RMS of 6.4 us, and those errors
-spoil the fit of the composite alone. An ignored column close to the ground
-wave is nearly the slope column, so its noise grows even at the true delay.
-The hold of 0.1 was chosen among 0, 0.1, 1 and 10 on these ten sets. On ten
-other sets (``--seed 49901 --sets 10``) the procedure gives 48.2 of 50 (5
-sets reach 49) and 2.11 us against 45.2 and 2.29 us cold, where holds of
-0.03 and 0.3 gave 47.4 and 47.5 of 50. Seed 1's single set gives 49 of 50
-cold and 50 of 50 with the procedure. The top-level test measures the row
-on the block.
+The targets are 49 of 50 and an ECD RMS of 0.6 us, and both are missed. The
+procedure reaches 49 in three of the ten sets, and no set of weights reaches
+the ECD RMS target, which lies below the noise of the ECD fit at 0 dB (even
+with the true sky wave the RMS is 1.4 to 1.7 us). The sky period at 0 dB
+finds 381 of the 500 sky waves (those 10 to 25 us late are mostly merged)
+with a refined delay RMS of 3.65 us. With the first plan's ``G`` and
+unrefined records it found 75% with 6.4 us, the procedure gave 48.3 of 50
+and the composite alone 46.7. The refined records make the composite alone as
+good as the procedure, so the third column's hold now buys little. An
+ignored column close to the ground wave is nearly the slope column, so its
+noise grows even at the true delay. The hold of 0.1 was chosen among 0, 0.1,
+1 and 10 on these ten sets with the first plan's estimator. The check on ten
+other sets (``--seed 49901 --sets 10``: 48.2 of 50 with the procedure against
+45.2 cold, and 47.4 and 47.5 with holds of 0.03 and 0.3) was also made with
+that estimator and has not been repeated. Seed 1's single set gives 49 of 50
+cold and 50 of 50 with the procedure. The top-level test measures the row on
+the block.
 
 What the study leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
