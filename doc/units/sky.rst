@@ -538,8 +538,8 @@ geometrically. Each row is then scaled so that its largest response to one
 wave is 1, so that powers compare across rows, and the whole matrix by the
 power of two that brings its largest coefficient into 16 bits.
 
-The near rows keep the ground wave's response narrow, so a sky wave 25 to
-40 us late still shows as a maximum of its own. A wave at the ground wave's
+The near rows keep the ground wave's response narrow, so a sky wave of 0.5
+from about 31 us late on shows as a maximum of its own. A wave at the ground wave's
 start gives 0.93, 0.59 and 0.16 of its peak power one to three taps early,
 0.89, 0.68, 0.43 and 0.21 one to four taps late, and nothing above -23.3 dB
 further out. The far rows, with their heavier weight on noise, have about a

@@ -6,7 +6,7 @@ rows beside their Cramer-Rao bounds over nine seeds, and the sky-aided cycle-ide
 
 Run dv/sky/sky_study.py (about three and a half minutes on one core); --sets 10 repeats the
 cycle scene over ten sets (about 8 minutes more), --compare measures the variants that were tried
-(about 12 minutes), --sweep compares widths and ridges of G, --dump-g prints G.
+(about 15 minutes), --sweep compares widths and ridges of G, --dump-g prints G.
 """
 import argparse
 import pathlib
@@ -179,7 +179,7 @@ def parabola(p, i, log=False):
 
 
 def rules(design, h, floor=None, ground_frac=GROUND_FRAC, sky_frac=SKY_FRAC, dist=SKY_DIST, per_tap=False,
-          log=False):
+          log=False, mult=NOISE_MULT):
     """The engine's rules on the taps h: local maxima, thresholds, interpolation. Without a floor
     the noise test is left out (the noise-free model of the refinement)."""
     p = h.real ** 2 + h.imag ** 2
@@ -200,7 +200,7 @@ def rules(design, h, floor=None, ground_frac=GROUND_FRAC, sky_frac=SKY_FRAC, dis
     if p[js] < sky_frac * p[ig]:
         return res
     if floor is not None:
-        limit = NOISE_MULT * design.tap_noise[js] if per_tap else design.mult
+        limit = mult * (design.tap_noise[js] if per_tap else design.tap_noise[1:-1].max())
         if p[js] < limit * floor:
             return res
     osk, ps = parabola(p, js, log)
@@ -410,6 +410,8 @@ VARIANTS = [
     ("recommended G, refined record (recommended)", {}, {}),
     ("recommended G, refined, noise threshold per tap", {}, {"per_tap": True}),
     ("recommended G, refined, parabola on log power", {}, {"log": True}),
+    ("recommended G, refined, noise multiple 2.5", {}, {"mult": 2.5}),
+    ("recommended G, refined, no noise test", {}, {"mult": 0.0}),
     ("recommended rows on the first plan's taps (4 us from -16 us), refined", {"first_tap": -16.0, "tap_step": 4.0}, {}),
     ("recommended rows on taps every 3.75 us from -12 us, refined", {"first_tap": -12.0, "tap_step": 3.75}, {}),
 ]
