@@ -708,6 +708,16 @@ Variants measured
      - 0.97 (1.24) us
      - 49.2 (48)
      - 0 (0)
+   * - the same with a noise multiple of 2.5
+     - 1.56 (2.09) us, 0.52 dB, 3.8 deg
+     - 0.97 (1.22) us
+     - 49.7 (49)
+     - 0 (0)
+   * - the same without the noise test
+     - 1.56 (2.09) us, 0.52 dB, 3.8 deg
+     - 0.97 (1.22) us
+     - 49.7 (49)
+     - 0 (0)
    * - recommended rows on taps every 4 us from -16 us, refined
      - 1.72 (2.12) us, 0.50 dB, 3.6 deg
      - 1.14 (1.34) us
@@ -725,16 +735,25 @@ amplitude 0.5). The 2x2 solve takes
 the sky wave's complex amplitude from the taps ``g`` and ``s`` with the
 responses of two waves at the record's delays; it gives the same ratio and
 phase as the refinement but leaves the delays biased, so it adds nothing
-once software refines the record. A noise threshold per tap (a table of 32
-multiples per bank in place of ``NM``) raises the detections of the 0.3 row
-from 49.2 to 49.7 of 50 (worst seed 48 to 49) and changes nothing else. The
-single multiple meets the target in every seed, so the engine keeps it, and
-the table is the change to make if the block shows too thin a margin. A
-parabola on log power (a log table and an exponent table beside the divider)
-changes nothing that the refinement does not already correct, so the engine
-keeps the parabola on power. Taps every 3.625 us in place of 4 us lower the
-delay error by about a tenth at amplitude 0.5 and by 15% at 2.0, and both
-grids are in the registers' format.
+once software refines the record.
+
+A noise threshold per tap (a table of 32 multiples per bank in place of
+``NM``) raises the detections of the 0.3 row from 49.2 to 49.7 of 50 (worst
+seed 48 to 49) and leaves the other rows as they are. So does a single
+multiple of 2.5, or no noise test at all. At 10 dB and 64 groups the noise
+test decides none of the 450 trials without a sky wave, which ``SFRAC`` and
+the local-maximum rules already hold, and it only drops weak sky waves. The
+multiple is there for a lower SNR or a shorter period, which no acceptance
+row measures, so it stays at four times the largest tap noise, with the
+target met in every seed. The row without a sky wave therefore does not test
+``NM``, and a lower multiple or the table per tap is the change to make if
+the block shows too thin a margin at 0.3.
+
+A parabola on log power (a log table and an exponent table beside the
+divider) changes nothing that the refinement does not already correct, so
+the engine keeps the parabola on power. Taps every 3.625 us in place of 4 us
+lower the delay error by about a tenth at amplitude 0.5 and by 15% at 2.0,
+and both grids are in the registers' format.
 
 Software procedure for the ECD weights
 --------------------------------------
