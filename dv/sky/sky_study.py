@@ -5,8 +5,8 @@ It gives the recommended G and thresholds, the software refinement of the record
 rows beside their Cramer-Rao bounds over nine seeds, and the sky-aided cycle-identification scene.
 
 Run dv/sky/sky_study.py (about three and a half minutes on one core); --sets 10 repeats the
-cycle scene over ten sets (about 8 minutes more), --compare measures the variants that were tried
-(about 15 minutes), --sweep compares widths and ridges of G, --dump-g prints G.
+cycle scene over ten sets (a few minutes more), --compare measures the variants that were tried
+(about 15 minutes), --sweep compares widths and ridges of G (about 5 minutes), --dump-g prints G.
 """
 import argparse
 import pathlib
