@@ -824,7 +824,8 @@ writes are ignored (OKAY response).
      - ``NOTCH_FREQ[l][i]``
      - RO
      - [15:0] adapted frequency in 2^-16 of the sample rate, [16] held at a
-       limit of the frequency range in the last sample
+       limit of the frequency range in the last sample, [17] GUARD: on the
+       edge of the guard band of its width after the last sample
    * - 0x6F0
      - ``NOTCH_PHASE_DLY0``
      - RO
@@ -862,12 +863,22 @@ sample rate), and an initial frequency outside that range is clamped into it.
 An adapting notch also stays out of the eLoran band, 5,898 to 7,209 (90 to
 110 kHz at 1 MSPS). A notch whose initial frequency is below 6,554 (100 kHz)
 adapts within 256 to 5,898, any other within 7,209 to 32,512, so a notch started
-inside the band is moved out of it, to its side, by its first correction. A
-frozen notch stays at its initial frequency wherever it lies.
+inside the band is moved out of it, to its side, by its first correction.
 Bit 16 of ``NOTCH_FREQ`` is set when the latest sample's correction was
-clamped, and is 0 for a frozen notch, which makes no correction. A
-disabled notch reads its clamped initial frequency. All ``NOTCH_FREQ`` read as
-zero from reset until the first sample has passed.
+clamped, and is 0 for a frozen notch, which makes no correction.
+
+Every notch, adapting or frozen, is also kept out of the guard band of its
+width around the carrier, where its delay report would no longer describe the
+pulse. The band runs from 3,856 to 9,208 (58.8 to 140.5 kHz) at ``w = 0`` down
+to 6,105 to 7,002 (93.2 to 106.8 kHz) at ``w = 7``, and the notch bank's unit
+section gives every width ("Guard band"). A notch whose frequency would lie
+inside it runs on the edge on its side instead, and ``GUARD`` (bit 17) is set
+while it sits there. A frozen notch asked for 98 kHz at width 6, for example,
+runs at 6,080 (92.8 kHz) with ``GUARD`` set, so a CW interferer inside the
+guard band cannot be notched and is left to the nulling. A disabled notch
+reads its initial frequency, clamped into range and held out of the guard
+band, with both flags clear. All ``NOTCH_FREQ`` read as zero from reset until
+the first sample has passed.
 
 The notch bank takes a snapshot of ``NOTCH_CTRL`` and all ``NOTCH_CFG`` when it
 accepts a sample. Sample ``n`` (counted from 0 after reset) is processed with
@@ -991,7 +1002,7 @@ the nulling never engages.
      - RW
      - [15:0] THRESH, a slot is left out of ``R`` when ``P > THRESH x 2^8``
        (0); [27:16] TAIL, sky-wave tail after each pulse in input samples
-       (0); [31] GATE_EN (0)
+       (400); [31] GATE_EN (1)
    * - 0x918
      - ``NULL_STATUS``
      - RO
@@ -1054,11 +1065,16 @@ travels with the matrix. ``DEN_E`` is read by tracking when a group's weights
 are computed. The snapshot registers are zero from reset until the first
 ``NULL_SNAP`` write.
 
-Nulling is meant to run with the gate on and the NULL slots' own pulses left
-out of ``R`` (``GATE_EN`` 1, ``THRESH`` at or below their power, ``TAIL``
-covering their sky wave). A slot's own station left in ``R`` meets its
-measured signature only approximately, so its weights partly cancel it and
-the interferer's null becomes shallow and unsteady from group to group.
+Nulling runs with the gate on and the NULL slots' own pulses left out of
+``R``, which is what the reset values do: every enabled slot whose tracked
+power is above zero is left out, with 400 samples after each pulse interval
+for its sky wave. A slot's own station left in ``R`` meets its measured
+signature only approximately, so its weights partly cancel it and the
+interferer's null becomes shallow and unsteady from group to group. Clearing
+``GATE_EN`` brings that back. A larger ``THRESH`` keeps tracked stations
+weaker than it in ``R``, so that the weights can null them, and must stay
+below the power of every NULL slot. The nulling unit's
+section "Gate" says why the rule is by power rather than by the NULL bit.
 
 The modes act at block ends. OFF publishes the identity marker, which a
 group takes as its programmed weights exactly, so a slot's records equal

@@ -221,6 +221,7 @@
 #define BG_NOTCH_FREQ(l, i) (0x0644u + 8u * (8u * (unsigned)(l) + (unsigned)(i)))
 #define BG_NOTCH_FREQ_MASK BG_FIELD_MASK(15, 0)
 #define BG_NOTCH_FREQ_LIMIT (1u << 16)
+#define BG_NOTCH_FREQ_GUARD (1u << 17)
 #define BG_NOTCH_PHASE_DLY0 0x06F0u
 #define BG_NOTCH_PHASE_DLY1 0x06F4u
 #define BG_NOTCH_GROUP_DLY0 0x06F8u

@@ -301,7 +301,7 @@ delay:
    * - ``min``
      - ``NULL_MIN[16:0]`` (128)
    * - ``thresh``, ``tail``, ``gate_en``
-     - ``NULL_GATE[15:0]``, ``[27:16]`` and ``[31]`` (all 0)
+     - ``NULL_GATE[15:0]`` (0), ``[27:16]`` (400) and ``[31]`` (1)
 
 ``NULL_STATUS`` [1:0] and ``NULL_LAST`` are taken from ``null_stat_i.mat``
 (``ident``, ``sat`` and ``m_last``) in every cycle in which

@@ -140,6 +140,24 @@ in a 64-entry FIFO in arrival order. A gate entry is *strong* when
 travel with the sample through the input FIFO (Budget below), so a setting
 that changes at a block end never applies to a sample of the block before.
 
+The reset values (``GATE_EN`` 1, ``THRESH`` 0, ``TAIL`` 400) leave out
+every enabled slot whose ``P`` is above zero, so every NULL slot's own pulses
+are out of ``R`` from its first amplitude beat on. ``TAIL`` 400 covers a sky
+wave up to 100 us behind its ground wave and twice as strong, which falls
+below -45 dB of the ground wave's peak within those 400 samples after the
+window. We keep the rule by power rather than limiting it to the NULL slots.
+The gate exists so that strong tracked stations do not use up the array's two
+degrees of freedom, and a rule that left out only NULL slots would keep every
+other tracked station in ``R``, where the weights would spend a null on it.
+Collisions with a tracked station are the canceller's work instead. A rule by
+the NULL bit would also need that bit to travel with every interval from the
+commit path through ``bg_xrate``, with a timing rule of its own for a commit
+in flight. The cost of the power rule is that with many slots little of a
+block may be left (a slot at the 320-sample spacing of eight pulses leaves out
+about 3,000 input samples per group with its tail), so a block can take fewer
+than ``MIN`` samples and publish nothing. A slot's pulses also stay in ``R``
+until its first amplitude beat, since ``P`` is 0 after its start token.
+
 The 250 kHz sample ``m`` stands for input samples ``lo = 4m - 55`` to ``hi =
 4m - 52``, both modulo 2^32 (55 is ``BG_FE_DELAY_Q4 / 16``). For each accepted
 sample the unit first removes from the FIFO every head entry with ``first <=
