@@ -284,6 +284,7 @@ package bg_pkg;
   typedef struct packed {
     logic [BG_CHANS-1:0][BG_NOTCHES-1:0][15:0] freq;
     logic [BG_CHANS-1:0][BG_NOTCHES-1:0]       limit;
+    logic [BG_CHANS-1:0][BG_NOTCHES-1:0]       guard;
     logic [BG_CHANS-1:0][15:0]                 clip;
     bg_notch_dly_t                             dly;
   } bg_notch_stat_t;

@@ -4,8 +4,8 @@
 Usage: notch_gen.py OUT_FILE SEED
 Each segment starts from reset: 'seg NAME NSAMP CUT MODE', then 'cfg EN STEP LINK W0..W23' whenever
 the registers change (word 8c+i is NOTCH_CFG[c][i], channel 2 being the E channel),
-'smp XA XB XE YA YB YE LIMIT CLIP0 CLIP1 CLIP2 F0..F23' per sample with the status after it (limit
-bit and frequency 2i+l for loop l, 16+i for the E channel), and
+'smp XA XB XE YA YB YE LIMIT GUARD CLIP0 CLIP1 CLIP2 F0..F23' per sample with the status after it
+(limit and guard bit and frequency 2i+l for loop l, 16+i for the E channel), and
 'rep N CYCLES PD0 PD1 PD2 GD0 GD1 GD2' after each report sample, CYCLES being the publication delay
 after the sample's acceptance. CUT > 0
 asks the bench to reset the unit in mid-traffic after that many samples. MODE 0 drives samples
@@ -158,6 +158,32 @@ def segments(rng):
     seg.add(xa, xb, 1, 9, words)
     segs.append(seg)
 
+    # Guard band: frozen notches asked for frequencies inside the guard band of their width, one on
+    # an edge, wide adapting notches pulled towards a 100 kHz tone, then the widths of frozen
+    # notches narrowed and widened, and the same words linked
+    seg = Segment("guard", mode=1)
+    n = 600
+    xa = to16(pulses(4 * n, 9000) + tone(4 * n, 0.1, 4000, 0.7) + rng.normal(0, 30, 4 * n))
+    xb = to16(tone(4 * n, 0.1, 6000, 0.2) + rng.normal(0, 30, 4 * n))
+    raw = 1 / 65536
+    first = [[word(frz=1, width=4, freq=0.095), word(frz=1, width=6, freq=0.098), word(frz=1, width=7, freq=0.1),
+              word(frz=1, width=0, freq=0.12), word(frz=1, width=3, freq=0.09), word(width=0, freq=0.07),
+              word(width=2, freq=0.13), word(frz=1, width=5, freq=6034 * raw)],
+             [word(frz=1, width=6, freq=0.11), word(frz=1, width=6, depth=127, freq=0.105), word(width=1, freq=0.125),
+              word(width=3, freq=0.0995), word(frz=1, width=1, freq=0.08), word(width=0, freq=0.2),
+              word(frz=1, width=2, freq=7729 * raw), word(width=1, freq=4763 * raw)]]
+    second = [list(first[0]), list(first[1])]
+    second[0][0] = word(frz=1, width=7, freq=0.095)
+    second[0][1] = word(frz=1, width=2, freq=0.098)
+    second[0][3] = word(width=0, freq=0.12)
+    second[1][0] = word(frz=1, width=0, freq=0.11)
+    second[1][4] = word(width=1, freq=0.08)
+    seg.add(xa[:n], xb[:n], 1, 8, first)
+    seg.add(xa[n:2 * n], xb[n:2 * n], 1, 8, second)
+    seg.add(xa[2 * n:3 * n], xb[2 * n:3 * n], 1, 8, first, link=1)
+    seg.add(xa[3 * n:], xb[3 * n:], 1, 8, second, link=1)
+    segs.append(seg)
+
     # Random configurations with register changes every few samples, some cut by a reset
     for r in range(6):
         n = int(rng.integers(600, 2200))
@@ -178,8 +204,14 @@ def segments(rng):
     return segs
 
 
+# Guard band edges of the unit section, per width
+GUARD_LO = (3856, 4763, 5376, 5740, 5923, 6034, 6080, 6105)
+GUARD_HI = (9208, 8337, 7729, 7366, 7182, 7071, 7026, 7002)
+
+
 def band_check(seg, bank, words, n, state):
-    """Adapting notches stay on their side of the band; frozen ones hold their initial frequency."""
+    """Adapting notches stay on their side of the band and out of the guard band, frozen ones out
+    of the guard band with the guard flag set exactly when they sit on its edge."""
     for l in range(len(words)):
         for i in range(8):
             w = words[l][i]
@@ -187,15 +219,21 @@ def band_check(seg, bank, words, n, state):
                 continue
             f = bank.sections[l][i].f
             init = nm.clamp_f(((w >> 16) & 0xFFFF) << 16)
+            upper = init >= nm.BAND_SPLIT
+            width = (w >> 4) & 7
+            edge = (GUARD_HI[width] if upper else GUARD_LO[width]) << 16
             if (w >> 1) & 1:
-                ok = f == init
+                ok = f >= edge if upper else f <= edge
+                ok = ok and bank.guard[l][i] == int(f == edge)
             elif n >= 2:
-                ok = f <= nm.BAND_LO if init < nm.BAND_SPLIT else f >= nm.BAND_HI
+                ok = f >= max(nm.BAND_HI, edge) if upper else f <= min(nm.BAND_LO, edge)
             else:
                 ok = True
             if not ok:
-                sys.exit(f"{seg.name}: sample {n}, notch {l}/{i} started at {init >> 16} is at {f / 65536:.2f}")
-            state["edge"] += f in (nm.BAND_LO, nm.BAND_HI) and not (w >> 1) & 1
+                sys.exit(f"{seg.name}: sample {n}, notch {l}/{i} started at {init >> 16} is at {f / 65536:.2f}, "
+                         f"guard flag {bank.guard[l][i]}")
+            near = max(nm.BAND_HI, edge) if upper else min(nm.BAND_LO, edge)
+            state["edge"] += f == near and not (w >> 1) & 1
 
 
 def e_channel(rng, segs):
@@ -237,6 +275,11 @@ def e_channel(rng, segs):
             x = to16(tone(n, 0.211, 3000) + tone(n, 0.333, 3000) + rng.normal(0, 300, n))
             words = [[word(frz=i % 3 == 0, width=(3 * i) % 8, depth=250 - 25 * i, freq=0.02 + 0.065 * i)
                       for i in range(8)]] * n
+        elif name == "guard":
+            x = to16(tone(n, 0.1, 5000, 2.1) + rng.normal(0, 30, n))
+            words = [[word(frz=1, width=6, freq=0.098), word(frz=1, width=4, freq=0.1), word(width=0, freq=0.16),
+                      word(width=3, freq=0.088), word(frz=1, width=7, freq=7002 * raw), 0, 0,
+                      word(frz=1, width=1, freq=0.0)]] * n
         elif name == "band":
             x = to16(pulses(n, 9000, spacing=210) + tone(n, 0.1, 3000, 1.2) + rng.normal(0, 30, n))
             words = [[word(width=4, freq=0.086), word(width=4, freq=0.114), word(width=2, freq=6553 * raw),
@@ -291,7 +334,8 @@ def link_check(seg, bank, link, held, n):
     if not (link and held):
         return 0
     for i in range(8):
-        if len({bank.freq[c][i] for c in range(3)}) != 1 or len({bank.limit[c][i] for c in range(3)}) != 1:
+        if (len({bank.freq[c][i] for c in range(3)}) != 1 or len({bank.limit[c][i] for c in range(3)}) != 1
+                or len({bank.guard[c][i] for c in range(3)}) != 1):
             sys.exit(f"{seg.name}: sample {n}, linked notch {i} differs between channels")
     return 1
 
@@ -316,15 +360,18 @@ def emit(seg, lines, stats):
         prev_link = link
         ys = bank.sample(xa, xb, en, step, words, xe, link)
         stats["linked"] += link_check(seg, bank, link, held, n)
-        if seg.name == "band":
+        if seg.name == "band" or (seg.name == "guard" and not link):
             band_check(seg, bank, words, n, state)
         limit = sum(bank.limit[l][i] << (2 * i + l) for l in range(2) for i in range(8))
         limit |= sum(bank.limit[2][i] << (16 + i) for i in range(8))
+        guard = sum(bank.guard[l][i] << (2 * i + l) for l in range(2) for i in range(8))
+        guard |= sum(bank.guard[2][i] << (16 + i) for i in range(8))
+        state["guard"] = state.get("guard", 0) | guard
         freqs = " ".join(f"{bank.freq[l][i]:04x}" for i in range(8) for l in range(2))
         freqs += " " + " ".join(f"{bank.freq[2][i]:04x}" for i in range(8))
         outs = " ".join(f"{v & 0xffff:04x}" for v in (xa, xb, xe, *ys))
         clips = " ".join(f"{c:04x}" for c in bank.clip)
-        lines.append(f"smp {outs} {limit:06x} {clips} {freqs}")
+        lines.append(f"smp {outs} {limit:06x} {guard:06x} {clips} {freqs}")
         if bank.reports and bank.reports[-1][0] == n:
             d = bank.reports[-1][1]
             vals = [d[f"phase_delay{c}"] for c in range(3)] + [d[f"group_delay{c}"] for c in range(3)]
@@ -337,6 +384,11 @@ def emit(seg, lines, stats):
         print(f"band: final frequencies {ends}, {state['edge']} notch-samples on a band edge")
         if state["edge"] == 0:
             sys.exit("band: no notch reached a band edge, the segment does not exercise the rule")
+    if seg.name == "guard":
+        print(f"guard: guard flags seen {state.get('guard', 0):06x}, {state['edge']} adapting notch-samples "
+              f"on a near edge")
+        if bin(state.get("guard", 0)).count("1") < 12:
+            sys.exit("guard: fewer than 12 notches showed the guard flag, the segment does not exercise the rule")
     if seg.name == "link":
         # the E tone is held by a linked notch, so the loops' notches sit on it too
         f_tone = round(0.1421 * 65536)

@@ -18,6 +18,7 @@ from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import notch_model as nm  # noqa: E402
+from notch_gen import GUARD_HI, GUARD_LO  # noqa: E402
 
 NAME = "notch_scipy"
 failures = []
@@ -59,8 +60,11 @@ def check_response(rng):
     for _ in range(24):
         width = int(rng.integers(0, 8))
         depth = int(rng.choice([255, 254, 200, 127, 63, 0]))
-        freq = float(rng.uniform(0.02, 0.48))
-        theta = int(round(freq * 65536))
+        # a frozen notch inside the guard band of its width would run on the band's edge
+        theta = GUARD_LO[width] + 1
+        while GUARD_LO[width] < theta < GUARD_HI[width]:
+            freq = float(rng.uniform(0.02, 0.48))
+            theta = int(round(freq * 65536))
         c = nm.cos_q15(theta)
         k = width + 3
         num, den = section_ba(c, k, depth)
@@ -97,10 +101,13 @@ def check_adapted(rng):
     cases = 0
     for _ in range(8):
         width = int(rng.integers(0, 4))
-        # Tone and start on one side of the eLoran band, which an adapting notch never enters
-        f_tone = float(rng.uniform(0.05, 0.418))
-        if f_tone > 0.08:
-            f_tone += 0.032
+        # Tone and start 10 kHz above it on one side of the eLoran band and of the guard band, which
+        # an adapting notch never enters
+        below = min(nm.BAND_LO >> 16, GUARD_LO[width]) / 65536 - 0.01 - 2.0**-11
+        above = max(nm.BAND_HI >> 16, GUARD_HI[width]) / 65536 + 2.0**-11
+        f_tone = float(rng.uniform(0.05, 0.05 + max(below - 0.05, 0) + 0.45 - above))
+        if f_tone > below:
+            f_tone += above - max(below, 0.05)
         depth = int(rng.choice([255, 191, 127]))
         n = 6000
         x = np.round(4000 * np.cos(2 * np.pi * f_tone * np.arange(n) + 1.0) +

@@ -80,6 +80,7 @@ module tb_notch #(
   typedef struct {
     logic [15:0] y[Chans];
     logic [23:0] limit;
+    logic [23:0] guard;
     logic [15:0] clip[Chans];
     logic [15:0] freq[Entries];
   } expect_t;
@@ -112,6 +113,7 @@ module tb_notch #(
   function automatic void check_status(int idx);
     expect_t e;
     logic [23:0] limit;
+    logic [23:0] guard;
     e = exp_q[idx];
     for (int c = 0; c < Chans; c++) begin
       for (int i = 0; i < 8; i++) begin
@@ -127,10 +129,13 @@ module tb_notch #(
                )]
                ));
         limit[entry(c, i)] = stat.limit[c][i];
+        guard[entry(c, i)] = stat.guard[c][i];
       end
     end
     if (limit !== e.limit)
       fail($sformatf("sample %0d: limit flags %h, model %h", idx, limit, e.limit));
+    if (guard !== e.guard)
+      fail($sformatf("sample %0d: guard flags %h, model %h", idx, guard, e.guard));
     for (int c = 0; c < Chans; c++) begin
       if (stat.clip[c] !== e.clip[c])
         fail($sformatf("sample %0d: clip count %0d %h, model %h", idx, c, stat.clip[c], e.clip[c]));
@@ -380,19 +385,20 @@ module tb_notch #(
         reports_due++;
         continue;
       end
-      // 'smp XA XB XE YA YB YE LIMIT CLIP0 CLIP1 CLIP2 F0..F23'
+      // 'smp XA XB XE YA YB YE LIMIT GUARD CLIP0 CLIP1 CLIP2 F0..F23'
       hex_fields(line, 1, v);
-      if (kind != "smp" || v.size() != 3 * Chans + 1 + Entries) begin
+      if (kind != "smp" || v.size() != 3 * Chans + 2 + Entries) begin
         fail($sformatf("unparsed line: %s", line));
         return;
       end
       for (int c = 0; c < Chans; c++) begin
         x[c] = 16'(v[c]);
         e.y[c] = 16'(v[Chans+c]);
-        e.clip[c] = 16'(v[2*Chans+1+c]);
+        e.clip[c] = 16'(v[2*Chans+2+c]);
       end
       e.limit = 24'(v[2*Chans]);
-      for (int k = 0; k < Entries; k++) e.freq[k] = 16'(v[3*Chans+1+k]);
+      e.guard = 24'(v[2*Chans+1]);
+      for (int k = 0; k < Entries; k++) e.freq[k] = 16'(v[3*Chans+2+k]);
       exp_q.push_back(e);
       // Pacing: back to back, one per DIV, or random gaps
       if (!first) begin

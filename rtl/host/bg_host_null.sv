@@ -34,6 +34,12 @@ module bg_host_null
   localparam logic [4:0] BlockMin = 5'(BG_NULL_BLOCK_MIN);
   localparam logic [4:0] BlockMax = 5'(BG_NULL_BLOCK_MAX);
 
+  // The gate is on at reset, so that every tracked slot, and with it every NULL slot's own
+  // station, is left out of R
+  localparam logic [15:0] ThreshReset = 16'd0;
+  localparam logic [11:0] TailReset = 12'd400;
+  localparam logic GateEnReset = 1'b1;
+
   // Word addresses within the block (byte address [7:2])
   localparam logic [5:0] AddrMode = 6'h00;
   localparam logic [5:0] AddrBlock = 6'h01;
@@ -172,9 +178,9 @@ module bg_host_null
       den_e_q <= 6'd16;
       avg_q <= 4'd4;
       min_q <= 17'd128;
-      thresh_q <= '0;
-      tail_q <= '0;
-      gate_en_q <= 1'b0;
+      thresh_q <= ThreshReset;
+      tail_q <= TailReset;
+      gate_en_q <= GateEnReset;
     end else if (wr_ok) begin
       unique case (word)
         AddrMode: mode_q <= wdata[1:0];

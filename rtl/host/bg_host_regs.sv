@@ -199,7 +199,8 @@ module bg_host_regs
     if (word >= AddrNotchCfg && word < AddrNotchCfg + 10'd32) begin
       if (CFG.notch_en) begin
         rdata = notch_index[0] ? {
-          15'b0,
+          14'b0,
+          notch_stat_i.guard[notch_index[4]][notch_index[3:1]],
           notch_stat_i.limit[notch_index[4]][notch_index[3:1]],
           notch_stat_i.freq[notch_index[4]][notch_index[3:1]]
         } : notch_cfg_q[notch_index[4]][notch_index[3:1]];
@@ -207,7 +208,10 @@ module bg_host_regs
     end else if (in_notch2) begin
       if (NotchE) begin
         rdata = notch2_index[0] ? {
-          15'b0, notch_stat_i.limit[2][notch2_index[3:1]], notch_stat_i.freq[2][notch2_index[3:1]]
+          14'b0,
+          notch_stat_i.guard[2][notch2_index[3:1]],
+          notch_stat_i.limit[2][notch2_index[3:1]],
+          notch_stat_i.freq[2][notch2_index[3:1]]
         } : notch_cfg2_q[notch2_index[3:1]];
       end
     end else if (word >= AddrPpmOffset && word < AddrPpmOffset + 10'(PpmOffsets)) begin

@@ -122,6 +122,7 @@ module bg_notch
   logic        [  Chans-1:0]       clip;
   logic        [Entries-1:0][15:0] freq;
   logic        [Entries-1:0]       limit;
+  logic        [Entries-1:0]       guard;
   coef_t       [Entries-1:0]       coef;
   logic                            coef_valid;
   logic signed [ PROD_W-1:0]       loop_prod2;
@@ -150,6 +151,7 @@ module bg_notch
       .clip_o      (clip[Loops-1:0]),
       .freq_o      (freq[LoopEntries-1:0]),
       .limit_o     (limit[LoopEntries-1:0]),
+      .guard_o     (guard[LoopEntries-1:0]),
       .coef_o      (coef[LoopEntries-1:0]),
       .coef_valid_o(coef_valid)
   );
@@ -191,6 +193,7 @@ module bg_notch
         .clip_o      (clip[Chans-1]),
         .freq_o      (freq[Entries-1:LoopEntries]),
         .limit_o     (limit[Entries-1:LoopEntries]),
+        .guard_o     (guard[Entries-1:LoopEntries]),
         .coef_o      (coef[Entries-1:LoopEntries]),
         .coef_valid_o(coef_valid_e)
     );
@@ -323,6 +326,7 @@ module bg_notch
       for (int i = 0; i < NOTCHES; i++) begin
         stat_o.freq[c][i]  = freq[entry(c, i)];
         stat_o.limit[c][i] = limit[entry(c, i)];
+        stat_o.guard[c][i] = guard[entry(c, i)];
       end
       stat_o.clip[c] = clip_count_q[c];
     end

@@ -30,6 +30,7 @@ module bg_notch_sect
     output logic        [  CHANS-1:0]       clip_o,
     output logic        [ENTRIES-1:0][15:0] freq_o,
     output logic        [ENTRIES-1:0]       limit_o,
+    output logic        [ENTRIES-1:0]       guard_o,
     output coef_t       [ENTRIES-1:0]       coef_o,
     output logic                            coef_valid_o
 );
@@ -118,6 +119,7 @@ module bg_notch_sect
   logic                      chan1;
   logic                      next_en1;
   logic        [       15:0] init1;
+  logic        [        2:0] width1;
   logic signed [       15:0] x1;
   logic                      run1;
   logic        [        3:0] shift1;
@@ -149,6 +151,7 @@ module bg_notch_sect
   assign chan1 = (CHANS == 2) ? entry_q[1][0] : 1'b0;
   assign next_en1 = cfg_i[entry_q[1]].en;
   assign init1 = cfg_i[entry_q[1]].init;
+  assign width1 = cfg_i[entry_q[1]].width;
   // Channel select by comparison, because the E lane's single cascade register has no index
   always_comb begin
     x1 = chain_q[0];
@@ -217,6 +220,7 @@ module bg_notch_sect
   logic                      adapt2_q;
   logic                      keep2_q;
   logic        [ FREQ_W-1:0] init2_q;
+  logic        [        2:0] width2_q;
   logic signed [STATE_W-1:0] s1n_q    [Stages:2];
   logic signed [STATE_W-1:0] s2n_q    [Stages:2];
 
@@ -229,7 +233,8 @@ module bg_notch_sect
     step2_q  <= rd_state.ctrl.step;
     adapt2_q <= run1 && !rd_state.ctrl.frz;
     keep2_q  <= keep1;
-    init2_q  <= {clamp_init(init1), 16'd0};
+    init2_q  <= {guard_init(init1, width1), 16'd0};
+    width2_q <= width1;
     s1n_q[2] <= keep1 ? sum1 : '0;
     s2n_q[2] <= keep1 ? rd_state.s1 : '0;
     for (int s = 3; s <= Stages; s++) begin
@@ -255,6 +260,7 @@ module bg_notch_sect
   // lanes.
   logic [FREQ_W-1:0] freq5;
   logic              limit5;
+  logic              guard5;
 
   bg_notch_lms u_lms (
       .clk_i  (clk_i),
@@ -266,8 +272,10 @@ module bg_notch_sect
       .adapt_i(adapt2_q),
       .keep_i (keep2_q),
       .init_i (init2_q),
+      .width_i(width2_q),
       .freq_o (freq5),
-      .limit_o(limit5)
+      .limit_o(limit5),
+      .guard_o(guard5)
   );
 
   logic [FREQ_W-1:0] freq_q[Stages:6];
@@ -282,19 +290,23 @@ module bg_notch_sect
   // Frequency readback
   logic [ENTRIES-1:0][15:0] freq_rb_q;
   logic [ENTRIES-1:0]       limit_rb_q;
+  logic [ENTRIES-1:0]       guard_rb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_rb_q  <= '0;
       limit_rb_q <= '0;
+      guard_rb_q <= '0;
     end else if (valid_q[5]) begin
       freq_rb_q[entry_q[5]]  <= freq5[FREQ_W-1-:16];
       limit_rb_q[entry_q[5]] <= limit5;
+      guard_rb_q[entry_q[5]] <= guard5;
     end
   end
 
   assign freq_o  = freq_rb_q;
   assign limit_o = limit_rb_q;
+  assign guard_o = guard_rb_q;
 
   // Stages 5 to 7: cosine of the new frequency, result in stage 8
   logic signed [COS_W-1:0] cos8;
