@@ -185,7 +185,7 @@ struct Model {
     add(0x908, 0x3F0F, (16u << 8) | 8u, Kind::kRw, 3);
     add(0x90C, 0xF, 4, Kind::kRw, 3);
     add(0x910, 0x1FFFF, 128, Kind::kRw, 3);
-    add(0x914, 0x8FFFFFFF, 0, Kind::kRw, 3);
+    add(0x914, 0x8FFFFFFF, (1u << 31) | (400u << 16), Kind::kRw, 3);
     add(0x918, 0, 0, Kind::kHw, 3);
     add(0x91C, 0, 0, Kind::kHw, 3);
     for (uint32_t a = 0x920; a <= 0x92C; a += 4) add(a, 0xFFFFFFFF, 0, Kind::kCounter, 3);
@@ -486,11 +486,11 @@ struct Model {
       default:
         if (addr >= 0x940 && addr <= 0x960) return snap_r[(addr - 0x940) / 4];
         if (addr >= 0x970 && addr <= 0x984) return snap_m[(addr - 0x970) / 4];
-        if (addr >= 0xA44 && addr < 0xA80) return notch_freq[2][(addr - 0xA44) / 8] & 0x1FFFF;
+        if (addr >= 0xA44 && addr < 0xA80) return notch_freq[2][(addr - 0xA44) / 8] & 0x3FFFF;
         if (addr >= 0x480 && addr < 0x500) return peak_words[(addr - 0x480) / 16][(addr / 4) % 4];
         if (addr >= 0x644 && addr < 0x6C0 && (addr % 8) == 4) {
           uint32_t k = (addr - 0x644) / 8;
-          return notch_freq[k / 8][k % 8] & 0x1FFFF;
+          return notch_freq[k / 8][k % 8] & 0x3FFFF;
         }
         return 0;
     }
@@ -593,9 +593,9 @@ void hm_set_time(long long sec, int ns, int frac, int slew_active) {
 
 void hm_stepped() { g_model.stepped = true; }
 
-// Adapted frequency in [15:0] and the limit flag in bit 16
+// Adapted frequency in [15:0], the limit flag in bit 16 and the guard flag in bit 17
 void hm_set_notch(int loop, int index, int freq) {  // loop 2 is the E channel
-  g_model.notch_freq[loop][index] = uint32_t(freq) & 0x1FFFF;
+  g_model.notch_freq[loop][index] = uint32_t(freq) & 0x3FFFF;
 }
 
 void hm_set_notch_clip(int loop0, int loop1) {

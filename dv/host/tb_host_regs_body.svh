@@ -162,8 +162,8 @@ task automatic null_events_random(input int cycles);
     logic pub;
     logic sat;
     logic skip;
-    pub = ($urandom_range(0, 3) == 0);
-    sat = ($urandom_range(0, 3) == 0);
+    pub  = ($urandom_range(0, 3) == 0);
+    sat  = ($urandom_range(0, 3) == 0);
     skip = ($urandom_range(0, 3) == 0);
     null_stat.pub_evt <= pub;
     null_stat.sat_evt <= sat;
@@ -177,8 +177,8 @@ task automatic null_events_random(input int cycles);
     hm_null_events(int'(pub), int'(sat), int'(skip), int'(nullu_valid && nullu.fallback));
     if (nullu_valid) begin
       hm_nullu(int'(nullu.slot), int'(nullu.adaptive), int'(nullu.fallback), int'(nullu.u[0].re),
-               int'(nullu.u[0].im), int'(nullu.u[1].re), int'(nullu.u[1].im),
-               int'(nullu.u[2].re), int'(nullu.u[2].im));
+               int'(nullu.u[0].im), int'(nullu.u[1].re), int'(nullu.u[1].im), int'(nullu.u[2].re),
+               int'(nullu.u[2].im));
     end
   end
   null_stat.pub_evt <= 1'b0;
@@ -350,6 +350,7 @@ initial begin
     for (int i = 0; i < 8; i++) begin
       notch_stat.freq[l][i]  <= 16'($urandom);
       notch_stat.limit[l][i] <= 1'($urandom);
+      notch_stat.guard[l][i] <= 1'($urandom);
     end
   end
   notch_stat.dly  <= '{$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -360,7 +361,8 @@ initial begin
   hm_set_time(longint'(tb_stat.now.sec), int'(tb_stat.now.ns), int'(tb_stat.now.frac), 1);
   for (int l = 0; l < 3; l++) begin
     for (int i = 0; i < 8; i++) begin
-      hm_set_notch(l, i, int'({notch_stat.limit[l][i], notch_stat.freq[l][i]}));
+      hm_set_notch(l, i, int'({notch_stat.guard[l][i], notch_stat.limit[l][i], notch_stat.freq[l][i]
+                   }));
     end
   end
   hm_set_notch_dly(0, notch_stat.dly.phase_delay0);
