@@ -12,6 +12,9 @@ F_MAX = 32512 << 16
 BAND_LO = 5898 << 16
 BAND_HI = 7209 << 16
 BAND_SPLIT = 6554 << 16
+# Guard band per width around the carrier, kept free of every notch, in 2^-16 of the sample rate
+GUARD_LOW = (3856, 4763, 5376, 5740, 5923, 6034, 6080, 6105)
+GUARD_HIGH = (9208, 8337, 7729, 7366, 7182, 7071, 7026, 7002)
 REPORT_PERIOD = 256
 # Frequency step of an adapting notch at step shift 0, in 2^-32 of the sample rate
 STEP_TOP = 22
@@ -75,6 +78,17 @@ def side_range(init):
     return (BAND_HI, F_MAX) if init >= BAND_SPLIT else (F_MIN, BAND_LO)
 
 
+def guard_edge(init, width):
+    """Edge of the guard band of the width on the side of the initial frequency, full F."""
+    return (GUARD_HIGH[width] if init >= BAND_SPLIT else GUARD_LOW[width]) << 16
+
+
+def guard_hold(f, init, width):
+    """F held out of the guard band on the side of the initial frequency."""
+    edge = guard_edge(init, width)
+    return max(f, edge) if init >= BAND_SPLIT else min(f, edge)
+
+
 def cordic_angle(x, y):
     """Library CORDIC in vectoring mode at the report's parameters: the angle only."""
     zw = CORDIC_ANGLE_W + CORDIC_ANGLE_GUARD
@@ -111,6 +125,9 @@ class Ctrl:
         self.k = ((word >> 4) & 7) + 3
         self.d = (word >> 8) & 0xFF
         self.init = clamp_f(((word >> 16) & 0xFFFF) << 16)
+        self.width = (word >> 4) & 7
+        # the initial frequency held out of the guard band (f0g)
+        self.start = guard_hold(self.init, self.init, self.width)
         self.step = step & 15
 
 
@@ -120,6 +137,7 @@ class Section:
         self.s2 = 0
         self.f = 0
         self.limit = 0
+        self.guard = 0
         self.clip = 0
 
     def run(self, x, prev, cur):
@@ -151,8 +169,10 @@ class Section:
     def finish(self, grad, prev, cur, restart=False):
         """Frequency correction by the sign of grad (one channel's gradient product, or in link
         mode the sum of the channels' products), state update, and the reset of a notch that stops
-        running or whose link setting changed."""
+        running or whose link setting changed. Adapting or frozen, a running notch is then held
+        out of the guard band of the newest width."""
         self.limit = 0
+        self.guard = 0
         if prev.en:
             if not prev.frz:
                 delta = sign(grad) * (1 << (STEP_TOP - prev.step))
@@ -160,13 +180,16 @@ class Section:
                 lo, hi = side_range(cur.init)
                 self.f = min(max(wide, lo), hi)
                 self.limit = int(wide != self.f)
+            self.f = guard_hold(self.f, cur.init, cur.width)
+            self.guard = int(self.f == guard_edge(cur.init, cur.width))
             self.s2 = self.s1
             self.s1 = self.pending
         if not (prev.en and cur.en) or restart:
             self.s1 = 0
             self.s2 = 0
-            self.f = cur.init
+            self.f = cur.start
             self.limit = 0
+            self.guard = 0
 
 
 def coeffs(c, k, d):
@@ -230,6 +253,7 @@ class Bank:
         self.clip = [0] * chans
         self.freq = [[0] * NOTCHES for _ in range(chans)]
         self.limit = [[0] * NOTCHES for _ in range(chans)]
+        self.guard = [[0] * NOTCHES for _ in range(chans)]
         self.dly = {f"{kind}_delay{c}": 0 for kind in ("phase", "group") for c in range(chans)}
         self.reports = []
 
@@ -253,6 +277,7 @@ class Bank:
                 clip[c] |= sec.clip
                 self.freq[c][i] = sec.f >> 16
                 self.limit[c][i] = sec.limit
+                self.guard[c][i] = sec.guard
         for c in range(self.chans):
             self.clip[c] = (self.clip[c] + clip[c]) & 0xFFFF
         if self.count % REPORT_PERIOD == REPORT_PERIOD - 1:
