@@ -91,10 +91,10 @@ module bg_notch_lms
     end else begin
       delta_q <= size;
     end
-    freq_b_q  <= freq_a_q;
+    freq_b_q <= freq_a_q;
     adapt_b_q <= adapt_a_q;
-    keep_b_q  <= keep_a_q;
-    init_b_q  <= init_a_q;
+    keep_b_q <= keep_a_q;
+    init_b_q <= init_a_q;
     upper_b_q <= upper_a_q;
     frozen_b_q <= hold_a ? edge_wide_a : freq_a_q;
     frozen_guard_b_q <= hold_a;
@@ -163,7 +163,8 @@ module bg_notch_lms
 
   a_adapt_within_side :
   assert property (@(posedge clk_i) keep_b_q && adapt_b_q |=>
-      (upper_c_q ? freq_o >= near_c_q && freq_o <= far_c_q : freq_o >= far_c_q && freq_o <= near_c_q))
+      (upper_c_q ? freq_o >= near_c_q && freq_o <= far_c_q :
+                   freq_o >= far_c_q && freq_o <= near_c_q))
   else $error("adapted notch frequency outside its side of the band");
 
   a_limit_at_edge :
