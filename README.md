@@ -424,17 +424,17 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   at its largest and checks it against the model, and saturates `M` through
   a zero input instead. The unit testbench drives the clamp directly
   (`null_sat`, 12 blocks with `Rb` clamped, compared with the model).
-- With the gate off (`GATE_EN` 0, its reset value) a NULL slot's own station
-  stays in the covariance, and the adaptive weights then leave a 30 dB
-  interferer 120 degrees away only 0.7 to 5 dB below the noise in the groups
-  measured with the signature averaged over eight groups
-  (`top_null_ungated`, worst group 2.0 dB below), against the target of
-  10 dB below. With the gate on the slot's own pulses (`THRESH` 0, `TAIL`
-  400) the same scene stays 15.6 dB or more below, and `top_null_modes`
-  runs that way. With the signature over two groups the null of single
-  groups scatters from 3 dB above to 29 dB below the noise. The interface
-  specification now says that nulling runs with the NULL slots' own pulses
-  gated, but the gate's reset value still leaves it off.
+- With the gate off (`GATE_EN` 0) a NULL slot's own station stays in the
+  covariance, and the adaptive weights then leave a 30 dB interferer 120
+  degrees away only 0.7 to 5 dB below the noise in the groups measured with
+  the signature averaged over eight groups (`top_null_ungated`, which clears
+  the gate, worst group 2.0 dB below), against the target of 10 dB below.
+  With the gate on the slot's own pulses (`THRESH` 0, `TAIL` 400) the same
+  scene stays 15.6 dB or more below, and `top_null_modes` runs that way.
+  These are now the reset values, so nulling runs gated unless software
+  clears the gate. The gate leaves out every tracked slot, not only the NULL
+  slots, so with many slots a block can keep fewer than `MIN` samples and
+  publish nothing (nulling unit section "Gate").
 - The C++ top-level harness runs about 17 times slower when the team
   simulator verilates it, so `make test` verilates it with Verilator unless
   `HARNESS=team` is given, and the netlist simulation takes the team
