@@ -428,8 +428,9 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   covariance, and the adaptive weights then leave a 30 dB interferer 120
   degrees away only 0.7 to 5 dB below the noise in the groups measured with
   the signature averaged over eight groups (`top_null_ungated`, which clears
-  the gate, worst group 2.0 dB below), against the target of 10 dB below.
-  With the gate on the slot's own pulses (`THRESH` 0, `TAIL` 400) the same
+  the gate, worst group 2.0 dB below), against the target of 10 dB below,
+  and with the signature over two groups the null of single groups scatters
+  from 3 dB above to 29 dB below the noise. With the gate on the slot's own pulses (`THRESH` 0, `TAIL` 400) the same
   scene stays 15.6 dB or more below, and `top_null_modes` runs that way.
   These are now the reset values, so nulling runs gated unless software
   clears the gate. The gate leaves out every tracked slot, not only the NULL
