@@ -666,7 +666,8 @@ void BgModel::Impl::notch_run(bool redo) {
 
   NotchStat st;
   for (unsigned l = 0; l < 3; l++)
-    for (unsigned i = 0; i < 8; i++) st.freq[l][i] = notch.freq(l, i) | (notch.limit(l, i) ? 0x10000u : 0u);
+    for (unsigned i = 0; i < 8; i++)
+      st.freq[l][i] = notch.freq(l, i) | (notch.limit(l, i) ? 0x10000u : 0u) | (notch.guard(l, i) ? 0x20000u : 0u);
   st.clip = notch.clip(0) | (uint32_t(notch.clip(1)) << 16);
   st.clip2 = notch.clip(2);
   st.acc = acc;

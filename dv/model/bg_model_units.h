@@ -374,6 +374,7 @@ class BgNotch {
   uint16_t freq(unsigned l, unsigned i) const { return written_ ? uint16_t(f_[l][i] >> 16) : 0; }
   uint32_t freq_word(unsigned l, unsigned i) const { return written_ ? f_[l][i] : 0; }  // full F
   bool limit(unsigned l, unsigned i) const { return written_ && lim_[l][i]; }
+  bool guard(unsigned l, unsigned i) const { return written_ && guard_[l][i]; }
   uint16_t clip(unsigned l) const { return clip_[l]; }
 
   static int32_t cos_table(unsigned j);  // T[j], j = 0 .. 256
@@ -391,6 +392,7 @@ class BgNotch {
   int32_t s1_[3][8] = {}, s2_[3][8] = {};
   uint32_t f_[3][8] = {};
   bool lim_[3][8] = {};
+  bool guard_[3][8] = {};
   uint16_t clip_[3] = {0, 0, 0};
   BgNotchDly report_;
 };

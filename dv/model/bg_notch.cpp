@@ -1,5 +1,6 @@
 // Notch bank of the reference model (notch bank section)
 
+#include <algorithm>
 #include <cmath>
 
 #include "bg_model_units.h"
@@ -12,9 +13,17 @@ constexpr int64_t kFmin = int64_t(256) << 16, kFmax = int64_t(32512) << 16;
 // eLoran band kept free of adapting notches, sides split at 100 kHz
 constexpr unsigned kBandLo = 5898, kBandHi = 7209, kBandSplit = 6554;
 
+// guard band of each width around the carrier, kept free of every notch
+constexpr unsigned kGuardLow[8] = {3856, 4763, 5376, 5740, 5923, 6034, 6080, 6105};
+constexpr unsigned kGuardHigh[8] = {9208, 8337, 7729, 7366, 7182, 7071, 7026, 7002};
+
 struct Word {
   bool en, frz;
   unsigned k, d, f0;
+  bool upper() const { return f0 >= kBandSplit; }
+  int64_t guard_edge() const { return int64_t(upper() ? kGuardHigh[k - 3] : kGuardLow[k - 3]) << 16; }
+  // F held out of the guard band on the side of f0
+  int64_t guard_hold(int64_t f) const { return upper() ? std::max(f, guard_edge()) : std::min(f, guard_edge()); }
 };
 Word decode(uint32_t ctrl, uint32_t w) {
   Word o;
@@ -49,6 +58,7 @@ void BgNotch::reset() {
       s1_[l][i] = s2_[l][i] = 0;
       f_[l][i] = 0;
       lim_[l][i] = false;
+      guard_[l][i] = false;
     }
   }
   report_ = BgNotchDly();
@@ -167,13 +177,21 @@ void BgNotch::sample(const int16_t x[3], uint32_t ctrl, const uint32_t cfg[3][8]
         f_[l][i] = uint32_t(fc);
       }
     }
+    // adapting or frozen, out of the guard band of this sample's width
+    for (int l = 0; l < 3; l++) {
+      if (!running[l]) continue;
+      const int64_t f = cw[l].guard_hold(int64_t(f_[l][i]));
+      f_[l][i] = uint32_t(f);
+      guard_[l][i] = f == cw[l].guard_edge();
+    }
     // not running, disabled in the snapshot of this sample, or the link changed: back to the initial
-    // frequency
+    // frequency held out of the guard band
     for (int l = 0; l < 3; l++)
       if (!running[l] || !cw[l].en || relink) {
         s1_[l][i] = s2_[l][i] = 0;
-        f_[l][i] = uint32_t(cw[l].f0) << 16;
+        f_[l][i] = uint32_t(cw[l].guard_hold(int64_t(cw[l].f0) << 16));
         lim_[l][i] = false;
+        guard_[l][i] = false;
       }
   }
   for (int l = 0; l < 3; l++) {

@@ -1,5 +1,6 @@
 // Notch bank model against hand-worked values and floating-point responses of the notch bank section
 
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <string>
@@ -46,20 +47,22 @@ int main() {
                 BgNotch::cos_q15(32768) == -32767,
             "cosine of theta 0, 16384, 8192, 100, 20000, 32768");
 
-  // impulse through a frozen full notch at 0.125 fs, width 0; sample 0 passes every notch unchanged
+  // impulse through a frozen full notch at 0.125 fs, width 2, outside its guard band; sample 0 passes
+  // every notch unchanged (the first three outputs worked by hand, the rest from the notch unit's Python
+  // model)
   {
     Bank b;
-    b.cfg[0][0] = word(true, true, 0, 255, 8192);
+    b.cfg[0][0] = word(true, true, 2, 255, 8192);
     b.push(1234);
     ck.expect(b.y[0] == 1234, "sample 0 passes unchanged");
-    const int16_t want[10] = {1000, -176, 17, 155, 180, 104, -8, -90, -105, -60};
+    const int16_t want[10] = {1000, -44, 2, 43, 58, 39, -1, -37, -51, -34};
     bool ok = true;
     for (int i = 0; i < 10; i++) {
       b.push(i == 0 ? 1000 : 0);
       if (b.y[0] != want[i]) ok = false;
     }
-    ck.expect(ok, "impulse response 1000, -176, 17, 155, ...");
-    ck.expect(b.n.freq(0, 0) == 8192 && !b.n.limit(0, 0), "frozen notch keeps its frequency");
+    ck.expect(ok, "impulse response 1000, -44, 2, 43, ...");
+    ck.expect(b.n.freq(0, 0) == 8192 && !b.n.limit(0, 0) && !b.n.guard(0, 0), "frozen notch keeps its frequency");
   }
 
   // a 3,000 LSB tone at 0.05 fs into an adapting notch (width 1, depth 200, start 3000, step 8)
@@ -131,8 +134,9 @@ int main() {
     ck.expect(std::abs(int(b.n.freq(0, 0)) - 3277) <= 32, "adapted to 0.05 fs: " + std::to_string(b.n.freq(0, 0)));
   }
 
-  // band rule: one correction each, width 0, depth 255 (values from the section's steps; the notch unit's
-  // Python model gives the same)
+  // band rule: one correction each, width 4, whose guard band lies inside the eLoran band, depth 255
+  // (values from the section's steps; the notch unit's Python model gives the same). A notch started
+  // inside the guard band loads its edge (f0g).
   struct BandCase {
     const char* what;
     unsigned sh, f0, f0_last;
@@ -167,29 +171,119 @@ int main() {
   for (const BandCase& bc : band) {
     Bank b;
     b.ctrl = 1 | (bc.sh << 4);
-    b.cfg[0][0] = word(true, false, 0, 255, bc.f0);
+    b.cfg[0][0] = word(true, false, 4, 255, bc.f0);
     b.push(0);
-    ck.expect(b.n.freq_word(0, 0) == bc.f0 << 16 && !b.n.limit(0, 0),
-              std::string(bc.what) + ": sample 0 loads f0 unclamped by the band");
+    const uint32_t f0g = bc.f0 < 6554 ? std::min(bc.f0, 5923u) : std::max(bc.f0, 7182u);
+    ck.expect(b.n.freq_word(0, 0) == f0g << 16 && !b.n.limit(0, 0) && !b.n.guard(0, 0),
+              std::string(bc.what) + ": sample 0 loads f0 unclamped by the eLoran band, out of the guard band");
     for (size_t n = 0; n < bc.x.size(); n++) {
-      if (n + 1 == bc.x.size()) b.cfg[0][0] = word(true, false, 0, 255, bc.f0_last);
+      if (n + 1 == bc.x.size()) b.cfg[0][0] = word(true, false, 4, 255, bc.f0_last);
       b.push(bc.x[n]);
-      ck.expect(b.n.freq_word(0, 0) == bc.want_f[n] && b.n.limit(0, 0) == bc.want_lim[n],
+      ck.expect(b.n.freq_word(0, 0) == bc.want_f[n] && b.n.limit(0, 0) == bc.want_lim[n] && !b.n.guard(0, 0),
                 std::string(bc.what) + ", sample " + std::to_string(n + 1) + ": F " +
                     std::to_string(b.n.freq_word(0, 0)) + " limit " + std::to_string(b.n.limit(0, 0)));
     }
   }
 
-  // band rule over time: a 3,000 LSB tone at 0.1 fs against notches on both sides and a frozen one inside
+  // guard band: the edges by width, frozen notches asked for the band and its edges, one step of a
+  // wide adapting notch against its edge, width and side changes of a running frozen notch, and a
+  // disable (values from the section's steps and the guard band table)
+  {
+    const unsigned low[8] = {3856, 4763, 5376, 5740, 5923, 6034, 6080, 6105};
+    const unsigned high[8] = {9208, 8337, 7729, 7366, 7182, 7071, 7026, 7002};
+    bool ok_start = true, ok_run = true;
+    std::string bad;
+    for (unsigned w = 0; w < 8; w++) {
+      for (unsigned f0 : {6400u, 6553u, 6554u, 6700u}) {
+        Bank b;
+        b.cfg[0][0] = word(true, true, w, 255, f0);
+        b.push(0);
+        const uint32_t edge = (f0 < 6554 ? low[w] : high[w]) << 16;
+        if (b.n.freq_word(0, 0) != edge || b.n.guard(0, 0) || b.n.limit(0, 0)) ok_start = false;
+        b.push(500);
+        b.push(-500);
+        if (b.n.freq_word(0, 0) != edge || !b.n.guard(0, 0) || b.n.limit(0, 0)) {
+          ok_run = false;
+          bad += " w" + std::to_string(w) + " f0 " + std::to_string(f0);
+        }
+      }
+    }
+    ck.expect(ok_start, "frozen notches inside the guard band start on the edge of their side, flags clear");
+    ck.expect(ok_run, "frozen notches inside the guard band run on the edge with the guard flag:" + bad);
+
+    struct Edge {
+      unsigned w, f0;
+      bool guard;
+    };
+    for (const Edge& e : {Edge{6, 6080, true}, Edge{6, 6079, false}, Edge{6, 7026, true}, Edge{6, 7027, false},
+                          Edge{0, 3856, true}, Edge{0, 9209, false}, Edge{7, 5000, false}, Edge{2, 30000, false}}) {
+      Bank b;
+      b.cfg[0][0] = word(true, true, e.w, 255, e.f0);
+      b.push(0);
+      b.push(300);
+      ck.expect(b.n.freq(0, 0) == e.f0 && b.n.guard(0, 0) == e.guard && !b.n.limit(0, 0),
+                "frozen at " + std::to_string(e.f0) + ", width " + std::to_string(e.w) + ": guard flag " +
+                    std::to_string(e.guard));
+    }
+
+    // width 0, below the split, started under LOW[0] and pushed over it by one correction of 64
+    Bank a;
+    a.cfg[0][0] = word(true, false, 0, 255, 3850);
+    a.push(0);
+    a.push(8000);
+    ck.expect(a.n.freq_word(0, 0) == 3850u << 16 && !a.n.guard(0, 0), "width 0 at 3850: no correction yet");
+    a.push(-8000);
+    ck.expect(a.n.freq_word(0, 0) == 3856u << 16 && a.n.guard(0, 0) && !a.n.limit(0, 0),
+              "width 0 pushed from 3850 past 3856: held on the guard edge, guard flag set, limit clear");
+
+    // a frozen notch on the edge of width 0, narrowed to 6, widened back, then a width 6 edge widened
+    Bank f;
+    f.cfg[0][0] = word(true, true, 0, 255, 6400);
+    f.push(0);
+    f.push(100);
+    ck.expect(f.n.freq(0, 0) == 3856 && f.n.guard(0, 0), "frozen at 6400, width 0: on 3856 with the guard flag");
+    f.cfg[0][0] = word(true, true, 6, 255, 6400);
+    f.push(100);
+    ck.expect(f.n.freq(0, 0) == 3856 && !f.n.guard(0, 0), "narrowed to width 6: stays on 3856, guard flag clear");
+    f.cfg[0][0] = word(true, true, 0, 255, 6400);
+    f.push(100);
+    ck.expect(f.n.freq(0, 0) == 3856 && f.n.guard(0, 0), "widened back to width 0: guard flag set again");
+    Bank g;
+    g.cfg[0][0] = word(true, true, 6, 255, 6400);
+    g.push(0);
+    g.push(100);
+    g.cfg[0][0] = word(true, true, 0, 255, 6400);
+    g.push(100);
+    ck.expect(g.n.freq(0, 0) == 3856 && g.n.guard(0, 0), "width 6 on 6080 widened to 0: moved out to 3856");
+
+    // the side follows f0 of the newest snapshot: a frozen notch running at 5000 written to 7000
+    Bank sd;
+    sd.cfg[0][0] = word(true, true, 4, 255, 5000);
+    sd.push(0);
+    sd.push(100);
+    sd.cfg[0][0] = word(true, true, 4, 255, 7000);
+    sd.push(100);
+    ck.expect(sd.n.freq(0, 0) == 7182 && sd.n.guard(0, 0), "running at 5000, written to 7000: moved to 7182");
+
+    // disabled on the edge: f0g and both flags clear
+    f.cfg[0][0] = word(false, true, 0, 255, 6400);
+    f.push(100);
+    ck.expect(f.n.freq(0, 0) == 3856 && !f.n.guard(0, 0) && !f.n.limit(0, 0), "disabled: reads f0g, flags clear");
+  }
+
+  // band rule over time: a 3,000 LSB tone at 0.1 fs against notches of width 4 on both sides, a frozen
+  // one of width 1 inside the eLoran band and the guard band, and an adapting one of width 1 below it
   {
     Bank b;
     b.ctrl = 1 | (8u << 4);
-    b.cfg[0][0] = word(true, false, 1, 255, 5540);  // 84.5 kHz, pulled up onto 5898
-    b.cfg[0][1] = word(true, false, 1, 255, 7570);  // 115.5 kHz, pulled down onto 7209
-    b.cfg[0][2] = word(true, false, 1, 255, 6200);  // inside, lower side
-    b.cfg[0][3] = word(true, false, 1, 255, 6900);  // inside, upper side
-    b.cfg[1][0] = word(true, true, 1, 255, 6000);   // frozen inside the band
-    bool inside = false, lim_edge = true, frozen = true;
+    b.cfg[0][0] = word(true, false, 4, 255, 5540);  // 84.5 kHz, pulled up onto 5898
+    b.cfg[0][1] = word(true, false, 4, 255, 7570);  // 115.5 kHz, pulled down onto 7209
+    b.cfg[0][2] = word(true, false, 4, 255, 6200);  // inside, lower side
+    b.cfg[0][3] = word(true, false, 4, 255, 6900);  // inside, upper side
+    b.cfg[1][0] = word(true, true, 1, 255, 6000);   // frozen inside the band, runs on 4763
+    b.cfg[1][1] = word(true, false, 1, 255, 4000);  // pulled up onto the guard edge 4763
+    bool inside = false, lim_edge = true, frozen = true, guard_edge = true, guard_limit = false;
+    unsigned guard_count = 0;
     unsigned lim_count[4] = {0, 0, 0, 0};
     for (int n = 0; n < 8000; n++) {
       const int16_t x = int16_t(std::lround(3000 * std::cos(2 * kPi * 0.1 * n)));
@@ -204,8 +298,16 @@ int main() {
           if (f != (lower ? 5898u << 16 : 7209u << 16)) lim_edge = false;
         }
       }
-      if (b.n.freq_word(1, 0) != (6000u << 16) || b.n.limit(1, 0)) frozen = false;
+      if (b.n.freq_word(1, 0) != (4763u << 16) || b.n.limit(1, 0) || !b.n.guard(1, 0)) frozen = false;
+      for (int i = 0; i < 4; i++) guard_limit = guard_limit || b.n.guard(0, i);
+      const uint32_t f = b.n.freq_word(1, 1);
+      if (f > (4763u << 16) || b.n.guard(1, 1) != (f == (4763u << 16)) || b.n.limit(1, 1)) guard_edge = false;
+      guard_count += b.n.guard(1, 1);
     }
+    ck.expect(guard_edge, "width 1 adapting notch never above 4763, guard flag exactly on the edge, limit clear");
+    ck.expect(guard_count > 0 && guard_count < 7999,
+              "its guard flag comes and goes: " + std::to_string(guard_count) + " of 7,999 samples");
+    ck.expect(!guard_limit, "width 4 notches never show the guard flag");
     ck.expect(!inside, "adapting notches stay on their side of the band for 8,000 samples");
     ck.expect(lim_edge, "the limit flag is set only with the frequency on the band edge");
     for (int i = 0; i < 4; i++)
@@ -214,7 +316,7 @@ int main() {
               "notches rest on the edges at the end: " + std::to_string(b.n.freq(0, 0)) + " " +
                   std::to_string(b.n.freq(0, 1)) + " " + std::to_string(b.n.freq(0, 2)) + " " +
                   std::to_string(b.n.freq(0, 3)));
-    ck.expect(frozen, "a frozen notch inside the band stays at f0 with its limit flag clear");
+    ck.expect(frozen, "a frozen notch inside the guard band runs on its edge with the guard flag, limit clear");
   }
 
   // limit flag at the low end and saturation count
