@@ -16,9 +16,9 @@ struct BgNullCfg {
   unsigned den_e = 16;
   unsigned k = 4;
   unsigned min = 128;
-  bool gate_en = false;
+  bool gate_en = true;
   unsigned thresh = 0;
-  unsigned tail = 0;
+  unsigned tail = 400;
 };
 
 // Published matrix (bg_null_mat_t); off-diagonal entries 01, 02, 12

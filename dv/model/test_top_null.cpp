@@ -119,7 +119,7 @@ void registers(Checker& ck) {
   BgModel m(BgConfig::full());
   uint32_t d = 0;
   const bool resets = m.reg_read(0x900) == 0 && m.reg_read(0x904) == 0x20C && m.reg_read(0x908) == 0x1008 &&
-                      m.reg_read(0x90C) == 4 && m.reg_read(0x910) == 128 && m.reg_read(0x914) == 0 &&
+                      m.reg_read(0x90C) == 4 && m.reg_read(0x910) == 128 && m.reg_read(0x914) == 0x81900000u &&
                       m.reg_read(0x918) == 0 && m.reg_read(0x91C) == 0 && m.reg_read(0x940) == 0 &&
                       m.reg_read(0x974) == 0;
   ck.expect(resets, "nulling registers at reset, snapshot zero");
