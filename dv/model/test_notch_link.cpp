@@ -141,5 +141,30 @@ int main() {
                       b.freq_word(1, 1) == (256u << 16);
     ck.expect(adapted && restarted && back, "link set and cleared: every notch restarts from its own f0");
   }
+
+  // linked guard band: loop 0's word gives the width and f0 of every channel, on the edge of its
+  // width with the guard flag in all three; cleared, each channel its own word
+  {
+    BgNotch b;
+    uint32_t c[3][8] = {};
+    c[0][0] = word(true, true, 6, 255, 6422);  // 98 kHz, runs on 6080
+    c[1][0] = word(true, true, 0, 255, 5000);  // 76 kHz, inside the band of width 0, runs on 3856
+    c[2][0] = word(true, true, 2, 255, 6700);  // upper side, runs on 7729
+    int16_t y[3];
+    const int16_t x[3] = {100, -100, 50};
+    b.sample(x, ctrl, c, true, y);
+    b.sample(x, ctrl, c, true, y);
+    b.sample(x, ctrl, c, true, y);
+    bool linked = true;
+    for (unsigned l = 0; l < 3; l++) linked = linked && b.freq(l, 0) == 6080 && b.guard(l, 0) && !b.limit(l, 0);
+    b.sample(x, ctrl, c, false, y);  // restarts from f0g of each channel's own word, flags clear
+    const bool restart = b.freq(0, 0) == 6080 && b.freq(1, 0) == 3856 && b.freq(2, 0) == 7729 && !b.guard(0, 0) &&
+                         !b.guard(1, 0) && !b.guard(2, 0);
+    b.sample(x, ctrl, c, false, y);
+    const bool own = b.freq(0, 0) == 6080 && b.freq(1, 0) == 3856 && b.freq(2, 0) == 7729 && b.guard(0, 0) &&
+                     b.guard(1, 0) && b.guard(2, 0);
+    ck.expect(linked, "linked: loop 0's width 6 word puts all three channels on 6080 with the guard flag");
+    ck.expect(restart && own, "link cleared: f0g of each channel's own word, guard flags again from the next sample");
+  }
   return ck.finish();
 }
