@@ -146,19 +146,15 @@ module bg_notch_lms
   end
 
 `ifndef SYNTHESIS
-  // Limits and guard edge of each result
+  // Limits of each result
   logic [FREQ_W-1:0] far_c_q;
   logic [FREQ_W-1:0] near_c_q;
   logic upper_c_q;
-  logic [15:0] edge_b_c_q;
-  logic [15:0] edge_c_q;
 
   always_ff @(posedge clk_i) begin
-    far_c_q    <= far[FREQ_W-1:0];
-    near_c_q   <= near[FREQ_W-1:0];
-    upper_c_q  <= upper_b_q;
-    edge_b_c_q <= edge_a_q;
-    edge_c_q   <= edge_b_c_q;
+    far_c_q   <= far[FREQ_W-1:0];
+    near_c_q  <= near[FREQ_W-1:0];
+    upper_c_q <= upper_b_q;
   end
 
   a_adapt_within_side :
@@ -171,15 +167,6 @@ module bg_notch_lms
   assert property (@(posedge clk_i) keep_b_q && adapt_b_q |=>
       !limit_o || freq_o == far_c_q || freq_o == near_c_q)
   else $error("limit flag set with the frequency inside its side of the band");
-
-  a_guard_at_edge :
-  assert property (@(posedge clk_i) guard_o |-> freq_o == {edge_c_q, 16'd0})
-  else $error("guard flag set with the notch off its guard edge");
-
-  a_out_of_guard_band :
-  assert property (@(posedge clk_i) keep_b_q |=>
-      (upper_c_q ? freq_o >= {edge_c_q, 16'd0} : freq_o <= {edge_c_q, 16'd0}))
-  else $error("running notch inside the guard band of its width");
 
   a_no_limit_unless_adapting :
   assert property (@(posedge clk_i) !(keep_b_q && adapt_b_q) |=> !limit_o)

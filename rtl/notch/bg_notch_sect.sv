@@ -452,6 +452,26 @@ module bg_notch_sect
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[Stages] |-> t_wide == ProdT'(Q_W'(t_wide)))
   else $error("notch t term out of range");
+
+  // Every notch written back lies out of the guard band of its width, on the edge when flagged
+  logic [15:0] init5;
+  logic [2:0] width5;
+  logic upper5;
+  logic [FREQ_W-1:0] edge5;
+
+  assign init5  = clamp_init(cfg_i[entry_q[5]].init);
+  assign width5 = cfg_i[entry_q[5]].width;
+  assign upper5 = init5 >= BAND_SPLIT;
+  assign edge5  = {upper5 ? GUARD_HI[width5] : GUARD_LO[width5], 16'd0};
+
+  a_out_of_guard_band :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[5] |-> (upper5 ? freq5 >= edge5 : freq5 <= edge5))
+  else $error("notch inside the guard band of its width");
+
+  a_guard_at_edge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[5] && guard5 |-> freq5 == edge5)
+  else $error("guard flag set with the notch off its guard edge");
 `endif
 
 endmodule
