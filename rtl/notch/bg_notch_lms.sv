@@ -5,7 +5,9 @@
 // side chosen by the initial frequency). Adapting or frozen, the notch is then kept out of the
 // guard band of its width, where the guard flag marks it sitting on the edge. A notch that stops
 // running restarts from its initial frequency, which arrives already held out of the guard band.
-// Three register stages, so a result leaves three cycles after its input.
+// Three register stages, so a result leaves three cycles after its input. The pipeline runs
+// freely and holds no valid bit, so its checks take the lane's valid bit of the second stage on
+// check_i, which synthesis leaves unused.
 module bg_notch_lms
   import bg_notch_pkg::*;
 (
@@ -19,6 +21,7 @@ module bg_notch_lms
     input  logic               keep_i,
     input  logic  [FREQ_W-1:0] init_i,
     input  logic  [       2:0] width_i,
+    input  logic               check_i,
     output logic  [FREQ_W-1:0] freq_o,
     output logic               limit_o,
     output logic               guard_o
@@ -158,22 +161,22 @@ module bg_notch_lms
   end
 
   a_adapt_within_side :
-  assert property (@(posedge clk_i) keep_b_q && adapt_b_q |=>
+  assert property (@(posedge clk_i) check_i && keep_b_q && adapt_b_q |=>
       (upper_c_q ? freq_o >= near_c_q && freq_o <= far_c_q :
                    freq_o >= far_c_q && freq_o <= near_c_q))
   else $error("adapted notch frequency outside its side of the band");
 
   a_limit_at_edge :
-  assert property (@(posedge clk_i) keep_b_q && adapt_b_q |=>
+  assert property (@(posedge clk_i) check_i && keep_b_q && adapt_b_q |=>
       !limit_o || freq_o == far_c_q || freq_o == near_c_q)
   else $error("limit flag set with the frequency inside its side of the band");
 
   a_no_limit_unless_adapting :
-  assert property (@(posedge clk_i) !(keep_b_q && adapt_b_q) |=> !limit_o)
+  assert property (@(posedge clk_i) check_i && !(keep_b_q && adapt_b_q) |=> !limit_o)
   else $error("limit flag set on a frozen or restarted notch");
 
   a_no_guard_on_restart :
-  assert property (@(posedge clk_i) !keep_b_q |=> !guard_o)
+  assert property (@(posedge clk_i) check_i && !keep_b_q |=> !guard_o)
   else $error("guard flag set on a restarted notch");
 `endif
 

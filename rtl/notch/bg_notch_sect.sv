@@ -273,6 +273,7 @@ module bg_notch_sect
       .keep_i (keep2_q),
       .init_i (init2_q),
       .width_i(width2_q),
+      .check_i(valid_q[4]),
       .freq_o (freq5),
       .limit_o(limit5),
       .guard_o(guard5)
