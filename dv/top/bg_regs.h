@@ -125,6 +125,7 @@ constexpr uint16_t kNotchGroupDly0 = BG_NOTCH_GROUP_DLY0;
 constexpr uint16_t kNotchGroupDly1 = BG_NOTCH_GROUP_DLY1;
 constexpr uint16_t kNotchLink = BG_NOTCH_LINK;
 constexpr uint32_t kNotchLinkEn = BG_NOTCH_LINK_EN;
+constexpr uint32_t kNotchFreqGuard = BG_NOTCH_FREQ_GUARD;
 constexpr uint16_t kNotchClip2 = BG_NOTCH_CLIP2;
 constexpr uint16_t kNotchPhaseDly2 = BG_NOTCH_PHASE_DLY2;
 constexpr uint16_t kNotchGroupDly2 = BG_NOTCH_GROUP_DLY2;

@@ -22,6 +22,12 @@ BG_TEST(reg_access, 200000) {
                   ((fold_log2 << BG_BUILD_FOLD_LOG2_SHIFT) & BG_BUILD_FOLD_LOG2_MASK);
   expect(env, build == want, "BUILD");
 
+  // nulling settings at reset, every one compared with the model; the gate is on (zero without the E
+  // channel)
+  for (uint16_t a : {kNullMode, kNullBlock, kNullLoad, kNullAvg, kNullMin}) env.read(a);
+  expect(env, env.read(kNullGate) == (env.config().e_en ? 0x81900000u : 0u),
+         "NULL_GATE at reset: GATE_EN 1, THRESH 0, TAIL 400");
+
   // round trips and the refusal rules
   env.write(kDiv, 100, 0);
   expect(env, env.read(kDiv) == 100, "DIV round trip");

@@ -1,6 +1,7 @@
 // Shared parts of the top-level tests: arguments, registration and small helpers
 #pragma once
 
+#include <algorithm>
 #include <cmath>
 #include <cstdlib>
 #include <cstring>
@@ -55,6 +56,19 @@ struct Reg {
 
 inline void expect(Env& env, bool ok, const std::string& what) {
   if (!ok) env.chk().fail(env.cycle(), "test", what);
+}
+
+// Frequency in 2^-16 of the sample rate at which a notch asked for f0 at `width` runs, held out of
+// the guard band of its width on the side of f0 (notch section "Guard band"); *on_edge tells whether
+// it sits on the band's edge, which sets its guard flag
+inline unsigned notch_guard_hold(unsigned f0, unsigned width, bool* on_edge = nullptr) {
+  static const unsigned low[8] = {3856, 4763, 5376, 5740, 5923, 6034, 6080, 6105};
+  static const unsigned high[8] = {9208, 8337, 7729, 7366, 7182, 7071, 7026, 7002};
+  const bool upper = f0 >= 6554;
+  const unsigned edge = upper ? high[width & 7] : low[width & 7];
+  const unsigned f = upper ? std::max(f0, edge) : std::min(f0, edge);
+  if (on_edge) *on_edge = f == edge;
+  return f;
 }
 
 // Sample index a start may use: the strobes so far plus a lead, rounded to whole samples

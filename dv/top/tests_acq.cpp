@@ -448,7 +448,6 @@ static void acq_run(Env& env, const Args& args, unsigned run, unsigned count, co
     env.write(kNullLoad, 8 | (16u << kNullLoadDenEShift), 0);
     env.write(kNullAvg, 1, 0);
     env.write(kNullMin, 128, 0);
-    env.write(kNullGate, 0, 0);
     env.write(kNullMode, scene->mode, 0);
     env.run(((uint64_t(1) << 12) + (uint64_t(4) << scene->block)) * 4 * 32);
     if (scene->mode == kNullRun)

@@ -29,6 +29,7 @@ struct NullSettings {
   unsigned thresh = 0;
   unsigned tail = 0;
   bool gate = false;
+  bool reset_gate = false;  // NULL_GATE not written: the gate on at THRESH 0 and TAIL 400
 };
 
 static uint32_t gate_word(const NullSettings& s) {
@@ -40,7 +41,7 @@ static void write_null(Env& env, const NullSettings& s) {
   env.write(kNullLoad, s.load | (s.den_e << kNullLoadDenEShift), 0);
   env.write(kNullAvg, s.avg, 0);
   env.write(kNullMin, s.min, 0);
-  env.write(kNullGate, gate_word(s), 0);
+  if (!s.reset_gate) env.write(kNullGate, gate_word(s), 0);
   env.write(kNullMode, s.mode, 0);
 }
 
@@ -504,13 +505,13 @@ BG_TEST(top_null_modes, 120000000) {
   f.add(null_slot(0), 3000);
   uint64_t base = fleet_prepare(env, args, f);
   f.slots[0].start = base;
-  // The gate leaves the slot's own pulses out of R. With its station in R the null of single groups
-  // scattered from +3 to -29 dB in RUN as in HOLD with the signature over two groups, and stays near
-  // the noise with it over eight (top_null_ungated), which would hide what the modes do.
+  // The gate, on at reset, leaves the slot's own pulses out of R. With its station in R the null of
+  // single groups scattered from +3 to -29 dB in RUN as in HOLD with the signature over two groups,
+  // and stays near the noise with it over eight (top_null_ungated), which would hide what the modes
+  // do.
   NullSettings ns;
   ns.mode = kNullOff;
-  ns.gate = true;
-  ns.tail = 400;
+  ns.reset_gate = true;
   write_null(env, ns);
   Components parts(f.syn.get());
   f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 30));
@@ -564,9 +565,10 @@ BG_TEST(top_null_modes, 120000000) {
   fleet_finish(env, f);
 }
 
-// The scene of top_null_modes without the gate, so that the NULL slot's own station stays in R,
-// and with the signature averaged over eight groups (K 3): every adaptive group of a RUN phase is
-// judged.
+// The scene of top_null_modes with the gate written off (GATE_EN 0), so that the NULL slot's own
+// station stays in R, and with the signature averaged over eight groups (K 3): every adaptive group
+// of a RUN phase is judged. +reset_gate+1 leaves NULL_GATE at its reset value instead
+// (top_null_gate_reset).
 BG_TEST(top_null_ungated, 120000000) {
   const unsigned groups = unsigned(args.opt("groups", 8));
   Fleet f;
@@ -575,14 +577,16 @@ BG_TEST(top_null_ungated, 120000000) {
   f.slots[0].start = base;
   NullSettings ns;
   ns.avg = 3;
+  ns.gate = false;
+  ns.reset_gate = args.opt("reset_gate", 0) != 0;
   write_null(env, ns);
   Components parts(f.syn.get());
   f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 30));
   scene_enable(env, f, 1.0, kPi / 2, f.sigma, &parts);
   fleet_run(env, f.mask(), 9, uint64_t(4240) * 32 * 14, "records while locking");
   NullPhase run = null_phase(env, f, parts, groups, "records in RUN");
-  printf("null_ungated: %u of %zu records adaptive, interferer %.1f dB over the noise in the worst adaptive group\n",
-         count_flag(run.rec, kRecFlagAdaptive), run.rec.size(), run.worst);
+  printf("null_ungated: NULL_GATE 0x%08x; %u of %zu records adaptive, interferer %.1f dB over the noise in the worst "
+         "adaptive group\n", env.read(kNullGate), count_flag(run.rec, kRecFlagAdaptive), run.rec.size(), run.worst);
   expect(env, count_flag(run.rec, kRecFlagAdaptive) >= groups / 2, "most groups adaptive");
   expect(env, run.worst <= -10, "every adaptive group holds the interferer at least 10 dB below the noise");
   read_slot_null(env, 0);
@@ -1246,8 +1250,7 @@ static void gate_burst(Env& env, const Args& args, bool one_start) {
   uint64_t base = fleet_prepare(env, args, f, 6000);
   for (auto& c : f.slots) c.start = base + (c.track_pt - c0.track_pt);
   NullSettings ns;
-  ns.gate = true;
-  ns.tail = 400;
+  ns.reset_gate = true;
   write_null(env, ns);
   f.syn->add(band_interferer(0.3 + 2 * kPi / 3, f.sigma, 20));
 
@@ -1356,8 +1359,9 @@ static Weights rotated(Env& env, const Weights& u) {
 
 BG_TEST(top_null_link_depth, 150000000) {
   const unsigned groups = unsigned(args.opt("groups", 4));
+  // the tone and its notch just below the guard band of width 6, which starts at 92.77 kHz
   const unsigned width = 6;
-  const double tone_khz = 95.0;
+  const double tone_khz = 92.0;
   const unsigned f0 = unsigned(std::lround(tone_khz * 1000.0 / 1e6 * 65536.0));
   Fleet f;
   SlotCfg c = null_slot(0);
@@ -1484,7 +1488,17 @@ BG_TEST(top_null_cancel_notch, 300000000) {
 
   double delay_deg = double(int32_t(env.read(kNotchPhaseDly2))) / 65536 / 10 * 360;
   printf("null_cancel_notch: E channel phase delay report %.2f degrees of carrier\n", delay_deg);
-  if (notch) expect(env, std::fabs(delay_deg) > 5, "the E notch reports a phase delay of several degrees");
+  if (notch) {
+    // asked for inside the guard band of its width, the notch runs on the band's edge with its flag
+    bool edge = false;
+    const unsigned want = notch_guard_hold(notch_word(true, notch_width, notch_khz) >> 16, notch_width, &edge);
+    const uint32_t got = env.read(notch_freq(2, 0));
+    printf("null_cancel_notch: E notch asked for %.2f kHz, width %u, runs at %u (%.2f kHz), guard flag %u\n",
+           notch_khz, notch_width, got & 0xFFFF, double(got & 0xFFFF) / 65.536, (got & kNotchFreqGuard) ? 1u : 0u);
+    expect(env, (got & 0xFFFF) == want && ((got & kNotchFreqGuard) != 0) == edge,
+           "the E notch held out of the guard band of its width, guard flag on its edge");
+    expect(env, std::fabs(delay_deg) > 2, "the E notch reports a phase delay of a few degrees");
+  }
 
   unsigned records = 0, cancelled = 0;
   Stats all;
@@ -1645,6 +1659,7 @@ BG_TEST(target_null_depth, 1000000000ull) {
     f.syn.reset(new bgsynth::Synth(args.seed * 100 + r));
     f.slots[0].start = base;
     NullSettings ns;
+    ns.reset_gate = true;
     write_null(env, ns);
     Components parts(f.syn.get());
     f.syn->add(band_interferer(c.bearing + dc.separation * kPi / 180, f.sigma, 30));
@@ -1734,6 +1749,7 @@ BG_TEST(target_null_phase, 1000000000ull) {
     f.syn.reset(new bgsynth::Synth(args.seed * 100 + r));
     f.slots[0].start = f.slots[1].start = base;
     NullSettings ns;
+    ns.reset_gate = true;
     write_null(env, ns);
     f.syn->add(band_interferer(plain.bearing + kPi / 2, f.sigma, 20));
     scene_enable(env, f, 1.0, psi, f.sigma);
@@ -1826,11 +1842,13 @@ BG_TEST(target_null_strong, 1000000000ull) {
     f.syn.reset(new bgsynth::Synth(args.seed * 100 + r / 2));
     f.slots[0].start = base;
     if (with) f.slots[1].start = base + 2120;  // its pulses between the weak slot's groups
+    // The gate at its reset values leaves both slots out of R. +thresh+ writes it on with that
+    // THRESH and +tail+ (400 unless given): the weak slot's P is near 2.5e6 and the strong one's near
+    // 2.3e9, so 0x8000 x 2^8 (8.4e6) leaves out the strong station alone.
     NullSettings ns;
-    // The weak slot's P is near 2.5e6 and the strong one's near 2.3e9, so a threshold of
-    // 0x8000 x 2^8 (8.4e6) leaves out the strong station alone
+    ns.reset_gate = args.opt("thresh", -1) < 0;
     ns.gate = true;
-    ns.thresh = unsigned(args.opt("thresh", 0x8000));
+    ns.thresh = unsigned(args.opt("thresh", 0));
     ns.tail = unsigned(args.opt("tail", 400));
     write_null(env, ns);
     Components parts(f.syn.get());

@@ -16,7 +16,8 @@ struct Trial {
 
 // Nulling scene of a target run: the E antenna at gain 1 and phase psi with receiver noise like the
 // loops', WEIGHT2 zero or adding it in phase, NULL set on every slot, nulling in RUN at the unit's test
-// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128, no gate) unless the target sets others, and
+// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128) with the gate at its reset values (on, THRESH 0,
+// TAIL 400) unless the target sets others, and
 // band noise `inr_db` above the receiver noise from `separation` off the stations' bearing. The
 // stations and the noise are scaled down together, so the per-pulse SNR stays.
 struct NullScene {
@@ -27,7 +28,8 @@ struct NullScene {
   bool e_weight = false;  // WEIGHT2 adds the E channel in phase; otherwise zero
   double cw_hz = 0;       // a CW tone `inr_db` above the stations' peak in place of the band noise
   unsigned block = 10, smooth = 1, load = 8, avg = 1;
-  uint32_t gate = 0;      // NULL_GATE word
+  bool gate_write = false;  // NULL_GATE written with `gate`, otherwise left at its reset value
+  uint32_t gate = 0;
 };
 
 struct TrialSpec {
@@ -60,7 +62,7 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
     env.write(kNullLoad, scene->load | (16u << kNullLoadDenEShift), 0);
     env.write(kNullAvg, scene->avg, 0);
     env.write(kNullMin, 128, 0);
-    env.write(kNullGate, scene->gate, 0);
+    if (scene->gate_write) env.write(kNullGate, scene->gate, 0);
     env.write(kNullMode, kNullRun, 0);
     syn.set_e_antenna(1.0, scene->psi);
   }
@@ -499,7 +501,7 @@ BG_TEST(target_toa_bias, 4000000000ull) {
 
 // Bias with nulling: the bias target's combinations with a CW tone 20 dB above the stations' peak
 // at 104.3 kHz, 90 degrees from them, nulled by both slots; no noise. The nulling runs at the reset
-// settings with both slots gated out of R. The CW leaks into the slots' signatures, and a
+// settings, whose gate leaves both slots out of R (+null_gate+ writes NULL_GATE). The CW leaks into the slots' signatures, and a
 // signature averaged over 2 groups (K 1) leaves a bias of -3.6 to -9.7 ns, so K keeps its reset
 // value of 4, whose signature is valid after 16 groups, and the last 12 of 40 groups count.
 BG_TEST(target_null_bias, 4000000000ull) {
@@ -524,7 +526,8 @@ BG_TEST(target_null_bias, 4000000000ull) {
     scene.smooth = unsigned(args.opt("null_a", 2));
     scene.load = unsigned(args.opt("null_l", 8));
     scene.avg = unsigned(args.opt("null_k", 4));
-    scene.gate = uint32_t(args.opt("null_gate", kNullGateEn));
+    scene.gate_write = args.opt("null_gate", -1) >= 0;
+    scene.gate = uint32_t(args.opt("null_gate", 0));
     std::vector<Trial> trials;
     run_trials(env, args, trials, run_part(spec, r), 1e9, groups, args.seed, nullptr, &scene);
     for (unsigned i = 0; i < trials.size(); i++) {

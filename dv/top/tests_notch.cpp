@@ -1,0 +1,164 @@
+// Frozen notches stepped across the eLoran carrier
+#include <algorithm>
+
+#include "tests.h"
+
+using namespace bgtb;
+using namespace bgreg;
+
+namespace bgtest {
+
+static unsigned carrier_records(Env& env, unsigned s) {
+  return env.sb().slots().count(s) ? unsigned(env.sb().slots().at(s).records) : 0;
+}
+
+// Notch steps of one run in 2^-16 of the sample rate, in the order they are run: 98 kHz (inside the
+// guard band of both widths), the lower edge of width 6, 101 kHz, then 90 to 110 kHz in steps of
+// 1 kHz with the edges of widths 4 and 6 among them. The first ones are those that the block's subset
+// takes.
+static std::vector<unsigned> carrier_steps() {
+  auto code = [](unsigned hz) { return unsigned(std::lround(hz / 1e6 * 65536.0)); };
+  std::vector<unsigned> f = {code(98000), 6080, code(101000)};
+  std::vector<unsigned> rest = {5923, 7026, 7182};
+  for (unsigned hz = 90000; hz <= 110000; hz += 1000) rest.push_back(code(hz));
+  std::sort(rest.begin(), rest.end());
+  for (unsigned x : rest)
+    if (std::find(f.begin(), f.end(), x) == f.end()) f.push_back(x);
+  return f;
+}
+
+// One slot tracks a noiseless station at 45 degrees while notch 0 of both loops, frozen at full
+// depth, steps across 90 to 110 kHz. Each step disables the notch in the gap after a group's last
+// pulse and writes it again at the step's frequency, so the next group runs through the new notch
+// with its report. The first `count` steps are run, and each gives one row: frequency asked for,
+// width, the NOTCH_FREQ words of both loops read in the last group of the step, the phase delay of
+// loop 0, and the carrier TOA mean and RMS over the step's last `measure` records with their number.
+static void run_carrier_steps(Env& env, const Args& args, unsigned width, size_t count,
+                              std::vector<std::vector<double>>* rows) {
+  const unsigned per = unsigned(args.opt("per", 6)), measure = unsigned(args.opt("measure", 3));
+  const unsigned clean = 12;
+  Fleet f;
+  SlotCfg c;
+  c.gri = 4240;
+  f.add(c, 6000);
+  f.sigma = 0;
+  uint64_t base = fleet_prepare(env, args, f);
+  f.slots[0].start = base;
+  // the scoreboard keeps the records of earlier runs
+  const size_t from = env.sb().written.size();
+  const unsigned before = carrier_records(env, 0);
+  env.write(kNotchCtrl, 1u | (9u << 4), 0);
+  fleet_enable(env, f);
+  fleet_run(env, 1, clean, uint64_t(c.gri) * 32 * (clean + 4), "clean records");
+
+  // Without the block the readings are the model's newest, taken at a fixed sample (see
+  // notch_sweep_steps). The counts stay zero.
+  env.model_value_ok = [](uint16_t addr) {
+    return addr == kLostCount || addr == kLateCount || addr == notch_freq(0, 0) || addr == notch_freq(1, 0) ||
+           addr == kNotchPhaseDly0 || addr == kNotchPhaseDly1;
+  };
+  const uint64_t quiet = 3400;
+  auto at_sample = [&](uint64_t k) {
+    uint64_t at = base + k * c.gri + quiet;
+    env.run_until([&]() { return env.strobes() >= at; }, (at + 10 - std::min(at, env.strobes())) * 32 + 1000,
+                  "the step's sample");
+  };
+  const std::vector<unsigned> steps = carrier_steps();
+  for (size_t i = 0; i < std::min(count, steps.size()); i++) {
+    const uint64_t first = clean + i * per;
+    const uint32_t word = 3u | ((width & 7) << 4) | (255u << 8) | (steps[i] << 16);
+    at_sample(first - 1);
+    for (unsigned l = 0; l < 2; l++) env.write(notch_cfg(l, 0), 0, 0);
+    env.run(4 * 32);
+    for (unsigned l = 0; l < 2; l++) env.write(notch_cfg(l, 0), word, 0);
+    at_sample(first + per - 1);
+    uint32_t freq0 = env.read(notch_freq(0, 0)), freq1 = env.read(notch_freq(1, 0));
+    int32_t phase0 = int32_t(env.read(kNotchPhaseDly0));
+    env.read(kNotchPhaseDly1);
+    env.run_until([&]() { return carrier_records(env, 0) >= before + first + per; }, uint64_t(c.gri) * 32 * 4,
+                  "records of the step");
+    Stats err;
+    size_t k = 0;
+    for (size_t j = from; j < env.sb().written.size(); j++) {
+      const BgRecord& r = env.sb().written[j];
+      if (r.type() != 1 || r.slot() != 0) continue;
+      size_t g = k++;
+      if (g < first + per - measure || g >= first + per) continue;
+      double e;
+      if (fleet_err(f, j, &e)) err.add(e);
+    }
+    printf("notch_carrier: width %u notch at %u (%.2f kHz): NOTCH_FREQ 0x%05x 0x%05x, phase delay %d, carrier TOA "
+           "mean %.2f ns RMS %.2f ns over %zu records\n",
+           width, steps[i], steps[i] / 65.536, freq0, freq1, phase0, err.mean(), err.rms(), err.n());
+    rows->push_back({double(steps[i]), double(width), double(freq0), double(freq1), double(phase0), err.mean(),
+                     err.rms(), double(err.n())});
+  }
+  expect(env, env.sb().slots().at(0).slips == 0, "no slip while the notch steps");
+  if (env.rtl()) {
+    env.model_value_ok = nullptr;
+    fleet_finish(env, f);
+    return;
+  }
+  // the ring and the slot block need the block
+  expect(env, env.read(kLostCount) == 0, "no lost window");
+  expect(env, env.read(kLateCount) == 0, "no late group update");
+  env.model_value_ok = nullptr;
+  env.adc().source = nullptr;
+  env.sb().on_record = nullptr;
+}
+
+BG_TEST(top_notch_carrier, 600000000) {
+  const unsigned measure = unsigned(args.opt("measure", 3));
+  const size_t per_run = carrier_steps().size();
+  TargetDef def;
+  def.trials = unsigned(2 * per_run);
+  def.per_run = unsigned(per_run);
+  def.values = 8;
+  // the first three steps at width 6 and the first two at width 4
+  def.subset = {0, 1};
+  def.subset_first = {3, 2};
+  def.subset_parts = 2;
+  def.full_parts = 2;
+  auto take = [&](unsigned r, unsigned count, std::vector<TargetRow>* rows) {
+    std::vector<std::vector<double>> got;
+    run_carrier_steps(env, args, r == 0 ? 6 : 4, count, &got);
+    for (size_t i = 0; i < got.size(); i++) {
+      TargetRow row;
+      row.trial = r * def.per_run + unsigned(i);
+      row.v = got[i];
+      rows->push_back(row);
+    }
+  };
+  def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) { take(r, def.per_run, rows); };
+  def.simulate_first = take;
+  def.judge = [&](const std::vector<TargetRow>& rows) {
+    double worst = 0;
+    unsigned guarded = 0;
+    for (auto& row : rows) {
+      const std::vector<double>& v = row.v;
+      const unsigned asked = unsigned(v[0]), width = unsigned(v[1]);
+      bool edge = false;
+      const unsigned want = notch_guard_hold(asked, width, &edge);
+      const uint32_t want_word = want | (edge ? kNotchFreqGuard : 0u);
+      guarded += edge;
+      printf("notch_carrier: width %u, notch asked for %u (%.2f kHz), runs at %u (%.2f kHz) guard %u: carrier TOA "
+             "mean %.2f ns RMS %.2f ns over %.0f records\n",
+             width, asked, asked / 65.536, unsigned(v[2]) & 0xFFFF, (unsigned(v[2]) & 0xFFFF) / 65.536,
+             (unsigned(v[2]) & kNotchFreqGuard) ? 1u : 0u, v[5], v[6], v[7]);
+      char m[160];
+      snprintf(m, sizeof m, "width %u asked for %u: both loops read 0x%05x (frequency and guard flag)", width, asked,
+               want_word);
+      expect(env, uint32_t(v[2]) == want_word && uint32_t(v[3]) == want_word, m);
+      snprintf(m, sizeof m, "width %u asked for %u: %u measured records", width, asked, measure);
+      expect(env, v[7] == measure, m);
+      worst = std::max(worst, std::fabs(v[5]));
+    }
+    printf("notch_carrier: %u of %zu steps on a guard band edge, worst carrier TOA mean %.2f ns\n", guarded,
+           rows.size(), worst);
+    expect(env, rows.size() == def.trials, "every step measured");
+    expect(env, worst <= 5.0, "carrier TOA bias within 5 ns at every notch frequency");
+  };
+  run_target(env, args, def);
+}
+
+}  // namespace bgtest
