@@ -462,12 +462,12 @@ the verification plan describes.
      - The cancel amplitude stays per channel and before notch rotation.
      - ``xrate_feed`` (channel-2 subtraction with ``amp2``), ``track_echan``
        (``amp_2`` from the scaled value before rotation), top test
-       ``top_null_cancel_notch``, which fails and is a listed known issue:
-       the weak slot is about 300 ns off with or without the strong
-       station, because the E notch's reported phase delay at 98 kHz does
-       not describe the pulse, and on the truth (1.1 ns RMS) with the
-       cancelling and no notch; ``top_null_cancel_notch_90k`` runs the scene
-       with the notch at 90 kHz, width 4, and passes (2.8 ns RMS)
+       ``top_null_cancel_notch``, which passes (1.8 ns RMS) now that the E
+       notch asked for 98 kHz is held at the edge of its guard band (notch
+       section "Guard band"); before, the weak slot was about 300 ns off
+       because the reported phase delay at 98 kHz did not describe the
+       pulse. ``top_null_cancel_notch_90k`` runs the scene with the notch at
+       90 kHz, width 4, and passes (2.8 ns RMS)
    * - N6
      - Weights computed in the previous group's update contradict the
        matrix-choice rule, so at the minimum GRI every adaptive record would

@@ -501,10 +501,11 @@ still 1,000 ns, except where a test sets DIV itself.
        200 ns of the truth and 100 ns RMS, well below the 740 ns that an E
        amplitude taken after the notch rotation would leave on a single
        pulse. ``+strong+0`` leaves out the strong station and ``+notch+0``
-       the notch, to tell the two effects apart. A listed known issue,
-       because the notch's phase delay report does not hold that close to
-       the carrier (notch section); ``top_null_cancel_notch_90k`` runs the
-       same scene with the notch at 90 kHz, width 4, and passes
+       the notch, to tell the two effects apart. The notch lies in the
+       guard band of width 6 (notch section "Guard band"), so it runs at
+       92.77 kHz with GUARD set, and the test checks that;
+       ``top_null_cancel_notch_90k`` runs the same scene with the notch at
+       90 kHz, width 4, outside its guard band
    * - ``target_*``
      - accuracy targets (default build), below
 

@@ -232,22 +232,19 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   delay includes a curvature term whose weight (133/8) was fitted for the
   standard pulse, the front end and the 64-tap template with the tracking
   point at 30 us; another template would want another weight.
-- A notch frozen close to 100 kHz on one channel no longer has a phase delay
-  report that describes the pulse, as the notch section says. At 98 kHz,
-  width 6, on the E channel the report gives -27.23 degrees of carrier, where
-  the notch's own phase at 100 kHz is a lead of about 9 degrees, and a slot
-  with `WEIGHT2` adding the E channel in phase is then about 300 ns off in
-  carrier TOA (`top_null_cancel_notch` in `make test`, a listed known issue).
-  The same run without the stronger station
-  (`dv/top/run.sh default top_null_cancel_notch 75 +strong+0`) is 300.6 ns
-  off as well, and with the stronger station cancelled but without the notch
-  (`+notch+0`) it is on the truth within 1.1 ns RMS, so the canceller's E
-  amplitude is not the cause. The report follows the notch section's rule
-  exactly, and the model and RTL agree; the pulse through that notch turns
-  only about 4 degrees at the tracking point (floating point, not a test).
-  At width 6 the rule is off by more than 5 ns within about 6 kHz of the
-  carrier. With the notch at 90 kHz, width 4, the same scene passes
-  (`top_null_cancel_notch_90k`, RMS 2.8 ns).
+- Every notch is kept out of a guard band around the carrier that depends on
+  its width (58.8 to 140.5 kHz at width 0, 92.8 to 107.2 kHz at width 6,
+  93.2 to 106.8 kHz at width 7), where its phase delay report would no longer
+  describe the pulse (notch section "Guard band", `notch_band` in
+  `make test`). A notch asked for a frequency inside runs on the edge with its
+  GUARD flag set, so a CW interferer inside the guard band cannot be notched
+  and is left to the nulling. The band holds the report of one notch to 1 ns
+  of carrier TOA; notches stacked on one edge add their errors. The scene of
+  a notch frozen at 98 kHz, width 6, on the E channel now runs that notch at
+  92.77 kHz and passes with a carrier TOA RMS of 1.8 ns, worst 3.1 ns
+  (`top_null_cancel_notch`), where before the weak slot was about 300 ns off.
+  The band and the curvature weight were both computed for the standard pulse,
+  the front end and the 64-tap template with the tracking point at 30 us.
 - `bg_track` keeps the current and the previous notch report. A group's first
   window whose result arrives more than 7,332 cycles (at DIV 32) after its
   newest sample reached the front end would find its report pushed out and
