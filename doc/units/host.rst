@@ -257,13 +257,13 @@ PPM and notch registers read zero and ignore writes (OKAY). Without the
 canceller (``CFG.cancel_en`` 0) ``XRATE_CTRL`` bit 16 reads 0 and ignores
 writes, so ``glb_o.cancel_en`` stays 0, and a shadow write to word 15 stores
 bits [31:16] and [8] as 0, so they read and broadcast as 0. ``NOTCH_FREQ[l][i]`` reads
-``{15'b0, notch_stat_i.limit[l][i], notch_stat_i.freq[l][i]}``,
+``{14'b0, notch_stat_i.guard[l][i], notch_stat_i.limit[l][i], notch_stat_i.freq[l][i]}``,
 ``NOTCH_CLIP`` reads ``{clip[1], clip[0]}`` and the four delay registers read
 ``notch_stat_i.dly``.
 
 The E channel's notch registers follow the loops' rules with ``l`` = 2:
 ``glb_o.notch_cfg[2][i] = NOTCH_CFG[2][i]`` with the same fields,
-``NOTCH_FREQ[2][i]`` reads ``{15'b0, limit[2][i], freq[2][i]}``,
+``NOTCH_FREQ[2][i]`` reads ``{14'b0, guard[2][i], limit[2][i], freq[2][i]}``,
 ``NOTCH_CLIP2`` reads ``{16'b0, clip[2]}`` and the two delay registers read
 ``phase_delay2`` and ``group_delay2``. ``glb_o.notch_link`` is
 ``NOTCH_LINK[0]``. The offsets of page 0x0A00 that the interface table does
