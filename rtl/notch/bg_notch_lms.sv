@@ -1,30 +1,27 @@
 // Frequency adaptation of one notch per cycle, sign-sign: the frequency moves by 2^(22-step)
-// against the product of the signs of the notch error and the delayed state, or in link mode
-// against the sign of the three channels' gradient sum, which comes one cycle later. It is then
-// held inside the range of the notch's side of the eLoran band (below 90 kHz or above 110 kHz, the
-// side chosen by the initial frequency). Adapting or frozen, the notch is then kept out of the
-// guard band of its width, where the guard flag marks it sitting on the edge. A notch that stops
-// running restarts from its initial frequency, which arrives already held out of the guard band.
-// Three register stages, so a result leaves three cycles after its input. The pipeline runs
-// freely and holds no valid bit, so its checks take the lane's valid bit of the second stage on
-// check_i, which synthesis leaves unused.
+// against the sign of the notch's gradient, or in link mode of the three channels' gradient sum,
+// which comes one cycle later. The result is clamped to the notch's side of the eLoran band and,
+// adapting or frozen, held out of the guard band of its width, with the guard flag on its edge.
+// Three register stages; a notch that stops running restarts from its initial frequency.
 module bg_notch_lms
   import bg_notch_pkg::*;
 (
-    input  logic               clk_i,
-    input  grad_t              grad_i,
-    input  logic               link_i,
-    input  grad_t              vote_i,
-    input  logic  [FREQ_W-1:0] freq_i,
-    input  logic  [       3:0] step_i,
-    input  logic               adapt_i,
-    input  logic               keep_i,
-    input  logic  [FREQ_W-1:0] init_i,
-    input  logic  [       2:0] width_i,
-    input  logic               check_i,
-    output logic  [FREQ_W-1:0] freq_o,
-    output logic               limit_o,
-    output logic               guard_o
+    input  logic                clk_i,
+    // Reset and the lane's valid bit of this stage, for the assertions only
+    input  logic                rst_ni,
+    input  logic                check_i,
+    input  grad_t               grad_i,
+    input  logic                link_i,
+    input  grad_t               vote_i,
+    input  logic  [ FREQ_W-1:0] freq_i,
+    input  logic  [        3:0] step_i,
+    input  logic                adapt_i,
+    input  logic                keep_i,
+    input  logic  [ FREQ_W-1:0] init_i,
+    input  logic  [WIDTH_W-1:0] width_i,
+    output logic  [ FREQ_W-1:0] freq_o,
+    output logic                limit_o,
+    output logic                guard_o
 );
 
   localparam int unsigned DeltaW = 24;
@@ -43,7 +40,7 @@ module bg_notch_lms
   logic keep_a_q;
   logic [FREQ_W-1:0] init_a_q;
   logic upper_a_q;
-  logic [15:0] edge_a_q;
+  logic [THETA_W-1:0] edge_a_q;
 
   always_ff @(posedge clk_i) begin
     move_a_q  <= grad_i != '0;
@@ -53,8 +50,8 @@ module bg_notch_lms
     adapt_a_q <= adapt_i;
     keep_a_q  <= keep_i;
     init_a_q  <= init_i;
-    upper_a_q <= init_i[FREQ_W-1-:16] >= BAND_SPLIT;
-    edge_a_q  <= (init_i[FREQ_W-1-:16] >= BAND_SPLIT) ? GUARD_HI[width_i] : GUARD_LO[width_i];
+    upper_a_q <= init_i[FREQ_W-1-:THETA_W] >= BAND_SPLIT;
+    edge_a_q  <= (init_i[FREQ_W-1-:THETA_W] >= BAND_SPLIT) ? GUARD_HI[width_i] : GUARD_LO[width_i];
   end
 
   // Frozen notch held out of the guard band, and the near limit of an adapting one: the guard
@@ -63,7 +60,7 @@ module bg_notch_lms
   logic hold_a;
   logic guard_near_a;
 
-  assign edge_wide_a = {edge_a_q, 16'd0};
+  assign edge_wide_a = {edge_a_q, FRAC_W'(0)};
   assign hold_a = upper_a_q ? freq_a_q <= edge_wide_a : freq_a_q >= edge_wide_a;
   assign guard_near_a = upper_a_q ? edge_a_q >= BAND_HI : edge_a_q <= BAND_LO;
 
@@ -79,7 +76,7 @@ module bg_notch_lms
   logic upper_b_q;
   logic [FREQ_W-1:0] frozen_b_q;
   logic frozen_guard_b_q;
-  logic [15:0] near_b_q;
+  logic [THETA_W-1:0] near_b_q;
   logic guard_near_b_q;
 
   assign size   = DeltaW'(1) <<< (5'd22 - {1'b0, step_a_q});
@@ -118,7 +115,7 @@ module bg_notch_lms
 
   assign wide = WideW'($signed({2'b00, freq_b_q})) - WideW'(delta_q);
   assign far = upper_b_q ? FreqHi : FreqLo;
-  assign near = WideW'({near_b_q, 16'd0});
+  assign near = WideW'({near_b_q, FRAC_W'(0)});
   assign band = upper_b_q ? BandHi : BandLo;
   assign past_far = upper_b_q ? wide > far : wide < far;
   assign past_near = upper_b_q ? wide <= near : wide >= near;
@@ -161,22 +158,23 @@ module bg_notch_lms
   end
 
   a_adapt_within_side :
-  assert property (@(posedge clk_i) check_i && keep_b_q && adapt_b_q |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_i && keep_b_q && adapt_b_q |=>
       (upper_c_q ? freq_o >= near_c_q && freq_o <= far_c_q :
                    freq_o >= far_c_q && freq_o <= near_c_q))
   else $error("adapted notch frequency outside its side of the band");
 
   a_limit_at_edge :
-  assert property (@(posedge clk_i) check_i && keep_b_q && adapt_b_q |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_i && keep_b_q && adapt_b_q |=>
       !limit_o || freq_o == far_c_q || freq_o == near_c_q)
   else $error("limit flag set with the frequency inside its side of the band");
 
   a_no_limit_unless_adapting :
-  assert property (@(posedge clk_i) check_i && !(keep_b_q && adapt_b_q) |=> !limit_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_i && !(keep_b_q && adapt_b_q) |=> !limit_o)
   else $error("limit flag set on a frozen or restarted notch");
 
   a_no_guard_on_restart :
-  assert property (@(posedge clk_i) check_i && !keep_b_q |=> !guard_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_i && !keep_b_q |=> !guard_o)
   else $error("guard flag set on a restarted notch");
 `endif
 

@@ -19,10 +19,14 @@ package bg_notch_pkg;
   // Guard band per width, inside which the delay report would not describe the pulse: a notch of
   // width w runs at or below GUARD_LO[w] or at or above GUARD_HI[w]
   localparam int unsigned WIDTHS = 8;
-  localparam logic [WIDTHS-1:0][15:0] GUARD_LO = {
+  localparam int unsigned WIDTH_W = $clog2(WIDTHS);
+  // Frequency word F >> 16 and the fraction below it
+  localparam int unsigned THETA_W = 16;
+  localparam int unsigned FRAC_W = FREQ_W - THETA_W;
+  localparam logic [WIDTHS-1:0][THETA_W-1:0] GUARD_LO = {
     16'd6105, 16'd6080, 16'd6034, 16'd5923, 16'd5740, 16'd5376, 16'd4763, 16'd3856
   };
-  localparam logic [WIDTHS-1:0][15:0] GUARD_HI = {
+  localparam logic [WIDTHS-1:0][THETA_W-1:0] GUARD_HI = {
     16'd7002, 16'd7026, 16'd7071, 16'd7182, 16'd7366, 16'd7729, 16'd8337, 16'd9208
   };
   localparam int unsigned PUBLISH_DELAY = 4096;
@@ -77,8 +81,9 @@ package bg_notch_pkg;
   endfunction
 
   // Initial frequency clamped into range and held out of the guard band of its width
-  function automatic logic [15:0] guard_init(logic [15:0] value, logic [2:0] width);
-    logic [15:0] clamped;
+  function automatic logic [THETA_W-1:0] guard_init(logic [THETA_W-1:0] value,
+                                                    logic [WIDTH_W-1:0] width);
+    logic [THETA_W-1:0] clamped;
     clamped = clamp_init(value);
     if (clamped < BAND_SPLIT) return (clamped > GUARD_LO[width]) ? GUARD_LO[width] : clamped;
     return (clamped < GUARD_HI[width]) ? GUARD_HI[width] : clamped;

@@ -119,7 +119,7 @@ module bg_notch_sect
   logic                      chan1;
   logic                      next_en1;
   logic        [       15:0] init1;
-  logic        [        2:0] width1;
+  logic        [WIDTH_W-1:0] width1;
   logic signed [       15:0] x1;
   logic                      run1;
   logic        [        3:0] shift1;
@@ -220,7 +220,7 @@ module bg_notch_sect
   logic                      adapt2_q;
   logic                      keep2_q;
   logic        [ FREQ_W-1:0] init2_q;
-  logic        [        2:0] width2_q;
+  logic        [WIDTH_W-1:0] width2_q;
   logic signed [STATE_W-1:0] s1n_q    [Stages:2];
   logic signed [STATE_W-1:0] s2n_q    [Stages:2];
 
@@ -233,7 +233,7 @@ module bg_notch_sect
     step2_q  <= rd_state.ctrl.step;
     adapt2_q <= run1 && !rd_state.ctrl.frz;
     keep2_q  <= keep1;
-    init2_q  <= {guard_init(init1, width1), 16'd0};
+    init2_q  <= {guard_init(init1, width1), FRAC_W'(0)};
     width2_q <= width1;
     s1n_q[2] <= keep1 ? sum1 : '0;
     s2n_q[2] <= keep1 ? rd_state.s1 : '0;
@@ -264,6 +264,8 @@ module bg_notch_sect
 
   bg_notch_lms u_lms (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .check_i(valid_q[4]),
       .grad_i (grad2_q),
       .link_i (link_i),
       .vote_i (vote_i),
@@ -273,7 +275,6 @@ module bg_notch_sect
       .keep_i (keep2_q),
       .init_i (init2_q),
       .width_i(width2_q),
-      .check_i(valid_q[4]),
       .freq_o (freq5),
       .limit_o(limit5),
       .guard_o(guard5)
@@ -455,15 +456,15 @@ module bg_notch_sect
   else $error("notch t term out of range");
 
   // Every notch written back lies out of the guard band of its width, on the edge when flagged
-  logic [15:0] init5;
-  logic [2:0] width5;
+  logic [THETA_W-1:0] init5;
+  logic [WIDTH_W-1:0] width5;
   logic upper5;
   logic [FREQ_W-1:0] edge5;
 
   assign init5  = clamp_init(cfg_i[entry_q[5]].init);
   assign width5 = cfg_i[entry_q[5]].width;
   assign upper5 = init5 >= BAND_SPLIT;
-  assign edge5  = {upper5 ? GUARD_HI[width5] : GUARD_LO[width5], 16'd0};
+  assign edge5  = {upper5 ? GUARD_HI[width5] : GUARD_LO[width5], FRAC_W'(0)};
 
   a_out_of_guard_band :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
