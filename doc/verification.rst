@@ -387,7 +387,14 @@ still 1,000 ns, except where a test sets DIV itself.
        slot's own station stays in ``R``, and the signature averaged over
        eight groups (``K`` 3), eight groups in RUN (default build): the
        interferer at least 10 dB below the noise in every adaptive group; a
-       listed known failure
+       listed known failure, the worst group 1.9 dB above the noise
+   * - ``top_null_gate_reset``
+     - the scene of ``top_null_ungated`` at the gate's reset values
+       (``GATE_EN`` 1, ``THRESH`` 0, ``TAIL`` 400, never written): the same
+       limit, judged on the eight groups in RUN that follow nine groups of
+       locking, so the slot is locked with its signature over eight groups
+       and the groups before lock, adaptive on steered weights, are not
+       judged; passes with the worst group 18.5 dB below the noise
    * - ``top_null_settings``
      - a weak NULL slot beside a tracked station 20 dB stronger and 30
        degrees away; B, L, K, the gate (THRESH 0, TAIL 400) and THRESH

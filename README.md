@@ -423,16 +423,17 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   (`null_sat`, 12 blocks with `Rb` clamped, compared with the model).
 - With the gate off (`GATE_EN` 0) a NULL slot's own station stays in the
   covariance, and the adaptive weights then leave a 30 dB interferer 120
-  degrees away only 0.7 to 5 dB below the noise in the groups measured with
-  the signature averaged over eight groups (`top_null_ungated`, which clears
-  the gate, worst group 2.0 dB below), against the target of 10 dB below,
-  and with the signature over two groups the null of single groups scatters
-  from 3 dB above to 29 dB below the noise. With the gate on the slot's own pulses (`THRESH` 0, `TAIL` 400) the same
-  scene stays 15.6 dB or more below, and `top_null_modes` runs that way.
-  These are now the reset values, so nulling runs gated unless software
-  clears the gate. The gate leaves out every tracked slot, not only the NULL
-  slots, so with many slots a block can keep fewer than `MIN` samples and
-  publish nothing (nulling unit section "Gate").
+  degrees away near the noise with the signature averaged over eight groups
+  (`top_null_ungated`, which clears the gate: worst group 1.9 dB above the
+  noise with nulling before lock, 2.0 dB below before it), against the
+  target of 10 dB below, and with the signature over two groups the null of
+  single groups scatters from 3 dB above to 29 dB below the noise. With the
+  gate on the slot's own pulses (`THRESH` 0, `TAIL` 400) the same scene stays
+  18.5 dB or more below (`top_null_gate_reset`), and `top_null_modes` runs
+  that way. These are now the reset values, so nulling runs gated unless
+  software clears the gate. The gate leaves out every tracked slot, not only
+  the NULL slots, so with many slots a block can keep fewer than `MIN`
+  samples and publish nothing (nulling unit section "Gate").
 - The C++ top-level harness runs about 17 times slower when the team
   simulator verilates it, so `make test` verilates it with Verilator unless
   `HARNESS=team` is given, and the netlist simulation takes the team
