@@ -375,7 +375,8 @@ still 1,000 ns, except where a test sets DIV itself.
        delays; cleared again, the E notch is back on its own settings
    * - ``top_null_modes``
      - a 30 dB band-noise interferer 120 degrees from a NULL slot, the gate
-       on the slot's own pulses (``THRESH`` 0, ``TAIL`` 400), the mode
+       at its reset values (on, ``THRESH`` 0, ``TAIL`` 400, not written),
+       which leaves the slot's own pulses out of ``R``, the mode
        written in the middle of a group OFF, RUN, HOLD, RUN, OFF (default
        build): the adaptive flag per mode, the publication count and
        status, and the interferer in the slot's combined output after each
@@ -383,11 +384,16 @@ still 1,000 ns, except where a test sets DIV itself.
        components, above +10 dB with the programmed weights and at least
        10 dB below the noise in every adaptive group of RUN and HOLD
    * - ``top_null_ungated``
-     - the scene of ``top_null_modes`` with the gate off, so that the
-       slot's own station stays in ``R``, and the signature averaged over
-       eight groups (``K`` 3), eight groups in RUN (default build): the
-       interferer at least 10 dB below the noise in every adaptive group; a
-       listed known failure
+     - the scene of ``top_null_modes`` with the gate written off
+       (``GATE_EN`` 0), so that the slot's own station stays in ``R``, and
+       the signature averaged over eight groups (``K`` 3), eight groups in
+       RUN (default build): the interferer at least 10 dB below the noise in
+       every adaptive group; a listed known failure
+   * - ``top_null_gate_reset``
+     - the scene of ``top_null_ungated`` with ``NULL_GATE`` not written, so
+       the gate runs at its reset values and the slot's own pulses leave
+       ``R`` (``+reset_gate+1``): the same limit, at least 10 dB below the
+       noise in every adaptive group
    * - ``top_null_settings``
      - a weak NULL slot beside a tracked station 20 dB stronger and 30
        degrees away; B, L, K, the gate (THRESH 0, TAIL 400) and THRESH
@@ -467,7 +473,8 @@ still 1,000 ns, except where a test sets DIV itself.
        holds its valids until the oldest strobe's deadline and then answers
        the 128 pending strobes on consecutive cycles, and the notch bank
        takes them one per 28 cycles. 32 NULL slots at the least spacing have
-       their intervals on the same samples, with the gate on in RUN, and the
+       their intervals on the same samples, with the gate at its reset
+       values in RUN, and the
        bursts are placed so that a full one ends where each pulse ``p + 2``'s
        intervals are sent. Every record against the model, no assertion, no
        framing error and no interval dropped in the model. The run prints the
@@ -481,7 +488,8 @@ still 1,000 ns, except where a test sets DIV itself.
      - the same with every slot on one start, so that 32 tokens fall due on
        one sample inside a burst and every one keeps its timestamp
    * - ``top_null_link_depth``
-     - a CW at 95 kHz from 90 degrees under notches frozen on it, a 30 dB
+     - a CW at 92 kHz from 90 degrees under notches of width 6 frozen on
+       it, just below the guard band of that width, a 30 dB
        band-noise interferer 120 degrees from a NULL slot, nulling in RUN
        (default build). With the link off the notch runs on loop B and the
        E channel only, with it on every channel runs loop 0's notch. The
@@ -496,15 +504,29 @@ still 1,000 ns, except where a test sets DIV itself.
      - a weak slot (GRI 5,000) and a station 10 dB stronger (GRI 5,700)
        whose windows collide in most groups, cancel allowed, a notch frozen
        at 98 kHz (width 6) on the E channel alone and ``WEIGHT2`` adding the
-       E channel in phase in the weak slot (default build): windows
-       cancelled, and the weak slot's carrier TOA after 12 groups within
-       200 ns of the truth and 100 ns RMS, well below the 740 ns that an E
-       amplitude taken after the notch rotation would leave on a single
-       pulse. ``+strong+0`` leaves out the strong station and ``+notch+0``
-       the notch, to tell the two effects apart. A listed known issue,
-       because the notch's phase delay report does not hold that close to
-       the carrier (notch section); ``top_null_cancel_notch_90k`` runs the
-       same scene with the notch at 90 kHz, width 4, and passes
+       E channel in phase in the weak slot (default build): the notch runs
+       on the edge of its guard band, 6,080 (92.77 kHz), with ``GUARD`` set,
+       as the notch section's table gives it, and reports more than 2
+       degrees of carrier; windows cancelled, and the weak slot's carrier
+       TOA after 12 groups within 200 ns of the truth and 100 ns RMS, well
+       below the 740 ns that an E amplitude taken after the notch rotation
+       would leave on a single pulse. ``+strong+0`` leaves out the strong
+       station and ``+notch+0`` the notch, to tell the two effects apart.
+       ``top_null_cancel_notch_90k`` runs the same scene with the notch at
+       90 kHz, width 4, outside the guard band
+   * - ``top_notch_carrier``
+     - one slot on a noiseless station at 45 degrees (GRI 4,240, 6,000 LSB)
+       while notch 0 of both loops, frozen at full depth, is written to 25
+       frequencies from 90 to 110 kHz, the edges of the guard bands of widths
+       4 and 6 among them, first at width 6 and then, after a reset, at width
+       4; six groups per step, in the gap after a group's last pulse. In the
+       last group of each step both loops' ``NOTCH_FREQ`` must read the
+       frequency and ``GUARD`` flag that the guard band table gives (the
+       edge with the flag set for a frequency inside the band or on its
+       edge), and the mean carrier TOA error of the step's last three
+       records must lie within the 5 ns bias target. Every step runs on the
+       model alone, the first three of width 6 and the first two of width 4
+       on the block
    * - ``target_*``
      - accuracy targets (default build), below
 
@@ -673,7 +695,8 @@ run gives the same trials whichever process runs it.
        200 LSB per channel), both with ``WEIGHT2`` 10 degrees ahead of or
        behind the E phase (90 or 45 degrees), slot 1 with ``NULL`` set, band
        noise 20 dB above the noise 90 degrees away, nulling in RUN from the
-       start; the mean of slot 1's carrier TOA minus slot 0's over groups 8
+       start at the test settings of the null-depth target with the gate at
+       its reset values; the mean of slot 1's carrier TOA minus slot 0's over groups 8
        to 47, counting only groups that slot 1 ran adaptive
      - 4 (4 runs of 2 slots)
      - 48 x 4,240 x 32 and the start and drain, 6.7 M per run, 27 M in all
@@ -682,7 +705,11 @@ run gives the same trials whichever process runs it.
        bearing), stations and noise scaled by 0.1, the E antenna at phase 90
        degrees in even runs and 45 in odd ones with noise like the loops',
        ``WEIGHT2`` zero, ``NULL`` set on both slots, band noise 20 dB above
-       the noise 90 degrees from the stations; RMS over groups 64 to 95, and
+       the noise 90 degrees from the stations, nulling at the test settings
+       of the null-depth target with the gate written off, because at its
+       reset ``TAIL`` of 400 the two slots' pulse intervals cover every
+       sample of the GRI of 5,600 and every block would be skipped; RMS over
+       groups 64 to 95, and
        every measured group adaptive
      - 16 (8 runs of 2 slots)
      - 96 groups x 5,600 x 32 = 17.2 M per run, 139 M in all
@@ -692,7 +719,10 @@ run gives the same trials whichever process runs it.
        ``WEIGHT2`` zero, ``NULL`` set on both slots, a CW at 104.3 kHz 20 dB
        above the stations' peak and 90 degrees from them, notch bank off,
        nulling at the reset settings (``B`` 12, ``A`` 2, ``L`` 8, ``K`` 4,
-       ``MIN`` 128) with the gate on at ``THRESH`` 0 and ``TAIL`` 0; mean
+       ``MIN`` 128, the gate on at ``THRESH`` 0) but for ``TAIL``, written 0,
+       because at the reset ``TAIL`` of 400 the two slots' pulse intervals
+       cover every sample of the GRI of 5,600 and every block would be
+       skipped (no group adaptive in a model-only run); mean
        error over groups 28 to 39, every one of them adaptive
      - 40 (20 runs of 2 slots)
      - 40 x 5,600 x 32 and the start, 7.4 M per run, 147 M in all
@@ -700,7 +730,8 @@ run gives the same trials whichever process runs it.
        1 dB of SINR
      - a weak ``NULL`` slot (600 LSB, 4 pulses, bearing 0.3 rad, GRI 4,240)
        and a tracked station 30 dB stronger 30 degrees away whose pulses fall
-       2,120 samples later, the gate on (``THRESH`` 0x8000, ``TAIL`` 400),
+       2,120 samples later, the gate at its reset values (``THRESH`` 0,
+       ``TAIL`` 400), which leaves both slots out of ``R``,
        noise of 200 LSB per channel and band noise 20 dB above it 90 degrees
        from the weak station; the weak slot's SINR over its groups 16 to 19
        through the weights of its group 19, as in the null-depth target,
@@ -716,7 +747,8 @@ run gives the same trials whichever process runs it.
        gain 1 and phase 90 degrees in even runs and 45 in odd ones with noise
        like the loops', band noise 20 dB above the noise 90, 120, 150, 180
        and again 90 degrees from the stations for the five pairs of runs,
-       nulling in RUN at the test settings of the null-depth target; the
+       nulling in RUN at the test settings of the null-depth target (no
+       slot runs during the passes, so the gate has nothing to leave out); the
        reset block and four blocks of 2^10 samples run before the START, so
        that the first accumulation already folds through a published matrix
      - 50 (10 runs of 5 trials)
@@ -816,7 +848,12 @@ Null depth on the block's weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``target_null_depth`` runs the nulling unit at its test settings (``B`` 10,
-``A`` 1, ``L`` 8, ``K`` 1, ``MIN`` 128, no gate, ``DEN_E`` 16, mode RUN).
+``A`` 1, ``L`` 8, ``K`` 1, ``MIN`` 128, ``DEN_E`` 16, mode RUN) with the gate
+at its reset values (on, ``THRESH`` 0, ``TAIL`` 400), so the slot's own pulses
+are out of ``R``. ``B`` 10 and ``A`` 1 let matrices follow one another about
+once per GRI, and ``K`` 1 makes the signature valid after two groups, so the
+eight groups before the measurement suffice; at the reset ``K`` of 4 the
+signature would not be valid before group 16.
 Trial ``t`` takes the separation ``30 (t mod 6 + 1)`` degrees, the E phase 90
 degrees for ``floor(t / 6)`` even and 45 otherwise, and ``WEIGHT2`` zero for
 trials 0 to 11 and the E channel in phase for 12 to 23. From the station's
@@ -1193,7 +1230,11 @@ The target was first run at the nulling unit's test settings (``B`` 10,
 ``A`` 1, ``L`` 8, ``K`` 1, no gate) over groups 12 to 23, and missed with
 -3.6 to -9.7 ns. ``K`` 1 averages the signature over two groups, which is far
 from the reset value of 4, so the target now runs at the reset settings,
-with the gate on as the interface section recommends for nulling. The model
+with the gate on at ``THRESH`` 0 and ``TAIL`` 0. The gate's reset ``TAIL`` of
+400 does not suit this scene: the two slots' pulse intervals with their tails
+then cover every sample of the GRI of 5,600, every block is skipped, and a
+model-only run of every combination (``target_null_bias_model1`` without a
+``NULL_GATE`` write) had no adaptive group, with the CW never nulled. The model
 runs below (each 11 to 24 s of CPU) took the test's options on one
 model-only run of every combination, ``dv/top/run.sh default
 target_null_bias_model1 83 +model_only`` followed by the options. The earlier
@@ -1372,6 +1413,39 @@ and 91 s of subset CPU.
        112 and 116 kHz, nearest notches 30, 64, 31 and 74 Hz from the tones
      - 2 s
      - 95 s
+
+``top_notch_carrier`` is split the same way. Its two runs (width 6, then
+width 4 after a reset) step a frozen notch from one frequency to the next, so
+the block takes the first three steps of the width 6 run and the first two of
+the width 4 run: 98 kHz and 92.77 kHz, inside the guard band and on its lower
+edge, and 101 kHz, inside it on the upper side. The runs are
+``top_notch_carrier_model1``, ``top_notch_carrier_rtl1``,
+``top_notch_carrier_rtl2`` and ``top_notch_carrier``. One run of the four
+(design of the guard band as first committed, seed 43) gave these figures.
+The model-only part took 11 s of CPU for 44.4 M cycles, the subset runs 119 s
+(4.4 M cycles) and 99 s (3.5 M cycles), and the 5 subset rows equalled their
+model-only rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - width
+     - model-only figures, 25 steps each
+   * - 6
+     - 17 steps asked for 92.77 to 107.21 kHz run on an edge with ``GUARD``
+       set (6,080 below 100 kHz, 7,026 above), the other 8 where they were
+       asked, as the guard band table gives; mean carrier TOA -1.43 to 0.34 ns,
+       the worst at 101 kHz, running at 107.21 kHz
+   * - 4
+     - 23 steps asked for 90.38 to 109.59 kHz run on an edge with ``GUARD``
+       set (5,923 and 7,182), 90 and 110 kHz where they were asked; mean
+       carrier TOA -1.15 to 0.20 ns
+
+Every step met the 5 ns bias target. A model-only run of an earlier version of
+the test on the model without the guard band lost the carrier cycle from its
+first step on (98 kHz at width 6 on both loops), which is what the notch
+section's 621 ns at that frequency predicts.
 
 The model-only count of the acquisition target is the one that every trial
 on the block gave in the last CI run (47 of 50). That run's rows were not

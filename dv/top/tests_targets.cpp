@@ -16,8 +16,7 @@ struct Trial {
 
 // Nulling scene of a target run: the E antenna at gain 1 and phase psi with receiver noise like the
 // loops', WEIGHT2 zero or adding it in phase, NULL set on every slot, nulling in RUN at the unit's test
-// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128) with the gate at its reset values (on, THRESH 0,
-// TAIL 400) unless the target sets others, and
+// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128, gate off) unless the target sets others, and
 // band noise `inr_db` above the receiver noise from `separation` off the stations' bearing. The
 // stations and the noise are scaled down together, so the per-pulse SNR stays.
 struct NullScene {
@@ -28,8 +27,7 @@ struct NullScene {
   bool e_weight = false;  // WEIGHT2 adds the E channel in phase; otherwise zero
   double cw_hz = 0;       // a CW tone `inr_db` above the stations' peak in place of the band noise
   unsigned block = 10, smooth = 1, load = 8, avg = 1;
-  bool gate_write = false;  // NULL_GATE written with `gate`, otherwise left at its reset value
-  uint32_t gate = 0;
+  uint32_t gate = 0;      // NULL_GATE word
 };
 
 struct TrialSpec {
@@ -62,7 +60,7 @@ static void run_trials(Env& env, const Args& args, std::vector<Trial>& trials,
     env.write(kNullLoad, scene->load | (16u << kNullLoadDenEShift), 0);
     env.write(kNullAvg, scene->avg, 0);
     env.write(kNullMin, 128, 0);
-    if (scene->gate_write) env.write(kNullGate, scene->gate, 0);
+    env.write(kNullGate, scene->gate, 0);
     env.write(kNullMode, kNullRun, 0);
     syn.set_e_antenna(1.0, scene->psi);
   }
@@ -417,6 +415,8 @@ BG_TEST(target_null_rms, 4000000000ull) {
   def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
     const unsigned k0 = r * kPerRun;
     std::vector<Trial> trials;
+    // The gate is written off: at its reset TAIL of 400 the two slots' pulse intervals cover every
+    // sample of a GRI of 5,600, so every block would be skipped and no group would adapt.
     NullScene scene;
     scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
     scene.separation = bgsynth::kPi / 2;
@@ -501,9 +501,12 @@ BG_TEST(target_toa_bias, 4000000000ull) {
 
 // Bias with nulling: the bias target's combinations with a CW tone 20 dB above the stations' peak
 // at 104.3 kHz, 90 degrees from them, nulled by both slots; no noise. The nulling runs at the reset
-// settings, whose gate leaves both slots out of R (+null_gate+ writes NULL_GATE). The CW leaks into the slots' signatures, and a
-// signature averaged over 2 groups (K 1) leaves a bias of -3.6 to -9.7 ns, so K keeps its reset
-// value of 4, whose signature is valid after 16 groups, and the last 12 of 40 groups count.
+// settings but for the gate's TAIL, which is 0 (+null_gate+ writes another NULL_GATE): the gate leaves
+// both slots' pulse intervals out of R, and with the reset TAIL of 400 the two slots would cover every
+// sample of the GRI of 5,600, so every block would be skipped and no group would adapt. The CW leaks
+// into the slots' signatures, and a signature averaged over 2 groups (K 1) leaves a bias of -3.6 to
+// -9.7 ns, so K keeps its reset value of 4, whose signature is valid after 16 groups, and the last 12
+// of 40 groups count.
 BG_TEST(target_null_bias, 4000000000ull) {
   const unsigned measured = 12, groups = unsigned(std::max(args.opt("groups", 40), long(measured)));
   TargetDef def;
@@ -526,8 +529,7 @@ BG_TEST(target_null_bias, 4000000000ull) {
     scene.smooth = unsigned(args.opt("null_a", 2));
     scene.load = unsigned(args.opt("null_l", 8));
     scene.avg = unsigned(args.opt("null_k", 4));
-    scene.gate_write = args.opt("null_gate", -1) >= 0;
-    scene.gate = uint32_t(args.opt("null_gate", 0));
+    scene.gate = uint32_t(args.opt("null_gate", kNullGateEn));
     std::vector<Trial> trials;
     run_trials(env, args, trials, run_part(spec, r), 1e9, groups, args.seed, nullptr, &scene);
     for (unsigned i = 0; i < trials.size(); i++) {
