@@ -885,37 +885,40 @@ trials are printed only.
      - SINR, block's weights (dB)
      - SINR, floating-point MVDR (dB)
    * - 30 (reported)
-     - -3.5 to -4.5
-     - -6.94 to -7.28
+     - -4.0 to -5.7
+     - -6.68 to -7.04
      - -6.70 to -6.76
    * - 60 (reported)
-     - -11.6 to -14.2
-     - -0.61 to -0.90
+     - -11.6 to -14.7
+     - -0.52 to -0.79
      - -0.58 to -0.85
    * - 90
-     - -16.1 to -21.6
-     - 1.54 to 1.76
+     - -13.2 to -22.1
+     - 1.56 to 1.69
      - 1.56 to 1.75
    * - 120
-     - -16.9 to -23.1
-     - 2.45 to 2.78
+     - -15.1 to -22.1
+     - 2.41 to 2.77
      - 2.53 to 2.79
    * - 150
-     - -20.6 to -31.6
-     - 3.07 to 3.12
+     - -25.6 to -31.1
+     - 3.08 to 3.15
      - 3.09 to 3.16
    * - 180
-     - -18.7 to -29.6
-     - 2.88 to 3.15
+     - -16.2 to -22.1
+     - 2.84 to 3.12
      - 2.91 to 3.15
 
 The ranges are over the four combinations of E phase and programmed weights
 of each separation, from the model-only run of ``make test``, and include the
 two trials at 90 and the two at 180 degrees whose programmed weights already
 null the interferer and which are therefore not held. Every held trial
-met the target: the worst interferer is -16.9 dB (120 degrees, E phase 45,
-loops and E), and the block's SINR is at most 0.07 dB below the reference's.
-The interferer lies 6 to 13 dB above the exact MVDR's at 120 degrees and more,
+met the target: the worst interferer is -15.1 dB (120 degrees, E phase 45,
+loops and E), and the block's SINR is at most 0.12 dB below the reference's.
+These figures are from the gate at its reset values, which leaves the slot's
+own pulses out of ``R``. Before, with the gate off, the worst held trial was
+-16.9 dB (the same trial) and the SINR at most 0.07 dB below the reference's.
+The interferer lies 2 to 17 dB above the exact MVDR's at 120 degrees and more,
 about where the study's MVDR from 1,024 snapshots puts it, because the block
 estimates ``R`` from blocks of 1,024 samples.
 The block's weights come from the slot's signature and the published matrix,
@@ -1059,26 +1062,26 @@ model-only row. The RMS target's subset run also linked the harness.
      - model-only CPU
      - subset on the block, CPU
    * - ``target_null_depth``
-     - 12 of 12 held trials met: interferer -16.9 dB at worst, SINR at most
-       0.07 dB below the floating-point MVDR (table above)
-     - 9 s
-     - 42 s and 40 s
+     - 12 of 12 held trials met: interferer -15.1 dB at worst, SINR at most
+       0.12 dB below the floating-point MVDR (table above)
+     - 23 s
+     - 86 s and 88 s
    * - ``target_null_phase``
-     - worst move 1.83 ns (means 1.07, 1.83, -0.72 and -0.72 ns, 40
+     - worst move 2.19 ns (means 0.86, 2.19, -0.77 and 0.83 ns, 40
        adaptive groups each), while the programmed weights put the carrier
        TOA 139 to 142 ns off
-     - 4 s
-     - 69 s and 73 s
+     - 9 s
+     - 138 s and 153 s
    * - ``target_null_rms``
      - 19.1 ns RMS over groups 64 to 95 (mean 0.3 ns, 512 records), 19.4 ns
        at group 64; 528 of 528 measured groups adaptive
      - 21 s
      - 257 s
    * - ``target_null_bias``
-     - worst bias 3.78 ns (-1.53 to -3.78 ns over the 40 combinations, every
+     - worst bias 3.72 ns (-1.46 to -3.72 ns over the 40 combinations, every
        measured group adaptive)
-     - 13 s
-     - 172 s
+     - 35 s
+     - 301 s
    * - ``target_null_strong``
      - weak slot's SINR 1.62 and 1.67 dB alone, 1.64 and 1.66 dB beside the
        strong station (E phase 90 and 45), cost 0.01 dB at worst, measured

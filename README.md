@@ -139,13 +139,13 @@ Targets).
 | the same, every trial on the RTL | 45 of 50, ECD RMS 2.19 us, all 50 rows equal to the model's: missed | `make targets` |
 | acquisition at -6 dB within 16 folds, 50 trials | 47 of 50 (requirement: 45 of 50) | `make test` (`target_acq`, model; 6 trials on the RTL) |
 | the same, every trial on the RTL | 47 of 50, all 50 rows equal to the model's | `make targets` |
-| null depth, a 30 dB band-noise interferer at 30 to 180 degrees, both E phases, programmed weights on the loops or the loops and E, 24 trials | 12 of 12 held trials (90 degrees and more, where the programmed weights do not already null it) with the interferer 16.9 dB below the noise at worst and the SINR at most 0.07 dB below a floating-point MVDR; reported: -3.5 to -4.5 dB at 30 degrees, -11.6 to -14.2 dB at 60 (requirement: at most -10 dB and within 1 dB) | `make test` (`target_null_depth`, model; 4 trials on the RTL) |
+| null depth, a 30 dB band-noise interferer at 30 to 180 degrees, both E phases, programmed weights on the loops or the loops and E, 24 trials | 12 of 12 held trials (90 degrees and more, where the programmed weights do not already null it) with the interferer 15.1 dB below the noise at worst and the SINR at most 0.12 dB below a floating-point MVDR, the gate at its reset values; reported: -4.0 to -5.7 dB at 30 degrees, -11.6 to -14.7 dB at 60 (requirement: at most -10 dB and within 1 dB) | `make test` (`target_null_depth`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 12 of 12 held trials met, the same figures, all 24 rows equal to the model's | `make targets` |
-| carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 1.83 ns over 40 adaptive groups per trial (requirement: at most 5 ns) | `make test` (`target_null_phase`, model; 2 trials on the RTL) |
+| carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 2.19 ns over 40 adaptive groups per trial, the gate at its reset values (requirement: at most 5 ns) | `make test` (`target_null_phase`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | worst 1.83 ns, all 4 rows equal to the model's | `make targets` |
 | carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.1 ns over groups 64 to 95, 19.4 ns at group 64, every measured group adaptive (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `make test` (`target_null_rms`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | 19.1 ns and 19.4 ns, 528 of 528 groups adaptive, all 16 rows equal to the model's | `make targets` |
-| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 3.78 ns, -1.53 to -3.78 ns over the combinations (requirement: at most 5 ns); -3.6 to -9.7 ns with `K` 1, see Known issues | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
+| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on with `TAIL` 0, no noise, 40 phase and fraction combinations | worst 3.72 ns, -1.46 to -3.72 ns over the combinations (requirement: at most 5 ns); -3.6 to -9.7 ns with `K` 1, see Known issues | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
 | the same, every combination on the RTL | worst 3.78 ns, all 40 rows equal to the model's | `make targets` |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, measured after 16 groups, 2 pairs of runs | -0.02 dB at E phase 90, 0.01 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
 | the same, every trial on the RTL | -0.02 dB and 0.01 dB, all 4 rows equal to the model's | `make targets` |
@@ -153,6 +153,7 @@ Targets).
 | the same, every trial on the RTL | 48 of 50, every trial with a published matrix, all 50 rows equal to the model's | `make targets` |
 | carrier TOA bias with a CW tone stepped across four notches | settled means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`, model; the first two steps on the RTL) |
 | the same, every step on the RTL | the same four means, all 4 rows equal to the model's | `make targets` |
+| carrier TOA bias with a frozen notch on both loops stepped across 90 to 110 kHz at widths 4 and 6, no noise, 50 steps | worst 1.43 ns, 40 steps on a guard band edge with `GUARD` set as the notch section's table gives (requirement: at most 5 ns) | `make test` (`top_notch_carrier`, model; 5 steps on the RTL) |
 | PPS edge cycle and fine code | equal to the model's placement in every cycle, edges on a cycle and one fraction LSB either side, 25 distinct fine codes | `make test` (`pps_placement`, both builds) |
 | sample-to-timestamp latency | 2 cycles (`BG_TB_SAMPLE_LAT`) on every sample, and every group time equal to the model's at DIV 32 to 1023 and converter latencies 0 to 4,095 | `make test` (`tb_tbase_latency`, `adc_timing`, `adc_latency_max`) |
 | acquisition pass at fold depth 16,384, 16 taps, no tracking load | 611,951 cycles (limit 1.1 million) | `make test` (`acq_full`) |
