@@ -1050,8 +1050,14 @@ the last CI run, where every trial ran on the block. The same subset run of
 these CPU times carry the machine's load.
 
 One run of ``make test ONLY='^target_null_(depth|phase|rms)' JOBS=2`` gave
-these figures, 8.6 core-minutes in all, with every subset row equal to its
-model-only row. The RMS target's subset run also linked the harness.
+the RMS figures below, 8.6 core-minutes in all, with every subset row equal to
+its model-only row. The RMS target's subset run also linked the harness. The
+depth, phase, bias and strong-station rows were measured again after the
+gate's reset values changed to on, ``THRESH`` 0 and ``TAIL`` 400. Each part
+then ran on its own with the command and seed of its line in ``tests.txt``,
+on a harness of the design with the notch guard band, and the combining step
+judged the parts' logs. The CPU times of those rows are from a machine with
+a load of about 20.
 
 .. list-table::
    :header-rows: 1

@@ -276,7 +276,7 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   bearing.
 - A NULL slot that starts together with a station 30 dB stronger and 30
   degrees away takes about 11 adaptive groups to reach its settled SINR. In
-  `target_null_strong` (gate on, `THRESH` 0x8000, `TAIL` 400, `B` 10, `A`
+  `target_null_strong` as first set (gate on, `THRESH` 0x8000, `TAIL` 400, `B` 10, `A`
   1) the SINR of its first adaptive group (group 4) is -13.7 dB at E phase
   90 and -11.0 dB at 45 against 1.7 dB without the strong station, and it
   gains about 2.5 dB per group until group 14, from which both runs are
@@ -285,7 +285,9 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   climb matches old strong power leaving `Rs` at 3 dB per block (`A` 1),
   but the group in which the gate first takes the strong station out has
   not been observed. The verification document (section "Nulling figures
-  in floating point") gives the figures.
+  in floating point") gives the figures. The target now runs with the gate
+  at its reset values (`THRESH` 0, which leaves the weak slot's own pulses
+  out as well), and the transient has not been measured again there.
 - A CW inside the pulse band leaks into a `NULL` slot's spatial signature at
   the tracking point, and the loaded null passes a share of that leak back
   into the carrier phase, which the signature average does not remove while
