@@ -393,7 +393,9 @@ still 1,000 ns, except where a test sets DIV itself.
      - the scene of ``top_null_ungated`` with ``NULL_GATE`` not written, so
        the gate runs at its reset values and the slot's own pulses leave
        ``R`` (``+reset_gate+1``): the same limit, at least 10 dB below the
-       noise in every adaptive group
+       noise in every adaptive group (15.6 dB below in the worst of eight
+       adaptive groups in one run on the block, against 2.0 dB below with
+       the gate off)
    * - ``top_null_settings``
      - a weak NULL slot beside a tracked station 20 dB stronger and 30
        degrees away; B, L, K, the gate (THRESH 0, TAIL 400) and THRESH
@@ -1077,7 +1079,7 @@ a load of about 20.
        adaptive groups each), while the programmed weights put the carrier
        TOA 139 to 142 ns off
      - 9 s
-     - 138 s and 153 s
+     - 182 s and 192 s
    * - ``target_null_rms``
      - 19.1 ns RMS over groups 64 to 95 (mean 0.3 ns, 512 records), 19.4 ns
        at group 64; 528 of 528 measured groups adaptive
@@ -1089,15 +1091,19 @@ a load of about 20.
      - 35 s
      - 301 s
    * - ``target_null_strong``
-     - weak slot's SINR 1.62 and 1.67 dB alone, 1.64 and 1.66 dB beside the
-       strong station (E phase 90 and 45), cost 0.01 dB at worst, measured
-       after 16 groups
-     - 97 s
-     - 34 s and 119 s
+     - weak slot's SINR 1.63 and 1.67 dB alone, 1.64 and 1.62 dB beside the
+       strong station (E phase 90 and 45), cost 0.05 dB at worst, measured
+       after 16 groups, the gate at its reset values (``THRESH`` 0x8000
+       before: 1.62 and 1.67 dB alone, 1.64 and 1.66 dB beside, 0.01 dB)
+     - 4 s
+     - 97 s and 84 s
 
-The strong-station row comes from its own run of ``make test
-ONLY='^target_null_strong' JOBS=2`` (4.2 core-minutes, the model-only run
-with a rebuild of the harness), in which the combining step passed.
+The strong-station figures at ``THRESH`` 0x8000 came from their own run of
+``make test ONLY='^target_null_strong' JOBS=2`` (4.2 core-minutes, the
+model-only run with a rebuild of the harness), in which the combining step
+passed. The target now leaves ``NULL_GATE`` at its reset values, whose
+``THRESH`` of 0 leaves the weak slot's own pulses out of ``R`` too, as the
+interface section asks of a NULL slot; ``+thresh+32768`` runs it as before.
 
 The strong-station target was first measured in groups 8 to 11, which gave a
 cost of 1.45 dB at E phase 90 and 1.35 dB at 45. A diagnostic run of the same

@@ -147,7 +147,7 @@ Targets).
 | the same, every trial on the RTL | 19.1 ns and 19.4 ns, 528 of 528 groups adaptive, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on with `TAIL` 0, no noise, 40 phase and fraction combinations | worst 3.72 ns, -1.46 to -3.72 ns over the combinations (requirement: at most 5 ns); -3.6 to -9.7 ns with `K` 1, see Known issues | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
 | the same, every combination on the RTL | worst 3.78 ns, all 40 rows equal to the model's | `make targets` |
-| SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, measured after 16 groups, 2 pairs of runs | -0.02 dB at E phase 90, 0.01 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
+| SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, the gate at its reset values, measured after 16 groups, 2 pairs of runs | 0.00 dB at E phase 90, 0.05 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
 | the same, every trial on the RTL | -0.02 dB and 0.01 dB, all 4 rows equal to the model's | `make targets` |
 | acquisition at -3 dB within 16 folds beside a 20 dB noise interferer 90 to 180 degrees away, nulling in RUN, 50 trials | 48 of 50 (requirement: 45 of 50) | `make test` (`target_null_acq`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | 48 of 50, every trial with a published matrix, all 50 rows equal to the model's | `make targets` |
