@@ -1470,6 +1470,14 @@ block, measured on the same machine before the change. The former notch
 figures, with the notches read when each record arrived and the former
 settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
 
+The acquisition target with nulling no longer writes ``NULL_GATE``: no slot
+runs during its passes, so the gate has nothing to leave out. After the gate's
+reset values changed, its model-only part and both subset runs, each run on
+its own with the command of its ``tests.txt`` line, gave the same 48 of 50 with
+both subset rows equal to their model-only rows (77 s, 134 s and 169 s of
+CPU on a loaded machine). The carrier TOA RMS target, which writes the gate
+off, gave the same figures in the same way (38 s and 487 s).
+
 One run of ``make test ONLY='^target_null_acq' JOBS=3`` took 5.1 core-minutes,
 50 s of CPU for the model-only part (282.5 M cycles) and 79 s and 178 s for
 the two subset runs, and both subset rows equalled their model-only rows. On
