@@ -1435,11 +1435,11 @@ the block takes the first three steps of the width 6 run and the first two of
 the width 4 run: 98 kHz and 92.77 kHz, inside the guard band and on its lower
 edge, and 101 kHz, inside it on the upper side. The runs are
 ``top_notch_carrier_model1``, ``top_notch_carrier_rtl1``,
-``top_notch_carrier_rtl2`` and ``top_notch_carrier``. One run of the four
-(design of the guard band as first committed, seed 43) gave these figures.
-The model-only part took 11 s of CPU for 44.4 M cycles, the subset runs 119 s
-(4.4 M cycles) and 99 s (3.5 M cycles), and the 5 subset rows equalled their
-model-only rows.
+``top_notch_carrier_rtl2`` and ``top_notch_carrier``. One run of the four (seed 43, each run on its own
+with the command of its ``tests.txt`` line, then the combining step) gave
+these figures. The model-only part took 11 s of CPU for 44.4 M cycles, the
+subset runs 120 s (4.4 M cycles) and 107 s (3.5 M cycles) on a loaded
+machine, and the 5 subset rows equalled their model-only rows.
 
 .. list-table::
    :header-rows: 1
