@@ -375,7 +375,8 @@ still 1,000 ns, except where a test sets DIV itself.
        delays; cleared again, the E notch is back on its own settings
    * - ``top_null_modes``
      - a 30 dB band-noise interferer 120 degrees from a NULL slot, the gate
-       on the slot's own pulses (``THRESH`` 0, ``TAIL`` 400), the mode
+       at its reset values (on, ``THRESH`` 0, ``TAIL`` 400, not written),
+       which leaves the slot's own pulses out of ``R``, the mode
        written in the middle of a group OFF, RUN, HOLD, RUN, OFF (default
        build): the adaptive flag per mode, the publication count and
        status, and the interferer in the slot's combined output after each
@@ -383,18 +384,21 @@ still 1,000 ns, except where a test sets DIV itself.
        components, above +10 dB with the programmed weights and at least
        10 dB below the noise in every adaptive group of RUN and HOLD
    * - ``top_null_ungated``
-     - the scene of ``top_null_modes`` with the gate off, so that the
-       slot's own station stays in ``R``, and the signature averaged over
-       eight groups (``K`` 3), eight groups in RUN (default build): the
-       interferer at least 10 dB below the noise in every adaptive group; a
-       listed known failure, the worst group 1.9 dB above the noise
+     - the scene of ``top_null_modes`` with the gate written off
+       (``GATE_EN`` 0), so that the slot's own station stays in ``R``, and
+       the signature averaged over eight groups (``K`` 3), eight groups in
+       RUN (default build): the interferer at least 10 dB below the noise in
+       every adaptive group; a listed known failure (worst group 2.0 dB
+       below the noise, and 1.9 dB above it with nulling before lock)
    * - ``top_null_gate_reset``
-     - the scene of ``top_null_ungated`` at the gate's reset values
-       (``GATE_EN`` 1, ``THRESH`` 0, ``TAIL`` 400, never written): the same
-       limit, judged on the eight groups in RUN that follow nine groups of
-       locking, so the slot is locked with its signature over eight groups
-       and the groups before lock, adaptive on steered weights, are not
-       judged; passes with the worst group 18.5 dB below the noise
+     - the scene of ``top_null_ungated`` with ``NULL_GATE`` not written, so
+       the gate runs at its reset values and the slot's own pulses leave
+       ``R`` (``+reset_gate+1``): the same limit, judged on the eight groups
+       in RUN that follow nine groups of locking, so the slot is locked with
+       its signature over eight groups and the groups before lock, adaptive
+       on steered weights with nulling before lock, are not judged (15.6 dB
+       below the noise in the worst of the eight in one run on the block,
+       18.5 dB below with nulling before lock)
    * - ``top_null_settings``
      - a weak NULL slot beside a tracked station 20 dB stronger and 30
        degrees away; B, L, K, the gate (THRESH 0, TAIL 400) and THRESH
@@ -474,7 +478,8 @@ still 1,000 ns, except where a test sets DIV itself.
        holds its valids until the oldest strobe's deadline and then answers
        the 128 pending strobes on consecutive cycles, and the notch bank
        takes them one per 28 cycles. 32 NULL slots at the least spacing have
-       their intervals on the same samples, with the gate on in RUN, and the
+       their intervals on the same samples, with the gate at its reset
+       values in RUN, and the
        bursts are placed so that a full one ends where each pulse ``p + 2``'s
        intervals are sent. Every record against the model, no assertion, no
        framing error and no interval dropped in the model. The run prints the
@@ -488,7 +493,8 @@ still 1,000 ns, except where a test sets DIV itself.
      - the same with every slot on one start, so that 32 tokens fall due on
        one sample inside a burst and every one keeps its timestamp
    * - ``top_null_link_depth``
-     - a CW at 95 kHz from 90 degrees under notches frozen on it, a 30 dB
+     - a CW at 92 kHz from 90 degrees under notches of width 6 frozen on
+       it, just below the guard band of that width, a 30 dB
        band-noise interferer 120 degrees from a NULL slot, nulling in RUN
        (default build). With the link off the notch runs on loop B and the
        E channel only, with it on every channel runs loop 0's notch. The
@@ -503,16 +509,29 @@ still 1,000 ns, except where a test sets DIV itself.
      - a weak slot (GRI 5,000) and a station 10 dB stronger (GRI 5,700)
        whose windows collide in most groups, cancel allowed, a notch frozen
        at 98 kHz (width 6) on the E channel alone and ``WEIGHT2`` adding the
-       E channel in phase in the weak slot (default build): windows
-       cancelled, and the weak slot's carrier TOA after 12 groups within
-       200 ns of the truth and 100 ns RMS, well below the 740 ns that an E
-       amplitude taken after the notch rotation would leave on a single
-       pulse. ``+strong+0`` leaves out the strong station and ``+notch+0``
-       the notch, to tell the two effects apart. The notch lies in the
-       guard band of width 6 (notch section "Guard band"), so it runs at
-       92.77 kHz with GUARD set, and the test checks that;
+       E channel in phase in the weak slot (default build): the notch runs
+       on the edge of its guard band, 6,080 (92.77 kHz), with ``GUARD`` set,
+       as the notch section's table gives it, and reports more than 2
+       degrees of carrier; windows cancelled, and the weak slot's carrier
+       TOA after 12 groups within 200 ns of the truth and 100 ns RMS, well
+       below the 740 ns that an E amplitude taken after the notch rotation
+       would leave on a single pulse. ``+strong+0`` leaves out the strong
+       station and ``+notch+0`` the notch, to tell the two effects apart.
        ``top_null_cancel_notch_90k`` runs the same scene with the notch at
-       90 kHz, width 4, outside its guard band
+       90 kHz, width 4, outside the guard band
+   * - ``top_notch_carrier``
+     - one slot on a noiseless station at 45 degrees (GRI 4,240, 6,000 LSB)
+       while notch 0 of both loops, frozen at full depth, is written to 25
+       frequencies from 90 to 110 kHz, the edges of the guard bands of widths
+       4 and 6 among them, first at width 6 and then, after a reset, at width
+       4; six groups per step, in the gap after a group's last pulse. In the
+       last group of each step both loops' ``NOTCH_FREQ`` must read the
+       frequency and ``GUARD`` flag that the guard band table gives (the
+       edge with the flag set for a frequency inside the band or on its
+       edge), and the mean carrier TOA error of the step's last three
+       records must lie within the 5 ns bias target. Every step runs on the
+       model alone, the first three of width 6 and the first two of width 4
+       on the block
    * - ``target_*``
      - accuracy targets (default build), below
 
@@ -681,7 +700,8 @@ run gives the same trials whichever process runs it.
        200 LSB per channel), both with ``WEIGHT2`` 10 degrees ahead of or
        behind the E phase (90 or 45 degrees), slot 1 with ``NULL`` set, band
        noise 20 dB above the noise 90 degrees away, nulling in RUN from the
-       start; the mean of slot 1's carrier TOA minus slot 0's over groups 8
+       start at the test settings of the null-depth target with the gate at
+       its reset values; the mean of slot 1's carrier TOA minus slot 0's over groups 8
        to 47, counting only groups that slot 1 ran adaptive
      - 4 (4 runs of 2 slots)
      - 48 x 4,240 x 32 and the start and drain, 6.7 M per run, 27 M in all
@@ -690,7 +710,11 @@ run gives the same trials whichever process runs it.
        bearing), stations and noise scaled by 0.1, the E antenna at phase 90
        degrees in even runs and 45 in odd ones with noise like the loops',
        ``WEIGHT2`` zero, ``NULL`` set on both slots, band noise 20 dB above
-       the noise 90 degrees from the stations; RMS over groups 64 to 95, and
+       the noise 90 degrees from the stations, nulling at the test settings
+       of the null-depth target with the gate written off, because at its
+       reset ``TAIL`` of 400 the two slots' pulse intervals cover every
+       sample of the GRI of 5,600 and every block would be skipped; RMS over
+       groups 64 to 95, and
        every measured group adaptive
      - 16 (8 runs of 2 slots)
      - 96 groups x 5,600 x 32 = 17.2 M per run, 139 M in all
@@ -700,7 +724,10 @@ run gives the same trials whichever process runs it.
        ``WEIGHT2`` zero, ``NULL`` set on both slots, a CW at 104.3 kHz 20 dB
        above the stations' peak and 90 degrees from them, notch bank off,
        nulling at the reset settings (``B`` 12, ``A`` 2, ``L`` 8, ``K`` 4,
-       ``MIN`` 128) with the gate on at ``THRESH`` 0 and ``TAIL`` 0; mean
+       ``MIN`` 128, the gate on at ``THRESH`` 0) but for ``TAIL``, written 0,
+       because at the reset ``TAIL`` of 400 the two slots' pulse intervals
+       cover every sample of the GRI of 5,600 and every block would be
+       skipped (no group adaptive in a model-only run); mean
        error over groups 28 to 39, every one of them adaptive
      - 40 (20 runs of 2 slots)
      - 40 x 5,600 x 32 and the start, 7.4 M per run, 147 M in all
@@ -708,7 +735,8 @@ run gives the same trials whichever process runs it.
        1 dB of SINR
      - a weak ``NULL`` slot (600 LSB, 4 pulses, bearing 0.3 rad, GRI 4,240)
        and a tracked station 30 dB stronger 30 degrees away whose pulses fall
-       2,120 samples later, the gate on (``THRESH`` 0x8000, ``TAIL`` 400),
+       2,120 samples later, the gate at its reset values (``THRESH`` 0,
+       ``TAIL`` 400), which leaves both slots out of ``R``,
        noise of 200 LSB per channel and band noise 20 dB above it 90 degrees
        from the weak station; the weak slot's SINR over its groups 16 to 19
        through the weights of its group 19, as in the null-depth target,
@@ -724,7 +752,8 @@ run gives the same trials whichever process runs it.
        gain 1 and phase 90 degrees in even runs and 45 in odd ones with noise
        like the loops', band noise 20 dB above the noise 90, 120, 150, 180
        and again 90 degrees from the stations for the five pairs of runs,
-       nulling in RUN at the test settings of the null-depth target; the
+       nulling in RUN at the test settings of the null-depth target (no
+       slot runs during the passes, so the gate has nothing to leave out); the
        reset block and four blocks of 2^10 samples run before the START, so
        that the first accumulation already folds through a published matrix
      - 50 (10 runs of 5 trials)
@@ -824,7 +853,12 @@ Null depth on the block's weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``target_null_depth`` runs the nulling unit at its test settings (``B`` 10,
-``A`` 1, ``L`` 8, ``K`` 1, ``MIN`` 128, no gate, ``DEN_E`` 16, mode RUN).
+``A`` 1, ``L`` 8, ``K`` 1, ``MIN`` 128, ``DEN_E`` 16, mode RUN) with the gate
+at its reset values (on, ``THRESH`` 0, ``TAIL`` 400), so the slot's own pulses
+are out of ``R``. ``B`` 10 and ``A`` 1 let matrices follow one another about
+once per GRI, and ``K`` 1 makes the signature valid after two groups, so the
+eight groups before the measurement suffice; at the reset ``K`` of 4 the
+signature would not be valid before group 16.
 Trial ``t`` takes the separation ``30 (t mod 6 + 1)`` degrees, the E phase 90
 degrees for ``floor(t / 6)`` even and 45 otherwise, and ``WEIGHT2`` zero for
 trials 0 to 11 and the E channel in phase for 12 to 23. From the station's
@@ -856,37 +890,40 @@ trials are printed only.
      - SINR, block's weights (dB)
      - SINR, floating-point MVDR (dB)
    * - 30 (reported)
-     - -3.5 to -4.5
-     - -6.94 to -7.28
+     - -4.0 to -5.7
+     - -6.68 to -7.04
      - -6.70 to -6.76
    * - 60 (reported)
-     - -11.6 to -14.2
-     - -0.61 to -0.90
+     - -11.6 to -14.7
+     - -0.52 to -0.79
      - -0.58 to -0.85
    * - 90
-     - -16.1 to -21.6
-     - 1.54 to 1.76
+     - -13.2 to -22.1
+     - 1.56 to 1.69
      - 1.56 to 1.75
    * - 120
-     - -16.9 to -23.1
-     - 2.45 to 2.78
+     - -15.1 to -22.1
+     - 2.41 to 2.77
      - 2.53 to 2.79
    * - 150
-     - -20.6 to -31.6
-     - 3.07 to 3.12
+     - -25.6 to -31.1
+     - 3.08 to 3.15
      - 3.09 to 3.16
    * - 180
-     - -18.7 to -29.6
-     - 2.88 to 3.15
+     - -16.2 to -22.1
+     - 2.84 to 3.12
      - 2.91 to 3.15
 
 The ranges are over the four combinations of E phase and programmed weights
 of each separation, from the model-only run of ``make test``, and include the
 two trials at 90 and the two at 180 degrees whose programmed weights already
 null the interferer and which are therefore not held. Every held trial
-met the target: the worst interferer is -16.9 dB (120 degrees, E phase 45,
-loops and E), and the block's SINR is at most 0.07 dB below the reference's.
-The interferer lies 6 to 13 dB above the exact MVDR's at 120 degrees and more,
+met the target: the worst interferer is -15.1 dB (120 degrees, E phase 45,
+loops and E), and the block's SINR is at most 0.12 dB below the reference's.
+These figures are from the gate at its reset values, which leaves the slot's
+own pulses out of ``R``. Before, with the gate off, the worst held trial was
+-16.9 dB (the same trial) and the SINR at most 0.07 dB below the reference's.
+The interferer lies 2 to 17 dB above the exact MVDR's at 120 degrees and more,
 about where the study's MVDR from 1,024 snapshots puts it, because the block
 estimates ``R`` from blocks of 1,024 samples.
 The block's weights come from the slot's signature and the published matrix,
@@ -1018,8 +1055,14 @@ the last CI run, where every trial ran on the block. The same subset run of
 these CPU times carry the machine's load.
 
 One run of ``make test ONLY='^target_null_(depth|phase|rms)' JOBS=2`` gave
-these figures, 8.6 core-minutes in all, with every subset row equal to its
-model-only row. The RMS target's subset run also linked the harness.
+the RMS figures below, 8.6 core-minutes in all, with every subset row equal to
+its model-only row. The RMS target's subset run also linked the harness. The
+depth, phase, bias and strong-station rows were measured again after the
+gate's reset values changed to on, ``THRESH`` 0 and ``TAIL`` 400. Each part
+then ran on its own with the command and seed of its line in ``tests.txt``,
+on a harness of the design with the notch guard band, and the combining step
+judged the parts' logs. The CPU times of those rows are from a machine with
+a load of about 20.
 
 .. list-table::
    :header-rows: 1
@@ -1030,36 +1073,40 @@ model-only row. The RMS target's subset run also linked the harness.
      - model-only CPU
      - subset on the block, CPU
    * - ``target_null_depth``
-     - 12 of 12 held trials met: interferer -16.9 dB at worst, SINR at most
-       0.07 dB below the floating-point MVDR (table above)
-     - 9 s
-     - 42 s and 40 s
+     - 12 of 12 held trials met: interferer -15.1 dB at worst, SINR at most
+       0.12 dB below the floating-point MVDR (table above)
+     - 23 s
+     - 86 s and 88 s
    * - ``target_null_phase``
-     - worst move 1.83 ns (means 1.07, 1.83, -0.72 and -0.72 ns, 40
+     - worst move 2.19 ns (means 0.86, 2.19, -0.77 and 0.83 ns, 40
        adaptive groups each), while the programmed weights put the carrier
        TOA 139 to 142 ns off
-     - 4 s
-     - 69 s and 73 s
+     - 9 s
+     - 182 s and 192 s
    * - ``target_null_rms``
      - 19.1 ns RMS over groups 64 to 95 (mean 0.3 ns, 512 records), 19.4 ns
        at group 64; 528 of 528 measured groups adaptive
      - 21 s
      - 257 s
    * - ``target_null_bias``
-     - worst bias 3.78 ns (-1.53 to -3.78 ns over the 40 combinations, every
+     - worst bias 3.72 ns (-1.46 to -3.72 ns over the 40 combinations, every
        measured group adaptive)
-     - 13 s
-     - 172 s
+     - 35 s
+     - 301 s
    * - ``target_null_strong``
-     - weak slot's SINR 1.62 and 1.67 dB alone, 1.64 and 1.66 dB beside the
-       strong station (E phase 90 and 45), cost 0.01 dB at worst, measured
-       after 16 groups
-     - 97 s
-     - 34 s and 119 s
+     - weak slot's SINR 1.63 and 1.67 dB alone, 1.64 and 1.62 dB beside the
+       strong station (E phase 90 and 45), cost 0.05 dB at worst, measured
+       after 16 groups, the gate at its reset values (``THRESH`` 0x8000
+       before: 1.62 and 1.67 dB alone, 1.64 and 1.66 dB beside, 0.01 dB)
+     - 4 s
+     - 97 s and 84 s
 
-The strong-station row comes from its own run of ``make test
-ONLY='^target_null_strong' JOBS=2`` (4.2 core-minutes, the model-only run
-with a rebuild of the harness), in which the combining step passed.
+The strong-station figures at ``THRESH`` 0x8000 came from their own run of
+``make test ONLY='^target_null_strong' JOBS=2`` (4.2 core-minutes, the
+model-only run with a rebuild of the harness), in which the combining step
+passed. The target now leaves ``NULL_GATE`` at its reset values, whose
+``THRESH`` of 0 leaves the weak slot's own pulses out of ``R`` too, as the
+interface section asks of a NULL slot; ``+thresh+32768`` runs it as before.
 
 The strong-station target was first measured in groups 8 to 11, which gave a
 cost of 1.45 dB at E phase 90 and 1.35 dB at 45. A diagnostic run of the same
@@ -1201,7 +1248,11 @@ The target was first run at the nulling unit's test settings (``B`` 10,
 ``A`` 1, ``L`` 8, ``K`` 1, no gate) over groups 12 to 23, and missed with
 -3.6 to -9.7 ns. ``K`` 1 averages the signature over two groups, which is far
 from the reset value of 4, so the target now runs at the reset settings,
-with the gate on as the interface section recommends for nulling. The model
+with the gate on at ``THRESH`` 0 and ``TAIL`` 0. The gate's reset ``TAIL`` of
+400 does not suit this scene: the two slots' pulse intervals with their tails
+then cover every sample of the GRI of 5,600, every block is skipped, and a
+model-only run of every combination (``target_null_bias_model1`` without a
+``NULL_GATE`` write) had no adaptive group, with the CW never nulled. The model
 runs below (each 11 to 24 s of CPU) took the test's options on one
 model-only run of every combination, ``dv/top/run.sh default
 target_null_bias_model1 83 +model_only`` followed by the options. The earlier
@@ -1381,6 +1432,39 @@ and 91 s of subset CPU.
      - 2 s
      - 95 s
 
+``top_notch_carrier`` is split the same way. Its two runs (width 6, then
+width 4 after a reset) step a frozen notch from one frequency to the next, so
+the block takes the first three steps of the width 6 run and the first two of
+the width 4 run: 98 kHz and 92.77 kHz, inside the guard band and on its lower
+edge, and 101 kHz, inside it on the upper side. The runs are
+``top_notch_carrier_model1``, ``top_notch_carrier_rtl1``,
+``top_notch_carrier_rtl2`` and ``top_notch_carrier``. One run of the four (seed 43, each run on its own
+with the command of its ``tests.txt`` line, then the combining step) gave
+these figures. The model-only part took 11 s of CPU for 44.4 M cycles, the
+subset runs 120 s (4.4 M cycles) and 107 s (3.5 M cycles) on a loaded
+machine, and the 5 subset rows equalled their model-only rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - width
+     - model-only figures, 25 steps each
+   * - 6
+     - 17 steps asked for 92.77 to 107.21 kHz run on an edge with ``GUARD``
+       set (6,080 below 100 kHz, 7,026 above), the other 8 where they were
+       asked, as the guard band table gives; mean carrier TOA -1.43 to 0.34 ns,
+       the worst at 101 kHz, running at 107.21 kHz
+   * - 4
+     - 23 steps asked for 90.38 to 109.59 kHz run on an edge with ``GUARD``
+       set (5,923 and 7,182), 90 and 110 kHz where they were asked; mean
+       carrier TOA -1.15 to 0.20 ns
+
+Every step met the 5 ns bias target. A model-only run of an earlier version of
+the test on the model without the guard band lost the carrier cycle from its
+first step on (98 kHz at width 6 on both loops), which is what the notch
+section's 621 ns at that frequency predicts.
+
 The model-only count of the acquisition target is the one that every trial
 on the block gave in the last CI run (47 of 50). That run's rows were not
 kept, so only the count was compared. ``target_acq`` took 79.9 core-minutes
@@ -1388,6 +1472,14 @@ in that CI run, and the former ``top_notch_sweep`` took 145 s of CPU on the
 block, measured on the same machine before the change. The former notch
 figures, with the notches read when each record arrived and the former
 settling rule, were -1.07, -0.49, -0.75 and -0.07 ns.
+
+The acquisition target with nulling no longer writes ``NULL_GATE``: no slot
+runs during its passes, so the gate has nothing to leave out. After the gate's
+reset values changed, its model-only part and both subset runs, each run on
+its own with the command of its ``tests.txt`` line, gave the same 48 of 50 with
+both subset rows equal to their model-only rows (77 s, 134 s and 169 s of
+CPU on a loaded machine). The carrier TOA RMS target, which writes the gate
+off, gave the same figures in the same way (38 s and 487 s).
 
 One run of ``make test ONLY='^target_null_acq' JOBS=3`` took 5.1 core-minutes,
 50 s of CPU for the model-only part (282.5 M cycles) and 79 s and 178 s for
