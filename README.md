@@ -432,7 +432,8 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   target of 10 dB below, and with the signature over two groups the null of
   single groups scatters from 3 dB above to 29 dB below the noise. With the
   gate on the slot's own pulses (`THRESH` 0, `TAIL` 400) the same scene stays
-  18.5 dB or more below (`top_null_gate_reset`), and `top_null_modes` runs
+  15.6 dB or more below, and 18.5 dB with nulling before lock
+  (`top_null_gate_reset`), and `top_null_modes` runs
   that way. These are now the reset values, so nulling runs gated unless
   software clears the gate. The gate leaves out every tracked slot, not only
   the NULL slots, so with many slots a block can keep fewer than `MIN`
