@@ -16,7 +16,7 @@ struct Trial {
 
 // Nulling scene of a target run: the E antenna at gain 1 and phase psi with receiver noise like the
 // loops', WEIGHT2 zero or adding it in phase, NULL set on every slot, nulling in RUN at the unit's test
-// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128, no gate) unless the target sets others, and
+// settings (B 10, A 1, L 8, DEN_E 16, K 1, MIN 128, gate off) unless the target sets others, and
 // band noise `inr_db` above the receiver noise from `separation` off the stations' bearing. The
 // stations and the noise are scaled down together, so the per-pulse SNR stays.
 struct NullScene {
@@ -419,6 +419,8 @@ static void null_rms_target(Env& env, const Args& args, bool e_weight, const cha
   def.simulate = [&](unsigned r, std::vector<TargetRow>* rows) {
     const unsigned k0 = r * kPerRun;
     std::vector<Trial> trials;
+    // The gate is written off: at its reset TAIL of 400 the two slots' pulse intervals cover every
+    // sample of a GRI of 5,600, so every block would be skipped and no group would adapt.
     NullScene scene;
     scene.psi = (r % 2 ? 45.0 : 90.0) * bgsynth::kPi / 180;
     scene.separation = bgsynth::kPi / 2;
@@ -515,9 +517,12 @@ BG_TEST(target_toa_bias, 4000000000ull) {
 
 // Bias with nulling: the bias target's combinations with a CW tone 20 dB above the stations' peak
 // at 104.3 kHz, 90 degrees from them, nulled by both slots; no noise. The nulling runs at the reset
-// settings with both slots gated out of R. The CW leaks into the slots' signatures, and a
-// signature averaged over 2 groups (K 1) leaves a bias of -3.6 to -9.7 ns, so K keeps its reset
-// value of 4, whose signature is valid after 16 groups, and the last 12 of 40 groups count.
+// settings but for the gate's TAIL, which is 0 (+null_gate+ writes another NULL_GATE): the gate leaves
+// both slots' pulse intervals out of R, and with the reset TAIL of 400 the two slots would cover every
+// sample of the GRI of 5,600, so every block would be skipped and no group would adapt. The CW leaks
+// into the slots' signatures, and a signature averaged over 2 groups (K 1) leaves a bias of -3.6 to
+// -9.7 ns, so K keeps its reset value of 4, whose signature is valid after 16 groups, and the last 12
+// of 40 groups count.
 BG_TEST(target_null_bias, 4000000000ull) {
   const unsigned measured = 12, groups = unsigned(std::max(args.opt("groups", 40), long(measured)));
   TargetDef def;
