@@ -731,7 +731,10 @@ run gives the same trials whichever process runs it.
        interferer, so that every slot locks only through the steered
        weights of nulling before lock; the nulling at its reset settings
        (``B`` 12, ``A`` 2, ``L`` 8, ``K`` 4, ``MIN`` 128, the gate on with
-       ``THRESH`` 0 and ``TAIL`` 400), written by the test
+       ``THRESH`` 0), written by the test, except ``TAIL`` 0: with the
+       reset's ``TAIL`` of 400 the two slots' gated pulses and tails leave
+       no block its ``MIN`` samples, and no group of the model-only run was
+       adaptive
      - 16 (8 runs of 2 slots)
      - 139 M in all
    * - carrier TOA bias at most 5 ns with a 20 dB CW interferer nulled
@@ -1196,12 +1199,44 @@ counts only the band interferer and the noise.
 
 In ``target_null_rms`` ``WEIGHT2`` is zero, so the programmed weights already
 null the interferer at 90 degrees and the slots lock before the nulling takes
-over. The same trials with ``WEIGHT2`` adding the E channel in phase were run
-once on the model alone (not a test). The programmed weights then pass the
-interferer about 17 dB above the noise (the study's 27 dB at 30 dB), and no
-group of any trial used adaptive weights, because the tracking section
-computes them only for a locked slot. A slot whose programmed weights let a strong interferer
-through therefore never starts nulling.
+over. With ``WEIGHT2`` adding the E channel in phase the programmed weights
+pass the interferer about 17 dB above the noise, and before nulling before
+lock no group of any trial used adaptive weights. ``target_null_rms_e`` runs
+those trials. Its slots now lock on the steered weights, but the target is
+missed (a listed known issue):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - ``K``
+     - carrier TOA RMS, groups 64 to 95 (512 records)
+     - at group 64
+   * - 1 (test settings)
+     - 103.2 ns, mean -28.4 ns
+     - 93.1 ns
+   * - 4 (reset, the target's setting)
+     - 62.4 ns, mean -10.0 ns
+     - 69.6 ns
+   * - 6
+     - 107.5 ns, mean 0.3 ns (the switch falls inside these groups)
+     - 16.0 ns (still on the steered weights)
+
+Every figure is from the model alone over all 16 trials
+(``dv/top/run.sh default target_null_rms_e 82 +model_only +null_k+K``, the
+``K`` 4 row also by ``target_null_rms_e_model1`` of ``make test``), every
+measured group adaptive, about 36 s of CPU each. The signature ``S`` is summed
+from the channels before the weights, so it carries the residual of the
+interferer that the programmed weights pass. The measured weights keep
+``u^T sig = w^T sig`` while they null the interferer's direction, which turns
+the station's phase by about ``arg(1 + (w^T e) / (w^T a))`` for a residual
+``e``. With ``WEIGHT2`` zero, ``w^T b`` is 0 at 90 degrees and the term
+vanishes. The residual falls only as about ``2^(-K/2)`` over ``2^K``
+locked groups. ``top_null_pass_lock`` shows the same on a single slot: with
+``WEIGHT2`` matched to the E antenna the steered groups are within 11 ns of
+the truth and the switch moves the carrier TOA 248 ns off, from where it
+decays over the next groups. The RTL's records equal the model's in these
+runs, so this is a property of the specification's rules, not of the RTL.
 
 The first strong-station figures, those of groups 8 to 11, came from a
 second run, ``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4

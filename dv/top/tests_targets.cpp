@@ -404,7 +404,9 @@ BG_TEST(target_toa_rms, 4000000000ull) {
 // With WEIGHT2 zero the programmed weights already null the interferer (test settings, K 1). With
 // WEIGHT2 adding the E channel in phase they pass it, the slots lock only through the steered
 // weights, and the nulling runs at its reset settings (B 12, A 2, L 8, K 4, MIN 128, the gate on
-// with THRESH 0 and TAIL 400), written out so that the run does not depend on them; +null_k+ sets K.
+// with THRESH 0), written out so that the run does not depend on them, but with TAIL 0: with the
+// reset's TAIL of 400 the two slots' gated pulses and tails leave no block its MIN samples, so no
+// matrix is published. +null_k+ sets K and +null_tail+ the tail.
 static void null_rms_target(Env& env, const Args& args, bool e_weight, const char* name) {
   const unsigned settle = 64, measure = 32;
   TargetDef def;
@@ -429,7 +431,7 @@ static void null_rms_target(Env& env, const Args& args, bool e_weight, const cha
       scene.smooth = 2;
       scene.load = 8;
       scene.avg = unsigned(args.opt("null_k", 4));
-      scene.gate = kNullGateEn | (400u << kNullGateTailShift);
+      scene.gate = kNullGateEn | (uint32_t(args.opt("null_tail", 0)) << kNullGateTailShift);
     }
     run_trials(env, args, trials, run_part(spec, r), 10.0, settle + measure, args.seed * 100 + r, nullptr,
                &scene);

@@ -145,7 +145,7 @@ Targets).
 | the same, every trial on the RTL | worst 1.83 ns, all 4 rows equal to the model's | `make targets` |
 | carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.1 ns over groups 64 to 95, 19.4 ns at group 64, every measured group adaptive (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `make test` (`target_null_rms`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | 19.1 ns and 19.4 ns, 528 of 528 groups adaptive, all 16 rows equal to the model's | `make targets` |
-| the same with `WEIGHT2` adding the E channel in phase, so that the slots lock only through nulling before lock | 103.2 ns over groups 64 to 95, 93.1 ns at group 64, 528 of 528 groups adaptive (requirement: at most 40 ns; missed, see Known issues) | `make test` (`target_null_rms_e`, model; 2 trials on the RTL) |
+| the same with `WEIGHT2` adding the E channel in phase, so that the slots lock only through nulling before lock, at the nulling reset settings (`K` 4) | 62.4 ns over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group 64, 528 of 528 groups adaptive (requirement: at most 40 ns; missed, see Known issues) | `make test` (`target_null_rms_e`, model; 2 trials on the RTL) |
 | carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 3.78 ns, -1.53 to -3.78 ns over the combinations (requirement: at most 5 ns); -3.6 to -9.7 ns with `K` 1, see Known issues | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
 | the same, every combination on the RTL | worst 3.78 ns, all 40 rows equal to the model's | `make targets` |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, measured after 16 groups, 2 pairs of runs | -0.02 dB at E phase 90, 0.01 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
@@ -274,19 +274,23 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   programmed weights pass a strong interferer locks through the nulling
   (`top_null_pass_lock`). After the switch to its measured signature,
   however, the carrier TOA with `WEIGHT2` adding the E channel in phase and
-  a 20 dB noise interferer 90 degrees away is 103.2 ns RMS over groups 64
-  to 95 (mean -28.4 ns, 93.1 ns at group 64) against 40 ns
+  a 20 dB noise interferer 90 degrees away is 62.4 ns RMS over groups 64
+  to 95 at the reset `K` of 4 (69.6 ns at group 64) against 40 ns
   (`target_null_rms_e` on the model, every group adaptive; a listed known
   issue). The signature is summed from the channels before the weights, so
   it carries the interferer that the programmed weights pass, and the
   measured weights keep `u^T sig = w^T sig`, which lets that part turn the
-  station's phase in proportion to `w^T b` for an interferer `b`. With
-  `WEIGHT2` zero the loops null the interferer (`w^T b = 0`) and the same
-  trials give 19.1 ns (`target_null_rms`). In `top_null_pass_lock` (40 dB
-  interferer, `K` 3) a slot whose programmed weights match the station is
-  within 11 ns of the truth on the steered weights and 248 ns off right
-  after the switch. This is a reading of the specification's rules, shown
-  by the model and equal on the RTL, not a fault of the RTL.
+  station's phase in proportion to `w^T b` for an interferer `b`; it falls
+  only as about `2^(-K/2)`. The same trials give 103.2 ns with `K` 1, and
+  with `K` 6, whose switch falls inside the measured groups, 16.0 ns at
+  group 64 on the steered weights and 107.5 ns over groups 64 to 95
+  (`+null_k+1` and `+null_k+6`, model only, figures only). With `WEIGHT2`
+  zero the loops null the interferer (`w^T b = 0`) and the trials give
+  19.1 ns (`target_null_rms`). In `top_null_pass_lock` (40 dB interferer,
+  `K` 3) a slot whose programmed weights match the station is within 11 ns
+  of the truth on the steered weights and 248 ns off right after the
+  switch. This follows the specification's rules, as the model shows and
+  the RTL's records equal, and is not a fault of the RTL.
 - A NULL slot that starts together with a station 30 dB stronger and 30
   degrees away takes about 11 adaptive groups to reach its settled SINR. In
   `target_null_strong` (gate on, `THRESH` 0x8000, `TAIL` 400, `B` 10, `A`
