@@ -584,6 +584,8 @@ needs each of these in at least one run:
    * - ``record.flag.adaptive``, ``record.flag.fallback``
      - ``top_null_commit`` and ``top_null_fallback`` for the adaptive flag,
        ``top_null_fallback`` for the fallback flag
+   * - ``record.flag.sig_switch``
+     - ``top_null_switch_bias``
 
 ``axi.b_in_stall_window`` (BVALID high inside a B stall window) cannot be
 reached at legal settings. The ring writer holds ``bready`` high whenever it

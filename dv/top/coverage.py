@@ -53,6 +53,7 @@ PLAN_POINTS = [
     "record.flag.dropped_before",
     "record.flag.adaptive",
     "record.flag.fallback",
+    "record.flag.sig_switch",
 ]
 PPS_FINE_MIN = 16
 
