@@ -1240,6 +1240,72 @@ the truth and the switch moves the carrier TOA 248 ns off, from where it
 decays over the next groups. The RTL's records equal the model's in these
 runs, so this is a property of the specification's rules, not of the RTL.
 
+The figures of the table above are those of release 1.1. With nulling before
+lock the model-only figures of every trial, each from a run of the target
+with ``+model_only`` (the same code as the model part of ``make test``), and
+the subsets on the block are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - target
+     - model-only figure, every trial
+     - model-only CPU
+     - subset on the block, CPU
+   * - ``target_null_depth``
+     - 12 of 12 held trials met: interferer -16.8 dB at worst, SINR at most
+       0.08 dB below the floating-point MVDR
+     - 16 s
+     - not run
+   * - ``target_null_phase``
+     - worst move 3.63 ns (means 0.24, 3.63, -1.74 and 0.81 ns over the 40
+       adaptive groups after the switch in group 6)
+     - 7 s
+     - 175 s and 166 s, both rows equal to the model's
+   * - ``target_null_rms``
+     - 19.2 ns RMS over groups 64 to 95 (mean 0.4 ns), 19.5 ns at group 64;
+       528 of 528 groups adaptive
+     - 37 s
+     - not run
+   * - ``target_null_rms_e``
+     - 62.4 ns RMS over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group
+       64, 528 of 528 groups adaptive: missed (above)
+     - 33 s
+     - 430 s, both rows equal to the model's
+   * - ``target_null_bias``
+     - worst bias 7.19 ns (-0.93 to -7.19 ns over the 40 combinations, every
+       measured group adaptive): missed, a listed known issue; 6.47 ns over
+       groups 44 to 55 (``+groups+56``)
+     - 32 s
+     - not run
+   * - ``target_null_strong``
+     - cost 0.02 dB at worst (SINR 1.62 and 1.67 dB alone, 1.64 and 1.65 dB
+       beside the strong station)
+     - 4 s
+     - not run
+
+The bias now follows the carrier position (-6 to -7 ns at positions 0 to 2
+and 9, about -1 ns at 5 and 6), as the CW's leak into the signature does; the
+signature counts only locked groups since nulling before lock. That miss has
+not been traced further. The subset runs on the block took these CPU times on
+the shared machine under a load of about 16, with the RTL of the tracking
+unit's commit that adds the switch (its later commits change line lengths
+only), and their combining steps passed (``target_null_phase``) or failed on
+the figure alone (``target_null_rms_e``).
+
+The nulling-before-lock tests ran on the block in lockstep, each in a run of
+its own, and passed with every record equal to the model's: ``top_null_pass_lock``
+(3.8 M cycles, 93 s of CPU), ``top_null_switch_bias`` (2.6 M, 62 s),
+``top_null_relock`` (5.3 M, 126 s) and ``top_null_zero_weights`` (1.1 M,
+29 s), and the changed ``top_null_fallback`` (71 s), ``top_null_handoff``
+(133 s) and ``top_null_short`` (16 s). In ``top_null_pass_lock`` the
+switch moved the carrier TOA by 253.4 ns for a steered bias of 253.0 ns
+(``d`` -1,658), and in ``top_null_switch_bias`` by 264.6 ns for 267.9 ns
+(``d`` -1,756). There the programmed weights' groups are 836.5 ns off the
+truth (the phase of ``w^T a`` with ``WEIGHT2`` 60 degrees off), the steered
+ones 564.1 ns and the measured ones 829.5 ns.
+
 The first strong-station figures, those of groups 8 to 11, came from a
 second run, ``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4
 core-minutes in all, whose first subset run linked the harness. The bias
