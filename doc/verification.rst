@@ -482,8 +482,9 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_null_relock``
      - the scene of ``top_null_pass_lock`` with ``WEIGHT2`` 30 degrees off,
        in RUN (default build): after the switch to the signature a commit
-       of ``LOCK`` 0x00117F7F loses the lock in the next group, which keeps
-       the measured weights, and the group after it switches to the steered
+       of ``LOCK`` 0x00117F7F (``OFF`` and ``ON`` at 63.5 dB, counts of 1)
+       loses the lock within five groups; the group that loses it keeps the
+       measured weights, and the group after it switches to the steered
        weights; the original ``LOCK`` committed again, the slot relocks and
        switches to the signature exactly ``2^K + 1`` groups after the relock
        record, which shows that the signature restarted; no fallback
