@@ -1258,7 +1258,7 @@ the subsets on the block are:
      - 12 of 12 held trials met: interferer -16.8 dB at worst, SINR at most
        0.08 dB below the floating-point MVDR
      - 16 s
-     - not run
+     - 91 s and 103 s, all four rows equal to the model's
    * - ``target_null_phase``
      - worst move 3.63 ns (means 0.24, 3.63, -1.74 and 0.81 ns over the 40
        adaptive groups after the switch in group 6)
@@ -1279,7 +1279,7 @@ the subsets on the block are:
        measured group adaptive): missed, a listed known issue; 6.47 ns over
        groups 44 to 55 (``+groups+56``)
      - 32 s
-     - not run
+     - 351 s, all four rows equal to the model's
    * - ``target_null_strong``
      - cost 0.02 dB at worst (SINR 1.62 and 1.67 dB alone, 1.64 and 1.65 dB
        beside the strong station)
@@ -1292,8 +1292,9 @@ signature counts only locked groups since nulling before lock. That miss has
 not been traced further. The subset runs on the block took these CPU times on
 the shared machine under a load of about 16, with the RTL of the tracking
 unit's commit that adds the switch (its later commits change line lengths
-only), and their combining steps passed (``target_null_phase``) or failed on
-the figure alone (``target_null_rms_e``).
+only), and their combining steps passed (``target_null_phase``,
+``target_null_depth``) or failed on the figure alone (``target_null_rms_e``,
+``target_null_bias``).
 
 The nulling-before-lock tests ran on the block in lockstep, each in a run of
 its own, and passed with every record equal to the model's: ``top_null_pass_lock``

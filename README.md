@@ -146,7 +146,7 @@ Targets).
 | carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.2 ns over groups 64 to 95, 19.5 ns at group 64, every measured group adaptive, with nulling before lock (19.1 ns before it) (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `dv/top/run.sh default target_null_rms 82 +model_only` (model only; the figure of `make test`'s model part) |
 | the same, every trial on the RTL | 19.1 ns and 19.4 ns, 528 of 528 groups adaptive, all 16 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
 | the same with `WEIGHT2` adding the E channel in phase, so that the slots lock only through nulling before lock, at the nulling reset settings (`K` 4) | 62.4 ns over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group 64, 528 of 528 groups adaptive (requirement: at most 40 ns; missed, see Known issues) | `make test` (`target_null_rms_e`, model; 2 trials on the RTL) |
-| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 7.19 ns with nulling before lock, -0.93 to -7.19 ns over the combinations (requirement: at most 5 ns; missed, see Known issues); 3.78 ns before the change | `dv/top/run.sh default target_null_bias 83 +model_only` (model only; the figure of `make test`'s model part) |
+| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 7.19 ns with nulling before lock, -0.93 to -7.19 ns over the combinations (requirement: at most 5 ns; missed, see Known issues); 3.78 ns before the change | `make test` (`target_null_bias`, model; 4 combinations on the RTL, equal to the model's) |
 | the same, every combination on the RTL | worst 3.78 ns, all 40 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, measured after 16 groups, 2 pairs of runs | -0.02 dB at E phase 90, 0.01 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
 | the same, every trial on the RTL | -0.02 dB and 0.01 dB, all 4 rows equal to the model's | `make targets` |
