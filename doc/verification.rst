@@ -1244,7 +1244,9 @@ runs, so this is a property of the specification's rules, not of the RTL.
 The figures of the table above are those of release 1.1. With nulling before
 lock the model-only figures of every trial, each from a run of the target
 with ``+model_only`` (the same code as the model part of ``make test``), and
-the subsets on the block are:
+the subsets on the block, each part run by hand with the arguments of
+``tests.txt`` and combined with ``+combine+build/test/default`` (not through
+``make test``), are:
 
 .. list-table::
    :header-rows: 1

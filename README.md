@@ -141,12 +141,12 @@ Targets).
 | the same, every trial on the RTL | 47 of 50, all 50 rows equal to the model's | `make targets` |
 | null depth, a 30 dB band-noise interferer at 30 to 180 degrees, both E phases, programmed weights on the loops or the loops and E, 24 trials | 12 of 12 held trials (90 degrees and more, where the programmed weights do not already null it) with the interferer 16.9 dB below the noise at worst and the SINR at most 0.07 dB below a floating-point MVDR; reported: -3.5 to -4.5 dB at 30 degrees, -11.6 to -14.2 dB at 60 (requirement: at most -10 dB and within 1 dB) | `make test` (`target_null_depth`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 12 of 12 held trials met, the same figures, all 24 rows equal to the model's | `make targets` |
-| carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 3.63 ns over the 40 adaptive groups per trial after the switch to the measured signature (group 6), with nulling before lock (1.83 ns before it) (requirement: at most 5 ns) | `make test` (`target_null_phase`, model; 2 trials on the RTL) |
+| carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 3.63 ns over the 40 adaptive groups per trial after the switch to the measured signature (group 6), with nulling before lock (1.83 ns before it) (requirement: at most 5 ns) | the parts of `make test`'s `target_null_phase` (model, 2 trials on the RTL), each run by hand with `dv/top/run.sh`'s arguments, and its combining step |
 | the same, every trial on the RTL | worst 1.83 ns, all 4 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
 | carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.2 ns over groups 64 to 95, 19.5 ns at group 64, every measured group adaptive, with nulling before lock (19.1 ns before it) (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `dv/top/run.sh default target_null_rms 82 +model_only` (model only; the figure of `make test`'s model part) |
 | the same, every trial on the RTL | 19.1 ns and 19.4 ns, 528 of 528 groups adaptive, all 16 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
-| the same with `WEIGHT2` adding the E channel in phase, so that the slots lock only through nulling before lock, at the nulling reset settings (`K` 4) | 62.4 ns over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group 64, 528 of 528 groups adaptive (requirement: at most 40 ns; missed, see Known issues) | `make test` (`target_null_rms_e`, model; 2 trials on the RTL) |
-| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 7.19 ns with nulling before lock, -0.93 to -7.19 ns over the combinations (requirement: at most 5 ns; missed, see Known issues); 3.78 ns before the change | `make test` (`target_null_bias`, model; 4 combinations on the RTL, equal to the model's) |
+| the same with `WEIGHT2` adding the E channel in phase, so that the slots lock only through nulling before lock, at the nulling reset settings (`K` 4) | 62.4 ns over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group 64, 528 of 528 groups adaptive (requirement: at most 40 ns; missed, see Known issues) | the parts of `make test`'s `target_null_rms_e` (model, 2 trials on the RTL), each run by hand with `dv/top/run.sh`'s arguments, and its combining step |
+| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 7.19 ns with nulling before lock, -0.93 to -7.19 ns over the combinations (requirement: at most 5 ns; missed, see Known issues); 3.78 ns before the change | the parts of `make test`'s `target_null_bias` (model, 4 combinations on the RTL, equal to the model's), each run by hand with `dv/top/run.sh`'s arguments, and its combining step |
 | the same, every combination on the RTL | worst 3.78 ns, all 40 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, gate on, measured after 16 groups, 2 pairs of runs | -0.02 dB at E phase 90, 0.01 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
 | the same, every trial on the RTL | -0.02 dB and 0.01 dB, all 4 rows equal to the model's | `make targets` |
