@@ -1304,7 +1304,9 @@ its own, and passed with every record equal to the model's: ``top_null_pass_lock
 ``top_null_relock`` (5.3 M, 126 s) and ``top_null_zero_weights`` (1.1 M,
 29 s), and the changed ``top_null_fallback`` (71 s), ``top_null_handoff``
 (133 s) and ``top_null_short`` (16 s). ``top_e_regression`` (61 s) and
-``top_null_commit`` (50 s) passed as well. In ``top_null_pass_lock`` the
+``top_null_commit`` (50 s) passed as well, and so did ``top_null_slots32``
+(30 s) and ``top_null_gate_burst`` (18 s), whose 32 NULL slots now compute
+steered weights in every first window. In ``top_null_pass_lock`` the
 switch moved the carrier TOA by 253.4 ns for a steered bias of 253.0 ns
 (``d`` -1,658), and in ``top_null_switch_bias`` by 264.6 ns for 267.9 ns
 (``d`` -1,756). There the programmed weights' groups are 836.5 ns off the
