@@ -525,8 +525,9 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_null_relock``
      - the scene of ``top_null_pass_lock`` with ``WEIGHT2`` 30 degrees off,
        in RUN (default build): after the switch to the signature a commit
-       of ``LOCK`` 0x00117F7F loses the lock in the next group, which keeps
-       the measured weights, and the group after it switches to the steered
+       of ``LOCK`` 0x00117F7F (``OFF`` and ``ON`` at 63.5 dB, counts of 1)
+       loses the lock within five groups; the group that loses it keeps the
+       measured weights, and the group after it switches to the steered
        weights; the original ``LOCK`` committed again, the slot relocks and
        switches to the signature exactly ``2^K + 1`` groups after the relock
        record, which shows that the signature restarted; no fallback
@@ -643,6 +644,8 @@ needs each of these in at least one run:
    * - ``record.flag.adaptive``, ``record.flag.fallback``
      - ``top_null_commit`` and ``top_null_fallback`` for the adaptive flag,
        ``top_null_fallback`` for the fallback flag
+   * - ``record.flag.sig_switch``
+     - ``top_null_switch_bias``
 
 ``axi.b_in_stall_window`` (BVALID high inside a B stall window) cannot be
 reached at legal settings. The ring writer holds ``bready`` high whenever it
@@ -795,7 +798,10 @@ run gives the same trials whichever process runs it.
        interferer, so that every slot locks only through the steered
        weights of nulling before lock; the nulling at its reset settings
        (``B`` 12, ``A`` 2, ``L`` 8, ``K`` 4, ``MIN`` 128, the gate on with
-       ``THRESH`` 0 and ``TAIL`` 400), written by the test
+       ``THRESH`` 0), written by the test, except ``TAIL`` 0: with the
+       reset's ``TAIL`` of 400 the two slots' gated pulses and tails leave
+       no block its ``MIN`` samples, and no group of the model-only run was
+       adaptive
      - 16 (8 runs of 2 slots)
      - 139 M in all
    * - carrier TOA bias at most 5 ns with a 20 dB CW interferer nulled
@@ -1283,12 +1289,116 @@ counts only the band interferer and the noise.
 
 In ``target_null_rms`` ``WEIGHT2`` is zero, so the programmed weights already
 null the interferer at 90 degrees and the slots lock before the nulling takes
-over. The same trials with ``WEIGHT2`` adding the E channel in phase were run
-once on the model alone (not a test). The programmed weights then pass the
-interferer about 17 dB above the noise (the study's 27 dB at 30 dB), and no
-group of any trial used adaptive weights, because the tracking section
-computes them only for a locked slot. A slot whose programmed weights let a strong interferer
-through therefore never starts nulling.
+over. With ``WEIGHT2`` adding the E channel in phase the programmed weights
+pass the interferer about 17 dB above the noise, and before nulling before
+lock no group of any trial used adaptive weights. ``target_null_rms_e`` runs
+those trials. Its slots now lock on the steered weights, but the target is
+missed (a listed known issue):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - ``K``
+     - carrier TOA RMS, groups 64 to 95 (512 records)
+     - at group 64
+   * - 1 (test settings)
+     - 103.2 ns, mean -28.4 ns
+     - 93.1 ns
+   * - 4 (reset, the target's setting)
+     - 62.4 ns, mean -10.0 ns
+     - 69.6 ns
+   * - 6
+     - 107.5 ns, mean 0.3 ns (the switch falls inside these groups)
+     - 16.0 ns (still on the steered weights)
+
+Every figure is from the model alone over all 16 trials
+(``dv/top/run.sh default target_null_rms_e 82 +model_only +null_k+K``, the
+``K`` 4 row also by ``target_null_rms_e_model1`` of ``make test``), every
+measured group adaptive, about 36 s of CPU each. The signature ``S`` is summed
+from the channels before the weights, so it carries the residual of the
+interferer that the programmed weights pass. The measured weights keep
+``u^T sig = w^T sig`` while they null the interferer's direction, which turns
+the station's phase by about ``arg(1 + (w^T e) / (w^T a))`` for a residual
+``e``. With ``WEIGHT2`` zero, ``w^T b`` is 0 at 90 degrees and the term
+vanishes. The residual falls only as about ``2^(-K/2)`` over ``2^K``
+locked groups. ``top_null_pass_lock`` shows the same on a single slot: with
+``WEIGHT2`` matched to the E antenna the steered groups are within 11 ns of
+the truth and the switch moves the carrier TOA 248 ns off, from where it
+decays over the next groups. The RTL's records equal the model's in these
+runs, so this is a property of the specification's rules, not of the RTL.
+
+The figures of the table above are those of release 1.1. With nulling before
+lock the model-only figures of every trial, each from a run of the target
+with ``+model_only`` (the same code as the model part of ``make test``), and
+the subsets on the block, each part run by hand with the arguments of
+``tests.txt`` and combined with ``+combine+build/test/default`` (not through
+``make test``), are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - target
+     - model-only figure, every trial
+     - model-only CPU
+     - subset on the block, CPU
+   * - ``target_null_depth``
+     - 12 of 12 held trials met: interferer -16.8 dB at worst, SINR at most
+       0.08 dB below the floating-point MVDR
+     - 16 s
+     - 91 s and 103 s, all four rows equal to the model's
+   * - ``target_null_phase``
+     - worst move 3.63 ns (means 0.24, 3.63, -1.74 and 0.81 ns over the 40
+       adaptive groups after the switch in group 6)
+     - 7 s
+     - 175 s and 166 s, both rows equal to the model's
+   * - ``target_null_rms``
+     - 19.2 ns RMS over groups 64 to 95 (mean 0.4 ns), 19.5 ns at group 64;
+       528 of 528 groups adaptive
+     - 37 s
+     - not run
+   * - ``target_null_rms_e``
+     - 62.4 ns RMS over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group
+       64, 528 of 528 groups adaptive: missed (above)
+     - 33 s
+     - 430 s, both rows equal to the model's
+   * - ``target_null_bias``
+     - worst bias 7.19 ns (-0.93 to -7.19 ns over the 40 combinations, every
+       measured group adaptive): missed, a listed known issue; 6.47 ns over
+       groups 44 to 55 (``+groups+56``)
+     - 32 s
+     - 351 s, all four rows equal to the model's
+   * - ``target_null_strong``
+     - cost 0.02 dB at worst (SINR 1.62 and 1.67 dB alone, 1.64 and 1.65 dB
+       beside the strong station)
+     - 4 s
+     - not run
+
+The bias now follows the carrier position (-6 to -7 ns at positions 0 to 2
+and 9, about -1 ns at 5 and 6), as the CW's leak into the signature does; the
+signature counts only locked groups since nulling before lock. That miss has
+not been traced further. The subset runs on the block took these CPU times on
+the shared machine under a load of about 16, with the RTL of the tracking
+unit's commit that adds the switch (its later commits change line lengths
+only), and their combining steps passed (``target_null_phase``,
+``target_null_depth``) or failed on the figure alone (``target_null_rms_e``,
+``target_null_bias``).
+
+The nulling-before-lock tests ran on the block in lockstep, each in a run of
+its own, and passed with every record equal to the model's: ``top_null_pass_lock``
+(3.8 M cycles, 93 s of CPU), ``top_null_switch_bias`` (2.6 M, 62 s),
+``top_null_relock`` (5.3 M, 126 s) and ``top_null_zero_weights`` (1.1 M,
+29 s), and the changed ``top_null_fallback`` (71 s), ``top_null_handoff``
+(133 s) and ``top_null_short`` (16 s). ``top_e_regression`` (61 s) and
+``top_null_commit`` (50 s) passed as well, and so did ``top_null_slots32``
+(30 s) and ``top_null_gate_burst`` (18 s), whose 32 NULL slots now compute
+steered weights in every first window. In ``top_null_pass_lock`` the
+switch moved the carrier TOA by 253.4 ns for a steered bias of 253.0 ns
+(``d`` -1,658), and in ``top_null_switch_bias`` by 264.6 ns for 267.9 ns
+(``d`` -1,756). There the programmed weights' groups are 836.5 ns off the
+truth (the phase of ``w^T a`` with ``WEIGHT2`` 60 degrees off), the steered
+ones 564.1 ns and the measured ones 829.5 ns.
 
 The first strong-station figures, those of groups 8 to 11, came from a
 second run, ``make test ONLY='^target_null_(bias|strong)' JOBS=2``, 4.4
