@@ -2,7 +2,11 @@
 
 Version 1.1 (tag `v1.1`): the two-loop receiver of version 1.0 with the
 E-field channel and adaptive nulling. The `VERSION` register reads
-0x00010001.
+0x00010001. Main also holds the changes made since, on the way to version
+1.2: nulling before lock, the notch guard band, the nulling gate on at
+reset and the scheduler's tick history in a RAM. Sky-wave delay estimation
+(`bg_sky`) is specified (`doc/units/sky.rst`) and studied in floating point
+(`dv/sky/sky_study.py`), and not yet built.
 
 burgundy-eloran is an eLoran timing-receiver IP block in SystemVerilog. It
 samples two crossed H-field loops and an E-field channel at 1 MSPS, nulls
@@ -39,7 +43,9 @@ into a ring in memory. It runs on one 320 MHz clock and targets ASAP7.
   baseband at 250 kHz and 62.5 kHz.
 - Eight adaptive notches per loop on the real stream (LMS, freeze, depth,
   width), one shared section datapath, phase and group delay at 100 kHz
-  reported at a fixed time and removed once each downstream.
+  reported at a fixed time and removed once each downstream. Every notch is
+  held out of a guard band around the carrier that depends on its width,
+  with a GUARD flag per notch.
 - 32 station slots with shadowed settings committed at group boundaries,
   A/B phase codes, 1 to 16 pulses per group, fractional group repetition
   intervals.
@@ -68,9 +74,12 @@ into a ring in memory. It runs on one 320 MHz clock and targets ASAP7.
   2^16 samples with exponential smoothing, strong tracked stations' pulses
   left out, diagonal loading and the adjugate published as a null matrix.
   Slots with their NULL bit take minimum-variance distortionless weights from
-  it and their own measured spatial signature while locked, with fallback to
-  the programmed weights, and the acquisition folds two rows of the matrix
-  applied to the three channels.
+  it, steered on the programmed pattern until the slot is locked with a full
+  spatial signature and on that measured signature from then on, with the
+  phase step of each switch taken out of the carrier loop and the ECD filter,
+  and with fallback to the programmed weights. The gate that leaves tracked
+  stations' pulses out of the covariance is on at reset. The acquisition
+  folds two rows of the matrix applied to the three channels.
 
 The notch bank, the canceller, `bg_ppm` and the E channel with its nulling
 can be left out through the configuration struct (`make ... BUILD=reduced`).
@@ -257,9 +266,10 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
   correlation peak. A per-slot cancel limit blanks instead where that would
   exceed the slot's own pulse.
-- Eight mutants survive their tests and pass as proved equivalent. M08, M14,
-  M32, M36, M42, M50 and M52 are proved on the synthesized netlist of the
-  mutated module. M50 changes a line of the front end that only the reduced
+- Nine mutants survive their tests and pass as proved equivalent. M08, M14,
+  M32, M36, M42, M50, M52 and M62 are proved on the synthesized netlist of
+  the mutated module (M62 writes one entry past the end of a stage register,
+  which synthesis drops). M50 changes a line of the front end that only the reduced
   build elaborates, where it drives an unused signal, so its proof runs in
   the reduced build's configuration. For M24 the netlist proof gives no
   answer, so it is proved on the RTL by the open equivalence tool instead
@@ -297,6 +307,33 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   signature does, and measured over groups 44 to 55 instead of 28 to 39 it
   is still 6.47 ns, so it is not only the switch's transient. The signature
   now counts only locked groups. Not traced further.
+- Steered weights carry the steered bias of programmed weights that do not
+  match the station, and only a switch takes it out of the loop. A run of
+  steered groups broken by fallbacks, which use the programmed weights,
+  therefore steps the carrier phase by that bias without a switch flag, and
+  so does clearing NULL of a slot on steered weights (software sets NULL
+  before it starts a slot, as the tracking section says). The longest wait
+  of a first window for its weights is 179 cycles of the 200-cycle bound
+  (`track_null_burst`, 32 switches to the steered weights back to back).
+- `target_null_rms_e` and `target_null_bias` write the gate's `TAIL` to 0,
+  and `target_null_rms` writes the gate off: at its reset `TAIL` of 400 the
+  pulses of the two slots on a GRI of 5,600 leave no block its `MIN`
+  samples, so no matrix would be published.
+- Notches of widths 0 to 3 have wide guard bands (width 0 cannot run between
+  58.8 and 140.5 kHz), so a wide adapting notch cannot follow a tone there,
+  and an adapting notch that dithers on its band edge sets and clears its
+  GUARD flag. `top_notch_carrier` steps one frozen full-depth notch per loop
+  at widths 4 and 6 without noise; stacked notches and the E channel's
+  notches are not in it.
+- Sky-wave delay estimation is specified and studied, not built: no RTL,
+  model, registers or records exist for it yet, and the unit section's
+  registers and record are proposals. The floating-point study
+  (`dv/sky/sky_study.py`, nine seeds, with the software correction of the
+  record that the unit section gives) meets every row of the plan's sky
+  targets on the mean, but the sky delay RMS of the 0.5 row is 2.09 us in
+  its worst seed against 2 us (bound 1.06 us), and the cycle-identification
+  scene after a 256-group sky period reaches 48.1 of 50 on the right cycle
+  over ten sets against 49, with an ECD RMS of 2.03 us against 0.6 us.
 - A NULL slot that starts together with a station 30 dB stronger and 30
   degrees away takes about 11 adaptive groups to reach its settled SINR. In
   `target_null_strong` as first set (gate on, `THRESH` 0x8000, `TAIL` 400, `B` 10, `A`
@@ -364,12 +401,14 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
 - The layout covers the twelve units one by one (`make pnr`), not the top
   level, so the port budgets of the unit SDC (30 % of the period on each side
   of a unit boundary, 125 ps earliest input change) are assumptions that no
-  top-level layout has checked. `bg_track` misses hold at the fast corner by
-  0.9 ps on three data pins of its accumulator macros, after two attempts on
-  its split RTL (a 15 um halo left 8 router violations there, 20 um routes
-  clean with this hold miss); a larger hold margin for its repairs was not
-  tried. Hold at the fast corner is met but thin in `bg_sched` (1.4 ps) and
-  `bg_ppm` (3.6 ps). The 125 ps earliest input change also applies at the
+  top-level layout has checked. `bg_track` met hold at the fast corner at
+  the third attempt, with 25 ps kept in hand by its hold repair (12.5 ps
+  worst on the RTL with nulling before lock); release 1.1's layout missed it
+  by 0.9 ps with 10 ps. Hold at the fast corner is met but thin in
+  `bg_sched` (1.4 ps on release 1.1's RTL) and `bg_ppm` (3.6 ps). Only
+  `bg_track` has been laid out again since release 1.1; the units whose RTL
+  changed since (`bg_sched`, `bg_notch`, `bg_ecd`, `bg_host` and the units
+  of the read below) keep release 1.1's layout figures. The 125 ps earliest input change also applies at the
   slow corner, where it costs about 300 ps of hold buffering on input paths
   (about 45,000 buffers in `bg_track`). Some settings in the layout config
   apply to some units only (every pin track for `bg_host`, a 15 um macro halo
@@ -404,33 +443,34 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   a pass launches); it accepts either value or warns there.
 - The acquisition unit's block accumulators hold 69,632 bits, well above the
   architecture plan's few kbit.
-- From the release read of `rtl/`, left as they are because each would change
-  the synthesized logic or the ports: about half of the vector declarations
-  still give their widths as numbers (ports above all), a few flops in
-  `bg_acq_accum` and `bg_acq_fold` sit in a reset block without a reset,
-  `CFG` of `bg_tbase` and `bg_fe` and `bg_acq_fold`'s `fill_bank_o` are
-  unused, and the host's and scheduler's enabled-slot outputs are read by
-  unit testbenches only.
-- The RTL written last in this release (the split tracking modules, the
-  strobe divider and the scheduler's tick history) had its reviewer's read
-  after its layout and equivalence had run, so its findings are left for
-  the next release rather than change the RTL that those runs and the CI run
-  checked. The scheduler's tick history of 128 timestamps is a flop array of
-  about 13,400 bits with a 128-way read, where a two-port RAM behind the
-  project's wrapper (or one timestamp latched per slot) would be much
-  smaller; this would change logic. The others keep logic: 22 assertions in
-  `bg_track`, `bg_track_settings`, `bg_track_store`, `bg_track_weights` and
-  `bg_track_null` have no failure message; `null_one_request` in
-  `bg_track_null` cannot fail, because the engine's done state always
-  returns to idle; `bg_track_null` writes the identity diagonal as a number
-  instead of `BG_NULL_IDENT_DIAG` and has one unused-signal waiver without
-  a reason; the lock bit of the loop state (`StateLockBit`), several widths
-  repeated between the tracking modules and some shift, index and channel
-  widths are bare numbers; the headers of `bg_track_null` and
-  `bg_track_weights` run past the team's few sentences.
-- No assertion checks the job queue depth the scheduler section asks for (at
-  least 64), and a `GUARD` above 64 is taken without an error response,
-  which the interface specification allows.
+- Bare widths remain where a protocol fixes them (AXI fields), in register
+  literals such as `6'h00`, in the acquisition settings and handoff code
+  fields of `bg_pkg`, the host's status record fields, the ring counters and
+  some datapath widths of `bg_ppm`. Several widths that cross ports are
+  defined in each module instead of once in a package. The RAM-branch
+  assertions of `bg_fifo` stay inside their generate branch, because they
+  read signals that exist only there. The non-reset flops of `bg_acq_accum`
+  and `bg_acq_fold` now sit in blocks of their own; `bg_acq_accum` and the
+  reduced build's `bg_acq_fold` were proved equal to release 1.1's RTL, while
+  the proof of the default build's `bg_acq_fold` gave no answer within
+  2,700 s (`make equiv-synth`'s job, run by hand).
+- A read of the RTL changed since release 1.1 estimated three paths near the
+  period, which synthesis did not confirm as failing (`bg_track` met with
+  2 ps and `bg_ecd` with 61 ps in `make synth`): the signature store's
+  update (a RAM read, a 33-bit subtract, a shift and a 33-bit add in one
+  state), the ECD filter's new clamp in series in its stage 10, and the
+  weight negation ahead of the weight engine's leading-one search. The
+  scheduler's history read now follows the timing RAM's output in the same
+  cycle, and `bg_sched` meets with 11 ps where it had 47. `bg_track_group`
+  holds about 606 lines of logic, a little past the team's split point.
+- The scheduler's tick history moved into a two-port RAM (`bg_sched` 96,030
+  to 48,034 cells in `make synth`). A testbench ran the old and the new
+  scheduler side by side on every unit scenario and found every output
+  equal, cycle for cycle; that is a simulation, not an equivalence proof.
+  The new hit rule relies on ticks one sample apart, which an assertion
+  checks.
+- A `GUARD` above 64 is taken without an error response, which the
+  interface specification allows.
 - At the first reset of a top-level run, assertion reports from the first
   clock edge are not counted: from a random start the reset synchronizer's
   output can already be low, so the flops behind it are cleared only at that
