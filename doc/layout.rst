@@ -74,7 +74,9 @@ into the delay register of its notch stage, and then failed it by 35 ps at the
 slow corner after detailed routing, because the routed clock tree reached that
 register 79 ps earlier than the estimate. Its hold at the fast corner also
 ended 3.5 ps short, and the host's 2.8 ps short, at the write data of RAM
-macros.
+macros. With 10 ps the tracking unit of release 1.1 still ended 0.9 ps short
+of hold at the fast corner, at write data pins of its accumulator macros, so
+since then its hold repair keeps 25 ps.
 
 RAM macros
 ----------
@@ -438,3 +440,41 @@ lists every other layout of this release, in order.
 The thinnest margins that are met are the scheduler's and the time base's hold
 at the fast corner (1.4 ps and 4.8 ps), where the repairs aim at zero, and the
 acquisition's setup at the slow corner (59 ps).
+
+Since release 1.1
+~~~~~~~~~~~~~~~~~
+
+The third attempt at the tracking unit's hold kept 25 ps of hold slack in
+hand in its repairs (the settings' only change) and was run twice with
+``make pnr UNIT=bg_track``, on a machine shared with other jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - result
+   * - ``6f7452b`` (release 1.1), 2 cores
+     - 304,327
+     - 92.9 / 680.3
+     - 40.6 / 7.9
+     - every target met, no router violation, 4,010 port bits with minimum
+       and maximum delays; 26.8 min
+   * - the RTL with nulling before lock (the tracking unit of this landing),
+       3 cores
+     - 327,982
+     - 25.7 / 661.6
+     - 48.8 / 12.5
+     - every target met, no router violation, 4,027 port bits with minimum
+       and maximum delays; 21.3 min
+
+``make equiv-pnr UNIT=bg_track EQUIV_BUDGET=2400`` proved the second routed
+netlist equal to its RTL. On the first one the proof ran out of its default
+600 s budget on the loaded machine (INCONCLUSIVE, not a pass) and was not run
+again, because that RTL has since changed. The other units have not been laid
+out again since release 1.1, though the RTL of several changed (the
+scheduler's tick history, the notch guard band, the ECD shift, the host's
+registers and the read of the acquisition, time base, front end, correlator,
+cross-rate and data-pulse units).

@@ -172,8 +172,8 @@ Targets).
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 54 drawn (12 of them over `bg_null` and the lines changed for the E channel): 46 killed, 8 survive their tests and are proved equivalent (7 on the netlist, 1 on the RTL), with the proof records written again on the release RTL | `make mutants` |
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.3 % lines, 96.1 % branches (default build alone 97.2 % and 94.7 %, reduced alone 90.1 % and 84.8 %); every cover point of the plan reached, the records with adaptive weights and with a fallback among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` |
-| layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 12 units, each laid out on its release RTL: every net routed, no router violation, and every port bit with its own minimum and maximum delay in all 12. 11 of 12 with no negative setup or hold slack, thinnest setup 59 ps (`bg_acq`, WC), thinnest hold 1.4 ps (`bg_sched`, BC). `bg_track` misses hold at BC by 0.9 ps (total -1.6 ps, three data pins of its accumulator macros) after two attempts on its split RTL: missed. Per-unit figures in `doc/layout.rst` | `make pnr` |
-| equivalence of each unit's routed netlist with the release RTL | 12 of 12 units proved | `make equiv-pnr` |
+| layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 12 units, each laid out on its release RTL: every net routed, no router violation, and every port bit with its own minimum and maximum delay in all 12. 11 of 12 with no negative setup or hold slack, thinnest setup 59 ps (`bg_acq`, WC), thinnest hold 1.4 ps (`bg_sched`, BC). `bg_track` missed hold at BC by 0.9 ps there; its third attempt, with 25 ps of hold kept in hand, meets every target on the RTL with nulling before lock (setup 25.7 ps WC, hold 12.5 ps BC, no router violation). The other units keep release 1.1's layout. Per-unit figures in `doc/layout.rst` | `make pnr` |
+| equivalence of each unit's routed netlist with the release RTL | 12 of 12 units proved on release 1.1; the third layout of `bg_track` proved equal to its RTL with nulling before lock | `make equiv-pnr` |
 | gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of the release RTL (757,352 cells) with all 4 records equal to the model's and to the RTL run's; 719,051 cycles in 1,523 s on a busy machine | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
