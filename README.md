@@ -214,9 +214,16 @@ release RTL (each unit alone, then the whole block).
 The synthesis tool spends spare time on area, so slack near zero does not mean
 a path near its limit: for the thinnest units its speed estimate leaves more
 than 1 ns (`bg_fe`, `bg_notch`, `bg_corr`, `bg_null`) and 689 ps
-(`bg_track`) at 3,125 ps. The scheduler grew by 42,000 cells in this release,
-because its tick history now keeps 128 timestamps, enough for every token
-of a legal load served during a burst of samples. The acquisition unit's area is mostly its fold-buffer macros.
+(`bg_track`) at 3,125 ps. The acquisition unit's area is mostly its
+fold-buffer macros.
+
+The table is release 1.1's. Since then `make synth` ran on the units whose
+logic changed most: `bg_sched` with its tick history in a two-port RAM
+(48,034 cells, 13,342 registers, 10,326 um^2, 11 ps, against 96,030 cells,
+26,774 registers, 17,005 um^2 and 47 ps on release 1.1's RTL), `bg_notch`
+with its guard band (45,640 cells, 7,350 um^2, 19 ps), and `bg_track` and
+`bg_ecd` with nulling before lock (2 ps and 61 ps). `make synth-all` has
+not run on this RTL.
 
 ## Known issues
 
