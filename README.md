@@ -150,12 +150,12 @@ Targets).
 | the same, every trial on the RTL | 47 of 50, all 50 rows equal to the model's | `make targets` |
 | null depth, a 30 dB band-noise interferer at 30 to 180 degrees, both E phases, programmed weights on the loops or the loops and E, 24 trials | 12 of 12 held trials (90 degrees and more, where the programmed weights do not already null it) with the interferer 15.1 dB below the noise at worst and the SINR at most 0.12 dB below a floating-point MVDR, the gate at its reset values; reported: -4.0 to -5.7 dB at 30 degrees, -11.6 to -14.7 dB at 60 (requirement: at most -10 dB and within 1 dB) | `make test` (`target_null_depth`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 12 of 12 held trials met, the same figures, all 24 rows equal to the model's | `make targets` |
-| carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, 4 trials | worst 3.63 ns over the 40 adaptive groups per trial after the switch to the measured signature (group 6), with nulling before lock (1.83 ns before it) (requirement: at most 5 ns) | the parts of `make test`'s `target_null_phase` (model, 2 trials on the RTL), each run by hand with `dv/top/run.sh`'s arguments, and its combining step |
+| carrier TOA moved when nulling engages, `WEIGHT2` 10 degrees off, 20 dB interferer at 90 degrees, the gate at its reset values, 4 trials | worst 3.53 ns over the 40 adaptive groups per trial after the switch to the measured signature (group 6), with nulling before lock (1.83 ns in release 1.1, without it) (requirement: at most 5 ns) | `make test` (`target_null_phase`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | worst 1.83 ns, all 4 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
-| carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.2 ns over groups 64 to 95, 19.5 ns at group 64, every measured group adaptive, with nulling before lock (19.1 ns before it) (requirement: at most 40 ns); `WEIGHT2` zero, see Known issues | `dv/top/run.sh default target_null_rms 82 +model_only` (model only; the figure of `make test`'s model part) |
+| carrier TOA RMS after 64 groups at 10 dB with a 20 dB noise interferer at 90 degrees and nulling, 16 trials | 19.2 ns over groups 64 to 95, 19.5 ns at group 64, every measured group adaptive, with nulling before lock (19.1 ns in release 1.1) (requirement: at most 40 ns); `WEIGHT2` zero and the gate off, see Known issues | `make test` (`target_null_rms`, model; 2 trials on the RTL) |
 | the same, every trial on the RTL | 19.1 ns and 19.4 ns, 528 of 528 groups adaptive, all 16 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
-| the same with `WEIGHT2` adding the E channel in phase, so that the slots lock only through nulling before lock, at the nulling reset settings (`K` 4) | 62.4 ns over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group 64, 528 of 528 groups adaptive (requirement: at most 40 ns; missed, see Known issues) | the parts of `make test`'s `target_null_rms_e` (model, 2 trials on the RTL), each run by hand with `dv/top/run.sh`'s arguments, and its combining step |
-| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings, gate on, no noise, 40 phase and fraction combinations | worst 7.19 ns with nulling before lock, -0.93 to -7.19 ns over the combinations (requirement: at most 5 ns; missed, see Known issues); 3.78 ns before the change | the parts of `make test`'s `target_null_bias` (model, 4 combinations on the RTL, equal to the model's), each run by hand with `dv/top/run.sh`'s arguments, and its combining step |
+| the same with `WEIGHT2` adding the E channel in phase, so that the slots lock only through nulling before lock, at the nulling reset settings (`K` 4) but for the gate's `TAIL` 0 | 62.4 ns over groups 64 to 95 (mean -10.0 ns), 69.6 ns at group 64, 528 of 528 groups adaptive (requirement: at most 40 ns; missed, see Known issues) | `make test` (`target_null_rms_e`, model; 2 trials on the RTL) |
+| carrier TOA bias with a 20 dB CW interferer 90 degrees away nulled at the reset nulling settings but for the gate's `TAIL` 0, no noise, 40 phase and fraction combinations | worst 7.06 ns with nulling before lock (requirement: at most 5 ns; missed, see Known issues); 3.78 ns in release 1.1 | `make test` (`target_null_bias`, model; 4 combinations on the RTL) |
 | the same, every combination on the RTL | worst 3.78 ns, all 40 rows equal to the model's (release 1.1, before nulling before lock; not rerun) | `make targets` |
 | SINR cost to a weak slot of a tracked station 30 dB stronger 30 degrees away, the gate at its reset values, measured after 16 groups, 2 pairs of runs | 0.00 dB at E phase 90, 0.05 dB at 45 (requirement: at most 1 dB) | `make test` (`target_null_strong`, model; the pair at 90 degrees on the RTL) |
 | the same, every trial on the RTL | -0.02 dB and 0.01 dB, all 4 rows equal to the model's | `make targets` |
@@ -306,10 +306,10 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   of the truth on the steered weights and 248 ns off right after the
   switch. This follows the specification's rules, as the model shows and
   the RTL's records equal, and is not a fault of the RTL.
-- With nulling before lock the bias target under a nulled CW is missed on
-  the model: worst 7.19 ns over the 40 combinations against 5 ns
-  (`target_null_bias`, model only, a listed known issue; 3.78 ns before the
-  change). The bias follows the carrier position (-6 to -7 ns at positions
+- With nulling before lock the bias target under a nulled CW is missed:
+  worst 7.06 ns over the 40 combinations against 5 ns (`target_null_bias`
+  in `make test`, a listed known issue; 3.78 ns in release 1.1, and 7.19 ns
+  on the model before the gate's new reset values). The bias follows the carrier position (-6 to -7 ns at positions
   0 to 2 and 9, about -1 ns at 5 and 6), as the CW's leak into the
   signature does, and measured over groups 44 to 55 instead of 28 to 39 it
   is still 6.47 ns, so it is not only the switch's transient. The signature
@@ -360,9 +360,10 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   into the carrier phase, which the signature average does not remove while
   the CW turns against the group rate. The bias grows with the square of the
   leak. A CW 20 dB above the stations' peak at 104.3 kHz, 90 degrees away,
-  leaves -1.5 to -3.8 ns at the reset nulling settings (`target_null_bias`,
-  requirement at most 5 ns), but -3.6 to -9.7 ns with the signature averaged
-  over two groups (`K` 1). A CW 26 dB above the peak misses with -6.5 to
+  left -1.5 to -3.8 ns at the reset nulling settings in release 1.1
+  (`target_null_bias`, requirement at most 5 ns; missed since nulling before
+  lock, above), but -3.6 to -9.7 ns with the signature averaged over two
+  groups (`K` 1). A CW 26 dB above the peak misses with -6.5 to
   -10.9 ns at the reset settings and stays within 1.4 ns with `L` 12, a
   setting not tried on the other nulling targets. The E phase has no part
   in it. The mechanism and the
