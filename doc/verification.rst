@@ -1885,7 +1885,16 @@ step, then its wall time and its core-minutes over every step, taken from the
 cannot be read fails the run. A process that leaves its parent and is never
 waited for is not counted. The figures below are CPU times of single runs.
 
-The clean-clone run of release 1.1 is in Results above. The last
+The clean-clone run of release 1.1 is in Results above. The clean-clone run
+of the tree with nulling before lock, the notch guard band and the gate's new
+reset values (commit ``5c8669d``) took 33.2 minutes on 8 cores and 222.6
+core-minutes over every step, over the budget of 200: 212.2 for the tests
+of both builds (416 runs), 8.5 for the mutants and under 2 for every other
+step. Its costliest runs were the harness builds (519 s and 536 s of CPU for
+the profiled plain harnesses, 461 s and 299 s for the coverage harnesses),
+the target subsets on the block (about 300 s each for the RMS, cycle and
+acquisition subsets) and ``top_acq_handoff`` on the coverage harness
+(344 s). The last
 clean-clone run of release 1.0, alone on the machine, took 13.3
 minutes on 8 cores and 94.6 core-minutes over every step (tests 91.9, mutants
 1.8, the rest under 1), within the budget of 45 minutes and 200
