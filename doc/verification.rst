@@ -1887,7 +1887,7 @@ waited for is not counted. The figures below are CPU times of single runs.
 
 The clean-clone run of release 1.1 is in Results above. The clean-clone run
 of the tree with nulling before lock, the notch guard band and the gate's new
-reset values (commit ``5c8669d``) took 33.2 minutes on 8 cores and 222.6
+reset values (commit ``a8348e0``) took 33.2 minutes on 8 cores and 222.6
 core-minutes over every step, over the budget of 200: 212.2 for the tests
 of both builds (416 runs), 8.5 for the mutants and under 2 for every other
 step. Its costliest runs were the harness builds (519 s and 536 s of CPU for

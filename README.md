@@ -138,7 +138,7 @@ Targets).
 
 | figure | value | target |
 | --- | --- | --- |
-| lint, elab, tests of both builds, coverage and mutants | lint, elab and coverage passed and the tests gave 412 passed and the 4 listed known failures (`target_cycle_id`, `top_null_ungated`, `target_null_rms_e`, `target_null_bias`), in one run of `bash .ci/run` on a clean clone of commit `5c8669d` (the commits after it change documents only). That run cleared the environment (`env -i`), so the mutant step could not find the ASAP7 libraries for the nine proved mutants' records and failed on them; `make mutants` in a second clean clone with the machine's environment gave 62 passed, 0 failed. Release 1.1: 452 passed, 3 failed (the known issues of then) | `bash .ci/run`, `make mutants` |
+| lint, elab, tests of both builds, coverage and mutants | lint, elab and coverage passed and the tests gave 412 passed and the 4 listed known failures (`target_cycle_id`, `top_null_ungated`, `target_null_rms_e`, `target_null_bias`), in one run of `bash .ci/run` on a clean clone of commit `a8348e0` (the commits after it change documents only). That run cleared the environment (`env -i`), so the mutant step could not find the ASAP7 libraries for the nine proved mutants' records and failed on them; `make mutants` in a second clean clone with the machine's environment gave 62 passed, 0 failed. Release 1.1: 452 passed, 3 failed (the known issues of then) | `bash .ci/run`, `make mutants` |
 | cost of `bash .ci/run` on 8 cores | 33.2 minutes and 222.6 core-minutes over every step (budget: 45 minutes and 200 core-minutes: over the core-minute budget, see Known issues); tests 212.2, mutants 8.5, the rest under 2 each, beside the two-job `make mutants` run above for about 7 minutes. Release 1.1: 34.3 minutes and 164.4 core-minutes beside `make targets` on four cores | `bash .ci/run` |
 | carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
