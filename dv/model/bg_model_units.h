@@ -205,6 +205,9 @@ class BgTrack {
                                 const int32_t w_re[3], const int32_t w_im[3], unsigned den_e);
   static BgSwitchResp switch_responses(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3],
                                        const int32_t w_re[3], const int32_t w_im[3]);
+  // steps 1 and 2: alpha = sig >>> sh in 16 bits and beta = (M alpha) >>> sb in 18 bits
+  static void steer(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3], int64_t al_re[3],
+                    int64_t al_im[3], int64_t be_re[3], int64_t be_im[3], unsigned* sh, unsigned* sb);
   // c = r >>> s with the smallest s that fits both components into 32 bits
   static void fit32(int64_t* re, int64_t* im);
   // d = (t_new - t_old) mod 2^16 from the CORDIC's angles (0 for a zero vector)

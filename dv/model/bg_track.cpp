@@ -152,48 +152,13 @@ BgWeights BgTrack::null_weights(const BgNullMat& m, const int64_t sig_re[3], con
                                 const int32_t w_re[3], const int32_t w_im[3], unsigned den_e) {
   BgWeights r;
 
-  // signature scaled to 16 bits
-  unsigned sh = 0;
-  for (; sh < 16; sh++) {
-    bool ok = true;
-    for (int l = 0; l < 3; l++) ok = ok && fits(sig_re[l] >> sh, 16) && fits(sig_im[l] >> sh, 16);
-    if (ok) break;
-  }
-  r.sh = sh;
-  int64_t al_re[3], al_im[3];
+  int64_t al_re[3], al_im[3], be_re[3], be_im[3];
+  steer(m, sig_re, sig_im, al_re, al_im, be_re, be_im, &r.sh, &r.sb);
   bool any = false;
-  for (int l = 0; l < 3; l++) {
-    al_re[l] = sig_re[l] >> sh;
-    al_im[l] = sig_im[l] >> sh;
-    any = any || al_re[l] != 0 || al_im[l] != 0;
-  }
+  for (int l = 0; l < 3; l++) any = any || al_re[l] != 0 || al_im[l] != 0;
   if (!any) {
     r.fall = BgWeightFall::kZeroSig;
     return r;
-  }
-
-  // b = M alpha, scaled to 18 bits
-  int64_t b_re[3], b_im[3];
-  for (unsigned i = 0; i < 3; i++) {
-    b_re[i] = b_im[i] = 0;
-    for (unsigned j = 0; j < 3; j++) {
-      int64_t mr, mi;
-      bg_null_entry(m, i, j, &mr, &mi);
-      b_re[i] += mr * al_re[j] - mi * al_im[j];
-      b_im[i] += mr * al_im[j] + mi * al_re[j];
-    }
-  }
-  unsigned sb = 0;
-  for (;; sb++) {
-    bool ok = true;
-    for (int l = 0; l < 3; l++) ok = ok && fits(b_re[l] >> sb, 18) && fits(b_im[l] >> sb, 18);
-    if (ok) break;
-  }
-  r.sb = sb;
-  int64_t be_re[3], be_im[3];
-  for (int l = 0; l < 3; l++) {
-    be_re[l] = b_re[l] >> sb;
-    be_im[l] = b_im[l] >> sb;
   }
 
   // den = Re(alpha^H beta)
@@ -252,17 +217,33 @@ BgSwitchResp BgTrack::switch_responses(const BgNullMat& m, const int64_t sig_re[
   BgSwitchResp r;
 
   // steps 1, 2 and 4 of the weights on the signature, with the responses unshifted
-  unsigned sh = 0;
-  for (; sh < 16; sh++) {
+  int64_t al_re[3], al_im[3], be_re[3], be_im[3];
+  unsigned sh, sb;
+  steer(m, sig_re, sig_im, al_re, al_im, be_re, be_im, &sh, &sb);
+  for (int l = 0; l < 3; l++) {
+    r.m_re += int64_t(w_re[l]) * al_re[l] - int64_t(w_im[l]) * al_im[l];
+    r.m_im += int64_t(w_re[l]) * al_im[l] + int64_t(w_im[l]) * al_re[l];
+    r.s_re += int64_t(w_re[l]) * be_re[l] - int64_t(w_im[l]) * be_im[l];
+    r.s_im += int64_t(w_re[l]) * be_im[l] + int64_t(w_im[l]) * be_re[l];
+  }
+  return r;
+}
+
+void BgTrack::steer(const BgNullMat& m, const int64_t sig_re[3], const int64_t sig_im[3], int64_t al_re[3],
+                    int64_t al_im[3], int64_t be_re[3], int64_t be_im[3], unsigned* sh, unsigned* sb) {
+  // signature scaled to 16 bits
+  *sh = 0;
+  for (; *sh < 16; ++*sh) {
     bool ok = true;
-    for (int l = 0; l < 3; l++) ok = ok && fits(sig_re[l] >> sh, 16) && fits(sig_im[l] >> sh, 16);
+    for (int l = 0; l < 3; l++) ok = ok && fits(sig_re[l] >> *sh, 16) && fits(sig_im[l] >> *sh, 16);
     if (ok) break;
   }
-  int64_t al_re[3], al_im[3];
   for (int l = 0; l < 3; l++) {
-    al_re[l] = sig_re[l] >> sh;
-    al_im[l] = sig_im[l] >> sh;
+    al_re[l] = sig_re[l] >> *sh;
+    al_im[l] = sig_im[l] >> *sh;
   }
+
+  // b = M alpha, scaled to 18 bits
   int64_t b_re[3], b_im[3];
   for (unsigned i = 0; i < 3; i++) {
     b_re[i] = b_im[i] = 0;
@@ -273,20 +254,16 @@ BgSwitchResp BgTrack::switch_responses(const BgNullMat& m, const int64_t sig_re[
       b_im[i] += mr * al_im[j] + mi * al_re[j];
     }
   }
-  unsigned sb = 0;
-  for (;; sb++) {
+  *sb = 0;
+  for (;; ++*sb) {
     bool ok = true;
-    for (int l = 0; l < 3; l++) ok = ok && fits(b_re[l] >> sb, 18) && fits(b_im[l] >> sb, 18);
+    for (int l = 0; l < 3; l++) ok = ok && fits(b_re[l] >> *sb, 18) && fits(b_im[l] >> *sb, 18);
     if (ok) break;
   }
   for (int l = 0; l < 3; l++) {
-    const int64_t be_re = b_re[l] >> sb, be_im = b_im[l] >> sb;
-    r.m_re += int64_t(w_re[l]) * al_re[l] - int64_t(w_im[l]) * al_im[l];
-    r.m_im += int64_t(w_re[l]) * al_im[l] + int64_t(w_im[l]) * al_re[l];
-    r.s_re += int64_t(w_re[l]) * be_re - int64_t(w_im[l]) * be_im;
-    r.s_im += int64_t(w_re[l]) * be_im + int64_t(w_im[l]) * be_re;
+    be_re[l] = b_re[l] >> *sb;
+    be_im[l] = b_im[l] >> *sb;
   }
-  return r;
 }
 
 void BgTrack::fit32(int64_t* re, int64_t* im) {
