@@ -151,6 +151,8 @@ port holds ``awready``, ``wready`` and ``arready`` low from the assertion of
 ``rst_n`` until the first cycle after the internal reset is released, and
 accepts a transfer in that first cycle. An AXI4 burst in flight at reset is
 abandoned without waiting for its response. There is only one reset domain.
+``rst_n`` is the ARESETn of the AXI4-Lite slave and the AXI4 master ports, so
+the interconnect on both must be reset with the block.
 
 Sample timing
 -------------
@@ -290,8 +292,9 @@ Global (0x0000)
    * - 0x020
      - ``SAMPLE_LO``
      - RO
-     - low word of the sample index of the last strobe; a read also copies
-       the high word into ``SAMPLE_HI``
+     - low word of the sample index ``n`` of the last sample that has left
+       the time base (the last tick); a read also copies the high word into
+       ``SAMPLE_HI``
    * - 0x024
      - ``SAMPLE_HI``
      - RO
@@ -627,7 +630,8 @@ later writes take effect at the next START.
      - RO
      - peak i = 0..7, strongest first: +0 [17:0] offset in 62.5 kHz samples
        from the fold origin, +4 [0] code set (0 master, 1 secondary), [1]
-       valid, +8 energy [31:0], +12 energy [63:32]
+       valid, +8 energy [31:0], +12 energy [63:32]; entries that are not
+       filled, and every entry after reset, read 0 in every field
    * - 0x500
      - ``PEAK_PASS``
      - RO
@@ -1304,8 +1308,11 @@ Commit
 A commit request sets the slot's pending bit. While it is pending, writes to
 that slot's shadow words return SLVERR. The commit takes effect at the slot's
 commit point: at once for a disabled slot, and otherwise after the slot's last
-group update has been applied and before its next group's first window. Then
-the shadow is checked and either every unit receives all 16 words, or the
+group update has been applied and before its next group's first window. For
+an enabled slot whose start has not come, that point is the advance of its
+first group, ``GRI - 768`` samples after ``START``, so its first group runs
+with the old settings. Then the shadow is checked and either every unit
+receives all 16 words, or the
 commit is refused: ``COMMIT_ERR`` bit s and ``COMMIT_REFUSED`` are set and the
 active settings stay as they were. A commit is refused when the pulses per
 group are 0 or above 16, the spacing is under 320 or not a multiple of 4,

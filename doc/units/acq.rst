@@ -274,7 +274,8 @@ wait in a 24-entry FIFO, so the beats follow the header with no gap.
 Each sum goes into the block accumulators, four two-port RAMs of 64 words that
 hold the offsets of one block by ``offset mod 4``. The first chunk of a loop
 writes its values, later chunks add. After the last chunk of a block the
-accumulators are scanned, one offset every two cycles, and every offset leaves
+accumulators are scanned over the block's offsets below ``Lc``, one offset
+every two cycles, and every offset leaves
 once per hypothesis for the energy pipeline. The next block's chunks wait for
 the scan.
 
@@ -286,8 +287,8 @@ E_h[o-1]`` and ``E_h[o] >= E_h[o+1]``, indices taken modulo ``Lc``. Of a flat
 top, only the first offset counts, and a fold whose energies are all equal has
 no maximum. The peak list holds the eight best local maxima of both
 hypotheses. They are ordered by energy, higher first, and equal energies by
-offset and then by code set, lower first. Entries that are not filled have
-``valid`` 0.
+offset and then by code set, lower first. Entries that are not filled, and
+every entry after reset, read 0 in every field.
 
 At the end of a pass the list, the pass number, the latched GRI and fraction,
 the fold origin and the code words are copied into the table together, if the

@@ -248,6 +248,8 @@ XRATE_CTRL[16]``) and the ECD weights (``ecd_w[0][j] = ECD_W0[j][15:0]``,
 ``ppm_noff = PPM_CTRL[3:1]``, and from the notch registers ``notch_en =
 NOTCH_CTRL[0]``, ``notch_step = NOTCH_CTRL[7:4]`` and ``notch_cfg[l][i] =
 NOTCH_CFG[l][i]`` (bits [31:8], [6:4] and [1:0] as written, the others 0).
+``glb_o`` carries them without delay, so a unit sees a written value from the
+cycle after the edge that performs the write.
 These fields are zero when their unit is left out of the build, and then the
 PPM and notch registers read zero and ignore writes (OKAY). Without the
 canceller (``CFG.cancel_en`` 0) ``XRATE_CTRL`` bit 16 reads 0 and ignores

@@ -326,7 +326,10 @@ Commit
 
 The commit point of an enabled slot is its ADVANCE event. In the advance's
 second pipeline cycle (the cycle it takes the update store) the slot samples
-``commit_pending_i[s]``. If the bit is set the slot goes to GRANT after the
+``commit_pending_i[s]`` (cycle T + 4 for a tick in cycle T with no competing
+request, so a ``SLOT_COMMIT`` write performed at the edge that ends cycle
+T + 3 or earlier is taken at this advance and one performed later at the
+next). If the bit is set the slot goes to GRANT after the
 advance has computed and stored ``G(k+1)``. A disabled slot goes to GRANT in
 any cycle in which its pending bit is set and it is not in the pipeline. So
 the last update of the group has been taken (if it was in time), no window of
