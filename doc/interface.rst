@@ -643,7 +643,7 @@ later writes take effect at the next START.
    * - 0x50C
      - ``PEAK_ORIGIN_LO``
      - RO
-     - fold origin of that pass, input sample index [31:0]
+     - fold origin of that pass, input sample index modulo 2^64 [31:0]
    * - 0x510
      - ``PEAK_ORIGIN_HI``
      - RO
@@ -689,10 +689,12 @@ frozen until a REARM. Passes that end while it is frozen are counted in
 ``ACQ_STATUS`` but leave the table alone. The fold origin is the input sample
 index ``n`` that fold entry 0 stands for, with the front end's acquisition
 delay removed, so an offset ``o`` puts the A group's first pulse at sample
-``PEAK_ORIGIN + 16 o`` and at every multiple of two GRIs after it. STOP ends
-folding and
-aborts the pass, and busy falls once the correlator chunk in flight has
-drained.
+``PEAK_ORIGIN + 16 o`` and at every multiple of two GRIs after it.
+``PEAK_ORIGIN`` is taken modulo 2^64 and may lie up to 43 samples before
+sample 0. A START written before ``ADC_EN`` is set, for example, begins the
+accumulation with 62.5 kHz sample 0, whose origin is sample -43 and reads
+2^64 - 43. STOP ends folding and aborts the pass, and busy falls once the
+correlator chunk in flight has drained.
 
 The acquisition unit acts on an ``ACQ_CTRL`` write at the edge after the one
 that performs it, so an ``ACQ_STATUS`` read performed two or more edges after
@@ -720,7 +722,11 @@ The handoff sequence is:
    first time ``PEAK_ORIGIN + 16 o + k x 2 x GRI`` (k = 0, 1, ..., GRI with
    its fraction, exact to 2^-32 samples) that is not earlier than ``now +
    HANDOFF_LEAD``, where ``now`` is 16 times the index of the newest 62.5 kHz
-   sample. The host writes ``S`` into the slot's ``START_LO``,
+   sample. Times are counted modulo 2^64 here, with ``PEAK_ORIGIN + 16 o``
+   taken as the time within 2^63 samples of ``now + HANDOFF_LEAD``, so an
+   origin of 2^64 - 43 counts as 43 samples before sample 0 and the start is
+   the first grid time at or after ``now + HANDOFF_LEAD`` (acquisition unit
+   section "Handoff"). The host writes ``S`` into the slot's ``START_LO``,
    ``START_HI`` and ``START_FRAC``, the peak's code set into ``CODE`` (A code
    in [15:0], B code in [31:16]), sets the slot's enable bit and requests its
    commit, which then follows the ordinary commit rules.
@@ -731,7 +737,8 @@ The command is busy while it runs. With ``bready`` high, an accepted handoff
 ends 67 cycles after the B handshake of its ``HANDOFF`` write, when busy clears
 and the slot's pending bit is set in the same cycle. It ends 8 cycles after
 that handshake instead when ``now + HANDOFF_LEAD`` does not pass the peak's
-first start ``PEAK_ORIGIN + 16 o``, because no remainder is needed. A commit
+first start ``PEAK_ORIGIN + 16 o``, counted modulo 2^64 as above, because no
+remainder is needed. A commit
 of another slot reading the shadow words at the same time delays the end by
 up to 16 cycles. A handoff refused by the acquisition unit has ended by that B
 handshake.

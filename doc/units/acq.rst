@@ -133,10 +133,12 @@ never cleared, and stale contents from an earlier accumulation, another GRI or
 before a reset never reach a pass. Entries hold 22-bit two's-complement parts,
 enough for 64 folds of full-scale samples, so they never overflow.
 
-The fold origin of an accumulation is ``16 x m0 - BG_FE_ACQ_DELAY_Q4 / 16``,
-where ``m0`` is the index of its first beat. Because the front end's 62.5 kHz
-sample ``m`` stands for input sample ``16 m - 43``, the origin is the input
-sample index that fold entry 0 stands for.
+The fold origin of an accumulation is ``16 x m0 - BG_FE_ACQ_DELAY_Q4 / 16``
+modulo 2^64, where ``m0`` is the index of its first beat. Because the front
+end's 62.5 kHz sample ``m`` stands for input sample ``16 m - 43``, the origin is
+the input sample index that fold entry 0 stands for. An accumulation that
+begins with beat 0, 1 or 2 therefore has its origin up to 43 samples before
+sample 0, and the table shows it as 2^64 - 43, 2^64 - 27 or 2^64 - 11.
 
 When the last beat of an accumulation has been written, the banks swap and a
 pass starts on the full bank, provided that no pass is running or draining. A
@@ -267,9 +269,17 @@ order A0 to A(P-1), B0 to B(P-1). A chunk starts at fold entry
 ``(o_b + d_j) mod Lc`` for block base ``o_b`` and carries 256 consecutive
 entries around the fold circle, so its ``256 - T`` sums are the block's
 offsets. Offsets at or beyond ``Lc`` in the last block are computed and
-dropped. A reader fetches up to four entries per cycle from four one-port RAMs
-split by the low address bits, and a header is offered only once 12 samples
-wait in a 24-entry FIFO, so the beats follow the header with no gap.
+dropped.
+
+A reader fetches four consecutive entries of the circle per cycle from four
+one-port RAMs split by the low two address bits. Where the circle wraps inside
+one read, the entries after the wrap (0 to 2) would share a RAM with entries
+before it unless ``Lc`` is a multiple of four. We therefore take them from a
+copy of entries 0 to 2, which the reader loads with one read in the cycle
+that starts each chunk, ahead of the chunk's own reads. Every read then
+yields four entries at any fold length, as fast as SUM4 takes them. A header
+is offered once 12 samples wait in a 24-entry FIFO, so in every mode and at
+every legal fold length the beats follow the header with no gap.
 
 Each sum goes into the block accumulators, four two-port RAMs of 64 words that
 hold the offsets of one block by ``offset mod 4``. The first chunk of a loop
@@ -311,18 +321,32 @@ table still sees the old ``done`` and ``peak_pass``.
 
 Otherwise, with ``o`` the peak's offset, ``O`` the table's origin and ``I =
 2 x (gri x 2^32 + gri_frac)`` the fold interval of the table's GRI in 2^-32
-samples, the answer carries
+samples, the answer carries the first start on the station's grid that is not
+earlier than ``now + lead``. ``now`` is 16 times the index of the newest beat
+taken before the command. Sample indices are counted modulo 2^64, so the
+peak's first start is the integer ``P`` that equals ``O + 16 o`` modulo 2^64
+and lies within 2^63 samples of ``now + lead``:
 
-``start = (O + 16 o) x 2^32 + k x I``
+``P = now + lead - D``, with ``D = (now + lead - O - 16 o) mod 2^64`` read as
+a signed 64-bit number.
 
-for the smallest ``k >= 0`` with ``start >= (now + lead) x 2^32``. ``now`` is
-16 times the index of the newest beat taken before the command. The code words
-are the table's ``code_ma`` and ``code_mb`` for code set 0, or ``code_sa`` and
-``code_sb`` for code set 1, as ``code_a`` and ``code_b``. The unit finds the
-start without a multiplier. It asks ``bg_div`` for the remainder ``R`` of
-``((now + lead) - (O + 16 o)) x 2^32`` over ``I`` and answers ``(now + lead) x
-2^32 - R``, plus ``I`` when ``R`` is not zero. Commands are independent of
-restarts and of passes that end meanwhile, because the table is frozen.
+The answer is
+
+``start = P x 2^32 + k x I``
+
+for the smallest ``k >= 0`` with ``start >= (now + lead) x 2^32``, and its
+sample index is given modulo 2^64. For example, a table whose accumulation
+began with beat 0 has ``O`` = 2^64 - 43, so offset 0 stands for sample -43,
+and at GRI 208 with ``now + lead`` = 9,500 the start is ``-43 + 23 x 416`` =
+9,525. The code words are the table's ``code_ma`` and ``code_mb`` for code
+set 0, or ``code_sa`` and ``code_sb`` for code set 1, as ``code_a`` and
+``code_b``.
+
+The unit finds the start without a multiplier. When ``D <= 0`` it answers
+``P`` with a zero fraction. Otherwise it asks ``bg_div`` for the remainder
+``R`` of ``D x 2^32`` over ``I`` and answers ``(now + lead) x 2^32 - R``, plus
+``I`` when ``R`` is not zero. Commands are independent of restarts and of
+passes that end meanwhile, because the table is frozen.
 
 Status
 ------
@@ -377,8 +401,8 @@ fold, pulses and idle correlator, ``acq_full_modes`` measured 320,739 cycles
 for SUM8 and 179,015 for SUM4, and checks both against the 1.1 million.
 
 The answer's handshake comes exactly 60 cycles after the request's handshake
-when the projection needs its division, and 1 cycle after it for a refused
-handoff or when ``now + lead`` does not pass the peak's first start. ``refused_evt`` and ``done_evt`` are
+when the projection needs its division (``D > 0``), and 1 cycle after it for a
+refused handoff or when ``D <= 0``. ``refused_evt`` and ``done_evt`` are
 registered, one cycle after their cause.
 
 Reset
