@@ -397,7 +397,7 @@ takes at least ``16 x Lc`` beats of ``16 x DIV`` cycles, which is 8,192 ``Lc``
 cycles at DIV 32. A pass therefore always ends long before the other bank
 fills, even when tracking takes most of the correlator. SUM8 and SUM4 need
 fewer cycles per offset because their chunks are shorter. With the same
-fold, pulses and idle correlator, ``acq_full_modes`` measured 320,739 cycles
+fold, pulses and idle correlator, ``acq_full_modes`` measured 320,731 cycles
 for SUM8 and 179,015 for SUM4, and checks both against the 1.1 million.
 
 The answer's handshake comes exactly 60 cycles after the request's handshake
@@ -489,6 +489,17 @@ exactly as long on the idle correlator.
        checked to land on the synthesized station's A group; refusals before
        any pass, after a re-arm, for a stale pass and for empty peaks; a
        restart between two commands
+   * - ``acq_origin``
+     - tables folded from beat 0 (origin 2^64 - 43) and from beat 2^60 - 3
+       (origin 2^64 - 91, ``now`` wrapping to 0), every peak handed off with
+       leads from 0 to 2^24, and handoffs after a beat from before the
+       table's first starts, so that ``D <= 0``
+   * - ``acq_sweep``
+     - every fold length from 16 to 256 in SUM4, SUM8 and SUM16, one to three
+       pulses, random GRI fractions, 16 folds: every table and no gaps
+   * - ``acq_sweep_long``
+     - fold lengths from 257 to 1,024 (the layout build's depth) in steps of
+       53, plus 511 to 514 and 1,021 to 1,024, in the three modes
    * - ``acq_reset``
      - reset in mid-pass, then a start, a beat and a handoff in the first
        cycle after reset

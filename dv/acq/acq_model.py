@@ -217,14 +217,25 @@ def choose(cur, prev, q):
     return prev if d >= (1 << 31) else cur
 
 
+WRAP = 1 << 64
+
+
+def signed64(value):
+    """A 64-bit index as the event files carry it, read back with %d."""
+    value %= WRAP
+    return value - WRAP if value >= 1 << 63 else value
+
+
 def project(origin_n, offset, settings_gri_q32, now, lead):
-    base = (origin_n + 16 * offset) << 32
-    target = (now + lead) << 32
+    """First grid start not before now + lead, with the first start taken within 2^63 samples."""
+    target = (now + lead) % WRAP
+    distance = signed64(target - origin_n - 16 * offset)
+    base = (target - distance) << 32
     interval = 2 * settings_gri_q32
-    if target <= base:
-        return base
-    k = -((base - target) // interval)  # ceil((target - base) / interval)
-    return base + k * interval
+    if distance <= 0:
+        return base % (WRAP << 32)
+    k = -((base - (target << 32)) // interval)  # ceil((target - base) / interval)
+    return (base + k * interval) % (WRAP << 32)
 
 
 class Scenario:
@@ -346,7 +357,7 @@ class Scenario:
 
     def expect_table(self, npass):
         settings, origin, top, count = self.tables[npass]
-        self.lines.append("E %d %d %d %d" % (npass, settings.gri, settings.frac, origin))
+        self.lines.append("E %d %d %d %d" % (npass, settings.gri, settings.frac, signed64(origin)))
         for i in range(8):
             if i < len(top):
                 o, h, e = top[i]
@@ -355,7 +366,7 @@ class Scenario:
                 self.lines.append("Q 0 0 0 0")
 
     def handoff(self, npass, peak, slot, lead, table_pass, done=True):
-        now = 16 * (self.m - 1)
+        now = 16 * (self.m - 1) % WRAP
         settings, origin, top, count = self.tables.get(table_pass, (None, 0, [], 0))
         self.lines.append("H %d %d %d %d" % (npass, peak, slot, lead))
         ok = done and npass == table_pass and peak < len(top)
@@ -366,7 +377,8 @@ class Scenario:
         start = project(origin, o, settings.g_q32, now, lead)
         ca = settings.codes[2] if h else settings.codes[0]
         cb = settings.codes[3] if h else settings.codes[1]
-        self.lines.append("A 1 %d %d %d %d %d" % (slot, start >> 32, start & 0xFFFFFFFF, ca, cb))
+        self.lines.append("A 1 %d %d %d %d %d" % (slot, signed64(start >> 32), start & 0xFFFFFFFF,
+                                                  ca, cb))
         return start
 
     def handoff_with_strobe(self, start, stop, rearm, npass, peak, slot, lead, table_pass, done):
@@ -405,7 +417,7 @@ class Scenario:
 class Station:
     """A pulse train on the 62.5 kHz grid: pulses of the template shape, coded per group."""
 
-    def __init__(self, settings, t0, amp, code_set, phase):
+    def __init__(self, settings, t0, amp, code_set, phase, span=3_000_000):
         self.s, self.t0, self.amp, self.code_set = settings, t0, amp, code_set
         self.phase = phase
         interval = 2 * settings.g_q32
@@ -420,7 +432,7 @@ class Station:
                     sign = -1 if (code >> p) & 1 else 1
                     for k in range(taps):
                         self.events[m0 + k] = (sign, k)
-            if (t0 + (r + 1) * (interval >> 36)) > 3_000_000:
+            if (r + 1) * (interval >> 36) > span:
                 break
 
     def value(self, m, loop):
@@ -870,6 +882,94 @@ def sc_null(sc):
     run()
 
 
+
+def sc_origin(sc):
+    """Handoffs of tables whose origin lies before sample 0 or whose beats wrap the index."""
+    rng = sc.rng
+    sc.noise = 0
+    # A START ahead of the first beat folds from beat 0: the origin is sample -43
+    sc.m = 0
+    a = Settings(0, 208, 0, 16, 1, 0, [rng.randrange(1 << 16) for _ in range(4)],
+                 [(16384, 0)] + [(0, 0)] * 15)
+    sc.stations = [Station(a, 1, 12000, 0, (1, 0))]
+    sc.config(a)
+    sc.strobe(start=1)
+    sc.beats(accumulation_length(a) + 2)
+    count = sc.wait_done(1)
+    _, origin, top, _ = sc.tables[1]
+    assert signed64(origin) == -FE_ACQ_DELAY and top[0][0] == 1 and top[0][1] == 0, top
+    for lead in (2200, 2717, 3200):
+        start = sc.handoff(1, 0, 4, lead, 1)
+        # One fold interval at most after now + lead, on the station's grid
+        target = (16 * (sc.m - 1) + lead) << 32
+        assert 0 <= start - target < 2 * a.g_q32, (start, target)
+        assert ((start >> 32) - (-FE_ACQ_DELAY + 16)) % 416 == 0, start
+        sc.beats(rng.randrange(1, 40))
+    for peak in range(1, min(count, 8)):
+        sc.handoff(1, peak, 5, rng.randrange(2200, 3201), 1)
+    # Beats from 2^60 - 3 on: the origin is 2^64 - 91 and now wraps to 0 at beat 2^60
+    b = Settings(0, 1000, 0x8000_0000, 16, 2, 300, [rng.randrange(1 << 16) for _ in range(4)],
+                 template(rng))
+    sc.m = (1 << 60) - 3
+    sc.stations = [Station(b, sc.m + 2, 12000, 1, (0, 1))]
+    sc.config(b)
+    sc.strobe(start=1, rearm=1)
+    sc.beats(accumulation_length(b) + 3)
+    npass = sc.pass_count
+    count = sc.wait_done(npass)
+    _, origin, top, _ = sc.tables[npass]
+    assert signed64(origin) == -91 and top[0][0] == 2 and 16 * (sc.m - 1) % WRAP < 1 << 20, top
+    for peak in range(min(count, 8)):
+        sc.handoff(npass, peak, 6, rng.randrange(0, 1 << 24), npass)
+    # Stopped, then a beat from before the table's first starts, so now + lead does not pass them
+    sc.strobe(stop=1)
+    sc.m = (1 << 60) - 10
+    sc.beats(1)
+    for peak in range(min(count, 8)):
+        sc.handoff(npass, peak, 7, rng.randrange(0, 50), npass)
+
+
+def sweep_settings(rng, mode, length):
+    """Settings of a fold length with a random GRI and fraction that round up to it."""
+    if rng.randrange(3) == 0:
+        gri, frac = 8 * length, 0
+    else:
+        gri = 8 * (length - 1) + rng.randrange(8)
+        frac = rng.randrange(1 if gri > 8 * (length - 1) else 2, 1 << 32)
+        if rng.randrange(4) == 0:
+            frac = 0 if gri > 8 * (length - 1) else 1
+    pulses = rng.randrange(1, 4)
+    spacing = rng.randrange(16, gri // 3)
+    s = settings_for(rng, mode, gri, frac, folds=16, pulses=pulses, spacing=spacing)
+    assert s.fold_len[2] == length and s.accepted(1 << 17), (length, gri, frac)
+    return s
+
+
+def sweep(sc, modes, lengths):
+    """One pass for each mode and fold length: every table against the model, no chunk gaps."""
+    rng = sc.rng
+    for mode in modes:
+        for length in lengths:
+            s = sweep_settings(rng, mode, length)
+            sc.stations = [Station(s, sc.m + rng.randrange(length), 8000, rng.randrange(2),
+                                   (1, 0), span=20 * length)]
+            sc.config(s)
+            sc.strobe(start=1, rearm=1)
+            sc.beats(accumulation_length(s) + 1)
+            sc.wait_done(sc.pass_count)
+
+
+def sc_sweep(sc):
+    """Every fold length of a 256-entry fold in SUM4, SUM8 and SUM16."""
+    sweep(sc, (2, 1, 0), range(16, 257))
+
+
+def sc_sweep_long(sc):
+    """Fold lengths up to the layout build's depth of 1,024 in SUM4, SUM8 and SUM16."""
+    lengths = sorted(set(range(257, 1025, 53)) | {511, 512, 513, 514, 1021, 1022, 1023, 1024})
+    sweep(sc, (2, 1, 0), lengths)
+
+
 SCENARIOS = {
     "fold": (sc_fold, 256),
     "modes": (sc_modes, 256),
@@ -884,6 +984,9 @@ SCENARIOS = {
     "full_modes": (sc_full_modes, 16384),
     "null": (sc_null, 256),
     "race_e": (sc_race_e, 256),
+    "origin": (sc_origin, 256),
+    "sweep": (sc_sweep, 256),
+    "sweep_long": (sc_sweep_long, 1024),
 }
 
 
@@ -894,7 +997,8 @@ def main():
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     fn, depth = SCENARIOS[args.test]
-    sc = Scenario(args.test, depth, args.seed, gap=4 if args.test in ("full", "full_modes", "overrun") else 6)
+    fast = ("full", "full_modes", "overrun", "sweep", "sweep_long")
+    sc = Scenario(args.test, depth, args.seed, gap=4 if args.test in fast else 6)
     fn(sc)
     sc.write(args.out)
     for note in sc.notes:

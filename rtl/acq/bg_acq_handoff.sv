@@ -1,8 +1,9 @@
 // Handoff projection. A command is checked against the frozen peak table at once; an accepted one
-// takes the distance D from the peak's first_start start to now plus the lead and asks the divider
-// for the remainder R of D over the fold interval 2 x GRI, both in 2^-32 samples. The projected
-// start is then now + lead - R, plus one fold interval when R is not zero, so no multiply is
-// needed.
+// takes the distance D from the peak's first start to now plus the lead and asks the divider for
+// the remainder R of D over the fold interval 2 x GRI, both in 2^-32 samples. The projected start
+// is then now + lead - R, plus one fold interval when R is not zero, so no multiply is needed.
+// Sample indices wrap at 2^64 and an origin may lie before sample 0, so D is a signed difference
+// modulo 2^64, and a D that is not positive answers the first start itself.
 module bg_acq_handoff #(
     parameter type hreq_t = bg_pkg::bg_handoff_req_t,
     parameter type hrsp_t = bg_pkg::bg_handoff_t
@@ -54,7 +55,8 @@ module bg_acq_handoff #(
   logic                                                          ok;
   logic   [          BG_SAMPLE_W-1:0]                            target;
   logic   [          BG_SAMPLE_W-1:0]                            first_start;
-  logic   [                     64:0]                            distance;
+  logic   [          BG_SAMPLE_W-1:0]                            distance;
+  logic                                                          ahead;
 
   assign accept = hreq_valid_i && hreq_ready_o;
   assign hreq_ready_o = alive_i && state_q == IDLE;
@@ -71,7 +73,8 @@ module bg_acq_handoff #(
   assign ok = done_i && hreq_i.pass == pass_i && peak_valid;
   assign target = now_i + 64'(hreq_i.lead);
   assign first_start = origin_i + {42'd0, peak_offset, 4'd0};
-  assign distance = {1'b0, target} - {1'b0, first_start};
+  assign distance = target - first_start;
+  assign ahead = !distance[BG_SAMPLE_W-1] && distance != '0;
 
   // Divider for the remainder
   logic            div_ready;
@@ -136,7 +139,7 @@ module bg_acq_handoff #(
               rsp_q.code_a <= '0;
               rsp_q.code_b <= '0;
               state_q      <= ANSWER;
-            end else if (distance[64] || distance == '0) begin
+            end else if (!ahead) begin
               state_q <= ANSWER;
             end else begin
               div_req_q <= 1'b1;
@@ -168,6 +171,9 @@ module bg_acq_handoff #(
   assign hrsp_o = rsp_q;
 
 `ifndef SYNTHESIS
+  logic [BG_SAMPLE_W-1:0] start_late;
+  assign start_late = start_q32[95:32] - target_q;
+
   // Assertions
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -178,10 +184,11 @@ module bg_acq_handoff #(
   a_div_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_valid |-> !div_zero && !div_overflow)
   else $error("bg_acq_handoff: divider out of range");
-  a_distance_fits :
+  a_start_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && ok && !distance[64] |-> !distance[63])
-  else $error("bg_acq_handoff: distance beyond 2^63 samples");
+      state_q == DIVIDE && div_valid |-> !start_late[BG_SAMPLE_W-1]
+      && start_late <= BG_SAMPLE_W'(den_q[DenW-1:32]))
+  else $error("bg_acq_handoff: start not within one fold interval after now plus the lead");
   a_no_handshake_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !hreq_ready_o && !hrsp_valid_o)
   else $error("bg_acq_handoff: handshake during reset");

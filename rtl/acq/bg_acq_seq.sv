@@ -54,6 +54,7 @@ module bg_acq_seq #(
   localparam int unsigned FifoCntW = 5;
   localparam int unsigned ChunkSamples = 256;
   localparam int unsigned PrimeLevel = 12;
+  localparam int unsigned HeadLen = 3;
   localparam int unsigned IssueLevel = 16;
   localparam int unsigned PosW = 58;
   localparam int unsigned PartW = WordW / 2;
@@ -202,85 +203,106 @@ module bg_acq_seq #(
     chunk_d.count = scan_len;
   end
 
-  // Reader: up to four consecutive entries per cycle, stopping short where the wrap makes two of
-  // them share a sub-RAM
-  logic                          rd_active_q;
-  logic [    LenW-1:0]           ptr_q;
-  logic [         8:0]           remaining_q;
-  logic                          rd_loop_q;
-  logic [         2:0]           inflight_q;
-  logic [    Subs-1:0][     1:0] inflight_sub_q;
-  logic [FifoCntW-1:0]           count_q;
-  logic [    Subs-1:0][LenW-1:0] addr;
-  logic [    Subs-1:0][     1:0] sub;
-  logic [         2:0]           take;
-  logic [         2:0]           prefix;
-  logic                          room;
+  // Reader: four consecutive entries of the circle per cycle. Entries past the wrap (0 to 2) may
+  // share a sub-RAM with the entries before it, so we take them from a copy of entries 0 to 2 that
+  // is read in the issue cycle, while the reader is otherwise idle.
+  logic                           rd_active_q;
+  logic [    LenW-1:0]            ptr_q;
+  logic [         8:0]            remaining_q;
+  logic                           rd_loop_q;
+  logic [         2:0]            inflight_q;
+  logic [    Subs-1:0][      1:0] inflight_sub_q;
+  logic [    Subs-1:0]            inflight_head_q;
+  logic [FifoCntW-1:0]            count_q;
+  logic [    Subs-1:0][      1:0] sub;
+  logic [    Subs-1:0][      1:0] entry_low;
+  logic [    Subs-1:0]            wrapped;
+  logic [         2:0]            take;
+  logic                           room;
+  logic                           head_rd;
+  logic                           head_rd_q;
+  logic [ HeadLen-1:0][WordW-1:0] head_q;
 
   always_comb begin
     for (int k = 0; k < Subs; k++) begin
       logic [LenW:0] raw;
       raw = (LenW + 1)'(ptr_q) + (LenW + 1)'(k);
-      addr[k] = (raw >= (LenW + 1)'(len_i)) ? LenW'(raw - (LenW + 1)'(len_i)) : LenW'(raw);
-      sub[k] = addr[k][1:0];
+      wrapped[k] = raw >= (LenW + 1)'(len_i);
+      sub[k] = 2'(raw);
+      entry_low[k] = 2'(raw) - 2'(len_i);
     end
-    prefix = 3'd4;
-    if (sub[3] == sub[0] || sub[3] == sub[1] || sub[3] == sub[2]) prefix = 3'd3;
-    if (sub[2] == sub[0] || sub[2] == sub[1]) prefix = 3'd2;
-    if (sub[1] == sub[0]) prefix = 3'd1;
-    take = (9'(prefix) > remaining_q) ? 3'(remaining_q) : prefix;
+    take = (remaining_q < 9'(Subs)) ? 3'(remaining_q) : 3'(Subs);
   end
 
   // Next pointer after four entries wraps like the others
   logic [  LenW:0] ptr_four_raw;
   logic [LenW-1:0] ptr_four;
-  assign ptr_four_raw = (LenW + 1)'(ptr_q) + (LenW + 1)'(4);
+  assign ptr_four_raw = (LenW + 1)'(ptr_q) + (LenW + 1)'(Subs);
   assign ptr_four = (ptr_four_raw >= (LenW + 1)'(len_i)) ?
       LenW'(ptr_four_raw - (LenW + 1)'(len_i)) : LenW'(ptr_four_raw);
 
   assign room = (6'(count_q) + 6'(inflight_q)) <= 6'(IssueLevel);
   assign reader_idle = !rd_active_q && inflight_q == '0;
+  // The abort is left out of the head read to keep the settings compare off the RAM enables
+  assign head_rd = issuing_q && !wait_scan_q && reader_idle && sender_idle;
 
+  // Lanes before the wrap are consecutive entries, so they meet distinct sub-RAMs
   always_comb begin
     rd_en_o   = '0;
     rd_addr_o = '0;
-    if (rd_active_q && room) begin
+    if (head_rd) begin
+      for (int s = 0; s < HeadLen; s++) begin
+        rd_en_o[s] = 1'b1;
+      end
+    end else if (rd_active_q && room) begin
       for (int k = 0; k < Subs; k++) begin
-        if (3'(k) < take) begin
+        if (3'(k) < take && !wrapped[k]) begin
           rd_en_o[sub[k]]   = 1'b1;
-          rd_addr_o[sub[k]] = SubAddrW'(addr[k] >> 2);
+          rd_addr_o[sub[k]] = SubAddrW'(((LenW + 1)'(ptr_q) + (LenW + 1)'(k)) >> 2);
         end
       end
     end
   end
 
   assign rd_bank_o = bank_i;
-  assign rd_loop_o = rd_loop_q;
+  assign rd_loop_o = rd_active_q ? rd_loop_q : loop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_active_q    <= 1'b0;
-      ptr_q          <= '0;
-      remaining_q    <= '0;
-      rd_loop_q      <= 1'b0;
-      inflight_q     <= '0;
-      inflight_sub_q <= '0;
+      rd_active_q     <= 1'b0;
+      ptr_q           <= '0;
+      remaining_q     <= '0;
+      rd_loop_q       <= 1'b0;
+      inflight_q      <= '0;
+      inflight_sub_q  <= '0;
+      inflight_head_q <= '0;
+      head_rd_q       <= 1'b0;
     end else begin
       inflight_q <= '0;
+      head_rd_q  <= head_rd;
       if (issue) begin
         rd_active_q <= 1'b1;
         ptr_q       <= start_addr;
         remaining_q <= 9'(ChunkSamples);
         rd_loop_q   <= loop_q;
       end else if (rd_active_q && room) begin
-        inflight_q     <= take;
-        inflight_sub_q <= sub;
-        ptr_q          <= (take == 3'd4) ? ptr_four : addr[take[1:0]];
-        remaining_q    <= remaining_q - 9'(take);
+        inflight_q      <= take;
+        inflight_head_q <= wrapped;
+        for (int k = 0; k < Subs; k++) begin
+          inflight_sub_q[k] <= wrapped[k] ? entry_low[k] : sub[k];
+        end
+        ptr_q       <= ptr_four;
+        remaining_q <= remaining_q - 9'(take);
         if (remaining_q == 9'(take)) begin
           rd_active_q <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_rd_q) begin
+      head_q <= rd_data_i[HeadLen-1:0];
     end
   end
 
@@ -309,7 +331,13 @@ module bg_acq_seq #(
 
   always_comb begin
     for (int k = 0; k < Subs; k++) begin
-      push_data[k] = scale(rd_data_i[inflight_sub_q[k]], shift_i);
+      logic [WordW-1:0] word;
+      word = rd_data_i[inflight_sub_q[k]];
+      if (inflight_head_q[k]) begin
+        word = (inflight_sub_q[k] == 2'd0) ? head_q[0] :
+            (inflight_sub_q[k] == 2'd1) ? head_q[1] : head_q[2];
+      end
+      push_data[k] = scale(word, shift_i);
     end
   end
 
@@ -409,6 +437,19 @@ module bg_acq_seq #(
   assign busy_o = issuing_q || !reader_idle || !sender_idle || count_q != '0;
 
 `ifndef SYNTHESIS
+  // Bank and loop of the copy of entries 0 to 2
+  logic [2:0] head_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_tag_q <= '0;
+    end else if (head_rd) begin
+      head_tag_q <= {1'b1, bank_i, loop_q};
+    end else if (start_i) begin
+      head_tag_q <= '0;
+    end
+  end
+
   // Assertions
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -432,6 +473,13 @@ module bg_acq_seq #(
   a_no_traffic_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !acq_req_valid_o && !acq_smp_valid_o)
   else $error("bg_acq_seq: chunk traffic during reset");
+  a_ptr_in_circle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |-> ptr_q < len_i)
+  else $error("bg_acq_seq: read pointer outside the fold circle");
+  a_head_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inflight_head_q != '0 && inflight_q != '0 |-> head_tag_q == {1'b1, bank_i, rd_loop_q})
+  else $error("bg_acq_seq: wrapped entries taken from a copy of another bank or loop");
   a_issue_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> count_q == '0)
   else $error("bg_acq_seq: chunk started with samples left over");

@@ -1,0 +1,2 @@
+-f dv/acq/acq_tb.f
+dv/acq/tb_acq_sweep_long.sv

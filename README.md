@@ -167,7 +167,7 @@ Targets).
 | PPS edge cycle and fine code | equal to the model's placement in every cycle, edges on a cycle and one fraction LSB either side, 25 distinct fine codes | `make test` (`pps_placement`, both builds) |
 | sample-to-timestamp latency | 2 cycles (`BG_TB_SAMPLE_LAT`) on every sample, and every group time equal to the model's at DIV 32 to 1023 and converter latencies 0 to 4,095 | `make test` (`tb_tbase_latency`, `adc_timing`, `adc_latency_max`) |
 | acquisition pass at fold depth 16,384, 16 taps, no tracking load | 611,951 cycles (limit 1.1 million) | `make test` (`acq_full`) |
-| the same pass with 8 and 4 taps (SUM8, SUM4) | 320,739 and 179,015 cycles | `make test` (`acq_full_modes`) |
+| the same pass with 8 and 4 taps (SUM8, SUM4) | 320,731 and 179,015 cycles | `make test` (`acq_full_modes`) |
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 62 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1): 53 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
