@@ -143,10 +143,11 @@ commits a slot before enabling it.
      - SNR gate on: the fit counts only when the slot has an SNR estimate and
        the header's ``snr`` is at least ``SMIN * 128`` (2^-8 dB)
    * - [31:25]
-     - reserved
-     - ignored
+     - ``NS``
+     - notch share, signed, 1/32 of the loop-weighted group delay that the
+       notch correction removes (Notch correction)
 
-With ``SG`` 0 the word acts as the expected ECD alone.
+With ``SG`` 0 and ``NS`` 0 the word acts as the expected ECD alone.
 
 Settings for the standard pulse are given under Choice of weights, filter and
 hysteresis below.
@@ -537,8 +538,8 @@ either side when ``SNR_OFS`` is 0 or the full processing gain.
 
 For the standard pulse the settings are therefore ``K`` 4, ``EN`` 1, ``NW`` 8
 (both loops alike), ``AMIN`` 0 and ``HYST`` 3,000, so the ``ECD`` word is
-``0x0BB8_0114``, and ``ECD_EXP`` has ``SG`` 1 and ``SMIN`` -6, that is
-``0x01FA_0000`` plus the expected ECD in [15:0].
+``0x0BB8_0114``, and ``ECD_EXP`` has ``NS`` 7, ``SG`` 1 and ``SMIN`` -6, that
+is ``0x0FFA_0000`` plus the expected ECD in [15:0].
 
 ``dv/ecd/ecd_float.py`` runs this section's arithmetic in floating point on
 modelled points: the correlation of the standard pulse through the front end
@@ -621,26 +622,112 @@ Notch correction
 
 ``bg_track`` has removed the notch phase delay and the front end's DC removal
 delay from the carrier of each loop, so ``G``, the carrier TOA and the window
-placed from ``G`` sit at the true carrier time and need nothing more. That rotation moves only the carrier
-phase, so the envelope in the window still lags by the whole group delay of
-each loop. We weight the two loops with ``NW``, which software sets from the
-bearing weights (for example ``16 |w0|^2 / (|w0|^2 + |w1|^2)``, or 8 when both
-loops count alike):
+placed from ``G`` sit at the true carrier time and need nothing more. That
+rotation moves only the carrier phase. The envelope in the window is still
+delayed and reshaped by the notches, and what the fit reads of that is not the
+group delay. Near the carrier a notch bends the pulse's spectrum, and the
+late ringing it adds looks to the fit like a sky wave, which a fit with an
+ignored column (Fit weights) partly takes up. So the unit removes a share of
+the loops' group delay that software sets for its weights:
 
 ``D_l = group_delay_l`` (33-bit signed, 2^-16 samples)
 
-``Dw = floor((NW' * D_0 + (16 - NW') * D_1) / 16)`` with ``NW' = min(NW, 16)``.
+``Dn = floor(NS * (NW' * D_0 + (16 - NW') * D_1) / 512)`` with ``NW' = min(NW, 16)``
 
-where ``group_delay_l`` is the field of the group header's ``notch``, as
-``bg_track`` used it for this group, so the envelope and the carrier of one
-group are always corrected from the same report. The phase delays take no part
-in ``Dw`` and only count for the notch-active flag. ``Dw`` is 0 when
-``CFG.notch_en`` is 0.
+where ``NS`` is the signed share of ``ECD_EXP`` in 1/32 and ``group_delay_l``
+is the field of the group header's ``notch``, as ``bg_track`` used it for this
+group, so the envelope and the carrier of one group are always corrected from
+the same report. ``NW`` weights the two loops, and software sets it from the
+bearing weights (for example ``16 |w0|^2 / (|w0|^2 + |w1|^2)``, or 8 when
+both loops count alike). So ``Dn`` is ``NS / 32`` of the loop-weighted group
+delay ``Dw = (NW' * D_0 + (16 - NW') * D_1) / 16``. With ``NS`` 32 the whole
+of ``Dw`` is removed, and with ``NS`` 0 no notch correction is made. The
+phase delays take no part in ``Dn`` and only count for the notch-active flag.
+``Dn`` is 0 when ``CFG.notch_en`` is 0.
 
 For example, a full notch on loop 0 that reports a group delay of 11,796
-(0.18 samples) gives ``Dw = 11,796`` with ``NW = 16``. At 1 MSPS this moves the
-envelope TOA 180 ns earlier and lowers the measurement ``m`` below by 720 ECD
-units.
+(0.18 samples) gives ``Dn = floor(7 * 16 * 11,796 / 512) = 2,580`` with
+``NW`` 16 and ``NS`` 7. At 1 MSPS this moves the envelope TOA 39 ns earlier
+and lowers the measurement ``m`` below by about 157 ECD units.
+
+The share a fit reads depends on its weights and on the notches, mostly on
+their width and on how close they sit to the carrier. For one full notch on
+its guard-band edge (notch section "Guard band") the fit reads this share of
+the notch's group delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - width
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - recommended weights
+     - +0.87
+     - +0.84
+     - +0.68
+     - +0.32
+     - -0.03
+     - -0.28
+     - -0.46
+     - -0.63
+   * - plain fit, points 3 to 12
+     - +1.00
+     - +1.03
+     - +1.08
+     - +1.14
+     - +1.16
+     - +1.04
+     - +0.99
+     - +0.91
+
+Notches far from the carrier read close to +1.00 with either fit, but their
+group delay is small. Software sets ``NS`` to 32 times the middle of the range
+that its fit reads over the legal notch sets, and the correction then matches
+the fit's reading within the half-width of that range times ``Dw``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - weights
+     - reading over ``Dw``
+     - ``NS``
+     - ``|reading - Dn|`` at most
+   * - recommended
+     - -0.66 to +1.09
+     - 7
+     - 0.88 ``Dw``
+   * - plain fit, points 3 to 12
+     - +0.89 to +1.26
+     - 34
+     - 0.19 ``Dw``
+
+The recommended weights thus leave a notch bias in the ECD that no share
+removes. Their ignored column, which holds the sky wave's bias within a
+cycle, takes up a narrow notch's ringing as well. With notches of widths 3
+and 4 on both guard-band edges in both loops (``Dw`` 9.27 samples) the
+recommended fit reads +0.52 samples, ``NS`` 7 removes 2.03 and the ECD is 1.50
+samples low, whereas ``NS`` 32 would put it 8.75 samples low, close to a
+cycle. Software whose notches all have one width can take that width's share
+from the first table instead, which fits its notches on the guard-band edge.
+
+``dv/ecd/ecd_notch_fit.py`` measures these figures in floating point and
+fails unless they match the tables. It puts the pulse train of the top-level
+tests (an A and a B group of 8 pulses with their codes, in steady state, so
+that a narrow notch rings from one pulse into the next) through the notch
+sections, the front end and the 64-tap template, takes the 16 points at their
+true place, projects them on the phase of the tracking point and runs the
+two-pass fit. The notch sets are one full notch on each guard-band edge of
+every width, both edges of a width, two and eight notches stacked on one
+edge, widths 0 to 3 stacked on one edge, widths 3 and 4 on both edges, half
+depth on an edge, notches between the guard band and the band limits, and
+200 random sets of up to eight notches at legal frequencies, widths and
+depths. ``Dw`` reaches 20 samples in these sets.
 
 ECD measurement
 ~~~~~~~~~~~~~~~
@@ -648,7 +735,7 @@ ECD measurement
 In 2^-16 samples:
 
 ``dc = rnd(10 e, 16)`` (carrier residual) and
-``v = 16 tau12 - Dw - dc`` (envelope minus carrier, corrected)
+``v = 16 tau12 - Dn - dc`` (envelope minus carrier, corrected)
 
 and in ECD units (``4000 / 2^16 = 125 / 2^11``):
 
@@ -760,7 +847,7 @@ phase step of this group, zero for a coasting group)
 
 ``ct = gf + st``
 
-``et = clamp(gf + 16 tau12 - Dw, -2^23, 2^23 - 1)`` when the fit counts,
+``et = clamp(gf + 16 tau12 - Dn, -2^23, 2^23 - 1)`` when the fit counts,
 otherwise ``et = ct``
 
 and the record fields in 2^-8 ns after the group time are
@@ -914,8 +1001,8 @@ group order, each exactly once. A stalled ``bg_sched`` eventually stops
 Reset
 -----
 
-The slot state (44 bits per slot) and the two settings words (32 and 25 bits
-kept per slot) sit in three library two-port RAMs of 32 words, which are small
+The slot state (44 bits per slot) and the two settings words (32 bits each
+per slot) sit in three library two-port RAMs of 32 words, which are small
 enough to be flop arrays. The points kept for the second pass (four groups of 16
 words of 32 bits) are flops as well.
 
@@ -1000,10 +1087,11 @@ only.
        again, and with ``SG`` 0 a group of one pulse counts
    * - ``ecd_notch``
      - pairs of equal groups without and with notch delays in the header for
-       several ``NW``: the ECD moves by the weighted group delay, a phase
-       delay alone leaves it in place, the carrier TOA does not move, and the
-       notch flag follows the delays; in the reduced build neither the ECD nor
-       the flag moves
+       several ``NW`` and for ``NS`` 0, 7, 32, -64 and 63: the ECD and the
+       envelope TOA move by ``NS / 32`` of the weighted group delay, a phase
+       delay alone leaves them in place, the carrier TOA does not move, and
+       the notch flag follows the delays; in the reduced build neither the
+       ECD nor the flag moves
    * - ``ecd_reset``
      - resets inside a group (whose remaining beats must be dropped) and
        with groups in flight, slots starting over afterwards
@@ -1014,7 +1102,9 @@ only.
      - the reduced build ignores the notch delays
 
 ``dv/ecd/ecd_float.py`` is the floating-point study behind the recommended
-settings. It is not a test of the RTL.
+settings, and ``ecd_notch_fit`` (``dv/ecd/ecd_notch_fit.py``) the one behind
+the notch shares (Notch correction), which the suite runs on the default
+build. Neither is a test of the RTL.
 
 Planted faults on a copy of the RTL were each caught: the shift held at 0
 (``ecd_range``), the rounding constant of the shift (``ecd_rand``, by the
