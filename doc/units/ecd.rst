@@ -1087,11 +1087,11 @@ only.
        again, and with ``SG`` 0 a group of one pulse counts
    * - ``ecd_notch``
      - pairs of equal groups without and with notch delays in the header for
-       several ``NW`` and for ``NS`` 0, 7, 32, -64 and 63: the ECD and the
-       envelope TOA move by ``NS / 32`` of the weighted group delay, a phase
-       delay alone leaves them in place, the carrier TOA does not move, and
-       the notch flag follows the delays; in the reduced build neither the
-       ECD nor the flag moves
+       several ``NW`` and ``NS`` (0, 7, 21, 32, -11 and the extremes -64 and
+       63): the ECD and the envelope TOA move by ``NS / 32`` of the weighted
+       group delay, a phase delay alone leaves them in place, the carrier TOA
+       does not move, and the notch flag follows the delays; in the reduced
+       build neither the ECD nor the flag moves
    * - ``ecd_reset``
      - resets inside a group (whose remaining beats must be dropped) and
        with groups in flight, slots starting over afterwards
@@ -1111,8 +1111,10 @@ Planted faults on a copy of the RTL were each caught: the shift held at 0
 half-point groups), the upper clamp of the moved index, the low-half carry of
 the accumulation and the overflow shift (``ecd_rand``), the shift's weight in
 the delay (``ecd_range``), the notch delays taken as 0 (``ecd_notch``), the
-SNR gate held open or its compare made strict (``ecd_range``), the gate opened
-without an SNR estimate (``ecd_range``, ``ecd_rand``), a coast group or a
-group of one pulse taken as filling the estimate (``ecd_range``), the
-estimate bit never written back (``ecd_range``, ``ecd_rand``), and the
-switch shift applied with the wrong sign (``ecd_rand``, ``ecd_slip``).
+notch share read as unsigned or scaled by 1/16 instead of 1/32
+(``ecd_notch``, ``ecd_rand``), the SNR gate held open or its compare made
+strict (``ecd_range``), the gate opened without an SNR estimate
+(``ecd_range``, ``ecd_rand``), a coast group or a group of one pulse taken as
+filling the estimate (``ecd_range``), the estimate bit never written back
+(``ecd_range``, ``ecd_rand``), and the switch shift applied with the wrong
+sign (``ecd_rand``, ``ecd_slip``).

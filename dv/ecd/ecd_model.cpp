@@ -190,6 +190,7 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   int64_t expect = sext(st.expect, 16);
   bool gate = (st.expect >> 24) & 1;
   int64_t smin = sext(st.expect >> 16, 8);
+  int64_t share = sext(st.expect >> 25, 7);
   bool snr_ok = !gate || (st.snr_valid && sext((uint64_t)(uint32_t)snr, 16) >= smin * 128);
   bool counts = !coast && !fail && a > 0 && log2_floor((uint64_t)a) >= amin && snr_ok;
   if (!coast && !fail && a > 0 && log2_floor((uint64_t)a) >= amin && gate && !st.snr_valid &&
@@ -200,17 +201,17 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   last_tau12 = tau12;
   last_counts = counts;
 
-  // Notch lag, carrier residual, measurement
-  int64_t dw = 0;
+  // Notch correction, carrier residual, measurement
+  int64_t dn = 0;
   bool notch_on = false;
   if (notch_en) {
     int64_t d0 = gd0;
     int64_t d1 = gd1;
-    dw = floor_shift(nw * d0 + (16 - nw) * d1, 4);
+    dn = floor_shift(share * (nw * d0 + (16 - nw) * d1), 9);
     notch_on = (pd0 | pd1 | gd0 | gd1) != 0;
   }
   int64_t dc = floor_shift(10 * (int64_t)phase_err + (1 << 15), 16);
-  int64_t diff = 16 * tau12 - dw - dc;
+  int64_t diff = 16 * tau12 - dn - dc;
   int64_t m = clamp(floor_shift(125 * diff + (1 << 10), 11), -(1 << 17), (1 << 17) - 1);
 
   // Filter and cycle choice
@@ -244,7 +245,7 @@ int ecd_m_group(int slot, int seq, int parity, int start, int coast, int measure
   int64_t gf = ((int64_t)(uint32_t)g_frac + (1 << 15)) >> 16;
   int64_t step = clamp(floor_shift((int64_t)phase_step + (1 << 15), 16), -(1 << 20), (1 << 20) - 1);
   int64_t ct = gf + step;
-  int64_t et = counts ? clamp(gf + 16 * tau12 - dw, -(1 << 23), (1 << 23) - 1) : ct;
+  int64_t et = counts ? clamp(gf + 16 * tau12 - dn, -(1 << 23), (1 << 23) - 1) : ct;
   int64_t ctoa = floor_shift(ct * period + (1 << 23), 24);
   int64_t etoa = floor_shift(et * period + (1 << 23), 24);
   if (ctoa < INT32_MIN || ctoa > INT32_MAX || etoa < INT32_MIN || etoa > INT32_MAX) {

@@ -56,7 +56,7 @@ module bg_ecd_group #(
 
   // Slot settings and state memories
   logic       [      31:0] set_word;
-  logic       [      24:0] set_exp;
+  logic       [      31:0] set_exp;
   logic       [StateW-1:0] state_word;
   logic                    state_we;
   ecd_state_t              state_wdata;
@@ -77,13 +77,13 @@ module bg_ecd_group #(
 
   bg_ram_tp #(
       .DEPTH(Slots),
-      .WIDTH(25)
+      .WIDTH(32)
   ) u_exp_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (set_we_i && set_exp_i),
       .waddr_i(set_slot_i),
-      .wdata_i(set_data_i[24:0]),
+      .wdata_i(set_data_i),
       .re_i   (take_i),
       .raddr_i(hdr_i.slot),
       .rdata_o(set_exp)
@@ -138,19 +138,28 @@ module bg_ecd_group #(
     end
   end
 
-  logic       [ 3:0] set_k;
-  logic              set_en;
-  logic       [ 4:0] set_nw;
-  logic       [ 5:0] set_amin;
-  logic       [15:0] set_hyst;
-  ecd_state_t        state_read;
+  logic        [ 3:0] set_k;
+  logic               set_en;
+  logic        [ 4:0] set_nw;
+  logic        [ 5:0] set_amin;
+  logic        [15:0] set_hyst;
+  logic signed [ 6:0] set_share;
+  ecd_state_t         state_read;
 
   assign set_k      = (set_word[3:0] > 4'd8) ? 4'd8 : set_word[3:0];
   assign set_en     = set_word[4];
   assign set_nw     = (set_word[9:5] > 5'd16) ? 5'd16 : set_word[9:5];
   assign set_amin   = set_word[15:10];
   assign set_hyst   = set_word[31:16];
+  assign set_share  = signed'(set_exp[31:25]);
   assign state_read = init_now ? '0 : ecd_state_t'(state_word);
+
+  // Notch share times each loop's weight, NS * NW' and NS * (16 - NW'), in 2^-9
+  logic signed [11:0] share_w0;
+  logic signed [11:0] share_w1;
+
+  assign share_w0 = 12'(set_share) * $signed({7'd0, set_nw});
+  assign share_w1 = 12'(set_share) * $signed({7'd0, 5'd16 - set_nw});
 
   // Delay in 2^-12 samples: the first pass's shift in whole points plus the second quotient
   logic               fit_counts;
@@ -177,7 +186,8 @@ module bg_ecd_group #(
   ecd_state_t                s1_state_q;
   logic        [        3:0] s1_k_q;
   logic                      s1_en_q;
-  logic        [        4:0] s1_nw_q;
+  logic signed [       11:0] s1_share_w0_q;
+  logic signed [       11:0] s1_share_w1_q;
   logic        [       15:0] s1_hyst_q;
   logic signed [       15:0] s1_exp_q;
   logic signed [       32:0] s1_lag0_q;
@@ -196,7 +206,8 @@ module bg_ecd_group #(
       s1_state_q.snr_valid <= snr_valid;
       s1_k_q <= set_k;
       s1_en_q <= set_en;
-      s1_nw_q <= set_nw;
+      s1_share_w0_q <= share_w0;
+      s1_share_w1_q <= share_w1;
       s1_hyst_q <= set_hyst;
       s1_exp_q <= signed'(set_exp[15:0]);
       s1_lag0_q <= 33'(notch_q.group_delay0);
@@ -245,8 +256,8 @@ module bg_ecd_group #(
   assign gain_shift    = (gain_log < s1_k_q) ? gain_log : s1_k_q;
   assign carrier_round = (s1_carrier_q + 36'sd32768) >>> 16;
 
-  logic signed [38:0] s2_weighted0_q;
-  logic signed [38:0] s2_weighted1_q;
+  logic signed [44:0] s2_weighted0_q;
+  logic signed [44:0] s2_weighted1_q;
   logic signed [20:0] s2_carrier_q;
   logic        [16:0] s2_frac_q;
   logic signed [20:0] s2_step_q;
@@ -257,8 +268,8 @@ module bg_ecd_group #(
 
   always_ff @(posedge clk_i) begin
     if (stage_q[1]) begin
-      s2_weighted0_q <= 39'(s1_lag0_q) * $signed({34'd0, s1_nw_q});
-      s2_weighted1_q <= 39'(s1_lag1_q) * $signed({34'd0, 5'd16 - s1_nw_q});
+      s2_weighted0_q <= 45'(s1_lag0_q) * 45'(s1_share_w0_q);
+      s2_weighted1_q <= 45'(s1_lag1_q) * 45'(s1_share_w1_q);
       s2_carrier_q   <= carrier_round[20:0];
       s2_frac_q      <= 17'((33'(hdr_q.g_frac) + 33'd32768) >> 16);
       s2_step_q      <= step_round21(hdr_q.phase_step);
@@ -267,10 +278,10 @@ module bg_ecd_group #(
     end
   end
 
-  // Stage 3: notch lag of the envelope, carrier TOA
-  logic signed [39:0] weighted_sum;
+  // Stage 3: notch correction of the envelope, carrier TOA
+  logic signed [45:0] weighted_sum;
 
-  assign weighted_sum = 40'(s2_weighted0_q) + 40'(s2_weighted1_q);
+  assign weighted_sum = 46'(s2_weighted0_q) + 46'(s2_weighted1_q);
 
   logic signed [35:0] s3_notch_q;
   logic signed [21:0] s3_ctoa_q;
@@ -279,7 +290,7 @@ module bg_ecd_group #(
 
   always_ff @(posedge clk_i) begin
     if (stage_q[2]) begin
-      s3_notch_q  <= 36'(weighted_sum >>> 4);
+      s3_notch_q  <= 36'(weighted_sum >>> 9);
       s3_ctoa_q   <= 22'(s2_frac_q) + 22'(s2_step_q);
       s3_period_q <= (s2_period_q[57:48] != '0) ? '1 : s2_period_q[47:16];
       s3_tau16_q  <= 23'(s1_tau_q) <<< 4;
@@ -568,6 +579,16 @@ module bg_ecd_group #(
       stage_q[7] |-> (ctoa_rounded[57:31] == '0 || ctoa_rounded[57:31] == '1) &&
       (etoa_rounded[57:31] == '0 || etoa_rounded[57:31] == '1))
   else $error("bg_ecd_group: rounded TOA past 32 bits");
+  // Two 32-bit group delays times 16 times the largest share stay within +-2^41
+  a_notch_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[2] |-> (weighted_sum[45:42] == '0 || weighted_sum[45:42] == '1))
+  else $error("bg_ecd_group: notch correction past its width");
+  a_notch_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[2] && (!CFG.notch_en || (s1_share_w0_q == '0 && s1_share_w1_q == '0)) |->
+      weighted_sum == '0)
+  else $error("bg_ecd_group: notch correction without a share or a notch bank");
   a_shift_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_q[9] && s1_counts_q && s1_en_q && s9_settled_q && outside |-> cycles_near != '0)
