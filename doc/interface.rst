@@ -1347,24 +1347,87 @@ input samples, with ``D = 55`` (``BG_FE_DELAY_Q4 / 16``) and the guard
 
 ``lo = 4 * m0 - D - GUARD`` to ``hi = 4 * (m0 + 14 + NT) + 3 - D + GUARD``,
 
-modulo 2^32. A stored interval ``[f, l]`` of slot ``y`` is an *interferer* of
-the window when all of these hold:
+modulo 2^32. A stored interval ``[f, l]`` of slot ``y`` *overlaps* the window
+when both of these hold:
 
 - ``y`` differs from ``x``, and the station id (``CTRL[15:8]``) of ``y``
   differs from that of ``x`` in the active settings;
 - the interval overlaps the span: ``(l - lo) mod 2^32`` and
-  ``(hi - f) mod 2^32`` are both below 2^31;
-- ``256 * P(y) > RATIO(x)^2 * P(x)``, where ``RATIO`` is ``XRATE[7:0]`` and
-  ``P(s) = re0^2 + im0^2 + re1^2 + im1^2`` of the last amplitude that tracking
-  sent for slot ``s`` (``amp_o`` of the tracking section). The E channel's
-  amplitude takes no part in ``P``, so the E channel never changes a
-  blanking decision.
+  ``(hi - f) mod 2^32`` are both below 2^31.
+
+An overlapping interval is an *interferer* of the window when ``P(y)`` is
+above 0 and
+
+``256 * P(y) > R^2 * P(x)``,
+
+where ``R`` is ``RATIO(x)`` (``XRATE[7:0]``), or ``min(RATIO(x), 16)`` when
+``y`` is in ``H(x)`` (below). ``P(s) = re0^2 + im0^2 + re1^2 + im1^2`` of the
+last amplitude that tracking sent for slot ``s`` (``amp_o`` of the tracking
+section). The E channel's amplitude takes no part in ``P``, so the E channel
+never changes a blanking decision.
 
 So with ``RATIO`` 48 (3.0) a pulse is blanked when the other station is more
-than three times stronger, in RMS over both loops. ``P(s)`` is 0 after reset
-and after the start token of ``s``, so a slot with no measurement yet is no
-one's interferer, and any measured interferer overlapping it counts. Both
-pulses of one station can be interferers of one window; each counts.
+than three times stronger, in RMS over both loops, and when the window's own
+power may hold the other station's pulse, as soon as the other station is the
+stronger one. Both pulses of one station can be interferers of one window;
+each counts.
+
+Held stations
+~~~~~~~~~~~~~
+
+A measured amplitude holds every pulse that lay in the slot's windows, so next
+to ``P(s)`` the unit keeps ``H(s)``, the set of slots whose pulses ``P(s)``
+may hold. It is built from a second set ``W(s)``:
+
+- when a window of ``x`` that is not lost leaves ``bg_xrate`` with ``blank``
+  0 (unchanged or with a cancel request), every slot with an interval that
+  overlaps the window joins ``W(x)``, whatever its power, its ``EN`` and its
+  disabled mark;
+- when an amplitude beat of ``s`` arrives, ``H(s)`` becomes ``W(s)`` and
+  ``W(s)`` is emptied, along with the update of ``P(s)`` and ``C(s)``.
+
+``P``, ``C``, ``H`` and ``W`` of a slot are 0 or empty after reset and after
+the slot's start token. Tracking sends a group's amplitude within about 8,000
+cycles of the group's last window, well before the slot's next group, so
+``H(s)`` names the slots that overlapped the windows of the group that set
+``P(s)``. A group whose windows were all blanked sends no amplitude and leaves
+``P(s)`` and ``H(s)`` as they were.
+
+A window of ``x`` that holds the pulse of ``y`` measures about
+``a(x) + rho a(y)``, where ``a`` is a station's own amplitude and ``rho`` is
+the correlation of the template with the pulse at the offset between the two
+pulses, relative to its peak, with ``|rho| <= 1``. For the standard pulse 60
+samples apart ``|rho|`` is about 0.6, so ``P(x)`` of a station 23 times weaker
+than ``y`` comes out at about half of ``P(y)``, and a test at ``RATIO`` would
+never find ``y``. With the same template on both slots, the window of ``y``
+holds the pulse of ``x`` with the conjugate ``rho``, so for two slots measured
+in each other's windows
+``P(y) - P(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. The order of the two
+powers is the order of the stations, but their ratio is not the stations'
+ratio, which is why the test drops to ratio 1 (``RATIO`` 16) for a slot in
+``H(x)``. Where two stations overlap in some groups only, a slot whose power
+comes from a group of free windows has an empty ``H`` and ``RATIO`` applies as
+set.
+
+A window of a slot whose ``P`` is 0 is neither blanked nor cancelled. Before
+its first amplitude the unit can't tell whether another station is the
+stronger, and blanking a stronger slot on its neighbour's power would keep it
+from ever being measured. Its overlapping slots still join ``W``, so its first
+amplitude is taken to hold them.
+
+As an example, take two stations on GRI 2,000 with one pulse, the second
+pulse 60 samples after the first and 23 times stronger in power, and ``RATIO``
+48 on both slots. Whichever slot is enabled or measured first, the window of
+each slot passes until both have a power, and both powers then hold the other
+station. From there on ``P(y) > P(x)`` blanks every window of ``x``, or
+cancels it under the cancel conditions below, while ``P(x) < P(y)`` lets the
+windows of ``y`` pass. With ``RATIO`` 255 on ``x`` the outcome is the same,
+because the ratio of two such powers says nothing about the stations' ratio.
+Between stations that overlap in some groups only, the weak slot's power from
+a group of free windows has an empty ``H`` and ``RATIO`` 255 (about 254 in
+power) lets a station 23 times stronger pass. A collision in the group right
+after one in which the weak window passed with the other pulse is decided at
+ratio 1, since that power holds the pulse.
 
 Outcome
 ~~~~~~~
@@ -1376,6 +1439,8 @@ Outcome
    * - job
      - leaves ``bg_xrate`` with
    * - token, or window with ``lost`` set
+     - no change
+   * - window of a slot whose ``P`` is 0
      - no change
    * - window without interferers
      - no change
@@ -1391,8 +1456,11 @@ disabled by a commit since the interval arrived, and ``y`` is within the
 cancel limit of ``x``: ``RATIO_CANCEL(x)`` (``XRATE[15:9]``, in 2^-3) is 0, or
 ``64 * P(y) <= RATIO_CANCEL(x)^2 * P(x)`` with ``P`` as in the interferer test.
 A second interferer, a source slot disabled since its pulse was predicted, or
-a source above the cancel limit therefore blanks the pulse. The cancel request
-is:
+a source above the cancel limit therefore blanks the pulse. Once windows of
+``x`` have been cancelled, ``P(x)`` holds the cancel residual, and where ``y``
+also holds ``x`` (``C(y)`` carries ``rho a(x)``) the subtraction takes away
+about ``|rho|^2`` of the pulse of ``x`` as well. The limit is taken on
+``P(x)`` as it is. The cancel request is:
 
 .. list-table::
    :header-rows: 1
@@ -1468,7 +1536,10 @@ accepted two or more cycles before that handshake is seen in full, and one
 accepted five or more cycles after it is not seen. For one accepted in
 between, each part of the decision may see the table before or after it. A
 write of ``XRATE_CTRL`` is treated the same way, from the cycle in which the
-register changes.
+register changes. In the other direction, the slots that a window adds to
+``W(x)`` are not taken into ``H(x)`` by an amplitude beat of ``x`` accepted
+two or more cycles before the window's handshake, and are taken by one
+accepted five or more cycles after it.
 
 .. list-table::
    :header-rows: 1
@@ -1504,19 +1575,21 @@ register changes.
        takes the job. Software must wait 2,000 cycles after the slot shows
        clear in ``SLOT_ENABLED`` before it rewrites that slot's template
    * - start token of a slot
-     - that slot's power and cancel amplitude become 0 for every job behind
-       the token; an amplitude beat of the slot accepted within five cycles
-       of the token may land before or after the clear
+     - that slot's power, cancel amplitude, ``H`` and ``W`` become 0 or empty
+       for every job behind the token, and the slots added to ``W`` by the
+       slot's windows ahead of the token are dropped; an amplitude beat of
+       the slot accepted within five cycles of the token may land before or
+       after the clear
    * - stored interval far in the past
      - an interval whose ``last`` is more than 2^24 samples before a passing
        window's ``lo`` is dropped, so it can never seem to overlap after the
        sample index wraps
 
-A reset clears the stored intervals, amplitudes, pulse counts and the copy of
-the settings, drops the jobs and samples in flight, and holds every ready
-output low while it lasts and for one cycle after. Without the canceller the
-blanking is unchanged, the cancel conditions never hold and the feed passes
-through untouched.
+A reset clears the stored intervals, amplitudes, held sets, pulse counts and
+the copy of the settings, drops the jobs and samples in flight, and holds
+every ready output low while it lasts and for one cycle after. Without the
+canceller the blanking is unchanged, the cancel conditions never hold and the
+feed passes through untouched.
 
 Outcomes where requests meet
 ----------------------------

@@ -2,9 +2,10 @@ bg_xrate: cross-rate blanking and canceller
 ============================================
 
 ``bg_xrate`` stands on the job stream between ``bg_sched`` and ``bg_corr``.
-It remembers where every slot's next pulses will be and how strong every
-tracked station is, and for each window it decides whether a stronger station
-of another id lands in it. Such a window is blanked, or, in the canceller
+It remembers where every slot's next pulses will be, how strong every
+tracked station is and which other stations' pulses lay in the windows it was
+measured in, and for each window it decides whether a stronger station of
+another id lands in it. Such a window is blanked, or, in the canceller
 build, carries a cancel request that the canceller carries out on the
 correlator's sample feed by subtracting the other station's reconstructed
 pulse. In the build with the E channel it also passes every predicted pulse
@@ -211,8 +212,11 @@ slot's ``EN`` is set in the active settings. The beat carries the interval's
 ``slot``, ``first`` and ``last`` and ``power``, the slot's ``P`` as the
 table holds it in the interval's handshake cycle, so an amplitude beat is
 seen by intervals that arrive three or more cycles after it, the same
-visibility as for a window. ``P`` is the blanking power over loops 0 and 1,
-0 after reset and after the slot's start token. Intervals of a slot that is
+visibility as for a window. ``P`` is the power of the interferer test, the
+last measured power over loops 0 and 1, 0 after reset and after the slot's
+start token. The held set ``H`` does not travel with it, so the power of a
+slot whose windows held a stronger station's pulse includes that pulse, and
+the slot is gated as a strong one, as is the stronger station itself. Intervals of a slot that is
 not enabled leave nothing, and ``bg_null`` takes one beat per cycle, so the
 stream needs no ready. An assertion checks that every beat follows an
 interval of its slot taken in the cycle before. Without the E channel
