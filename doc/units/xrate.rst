@@ -33,7 +33,8 @@ The unit has five parts, each a module of its own:
    * - ``bg_xrate_amp``
      - power ``P`` (loops 0 and 1) and the cancel amplitude ``C`` of every
        channel per slot, computed from the amplitude stream in a two-stage
-       pipeline
+       pipeline, and the held and pending sets ``H`` and ``W`` (one bit per
+       slot pair each)
    * - ``bg_xrate_decide``
      - the decision pipeline and the job FIFOs
    * - ``bg_xrate_cancel``
@@ -130,8 +131,8 @@ handshake cycle):
      - work
    * - 1
      - ``c + 1``
-     - window span, own ``P`` times ``RATIO`` and times ``RATIO_CANCEL``, own
-       station id and ``CANCEL_ALLOWED``
+     - window span, own ``P`` times ``RATIO`` and times ``RATIO_CANCEL``,
+       whether own ``P`` is 0, own ``H``, station id and ``CANCEL_ALLOWED``
    * - 2
      - ``c + 2``
      - overlap of the 128 stored intervals against the span, station ids,
@@ -139,26 +140,34 @@ handshake cycle):
        far-past entries
    * - 3
      - ``c + 3``
-     - ``256 * P(y) > threshold`` for the 32 slots
+     - for the 32 slots both ``256 * P(y) > threshold`` and
+       ``P(y) > P(x)``, the second taken where ``y`` is in ``H(x)`` and
+       ``RATIO`` is 16 or more; the slots that overlap
    * - 4
      - ``c + 4``
      - interferer count (none, one, more) and the one-hot select
    * - 5
      - ``c + 5``
      - the interferer's entry, enable, power and cancel amplitude; cancel
-       conditions with the cancel limit; tap-0 sample of the source
+       conditions with the cancel limit; no blank or cancel when own ``P``
+       is 0; tap-0 sample of the source
    * - 6
      - ``c + 6``
-     - offset; the decision is written into the decision FIFO
+     - offset; the decision is written into the decision FIFO; an unblanked
+       window's overlapping slots are added to its ``W``
 
 The job is valid on ``job_o`` in cycle ``c + 7`` when the FIFOs are empty, and
 a stream of jobs passes at one per cycle. A start token clears its slot's
 ``P`` and ``C`` when it leaves stage 5; windows behind it that read the table
 earlier see the clear through a compare with the tokens in the stages ahead,
-so the clear is exact in job order. The other inputs update the tables in
-the cycle after their handshake (intervals, settings), two cycles after it
-(the disabled mark) and three cycles after it (amplitudes), which gives the
-visibility rule of the interface specification.
+so the clear is exact in job order. The same token empties the slot's ``H``
+and ``W``, and it wins over the window one stage ahead of it, which adds to
+``W`` in the same cycle. The other inputs update the tables in the cycle after
+their handshake (intervals, settings), two cycles after it (the disabled mark)
+and three cycles after it (amplitudes, which also move ``W`` into ``H``),
+which gives the visibility rule of the interface specification. An amplitude
+beat in the cycle of a window's ``W`` update takes that window's slots, so a
+beat accepted four or more cycles after the window's handshake holds them.
 
 The canceller takes the tap address from ``feed_i`` in the beat's own cycle
 and returns the beat five cycles later: the tap with its code sign is
@@ -174,11 +183,14 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 91,647 cells, 21,307 of
-them registers, and meets the 3,125 ps clock with 30 ps to spare. Most of the
-registers hold the tables (about 14,800 bits for 32 slots, of which 8,192 are
-the four intervals per slot and 3,072 the cancel amplitudes of three
-channels) and the eight-entry payload FIFO.
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 100,020 cells, 23,598
+of them registers, and meets the 3,125 ps clock with 4 ps to spare by the
+synthesis estimate, which trades spare time for area (a build for speed would
+have about 900 ps). The latest path is the threshold product of stage 2. Most
+of the registers hold the tables (about 16,900 bits for 32 slots, of which
+8,192 are the four intervals per slot, 3,072 the cancel amplitudes of three
+channels and 2,048 the held and pending sets) and the eight-entry payload
+FIFO.
 
 Four intervals per slot are enough because a slot's fourth interval after a
 pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
@@ -238,6 +250,7 @@ Reset
 
 ``rst_ni`` clears the settings copy, the interval entries and their marks,
 the pulse counters and parities, the power and cancel-amplitude table, the
+held and pending sets, the
 stage valids, both FIFOs, the canceller's valids and ``gate_valid_o``. Jobs and feed beats in
 flight are dropped. The interval values and the payload data are not
 cleared, because every use is qualified by a cleared valid bit.
@@ -249,14 +262,15 @@ The testbenches in ``dv/xrate`` check the unit against a model written from
 the interface specification inside the testbench. Events on the settings,
 interval and amplitude ports are kept at least two cycles before and five
 cycles after each job handshake, so every outcome is exact; jobs come in
-bursts and the output has random back-pressure. Each test also checks that
-its scenario produced the outcomes it is meant to cover, so it cannot pass
-on a unit that blanks or cancels nothing. Every amplitude beat also carries a
-random E channel amplitude, which must reach ``cancel.amp2`` by the gain rule
-and must not change ``P``, and the model predicts every gate beat: in the
-default build each test requires at least five gate beats and one with a
-nonzero power, the random and reset tests also an interval of a disabled
-slot that is not gated, and the reduced build requires none.
+bursts and the output has random back-pressure. Each test also checks that its
+scenario produced the outcomes it is meant to cover, so it cannot pass on a
+unit that blanks or cancels nothing. The model keeps ``H`` and ``W`` by the
+interface's rule. Every amplitude beat also carries a random E channel
+amplitude, which must reach ``cancel.amp2`` by the gain rule and must not
+change ``P``, and the model predicts every gate beat: in the default build
+each test requires at least five gate beats and one with a nonzero power, the
+random and reset tests also an interval of a disabled slot that is not gated,
+and the reduced build requires none.
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +320,17 @@ slot that is not gated, and the reduced build requires none.
      - reset in the middle of a job burst, every input offered in the first
        cycle after the release (none taken) and taken once in the next, then
        random traffic again
+   * - ``xrate_hold``
+     - two stations on GRI 2,000 with one pulse, 60 samples apart and 23
+       times apart in power, so that every window holds the other pulse;
+       the testbench makes each amplitude as tracking would (a passed window
+       holds 0.63 of the other pulse, a cancelled one 0.63 of what the
+       subtraction leaves, a blanked group sends none). Committed together
+       at ``RATIO`` 48 and 255, the strong slot tracked first with the weak
+       one enabled later (``RATIO_CANCEL`` 100), and the weak slot tracked
+       first with the strong one enabled later; from the group after both
+       have started, every weak window must be blanked (cancelled where the
+       canceller is built) and every strong one must pass
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in

@@ -34,6 +34,9 @@ module tb_xrate #(
   int unsigned seen_missed = 0;
   int unsigned seen_overlaps = 0;
   int unsigned seen_cancel_e = 0;
+  int unsigned seen_held = 0;
+  int unsigned seen_unmeasured = 0;
+  int unsigned settled_checked = 0;
   int unsigned gates_checked = 0;
   int unsigned gates_powered = 0;
   int unsigned gates_skipped = 0;
@@ -124,6 +127,9 @@ module tb_xrate #(
   // Every interval ever sent, to check that the kept ones are enough
   entry_t m_history[Slots][$];
   longint m_power[Slots];
+  // Slots that the power may hold, and those gathered since the slot's last amplitude
+  bit [Slots-1:0] m_held[Slots];
+  bit [Slots-1:0] m_pending[Slots];
   // Cancel amplitudes re, im of loop 0, loop 1 and the E channel
   int m_camp[Slots][6];
   // Gate beats due, in interval order
@@ -147,6 +153,8 @@ module tb_xrate #(
       m_history[s].delete();
       m_limit[s] = 0;
       m_power[s] = 0;
+      m_held[s] = '0;
+      m_pending[s] = '0;
       for (int i = 0; i < 6; i++) m_camp[s][i] = 0;
     end
     m_gates.delete();
@@ -219,6 +227,8 @@ module tb_xrate #(
     int all[6] = '{parts[0], parts[1], parts[2], parts[3], e_re, e_im};
     m_power[slot] = 0;
     for (int i = 0; i < 4; i++) m_power[slot] += longint'(parts[i]) * longint'(parts[i]);
+    m_held[slot] = m_pending[slot];
+    m_pending[slot] = '0;
     for (int i = 0; i < 6; i++) begin
       m_camp[slot][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
           clamp_amp(floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
@@ -232,6 +242,13 @@ module tb_xrate #(
     return (a < 32'h8000_0000) && (b < 32'h8000_0000);
   endfunction
 
+  // Interferer test: the ratio drops to 1.0 against a slot that the window's power may hold
+  function automatic bit louder(int x, int y);
+    longint r = longint'(m_ratio[x]);
+    if (m_held[x][y] && r > 16) r = 16;
+    return m_power[y] * 256 > r * r * m_power[x];
+  endfunction
+
   // Outcome of one job, and the state change it causes
   function automatic bg_job_t model_job(bg_job_t job);
     bg_job_t out = job;
@@ -243,9 +260,14 @@ module tb_xrate #(
     int src = 0;
     int src_entry = 0;
     int count_all = 0;
+    bit [Slots-1:0] near = '0;
+    bit [Slots-1:0] pending_before = m_pending[x];
+    bit wide = 0;
     out.cancel = '0;
     if (job.kind == BG_JOB_TOKEN && job.start) begin
       m_power[x] = 0;
+      m_held[x] = '0;
+      m_pending[x] = '0;
       for (int i = 0; i < 6; i++) m_camp[x][i] = 0;
       seen_clear++;
     end
@@ -258,10 +280,14 @@ module tb_xrate #(
         if (y != x && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
           if (m_station[y] == m_station[x]) begin
             seen_same_id++;
-          end else if (m_power[y] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_power[x]) begin
-            count++;
-            src = y;
-            src_entry = i;
+          end else begin
+            near[y] = 1;
+            if (louder(x, y)) begin
+              count++;
+              src = y;
+              src_entry = i;
+              if (!(m_power[y] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_power[x])) wide = 1;
+            end
           end
         end
       end
@@ -270,10 +296,8 @@ module tb_xrate #(
     for (int y = 0; y < Slots; y++) begin
       for (int i = 0; i < m_history[y].size(); i++) begin
         int signed after = int'(m_history[y][i].last - lo);
-        if (y != x && after >= -(1 << 24) && overlap(
-                m_history[y][i].first, m_history[y][i].last, lo, hi
-            ) && m_station[y] != m_station[x] &&
-                m_power[y] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_power[x])
+        bit hit = overlap(m_history[y][i].first, m_history[y][i].last, lo, hi);
+        if (y != x && after >= -(1 << 24) && hit && m_station[y] != m_station[x] && louder(x, y))
           count_all++;
       end
     end
@@ -286,7 +310,15 @@ module tb_xrate #(
         if (after < -(1 << 24)) m_entries[y].delete(i);
       end
     end
+    // Every window that leaves unblanked adds the slots that overlapped it to the pending set
+    if (!job.blank) m_pending[x] |= near;
     if (count == 0) return out;
+    // A slot without a power passes whatever overlaps it
+    if (m_power[x] == 0) begin
+      seen_unmeasured++;
+      return out;
+    end
+    if (wide) seen_held++;
     if (count > 1) seen_multi++;
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
         && !m_entries[src][src_entry].gone && m_limit[x] != 0
@@ -312,6 +344,7 @@ module tb_xrate #(
     end else begin
       if (count == 1 && m_entries[src][src_entry].gone) seen_gone++;
       out.blank = 1;
+      m_pending[x] = pending_before;
       seen_blank++;
     end
     return out;
@@ -321,6 +354,7 @@ module tb_xrate #(
   // Drivers; each waits for its handshake, and events keep the gaps that make the order exact
   // ---------------------------------------------------------------------------------------------
   bg_job_t expected[$];
+  bg_job_t last_decided;
   int unsigned ready_percent = 100;
   bit in_reset = 0;
 
@@ -404,7 +438,8 @@ module tb_xrate #(
       job_in = jobs[i];
       @(posedge clk);
       while (!job_in_ready) @(posedge clk);
-      expected.push_back(model_job(jobs[i]));
+      last_decided = model_job(jobs[i]);
+      expected.push_back(last_decided);
       @(negedge clk);
       job_in_valid = 0;
     end
@@ -724,6 +759,130 @@ module tb_xrate #(
         end
       endcase
     end
+  endtask
+
+
+  // Two stations on GRI 2,000 with one pulse, the second 60 samples later and about 23 times
+  // stronger, so every window of each slot holds the other's pulse. The amplitudes are made as
+  // tracking would measure them: a window that passes holds rho = 0.63 of the other pulse, a
+  // cancelled one rho times what the subtraction leaves of it, and a blanked group sends none.
+  // Slot x starts in group start_x and slot y in group start_y; from the group after both have
+  // started, every window of x must be blanked (cancelled when cancel_x) and every one of y pass.
+  // These outcomes are the model's, and the output monitor holds the unit to them job by job.
+  task automatic run_hold_case(int x, int y, int ratio_x, bit cancel_x, int limit_x, int start_x,
+                               int start_y, int groups, int unsigned base);
+    localparam int RhoNum = 63;
+    localparam int RhoDen = 100;
+    localparam int TrackPt = 40;
+    int own[Slots][4];
+    event_t events[$];
+    int settle = ((start_x > start_y) ? start_x : start_y) + 1;
+    int outcome[Slots][int];
+    int cancel_left[Slots][int][4];
+    own[x] = '{2500, 40, 750, -30};
+    own[y] = '{12000, -150, 3600, 90};
+    foreach (own[s]) if (s != x && s != y) own[s] = '{0, 0, 0, 0};
+    for (int k = 0; k < groups; k++) begin
+      foreach (own[s]) begin
+        if ((s == x && k >= start_x) || (s == y && k >= start_y)) begin
+          event_t ev = '{default: 0};
+          int unsigned t0 = base + 2000 * k + ((s == y) ? 60 : 0) - TrackPt;
+          int unsigned m0 = ((t0 << 4) + FeDelayQ4) / 64 - 8;
+          ev.slot  = s;
+          ev.group = k;
+          if (k == ((s == x) ? start_x : start_y)) begin
+            ev.kind   = 4;
+            ev.time_n = longint'(t0) - 600;
+            events.push_back(ev);
+          end
+          ev.kind   = 1;
+          ev.start  = (k == ((s == x) ? start_x : start_y));
+          ev.time_n = longint'(t0) - 500;
+          events.push_back(ev);
+          ev.kind   = 0;
+          ev.start  = 0;
+          ev.first  = t0;
+          ev.last   = t0 + 255;
+          ev.time_n = longint'(t0) - 384;
+          events.push_back(ev);
+          ev.kind = 2;
+          ev.m0 = m0;
+          ev.time_n = 4 * (longint'(m0) + 78) + 8;
+          events.push_back(ev);
+          // the amplitude of x comes before the window of y, so x is measured first
+          ev.kind = 3;
+          ev.time_n += 20;
+          events.push_back(ev);
+        end
+      end
+    end
+    foreach (events[i]) events[i].order = i;
+    events.sort() with (item.time_n * 4096 + item.order);
+    foreach (events[i]) begin
+      int s = events[i].slot;
+      int k = events[i].group;
+      int other = (s == x) ? y : x;
+      case (events[i].kind)
+        4: begin
+          if (s == x) begin
+            send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), 0, xrate_word(
+                        ratio_x, cancel_x, 2048, limit_x));
+          end else begin
+            send_commit(y, ctrl_word(1, 0, 8'h31 + y, 1), 0, xrate_word(48, 0, 2048));
+          end
+        end
+        0: send_interval(s, events[i].first, events[i].last);
+        1: begin
+          bg_job_t jobs[$];
+          jobs.push_back(token_job(s, events[i].start));
+          send_jobs(jobs);
+        end
+        2: begin
+          send_window(s, events[i].m0, 64);
+          outcome[s][k] = last_decided.blank ? 1 : (last_decided.cancel.en ? 2 : 0);
+          cancel_left[s][k] = '{
+              int'($signed(last_decided.cancel.amp0.re)),
+              int'($signed(last_decided.cancel.amp0.im)),
+              int'($signed(last_decided.cancel.amp1.re)),
+              int'($signed(last_decided.cancel.amp1.im))
+          };
+          if (k >= settle) begin
+            bit want = (s == x) ? (outcome[s][k] == ((cancel_x && CancelBuilt) ? 2 : 1))
+                : (outcome[s][k] == 0);
+            settled_checked++;
+            if (!want) begin
+              $error("%s: slot %0d group %0d: outcome %0d (0 pass, 1 blank, 2 cancel)", NAME, s, k,
+                     outcome[s][k]);
+              errors++;
+            end
+          end
+        end
+        default: begin
+          // tracking sends no amplitude for a blanked group
+          if (outcome[s][k] != 1) begin
+            int parts[4];
+            for (int c = 0; c < 4; c++) begin
+              int left = own[other][c] - ((outcome[s][k] == 2) ? cancel_left[s][k][c] : 0);
+              int noise = int'($urandom_range(20)) - 10;
+              parts[c] = own[s][c] + left * RhoNum / RhoDen + noise;
+            end
+            send_amp(s, parts);
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // The pair measured or enabled in either order, at ratios 3.0 and 15.9, with cancelling
+  task automatic run_hold();
+    set_glb(0, 1);
+    // committed together, x measured first
+    run_hold_case(0, 1, 48, 0, 0, 0, 0, 8, 32'd100_000);
+    run_hold_case(2, 3, 255, 0, 0, 0, 0, 8, 32'd200_000);
+    // y tracked first, x enabled later with a cancel limit of 12.5
+    run_hold_case(4, 5, 48, 1, 100, 3, 0, 9, 32'd300_000);
+    // x tracked first while y is on the air, y enabled later
+    run_hold_case(6, 7, 48, 1, 0, 0, 2, 8, 32'd400_000);
   endtask
 
   // Ratio and guard boundaries, one window at a time
@@ -1080,6 +1239,7 @@ module tb_xrate #(
       "random":  run_random(4000);
       "burst":   run_burst();
       "reset":   run_reset();
+      "hold":    run_hold();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -1122,6 +1282,14 @@ module tb_xrate #(
           errors++;
         end
       end
+      "hold": begin
+        if (settled_checked < 40 || seen_held < 10 || seen_unmeasured < 4
+            || (CancelBuilt && seen_cancel < 8)) begin
+          $error("%s: scenario too weak: settled %0d held %0d unmeasured %0d cancel %0d", NAME,
+                 settled_checked, seen_held, seen_unmeasured, seen_cancel);
+          errors++;
+        end
+      end
       "random", "reset", "burst", "ratio": begin
         if (seen_blank < 10 || (CancelBuilt && seen_cancel < 10 && (TEST == "random" || TEST == "reset"))) begin
           $error("%s: scenario too weak: blank %0d cancel %0d", NAME, seen_blank, seen_cancel);
@@ -1153,9 +1321,10 @@ module tb_xrate #(
       errors++;
     end
     $display(
-        "%s: %0d jobs checked, blank %0d, cancel %0d (%0d with amp2), multi %0d, r6 %0d, clears %0d, limited %0d, missed %0d, gate %0d (%0d with power, %0d intervals not gated)",
+        "%s: %0d jobs checked, blank %0d, cancel %0d (%0d with amp2), multi %0d, r6 %0d, clears %0d, limited %0d, missed %0d, held %0d, unmeasured %0d, settled %0d, gate %0d (%0d with power, %0d intervals not gated)",
         NAME, checked, seen_blank, seen_cancel, seen_cancel_e, seen_multi, seen_r6, seen_clear,
-        seen_limit, seen_missed, gates_checked, gates_powered, gates_skipped);
+        seen_limit, seen_missed, seen_held, seen_unmeasured, settled_checked, gates_checked,
+        gates_powered, gates_skipped);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
     $finish;

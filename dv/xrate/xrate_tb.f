@@ -10,3 +10,4 @@ dv/xrate/tb_xrate_burst.sv
 dv/xrate/tb_xrate_reset.sv
 dv/xrate/tb_xrate_random_seed2.sv
 dv/xrate/tb_xrate_dense.sv
+dv/xrate/tb_xrate_hold.sv

@@ -1,10 +1,10 @@
 // Cross-rate unit between the scheduler's job queue and the correlator. It keeps the predicted
-// pulse intervals and tracked amplitudes of every slot and decides for each window whether a
-// stronger station of another id overlaps it: such a window is blanked, or, with the canceller
-// built and enabled, gets a cancel request that the canceller on the correlator's sample feed
-// carries out by subtracting that station's reconstructed pulse. With the E channel built, it
-// also passes every predicted interval of an enabled slot, with the slot's power, to the nulling
-// unit's gate.
+// pulse intervals and tracked amplitudes of every slot, with the stations each amplitude may
+// hold, and decides for each window whether a stronger station of another id overlaps it: such a
+// window is blanked, or, with the canceller built and enabled, gets a cancel request that the
+// canceller on the correlator's sample feed carries out by subtracting that station's
+// reconstructed pulse. With the E channel built, it also passes every predicted interval of an
+// enabled slot, with the slot's power, to the nulling unit's gate.
 module bg_xrate #(
     parameter  bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             glb_t       = bg_pkg::bg_glb_t,
@@ -153,6 +153,10 @@ module bg_xrate #(
   bg_cplx16_t [Slots-1:0][BG_CHANS-1:0] cancel_amp;
   logic clear;
   logic [BG_SLOT_W-1:0] clear_slot;
+  logic [Slots-1:0][Slots-1:0] held;
+  logic seen;
+  logic [BG_SLOT_W-1:0] seen_slot;
+  logic [Slots-1:0] seen_mask;
 
   bg_xrate_amp #(
       .CFG  (CFG),
@@ -167,8 +171,12 @@ module bg_xrate #(
       .gain_i      (gain),
       .clear_i     (clear),
       .clear_slot_i(clear_slot),
+      .seen_i      (seen),
+      .seen_slot_i (seen_slot),
+      .seen_mask_i (seen_mask),
       .power_o     (power),
-      .cancel_amp_o(cancel_amp)
+      .cancel_amp_o(cancel_amp),
+      .held_o      (held)
   );
 
   // Decision
@@ -202,8 +210,12 @@ module bg_xrate #(
       .expire_o      (expire),
       .power_i       (power),
       .cancel_amp_i  (cancel_amp),
+      .held_i        (held),
       .clear_o       (clear),
-      .clear_slot_o  (clear_slot)
+      .clear_slot_o  (clear_slot),
+      .seen_o        (seen),
+      .seen_slot_o   (seen_slot),
+      .seen_mask_o   (seen_mask)
   );
 
   // Canceller, or a wire when it is not built

@@ -1,7 +1,9 @@
 // Per-slot amplitude table. Each amplitude beat from tracking is turned into the power used by the
 // blanking compare (loops 0 and 1 only) and into the per-channel cancel amplitude (the tracked
-// amplitude times the slot's cancel gain), and both are written two cycles after the beat. A
-// slot's start token clears its entry.
+// amplitude times the slot's cancel gain), and both are written two cycles after the beat. Next to
+// them we keep the slots whose pulses the power may hold: the decision reports the slots that
+// overlapped every window it let through, they gather in a pending set, and the amplitude beat
+// moves that set into the held set. A slot's start token clears its entry.
 module bg_xrate_amp #(
     parameter  bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             amp_t  = bg_pkg::bg_amp_t,
@@ -17,8 +19,12 @@ module bg_xrate_amp #(
     input  logic               [ bg_pkg::BG_SLOTS-1:0][           GainW-1:0] gain_i,
     input  logic                                                             clear_i,
     input  logic               [bg_pkg::BG_SLOT_W-1:0]                       clear_slot_i,
+    input  logic                                                             seen_i,
+    input  logic               [bg_pkg::BG_SLOT_W-1:0]                       seen_slot_i,
+    input  logic               [ bg_pkg::BG_SLOTS-1:0]                       seen_mask_i,
     output logic               [ bg_pkg::BG_SLOTS-1:0][          PowerW-1:0] power_o,
-    output bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_o
+    output bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_o,
+    output logic               [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_SLOTS-1:0] held_o
 );
 
   import bg_pkg::*;
@@ -124,7 +130,37 @@ module bg_xrate_amp #(
     end
   end
 
+  // Held and pending sets. A window reported in the cycle of the amplitude beat counts for that
+  // beat. A start token clears both sets, and it wins over a window of its slot reported in the
+  // same cycle, because that window was ahead of the token in the job stream.
+  logic [BG_SLOTS-1:0][BG_SLOTS-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      held_o    <= '0;
+    end else begin
+      for (int s = 0; s < BG_SLOTS; s++) begin
+        logic [BG_SLOTS-1:0] joined;
+        joined = (seen_i && (seen_slot_i == BG_SLOT_W'(s))) ? seen_mask_i : '0;
+        if (a2_valid_q && (a2_slot_q == BG_SLOT_W'(s))) begin
+          held_o[s]    <= pending_q[s] | joined;
+          pending_q[s] <= '0;
+        end else if (clear_i && (clear_slot_i == BG_SLOT_W'(s))) begin
+          held_o[s]    <= '0;
+          pending_q[s] <= '0;
+        end else begin
+          pending_q[s] <= pending_q[s] | joined;
+        end
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
+  a_never_holds_itself :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seen_i |-> !seen_mask_i[seen_slot_i])
+  else $error("a window reported its own slot as overlapping");
+
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !amp_ready_o)
   else $error("amplitude ready during reset");

@@ -1,9 +1,11 @@
 // Blanking and cancel decision for the job stream. A window is compared against the KEEP stored
 // intervals of every slot at once: an interval of another station that overlaps the window plus
 // the guard, from a station whose power exceeds the window's own times the squared ratio, is an
-// interferer. One interferer is cancelled when the canceller may be used and the source is within
-// the cancel limit, and any other outcome with interferers blanks the pulse. Jobs wait in a FIFO
-// while their decision runs alongside.
+// interferer. The ratio drops to 1 for a station that the window's own power may hold. One
+// interferer is cancelled when the canceller may be used and the source is within the cancel
+// limit, and any other outcome with interferers blanks the pulse, except for a slot without a
+// power, which always passes. Every window that leaves unblanked reports the slots that overlapped
+// it, and jobs wait in a FIFO while their decision runs alongside.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t       = bg_pkg::bg_job_t,
@@ -40,8 +42,12 @@ module bg_xrate_decide #(
     output logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] expire_o,
     input logic [bg_pkg::BG_SLOTS-1:0][PowerW-1:0] power_i,
     input bg_pkg::bg_cplx16_t [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_SLOTS-1:0] held_i,
     output logic clear_o,
-    output logic [bg_pkg::BG_SLOT_W-1:0] clear_slot_o
+    output logic [bg_pkg::BG_SLOT_W-1:0] clear_slot_o,
+    output logic seen_o,
+    output logic [bg_pkg::BG_SLOT_W-1:0] seen_slot_o,
+    output logic [bg_pkg::BG_SLOTS-1:0] seen_mask_o
 );
 
   import bg_pkg::*;
@@ -62,6 +68,8 @@ module bg_xrate_decide #(
   // Entries further back than this from a window start are dropped, so that an interval that
   // has not been refreshed for 2^31 samples can never appear to overlap after the index wraps
   localparam int unsigned ExpireBits = 24;
+  // RATIO of 1.0 in 2^-4, the highest ratio used against a held station
+  localparam int unsigned RatioOne = 16;
 
   typedef struct packed {
     logic       blank;
@@ -107,6 +115,7 @@ module bg_xrate_decide #(
   // Stage 1: window span and own threshold
   logic s1_valid_q;
   logic s1_window_q;
+  logic s1_blanked_q;
   logic s1_start_q;
   logic [BG_SLOT_W-1:0] s1_slot_q;
   logic [IdxW-1:0] s1_m0_q;
@@ -122,11 +131,12 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      s1_window_q <= (job_i.kind == BG_JOB_WINDOW) && !job_i.lost;
-      s1_start_q  <= (job_i.kind == BG_JOB_TOKEN) && job_i.start;
-      s1_slot_q   <= job_i.slot;
-      s1_m0_q     <= job_i.m0;
-      s1_ntaps_q  <= job_i.ntaps;
+      s1_window_q  <= (job_i.kind == BG_JOB_WINDOW) && !job_i.lost;
+      s1_blanked_q <= job_i.blank;
+      s1_start_q   <= (job_i.kind == BG_JOB_TOKEN) && job_i.start;
+      s1_slot_q    <= job_i.slot;
+      s1_m0_q      <= job_i.m0;
+      s1_ntaps_q   <= job_i.ntaps;
     end
   end
 
@@ -136,21 +146,28 @@ module bg_xrate_decide #(
   logic [PowerW+7:0] s1_scaled;
   logic [PowerW+LimitW-1:0] s1_limit_scaled;
   logic s1_cleared;
+  logic [PowerW-1:0] s1_power;
+  logic s1_unmeasured;
 
   assign s1_ntaps = ((s1_ntaps_q == '0) || (s1_ntaps_q > (BG_TAP_W + 1)'(BG_TAPS)))
                     ? (BG_TAP_W + 1)'(BG_TAPS) : s1_ntaps_q;
   assign s1_lo = (s1_m0_q << 2) - IdxW'(FeDelay) - IdxW'(guard_i);
   assign s1_hi = ((s1_m0_q + IdxW'(WindowExtra) + IdxW'(s1_ntaps)) << 2) + IdxW'(3) - IdxW'(FeDelay)
                  + IdxW'(guard_i);
-  assign s1_scaled = s1_cleared ? '0
-                     : (PowerW + 8)'(power_i[s1_slot_q]) * (PowerW + 8)'(ratio_i[s1_slot_q]);
-  assign s1_limit_scaled = s1_cleared ? '0
-                           : (PowerW + LimitW)'(power_i[s1_slot_q])
-                             * (PowerW + LimitW)'(cancel_limit_i[s1_slot_q]);
+  assign s1_power = s1_cleared ? '0 : power_i[s1_slot_q];
+  assign s1_unmeasured = (s1_power == '0);
+  assign s1_scaled = (PowerW + 8)'(s1_power) * (PowerW + 8)'(ratio_i[s1_slot_q]);
+  assign s1_limit_scaled = (PowerW + LimitW)'(s1_power)
+                           * (PowerW + LimitW)'(cancel_limit_i[s1_slot_q]);
 
   logic s2_valid_q;
   logic s2_start_q;
   logic s2_window_q;
+  logic s2_blanked_q;
+  logic s2_unmeasured_q;
+  logic [PowerW-1:0] s2_power_q;
+  logic s2_capped_q;
+  logic [Slots-1:0] s2_held_q;
   logic [BG_SLOT_W-1:0] s2_slot_q;
   logic [OffsetW-1:0] s2_m0_q;
   logic [IdxW-1:0] s2_lo_q;
@@ -174,6 +191,11 @@ module bg_xrate_decide #(
     if (s1_valid_q) begin
       s2_start_q        <= s1_start_q;
       s2_window_q       <= s1_window_q;
+      s2_blanked_q      <= s1_blanked_q;
+      s2_unmeasured_q   <= s1_unmeasured;
+      s2_power_q        <= s1_power;
+      s2_capped_q       <= (ratio_i[s1_slot_q] >= RatioW'(RatioOne));
+      s2_held_q         <= held_i[s1_slot_q];
       s2_slot_q         <= s1_slot_q;
       s2_m0_q           <= s1_m0_q[OffsetW-1:0];
       s2_lo_q           <= s1_lo;
@@ -216,6 +238,11 @@ module bg_xrate_decide #(
   logic s3_start_q;
   logic [BG_SLOT_W-1:0] s3_slot_q;
   logic s3_window_q;
+  logic s3_blanked_q;
+  logic s3_unmeasured_q;
+  logic [PowerW-1:0] s3_power_q;
+  logic s3_capped_q;
+  logic [Slots-1:0] s3_held_q;
   logic [OffsetW-1:0] s3_m0_q;
   logic s3_allow_q;
   logic [Slots-1:0][KEEP-1:0] s3_overlap_q;
@@ -236,6 +263,11 @@ module bg_xrate_decide #(
       s3_start_q           <= s2_start_q;
       s3_slot_q            <= s2_slot_q;
       s3_window_q          <= s2_window_q;
+      s3_blanked_q         <= s2_blanked_q;
+      s3_unmeasured_q      <= s2_unmeasured_q;
+      s3_power_q           <= s2_power_q;
+      s3_capped_q          <= s2_capped_q;
+      s3_held_q            <= s2_held_q;
       s3_m0_q              <= s2_m0_q;
       s3_allow_q           <= s2_allow_q;
       s3_overlap_q         <= s2_overlap;
@@ -245,23 +277,32 @@ module bg_xrate_decide #(
     end
   end
 
-  // Stage 3: power compare
+  // Stage 3: power compare, at ratio 1 against a station that the window's own power may hold
   logic [Entries-1:0] s3_interferer;
   logic [  Slots-1:0] s3_cleared;
+  logic [  Slots-1:0] s3_near;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
+      logic louder_set;
+      logic louder_one;
       logic louder;
-      louder = ThrW'({power_i[s], 8'd0}) > s3_threshold_q && !s3_cleared[s];
+      louder_set = ThrW'({power_i[s], 8'd0}) > s3_threshold_q;
+      louder_one = power_i[s] > s3_power_q;
+      louder = ((s3_held_q[s] && s3_capped_q) ? louder_one : louder_set) && !s3_cleared[s];
       for (int e = 0; e < KEEP; e++) begin
         s3_interferer[KEEP*s+e] = s3_window_q && s3_overlap_q[s][e] && louder;
       end
+      s3_near[s] = |s3_overlap_q[s];
     end
   end
 
   logic s4_valid_q;
   logic s4_start_q;
   logic [BG_SLOT_W-1:0] s4_slot_q;
+  logic s4_measure_q;
+  logic s4_unmeasured_q;
+  logic [Slots-1:0] s4_near_q;
   logic [OffsetW-1:0] s4_m0_q;
   logic s4_allow_q;
   logic [Entries-1:0] s4_interferer_q;
@@ -280,6 +321,9 @@ module bg_xrate_decide #(
     if (s3_valid_q) begin
       s4_start_q           <= s3_start_q;
       s4_slot_q            <= s3_slot_q;
+      s4_measure_q         <= s3_window_q && !s3_blanked_q;
+      s4_unmeasured_q      <= s3_unmeasured_q;
+      s4_near_q            <= s3_near;
       s4_m0_q              <= s3_m0_q;
       s4_allow_q           <= s3_allow_q;
       s4_interferer_q      <= s3_interferer;
@@ -306,6 +350,9 @@ module bg_xrate_decide #(
   logic s5_valid_q;
   logic s5_start_q;
   logic [BG_SLOT_W-1:0] s5_slot_q;
+  logic s5_measure_q;
+  logic s5_unmeasured_q;
+  logic [Slots-1:0] s5_near_q;
   logic s5_any_q;
   logic s5_multi_q;
   logic [EntryW-1:0] s5_select_q;
@@ -326,6 +373,9 @@ module bg_xrate_decide #(
     if (s4_valid_q) begin
       s5_start_q           <= s4_start_q;
       s5_slot_q            <= s4_slot_q;
+      s5_measure_q         <= s4_measure_q;
+      s5_unmeasured_q      <= s4_unmeasured_q;
+      s5_near_q            <= s4_near_q;
       s5_any_q             <= s4_any;
       s5_multi_q           <= s4_multi;
       s5_select_q          <= s4_select;
@@ -342,6 +392,7 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s5_sample;
   logic s5_cancel;
   logic s5_within;
+  logic s5_blank;
 
   assign s5_source = s5_select_q[EntryW-1:PtrW];
   assign s5_entry = s5_select_q[PtrW-1:0];
@@ -351,12 +402,19 @@ module bg_xrate_decide #(
   // Above the cancel limit the canceller's residual would exceed the window's own pulse
   assign s5_within = !s5_limit_on_q
                      || (LimitThrW'({power_i[s5_source], LimitScale'(0)}) <= s5_limit_threshold_q);
+  // A slot without a power passes whatever overlaps it, since we can't yet tell which is stronger
   assign s5_cancel = CFG.cancel_en && cancel_en_i && s5_allow_q && s5_any_q && !s5_multi_q
-                     && !int_gone_i[s5_source][s5_entry] && en_i[s5_source] && s5_within;
+                     && !int_gone_i[s5_source][s5_entry] && en_i[s5_source] && s5_within
+                     && !s5_unmeasured_q;
+  assign s5_blank = s5_any_q && !s5_cancel && !s5_unmeasured_q;
 
   logic s6_valid_q;
   logic s6_blank_q;
   logic s6_cancel_q;
+  logic s6_seen_q;
+  logic [BG_SLOT_W-1:0] s6_slot_q;
+  logic [Slots-1:0] s6_near_q;
+  logic s6_unmeasured_q;
   logic [BG_SLOT_W-1:0] s6_source_q;
   logic s6_code_neg_q;
   logic [OffsetW-1:0] s6_place_q;
@@ -373,13 +431,17 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s5_valid_q) begin
-      s6_blank_q    <= s5_any_q && !s5_cancel;
-      s6_cancel_q   <= s5_cancel;
-      s6_source_q   <= s5_source;
-      s6_code_neg_q <= int_code_neg_i[s5_source][s5_entry];
-      s6_place_q    <= s5_sample;
-      s6_m0_q       <= s5_m0_q;
-      s6_amp_q      <= cancel_amp_i[s5_source];
+      s6_blank_q      <= s5_blank;
+      s6_cancel_q     <= s5_cancel;
+      s6_seen_q       <= s5_measure_q && !s5_blank;
+      s6_slot_q       <= s5_slot_q;
+      s6_near_q       <= s5_near_q;
+      s6_unmeasured_q <= s5_unmeasured_q;
+      s6_source_q     <= s5_source;
+      s6_code_neg_q   <= int_code_neg_i[s5_source][s5_entry];
+      s6_place_q      <= s5_sample;
+      s6_m0_q         <= s5_m0_q;
+      s6_amp_q        <= cancel_amp_i[s5_source];
     end
   end
 
@@ -431,6 +493,11 @@ module bg_xrate_decide #(
 
   assign clear_o = s5_valid_q && s5_start_q;
   assign clear_slot_o = s5_slot_q;
+
+  // Slots that overlapped a window measured in full or after a cancel, for the held sets
+  assign seen_o = s6_valid_q && s6_seen_q;
+  assign seen_slot_o = s6_slot_q;
+  assign seen_mask_o = s6_near_q;
 
   // Decisions line up with the payload FIFO, which holds every job still in the stages
   logic dec_ready;
@@ -489,6 +556,11 @@ module bg_xrate_decide #(
       job_i
   ))
   else $error("waiting input job was dropped or changed");
+
+  a_unmeasured_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s6_valid_q && s6_unmeasured_q |-> !s6_blank_q && !s6_cancel_q)
+  else $error("window of a slot without a power blanked or cancelled");
 
   a_blank_or_cancel :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
