@@ -133,12 +133,13 @@ Gate
 ``bg_xrate`` sends every predicted pulse interval of a slot that is enabled
 in its active settings, when the interval arrives from the scheduler, together
 with that slot's power ``P`` (cross-rate section "Window span and
-interferers", loops 0 and 1 only) at that time. The unit keeps the intervals
-in a 64-entry FIFO in arrival order. A gate entry is *strong* when
-``GATE_EN`` is 1 and ``P > THRESH * 2^8``. ``GATE_EN``, ``THRESH`` and
-``TAIL`` are those of the block of the sample that removes the entry, which
-travel with the sample through the input FIFO (Budget below), so a setting
-that changes at a block end never applies to a sample of the block before.
+interferers", loops 0 and 1 only) at that time. The unit keeps the waiting
+intervals per slot, at most two for each slot, in arrival order. A gate entry
+is *strong* when ``GATE_EN`` is 1 and ``P > THRESH * 2^8``. ``GATE_EN``,
+``THRESH`` and ``TAIL`` are those of the block of the sample that removes the
+entry, which travel with the sample through the input FIFO (Budget below), so
+a setting that changes at a block end never applies to a sample of the block
+before.
 
 The reset values (``GATE_EN`` 1, ``THRESH`` 0, ``TAIL`` 400) leave out
 every enabled slot whose ``P`` is above zero, so every NULL slot's own pulses
@@ -160,34 +161,61 @@ until its first amplitude beat, since ``P`` is 0 after its start token.
 
 The 250 kHz sample ``m`` stands for input samples ``lo = 4m - 55`` to ``hi =
 4m - 52``, both modulo 2^32 (55 is ``BG_FE_DELAY_Q4 / 16``). For each accepted
-sample the unit first removes from the FIFO every head entry with ``first <=
-hi``. A strong removed entry sets ``E = last + TAIL`` if ``E < last + TAIL``
-or no strong entry has been removed since reset. The sample is excluded when a
+sample the unit first removes every waiting entry with ``first <= hi``, of
+every slot, where a slot's newer entry leaves only after its older one. A
+strong removed entry sets ``E = last + TAIL`` if ``E < last + TAIL`` or no
+strong entry has been removed since reset. The sample is excluded when a
 strong entry has been removed since reset and ``lo <= E``. Every comparison
-``x <= y`` here means that ``(y - x) mod 2^32`` is below 2^31.
+``x <= y`` here means that ``(y - x) mod 2^32`` is below 2^31. ``E`` only
+grows, so the order in which the slots' entries leave within one sample does
+not matter.
 
-The scheduler sends an interval 384 input samples before its first sample,
-so an interval is always in the FIFO before the samples it covers reach the
-unit. The FIFO holds 64 entries, which covers two pulses of each of 32 slots
-at the minimum spacing over the interval lead. An interval that arrives with
-the FIFO full is dropped; an assertion flags it.
+An interval that arrives while its slot already has two entries waiting is
+merged: the two waiting entries become one, with the older one's ``first``,
+the newer one's ``last`` (the older one's when ``newer.last <= older.last``)
+and the larger ``P``, and the new interval waits behind it. As an example,
+with entries ``[1000, 1255]`` and ``[1320, 1575]`` waiting, an interval
+``[1640, 1895]`` leaves ``[1000, 1575]`` and ``[1640, 1895]``. The merged
+entry leaves when the older one would have and moves ``E`` at least as far as
+the two would have, so every sample they would have left out stays out, and at
+most the samples from the older interval's first sample to the newer one's are
+left out in addition. Nothing is ever dropped. The one exception to "at least
+as far" is a change of ``GATE_EN``, ``THRESH`` or ``TAIL`` at a block end that
+falls between the two intervals' first samples, since the merged entry is
+judged by the settings of the earlier sample.
 
-The unit removes the entries of a sample when the sample leaves the input
-FIFO, one per cycle, so an interval that arrives between the sample's
-acceptance and the end of its removals can meet the sample's test. Under the
-lead such an interval starts after the sample and stays in the FIFO.
+In steady flow a merge never happens. The scheduler sends an interval 384
+input samples before its first sample, so it waits before the samples it
+covers reach the unit, and a slot's intervals start at least 320 samples
+apart (the least pulse spacing; groups are further apart) and arrive in
+order. A slot's waiting intervals therefore start within about 440 samples
+(the 384 of the lead plus the 55 of the front end's delay and the sample
+period), which holds at most two of them. A third waits only in these cases:
 
-Note that the span of intervals waiting in the FIFO also grows with any
-backlog of the front end, because the scheduler sends them by the time base's
-count while the samples that remove them come later. In steady flow the span
-is about 440 input samples, two intervals per slot at the least spacing of
-320. A backlog above about 200 samples with all 32 slots at the least spacing
-could bring a third interval of a slot and fill the 64 entries, and such an
-interval would be dropped and flagged. At legal settings the backlog stays
-near 128 samples: the time base holds at most 128 pending strobes (``ADC_LAT``
-4,095 at DIV 32), and the notch bank drains a burst of them at one sample per
-28 cycles. ``top_null_gate_burst`` drives that case and measures a lag of 128
-samples when a slot's third interval is sent.
+- After ``CTRL.SCHED_EN`` has been low, the scheduler releases a slot's held
+  intervals at one per sample, and most of them start at samples the unit
+  has already passed. Those merge with each other and leave at the next
+  sample, as they would have. Extra samples stay out only when a merge joins
+  an interval that the samples have not reached yet: then the samples from
+  the merge up to that interval are left out as well. Of a slot's held
+  intervals only the first that the samples had not reached when the slot
+  resumed can be joined that way.
+- A backlog of the front end above about 200 input samples, because the
+  scheduler sends intervals by the time base's count while the samples that
+  remove them come later. At legal settings the backlog stays near 128
+  samples: the time base holds at most 128 pending strobes (``ADC_LAT``
+  4,095 at DIV 32), and the notch bank drains a burst of them at one sample
+  per 28 cycles. ``top_null_gate_burst`` drives that case and measures a lag
+  of 128 samples when a slot's third interval is sent, so no merge happens
+  there.
+
+The unit removes the entries of a sample while the sample scans, after it
+leaves the input FIFO, so an interval that arrives between the sample's
+acceptance and the start of its scan can meet the sample's test. An interval
+that arrives once the scan has begun is not removed by this sample, unless a
+merge joins it to an entry that was waiting when the scan began, so a scan
+removes at most the 64 entries that were waiting when it began. Under the
+lead such an interval starts after the sample anyway.
 
 Loading and adjugate
 --------------------
@@ -280,12 +308,12 @@ is always the current one or the one before it.
 Reset
 -----
 
-Reset clears the sums, the count, ``Rs`` and its first-block flag, the gate
-FIFO and ``E``, takes the settings, and publishes nothing. ``mat_o`` returns
+Reset clears the sums, the count, ``Rs`` and its first-block flag, the
+waiting gate entries and ``E``, takes the settings, and publishes nothing. ``mat_o`` returns
 to the identity marker. A reset in the middle of a block therefore starts the
 estimate afresh, and the first block after it is shorter. A sample or an
 interval is taken from the first cycle after reset on. ``gate_valid_i`` must
-be low while reset is asserted, which the library FIFO's assertions check.
+be low while reset is asserted, which an assertion checks.
 
 Budget
 ------
@@ -295,9 +323,10 @@ Beats come one per ``4 DIV`` cycles on average, 128 cycles apart at ``DIV``
 apart for up to 64 beats. Every beat goes into a four-entry input FIFO (the
 library FIFO, in flops) in its cycle, together with its block-end flag and its
 block's gate settings. The sample path takes one sample at a time from the
-FIFO. A sample takes 21 cycles plus one for every gate entry it removes: one
-to leave the FIFO, the removals and the last test, one to win the multiplier
-and its 18 products, which issue one per cycle. An excluded sample is done
+FIFO. A sample takes 21 cycles plus one for every gate entry it removes, and
+two more when it removes any: one to leave the FIFO, the removals, two to
+bring the last removed entry into ``E``, the last test, one to win the
+multiplier and its 18 products, which issue one per cycle. An excluded sample is done
 after its test. In a burst the path therefore gains 36 cycles on every beat
 that removes nothing.
 
@@ -308,11 +337,12 @@ cycles more. The next block's products therefore never reach the sums while
 the engine reads them. The engine then takes the multiplier for its 27
 adjugate products, as a whole schedule: it goes first when both ask in the
 same cycle, and otherwise waits for the sample's products, at most 18 cycles.
-The other hold-up is gate removals, which come in clusters of at most 64 (a
-full gate FIFO), while a slot sends at most one interval per 320 input samples
-(80 beats), its least pulse spacing. The worst case is a sample that removes
-64 entries at a block end. It takes 85 cycles, the block end and the adjugate
-add about 42, and two more beats arrive in those 127 cycles. So at most two
+The other hold-up is gate removals, which come in clusters of at most 64 (two
+entries of every slot), while in steady flow a slot sends at most one interval
+per 320 input samples (80 beats), its least pulse spacing. The worst case is a
+sample that removes 64 entries at a block end. It takes 87 cycles, the block
+end and the adjugate add about 42, and two more beats arrive in those 129
+cycles. So at most two
 beats wait, and the FIFO's four entries leave two of margin. A beat that found
 the FIFO full would be lost, which an assertion flags.
 
@@ -327,9 +357,11 @@ the last sample is accepted, within the bound of 400. The unit's testbench
 measures at most 85 cycles in every case, bursts included (``make test
 ONLY=null``, the longest publication latency that each case prints). Tracking
 and acquisition pick a matrix at least 39 and 64 samples after its ``m_last``,
-which even in a burst are 2,223 and 3,648 cycles. The gate FIFO is the library
-FIFO, which keeps its 64 entries (interval and power, 97 bits) in the two-port
-RAM wrapper.
+which even in a burst are 2,223 and 3,648 cycles. The gate keeps its 64
+entries in flops, because every scan cycle compares the older entry of all 32
+slots with ``hi`` in parallel and removes the lowest-numbered slot's that
+qualifies. The power is kept as ``min(ceil(P / 2^8), 2^16)``, 17 bits, which
+decides ``P > THRESH * 2^8`` exactly for every ``THRESH``.
 
 The unit's own testbench (``dv/null``) checks every publication and the
 snapshot against the reference model.

@@ -173,6 +173,10 @@ Slot state
    * - interval armed
      - 1
      - the interval channel waits for a pulse (0)
+   * - ``untimed``
+     - 1
+     - the current group's token found no timestamp (not reset, written by
+       every TOKEN)
 
 All sample arithmetic is modulo 2^64 on the integer part. Slot times are
 64.32 fixed point (``bg_stime_t``). Due indices and the compares use the low
@@ -200,7 +204,8 @@ events, each at its due index.
    * - TOKEN
      - main
      - ``n >= floor(G)``
-     - push the group token; arm window 0
+     - push the group token; set ``untimed`` when its tick has left the tick
+       history; arm window 0
    * - WINDOW ``p``
      - main
      - ``m >= m0(p) + 78``
@@ -418,7 +423,8 @@ entries, RAM-backed) and leave it in order on ``job_o``.
    * - ``lost``
      - 1 if the tick of ``floor(G)`` had left the tick history (``ts`` is
        then 0)
-     - 1 if the window met a full queue (see below)
+     - 1 if the window met a full queue (see below) or the slot is
+       ``untimed``
    * - ``late``
      - 1 if the advance that computed ``G`` took a late update
      - 0
@@ -446,13 +452,27 @@ needs no tag or valid bit, only a tick count that stops at 128. For example,
 with the first tick after reset at ``n = 1000`` and ``n_last = 1060``, a
 token with ``floor(G) = 1003`` hits and one with ``floor(G) = 998`` is lost.
 
-The depth covers the largest delay a token can see under legal settings. When
-the converter answers its pending strobes in a burst, ticks arrive one per
-cycle, so a token ages by one tick for every cycle it waits. The lookup is made
-three ticks after the token's own tick when the token is granted at once. A
-request waits at most 63 grants (see the arbitration section below), and at
-most ten more cycles when its slot is in the pipeline, so the token is at most
-76 ticks old at the lookup. Thirty-two tokens due on one sample need only 34.
+A token that misses the history still goes out, with ``lost`` set and ``ts``
+0, and its group has no time. We then mark every window of that group lost
+as well, so that nothing is measured in a group whose record could carry no
+group time. The token sets ``untimed``, and each window pushed while it is
+set carries ``lost = 1`` and pulses ``err_o.lost_window``, like a window that
+met a full queue. ``bg_corr`` returns these windows as lost, and the group's
+record has the lost-data flag, its pulses counted as lost and each window in
+``LOST_COUNT`` (interface section "Records"). The group is a coast group for
+the loops, and the next token clears ``untimed`` when it hits. For example, a
+slot with one pulse whose token is handled 250 samples after ``floor(G)``
+because ``sched_en_i`` was low gives a token with ``lost`` set, one window
+with ``lost`` set and one ``lost_window`` pulse.
+
+The depth covers the largest delay a token can see under legal settings while
+``sched_en_i`` stays high. When the converter answers its pending strobes in a
+burst, ticks arrive one per cycle, so a token ages by one tick for every cycle
+it waits. The lookup is made three ticks after the token's own tick when the
+token is granted at once. A request waits at most 63 grants (see the
+arbitration section below), and at most ten more cycles when its slot is in
+the pipeline, so the token is at most 76 ticks old at the lookup. Thirty-two
+tokens due on one sample need only 34.
 
 The queue keeps ``TOKEN_RESERVE = 32`` entries for tokens. The free count is
 ``QUEUE_DEPTH`` minus the entries held minus the entries that events already
@@ -526,14 +546,19 @@ lead and ``TP`` of 255: every token and window is written into the queue
 within 24 cycles of its due beat. A start in the past (which the host
 refuses) makes the slot's events due at once. They still come out at most one
 per sample and channel, and the first token carries ``lost = 1`` when its
-tick has left the history. The testbench checks this pacing too.
+tick has left the history, and so do the windows of its group. The
+testbench checks this pacing too.
 
 ``sched_en_i`` low stops every token, window, interval and advance event;
 commits still proceed, and events already granted leave the pipeline within
 ten cycles. Events that fall due meanwhile are handled when it is set again,
-paced as above. Software should disable the slots before clearing
-``SCHED_EN`` for longer than a few hundred samples, because windows issued
-late come back from the correlator as lost.
+paced as above. A pause that holds a token back by more than 127 samples
+loses that token's group (above), and windows issued late come back from the
+correlator as lost, so software should disable the slots before clearing
+``SCHED_EN`` for longer than about a hundred samples. The held intervals go
+out at one per sample and slot, most of them for samples that have already
+passed, and the nulling gate takes any number of them without a drop
+(nulling section "Gate").
 
 Memories
 --------
@@ -555,7 +580,7 @@ describes.
      - 4 ``fakeregfile_32x46``
      - written by an accepted APPLY in stage 1, read in stage 0
    * - timing rows
-     - 32 x 187
+     - 32 x 188
      - 5 ``fakeregfile_32x46``
      - written in stage 7, read in stage 0
    * - tick history
@@ -624,9 +649,11 @@ tolerance for the lookup's cycle, which the testbench does not see.
      - reset in mid-traffic with a commit in flight, then a new run
    * - ``sched_lead``
      - starts at exactly ``START_LEAD`` with ``TP`` 255 (no burst), and a start
-       3,000 samples in the past (paced catch-up, first token lost)
+       3,000 samples in the past (paced catch-up, first token and the windows
+       of its group lost)
    * - ``sched_freeze``
-     - ``sched_en_i`` low for 600 samples while slots run
+     - ``sched_en_i`` low for 600 samples while slots run, so that some tokens
+       miss the history and their groups' windows are lost
    * - ``sched_keep``, ``sched_keep_apply``
      - group updates stored while a commit without restart is open, and
        updates handed over around the APPLY event of such a commit or a
@@ -643,4 +670,5 @@ tolerance for the lookup's cycle, which the testbench does not see.
        132 ticks after their ticks, two starts just before and just after the
        first tick after reset, and eight rounds of one token 127 ticks old
        resumed at successive cycles, so that one reads its entry in the cycle
-       the next tick overwrites it and must get the old word
+       the next tick overwrites it and must get the old word; every window of
+       a group whose token missed is lost, and no other

@@ -261,7 +261,10 @@ TOKEN
   ``ts`` are stored for the header. The expected phase ``phi(G)`` of the group is
   computed (below). A token for a slot that still has an open group abandons
   that group without output. A token waits (``rsp_ready_o`` low) while the
-  slot's previous group is still in the group engine.
+  slot's previous group is still in the group engine. The token's ``lost``
+  bit is not used: when the token found no timestamp (``ts`` 0), the
+  scheduler marks every window of its group lost, so the group closes as a
+  coast group with all its pulses lost and the lost-data flag.
 
 BLANK, LOST
   Count ``blanked`` or ``lost`` and add nothing.
