@@ -780,6 +780,9 @@ module tb_sched_core #(
   int unsigned lost_pulses;
   int unsigned queue_full_pulses;
   longint unsigned last_main_cycle[BG_SLOTS];
+  // Windows of a group whose token found no timestamp must all be lost
+  logic untimed[BG_SLOTS];
+  int unsigned untimed_windows;
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready) check_job();
@@ -877,6 +880,7 @@ module tb_sched_core #(
       if (past_slot_on && slot == PastSlot && job.start && !job.lost) begin
         fail($sformatf("slot %0d seq %0d: token of a start in the past not lost", slot, seq));
       end
+      untimed[slot] = job.lost;
       if (job.lost) begin
         lost_tokens++;
         if (job.ts != '0) fail("lost token with a timestamp");
@@ -908,9 +912,16 @@ module tb_sched_core #(
              )
              ));
       end
+      if (untimed[slot]) begin
+        untimed_windows++;
+        if (!job.lost) begin
+          fail($sformatf("slot %0d seq %0d pulse %0d: window of an untimed group not lost", slot,
+                         seq, pulse));
+        end
+      end
       if (job.lost) begin
         lost_windows++;
-        if (!Overflowing)
+        if (!Overflowing && !untimed[slot])
           fail($sformatf("slot %0d seq %0d pulse %0d: window lost", slot, seq, pulse));
       end
     end
@@ -1086,6 +1097,8 @@ module tb_sched_core #(
     lost_tokens = 0;
     lost_pulses = 0;
     queue_full_pulses = 0;
+    untimed_windows = 0;
+    for (int s = 0; s < BG_SLOTS; s++) untimed[s] = 1'b0;
     n_last = 0;
     m_last = 0;
     for (int s = 0; s < BG_SLOTS; s++) pending_since[s] = 0;
@@ -1289,8 +1302,12 @@ module tb_sched_core #(
     repeat (2000) @(posedge clk);
     check_drained();
 
-    if (!Overflowing && (lost_pulses != 0 || queue_full_pulses != 0)) begin
-      fail($sformatf("%0d lost windows, %0d queue-full pulses", lost_pulses, queue_full_pulses));
+    if (!Overflowing && (lost_pulses != untimed_windows || queue_full_pulses != 0)) begin
+      fail($sformatf("%0d lost windows, %0d of untimed groups, %0d queue-full pulses", lost_pulses,
+                     untimed_windows, queue_full_pulses));
+    end
+    if ((SCEN == ScenFreeze || SCEN == ScenHistory || SCEN == ScenLead) && untimed_windows == 0) begin
+      fail("no window of a group whose token found no timestamp");
     end
     if (lost_pulses != lost_windows) begin
       fail($sformatf("%0d lost_window pulses for %0d lost windows", lost_pulses, lost_windows));
@@ -1360,6 +1377,7 @@ module tb_sched_core #(
              commits_done, grants_enabled, refusals, start_tokens);
     $display("%s: %0d lost windows, %0d lost tokens, queue peak %0d, push lateness %0d, %0d cycles",
              NAME, lost_windows, lost_tokens, queue_peak, push_late_max, cycle);
+    $display("%s: %0d windows of groups whose token found no timestamp", NAME, untimed_windows);
     if (SCEN == ScenHistory) begin
       $display("%s: near the history depth %0d tokens found and %0d lost, %s", NAME, hist_hit_near,
                hist_miss_near, $sformatf("after reset %0d found and %0d lost before the first tick",

@@ -428,6 +428,7 @@ module bg_sched_pipe
         result6.entry.late = ctx6.timing.late;
         result6.entry.lost = !ctx6.hit;
         result6.entry.aux = ctx6.ts;
+        result6.timing.untimed = !ctx6.hit;
         result6.state_we = 1'b1;
         result6.state = ST_WINDOW;
         result6.main_due_we = 1'b1;
@@ -442,7 +443,8 @@ module bg_sched_pipe
         aux6.m0 = calc6.m0;
         aux6.sub = ctx6.timing.sub;
         result6.entry_valid = 1'b1;
-        result6.entry.lost = ctx6.lost;
+        // A group whose token found no timestamp has no time, so none of its windows is measured
+        result6.entry.lost = ctx6.lost || ctx6.timing.untimed;
         result6.entry.pulse = ctx6.timing.p_window;
         result6.entry.last = calc6.last_window;
         result6.entry.data = calc6.data;

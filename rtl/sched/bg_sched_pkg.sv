@@ -74,6 +74,7 @@ package bg_sched_pkg;
     logic [PulseW-1:0]                   p_interval;
     logic                                start;
     logic                                late;
+    logic                                untimed;
   } timing_t;
 
   // Contents of the update store of one slot
