@@ -354,7 +354,7 @@ four cycles, issues the adjugate and normalizes nine entries, about 60 cycles
 in all. Added to the worst case above (two samples ahead of the last one, 64
 removals and its own products) the publication comes under 250 cycles after
 the last sample is accepted, within the bound of 400. The unit's testbench
-measures at most 85 cycles in every case, bursts included (``make test
+measures at most 87 cycles in every case, bursts included (``make test
 ONLY=null``, the longest publication latency that each case prints). Tracking
 and acquisition pick a matrix at least 39 and 64 samples after its ``m_last``,
 which even in a burst are 2,223 and 3,648 cycles. The gate keeps its 64

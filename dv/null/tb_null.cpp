@@ -1,6 +1,7 @@
 // Unit testbench of bg_null: stimulus, reference model and checks, one case per run
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -66,6 +67,52 @@ struct GateReq {
   uint64_t power;
 };
 
+// The gate's waiting entries per slot, kept from the unit section only to time the intervals the
+// testbench sends; expected values come from the model
+class GateMirror {
+ public:
+  static constexpr unsigned kSlots = 32;
+  using Counts = std::array<uint8_t, kSlots>;
+
+  void clear() {
+    for (auto& q : first_) q.clear();
+    removed_.fill(0);
+  }
+  // A third interval merges the two waiting ones, which keep the older first sample
+  void arrive(unsigned slot, uint32_t first) {
+    std::deque<uint32_t>& q = first_[slot % kSlots];
+    if (q.size() >= 2) {
+      q.pop_back();
+      merges_++;
+    }
+    q.push_back(first);
+  }
+  // The entries that the sample of index m removes
+  void sample(uint64_t m) {
+    const uint32_t hi = uint32_t(4 * m) - 52;
+    for (unsigned s = 0; s < kSlots; s++) {
+      removed_[s] = 0;
+      while (!first_[s].empty() && BgNull::le(first_[s].front(), hi)) {
+        first_[s].pop_front();
+        removed_[s]++;
+      }
+    }
+  }
+  unsigned count(unsigned slot) const { return unsigned(first_[slot % kSlots].size()); }
+  unsigned total() const {
+    unsigned n = 0;
+    for (const auto& q : first_) n += unsigned(q.size());
+    return n;
+  }
+  const Counts& removed() const { return removed_; }
+  uint64_t merges() const { return merges_; }
+
+ private:
+  std::deque<uint32_t> first_[kSlots];
+  Counts removed_{};
+  uint64_t merges_ = 0;
+};
+
 class Bench {
  public:
   // Starts with a reset under the settings c
@@ -100,6 +147,7 @@ class Bench {
 
   std::mt19937_64& rng() { return rng_; }
   BgNull& model() { return model_; }
+  const GateMirror& mirror() const { return mirror_; }
   const BgNullCfg& cfg() const { return cfg_; }
   uint64_t m() const { return m_; }
   uint64_t cycle() const { return cycle_; }
@@ -131,8 +179,8 @@ class Bench {
     if (burst_) return burst_beat(x, at_accept);
     const unsigned gap = gap_lo_ + unsigned(rng_() % (gap_hi_ - gap_lo_ + 1));
     const uint64_t due = last_accept_ == kNever ? cycle_ : last_accept_ + kSpacing + gap;
-    while (cycle_ < due || (!gates_.empty() && model_.fifo_size() < BgNull::kFifo)) {
-      if (!gates_.empty() && (quiet() ? model_.fifo_size() < BgNull::kFifo : early_ok(gates_.front()))) send_gate();
+    while (cycle_ < due || !gates_.empty()) {
+      if (!gates_.empty() && (quiet() || early_ok(gates_.front()))) send_gate();
       step();
     }
     return drive_beat(x, at_accept);
@@ -202,6 +250,7 @@ class Bench {
     pending_.clear();
     windows_.clear();
     gates_.clear();
+    mirror_.clear();
     shown_ = BgNull::identity_marker();
     stat_known_ = false;
     last_accept_ = kNever;
@@ -221,10 +270,11 @@ class Bench {
     if (!pending_.empty()) fail("publication of the block ending at cycle " + std::to_string(pending_.front().accept) +
                                 " never came");
     printf("%s: %llu cycles, %u beats, %u block ends (%u skipped), %u publications compared, "
-           "%u stat_o windows, longest publication latency %u cycles, %u resets, FIFO at most %u, %llu samples "
-           "left out%s\n",
+           "%u stat_o windows, longest publication latency %u cycles, %u resets, %u gate entries at most, "
+           "%llu merges, %llu samples left out%s\n",
            name_.c_str(), (unsigned long long)cycle_, beats_, block_ends_, skips_, pubs_checked_, windows_checked_,
-           max_latency_, resets_, max_fifo_, (unsigned long long)excluded_, extra.c_str());
+           max_latency_, resets_, max_waiting_, (unsigned long long)mirror_.merges(), (unsigned long long)excluded_,
+           extra.c_str());
     if (pubs_checked_ == 0) fail("no publication was compared");
     if (fails_) {
       printf("FAIL %s: %u mismatches\n", name_.c_str(), fails_);
@@ -266,28 +316,34 @@ class Bench {
     top_->gate_valid_i = 1;
   }
 
-  // In burst mode beats can wait inside the unit, so its gate FIFO may still hold the entries
-  // that the model removed for the beats of the last kSettle cycles. An interval goes out when
-  // the unit has settled and the model's FIFO has room, or when it starts after the last beat sent
-  // and the FIFO has room even with those entries still in it.
+  // An interval that arrives while the unit may still hold entries of its slot that the model has
+  // already removed would merge in the unit alone, so it waits unless the slot then has fewer
+  // than two entries in the unit either way
+  bool merge_safe(const GateReq& g, unsigned unremoved) const {
+    return unremoved == 0 || mirror_.count(g.slot) + unremoved < 2;
+  }
+
+  // In burst mode beats can wait inside the unit, so it may still hold the entries that the model
+  // removed for the beats of the last kSettle cycles. An interval goes out when the unit has
+  // settled, or when it starts after the last beat sent and cannot merge in the unit alone.
   bool burst_gate_ok(const GateReq& g) {
     while (!recent_.empty() && cycle_ >= recent_.front().first + kSettle) recent_.pop_front();
-    if (recent_.empty()) return model_.fifo_size() < BgNull::kFifo;
+    if (recent_.empty()) return true;
     unsigned unsettled = 0;
-    for (const auto& r : recent_) unsettled += r.second;
-    if (model_.fifo_size() + unsettled + 1 >= BgNull::kFifo) return false;
+    for (const auto& r : recent_) unsettled += r.second[g.slot % GateMirror::kSlots];
+    if (!merge_safe(g, unsettled)) return false;
     const uint32_t hi = uint32_t(4 * (m_ - 1)) - 52;
     return !BgNull::le(g.first, hi);
   }
 
-  // An interval may also arrive while the unit removes the last beat's head entries, when it
-  // starts after that beat, as every interval under the lead does, and the FIFO has room before
-  // the removals. Half of those cycles are taken, to spread the arrivals.
+  // An interval may also arrive while the unit removes the last beat's entries, when it starts
+  // after that beat, as every interval under the lead does, and cannot merge in the unit alone.
+  // Half of those cycles are taken, to spread the arrivals.
   bool early_ok(const GateReq& g) {
     if (!early_ || last_accept_ == kNever) return false;
     const uint32_t hi = uint32_t(4 * (m_ - 1)) - 52;
     if (BgNull::le(g.first, hi)) return false;
-    if (model_.fifo_size() + model_.last_removed() + 1 >= BgNull::kFifo) return false;
+    if (!merge_safe(g, mirror_.removed()[g.slot % GateMirror::kSlots])) return false;
     if (rng_() & 1) return false;
     early_sent_++;
     return true;
@@ -340,7 +396,8 @@ class Bench {
     beats_++;
     if (model_.last_excluded()) excluded_++;
     last_accept_ = cycle_;
-    recent_.push_back({cycle_, model_.last_removed()});
+    mirror_.sample(m_);
+    recent_.push_back({cycle_, mirror_.removed()});
     if (!end) return;
     ended_ = true;
     block_ends_++;
@@ -376,11 +433,11 @@ class Bench {
       if (take_cfg_) model_.reset(cfg_);
       take_cfg_ = false;
       if (top_->gate_valid_i) {
-        if (!model_.gate(top_->gate_slot_i, top_->gate_first_i, top_->gate_last_i, top_->gate_power_i))
-          fail("testbench sent an interval into a full FIFO");
+        model_.gate(top_->gate_slot_i, top_->gate_first_i, top_->gate_last_i, top_->gate_power_i);
+        mirror_.arrive(top_->gate_slot_i, top_->gate_first_i);
       }
       if (top_->bb_valid_i) accept_beat();
-      if (model_.fifo_size() > max_fifo_) max_fifo_ = model_.fifo_size();
+      if (mirror_.total() > max_waiting_) max_waiting_ = mirror_.total();
     }
     check();
     top_->clk_i = 0;
@@ -521,7 +578,8 @@ class Bench {
   bool burst_ = false;
   unsigned burst_left_ = 0, burst_len_ = 0, burst_beats_ = 0;
   uint64_t burst_start_ = 0;
-  std::deque<std::pair<uint64_t, unsigned>> recent_;
+  std::deque<std::pair<uint64_t, GateMirror::Counts>> recent_;
+  GateMirror mirror_;
   BgCplx16 x_[3];
   bool ended_ = false;
   std::deque<GateReq> gates_;
@@ -535,7 +593,7 @@ class Bench {
   bool reset_k_reported_ = false;
   unsigned fails_ = 0, hold_fails_ = 0, stat_fails_ = 0;
   unsigned beats_ = 0, block_ends_ = 0, skips_ = 0, pubs_checked_ = 0, windows_checked_ = 0;
-  unsigned max_latency_ = 0, resets_ = 0, max_fifo_ = 0;
+  unsigned max_latency_ = 0, resets_ = 0, max_waiting_ = 0;
   uint64_t excluded_ = 0;
 };
 
@@ -570,30 +628,52 @@ struct Scene {
   }
 };
 
-// Pulse intervals of up to 32 slots, each sent kLead input samples before its first sample
+// Pulse intervals of up to 32 slots, each sent kLead input samples before its first sample. A
+// stream of groups has `pulses` intervals `period` apart and starts a group every `gri` samples.
 struct Slots {
   struct Slot {
+    unsigned slot;
     uint32_t next;
     unsigned period, length;
     uint64_t power;
+    unsigned pulses = 0, gri = 0, pulse = 0;
   };
   std::vector<Slot> slots;
   uint64_t sent = 0;
   void add(uint32_t first, unsigned period, unsigned length, uint64_t power) {
-    slots.push_back(Slot{first, period, length, power});
+    slots.push_back(Slot{unsigned(slots.size() % 32), first, period, length, power});
   }
-  // Queue every interval whose lead time has come by sample m
-  void pump(Bench& b, uint64_t m, unsigned tail_spread = 0) {
+  void add_on(unsigned slot, uint32_t first, unsigned period, unsigned length, uint64_t power) {
+    slots.push_back(Slot{slot, first, period, length, power});
+  }
+  void add_groups(unsigned slot, uint32_t first, unsigned spacing, unsigned pulses, unsigned gri, unsigned length,
+                  uint64_t power) {
+    slots.push_back(Slot{slot, first, spacing, length, power, pulses, gri, 0});
+  }
+  // Queue every interval whose lead time has come by sample m, at most `most` of each stream
+  void pump(Bench& b, uint64_t m, unsigned tail_spread = 0, unsigned most = ~0u) {
     const uint32_t now = uint32_t(4 * m);
-    for (unsigned s = 0; s < slots.size(); s++) {
-      Slot& x = slots[s];
-      while (BgNull::le(x.next, now + kLead)) {
+    for (Slot& x : slots) {
+      unsigned n = 0;
+      while (n < most && BgNull::le(x.next, now + kLead)) {
         const unsigned spread = tail_spread ? unsigned(b.rng()() % tail_spread) : 0;
-        b.gate(s % 32, x.next, x.next + x.length + spread, x.power);
-        x.next += x.period;
+        b.gate(x.slot, x.next, x.next + x.length + spread, x.power);
+        n++;
         sent++;
+        if (x.pulses != 0 && ++x.pulse == x.pulses) {
+          x.next += x.gri - (x.pulses - 1) * x.period;
+          x.pulse = 0;
+        } else {
+          x.next += x.period;
+        }
       }
     }
+  }
+  // Intervals whose lead time has come by sample m but that were not sent
+  unsigned overdue(uint64_t m) const {
+    unsigned n = 0;
+    for (const Slot& x : slots) n += BgNull::le(x.next, uint32_t(4 * m) + kLead);
+    return n;
   }
 };
 
@@ -931,7 +1011,7 @@ int case_short(uint64_t seed, const std::string& label) {
   return b.finish(", " + std::to_string(skips) + " blocks skipped before the reset");
 }
 
-int case_fifo(uint64_t seed, const std::string& label) {
+int case_merge(uint64_t seed, const std::string& label) {
   BgNullCfg c = run_cfg(8);
   c.gate_en = true;
   c.thresh = 3000;
@@ -941,8 +1021,8 @@ int case_fifo(uint64_t seed, const std::string& label) {
   b.set_gap(0, 12);
   b.set_early(true);
   Scene s(b.rng(), 300.0, 20.0);
-  // 32 slots, two or three intervals each within the lead and the spread below, so the FIFO
-  // stays near its 64 entries; the testbench holds an interval back while the FIFO is full
+  // 32 slots, two or three intervals each within the lead and the spread below, so that most
+  // arrivals meet two waiting entries of their slot and merge them
   Slots slots;
   // powers on both sides of THRESH 3000 and of THRESH 0, and up to the 33-bit limit
   const uint64_t powers[4] = {3000 * 256, 3000 * 256 + 1, 0, 1};
@@ -950,12 +1030,12 @@ int case_fifo(uint64_t seed, const std::string& label) {
     const uint64_t power = k < 16 ? powers[k % 4] : (b.rng()() & ((uint64_t(1) << 33) - 1)) >> (k % 12);
     slots.add(uint32_t(4 * b.m()) + 7 * k, 200 + (k % 5), 20 + k, power);
   }
-  unsigned held = 0;
+  unsigned full = 0;
   for (unsigned blk = 0; blk < 6; blk++) {
     unsigned ends = 0;
     while (ends == 0) {
-      slots.pump(b, b.m() + 40);  // a longer lead than the scheduler's, to fill the FIFO
-      if (b.gates_queued() > 0 && b.model().fifo_size() >= BgNull::kFifo) held++;
+      slots.pump(b, b.m() + 40);  // a longer lead than the scheduler's, to bring a third interval
+      if (b.mirror().total() == 2 * GateMirror::kSlots) full++;
       BgCplx16 x[3];
       s.next(b.rng(), x);
       ends += b.beat(x);
@@ -965,10 +1045,56 @@ int case_fifo(uint64_t seed, const std::string& label) {
       b.set_cfg(c);
     }
   }
-  if (b.model().drop_count()) b.fail("testbench: an interval was dropped");
-  if (held == 0) b.fail("testbench: the FIFO never filled");
+  if (b.mirror().merges() < 100) b.fail("testbench: only " + std::to_string(b.mirror().merges()) + " merges");
+  if (full == 0) b.fail("testbench: the gate never held two entries of every slot");
   return b.finish(", " + std::to_string(slots.sent) + " intervals from 32 slots, " + std::to_string(b.early_sent()) +
-                  " during removals, " + std::to_string(held) + " beats with the FIFO full");
+                  " during removals, " + std::to_string(full) + " beats with 64 entries waiting");
+}
+
+// Pauses of the scheduler: 32 slots of 16 pulses 320 samples apart, whose intervals are held back
+// for a pause and then released at one per input sample and slot, most of them for samples already
+// passed, as the scheduler does when SCHED_EN is set again
+int case_pause(uint64_t seed, const std::string& label) {
+  BgNullCfg c = run_cfg(8);
+  c.gate_en = true;
+  c.thresh = 3000;
+  c.min = 0;
+  Bench b(label, seed, 40000000, c);
+  b.set_gap(0, 8);
+  b.set_m((uint64_t(1) << 30) - 5000);  // the input index 4m wraps in the run
+  Scene s(b.rng(), 300.0, 20.0);
+  Slots slots;
+  for (unsigned k = 0; k < 32; k++) {
+    const uint64_t power = (k % 3 == 0) ? 3000 * 256 : 3000 * 256 + 1 + 1000 * k;
+    slots.add_groups(k, uint32_t(4 * b.m()) + 1000 + 211 * k, 320, 16, 6800, 255, power);
+  }
+  const unsigned pauses[6] = {450, 500, 900, 1500, 3000, 7000};
+  const unsigned tails[6] = {0, 400, 8, 100, 0, 64};
+  unsigned released = 0;
+  for (unsigned r = 0; r < 6; r++) {
+    c.tail = tails[r];
+    b.set_cfg(c);
+    run_blocks(b, s, &slots, 2 + r % 3);
+    // the pause: samples go on, no interval is sent
+    for (unsigned n = 0; n < pauses[r] / 4; n++) {
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      b.beat(x);
+    }
+    // the release: up to four intervals per slot and beat, until the slots have caught up
+    while (slots.overdue(b.m()) != 0) {
+      const uint64_t before = slots.sent;
+      slots.pump(b, b.m(), 0, 4);
+      released += unsigned(slots.sent - before);
+      BgCplx16 x[3];
+      s.next(b.rng(), x);
+      b.beat(x);
+    }
+  }
+  run_blocks(b, s, &slots, 2);
+  if (b.mirror().merges() == 0) b.fail("testbench: no interval merged");
+  return b.finish(", " + std::to_string(slots.sent) + " intervals, " + std::to_string(released) +
+                  " released after pauses of 450 to 7,000 samples");
 }
 
 int case_gate(uint64_t seed, const std::string& label) {
@@ -1055,12 +1181,12 @@ int case_burst(uint64_t seed, const std::string& label) {
   b.set_m((uint64_t(1) << 30) - 3000);  // the input index 4m wraps in the run
   Scene s(b.rng(), 300.0, 30.0);
   // eight slots of their own and 48 intervals every 1,000 input samples that share their first
-  // sample, weak so that the beat that removes them still issues its products and the next
-  // beats wait in the unit
+  // sample, two on each of the other 24 slots, weak so that the beat that removes them still
+  // issues its products and the next beats wait in the unit
   Slots slots;
   for (unsigned k = 0; k < 8; k++)
     slots.add(uint32_t(4 * b.m()) + 200 * k, 1000 + 37 * k, 60 + 10 * k, (k & 1) ? 2000000 : 500000);
-  for (unsigned k = 0; k < 48; k++) slots.add(uint32_t(4 * b.m()) + 1500, 1000, 30 + k, 1000 + k);
+  for (unsigned k = 0; k < 48; k++) slots.add_on(8 + k % 24, uint32_t(4 * b.m()) + 1500, 1000, 30 + k, 1000 + k);
   unsigned changes = 0, ends_in_burst = 0;
   for (unsigned blk = 0; blk < 24; blk++) {
     const uint64_t last = block_last(b.m(), b.model().cfg().b);
@@ -1117,8 +1243,8 @@ int main(int argc, char** argv) {
   const std::map<std::string, std::function<int(uint64_t, const std::string&)>> cases = {
       {"null_random", case_random}, {"null_modes", case_modes}, {"null_settings", case_settings},
       {"null_reset", case_reset},   {"null_sat", case_sat},     {"null_short", case_short},
-      {"null_fifo", case_fifo},     {"null_gate", case_gate},   {"null_b16", case_b16},
-      {"null_burst", case_burst},
+      {"null_merge", case_merge},   {"null_gate", case_gate},   {"null_b16", case_b16},
+      {"null_burst", case_burst},   {"null_pause", case_pause},
   };
   // a seed other than 1 is part of the test's name
   const std::string label = seed == 1 ? name : name + "_seed" + std::to_string(seed);

@@ -1,8 +1,10 @@
-// Pulse gate of bg_null. Predicted pulse intervals wait in a 64-entry FIFO in arrival order.
-// While a sample scans, every head entry that starts at or before the sample's last input
-// sample leaves the FIFO, one per cycle, and a heavy one moves the exclusion end E. The scan
-// is over in the first cycle whose head does not qualify, and the sample is excluded when it
-// starts at or before E.
+// Pulse gate of bg_null. Each slot keeps at most two predicted pulse intervals, an older and a
+// newer one, in flops; a third arrival merges the two into one (older first, later last, larger
+// power level) and waits as the newer entry, so nothing is ever dropped. While a sample scans,
+// every cycle removes the older entry of the lowest-numbered slot whose entry starts at or
+// before the sample's last input sample, and a strong one moves the exclusion end E two cycles
+// later. The scan is over when no slot has such an entry and E is up to date, and the sample is
+// excluded when it starts at or before E.
 module bg_null_gate
   import bg_pkg::*;
   import bg_null_pkg::*;
@@ -11,9 +13,7 @@ module bg_null_gate
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // the slot number plays no part in the gate
     input  gate_t                gate_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 gate_valid_i,
     input  logic                 scan_i,
     input  logic  [BG_IDX_W-1:0] lo_i,
@@ -25,48 +25,129 @@ module bg_null_gate
     output logic                 exclude_o
 );
 
-  // Interval FIFO; an interval that finds it full is dropped
-  null_gate_entry_t entry_in;
-  null_gate_entry_t head;
-  logic             head_valid;
-  logic             full;
-  logic             push;
-  logic             pop;
+  localparam int unsigned Slots = BG_SLOTS;
+  localparam int unsigned SlotW = BG_SLOT_W;
 
-  assign entry_in = '{first: gate_i.first, last: gate_i.last, power: gate_i.power};
-  assign push     = gate_valid_i && !full;
+  // Arriving interval, its power kept as a level
+  null_gate_entry_t             arrival;
+  logic             [SlotW-1:0] arrival_slot;
 
-  bg_fifo #(
-      .T    (null_gate_entry_t),
-      .DEPTH(NullGateDepth)
-  ) u_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (push),
-      /* verilator lint_off PINCONNECTEMPTY */  // full_o tells the same
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  (entry_in),
-      .out_valid_o(head_valid),
-      .out_ready_i(pop),
-      .out_data_o (head),
-      /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
-      .count_o    (),
-      .full_o     (full),
-      .empty_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  assign arrival_slot  = gate_i.slot;
+  assign arrival.first = gate_i.first;
+  assign arrival.last  = gate_i.last;
+  assign arrival.level = null_gate_level(gate_i.power);
 
-  // Head removal
-  logic                head_due;
-  logic                heavy;
-  logic [BG_IDX_W-1:0] reach;
+  // Entries per slot; an entry written during a scan is fresh and waits for the next sample
+  null_gate_entry_t                  older_q       [Slots];
+  null_gate_entry_t                  newer_q       [Slots];
+  logic             [     Slots-1:0] older_valid_q;
+  logic             [     Slots-1:0] newer_valid_q;
+  logic             [     Slots-1:0] older_fresh_q;
+  logic             [     Slots-1:0] newer_fresh_q;
 
-  assign head_due    = head_valid && idx_le(head.first, hi_i);
-  assign pop         = scan_i && head_due;
-  assign scan_done_o = scan_i && !head_due;
-  assign heavy       = gate_en_i && head.power > BG_POWER_W'({thresh_i, 8'd0});
-  assign reach       = head.last + BG_IDX_W'(tail_i);
+  // Merge of the arriving slot's two entries
+  null_gate_entry_t                  merge_older;
+  logic             [  BG_IDX_W-1:0] newer_last;
+  logic             [NullLevelW-1:0] newer_level;
+  null_gate_entry_t                  merged;
+
+  assign merge_older  = older_q[arrival_slot];
+  assign newer_last   = newer_q[arrival_slot].last;
+  assign newer_level  = newer_q[arrival_slot].level;
+  assign merged.first = merge_older.first;
+  assign merged.last  = idx_le(newer_last, merge_older.last) ? merge_older.last : newer_last;
+  assign merged.level = (newer_level > merge_older.level) ? newer_level : merge_older.level;
+
+  // Removal: the lowest slot whose older entry is due
+  logic [Slots-1:0] due;
+  logic [Slots-1:0] pop;
+  logic             any_due;
+  logic [SlotW-1:0] pick;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_due
+    assign due[s] = older_valid_q[s] && !older_fresh_q[s] && idx_le(older_q[s].first, hi_i);
+  end
+
+  assign any_due = |due;
+  assign pop     = scan_i ? (due & (~due + 1'b1)) : '0;
+
+  always_comb begin
+    pick = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (due[s]) pick = SlotW'(s);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_valid_q <= '0;
+      newer_valid_q <= '0;
+      older_fresh_q <= '0;
+      newer_fresh_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (gate_valid_i && arrival_slot == SlotW'(s)) begin
+          if (!older_valid_q[s] || (pop[s] && !newer_valid_q[s])) begin
+            older_valid_q[s] <= 1'b1;
+            older_fresh_q[s] <= scan_i;
+          end else begin
+            if (pop[s]) older_fresh_q[s] <= newer_fresh_q[s];
+            newer_valid_q[s] <= 1'b1;
+            newer_fresh_q[s] <= scan_i;
+          end
+        end else if (pop[s]) begin
+          older_valid_q[s] <= newer_valid_q[s];
+          older_fresh_q[s] <= newer_fresh_q[s];
+          newer_valid_q[s] <= 1'b0;
+        end
+        if (!scan_i) begin
+          older_fresh_q[s] <= 1'b0;
+          newer_fresh_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Slots; s++) begin
+      if (gate_valid_i && arrival_slot == SlotW'(s)) begin
+        if (!older_valid_q[s] || (pop[s] && !newer_valid_q[s])) begin
+          older_q[s] <= arrival;
+        end else begin
+          if (pop[s]) older_q[s] <= newer_q[s];
+          else if (newer_valid_q[s]) older_q[s] <= merged;
+          newer_q[s] <= arrival;
+        end
+      end else if (pop[s]) begin
+        older_q[s] <= newer_q[s];
+      end
+    end
+  end
+
+  // Strength and reach of the removed entry
+  logic                  picked_q;
+  logic [  BG_IDX_W-1:0] picked_last_q;
+  logic [NullLevelW-1:0] picked_level_q;
+  logic                  reach_valid_q;
+  logic                  heavy_q;
+  logic [  BG_IDX_W-1:0] reach_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q      <= 1'b0;
+      reach_valid_q <= 1'b0;
+    end else begin
+      picked_q      <= scan_i && any_due;
+      reach_valid_q <= picked_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    picked_last_q  <= older_q[pick].last;
+    picked_level_q <= older_q[pick].level;
+    heavy_q        <= gate_en_i && picked_level_q > NullLevelW'(thresh_i);
+    reach_q        <= picked_last_q + BG_IDX_W'(tail_i);
+  end
 
   // Exclusion end
   logic                seen_q;
@@ -76,19 +157,33 @@ module bg_null_gate
     if (!rst_ni) begin
       seen_q <= 1'b0;
       end_q  <= '0;
-    end else if (pop && heavy && (!seen_q || idx_lt(end_q, reach))) begin
+    end else if (reach_valid_q && heavy_q && (!seen_q || idx_lt(end_q, reach_q))) begin
       seen_q <= 1'b1;
-      end_q  <= reach;
+      end_q  <= reach_q;
     end
   end
 
-  assign exclude_o = seen_q && idx_le(lo_i, end_q);
+  assign scan_done_o = scan_i && !any_due && !picked_q && !reach_valid_q;
+  assign exclude_o   = seen_q && idx_le(lo_i, end_q);
 
 `ifndef SYNTHESIS
-  // The scheduler's lead and the FIFO's depth leave room for every interval
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_valid_i |-> !full)
-  else $error("bg_null_gate: gate interval dropped, FIFO full");
+  // A slot's intervals come in the order of their first samples, which the merge relies on
+  logic [BG_IDX_W-1:0] latest_first;
+  logic                in_order;
+
+  assign latest_first = newer_valid_q[arrival_slot] ? newer_q[arrival_slot].first :
+                        older_q[arrival_slot].first;
+  assign in_order = !older_valid_q[arrival_slot] || idx_le(latest_first, gate_i.first);
+
+  a_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_valid_i |-> in_order)
+  else $error("bg_null_gate: slot %0d interval out of order", arrival_slot);
+  a_newer_behind_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (newer_valid_q & ~older_valid_q) == '0)
+  else $error("bg_null_gate: newer entry without an older one");
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !gate_valid_i)
+  else $error("bg_null_gate: interval while reset is asserted");
 `endif
 
 endmodule

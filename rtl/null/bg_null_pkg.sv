@@ -26,7 +26,7 @@ package bg_null_pkg;
   // Schedule and budget
   localparam int unsigned NullCovSteps = 18;
   localparam int unsigned NullAdjSteps = 27;
-  localparam int unsigned NullGateDepth = 64;
+  localparam int unsigned NullLevelW = 17;
   localparam int unsigned NullInDepth = 4;
   localparam int unsigned NullPubLimit = 400;
 
@@ -66,11 +66,12 @@ package bg_null_pkg;
     logic [11:0]                        tail;
   } null_in_t;
 
-  // Gate FIFO entry
+  // Gate entry, the power kept as its level min(ceil(P / 2^8), 2^16), so that P > THRESH * 2^8
+  // exactly when the level is above THRESH
   typedef struct packed {
     logic [BG_IDX_W-1:0]   first;
     logic [BG_IDX_W-1:0]   last;
-    logic [BG_POWER_W-1:0] power;
+    logic [NullLevelW-1:0] level;
   } null_gate_entry_t;
 
   // Tag of a product group through the multiplier
@@ -160,6 +161,11 @@ package bg_null_pkg;
     logic [BG_IDX_W-1:0] diff;
     diff = y - x;
     return !diff[BG_IDX_W-1];
+  endfunction
+
+  function automatic logic [NullLevelW-1:0] null_gate_level(logic [BG_POWER_W-1:0] power);
+    if (power[BG_POWER_W-1:24] != '0) return NullLevelW'(1) << 16;
+    return NullLevelW'(power[23:8]) + NullLevelW'(power[7:0] != '0);
   endfunction
 
   function automatic logic idx_lt(logic [BG_IDX_W-1:0] x, logic [BG_IDX_W-1:0] y);
