@@ -168,16 +168,19 @@ module bg_null_gate
 
 `ifndef SYNTHESIS
   // A slot's intervals come in the order of their first samples, which the merge relies on
-  logic [BG_IDX_W-1:0] latest_first;
-  logic                in_order;
+  logic [BG_IDX_W-1:0] newest_first;
 
-  assign latest_first = newer_valid_q[arrival_slot] ? newer_q[arrival_slot].first :
+  assign newest_first = newer_valid_q[arrival_slot] ? newer_q[arrival_slot].first :
                         older_q[arrival_slot].first;
-  assign in_order = !older_valid_q[arrival_slot] || idx_le(latest_first, gate_i.first);
 
-  a_slot_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_valid_i |-> in_order)
-  else $error("bg_null_gate: slot %0d interval out of order", arrival_slot);
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && gate_valid_i && older_valid_q[arrival_slot]) begin
+      a_slot_order :
+      assert (idx_le(newest_first, gate_i.first))
+      else $error("bg_null_gate: slot %0d interval out of order", arrival_slot);
+    end
+  end
+
   a_newer_behind_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (newer_valid_q & ~older_valid_q) == '0)
   else $error("bg_null_gate: newer entry without an older one");
