@@ -1617,16 +1617,16 @@ Beat ``k`` is bits ``[64k+63:64k]`` of ``bg_rec_t``.
 The group time is the timestamp of sample ``floor(G)`` (seconds and
 nanoseconds, fraction dropped). The scheduler keeps the timestamps of the last
 128 samples, so a group token handled later than that after its sample, which
-only a pause of ``CTRL.SCHED_EN`` or a start in the past can cause, finds
-none. Such a group gets no time and no measurement: its record has group time
-0, the lost-data and no-envelope flags, and every pulse counted as lost, each
-of its windows adds one to ``LOST_COUNT`` and raises ``LOST_WINDOW``, and it
-has no pulse records (scheduler section "Jobs and the queue"). The carrier TOA
-is the fraction of ``G`` plus the group's phase step from the carrier loop
-(zero for a coasting group), and the envelope TOA adds the envelope loop's
-residual instead (ECD section), both times the sample period ``DIV *
-increment``. The raw per-group phase error is not used, because the loop's
-filtered estimate is the one that meets the carrier accuracy target.
+only a pause of ``CTRL.SCHED_EN`` can cause, finds none. Such a group gets no
+time and no measurement: its record has group time 0, the lost-data and
+no-envelope flags, and every pulse counted as lost, each of its windows adds
+one to ``LOST_COUNT`` and raises ``LOST_WINDOW``, and it has no pulse records
+(scheduler section "Jobs and the queue"). The carrier TOA is the fraction of
+``G`` plus the group's phase step from the carrier loop (zero for a coasting
+group), and the envelope TOA adds the envelope loop's residual instead (ECD
+section), both times the sample period ``DIV * increment``. The raw per-group
+phase error is not used, because the loop's filtered estimate is the one that
+meets the carrier accuracy target.
 
 Notch delays are removed once each. ``bg_track`` rotates each channel (the
 loops and the E channel) by its notch phase delay, and by the phase delay of
