@@ -897,7 +897,8 @@ bank accepted that sample (the unit section gives the edge). ``bg_track`` sees
 the same change on the bank's report port in the same cycle, together with the
 sample index of the report. They are zero from reset until the first report.
 The phase delay is the one that ``bg_track`` removes from the carrier, and
-``bg_ecd`` removes a share of the group delay from the envelope.
+``bg_ecd`` removes ``NS / 32`` of the loop-weighted group delay from the
+envelope (ECD section).
 
 The E channel (channel 2) has eight notches of its own, with registers in the
 same layout 0x400 higher, which read as zero and ignore writes without the E
@@ -1218,7 +1219,8 @@ Slot ``s`` has 16 shadow words at ``0x1000 + 64s + 4w``, a status block at
      - filter and hysteresis, ECD section
    * - 14
      - ``ECD_EXP``
-     - expected ECD, SNR gate and notch share, ECD section
+     - [15:0] E, expected ECD, [23:16] SMIN and [24] SG, SNR gate,
+       [31:25] NS, notch share in 1/32; see the ECD section
    * - 15
      - ``XRATE``
      - [7:0] RATIO, blanking ratio in 2^-4, [8] CANCEL_ALLOWED,
@@ -1637,10 +1639,12 @@ computed, ``r mod 256 = 255``), or the report of zeros when there is none
 since reset. It applies to every pulse of the group, and it travels with the
 group to ``bg_ecd``, so a change of the notch report takes effect at a group
 boundary. The envelope is still delayed and reshaped by the notches, and
-``bg_ecd`` subtracts the share of the group delay, weighted over the loops,
-that its fit reads (the E channel's group delay takes no part; ECD section
-"Notch correction"). It does so before the ECD filter and the cycle choice,
-so the envelope TOA and the ECD are both corrected by that share.
+``bg_ecd`` subtracts ``NS / 32`` of the loop-weighted group delay, with
+``NS`` the notch share in the slot's ``ECD_EXP`` (the E channel's group delay
+takes no part). It does so before the ECD filter and the cycle choice, so the
+envelope TOA and the ECD are both corrected by that amount. Software sets
+``NS`` to the share of the group delay that the slot's fit reads through the
+slot's notches (ECD section "Notch correction").
 
 Pulse records (type 0x02) carry one data pulse each. Beat 0 holds the type,
 slot, parity and sequence as above, and beat 1 the group time. Within one

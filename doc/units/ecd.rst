@@ -144,8 +144,8 @@ commits a slot before enabling it.
        the header's ``snr`` is at least ``SMIN * 128`` (2^-8 dB)
    * - [31:25]
      - ``NS``
-     - notch share, signed, 1/32 of the loop-weighted group delay that the
-       notch correction removes (Notch correction)
+     - notch share, signed, in 1/32: the notch correction removes ``NS / 32``
+       of the loop-weighted group delay (Notch correction)
 
 With ``SG`` 0 and ``NS`` 0 the word acts as the expected ECD alone.
 
@@ -538,8 +538,9 @@ either side when ``SNR_OFS`` is 0 or the full processing gain.
 
 For the standard pulse the settings are therefore ``K`` 4, ``EN`` 1, ``NW`` 8
 (both loops alike), ``AMIN`` 0 and ``HYST`` 3,000, so the ``ECD`` word is
-``0x0BB8_0114``, and ``ECD_EXP`` has ``NS`` 7, ``SG`` 1 and ``SMIN`` -6, that
-is ``0x0FFA_0000`` plus the expected ECD in [15:0].
+``0x0BB8_0114``, and ``ECD_EXP`` has ``SG`` 1 and ``SMIN`` -6, that is
+``0x01FA_0000`` plus the expected ECD in [15:0] and the notch share ``NS`` of
+the slot's notches in [31:25] (Notch correction), 0 without notches.
 
 ``dv/ecd/ecd_float.py`` runs this section's arithmetic in floating point on
 modelled points: the correlation of the standard pulse through the front end
@@ -624,36 +625,49 @@ Notch correction
 delay from the carrier of each loop, so ``G``, the carrier TOA and the window
 placed from ``G`` sit at the true carrier time and need nothing more. That
 rotation moves only the carrier phase. The envelope in the window is still
-delayed and reshaped by the notches, and what the fit reads of that is not the
-group delay. Near the carrier a notch bends the pulse's spectrum, and the
-late ringing it adds looks to the fit like a sky wave, which a fit with an
-ignored column (Fit weights) partly takes up. So the unit removes a share of
-the loops' group delay that software sets for its weights:
+delayed and reshaped by the notches, and the fit does not read that as the
+group delay. A notch near the carrier adds late ringing, which the fit partly
+takes for a sky wave, so what the fit reads depends on its weights as much as
+on the notches. The unit therefore removes the share ``NS / 32`` of the
+loops' group delay, and software sets ``NS`` to what its fit reads:
 
 ``D_l = group_delay_l`` (33-bit signed, 2^-16 samples)
 
 ``Dn = floor(NS * (NW' * D_0 + (16 - NW') * D_1) / 512)`` with ``NW' = min(NW, 16)``
 
-where ``NS`` is the signed share of ``ECD_EXP`` in 1/32 and ``group_delay_l``
-is the field of the group header's ``notch``, as ``bg_track`` used it for this
-group, so the envelope and the carrier of one group are always corrected from
-the same report. ``NW`` weights the two loops, and software sets it from the
-bearing weights (for example ``16 |w0|^2 / (|w0|^2 + |w1|^2)``, or 8 when
-both loops count alike). So ``Dn`` is ``NS / 32`` of the loop-weighted group
-delay ``Dw = (NW' * D_0 + (16 - NW') * D_1) / 16``. With ``NS`` 32 the whole
-of ``Dw`` is removed, and with ``NS`` 0 no notch correction is made. The
-phase delays take no part in ``Dn`` and only count for the notch-active flag.
-``Dn`` is 0 when ``CFG.notch_en`` is 0.
+where ``NS`` is the signed share of ``ECD_EXP`` and ``group_delay_l`` is the
+field of the group header's ``notch``, as ``bg_track`` used it for this group,
+so the envelope and the carrier of one group are always corrected from the
+same report. ``NW`` weights the two loops, and software sets it from the
+bearing weights (for example ``16 |w0|^2 / (|w0|^2 + |w1|^2)``, or 8 when both
+loops count alike). ``Dn`` is thus ``NS / 32`` of the loop-weighted group delay
+``Dw = (NW' * D_0 + (16 - NW') * D_1) / 16``. The phase delays take no part in
+``Dn`` and only count for the notch-active flag. ``Dn`` is 0 when
+``CFG.notch_en`` is 0, and with ``NS`` 0.
 
-For example, a full notch on loop 0 that reports a group delay of 11,796
-(0.18 samples) gives ``Dn = floor(7 * 16 * 11,796 / 512) = 2,580`` with
-``NW`` 16 and ``NS`` 7. At 1 MSPS this moves the envelope TOA 39 ns earlier
-and lowers the measurement ``m`` below by about 157 ECD units.
+The share is defined on the slot's own signal. We put the slot's train of
+standard pulses (its GRI, pulse count, spacing and phase codes, in steady
+state, with the codes removed) through each loop's notch set, the front end
+and the slot's template, remove each loop's notch phase at the carrier, weight
+the loops with ``NW`` and take the 16 points at their true place. The slot's
+two-pass fit reads them, and the share is that reading less the reading
+without notches, divided by ``Dw``. Frozen notches count as written and
+adapting notches at the frequencies the bank reports. Software writes
 
-The share a fit reads depends on its weights and on the notches, mostly on
-their width and on how close they sit to the carrier. For one full notch on
-its guard-band edge (notch section "Guard band") the fit reads this share of
-the notch's group delay:
+``NS = clamp(round(32 * share), -64, 63)``
+
+into the slot's ``ECD_EXP`` and commits the slot whenever the notch set
+changes. ``Dn`` then matches the fit's reading within ``Dw / 64`` plus
+2^-15 samples of rounding, which is 0.31 samples at the largest ``Dw`` (20
+samples) of the notch sets below. A share outside -2 to +63/32 is clamped, and
+the residual then grows by the excess times ``Dw``. No notch set checked here
+needs that.
+
+The share depends mostly on the width of the notches and on how close they
+sit to the carrier. Notches far from the carrier read close to 1 with any
+fit, but their group delay is small. For one full notch on its guard-band edge
+(notch section "Guard band") the recommended weights and the plain fit of
+points 3 to 12 (Fit weights) read these shares:
 
 .. list-table::
    :header-rows: 1
@@ -686,48 +700,43 @@ the notch's group delay:
      - +0.99
      - +0.91
 
-Notches far from the carrier read close to +1.00 with either fit, but their
-group delay is small. Software sets ``NS`` to 32 times the middle of the range
-that its fit reads over the legal notch sets, and the correction then matches
-the fit's reading within the half-width of that range times ``Dw``:
+Stacked notches do not add their shares. So ``NS`` must come from the whole
+set, and one fixed ``NS`` cannot serve every set. Over the sets below the
+recommended fit reads -0.66 to +1.09 of ``Dw``, so the best fixed ``NS`` (7)
+leaves up to 0.88 ``Dw``, and the plain fit reads +0.89 to +1.26, so ``NS`` 34
+leaves up to 0.19 ``Dw``.
 
-.. list-table::
-   :header-rows: 1
+For example, take one full notch of width 2 on its lower edge (f0 5,376) in
+both loops, ``NW`` 8, the recommended weights and the train of the top-level
+tests (GRI 4,240, 8 pulses at spacing 320). Each loop reports a group delay of
+153,464 (2.34 samples) and the fit reads +1.60 samples, a share of +0.68, so
+``NS`` is 22 and ``ECD_EXP`` is ``0x2DFA_0000`` with ``SG`` 1, ``SMIN`` -6 and
+an expected ECD of 0. Then ``Dn = floor(22 * 16 * 153,464 / 512) = 105,506``
+(1.61 samples), which moves the envelope TOA 1,610 ns earlier at 1 MSPS and
+lowers ``m`` below by about 6,440 ECD units. The ECD is left 0.01 samples low.
 
-   * - weights
-     - reading over ``Dw``
-     - ``NS``
-     - ``|reading - Dn|`` at most
-   * - recommended
-     - -0.66 to +1.09
-     - 7
-     - 0.88 ``Dw``
-   * - plain fit, points 3 to 12
-     - +0.89 to +1.26
-     - 34
-     - 0.19 ``Dw``
+``dv/ecd/ecd_notch_fit.py`` does this in floating point. It models the notch
+sections with the bank's coefficients, the front end, the 64-tap template and
+the two-pass fit, and prints the ``NS`` of one set::
 
-The recommended weights thus leave a notch bias in the ECD that no share
-removes. Their ignored column, which holds the sky wave's bias within a
-cycle, takes up a narrow notch's ringing as well. With notches of widths 3
-and 4 on both guard-band edges in both loops (``Dw`` 9.27 samples) the
-recommended fit reads +0.52 samples, ``NS`` 7 removes 2.03 and the ECD is 1.50
-samples low, whereas ``NS`` 32 would put it 8.75 samples low, close to a
-cycle. Software whose notches all have one width can take that width's share
-from the first table instead, which fits its notches on the guard-band edge.
+    dv/ecd/ecd_notch_fit.py --notch F0,WIDTH,DEPTH ... [--notch1 F0,WIDTH,DEPTH ...]
+        [--nw NW] [--weights recommended|"plain 3-12"] [--gri GRI] [--pulses N]
+        [--spacing S]
 
-``dv/ecd/ecd_notch_fit.py`` measures these figures in floating point and
-fails unless they match the tables. It puts the pulse train of the top-level
-tests (an A and a B group of 8 pulses with their codes, in steady state, so
-that a narrow notch rings from one pulse into the next) through the notch
-sections, the front end and the 64-tap template, takes the 16 points at their
-true place, projects them on the phase of the tracking point and runs the
-two-pass fit. The notch sets are one full notch on each guard-band edge of
-every width, both edges of a width, two and eight notches stacked on one
-edge, widths 0 to 3 stacked on one edge, widths 3 and 4 on both edges, half
-depth on an edge, notches between the guard band and the band limits, and
-200 random sets of up to eight notches at legal frequencies, widths and
-depths. ``Dw`` reaches 20 samples in these sets.
+where ``--notch`` gives loop 0's notches (and loop 1's unless ``--notch1``
+does). Without those options it runs the check of the suite
+(``ecd_notch_fit``, default build). It takes the same set on both loops and
+the train of the top-level tests, and computes ``NS`` and the residual after
+``Dn`` for each notch set and both fits. It fails when a residual exceeds the
+bound above, when a set needs a share outside the field, or when the shares
+and the fixed-``NS`` figures differ from this section by more than 0.006. The
+notch sets are one full notch on each guard-band edge of every width, both
+edges of a width, two and eight notches stacked on one edge, widths 0 to 3
+stacked on one edge, widths 3 and 4 on both edges, half depth on an edge,
+notches between the guard band and the band limits, and 200 random sets of up
+to eight notches at legal frequencies, widths and depths, 307 in all. Their
+``NS`` runs from -21 to 35 with the recommended weights and from 29 to 40
+with the plain fit.
 
 ECD measurement
 ~~~~~~~~~~~~~~~
