@@ -87,7 +87,7 @@ module tb_ecd_notch;
     pair(8, 32, 1000, -2000, 30000, 5000);
     pair(24, 32, -7000, 0, 9000, 0);
     pair(5, 32, 0, 0, -20000, 40000);
-    // Shares: none, the recommended one, the extremes and an odd weight
+    // Shares: none, a small one, the extremes and an odd weight
     pair(8, 0, 1000, -2000, 600000, 600000);
     pair(8, 7, 1000, -2000, 607784, 607784);
     pair(16, -64, 0, 0, 30000, 5000);

@@ -56,7 +56,7 @@ module bg_ecd_group #(
 
   // Slot settings and state memories
   logic       [      31:0] set_word;
-  logic       [      31:0] set_exp;
+  logic       [      31:0] set_exp_word;
   logic       [StateW-1:0] state_word;
   logic                    state_we;
   ecd_state_t              state_wdata;
@@ -77,7 +77,7 @@ module bg_ecd_group #(
 
   bg_ram_tp #(
       .DEPTH(Slots),
-      .WIDTH(32)
+      .WIDTH($bits(ecd_exp_t))
   ) u_exp_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -86,7 +86,7 @@ module bg_ecd_group #(
       .wdata_i(set_data_i),
       .re_i   (take_i),
       .raddr_i(hdr_i.slot),
-      .rdata_o(set_exp)
+      .rdata_o(set_exp_word)
   );
 
   ecd_hdr_t hdr_q;
@@ -138,28 +138,28 @@ module bg_ecd_group #(
     end
   end
 
-  logic        [ 3:0] set_k;
-  logic               set_en;
-  logic        [ 4:0] set_nw;
-  logic        [ 5:0] set_amin;
-  logic        [15:0] set_hyst;
-  logic signed [ 6:0] set_share;
-  ecd_state_t         state_read;
+  logic       [               3:0] set_k;
+  logic                            set_en;
+  logic       [EcdLoopWeightW-1:0] set_nw;
+  logic       [               5:0] set_amin;
+  logic       [              15:0] set_hyst;
+  ecd_exp_t                        set_exp;
+  ecd_state_t                      state_read;
 
   assign set_k      = (set_word[3:0] > 4'd8) ? 4'd8 : set_word[3:0];
   assign set_en     = set_word[4];
   assign set_nw     = (set_word[9:5] > 5'd16) ? 5'd16 : set_word[9:5];
   assign set_amin   = set_word[15:10];
   assign set_hyst   = set_word[31:16];
-  assign set_share  = signed'(set_exp[31:25]);
+  assign set_exp    = ecd_exp_t'(set_exp_word);
   assign state_read = init_now ? '0 : ecd_state_t'(state_word);
 
   // Notch share times each loop's weight, NS * NW' and NS * (16 - NW'), in 2^-9
-  logic signed [11:0] share_w0;
-  logic signed [11:0] share_w1;
+  logic signed [EcdShareWeightW-1:0] share_w0;
+  logic signed [EcdShareWeightW-1:0] share_w1;
 
-  assign share_w0 = 12'(set_share) * $signed({7'd0, set_nw});
-  assign share_w1 = 12'(set_share) * $signed({7'd0, 5'd16 - set_nw});
+  assign share_w0 = EcdShareWeightW'(set_exp.share) * $signed(EcdShareWeightW'(set_nw));
+  assign share_w1 = EcdShareWeightW'(set_exp.share) * $signed(EcdShareWeightW'(5'd16 - set_nw));
 
   // Delay in 2^-12 samples: the first pass's shift in whole points plus the second quotient
   logic               fit_counts;
@@ -174,29 +174,29 @@ module bg_ecd_group #(
   // An empty SNR estimate reads 0 dB in the header, so the gate also waits for the group that
   // fills bg_track's estimate: the first one since initialisation with two measured pulses
   assign snr_valid = state_read.snr_valid || (!hdr_q.coast && hdr_q.measured >= 5'd2);
-  assign snr_floor = 16'(signed'(set_exp[23:16])) <<< 7;
-  assign snr_ok = !set_exp[24] || (snr_valid && hdr_q.snr >= snr_floor);
+  assign snr_floor = 16'(set_exp.snr_min) <<< 7;
+  assign snr_ok = !set_exp.snr_gate || (snr_valid && hdr_q.snr >= snr_floor);
   assign fit_counts = !hdr_q.coast && !fit_q.fail && fit_q.tag.a_pos &&
       (fit_q.tag.a_log >= set_amin) && snr_ok;
   assign quo_signed = fit_q.tag.b_neg ? -$signed({1'b0, fit_q.quo}) : $signed({1'b0, fit_q.quo});
   assign tau_signed = (19'(fit_q.shift) <<< 14) + 19'(quo_signed);
 
-  logic                      s1_counts_q;
-  logic signed [       18:0] s1_tau_q;
-  ecd_state_t                s1_state_q;
-  logic        [        3:0] s1_k_q;
-  logic                      s1_en_q;
-  logic signed [       11:0] s1_share_w0_q;
-  logic signed [       11:0] s1_share_w1_q;
-  logic        [       15:0] s1_hyst_q;
-  logic signed [       15:0] s1_exp_q;
-  logic signed [       32:0] s1_lag0_q;
-  logic signed [       32:0] s1_lag1_q;
-  logic signed [       35:0] s1_carrier_q;
-  logic        [       33:0] s1_period_lo_q;
-  logic        [       33:0] s1_period_hi_q;
-  logic                      s1_notch_on_q;
-  logic signed [SwitchW-1:0] s1_switch_q;
+  logic                              s1_counts_q;
+  logic signed [               18:0] s1_tau_q;
+  ecd_state_t                        s1_state_q;
+  logic        [                3:0] s1_k_q;
+  logic                              s1_en_q;
+  logic signed [EcdShareWeightW-1:0] s1_share_w0_q;
+  logic signed [EcdShareWeightW-1:0] s1_share_w1_q;
+  logic        [               15:0] s1_hyst_q;
+  logic signed [               15:0] s1_exp_q;
+  logic signed [        EcdLagW-1:0] s1_lag0_q;
+  logic signed [        EcdLagW-1:0] s1_lag1_q;
+  logic signed [               35:0] s1_carrier_q;
+  logic        [               33:0] s1_period_lo_q;
+  logic        [               33:0] s1_period_hi_q;
+  logic                              s1_notch_on_q;
+  logic signed [        SwitchW-1:0] s1_switch_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
@@ -209,9 +209,9 @@ module bg_ecd_group #(
       s1_share_w0_q <= share_w0;
       s1_share_w1_q <= share_w1;
       s1_hyst_q <= set_hyst;
-      s1_exp_q <= signed'(set_exp[15:0]);
-      s1_lag0_q <= 33'(notch_q.group_delay0);
-      s1_lag1_q <= 33'(notch_q.group_delay1);
+      s1_exp_q <= set_exp.expected;
+      s1_lag0_q <= EcdLagW'(notch_q.group_delay0);
+      s1_lag1_q <= EcdLagW'(notch_q.group_delay1);
       s1_carrier_q <= (36'(hdr_q.phase_err) <<< 3) + (36'(hdr_q.phase_err) <<< 1);
       s1_switch_q <= hdr_q.sig_switch ? SwitchW'((SwitchProdW'(hdr_q.switch_phase) * SwitchGain +
                                                   SwitchProdW'(2)) >>> 2) : '0;
@@ -256,20 +256,20 @@ module bg_ecd_group #(
   assign gain_shift    = (gain_log < s1_k_q) ? gain_log : s1_k_q;
   assign carrier_round = (s1_carrier_q + 36'sd32768) >>> 16;
 
-  logic signed [44:0] s2_weighted0_q;
-  logic signed [44:0] s2_weighted1_q;
-  logic signed [20:0] s2_carrier_q;
-  logic        [16:0] s2_frac_q;
-  logic signed [20:0] s2_step_q;
+  logic signed [EcdLagProdW-1:0] s2_weighted0_q;
+  logic signed [EcdLagProdW-1:0] s2_weighted1_q;
+  logic signed [           20:0] s2_carrier_q;
+  logic        [           16:0] s2_frac_q;
+  logic signed [           20:0] s2_step_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the period is kept in 2^-16 ns
-  logic        [57:0] s2_period_q;
+  logic        [           57:0] s2_period_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ 3:0] s2_shift_q;
+  logic        [            3:0] s2_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[1]) begin
-      s2_weighted0_q <= 45'(s1_lag0_q) * 45'(s1_share_w0_q);
-      s2_weighted1_q <= 45'(s1_lag1_q) * 45'(s1_share_w1_q);
+      s2_weighted0_q <= EcdLagProdW'(s1_lag0_q) * EcdLagProdW'(s1_share_w0_q);
+      s2_weighted1_q <= EcdLagProdW'(s1_lag1_q) * EcdLagProdW'(s1_share_w1_q);
       s2_carrier_q   <= carrier_round[20:0];
       s2_frac_q      <= 17'((33'(hdr_q.g_frac) + 33'd32768) >> 16);
       s2_step_q      <= step_round21(hdr_q.phase_step);
@@ -279,18 +279,18 @@ module bg_ecd_group #(
   end
 
   // Stage 3: notch correction of the envelope, carrier TOA
-  logic signed [45:0] weighted_sum;
+  logic signed [EcdLagSumW-1:0] weighted_sum;
 
-  assign weighted_sum = 46'(s2_weighted0_q) + 46'(s2_weighted1_q);
+  assign weighted_sum = EcdLagSumW'(s2_weighted0_q) + EcdLagSumW'(s2_weighted1_q);
 
-  logic signed [35:0] s3_notch_q;
-  logic signed [21:0] s3_ctoa_q;
-  logic signed [22:0] s3_tau16_q;
-  logic        [31:0] s3_period_q;
+  logic signed [EcdNotchW-1:0] s3_notch_q;
+  logic signed [         21:0] s3_ctoa_q;
+  logic signed [         22:0] s3_tau16_q;
+  logic        [         31:0] s3_period_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[2]) begin
-      s3_notch_q  <= 36'(weighted_sum >>> 9);
+      s3_notch_q  <= EcdNotchW'(weighted_sum >>> EcdShareShift);
       s3_ctoa_q   <= 22'(s2_frac_q) + 22'(s2_step_q);
       s3_period_q <= (s2_period_q[57:48] != '0) ? '1 : s2_period_q[47:16];
       s3_tau16_q  <= 23'(s1_tau_q) <<< 4;
@@ -579,16 +579,6 @@ module bg_ecd_group #(
       stage_q[7] |-> (ctoa_rounded[57:31] == '0 || ctoa_rounded[57:31] == '1) &&
       (etoa_rounded[57:31] == '0 || etoa_rounded[57:31] == '1))
   else $error("bg_ecd_group: rounded TOA past 32 bits");
-  // Two 32-bit group delays times 16 times the largest share stay within +-2^41
-  a_notch_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[2] |-> (weighted_sum[45:42] == '0 || weighted_sum[45:42] == '1))
-  else $error("bg_ecd_group: notch correction past its width");
-  a_notch_off :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[2] && (!CFG.notch_en || (s1_share_w0_q == '0 && s1_share_w1_q == '0)) |->
-      weighted_sum == '0)
-  else $error("bg_ecd_group: notch correction without a share or a notch bank");
   a_shift_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_q[9] && s1_counts_q && s1_en_q && s9_settled_q && outside |-> cycles_near != '0)

@@ -10,6 +10,25 @@ package bg_ecd_pkg;
   localparam int unsigned EcdGroups = 4;
   localparam int unsigned EcdShiftMax = 3;
 
+  // Notch correction: the share NS in 1/32 times the loop weight NW' in 1/16 is in 2^-9, and the
+  // group delay sign-extended by one bit keeps the products and their sum exact
+  localparam int unsigned EcdShareW = 7;
+  localparam int unsigned EcdLoopWeightW = 5;
+  localparam int unsigned EcdShareWeightW = EcdShareW + EcdLoopWeightW;
+  localparam int unsigned EcdShareShift = 9;
+  localparam int unsigned EcdLagW = 33;
+  localparam int unsigned EcdLagProdW = EcdLagW + EcdShareWeightW;
+  localparam int unsigned EcdLagSumW = EcdLagProdW + 1;
+  localparam int unsigned EcdNotchW = 36;
+
+  // ECD_EXP shadow word
+  typedef struct packed {
+    logic signed [EcdShareW-1:0] share;
+    logic                        snr_gate;
+    logic signed [7:0]           snr_min;
+    logic signed [15:0]          expected;
+  } ecd_exp_t;
+
   // Header fields kept for the group pipeline
   typedef struct packed {
     logic [BG_SLOT_W-1:0]        slot;
