@@ -706,6 +706,17 @@ recommended fit reads -0.66 to +1.09 of ``Dw``, so the best fixed ``NS`` (7)
 leaves up to 0.88 ``Dw``, and the plain fit reads +0.89 to +1.26, so ``NS`` 34
 leaves up to 0.19 ``Dw``.
 
+The share holds for a slot on the station's cycle. A slot one cycle early or
+late sees the notches from 10 samples away and reads them differently. Over
+the sets below with ``Dw`` under 10 samples the change is at most 1.81
+samples, well within the margin of the cycle choice. With four pairs of width
+2 or 3 stacked on both edges (``Dw`` 19 to 20 samples) the recommended fit
+reads up to 7.93 samples differently, more than the 4.25 samples that half a
+cycle less the recommended hysteresis leaves, so such a slot may stay one
+cycle off. The plain fit reads at most 3.19 samples differently, but one cycle
+early it reads four pairs of width 3 beyond its range and the group does not
+count.
+
 For example, take one full notch of width 2 on its lower edge (f0 5,376) in
 both loops, ``NW`` 8, the recommended weights and the train of the top-level
 tests (GRI 4,240, 8 pulses at spacing 320). Each loop reports a group delay of
@@ -728,8 +739,9 @@ does). Without those options it runs the check of the suite
 (``ecd_notch_fit``, default build). It takes the same set on both loops and
 the train of the top-level tests, and computes ``NS`` and the residual after
 ``Dn`` for each notch set and both fits. It fails when a residual exceeds the
-bound above, when a set needs a share outside the field, or when the shares
-and the fixed-``NS`` figures differ from this section by more than 0.006. The
+bound above, when a set needs a share outside the field, or when the shares,
+the fixed-``NS`` figures and the figures one cycle off differ from this
+section (shares by more than 0.006, samples by more than 0.02). The
 notch sets are one full notch on each guard-band edge of every width, both
 edges of a width, two and eight notches stacked on one edge, widths 0 to 3
 stacked on one edge, widths 3 and 4 on both edges, half depth on an edge,
