@@ -48,6 +48,14 @@ EXPECTED_EDGE = {
     "plain 3-12": (1.00, 1.03, 1.08, 1.14, 1.16, 1.04, 0.99, 0.91),
 }
 EXPECTED_NS = {"recommended": (-21, 35), "plain 3-12": (29, 40)}
+# for information, the largest change of the reading for a slot one cycle early or late, and the
+# sets where it exceeds SLIP_MARGIN or the fit gives no reading
+EXPECTED_OFF = {"recommended": (7.93, ["LH2 x4", "LH3 x4"]), "plain 3-12": (3.19, ["LH3 x4"])}
+OFF_TOLERANCE = 0.02
+CYCLE = 10
+# half a cycle less the recommended hysteresis: a slot one cycle off that reads the notches this
+# much differently may not slip
+SLIP_MARGIN = 4.25
 EXPECTED_FIXED = {"recommended": (-0.66, 1.09, 7, 0.88), "plain 3-12": (0.89, 1.26, 34, 0.19)}
 TOLERANCE = 0.006
 
@@ -109,12 +117,14 @@ class Points:
         self.freq = 0.1 + np.fft.fftfreq(period)
         self.taps = 4 * np.arange(len(model.h))
 
-    def __call__(self, notches):
+    def __call__(self, notches, offset=0):
+        """Points of a slot whose tracking point lies offset samples after the pulse's."""
         sig = np.fft.ifft(self.base * response(notches, self.freq))
         x = np.zeros(ef.POINTS, complex)
         for start, sign in self.starts:
             for j in range(ef.POINTS):
-                x[j] += sign * np.dot(self.model.h, sig[(start + self.taps + 4 * (j - 8)) % self.period])
+                where = start + offset + self.taps + 4 * (j - 8)
+                x[j] += sign * np.dot(self.model.h, sig[where % self.period])
         return x
 
 
@@ -249,10 +259,15 @@ def main():
     names = list(sets)
     dw = np.array([group_delay(s) for s in sets.values()])
     seen = {name: np.zeros(len(sets)) for name in weights}
+    off = {name: np.zeros(len(sets)) for name in weights}
+    clean_off = [points([], offset) for offset in (-CYCLE, CYCLE)]
     for i, notches in enumerate(sets.values()):
         x = points(notches)
+        x_off = [points(notches, offset) for offset in (-CYCLE, CYCLE)]
         for name, w in weights.items():
             seen[name][i] = reading(x, *w) - base[name]
+            off[name][i] = max(abs(reading(a, *w) - reading(b, *w) - seen[name][i])
+                               for a, b in zip(x_off, clean_off))
     result = {name: per_set(dw, seen[name]) for name in weights}
 
     print(f"{NAME}: {len(sets)} notch sets, Dw {dw.min():.4f} to {dw.max():.2f} samples")
@@ -296,6 +311,19 @@ def main():
                 or abs(residual - want[3]) > TOLERANCE):
             print(f"FAIL {NAME}: {name}: the ECD section has {want[0]} to {want[1]} Dw, NS {want[2]}, "
                   f"{want[3]} Dw")
+            failures += 1
+    print("for information, a slot one cycle early or late reads the notches differently by at most:")
+    for name in weights:
+        finite = np.where(np.isnan(off[name]), -1.0, off[name])
+        worst = int(np.argmax(finite))
+        stuck = [n for n, v in zip(names, off[name]) if not v <= SLIP_MARGIN]
+        print(f"  {name:12s} {finite[worst]:.2f} samples ({names[worst]}, Dw {dw[worst]:.2f}), "
+              f"{finite[dw < 10].max():.2f} with Dw under 10 samples; above {SLIP_MARGIN} or no reading: "
+              f"{', '.join(stuck) or 'none'}")
+        want_off, want_stuck = EXPECTED_OFF[name]
+        if not abs(finite[worst] - want_off) <= OFF_TOLERANCE or stuck != want_stuck:
+            print(f"FAIL {NAME}: {name}: the ECD section has {want_off} samples one cycle off, and "
+                  f"{', '.join(want_stuck) or 'no set'} above {SLIP_MARGIN} or without a reading")
             failures += 1
     print(f"PASS {NAME}" if failures == 0 else f"FAIL {NAME}: {failures} checks")
     return 1 if failures else 0
