@@ -1383,51 +1383,68 @@ may hold. It is built from a second set ``W(s)``:
   0 (unchanged or with a cancel request), every slot with an interval that
   overlaps the window joins ``W(x)``, whatever its power, its ``EN`` and its
   disabled mark;
+- every token of ``s`` empties ``W(s)``;
 - when an amplitude beat of ``s`` arrives, ``H(s)`` becomes ``W(s)`` and
   ``W(s)`` is emptied, along with the update of ``P(s)`` and ``C(s)``.
 
 ``P``, ``C``, ``H`` and ``W`` of a slot are 0 or empty after reset and after
-the slot's start token. Tracking sends a group's amplitude within about 8,000
-cycles of the group's last window, well before the slot's next group, so
-``H(s)`` names the slots that overlapped the windows of the group that set
-``P(s)``. A group whose windows were all blanked sends no amplitude and leaves
-``P(s)`` and ``H(s)`` as they were.
+the slot's start token. When a group's amplitude arrives before the slot's
+next token, ``H(s)`` names exactly the slots that overlapped the unblanked
+windows of the group that set ``P(s)``. A group that sends no amplitude (its
+windows all blanked or lost, or a coast group) leaves ``P(s)`` and ``H(s)`` as
+they were, and the next token drops what its windows added to ``W(s)``.
+
+At legal settings with ``SCHED_EN`` set the amplitude arrives first. The last
+window of a group falls due at most 625 samples after the first sample of
+the group's last pulse, and the next token falls due at ``G(k+1)``, at least
+``GRI - (N - 1) * SPACING``, so 2,000 samples, after that pulse's tap 0, less
+the group's correction of ``G`` (the loop's step, the rate trim and ``10 *
+cycle_shift``). The window passes ``bg_xrate`` at most about 5,600 cycles
+after it falls due (below), its result leaves the correlator within about
+3,000 cycles more (eight jobs held in ``bg_xrate``, the correlator's head
+and running window, and a 300-cycle stall), and tracking sends the amplitude
+ahead of the group's result, within 8,000 cycles of the last window's
+result. That is about 17,000 cycles, or 530 samples at ``DIV`` 32, against
+at least 1,375 samples less the correction of ``G``, and a larger ``DIV``
+adds to the margin. The number of pulses and the queue's legal stalls are
+inside these bounds. A ``SCHED_EN`` pause of a few hundred samples or more
+with slots enabled lets events fire late, one per sample, so a slot's next
+token can pass ``bg_xrate`` ahead of the amplitude. The token then empties
+``W(s)`` before the amplitude takes it, and ``H(s)`` lacks the slots that
+only the earlier group's windows overlapped. Until an amplitude again arrives
+before the slot's next token, the windows of ``s`` are tested at ``RATIO``
+against such a slot. The scheduler section asks software to disable the
+slots before such a pause.
 
 A window of ``x`` that holds the pulse of ``y`` measures about
 ``a(x) + rho a(y)``, where ``a`` is a station's own amplitude and ``rho`` is
 the correlation of the template with the pulse at the offset between the two
-pulses, relative to its peak, with ``|rho| <= 1``. For the standard pulse 60
-samples apart ``|rho|`` is about 0.6, so ``P(x)`` of a station 23 times weaker
-than ``y`` comes out at about half of ``P(y)``, and a test at ``RATIO`` would
-never find ``y``. With the same template on both slots, the window of ``y``
-holds the pulse of ``x`` with the conjugate ``rho``, so for two slots measured
-in each other's windows
+pulses, relative to its peak, with ``|rho| <= 1``. With the same template on
+both slots, the window of ``y`` holds the pulse of ``x`` with the conjugate
+``rho``, so for two slots measured in each other's windows
 ``P(y) - P(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. The order of the two
 powers is the order of the stations, but their ratio is not the stations'
-ratio, which is why the test drops to ratio 1 (``RATIO`` 16) for a slot in
-``H(x)``. Where two stations overlap in some groups only, a slot whose power
-comes from a group of free windows has an empty ``H`` and ``RATIO`` applies as
-set.
+ratio. This gives the rule two limits:
 
-A window of a slot whose ``P`` is 0 is neither blanked nor cancelled. Before
-its first amplitude the unit can't tell whether another station is the
-stronger, and blanking a stronger slot on its neighbour's power would keep it
-from ever being measured. Its overlapping slots still join ``W``, so its first
-amplitude is taken to hold them.
+- For two stations whose windows hold each other, ``RATIO`` above 16 acts
+  as 16: a window of ``x`` is blanked or cancelled against ``y`` as soon as
+  ``P(y) > P(x)``, however high ``RATIO(x)`` is set. ``RATIO`` keeps its
+  meaning for a slot whose power came from windows free of the other
+  station, since ``y`` is then not in ``H(x)``.
+- A window of a slot whose ``P`` is 0 is neither blanked nor cancelled,
+  because the unit can't tell which of two overlapping stations is the
+  stronger before both are measured. A slot's first group after its start
+  token therefore passes unblanked, and so does every later group until one
+  sends an amplitude. Its first loop update, amplitude and group record can
+  hold a stronger station's pulse. The overlapping slots join ``W`` as
+  usual, so from the next group on the first limit applies.
 
-As an example, take two stations on GRI 2,000 with one pulse, the second
-pulse 60 samples after the first and 23 times stronger in power, and ``RATIO``
-48 on both slots. Whichever slot is enabled or measured first, the window of
-each slot passes until both have a power, and both powers then hold the other
-station. From there on ``P(y) > P(x)`` blanks every window of ``x``, or
-cancels it under the cancel conditions below, while ``P(x) < P(y)`` lets the
-windows of ``y`` pass. With ``RATIO`` 255 on ``x`` the outcome is the same,
-because the ratio of two such powers says nothing about the stations' ratio.
-Between stations that overlap in some groups only, the weak slot's power from
-a group of free windows has an empty ``H`` and ``RATIO`` 255 (about 254 in
-power) lets a station 23 times stronger pass. A collision in the group right
-after one in which the weak window passed with the other pulse is decided at
-ratio 1, since that power holds the pulse.
+As an example, take slot ``x`` with ``RATIO`` 48 (3.0, so 9 in power) and a
+slot ``y`` of another station whose next pulse overlaps a window of ``x``,
+with ``P(y) = 2 P(x)``. If the windows of the group that set ``P(x)``
+overlapped ``y``, ``y`` is in ``H(x)``, ``R`` is 16, and ``256 P(y) > 256
+P(x)`` makes ``y`` an interferer. If they were free of ``y``, ``H(x)`` is
+empty and ``y`` is an interferer only once ``P(y) > 9 P(x)``.
 
 Outcome
 ~~~~~~~
@@ -1574,12 +1591,15 @@ accepted five or more cycles after it.
      - the cancel request stands and the correlator reads the taps when it
        takes the job. Software must wait 2,000 cycles after the slot shows
        clear in ``SLOT_ENABLED`` before it rewrites that slot's template
+   * - token of a slot
+     - the slot's ``W`` is empty for every job behind the token, and the
+       slots added to ``W`` by the slot's windows ahead of the token are
+       dropped; an amplitude beat of the slot accepted within five cycles of
+       the token may land before or after the emptying
    * - start token of a slot
-     - that slot's power, cancel amplitude, ``H`` and ``W`` become 0 or empty
-       for every job behind the token, and the slots added to ``W`` by the
-       slot's windows ahead of the token are dropped; an amplitude beat of
-       the slot accepted within five cycles of the token may land before or
-       after the clear
+     - in addition, that slot's power, cancel amplitude and ``H`` become 0 or
+       empty for every job behind the token, with the same five cycles for
+       an amplitude beat of the slot
    * - stored interval far in the past
      - an interval whose ``last`` is more than 2^24 samples before a passing
        window's ``lo`` is dropped, so it can never seem to overlap after the

@@ -160,11 +160,15 @@ The job is valid on ``job_o`` in cycle ``c + 7`` when the FIFOs are empty, and
 a stream of jobs passes at one per cycle. A start token clears its slot's
 ``P`` and ``C`` when it leaves stage 5; windows behind it that read the table
 earlier see the clear through a compare with the tokens in the stages ahead,
-so the clear is exact in job order. The same token empties the slot's ``H``
-and ``W``, and it wins over the window one stage ahead of it, which adds to
-``W`` in the same cycle. The other inputs update the tables in the cycle after
-their handshake (intervals, settings), two cycles after it (the disabled mark)
-and three cycles after it (amplitudes, which also move ``W`` into ``H``),
+so the clear is exact in job order. Every token empties its slot's ``W``
+when it leaves stage 5, and a start token also empties ``H``. The token wins
+over the window one stage ahead of it, which adds to ``W`` in the same cycle.
+An amplitude beat of the slot written in the token's cycle is taken as ahead
+of a plain token, so it moves ``W`` into ``H`` before the emptying, and as
+behind a start token, so ``P`` and ``C`` keep it and ``H`` stays empty. The
+other inputs update the tables in the cycle after their handshake (intervals,
+settings), two cycles after it (the disabled mark) and three cycles after it
+(amplitudes, which also move ``W`` into ``H``),
 which gives the visibility rule of the interface specification. An amplitude
 beat in the cycle of a window's ``W`` update takes that window's slots, so a
 beat accepted four or more cycles after the window's handshake holds them.
