@@ -1396,10 +1396,10 @@ they were, and the next token drops what its windows added to ``W(s)``.
 
 At legal settings with ``SCHED_EN`` set the amplitude arrives first. The last
 window of a group falls due at most 625 samples after the first sample of
-the group's last pulse, and the next token falls due at ``G(k+1)``, at least
-``GRI - (N - 1) * SPACING``, so 2,000 samples, after that pulse's tap 0, less
-the group's correction of ``G`` (the loop's step, the rate trim and ``10 *
-cycle_shift``). The window passes ``bg_xrate`` at most about 5,600 cycles
+the group's last pulse. The next token falls due at ``G(k+1)``, which is
+``GRI - (N - 1) * SPACING + TRACK_PT`` samples after that pulse's tap 0, so
+at least 2,000 by the commit rule, less the group's correction of ``G`` (the
+loop's step, the rate trim and ``10 * cycle_shift``). The window passes ``bg_xrate`` at most about 5,600 cycles
 after it falls due (below), its result leaves the correlator within about
 3,000 cycles more (eight jobs held in ``bg_xrate``, the correlator's head
 and running window, and a 300-cycle stall), and tracking sends the amplitude
@@ -1407,14 +1407,15 @@ ahead of the group's result, within 8,000 cycles of the last window's
 result. That is about 17,000 cycles, or 530 samples at ``DIV`` 32, against
 at least 1,375 samples less the correction of ``G``, and a larger ``DIV``
 adds to the margin. The number of pulses and the queue's legal stalls are
-inside these bounds. A ``SCHED_EN`` pause of a few hundred samples or more
-with slots enabled lets events fire late, one per sample, so a slot's next
-token can pass ``bg_xrate`` ahead of the amplitude. The token then empties
-``W(s)`` before the amplitude takes it, and ``H(s)`` lacks the slots that
-only the earlier group's windows overlapped. Until an amplitude again arrives
-before the slot's next token, the windows of ``s`` are tested at ``RATIO``
-against such a slot. The scheduler section asks software to disable the
-slots before such a pause.
+inside these bounds. A pause (``SCHED_EN`` 0) that holds back a group's
+last window long enough lets the window and the next token fire late, a few
+samples apart, so the token can pass ``bg_xrate`` ahead of the amplitude. The
+token then empties ``W(s)`` before the amplitude takes it, and ``H(s)`` lacks
+the slots that only the earlier group's windows overlapped. Until an
+amplitude again arrives before the slot's next token, the windows of ``s``
+are tested at ``RATIO`` against such a slot. Software should disable the
+slots before a pause of more than a few hundred samples, which also keeps
+their windows from coming back lost.
 
 A window of ``x`` that holds the pulse of ``y`` measures about
 ``a(x) + rho a(y)``, where ``a`` is a station's own amplitude and ``rho`` is
@@ -1545,7 +1546,7 @@ correlator's rate of one window per 160 cycles, or 240 with the E channel.
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-Jobs are decided in their order on the job port, and a start token takes
+Jobs are decided in their order on the job port, and a token takes
 effect for exactly the jobs behind it. The other ports are not ordered
 against the jobs: a window reads the tables over the five cycles after its
 handshake on the job port, so an interval, amplitude beat or config broadcast
