@@ -150,7 +150,7 @@ handshake cycle):
      - ``c + 5``
      - the interferer's entry, enable, power and cancel amplitude; cancel
        conditions with the cancel limit; no blank or cancel when own ``P``
-       is 0; tap-0 sample of the source
+       is 0; tap-0 sample of the source; a token empties its slot's ``W``
    * - 6
      - ``c + 6``
      - offset; the decision is written into the decision FIFO; an unblanked
@@ -335,6 +335,13 @@ and the reduced build requires none.
        first with the strong one enabled later; from the group after both
        have started, every weak window must be blanked (cancelled where the
        canceller is built) and every strong one must pass
+   * - ``xrate_token``
+     - a weak slot at ``RATIO`` 255 next to a station about 23 times
+       stronger, three pairs of slots: a window that passes with the strong
+       pulse in a group without amplitude, a token that follows a passing
+       window in the same burst and one that comes just ahead of it; after
+       each the weak slot's next overlapping window must pass at ``RATIO``,
+       and once an amplitude follows a passing window it must be blanked
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in

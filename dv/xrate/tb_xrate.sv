@@ -36,6 +36,7 @@ module tb_xrate #(
   int unsigned seen_cancel_e = 0;
   int unsigned seen_held = 0;
   int unsigned seen_unmeasured = 0;
+  int unsigned seen_emptied = 0;
   int unsigned settled_checked = 0;
   int unsigned gates_checked = 0;
   int unsigned gates_powered = 0;
@@ -264,10 +265,14 @@ module tb_xrate #(
     bit [Slots-1:0] pending_before = m_pending[x];
     bit wide = 0;
     out.cancel = '0;
+    // Every token empties the slot's pending set, and a start token clears its whole entry
+    if (job.kind == BG_JOB_TOKEN) begin
+      if (m_pending[x] != '0) seen_emptied++;
+      m_pending[x] = '0;
+    end
     if (job.kind == BG_JOB_TOKEN && job.start) begin
       m_power[x] = 0;
-      m_held[x] = '0;
-      m_pending[x] = '0;
+      m_held[x]  = '0;
       for (int i = 0; i < 6; i++) m_camp[x][i] = 0;
       seen_clear++;
     end
@@ -885,6 +890,79 @@ module tb_xrate #(
     run_hold_case(6, 7, 48, 1, 0, 0, 2, 8, 32'd400_000);
   endtask
 
+  // A token empties the pending set: the overlaps of a group that sends no amplitude, or of a
+  // window just ahead of the token, must not reach the held set. The weak slot x has RATIO 255
+  // and the strong slot y of another station about 23 times its power, so a window of x that
+  // overlaps y passes when y is not held and is blanked when it is. Each step's outcome is
+  // checked here as well as by the model, job by job.
+  task automatic expect_outcome(int slot, bit blank, string step);
+    settled_checked++;
+    if (last_decided.blank != blank) begin
+      $error("%s: slot %0d %s: blank %0d, want %0d", NAME, slot, step, last_decided.blank, blank);
+      errors++;
+    end
+  endtask
+
+  task automatic run_token_pair(int x, int y, int unsigned base);
+    int weak_amp[4] = '{2500, 40, 750, -30};
+    int strong_amp[4] = '{12000, -150, 3600, 90};
+    int unsigned m0 = base / 4;
+    int unsigned lo = (m0 << 2) - FeDelay;
+    int unsigned free_m0 = m0 + 500;
+    bg_job_t jobs[$];
+    send_commit(x, ctrl_word(1, 0, 8'h40 + x, 1), 0, xrate_word(255, 0, 0));
+    send_commit(y, ctrl_word(1, 0, 8'h40 + y, 1), 0, xrate_word(48, 0, 0));
+    send_amp(y, strong_amp);
+    send_amp(x, weak_amp);
+    send_interval(y, lo + 100, lo + 355);
+    send_interval(y, lo + 9000, lo + 9255);
+    // a group whose window passes with y and that sends no amplitude
+    jobs = '{token_job(x, 0), window_job(x, m0, 64)};
+    send_jobs(jobs);
+    expect_outcome(x, 0, "first window, y not held");
+    // the next group's window is free of y and its amplitude holds nothing
+    jobs = '{token_job(x, 0), window_job(x, free_m0, 64)};
+    send_jobs(jobs);
+    send_amp(x, weak_amp);
+    jobs = '{token_job(x, 0), window_job(x, m0, 64)};
+    send_jobs(jobs);
+    expect_outcome(x, 0, "after a group without amplitude");
+    // that window passed with y, and its amplitude comes before the next token: y is held
+    send_amp(x, weak_amp);
+    jobs = '{token_job(x, 0), window_job(x, m0, 64)};
+    send_jobs(jobs);
+    expect_outcome(x, 1, "y held");
+    // a blanked group sends no amplitude; a free group's amplitude holds nothing again
+    jobs = '{token_job(x, 0), window_job(x, free_m0, 64)};
+    send_jobs(jobs);
+    send_amp(x, weak_amp);
+    // a window right ahead of a token in one burst: the token drops what it added
+    jobs = '{token_job(x, 0), window_job(x, m0, 64), token_job(x, 0)};
+    send_jobs(jobs);
+    send_amp(x, weak_amp);
+    jobs = '{window_job(x, m0, 64)};
+    send_jobs(jobs);
+    expect_outcome(x, 0, "window ahead of a token");
+    // a window right behind a token in one burst adds to the new set
+    jobs = '{token_job(x, 0), window_job(x, free_m0, 64)};
+    send_jobs(jobs);
+    send_amp(x, weak_amp);
+    jobs = '{token_job(x, 0), window_job(x, m0, 64)};
+    send_jobs(jobs);
+    expect_outcome(x, 0, "window behind a token");
+    send_amp(x, weak_amp);
+    jobs = '{window_job(x, m0, 64)};
+    send_jobs(jobs);
+    expect_outcome(x, 1, "held from a window behind a token");
+  endtask
+
+  task automatic run_token();
+    set_glb(0, 0);
+    run_token_pair(0, 1, 32'd100_000);
+    run_token_pair(9, 4, 32'd300_000);
+    run_token_pair(30, 17, 32'hffff_f000);
+  endtask
+
   // Ratio and guard boundaries, one window at a time
   task automatic run_ratio();
     int parts [4];
@@ -1240,6 +1318,7 @@ module tb_xrate #(
       "burst":   run_burst();
       "reset":   run_reset();
       "hold":    run_hold();
+      "token":   run_token();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -1287,6 +1366,13 @@ module tb_xrate #(
             || (CancelBuilt && seen_cancel < 8)) begin
           $error("%s: scenario too weak: settled %0d held %0d unmeasured %0d cancel %0d", NAME,
                  settled_checked, seen_held, seen_unmeasured, seen_cancel);
+          errors++;
+        end
+      end
+      "token": begin
+        if (settled_checked != 18 || seen_emptied < 6 || seen_blank < 6) begin
+          $error("%s: scenario too weak: checked %0d emptied %0d blank %0d", NAME, settled_checked,
+                 seen_emptied, seen_blank);
           errors++;
         end
       end

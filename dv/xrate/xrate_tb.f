@@ -11,3 +11,4 @@ dv/xrate/tb_xrate_reset.sv
 dv/xrate/tb_xrate_random_seed2.sv
 dv/xrate/tb_xrate_dense.sv
 dv/xrate/tb_xrate_hold.sv
+dv/xrate/tb_xrate_token.sv

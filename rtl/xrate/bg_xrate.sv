@@ -151,8 +151,9 @@ module bg_xrate #(
   // Amplitude table
   logic [Slots-1:0][BG_POWER_W-1:0] power;
   bg_cplx16_t [Slots-1:0][BG_CHANS-1:0] cancel_amp;
-  logic clear;
-  logic [BG_SLOT_W-1:0] clear_slot;
+  logic token;
+  logic token_start;
+  logic [BG_SLOT_W-1:0] token_slot;
   logic [Slots-1:0][Slots-1:0] held;
   logic seen;
   logic [BG_SLOT_W-1:0] seen_slot;
@@ -162,21 +163,22 @@ module bg_xrate #(
       .CFG  (CFG),
       .amp_t(amp_t)
   ) u_amp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alive_i     (alive_q),
-      .amp_valid_i (amp_valid_i),
-      .amp_ready_o (amp_ready_o),
-      .amp_i       (amp_i),
-      .gain_i      (gain),
-      .clear_i     (clear),
-      .clear_slot_i(clear_slot),
-      .seen_i      (seen),
-      .seen_slot_i (seen_slot),
-      .seen_mask_i (seen_mask),
-      .power_o     (power),
-      .cancel_amp_o(cancel_amp),
-      .held_o      (held)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alive_i      (alive_q),
+      .amp_valid_i  (amp_valid_i),
+      .amp_ready_o  (amp_ready_o),
+      .amp_i        (amp_i),
+      .gain_i       (gain),
+      .token_i      (token),
+      .token_start_i(token_start),
+      .token_slot_i (token_slot),
+      .seen_i       (seen),
+      .seen_slot_i  (seen_slot),
+      .seen_mask_i  (seen_mask),
+      .power_o      (power),
+      .cancel_amp_o (cancel_amp),
+      .held_o       (held)
   );
 
   // Decision
@@ -211,8 +213,9 @@ module bg_xrate #(
       .power_i       (power),
       .cancel_amp_i  (cancel_amp),
       .held_i        (held),
-      .clear_o       (clear),
-      .clear_slot_o  (clear_slot),
+      .token_o       (token),
+      .token_start_o (token_start),
+      .token_slot_o  (token_slot),
       .seen_o        (seen),
       .seen_slot_o   (seen_slot),
       .seen_mask_o   (seen_mask)

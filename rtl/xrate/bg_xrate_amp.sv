@@ -3,7 +3,8 @@
 // amplitude times the slot's cancel gain), and both are written two cycles after the beat. Next to
 // them we keep the slots whose pulses the power may hold: the decision reports the slots that
 // overlapped every window it let through, they gather in a pending set, and the amplitude beat
-// moves that set into the held set. A slot's start token clears its entry.
+// moves that set into the held set. Every token of a slot empties its pending set, and a start
+// token clears the whole entry.
 module bg_xrate_amp #(
     parameter  bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             amp_t  = bg_pkg::bg_amp_t,
@@ -17,8 +18,9 @@ module bg_xrate_amp #(
     output logic                                                             amp_ready_o,
     input  amp_t                                                             amp_i,
     input  logic               [ bg_pkg::BG_SLOTS-1:0][           GainW-1:0] gain_i,
-    input  logic                                                             clear_i,
-    input  logic               [bg_pkg::BG_SLOT_W-1:0]                       clear_slot_i,
+    input  logic                                                             token_i,
+    input  logic                                                             token_start_i,
+    input  logic               [bg_pkg::BG_SLOT_W-1:0]                       token_slot_i,
     input  logic                                                             seen_i,
     input  logic               [bg_pkg::BG_SLOT_W-1:0]                       seen_slot_i,
     input  logic               [ bg_pkg::BG_SLOTS-1:0]                       seen_mask_i,
@@ -99,6 +101,9 @@ module bg_xrate_amp #(
   end
 
   // Table write; an amplitude written in the cycle of a clear is kept
+  logic clear;
+  assign clear = token_i && token_start_i;
+
   logic [PowerW-1:0] power;
   logic signed [Parts-1:0][15:0] scaled;
 
@@ -115,9 +120,9 @@ module bg_xrate_amp #(
       power_o      <= '0;
       cancel_amp_o <= '0;
     end else begin
-      if (clear_i) begin
-        power_o[clear_slot_i]      <= '0;
-        cancel_amp_o[clear_slot_i] <= '0;
+      if (clear) begin
+        power_o[token_slot_i]      <= '0;
+        cancel_amp_o[token_slot_i] <= '0;
       end
       if (a2_valid_q) begin
         power_o[a2_slot_q] <= power;
@@ -131,8 +136,10 @@ module bg_xrate_amp #(
   end
 
   // Held and pending sets. A window reported in the cycle of the amplitude beat counts for that
-  // beat. A start token clears both sets, and it wins over a window of its slot reported in the
-  // same cycle, because that window was ahead of the token in the job stream.
+  // beat. A token empties the pending set and wins over a window of its slot reported in the same
+  // cycle, because that window was ahead of the token in the job stream. A beat in the cycle of a
+  // plain token counts as ahead of it, and one in the cycle of a start token as behind it, as the
+  // power does.
   logic [BG_SLOTS-1:0][BG_SLOTS-1:0] pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,12 +149,18 @@ module bg_xrate_amp #(
     end else begin
       for (int s = 0; s < BG_SLOTS; s++) begin
         logic [BG_SLOTS-1:0] joined;
+        logic beat;
+        logic token;
         joined = (seen_i && (seen_slot_i == BG_SLOT_W'(s))) ? seen_mask_i : '0;
-        if (a2_valid_q && (a2_slot_q == BG_SLOT_W'(s))) begin
+        beat   = a2_valid_q && (a2_slot_q == BG_SLOT_W'(s));
+        token  = token_i && (token_slot_i == BG_SLOT_W'(s));
+        if (token && token_start_i) begin
+          held_o[s]    <= '0;
+          pending_q[s] <= '0;
+        end else if (beat) begin
           held_o[s]    <= pending_q[s] | joined;
           pending_q[s] <= '0;
-        end else if (clear_i && (clear_slot_i == BG_SLOT_W'(s))) begin
-          held_o[s]    <= '0;
+        end else if (token) begin
           pending_q[s] <= '0;
         end else begin
           pending_q[s] <= pending_q[s] | joined;

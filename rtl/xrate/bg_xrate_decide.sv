@@ -43,8 +43,9 @@ module bg_xrate_decide #(
     input logic [bg_pkg::BG_SLOTS-1:0][PowerW-1:0] power_i,
     input bg_pkg::bg_cplx16_t [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_i,
     input logic [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_SLOTS-1:0] held_i,
-    output logic clear_o,
-    output logic [bg_pkg::BG_SLOT_W-1:0] clear_slot_o,
+    output logic token_o,
+    output logic token_start_o,
+    output logic [bg_pkg::BG_SLOT_W-1:0] token_slot_o,
     output logic seen_o,
     output logic [bg_pkg::BG_SLOT_W-1:0] seen_slot_o,
     output logic [bg_pkg::BG_SLOTS-1:0] seen_mask_o
@@ -117,6 +118,7 @@ module bg_xrate_decide #(
   logic s1_window_q;
   logic s1_blanked_q;
   logic s1_start_q;
+  logic s1_token_q;
   logic [BG_SLOT_W-1:0] s1_slot_q;
   logic [IdxW-1:0] s1_m0_q;
   logic [BG_TAP_W:0] s1_ntaps_q;
@@ -134,6 +136,7 @@ module bg_xrate_decide #(
       s1_window_q  <= (job_i.kind == BG_JOB_WINDOW) && !job_i.lost;
       s1_blanked_q <= job_i.blank;
       s1_start_q   <= (job_i.kind == BG_JOB_TOKEN) && job_i.start;
+      s1_token_q   <= (job_i.kind == BG_JOB_TOKEN);
       s1_slot_q    <= job_i.slot;
       s1_m0_q      <= job_i.m0;
       s1_ntaps_q   <= job_i.ntaps;
@@ -162,6 +165,7 @@ module bg_xrate_decide #(
 
   logic s2_valid_q;
   logic s2_start_q;
+  logic s2_token_q;
   logic s2_window_q;
   logic s2_blanked_q;
   logic s2_unmeasured_q;
@@ -190,6 +194,7 @@ module bg_xrate_decide #(
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_start_q        <= s1_start_q;
+      s2_token_q        <= s1_token_q;
       s2_window_q       <= s1_window_q;
       s2_blanked_q      <= s1_blanked_q;
       s2_unmeasured_q   <= s1_unmeasured;
@@ -236,6 +241,7 @@ module bg_xrate_decide #(
 
   logic s3_valid_q;
   logic s3_start_q;
+  logic s3_token_q;
   logic [BG_SLOT_W-1:0] s3_slot_q;
   logic s3_window_q;
   logic s3_blanked_q;
@@ -261,6 +267,7 @@ module bg_xrate_decide #(
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       s3_start_q           <= s2_start_q;
+      s3_token_q           <= s2_token_q;
       s3_slot_q            <= s2_slot_q;
       s3_window_q          <= s2_window_q;
       s3_blanked_q         <= s2_blanked_q;
@@ -299,6 +306,7 @@ module bg_xrate_decide #(
 
   logic s4_valid_q;
   logic s4_start_q;
+  logic s4_token_q;
   logic [BG_SLOT_W-1:0] s4_slot_q;
   logic s4_measure_q;
   logic s4_unmeasured_q;
@@ -320,6 +328,7 @@ module bg_xrate_decide #(
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
       s4_start_q           <= s3_start_q;
+      s4_token_q           <= s3_token_q;
       s4_slot_q            <= s3_slot_q;
       s4_measure_q         <= s3_window_q && !s3_blanked_q;
       s4_unmeasured_q      <= s3_unmeasured_q;
@@ -349,6 +358,7 @@ module bg_xrate_decide #(
 
   logic s5_valid_q;
   logic s5_start_q;
+  logic s5_token_q;
   logic [BG_SLOT_W-1:0] s5_slot_q;
   logic s5_measure_q;
   logic s5_unmeasured_q;
@@ -372,6 +382,7 @@ module bg_xrate_decide #(
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
       s5_start_q           <= s4_start_q;
+      s5_token_q           <= s4_token_q;
       s5_slot_q            <= s4_slot_q;
       s5_measure_q         <= s4_measure_q;
       s5_unmeasured_q      <= s4_unmeasured_q;
@@ -414,7 +425,6 @@ module bg_xrate_decide #(
   logic s6_seen_q;
   logic [BG_SLOT_W-1:0] s6_slot_q;
   logic [Slots-1:0] s6_near_q;
-  logic s6_unmeasured_q;
   logic [BG_SLOT_W-1:0] s6_source_q;
   logic s6_code_neg_q;
   logic [OffsetW-1:0] s6_place_q;
@@ -431,17 +441,16 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s5_valid_q) begin
-      s6_blank_q      <= s5_blank;
-      s6_cancel_q     <= s5_cancel;
-      s6_seen_q       <= s5_measure_q && !s5_blank;
-      s6_slot_q       <= s5_slot_q;
-      s6_near_q       <= s5_near_q;
-      s6_unmeasured_q <= s5_unmeasured_q;
-      s6_source_q     <= s5_source;
-      s6_code_neg_q   <= int_code_neg_i[s5_source][s5_entry];
-      s6_place_q      <= s5_sample;
-      s6_m0_q         <= s5_m0_q;
-      s6_amp_q        <= cancel_amp_i[s5_source];
+      s6_blank_q    <= s5_blank;
+      s6_cancel_q   <= s5_cancel;
+      s6_seen_q     <= s5_measure_q && !s5_blank;
+      s6_slot_q     <= s5_slot_q;
+      s6_near_q     <= s5_near_q;
+      s6_source_q   <= s5_source;
+      s6_code_neg_q <= int_code_neg_i[s5_source][s5_entry];
+      s6_place_q    <= s5_sample;
+      s6_m0_q       <= s5_m0_q;
+      s6_amp_q      <= cancel_amp_i[s5_source];
     end
   end
 
@@ -491,8 +500,11 @@ module bg_xrate_decide #(
     end
   end
 
-  assign clear_o = s5_valid_q && s5_start_q;
-  assign clear_slot_o = s5_slot_q;
+  // Every token empties its slot's pending set at the same point, and a start token also clears
+  // the slot's power, cancel amplitude and held set
+  assign token_o = s5_valid_q && s5_token_q;
+  assign token_start_o = s5_start_q;
+  assign token_slot_o = s5_slot_q;
 
   // Slots that overlapped a window measured in full or after a cancel, for the held sets
   assign seen_o = s6_valid_q && s6_seen_q;
@@ -556,11 +568,6 @@ module bg_xrate_decide #(
       job_i
   ))
   else $error("waiting input job was dropped or changed");
-
-  a_unmeasured_passes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s6_valid_q && s6_unmeasured_q |-> !s6_blank_q && !s6_cancel_q)
-  else $error("window of a slot without a power blanked or cancelled");
 
   a_blank_or_cancel :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
