@@ -24,9 +24,9 @@ The unit has five parts, each a module of its own:
      - job
    * - ``bg_xrate_cfg``
      - active copy of ``EN``, station id, pulses per group, code words,
-       ``RATIO``, ``CANCEL_ALLOWED``, ``RATIO_CANCEL`` and ``CANCEL_GAIN`` of
-       every slot, taken
-       from the config broadcast; signals enabling and disabling commits
+       ``RATIO^2``, ``CANCEL_ALLOWED``, ``RATIO_CANCEL`` and ``CANCEL_GAIN``
+       of every slot, taken from the config broadcast; signals enabling and
+       disabling commits
    * - ``bg_xrate_int``
      - four interval entries per slot, written as a ring, each with its code
        bit and disabled mark; the pulse counter and group parity per slot
@@ -131,18 +131,21 @@ handshake cycle):
      - work
    * - 1
      - ``c + 1``
-     - window span, own ``P`` times ``RATIO`` and times ``RATIO_CANCEL``,
-       whether own ``P`` is 0, own ``H``, station id and ``CANCEL_ALLOWED``
+     - window span, own ``P`` times each byte of ``RATIO^2`` and times
+       ``RATIO_CANCEL``, whether own ``P`` is 0, own ``H``, station id and
+       ``CANCEL_ALLOWED``
    * - 2
      - ``c + 2``
      - overlap of the 128 stored intervals against the span, station ids,
-       thresholds ``RATIO^2 * P`` and ``RATIO_CANCEL^2 * P``, expiry of
-       far-past entries
+       threshold ``RATIO^2 * P`` as the sum of the two byte products, the
+       two partial products of ``RATIO_CANCEL^2 * P`` (low four and high
+       three bits of ``RATIO_CANCEL``), expiry of far-past entries
    * - 3
      - ``c + 3``
      - for the 32 slots both ``256 * P(y) > threshold`` and
        ``P(y) > P(x)``, the second taken where ``y`` is in ``H(x)`` and
-       ``RATIO`` is 16 or more; the slots that overlap
+       ``RATIO`` is 16 or more; the slots that overlap; the cancel limit
+       threshold as the sum of its partial products
    * - 4
      - ``c + 4``
      - interferer count (none, one, more) and the one-hot select
@@ -187,14 +190,17 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 100,020 cells, 23,598
-of them registers, and meets the 3,125 ps clock with 4 ps to spare by the
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 101,156 cells, 23,894
+of them registers, and meets the 3,125 ps clock with 10 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
-have about 900 ps). The latest path is the threshold product of stage 2. Most
-of the registers hold the tables (about 16,900 bits for 32 slots, of which
-8,192 are the four intervals per slot, 3,072 the cancel amplitudes of three
-channels and 2,048 the held and pending sets) and the eight-entry payload
-FIFO.
+have about 900 ps). The latest path is stage 1's read of the slot's ``P`` and
+``RATIO^2`` and the product with one byte. We keep ``RATIO^2`` per slot so
+that stage 2 only adds the two byte products, and split the cancel limit's
+second product over stages 2 and 3, because a product of a product in one
+stage was the longest path. Most of the registers hold the tables (about
+17,200 bits for 32 slots, of which 8,192 are the four intervals per slot,
+3,072 the cancel amplitudes of three channels and 2,048 the held and pending
+sets) and the eight-entry payload FIFO.
 
 Four intervals per slot are enough because a slot's fourth interval after a
 pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's

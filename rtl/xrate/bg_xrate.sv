@@ -74,7 +74,7 @@ module bg_xrate #(
   localparam int unsigned Keep = 4;
   localparam int unsigned StationW = 8;
   localparam int unsigned CodeW = 16;
-  localparam int unsigned RatioW = 8;
+  localparam int unsigned RatioSquareW = 16;
   localparam int unsigned GainW = 16;
   localparam int unsigned LimitW = 7;
 
@@ -84,7 +84,7 @@ module bg_xrate #(
   logic [Slots-1:0][BG_PULSE_W:0] npulses;
   logic [Slots-1:0][CodeW-1:0] code_a;
   logic [Slots-1:0][CodeW-1:0] code_b;
-  logic [Slots-1:0][RatioW-1:0] ratio;
+  logic [Slots-1:0][RatioSquareW-1:0] ratio_square;
   logic [Slots-1:0] allow;
   logic [Slots-1:0][GainW-1:0] gain;
   logic [Slots-1:0][LimitW-1:0] ratio_cancel;
@@ -107,7 +107,7 @@ module bg_xrate #(
       .npulses_o     (npulses),
       .code_a_o      (code_a),
       .code_b_o      (code_b),
-      .ratio_o       (ratio),
+      .ratio_square_o(ratio_square),
       .allow_o       (allow),
       .gain_o        (gain),
       .cancel_limit_o(ratio_cancel),
@@ -201,7 +201,7 @@ module bg_xrate #(
       .job_o         (job_o),
       .en_i          (en),
       .station_i     (station),
-      .ratio_i       (ratio),
+      .ratio_square_i(ratio_square),
       .allow_i       (allow),
       .cancel_limit_i(ratio_cancel),
       .int_valid_i   (int_valid),

@@ -1,14 +1,16 @@
 // Active copy of the slot settings that the cross-rate unit uses, taken from the config broadcast.
 // Words of one broadcast are staged and applied together with its last beat, which also tells the
-// interval table whether the commit enabled (or restarted) or disabled the slot.
+// interval table whether the commit enabled (or restarted) or disabled the slot. RATIO is kept
+// squared, as the interferer test uses it.
 module bg_xrate_cfg #(
-    parameter  bg_pkg::bg_cfg_t CFG      = bg_pkg::BG_CFG_DEFAULT,
-    parameter  type             cfgbc_t  = bg_pkg::bg_cfgbc_t,
-    localparam int unsigned     StationW = 8,
-    localparam int unsigned     CodeW    = 16,
-    localparam int unsigned     RatioW   = 8,
-    localparam int unsigned     GainW    = 16,
-    localparam int unsigned     LimitW   = 7
+    parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             cfgbc_t      = bg_pkg::bg_cfgbc_t,
+    localparam int unsigned     StationW     = 8,
+    localparam int unsigned     CodeW        = 16,
+    localparam int unsigned     RatioW       = 8,
+    localparam int unsigned     RatioSquareW = 2 * RatioW,
+    localparam int unsigned     GainW        = 16,
+    localparam int unsigned     LimitW       = 7
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -21,7 +23,7 @@ module bg_xrate_cfg #(
     output logic   [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_PULSE_W:0] npulses_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0][           CodeW-1:0] code_a_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0][           CodeW-1:0] code_b_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][          RatioW-1:0] ratio_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][    RatioSquareW-1:0] ratio_square_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0]                       allow_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0][           GainW-1:0] gain_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0][          LimitW-1:0] cancel_limit_o,
@@ -89,6 +91,11 @@ module bg_xrate_cfg #(
   assign slot   = cfg_i.slot;
   assign en_new = ctrl_next[CtrlEnBit];
 
+  logic [RatioW-1:0] ratio;
+  logic [RatioSquareW-1:0] ratio_square;
+  assign ratio = xrate_next[RatioW-1:0];
+  assign ratio_square = RatioSquareW'(ratio) * RatioSquareW'(ratio);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       en_o           <= '0;
@@ -96,7 +103,7 @@ module bg_xrate_cfg #(
       npulses_o      <= '0;
       code_a_o       <= '0;
       code_b_o       <= '0;
-      ratio_o        <= '0;
+      ratio_square_o <= '0;
       allow_o        <= '0;
       gain_o         <= '0;
       cancel_limit_o <= '0;
@@ -106,7 +113,7 @@ module bg_xrate_cfg #(
       npulses_o[slot]      <= ctrl_next[CtrlNLsb+:BG_PULSE_W+1];
       code_a_o[slot]       <= code_next[CodeW-1:0];
       code_b_o[slot]       <= code_next[31:16];
-      ratio_o[slot]        <= xrate_next[RatioW-1:0];
+      ratio_square_o[slot] <= ratio_square;
       allow_o[slot]        <= CFG.cancel_en && xrate_next[XrateAllowBit];
       gain_o[slot]         <= CFG.cancel_en ? xrate_next[XrateGainLsb+:16] : 16'd0;
       cancel_limit_o[slot] <= CFG.cancel_en ? xrate_next[XrateLimitLsb+:7] : 7'd0;

@@ -7,16 +7,16 @@
 // power, which always passes. Every window that leaves unblanked reports the slots that overlapped
 // it, and jobs wait in a FIFO while their decision runs alongside.
 module bg_xrate_decide #(
-    parameter  bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
-    parameter  type             job_t       = bg_pkg::bg_job_t,
-    parameter  int unsigned     FE_DELAY_Q4 = bg_pkg::BG_FE_DELAY_Q4,
-    parameter  int unsigned     DEPTH       = 8,
-    parameter  int unsigned     KEEP        = 4,
-    localparam int unsigned     GuardW      = 16,
-    localparam int unsigned     StationW    = 8,
-    localparam int unsigned     RatioW      = 8,
-    localparam int unsigned     LimitW      = 7,
-    localparam int unsigned     PowerW      = bg_pkg::BG_POWER_W
+    parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
+    parameter  type             job_t        = bg_pkg::bg_job_t,
+    parameter  int unsigned     FE_DELAY_Q4  = bg_pkg::BG_FE_DELAY_Q4,
+    parameter  int unsigned     DEPTH        = 8,
+    parameter  int unsigned     KEEP         = 4,
+    localparam int unsigned     GuardW       = 16,
+    localparam int unsigned     StationW     = 8,
+    localparam int unsigned     RatioSquareW = 16,
+    localparam int unsigned     LimitW       = 7,
+    localparam int unsigned     PowerW       = bg_pkg::BG_POWER_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +31,7 @@ module bg_xrate_decide #(
     output job_t job_o,
     input logic [bg_pkg::BG_SLOTS-1:0] en_i,
     input logic [bg_pkg::BG_SLOTS-1:0][StationW-1:0] station_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][RatioW-1:0] ratio_i,
+    input logic [bg_pkg::BG_SLOTS-1:0][RatioSquareW-1:0] ratio_square_i,
     input logic [bg_pkg::BG_SLOTS-1:0] allow_i,
     input logic [bg_pkg::BG_SLOTS-1:0][LimitW-1:0] cancel_limit_i,
     input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_valid_i,
@@ -60,6 +60,9 @@ module bg_xrate_decide #(
   localparam int unsigned IdxW = BG_IDX_W;
   localparam int unsigned ThrW = PowerW + 16;
   localparam int unsigned LimitThrW = PowerW + 2 * LimitW;
+  // RATIO^2 and RATIO_CANCEL^2 times P are each made of two partial products in consecutive stages
+  localparam int unsigned RatioHalfW = RatioSquareW / 2;
+  localparam int unsigned LimitLowW = 4;
   // The cancel limit counts in eighths, so the source power is scaled by 8^2
   localparam int unsigned LimitScale = 6;
   localparam int unsigned FeDelay = FE_DELAY_Q4 / 16;
@@ -69,8 +72,8 @@ module bg_xrate_decide #(
   // Entries further back than this from a window start are dropped, so that an interval that
   // has not been refreshed for 2^31 samples can never appear to overlap after the index wraps
   localparam int unsigned ExpireBits = 24;
-  // RATIO of 1.0 in 2^-4, the highest ratio used against a held station
-  localparam int unsigned RatioOne = 16;
+  // RATIO of 1.0 in 2^-4, the highest ratio used against a held station, squared
+  localparam int unsigned RatioOneSquare = 256;
 
   typedef struct packed {
     logic       blank;
@@ -146,7 +149,9 @@ module bg_xrate_decide #(
   logic [BG_TAP_W:0] s1_ntaps;
   logic [IdxW-1:0] s1_lo;
   logic [IdxW-1:0] s1_hi;
-  logic [PowerW+7:0] s1_scaled;
+  logic [RatioSquareW-1:0] s1_ratio_square;
+  logic [PowerW+RatioHalfW-1:0] s1_scaled_low;
+  logic [PowerW+RatioHalfW-1:0] s1_scaled_high;
   logic [PowerW+LimitW-1:0] s1_limit_scaled;
   logic s1_cleared;
   logic [PowerW-1:0] s1_power;
@@ -159,7 +164,11 @@ module bg_xrate_decide #(
                  + IdxW'(guard_i);
   assign s1_power = s1_cleared ? '0 : power_i[s1_slot_q];
   assign s1_unmeasured = (s1_power == '0);
-  assign s1_scaled = (PowerW + 8)'(s1_power) * (PowerW + 8)'(ratio_i[s1_slot_q]);
+  assign s1_ratio_square = ratio_square_i[s1_slot_q];
+  assign s1_scaled_low = (PowerW + RatioHalfW)'(s1_power)
+                         * (PowerW + RatioHalfW)'(s1_ratio_square[RatioHalfW-1:0]);
+  assign s1_scaled_high = (PowerW + RatioHalfW)'(s1_power)
+                          * (PowerW + RatioHalfW)'(s1_ratio_square[RatioSquareW-1:RatioHalfW]);
   assign s1_limit_scaled = (PowerW + LimitW)'(s1_power)
                            * (PowerW + LimitW)'(cancel_limit_i[s1_slot_q]);
 
@@ -176,8 +185,8 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s2_m0_q;
   logic [IdxW-1:0] s2_lo_q;
   logic [IdxW-1:0] s2_hi_q;
-  logic [PowerW+7:0] s2_scaled_q;
-  logic [RatioW-1:0] s2_ratio_q;
+  logic [PowerW+RatioHalfW-1:0] s2_scaled_low_q;
+  logic [PowerW+RatioHalfW-1:0] s2_scaled_high_q;
   logic [StationW-1:0] s2_station_q;
   logic s2_allow_q;
   logic [PowerW+LimitW-1:0] s2_limit_scaled_q;
@@ -199,14 +208,14 @@ module bg_xrate_decide #(
       s2_blanked_q      <= s1_blanked_q;
       s2_unmeasured_q   <= s1_unmeasured;
       s2_power_q        <= s1_power;
-      s2_capped_q       <= (ratio_i[s1_slot_q] >= RatioW'(RatioOne));
+      s2_capped_q       <= (s1_ratio_square >= RatioSquareW'(RatioOneSquare));
       s2_held_q         <= held_i[s1_slot_q];
       s2_slot_q         <= s1_slot_q;
       s2_m0_q           <= s1_m0_q[OffsetW-1:0];
       s2_lo_q           <= s1_lo;
       s2_hi_q           <= s1_hi;
-      s2_scaled_q       <= s1_scaled;
-      s2_ratio_q        <= ratio_i[s1_slot_q];
+      s2_scaled_low_q   <= s1_scaled_low;
+      s2_scaled_high_q  <= s1_scaled_high;
       s2_station_q      <= station_i[s1_slot_q];
       s2_allow_q        <= allow_i[s1_slot_q];
       s2_limit_scaled_q <= s1_limit_scaled;
@@ -214,10 +223,11 @@ module bg_xrate_decide #(
     end
   end
 
-  // Stage 2: overlap of every stored interval, threshold product
+  // Stage 2: overlap of every stored interval, threshold sum, cancel limit partial products
   logic [Slots-1:0][KEEP-1:0] s2_overlap;
   logic [ThrW-1:0] s2_threshold;
-  logic [LimitThrW-1:0] s2_limit_threshold;
+  logic [LimitThrW-1:0] s2_limit_low;
+  logic [LimitThrW-1:0] s2_limit_high;
 
   always_comb begin
     expire_o = '0;
@@ -236,8 +246,9 @@ module bg_xrate_decide #(
     end
   end
 
-  assign s2_threshold = ThrW'(s2_scaled_q) * ThrW'(s2_ratio_q);
-  assign s2_limit_threshold = LimitThrW'(s2_limit_scaled_q) * LimitThrW'(s2_limit_q);
+  assign s2_threshold = ThrW'(s2_scaled_low_q) + (ThrW'(s2_scaled_high_q) << RatioHalfW);
+  assign s2_limit_low = LimitThrW'(s2_limit_scaled_q) * LimitThrW'(s2_limit_q[LimitLowW-1:0]);
+  assign s2_limit_high = LimitThrW'(s2_limit_scaled_q) * LimitThrW'(s2_limit_q[LimitW-1:LimitLowW]);
 
   logic s3_valid_q;
   logic s3_start_q;
@@ -254,7 +265,8 @@ module bg_xrate_decide #(
   logic [Slots-1:0][KEEP-1:0] s3_overlap_q;
   logic [ThrW-1:0] s3_threshold_q;
   logic s3_limit_on_q;
-  logic [LimitThrW-1:0] s3_limit_threshold_q;
+  logic [LimitThrW-1:0] s3_limit_low_q;
+  logic [LimitThrW-1:0] s3_limit_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,28 +278,30 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      s3_start_q           <= s2_start_q;
-      s3_token_q           <= s2_token_q;
-      s3_slot_q            <= s2_slot_q;
-      s3_window_q          <= s2_window_q;
-      s3_blanked_q         <= s2_blanked_q;
-      s3_unmeasured_q      <= s2_unmeasured_q;
-      s3_power_q           <= s2_power_q;
-      s3_capped_q          <= s2_capped_q;
-      s3_held_q            <= s2_held_q;
-      s3_m0_q              <= s2_m0_q;
-      s3_allow_q           <= s2_allow_q;
-      s3_overlap_q         <= s2_overlap;
-      s3_threshold_q       <= s2_threshold;
-      s3_limit_on_q        <= (s2_limit_q != '0);
-      s3_limit_threshold_q <= s2_limit_threshold;
+      s3_start_q      <= s2_start_q;
+      s3_token_q      <= s2_token_q;
+      s3_slot_q       <= s2_slot_q;
+      s3_window_q     <= s2_window_q;
+      s3_blanked_q    <= s2_blanked_q;
+      s3_unmeasured_q <= s2_unmeasured_q;
+      s3_power_q      <= s2_power_q;
+      s3_capped_q     <= s2_capped_q;
+      s3_held_q       <= s2_held_q;
+      s3_m0_q         <= s2_m0_q;
+      s3_allow_q      <= s2_allow_q;
+      s3_overlap_q    <= s2_overlap;
+      s3_threshold_q  <= s2_threshold;
+      s3_limit_on_q   <= (s2_limit_q != '0);
+      s3_limit_low_q  <= s2_limit_low;
+      s3_limit_high_q <= s2_limit_high;
     end
   end
 
   // Stage 3: power compare, at ratio 1 against a station that the window's own power may hold
   logic [Entries-1:0] s3_interferer;
-  logic [  Slots-1:0] s3_cleared;
-  logic [  Slots-1:0] s3_near;
+  logic [LimitThrW-1:0] s3_limit_threshold;
+  logic [Slots-1:0] s3_cleared;
+  logic [Slots-1:0] s3_near;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -303,6 +317,8 @@ module bg_xrate_decide #(
       s3_near[s] = |s3_overlap_q[s];
     end
   end
+
+  assign s3_limit_threshold = s3_limit_low_q + (s3_limit_high_q << LimitLowW);
 
   logic s4_valid_q;
   logic s4_start_q;
@@ -337,7 +353,7 @@ module bg_xrate_decide #(
       s4_allow_q           <= s3_allow_q;
       s4_interferer_q      <= s3_interferer;
       s4_limit_on_q        <= s3_limit_on_q;
-      s4_limit_threshold_q <= s3_limit_threshold_q;
+      s4_limit_threshold_q <= s3_limit_threshold;
     end
   end
 
