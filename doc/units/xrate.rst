@@ -24,9 +24,9 @@ The unit has five parts, each a module of its own:
      - job
    * - ``bg_xrate_cfg``
      - active copy of ``EN``, station id, pulses per group, code words,
-       ``RATIO``, ``CANCEL_ALLOWED``, ``RATIO_CANCEL`` and ``CANCEL_GAIN`` of
-       every slot, taken
-       from the config broadcast; signals enabling and disabling commits
+       ``RATIO^2``, ``CANCEL_ALLOWED``, ``RATIO_CANCEL`` and ``CANCEL_GAIN``
+       of every slot, taken from the config broadcast; signals enabling and
+       disabling commits
    * - ``bg_xrate_int``
      - four interval entries per slot, written as a ring, each with its code
        bit and disabled mark; the pulse counter and group parity per slot
@@ -131,18 +131,21 @@ handshake cycle):
      - work
    * - 1
      - ``c + 1``
-     - window span, own ``P`` times ``RATIO`` and times ``RATIO_CANCEL``,
-       whether own ``P`` is 0, own ``H``, station id and ``CANCEL_ALLOWED``
+     - window span, own ``P`` times each byte of ``RATIO^2`` and times
+       ``RATIO_CANCEL``, whether own ``P`` is 0, own ``H``, station id and
+       ``CANCEL_ALLOWED``
    * - 2
      - ``c + 2``
      - overlap of the 128 stored intervals against the span, station ids,
-       thresholds ``RATIO^2 * P`` and ``RATIO_CANCEL^2 * P``, expiry of
-       far-past entries
+       threshold ``RATIO^2 * P`` as the sum of the two byte products, the
+       two partial products of ``RATIO_CANCEL^2 * P`` (low four and high
+       three bits of ``RATIO_CANCEL``), expiry of far-past entries
    * - 3
      - ``c + 3``
      - for the 32 slots both ``256 * P(y) > threshold`` and
        ``P(y) > P(x)``, the second taken where ``y`` is in ``H(x)`` and
-       ``RATIO`` is 16 or more; the slots that overlap
+       ``RATIO`` is 16 or more; the slots that overlap; the cancel limit
+       threshold as the sum of its partial products
    * - 4
      - ``c + 4``
      - interferer count (none, one, more) and the one-hot select
@@ -150,7 +153,7 @@ handshake cycle):
      - ``c + 5``
      - the interferer's entry, enable, power and cancel amplitude; cancel
        conditions with the cancel limit; no blank or cancel when own ``P``
-       is 0; tap-0 sample of the source
+       is 0; tap-0 sample of the source; a token empties its slot's ``W``
    * - 6
      - ``c + 6``
      - offset; the decision is written into the decision FIFO; an unblanked
@@ -160,11 +163,15 @@ The job is valid on ``job_o`` in cycle ``c + 7`` when the FIFOs are empty, and
 a stream of jobs passes at one per cycle. A start token clears its slot's
 ``P`` and ``C`` when it leaves stage 5; windows behind it that read the table
 earlier see the clear through a compare with the tokens in the stages ahead,
-so the clear is exact in job order. The same token empties the slot's ``H``
-and ``W``, and it wins over the window one stage ahead of it, which adds to
-``W`` in the same cycle. The other inputs update the tables in the cycle after
-their handshake (intervals, settings), two cycles after it (the disabled mark)
-and three cycles after it (amplitudes, which also move ``W`` into ``H``),
+so the clear is exact in job order. Every token empties its slot's ``W``
+when it leaves stage 5, and a start token also empties ``H``. The token wins
+over the window one stage ahead of it, which adds to ``W`` in the same cycle.
+An amplitude beat of the slot written in the token's cycle is taken as ahead
+of a plain token, so it moves ``W`` into ``H`` before the emptying, and as
+behind a start token, so ``P`` and ``C`` keep it and ``H`` stays empty. The
+other inputs update the tables in the cycle after their handshake (intervals,
+settings), two cycles after it (the disabled mark) and three cycles after it
+(amplitudes, which also move ``W`` into ``H``),
 which gives the visibility rule of the interface specification. An amplitude
 beat in the cycle of a window's ``W`` update takes that window's slots, so a
 beat accepted four or more cycles after the window's handshake holds them.
@@ -183,14 +190,17 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 100,020 cells, 23,598
-of them registers, and meets the 3,125 ps clock with 4 ps to spare by the
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 101,156 cells, 23,894
+of them registers, and meets the 3,125 ps clock with 10 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
-have about 900 ps). The latest path is the threshold product of stage 2. Most
-of the registers hold the tables (about 16,900 bits for 32 slots, of which
-8,192 are the four intervals per slot, 3,072 the cancel amplitudes of three
-channels and 2,048 the held and pending sets) and the eight-entry payload
-FIFO.
+have about 900 ps). The latest path is stage 1's read of the slot's ``P`` and
+``RATIO^2`` and the product with one byte. We keep ``RATIO^2`` per slot so
+that stage 2 only adds the two byte products, and split the cancel limit's
+second product over stages 2 and 3, because a product of a product in one
+stage was the longest path. Most of the registers hold the tables (about
+17,200 bits for 32 slots, of which 8,192 are the four intervals per slot,
+3,072 the cancel amplitudes of three channels and 2,048 the held and pending
+sets) and the eight-entry payload FIFO.
 
 Four intervals per slot are enough because a slot's fourth interval after a
 pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
@@ -331,6 +341,13 @@ and the reduced build requires none.
        first with the strong one enabled later; from the group after both
        have started, every weak window must be blanked (cancelled where the
        canceller is built) and every strong one must pass
+   * - ``xrate_token``
+     - a weak slot at ``RATIO`` 255 next to a station about 23 times
+       stronger, three pairs of slots: a window that passes with the strong
+       pulse in a group without amplitude, a token that follows a passing
+       window in the same burst and one that comes just ahead of it; after
+       each the weak slot's next overlapping window must pass at ``RATIO``,
+       and once an amplitude follows a passing window it must be blanked
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in
