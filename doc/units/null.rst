@@ -184,11 +184,23 @@ as far" is a change of ``GATE_EN``, ``THRESH`` or ``TAIL`` at a block end that
 falls between the two intervals' first samples, since the merged entry is
 judged by the settings of the earlier sample.
 
+A slot's intervals arrive in the order of their first samples except after a
+commit that enables the slot or restarts it. ``START_LEAD`` has no lower
+bound, so the new track's first interval can start before an interval of the
+old track that still waits. An interval whose ``first`` lies before the
+``first`` of its slot's newest waiting entry is therefore joined with every
+waiting entry of its slot into one entry, with the earliest ``first``, the
+latest ``last`` and the largest ``P``, and the slot then has one entry. For
+example, with ``[5000, 5255]`` of the old track waiting, a restart that sends
+``[4700, 4955]`` leaves ``[4700, 5255]``. That entry leaves at the first
+sample that any of them would have left at, so every sample they would have
+left out stays out, together with the samples between them.
+
 In steady flow a merge never happens. The scheduler sends an interval 384
 input samples before its first sample, so it waits before the samples it
 covers reach the unit, and a slot's intervals start at least 320 samples
 apart (the least pulse spacing; groups are further apart) and arrive in
-order. A slot's waiting intervals therefore start within about 440 samples
+order (but see the restart above). A slot's waiting intervals therefore start within about 440 samples
 (the 384 of the lead plus the 55 of the front end's delay and the sample
 period), which holds at most two of them. A third waits only in these cases:
 

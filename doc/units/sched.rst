@@ -423,7 +423,8 @@ entries, RAM-backed) and leave it in order on ``job_o``.
    * - ``lost``
      - 1 if the tick of ``floor(G)`` had left the tick history (``ts`` is
        then 0)
-     - 1 if the window met a full queue (see below) or the slot is
+     - 1 if the window met a full queue (see below), was taken more than
+       ``WINDOW_LATE`` samples after its due index (below), or the slot is
        ``untimed``
    * - ``late``
      - 1 if the advance that computed ``G`` took a late update
@@ -553,12 +554,36 @@ testbench checks this pacing too.
 commits still proceed, and events already granted leave the pipeline within
 ten cycles. Events that fall due meanwhile are handled when it is set again,
 paced as above. A pause that holds a token back by more than 127 samples
-loses that token's group (above), and windows issued late come back from the
-correlator as lost, so software should disable the slots before clearing
-``SCHED_EN`` for longer than about a hundred samples. The held intervals go
-out at one per sample and slot, most of them for samples that have already
+loses that token's group (above), and windows held back by more than
+``WINDOW_LATE`` are lost (below), so software should disable the slots before
+clearing ``SCHED_EN`` for longer than a few samples. The held intervals go out
+at one per sample and slot, most of them for samples that have already
 passed, and the nulling gate takes any number of them without a drop
 (nulling section "Gate").
+
+A window that is taken more than ``WINDOW_LATE = 4`` samples of the 250 kHz
+stream (16 input samples) after its due index, that is, when ``m_last - (m0 +
+78)`` is above 4 at its grant, is pushed with ``lost = 1`` and pulses
+``err_o.lost_window``. The limit keeps every window that is measured within
+reach of the four intervals per slot that ``bg_xrate`` stores. An interval
+with first sample ``f`` is replaced by its slot's fourth interval after it,
+which is sent no earlier than ``f + 4 * 320 - 384 = f + 896``, while a window
+that overlaps it falls due no later than ``f + 625 + GUARD``, so a window must
+pass ``bg_xrate`` within ``271 - GUARD`` samples, 207 at the largest
+``GUARD`` of 64, after it falls due. Once pushed, a measured window passes
+``bg_xrate`` within about 175 samples (cross-rate section), because under the
+limit the measured windows in the queue fall due within 320 samples of each
+other and so come from different slots, and the lost windows ahead of it take
+a few cycles each in the correlator, under 10 samples for the queue's 96
+window entries. The 16 samples of the limit keep the sum under 207. After a
+pause every held window of a slot goes out lost except those that fell due
+within the last 4 samples of the 250 kHz stream. At legal settings without a
+pause a window is granted within 73 cycles of its due beat (the arbitration
+bound above), during which at most two beats arrive even when the front end
+drains a burst of the converter (one beat per 57 cycles), so the limit is
+never reached. A window that waits for queue room is already lost. As an
+example, a window due at ``m = 5000`` and granted when ``m_last`` is 5004 is
+measured, and one granted at 5005 is lost.
 
 Memories
 --------
@@ -614,7 +639,11 @@ The testbench in ``dv/sched`` drives ticks, 250 kHz beats, the host's commit
 handshake, group updates and a correlator, and checks every job and interval
 against a transaction model written from this section. It also checks that no
 job or interval comes before its due beat, how late it comes, that nothing due
-is missing after the queue drains, and the error pulses. Every token written
+is missing after the queue drains, and the error pulses. Every window pushed
+more than ``WINDOW_LATE + 2`` beats after its due beat must be lost, and one
+pushed at most ``WINDOW_LATE`` beats after it may be lost only for another
+reason, since the testbench can count up to two beats between the grant and
+the push. Every token written
 into the queue is checked against the history rule above, with one tick of
 tolerance for the lookup's cycle, which the testbench does not see.
 
@@ -653,7 +682,8 @@ tolerance for the lookup's cycle, which the testbench does not see.
        of its group lost)
    * - ``sched_freeze``
      - ``sched_en_i`` low for 600 samples while slots run, so that some tokens
-       miss the history and their groups' windows are lost
+       miss the history and their groups' windows are lost, and windows held
+       back by more than ``WINDOW_LATE`` are lost
    * - ``sched_keep``, ``sched_keep_apply``
      - group updates stored while a commit without restart is open, and
        updates handed over around the APPLY event of such a commit or a
