@@ -753,6 +753,28 @@ module tb_sched_core #(
     end
   end
 
+  // Windows taken more than WindowLate beats after their due beat are lost. Up to two beats can
+  // pass between the grant and the push as this bench counts them, so a window pushed more than
+  // WindowLate + 2 beats late must be lost and one pushed at most WindowLate beats late must not
+  localparam int unsigned WindowLate = 4;
+  bit late_allowed[bit [36:0]];
+  int unsigned late_pushes;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.entry_valid && !dut.entry.token && m_any) begin
+      logic [31:0] beats;
+      beats = m_last[31:0] - (dut.entry.aux[63:32] + 32'd78);
+      late_allowed[{dut.entry.slot, dut.entry.aux[63:32]}] = !beats[31] && beats > WindowLate;
+      if (!beats[31] && beats > WindowLate + 2) begin
+        late_pushes++;
+        if (!dut.entry.lost) begin
+          fail($sformatf("slot %0d: window pushed %0d beats after its due beat without lost",
+                         dut.entry.slot, beats));
+        end
+      end
+    end
+  end
+
   // Push lateness of windows and tokens, seen at the queue input
   longint unsigned push_late_max;
 
@@ -783,6 +805,7 @@ module tb_sched_core #(
   // Windows of a group whose token found no timestamp must all be lost
   logic untimed[BG_SLOTS];
   int unsigned untimed_windows;
+  int unsigned late_windows;
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready) check_job();
@@ -920,8 +943,11 @@ module tb_sched_core #(
         end
       end
       if (job.lost) begin
+        logic late;
         lost_windows++;
-        if (!Overflowing && !untimed[slot])
+        late = late_allowed.exists({job.slot, job.m0}) && late_allowed[{job.slot, job.m0}];
+        if (!untimed[slot] && late) late_windows++;
+        if (!Overflowing && !untimed[slot] && !late)
           fail($sformatf("slot %0d seq %0d pulse %0d: window lost", slot, seq, pulse));
       end
     end
@@ -1098,6 +1124,8 @@ module tb_sched_core #(
     lost_pulses = 0;
     queue_full_pulses = 0;
     untimed_windows = 0;
+    late_windows = 0;
+    late_pushes = 0;
     for (int s = 0; s < BG_SLOTS; s++) untimed[s] = 1'b0;
     n_last = 0;
     m_last = 0;
@@ -1302,9 +1330,13 @@ module tb_sched_core #(
     repeat (2000) @(posedge clk);
     check_drained();
 
-    if (!Overflowing && (lost_pulses != untimed_windows || queue_full_pulses != 0)) begin
-      fail($sformatf("%0d lost windows, %0d of untimed groups, %0d queue-full pulses", lost_pulses,
-                     untimed_windows, queue_full_pulses));
+    if (!Overflowing && (lost_pulses != untimed_windows + late_windows || queue_full_pulses != 0))
+    begin
+      fail($sformatf("%0d lost windows, %0d of untimed groups, %0d late, %0d queue-full pulses",
+                     lost_pulses, untimed_windows, late_windows, queue_full_pulses));
+    end
+    if (SCEN == ScenFreeze && (late_pushes == 0 || late_windows == 0)) begin
+      fail("no window was held back past the late limit");
     end
     if ((SCEN == ScenFreeze || SCEN == ScenHistory || SCEN == ScenLead) && untimed_windows == 0) begin
       fail("no window of a group whose token found no timestamp");

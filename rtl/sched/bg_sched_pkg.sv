@@ -8,6 +8,9 @@ package bg_sched_pkg;
   localparam int unsigned WindowFront = 8;
   // Offset from tap 0 to the window's last sample
   localparam int unsigned WindowSpanSamples = 4 * (WindowLast - WindowFront);
+  // A window taken more beats than this after its due beat is pushed lost, so that bg_xrate
+  // still holds every interval that a measured window can overlap
+  localparam int unsigned WindowLate = 4;
 
   // Queue and tick history
   localparam int unsigned MinQueueDepth = 64;

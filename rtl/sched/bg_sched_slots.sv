@@ -68,8 +68,10 @@ module bg_sched_slots
   logic [SLOTS-1:0] main_gate_q;
   logic [SLOTS-1:0] interval_gate_q;
   logic [SLOTS-1:0] lost_mark_q;
+  logic [SLOTS-1:0] late_q;
 
   logic [SLOTS-1:0] main_due;
+  logic [SLOTS-1:0] window_late;
   logic [SLOTS-1:0] interval_due;
   logic [SLOTS-1:0] main_req;
   logic [SLOTS-1:0] interval_req;
@@ -96,9 +98,11 @@ module bg_sched_slots
     for (int unsigned s = 0; s < SLOTS; s++) begin
       logic [IDX_W-1:0] main_diff;
       logic [IDX_W-1:0] interval_diff;
+      window_late[s] = 1'b0;
       if (state_q[s] == ST_WINDOW) begin
-        main_diff   = m_last_i - main_due_q[s];
+        main_diff = m_last_i - main_due_q[s];
         main_due[s] = m_seen_i && !main_diff[IDX_W-1];
+        window_late[s] = main_due[s] && (main_diff > IDX_W'(WindowLate));
       end else begin
         main_diff   = n_last_i - main_due_q[s];
         main_due[s] = n_seen_i && !main_diff[IDX_W-1];
@@ -129,9 +133,11 @@ module bg_sched_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q <= '0;
+      late_q <= '0;
       last_mask_q <= '0;
     end else begin
       req_q <= {interval_req, main_req};
+      late_q <= window_late;
       // The registered requests lag the busy bits by a cycle
       last_mask_q <= '0;
       if (arb_valid) begin
@@ -169,7 +175,7 @@ module bg_sched_slots
     end else begin
       event_valid_o <= arb_valid;
       event_slot_o  <= grant_slot;
-      event_lost_o  <= !grant_interval && lost_mark_q[grant_slot];
+      event_lost_o  <= !grant_interval && (lost_mark_q[grant_slot] || late_q[grant_slot]);
       if (grant_interval) begin
         event_kind_o <= EV_INTERVAL;
       end else begin
