@@ -1,10 +1,11 @@
 // Pulse gate of bg_null. Each slot keeps at most two predicted pulse intervals, an older and a
 // newer one, in flops; a third arrival merges the two into one (older first, later last, larger
-// power level) and waits as the newer entry, so nothing is ever dropped. While a sample scans,
-// every cycle removes the older entry of the lowest-numbered slot whose entry starts at or
-// before the sample's last input sample, and a strong one moves the exclusion end E two cycles
-// later. The scan is over when no slot has such an entry and E is up to date, and the sample is
-// excluded when it starts at or before E.
+// power level) and waits as the newer entry, so nothing is ever dropped. An arrival that starts
+// before the slot's newest entry (after a restart) is joined with every waiting entry of the
+// slot instead. While a sample scans, every cycle removes the older entry of the lowest-numbered
+// slot whose entry starts at or before the sample's last input sample, and a strong one moves
+// the exclusion end E two cycles later. The scan is over when no slot has such an entry and E
+// is up to date, and the sample is excluded when it starts at or before E.
 module bg_null_gate
   import bg_pkg::*;
   import bg_null_pkg::*;
@@ -38,25 +39,56 @@ module bg_null_gate
   assign arrival.level = null_gate_level(gate_i.power);
 
   // Entries per slot; an entry written during a scan is fresh and waits for the next sample
-  null_gate_entry_t                  older_q       [Slots];
-  null_gate_entry_t                  newer_q       [Slots];
-  logic             [     Slots-1:0] older_valid_q;
-  logic             [     Slots-1:0] newer_valid_q;
-  logic             [     Slots-1:0] older_fresh_q;
-  logic             [     Slots-1:0] newer_fresh_q;
+  null_gate_entry_t             older_q          [Slots];
+  null_gate_entry_t             newer_q          [Slots];
+  logic             [Slots-1:0] older_valid_q;
+  logic             [Slots-1:0] newer_valid_q;
+  logic             [Slots-1:0] older_fresh_q;
+  logic             [Slots-1:0] newer_fresh_q;
 
   // Merge of the arriving slot's two entries
-  null_gate_entry_t                  merge_older;
-  logic             [  BG_IDX_W-1:0] newer_last;
-  logic             [NullLevelW-1:0] newer_level;
-  null_gate_entry_t                  merged;
+  null_gate_entry_t             merge_older;
+  null_gate_entry_t             merge_newer;
+  logic                         newer_here;
+  logic                         newer_ends_first;
+  null_gate_entry_t             merged;
 
-  assign merge_older  = older_q[arrival_slot];
-  assign newer_last   = newer_q[arrival_slot].last;
-  assign newer_level  = newer_q[arrival_slot].level;
+  assign merge_older = older_q[arrival_slot];
+  assign merge_newer = newer_q[arrival_slot];
+  assign newer_here = newer_valid_q[arrival_slot];
+  assign newer_ends_first = idx_le(merge_newer.last, merge_older.last);
   assign merged.first = merge_older.first;
-  assign merged.last  = idx_le(newer_last, merge_older.last) ? merge_older.last : newer_last;
-  assign merged.level = (newer_level > merge_older.level) ? newer_level : merge_older.level;
+  assign merged.last = newer_ends_first ? merge_older.last : merge_newer.last;
+  assign merged.level     = (merge_newer.level > merge_older.level) ? merge_newer.level :
+                                                                      merge_older.level;
+
+  // Out-of-order arrival, joined with every waiting entry of its slot. The older entry is left
+  // out of the join when this scan removes it in the same cycle.
+  logic                              out_of_order;
+  logic                              arrival_ends_older;
+  logic                              arrival_ends_newer;
+  null_gate_entry_t                  joined_all;
+  null_gate_entry_t                  joined_newer;
+  logic             [NullLevelW-1:0] level_all;
+
+  assign out_of_order = !idx_le(newer_here ? merge_newer.first : merge_older.first, arrival.first);
+  assign arrival_ends_older = idx_le(arrival.last, merge_older.last);
+  assign arrival_ends_newer = idx_le(arrival.last, merge_newer.last);
+  assign level_all = newer_here ? merged.level : merge_older.level;
+
+  always_comb begin
+    joined_all.first = idx_le(arrival.first, merge_older.first) ? arrival.first : merge_older.first;
+    if (newer_here && !newer_ends_first) begin
+      joined_all.last = arrival_ends_newer ? merge_newer.last : arrival.last;
+    end else begin
+      joined_all.last = arrival_ends_older ? merge_older.last : arrival.last;
+    end
+    joined_all.level   = (arrival.level > level_all) ? arrival.level : level_all;
+
+    joined_newer.first = arrival.first;
+    joined_newer.last  = arrival_ends_newer ? merge_newer.last : arrival.last;
+    joined_newer.level = (arrival.level > merge_newer.level) ? arrival.level : merge_newer.level;
+  end
 
   // Removal: the lowest slot whose older entry is due
   logic [Slots-1:0] due;
@@ -92,7 +124,7 @@ module bg_null_gate
             older_fresh_q[s] <= scan_i;
           end else begin
             if (pop[s]) older_fresh_q[s] <= newer_fresh_q[s];
-            newer_valid_q[s] <= 1'b1;
+            newer_valid_q[s] <= !out_of_order;
             newer_fresh_q[s] <= scan_i;
           end
         end else if (pop[s]) begin
@@ -113,6 +145,8 @@ module bg_null_gate
       if (gate_valid_i && arrival_slot == SlotW'(s)) begin
         if (!older_valid_q[s] || (pop[s] && !newer_valid_q[s])) begin
           older_q[s] <= arrival;
+        end else if (out_of_order) begin
+          older_q[s] <= pop[s] ? joined_newer : joined_all;
         end else begin
           if (pop[s]) older_q[s] <= newer_q[s];
           else if (newer_valid_q[s]) older_q[s] <= merged;
@@ -167,20 +201,6 @@ module bg_null_gate
   assign exclude_o   = seen_q && idx_le(lo_i, end_q);
 
 `ifndef SYNTHESIS
-  // A slot's intervals come in the order of their first samples, which the merge relies on
-  logic [BG_IDX_W-1:0] newest_first;
-
-  assign newest_first = newer_valid_q[arrival_slot] ? newer_q[arrival_slot].first :
-                        older_q[arrival_slot].first;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && gate_valid_i && older_valid_q[arrival_slot]) begin
-      a_slot_order :
-      assert (idx_le(newest_first, gate_i.first))
-      else $error("bg_null_gate: slot %0d interval out of order", arrival_slot);
-    end
-  end
-
   a_newer_behind_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (newer_valid_q & ~older_valid_q) == '0)
   else $error("bg_null_gate: newer entry without an older one");

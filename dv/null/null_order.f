@@ -1,0 +1,2 @@
+-f rtl/null.f
+dv/null/tb_null_order.sv
