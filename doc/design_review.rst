@@ -437,7 +437,8 @@ the verification plan describes.
      - Samples inside the predicted pulse intervals plus a sky-wave tail of
        enabled slots above a power threshold are left out of ``R``; a block
        with too few samples publishes nothing in RUN.
-     - ``null_gate`` and ``null_fifo`` (the gate against the unit model),
+     - ``null_gate``, ``null_merge`` and ``null_pause`` (the gate against
+       the unit model), ``null_order`` (restarts against the gate's rule),
        ``xrate_random`` (the gate stream), top tests ``top_null_settings``,
        ``top_null_few_samples`` and ``target_null_strong`` (a
        station 30 dB stronger 30 degrees away costs the weak slot 0.01 dB of

@@ -542,22 +542,22 @@ still 1,000 ns, except where a test sets DIV itself.
        back (default build): no lost window, no late update, every slot
        adaptive in its last group
    * - ``top_null_gate_burst``
-     - the gate FIFO at the largest front-end backlog that legal settings
-       give (default build). At ``ADC_LAT`` 4,095 and DIV 32 the converter
+     - the gate at the largest front-end backlog that legal settings give
+       (default build). At ``ADC_LAT`` 4,095 and DIV 32 the converter
        holds its valids until the oldest strobe's deadline and then answers
        the 128 pending strobes on consecutive cycles, and the notch bank
        takes them one per 28 cycles. 32 NULL slots at the least spacing have
        their intervals on the same samples, with the gate at its reset
-       values in RUN, and the
-       bursts are placed so that a full one ends where each pulse ``p + 2``'s
-       intervals are sent. Every record against the model, no assertion, no
-       framing error and no interval dropped in the model. The run prints the
-       backlog and the lag between the time base's count and the beats,
-       taken from the flow rules of the time-base, front-end and notch-bank
-       sections (at most 123 samples waiting, a lag of 127 to 128 when the
-       third intervals fall due, against about 200 for a third interval of a
-       slot, and at most 64 intervals in flight). The tokens of slot ``s``
-       come ``s`` samples after slot 0's
+       values in RUN, and the bursts are placed so that a full one ends
+       where each pulse ``p + 2``'s intervals are sent, when every slot has
+       two intervals waiting. Every record against the model, no assertion
+       and no framing error. The run prints the backlog and the lag between
+       the time base's count and the beats, taken from the flow rules of the
+       time-base, front-end and notch-bank sections (at most 123 samples
+       waiting, a lag of 127 to 128 when the third intervals fall due,
+       against about 200 for a third interval of a slot to find two waiting
+       and merge with them, and 64 intervals waiting at the peaks). The
+       tokens of slot ``s`` come ``s`` samples after slot 0's
    * - ``top_null_gate_burst_one_start``
      - the same with every slot on one start, so that 32 tokens fall due on
        one sample inside a burst and every one keeps its timestamp
