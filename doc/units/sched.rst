@@ -585,6 +585,23 @@ never reached. A window that waits for queue room is already lost. As an
 example, a window due at ``m = 5000`` and granted when ``m_last`` is 5004 is
 measured, and one granted at 5005 is lost.
 
+A pause holds back intervals as well, and they go out at one per sample and
+slot after it, so a window that is on time could pass ``bg_xrate`` before an
+interval that it overlaps has been sent. After ``sched_en_i`` has been low,
+every window is therefore pushed lost until all slots have caught up, which
+is the first cycle with ``sched_en_i`` high in which no slot has an armed
+interval, a due token or a due advance more than ``CATCH_UP = 128`` samples
+past its due index, a window later than ``WINDOW_LATE``, or a commit in
+progress (GRANT, ANSWER or APPLY). From then on every interval is sent within
+128 samples of its due index, at least 256 samples before its first sample,
+while a window that overlaps the interval falls due no earlier than 9
+samples before that first sample, since with ``GUARD`` 64 its ``hi`` lies at
+most 9 samples past the last input sample of its due beat. A pause short enough that nothing falls that far behind costs no
+window. As an example, after a pause of 1,000 samples with 32 slots of 16
+pulses at the least spacing, each slot has up to four intervals and its
+windows held back, and the windows pushed in the first few tens of samples
+after ``SCHED_EN`` is set again are lost.
+
 Memories
 --------
 
@@ -643,7 +660,10 @@ is missing after the queue drains, and the error pulses. Every window pushed
 more than ``WINDOW_LATE + 2`` beats after its due beat must be lost, and one
 pushed at most ``WINDOW_LATE`` beats after it may be lost only for another
 reason, since the testbench can count up to two beats between the grant and
-the push. Every token written
+the push. After a pause, a window pushed while the model shows an interval
+more than ``CATCH_UP + 4`` samples overdue must be lost, and windows may be
+lost until 16 samples after the model shows every slot caught up, because
+the testbench does not see the advance and commit states. Every token written
 into the queue is checked against the history rule above, with one tick of
 tolerance for the lookup's cycle, which the testbench does not see.
 
@@ -682,8 +702,10 @@ tolerance for the lookup's cycle, which the testbench does not see.
        of its group lost)
    * - ``sched_freeze``
      - ``sched_en_i`` low for 600 samples while slots run, so that some tokens
-       miss the history and their groups' windows are lost, and windows held
-       back by more than ``WINDOW_LATE`` are lost
+       miss the history and their groups' windows are lost, windows held
+       back by more than ``WINDOW_LATE`` are lost, and so is every window
+       pushed while a slot still has an interval more than ``CATCH_UP``
+       samples overdue
    * - ``sched_keep``, ``sched_keep_apply``
      - group updates stored while a commit without restart is open, and
        updates handed over around the APPLY event of such a commit or a
@@ -701,4 +723,5 @@ tolerance for the lookup's cycle, which the testbench does not see.
        first tick after reset, and eight rounds of one token 127 ticks old
        resumed at successive cycles, so that one reads its entry in the cycle
        the next tick overwrites it and must get the old word; every window of
-       a group whose token missed is lost, and no other
+       a group whose token missed is lost, and no other outside the catch-up
+       after a pause
