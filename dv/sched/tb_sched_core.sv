@@ -450,6 +450,12 @@ module tb_sched_core #(
       npulses = 16;
       spacing = 320;
       gri = (npulses - 1) * spacing + 2000;
+    end else if (SCEN == ScenFreeze) begin
+      // Spacings at both ends, so that a pause can end on one slot's window while another slot
+      // holds several intervals
+      npulses = 16;
+      spacing = (slot % 2 == 0) ? 320 : 616;
+      gri = (npulses - 1) * spacing + 2000 + below(600);
     end else if (SCEN == ScenStress || SCEN == ScenOverflow) begin
       npulses = (slot % 2 == 0) ? 16 : 8;
       spacing = 320;
@@ -775,6 +781,72 @@ module tb_sched_core #(
     end
   end
 
+  // Catch-up after a pause. A window pushed while a slot still has an interval more than
+  // CatchUp + 4 samples overdue must be lost. That interval is seen when it is sent, so the windows
+  // pushed in the first CatchSpan samples after the pause are kept until then, and those are the
+  // windows that may be lost for the catch-up (the bench does not see advances and commits).
+  localparam int unsigned CatchUp = 128;
+  localparam int unsigned CatchSpan = 100;
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned n;
+    int unsigned slot;
+    logic lost;
+    logic late;  // or lost for its group
+  } resumed_push_t;
+  resumed_push_t resumed_pushes[$];
+  int unsigned last_interval_pulse[BG_SLOTS];
+  logic pushed_untimed[BG_SLOTS];
+  logic sched_en_was;
+  logic resumed;
+  longint unsigned resume_cycle;
+  bit catch_allowed[bit [36:0]];
+  int unsigned catch_must;
+
+  always @(posedge clk) begin
+    if (rst_n && !sched_en) resumed = 1'b0;
+    if (rst_n && sched_en && !sched_en_was) begin
+      resumed = 1'b1;
+      resume_cycle = cycle;
+      resumed_pushes.delete();
+    end
+    sched_en_was = sched_en;
+    if (rst_n && dut.entry_valid && dut.entry.token) pushed_untimed[dut.entry.slot] = dut.entry.lost;
+    if (rst_n && dut.entry_valid && !dut.entry.token) begin
+      logic [31:0] beats;
+      logic in_span;
+      beats = m_last[31:0] - (dut.entry.aux[63:32] + 32'd78);
+      in_span = resumed && cycle < resume_cycle + 64'(CatchSpan * DIV);
+      catch_allowed[{dut.entry.slot, dut.entry.aux[63:32]}] = in_span;
+      if (in_span) begin
+        resumed_pushes.push_back('{cycle, n_last, dut.entry.slot, dut.entry.lost,
+                                   pushed_untimed[dut.entry.slot] ||
+                                   (m_any && !beats[31] && beats > WindowLate)});
+      end
+    end
+  end
+
+  // Called at an interval's handshake with how far it was overdue
+  function automatic void check_catch_up(int unsigned slot, longint overdue);
+    if (!resumed || overdue <= longint'(CatchUp + 4)) return;
+    foreach (resumed_pushes[k]) begin
+      // Pushed before the interval was granted, while it was already that far overdue. The
+      // interval leaves at least nine cycles after its grant, and at most eight more when the
+      // interval FIFO holds others, and the window eight cycles after its own grant.
+      if (resumed_pushes[k].cycle + 16 < cycle &&
+          overdue - longint'(n_last - resumed_pushes[k].n) > longint'(CatchUp + 4)) begin
+        if (!resumed_pushes[k].late) catch_must++;
+        if (!resumed_pushes[k].lost) begin
+          fail($sformatf(
+               "slot %0d: window pushed at cycle %0d while slot %0d had an interval %0d samples overdue, not lost",
+               resumed_pushes[k].slot, resumed_pushes[k].cycle, slot,
+               overdue - longint'(n_last - resumed_pushes[k].n)));
+        end
+        resumed_pushes[k].lost = 1'b1;
+      end
+    end
+  endfunction
+
   // Push lateness of windows and tokens, seen at the queue input
   longint unsigned push_late_max;
 
@@ -806,6 +878,7 @@ module tb_sched_core #(
   logic untimed[BG_SLOTS];
   int unsigned untimed_windows;
   int unsigned late_windows;
+  int unsigned catch_windows;
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready) check_job();
@@ -944,10 +1017,13 @@ module tb_sched_core #(
       end
       if (job.lost) begin
         logic late;
+        logic catching;
         lost_windows++;
         late = late_allowed.exists({job.slot, job.m0}) && late_allowed[{job.slot, job.m0}];
+        catching = catch_allowed.exists({job.slot, job.m0}) && catch_allowed[{job.slot, job.m0}];
         if (!untimed[slot] && late) late_windows++;
-        if (!Overflowing && !untimed[slot] && !late)
+        else if (!untimed[slot] && catching) catch_windows++;
+        if (!Overflowing && !untimed[slot] && !late && !catching)
           fail($sformatf("slot %0d seq %0d pulse %0d: window lost", slot, seq, pulse));
       end
     end
@@ -981,6 +1057,11 @@ module tb_sched_core #(
     end
     came = arrival(1'b0, due);
     if (came < 0) fail($sformatf("slot %0d seq %0d: interval %0d sent early", slot, seq, pulse));
+    begin
+      logic [31:0] overdue;
+      overdue = n_last[31:0] - 32'(due);
+      if (!overdue[31]) check_catch_up(slot, longint'(overdue));
+    end
     // A window waiting for the queue holds back the advance that arms the next group's intervals
     if (!(SCEN == ScenOverflow || SCEN == ScenRoom || relaxed ||
           (past_slot_on && slot == PastSlot))) begin
@@ -999,6 +1080,7 @@ module tb_sched_core #(
       end
     end
     interval_any[slot] = 1'b1;
+    last_interval_pulse[slot] = pulse;
     last_interval_was_last[slot] = last_pulse != 0;
     last_interval_seq[slot] = seq;
     plan_updates(slot, seq, last_pulse != 0, pulse);
@@ -1093,6 +1175,28 @@ module tb_sched_core #(
 
   int unsigned run_samples;
 
+  // Stimulus timing only: a window due in the last beat and an interval so far overdue that the
+  // next pulse's interval of its slot is held more than CatchUp samples overdue as well
+  function automatic logic freeze_target();
+    logic window_now;
+    logic interval_far;
+    window_now   = 1'b0;
+    interval_far = 1'b0;
+    for (int s = 0; s < BG_SLOTS; s++) begin
+      logic [31:0] diff;
+      diff = dut.u_slots.m_last_i - dut.u_slots.main_due_q[s];
+      if (dut.u_slots.state_q[s] == bg_sched_pkg::ST_WINDOW && diff <= 32'd1 && !pushed_untimed[s])
+        window_now = 1'b1;
+      diff = dut.u_slots.n_last_i - dut.u_slots.interval_due_q[s];
+      if (dut.u_slots.armed_q[s] && !diff[31] && !last_interval_was_last[s] &&
+          last_interval_pulse[s] + 2 < 32'(shadow[s][0][20:16]) &&
+          diff > 32'(CatchUp + 12) + 32'(shadow[s][6][15:0])) begin
+        interval_far = 1'b1;
+      end
+    end
+    return window_now && interval_far;
+  endfunction
+
   initial begin
     rng_state = 32'(SEED) ^ 32'h1234_5678 ^ 32'(SCEN * 977);
     errors = 0;
@@ -1126,6 +1230,11 @@ module tb_sched_core #(
     untimed_windows = 0;
     late_windows = 0;
     late_pushes = 0;
+    catch_windows = 0;
+    catch_must = 0;
+    for (int s = 0; s < BG_SLOTS; s++) pushed_untimed[s] = 1'b0;
+    resumed = 1'b0;
+    sched_en_was = 1'b1;
     for (int s = 0; s < BG_SLOTS; s++) untimed[s] = 1'b0;
     n_last = 0;
     m_last = 0;
@@ -1218,7 +1327,31 @@ module tb_sched_core #(
         wait_samples(600);
         @(negedge clk);
         sched_en = 1'b1;
-        wait_samples(run_samples / 2);
+        wait_samples(run_samples / 4);
+        // A second pause, resumed when a slot's window has just fallen due while another slot has
+        // held intervals far overdue, so that an on-time window goes out while that slot catches
+        // up. It can hold back whole groups, whose updates the model would take in time, so the
+        // updates stop first.
+        updates_on = 1'b0;
+        while (upd_plans.size() != 0) @(negedge clk);
+        for (int unsigned attempt = 0; attempt < 30 && catch_must == 0; attempt++) begin
+          logic hit;
+          wait_samples(100 + below(600));
+          @(negedge clk);
+          freeze_at = cycle;
+          sched_en  = 1'b0;
+          hit = 1'b0;
+          for (int unsigned k = 0; k < 700 && !hit; k++) begin
+            wait_samples(1);
+            hit = freeze_target();
+          end
+          $display("%s: pause %0d of %0d samples, %s", NAME, attempt, (cycle - freeze_at) / DIV,
+                   hit ? "resumed on its target" : "target not found");
+          @(negedge clk);
+          sched_en = 1'b1;
+          wait_samples(200);
+        end
+        wait_samples(run_samples / 8);
       end
       ScenHistory: begin
         longint unsigned start;
@@ -1330,13 +1463,17 @@ module tb_sched_core #(
     repeat (2000) @(posedge clk);
     check_drained();
 
-    if (!Overflowing && (lost_pulses != untimed_windows + late_windows || queue_full_pulses != 0))
-    begin
-      fail($sformatf("%0d lost windows, %0d of untimed groups, %0d late, %0d queue-full pulses",
-                     lost_pulses, untimed_windows, late_windows, queue_full_pulses));
+    if (!Overflowing && (lost_pulses != untimed_windows + late_windows + catch_windows ||
+                         queue_full_pulses != 0)) begin
+      fail($sformatf(
+           "%0d lost windows, %0d of untimed groups, %0d late, %0d catching up, %0d queue-full pulses",
+           lost_pulses, untimed_windows, late_windows, catch_windows, queue_full_pulses));
     end
     if (SCEN == ScenFreeze && (late_pushes == 0 || late_windows == 0)) begin
       fail("no window was held back past the late limit");
+    end
+    if (SCEN == ScenFreeze && catch_must == 0) begin
+      fail("no window on time while a slot caught up with its intervals");
     end
     if ((SCEN == ScenFreeze || SCEN == ScenHistory || SCEN == ScenLead) && untimed_windows == 0) begin
       fail("no window of a group whose token found no timestamp");
@@ -1407,6 +1544,8 @@ module tb_sched_core #(
     $display("%s: %0d updates (%0d late, %0d stale)", NAME, updates_sent, expect_late, discarded);
     $display("%s: %0d commits (%0d at the commit point, %0d refused, %0d start tokens)", NAME,
              commits_done, grants_enabled, refusals, start_tokens);
+    $display("%s: %0d windows lost late, %0d while catching up, %0d of them required", NAME,
+             late_windows, catch_windows, catch_must);
     $display("%s: %0d lost windows, %0d lost tokens, queue peak %0d, push lateness %0d, %0d cycles",
              NAME, lost_windows, lost_tokens, queue_peak, push_late_max, cycle);
     $display("%s: %0d windows of groups whose token found no timestamp", NAME, untimed_windows);

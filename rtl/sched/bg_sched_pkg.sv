@@ -11,6 +11,9 @@ package bg_sched_pkg;
   // A window taken more beats than this after its due beat is pushed lost, so that bg_xrate
   // still holds every interval that a measured window can overlap
   localparam int unsigned WindowLate = 4;
+  // After a pause, windows are lost until no event of any slot is further behind than this, in
+  // input samples, so that every interval reaches bg_xrate before a window that overlaps it
+  localparam int unsigned CatchUp = 128;
 
   // Queue and tick history
   localparam int unsigned MinQueueDepth = 64;

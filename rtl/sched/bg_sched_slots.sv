@@ -69,9 +69,12 @@ module bg_sched_slots
   logic [SLOTS-1:0] interval_gate_q;
   logic [SLOTS-1:0] lost_mark_q;
   logic [SLOTS-1:0] late_q;
+  logic [SLOTS-1:0] behind_q;
+  logic catching_q;
 
   logic [SLOTS-1:0] main_due;
   logic [SLOTS-1:0] window_late;
+  logic [SLOTS-1:0] behind;
   logic [SLOTS-1:0] interval_due;
   logic [SLOTS-1:0] main_req;
   logic [SLOTS-1:0] interval_req;
@@ -109,6 +112,15 @@ module bg_sched_slots
       end
       interval_diff   = n_last_i - interval_due_q[s];
       interval_due[s] = n_seen_i && !interval_diff[IDX_W-1];
+
+      // Catch-up after a pause
+      unique case (state_q[s])
+        ST_TOKEN, ST_ADVANCE: behind[s] = main_due[s] && (main_diff > IDX_W'(CatchUp));
+        ST_WINDOW: behind[s] = window_late[s];
+        ST_GRANT, ST_ANSWER, ST_APPLY: behind[s] = 1'b1;
+        default: behind[s] = 1'b0;
+      endcase
+      if (armed_q[s] && interval_due[s] && (interval_diff > IDX_W'(CatchUp))) behind[s] = 1'b1;
     end
   end
 
@@ -134,10 +146,18 @@ module bg_sched_slots
     if (!rst_ni) begin
       req_q <= '0;
       late_q <= '0;
+      behind_q <= '0;
+      catching_q <= 1'b0;
       last_mask_q <= '0;
     end else begin
       req_q <= {interval_req, main_req};
       late_q <= window_late;
+      behind_q <= behind;
+      if (!sched_en_i) begin
+        catching_q <= 1'b1;
+      end else if (behind_q == '0) begin
+        catching_q <= 1'b0;
+      end
       // The registered requests lag the busy bits by a cycle
       last_mask_q <= '0;
       if (arb_valid) begin
@@ -174,8 +194,9 @@ module bg_sched_slots
       event_lost_o  <= 1'b0;
     end else begin
       event_valid_o <= arb_valid;
-      event_slot_o  <= grant_slot;
-      event_lost_o  <= !grant_interval && (lost_mark_q[grant_slot] || late_q[grant_slot]);
+      event_slot_o <= grant_slot;
+      event_lost_o  <= !grant_interval && (lost_mark_q[grant_slot] || late_q[grant_slot] ||
+          catching_q);
       if (grant_interval) begin
         event_kind_o <= EV_INTERVAL;
       end else begin
