@@ -660,10 +660,11 @@ is missing after the queue drains, and the error pulses. Every window pushed
 more than ``WINDOW_LATE + 2`` beats after its due beat must be lost, and one
 pushed at most ``WINDOW_LATE`` beats after it may be lost only for another
 reason, since the testbench can count up to two beats between the grant and
-the push. After a pause, a window pushed while the model shows an interval
-more than ``CATCH_UP + 4`` samples overdue must be lost, and windows may be
-lost until 16 samples after the model shows every slot caught up, because
-the testbench does not see the advance and commit states. Every token written
+the push. After a pause, a window must be lost when it was pushed at least
+16 cycles before an interval that was then already more than ``CATCH_UP +
+4`` samples overdue, and any window pushed in the first 100 samples after the
+pause may be lost, because the testbench does not see the advance and commit
+states. Every token written
 into the queue is checked against the history rule above, with one tick of
 tolerance for the lookup's cycle, which the testbench does not see.
 
@@ -702,10 +703,12 @@ tolerance for the lookup's cycle, which the testbench does not see.
        of its group lost)
    * - ``sched_freeze``
      - ``sched_en_i`` low for 600 samples while slots run, so that some tokens
-       miss the history and their groups' windows are lost, windows held
-       back by more than ``WINDOW_LATE`` are lost, and so is every window
-       pushed while a slot still has an interval more than ``CATCH_UP``
-       samples overdue
+       miss the history and their groups' windows are lost and windows held
+       back by more than ``WINDOW_LATE`` are lost; then, with the updates
+       stopped, pauses of up to 700 samples, each ended when a slot's window
+       has just fallen due while another slot holds two intervals more than
+       ``CATCH_UP`` samples overdue, until such an on-time window has been
+       pushed (and must be lost)
    * - ``sched_keep``, ``sched_keep_apply``
      - group updates stored while a commit without restart is open, and
        updates handed over around the APPLY event of such a commit or a
