@@ -1487,11 +1487,12 @@ register changes.
        falls due. At legal settings a window passes ``bg_xrate`` at most
        5,420 cycles after it falls due (scheduler section), under 170 samples
        at ``DIV`` 32, and about 5,600 cycles or 175 samples with the E channel
-       (cross-rate section), so every overlapping pulse is decided. A window
-       held back by a pause of ``CTRL.SCHED_EN`` is lost when the scheduler
-       takes it more than 16 samples after it falls due (scheduler section
-       "Arbitration, latency and throughput"), which keeps the windows that
-       are measured within this bound
+       (cross-rate section), so every overlapping pulse is decided. After a
+       pause of ``CTRL.SCHED_EN`` a window is lost when the scheduler takes
+       it more than 16 samples after it falls due, or before every slot has
+       caught up with the intervals that the pause held back (scheduler
+       section "Arbitration, latency and throughput"), so the windows that
+       are measured keep this bound
    * - commit of the window's own slot
      - ``RATIO``, station id and ``CANCEL_ALLOWED`` are those in effect when
        the window passes
