@@ -575,9 +575,8 @@ pass ``bg_xrate`` within ``271 - GUARD`` samples, 207 at the largest
 limit the measured windows in the queue fall due within 320 samples of each
 other and so come from different slots, and the lost windows ahead of it take
 a few cycles each in the correlator, under 10 samples for the queue's 96
-window entries. The 16 samples of the limit keep the sum under 207. After a
-pause every held window of a slot goes out lost except those that fell due
-within the last 4 samples of the 250 kHz stream. At legal settings without a
+window entries. The 16 samples of the limit keep the sum under 207. At legal
+settings without a
 pause a window is granted within 73 cycles of its due beat (the arbitration
 bound above), during which at most two beats arrive even when the front end
 drains a burst of the converter (one beat per 57 cycles), so the limit is
@@ -596,8 +595,8 @@ progress (GRANT, ANSWER or APPLY). From then on every interval is sent within
 128 samples of its due index, at least 256 samples before its first sample,
 while a window that overlaps the interval falls due no earlier than 9
 samples before that first sample, since with ``GUARD`` 64 its ``hi`` lies at
-most 9 samples past the last input sample of its due beat. A pause short enough that nothing falls that far behind costs no
-window. As an example, after a pause of 1,000 samples with 32 slots of 16
+most 9 samples past the last input sample of its due beat. A pause short
+enough that nothing falls that far behind costs no window. As an example, after a pause of 1,000 samples with 32 slots of 16
 pulses at the least spacing, each slot has up to four intervals and its
 windows held back, and the windows pushed in the first few tens of samples
 after ``SCHED_EN`` is set again are lost.
