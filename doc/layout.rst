@@ -57,8 +57,13 @@ register and output logic take at most 30 % of the period before an input, and
 its input logic and setup at most 30 % after an output. The earliest change at
 an input comes from the neighbour's register alone, clocked no earlier than
 the shortest clock tree (about 100 ps at the fast corner) plus its clock-to-Q
-(125 ps in all). At an output the neighbour, on the same balanced tree, only
-needs its hold time (10 ps).
+(125 ps in all). Each output must keep that promise, since it is some other
+unit's input. The hold check at an output port requires the data to arrive
+no earlier than the hold uncertainty minus the port's minimum delay after the
+edge, so with 30 ps of uncertainty the minimum output delay is -95 ps, and
+the check holds every output until 125 ps after the edge. A unit whose
+outputs meet hold therefore never changes an input of its neighbours earlier
+than their own hold repair has assumed.
 
 The reset comes from the top's synchronizer. Until placement has buffered it,
 it drives thousands of register pins from one net, so the SDC leaves it out of
