@@ -19,11 +19,18 @@ table of figures. ``make pnr UNIT=bg_fe`` takes one unit, and ``UNIT`` may list
 several. ``PNR_CORES`` sets the cores of each run (3 by default). Each unit has
 its own folder ``build/pnr/<unit>``, with the synthesized netlist in ``synth/``
 and the flow's logs, reports and results in ``flow/``. ``make pnr-report``
-prints the table again from the reports there. Both also check the final SDC of
-each unit against the routed netlist's ports, and fail the unit if a port bit
-other than the clock lacks either its minimum or its maximum delay. ``make
-equiv-pnr`` proves every routed netlist equal to its RTL (see below). The tools
-that run each step are listed in ``tools/README.rst``.
+prints the table again from the reports there. Both judge each unit and fail
+it, with a line naming the miss, if any of these holds:
+
+- the worst setup or hold slack is negative at the slow or the fast corner,
+- the router left a violation,
+- a signal net with two or more pins has no wire,
+- a port bit other than the clock lacks either its minimum or its maximum
+  delay in the final SDC,
+- a report or a figure in it is missing or cannot be read.
+
+``make equiv-pnr`` proves every routed netlist equal to its RTL (see below).
+The tools that run each step are listed in ``tools/README.rst``.
 
 One set of files serves every unit:
 
@@ -44,7 +51,8 @@ One set of files serves every unit:
    * - ``syn/pnr/final_figures.tcl``
      - writes slack by corner and the count of unrouted nets
    * - ``syn/pnr/report.py``
-     - prints one row of figures per unit and checks the port delays
+     - prints one row of figures per unit and fails a unit that misses a
+       target
 
 Timing
 ------

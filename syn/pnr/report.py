@@ -1,6 +1,8 @@
 #!/usr/bin/python3
-"""Print one row of layout figures per unit from the flow's reports: make pnr-report [UNIT=...]"""
+"""Print one row of layout figures per unit from the flow's reports and judge each unit:
+make pnr-report [UNIT=...]"""
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -32,7 +34,20 @@ def metrics(path):
 def metric(table, key, path):
     if key not in table:
         raise ReportError(f"{path}: no {key}")
-    return float(table[key])
+    try:
+        value = float(table[key])
+    except (TypeError, ValueError) as err:
+        raise ReportError(f"{path}: {key} is not a number: {table[key]!r}") from err
+    if not math.isfinite(value):
+        raise ReportError(f"{path}: {key} is {value}")
+    return value
+
+
+def count(table, key, path):
+    value = metric(table, key, path)
+    if value < 0 or value != int(value):
+        raise ReportError(f"{path}: {key} is not a count: {value}")
+    return int(value)
 
 
 def slack_figures(path):
@@ -113,6 +128,31 @@ def port_check(sdc, netlist, unit):
     return len(ports)
 
 
+def wall_minutes(folder):
+    wall = folder / "wall_s"
+    if not wall.is_file():
+        return "-"
+    try:
+        return f"{int(wall.read_text()) / 60:.1f}"
+    except ValueError as err:
+        raise ReportError(f"{wall}: {err}") from err
+
+
+def misses(slacks, drc, unrouted):
+    # The targets: no negative slack at either corner, no router violation, every net routed
+    found = []
+    for check in CHECKS:
+        for corner in CORNERS:
+            worst, total = slacks[check, corner]
+            if worst < 0:
+                found.append(f"{check} slack {worst:.1f} ps at {corner} ({total:.1f} ps in total)")
+    if drc:
+        found.append(f"{drc} router violations")
+    if unrouted:
+        found.append(f"{unrouted} unrouted nets")
+    return found
+
+
 def unit_row(folder):
     unit = folder.name
     logs = folder / "flow" / "logs" / "asap7" / unit / "base"
@@ -123,19 +163,21 @@ def unit_row(folder):
     macros = metric(final, "finish__design__instance__count__macros", logs / "6_report.json")
     area = metric(final, "finish__design__instance__area", logs / "6_report.json")
     util = metric(final, "finish__design__instance__utilization", logs / "6_report.json")
-    drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
+    drc = count(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
+    if "detailedroute__route__drc_errors_not_counted" in route:
+        drc += count(route, "detailedroute__route__drc_errors_not_counted", logs / "5_2_route.json")
     slacks, unrouted = slack_figures(reports / "6_figures.rpt")
     results = folder / "flow" / "results" / "asap7" / unit / "base"
     ports = port_check(results / "6_final.sdc", results / "6_final.v", unit)
-    wall = folder / "wall_s"
-    minutes = f"{int(wall.read_text()) / 60:.1f}" if wall.is_file() else "-"
+    minutes = wall_minutes(folder)
     row = [unit, f"{cells:.0f}", f"{macros:.0f}", f"{area:.0f}", f"{100 * util:.1f}"]
     for check in CHECKS:
         for corner in CORNERS:
             worst, total = slacks[check, corner]
             row += [f"{worst:.1f}", f"{total:.1f}"]
-    row += [f"{drc:.0f}", str(unrouted), str(ports), minutes]
-    return row
+    missed = misses(slacks, drc, unrouted)
+    row += [str(drc), str(unrouted), str(ports), minutes, "FAIL" if missed else "pass"]
+    return row, missed
 
 
 def main():
@@ -143,18 +185,23 @@ def main():
     for check in CHECKS:
         for corner in CORNERS:
             head += [f"{check}_ws_{corner}", f"{check}_tns_{corner}"]
-    head += ["drc", "unrouted", "ports_min_max", "wall_min"]
-    rows, failed = [head], False
+    head += ["drc", "unrouted", "ports_min_max", "wall_min", "result"]
+    rows, faults = [head], []
     for arg in sys.argv[1:]:
+        unit = Path(arg).name
         try:
-            rows.append(unit_row(Path(arg)))
+            row, missed = unit_row(Path(arg))
         except ReportError as err:
-            print(f"{Path(arg).name}: {err}", file=sys.stderr)
-            failed = True
+            faults.append(f"{unit}: {err}")
+            continue
+        rows.append(row)
+        faults += [f"{unit}: {miss}" for miss in missed]
     widths = [max(len(r[i]) for r in rows) for i in range(len(head))]
     for row in rows:
         print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
-    return 1 if failed or len(rows) == 1 else 0
+    for fault in faults:
+        print(f"FAIL {fault}", file=sys.stderr)
+    return 1 if faults or len(rows) == 1 else 0
 
 
 if __name__ == "__main__":
