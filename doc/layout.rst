@@ -123,6 +123,156 @@ same as those of ``make equiv-synth``, and the inner stages of the layout
 synthesis guide the checker. Only a proof counts: a difference or a run
 without an answer fails.
 
+Each routed netlist of the results below was proved equal to the RTL it was
+laid out on with ``make equiv-pnr UNIT=<unit> EQUIV_BUDGET=1800`` and two
+threads, beside a layout run on the shared machine. The time is the checker's
+own wall time, without the reference:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL of the layout
+     - macros compared at their pins
+     - verdict
+     - time (s)
+   * - ``bg_tbase``
+     - ``1379739``
+     - 4
+     - EQUIVALENT (exit 0)
+     - 4
+   * - ``bg_fe``
+     - ``1379739``
+     - 2
+     - EQUIVALENT (exit 0)
+     - 59
+   * - ``bg_notch``
+     - ``1379739``
+     - 0
+     - EQUIVALENT (exit 0)
+     - 77
+   * - ``bg_corr``
+     - ``1379739``
+     - 5
+     - EQUIVALENT (exit 0)
+     - 108
+   * - ``bg_ppm``
+     - ``1379739``
+     - 0
+     - EQUIVALENT (exit 0)
+     - 90
+
+A copy of release 1.1's routed ``bg_null`` netlist with one AND2 cell turned into an OR2
+ended as NOT-EQUIVALENT (exit 1) in 22 s, so the job does read the routed
+netlist.
+
+Results
+-------
+
+The units below were laid out with ``make pnr UNIT=<unit> PNR_CORES=3``, one
+or two runs at a time on the shared machine, with the settings of ``syn/pnr``
+at commit ``817765e``, where outputs are held to 125 ps. The RTL column names
+the commit each layout was synthesized from. Each of them meets every target:
+every net is routed, the router left no violation, no setup or hold slack is
+negative at either corner, so every total negative slack is 0, and every port
+bit but the clock has its own minimum and maximum delay.
+
+Cells are standard cells after the flow's repairs, tap cells included and fill
+cells left out. Area counts cells and macros. The slack columns give the worst
+slack in picoseconds at the slow (WC) and the fast (BC) corner. The reset's
+recovery and removal checks are part of the setup and hold figures. The time
+is wall time for synthesis and the whole flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL
+     - cells
+     - macros
+     - area (um^2)
+     - utilization (%)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - router violations
+     - unrouted nets
+     - time (min)
+   * - ``bg_tbase``
+     - ``1379739``
+     - 15,301
+     - 4
+     - 3,169
+     - 51.2
+     - 256.9 / 1,256.8
+     - 24.5 / 4.7
+     - 0
+     - 0
+     - 1.2
+   * - ``bg_fe``
+     - ``1379739``
+     - 39,965
+     - 2
+     - 6,560
+     - 48.8
+     - 752.0 / 1,054.3
+     - 52.8 / 8.7
+     - 0
+     - 0
+     - 1.2
+   * - ``bg_notch``
+     - ``1379739``
+     - 60,899
+     - 0
+     - 8,454
+     - 51.8
+     - 278.1 / 1,560.5
+     - 44.0 / 5.0
+     - 0
+     - 0
+     - 1.6
+   * - ``bg_corr``
+     - ``1379739``
+     - 164,648
+     - 5
+     - 26,281
+     - 51.2
+     - 510.8 / 1,328.0
+     - 26.9 / 6.6
+     - 0
+     - 0
+     - 8.6
+   * - ``bg_ppm``
+     - ``1379739``
+     - 29,205
+     - 0
+     - 3,809
+     - 50.5
+     - 617.1 / 1,728.9
+     - 21.2 / 3.6
+     - 0
+     - 0
+     - 2.3
+
+The hold figures include the output ports, whose check requires 125 ps. A
+timing run of OpenSTA on each routed netlist and its extracted parasitics at
+the fast corner, outside ``make pnr``, gave the earliest output change as
+138.9 ps in ``bg_tbase`` (``sample_o[134]``, straight from a register), 148.8
+ps in ``bg_ppm``, 166.7 ps in ``bg_notch``, 192.7 ps in ``bg_fe`` and 273.5 ps
+in ``bg_corr``. The correlator needed no hold repair at its outputs, so its
+layout came out the same as release 1.1's.
+
+Release 1.1 layout
+------------------
+
+The other seven units keep the layout of release 1.1 until they are laid out
+on the RTL of this release. That layout held each output only to 20 ps after
+the edge (a minimum output delay of 10 ps with 30 ps of uncertainty), so it
+does not show that the outputs keep the 125 ps that the inputs assume. Its
+records follow, those of the five units above included.
+
+Equivalence
+~~~~~~~~~~~
+
 The routed netlists of the results below were proved equal to the release RTL
 of commit ``0b1e639``, each macro compared at its pins. Each unit's folder for
 that run held a file list of that commit's RTL, the routed netlist and the
@@ -214,12 +364,8 @@ That commit sets the VERSION register to 0x00010001. The same host netlist
 proved equal to that RTL with the old VERSION value put back, so the new value
 was the only change of logic, and the host was laid out again.
 
-A copy of the routed ``bg_null`` netlist with one AND2 cell turned into an OR2
-ended as NOT-EQUIVALENT (exit 1) in 22 s, so the job does read the routed
-netlist.
-
-Results
--------
+Figures
+~~~~~~~
 
 Every unit of release 1.1 has been laid out with ``make pnr PNR_CORES=4``. The
 layout started on the RTL of commit ``aa8f579``, where the RTL freeze began,
@@ -455,7 +601,7 @@ at the fast corner (1.4 ps and 4.8 ps), where the repairs aim at zero, and the
 acquisition's setup at the slow corner (59 ps).
 
 Since release 1.1
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 The third attempt at the tracking unit's hold kept 25 ps of hold slack in
 hand in its repairs (the settings' only change) and was run twice with
