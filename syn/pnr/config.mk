@@ -21,8 +21,9 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 10 10
 # The time base's four macros share a die of 80 um with its 2,522 port bits, and the correlator's
 # macros sit in a corner of its die. With 10 um the router left 652 and 3 violations at their pin
-# edges, and the tracking unit 12 at its accumulator macros, so they get 15 um
-ifneq ($(filter $(UNIT),bg_tbase bg_corr bg_track),)
+# edges, the tracking unit 12 at its accumulator macros and the scheduler a short to a strap at
+# its queue's register file, so they get 15 um
+ifneq ($(filter $(UNIT),bg_tbase bg_corr bg_track bg_sched),)
 export MACRO_PLACE_HALO = 15 15
 endif
 # With its slot memories in a module of their own, the tracking unit's accumulator macros were
