@@ -394,6 +394,143 @@ BG_TEST(top_acq_handoff_commit, 400000000) {
   env.adc().source = nullptr;
 }
 
+// START before ADC_EN, so the accumulation begins with beat 0 and the fold origin is 2^64 - 43. A
+// clean station of one pulse per group at GRI 208, on the air from sample 2,020, puts the strongest
+// peak at offset 0 to 2, so its first start PEAK_ORIGIN + 16 o lies before sample 0. The handoff to
+// a configured, disabled slot must answer the first start on the station's grid, counted modulo
+// 2^64, that is not earlier than now + HANDOFF_LEAD, and the commit that follows must be accepted.
+BG_TEST(top_acq_handoff_wrap, 20000000) {
+  using bgsynth::kCodeMasterA;
+  using bgsynth::kCodeMasterB;
+  env.reset();
+  set_rate(env, 32);
+  env.adc().set_latency(3);
+  env.write(kAdcLat, 3, 0);
+  ring_on(env, 0x10000000, 10);
+  env.write(kIrqEnable, 0x7FF, 0);
+  write_ecd_weights(env, 30);
+
+  AcqSettings a;
+  a.gri = 208;
+  a.pulses = 1;
+  a.folds = 16;
+  const uint32_t lead = uint32_t(args.opt("lead", 2600));
+  bgsynth::Synth syn(args.seed);
+  bgsynth::Station st;
+  st.gri = a.gri;
+  st.pulses = 1;
+  st.spacing = 320;
+  st.amplitude = 8000;
+  st.first_toa = double(args.opt("toa", 2020));
+  syn.add(st);
+  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n, x, y); };
+  acq_program(env, a);
+  env.write(acq_tap(0), 32000, 0);
+  for (unsigned k = 1; k < 16; k++) env.write(acq_tap(k), 0, 0);
+  env.write(kHandoffLead, lead, 0);
+
+  SlotCfg c;
+  c.slot = 5;
+  c.station = 7;
+  c.pulses = 1;
+  c.gri = 10 * a.gri;
+  c.code_a = 0;
+  c.code_b = 0;
+  write_template(env, c.slot, slot_template(c.track_pt));
+  write_slot(env, c, false);
+
+  env.write(kAcqCtrl, 1, 0);
+  expect(env, env.strobes() == 0, "START before the first strobe");
+  env.write(kCtrl, 3, 0);
+  if (!wait_done(env, 1, uint64_t(a.gri) * 32 * 2 * (a.folds + 4))) return;
+  Table t = read_table(env);
+  const Peak& p = t.peak[0];
+  printf("acq_handoff_wrap: pass %u origin 0x%016llx peak 0 offset %u code set %u valid %d\n", t.pass,
+         (unsigned long long)t.origin, p.offset, p.code_set, p.valid);
+  expect(env, t.origin == ~uint64_t(42), "fold origin 2^64 - 43 for an accumulation from beat 0");
+  expect(env, p.valid && p.offset <= 2, "strongest peak at offset 0 to 2");
+
+  env.write(kIrqStatus, 0x1FFF, 0);
+  const uint64_t before = env.strobes();
+  env.write(kHandoff, handoff_word(t.pass, 0, c.slot), 0);
+  uint32_t hs = wait_handoff(env);
+  uint64_t start = env.read(shadow(c.slot, kSwStartLo)) | (uint64_t(env.read(shadow(c.slot, kSwStartHi))) << 32);
+  const uint32_t frac = env.read(shadow(c.slot, kSwStartFrac));
+
+  // the station's grid from -43 + 16 o, in signed sample indices; now lags the strobe count by
+  // less than 100 samples
+  const int64_t first = -43 + 16 * int64_t(p.offset);
+  const int64_t interval = 2 * int64_t(a.gri);
+  const int64_t s = int64_t(start);
+  const int64_t k = (int64_t(before) + lead - first + interval - 1) / interval;
+  printf("acq_handoff_wrap: HANDOFF_STATUS 0x%x, start %lld frac 0x%x, first start %lld, strobes %llu at the "
+         "write, lead %u, grid start after it %lld\n",
+         hs, (long long)s, frac, (long long)first, (unsigned long long)before, lead,
+         (long long)(first + k * interval));
+  expect(env, (hs & 0x6) == 0x4 && ((hs >> 8) & 31) == c.slot, "handoff committed for the slot");
+  expect(env, frac == 0 && s >= first && (s - first) % interval == 0, "start on the station's grid after its first start");
+  expect(env, s + 100 >= int64_t(before) + lead && s < int64_t(before) + lead + interval,
+         "start the first on the grid not earlier than now + HANDOFF_LEAD");
+
+  // the commit: pending bit answered, slot enabled, nothing refused
+  for (int i = 0; i < 100 && (env.read(kSlotCommit) >> c.slot & 1); i++) env.run(10);
+  const uint32_t err = env.read(kCommitErr);
+  const uint32_t irq = env.read(kIrqStatus);
+  expect(env, (env.read(kSlotEnabled) >> c.slot & 1) == 1, "handed-off slot enabled");
+  expect(env, (err >> c.slot & 1) == 0 && (irq & kIrqCommitRefused) == 0, "its commit not refused");
+
+  // two groups of the slot, against the model
+  env.sb().expect[c.slot] = SlotExpect{c.pulses, 0, false};
+  env.run_until([&]() { return env.sb().slots().count(c.slot) && env.sb().slots().at(c.slot).records >= 2; },
+                uint64_t(c.gri) * 32 * 4 + uint64_t(lead) * 32, "records of the handed-off slot");
+  env.write(kAcqCtrl, 2, 0);
+  env.adc().source = nullptr;
+}
+
+// SUM4 on short folds: fold lengths of 17, 18, 19 and 50 entries (GRI 136, 144, 152 and 400), 16
+// folds, one pulse, white noise and a station on the first GRI. Every pass must deliver its chunks
+// without a gap (no assertion fires), and every table is read against the model.
+BG_TEST(top_acq_sum4_short, 40000000) {
+  env.reset();
+  bring_up(env, 32, 3);
+  env.write(kCtrl, 1, 0);  // converter only, no slot
+  bgsynth::Synth syn(args.seed);
+  bgsynth::Station st;
+  st.gri = 136;
+  st.pulses = 1;
+  st.spacing = 320;
+  st.amplitude = 3000;
+  st.first_toa = double(env.strobes()) + 700.4;
+  syn.add(st);
+  syn.set_noise(300, 300);
+  env.adc().source = [&syn](uint64_t n, int16_t* x, int16_t* y, int16_t*) { syn.sample(n, x, y); };
+  AcqSettings a;
+  a.pulses = 1;
+  a.folds = 16;
+  const uint32_t gris[4] = {136, 144, 152, 400};
+  for (unsigned i = 0; i < 4; i++) {
+    a.gri = gris[i];
+    acq_program(env, a);
+    env.write(kAcqCtrl, (2u << 8) | 1u | (i ? 4u : 0u), 0);  // SUM4 and START, REARM after the first table
+    const uint64_t limit = uint64_t(a.gri) * 32 * 2 * (a.folds + 4) + 400000;
+    bool done = false;
+    for (uint64_t end = env.cycle() + limit; env.cycle() < end && !done;) {
+      env.run(5000);
+      done = (env.read(kAcqStatus) & 2) && (env.read(kPeakGri) & 0xFFFFFF) == a.gri;
+    }
+    expect(env, done, "a table of GRI " + std::to_string(a.gri));
+    if (!done) break;
+    Table t = read_table(env);
+    unsigned valid = 0;
+    for (unsigned j = 0; j < 8; j++) valid += t.peak[j].valid;
+    printf("acq_sum4_short: GRI %u pass %u, %u valid peaks, peak 0 offset %u code set %u energy %llu\n", a.gri,
+           t.pass, valid, t.peak[0].offset, t.peak[0].code_set, (unsigned long long)t.peak[0].energy);
+    expect(env, valid > 0, "peaks in the table of GRI " + std::to_string(a.gri));
+  }
+  env.write(kAcqCtrl, 2, 0);
+  env.adc().source = nullptr;
+}
+
 // ---------------------------------------------------------------------------------------------
 // Acquisition target: correct code set and offset in at least 45 of 50 trials at -6 dB per pulse
 // within 16 folds. Trials run back to back, one per accumulation of the ping-pong banks: trial i's
