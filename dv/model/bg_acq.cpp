@@ -246,18 +246,23 @@ BgHandoffAnswer BgAcq::handoff(uint16_t pass, unsigned peak, uint32_t lead, uint
   BgHandoffAnswer a;
   if (!done_ || pass != table_.pass || !table_.peaks[peak & 7].valid) return a;
   const BgAcqPeak& p = table_.peaks[peak & 7];
+  // sample indices modulo 2^64: the first start is the one within 2^63 samples of now + lead
   const unsigned __int128 interval = 2 * (((unsigned __int128)table_.gri << 32) | table_.gri_frac);
-  const unsigned __int128 base = (unsigned __int128)(table_.origin + 16ull * p.offset) << 32;
-  const unsigned __int128 target = (unsigned __int128)(now + lead) << 32;
-  unsigned __int128 start = base;
-  if (start < target) {
+  const uint64_t target = now + lead;
+  const int64_t d = int64_t(target - (table_.origin + 16ull * p.offset));
+  uint64_t start_int = target - uint64_t(d);
+  uint32_t start_frac = 0;
+  if (d > 0) {
     a.divide = true;
-    const unsigned __int128 k = (target - base + interval - 1) / interval;
-    start = base + k * interval;
+    const unsigned __int128 dist = (unsigned __int128)uint64_t(d) << 32;
+    const unsigned __int128 k = (dist + interval - 1) / interval;
+    const unsigned __int128 ahead = k * interval - dist;  // from now + lead, below one interval
+    start_int = target + uint64_t(ahead >> 32);
+    start_frac = uint32_t(ahead);
   }
   a.ok = true;
-  a.start_int = uint64_t(start >> 32);
-  a.start_frac = uint32_t(start);
+  a.start_int = start_int;
+  a.start_frac = start_frac;
   const bool s = p.code_set;
   a.code_a = s ? table_.code_sa : table_.code_ma;
   a.code_b = s ? table_.code_sb : table_.code_mb;

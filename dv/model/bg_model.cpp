@@ -17,7 +17,8 @@ constexpr size_t kKeep250 = 1024;
 constexpr size_t kKeepTs = 4096;
 // Depth of the scheduler's tick history
 constexpr uint32_t kTickHistory = 128;
-constexpr unsigned kMaxEventsPerTick = 8;
+// each channel takes at most one event per tick, so held events go out one per sample
+constexpr unsigned kMaxEventsPerTick = 1;
 
 inline bool due32(uint64_t x, uint64_t d) { return uint32_t(x - d) < 0x80000000u; }
 inline uint64_t g_int(unsigned __int128 g) { return uint64_t(g >> 32); }
@@ -84,6 +85,8 @@ void BgModel::Impl::reset() {
   null_cfg = BgNullCfg();
   null_if->reset(null_cfg);
   null_events.clear();
+  null_beat_seen = false;
+  null_beat_m = 0;
   null_stat = BgNullStat();
   null_status = null_last = 0;
   null_sat_count = null_skip_count = null_fallback_count = null_pub_count = 0;
@@ -331,7 +334,7 @@ void BgModel::Impl::run_events(uint64_t n) {
   for (auto it = xr_amp_old.begin(); it != xr_amp_old.end();) it = it->n + it->q < n ? xr_amp_old.erase(it) : it + 1;
   for (unsigned s = 0; s < cfg.num_slots && s < kSlots; s++) {
     // interval channel
-    for (unsigned k = 0; k < 16 && sched[s].int_armed; k++) {
+    for (unsigned k = 0; k < kMaxEventsPerTick && sched[s].int_armed; k++) {
       const SlotWords& w = slot[s].active;
       unsigned __int128 t0 = sched[s].g + ((unsigned __int128)(uint64_t(sched[s].p_i) * w.spacing()) << 32) -
                              ((unsigned __int128)w.track_pt() << 32);
@@ -393,10 +396,13 @@ void BgModel::Impl::do_token(unsigned s, uint64_t n) {
   uint64_t gi = g_int(sc.g);
   if (uint32_t(n - gi) < kTickHistory && gi >= ts_base && gi < ts_base + ts_hist.size()) {
     j.ts = ts_hist[gi - ts_base];
+    // the block looks the token up a few ticks later than the model, which matters only here
+    if (uint32_t(n - gi) >= kTickHistory - 16)
+      warn("slot " + std::to_string(s) + ": token handled near the end of the tick history, the block may miss it");
   } else {
     j.lost = true;
-    warn("slot " + std::to_string(s) + ": token handled after its tick left the history");
   }
+  sc.untimed = j.lost;
   if (j.start) {
     const unsigned slot_id = s;
     xr_event([slot_id](BgXrate& x) { x.start_token(slot_id); });
@@ -431,6 +437,7 @@ void BgModel::Impl::do_window(unsigned s) {
   j.g_int = g_int(sc.g);
   j.g_frac = g_frac(sc.g);
   j.npulses = w.npulses();
+  j.lost = sc.untimed;
 
   job_issue_n.push_back(samples_pushed);
   if (p == 0) notch_latch(s, j.m0);
@@ -460,7 +467,13 @@ void BgModel::Impl::do_window(unsigned s) {
   const unsigned nt = j.ntaps;
   uint64_t mlast = m_count - 1;
   int64_t dist = int64_t(int32_t(uint32_t(mlast - win.m0)));
-  if (j.blank) {
+  if (j.lost) {
+    // the scheduler's lost window pulse; the correlator returns it as LOST without a pulse of its own
+    remember_chain(s);
+    r.res = BgRes::kLost;
+    lost_count = sat_inc32(lost_count);
+    irq_status |= kIrqLostWindow;
+  } else if (j.blank) {
     r.res = BgRes::kBlank;
   } else if (dist >= 252 || win.m0 < s250_base) {
     remember_chain(s);
@@ -817,9 +830,17 @@ void BgModel::Impl::null_run(uint64_t upto_cycle) {
     const NullEvent e = null_events.front();
     null_events.pop_front();
     if (e.beat) {
+      null_beat_seen = true;
+      null_beat_m = e.m;
       null_sample(e.m, e.x);
-    } else if (!null_if->gate(e.gate)) {
-      warn("slot " + std::to_string(e.gate.slot) + ": gate interval dropped by the nulling unit's full FIFO");
+    } else {
+      // An interval for samples the unit has passed (held back by a pause) meets the sample that
+      // scans when it arrives or the next one, which the model does not time.
+      const uint32_t hi = uint32_t(4 * null_beat_m) - 52;
+      if (cycle_mode && null_beat_seen && BgNull::le(e.gate.first, hi))
+        warn("slot " + std::to_string(e.gate.slot) +
+             ": gate interval for samples already passed, the sample that removes it is open");
+      null_if->gate(e.gate);
     }
   }
 }

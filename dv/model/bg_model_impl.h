@@ -186,6 +186,8 @@ struct BgModel::Impl {
     BgGate gate;
   };
   std::deque<NullEvent> null_events;
+  bool null_beat_seen = false;  // the last beat taken by the nulling unit since reset, and its m
+  uint64_t null_beat_m = 0;
   void null_push(const NullEvent& e);
   void null_run(uint64_t upto_cycle);
   void null_sample(uint64_t m, const BgCplx16 x[3]);
@@ -292,6 +294,7 @@ struct BgModel::Impl {
     bool parity = false;
     bool start_flag = false;
     bool late_flag = false;
+    bool untimed = false;  // the group's token found no timestamp: its windows go out lost
     // update store
     bool st_valid = false, st_late = false;
     __int128 st_phase = 0;

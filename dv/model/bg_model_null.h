@@ -44,8 +44,8 @@ class BgNullIf {
   virtual void reset(const BgNullCfg& c) = 0;
   // settings as they stand now; the unit takes them at its next block end
   virtual void settings(const BgNullCfg& c) = 0;
-  // a gate interval; false when it was dropped
-  virtual bool gate(const BgGate& g) = 0;
+  // a gate interval
+  virtual void gate(const BgGate& g) = 0;
   // one 250 kHz sample m of the three channels; at a block end returns true, fills *end, and
   // *stat with the state as of that block end
   virtual bool sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end, BgNullStat* stat) = 0;
@@ -55,7 +55,7 @@ class BgNullUnit : public BgNullIf {
  public:
   void reset(const BgNullCfg& c) override { unit_.reset(c); }
   void settings(const BgNullCfg& c) override { unit_.set_cfg(c); }
-  bool gate(const BgGate& g) override { return unit_.gate(g.slot, g.first, g.last, g.power); }
+  void gate(const BgGate& g) override { unit_.gate(g.slot, g.first, g.last, g.power); }
   bool sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end, BgNullStat* stat) override;
   const BgNull& unit() const { return unit_; }
 

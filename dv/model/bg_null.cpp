@@ -2,6 +2,7 @@
 
 #include "bg_null.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 
@@ -23,30 +24,45 @@ void BgNull::reset(const BgNullCfg& c) {
   sm_ = 0;
   sr_ = 0;
   pub_ = identity_marker();
-  fifo_.clear();
+  for (auto& q : wait_) q.clear();
   e_ = 0;
   strong_seen_ = false;
   excluded_ = false;
   removed_ = 0;
 }
 
-bool BgNull::gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power) {
-  if (fifo_.size() >= kFifo) {
-    drops_++;
-    return false;
+unsigned BgNull::waiting() const {
+  unsigned n = 0;
+  for (const auto& q : wait_) n += unsigned(q.size());
+  return n;
+}
+
+void BgNull::gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power) {
+  auto& q = wait_[slot & 31];
+  if (q.size() >= kPerSlot) {
+    // merge: the older one's first, the later last, the larger power
+    Gate& older = q[0];
+    const Gate& newer = q[1];
+    if (!le(newer.last, older.last)) older.last = newer.last;
+    older.power = std::max(older.power, newer.power);
+    q.pop_back();
+    merges_++;
   }
-  fifo_.push_back(Gate{slot & 31, first, last, power & ((uint64_t(1) << 33) - 1)});
-  return true;
+  q.push_back(Gate{slot & 31, first, last, power & ((uint64_t(1) << 33) - 1)});
 }
 
 bool BgNull::sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end) {
-  // gate: head entries that started by this sample leave the FIFO
+  // gate: waiting entries that started by this sample leave, one per scan cycle, the older entry
+  // of the lowest-numbered slot that qualifies first
   const uint32_t lo = uint32_t(4 * m) - kFeDelay;
   const uint32_t hi = lo + 3;
   removed_ = 0;
-  while (!fifo_.empty() && le(fifo_.front().first, hi)) {
-    const Gate g = fifo_.front();
-    fifo_.pop_front();
+  for (;;) {
+    unsigned s = 0;
+    while (s < 32 && (wait_[s].empty() || !le(wait_[s].front().first, hi))) s++;
+    if (s == 32) break;
+    const Gate g = wait_[s].front();
+    wait_[s].pop_front();
     removed_++;
     const bool strong = cfg_.gate_en && g.power > uint64_t(cfg_.thresh & 0xFFFF) * 256;
     if (!strong) continue;

@@ -78,8 +78,8 @@ class BgNull {
   void set_cfg(const BgNullCfg& c) { next_ = c; }
   // One accepted 250 kHz sample of the three channels. Returns true when it ended a block.
   bool sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end = nullptr);
-  // A gate interval arrives; false when the FIFO was full and it was dropped
-  bool gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power);
+  // A gate interval arrives; a third waiting interval of its slot merges the two before it
+  void gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power);
 
   // State
   const BgNullCfg& cfg() const { return cfg_; }  // settings in force
@@ -92,7 +92,8 @@ class BgNull {
   bool exp_valid() const { return exp_valid_; }  // a block was not skipped since reset
   bool rs_valid() const { return !first_; }
   bool published_since_reset() const { return published_; }
-  unsigned fifo_size() const { return unsigned(fifo_.size()); }
+  unsigned waiting() const;                          // gate entries waiting, every slot
+  unsigned waiting(unsigned slot) const { return unsigned(wait_[slot & 31].size()); }
   unsigned last_removed() const { return removed_; }  // entries the last sample removed
   bool last_excluded() const { return excluded_; }
   uint32_t gate_e() const { return e_; }
@@ -100,7 +101,7 @@ class BgNull {
   uint64_t pub_count() const { return pubs_; }
   uint64_t sat_count() const { return sats_; }
   uint64_t skip_count() const { return skips_; }
-  uint64_t drop_count() const { return drops_; }
+  uint64_t merge_count() const { return merges_; }
   uint64_t excluded_count() const { return excl_; }
 
   // Pieces, exposed for unit tests
@@ -110,7 +111,7 @@ class BgNull {
   static bool le(uint32_t x, uint32_t y) { return uint32_t(y - x) < 0x80000000u; }
   static bool lt(uint32_t x, uint32_t y) { return x != y && le(x, y); }
 
-  static constexpr unsigned kFifo = 64;
+  static constexpr unsigned kPerSlot = 2;
 
  private:
   struct Gate {
@@ -127,12 +128,12 @@ class BgNull {
   int sm_ = 0;
   unsigned sr_ = 0;
   BgNullMat pub_;
-  std::deque<Gate> fifo_;
+  std::array<std::deque<Gate>, 32> wait_;  // per slot, oldest first
   uint32_t e_ = 0;
   bool strong_seen_ = false;
   bool excluded_ = false;
   unsigned removed_ = 0;
-  uint64_t pubs_ = 0, sats_ = 0, skips_ = 0, drops_ = 0, excl_ = 0;
+  uint64_t pubs_ = 0, sats_ = 0, skips_ = 0, merges_ = 0, excl_ = 0;
   void block_end(uint64_t m, BgNullEnd* end);
   BgNullMat identity_or_held() const;
   void publish(BgNullMat mat, BgNullEnd* e);

@@ -123,6 +123,53 @@ int main() {
     ck.expect(!a.handoff(1, 4, 2000, 50000).ok, "empty peak refused");
   }
 
+  // an accumulation from beat 0: origin 2^64 - 43, and projections counted modulo 2^64 from the
+  // first start within 2^63 samples of now + lead (GRI 208, I = 416, impulses at entry 0 put the A
+  // peak at offset 0 and the B pulse's at 26 - 13 = 13)
+  {
+    BgAcq z(1024);
+    BgAcqCfg c0 = base_cfg();
+    c0.gri = 208;
+    ck.expect(z.start(c0), "GRI 208 accepted");
+    std::vector<int16_t> v = impulses(208, 0, 16, 1000, 416);
+    for (unsigned k = 0; k < 416; k++) z.beat(k, {v[k], 0}, {0, 0});
+    z.finish_pass();
+    const BgAcqTable& t = z.table();
+    ck.expect(z.done() && t.origin == ~uint64_t(42), "origin of beat 0 reads 2^64 - 43");
+    ck.expect(t.peaks[0].valid && t.peaks[0].offset == 0 && !t.peaks[0].code_set && t.peaks[2].offset == 13,
+              "peaks at offsets 0 and 13");
+    // the section's example: now + lead 9,500, start -43 + 23 x 416 = 9,525
+    BgHandoffAnswer h = z.handoff(1, 0, 2200, 7300);
+    ck.expect(h.ok && h.divide && h.start_int == 9525 && h.start_frac == 0, "start 9,525: " + std::to_string(h.start_int));
+    // now + lead 0: D = 43 > 0, remainder 43, start 0 - 43 + 416 = 373
+    h = z.handoff(1, 0, 0, 0);
+    ck.expect(h.ok && h.divide && h.start_int == 373, "start 373 from D = 43: " + std::to_string(h.start_int));
+    // exactly on the grid: now + lead = -43 + 5 x 416 = 2,037, remainder 0
+    h = z.handoff(1, 0, 37, 2000);
+    ck.expect(h.ok && h.divide && h.start_int == 2037 && h.start_frac == 0, "start exactly at now + lead");
+    // first start 165 (offset 13) after now + lead 0: D = -165, answered without the division
+    h = z.handoff(1, 2, 0, 0);
+    ck.expect(h.ok && !h.divide && h.start_int == 165 && h.start_frac == 0, "first start answered, D < 0");
+    // D = 0: the first start itself, without the division
+    h = z.handoff(1, 2, 65, 100);
+    ck.expect(h.ok && !h.divide && h.start_int == 165, "first start answered, D = 0");
+    // first start 2^64 - 43 + 16 x 3 = 5, after now + lead 0 across the wrap
+    BgAcq w(1024);
+    c0.gri_frac = 0x40000000;  // 208.25: I = 416.5, Lc = 27, 417 beats
+    w.start(c0);
+    std::vector<int16_t> u = impulses(208, 0x40000000, 16, 1000, 417);
+    for (unsigned k = 0; k < 417; k++) w.beat(k, {k >= 3 ? u[k - 3] : int16_t(0), 0}, {0, 0});
+    w.finish_pass();
+    const BgAcqTable& tw = w.table();
+    ck.expect(tw.peaks[0].valid && tw.peaks[0].offset == 3, "peak at offset 3: " + std::to_string(tw.peaks[0].offset));
+    h = w.handoff(1, 0, 0, 0);
+    ck.expect(h.ok && !h.divide && h.start_int == 5 && h.start_frac == 0, "start 5 across the wrap");
+    // fractional interval: D = 9,500 - 5 = 9,495, k = ceil(9,495 / 416.5) = 23, start 5 + 9,579.5
+    h = w.handoff(1, 0, 2200, 7300);
+    ck.expect(h.ok && h.divide && h.start_int == 9584 && h.start_frac == 0x80000000u,
+              "start 9,584.5 on a fractional interval: " + std::to_string(h.start_int));
+  }
+
   // frozen table: the next pass is discarded until a re-arm, and a refused handoff after the re-arm
   {
     for (unsigned k = 1; k < 2003; k++) a.beat(2702 + k, {0, 0}, {int16_t(k == 60 ? 2000 : 0), 0});

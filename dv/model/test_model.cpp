@@ -252,6 +252,59 @@ int main() {
     ck.expect(lo + 2 >= m.samples_pushed() - 1 && lo <= m.samples_pushed(), "SAMPLE_LO is the last tick");
   }
 
+  // a token handled 128 or more ticks after its own tick (SCHED_EN low across it) finds no timestamp:
+  // the token and every window of its group go out lost, the record has group time 0, the lost-data
+  // and no-envelope flags and its pulses lost, each window counts in LOST_COUNT and raises
+  // LOST_WINDOW, and the next token that hits clears the mark (scheduler section, tick history)
+  for (unsigned resume : {3127u, 3128u, 3250u}) {
+    BgModel m(BgConfig::full());
+    m.reg_write(0x308, 10);
+    m.reg_write(0x30C, 1);
+    m.reg_write(0x010, 3);
+    SlotSetup c;
+    c.npulses = 2;
+    c.spacing = 1000;
+    c.gri = 4000;
+    c.gri_frac = 0;
+    c.start = 3000;
+    program_slot(m, 5, c, ck);
+    m.reg_write(0x1800, 1u << 5);
+    std::vector<BgCorrRsp> jobs;
+    m.on_job([&](const BgCorrRsp& r) { jobs.push_back(r); });
+    for (uint64_t n = 0; n < 16000; n++) {
+      if (n == 2950) m.reg_write(0x010, 1);
+      if (n == resume) m.reg_write(0x010, 3);
+      m.adc_sample(0, 0);
+    }
+    const bool miss = resume >= 3128;
+    const std::string at = " (resumed at " + std::to_string(resume) + ")";
+    ck.expect(jobs.size() >= 9 && jobs[0].job.token && jobs[3].job.token && jobs[6].job.token,
+              "three groups of a token and two windows" + at);
+    if (jobs.size() < 9) continue;
+    ck.expect(jobs[0].job.lost == miss && (jobs[0].job.ts.ns != 0) != miss, "first token lost when it misses" + at);
+    bool windows_ok = true;
+    for (int i : {1, 2})
+      windows_ok = windows_ok && jobs[i].job.lost == miss && (jobs[i].res == BgRes::kLost) == miss;
+    for (int i : {4, 5, 7, 8}) windows_ok = windows_ok && !jobs[i].job.lost && jobs[i].res == BgRes::kOk;
+    ck.expect(windows_ok && !jobs[3].job.lost, "windows of the first group lost with it, the next groups timed" + at);
+    ck.expect(m.reg_read(0x028) == (miss ? 2u : 0u), "LOST_COUNT counts both windows" + at);
+    ck.expect(((m.reg_read(0x200) >> 7) & 1) == miss, "LOST_WINDOW" + at);
+    auto& recs = m.records();
+    ck.expect(recs.size() >= 2, "records" + at);
+    if (recs.size() < 2) continue;
+    const BgRecord& r0 = recs[0];
+    const uint16_t f = BgRecord::kLostData | BgRecord::kCoast | BgRecord::kStart;
+    if (miss)
+      ck.expect(r0.time_ns() == 0 && r0.time_sec() == 0 && (r0.flags() & f) == f && r0.lost() == 2 &&
+                    r0.accumulated() == 0,
+                "record of the untimed group: time 0, flags 6, 7 and 8, two pulses lost" + at);
+    else
+      ck.expect((r0.time_ns() != 0 || r0.time_sec() != 0) && !(r0.flags() & BgRecord::kLostData) && r0.lost() == 0,
+                "record of the timed group" + at);
+    ck.expect(recs[1].time_ns() != 0 && !(recs[1].flags() & BgRecord::kLostData) && recs[1].lost() == 0,
+              "the next group timed and measured" + at);
+  }
+
   // commits of an enabled slot at its advance (scheduler section, commit outcomes)
   {
     BgModel m(BgConfig::full());

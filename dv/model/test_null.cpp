@@ -241,18 +241,18 @@ int main() {
     // m 1000: lo 3945, hi 3948
     u.gate(3, 3949, 5000, 257);
     u.sample(1000, tone.x);
-    ck.expect(u.fifo_size() == 1 && !u.last_excluded(), "first 3949 is after hi 3948");
+    ck.expect(u.waiting() == 1 && !u.last_excluded(), "first 3949 is after hi 3948");
     u.sample(1001, tone.x);
-    ck.expect(u.fifo_size() == 0 && u.gate_e() == 5010 && u.last_excluded(), "strong entry: E = 5000 + 10");
+    ck.expect(u.waiting() == 0 && u.gate_e() == 5010 && u.last_excluded(), "strong entry: E = 5000 + 10");
     feed(u, 1002, 1266, tone);
     ck.expect(u.last_excluded() && u.excluded_count() == 266, "excluded while lo <= E");
     u.sample(1267, tone.x);
     ck.expect(!u.last_excluded(), "lo 5013 is past E");
     u.gate(4, 5100, 9000, 256);
-    u.gate(4, 5104, 5300, 300);
-    u.gate(4, 5108, 5200, 300);
+    u.gate(5, 5104, 5300, 300);
+    u.gate(6, 5108, 5200, 300);
     feed(u, 1289, 1291, tone);
-    ck.expect(u.fifo_size() == 0 && u.gate_e() == 5310, "P 256 is not strong, a shorter last leaves E");
+    ck.expect(u.waiting() == 0 && u.gate_e() == 5310, "P 256 is not strong, a shorter last leaves E");
     ck.expect(u.last_excluded() && u.count() == 2 && u.excluded_count() == 269, "samples taken and left out");
     // every compare is modular: E across the 2^32 wrap
     BgNull w(c);
@@ -277,7 +277,7 @@ int main() {
     feed(g, 1066, 65535, tone);
     g.gate(0, 4 * 65537, 4 * 65537 + 1000, 1000);
     feed(g, 65536, 65560, tone);
-    ck.expect(g.gate_e() == 4510 && g.fifo_size() == 0 && !g.last_excluded(),
+    ck.expect(g.gate_e() == 4510 && g.waiting() == 0 && !g.last_excluded(),
               "GATE_EN 0 from the block end: later entries are weak");
     // THRESH 0 with GATE_EN: any power above zero is strong
     BgNullCfg t0 = c;
@@ -294,14 +294,81 @@ int main() {
     ck.expect(!h.last_excluded(), "lo 3953 is past E");
   }
 
-  // FIFO of 64
+  // two waiting entries per slot, a third merges them (null unit section, gate)
   {
-    BgNull u(settings(1, 8));
-    unsigned taken = 0;
-    for (unsigned i = 0; i < 70; i++) taken += u.gate(i, 100000 + i, 100001 + i, 0);
-    ck.expect(taken == 64 && u.fifo_size() == 64 && u.drop_count() == 6, "64 entries, the rest dropped");
-    u.sample(25014, tone.x);  // hi = 100004
-    ck.expect(u.fifo_size() == 59, "head entries with first <= hi leave, five of them");
+    BgNullCfg c = settings(1, 16);
+    c.thresh = 1;
+    c.tail = 10;
+    // the section's example: [1000, 1255] and [1320, 1575], then [1640, 1895]
+    BgNull u(c);
+    u.gate(7, 1000, 1255, 300);
+    u.gate(7, 1320, 1575, 300);
+    ck.expect(u.waiting(7) == 2 && u.merge_count() == 0, "two entries wait without a merge");
+    u.gate(7, 1640, 1895, 300);
+    ck.expect(u.waiting(7) == 2 && u.merge_count() == 1, "a third merges the two before it");
+    u.sample(262, tone.x);  // hi 996
+    ck.expect(u.waiting(7) == 2 && !u.gate_strong_seen(), "the merged entry waits for the older first");
+    u.sample(263, tone.x);  // hi 1000
+    ck.expect(u.waiting(7) == 1 && u.last_removed() == 1 && u.gate_e() == 1585,
+              "[1000, 1575] leaves at the older one's sample: E = 1575 + 10");
+    feed(u, 264, 409, tone);  // hi 1584
+    ck.expect(u.waiting(7) == 1 && u.last_excluded(), "the newest waits, lo 1581 <= E");
+    u.sample(410, tone.x);  // hi 1588, lo 1585
+    ck.expect(u.last_excluded(), "lo 1585 <= E 1585");
+    feed(u, 411, 423, tone);  // hi 1640
+    ck.expect(u.waiting(7) == 0 && u.gate_e() == 1905, "[1640, 1895] leaves at its own sample");
+  }
+  {
+    BgNullCfg c = settings(1, 16);
+    c.thresh = 1;
+    c.tail = 0;
+    // a newer last at or below the older one's keeps the older last; the larger power is kept
+    BgNull u(c);
+    u.gate(2, 2000, 3000, 200);
+    u.gate(2, 2100, 2200, 300);
+    u.gate(2, 2400, 2500, 0);
+    feed(u, 513, 513, tone);  // hi 2000
+    ck.expect(u.last_removed() == 1 && u.gate_strong_seen() && u.gate_e() == 3000,
+              "merged [2000, 3000] with P 300 is strong, E 3000");
+    BgNull v(c);
+    v.gate(2, 2000, 3000, 200);
+    v.gate(2, 2100, 3000, 100);
+    v.gate(2, 2400, 2500, 0);
+    feed(v, 513, 513, tone);
+    ck.expect(v.last_removed() == 1 && !v.gate_strong_seen(), "merged P 200 is not strong at THRESH 1");
+    // the later last across the 2^32 wrap
+    BgNull w(c);
+    w.gate(3, 0xFFFFFF00u, 0xFFFFFFF0u, 1000);
+    w.gate(3, 0xFFFFFF80u, 0x10u, 1000);
+    w.gate(3, 0x40u, 0x100u, 1000);
+    w.sample((uint64_t(1) << 30) - 1, tone.x);  // hi 2^32 - 48
+    ck.expect(w.last_removed() == 1 && w.gate_e() == 0x10u, "newer last 0x10 past the wrap is the later one");
+  }
+  {
+    // every slot's entries leave on their own: no slot waits behind another's entry
+    BgNullCfg c = settings(1, 16);
+    c.thresh = 1;
+    c.tail = 10;
+    BgNull u(c);
+    u.gate(0, 50000, 50100, 1000);
+    u.gate(1, 3949, 4000, 1000);
+    u.sample(1001, tone.x);  // hi 3952
+    ck.expect(u.waiting(0) == 1 && u.waiting(1) == 0 && u.gate_e() == 4010, "slot 1 leaves before slot 0");
+    // a slot's newer entry leaves only after its older one
+    u.gate(2, 6000, 6100, 1000);
+    u.gate(2, 3953, 3960, 1000);
+    u.sample(1002, tone.x);  // hi 3956
+    ck.expect(u.waiting(2) == 2 && u.last_removed() == 0, "newer entry behind an older one that waits");
+    // 32 slots with a third interval each: nothing dropped, 64 wait, one sample removes all
+    BgNull f(c);
+    for (unsigned k = 0; k < 3; k++)
+      for (unsigned slot = 0; slot < 32; slot++) f.gate(slot, 100000 + 320 * k + slot, 100255 + 320 * k + slot, 1000);
+    ck.expect(f.waiting() == 64 && f.merge_count() == 32, "64 entries wait, 32 merges, none dropped");
+    f.sample(25172, tone.x);  // hi 100636
+    ck.expect(f.waiting() == 32 && f.last_removed() == 32 && f.gate_e() == 100255 + 320 + 31 + 10,
+              "the 32 merged entries leave together");
+    f.sample(25260, tone.x);  // hi 100988
+    ck.expect(f.waiting() == 0 && f.last_removed() == 32, "the newest entries follow");
   }
 
   // reset in mid-block
@@ -312,8 +379,8 @@ int main() {
     feed(u, 256, 400, tone);
     u.gate(0, 4 * 420, 4 * 430, 1 << 20);
     u.reset(settings(1, 8, 10));
-    ck.expect(u.mat().ident && u.mat().m_last == 0 && u.count() == 0 && !u.rs_valid() && u.fifo_size() == 0,
-              "reset clears the estimate, the FIFO and mat_o");
+    ck.expect(u.mat().ident && u.mat().m_last == 0 && u.count() == 0 && !u.rs_valid() && u.waiting() == 0,
+              "reset clears the estimate, the waiting gate entries and mat_o");
     feed(u, 401, 511, three(200, 0, 0, 0, 0, 0), &e);
     ck.expect(e.n == 111 && u.rs()[0] == (int64_t(111) * 40000 >> 8) && u.rs()[1] == 0,
               "first block after reset: Rs = Rb of 111 samples");

@@ -1326,9 +1326,6 @@ static void gate_burst(Env& env, const Args& args, bool one_start) {
 
   // the block's outcome, against the model
   expect(env, env.read(kAdcErrCount) == 0, "no framing error: every burst answers pending strobes");
-  if (model)
-    for (auto& w : model->warnings())
-      expect(env, w.find("gate interval dropped") == std::string::npos, "model: " + w);
   read_slot_null(env, 0);
   read_slot_null(env, 31);
   read_null_block(env);
