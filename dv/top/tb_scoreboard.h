@@ -201,8 +201,13 @@ class Scoreboard {
         chk_->fail(cycle, "windows", m);
       }
     }
-    // group time is the timestamp of sample floor(G)
-    if (check_time && strobe_time && strobe_count) {
+    // group time is the timestamp of sample floor(G), except in a group whose token found no
+    // timestamp: time 0, every pulse lost, the lost-data and no-envelope flags
+    const uint16_t untimed_flags = BgRecord::kLostData | BgRecord::kCoast;
+    const bool untimed = r.time_ns() == 0 && r.time_sec() == 0 && (r.flags() & untimed_flags) == untimed_flags &&
+                         r.accumulated() == 0 && r.blanked() == 0 && r.lost() > 0;
+    if (untimed) cover("record.untimed");
+    if (check_time && !untimed && strobe_time && strobe_count) {
       uint64_t now = strobe_count();
       if (now > 0) {
         uint64_t n = (now - 1) & ~0xFFFFull;

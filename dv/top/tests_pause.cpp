@@ -17,8 +17,9 @@ static void sched_pause(Env& env, uint64_t from, uint64_t to) {
 
 // One slot of one pulse, GRI 2,000, zero input. SCHED_EN is cleared 50 samples before the first
 // token is due and set again 300 samples later, so the token is handled about 250 ticks after its
-// own tick, beyond the scheduler's 128-tick history. The first group's record must carry the
-// time of sample floor(G), or be marked as lost data with LOST_COUNT and LOST_WINDOW raised.
+// own tick, beyond the scheduler's 128-tick history. The group then has no time: its record has
+// group time 0, the lost-data and no-envelope flags and its pulse lost, and the window counts in
+// LOST_COUNT and raises LOST_WINDOW. The groups after it carry their times again.
 BG_TEST(top_sched_pause_token, 20000000) {
   env.reset();
   bring_up(env, 32, 3);
@@ -59,25 +60,32 @@ BG_TEST(top_sched_pause_token, 20000000) {
     return;
   }
   BgTime ts;
-  const bool known = env.strobe_time(c.start, &ts);
-  const bool time_ok = known && first->time_ns() == ts.ns && first->time_sec() == uint32_t(ts.sec);
-  const bool marked = (first->flags() & BgRecord::kLostData) && lost >= 1 && (irq & kIrqLostWindow);
+  env.strobe_time(c.start, &ts);
+  const uint16_t want = BgRecord::kLostData | BgRecord::kCoast | BgRecord::kStart;
+  const bool marked = first->time_ns() == 0 && first->time_sec() == 0 && (first->flags() & want) == want &&
+                      first->lost() == c.pulses && first->accumulated() == 0 && lost == c.pulses &&
+                      (irq & kIrqLostWindow);
   printf("sched_pause_token: first record seq %u start %llu (slot start %llu), group time %u s %u ns, sample "
          "%llu at %u s %u ns; flags 0x%x, pulses lost %u; LOST_COUNT %u, IRQ_STATUS 0x%x\n",
          first->seq(), (unsigned long long)first_n, (unsigned long long)c.start, first->time_sec(),
          first->time_ns(), (unsigned long long)c.start, uint32_t(ts.sec), ts.ns, first->flags(), first->lost(), lost,
          irq);
   expect(env, (first->flags() & BgRecord::kStart) && first_n == c.start, "the first record is the start group");
-  expect(env, time_ok || marked,
-         "the late token's record carries the time of sample floor(G) or is marked as lost data "
-         "(flag 6, LOST_COUNT and LOST_WINDOW)");
+  expect(env, marked,
+         "the late token's group untimed: group time 0, flags 6, 7 and 8, its pulse lost, LOST_COUNT 1 and "
+         "LOST_WINDOW");
+  unsigned timed = 0;
+  for (const BgRecord& r : env.sb().written)
+    if (r.type() == 1 && r.slot() == c.slot && &r != first)
+      timed += (r.time_ns() != 0 || r.time_sec() != 0) && !(r.flags() & BgRecord::kLostData);
+  expect(env, timed + 1 >= groups, "the groups after it timed and measured");
 }
 
 // 32 slots of 16 pulses at spacing 320 and GRI 6,800 from one start with one tracking point, zero
 // input, NULL_MODE OFF and the nulling gate at its reset values. SCHED_EN is cleared for 500
 // samples in the first group, 100 samples after pulse 3's first sample, so every slot holds back
-// one window and two intervals. The held intervals must all reach the gate's FIFO (no assertion
-// fires) and the groups run on, every record against the model.
+// one window and two intervals. The gate must take every held interval without a drop (no
+// assertion fires) and the groups run on, every record against the model.
 BG_TEST(top_sched_pause_gate, 60000000) {
   Fleet f;
   f.sigma = 0;
