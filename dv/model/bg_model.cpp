@@ -19,8 +19,11 @@ constexpr size_t kKeepTs = 4096;
 constexpr uint32_t kTickHistory = 128;
 // each channel takes at most one event per tick, so held events go out one per sample
 constexpr unsigned kMaxEventsPerTick = 1;
+constexpr unsigned kWindowLate = 4;  // beats of the 250 kHz stream
+constexpr unsigned kCatchUp = 128;   // samples
 
 inline bool due32(uint64_t x, uint64_t d) { return uint32_t(x - d) < 0x80000000u; }
+inline int32_t late32(uint64_t x, uint64_t d) { return int32_t(uint32_t(x - d)); }
 inline uint64_t g_int(unsigned __int128 g) { return uint64_t(g >> 32); }
 inline uint32_t g_frac(unsigned __int128 g) { return uint32_t(g); }
 const unsigned __int128 kMask96 = (((unsigned __int128)1) << 96) - 1;
@@ -85,6 +88,9 @@ void BgModel::Impl::reset() {
   null_cfg = BgNullCfg();
   null_if->reset(null_cfg);
   null_events.clear();
+  catch_up = false;
+  caught_up_n = 0;
+  catch_up_lost.clear();
   null_beat_seen = false;
   null_beat_m = 0;
   null_stat = BgNullStat();
@@ -327,19 +333,67 @@ void BgModel::Impl::sample(int16_t a, int16_t b, int16_t e, const BgTime& ts, bo
   run_events(n);
 }
 
+// First sample of interval p_i of a slot, and the lateness of its main channel's due event
+uint64_t BgModel::Impl::interval_first(unsigned s) const {
+  const SlotWords& w = slot[s].active;
+  unsigned __int128 t0 = sched[s].g + ((unsigned __int128)(uint64_t(sched[s].p_i) * w.spacing()) << 32) -
+                         ((unsigned __int128)w.track_pt() << 32);
+  return uint64_t(t0 >> 32);
+}
+
+// Caught up after a pause: no armed interval, due token or due advance more than CATCH_UP samples
+// past its due index, and no window later than WINDOW_LATE (scheduler section)
+bool BgModel::Impl::caught_up(uint64_t n) const {
+  for (unsigned s = 0; s < cfg.num_slots && s < kSlots; s++) {
+    const Sched& sc = sched[s];
+    const SlotWords& w = slot[s].active;
+    if (sc.int_armed && late32(n, interval_first(s) - 384) > int32_t(kCatchUp)) return false;
+    switch (sc.state) {
+      case Main::kToken:
+        if (late32(n, g_int(sc.g)) > int32_t(kCatchUp)) return false;
+        break;
+      case Main::kWindow:
+        if (m_count && late32(m_count - 1, window_due(s)) > int32_t(kWindowLate)) return false;
+        break;
+      case Main::kAdvance:
+        if (!sc.int_armed && late32(n, g_int(sc.g) + w.gri_int() - 768) > int32_t(kCatchUp)) return false;
+        break;
+      default: break;
+    }
+  }
+  return true;
+}
+
+uint64_t BgModel::Impl::window_due(unsigned s) const {
+  const Sched& sc = sched[s];
+  const SlotWords& w = slot[s].active;
+  return bg_window_place(g_int(sc.g), g_frac(sc.g), sc.p, w.spacing(), w.track_pt(), kFeDelayQ4).m0 + 78;
+}
+
 void BgModel::Impl::run_events(uint64_t n) {
-  if (!(ctrl & 2)) return;
+  if (!(ctrl & 2)) {
+    catch_up = true;
+    return;
+  }
+  if (catch_up && caught_up(n)) {
+    // the block grants up to a few ticks after the model, so it may have caught up in time for
+    // the windows that the model pushed lost just before
+    catch_up = false;
+    caught_up_n = n;
+    for (uint64_t t : catch_up_lost)
+      if (t + 4 >= n) {
+        warn("window pushed lost within 4 samples of the end of the catch-up after a pause, the block may measure it");
+        break;
+      }
+    catch_up_lost.clear();
+  }
   // cross-rate decisions older than the block's possible queue delay are settled
   for (auto it = xr_pending.begin(); it != xr_pending.end();) it = it->n + it->q < n ? xr_pending.erase(it) : it + 1;
   for (auto it = xr_amp_old.begin(); it != xr_amp_old.end();) it = it->n + it->q < n ? xr_amp_old.erase(it) : it + 1;
   for (unsigned s = 0; s < cfg.num_slots && s < kSlots; s++) {
     // interval channel
     for (unsigned k = 0; k < kMaxEventsPerTick && sched[s].int_armed; k++) {
-      const SlotWords& w = slot[s].active;
-      unsigned __int128 t0 = sched[s].g + ((unsigned __int128)(uint64_t(sched[s].p_i) * w.spacing()) << 32) -
-                             ((unsigned __int128)w.track_pt() << 32);
-      uint64_t first = uint64_t(t0 >> 32);
-      if (!due32(n, first - 384)) break;
+      if (!due32(n, interval_first(s) - 384)) break;
       do_interval(s);
     }
     for (unsigned k = 0; k < kMaxEventsPerTick; k++) {
@@ -437,7 +491,20 @@ void BgModel::Impl::do_window(unsigned s) {
   j.g_int = g_int(sc.g);
   j.g_frac = g_frac(sc.g);
   j.npulses = w.npulses();
-  j.lost = sc.untimed;
+
+  // pushed lost: an untimed group, a window taken more than WINDOW_LATE beats after its due index,
+  // or any window before every slot has caught up after a pause
+  const int32_t late = late32(m_count - 1, win.m0 + 78);
+  j.lost = sc.untimed || late > int32_t(kWindowLate);
+  if (!j.lost && catch_up) {
+    j.lost = true;
+    catch_up_lost.push_back(samples_pushed);
+  }
+  if (!j.lost && late > int32_t(kWindowLate) - 2)
+    warn("slot " + std::to_string(s) + ": window taken " + std::to_string(late) +
+         " beats after its due index, the block may take it later than WINDOW_LATE");
+  if (!j.lost && caught_up_n && samples_pushed < caught_up_n + 16)
+    warn("slot " + std::to_string(s) + ": window taken within 16 samples of the end of the catch-up after a pause");
 
   job_issue_n.push_back(samples_pushed);
   if (p == 0) notch_latch(s, j.m0);
@@ -1255,6 +1322,7 @@ int BgModel::reg_write(uint16_t addr, uint32_t data, int dut_resp, uint8_t wstrb
         (m.cycle_mode ? m.now_cycle() < m.last_record_cycle + 30000 : m.samples_pushed < m.last_record_pushed + 1000) &&
         m.last_record_pushed)
       m.warn("RING_CTRL written while a record may be on its way: whether it is written is open");
+    if (addr == 0x0010 && want == kOkay && !(data & 2)) m.catch_up = true;
     if (addr == 0x0010 && want == kOkay && !(data & 2)) {
       for (unsigned s = 0; s < m.cfg.num_slots; s++)
         if (m.slot[s].enabled) {

@@ -314,6 +314,12 @@ struct BgModel::Impl {
     unsigned p_i = 0;
   };
   Sched sched[bgm::kSlots];
+  bool catch_up = false;     // SCHED_EN has been low and some slot is still behind
+  uint64_t caught_up_n = 0;  // tick at which the last catch-up ended
+  std::vector<uint64_t> catch_up_lost;  // ticks of the windows pushed lost by the running catch-up
+  uint64_t interval_first(unsigned s) const;
+  uint64_t window_due(unsigned s) const;
+  bool caught_up(uint64_t n) const;
   BgTime pulse_group_ts[bgm::kSlots];
 
   BgTrack track;

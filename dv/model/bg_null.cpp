@@ -39,6 +39,21 @@ unsigned BgNull::waiting() const {
 
 void BgNull::gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power) {
   auto& q = wait_[slot & 31];
+  power &= (uint64_t(1) << 33) - 1;
+  if (!q.empty() && lt(first, q.back().first)) {
+    // out of the slot's order (a restart): one entry with the earliest first, the latest last and
+    // the largest power
+    Gate j{slot & 31, first, last, power};
+    for (const Gate& e : q) {
+      if (lt(e.first, j.first)) j.first = e.first;
+      if (lt(j.last, e.last)) j.last = e.last;
+      j.power = std::max(j.power, e.power);
+    }
+    q.clear();
+    q.push_back(j);
+    joins_++;
+    return;
+  }
   if (q.size() >= kPerSlot) {
     // merge: the older one's first, the later last, the larger power
     Gate& older = q[0];
@@ -48,7 +63,7 @@ void BgNull::gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power) 
     q.pop_back();
     merges_++;
   }
-  q.push_back(Gate{slot & 31, first, last, power & ((uint64_t(1) << 33) - 1)});
+  q.push_back(Gate{slot & 31, first, last, power});
 }
 
 bool BgNull::sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end) {

@@ -78,7 +78,8 @@ class BgNull {
   void set_cfg(const BgNullCfg& c) { next_ = c; }
   // One accepted 250 kHz sample of the three channels. Returns true when it ended a block.
   bool sample(uint64_t m, const BgCplx16 x[3], BgNullEnd* end = nullptr);
-  // A gate interval arrives; a third waiting interval of its slot merges the two before it
+  // A gate interval arrives; a third waiting interval of its slot merges the two before it, and one
+  // that starts before the slot's newest entry joins every entry of the slot
   void gate(unsigned slot, uint32_t first, uint32_t last, uint64_t power);
 
   // State
@@ -102,6 +103,7 @@ class BgNull {
   uint64_t sat_count() const { return sats_; }
   uint64_t skip_count() const { return skips_; }
   uint64_t merge_count() const { return merges_; }
+  uint64_t join_count() const { return joins_; }
   uint64_t excluded_count() const { return excl_; }
 
   // Pieces, exposed for unit tests
@@ -133,7 +135,7 @@ class BgNull {
   bool strong_seen_ = false;
   bool excluded_ = false;
   unsigned removed_ = 0;
-  uint64_t pubs_ = 0, sats_ = 0, skips_ = 0, merges_ = 0, excl_ = 0;
+  uint64_t pubs_ = 0, sats_ = 0, skips_ = 0, merges_ = 0, joins_ = 0, excl_ = 0;
   void block_end(uint64_t m, BgNullEnd* end);
   BgNullMat identity_or_held() const;
   void publish(BgNullMat mat, BgNullEnd* e);

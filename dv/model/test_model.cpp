@@ -305,6 +305,106 @@ int main() {
               "the next group timed and measured" + at);
   }
 
+  // WINDOW_LATE: a window taken more than 4 beats after its due index is pushed lost. The reference
+  // run gives the tick at which the window falls due; a pause from 10 samples before it ends 19 or
+  // 20 samples after it, when the newest beat is 4 or 5 past the due index
+  {
+    auto run = [&](uint64_t from, uint64_t to, std::vector<BgCorrRsp>* jobs, uint32_t* lost) {
+      BgModel m(BgConfig::full());
+      m.reg_write(0x010, 3);
+      SlotSetup c;
+      c.npulses = 1;
+      c.gri = 4000;
+      c.gri_frac = 0;
+      c.start = 3000;
+      program_slot(m, 6, c, ck);
+      m.reg_write(0x1800, 1u << 6);
+      std::vector<uint64_t> at;
+      m.on_job([&](const BgCorrRsp& r) {
+        if (!r.job.token) at.push_back(m.samples_pushed());
+        jobs->push_back(r);
+      });
+      for (uint64_t n = 0; n < 9000; n++) {
+        if (n == from) m.reg_write(0x010, 1);
+        if (n == to) m.reg_write(0x010, 3);
+        m.adc_sample(0, 0);
+      }
+      *lost = m.reg_read(0x028);
+      return at.empty() ? uint64_t(0) : at[0];
+    };
+    std::vector<BgCorrRsp> ref;
+    uint32_t lost = 0;
+    const uint64_t due = run(~0ull, ~0ull, &ref, &lost) - 1;  // never paused; the tick of the push
+    ck.expect(due > 3000 && lost == 0 && ref.size() >= 2 && ref[1].res == BgRes::kOk, "reference window measured");
+    for (uint64_t after : {19u, 20u}) {
+      std::vector<BgCorrRsp> jobs;
+      const uint64_t pushed = run(due - 10, due + after, &jobs, &lost);
+      const bool want_lost = after == 20;
+      ck.expect(jobs.size() >= 2 && jobs[1].job.lost == want_lost && (jobs[1].res == BgRes::kLost) == want_lost &&
+                    lost == (want_lost ? 1u : 0u) && pushed == due + after + 1,
+                "window taken " + std::to_string(after) + " samples after its due tick " +
+                    (want_lost ? "lost" : "measured"));
+      ck.expect(jobs.size() >= 4 && !jobs[3].job.lost && jobs[3].res == BgRes::kOk, "the next group's window measured");
+    }
+  }
+
+  // catch-up after a pause: slot 0 (16 pulses at 320) is left with eight intervals more than 128
+  // samples overdue, so every window pushed in the ticks it needs to send them is lost, also one of
+  // slot 1 (tracking point 255, token 80 samples late) that is not late itself; later windows are
+  // measured
+  {
+    auto run = [&](uint64_t from, uint64_t to, std::vector<BgCorrRsp>* jobs, std::vector<uint64_t>* at) {
+      BgModel m(BgConfig::full());
+      m.reg_write(0x010, 3);
+      SlotSetup a;
+      a.npulses = 16;
+      a.spacing = 320;
+      a.gri = 7000;
+      a.gri_frac = 0;
+      a.start = 3400;
+      program_slot(m, 0, a, ck);
+      SlotSetup b;
+      b.npulses = 1;
+      b.gri = 7000;
+      b.gri_frac = 0;
+      b.track_pt = 255;
+      b.start = 5920;
+      program_slot(m, 1, b, ck);
+      m.reg_write(0x1800, 3);
+      m.on_job([&](const BgCorrRsp& r) {
+        jobs->push_back(r);
+        at->push_back(m.samples_pushed());
+      });
+      for (uint64_t n = 0; n < 16000; n++) {
+        if (n == from) m.reg_write(0x010, 1);
+        if (n == to) m.reg_write(0x010, 3);
+        m.adc_sample(0, 0);
+      }
+    };
+    std::vector<BgCorrRsp> ref, jobs;
+    std::vector<uint64_t> ref_at, at;
+    run(~0ull, ~0ull, &ref, &ref_at);
+    uint64_t due1 = 0;
+    for (size_t i = 0; i < ref.size(); i++)
+      if (!ref[i].job.token && ref[i].job.slot == 1 && !due1) due1 = ref_at[i];
+    const uint64_t resume = due1;  // slot 1's window falls due on the resume tick
+    run(3500, resume, &jobs, &at);
+    bool b_lost = false, b_next_ok = false, a_later_ok = false, a_early_lost = true;
+    unsigned b_windows = 0;
+    for (size_t i = 0; i < jobs.size(); i++) {
+      const BgJob& j = jobs[i].job;
+      if (j.token) continue;
+      if (j.slot == 1 && b_windows++ == 0) b_lost = j.lost && at[i] <= resume + 2;
+      else if (j.slot == 1) b_next_ok = !j.lost && jobs[i].res == BgRes::kOk;
+      if (j.slot == 0 && j.seq == 0 && at[i] <= resume + 6) a_early_lost = a_early_lost && j.lost;
+      if (j.slot == 0 && j.seq == 0 && j.pulse == 15) a_later_ok = !j.lost && jobs[i].res == BgRes::kOk;
+    }
+    ck.expect(due1 > 3500 + 400, "slot 1's window falls due well after the pause begins");
+    ck.expect(b_lost, "slot 1's window, on time, pushed lost while slot 0 catches up");
+    ck.expect(a_early_lost, "slot 0's windows pushed in the catch-up lost");
+    ck.expect(a_later_ok && b_next_ok, "windows after the catch-up measured");
+  }
+
   // commits of an enabled slot at its advance (scheduler section, commit outcomes)
   {
     BgModel m(BgConfig::full());

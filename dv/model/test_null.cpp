@@ -345,6 +345,32 @@ int main() {
     ck.expect(w.last_removed() == 1 && w.gate_e() == 0x10u, "newer last 0x10 past the wrap is the later one");
   }
   {
+    // an interval that starts before its slot's newest entry (a restart) joins every entry of the
+    // slot: the section's example [5000, 5255] and then [4700, 4955] leave [4700, 5255]
+    BgNullCfg c = settings(1, 16);
+    c.thresh = 1;
+    c.tail = 10;
+    BgNull u(c);
+    u.gate(9, 5000, 5255, 300);
+    u.gate(9, 4700, 4955, 0);
+    ck.expect(u.waiting(9) == 1 && u.join_count() == 1 && u.merge_count() == 0, "one entry after the join");
+    u.sample(1188, tone.x);  // hi 4700
+    ck.expect(u.waiting(9) == 0 && u.gate_e() == 5265, "[4700, 5255] with P 300 leaves at 4700: E = 5265");
+    // two waiting and an earlier third: all three into one, with the earliest first and latest last
+    BgNull v(c);
+    v.gate(9, 1000, 1255, 0);
+    v.gate(9, 1320, 1575, 0);
+    v.gate(9, 900, 1000, 300);
+    ck.expect(v.waiting(9) == 1 && v.join_count() == 1 && v.merge_count() == 0, "three joined into one");
+    v.sample(238, tone.x);  // hi 900
+    ck.expect(v.waiting(9) == 0 && v.gate_e() == 1585, "[900, 1575] leaves at 900: E = 1585");
+    // a first equal to the newest entry's is in order: no join
+    BgNull w(c);
+    w.gate(9, 1000, 1255, 300);
+    w.gate(9, 1000, 1100, 300);
+    ck.expect(w.waiting(9) == 2 && w.join_count() == 0, "an equal first waits behind");
+  }
+  {
     // every slot's entries leave on their own: no slot waits behind another's entry
     BgNullCfg c = settings(1, 16);
     c.thresh = 1;
@@ -354,11 +380,6 @@ int main() {
     u.gate(1, 3949, 4000, 1000);
     u.sample(1001, tone.x);  // hi 3952
     ck.expect(u.waiting(0) == 1 && u.waiting(1) == 0 && u.gate_e() == 4010, "slot 1 leaves before slot 0");
-    // a slot's newer entry leaves only after its older one
-    u.gate(2, 6000, 6100, 1000);
-    u.gate(2, 3953, 3960, 1000);
-    u.sample(1002, tone.x);  // hi 3956
-    ck.expect(u.waiting(2) == 2 && u.last_removed() == 0, "newer entry behind an older one that waits");
     // 32 slots with a third interval each: nothing dropped, 64 wait, one sample removes all
     BgNull f(c);
     for (unsigned k = 0; k < 3; k++)
