@@ -423,7 +423,8 @@ entries, RAM-backed) and leave it in order on ``job_o``.
    * - ``lost``
      - 1 if the tick of ``floor(G)`` had left the tick history (``ts`` is
        then 0)
-     - 1 if the window met a full queue (see below) or the slot is
+     - 1 if the window met a full queue (see below), was taken more than
+       ``WINDOW_LATE`` samples after its due index (below), or the slot is
        ``untimed``
    * - ``late``
      - 1 if the advance that computed ``G`` took a late update
@@ -553,12 +554,52 @@ testbench checks this pacing too.
 commits still proceed, and events already granted leave the pipeline within
 ten cycles. Events that fall due meanwhile are handled when it is set again,
 paced as above. A pause that holds a token back by more than 127 samples
-loses that token's group (above), and windows issued late come back from the
-correlator as lost, so software should disable the slots before clearing
-``SCHED_EN`` for longer than about a hundred samples. The held intervals go
-out at one per sample and slot, most of them for samples that have already
+loses that token's group (above), and windows held back by more than
+``WINDOW_LATE`` are lost (below), so software should disable the slots before
+clearing ``SCHED_EN`` for longer than a few samples. The held intervals go out
+at one per sample and slot, most of them for samples that have already
 passed, and the nulling gate takes any number of them without a drop
 (nulling section "Gate").
+
+A window that is taken more than ``WINDOW_LATE = 4`` samples of the 250 kHz
+stream (16 input samples) after its due index, that is, when ``m_last - (m0 +
+78)`` is above 4 at its grant, is pushed with ``lost = 1`` and pulses
+``err_o.lost_window``. The limit keeps every window that is measured within
+reach of the four intervals per slot that ``bg_xrate`` stores. An interval
+with first sample ``f`` is replaced by its slot's fourth interval after it,
+which is sent no earlier than ``f + 4 * 320 - 384 = f + 896``, while a window
+that overlaps it falls due no later than ``f + 625 + GUARD``, so a window must
+pass ``bg_xrate`` within ``271 - GUARD`` samples, 207 at the largest
+``GUARD`` of 64, after it falls due. Once pushed, a measured window passes
+``bg_xrate`` within about 175 samples (cross-rate section), because under the
+limit the measured windows in the queue fall due within 320 samples of each
+other and so come from different slots, and the lost windows ahead of it take
+a few cycles each in the correlator, under 10 samples for the queue's 96
+window entries. The 16 samples of the limit keep the sum under 207. At legal
+settings without a
+pause a window is granted within 73 cycles of its due beat (the arbitration
+bound above), during which at most two beats arrive even when the front end
+drains a burst of the converter (one beat per 57 cycles), so the limit is
+never reached. A window that waits for queue room is already lost. As an
+example, a window due at ``m = 5000`` and granted when ``m_last`` is 5004 is
+measured, and one granted at 5005 is lost.
+
+A pause holds back intervals as well, and they go out at one per sample and
+slot after it, so a window that is on time could pass ``bg_xrate`` before an
+interval that it overlaps has been sent. After ``sched_en_i`` has been low,
+every window is therefore pushed lost until all slots have caught up, which
+is the first cycle with ``sched_en_i`` high in which no slot has an armed
+interval, a due token or a due advance more than ``CATCH_UP = 128`` samples
+past its due index, a window later than ``WINDOW_LATE``, or a commit in
+progress (GRANT, ANSWER or APPLY). From then on every interval is sent within
+128 samples of its due index, at least 256 samples before its first sample,
+while a window that overlaps the interval falls due no earlier than 9
+samples before that first sample, since with ``GUARD`` 64 its ``hi`` lies at
+most 9 samples past the last input sample of its due beat. A pause short
+enough that nothing falls that far behind costs no window. As an example, after a pause of 1,000 samples with 32 slots of 16
+pulses at the least spacing, each slot has up to four intervals and its
+windows held back, and the windows pushed in the first few tens of samples
+after ``SCHED_EN`` is set again are lost.
 
 Memories
 --------
@@ -614,7 +655,15 @@ The testbench in ``dv/sched`` drives ticks, 250 kHz beats, the host's commit
 handshake, group updates and a correlator, and checks every job and interval
 against a transaction model written from this section. It also checks that no
 job or interval comes before its due beat, how late it comes, that nothing due
-is missing after the queue drains, and the error pulses. Every token written
+is missing after the queue drains, and the error pulses. Every window pushed
+more than ``WINDOW_LATE + 2`` beats after its due beat must be lost, and one
+pushed at most ``WINDOW_LATE`` beats after it may be lost only for another
+reason, since the testbench can count up to two beats between the grant and
+the push. After a pause, a window must be lost when it was pushed at least
+16 cycles before an interval that was then already more than ``CATCH_UP +
+4`` samples overdue, and any window pushed in the first 100 samples after the
+pause may be lost, because the testbench does not see the advance and commit
+states. Every token written
 into the queue is checked against the history rule above, with one tick of
 tolerance for the lookup's cycle, which the testbench does not see.
 
@@ -653,7 +702,12 @@ tolerance for the lookup's cycle, which the testbench does not see.
        of its group lost)
    * - ``sched_freeze``
      - ``sched_en_i`` low for 600 samples while slots run, so that some tokens
-       miss the history and their groups' windows are lost
+       miss the history and their groups' windows are lost and windows held
+       back by more than ``WINDOW_LATE`` are lost; then, with the updates
+       stopped, pauses of up to 700 samples, each ended when a slot's window
+       has just fallen due while another slot holds two intervals more than
+       ``CATCH_UP`` samples overdue, until such an on-time window has been
+       pushed (and must be lost)
    * - ``sched_keep``, ``sched_keep_apply``
      - group updates stored while a commit without restart is open, and
        updates handed over around the APPLY event of such a commit or a
@@ -671,4 +725,5 @@ tolerance for the lookup's cycle, which the testbench does not see.
        first tick after reset, and eight rounds of one token 127 ticks old
        resumed at successive cycles, so that one reads its entry in the cycle
        the next tick overwrites it and must get the old word; every window of
-       a group whose token missed is lost, and no other
+       a group whose token missed is lost, and no other outside the catch-up
+       after a pause
