@@ -85,7 +85,9 @@ BG_TEST(top_sched_pause_token, 20000000) {
 // input, NULL_MODE OFF and the nulling gate at its reset values. SCHED_EN is cleared for 500
 // samples in the first group, 100 samples after pulse 3's first sample, so every slot holds back
 // one window and two intervals. The gate must take every held interval without a drop (no
-// assertion fires) and the groups run on, every record against the model.
+// assertion fires) and the groups run on, every record against the model. With +pause+1000 most
+// held intervals are for samples already passed, so the gate merges them, and the windows pushed
+// before every slot has caught up are lost.
 BG_TEST(top_sched_pause_gate, 60000000) {
   Fleet f;
   f.sigma = 0;
