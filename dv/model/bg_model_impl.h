@@ -186,6 +186,8 @@ struct BgModel::Impl {
     BgGate gate;
   };
   std::deque<NullEvent> null_events;
+  bool null_beat_seen = false;  // the last beat taken by the nulling unit since reset, and its m
+  uint64_t null_beat_m = 0;
   void null_push(const NullEvent& e);
   void null_run(uint64_t upto_cycle);
   void null_sample(uint64_t m, const BgCplx16 x[3]);
@@ -292,6 +294,7 @@ struct BgModel::Impl {
     bool parity = false;
     bool start_flag = false;
     bool late_flag = false;
+    bool untimed = false;  // the group's token found no timestamp: its windows go out lost
     // update store
     bool st_valid = false, st_late = false;
     __int128 st_phase = 0;
@@ -311,6 +314,12 @@ struct BgModel::Impl {
     unsigned p_i = 0;
   };
   Sched sched[bgm::kSlots];
+  bool catch_up = false;     // SCHED_EN has been low and some slot is still behind
+  uint64_t caught_up_n = 0;  // tick at which the last catch-up ended
+  std::vector<uint64_t> catch_up_lost;  // ticks of the windows pushed lost by the running catch-up
+  uint64_t interval_first(unsigned s) const;
+  uint64_t window_due(unsigned s) const;
+  bool caught_up(uint64_t n) const;
   BgTime pulse_group_ts[bgm::kSlots];
 
   BgTrack track;
