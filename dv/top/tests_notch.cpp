@@ -161,4 +161,119 @@ BG_TEST(top_notch_carrier, 600000000) {
   run_target(env, args, def);
 }
 
+
+// Frozen notches on the guard band's edges of widths 4 and 3, on both sides of the carrier and in
+// all three channels, in front of three noiseless stations of two pulses on GRI 2,400, each at its
+// own bearing with a smaller share on the E channel. The slots take the ECD section's weights and
+// notch share with K 1, so the first decision comes in the second counted group: one slot starts on
+// the station's cycle, one 10 samples early and one 10 samples late. Each must end on the station's
+// cycle (carrier TOA on the truth, the cycle field the start's error) with the filtered ECD within
+// a quarter cycle of 0, which leaves room for the notch bias that the section gives for these
+// notches (1.5 samples). Without the notches (+no_notch+1) the same holds.
+BG_TEST(top_ecd_notch_edges, 30000000) {
+  static const int kOffset[3] = {0, -10, 10};  // samples from the station's tracking point
+  const unsigned groups = unsigned(args.opt("groups", 8));
+  const bool notches = args.opt("no_notch", 0) == 0;
+  const double e_gain = 0.4, e_phase = 1.1;
+  Rng rng(args.seed * 7919 + 3);
+
+  Fleet f;
+  f.sigma = 0;
+  env.adc().source = nullptr;
+  env.reset();
+  // notches 0 to 3 of every channel, frozen at full depth on the edges, before the converter runs
+  static const unsigned kF0[4] = {5923, 7182, 5740, 7366}, kWidth[4] = {4, 4, 3, 3};
+  if (notches) {
+    for (unsigned l = 0; l < 3; l++)
+      for (unsigned i = 0; i < 4; i++)
+        env.write(notch_cfg(l, i), 3u | (kWidth[i] << 4) | (255u << 8) | (kF0[i] << 16), 0);
+    env.write(kNotchCtrl, 0x91, 0);
+  }
+  bring_up(env, f.div, f.adc_lat, 0x10000000, 16);
+  env.sb().single_slot = false;
+  f.syn.reset(new bgsynth::Synth(args.seed));
+  f.syn->set_e_antenna(e_gain, e_phase);
+  const uint64_t base = start_ahead(env, 8000);
+
+  std::vector<bgsynth::Station> st(3);
+  for (unsigned s = 0; s < 3; s++) {
+    SlotCfg c;
+    c.slot = s;
+    c.station = 1 + s;
+    c.pulses = 2;
+    c.spacing = 320 + 4 * unsigned(rng.range(0, 9));
+    c.gri = 2400;
+    c.ecd = 0x0BB80111;  // K 1, EN 1, NW 8, HYST 3,000
+    c.ecd_exp = 0x0FFA0000;  // NS 7, SG 1, SMIN -6, E 0
+    c.bearing = 2 * bgsynth::kPi * rng.uniform();
+    c.weight2 = q15_pair(0.999 * std::cos(e_phase), -0.999 * std::sin(e_phase));
+    // the station's tracking point lands anywhere in a carrier cycle
+    const double toa = double(base + 800 * s) + 10 * rng.uniform();
+    st[s] = station_for(c, 8000);
+    st[s].first_toa = toa;
+    const double start = toa + kOffset[s];
+    c.start = uint64_t(std::floor(start));
+    c.start_frac = uint32_t(std::llround((start - std::floor(start)) * 4294967296.0) & 0xFFFFFFFFu);
+    f.add(c, 8000);
+    write_template(env, s, slot_template(c.track_pt));
+  }
+
+  bgsynth::Synth* syn = f.syn.get();
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) { syn->sample(n, a, b, e); };
+  f.source.assign(3, -1);
+  for (unsigned s = 0; s < 3; s++) {
+    f.source[s] = int(syn->add(st[s]));
+    write_slot_e(env, f.slots[s], true);
+    env.sb().expect[s] = SlotExpect{2, 0, false};
+  }
+  syn->set_noise(0, 0, 0);
+  Fleet* fp = &f;
+  Env* ep = &env;
+  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
+    size_t i = ep->sb().written.size() - 1;
+    fp->rec_start[i] = record_start(r, ep->strobes());
+    double e;
+    if (r.type() == 1 && r.slot() < 3 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
+      fp->rec_err[i] = e;
+  };
+  commit(env, f.mask());
+  fleet_run(env, f.mask(), groups, 2400ull * 32 * (groups + 4), "records of every slot");
+
+  if (env.rtl()) {
+    int32_t g0 = int32_t(env.read(kNotchGroupDly0)), g1 = int32_t(env.read(kNotchGroupDly1));
+    printf("ecd_notch: group delays %d and %d (%.2f and %.2f samples)\n", g0, g1, g0 / 65536.0, g1 / 65536.0);
+    if (notches) expect(env, g0 != 0 && g1 != 0, "both loops report a group delay");
+  }
+  std::vector<size_t> last(3, SIZE_MAX);
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() >= 3) continue;
+    last[r.slot()] = i;
+    double err = 0;
+    bool known = fleet_err(f, i, &err);
+    printf("slot %u seq %u: flags 0x%03x ECD %.0f ns cycle %d carrier TOA error %s%.1f ns\n", r.slot(), r.seq(),
+           r.flags(), r.ecd() / 4.0, r.cycle(), known ? "" : "(unknown) ", err);
+  }
+  for (unsigned s = 0; s < 3; s++) {
+    char m[200];
+    if (last[s] == SIZE_MAX) {
+      expect(env, false, "records of slot " + std::to_string(s));
+      continue;
+    }
+    const BgRecord& r = env.sb().written[last[s]];
+    const int want = -kOffset[s] / 10;  // an early start slips later
+    double err = 0;
+    bool known = fleet_err(f, last[s], &err);
+    snprintf(m, sizeof m, "slot %u started %+d samples off: last record on cycle %d with carrier TOA %.1f ns from the "
+             "station, expected cycle %d and within 100 ns", s, kOffset[s], r.cycle(), err, want);
+    expect(env, known && r.cycle() == want && std::fabs(err) < 100, m);
+    snprintf(m, sizeof m, "slot %u: %llu slips, expected %d", s, (unsigned long long)env.sb().slots().at(s).slips,
+             std::abs(want));
+    expect(env, env.sb().slots().at(s).slips == unsigned(std::abs(want)), m);
+    snprintf(m, sizeof m, "slot %u: filtered ECD %.0f ns at the end, expected within 2.5 us of 0", s, r.ecd() / 4.0);
+    expect(env, std::abs(r.ecd()) < 10000, m);
+  }
+  if (env.rtl()) fleet_finish(env, f);
+}
+
 }  // namespace bgtest

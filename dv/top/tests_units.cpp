@@ -308,6 +308,145 @@ BG_TEST(top_xrate_disable_overlap, 60000000) {
   fleet_finish(env, f);
 }
 
+// Two overlapping stations without noise on GRI 2,000, one pulse each and one slot each at RATIO
+// 48: X reads 2,500 and 750 LSB on the loops, Y 12,000 and 3,600 (23 times X's power), Y's
+// tracking point 55 or 60 samples after X's. Whatever the order in which the slots are enabled or
+// measured, the stronger Y must be tracked from its third group on, and every window of X that Y
+// overlaps from then on blanked, or cancelled where the canceller is on and Y lies within X's cancel
+// limit. Scenes:
+//   0  both slots committed together, Y 60 samples after X (also with +ratio+255, since X's power
+//      holds Y's pulse in every group and so says nothing of the stations' ratio)
+//   1  CANCEL_EN, Y tracked first, then X with CANCEL_ALLOWED and RATIO_CANCEL 100 (canceller build)
+//   2  X tracked first with Y on the air, Y 55 samples after X, Y's slot enabled after two records
+static void xrate_pair(Env& env, const Args& args, unsigned scene) {
+  const unsigned ratio = unsigned(args.opt("ratio", 48));
+  const unsigned groups = unsigned(args.opt("groups", 6));
+  const bool cancel = scene == 1;
+  const unsigned ratio_cancel = cancel ? 100 : 0;
+  const double delay = scene == 2 ? 55 : 60;
+  const double bearing = std::atan2(750.0, 2500.0);
+  const double amp_x = std::hypot(2500.0, 750.0), amp_y = std::hypot(12000.0, 3600.0);
+  if (cancel && !env.config().cancel_en) {
+    expect(env, false, "the scene needs the canceller build");
+    return;
+  }
+  Rng rng(args.seed * 104729 + scene);
+
+  Fleet f;
+  SlotCfg x, y;
+  x.slot = 0;
+  x.station = 1;
+  x.pulses = 1;
+  x.gri = 2000;
+  x.bearing = bearing;
+  x.xrate = xrate_word(ratio, cancel, x.track_pt) | (ratio_cancel << 9);
+  y = x;
+  y.slot = 1;
+  y.station = 2;
+  y.code_a = bgsynth::kCodeSecondaryA;
+  y.code_b = bgsynth::kCodeSecondaryB;
+  y.xrate = xrate_word(ratio, cancel, y.track_pt);
+  f.add(x, amp_x);
+  f.add(y, amp_y);
+  f.sigma = 0;
+  const uint64_t base = fleet_prepare(env, args, f);
+  if (cancel) env.write(kXrateCtrl, 1u << 16, 0);
+
+  // both stations on the air from the start, anywhere in a carrier cycle
+  const double toa_x = double(base) + 10 * rng.uniform();
+  bgsynth::Synth* syn = f.syn.get();
+  f.source.assign(2, -1);
+  for (unsigned s = 0; s < 2; s++) {
+    bgsynth::Station st = station_for(f.slots[s], f.amplitude[s]);
+    st.first_toa = toa_x + (s ? delay : 0.0);
+    f.source[s] = int(syn->add(st));
+  }
+  syn->set_noise(0, 0);
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
+  Fleet* fp = &f;
+  Env* ep = &env;
+  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
+    size_t i = ep->sb().written.size() - 1;
+    fp->rec_start[i] = record_start(r, ep->strobes());
+    double e;
+    if (r.type() == 1 && r.slot() < 2 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
+      fp->rec_err[i] = e;
+  };
+  // a slot's start on the first pulse of its station at least `lead` samples ahead
+  auto place = [&](unsigned s, uint64_t lead) {
+    const bgsynth::Station& st = syn->station(size_t(f.source[s]));
+    int64_t k = int64_t(std::ceil((double(env.strobes() + lead) - st.first_toa) / st.gri));
+    double t = st.toa(std::max<int64_t>(k, 0));
+    f.slots[s].start = uint64_t(std::floor(t));
+    f.slots[s].start_frac = uint32_t(std::llround((t - std::floor(t)) * 4294967296.0) & 0xFFFFFFFFu);
+  };
+  auto enable = [&](unsigned s) {
+    write_slot(env, f.slots[s], true);
+    env.sb().expect[s] = SlotExpect{1, 0, false};
+    commit(env, 1u << s);
+  };
+  // the slot enabled last, and the time from which both run
+  unsigned later = 1;
+  if (scene == 0) {
+    place(0, 6000);
+    place(1, 6000);
+    for (unsigned s = 0; s < 2; s++) {
+      write_slot(env, f.slots[s], true);
+      env.sb().expect[s] = SlotExpect{1, 0, false};
+    }
+    commit(env, 3);
+  } else {
+    const unsigned first = scene == 2 ? 0 : 1;
+    later = 1 - first;
+    place(first, 6000);
+    enable(first);
+    fleet_run(env, 1u << first, 2, 2000ull * 32 * 8, "two records of the slot enabled first");
+    place(later, 4000);
+    avoid_open_commit(env, later);
+    enable(later);
+  }
+  fleet_run(env, 3, groups, 2000ull * 32 * (groups + 6), "records of both slots");
+
+  const uint64_t from = f.slots[later].start + 2 * 2000;  // each slot's own first two groups are free
+  unsigned checked[2] = {0, 0};
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() >= 2 || !f.rec_start.count(i)) continue;
+    const uint64_t g = f.rec_start.at(i);
+    double err = 0;
+    bool known = fleet_err(f, i, &err);
+    const bool cancelled = (r.flags() & BgRecord::kCancelled) != 0;
+    printf("slot %c start %llu: blanked %u accumulated %u flags 0x%03x cycle %d carrier TOA error %s%.1f ns\n",
+           r.slot() ? 'Y' : 'X', (unsigned long long)g, r.blanked(), r.accumulated(), r.flags(), r.cycle(),
+           known ? "" : "(unknown) ", err);
+    if (g < from) continue;
+    checked[r.slot()]++;
+    char m[200];
+    if (r.slot() == 1) {
+      snprintf(m, sizeof m, "Y's group at %llu: blanked %u cancelled %d, expected neither (Y is the stronger station)",
+               (unsigned long long)g, r.blanked(), cancelled);
+      expect(env, r.blanked() == 0 && !cancelled, m);
+      continue;
+    }
+    if (cancel) {
+      snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected cancelled (Y within the limit)",
+               (unsigned long long)g, r.blanked(), cancelled);
+      expect(env, r.blanked() == 0 && cancelled, m);
+    } else {
+      snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected blanked", (unsigned long long)g,
+               r.blanked(), cancelled);
+      expect(env, r.blanked() == 1 && !cancelled, m);
+    }
+  }
+  for (unsigned s = 0; s < 2; s++)
+    expect(env, checked[s] + 3 >= groups, std::string("records of slot ") + (s ? "Y" : "X") + " checked");
+  if (env.rtl()) fleet_finish(env, f);
+}
+
+BG_TEST(top_xrate_strong_late, 60000000) { xrate_pair(env, args, 0); }
+BG_TEST(top_xrate_cancel_first, 60000000) { xrate_pair(env, args, 1); }
+BG_TEST(top_xrate_weak_first, 60000000) { xrate_pair(env, args, 2); }
+
 // ---------------------------------------------------------------------------------------------
 // Data pulses at every nominal offset with noise: each pulse record against the model, and its
 // best offset, carrier phase and time offset against the synthesizer's
