@@ -139,17 +139,18 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
     if (lg < int(amin)) counts = false;
   }
 
-  // notch correction
-  int64_t dw = 0;
+  // notch correction: the signed share NS / 32 of the loop-weighted group delay
+  int64_t dn = 0;
   if (st.notch_en) {
-    int64_t d0 = h.notch.group[0], d1 = h.notch.group[1];
-    int64_t nwp = nw > 16 ? 16 : nw;
-    dw = floor_div_pow2((__int128)nwp * d0 + (__int128)(16 - nwp) * d1, 4);
+    const int64_t d0 = h.notch.group[0], d1 = h.notch.group[1];
+    const int64_t nwp = nw > 16 ? 16 : nw;
+    const int64_t ns = int64_t(int32_t(st.word14[s]) >> 25);
+    dn = floor_div_pow2((__int128)ns * ((__int128)nwp * d0 + (__int128)(16 - nwp) * d1), 9);
   }
 
   // ECD measurement
   const int64_t dc = rnd((__int128)10 * h.phase_err, 16);
-  const int64_t xe = 16 * tau12 - dw - dc;
+  const int64_t xe = 16 * tau12 - dn - dc;
   const int64_t m = clamp(rnd((__int128)125 * xe, 11), -(1 << 17), (1 << 17) - 1);
 
   // filter
@@ -186,7 +187,7 @@ bool BgEcd::group(const BgGroup& g, BgRecord* rec, BgUpd* upd, std::string* why)
   const int64_t gf = rnd(h.g_frac, 16);
   const int64_t st_step = clamp(rnd((__int128)h.phase_step, 16), -(1 << 20), (1 << 20) - 1);
   const int64_t ct = gf + st_step;
-  const int64_t et = counts ? clamp(gf + 16 * tau12 - dw, -(1 << 23), (1 << 23) - 1) : ct;
+  const int64_t et = counts ? clamp(gf + 16 * tau12 - dn, -(1 << 23), (1 << 23) - 1) : ct;
   const int64_t ctoa = rnd((__int128)ct * p, 24);
   const int64_t etoa = rnd((__int128)et * p, 24);
   if (ctoa != int64_t(int32_t(ctoa)) || etoa != int64_t(int32_t(etoa)))

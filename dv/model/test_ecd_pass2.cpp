@@ -216,30 +216,77 @@ int main() {
   // samples holds a slot that is one cycle early (review E1, listed as a known limit of the weights)
   ck.expect(run(-10, 0.5, 20, 60, &at) == 0, "sky wave 0.5 at 20 samples: an early slot is not corrected (E1)");
 
-  // notch correction, the section's example: a group delay of 11,796 on loop 0 with NW 16 lowers m by
-  // 720 units and moves the envelope TOA 180 ns earlier (DIV 320, nominal increment); the phase delay
-  // takes no part
+  // Notch correction: Dn = floor(NS * (NW' D0 + (16 - NW') D1) / 512) with the signed share NS in
+  // ECD_EXP[31:25], worked by hand for each case, lowers the fit's reading before m and the
+  // envelope TOA (DIV 320 at the nominal increment, P = 65,536,000, so ETOA = rnd(et * P, 24));
+  // the phase delays and the E channel's group delay take no part, and the reduced build makes no
+  // correction
   {
-    auto measure = [&](int32_t gd, int32_t pd, int64_t* m_out, int32_t* etoa) {
+    struct Case {
+      const char* what;
+      int ns;
+      unsigned nw;
+      int32_t d0, d1;
+      int64_t dn;
+    } cases[] = {
+        {"the section's example, NS 7 and NW 16", 7, 16, 11796, 0, 2580},
+        {"NS 32 removes the whole delay", 32, 16, 11796, 0, 11796},
+        {"NS 0 makes no correction", 0, 16, 11796, 0, 0},
+        {"NS -64, the lowest share", -64, 16, 11796, 0, -23592},
+        {"NS 63, the highest share, both loops", 63, 8, 11796, -4000, 7674},
+        {"NS -11, floor toward minus infinity", -11, 5, 1001, -333, -29},
+        {"NW above 16 acts as 16", 7, 31, 11796, 999999, 2580},
+        {"NW 0 takes loop 1 alone", 21, 0, 5000, -12345, -8102},
+    };
+    const int64_t period = 65536000;
+    for (const Case& c : cases) {
+      for (bool built : {true, false}) {
+        BgEcd e;
+        e.set_weights(kW0, kW1);
+        e.set_notch_built(built);
+        e.set_div(320, 0x000320000000ull);
+        e.cfg_word(4, 13, (kEcdWord & ~(31u << 5)) | (c.nw << 5));
+        e.cfg_word(4, 14, uint32_t(c.ns) << 25);
+        BgGroup g = group(points(0, 0, 0, 10000.0), 1, true);
+        g.hdr.g_frac = 0x12345678;
+        g.hdr.notch.group[0] = c.d0;
+        g.hdr.notch.group[1] = c.d1;
+        g.hdr.notch.phase[0] = -5000;
+        g.hdr.notch.phase[1] = 777;
+        g.hdr.notch.group[2] = 40000;
+        e.group(g, &rec, &upd, &why);
+        const BgEcd::Last& l = e.last();
+        const int64_t dn = built ? c.dn : 0;
+        const int64_t v = 16 * l.tau12 - dn;
+        const int64_t m = int64_t(std::floor((125.0 * double(v) + 1024.0) / 2048.0));
+        const int64_t et = int64_t(std::floor((double(g.hdr.g_frac) + 32768.0) / 65536.0)) + v;
+        const int64_t etoa = int64_t(std::floor((double(et) * double(period) + 8388608.0) / 16777216.0));
+        const std::string tag = std::string(c.what) + (built ? "" : " (reduced build: none)");
+        ck.expect(l.counts, tag + ": the fit counts");
+        ck.expect(l.m == m, tag + ": m " + std::to_string(l.m) + ", expected " + std::to_string(m));
+        ck.expect(rec.etoa() == etoa, tag + ": ETOA " + std::to_string(rec.etoa()) + ", expected " +
+                                          std::to_string(etoa));
+        ck.expect(bool(rec.flags() & BgRecord::kNotchActive) == built, tag + ": notch-active flag");
+      }
+    }
+    // the section's example in figures: m about 157 lower and the envelope TOA 39 ns earlier
+    auto measure = [&](int32_t gd, int32_t* etoa) {
       BgEcd e;
       e.set_weights(kW0, kW1);
       e.set_notch_built(true);
       e.set_div(320, 0x000320000000ull);
-      e.cfg_word(4, 13, (0x0BB80114u & ~(31u << 5)) | (16u << 5));
+      e.cfg_word(4, 13, (kEcdWord & ~(31u << 5)) | (16u << 5));
+      e.cfg_word(4, 14, 7u << 25);
       BgGroup g = group(points(0, 0, 0, 10000.0), 1, true);
       g.hdr.notch.group[0] = gd;
-      g.hdr.notch.phase[0] = pd;
       e.group(g, &rec, &upd, &why);
-      *m_out = e.last().m;
       *etoa = rec.etoa();
-      return bool(rec.flags() & BgRecord::kNotchActive);
+      return e.last().m;
     };
-    int64_t m0, m1, m2;
-    int32_t t0, t1, t2;
-    bool f0 = measure(0, 0, &m0, &t0), f1 = measure(11796, 0, &m1, &t1), f2 = measure(11796, -5000, &m2, &t2);
-    ck.expect(m0 - m1 == 720 && m1 == m2, "group delay 11,796 lowers m by 720, the phase delay not at all");
-    ck.expect(std::abs((t0 - t1) / 256.0 - 180.0) < 0.5 && t1 == t2, "envelope TOA 180 ns earlier");
-    ck.expect(!f0 && f1 && f2, "notch-active flag follows the header delays");
+    int32_t t0, t1;
+    const int64_t m0 = measure(0, &t0), m1 = measure(11796, &t1);
+    ck.expect(m0 - m1 >= 157 && m0 - m1 <= 158, "NS 7: group delay 11,796 lowers m by about 157");
+    ck.expect(std::fabs((t0 - t1) / 256.0 - 39.37) < 0.5, "NS 7: envelope TOA 39 ns earlier");
   }
 
   // SNR gate of ECD_EXP: SG 1, SMIN -6 counts a header SNR of -768 (2^-8 dB) and not -769

@@ -28,6 +28,8 @@ struct Setup {
   int groups = 120;
   uint32_t ecd_word = 4 | (1u << 4) | (8u << 5) | (10u << 10) | (4000u << 16);
   int16_t ecd_exp = 2000;
+  // notch share: the plain fit reads the whole group delay of a notch this far from the carrier
+  int ns = 32;
 };
 
 // Least-squares fit weights of the ECD section, from the template and the expected pulse. The expected
@@ -119,7 +121,7 @@ static Out run(const Setup& c, uint32_t notch_word, Checker& ck) {
   w[11] = 0x7C9E0140;
   w[12] = 0x0044060C;
   w[13] = c.ecd_word;
-  w[14] = uint16_t(c.ecd_exp);
+  w[14] = uint16_t(c.ecd_exp) | (uint32_t(c.ns & 0x7F) << 25);
   for (unsigned k = 0; k < 16; k++) m.reg_write(uint16_t(0x1000 + 4 * k), w[k]);
   m.reg_write(0x1800, 1);
   std::mt19937_64 rng(11);
