@@ -441,7 +441,7 @@ void BgModel::Impl::do_window(unsigned s) {
     // an amplitude that the model took recently may reach the block only after this window
     for (const XrAmp& a : xr_amp_old) {
       BgXrate alt = xrate;
-      alt.set_power(a.slot, a.power, a.c[0], a.c[1], a.c[2]);
+      alt.set_power_state(a.slot, a.old);
       if (alt.decide(s, j.m0, j.ntaps) != xd) {
         warn("slot " + std::to_string(s) + " seq " + std::to_string(j.seq) + " pulse " + std::to_string(p) +
              ": cross-rate outcome depends on when slot " + std::to_string(a.slot) + "'s amplitude arrives");
@@ -892,8 +892,7 @@ void BgModel::Impl::group_done(const BgGroup& g) {
   if (update_hook) update_hook(upd);
   const unsigned s = g.hdr.slot;
   if (g.amp_valid) {
-    xr_amp_old.push_back({s, samples_pushed, xrate.power(s), {xrate.cancel_amp(s, 0), xrate.cancel_amp(s, 1), xrate.cancel_amp(s, 2)},
-                          xr_queue_samples(600)});
+    xr_amp_old.push_back({s, samples_pushed, xrate.power_state(s), xr_queue_samples(600)});
     BgGroup gc = g;
     xr_event([gc, s](BgXrate& x) { x.amp(s, gc.amp_re, gc.amp_im); });
   }

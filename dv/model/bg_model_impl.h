@@ -333,8 +333,7 @@ struct BgModel::Impl {
   struct XrAmp {
     unsigned slot;
     uint64_t n;
-    uint64_t power;
-    BgCplx16 c[3];
+    BgXrate::Power old;
     uint64_t q;
   };
   std::deque<XrAmp> xr_amp_old;  // amplitudes replaced recently, with their old values

@@ -344,13 +344,19 @@ class BgXrate {
     return true;
   }
   uint64_t power(unsigned slot) const { return p_[slot & 31]; }
-  void set_power(unsigned slot, uint64_t p, BgCplx16 c0, BgCplx16 c1, BgCplx16 c2 = BgCplx16()) {
-    p_[slot & 31] = p;
-    c_[slot & 31][0] = c0;
-    c_[slot & 31][1] = c1;
-    c_[slot & 31][2] = c2;
-  }
   BgCplx16 cancel_amp(unsigned slot, unsigned loop) const { return c_[slot & 31][loop < 3 ? loop : 0]; }
+  // H(s), the slots whose pulses P(s) may hold, and W(s), the slots that overlapped the unblanked
+  // windows of s since its last amplitude (bit y for slot y)
+  uint32_t held(unsigned slot) const { return held_[slot & 31]; }
+  uint32_t pending(unsigned slot) const { return pending_[slot & 31]; }
+  // a slot's power, cancel amplitude and both sets, as an amplitude beat replaces them
+  struct Power {
+    uint64_t p = 0;
+    BgCplx16 c[3];
+    uint32_t held = 0, pending = 0;
+  };
+  Power power_state(unsigned slot) const;
+  void set_power_state(unsigned slot, const Power& p);
 
  private:
   struct Entry {
@@ -373,6 +379,7 @@ class BgXrate {
   unsigned next_[32] = {};
   uint64_t p_[32] = {};
   BgCplx16 c_[32][3];
+  uint32_t held_[32] = {}, pending_[32] = {};
   int32_t amp_re_[32][3] = {}, amp_im_[32][3] = {};
 };
 

@@ -25,6 +25,7 @@ void BgXrate::reset() {
     next_[s] = 0;
     p_[s] = 0;
     c_[s][0] = c_[s][1] = c_[s][2] = BgCplx16();
+    held_[s] = pending_[s] = 0;
   }
 }
 
@@ -98,12 +99,29 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
     amp_im_[s][l] = im[l];
   }
   p_[s] = p;
+  // the new power holds the slots that overlapped the windows it was measured in
+  held_[s] = pending_[s];
+  pending_[s] = 0;
 }
 
 void BgXrate::start_token(unsigned slot) {
   const unsigned s = slot & 31;
   p_[s] = 0;
   c_[s][0] = c_[s][1] = c_[s][2] = BgCplx16();
+  held_[s] = pending_[s] = 0;
+}
+
+BgXrate::Power BgXrate::power_state(unsigned slot) const {
+  const unsigned s = slot & 31;
+  return Power{p_[s], {c_[s][0], c_[s][1], c_[s][2]}, held_[s], pending_[s]};
+}
+
+void BgXrate::set_power_state(unsigned slot, const Power& p) {
+  const unsigned s = slot & 31;
+  p_[s] = p.p;
+  for (int l = 0; l < 3; l++) c_[s][l] = p.c[l];
+  held_[s] = p.held;
+  pending_[s] = p.pending;
 }
 
 BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
@@ -112,9 +130,13 @@ BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
   const unsigned nt = (ntaps == 0 || ntaps > 64) ? 64 : ntaps;
   const uint32_t lo = 4 * m0 - kFeDelay - guard_;
   const uint32_t hi = 4 * (m0 + 14 + nt) + 3 - kFeDelay + guard_;
+  // a slot in H(x) is tested at ratio 1, or at RATIO when that is lower
+  const unsigned r_held = ratio_[x] < 16 ? ratio_[x] : 16;
   const unsigned __int128 threshold = (unsigned __int128)ratio_[x] * ratio_[x] * p_[x];
+  const unsigned __int128 threshold_held = (unsigned __int128)r_held * r_held * p_[x];
 
   unsigned count = 0, ys = 0, ye = 0;
+  uint32_t overlap = 0;
   for (unsigned y = 0; y < 32; y++) {
     for (unsigned k = 0; k < kEntries; k++) {
       Entry& e = e_[y][k];
@@ -127,14 +149,22 @@ BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
       }
       if (y == x || station_[y] == station_[x]) continue;
       if (!below_half(e.last - lo) || !below_half(hi - e.first)) continue;
-      if (!((unsigned __int128)256 * p_[y] > threshold)) continue;
+      overlap |= 1u << y;
+      if (p_[y] == 0) continue;
+      const bool held = (held_[x] >> y) & 1;
+      if (!((unsigned __int128)256 * p_[y] > (held ? threshold_held : threshold))) continue;
       count++;
       ys = y;
       ye = k;
     }
   }
+  // a slot without a power is neither blanked nor cancelled
+  if (p_[x] == 0) count = 0;
   d.interferers = count;
-  if (count == 0) return d;
+  if (count == 0) {
+    pending_[x] |= overlap;
+    return d;
+  }
   const Entry& e = e_[ys][ye];
   const unsigned rc = ratio_cancel_[x];
   const bool within = rc == 0 || (unsigned __int128)64 * p_[ys] <= (unsigned __int128)rc * rc * p_[x];
@@ -148,6 +178,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
     d.cancel.amp[0] = c_[ys][0];
     d.cancel.amp[1] = c_[ys][1];
     d.cancel.amp[2] = c_[ys][2];
+    pending_[x] |= overlap;
   } else {
     d.blank = true;
   }

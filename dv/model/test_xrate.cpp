@@ -87,6 +87,7 @@ int main() {
     x.set_glb(0, true);
     words(w, true, 1, 1, 0, 16, true, 0);
     x.commit(0, w);
+    set_amp(x, 0, 10, 0, 0, 0);  // the window's slot is measured: P(x) = 100
     // slot 5: 3 pulses, A code 0b101, B code 0b010, gain 1024
     words(w, true, 7, 3, 0x00020005, 16, false, 1024);
     x.commit(5, w);
@@ -125,6 +126,7 @@ int main() {
       y.set_glb(0, true);
       words(w, true, 1, 1, 0, 16, true, 0);
       y.commit(0, w);
+      set_amp(y, 0, 10, 0, 0, 0);
       words(w, true, 7, 2, 0, 16, false, 1024);
       y.commit(5, w);
       set_amp(y, 5, 3000, 0, 0, 0);
@@ -161,6 +163,7 @@ int main() {
       r.set_glb(0, true);
       words(w, true, 1, 1, 0, 16, true, 0);
       r.commit(0, w);
+      set_amp(r, 0, 10, 0, 0, 0);
       words(w, true, 7, 3, 0, 16, false, 1024);
       r.commit(5, w);
       set_amp(r, 5, 3000, 0, 0, 0);
@@ -195,6 +198,7 @@ int main() {
     x.commit(0, w);
     words(w, true, 2, 8, 0, 16, false, 0);
     x.commit(1, w);
+    set_amp(x, 0, 10, 0, 0, 0);
     set_amp(x, 1, 1000, 0, 0, 0);
     x.interval(1, 4000, 4255);  // overlaps the window of m0 1000
     for (int k = 1; k <= 3; k++) x.interval(1, 4000 + 1000 * k, 4255 + 1000 * k);
@@ -232,12 +236,111 @@ int main() {
     x.commit(0, w);
     words(w, true, 2, 1, 0, 16, false, 0);
     x.commit(1, w);
+    set_amp(x, 0, 10, 0, 0, 0);
     set_amp(x, 1, 1000, 0, 0, 0);
     x.interval(1, 100, 355);
+    ck.expect(x.decide(0, 20, 64).blank, "the interval overlaps a window at its place");
     // a window 2^24 + 1 after the interval's last drops it; a later wrap cannot match it
     uint32_t lo_m0 = (355 + (1u << 24) + 1 + 55) / 4 + 1;
     ck.expect(!x.decide(0, lo_m0, 64).blank, "far-past interval does not overlap");
     ck.expect(!x.decide(0, 20, 64).blank, "and is dropped for good");
+  }
+
+  // Held stations: a window of a slot without a power passes and its overlapping slots join W; an
+  // amplitude beat moves W into H; a slot in H(x) is tested at min(RATIO, 16); P(y) 0 is never an
+  // interferer; blanked windows add nothing to W, cancelled ones do; a start token empties both sets
+  {
+    BgXrate x(true);
+    words(w, true, 1, 1, 0, 48, false, 0);
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 0);
+    x.commit(1, w);
+    words(w, false, 3, 1, 0, 48, false, 0);  // never enabled: its interval still overlaps
+    x.commit(2, w);
+    words(w, true, 1, 1, 0, 48, false, 0);  // slot 0's own station id
+    x.commit(3, w);
+    x.interval(1, 4000, 4255);
+    x.interval(2, 4100, 4355);
+    x.interval(3, 4000, 4255);
+    set_amp(x, 1, 1000, 0, 0, 0);  // P(y) = 1,000,000
+    // P(x) 0: no change, whatever the interferer's power
+    BgXrateDecision d = x.decide(0, 1000, 64);
+    ck.expect(!d.blank && !d.cancel.en, "a window of a slot with P 0 passes a measured interferer");
+    ck.expect(x.pending(0) == 0x6 && x.held(0) == 0,
+              "its overlapping slots of other stations join W, enabled, measured or not");
+    // the first amplitude takes W as H: P(x) 250,000, a quarter of P(y), held
+    set_amp(x, 0, 500, 0, 0, 0);
+    ck.expect(x.held(0) == 0x6 && x.pending(0) == 0, "the amplitude beat moves W into H and empties W");
+    d = x.decide(0, 1000, 64);
+    ck.expect(d.blank, "held: P(y) 4 times P(x) blanks at ratio 1 although RATIO 48 asks for 9 times");
+    ck.expect(x.pending(0) == 0, "a blanked window adds nothing to W");
+    // equality at ratio 1: 256 P(y) = 256 P(x) is not above
+    set_amp(x, 1, 500, 0, 0, 0);
+    ck.expect(!x.decide(0, 1000, 64).blank, "held: equal powers do not blank");
+    set_amp(x, 1, 500, 1, 0, 0);
+    ck.expect(x.decide(0, 1000, 64).blank, "held: one above blanks");
+    // a power from free windows: H empty, RATIO 48 applies as set
+    {
+      BgXrate y = x;
+      y.start_token(0);
+      ck.expect(y.power(0) == 0 && y.held(0) == 0 && y.pending(0) == 0, "a start token empties P, H and W");
+      set_amp(y, 0, 500, 0, 0, 0);
+      set_amp(y, 1, 1000, 0, 0, 0);
+      ck.expect(y.held(0) == 0 && !y.decide(0, 1000, 64).blank, "not held: 4 times the power passes at RATIO 48");
+      set_amp(y, 1, 1500, 0, 0, 0);  // 2,250,000, exactly 9 times
+      ck.expect(!y.decide(0, 1000, 64).blank, "not held: exactly 9 times passes");
+      set_amp(y, 1, 1500, 1, 0, 0);
+      ck.expect(y.decide(0, 1000, 64).blank, "not held: one above blanks");
+    }
+    // RATIO below 16 stays: RATIO 8 (0.5) on a held slot blanks from a quarter of P(x) up
+    {
+      BgXrate y = x;
+      words(w, true, 1, 1, 0, 8, false, 0);
+      y.commit(0, w);
+      set_amp(y, 1, 250, 0, 0, 0);  // 62,500 = P(x) / 4: 256 * 62,500 = 64 * 250,000
+      ck.expect(y.held(0) == 0x6 && !y.decide(0, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
+      set_amp(y, 1, 250, 1, 0, 0);
+      ck.expect(y.decide(0, 1000, 64).blank, "held, RATIO 8: one above blanks");
+    }
+    // P(y) 0 is never an interferer, even at RATIO 0
+    {
+      BgXrate y = x;
+      words(w, true, 1, 1, 0, 0, false, 0);
+      y.commit(0, w);
+      y.start_token(1);
+      ck.expect(!y.decide(0, 1000, 64).blank, "P(y) 0 does not blank at RATIO 0");
+    }
+    // W starts again only from unblanked windows after the beat; a start token drops it
+    {
+      BgXrate y = x;
+      set_amp(y, 0, 500, 0, 0, 0);
+      set_amp(y, 1, 1, 0, 0, 0);  // P(y) 1: no longer an interferer
+      ck.expect(y.pending(0) == 0, "W empty after the beat");
+      ck.expect(!y.decide(0, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
+      y.start_token(0);
+      ck.expect(y.pending(0) == 0 && y.held(0) == 0, "the start token drops W and H");
+    }
+  }
+
+  // Cancelled windows join W, and the cancel limit takes P(x) as it is
+  {
+    BgXrate x(true);
+    x.set_glb(0, true);
+    words(w, true, 1, 1, 0, 48, true, 0);
+    w[15] |= 100u << 9;  // RATIO_CANCEL 12.5: cancel while P(y) <= 156.25 P(x)
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 1024);
+    x.commit(1, w);
+    x.interval(1, 4000, 4255);
+    set_amp(x, 1, 1250, 0, 0, 0);  // P(y) 1,562,500
+    BgXrateDecision d = x.decide(0, 1000, 64);
+    ck.expect(!d.blank && !d.cancel.en && x.pending(0) == 0x2, "P(x) 0: neither blanked nor cancelled, y joins W");
+    set_amp(x, 0, 100, 0, 0, 0);  // P(x) 10,000, held: 156.25 times below P(y)
+    d = x.decide(0, 1000, 64);
+    ck.expect(d.cancel.en && !d.blank && x.pending(0) == 0x2, "at the cancel limit: cancelled, and y joins W");
+    set_amp(x, 1, 1250, 1, 0, 0);
+    d = x.decide(0, 1000, 64);
+    ck.expect(d.blank && !d.cancel.en, "one above the cancel limit: blanked");
   }
 
   // canceller arithmetic
