@@ -169,7 +169,9 @@ BG_TEST(top_notch_carrier, 600000000) {
 // the station's cycle, one 10 samples early and one 10 samples late. Each must end on the station's
 // cycle (carrier TOA on the truth, the cycle field the start's error) with the filtered ECD within
 // a quarter cycle of 0, which leaves room for the notch bias that the section gives for these
-// notches (1.5 samples). Without the notches (+no_notch+1) the same holds.
+// notches (1.5 samples). Without the notches (+no_notch+1) the same holds. +stack+W puts +count+N
+// (default 8) full notches of width W on the lower guard band edge instead, or on the upper one with
+// +upper+1.
 BG_TEST(top_ecd_notch_edges, 30000000) {
   static const int kOffset[3] = {0, -10, 10};  // samples from the station's tracking point
   const unsigned groups = unsigned(args.opt("groups", 8));
@@ -181,9 +183,17 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
   f.sigma = 0;
   env.adc().source = nullptr;
   env.reset();
-  // notches 0 to 3 of every channel, frozen at full depth on the edges, before the converter runs
+  // notches 0 to 3 of every channel (or the stack), frozen at full depth on the edges, before the
+  // converter runs
   static const unsigned kF0[4] = {5923, 7182, 5740, 7366}, kWidth[4] = {4, 4, 3, 3};
-  if (notches) {
+  const long stack = args.opt("stack", -1), count = args.opt("count", 8), upper = args.opt("upper", 0);
+  if (notches && stack >= 0) {
+    const unsigned f0 = notch_guard_hold(upper ? 6554 : 6553, unsigned(stack));
+    for (unsigned l = 0; l < 3; l++)
+      for (unsigned i = 0; i < unsigned(count); i++)
+        env.write(notch_cfg(l, i), 3u | (unsigned(stack) << 4) | (255u << 8) | (f0 << 16), 0);
+    env.write(kNotchCtrl, 0x91, 0);
+  } else if (notches) {
     for (unsigned l = 0; l < 3; l++)
       for (unsigned i = 0; i < 4; i++)
         env.write(notch_cfg(l, i), 3u | (kWidth[i] << 4) | (255u << 8) | (kF0[i] << 16), 0);
