@@ -352,8 +352,11 @@ static void xrate_pair(Env& env, const Args& args, unsigned scene) {
   const uint64_t base = fleet_prepare(env, args, f);
   if (cancel) env.write(kXrateCtrl, 1u << 16, 0);
 
-  // both stations on the air from the start, anywhere in a carrier cycle
-  const double toa_x = double(base) + 10 * rng.uniform();
+  // both stations on the air from the start, anywhere in a carrier cycle (+toa_at+N: N/1000 samples
+  // after the base)
+  const double draw = 10 * rng.uniform();
+  const long toa_at = args.opt("toa_at", -1);
+  const double toa_x = double(base) + (toa_at >= 0 ? toa_at / 1000.0 : draw);
   bgsynth::Synth* syn = f.syn.get();
   f.source.assign(2, -1);
   for (unsigned s = 0; s < 2; s++) {

@@ -273,6 +273,16 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
   correlation peak. A per-slot cancel limit blanks instead where that would
   exceed the slot's own pulse.
+- A weak slot whose overlapped windows are cancelled can lose the cancel for
+  good. The power of a cancelled window holds what the subtraction leaves,
+  and where the strong slot's amplitude holds the weak pulse the subtraction
+  takes part of that pulse as well (cross-rate section). With two one-pulse
+  stations 60 samples apart and 23 times apart in power, at `RATIO_CANCEL`
+  100, the weak slot is cancelled once and then blanked in every group for
+  about one station position in twenty: in `top_xrate_cancel_first_5877`
+  the pulses lie 5.877 samples after the test's base sample, and positions
+  from 5.5 to 5.95 samples fail where 5.4 and 6.0 pass (steps of 0.1
+  samples). The test with random positions failed for 1 of 26 seeds.
 - Nine mutants survive their tests and pass as proved equivalent. M08, M14,
   M32, M36, M42, M50, M52 and M62 are proved on the synthesized netlist of
   the mutated module (M62 writes one entry past the end of a stage register,
