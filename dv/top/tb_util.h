@@ -31,9 +31,9 @@ struct SlotCfg {
   uint32_t loop = 0x7C9E0140;  // tracking section's recommended gains for 8 pulses near 10 dB
   uint32_t lock = 0x0044060C;
   // ECD section's settings for the standard pulse: K 4 (16 groups), EN 1, NW 8, AMIN 0, HYST 3,000
-  // (0.75 us), the notch share NS 7, and the SNR gate on at -3 dB with an expected ECD of 0
+  // (0.75 us), and the SNR gate on at -3 dB with an expected ECD of 0
   uint32_t ecd = 0x0BB80114;
-  uint32_t ecd_exp = 0x0FFA0000;
+  uint32_t ecd_exp = 0x01FA0000;
   uint32_t xrate = 0xFF;  // blank only for a station 24 dB stronger
   bool null = false;      // CTRL NULL: adaptive weights while locked
   uint32_t weight2 = 0;   // E channel weight, written by write_slot_e only
