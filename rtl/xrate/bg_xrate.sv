@@ -74,7 +74,7 @@ module bg_xrate #(
   localparam int unsigned Keep = 4;
   localparam int unsigned StationW = 8;
   localparam int unsigned CodeW = 16;
-  localparam int unsigned RatioW = 8;
+  localparam int unsigned RatioSquareW = 16;
   localparam int unsigned GainW = 16;
   localparam int unsigned LimitW = 7;
 
@@ -84,7 +84,7 @@ module bg_xrate #(
   logic [Slots-1:0][BG_PULSE_W:0] npulses;
   logic [Slots-1:0][CodeW-1:0] code_a;
   logic [Slots-1:0][CodeW-1:0] code_b;
-  logic [Slots-1:0][RatioW-1:0] ratio;
+  logic [Slots-1:0][RatioSquareW-1:0] ratio_square;
   logic [Slots-1:0] allow;
   logic [Slots-1:0][GainW-1:0] gain;
   logic [Slots-1:0][LimitW-1:0] ratio_cancel;
@@ -107,7 +107,7 @@ module bg_xrate #(
       .npulses_o     (npulses),
       .code_a_o      (code_a),
       .code_b_o      (code_b),
-      .ratio_o       (ratio),
+      .ratio_square_o(ratio_square),
       .allow_o       (allow),
       .gain_o        (gain),
       .cancel_limit_o(ratio_cancel),
@@ -151,8 +151,9 @@ module bg_xrate #(
   // Amplitude table
   logic [Slots-1:0][BG_POWER_W-1:0] power;
   bg_cplx16_t [Slots-1:0][BG_CHANS-1:0] cancel_amp;
-  logic clear;
-  logic [BG_SLOT_W-1:0] clear_slot;
+  logic token;
+  logic token_start;
+  logic [BG_SLOT_W-1:0] token_slot;
   logic [Slots-1:0][Slots-1:0] held;
   logic seen;
   logic [BG_SLOT_W-1:0] seen_slot;
@@ -162,21 +163,22 @@ module bg_xrate #(
       .CFG  (CFG),
       .amp_t(amp_t)
   ) u_amp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alive_i     (alive_q),
-      .amp_valid_i (amp_valid_i),
-      .amp_ready_o (amp_ready_o),
-      .amp_i       (amp_i),
-      .gain_i      (gain),
-      .clear_i     (clear),
-      .clear_slot_i(clear_slot),
-      .seen_i      (seen),
-      .seen_slot_i (seen_slot),
-      .seen_mask_i (seen_mask),
-      .power_o     (power),
-      .cancel_amp_o(cancel_amp),
-      .held_o      (held)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alive_i      (alive_q),
+      .amp_valid_i  (amp_valid_i),
+      .amp_ready_o  (amp_ready_o),
+      .amp_i        (amp_i),
+      .gain_i       (gain),
+      .token_i      (token),
+      .token_start_i(token_start),
+      .token_slot_i (token_slot),
+      .seen_i       (seen),
+      .seen_slot_i  (seen_slot),
+      .seen_mask_i  (seen_mask),
+      .power_o      (power),
+      .cancel_amp_o (cancel_amp),
+      .held_o       (held)
   );
 
   // Decision
@@ -199,7 +201,7 @@ module bg_xrate #(
       .job_o         (job_o),
       .en_i          (en),
       .station_i     (station),
-      .ratio_i       (ratio),
+      .ratio_square_i(ratio_square),
       .allow_i       (allow),
       .cancel_limit_i(ratio_cancel),
       .int_valid_i   (int_valid),
@@ -211,8 +213,9 @@ module bg_xrate #(
       .power_i       (power),
       .cancel_amp_i  (cancel_amp),
       .held_i        (held),
-      .clear_o       (clear),
-      .clear_slot_o  (clear_slot),
+      .token_o       (token),
+      .token_start_o (token_start),
+      .token_slot_o  (token_slot),
       .seen_o        (seen),
       .seen_slot_o   (seen_slot),
       .seen_mask_o   (seen_mask)
