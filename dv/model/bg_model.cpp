@@ -397,9 +397,10 @@ void BgModel::Impl::do_token(unsigned s, uint64_t n) {
     j.lost = true;
     warn("slot " + std::to_string(s) + ": token handled after its tick left the history");
   }
-  if (j.start) {
+  {
     const unsigned slot_id = s;
-    xr_event([slot_id](BgXrate& x) { x.start_token(slot_id); });
+    const bool start = j.start;
+    xr_event([slot_id, start](BgXrate& x) { x.token(slot_id, start); });
   }
   sc.start_flag = false;
   sc.late_flag = false;

@@ -327,7 +327,8 @@ class BgXrate {
     const int32_t r3[3] = {re[0], re[1], 0}, i3[3] = {im[0], im[1], 0};
     amp(slot, r3, i3);
   }
-  void start_token(unsigned slot);  // a token with start set passes
+  // a token passes: every token empties W, one with start set also clears P, C and H
+  void token(unsigned slot, bool start);
   // Decision for a window of `slot`; tokens and lost windows are not passed here
   BgXrateDecision decide(unsigned slot, uint32_t m0, unsigned ntaps);
   // Canceller on the samples s[0 .. count-1] (window samples m0 + index) of channel `loop`

@@ -104,11 +104,13 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
   pending_[s] = 0;
 }
 
-void BgXrate::start_token(unsigned slot) {
+void BgXrate::token(unsigned slot, bool start) {
   const unsigned s = slot & 31;
+  pending_[s] = 0;
+  if (!start) return;
   p_[s] = 0;
   c_[s][0] = c_[s][1] = c_[s][2] = BgCplx16();
-  held_[s] = pending_[s] = 0;
+  held_[s] = 0;
 }
 
 BgXrate::Power BgXrate::power_state(unsigned slot) const {

@@ -77,7 +77,7 @@ int main() {
     x.commit(0, w);
     set_amp(x, 1, 1, 0, 0, 0);
     ck.expect(x.decide(0, 1000, 64).blank, "ratio 0: P(y) 1 blanks");
-    x.start_token(1);
+    x.token(1, true);
     ck.expect(!x.decide(0, 1000, 64).blank && x.power(1) == 0, "start token clears the power");
   }
 
@@ -282,7 +282,7 @@ int main() {
     // a power from free windows: H empty, RATIO 48 applies as set
     {
       BgXrate y = x;
-      y.start_token(0);
+      y.token(0, true);
       ck.expect(y.power(0) == 0 && y.held(0) == 0 && y.pending(0) == 0, "a start token empties P, H and W");
       set_amp(y, 0, 500, 0, 0, 0);
       set_amp(y, 1, 1000, 0, 0, 0);
@@ -307,8 +307,22 @@ int main() {
       BgXrate y = x;
       words(w, true, 1, 1, 0, 0, false, 0);
       y.commit(0, w);
-      y.start_token(1);
+      y.token(1, true);
       ck.expect(!y.decide(0, 1000, 64).blank, "P(y) 0 does not blank at RATIO 0");
+    }
+    // a plain token empties W and keeps P, C and H
+    {
+      BgXrate y = x;
+      set_amp(y, 1, 1, 0, 0, 0);
+      y.decide(0, 1000, 64);
+      const uint64_t p = y.power(0);
+      const BgCplx16 c = y.cancel_amp(0, 0);
+      ck.expect(y.pending(0) == 0x6, "W filled by an unblanked window");
+      y.token(0, false);
+      ck.expect(y.pending(0) == 0 && y.held(0) == 0x6 && y.power(0) == p && y.cancel_amp(0, 0) == c,
+                "a plain token empties W and keeps P, C and H");
+      y.token(1, false);
+      ck.expect(y.power(1) == 1, "a plain token of another slot leaves this one alone");
     }
     // W starts again only from unblanked windows after the beat; a start token drops it
     {
@@ -317,7 +331,7 @@ int main() {
       set_amp(y, 1, 1, 0, 0, 0);  // P(y) 1: no longer an interferer
       ck.expect(y.pending(0) == 0, "W empty after the beat");
       ck.expect(!y.decide(0, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
-      y.start_token(0);
+      y.token(0, true);
       ck.expect(y.pending(0) == 0 && y.held(0) == 0, "the start token drops W and H");
     }
   }
