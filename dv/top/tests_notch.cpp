@@ -164,14 +164,14 @@ BG_TEST(top_notch_carrier, 600000000) {
 
 // Frozen notches on the guard band's edges of widths 4 and 3, on both sides of the carrier and in
 // all three channels, in front of three noiseless stations of two pulses on GRI 2,400, each at its
-// own bearing with a smaller share on the E channel. The slots take the ECD section's weights and
-// notch share with K 1, so the first decision comes in the second counted group: one slot starts on
-// the station's cycle, one 10 samples early and one 10 samples late. Each must end on the station's
-// cycle (carrier TOA on the truth, the cycle field the start's error) with the filtered ECD within
-// a quarter cycle of 0, which leaves room for the notch bias that the section gives for these
-// notches (1.5 samples). Without the notches (+no_notch+1) the same holds. +stack+W puts +count+N
-// (default 8) full notches of width W on the lower guard band edge instead, or on the upper one with
-// +upper+1.
+// own bearing with a smaller share on the E channel. The slots take the ECD section's weights, K 1,
+// so the first decision comes in the second counted group, and the notch share NS 2, which
+// dv/ecd/ecd_notch_fit.py gives for this set and train (--gri 2400 --pulses 2, any spacing from 320
+// to 356; the fit reads 0.52 of the 9.27 samples). One slot starts on the station's cycle, one 10
+// samples early and one 10 samples late. Each must end on the station's cycle (carrier TOA on the
+// truth, the cycle field the start's error) with the filtered ECD within 1 us of 0, as without the
+// notches (+no_notch+1). +stack+W puts +count+N (default 8) full notches of width W on the lower
+// guard band edge instead, or on the upper one with +upper+1, and +ns+N sets the share for them.
 BG_TEST(top_ecd_notch_edges, 30000000) {
   static const int kOffset[3] = {0, -10, 10};  // samples from the station's tracking point
   const unsigned groups = unsigned(args.opt("groups", 8));
@@ -214,7 +214,7 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
     c.spacing = 320 + 4 * unsigned(rng.range(0, 9));
     c.gri = 2400;
     c.ecd = 0x0BB80111;  // K 1, EN 1, NW 8, HYST 3,000
-    c.ecd_exp = 0x0FFA0000;  // NS 7, SG 1, SMIN -6, E 0
+    c.ecd_exp = 0x01FA0000 | (uint32_t(args.opt("ns", 2) & 0x7F) << 25);  // NS, SG 1, SMIN -6, E 0
     c.bearing = 2 * bgsynth::kPi * rng.uniform();
     c.weight2 = q15_pair(0.999 * std::cos(e_phase), -0.999 * std::sin(e_phase));
     // the station's tracking point lands anywhere in a carrier cycle
@@ -280,8 +280,8 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
     snprintf(m, sizeof m, "slot %u: %llu slips, expected %d", s, (unsigned long long)env.sb().slots().at(s).slips,
              std::abs(want));
     expect(env, env.sb().slots().at(s).slips == unsigned(std::abs(want)), m);
-    snprintf(m, sizeof m, "slot %u: filtered ECD %.0f ns at the end, expected within 2.5 us of 0", s, r.ecd() / 4.0);
-    expect(env, std::abs(r.ecd()) < 10000, m);
+    snprintf(m, sizeof m, "slot %u: filtered ECD %.0f ns at the end, expected within 1 us of 0", s, r.ecd() / 4.0);
+    expect(env, std::abs(r.ecd()) < 4000, m);
   }
   if (env.rtl()) fleet_finish(env, f);
 }
