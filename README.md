@@ -4,7 +4,12 @@ Version 1.1 (tag `v1.1`): the two-loop receiver of version 1.0 with the
 E-field channel and adaptive nulling. The `VERSION` register reads
 0x00010001. Main also holds the changes made since, on the way to version
 1.2: nulling before lock, the notch guard band, the nulling gate on at
-reset and the scheduler's tick history in a RAM. Sky-wave delay estimation
+reset and the scheduler's tick history in a RAM, and mends of release
+1.1's ECD correction behind notches (a per-slot notch share `NS`), the
+cross-rate interferer test (held sets beside the powers), windows after a
+`SCHED_EN` pause, the nulling gate's interval store, the handoff of a peak
+whose first start lies before sample 0 and the acquisition reader at short
+fold lengths. Sky-wave delay estimation
 (`bg_sky`) is specified (`doc/units/sky.rst`) and studied in floating point
 (`dv/sky/sky_study.py`), and not yet built.
 
@@ -172,8 +177,8 @@ Targets).
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 62 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1): 53 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.2 % lines, 96.2 % branches (default build alone 97.1 % and 94.8 %, reduced alone 90.0 % and 83.8 %); every cover point of the plan reached, the signature switch flag among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
-| layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024) | 12 units, each laid out on its release RTL: every net routed, no router violation, and every port bit with its own minimum and maximum delay in all 12. 11 of 12 with no negative setup or hold slack, thinnest setup 59 ps (`bg_acq`, WC), thinnest hold 1.4 ps (`bg_sched`, BC). `bg_track` missed hold at BC by 0.9 ps there; its third attempt, with 25 ps of hold kept in hand, meets every target on the RTL with nulling before lock (setup 25.7 ps WC, hold 12.5 ps BC, no router violation). The other units keep release 1.1's layout. Per-unit figures in `doc/layout.rst` | `make pnr` |
-| equivalence of each unit's routed netlist with the release RTL | 12 of 12 units proved on release 1.1; the third layout of `bg_track` proved equal to its RTL with nulling before lock | `make equiv-pnr` |
+| layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024), every output held to the 125 ps that every input assumes | 12 of 12 units meet every target, each on RTL that this commit keeps unchanged: every net routed, no router violation, no negative setup or hold slack at either corner, and every port bit with its own minimum and maximum delay. Thinnest setup 25.7 ps (`bg_track`, WC), thinnest hold 0.6 ps (`bg_acq`, BC). `bg_sched` met at its second attempt (15 um macro halo; the first left 3 router violations at a register file). Per-unit figures and the RTL commit of each layout in `doc/layout.rst` | `make pnr` |
+| equivalence of each unit's routed netlist with its RTL | 12 of 12 proved EQUIVALENT (exit 0); a copy of the `bg_null` netlist with one AND2 turned into an OR2 gave NOT-EQUIVALENT | `make equiv-pnr` |
 | gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of the release RTL (757,352 cells) with all 4 records equal to the model's and to the RTL run's; 719,051 cycles in 1,523 s on a busy machine | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
@@ -218,12 +223,18 @@ than 1 ns (`bg_fe`, `bg_notch`, `bg_corr`, `bg_null`) and 689 ps
 fold-buffer macros.
 
 The table is release 1.1's. Since then `make synth` ran on the units whose
-logic changed most: `bg_sched` with its tick history in a two-port RAM
-(48,034 cells, 13,342 registers, 10,326 um^2, 11 ps, against 96,030 cells,
-26,774 registers, 17,005 um^2 and 47 ps on release 1.1's RTL), `bg_notch`
-with its guard band (45,640 cells, 7,350 um^2, 19 ps), and `bg_track` and
-`bg_ecd` with nulling before lock (2 ps and 61 ps). `make synth-all` has
-not run on this RTL.
+logic changed: `bg_sched` with its tick history in a two-port RAM and the
+late-window and catch-up rules (49,760 cells, 13,414 registers, 10,746 um^2,
+9 ps), `bg_notch` with its guard band (45,640 cells, 7,350 um^2, 19 ps),
+`bg_track` with nulling before lock (2 ps), `bg_ecd` with the notch share
+(55,144 cells, 12,339 registers, 8,053 um^2, 18 ps), `bg_xrate` with the held
+sets (101,156 cells, 23,894 registers, 15,703 um^2, 10 ps), `bg_null` with
+the gate's entries per slot (42,306 cells, 8,939 registers, 6,282 um^2,
+8 ps) and `bg_acq` (65,979 cells, 11,395 registers, 190,475 um^2, 57 ps).
+The whole block, `make synth` on the RTL of this commit, gives 776,836
+cells, 175,676 registers and 312,133 um^2, and its layout estimate misses
+3,125 ps by 18 ps on the acquisition handoff divider's remainder path
+(within `bg_acq`, which meets alone and in its layout); see Known issues.
 
 ## Known issues
 
@@ -283,6 +294,26 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   the pulses lie 5.877 samples after the test's base sample, and positions
   from 5.5 to 5.95 samples fail where 5.4 and 6.0 pass (steps of 0.1
   samples). The test with random positions failed for 1 of 26 seeds.
+- The ECD's notch correction subtracts `NS`/32 of the loop-weighted group
+  delay, where software sets `NS` from what its fit reads through the slot's
+  notch set (ECD section "Notch correction", `ecd_notch_fit` in `make test`
+  checks the rule over 307 notch sets to Dw/64). One fixed share cannot serve
+  every set: with the recommended weights the fit reads -0.66 to +1.09 of the
+  group delay, so `NS` 7 leaves up to 0.88 of it, which is a cycle for heavy
+  stacks on the band edges. The share holds for a slot on the station's
+  cycle: with four pairs of width-2 or width-3 notches stacked on both
+  guard-band edges (Dw about 20 samples), a slot one cycle off reads the
+  notches up to 7.9 samples differently and may not slip back. Sets with Dw
+  under 10 samples change the reading by at most 1.8 samples, within the
+  cycle choice's margin.
+- For two stations whose windows hold each other's pulses, the cross-rate
+  `RATIO` of a slot acts as 16 (1.0) when it is set above 16, because their
+  measured powers give the stations' order but not their ratio. `RATIO`
+  keeps its meaning for a slot whose power was measured in windows free of
+  the other station. A slot's windows are neither blanked nor cancelled
+  until its first amplitude, so the first group after enabling a slot next
+  to a stronger overlapping station can carry that station's pulse in its
+  loop update and group record.
 - Nine mutants survive their tests and pass as proved equivalent. M08, M14,
   M32, M36, M42, M50, M52 and M62 are proved on the synthesized netlist of
   the mutated module (M62 writes one entry past the end of a stage register,
@@ -427,21 +458,24 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   the proof.
 - The layout covers the twelve units one by one (`make pnr`), not the top
   level, so the port budgets of the unit SDC (30 % of the period on each side
-  of a unit boundary, 125 ps earliest input change) are assumptions that no
-  top-level layout has checked. `bg_track` met hold at the fast corner at
-  the third attempt, with 25 ps kept in hand by its hold repair (12.5 ps
-  worst on the RTL with nulling before lock); release 1.1's layout missed it
-  by 0.9 ps with 10 ps. Hold at the fast corner is met but thin in
-  `bg_sched` (1.4 ps on release 1.1's RTL) and `bg_ppm` (3.6 ps). Only
-  `bg_track` has been laid out again since release 1.1; the units whose RTL
-  changed since (`bg_sched`, `bg_notch`, `bg_ecd`, `bg_host` and the units
-  of the read below) keep release 1.1's layout figures. The 125 ps earliest input change also applies at the
-  slow corner, where it costs about 300 ps of hold buffering on input paths
-  (about 45,000 buffers in `bg_track`). Some settings in the layout config
-  apply to some units only (every pin track for `bg_host`, a 15 um macro halo
-  for `bg_tbase` and `bg_corr`, 20 um for `bg_track`, slack margins for the
-  repairs of `bg_track` and `bg_host`).
-  Neither `make pnr` nor `make equiv-pnr` runs in CI.
+  of a unit boundary, and no change earlier than 125 ps after the edge,
+  which every output is held to and every input assumes) have not been
+  checked by a top-level layout. Hold at the fast corner is met but thin in
+  `bg_acq` (0.6 ps, at a RAM macro's write data). The 125 ps earliest input
+  change also applies at the slow corner, where it costs about 300 ps of
+  hold buffering on input paths (about 45,000 buffers in `bg_track`). Some
+  settings in the layout config apply to some units only (every pin track
+  for `bg_host`, a 15 um macro halo for `bg_tbase`, `bg_corr` and
+  `bg_sched`, 20 um for `bg_track`, slack margins for the repairs of
+  `bg_track` and `bg_host`). Neither `make pnr` nor `make equiv-pnr` runs in
+  CI.
+- `make synth` of the whole block (default build) estimates that 3,125 ps
+  is missed by 18 ps, on a path inside the acquisition handoff's divider
+  (`den_q` to `rem_q`). The same run on release 1.1's RTL met with 29 ps.
+  `bg_acq` alone meets with 57 ps in `make synth` and with 80.7 ps at the
+  slow corner in its layout, and the layout build's block synthesis for
+  `make netlist-sim` meets with 16 ps, so the estimate of the whole block
+  differs from the units'; the difference was not traced.
 - The netlist simulation (`make netlist-sim`) runs `top_null_short`, whose
   only adaptive record is its fourth; the acquisition's nulling fold is not
   in it, because a pass of 16 folds would take about 2.2 million cycles at
@@ -504,16 +538,21 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   edge.
 - The front end's pending-sample FIFO and the time base's strobe FIFO cannot
   overflow at legal settings and are guarded by assertions only.
-- The nulling unit's gate keeps 64 predicted intervals, two per slot at the
-  minimum spacing over the scheduler's lead. The scheduler sends intervals by
-  the time base's count, so a front-end backlog of more than about 200 input
-  samples with all 32 slots at the minimum spacing could bring a third one
-  per slot and overflow it; the interval is then dropped and an assertion
-  fires. At legal settings the backlog stays near 128 samples (the time
-  base's 128 pending strobes), and `top_null_gate_burst`, which drives that
-  case with 32 NULL slots, finds no drop. A copy of the design with a
-  16-entry gate FIFO (a deliberate test bug, not committed) fails it on the
-  assertion alone, because the dropped intervals duplicate ones that stay.
+- The nulling unit's gate keeps two predicted intervals per slot in flops.
+  A third that arrives while two wait merges them, and an interval that
+  starts before its slot's newest waiting one (after a restart) is joined
+  with them, so nothing is dropped. A merge leaves out the samples between
+  the merged intervals as well. In steady flow it needs a front-end backlog
+  above about 200 input samples, and at legal settings the backlog stays
+  near 128 (the time base's 128 pending strobes), which `top_null_gate_burst`
+  drives with 32 NULL slots; after a `SCHED_EN` pause merges are normal
+  (`top_sched_pause_gate_long`).
+- A `SCHED_EN` pause costs windows. A window taken more than four 250 kHz
+  samples after its due sample is lost, every window is lost from the pause
+  until no slot has an event more than 128 samples overdue, and a group whose
+  token misses the 128-tick history is lost whole, with group time 0 and the
+  lost-data flag (scheduler section). This keeps every interval that a
+  measured window can overlap in the cross-rate unit and the gate.
 - The clamp of the nulling unit's block mean `Rb` cannot be reached from the
   ports: it needs a mean of 2^31 in one real value, which only a front-end
   output with both parts at -32,768 for a whole block gives, and a full-scale
