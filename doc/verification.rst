@@ -80,7 +80,11 @@ The scoreboard checks these on every group record, without the model:
 * Reported times agree with the time base within the fixed latency. The
   group time equals the time of day in the strobe cycle of sample
   ``floor(G)``, found from the record's start index. This holds at every
-  converter latency, so it checks the sample-to-timestamp latency too.
+  converter latency, so it checks the sample-to-timestamp latency too. A
+  record that a token without a timestamp left untimed (group time 0, the
+  lost-data and no-envelope flags, nothing accumulated or blanked and at
+  least one pulse lost) is exempt, and the scoreboard counts it as
+  ``record.untimed`` instead.
 * The chosen cycle changes only together with a slip event, and every slip
   changes it.
 
@@ -304,6 +308,27 @@ still 1,000 ns, except where a test sets DIV itself.
        slips and each reads a filtered ECD within 1 us of 0, no late group
        update, carrier TOA of one slot per station within 100 ns of the truth,
        20 groups
+   * - ``top_sched_pause_token``
+     - one slot of one pulse on GRI 2,000 with zero input. ``SCHED_EN`` is
+       cleared 50 samples before the first token falls due and set again
+       300 samples later, so the token is handled about 250 samples after
+       its tick, beyond the scheduler's 128-tick history. The start group's
+       record must have group time 0, the lost-data, no-envelope and start
+       flags and its pulse lost, ``LOST_COUNT`` must read 1 and
+       ``LOST_WINDOW`` must be raised, and the later groups carry their
+       times and measurements again
+   * - ``top_sched_pause_gate``
+     - 32 slots of 16 pulses at spacing 320 on GRI 6,800 from one start,
+       zero input, ``NULL_MODE`` OFF and the nulling gate at its reset values
+       (default build). ``SCHED_EN`` is cleared for 500 samples from 100
+       samples after pulse 3's first sample, so every slot holds back one
+       window and two intervals. The gate must take every held interval
+       without a drop (no assertion), and two more groups of every slot
+       follow, every record against the model and none dropped.
+       ``top_sched_pause_gate_long`` pauses for 1,000 samples, so most held
+       intervals are for samples already passed and the gate merges them,
+       and the windows pushed before every slot has caught up are lost as
+       the model gives them (the run prints ``LOST_COUNT``)
    * - ``top_xrate_cancel``
      - the pair of ``xrate_collide`` with the canceller enabled (blanking in
        the reduced build) and the stronger station 10 dB up: cancelled
@@ -335,6 +360,34 @@ still 1,000 ns, except where a test sets DIV itself.
        that pulse: its pulses 0 and 1 have that pulse as their one stored
        interferer and are blanked, not cancelled, and its later groups have
        nothing blanked or cancelled. Windows are cancelled before the disable
+   * - ``top_xrate_strong_late``
+     - two noiseless stations of one pulse on GRI 2,000 whose windows
+       overlap, X at 2,500 and 750 LSB on the loops and Y 60 samples later at
+       12,000 and 3,600 (23 times X's power), one slot each at ``RATIO`` 48,
+       both enabled by one commit. From the third group on every window of Y
+       must pass and every window of X must be blanked, since X's power may
+       hold Y's pulse (interface section "Held stations"), with no lost
+       window, no late update and every record against the model.
+       ``top_xrate_strong_late_255`` runs the scene at ``RATIO`` 255 (default
+       build), where the stations' own ratio of 4.8 in amplitude would not
+       blank X
+   * - ``top_xrate_cancel_first``
+     - the pair of ``top_xrate_strong_late`` with ``CANCEL_EN`` set (default
+       build, which has the canceller). Y's slot is tracked for two records
+       first, then X's slot is enabled with ``CANCEL_ALLOWED`` and
+       ``RATIO_CANCEL`` 100. From X's third group on every window of X must
+       be cancelled and none blanked, and every window of Y must pass.
+       ``top_xrate_cancel_first_5877`` places both stations 5.877 samples
+       into a carrier cycle instead of at a drawn place and is a listed
+       known failure: X is cancelled in its second group and blanked in
+       every later one, because the power of that cancelled window lies more
+       than 156 times below Y's, so ``RATIO_CANCEL`` 100 refuses, and a
+       blanked group sends no amplitude that could change it
+   * - ``top_xrate_weak_first``
+     - the pair with Y 55 samples after X, X's slot tracked first while Y
+       is on the air, and Y's slot enabled after two records of X. From Y's
+       third group on every window of Y must pass and every window of X
+       must be blanked
    * - ``top_ppm_offsets``
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the
@@ -356,6 +409,21 @@ still 1,000 ns, except where a test sets DIV itself.
        identification on for 24 groups (default build): every tone within
        300 Hz of a notch over the second half, no slip, cycle 0 after eight
        groups in which the ECD may decide, carrier TOA within 100 ns
+   * - ``top_ecd_notch_edges``
+     - frozen full notches on the guard band's edges of widths 4 and 3, on
+       both sides of the carrier and in all three channels, in front of three
+       noiseless stations of two pulses on GRI 2,400, each at its own bearing
+       with a smaller share on the E channel (default build). The slots take
+       the ECD section's weights, ``K`` 1 and the notch share ``NS`` 2 that
+       ``dv/ecd/ecd_notch_fit.py`` gives for this set and train (``ECD_EXP``
+       0x05FA_0000). One slot starts on its station's cycle, one 10 samples
+       early and one 10 samples late. Each must end on the station's cycle
+       (the cycle field the start's error, one slip for each slot started
+       off and none for the other, carrier TOA within 100 ns of the truth)
+       with a filtered ECD within 1 us of 0, and both loops must report a
+       group delay. ``+no_notch+1`` runs the scene without notches, and
+       ``+stack+W`` with ``+count+N``, ``+upper+1`` and ``+ns+N`` puts a
+       stack of equal notches on one edge with its own share
    * - ``top_reset_all_busy``
      - the block has one reset, so every unit's reset is tested here: reset
        twice with 32 slots tracking, data pulses, the notch bank, the
@@ -388,6 +456,23 @@ still 1,000 ns, except where a test sets DIV itself.
    * - ``top_acq_handoff_commit``
      - a software commit performed before the handoff makes it refused, and a
        shadow write during the handoff's claim gets SLVERR
+   * - ``top_acq_handoff_wrap``
+     - ``START`` written before ``ADC_EN``, so the accumulation begins with
+       beat 0 and the fold origin is 2^64 - 43, and a clean station of one
+       pulse on GRI 208 from sample 2,020, whose strongest peak lies at
+       offset 0 to 2, so that its first start ``PEAK_ORIGIN + 16 o`` lies
+       before sample 0. The origin and the peak are checked, then a handoff
+       to a configured, disabled slot must write the first start on the
+       station's grid, counted modulo 2^64, that is not earlier than now plus
+       ``HANDOFF_LEAD`` (2,600), with a zero fraction. The handoff must
+       commit, the slot must be enabled with no commit refused, and two of
+       its records are compared with the model
+   * - ``top_acq_sum4_short``
+     - SUM4 passes of 16 folds and one pulse at fold lengths of 17, 18, 19
+       and 50 entries (GRI 136, 144, 152 and 400), with white noise and a
+       station on the first GRI, each pass after the first started with a
+       ``rearm``. Every pass must deliver its chunks without a gap (no assertion), and
+       every table must hold a valid peak and is read against the model
    * - ``top_e_regression``
      - two slots (one with NULL set) twice from the same fixed starts, first
        with the stations and noise of 6,000 LSB on the E channel, then with
