@@ -144,12 +144,12 @@ covering entry names tests and proofs as they are listed in
        could choose the adjacent cycle.
      - serious
      - The carrier is rotated by the phase delay per loop before combining,
-       and the ECD removes the group delay from the envelope before
-       filtering, so carrier TOA is corrected once by phase delay and
-       envelope TOA and ECD once by group delay (the first fix removed group
-       minus phase delay, which left the phase delay in the envelope; found
-       by the model's review case E5).
-     - ``ecd_notch``, ``track_notch`` (the report latched per group), top test ``top_notch_eight`` (eight notches settled at 84 to 116 kHz, the chosen cycle stays right)
+       so the carrier TOA is corrected once by the phase delay. Before
+       filtering, the ECD subtracts from the envelope the share ``NS / 32``
+       of the loop-weighted group delay, which software sets for its fit and
+       the slot's notch set (ECD section, "Notch correction"), because the
+       fit reads only part of the group delay of a notch near the carrier.
+     - ``ecd_notch`` (ECD and envelope TOA moved by the share, carrier TOA not), ``ecd_notch_fit`` (the shares of 307 notch sets in floating point, each residual within the section's bound), ``track_notch`` (the report latched per group), top tests ``top_ecd_notch_edges`` (four notches on the guard band's edges with their share, slots started a cycle off end on the station's cycle) and ``top_notch_eight`` (eight notches settled at 84 to 116 kHz, the chosen cycle stays right)
    * - R21
      - The PPS fine code changed on the clock edge that raised ``pps_o``.
      - serious
@@ -225,8 +225,11 @@ RTL together. E5 came from the same reviewer's work on the notch correction.
        -0.104 samples, group delay 0.180 samples): the carrier TOA moves by 0.4 ns, but the envelope
        TOA and the ECD move by 104 ns, the phase delay, because tracking has already removed the phase
        delay from the slot time and the ECD subtracts group minus phase delay.
-     - Fixed: the correction subtracts the whole group delay, because the slot time already sits at
-       the true carrier time. With that, the model leaves 0.5 ns (50 kHz) and 6 ns (80 kHz, width 5).
+     - Fixed: the phase delay takes no part in the correction, because the slot time already sits at
+       the true carrier time, and the correction is the share ``NS / 32`` of the loop-weighted group
+       delay (ECD section, "Notch correction"). With ``NS`` 32, the whole group delay, which the fit
+       reads for these notches far from the carrier, the model leaves 0.5 ns (50 kHz) and 6 ns
+       (80 kHz, width 5).
      - ``model_top_notch``; ``model_ecd_pass2`` (the section's example)
 
 Findings from verifying the new units
