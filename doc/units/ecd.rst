@@ -716,6 +716,9 @@ cycle less the recommended hysteresis leaves, so such a slot may stay one
 cycle off. The plain fit reads at most 3.19 samples differently, but one cycle
 early it reads four pairs of width 3 beyond its range and the group does not
 count.
+These figures are of the floating-point model. In the block, a slot one cycle
+early behind eight full notches of width 0 or of width 3 stacked on one edge
+has stayed off as well.
 
 For example, take one full notch of width 2 on its lower edge (f0 5,376) in
 both loops, ``NW`` 8, the recommended weights and the train of the top-level

@@ -306,6 +306,15 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   notches up to 7.9 samples differently and may not slip back. Sets with Dw
   under 10 samples change the reading by at most 1.8 samples, within the
   cycle choice's margin.
+  On the block, a slot one cycle early behind eight full notches of width 3
+  stacked on the lower edge (Dw 20 samples, `NS` 17) never slips back
+  (`top_ecd_notch_stack3`, a listed known issue), and one behind eight of
+  width 0 behaves the same way (the same test with `+stack+0 +ns+28`, run
+  once by hand); the floating-point study puts both sets within the margin.
+  The difference between the study and the block has not been traced. The
+  carrier TOA behind such stacks was 48 to 91 ns off in the same runs, as
+  the stacked notches' phase reports add their errors (guard band item
+  above).
 - For two stations whose windows hold each other's pulses, the cross-rate
   `RATIO` of a slot acts as 16 (1.0) when it is set above 16, because their
   measured powers give the stations' order but not their ratio. `RATIO`
