@@ -179,8 +179,8 @@ Targets).
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.2 % lines, 96.2 % branches (default build alone 97.1 % and 94.8 %, reduced alone 90.0 % and 83.8 %); every cover point of the plan reached, the signature switch flag among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024), every output held to the 125 ps that every input assumes | 12 of 12 units meet every target, each on RTL that this commit keeps unchanged: every net routed, no router violation, no negative setup or hold slack at either corner, and every port bit with its own minimum and maximum delay. Thinnest setup 25.7 ps (`bg_track`, WC), thinnest hold 0.6 ps (`bg_acq`, BC). `bg_sched` met at its second attempt (15 um macro halo; the first left 3 router violations at a register file). Per-unit figures and the RTL commit of each layout in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 12 of 12 proved EQUIVALENT (exit 0); a copy of the `bg_null` netlist with one AND2 turned into an OR2 gave NOT-EQUIVALENT | `make equiv-pnr` |
-| gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of the release RTL (757,352 cells) with all 4 records equal to the model's and to the RTL run's; 719,051 cycles in 1,523 s on a busy machine | `make netlist-sim` |
-| reset of the bg_top netlist from unknown state | 2,000 cycles from the release, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
+| gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of this change's RTL (770,236 cells) with all 4 records equal to the model's and to the RTL run's; 719,090 cycles in 1,288 s | `make netlist-sim` |
+| reset of the bg_top netlist from unknown state | 2,000 cycles, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
 The layout of eight units (`bg_fe`, `bg_notch`, `bg_xrate`, `bg_null`,
 `bg_corr`, `bg_acq`, `bg_ppm`, `bg_ecd`) ran on the RTL of commit `aa8f579`,
@@ -480,11 +480,14 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   CI.
 - `make synth` of the whole block (default build) estimates that 3,125 ps
   is missed by 18 ps, on a path inside the acquisition handoff's divider
-  (`den_q` to `rem_q`). The same run on release 1.1's RTL met with 29 ps.
-  `bg_acq` alone meets with 57 ps in `make synth` and with 80.7 ps at the
-  slow corner in its layout, and the layout build's block synthesis for
-  `make netlist-sim` meets with 16 ps, so the estimate of the whole block
-  differs from the units'; the difference was not traced.
+  (`den_q` to `rem_q`), the same in two runs. The whole block met with 28 ps
+  on an earlier commit of this change whose acquisition RTL is the same
+  (latest path then in `bg_track`), and with 29 ps on release 1.1. `bg_acq`
+  alone meets with 57 ps in `make synth` and with 80.7 ps at the slow corner
+  in its layout, the layout build's block synthesis for `make netlist-sim`
+  meets with 16 ps, and a run of the synthesis tool by hand at a higher
+  effort met the whole block with 16 ps. The estimate of the whole block
+  moves with changes elsewhere; the difference was not traced further.
 - The netlist simulation (`make netlist-sim`) runs `top_null_short`, whose
   only adaptive record is its fourth; the acquisition's nulling fold is not
   in it, because a pass of 16 folds would take about 2.2 million cycles at
