@@ -182,19 +182,14 @@ Targets).
 | gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of this change's RTL (770,236 cells) with all 4 records equal to the model's and to the RTL run's; 719,090 cycles in 1,288 s | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
-The layout of eight units (`bg_fe`, `bg_notch`, `bg_xrate`, `bg_null`,
-`bg_corr`, `bg_acq`, `bg_ppm`, `bg_ecd`) ran on the RTL of commit `aa8f579`,
-whose logic the release keeps; the release read changed only comments,
-names, assertions and formatting there. `bg_host` was laid out again on
-`62a57ba` (the `VERSION` value), `bg_track` on `6f422f1` (its split into
-smaller modules and one reset value), and `bg_tbase` and `bg_sched` on
-`0b1e639` (the strobe spacing and the tick history). `make equiv-pnr` then
-proved all twelve routed netlists equal to the RTL of `0b1e639`, which is the
-release's RTL. The other rows of this table ran on the release's RTL and
-tests: `make targets` on commit `a46c11a` (its parts through the runner in two
-sittings, the second with eight jobs after the first was stopped, and the
-eleven combining steps through `dv/top/run.sh` as the list gives them), and
-the CI run on `91ab1df`.
+Every unit was laid out again after the unit SDC began to hold outputs to
+125 ps: `bg_tbase`, `bg_fe`, `bg_notch`, `bg_corr`, `bg_ppm` and `bg_host`
+on `1379739`, `bg_acq` and `bg_track` on `2b60a1f`, and `bg_xrate`,
+`bg_sched`, `bg_ecd` and `bg_null` on `f95a459`. Each unit's RTL is the same
+at those commits and at this one, and `make equiv-pnr` proved each routed
+netlist equal to its RTL. `make targets` last ran on release 1.1's RTL
+(commit `a46c11a`), so its rows give release 1.1's figures where this
+change's model rows differ.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool, from one run of `make synth-all` on the
