@@ -187,9 +187,8 @@ Every unit was laid out again after the unit SDC began to hold outputs to
 on `1379739`, `bg_acq` and `bg_track` on `2b60a1f`, and `bg_xrate`,
 `bg_sched`, `bg_ecd` and `bg_null` on `f95a459`. Each unit's RTL is the same
 at those commits and at this one, and `make equiv-pnr` proved each routed
-netlist equal to its RTL. `make targets` last ran on release 1.1's RTL
-(commit `a46c11a`), so its rows give release 1.1's figures where this
-change's model rows differ.
+netlist equal to its RTL. `make targets` has not run on this RTL; its rows
+are from release 1.1's RTL (commit `a46c11a`) unless they say otherwise.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
 estimate of the synthesis tool, from one run of `make synth-all` on the
