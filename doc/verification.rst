@@ -67,6 +67,26 @@ and no ``bready``. Every run starts from random register contents
 (``+verilator+rand+reset+2``, built with ``--x-initial unique``) with a
 fixed seed, with assertions on, and an assertion that fires fails the test.
 
+Some cross-rate decisions are open. A window reads the unit's tables around
+its handshake on the job port, and an amplitude beat, interval or config
+broadcast accepted close to that handshake may or may not be seen (interface
+section, where requests meet). When another slot's new amplitude would change a
+window's outcome and may arrive on either side of it, the model warns and
+marks the window's slot and group sequence. A later window of another slot
+that a marked slot's interval overlaps is marked too, because the marked
+slot's interval and power may already differ in the block. Such a mark names
+the overlapping slot and counts only once that slot's own records have
+differed from the model. The scoreboard compares a marked slot's records
+exactly up to the marked group, and from there on until the first record
+that differs. That
+record and the slot's later ones are excused. They are taken off the model's
+queue but not compared, while the invariants below still hold for them. A
+test states the most slots it allows to be excused (none unless it says
+otherwise, four of 32 in ``top_slots32_mixed``). A mismatch in an unmarked
+slot, before the mark, or beyond that bound fails the run. The log gives the
+excused records and slots, and the cover point
+``record.excused_open_xrate`` counts the slots.
+
 Invariants
 ~~~~~~~~~~
 

@@ -520,8 +520,20 @@ void BgModel::Impl::do_window(unsigned s) {
       if (alt.decide(s, j.m0, j.ntaps) != xd) {
         warn("slot " + std::to_string(s) + " seq " + std::to_string(j.seq) + " pulse " + std::to_string(p) +
              ": cross-rate outcome depends on when slot " + std::to_string(a.slot) + "'s amplitude arrives");
+        open_marks.push_back({s, j.seq, 32});
         break;
       }
+    }
+    // a slot that may already differ in the block (its interval or its power) over this window
+    // makes this window's outcome open as well, once per pair of slots
+    uint32_t open_slots = 0;
+    for (const BgModel::OpenMark& o : open_marks) open_slots |= 1u << o.slot;
+    for (uint32_t from = xd.overlap & open_slots & ~open_via[s]; from; from &= from - 1) {
+      const unsigned y = unsigned(__builtin_ctz(from));
+      open_via[s] |= 1u << y;
+      warn("slot " + std::to_string(s) + " seq " + std::to_string(j.seq) + " pulse " + std::to_string(p) +
+           ": cross-rate outcome depends on slot " + std::to_string(y) + ", whose results are not exact");
+      open_marks.push_back({s, j.seq, y});
     }
     XrPending pd{s, j.seq, p, j.m0, j.ntaps, samples_pushed, xd, xrate, false, xr_queue_samples(300)};
     xr_pending.push_back(pd);
@@ -1674,6 +1686,7 @@ void BgModel::set_commit_resolver(std::function<bool(unsigned, uint64_t)> f) {
 }
 const std::vector<std::string>& BgModel::errors() const { return impl_->errors; }
 const std::vector<std::string>& BgModel::warnings() const { return impl_->warnings; }
+const std::vector<BgModel::OpenMark>& BgModel::open_marks() const { return impl_->open_marks; }
 void BgModel::set_trace(bool on) { impl_->trace = on; }
 void BgModel::on_job(std::function<void(const BgCorrRsp&)> f) { impl_->job_hook = std::move(f); }
 void BgModel::on_group(std::function<void(const BgGroup&)> f) { impl_->group_hook = std::move(f); }

@@ -315,6 +315,16 @@ class BgModel {
   // Things the model cannot follow exactly (a feature outside its scope was used, an open outcome was
   // assumed); results after such a warning are not exact.
   const std::vector<std::string>& warnings() const;
+  // Records that stop being exact at an open cross-rate decision, from group `seq` of `slot` on.
+  // The window's outcome depends on when another slot's amplitude reaches the block (`via` 32), or
+  // the window lies under an interval of slot `via`, which has a mark of its own and may already
+  // differ in the block. One mark per warning of that kind, in the order the model made them.
+  struct OpenMark {
+    unsigned slot;
+    uint16_t seq;
+    unsigned via;
+  };
+  const std::vector<OpenMark>& open_marks() const;
 
   void set_trace(bool on);
 

@@ -248,6 +248,8 @@ struct BgModel::Impl {
   std::deque<BgRecord> pulse_records;  // data-pulse records
   std::function<bool(unsigned, uint64_t)> commit_resolver;
   std::vector<std::string> warnings;
+  std::vector<BgModel::OpenMark> open_marks;
+  uint32_t open_via[32] = {};  // marks made so far through each other slot (bit y for slot y)
   unsigned drops_noted = 0;
   uint64_t last_record_cycle = 0, last_record_pushed = 0;
   uint64_t commit_busy_until = 0;

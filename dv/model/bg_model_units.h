@@ -302,6 +302,7 @@ struct BgXrateDecision {
   bool blank = false;
   BgCancel cancel;
   unsigned interferers = 0;
+  uint32_t overlap = 0;  // other stations' slots with an interval over the window (bit y for slot y)
   bool operator==(const BgXrateDecision& o) const {
     return blank == o.blank && cancel.en == o.cancel.en && cancel.slot == o.cancel.slot &&
            cancel.code_neg == o.cancel.code_neg && cancel.offset == o.cancel.offset &&

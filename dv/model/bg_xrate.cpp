@@ -163,6 +163,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
   // a slot without a power is neither blanked nor cancelled
   if (p_[x] == 0) count = 0;
   d.interferers = count;
+  d.overlap = overlap;
   if (count == 0) {
     pending_[x] |= overlap;
     return d;

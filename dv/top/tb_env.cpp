@@ -493,6 +493,12 @@ int Env::finish(const std::string& name) {
     if (!opt_.rtl && !model_->warnings().empty())
       model_only_refuse("the model assumed an open outcome: " + model_->warnings().front());
   }
+  if (sb_ && !sb_->excused_slots().empty()) {
+    printf("excused: %llu records of %zu slots after an open cross-rate decision (at most %u slots), slots",
+           (unsigned long long)sb_->excused_records(), sb_->excused_slots().size(), sb_->max_excused_slots);
+    for (unsigned s : sb_->excused_slots()) printf(" %u", s);
+    printf("\n");
+  }
   if (!opt_.rtl) {
     const AxiMemConfig& m = mem_->config();
     if (m.aw_stall > 0 || m.w_stall > 0 || m.b_stall > 0 || m.b_min_delay || m.b_max_delay ||

@@ -45,11 +45,15 @@ class Scoreboard {
   std::vector<BgRecord> written;
   std::vector<uint64_t> written_cycle;
   std::function<void(const BgRecord&, uint64_t cycle)> on_record;
+  // Most slots whose records may stop being compared after an open cross-rate decision
+  unsigned max_excused_slots = 0;
 
   uint64_t okay_count() const { return okay_; }  // expected RING_WR
   uint64_t err_drops() const { return err_drops_; }
   bool stopped() const { return stopped_; }
   const std::map<unsigned, SlotTrack>& slots() const { return slots_; }
+  const std::set<unsigned>& excused_slots() const { return excused_; }
+  uint64_t excused_records() const { return excused_records_; }
 
   // Software re-armed the writer (RING_CTRL write of 1 performed while stopped)
   void rearm(uint64_t bursts_seen) {
@@ -110,6 +114,13 @@ class Scoreboard {
 
   void consume(const BgRecord& r, uint64_t cycle, bool written_ok) {
     if (!model_ || !compare_model) return;
+    std::string why;
+    if (excused_.count(r.slot())) {
+      // the model's record of this group is taken off its queue and not compared
+      model_->match_record(r, &why);
+      excused_records_++;
+      return;
+    }
     // records of this slot that the model has ahead of this one were dropped by the block
     auto& q = model_->records();
     unsigned skip = 0;
@@ -144,9 +155,29 @@ class Scoreboard {
       if (f9) model_->note_drop();
       pending_drops_ = 0;
     }
-    std::string why;
-    if (!model_->match_record(r, &why))
-      chk_->fail(cycle, "record", why + (written_ok ? "" : " (dropped burst)"));
+    if (model_->match_record(r, &why)) return;
+    if (open_decision(r)) {
+      if (excused_.size() < max_excused_slots) {
+        excused_.insert(r.slot());
+        excused_records_++;
+        cover("record.excused_open_xrate");
+        printf("excused: slot %u from seq %u on, after an open cross-rate decision: %s\n", r.slot(), r.seq(),
+               why.c_str());
+        return;
+      }
+      why += " (after an open cross-rate decision, with " + std::to_string(excused_.size()) + " of at most " +
+             std::to_string(max_excused_slots) + " slots excused)";
+    }
+    chk_->fail(cycle, "record", why + (written_ok ? "" : " (dropped burst)"));
+  }
+
+  // The model marked a window of this slot in this group or an earlier one as open, by its own
+  // decision or under a slot that has differed since
+  bool open_decision(const BgRecord& r) const {
+    for (const auto& m : model_->open_marks())
+      if (m.slot == r.slot() && uint16_t(r.seq() - m.seq) < 0x8000 && (m.via >= 32 || excused_.count(m.via)))
+        return true;
+    return false;
   }
 
   void invariants(const BgRecord& r, uint64_t cycle) {
@@ -241,6 +272,8 @@ class Scoreboard {
   uint64_t rearm_after_ = 0;
   uint64_t inferred_drops_ = 0, pending_drops_ = 0;
   std::map<unsigned, SlotTrack> slots_;
+  std::set<unsigned> excused_;
+  uint64_t excused_records_ = 0;
 };
 
 }  // namespace bgtb

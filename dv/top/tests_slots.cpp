@@ -159,6 +159,8 @@ static void mixed_fleet(Fleet& f, uint64_t base) {
 
 BG_TEST(top_slots32_mixed, 400000000) {
   Fleet f;
+  // near-equal interferers held in each other's windows: a few open cross-rate decisions
+  env.sb().max_excused_slots = unsigned(args.opt("excused", 4));
   mixed_fleet(f, 0);
   uint64_t base = fleet_prepare(env, args, f);
   for (auto& c : f.slots) c.start += base;
