@@ -82,7 +82,7 @@ that differs. That
 record and the slot's later ones are excused. They are taken off the model's
 queue but not compared, while the invariants below still hold for them. A
 test states the most slots it allows to be excused (none unless it says
-otherwise, four of 32 in ``top_slots32_mixed``). A mismatch in an unmarked
+otherwise, 12 of 32 in ``top_slots32_mixed``). A mismatch in an unmarked
 slot, before the mark, or beyond that bound fails the run. The log gives the
 excused records and slots, and the cover point
 ``record.excused_open_xrate`` counts the slots.

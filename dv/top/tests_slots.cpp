@@ -88,7 +88,9 @@ void fleet_finish(Env& env, Fleet& f) {
   env.read(kRingWr);
   env.read(kIrqStatus);
   if (env.model()) {
-    size_t left = env.model()->records().size();
+    // an excused slot's last records may fall either side of the end of the run
+    size_t left = 0;
+    for (const BgRecord& r : env.model()->records()) left += !env.sb().excused_slots().count(r.slot());
     expect(env, left == 0, std::to_string(left) + " records the model made were not written");
   }
   env.adc().source = nullptr;
@@ -159,8 +161,9 @@ static void mixed_fleet(Fleet& f, uint64_t base) {
 
 BG_TEST(top_slots32_mixed, 400000000) {
   Fleet f;
-  // near-equal interferers held in each other's windows: a few open cross-rate decisions
-  env.sb().max_excused_slots = unsigned(args.opt("excused", 4));
+  // near-equal interferers held in each other's windows: open cross-rate decisions, and the slots
+  // whose windows lie under the slots that then differ
+  env.sb().max_excused_slots = unsigned(args.opt("excused", 12));
   mixed_fleet(f, 0);
   uint64_t base = fleet_prepare(env, args, f);
   for (auto& c : f.slots) c.start += base;
