@@ -143,8 +143,8 @@ Targets).
 
 | figure | value | target |
 | --- | --- | --- |
-| lint, elab, tests of both builds, coverage and mutants | lint, elab and coverage passed and the tests gave 412 passed and the 4 listed known failures (`target_cycle_id`, `top_null_ungated`, `target_null_rms_e`, `target_null_bias`), in one run of `bash .ci/run` on a clean clone of commit `a8348e0` (the commits after it change documents only). That run cleared the environment (`env -i`), so the mutant step could not find the ASAP7 libraries for the nine proved mutants' records and failed on them; `make mutants` in a second clean clone with the machine's environment gave 62 passed, 0 failed. Release 1.1: 452 passed, 3 failed (the known issues of then) | `bash .ci/run`, `make mutants` |
-| cost of `bash .ci/run` on 8 cores | 33.2 minutes and 222.6 core-minutes over every step (budget: 45 minutes and 200 core-minutes: over the core-minute budget, see Known issues); tests 212.2, mutants 8.5, the rest under 2 each, beside the two-job `make mutants` run above for about 7 minutes. Release 1.1: 34.3 minutes and 164.4 core-minutes beside `make targets` on four cores | `bash .ci/run` |
+| lint, elab, tests of both builds, coverage and mutants | lint, elab and coverage passed, the tests gave 440 passed and the 6 listed known failures (`target_cycle_id`, `top_null_ungated`, `target_null_rms_e`, `target_null_bias`, `top_ecd_notch_stack3`, `top_xrate_cancel_first_5877`), and the mutants 68 passed, 0 failed: 513 passed, 6 failed and exit 0 in one run of `bash .ci/run` on a clean clone of commit `2f2adcb` with an empty HOME (the commits after it change the README only). Release 1.1: 452 passed, 3 failed (the known issues of then) | `bash .ci/run` |
+| cost of `bash .ci/run` on 8 cores | 20.2 minutes and 147.6 core-minutes over every step (budget: 45 minutes and 200 core-minutes); tests 139.0, mutants 7.7, the rest under 1 each, with no other load on the machine. Release 1.1: 34.3 minutes and 164.4 core-minutes beside `make targets` on four cores | `bash .ci/run` |
 | carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`, model; 10 combinations on the RTL) |
@@ -176,7 +176,7 @@ Targets).
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 68 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1, 6 over the mends of the cross-rate sets, the gate, the scheduler's late windows, the notch share and the handoff's distance): 59 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
-| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.2 % lines, 96.2 % branches (default build alone 97.1 % and 94.8 %, reduced alone 90.0 % and 83.8 %); every cover point of the plan reached, the signature switch flag among them, except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.2 % lines, 96.1 % branches (default build alone 97.1 % and 94.8 %, reduced alone 89.9 % and 83.7 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024), every output held to the 125 ps that every input assumes | 12 of 12 units meet every target, each on RTL that this commit keeps unchanged: every net routed, no router violation, no negative setup or hold slack at either corner, and every port bit with its own minimum and maximum delay. Thinnest setup 25.7 ps (`bg_track`, WC), thinnest hold 0.6 ps (`bg_acq`, BC). `bg_sched` met at its second attempt (15 um macro halo; the first left 3 router violations at a register file). Per-unit figures and the RTL commit of each layout in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 12 of 12 proved EQUIVALENT (exit 0); a copy of the `bg_null` netlist with one AND2 turned into an OR2 gave NOT-EQUIVALENT | `make equiv-pnr` |
 | gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of this change's RTL (770,236 cells) with all 4 records equal to the model's and to the RTL run's; 719,090 cycles in 1,288 s | `make netlist-sim` |
@@ -423,15 +423,12 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   in it. The mechanism and the
   model runs are in the verification plan, section "Bias under a nulled
   CW".
-- One clean-clone run of `bash .ci/run` took 222.6 core-minutes, over the
-  budget of 200 (tests 212.2), in 33.2 minutes on 8 cores. Release 1.1 took
-  164.4 beside other load here and 241 alone on another machine. This
-  release adds about 20 core-minutes of runs (nulling before lock, the notch
-  guard band, the gate at reset, the test gaps) and builds the plain
-  harnesses guided by a profile of two short runs (27 to 41 % less CPU per
-  run in three measured pairs, at about 7 more core-minutes of builds); the
-  runs were also cut where a case needed less. The profile's net gain over
-  the whole suite was not measured, and no further cut was made.
+- The CI budget is met by one clean-clone run of `bash .ci/run` on 8 cores
+  with nothing else running (147.6 core-minutes, 20.2 minutes); the run
+  before this change took 222.6 core-minutes beside other load, and release
+  1.1 took 241 alone on another machine, so the figure depends on the
+  machine and its load. A 2-core machine was not measured (about 74 minutes
+  of wall time at this CPU figure).
 - The accuracy figures of `make test` come from the reference model alone;
   the RTL runs a named subset of the same trials (46 of 298) record for
   record, and `make targets` (every trial on the RTL, about 350
