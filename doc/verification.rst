@@ -1999,7 +1999,11 @@ step. Its costliest runs were the harness builds (519 s and 536 s of CPU for
 the profiled plain harnesses, 461 s and 299 s for the coverage harnesses),
 the target subsets on the block (about 300 s each for the RMS, cycle and
 acquisition subsets) and ``top_acq_handoff`` on the coverage harness
-(344 s). The last
+(344 s). The clean-clone run of the tree with the mends of release 1.1's
+defects (commit ``2f2adcb``), alone on the machine with an empty HOME, took
+20.2 minutes on 8 cores and 147.6 core-minutes over every step: 139.0 for
+the tests of both builds (446 runs), 7.7 for the mutants (68 rows, four
+netlist proofs run again) and under 1 for every other step. The last
 clean-clone run of release 1.0, alone on the machine, took 13.3
 minutes on 8 cores and 94.6 core-minutes over every step (tests 91.9, mutants
 1.8, the rest under 1), within the budget of 45 minutes and 200
