@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <vector>
 
 #include "bg_model.h"
 
@@ -410,6 +411,12 @@ class BgNotch {
   // Per-notch phase, spread and curvature in 2^-24 turns for c, k, d (delay report)
   static void notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread,
                            int32_t* curve = nullptr);
+  // Report of one channel's running notches, cascade order, in 2^-16 samples
+  struct Sect {
+    int32_t c;
+    unsigned k, d;
+  };
+  static void channel_report(const std::vector<Sect>& set, int32_t* phase, int32_t* group);
 
  private:
   uint64_t n_ = 0;

@@ -100,6 +100,22 @@ void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, in
   if (curve) *curve = wrap24((ang[1][1] - ang[0][1]) + (ang[1][2] - ang[0][2]) - 2 * (ang[1][0] - ang[0][0]));
 }
 
+void BgNotch::channel_report(const std::vector<Sect>& set, int32_t* phase, int32_t* group) {
+  int64_t P = 0, G = 0, C = 0;
+  for (const Sect& n : set) {
+    int32_t ph, sp, cv;
+    notch_angles(n.c, n.k, n.d, &ph, &sp, &cv);
+    P += ph;
+    G += sp;
+    C += cv;
+  }
+
+  // phase at the tracking point: the phase at 100 kHz plus 133/8 of its curvature
+  const int64_t S = fshr((__int128)8 * P + (__int128)133 * C, 3);
+  *phase = int32_t(fshr((__int128)(-10) * S + 128, 8));
+  *group = int32_t(-4 * G);
+}
+
 void BgNotch::sample(const int16_t x[2], uint32_t ctrl, const uint32_t cfg[2][8], int16_t y[2]) {
   const int16_t x3[3] = {x[0], x[1], 0};
   uint32_t cfg3[3][8] = {};
@@ -209,21 +225,12 @@ void BgNotch::sample(const int16_t x[3], uint32_t ctrl, const uint32_t cfg[3][8]
   if (reported_) {
     BgNotchDly r;
     for (int l = 0; l < 3; l++) {
-      int64_t P = 0, G = 0, C = 0;
+      std::vector<Sect> set;
       for (int i = 0; i < 8; i++) {
         const Word w = decode(snap_ctrl_, snap_link_ ? snap_cfg_[0][i] : snap_cfg_[l][i]);
-        if (!w.en) continue;
-        int32_t ph, sp, cv;
-        notch_angles(cos_q15(f_[l][i] >> 16), w.k, w.d, &ph, &sp, &cv);
-        P += ph;
-        G += sp;
-        C += cv;
+        if (w.en) set.push_back({cos_q15(f_[l][i] >> 16), w.k, w.d});
       }
-
-      // phase at the tracking point: the phase at 100 kHz plus 133/8 of its curvature
-      const int64_t S = fshr((__int128)8 * P + (__int128)133 * C, 3);
-      r.phase[l] = int32_t(fshr((__int128)(-10) * S + 128, 8));
-      r.group[l] = int32_t(-4 * G);
+      channel_report(set, &r.phase[l], &r.group[l]);
     }
     report_ = r;
   }
