@@ -1,5 +1,6 @@
 // Frozen notches stepped across the eLoran carrier
 #include <algorithm>
+#include <complex>
 
 #include "tests.h"
 
@@ -284,6 +285,234 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
     expect(env, std::abs(r.ecd()) < 4000, m);
   }
   if (env.rtl()) fleet_finish(env, f);
+}
+
+// Eight frozen full notches in each loop on guard band edges, written before the converter runs, in
+// front of one noiseless station (GRI 4,240, 8 pulses at 320, 8,000 LSB) with a random bearing and a
+// tracking point anywhere in a carrier cycle. Two slots track it with matched bearing weights,
+// WEIGHT2 0, the recommended ECD weights and NW 8, one with the notch share of the set and one with
+// NS 0, each started up to 4 samples off the tracking point. +set+ picks the notches: lower (width 3
+// on LOW[3], the default), upper (width 3 on HIGH[3]) or mixed (notch i of width i on LOW[i]), and
+// +ns+ the share, which defaults to what dv/ecd/ecd_notch_fit.py gives for the set (17, 17 and 15).
+// Every run checks both loops' delay report against the model's rule for the set, the group delay
+// against the section's rule in floating point, the carrier TOA of both slots in every group from
+// +settle+ on (slot 1 against the nearest carrier cycle, since without the share its ECD may pick
+// another), and the cycle, slips and filtered ECD of the slot with the share. +runs+ (4) runs
+// follow one another, each from a reset with a seed of its own.
+namespace {
+struct StackNotch {
+  unsigned f0, width;
+};
+
+std::vector<StackNotch> stack_set(const std::string& name) {
+  std::vector<StackNotch> v;
+  for (unsigned i = 0; i < 8; i++) {
+    if (name == "lower") v.push_back({notch_guard_hold(6553, 3), 3});
+    if (name == "upper") v.push_back({notch_guard_hold(6554, 3), 3});
+    if (name == "mixed") v.push_back({notch_guard_hold(6553, i), i});
+  }
+  return v;
+}
+
+// Phase of a full-depth or mixed section in turns at f cycles per sample, in floating point from
+// c / 32768, r and g (notch section "Delay report")
+double section_turns(int32_t c, unsigned k, unsigned d, double f) {
+  const double r = 1.0 - std::ldexp(1.0, -int(k)), g = (d + 1) / 256.0, cw = c / 32768.0;
+  const std::complex<double> z1 = std::polar(1.0, -2 * bgsynth::kPi * f), z2 = z1 * z1;
+  const std::complex<double> den = 1.0 - 2.0 * r * cw * z1 + r * r * z2;
+  const std::complex<double> num = 1.0 - 2.0 * cw * z1 + z2;
+  return std::arg((den + g * (num - den)) / den) / (2 * bgsynth::kPi);
+}
+
+// Group delay of the set in samples: minus the phase slope across 0.1 +- 2^-11 cycles per sample
+double float_group(const std::vector<BgNotch::Sect>& set) {
+  const double step = std::ldexp(1.0, -11);
+  double spread = 0;
+  for (const BgNotch::Sect& n : set) {
+    double s = section_turns(n.c, n.k, n.d, 0.1 + step) - section_turns(n.c, n.k, n.d, 0.1 - step);
+    spread += s - std::round(s);
+  }
+  return -spread / (2 * step);
+}
+
+struct StackResult {
+  double worst[2] = {0, 0};
+  unsigned outside[2] = {0, 0}, measured[2] = {0, 0};
+};
+
+void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, unsigned ns, uint64_t seed,
+               double bound_ns, StackResult* out) {
+  const unsigned groups = unsigned(args.opt("groups", 24)), settle = unsigned(args.opt("settle", 12));
+  const double amplitude = 8000;
+  Rng rng(seed * 7919 + 5);
+  Fleet f;
+  f.sigma = 0;
+  f.adc_lat = 0;
+  env.adc().source = nullptr;
+  env.reset();
+  for (unsigned l = 0; l < 2; l++)
+    for (unsigned i = 0; i < 8; i++)
+      env.write(notch_cfg(l, i), 3u | (set[i].width << 4) | (255u << 8) | (set[i].f0 << 16), 0);
+  for (unsigned i = 0; i < 8; i++) env.write(notch_cfg(2, i), 0, 0);
+  env.write(kNotchCtrl, 0x91, 0);
+  bring_up(env, f.div, f.adc_lat, 0x10000000, 16);
+  env.sb().single_slot = false;
+  f.syn.reset(new bgsynth::Synth(seed));
+  const uint64_t base = start_ahead(env, 8000);
+
+  SlotCfg c;
+  c.gri = 4240;
+  c.pulses = 8;
+  c.spacing = 320;
+  c.bearing = 2 * bgsynth::kPi * rng.uniform();
+  bgsynth::Station st = station_for(c, amplitude);
+  st.first_toa = double(base) + 10 * rng.uniform();
+  double offset[2];
+  for (unsigned s = 0; s < 2; s++) {
+    SlotCfg sc = c;
+    sc.slot = s;
+    sc.ecd_exp = 0x01FA0000 | (uint32_t((s == 0 ? ns : 0) & 0x7F) << 25);
+    offset[s] = 8 * rng.uniform() - 4;
+    const double start = st.first_toa + offset[s];
+    sc.start = uint64_t(std::floor(start));
+    sc.start_frac = uint32_t(std::llround((start - std::floor(start)) * 4294967296.0) & 0xFFFFFFFFu);
+    f.add(sc, amplitude);
+    write_template(env, s, slot_template(sc.track_pt));
+  }
+  printf("notch_stack: seed %llu, bearing %.3f rad, tracking point %.4f samples into the run, starts %+.3f and "
+         "%+.3f samples off, NS %u and 0\n",
+         (unsigned long long)seed, c.bearing, st.first_toa - double(base), offset[0], offset[1], ns);
+
+  bgsynth::Synth* syn = f.syn.get();
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t* e) {
+    syn->sample(n, a, b, e);
+    if (e) *e = 0;
+  };
+  f.source.assign(2, int(syn->add(st)));
+  for (unsigned s = 0; s < 2; s++) {
+    write_slot_e(env, f.slots[s], true);
+    env.sb().expect[s] = SlotExpect{8, 0, false};
+  }
+  syn->set_noise(0, 0, 0);
+  const size_t from = env.sb().written.size();
+  Fleet* fp = &f;
+  Env* ep = &env;
+  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
+    size_t i = ep->sb().written.size() - 1;
+    fp->rec_start[i] = record_start(r, ep->strobes());
+    double e;
+    if (r.type() == 1 && r.slot() < 2 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
+      fp->rec_err[i] = e;
+  };
+  commit(env, f.mask());
+  fleet_run(env, f.mask(), groups, uint64_t(c.gri) * 32 * (groups + 4), "records of both slots");
+
+  // the report the model's rule gives for the set, and the group delay in floating point
+  std::vector<BgNotch::Sect> sects;
+  for (const StackNotch& n : set) sects.push_back({BgNotch::cos_q15(n.f0), n.width + 3, 255});
+  int32_t want_phase, want_group;
+  BgNotch::channel_report(sects, &want_phase, &want_group);
+  const double fgroup = float_group(sects);
+  printf("notch_stack: model report phase delay %d (%.4f samples), group delay %d (%.4f samples), float group "
+         "delay %.4f samples\n",
+         want_phase, want_phase / 65536.0, want_group, want_group / 65536.0, fgroup);
+  char m[240];
+  snprintf(m, sizeof m, "model group delay %.4f samples within 0.005 samples of the float rule's %.4f",
+           want_group / 65536.0, fgroup);
+  expect(env, std::fabs(want_group / 65536.0 - fgroup) <= 0.005, m);
+  if (env.rtl()) {
+    const int32_t p0 = int32_t(env.read(kNotchPhaseDly0)), p1 = int32_t(env.read(kNotchPhaseDly1));
+    const int32_t g0 = int32_t(env.read(kNotchGroupDly0)), g1 = int32_t(env.read(kNotchGroupDly1));
+    printf("notch_stack: block reports phase delays %d %d, group delays %d %d\n", p0, p1, g0, g1);
+    snprintf(m, sizeof m, "phase delays %d and %d reported, the model's rule gives %d", p0, p1, want_phase);
+    expect(env, p0 == want_phase && p1 == want_phase, m);
+    snprintf(m, sizeof m, "group delays %d and %d reported, the model's rule gives %d", g0, g1, want_group);
+    expect(env, g0 == want_group && g1 == want_group, m);
+  } else {
+    printf("notch_stack: model only, the delay registers are not read\n");
+  }
+
+  // carrier TOA of both slots from group `settle` on; cycle, slips and ECD of the slot with the share
+  unsigned k[2] = {0, 0}, slips = 0;
+  int bad_cycle = 0;
+  size_t last = SIZE_MAX;
+  Stats err[2];
+  for (size_t i = from; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() >= 2) continue;
+    const unsigned s = r.slot(), g = k[s]++;
+    double e = 0;
+    const bool known = fleet_err(f, i, &e);
+    printf("slot %u group %u: flags 0x%03x ECD %.0f ns cycle %d carrier TOA error %s%.2f ns\n", s, g, r.flags(),
+           r.ecd() / 4.0, r.cycle(), known ? "" : "(unknown) ", e);
+    if (s == 0) {
+      slips += (r.flags() & BgRecord::kSlip) ? 1 : 0;
+      last = i;
+    }
+    if (g < settle) continue;
+    // Without the share the ECD may choose another cycle, so the carrier of slot 1 is judged
+    // against the nearest carrier cycle of the station
+    if (s == 1) e -= 10000.0 * std::round(e / 10000.0);
+    out->measured[s]++;
+    if (s == 0 && r.cycle() != 0) bad_cycle++;
+    if (!known || std::fabs(e) > bound_ns) out->outside[s]++;
+    if (known) {
+      err[s].add(e);
+      out->worst[s] = std::max(out->worst[s], std::fabs(e));
+    }
+  }
+  for (unsigned s = 0; s < 2; s++) {
+    printf("notch_stack: slot %u (NS %u): %zu settled groups, carrier TOA mean %.2f ns RMS %.2f ns\n", s,
+           s == 0 ? ns : 0, err[s].n(), err[s].mean(), err[s].rms());
+    snprintf(m, sizeof m, "slot %u: %u records from group %u on, expected at least %u", s, out->measured[s],
+             settle, groups - settle);
+    expect(env, out->measured[s] >= groups - settle, m);
+  }
+  snprintf(m, sizeof m, "slot 0: %d settled records off the station's cycle and %u slips, expected none", bad_cycle,
+           slips);
+  expect(env, bad_cycle == 0 && slips == 0, m);
+  // ECD section, "Notch correction": Dn matches the fit's reading within Dw / 64 plus 2^-15 samples
+  const double dw = want_group / 65536.0, ecd_bound_ns = (dw / 64 + std::ldexp(1.0, -15)) * 1000;
+  if (last != SIZE_MAX) {
+    const BgRecord& r = env.sb().written[last];
+    snprintf(m, sizeof m, "slot 0: filtered ECD %.0f ns in its last record, expected within %.0f ns of 0 (Dw %.3f "
+             "samples)", r.ecd() / 4.0, ecd_bound_ns, dw);
+    expect(env, std::fabs(r.ecd() / 4.0) <= ecd_bound_ns, m);
+  } else {
+    expect(env, false, "records of slot 0");
+  }
+  if (env.rtl()) fleet_finish(env, f);
+  env.adc().source = nullptr;
+  env.sb().on_record = nullptr;
+}
+}  // namespace
+
+BG_TEST(top_notch_stack, 80000000) {
+  const std::string name = args.str("set", "lower");
+  const std::vector<StackNotch> set = stack_set(name);
+  if (set.size() != 8) throw std::runtime_error("unknown notch set " + name);
+  const unsigned ns = unsigned(args.opt("ns", name == "mixed" ? 15 : 17));
+  const unsigned runs = unsigned(args.opt("runs", 4));
+  // notch section, "Guard band": the bias target and 1 ns for each notch stacked on an edge
+  const double bound_ns = 5.0 + 1.0 * double(set.size());
+  StackResult total;
+  for (unsigned run = 0; run < runs; run++) {
+    StackResult r;
+    stack_run(env, args, set, ns, args.seed * 16 + run, bound_ns, &r);
+    for (unsigned s = 0; s < 2; s++) {
+      printf("notch_stack: run %u slot %u: worst carrier TOA error %.2f ns, %u of %u settled groups beyond %.1f ns\n",
+             run, s, r.worst[s], r.outside[s], r.measured[s], bound_ns);
+      total.worst[s] = std::max(total.worst[s], r.worst[s]);
+      total.outside[s] += r.outside[s];
+      total.measured[s] += r.measured[s];
+    }
+  }
+  for (unsigned s = 0; s < 2; s++) {
+    char m[200];
+    snprintf(m, sizeof m, "slot %u: %u of %u settled groups with the carrier TOA beyond %.1f ns (worst %.2f ns)", s,
+             total.outside[s], total.measured[s], bound_ns, total.worst[s]);
+    expect(env, total.outside[s] == 0 && total.measured[s] > 0, m);
+  }
 }
 
 }  // namespace bgtest
