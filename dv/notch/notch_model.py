@@ -37,6 +37,22 @@ REPORT_CONST = [(_q30(math.cos(2 * math.pi * f)), _q30(math.cos(4 * math.pi * f)
                  _q30(-math.sin(2 * math.pi * f)), _q30(-math.sin(4 * math.pi * f)))
                 for f in REPORT_FREQS]
 
+# Stack correction: a cubic in the phase, spread and curvature sums, taken over the channel and
+# removed for each notch alone, so a single notch keeps the second-order rule
+STACK_SHIFTS = (9, 4, 0)
+STACK_PAIRS = ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2))
+STACK_TRIPLES = ((0, 0, 0), (0, 0, 1), (0, 0, 2), (0, 1, 1), (0, 1, 2), (0, 2, 2), (1, 1, 1), (1, 1, 2),
+                 (1, 2, 2), (2, 2, 2))
+# Constants of the cubic in 2^-STACK_EXP turns, and the largest phase, spread and curvature of one
+# legal notch in 2^-24 turns
+STACK_EXP = 49
+STACK_TERM_MAX = (1590322, 41097, 1742)
+try:
+    from notch_stack_coef import PAIR_COEF as STACK_PAIR_COEF, TRIPLE_COEF as STACK_TRIPLE_COEF
+except ImportError:
+    STACK_PAIR_COEF = (0,) * 6
+    STACK_TRIPLE_COEF = (0,) * 10
+
 CORDIC_IN_W = 32
 CORDIC_ANGLE_W = 24
 CORDIC_ITER = 24
@@ -221,20 +237,44 @@ def section_delay(c, k, d):
     return ph, gd, cv
 
 
-def report(snap):
-    """snap[c][i] = (run, c, k, d): the delays of each channel in 2^-16 samples."""
+def stack_inputs(p, g, c):
+    return tuple(v >> s for v, s in zip((p, g, c), STACK_SHIFTS))
+
+
+def stack_cubic(terms, coef):
+    """Cubic of the stack correction at (phase, spread, curvature) in 2^-24 turns."""
+    pair_coef, triple_coef = coef
+    u = stack_inputs(*terms)
+    total = 0
+    for i, (a, b) in enumerate(STACK_PAIRS):
+        t = pair_coef[i] << 16
+        for j, (ta, tb, tc) in enumerate(STACK_TRIPLES):
+            if (ta, tb) == (a, b):
+                t += triple_coef[j] * u[tc]
+        total += u[a] * u[b] * (t >> 16)
+    return total
+
+
+def report(snap, coef=None):
+    """snap[c][i] = (run, c, k, d): the delays of each channel in 2^-16 samples. coef are the
+    constants of the stack correction, the committed ones unless given."""
+    if coef is None:
+        coef = (STACK_PAIR_COEF, STACK_TRIPLE_COEF)
     out = {}
     for chan, notches in enumerate(snap):
         phase = 0
         group = 0
         curve = 0
+        single = 0
         for run, c, k, d in notches:
             if run:
                 ph, gd, cv = section_delay(c, k, d)
                 phase += ph
                 group += gd
                 curve += cv
-        seen = (8 * phase + CURVE_WEIGHT * curve) >> 3
+                single += stack_cubic((ph, gd, cv), coef)
+        stack = stack_cubic((phase, group, curve), coef) - single
+        seen = (8 * phase + CURVE_WEIGHT * curve + (stack >> (STACK_EXP - 27))) >> 3
         out[f"phase_delay{chan}"] = (-10 * seen + 128) >> 8
         out[f"group_delay{chan}"] = -4 * group
     return out
