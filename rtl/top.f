@@ -9,7 +9,9 @@ rtl/notch/bg_notch_store.sv
 rtl/notch/bg_notch_lms.sv
 rtl/notch/bg_notch_cos.sv
 rtl/notch/bg_notch_sect.sv
+rtl/notch/bg_notch_stack_pkg.sv
 rtl/notch/bg_notch_poly.sv
+rtl/notch/bg_notch_cubic.sv
 rtl/notch/bg_notch_dly.sv
 rtl/notch/bg_notch.sv
 rtl/fe/bg_fe_dc.sv

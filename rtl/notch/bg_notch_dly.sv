@@ -3,8 +3,10 @@
 // sample either side, and one CORDIC turns each value into an angle. The group delay comes from
 // the angle difference across 2^-10 cycles per sample, so no division is needed. The phase delay
 // is the phase at 100 kHz plus a fixed multiple of its curvature across the three points, which
-// is the phase the tracking point sees through the pulse's spectrum. The results change
-// together at publish_i.
+// is the phase the tracking point sees through the pulse's spectrum, plus the stack correction:
+// the cubic of the channel's sums less the cubic of each notch alone, evaluated by bg_notch_cubic
+// as each notch's angles come in and for every channel at the end. The results change together
+// at publish_i.
 module bg_notch_dly
   import bg_notch_pkg::*;
 #(
@@ -29,6 +31,10 @@ module bg_notch_dly
   localparam int unsigned LoopEntries = NOTCHES * Loops;
   localparam int unsigned EntryW = $clog2(ENTRIES + 1);
   localparam int unsigned ChanW = 2;
+  localparam int unsigned CubicW = 52;
+  localparam int unsigned StackW = 56;
+  localparam int unsigned StackShift = 22;
+  localparam int unsigned SettleCycles = 3;
 
   // Job tag: channel and job number within the notch
   typedef struct packed {
@@ -36,13 +42,21 @@ module bg_notch_dly
     logic [2:0]       job;
   } tag_t;
 
+  // Cubic tag: channel, and the channel's sums rather than one notch
+  typedef struct packed {
+    logic [ChanW-1:0] chan;
+    logic             total;
+  } cubic_tag_t;
+
   typedef enum logic [2:0] {
     IDLE,
     FIND,
     PREP,
     LOAD,
     ISSUE,
-    FINISH
+    FINISH,
+    TOTAL,
+    SETTLE
   } state_e;
 
   state_e state_q;
@@ -160,6 +174,10 @@ module bg_notch_dly
 
   // Sequencer over running notches and their six jobs
   logic issue;
+  logic cubic_ready;
+  logic cubic_valid;
+  cubic_tag_t cubic_tag;
+  logic [1:0] settle_q;
 
   assign issue = req_valid_q && poly_ready;
 
@@ -207,8 +225,18 @@ module bg_notch_dly
             end
           end
         end
+        FINISH: begin
+          if (pending_q == '0 && cubic_ready) begin
+            state_q <= TOTAL;
+          end
+        end
+        TOTAL: begin
+          if (cubic_valid && cubic_tag.total && cubic_tag.chan == ChanW'(CHANS - 1)) begin
+            state_q <= SETTLE;
+          end
+        end
         default: begin
-          if (pending_q == '0) begin
+          if (settle_q == '0) begin
             state_q <= IDLE;
           end
         end
@@ -295,15 +323,125 @@ module bg_notch_dly
     end
   end
 
-  // Phase seen by the tracking point in 2^-27 turns, 8 P + 133 C, one stage ahead of
-  // publication. The sums are complete before publish_i, which comes at least 440 cycles after
-  // the last job with all 24 notches running.
+  // Cubic of each notch when its last angle is in, then of each channel's sums
+  logic cubic_req_valid;
+  logic cubic_accept;
+  logic total_wait_q;
+  logic [ChanW-1:0] total_chan_q;
+  logic signed [SumW-1:0] cubic_phase;
+  logic signed [SumW-1:0] cubic_spread;
+  logic signed [SumW-1:0] cubic_curve;
+  cubic_tag_t cubic_req_tag;
+  logic signed [CubicW-1:0] cubic_value;
+  logic notch_done;
+
+  assign notch_done = valid_a_q && tag_a_q.job == 3'd5;
+
+  always_comb begin
+    cubic_req_valid = notch_done;
+    cubic_phase = SumW'($signed(centre_q));
+    cubic_spread = SumW'($signed(spread));
+    cubic_curve = SumW'($signed(curve));
+    cubic_req_tag = '{chan: tag_a_q.chan, total: 1'b0};
+    if (state_q == TOTAL) begin
+      cubic_req_valid = !total_wait_q;
+      cubic_phase = '0;
+      cubic_spread = '0;
+      cubic_curve = '0;
+      for (int c = 0; c < CHANS; c++) begin
+        if (total_chan_q == ChanW'(c)) begin
+          cubic_phase  = phase_sum_q[c];
+          cubic_spread = group_sum_q[c];
+          cubic_curve  = curve_sum_q[c];
+        end
+      end
+      cubic_req_tag = '{chan: total_chan_q, total: 1'b1};
+    end
+  end
+
+  assign cubic_accept = cubic_req_valid && cubic_ready;
+
+  bg_notch_cubic #(
+      .IN_W (SumW),
+      .OUT_W(CubicW),
+      .TAG_T(cubic_tag_t)
+  ) u_cubic (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (cubic_req_valid),
+      .req_ready_o (cubic_ready),
+      .req_phase_i (cubic_phase),
+      .req_spread_i(cubic_spread),
+      .req_curve_i (cubic_curve),
+      .req_tag_i   (cubic_req_tag),
+      .rsp_valid_o (cubic_valid),
+      .rsp_value_o (cubic_value),
+      .rsp_tag_o   (cubic_tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_wait_q <= 1'b0;
+      total_chan_q <= '0;
+      settle_q     <= '0;
+    end else begin
+      if (state_q == IDLE) begin
+        total_chan_q <= '0;
+      end else if (cubic_valid && cubic_tag.total) begin
+        total_chan_q <= total_chan_q + ChanW'(1);
+      end
+      if (state_q == TOTAL && cubic_accept) begin
+        total_wait_q <= 1'b1;
+      end else if (cubic_valid) begin
+        total_wait_q <= 1'b0;
+      end
+      if (state_q != SETTLE) begin
+        settle_q <= 2'(SettleCycles - 1);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 2'd1;
+      end
+    end
+  end
+
+  // Cubic sums per channel, and the stack correction from them
+  logic signed [StackW-1:0] single_sum_q[CHANS];
+  logic signed [StackW-1:0] total_q[CHANS];
+  logic signed [StackW-1:0] stack_q[CHANS];
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == IDLE && start_i) begin
+      for (int c = 0; c < CHANS; c++) begin
+        single_sum_q[c] <= '0;
+        total_q[c] <= '0;
+      end
+    end else if (cubic_valid) begin
+      for (int c = 0; c < CHANS; c++) begin
+        if (cubic_tag.chan == ChanW'(c)) begin
+          if (cubic_tag.total) begin
+            total_q[c] <= StackW'(cubic_value);
+          end else begin
+            single_sum_q[c] <= single_sum_q[c] + StackW'(cubic_value);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CHANS; c++) begin
+      stack_q[c] <= total_q[c] - single_sum_q[c];
+    end
+  end
+
+  // Phase seen by the tracking point in 2^-27 turns, 8 P + 133 C + X / 2^22, two stages ahead
+  // of publication. SETTLE holds busy_o until both stages have taken the last cubic.
   logic signed [SeenW-1:0] seen_q[CHANS];
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < CHANS; l++) begin
       seen_q[l] <= (SeenW'(phase_sum_q[l]) <<< 3) + (SeenW'(curve_sum_q[l]) <<< 7) +
-          (SeenW'(curve_sum_q[l]) <<< 2) + SeenW'(curve_sum_q[l]);
+          (SeenW'(curve_sum_q[l]) <<< 2) + SeenW'(curve_sum_q[l]) +
+          SeenW'(stack_q[l] >>> StackShift);
     end
   end
 
@@ -338,6 +476,21 @@ module bg_notch_dly
   assign unused = ^{cordic_x, cordic_y, cordic_zero};
 
 `ifndef SYNTHESIS
+  // The cubic is free whenever a notch's angles are complete
+  a_cubic_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) notch_done |-> cubic_ready)
+  else $error("notch stack cubic busy when a notch completed");
+
+  // Stack correction fits the phase sum
+  for (genvar c = 0; c < CHANS; c++) begin : g_stack_range
+    a_stack_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      publish_i |-> (stack_q[c] >>> StackShift) == StackW'($signed(
+        SeenW'(stack_q[c] >>> StackShift)
+    )))
+    else $error("notch stack correction out of range");
+  end
+
   // A report ends before the next one is due
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == IDLE)
