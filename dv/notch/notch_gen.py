@@ -329,6 +329,31 @@ def link_segments(rng):
     return segs
 
 
+def stack_segments(rng):
+    """Frozen full notches stacked on guard-band edges, the longest stack corrections: eight of width 3
+    on LOW[3] in both loops, then equal stacks on other edges, every width on one edge, both edges
+    at once and lower depths, each held for two reports."""
+    raw = 1 / 65536
+    seg = Segment("stack", mode=1)
+    n = 600
+
+    def stack(widths, upper, depth=255):
+        return [word(frz=1, width=w, depth=depth, freq=(GUARD_HI[w] if u else GUARD_LO[w]) * raw)
+                for w, u in zip(widths, upper)]
+
+    sets = [
+        [stack([3] * 8, [0] * 8), stack([3] * 8, [0] * 8), [0] * 8],
+        [stack([4] * 8, [1] * 8), stack([5] * 8, [0] * 8), stack([4] * 8, [0] * 8)],
+        [stack(range(8), [0] * 8), stack(range(8), [1] * 8), stack([3] * 8, [0, 1] * 4)],
+        [stack([0] * 8, [0] * 8), stack([6] * 8, [1] * 8, 127), stack([2] * 8, [0] * 8, 191)],
+    ]
+    xs = [to16(pulses(4 * n, 6000) + rng.normal(0, 50, 4 * n)) for _ in range(3)]
+    for k, words in enumerate(sets):
+        seg.add(xs[0][k * n:(k + 1) * n], xs[1][k * n:(k + 1) * n], 1, 9, words)
+    seg.e = [(v, None) for v in xs[2]]
+    return [seg]
+
+
 def link_check(seg, bank, link, held, n):
     """With the link held since the previous sample the three channels run one filter."""
     if not (link and held):
@@ -407,6 +432,7 @@ def main():
     segs = segments(rng)
     e_channel(e_rng, segs)
     segs += link_segments(e_rng)
+    segs += stack_segments(np.random.default_rng(int(sys.argv[2]) + 2000))
     lines = []
     stats = {"linked": 0}
     for seg in segs:

@@ -248,6 +248,19 @@ module tb_notch #(
   int mode;
   int stall_left = 0;
   int held_off = 0;
+
+  // Longest delay report computation, from the rise of the unit's report busy to its fall
+  int report_run = 0;
+  int report_run_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) report_run <= 0;
+    else if (dut.report_busy) report_run <= report_run + 1;
+    else begin
+      if (report_run > report_run_max) report_run_max <= report_run;
+      report_run <= 0;
+    end
+  end
   always @(negedge clk) begin
     if (mode != 2) begin
       out_ready <= 1'b1;
@@ -471,6 +484,9 @@ module tb_notch #(
         NAME, first_cycle_accepts, interval_min, interval_max);
     if (interval_max > PassLimit || interval_max == 0) fail("a sample per DIV 32 is not sustained");
     $display("%s: %0d cycles with a sample held off by a full output FIFO", NAME, held_off);
+    $display("%s: longest delay report computation %0d cycles", NAME, report_run_max);
+    if (report_run_max == 0 || report_run_max >= ReportLatency)
+      fail("delay report computation not seen or not within the publication delay");
     if (segments < 10 || cuts < 2 || outputs_checked < 20000 || reports_checked < 50 ||
         reports_changed < 20 ||
         status_checked < 20000 || held_off == 0)
