@@ -102,16 +102,28 @@ def edge_notch(rng, width, upper, spread):
     return (edge + offset if upper else edge - offset, width + 3)
 
 
-def make_sets(seed, count):
-    """(kind, notches) with notches (theta, k, depth); kinds single, stack, mixed and random."""
+def make_sets(seed, count, bench=False):
+    """(kind, notches) with notches (theta, k, depth); kinds single, stack (equal notches on one edge),
+    both (equal notches on both edges of a width), mixed and random. With
+    bench, the mixed stacks of the tb_notch segment "stack" come first."""
     rng = np.random.default_rng(seed)
     sets = []
+    if bench:
+        sets.append(("mixed", [(LOW[w], w + 3, 255) for w in range(8)]))
+        sets.append(("mixed", [(HIGH[w], w + 3, 255) for w in range(8)]))
+        sets.append(("mixed", [(HIGH[3] if i % 2 else LOW[3], 6, 255) for i in range(8)]))
     for width in range(8):
         for upper in (0, 1):
             for depth in DEPTHS:
                 theta, k = edge_notch(rng, width, upper, 0)
                 for n in range(1, 9):
                     sets.append(("single" if n == 1 else "stack", [(theta, k, depth)] * n))
+    for width in range(8):
+        for depth in DEPTHS[:2]:
+            for low in range(1, 8):
+                for high in range(1, 9 - low):
+                    notches = [(LOW[width], width + 3, depth)] * low + [(HIGH[width], width + 3, depth)] * high
+                    sets.append(("both", notches))
     for _ in range(count):
         n = int(rng.integers(2, 9))
         one_side = rng.random() < 0.5
@@ -287,10 +299,10 @@ def main():
     if scene_new > BIAS_NS + PER_NOTCH_NS * len(scene):
         print(f"FAIL {NAME}: the stacked set is {scene_new:.2f} ns off")
         failures += 1
-    rows, worst_n, bad = check(truth, make_sets(23, 500), committed)
+    rows, worst_n, bad = check(truth, make_sets(23, 500, bench=True), committed)
     failures += bad
     print(" sets      count  before (ns)  with the correction (ns)")
-    for kind in ("single", "stack", "mixed", "random"):
+    for kind in ("single", "stack", "both", "mixed", "random"):
         count, old, new = rows[kind]
         print(f" {kind:8s} {count:6d}  {old:10.2f}  {new:10.2f}")
     print(" worst by notch count: " + ", ".join(f"{n} {worst_n[n]:.2f}" for n in sorted(worst_n)))

@@ -6,25 +6,25 @@ package bg_notch_stack_pkg;
   localparam int unsigned TRIPLES = 10;
 
   localparam logic signed [31:0] PAIR_COEF[PAIRS] = '{
-      -32'sd2484,
-      32'sd14515,
-      32'sd16892,
-      -32'sd776,
-      32'sd26195,
-      -32'sd10042
+      -32'sd3996,
+      32'sd13895,
+      32'sd17262,
+      -32'sd1105,
+      32'sd24671,
+      -32'sd5474
   };
 
   localparam logic signed [31:0] TRIPLE_COEF[TRIPLES] = '{
-      32'sd3972,
-      -32'sd15403,
-      32'sd3948,
-      32'sd12853,
-      32'sd104095,
-      32'sd128447,
-      -32'sd8439,
-      -32'sd5650,
-      -32'sd44564,
-      32'sd12636
+      -32'sd900,
+      -32'sd24668,
+      32'sd19639,
+      32'sd17118,
+      32'sd86012,
+      -32'sd53075,
+      -32'sd6273,
+      32'sd19602,
+      -32'sd22054,
+      32'sd28679
   };
 
 endpackage
