@@ -135,9 +135,23 @@ def check_adapted(rng):
 
 
 # Points of the report's phase curvature either side of 100 kHz, and the tolerance of the phase
-# delay, which carries the CORDIC's angle errors times the curvature weight
+# delay, which carries the CORDIC's angle errors times the curvature weight and the stack cubic
 WSIDE = 2 * np.pi * 2.0**-11
 PHASE_TOL = 2e-4
+
+
+def stack_cubic(terms):
+    """Float value of the report's stack cubic (unit section "Delay report") at phase, spread and
+    curvature in radians, in radians."""
+    u = [v / (2 * np.pi) * 2**24 / 2**shift for v, shift in zip(terms, nm.STACK_SHIFTS)]
+    total = 0.0
+    for i, (a, b) in enumerate(nm.STACK_PAIRS):
+        t = float(nm.STACK_PAIR_COEF[i])
+        for j, (ta, tb, tc) in enumerate(nm.STACK_TRIPLES):
+            if (ta, tb) == (a, b):
+                t += nm.STACK_TRIPLE_COEF[j] * u[tc] / 2**16
+        total += u[a] * u[b] * t
+    return total / 2**nm.STACK_EXP * 2 * np.pi
 
 
 def check_delay(rng):
@@ -169,18 +183,25 @@ def check_delay(rng):
             group = 0.0
             spread = 0.0
             closest = 1.0
+            slope = 0.0
+            single = 0.0
             for run, c, k, d in snap[loop]:
                 if not run:
                     continue
                 num, den = section_ba(c, k, d)
                 _, h = signal.freqz(num, den, worN=[w0, w0 + WSIDE, w0 - WSIDE])
                 _, gd = signal.group_delay((num, den), w=[w0])
-                phase += np.angle(h[0])
-                curve += np.angle(h[1]) + np.angle(h[2]) - 2 * np.angle(h[0])
+                terms = (np.angle(h[0]), np.angle(h[1]) - np.angle(h[2]),
+                         np.angle(h[1]) + np.angle(h[2]) - 2 * np.angle(h[0]))
+                phase += terms[0]
+                slope += terms[1]
+                curve += terms[2]
+                single += stack_cubic(terms)
                 group += gd[0]
                 spread += abs(gd[0])
                 closest = min(closest, abs(np.arccos(c / 32768.0) / (2 * np.pi) - 0.1))
-            tp = -(phase + nm.CURVE_WEIGHT / 8 * curve) / w0
+            stack = stack_cubic((phase, slope, curve)) - single
+            tp = -(phase + nm.CURVE_WEIGHT / 8 * curve + stack) / w0
             err_p = abs(rep[f"phase_delay{loop}"] / 65536 - tp)
             err_g = abs(rep[f"group_delay{loop}"] / 65536 - group)
             worst[0] = max(worst[0], err_p)
