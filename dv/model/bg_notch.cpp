@@ -41,6 +41,36 @@ const int64_t kRep[3][4] = {
     {866735017, 325532326, -633791697, -1023205849},
     {870607573, 338064124, -628461580, -1019134021},
 };
+
+// Stack correction: the cubic of a (phase, spread, curve) triple, in 2^-49 turns. Pair (a, b) of
+// the scaled values takes A and the terms B * u_c listed for it.
+struct CubicPair {
+  int a, b;
+  int64_t A;
+  int64_t B[3];
+  bool has[3];
+};
+const CubicPair kCubic[6] = {
+    {0, 0, -3996, {-900, -24668, 19639}, {true, true, true}},
+    {0, 1, 13895, {0, 17118, 86012}, {false, true, true}},
+    {0, 2, 17262, {0, 0, -53075}, {false, false, true}},
+    {1, 1, -1105, {0, -6273, 19602}, {false, true, true}},
+    {1, 2, 24671, {0, 0, -22054}, {false, false, true}},
+    {2, 2, -5474, {0, 0, 28679}, {false, false, true}},
+};
+
+__int128 cubic(int64_t p, int64_t g, int64_t c) {
+  const int64_t u[3] = {fshr(p, 9), fshr(g, 4), c};
+  __int128 f = 0;
+  for (const CubicPair& q : kCubic) {
+    __int128 acc = (__int128)q.A * 65536;
+    for (int k = 0; k < 3; k++)
+      if (q.has[k]) acc += (__int128)q.B[k] * u[k];
+    const __int128 t = acc >> 16;
+    f += (__int128)u[q.a] * u[q.b] * t;
+  }
+  return f;
+}
 }  // namespace
 
 BgNotch::BgNotch() { reset(); }
@@ -102,16 +132,20 @@ void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, in
 
 void BgNotch::channel_report(const std::vector<Sect>& set, int32_t* phase, int32_t* group) {
   int64_t P = 0, G = 0, C = 0;
+  __int128 single = 0;
   for (const Sect& n : set) {
     int32_t ph, sp, cv;
     notch_angles(n.c, n.k, n.d, &ph, &sp, &cv);
     P += ph;
     G += sp;
     C += cv;
+    single += cubic(ph, sp, cv);
   }
 
-  // phase at the tracking point: the phase at 100 kHz plus 133/8 of its curvature
-  const int64_t S = fshr((__int128)8 * P + (__int128)133 * C, 3);
+  // phase at the tracking point: the phase at 100 kHz plus 133/8 of its curvature, and the part of
+  // the stack's shift that no notch has alone
+  const __int128 X = cubic(P, G, C) - single;
+  const int64_t S = fshr((__int128)8 * P + (__int128)133 * C + (X >> 22), 3);
   *phase = int32_t(fshr((__int128)(-10) * S + 128, 8));
   *group = int32_t(-4 * G);
 }

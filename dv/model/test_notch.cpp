@@ -36,6 +36,27 @@ double phase_turns(int32_t c, unsigned k, unsigned d, double f) {
   return std::arg((D + g * (N - D)) / D) / (2 * kPi);
 }
 
+// Stack correction's cubic of a (phase, spread, curve) triple in turns, in floating point with the
+// constants of the delay report; returns turns
+double cubic_turns(double p, double g, double c) {
+  struct Pair {
+    int a, b;
+    double A, B[3];
+  };
+  static const Pair kPairs[6] = {
+      {0, 0, -3996, {-900, -24668, 19639}}, {0, 1, 13895, {0, 17118, 86012}}, {0, 2, 17262, {0, 0, -53075}},
+      {1, 1, -1105, {0, -6273, 19602}},     {1, 2, 24671, {0, 0, -22054}},     {2, 2, -5474, {0, 0, 28679}},
+  };
+  const double u[3] = {std::ldexp(p, 15), std::ldexp(g, 20), std::ldexp(c, 24)};
+  double f = 0;
+  for (const Pair& q : kPairs) {
+    double t = q.A;
+    for (int k = 0; k < 3; k++) t += q.B[k] * u[k] / 65536.0;
+    f += u[q.a] * u[q.b] * t;
+  }
+  return std::ldexp(f, -49);
+}
+
 }  // namespace
 
 int main() {
@@ -354,6 +375,12 @@ int main() {
         {{9830, 3, 127}, {13107, 7, 255}},
         {{2000, 1, 191}, {4000, 2, 255}, {10000, 0, 0}, {16000, 5, 255}, {20000, 4, 100}},
         {{30000, 6, 255}},
+        // stacks on guard band edges, where the stack correction is large
+        std::vector<Set>(8, Set{5740, 3, 255}),
+        std::vector<Set>(8, Set{7366, 3, 255}),
+        {{3856, 0, 255}, {4763, 1, 255}, {5376, 2, 255}, {5740, 3, 255}, {5923, 4, 255}, {6034, 5, 255},
+         {6080, 6, 255}, {6105, 7, 255}},
+        {{5376, 2, 255}, {5376, 2, 191}, {7729, 2, 255}, {7729, 2, 127}, {5923, 4, 255}, {7182, 4, 63}},
     };
     bool ok_p = true, ok_g = true;
     std::string worst;
@@ -365,7 +392,7 @@ int main() {
       }
       for (int n = 0; n < 256; n++) c.push(int16_t(n * 37 % 2000 - 1000));
       ck.expect(c.n.reported(), "report after sample 255");
-      double P = 0, Gs = 0, Cs = 0;
+      double P = 0, Gs = 0, Cs = 0, single = 0;
       for (const Set& s : sets[si]) {
         int32_t cq = BgNotch::cos_q15(s.f0);
         const double p0 = phase_turns(cq, s.w + 3, s.d, 0.1), p1 = phase_turns(cq, s.w + 3, s.d, 0.1 + 1.0 / 2048),
@@ -373,9 +400,20 @@ int main() {
         P += p0;
         Gs += p1 - p2;
         Cs += p1 + p2 - 2 * p0;
+        single += cubic_turns(p0, p1 - p2, p1 + p2 - 2 * p0);
       }
-      // the phase delay carries 133/8 of the phase curvature across +-2^-11 cycles per sample
-      const double pd = -10.0 * (P + 133.0 / 8.0 * Cs) * 65536.0, gd = -Gs / (2.0 / 2048.0) * 65536.0;
+      // the phase delay carries 133/8 of the phase curvature across +-2^-11 cycles per sample and the
+      // stack correction, the cubic of the sums less the cubics of the notches
+      const double x = cubic_turns(P, Gs, Cs) - single;
+      const double pd = -10.0 * (P + 133.0 / 8.0 * Cs + x) * 65536.0, gd = -Gs / (2.0 / 2048.0) * 65536.0;
+      printf("set %zu: %zu notches, stack correction %.2f ns of carrier TOA, report %d, float %.1f\n", si,
+             sets[si].size(), -10.0 * x * 1000.0, c.n.report().phase[0], pd);
+      if (sets[si].size() == 1) ck.expect(x == 0, "no stack correction for one notch");
+      // eight full notches of width 3 on LOW[3]: 91 ns more than the second-order rule, within 6.3 ns
+      if (si == 4)
+        ck.expect(std::fabs(std::fabs(x) * 10.0 * 1000.0 - 91.0) <= 6.3,
+                  "the stack correction of eight width-3 notches on LOW[3] near 91 ns: " +
+                      std::to_string(-10.0 * x * 1000.0) + " ns");
       for (int l = 0; l < 2; l++) {
         const BgNotchDly& r = c.n.report();
         if (std::fabs(r.phase[l] - pd) > 2e-4 * 65536 + 1) {
