@@ -297,8 +297,11 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
 // Every run checks both loops' delay report against the model's rule for the set, the group delay
 // against the section's rule in floating point, the carrier TOA of both slots in every group from
 // +settle+ on (slot 1 against the nearest carrier cycle, since without the share its ECD may pick
-// another), and the cycle, slips and filtered ECD of the slot with the share. +runs+ (4) runs
-// follow one another, each from a reset with a seed of its own.
+// another), and the cycle, slips and filtered ECD of the slot with the share. The gear of the
+// carrier loop ends at group 36, and a start 4 samples off still leaves 14 ns at group 64 and 4 ns
+// at group 96 (the loop equations of dv/track/loop_gains.py), so groups 96 to 103 are judged.
+// +runs+ (4) runs from +first+ (0) on follow one another, each from a reset with a seed of its own.
+// With +model_only the delay registers are not read, since the model does not answer them.
 namespace {
 struct StackNotch {
   unsigned f0, width;
@@ -342,7 +345,7 @@ struct StackResult {
 
 void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, unsigned ns, uint64_t seed,
                double bound_ns, StackResult* out) {
-  const unsigned groups = unsigned(args.opt("groups", 24)), settle = unsigned(args.opt("settle", 12));
+  const unsigned groups = unsigned(args.opt("groups", 104)), settle = unsigned(args.opt("settle", 96));
   const double amplitude = 8000;
   Rng rng(seed * 7919 + 5);
   Fleet f;
@@ -487,16 +490,16 @@ void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, u
 }
 }  // namespace
 
-BG_TEST(top_notch_stack, 80000000) {
+BG_TEST(top_notch_stack, 300000000) {
   const std::string name = args.str("set", "lower");
   const std::vector<StackNotch> set = stack_set(name);
   if (set.size() != 8) throw std::runtime_error("unknown notch set " + name);
   const unsigned ns = unsigned(args.opt("ns", name == "mixed" ? 15 : 17));
-  const unsigned runs = unsigned(args.opt("runs", 4));
+  const unsigned runs = unsigned(args.opt("runs", 4)), first = unsigned(args.opt("first", 0));
   // notch section, "Guard band": the bias target and 1 ns for each notch stacked on an edge
   const double bound_ns = 5.0 + 1.0 * double(set.size());
   StackResult total;
-  for (unsigned run = 0; run < runs; run++) {
+  for (unsigned run = first; run < first + runs; run++) {
     StackResult r;
     stack_run(env, args, set, ns, args.seed * 16 + run, bound_ns, &r);
     for (unsigned s = 0; s < 2; s++) {
