@@ -291,13 +291,15 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
 // front of one noiseless station (GRI 4,240, 8 pulses at 320, 8,000 LSB) with a random bearing and a
 // tracking point anywhere in a carrier cycle. Two slots track it with matched bearing weights,
 // WEIGHT2 0, the recommended ECD weights and NW 8, one with the notch share of the set and one with
-// NS 0, each started up to 4 samples off the tracking point. +set+ picks the notches: lower (width 3
+// NS 0, each started up to 4 samples off the tracking point. Without the share the ECD reads about
+// half the group delay (10.8 samples behind eight width-3 notches) and would move slot 1 a cycle
+// late, where the report, which describes the tracking point 30 us into the pulse, no longer holds.
+// Slot 1 therefore runs with its cycle decisions off (EN 0) and its filter running. +set+ picks the notches: lower (width 3
 // on LOW[3], the default), upper (width 3 on HIGH[3]) or mixed (notch i of width i on LOW[i]), and
 // +ns+ the share, which defaults to what dv/ecd/ecd_notch_fit.py gives for the set (17, 17 and 15).
 // Every run checks both loops' delay report against the model's rule for the set, the group delay
 // against the section's rule in floating point, the carrier TOA of both slots in every group from
-// +settle+ on (slot 1 against the nearest carrier cycle, since without the share its ECD may pick
-// another), and the cycle, slips and filtered ECD of the slot with the share. The gear of the
+// +settle+ on, the cycle field and slips of both, and the filtered ECD of the slot with the share. The gear of the
 // carrier loop ends at group 36, and a start 4 samples off still leaves 14 ns at group 64 and 4 ns
 // at group 96 (the loop equations of dv/track/loop_gains.py), so groups 96 to 103 are judged.
 // +runs+ (4) runs from +first+ (0) on follow one another, each from a reset with a seed of its own.
@@ -375,6 +377,7 @@ void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, u
     SlotCfg sc = c;
     sc.slot = s;
     sc.ecd_exp = 0x01FA0000 | (uint32_t((s == 0 ? ns : 0) & 0x7F) << 25);
+    if (s == 1) sc.ecd &= ~0x10u;  // EN 0
     offset[s] = 8 * rng.uniform() - 4;
     const double start = st.first_toa + offset[s];
     sc.start = uint64_t(std::floor(start));
@@ -436,8 +439,8 @@ void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, u
   }
 
   // carrier TOA of both slots from group `settle` on; cycle, slips and ECD of the slot with the share
-  unsigned k[2] = {0, 0}, slips = 0;
-  int bad_cycle = 0;
+  unsigned k[2] = {0, 0}, slips[2] = {0, 0};
+  int bad_cycle[2] = {0, 0};
   size_t last = SIZE_MAX;
   Stats err[2];
   for (size_t i = from; i < env.sb().written.size(); i++) {
@@ -448,16 +451,11 @@ void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, u
     const bool known = fleet_err(f, i, &e);
     printf("slot %u group %u: flags 0x%03x ECD %.0f ns cycle %d carrier TOA error %s%.2f ns\n", s, g, r.flags(),
            r.ecd() / 4.0, r.cycle(), known ? "" : "(unknown) ", e);
-    if (s == 0) {
-      slips += (r.flags() & BgRecord::kSlip) ? 1 : 0;
-      last = i;
-    }
+    slips[s] += (r.flags() & BgRecord::kSlip) ? 1 : 0;
+    if (s == 0) last = i;
     if (g < settle) continue;
-    // Without the share the ECD may choose another cycle, so the carrier of slot 1 is judged
-    // against the nearest carrier cycle of the station
-    if (s == 1) e -= 10000.0 * std::round(e / 10000.0);
     out->measured[s]++;
-    if (s == 0 && r.cycle() != 0) bad_cycle++;
+    if (r.cycle() != 0) bad_cycle[s]++;
     if (!known || std::fabs(e) > bound_ns) out->outside[s]++;
     if (known) {
       err[s].add(e);
@@ -470,17 +468,20 @@ void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, u
     snprintf(m, sizeof m, "slot %u: %u records from group %u on, expected at least %u", s, out->measured[s],
              settle, groups - settle);
     expect(env, out->measured[s] >= groups - settle, m);
+    snprintf(m, sizeof m, "slot %u: %d settled records off the station's cycle and %u slips, expected none", s,
+             bad_cycle[s], slips[s]);
+    expect(env, bad_cycle[s] == 0 && slips[s] == 0, m);
   }
-  snprintf(m, sizeof m, "slot 0: %d settled records off the station's cycle and %u slips, expected none", bad_cycle,
-           slips);
-  expect(env, bad_cycle == 0 && slips == 0, m);
-  // ECD section, "Notch correction": Dn matches the fit's reading within Dw / 64 plus 2^-15 samples
+  // ECD section: without notches the recommended weights read a noise-free delay of 0 as -0.2
+  // samples ("Reading range"), and with the share Dn matches the fit's reading within Dw / 64 plus
+  // 2^-15 samples ("Notch correction")
   const double dw = want_group / 65536.0, ecd_bound_ns = (dw / 64 + std::ldexp(1.0, -15)) * 1000;
+  const double ecd_plain_ns = -200;
   if (last != SIZE_MAX) {
     const BgRecord& r = env.sb().written[last];
-    snprintf(m, sizeof m, "slot 0: filtered ECD %.0f ns in its last record, expected within %.0f ns of 0 (Dw %.3f "
-             "samples)", r.ecd() / 4.0, ecd_bound_ns, dw);
-    expect(env, std::fabs(r.ecd() / 4.0) <= ecd_bound_ns, m);
+    snprintf(m, sizeof m, "slot 0: filtered ECD %.0f ns in its last record, expected within %.0f ns of %.0f ns (Dw "
+             "%.3f samples)", r.ecd() / 4.0, ecd_bound_ns, ecd_plain_ns, dw);
+    expect(env, std::fabs(r.ecd() / 4.0 - ecd_plain_ns) <= ecd_bound_ns, m);
   } else {
     expect(env, false, "records of slot 0");
   }
