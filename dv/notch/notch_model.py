@@ -37,21 +37,28 @@ REPORT_CONST = [(_q30(math.cos(2 * math.pi * f)), _q30(math.cos(4 * math.pi * f)
                  _q30(-math.sin(2 * math.pi * f)), _q30(-math.sin(4 * math.pi * f)))
                 for f in REPORT_FREQS]
 
-# Stack correction: a cubic in the phase, spread and curvature sums, taken over the channel and
-# removed for each notch alone, so a single notch keeps the second-order rule
-STACK_SHIFTS = (9, 4, 0)
-STACK_PAIRS = ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2))
-STACK_TRIPLES = ((0, 0, 0), (0, 0, 1), (0, 0, 2), (0, 1, 1), (0, 1, 2), (0, 2, 2), (1, 1, 1), (1, 1, 2),
-                 (1, 2, 2), (2, 2, 2))
-# Constants of the cubic in 2^-STACK_EXP turns, and the largest phase, spread and curvature of one
-# legal notch in 2^-24 turns
-STACK_EXP = 49
-STACK_TERM_MAX = (1590322, 41097, 1742)
+# Stack correction: a cubic in the phase, spread, curvature and log-magnitude spread sums, taken
+# over the channel and removed for each notch alone, so a single notch keeps the second-order rule
+STACK_VARS = 4
+STACK_SHIFTS = (9, 4, 0, 2)
+STACK_PAIRS = tuple((a, b) for a in range(STACK_VARS) for b in range(a, STACK_VARS))
+STACK_TRIPLES = tuple((a, b, c) for a in range(STACK_VARS) for b in range(a, STACK_VARS)
+                      for c in range(b, STACK_VARS))
+# Constants of the cubic in 2^-STACK_EXP turns, and the largest phase, spread and curvature (2^-24
+# turns) and log-magnitude spread (2^-20) of one legal notch
+STACK_EXP = 47
+STACK_TERM_MAX = (1590322, 41097, 1742, 7824)
 try:
     from notch_stack_coef import PAIR_COEF as STACK_PAIR_COEF, TRIPLE_COEF as STACK_TRIPLE_COEF
 except ImportError:
-    STACK_PAIR_COEF = (0,) * 6
-    STACK_TRIPLE_COEF = (0,) * 10
+    STACK_PAIR_COEF = (0,) * len(STACK_PAIRS)
+    STACK_TRIPLE_COEF = (0,) * len(STACK_TRIPLES)
+if len(STACK_PAIR_COEF) != len(STACK_PAIRS) or len(STACK_TRIPLE_COEF) != len(STACK_TRIPLES):
+    STACK_PAIR_COEF = (0,) * len(STACK_PAIRS)
+    STACK_TRIPLE_COEF = (0,) * len(STACK_TRIPLES)
+# Base-2 logarithm of a CORDIC magnitude in 2^-LOG_FRAC: table of log2(1 + j / 256)
+LOG_FRAC = 20
+LOG_TABLE = [int(math.floor(2**LOG_FRAC * math.log2(1 + j / 256) + 0.5)) for j in range(257)]
 
 CORDIC_IN_W = 32
 CORDIC_ANGLE_W = 24
@@ -107,10 +114,16 @@ def guard_hold(f, init, width):
 
 def cordic_angle(x, y):
     """Library CORDIC in vectoring mode at the report's parameters: the angle only."""
+    return cordic_vector(x, y)[0]
+
+
+def cordic_vector(x, y):
+    """Library CORDIC in vectoring mode at the report's parameters: the angle and the magnitude
+    output (rsp_x), which carries the CORDIC gain."""
     zw = CORDIC_ANGLE_W + CORDIC_ANGLE_GUARD
     cw = CORDIC_IN_W + 2 + CORDIC_GUARD
     if x == 0 and y == 0:
-        return 0
+        return 0, 0
     atan = []
     for i in range(CORDIC_ITER):
         t40 = math.floor(math.atan(2.0**-i) / (2 * math.pi) * 2**40 + 0.5)
@@ -129,7 +142,20 @@ def cordic_angle(x, y):
             xn, yn, z = xs + (ys >> i), ys - (xs >> i), z + atan[i]
         xs, ys = wrap(xn, cw), wrap(yn, cw)
         z &= (1 << zw) - 1
-    return ((z + (1 << (CORDIC_ANGLE_GUARD - 1))) >> CORDIC_ANGLE_GUARD) & ((1 << CORDIC_ANGLE_W) - 1)
+    angle = ((z + (1 << (CORDIC_ANGLE_GUARD - 1))) >> CORDIC_ANGLE_GUARD) & ((1 << CORDIC_ANGLE_W) - 1)
+    mag = wrap((xs + (1 << (CORDIC_GUARD - 1))) >> CORDIC_GUARD, CORDIC_IN_W + 2)
+    return angle, mag
+
+
+def log_mag(x):
+    """Base-2 logarithm of a positive magnitude in 2^-20, 0 for x <= 0."""
+    if x <= 0:
+        return 0
+    e = x.bit_length() - 1
+    y = x << (33 - e)
+    j = (y >> 25) & 255
+    p = (y >> 9) & 0xFFFF
+    return (e << LOG_FRAC) + LOG_TABLE[j] + (((LOG_TABLE[j + 1] - LOG_TABLE[j]) * p) >> 16)
 
 
 class Ctrl:
@@ -226,25 +252,31 @@ def poly(b, idx):
 
 
 def section_delay(c, k, d):
-    """Phase, spread and curvature terms of one notch in 2^-24 turns."""
+    """Phase, spread and curvature terms of one notch in 2^-24 turns, and its log-magnitude
+    spread in 2^-20."""
     den, num = coeffs(c, k, d)
     ang = []
+    mag = []
     for idx in range(3):
-        ang.append((cordic_angle(*poly(den, idx)), cordic_angle(*poly(num, idx))))
+        vd = cordic_vector(*poly(den, idx))
+        vn = cordic_vector(*poly(num, idx))
+        ang.append((vd[0], vn[0]))
+        mag.append((log_mag(vd[1]), log_mag(vn[1])))
     ph = wrap(ang[0][1] - ang[0][0], 24)
     gd = wrap((ang[1][1] - ang[1][0]) - (ang[2][1] - ang[2][0]), 24)
     cv = wrap((ang[1][1] - ang[1][0]) + (ang[2][1] - ang[2][0]) - 2 * (ang[0][1] - ang[0][0]), 24)
-    return ph, gd, cv
+    mg = (mag[1][1] - mag[1][0]) - (mag[2][1] - mag[2][0])
+    return ph, gd, cv, mg
 
 
-def stack_inputs(p, g, c):
-    return tuple(v >> s for v, s in zip((p, g, c), STACK_SHIFTS))
+def stack_inputs(terms):
+    return tuple(v >> s for v, s in zip(terms, STACK_SHIFTS))
 
 
 def stack_cubic(terms, coef):
-    """Cubic of the stack correction at (phase, spread, curvature) in 2^-24 turns."""
+    """Cubic of the stack correction at (phase, spread, curvature, log-magnitude spread)."""
     pair_coef, triple_coef = coef
-    u = stack_inputs(*terms)
+    u = stack_inputs(terms)
     total = 0
     for i, (a, b) in enumerate(STACK_PAIRS):
         t = pair_coef[i] << 16
@@ -265,15 +297,17 @@ def report(snap, coef=None):
         phase = 0
         group = 0
         curve = 0
+        slope = 0
         single = 0
         for run, c, k, d in notches:
             if run:
-                ph, gd, cv = section_delay(c, k, d)
-                phase += ph
-                group += gd
-                curve += cv
-                single += stack_cubic((ph, gd, cv), coef)
-        stack = stack_cubic((phase, group, curve), coef) - single
+                terms = section_delay(c, k, d)
+                phase += terms[0]
+                group += terms[1]
+                curve += terms[2]
+                slope += terms[3]
+                single += stack_cubic(terms, coef)
+        stack = stack_cubic((phase, group, curve, slope), coef) - single
         seen = (8 * phase + CURVE_WEIGHT * curve + (stack >> (STACK_EXP - 27))) >> 3
         out[f"phase_delay{chan}"] = (-10 * seen + 128) >> 8
         out[f"group_delay{chan}"] = -4 * group

@@ -142,8 +142,9 @@ PHASE_TOL = 2e-4
 
 def stack_cubic(terms):
     """Float value of the report's stack cubic (unit section "Delay report") at phase, spread and
-    curvature in radians, in radians."""
-    u = [v / (2 * np.pi) * 2**24 / 2**shift for v, shift in zip(terms, nm.STACK_SHIFTS)]
+    curvature in radians and the log2-magnitude spread, in radians."""
+    scale = (2**24 / (2 * np.pi),) * 3 + (2**nm.LOG_FRAC,)
+    u = [v * f / 2**shift for v, f, shift in zip(terms, scale, nm.STACK_SHIFTS)]
     total = 0.0
     for i, (a, b) in enumerate(nm.STACK_PAIRS):
         t = float(nm.STACK_PAIR_COEF[i])
@@ -170,8 +171,12 @@ def check_delay(rng):
                     f = 0.1 + float(rng.choice([-1, 1])) * float(rng.uniform(0.003, 0.01))
                 elif abs(f - 0.1) < 0.01:
                     f += 0.02
-                c = nm.cos_q15(int(round(f * 65536)))
-                snap[loop].append((int(rng.random() < 0.7), c, int(rng.integers(3, 11)),
+                k = int(rng.integers(3, 11))
+                theta = int(round(f * 65536))
+                # the bank holds every notch out of the guard band of its width
+                if GUARD_LO[k - 3] < theta < GUARD_HI[k - 3]:
+                    theta = GUARD_LO[k - 3] if theta < nm.BAND_SPLIT >> 16 else GUARD_HI[k - 3]
+                snap[loop].append((int(rng.random() < 0.7), nm.cos_q15(theta), k,
                                    int(rng.integers(0, 256))))
         rep = nm.report(snap)
         for loop in range(2):
@@ -183,6 +188,7 @@ def check_delay(rng):
             group = 0.0
             spread = 0.0
             closest = 1.0
+            spread_sum = 0.0
             slope = 0.0
             single = 0.0
             for run, c, k, d in snap[loop]:
@@ -192,15 +198,17 @@ def check_delay(rng):
                 _, h = signal.freqz(num, den, worN=[w0, w0 + WSIDE, w0 - WSIDE])
                 _, gd = signal.group_delay((num, den), w=[w0])
                 terms = (np.angle(h[0]), np.angle(h[1]) - np.angle(h[2]),
-                         np.angle(h[1]) + np.angle(h[2]) - 2 * np.angle(h[0]))
+                         np.angle(h[1]) + np.angle(h[2]) - 2 * np.angle(h[0]),
+                         np.log2(abs(h[1])) - np.log2(abs(h[2])))
                 phase += terms[0]
-                slope += terms[1]
+                spread_sum += terms[1]
                 curve += terms[2]
+                slope += terms[3]
                 single += stack_cubic(terms)
                 group += gd[0]
                 spread += abs(gd[0])
                 closest = min(closest, abs(np.arccos(c / 32768.0) / (2 * np.pi) - 0.1))
-            stack = stack_cubic((phase, slope, curve)) - single
+            stack = stack_cubic((phase, spread_sum, curve, slope)) - single
             tp = -(phase + nm.CURVE_WEIGHT / 8 * curve + stack) / w0
             err_p = abs(rep[f"phase_delay{loop}"] / 65536 - tp)
             err_g = abs(rep[f"group_delay{loop}"] / 65536 - group)

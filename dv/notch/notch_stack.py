@@ -31,9 +31,9 @@ import notch_model as nm  # noqa: E402
 
 NAME = "notch_stack"
 NS_PER_TURN = 10000.0
-# Tolerances of the unit section: a set within the bias target, any set within it plus 1 ns per notch
+# Tolerances of the unit section: one notch within 1 ns and the integer report's 0.1 ns, a set of
+# notches within the bias target
 BIAS_NS = 5.0
-PER_NOTCH_NS = 1.0
 SINGLE_NS = 1.1
 LOW = nm.GUARD_LOW
 HIGH = nm.GUARD_HIGH
@@ -82,7 +82,8 @@ class Truth:
         return np.angle((h @ self.weights) / self.reference) / (2 * np.pi)
 
     def terms(self, notch):
-        """Phase, spread and curvature of one notch in 2^-24 turns (model, with the CORDIC)."""
+        """Phase, spread and curvature of one notch in 2^-24 turns and its log-magnitude spread in
+        2^-20 (model, with the CORDIC)."""
         if notch not in self.delay:
             theta, k, depth = notch
             self.delay[notch] = nm.section_delay(nm.cos_q15(theta), k, depth)
@@ -150,8 +151,8 @@ def make_sets(seed, count, bench=False):
     return sets
 
 
-def scaled(p, g, c):
-    return nm.stack_inputs(p, g, c)
+def scaled(terms):
+    return nm.stack_inputs(terms)
 
 
 def monomials(u):
@@ -163,10 +164,10 @@ def monomials(u):
 
 def features(truth, notches):
     terms = [truth.terms(n) for n in notches]
-    total = [sum(t[i] for t in terms) for i in range(3)]
-    f = monomials(scaled(*total))
+    total = [sum(t[i] for t in terms) for i in range(nm.STACK_VARS)]
+    f = monomials(scaled(total))
     for t in terms:
-        f = f - monomials(scaled(*t))
+        f = f - monomials(scaled(t))
     return total, f
 
 
@@ -215,7 +216,7 @@ def quantize(sol):
 def t_bound(coef):
     """Largest |t| of any pair over every legal channel sum (8 times the largest term of one notch)."""
     pa, pb = coef
-    top = [abs(v) for v in scaled(8 * nm.STACK_TERM_MAX[0], 8 * nm.STACK_TERM_MAX[1], 8 * nm.STACK_TERM_MAX[2])]
+    top = [abs(v) for v in scaled([8 * v for v in nm.STACK_TERM_MAX])]
     worst = 0
     for i, (a, b) in enumerate(PAIRS):
         acc = abs(pa[i]) * 2**16
@@ -242,7 +243,7 @@ def check(truth, sets, coef):
         r[2] = max(r[2], err_new)
         n = len(notches)
         worst_n[n] = max(worst_n.get(n, 0.0), err_new)
-        limit = SINGLE_NS if n == 1 else BIAS_NS + PER_NOTCH_NS * n
+        limit = SINGLE_NS if n == 1 else BIAS_NS
         if err_new > limit:
             failures += 1
             if failures <= 10:
@@ -262,6 +263,13 @@ def write(coef):
     sv.append("")
     sv.append("  localparam logic signed [31:0] TRIPLE_COEF[TRIPLES] = '{")
     sv.append(",\n".join(f"      32'sd{v}" if v >= 0 else f"      -32'sd{-v}" for v in pb))
+    sv.append("  };")
+    sv.append("")
+    sv.append("  // log2(1 + j / 256) in 2^-20 for j = 0 .. 256")
+    sv.append(f"  localparam int unsigned LOG_ENTRIES = {len(nm.LOG_TABLE)};")
+    sv.append("")
+    sv.append("  localparam logic [20:0] LOG_TABLE[LOG_ENTRIES] = '{")
+    sv.append(",\n".join(f"      21'd{v}" for v in nm.LOG_TABLE))
     sv.append("  };")
     sv.append("")
     sv.append("endpackage")
@@ -296,7 +304,7 @@ def main():
     scene_old = float(np.abs(wrap(reported_turns(scene, ZERO) - seen)).max() * NS_PER_TURN)
     print(f"{NAME}: eight notches of width 3 at LOW[3], depth 255: {scene_old:.2f} ns before the "
           f"correction, {scene_new:.2f} ns with it")
-    if scene_new > BIAS_NS + PER_NOTCH_NS * len(scene):
+    if scene_new > BIAS_NS:
         print(f"FAIL {NAME}: the stacked set is {scene_new:.2f} ns off")
         failures += 1
     rows, worst_n, bad = check(truth, make_sets(23, 500, bench=True), committed)

@@ -1,7 +1,8 @@
-// Cubic of the notch report's stack correction at one (phase, spread, curvature) triple. The 22
-// products of the evaluation run one at a time on one 32 x 18-bit multiplier, each over two
-// cycles (product, then accumulation), so a request takes 45 cycles and the result waits in an
-// output register until the next request. The constants come from bg_notch_stack_pkg.
+// Cubic of the notch report's stack correction at one (phase, spread, curvature, log-magnitude
+// spread) point. The 40 products of the evaluation run one at a time on one 32 x 18-bit
+// multiplier, each over two cycles (product, then accumulation), so a request takes 81 cycles and
+// the result waits in an output register until the next request. The constants come from
+// bg_notch_stack_pkg.
 module bg_notch_cubic #(
     parameter int unsigned IN_W  = 28,
     parameter int unsigned OUT_W = 52,
@@ -14,6 +15,7 @@ module bg_notch_cubic #(
     input  logic signed [ IN_W-1:0] req_phase_i,
     input  logic signed [ IN_W-1:0] req_spread_i,
     input  logic signed [ IN_W-1:0] req_curve_i,
+    input  logic signed [ IN_W-1:0] req_slope_i,
     input  TAG_T                    req_tag_i,
     output logic                    rsp_valid_o,
     output logic signed [OUT_W-1:0] rsp_value_o,
@@ -27,10 +29,12 @@ module bg_notch_cubic #(
   localparam int unsigned YW = 18;
   localparam int unsigned ProdW = XW + YW;
   localparam int unsigned TermW = 36;
-  localparam int unsigned Ops = 22;
-  localparam int unsigned OpW = 5;
+  localparam int unsigned Vars = 4;
+  localparam int unsigned Ops = 40;
+  localparam int unsigned OpW = 6;
   localparam int unsigned PhaseShift = 9;
   localparam int unsigned SpreadShift = 4;
+  localparam int unsigned SlopeShift = 2;
   localparam int unsigned TermShift = 16;
 
   typedef enum logic [1:0] {
@@ -44,36 +48,54 @@ module bg_notch_cubic #(
     kind_e      kind;
     logic [1:0] x_sel;
     logic [1:0] y_sel;
-    logic [3:0] coef;
-    logic [2:0] pair;
+    logic [4:0] coef;
+    logic [3:0] pair;
   } op_t;
 
   // Program: for each pair (a, b) the triple products into t, then u_a u_b, then u_a u_b t.
-  // x_sel and y_sel name u0 to u2, coef the triple's constant and pair the pair's.
+  // x_sel and y_sel name u0 to u3, coef the triple's constant and pair the pair's.
   function automatic op_t program_op(logic [OpW-1:0] index);
     case (index)
-      5'd0:    return '{OP_FIRST, 2'd0, 2'd0, 4'd0, 3'd0};
-      5'd1:    return '{OP_TRIPLE, 2'd1, 2'd0, 4'd1, 3'd0};
-      5'd2:    return '{OP_TRIPLE, 2'd2, 2'd0, 4'd2, 3'd0};
-      5'd3:    return '{OP_PAIR, 2'd0, 2'd0, 4'd0, 3'd0};
-      5'd4:    return '{OP_SUM, 2'd0, 2'd0, 4'd0, 3'd0};
-      5'd5:    return '{OP_FIRST, 2'd1, 2'd0, 4'd3, 3'd1};
-      5'd6:    return '{OP_TRIPLE, 2'd2, 2'd0, 4'd4, 3'd1};
-      5'd7:    return '{OP_PAIR, 2'd0, 2'd1, 4'd0, 3'd1};
-      5'd8:    return '{OP_SUM, 2'd0, 2'd0, 4'd0, 3'd1};
-      5'd9:    return '{OP_FIRST, 2'd2, 2'd0, 4'd5, 3'd2};
-      5'd10:   return '{OP_PAIR, 2'd0, 2'd2, 4'd0, 3'd2};
-      5'd11:   return '{OP_SUM, 2'd0, 2'd0, 4'd0, 3'd2};
-      5'd12:   return '{OP_FIRST, 2'd1, 2'd0, 4'd6, 3'd3};
-      5'd13:   return '{OP_TRIPLE, 2'd2, 2'd0, 4'd7, 3'd3};
-      5'd14:   return '{OP_PAIR, 2'd1, 2'd1, 4'd0, 3'd3};
-      5'd15:   return '{OP_SUM, 2'd0, 2'd0, 4'd0, 3'd3};
-      5'd16:   return '{OP_FIRST, 2'd2, 2'd0, 4'd8, 3'd4};
-      5'd17:   return '{OP_PAIR, 2'd1, 2'd2, 4'd0, 3'd4};
-      5'd18:   return '{OP_SUM, 2'd0, 2'd0, 4'd0, 3'd4};
-      5'd19:   return '{OP_FIRST, 2'd2, 2'd0, 4'd9, 3'd5};
-      5'd20:   return '{OP_PAIR, 2'd2, 2'd2, 4'd0, 3'd5};
-      default: return '{OP_SUM, 2'd0, 2'd0, 4'd0, 3'd5};
+      6'd0:    return '{OP_FIRST, 2'd0, 2'd0, 5'd0, 4'd0};
+      6'd1:    return '{OP_TRIPLE, 2'd1, 2'd0, 5'd1, 4'd0};
+      6'd2:    return '{OP_TRIPLE, 2'd2, 2'd0, 5'd2, 4'd0};
+      6'd3:    return '{OP_TRIPLE, 2'd3, 2'd0, 5'd3, 4'd0};
+      6'd4:    return '{OP_PAIR, 2'd0, 2'd0, 5'd0, 4'd0};
+      6'd5:    return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd0};
+      6'd6:    return '{OP_FIRST, 2'd1, 2'd0, 5'd4, 4'd1};
+      6'd7:    return '{OP_TRIPLE, 2'd2, 2'd0, 5'd5, 4'd1};
+      6'd8:    return '{OP_TRIPLE, 2'd3, 2'd0, 5'd6, 4'd1};
+      6'd9:    return '{OP_PAIR, 2'd0, 2'd1, 5'd0, 4'd1};
+      6'd10:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd1};
+      6'd11:   return '{OP_FIRST, 2'd2, 2'd0, 5'd7, 4'd2};
+      6'd12:   return '{OP_TRIPLE, 2'd3, 2'd0, 5'd8, 4'd2};
+      6'd13:   return '{OP_PAIR, 2'd0, 2'd2, 5'd0, 4'd2};
+      6'd14:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd2};
+      6'd15:   return '{OP_FIRST, 2'd3, 2'd0, 5'd9, 4'd3};
+      6'd16:   return '{OP_PAIR, 2'd0, 2'd3, 5'd0, 4'd3};
+      6'd17:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd3};
+      6'd18:   return '{OP_FIRST, 2'd1, 2'd0, 5'd10, 4'd4};
+      6'd19:   return '{OP_TRIPLE, 2'd2, 2'd0, 5'd11, 4'd4};
+      6'd20:   return '{OP_TRIPLE, 2'd3, 2'd0, 5'd12, 4'd4};
+      6'd21:   return '{OP_PAIR, 2'd1, 2'd1, 5'd0, 4'd4};
+      6'd22:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd4};
+      6'd23:   return '{OP_FIRST, 2'd2, 2'd0, 5'd13, 4'd5};
+      6'd24:   return '{OP_TRIPLE, 2'd3, 2'd0, 5'd14, 4'd5};
+      6'd25:   return '{OP_PAIR, 2'd1, 2'd2, 5'd0, 4'd5};
+      6'd26:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd5};
+      6'd27:   return '{OP_FIRST, 2'd3, 2'd0, 5'd15, 4'd6};
+      6'd28:   return '{OP_PAIR, 2'd1, 2'd3, 5'd0, 4'd6};
+      6'd29:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd6};
+      6'd30:   return '{OP_FIRST, 2'd2, 2'd0, 5'd16, 4'd7};
+      6'd31:   return '{OP_TRIPLE, 2'd3, 2'd0, 5'd17, 4'd7};
+      6'd32:   return '{OP_PAIR, 2'd2, 2'd2, 5'd0, 4'd7};
+      6'd33:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd7};
+      6'd34:   return '{OP_FIRST, 2'd3, 2'd0, 5'd18, 4'd8};
+      6'd35:   return '{OP_PAIR, 2'd2, 2'd3, 5'd0, 4'd8};
+      6'd36:   return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd8};
+      6'd37:   return '{OP_FIRST, 2'd3, 2'd0, 5'd19, 4'd9};
+      6'd38:   return '{OP_PAIR, 2'd3, 2'd3, 5'd0, 4'd9};
+      default: return '{OP_SUM, 2'd0, 2'd0, 5'd0, 4'd9};
     endcase
   endfunction
 
@@ -87,8 +109,8 @@ module bg_notch_cubic #(
   logic [OpW-1:0] op_index_q;
   op_t op;
   kind_e op_kind_q;
-  logic [2:0] op_pair_q;
-  logic signed [UW-1:0] u_q[3];
+  logic [3:0] op_pair_q;
+  logic signed [UW-1:0] u_q[Vars];
   TAG_T tag_q;
   logic accept;
   logic last;
@@ -101,15 +123,18 @@ module bg_notch_cubic #(
   // Scaled inputs
   logic signed [IN_W-1:0] phase_scaled;
   logic signed [IN_W-1:0] spread_scaled;
+  logic signed [IN_W-1:0] slope_scaled;
 
   assign phase_scaled  = req_phase_i >>> PhaseShift;
   assign spread_scaled = req_spread_i >>> SpreadShift;
+  assign slope_scaled  = req_slope_i >>> SlopeShift;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
       u_q[0] <= UW'(phase_scaled);
       u_q[1] <= UW'(spread_scaled);
       u_q[2] <= UW'(req_curve_i);
+      u_q[3] <= UW'(slope_scaled);
       tag_q  <= req_tag_i;
     end
   end
@@ -222,6 +247,11 @@ module bg_notch_cubic #(
       UW'(req_curve_i)
   )))
   else $error("notch stack curvature sum out of range");
+  a_slope_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> slope_scaled == IN_W'($signed(
+      UW'(slope_scaled)
+  )))
+  else $error("notch stack magnitude sum out of range");
   a_term_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == PRODUCT && op.kind == OP_SUM |-> (term_q >>> TermShift) == TermW'(term_factor))

@@ -4,11 +4,12 @@
 // the angle difference across 2^-10 cycles per sample, so no division is needed. The phase delay
 // is the phase at 100 kHz plus a fixed multiple of its curvature across the three points, which
 // is the phase the tracking point sees through the pulse's spectrum, plus the stack correction:
-// the cubic of the channel's sums less the cubic of each notch alone, evaluated by bg_notch_cubic
-// as each notch's angles come in and for every channel at the end. The results change together
-// at publish_i.
+// the cubic of the channel's sums (with the spread of the log-magnitude from the CORDIC's
+// magnitudes) less the cubic of each notch alone, evaluated by bg_notch_cubic as each notch's
+// results come in and for every channel at the end. The results change together at publish_i.
 module bg_notch_dly
   import bg_notch_pkg::*;
+  import bg_notch_stack_pkg::*;
 #(
     parameter type         dly_t   = bg_pkg::bg_notch_dly_t,
     parameter int unsigned CHANS   = 2,
@@ -33,7 +34,11 @@ module bg_notch_dly
   localparam int unsigned ChanW = 2;
   localparam int unsigned CubicW = 52;
   localparam int unsigned StackW = 56;
-  localparam int unsigned StackShift = 22;
+  localparam int unsigned StackShift = 20;
+  localparam int unsigned MagW = 34;
+  localparam int unsigned ExpW = 6;
+  localparam int unsigned LogW = 26;
+  localparam int unsigned LogFrac = 20;
   localparam int unsigned SettleCycles = 3;
 
   // Job tag: channel and job number within the notch
@@ -178,6 +183,7 @@ module bg_notch_dly
   logic cubic_valid;
   cubic_tag_t cubic_tag;
   logic [1:0] settle_q;
+  logic log_valid_q[3];
 
   assign issue = req_valid_q && poly_ready;
 
@@ -226,7 +232,8 @@ module bg_notch_dly
           end
         end
         FINISH: begin
-          if (pending_q == '0 && cubic_ready) begin
+          if (pending_q == '0 && !log_valid_q[0] && !log_valid_q[1] && !log_valid_q[2] &&
+              cubic_ready) begin
             state_q <= TOTAL;
           end
         end
@@ -267,6 +274,7 @@ module bg_notch_dly
   logic signed [SumW-1:0] phase_sum_q[CHANS];
   logic signed [SumW-1:0] group_sum_q[CHANS];
   logic signed [SumW-1:0] curve_sum_q[CHANS];
+  logic signed [SumW-1:0] slope_sum_q[CHANS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,6 +291,84 @@ module bg_notch_dly
       if (!cordic_tag.job[0]) begin
         den_angle_q <= angle;
       end
+    end
+  end
+
+  // Base-2 logarithm of the magnitude: leading one, then the table with linear interpolation
+  // over the 16 bits below the table index
+  tag_t log_tag_q[3];
+  logic [ExpW-1:0] log_exp_q;
+  logic [7:0] log_index_q;
+  logic [15:0] log_frac_q;
+  logic log_zero_q;
+  logic [LogW-1:0] log_base_q;
+  logic [36:0] log_step_q;
+  logic [LogW-1:0] log_value_q;
+  logic [ExpW-1:0] lead;
+  logic [20:0] log_lower;
+  logic [20:0] log_upper;
+  logic [MagW-1:0] normal;
+
+  always_comb begin
+    lead = '0;
+    for (int b = 0; b < MagW - 1; b++) begin
+      if (cordic_x[b]) lead = ExpW'(b);
+    end
+  end
+
+  assign normal = MagW'(cordic_x) << (ExpW'(MagW - 1) - lead);
+  assign log_lower = LOG_TABLE[9'(log_index_q)];
+  assign log_upper = LOG_TABLE[9'(log_index_q)+9'd1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < 3; s++) log_valid_q[s] <= 1'b0;
+    end else begin
+      log_valid_q[0] <= cordic_valid;
+      log_valid_q[1] <= log_valid_q[0];
+      log_valid_q[2] <= log_valid_q[1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cordic_valid) begin
+      log_exp_q <= lead;
+      log_index_q <= normal[32:25];
+      log_frac_q <= normal[24:9];
+      log_zero_q <= cordic_x <= 0;
+      log_tag_q[0] <= cordic_tag;
+    end
+    if (log_valid_q[0]) begin
+      log_base_q   <= log_zero_q ? '0 : (LogW'(log_exp_q) << LogFrac) + LogW'(log_lower);
+      log_step_q   <= log_zero_q ? '0 : 37'(log_upper - log_lower) * 37'(log_frac_q);
+      log_tag_q[1] <= log_tag_q[0];
+    end
+    if (log_valid_q[1]) begin
+      log_value_q  <= log_base_q + LogW'(log_step_q >> 16);
+      log_tag_q[2] <= log_tag_q[1];
+    end
+  end
+
+  // Log-magnitude spread of the notch: numerator minus denominator above 100 kHz, less the same
+  // below
+  logic signed [SumW-1:0] slope_q;
+  logic signed [SumW-1:0] slope_next;
+  logic log_done;
+
+  always_comb begin
+    slope_next = slope_q;
+    unique case (log_tag_q[2].job)
+      3'd2, 3'd5: slope_next = slope_q - SumW'(log_value_q);
+      3'd3, 3'd4: slope_next = slope_q + SumW'(log_value_q);
+      default: slope_next = '0;
+    endcase
+  end
+
+  assign log_done = log_valid_q[2] && log_tag_q[2].job == 3'd5;
+
+  always_ff @(posedge clk_i) begin
+    if (log_valid_q[2]) begin
+      slope_q <= slope_next;
     end
   end
 
@@ -305,18 +391,26 @@ module bg_notch_dly
         phase_sum_q[c] <= '0;
         group_sum_q[c] <= '0;
         curve_sum_q[c] <= '0;
+        slope_sum_q[c] <= '0;
       end
-    end else if (valid_a_q) begin
-      if (tag_a_q.job == 3'd1) centre_q <= diff_q;
-      if (tag_a_q.job == 3'd3) upper_q <= diff_q;
-      for (int c = 0; c < CHANS; c++) begin
-        if (tag_a_q.chan == ChanW'(c)) begin
-          if (tag_a_q.job == 3'd1) begin
-            phase_sum_q[c] <= phase_sum_q[c] + SumW'($signed(diff_q));
-          end
-          if (tag_a_q.job == 3'd5) begin
-            group_sum_q[c] <= group_sum_q[c] + SumW'($signed(spread));
-            curve_sum_q[c] <= curve_sum_q[c] + SumW'($signed(curve));
+    end else begin
+      if (log_done) begin
+        for (int c = 0; c < CHANS; c++) begin
+          if (log_tag_q[2].chan == ChanW'(c)) slope_sum_q[c] <= slope_sum_q[c] + slope_next;
+        end
+      end
+      if (valid_a_q) begin
+        if (tag_a_q.job == 3'd1) centre_q <= diff_q;
+        if (tag_a_q.job == 3'd3) upper_q <= diff_q;
+        for (int c = 0; c < CHANS; c++) begin
+          if (tag_a_q.chan == ChanW'(c)) begin
+            if (tag_a_q.job == 3'd1) begin
+              phase_sum_q[c] <= phase_sum_q[c] + SumW'($signed(diff_q));
+            end
+            if (tag_a_q.job == 3'd5) begin
+              group_sum_q[c] <= group_sum_q[c] + SumW'($signed(spread));
+              curve_sum_q[c] <= curve_sum_q[c] + SumW'($signed(curve));
+            end
           end
         end
       end
@@ -331,28 +425,43 @@ module bg_notch_dly
   logic signed [SumW-1:0] cubic_phase;
   logic signed [SumW-1:0] cubic_spread;
   logic signed [SumW-1:0] cubic_curve;
+  logic signed [SumW-1:0] cubic_slope;
+  logic signed [SumW-1:0] notch_phase_q;
+  logic signed [SumW-1:0] notch_spread_q;
+  logic signed [SumW-1:0] notch_curve_q;
   cubic_tag_t cubic_req_tag;
   logic signed [CubicW-1:0] cubic_value;
   logic notch_done;
 
   assign notch_done = valid_a_q && tag_a_q.job == 3'd5;
 
+  always_ff @(posedge clk_i) begin
+    if (notch_done) begin
+      notch_phase_q  <= SumW'($signed(centre_q));
+      notch_spread_q <= SumW'($signed(spread));
+      notch_curve_q  <= SumW'($signed(curve));
+    end
+  end
+
   always_comb begin
-    cubic_req_valid = notch_done;
-    cubic_phase = SumW'($signed(centre_q));
-    cubic_spread = SumW'($signed(spread));
-    cubic_curve = SumW'($signed(curve));
-    cubic_req_tag = '{chan: tag_a_q.chan, total: 1'b0};
+    cubic_req_valid = log_done;
+    cubic_phase = notch_phase_q;
+    cubic_spread = notch_spread_q;
+    cubic_curve = notch_curve_q;
+    cubic_slope = slope_next;
+    cubic_req_tag = '{chan: log_tag_q[2].chan, total: 1'b0};
     if (state_q == TOTAL) begin
       cubic_req_valid = !total_wait_q;
       cubic_phase = '0;
       cubic_spread = '0;
       cubic_curve = '0;
+      cubic_slope = '0;
       for (int c = 0; c < CHANS; c++) begin
         if (total_chan_q == ChanW'(c)) begin
           cubic_phase  = phase_sum_q[c];
           cubic_spread = group_sum_q[c];
           cubic_curve  = curve_sum_q[c];
+          cubic_slope  = slope_sum_q[c];
         end
       end
       cubic_req_tag = '{chan: total_chan_q, total: 1'b1};
@@ -373,6 +482,7 @@ module bg_notch_dly
       .req_phase_i (cubic_phase),
       .req_spread_i(cubic_spread),
       .req_curve_i (cubic_curve),
+      .req_slope_i (cubic_slope),
       .req_tag_i   (cubic_req_tag),
       .rsp_valid_o (cubic_valid),
       .rsp_value_o (cubic_value),
@@ -471,14 +581,15 @@ module bg_notch_dly
 
   assign busy_o = state_q != IDLE;
 
-  // Magnitude outputs of the CORDIC are not used
+  // Residual and zero flag of the CORDIC, and the top and lowest bits of the normalized
+  // magnitude, are not used
   logic unused;
-  assign unused = ^{cordic_x, cordic_y, cordic_zero};
+  assign unused = ^{cordic_y, cordic_zero, normal[MagW-1], normal[8:0]};
 
 `ifndef SYNTHESIS
-  // The cubic is free whenever a notch's angles are complete
+  // The cubic is free whenever a notch's results are complete
   a_cubic_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) notch_done |-> cubic_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_done |-> cubic_ready)
   else $error("notch stack cubic busy when a notch completed");
 
   // Stack correction fits the phase sum
