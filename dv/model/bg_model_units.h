@@ -408,9 +408,10 @@ class BgNotch {
 
   static int32_t cos_table(unsigned j);  // T[j], j = 0 .. 256
   static int32_t cos_q15(unsigned theta);
-  // Per-notch phase, spread and curvature in 2^-24 turns for c, k, d (delay report)
+  // Per-notch phase, spread and curvature in 2^-24 turns for c, k, d, and the spread of the
+  // log-magnitude in 2^-20 (delay report)
   static void notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread,
-                           int32_t* curve = nullptr);
+                           int32_t* curve = nullptr, int64_t* slope = nullptr);
   // Report of one channel's running notches, cascade order, in 2^-16 samples
   struct Sect {
     int32_t c;

@@ -42,34 +42,48 @@ const int64_t kRep[3][4] = {
     {870607573, 338064124, -628461580, -1019134021},
 };
 
-// Stack correction: the cubic of a (phase, spread, curve) triple, in 2^-49 turns. Pair (a, b) of
-// the scaled values takes A and the terms B * u_c listed for it.
+// Stack correction: the cubic of a notch's or a channel's (phase, spread, curve, slope), in 2^-47
+// turns. Pair (a, b) of the scaled values takes A and the terms B * u_c listed for it (b <= c).
 struct CubicPair {
   int a, b;
   int64_t A;
-  int64_t B[3];
-  bool has[3];
+  int64_t B[4];
 };
-const CubicPair kCubic[6] = {
-    {0, 0, -3996, {-900, -24668, 19639}, {true, true, true}},
-    {0, 1, 13895, {0, 17118, 86012}, {false, true, true}},
-    {0, 2, 17262, {0, 0, -53075}, {false, false, true}},
-    {1, 1, -1105, {0, -6273, 19602}, {false, true, true}},
-    {1, 2, 24671, {0, 0, -22054}, {false, false, true}},
-    {2, 2, -5474, {0, 0, 28679}, {false, false, true}},
+const CubicPair kCubic[10] = {
+    {0, 0, -2194, {-22786, -7412, 11936, 86811}},
+    {0, 1, 1389, {0, 6596, 9871, 12763}},
+    {0, 2, 1694, {0, 0, -9639, 2018}},
+    {0, 3, 3164, {0, 0, 0, -107597}},
+    {1, 1, -33, {0, -124, 8348, -6271}},
+    {1, 2, 6382, {0, 0, -1764, -6072}},
+    {1, 3, 1726, {0, 0, 0, -5637}},
+    {2, 2, -252, {0, 0, -1233, 11095}},
+    {2, 3, -1293, {0, 0, 0, -9768}},
+    {3, 3, -1006, {0, 0, 0, 43177}},
 };
 
-__int128 cubic(int64_t p, int64_t g, int64_t c) {
-  const int64_t u[3] = {fshr(p, 9), fshr(g, 4), c};
+__int128 cubic(int64_t p, int64_t g, int64_t c, int64_t m) {
+  const int64_t u[4] = {fshr(p, 9), fshr(g, 4), c, fshr(m, 2)};
   __int128 f = 0;
   for (const CubicPair& q : kCubic) {
     __int128 acc = (__int128)q.A * 65536;
-    for (int k = 0; k < 3; k++)
-      if (q.has[k]) acc += (__int128)q.B[k] * u[k];
+    for (int k = q.b; k < 4; k++) acc += (__int128)q.B[k] * u[k];
     const __int128 t = acc >> 16;
     f += (__int128)u[q.a] * u[q.b] * t;
   }
   return f;
+}
+
+// base-2 logarithm in 2^-20 of a CORDIC magnitude, from the interpolated table L
+int64_t log_table(unsigned j) { return int64_t(std::floor(1048576.0 * std::log2(1.0 + j / 256.0) + 0.5)); }
+
+int64_t log2_q20(int64_t x) {
+  if (x <= 0) return 0;
+  int e = 63 - __builtin_clzll(uint64_t(x));
+  const uint64_t y = e <= 33 ? uint64_t(x) << (33 - e) : uint64_t(x) >> (e - 33);
+  const unsigned j = unsigned(y >> 25) & 255, p = unsigned(y >> 9) & 0xFFFF;
+  const int64_t l0 = log_table(j), l1 = log_table(j + 1);
+  return int64_t(e) * 1048576 + l0 + fshr((l1 - l0) * int64_t(p), 16);
 }
 }  // namespace
 
@@ -107,14 +121,15 @@ int32_t BgNotch::cos_q15(unsigned theta) {
   return theta < 16384 ? v : -v;
 }
 
-void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread, int32_t* curve) {
+void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, int32_t* spread, int32_t* curve,
+                           int64_t* slope) {
   const int64_t ck = int64_t(c) * 16384;
   const int64_t d1 = -ck + fshr(ck, k);
   const int64_t d2 = (int64_t(1) << 28) - (int64_t(1) << (29 - k)) + (int64_t(1) << (28 - 2 * k));
   const int64_t n1 = d1 - fshr((__int128)(d + 1) * c * 64, k);
   const int64_t n2 = d2 + int64_t(d + 1) * ((int64_t(1) << (21 - k)) - (int64_t(1) << (20 - 2 * k)));
   BgCordic cordic(32, 24, 24, 2, 4);
-  int64_t ang[2][3];
+  int64_t ang[2][3], mag[2][3];
   const int64_t b[2][2] = {{d1, d2}, {n1, n2}};
   for (int poly = 0; poly < 2; poly++)
     for (int idx = 0; idx < 3; idx++) {
@@ -123,29 +138,34 @@ void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, in
       const int64_t im = fshr((__int128)b[poly][0] * kRep[idx][2] + (__int128)b[poly][1] * kRep[idx][3] + (1 << 29), 30);
       BgCordicResult r = cordic.vector(re, im);
       ang[poly][idx] = r.zero ? 0 : int64_t(r.angle);
+      mag[poly][idx] = r.zero ? 0 : log2_q20(r.x);
     }
   auto wrap24 = [](int64_t v) { return int32_t(int64_t(uint64_t(v) << 40) >> 40); };
   *phase = wrap24(ang[1][0] - ang[0][0]);
   *spread = wrap24((ang[1][1] - ang[0][1]) - (ang[1][2] - ang[0][2]));
   if (curve) *curve = wrap24((ang[1][1] - ang[0][1]) + (ang[1][2] - ang[0][2]) - 2 * (ang[1][0] - ang[0][0]));
+  // spread of the log-magnitude, in which the CORDIC gain cancels
+  if (slope) *slope = (mag[1][1] - mag[0][1]) - (mag[1][2] - mag[0][2]);
 }
 
 void BgNotch::channel_report(const std::vector<Sect>& set, int32_t* phase, int32_t* group) {
-  int64_t P = 0, G = 0, C = 0;
+  int64_t P = 0, G = 0, C = 0, M = 0;
   __int128 single = 0;
   for (const Sect& n : set) {
     int32_t ph, sp, cv;
-    notch_angles(n.c, n.k, n.d, &ph, &sp, &cv);
+    int64_t sl;
+    notch_angles(n.c, n.k, n.d, &ph, &sp, &cv, &sl);
     P += ph;
     G += sp;
     C += cv;
-    single += cubic(ph, sp, cv);
+    M += sl;
+    single += cubic(ph, sp, cv, sl);
   }
 
   // phase at the tracking point: the phase at 100 kHz plus 133/8 of its curvature, and the part of
   // the stack's shift that no notch has alone
-  const __int128 X = cubic(P, G, C) - single;
-  const int64_t S = fshr((__int128)8 * P + (__int128)133 * C + (X >> 22), 3);
+  const __int128 X = cubic(P, G, C, M) - single;
+  const int64_t S = fshr((__int128)8 * P + (__int128)133 * C + (X >> 20), 3);
   *phase = int32_t(fshr((__int128)(-10) * S + 128, 8));
   *group = int32_t(-4 * G);
 }

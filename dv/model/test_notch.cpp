@@ -36,25 +36,36 @@ double phase_turns(int32_t c, unsigned k, unsigned d, double f) {
   return std::arg((D + g * (N - D)) / D) / (2 * kPi);
 }
 
-// Stack correction's cubic of a (phase, spread, curve) triple in turns, in floating point with the
-// constants of the delay report; returns turns
-double cubic_turns(double p, double g, double c) {
+// Log2 of the magnitude of a mixed section at f cycles per sample, in floating point
+double section_log2(int32_t c, unsigned k, unsigned d, double f) {
+  const double cc = c / 32768.0, r = 1.0 - std::ldexp(1.0, -int(k)), g = (d + 1) / 256.0;
+  const std::complex<double> z1 = std::polar(1.0, -2 * kPi * f), z2 = z1 * z1;
+  const std::complex<double> N = 1.0 - 2 * cc * z1 + z2, D = 1.0 - 2 * r * cc * z1 + r * r * z2;
+  return std::log2(std::abs((D + g * (N - D)) / D));
+}
+
+// Stack correction's cubic of (phase, spread, curve) in turns and the log2-magnitude spread, in
+// floating point with the constants of the delay report; returns turns
+double cubic_turns(double p, double g, double c, double m) {
   struct Pair {
     int a, b;
-    double A, B[3];
+    double A, B[4];
   };
-  static const Pair kPairs[6] = {
-      {0, 0, -3996, {-900, -24668, 19639}}, {0, 1, 13895, {0, 17118, 86012}}, {0, 2, 17262, {0, 0, -53075}},
-      {1, 1, -1105, {0, -6273, 19602}},     {1, 2, 24671, {0, 0, -22054}},     {2, 2, -5474, {0, 0, 28679}},
+  static const Pair kPairs[10] = {
+      {0, 0, -2194, {-22786, -7412, 11936, 86811}}, {0, 1, 1389, {0, 6596, 9871, 12763}},
+      {0, 2, 1694, {0, 0, -9639, 2018}},            {0, 3, 3164, {0, 0, 0, -107597}},
+      {1, 1, -33, {0, -124, 8348, -6271}},          {1, 2, 6382, {0, 0, -1764, -6072}},
+      {1, 3, 1726, {0, 0, 0, -5637}},               {2, 2, -252, {0, 0, -1233, 11095}},
+      {2, 3, -1293, {0, 0, 0, -9768}},              {3, 3, -1006, {0, 0, 0, 43177}},
   };
-  const double u[3] = {std::ldexp(p, 15), std::ldexp(g, 20), std::ldexp(c, 24)};
+  const double u[4] = {std::ldexp(p, 15), std::ldexp(g, 20), std::ldexp(c, 24), std::ldexp(m, 18)};
   double f = 0;
   for (const Pair& q : kPairs) {
     double t = q.A;
-    for (int k = 0; k < 3; k++) t += q.B[k] * u[k] / 65536.0;
+    for (int k = q.b; k < 4; k++) t += q.B[k] * u[k] / 65536.0;
     f += u[q.a] * u[q.b] * t;
   }
-  return std::ldexp(f, -49);
+  return std::ldexp(f, -47);
 }
 
 }  // namespace
@@ -392,7 +403,7 @@ int main() {
       }
       for (int n = 0; n < 256; n++) c.push(int16_t(n * 37 % 2000 - 1000));
       ck.expect(c.n.reported(), "report after sample 255");
-      double P = 0, Gs = 0, Cs = 0, single = 0;
+      double P = 0, Gs = 0, Cs = 0, Ms = 0, single = 0;
       for (const Set& s : sets[si]) {
         int32_t cq = BgNotch::cos_q15(s.f0);
         const double p0 = phase_turns(cq, s.w + 3, s.d, 0.1), p1 = phase_turns(cq, s.w + 3, s.d, 0.1 + 1.0 / 2048),
@@ -400,18 +411,20 @@ int main() {
         P += p0;
         Gs += p1 - p2;
         Cs += p1 + p2 - 2 * p0;
-        single += cubic_turns(p0, p1 - p2, p1 + p2 - 2 * p0);
+        const double m = section_log2(cq, s.w + 3, s.d, 0.1 + 1.0 / 2048) - section_log2(cq, s.w + 3, s.d, 0.1 - 1.0 / 2048);
+        Ms += m;
+        single += cubic_turns(p0, p1 - p2, p1 + p2 - 2 * p0, m);
       }
       // the phase delay carries 133/8 of the phase curvature across +-2^-11 cycles per sample and the
       // stack correction, the cubic of the sums less the cubics of the notches
-      const double x = cubic_turns(P, Gs, Cs) - single;
+      const double x = cubic_turns(P, Gs, Cs, Ms) - single;
       const double pd = -10.0 * (P + 133.0 / 8.0 * Cs + x) * 65536.0, gd = -Gs / (2.0 / 2048.0) * 65536.0;
       printf("set %zu: %zu notches, stack correction %.2f ns of carrier TOA, report %d, float %.1f\n", si,
              sets[si].size(), -10.0 * x * 1000.0, c.n.report().phase[0], pd);
       if (sets[si].size() == 1) ck.expect(x == 0, "no stack correction for one notch");
-      // eight full notches of width 3 on LOW[3]: 91 ns more than the second-order rule, within 6.3 ns
+      // eight full notches of width 3 on LOW[3]: 91 ns more than the second-order rule, within 3.5 ns
       if (si == 4)
-        ck.expect(std::fabs(std::fabs(x) * 10.0 * 1000.0 - 91.0) <= 6.3,
+        ck.expect(std::fabs(std::fabs(x) * 10.0 * 1000.0 - 91.0) <= 3.5,
                   "the stack correction of eight width-3 notches on LOW[3] near 91 ns: " +
                       std::to_string(-10.0 * x * 1000.0) + " ns");
       for (int l = 0; l < 2; l++) {
