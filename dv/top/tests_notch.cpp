@@ -300,8 +300,9 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
 // Every run checks both loops' delay report against the model's rule for the set, the group delay
 // against the section's rule in floating point, the carrier TOA of both slots in every group from
 // +settle+ on, the cycle field and slips of both, and the filtered ECD of the slot with the share. The gear of the
-// carrier loop ends at group 36, and a start 4 samples off still leaves 14 ns at group 64 and 4 ns
-// at group 96 (the loop equations of dv/track/loop_gains.py), so groups 96 to 103 are judged.
+// carrier loop ends at group 36, and a start 4 samples off still leaves 14 ns at group 64, 4 ns at
+// group 96 and 2 ns at group 112 (the loop equations of dv/track/loop_gains.py), so groups 112 to
+// 127 are judged.
 // +runs+ (4) runs from +first+ (0) on follow one another, each from a reset with a seed of its own.
 // With +model_only the delay registers are not read, since the model does not answer them.
 namespace {
@@ -347,7 +348,7 @@ struct StackResult {
 
 void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, unsigned ns, uint64_t seed,
                double bound_ns, StackResult* out) {
-  const unsigned groups = unsigned(args.opt("groups", 104)), settle = unsigned(args.opt("settle", 96));
+  const unsigned groups = unsigned(args.opt("groups", 128)), settle = unsigned(args.opt("settle", 112));
   const double amplitude = 8000;
   Rng rng(seed * 7919 + 5);
   Fleet f;
@@ -497,8 +498,9 @@ BG_TEST(top_notch_stack, 300000000) {
   if (set.size() != 8) throw std::runtime_error("unknown notch set " + name);
   const unsigned ns = unsigned(args.opt("ns", name == "mixed" ? 15 : 17));
   const unsigned runs = unsigned(args.opt("runs", 4)), first = unsigned(args.opt("first", 0));
-  // notch section, "Guard band": the bias target and 1 ns for each notch stacked on an edge
-  const double bound_ns = 5.0 + 1.0 * double(set.size());
+  // notch section, "Guard band": with the stack correction every set checked lies inside the 5 ns
+  // bias target
+  const double bound_ns = args.opt("bound_ps", 5000) / 1000.0;
   StackResult total;
   for (unsigned run = first; run < first + runs; run++) {
     StackResult r;
