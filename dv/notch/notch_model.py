@@ -287,6 +287,21 @@ def stack_cubic(terms, coef):
     return total
 
 
+def stack_float(terms):
+    """Float value of the stack cubic in turns, at phase, spread and curvature in turns and the
+    log2-magnitude spread, for the float checks of the rule."""
+    scale = (2**24,) * 3 + (2**LOG_FRAC,)
+    u = [v * f / 2**shift for v, f, shift in zip(terms, scale, STACK_SHIFTS)]
+    total = 0.0
+    for i, (a, b) in enumerate(STACK_PAIRS):
+        t = float(STACK_PAIR_COEF[i])
+        for j, (ta, tb, tc) in enumerate(STACK_TRIPLES):
+            if (ta, tb) == (a, b):
+                t += STACK_TRIPLE_COEF[j] * u[tc] / 2**16
+        total += u[a] * u[b] * t
+    return total / 2**STACK_EXP
+
+
 def report(snap, coef=None):
     """snap[c][i] = (run, c, k, d): the delays of each channel in 2^-16 samples. coef are the
     constants of the stack correction, the committed ones unless given."""

@@ -141,18 +141,9 @@ PHASE_TOL = 2e-4
 
 
 def stack_cubic(terms):
-    """Float value of the report's stack cubic (unit section "Delay report") at phase, spread and
-    curvature in radians and the log2-magnitude spread, in radians."""
-    scale = (2**24 / (2 * np.pi),) * 3 + (2**nm.LOG_FRAC,)
-    u = [v * f / 2**shift for v, f, shift in zip(terms, scale, nm.STACK_SHIFTS)]
-    total = 0.0
-    for i, (a, b) in enumerate(nm.STACK_PAIRS):
-        t = float(nm.STACK_PAIR_COEF[i])
-        for j, (ta, tb, tc) in enumerate(nm.STACK_TRIPLES):
-            if (ta, tb) == (a, b):
-                t += nm.STACK_TRIPLE_COEF[j] * u[tc] / 2**16
-        total += u[a] * u[b] * t
-    return total / 2**nm.STACK_EXP * 2 * np.pi
+    """Float stack cubic in radians at phase, spread and curvature in radians and the log2-magnitude
+    spread."""
+    return nm.stack_float([v / (2 * np.pi) for v in terms[:3]] + [terms[3]]) * 2 * np.pi
 
 
 def check_delay(rng):

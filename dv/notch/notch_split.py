@@ -7,7 +7,8 @@ notch bank, then a floating-point front end and the slot's 64-tap template. For 
 phase of the combined point 8 against the clean station is turned into ns and split by replaying
 the station and the tone through float sections with the recorded frequencies:
   dispersion the pulse through frozen notches against one phase correction at 100 kHz,
-  curvature  what the report's curvature term takes off it, in float from the latched coefficients,
+  curvature  what the report's curvature term and stack correction take off it, in float from the
+             latched coefficients,
   report     reported phase delay against the float value of its rule for the latched coefficients,
   moving     the notches moving inside the group,
   leak       the tone that passes the notches,
@@ -121,20 +122,36 @@ def replay(x, cosines):
     return y
 
 
-def section_phase(c, f):
+def section_response(c, f):
     z = np.exp(-2j * math.pi * f)
-    return np.angle((1 - 2 * c * z + z * z) / (1 - 2 * R * c * z + R * R * z * z))
+    return (1 - 2 * c * z + z * z) / (1 - 2 * R * c * z + R * R * z * z)
+
+
+def section_phase(c, f):
+    return np.angle(section_response(c, f))
 
 
 def exact_phase(cosines, curvature=False):
-    """Phase delay of the float cascade at 100 kHz in samples, with the report's curvature term."""
+    """Phase delay of the float cascade at 100 kHz in samples, with the report's curvature term
+    and stack correction."""
     total = 0.0
+    sums = np.zeros(4)
+    single = 0.0
     for c in cosines:
         centre = section_phase(c, 0.1)
         total += centre
         if curvature:
-            side = section_phase(c, 0.1 + 2.0**-11) + section_phase(c, 0.1 - 2.0**-11)
+            upper = section_response(c, 0.1 + 2.0**-11)
+            lower = section_response(c, 0.1 - 2.0**-11)
+            side = np.angle(upper) + np.angle(lower)
             total += nm.CURVE_WEIGHT / 8 * (side - 2 * centre)
+            terms = np.array([centre / (2 * math.pi), (np.angle(upper) - np.angle(lower)) / (2 * math.pi),
+                              (side - 2 * centre) / (2 * math.pi),
+                              np.log2(abs(upper)) - np.log2(abs(lower))])
+            sums += terms
+            single += nm.stack_float(terms)
+    if curvature:
+        total += (nm.stack_float(sums) - single) * 2 * math.pi
     return -total / (2 * math.pi * 0.1)
 
 
