@@ -150,11 +150,26 @@ module bg_notch_cubic #(
 
   assign term_factor = YW'(term_q >>> TermShift);
 
+  // Constants selected by comparison, so that no index passes the end of a table
+  logic signed [YW-1:0] triple_value;
+  logic signed [  31:0] pair_value;
+
+  always_comb begin
+    triple_value = '0;
+    for (int k = 0; k < TRIPLES; k++) begin
+      if (op.coef == 5'(k)) triple_value = YW'(TRIPLE_COEF[k]);
+    end
+    pair_value = '0;
+    for (int k = 0; k < PAIRS; k++) begin
+      if (op_pair_q == 4'(k)) pair_value = PAIR_COEF[k];
+    end
+  end
+
   always_comb begin
     unique case (op.kind)
       OP_FIRST, OP_TRIPLE: begin
         x = XW'(u_q[op.x_sel]);
-        y = YW'(TRIPLE_COEF[op.coef]);
+        y = triple_value;
       end
       OP_PAIR: begin
         x = XW'(u_q[op.x_sel]);
@@ -178,7 +193,7 @@ module bg_notch_cubic #(
   // Accumulation
   logic signed [TermW-1:0] pair_base;
 
-  assign pair_base = TermW'(PAIR_COEF[op_pair_q]) <<< TermShift;
+  assign pair_base = TermW'(pair_value) <<< TermShift;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
