@@ -273,7 +273,7 @@ module bg_notch
   logic publish;
   logic [PublishW-1:0] publish_timer_q;
 
-  // The report is computed in at most 3,811 cycles with all 24 notches running but is published
+  // The report is computed in at most 3,957 cycles with all 24 notches running but is published
   // exactly PUBLISH_DELAY cycles after its sample was accepted, so that a reader can tell which
   // report a given cycle sees.
   assign report_mark = accept && count_q == ReportCount;
