@@ -47,15 +47,13 @@ STACK_TRIPLES = tuple((a, b, c) for a in range(STACK_VARS) for b in range(a, STA
 # Constants of the cubic in 2^-STACK_EXP turns, and the largest phase, spread and curvature (2^-24
 # turns) and log-magnitude spread (2^-20) of one legal notch
 STACK_EXP = 47
-STACK_TERM_MAX = (1590322, 41097, 1742, 7824)
-try:
-    from notch_stack_coef import PAIR_COEF as STACK_PAIR_COEF, TRIPLE_COEF as STACK_TRIPLE_COEF
-except ImportError:
-    STACK_PAIR_COEF = (0,) * len(STACK_PAIRS)
-    STACK_TRIPLE_COEF = (0,) * len(STACK_TRIPLES)
+STACK_TERM_MAX = (1590322, 41097, 1742, 7899)
+# A notch takes part in the correction only within GATE_SPAN[w] of its width's guard-band edge,
+# which the report tells from c: the cosines at LOW[w] - GATE_SPAN[w] and HIGH[w] + GATE_SPAN[w]
+GATE_SPAN = (2500, 1250, 850, 550, 350, 200, 100, 50)
+from notch_stack_coef import PAIR_COEF as STACK_PAIR_COEF, TRIPLE_COEF as STACK_TRIPLE_COEF  # noqa: E402
 if len(STACK_PAIR_COEF) != len(STACK_PAIRS) or len(STACK_TRIPLE_COEF) != len(STACK_TRIPLES):
-    STACK_PAIR_COEF = (0,) * len(STACK_PAIRS)
-    STACK_TRIPLE_COEF = (0,) * len(STACK_TRIPLES)
+    raise ValueError("notch_stack_coef: wrong number of stack constants")
 # Base-2 logarithm of a CORDIC magnitude in 2^-LOG_FRAC: table of log2(1 + j / 256)
 LOG_FRAC = 20
 LOG_TABLE = [int(math.floor(2**LOG_FRAC * math.log2(1 + j / 256) + 0.5)) for j in range(257)]
@@ -90,6 +88,11 @@ def cos_q15(theta):
     nxt = TABLE[j + 1] if j < 256 else TABLE[256]
     val = TABLE[j] + (((nxt - TABLE[j]) * r + 32) >> 6)
     return val if theta < 16384 else -val
+
+
+def gate_bounds(width):
+    """Range of c in which a notch of the width takes part in the stack correction."""
+    return (cos_q15(GUARD_HIGH[width] + GATE_SPAN[width]), cos_q15(GUARD_LOW[width] - GATE_SPAN[width]))
 
 
 def clamp_f(v):
@@ -312,17 +315,19 @@ def report(snap, coef=None):
         phase = 0
         group = 0
         curve = 0
-        slope = 0
         single = 0
+        gated = [0] * STACK_VARS
         for run, c, k, d in notches:
             if run:
                 terms = section_delay(c, k, d)
                 phase += terms[0]
                 group += terms[1]
                 curve += terms[2]
-                slope += terms[3]
-                single += stack_cubic(terms, coef)
-        stack = stack_cubic((phase, group, curve, slope), coef) - single
+                lo, hi = gate_bounds(k - 3)
+                if lo <= c <= hi:
+                    gated = [g + t for g, t in zip(gated, terms)]
+                    single += stack_cubic(terms, coef)
+        stack = stack_cubic(gated, coef) - single
         seen = (8 * phase + CURVE_WEIGHT * curve + (stack >> (STACK_EXP - 27))) >> 3
         out[f"phase_delay{chan}"] = (-10 * seen + 128) >> 8
         out[f"group_delay{chan}"] = -4 * group
