@@ -42,7 +42,7 @@ const int64_t kRep[3][4] = {
     {870607573, 338064124, -628461580, -1019134021},
 };
 
-// Stack correction: the cubic of a notch's or a channel's (phase, spread, curve, slope), in 2^-47
+// Stack correction: the cubic of a gated notch's or a channel's gated (phase, spread, curve, slope), in 2^-47
 // turns. Pair (a, b) of the scaled values takes A and the terms B * u_c listed for it (b <= c).
 struct CubicPair {
   int a, b;
@@ -50,16 +50,16 @@ struct CubicPair {
   int64_t B[4];
 };
 const CubicPair kCubic[10] = {
-    {0, 0, -2194, {-22786, -7412, 11936, 86811}},
-    {0, 1, 1389, {0, 6596, 9871, 12763}},
-    {0, 2, 1694, {0, 0, -9639, 2018}},
-    {0, 3, 3164, {0, 0, 0, -107597}},
-    {1, 1, -33, {0, -124, 8348, -6271}},
-    {1, 2, 6382, {0, 0, -1764, -6072}},
-    {1, 3, 1726, {0, 0, 0, -5637}},
-    {2, 2, -252, {0, 0, -1233, 11095}},
-    {2, 3, -1293, {0, 0, 0, -9768}},
-    {3, 3, -1006, {0, 0, 0, 43177}},
+    {0, 0, 1365, {-7736, 19414, 16800, 40652}},
+    {0, 1, -3904, {0, -9542, 8478, -40641}},
+    {0, 2, 332, {0, 0, 16049, -38149}},
+    {0, 3, -2417, {0, 0, 0, -72413}},
+    {1, 1, 16, {0, 117, -3157, 19960}},
+    {1, 2, 2615, {0, 0, -737, -7437}},
+    {1, 3, 9575, {0, 0, 0, 20094}},
+    {2, 2, -33, {0, 0, -16114, 28346}},
+    {2, 3, -694, {0, 0, 0, -15696}},
+    {3, 3, 1088, {0, 0, 0, 45472}},
 };
 
 __int128 cubic(int64_t p, int64_t g, int64_t c, int64_t m) {
@@ -73,6 +73,11 @@ __int128 cubic(int64_t p, int64_t g, int64_t c, int64_t m) {
   }
   return f;
 }
+
+// cosines of the gate: a notch of width w takes part in the stack correction when
+// kGateHigh[w] <= c <= kGateLow[w], within D[w] of its guard band edge
+constexpr int32_t kGateLow[8] = {32490, 30926, 29730, 28794, 28200, 27773, 27527, 27399};
+constexpr int32_t kGateHigh[8] = {14202, 19873, 22294, 23774, 24589, 25122, 25412, 25558};
 
 // base-2 logarithm in 2^-20 of a CORDIC magnitude, from the interpolated table L
 int64_t log_table(unsigned j) { return int64_t(std::floor(1048576.0 * std::log2(1.0 + j / 256.0) + 0.5)); }
@@ -149,7 +154,8 @@ void BgNotch::notch_angles(int32_t c, unsigned k, unsigned d, int32_t* phase, in
 }
 
 void BgNotch::channel_report(const std::vector<Sect>& set, int32_t* phase, int32_t* group) {
-  int64_t P = 0, G = 0, C = 0, M = 0;
+  int64_t P = 0, G = 0, C = 0;
+  int64_t Pg = 0, Gg = 0, Cg = 0, M = 0;
   __int128 single = 0;
   for (const Sect& n : set) {
     int32_t ph, sp, cv;
@@ -158,13 +164,20 @@ void BgNotch::channel_report(const std::vector<Sect>& set, int32_t* phase, int32
     P += ph;
     G += sp;
     C += cv;
+
+    // notches near their guard band edge
+    const unsigned w = n.k - 3;
+    if (n.c < kGateHigh[w] || n.c > kGateLow[w]) continue;
+    Pg += ph;
+    Gg += sp;
+    Cg += cv;
     M += sl;
     single += cubic(ph, sp, cv, sl);
   }
 
   // phase at the tracking point: the phase at 100 kHz plus 133/8 of its curvature, and the part of
-  // the stack's shift that no notch has alone
-  const __int128 X = cubic(P, G, C, M) - single;
+  // the stack's shift that no gated notch has alone
+  const __int128 X = cubic(Pg, Gg, Cg, M) - single;
   const int64_t S = fshr((__int128)8 * P + (__int128)133 * C + (X >> 20), 3);
   *phase = int32_t(fshr((__int128)(-10) * S + 128, 8));
   *group = int32_t(-4 * G);

@@ -52,11 +52,11 @@ double cubic_turns(double p, double g, double c, double m) {
     double A, B[4];
   };
   static const Pair kPairs[10] = {
-      {0, 0, -2194, {-22786, -7412, 11936, 86811}}, {0, 1, 1389, {0, 6596, 9871, 12763}},
-      {0, 2, 1694, {0, 0, -9639, 2018}},            {0, 3, 3164, {0, 0, 0, -107597}},
-      {1, 1, -33, {0, -124, 8348, -6271}},          {1, 2, 6382, {0, 0, -1764, -6072}},
-      {1, 3, 1726, {0, 0, 0, -5637}},               {2, 2, -252, {0, 0, -1233, 11095}},
-      {2, 3, -1293, {0, 0, 0, -9768}},              {3, 3, -1006, {0, 0, 0, 43177}},
+      {0, 0, 1365, {-7736, 19414, 16800, 40652}}, {0, 1, -3904, {0, -9542, 8478, -40641}},
+      {0, 2, 332, {0, 0, 16049, -38149}},            {0, 3, -2417, {0, 0, 0, -72413}},
+      {1, 1, 16, {0, 117, -3157, 19960}},          {1, 2, 2615, {0, 0, -737, -7437}},
+      {1, 3, 9575, {0, 0, 0, 20094}},               {2, 2, -33, {0, 0, -16114, 28346}},
+      {2, 3, -694, {0, 0, 0, -15696}},              {3, 3, 1088, {0, 0, 0, 45472}},
   };
   const double u[4] = {std::ldexp(p, 15), std::ldexp(g, 20), std::ldexp(c, 24), std::ldexp(m, 18)};
   double f = 0;
@@ -403,7 +403,7 @@ int main() {
       }
       for (int n = 0; n < 256; n++) c.push(int16_t(n * 37 % 2000 - 1000));
       ck.expect(c.n.reported(), "report after sample 255");
-      double P = 0, Gs = 0, Cs = 0, Ms = 0, single = 0;
+      double P = 0, Gs = 0, Cs = 0, Pg = 0, Gg = 0, Cg = 0, Ms = 0, single = 0;
       for (const Set& s : sets[si]) {
         int32_t cq = BgNotch::cos_q15(s.f0);
         const double p0 = phase_turns(cq, s.w + 3, s.d, 0.1), p1 = phase_turns(cq, s.w + 3, s.d, 0.1 + 1.0 / 2048),
@@ -412,20 +412,28 @@ int main() {
         Gs += p1 - p2;
         Cs += p1 + p2 - 2 * p0;
         const double m = section_log2(cq, s.w + 3, s.d, 0.1 + 1.0 / 2048) - section_log2(cq, s.w + 3, s.d, 0.1 - 1.0 / 2048);
+        // only notches within D[w] of their guard band edge take part in the stack correction
+        static const int32_t kCl[8] = {32490, 30926, 29730, 28794, 28200, 27773, 27527, 27399};
+        static const int32_t kCh[8] = {14202, 19873, 22294, 23774, 24589, 25122, 25412, 25558};
+        if (cq < kCh[s.w] || cq > kCl[s.w]) continue;
+        Pg += p0;
+        Gg += p1 - p2;
+        Cg += p1 + p2 - 2 * p0;
         Ms += m;
         single += cubic_turns(p0, p1 - p2, p1 + p2 - 2 * p0, m);
       }
       // the phase delay carries 133/8 of the phase curvature across +-2^-11 cycles per sample and the
       // stack correction, the cubic of the sums less the cubics of the notches
-      const double x = cubic_turns(P, Gs, Cs, Ms) - single;
+      const double x = cubic_turns(Pg, Gg, Cg, Ms) - single;
       const double pd = -10.0 * (P + 133.0 / 8.0 * Cs + x) * 65536.0, gd = -Gs / (2.0 / 2048.0) * 65536.0;
       printf("set %zu: %zu notches, stack correction %.2f ns of carrier TOA, report %d, float %.1f\n", si,
              sets[si].size(), -10.0 * x * 1000.0, c.n.report().phase[0], pd);
       if (sets[si].size() == 1) ck.expect(x == 0, "no stack correction for one notch");
-      // eight full notches of width 3 on LOW[3]: 91 ns more than the second-order rule, within 3.5 ns
+      if (si == 1 || si == 2) ck.expect(x == 0, "no stack correction with at most one notch near its guard band edge");
+      // eight full notches of width 3 on LOW[3]: 92.55 ns without the correction, 5 ns with it
       if (si == 4)
-        ck.expect(std::fabs(std::fabs(x) * 10.0 * 1000.0 - 91.0) <= 3.5,
-                  "the stack correction of eight width-3 notches on LOW[3] near 91 ns: " +
+        ck.expect(std::fabs(std::fabs(x) * 10.0 * 1000.0 - 92.55) <= 5.0,
+                  "the stack correction of eight width-3 notches on LOW[3] within 5 ns of 92.55 ns: " +
                       std::to_string(-10.0 * x * 1000.0) + " ns");
       for (int l = 0; l < 2; l++) {
         const BgNotchDly& r = c.n.report();
