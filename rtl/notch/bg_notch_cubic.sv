@@ -27,6 +27,11 @@ module bg_notch_cubic #(
   localparam int unsigned UW = 16;
   localparam int unsigned XW = 32;
   localparam int unsigned YW = 18;
+  localparam int unsigned CoefW = 32;
+  localparam int unsigned KindW = 2;
+  localparam int unsigned SelW = 2;
+  localparam int unsigned TripleW = 5;
+  localparam int unsigned PairW = 4;
   localparam int unsigned ProdW = XW + YW;
   localparam int unsigned TermW = 36;
   localparam int unsigned Vars = 4;
@@ -37,7 +42,7 @@ module bg_notch_cubic #(
   localparam int unsigned SlopeShift = 2;
   localparam int unsigned TermShift = 16;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [KindW-1:0] {
     OP_FIRST,
     OP_TRIPLE,
     OP_PAIR,
@@ -45,15 +50,17 @@ module bg_notch_cubic #(
   } kind_e;
 
   typedef struct packed {
-    kind_e      kind;
-    logic [1:0] x_sel;
-    logic [1:0] y_sel;
-    logic [4:0] coef;
-    logic [3:0] pair;
+    kind_e              kind;
+    logic [SelW-1:0]    x_sel;
+    logic [SelW-1:0]    y_sel;
+    logic [TripleW-1:0] coef;
+    logic [PairW-1:0]   pair;
   } op_t;
 
   // Program: for each pair (a, b) the triple products into t, then u_a u_b, then u_a u_b t.
-  // x_sel and y_sel name u0 to u3, coef the triple's constant and pair the pair's.
+  // x_sel and y_sel name u0 to u3, coef the triple's constant and pair the pair's. The table is
+  // checked at elaboration against program_ref, which walks the pairs and triples in the order of
+  // the generated constants.
   function automatic op_t program_op(logic [OpW-1:0] index);
     case (index)
       6'd0:    return '{OP_FIRST, 2'd0, 2'd0, 5'd0, 4'd0};
@@ -99,6 +106,42 @@ module bg_notch_cubic #(
     endcase
   endfunction
 
+  // The program in the order of PAIR_COEF and TRIPLE_COEF: pairs (a, b) with a <= b, and within a
+  // pair the triples (a, b, c) with b <= c
+  function automatic op_t program_ref(int index);
+    int  op_count;
+    int  triple;
+    int  pair;
+    op_t ref_op;
+    op_count = 0;
+    triple = 0;
+    pair = 0;
+    ref_op = '{OP_SUM, '0, '0, '0, '0};
+    for (int a = 0; a < Vars; a++) begin
+      for (int b = a; b < Vars; b++) begin
+        for (int c = b; c < Vars; c++) begin
+          if (op_count == index) begin
+            ref_op = '{
+                (c == b) ? OP_FIRST : OP_TRIPLE,
+                SelW'(c),
+                '0,
+                TripleW'(triple),
+                PairW'(pair)
+            };
+          end
+          op_count++;
+          triple++;
+        end
+        if (op_count == index) ref_op = '{OP_PAIR, SelW'(a), SelW'(b), '0, PairW'(pair)};
+        op_count++;
+        if (op_count == index) ref_op = '{OP_SUM, '0, '0, '0, PairW'(pair)};
+        op_count++;
+        pair++;
+      end
+    end
+    return ref_op;
+  endfunction
+
   typedef enum logic [1:0] {
     IDLE,
     PRODUCT,
@@ -109,7 +152,7 @@ module bg_notch_cubic #(
   logic [OpW-1:0] op_index_q;
   op_t op;
   kind_e op_kind_q;
-  logic [3:0] op_pair_q;
+  logic [PairW-1:0] op_pair_q;
   logic signed [UW-1:0] u_q[Vars];
   TAG_T tag_q;
   logic accept;
@@ -152,16 +195,16 @@ module bg_notch_cubic #(
 
   // Constants selected by comparison, so that no index passes the end of a table
   logic signed [YW-1:0] triple_value;
-  logic signed [  31:0] pair_value;
+  logic signed [CoefW-1:0] pair_value;
 
   always_comb begin
     triple_value = '0;
     for (int k = 0; k < TRIPLES; k++) begin
-      if (op.coef == 5'(k)) triple_value = YW'(TRIPLE_COEF[k]);
+      if (op.coef == TripleW'(k)) triple_value = YW'(TRIPLE_COEF[k]);
     end
     pair_value = '0;
     for (int k = 0; k < PAIRS; k++) begin
-      if (op_pair_q == 4'(k)) pair_value = PAIR_COEF[k];
+      if (op_pair_q == PairW'(k)) pair_value = PAIR_COEF[k];
     end
   end
 
@@ -245,6 +288,29 @@ module bg_notch_cubic #(
   assign rsp_value_o = sum_q;
   assign rsp_tag_o   = tag_q;
 
+  // Constants fit their operands: B the 18-bit multiplier input, and A 2^16 the 36-bit factor
+  localparam logic signed [CoefW-1:0] TripleLimit = CoefW'(1) <<< (YW - 1);
+  localparam logic signed [CoefW-1:0] PairLimit = CoefW'(1) <<< (TermW - TermShift - 1);
+
+  for (genvar k = 0; k < TRIPLES; k++) begin : g_triple_check
+    if (TRIPLE_COEF[k] >= TripleLimit || TRIPLE_COEF[k] < -TripleLimit) begin : g_wide
+      $error("TRIPLE_COEF[%0d] does not fit %0d bits", k, YW);
+    end
+  end
+  for (genvar k = 0; k < PAIRS; k++) begin : g_pair_check
+    if (PAIR_COEF[k] >= PairLimit || PAIR_COEF[k] < -PairLimit) begin : g_wide
+      $error("PAIR_COEF[%0d] does not fit %0d bits", k, TermW - TermShift);
+    end
+  end
+  for (genvar i = 0; i < Ops; i++) begin : g_program_check
+    if (program_op(OpW'(i)) != program_ref(i)) begin : g_order
+      $error("cubic program entry %0d out of order", i);
+    end
+  end
+  if (Ops != 2 * PAIRS + TRIPLES) begin : g_length_check
+    $error("cubic program length %0d", Ops);
+  end
+
 `ifndef SYNTHESIS
   // Scaled inputs and the factor of a pair fit their operands
   a_phase_range :
@@ -271,10 +337,13 @@ module bg_notch_cubic #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == PRODUCT && op.kind == OP_SUM |-> (term_q >>> TermShift) == TermW'(term_factor))
   else $error("notch stack factor out of range");
-  a_pair_range :
+  // The running sum of u_a u_b t fits the output
+  logic signed [OUT_W:0] sum_wide;
+  assign sum_wide = (OUT_W + 1)'(sum_q) + (OUT_W + 1)'(prod_q);
+  a_sum_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == ACCUMULATE && op_kind_q == OP_PAIR |-> prod_q == ProdW'(XW'(prod_q)))
-  else $error("notch stack pair product out of range");
+    state_q == ACCUMULATE && op_kind_q == OP_SUM |-> sum_wide == (OUT_W + 1)'(OUT_W'(sum_wide)))
+  else $error("notch stack cubic sum out of range");
 `endif
 
 endmodule

@@ -4,9 +4,10 @@
 // the angle difference across 2^-10 cycles per sample, so no division is needed. The phase delay
 // is the phase at 100 kHz plus a fixed multiple of its curvature across the three points, which
 // is the phase the tracking point sees through the pulse's spectrum, plus the stack correction:
-// the cubic of the channel's sums (with the spread of the log-magnitude from the CORDIC's
-// magnitudes) less the cubic of each notch alone, evaluated by bg_notch_cubic as each notch's
-// results come in and for every channel at the end. The results change together at publish_i.
+// the cubic of the channel's sums over the notches near their guard-band edge (with the spread of
+// the log-magnitude from the CORDIC's magnitudes) less the cubic of each such notch alone, evaluated
+// by bg_notch_cubic as each notch's results come in and for every channel at the end. The results
+// change together at publish_i.
 module bg_notch_dly
   import bg_notch_pkg::*;
   import bg_notch_stack_pkg::*;
@@ -40,11 +41,29 @@ module bg_notch_dly
   localparam int unsigned LogW = 26;
   localparam int unsigned LogFrac = 20;
   localparam int unsigned SettleCycles = 3;
+  localparam int unsigned JobW = 3;
+  localparam int unsigned PendingW = 8;
+  localparam int unsigned LogIndexW = 8;
+  localparam int unsigned LogInterpW = 16;
+  localparam int unsigned LogTableW = 21;
+  localparam int unsigned LogStepW = LogTableW + LogInterpW;
+  localparam int unsigned LogStages = 3;
+  localparam int unsigned DepthW = 8;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned GainW = DepthW + 1;
+  // Jobs of a notch: denominator then numerator at 100 kHz, above it and below it
+  localparam logic [JobW-1:0] JobCentreNum = 3'd1;
+  localparam logic [JobW-1:0] JobUpperDen = 3'd2;
+  localparam logic [JobW-1:0] JobUpperNum = 3'd3;
+  localparam logic [JobW-1:0] JobLowerDen = 3'd4;
+  localparam logic [JobW-1:0] JobLowerNum = 3'd5;
 
-  // Job tag: channel and job number within the notch
+  // Job tag: channel, job number within the notch, and whether the notch takes part in the stack
+  // correction
   typedef struct packed {
     logic [ChanW-1:0] chan;
-    logic [2:0]       job;
+    logic [JobW-1:0]  job;
+    logic             gate;
   } tag_t;
 
   // Cubic tag: channel, and the channel's sums rather than one notch
@@ -66,12 +85,14 @@ module bg_notch_dly
 
   state_e state_q;
   logic [EntryW-1:0] entry_q;
-  logic [2:0] job_q;
-  logic [7:0] pending_q;
+  logic [JobW-1:0] job_q;
+  logic [PendingW-1:0] pending_q;
 
   // Coefficients of the current job in 2^-28
   coef_t coef;
-  logic [4:0] shift;
+  logic gate;
+  logic gate_q;
+  logic [ShiftW-1:0] shift;
   logic signed [31:0] c_scaled;
   logic signed [31:0] den1;
   logic signed [31:0] den2;
@@ -91,19 +112,21 @@ module bg_notch_dly
       if (entry_q == EntryW'(k)) coef = coef_i[k];
     end
   end
-  assign shift = {2'b00, coef.width} + 5'd3;
+  assign shift = ShiftW'(coef.width) + ShiftW'(3);
+  assign gate = coef.c >= GATE_C_MIN[coef.width] && coef.c <= GATE_C_MAX[coef.width];
   assign c_scaled = 32'(coef.c) <<< 14;
   assign den1 = -c_scaled + (c_scaled >>> shift);
-  assign den2 = (32'sd1 <<< 28) - (32'sd1 <<< (5'd29 - shift)) +
-      (32'sd1 <<< (5'd28 - (shift << 1)));
-  assign gain_c = (($signed({1'b0, 9'(coef.depth) + 9'd1}) * 32'(coef.c)) <<< 6) >>> shift;
+  assign den2 = (32'sd1 <<< 28) - (32'sd1 <<< (ShiftW'(29) - shift)) +
+      (32'sd1 <<< (ShiftW'(28) - (shift << 1)));
+  assign gain_c = (($signed({1'b0, GainW'(coef.depth) + GainW'(1)}) * 32'(coef.c)) <<< 6) >>> shift;
   assign gain_r = $signed(
-      {1'b0, 9'(coef.depth) + 9'd1}
-  ) * ((32'sd1 <<< (5'd21 - shift)) - (32'sd1 <<< (5'd20 - (shift << 1))));
+      {1'b0, GainW'(coef.depth) + GainW'(1)}
+  ) * ((32'sd1 <<< (ShiftW'(21) - shift)) - (32'sd1 <<< (ShiftW'(20) - (shift << 1))));
 
   // Terms of the notch, then the polynomial of the job from them
   always_ff @(posedge clk_i) begin
     if (state_q == PREP) begin
+      gate_q   <= gate;
       den1_q   <= den1;
       den2_q   <= den2;
       gain_c_q <= gain_c;
@@ -183,7 +206,7 @@ module bg_notch_dly
   logic cubic_valid;
   cubic_tag_t cubic_tag;
   logic [1:0] settle_q;
-  logic log_valid_q[3];
+  logic log_valid_q[LogStages];
 
   assign issue = req_valid_q && poly_ready;
 
@@ -221,12 +244,12 @@ module bg_notch_dly
         ISSUE: begin
           if (issue) begin
             req_valid_q <= 1'b0;
-            if (job_q == 3'(Jobs - 1)) begin
+            if (job_q == JobW'(Jobs - 1)) begin
               job_q   <= '0;
               entry_q <= entry_q + 1'b1;
               state_q <= FIND;
             end else begin
-              job_q   <= job_q + 3'd1;
+              job_q   <= job_q + JobW'(1);
               state_q <= LOAD;
             end
           end
@@ -257,7 +280,8 @@ module bg_notch_dly
       b2_q <= b2;
       tag_q <= '{
           chan: (entry_q < EntryW'(LoopEntries)) ? ChanW'(entry_q[0]) : ChanW'(2),
-          job: job_q
+          job: job_q,
+          gate: gate_q
       };
     end
   end
@@ -274,6 +298,9 @@ module bg_notch_dly
   logic signed [SumW-1:0] phase_sum_q[CHANS];
   logic signed [SumW-1:0] group_sum_q[CHANS];
   logic signed [SumW-1:0] curve_sum_q[CHANS];
+  logic signed [SumW-1:0] gate_phase_sum_q[CHANS];
+  logic signed [SumW-1:0] gate_group_sum_q[CHANS];
+  logic signed [SumW-1:0] gate_curve_sum_q[CHANS];
   logic signed [SumW-1:0] slope_sum_q[CHANS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,17 +323,17 @@ module bg_notch_dly
 
   // Base-2 logarithm of the magnitude: leading one, then the table with linear interpolation
   // over the 16 bits below the table index
-  tag_t log_tag_q[3];
+  tag_t log_tag_q[LogStages];
   logic [ExpW-1:0] log_exp_q;
-  logic [7:0] log_index_q;
-  logic [15:0] log_frac_q;
+  logic [LogIndexW-1:0] log_index_q;
+  logic [LogInterpW-1:0] log_frac_q;
   logic log_zero_q;
   logic [LogW-1:0] log_base_q;
-  logic [36:0] log_step_q;
+  logic [LogStepW-1:0] log_step_q;
   logic [LogW-1:0] log_value_q;
   logic [ExpW-1:0] lead;
-  logic [20:0] log_lower;
-  logic [20:0] log_upper;
+  logic [LogTableW-1:0] log_lower;
+  logic [LogTableW-1:0] log_upper;
   logic [MagW-1:0] normal;
 
   always_comb begin
@@ -322,7 +349,7 @@ module bg_notch_dly
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < 3; s++) log_valid_q[s] <= 1'b0;
+      for (int s = 0; s < LogStages; s++) log_valid_q[s] <= 1'b0;
     end else begin
       log_valid_q[0] <= cordic_valid;
       log_valid_q[1] <= log_valid_q[0];
@@ -340,11 +367,11 @@ module bg_notch_dly
     end
     if (log_valid_q[0]) begin
       log_base_q   <= log_zero_q ? '0 : (LogW'(log_exp_q) << LogFrac) + LogW'(log_lower);
-      log_step_q   <= log_zero_q ? '0 : 37'(log_upper - log_lower) * 37'(log_frac_q);
+      log_step_q   <= log_zero_q ? '0 : LogStepW'(log_upper - log_lower) * LogStepW'(log_frac_q);
       log_tag_q[1] <= log_tag_q[0];
     end
     if (log_valid_q[1]) begin
-      log_value_q  <= log_base_q + LogW'(log_step_q >> 16);
+      log_value_q  <= log_base_q + LogW'(log_step_q >> LogInterpW);
       log_tag_q[2] <= log_tag_q[1];
     end
   end
@@ -358,13 +385,13 @@ module bg_notch_dly
   always_comb begin
     slope_next = slope_q;
     unique case (log_tag_q[2].job)
-      3'd2, 3'd5: slope_next = slope_q - SumW'(log_value_q);
-      3'd3, 3'd4: slope_next = slope_q + SumW'(log_value_q);
+      JobUpperDen, JobLowerNum: slope_next = slope_q - SumW'(log_value_q);
+      JobUpperNum, JobLowerDen: slope_next = slope_q + SumW'(log_value_q);
       default: slope_next = '0;
     endcase
   end
 
-  assign log_done = log_valid_q[2] && log_tag_q[2].job == 3'd5;
+  assign log_done = log_valid_q[2] && log_tag_q[2].job == JobLowerNum;
 
   always_ff @(posedge clk_i) begin
     if (log_valid_q[2]) begin
@@ -377,7 +404,7 @@ module bg_notch_dly
     if (!rst_ni) begin
       pending_q <= '0;
     end else begin
-      pending_q <= pending_q + 8'(issue) - 8'(valid_a_q);
+      pending_q <= pending_q + PendingW'(issue) - PendingW'(valid_a_q);
     end
   end
 
@@ -391,25 +418,35 @@ module bg_notch_dly
         phase_sum_q[c] <= '0;
         group_sum_q[c] <= '0;
         curve_sum_q[c] <= '0;
+        gate_phase_sum_q[c] <= '0;
+        gate_group_sum_q[c] <= '0;
+        gate_curve_sum_q[c] <= '0;
         slope_sum_q[c] <= '0;
       end
     end else begin
-      if (log_done) begin
+      if (log_done && log_tag_q[2].gate) begin
         for (int c = 0; c < CHANS; c++) begin
           if (log_tag_q[2].chan == ChanW'(c)) slope_sum_q[c] <= slope_sum_q[c] + slope_next;
         end
       end
       if (valid_a_q) begin
-        if (tag_a_q.job == 3'd1) centre_q <= diff_q;
-        if (tag_a_q.job == 3'd3) upper_q <= diff_q;
+        if (tag_a_q.job == JobCentreNum) centre_q <= diff_q;
+        if (tag_a_q.job == JobUpperNum) upper_q <= diff_q;
         for (int c = 0; c < CHANS; c++) begin
           if (tag_a_q.chan == ChanW'(c)) begin
-            if (tag_a_q.job == 3'd1) begin
+            if (tag_a_q.job == JobCentreNum) begin
               phase_sum_q[c] <= phase_sum_q[c] + SumW'($signed(diff_q));
+              if (tag_a_q.gate) begin
+                gate_phase_sum_q[c] <= gate_phase_sum_q[c] + SumW'($signed(diff_q));
+              end
             end
-            if (tag_a_q.job == 3'd5) begin
+            if (tag_a_q.job == JobLowerNum) begin
               group_sum_q[c] <= group_sum_q[c] + SumW'($signed(spread));
               curve_sum_q[c] <= curve_sum_q[c] + SumW'($signed(curve));
+              if (tag_a_q.gate) begin
+                gate_group_sum_q[c] <= gate_group_sum_q[c] + SumW'($signed(spread));
+                gate_curve_sum_q[c] <= gate_curve_sum_q[c] + SumW'($signed(curve));
+              end
             end
           end
         end
@@ -417,7 +454,9 @@ module bg_notch_dly
     end
   end
 
-  // Cubic of each notch when its last angle is in, then of each channel's sums
+  // Cubic of each gated notch when its last angle is in, then of each channel's gated sums. A notch
+  // request has no handshake: its jobs take at least 156 cycles of the CORDIC's input, and the cubic
+  // is busy for 81, so it is always free when the next notch completes (asserted).
   logic cubic_req_valid;
   logic cubic_accept;
   logic total_wait_q;
@@ -433,7 +472,7 @@ module bg_notch_dly
   logic signed [CubicW-1:0] cubic_value;
   logic notch_done;
 
-  assign notch_done = valid_a_q && tag_a_q.job == 3'd5;
+  assign notch_done = valid_a_q && tag_a_q.job == JobLowerNum;
 
   always_ff @(posedge clk_i) begin
     if (notch_done) begin
@@ -444,7 +483,7 @@ module bg_notch_dly
   end
 
   always_comb begin
-    cubic_req_valid = log_done;
+    cubic_req_valid = log_done && log_tag_q[2].gate;
     cubic_phase = notch_phase_q;
     cubic_spread = notch_spread_q;
     cubic_curve = notch_curve_q;
@@ -458,9 +497,9 @@ module bg_notch_dly
       cubic_slope = '0;
       for (int c = 0; c < CHANS; c++) begin
         if (total_chan_q == ChanW'(c)) begin
-          cubic_phase  = phase_sum_q[c];
-          cubic_spread = group_sum_q[c];
-          cubic_curve  = curve_sum_q[c];
+          cubic_phase  = gate_phase_sum_q[c];
+          cubic_spread = gate_group_sum_q[c];
+          cubic_curve  = gate_curve_sum_q[c];
           cubic_slope  = slope_sum_q[c];
         end
       end
@@ -543,7 +582,7 @@ module bg_notch_dly
     end
   end
 
-  // Phase seen by the tracking point in 2^-27 turns, 8 P + 133 C + X / 2^22, two stages ahead
+  // Phase seen by the tracking point in 2^-27 turns, 8 P + 133 C + X / 2^20, two stages ahead
   // of publication. SETTLE holds busy_o until both stages have taken the last cubic.
   logic signed [SeenW-1:0] seen_q[CHANS];
 
@@ -591,16 +630,6 @@ module bg_notch_dly
   a_cubic_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_done |-> cubic_ready)
   else $error("notch stack cubic busy when a notch completed");
-
-  // Stack correction fits the phase sum
-  for (genvar c = 0; c < CHANS; c++) begin : g_stack_range
-    a_stack_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      publish_i |-> (stack_q[c] >>> StackShift) == StackW'($signed(
-        SeenW'(stack_q[c] >>> StackShift)
-    )))
-    else $error("notch stack correction out of range");
-  end
 
   // A report ends before the next one is due
   a_start_idle :

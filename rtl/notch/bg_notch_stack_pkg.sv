@@ -4,41 +4,65 @@ package bg_notch_stack_pkg;
 
   localparam int unsigned PAIRS = 10;
   localparam int unsigned TRIPLES = 20;
+  localparam int unsigned GATE_WIDTHS = 8;
 
   localparam logic signed [31:0] PAIR_COEF[PAIRS] = '{
-      -32'sd2194,
-      32'sd1389,
-      32'sd1694,
-      32'sd3164,
+      32'sd1365,
+      -32'sd3904,
+      32'sd332,
+      -32'sd2417,
+      32'sd16,
+      32'sd2615,
+      32'sd9575,
       -32'sd33,
-      32'sd6382,
-      32'sd1726,
-      -32'sd252,
-      -32'sd1293,
-      -32'sd1006
+      -32'sd694,
+      32'sd1088
   };
 
   localparam logic signed [31:0] TRIPLE_COEF[TRIPLES] = '{
-      -32'sd22786,
-      -32'sd7412,
-      32'sd11936,
-      32'sd86811,
-      32'sd6596,
-      32'sd9871,
-      32'sd12763,
-      -32'sd9639,
-      32'sd2018,
-      -32'sd107597,
-      -32'sd124,
-      32'sd8348,
-      -32'sd6271,
-      -32'sd1764,
-      -32'sd6072,
-      -32'sd5637,
-      -32'sd1233,
-      32'sd11095,
-      -32'sd9768,
-      32'sd43177
+      -32'sd7736,
+      32'sd19414,
+      32'sd16800,
+      32'sd40652,
+      -32'sd9542,
+      32'sd8478,
+      -32'sd40641,
+      32'sd16049,
+      -32'sd38149,
+      -32'sd72413,
+      32'sd117,
+      -32'sd3157,
+      32'sd19960,
+      -32'sd737,
+      -32'sd7437,
+      32'sd20094,
+      -32'sd16114,
+      32'sd28346,
+      -32'sd15696,
+      32'sd45472
+  };
+
+  // Cosine range of a gated notch per width: CH[w] (GATE_C_MIN) to CL[w] (GATE_C_MAX)
+  localparam logic signed [15:0] GATE_C_MIN[GATE_WIDTHS] = '{
+      16'sd14202,
+      16'sd19873,
+      16'sd22294,
+      16'sd23774,
+      16'sd24589,
+      16'sd25122,
+      16'sd25412,
+      16'sd25558
+  };
+
+  localparam logic signed [15:0] GATE_C_MAX[GATE_WIDTHS] = '{
+      16'sd32490,
+      16'sd30926,
+      16'sd29730,
+      16'sd28794,
+      16'sd28200,
+      16'sd27773,
+      16'sd27527,
+      16'sd27399
   };
 
   // log2(1 + j / 256) in 2^-20 for j = 0 .. 256
