@@ -332,7 +332,8 @@ def link_segments(rng):
 def stack_segments(rng):
     """Frozen full notches stacked on guard-band edges, the longest stack corrections: eight of width 3
     on LOW[3] in both loops, then equal stacks on other edges, every width on one edge, both edges
-    at once and lower depths, each held for two reports."""
+    at once and lower depths, and notches on either side of the stack correction's gate, each held
+    for two reports."""
     raw = 1 / 65536
     seg = Segment("stack", mode=1)
     n = 600
@@ -341,13 +342,26 @@ def stack_segments(rng):
         return [word(frz=1, width=w, depth=depth, freq=(GUARD_HI[w] if u else GUARD_LO[w]) * raw)
                 for w, u in zip(widths, upper)]
 
+    def at(w, theta, depth=255):
+        return word(frz=1, width=w, depth=depth, freq=theta * raw)
+
+    span = nm.GATE_SPAN
+    gate_edges = [
+        [at(0, GUARD_LO[0] - span[0]), at(0, GUARD_LO[0] - span[0] - 1), at(3, GUARD_LO[3] - span[3]),
+         at(3, GUARD_LO[3] - span[3] - 1), at(5, GUARD_HI[5] + span[5]), at(5, GUARD_HI[5] + span[5] + 1),
+         at(7, GUARD_HI[7] + span[7]), at(1, 1000)],
+        [at(1, GUARD_LO[1] - span[1] // 2)] * 4 + [at(2, 20000), at(0, 700), at(2, GUARD_HI[2] + span[2] + 300),
+                                                 at(6, GUARD_HI[6] + span[6] + 1)],
+        [at(4, GUARD_HI[4] + span[4] // 2, 191)] * 6 + [at(4, GUARD_HI[4] + span[4] + 1)] * 2,
+    ]
     sets = [
         [stack([3] * 8, [0] * 8), stack([3] * 8, [0] * 8), [0] * 8],
         [stack([4] * 8, [1] * 8), stack([5] * 8, [0] * 8), stack([4] * 8, [0] * 8)],
         [stack(range(8), [0] * 8), stack(range(8), [1] * 8), stack([3] * 8, [0, 1] * 4)],
         [stack([0] * 8, [0] * 8), stack([6] * 8, [1] * 8, 127), stack([2] * 8, [0] * 8, 191)],
+        gate_edges,
     ]
-    xs = [to16(pulses(4 * n, 6000) + rng.normal(0, 50, 4 * n)) for _ in range(3)]
+    xs = [to16(pulses(len(sets) * n, 6000) + rng.normal(0, 50, len(sets) * n)) for _ in range(3)]
     for k, words in enumerate(sets):
         seg.add(xs[0][k * n:(k + 1) * n], xs[1][k * n:(k + 1) * n], 1, 9, words)
     seg.e = [(v, None) for v in xs[2]]

@@ -485,7 +485,9 @@ module tb_notch #(
     if (interval_max > PassLimit || interval_max == 0) fail("a sample per DIV 32 is not sustained");
     $display("%s: %0d cycles with a sample held off by a full output FIFO", NAME, held_off);
     $display("%s: longest delay report computation %0d cycles", NAME, report_run_max);
-    if (report_run_max == 0 || report_run_max >= ReportLatency)
+    // The computation starts at the end of the report sample's pass, up to PassLimit cycles after
+    // the accept that starts the publication delay
+    if (report_run_max == 0 || report_run_max > ReportLatency - PassLimit)
       fail("delay report computation not seen or not within the publication delay");
     if (segments < 10 || cuts < 2 || outputs_checked < 20000 || reports_checked < 50 ||
         reports_changed < 20 ||
