@@ -179,8 +179,7 @@ def check_delay(rng):
             group = 0.0
             spread = 0.0
             closest = 1.0
-            spread_sum = 0.0
-            slope = 0.0
+            gated = [0.0] * 4
             single = 0.0
             for run, c, k, d in snap[loop]:
                 if not run:
@@ -192,14 +191,15 @@ def check_delay(rng):
                          np.angle(h[1]) + np.angle(h[2]) - 2 * np.angle(h[0]),
                          np.log2(abs(h[1])) - np.log2(abs(h[2])))
                 phase += terms[0]
-                spread_sum += terms[1]
                 curve += terms[2]
-                slope += terms[3]
-                single += stack_cubic(terms)
+                lo, hi = nm.gate_bounds(k - 3)
+                if lo <= c <= hi:
+                    gated = [g + t for g, t in zip(gated, terms)]
+                    single += stack_cubic(terms)
                 group += gd[0]
                 spread += abs(gd[0])
                 closest = min(closest, abs(np.arccos(c / 32768.0) / (2 * np.pi) - 0.1))
-            stack = stack_cubic((phase, spread_sum, curve, slope)) - single
+            stack = stack_cubic(gated) - single
             tp = -(phase + nm.CURVE_WEIGHT / 8 * curve + stack) / w0
             err_p = abs(rep[f"phase_delay{loop}"] / 65536 - tp)
             err_g = abs(rep[f"group_delay{loop}"] / 65536 - group)

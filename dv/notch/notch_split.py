@@ -133,10 +133,11 @@ def section_phase(c, f):
 
 def exact_phase(cosines, curvature=False):
     """Phase delay of the float cascade at 100 kHz in samples, with the report's curvature term
-    and stack correction."""
+    and the stack correction over the gated notches."""
     total = 0.0
     sums = np.zeros(4)
     single = 0.0
+    lo, hi = nm.gate_bounds(WIDTH)
     for c in cosines:
         centre = section_phase(c, 0.1)
         total += centre
@@ -148,8 +149,9 @@ def exact_phase(cosines, curvature=False):
             terms = np.array([centre / (2 * math.pi), (np.angle(upper) - np.angle(lower)) / (2 * math.pi),
                               (side - 2 * centre) / (2 * math.pi),
                               np.log2(abs(upper)) - np.log2(abs(lower))])
-            sums += terms
-            single += nm.stack_float(terms)
+            if lo <= round(c * 32768) <= hi:
+                sums += terms
+                single += nm.stack_float(terms)
     if curvature:
         total += (nm.stack_float(sums) - single) * 2 * math.pi
     return -total / (2 * math.pi * 0.1)

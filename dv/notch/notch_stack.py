@@ -565,7 +565,9 @@ def main():
         new = float(np.abs(wrap(reported_turns(notches, committed) - seen)).max() * NS_PER_TURN)
         old = float(np.abs(wrap(reported_turns(notches, ZERO) - seen)).max() * NS_PER_TURN)
         kind = "fit set" if key(notches) in fitted else "not fitted"
-        print(f" {show(notches)} ({kind}): {new:.2f} ns, {old:.2f} ns without X")
+        half = float((seen.max() - seen.min()) / 2 * NS_PER_TURN)
+        print(f" {show(notches)} ({kind}): {new:.2f} ns, {old:.2f} ns without X, "
+              f"{half:.2f} ns that no single report can take (half the spread over the cases)")
     spans = []
     for width in range(WIDTHS):
         for upper in (0, 1):
