@@ -329,6 +329,9 @@ def link_segments(rng):
     return segs
 
 
+OFF_SAMPLES = 4
+
+
 def stack_segments(rng):
     """Frozen full notches stacked on guard-band edges, the longest stack corrections: eight of width 3
     on LOW[3] in both loops, then equal stacks on other edges, every width on one edge, both edges
@@ -363,7 +366,13 @@ def stack_segments(rng):
     ]
     xs = [to16(pulses(len(sets) * n, 6000) + rng.normal(0, 50, len(sets) * n)) for _ in range(3)]
     for k, words in enumerate(sets):
-        seg.add(xs[0][k * n:(k + 1) * n], xs[1][k * n:(k + 1) * n], 1, 9, words)
+        part = [x[k * n:(k + 1) * n] for x in xs[:2]]
+        if words is gate_edges:
+            # A frozen notch that keeps running keeps its frequency, so the notches stop for a few
+            # samples and start again from their own
+            seg.add(part[0][:OFF_SAMPLES], part[1][:OFF_SAMPLES], 1, 9, [[0] * 8] * 3)
+            part = [x[OFF_SAMPLES:] for x in part]
+        seg.add(part[0], part[1], 1, 9, words)
     seg.e = [(v, None) for v in xs[2]]
     return [seg]
 
