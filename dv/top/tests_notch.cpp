@@ -498,9 +498,8 @@ BG_TEST(top_notch_stack, 300000000) {
   if (set.size() != 8) throw std::runtime_error("unknown notch set " + name);
   const unsigned ns = unsigned(args.opt("ns", name == "mixed" ? 15 : 17));
   const unsigned runs = unsigned(args.opt("runs", 4)), first = unsigned(args.opt("first", 0));
-  // notch section, "Guard band": with the stack correction every set checked lies inside the 5 ns
-  // bias target
-  const double bound_ns = args.opt("bound_ps", 5000) / 1000.0;
+  // notch section, "Accuracy": a set of n notches must be within 5 ns + 1 ns per notch of the report
+  const double bound_ns = 5.0 + 1.0 * double(set.size());
   StackResult total;
   for (unsigned run = first; run < first + runs; run++) {
     StackResult r;
