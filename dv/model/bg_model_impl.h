@@ -332,6 +332,7 @@ struct BgModel::Impl {
     unsigned slot;
     uint16_t seq;
     unsigned pulse;
+    bool parity;
     uint32_t m0;
     unsigned ntaps;
     uint64_t n;

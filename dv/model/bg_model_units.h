@@ -328,10 +328,12 @@ class BgXrate {
     const int32_t r3[3] = {re[0], re[1], 0}, i3[3] = {im[0], im[1], 0};
     amp(slot, r3, i3);
   }
-  // a token passes: every token empties W, one with start set also clears P, C and H
+  // a token passes: every token empties W and the pending cancel flag, one with start set clears
+  // every table of the slot
   void token(unsigned slot, bool start);
-  // Decision for a window of `slot`; tokens and lost windows are not passed here
-  BgXrateDecision decide(unsigned slot, uint32_t m0, unsigned ntaps);
+  // Decision for a window of `slot` in a group of parity `parity` (job.parity); tokens and lost
+  // windows are not passed here
+  BgXrateDecision decide(unsigned slot, bool parity, uint32_t m0, unsigned ntaps);
   // Canceller on the samples s[0 .. count-1] (window samples m0 + index) of channel `loop`
   static void cancel_samples(const BgCancel& c, unsigned loop, const BgCplx16 taps[64], BgCplx16* s,
                              unsigned count);
@@ -342,29 +344,45 @@ class BgXrate {
     gate->slot = slot & 31;
     gate->first = first;
     gate->last = last;
-    gate->power = p_[slot & 31];
+    gate->power = a_[slot & 31].p;
     return true;
   }
-  uint64_t power(unsigned slot) const { return p_[slot & 31]; }
-  BgCplx16 cancel_amp(unsigned slot, unsigned loop) const { return c_[slot & 31][loop < 3 ? loop : 0]; }
-  // H(s), the slots whose pulses P(s) may hold, and W(s), the slots that overlapped the unblanked
-  // windows of s since its last amplitude (bit y for slot y)
-  uint32_t held(unsigned slot) const { return held_[slot & 31]; }
-  uint32_t pending(unsigned slot) const { return pending_[slot & 31]; }
-  // a slot's power, cancel amplitude and both sets, as an amplitude beat replaces them
+
+  // Per-slot amplitude tables: P of the last beat (gate stream), and per group parity q the
+  // measured power U, its held set H, the cancelled power V with its source S, the cancel amplitude
+  // C and whether a beat of that parity arrived; pending W with the parity of the last unblanked
+  // window and whether a cancelled window was added (with its source)
   struct Power {
     uint64_t p = 0;
-    BgCplx16 c[3];
-    uint32_t held = 0, pending = 0;
+    uint64_t u[2] = {0, 0}, v[2] = {0, 0};
+    uint32_t held[2] = {0, 0};
+    unsigned src[2] = {0, 0};
+    BgCplx16 c[2][3];
+    bool arrived[2] = {false, false};
+    uint32_t pending = 0;
+    bool pending_parity = false, pending_cancel = false;
+    unsigned pending_src = 0;
   };
-  Power power_state(unsigned slot) const;
-  void set_power_state(unsigned slot, const Power& p);
+  uint64_t power(unsigned slot) const { return a_[slot & 31].p; }
+  uint64_t measured(unsigned slot, unsigned q) const { return a_[slot & 31].u[q & 1]; }
+  uint64_t cancelled(unsigned slot, unsigned q) const { return a_[slot & 31].v[q & 1]; }
+  unsigned cancel_source(unsigned slot, unsigned q) const { return a_[slot & 31].src[q & 1]; }
+  BgCplx16 cancel_amp(unsigned slot, unsigned q, unsigned loop) const {
+    return a_[slot & 31].c[q & 1][loop < 3 ? loop : 0];
+  }
+  // H_q(s), the slots whose pulses U_q(s) may hold, and W(s), the slots that overlapped the
+  // unblanked windows of s since its last amplitude or token (bit y for slot y)
+  uint32_t held(unsigned slot, unsigned q) const { return a_[slot & 31].held[q & 1]; }
+  uint32_t pending(unsigned slot) const { return a_[slot & 31].pending; }
+  const Power& power_state(unsigned slot) const { return a_[slot & 31]; }
+  void set_power_state(unsigned slot, const Power& p) { a_[slot & 31] = p; }
 
  private:
   struct Entry {
     bool valid = false;
     uint32_t first = 0, last = 0;
     bool code = false;
+    bool parity = false;  // group parity of the slot when the interval arrived
     bool disabled = false;
   };
   bool built_;
@@ -379,10 +397,7 @@ class BgXrate {
   static constexpr unsigned kEntries = 4;  // most recent intervals kept per slot
   Entry e_[32][kEntries];
   unsigned next_[32] = {};
-  uint64_t p_[32] = {};
-  BgCplx16 c_[32][3];
-  uint32_t held_[32] = {}, pending_[32] = {};
-  int32_t amp_re_[32][3] = {}, amp_im_[32][3] = {};
+  Power a_[32];
 };
 
 // Notch bank (notch bank section): both loops and the E channel, one sample at a time

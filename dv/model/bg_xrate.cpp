@@ -5,6 +5,7 @@
 namespace {
 constexpr uint32_t kFeDelay = 55;  // BG_FE_DELAY_Q4 / 16
 constexpr uint32_t kFeDelayQ4 = 880;
+using u128 = unsigned __int128;
 inline int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (x > hi ? hi : x); }
 inline bool below_half(uint32_t v) { return v < 0x80000000u; }
 }  // namespace
@@ -23,9 +24,7 @@ void BgXrate::reset() {
     parity_[s] = false;
     for (auto& e : e_[s]) e = Entry();
     next_[s] = 0;
-    p_[s] = 0;
-    c_[s][0] = c_[s][1] = c_[s][2] = BgCplx16();
-    held_[s] = pending_[s] = 0;
+    a_[s] = Power();
   }
 }
 
@@ -64,7 +63,7 @@ bool BgXrate::interval(unsigned slot, uint32_t first, uint32_t last, BgGate* gat
     gate->slot = s;
     gate->first = first;
     gate->last = last;
-    gate->power = p_[s];
+    gate->power = a_[s].p;
   }
   Entry& e = e_[s][next_[s]];
   next_[s] = (next_[s] + 1) % kEntries;
@@ -72,6 +71,7 @@ bool BgXrate::interval(unsigned slot, uint32_t first, uint32_t last, BgGate* gat
   e.first = first;
   e.last = last;
   e.disabled = false;
+  e.parity = parity_[s];
   const uint32_t word = parity_[s] ? (code_[s] >> 16) : (code_[s] & 0xFFFF);
   e.code = (word >> (p_count_[s] & 15)) & 1;
   const unsigned n = npulses_[s];
@@ -86,61 +86,68 @@ bool BgXrate::interval(unsigned slot, uint32_t first, uint32_t last, BgGate* gat
 
 void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3]) {
   const unsigned s = slot & 31;
+  Power& a = a_[s];
+  const unsigned q = a.pending_parity ? 1 : 0;
   uint64_t p = 0;
   for (int l = 0; l < 3; l++) {
     // the E channel takes no part in the power
     if (l < 2) p += uint64_t(int64_t(re[l]) * re[l]) + uint64_t(int64_t(im[l]) * im[l]);
-    auto scale = [&](int32_t a) {
-      return int16_t(clamp((int64_t(a) * gain_[s] + (1 << 10)) >> 11, -32767, 32767));
+    auto scale = [&](int32_t v) {
+      return int16_t(clamp((int64_t(v) * gain_[s] + (1 << 10)) >> 11, -32767, 32767));
     };
-    c_[s][l].re = scale(re[l]);
-    c_[s][l].im = scale(im[l]);
-    amp_re_[s][l] = re[l];
-    amp_im_[s][l] = im[l];
+    a.c[q][l].re = scale(re[l]);
+    a.c[q][l].im = scale(im[l]);
   }
-  p_[s] = p;
-  // the new power holds the slots that overlapped the windows it was measured in
-  held_[s] = pending_[s];
-  pending_[s] = 0;
+  a.p = p;
+  a.arrived[q] = true;
+  if (a.pending_cancel) {
+    // a group with a cancelled window: its power is kept apart from the measured one
+    a.v[q] = p;
+    a.src[q] = a.pending_src;
+  } else {
+    // the measured power holds the slots that overlapped the windows it was measured in
+    a.u[q] = p;
+    a.held[q] = a.pending;
+    a.v[q] = 0;
+  }
+  a.pending = 0;
+  a.pending_cancel = false;
 }
 
 void BgXrate::token(unsigned slot, bool start) {
   const unsigned s = slot & 31;
-  pending_[s] = 0;
-  if (!start) return;
-  p_[s] = 0;
-  c_[s][0] = c_[s][1] = c_[s][2] = BgCplx16();
-  held_[s] = 0;
+  if (start) {
+    a_[s] = Power();
+    return;
+  }
+  a_[s].pending = 0;
+  a_[s].pending_cancel = false;
 }
 
-BgXrate::Power BgXrate::power_state(unsigned slot) const {
-  const unsigned s = slot & 31;
-  return Power{p_[s], {c_[s][0], c_[s][1], c_[s][2]}, held_[s], pending_[s]};
-}
-
-void BgXrate::set_power_state(unsigned slot, const Power& p) {
-  const unsigned s = slot & 31;
-  p_[s] = p.p;
-  for (int l = 0; l < 3; l++) c_[s][l] = p.c[l];
-  held_[s] = p.held;
-  pending_[s] = p.pending;
-}
-
-BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
+BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigned ntaps) {
   const unsigned x = slot & 31;
+  const unsigned px = parity ? 1 : 0;
+  Power& ax = a_[x];
   BgXrateDecision d;
   const unsigned nt = (ntaps == 0 || ntaps > 64) ? 64 : ntaps;
   const uint32_t lo = 4 * m0 - kFeDelay - guard_;
   const uint32_t hi = 4 * (m0 + 14 + nt) + 3 - kFeDelay + guard_;
-  // a slot in H(x) is tested at ratio 1, or at RATIO when that is lower
-  const unsigned r_held = ratio_[x] < 16 ? ratio_[x] : 16;
-  const unsigned __int128 threshold = (unsigned __int128)ratio_[x] * ratio_[x] * p_[x];
-  const unsigned __int128 threshold_held = (unsigned __int128)r_held * r_held * p_[x];
+  const bool measured_x = ax.u[0] != 0 || ax.u[1] != 0;
 
+  // relation chosen for each interferer slot: parities of x and y and their measured powers
+  struct Rel {
+    unsigned qx = 0, qy = 0;
+    uint64_t ux = 0, uy = 0;
+  };
+  Rel rel[32];
   unsigned count = 0, ys = 0, ye = 0;
   uint32_t overlap = 0;
   for (unsigned y = 0; y < 32; y++) {
-    for (unsigned k = 0; k < kEntries; k++) {
+    unsigned hits = 0, hit_k = 0;
+    bool py = false;
+    // newest entry first, so the first overlap found gives y's parity
+    for (unsigned i = 0; i < kEntries; i++) {
+      const unsigned k = (next_[y] + kEntries - 1 - i) % kEntries;
       Entry& e = e_[y][k];
       if (!e.valid) continue;
       // far-past entries expire
@@ -151,37 +158,93 @@ BgXrateDecision BgXrate::decide(unsigned slot, uint32_t m0, unsigned ntaps) {
       }
       if (y == x || station_[y] == station_[x]) continue;
       if (!below_half(e.last - lo) || !below_half(hi - e.first)) continue;
-      overlap |= 1u << y;
-      if (p_[y] == 0) continue;
-      const bool held = (held_[x] >> y) & 1;
-      if (!((unsigned __int128)256 * p_[y] > (held ? threshold_held : threshold))) continue;
-      count++;
-      ys = y;
-      ye = k;
+      if (hits == 0) py = e.parity;
+      hits++;
+      hit_k = k;
     }
+    if (hits == 0) continue;
+    overlap |= 1u << y;
+    if (!measured_x) continue;
+    const Power& ay = a_[y];
+    const unsigned qy1 = py ? 1 : 0;
+    // r1: this window's parity against y's; r2: both other parities; r3: the only powers there are
+    const Rel r1{px, qy1, ax.u[px], ay.u[qy1]};
+    const Rel r2{1 - px, 1 - qy1, ax.u[1 - px], ay.u[1 - qy1]};
+    auto complete = [](const Rel& r) { return r.ux != 0 && r.uy != 0; };
+    auto holds = [&](const Rel& r) {
+      const bool in_h = (ax.held[r.qx] >> y) & 1;
+      const unsigned ratio = in_h && ratio_[x] > 16 ? 16 : ratio_[x];
+      return u128(256) * r.uy > u128(ratio) * ratio * r.ux;
+    };
+    bool is = false;
+    Rel chosen;
+    if (complete(r1) || complete(r2)) {
+      if (complete(r1) && holds(r1)) {
+        is = true;
+        chosen = r1;
+      } else if (complete(r2) && holds(r2)) {
+        is = true;
+        chosen = r2;
+      }
+    } else if (ay.u[0] != 0 || ay.u[1] != 0) {
+      const unsigned qx = ax.u[0] != 0 ? 0 : 1, qy = ay.u[0] != 0 ? 0 : 1;
+      const Rel r3{qx, qy, ax.u[qx], ay.u[qy]};
+      if (holds(r3)) {
+        is = true;
+        chosen = r3;
+      }
+    }
+    if (!is) continue;
+    rel[y] = chosen;
+    // every overlapping interval of an interferer slot counts
+    count += hits;
+    ys = y;
+    ye = hit_k;
   }
-  // a slot without a power is neither blanked nor cancelled
-  if (p_[x] == 0) count = 0;
   d.interferers = count;
   d.overlap = overlap;
   if (count == 0) {
-    pending_[x] |= overlap;
+    ax.pending |= overlap;
+    ax.pending_parity = parity;
     return d;
   }
+
+  // cancel limit, taken on the interferer's relation
   const Entry& e = e_[ys][ye];
-  const unsigned rc = ratio_cancel_[x];
-  const bool within = rc == 0 || (unsigned __int128)64 * p_[ys] <= (unsigned __int128)rc * rc * p_[x];
+  const Rel& r = rel[ys];
+  const u128 rc2 = u128(ratio_cancel_[x]) * ratio_cancel_[x];
+  bool within = ratio_cancel_[x] == 0;
+  if (!within) {
+    const bool own = ax.v[r.qx] != 0 && ax.src[r.qx] == ys && ((ax.held[r.qx] >> ys) & 1);
+    if (own) {
+      // the stations' own powers: (Uy - Ux)^2 against the cancelled power of x times Uy
+      if (r.uy <= r.ux) {
+        within = true;
+      } else {
+        const u128 diff = r.uy - r.ux;
+        within = u128(64) * diff * diff <= rc2 * ax.v[r.qx] * r.uy;
+      }
+    } else {
+      within = u128(64) * r.uy <= rc2 * r.ux;
+    }
+  }
   const bool can = built_ && cancel_en_ && allowed_[x] && en_[ys] && !e.disabled && within;
   if (count == 1 && can) {
+    const Power& ay = a_[ys];
+    const unsigned qy = e.parity ? 1 : 0;
+    const unsigned c = ay.arrived[qy] ? qy : 1 - qy;
     d.cancel.en = true;
     d.cancel.slot = ys;
     d.cancel.code_neg = e.code;
     const uint64_t tap0 = (uint64_t(16) * e.first + kFeDelayQ4) / 64;
     d.cancel.offset = int16_t(uint16_t(tap0 - m0));
-    d.cancel.amp[0] = c_[ys][0];
-    d.cancel.amp[1] = c_[ys][1];
-    d.cancel.amp[2] = c_[ys][2];
-    pending_[x] |= overlap;
+    d.cancel.amp[0] = ay.c[c][0];
+    d.cancel.amp[1] = ay.c[c][1];
+    d.cancel.amp[2] = ay.c[c][2];
+    ax.pending |= overlap;
+    ax.pending_parity = parity;
+    ax.pending_cancel = true;
+    ax.pending_src = ys;
   } else {
     d.blank = true;
   }

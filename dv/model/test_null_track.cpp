@@ -803,7 +803,7 @@ void test_xrate_e(Checker& ck) {
   x.amp(5, re, im);
   const uint64_t p_loops = 3001ull * 3001 + 2000ull * 2000 + 49 + 49;
   ck.expect(x.power(5) == p_loops, "power over loops 0 and 1 only");
-  ck.expect(x.cancel_amp(5, 2).re == 10001 && x.cancel_amp(5, 2).im == -2000,
+  ck.expect(x.cancel_amp(5, 0, 2).re == 10001 && x.cancel_amp(5, 0, 2).im == -2000,
             "E channel cancel amplitude floor((a * 1024 + 1024) / 2048)");
   BgGate g;
   const bool sent = x.interval(5, 1000, 1255, &g);

@@ -39,7 +39,7 @@ int main() {
       BgXrate y = x;
       y.set_glb(guard, false);
       y.interval(1, f, l);
-      return y.decide(0, 1000, nt).blank;
+      return y.decide(0, false, 1000, nt).blank;
     };
     ck.expect(hit(3000, 3945, 0, 64) && !hit(3000, 3944, 0, 64), "interval ending at lo overlaps, one before does not");
     ck.expect(hit(4260, 4500, 0, 64) && !hit(4261, 4500, 0, 64), "interval starting at hi overlaps, one after does not");
@@ -53,7 +53,7 @@ int main() {
       BgXrate y = x;
       y.interval(1, 5, 260);
       // m0 = 2^30 - 10: lo = 2^32 - 40 - 55, hi = 2^32 + 4 * 68 + 3 - 55 (mod 2^32) = 220
-      ck.expect(y.decide(0, (1u << 30) - 10, 64).blank, "overlap across the 2^32 wrap");
+      ck.expect(y.decide(0, false, (1u << 30) - 10, 64).blank, "overlap across the 2^32 wrap");
     }
   }
 
@@ -67,18 +67,18 @@ int main() {
     set_amp(x, 0, 100, 0, 0, 0);  // P(x) = 10,000
     x.interval(1, 4000, 4255);
     set_amp(x, 1, 300, 0, 0, 0);  // P(y) = 90,000: equality, not above
-    ck.expect(!x.decide(0, 1000, 64).blank, "exactly nine times the power (three times the RMS) does not blank");
+    ck.expect(!x.decide(0, false, 1000, 64).blank, "exactly nine times the power (three times the RMS) does not blank");
     set_amp(x, 1, 300, 1, 0, 0);  // 90,001
-    ck.expect(x.decide(0, 1000, 64).blank, "one above blanks");
+    ck.expect(x.decide(0, false, 1000, 64).blank, "one above blanks");
     set_amp(x, 1, 0, 0, 212, 212);  // 89,888 on loop 1
-    ck.expect(!x.decide(0, 1000, 64).blank, "power sums both loops");
+    ck.expect(!x.decide(0, false, 1000, 64).blank, "power sums both loops");
     // ratio 0: any measured interferer counts, an unmeasured one never
     words(w, true, 1, 1, 0, 0, false, 0);
     x.commit(0, w);
     set_amp(x, 1, 1, 0, 0, 0);
-    ck.expect(x.decide(0, 1000, 64).blank, "ratio 0: P(y) 1 blanks");
+    ck.expect(x.decide(0, false, 1000, 64).blank, "ratio 0: P(y) 1 blanks");
     x.token(1, true);
-    ck.expect(!x.decide(0, 1000, 64).blank && x.power(1) == 0, "start token clears the power");
+    ck.expect(!x.decide(0, false, 1000, 64).blank && x.power(1) == 0, "start token clears the power");
   }
 
   // cancel request: offset, amplitude, code bits counted over the intervals
@@ -92,8 +92,8 @@ int main() {
     words(w, true, 7, 3, 0x00020005, 16, false, 1024);
     x.commit(5, w);
     set_amp(x, 5, 3001, -2000, 7, -7);
-    ck.expect(x.cancel_amp(5, 0).re == 1501 && x.cancel_amp(5, 0).im == -1000 && x.cancel_amp(5, 1).re == 4 &&
-                  x.cancel_amp(5, 1).im == -3,
+    ck.expect(x.cancel_amp(5, 0, 0).re == 1501 && x.cancel_amp(5, 0, 0).im == -1000 && x.cancel_amp(5, 0, 1).re == 4 &&
+                  x.cancel_amp(5, 0, 1).im == -3,
               "cancel amplitude floor((a * 1024 + 1024) / 2048)");
     // intervals p0..p2 of A, then p0..p2 of B
     const bool want_code[6] = {true, false, true, false, true, false};
@@ -102,7 +102,7 @@ int main() {
       uint32_t f = 1980 + 1000 * k;
       x.interval(5, f, f + 255);
       uint32_t m0 = 490 + 250 * k;
-      BgXrateDecision d = x.decide(0, m0, 64);
+      BgXrateDecision d = x.decide(0, false, m0, 64);
       if (!d.cancel.en || d.blank || d.cancel.slot != 5) codes_ok = false;
       if (d.cancel.code_neg != want_code[k]) codes_ok = false;
       // tap 0 at floor((16 * 1980 + 880) / 64) = 508, so the offset is 18 for every pulse
@@ -115,9 +115,9 @@ int main() {
     {
       BgXrate y = x;
       y.interval(5, 1000, 1255);
-      BgXrateDecision d = y.decide(0, 260, 64);
+      BgXrateDecision d = y.decide(0, false, 260, 64);
       // floor((16000 + 880) / 64) = 263 -> 3; then m0 270 -> -7
-      BgXrateDecision d2 = y.decide(0, 270, 64);
+      BgXrateDecision d2 = y.decide(0, false, 270, 64);
       ck.expect(d.cancel.offset == 3 && d2.cancel.offset == -7, "offsets 3 and -7");
     }
     // both pulses of one station overlap: two interferers blank
@@ -132,7 +132,7 @@ int main() {
       set_amp(y, 5, 3000, 0, 0, 0);
       y.interval(5, 3900, 4155);
       y.interval(5, 4200, 4455);
-      BgXrateDecision d = y.decide(0, 1000, 64);
+      BgXrateDecision d = y.decide(0, false, 1000, 64);
       ck.expect(d.blank && !d.cancel.en && d.interferers == 2, "two pulses of one station blank");
     }
     // second station
@@ -142,23 +142,23 @@ int main() {
       y.commit(6, w);
       set_amp(y, 6, 3000, 0, 0, 0);
       y.interval(6, 6900, 7000);
-      BgXrateDecision d = y.decide(0, 1740, 64);
+      BgXrateDecision d = y.decide(0, false, 1740, 64);
       ck.expect(d.blank && !d.cancel.en, "a second station blanks instead of cancelling");
       // same station id as the window's slot: never an interferer
       words(w, true, 1, 1, 0, 16, false, 0);
       y.commit(6, w);
-      ck.expect(y.decide(0, 1740, 64).cancel.en, "same station id is ignored");
+      ck.expect(y.decide(0, false, 1740, 64).cancel.en, "same station id is ignored");
     }
     // cancel not allowed, cancel disabled
     {
       BgXrate y = x;
       words(w, true, 1, 1, 0, 16, false, 0);
       y.commit(0, w);
-      BgXrateDecision d = y.decide(0, 1740, 64);
+      BgXrateDecision d = y.decide(0, false, 1740, 64);
       ck.expect(d.blank && !d.cancel.en, "CANCEL_ALLOWED 0 blanks");
       BgXrate z = x;
       z.set_glb(0, false);
-      ck.expect(z.decide(0, 1740, 64).blank, "CANCEL_EN 0 blanks");
+      ck.expect(z.decide(0, false, 1740, 64).blank, "CANCEL_EN 0 blanks");
       BgXrate r(false);
       r.set_glb(0, true);
       words(w, true, 1, 1, 0, 16, true, 0);
@@ -168,24 +168,24 @@ int main() {
       r.commit(5, w);
       set_amp(r, 5, 3000, 0, 0, 0);
       r.interval(5, 6980, 7235);
-      BgXrateDecision rd = r.decide(0, 1740, 64);
-      ck.expect(rd.blank && !rd.cancel.en && r.cancel_amp(5, 0).re == 0, "reduced build: blank, gain kept 0");
+      BgXrateDecision rd = r.decide(0, false, 1740, 64);
+      ck.expect(rd.blank && !rd.cancel.en && r.cancel_amp(5, 0, 0).re == 0, "reduced build: blank, gain kept 0");
     }
     // source disabled after its interval, then enabled again
     {
       BgXrate y = x;
       words(w, false, 7, 3, 0x00020005, 16, false, 1024);
       y.commit(5, w);
-      ck.expect(y.decide(0, 1740, 64).blank, "source disabled since the interval: blank");
+      ck.expect(y.decide(0, false, 1740, 64).blank, "source disabled since the interval: blank");
       words(w, true, 7, 3, 0x00020005, 16, false, 1024);
       y.commit(5, w);
-      ck.expect(y.decide(0, 1740, 64).blank, "enabled again: the old interval still blanks");
+      ck.expect(y.decide(0, false, 1740, 64).blank, "enabled again: the old interval still blanks");
       // the same place again: the old (disabled) and the new interval are two interferers
       BgXrate z = y;
       z.interval(5, 6980, 7235);
-      ck.expect(z.decide(0, 1740, 64).blank, "old and new interval at one place: blank");
+      ck.expect(z.decide(0, false, 1740, 64).blank, "old and new interval at one place: blank");
       y.interval(5, 7980, 8235);
-      BgXrateDecision d = y.decide(0, 1990, 64);
+      BgXrateDecision d = y.decide(0, false, 1990, 64);
       // the enabling commit restarted the count: pulse 0 of A, bit 0 of 0b101
       ck.expect(!d.blank && d.cancel.en && d.cancel.code_neg, "new interval cancels, count restarted");
     }
@@ -202,9 +202,9 @@ int main() {
     set_amp(x, 1, 1000, 0, 0, 0);
     x.interval(1, 4000, 4255);  // overlaps the window of m0 1000
     for (int k = 1; k <= 3; k++) x.interval(1, 4000 + 1000 * k, 4255 + 1000 * k);
-    ck.expect(x.decide(0, 1000, 64).blank, "three newer intervals: the old one is still kept");
+    ck.expect(x.decide(0, false, 1000, 64).blank, "three newer intervals: the old one is still kept");
     x.interval(1, 8000, 8255);
-    ck.expect(!x.decide(0, 1000, 64).blank, "the fourth newer interval replaces it");
+    ck.expect(!x.decide(0, false, 1000, 64).blank, "the fourth newer interval replaces it");
   }
 
   // cancel limit RATIO_CANCEL (2^-3): cancel while 64 P(y) <= RATIO_CANCEL^2 P(x), blank above
@@ -220,7 +220,7 @@ int main() {
       set_amp(x, 0, 100, 0, 0, 0);   // P(x) = 10,000
       set_amp(x, 1, 300, 0, 0, 0);    // P(y) = 90,000
       x.interval(1, 4000, 4255);
-      return x.decide(0, 1000, 64);
+      return x.decide(0, false, 1000, 64);
     };
     // 64 x 90,000 = 5,760,000 = 24^2 x 10,000
     BgXrateDecision at = decide_rc(24), below = decide_rc(23), none = decide_rc(0);
@@ -239,11 +239,11 @@ int main() {
     set_amp(x, 0, 10, 0, 0, 0);
     set_amp(x, 1, 1000, 0, 0, 0);
     x.interval(1, 100, 355);
-    ck.expect(x.decide(0, 20, 64).blank, "the interval overlaps a window at its place");
+    ck.expect(x.decide(0, false, 20, 64).blank, "the interval overlaps a window at its place");
     // a window 2^24 + 1 after the interval's last drops it; a later wrap cannot match it
     uint32_t lo_m0 = (355 + (1u << 24) + 1 + 55) / 4 + 1;
-    ck.expect(!x.decide(0, lo_m0, 64).blank, "far-past interval does not overlap");
-    ck.expect(!x.decide(0, 20, 64).blank, "and is dropped for good");
+    ck.expect(!x.decide(0, false, lo_m0, 64).blank, "far-past interval does not overlap");
+    ck.expect(!x.decide(0, false, 20, 64).blank, "and is dropped for good");
   }
 
   // Held stations: a window of a slot without a power passes and its overlapping slots join W; an
@@ -264,33 +264,33 @@ int main() {
     x.interval(3, 4000, 4255);
     set_amp(x, 1, 1000, 0, 0, 0);  // P(y) = 1,000,000
     // P(x) 0: no change, whatever the interferer's power
-    BgXrateDecision d = x.decide(0, 1000, 64);
+    BgXrateDecision d = x.decide(0, false, 1000, 64);
     ck.expect(!d.blank && !d.cancel.en, "a window of a slot with P 0 passes a measured interferer");
-    ck.expect(x.pending(0) == 0x6 && x.held(0) == 0,
+    ck.expect(x.pending(0) == 0x6 && x.held(0, 0) == 0,
               "its overlapping slots of other stations join W, enabled, measured or not");
     // the first amplitude takes W as H: P(x) 250,000, a quarter of P(y), held
     set_amp(x, 0, 500, 0, 0, 0);
-    ck.expect(x.held(0) == 0x6 && x.pending(0) == 0, "the amplitude beat moves W into H and empties W");
-    d = x.decide(0, 1000, 64);
+    ck.expect(x.held(0, 0) == 0x6 && x.pending(0) == 0, "the amplitude beat moves W into H and empties W");
+    d = x.decide(0, false, 1000, 64);
     ck.expect(d.blank, "held: P(y) 4 times P(x) blanks at ratio 1 although RATIO 48 asks for 9 times");
     ck.expect(x.pending(0) == 0, "a blanked window adds nothing to W");
     // equality at ratio 1: 256 P(y) = 256 P(x) is not above
     set_amp(x, 1, 500, 0, 0, 0);
-    ck.expect(!x.decide(0, 1000, 64).blank, "held: equal powers do not blank");
+    ck.expect(!x.decide(0, false, 1000, 64).blank, "held: equal powers do not blank");
     set_amp(x, 1, 500, 1, 0, 0);
-    ck.expect(x.decide(0, 1000, 64).blank, "held: one above blanks");
+    ck.expect(x.decide(0, false, 1000, 64).blank, "held: one above blanks");
     // a power from free windows: H empty, RATIO 48 applies as set
     {
       BgXrate y = x;
       y.token(0, true);
-      ck.expect(y.power(0) == 0 && y.held(0) == 0 && y.pending(0) == 0, "a start token empties P, H and W");
+      ck.expect(y.power(0) == 0 && y.held(0, 0) == 0 && y.pending(0) == 0, "a start token empties P, H and W");
       set_amp(y, 0, 500, 0, 0, 0);
       set_amp(y, 1, 1000, 0, 0, 0);
-      ck.expect(y.held(0) == 0 && !y.decide(0, 1000, 64).blank, "not held: 4 times the power passes at RATIO 48");
+      ck.expect(y.held(0, 0) == 0 && !y.decide(0, false, 1000, 64).blank, "not held: 4 times the power passes at RATIO 48");
       set_amp(y, 1, 1500, 0, 0, 0);  // 2,250,000, exactly 9 times
-      ck.expect(!y.decide(0, 1000, 64).blank, "not held: exactly 9 times passes");
+      ck.expect(!y.decide(0, false, 1000, 64).blank, "not held: exactly 9 times passes");
       set_amp(y, 1, 1500, 1, 0, 0);
-      ck.expect(y.decide(0, 1000, 64).blank, "not held: one above blanks");
+      ck.expect(y.decide(0, false, 1000, 64).blank, "not held: one above blanks");
     }
     // RATIO below 16 stays: RATIO 8 (0.5) on a held slot blanks from a quarter of P(x) up
     {
@@ -298,9 +298,9 @@ int main() {
       words(w, true, 1, 1, 0, 8, false, 0);
       y.commit(0, w);
       set_amp(y, 1, 250, 0, 0, 0);  // 62,500 = P(x) / 4: 256 * 62,500 = 64 * 250,000
-      ck.expect(y.held(0) == 0x6 && !y.decide(0, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
+      ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
       set_amp(y, 1, 250, 1, 0, 0);
-      ck.expect(y.decide(0, 1000, 64).blank, "held, RATIO 8: one above blanks");
+      ck.expect(y.decide(0, false, 1000, 64).blank, "held, RATIO 8: one above blanks");
     }
     // P(y) 0 is never an interferer, even at RATIO 0
     {
@@ -308,18 +308,18 @@ int main() {
       words(w, true, 1, 1, 0, 0, false, 0);
       y.commit(0, w);
       y.token(1, true);
-      ck.expect(!y.decide(0, 1000, 64).blank, "P(y) 0 does not blank at RATIO 0");
+      ck.expect(!y.decide(0, false, 1000, 64).blank, "P(y) 0 does not blank at RATIO 0");
     }
     // a plain token empties W and keeps P, C and H
     {
       BgXrate y = x;
       set_amp(y, 1, 1, 0, 0, 0);
-      y.decide(0, 1000, 64);
+      y.decide(0, false, 1000, 64);
       const uint64_t p = y.power(0);
-      const BgCplx16 c = y.cancel_amp(0, 0);
+      const BgCplx16 c = y.cancel_amp(0, 0, 0);
       ck.expect(y.pending(0) == 0x6, "W filled by an unblanked window");
       y.token(0, false);
-      ck.expect(y.pending(0) == 0 && y.held(0) == 0x6 && y.power(0) == p && y.cancel_amp(0, 0) == c,
+      ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0x6 && y.power(0) == p && y.cancel_amp(0, 0, 0) == c,
                 "a plain token empties W and keeps P, C and H");
       y.token(1, false);
       ck.expect(y.power(1) == 1, "a plain token of another slot leaves this one alone");
@@ -330,31 +330,278 @@ int main() {
       set_amp(y, 0, 500, 0, 0, 0);
       set_amp(y, 1, 1, 0, 0, 0);  // P(y) 1: no longer an interferer
       ck.expect(y.pending(0) == 0, "W empty after the beat");
-      ck.expect(!y.decide(0, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
+      ck.expect(!y.decide(0, false, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
       y.token(0, true);
-      ck.expect(y.pending(0) == 0 && y.held(0) == 0, "the start token drops W and H");
+      ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0, "the start token drops W and H");
     }
   }
 
-  // Cancelled windows join W, and the cancel limit takes P(x) as it is
+  // Tables per group parity: a beat takes the parity of the slot's last unblanked window (kept
+  // over tokens), writes U, H and C of that parity and leaves the other parity's alone
   {
     BgXrate x(true);
-    x.set_glb(0, true);
-    words(w, true, 1, 1, 0, 48, true, 0);
-    w[15] |= 100u << 9;  // RATIO_CANCEL 12.5: cancel while P(y) <= 156.25 P(x)
+    words(w, true, 1, 1, 0, 48, false, 1024);
     x.commit(0, w);
     words(w, true, 2, 1, 0, 48, false, 1024);
     x.commit(1, w);
     x.interval(1, 4000, 4255);
-    set_amp(x, 1, 1250, 0, 0, 0);  // P(y) 1,562,500
-    BgXrateDecision d = x.decide(0, 1000, 64);
-    ck.expect(!d.blank && !d.cancel.en && x.pending(0) == 0x2, "P(x) 0: neither blanked nor cancelled, y joins W");
-    set_amp(x, 0, 100, 0, 0, 0);  // P(x) 10,000, held: 156.25 times below P(y)
-    d = x.decide(0, 1000, 64);
-    ck.expect(d.cancel.en && !d.blank && x.pending(0) == 0x2, "at the cancel limit: cancelled, and y joins W");
-    set_amp(x, 1, 1250, 1, 0, 0);
-    d = x.decide(0, 1000, 64);
-    ck.expect(d.blank && !d.cancel.en, "one above the cancel limit: blanked");
+    ck.expect(!x.decide(0, true, 1000, 64).blank && x.pending(0) == 0x2, "parity 1 window without a power passes");
+    x.token(0, false);
+    set_amp(x, 0, 500, 0, 0, 0);
+    ck.expect(x.measured(0, 1) == 250000 && x.measured(0, 0) == 0 && x.held(0, 1) == 0 && x.power(0) == 250000,
+              "beat after a token: parity of the last unblanked window, W emptied by the token");
+    ck.expect(x.cancel_amp(0, 1, 0).re == 250 && x.cancel_amp(0, 0, 0).re == 0, "cancel amplitude of parity 1 only");
+    x.decide(0, false, 1000, 64);
+    set_amp(x, 0, 300, 0, 0, 0);
+    ck.expect(x.measured(0, 0) == 90000 && x.measured(0, 1) == 250000 && x.held(0, 0) == 0x2 && x.power(0) == 90000,
+              "parity 0 beat writes U_0 and H_0, U_1 kept");
+    x.token(0, true);
+    ck.expect(x.measured(0, 0) == 0 && x.measured(0, 1) == 0 && x.power(0) == 0 && x.cancel_amp(0, 1, 0).re == 0,
+              "start token clears every table");
+  }
+
+  // Relations. X and Y on one GRI with one pulse: X's window of parity p holds Y's pulse of parity
+  // p. Powers of an in-phase group (parity 0) and an out-of-phase group (parity 1), as the two
+  // stations measure them in each other's windows; Y is the stronger station in both relations,
+  // while X's in-phase power lies above Y's out-of-phase power.
+  {
+    const uint64_t ux0 = 817714394, ux1 = 225374505, uy0 = 1390525254, uy1 = 773750466;
+    BgXrate base(true);
+    words(w, true, 1, 1, 0, 48, false, 0);
+    base.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 0);
+    base.commit(1, w);
+    // U as a beat would give it: the parity comes from a passing window of that parity
+    auto put = [&](BgXrate& t, unsigned s, unsigned q, uint64_t u, uint32_t held) {
+      BgXrate::Power pw = t.power_state(s);
+      pw.u[q] = u;
+      pw.held[q] = held;
+      pw.arrived[q] = true;
+      t.set_power_state(s, pw);
+    };
+    // intervals: Y's parity 0 pulse at 4000, parity 1 at 6000; X's parity 0 at 3945, parity 1 at 5945
+    base.interval(1, 4000, 4255);
+    base.interval(1, 6000, 6255);
+    base.interval(0, 3945, 4200);
+    base.interval(0, 5945, 6200);
+    // Y's window of parity 0 has m0 1014 (span 4001 to 4316), parity 1 m0 1514
+    {
+      BgXrate t = base;
+      put(t, 0, 0, ux0, 0x2);
+      put(t, 1, 0, uy0, 0x1);
+      put(t, 1, 1, uy1, 0x1);
+      ck.expect(t.decide(0, true, 1500, 64).blank, "X parity 1 with U_1(X) 0: r2 (U_0 of both) blanks");
+      ck.expect(t.decide(0, false, 1000, 64).blank, "X parity 0: r1 blanks");
+      ck.expect(!t.decide(1, true, 1514, 64).blank && !t.decide(1, false, 1014, 64).blank,
+                "Y is never blanked, its U_1 below X's U_0 notwithstanding");
+      put(t, 0, 1, ux1, 0x2);
+      ck.expect(t.decide(0, true, 1500, 64).blank && t.decide(0, false, 1000, 64).blank, "both relations complete");
+      ck.expect(!t.decide(1, true, 1514, 64).blank && !t.decide(1, false, 1014, 64).blank, "Y passes in both");
+    }
+    // opposite parity alignment: X's parity 0 window holds Y's parity 1 pulse. r1 = (0, 1) compares
+    // U_0(X) 817.7 M with U_1(Y) 773.8 M and fails, r2 = (1, 0) compares U_1(X) with U_0(Y) and holds
+    {
+      BgXrate t = base;
+      put(t, 0, 0, ux0, 0x2);
+      put(t, 0, 1, ux1, 0x2);
+      put(t, 1, 0, uy0, 0x1);
+      put(t, 1, 1, uy1, 0x1);
+      ck.expect(t.decide(0, false, 1500, 64).blank, "r1 fails, r2 holds: blank");
+      BgXrate u = base;
+      put(u, 0, 0, ux0, 0x2);
+      put(u, 1, 0, uy0, 0x1);
+      put(u, 1, 1, uy1, 0x1);
+      ck.expect(!u.decide(0, false, 1500, 64).blank, "r1 complete and fails, r2 incomplete: pass");
+    }
+    // r3: neither relation complete, the only powers there are compared
+    {
+      BgXrate t = base;
+      put(t, 0, 1, 1000, 0x2);
+      put(t, 1, 1, 1001, 0x1);
+      // X's parity 0 window over Y's parity 0 pulse: r1 (0, 0) is incomplete, r2 (1, 1) complete
+      ck.expect(t.decide(0, false, 1000, 64).blank, "r2 complete: held, one above blanks");
+      BgXrate u = base;
+      put(u, 0, 1, 1000, 0x2);
+      put(u, 1, 0, 1001, 0x1);
+      ck.expect(u.decide(0, false, 1000, 64).blank, "r3 (1, 0): held, one above blanks");
+      put(u, 1, 0, 1000, 0x1);
+      ck.expect(!u.decide(0, false, 1000, 64).blank, "r3 at equality passes");
+      BgXrate v = base;
+      put(v, 0, 1, 1000, 0x2);
+      ck.expect(!v.decide(0, false, 1000, 64).blank, "y without a measured power is no interferer");
+      BgXrate z = base;
+      put(z, 1, 0, 1000000, 0x1);
+      ck.expect(!z.decide(0, false, 1000, 64).blank && z.pending(0) == 0x2, "x without a measured power passes");
+    }
+    // the ratio takes the held set of the relation's parity of x
+    {
+      BgXrate t = base;
+      put(t, 0, 0, 1000, 0x0);
+      put(t, 0, 1, 1000, 0x2);
+      put(t, 1, 0, 2000, 0x1);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "r1 on H_0 without Y: RATIO 48 asks for 9 times");
+      ck.expect(!t.decide(0, true, 1500, 64).blank, "parity 1 window: r1 incomplete, r2 (0, 0) on H_0: pass");
+      put(t, 1, 1, 2000, 0x1);
+      ck.expect(t.decide(0, true, 1500, 64).blank, "r1 (1, 1) on H_1 with Y: ratio 16, twice the power blanks");
+    }
+  }
+
+  // y's parity is that of its most recent interval over the window
+  {
+    BgXrate x(true);
+    words(w, true, 1, 1, 0, 48, false, 0);
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 0);
+    x.commit(1, w);
+    BgXrate::Power px;
+    px.u[0] = 10000;
+    x.set_power_state(0, px);
+    BgXrate::Power py;
+    py.u[0] = 10;       // parity 0: no interferer
+    py.u[1] = 1000000;  // parity 1: an interferer at RATIO 48
+    x.set_power_state(1, py);
+    BgXrate a = x;
+    a.interval(1, 3990, 4245);  // parity 0
+    a.interval(1, 4000, 4255);  // parity 1
+    BgXrateDecision d = a.decide(0, false, 1000, 64);
+    ck.expect(d.blank && d.interferers == 2, "newest overlap of parity 1: both intervals count");
+    BgXrate b = x;
+    b.interval(1, 100, 355);    // parity 0, far away
+    b.interval(1, 3990, 4245);  // parity 1
+    b.interval(1, 4000, 4255);  // parity 0
+    d = b.decide(0, false, 1000, 64);
+    ck.expect(!d.blank && d.interferers == 0, "newest overlap of parity 0: no interferer");
+  }
+
+  // Cancelled windows: the beat of their group writes V and S, keeps U and H; the first cancel of a
+  // held pair is decided on U(x), later ones on the own-power limit
+  {
+    BgXrate x(true);
+    x.set_glb(0, true);
+    words(w, true, 1, 1, 0, 48, true, 0);
+    w[15] |= 100u << 9;  // RATIO_CANCEL 12.5
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 1024);
+    x.commit(1, w);
+    x.interval(1, 4000, 4255);
+    set_amp(x, 1, 1250, 0, 0, 0);  // U_0(y) 1,562,500
+    BgXrateDecision d = x.decide(0, false, 1000, 64);
+    ck.expect(!d.blank && !d.cancel.en && x.pending(0) == 0x2, "x without a measured power: neither, y joins W");
+    set_amp(x, 0, 100, 0, 0, 0);  // U_0(x) 10,000, H_0 {y}: 156.25 times below U_0(y)
+    d = x.decide(0, false, 1000, 64);
+    ck.expect(d.cancel.en && !d.blank && x.pending(0) == 0x2, "no cancelled power yet: at the limit on U(x), cancel");
+    ck.expect(d.cancel.amp[0].re == 625, "cancel amplitude C_0(y)");
+    {
+      BgXrate t = x;
+      set_amp(t, 1, 1250, 1, 0, 0);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "one above the limit on U(x): blank");
+    }
+    set_amp(x, 0, 3, 0, 0, 0);  // the cancelled group's power
+    ck.expect(x.cancelled(0, 0) == 9 && x.cancel_source(0, 0) == 1 && x.measured(0, 0) == 10000 &&
+                  x.held(0, 0) == 0x2 && x.power(0) == 9,
+              "a cancelled group writes V and S and keeps U and H");
+    // own-power limit: 64 (1,562,500 - 10,000)^2 = 1.5413e14 > 10,000 * 9 * 1,562,500 = 1.406e11: blank
+    d = x.decide(0, false, 1000, 64);
+    ck.expect(d.blank && !d.cancel.en, "own-power limit: 12.4 times in amplitude with V 9 blanks");
+    // V at the limit: ceil(64 * 1,552,500^2 / (10,000 * 1,562,500)) = 9,873
+    {
+      BgXrate t = x;
+      BgXrate::Power pw = t.power_state(0);
+      pw.v[0] = 9873;
+      t.set_power_state(0, pw);
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "V 9,873: within the own-power limit");
+      pw.v[0] = 9872;
+      t.set_power_state(0, pw);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "V 9,872: beyond it");
+      // another source, or y not in H: the plain limit on U(x)
+      pw.src[0] = 5;
+      t.set_power_state(0, pw);
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "V from another source: limit on U(x), cancel");
+      pw.src[0] = 1;
+      pw.held[0] = 0;
+      t.set_power_state(0, pw);
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "y not in H_0: RATIO 48 and the limit on U(x), cancel");
+    }
+    // Uy <= Ux: within the own-power limit whatever V
+    {
+      BgXrate t = x;
+      words(w, true, 1, 1, 0, 8, true, 0);
+      w[15] |= 1u << 9;
+      t.commit(0, w);
+      set_amp(t, 1, 99, 0, 0, 0);  // U_0(y) 9,801 <= U_0(x), above a quarter of it
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "U(y) <= U(x): own-power limit holds at RATIO_CANCEL 1");
+    }
+    // an uncancelled beat of the parity clears V
+    {
+      BgXrate t = x;
+      t.token(0, false);
+      t.token(1, true);
+      t.decide(0, false, 1000, 64);
+      set_amp(t, 0, 50, 0, 0, 0);
+      ck.expect(t.measured(0, 0) == 2500 && t.cancelled(0, 0) == 0, "uncancelled beat: U written, V cleared");
+    }
+    // a token drops the pending cancel flag; W's parity stays
+    {
+      BgXrate t = x;
+      words(w, true, 1, 1, 0, 48, true, 0);
+      t.commit(0, w);  // RATIO_CANCEL 0
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "cancel without a limit");
+      t.token(0, false);
+      set_amp(t, 0, 7, 0, 0, 0);
+      ck.expect(t.measured(0, 0) == 49 && t.cancelled(0, 0) == 0, "beat after a token: measured, not cancelled");
+    }
+  }
+
+  // own-power limit on 66- and 80-bit products: U(y) 4 x 32767^2, U(x) 1, RATIO_CANCEL 127; V at
+  // ceil(64 (U(y) - 1)^2 / (127^2 U(y))) = 17,041,425 cancels, one less blanks
+  {
+    BgXrate x(true);
+    x.set_glb(0, true);
+    words(w, true, 1, 1, 0, 48, true, 0);
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 1024);
+    x.commit(1, w);
+    x.interval(1, 4000, 4255);
+    set_amp(x, 1, 32767, 32767, 32767, 32767);
+    x.decide(0, false, 1000, 64);
+    set_amp(x, 0, 1, 0, 0, 0);
+    ck.expect(x.decide(0, false, 1000, 64).cancel.en, "no limit: cancel");
+    words(w, true, 1, 1, 0, 48, true, 0);
+    w[15] |= 127u << 9;
+    x.commit(0, w);
+    BgXrate t = x;
+    set_amp(t, 0, 4128, 32, 4, 1);
+    ck.expect(t.cancelled(0, 0) == 17041425 && t.decide(0, false, 1000, 64).cancel.en, "V 17,041,425: cancel");
+    BgXrate u = x;
+    set_amp(u, 0, 4128, 32, 4, 0);
+    ck.expect(u.cancelled(0, 0) == 17041424 && u.decide(0, false, 1000, 64).blank, "V 17,041,424: blank");
+  }
+
+  // cancel amplitude: C of y's parity of the interval, or of the other parity before that one came
+  {
+    BgXrate x(true);
+    x.set_glb(0, true);
+    words(w, true, 1, 1, 0, 48, true, 0);
+    x.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 2048);
+    x.commit(1, w);
+    BgXrate::Power px;
+    px.u[0] = px.u[1] = 100;
+    x.set_power_state(0, px);
+    x.interval(1, 4000, 4255);  // parity 0
+    x.interval(1, 6000, 6255);  // parity 1
+    set_amp(x, 1, 1000, 0, 0, 0);  // W parity 0 (no window yet): C_0 1,000
+    BgXrateDecision d = x.decide(0, true, 1500, 64);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "parity 1 pulse before any parity 1 beat: C_0");
+    BgXrate::Power py = x.power_state(1);
+    py.c[1][0].re = 2000;
+    py.arrived[1] = true;
+    py.u[1] = 4000000;
+    x.set_power_state(1, py);
+    d = x.decide(0, true, 1500, 64);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "parity 1 pulse: C_1");
+    d = x.decide(0, false, 1000, 64);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "parity 0 pulse: C_0");
   }
 
   // canceller arithmetic
