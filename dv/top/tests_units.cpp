@@ -450,6 +450,188 @@ BG_TEST(top_xrate_strong_late, 60000000) { xrate_pair(env, args, 0); }
 BG_TEST(top_xrate_cancel_first, 60000000) { xrate_pair(env, args, 1); }
 BG_TEST(top_xrate_weak_first, 60000000) { xrate_pair(env, args, 2); }
 
+// Held pairs whose relation changes from group to group, and cancel limits on held pairs. Two
+// stations without noise on GRI 2,000 with one pulse each and the standard template, DIV 32, no
+// converter latency, one slot each at RATIO 48; X reads 2,500 and 750 LSB on the loops and Y, of
+// another station id, 4.8 times that (23 times X's power) unless a scene says otherwise.
+//   0  phase codes with X + in A groups and - in B groups and Y - in both, so that Y's sign
+//      against X alternates; Y 55 samples after X; both slots enabled in one commit at a guard of
+//      0 to 64; from group 1 on every window of X must be blanked and no window of Y
+//   1  the same codes, X tracked first while Y is on the air and Y's slot enabled once X has two
+//      records; every window of X that Y's pulses overlap once both have a power must be blanked
+//      or cancelled, none of Y's, and X must coast from then on (below)
+//   2  canceller build, CANCEL_EN: Y tracked first with its cancel gain, then X with CANCEL_ALLOWED
+//      and RATIO_CANCEL 100; all code bits 0, X 6.75 samples after a multiple of 20 and Y exactly 60
+//      after X; every group of X after its first must be cancelled
+//   3  as 2 with Y 40 times X in amplitude, beyond the own-power cancel limit of 12.5: once X has a
+//      cancelled power of each parity (its groups 1 and 2, decided on X's measured power, which
+//      holds Y's pulse), every group of X must be blanked and none cancelled
+static void xrate_relation(Env& env, const Args& args, unsigned scene) {
+  const unsigned groups = unsigned(args.opt("groups", scene == 1 ? 8 : 10));
+  const bool codes = scene <= 1, cancel = scene >= 2;
+  const double delay = codes ? 55 : 60;
+  const double bearing = std::atan2(750.0, 2500.0);
+  const double amp_y = std::hypot(12000.0, 3600.0), amp_x = scene == 3 ? amp_y / 40 : amp_y / 4.8;
+  if (cancel && !env.config().cancel_en) {
+    expect(env, false, "the scene needs the canceller build");
+    return;
+  }
+  Rng rng(args.seed * 7919 + scene);
+
+  Fleet f;
+  f.adc_lat = 0;
+  SlotCfg x, y;
+  x.slot = 0;
+  x.station = 1;
+  x.pulses = 1;
+  x.gri = 2000;
+  x.bearing = bearing;
+  x.code_a = 0;
+  x.code_b = codes ? 1 : 0;
+  x.xrate = xrate_word(48, cancel, x.track_pt) | (cancel ? 100u << 9 : 0u);
+  y = x;
+  y.slot = 1;
+  y.station = 2;
+  y.code_a = codes ? 1 : 0;
+  y.code_b = codes ? 1 : 0;
+  y.xrate = xrate_word(48, cancel, y.track_pt);
+  f.add(x, amp_x);
+  f.add(y, amp_y);
+  f.sigma = 0;
+  const uint64_t base = fleet_prepare(env, args, f);
+  const unsigned guard = codes ? unsigned(rng.range(0, 64)) : 0;
+  env.write(kXrateCtrl, guard | (cancel ? 1u << 16 : 0u), 0);
+
+  // X anywhere in a carrier cycle, or 6.75 samples after a multiple of 20
+  const double toa_x = codes ? double(base) + 10 * rng.uniform() : double((base + 19) / 20 * 20) + 6.75;
+  printf("scene %u: guard %u, X's first tracking point %.4f, Y %.0f samples later\n", scene, guard, toa_x, delay);
+  bgsynth::Synth* syn = f.syn.get();
+  f.source.assign(2, -1);
+  for (unsigned s = 0; s < 2; s++) {
+    bgsynth::Station st = station_for(f.slots[s], f.amplitude[s]);
+    st.first_toa = toa_x + (s ? delay : 0.0);
+    f.source[s] = int(syn->add(st));
+  }
+  syn->set_noise(0, 0);
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
+  Fleet* fp = &f;
+  Env* ep = &env;
+  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
+    size_t i = ep->sb().written.size() - 1;
+    fp->rec_start[i] = record_start(r, ep->strobes());
+    double e;
+    if (r.type() == 1 && r.slot() < 2 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
+      fp->rec_err[i] = e;
+  };
+  // a slot's start on an A group of its station at least `lead` samples ahead, so that the slot's
+  // parity 0 is the station's A code
+  auto place = [&](unsigned s, uint64_t lead) {
+    const bgsynth::Station& st = syn->station(size_t(f.source[s]));
+    int64_t k = std::max<int64_t>(int64_t(std::ceil((double(env.strobes() + lead) - st.first_toa) / st.gri)), 0);
+    k += k & 1;
+    double t = st.toa(k);
+    f.slots[s].start = uint64_t(std::floor(t));
+    f.slots[s].start_frac = uint32_t(std::llround((t - std::floor(t)) * 4294967296.0) & 0xFFFFFFFFu);
+  };
+  auto enable = [&](unsigned s) {
+    write_slot(env, f.slots[s], true);
+    env.sb().expect[s] = SlotExpect{1, 0, false};
+    commit(env, 1u << s);
+  };
+  if (scene == 0) {
+    place(0, 6000);
+    place(1, 6000);
+    for (unsigned s = 0; s < 2; s++) {
+      write_slot(env, f.slots[s], true);
+      env.sb().expect[s] = SlotExpect{1, 0, false};
+    }
+    commit(env, 3);
+  } else {
+    const unsigned first = scene == 1 ? 0 : 1, later = 1 - first;
+    place(first, 6000);
+    enable(first);
+    fleet_run(env, 1u << first, 2, 2000ull * 32 * 8, "two records of the slot enabled first");
+    place(later, 4000);
+    avoid_open_commit(env, later);
+    enable(later);
+  }
+  fleet_run(env, 3, groups, 2000ull * 32 * (groups + 6), "records of both slots");
+
+  // X's group g holds Y's pulse of the group that starts `delay` samples later
+  const uint64_t x0 = f.slots[0].start, y0 = f.slots[1].start;
+  uint64_t from = 0;
+  if (scene == 0) from = x0 + 2000;                                   // after the first group of both
+  if (scene == 1) from = y0 + 2000 - uint64_t(delay);                 // over Y's group 1 on
+  if (scene == 2) from = x0 + 2000;                                   // after X's first group
+  if (scene == 3) from = x0 + 3 * 2000;                               // after X's groups 1 and 2
+  unsigned checked[2] = {0, 0}, cancelled_early = 0;
+  Stats err_x;
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() >= 2 || !f.rec_start.count(i)) continue;
+    const uint64_t g = f.rec_start.at(i);
+    double err = 0;
+    const bool known = fleet_err(f, i, &err);
+    const bool cancelled = (r.flags() & BgRecord::kCancelled) != 0;
+    printf("slot %c start %llu: blanked %u accumulated %u flags 0x%03x cycle %d carrier TOA error %s%.1f ns\n",
+           r.slot() ? 'Y' : 'X', (unsigned long long)g, r.blanked(), r.accumulated(), r.flags(), r.cycle(),
+           known ? "" : "(unknown) ", err);
+    char m[200];
+    if (r.slot() == 1) {
+      checked[1]++;
+      snprintf(m, sizeof m, "Y's group at %llu: blanked %u cancelled %d, expected neither (Y is the stronger station)",
+               (unsigned long long)g, r.blanked(), cancelled);
+      expect(env, r.blanked() == 0 && !cancelled, m);
+      continue;
+    }
+    if (scene == 1 && g >= from && known) err_x.add(err);
+    if (scene == 3 && g >= x0 + 2000 && g < from) cancelled_early += cancelled && r.blanked() == 0;
+    if (g < from) continue;
+    checked[0]++;
+    if (scene == 0) {
+      snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected blanked", (unsigned long long)g,
+               r.blanked(), cancelled);
+      expect(env, r.blanked() == 1 && !cancelled, m);
+    } else if (scene == 1) {
+      snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected blanked or cancelled",
+               (unsigned long long)g, r.blanked(), cancelled);
+      expect(env, r.blanked() == 1 || cancelled, m);
+    } else if (scene == 2) {
+      snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected cancelled (Y within the limit)",
+               (unsigned long long)g, r.blanked(), cancelled);
+      expect(env, r.blanked() == 0 && cancelled, m);
+    } else {
+      snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected blanked (Y beyond the limit)",
+               (unsigned long long)g, r.blanked(), cancelled);
+      expect(env, r.blanked() == 1 && !cancelled, m);
+    }
+  }
+  if (scene == 3) {
+    printf("X's groups 1 and 2: %u cancelled\n", cancelled_early);
+    expect(env, cancelled_early == 2, "X's groups 1 and 2 cancelled on its measured power");
+  }
+  if (scene == 1) {
+    // X alone, with Y's pulse of alternating sign in its windows, walks by half a carrier cycle
+    // per group before Y's slot starts, so its carrier TOA has no bound to meet here. Once Y is
+    // measured X must take no update that holds Y's pulse: it coasts, and its carrier TOA moves
+    // by one constant step from group to group.
+    double worst = 0;
+    for (size_t k = 2; k < err_x.n(); k++) worst = std::max(worst, std::fabs((err_x.v[k] - err_x.v[k - 1]) - (err_x.v[1] - err_x.v[0])));
+    printf("X's carrier TOA over Y's group 1 on: %zu records, step %.1f ns, steps differ by at most %.1f ns\n",
+           err_x.n(), err_x.n() > 1 ? err_x.v[1] - err_x.v[0] : 0.0, worst);
+    expect(env, err_x.n() + 3 >= groups && worst < 2, "X's carrier TOA on its coast while Y is tracked");
+  }
+  const unsigned want_x = scene == 3 ? groups - 3 : groups - 2;
+  expect(env, checked[0] + 1 >= want_x, "records of slot X checked");
+  expect(env, checked[1] + 1 >= groups, "records of slot Y checked");
+  if (env.rtl()) fleet_finish(env, f);
+}
+
+BG_TEST(top_xrate_codes, 60000000) { xrate_relation(env, args, 0); }
+BG_TEST(top_xrate_codes_late, 60000000) { xrate_relation(env, args, 1); }
+BG_TEST(top_xrate_cancel_own, 60000000) { xrate_relation(env, args, 2); }
+BG_TEST(top_xrate_cancel_beyond, 60000000) { xrate_relation(env, args, 3); }
+
 // ---------------------------------------------------------------------------------------------
 // Data pulses at every nominal offset with noise: each pulse record against the model, and its
 // best offset, carrier phase and time offset against the synthesizer's
