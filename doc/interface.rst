@@ -1345,13 +1345,14 @@ Cross-rate blanking and cancelling
 
 ``bg_xrate`` sits between the scheduler's job queue and the correlator. It
 keeps the four most recent predicted pulse intervals of every slot (``first``
-and ``last`` of the INTERVAL event, see the scheduler section) and the last
-amplitude that tracking measured for every slot. When a window passes, it
-compares the window against every stored interval at once and either lets it
-through, blanks it (``job.blank``, so the correlator returns it as BLANK and
-the group record counts it in ``blanked``), or attaches a cancel request
-(``job.cancel``), which subtracts the other station's pulse from the window's
-samples and sets the group record's ``cancelled`` flag.
+and ``last`` of the INTERVAL event, see the scheduler section) and, for every
+slot and group parity, the last amplitude that tracking measured. When a
+window passes, it compares the window against every stored interval at once
+and either lets it through, blanks it (``job.blank``, so the correlator
+returns it as BLANK and the group record counts it in ``blanked``), or
+attaches a cancel request (``job.cancel``), which subtracts the other
+station's pulse from the window's samples and sets the group record's
+``cancelled`` flag.
 
 Window span and interferers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1371,97 +1372,184 @@ when both of these hold:
 - the interval overlaps the span: ``(l - lo) mod 2^32`` and
   ``(hi - f) mod 2^32`` are both below 2^31.
 
-An overlapping interval is an *interferer* of the window when ``P(y)`` is
-above 0 and
+Every stored interval keeps the group parity it was sent in, next to its code
+bit (below). The test against ``y`` uses the measured powers ``U_q`` of both
+slots (section "Held stations"), each 0 until its slot has one. A window of
+``x`` has the parity ``p`` of its group, and ``py`` is the parity of the most
+recent of ``y``'s stored intervals that overlap the window. A *relation*
+pairs a parity ``qx`` of ``x`` with a parity ``qy`` of ``y``, and it is
+complete when ``U_qx(x)`` and ``U_qy(y)`` are both above 0. The test takes
+the relations in this order:
 
-``256 * P(y) > R^2 * P(x)``,
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - relation
+     - ``(qx, qy)``
+     - used
+   * - r1
+     - ``(p, py)``
+     - when complete
+   * - r2
+     - ``(1 - p, 1 - py)``
+     - when complete
+   * - r3
+     - the parity of ``x`` and the parity of ``y`` whose ``U`` is above 0
+     - only when neither r1 nor r2 is complete
+
+A relation holds when
+
+``256 * U_qy(y) > R^2 * U_qx(x)``,
 
 where ``R`` is ``RATIO(x)`` (``XRATE[7:0]``), or ``min(RATIO(x), 16)`` when
-``y`` is in ``H(x)`` (below). ``P(s) = re0^2 + im0^2 + re1^2 + im1^2`` of the
-last amplitude that tracking sent for slot ``s`` (``amp_o`` of the tracking
-section). The E channel's amplitude takes no part in ``P``, so the E channel
-never changes a blanking decision.
+``y`` is in ``H_qx(x)``. An overlapping interval is an *interferer* of the
+window when r1 or r2 holds, or r3 holds where it is used. The first of r1,
+r2 and r3 that holds is the interferer's relation, which the cancel limit
+uses. Where neither r1 nor r2 is complete and ``y`` has no ``U`` above 0,
+``y`` is not an interferer. The powers are
+``re0^2 + im0^2 + re1^2 + im1^2`` of an amplitude beat (``amp_o`` of the
+tracking section). The E channel's amplitude takes no part in them, so the
+E channel never changes a blanking decision. Both pulses of one station can
+be interferers of one window, and each counts.
 
-So with ``RATIO`` 48 (3.0) a pulse is blanked when the other station is more
-than three times stronger, in RMS over both loops, and when the window's own
-power may hold the other station's pulse, as soon as the other station is the
-stronger one. Both pulses of one station can be interferers of one window;
-each counts.
+For stations on one GRI the phase codes repeat every two groups and the
+parities of two slots keep their alignment, so the sign and carrier phase
+between the two pulses in a group depend only on the two parities. r1
+compares the window's own parity with the parity of ``y``'s overlapping pulse,
+r2 the other two parities, and each pairs powers measured with the pulses in
+one and the same relation. With ``RATIO`` 48 (3.0) a pulse is blanked when
+the other station is more than three times stronger in RMS over both loops,
+and, when the window's power may hold the other station's pulse, as soon as
+the other station is the stronger one.
 
 Held stations
 ~~~~~~~~~~~~~
 
-A measured amplitude holds every pulse that lay in the slot's windows, so next
-to ``P(s)`` the unit keeps ``H(s)``, the set of slots whose pulses ``P(s)``
-may hold. It is built from a second set ``W(s)``:
+A measured amplitude holds every pulse that lay in the slot's windows, so the
+unit keeps, for every slot ``s`` and group parity ``q``, the tables below.
+All are 0 or empty after reset and after the slot's start token.
 
-- when a window of ``x`` that is not lost leaves ``bg_xrate`` with ``blank``
-  0 (unchanged or with a cancel request), every slot with an interval that
-  overlaps the window joins ``W(x)``, whatever its power, its ``EN`` and its
-  disabled mark;
-- every token of ``s`` empties ``W(s)``;
-- when an amplitude beat of ``s`` arrives, ``H(s)`` becomes ``W(s)`` and
-  ``W(s)`` is emptied, along with the update of ``P(s)`` and ``C(s)``.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
 
-``P``, ``C``, ``H`` and ``W`` of a slot are 0 or empty after reset and after
-the slot's start token. When a group's amplitude arrives before the slot's
-next token, ``H(s)`` names exactly the slots that overlapped the unblanked
-windows of the group that set ``P(s)``. A group that sends no amplitude (its
-windows all blanked or lost, or a coast group) leaves ``P(s)`` and ``H(s)`` as
-they were, and the next token drops what its windows added to ``W(s)``.
+   * - table
+     - content
+   * - ``U_q(s)``
+     - measured power, from the last amplitude of ``s`` for a group of parity
+       ``q`` in which no window of ``s`` carried a cancel request
+   * - ``H_q(s)``
+     - held set, the ``W(s)`` that the same amplitude took (below)
+   * - ``V_q(s)``
+     - cancelled power, from the last amplitude of parity ``q`` for a group
+       with a cancelled window; 0 once a later amplitude of parity ``q`` is
+       uncancelled
+   * - ``S_q(s)``
+     - the cancel source (``cancel.slot``) of the last cancelled window of
+       that group
+   * - ``C_q(s)``
+     - cancel amplitude of all three channels from the last amplitude of
+       parity ``q``, cancelled or not
+   * - ``A_q(s)``
+     - 1 once an amplitude of parity ``q`` has arrived
+   * - ``P(s)``
+     - power of the last amplitude of ``s`` of either parity, which only the
+       gate of ``bg_null`` uses (nulling section)
+
+An amplitude belongs to the group of the slot's windows before it, and the
+unit gathers what those windows leave behind in pending state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - pending
+     - set when a window of ``s`` that is not lost leaves ``bg_xrate`` with
+       ``blank`` 0
+     - emptied by
+   * - ``W(s)``
+     - every slot with an interval that overlaps the window joins, whatever
+       its power, its ``EN`` and its disabled mark
+     - every token of ``s``, every amplitude of ``s``
+   * - ``Wq(s)``
+     - the window's parity
+     - the start token
+   * - ``Wk(s)``, ``Ws(s)``
+     - 1 and ``cancel.slot`` when the window carries a cancel request
+     - ``Wk`` as ``W``
+
+An amplitude beat of ``s`` with power ``u`` is of parity ``q = Wq(s)``. It
+sets ``P(s) = u``, forms ``C_q(s)`` by the gain rule (below) and sets
+``A_q(s)``. When ``Wk(s)`` is 1 it sets ``V_q(s) = u`` and ``S_q(s) =
+Ws(s)`` and leaves ``U_q`` and ``H_q`` as they are, and otherwise it sets
+``U_q(s) = u``, ``H_q(s) = W(s)`` and ``V_q(s) = 0``. It then empties
+``W(s)`` and ``Wk(s)``. When a group's amplitude arrives before the slot's
+next token, ``H_q(s)`` names exactly the slots that overlapped the unblanked
+windows of the group that set ``U_q(s)``. A group that sends no amplitude
+(its windows all blanked or lost, or a coast group) leaves the tables as they
+were, and the next token drops what its windows added to ``W(s)``.
 
 At legal settings with ``SCHED_EN`` set the amplitude arrives first. The last
 window of a group falls due at most 625 samples after the first sample of
 the group's last pulse. The next token falls due at ``G(k+1)``, which is
 ``GRI - (N - 1) * SPACING + TRACK_PT`` samples after that pulse's tap 0, so
 at least 2,000 by the commit rule, less the group's correction of ``G`` (the
-loop's step, the rate trim and ``10 * cycle_shift``). The window passes ``bg_xrate`` at most about 5,600 cycles
-after it falls due (below), its result leaves the correlator within about
-3,000 cycles more (eight jobs held in ``bg_xrate``, the correlator's head
-and running window, and a 300-cycle stall), and tracking sends the amplitude
-ahead of the group's result, within 8,000 cycles of the last window's
-result. That is about 17,000 cycles, or 530 samples at ``DIV`` 32, against
-at least 1,375 samples less the correction of ``G``, and a larger ``DIV``
-adds to the margin. The number of pulses and the queue's legal stalls are
-inside these bounds. A pause (``SCHED_EN`` 0) that holds back a group's
-last window long enough lets the window and the next token fire late, a few
-samples apart, so the token can pass ``bg_xrate`` ahead of the amplitude. The
-token then empties ``W(s)`` before the amplitude takes it, and ``H(s)`` lacks
-the slots that only the earlier group's windows overlapped. Until an
-amplitude again arrives before the slot's next token, the windows of ``s``
-are tested at ``RATIO`` against such a slot. Software should disable the
+loop's step, the rate trim and ``10 * cycle_shift``). The window passes
+``bg_xrate`` at most about 4,700 cycles after it falls due (below), its
+result leaves the correlator within about 3,700 cycles more (twelve jobs held
+in ``bg_xrate``, the correlator's head and running window, and a 300-cycle
+stall), and tracking sends the amplitude ahead of the group's result, within
+8,000 cycles of the last window's result. That is about 16,400 cycles, or 510
+samples at ``DIV`` 32, against at least 1,375 samples less the correction of
+``G``, and a larger ``DIV`` adds to the margin. The number of pulses and the
+queue's legal stalls are inside these bounds. A pause (``SCHED_EN`` 0) that
+holds back a group's last window long enough lets the window and the next
+token fire late, a few samples apart, so the token can pass ``bg_xrate``
+ahead of the amplitude. The token then empties ``W(s)`` and ``Wk(s)`` before
+the amplitude takes them, so the amplitude counts as measured with an empty
+held set. Until an amplitude of that parity again arrives before the slot's
+next token, the windows of ``s`` are tested at ``RATIO`` against a slot that
+only the earlier group's windows overlapped. Software should disable the
 slots before a pause of more than a few hundred samples, which also keeps
 their windows from coming back lost.
 
-A window of ``x`` that holds the pulse of ``y`` measures about
-``a(x) + rho a(y)``, where ``a`` is a station's own amplitude and ``rho`` is
-the correlation of the template with the pulse at the offset between the two
-pulses, relative to its peak, with ``|rho| <= 1``. With the same template on
-both slots, the window of ``y`` holds the pulse of ``x`` with the conjugate
-``rho``, so for two slots measured in each other's windows
-``P(y) - P(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. The order of the two
-powers is the order of the stations, but their ratio is not the stations'
-ratio. This gives the rule two limits:
+Two slots ``x`` and ``y`` whose windows hold each other measure, in a group
+in which the pulses stand in relation ``s`` (sign and carrier phase),
+``U(x) = |a(x)|^2 + |rho|^2 |a(y)|^2 + K s`` and
+``U(y) = |a(y)|^2 + |rho|^2 |a(x)|^2 + K s``, where ``a`` is a station's own
+amplitude and ``rho`` is the correlation of the template with the pulse at
+the offset between the two pulses, relative to its peak, with
+``|rho| <= 1``. The cross term ``K s`` is the same in both, so for powers of
+one relation ``U(y) - U(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. This
+gives the rule these properties and limits:
 
-- For two stations whose windows hold each other, ``RATIO`` above 16 acts
-  as 16: a window of ``x`` is blanked or cancelled against ``y`` as soon as
-  ``P(y) > P(x)``, however high ``RATIO(x)`` is set. ``RATIO`` keeps its
-  meaning for a slot whose power came from windows free of the other
-  station, since ``y`` is then not in ``H(x)``.
-- A window of a slot whose ``P`` is 0 is neither blanked nor cancelled,
-  because the unit can't tell which of two overlapping stations is the
-  stronger before both are measured. A slot's first group after its start
-  token therefore passes unblanked, and so does every later group until one
-  sends an amplitude. Its first loop update, amplitude and group record can
-  hold a stronger station's pulse. The overlapping slots join ``W`` as
-  usual, so from the next group on the first limit applies.
+- For stations on one GRI the compared powers come from groups in which the
+  two pulses stood in the same relation, so the order of the two powers is
+  the order of the stations whatever the codes. For slots on different GRIs
+  the relation changes from group to group and the rule is approximate.
+- Between held stations ``RATIO`` above 16 acts as 16: a window of ``x`` is
+  blanked or cancelled against ``y`` as soon as ``U_qy(y) > U_qx(x)``,
+  however high ``RATIO(x)`` is set, because the powers give the order of the
+  stations but not their ratio. ``RATIO`` keeps its meaning for a slot whose
+  power came from windows free of the other station, since ``y`` is then not
+  in ``H_qx(x)``.
+- A window of a slot without a measured power (``U_0`` and ``U_1`` both 0)
+  is neither blanked nor cancelled, because the unit can't tell which of two
+  overlapping stations is the stronger before both are measured. A slot's
+  first group after its start token therefore passes unblanked, and so does
+  every later group until one sends an uncancelled amplitude. Its first loop
+  update, amplitude and group record can hold a stronger station's pulse.
+  The overlapping slots join ``W`` as usual, so from the next group on the
+  held limit applies.
 
 As an example, take slot ``x`` with ``RATIO`` 48 (3.0, so 9 in power) and a
 slot ``y`` of another station whose next pulse overlaps a window of ``x``,
-with ``P(y) = 2 P(x)``. If the windows of the group that set ``P(x)``
-overlapped ``y``, ``y`` is in ``H(x)``, ``R`` is 16, and ``256 P(y) > 256
-P(x)`` makes ``y`` an interferer. If they were free of ``y``, ``H(x)`` is
-empty and ``y`` is an interferer only once ``P(y) > 9 P(x)``.
+with ``U_qy(y) = 2 U_qx(x)`` in relation r1. If the windows of the group that
+set ``U_qx(x)`` overlapped ``y``, ``y`` is in ``H_qx(x)``, ``R`` is 16, and
+``256 U_qy(y) > 256 U_qx(x)`` makes ``y`` an interferer. If they were free
+of ``y``, ``H_qx(x)`` is empty and ``y`` is an interferer only once
+``U_qy(y) > 9 U_qx(x)``.
 
 Outcome
 ~~~~~~~
@@ -1474,7 +1562,7 @@ Outcome
      - leaves ``bg_xrate`` with
    * - token, or window with ``lost`` set
      - no change
-   * - window of a slot whose ``P`` is 0
+   * - window of a slot without a measured power (``U_0`` and ``U_1`` 0)
      - no change
    * - window without interferers
      - no change
@@ -1487,14 +1575,41 @@ The cancel conditions are: the canceller is built (``BUILD[1]``),
 ``XRATE_CTRL.CANCEL_EN`` is 1, ``CANCEL_ALLOWED`` of slot ``x`` is 1, the
 interferer's slot ``y`` is enabled in the active settings and has not been
 disabled by a commit since the interval arrived, and ``y`` is within the
-cancel limit of ``x``: ``RATIO_CANCEL(x)`` (``XRATE[15:9]``, in 2^-3) is 0, or
-``64 * P(y) <= RATIO_CANCEL(x)^2 * P(x)`` with ``P`` as in the interferer test.
-A second interferer, a source slot disabled since its pulse was predicted, or
-a source above the cancel limit therefore blanks the pulse. Once windows of
-``x`` have been cancelled, ``P(x)`` holds the cancel residual, and where ``y``
-also holds ``x`` (``C(y)`` carries ``rho a(x)``) the subtraction takes away
-about ``|rho|^2`` of the pulse of ``x`` as well. The limit is taken on
-``P(x)`` as it is. The cancel request is:
+cancel limit of ``x``. A second interferer, a source slot disabled since its
+pulse was predicted, or a source above the cancel limit therefore blanks the
+pulse.
+
+The cancel limit takes the interferer's relation ``(qx, qy)``, with
+``Ux = U_qx(x)`` and ``Uy = U_qy(y)``. ``y`` is within the limit when
+``RATIO_CANCEL(x)`` (``XRATE[15:9]``, in 2^-3) is 0, or else by the first row
+of this table that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - within the limit when
+   * - own-power limit: ``V_qx(x) > 0``, ``S_qx(x) = y`` and ``y`` in
+       ``H_qx(x)``
+     - ``Uy <= Ux``, or
+       ``64 * (Uy - Ux)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Uy``
+   * - any other
+     - ``64 * Uy <= RATIO_CANCEL(x)^2 * Ux``
+
+Both sides are exact integers. ``(Uy - Ux)^2`` has 66 bits and the product
+on the right of the own-power limit 80 bits. A cancelled window of ``x``
+measures about ``a(x) (1 - |rho|^2)``, because ``C(y)`` holds ``rho* a(x)``
+and the subtraction takes that part of ``x`` as well, so
+``V(x) = |a(x)|^2 (1 - |rho|^2)^2`` and
+``(Uy - Ux)^2 / (V(x) Uy)`` is about the stations' own power ratio: the
+``(1 - |rho|^2)`` factors cancel. For an amplitude ratio ``Q`` of ``y`` to
+``x`` the own-power limit takes ``(Q^2 - 1)^2 / Q^2`` in place of ``Q^2``,
+within about ``1 +- 2 |rho| / Q``, because the power of ``y`` holds
+``rho a(x)``. The first cancel decision of a held pair, before a cancelled
+power of that parity exists, is taken against ``Ux``, which holds
+``rho a(y)`` and so passes the limit. A cancelled power is used nowhere
+else. The cancel request is:
 
 .. list-table::
    :header-rows: 1
@@ -1510,23 +1625,26 @@ about ``|rho|^2`` of the pulse of ``x`` as well. The limit is taken on
      - ``(floor((16 * f + BG_FE_DELAY_Q4) / 64) - m0) mod 2^16``, signed: the
        window sample that holds tap 0 of ``y``'s template
    * - ``amp0``, ``amp1``, ``amp2``
-     - the cancel amplitude ``C(y)`` of loop 0, loop 1 and the E channel
-       (``amp2`` is 0 without the E channel)
+     - the cancel amplitude ``C_c(y)`` of loop 0, loop 1 and the E channel
+       (``amp2`` is 0 without the E channel), with ``c = py`` when
+       ``A_py(y)`` is 1 and ``c = 1 - py`` otherwise
 
-The code bit of an interval is bit ``p`` of ``CODE_A`` (parity 0) or
-``CODE_B`` (parity 1) of slot ``y`` when the interval arrives. ``p`` and the
-parity count the slot's intervals: the first interval after a commit that
-enables the slot (or has ``RESTART`` set) is pulse 0 of parity 0, each
-interval advances ``p``, and after pulse ``N - 1`` (``CTRL[20:16]``) ``p``
-returns to 0 and the parity toggles, as the scheduler sends them.
+The code bit of an interval is bit ``n`` of ``CODE_A`` (parity 0) or
+``CODE_B`` (parity 1) of slot ``y`` when the interval arrives. The pulse
+``n`` and the parity count the slot's intervals: the first interval after a
+commit that enables the slot (or has ``RESTART`` set) is pulse 0 of parity 0,
+each interval advances ``n``, and after pulse ``N - 1`` (``CTRL[20:16]``)
+``n`` returns to 0 and the parity toggles, as the scheduler sends them. The
+interval keeps this parity for the test above.
 
 The cancel amplitude is formed when an amplitude beat arrives, per component
 ``C = clamp(floor((a * CANCEL_GAIN + 2^10) / 2^11), -32767, 32767)`` with the
-beat's component ``a`` and the slot's ``CANCEL_GAIN`` at that time. Tracking
-reports a received pulse ``A h / 2^15`` as about ``A * E / 2^33``, where
-``E`` is the sum of ``re^2 + im^2`` over the 64 taps of the slot's template,
-so software sets ``CANCEL_GAIN = round(2^44 / E)`` and ``C`` is then close to
-``A``. For example ``E = 2^34`` gives a gain of 1,024.
+beat's component ``a`` and the slot's ``CANCEL_GAIN`` at that time, and is
+kept as ``C_q`` of the beat's parity. Tracking reports a received pulse
+``A h / 2^15`` as about ``A * E / 2^33``, where ``E`` is the sum of
+``re^2 + im^2`` over the 64 taps of the slot's template, so software sets
+``CANCEL_GAIN = round(2^44 / E)`` and ``C`` is then close to ``A``. For
+example ``E = 2^34`` gives a gain of 1,024.
 
 Subtraction
 ~~~~~~~~~~~
@@ -1541,22 +1659,24 @@ cancelled slot's 64 stored taps, whatever the window's own tap count:
   part, with ``C`` the amplitude of the beat's channel;
 - otherwise the sample is unchanged.
 
-The reconstruction uses the source's last group amplitude at the source's
-whole 250 kHz sample. Software writes the source slot's template as the
-received pulse shape (the standard pulse as it leaves the front end), which
-also serves the source's own correlation. For a standard pulse whose carrier
-phase repeats from group to group (a GRI that is a multiple of 10 samples and
-a stable clock), the grid placement leaves on average 2 % and at most 4 % of
-the source's correlation peak in the weak slot's correlation. A carrier phase
-that moves by ``a`` between the source's groups adds a residual of
-``2 sin(a / 2)`` of that peak (6 % for 3.6 degrees, 12 % for a GRI of
-23,130.1875 samples), and a spacing that is not a multiple of 10 samples
-leaves the carrier of single pulses off the mean in the same way. The residual
-in the weak window is that fraction times the amplitude ratio, so
-``RATIO_CANCEL`` should be set near ``4 / r`` (in 2^-3) for a residual
-fraction ``r``, which blanks where the residual would exceed half the weak
-pulse: 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34 (4.2) for
-12 %. The canceller adds 5 cycles to every window and does not change the
+The reconstruction uses the source's last amplitude of the interfering
+pulse's parity, which is two groups old while the source sends an amplitude
+every group, at the source's whole 250 kHz sample. Software writes the source
+slot's template as the received pulse shape (the standard pulse as it leaves
+the front end), which also serves the source's own correlation. For a
+standard pulse whose carrier phase repeats from group to group (a GRI that is
+a multiple of 10 samples and a stable clock), the grid placement leaves on
+average 2 % and at most 4 % of the source's correlation peak in the weak
+slot's correlation. A carrier phase that moves by ``a`` between the group of
+the amplitude and the group of the pulse adds a residual of ``2 sin(a / 2)``
+of that peak (6 % for 3.6 degrees, 23.5 % for a GRI of 23,130.1875 samples,
+whose carrier moves 13.5 degrees in two groups), and a spacing that is not a
+multiple of 10 samples leaves the carrier of single pulses off the mean in
+the same way. The residual in the weak window is that fraction times the
+amplitude ratio, so ``RATIO_CANCEL`` should be set near ``4 / r`` (in 2^-3)
+for a residual fraction ``r``, which blanks where the residual would exceed
+half the weak pulse: 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and
+17 (2.1) for 23.5 %. The canceller adds 5 cycles to every window and does not change the
 correlator's rate of one window per 160 cycles, or 240 with the E channel.
 
 Where requests meet
@@ -1564,16 +1684,16 @@ Where requests meet
 
 Jobs are decided in their order on the job port, and a token takes
 effect for exactly the jobs behind it. The other ports are not ordered
-against the jobs: a window reads the tables over the five cycles after its
+against the jobs: a window reads the tables over the six cycles after its
 handshake on the job port, so an interval, amplitude beat or config broadcast
 accepted two or more cycles before that handshake is seen in full, and one
-accepted five or more cycles after it is not seen. For one accepted in
+accepted six or more cycles after it is not seen. For one accepted in
 between, each part of the decision may see the table before or after it. A
 write of ``XRATE_CTRL`` is treated the same way, from the cycle in which the
-register changes. In the other direction, the slots that a window adds to
-``W(x)`` are not taken into ``H(x)`` by an amplitude beat of ``x`` accepted
-two or more cycles before the window's handshake, and are taken by one
-accepted five or more cycles after it.
+register changes. In the other direction, what a window adds to the pending
+state of ``x`` (``W``, ``Wq``, ``Wk`` and ``Ws``) is taken by an amplitude
+beat of ``x`` accepted eight or more cycles after the window's handshake, and
+not by one accepted earlier.
 
 .. list-table::
    :header-rows: 1
@@ -1591,7 +1711,7 @@ accepted five or more cycles after it.
        sees the pulse when it passes ``bg_xrate`` within 200 samples after it
        falls due. At legal settings a window passes ``bg_xrate`` at most
        5,420 cycles after it falls due (scheduler section), under 170 samples
-       at ``DIV`` 32, and about 5,600 cycles or 175 samples with the E channel
+       at ``DIV`` 32, and about 4,700 cycles or 147 samples with the E channel
        (cross-rate section), so every overlapping pulse is decided. After a
        pause of ``CTRL.SCHED_EN`` a window is lost when the scheduler takes
        it more than 16 samples after it falls due, or before every slot has
@@ -1607,28 +1727,31 @@ accepted five or more cycles after it.
        with the slot's next amplitude; an enabling or restarting commit
        restarts the pulse count and keeps the stored intervals
    * - disable of the interfering slot (commit with ``EN`` 0)
-     - its stored intervals and amplitude are kept and still make
+     - its stored intervals and amplitudes are kept and still make
        interferers, so a window they overlap is blanked, never cancelled
    * - disable of the interfering slot after a window has passed
      - the cancel request stands and the correlator reads the taps when it
        takes the job. Software must wait 2,000 cycles after the slot shows
        clear in ``SLOT_ENABLED`` before it rewrites that slot's template
    * - token of a slot
-     - the slot's ``W`` is empty for every job behind the token, and the
-       slots added to ``W`` by the slot's windows ahead of the token are
-       dropped; an amplitude beat of the slot accepted within five cycles of
-       the token may land before or after the emptying
+     - the slot's ``W`` and ``Wk`` are empty for every job behind the token,
+       and what the slot's windows ahead of the token added to them is
+       dropped. An amplitude beat of the slot accepted up to six cycles after
+       the token's handshake lands before the emptying, one accepted seven
+       cycles after counts as ahead of the token, and a later one lands
+       after it
    * - start token of a slot
-     - in addition, that slot's power, cancel amplitude and ``H`` become 0 or
-       empty for every job behind the token, with the same five cycles for
-       an amplitude beat of the slot
+     - in addition, every table of that slot (``U``, ``H``, ``V``, ``S``,
+       ``C``, ``A``, ``P`` and ``Wq``) becomes 0 or empty for every job
+       behind the token. An amplitude beat of the slot accepted seven cycles
+       after the token's handshake counts as behind it
    * - stored interval far in the past
      - an interval whose ``last`` is more than 2^24 samples before a passing
        window's ``lo`` is dropped, so it can never seem to overlap after the
        sample index wraps
 
-A reset clears the stored intervals, amplitudes, held sets, pulse counts and
-the copy of the settings, drops the jobs and samples in flight, and holds
+A reset clears the stored intervals, every table of every slot, the pending
+state, the pulse counts and the copy of the settings, drops the jobs and samples in flight, and holds
 every ready output low while it lasts and for one cycle after. Without the
 canceller the blanking is unchanged, the cancel conditions never hold and the
 feed passes through untouched.

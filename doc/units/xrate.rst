@@ -3,16 +3,17 @@ bg_xrate: cross-rate blanking and canceller
 
 ``bg_xrate`` stands on the job stream between ``bg_sched`` and ``bg_corr``.
 It remembers where every slot's next pulses will be, how strong every
-tracked station is and which other stations' pulses lay in the windows it was
-measured in, and for each window it decides whether a stronger station of
-another id lands in it. Such a window is blanked, or, in the canceller
-build, carries a cancel request that the canceller carries out on the
-correlator's sample feed by subtracting the other station's reconstructed
-pulse. In the build with the E channel it also passes every predicted pulse
-interval of an enabled slot, with that slot's power, to the gate of
-``bg_null``. The rules, the arithmetic and the outcome where requests meet
-are in the interface specification, section "Cross-rate blanking and
-cancelling"; this section describes the unit that implements them.
+tracked station was in the groups of either parity and which other stations'
+pulses lay in the windows it was measured in, and for each window it decides
+whether a stronger station of another id lands in it. Such a window is
+blanked, or, in the canceller build, carries a cancel request that the
+canceller carries out on the correlator's sample feed by subtracting the
+other station's reconstructed pulse. In the build with the E channel it also
+passes every predicted pulse interval of an enabled slot, with that slot's
+power, to the gate of ``bg_null``. The rules, the arithmetic and the outcome
+where requests meet are in the interface specification, section "Cross-rate
+blanking and cancelling"; this section describes the unit that implements
+them.
 
 The unit has five parts, each a module of its own:
 
@@ -24,21 +25,52 @@ The unit has five parts, each a module of its own:
      - job
    * - ``bg_xrate_cfg``
      - active copy of ``EN``, station id, pulses per group, code words,
-       ``RATIO^2``, ``CANCEL_ALLOWED``, ``RATIO_CANCEL`` and ``CANCEL_GAIN``
-       of every slot, taken from the config broadcast; signals enabling and
-       disabling commits
+       ``RATIO^2``, ``CANCEL_ALLOWED``, ``RATIO_CANCEL``, ``RATIO_CANCEL^2``
+       and ``CANCEL_GAIN`` of every slot, taken from the config broadcast;
+       signals enabling and disabling commits
    * - ``bg_xrate_int``
      - four interval entries per slot, written as a ring, each with its code
-       bit and disabled mark; the pulse counter and group parity per slot
+       bit, group parity and disabled mark; the pulse counter, group parity
+       and ring position per slot
    * - ``bg_xrate_amp``
-     - power ``P`` (loops 0 and 1) and the cancel amplitude ``C`` of every
-       channel per slot, computed from the amplitude stream in a two-stage
-       pipeline, and the held and pending sets ``H`` and ``W`` (one bit per
-       slot pair each)
+     - the per-slot tables below, computed from the amplitude stream in a
+       two-stage pipeline, and the pending state
    * - ``bg_xrate_decide``
      - the decision pipeline and the job FIFOs
    * - ``bg_xrate_cancel``
      - the subtraction on the sample feed (canceller build only)
+
+The tables of ``bg_xrate_amp`` are those of the interface section "Held
+stations", one entry per slot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - table
+     - bits per slot
+     - use
+   * - ``U_0``, ``U_1``
+     - 2 x 33
+     - interferer test and cancel limit
+   * - ``H_0``, ``H_1``
+     - 2 x 32
+     - ratio cap and own-power limit
+   * - ``V_0``, ``V_1``, ``S_0``, ``S_1``
+     - 2 x 33, 2 x 5
+     - own-power limit (canceller build)
+   * - ``C_0``, ``C_1``
+     - 2 x 96
+     - cancel request (canceller build, the E channel's part with it only)
+   * - ``A_0``, ``A_1``
+     - 2 x 1
+     - parity of the cancel amplitude
+   * - ``P``
+     - 33
+     - gate stream
+   * - ``W``, ``Wq``, ``Wk``, ``Ws``
+     - 32, 1, 1, 5
+     - pending state, taken by the next amplitude beat
 
 Ports
 -----
@@ -110,17 +142,17 @@ The struct types are type parameters with the ``bg_pkg`` defaults
 ``cfg_ready_o``, ``xint_ready_o`` and ``amp_ready_o`` are low while
 ``rst_ni`` is low and in the first cycle after its release, and high
 otherwise, so the unit never back-pressures the broadcast, the intervals or
-the amplitudes. ``job_ready_o`` is low in the same cycles and while eight jobs
-are in the unit. A beat taken on the broadcast while another unit holds its
+the amplitudes. ``job_ready_o`` is low in the same cycles and while twelve
+jobs are in the unit. A beat taken on the broadcast while another unit holds its
 ready low is taken again, which changes nothing.
 
 Decision timing
 ---------------
 
-Every job is written into an eight-entry payload FIFO in its handshake cycle
-and walks through six stages alongside, which carry only the fields the
+Every job is written into a twelve-entry payload FIFO in its handshake cycle
+and walks through ten stages alongside, which carry only the fields the
 decision needs. The stages read the tables as below (cycle ``c`` is the
-handshake cycle):
+handshake cycle, ``x`` the window's slot and ``p`` its parity):
 
 .. list-table::
    :header-rows: 1
@@ -131,57 +163,91 @@ handshake cycle):
      - work
    * - 1
      - ``c + 1``
-     - window span, own ``P`` times each byte of ``RATIO^2`` and times
-       ``RATIO_CANCEL``, whether own ``P`` is 0, own ``H``, station id and
-       ``CANCEL_ALLOWED``
+     - window span; own ``U_0``, ``U_1``, ``V_0``, ``V_1``, ``S_0``,
+       ``S_1``, ``H_0`` and ``H_1``, and whether ``U_0`` and ``U_1`` are both
+       0; each own ``U_q`` times each byte of ``RATIO^2``; each own ``U_q``
+       and ``V_q`` times the low and the high seven bits of
+       ``RATIO_CANCEL^2``; station id, ``CANCEL_ALLOWED`` and
+       ``RATIO_CANCEL``
    * - 2
      - ``c + 2``
-     - overlap of the 128 stored intervals against the span, station ids,
-       threshold ``RATIO^2 * P`` as the sum of the two byte products, the
-       two partial products of ``RATIO_CANCEL^2 * P`` (low four and high
-       three bits of ``RATIO_CANCEL``), expiry of far-past entries
+     - overlap of the 128 stored intervals against the span, with each
+       entry's parity and every slot's ring position; station ids;
+       thresholds ``RATIO^2 * U_q(x)`` and the products
+       ``RATIO_CANCEL^2 * U_q(x)`` and ``RATIO_CANCEL^2 * V_q(x)`` as sums
+       of their two partial products; expiry of far-past entries
    * - 3
      - ``c + 3``
-     - for the 32 slots both ``256 * P(y) > threshold`` and
-       ``P(y) > P(x)``, the second taken where ``y`` is in ``H(x)`` and
-       ``RATIO`` is 16 or more; the slots that overlap; the cancel limit
-       threshold as the sum of its partial products
+     - for the 32 slots and the four parity pairs ``(qx, qy)``,
+       ``256 * U_qy(y) > RATIO^2 * U_qx(x)``, or ``U_qy(y) > U_qx(x)`` where
+       ``y`` is in ``H_qx(x)`` and ``RATIO`` is 16 or more; which ``U_q(y)``
+       are above 0; ``py`` from the most recent overlapping entry of every
+       slot; the slots that overlap
    * - 4
      - ``c + 4``
-     - interferer count (none, one, more) and the one-hot select
+     - relations r1, r2 and r3 of every slot, the relation that holds first,
+       and the interferer bit of every entry
    * - 5
      - ``c + 5``
-     - the interferer's entry, enable, power and cancel amplitude; cancel
-       conditions with the cancel limit; no blank or cancel when own ``P``
-       is 0; tap-0 sample of the source; a token empties its slot's ``W``
+     - interferer count (none, one, more) and the one-hot select; the
+       interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
+       ``U_qx``, ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
+       ``RATIO_CANCEL^2 * V_qx``, and whether ``y`` is in ``H_qx(x)``
    * - 6
      - ``c + 6``
-     - offset; the decision is written into the decision FIFO; an unblanked
-       window's overlapping slots are added to its ``W``
+     - the interferer's entry (first sample, code bit, disabled mark), its
+       ``EN``, ``U_qy(y)``, ``A_py(y)`` and both ``C_q(y)``; ``CANCEL_EN``;
+       ``d = Uy - Ux``; the limit ``64 * Uy <= RATIO_CANCEL^2 * Ux``; whether
+       the own-power limit applies; tap-0 sample of the source
+   * - 7
+     - ``c + 7``
+     - partial products of ``d^2``, ``d`` times each of its bytes (bits 7:0,
+       15:8, 23:16 and 32:24), and of ``RATIO_CANCEL^2 * V_qx(x) * Uy``, the
+       47-bit product times each byte of ``Uy``; offset
+   * - 8
+     - ``c + 8``
+     - the 66-bit square and the 80-bit product as sums of their partial
+       products
+   * - 9
+     - ``c + 9``
+     - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Uy``;
+       cancel conditions; no blank or cancel without a measured power; a
+       token empties its slot's ``W`` and ``Wk``, and a start token clears
+       every table of its slot
+   * - 10
+     - ``c + 10``
+     - the decision is written into the decision FIFO; an unblanked window
+       adds its overlapping slots to ``W``, sets ``Wq`` to ``p``, and with a
+       cancel request sets ``Wk`` and ``Ws``
 
-The job is valid on ``job_o`` in cycle ``c + 7`` when the FIFOs are empty, and
-a stream of jobs passes at one per cycle. A start token clears its slot's
-``P`` and ``C`` when it leaves stage 5; windows behind it that read the table
-earlier see the clear through a compare with the tokens in the stages ahead,
-so the clear is exact in job order. Every token empties its slot's ``W``
-when it leaves stage 5, and a start token also empties ``H``. The token wins
-over the window one stage ahead of it, which adds to ``W`` in the same cycle.
-An amplitude beat of the slot written in the token's cycle is taken as ahead
-of a plain token, so it moves ``W`` into ``H`` before the emptying, and as
-behind a start token, so ``P`` and ``C`` keep it and ``H`` stays empty. The
-other inputs update the tables in the cycle after their handshake (intervals,
-settings), two cycles after it (the disabled mark) and three cycles after it
-(amplitudes, which also move ``W`` into ``H``),
-which gives the visibility rule of the interface specification. An amplitude
-beat in the cycle of a window's ``W`` update takes that window's slots, so a
-beat accepted four or more cycles after the window's handshake holds them.
+The job is valid on ``job_o`` in cycle ``c + 11`` when the FIFOs are empty,
+and a stream of jobs passes at one per cycle. A start token clears its
+slot's tables when it leaves stage 9. Windows behind it that read the tables
+earlier see the clear through a compare with the tokens in the stages ahead
+(stages 2 to 9 for the reads of stage 1, 4 to 9 for stage 3 and 7 to 9 for
+stage 6), so the clear is exact in job order. Every token empties its slot's
+``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
+stage ahead of it, which updates the pending state in the same cycle, so
+that window's slots and cancel flag are dropped while ``Wq`` takes its
+parity. An amplitude beat of the slot written in the token's cycle is taken
+as ahead of a plain token, so it takes the pending state before the
+emptying, and as behind a start token, so it lands in the cleared tables as
+a measured amplitude of parity 0 with an empty held set. The other inputs
+update the tables in the cycle after their handshake (intervals, settings),
+two cycles after it (the disabled mark) and three cycles after it
+(amplitudes, which also take the pending state), which gives the visibility
+rule of the interface specification. An amplitude beat in the cycle of a
+window's pending update takes that window's slots, parity and cancel flag,
+so a beat accepted eight or more cycles after the window's handshake holds
+them. A beat accepted seven cycles after a token's handshake is written in
+the token's cycle.
 
 The canceller takes the tap address from ``feed_i`` in the beat's own cycle
 and returns the beat five cycles later: the tap with its code sign is
 registered, then the four products with the amplitude of the beat's channel
 (``amp0``, ``amp1`` or ``amp2`` by ``feed_i.chan``), the complex sums with
-rounding, and the saturated difference. Beats without a cancel request and beats outside the
-source's 64 taps go through the same stages unchanged.
+rounding, and the saturated difference. Beats without a cancel request and
+beats outside the source's 64 taps go through the same stages unchanged.
 
 Measured in ``xrate_corr`` with the real correlator of the default build,
 windows follow each other every 237 cycles (79 per channel) with the
@@ -189,18 +255,11 @@ canceller in the feed and a cancel request on every window, the same as
 without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
-Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 101,156 cells, 23,894
-of them registers, and meets the 3,125 ps clock with 10 ps to spare by the
-synthesis estimate, which trades spare time for area (a build for speed would
-have about 900 ps). The latest path is stage 1's read of the slot's ``P`` and
-``RATIO^2`` and the product with one byte. We keep ``RATIO^2`` per slot so
-that stage 2 only adds the two byte products, and split the cancel limit's
-second product over stages 2 and 3, because a product of a product in one
-stage was the longest path. Most of the registers hold the tables (about
-17,200 bits for 32 slots, of which 8,192 are the four intervals per slot,
-3,072 the cancel amplitudes of three channels and 2,048 the held and pending
-sets) and the eight-entry payload FIFO.
+We keep ``RATIO^2`` and ``RATIO_CANCEL^2`` per slot so that the own products
+of stage 1 are each one byte or seven bits wide, and split the square and the
+80-bit product of the own-power limit over stages 7 and 8, because a product
+of that width in one stage would set the clock. Most of the registers hold
+the tables and the twelve-entry payload FIFO.
 
 Four intervals per slot are enough because a slot's fourth interval after a
 pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
@@ -210,20 +269,21 @@ first sample, while a window that overlaps the pulse falls due at most
 With the E channel a window takes 240 cycles in the correlator, so the 32
 windows that can fall due together leave the job queue over 32 x 240 + 300
 cycles, 249 input samples at ``DIV`` 32, which is more than the 207 samples
-that the four intervals leave at ``GUARD`` 64. A window is decided when it
-enters this unit, though, and the eight jobs held here and the correlator's
-head and running window are ahead of it, so the last of the 32 enters after
-22 windows and a 300-cycle stall, about 5,600 cycles or 175 input samples.
-This count comes from reasoning only, and no test holds a window that long.
+that the four intervals leave at ``GUARD`` 64. A window is decided within 11
+cycles of entering this unit, though, and the twelve jobs held here and the
+correlator's head and running window are ahead of it, so the last of the 32
+enters after 18 windows and a 300-cycle stall, about 4,650 cycles or 145
+input samples. This count comes from reasoning only, and no test holds a
+window that long.
 
 The canceller's suppression is computed in floating point by
 ``xrate_suppression`` from the front end's filters and the placement rule: a
 standard pulse cancelled at its grid point leaves 2.0 % of its correlation
 peak on average and 3.6 % at worst over 32 start fractions, with either the
 raw envelope or the received shape as the template. An amplitude whose phase
-is off by ``a`` leaves ``2 sin(a / 2)`` on top (11.8 % at 6.75 degrees), which
-is what a source GRI that is not a multiple of 10 samples gives between
-groups.
+is off by ``a`` leaves ``2 sin(a / 2)`` on top (23.5 % at 13.5 degrees), which
+is what a source GRI of 23,130.1875 samples gives over the two groups between
+its amplitudes of one parity.
 
 Gate stream
 -----------
@@ -234,11 +294,12 @@ slot's ``EN`` is set in the active settings. The beat carries the interval's
 ``slot``, ``first`` and ``last`` and ``power``, the slot's ``P`` as the
 table holds it in the interval's handshake cycle, so an amplitude beat is
 seen by intervals that arrive three or more cycles after it, the same
-visibility as for a window. ``P`` is the power of the interferer test, the
-last measured power over loops 0 and 1, 0 after reset and after the slot's
-start token. The held set ``H`` does not travel with it, so the power of a
-slot whose windows held a stronger station's pulse includes that pulse, and
-the slot is gated as a strong one, as is the stronger station itself. Intervals of a slot that is
+visibility as for a window. ``P`` is the power over loops 0 and 1 of the
+slot's last amplitude beat, whatever its parity and whether its group was
+cancelled, and 0 after reset and after the slot's start token. The
+interferer test does not use it. No held set travels with it, so the power
+of a slot whose windows held a stronger station's pulse includes that pulse,
+and the slot is gated as a strong one, as is the stronger station itself. Intervals of a slot that is
 not enabled leave nothing, and ``bg_null`` takes one beat per cycle, so the
 stream needs no ready. An assertion checks that every beat follows an
 interval of its slot taken in the cycle before. Without the E channel
@@ -259,23 +320,25 @@ Reset
 -----
 
 ``rst_ni`` clears the settings copy, the interval entries and their marks,
-the pulse counters and parities, the power and cancel-amplitude table, the
-held and pending sets, the
-stage valids, both FIFOs, the canceller's valids and ``gate_valid_o``. Jobs and feed beats in
-flight are dropped. The interval values and the payload data are not
-cleared, because every use is qualified by a cleared valid bit.
+the pulse counters, parities and ring positions, every table of every slot
+and the pending state, the stage valids, both FIFOs, the canceller's valids
+and ``gate_valid_o``. Jobs and feed beats in flight are dropped. The interval
+values and parities and the payload data are not cleared, because every use
+is qualified by a cleared valid bit.
 
 Unit tests
 ----------
 
 The testbenches in ``dv/xrate`` check the unit against a model written from
 the interface specification inside the testbench. Events on the settings,
-interval and amplitude ports are kept at least two cycles before and five
-cycles after each job handshake, so every outcome is exact; jobs come in
-bursts and the output has random back-pressure. Each test also checks that its
-scenario produced the outcomes it is meant to cover, so it cannot pass on a
-unit that blanks or cancels nothing. The model keeps ``H`` and ``W`` by the
-interface's rule. Every amplitude beat also carries a random E channel
+interval and amplitude ports are kept at least two cycles before and eight
+cycles after each job handshake, so every outcome is exact, except in
+``xrate_pending``, which places them on the cycles that the decision timing
+above names. Jobs come in bursts and the output has random back-pressure.
+Each test also checks that its scenario produced the outcomes it is meant to
+cover, so it cannot pass on a unit that blanks or cancels nothing. The model
+keeps the tables and the pending state by the interface's rule, and a window's
+parity is its group's wherever a test follows groups. Every amplitude beat also carries a random E channel
 amplitude, which must reach ``cancel.amp2`` by the gain rule and must not
 change ``P``, and the model predicts every gate beat: in the default build
 each test requires at least five gate beats and one with a nonzero power, the
@@ -305,14 +368,16 @@ and the reduced build requires none.
      - the canceller's suppression in floating point (above), required at
        most 2.5 % on average and 4 % at worst
    * - ``xrate_ratio``
-     - the power compare at equality and one above it, ratios 0, 16 and 255,
-       the span edges with guards 0 and 20 and tap counts 0, 16, 64 and 100,
-       and 300 random ratio and power pairs
+     - the relation compare at equality and one above it, ratios 0, 16 and
+       255, the span edges with guards 0 and 20 and tap counts 0, 16, 64 and
+       100, and 300 random ratio and power pairs, all windows of parity 0; the
+       same equality cases again through r2 and r3, with the powers held in
+       the other parities
    * - ``xrate_second``
      - a second interfering station, both pulses of one station, a second
        station below the ratio, cancel not allowed, cancel disabled, and a
        cancel limit of 2.0 with a source exactly at it (cancelled) and one
-       power step above it (blanked)
+       power step above it (blanked), all taken on measured powers
    * - ``xrate_same_id``
      - a far stronger slot with the same station id never blanks; lost
        windows and tokens pass unchanged
@@ -321,8 +386,9 @@ and the reduced build requires none.
        (old intervals blank, new ones cancel), a restart resetting the pulse
        count and the code bits, and a start token clearing the amplitude
    * - ``xrate_random``, ``xrate_random_seed2``
-     - random settings, commits, intervals, amplitudes, guards, cancel
-       enables and job bursts around a sample index that wraps 2^32
+     - random settings, commits, intervals, amplitudes, window parities,
+       guards, cancel enables, cancel limits and job bursts around a sample
+       index that wraps 2^32
    * - ``xrate_burst``
      - 32 slots, four bursts of 64 jobs back to back, output ready at 100,
        50, 70 and 90 percent
@@ -331,23 +397,58 @@ and the reduced build requires none.
        cycle after the release (none taken) and taken once in the next, then
        random traffic again
    * - ``xrate_hold``
-     - two stations on GRI 2,000 with one pulse, 60 samples apart and 23
-       times apart in power, so that every window holds the other pulse;
-       the testbench makes each amplitude as tracking would (a passed window
+     - two stations on GRI 2,000 with one pulse and all code bits 0, 60
+       samples apart and 23 times apart in power, so that every window holds
+       the other pulse; each window's parity is its group's, and the
+       testbench makes each amplitude as tracking would (a passed window
        holds 0.63 of the other pulse, a cancelled one 0.63 of what the
-       subtraction leaves, a blanked group sends none). Committed together
-       at ``RATIO`` 48 and 255, the strong slot tracked first with the weak
-       one enabled later (``RATIO_CANCEL`` 100), and the weak slot tracked
-       first with the strong one enabled later; from the group after both
-       have started, every weak window must be blanked (cancelled where the
+       subtraction leaves, so it also loses part of its own pulse, and a
+       blanked group sends none). Committed together at ``RATIO`` 48 and
+       255, the strong slot tracked first with the weak one enabled later
+       (``RATIO_CANCEL`` 100), and the weak slot tracked first with the
+       strong one enabled two groups later; from the group after both have
+       started, every weak window must be blanked (cancelled where the
        canceller is built) and every strong one must pass
+   * - ``xrate_flip``
+     - the cases of ``xrate_hold`` with the weak station's pulse positive in
+       A groups and negative in B groups and the strong one's negative in
+       both, so the sign between them flips every group, and the strong slot
+       also enabled three groups after the weak one; the same requirement
+       from the group after both have started
+   * - ``xrate_limit``
+     - the own-power cancel limit on a held pair set up with ``V``, ``S`` and
+       ``H`` of one parity: a source exactly at ``64 (Uy - Ux)^2 =
+       RATIO_CANCEL^2 V Uy`` (cancelled) and one power step above it
+       (blanked), at ``RATIO_CANCEL`` 8 and at 127 with powers near 2^32 and
+       ``V`` one step below its bound, ``Uy <= Ux`` with a tiny ``V``
+       (cancelled), and the plain limit where ``S`` names another slot or
+       ``y`` is not held; then the pair of ``xrate_hold`` at ``RATIO_CANCEL``
+       50, where ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first
+       cancel, must be cancelled in every group after its first (blanked in
+       the reduced build)
+   * - ``xrate_parity``
+     - the parity kept with each interval: two overlapping intervals of one
+       station of different parities, with the most recent first and last in
+       the ring and a newer interval that does not overlap, a restart of the
+       source between them, and pulses per group of 1 and 3; r1, r2 and r3
+       chosen by which powers are present; the cancel amplitude of the
+       interfering pulse's parity, and of the other parity while the first
+       has none
+   * - ``xrate_pending``
+     - amplitude beats six, seven and eight cycles after a plain token and a
+       start token, a beat in the cycle of a window's pending update, a
+       window, a token and a beat meeting in one cycle, and a token between a
+       cancelled window and its amplitude; each case is judged by the outcome
+       of a later window that differs with the parity and the table that the
+       beat wrote
    * - ``xrate_token``
      - a weak slot at ``RATIO`` 255 next to a station about 23 times
-       stronger, three pairs of slots: a window that passes with the strong
-       pulse in a group without amplitude, a token that follows a passing
-       window in the same burst and one that comes just ahead of it; after
-       each the weak slot's next overlapping window must pass at ``RATIO``,
-       and once an amplitude follows a passing window it must be blanked
+       stronger, three pairs of slots, windows of parity 0: a window that
+       passes with the strong pulse in a group without amplitude, a token
+       that follows a passing window in the same burst and one that comes
+       just ahead of it; after each the weak slot's next overlapping window
+       must pass at ``RATIO``, and once an amplitude follows a passing window
+       it must be blanked
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in
@@ -363,4 +464,4 @@ and the reduced build requires none.
        the one gate beat of the source's interval (default build only)
 
 Every test except ``xrate_corr`` and ``xrate_suppression`` runs in the
-default and the reduced build. ``xrate_random`` also draws cancel limits.
+default and the reduced build.
