@@ -1,6 +1,7 @@
 // Cross-rate blanking and cancelling through the whole model: two stations whose pulses collide
 
 #include <cmath>
+#include <cstdio>
 #include <random>
 #include <string>
 #include <vector>
@@ -22,6 +23,7 @@ struct Station {
   double gri, start;  // true tracking point of group 0 (pulse start + 30)
   double amp;
   uint16_t code_a, code_b;
+  unsigned pulses = 8;
 };
 const unsigned kPulses = 8, kSpacing = 1000, kTrackPt = 30;
 
@@ -31,7 +33,7 @@ void program(BgModel& m, const Station& s, uint32_t xrate_word) {
   const uint64_t si = uint64_t(std::floor(s.start));
   const uint32_t gi = uint32_t(std::floor(s.gri));
   uint32_t w[16] = {};
-  w[0] = 1 | (s.station << 8) | (kPulses << 16);
+  w[0] = 1 | (s.station << 8) | (s.pulses << 16);
   w[1] = uint32_t(si);
   w[3] = uint32_t(std::lround((s.start - si) * 4294967296.0) & 0xFFFFFFFF);
   w[4] = gi;
@@ -96,7 +98,7 @@ Run run(const Station& weak, const Station& strong, bool cancel, long samples) {
       long k = long(std::floor((double(n) - s->start + 400) / s->gri));
       for (long g = k - 1; g <= k; g++) {
         if (g < 0) continue;
-        for (unsigned p = 0; p < kPulses; p++) {
+        for (unsigned p = 0; p < s->pulses; p++) {
           const double tp = s->start + g * s->gri + p * double(kSpacing);
           const double tau = double(n) - (tp - kTrackPt);
           if (tau <= 0 || tau > 400) continue;
@@ -112,6 +114,69 @@ Run run(const Station& weak, const Station& strong, bool cancel, long samples) {
   r.warnings = m.warnings();
   for (const auto& e : m.errors()) r.warnings.push_back("error: " + e);
   return r;
+}
+
+
+// Two one-pulse stations on GRI 2,000 whose windows hold each other, without noise. X is committed
+// at sample `x_at`, Y at `y_at` (the earlier first, both in one commit when equal).
+Run run_pair(const Station& x, const Station& y, uint32_t x_word, uint32_t y_word, bool cancel, long x_at, long y_at,
+             long samples) {
+  BgModel m(BgConfig::full());
+  m.reg_write(0x010, 3);
+  m.reg_write(0x308, 12);
+  m.reg_write(0x30C, 1);
+  m.reg_write(0x038, cancel ? 0x10000u : 0u);
+  const Station* st[2] = {&x, &y};
+  for (long n = 0; n < samples; n++) {
+    if (n == x_at || n == y_at) {
+      uint32_t mask = 0;
+      if (n == x_at) {
+        program(m, x, x_word);
+        mask |= 1u << x.slot;
+      }
+      if (n == y_at) {
+        program(m, y, y_word);
+        mask |= 1u << y.slot;
+      }
+      m.reg_write(0x1800, mask);
+    }
+    double v = 0;
+    for (const Station* s : st) {
+      long k = long(std::floor((double(n) - s->start + 400) / s->gri));
+      for (long g = k - 1; g <= k; g++) {
+        if (g < 0) continue;
+        const double tp = s->start + g * s->gri;
+        const double tau = double(n) - (tp - kTrackPt);
+        if (tau <= 0 || tau > 400) continue;
+        const bool neg = ((g & 1) ? s->code_b : s->code_a) & 1;
+        v += (neg ? -1.0 : 1.0) * s->amp * envelope(tau) * std::cos(2 * kPi * (double(n) - tp) / 10.0);
+      }
+    }
+    m.adc_sample(int16_t(std::lround(v)), 0);
+  }
+  Run r;
+  for (const auto& rec : m.records()) r.recs.push_back(rec);
+  r.warnings = m.warnings();
+  for (const auto& e : m.errors()) r.warnings.push_back("error: " + e);
+  return r;
+}
+
+// the slot's records from its group `from_seq` on: how many, and how many blanked or cancelled
+struct Tally {
+  int records = 0, blanked = 0, cancelled = 0, clean = 0;
+};
+Tally tally(const Run& r, unsigned slot, unsigned from_seq) {
+  Tally t;
+  unsigned seen = 0;
+  for (const BgRecord& rec : r.recs) {
+    if (rec.slot() != slot || seen++ < from_seq) continue;
+    t.records++;
+    const bool c = rec.flags() & BgRecord::kCancelled;
+    t.blanked += rec.blanked() == 1 && !c;
+    t.cancelled += rec.blanked() == 0 && c;
+    t.clean += rec.blanked() == 0 && !c;
+  }
+  return t;
 }
 
 }  // namespace
@@ -159,6 +224,53 @@ int main() {
     bool no_error = true;
     for (const auto& w : r.warnings) no_error = no_error && w.rfind("error: ", 0) != 0;
     ck.expect(no_error, mode + "no model error");
+  }
+
+  // Held pair with Y's sign against X alternating from group to group (X + in A, - in B, Y - in
+  // both), Y 55 samples later and 23 times X's power, committed together at RATIO 48: from group 1
+  // on every window of X is blanked and none of Y's
+  {
+    double energy = 0;
+    for (unsigned j = 0; j < 64; j++) {
+      double h = std::lround(32767.0 * envelope(4.0 * j));
+      energy += h * h;
+    }
+    const uint32_t gain = uint32_t(std::lround(std::ldexp(1.0, 44) / energy));
+    for (double frac : {0.0, 2.5, 5.0, 7.5}) {
+      Station x{0, 1, 2000.0, 6000.0 + frac, 2500.0, 0x0, 0x1, 1};
+      Station y{1, 2, 2000.0, 6055.0 + frac, 12000.0, 0x1, 0x1, 1};
+      Run r = run_pair(x, y, 48, 48, false, 3000, 3000, 26000);
+      const Tally tx = tally(r, 0, 1), ty = tally(r, 1, 0);
+      char buf[48];
+      snprintf(buf, sizeof buf, "codes, X at +%.1f: ", frac);
+      const std::string at = buf;
+      ck.expect(tx.records >= 8 && tx.blanked == tx.records,
+                at + std::to_string(tx.blanked) + " of " + std::to_string(tx.records) + " groups of X blanked");
+      ck.expect(ty.records >= 9 && ty.clean == ty.records, at + "no group of Y blanked");
+    }
+    // Y tracked first with its cancel gain, then X with CANCEL_ALLOWED and RATIO_CANCEL 100, all
+    // code bits 0, X 6.75 samples after a multiple of 20 and Y 60 after X: every group of X after
+    // its first is cancelled. With Y 40 times X in amplitude X is cancelled in its groups 1 and 2
+    // (no cancelled power of the parity yet) and blanked from then on (own-power limit).
+    for (int beyond = 0; beyond < 2; beyond++) {
+      Station x{0, 1, 2000.0, 12006.75, beyond ? 300.0 : 2500.0, 0x0, 0x0, 1};
+      Station y{1, 2, 2000.0, 6066.75, 12000.0, 0x0, 0x0, 1};
+      Run r = run_pair(x, y, 48 | (1u << 8) | (100u << 9) | (gain << 16), 48 | (gain << 16), true, 9000, 3000, 34000);
+      const Tally ty = tally(r, 1, 0);
+      ck.expect(ty.records >= 12 && ty.clean == ty.records, std::string(beyond ? "beyond" : "within") +
+                                                                 " the limit: no group of Y blanked or cancelled");
+      if (!beyond) {
+        const Tally tx = tally(r, 0, 1);
+        ck.expect(tx.records >= 8 && tx.cancelled == tx.records,
+                  "own-power limit: " + std::to_string(tx.cancelled) + " of " + std::to_string(tx.records) +
+                      " groups of X cancelled");
+      } else {
+        const Tally t12 = tally(r, 0, 1), tx = tally(r, 0, 3);
+        ck.expect(t12.cancelled == 2 && tx.records >= 6 && tx.blanked == tx.records,
+                  "beyond the own-power limit: groups 1 and 2 cancelled, then " + std::to_string(tx.blanked) + " of " +
+                      std::to_string(tx.records) + " blanked");
+      }
+    }
   }
   return ck.finish();
 }
