@@ -37,6 +37,15 @@ module tb_xrate #(
   int unsigned seen_held = 0;
   int unsigned seen_unmeasured = 0;
   int unsigned seen_emptied = 0;
+  int unsigned seen_r2 = 0;
+  int unsigned seen_r3 = 0;
+  int unsigned seen_own_limit = 0;
+  int unsigned seen_own_refused = 0;
+  int unsigned seen_not_above = 0;
+  int unsigned seen_alone_refuses = 0;
+  int unsigned seen_plain_limit = 0;
+  int unsigned seen_camp_other = 0;
+  int unsigned seen_latest = 0;
   int unsigned settled_checked = 0;
   int unsigned gates_checked = 0;
   int unsigned gates_powered = 0;
@@ -110,6 +119,7 @@ module tb_xrate #(
     int unsigned first;
     int unsigned last;
     bit code_neg;
+    bit parity;
     bit gone;
   } entry_t;
 
@@ -127,16 +137,41 @@ module tb_xrate #(
   entry_t m_entries[Slots][$];
   // Every interval ever sent, to check that the kept ones are enough
   entry_t m_history[Slots][$];
+  // Power of the last beat, for the gate, and per group parity the measured and cancelled powers,
+  // the held set, the cancel source, whether a beat arrived and the cancel amplitudes (re, im of
+  // loop 0, loop 1 and the E channel)
   longint m_power[Slots];
-  // Slots that the power may hold, and those gathered since the slot's last amplitude
-  bit [Slots-1:0] m_held[Slots];
+  longint m_meas[Slots][2];
+  bit [Slots-1:0] m_held[Slots][2];
+  longint m_canc[Slots][2];
+  int m_src[Slots][2];
+  bit m_arrived[Slots][2];
+  int m_camp[Slots][2][6];
+  // Pending state since the slot's last amplitude
   bit [Slots-1:0] m_pending[Slots];
-  // Cancel amplitudes re, im of loop 0, loop 1 and the E channel
-  int m_camp[Slots][6];
+  bit m_wpar[Slots];
+  bit m_wk[Slots];
+  int m_ws[Slots];
   // Gate beats due, in interval order
   bg_gate_t m_gates[$];
   int m_guard;
   bit m_cancel_en;
+
+  function automatic void model_clear(int s);
+    m_power[s] = 0;
+    for (int q = 0; q < 2; q++) begin
+      m_meas[s][q] = 0;
+      m_held[s][q] = '0;
+      m_canc[s][q] = 0;
+      m_src[s][q] = 0;
+      m_arrived[s][q] = 0;
+      for (int i = 0; i < 6; i++) m_camp[s][q][i] = 0;
+    end
+    m_pending[s] = '0;
+    m_wpar[s] = 0;
+    m_wk[s] = 0;
+    m_ws[s] = 0;
+  endfunction
 
   function automatic void model_reset();
     for (int s = 0; s < Slots; s++) begin
@@ -153,10 +188,7 @@ module tb_xrate #(
       m_entries[s].delete();
       m_history[s].delete();
       m_limit[s] = 0;
-      m_power[s] = 0;
-      m_held[s] = '0;
-      m_pending[s] = '0;
-      for (int i = 0; i < 6; i++) m_camp[s][i] = 0;
+      model_clear(s);
     end
     m_gates.delete();
   endfunction
@@ -192,6 +224,7 @@ module tb_xrate #(
     e.first = first;
     e.last = last;
     e.code_neg = word[p];
+    e.parity = m_parity[slot];
     e.gone = 0;
     if (EBuilt && m_en[slot]) begin
       m_gates.push_back('{slot: BG_SLOT_W'(slot), first: first, last: last, power: m_power[slot]
@@ -223,17 +256,29 @@ module tb_xrate #(
     return q;
   endfunction
 
-  // The E channel's parts take the gain but stay out of the power
+  // The E channel's parts take the gain but stay out of the power. The beat is of the parity of
+  // the slot's last unblanked window, and a group with a cancelled window sets the cancelled power.
   function automatic void model_amp(int slot, int parts[4], int e_re = 0, int e_im = 0);
     int all[6] = '{parts[0], parts[1], parts[2], parts[3], e_re, e_im};
-    m_power[slot] = 0;
-    for (int i = 0; i < 4; i++) m_power[slot] += longint'(parts[i]) * longint'(parts[i]);
-    m_held[slot] = m_pending[slot];
-    m_pending[slot] = '0;
+    int q = m_wpar[slot];
+    longint u = 0;
+    for (int i = 0; i < 4; i++) u += longint'(parts[i]) * longint'(parts[i]);
+    m_power[slot] = u;
+    m_arrived[slot][q] = 1;
     for (int i = 0; i < 6; i++) begin
-      m_camp[slot][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
+      m_camp[slot][q][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
           clamp_amp(floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
     end
+    if (m_wk[slot]) begin
+      m_canc[slot][q] = u;
+      m_src[slot][q]  = m_ws[slot];
+    end else begin
+      m_meas[slot][q] = u;
+      m_held[slot][q] = m_pending[slot];
+      m_canc[slot][q] = 0;
+    end
+    m_pending[slot] = '0;
+    m_wk[slot] = 0;
   endfunction
 
   function automatic bit overlap(int unsigned first, int unsigned last, int unsigned lo,
@@ -243,17 +288,65 @@ module tb_xrate #(
     return (a < 32'h8000_0000) && (b < 32'h8000_0000);
   endfunction
 
-  // Interferer test: the ratio drops to 1.0 against a slot that the window's power may hold
-  function automatic bit louder(int x, int y);
+  // One relation (qx, qy): the ratio drops to 1.0 against a slot that x's power may hold
+  function automatic bit holds(int x, int y, int qx, int qy, output bit wide);
     longint r = longint'(m_ratio[x]);
-    if (m_held[x][y] && r > 16) r = 16;
-    return m_power[y] * 256 > r * r * m_power[x];
+    if (m_held[x][qx][y] && r > 16) r = 16;
+    wide = !(m_meas[y][qy] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_meas[x][qx]);
+    return m_meas[y][qy] * 256 > r * r * m_meas[x][qx];
+  endfunction
+
+  // Interferer test of slot y against a window of x of parity p, with py the parity of y's latest
+  // overlapping pulse; gives the relation that holds first (which: 1, 2 or 3)
+  function automatic bit louder(int x, int y, bit p, bit py, output int qx, output int qy,
+                                output int which, output bit wide);
+    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0;
+    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0;
+    which = 0;
+    wide = 0;
+    qx = p;
+    qy = py;
+    if (c1 && holds(x, y, p, py, wide)) begin
+      which = 1;
+      return 1;
+    end
+    if (c2 && holds(x, y, !p, !py, wide)) begin
+      qx = !p;
+      qy = !py;
+      which = 2;
+      return 1;
+    end
+    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0)) begin
+      qx = (m_meas[x][0] > 0) ? 0 : 1;
+      qy = (m_meas[y][0] > 0) ? 0 : 1;
+      if (holds(x, y, qx, qy, wide)) begin
+        which = 3;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Cancel limit of source y for x in relation (qx, qy), in exact integers
+  function automatic bit within_limit(int x, int y, int qx, int qy, output bit own);
+    logic [127:0] ux = 128'(m_meas[x][qx]);
+    logic [127:0] uy = 128'(m_meas[y][qy]);
+    logic [127:0] lsq = 128'(m_limit[x] * m_limit[x]);
+    own = 0;
+    if (m_limit[x] == 0) return 1;
+    if (m_canc[x][qx] > 0 && m_src[x][qx] == y && m_held[x][qx][y]) begin
+      own = 1;
+      if (uy <= ux) return 1;
+      return 64 * (uy - ux) * (uy - ux) <= lsq * 128'(m_canc[x][qx]) * uy;
+    end
+    return 64 * uy <= lsq * ux;
   endfunction
 
   // Outcome of one job, and the state change it causes
   function automatic bg_job_t model_job(bg_job_t job);
     bg_job_t out = job;
     int x = job.slot;
+    bit p = job.parity;
     int nt;
     int unsigned lo;
     int unsigned hi;
@@ -262,48 +355,83 @@ module tb_xrate #(
     int src_entry = 0;
     int count_all = 0;
     bit [Slots-1:0] near = '0;
-    bit [Slots-1:0] pending_before = m_pending[x];
-    bit wide = 0;
+    bit [Slots-1:0] hist_near = '0;
+    bit py[Slots];
+    bit hist_py[Slots];
+    int kinds[Slots];
+    bit is_louder[Slots];
+    int rel_qx[Slots];
+    int rel_qy[Slots];
+    int which[Slots];
+    bit wide[Slots];
+    bit any_wide = 0;
+    bit own;
     out.cancel = '0;
     // Every token empties the slot's pending set, and a start token clears its whole entry
     if (job.kind == BG_JOB_TOKEN) begin
       if (m_pending[x] != '0) seen_emptied++;
       m_pending[x] = '0;
+      m_wk[x] = 0;
     end
     if (job.kind == BG_JOB_TOKEN && job.start) begin
-      m_power[x] = 0;
-      m_held[x]  = '0;
-      for (int i = 0; i < 6; i++) m_camp[x][i] = 0;
+      model_clear(x);
       seen_clear++;
     end
     if (job.kind != BG_JOB_WINDOW || job.lost) return out;
     nt = (job.ntaps == 0 || job.ntaps > 64) ? 64 : int'(job.ntaps);
     lo = (job.m0 << 2) - FeDelay - m_guard;
     hi = ((job.m0 + 14 + nt) << 2) + 3 - FeDelay + m_guard;
+    // Overlaps, and the parity of each slot's latest overlapping pulse
     for (int y = 0; y < Slots; y++) begin
+      int hits = 0;
+      bit first_parity = 0;
+      py[y] = 0;
+      hist_py[y] = 0;
       for (int i = 0; i < m_entries[y].size(); i++) begin
         if (y != x && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
           if (m_station[y] == m_station[x]) begin
             seen_same_id++;
           end else begin
+            if (hits == 0) first_parity = m_entries[y][i].parity;
+            else if (m_entries[y][i].parity != first_parity) seen_latest++;
+            hits++;
             near[y] = 1;
-            if (louder(x, y)) begin
-              count++;
-              src = y;
-              src_entry = i;
-              if (!(m_power[y] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_power[x])) wide = 1;
-            end
+            py[y] = m_entries[y][i].parity;
           end
+        end
+      end
+      for (int i = 0; i < m_history[y].size(); i++) begin
+        int signed after = int'(m_history[y][i].last - lo);
+        if (y != x && after >= -(1 << 24) && m_station[y] != m_station[x]
+            && overlap(m_history[y][i].first, m_history[y][i].last, lo, hi)) begin
+          hist_near[y] = 1;
+          hist_py[y] = m_history[y][i].parity;
+        end
+      end
+    end
+    for (int y = 0; y < Slots; y++) begin
+      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y], wide[y]);
+      for (int i = 0; i < m_entries[y].size(); i++) begin
+        if (is_louder[y] && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
+          count++;
+          src = y;
+          src_entry = i;
+          if (wide[y]) any_wide = 1;
         end
       end
     end
     // The same test against every interval sent, kept or not
     for (int y = 0; y < Slots; y++) begin
-      for (int i = 0; i < m_history[y].size(); i++) begin
-        int signed after = int'(m_history[y][i].last - lo);
-        bit hit = overlap(m_history[y][i].first, m_history[y][i].last, lo, hi);
-        if (y != x && after >= -(1 << 24) && hit && m_station[y] != m_station[x] && louder(x, y))
-          count_all++;
+      int hqx;
+      int hqy;
+      int hwhich;
+      bit hwide;
+      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hwide)) begin
+        for (int i = 0; i < m_history[y].size(); i++) begin
+          int signed after = int'(m_history[y][i].last - lo);
+          if (after >= -(1 << 24) && overlap(m_history[y][i].first, m_history[y][i].last, lo, hi))
+            count_all++;
+        end
       end
     end
     if (count_all != count) seen_missed++;
@@ -315,42 +443,62 @@ module tb_xrate #(
         if (after < -(1 << 24)) m_entries[y].delete(i);
       end
     end
-    // Every window that leaves unblanked adds the slots that overlapped it to the pending set
-    if (!job.blank) m_pending[x] |= near;
-    if (count == 0) return out;
-    // A slot without a power passes whatever overlaps it
-    if (m_power[x] == 0) begin
+    // A slot without a measured power passes whatever overlaps it
+    if (count != 0 && m_meas[x][0] == 0 && m_meas[x][1] == 0) begin
       seen_unmeasured++;
-      return out;
+      count = 0;
     end
-    if (wide) seen_held++;
-    if (count > 1) seen_multi++;
+    if (count != 0) begin
+      if (any_wide) seen_held++;
+      if (count > 1) seen_multi++;
+      if (which[src] == 2) seen_r2++;
+      if (which[src] == 3) seen_r3++;
+    end
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
-        && !m_entries[src][src_entry].gone && m_limit[x] != 0
-        && m_power[src] * 64 > longint'(m_limit[x] * m_limit[x]) * m_power[x])
-      seen_limit++;
-    if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
-        && !m_entries[src][src_entry].gone && (m_limit[x] == 0
-        || m_power[src] * 64 <= longint'(m_limit[x] * m_limit[x]) * m_power[x])) begin
-      // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
-      int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4) >> 6;
-      out.cancel.en = 1;
-      out.cancel.slot = BG_SLOT_W'(src);
-      out.cancel.code_neg = m_entries[src][src_entry].code_neg;
-      out.cancel.offset = 16'(place - job.m0);
-      out.cancel.amp0.re = 16'(m_camp[src][0]);
-      out.cancel.amp0.im = 16'(m_camp[src][1]);
-      out.cancel.amp1.re = 16'(m_camp[src][2]);
-      out.cancel.amp1.im = 16'(m_camp[src][3]);
-      out.cancel.amp2.re = 16'(m_camp[src][4]);
-      out.cancel.amp2.im = 16'(m_camp[src][5]);
-      if (m_camp[src][4] != 0 || m_camp[src][5] != 0) seen_cancel_e++;
-      seen_cancel++;
-    end else begin
+        && !m_entries[src][src_entry].gone) begin
+      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], own);
+      if (own) seen_own_limit++;
+      if (own && !ok) seen_own_refused++;
+      if (own && m_meas[src][rel_qy[src]] <= m_meas[x][rel_qx[src]]) seen_not_above++;
+      if (own && ok && 128'(m_meas[src][rel_qy[src]]) * 64
+          > 128'(m_limit[x] * m_limit[x]) * 128'(m_canc[x][rel_qx[src]]))
+        seen_alone_refuses++;
+      if (!own && m_limit[x] != 0) seen_plain_limit++;
+      if (!ok) seen_limit++;
+      if (ok) begin
+        // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
+        int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4)
+            >> 6;
+        bit c = m_arrived[src][py[src]] ? py[src] : !py[src];
+        if (c != py[src]) seen_camp_other++;
+        out.cancel.en = 1;
+        out.cancel.slot = BG_SLOT_W'(src);
+        out.cancel.code_neg = m_entries[src][src_entry].code_neg;
+        out.cancel.offset = 16'(place - job.m0);
+        out.cancel.amp0.re = 16'(m_camp[src][c][0]);
+        out.cancel.amp0.im = 16'(m_camp[src][c][1]);
+        out.cancel.amp1.re = 16'(m_camp[src][c][2]);
+        out.cancel.amp1.im = 16'(m_camp[src][c][3]);
+        out.cancel.amp2.re = 16'(m_camp[src][c][4]);
+        out.cancel.amp2.im = 16'(m_camp[src][c][5]);
+        if (m_camp[src][c][4] != 0 || m_camp[src][c][5] != 0) seen_cancel_e++;
+        seen_cancel++;
+      end
+    end
+    if (count != 0 && !out.cancel.en) begin
       if (count == 1 && m_entries[src][src_entry].gone) seen_gone++;
       out.blank = 1;
-      m_pending[x] = pending_before;
       seen_blank++;
+    end
+    if (job.blank) out.cancel = '0;
+    // Every window that leaves unblanked adds its overlapping slots to the pending state
+    if (!out.blank) begin
+      m_pending[x] |= near;
+      m_wpar[x] = p;
+      if (out.cancel.en) begin
+        m_wk[x] = 1;
+        m_ws[x] = src;
+      end
     end
     return out;
   endfunction
@@ -448,7 +596,7 @@ module tb_xrate #(
       @(negedge clk);
       job_in_valid = 0;
     end
-    idle(6);
+    idle(9);
   endtask
 
   function automatic bg_job_t random_job();
@@ -470,8 +618,9 @@ module tb_xrate #(
     return job;
   endfunction
 
-  function automatic bg_job_t window_job(int slot, int unsigned m0, int ntaps);
+  function automatic bg_job_t window_job(int slot, int unsigned m0, int ntaps, int parity = 0);
     bg_job_t job = random_job();
+    if (parity >= 0) job.parity = 1'(parity);
     job.kind = BG_JOB_WINDOW;
     job.slot = BG_SLOT_W'(slot);
     job.m0 = m0;
@@ -488,9 +637,9 @@ module tb_xrate #(
     return job;
   endfunction
 
-  task automatic send_window(int slot, int unsigned m0, int ntaps);
+  task automatic send_window(int slot, int unsigned m0, int ntaps, int parity = 0);
     bg_job_t jobs[$];
-    jobs.push_back(window_job(slot, m0, ntaps));
+    jobs.push_back(window_job(slot, m0, ntaps, parity));
     send_jobs(jobs);
   endtask
 
@@ -706,7 +855,7 @@ module tb_xrate #(
           jobs.push_back(token_job(events[i].slot, events[i].start));
           send_jobs(jobs);
         end
-        2: send_window(events[i].slot, events[i].m0, 64);
+        2: send_window(events[i].slot, events[i].m0, 64, events[i].group % 2);
         default: begin
           // x about 20 dB below y
           int scale = (events[i].slot == y) ? 10 : 1;
@@ -752,7 +901,7 @@ module tb_xrate #(
           jobs.push_back(token_job(events[i].slot, events[i].start));
           send_jobs(jobs);
         end
-        2: send_window(events[i].slot, events[i].m0, 64);
+        2: send_window(events[i].slot, events[i].m0, 64, events[i].group % 2);
         default: begin
           // y about 10 dB above x, and 20 dB in every third group
           int scale = (events[i].slot == y) ? ((events[i].group % 3 == 0) ? 10 : 3) : 1;
@@ -767,6 +916,11 @@ module tb_xrate #(
   endtask
 
 
+  // Sign of a one-pulse slot's code in a group of the given parity
+  function automatic int code_sign(int unsigned code, int parity);
+    return code[16*parity] ? -1 : 1;
+  endfunction
+
   // Two stations on GRI 2,000 with one pulse, the second 60 samples later and about 23 times
   // stronger, so every window of each slot holds the other's pulse. The amplitudes are made as
   // tracking would measure them: a window that passes holds rho = 0.63 of the other pulse, a
@@ -774,8 +928,11 @@ module tb_xrate #(
   // Slot x starts in group start_x and slot y in group start_y; from the group after both have
   // started, every window of x must be blanked (cancelled when cancel_x) and every one of y pass.
   // These outcomes are the model's, and the output monitor holds the unit to them job by job.
+  // With phase codes (bit 0 of CODE_A and bit 16 of CODE_B, one pulse) the other pulse enters a
+  // window with the product of the two slots' code signs in that group.
   task automatic run_hold_case(int x, int y, int ratio_x, bit cancel_x, int limit_x, int start_x,
-                               int start_y, int groups, int unsigned base);
+                               int start_y, int groups, int unsigned base,
+                               int unsigned code_x = 0, int unsigned code_y = 0);
     localparam int RhoNum = 63;
     localparam int RhoDen = 100;
     localparam int TrackPt = 40;
@@ -830,10 +987,10 @@ module tb_xrate #(
       case (events[i].kind)
         4: begin
           if (s == x) begin
-            send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), 0, xrate_word(
+            send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), code_x, xrate_word(
                         ratio_x, cancel_x, 2048, limit_x));
           end else begin
-            send_commit(y, ctrl_word(1, 0, 8'h31 + y, 1), 0, xrate_word(48, 0, 2048));
+            send_commit(y, ctrl_word(1, 0, 8'h31 + y, 1), code_y, xrate_word(48, 0, 2048));
           end
         end
         0: send_interval(s, events[i].first, events[i].last);
@@ -843,7 +1000,7 @@ module tb_xrate #(
           send_jobs(jobs);
         end
         2: begin
-          send_window(s, events[i].m0, 64);
+          send_window(s, events[i].m0, 64, (k - ((s == x) ? start_x : start_y)) % 2);
           outcome[s][k] = last_decided.blank ? 1 : (last_decided.cancel.en ? 2 : 0);
           cancel_left[s][k] = '{
               int'($signed(last_decided.cancel.amp0.re)),
@@ -866,10 +1023,11 @@ module tb_xrate #(
           // tracking sends no amplitude for a blanked group
           if (outcome[s][k] != 1) begin
             int parts[4];
+            int relation = code_sign(code_x, (k - start_x) % 2) * code_sign(code_y, (k - start_y) % 2);
             for (int c = 0; c < 4; c++) begin
               int left = own[other][c] - ((outcome[s][k] == 2) ? cancel_left[s][k][c] : 0);
               int noise = int'($urandom_range(20)) - 10;
-              parts[c] = own[s][c] + left * RhoNum / RhoDen + noise;
+              parts[c] = own[s][c] + relation * left * RhoNum / RhoDen + noise;
             end
             send_amp(s, parts);
           end
@@ -1169,7 +1327,7 @@ module tb_xrate #(
         int n = $urandom_range(1, 6);
         for (int k = 0; k < n; k++) begin
           int unsigned m0 = ((now + FeDelay) >> 2) - $urandom_range(60) + 20;
-          bg_job_t job = window_job($urandom_range(used - 1), m0, $urandom_range(70));
+          bg_job_t job = window_job($urandom_range(used - 1), m0, $urandom_range(70), -1);
           if ($urandom_range(9) == 0) job.lost = 1;
           if ($urandom_range(7) == 0)
             job = token_job($urandom_range(used - 1), $urandom_range(2) == 0);
@@ -1209,7 +1367,7 @@ module tb_xrate #(
       jobs.delete();
       for (int i = 0; i < 64; i++) begin
         if (i % 9 == 0) jobs.push_back(token_job(i % 32, 0));
-        else jobs.push_back(window_job(i % 32, 1000 + 3 * i, 16 + i % 49));
+        else jobs.push_back(window_job(i % 32, 1000 + 3 * i, 16 + i % 49, -1));
       end
       send_jobs(jobs);
       drain();

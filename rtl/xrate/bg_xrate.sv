@@ -1,10 +1,10 @@
 // Cross-rate unit between the scheduler's job queue and the correlator. It keeps the predicted
-// pulse intervals and tracked amplitudes of every slot, with the stations each amplitude may
-// hold, and decides for each window whether a stronger station of another id overlaps it: such a
-// window is blanked, or, with the canceller built and enabled, gets a cancel request that the
-// canceller on the correlator's sample feed carries out by subtracting that station's
-// reconstructed pulse. With the E channel built, it also passes every predicted interval of an
-// enabled slot, with the slot's power, to the nulling unit's gate.
+// pulse intervals and, per group parity, the tracked amplitudes of every slot with the stations
+// each amplitude may hold, and decides for each window whether a stronger station of another id
+// overlaps it: such a window is blanked, or, with the canceller built and enabled, gets a cancel
+// request that the canceller on the correlator's sample feed carries out by subtracting that
+// station's reconstructed pulse. With the E channel built, it also passes every predicted interval
+// of an enabled slot, with the slot's power, to the nulling unit's gate.
 module bg_xrate #(
     parameter  bg_pkg::bg_cfg_t CFG         = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             glb_t       = bg_pkg::bg_glb_t,
@@ -76,7 +76,9 @@ module bg_xrate #(
   localparam int unsigned CodeW = 16;
   localparam int unsigned RatioSquareW = 16;
   localparam int unsigned GainW = 16;
-  localparam int unsigned LimitW = 7;
+  localparam int unsigned LimitSquareW = 14;
+  localparam int unsigned KeepPtrW = $clog2(Keep);
+  localparam int unsigned Parity = 2;
 
   // Slot settings
   logic [Slots-1:0] en;
@@ -87,7 +89,7 @@ module bg_xrate #(
   logic [Slots-1:0][RatioSquareW-1:0] ratio_square;
   logic [Slots-1:0] allow;
   logic [Slots-1:0][GainW-1:0] gain;
-  logic [Slots-1:0][LimitW-1:0] ratio_cancel;
+  logic [Slots-1:0][LimitSquareW-1:0] limit_square;
   logic restart;
   logic disable_slot;
   logic [BG_SLOT_W-1:0] event_slot;
@@ -110,7 +112,7 @@ module bg_xrate #(
       .ratio_square_o(ratio_square),
       .allow_o       (allow),
       .gain_o        (gain),
-      .cancel_limit_o(ratio_cancel),
+      .limit_square_o(limit_square),
       .restart_o     (restart),
       .disable_o     (disable_slot),
       .event_slot_o  (event_slot)
@@ -119,6 +121,8 @@ module bg_xrate #(
   // Interval table
   logic [Slots-1:0][Keep-1:0] int_valid;
   logic [Slots-1:0][Keep-1:0] int_code_neg;
+  logic [Slots-1:0][Keep-1:0] int_parity;
+  logic [Slots-1:0][KeepPtrW-1:0] int_wptr;
   logic [Slots-1:0][Keep-1:0] int_gone;
   logic [Slots-1:0][Keep-1:0][BG_IDX_W-1:0] int_first;
   logic [Slots-1:0][Keep-1:0][BG_IDX_W-1:0] int_last;
@@ -143,21 +147,30 @@ module bg_xrate #(
       .expire_i    (expire),
       .valid_o     (int_valid),
       .code_neg_o  (int_code_neg),
+      .parity_o    (int_parity),
+      .wptr_o      (int_wptr),
       .gone_o      (int_gone),
       .first_o     (int_first),
       .last_o      (int_last)
   );
 
-  // Amplitude table
+  // Amplitude tables
   logic [Slots-1:0][BG_POWER_W-1:0] power;
-  bg_cplx16_t [Slots-1:0][BG_CHANS-1:0] cancel_amp;
+  logic [Slots-1:0][Parity-1:0][BG_POWER_W-1:0] measured;
+  logic [Slots-1:0][Parity-1:0][Slots-1:0] held;
+  logic [Slots-1:0][Parity-1:0][BG_POWER_W-1:0] cancelled;
+  logic [Slots-1:0][Parity-1:0][BG_SLOT_W-1:0] source;
+  logic [Slots-1:0][Parity-1:0] arrived;
+  bg_cplx16_t [Slots-1:0][Parity-1:0][BG_CHANS-1:0] cancel_amp;
   logic token;
   logic token_start;
   logic [BG_SLOT_W-1:0] token_slot;
-  logic [Slots-1:0][Slots-1:0] held;
   logic seen;
   logic [BG_SLOT_W-1:0] seen_slot;
   logic [Slots-1:0] seen_mask;
+  logic seen_parity;
+  logic seen_cancel;
+  logic [BG_SLOT_W-1:0] seen_source;
 
   bg_xrate_amp #(
       .CFG  (CFG),
@@ -176,9 +189,16 @@ module bg_xrate #(
       .seen_i       (seen),
       .seen_slot_i  (seen_slot),
       .seen_mask_i  (seen_mask),
+      .seen_parity_i(seen_parity),
+      .seen_cancel_i(seen_cancel),
+      .seen_source_i(seen_source),
       .power_o      (power),
-      .cancel_amp_o (cancel_amp),
-      .held_o       (held)
+      .measured_o   (measured),
+      .held_o       (held),
+      .cancelled_o  (cancelled),
+      .source_o     (source),
+      .arrived_o    (arrived),
+      .cancel_amp_o (cancel_amp)
   );
 
   // Decision
@@ -203,22 +223,30 @@ module bg_xrate #(
       .station_i     (station),
       .ratio_square_i(ratio_square),
       .allow_i       (allow),
-      .cancel_limit_i(ratio_cancel),
+      .limit_square_i(limit_square),
       .int_valid_i   (int_valid),
       .int_code_neg_i(int_code_neg),
+      .int_parity_i  (int_parity),
+      .int_wptr_i    (int_wptr),
       .int_gone_i    (int_gone),
       .int_first_i   (int_first),
       .int_last_i    (int_last),
       .expire_o      (expire),
-      .power_i       (power),
-      .cancel_amp_i  (cancel_amp),
+      .measured_i    (measured),
       .held_i        (held),
+      .cancelled_i   (cancelled),
+      .source_i      (source),
+      .arrived_i     (arrived),
+      .cancel_amp_i  (cancel_amp),
       .token_o       (token),
       .token_start_o (token_start),
       .token_slot_o  (token_slot),
       .seen_o        (seen),
       .seen_slot_o   (seen_slot),
-      .seen_mask_o   (seen_mask)
+      .seen_mask_o   (seen_mask),
+      .seen_parity_o (seen_parity),
+      .seen_cancel_o (seen_cancel),
+      .seen_source_o (seen_source)
   );
 
   // Canceller, or a wire when it is not built

@@ -1,32 +1,43 @@
-// Per-slot amplitude table. Each amplitude beat from tracking is turned into the power used by the
-// blanking compare (loops 0 and 1 only) and into the per-channel cancel amplitude (the tracked
-// amplitude times the slot's cancel gain), and both are written two cycles after the beat. Next to
-// them we keep the slots whose pulses the power may hold: the decision reports the slots that
-// overlapped every window it let through, they gather in a pending set, and the amplitude beat
-// moves that set into the held set. Every token of a slot empties its pending set, and a start
-// token clears the whole entry.
+// Per-slot amplitude tables. Each amplitude beat from tracking is turned into a power (loops 0 and
+// 1 only) and a per-channel cancel amplitude (the tracked amplitude times the slot's cancel gain),
+// written two cycles after the beat into the entry of the group parity that the slot's last
+// unblanked window had. A beat whose group carried a cancel request sets the cancelled power and
+// its source, any other sets the measured power and the held set. The decision reports every
+// window it lets through, and those reports gather in pending state until the slot's next beat
+// takes them; every token empties the pending set, and a start token clears the whole entry.
 module bg_xrate_amp #(
     parameter  bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             amp_t  = bg_pkg::bg_amp_t,
     localparam int unsigned     GainW  = 16,
-    localparam int unsigned     PowerW = bg_pkg::BG_POWER_W
+    localparam int unsigned     PowerW = bg_pkg::BG_POWER_W,
+    localparam int unsigned     Parity = 2,
+    localparam int unsigned     Slots  = bg_pkg::BG_SLOTS,
+    localparam int unsigned     SlotW  = bg_pkg::BG_SLOT_W,
+    localparam int unsigned     Chans  = bg_pkg::BG_CHANS
 ) (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
-    input  logic                                                             alive_i,
-    input  logic                                                             amp_valid_i,
-    output logic                                                             amp_ready_o,
-    input  amp_t                                                             amp_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0][           GainW-1:0] gain_i,
-    input  logic                                                             token_i,
-    input  logic                                                             token_start_i,
-    input  logic               [bg_pkg::BG_SLOT_W-1:0]                       token_slot_i,
-    input  logic                                                             seen_i,
-    input  logic               [bg_pkg::BG_SLOT_W-1:0]                       seen_slot_i,
-    input  logic               [ bg_pkg::BG_SLOTS-1:0]                       seen_mask_i,
-    output logic               [ bg_pkg::BG_SLOTS-1:0][          PowerW-1:0] power_o,
-    output bg_pkg::bg_cplx16_t [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_o,
-    output logic               [ bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_SLOTS-1:0] held_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   alive_i,
+    input  logic                                                   amp_valid_i,
+    output logic                                                   amp_ready_o,
+    input  amp_t                                                   amp_i,
+    input  logic               [Slots-1:0][ GainW-1:0]             gain_i,
+    input  logic                                                   token_i,
+    input  logic                                                   token_start_i,
+    input  logic               [SlotW-1:0]                         token_slot_i,
+    input  logic                                                   seen_i,
+    input  logic               [SlotW-1:0]                         seen_slot_i,
+    input  logic               [Slots-1:0]                         seen_mask_i,
+    input  logic                                                   seen_parity_i,
+    input  logic                                                   seen_cancel_i,
+    input  logic               [SlotW-1:0]                         seen_source_i,
+    output logic               [Slots-1:0][PowerW-1:0]             power_o,
+    output logic               [Slots-1:0][Parity-1:0][PowerW-1:0] measured_o,
+    output logic               [Slots-1:0][Parity-1:0][ Slots-1:0] held_o,
+    output logic               [Slots-1:0][Parity-1:0][PowerW-1:0] cancelled_o,
+    output logic               [Slots-1:0][Parity-1:0][ SlotW-1:0] source_o,
+    output logic               [Slots-1:0][Parity-1:0]             arrived_o,
+    output bg_pkg::bg_cplx16_t [Slots-1:0][Parity-1:0][ Chans-1:0] cancel_amp_o
 );
 
   import bg_pkg::*;
@@ -50,7 +61,7 @@ module bg_xrate_amp #(
 
   // Beat register
   logic a1_valid_q;
-  logic [BG_SLOT_W-1:0] a1_slot_q;
+  logic [SlotW-1:0] a1_slot_q;
   logic signed [Parts-1:0][15:0] a1_part_q;
   logic [GainW-1:0] a1_gain_q;
   bg_cplx16_t amp2;
@@ -76,7 +87,7 @@ module bg_xrate_amp #(
 
   // Squares and gain products
   logic a2_valid_q;
-  logic [BG_SLOT_W-1:0] a2_slot_q;
+  logic [SlotW-1:0] a2_slot_q;
   logic [PowerParts-1:0][30:0] a2_square_q;
   logic signed [Parts-1:0][ProdW-1:0] a2_scaled_q;
 
@@ -100,12 +111,9 @@ module bg_xrate_amp #(
     end
   end
 
-  // Table write; an amplitude written in the cycle of a clear is kept
-  logic clear;
-  assign clear = token_i && token_start_i;
-
   logic [PowerW-1:0] power;
   logic signed [Parts-1:0][15:0] scaled;
+  bg_cplx16_t [Chans-1:0] camp;
 
   always_comb begin
     power = 33'(a2_square_q[0]) + 33'(a2_square_q[1]) + 33'(a2_square_q[2]) + 33'(a2_square_q[3]);
@@ -113,58 +121,91 @@ module bg_xrate_amp #(
       scaled[i] = sat16s((ProdW - GainShift)
                          '(($signed(a2_scaled_q[i]) + ProdW'(1 << (GainShift - 1))) >>> GainShift));
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_o      <= '0;
-      cancel_amp_o <= '0;
-    end else begin
-      if (clear) begin
-        power_o[token_slot_i]      <= '0;
-        cancel_amp_o[token_slot_i] <= '0;
-      end
-      if (a2_valid_q) begin
-        power_o[a2_slot_q] <= power;
-        if (CFG.cancel_en) begin
-          cancel_amp_o[a2_slot_q][0] <= '{re: scaled[0], im: scaled[1]};
-          cancel_amp_o[a2_slot_q][1] <= '{re: scaled[2], im: scaled[3]};
-          if (CFG.e_en) cancel_amp_o[a2_slot_q][2] <= '{re: scaled[4], im: scaled[5]};
-        end
-      end
+    camp = '0;
+    if (CFG.cancel_en) begin
+      camp[0] = '{re: scaled[0], im: scaled[1]};
+      camp[1] = '{re: scaled[2], im: scaled[3]};
+      if (CFG.e_en) camp[2] = '{re: scaled[4], im: scaled[5]};
     end
   end
 
-  // Held and pending sets. A window reported in the cycle of the amplitude beat counts for that
-  // beat. A token empties the pending set and wins over a window of its slot reported in the same
-  // cycle, because that window was ahead of the token in the job stream. A beat in the cycle of a
-  // plain token counts as ahead of it, and one in the cycle of a start token as behind it, as the
-  // power does.
-  logic [BG_SLOTS-1:0][BG_SLOTS-1:0] pending_q;
+  // Pending state of the windows since the slot's last beat
+  logic [Slots-1:0][Slots-1:0] pending_q;
+  logic [Slots-1:0] pending_parity_q;
+  logic [Slots-1:0] pending_cancel_q;
+  logic [Slots-1:0][SlotW-1:0] pending_source_q;
 
+  // Order within one cycle: the window reported now is ahead of the token in the job stream, a
+  // beat counts as ahead of a plain token and as behind a start token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
-      held_o    <= '0;
+      pending_q        <= '0;
+      pending_parity_q <= '0;
+      pending_cancel_q <= '0;
+      pending_source_q <= '0;
+      power_o          <= '0;
+      measured_o       <= '0;
+      held_o           <= '0;
+      cancelled_o      <= '0;
+      source_o         <= '0;
+      arrived_o        <= '0;
+      cancel_amp_o     <= '0;
     end else begin
-      for (int s = 0; s < BG_SLOTS; s++) begin
-        logic [BG_SLOTS-1:0] joined;
+      for (int s = 0; s < Slots; s++) begin
+        logic joins;
         logic beat;
         logic token;
-        joined = (seen_i && (seen_slot_i == BG_SLOT_W'(s))) ? seen_mask_i : '0;
-        beat   = a2_valid_q && (a2_slot_q == BG_SLOT_W'(s));
-        token  = token_i && (token_slot_i == BG_SLOT_W'(s));
-        if (token && token_start_i) begin
-          held_o[s]    <= '0;
-          pending_q[s] <= '0;
-        end else if (beat) begin
-          held_o[s]    <= pending_q[s] | joined;
-          pending_q[s] <= '0;
-        end else if (token) begin
-          pending_q[s] <= '0;
-        end else begin
-          pending_q[s] <= pending_q[s] | joined;
+        logic start;
+        logic [Slots-1:0] mask;
+        logic parity;
+        logic cancel;
+        logic [SlotW-1:0] source;
+        joins  = seen_i && (seen_slot_i == SlotW'(s));
+        beat   = a2_valid_q && (a2_slot_q == SlotW'(s));
+        token  = token_i && (token_slot_i == SlotW'(s));
+        start  = token && token_start_i;
+        mask   = pending_q[s] | (joins ? seen_mask_i : '0);
+        parity = joins ? seen_parity_i : pending_parity_q[s];
+        cancel = CFG.cancel_en && (pending_cancel_q[s] || (joins && seen_cancel_i));
+        source = (joins && seen_cancel_i) ? seen_source_i : pending_source_q[s];
+
+        if (start) begin
+          mask   = '0;
+          parity = 1'b0;
+          cancel = 1'b0;
+          source = '0;
+          power_o[s]      <= '0;
+          measured_o[s]   <= '0;
+          held_o[s]       <= '0;
+          cancelled_o[s]  <= '0;
+          source_o[s]     <= '0;
+          arrived_o[s]    <= '0;
+          cancel_amp_o[s] <= '0;
         end
+
+        if (beat) begin
+          power_o[s]              <= power;
+          arrived_o[s][parity]    <= 1'b1;
+          cancel_amp_o[s][parity] <= camp;
+          if (cancel) begin
+            cancelled_o[s][parity] <= power;
+            source_o[s][parity]    <= source;
+          end else begin
+            measured_o[s][parity]  <= power;
+            held_o[s][parity]      <= mask;
+            cancelled_o[s][parity] <= '0;
+          end
+        end
+
+        if (beat || token) begin
+          pending_q[s]        <= '0;
+          pending_cancel_q[s] <= 1'b0;
+        end else begin
+          pending_q[s]        <= mask;
+          pending_cancel_q[s] <= cancel;
+        end
+        pending_parity_q[s] <= parity;
+        pending_source_q[s] <= source;
       end
     end
   end
@@ -173,6 +214,17 @@ module bg_xrate_amp #(
   a_never_holds_itself :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seen_i |-> !seen_mask_i[seen_slot_i])
   else $error("a window reported its own slot as overlapping");
+
+  a_cancel_source_overlaps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   seen_i && seen_cancel_i |-> seen_mask_i[seen_source_i])
+  else $error("a cancelled window's source did not overlap it");
+
+  if (!CFG.cancel_en) begin : g_no_cancel
+    a_no_cancelled_power :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cancelled_o == '0)
+    else $error("cancelled power without the canceller");
+  end
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !amp_ready_o)

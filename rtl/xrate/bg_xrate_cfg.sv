@@ -1,7 +1,7 @@
 // Active copy of the slot settings that the cross-rate unit uses, taken from the config broadcast.
 // Words of one broadcast are staged and applied together with its last beat, which also tells the
-// interval table whether the commit enabled (or restarted) or disabled the slot. RATIO is kept
-// squared, as the interferer test uses it.
+// interval table whether the commit enabled (or restarted) or disabled the slot. RATIO and
+// RATIO_CANCEL are kept squared, as the interferer test and the cancel limit use them.
 module bg_xrate_cfg #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             cfgbc_t      = bg_pkg::bg_cfgbc_t,
@@ -10,7 +10,8 @@ module bg_xrate_cfg #(
     localparam int unsigned     RatioW       = 8,
     localparam int unsigned     RatioSquareW = 2 * RatioW,
     localparam int unsigned     GainW        = 16,
-    localparam int unsigned     LimitW       = 7
+    localparam int unsigned     LimitW       = 7,
+    localparam int unsigned     LimitSquareW = 2 * LimitW
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -26,7 +27,7 @@ module bg_xrate_cfg #(
     output logic   [ bg_pkg::BG_SLOTS-1:0][    RatioSquareW-1:0] ratio_square_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0]                       allow_o,
     output logic   [ bg_pkg::BG_SLOTS-1:0][           GainW-1:0] gain_o,
-    output logic   [ bg_pkg::BG_SLOTS-1:0][          LimitW-1:0] cancel_limit_o,
+    output logic   [ bg_pkg::BG_SLOTS-1:0][    LimitSquareW-1:0] limit_square_o,
     output logic                                                 restart_o,
     output logic                                                 disable_o,
     output logic   [bg_pkg::BG_SLOT_W-1:0]                       event_slot_o
@@ -96,6 +97,11 @@ module bg_xrate_cfg #(
   assign ratio = xrate_next[RatioW-1:0];
   assign ratio_square = RatioSquareW'(ratio) * RatioSquareW'(ratio);
 
+  logic [LimitW-1:0] limit;
+  logic [LimitSquareW-1:0] limit_square;
+  assign limit = CFG.cancel_en ? xrate_next[XrateLimitLsb+:LimitW] : '0;
+  assign limit_square = LimitSquareW'(limit) * LimitSquareW'(limit);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       en_o           <= '0;
@@ -106,7 +112,7 @@ module bg_xrate_cfg #(
       ratio_square_o <= '0;
       allow_o        <= '0;
       gain_o         <= '0;
-      cancel_limit_o <= '0;
+      limit_square_o <= '0;
     end else if (apply) begin
       en_o[slot]           <= en_new;
       station_o[slot]      <= ctrl_next[CtrlIdLsb+:8];
@@ -116,7 +122,7 @@ module bg_xrate_cfg #(
       ratio_square_o[slot] <= ratio_square;
       allow_o[slot]        <= CFG.cancel_en && xrate_next[XrateAllowBit];
       gain_o[slot]         <= CFG.cancel_en ? xrate_next[XrateGainLsb+:16] : 16'd0;
-      cancel_limit_o[slot] <= CFG.cancel_en ? xrate_next[XrateLimitLsb+:7] : 7'd0;
+      limit_square_o[slot] <= limit_square;
     end
   end
 

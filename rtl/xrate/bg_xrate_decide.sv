@@ -1,22 +1,28 @@
 // Blanking and cancel decision for the job stream. A window is compared against the KEEP stored
-// intervals of every slot at once: an interval of another station that overlaps the window plus
-// the guard, from a station whose power exceeds the window's own times the squared ratio, is an
-// interferer. The ratio drops to 1 for a station that the window's own power may hold. One
-// interferer is cancelled when the canceller may be used and the source is within the cancel
-// limit, and any other outcome with interferers blanks the pulse, except for a slot without a
-// power, which always passes. Every window that leaves unblanked reports the slots that overlapped
-// it, and jobs wait in a FIFO while their decision runs alongside.
+// intervals of every slot at once. For an overlapping slot of another station we pair the two
+// slots' measured powers of matching group parities, so that both were measured with the pulses
+// in the same relation, and the slot is an interferer when its power exceeds the window's own
+// times the squared ratio (capped at 1.0 against a held station). One interferer is cancelled when
+// the canceller may be used and the source is within the cancel limit, which for a held pair
+// already cancelled uses the cancelled power against the difference of the measured ones. Jobs
+// wait in a FIFO while their decision runs alongside in ten stages.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t        = bg_pkg::bg_job_t,
     parameter  int unsigned     FE_DELAY_Q4  = bg_pkg::BG_FE_DELAY_Q4,
-    parameter  int unsigned     DEPTH        = 8,
+    parameter  int unsigned     DEPTH        = 12,
     parameter  int unsigned     KEEP         = 4,
     localparam int unsigned     GuardW       = 16,
     localparam int unsigned     StationW     = 8,
     localparam int unsigned     RatioSquareW = 16,
-    localparam int unsigned     LimitW       = 7,
-    localparam int unsigned     PowerW       = bg_pkg::BG_POWER_W
+    localparam int unsigned     LimitSquareW = 14,
+    localparam int unsigned     PowerW       = bg_pkg::BG_POWER_W,
+    localparam int unsigned     Parity       = 2,
+    localparam int unsigned     Slots        = bg_pkg::BG_SLOTS,
+    localparam int unsigned     SlotW        = bg_pkg::BG_SLOT_W,
+    localparam int unsigned     Chans        = bg_pkg::BG_CHANS,
+    localparam int unsigned     IdxW         = bg_pkg::BG_IDX_W,
+    localparam int unsigned     PtrW         = $clog2(KEEP)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,41 +35,54 @@ module bg_xrate_decide #(
     output logic job_valid_o,
     input logic job_ready_i,
     output job_t job_o,
-    input logic [bg_pkg::BG_SLOTS-1:0] en_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][StationW-1:0] station_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][RatioSquareW-1:0] ratio_square_i,
-    input logic [bg_pkg::BG_SLOTS-1:0] allow_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][LimitW-1:0] cancel_limit_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_valid_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_code_neg_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] int_gone_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0][bg_pkg::BG_IDX_W-1:0] int_first_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0][bg_pkg::BG_IDX_W-1:0] int_last_i,
-    output logic [bg_pkg::BG_SLOTS-1:0][KEEP-1:0] expire_o,
-    input logic [bg_pkg::BG_SLOTS-1:0][PowerW-1:0] power_i,
-    input bg_pkg::bg_cplx16_t [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_CHANS-1:0] cancel_amp_i,
-    input logic [bg_pkg::BG_SLOTS-1:0][bg_pkg::BG_SLOTS-1:0] held_i,
+    input logic [Slots-1:0] en_i,
+    input logic [Slots-1:0][StationW-1:0] station_i,
+    input logic [Slots-1:0][RatioSquareW-1:0] ratio_square_i,
+    input logic [Slots-1:0] allow_i,
+    input logic [Slots-1:0][LimitSquareW-1:0] limit_square_i,
+    input logic [Slots-1:0][KEEP-1:0] int_valid_i,
+    input logic [Slots-1:0][KEEP-1:0] int_code_neg_i,
+    input logic [Slots-1:0][KEEP-1:0] int_parity_i,
+    input logic [Slots-1:0][PtrW-1:0] int_wptr_i,
+    input logic [Slots-1:0][KEEP-1:0] int_gone_i,
+    input logic [Slots-1:0][KEEP-1:0][IdxW-1:0] int_first_i,
+    input logic [Slots-1:0][KEEP-1:0][IdxW-1:0] int_last_i,
+    output logic [Slots-1:0][KEEP-1:0] expire_o,
+    input logic [Slots-1:0][Parity-1:0][PowerW-1:0] measured_i,
+    input logic [Slots-1:0][Parity-1:0][Slots-1:0] held_i,
+    input logic [Slots-1:0][Parity-1:0][PowerW-1:0] cancelled_i,
+    input logic [Slots-1:0][Parity-1:0][SlotW-1:0] source_i,
+    input logic [Slots-1:0][Parity-1:0] arrived_i,
+    input bg_pkg::bg_cplx16_t [Slots-1:0][Parity-1:0][Chans-1:0] cancel_amp_i,
     output logic token_o,
     output logic token_start_o,
-    output logic [bg_pkg::BG_SLOT_W-1:0] token_slot_o,
+    output logic [SlotW-1:0] token_slot_o,
     output logic seen_o,
-    output logic [bg_pkg::BG_SLOT_W-1:0] seen_slot_o,
-    output logic [bg_pkg::BG_SLOTS-1:0] seen_mask_o
+    output logic [SlotW-1:0] seen_slot_o,
+    output logic [Slots-1:0] seen_mask_o,
+    output logic seen_parity_o,
+    output logic seen_cancel_o,
+    output logic [SlotW-1:0] seen_source_o
 );
 
   import bg_pkg::*;
 
-  localparam int unsigned Slots = BG_SLOTS;
   localparam int unsigned Entries = KEEP * Slots;
   localparam int unsigned EntryW = $clog2(Entries);
-  localparam int unsigned PtrW = $clog2(KEEP);
-  localparam int unsigned IdxW = BG_IDX_W;
-  localparam int unsigned ThrW = PowerW + 16;
-  localparam int unsigned LimitThrW = PowerW + 2 * LimitW;
-  // RATIO^2 and RATIO_CANCEL^2 times P are each made of two partial products in consecutive stages
+  localparam int unsigned ThrW = PowerW + RatioSquareW;
+  localparam int unsigned LimitThrW = PowerW + LimitSquareW;
+  // RATIO^2 and RATIO_CANCEL^2 times a power are each made of two partial products
   localparam int unsigned RatioHalfW = RatioSquareW / 2;
-  localparam int unsigned LimitLowW = 4;
-  // The cancel limit counts in eighths, so the source power is scaled by 8^2
+  localparam int unsigned LimitHalfW = LimitSquareW / 2;
+  // The own-power limit: (Uy - Ux)^2 and RATIO_CANCEL^2 V Uy, each from four byte products
+  localparam int unsigned Bytes = 4;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned TopByteW = PowerW - (Bytes - 1) * ByteW;
+  localparam int unsigned SquarePartW = PowerW + TopByteW;
+  localparam int unsigned ProductPartW = LimitThrW + TopByteW;
+  localparam int unsigned SquareW = 2 * PowerW;
+  localparam int unsigned ProductW = LimitThrW + PowerW;
+  // The cancel limit counts in eighths, so the source side is scaled by 8^2
   localparam int unsigned LimitScale = 6;
   localparam int unsigned FeDelay = FE_DELAY_Q4 / 16;
   localparam int unsigned WindowExtra = 14;
@@ -74,24 +93,46 @@ module bg_xrate_decide #(
   localparam int unsigned ExpireBits = 24;
   // RATIO of 1.0 in 2^-4, the highest ratio used against a held station, squared
   localparam int unsigned RatioOneSquare = 256;
+  localparam int unsigned PowerScale = 8;
+  // Stages that carry a start token ahead of a reading stage
+  localparam int unsigned Stages = 10;
+  localparam int unsigned ClearStage = 9;
 
   typedef struct packed {
     logic       blank;
     bg_cancel_t cancel;
   } decision_t;
 
-  // Job payload
+  function automatic logic [TopByteW-1:0] byte_of(logic [PowerW-1:0] value, int unsigned i);
+    if (i == Bytes - 1) return value[PowerW-1:(Bytes-1)*ByteW];
+    return TopByteW'(value[i*ByteW+:ByteW]);
+  endfunction
+
+  // Job payload. It is kept in two FIFOs of half the job's width, because synthesis limits the size
+  // of a memory that it infers from one FIFO, and the two move together.
+  localparam int unsigned JobW = $bits(job_t);
+  localparam int unsigned LowW = JobW / 2;
+  localparam int unsigned HighW = JobW - LowW;
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
+
   logic take;
   logic pay_ready;
+  logic pay_high_ready;
   logic pay_valid;
+  logic pay_high_valid;
+  logic [LowW-1:0] pay_low;
+  logic [HighW-1:0] pay_high;
   job_t pay_job;
   logic dec_valid;
   decision_t dec;
   logic pop;
-  logic [$clog2(DEPTH+1)-1:0] pay_count;
+  logic [CountW-1:0] pay_count;
+  logic [CountW-1:0] pay_high_count;
   logic pay_full;
   logic pay_empty;
-  logic [$clog2(DEPTH+1)-1:0] dec_count;
+  logic pay_high_full;
+  logic pay_high_empty;
+  logic [CountW-1:0] dec_count;
   logic dec_full;
   logic dec_empty;
 
@@ -100,29 +141,54 @@ module bg_xrate_decide #(
   assign pop = job_valid_o && job_ready_i;
 
   bg_fifo #(
-      .T    (job_t),
+      .T    (logic [LowW-1:0]),
       .DEPTH(DEPTH)
   ) u_payload (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (take),
       .in_ready_o (pay_ready),
-      .in_data_i  (job_i),
+      .in_data_i  (job_i[LowW-1:0]),
       .out_valid_o(pay_valid),
       .out_ready_i(pop),
-      .out_data_o (pay_job),
+      .out_data_o (pay_low),
       .count_o    (pay_count),
       .full_o     (pay_full),
       .empty_o    (pay_empty)
   );
 
-  // Stage 1: window span and own threshold
+  bg_fifo #(
+      .T    (logic [HighW-1:0]),
+      .DEPTH(DEPTH)
+  ) u_payload_high (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (take),
+      .in_ready_o (pay_high_ready),
+      .in_data_i  (job_i[JobW-1:LowW]),
+      .out_valid_o(pay_high_valid),
+      .out_ready_i(pop),
+      .out_data_o (pay_high),
+      .count_o    (pay_high_count),
+      .full_o     (pay_high_full),
+      .empty_o    (pay_high_empty)
+  );
+
+  assign pay_job = job_t'({pay_high, pay_low});
+
+  // Start tokens in the stages ahead, for the table reads of the stages behind them
+  logic [Stages:1] stage_valid;
+  logic [Stages:1] stage_start;
+  logic [Stages:1][SlotW-1:0] stage_slot;
+
+  // Stage 1: window span, own tables and own products
   logic s1_valid_q;
   logic s1_window_q;
   logic s1_blanked_q;
   logic s1_start_q;
   logic s1_token_q;
-  logic [BG_SLOT_W-1:0] s1_slot_q;
+  logic s1_parity_q;
+  logic [SlotW-1:0] s1_slot_q;
   logic [IdxW-1:0] s1_m0_q;
   logic [BG_TAP_W:0] s1_ntaps_q;
 
@@ -140,57 +206,80 @@ module bg_xrate_decide #(
       s1_blanked_q <= job_i.blank;
       s1_start_q   <= (job_i.kind == BG_JOB_TOKEN) && job_i.start;
       s1_token_q   <= (job_i.kind == BG_JOB_TOKEN);
+      s1_parity_q  <= job_i.parity;
       s1_slot_q    <= job_i.slot;
       s1_m0_q      <= job_i.m0;
       s1_ntaps_q   <= job_i.ntaps;
     end
   end
 
+  logic s1_cleared;
   logic [BG_TAP_W:0] s1_ntaps;
   logic [IdxW-1:0] s1_lo;
   logic [IdxW-1:0] s1_hi;
   logic [RatioSquareW-1:0] s1_ratio_square;
-  logic [PowerW+RatioHalfW-1:0] s1_scaled_low;
-  logic [PowerW+RatioHalfW-1:0] s1_scaled_high;
-  logic [PowerW+LimitW-1:0] s1_limit_scaled;
-  logic s1_cleared;
-  logic [PowerW-1:0] s1_power;
-  logic s1_unmeasured;
+  logic [LimitSquareW-1:0] s1_limit_square;
+  logic [Parity-1:0][PowerW-1:0] s1_measured;
+  logic [Parity-1:0][PowerW-1:0] s1_cancelled;
+  logic [Parity-1:0][SlotW-1:0] s1_source;
+  logic [Parity-1:0][Slots-1:0] s1_held;
+  logic [Parity-1:0][1:0][PowerW+RatioHalfW-1:0] s1_ratio_part;
+  logic [Parity-1:0][1:0][PowerW+LimitHalfW-1:0] s1_limit_measured_part;
+  logic [Parity-1:0][1:0][PowerW+LimitHalfW-1:0] s1_limit_cancelled_part;
 
   assign s1_ntaps = ((s1_ntaps_q == '0) || (s1_ntaps_q > (BG_TAP_W + 1)'(BG_TAPS)))
                     ? (BG_TAP_W + 1)'(BG_TAPS) : s1_ntaps_q;
   assign s1_lo = (s1_m0_q << 2) - IdxW'(FeDelay) - IdxW'(guard_i);
   assign s1_hi = ((s1_m0_q + IdxW'(WindowExtra) + IdxW'(s1_ntaps)) << 2) + IdxW'(3) - IdxW'(FeDelay)
                  + IdxW'(guard_i);
-  assign s1_power = s1_cleared ? '0 : power_i[s1_slot_q];
-  assign s1_unmeasured = (s1_power == '0);
   assign s1_ratio_square = ratio_square_i[s1_slot_q];
-  assign s1_scaled_low = (PowerW + RatioHalfW)'(s1_power)
-                         * (PowerW + RatioHalfW)'(s1_ratio_square[RatioHalfW-1:0]);
-  assign s1_scaled_high = (PowerW + RatioHalfW)'(s1_power)
-                          * (PowerW + RatioHalfW)'(s1_ratio_square[RatioSquareW-1:RatioHalfW]);
-  assign s1_limit_scaled = (PowerW + LimitW)'(s1_power)
-                           * (PowerW + LimitW)'(cancel_limit_i[s1_slot_q]);
+  assign s1_limit_square = CFG.cancel_en ? limit_square_i[s1_slot_q] : '0;
+
+  always_comb begin
+    s1_cleared = 1'b0;
+    for (int k = 2; k <= ClearStage; k++) begin
+      if (stage_valid[k] && stage_start[k] && (stage_slot[k] == s1_slot_q)) s1_cleared = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < Parity; q++) begin
+      s1_measured[q]  = s1_cleared ? '0 : measured_i[s1_slot_q][q];
+      s1_cancelled[q] = (s1_cleared || !CFG.cancel_en) ? '0 : cancelled_i[s1_slot_q][q];
+      s1_source[q]    = s1_cleared ? '0 : source_i[s1_slot_q][q];
+      s1_held[q]      = s1_cleared ? '0 : held_i[s1_slot_q][q];
+      for (int h = 0; h < 2; h++) begin
+        s1_ratio_part[q][h] = (PowerW + RatioHalfW)'(s1_measured[q])
+                              * (PowerW + RatioHalfW)'(s1_ratio_square[h*RatioHalfW+:RatioHalfW]);
+        s1_limit_measured_part[q][h] = (PowerW + LimitHalfW)'(s1_measured[q])
+            * (PowerW + LimitHalfW)'(s1_limit_square[h*LimitHalfW+:LimitHalfW]);
+        s1_limit_cancelled_part[q][h] = (PowerW + LimitHalfW)'(s1_cancelled[q])
+            * (PowerW + LimitHalfW)'(s1_limit_square[h*LimitHalfW+:LimitHalfW]);
+      end
+    end
+  end
 
   logic s2_valid_q;
   logic s2_start_q;
   logic s2_token_q;
   logic s2_window_q;
   logic s2_blanked_q;
-  logic s2_unmeasured_q;
-  logic [PowerW-1:0] s2_power_q;
-  logic s2_capped_q;
-  logic [Slots-1:0] s2_held_q;
-  logic [BG_SLOT_W-1:0] s2_slot_q;
+  logic s2_parity_q;
+  logic [SlotW-1:0] s2_slot_q;
   logic [OffsetW-1:0] s2_m0_q;
   logic [IdxW-1:0] s2_lo_q;
   logic [IdxW-1:0] s2_hi_q;
-  logic [PowerW+RatioHalfW-1:0] s2_scaled_low_q;
-  logic [PowerW+RatioHalfW-1:0] s2_scaled_high_q;
   logic [StationW-1:0] s2_station_q;
   logic s2_allow_q;
-  logic [PowerW+LimitW-1:0] s2_limit_scaled_q;
-  logic [LimitW-1:0] s2_limit_q;
+  logic s2_limit_on_q;
+  logic s2_capped_q;
+  logic [Parity-1:0][PowerW-1:0] s2_measured_q;
+  logic [Parity-1:0] s2_has_cancelled_q;
+  logic [Parity-1:0][SlotW-1:0] s2_source_q;
+  logic [Parity-1:0][Slots-1:0] s2_held_q;
+  logic [Parity-1:0][1:0][PowerW+RatioHalfW-1:0] s2_ratio_part_q;
+  logic [Parity-1:0][1:0][PowerW+LimitHalfW-1:0] s2_limit_measured_part_q;
+  logic [Parity-1:0][1:0][PowerW+LimitHalfW-1:0] s2_limit_cancelled_part_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,32 +291,36 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_start_q        <= s1_start_q;
-      s2_token_q        <= s1_token_q;
-      s2_window_q       <= s1_window_q;
-      s2_blanked_q      <= s1_blanked_q;
-      s2_unmeasured_q   <= s1_unmeasured;
-      s2_power_q        <= s1_power;
-      s2_capped_q       <= (s1_ratio_square >= RatioSquareW'(RatioOneSquare));
-      s2_held_q         <= held_i[s1_slot_q];
-      s2_slot_q         <= s1_slot_q;
-      s2_m0_q           <= s1_m0_q[OffsetW-1:0];
-      s2_lo_q           <= s1_lo;
-      s2_hi_q           <= s1_hi;
-      s2_scaled_low_q   <= s1_scaled_low;
-      s2_scaled_high_q  <= s1_scaled_high;
-      s2_station_q      <= station_i[s1_slot_q];
-      s2_allow_q        <= allow_i[s1_slot_q];
-      s2_limit_scaled_q <= s1_limit_scaled;
-      s2_limit_q        <= cancel_limit_i[s1_slot_q];
+      s2_start_q    <= s1_start_q;
+      s2_token_q    <= s1_token_q;
+      s2_window_q   <= s1_window_q;
+      s2_blanked_q  <= s1_blanked_q;
+      s2_parity_q   <= s1_parity_q;
+      s2_slot_q     <= s1_slot_q;
+      s2_m0_q       <= s1_m0_q[OffsetW-1:0];
+      s2_lo_q       <= s1_lo;
+      s2_hi_q       <= s1_hi;
+      s2_station_q  <= station_i[s1_slot_q];
+      s2_allow_q    <= allow_i[s1_slot_q];
+      s2_limit_on_q <= (s1_limit_square != '0);
+      s2_capped_q   <= (s1_ratio_square >= RatioSquareW'(RatioOneSquare));
+      for (int q = 0; q < Parity; q++) begin
+        s2_measured_q[q]      <= s1_measured[q];
+        s2_has_cancelled_q[q] <= (s1_cancelled[q] != '0);
+      end
+      s2_source_q               <= s1_source;
+      s2_held_q                 <= s1_held;
+      s2_ratio_part_q           <= s1_ratio_part;
+      s2_limit_measured_part_q  <= s1_limit_measured_part;
+      s2_limit_cancelled_part_q <= s1_limit_cancelled_part;
     end
   end
 
-  // Stage 2: overlap of every stored interval, threshold sum, cancel limit partial products
+  // Stage 2: overlap of every stored interval, threshold and limit sums
   logic [Slots-1:0][KEEP-1:0] s2_overlap;
-  logic [ThrW-1:0] s2_threshold;
-  logic [LimitThrW-1:0] s2_limit_low;
-  logic [LimitThrW-1:0] s2_limit_high;
+  logic [Parity-1:0][ThrW-1:0] s2_threshold;
+  logic [Parity-1:0][LimitThrW-1:0] s2_limit_measured;
+  logic [Parity-1:0][LimitThrW-1:0] s2_limit_cancelled;
 
   always_comb begin
     expire_o = '0;
@@ -237,7 +330,7 @@ module bg_xrate_decide #(
         logic [IdxW-1:0] before_end;
         after_start = int_last_i[s][e] - s2_lo_q;
         before_end = s2_hi_q - int_first_i[s][e];
-        s2_overlap[s][e] = int_valid_i[s][e] && (BG_SLOT_W'(s) != s2_slot_q)
+        s2_overlap[s][e] = int_valid_i[s][e] && (SlotW'(s) != s2_slot_q)
                            && (station_i[s] != s2_station_q)
                            && !after_start[IdxW-1] && !before_end[IdxW-1];
         expire_o[s][e] = s2_valid_q && s2_window_q && int_valid_i[s][e] && after_start[IdxW-1]
@@ -246,27 +339,37 @@ module bg_xrate_decide #(
     end
   end
 
-  assign s2_threshold = ThrW'(s2_scaled_low_q) + (ThrW'(s2_scaled_high_q) << RatioHalfW);
-  assign s2_limit_low = LimitThrW'(s2_limit_scaled_q) * LimitThrW'(s2_limit_q[LimitLowW-1:0]);
-  assign s2_limit_high = LimitThrW'(s2_limit_scaled_q) * LimitThrW'(s2_limit_q[LimitW-1:LimitLowW]);
+  always_comb begin
+    for (int q = 0; q < Parity; q++) begin
+      s2_threshold[q] = ThrW'(s2_ratio_part_q[q][0]) + (ThrW'(s2_ratio_part_q[q][1]) << RatioHalfW);
+      s2_limit_measured[q] = LimitThrW'(s2_limit_measured_part_q[q][0])
+                             + (LimitThrW'(s2_limit_measured_part_q[q][1]) << LimitHalfW);
+      s2_limit_cancelled[q] = LimitThrW'(s2_limit_cancelled_part_q[q][0])
+                              + (LimitThrW'(s2_limit_cancelled_part_q[q][1]) << LimitHalfW);
+    end
+  end
 
   logic s3_valid_q;
   logic s3_start_q;
   logic s3_token_q;
-  logic [BG_SLOT_W-1:0] s3_slot_q;
   logic s3_window_q;
   logic s3_blanked_q;
-  logic s3_unmeasured_q;
-  logic [PowerW-1:0] s3_power_q;
-  logic s3_capped_q;
-  logic [Slots-1:0] s3_held_q;
+  logic s3_parity_q;
+  logic [SlotW-1:0] s3_slot_q;
   logic [OffsetW-1:0] s3_m0_q;
   logic s3_allow_q;
-  logic [Slots-1:0][KEEP-1:0] s3_overlap_q;
-  logic [ThrW-1:0] s3_threshold_q;
   logic s3_limit_on_q;
-  logic [LimitThrW-1:0] s3_limit_low_q;
-  logic [LimitThrW-1:0] s3_limit_high_q;
+  logic s3_capped_q;
+  logic [Parity-1:0][PowerW-1:0] s3_measured_q;
+  logic [Parity-1:0] s3_has_cancelled_q;
+  logic [Parity-1:0][SlotW-1:0] s3_source_q;
+  logic [Parity-1:0][Slots-1:0] s3_held_q;
+  logic [Parity-1:0][ThrW-1:0] s3_threshold_q;
+  logic [Parity-1:0][LimitThrW-1:0] s3_limit_measured_q;
+  logic [Parity-1:0][LimitThrW-1:0] s3_limit_cancelled_q;
+  logic [Slots-1:0][KEEP-1:0] s3_overlap_q;
+  logic [Slots-1:0][KEEP-1:0] s3_entry_parity_q;
+  logic [Slots-1:0][PtrW-1:0] s3_wptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,60 +381,88 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      s3_start_q      <= s2_start_q;
-      s3_token_q      <= s2_token_q;
-      s3_slot_q       <= s2_slot_q;
-      s3_window_q     <= s2_window_q;
-      s3_blanked_q    <= s2_blanked_q;
-      s3_unmeasured_q <= s2_unmeasured_q;
-      s3_power_q      <= s2_power_q;
-      s3_capped_q     <= s2_capped_q;
-      s3_held_q       <= s2_held_q;
-      s3_m0_q         <= s2_m0_q;
-      s3_allow_q      <= s2_allow_q;
-      s3_overlap_q    <= s2_overlap;
-      s3_threshold_q  <= s2_threshold;
-      s3_limit_on_q   <= (s2_limit_q != '0);
-      s3_limit_low_q  <= s2_limit_low;
-      s3_limit_high_q <= s2_limit_high;
+      s3_start_q           <= s2_start_q;
+      s3_token_q           <= s2_token_q;
+      s3_window_q          <= s2_window_q;
+      s3_blanked_q         <= s2_blanked_q;
+      s3_parity_q          <= s2_parity_q;
+      s3_slot_q            <= s2_slot_q;
+      s3_m0_q              <= s2_m0_q;
+      s3_allow_q           <= s2_allow_q;
+      s3_limit_on_q        <= s2_limit_on_q;
+      s3_capped_q          <= s2_capped_q;
+      s3_measured_q        <= s2_measured_q;
+      s3_has_cancelled_q   <= s2_has_cancelled_q;
+      s3_source_q          <= s2_source_q;
+      s3_held_q            <= s2_held_q;
+      s3_threshold_q       <= s2_threshold;
+      s3_limit_measured_q  <= s2_limit_measured;
+      s3_limit_cancelled_q <= s2_limit_cancelled;
+      s3_overlap_q         <= s2_overlap;
+      s3_entry_parity_q    <= int_parity_i;
+      s3_wptr_q            <= int_wptr_i;
     end
   end
 
-  // Stage 3: power compare, at ratio 1 against a station that the window's own power may hold
-  logic [Entries-1:0] s3_interferer;
-  logic [LimitThrW-1:0] s3_limit_threshold;
+  // Stage 3: power compares of every parity pair, and the parity of the latest overlapping pulse
   logic [Slots-1:0] s3_cleared;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder;
+  logic [Slots-1:0][Parity-1:0] s3_powered;
+  logic [Slots-1:0] s3_pulse_parity;
   logic [Slots-1:0] s3_near;
 
   always_comb begin
+    s3_cleared = '0;
+    for (int k = 4; k <= ClearStage; k++) begin
+      if (stage_valid[k] && stage_start[k]) s3_cleared[stage_slot[k]] = 1'b1;
+    end
+  end
+
+  always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      logic louder_set;
-      logic louder_one;
-      logic louder;
-      louder_set = ThrW'({power_i[s], 8'd0}) > s3_threshold_q;
-      louder_one = power_i[s] > s3_power_q;
-      louder = ((s3_held_q[s] && s3_capped_q) ? louder_one : louder_set) && !s3_cleared[s];
-      for (int e = 0; e < KEEP; e++) begin
-        s3_interferer[KEEP*s+e] = s3_window_q && s3_overlap_q[s][e] && louder;
+      for (int qy = 0; qy < Parity; qy++) begin
+        logic [PowerW-1:0] other;
+        other = s3_cleared[s] ? '0 : measured_i[s][qy];
+        s3_powered[s][qy] = (other != '0);
+        for (int qx = 0; qx < Parity; qx++) begin
+          logic [ThrW-1:0] threshold;
+          threshold = (s3_capped_q && s3_held_q[qx][s])
+                      ? ThrW'({s3_measured_q[qx], PowerScale'(0)}) : s3_threshold_q[qx];
+          s3_louder[s][qx][qy] = ThrW'({other, PowerScale'(0)}) > threshold;
+        end
+      end
+      // Oldest entry first, so that the latest overlapping one sets the parity
+      s3_pulse_parity[s] = 1'b0;
+      for (int i = 0; i < KEEP; i++) begin
+        logic [PtrW-1:0] e;
+        e = s3_wptr_q[s] + PtrW'(i);
+        if (s3_overlap_q[s][e]) s3_pulse_parity[s] = s3_entry_parity_q[s][e];
       end
       s3_near[s] = |s3_overlap_q[s];
     end
   end
 
-  assign s3_limit_threshold = s3_limit_low_q + (s3_limit_high_q << LimitLowW);
-
   logic s4_valid_q;
   logic s4_start_q;
   logic s4_token_q;
-  logic [BG_SLOT_W-1:0] s4_slot_q;
+  logic s4_window_q;
   logic s4_measure_q;
-  logic s4_unmeasured_q;
-  logic [Slots-1:0] s4_near_q;
+  logic s4_parity_q;
+  logic [SlotW-1:0] s4_slot_q;
   logic [OffsetW-1:0] s4_m0_q;
   logic s4_allow_q;
-  logic [Entries-1:0] s4_interferer_q;
   logic s4_limit_on_q;
-  logic [LimitThrW-1:0] s4_limit_threshold_q;
+  logic [Parity-1:0][PowerW-1:0] s4_measured_q;
+  logic [Parity-1:0] s4_has_cancelled_q;
+  logic [Parity-1:0][SlotW-1:0] s4_source_q;
+  logic [Parity-1:0][Slots-1:0] s4_held_q;
+  logic [Parity-1:0][LimitThrW-1:0] s4_limit_measured_q;
+  logic [Parity-1:0][LimitThrW-1:0] s4_limit_cancelled_q;
+  logic [Slots-1:0][KEEP-1:0] s4_overlap_q;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder_q;
+  logic [Slots-1:0][Parity-1:0] s4_powered_q;
+  logic [Slots-1:0] s4_pulse_parity_q;
+  logic [Slots-1:0] s4_near_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,47 +476,85 @@ module bg_xrate_decide #(
     if (s3_valid_q) begin
       s4_start_q           <= s3_start_q;
       s4_token_q           <= s3_token_q;
-      s4_slot_q            <= s3_slot_q;
+      s4_window_q          <= s3_window_q;
       s4_measure_q         <= s3_window_q && !s3_blanked_q;
-      s4_unmeasured_q      <= s3_unmeasured_q;
-      s4_near_q            <= s3_near;
+      s4_parity_q          <= s3_parity_q;
+      s4_slot_q            <= s3_slot_q;
       s4_m0_q              <= s3_m0_q;
       s4_allow_q           <= s3_allow_q;
-      s4_interferer_q      <= s3_interferer;
       s4_limit_on_q        <= s3_limit_on_q;
-      s4_limit_threshold_q <= s3_limit_threshold;
+      s4_measured_q        <= s3_measured_q;
+      s4_has_cancelled_q   <= s3_has_cancelled_q;
+      s4_source_q          <= s3_source_q;
+      s4_held_q            <= s3_held_q;
+      s4_limit_measured_q  <= s3_limit_measured_q;
+      s4_limit_cancelled_q <= s3_limit_cancelled_q;
+      s4_overlap_q         <= s3_overlap_q;
+      s4_louder_q          <= s3_louder;
+      s4_powered_q         <= s3_powered;
+      s4_pulse_parity_q    <= s3_pulse_parity;
+      s4_near_q            <= s3_near;
     end
   end
 
-  // Stage 4: count and select
-  logic s4_any;
-  logic s4_multi;
-  logic [EntryW-1:0] s4_select;
-
-  assign s4_any   = |s4_interferer_q;
-  assign s4_multi = |(s4_interferer_q & (s4_interferer_q - 1'b1));
+  // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3
+  logic [Parity-1:0] s4_own_powered;
+  logic s4_unmeasured;
+  logic [Entries-1:0] s4_interferer;
+  logic [Slots-1:0] s4_own_parity;
+  logic [Slots-1:0] s4_other_parity;
 
   always_comb begin
-    s4_select = '0;
-    for (int k = 0; k < Entries; k++) begin
-      if (s4_interferer_q[k]) s4_select = s4_select | EntryW'(k);
+    for (int q = 0; q < Parity; q++) s4_own_powered[q] = (s4_measured_q[q] != '0);
+    s4_unmeasured = !(|s4_own_powered);
+    for (int s = 0; s < Slots; s++) begin
+      logic p;
+      logic py;
+      logic qa;
+      logic qb;
+      logic complete1;
+      logic complete2;
+      logic holds1;
+      logic holds2;
+      logic holds3;
+      p = s4_parity_q;
+      py = s4_pulse_parity_q[s];
+      qa = !s4_own_powered[0];
+      qb = !s4_powered_q[s][0];
+      complete1 = s4_own_powered[p] && s4_powered_q[s][py];
+      complete2 = s4_own_powered[!p] && s4_powered_q[s][!py];
+      holds1 = complete1 && s4_louder_q[s][p][py];
+      holds2 = complete2 && s4_louder_q[s][!p][!py];
+      holds3 = !complete1 && !complete2 && (|s4_powered_q[s]) && s4_louder_q[s][qa][qb];
+      s4_own_parity[s] = holds1 ? p : (holds2 ? !p : qa);
+      s4_other_parity[s] = holds1 ? py : (holds2 ? !py : qb);
+      for (int e = 0; e < KEEP; e++) begin
+        s4_interferer[KEEP*s+e] = s4_window_q && s4_overlap_q[s][e] && (holds1 || holds2 || holds3);
+      end
     end
   end
 
   logic s5_valid_q;
   logic s5_start_q;
   logic s5_token_q;
-  logic [BG_SLOT_W-1:0] s5_slot_q;
   logic s5_measure_q;
   logic s5_unmeasured_q;
-  logic [Slots-1:0] s5_near_q;
-  logic s5_any_q;
-  logic s5_multi_q;
-  logic [EntryW-1:0] s5_select_q;
+  logic s5_parity_q;
+  logic [SlotW-1:0] s5_slot_q;
   logic [OffsetW-1:0] s5_m0_q;
   logic s5_allow_q;
   logic s5_limit_on_q;
-  logic [LimitThrW-1:0] s5_limit_threshold_q;
+  logic [Parity-1:0][PowerW-1:0] s5_measured_q;
+  logic [Parity-1:0] s5_has_cancelled_q;
+  logic [Parity-1:0][SlotW-1:0] s5_source_q;
+  logic [Parity-1:0][Slots-1:0] s5_held_q;
+  logic [Parity-1:0][LimitThrW-1:0] s5_limit_measured_q;
+  logic [Parity-1:0][LimitThrW-1:0] s5_limit_cancelled_q;
+  logic [Entries-1:0] s5_interferer_q;
+  logic [Slots-1:0] s5_own_parity_q;
+  logic [Slots-1:0] s5_other_parity_q;
+  logic [Slots-1:0] s5_pulse_parity_q;
+  logic [Slots-1:0] s5_near_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,53 +568,76 @@ module bg_xrate_decide #(
     if (s4_valid_q) begin
       s5_start_q           <= s4_start_q;
       s5_token_q           <= s4_token_q;
-      s5_slot_q            <= s4_slot_q;
       s5_measure_q         <= s4_measure_q;
-      s5_unmeasured_q      <= s4_unmeasured_q;
-      s5_near_q            <= s4_near_q;
-      s5_any_q             <= s4_any;
-      s5_multi_q           <= s4_multi;
-      s5_select_q          <= s4_select;
+      s5_unmeasured_q      <= s4_unmeasured;
+      s5_parity_q          <= s4_parity_q;
+      s5_slot_q            <= s4_slot_q;
       s5_m0_q              <= s4_m0_q;
       s5_allow_q           <= s4_allow_q;
       s5_limit_on_q        <= s4_limit_on_q;
-      s5_limit_threshold_q <= s4_limit_threshold_q;
+      s5_measured_q        <= s4_measured_q;
+      s5_has_cancelled_q   <= s4_has_cancelled_q;
+      s5_source_q          <= s4_source_q;
+      s5_held_q            <= s4_held_q;
+      s5_limit_measured_q  <= s4_limit_measured_q;
+      s5_limit_cancelled_q <= s4_limit_cancelled_q;
+      s5_interferer_q      <= s4_interferer;
+      s5_own_parity_q      <= s4_own_parity;
+      s5_other_parity_q    <= s4_other_parity;
+      s5_pulse_parity_q    <= s4_pulse_parity_q;
+      s5_near_q            <= s4_near_q;
     end
   end
 
-  // Stage 5: the single interferer's pulse
-  logic [BG_SLOT_W-1:0] s5_source;
-  logic [PtrW-1:0] s5_entry;
-  logic [OffsetW-1:0] s5_sample;
-  logic s5_cancel;
-  logic s5_within;
-  logic s5_blank;
+  // Stage 5: count and select, and the interferer's relation. With one interferer its slot mask is
+  // one-hot, which picks the relation without waiting for the encoded select.
+  logic s5_any;
+  logic s5_multi;
+  logic [EntryW-1:0] s5_select;
+  logic [Slots-1:0] s5_mask;
+  logic s5_qx;
+  logic s5_qy;
+  logic s5_py;
+  logic s5_held;
+  logic s5_own_limit;
 
-  assign s5_source = s5_select_q[EntryW-1:PtrW];
-  assign s5_entry = s5_select_q[PtrW-1:0];
-  // Tap 0 of the source pulse on the 250 kHz grid, floor((16 first + FE_DELAY_Q4) / 64)
-  assign s5_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s5_source][s5_entry][OffsetW+1:0], 4'd0})
-                               + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
-  // Above the cancel limit the canceller's residual would exceed the window's own pulse
-  assign s5_within = !s5_limit_on_q
-                     || (LimitThrW'({power_i[s5_source], LimitScale'(0)}) <= s5_limit_threshold_q);
-  // A slot without a power passes whatever overlaps it, since we can't yet tell which is stronger
-  assign s5_cancel = CFG.cancel_en && cancel_en_i && s5_allow_q && s5_any_q && !s5_multi_q
-                     && !int_gone_i[s5_source][s5_entry] && en_i[s5_source] && s5_within
-                     && !s5_unmeasured_q;
-  assign s5_blank = s5_any_q && !s5_cancel && !s5_unmeasured_q;
+  assign s5_any   = |s5_interferer_q;
+  assign s5_multi = |(s5_interferer_q & (s5_interferer_q - 1'b1));
+
+  always_comb begin
+    s5_select = '0;
+    for (int k = 0; k < Entries; k++) begin
+      if (s5_interferer_q[k]) s5_select = s5_select | EntryW'(k);
+    end
+    for (int s = 0; s < Slots; s++) s5_mask[s] = |s5_interferer_q[KEEP*s+:KEEP];
+  end
+
+  assign s5_qx = |(s5_mask & s5_own_parity_q);
+  assign s5_qy = |(s5_mask & s5_other_parity_q);
+  assign s5_py = |(s5_mask & s5_pulse_parity_q);
+  assign s5_held = |(s5_mask & s5_held_q[s5_qx]);
+  assign s5_own_limit = s5_has_cancelled_q[s5_qx] && s5_mask[s5_source_q[s5_qx]] && s5_held;
 
   logic s6_valid_q;
-  logic s6_blank_q;
-  logic s6_cancel_q;
-  logic s6_seen_q;
-  logic [BG_SLOT_W-1:0] s6_slot_q;
-  logic [Slots-1:0] s6_near_q;
-  logic [BG_SLOT_W-1:0] s6_source_q;
-  logic s6_code_neg_q;
-  logic [OffsetW-1:0] s6_place_q;
+  logic s6_start_q;
+  logic s6_token_q;
+  logic s6_measure_q;
+  logic s6_unmeasured_q;
+  logic s6_parity_q;
+  logic [SlotW-1:0] s6_slot_q;
   logic [OffsetW-1:0] s6_m0_q;
-  bg_cplx16_t [BG_CHANS-1:0] s6_amp_q;
+  logic s6_allow_q;
+  logic s6_limit_on_q;
+  logic s6_any_q;
+  logic s6_multi_q;
+  logic [EntryW-1:0] s6_select_q;
+  logic s6_qy_q;
+  logic s6_py_q;
+  logic s6_own_limit_q;
+  logic [PowerW-1:0] s6_own_q;
+  logic [LimitThrW-1:0] s6_limit_measured_q;
+  logic [LimitThrW-1:0] s6_limit_cancelled_q;
+  logic [Slots-1:0] s6_near_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -457,75 +649,374 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s5_valid_q) begin
-      s6_blank_q    <= s5_blank;
-      s6_cancel_q   <= s5_cancel;
-      s6_seen_q     <= s5_measure_q && !s5_blank;
-      s6_slot_q     <= s5_slot_q;
-      s6_near_q     <= s5_near_q;
-      s6_source_q   <= s5_source;
-      s6_code_neg_q <= int_code_neg_i[s5_source][s5_entry];
-      s6_place_q    <= s5_sample;
-      s6_m0_q       <= s5_m0_q;
-      s6_amp_q      <= cancel_amp_i[s5_source];
+      s6_start_q           <= s5_start_q;
+      s6_token_q           <= s5_token_q;
+      s6_measure_q         <= s5_measure_q;
+      s6_unmeasured_q      <= s5_unmeasured_q;
+      s6_parity_q          <= s5_parity_q;
+      s6_slot_q            <= s5_slot_q;
+      s6_m0_q              <= s5_m0_q;
+      s6_allow_q           <= s5_allow_q;
+      s6_limit_on_q        <= s5_limit_on_q;
+      s6_any_q             <= s5_any;
+      s6_multi_q           <= s5_multi;
+      s6_select_q          <= s5_select;
+      s6_qy_q              <= s5_qy;
+      s6_py_q              <= s5_py;
+      s6_own_limit_q       <= s5_own_limit;
+      s6_own_q             <= s5_measured_q[s5_qx];
+      s6_limit_measured_q  <= s5_limit_measured_q[s5_qx];
+      s6_limit_cancelled_q <= s5_limit_cancelled_q[s5_qx];
+      s6_near_q            <= s5_near_q;
     end
   end
 
-  // Stage 6: offset and decision
-  decision_t s6_decision;
-  logic [OffsetW-1:0] s6_offset;
+  // Stage 6: the single interferer's pulse, power and cancel amplitude
+  logic [SlotW-1:0] s6_source;
+  logic [PtrW-1:0] s6_entry;
+  logic s6_cleared;
+  logic [PowerW-1:0] s6_other;
+  logic s6_amp_parity;
+  logic [OffsetW-1:0] s6_sample;
+  logic [PowerW:0] s6_difference;
+  logic s6_not_above;
+  logic s6_plain_within;
+  logic s6_cancellable;
 
-  assign s6_offset = s6_place_q - s6_m0_q;
+  assign s6_source = s6_select_q[EntryW-1:PtrW];
+  assign s6_entry  = s6_select_q[PtrW-1:0];
 
   always_comb begin
-    s6_decision = '0;
-    s6_decision.blank = s6_blank_q;
-    if (s6_cancel_q) begin
-      s6_decision.cancel.en = 1'b1;
-      s6_decision.cancel.slot = s6_source_q;
-      s6_decision.cancel.code_neg = s6_code_neg_q;
-      s6_decision.cancel.offset = s6_offset;
-      s6_decision.cancel.amp0 = s6_amp_q[0];
-      s6_decision.cancel.amp1 = s6_amp_q[1];
-      s6_decision.cancel.amp2 = s6_amp_q[2];
+    s6_cleared = 1'b0;
+    for (int k = ClearStage - 2; k <= ClearStage; k++) begin
+      if (stage_valid[k] && stage_start[k] && (stage_slot[k] == s6_source)) s6_cleared = 1'b1;
     end
   end
 
-  // A start token clears its slot's amplitude when it leaves stage 5, after every earlier window
-  // has read the table. Windows behind it that read the table before then see the clear through
-  // the tokens still in the stages ahead of them, so every window sees exactly the tokens before
-  // it in the job stream.
-  logic [3:0] ahead_clear;
-  logic [3:0][BG_SLOT_W-1:0] ahead_slot;
+  assign s6_other = s6_cleared ? '0 : measured_i[s6_source][s6_qy_q];
+  assign s6_amp_parity = (arrived_i[s6_source][s6_py_q] && !s6_cleared) ? s6_py_q : !s6_py_q;
+  // Tap 0 of the source pulse on the 250 kHz grid, floor((16 first + FE_DELAY_Q4) / 64)
+  assign s6_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s6_source][s6_entry][OffsetW+1:0], 4'd0})
+                               + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
+  assign s6_difference = {1'b0, s6_other} - {1'b0, s6_own_q};
+  assign s6_not_above = s6_difference[PowerW] || (s6_difference == '0);
+  assign s6_plain_within = LimitThrW'({s6_other, LimitScale'(0)}) <= s6_limit_measured_q;
+  assign s6_cancellable = CFG.cancel_en && cancel_en_i && s6_allow_q && s6_any_q && !s6_multi_q
+                          && !int_gone_i[s6_source][s6_entry] && en_i[s6_source]
+                          && !s6_unmeasured_q;
 
-  assign ahead_clear = {
-    s5_valid_q && s5_start_q,
-    s4_valid_q && s4_start_q,
-    s3_valid_q && s3_start_q,
-    s2_valid_q && s2_start_q
+  logic s7_valid_q;
+  logic s7_start_q;
+  logic s7_token_q;
+  logic s7_measure_q;
+  logic s7_unmeasured_q;
+  logic s7_parity_q;
+  logic [SlotW-1:0] s7_slot_q;
+  logic [OffsetW-1:0] s7_m0_q;
+  logic s7_any_q;
+  logic s7_cancellable_q;
+  logic s7_limit_on_q;
+  logic s7_own_limit_q;
+  logic s7_not_above_q;
+  logic s7_plain_within_q;
+  logic [PowerW-1:0] s7_difference_q;
+  logic [PowerW-1:0] s7_other_q;
+  logic [LimitThrW-1:0] s7_limit_cancelled_q;
+  logic [SlotW-1:0] s7_source_q;
+  logic s7_code_neg_q;
+  logic [OffsetW-1:0] s7_place_q;
+  bg_cplx16_t [Chans-1:0] s7_amp_q;
+  logic [Slots-1:0] s7_near_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s7_valid_q <= 1'b0;
+    end else begin
+      s7_valid_q <= s6_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s6_valid_q) begin
+      s7_start_q           <= s6_start_q;
+      s7_token_q           <= s6_token_q;
+      s7_measure_q         <= s6_measure_q;
+      s7_unmeasured_q      <= s6_unmeasured_q;
+      s7_parity_q          <= s6_parity_q;
+      s7_slot_q            <= s6_slot_q;
+      s7_m0_q              <= s6_m0_q;
+      s7_any_q             <= s6_any_q;
+      s7_cancellable_q     <= s6_cancellable;
+      s7_limit_on_q        <= s6_limit_on_q;
+      s7_own_limit_q       <= s6_own_limit_q;
+      s7_not_above_q       <= s6_not_above;
+      s7_plain_within_q    <= s6_plain_within;
+      s7_difference_q      <= s6_difference[PowerW-1:0];
+      s7_other_q           <= s6_other;
+      s7_limit_cancelled_q <= s6_limit_cancelled_q;
+      s7_source_q          <= s6_source;
+      s7_code_neg_q        <= int_code_neg_i[s6_source][s6_entry];
+      s7_place_q           <= s6_sample;
+      s7_amp_q             <= s6_cleared ? '0 : cancel_amp_i[s6_source][s6_amp_parity];
+      s7_near_q            <= s6_near_q;
+    end
+  end
+
+  // Stage 7: byte products of the own-power limit, and the offset
+  logic [Bytes-1:0][SquarePartW-1:0] s7_square_part;
+  logic [Bytes-1:0][ProductPartW-1:0] s7_product_part;
+  logic [OffsetW-1:0] s7_offset;
+
+  always_comb begin
+    for (int i = 0; i < Bytes; i++) begin
+      s7_square_part[i] = SquarePartW'(s7_difference_q) * SquarePartW'(byte_of(s7_difference_q, i));
+      s7_product_part[i] = ProductPartW'(s7_limit_cancelled_q) *
+          ProductPartW'(byte_of(s7_other_q, i));
+    end
+  end
+
+  assign s7_offset = s7_place_q - s7_m0_q;
+
+  logic s8_valid_q;
+  logic s8_start_q;
+  logic s8_token_q;
+  logic s8_measure_q;
+  logic s8_unmeasured_q;
+  logic s8_parity_q;
+  logic [SlotW-1:0] s8_slot_q;
+  logic s8_any_q;
+  logic s8_cancellable_q;
+  logic s8_limit_on_q;
+  logic s8_own_limit_q;
+  logic s8_not_above_q;
+  logic s8_plain_within_q;
+  logic [Bytes-1:0][SquarePartW-1:0] s8_square_part_q;
+  logic [Bytes-1:0][ProductPartW-1:0] s8_product_part_q;
+  logic [SlotW-1:0] s8_source_q;
+  logic s8_code_neg_q;
+  logic [OffsetW-1:0] s8_offset_q;
+  bg_cplx16_t [Chans-1:0] s8_amp_q;
+  logic [Slots-1:0] s8_near_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s8_valid_q <= 1'b0;
+    end else begin
+      s8_valid_q <= s7_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s7_valid_q) begin
+      s8_start_q        <= s7_start_q;
+      s8_token_q        <= s7_token_q;
+      s8_measure_q      <= s7_measure_q;
+      s8_unmeasured_q   <= s7_unmeasured_q;
+      s8_parity_q       <= s7_parity_q;
+      s8_slot_q         <= s7_slot_q;
+      s8_any_q          <= s7_any_q;
+      s8_cancellable_q  <= s7_cancellable_q;
+      s8_limit_on_q     <= s7_limit_on_q;
+      s8_own_limit_q    <= s7_own_limit_q;
+      s8_not_above_q    <= s7_not_above_q;
+      s8_plain_within_q <= s7_plain_within_q;
+      s8_square_part_q  <= s7_square_part;
+      s8_product_part_q <= s7_product_part;
+      s8_source_q       <= s7_source_q;
+      s8_code_neg_q     <= s7_code_neg_q;
+      s8_offset_q       <= s7_offset;
+      s8_amp_q          <= s7_amp_q;
+      s8_near_q         <= s7_near_q;
+    end
+  end
+
+  // Stage 8: the square and the product from their byte products
+  logic [ SquareW-1:0] s8_square;
+  logic [ProductW-1:0] s8_product;
+
+  always_comb begin
+    s8_square  = '0;
+    s8_product = '0;
+    for (int i = 0; i < Bytes; i++) begin
+      s8_square  = s8_square + (SquareW'(s8_square_part_q[i]) << (i * ByteW));
+      s8_product = s8_product + (ProductW'(s8_product_part_q[i]) << (i * ByteW));
+    end
+  end
+
+  logic s9_valid_q;
+  logic s9_start_q;
+  logic s9_token_q;
+  logic s9_measure_q;
+  logic s9_unmeasured_q;
+  logic s9_parity_q;
+  logic [SlotW-1:0] s9_slot_q;
+  logic s9_any_q;
+  logic s9_cancellable_q;
+  logic s9_limit_on_q;
+  logic s9_own_limit_q;
+  logic s9_not_above_q;
+  logic s9_plain_within_q;
+  logic [SquareW-1:0] s9_square_q;
+  logic [ProductW-1:0] s9_product_q;
+  logic [SlotW-1:0] s9_source_q;
+  logic s9_code_neg_q;
+  logic [OffsetW-1:0] s9_offset_q;
+  bg_cplx16_t [Chans-1:0] s9_amp_q;
+  logic [Slots-1:0] s9_near_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s9_valid_q <= 1'b0;
+    end else begin
+      s9_valid_q <= s8_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s8_valid_q) begin
+      s9_start_q        <= s8_start_q;
+      s9_token_q        <= s8_token_q;
+      s9_measure_q      <= s8_measure_q;
+      s9_unmeasured_q   <= s8_unmeasured_q;
+      s9_parity_q       <= s8_parity_q;
+      s9_slot_q         <= s8_slot_q;
+      s9_any_q          <= s8_any_q;
+      s9_cancellable_q  <= s8_cancellable_q;
+      s9_limit_on_q     <= s8_limit_on_q;
+      s9_own_limit_q    <= s8_own_limit_q;
+      s9_not_above_q    <= s8_not_above_q;
+      s9_plain_within_q <= s8_plain_within_q;
+      s9_square_q       <= s8_square;
+      s9_product_q      <= s8_product;
+      s9_source_q       <= s8_source_q;
+      s9_code_neg_q     <= s8_code_neg_q;
+      s9_offset_q       <= s8_offset_q;
+      s9_amp_q          <= s8_amp_q;
+      s9_near_q         <= s8_near_q;
+    end
+  end
+
+  // Stage 9: cancel limit and outcome
+  logic s9_own_within;
+  logic s9_within;
+  logic s9_cancel;
+  logic s9_blank;
+
+  assign s9_own_within = s9_not_above_q
+                         || (ProductW'({s9_square_q, LimitScale'(0)}) <= s9_product_q);
+  // Above the cancel limit the canceller's residual would exceed the window's own pulse
+  assign s9_within = !s9_limit_on_q || (s9_own_limit_q ? s9_own_within : s9_plain_within_q);
+  assign s9_cancel = s9_cancellable_q && s9_within;
+  // A slot without a measured power passes whatever overlaps it, since we can't yet tell which
+  // station is the stronger
+  assign s9_blank = s9_any_q && !s9_cancel && !s9_unmeasured_q;
+
+  logic s10_valid_q;
+  logic s10_blank_q;
+  logic s10_cancel_q;
+  logic s10_seen_q;
+  logic s10_parity_q;
+  logic [SlotW-1:0] s10_slot_q;
+  logic [Slots-1:0] s10_near_q;
+  logic [SlotW-1:0] s10_source_q;
+  logic s10_code_neg_q;
+  logic [OffsetW-1:0] s10_offset_q;
+  bg_cplx16_t [Chans-1:0] s10_amp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s10_valid_q <= 1'b0;
+    end else begin
+      s10_valid_q <= s9_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s9_valid_q) begin
+      s10_blank_q    <= s9_blank;
+      s10_cancel_q   <= s9_cancel;
+      s10_seen_q     <= s9_measure_q && !s9_blank;
+      s10_parity_q   <= s9_parity_q;
+      s10_slot_q     <= s9_slot_q;
+      s10_near_q     <= s9_near_q;
+      s10_source_q   <= s9_source_q;
+      s10_code_neg_q <= s9_code_neg_q;
+      s10_offset_q   <= s9_offset_q;
+      s10_amp_q      <= s9_amp_q;
+    end
+  end
+
+  // Stage 10: decision
+  decision_t s10_decision;
+
+  always_comb begin
+    s10_decision = '0;
+    s10_decision.blank = s10_blank_q;
+    if (s10_cancel_q) begin
+      s10_decision.cancel.en = 1'b1;
+      s10_decision.cancel.slot = s10_source_q;
+      s10_decision.cancel.code_neg = s10_code_neg_q;
+      s10_decision.cancel.offset = s10_offset_q;
+      s10_decision.cancel.amp0 = s10_amp_q[0];
+      s10_decision.cancel.amp1 = s10_amp_q[1];
+      s10_decision.cancel.amp2 = s10_amp_q[2];
+    end
+  end
+
+  // Start tokens ahead of each reading stage. A start token clears its slot's tables when it
+  // leaves stage 9, after every earlier window has read them, and windows behind it that read
+  // the tables before then see the clear here, so every window sees exactly the tokens before it
+  // in the job stream.
+  assign stage_valid = {
+    s10_valid_q,
+    s9_valid_q,
+    s8_valid_q,
+    s7_valid_q,
+    s6_valid_q,
+    s5_valid_q,
+    s4_valid_q,
+    s3_valid_q,
+    s2_valid_q,
+    s1_valid_q
   };
-  assign ahead_slot = {s5_slot_q, s4_slot_q, s3_slot_q, s2_slot_q};
-
-  always_comb begin
-    s1_cleared = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      if (ahead_clear[k] && (ahead_slot[k] == s1_slot_q)) s1_cleared = 1'b1;
-    end
-    s3_cleared = '0;
-    for (int k = 2; k < 4; k++) begin
-      if (ahead_clear[k]) s3_cleared[ahead_slot[k]] = 1'b1;
-    end
-  end
+  assign stage_start = {
+    1'b0,
+    s9_start_q,
+    s8_start_q,
+    s7_start_q,
+    s6_start_q,
+    s5_start_q,
+    s4_start_q,
+    s3_start_q,
+    s2_start_q,
+    s1_start_q
+  };
+  assign stage_slot = {
+    s10_slot_q,
+    s9_slot_q,
+    s8_slot_q,
+    s7_slot_q,
+    s6_slot_q,
+    s5_slot_q,
+    s4_slot_q,
+    s3_slot_q,
+    s2_slot_q,
+    s1_slot_q
+  };
 
   // Every token empties its slot's pending set at the same point, and a start token also clears
-  // the slot's power, cancel amplitude and held set
-  assign token_o = s5_valid_q && s5_token_q;
-  assign token_start_o = s5_start_q;
-  assign token_slot_o = s5_slot_q;
+  // the slot's tables
+  assign token_o = s9_valid_q && s9_token_q;
+  assign token_start_o = s9_start_q;
+  assign token_slot_o = s9_slot_q;
 
-  // Slots that overlapped a window measured in full or after a cancel, for the held sets
-  assign seen_o = s6_valid_q && s6_seen_q;
-  assign seen_slot_o = s6_slot_q;
-  assign seen_mask_o = s6_near_q;
+  // Windows measured in full or after a cancel, for the pending state
+  assign seen_o = s10_valid_q && s10_seen_q;
+  assign seen_slot_o = s10_slot_q;
+  assign seen_mask_o = s10_near_q;
+  assign seen_parity_o = s10_parity_q;
+  assign seen_cancel_o = s10_cancel_q;
+  assign seen_source_o = s10_source_q;
 
   // Decisions line up with the payload FIFO, which holds every job still in the stages
   logic dec_ready;
@@ -536,9 +1027,9 @@ module bg_xrate_decide #(
   ) u_decision (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (s6_valid_q),
+      .in_valid_i (s10_valid_q),
       .in_ready_o (dec_ready),
-      .in_data_i  (s6_decision),
+      .in_data_i  (s10_decision),
       .out_valid_o(dec_valid),
       .out_ready_i(pop),
       .out_data_o (dec),
@@ -549,7 +1040,19 @@ module bg_xrate_decide #(
 
   // Occupancy outputs serve the assertions only
   logic unused_fifo;
-  assign unused_fifo = ^{pay_count, pay_full, pay_empty, dec_count, dec_full, dec_empty};
+  assign unused_fifo = ^{
+    pay_count,
+    pay_full,
+    pay_empty,
+    pay_high_ready,
+    pay_high_valid,
+    pay_high_count,
+    pay_high_full,
+    pay_high_empty,
+    dec_count,
+    dec_full,
+    dec_empty
+  };
 
   always_comb begin
     job_o = pay_job;
@@ -564,8 +1067,13 @@ module bg_xrate_decide #(
   else $error("job valid or ready during reset");
 
   a_decision_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q |-> dec_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s10_valid_q |-> dec_ready)
   else $error("decision FIFO had no room for a decision");
+
+  a_payload_halves_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pay_high_count == pay_count && pay_high_valid == pay_valid)
+  else $error("payload halves out of step");
 
   a_decision_has_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid |-> pay_valid)
@@ -589,6 +1097,11 @@ module bg_xrate_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    job_valid_o |-> !(job_o.cancel.en && job_o.blank))
   else $error("job both blanked and cancelled");
+
+  a_interferer_not_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && s6_any_q && !s6_multi_q
+                   |-> !s6_cleared)
+  else $error("interferer cleared by a token ahead of its window");
 `endif
 
 endmodule

@@ -1,7 +1,7 @@
 // Predicted pulse intervals of every slot, the last KEEP per slot in a ring, so that an entry keeps
 // its identity until the slot's KEEP-th interval after it replaces it. Each entry carries the
-// pulse's code sign, found by counting the slot's intervals through its groups, and a mark that the
-// slot has been disabled since the interval arrived.
+// pulse's code sign and group parity, found by counting the slot's intervals through its groups,
+// and a mark that the slot has been disabled since the interval arrived.
 module bg_xrate_int #(
     parameter  type         xint_t = bg_pkg::bg_xint_t,
     parameter  int unsigned KEEP   = 4,
@@ -22,6 +22,8 @@ module bg_xrate_int #(
     input  logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       expire_i,
     output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       valid_o,
     output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       code_neg_o,
+    output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       parity_o,
+    output logic  [ bg_pkg::BG_SLOTS-1:0][    $clog2(KEEP)-1:0]                       wptr_o,
     output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0]                       gone_o,
     output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0][bg_pkg::BG_IDX_W-1:0] first_o,
     output logic  [ bg_pkg::BG_SLOTS-1:0][            KEEP-1:0][bg_pkg::BG_IDX_W-1:0] last_o
@@ -47,9 +49,10 @@ module bg_xrate_int #(
   logic [Slots-1:0] parity_q;
   logic [Slots-1:0][PtrW-1:0] wptr_q;
 
-  assign pulse = count_q[slot];
-  assign sign  = parity_q[slot] ? code_b_i[slot][pulse] : code_a_i[slot][pulse];
-  assign wrap  = ({1'b0, pulse} + 1'b1) >= npulses_i[slot];
+  assign wptr_o = wptr_q;
+  assign pulse  = count_q[slot];
+  assign sign   = parity_q[slot] ? code_b_i[slot][pulse] : code_a_i[slot][pulse];
+  assign wrap   = ({1'b0, pulse} + 1'b1) >= npulses_i[slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,6 +97,7 @@ module bg_xrate_int #(
       first_o[slot][wptr_q[slot]]    <= xint_i.first;
       last_o[slot][wptr_q[slot]]     <= xint_i.last;
       code_neg_o[slot][wptr_q[slot]] <= sign;
+      parity_o[slot][wptr_q[slot]]   <= parity_q[slot];
     end
   end
 
