@@ -294,7 +294,8 @@ slot's ``EN`` is set in the active settings. The beat carries the interval's
 ``slot``, ``first`` and ``last`` and ``power``, the slot's ``P`` as the
 table holds it in the interval's handshake cycle, so an amplitude beat is
 seen by intervals that arrive three or more cycles after it, the same
-visibility as for a window. ``P`` is the power over loops 0 and 1 of the
+visibility as for a window, and the clear by a start token by intervals that
+arrive ten or more cycles after the token's handshake. ``P`` is the power over loops 0 and 1 of the
 slot's last amplitude beat, whatever its parity and whether its group was
 cancelled, and 0 after reset and after the slot's start token. The
 interferer test does not use it. No held set travels with it, so the power
@@ -331,7 +332,7 @@ Unit tests
 
 The testbenches in ``dv/xrate`` check the unit against a model written from
 the interface specification inside the testbench. Events on the settings,
-interval and amplitude ports are kept at least two cycles before and eight
+interval and amplitude ports are kept at least two cycles before and ten
 cycles after each job handshake, so every outcome is exact, except in
 ``xrate_pending``, which places them on the cycles that the decision timing
 above names. Jobs come in bursts and the output has random back-pressure.
