@@ -408,6 +408,35 @@ still 1,000 ns, except where a test sets DIV itself.
        is on the air, and Y's slot enabled after two records of X. From Y's
        third group on every window of Y must pass and every window of X
        must be blanked
+   * - ``top_xrate_codes``
+     - the pair with phase codes that make Y's sign against X alternate
+       from group to group (X + in A groups and - in B groups, Y - in both),
+       Y 55 samples after X, no converter latency, a guard drawn from 0 to
+       64, both slots enabled by one commit at ``RATIO`` 48 without the
+       canceller. From the group after both slots have a power every window
+       of X must be blanked and no window of Y. Four seeds in each build
+       (``top_xrate_codes_2`` to ``_4``)
+   * - ``top_xrate_codes_late``
+     - the same codes, X's slot tracked first while Y is on the air and Y's
+       slot enabled after two records of X. Every window of X that a pulse
+       of Y from Y's second group on overlaps must be blanked or cancelled
+       and no window of Y blanked, and X's carrier TOA must move by one
+       constant coast step from group to group from then on. X alone walks
+       by half a carrier cycle per group before Y's slot starts (its windows
+       hold Y's pulse with alternating sign), so X's TOA has no accuracy
+       bound in this scene. Four seeds in each build
+   * - ``top_xrate_cancel_own``
+     - default build, ``CANCEL_EN`` set, all code bits 0, Y tracked first
+       with its cancel gain, then X with ``CANCEL_ALLOWED`` and
+       ``RATIO_CANCEL`` 100, X 6.75 samples after a multiple of 20 and Y
+       exactly 60 samples after X: every group of X after its first must be
+       cancelled and none blanked, on the own-power cancel limit. Four seeds
+   * - ``top_xrate_cancel_beyond``
+     - the scene of ``top_xrate_cancel_own`` with Y 40 times X in amplitude,
+       beyond the limit of 12.5: X's groups 1 and 2 must be cancelled (no
+       cancelled power of their parity yet, so the limit is taken on X's
+       measured power, which holds Y's pulse) and every later group blanked
+       and not cancelled
    * - ``top_ppm_offsets``
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the
