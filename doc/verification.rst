@@ -398,11 +398,10 @@ still 1,000 ns, except where a test sets DIV itself.
        ``RATIO_CANCEL`` 100. From X's third group on every window of X must
        be cancelled and none blanked, and every window of Y must pass.
        ``top_xrate_cancel_first_5877`` places both stations 5.877 samples
-       into a carrier cycle instead of at a drawn place and is a listed
-       known failure: X is cancelled in its second group and blanked in
-       every later one, because the power of that cancelled window lies more
-       than 156 times below Y's, so ``RATIO_CANCEL`` 100 refuses, and a
-       blanked group sends no amplitude that could change it
+       into a carrier cycle instead of at a drawn place, where a cancelled
+       window's power lies more than 156 times below Y's while the stations
+       are 23 times apart, so X stays cancelled only through the own-power
+       cancel limit
    * - ``top_xrate_weak_first``
      - the pair with Y 55 samples after X, X's slot tracked first while Y
        is on the air, and Y's slot enabled after two records of X. From Y's
