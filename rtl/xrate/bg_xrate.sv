@@ -296,6 +296,8 @@ module bg_xrate #(
       end
     end
   end else begin : g_no_gate
+    logic unused_power;
+    assign unused_power = ^power;
     assign gate_o = '0;
     assign gate_valid_o = 1'b0;
   end

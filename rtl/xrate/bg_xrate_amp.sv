@@ -183,8 +183,9 @@ module bg_xrate_amp #(
           cancel_amp_o[s] <= '0;
         end
 
+        // The last power of either parity serves only the gate, which the E channel build has
         if (beat) begin
-          power_o[s]              <= power;
+          if (CFG.e_en) power_o[s] <= power;
           arrived_o[s][parity]    <= 1'b1;
           cancel_amp_o[s][parity] <= camp;
           if (cancel) begin
