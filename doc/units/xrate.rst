@@ -67,7 +67,7 @@ stations", one entry per slot:
      - parity of the cancel amplitude
    * - ``P``
      - 33
-     - gate stream
+     - gate stream (kept with the E channel only)
    * - ``W``, ``Wq``, ``Wk``, ``Ws``
      - 32, 1, 1, 5
      - pending state, taken by the next amplitude beat
@@ -413,18 +413,21 @@ and the reduced build requires none.
    * - ``xrate_flip``
      - the cases of ``xrate_hold`` with the weak station's pulse positive in
        A groups and negative in B groups and the strong one's negative in
-       both, so the sign between them flips every group, and the strong slot
-       also enabled three groups after the weak one; the same requirement
-       from the group after both have started
+       both, so the sign between them flips every group, and each pulse in
+       the other window at 0.7 with its carrier half a cycle off, so that the
+       weak slot's power of an A group exceeds the strong slot's power of a B
+       group; the strong slot also enabled three groups after the weak one.
+       The same requirement from the group after both have started
    * - ``xrate_limit``
      - the own-power cancel limit on a held pair set up with ``V``, ``S`` and
        ``H`` of one parity: a source exactly at ``64 (Uy - Ux)^2 =
        RATIO_CANCEL^2 V Uy`` (cancelled) and one power step above it
-       (blanked), at ``RATIO_CANCEL`` 8 and at 127 with powers near 2^32 and
-       ``V`` one step below its bound, ``Uy <= Ux`` with a tiny ``V``
+       (blanked) at ``RATIO_CANCEL`` 8, the largest source power within the
+       limit and one above it at 127 with powers near 2^32, ``Uy <= Ux`` with
+       a tiny ``V``
        (cancelled), and the plain limit where ``S`` names another slot or
-       ``y`` is not held; then the pair of ``xrate_hold`` at ``RATIO_CANCEL``
-       50, where ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first
+       ``y`` is not held; then the pair of ``xrate_hold``, with all code bits 0
+       and with the codes of ``xrate_flip``, at ``RATIO_CANCEL`` 50, where ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first
        cancel, must be cancelled in every group after its first (blanked in
        the reduced build)
    * - ``xrate_parity``

@@ -932,8 +932,8 @@ module tb_xrate #(
   // window with the product of the two slots' code signs in that group.
   task automatic run_hold_case(int x, int y, int ratio_x, bit cancel_x, int limit_x, int start_x,
                                int start_y, int groups, int unsigned base,
-                               int unsigned code_x = 0, int unsigned code_y = 0);
-    localparam int RhoNum = 63;
+                               int unsigned code_x = 0, int unsigned code_y = 0,
+                               int rho_num = 63);
     localparam int RhoDen = 100;
     localparam int TrackPt = 40;
     int own[Slots][4];
@@ -1023,11 +1023,13 @@ module tb_xrate #(
           // tracking sends no amplitude for a blanked group
           if (outcome[s][k] != 1) begin
             int parts[4];
-            int relation = code_sign(code_x, (k - start_x) % 2) * code_sign(code_y, (k - start_y) % 2);
+            // a station sends its codes before its slot starts, in the same A/B sequence
+            int relation = code_sign(code_x, (k - start_x + 2 * groups) % 2)
+                * code_sign(code_y, (k - start_y + 2 * groups) % 2);
             for (int c = 0; c < 4; c++) begin
               int left = own[other][c] - ((outcome[s][k] == 2) ? cancel_left[s][k][c] : 0);
               int noise = int'($urandom_range(20)) - 10;
-              parts[c] = own[s][c] + relation * left * RhoNum / RhoDen + noise;
+              parts[c] = own[s][c] + relation * left * rho_num / RhoDen + noise;
             end
             send_amp(s, parts);
           end
@@ -1121,6 +1123,374 @@ module tb_xrate #(
     run_token_pair(30, 17, 32'hffff_f000);
   endtask
 
+  // The hold cases with codes that flip the sign between the two pulses every group: the weak
+  // station is positive in A groups and negative in B groups, the strong one negative in both, and
+  // the other pulse enters at rho -0.7, its carrier half a cycle off, so it is in phase in A groups.
+  // The weak slot's power with the strong pulse in phase then exceeds the strong slot's power with
+  // the weak pulse out of phase, and powers of different relations would invert the order.
+  task automatic run_flip();
+    int unsigned weak_code = 32'h0001_0000;
+    int unsigned strong_code = 32'h0001_0001;
+    set_glb(0, 1);
+    run_hold_case(0, 1, 48, 0, 0, 0, 0, 10, 32'd100_000, weak_code, strong_code, -70);
+    run_hold_case(2, 3, 255, 0, 0, 0, 0, 10, 32'd200_000, weak_code, strong_code, -70);
+    run_hold_case(4, 5, 48, 1, 100, 3, 0, 11, 32'd300_000, weak_code, strong_code, -70);
+    run_hold_case(6, 7, 48, 1, 0, 0, 2, 10, 32'd400_000, weak_code, strong_code, -70);
+    run_hold_case(8, 9, 48, 1, 100, 0, 3, 11, 32'd500_000, weak_code, strong_code, -70);
+  endtask
+
+  // A power as the sum of four squares, each part within 16 bits
+  function automatic longint isqrt(longint n);
+    longint r = longint'($sqrt(real'(n)));
+    while (r * r > n) r--;
+    while ((r + 1) * (r + 1) <= n) r++;
+    return r;
+  endfunction
+
+  function automatic void power_parts(longint n, output int parts[4]);
+    longint top = 32767;
+    longint a0 = (isqrt(n) > top) ? top : isqrt(n);
+    for (longint a = a0; a >= 0 && a > a0 - 256; a--) begin
+      longint r1 = n - a * a;
+      longint b0 = (isqrt(r1) > top) ? top : isqrt(r1);
+      if (r1 > 3 * top * top) break;
+      for (longint b = b0; b >= 0 && b > b0 - 256; b--) begin
+        longint r2 = r1 - b * b;
+        longint c0 = (isqrt(r2) > top) ? top : isqrt(r2);
+        if (r2 > 2 * top * top) break;
+        for (longint c = c0; c >= 0 && c > c0 - 256; c--) begin
+          longint r3 = r2 - c * c;
+          longint d = isqrt(r3);
+          if (r3 > top * top) break;
+          if (d * d == r3) begin
+            parts = '{int'(a), int'(b), int'(c), int'(d)};
+            return;
+          end
+        end
+      end
+    end
+    $error("%s: no four squares found for %0d", NAME, n);
+    errors++;
+    parts = '{0, 0, 0, 0};
+  endfunction
+
+  task automatic send_power(int slot, longint n);
+    int parts[4];
+    power_parts(n, parts);
+    send_amp(slot, parts);
+  endtask
+
+  // Outcome of the last window: cancelled when want_cancel and the canceller is built, else
+  // blanked, or passed when pass is set
+  task automatic expect_result(int slot, int want, string step);
+    int seen = last_decided.blank ? 1 : (last_decided.cancel.en ? 2 : 0);
+    if (want == 2 && !CancelBuilt) want = 1;
+    settled_checked++;
+    if (seen != want) begin
+      $error("%s: slot %0d %s: outcome %0d, want %0d (0 pass, 1 blank, 2 cancel)", NAME, slot, step,
+             seen, want);
+      errors++;
+    end
+  endtask
+
+  // Window A of a pair overlaps the source's interval, window C nothing. The setup leaves x with
+  // a measured power ux (holding y when held), a cancelled power v from a window cancelled
+  // against y, and an empty pending set.
+  task automatic limit_setup(int x, int y, int unsigned base, int ratio, longint ux, longint v,
+                             longint uy_setup, bit held);
+    int unsigned m0 = base / 4;
+    int unsigned lo = (m0 << 2) - FeDelay;
+    send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, 127));
+    send_commit(y, ctrl_word(1, 0, 8'h50 + y, 1), 0, xrate_word(48, 0, 2048));
+    send_interval(y, lo + 150, lo + 405);
+    send_power(y, uy_setup);
+    send_window(x, held ? m0 : m0 + 4000, 64);
+    expect_result(x, 0, "first window, no measured power");
+    send_power(x, ux);
+    send_jobs('{token_job(x, 0)});
+    send_window(x, m0, 64);
+    expect_result(x, 2, "setup cancel on the plain limit");
+    send_power(x, v);
+    send_jobs('{token_job(x, 0)});
+  endtask
+
+  // Largest source power within the own-power limit, by bisection in exact integers
+  function automatic longint own_bound(longint ux, longint v, int limit);
+    logic [127:0] lsq = 128'(limit * limit);
+    longint low = ux + 1;
+    longint high = 64'd4_294_705_156;
+    while (low < high) begin
+      longint mid = (low + high + 1) / 2;
+      logic [127:0] d = 128'(mid - ux);
+      if (64 * d * d <= lsq * 128'(v) * 128'(mid)) low = mid;
+      else high = mid - 1;
+    end
+    return low;
+  endfunction
+
+  task automatic run_limit();
+    longint bound;
+    set_glb(0, 1);
+    // RATIO_CANCEL 8: (Uy - Ux)^2 = V Uy exactly at Uy = 4e8, Ux = 1e8, V = 2.25e8
+    limit_setup(1, 2, 32'd100_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 1);
+    send_commit(1, ctrl_word(1, 0, 8'h51, 1), 0, xrate_word(16, 1, 2048, 8));
+    send_power(2, 64'd400_000_000);
+    send_window(1, 32'd100_000 / 4, 64);
+    expect_result(1, 2, "own limit at its boundary");
+    send_power(2, 64'd400_000_001);
+    send_window(1, 32'd100_000 / 4, 64);
+    expect_result(1, 1, "own limit one step beyond");
+    // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
+    limit_setup(3, 4, 32'd200_000, 16, 64'd1_000_000, 64'd16_666_000, 64'd100_000_000, 1);
+    bound = own_bound(64'd1_000_000, 64'd16_666_000, 127);
+    send_power(4, bound);
+    send_window(3, 32'd200_000 / 4, 64);
+    expect_result(3, 2, "own limit at 127, largest power within");
+    send_power(4, bound + 1);
+    send_window(3, 32'd200_000 / 4, 64);
+    expect_result(3, 1, "own limit at 127, one above");
+    // A source not above the window's power is within whatever V is (RATIO 8, not capped)
+    limit_setup(5, 6, 32'd300_000, 8, 64'd80_000_000, 64'd1, 64'd160_000_000, 1);
+    send_power(6, 64'd80_000_000);
+    send_window(5, 32'd300_000 / 4, 64);
+    expect_result(5, 2, "source equal to the window's power");
+    send_power(6, 64'd40_000_000);
+    send_window(5, 32'd300_000 / 4, 64);
+    expect_result(5, 2, "source below the window's power");
+    // The plain limit where the cancel source is another slot: z is held, below x while y is
+    // cancelled, and S names y
+    send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 127));
+    send_commit(8, ctrl_word(1, 0, 8'h58, 1), 0, xrate_word(48, 0, 2048));
+    send_commit(9, ctrl_word(1, 0, 8'h59, 1), 0, xrate_word(48, 0, 2048));
+    send_interval(8, 32'd400_000 - FeDelay + 150, 32'd400_000 - FeDelay + 405);
+    send_interval(9, 32'd400_000 - FeDelay + 100, 32'd400_000 - FeDelay + 355);
+    send_power(8, 64'd200_000_000);
+    send_power(9, 64'd50_000_000);
+    send_window(7, 32'd400_000 / 4, 64);
+    expect_result(7, 0, "first window, no measured power");
+    send_power(7, 64'd100_000_000);
+    send_jobs('{token_job(7, 0)});
+    send_window(7, 32'd400_000 / 4, 64);
+    expect_result(7, 2, "cancel against y, z held and below");
+    send_power(7, 64'd225_000_000);
+    send_jobs('{token_job(7, 0)});
+    send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 8));
+    send_power(8, 64'd50_000_000);
+    send_power(9, 64'd400_000_000);
+    send_window(7, 32'd400_000 / 4, 64);
+    expect_result(7, 1, "z not the cancel source: plain limit refuses");
+    // The plain limit where the cancel source is not held
+    limit_setup(10, 11, 32'd500_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 0);
+    send_commit(10, ctrl_word(1, 0, 8'h5a, 1), 0, xrate_word(16, 1, 2048, 8));
+    send_power(11, 64'd400_000_000);
+    send_window(10, 32'd500_000 / 4, 64);
+    expect_result(10, 1, "source not held: plain limit refuses");
+    // The hold pair at RATIO_CANCEL 50, where the cancelled power alone would refuse
+    run_hold_case(12, 13, 48, 1, 50, 3, 0, 12, 32'd600_000);
+    run_hold_case(14, 15, 48, 1, 50, 0, 0, 12, 32'd700_000, 32'h0001_0000, 32'h0001_0001);
+  endtask
+
+  // Powers of slot s in either parity, through a window of that parity that overlaps nothing
+  task automatic set_power(int s, int parity, longint n, int unsigned free_m0);
+    send_window(s, free_m0, 64, parity);
+    send_power(s, n);
+  endtask
+
+  // The parity kept with each interval and the latest overlapping interval of the source
+  task automatic run_parity();
+    int x = 1;
+    int y = 2;
+    int unsigned m0 = 32'd100_000 / 4;
+    int unsigned lo = (m0 << 2) - FeDelay;
+    int unsigned far = 32'd3_000_000;
+    int parts[4];
+    set_glb(0, 0);
+    send_commit(x, ctrl_word(1, 0, 8'h61, 1), 0, xrate_word(16, 0, 2048));
+    send_commit(y, ctrl_word(1, 0, 8'h62, 1), 0, xrate_word(16, 0, 2048));
+    // y strong in parity 0 and weak in parity 1, x between them, above y's parity 0 in parity 1
+    set_power(y, 1, 64'd100_000, far / 4);
+    set_power(y, 0, 64'd4_000_000, far / 4);
+    set_power(x, 0, 64'd1_000_000, far / 4 + 1000);
+    set_power(x, 1, 64'd10_000_000, far / 4 + 1000);
+    // one pulse a group: the intervals of y alternate parity 0, 1, 0, 1
+    send_interval(y, lo + 150, lo + 405);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 1, "latest overlapping pulse of parity 0");
+    send_interval(y, lo + 100, lo + 355);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "latest overlapping pulse of parity 1");
+    send_interval(y, lo + 9000, lo + 9255);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "a newer pulse that does not overlap");
+    send_interval(y, lo + 120, lo + 375);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "latest overlapping pulse of parity 1 again");
+    send_interval(y, lo + 130, lo + 385);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 1, "latest of three overlapping pulses of parity 0");
+    // a restart sets the count back to parity 0, and the kept intervals keep theirs
+    send_interval(y, lo + 140, lo + 395);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "parity 1 before the restart");
+    send_commit(y, ctrl_word(1, 1, 8'h62, 3), 0, xrate_word(16, 0, 2048));
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "kept parity after the restart");
+    // three pulses a group: parities 0, 0, 0, then 1
+    for (int k = 0; k < 4; k++) begin
+      send_interval(y, lo + 110 + k, lo + 365 + k);
+      send_window(x, m0, 64, 0);
+      expect_result(x, (k < 3) ? 1 : 0, "three pulses a group");
+    end
+    // r2: the window's parity pair fails, the other pair holds
+    send_commit(3, ctrl_word(1, 0, 8'h63, 1), 0, xrate_word(16, 0, 2048));
+    send_commit(4, ctrl_word(1, 0, 8'h64, 1), 0, xrate_word(16, 0, 2048));
+    set_power(3, 0, 64'd50_000_000, far / 4 + 2000);
+    set_power(3, 1, 64'd1_000_000, far / 4 + 2000);
+    set_power(4, 0, 64'd2_000_000, far / 4 + 3000);
+    set_power(4, 1, 64'd2_000_000, far / 4 + 3000);
+    send_interval(4, lo + 20_150, lo + 20_405);
+    send_window(3, m0 + 5000, 64, 0);
+    expect_result(3, 1, "relation r2");
+    // r3: x measured in parity 1 only and y in parity 0 only
+    send_commit(5, ctrl_word(1, 0, 8'h65, 1), 0, xrate_word(16, 0, 2048));
+    send_commit(6, ctrl_word(1, 0, 8'h66, 1), 0, xrate_word(16, 0, 2048));
+    set_power(5, 1, 64'd1_000_000, far / 4 + 4000);
+    send_power(6, 64'd2_000_000);
+    send_interval(6, lo + 40_150, lo + 40_405);
+    send_window(5, m0 + 10_000, 64, 0);
+    expect_result(5, 1, "relation r3");
+    // cancel amplitude of the other parity while the pulse's parity has none, then its own
+    set_glb(0, 1);
+    send_commit(7, ctrl_word(1, 0, 8'h67, 1), 0, xrate_word(16, 1, 2048));
+    send_commit(8, ctrl_word(1, 0, 8'h68, 1), 0, xrate_word(16, 0, 2048));
+    set_power(7, 0, 64'd1_000_000, far / 4 + 5000);
+    parts = '{3000, -2000, 1500, 700};
+    send_amp(8, parts);
+    send_interval(8, lo + 60_000 + 9000, lo + 60_000 + 9255);
+    send_interval(8, lo + 60_150, lo + 60_405);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "cancel amplitude of parity 0 for a pulse of parity 1");
+    send_window(8, far / 4 + 6000, 64, 1);
+    parts = '{-2500, 1800, -900, 400};
+    send_amp(8, parts);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "cancel amplitude of the pulse's parity");
+  endtask
+
+  // Drive a burst back to back with an amplitude beat of slot `slot` accepted `k` cycles after the
+  // handshake of jobs[anchor]. The model takes the beat after the first `ahead` jobs of the burst, the
+  // order that the decision timing gives for that cycle.
+  task automatic burst_with_beat(bg_job_t jobs[$], int anchor, int k, int slot, longint power,
+                                 int ahead);
+    int parts[4];
+    int e_re = $urandom_range(65534) - 32767;
+    int e_im = $urandom_range(65534) - 32767;
+    int last = anchor + k;
+    power_parts(power, parts);
+    foreach (jobs[i]) begin
+      if (i == ahead) model_amp(slot, parts, e_re, e_im);
+      last_decided = model_job(jobs[i]);
+      expected.push_back(last_decided);
+    end
+    if (ahead >= jobs.size()) model_amp(slot, parts, e_re, e_im);
+    if (jobs.size() > last) last = jobs.size() - 1;
+    for (int n = 0; n <= last; n++) begin
+      job_in_valid = (n < jobs.size());
+      if (n < jobs.size()) job_in = jobs[n];
+      amp_valid = (n == anchor + k);
+      amp.slot = BG_SLOT_W'(slot);
+      amp.amp0.re = 16'(parts[0]);
+      amp.amp0.im = 16'(parts[1]);
+      amp.amp1.re = 16'(parts[2]);
+      amp.amp1.im = 16'(parts[3]);
+      amp.amp2.re = 16'(e_re);
+      amp.amp2.im = 16'(e_im);
+      @(posedge clk);
+      if ((job_in_valid && !job_in_ready) || (amp_valid && !amp_ready)) begin
+        $error("%s: burst held back in cycle %0d", NAME, n);
+        errors++;
+      end
+      @(negedge clk);
+    end
+    job_in_valid = 0;
+    amp_valid = 0;
+    idle(12);
+  endtask
+
+  // Beats against tokens and a window's pending update, each judged by a later window of x
+  task automatic run_pending();
+    int x = 1;
+    int y = 2;
+    int unsigned m0 = 32'd100_000 / 4;
+    int unsigned lo = (m0 << 2) - FeDelay;
+    longint weak_power = 64'd6_000_000;
+    set_glb(0, 0);
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(y, ctrl_word(1, 0, 8'h72, 1), 0, xrate_word(48, 0, 2048));
+    send_power(y, 64'd140_000_000);
+    // intervals far from x's windows for the gate stream, then the one that x's windows overlap
+    for (int k = 1; k <= 4; k++) send_interval(y, lo - 10_000 * k, lo - 10_000 * k + 255);
+    send_interval(y, lo + 150, lo + 405);
+    // plain token: a beat six or seven cycles after it takes the pending set, eight does not
+    for (int k = 6; k <= 8; k++) begin
+      send_jobs('{token_job(x, 1)});
+      send_window(x, m0, 64, 0);
+      burst_with_beat('{token_job(x, 0)}, 0, k, x, weak_power, (k <= 7) ? 0 : 1);
+      send_window(x, m0, 64, 0);
+      expect_result(x, (k <= 7) ? 1 : 0, $sformatf("beat %0d cycles after a plain token", k));
+    end
+    // start token at RATIO 16: a beat six cycles after it is cleared, seven or eight are kept
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(16, 0, 2048));
+    for (int k = 6; k <= 8; k++) begin
+      burst_with_beat('{token_job(x, 1)}, 0, k, x, weak_power, (k <= 6) ? 0 : 1);
+      send_window(x, m0, 64, 0);
+      expect_result(x, (k <= 6) ? 0 : 1, $sformatf("beat %0d cycles after a start token", k));
+    end
+    // a window's pending update: a beat eight cycles after the window takes its slots and parity
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
+    for (int k = 7; k <= 8; k++) begin
+      send_jobs('{token_job(x, 1)});
+      burst_with_beat('{window_job(x, m0, 64, 1)}, 0, k, x, weak_power, (k <= 7) ? 0 : 1);
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64, 1);
+      expect_result(x, (k <= 7) ? 0 : 1, $sformatf("beat %0d cycles after a window", k));
+    end
+    // window, token and beat in one cycle: ahead of a plain token, behind a start token
+    for (int start = 0; start <= 1; start++) begin
+      send_jobs('{token_job(x, 1)});
+      burst_with_beat('{window_job(x, m0, 64, 1), token_job(x, start)}, 1, 7, x, weak_power,
+                      start ? 2 : 1);
+      send_window(x, m0, 64, 1);
+      expect_result(x, start ? 0 : 1, start ? "window, start token and beat together"
+                    : "window, token and beat together");
+    end
+    // the pending parity outlives a token: x strong in parity 0, a parity 1 window, a token, then
+    // the beat lands in parity 1
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(16, 0, 2048));
+    send_jobs('{token_job(x, 1)});
+    send_window(x, m0 + 4000, 64, 0);
+    send_power(x, 64'd400_000_000);
+    send_window(x, m0, 64, 1);
+    expect_result(x, 0, "parity 1 window against x's parity 0 power");
+    send_jobs('{token_job(x, 0)});
+    send_power(x, weak_power);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "beat after a token kept the window's parity");
+    // a token between a cancelled window and its beat: the beat is a measured one with nothing held
+    set_glb(0, 1);
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048));
+    send_jobs('{token_job(x, 1)});
+    send_window(x, m0, 64, 0);
+    send_power(x, weak_power);
+    send_jobs('{token_job(x, 0)});
+    send_window(x, m0, 64, 0);
+    expect_result(x, 2, "held pair cancelled");
+    send_jobs('{token_job(x, 0)});
+    send_power(x, weak_power / 4);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "token emptied the cancel flag");
+  endtask
+
   // Ratio and guard boundaries, one window at a time
   task automatic run_ratio();
     int parts [4];
@@ -1177,6 +1547,27 @@ module tb_xrate #(
       send_interval(y, 4000 + $urandom_range(400), 4300 + $urandom_range(200));
       send_window(x, 1000, $urandom_range(64));
     end
+    // equality through r2: the window's own pair fails, the powers of the other parities tie
+    set_glb(0, 0);
+    send_commit(5, ctrl_word(1, 0, 5, 1), 0, xrate_word(16, 0, 0));
+    send_commit(6, ctrl_word(1, 0, 6, 1), 0, xrate_word(16, 0, 0));
+    set_power(5, 0, 64'd1_000_000, 32'd500_000);
+    set_power(5, 1, 64'd256, 32'd500_000);
+    set_power(6, 0, 64'd1, 32'd510_000);
+    set_power(6, 1, 64'd256, 32'd510_000);
+    send_interval(6, 32'd400_000, 32'd400_255);
+    send_window(5, 32'd100_000, 64, 0);
+    set_power(6, 1, 64'd257, 32'd510_000);
+    send_window(5, 32'd100_000, 64, 0);
+    // equality through r3: x measured in parity 1 only, y in parity 0 only
+    send_commit(7, ctrl_word(1, 0, 7, 1), 0, xrate_word(16, 0, 0));
+    send_commit(8, ctrl_word(1, 0, 8, 1), 0, xrate_word(16, 0, 0));
+    set_power(7, 1, 64'd256, 32'd520_000);
+    send_power(8, 64'd256);
+    send_interval(8, 32'd600_000, 32'd600_255);
+    send_window(7, 32'd150_000, 64, 0);
+    send_power(8, 64'd257);
+    send_window(7, 32'd150_000, 64, 0);
   endtask
 
   // Second interferer, both pulses of one station, single source cancelled
@@ -1477,6 +1868,10 @@ module tb_xrate #(
       "reset":   run_reset();
       "hold":    run_hold();
       "token":   run_token();
+      "flip":    run_flip();
+      "limit":   run_limit();
+      "parity":  run_parity();
+      "pending": run_pending();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -1534,7 +1929,45 @@ module tb_xrate #(
           errors++;
         end
       end
-      "random", "reset", "burst", "ratio": begin
+      "flip": begin
+        if (settled_checked != 78 || seen_r2 < 10 || seen_unmeasured < 5
+            || (CancelBuilt && seen_cancel < 20)) begin
+          $error("%s: scenario too weak: settled %0d r2 %0d unmeasured %0d cancel %0d", NAME,
+                 settled_checked, seen_r2, seen_unmeasured, seen_cancel);
+          errors++;
+        end
+      end
+      "limit": begin
+        if (settled_checked != 56 || (CancelBuilt && (seen_own_limit < 20 || seen_own_refused != 2
+            || seen_not_above != 2 || seen_plain_limit < 4 || seen_alone_refuses < 15))) begin
+          $error("%s: scenario too weak: settled %0d own %0d refused %0d not above %0d plain %0d alone %0d",
+                 NAME, settled_checked, seen_own_limit, seen_own_refused, seen_not_above,
+                 seen_plain_limit, seen_alone_refuses);
+          errors++;
+        end
+      end
+      "parity": begin
+        if (settled_checked != 15 || seen_latest < 4 || seen_r2 < 1 || seen_r3 < 2
+            || (CancelBuilt && seen_camp_other != 1)) begin
+          $error("%s: scenario too weak: checked %0d latest %0d r2 %0d r3 %0d other parity %0d",
+                 NAME, settled_checked, seen_latest, seen_r2, seen_r3, seen_camp_other);
+          errors++;
+        end
+      end
+      "pending": begin
+        if (settled_checked != 14) begin
+          $error("%s: scenario too weak: checked %0d", NAME, settled_checked);
+          errors++;
+        end
+      end
+      "ratio": begin
+        if (seen_blank < 10 || seen_r2 < 1 || seen_r3 < 1) begin
+          $error("%s: scenario too weak: blank %0d r2 %0d r3 %0d", NAME, seen_blank, seen_r2,
+                 seen_r3);
+          errors++;
+        end
+      end
+      "random", "reset", "burst": begin
         if (seen_blank < 10 || (CancelBuilt && seen_cancel < 10 && (TEST == "random" || TEST == "reset"))) begin
           $error("%s: scenario too weak: blank %0d cancel %0d", NAME, seen_blank, seen_cancel);
           errors++;
@@ -1569,6 +2002,10 @@ module tb_xrate #(
         NAME, checked, seen_blank, seen_cancel, seen_cancel_e, seen_multi, seen_r6, seen_clear,
         seen_limit, seen_missed, seen_held, seen_unmeasured, settled_checked, gates_checked,
         gates_powered, gates_skipped);
+    $display(
+        "%s: relations r2 %0d r3 %0d, own limit %0d (refused %0d, not above %0d, cancelled power alone refuses %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
+        NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused, seen_not_above,
+        seen_alone_refuses, seen_plain_limit, seen_camp_other, seen_latest);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
     $finish;

@@ -12,3 +12,7 @@ dv/xrate/tb_xrate_random_seed2.sv
 dv/xrate/tb_xrate_dense.sv
 dv/xrate/tb_xrate_hold.sv
 dv/xrate/tb_xrate_token.sv
+dv/xrate/tb_xrate_flip.sv
+dv/xrate/tb_xrate_limit.sv
+dv/xrate/tb_xrate_parity.sv
+dv/xrate/tb_xrate_pending.sv
