@@ -255,11 +255,20 @@ canceller in the feed and a cancel request on every window, the same as
 without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
-We keep ``RATIO^2`` and ``RATIO_CANCEL^2`` per slot so that the own products
-of stage 1 are each one byte or seven bits wide, and split the square and the
-80-bit product of the own-power limit over stages 7 and 8, because a product
-of that width in one stage would set the clock. Most of the registers hold
-the tables and the twelve-entry payload FIFO.
+Synthesis of the unit alone at the ASAP7 slow corner (``make synth
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 166,985 cells, 37,991
+of them registers, and meets the 3,125 ps clock with 17 ps to spare by the
+synthesis estimate, which trades spare time for area (a build for speed would
+have about 900 ps). The latest path is stage 7's product of
+``RATIO_CANCEL^2 * V`` with one byte of ``Uy``. We keep ``RATIO^2`` and
+``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
+byte or seven bits wide, and split the square and the 80-bit product of the
+own-power limit over stages 7 and 8, because a product of that width in one
+stage would set the clock. Most of the registers hold the tables (472 bits a
+slot, 15,104 for 32 slots, of which 6,144 are the cancel amplitudes of both
+parities), the 8,192 bits of the four intervals per slot and the twelve-entry
+payload FIFO (5,064 bits, kept as two halves because synthesis limits the
+size of one inferred memory).
 
 Four intervals per slot are enough because a slot's fourth interval after a
 pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
