@@ -196,7 +196,8 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
-       ``EN``, ``U_qy(y)``, ``A_py(y)`` and both ``C_q(y)``; ``CANCEL_EN``;
+       ``EN``, ``U_qy(y)``, ``A_py(y)`` and the cancel amplitude that it
+       picks; ``CANCEL_EN``;
        ``d = Uy - Ux``; the limit ``64 * Uy <= RATIO_CANCEL^2 * Ux``; whether
        the own-power limit applies; tap-0 sample of the source
    * - 7
@@ -229,7 +230,7 @@ stage 6), so the clear is exact in job order. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
 stage ahead of it, which updates the pending state in the same cycle, so
 that window's slots and cancel flag are dropped while ``Wq`` takes its
-parity. An amplitude beat of the slot written in the token's cycle is taken
+parity, except behind a start token, which clears ``Wq`` as well. An amplitude beat of the slot written in the token's cycle is taken
 as ahead of a plain token, so it takes the pending state before the
 emptying, and as behind a start token, so it lands in the cleared tables as
 a measured amplitude of parity 0 with an empty held set. The other inputs
