@@ -1496,7 +1496,7 @@ the group's last pulse. The next token falls due at ``G(k+1)``, which is
 ``GRI - (N - 1) * SPACING + TRACK_PT`` samples after that pulse's tap 0, so
 at least 2,000 by the commit rule, less the group's correction of ``G`` (the
 loop's step, the rate trim and ``10 * cycle_shift``). The window passes
-``bg_xrate`` at most about 4,700 cycles after it falls due (below), its
+``bg_xrate`` at most about 4,650 cycles after it falls due (below), its
 result leaves the correlator within about 3,700 cycles more (twelve jobs held
 in ``bg_xrate``, the correlator's head and running window, and a 300-cycle
 stall), and tracking sends the amplitude ahead of the group's result, within
@@ -1711,7 +1711,7 @@ not by one accepted earlier.
        sees the pulse when it passes ``bg_xrate`` within 200 samples after it
        falls due. At legal settings a window passes ``bg_xrate`` at most
        5,420 cycles after it falls due (scheduler section), under 170 samples
-       at ``DIV`` 32, and about 4,700 cycles or 147 samples with the E channel
+       at ``DIV`` 32, and about 4,650 cycles or 145 samples with the E channel
        (cross-rate section), so every overlapping pulse is decided. After a
        pause of ``CTRL.SCHED_EN`` a window is lost when the scheduler takes
        it more than 16 samples after it falls due, or before every slot has
