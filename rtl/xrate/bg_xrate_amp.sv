@@ -1,10 +1,9 @@
-// Per-slot amplitude tables. Each amplitude beat from tracking is turned into a power (loops 0 and
-// 1 only) and a per-channel cancel amplitude (the tracked amplitude times the slot's cancel gain),
-// written two cycles after the beat into the entry of the group parity that the slot's last
-// unblanked window had. A beat whose group carried a cancel request sets the cancelled power and
-// its source, any other sets the measured power and the held set. The decision reports every
-// window it lets through, and those reports gather in pending state until the slot's next beat
-// takes them; every token empties the pending set, and a start token clears the whole entry.
+// Per-slot amplitude tables, kept per group parity. Each beat from tracking gives a power over loops
+// 0 and 1 and a per-channel cancel amplitude, written two cycles later into the parity of the
+// slot's last unblanked window. A group with a cancelled window sets the cancelled power and its
+// source, any other group the measured power and the held set. The windows that the decision lets
+// through gather in pending state until the slot's next beat, every token empties it, and a start
+// token clears the whole slot.
 module bg_xrate_amp #(
     parameter  bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             amp_t  = bg_pkg::bg_amp_t,

@@ -1,11 +1,10 @@
-// Blanking and cancel decision for the job stream. A window is compared against the KEEP stored
-// intervals of every slot at once. For an overlapping slot of another station we pair the two
-// slots' measured powers of matching group parities, so that both were measured with the pulses
-// in the same relation, and the slot is an interferer when its power exceeds the window's own
-// times the squared ratio (capped at 1.0 against a held station). One interferer is cancelled when
-// the canceller may be used and the source is within the cancel limit, which for a held pair
-// already cancelled uses the cancelled power against the difference of the measured ones. Jobs
-// wait in a FIFO while their decision runs alongside in ten stages.
+// Blanking and cancel decision for the job stream, in ten stages beside a payload FIFO. A window is
+// compared against the stored intervals of every slot at once, and an overlapping slot of another
+// station is an interferer when its measured power exceeds the window's own times the squared
+// ratio, the two taken from group parities in which the pulses stood in the same relation. A single
+// interferer is cancelled when the canceller may be used and the source is within the cancel limit,
+// which for a held pair already cancelled weighs the cancelled power against the difference of the
+// measured ones. Any other outcome with interferers blanks the window.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t        = bg_pkg::bg_job_t,
