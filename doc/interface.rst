@@ -1373,13 +1373,21 @@ when both of these hold:
   ``(hi - f) mod 2^32`` are both below 2^31.
 
 Every stored interval keeps the group parity it was sent in, next to its code
-bit (below). The test against ``y`` uses the measured powers ``U_q`` of both
-slots (section "Held stations"), each 0 until its slot has one. A window of
-``x`` has the parity ``p`` of its group, and ``py`` is the parity of the most
+bit (below). The test against ``y`` uses the measured powers ``U_q`` and the
+held sets ``H_q`` of both slots (section "Held stations"). A window of ``x``
+has the parity ``p`` of its group, and ``py`` is the parity of the most
 recent of ``y``'s stored intervals that overlap the window. A *relation*
-pairs a parity ``qx`` of ``x`` with a parity ``qy`` of ``y``, and it is
-complete when ``U_qx(x)`` and ``U_qy(y)`` are both above 0. The test takes
-the relations in this order:
+pairs a parity ``qx`` of ``x`` with a parity ``qy`` of ``y``. It is
+*complete* when ``U_qx(x)`` and ``U_qy(y)`` are both above 0 and the two held
+sets agree in one of two ways:
+
+- the relation is *held* when ``y`` is in ``H_qx(x)`` and ``x`` is in
+  ``H_qy(y)``;
+- it is *clean* when ``y`` is not in ``H_qx(x)`` and ``x`` is not in
+  ``H_qy(y)``.
+
+A relation in which exactly one of the two held sets names the other slot is
+not complete. The test takes the relations in this order:
 
 .. list-table::
    :header-rows: 1
@@ -1395,19 +1403,21 @@ the relations in this order:
      - ``(1 - p, 1 - py)``
      - when complete
    * - r3
-     - the parity of ``x`` and the parity of ``y`` whose ``U`` is above 0
-     - only when neither r1 nor r2 is complete
+     - ``qx`` is 0 when ``U_0(x)`` is above 0 and 1 otherwise, ``qy`` the
+       same from ``U_0(y)``
+     - only when neither r1 nor r2 is complete, and then when complete
 
-A relation holds when
+A complete relation holds when
 
 ``256 * U_qy(y) > R^2 * U_qx(x)``,
 
-where ``R`` is ``RATIO(x)`` (``XRATE[7:0]``), or ``min(RATIO(x), 16)`` when
-``y`` is in ``H_qx(x)``. An overlapping interval is an *interferer* of the
-window when r1 or r2 holds, or r3 holds where it is used. The first of r1,
-r2 and r3 that holds is the interferer's relation, which the cancel limit
-uses. Where neither r1 nor r2 is complete and ``y`` has no ``U`` above 0,
-``y`` is not an interferer. The powers are
+where ``R`` is ``min(RATIO(x), 16)`` for a held relation and ``RATIO(x)``
+(``XRATE[7:0]``) for a clean one. An overlapping interval is an
+*interferer* of the window when r1 or r2 holds, or r3 holds where it is
+used, so ``y`` is not an interferer when none of the three is complete. The
+*interferer's relation*, which the cancel limit and the cancel amplitude
+use, is the first of r1, r2 and r3 that holds and is held, or the first that
+holds when none of those that hold is held. The powers are
 ``re0^2 + im0^2 + re1^2 + im1^2`` of an amplitude beat (``amp_o`` of the
 tracking section). The E channel's amplitude takes no part in them, so the
 E channel never changes a blanking decision. Both pulses of one station can
@@ -1418,10 +1428,10 @@ parities of two slots keep their alignment, so the sign and carrier phase
 between the two pulses in a group depend only on the two parities. r1
 compares the window's own parity with the parity of ``y``'s overlapping pulse,
 r2 the other two parities, and each pairs powers measured with the pulses in
-one and the same relation. With ``RATIO`` 48 (3.0) a pulse is blanked when
-the other station is more than three times stronger in RMS over both loops,
-and, when the window's power may hold the other station's pulse, as soon as
-the other station is the stronger one.
+one and the same relation. With ``RATIO`` 48 (3.0) a pulse is blanked when,
+in a clean relation, the other station is more than three times stronger in
+RMS over both loops, and, in a held relation, as soon as the other station
+is the stronger one.
 
 Held stations
 ~~~~~~~~~~~~~
@@ -1453,6 +1463,8 @@ All are 0 or empty after reset and after the slot's start token.
        parity ``q``, cancelled or not
    * - ``A_q(s)``
      - 1 once an amplitude of parity ``q`` has arrived
+   * - ``L(s)``
+     - parity of the last amplitude of ``s``
    * - ``P(s)``
      - power of the last amplitude of ``s`` of either parity, which only the
        gate of ``bg_null`` uses (nulling section)
@@ -1480,7 +1492,7 @@ unit gathers what those windows leave behind in pending state:
      - ``Wk`` as ``W``
 
 An amplitude beat of ``s`` with power ``u`` is of parity ``q = Wq(s)``. It
-sets ``P(s) = u``, forms ``C_q(s)`` by the gain rule (below) and sets
+sets ``P(s) = u`` and ``L(s) = q``, forms ``C_q(s)`` by the gain rule (below) and sets
 ``A_q(s)``. When ``Wk(s)`` is 1 it sets ``V_q(s) = u`` and ``S_q(s) =
 Ws(s)`` and leaves ``U_q`` and ``H_q`` as they are, and otherwise it sets
 ``U_q(s) = u``, ``H_q(s) = W(s)`` and ``V_q(s) = 0``. It then empties
@@ -1524,32 +1536,41 @@ the offset between the two pulses, relative to its peak, with
 one relation ``U(y) - U(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. This
 gives the rule these properties and limits:
 
-- For stations on one GRI the compared powers come from groups in which the
-  two pulses stood in the same relation, so the order of the two powers is
-  the order of the stations whatever the codes. For slots on different GRIs
-  the relation changes from group to group and the rule is approximate.
-- Between held stations ``RATIO`` above 16 acts as 16: a window of ``x`` is
+- For stations on one GRI the powers of a complete relation come from groups
+  in which the two pulses stood in the same relation, so in a held relation
+  the order of the two powers is the order of the stations whatever the
+  codes. This holds for two stations per window. A third pulse in both
+  windows adds cross terms that differ between the two powers and breaks
+  it. For slots on different GRIs the relation changes from group to group
+  and the rule is approximate.
+- In a held relation ``RATIO`` above 16 acts as 16: a window of ``x`` is
   blanked or cancelled against ``y`` as soon as ``U_qy(y) > U_qx(x)``,
   however high ``RATIO(x)`` is set, because the powers give the order of the
-  stations but not their ratio. ``RATIO`` keeps its meaning for a slot whose
-  power came from windows free of the other station, since ``y`` is then not
-  in ``H_qx(x)``.
+  stations but not their ratio. ``RATIO`` below 16 applies in a held
+  relation as it is, so there a weaker station's pulse can blank the
+  stronger station's window. ``RATIO`` keeps its meaning, blank when the
+  other station exceeds ``RATIO / 16`` of the own amplitude, in a clean
+  relation, whose powers both came from windows free of the other station.
+- A relation in which only one slot's held set names the other pairs a
+  power that holds the other pulse with one measured before the other
+  station was tracked, or while its pulse was clear of the window, so the
+  two are not of one relation and are never compared.
 - A window of a slot without a measured power (``U_0`` and ``U_1`` both 0)
   is neither blanked nor cancelled, because the unit can't tell which of two
   overlapping stations is the stronger before both are measured. A slot's
   first group after its start token therefore passes unblanked, and so does
   every later group until one sends an uncancelled amplitude. Its first loop
   update, amplitude and group record can hold a stronger station's pulse.
-  The overlapping slots join ``W`` as usual, so from the next group on the
-  held limit applies.
+  The overlapping slots join ``W`` as usual, so the next groups of both
+  slots form held relations.
 
 As an example, take slot ``x`` with ``RATIO`` 48 (3.0, so 9 in power) and a
 slot ``y`` of another station whose next pulse overlaps a window of ``x``,
-with ``U_qy(y) = 2 U_qx(x)`` in relation r1. If the windows of the group that
-set ``U_qx(x)`` overlapped ``y``, ``y`` is in ``H_qx(x)``, ``R`` is 16, and
-``256 U_qy(y) > 256 U_qx(x)`` makes ``y`` an interferer. If they were free
-of ``y``, ``H_qx(x)`` is empty and ``y`` is an interferer only once
-``U_qy(y) > 9 U_qx(x)``.
+with ``U_qy(y) = 2 U_qx(x)`` in relation r1. If the windows of the groups
+that set ``U_qx(x)`` and ``U_qy(y)`` each held the other pulse, the relation
+is held, ``R`` is 16, and ``256 U_qy(y) > 256 U_qx(x)`` makes ``y`` an
+interferer. If both were free of the other pulse, the relation is clean and
+``y`` is an interferer only once ``U_qy(y) > 9 U_qx(x)``.
 
 Outcome
 ~~~~~~~
@@ -1581,20 +1602,21 @@ pulse.
 
 The cancel limit takes the interferer's relation ``(qx, qy)``, with
 ``Ux = U_qx(x)`` and ``Uy = U_qy(y)``. ``y`` is within the limit when
-``RATIO_CANCEL(x)`` (``XRATE[15:9]``, in 2^-3) is 0, or else by the first row
-of this table that applies:
+``RATIO_CANCEL(x)`` (``XRATE[15:9]``, in 2^-3) is 0, or else as this table
+gives:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - case
+   * - interferer's relation
      - within the limit when
-   * - own-power limit: ``V_qx(x) > 0``, ``S_qx(x) = y`` and ``y`` in
-       ``H_qx(x)``
+   * - held, with ``V_qx(x) > 0`` and ``S_qx(x) = y`` (own-power limit)
      - ``Uy <= Ux``, or
        ``64 * (Uy - Ux)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Uy``
-   * - any other
+   * - held, any other
+     - always
+   * - clean
      - ``64 * Uy <= RATIO_CANCEL(x)^2 * Ux``
 
 Both sides are exact integers. ``(Uy - Ux)^2`` has 66 bits and the product
@@ -1606,10 +1628,14 @@ and the subtraction takes that part of ``x`` as well, so
 ``(1 - |rho|^2)`` factors cancel. For an amplitude ratio ``Q`` of ``y`` to
 ``x`` the own-power limit takes ``(Q^2 - 1)^2 / Q^2`` in place of ``Q^2``,
 within about ``1 +- 2 |rho| / Q``, because the power of ``y`` holds
-``rho a(x)``. The first cancel decision of a held pair, before a cancelled
-power of that parity exists, is taken against ``Ux``, which holds
-``rho a(y)`` and so passes the limit. A cancelled power is used nowhere
-else. The cancel request is:
+``rho a(x)``. A held relation without a cancelled power of ``x`` against
+``y`` in that parity is within the limit, because ``Ux`` holds ``rho a(y)``
+and says nothing about the stations' ratio. The window is then cancelled,
+its amplitude writes ``V_qx(x)``, and the own-power limit decides from then
+on. A cancelled power is used nowhere else. A cancelled power that noise
+has put below its station's true share can keep ``x`` blanked under the
+own-power limit until the source's power changes, because a blanked group
+sends no amplitude and ``V_qx(x)`` stays as it is. The cancel request is:
 
 .. list-table::
    :header-rows: 1
@@ -1626,8 +1652,9 @@ else. The cancel request is:
        window sample that holds tap 0 of ``y``'s template
    * - ``amp0``, ``amp1``, ``amp2``
      - the cancel amplitude ``C_c(y)`` of loop 0, loop 1 and the E channel
-       (``amp2`` is 0 without the E channel), with ``c = py`` when
-       ``A_py(y)`` is 1 and ``c = 1 - py`` otherwise
+       (``amp2`` is 0 without the E channel). For a held relation ``c`` is
+       ``py`` when ``A_py(y)`` is 1 and ``1 - py`` otherwise, and for a
+       clean relation ``c = L(y)``, the parity of ``y``'s last amplitude
 
 The code bit of an interval is bit ``n`` of ``CODE_A`` (parity 0) or
 ``CODE_B`` (parity 1) of slot ``y`` when the interval arrives. The pulse
@@ -1659,25 +1686,30 @@ cancelled slot's 64 stored taps, whatever the window's own tap count:
   part, with ``C`` the amplitude of the beat's channel;
 - otherwise the sample is unchanged.
 
-The reconstruction uses the source's last amplitude of the interfering
-pulse's parity, which is two groups old while the source sends an amplitude
-every group, at the source's whole 250 kHz sample. Software writes the source
-slot's template as the received pulse shape (the standard pulse as it leaves
-the front end), which also serves the source's own correlation. For a
-standard pulse whose carrier phase repeats from group to group (a GRI that is
-a multiple of 10 samples and a stable clock), the grid placement leaves on
-average 2 % and at most 4 % of the source's correlation peak in the weak
-slot's correlation. A carrier phase that moves by ``a`` between the group of
-the amplitude and the group of the pulse adds a residual of ``2 sin(a / 2)``
-of that peak (6 % for 3.6 degrees, 23.5 % for a GRI of 23,130.1875 samples,
-whose carrier moves 13.5 degrees in two groups), and a spacing that is not a
-multiple of 10 samples leaves the carrier of single pulses off the mean in
-the same way. The residual in the weak window is that fraction times the
-amplitude ratio, so ``RATIO_CANCEL`` should be set near ``4 / r`` (in 2^-3)
-for a residual fraction ``r``, which blanks where the residual would exceed
-half the weak pulse: 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and
-17 (2.1) for 23.5 %. The canceller adds 5 cycles to every window and does not change the
-correlator's rate of one window per 160 cycles, or 240 with the E channel.
+The reconstruction is placed at the source's whole 250 kHz sample. In a
+clean relation it uses the source's last amplitude, which is one group old
+while the source sends an amplitude every group. In a held relation it uses
+the source's last amplitude of the interfering pulse's parity, two groups
+old, so that the share of ``x`` that this amplitude holds is taken in the
+same relation in every group. Software writes the source slot's template as
+the received pulse shape (the standard pulse as it leaves the front end),
+which also serves the source's own correlation. For a standard pulse whose
+carrier phase repeats from group to group (a GRI that is a multiple of 10
+samples and a stable clock), the grid placement leaves on average 2 % and at
+most 4 % of the source's correlation peak in the weak slot's correlation. A
+carrier phase that moves by ``a`` from group to group adds a residual of
+``2 sin(a / 2)`` of that peak in a clean relation (6 % for 3.6 degrees,
+11.8 % for a GRI of 23,130.1875 samples, whose carrier moves 6.75 degrees a
+group) and ``2 sin(a)`` in a held relation (23.5 % for that GRI), and a
+spacing that is not a multiple of 10 samples leaves the carrier of single
+pulses off the mean in the same way. The residual in the weak window is that
+fraction times the amplitude ratio, so ``RATIO_CANCEL`` should be set near
+``4 / r`` (in 2^-3) for a residual fraction ``r``, which blanks where the
+residual would exceed half the weak pulse. For a clean relation that gives
+100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34 (4.2) for 11.8 %,
+and for a held relation at 23.5 % it gives 17 (2.1). The canceller adds 5
+cycles to every window and does not change the correlator's rate of one
+window per 160 cycles, or 240 with the E channel.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -1742,7 +1774,7 @@ not by one accepted earlier.
        after it
    * - start token of a slot
      - in addition, every table of that slot (``U``, ``H``, ``V``, ``S``,
-       ``C``, ``A``, ``P`` and ``Wq``) becomes 0 or empty for every job
+       ``C``, ``A``, ``L``, ``P`` and ``Wq``) becomes 0 or empty for every job
        behind the token. An amplitude beat of the slot accepted seven cycles
        after the token's handshake counts as behind it
    * - stored interval far in the past
