@@ -161,6 +161,7 @@ module bg_xrate #(
   logic [Slots-1:0][Parity-1:0][BG_POWER_W-1:0] cancelled;
   logic [Slots-1:0][Parity-1:0][BG_SLOT_W-1:0] source;
   logic [Slots-1:0][Parity-1:0] arrived;
+  logic [Slots-1:0] latest;
   bg_cplx16_t [Slots-1:0][Parity-1:0][BG_CHANS-1:0] cancel_amp;
   logic token;
   logic token_start;
@@ -198,6 +199,7 @@ module bg_xrate #(
       .cancelled_o  (cancelled),
       .source_o     (source),
       .arrived_o    (arrived),
+      .latest_o     (latest),
       .cancel_amp_o (cancel_amp)
   );
 
@@ -237,6 +239,7 @@ module bg_xrate #(
       .cancelled_i   (cancelled),
       .source_i      (source),
       .arrived_i     (arrived),
+      .latest_i      (latest),
       .cancel_amp_i  (cancel_amp),
       .token_o       (token),
       .token_start_o (token_start),

@@ -1,7 +1,8 @@
 // Per-slot amplitude tables, kept per group parity. Each beat from tracking gives a power over loops
 // 0 and 1 and a per-channel cancel amplitude, written two cycles later into the parity of the
 // slot's last unblanked window. A group with a cancelled window sets the cancelled power and its
-// source, any other group the measured power and the held set. The windows that the decision lets
+// source, any other group the measured power and the held set, and every beat leaves its parity
+// as the slot's latest. The windows that the decision lets
 // through gather in pending state until the slot's next beat, every token empties it, and a start
 // token clears the whole slot.
 module bg_xrate_amp #(
@@ -36,6 +37,7 @@ module bg_xrate_amp #(
     output logic               [Slots-1:0][Parity-1:0][PowerW-1:0] cancelled_o,
     output logic               [Slots-1:0][Parity-1:0][ SlotW-1:0] source_o,
     output logic               [Slots-1:0][Parity-1:0]             arrived_o,
+    output logic               [Slots-1:0]                         latest_o,
     output bg_pkg::bg_cplx16_t [Slots-1:0][Parity-1:0][ Chans-1:0] cancel_amp_o
 );
 
@@ -148,6 +150,7 @@ module bg_xrate_amp #(
       cancelled_o      <= '0;
       source_o         <= '0;
       arrived_o        <= '0;
+      latest_o         <= '0;
       cancel_amp_o     <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
@@ -179,6 +182,7 @@ module bg_xrate_amp #(
           cancelled_o[s]  <= '0;
           source_o[s]     <= '0;
           arrived_o[s]    <= '0;
+          latest_o[s]     <= 1'b0;
           cancel_amp_o[s] <= '0;
         end
 
@@ -186,6 +190,7 @@ module bg_xrate_amp #(
         if (beat) begin
           if (CFG.e_en) power_o[s] <= power;
           arrived_o[s][parity]    <= 1'b1;
+          latest_o[s]             <= parity;
           cancel_amp_o[s][parity] <= camp;
           if (cancel) begin
             cancelled_o[s][parity] <= power;

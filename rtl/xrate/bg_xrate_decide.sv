@@ -1,10 +1,11 @@
 // Blanking and cancel decision for the job stream, in ten stages beside a payload FIFO. A window is
 // compared against the stored intervals of every slot at once, and an overlapping slot of another
 // station is an interferer when its measured power exceeds the window's own times the squared
-// ratio, the two taken from group parities in which the pulses stood in the same relation. A single
-// interferer is cancelled when the canceller may be used and the source is within the cancel limit,
-// which for a held pair already cancelled weighs the cancelled power against the difference of the
-// measured ones. Any other outcome with interferers blanks the window.
+// ratio, the two taken from group parities in which the pulses stood in the same relation and whose
+// held sets agree (each names the other, or neither does). A single interferer is cancelled when the
+// canceller may be used and the source is within the cancel limit, which for a held relation weighs
+// the cancelled power against the difference of the measured ones. Any other outcome with
+// interferers blanks the window.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t        = bg_pkg::bg_job_t,
@@ -52,6 +53,7 @@ module bg_xrate_decide #(
     input logic [Slots-1:0][Parity-1:0][PowerW-1:0] cancelled_i,
     input logic [Slots-1:0][Parity-1:0][SlotW-1:0] source_i,
     input logic [Slots-1:0][Parity-1:0] arrived_i,
+    input logic [Slots-1:0] latest_i,
     input bg_pkg::bg_cplx16_t [Slots-1:0][Parity-1:0][Chans-1:0] cancel_amp_i,
     output logic token_o,
     output logic token_start_o,
@@ -406,6 +408,7 @@ module bg_xrate_decide #(
   // Stage 3: power compares of every parity pair, and the parity of the latest overlapping pulse
   logic [Slots-1:0] s3_cleared;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_agree;
   logic [Slots-1:0][Parity-1:0] s3_powered;
   logic [Slots-1:0] s3_pulse_parity;
   logic [Slots-1:0] s3_near;
@@ -421,13 +424,17 @@ module bg_xrate_decide #(
     for (int s = 0; s < Slots; s++) begin
       for (int qy = 0; qy < Parity; qy++) begin
         logic [PowerW-1:0] other;
+        logic holds_own;
         other = s3_cleared[s] ? '0 : measured_i[s][qy];
+        holds_own = !s3_cleared[s] && held_i[s][qy][s3_slot_q];
         s3_powered[s][qy] = (other != '0);
         for (int qx = 0; qx < Parity; qx++) begin
           logic [ThrW-1:0] threshold;
+          // The cap only matters where the sets agree, and there x holding y means a held relation
           threshold = (s3_capped_q && s3_held_q[qx][s])
                       ? ThrW'({s3_measured_q[qx], PowerScale'(0)}) : s3_threshold_q[qx];
           s3_louder[s][qx][qy] = ThrW'({other, PowerScale'(0)}) > threshold;
+          s3_agree[s][qx][qy] = (s3_held_q[qx][s] == holds_own);
         end
       end
       // Oldest entry first, so that the latest overlapping one sets the parity
@@ -459,6 +466,7 @@ module bg_xrate_decide #(
   logic [Parity-1:0][LimitThrW-1:0] s4_limit_cancelled_q;
   logic [Slots-1:0][KEEP-1:0] s4_overlap_q;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder_q;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_agree_q;
   logic [Slots-1:0][Parity-1:0] s4_powered_q;
   logic [Slots-1:0] s4_pulse_parity_q;
   logic [Slots-1:0] s4_near_q;
@@ -490,18 +498,21 @@ module bg_xrate_decide #(
       s4_limit_cancelled_q <= s3_limit_cancelled_q;
       s4_overlap_q         <= s3_overlap_q;
       s4_louder_q          <= s3_louder;
+      s4_agree_q           <= s3_agree;
       s4_powered_q         <= s3_powered;
       s4_pulse_parity_q    <= s3_pulse_parity;
       s4_near_q            <= s3_near;
     end
   end
 
-  // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3
+  // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3. The
+  // interferer's relation is the first held one that holds, else the first that holds.
   logic [Parity-1:0] s4_own_powered;
   logic s4_unmeasured;
   logic [Entries-1:0] s4_interferer;
   logic [Slots-1:0] s4_own_parity;
   logic [Slots-1:0] s4_other_parity;
+  logic [Slots-1:0] s4_relation_held;
 
   always_comb begin
     for (int q = 0; q < Parity; q++) s4_own_powered[q] = (s4_measured_q[q] != '0);
@@ -516,17 +527,33 @@ module bg_xrate_decide #(
       logic holds1;
       logic holds2;
       logic holds3;
+      logic held1;
+      logic held2;
+      logic held3;
       p = s4_parity_q;
       py = s4_pulse_parity_q[s];
       qa = !s4_own_powered[0];
       qb = !s4_powered_q[s][0];
-      complete1 = s4_own_powered[p] && s4_powered_q[s][py];
-      complete2 = s4_own_powered[!p] && s4_powered_q[s][!py];
+      complete1 = s4_own_powered[p] && s4_powered_q[s][py] && s4_agree_q[s][p][py];
+      complete2 = s4_own_powered[!p] && s4_powered_q[s][!py] && s4_agree_q[s][!p][!py];
       holds1 = complete1 && s4_louder_q[s][p][py];
       holds2 = complete2 && s4_louder_q[s][!p][!py];
-      holds3 = !complete1 && !complete2 && (|s4_powered_q[s]) && s4_louder_q[s][qa][qb];
-      s4_own_parity[s] = holds1 ? p : (holds2 ? !p : qa);
-      s4_other_parity[s] = holds1 ? py : (holds2 ? !py : qb);
+      holds3 = !complete1 && !complete2 && (|s4_powered_q[s]) && s4_agree_q[s][qa][qb]
+               && s4_louder_q[s][qa][qb];
+      held1 = holds1 && s4_held_q[p][s];
+      held2 = holds2 && s4_held_q[!p][s];
+      held3 = holds3 && s4_held_q[qa][s];
+      if (held1 || (holds1 && !held2)) begin
+        s4_own_parity[s]   = p;
+        s4_other_parity[s] = py;
+      end else if (holds2) begin
+        s4_own_parity[s]   = !p;
+        s4_other_parity[s] = !py;
+      end else begin
+        s4_own_parity[s]   = qa;
+        s4_other_parity[s] = qb;
+      end
+      s4_relation_held[s] = held1 || held2 || held3;
       for (int e = 0; e < KEEP; e++) begin
         s4_interferer[KEEP*s+e] = s4_window_q && s4_overlap_q[s][e] && (holds1 || holds2 || holds3);
       end
@@ -546,12 +573,12 @@ module bg_xrate_decide #(
   logic [Parity-1:0][PowerW-1:0] s5_measured_q;
   logic [Parity-1:0] s5_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s5_source_q;
-  logic [Parity-1:0][Slots-1:0] s5_held_q;
   logic [Parity-1:0][LimitThrW-1:0] s5_limit_measured_q;
   logic [Parity-1:0][LimitThrW-1:0] s5_limit_cancelled_q;
   logic [Entries-1:0] s5_interferer_q;
   logic [Slots-1:0] s5_own_parity_q;
   logic [Slots-1:0] s5_other_parity_q;
+  logic [Slots-1:0] s5_relation_held_q;
   logic [Slots-1:0] s5_pulse_parity_q;
   logic [Slots-1:0] s5_near_q;
 
@@ -577,12 +604,12 @@ module bg_xrate_decide #(
       s5_measured_q        <= s4_measured_q;
       s5_has_cancelled_q   <= s4_has_cancelled_q;
       s5_source_q          <= s4_source_q;
-      s5_held_q            <= s4_held_q;
       s5_limit_measured_q  <= s4_limit_measured_q;
       s5_limit_cancelled_q <= s4_limit_cancelled_q;
       s5_interferer_q      <= s4_interferer;
       s5_own_parity_q      <= s4_own_parity;
       s5_other_parity_q    <= s4_other_parity;
+      s5_relation_held_q   <= s4_relation_held;
       s5_pulse_parity_q    <= s4_pulse_parity_q;
       s5_near_q            <= s4_near_q;
     end
@@ -614,7 +641,7 @@ module bg_xrate_decide #(
   assign s5_qx = |(s5_mask & s5_own_parity_q);
   assign s5_qy = |(s5_mask & s5_other_parity_q);
   assign s5_py = |(s5_mask & s5_pulse_parity_q);
-  assign s5_held = |(s5_mask & s5_held_q[s5_qx]);
+  assign s5_held = |(s5_mask & s5_relation_held_q);
   assign s5_own_limit = s5_has_cancelled_q[s5_qx] && s5_mask[s5_source_q[s5_qx]] && s5_held;
 
   logic s6_valid_q;
@@ -632,6 +659,7 @@ module bg_xrate_decide #(
   logic [EntryW-1:0] s6_select_q;
   logic s6_qy_q;
   logic s6_py_q;
+  logic s6_held_q;
   logic s6_own_limit_q;
   logic [PowerW-1:0] s6_own_q;
   logic [LimitThrW-1:0] s6_limit_measured_q;
@@ -662,6 +690,7 @@ module bg_xrate_decide #(
       s6_select_q          <= s5_select;
       s6_qy_q              <= s5_qy;
       s6_py_q              <= s5_py;
+      s6_held_q            <= s5_held;
       s6_own_limit_q       <= s5_own_limit;
       s6_own_q             <= s5_measured_q[s5_qx];
       s6_limit_measured_q  <= s5_limit_measured_q[s5_qx];
@@ -693,7 +722,9 @@ module bg_xrate_decide #(
   end
 
   assign s6_other = s6_cleared ? '0 : measured_i[s6_source][s6_qy_q];
-  assign s6_amp_parity = (arrived_i[s6_source][s6_py_q] && !s6_cleared) ? s6_py_q : !s6_py_q;
+  // A held relation takes the source's amplitude of the relation, a clean one the latest
+  assign s6_amp_parity = !s6_held_q ? latest_i[s6_source]
+                         : ((arrived_i[s6_source][s6_py_q] && !s6_cleared) ? s6_py_q : !s6_py_q);
   // Tap 0 of the source pulse on the 250 kHz grid, floor((16 first + FE_DELAY_Q4) / 64)
   assign s6_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s6_source][s6_entry][OffsetW+1:0], 4'd0})
                                + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
@@ -715,6 +746,7 @@ module bg_xrate_decide #(
   logic s7_any_q;
   logic s7_cancellable_q;
   logic s7_limit_on_q;
+  logic s7_held_q;
   logic s7_own_limit_q;
   logic s7_not_above_q;
   logic s7_plain_within_q;
@@ -747,6 +779,7 @@ module bg_xrate_decide #(
       s7_any_q             <= s6_any_q;
       s7_cancellable_q     <= s6_cancellable;
       s7_limit_on_q        <= s6_limit_on_q;
+      s7_held_q            <= s6_held_q;
       s7_own_limit_q       <= s6_own_limit_q;
       s7_not_above_q       <= s6_not_above;
       s7_plain_within_q    <= s6_plain_within;
@@ -786,6 +819,7 @@ module bg_xrate_decide #(
   logic s8_any_q;
   logic s8_cancellable_q;
   logic s8_limit_on_q;
+  logic s8_held_q;
   logic s8_own_limit_q;
   logic s8_not_above_q;
   logic s8_plain_within_q;
@@ -816,6 +850,7 @@ module bg_xrate_decide #(
       s8_any_q          <= s7_any_q;
       s8_cancellable_q  <= s7_cancellable_q;
       s8_limit_on_q     <= s7_limit_on_q;
+      s8_held_q         <= s7_held_q;
       s8_own_limit_q    <= s7_own_limit_q;
       s8_not_above_q    <= s7_not_above_q;
       s8_plain_within_q <= s7_plain_within_q;
@@ -852,6 +887,7 @@ module bg_xrate_decide #(
   logic s9_any_q;
   logic s9_cancellable_q;
   logic s9_limit_on_q;
+  logic s9_held_q;
   logic s9_own_limit_q;
   logic s9_not_above_q;
   logic s9_plain_within_q;
@@ -882,6 +918,7 @@ module bg_xrate_decide #(
       s9_any_q          <= s8_any_q;
       s9_cancellable_q  <= s8_cancellable_q;
       s9_limit_on_q     <= s8_limit_on_q;
+      s9_held_q         <= s8_held_q;
       s9_own_limit_q    <= s8_own_limit_q;
       s9_not_above_q    <= s8_not_above_q;
       s9_plain_within_q <= s8_plain_within_q;
@@ -903,8 +940,11 @@ module bg_xrate_decide #(
 
   assign s9_own_within = s9_not_above_q
                          || (ProductW'({s9_square_q, LimitScale'(0)}) <= s9_product_q);
-  // Above the cancel limit the canceller's residual would exceed the window's own pulse
-  assign s9_within = !s9_limit_on_q || (s9_own_limit_q ? s9_own_within : s9_plain_within_q);
+  // Above the cancel limit the canceller's residual would exceed the window's own pulse. A held
+  // relation is within it until a cancelled power against the source exists, because its
+  // measured power holds the source's pulse and says nothing about the ratio.
+  assign s9_within = !s9_limit_on_q
+                     || (s9_held_q ? (!s9_own_limit_q || s9_own_within) : s9_plain_within_q);
   assign s9_cancel = s9_cancellable_q && s9_within;
   // A slot without a measured power passes whatever overlaps it, since we can't yet tell which
   // station is the stronger
@@ -1096,6 +1136,18 @@ module bg_xrate_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    job_valid_o |-> !(job_o.cancel.en && job_o.blank))
   else $error("job both blanked and cancelled");
+
+  a_own_limit_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s6_valid_q && s6_own_limit_q |-> s6_held_q)
+  else $error("own-power limit outside a held relation");
+
+  for (genvar s = 0; s < Slots; s++) begin : g_held_relation
+    a_held_relation_named :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     s4_valid_q && s4_relation_held[s] |-> s4_held_q[s4_own_parity[s]][s])
+    else $error("held relation with a slot that the window's held set does not name");
+  end
 
   a_interferer_not_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && s6_any_q && !s6_multi_q
