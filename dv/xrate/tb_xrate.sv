@@ -45,6 +45,7 @@ module tb_xrate #(
   int unsigned seen_alone_refuses = 0;
   int unsigned seen_plain_limit = 0;
   int unsigned seen_camp_other = 0;
+  int unsigned seen_camp_latest = 0;
   int unsigned seen_latest = 0;
   int unsigned settled_checked = 0;
   int unsigned gates_checked = 0;
@@ -137,10 +138,11 @@ module tb_xrate #(
   entry_t m_entries[Slots][$];
   // Every interval ever sent, to check that the kept ones are enough
   entry_t m_history[Slots][$];
-  // Power of the last beat, for the gate, and per group parity the measured and cancelled powers,
+  // Power and parity of the last beat, and per group parity the measured and cancelled powers,
   // the held set, the cancel source, whether a beat arrived and the cancel amplitudes (re, im of
   // loop 0, loop 1 and the E channel)
   longint m_power[Slots];
+  bit m_last[Slots];
   longint m_meas[Slots][2];
   bit [Slots-1:0] m_held[Slots][2];
   longint m_canc[Slots][2];
@@ -159,6 +161,7 @@ module tb_xrate #(
 
   function automatic void model_clear(int s);
     m_power[s] = 0;
+    m_last[s] = 0;
     for (int q = 0; q < 2; q++) begin
       m_meas[s][q] = 0;
       m_held[s][q] = '0;
@@ -264,6 +267,7 @@ module tb_xrate #(
     longint u = 0;
     for (int i = 0; i < 4; i++) u += longint'(parts[i]) * longint'(parts[i]);
     m_power[slot] = u;
+    m_last[slot] = q;
     m_arrived[slot][q] = 1;
     for (int i = 0; i < 6; i++) begin
       m_camp[slot][q][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
@@ -288,53 +292,79 @@ module tb_xrate #(
     return (a < 32'h8000_0000) && (b < 32'h8000_0000);
   endfunction
 
-  // One relation (qx, qy): the ratio drops to 1.0 against a slot that x's power may hold
+  // Held sets of a relation (qx, qy): held when each names the other slot, clean when neither
+  // does; a relation where only one does is not complete
+  function automatic bit agrees(int x, int y, int qx, int qy);
+    return m_held[x][qx][y] == m_held[y][qy][x];
+  endfunction
+
+  function automatic bit is_held(int x, int y, int qx, int qy);
+    return m_held[x][qx][y] && m_held[y][qy][x];
+  endfunction
+
+  // One complete relation (qx, qy): the ratio drops to 1.0 in a held relation
   function automatic bit holds(int x, int y, int qx, int qy, output bit wide);
     longint r = longint'(m_ratio[x]);
-    if (m_held[x][qx][y] && r > 16) r = 16;
+    if (is_held(x, y, qx, qy) && r > 16) r = 16;
     wide = !(m_meas[y][qy] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_meas[x][qx]);
     return m_meas[y][qy] * 256 > r * r * m_meas[x][qx];
   endfunction
 
   // Interferer test of slot y against a window of x of parity p, with py the parity of y's latest
-  // overlapping pulse; gives the relation that holds first (which: 1, 2 or 3)
+  // overlapping pulse. Gives the interferer's relation, the first held one that holds, else the
+  // first that holds (which: 1, 2 or 3), and whether it is held.
   function automatic bit louder(int x, int y, bit p, bit py, output int qx, output int qy,
-                                output int which, output bit wide);
-    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0;
-    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0;
+                                output int which, output bit wide, output bit held);
+    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0 && agrees(x, y, p, py);
+    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0 && agrees(x, y, !p, !py);
+    bit w1 = 0;
+    bit w2 = 0;
+    bit w3 = 0;
+    bit h1 = c1 && holds(x, y, p, py, w1);
+    bit h2 = c2 && holds(x, y, !p, !py, w2);
+    bit h3 = 0;
+    int q3x = (m_meas[x][0] > 0) ? 0 : 1;
+    int q3y = (m_meas[y][0] > 0) ? 0 : 1;
+    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0) && agrees(x, y, q3x, q3y)) begin
+      h3 = holds(x, y, q3x, q3y, w3);
+    end
     which = 0;
     wide = 0;
+    held = 0;
     qx = p;
     qy = py;
-    if (c1 && holds(x, y, p, py, wide)) begin
-      which = 1;
-      return 1;
-    end
-    if (c2 && holds(x, y, !p, !py, wide)) begin
+    if (h1 && is_held(x, y, p, py)) which = 1;
+    else if (h2 && is_held(x, y, !p, !py)) which = 2;
+    else if (h3 && is_held(x, y, q3x, q3y)) which = 3;
+    else if (h1) which = 1;
+    else if (h2) which = 2;
+    else if (h3) which = 3;
+    if (which == 2) begin
       qx = !p;
       qy = !py;
-      which = 2;
-      return 1;
     end
-    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0)) begin
-      qx = (m_meas[x][0] > 0) ? 0 : 1;
-      qy = (m_meas[y][0] > 0) ? 0 : 1;
-      if (holds(x, y, qx, qy, wide)) begin
-        which = 3;
-        return 1;
-      end
+    if (which == 3) begin
+      qx = q3x;
+      qy = q3y;
     end
-    return 0;
+    if (which != 0) begin
+      wide = (which == 1) ? w1 : ((which == 2) ? w2 : w3);
+      held = is_held(x, y, qx, qy);
+    end
+    return which != 0;
   endfunction
 
-  // Cancel limit of source y for x in relation (qx, qy), in exact integers
-  function automatic bit within_limit(int x, int y, int qx, int qy, output bit own);
+  // Cancel limit of source y for x in relation (qx, qy), in exact integers: the own-power limit
+  // for a held relation with a cancelled power against y, within for a held relation without
+  // one, and the plain limit for a clean relation
+  function automatic bit within_limit(int x, int y, int qx, int qy, bit held, output bit own);
     logic [127:0] ux = 128'(m_meas[x][qx]);
     logic [127:0] uy = 128'(m_meas[y][qy]);
     logic [127:0] lsq = 128'(m_limit[x] * m_limit[x]);
     own = 0;
     if (m_limit[x] == 0) return 1;
-    if (m_canc[x][qx] > 0 && m_src[x][qx] == y && m_held[x][qx][y]) begin
+    if (held) begin
+      if (!(m_canc[x][qx] > 0 && m_src[x][qx] == y)) return 1;
       own = 1;
       if (uy <= ux) return 1;
       return 64 * (uy - ux) * (uy - ux) <= lsq * 128'(m_canc[x][qx]) * uy;
@@ -364,6 +394,7 @@ module tb_xrate #(
     int rel_qy[Slots];
     int which[Slots];
     bit wide[Slots];
+    bit rel_held[Slots];
     bit any_wide = 0;
     bit own;
     out.cancel = '0;
@@ -410,7 +441,8 @@ module tb_xrate #(
       end
     end
     for (int y = 0; y < Slots; y++) begin
-      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y], wide[y]);
+      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y], wide[y],
+                                       rel_held[y]);
       for (int i = 0; i < m_entries[y].size(); i++) begin
         if (is_louder[y] && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
           count++;
@@ -426,7 +458,8 @@ module tb_xrate #(
       int hqy;
       int hwhich;
       bit hwide;
-      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hwide)) begin
+      bit hheld;
+      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hwide, hheld)) begin
         for (int i = 0; i < m_history[y].size(); i++) begin
           int signed after = int'(m_history[y][i].last - lo);
           if (after >= -(1 << 24) && overlap(m_history[y][i].first, m_history[y][i].last, lo, hi))
@@ -444,8 +477,12 @@ module tb_xrate #(
       end
     end
     // A slot without a measured power passes whatever overlaps it
-    if (count != 0 && m_meas[x][0] == 0 && m_meas[x][1] == 0) begin
-      seen_unmeasured++;
+    if (m_meas[x][0] == 0 && m_meas[x][1] == 0) begin
+      bit next_to_measured = 0;
+      for (int y = 0; y < Slots; y++) begin
+        if (near[y] && (m_meas[y][0] > 0 || m_meas[y][1] > 0)) next_to_measured = 1;
+      end
+      if (next_to_measured) seen_unmeasured++;
       count = 0;
     end
     if (count != 0) begin
@@ -456,7 +493,7 @@ module tb_xrate #(
     end
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
         && !m_entries[src][src_entry].gone) begin
-      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], own);
+      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src], own);
       if (own) seen_own_limit++;
       if (own && !ok) seen_own_refused++;
       if (own && m_meas[src][rel_qy[src]] <= m_meas[x][rel_qx[src]]) seen_not_above++;
@@ -469,8 +506,10 @@ module tb_xrate #(
         // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
         int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4)
             >> 6;
-        bit c = m_arrived[src][py[src]] ? py[src] : !py[src];
-        if (c != py[src]) seen_camp_other++;
+        // a held relation takes the source's amplitude of the relation, a clean one its latest
+        bit c = !rel_held[src] ? m_last[src] : (m_arrived[src][py[src]] ? py[src] : !py[src]);
+        if (rel_held[src] && c != py[src]) seen_camp_other++;
+        if (!rel_held[src]) seen_camp_latest++;
         out.cancel.en = 1;
         out.cancel.slot = BG_SLOT_W'(src);
         out.cancel.code_neg = m_entries[src][src_entry].code_neg;
@@ -929,26 +968,32 @@ module tb_xrate #(
   // started, every window of x must be blanked (cancelled when cancel_x) and every one of y pass.
   // These outcomes are the model's, and the output monitor holds the unit to them job by job.
   // With phase codes (bit 0 of CODE_A and bit 16 of CODE_B, one pulse) the other pulse enters a
-  // window with the product of the two slots' code signs in that group.
+  // window with the product of the two slots' code signs in that group. The cases of the later
+  // tests also set the spacing, the two stations' loop 0 amplitudes (loop 1 takes 0.3 of them),
+  // the group from which y is on the air, and the first group checked with x's outcome there.
   task automatic run_hold_case(int x, int y, int ratio_x, bit cancel_x, int limit_x, int start_x,
                                int start_y, int groups, int unsigned base,
                                int unsigned code_x = 0, int unsigned code_y = 0,
-                               int rho_num = 63);
+                               int rho_num = 63, int spacing = 60, int weak_amp = 2500,
+                               int strong_amp = 12000, int air_y = 0, int settle_at = -1,
+                               int want_x = -1);
     localparam int RhoDen = 100;
     localparam int TrackPt = 40;
     int own[Slots][4];
     event_t events[$];
-    int settle = ((start_x > start_y) ? start_x : start_y) + 1;
+    int settle = (settle_at >= 0) ? settle_at : ((start_x > start_y) ? start_x : start_y) + 1;
+    int want_weak = (want_x >= 0) ? want_x : ((cancel_x && CancelBuilt) ? 2 : 1);
     int outcome[Slots][int];
     int cancel_left[Slots][int][4];
-    own[x] = '{2500, 40, 750, -30};
-    own[y] = '{12000, -150, 3600, 90};
+    if (want_weak == 2 && !CancelBuilt) want_weak = 1;
+    own[x] = '{weak_amp, 40, weak_amp * 3 / 10, -30};
+    own[y] = '{strong_amp, -150, strong_amp * 3 / 10, 90};
     foreach (own[s]) if (s != x && s != y) own[s] = '{0, 0, 0, 0};
     for (int k = 0; k < groups; k++) begin
       foreach (own[s]) begin
         if ((s == x && k >= start_x) || (s == y && k >= start_y)) begin
           event_t ev = '{default: 0};
-          int unsigned t0 = base + 2000 * k + ((s == y) ? 60 : 0) - TrackPt;
+          int unsigned t0 = base + 2000 * k + ((s == y) ? spacing : 0) - TrackPt;
           int unsigned m0 = ((t0 << 4) + FeDelayQ4) / 64 - 8;
           ev.slot  = s;
           ev.group = k;
@@ -1009,8 +1054,7 @@ module tb_xrate #(
               int'($signed(last_decided.cancel.amp1.im))
           };
           if (k >= settle) begin
-            bit want = (s == x) ? (outcome[s][k] == ((cancel_x && CancelBuilt) ? 2 : 1))
-                : (outcome[s][k] == 0);
+            bit want = (s == x) ? (outcome[s][k] == want_weak) : (outcome[s][k] == 0);
             settled_checked++;
             if (!want) begin
               $error("%s: slot %0d group %0d: outcome %0d (0 pass, 1 blank, 2 cancel)", NAME, s, k,
@@ -1028,6 +1072,7 @@ module tb_xrate #(
                 * code_sign(code_y, (k - start_y + 2 * groups) % 2);
             for (int c = 0; c < 4; c++) begin
               int left = own[other][c] - ((outcome[s][k] == 2) ? cancel_left[s][k][c] : 0);
+              if (other == y && k < air_y) left = 0;
               int noise = int'($urandom_range(20)) - 10;
               parts[c] = own[s][c] + relation * left * rho_num / RhoDen + noise;
             end
@@ -1048,6 +1093,36 @@ module tb_xrate #(
     run_hold_case(4, 5, 48, 1, 100, 3, 0, 9, 32'd300_000);
     // x tracked first while y is on the air, y enabled later
     run_hold_case(6, 7, 48, 1, 0, 0, 2, 8, 32'd400_000);
+  endtask
+
+  // A weak slot enabled next to a tracked station 125 samples later and 4.8 times stronger, whose
+  // pulse enters the weak window at rho = -0.20, so the weak slot's first measured power is about
+  // 0.1 % of its own. RATIO_CANCEL 100 (12.5) is above the stations' ratio, so every group after
+  // the first must be cancelled (blanked without the canceller).
+  task automatic run_lock();
+    set_glb(0, 1);
+    run_hold_case(0, 1, 48, 1, 100, 3, 0, 12, 32'd100_000, 0, 0, -20, 125);
+    run_hold_case(2, 3, 48, 1, 100, 3, 0, 12, 32'd200_000, 32'h0001_0000, 32'h0001_0001, -20,
+                  125);
+  endtask
+
+  // Stations 1.96 apart in power, 55 samples apart (rho = -0.63), x tracked alone until y comes
+  // on the air and is enabled in group 2, so x keeps a power from before y in the other parity.
+  // From group 3 on the weaker slot must be blanked and the stronger never.
+  task automatic run_stale();
+    set_glb(0, 0);
+    run_hold_case(0, 1, 48, 0, 0, 0, 2, 12, 32'd100_000, 0, 0, -63, 55, 2500, 3500, 2);
+    run_hold_case(2, 3, 48, 0, 0, 0, 3, 13, 32'd200_000, 0, 0, -63, 55, 2500, 3500, 3);
+  endtask
+
+  // A weak slot tracked from group 0 next to a station 15 times stronger (rho = 0.10, 151 samples
+  // later) that is on the air but tracked only from group 1, so one parity of the weak slot holds a
+  // power from before. RATIO_CANCEL 100 (12.5) is below the ratio: after the first cancel of each
+  // parity, every group of the weak slot must be blanked.
+  task automatic run_early();
+    set_glb(0, 1);
+    run_hold_case(0, 1, 48, 1, 100, 0, 1, 14, 32'd100_000, 0, 0, 10, 151, 700, 10_500, 0, 4, 1);
+    run_hold_case(2, 3, 48, 1, 100, 0, 2, 14, 32'd200_000, 0, 0, 10, 151, 700, 10_500, 0, 5, 1);
   endtask
 
   // A token empties the pending set: the overlaps of a group that sends no amplitude, or of a
@@ -1072,6 +1147,9 @@ module tb_xrate #(
     bg_job_t jobs[$];
     send_commit(x, ctrl_word(1, 0, 8'h40 + x, 1), 0, xrate_word(255, 0, 0));
     send_commit(y, ctrl_word(1, 0, 8'h40 + y, 1), 0, xrate_word(48, 0, 0));
+    send_jobs('{token_job(y, 1)});
+    send_interval(x, lo + 20_150, lo + 20_405);
+    send_window(y, m0 + 5000, 64);
     send_amp(y, strong_amp);
     send_amp(x, weak_amp);
     send_interval(y, lo + 100, lo + 355);
@@ -1180,6 +1258,18 @@ module tb_xrate #(
     send_amp(slot, parts);
   endtask
 
+  // Power of slot s measured in a window of the given parity that holds a new pulse of `other`,
+  // so that `other` is in that parity's held set. With start the slot is cleared first, so the
+  // window passes whatever the powers are.
+  task automatic hold_power(int s, int other, longint n, int unsigned at_m0, bit parity = 0,
+                            bit start = 1);
+    int unsigned lo = (at_m0 << 2) - FeDelay;
+    if (start) send_jobs('{token_job(s, 1)});
+    send_interval(other, lo + 150, lo + 405);
+    send_window(s, at_m0, 64, parity);
+    send_power(s, n);
+  endtask
+
   // Outcome of the last window: cancelled when want_cancel and the canceller is built, else
   // blanked, or passed when pass is set
   task automatic expect_result(int slot, int want, string step);
@@ -1202,15 +1292,18 @@ module tb_xrate #(
     int unsigned lo = (m0 << 2) - FeDelay;
     send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, 127));
     send_commit(y, ctrl_word(1, 0, 8'h50 + y, 1), 0, xrate_word(48, 0, 2048));
+    if (held) hold_power(y, x, uy_setup, m0 + 8000);
+    else send_power(y, uy_setup);
     send_interval(y, lo + 150, lo + 405);
-    send_power(y, uy_setup);
     send_window(x, held ? m0 : m0 + 4000, 64);
     expect_result(x, 0, "first window, no measured power");
     send_power(x, ux);
     send_jobs('{token_job(x, 0)});
     send_window(x, m0, 64);
-    expect_result(x, 2, "setup cancel on the plain limit");
-    send_power(x, v);
+    expect_result(x, 2, held ? "setup cancel, held without a cancelled power"
+                  : "setup cancel on the plain limit");
+    // a blanked group sends no amplitude
+    if (CancelBuilt) send_power(x, v);
     send_jobs('{token_job(x, 0)});
   endtask
 
@@ -1234,57 +1327,57 @@ module tb_xrate #(
     // RATIO_CANCEL 8: (Uy - Ux)^2 = V Uy exactly at Uy = 4e8, Ux = 1e8, V = 2.25e8
     limit_setup(1, 2, 32'd100_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 1);
     send_commit(1, ctrl_word(1, 0, 8'h51, 1), 0, xrate_word(16, 1, 2048, 8));
-    send_power(2, 64'd400_000_000);
+    hold_power(2, 1, 64'd400_000_000, 32'd100_000 / 4 + 8000);
     send_window(1, 32'd100_000 / 4, 64);
     expect_result(1, 2, "own limit at its boundary");
-    send_power(2, 64'd400_000_001);
+    hold_power(2, 1, 64'd400_000_001, 32'd100_000 / 4 + 8000);
     send_window(1, 32'd100_000 / 4, 64);
     expect_result(1, 1, "own limit one step beyond");
     // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
     limit_setup(3, 4, 32'd200_000, 16, 64'd1_000_000, 64'd16_666_000, 64'd100_000_000, 1);
     bound = own_bound(64'd1_000_000, 64'd16_666_000, 127);
-    send_power(4, bound);
+    hold_power(4, 3, bound, 32'd200_000 / 4 + 8000);
     send_window(3, 32'd200_000 / 4, 64);
     expect_result(3, 2, "own limit at 127, largest power within");
-    send_power(4, bound + 1);
+    hold_power(4, 3, bound + 1, 32'd200_000 / 4 + 8000);
     send_window(3, 32'd200_000 / 4, 64);
     expect_result(3, 1, "own limit at 127, one above");
     // A source not above the window's power is within whatever V is (RATIO 8, not capped)
     limit_setup(5, 6, 32'd300_000, 8, 64'd80_000_000, 64'd1, 64'd160_000_000, 1);
-    send_power(6, 64'd80_000_000);
+    hold_power(6, 5, 64'd80_000_000, 32'd300_000 / 4 + 8000);
     send_window(5, 32'd300_000 / 4, 64);
     expect_result(5, 2, "source equal to the window's power");
-    send_power(6, 64'd40_000_000);
+    hold_power(6, 5, 64'd40_000_000, 32'd300_000 / 4 + 8000);
     send_window(5, 32'd300_000 / 4, 64);
     expect_result(5, 2, "source below the window's power");
-    // The plain limit where the cancel source is another slot: z is held, below x while y is
-    // cancelled, and S names y
+    // A held relation whose source is not the one S names is within the limit: z is held,
+    // below x while y is cancelled, and S names y
     send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 127));
     send_commit(8, ctrl_word(1, 0, 8'h58, 1), 0, xrate_word(48, 0, 2048));
     send_commit(9, ctrl_word(1, 0, 8'h59, 1), 0, xrate_word(48, 0, 2048));
+    hold_power(8, 7, 64'd200_000_000, 32'd400_000 / 4 + 8000);
+    hold_power(9, 7, 64'd50_000_000, 32'd400_000 / 4 + 9000);
     send_interval(8, 32'd400_000 - FeDelay + 150, 32'd400_000 - FeDelay + 405);
     send_interval(9, 32'd400_000 - FeDelay + 100, 32'd400_000 - FeDelay + 355);
-    send_power(8, 64'd200_000_000);
-    send_power(9, 64'd50_000_000);
     send_window(7, 32'd400_000 / 4, 64);
     expect_result(7, 0, "first window, no measured power");
     send_power(7, 64'd100_000_000);
     send_jobs('{token_job(7, 0)});
     send_window(7, 32'd400_000 / 4, 64);
     expect_result(7, 2, "cancel against y, z held and below");
-    send_power(7, 64'd225_000_000);
+    if (CancelBuilt) send_power(7, 64'd225_000_000);
     send_jobs('{token_job(7, 0)});
     send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 8));
-    send_power(8, 64'd50_000_000);
-    send_power(9, 64'd400_000_000);
+    hold_power(8, 7, 64'd50_000_000, 32'd400_000 / 4 + 8000);
+    hold_power(9, 7, 64'd400_000_000, 32'd400_000 / 4 + 9000);
     send_window(7, 32'd400_000 / 4, 64);
-    expect_result(7, 1, "z not the cancel source: plain limit refuses");
-    // The plain limit where the cancel source is not held
+    expect_result(7, 2, "z not the cancel source: held relation within");
+    // The plain limit in a clean relation
     limit_setup(10, 11, 32'd500_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 0);
     send_commit(10, ctrl_word(1, 0, 8'h5a, 1), 0, xrate_word(16, 1, 2048, 8));
     send_power(11, 64'd400_000_000);
     send_window(10, 32'd500_000 / 4, 64);
-    expect_result(10, 1, "source not held: plain limit refuses");
+    expect_result(10, 1, "clean relation: plain limit refuses");
     // The hold pair at RATIO_CANCEL 50, where the cancelled power alone would refuse
     run_hold_case(12, 13, 48, 1, 50, 3, 0, 12, 32'd600_000);
     run_hold_case(14, 15, 48, 1, 50, 0, 0, 12, 32'd700_000, 32'h0001_0000, 32'h0001_0001);
@@ -1359,7 +1452,7 @@ module tb_xrate #(
     send_interval(6, lo + 40_150, lo + 40_405);
     send_window(5, m0 + 10_000, 64, 0);
     expect_result(5, 1, "relation r3");
-    // cancel amplitude of the other parity while the pulse's parity has none, then its own
+    // a clean relation takes the source's latest amplitude, whatever the pulse's parity
     set_glb(0, 1);
     send_commit(7, ctrl_word(1, 0, 8'h67, 1), 0, xrate_word(16, 1, 2048));
     send_commit(8, ctrl_word(1, 0, 8'h68, 1), 0, xrate_word(16, 0, 2048));
@@ -1369,12 +1462,32 @@ module tb_xrate #(
     send_interval(8, lo + 60_000 + 9000, lo + 60_000 + 9255);
     send_interval(8, lo + 60_150, lo + 60_405);
     send_window(7, m0 + 15_000, 64, 0);
-    expect_result(7, 2, "cancel amplitude of parity 0 for a pulse of parity 1");
+    expect_result(7, 2, "clean relation, latest amplitude of parity 0");
     send_window(8, far / 4 + 6000, 64, 1);
     parts = '{-2500, 1800, -900, 400};
     send_amp(8, parts);
     send_window(7, m0 + 15_000, 64, 0);
-    expect_result(7, 2, "cancel amplitude of the pulse's parity");
+    expect_result(7, 2, "clean relation, latest amplitude of parity 1");
+    send_window(8, far / 4 + 6000, 64, 0);
+    parts = '{2800, -1500, 1200, 600};
+    send_amp(8, parts);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "clean relation, latest amplitude against a pulse of parity 1");
+    // a held relation takes the amplitude of the pulse's parity, or the other parity's while that
+    // one has none
+    send_jobs('{token_job(7, 1)});
+    hold_power(8, 7, 64'd13_000_000, far / 4 + 7000);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 0, "first window, no measured power");
+    send_power(7, 64'd1_000_000);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "held relation, parity 0 amplitude for a pulse of parity 1");
+    hold_power(8, 7, 64'd9_000_000, far / 4 + 7000, 1, 0);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "held relation, amplitude of the pulse's parity");
+    hold_power(8, 7, 64'd11_000_000, far / 4 + 7000, 0, 0);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "held relation, the pulse's parity rather than the latest");
   endtask
 
   // Drive a burst back to back with an amplitude beat of slot `slot` accepted `k` cycles after the
@@ -1427,7 +1540,7 @@ module tb_xrate #(
     set_glb(0, 0);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
     send_commit(y, ctrl_word(1, 0, 8'h72, 1), 0, xrate_word(48, 0, 2048));
-    send_power(y, 64'd140_000_000);
+    hold_power(y, x, 64'd140_000_000, m0 + 6000);
     // intervals far from x's windows for the gate stream, then the one that x's windows overlap
     for (int k = 1; k <= 4; k++) send_interval(y, lo - 10_000 * k, lo - 10_000 * k + 255);
     send_interval(y, lo + 150, lo + 405);
@@ -1439,7 +1552,9 @@ module tb_xrate #(
       send_window(x, m0, 64, 0);
       expect_result(x, (k <= 7) ? 1 : 0, $sformatf("beat %0d cycles after a plain token", k));
     end
-    // start token at RATIO 16: a beat six cycles after it is cleared, seven or eight are kept
+    // start token at RATIO 16 against a clean y: a beat six cycles after it is cleared, seven or
+    // eight are kept
+    send_power(y, 64'd140_000_000);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(16, 0, 2048));
     for (int k = 6; k <= 8; k++) begin
       burst_with_beat('{token_job(x, 1)}, 0, k, x, weak_power, (k <= 6) ? 0 : 1);
@@ -1447,6 +1562,7 @@ module tb_xrate #(
       expect_result(x, (k <= 6) ? 0 : 1, $sformatf("beat %0d cycles after a start token", k));
     end
     // a window's pending update: a beat eight cycles after the window takes its slots and parity
+    hold_power(y, x, 64'd140_000_000, m0 + 6000);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
     for (int k = 7; k <= 8; k++) begin
       send_jobs('{token_job(x, 1)});
@@ -1465,7 +1581,8 @@ module tb_xrate #(
                     : "window, token and beat together");
     end
     // the pending parity outlives a token: x strong in parity 0, a parity 1 window, a token, then
-    // the beat lands in parity 1
+    // the beat lands in parity 1 (y clean)
+    send_power(y, 64'd140_000_000);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(16, 0, 2048));
     send_jobs('{token_job(x, 1)});
     send_window(x, m0 + 4000, 64, 0);
@@ -1477,6 +1594,7 @@ module tb_xrate #(
     send_window(x, m0, 64, 0);
     expect_result(x, 0, "beat after a token kept the window's parity");
     // a token between a cancelled window and its beat: the beat is a measured one with nothing held
+    hold_power(y, x, 64'd140_000_000, m0 + 6000);
     set_glb(0, 1);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048));
     send_jobs('{token_job(x, 1)});
@@ -1872,6 +1990,9 @@ module tb_xrate #(
       "limit":   run_limit();
       "parity":  run_parity();
       "pending": run_pending();
+      "lock":    run_lock();
+      "stale":   run_stale();
+      "early":   run_early();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -1947,10 +2068,31 @@ module tb_xrate #(
         end
       end
       "parity": begin
-        if (settled_checked != 15 || seen_latest < 4 || seen_r2 < 1 || seen_r3 < 2
-            || (CancelBuilt && seen_camp_other != 1)) begin
-          $error("%s: scenario too weak: checked %0d latest %0d r2 %0d r3 %0d other parity %0d",
-                 NAME, settled_checked, seen_latest, seen_r2, seen_r3, seen_camp_other);
+        if (settled_checked != 20 || seen_latest < 4 || seen_r2 < 1 || seen_r3 < 2
+            || (CancelBuilt && (seen_camp_other != 1 || seen_camp_latest < 3))) begin
+          $error("%s: scenario too weak: checked %0d latest %0d r2 %0d r3 %0d other parity %0d latest amplitude %0d",
+                 NAME, settled_checked, seen_latest, seen_r2, seen_r3, seen_camp_other,
+                 seen_camp_latest);
+          errors++;
+        end
+      end
+      "lock": begin
+        if (settled_checked != 32 || (CancelBuilt && (seen_cancel < 16 || seen_own_limit < 10))) begin
+          $error("%s: scenario too weak: settled %0d cancel %0d own %0d", NAME, settled_checked,
+                 seen_cancel, seen_own_limit);
+          errors++;
+        end
+      end
+      "stale": begin
+        if (settled_checked != 36 || seen_blank < 16) begin
+          $error("%s: scenario too weak: settled %0d blank %0d", NAME, settled_checked, seen_blank);
+          errors++;
+        end
+      end
+      "early": begin
+        if (settled_checked < 30 || (CancelBuilt && (seen_own_refused < 10 || seen_cancel < 2))) begin
+          $error("%s: scenario too weak: settled %0d own refused %0d cancel %0d", NAME,
+                 settled_checked, seen_own_refused, seen_cancel);
           errors++;
         end
       end

@@ -16,3 +16,6 @@ dv/xrate/tb_xrate_flip.sv
 dv/xrate/tb_xrate_limit.sv
 dv/xrate/tb_xrate_parity.sv
 dv/xrate/tb_xrate_pending.sv
+dv/xrate/tb_xrate_lock.sv
+dv/xrate/tb_xrate_stale.sv
+dv/xrate/tb_xrate_early.sv
