@@ -55,7 +55,7 @@ stations", one entry per slot:
      - interferer test and cancel limit
    * - ``H_0``, ``H_1``
      - 2 x 32
-     - ratio cap and own-power limit
+     - agreement of a relation, held or clean
    * - ``V_0``, ``V_1``, ``S_0``, ``S_1``
      - 2 x 33, 2 x 5
      - own-power limit (canceller build)
@@ -64,10 +64,14 @@ stations", one entry per slot:
      - cancel request (canceller build, the E channel's part with it only)
    * - ``A_0``, ``A_1``
      - 2 x 1
-     - parity of the cancel amplitude
+     - parity of the cancel amplitude in a held relation
+   * - ``L``
+     - 1
+     - parity of the cancel amplitude in a clean relation (kept in both
+       builds)
    * - ``P``
      - 33
-     - gate stream
+     - gate stream (kept with the E channel only)
    * - ``W``, ``Wq``, ``Wk``, ``Ws``
      - 32, 1, 1, 5
      - pending state, taken by the next amplitude beat
@@ -180,25 +184,30 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
      - ``c + 3``
      - for the 32 slots and the four parity pairs ``(qx, qy)``,
        ``256 * U_qy(y) > RATIO^2 * U_qx(x)``, or ``U_qy(y) > U_qx(x)`` where
-       ``y`` is in ``H_qx(x)`` and ``RATIO`` is 16 or more; which ``U_q(y)``
-       are above 0; ``py`` from the most recent overlapping entry of every
-       slot; the slots that overlap
+       ``y`` is in ``H_qx(x)`` and ``RATIO`` is 16 or more; bit ``x`` of
+       every slot's ``H_0`` and ``H_1``, and for each pair whether the held
+       sets agree; which ``U_q(y)`` are above 0; ``py`` from the most recent
+       overlapping entry of every slot; the slots that overlap
    * - 4
      - ``c + 4``
-     - relations r1, r2 and r3 of every slot, the relation that holds first,
-       and the interferer bit of every entry
+     - relations r1, r2 and r3 of every slot with the agreement of their
+       held sets, the interferer's relation (the first held one that holds,
+       else the first that holds) and whether it is held, and the
+       interferer bit of every entry
    * - 5
      - ``c + 5``
      - interferer count (none, one, more) and the one-hot select; the
        interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
        ``U_qx``, ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
-       ``RATIO_CANCEL^2 * V_qx``, and whether ``y`` is in ``H_qx(x)``
+       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, and whether
+       the own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``)
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
-       ``EN``, ``U_qy(y)``, ``A_py(y)`` and both ``C_q(y)``; ``CANCEL_EN``;
-       ``d = Uy - Ux``; the limit ``64 * Uy <= RATIO_CANCEL^2 * Ux``; whether
-       the own-power limit applies; tap-0 sample of the source
+       ``EN``, ``U_qy(y)``, and the cancel amplitude, of the parity that
+       ``A_py(y)`` picks in a held relation and of ``L(y)`` in a clean one;
+       ``CANCEL_EN``; ``d = Uy - Ux``; the limit
+       ``64 * Uy <= RATIO_CANCEL^2 * Ux``; tap-0 sample of the source
    * - 7
      - ``c + 7``
      - partial products of ``d^2``, ``d`` times each of its bytes (bits 7:0,
@@ -211,7 +220,9 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
    * - 9
      - ``c + 9``
      - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Uy``;
-       cancel conditions; no blank or cancel without a measured power; a
+       the cancel limit by the interferer's relation (own-power limit,
+       always within for a held relation without it, plain limit for a
+       clean one); cancel conditions; no blank or cancel without a measured power; a
        token empties its slot's ``W`` and ``Wk``, and a start token clears
        every table of its slot
    * - 10
@@ -229,7 +240,7 @@ stage 6), so the clear is exact in job order. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
 stage ahead of it, which updates the pending state in the same cycle, so
 that window's slots and cancel flag are dropped while ``Wq`` takes its
-parity. An amplitude beat of the slot written in the token's cycle is taken
+parity, except behind a start token, which clears ``Wq`` as well. An amplitude beat of the slot written in the token's cycle is taken
 as ahead of a plain token, so it takes the pending state before the
 emptying, and as behind a start token, so it lands in the cleared tables as
 a measured amplitude of parity 0 with an empty held set. The other inputs
@@ -255,11 +266,20 @@ canceller in the feed and a cancel request on every window, the same as
 without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
-We keep ``RATIO^2`` and ``RATIO_CANCEL^2`` per slot so that the own products
-of stage 1 are each one byte or seven bits wide, and split the square and the
-80-bit product of the own-power limit over stages 7 and 8, because a product
-of that width in one stage would set the clock. Most of the registers hold
-the tables and the twelve-entry payload FIFO.
+Synthesis of the unit alone at the ASAP7 slow corner (``make synth
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 166,985 cells, 37,991
+of them registers, and meets the 3,125 ps clock with 17 ps to spare by the
+synthesis estimate, which trades spare time for area (a build for speed would
+have about 900 ps). The latest path is stage 7's product of
+``RATIO_CANCEL^2 * V`` with one byte of ``Uy``. We keep ``RATIO^2`` and
+``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
+byte or seven bits wide, and split the square and the 80-bit product of the
+own-power limit over stages 7 and 8, because a product of that width in one
+stage would set the clock. Most of the registers hold the tables (472 bits a
+slot, 15,104 for 32 slots, of which 6,144 are the cancel amplitudes of both
+parities), the 8,192 bits of the four intervals per slot and the twelve-entry
+payload FIFO (5,064 bits, kept as two halves because synthesis limits the
+size of one inferred memory).
 
 Four intervals per slot are enough because a slot's fourth interval after a
 pulse arrives at least ``4 * 320 - 384 = 896`` samples after the pulse's
@@ -281,9 +301,10 @@ The canceller's suppression is computed in floating point by
 standard pulse cancelled at its grid point leaves 2.0 % of its correlation
 peak on average and 3.6 % at worst over 32 start fractions, with either the
 raw envelope or the received shape as the template. An amplitude whose phase
-is off by ``a`` leaves ``2 sin(a / 2)`` on top (23.5 % at 13.5 degrees), which
-is what a source GRI of 23,130.1875 samples gives over the two groups between
-its amplitudes of one parity.
+is off by ``a`` leaves ``2 sin(a / 2)`` on top: 11.8 % at 6.75 degrees, which
+a source GRI of 23,130.1875 samples gives over the one group of a clean
+relation's amplitude, and 23.5 % at 13.5 degrees over the two groups between
+its amplitudes of one parity in a held relation.
 
 Gate stream
 -----------
@@ -413,18 +434,21 @@ and the reduced build requires none.
    * - ``xrate_flip``
      - the cases of ``xrate_hold`` with the weak station's pulse positive in
        A groups and negative in B groups and the strong one's negative in
-       both, so the sign between them flips every group, and the strong slot
-       also enabled three groups after the weak one; the same requirement
-       from the group after both have started
+       both, so the sign between them flips every group, and each pulse in
+       the other window at 0.7 with its carrier half a cycle off, so that the
+       weak slot's power of an A group exceeds the strong slot's power of a B
+       group; the strong slot also enabled three groups after the weak one.
+       The same requirement from the group after both have started
    * - ``xrate_limit``
      - the own-power cancel limit on a held pair set up with ``V``, ``S`` and
        ``H`` of one parity: a source exactly at ``64 (Uy - Ux)^2 =
        RATIO_CANCEL^2 V Uy`` (cancelled) and one power step above it
-       (blanked), at ``RATIO_CANCEL`` 8 and at 127 with powers near 2^32 and
-       ``V`` one step below its bound, ``Uy <= Ux`` with a tiny ``V``
+       (blanked) at ``RATIO_CANCEL`` 8, the largest source power within the
+       limit and one above it at 127 with powers near 2^32, ``Uy <= Ux`` with
+       a tiny ``V``
        (cancelled), and the plain limit where ``S`` names another slot or
-       ``y`` is not held; then the pair of ``xrate_hold`` at ``RATIO_CANCEL``
-       50, where ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first
+       ``y`` is not held; then the pair of ``xrate_hold``, with all code bits 0
+       and with the codes of ``xrate_flip``, at ``RATIO_CANCEL`` 50, where ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first
        cancel, must be cancelled in every group after its first (blanked in
        the reduced build)
    * - ``xrate_parity``
