@@ -348,7 +348,7 @@ class BgXrate {
     return true;
   }
 
-  // Per-slot amplitude tables: P of the last beat (gate stream), and per group parity q the
+  // Per-slot amplitude tables: P and the parity L of the last beat, and per group parity q the
   // measured power U, its held set H, the cancelled power V with its source S, the cancel amplitude
   // C and whether a beat of that parity arrived; pending W with the parity of the last unblanked
   // window and whether a cancelled window was added (with its source)
@@ -359,6 +359,7 @@ class BgXrate {
     unsigned src[2] = {0, 0};
     BgCplx16 c[2][3];
     bool arrived[2] = {false, false};
+    bool last = false;  // parity of the last beat
     uint32_t pending = 0;
     bool pending_parity = false, pending_cancel = false;
     unsigned pending_src = 0;

@@ -99,6 +99,7 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
     a.c[q][l].im = scale(im[l]);
   }
   a.p = p;
+  a.last = q != 0;
   a.arrived[q] = true;
   if (a.pending_cancel) {
     // a group with a cancelled window: its power is kept apart from the measured one
@@ -134,10 +135,12 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
   const uint32_t hi = 4 * (m0 + 14 + nt) + 3 - kFeDelay + guard_;
   const bool measured_x = ax.u[0] != 0 || ax.u[1] != 0;
 
-  // relation chosen for each interferer slot: parities of x and y and their measured powers
+  // relation chosen for each interferer slot: parities of x and y, their measured powers, and
+  // whether each held set names the other slot
   struct Rel {
     unsigned qx = 0, qy = 0;
     uint64_t ux = 0, uy = 0;
+    bool held = false;
   };
   Rel rel[32];
   unsigned count = 0, ys = 0, ye = 0;
@@ -166,36 +169,35 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
     overlap |= 1u << y;
     if (!measured_x) continue;
     const Power& ay = a_[y];
-    const unsigned qy1 = py ? 1 : 0;
-    // r1: this window's parity against y's; r2: both other parities; r3: the only powers there are
-    const Rel r1{px, qy1, ax.u[px], ay.u[qy1]};
-    const Rel r2{1 - px, 1 - qy1, ax.u[1 - px], ay.u[1 - qy1]};
-    auto complete = [](const Rel& r) { return r.ux != 0 && r.uy != 0; };
+    auto make = [&](unsigned qx, unsigned qy) {
+      return Rel{qx, qy, ax.u[qx], ay.u[qy], ((ax.held[qx] >> y) & 1) && ((ay.held[qy] >> x) & 1)};
+    };
+    // complete: both powers measured and the held sets agree (each names the other, or neither)
+    auto complete = [&](const Rel& r) {
+      return r.ux != 0 && r.uy != 0 && ((ax.held[r.qx] >> y) & 1) == ((ay.held[r.qy] >> x) & 1);
+    };
     auto holds = [&](const Rel& r) {
-      const bool in_h = (ax.held[r.qx] >> y) & 1;
-      const unsigned ratio = in_h && ratio_[x] > 16 ? 16 : ratio_[x];
+      const unsigned ratio = r.held && ratio_[x] > 16 ? 16 : ratio_[x];
       return u128(256) * r.uy > u128(ratio) * ratio * r.ux;
     };
-    bool is = false;
-    Rel chosen;
-    if (complete(r1) || complete(r2)) {
-      if (complete(r1) && holds(r1)) {
-        is = true;
-        chosen = r1;
-      } else if (complete(r2) && holds(r2)) {
-        is = true;
-        chosen = r2;
-      }
-    } else if (ay.u[0] != 0 || ay.u[1] != 0) {
-      const unsigned qx = ax.u[0] != 0 ? 0 : 1, qy = ay.u[0] != 0 ? 0 : 1;
-      const Rel r3{qx, qy, ax.u[qx], ay.u[qy]};
-      if (holds(r3)) {
-        is = true;
-        chosen = r3;
-      }
+    // r1: this window's parity against y's; r2: both other parities; r3: the parities of the first
+    // measured powers, only when neither r1 nor r2 is complete
+    const unsigned qy1 = py ? 1 : 0;
+    Rel cand[2];
+    unsigned n = 0;
+    const Rel r1 = make(px, qy1), r2 = make(1 - px, 1 - qy1);
+    if (complete(r1)) cand[n++] = r1;
+    if (complete(r2)) cand[n++] = r2;
+    if (n == 0) {
+      const Rel r3 = make(ax.u[0] != 0 ? 0 : 1, ay.u[0] != 0 ? 0 : 1);
+      if (complete(r3)) cand[n++] = r3;
     }
-    if (!is) continue;
-    rel[y] = chosen;
+    // the interferer's relation: the first held one that holds, else the first that holds
+    int chosen = -1;
+    for (unsigned i = 0; i < n; i++)
+      if (holds(cand[i]) && (chosen < 0 || (cand[i].held && !cand[chosen].held))) chosen = int(i);
+    if (chosen < 0) continue;
+    rel[y] = cand[chosen];
     // every overlapping interval of an interferer slot counts
     count += hits;
     ys = y;
@@ -214,10 +216,11 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
   const Rel& r = rel[ys];
   const u128 rc2 = u128(ratio_cancel_[x]) * ratio_cancel_[x];
   bool within = ratio_cancel_[x] == 0;
-  if (!within) {
-    const bool own = ax.v[r.qx] != 0 && ax.src[r.qx] == ys && ((ax.held[r.qx] >> ys) & 1);
-    if (own) {
-      // the stations' own powers: (Uy - Ux)^2 against the cancelled power of x times Uy
+  if (!within && !r.held) {
+    within = u128(64) * r.uy <= rc2 * r.ux;
+  } else if (!within) {
+    if (ax.v[r.qx] != 0 && ax.src[r.qx] == ys) {
+      // own-power limit: (Uy - Ux)^2 against the cancelled power of x times Uy
       if (r.uy <= r.ux) {
         within = true;
       } else {
@@ -225,14 +228,17 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
         within = u128(64) * diff * diff <= rc2 * ax.v[r.qx] * r.uy;
       }
     } else {
-      within = u128(64) * r.uy <= rc2 * r.ux;
+      // no cancelled power of x against y in this parity yet: cancel once to measure one
+      within = true;
     }
   }
   const bool can = built_ && cancel_en_ && allowed_[x] && en_[ys] && !e.disabled && within;
   if (count == 1 && can) {
     const Power& ay = a_[ys];
     const unsigned qy = e.parity ? 1 : 0;
-    const unsigned c = ay.arrived[qy] ? qy : 1 - qy;
+    // held: the amplitude of the interfering pulse's parity (the other one before it came);
+    // clean: the source's last amplitude
+    const unsigned c = r.held ? (ay.arrived[qy] ? qy : 1 - qy) : (ay.last ? 1 : 0);
     d.cancel.en = true;
     d.cancel.slot = ys;
     d.cancel.code_neg = e.code;

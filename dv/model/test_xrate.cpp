@@ -262,7 +262,13 @@ int main() {
     x.interval(1, 4000, 4255);
     x.interval(2, 4100, 4355);
     x.interval(3, 4000, 4255);
-    set_amp(x, 1, 1000, 0, 0, 0);  // P(y) = 1,000,000
+    x.interval(0, 3990, 4245);
+    // every amplitude of y follows a passing window of y over x's pulse, so that H_0(y) holds x
+    auto amp_y = [&](BgXrate& t, int32_t re, int32_t im) {
+      t.decide(1, false, 1000, 64);
+      set_amp(t, 1, re, im, 0, 0);
+    };
+    amp_y(x, 1000, 0);  // U_0(y) = 1,000,000
     // P(x) 0: no change, whatever the interferer's power
     BgXrateDecision d = x.decide(0, false, 1000, 64);
     ck.expect(!d.blank && !d.cancel.en, "a window of a slot with P 0 passes a measured interferer");
@@ -270,14 +276,14 @@ int main() {
               "its overlapping slots of other stations join W, enabled, measured or not");
     // the first amplitude takes W as H: P(x) 250,000, a quarter of P(y), held
     set_amp(x, 0, 500, 0, 0, 0);
-    ck.expect(x.held(0, 0) == 0x6 && x.pending(0) == 0, "the amplitude beat moves W into H and empties W");
+    ck.expect(x.held(0, 0) == 0x6 && x.pending(0) == 0 && x.held(1, 0) == 0xD, "the amplitude beat moves W into H and empties W");
     d = x.decide(0, false, 1000, 64);
     ck.expect(d.blank, "held: P(y) 4 times P(x) blanks at ratio 1 although RATIO 48 asks for 9 times");
     ck.expect(x.pending(0) == 0, "a blanked window adds nothing to W");
     // equality at ratio 1: 256 P(y) = 256 P(x) is not above
-    set_amp(x, 1, 500, 0, 0, 0);
+    amp_y(x, 500, 0);
     ck.expect(!x.decide(0, false, 1000, 64).blank, "held: equal powers do not blank");
-    set_amp(x, 1, 500, 1, 0, 0);
+    amp_y(x, 500, 1);
     ck.expect(x.decide(0, false, 1000, 64).blank, "held: one above blanks");
     // a power from free windows: H empty, RATIO 48 applies as set
     {
@@ -297,9 +303,12 @@ int main() {
       BgXrate y = x;
       words(w, true, 1, 1, 0, 8, false, 0);
       y.commit(0, w);
-      set_amp(y, 1, 250, 0, 0, 0);  // 62,500 = P(x) / 4: 256 * 62,500 = 64 * 250,000
+      amp_y(y, 250, 0);  // 62,500 = P(x) / 4: 256 * 62,500 = 64 * 250,000
       ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
-      set_amp(y, 1, 250, 1, 0, 0);
+      // y's own window would now be blanked by x, whose power is above it, so y's next power is set
+      BgXrate::Power pw = y.power_state(1);
+      pw.u[0] = 62501;
+      y.set_power_state(1, pw);
       ck.expect(y.decide(0, false, 1000, 64).blank, "held, RATIO 8: one above blanks");
     }
     // P(y) 0 is never an interferer, even at RATIO 0
@@ -433,16 +442,29 @@ int main() {
       put(z, 1, 0, 1000000, 0x1);
       ck.expect(!z.decide(0, false, 1000, 64).blank && z.pending(0) == 0x2, "x without a measured power passes");
     }
-    // the ratio takes the held set of the relation's parity of x
+    // held, clean and mixed relations: RATIO 48 applies to a clean one, 16 to a held one, and a
+    // relation in which one held set names the other slot and the other does not is skipped
     {
       BgXrate t = base;
       put(t, 0, 0, 1000, 0x0);
+      put(t, 1, 0, 9000, 0x0);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "clean: 9 times passes at RATIO 48");
+      put(t, 1, 0, 9001, 0x0);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "clean: one above blanks");
+      put(t, 1, 0, 1001, 0x1);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (y holds x, x clean): not compared, passes");
+      put(t, 1, 0, 1000000, 0x1);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed: passes whatever the powers");
+      put(t, 0, 0, 1000, 0x2);
+      put(t, 1, 0, 1001, 0x0);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (x holds y, y clean): passes");
+      put(t, 1, 0, 1001, 0x1);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "held: ratio 16, one above blanks");
+      // a mixed r1 and a held r2: r2 decides
       put(t, 0, 1, 1000, 0x2);
-      put(t, 1, 0, 2000, 0x1);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "r1 on H_0 without Y: RATIO 48 asks for 9 times");
-      ck.expect(!t.decide(0, true, 1500, 64).blank, "parity 1 window: r1 incomplete, r2 (0, 0) on H_0: pass");
-      put(t, 1, 1, 2000, 0x1);
-      ck.expect(t.decide(0, true, 1500, 64).blank, "r1 (1, 1) on H_1 with Y: ratio 16, twice the power blanks");
+      put(t, 1, 1, 1001, 0x1);
+      put(t, 1, 0, 5000, 0x0);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "r1 mixed, r2 held and holding: blank");
     }
   }
 
@@ -473,8 +495,9 @@ int main() {
     ck.expect(!d.blank && d.interferers == 0, "newest overlap of parity 0: no interferer");
   }
 
-  // Cancelled windows: the beat of their group writes V and S, keeps U and H; the first cancel of a
-  // held pair is decided on U(x), later ones on the own-power limit
+  // Cancelled windows: the beat of their group writes V and S, keeps U and H. A held relation
+  // without a cancelled power of x against y is within the limit, later ones take the own-power
+  // limit; a clean relation takes the plain limit on U(x)
   {
     BgXrate x(true);
     x.set_glb(0, true);
@@ -484,23 +507,28 @@ int main() {
     words(w, true, 2, 1, 0, 48, false, 1024);
     x.commit(1, w);
     x.interval(1, 4000, 4255);
-    set_amp(x, 1, 1250, 0, 0, 0);  // U_0(y) 1,562,500
+    x.interval(0, 3990, 4245);
+    auto amp_y = [&](BgXrate& t, int32_t re, int32_t im) {
+      t.decide(1, false, 1000, 64);
+      set_amp(t, 1, re, im, 0, 0);
+    };
+    amp_y(x, 1250, 0);  // U_0(y) 1,562,500, H_0(y) {x}
     BgXrateDecision d = x.decide(0, false, 1000, 64);
     ck.expect(!d.blank && !d.cancel.en && x.pending(0) == 0x2, "x without a measured power: neither, y joins W");
     set_amp(x, 0, 100, 0, 0, 0);  // U_0(x) 10,000, H_0 {y}: 156.25 times below U_0(y)
     d = x.decide(0, false, 1000, 64);
-    ck.expect(d.cancel.en && !d.blank && x.pending(0) == 0x2, "no cancelled power yet: at the limit on U(x), cancel");
+    ck.expect(d.cancel.en && !d.blank && x.pending(0) == 0x2, "held, no cancelled power yet: cancel");
     ck.expect(d.cancel.amp[0].re == 625, "cancel amplitude C_0(y)");
     {
       BgXrate t = x;
-      set_amp(t, 1, 1250, 1, 0, 0);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "one above the limit on U(x): blank");
+      amp_y(t, 20000, 0);
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "held, no cancelled power yet: cancel at any ratio");
     }
     set_amp(x, 0, 3, 0, 0, 0);  // the cancelled group's power
     ck.expect(x.cancelled(0, 0) == 9 && x.cancel_source(0, 0) == 1 && x.measured(0, 0) == 10000 &&
                   x.held(0, 0) == 0x2 && x.power(0) == 9,
               "a cancelled group writes V and S and keeps U and H");
-    // own-power limit: 64 (1,562,500 - 10,000)^2 = 1.5413e14 > 10,000 * 9 * 1,562,500 = 1.406e11: blank
+    // own-power limit: 64 (1,562,500 - 10,000)^2 = 1.5426e14 > 10,000 * 9 * 1,562,500 = 1.406e11: blank
     d = x.decide(0, false, 1000, 64);
     ck.expect(d.blank && !d.cancel.en, "own-power limit: 12.4 times in amplitude with V 9 blanks");
     // V at the limit: ceil(64 * 1,552,500^2 / (10,000 * 1,562,500)) = 9,873
@@ -513,14 +541,23 @@ int main() {
       pw.v[0] = 9872;
       t.set_power_state(0, pw);
       ck.expect(t.decide(0, false, 1000, 64).blank, "V 9,872: beyond it");
-      // another source, or y not in H: the plain limit on U(x)
       pw.src[0] = 5;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "V from another source: limit on U(x), cancel");
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "V from another source: held, within");
+      // x clean and y held: a mixed relation, never compared
       pw.src[0] = 1;
       pw.held[0] = 0;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "y not in H_0: RATIO 48 and the limit on U(x), cancel");
+      d = t.decide(0, false, 1000, 64);
+      ck.expect(!d.blank && !d.cancel.en, "mixed relation: neither");
+      // both clean: the plain limit 64 U(y) <= RATIO_CANCEL^2 U(x), at its edge and one above
+      BgXrate::Power qy = t.power_state(1);
+      qy.held[0] = 0;
+      t.set_power_state(1, qy);
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "clean: 64 x 1,562,500 = 100^2 x 10,000 cancels");
+      qy.u[0] = 1562501;
+      t.set_power_state(1, qy);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "clean: one above blanks");
     }
     // Uy <= Ux: within the own-power limit whatever V
     {
@@ -528,7 +565,7 @@ int main() {
       words(w, true, 1, 1, 0, 8, true, 0);
       w[15] |= 1u << 9;
       t.commit(0, w);
-      set_amp(t, 1, 99, 0, 0, 0);  // U_0(y) 9,801 <= U_0(x), above a quarter of it
+      amp_y(t, 99, 0);  // U_0(y) 9,801 <= U_0(x), above a quarter of it
       ck.expect(t.decide(0, false, 1000, 64).cancel.en, "U(y) <= U(x): own-power limit holds at RATIO_CANCEL 1");
     }
     // an uncancelled beat of the parity clears V
@@ -558,17 +595,17 @@ int main() {
     BgXrate x(true);
     x.set_glb(0, true);
     words(w, true, 1, 1, 0, 48, true, 0);
+    w[15] |= 127u << 9;
     x.commit(0, w);
     words(w, true, 2, 1, 0, 48, false, 1024);
     x.commit(1, w);
     x.interval(1, 4000, 4255);
+    x.interval(0, 3990, 4245);
+    x.decide(1, false, 1000, 64);
     set_amp(x, 1, 32767, 32767, 32767, 32767);
     x.decide(0, false, 1000, 64);
     set_amp(x, 0, 1, 0, 0, 0);
-    ck.expect(x.decide(0, false, 1000, 64).cancel.en, "no limit: cancel");
-    words(w, true, 1, 1, 0, 48, true, 0);
-    w[15] |= 127u << 9;
-    x.commit(0, w);
+    ck.expect(x.decide(0, false, 1000, 64).cancel.en, "held, first cancel: within");
     BgXrate t = x;
     set_amp(t, 0, 4128, 32, 4, 1);
     ck.expect(t.cancelled(0, 0) == 17041425 && t.decide(0, false, 1000, 64).cancel.en, "V 17,041,425: cancel");
@@ -577,7 +614,8 @@ int main() {
     ck.expect(u.cancelled(0, 0) == 17041424 && u.decide(0, false, 1000, 64).blank, "V 17,041,424: blank");
   }
 
-  // cancel amplitude: C of y's parity of the interval, or of the other parity before that one came
+  // cancel amplitude: in a clean relation the source's last one, in a held relation the one of
+  // the interfering pulse's parity, or of the other parity before that one came
   {
     BgXrate x(true);
     x.set_glb(0, true);
@@ -590,18 +628,31 @@ int main() {
     x.set_power_state(0, px);
     x.interval(1, 4000, 4255);  // parity 0
     x.interval(1, 6000, 6255);  // parity 1
-    set_amp(x, 1, 1000, 0, 0, 0);  // W parity 0 (no window yet): C_0 1,000
+    set_amp(x, 1, 1000, 0, 0, 0);  // W parity 0 (no window yet): C_0 1,000, L 0
     BgXrateDecision d = x.decide(0, true, 1500, 64);
-    ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "parity 1 pulse before any parity 1 beat: C_0");
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "clean, parity 1 pulse: the last amplitude C_0");
     BgXrate::Power py = x.power_state(1);
     py.c[1][0].re = 2000;
     py.arrived[1] = true;
     py.u[1] = 4000000;
+    py.last = true;
+    x.set_power_state(1, py);
+    d = x.decide(0, false, 1000, 64);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "clean, parity 0 pulse: the last amplitude C_1");
+    // held: the parity of the pulse
+    px.held[0] = px.held[1] = 0x2;
+    x.set_power_state(0, px);
+    py.held[0] = py.held[1] = 0x1;
+    x.set_power_state(1, py);
+    d = x.decide(0, false, 1000, 64);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "held, parity 0 pulse: C_0");
+    d = x.decide(0, true, 1500, 64);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "held, parity 1 pulse: C_1");
+    py.arrived[1] = false;
+    py.u[1] = 0;
     x.set_power_state(1, py);
     d = x.decide(0, true, 1500, 64);
-    ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "parity 1 pulse: C_1");
-    d = x.decide(0, false, 1000, 64);
-    ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "parity 0 pulse: C_0");
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "held, parity 1 pulse before a parity 1 beat: C_0");
   }
 
   // canceller arithmetic
