@@ -432,10 +432,9 @@ still 1,000 ns, except where a test sets DIV itself.
        cancelled and none blanked, on the own-power cancel limit. Four seeds
    * - ``top_xrate_cancel_beyond``
      - the scene of ``top_xrate_cancel_own`` with Y 40 times X in amplitude,
-       beyond the limit of 12.5: X's groups 1 and 2 must be cancelled (no
-       cancelled power of their parity yet, so the limit is taken on X's
-       measured power, which holds Y's pulse) and every later group blanked
-       and not cancelled
+       beyond the limit of 12.5: X's groups 1 and 2 must be cancelled (a
+       held relation without a cancelled power of that parity is within the
+       limit) and every later group blanked and not cancelled
    * - ``top_ppm_offsets``
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the

@@ -464,8 +464,8 @@ BG_TEST(top_xrate_weak_first, 60000000) { xrate_pair(env, args, 2); }
 //      and RATIO_CANCEL 100; all code bits 0, X 6.75 samples after a multiple of 20 and Y exactly 60
 //      after X; every group of X after its first must be cancelled
 //   3  as 2 with Y 40 times X in amplitude, beyond the own-power cancel limit of 12.5: once X has a
-//      cancelled power of each parity (its groups 1 and 2, decided on X's measured power, which
-//      holds Y's pulse), every group of X must be blanked and none cancelled
+//      cancelled power of each parity (its groups 1 and 2, cancelled because a held pair without
+//      one is within the limit), every group of X must be blanked and none cancelled
 static void xrate_relation(Env& env, const Args& args, unsigned scene) {
   const unsigned groups = unsigned(args.opt("groups", scene == 1 ? 8 : 10));
   const bool codes = scene <= 1, cancel = scene >= 2;
@@ -608,7 +608,7 @@ static void xrate_relation(Env& env, const Args& args, unsigned scene) {
   }
   if (scene == 3) {
     printf("X's groups 1 and 2: %u cancelled\n", cancelled_early);
-    expect(env, cancelled_early == 2, "X's groups 1 and 2 cancelled on its measured power");
+    expect(env, cancelled_early == 2, "X's groups 1 and 2 cancelled before a cancelled power of their parity");
   }
   if (scene == 1) {
     // X alone, with Y's pulse of alternating sign in its windows, walks by half a carrier cycle
@@ -616,9 +616,10 @@ static void xrate_relation(Env& env, const Args& args, unsigned scene) {
     // measured X must take no update that holds Y's pulse: it coasts, and its carrier TOA moves
     // by one constant step from group to group.
     double worst = 0;
-    for (size_t k = 2; k < err_x.n(); k++) worst = std::max(worst, std::fabs((err_x.v[k] - err_x.v[k - 1]) - (err_x.v[1] - err_x.v[0])));
+    const double step = err_x.n() > 1 ? err_x.v[1] - err_x.v[0] : 0.0;
+    for (size_t k = 2; k < err_x.n(); k++) worst = std::max(worst, std::fabs(err_x.v[k] - err_x.v[k - 1] - step));
     printf("X's carrier TOA over Y's group 1 on: %zu records, step %.1f ns, steps differ by at most %.1f ns\n",
-           err_x.n(), err_x.n() > 1 ? err_x.v[1] - err_x.v[0] : 0.0, worst);
+           err_x.n(), step, worst);
     expect(env, err_x.n() + 3 >= groups && worst < 2, "X's carrier TOA on its coast while Y is tracked");
   }
   const unsigned want_x = scene == 3 ? groups - 3 : groups - 2;
