@@ -161,9 +161,9 @@ static void mixed_fleet(Fleet& f, uint64_t base) {
 
 BG_TEST(top_slots32_mixed, 400000000) {
   Fleet f;
-  // near-equal interferers held in each other's windows: open cross-rate decisions, and the slots
-  // whose windows lie under the slots that then differ
-  env.sb().max_excused_slots = unsigned(args.opt("excused", 12));
+  // near-equal interferers held in each other's windows make open cross-rate decisions; on this
+  // seed none of them differs on the block, so no slot is excused
+  env.sb().max_excused_slots = unsigned(args.opt("excused", 0));
   mixed_fleet(f, 0);
   uint64_t base = fleet_prepare(env, args, f);
   for (auto& c : f.slots) c.start += base;
