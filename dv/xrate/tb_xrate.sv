@@ -1072,8 +1072,8 @@ module tb_xrate #(
                 * code_sign(code_y, (k - start_y + 2 * groups) % 2);
             for (int c = 0; c < 4; c++) begin
               int left = own[other][c] - ((outcome[s][k] == 2) ? cancel_left[s][k][c] : 0);
-              if (other == y && k < air_y) left = 0;
               int noise = int'($urandom_range(20)) - 10;
+              if (other == y && k < air_y) left = 0;
               parts[c] = own[s][c] + relation * left * rho_num / RhoDen + noise;
             end
             send_amp(s, parts);
