@@ -267,16 +267,16 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 166,985 cells, 37,991
-of them registers, and meets the 3,125 ps clock with 17 ps to spare by the
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 169,376 cells, 38,123
+of them registers, and meets the 3,125 ps clock with 11 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
-have about 900 ps). The latest path is stage 7's product of
-``RATIO_CANCEL^2 * V`` with one byte of ``Uy``. We keep ``RATIO^2`` and
+have about 917 ps). The latest path is stage 1's product of an own ``U_q``
+with one byte of ``RATIO^2``, behind the select of the window's slot. We keep ``RATIO^2`` and
 ``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
 byte or seven bits wide, and split the square and the 80-bit product of the
 own-power limit over stages 7 and 8, because a product of that width in one
-stage would set the clock. Most of the registers hold the tables (472 bits a
-slot, 15,104 for 32 slots, of which 6,144 are the cancel amplitudes of both
+stage would set the clock. Most of the registers hold the tables (473 bits a
+slot, 15,136 for 32 slots, of which 6,144 are the cancel amplitudes of both
 parities), the 8,192 bits of the four intervals per slot and the twelve-entry
 payload FIFO (5,064 bits, kept as two halves because synthesis limits the
 size of one inferred memory).
@@ -440,40 +440,66 @@ and the reduced build requires none.
        group; the strong slot also enabled three groups after the weak one.
        The same requirement from the group after both have started
    * - ``xrate_limit``
-     - the own-power cancel limit on a held pair set up with ``V``, ``S`` and
-       ``H`` of one parity: a source exactly at ``64 (Uy - Ux)^2 =
-       RATIO_CANCEL^2 V Uy`` (cancelled) and one power step above it
-       (blanked) at ``RATIO_CANCEL`` 8, the largest source power within the
-       limit and one above it at 127 with powers near 2^32, ``Uy <= Ux`` with
-       a tiny ``V``
-       (cancelled), and the plain limit where ``S`` names another slot or
-       ``y`` is not held; then the pair of ``xrate_hold``, with all code bits 0
-       and with the codes of ``xrate_flip``, at ``RATIO_CANCEL`` 50, where ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first
-       cancel, must be cancelled in every group after its first (blanked in
-       the reduced build)
+     - the cancel limit on held pairs set up with ``V``, ``S`` and ``H`` of
+       one parity (the source's power holding the window's slot): the first
+       cancel of a held relation without a cancelled power, a source exactly
+       at ``64 (Uy - Ux)^2 = RATIO_CANCEL^2 V Uy`` (cancelled) and one power
+       step above it (blanked) at ``RATIO_CANCEL`` 8, the largest source power
+       within the limit and one above it at 127 with powers near 2^32,
+       ``Uy <= Ux`` with a tiny ``V`` (cancelled), a held source other than
+       the one ``S`` names (cancelled), and the plain limit of a clean
+       relation (blanked); then the pair of ``xrate_hold``, with all code bits
+       0 and with the codes of ``xrate_flip``, at ``RATIO_CANCEL`` 50, where
+       ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first cancel,
+       must be cancelled in every group after its first (blanked in the
+       reduced build)
    * - ``xrate_parity``
      - the parity kept with each interval: two overlapping intervals of one
        station of different parities, with the most recent first and last in
        the ring and a newer interval that does not overlap, a restart of the
        source between them, and pulses per group of 1 and 3; r1, r2 and r3
-       chosen by which powers are present; the cancel amplitude of the
-       interfering pulse's parity, and of the other parity while the first
-       has none
+       chosen by which powers are present; in a clean relation the source's
+       latest cancel amplitude, also where it is not of the pulse's parity,
+       and in a held relation the amplitude of the pulse's parity rather than
+       the latest, and of the other parity while the first has none
    * - ``xrate_pending``
      - amplitude beats six, seven and eight cycles after a plain token and a
        start token, a beat in the cycle of a window's pending update, a
        window, a token and a beat meeting in one cycle, and a token between a
        cancelled window and its amplitude; each case is judged by the outcome
        of a later window that differs with the parity and the table that the
-       beat wrote
+       beat wrote, against a strong slot whose power holds the weak one where
+       the case turns on the held set and a clean one where it turns on
+       ``RATIO``
+   * - ``xrate_lock``
+     - the harness of ``xrate_hold`` with the strong station 125 samples after
+       the weak one and 4.8 times its amplitude, its pulse entering the weak
+       window at ``rho = -0.20``, so that the weak slot's first measured power
+       is about 0.1 % of its own; strong slot tracked first, weak one enabled
+       at group 3 with ``RATIO_CANCEL`` 100, all code bits 0 and the codes of
+       ``xrate_flip``; every weak group after the first must be cancelled
+       (blanked in the reduced build) and every strong one must pass
+   * - ``xrate_stale``
+     - the harness of ``xrate_hold`` with stations 1.96 apart in power, 55
+       samples apart (``rho = -0.63``), the weak slot tracked alone until the
+       strong station comes on the air and its slot is enabled (groups 2 and
+       3); from the group after that on the weak slot must be blanked and the
+       strong one must pass
+   * - ``xrate_early``
+     - the harness of ``xrate_hold`` with a station 15 times the weak one in
+       amplitude, 151 samples later (``rho = 0.10``), on the air from group 0
+       but enabled at group 1 or 2, ``RATIO_CANCEL`` 100; after the first
+       cancel of each parity every weak group must be blanked and every
+       strong one must pass
    * - ``xrate_token``
      - a weak slot at ``RATIO`` 255 next to a station about 23 times
-       stronger, three pairs of slots, windows of parity 0: a window that
-       passes with the strong pulse in a group without amplitude, a token
-       that follows a passing window in the same burst and one that comes
-       just ahead of it; after each the weak slot's next overlapping window
-       must pass at ``RATIO``, and once an amplitude follows a passing window
-       it must be blanked
+       stronger whose power holds the weak slot, three pairs of slots,
+       windows of parity 0: a window that passes with the strong pulse in a
+       group without amplitude, a token that follows a passing window in the
+       same burst and one that comes just ahead of it; after each the weak
+       slot's next overlapping window must pass (only the strong side holds
+       the other), and once an amplitude follows a passing window it must be
+       blanked
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in
