@@ -37,6 +37,16 @@ module tb_xrate #(
   int unsigned seen_held = 0;
   int unsigned seen_unmeasured = 0;
   int unsigned seen_emptied = 0;
+  int unsigned seen_r2 = 0;
+  int unsigned seen_r3 = 0;
+  int unsigned seen_own_limit = 0;
+  int unsigned seen_own_refused = 0;
+  int unsigned seen_not_above = 0;
+  int unsigned seen_alone_refuses = 0;
+  int unsigned seen_plain_limit = 0;
+  int unsigned seen_camp_other = 0;
+  int unsigned seen_camp_latest = 0;
+  int unsigned seen_latest = 0;
   int unsigned settled_checked = 0;
   int unsigned gates_checked = 0;
   int unsigned gates_powered = 0;
@@ -110,6 +120,7 @@ module tb_xrate #(
     int unsigned first;
     int unsigned last;
     bit code_neg;
+    bit parity;
     bit gone;
   } entry_t;
 
@@ -127,16 +138,43 @@ module tb_xrate #(
   entry_t m_entries[Slots][$];
   // Every interval ever sent, to check that the kept ones are enough
   entry_t m_history[Slots][$];
+  // Power and parity of the last beat, and per group parity the measured and cancelled powers,
+  // the held set, the cancel source, whether a beat arrived and the cancel amplitudes (re, im of
+  // loop 0, loop 1 and the E channel)
   longint m_power[Slots];
-  // Slots that the power may hold, and those gathered since the slot's last amplitude
-  bit [Slots-1:0] m_held[Slots];
+  bit m_last[Slots];
+  longint m_meas[Slots][2];
+  bit [Slots-1:0] m_held[Slots][2];
+  longint m_canc[Slots][2];
+  int m_src[Slots][2];
+  bit m_arrived[Slots][2];
+  int m_camp[Slots][2][6];
+  // Pending state since the slot's last amplitude
   bit [Slots-1:0] m_pending[Slots];
-  // Cancel amplitudes re, im of loop 0, loop 1 and the E channel
-  int m_camp[Slots][6];
+  bit m_wpar[Slots];
+  bit m_wk[Slots];
+  int m_ws[Slots];
   // Gate beats due, in interval order
   bg_gate_t m_gates[$];
   int m_guard;
   bit m_cancel_en;
+
+  function automatic void model_clear(int s);
+    m_power[s] = 0;
+    m_last[s] = 0;
+    for (int q = 0; q < 2; q++) begin
+      m_meas[s][q] = 0;
+      m_held[s][q] = '0;
+      m_canc[s][q] = 0;
+      m_src[s][q] = 0;
+      m_arrived[s][q] = 0;
+      for (int i = 0; i < 6; i++) m_camp[s][q][i] = 0;
+    end
+    m_pending[s] = '0;
+    m_wpar[s] = 0;
+    m_wk[s] = 0;
+    m_ws[s] = 0;
+  endfunction
 
   function automatic void model_reset();
     for (int s = 0; s < Slots; s++) begin
@@ -153,10 +191,7 @@ module tb_xrate #(
       m_entries[s].delete();
       m_history[s].delete();
       m_limit[s] = 0;
-      m_power[s] = 0;
-      m_held[s] = '0;
-      m_pending[s] = '0;
-      for (int i = 0; i < 6; i++) m_camp[s][i] = 0;
+      model_clear(s);
     end
     m_gates.delete();
   endfunction
@@ -192,6 +227,7 @@ module tb_xrate #(
     e.first = first;
     e.last = last;
     e.code_neg = word[p];
+    e.parity = m_parity[slot];
     e.gone = 0;
     if (EBuilt && m_en[slot]) begin
       m_gates.push_back('{slot: BG_SLOT_W'(slot), first: first, last: last, power: m_power[slot]
@@ -223,17 +259,30 @@ module tb_xrate #(
     return q;
   endfunction
 
-  // The E channel's parts take the gain but stay out of the power
+  // The E channel's parts take the gain but stay out of the power. The beat is of the parity of
+  // the slot's last unblanked window, and a group with a cancelled window sets the cancelled power.
   function automatic void model_amp(int slot, int parts[4], int e_re = 0, int e_im = 0);
     int all[6] = '{parts[0], parts[1], parts[2], parts[3], e_re, e_im};
-    m_power[slot] = 0;
-    for (int i = 0; i < 4; i++) m_power[slot] += longint'(parts[i]) * longint'(parts[i]);
-    m_held[slot] = m_pending[slot];
-    m_pending[slot] = '0;
+    int q = m_wpar[slot];
+    longint u = 0;
+    for (int i = 0; i < 4; i++) u += longint'(parts[i]) * longint'(parts[i]);
+    m_power[slot] = u;
+    m_last[slot] = q;
+    m_arrived[slot][q] = 1;
     for (int i = 0; i < 6; i++) begin
-      m_camp[slot][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
+      m_camp[slot][q][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
           clamp_amp(floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
     end
+    if (m_wk[slot]) begin
+      m_canc[slot][q] = u;
+      m_src[slot][q]  = m_ws[slot];
+    end else begin
+      m_meas[slot][q] = u;
+      m_held[slot][q] = m_pending[slot];
+      m_canc[slot][q] = 0;
+    end
+    m_pending[slot] = '0;
+    m_wk[slot] = 0;
   endfunction
 
   function automatic bit overlap(int unsigned first, int unsigned last, int unsigned lo,
@@ -243,17 +292,91 @@ module tb_xrate #(
     return (a < 32'h8000_0000) && (b < 32'h8000_0000);
   endfunction
 
-  // Interferer test: the ratio drops to 1.0 against a slot that the window's power may hold
-  function automatic bit louder(int x, int y);
+  // Held sets of a relation (qx, qy): held when each names the other slot, clean when neither
+  // does; a relation where only one does is not complete
+  function automatic bit agrees(int x, int y, int qx, int qy);
+    return m_held[x][qx][y] == m_held[y][qy][x];
+  endfunction
+
+  function automatic bit is_held(int x, int y, int qx, int qy);
+    return m_held[x][qx][y] && m_held[y][qy][x];
+  endfunction
+
+  // One complete relation (qx, qy): the ratio drops to 1.0 in a held relation
+  function automatic bit holds(int x, int y, int qx, int qy, output bit wide);
     longint r = longint'(m_ratio[x]);
-    if (m_held[x][y] && r > 16) r = 16;
-    return m_power[y] * 256 > r * r * m_power[x];
+    if (is_held(x, y, qx, qy) && r > 16) r = 16;
+    wide = !(m_meas[y][qy] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_meas[x][qx]);
+    return m_meas[y][qy] * 256 > r * r * m_meas[x][qx];
+  endfunction
+
+  // Interferer test of slot y against a window of x of parity p, with py the parity of y's latest
+  // overlapping pulse. Gives the interferer's relation, the first held one that holds, else the
+  // first that holds (which: 1, 2 or 3), and whether it is held.
+  function automatic bit louder(int x, int y, bit p, bit py, output int qx, output int qy,
+                                output int which, output bit wide, output bit held);
+    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0 && agrees(x, y, p, py);
+    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0 && agrees(x, y, !p, !py);
+    bit w1 = 0;
+    bit w2 = 0;
+    bit w3 = 0;
+    bit h1 = c1 && holds(x, y, p, py, w1);
+    bit h2 = c2 && holds(x, y, !p, !py, w2);
+    bit h3 = 0;
+    int q3x = (m_meas[x][0] > 0) ? 0 : 1;
+    int q3y = (m_meas[y][0] > 0) ? 0 : 1;
+    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0) && agrees(x, y, q3x, q3y)) begin
+      h3 = holds(x, y, q3x, q3y, w3);
+    end
+    which = 0;
+    wide = 0;
+    held = 0;
+    qx = p;
+    qy = py;
+    if (h1 && is_held(x, y, p, py)) which = 1;
+    else if (h2 && is_held(x, y, !p, !py)) which = 2;
+    else if (h3 && is_held(x, y, q3x, q3y)) which = 3;
+    else if (h1) which = 1;
+    else if (h2) which = 2;
+    else if (h3) which = 3;
+    if (which == 2) begin
+      qx = !p;
+      qy = !py;
+    end
+    if (which == 3) begin
+      qx = q3x;
+      qy = q3y;
+    end
+    if (which != 0) begin
+      wide = (which == 1) ? w1 : ((which == 2) ? w2 : w3);
+      held = is_held(x, y, qx, qy);
+    end
+    return which != 0;
+  endfunction
+
+  // Cancel limit of source y for x in relation (qx, qy), in exact integers: the own-power limit
+  // for a held relation with a cancelled power against y, within for a held relation without
+  // one, and the plain limit for a clean relation
+  function automatic bit within_limit(int x, int y, int qx, int qy, bit held, output bit own);
+    logic [127:0] ux = 128'(m_meas[x][qx]);
+    logic [127:0] uy = 128'(m_meas[y][qy]);
+    logic [127:0] lsq = 128'(m_limit[x] * m_limit[x]);
+    own = 0;
+    if (m_limit[x] == 0) return 1;
+    if (held) begin
+      if (!(m_canc[x][qx] > 0 && m_src[x][qx] == y)) return 1;
+      own = 1;
+      if (uy <= ux) return 1;
+      return 64 * (uy - ux) * (uy - ux) <= lsq * 128'(m_canc[x][qx]) * uy;
+    end
+    return 64 * uy <= lsq * ux;
   endfunction
 
   // Outcome of one job, and the state change it causes
   function automatic bg_job_t model_job(bg_job_t job);
     bg_job_t out = job;
     int x = job.slot;
+    bit p = job.parity;
     int nt;
     int unsigned lo;
     int unsigned hi;
@@ -262,48 +385,86 @@ module tb_xrate #(
     int src_entry = 0;
     int count_all = 0;
     bit [Slots-1:0] near = '0;
-    bit [Slots-1:0] pending_before = m_pending[x];
-    bit wide = 0;
+    bit [Slots-1:0] hist_near = '0;
+    bit py[Slots];
+    bit hist_py[Slots];
+    int kinds[Slots];
+    bit is_louder[Slots];
+    int rel_qx[Slots];
+    int rel_qy[Slots];
+    int which[Slots];
+    bit wide[Slots];
+    bit rel_held[Slots];
+    bit any_wide = 0;
+    bit own;
     out.cancel = '0;
     // Every token empties the slot's pending set, and a start token clears its whole entry
     if (job.kind == BG_JOB_TOKEN) begin
       if (m_pending[x] != '0) seen_emptied++;
       m_pending[x] = '0;
+      m_wk[x] = 0;
     end
     if (job.kind == BG_JOB_TOKEN && job.start) begin
-      m_power[x] = 0;
-      m_held[x]  = '0;
-      for (int i = 0; i < 6; i++) m_camp[x][i] = 0;
+      model_clear(x);
       seen_clear++;
     end
     if (job.kind != BG_JOB_WINDOW || job.lost) return out;
     nt = (job.ntaps == 0 || job.ntaps > 64) ? 64 : int'(job.ntaps);
     lo = (job.m0 << 2) - FeDelay - m_guard;
     hi = ((job.m0 + 14 + nt) << 2) + 3 - FeDelay + m_guard;
+    // Overlaps, and the parity of each slot's latest overlapping pulse
     for (int y = 0; y < Slots; y++) begin
+      int hits = 0;
+      bit first_parity = 0;
+      py[y] = 0;
+      hist_py[y] = 0;
       for (int i = 0; i < m_entries[y].size(); i++) begin
         if (y != x && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
           if (m_station[y] == m_station[x]) begin
             seen_same_id++;
           end else begin
+            if (hits == 0) first_parity = m_entries[y][i].parity;
+            else if (m_entries[y][i].parity != first_parity) seen_latest++;
+            hits++;
             near[y] = 1;
-            if (louder(x, y)) begin
-              count++;
-              src = y;
-              src_entry = i;
-              if (!(m_power[y] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_power[x])) wide = 1;
-            end
+            py[y] = m_entries[y][i].parity;
           end
+        end
+      end
+      for (int i = 0; i < m_history[y].size(); i++) begin
+        int signed after = int'(m_history[y][i].last - lo);
+        if (y != x && after >= -(1 << 24) && m_station[y] != m_station[x]
+            && overlap(m_history[y][i].first, m_history[y][i].last, lo, hi)) begin
+          hist_near[y] = 1;
+          hist_py[y] = m_history[y][i].parity;
+        end
+      end
+    end
+    for (int y = 0; y < Slots; y++) begin
+      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y], wide[y],
+                                       rel_held[y]);
+      for (int i = 0; i < m_entries[y].size(); i++) begin
+        if (is_louder[y] && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
+          count++;
+          src = y;
+          src_entry = i;
+          if (wide[y]) any_wide = 1;
         end
       end
     end
     // The same test against every interval sent, kept or not
     for (int y = 0; y < Slots; y++) begin
-      for (int i = 0; i < m_history[y].size(); i++) begin
-        int signed after = int'(m_history[y][i].last - lo);
-        bit hit = overlap(m_history[y][i].first, m_history[y][i].last, lo, hi);
-        if (y != x && after >= -(1 << 24) && hit && m_station[y] != m_station[x] && louder(x, y))
-          count_all++;
+      int hqx;
+      int hqy;
+      int hwhich;
+      bit hwide;
+      bit hheld;
+      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hwide, hheld)) begin
+        for (int i = 0; i < m_history[y].size(); i++) begin
+          int signed after = int'(m_history[y][i].last - lo);
+          if (after >= -(1 << 24) && overlap(m_history[y][i].first, m_history[y][i].last, lo, hi))
+            count_all++;
+        end
       end
     end
     if (count_all != count) seen_missed++;
@@ -315,42 +476,68 @@ module tb_xrate #(
         if (after < -(1 << 24)) m_entries[y].delete(i);
       end
     end
-    // Every window that leaves unblanked adds the slots that overlapped it to the pending set
-    if (!job.blank) m_pending[x] |= near;
-    if (count == 0) return out;
-    // A slot without a power passes whatever overlaps it
-    if (m_power[x] == 0) begin
-      seen_unmeasured++;
-      return out;
+    // A slot without a measured power passes whatever overlaps it
+    if (m_meas[x][0] == 0 && m_meas[x][1] == 0) begin
+      bit next_to_measured = 0;
+      for (int y = 0; y < Slots; y++) begin
+        if (near[y] && (m_meas[y][0] > 0 || m_meas[y][1] > 0)) next_to_measured = 1;
+      end
+      if (next_to_measured) seen_unmeasured++;
+      count = 0;
     end
-    if (wide) seen_held++;
-    if (count > 1) seen_multi++;
+    if (count != 0) begin
+      if (any_wide) seen_held++;
+      if (count > 1) seen_multi++;
+      if (which[src] == 2) seen_r2++;
+      if (which[src] == 3) seen_r3++;
+    end
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
-        && !m_entries[src][src_entry].gone && m_limit[x] != 0
-        && m_power[src] * 64 > longint'(m_limit[x] * m_limit[x]) * m_power[x])
-      seen_limit++;
-    if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
-        && !m_entries[src][src_entry].gone && (m_limit[x] == 0
-        || m_power[src] * 64 <= longint'(m_limit[x] * m_limit[x]) * m_power[x])) begin
-      // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
-      int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4) >> 6;
-      out.cancel.en = 1;
-      out.cancel.slot = BG_SLOT_W'(src);
-      out.cancel.code_neg = m_entries[src][src_entry].code_neg;
-      out.cancel.offset = 16'(place - job.m0);
-      out.cancel.amp0.re = 16'(m_camp[src][0]);
-      out.cancel.amp0.im = 16'(m_camp[src][1]);
-      out.cancel.amp1.re = 16'(m_camp[src][2]);
-      out.cancel.amp1.im = 16'(m_camp[src][3]);
-      out.cancel.amp2.re = 16'(m_camp[src][4]);
-      out.cancel.amp2.im = 16'(m_camp[src][5]);
-      if (m_camp[src][4] != 0 || m_camp[src][5] != 0) seen_cancel_e++;
-      seen_cancel++;
-    end else begin
+        && !m_entries[src][src_entry].gone) begin
+      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src], own);
+      if (own) seen_own_limit++;
+      if (own && !ok) seen_own_refused++;
+      if (own && m_meas[src][rel_qy[src]] <= m_meas[x][rel_qx[src]]) seen_not_above++;
+      if (own && ok && 128'(m_meas[src][rel_qy[src]]) * 64
+          > 128'(m_limit[x] * m_limit[x]) * 128'(m_canc[x][rel_qx[src]]))
+        seen_alone_refuses++;
+      if (!own && m_limit[x] != 0) seen_plain_limit++;
+      if (!ok) seen_limit++;
+      if (ok) begin
+        // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
+        int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4)
+            >> 6;
+        // a held relation takes the source's amplitude of the relation, a clean one its latest
+        bit c = !rel_held[src] ? m_last[src] : (m_arrived[src][py[src]] ? py[src] : !py[src]);
+        if (rel_held[src] && c != py[src]) seen_camp_other++;
+        if (!rel_held[src]) seen_camp_latest++;
+        out.cancel.en = 1;
+        out.cancel.slot = BG_SLOT_W'(src);
+        out.cancel.code_neg = m_entries[src][src_entry].code_neg;
+        out.cancel.offset = 16'(place - job.m0);
+        out.cancel.amp0.re = 16'(m_camp[src][c][0]);
+        out.cancel.amp0.im = 16'(m_camp[src][c][1]);
+        out.cancel.amp1.re = 16'(m_camp[src][c][2]);
+        out.cancel.amp1.im = 16'(m_camp[src][c][3]);
+        out.cancel.amp2.re = 16'(m_camp[src][c][4]);
+        out.cancel.amp2.im = 16'(m_camp[src][c][5]);
+        if (m_camp[src][c][4] != 0 || m_camp[src][c][5] != 0) seen_cancel_e++;
+        seen_cancel++;
+      end
+    end
+    if (count != 0 && !out.cancel.en) begin
       if (count == 1 && m_entries[src][src_entry].gone) seen_gone++;
       out.blank = 1;
-      m_pending[x] = pending_before;
       seen_blank++;
+    end
+    if (job.blank) out.cancel = '0;
+    // Every window that leaves unblanked adds its overlapping slots to the pending state
+    if (!out.blank) begin
+      m_pending[x] |= near;
+      m_wpar[x] = p;
+      if (out.cancel.en) begin
+        m_wk[x] = 1;
+        m_ws[x] = src;
+      end
     end
     return out;
   endfunction
@@ -448,7 +635,7 @@ module tb_xrate #(
       @(negedge clk);
       job_in_valid = 0;
     end
-    idle(6);
+    idle(9);
   endtask
 
   function automatic bg_job_t random_job();
@@ -470,8 +657,9 @@ module tb_xrate #(
     return job;
   endfunction
 
-  function automatic bg_job_t window_job(int slot, int unsigned m0, int ntaps);
+  function automatic bg_job_t window_job(int slot, int unsigned m0, int ntaps, int parity = 0);
     bg_job_t job = random_job();
+    if (parity >= 0) job.parity = 1'(parity);
     job.kind = BG_JOB_WINDOW;
     job.slot = BG_SLOT_W'(slot);
     job.m0 = m0;
@@ -488,9 +676,9 @@ module tb_xrate #(
     return job;
   endfunction
 
-  task automatic send_window(int slot, int unsigned m0, int ntaps);
+  task automatic send_window(int slot, int unsigned m0, int ntaps, int parity = 0);
     bg_job_t jobs[$];
-    jobs.push_back(window_job(slot, m0, ntaps));
+    jobs.push_back(window_job(slot, m0, ntaps, parity));
     send_jobs(jobs);
   endtask
 
@@ -706,7 +894,7 @@ module tb_xrate #(
           jobs.push_back(token_job(events[i].slot, events[i].start));
           send_jobs(jobs);
         end
-        2: send_window(events[i].slot, events[i].m0, 64);
+        2: send_window(events[i].slot, events[i].m0, 64, events[i].group % 2);
         default: begin
           // x about 20 dB below y
           int scale = (events[i].slot == y) ? 10 : 1;
@@ -752,7 +940,7 @@ module tb_xrate #(
           jobs.push_back(token_job(events[i].slot, events[i].start));
           send_jobs(jobs);
         end
-        2: send_window(events[i].slot, events[i].m0, 64);
+        2: send_window(events[i].slot, events[i].m0, 64, events[i].group % 2);
         default: begin
           // y about 10 dB above x, and 20 dB in every third group
           int scale = (events[i].slot == y) ? ((events[i].group % 3 == 0) ? 10 : 3) : 1;
@@ -767,6 +955,11 @@ module tb_xrate #(
   endtask
 
 
+  // Sign of a one-pulse slot's code in a group of the given parity
+  function automatic int code_sign(int unsigned code, int parity);
+    return code[16*parity] ? -1 : 1;
+  endfunction
+
   // Two stations on GRI 2,000 with one pulse, the second 60 samples later and about 23 times
   // stronger, so every window of each slot holds the other's pulse. The amplitudes are made as
   // tracking would measure them: a window that passes holds rho = 0.63 of the other pulse, a
@@ -774,24 +967,33 @@ module tb_xrate #(
   // Slot x starts in group start_x and slot y in group start_y; from the group after both have
   // started, every window of x must be blanked (cancelled when cancel_x) and every one of y pass.
   // These outcomes are the model's, and the output monitor holds the unit to them job by job.
+  // With phase codes (bit 0 of CODE_A and bit 16 of CODE_B, one pulse) the other pulse enters a
+  // window with the product of the two slots' code signs in that group. The cases of the later
+  // tests also set the spacing, the two stations' loop 0 amplitudes (loop 1 takes 0.3 of them),
+  // the group from which y is on the air, and the first group checked with x's outcome there.
   task automatic run_hold_case(int x, int y, int ratio_x, bit cancel_x, int limit_x, int start_x,
-                               int start_y, int groups, int unsigned base);
-    localparam int RhoNum = 63;
+                               int start_y, int groups, int unsigned base,
+                               int unsigned code_x = 0, int unsigned code_y = 0,
+                               int rho_num = 63, int spacing = 60, int weak_amp = 2500,
+                               int strong_amp = 12000, int air_y = 0, int settle_at = -1,
+                               int want_x = -1);
     localparam int RhoDen = 100;
     localparam int TrackPt = 40;
     int own[Slots][4];
     event_t events[$];
-    int settle = ((start_x > start_y) ? start_x : start_y) + 1;
+    int settle = (settle_at >= 0) ? settle_at : ((start_x > start_y) ? start_x : start_y) + 1;
+    int want_weak = (want_x >= 0) ? want_x : ((cancel_x && CancelBuilt) ? 2 : 1);
     int outcome[Slots][int];
     int cancel_left[Slots][int][4];
-    own[x] = '{2500, 40, 750, -30};
-    own[y] = '{12000, -150, 3600, 90};
+    if (want_weak == 2 && !CancelBuilt) want_weak = 1;
+    own[x] = '{weak_amp, 40, weak_amp * 3 / 10, -30};
+    own[y] = '{strong_amp, -150, strong_amp * 3 / 10, 90};
     foreach (own[s]) if (s != x && s != y) own[s] = '{0, 0, 0, 0};
     for (int k = 0; k < groups; k++) begin
       foreach (own[s]) begin
         if ((s == x && k >= start_x) || (s == y && k >= start_y)) begin
           event_t ev = '{default: 0};
-          int unsigned t0 = base + 2000 * k + ((s == y) ? 60 : 0) - TrackPt;
+          int unsigned t0 = base + 2000 * k + ((s == y) ? spacing : 0) - TrackPt;
           int unsigned m0 = ((t0 << 4) + FeDelayQ4) / 64 - 8;
           ev.slot  = s;
           ev.group = k;
@@ -830,10 +1032,10 @@ module tb_xrate #(
       case (events[i].kind)
         4: begin
           if (s == x) begin
-            send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), 0, xrate_word(
+            send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), code_x, xrate_word(
                         ratio_x, cancel_x, 2048, limit_x));
           end else begin
-            send_commit(y, ctrl_word(1, 0, 8'h31 + y, 1), 0, xrate_word(48, 0, 2048));
+            send_commit(y, ctrl_word(1, 0, 8'h31 + y, 1), code_y, xrate_word(48, 0, 2048));
           end
         end
         0: send_interval(s, events[i].first, events[i].last);
@@ -843,7 +1045,7 @@ module tb_xrate #(
           send_jobs(jobs);
         end
         2: begin
-          send_window(s, events[i].m0, 64);
+          send_window(s, events[i].m0, 64, (k - ((s == x) ? start_x : start_y)) % 2);
           outcome[s][k] = last_decided.blank ? 1 : (last_decided.cancel.en ? 2 : 0);
           cancel_left[s][k] = '{
               int'($signed(last_decided.cancel.amp0.re)),
@@ -852,8 +1054,7 @@ module tb_xrate #(
               int'($signed(last_decided.cancel.amp1.im))
           };
           if (k >= settle) begin
-            bit want = (s == x) ? (outcome[s][k] == ((cancel_x && CancelBuilt) ? 2 : 1))
-                : (outcome[s][k] == 0);
+            bit want = (s == x) ? (outcome[s][k] == want_weak) : (outcome[s][k] == 0);
             settled_checked++;
             if (!want) begin
               $error("%s: slot %0d group %0d: outcome %0d (0 pass, 1 blank, 2 cancel)", NAME, s, k,
@@ -866,10 +1067,14 @@ module tb_xrate #(
           // tracking sends no amplitude for a blanked group
           if (outcome[s][k] != 1) begin
             int parts[4];
+            // a station sends its codes before its slot starts, in the same A/B sequence
+            int relation = code_sign(code_x, (k - start_x + 2 * groups) % 2)
+                * code_sign(code_y, (k - start_y + 2 * groups) % 2);
             for (int c = 0; c < 4; c++) begin
               int left = own[other][c] - ((outcome[s][k] == 2) ? cancel_left[s][k][c] : 0);
               int noise = int'($urandom_range(20)) - 10;
-              parts[c] = own[s][c] + left * RhoNum / RhoDen + noise;
+              if (other == y && k < air_y) left = 0;
+              parts[c] = own[s][c] + relation * left * rho_num / RhoDen + noise;
             end
             send_amp(s, parts);
           end
@@ -888,6 +1093,36 @@ module tb_xrate #(
     run_hold_case(4, 5, 48, 1, 100, 3, 0, 9, 32'd300_000);
     // x tracked first while y is on the air, y enabled later
     run_hold_case(6, 7, 48, 1, 0, 0, 2, 8, 32'd400_000);
+  endtask
+
+  // A weak slot enabled next to a tracked station 125 samples later and 4.8 times stronger, whose
+  // pulse enters the weak window at rho = -0.20, so the weak slot's first measured power is about
+  // 0.1 % of its own. RATIO_CANCEL 100 (12.5) is above the stations' ratio, so every group after
+  // the first must be cancelled (blanked without the canceller).
+  task automatic run_lock();
+    set_glb(0, 1);
+    run_hold_case(0, 1, 48, 1, 100, 3, 0, 12, 32'd100_000, 0, 0, -20, 125);
+    run_hold_case(2, 3, 48, 1, 100, 3, 0, 12, 32'd200_000, 32'h0001_0000, 32'h0001_0001, -20,
+                  125);
+  endtask
+
+  // Stations 1.96 apart in power, 55 samples apart (rho = -0.63), x tracked alone until y comes
+  // on the air and is enabled in group 2, so x keeps a power from before y in the other parity.
+  // From group 3 on the weaker slot must be blanked and the stronger never.
+  task automatic run_stale();
+    set_glb(0, 0);
+    run_hold_case(0, 1, 48, 0, 0, 0, 2, 12, 32'd100_000, 0, 0, -63, 55, 2500, 3500, 2);
+    run_hold_case(2, 3, 48, 0, 0, 0, 3, 13, 32'd200_000, 0, 0, -63, 55, 2500, 3500, 3);
+  endtask
+
+  // A weak slot tracked from group 0 next to a station 15 times stronger (rho = 0.10, 151 samples
+  // later) that is on the air but tracked only from group 1, so one parity of the weak slot holds a
+  // power from before. RATIO_CANCEL 100 (12.5) is below the ratio: after the first cancel of each
+  // parity, every group of the weak slot must be blanked.
+  task automatic run_early();
+    set_glb(0, 1);
+    run_hold_case(0, 1, 48, 1, 100, 0, 1, 14, 32'd100_000, 0, 0, 10, 151, 700, 10_500, 0, 4, 1);
+    run_hold_case(2, 3, 48, 1, 100, 0, 2, 14, 32'd200_000, 0, 0, 10, 151, 700, 10_500, 0, 5, 1);
   endtask
 
   // A token empties the pending set: the overlaps of a group that sends no amplitude, or of a
@@ -912,6 +1147,9 @@ module tb_xrate #(
     bg_job_t jobs[$];
     send_commit(x, ctrl_word(1, 0, 8'h40 + x, 1), 0, xrate_word(255, 0, 0));
     send_commit(y, ctrl_word(1, 0, 8'h40 + y, 1), 0, xrate_word(48, 0, 0));
+    send_jobs('{token_job(y, 1)});
+    send_interval(x, lo + 20_150, lo + 20_405);
+    send_window(y, m0 + 5000, 64);
     send_amp(y, strong_amp);
     send_amp(x, weak_amp);
     send_interval(y, lo + 100, lo + 355);
@@ -961,6 +1199,414 @@ module tb_xrate #(
     run_token_pair(0, 1, 32'd100_000);
     run_token_pair(9, 4, 32'd300_000);
     run_token_pair(30, 17, 32'hffff_f000);
+  endtask
+
+  // The hold cases with codes that flip the sign between the two pulses every group: the weak
+  // station is positive in A groups and negative in B groups, the strong one negative in both, and
+  // the other pulse enters at rho -0.7, its carrier half a cycle off, so it is in phase in A groups.
+  // The weak slot's power with the strong pulse in phase then exceeds the strong slot's power with
+  // the weak pulse out of phase, and powers of different relations would invert the order.
+  task automatic run_flip();
+    int unsigned weak_code = 32'h0001_0000;
+    int unsigned strong_code = 32'h0001_0001;
+    set_glb(0, 1);
+    run_hold_case(0, 1, 48, 0, 0, 0, 0, 10, 32'd100_000, weak_code, strong_code, -70);
+    run_hold_case(2, 3, 255, 0, 0, 0, 0, 10, 32'd200_000, weak_code, strong_code, -70);
+    run_hold_case(4, 5, 48, 1, 100, 3, 0, 11, 32'd300_000, weak_code, strong_code, -70);
+    run_hold_case(6, 7, 48, 1, 0, 0, 2, 10, 32'd400_000, weak_code, strong_code, -70);
+    run_hold_case(8, 9, 48, 1, 100, 0, 3, 11, 32'd500_000, weak_code, strong_code, -70);
+  endtask
+
+  // A power as the sum of four squares, each part within 16 bits
+  function automatic longint isqrt(longint n);
+    longint r = longint'($sqrt(real'(n)));
+    while (r * r > n) r--;
+    while ((r + 1) * (r + 1) <= n) r++;
+    return r;
+  endfunction
+
+  function automatic void power_parts(longint n, output int parts[4]);
+    longint top = 32767;
+    longint a0 = (isqrt(n) > top) ? top : isqrt(n);
+    for (longint a = a0; a >= 0 && a > a0 - 256; a--) begin
+      longint r1 = n - a * a;
+      longint b0 = (isqrt(r1) > top) ? top : isqrt(r1);
+      if (r1 > 3 * top * top) break;
+      for (longint b = b0; b >= 0 && b > b0 - 256; b--) begin
+        longint r2 = r1 - b * b;
+        longint c0 = (isqrt(r2) > top) ? top : isqrt(r2);
+        if (r2 > 2 * top * top) break;
+        for (longint c = c0; c >= 0 && c > c0 - 256; c--) begin
+          longint r3 = r2 - c * c;
+          longint d = isqrt(r3);
+          if (r3 > top * top) break;
+          if (d * d == r3) begin
+            parts = '{int'(a), int'(b), int'(c), int'(d)};
+            return;
+          end
+        end
+      end
+    end
+    $error("%s: no four squares found for %0d", NAME, n);
+    errors++;
+    parts = '{0, 0, 0, 0};
+  endfunction
+
+  task automatic send_power(int slot, longint n);
+    int parts[4];
+    power_parts(n, parts);
+    send_amp(slot, parts);
+  endtask
+
+  // Power of slot s measured in a window of the given parity that holds a new pulse of `other`,
+  // so that `other` is in that parity's held set. With start the slot is cleared first, so the
+  // window passes whatever the powers are.
+  task automatic hold_power(int s, int other, longint n, int unsigned at_m0, bit parity = 0,
+                            bit start = 1);
+    int unsigned lo = (at_m0 << 2) - FeDelay;
+    if (start) send_jobs('{token_job(s, 1)});
+    send_interval(other, lo + 150, lo + 405);
+    send_window(s, at_m0, 64, parity);
+    send_power(s, n);
+  endtask
+
+  // Outcome of the last window: cancelled when want_cancel and the canceller is built, else
+  // blanked, or passed when pass is set
+  task automatic expect_result(int slot, int want, string step);
+    int seen = last_decided.blank ? 1 : (last_decided.cancel.en ? 2 : 0);
+    if (want == 2 && !CancelBuilt) want = 1;
+    settled_checked++;
+    if (seen != want) begin
+      $error("%s: slot %0d %s: outcome %0d, want %0d (0 pass, 1 blank, 2 cancel)", NAME, slot, step,
+             seen, want);
+      errors++;
+    end
+  endtask
+
+  // Window A of a pair overlaps the source's interval, window C nothing. The setup leaves x with
+  // a measured power ux (holding y when held), a cancelled power v from a window cancelled
+  // against y, and an empty pending set.
+  task automatic limit_setup(int x, int y, int unsigned base, int ratio, longint ux, longint v,
+                             longint uy_setup, bit held);
+    int unsigned m0 = base / 4;
+    int unsigned lo = (m0 << 2) - FeDelay;
+    send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, 127));
+    send_commit(y, ctrl_word(1, 0, 8'h50 + y, 1), 0, xrate_word(48, 0, 2048));
+    if (held) hold_power(y, x, uy_setup, m0 + 8000);
+    else send_power(y, uy_setup);
+    send_interval(y, lo + 150, lo + 405);
+    send_window(x, held ? m0 : m0 + 4000, 64);
+    expect_result(x, 0, "first window, no measured power");
+    send_power(x, ux);
+    send_jobs('{token_job(x, 0)});
+    send_window(x, m0, 64);
+    expect_result(x, 2, held ? "setup cancel, held without a cancelled power"
+                  : "setup cancel on the plain limit");
+    // a blanked group sends no amplitude
+    if (CancelBuilt) send_power(x, v);
+    send_jobs('{token_job(x, 0)});
+  endtask
+
+  // Largest source power within the own-power limit, by bisection in exact integers
+  function automatic longint own_bound(longint ux, longint v, int limit);
+    logic [127:0] lsq = 128'(limit * limit);
+    longint low = ux + 1;
+    longint high = 64'd4_294_705_156;
+    while (low < high) begin
+      longint mid = (low + high + 1) / 2;
+      logic [127:0] d = 128'(mid - ux);
+      if (64 * d * d <= lsq * 128'(v) * 128'(mid)) low = mid;
+      else high = mid - 1;
+    end
+    return low;
+  endfunction
+
+  task automatic run_limit();
+    longint bound;
+    set_glb(0, 1);
+    // RATIO_CANCEL 8: (Uy - Ux)^2 = V Uy exactly at Uy = 4e8, Ux = 1e8, V = 2.25e8
+    limit_setup(1, 2, 32'd100_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 1);
+    send_commit(1, ctrl_word(1, 0, 8'h51, 1), 0, xrate_word(16, 1, 2048, 8));
+    hold_power(2, 1, 64'd400_000_000, 32'd100_000 / 4 + 8000);
+    send_window(1, 32'd100_000 / 4, 64);
+    expect_result(1, 2, "own limit at its boundary");
+    hold_power(2, 1, 64'd400_000_001, 32'd100_000 / 4 + 8000);
+    send_window(1, 32'd100_000 / 4, 64);
+    expect_result(1, 1, "own limit one step beyond");
+    // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
+    limit_setup(3, 4, 32'd200_000, 16, 64'd1_000_000, 64'd16_666_000, 64'd100_000_000, 1);
+    bound = own_bound(64'd1_000_000, 64'd16_666_000, 127);
+    hold_power(4, 3, bound, 32'd200_000 / 4 + 8000);
+    send_window(3, 32'd200_000 / 4, 64);
+    expect_result(3, 2, "own limit at 127, largest power within");
+    hold_power(4, 3, bound + 1, 32'd200_000 / 4 + 8000);
+    send_window(3, 32'd200_000 / 4, 64);
+    expect_result(3, 1, "own limit at 127, one above");
+    // A source not above the window's power is within whatever V is (RATIO 8, not capped)
+    limit_setup(5, 6, 32'd300_000, 8, 64'd80_000_000, 64'd1, 64'd160_000_000, 1);
+    hold_power(6, 5, 64'd80_000_000, 32'd300_000 / 4 + 8000);
+    send_window(5, 32'd300_000 / 4, 64);
+    expect_result(5, 2, "source equal to the window's power");
+    hold_power(6, 5, 64'd40_000_000, 32'd300_000 / 4 + 8000);
+    send_window(5, 32'd300_000 / 4, 64);
+    expect_result(5, 2, "source below the window's power");
+    // A held relation whose source is not the one S names is within the limit: z is held,
+    // below x while y is cancelled, and S names y
+    send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 127));
+    send_commit(8, ctrl_word(1, 0, 8'h58, 1), 0, xrate_word(48, 0, 2048));
+    send_commit(9, ctrl_word(1, 0, 8'h59, 1), 0, xrate_word(48, 0, 2048));
+    hold_power(8, 7, 64'd200_000_000, 32'd400_000 / 4 + 8000);
+    hold_power(9, 7, 64'd50_000_000, 32'd400_000 / 4 + 9000);
+    send_interval(8, 32'd400_000 - FeDelay + 150, 32'd400_000 - FeDelay + 405);
+    send_interval(9, 32'd400_000 - FeDelay + 100, 32'd400_000 - FeDelay + 355);
+    send_window(7, 32'd400_000 / 4, 64);
+    expect_result(7, 0, "first window, no measured power");
+    send_power(7, 64'd100_000_000);
+    send_jobs('{token_job(7, 0)});
+    send_window(7, 32'd400_000 / 4, 64);
+    expect_result(7, 2, "cancel against y, z held and below");
+    if (CancelBuilt) send_power(7, 64'd225_000_000);
+    send_jobs('{token_job(7, 0)});
+    send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 8));
+    hold_power(8, 7, 64'd50_000_000, 32'd400_000 / 4 + 8000);
+    hold_power(9, 7, 64'd400_000_000, 32'd400_000 / 4 + 9000);
+    send_window(7, 32'd400_000 / 4, 64);
+    expect_result(7, 2, "z not the cancel source: held relation within");
+    // The plain limit in a clean relation
+    limit_setup(10, 11, 32'd500_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 0);
+    send_commit(10, ctrl_word(1, 0, 8'h5a, 1), 0, xrate_word(16, 1, 2048, 8));
+    send_power(11, 64'd400_000_000);
+    send_window(10, 32'd500_000 / 4, 64);
+    expect_result(10, 1, "clean relation: plain limit refuses");
+    // The hold pair at RATIO_CANCEL 50, where the cancelled power alone would refuse
+    run_hold_case(12, 13, 48, 1, 50, 3, 0, 12, 32'd600_000);
+    run_hold_case(14, 15, 48, 1, 50, 0, 0, 12, 32'd700_000, 32'h0001_0000, 32'h0001_0001);
+  endtask
+
+  // Powers of slot s in either parity, through a window of that parity that overlaps nothing
+  task automatic set_power(int s, int parity, longint n, int unsigned free_m0);
+    send_window(s, free_m0, 64, parity);
+    send_power(s, n);
+  endtask
+
+  // The parity kept with each interval and the latest overlapping interval of the source
+  task automatic run_parity();
+    int x = 1;
+    int y = 2;
+    int unsigned m0 = 32'd100_000 / 4;
+    int unsigned lo = (m0 << 2) - FeDelay;
+    int unsigned far = 32'd3_000_000;
+    int parts[4];
+    set_glb(0, 0);
+    send_commit(x, ctrl_word(1, 0, 8'h61, 1), 0, xrate_word(16, 0, 2048));
+    send_commit(y, ctrl_word(1, 0, 8'h62, 1), 0, xrate_word(16, 0, 2048));
+    // y strong in parity 0 and weak in parity 1, x between them, above y's parity 0 in parity 1
+    set_power(y, 1, 64'd100_000, far / 4);
+    set_power(y, 0, 64'd4_000_000, far / 4);
+    set_power(x, 0, 64'd1_000_000, far / 4 + 1000);
+    set_power(x, 1, 64'd10_000_000, far / 4 + 1000);
+    // one pulse a group: the intervals of y alternate parity 0, 1, 0, 1
+    send_interval(y, lo + 150, lo + 405);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 1, "latest overlapping pulse of parity 0");
+    send_interval(y, lo + 100, lo + 355);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "latest overlapping pulse of parity 1");
+    send_interval(y, lo + 9000, lo + 9255);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "a newer pulse that does not overlap");
+    send_interval(y, lo + 120, lo + 375);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "latest overlapping pulse of parity 1 again");
+    send_interval(y, lo + 130, lo + 385);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 1, "latest of three overlapping pulses of parity 0");
+    // a restart sets the count back to parity 0, and the kept intervals keep theirs
+    send_interval(y, lo + 140, lo + 395);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "parity 1 before the restart");
+    send_commit(y, ctrl_word(1, 1, 8'h62, 3), 0, xrate_word(16, 0, 2048));
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "kept parity after the restart");
+    // three pulses a group: parities 0, 0, 0, then 1
+    for (int k = 0; k < 4; k++) begin
+      send_interval(y, lo + 110 + k, lo + 365 + k);
+      send_window(x, m0, 64, 0);
+      expect_result(x, (k < 3) ? 1 : 0, "three pulses a group");
+    end
+    // r2: the window's parity pair fails, the other pair holds
+    send_commit(3, ctrl_word(1, 0, 8'h63, 1), 0, xrate_word(16, 0, 2048));
+    send_commit(4, ctrl_word(1, 0, 8'h64, 1), 0, xrate_word(16, 0, 2048));
+    set_power(3, 0, 64'd50_000_000, far / 4 + 2000);
+    set_power(3, 1, 64'd1_000_000, far / 4 + 2000);
+    set_power(4, 0, 64'd2_000_000, far / 4 + 3000);
+    set_power(4, 1, 64'd2_000_000, far / 4 + 3000);
+    send_interval(4, lo + 20_150, lo + 20_405);
+    send_window(3, m0 + 5000, 64, 0);
+    expect_result(3, 1, "relation r2");
+    // r3: x measured in parity 1 only and y in parity 0 only
+    send_commit(5, ctrl_word(1, 0, 8'h65, 1), 0, xrate_word(16, 0, 2048));
+    send_commit(6, ctrl_word(1, 0, 8'h66, 1), 0, xrate_word(16, 0, 2048));
+    set_power(5, 1, 64'd1_000_000, far / 4 + 4000);
+    send_power(6, 64'd2_000_000);
+    send_interval(6, lo + 40_150, lo + 40_405);
+    send_window(5, m0 + 10_000, 64, 0);
+    expect_result(5, 1, "relation r3");
+    // a clean relation takes the source's latest amplitude, whatever the pulse's parity
+    set_glb(0, 1);
+    send_commit(7, ctrl_word(1, 0, 8'h67, 1), 0, xrate_word(16, 1, 2048));
+    send_commit(8, ctrl_word(1, 0, 8'h68, 1), 0, xrate_word(16, 0, 2048));
+    set_power(7, 0, 64'd1_000_000, far / 4 + 5000);
+    parts = '{3000, -2000, 1500, 700};
+    send_amp(8, parts);
+    send_interval(8, lo + 60_000 + 9000, lo + 60_000 + 9255);
+    send_interval(8, lo + 60_150, lo + 60_405);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "clean relation, latest amplitude of parity 0");
+    send_window(8, far / 4 + 6000, 64, 1);
+    parts = '{-2500, 1800, -900, 400};
+    send_amp(8, parts);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "clean relation, latest amplitude of parity 1");
+    send_window(8, far / 4 + 6000, 64, 0);
+    parts = '{2800, -1500, 1200, 600};
+    send_amp(8, parts);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "clean relation, latest amplitude against a pulse of parity 1");
+    // a held relation takes the amplitude of the pulse's parity, or the other parity's while that
+    // one has none
+    send_jobs('{token_job(7, 1)});
+    hold_power(8, 7, 64'd13_000_000, far / 4 + 7000);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 0, "first window, no measured power");
+    send_power(7, 64'd1_000_000);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "held relation, parity 0 amplitude for a pulse of parity 1");
+    hold_power(8, 7, 64'd9_000_000, far / 4 + 7000, 1, 0);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "held relation, amplitude of the pulse's parity");
+    hold_power(8, 7, 64'd11_000_000, far / 4 + 7000, 0, 0);
+    send_window(7, m0 + 15_000, 64, 0);
+    expect_result(7, 2, "held relation, the pulse's parity rather than the latest");
+  endtask
+
+  // Drive a burst back to back with an amplitude beat of slot `slot` accepted `k` cycles after the
+  // handshake of jobs[anchor]. The model takes the beat after the first `ahead` jobs of the burst, the
+  // order that the decision timing gives for that cycle.
+  task automatic burst_with_beat(bg_job_t jobs[$], int anchor, int k, int slot, longint power,
+                                 int ahead);
+    int parts[4];
+    int e_re = $urandom_range(65534) - 32767;
+    int e_im = $urandom_range(65534) - 32767;
+    int last = anchor + k;
+    power_parts(power, parts);
+    foreach (jobs[i]) begin
+      if (i == ahead) model_amp(slot, parts, e_re, e_im);
+      last_decided = model_job(jobs[i]);
+      expected.push_back(last_decided);
+    end
+    if (ahead >= jobs.size()) model_amp(slot, parts, e_re, e_im);
+    if (jobs.size() > last) last = jobs.size() - 1;
+    for (int n = 0; n <= last; n++) begin
+      job_in_valid = (n < jobs.size());
+      if (n < jobs.size()) job_in = jobs[n];
+      amp_valid = (n == anchor + k);
+      amp.slot = BG_SLOT_W'(slot);
+      amp.amp0.re = 16'(parts[0]);
+      amp.amp0.im = 16'(parts[1]);
+      amp.amp1.re = 16'(parts[2]);
+      amp.amp1.im = 16'(parts[3]);
+      amp.amp2.re = 16'(e_re);
+      amp.amp2.im = 16'(e_im);
+      @(posedge clk);
+      if ((job_in_valid && !job_in_ready) || (amp_valid && !amp_ready)) begin
+        $error("%s: burst held back in cycle %0d", NAME, n);
+        errors++;
+      end
+      @(negedge clk);
+    end
+    job_in_valid = 0;
+    amp_valid = 0;
+    idle(12);
+  endtask
+
+  // Beats against tokens and a window's pending update, each judged by a later window of x
+  task automatic run_pending();
+    int x = 1;
+    int y = 2;
+    int unsigned m0 = 32'd100_000 / 4;
+    int unsigned lo = (m0 << 2) - FeDelay;
+    longint weak_power = 64'd6_000_000;
+    set_glb(0, 0);
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(y, ctrl_word(1, 0, 8'h72, 1), 0, xrate_word(48, 0, 2048));
+    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    // intervals far from x's windows for the gate stream, then the one that x's windows overlap
+    for (int k = 1; k <= 4; k++) send_interval(y, lo - 10_000 * k, lo - 10_000 * k + 255);
+    send_interval(y, lo + 150, lo + 405);
+    // plain token: a beat six or seven cycles after it takes the pending set, eight does not
+    for (int k = 6; k <= 8; k++) begin
+      send_jobs('{token_job(x, 1)});
+      send_window(x, m0, 64, 0);
+      burst_with_beat('{token_job(x, 0)}, 0, k, x, weak_power, (k <= 7) ? 0 : 1);
+      send_window(x, m0, 64, 0);
+      expect_result(x, (k <= 7) ? 1 : 0, $sformatf("beat %0d cycles after a plain token", k));
+    end
+    // start token at RATIO 16 against a clean y: a beat six cycles after it is cleared, seven or
+    // eight are kept
+    send_power(y, 64'd140_000_000);
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(16, 0, 2048));
+    for (int k = 6; k <= 8; k++) begin
+      burst_with_beat('{token_job(x, 1)}, 0, k, x, weak_power, (k <= 6) ? 0 : 1);
+      send_window(x, m0, 64, 0);
+      expect_result(x, (k <= 6) ? 0 : 1, $sformatf("beat %0d cycles after a start token", k));
+    end
+    // a window's pending update: a beat eight cycles after the window takes its slots and parity
+    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
+    for (int k = 7; k <= 8; k++) begin
+      send_jobs('{token_job(x, 1)});
+      burst_with_beat('{window_job(x, m0, 64, 1)}, 0, k, x, weak_power, (k <= 7) ? 0 : 1);
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64, 1);
+      expect_result(x, (k <= 7) ? 0 : 1, $sformatf("beat %0d cycles after a window", k));
+    end
+    // window, token and beat in one cycle: ahead of a plain token, behind a start token
+    for (int start = 0; start <= 1; start++) begin
+      send_jobs('{token_job(x, 1)});
+      burst_with_beat('{window_job(x, m0, 64, 1), token_job(x, start)}, 1, 7, x, weak_power,
+                      start ? 2 : 1);
+      send_window(x, m0, 64, 1);
+      expect_result(x, start ? 0 : 1, start ? "window, start token and beat together"
+                    : "window, token and beat together");
+    end
+    // the pending parity outlives a token: x strong in parity 0, a parity 1 window, a token, then
+    // the beat lands in parity 1 (y clean)
+    send_power(y, 64'd140_000_000);
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(16, 0, 2048));
+    send_jobs('{token_job(x, 1)});
+    send_window(x, m0 + 4000, 64, 0);
+    send_power(x, 64'd400_000_000);
+    send_window(x, m0, 64, 1);
+    expect_result(x, 0, "parity 1 window against x's parity 0 power");
+    send_jobs('{token_job(x, 0)});
+    send_power(x, weak_power);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "beat after a token kept the window's parity");
+    // a token between a cancelled window and its beat: the beat is a measured one with nothing held
+    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    set_glb(0, 1);
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048));
+    send_jobs('{token_job(x, 1)});
+    send_window(x, m0, 64, 0);
+    send_power(x, weak_power);
+    send_jobs('{token_job(x, 0)});
+    send_window(x, m0, 64, 0);
+    expect_result(x, 2, "held pair cancelled");
+    send_jobs('{token_job(x, 0)});
+    send_power(x, weak_power / 4);
+    send_window(x, m0, 64, 0);
+    expect_result(x, 0, "token emptied the cancel flag");
   endtask
 
   // Ratio and guard boundaries, one window at a time
@@ -1019,6 +1665,27 @@ module tb_xrate #(
       send_interval(y, 4000 + $urandom_range(400), 4300 + $urandom_range(200));
       send_window(x, 1000, $urandom_range(64));
     end
+    // equality through r2: the window's own pair fails, the powers of the other parities tie
+    set_glb(0, 0);
+    send_commit(5, ctrl_word(1, 0, 5, 1), 0, xrate_word(16, 0, 0));
+    send_commit(6, ctrl_word(1, 0, 6, 1), 0, xrate_word(16, 0, 0));
+    set_power(5, 0, 64'd1_000_000, 32'd500_000);
+    set_power(5, 1, 64'd256, 32'd500_000);
+    set_power(6, 0, 64'd1, 32'd510_000);
+    set_power(6, 1, 64'd256, 32'd510_000);
+    send_interval(6, 32'd400_000, 32'd400_255);
+    send_window(5, 32'd100_000, 64, 0);
+    set_power(6, 1, 64'd257, 32'd510_000);
+    send_window(5, 32'd100_000, 64, 0);
+    // equality through r3: x measured in parity 1 only, y in parity 0 only
+    send_commit(7, ctrl_word(1, 0, 7, 1), 0, xrate_word(16, 0, 0));
+    send_commit(8, ctrl_word(1, 0, 8, 1), 0, xrate_word(16, 0, 0));
+    set_power(7, 1, 64'd256, 32'd520_000);
+    send_power(8, 64'd256);
+    send_interval(8, 32'd600_000, 32'd600_255);
+    send_window(7, 32'd150_000, 64, 0);
+    send_power(8, 64'd257);
+    send_window(7, 32'd150_000, 64, 0);
   endtask
 
   // Second interferer, both pulses of one station, single source cancelled
@@ -1169,7 +1836,7 @@ module tb_xrate #(
         int n = $urandom_range(1, 6);
         for (int k = 0; k < n; k++) begin
           int unsigned m0 = ((now + FeDelay) >> 2) - $urandom_range(60) + 20;
-          bg_job_t job = window_job($urandom_range(used - 1), m0, $urandom_range(70));
+          bg_job_t job = window_job($urandom_range(used - 1), m0, $urandom_range(70), -1);
           if ($urandom_range(9) == 0) job.lost = 1;
           if ($urandom_range(7) == 0)
             job = token_job($urandom_range(used - 1), $urandom_range(2) == 0);
@@ -1209,7 +1876,7 @@ module tb_xrate #(
       jobs.delete();
       for (int i = 0; i < 64; i++) begin
         if (i % 9 == 0) jobs.push_back(token_job(i % 32, 0));
-        else jobs.push_back(window_job(i % 32, 1000 + 3 * i, 16 + i % 49));
+        else jobs.push_back(window_job(i % 32, 1000 + 3 * i, 16 + i % 49, -1));
       end
       send_jobs(jobs);
       drain();
@@ -1319,6 +1986,13 @@ module tb_xrate #(
       "reset":   run_reset();
       "hold":    run_hold();
       "token":   run_token();
+      "flip":    run_flip();
+      "limit":   run_limit();
+      "parity":  run_parity();
+      "pending": run_pending();
+      "lock":    run_lock();
+      "stale":   run_stale();
+      "early":   run_early();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -1376,7 +2050,66 @@ module tb_xrate #(
           errors++;
         end
       end
-      "random", "reset", "burst", "ratio": begin
+      "flip": begin
+        if (settled_checked != 78 || seen_r2 < 10 || seen_unmeasured < 5
+            || (CancelBuilt && seen_cancel < 20)) begin
+          $error("%s: scenario too weak: settled %0d r2 %0d unmeasured %0d cancel %0d", NAME,
+                 settled_checked, seen_r2, seen_unmeasured, seen_cancel);
+          errors++;
+        end
+      end
+      "limit": begin
+        if (settled_checked != 56 || (CancelBuilt && (seen_own_limit < 20 || seen_own_refused != 2
+            || seen_not_above != 2 || seen_plain_limit < 4 || seen_alone_refuses < 15))) begin
+          $error("%s: scenario too weak: settled %0d own %0d refused %0d not above %0d plain %0d alone %0d",
+                 NAME, settled_checked, seen_own_limit, seen_own_refused, seen_not_above,
+                 seen_plain_limit, seen_alone_refuses);
+          errors++;
+        end
+      end
+      "parity": begin
+        if (settled_checked != 20 || seen_latest < 4 || seen_r2 < 1 || seen_r3 < 2
+            || (CancelBuilt && (seen_camp_other != 1 || seen_camp_latest < 3))) begin
+          $error("%s: scenario too weak: checked %0d latest %0d r2 %0d r3 %0d other parity %0d latest amplitude %0d",
+                 NAME, settled_checked, seen_latest, seen_r2, seen_r3, seen_camp_other,
+                 seen_camp_latest);
+          errors++;
+        end
+      end
+      "lock": begin
+        if (settled_checked != 32 || (CancelBuilt && (seen_cancel < 16 || seen_own_limit < 10))) begin
+          $error("%s: scenario too weak: settled %0d cancel %0d own %0d", NAME, settled_checked,
+                 seen_cancel, seen_own_limit);
+          errors++;
+        end
+      end
+      "stale": begin
+        if (settled_checked != 36 || seen_blank < 16) begin
+          $error("%s: scenario too weak: settled %0d blank %0d", NAME, settled_checked, seen_blank);
+          errors++;
+        end
+      end
+      "early": begin
+        if (settled_checked < 30 || (CancelBuilt && (seen_own_refused < 10 || seen_cancel < 2))) begin
+          $error("%s: scenario too weak: settled %0d own refused %0d cancel %0d", NAME,
+                 settled_checked, seen_own_refused, seen_cancel);
+          errors++;
+        end
+      end
+      "pending": begin
+        if (settled_checked != 14) begin
+          $error("%s: scenario too weak: checked %0d", NAME, settled_checked);
+          errors++;
+        end
+      end
+      "ratio": begin
+        if (seen_blank < 10 || seen_r2 < 1 || seen_r3 < 1) begin
+          $error("%s: scenario too weak: blank %0d r2 %0d r3 %0d", NAME, seen_blank, seen_r2,
+                 seen_r3);
+          errors++;
+        end
+      end
+      "random", "reset", "burst": begin
         if (seen_blank < 10 || (CancelBuilt && seen_cancel < 10 && (TEST == "random" || TEST == "reset"))) begin
           $error("%s: scenario too weak: blank %0d cancel %0d", NAME, seen_blank, seen_cancel);
           errors++;
@@ -1411,6 +2144,10 @@ module tb_xrate #(
         NAME, checked, seen_blank, seen_cancel, seen_cancel_e, seen_multi, seen_r6, seen_clear,
         seen_limit, seen_missed, seen_held, seen_unmeasured, settled_checked, gates_checked,
         gates_powered, gates_skipped);
+    $display(
+        "%s: relations r2 %0d r3 %0d, own limit %0d (refused %0d, not above %0d, cancelled power alone refuses %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
+        NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused, seen_not_above,
+        seen_alone_refuses, seen_plain_limit, seen_camp_other, seen_latest);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
     $finish;
