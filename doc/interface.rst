@@ -1378,16 +1378,11 @@ held sets ``H_q`` of both slots (section "Held stations"). A window of ``x``
 has the parity ``p`` of its group, and ``py`` is the parity of the most
 recent of ``y``'s stored intervals that overlap the window. A *relation*
 pairs a parity ``qx`` of ``x`` with a parity ``qy`` of ``y``. It is
-*complete* when ``U_qx(x)`` and ``U_qy(y)`` are both above 0 and the two held
-sets agree in one of two ways:
-
-- the relation is *held* when ``y`` is in ``H_qx(x)`` and ``x`` is in
-  ``H_qy(y)``;
-- it is *clean* when ``y`` is not in ``H_qx(x)`` and ``x`` is not in
-  ``H_qy(y)``.
-
-A relation in which exactly one of the two held sets names the other slot is
-not complete. The test takes the relations in this order:
+*complete* when ``U_qx(x)`` and ``U_qy(y)`` are both above 0. A complete
+relation is *held* when ``y`` is in ``H_qx(x)`` and ``x`` is in ``H_qy(y)``,
+and *not held* otherwise. A relation that is not held is *clean* when
+neither held set names the other slot and *mixed* when exactly one does,
+and the two are treated alike. The test takes the relations in this order:
 
 .. list-table::
    :header-rows: 1
@@ -1412,7 +1407,7 @@ A complete relation holds when
 ``256 * U_qy(y) > R^2 * U_qx(x)``,
 
 where ``R`` is ``min(RATIO(x), 16)`` for a held relation and ``RATIO(x)``
-(``XRATE[7:0]``) for a clean one. An overlapping interval is an
+(``XRATE[7:0]``) for one that is not held. An overlapping interval is an
 *interferer* of the window when r1 or r2 holds, or r3 holds where it is
 used, so ``y`` is not an interferer when none of the three is complete. The
 *interferer's relation*, which the cancel limit and the cancel amplitude
@@ -1429,9 +1424,9 @@ between the two pulses in a group depend only on the two parities. r1
 compares the window's own parity with the parity of ``y``'s overlapping pulse,
 r2 the other two parities, and each pairs powers measured with the pulses in
 one and the same relation. With ``RATIO`` 48 (3.0) a pulse is blanked when,
-in a clean relation, the other station is more than three times stronger in
-RMS over both loops, and, in a held relation, as soon as the other station
-is the stronger one.
+in a relation that is not held, the other station is more than three times
+stronger in RMS over both loops, and, in a held relation, as soon as the
+other station is the stronger one.
 
 Held stations
 ~~~~~~~~~~~~~
@@ -1536,13 +1531,12 @@ the offset between the two pulses, relative to its peak, with
 one relation ``U(y) - U(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. This
 gives the rule these properties and limits:
 
-- For stations on one GRI the powers of a complete relation come from groups
-  in which the two pulses stood in the same relation, so in a held relation
-  the order of the two powers is the order of the stations whatever the
-  codes. This holds for two stations per window. A third pulse in both
-  windows adds cross terms that differ between the two powers and breaks
-  it. For slots on different GRIs the relation changes from group to group
-  and the rule is approximate.
+- For stations on one GRI the powers of a held relation come from groups in
+  which the two pulses stood in the same relation, so there the order of the
+  two powers is the order of the stations whatever the codes. This holds for
+  two stations per window. A third pulse in both windows adds cross terms that
+  differ between the two powers and breaks it. For slots on different GRIs the
+  relation changes from group to group and the rule is approximate.
 - In a held relation ``RATIO`` above 16 acts as 16: a window of ``x`` is
   blanked or cancelled against ``y`` as soon as ``U_qy(y) > U_qx(x)``,
   however high ``RATIO(x)`` is set, because the powers give the order of the
@@ -1551,10 +1545,17 @@ gives the rule these properties and limits:
   stronger station's window. ``RATIO`` keeps its meaning, blank when the
   other station exceeds ``RATIO / 16`` of the own amplitude, in a clean
   relation, whose powers both came from windows free of the other station.
-- A relation in which only one slot's held set names the other pairs a
-  power that holds the other pulse with one measured before the other
-  station was tracked, or while its pulse was clear of the window, so the
-  two are not of one relation and are never compared.
+- A mixed relation pairs a power that holds the other station's pulse with
+  one measured before that station was tracked, or in a group whose window
+  was clear of its pulse. The two powers may come from groups on different
+  sides of the other station's tracking, or, for slots on different GRIs,
+  from groups in which the pulses overlapped differently, so their order is
+  not the order of the stations. A mixed relation is therefore tested at
+  ``RATIO`` like a clean one. The power that holds the other pulse is off by
+  about that pulse's share (``|rho|`` times its amplitude), so a station
+  clearly more than ``RATIO / 16`` times stronger in amplitude is an
+  interferer, and the 16 cap never blanks a window on a power measured
+  without the other pulse.
 - A window of a slot without a measured power (``U_0`` and ``U_1`` both 0)
   is neither blanked nor cancelled, because the unit can't tell which of two
   overlapping stations is the stronger before both are measured. A slot's
@@ -1569,8 +1570,8 @@ slot ``y`` of another station whose next pulse overlaps a window of ``x``,
 with ``U_qy(y) = 2 U_qx(x)`` in relation r1. If the windows of the groups
 that set ``U_qx(x)`` and ``U_qy(y)`` each held the other pulse, the relation
 is held, ``R`` is 16, and ``256 U_qy(y) > 256 U_qx(x)`` makes ``y`` an
-interferer. If both were free of the other pulse, the relation is clean and
-``y`` is an interferer only once ``U_qy(y) > 9 U_qx(x)``.
+interferer. If either was free of the other pulse, the relation is not held
+and ``y`` is an interferer only once ``U_qy(y) > 9 U_qx(x)``.
 
 Outcome
 ~~~~~~~
@@ -1616,7 +1617,7 @@ gives:
        ``64 * (Uy - Ux)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Uy``
    * - held, any other
      - always
-   * - clean
+   * - not held
      - ``64 * Uy <= RATIO_CANCEL(x)^2 * Ux``
 
 Both sides are exact integers. ``(Uy - Ux)^2`` has 66 bits and the product
@@ -1654,7 +1655,8 @@ sends no amplitude and ``V_qx(x)`` stays as it is. The cancel request is:
      - the cancel amplitude ``C_c(y)`` of loop 0, loop 1 and the E channel
        (``amp2`` is 0 without the E channel). For a held relation ``c`` is
        ``py`` when ``A_py(y)`` is 1 and ``1 - py`` otherwise, and for a
-       clean relation ``c = L(y)``, the parity of ``y``'s last amplitude
+       relation that is not held ``c = L(y)``, the parity of ``y``'s last
+       amplitude
 
 The code bit of an interval is bit ``n`` of ``CODE_A`` (parity 0) or
 ``CODE_B`` (parity 1) of slot ``y`` when the interval arrives. The pulse
@@ -1687,29 +1689,29 @@ cancelled slot's 64 stored taps, whatever the window's own tap count:
 - otherwise the sample is unchanged.
 
 The reconstruction is placed at the source's whole 250 kHz sample. In a
-clean relation it uses the source's last amplitude, which is one group old
-while the source sends an amplitude every group. In a held relation it uses
-the source's last amplitude of the interfering pulse's parity, two groups
-old, so that the share of ``x`` that this amplitude holds is taken in the
-same relation in every group. Software writes the source slot's template as
-the received pulse shape (the standard pulse as it leaves the front end),
+relation that is not held it uses the source's last amplitude, which is one
+group old while the source sends an amplitude every group. In a held relation
+it uses the source's last amplitude of the interfering pulse's parity, two
+groups old, so that the share of ``x`` that this amplitude holds is taken in
+the same relation in every group. Software writes the source slot's template
+as the received pulse shape (the standard pulse as it leaves the front end),
 which also serves the source's own correlation. For a standard pulse whose
 carrier phase repeats from group to group (a GRI that is a multiple of 10
 samples and a stable clock), the grid placement leaves on average 2 % and at
 most 4 % of the source's correlation peak in the weak slot's correlation. A
 carrier phase that moves by ``a`` from group to group adds a residual of
-``2 sin(a / 2)`` of that peak in a clean relation (6 % for 3.6 degrees,
-11.8 % for a GRI of 23,130.1875 samples, whose carrier moves 6.75 degrees a
+``2 sin(a / 2)`` of that peak in a relation that is not held (6 % for 3.6
+degrees, 11.8 % for a GRI of 23,130.1875 samples, whose carrier moves 6.75 degrees a
 group) and ``2 sin(a)`` in a held relation (23.5 % for that GRI), and a
 spacing that is not a multiple of 10 samples leaves the carrier of single
 pulses off the mean in the same way. The residual in the weak window is that
 fraction times the amplitude ratio, so ``RATIO_CANCEL`` should be set near
 ``4 / r`` (in 2^-3) for a residual fraction ``r``, which blanks where the
-residual would exceed half the weak pulse. For a clean relation that gives
+residual would exceed half the weak pulse. For a relation that is not held that gives
 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34 (4.2) for 11.8 %,
 and for a held relation at 23.5 % it gives 17 (2.1). The canceller adds 5
-cycles to every window and does not change the correlator's rate of one
-window per 160 cycles, or 240 with the E channel.
+cycles to every window and does not change the correlator's rate of one window
+per 160 cycles, or 240 with the E channel.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

@@ -55,7 +55,7 @@ stations", one entry per slot:
      - interferer test and cancel limit
    * - ``H_0``, ``H_1``
      - 2 x 32
-     - agreement of a relation, held or clean
+     - whether a relation is held, and the ratio cap
    * - ``V_0``, ``V_1``, ``S_0``, ``S_1``
      - 2 x 33, 2 x 5
      - own-power limit (canceller build)
@@ -67,8 +67,8 @@ stations", one entry per slot:
      - parity of the cancel amplitude in a held relation
    * - ``L``
      - 1
-     - parity of the cancel amplitude in a clean relation (kept in both
-       builds)
+     - parity of the cancel amplitude in a relation that is not held (kept
+       in both builds)
    * - ``P``
      - 33
      - gate stream (kept with the E channel only)
@@ -183,17 +183,17 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
    * - 3
      - ``c + 3``
      - for the 32 slots and the four parity pairs ``(qx, qy)``,
-       ``256 * U_qy(y) > RATIO^2 * U_qx(x)``, or ``U_qy(y) > U_qx(x)`` where
-       ``y`` is in ``H_qx(x)`` and ``RATIO`` is 16 or more; bit ``x`` of
-       every slot's ``H_0`` and ``H_1``, and for each pair whether the held
-       sets agree; which ``U_q(y)`` are above 0; ``py`` from the most recent
-       overlapping entry of every slot; the slots that overlap
+       ``256 * U_qy(y) > RATIO^2 * U_qx(x)``, and where ``RATIO`` is 16 or
+       more also ``U_qy(y) > U_qx(x)``; bit ``x`` of every slot's ``H_0``
+       and ``H_1``, and for each pair whether it is held (``y`` in
+       ``H_qx(x)`` and ``x`` in ``H_qy(y)``), which picks the capped compare;
+       which ``U_q(y)`` are above 0; ``py`` from the most recent overlapping
+       entry of every slot; the slots that overlap
    * - 4
      - ``c + 4``
-     - relations r1, r2 and r3 of every slot with the agreement of their
-       held sets, the interferer's relation (the first held one that holds,
-       else the first that holds) and whether it is held, and the
-       interferer bit of every entry
+     - relations r1, r2 and r3 of every slot, held or not, the interferer's
+       relation (the first held one that holds, else the first that holds)
+       and whether it is held, and the interferer bit of every entry
    * - 5
      - ``c + 5``
      - interferer count (none, one, more) and the one-hot select; the
@@ -205,7 +205,8 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
        ``EN``, ``U_qy(y)``, and the cancel amplitude, of the parity that
-       ``A_py(y)`` picks in a held relation and of ``L(y)`` in a clean one;
+       ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
+       not held;
        ``CANCEL_EN``; ``d = Uy - Ux``; the limit
        ``64 * Uy <= RATIO_CANCEL^2 * Ux``; tap-0 sample of the source
    * - 7
@@ -221,9 +222,9 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
      - ``c + 9``
      - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Uy``;
        the cancel limit by the interferer's relation (own-power limit,
-       always within for a held relation without it, plain limit for a
-       clean one); cancel conditions; no blank or cancel without a measured power; a
-       token empties its slot's ``W`` and ``Wk``, and a start token clears
+       always within for a held relation without it, plain limit for one
+       that is not held); cancel conditions; no blank or cancel without a
+       measured power; a token empties its slot's ``W`` and ``Wk``, and a start token clears
        every table of its slot
    * - 10
      - ``c + 10``
@@ -302,9 +303,9 @@ standard pulse cancelled at its grid point leaves 2.0 % of its correlation
 peak on average and 3.6 % at worst over 32 start fractions, with either the
 raw envelope or the received shape as the template. An amplitude whose phase
 is off by ``a`` leaves ``2 sin(a / 2)`` on top: 11.8 % at 6.75 degrees, which
-a source GRI of 23,130.1875 samples gives over the one group of a clean
-relation's amplitude, and 23.5 % at 13.5 degrees over the two groups between
-its amplitudes of one parity in a held relation.
+a source GRI of 23,130.1875 samples gives over the one group of the
+amplitude of a relation that is not held, and 23.5 % at 13.5 degrees over
+the two groups between its amplitudes of one parity in a held relation.
 
 Gate stream
 -----------
