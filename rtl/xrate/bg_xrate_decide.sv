@@ -1,11 +1,11 @@
 // Blanking and cancel decision for the job stream, in ten stages beside a payload FIFO. A window is
 // compared against the stored intervals of every slot at once, and an overlapping slot of another
 // station is an interferer when its measured power exceeds the window's own times the squared
-// ratio, the two taken from group parities in which the pulses stood in the same relation and whose
-// held sets agree (each names the other, or neither does). A single interferer is cancelled when the
-// canceller may be used and the source is within the cancel limit, which for a held relation weighs
-// the cancelled power against the difference of the measured ones. Any other outcome with
-// interferers blanks the window.
+// ratio, the two taken from group parities in which the pulses stood in the same relation. The
+// ratio is capped at 1.0 only in a held relation, where each slot's held set names the other. A
+// single interferer is cancelled when the canceller may be used and the source is within the
+// cancel limit, which for a held relation weighs the cancelled power against the difference of the
+// measured ones. Any other outcome with interferers blanks the window.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t        = bg_pkg::bg_job_t,
@@ -408,7 +408,8 @@ module bg_xrate_decide #(
   // Stage 3: power compares of every parity pair, and the parity of the latest overlapping pulse
   logic [Slots-1:0] s3_cleared;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder;
-  logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_agree;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder_capped;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_held_pair;
   logic [Slots-1:0][Parity-1:0] s3_powered;
   logic [Slots-1:0] s3_pulse_parity;
   logic [Slots-1:0] s3_near;
@@ -430,11 +431,12 @@ module bg_xrate_decide #(
         s3_powered[s][qy] = (other != '0);
         for (int qx = 0; qx < Parity; qx++) begin
           logic [ThrW-1:0] threshold;
-          // The cap only matters where the sets agree, and there x holding y means a held relation
-          threshold = (s3_capped_q && s3_held_q[qx][s])
-                      ? ThrW'({s3_measured_q[qx], PowerScale'(0)}) : s3_threshold_q[qx];
-          s3_louder[s][qx][qy] = ThrW'({other, PowerScale'(0)}) > threshold;
-          s3_agree[s][qx][qy] = (s3_held_q[qx][s] == holds_own);
+          // Both compares are kept, and stage 4 picks the capped one for a held pair, so that the
+          // read of y's held set stays off the compare path.
+          threshold = s3_capped_q ? ThrW'({s3_measured_q[qx], PowerScale'(0)}) : s3_threshold_q[qx];
+          s3_louder[s][qx][qy] = ThrW'({other, PowerScale'(0)}) > s3_threshold_q[qx];
+          s3_louder_capped[s][qx][qy] = ThrW'({other, PowerScale'(0)}) > threshold;
+          s3_held_pair[s][qx][qy] = s3_held_q[qx][s] && holds_own;
         end
       end
       // Oldest entry first, so that the latest overlapping one sets the parity
@@ -466,7 +468,8 @@ module bg_xrate_decide #(
   logic [Parity-1:0][LimitThrW-1:0] s4_limit_cancelled_q;
   logic [Slots-1:0][KEEP-1:0] s4_overlap_q;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder_q;
-  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_agree_q;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder_capped_q;
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_held_pair_q;
   logic [Slots-1:0][Parity-1:0] s4_powered_q;
   logic [Slots-1:0] s4_pulse_parity_q;
   logic [Slots-1:0] s4_near_q;
@@ -498,7 +501,8 @@ module bg_xrate_decide #(
       s4_limit_cancelled_q <= s3_limit_cancelled_q;
       s4_overlap_q         <= s3_overlap_q;
       s4_louder_q          <= s3_louder;
-      s4_agree_q           <= s3_agree;
+      s4_louder_capped_q   <= s3_louder_capped;
+      s4_held_pair_q       <= s3_held_pair;
       s4_powered_q         <= s3_powered;
       s4_pulse_parity_q    <= s3_pulse_parity;
       s4_near_q            <= s3_near;
@@ -507,6 +511,19 @@ module bg_xrate_decide #(
 
   // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3. The
   // interferer's relation is the first held one that holds, else the first that holds.
+  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      for (int qx = 0; qx < Parity; qx++) begin
+        for (int qy = 0; qy < Parity; qy++) begin
+          s4_louder[s][qx][qy] = s4_held_pair_q[s][qx][qy] ? s4_louder_capped_q[s][qx][qy]
+                                                           : s4_louder_q[s][qx][qy];
+        end
+      end
+    end
+  end
+
   logic [Parity-1:0] s4_own_powered;
   logic s4_unmeasured;
   logic [Entries-1:0] s4_interferer;
@@ -534,15 +551,14 @@ module bg_xrate_decide #(
       py = s4_pulse_parity_q[s];
       qa = !s4_own_powered[0];
       qb = !s4_powered_q[s][0];
-      complete1 = s4_own_powered[p] && s4_powered_q[s][py] && s4_agree_q[s][p][py];
-      complete2 = s4_own_powered[!p] && s4_powered_q[s][!py] && s4_agree_q[s][!p][!py];
-      holds1 = complete1 && s4_louder_q[s][p][py];
-      holds2 = complete2 && s4_louder_q[s][!p][!py];
-      holds3 = !complete1 && !complete2 && (|s4_powered_q[s]) && s4_agree_q[s][qa][qb]
-               && s4_louder_q[s][qa][qb];
-      held1 = holds1 && s4_held_q[p][s];
-      held2 = holds2 && s4_held_q[!p][s];
-      held3 = holds3 && s4_held_q[qa][s];
+      complete1 = s4_own_powered[p] && s4_powered_q[s][py];
+      complete2 = s4_own_powered[!p] && s4_powered_q[s][!py];
+      holds1 = complete1 && s4_louder[s][p][py];
+      holds2 = complete2 && s4_louder[s][!p][!py];
+      holds3 = !complete1 && !complete2 && (|s4_powered_q[s]) && s4_louder[s][qa][qb];
+      held1 = holds1 && s4_held_pair_q[s][p][py];
+      held2 = holds2 && s4_held_pair_q[s][!p][!py];
+      held3 = holds3 && s4_held_pair_q[s][qa][qb];
       if (held1 || (holds1 && !held2)) begin
         s4_own_parity[s]   = p;
         s4_other_parity[s] = py;
