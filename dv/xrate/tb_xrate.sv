@@ -292,12 +292,8 @@ module tb_xrate #(
     return (a < 32'h8000_0000) && (b < 32'h8000_0000);
   endfunction
 
-  // Held sets of a relation (qx, qy): held when each names the other slot, clean when neither
-  // does; a relation where only one does is not complete
-  function automatic bit agrees(int x, int y, int qx, int qy);
-    return m_held[x][qx][y] == m_held[y][qy][x];
-  endfunction
-
+  // A complete relation (qx, qy) is held when each held set names the other slot, and not held
+  // (clean or mixed) otherwise
   function automatic bit is_held(int x, int y, int qx, int qy);
     return m_held[x][qx][y] && m_held[y][qy][x];
   endfunction
@@ -315,8 +311,8 @@ module tb_xrate #(
   // first that holds (which: 1, 2 or 3), and whether it is held.
   function automatic bit louder(int x, int y, bit p, bit py, output int qx, output int qy,
                                 output int which, output bit wide, output bit held);
-    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0 && agrees(x, y, p, py);
-    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0 && agrees(x, y, !p, !py);
+    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0;
+    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0;
     bit w1 = 0;
     bit w2 = 0;
     bit w3 = 0;
@@ -325,7 +321,7 @@ module tb_xrate #(
     bit h3 = 0;
     int q3x = (m_meas[x][0] > 0) ? 0 : 1;
     int q3y = (m_meas[y][0] > 0) ? 0 : 1;
-    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0) && agrees(x, y, q3x, q3y)) begin
+    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0)) begin
       h3 = holds(x, y, q3x, q3y, w3);
     end
     which = 0;
@@ -356,7 +352,7 @@ module tb_xrate #(
 
   // Cancel limit of source y for x in relation (qx, qy), in exact integers: the own-power limit
   // for a held relation with a cancelled power against y, within for a held relation without
-  // one, and the plain limit for a clean relation
+  // one, and the plain limit for a relation that is not held
   function automatic bit within_limit(int x, int y, int qx, int qy, bit held, output bit own);
     logic [127:0] ux = 128'(m_meas[x][qx]);
     logic [127:0] uy = 128'(m_meas[y][qy]);
@@ -506,7 +502,7 @@ module tb_xrate #(
         // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
         int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4)
             >> 6;
-        // a held relation takes the source's amplitude of the relation, a clean one its latest
+        // a held relation takes the source's amplitude of the relation, any other its latest
         bit c = !rel_held[src] ? m_last[src] : (m_arrived[src][py[src]] ? py[src] : !py[src]);
         if (rel_held[src] && c != py[src]) seen_camp_other++;
         if (!rel_held[src]) seen_camp_latest++;
@@ -1123,6 +1119,62 @@ module tb_xrate #(
     set_glb(0, 1);
     run_hold_case(0, 1, 48, 1, 100, 0, 1, 14, 32'd100_000, 0, 0, 10, 151, 700, 10_500, 0, 4, 1);
     run_hold_case(2, 3, 48, 1, 100, 0, 2, 14, 32'd200_000, 0, 0, 10, 151, 700, 10_500, 0, 5, 1);
+  endtask
+
+  // Mixed relations, in which one slot's power holds the other station and the other's is clean.
+  // Each slot is measured in parity 0 only, so r1 or r3 pairs the two parity 0 powers. A weak
+  // window whose own power is clean against a strong power that holds it is blanked once the
+  // strong station exceeds RATIO, and not at the 16 cap; the same against RATIO_CANCEL takes the
+  // plain cancel limit. A strong window whose own power holds the weak pulse out of phase, below
+  // the weak slot's clean power, is not blanked at RATIO 48.
+  task automatic run_mixed();
+    int unsigned far = 32'd3_000_000 / 4;
+    set_glb(0, 0);
+    for (int i = 0; i < 2; i++) begin
+      int x = 2 * i;
+      int y = 2 * i + 1;
+      int unsigned m0 = (32'd100_000 + 32'd100_000 * i) / 4;
+      int unsigned lo = (m0 << 2) - FeDelay;
+      send_commit(x, ctrl_word(1, 0, 8'h70 + x, 1), 0, xrate_word(i ? 255 : 48, 0, 2048));
+      send_commit(y, ctrl_word(1, 0, 8'h70 + y, 1), 0, xrate_word(48, 0, 2048));
+      hold_power(y, x, 64'd100_000_000, far + 8000 * i);
+      set_power(x, 0, 64'd1_000_000, far + 8000 * i + 4000);
+      send_interval(y, lo + 150, lo + 405);
+      send_window(x, m0, 64, 0);
+      expect_result(x, i ? 0 : 1, i ? "mixed, 100 times the power, RATIO 255"
+                    : "mixed, 100 times the power, RATIO 48");
+    end
+    // RATIO 255 needs more than 254 times the power
+    hold_power(3, 2, 64'd300_000_000, far + 8000);
+    send_window(2, 32'd200_000 / 4, 64, 0);
+    expect_result(2, 1, "mixed, 300 times the power, RATIO 255");
+    // the weaker station clean at 6.8e6, the stronger holding it out of phase at 3.6e6
+    send_commit(4, ctrl_word(1, 0, 8'h74, 1), 0, xrate_word(48, 0, 2048));
+    send_commit(5, ctrl_word(1, 0, 8'h75, 1), 0, xrate_word(48, 0, 2048));
+    set_power(4, 0, 64'd6_812_500, far + 20_000);
+    hold_power(5, 4, 64'd3_600_000, far + 24_000);
+    send_interval(4, 32'd300_000 - FeDelay + 150, 32'd300_000 - FeDelay + 405);
+    send_window(5, 32'd300_000 / 4, 64, 0);
+    expect_result(5, 0, "mixed, stronger window holding the weaker out of phase");
+    send_interval(5, 32'd310_000 - FeDelay + 150, 32'd310_000 - FeDelay + 405);
+    send_window(4, 32'd310_000 / 4, 64, 0);
+    expect_result(4, 0, "mixed, weaker window, stronger below RATIO");
+    // cancel limit of a mixed relation: the plain limit, 64 Uy <= RATIO_CANCEL^2 Ux
+    set_glb(0, 1);
+    for (int i = 0; i < 2; i++) begin
+      int x = 6 + 2 * i;
+      int y = 7 + 2 * i;
+      int unsigned m0 = (32'd400_000 + 32'd100_000 * i) / 4;
+      int unsigned lo = (m0 << 2) - FeDelay;
+      send_commit(x, ctrl_word(1, 0, 8'h70 + x, 1), 0, xrate_word(48, 1, 2048, i ? 127 : 64));
+      send_commit(y, ctrl_word(1, 0, 8'h70 + y, 1), 0, xrate_word(48, 0, 2048));
+      hold_power(y, x, 64'd100_000_000, far + 40_000 + 8000 * i);
+      set_power(x, 0, 64'd1_000_000, far + 44_000 + 8000 * i);
+      send_interval(y, lo + 150, lo + 405);
+      send_window(x, m0, 64, 0);
+      expect_result(x, i ? 2 : 1, i ? "mixed, plain limit at RATIO_CANCEL 127"
+                    : "mixed, plain limit refuses at RATIO_CANCEL 64");
+    end
   endtask
 
   // A token empties the pending set: the overlaps of a group that sends no amplitude, or of a
@@ -1993,6 +2045,7 @@ module tb_xrate #(
       "lock":    run_lock();
       "stale":   run_stale();
       "early":   run_early();
+      "mixed":   run_mixed();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -2093,6 +2146,12 @@ module tb_xrate #(
         if (settled_checked < 30 || (CancelBuilt && (seen_own_refused < 10 || seen_cancel < 2))) begin
           $error("%s: scenario too weak: settled %0d own refused %0d cancel %0d", NAME,
                  settled_checked, seen_own_refused, seen_cancel);
+          errors++;
+        end
+      end
+      "mixed": begin
+        if (settled_checked != 7) begin
+          $error("%s: scenario too weak: checked %0d", NAME, settled_checked);
           errors++;
         end
       end

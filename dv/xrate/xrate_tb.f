@@ -19,3 +19,4 @@ dv/xrate/tb_xrate_pending.sv
 dv/xrate/tb_xrate_lock.sv
 dv/xrate/tb_xrate_stale.sv
 dv/xrate/tb_xrate_early.sv
+dv/xrate/tb_xrate_mixed.sv
