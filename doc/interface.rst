@@ -1701,17 +1701,17 @@ samples and a stable clock), the grid placement leaves on average 2 % and at
 most 4 % of the source's correlation peak in the weak slot's correlation. A
 carrier phase that moves by ``a`` from group to group adds a residual of
 ``2 sin(a / 2)`` of that peak in a relation that is not held (6 % for 3.6
-degrees, 11.8 % for a GRI of 23,130.1875 samples, whose carrier moves 6.75 degrees a
-group) and ``2 sin(a)`` in a held relation (23.5 % for that GRI), and a
-spacing that is not a multiple of 10 samples leaves the carrier of single
-pulses off the mean in the same way. The residual in the weak window is that
-fraction times the amplitude ratio, so ``RATIO_CANCEL`` should be set near
-``4 / r`` (in 2^-3) for a residual fraction ``r``, which blanks where the
-residual would exceed half the weak pulse. For a relation that is not held that gives
-100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34 (4.2) for 11.8 %,
-and for a held relation at 23.5 % it gives 17 (2.1). The canceller adds 5
-cycles to every window and does not change the correlator's rate of one window
-per 160 cycles, or 240 with the E channel.
+degrees, 11.8 % for a GRI of 23,130.1875 samples, whose carrier moves 6.75
+degrees a group) and ``2 sin(a)`` in a held relation (23.5 % for that GRI),
+and a spacing that is not a multiple of 10 samples leaves the carrier of
+single pulses off the mean in the same way. The residual in the weak window
+is that fraction times the amplitude ratio, so ``RATIO_CANCEL`` should be set
+near ``4 / r`` (in 2^-3) for a residual fraction ``r``, which blanks where
+the residual would exceed half the weak pulse. For a relation that is not
+held that gives 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34
+(4.2) for 11.8 %, and for a held relation at 23.5 % it gives 17 (2.1). The
+canceller adds 5 cycles to every window and does not change the correlator's
+rate of one window per 160 cycles, or 240 with the E channel.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

@@ -268,11 +268,15 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 169,376 cells, 38,123
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 172,142 cells, 38,187
 of them registers, and meets the 3,125 ps clock with 11 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
-have about 917 ps). The latest path is stage 1's product of an own ``U_q``
-with one byte of ``RATIO^2``, behind the select of the window's slot. We keep ``RATIO^2`` and
+have about 917 ps). The latest path is stage 1's product of an own
+``V_q`` with seven bits of ``RATIO_CANCEL^2``, behind the select of the
+window's slot. Stage 3
+keeps both compares of every parity pair, at ``RATIO`` and at the cap, and
+stage 4 picks one by whether the pair is held, so that the read of the other
+slot's held set stays off the compare path. We keep ``RATIO^2`` and
 ``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
 byte or seven bits wide, and split the square and the 80-bit product of the
 own-power limit over stages 7 and 8, because a product of that width in one
@@ -492,6 +496,14 @@ and the reduced build requires none.
        but enabled at group 1 or 2, ``RATIO_CANCEL`` 100; after the first
        cancel of each parity every weak group must be blanked and every
        strong one must pass
+   * - ``xrate_mixed``
+     - mixed relations, each slot measured in parity 0 only: a weak window
+       whose power is clean against a strong power that holds the weak slot,
+       100 times the weak one, at ``RATIO`` 48 (blanked) and 255 (passes,
+       and blanked at 300 times), and at ``RATIO_CANCEL`` 64 (the plain limit
+       refuses, blanked) and 127 (cancelled); a stronger window whose power
+       holds the weaker pulse out of phase (3.6e6) against the weaker slot's
+       clean 6.8e6 at ``RATIO`` 48, which passes, as does the weaker window
    * - ``xrate_token``
      - a weak slot at ``RATIO`` 255 next to a station about 23 times
        stronger whose power holds the weak slot, three pairs of slots,
