@@ -1531,18 +1531,30 @@ the offset between the two pulses, relative to its peak, with
 one relation ``U(y) - U(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. This
 gives the rule these properties and limits:
 
-- For stations on one GRI the powers of a held relation come from groups in
-  which the two pulses stood in the same relation, so there the order of the
-  two powers is the order of the stations whatever the codes. This holds for
-  two stations per window. A third pulse in both windows adds cross terms that
-  differ between the two powers and breaks it. For slots on different GRIs the
-  relation changes from group to group and the rule is approximate.
+- For stations on one GRI the powers of a held relation r1 or r2 come from
+  groups in which the two pulses stood in the same relation, so there the
+  order of the two powers is the order of the stations whatever the codes.
+  This holds for two stations per window. A third pulse in either window adds
+  its own share and cross terms to that window's power that the other power
+  lacks, and breaks it. For slots on different GRIs the relation changes from
+  group to group and the rule is approximate.
+- r3 pairs the parities that have a power, whatever ``p`` and ``py``, so a
+  held r3 can pair powers measured with the pulses in different relations,
+  and its order is then not the order of the stations. r3 is used only while
+  neither r1 nor r2 is complete, so this lasts at most until both slots have
+  powers of both parities.
 - In a held relation ``RATIO`` above 16 acts as 16: a window of ``x`` is
   blanked or cancelled against ``y`` as soon as ``U_qy(y) > U_qx(x)``,
   however high ``RATIO(x)`` is set, because the powers give the order of the
   stations but not their ratio. ``RATIO`` below 16 applies in a held
   relation as it is, so there a weaker station's pulse can blank the
-  stronger station's window. ``RATIO`` keeps its meaning, blank when the
+  stronger station's window. When both slots of a held relation have
+  ``RATIO`` below 16 and each power exceeds ``(R / 16)^2`` times the
+  other, with ``R`` that slot's own ``RATIO``, each is an interferer of the
+  other. Where the cancel conditions don't hold, both
+  windows are blanked, neither group sends an amplitude, and the two slots
+  stay blanked until software changes a ``RATIO`` or restarts a slot.
+  ``RATIO`` keeps its meaning, blank when the
   other station exceeds ``RATIO / 16`` of the own amplitude, in a clean
   relation, whose powers both came from windows free of the other station.
 - A mixed relation pairs a power that holds the other station's pulse with
@@ -1614,7 +1626,9 @@ gives:
      - within the limit when
    * - held, with ``V_qx(x) > 0`` and ``S_qx(x) = y`` (own-power limit)
      - ``Uy <= Ux``, or
-       ``64 * (Uy - Ux)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Uy``
+       ``64 * (Uy - Ux)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Uy``, or the
+       window's group is a re-measure group: ``seq mod 16`` is 0 or 1, with
+       ``seq`` the group sequence that the window carries (``job.seq``)
    * - held, any other
      - always
    * - not held
@@ -1633,10 +1647,26 @@ within about ``1 +- 2 |rho| / Q``, because the power of ``y`` holds
 ``y`` in that parity is within the limit, because ``Ux`` holds ``rho a(y)``
 and says nothing about the stations' ratio. The window is then cancelled,
 its amplitude writes ``V_qx(x)``, and the own-power limit decides from then
-on. A cancelled power is used nowhere else. A cancelled power that noise
-has put below its station's true share can keep ``x`` blanked under the
-own-power limit until the source's power changes, because a blanked group
-sends no amplitude and ``V_qx(x)`` stays as it is. The cancel request is:
+on. A cancelled power is used nowhere else.
+
+A blanked group sends no amplitude, so once the own-power limit refuses,
+``V_qx(x)`` would keep the value that made it refuse. The re-measure groups
+avoid that. They are two consecutive groups, one of each parity, so in every
+16 groups each parity's cancelled power is measured again and the limit
+decides on fresh powers from the next group on. The cost is that a held
+station beyond its cancel limit is cancelled in 2 of every 16 groups, with
+the residual that the limit would have refused. A cancelled power that noise
+or a changing source has put below its station's true share therefore blanks
+``x`` at most until the next re-measure group of that parity. The
+re-measure groups take no part in a relation that is not held or one
+without the own-power limit.
+
+A window that is cancelled leaves ``U_qx(x)`` as it is, so while every group
+of ``x`` is cancelled, the interferer test and both limits use the power of
+the last group of ``x`` that was not cancelled. That power can be older than
+the other station's tracking, and the relation is then not held.
+
+The cancel request is:
 
 .. list-table::
    :header-rows: 1
@@ -1722,7 +1752,10 @@ against the jobs: a window reads the tables over the six cycles after its
 handshake on the job port, so an interval, amplitude beat or config broadcast
 accepted two or more cycles before that handshake is seen in full, and one
 accepted six or more cycles after it is not seen. For one accepted in
-between, each part of the decision may see the table before or after it. A
+between, each part of the decision may see the table before or after it.
+The measured power ``U_qy(y)`` of every overlapping slot is read once, in
+the third cycle after the handshake, and the interferer test and the cancel
+limit both use that read. A
 write of ``XRATE_CTRL`` is treated the same way, from the cycle in which the
 register changes. In the other direction, what a window adds to the pending
 state of ``x`` (``W``, ``Wq``, ``Wk`` and ``Ws``) is taken by an amplitude

@@ -188,7 +188,8 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        and ``H_1``, and for each pair whether it is held (``y`` in
        ``H_qx(x)`` and ``x`` in ``H_qy(y)``), which picks the capped compare;
        which ``U_q(y)`` are above 0; ``py`` from the most recent overlapping
-       entry of every slot; the slots that overlap
+       entry of every slot; the slots that overlap; both ``U_q(y)`` of every
+       slot are kept for the cancel limit
    * - 4
      - ``c + 4``
      - relations r1, r2 and r3 of every slot, held or not, the interferer's
@@ -200,11 +201,12 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
        ``U_qx``, ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
        ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, and whether
-       the own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``)
+       the own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``);
+       the interferer's ``U_qy(y)`` from the stage-3 read
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
-       ``EN``, ``U_qy(y)``, and the cancel amplitude, of the parity that
+       ``EN``, and the cancel amplitude, of the parity that
        ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
        not held;
        ``CANCEL_EN``; ``d = Uy - Ux``; the limit
@@ -221,9 +223,9 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
    * - 9
      - ``c + 9``
      - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Uy``;
-       the cancel limit by the interferer's relation (own-power limit,
-       always within for a held relation without it, plain limit for one
-       that is not held); cancel conditions; no blank or cancel without a
+       the cancel limit by the interferer's relation (own-power limit or a
+       re-measure group, always within for a held relation without it,
+       plain limit for one that is not held); cancel conditions; no blank or cancel without a
        measured power; a token empties its slot's ``W`` and ``Wk``, and a start token clears
        every table of its slot
    * - 10
@@ -236,8 +238,11 @@ The job is valid on ``job_o`` in cycle ``c + 11`` when the FIFOs are empty,
 and a stream of jobs passes at one per cycle. A start token clears its
 slot's tables when it leaves stage 9. Windows behind it that read the tables
 earlier see the clear through a compare with the tokens in the stages ahead
-(stages 2 to 9 for the reads of stage 1, 4 to 9 for stage 3 and 7 to 9 for
-stage 6), so the clear is exact in job order. Every token empties its slot's
+(stages 1 to 8 in the handshake cycle for the reads of stage 1, whose results
+stage 2 zeroes, and 4 to 9 for stage 3), so the clear is exact in job order.
+Stage 6 needs no compare, because a single interferer's start token ahead of
+the window would have been in stages 4 to 6 at stage 3 and cleared its
+power there. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
 stage ahead of it, which updates the pending state in the same cycle, so
 that window's slots and cancel flag are dropped while ``Wq`` takes its
