@@ -5,7 +5,8 @@
 // ratio is capped at 1.0 only in a held relation, where each slot's held set names the other. A
 // single interferer is cancelled when the canceller may be used and the source is within the
 // cancel limit, which for a held relation weighs the cancelled power against the difference of the
-// measured ones. Any other outcome with interferers blanks the window.
+// measured ones and gives way in the re-measure groups. Any other outcome with interferers blanks
+// the window.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t        = bg_pkg::bg_job_t,
@@ -98,6 +99,9 @@ module bg_xrate_decide #(
   // Stages that carry a start token ahead of a reading stage
   localparam int unsigned Stages = 10;
   localparam int unsigned ClearStage = 9;
+  // Groups whose sequence is 0 or 1 modulo 16 re-measure a held slot's cancelled power
+  localparam int unsigned RemeasureLowBit = 1;
+  localparam int unsigned RemeasureHighBit = 3;
 
   typedef struct packed {
     logic       blank;
@@ -184,6 +188,8 @@ module bg_xrate_decide #(
 
   // Stage 1: window span, own tables and own products
   logic s1_valid_q;
+  logic s1_cleared_q;
+  logic s1_remeasure_q;
   logic s1_window_q;
   logic s1_blanked_q;
   logic s1_start_q;
@@ -201,20 +207,31 @@ module bg_xrate_decide #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      s1_window_q  <= (job_i.kind == BG_JOB_WINDOW) && !job_i.lost;
-      s1_blanked_q <= job_i.blank;
-      s1_start_q   <= (job_i.kind == BG_JOB_TOKEN) && job_i.start;
-      s1_token_q   <= (job_i.kind == BG_JOB_TOKEN);
-      s1_parity_q  <= job_i.parity;
-      s1_slot_q    <= job_i.slot;
-      s1_m0_q      <= job_i.m0;
-      s1_ntaps_q   <= job_i.ntaps;
+  // A start token in stages 1 to 8 now is in stages 2 to 9 when the job reads its own tables
+  logic s0_cleared;
+
+  always_comb begin
+    s0_cleared = 1'b0;
+    for (int k = 1; k < ClearStage; k++) begin
+      if (stage_valid[k] && stage_start[k] && (stage_slot[k] == job_i.slot)) s0_cleared = 1'b1;
     end
   end
 
-  logic s1_cleared;
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      s1_cleared_q   <= s0_cleared;
+      s1_remeasure_q <= (job_i.seq[RemeasureHighBit:RemeasureLowBit] == '0);
+      s1_window_q    <= (job_i.kind == BG_JOB_WINDOW) && !job_i.lost;
+      s1_blanked_q   <= job_i.blank;
+      s1_start_q     <= (job_i.kind == BG_JOB_TOKEN) && job_i.start;
+      s1_token_q     <= (job_i.kind == BG_JOB_TOKEN);
+      s1_parity_q    <= job_i.parity;
+      s1_slot_q      <= job_i.slot;
+      s1_m0_q        <= job_i.m0;
+      s1_ntaps_q     <= job_i.ntaps;
+    end
+  end
+
   logic [BG_TAP_W:0] s1_ntaps;
   logic [IdxW-1:0] s1_lo;
   logic [IdxW-1:0] s1_hi;
@@ -237,18 +254,11 @@ module bg_xrate_decide #(
   assign s1_limit_square = CFG.cancel_en ? limit_square_i[s1_slot_q] : '0;
 
   always_comb begin
-    s1_cleared = 1'b0;
-    for (int k = 2; k <= ClearStage; k++) begin
-      if (stage_valid[k] && stage_start[k] && (stage_slot[k] == s1_slot_q)) s1_cleared = 1'b1;
-    end
-  end
-
-  always_comb begin
     for (int q = 0; q < Parity; q++) begin
-      s1_measured[q]  = s1_cleared ? '0 : measured_i[s1_slot_q][q];
-      s1_cancelled[q] = (s1_cleared || !CFG.cancel_en) ? '0 : cancelled_i[s1_slot_q][q];
-      s1_source[q]    = s1_cleared ? '0 : source_i[s1_slot_q][q];
-      s1_held[q]      = s1_cleared ? '0 : held_i[s1_slot_q][q];
+      s1_measured[q]  = measured_i[s1_slot_q][q];
+      s1_cancelled[q] = CFG.cancel_en ? cancelled_i[s1_slot_q][q] : '0;
+      s1_source[q]    = source_i[s1_slot_q][q];
+      s1_held[q]      = held_i[s1_slot_q][q];
       for (int h = 0; h < 2; h++) begin
         s1_ratio_part[q][h] = (PowerW + RatioHalfW)'(s1_measured[q])
                               * (PowerW + RatioHalfW)'(s1_ratio_square[h*RatioHalfW+:RatioHalfW]);
@@ -261,6 +271,7 @@ module bg_xrate_decide #(
   end
 
   logic s2_valid_q;
+  logic s2_remeasure_q;
   logic s2_start_q;
   logic s2_token_q;
   logic s2_window_q;
@@ -292,28 +303,30 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_start_q    <= s1_start_q;
-      s2_token_q    <= s1_token_q;
-      s2_window_q   <= s1_window_q;
-      s2_blanked_q  <= s1_blanked_q;
-      s2_parity_q   <= s1_parity_q;
-      s2_slot_q     <= s1_slot_q;
-      s2_m0_q       <= s1_m0_q[OffsetW-1:0];
-      s2_lo_q       <= s1_lo;
-      s2_hi_q       <= s1_hi;
-      s2_station_q  <= station_i[s1_slot_q];
-      s2_allow_q    <= allow_i[s1_slot_q];
-      s2_limit_on_q <= (s1_limit_square != '0);
-      s2_capped_q   <= (s1_ratio_square >= RatioSquareW'(RatioOneSquare));
+      s2_remeasure_q <= s1_remeasure_q;
+      s2_start_q     <= s1_start_q;
+      s2_token_q     <= s1_token_q;
+      s2_window_q    <= s1_window_q;
+      s2_blanked_q   <= s1_blanked_q;
+      s2_parity_q    <= s1_parity_q;
+      s2_slot_q      <= s1_slot_q;
+      s2_m0_q        <= s1_m0_q[OffsetW-1:0];
+      s2_lo_q        <= s1_lo;
+      s2_hi_q        <= s1_hi;
+      s2_station_q   <= station_i[s1_slot_q];
+      s2_allow_q     <= allow_i[s1_slot_q];
+      s2_limit_on_q  <= (s1_limit_square != '0);
+      s2_capped_q    <= (s1_ratio_square >= RatioSquareW'(RatioOneSquare));
+      // Own tables cleared by a start token ahead are zeroed here, off the table read
       for (int q = 0; q < Parity; q++) begin
-        s2_measured_q[q]      <= s1_measured[q];
-        s2_has_cancelled_q[q] <= (s1_cancelled[q] != '0);
+        s2_measured_q[q]      <= s1_cleared_q ? '0 : s1_measured[q];
+        s2_has_cancelled_q[q] <= !s1_cleared_q && (s1_cancelled[q] != '0);
       end
-      s2_source_q               <= s1_source;
-      s2_held_q                 <= s1_held;
-      s2_ratio_part_q           <= s1_ratio_part;
-      s2_limit_measured_part_q  <= s1_limit_measured_part;
-      s2_limit_cancelled_part_q <= s1_limit_cancelled_part;
+      s2_source_q               <= s1_cleared_q ? '0 : s1_source;
+      s2_held_q                 <= s1_cleared_q ? '0 : s1_held;
+      s2_ratio_part_q           <= s1_cleared_q ? '0 : s1_ratio_part;
+      s2_limit_measured_part_q  <= s1_cleared_q ? '0 : s1_limit_measured_part;
+      s2_limit_cancelled_part_q <= s1_cleared_q ? '0 : s1_limit_cancelled_part;
     end
   end
 
@@ -351,6 +364,7 @@ module bg_xrate_decide #(
   end
 
   logic s3_valid_q;
+  logic s3_remeasure_q;
   logic s3_start_q;
   logic s3_token_q;
   logic s3_window_q;
@@ -382,6 +396,7 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
+      s3_remeasure_q       <= s2_remeasure_q;
       s3_start_q           <= s2_start_q;
       s3_token_q           <= s2_token_q;
       s3_window_q          <= s2_window_q;
@@ -411,6 +426,7 @@ module bg_xrate_decide #(
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder_capped;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_held_pair;
   logic [Slots-1:0][Parity-1:0] s3_powered;
+  logic [Slots-1:0][Parity-1:0][PowerW-1:0] s3_other;
   logic [Slots-1:0] s3_pulse_parity;
   logic [Slots-1:0] s3_near;
 
@@ -428,6 +444,7 @@ module bg_xrate_decide #(
         logic holds_own;
         other = s3_cleared[s] ? '0 : measured_i[s][qy];
         holds_own = !s3_cleared[s] && held_i[s][qy][s3_slot_q];
+        s3_other[s][qy] = other;
         s3_powered[s][qy] = (other != '0);
         for (int qx = 0; qx < Parity; qx++) begin
           logic [ThrW-1:0] threshold;
@@ -451,6 +468,7 @@ module bg_xrate_decide #(
   end
 
   logic s4_valid_q;
+  logic s4_remeasure_q;
   logic s4_start_q;
   logic s4_token_q;
   logic s4_window_q;
@@ -471,6 +489,7 @@ module bg_xrate_decide #(
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder_capped_q;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_held_pair_q;
   logic [Slots-1:0][Parity-1:0] s4_powered_q;
+  logic [Slots-1:0][Parity-1:0][PowerW-1:0] s4_other_q;
   logic [Slots-1:0] s4_pulse_parity_q;
   logic [Slots-1:0] s4_near_q;
 
@@ -484,6 +503,7 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
+      s4_remeasure_q       <= s3_remeasure_q;
       s4_start_q           <= s3_start_q;
       s4_token_q           <= s3_token_q;
       s4_window_q          <= s3_window_q;
@@ -504,6 +524,7 @@ module bg_xrate_decide #(
       s4_louder_capped_q   <= s3_louder_capped;
       s4_held_pair_q       <= s3_held_pair;
       s4_powered_q         <= s3_powered;
+      s4_other_q           <= s3_other;
       s4_pulse_parity_q    <= s3_pulse_parity;
       s4_near_q            <= s3_near;
     end
@@ -530,6 +551,7 @@ module bg_xrate_decide #(
   logic [Slots-1:0] s4_own_parity;
   logic [Slots-1:0] s4_other_parity;
   logic [Slots-1:0] s4_relation_held;
+  logic [Slots-1:0][PowerW-1:0] s4_relation_other;
 
   always_comb begin
     for (int q = 0; q < Parity; q++) s4_own_powered[q] = (s4_measured_q[q] != '0);
@@ -569,7 +591,8 @@ module bg_xrate_decide #(
         s4_own_parity[s]   = qa;
         s4_other_parity[s] = qb;
       end
-      s4_relation_held[s] = held1 || held2 || held3;
+      s4_relation_held[s]  = held1 || held2 || held3;
+      s4_relation_other[s] = s4_other_q[s][s4_other_parity[s]];
       for (int e = 0; e < KEEP; e++) begin
         s4_interferer[KEEP*s+e] = s4_window_q && s4_overlap_q[s][e] && (holds1 || holds2 || holds3);
       end
@@ -577,6 +600,7 @@ module bg_xrate_decide #(
   end
 
   logic s5_valid_q;
+  logic s5_remeasure_q;
   logic s5_start_q;
   logic s5_token_q;
   logic s5_measure_q;
@@ -593,10 +617,10 @@ module bg_xrate_decide #(
   logic [Parity-1:0][LimitThrW-1:0] s5_limit_cancelled_q;
   logic [Entries-1:0] s5_interferer_q;
   logic [Slots-1:0] s5_own_parity_q;
-  logic [Slots-1:0] s5_other_parity_q;
   logic [Slots-1:0] s5_relation_held_q;
   logic [Slots-1:0] s5_pulse_parity_q;
   logic [Slots-1:0] s5_near_q;
+  logic [Slots-1:0][PowerW-1:0] s5_relation_other_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -608,6 +632,7 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
+      s5_remeasure_q       <= s4_remeasure_q;
       s5_start_q           <= s4_start_q;
       s5_token_q           <= s4_token_q;
       s5_measure_q         <= s4_measure_q;
@@ -624,10 +649,10 @@ module bg_xrate_decide #(
       s5_limit_cancelled_q <= s4_limit_cancelled_q;
       s5_interferer_q      <= s4_interferer;
       s5_own_parity_q      <= s4_own_parity;
-      s5_other_parity_q    <= s4_other_parity;
       s5_relation_held_q   <= s4_relation_held;
       s5_pulse_parity_q    <= s4_pulse_parity_q;
       s5_near_q            <= s4_near_q;
+      s5_relation_other_q  <= s4_relation_other;
     end
   end
 
@@ -638,10 +663,10 @@ module bg_xrate_decide #(
   logic [EntryW-1:0] s5_select;
   logic [Slots-1:0] s5_mask;
   logic s5_qx;
-  logic s5_qy;
   logic s5_py;
   logic s5_held;
   logic s5_own_limit;
+  logic [PowerW-1:0] s5_other;
 
   assign s5_any   = |s5_interferer_q;
   assign s5_multi = |(s5_interferer_q & (s5_interferer_q - 1'b1));
@@ -652,15 +677,19 @@ module bg_xrate_decide #(
       if (s5_interferer_q[k]) s5_select = s5_select | EntryW'(k);
     end
     for (int s = 0; s < Slots; s++) s5_mask[s] = |s5_interferer_q[KEEP*s+:KEEP];
+    s5_other = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (s5_mask[s]) s5_other = s5_other | s5_relation_other_q[s];
+    end
   end
 
   assign s5_qx = |(s5_mask & s5_own_parity_q);
-  assign s5_qy = |(s5_mask & s5_other_parity_q);
   assign s5_py = |(s5_mask & s5_pulse_parity_q);
   assign s5_held = |(s5_mask & s5_relation_held_q);
   assign s5_own_limit = s5_has_cancelled_q[s5_qx] && s5_mask[s5_source_q[s5_qx]] && s5_held;
 
   logic s6_valid_q;
+  logic s6_remeasure_q;
   logic s6_start_q;
   logic s6_token_q;
   logic s6_measure_q;
@@ -673,11 +702,11 @@ module bg_xrate_decide #(
   logic s6_any_q;
   logic s6_multi_q;
   logic [EntryW-1:0] s6_select_q;
-  logic s6_qy_q;
   logic s6_py_q;
   logic s6_held_q;
   logic s6_own_limit_q;
   logic [PowerW-1:0] s6_own_q;
+  logic [PowerW-1:0] s6_other_q;
   logic [LimitThrW-1:0] s6_limit_measured_q;
   logic [LimitThrW-1:0] s6_limit_cancelled_q;
   logic [Slots-1:0] s6_near_q;
@@ -692,6 +721,7 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s5_valid_q) begin
+      s6_remeasure_q       <= s5_remeasure_q;
       s6_start_q           <= s5_start_q;
       s6_token_q           <= s5_token_q;
       s6_measure_q         <= s5_measure_q;
@@ -704,11 +734,11 @@ module bg_xrate_decide #(
       s6_any_q             <= s5_any;
       s6_multi_q           <= s5_multi;
       s6_select_q          <= s5_select;
-      s6_qy_q              <= s5_qy;
       s6_py_q              <= s5_py;
       s6_held_q            <= s5_held;
       s6_own_limit_q       <= s5_own_limit;
       s6_own_q             <= s5_measured_q[s5_qx];
+      s6_other_q           <= s5_other;
       s6_limit_measured_q  <= s5_limit_measured_q[s5_qx];
       s6_limit_cancelled_q <= s5_limit_cancelled_q[s5_qx];
       s6_near_q            <= s5_near_q;
@@ -718,8 +748,6 @@ module bg_xrate_decide #(
   // Stage 6: the single interferer's pulse, power and cancel amplitude
   logic [SlotW-1:0] s6_source;
   logic [PtrW-1:0] s6_entry;
-  logic s6_cleared;
-  logic [PowerW-1:0] s6_other;
   logic s6_amp_parity;
   logic [OffsetW-1:0] s6_sample;
   logic [PowerW:0] s6_difference;
@@ -728,30 +756,25 @@ module bg_xrate_decide #(
   logic s6_cancellable;
 
   assign s6_source = s6_select_q[EntryW-1:PtrW];
-  assign s6_entry  = s6_select_q[PtrW-1:0];
+  assign s6_entry = s6_select_q[PtrW-1:0];
 
-  always_comb begin
-    s6_cleared = 1'b0;
-    for (int k = ClearStage - 2; k <= ClearStage; k++) begin
-      if (stage_valid[k] && stage_start[k] && (stage_slot[k] == s6_source)) s6_cleared = 1'b1;
-    end
-  end
-
-  assign s6_other = s6_cleared ? '0 : measured_i[s6_source][s6_qy_q];
-  // A held relation takes the source's amplitude of the relation, a clean one the latest
+  // A held relation takes the source's amplitude of the relation, a clean one the latest. A start
+  // token of a single interferer can't be in the stages ahead, since it would have zeroed the
+  // source's power at stage 3.
   assign s6_amp_parity = !s6_held_q ? latest_i[s6_source]
-                         : ((arrived_i[s6_source][s6_py_q] && !s6_cleared) ? s6_py_q : !s6_py_q);
+                         : (arrived_i[s6_source][s6_py_q] ? s6_py_q : !s6_py_q);
   // Tap 0 of the source pulse on the 250 kHz grid, floor((16 first + FE_DELAY_Q4) / 64)
   assign s6_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s6_source][s6_entry][OffsetW+1:0], 4'd0})
                                + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
-  assign s6_difference = {1'b0, s6_other} - {1'b0, s6_own_q};
+  assign s6_difference = {1'b0, s6_other_q} - {1'b0, s6_own_q};
   assign s6_not_above = s6_difference[PowerW] || (s6_difference == '0);
-  assign s6_plain_within = LimitThrW'({s6_other, LimitScale'(0)}) <= s6_limit_measured_q;
+  assign s6_plain_within = LimitThrW'({s6_other_q, LimitScale'(0)}) <= s6_limit_measured_q;
   assign s6_cancellable = CFG.cancel_en && cancel_en_i && s6_allow_q && s6_any_q && !s6_multi_q
                           && !int_gone_i[s6_source][s6_entry] && en_i[s6_source]
                           && !s6_unmeasured_q;
 
   logic s7_valid_q;
+  logic s7_remeasure_q;
   logic s7_start_q;
   logic s7_token_q;
   logic s7_measure_q;
@@ -785,6 +808,7 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s6_valid_q) begin
+      s7_remeasure_q       <= s6_remeasure_q;
       s7_start_q           <= s6_start_q;
       s7_token_q           <= s6_token_q;
       s7_measure_q         <= s6_measure_q;
@@ -800,12 +824,12 @@ module bg_xrate_decide #(
       s7_not_above_q       <= s6_not_above;
       s7_plain_within_q    <= s6_plain_within;
       s7_difference_q      <= s6_difference[PowerW-1:0];
-      s7_other_q           <= s6_other;
+      s7_other_q           <= s6_other_q;
       s7_limit_cancelled_q <= s6_limit_cancelled_q;
       s7_source_q          <= s6_source;
       s7_code_neg_q        <= int_code_neg_i[s6_source][s6_entry];
       s7_place_q           <= s6_sample;
-      s7_amp_q             <= s6_cleared ? '0 : cancel_amp_i[s6_source][s6_amp_parity];
+      s7_amp_q             <= cancel_amp_i[s6_source][s6_amp_parity];
       s7_near_q            <= s6_near_q;
     end
   end
@@ -826,6 +850,7 @@ module bg_xrate_decide #(
   assign s7_offset = s7_place_q - s7_m0_q;
 
   logic s8_valid_q;
+  logic s8_remeasure_q;
   logic s8_start_q;
   logic s8_token_q;
   logic s8_measure_q;
@@ -857,6 +882,7 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s7_valid_q) begin
+      s8_remeasure_q    <= s7_remeasure_q;
       s8_start_q        <= s7_start_q;
       s8_token_q        <= s7_token_q;
       s8_measure_q      <= s7_measure_q;
@@ -894,6 +920,7 @@ module bg_xrate_decide #(
   end
 
   logic s9_valid_q;
+  logic s9_remeasure_q;
   logic s9_start_q;
   logic s9_token_q;
   logic s9_measure_q;
@@ -925,6 +952,7 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s8_valid_q) begin
+      s9_remeasure_q    <= s8_remeasure_q;
       s9_start_q        <= s8_start_q;
       s9_token_q        <= s8_token_q;
       s9_measure_q      <= s8_measure_q;
@@ -958,9 +986,12 @@ module bg_xrate_decide #(
                          || (ProductW'({s9_square_q, LimitScale'(0)}) <= s9_product_q);
   // Above the cancel limit the canceller's residual would exceed the window's own pulse. A held
   // relation is within it until a cancelled power against the source exists, because its
-  // measured power holds the source's pulse and says nothing about the ratio.
+  // measured power holds the source's pulse and says nothing about the ratio. A refusal of the
+  // own-power limit is never final, because the re-measure groups are cancelled anyway and refresh
+  // the cancelled power that a blanked group would leave as it is.
   assign s9_within = !s9_limit_on_q
-                     || (s9_held_q ? (!s9_own_limit_q || s9_own_within) : s9_plain_within_q);
+                     || (s9_held_q ? (!s9_own_limit_q || s9_own_within || s9_remeasure_q)
+                                   : s9_plain_within_q);
   assign s9_cancel = s9_cancellable_q && s9_within;
   // A slot without a measured power passes whatever overlaps it, since we can't yet tell which
   // station is the stronger
@@ -1165,9 +1196,20 @@ module bg_xrate_decide #(
     else $error("held relation with a slot that the window's held set does not name");
   end
 
+  logic s6_source_cleared;
+
+  always_comb begin
+    s6_source_cleared = 1'b0;
+    for (int k = ClearStage - 2; k <= ClearStage; k++) begin
+      if (stage_valid[k] && stage_start[k] && (stage_slot[k] == s6_source)) begin
+        s6_source_cleared = 1'b1;
+      end
+    end
+  end
+
   a_interferer_not_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && s6_any_q && !s6_multi_q
-                   |-> !s6_cleared)
+                   |-> !s6_source_cleared)
   else $error("interferer cleared by a token ahead of its window");
 `endif
 
