@@ -273,12 +273,17 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 172,142 cells, 38,187
-of them registers, and meets the 3,125 ps clock with 11 ps to spare by the
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 180,390 cells, 41,365
+of them registers, and meets the 3,125 ps clock with 10 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
 have about 917 ps). The latest path is stage 1's product of an own
-``V_q`` with seven bits of ``RATIO_CANCEL^2``, behind the select of the
-window's slot. Stage 3
+``U_q`` with a byte of ``RATIO^2``, behind the select of the window's slot.
+The compare with the start tokens ahead is made in the handshake cycle and
+registered, and stage 2 zeroes the products it flags, so the compare stays
+off that path. Stage 3 reads the powers of every slot once and carries them
+to stage 6 (2,112 bits in stage 4, and in stage 5 the 1,056 bits of each
+slot's power in its relation), so that the cancel limit uses the read of the
+interferer test. Stage 3
 keeps both compares of every parity pair, at ``RATIO`` and at the cap, and
 stage 4 picks one by whether the pair is held, so that the read of the other
 slot's held set stays off the compare path. We keep ``RATIO^2`` and
@@ -455,7 +460,8 @@ and the reduced build requires none.
        cancel of a held relation without a cancelled power, a source exactly
        at ``64 (Uy - Ux)^2 = RATIO_CANCEL^2 V Uy`` (cancelled) and one power
        step above it (blanked) at ``RATIO_CANCEL`` 8, the largest source power
-       within the limit and one above it at 127 with powers near 2^32,
+       within the limit and one above it at 127 with powers near 2^32, the
+       window one step beyond in a re-measure group (cancelled),
        ``Uy <= Ux`` with a tiny ``V`` (cancelled), a held source other than
        the one ``S`` names (cancelled), and the plain limit of a clean
        relation (blanked); then the pair of ``xrate_hold``, with all code bits
@@ -489,6 +495,19 @@ and the reduced build requires none.
        at group 3 with ``RATIO_CANCEL`` 100, all code bits 0 and the codes of
        ``xrate_flip``; every weak group after the first must be cancelled
        (blanked in the reduced build) and every strong one must pass
+   * - ``xrate_remeasure``
+     - the harness of ``xrate_hold``, each window carrying its group number
+       as its sequence, stations 55 samples apart (``rho = -0.7``), the
+       strong slot tracked first and the weak one enabled at group 3: at
+       ``RATIO_CANCEL`` 17 an amplitude ratio of 2 (all code bits 0) and of 4
+       (codes of ``xrate_flip``), where the own-power limit refuses from group
+       6, so the weak slot must be cancelled in groups 4, 5, 16, 17, 32 and 33
+       and blanked in all others up to 35; at ``RATIO_CANCEL`` 40 a ratio of
+       2 whose strong signal rises to 18,000 LSB at group 8, so that the
+       cancelled powers of groups 8 and 9 are too low and the weak slot must
+       be blanked in groups 10 to 15 and cancelled in all others from group
+       4 to 23; the strong slot must always pass (the weak one is blanked
+       throughout in the reduced build)
    * - ``xrate_stale``
      - the harness of ``xrate_hold`` with stations 1.96 apart in power, 55
        samples apart (``rho = -0.63``), the weak slot tracked alone until the
@@ -500,7 +519,7 @@ and the reduced build requires none.
        amplitude, 151 samples later (``rho = 0.10``), on the air from group 0
        but enabled at group 1 or 2, ``RATIO_CANCEL`` 100; after the first
        cancel of each parity every weak group must be blanked and every
-       strong one must pass
+       strong one must pass (the re-measure groups 0 and 1 come before that)
    * - ``xrate_mixed``
      - mixed relations, each slot measured in parity 0 only: a weak window
        whose power is clean against a strong power that holds the weak slot,

@@ -41,6 +41,7 @@ module tb_xrate #(
   int unsigned seen_r3 = 0;
   int unsigned seen_own_limit = 0;
   int unsigned seen_own_refused = 0;
+  int unsigned seen_remeasure = 0;
   int unsigned seen_not_above = 0;
   int unsigned seen_alone_refuses = 0;
   int unsigned seen_plain_limit = 0;
@@ -351,9 +352,10 @@ module tb_xrate #(
   endfunction
 
   // Cancel limit of source y for x in relation (qx, qy), in exact integers: the own-power limit
-  // for a held relation with a cancelled power against y, within for a held relation without
-  // one, and the plain limit for a relation that is not held
-  function automatic bit within_limit(int x, int y, int qx, int qy, bit held, output bit own);
+  // for a held relation with a cancelled power against y, which a re-measure group overrides,
+  // within for a held relation without one, and the plain limit for a relation that is not held
+  function automatic bit within_limit(int x, int y, int qx, int qy, bit held, bit remeasure,
+                                      output bit own);
     logic [127:0] ux = 128'(m_meas[x][qx]);
     logic [127:0] uy = 128'(m_meas[y][qy]);
     logic [127:0] lsq = 128'(m_limit[x] * m_limit[x]);
@@ -363,7 +365,9 @@ module tb_xrate #(
       if (!(m_canc[x][qx] > 0 && m_src[x][qx] == y)) return 1;
       own = 1;
       if (uy <= ux) return 1;
-      return 64 * (uy - ux) * (uy - ux) <= lsq * 128'(m_canc[x][qx]) * uy;
+      if (64 * (uy - ux) * (uy - ux) <= lsq * 128'(m_canc[x][qx]) * uy) return 1;
+      if (remeasure) seen_remeasure++;
+      return remeasure;
     end
     return 64 * uy <= lsq * ux;
   endfunction
@@ -489,7 +493,8 @@ module tb_xrate #(
     end
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
         && !m_entries[src][src_entry].gone) begin
-      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src], own);
+      bit remeasure = (job.seq % 16) < 2;
+      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src], remeasure, own);
       if (own) seen_own_limit++;
       if (own && !ok) seen_own_refused++;
       if (own && m_meas[src][rel_qy[src]] <= m_meas[x][rel_qx[src]]) seen_not_above++;
@@ -653,9 +658,14 @@ module tb_xrate #(
     return job;
   endfunction
 
-  function automatic bg_job_t window_job(int slot, int unsigned m0, int ntaps, int parity = 0);
+  // A window's group sequence is random outside the re-measure groups (0 and 1 modulo 16) unless
+  // given, and random over all values with seq -2
+  function automatic bg_job_t window_job(int slot, int unsigned m0, int ntaps, int parity = 0,
+                                         int seq = -1);
     bg_job_t job = random_job();
     if (parity >= 0) job.parity = 1'(parity);
+    if (seq >= 0) job.seq = BG_SEQ_W'(seq);
+    else if (seq == -1 && job.seq % 16 < 2) job.seq[3] = 1'b1;
     job.kind = BG_JOB_WINDOW;
     job.slot = BG_SLOT_W'(slot);
     job.m0 = m0;
@@ -672,9 +682,9 @@ module tb_xrate #(
     return job;
   endfunction
 
-  task automatic send_window(int slot, int unsigned m0, int ntaps, int parity = 0);
+  task automatic send_window(int slot, int unsigned m0, int ntaps, int parity = 0, int seq = -1);
     bg_job_t jobs[$];
-    jobs.push_back(window_job(slot, m0, ntaps, parity));
+    jobs.push_back(window_job(slot, m0, ntaps, parity, seq));
     send_jobs(jobs);
   endtask
 
@@ -967,12 +977,16 @@ module tb_xrate #(
   // window with the product of the two slots' code signs in that group. The cases of the later
   // tests also set the spacing, the two stations' loop 0 amplitudes (loop 1 takes 0.3 of them),
   // the group from which y is on the air, and the first group checked with x's outcome there.
+  // Every window carries its group number as its sequence. With remeasure_only, x must be
+  // cancelled in the re-measure groups and blanked in all others; from group step_at, y's loop 0
+  // amplitude is step_amp, and x is blanked in groups blank_from to blank_to - 1.
   task automatic run_hold_case(int x, int y, int ratio_x, bit cancel_x, int limit_x, int start_x,
                                int start_y, int groups, int unsigned base,
                                int unsigned code_x = 0, int unsigned code_y = 0,
                                int rho_num = 63, int spacing = 60, int weak_amp = 2500,
                                int strong_amp = 12000, int air_y = 0, int settle_at = -1,
-                               int want_x = -1);
+                               int want_x = -1, bit remeasure_only = 0, int step_at = -1,
+                               int step_amp = 0, int blank_from = -1, int blank_to = -1);
     localparam int RhoDen = 100;
     localparam int TrackPt = 40;
     int own[Slots][4];
@@ -991,6 +1005,12 @@ module tb_xrate #(
           event_t ev = '{default: 0};
           int unsigned t0 = base + 2000 * k + ((s == y) ? spacing : 0) - TrackPt;
           int unsigned m0 = ((t0 << 4) + FeDelayQ4) / 64 - 8;
+          if (s == y && step_at >= 0 && k == step_at) begin
+            // a step of y's signal
+            ev.kind = 5;
+            ev.time_n = longint'(base + 2000 * k) - 700;
+            events.push_back(ev);
+          end
           ev.slot  = s;
           ev.group = k;
           if (k == ((s == x) ? start_x : start_y)) begin
@@ -1026,6 +1046,7 @@ module tb_xrate #(
       int k = events[i].group;
       int other = (s == x) ? y : x;
       case (events[i].kind)
+        5: own[y] = '{step_amp, -150, step_amp * 3 / 10, 90};
         4: begin
           if (s == x) begin
             send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), code_x, xrate_word(
@@ -1041,7 +1062,7 @@ module tb_xrate #(
           send_jobs(jobs);
         end
         2: begin
-          send_window(s, events[i].m0, 64, (k - ((s == x) ? start_x : start_y)) % 2);
+          send_window(s, events[i].m0, 64, (k - ((s == x) ? start_x : start_y)) % 2, k);
           outcome[s][k] = last_decided.blank ? 1 : (last_decided.cancel.en ? 2 : 0);
           cancel_left[s][k] = '{
               int'($signed(last_decided.cancel.amp0.re)),
@@ -1050,7 +1071,11 @@ module tb_xrate #(
               int'($signed(last_decided.cancel.amp1.im))
           };
           if (k >= settle) begin
-            bit want = (s == x) ? (outcome[s][k] == want_weak) : (outcome[s][k] == 0);
+            int want_here = want_weak;
+            bit want;
+            if (remeasure_only && want_weak == 2 && k % 16 >= 2) want_here = 1;
+            if (k >= blank_from && k < blank_to) want_here = 1;
+            want = (s == x) ? (outcome[s][k] == want_here) : (outcome[s][k] == 0);
             settled_checked++;
             if (!want) begin
               $error("%s: slot %0d group %0d: outcome %0d (0 pass, 1 blank, 2 cancel)", NAME, s, k,
@@ -1119,6 +1144,24 @@ module tb_xrate #(
     set_glb(0, 1);
     run_hold_case(0, 1, 48, 1, 100, 0, 1, 14, 32'd100_000, 0, 0, 10, 151, 700, 10_500, 0, 4, 1);
     run_hold_case(2, 3, 48, 1, 100, 0, 2, 14, 32'd200_000, 0, 0, 10, 151, 700, 10_500, 0, 5, 1);
+  endtask
+
+  // A held pair under the own-power limit, y tracked first and x enabled in group 3, at the loop
+  // amplitudes' ratio Q and rho = -0.7, over 36 groups whose sequence starts at 0. At Q 2 and
+  // RATIO_CANCEL 17 (2.1) the limit's estimate of the ratio is about 2.3, and at Q 4 the pair is
+  // truly beyond it, so in both x is cancelled in its first two groups after the first, and from
+  // then on only in the re-measure groups. When y's signal rises from 12,000 to 18,000 LSB in
+  // group 8 at RATIO_CANCEL 40 (5.0), the windows of groups 8 and 9 are cancelled with y's old
+  // amplitude and measure a cancelled power far below x's share, so x is blanked until the
+  // re-measure groups 16 and 17 and cancelled from then on.
+  task automatic run_remeasure();
+    set_glb(0, 1);
+    run_hold_case(0, 1, 48, 1, 17, 3, 0, 36, 32'd100_000, 0, 0, -70, 55, 6000, 12_000, 0, 6, -1,
+                  1);
+    run_hold_case(2, 3, 48, 1, 17, 3, 0, 36, 32'd200_000, 32'h0001_0000, 32'h0001_0001, -70, 55,
+                  3000, 12_000, 0, 6, -1, 1);
+    run_hold_case(4, 5, 48, 1, 40, 3, 0, 24, 32'd300_000, 0, 0, -70, 55, 6000, 12_000, 0, 4, -1, 0,
+                  8, 18_000, 10, 16);
   endtask
 
   // Mixed relations, in which one slot's power holds the other station and the other's is clean.
@@ -1385,6 +1428,9 @@ module tb_xrate #(
     hold_power(2, 1, 64'd400_000_001, 32'd100_000 / 4 + 8000);
     send_window(1, 32'd100_000 / 4, 64);
     expect_result(1, 1, "own limit one step beyond");
+    send_jobs('{token_job(1, 0)});
+    send_window(1, 32'd100_000 / 4, 64, 0, 32'd16);
+    expect_result(1, 2, "own limit one step beyond, in a re-measure group");
     // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
     limit_setup(3, 4, 32'd200_000, 16, 64'd1_000_000, 64'd16_666_000, 64'd100_000_000, 1);
     bound = own_bound(64'd1_000_000, 64'd16_666_000, 127);
@@ -1888,7 +1934,7 @@ module tb_xrate #(
         int n = $urandom_range(1, 6);
         for (int k = 0; k < n; k++) begin
           int unsigned m0 = ((now + FeDelay) >> 2) - $urandom_range(60) + 20;
-          bg_job_t job = window_job($urandom_range(used - 1), m0, $urandom_range(70), -1);
+          bg_job_t job = window_job($urandom_range(used - 1), m0, $urandom_range(70), -1, -2);
           if ($urandom_range(9) == 0) job.lost = 1;
           if ($urandom_range(7) == 0)
             job = token_job($urandom_range(used - 1), $urandom_range(2) == 0);
@@ -1928,7 +1974,7 @@ module tb_xrate #(
       jobs.delete();
       for (int i = 0; i < 64; i++) begin
         if (i % 9 == 0) jobs.push_back(token_job(i % 32, 0));
-        else jobs.push_back(window_job(i % 32, 1000 + 3 * i, 16 + i % 49, -1));
+        else jobs.push_back(window_job(i % 32, 1000 + 3 * i, 16 + i % 49, -1, -2));
       end
       send_jobs(jobs);
       drain();
@@ -2046,6 +2092,7 @@ module tb_xrate #(
       "stale":   run_stale();
       "early":   run_early();
       "mixed":   run_mixed();
+      "remeasure": run_remeasure();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -2112,7 +2159,7 @@ module tb_xrate #(
         end
       end
       "limit": begin
-        if (settled_checked != 56 || (CancelBuilt && (seen_own_limit < 20 || seen_own_refused != 2
+        if (settled_checked != 57 || (CancelBuilt && (seen_remeasure != 1 || seen_own_limit < 20 || seen_own_refused != 2
             || seen_not_above != 2 || seen_plain_limit < 4 || seen_alone_refuses < 15))) begin
           $error("%s: scenario too weak: settled %0d own %0d refused %0d not above %0d plain %0d alone %0d",
                  NAME, settled_checked, seen_own_limit, seen_own_refused, seen_not_above,
@@ -2133,6 +2180,13 @@ module tb_xrate #(
         if (settled_checked != 32 || (CancelBuilt && (seen_cancel < 16 || seen_own_limit < 10))) begin
           $error("%s: scenario too weak: settled %0d cancel %0d own %0d", NAME, settled_checked,
                  seen_cancel, seen_own_limit);
+          errors++;
+        end
+      end
+      "remeasure": begin
+        if (settled_checked != 160 || (CancelBuilt && seen_remeasure != 10)) begin
+          $error("%s: scenario too weak: settled %0d re-measure %0d", NAME, settled_checked,
+                 seen_remeasure);
           errors++;
         end
       end
@@ -2204,9 +2258,9 @@ module tb_xrate #(
         seen_limit, seen_missed, seen_held, seen_unmeasured, settled_checked, gates_checked,
         gates_powered, gates_skipped);
     $display(
-        "%s: relations r2 %0d r3 %0d, own limit %0d (refused %0d, not above %0d, cancelled power alone refuses %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
+        "%s: relations r2 %0d r3 %0d, own limit %0d (refused %0d, not above %0d, cancelled power alone refuses %0d, re-measure %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
         NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused, seen_not_above,
-        seen_alone_refuses, seen_plain_limit, seen_camp_other, seen_latest);
+        seen_alone_refuses, seen_remeasure, seen_plain_limit, seen_camp_other, seen_latest);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
     $finish;

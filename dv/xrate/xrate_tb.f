@@ -20,3 +20,4 @@ dv/xrate/tb_xrate_lock.sv
 dv/xrate/tb_xrate_stale.sv
 dv/xrate/tb_xrate_early.sv
 dv/xrate/tb_xrate_mixed.sv
+dv/xrate/tb_xrate_remeasure.sv
