@@ -172,7 +172,9 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        0; each own ``U_q`` times each byte of ``RATIO^2``; each own ``U_q``
        and ``V_q`` times the low and the high seven bits of
        ``RATIO_CANCEL^2``; station id, ``CANCEL_ALLOWED`` and
-       ``RATIO_CANCEL``
+       ``RATIO_CANCEL``; whether the window's group is a re-measure group
+       (``seq mod 16`` below 2), and whether a start token of the window's
+       slot was in stages 1 to 8 at the handshake
    * - 2
      - ``c + 2``
      - overlap of the 128 stored intervals against the span, with each
