@@ -172,7 +172,9 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        0; each own ``U_q`` times each byte of ``RATIO^2``; each own ``U_q``
        and ``V_q`` times the low and the high seven bits of
        ``RATIO_CANCEL^2``; station id, ``CANCEL_ALLOWED`` and
-       ``RATIO_CANCEL``
+       ``RATIO_CANCEL``; whether the window's group is a re-measure group
+       (``seq mod 16`` below 2), and whether a start token of the window's
+       slot was in stages 1 to 8 at the handshake
    * - 2
      - ``c + 2``
      - overlap of the 128 stored intervals against the span, with each
@@ -188,7 +190,8 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        and ``H_1``, and for each pair whether it is held (``y`` in
        ``H_qx(x)`` and ``x`` in ``H_qy(y)``), which picks the capped compare;
        which ``U_q(y)`` are above 0; ``py`` from the most recent overlapping
-       entry of every slot; the slots that overlap
+       entry of every slot; the slots that overlap; both ``U_q(y)`` of every
+       slot are kept for the cancel limit
    * - 4
      - ``c + 4``
      - relations r1, r2 and r3 of every slot, held or not, the interferer's
@@ -200,11 +203,12 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
        ``U_qx``, ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
        ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, and whether
-       the own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``)
+       the own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``);
+       the interferer's ``U_qy(y)`` from the stage-3 read
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
-       ``EN``, ``U_qy(y)``, and the cancel amplitude, of the parity that
+       ``EN``, and the cancel amplitude, of the parity that
        ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
        not held;
        ``CANCEL_EN``; ``d = Uy - Ux``; the limit
@@ -221,9 +225,9 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
    * - 9
      - ``c + 9``
      - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Uy``;
-       the cancel limit by the interferer's relation (own-power limit,
-       always within for a held relation without it, plain limit for one
-       that is not held); cancel conditions; no blank or cancel without a
+       the cancel limit by the interferer's relation (own-power limit or a
+       re-measure group, always within for a held relation without it,
+       plain limit for one that is not held); cancel conditions; no blank or cancel without a
        measured power; a token empties its slot's ``W`` and ``Wk``, and a start token clears
        every table of its slot
    * - 10
@@ -236,8 +240,11 @@ The job is valid on ``job_o`` in cycle ``c + 11`` when the FIFOs are empty,
 and a stream of jobs passes at one per cycle. A start token clears its
 slot's tables when it leaves stage 9. Windows behind it that read the tables
 earlier see the clear through a compare with the tokens in the stages ahead
-(stages 2 to 9 for the reads of stage 1, 4 to 9 for stage 3 and 7 to 9 for
-stage 6), so the clear is exact in job order. Every token empties its slot's
+(stages 1 to 8 in the handshake cycle for the reads of stage 1, whose results
+stage 2 zeroes, and 4 to 9 for stage 3), so the clear is exact in job order.
+Stage 6 needs no compare, because a single interferer's start token ahead of
+the window would have been in stages 4 to 6 at stage 3 and cleared its
+power there. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
 stage ahead of it, which updates the pending state in the same cycle, so
 that window's slots and cancel flag are dropped while ``Wq`` takes its
@@ -268,12 +275,17 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 172,142 cells, 38,187
-of them registers, and meets the 3,125 ps clock with 11 ps to spare by the
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 180,390 cells, 41,365
+of them registers, and meets the 3,125 ps clock with 10 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
 have about 917 ps). The latest path is stage 1's product of an own
-``V_q`` with seven bits of ``RATIO_CANCEL^2``, behind the select of the
-window's slot. Stage 3
+``U_q`` with a byte of ``RATIO^2``, behind the select of the window's slot.
+The compare with the start tokens ahead is made in the handshake cycle and
+registered, and stage 2 zeroes the products it flags, so the compare stays
+off that path. Stage 3 reads the powers of every slot once and carries them
+to stage 6 (2,112 bits in stage 4, and in stage 5 the 1,056 bits of each
+slot's power in its relation), so that the cancel limit uses the read of the
+interferer test. Stage 3
 keeps both compares of every parity pair, at ``RATIO`` and at the cap, and
 stage 4 picks one by whether the pair is held, so that the read of the other
 slot's held set stays off the compare path. We keep ``RATIO^2`` and
@@ -450,7 +462,8 @@ and the reduced build requires none.
        cancel of a held relation without a cancelled power, a source exactly
        at ``64 (Uy - Ux)^2 = RATIO_CANCEL^2 V Uy`` (cancelled) and one power
        step above it (blanked) at ``RATIO_CANCEL`` 8, the largest source power
-       within the limit and one above it at 127 with powers near 2^32,
+       within the limit and one above it at 127 with powers near 2^32, the
+       window one step beyond in a re-measure group (cancelled),
        ``Uy <= Ux`` with a tiny ``V`` (cancelled), a held source other than
        the one ``S`` names (cancelled), and the plain limit of a clean
        relation (blanked); then the pair of ``xrate_hold``, with all code bits
@@ -484,6 +497,19 @@ and the reduced build requires none.
        at group 3 with ``RATIO_CANCEL`` 100, all code bits 0 and the codes of
        ``xrate_flip``; every weak group after the first must be cancelled
        (blanked in the reduced build) and every strong one must pass
+   * - ``xrate_remeasure``
+     - the harness of ``xrate_hold``, each window carrying its group number
+       as its sequence, stations 55 samples apart (``rho = -0.7``), the
+       strong slot tracked first and the weak one enabled at group 3: at
+       ``RATIO_CANCEL`` 17 an amplitude ratio of 2 (all code bits 0) and of 4
+       (codes of ``xrate_flip``), where the own-power limit refuses from group
+       6, so the weak slot must be cancelled in groups 4, 5, 16, 17, 32 and 33
+       and blanked in all others up to 35; at ``RATIO_CANCEL`` 40 a ratio of
+       2 whose strong signal rises to 18,000 LSB at group 8, so that the
+       cancelled powers of groups 8 and 9 are too low and the weak slot must
+       be blanked in groups 10 to 15 and cancelled in all others from group
+       4 to 23; the strong slot must always pass (the weak one is blanked
+       throughout in the reduced build)
    * - ``xrate_stale``
      - the harness of ``xrate_hold`` with stations 1.96 apart in power, 55
        samples apart (``rho = -0.63``), the weak slot tracked alone until the
@@ -495,7 +521,7 @@ and the reduced build requires none.
        amplitude, 151 samples later (``rho = 0.10``), on the air from group 0
        but enabled at group 1 or 2, ``RATIO_CANCEL`` 100; after the first
        cancel of each parity every weak group must be blanked and every
-       strong one must pass
+       strong one must pass (the re-measure groups 0 and 1 come before that)
    * - ``xrate_mixed``
      - mixed relations, each slot measured in parity 0 only: a weak window
        whose power is clean against a strong power that holds the weak slot,
