@@ -82,7 +82,8 @@ that differs. That
 record and the slot's later ones are excused. They are taken off the model's
 queue but not compared, while the invariants below still hold for them. A
 test states the most slots it allows to be excused (none unless it says
-otherwise, 12 of 32 in ``top_slots32_mixed``). A mismatch in an unmarked
+otherwise). ``top_slots32_mixed`` makes open marks and allows none, because
+none of its open decisions differs on the block. A mismatch in an unmarked
 slot, before the mark, or beyond that bound fails the run. The log gives the
 excused records and slots, and the cover point
 ``record.excused_open_xrate`` counts the slots.
@@ -733,8 +734,76 @@ still 1,000 ns, except where a test sets DIV itself.
        records must lie within the 5 ns bias target. Every step runs on the
        model alone, the first three of width 6 and the first two of width 4
        on the block
+   * - ``top_notch_stack``
+     - eight full notches of width 3 frozen on ``LOW[3]`` in both loops
+       before ``ADC_EN`` (E channel's notches 0, E input silent,
+       ``NOTCH_CTRL`` 0x91) in front of one noiseless station (GRI 4,240, 8
+       pulses at spacing 320, random carrier phase, fraction and bearing),
+       two slots with matched weights, NW 8 and ``NS`` 17 in one and 0 in
+       the other, each started within 4 samples of the tracking point
+       (default build). Both loops' phase and group delays must equal the
+       model's rule, whose group delay must lie within 0.005 samples of the
+       floating-point one, both slots must stay on the station's cycle
+       without a slip, the ``NS`` slot's filtered ECD within ``Dw / 64`` of
+       -200 ns, and the carrier TOA of both slots within 5 ns plus 1 ns per
+       notch (13 ns) in groups 112 to 127. ``top_notch_stack_upper`` puts
+       the eight on ``HIGH[3]`` and ``top_notch_stack_mixed`` one notch of
+       each width 0 to 7 on its lower edge (``NS`` 15). Each runs one seed on
+       the block, and its ``_model`` twin four seeds on the model alone
    * - ``target_*``
      - accuracy targets (default build), below
+
+The unit tests below came with the per-parity tables of the cross-rate
+unit and the stack correction of the notch report. Each is described in full
+in its unit section, and the cross-rate ones run in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - checks
+   * - ``xrate_flip``
+     - the pair of ``xrate_hold`` with codes that flip the sign between the
+       pulses every group: the weak slot blanked or cancelled and the strong
+       one passing from the group after both have started, started in the
+       orders of ``xrate_hold`` and with the strong slot three groups late
+   * - ``xrate_limit``
+     - the own-power cancel limit at equality and one power step above it,
+       near 2^32 and with a tiny cancelled power, a source other than the
+       one that set the cancelled power, the plain limit of a clean
+       relation, and held pairs cancelled (blanked in the reduced build) in
+       every group after their first
+   * - ``xrate_parity``
+     - the parity kept with each interval, the choice of r1, r2 and r3, and
+       the cancel amplitude's parity in held and clean relations
+   * - ``xrate_pending``
+     - amplitude beats, tokens and windows on the cycles where the pending
+       state is taken or emptied, each judged by a later window's outcome
+   * - ``xrate_lock``
+     - a weak slot whose first measured power is about 0.1 % of its own,
+       cancelled (blanked in the reduced build) in every group after its
+       first
+   * - ``xrate_stale``
+     - a weak slot tracked alone before the strong station comes on the air:
+       blanked, and the strong one passing, from the group after the strong
+       slot starts
+   * - ``xrate_early``
+     - a strong station on the air before its slot is enabled: after the
+       first cancel of each parity the weak slot blanked and the strong one
+       passing
+   * - ``xrate_mixed``
+     - mixed relations tested at ``RATIO`` and at the plain cancel limit, in
+       both directions
+   * - ``notch_stack``
+     - the committed constants of the stack correction against its fit, and
+       the bit-accurate report of 5,647 notch sets outside the fit within
+       5 ns plus 1 ns per notch (a single notch 1.1 ns) of the floating-point
+       carrier phase at the tracking point (default build)
+   * - ``notch_stack_relative``
+     - the same sets, none more than 1 ns worse than with the second-order
+       rule alone; a listed known failure (45 sets, by up to 1.85 ns; notch
+       section "Accuracy"; default build)
 
 Cover points
 ~~~~~~~~~~~~
@@ -2581,11 +2650,37 @@ after its synthesis lint was cleaned:
      - ``--base v1.0 --either 1``
      - one changed line each of ``bg_notch``, ``bg_fe``, ``bg_corr``,
        ``bg_xrate``, ``bg_acq`` and ``bg_host``, in that order
+   * - M55 to M62
+     - over the lines changed since release 1.1
+     - the scheduler, tracking, ECD, notch, host and acquisition units
+   * - M63 to M68
+     - placed on the changed lines
+     - the cross-rate held sets, the nulling gate's merge, the scheduler's
+       catch-up, the ECD's notch share and the handoff's distance
+   * - M69 to M74
+     - placed on the mended lines
+     - in ``bg_xrate_decide`` whether a relation is held (M69), the
+       own-power limit's compare (M70) and the parity of the cancel
+       amplitude (M71); in ``bg_xrate_amp`` the pending cancel flag ``Wk``
+       (M72); the stack gate's bound ``CH`` in ``bg_notch_dly`` (M73) and
+       the sum of the cubic's pair terms in ``bg_notch_cubic`` (M74)
 
 Each of these rows names the unit test that exercises its line, chosen after
 the draw (``null_gate`` for the gate line, ``null_sat`` for the clamp of
 ``M``). M50 lies in the front end's branch for the build without the E
 channel, which the default build does not elaborate.
+
+Each placed row changes one operator (M70 turns ``<=`` into ``<``) and
+names the test that should catch it. M69 to M74 and the cross-rate and notch
+rows before them were run alone on the mended tree (``run.py --only`` with
+the simulator). M69 to M74 were all killed, M69, M70 and M72 by
+``xrate_limit``, M71 by ``xrate_parity`` and M73 and M74 by ``tb_notch``
+(segments ``stack`` and ``stepped``). M72 survives ``xrate_pending``,
+``xrate_lock`` and ``xrate_hold``, whose cases do not turn on whether a
+cancelled window's amplitude writes ``V`` or ``U``. M33 to M35, M41 and M49
+(on their moved lines), M60, M63 and M64 were killed. M36 survived and
+passed by its record, and M42 and M52 survived and passed fresh netlist
+proofs, because their units' sources had changed since their records.
 
 ``make mutants`` (``dv/mutants/run.py``) applies each row of the units listed
 in ``units.txt`` to a copy of the tree and runs its test there, together with
@@ -2646,7 +2741,7 @@ Known limits of the testbench
   an enabled slot takes effect at its advance, at least 1,232 samples after
   the tracking point of its last pulse, and the interface specification's
   bound puts every window that the pulse overlaps through ``bg_xrate``
-  within 625 + ``GUARD`` + 175 samples of the pulse's first sample (864 at
+  within 625 + ``GUARD`` + 170 samples of the pulse's first sample (859 at
   ``GUARD`` 64). ``top_xrate_source_disable`` therefore checks only that no
   cancel follows the disable, and ``top_xrate_disable_overlap`` reaches the
   rule of blanking instead of cancelling with ``GUARD`` 1,250, above the
