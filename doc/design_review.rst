@@ -268,9 +268,17 @@ weaknesses rather than from a test). Each is fixed in both.
        reconstruction uses the previous group's amplitude phase, so
        cancelling tracked worse than blanking.
      - A per-slot cancel limit (``RATIO_CANCEL``) blanks instead of
-       cancelling where the residual would exceed the slot's own pulse; the
-       suppression figures are stated.
-     - ``xrate_second``, ``xrate_suppression``
+       cancelling where the residual would exceed the slot's own pulse, and
+       the suppression figures are stated. The limit compares the stations'
+       own powers: the measured powers of the interferer's relation where
+       it is not held, and where it is held the slot's cancelled power
+       against that source (the own-power limit), a held relation without
+       one being within the limit.
+     - ``xrate_second``, ``xrate_suppression``, ``xrate_limit`` (own-power
+       limit at equality and one step above), ``xrate_lock``,
+       ``xrate_early``, ``xrate_mixed`` (plain limit), top tests
+       ``top_xrate_cancel_own`` (four seeds), ``top_xrate_cancel_beyond`` and
+       ``top_xrate_cancel_first_5877``
    * - V3
      - serious
      - The notch delay report could change anywhere in a 4,096-cycle span,
@@ -321,8 +329,17 @@ weaknesses rather than from a test). Each is fixed in both.
        116 kHz in the sweep).
      - The reported phase delay adds a curvature term from the phase at
        plus and minus 488 Hz; the top-level sweep settled at -3.5 to -2.5 ns,
-       most of which was the front end's DC removal (V12).
-     - ``notch_split``, ``notch_scipy``, top test ``top_notch_sweep`` (as in V7)
+       most of which was the front end's DC removal (V12). For notches
+       within ``D[w]`` of their guard band's edge the report also takes a
+       stack correction, a cubic of the gated notches' sums less the cubics
+       of each notch alone, so that a notch set stays within 5 ns plus 1 ns
+       per notch (notch section, "Accuracy").
+     - ``notch_split``, ``notch_scipy``, top test ``top_notch_sweep`` (as in
+       V7); for the stack correction ``notch_stack`` (5,647 checked sets),
+       ``notch_stack_relative`` (a listed known failure: 45 sets more than
+       1 ns worse than the second-order rule alone), ``tb_notch`` (segment
+       ``stack``), top tests ``top_notch_stack``, ``top_notch_stack_upper``
+       and ``top_notch_stack_mixed``
    * - V9
      - minor
      - The pass number in ``ACQ_STATUS`` and the cycle at which the 62.5 kHz
