@@ -744,8 +744,8 @@ still 1,000 ns, except where a test sets DIV itself.
        (default build). Both loops' phase and group delays must equal the
        model's rule, whose group delay must lie within 0.005 samples of the
        floating-point one, both slots must stay on the station's cycle
-       without a slip, the ``NS`` slot's filtered ECD within ``Dw / 64`` of
-       -200 ns, and the carrier TOA of both slots within 5 ns plus 1 ns per
+       without a slip, the ``NS`` slot's filtered ECD within ``Dw / 64`` plus
+       2^-15 samples of -200 ns, and the carrier TOA of both slots within 5 ns plus 1 ns per
        notch (13 ns) in groups 112 to 127. ``top_notch_stack_upper`` puts
        the eight on ``HIGH[3]`` and ``top_notch_stack_mixed`` one notch of
        each width 0 to 7 on its lower edge (``NS`` 15). Each runs one seed on
