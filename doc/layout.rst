@@ -126,7 +126,7 @@ without an answer fails.
 
 Each routed netlist of the results below was proved equal to the RTL it was
 laid out on with ``make equiv-pnr UNIT=<unit> EQUIV_BUDGET=1800`` (2400 for
-``bg_track``) and two threads, one or two proofs at a time beside the layout
+``bg_track``, the default 600 for ``bg_notch`` at ``4aad90f``) and two threads, one or two proofs at a time beside the layout
 runs on the shared machine. The time is the checker's own wall time, without
 the reference:
 
@@ -149,7 +149,7 @@ the reference:
      - EQUIVALENT (exit 0)
      - 59
    * - ``bg_notch``
-     - ``1379739``
+     - ``4aad90f``
      - 0
      - EQUIVALENT (exit 0)
      - 77
@@ -159,10 +159,10 @@ the reference:
      - EQUIVALENT (exit 0)
      - 26
    * - ``bg_xrate``
-     - ``f95a459``
+     - ``3e0646f``
      - 0
      - EQUIVALENT (exit 0)
-     - 36
+     - 110
    * - ``bg_null``
      - ``f95a459``
      - 0
@@ -208,8 +208,10 @@ Results
 
 Every unit was laid out with ``make pnr UNIT=<unit> PNR_CORES=3``, one or two
 runs at a time on the shared machine. The RTL column names the commit each
-layout was synthesized from, and the RTL of every unit is the same at
-``f95a459``. The settings are those of ``syn/pnr`` at commit ``56cdf63``. The
+layout was synthesized from. ``bg_notch`` (with the stack correction of its
+delay report) and ``bg_xrate`` (with its powers kept per group parity) were
+laid out again on ``4aad90f`` and ``3e0646f``, ``bg_xrate`` with four cores,
+and each other unit's RTL is the same at ``f95a459``. The settings are those of ``syn/pnr`` at commit ``56cdf63``. The
 layouts run before that commit had the same settings, since its only change is
 the scheduler's halo, so each row can be run again on them.
 
@@ -263,16 +265,16 @@ is wall time for synthesis and the whole flow.
      - 0
      - 1.2
    * - ``bg_notch``
-     - ``1379739``
-     - 60,899
+     - ``4aad90f``
+     - 70,333
      - 0
-     - 8,454
-     - 51.8
-     - 278.1 / 1,560.5
-     - 44.0 / 5.0
+     - 9,458
+     - 50.4
+     - 239.0 / 1,508.7
+     - 49.6 / 6.4
      - 0
      - 0
-     - 1.6
+     - 3.1
    * - ``bg_sched``
      - ``f95a459``
      - 67,530
@@ -285,16 +287,16 @@ is wall time for synthesis and the whole flow.
      - 0
      - 2.1
    * - ``bg_xrate``
-     - ``f95a459``
-     - 129,240
+     - ``3e0646f``
+     - 232,638
      - 0
-     - 17,826
-     - 51.2
-     - 370.6 / 955.5
-     - 32.0 / 6.5
+     - 32,169
+     - 51.7
+     - 217.8 / 938.2
+     - 45.1 / 6.2
      - 0
      - 0
-     - 2.8
+     - 5.2
    * - ``bg_null``
      - ``f95a459``
      - 51,811
@@ -380,6 +382,6 @@ aim at zero, and the tracking unit's setup at the slow corner (25.7 ps).
 The hold figures include the output ports, whose check requires 125 ps. A
 timing run of OpenSTA on each routed netlist and its extracted parasitics at
 the fast corner, outside ``make pnr``, gave the earliest output change of each
-unit. The earliest of all is 138.9 ps in ``bg_tbase`` (``sample_o[134]``,
+unit before the two new layouts (not run on those). The earliest of all is 138.9 ps in ``bg_tbase`` (``sample_o[134]``,
 straight from a register), and the others range from 147.5 ps (``bg_xrate``)
 to 281.1 ps (``bg_track``).
