@@ -6,8 +6,10 @@ E-field channel and adaptive nulling. The `VERSION` register reads
 1.2: nulling before lock, the notch guard band, the nulling gate on at
 reset and the scheduler's tick history in a RAM, and mends of release
 1.1's ECD correction behind notches (a per-slot notch share `NS`), the
-cross-rate interferer test (held sets beside the powers), windows after a
-`SCHED_EN` pause, the nulling gate's interval store, the handoff of a peak
+cross-rate interferer test (held sets beside the powers, then powers kept
+per group parity and compared in matching relations, with an own-power
+cancel limit), the notch delay report behind notches stacked near a guard
+band edge, windows after a `SCHED_EN` pause, the nulling gate's interval store, the handoff of a peak
 whose first start lies before sample 0 and the acquisition reader at short
 fold lengths. Sky-wave delay estimation
 (`bg_sky`) is specified (`doc/units/sky.rst`) and studied in floating point
@@ -262,7 +264,23 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   `make test`). A notch asked for a frequency inside runs on the edge with its
   GUARD flag set, so a CW interferer inside the guard band cannot be notched
   and is left to the nulling. The band holds the report of one notch to 1 ns
-  of carrier TOA; notches stacked on one edge add their errors. The scene of
+  of carrier TOA. Notches within a set distance of their own width's edge
+  (2,500 at width 0 down to 50 at width 7, in 2^-16 of the sample rate) add
+  a stack correction to the report, a fitted cubic of their sums less that
+  of each notch alone (notch section "Delay report"), because notches
+  stacked near an edge bend the pulse's phase together by more than their
+  single reports add up to. Over the sets that `notch_stack` checks (5,647
+  drawn apart from the fit's, every width and edge, stacks, clusters, mixed
+  and random sets) the carrier TOA is within 5 ns plus 1 ns per notch of
+  the report, worst 7.36 ns for eight notches; eight full width-3 notches on
+  `LOW[3]`, 92.6 ns off without the correction, are 6.05 ns off with it.
+  Sets of seven and eight notches miss the 5 ns bias target (6.87 and
+  7.36 ns worst), and 45 checked sets are up to 1.85 ns worse than without
+  the correction (`notch_stack_relative`, a listed known issue). About
+  1.5 ns of a large stack's error changes with the carrier phase and the
+  sub-sample delay, so no single report can take it. The figures are the
+  worst of the sets checked, not a bound over every legal set, and the gate
+  is a hard edge. The scene of
   a notch frozen at 98 kHz, width 6, on the E channel now runs that notch at
   92.77 kHz and passes with a carrier TOA RMS of 1.8 ns, worst 3.1 ns
   (`top_null_cancel_notch`), where before the weak slot was about 300 ns off.
@@ -276,18 +294,25 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
 - The canceller reconstructs the stronger station on the 250 kHz grid with
   its previous group's amplitude, which leaves 2 % (repeating carrier phase)
   to 12 % (a GRI whose phase moves 6.75 degrees per group) of its
-  correlation peak. A per-slot cancel limit blanks instead where that would
-  exceed the slot's own pulse.
-- A weak slot whose overlapped windows are cancelled can lose the cancel for
-  good. The power of a cancelled window holds what the subtraction leaves,
-  and where the strong slot's amplitude holds the weak pulse the subtraction
-  takes part of that pulse as well (cross-rate section). With two one-pulse
-  stations 60 samples apart and 23 times apart in power, at `RATIO_CANCEL`
-  100, the weak slot is cancelled once and then blanked in every group for
-  about one station position in twenty: in `top_xrate_cancel_first_5877`
-  the pulses lie 5.877 samples after the test's base sample, and positions
-  from 5.5 to 5.95 samples fail where 5.4 and 6.0 pass (steps of 0.1
-  samples). The test with random positions failed for 1 of 26 seeds.
+  correlation peak. Between two stations held in each other's windows it
+  takes the amplitude of the source's group in the same relation, which is
+  two groups old, so a moving phase leaves twice the angle there (23.5 % at
+  6.75 degrees a group, cross-rate section "Subtraction"). A per-slot cancel
+  limit blanks instead where that would exceed the slot's own pulse.
+- Between held stations the cancel limit is taken on an estimate of the
+  stations' own power ratio, `64 (U(y) - U(x))^2 <= RATIO_CANCEL^2 V(x) U(y)`
+  with the weak slot's cancelled power `V`, which holds within about
+  `1 +- 2|rho|/Q` of the ratio (`Q` the amplitude ratio) and reads
+  `(Q^2 - 1)^2 / Q^2` for `Q^2`. Near the limit this can refuse a pair that
+  is inside it: with `Q` 2, `rho` -0.7 and `RATIO_CANCEL` 17 (2.1) the
+  estimate reads about 2.3 and the weak slot is blanked in 14 of every 16
+  groups (`xrate_remeasure`). A refused held slot sends no amplitude, so the
+  limit is taken again on fresh powers in the two re-measure groups of every
+  16 (`seq mod 16` of 0 or 1), where the window is cancelled anyway: a held
+  station truly beyond its limit is cancelled in 2 of every 16 groups with
+  the residual the limit would have refused, and a refusal never lasts
+  longer than 16 groups. The first cancel of a held pair, before a cancelled
+  power exists, is allowed whatever the ratio.
 - The ECD's notch correction subtracts `NS`/32 of the loop-weighted group
   delay, where software sets `NS` from what its fit reads through the slot's
   notch set (ECD section "Notch correction", `ecd_notch_fit` in `make test`
@@ -305,28 +330,31 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   (`top_ecd_notch_stack3`, a listed known issue), and one behind eight of
   width 0 behaves the same way (the same test with `+stack+0 +ns+28`, run
   once by hand); the floating-point study puts both sets within the margin.
-  The difference between the study and the block has not been traced. The
-  carrier TOA behind such stacks was 48 to 91 ns off in the same runs, as
-  the stacked notches' phase reports add their errors (guard band item
-  above).
-- For two stations whose windows hold each other's pulses, the cross-rate
-  `RATIO` of a slot acts as 16 (1.0) when it is set above 16, because their
-  measured powers give the stations' order but not their ratio. `RATIO`
-  keeps its meaning for a slot whose power was measured in windows free of
-  the other station. A slot's windows are neither blanked nor cancelled
-  until its first amplitude, so the first group after enabling a slot next
-  to a stronger overlapping station can carry that station's pulse in its
-  loop update and group record.
-- Between near-equal stations held in each other's windows the test at
-  ratio 1 can turn on whether the other slot's newest amplitude has arrived,
-  which the specification leaves open ("Where requests meet"), and a slot
-  whose decision differs then changes the cross-rate tables that other
-  slots' windows meet. In `top_slots32_mixed` (32 slots at DIV 32, seed 31)
-  this happens in two slots, and the lockstep comparison excuses the later
-  records of 12 of the 32 slots (110 records) after the model marks the
-  open decision; the records up to it, the other 20 slots and the
-  model-free checks of every record still hold (`dv/top/README.rst`). The
-  bound of 12 is exactly what this seed needs.
+  The difference between the study and the block has not been traced.
+- The cross-rate unit keeps each slot's measured powers per group parity
+  and compares two slots' powers only in a matching relation (the window's
+  parity against the other pulse's, or both others), which gives the
+  stations' order for two stations on one GRI whatever their phase codes.
+  It does not hold for a third pulse in either window, and for slots on
+  different GRIs the relation changes from group to group and the rule is
+  approximate. In a held relation (each power holds the other pulse)
+  `RATIO` above 16 acts as 16, because such powers give the order of the
+  stations but not their ratio, and `RATIO` below 16 lets a weaker
+  station's pulse blank the stronger's window; two held slots both set
+  below 16 with close powers can blank each other until software changes a
+  `RATIO` or restarts a slot. A slot's windows are neither blanked nor
+  cancelled until its first measured amplitude, so its first group after
+  enabling next to a stronger overlapping station can carry that station's
+  pulse in its loop update and group record. Before the stronger station's
+  slot is enabled, a slot tracked alone with that station's pulse in its
+  windows takes it into its loop (`top_xrate_codes_late` checks the slot
+  from the stronger slot's first measurement on). The cross-rate unit grew
+  from 101,156 to 180,390 cells in synthesis for this (`make synth
+  TOP=bg_xrate LIST=rtl/xrate.f`).
+- A decision that the specification leaves open ("Where requests meet")
+  is marked by the model, and `top_slots32_mixed` may excuse the later
+  records of a slot whose open decision differs on the block. The test
+  allows none now, and none is needed in either build (`dv/top/README.rst`).
 - Nine mutants survive their tests and pass as proved equivalent. M08, M14,
   M32, M36, M42, M50, M52 and M62 are proved on the synthesized netlist of
   the mutated module (M62 writes one entry past the end of a stage register,
