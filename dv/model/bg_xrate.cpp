@@ -136,7 +136,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
   const bool measured_x = ax.u[0] != 0 || ax.u[1] != 0;
 
   // relation chosen for each interferer slot: parities of x and y, their measured powers, and
-  // whether each held set names the other slot
+  // whether it is held (each held set names the other slot)
   struct Rel {
     unsigned qx = 0, qy = 0;
     uint64_t ux = 0, uy = 0;
@@ -172,10 +172,8 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
     auto make = [&](unsigned qx, unsigned qy) {
       return Rel{qx, qy, ax.u[qx], ay.u[qy], ((ax.held[qx] >> y) & 1) && ((ay.held[qy] >> x) & 1)};
     };
-    // complete: both powers measured and the held sets agree (each names the other, or neither)
-    auto complete = [&](const Rel& r) {
-      return r.ux != 0 && r.uy != 0 && ((ax.held[r.qx] >> y) & 1) == ((ay.held[r.qy] >> x) & 1);
-    };
+    // complete: both powers measured; one that is not held (clean or mixed) is tested at RATIO
+    auto complete = [&](const Rel& r) { return r.ux != 0 && r.uy != 0; };
     auto holds = [&](const Rel& r) {
       const unsigned ratio = r.held && ratio_[x] > 16 ? 16 : ratio_[x];
       return u128(256) * r.uy > u128(ratio) * ratio * r.ux;
@@ -237,7 +235,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
     const Power& ay = a_[ys];
     const unsigned qy = e.parity ? 1 : 0;
     // held: the amplitude of the interfering pulse's parity (the other one before it came);
-    // clean: the source's last amplitude
+    // not held: the source's last amplitude
     const unsigned c = r.held ? (ay.arrived[qy] ? qy : 1 - qy) : (ay.last ? 1 : 0);
     d.cancel.en = true;
     d.cancel.slot = ys;

@@ -442,8 +442,8 @@ int main() {
       put(z, 1, 0, 1000000, 0x1);
       ck.expect(!z.decide(0, false, 1000, 64).blank && z.pending(0) == 0x2, "x without a measured power passes");
     }
-    // held, clean and mixed relations: RATIO 48 applies to a clean one, 16 to a held one, and a
-    // relation in which one held set names the other slot and the other does not is skipped
+    // held, clean and mixed relations: RATIO 48 applies to a clean one and to a mixed one, in which
+    // exactly one held set names the other slot, and 16 to a held one
     {
       BgXrate t = base;
       put(t, 0, 0, 1000, 0x0);
@@ -452,12 +452,33 @@ int main() {
       put(t, 1, 0, 9001, 0x0);
       ck.expect(t.decide(0, false, 1000, 64).blank, "clean: one above blanks");
       put(t, 1, 0, 1001, 0x1);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (y holds x, x clean): not compared, passes");
-      put(t, 1, 0, 1000000, 0x1);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed: passes whatever the powers");
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (y holds x, x clean): one above x passes, no cap");
+      put(t, 1, 0, 9000, 0x1);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (y holds x): 9 times passes at RATIO 48");
+      put(t, 1, 0, 9001, 0x1);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "mixed (y holds x): one above blanks");
       put(t, 0, 0, 1000, 0x2);
       put(t, 1, 0, 1001, 0x0);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (x holds y, y clean): passes");
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (x holds y, y clean): one above x passes");
+      put(t, 1, 0, 9000, 0x0);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (x holds y): 9 times passes");
+      put(t, 1, 0, 9001, 0x0);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "mixed (x holds y): one above blanks");
+      // RATIO 255: the cap of 16 only where both held sets name the other slot
+      {
+        BgXrate u = t;
+        words(w, true, 1, 1, 0, 255, false, 0);
+        u.commit(0, w);
+        put(u, 1, 0, 100000, 0x0);
+        ck.expect(!u.decide(0, false, 1000, 64).blank, "mixed at RATIO 255: 100 times passes");
+        // 256 U(y) > 65,025 x 1,000 from U(y) 254,004 on
+        put(u, 1, 0, 254003, 0x0);
+        ck.expect(!u.decide(0, false, 1000, 64).blank, "mixed at RATIO 255: 254,003 passes");
+        put(u, 1, 0, 254004, 0x0);
+        ck.expect(u.decide(0, false, 1000, 64).blank, "mixed at RATIO 255: 254,004 blanks");
+        put(u, 1, 0, 1001, 0x1);
+        ck.expect(u.decide(0, false, 1000, 64).blank, "held at RATIO 255: capped at 16, one above blanks");
+      }
       put(t, 1, 0, 1001, 0x1);
       ck.expect(t.decide(0, false, 1000, 64).blank, "held: ratio 16, one above blanks");
       // a mixed r1 and a held r2: r2 decides
@@ -465,6 +486,10 @@ int main() {
       put(t, 1, 1, 1001, 0x1);
       put(t, 1, 0, 5000, 0x0);
       ck.expect(t.decide(0, false, 1000, 64).blank, "r1 mixed, r2 held and holding: blank");
+      put(t, 1, 1, 1000, 0x1);
+      ck.expect(!t.decide(0, false, 1000, 64).blank, "r1 mixed below RATIO, r2 held at equality: pass");
+      put(t, 1, 0, 9001, 0x0);
+      ck.expect(t.decide(0, false, 1000, 64).blank, "r1 mixed above RATIO, r2 held failing: blank");
     }
   }
 
@@ -544,20 +569,34 @@ int main() {
       pw.src[0] = 5;
       t.set_power_state(0, pw);
       ck.expect(t.decide(0, false, 1000, 64).cancel.en, "V from another source: held, within");
-      // x clean and y held: a mixed relation, never compared
+      // x clean and y held: a mixed relation, tested at RATIO and under the plain limit
+      // 64 U(y) <= RATIO_CANCEL^2 U(x), whatever V and S, at its edge and one above
       pw.src[0] = 1;
       pw.held[0] = 0;
       t.set_power_state(0, pw);
-      d = t.decide(0, false, 1000, 64);
-      ck.expect(!d.blank && !d.cancel.en, "mixed relation: neither");
-      // both clean: the plain limit 64 U(y) <= RATIO_CANCEL^2 U(x), at its edge and one above
       BgXrate::Power qy = t.power_state(1);
+      {
+        BgXrate m = t;
+        ck.expect(m.decide(0, false, 1000, 64).cancel.en, "mixed: 64 x 1,562,500 = 100^2 x 10,000 cancels");
+        BgXrate::Power my = qy;
+        my.u[0] = 1562501;
+        m.set_power_state(1, my);
+        d = m.decide(0, false, 1000, 64);
+        ck.expect(d.blank && !d.cancel.en, "mixed: one above blanks");
+      }
+      // both clean: the same plain limit
       qy.held[0] = 0;
       t.set_power_state(1, qy);
       ck.expect(t.decide(0, false, 1000, 64).cancel.en, "clean: 64 x 1,562,500 = 100^2 x 10,000 cancels");
       qy.u[0] = 1562501;
       t.set_power_state(1, qy);
       ck.expect(t.decide(0, false, 1000, 64).blank, "clean: one above blanks");
+      // x holds y and y is clean: mixed, the plain limit although V and S of y are there
+      qy.u[0] = 1562500;
+      t.set_power_state(1, qy);
+      pw.held[0] = 0x2;
+      t.set_power_state(0, pw);
+      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "mixed (x holds y): plain limit, cancels at its edge");
     }
     // Uy <= Ux: within the own-power limit whatever V
     {
@@ -639,9 +678,12 @@ int main() {
     x.set_power_state(1, py);
     d = x.decide(0, false, 1000, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "clean, parity 0 pulse: the last amplitude C_1");
-    // held: the parity of the pulse
+    // mixed (only x's held sets name y): the last amplitude, as in a clean relation
     px.held[0] = px.held[1] = 0x2;
     x.set_power_state(0, px);
+    d = x.decide(0, false, 1000, 64);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "mixed, parity 0 pulse: the last amplitude C_1");
+    // held: the parity of the pulse
     py.held[0] = py.held[1] = 0x1;
     x.set_power_state(1, py);
     d = x.decide(0, false, 1000, 64);
