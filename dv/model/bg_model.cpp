@@ -511,13 +511,13 @@ void BgModel::Impl::do_window(unsigned s) {
   if (p == 0) notch_latch(s, j.m0);
 
   // cross-rate decision
-  BgXrateDecision xd = xrate.decide(s, j.parity, j.m0, j.ntaps);
+  BgXrateDecision xd = xrate.decide(s, j.parity, j.seq, j.m0, j.ntaps);
   {
     // an amplitude that the model took recently may reach the block only after this window
     for (const XrAmp& a : xr_amp_old) {
       BgXrate alt = xrate;
       alt.set_power_state(a.slot, a.old);
-      if (alt.decide(s, j.parity, j.m0, j.ntaps) != xd) {
+      if (alt.decide(s, j.parity, j.seq, j.m0, j.ntaps) != xd) {
         warn("slot " + std::to_string(s) + " seq " + std::to_string(j.seq) + " pulse " + std::to_string(p) +
              ": cross-rate outcome depends on when slot " + std::to_string(a.slot) + "'s amplitude arrives");
         open_marks.push_back({s, j.seq, 32});
@@ -868,7 +868,7 @@ void BgModel::Impl::xr_event(F apply) {
   for (XrPending& pd : xr_pending) {
     apply(pd.state);
     if (pd.warned) continue;
-    if (pd.state.decide(pd.slot, pd.parity, pd.m0, pd.ntaps) != pd.decision) {
+    if (pd.state.decide(pd.slot, pd.parity, pd.seq, pd.m0, pd.ntaps) != pd.decision) {
       pd.warned = true;
       warn("slot " + std::to_string(pd.slot) + " seq " + std::to_string(pd.seq) + " pulse " + std::to_string(pd.pulse) +
            ": a cross-rate table event shortly after the window could change its outcome in the block");

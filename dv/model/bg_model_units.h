@@ -333,7 +333,7 @@ class BgXrate {
   void token(unsigned slot, bool start);
   // Decision for a window of `slot` in a group of parity `parity` (job.parity); tokens and lost
   // windows are not passed here
-  BgXrateDecision decide(unsigned slot, bool parity, uint32_t m0, unsigned ntaps);
+  BgXrateDecision decide(unsigned slot, bool parity, uint16_t seq, uint32_t m0, unsigned ntaps);
   // Canceller on the samples s[0 .. count-1] (window samples m0 + index) of channel `loop`
   static void cancel_samples(const BgCancel& c, unsigned loop, const BgCplx16 taps[64], BgCplx16* s,
                              unsigned count);

@@ -125,7 +125,7 @@ void BgXrate::token(unsigned slot, bool start) {
   a_[s].pending_cancel = false;
 }
 
-BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigned ntaps) {
+BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32_t m0, unsigned ntaps) {
   const unsigned x = slot & 31;
   const unsigned px = parity ? 1 : 0;
   Power& ax = a_[x];
@@ -218,8 +218,9 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
     within = u128(64) * r.uy <= rc2 * r.ux;
   } else if (!within) {
     if (ax.v[r.qx] != 0 && ax.src[r.qx] == ys) {
-      // own-power limit: (Uy - Ux)^2 against the cancelled power of x times Uy
-      if (r.uy <= r.ux) {
+      // own-power limit: (Uy - Ux)^2 against the cancelled power of x times Uy, lifted in the two
+      // re-measure groups of every 16 so that a refusing V_qx is measured again
+      if (r.uy <= r.ux || (seq & 15) < 2) {
         within = true;
       } else {
         const u128 diff = r.uy - r.ux;

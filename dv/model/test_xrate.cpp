@@ -7,6 +7,9 @@
 
 namespace {
 
+// a group sequence outside the re-measure groups (seq mod 16 of 0 or 1)
+constexpr uint16_t kSeq = 2;
+
 void words(uint32_t w[16], bool en, unsigned station, unsigned npulses, uint32_t code, unsigned ratio,
            bool allowed, unsigned gain, bool restart = false) {
   for (int k = 0; k < 16; k++) w[k] = 0;
@@ -39,7 +42,7 @@ int main() {
       BgXrate y = x;
       y.set_glb(guard, false);
       y.interval(1, f, l);
-      return y.decide(0, false, 1000, nt).blank;
+      return y.decide(0, false, kSeq, 1000, nt).blank;
     };
     ck.expect(hit(3000, 3945, 0, 64) && !hit(3000, 3944, 0, 64), "interval ending at lo overlaps, one before does not");
     ck.expect(hit(4260, 4500, 0, 64) && !hit(4261, 4500, 0, 64), "interval starting at hi overlaps, one after does not");
@@ -53,7 +56,7 @@ int main() {
       BgXrate y = x;
       y.interval(1, 5, 260);
       // m0 = 2^30 - 10: lo = 2^32 - 40 - 55, hi = 2^32 + 4 * 68 + 3 - 55 (mod 2^32) = 220
-      ck.expect(y.decide(0, false, (1u << 30) - 10, 64).blank, "overlap across the 2^32 wrap");
+      ck.expect(y.decide(0, false, kSeq, (1u << 30) - 10, 64).blank, "overlap across the 2^32 wrap");
     }
   }
 
@@ -67,18 +70,18 @@ int main() {
     set_amp(x, 0, 100, 0, 0, 0);  // P(x) = 10,000
     x.interval(1, 4000, 4255);
     set_amp(x, 1, 300, 0, 0, 0);  // P(y) = 90,000: equality, not above
-    ck.expect(!x.decide(0, false, 1000, 64).blank, "exactly nine times the power (three times the RMS) does not blank");
+    ck.expect(!x.decide(0, false, kSeq, 1000, 64).blank, "exactly nine times the power (three times the RMS) does not blank");
     set_amp(x, 1, 300, 1, 0, 0);  // 90,001
-    ck.expect(x.decide(0, false, 1000, 64).blank, "one above blanks");
+    ck.expect(x.decide(0, false, kSeq, 1000, 64).blank, "one above blanks");
     set_amp(x, 1, 0, 0, 212, 212);  // 89,888 on loop 1
-    ck.expect(!x.decide(0, false, 1000, 64).blank, "power sums both loops");
+    ck.expect(!x.decide(0, false, kSeq, 1000, 64).blank, "power sums both loops");
     // ratio 0: any measured interferer counts, an unmeasured one never
     words(w, true, 1, 1, 0, 0, false, 0);
     x.commit(0, w);
     set_amp(x, 1, 1, 0, 0, 0);
-    ck.expect(x.decide(0, false, 1000, 64).blank, "ratio 0: P(y) 1 blanks");
+    ck.expect(x.decide(0, false, kSeq, 1000, 64).blank, "ratio 0: P(y) 1 blanks");
     x.token(1, true);
-    ck.expect(!x.decide(0, false, 1000, 64).blank && x.power(1) == 0, "start token clears the power");
+    ck.expect(!x.decide(0, false, kSeq, 1000, 64).blank && x.power(1) == 0, "start token clears the power");
   }
 
   // cancel request: offset, amplitude, code bits counted over the intervals
@@ -102,7 +105,7 @@ int main() {
       uint32_t f = 1980 + 1000 * k;
       x.interval(5, f, f + 255);
       uint32_t m0 = 490 + 250 * k;
-      BgXrateDecision d = x.decide(0, false, m0, 64);
+      BgXrateDecision d = x.decide(0, false, kSeq, m0, 64);
       if (!d.cancel.en || d.blank || d.cancel.slot != 5) codes_ok = false;
       if (d.cancel.code_neg != want_code[k]) codes_ok = false;
       // tap 0 at floor((16 * 1980 + 880) / 64) = 508, so the offset is 18 for every pulse
@@ -115,9 +118,9 @@ int main() {
     {
       BgXrate y = x;
       y.interval(5, 1000, 1255);
-      BgXrateDecision d = y.decide(0, false, 260, 64);
+      BgXrateDecision d = y.decide(0, false, kSeq, 260, 64);
       // floor((16000 + 880) / 64) = 263 -> 3; then m0 270 -> -7
-      BgXrateDecision d2 = y.decide(0, false, 270, 64);
+      BgXrateDecision d2 = y.decide(0, false, kSeq, 270, 64);
       ck.expect(d.cancel.offset == 3 && d2.cancel.offset == -7, "offsets 3 and -7");
     }
     // both pulses of one station overlap: two interferers blank
@@ -132,7 +135,7 @@ int main() {
       set_amp(y, 5, 3000, 0, 0, 0);
       y.interval(5, 3900, 4155);
       y.interval(5, 4200, 4455);
-      BgXrateDecision d = y.decide(0, false, 1000, 64);
+      BgXrateDecision d = y.decide(0, false, kSeq, 1000, 64);
       ck.expect(d.blank && !d.cancel.en && d.interferers == 2, "two pulses of one station blank");
     }
     // second station
@@ -142,23 +145,23 @@ int main() {
       y.commit(6, w);
       set_amp(y, 6, 3000, 0, 0, 0);
       y.interval(6, 6900, 7000);
-      BgXrateDecision d = y.decide(0, false, 1740, 64);
+      BgXrateDecision d = y.decide(0, false, kSeq, 1740, 64);
       ck.expect(d.blank && !d.cancel.en, "a second station blanks instead of cancelling");
       // same station id as the window's slot: never an interferer
       words(w, true, 1, 1, 0, 16, false, 0);
       y.commit(6, w);
-      ck.expect(y.decide(0, false, 1740, 64).cancel.en, "same station id is ignored");
+      ck.expect(y.decide(0, false, kSeq, 1740, 64).cancel.en, "same station id is ignored");
     }
     // cancel not allowed, cancel disabled
     {
       BgXrate y = x;
       words(w, true, 1, 1, 0, 16, false, 0);
       y.commit(0, w);
-      BgXrateDecision d = y.decide(0, false, 1740, 64);
+      BgXrateDecision d = y.decide(0, false, kSeq, 1740, 64);
       ck.expect(d.blank && !d.cancel.en, "CANCEL_ALLOWED 0 blanks");
       BgXrate z = x;
       z.set_glb(0, false);
-      ck.expect(z.decide(0, false, 1740, 64).blank, "CANCEL_EN 0 blanks");
+      ck.expect(z.decide(0, false, kSeq, 1740, 64).blank, "CANCEL_EN 0 blanks");
       BgXrate r(false);
       r.set_glb(0, true);
       words(w, true, 1, 1, 0, 16, true, 0);
@@ -168,7 +171,7 @@ int main() {
       r.commit(5, w);
       set_amp(r, 5, 3000, 0, 0, 0);
       r.interval(5, 6980, 7235);
-      BgXrateDecision rd = r.decide(0, false, 1740, 64);
+      BgXrateDecision rd = r.decide(0, false, kSeq, 1740, 64);
       ck.expect(rd.blank && !rd.cancel.en && r.cancel_amp(5, 0, 0).re == 0, "reduced build: blank, gain kept 0");
     }
     // source disabled after its interval, then enabled again
@@ -176,16 +179,16 @@ int main() {
       BgXrate y = x;
       words(w, false, 7, 3, 0x00020005, 16, false, 1024);
       y.commit(5, w);
-      ck.expect(y.decide(0, false, 1740, 64).blank, "source disabled since the interval: blank");
+      ck.expect(y.decide(0, false, kSeq, 1740, 64).blank, "source disabled since the interval: blank");
       words(w, true, 7, 3, 0x00020005, 16, false, 1024);
       y.commit(5, w);
-      ck.expect(y.decide(0, false, 1740, 64).blank, "enabled again: the old interval still blanks");
+      ck.expect(y.decide(0, false, kSeq, 1740, 64).blank, "enabled again: the old interval still blanks");
       // the same place again: the old (disabled) and the new interval are two interferers
       BgXrate z = y;
       z.interval(5, 6980, 7235);
-      ck.expect(z.decide(0, false, 1740, 64).blank, "old and new interval at one place: blank");
+      ck.expect(z.decide(0, false, kSeq, 1740, 64).blank, "old and new interval at one place: blank");
       y.interval(5, 7980, 8235);
-      BgXrateDecision d = y.decide(0, false, 1990, 64);
+      BgXrateDecision d = y.decide(0, false, kSeq, 1990, 64);
       // the enabling commit restarted the count: pulse 0 of A, bit 0 of 0b101
       ck.expect(!d.blank && d.cancel.en && d.cancel.code_neg, "new interval cancels, count restarted");
     }
@@ -202,9 +205,9 @@ int main() {
     set_amp(x, 1, 1000, 0, 0, 0);
     x.interval(1, 4000, 4255);  // overlaps the window of m0 1000
     for (int k = 1; k <= 3; k++) x.interval(1, 4000 + 1000 * k, 4255 + 1000 * k);
-    ck.expect(x.decide(0, false, 1000, 64).blank, "three newer intervals: the old one is still kept");
+    ck.expect(x.decide(0, false, kSeq, 1000, 64).blank, "three newer intervals: the old one is still kept");
     x.interval(1, 8000, 8255);
-    ck.expect(!x.decide(0, false, 1000, 64).blank, "the fourth newer interval replaces it");
+    ck.expect(!x.decide(0, false, kSeq, 1000, 64).blank, "the fourth newer interval replaces it");
   }
 
   // cancel limit RATIO_CANCEL (2^-3): cancel while 64 P(y) <= RATIO_CANCEL^2 P(x), blank above
@@ -220,7 +223,7 @@ int main() {
       set_amp(x, 0, 100, 0, 0, 0);   // P(x) = 10,000
       set_amp(x, 1, 300, 0, 0, 0);    // P(y) = 90,000
       x.interval(1, 4000, 4255);
-      return x.decide(0, false, 1000, 64);
+      return x.decide(0, false, kSeq, 1000, 64);
     };
     // 64 x 90,000 = 5,760,000 = 24^2 x 10,000
     BgXrateDecision at = decide_rc(24), below = decide_rc(23), none = decide_rc(0);
@@ -239,11 +242,11 @@ int main() {
     set_amp(x, 0, 10, 0, 0, 0);
     set_amp(x, 1, 1000, 0, 0, 0);
     x.interval(1, 100, 355);
-    ck.expect(x.decide(0, false, 20, 64).blank, "the interval overlaps a window at its place");
+    ck.expect(x.decide(0, false, kSeq, 20, 64).blank, "the interval overlaps a window at its place");
     // a window 2^24 + 1 after the interval's last drops it; a later wrap cannot match it
     uint32_t lo_m0 = (355 + (1u << 24) + 1 + 55) / 4 + 1;
-    ck.expect(!x.decide(0, false, lo_m0, 64).blank, "far-past interval does not overlap");
-    ck.expect(!x.decide(0, false, 20, 64).blank, "and is dropped for good");
+    ck.expect(!x.decide(0, false, kSeq, lo_m0, 64).blank, "far-past interval does not overlap");
+    ck.expect(!x.decide(0, false, kSeq, 20, 64).blank, "and is dropped for good");
   }
 
   // Held stations: a window of a slot without a power passes and its overlapping slots join W; an
@@ -265,26 +268,26 @@ int main() {
     x.interval(0, 3990, 4245);
     // every amplitude of y follows a passing window of y over x's pulse, so that H_0(y) holds x
     auto amp_y = [&](BgXrate& t, int32_t re, int32_t im) {
-      t.decide(1, false, 1000, 64);
+      t.decide(1, false, kSeq, 1000, 64);
       set_amp(t, 1, re, im, 0, 0);
     };
     amp_y(x, 1000, 0);  // U_0(y) = 1,000,000
     // P(x) 0: no change, whatever the interferer's power
-    BgXrateDecision d = x.decide(0, false, 1000, 64);
+    BgXrateDecision d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(!d.blank && !d.cancel.en, "a window of a slot with P 0 passes a measured interferer");
     ck.expect(x.pending(0) == 0x6 && x.held(0, 0) == 0,
               "its overlapping slots of other stations join W, enabled, measured or not");
     // the first amplitude takes W as H: P(x) 250,000, a quarter of P(y), held
     set_amp(x, 0, 500, 0, 0, 0);
     ck.expect(x.held(0, 0) == 0x6 && x.pending(0) == 0 && x.held(1, 0) == 0xD, "the amplitude beat moves W into H and empties W");
-    d = x.decide(0, false, 1000, 64);
+    d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.blank, "held: P(y) 4 times P(x) blanks at ratio 1 although RATIO 48 asks for 9 times");
     ck.expect(x.pending(0) == 0, "a blanked window adds nothing to W");
     // equality at ratio 1: 256 P(y) = 256 P(x) is not above
     amp_y(x, 500, 0);
-    ck.expect(!x.decide(0, false, 1000, 64).blank, "held: equal powers do not blank");
+    ck.expect(!x.decide(0, false, kSeq, 1000, 64).blank, "held: equal powers do not blank");
     amp_y(x, 500, 1);
-    ck.expect(x.decide(0, false, 1000, 64).blank, "held: one above blanks");
+    ck.expect(x.decide(0, false, kSeq, 1000, 64).blank, "held: one above blanks");
     // a power from free windows: H empty, RATIO 48 applies as set
     {
       BgXrate y = x;
@@ -292,11 +295,11 @@ int main() {
       ck.expect(y.power(0) == 0 && y.held(0, 0) == 0 && y.pending(0) == 0, "a start token empties P, H and W");
       set_amp(y, 0, 500, 0, 0, 0);
       set_amp(y, 1, 1000, 0, 0, 0);
-      ck.expect(y.held(0, 0) == 0 && !y.decide(0, false, 1000, 64).blank, "not held: 4 times the power passes at RATIO 48");
+      ck.expect(y.held(0, 0) == 0 && !y.decide(0, false, kSeq, 1000, 64).blank, "not held: 4 times the power passes at RATIO 48");
       set_amp(y, 1, 1500, 0, 0, 0);  // 2,250,000, exactly 9 times
-      ck.expect(!y.decide(0, false, 1000, 64).blank, "not held: exactly 9 times passes");
+      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank, "not held: exactly 9 times passes");
       set_amp(y, 1, 1500, 1, 0, 0);
-      ck.expect(y.decide(0, false, 1000, 64).blank, "not held: one above blanks");
+      ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "not held: one above blanks");
     }
     // RATIO below 16 stays: RATIO 8 (0.5) on a held slot blanks from a quarter of P(x) up
     {
@@ -304,12 +307,12 @@ int main() {
       words(w, true, 1, 1, 0, 8, false, 0);
       y.commit(0, w);
       amp_y(y, 250, 0);  // 62,500 = P(x) / 4: 256 * 62,500 = 64 * 250,000
-      ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
+      ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, kSeq, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
       // y's own window would now be blanked by x, whose power is above it, so y's next power is set
       BgXrate::Power pw = y.power_state(1);
       pw.u[0] = 62501;
       y.set_power_state(1, pw);
-      ck.expect(y.decide(0, false, 1000, 64).blank, "held, RATIO 8: one above blanks");
+      ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "held, RATIO 8: one above blanks");
     }
     // P(y) 0 is never an interferer, even at RATIO 0
     {
@@ -317,13 +320,13 @@ int main() {
       words(w, true, 1, 1, 0, 0, false, 0);
       y.commit(0, w);
       y.token(1, true);
-      ck.expect(!y.decide(0, false, 1000, 64).blank, "P(y) 0 does not blank at RATIO 0");
+      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank, "P(y) 0 does not blank at RATIO 0");
     }
     // a plain token empties W and keeps P, C and H
     {
       BgXrate y = x;
       set_amp(y, 1, 1, 0, 0, 0);
-      y.decide(0, false, 1000, 64);
+      y.decide(0, false, kSeq, 1000, 64);
       const uint64_t p = y.power(0);
       const BgCplx16 c = y.cancel_amp(0, 0, 0);
       ck.expect(y.pending(0) == 0x6, "W filled by an unblanked window");
@@ -339,7 +342,7 @@ int main() {
       set_amp(y, 0, 500, 0, 0, 0);
       set_amp(y, 1, 1, 0, 0, 0);  // P(y) 1: no longer an interferer
       ck.expect(y.pending(0) == 0, "W empty after the beat");
-      ck.expect(!y.decide(0, false, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
+      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
       y.token(0, true);
       ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0, "the start token drops W and H");
     }
@@ -354,13 +357,13 @@ int main() {
     words(w, true, 2, 1, 0, 48, false, 1024);
     x.commit(1, w);
     x.interval(1, 4000, 4255);
-    ck.expect(!x.decide(0, true, 1000, 64).blank && x.pending(0) == 0x2, "parity 1 window without a power passes");
+    ck.expect(!x.decide(0, true, kSeq, 1000, 64).blank && x.pending(0) == 0x2, "parity 1 window without a power passes");
     x.token(0, false);
     set_amp(x, 0, 500, 0, 0, 0);
     ck.expect(x.measured(0, 1) == 250000 && x.measured(0, 0) == 0 && x.held(0, 1) == 0 && x.power(0) == 250000,
               "beat after a token: parity of the last unblanked window, W emptied by the token");
     ck.expect(x.cancel_amp(0, 1, 0).re == 250 && x.cancel_amp(0, 0, 0).re == 0, "cancel amplitude of parity 1 only");
-    x.decide(0, false, 1000, 64);
+    x.decide(0, false, kSeq, 1000, 64);
     set_amp(x, 0, 300, 0, 0, 0);
     ck.expect(x.measured(0, 0) == 90000 && x.measured(0, 1) == 250000 && x.held(0, 0) == 0x2 && x.power(0) == 90000,
               "parity 0 beat writes U_0 and H_0, U_1 kept");
@@ -399,13 +402,13 @@ int main() {
       put(t, 0, 0, ux0, 0x2);
       put(t, 1, 0, uy0, 0x1);
       put(t, 1, 1, uy1, 0x1);
-      ck.expect(t.decide(0, true, 1500, 64).blank, "X parity 1 with U_1(X) 0: r2 (U_0 of both) blanks");
-      ck.expect(t.decide(0, false, 1000, 64).blank, "X parity 0: r1 blanks");
-      ck.expect(!t.decide(1, true, 1514, 64).blank && !t.decide(1, false, 1014, 64).blank,
+      ck.expect(t.decide(0, true, kSeq, 1500, 64).blank, "X parity 1 with U_1(X) 0: r2 (U_0 of both) blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "X parity 0: r1 blanks");
+      ck.expect(!t.decide(1, true, kSeq, 1514, 64).blank && !t.decide(1, false, kSeq, 1014, 64).blank,
                 "Y is never blanked, its U_1 below X's U_0 notwithstanding");
       put(t, 0, 1, ux1, 0x2);
-      ck.expect(t.decide(0, true, 1500, 64).blank && t.decide(0, false, 1000, 64).blank, "both relations complete");
-      ck.expect(!t.decide(1, true, 1514, 64).blank && !t.decide(1, false, 1014, 64).blank, "Y passes in both");
+      ck.expect(t.decide(0, true, kSeq, 1500, 64).blank && t.decide(0, false, kSeq, 1000, 64).blank, "both relations complete");
+      ck.expect(!t.decide(1, true, kSeq, 1514, 64).blank && !t.decide(1, false, kSeq, 1014, 64).blank, "Y passes in both");
     }
     // opposite parity alignment: X's parity 0 window holds Y's parity 1 pulse. r1 = (0, 1) compares
     // U_0(X) 817.7 M with U_1(Y) 773.8 M and fails, r2 = (1, 0) compares U_1(X) with U_0(Y) and holds
@@ -415,12 +418,12 @@ int main() {
       put(t, 0, 1, ux1, 0x2);
       put(t, 1, 0, uy0, 0x1);
       put(t, 1, 1, uy1, 0x1);
-      ck.expect(t.decide(0, false, 1500, 64).blank, "r1 fails, r2 holds: blank");
+      ck.expect(t.decide(0, false, kSeq, 1500, 64).blank, "r1 fails, r2 holds: blank");
       BgXrate u = base;
       put(u, 0, 0, ux0, 0x2);
       put(u, 1, 0, uy0, 0x1);
       put(u, 1, 1, uy1, 0x1);
-      ck.expect(!u.decide(0, false, 1500, 64).blank, "r1 complete and fails, r2 incomplete: pass");
+      ck.expect(!u.decide(0, false, kSeq, 1500, 64).blank, "r1 complete and fails, r2 incomplete: pass");
     }
     // r3: neither relation complete, the only powers there are compared
     {
@@ -428,19 +431,19 @@ int main() {
       put(t, 0, 1, 1000, 0x2);
       put(t, 1, 1, 1001, 0x1);
       // X's parity 0 window over Y's parity 0 pulse: r1 (0, 0) is incomplete, r2 (1, 1) complete
-      ck.expect(t.decide(0, false, 1000, 64).blank, "r2 complete: held, one above blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r2 complete: held, one above blanks");
       BgXrate u = base;
       put(u, 0, 1, 1000, 0x2);
       put(u, 1, 0, 1001, 0x1);
-      ck.expect(u.decide(0, false, 1000, 64).blank, "r3 (1, 0): held, one above blanks");
+      ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "r3 (1, 0): held, one above blanks");
       put(u, 1, 0, 1000, 0x1);
-      ck.expect(!u.decide(0, false, 1000, 64).blank, "r3 at equality passes");
+      ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "r3 at equality passes");
       BgXrate v = base;
       put(v, 0, 1, 1000, 0x2);
-      ck.expect(!v.decide(0, false, 1000, 64).blank, "y without a measured power is no interferer");
+      ck.expect(!v.decide(0, false, kSeq, 1000, 64).blank, "y without a measured power is no interferer");
       BgXrate z = base;
       put(z, 1, 0, 1000000, 0x1);
-      ck.expect(!z.decide(0, false, 1000, 64).blank && z.pending(0) == 0x2, "x without a measured power passes");
+      ck.expect(!z.decide(0, false, kSeq, 1000, 64).blank && z.pending(0) == 0x2, "x without a measured power passes");
     }
     // held, clean and mixed relations: RATIO 48 applies to a clean one and to a mixed one, in which
     // exactly one held set names the other slot, and 16 to a held one
@@ -448,48 +451,50 @@ int main() {
       BgXrate t = base;
       put(t, 0, 0, 1000, 0x0);
       put(t, 1, 0, 9000, 0x0);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "clean: 9 times passes at RATIO 48");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "clean: 9 times passes at RATIO 48");
       put(t, 1, 0, 9001, 0x0);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "clean: one above blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "clean: one above blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank && t.decide(0, false, 1, 1000, 64).blank,
+                "clean: one above blanks in a re-measure group too");
       put(t, 1, 0, 1001, 0x1);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (y holds x, x clean): one above x passes, no cap");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "mixed (y holds x, x clean): one above x passes, no cap");
       put(t, 1, 0, 9000, 0x1);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (y holds x): 9 times passes at RATIO 48");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "mixed (y holds x): 9 times passes at RATIO 48");
       put(t, 1, 0, 9001, 0x1);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "mixed (y holds x): one above blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "mixed (y holds x): one above blanks");
       put(t, 0, 0, 1000, 0x2);
       put(t, 1, 0, 1001, 0x0);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (x holds y, y clean): one above x passes");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "mixed (x holds y, y clean): one above x passes");
       put(t, 1, 0, 9000, 0x0);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "mixed (x holds y): 9 times passes");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "mixed (x holds y): 9 times passes");
       put(t, 1, 0, 9001, 0x0);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "mixed (x holds y): one above blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "mixed (x holds y): one above blanks");
       // RATIO 255: the cap of 16 only where both held sets name the other slot
       {
         BgXrate u = t;
         words(w, true, 1, 1, 0, 255, false, 0);
         u.commit(0, w);
         put(u, 1, 0, 100000, 0x0);
-        ck.expect(!u.decide(0, false, 1000, 64).blank, "mixed at RATIO 255: 100 times passes");
+        ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "mixed at RATIO 255: 100 times passes");
         // 256 U(y) > 65,025 x 1,000 from U(y) 254,004 on
         put(u, 1, 0, 254003, 0x0);
-        ck.expect(!u.decide(0, false, 1000, 64).blank, "mixed at RATIO 255: 254,003 passes");
+        ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "mixed at RATIO 255: 254,003 passes");
         put(u, 1, 0, 254004, 0x0);
-        ck.expect(u.decide(0, false, 1000, 64).blank, "mixed at RATIO 255: 254,004 blanks");
+        ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "mixed at RATIO 255: 254,004 blanks");
         put(u, 1, 0, 1001, 0x1);
-        ck.expect(u.decide(0, false, 1000, 64).blank, "held at RATIO 255: capped at 16, one above blanks");
+        ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "held at RATIO 255: capped at 16, one above blanks");
       }
       put(t, 1, 0, 1001, 0x1);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "held: ratio 16, one above blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "held: ratio 16, one above blanks");
       // a mixed r1 and a held r2: r2 decides
       put(t, 0, 1, 1000, 0x2);
       put(t, 1, 1, 1001, 0x1);
       put(t, 1, 0, 5000, 0x0);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "r1 mixed, r2 held and holding: blank");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed, r2 held and holding: blank");
       put(t, 1, 1, 1000, 0x1);
-      ck.expect(!t.decide(0, false, 1000, 64).blank, "r1 mixed below RATIO, r2 held at equality: pass");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed below RATIO, r2 held at equality: pass");
       put(t, 1, 0, 9001, 0x0);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "r1 mixed above RATIO, r2 held failing: blank");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed above RATIO, r2 held failing: blank");
     }
   }
 
@@ -510,13 +515,13 @@ int main() {
     BgXrate a = x;
     a.interval(1, 3990, 4245);  // parity 0
     a.interval(1, 4000, 4255);  // parity 1
-    BgXrateDecision d = a.decide(0, false, 1000, 64);
+    BgXrateDecision d = a.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.blank && d.interferers == 2, "newest overlap of parity 1: both intervals count");
     BgXrate b = x;
     b.interval(1, 100, 355);    // parity 0, far away
     b.interval(1, 3990, 4245);  // parity 1
     b.interval(1, 4000, 4255);  // parity 0
-    d = b.decide(0, false, 1000, 64);
+    d = b.decide(0, false, kSeq, 1000, 64);
     ck.expect(!d.blank && d.interferers == 0, "newest overlap of parity 0: no interferer");
   }
 
@@ -534,27 +539,27 @@ int main() {
     x.interval(1, 4000, 4255);
     x.interval(0, 3990, 4245);
     auto amp_y = [&](BgXrate& t, int32_t re, int32_t im) {
-      t.decide(1, false, 1000, 64);
+      t.decide(1, false, kSeq, 1000, 64);
       set_amp(t, 1, re, im, 0, 0);
     };
     amp_y(x, 1250, 0);  // U_0(y) 1,562,500, H_0(y) {x}
-    BgXrateDecision d = x.decide(0, false, 1000, 64);
+    BgXrateDecision d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(!d.blank && !d.cancel.en && x.pending(0) == 0x2, "x without a measured power: neither, y joins W");
     set_amp(x, 0, 100, 0, 0, 0);  // U_0(x) 10,000, H_0 {y}: 156.25 times below U_0(y)
-    d = x.decide(0, false, 1000, 64);
+    d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.cancel.en && !d.blank && x.pending(0) == 0x2, "held, no cancelled power yet: cancel");
     ck.expect(d.cancel.amp[0].re == 625, "cancel amplitude C_0(y)");
     {
       BgXrate t = x;
       amp_y(t, 20000, 0);
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "held, no cancelled power yet: cancel at any ratio");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "held, no cancelled power yet: cancel at any ratio");
     }
     set_amp(x, 0, 3, 0, 0, 0);  // the cancelled group's power
     ck.expect(x.cancelled(0, 0) == 9 && x.cancel_source(0, 0) == 1 && x.measured(0, 0) == 10000 &&
                   x.held(0, 0) == 0x2 && x.power(0) == 9,
               "a cancelled group writes V and S and keeps U and H");
     // own-power limit: 64 (1,562,500 - 10,000)^2 = 1.5426e14 > 10,000 * 9 * 1,562,500 = 1.406e11: blank
-    d = x.decide(0, false, 1000, 64);
+    d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.blank && !d.cancel.en, "own-power limit: 12.4 times in amplitude with V 9 blanks");
     // V at the limit: ceil(64 * 1,552,500^2 / (10,000 * 1,562,500)) = 9,873
     {
@@ -562,13 +567,28 @@ int main() {
       BgXrate::Power pw = t.power_state(0);
       pw.v[0] = 9873;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "V 9,873: within the own-power limit");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,873: within the own-power limit");
       pw.v[0] = 9872;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "V 9,872: beyond it");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "V 9,872: beyond it");
+      // re-measure groups (seq mod 16 of 0 or 1) cancel although the own-power limit refuses
+      for (const uint16_t seq : {15, 16, 17, 18, 0xFFFF, 0, 1, 2, 0x1230, 0x123F}) {
+        BgXrate r = t;
+        const bool remeasure = (seq & 15) < 2;
+        d = r.decide(0, false, seq, 1000, 64);
+        ck.expect(d.cancel.en == remeasure && d.blank == !remeasure && d.cancel.slot == (remeasure ? 1u : 0u),
+                  "V 9,872 at seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
+        if (remeasure) {
+          // the re-measure group's beat writes a fresh V, and the next group decides on it
+          set_amp(r, 0, 100, 0, 0, 0);
+          ck.expect(r.cancelled(0, 0) == 10000 && r.cancel_source(0, 0) == 1 && r.measured(0, 0) == 10000,
+                    "re-measure beat writes V " + std::to_string(seq));
+          ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000 after the re-measure group: within");
+        }
+      }
       pw.src[0] = 5;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "V from another source: held, within");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V from another source: held, within");
       // x clean and y held: a mixed relation, tested at RATIO and under the plain limit
       // 64 U(y) <= RATIO_CANCEL^2 U(x), whatever V and S, at its edge and one above
       pw.src[0] = 1;
@@ -577,26 +597,28 @@ int main() {
       BgXrate::Power qy = t.power_state(1);
       {
         BgXrate m = t;
-        ck.expect(m.decide(0, false, 1000, 64).cancel.en, "mixed: 64 x 1,562,500 = 100^2 x 10,000 cancels");
+        ck.expect(m.decide(0, false, kSeq, 1000, 64).cancel.en, "mixed: 64 x 1,562,500 = 100^2 x 10,000 cancels");
         BgXrate::Power my = qy;
         my.u[0] = 1562501;
         m.set_power_state(1, my);
-        d = m.decide(0, false, 1000, 64);
+        d = m.decide(0, false, kSeq, 1000, 64);
         ck.expect(d.blank && !d.cancel.en, "mixed: one above blanks");
+        d = m.decide(0, false, 16, 1000, 64);
+        ck.expect(d.blank && !d.cancel.en, "mixed: one above blanks in a re-measure group too");
       }
       // both clean: the same plain limit
       qy.held[0] = 0;
       t.set_power_state(1, qy);
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "clean: 64 x 1,562,500 = 100^2 x 10,000 cancels");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "clean: 64 x 1,562,500 = 100^2 x 10,000 cancels");
       qy.u[0] = 1562501;
       t.set_power_state(1, qy);
-      ck.expect(t.decide(0, false, 1000, 64).blank, "clean: one above blanks");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "clean: one above blanks");
       // x holds y and y is clean: mixed, the plain limit although V and S of y are there
       qy.u[0] = 1562500;
       t.set_power_state(1, qy);
       pw.held[0] = 0x2;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "mixed (x holds y): plain limit, cancels at its edge");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "mixed (x holds y): plain limit, cancels at its edge");
     }
     // Uy <= Ux: within the own-power limit whatever V
     {
@@ -605,14 +627,14 @@ int main() {
       w[15] |= 1u << 9;
       t.commit(0, w);
       amp_y(t, 99, 0);  // U_0(y) 9,801 <= U_0(x), above a quarter of it
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "U(y) <= U(x): own-power limit holds at RATIO_CANCEL 1");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "U(y) <= U(x): own-power limit holds at RATIO_CANCEL 1");
     }
     // an uncancelled beat of the parity clears V
     {
       BgXrate t = x;
       t.token(0, false);
       t.token(1, true);
-      t.decide(0, false, 1000, 64);
+      t.decide(0, false, kSeq, 1000, 64);
       set_amp(t, 0, 50, 0, 0, 0);
       ck.expect(t.measured(0, 0) == 2500 && t.cancelled(0, 0) == 0, "uncancelled beat: U written, V cleared");
     }
@@ -621,7 +643,7 @@ int main() {
       BgXrate t = x;
       words(w, true, 1, 1, 0, 48, true, 0);
       t.commit(0, w);  // RATIO_CANCEL 0
-      ck.expect(t.decide(0, false, 1000, 64).cancel.en, "cancel without a limit");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "cancel without a limit");
       t.token(0, false);
       set_amp(t, 0, 7, 0, 0, 0);
       ck.expect(t.measured(0, 0) == 49 && t.cancelled(0, 0) == 0, "beat after a token: measured, not cancelled");
@@ -640,17 +662,17 @@ int main() {
     x.commit(1, w);
     x.interval(1, 4000, 4255);
     x.interval(0, 3990, 4245);
-    x.decide(1, false, 1000, 64);
+    x.decide(1, false, kSeq, 1000, 64);
     set_amp(x, 1, 32767, 32767, 32767, 32767);
-    x.decide(0, false, 1000, 64);
+    x.decide(0, false, kSeq, 1000, 64);
     set_amp(x, 0, 1, 0, 0, 0);
-    ck.expect(x.decide(0, false, 1000, 64).cancel.en, "held, first cancel: within");
+    ck.expect(x.decide(0, false, kSeq, 1000, 64).cancel.en, "held, first cancel: within");
     BgXrate t = x;
     set_amp(t, 0, 4128, 32, 4, 1);
-    ck.expect(t.cancelled(0, 0) == 17041425 && t.decide(0, false, 1000, 64).cancel.en, "V 17,041,425: cancel");
+    ck.expect(t.cancelled(0, 0) == 17041425 && t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 17,041,425: cancel");
     BgXrate u = x;
     set_amp(u, 0, 4128, 32, 4, 0);
-    ck.expect(u.cancelled(0, 0) == 17041424 && u.decide(0, false, 1000, 64).blank, "V 17,041,424: blank");
+    ck.expect(u.cancelled(0, 0) == 17041424 && u.decide(0, false, kSeq, 1000, 64).blank, "V 17,041,424: blank");
   }
 
   // cancel amplitude: in a clean relation the source's last one, in a held relation the one of
@@ -668,7 +690,7 @@ int main() {
     x.interval(1, 4000, 4255);  // parity 0
     x.interval(1, 6000, 6255);  // parity 1
     set_amp(x, 1, 1000, 0, 0, 0);  // W parity 0 (no window yet): C_0 1,000, L 0
-    BgXrateDecision d = x.decide(0, true, 1500, 64);
+    BgXrateDecision d = x.decide(0, true, kSeq, 1500, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "clean, parity 1 pulse: the last amplitude C_0");
     BgXrate::Power py = x.power_state(1);
     py.c[1][0].re = 2000;
@@ -676,24 +698,24 @@ int main() {
     py.u[1] = 4000000;
     py.last = true;
     x.set_power_state(1, py);
-    d = x.decide(0, false, 1000, 64);
+    d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "clean, parity 0 pulse: the last amplitude C_1");
     // mixed (only x's held sets name y): the last amplitude, as in a clean relation
     px.held[0] = px.held[1] = 0x2;
     x.set_power_state(0, px);
-    d = x.decide(0, false, 1000, 64);
+    d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "mixed, parity 0 pulse: the last amplitude C_1");
     // held: the parity of the pulse
     py.held[0] = py.held[1] = 0x1;
     x.set_power_state(1, py);
-    d = x.decide(0, false, 1000, 64);
+    d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "held, parity 0 pulse: C_0");
-    d = x.decide(0, true, 1500, 64);
+    d = x.decide(0, true, kSeq, 1500, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 2000, "held, parity 1 pulse: C_1");
     py.arrived[1] = false;
     py.u[1] = 0;
     x.set_power_state(1, py);
-    d = x.decide(0, true, 1500, 64);
+    d = x.decide(0, true, kSeq, 1500, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "held, parity 1 pulse before a parity 1 beat: C_0");
   }
 
