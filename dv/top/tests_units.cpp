@@ -466,12 +466,17 @@ BG_TEST(top_xrate_weak_first, 60000000) { xrate_pair(env, args, 2); }
 //   3  as 2 with Y 40 times X in amplitude, beyond the own-power cancel limit of 12.5: once X has a
 //      cancelled power of each parity (its groups 1 and 2, cancelled because a held pair without
 //      one is within the limit), every group of X must be blanked and none cancelled
+//   4  as 2 with X at 6,000 and 1,800 LSB and Y at twice that, Y 55 samples after X (rho about
+//      -0.7) and RATIO_CANCEL 17: the own-power limit may refuse, but every re-measure group of X
+//      (sequence mod 16 of 0 or 1) after its first group must be cancelled
 static void xrate_relation(Env& env, const Args& args, unsigned scene) {
-  const unsigned groups = unsigned(args.opt("groups", scene == 1 ? 8 : 10));
+  const unsigned groups = unsigned(args.opt("groups", scene == 1 ? 8 : (scene == 4 ? 36 : 10)));
   const bool codes = scene <= 1, cancel = scene >= 2;
-  const double delay = codes ? 55 : 60;
+  const double delay = codes || scene == 4 ? 55 : 60;
   const double bearing = std::atan2(750.0, 2500.0);
-  const double amp_y = std::hypot(12000.0, 3600.0), amp_x = scene == 3 ? amp_y / 40 : amp_y / 4.8;
+  const double amp_y = std::hypot(12000.0, 3600.0),
+               amp_x = scene == 3 ? amp_y / 40 : (scene == 4 ? amp_y / 2 : amp_y / 4.8);
+  const unsigned ratio_cancel = scene == 4 ? 17 : 100;
   if (cancel && !env.config().cancel_en) {
     expect(env, false, "the scene needs the canceller build");
     return;
@@ -488,7 +493,7 @@ static void xrate_relation(Env& env, const Args& args, unsigned scene) {
   x.bearing = bearing;
   x.code_a = 0;
   x.code_b = codes ? 1 : 0;
-  x.xrate = xrate_word(48, cancel, x.track_pt) | (cancel ? 100u << 9 : 0u);
+  x.xrate = xrate_word(48, cancel, x.track_pt) | (cancel ? ratio_cancel << 9 : 0u);
   y = x;
   y.slot = 1;
   y.station = 2;
@@ -564,7 +569,8 @@ static void xrate_relation(Env& env, const Args& args, unsigned scene) {
   if (scene == 1) from = y0 + 2000 - uint64_t(delay);                 // over Y's group 1 on
   if (scene == 2) from = x0 + 2000;                                   // after X's first group
   if (scene == 3) from = x0 + 3 * 2000;                               // after X's groups 1 and 2
-  unsigned checked[2] = {0, 0}, cancelled_early = 0;
+  if (scene == 4) from = x0 + 2000;                                   // after X's first group
+  unsigned checked[2] = {0, 0}, cancelled_early = 0, remeasure = 0, blanked_x = 0, cancelled_x = 0;
   Stats err_x;
   for (size_t i = 0; i < env.sb().written.size(); i++) {
     const BgRecord& r = env.sb().written[i];
@@ -596,6 +602,15 @@ static void xrate_relation(Env& env, const Args& args, unsigned scene) {
       snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected blanked or cancelled",
                (unsigned long long)g, r.blanked(), cancelled);
       expect(env, r.blanked() == 1 || cancelled, m);
+    } else if (scene == 4) {
+      blanked_x += r.blanked() != 0;
+      cancelled_x += cancelled && r.blanked() == 0;
+      if ((r.seq() & 15) < 2) {
+        remeasure++;
+        snprintf(m, sizeof m, "X's group at %llu (sequence %u): blanked %u cancelled %d, expected cancelled (re-measure group)",
+                 (unsigned long long)g, r.seq(), r.blanked(), cancelled);
+        expect(env, r.blanked() == 0 && cancelled, m);
+      }
     } else if (scene == 2) {
       snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected cancelled (Y within the limit)",
                (unsigned long long)g, r.blanked(), cancelled);
@@ -605,6 +620,11 @@ static void xrate_relation(Env& env, const Args& args, unsigned scene) {
                (unsigned long long)g, r.blanked(), cancelled);
       expect(env, r.blanked() == 1 && !cancelled, m);
     }
+  }
+  if (scene == 4) {
+    printf("X after its first group: %u cancelled, %u blanked, %u re-measure groups\n", cancelled_x, blanked_x,
+           remeasure);
+    expect(env, remeasure >= 3, "at least three re-measure groups of X checked");
   }
   if (scene == 3) {
     printf("X's groups 1 and 2: %u cancelled\n", cancelled_early);
@@ -632,6 +652,7 @@ BG_TEST(top_xrate_codes, 60000000) { xrate_relation(env, args, 0); }
 BG_TEST(top_xrate_codes_late, 60000000) { xrate_relation(env, args, 1); }
 BG_TEST(top_xrate_cancel_own, 60000000) { xrate_relation(env, args, 2); }
 BG_TEST(top_xrate_cancel_beyond, 60000000) { xrate_relation(env, args, 3); }
+BG_TEST(top_xrate_cancel_remeasure, 60000000) { xrate_relation(env, args, 4); }
 
 // ---------------------------------------------------------------------------------------------
 // Data pulses at every nominal offset with noise: each pulse record against the model, and its
