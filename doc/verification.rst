@@ -435,6 +435,13 @@ still 1,000 ns, except where a test sets DIV itself.
        beyond the limit of 12.5: X's groups 1 and 2 must be cancelled (a
        held relation without a cancelled power of that parity is within the
        limit) and every later group blanked and not cancelled
+   * - ``top_xrate_cancel_remeasure``
+     - the scene of ``top_xrate_cancel_own`` with X at 6,000 and 1,800 LSB
+       on the loops, Y twice that and 55 samples after X (``rho`` about
+       -0.7), X at ``RATIO_CANCEL`` 17, over 36 groups: every group of X from
+       its second on whose sequence mod 16 is 0 or 1 must be cancelled and
+       not blanked, and every record must match the model. Here the own-power
+       limit refuses X's other groups from its group 3 on
    * - ``top_ppm_offsets``
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the
