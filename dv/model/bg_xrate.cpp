@@ -125,7 +125,7 @@ void BgXrate::token(unsigned slot, bool start) {
   a_[s].pending_cancel = false;
 }
 
-BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigned ntaps) {
+BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32_t m0, unsigned ntaps) {
   const unsigned x = slot & 31;
   const unsigned px = parity ? 1 : 0;
   Power& ax = a_[x];
@@ -136,7 +136,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
   const bool measured_x = ax.u[0] != 0 || ax.u[1] != 0;
 
   // relation chosen for each interferer slot: parities of x and y, their measured powers, and
-  // whether each held set names the other slot
+  // whether it is held (each held set names the other slot)
   struct Rel {
     unsigned qx = 0, qy = 0;
     uint64_t ux = 0, uy = 0;
@@ -172,10 +172,8 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
     auto make = [&](unsigned qx, unsigned qy) {
       return Rel{qx, qy, ax.u[qx], ay.u[qy], ((ax.held[qx] >> y) & 1) && ((ay.held[qy] >> x) & 1)};
     };
-    // complete: both powers measured and the held sets agree (each names the other, or neither)
-    auto complete = [&](const Rel& r) {
-      return r.ux != 0 && r.uy != 0 && ((ax.held[r.qx] >> y) & 1) == ((ay.held[r.qy] >> x) & 1);
-    };
+    // complete: both powers measured; one that is not held (clean or mixed) is tested at RATIO
+    auto complete = [&](const Rel& r) { return r.ux != 0 && r.uy != 0; };
     auto holds = [&](const Rel& r) {
       const unsigned ratio = r.held && ratio_[x] > 16 ? 16 : ratio_[x];
       return u128(256) * r.uy > u128(ratio) * ratio * r.ux;
@@ -220,8 +218,9 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
     within = u128(64) * r.uy <= rc2 * r.ux;
   } else if (!within) {
     if (ax.v[r.qx] != 0 && ax.src[r.qx] == ys) {
-      // own-power limit: (Uy - Ux)^2 against the cancelled power of x times Uy
-      if (r.uy <= r.ux) {
+      // own-power limit: (Uy - Ux)^2 against the cancelled power of x times Uy, lifted in the two
+      // re-measure groups of every 16 so that a refusing V_qx is measured again
+      if (r.uy <= r.ux || (seq & 15) < 2) {
         within = true;
       } else {
         const u128 diff = r.uy - r.ux;
@@ -237,7 +236,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint32_t m0, unsigne
     const Power& ay = a_[ys];
     const unsigned qy = e.parity ? 1 : 0;
     // held: the amplitude of the interfering pulse's parity (the other one before it came);
-    // clean: the source's last amplitude
+    // not held: the source's last amplitude
     const unsigned c = r.held ? (ay.arrived[qy] ? qy : 1 - qy) : (ay.last ? 1 : 0);
     d.cancel.en = true;
     d.cancel.slot = ys;
