@@ -755,8 +755,13 @@ still 1,000 ns, except where a test sets DIV itself.
        2^-15 samples of -200 ns, and the carrier TOA of both slots within 5 ns plus 1 ns per
        notch (13 ns) in groups 112 to 127. ``top_notch_stack_upper`` puts
        the eight on ``HIGH[3]`` and ``top_notch_stack_mixed`` one notch of
-       each width 0 to 7 on its lower edge (``NS`` 15). Each runs one seed on
-       the block, and its ``_model`` twin four seeds on the model alone
+       each width 0 to 7 on its lower edge (``NS`` 15). The ``_model`` rows
+       run four seeds of each set on the model alone over 128 groups.
+       ``top_notch_stack`` runs the first set on the block for 24 groups,
+       with the delay registers, every record against the model's and the
+       carrier TOA of groups 20 to 23 judged, and the ``_all`` rows run one
+       seed of each set on the block over all 128 groups in ``make
+       targets`` (about 40 minutes each, too long for CI)
    * - ``target_*``
      - accuracy targets (default build), below
 

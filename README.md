@@ -185,11 +185,16 @@ Targets).
 | reset of the bg_top netlist from unknown state | 2,000 cycles, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
 Every unit was laid out again after the unit SDC began to hold outputs to
-125 ps: `bg_tbase`, `bg_fe`, `bg_notch`, `bg_corr`, `bg_ppm` and `bg_host`
-on `1379739`, `bg_acq` and `bg_track` on `2b60a1f`, and `bg_xrate`,
-`bg_sched`, `bg_ecd` and `bg_null` on `f95a459`. Each unit's RTL is the same
-at those commits and at this one, and `make equiv-pnr` proved each routed
-netlist equal to its RTL. `make targets` has not run on this RTL; its rows
+125 ps: `bg_tbase`, `bg_fe`, `bg_corr`, `bg_ppm` and `bg_host` on
+`1379739`, `bg_acq` and `bg_track` on `2b60a1f`, `bg_sched`, `bg_ecd` and
+`bg_null` on `f95a459`, and, after the mends of the cross-rate decisions and
+the notch report, `bg_notch` on `4aad90f` and `bg_xrate` on `3e0646f`, both
+at their first attempt (`bg_xrate` 232,638 cells, setup 217.8 ps at WC,
+hold 6.2 ps at BC; `bg_notch` 70,333 cells, 239.0 ps and 6.4 ps). Each
+unit's RTL is the same at those commits and at this one, and `make
+equiv-pnr` proved each routed netlist equal to its RTL. No script or patch
+of an ECO or a metal change exists in the tree or its history, so none is
+kept. `make targets` has not run on this RTL; its rows
 are from release 1.1's RTL (commit `a46c11a`) unless they say otherwise.
 
 Synthesis at the ASAP7 slow corner (3,125 ps), default build, by the layout
@@ -223,8 +228,10 @@ logic changed: `bg_sched` with its tick history in a two-port RAM and the
 late-window and catch-up rules (49,760 cells, 13,414 registers, 10,746 um^2,
 9 ps), `bg_notch` with its guard band (45,640 cells, 7,350 um^2, 19 ps),
 `bg_track` with nulling before lock (2 ps), `bg_ecd` with the notch share
-(55,144 cells, 12,339 registers, 8,053 um^2, 18 ps), `bg_xrate` with the held
-sets (101,156 cells, 23,894 registers, 15,703 um^2, 10 ps), `bg_null` with
+(55,144 cells, 12,339 registers, 8,053 um^2, 18 ps), `bg_xrate` with its
+powers kept per group parity (180,390 cells, 41,365 registers, 10 ps),
+`bg_notch` with the stack correction (57,196 cells, 12,912 registers,
+8,465 um^2, 25 ps), `bg_null` with
 the gate's entries per slot (42,306 cells, 8,939 registers, 6,282 um^2,
 8 ps) and `bg_acq` (65,979 cells, 11,395 registers, 190,475 um^2, 57 ps).
 The whole block, `make synth` on the RTL of this commit, gives 776,836
