@@ -171,6 +171,7 @@ Targets).
 | carrier TOA bias with a CW tone stepped across four notches | settled means -1.30, -0.44, -0.85 and -0.18 ns at 84, 88, 112 and 116 kHz (requirement: at most 5 ns) | `make test` (`top_notch_sweep`, model; the first two steps on the RTL) |
 | the same, every step on the RTL | the same four means, all 4 rows equal to the model's | `make targets` |
 | carrier TOA bias with a frozen notch on both loops stepped across 90 to 110 kHz at widths 4 and 6, no noise, 50 steps | worst 1.43 ns, 40 steps on a guard band edge with `GUARD` set as the notch section's table gives (requirement: at most 5 ns) | `make test` (`top_notch_carrier`, model; 5 steps on the RTL) |
+| carrier TOA behind eight full notches stacked on one guard band edge in both loops, no noise, 4 seeds of two slots each, groups 112 to 127 | worst 5.23 ns with the eight at width 3 on `LOW[3]` (92.6 ns without the stack correction), 5.52 ns on `HIGH[3]`, 7.21 ns with one notch of each width on its lower edge (requirement: at most 5 ns, missed for these stacks; within the notch section's 5 ns plus 1 ns per notch, 13 ns) | `make test` (`top_notch_stack_model`, `_upper_model`, `_mixed_model`, model; 24 groups of the first set on the RTL, `top_notch_stack`) |
 | PPS edge cycle and fine code | equal to the model's placement in every cycle, edges on a cycle and one fraction LSB either side, 25 distinct fine codes | `make test` (`pps_placement`, both builds) |
 | sample-to-timestamp latency | 2 cycles (`BG_TB_SAMPLE_LAT`) on every sample, and every group time equal to the model's at DIV 32 to 1023 and converter latencies 0 to 4,095 | `make test` (`tb_tbase_latency`, `adc_timing`, `adc_latency_max`) |
 | acquisition pass at fold depth 16,384, 16 taps, no tracking load | 611,951 cycles (limit 1.1 million) | `make test` (`acq_full`) |
