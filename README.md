@@ -178,11 +178,11 @@ Targets).
 | the same pass with 8 and 4 taps (SUM8, SUM4) | 320,731 and 179,015 cycles | `make test` (`acq_full_modes`) |
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
-| mutants | 68 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1, 6 over the mends of the cross-rate sets, the gate, the scheduler's late windows, the notch share and the handoff's distance): 59 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
-| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 97.2 % lines, 96.1 % branches (default build alone 97.1 % and 94.8 %, reduced alone 89.9 % and 83.7 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
+| mutants | 74 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1, 6 over the mends of the cross-rate sets, the gate, the scheduler's late windows, the notch share and the handoff's distance, 6 over the per-parity cross-rate decisions and the notch stack correction): 65 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 96.5 % lines, 95.9 % branches (default build alone 96.4 % and 94.6 %, reduced alone 90.4 % and 83.7 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024), every output held to the 125 ps that every input assumes | 12 of 12 units meet every target, each on RTL that this commit keeps unchanged: every net routed, no router violation, no negative setup or hold slack at either corner, and every port bit with its own minimum and maximum delay. Thinnest setup 25.7 ps (`bg_track`, WC), thinnest hold 0.6 ps (`bg_acq`, BC). `bg_sched` met at its second attempt (15 um macro halo; the first left 3 router violations at a register file). Per-unit figures and the RTL commit of each layout in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 12 of 12 proved EQUIVALENT (exit 0); a copy of the `bg_null` netlist with one AND2 turned into an OR2 gave NOT-EQUIVALENT | `make equiv-pnr` |
-| gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of this change's RTL (770,236 cells) with all 4 records equal to the model's and to the RTL run's; 719,090 cycles in 1,288 s | `make netlist-sim` |
+| gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of this change's RTL (854,991 cells, layout build, estimate met with 20 ps) with all 4 records equal to the model's and to the RTL run's; 719,094 cycles in 2,460 s beside other runs | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
 Every unit was laid out again after the unit SDC began to hold outputs to
@@ -235,10 +235,13 @@ powers kept per group parity (180,390 cells, 41,365 registers, 10 ps),
 8,465 um^2, 25 ps), `bg_null` with
 the gate's entries per slot (42,306 cells, 8,939 registers, 6,282 um^2,
 8 ps) and `bg_acq` (65,979 cells, 11,395 registers, 190,475 um^2, 57 ps).
-The whole block, `make synth` on the RTL of this commit, gives 776,836
-cells, 175,676 registers and 312,133 um^2, and its layout estimate misses
-3,125 ps by 18 ps on the acquisition handoff divider's remainder path
-(within `bg_acq`, which meets alone and in its layout); see Known issues.
+The whole block, `make synth` on the RTL of this commit, gives 858,974
+cells, 194,236 registers and 325,341 um^2, and its layout estimate meets
+3,125 ps with 24 ps to spare (latest path in `bg_xrate`, from the slot
+select of decision stage 1 to a partial product of the cancel limit). On the
+previous landing's RTL the same target missed by 18 ps on the acquisition
+handoff divider, whose RTL is unchanged; the estimate of the whole block
+moves with changes elsewhere.
 
 ## Known issues
 
@@ -515,16 +518,6 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   `bg_sched`, 20 um for `bg_track`, slack margins for the repairs of
   `bg_track` and `bg_host`). Neither `make pnr` nor `make equiv-pnr` runs in
   CI.
-- `make synth` of the whole block (default build) estimates that 3,125 ps
-  is missed by 18 ps, on a path inside the acquisition handoff's divider
-  (`den_q` to `rem_q`), the same in two runs. The whole block met with 28 ps
-  on an earlier commit of this change whose acquisition RTL is the same
-  (latest path then in `bg_track`), and with 29 ps on release 1.1. `bg_acq`
-  alone meets with 57 ps in `make synth` and with 80.7 ps at the slow corner
-  in its layout, the layout build's block synthesis for `make netlist-sim`
-  meets with 16 ps, and a run of the synthesis tool by hand at a higher
-  effort met the whole block with 16 ps. The estimate of the whole block
-  moves with changes elsewhere; the difference was not traced further.
 - The netlist simulation (`make netlist-sim`) runs `top_null_short`, whose
   only adaptive record is its fourth; the acquisition's nulling fold is not
   in it, because a pass of 16 folds would take about 2.2 million cycles at
