@@ -2111,7 +2111,12 @@ acquisition subsets) and ``top_acq_handoff`` on the coverage harness
 defects (commit ``2f2adcb``), alone on the machine with an empty HOME, took
 20.2 minutes on 8 cores and 147.6 core-minutes over every step: 139.0 for
 the tests of both builds (446 runs), 7.7 for the mutants (68 rows, four
-netlist proofs run again) and under 1 for every other step. The last
+netlist proofs run again) and under 1 for every other step. The clean-clone
+run of the tree with the per-parity cross-rate decisions and the notch stack
+correction (commit ``74b6952``), alone on the machine, took 37.1 minutes on
+8 cores and 272.6 core-minutes over every step, over the budget of 200:
+258.3 for the tests of both builds (492 runs), 12.9 for the mutants (74
+rows) and under 1 for every other step. The last
 clean-clone run of release 1.0, alone on the machine, took 13.3
 minutes on 8 cores and 94.6 core-minutes over every step (tests 91.9, mutants
 1.8, the rest under 1), within the budget of 45 minutes and 200

@@ -145,8 +145,8 @@ Targets).
 
 | figure | value | target |
 | --- | --- | --- |
-| lint, elab, tests of both builds, coverage and mutants | lint, elab and coverage passed, the tests gave 440 passed and the 6 listed known failures (`target_cycle_id`, `top_null_ungated`, `target_null_rms_e`, `target_null_bias`, `top_ecd_notch_stack3`, `top_xrate_cancel_first_5877`), and the mutants 68 passed, 0 failed: 513 passed, 6 failed and exit 0 in one run of `bash .ci/run` on a clean clone of commit `2f2adcb` with an empty HOME (the commits after it change the README only). Release 1.1: 452 passed, 3 failed (the known issues of then) | `bash .ci/run` |
-| cost of `bash .ci/run` on 8 cores | 20.2 minutes and 147.6 core-minutes over every step (budget: 45 minutes and 200 core-minutes); tests 139.0, mutants 7.7, the rest under 1 each, with no other load on the machine. Release 1.1: 34.3 minutes and 164.4 core-minutes beside `make targets` on four cores | `bash .ci/run` |
+| lint, elab, tests of both builds, coverage and mutants | lint, elab and coverage passed, the tests gave 491 passed and the 6 listed known failures (`notch_stack_relative`, `target_cycle_id`, `top_null_ungated`, `target_null_rms_e`, `target_null_bias`, `top_ecd_notch_stack3`), and the mutants 74 passed, 0 failed: 565 passed, 6 failed and exit 0 in one run of `bash .ci/run` on a clean clone of commit `74b6952` with an empty HOME (the commits after it change the README only). Release 1.1: 452 passed, 3 failed (the known issues of then) | `bash .ci/run` |
+| cost of `bash .ci/run` on 8 cores | 37.1 minutes and 272.6 core-minutes over every step (budget: 45 minutes and 200 core-minutes: the core-minutes are missed, see Known issues); tests 258.3 (492 runs), mutants 12.9, the rest under 1 each, with no other load on the machine. The previous landing: 20.2 minutes and 147.6 core-minutes | `bash .ci/run` |
 | carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`, model; 10 combinations on the RTL) |
@@ -462,12 +462,16 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   in it. The mechanism and the
   model runs are in the verification plan, section "Bias under a nulled
   CW".
-- The CI budget is met by one clean-clone run of `bash .ci/run` on 8 cores
-  with nothing else running (147.6 core-minutes, 20.2 minutes); the run
-  before this change took 222.6 core-minutes beside other load, and release
-  1.1 took 241 alone on another machine, so the figure depends on the
-  machine and its load. A 2-core machine was not measured (about 74 minutes
-  of wall time at this CPU figure).
+- The CI budget of 200 core-minutes is missed: one clean-clone run of
+  `bash .ci/run` on 8 cores with nothing else running took 272.6
+  core-minutes and 37.1 minutes (within the 45), against 147.6 and 20.2 on
+  the previous landing. The new tests of the cross-rate and notch mends
+  cost about 10 of the difference. Most of the rest is every top-level run
+  taking longer on the larger cross-rate unit (232,638 cells after layout
+  against 129,240): `top_acq_handoff` took 645 s of CPU against 344 s, and
+  the plain harness build 732 s against about 520. Not traced further, and
+  no test was cut for it. A 2-core machine was not measured; at this CPU
+  figure it would need about 136 minutes, more than CI's two hours.
 - The accuracy figures of `make test` come from the reference model alone;
   the RTL runs a named subset of the same trials (46 of 298) record for
   record, and `make targets` (every trial on the RTL, about 350
