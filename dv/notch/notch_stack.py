@@ -199,8 +199,8 @@ def fit_sets():
     return classes
 
 
-def review_sets():
-    """Legal sets away from the edges on which an ungated cubic was far off."""
+def far_sets():
+    """Legal stacks away from the guard band edges, outside the gate."""
     return [[(LOW[0] - 3000, 3, 255)] * 8, [(LOW[0] - 1000, 3, 255)] * 8, [(LOW[0] - 3000, 3, 255)] * 4,
             [(LOW[1] - 1800, 4, 255)] * 8, [(LOW[3] - 300, 6, 255)] * 8, [(LOW[4] - 100, 7, 255)] * 8,
             [(LOW[5] - 100, 8, 255)] * 8]
@@ -222,7 +222,7 @@ def check_sets():
     scene = [(LOW[3], 6, 255)] * 8
     bench = [[(LOW[w], w + 3, 255) for w in range(WIDTHS)], [(HIGH[w], w + 3, 255) for w in range(WIDTHS)],
              [(HIGH[3] if i % 2 else LOW[3], 6, 255) for i in range(8)]]
-    classes["named"] = [scene] + bench + review_sets()
+    classes["named"] = [scene] + bench + far_sets()
     rng = np.random.default_rng(29)
     held_stack = []
     for _ in range(400):
