@@ -181,6 +181,9 @@ uint64_t fleet_prepare(Env& env, const Args& args, Fleet& f, uint64_t lead = 800
 // Writes the shadows, adds the stations to the synthesizer, feeds the converter, watches the
 // records and commits
 void fleet_enable(Env& env, Fleet& f);
+// Takes each record's start index and, for a group record of a slot with a station, its carrier TOA
+// error, as the record arrives
+void fleet_watch(Env& env, Fleet& f);
 // Carrier TOA error of written record i, if its slot has a station and the truth was known
 bool fleet_err(const Fleet& f, size_t i, double* err);
 // Runs until every slot of `mask` has at least `records` more records than at the call

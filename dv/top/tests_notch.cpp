@@ -238,15 +238,7 @@ BG_TEST(top_ecd_notch_edges, 30000000) {
     env.sb().expect[s] = SlotExpect{2, 0, false};
   }
   syn->set_noise(0, 0, 0);
-  Fleet* fp = &f;
-  Env* ep = &env;
-  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
-    size_t i = ep->sb().written.size() - 1;
-    fp->rec_start[i] = record_start(r, ep->strobes());
-    double e;
-    if (r.type() == 1 && r.slot() < 3 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
-      fp->rec_err[i] = e;
-  };
+  fleet_watch(env, f);
   commit(env, f.mask());
   fleet_run(env, f.mask(), groups, 2400ull * 32 * (groups + 4), "records of every slot");
 
@@ -402,15 +394,7 @@ void stack_run(Env& env, const Args& args, const std::vector<StackNotch>& set, u
   }
   syn->set_noise(0, 0, 0);
   const size_t from = env.sb().written.size();
-  Fleet* fp = &f;
-  Env* ep = &env;
-  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
-    size_t i = ep->sb().written.size() - 1;
-    fp->rec_start[i] = record_start(r, ep->strobes());
-    double e;
-    if (r.type() == 1 && r.slot() < 2 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
-      fp->rec_err[i] = e;
-  };
+  fleet_watch(env, f);
   commit(env, f.mask());
   fleet_run(env, f.mask(), groups, uint64_t(c.gri) * 32 * (groups + 4), "records of both slots");
 

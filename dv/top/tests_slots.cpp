@@ -28,6 +28,11 @@ void fleet_enable(Env& env, Fleet& f) {
     env.sb().expect[c.slot] = SlotExpect{c.pulses, c.data_mask, c.data_accum};
   }
   f.syn->set_noise(f.sigma, f.sigma);
+  fleet_watch(env, f);
+  commit(env, f.mask());
+}
+
+void fleet_watch(Env& env, Fleet& f) {
   // the start index and the truth are only known near the time the record arrives
   Fleet* fp = &f;
   Env* ep = &env;
@@ -41,7 +46,6 @@ void fleet_enable(Env& env, Fleet& f) {
         if (ctoa_error(*ep, fp->syn->station(size_t(fp->source[k])), r, &e)) fp->rec_err[i] = e;
       }
   };
-  commit(env, f.mask());
 }
 
 bool fleet_err(const Fleet& f, size_t i, double* err) {

@@ -366,15 +366,7 @@ static void xrate_pair(Env& env, const Args& args, unsigned scene) {
   }
   syn->set_noise(0, 0);
   env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
-  Fleet* fp = &f;
-  Env* ep = &env;
-  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
-    size_t i = ep->sb().written.size() - 1;
-    fp->rec_start[i] = record_start(r, ep->strobes());
-    double e;
-    if (r.type() == 1 && r.slot() < 2 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
-      fp->rec_err[i] = e;
-  };
+  fleet_watch(env, f);
   // a slot's start on the first pulse of its station at least `lead` samples ahead
   auto place = [&](unsigned s, uint64_t lead) {
     const bgsynth::Station& st = syn->station(size_t(f.source[s]));
@@ -519,15 +511,7 @@ static void xrate_relation(Env& env, const Args& args, unsigned scene) {
   }
   syn->set_noise(0, 0);
   env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
-  Fleet* fp = &f;
-  Env* ep = &env;
-  env.sb().on_record = [fp, ep](const BgRecord& r, uint64_t) {
-    size_t i = ep->sb().written.size() - 1;
-    fp->rec_start[i] = record_start(r, ep->strobes());
-    double e;
-    if (r.type() == 1 && r.slot() < 2 && ctoa_error(*ep, fp->syn->station(size_t(fp->source[r.slot()])), r, &e))
-      fp->rec_err[i] = e;
-  };
+  fleet_watch(env, f);
   // a slot's start on an A group of its station at least `lead` samples ahead, so that the slot's
   // parity 0 is the station's A code
   auto place = [&](unsigned s, uint64_t lead) {
