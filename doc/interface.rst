@@ -1402,31 +1402,32 @@ and the two are treated alike. The test takes the relations in this order:
        same from ``U_0(y)``
      - only when neither r1 nor r2 is complete, and then when complete
 
-A complete relation holds when
+A complete relation that is not held holds when
 
 ``256 * U_qy(y) > R^2 * U_qx(x)``,
 
-where ``R`` is ``min(RATIO(x), 16)`` for a held relation and ``RATIO(x)``
-(``XRATE[7:0]``) for one that is not held. An overlapping interval is an
-*interferer* of the window when r1 or r2 holds, or r3 holds where it is
-used, so ``y`` is not an interferer when none of the three is complete. The
-*interferer's relation*, which the cancel limit and the cancel amplitude
-use, is the first of r1, r2 and r3 that holds and is held, or the first that
-holds when none of those that hold is held. The powers are
+with ``R = RATIO(x)`` (``XRATE[7:0]``); a held relation never holds. The pair
+``(x, y)`` can also have an *order*, formed from two powers measured in one
+event (section "Held stations"). ``y`` is an *interferer* of the window when
+
+- the pair has an order, and the order names ``y`` the louder; or
+- the pair has no order, and r1 or r2 holds, or r3 holds where it is used.
+
+So the order, where there is one, decides alone, and ``y`` is not an
+interferer when the pair has no order and none of the three relations is
+complete. The *interferer's relation*, which the cancel limit and the cancel
+amplitude use, is the first of r1, r2 and r3 (r3 only where it is used) that
+is complete and held, or, when none is, the first that holds, or, when none
+holds, the first that is complete. The powers are
 ``re0^2 + im0^2 + re1^2 + im1^2`` of an amplitude beat (``amp_o`` of the
 tracking section). The E channel's amplitude takes no part in them, so the
 E channel never changes a blanking decision. Both pulses of one station can
 be interferers of one window, and each counts.
 
-For stations on one GRI the phase codes repeat every two groups and the
-parities of two slots keep their alignment, so the sign and carrier phase
-between the two pulses in a group depend only on the two parities. r1
-compares the window's own parity with the parity of ``y``'s overlapping pulse,
-r2 the other two parities, and each pairs powers measured with the pulses in
-one and the same relation. With ``RATIO`` 48 (3.0) a pulse is blanked when,
-in a relation that is not held, the other station is more than three times
-stronger in RMS over both loops, and, in a held relation, as soon as the
-other station is the stronger one.
+With ``RATIO`` 48 (3.0) a pulse is blanked, while the pair has no order,
+when the other station is more than three times stronger in RMS over both
+loops, and, once the pair has an order, as soon as the other station is the
+stronger one. ``RATIO`` acts only on a pair without an order.
 
 Held stations
 ~~~~~~~~~~~~~
@@ -1446,6 +1447,12 @@ All are 0 or empty after reset and after the slot's start token.
        ``q`` in which no window of ``s`` carried a cancel request
    * - ``H_q(s)``
      - held set, the ``W(s)`` that the same amplitude took (below)
+   * - ``T_q(s)``
+     - span of the same group, the ``[Wf(s), Wl(s)]`` that the same amplitude
+       took (below)
+   * - ``G_q(s)``
+     - age of ``U_q(s)``: the tokens of ``s`` since the amplitude that set it,
+       counted up to 2
    * - ``V_q(s)``
      - cancelled power, from the last amplitude of parity ``q`` for a group
        with a cancelled window; 0 once a later amplitude of parity ``q`` is
@@ -1456,6 +1463,8 @@ All are 0 or empty after reset and after the slot's start token.
    * - ``C_q(s)``
      - cancel amplitude of all three channels from the last amplitude of
        parity ``q``, cancelled or not
+   * - ``Z_q(s)``
+     - 1 when the amplitude that formed ``C_q(s)`` was clamped (below)
    * - ``A_q(s)``
      - 1 once an amplitude of parity ``q`` has arrived
    * - ``L(s)``
@@ -1463,6 +1472,9 @@ All are 0 or empty after reset and after the slot's start token.
    * - ``P(s)``
      - power of the last amplitude of ``s`` of either parity, which only the
        gate of ``bg_null`` uses (nulling section)
+
+and, for every pair of slots, the order of section "Order of a pair", and for
+every slot one pair record of section "Own-power limit".
 
 An amplitude belongs to the group of the slot's windows before it, and the
 unit gathers what those windows leave behind in pending state:
@@ -1479,6 +1491,11 @@ unit gathers what those windows leave behind in pending state:
      - every slot with an interval that overlaps the window joins, whatever
        its power, its ``EN`` and its disabled mark
      - every token of ``s``, every amplitude of ``s``
+   * - ``Wf(s)``, ``Wl(s)``
+     - ``Wf`` takes the window's ``lo`` when ``W(s)`` was empty and no window
+       has joined since the last token or amplitude, ``Wl`` takes its ``hi``
+       (section "Window span and interferers", full 32 bits)
+     - as ``W``
    * - ``Wq(s)``
      - the window's parity
      - the start token
@@ -1487,15 +1504,19 @@ unit gathers what those windows leave behind in pending state:
      - ``Wk`` as ``W``
 
 An amplitude beat of ``s`` with power ``u`` is of parity ``q = Wq(s)``. It
-sets ``P(s) = u`` and ``L(s) = q``, forms ``C_q(s)`` by the gain rule (below) and sets
-``A_q(s)``. When ``Wk(s)`` is 1 it sets ``V_q(s) = u`` and ``S_q(s) =
-Ws(s)`` and leaves ``U_q`` and ``H_q`` as they are, and otherwise it sets
-``U_q(s) = u``, ``H_q(s) = W(s)`` and ``V_q(s) = 0``. It then empties
-``W(s)`` and ``Wk(s)``. When a group's amplitude arrives before the slot's
-next token, ``H_q(s)`` names exactly the slots that overlapped the unblanked
-windows of the group that set ``U_q(s)``. A group that sends no amplitude
-(its windows all blanked or lost, or a coast group) leaves the tables as they
-were, and the next token drops what its windows added to ``W(s)``.
+sets ``P(s) = u`` and ``L(s) = q``, forms ``C_q(s)`` and ``Z_q(s)`` by the
+gain rule (below) and sets ``A_q(s)``. When ``Wk(s)`` is 1 it sets
+``V_q(s) = u`` and ``S_q(s) = Ws(s)`` and leaves ``U_q``, ``H_q``, ``T_q`` and
+``G_q`` as they are, and otherwise it sets ``U_q(s) = u``, ``H_q(s) = W(s)``,
+``T_q(s) = [Wf(s), Wl(s)]``, ``G_q(s) = 0`` and ``V_q(s) = 0``, and forms
+orders (below). It then empties ``W(s)``, ``Wf(s)``, ``Wl(s)`` and ``Wk(s)``.
+Every token of ``s`` adds 1 to ``G_0(s)`` and ``G_1(s)`` up to 2. When a
+group's amplitude arrives before the slot's next token, ``H_q(s)`` names
+exactly the slots that overlapped the unblanked windows of the group that set
+``U_q(s)``, and ``T_q(s)`` runs from the first of those windows to the last. A
+group that sends no amplitude (its windows all blanked or lost, or a coast
+group) leaves the tables as they were, and the next token drops what its
+windows added to the pending state.
 
 At legal settings with ``SCHED_EN`` set the amplitude arrives first. The last
 window of a group falls due at most 625 samples after the first sample of
@@ -1513,61 +1534,99 @@ samples at ``DIV`` 32, against at least 1,375 samples less the correction of
 queue's legal stalls are inside these bounds. A pause (``SCHED_EN`` 0) that
 holds back a group's last window long enough lets the window and the next
 token fire late, a few samples apart, so the token can pass ``bg_xrate``
-ahead of the amplitude. The token then empties ``W(s)`` and ``Wk(s)`` before
-the amplitude takes them, so the amplitude counts as measured with an empty
-held set. Until an amplitude of that parity again arrives before the slot's
-next token, the windows of ``s`` are tested at ``RATIO`` against a slot that
-only the earlier group's windows overlapped. Software should disable the
-slots before a pause of more than a few hundred samples, which also keeps
-their windows from coming back lost.
+ahead of the amplitude. The token then empties the pending state before
+the amplitude takes it, so the amplitude counts as measured with an empty
+held set and forms no order. Until an amplitude of that parity again arrives
+before the slot's next token, the windows of ``s`` are tested at ``RATIO``
+against a slot that only the earlier group's windows overlapped, where the
+pair has no order. Software should disable the slots before a pause of more
+than a few hundred samples, which also keeps their windows from coming back
+lost.
 
-Two slots ``x`` and ``y`` whose windows hold each other measure, in a group
-in which the pulses stand in relation ``s`` (sign and carrier phase),
-``U(x) = |a(x)|^2 + |rho|^2 |a(y)|^2 + K s`` and
-``U(y) = |a(y)|^2 + |rho|^2 |a(x)|^2 + K s``, where ``a`` is a station's own
-amplitude and ``rho`` is the correlation of the template with the pulse at
-the offset between the two pulses, relative to its peak, with
-``|rho| <= 1``. The cross term ``K s`` is the same in both, so for powers of
-one relation ``U(y) - U(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``. This
-gives the rule these properties and limits:
+Order of a pair
+~~~~~~~~~~~~~~~
 
-- For stations on one GRI the powers of a held relation r1 or r2 come from
-  groups in which the two pulses stood in the same relation, so there the
-  order of the two powers is the order of the stations whatever the codes.
-  This holds for two stations per window. A third pulse in either window adds
-  its own share and cross terms to that window's power that the other power
-  lacks, and breaks it. For slots on different GRIs the relation changes from
-  group to group and the rule is approximate.
-- r3 pairs the parities that have a power, whatever ``p`` and ``py``, so a
-  held r3 can pair powers measured with the pulses in different relations,
-  and its order is then not the order of the stations. r3 is used only while
-  neither r1 nor r2 is complete, so this lasts at most until both slots have
-  powers of both parities.
-- In a held relation ``RATIO`` above 16 acts as 16: a window of ``x`` is
-  blanked or cancelled against ``y`` as soon as ``U_qy(y) > U_qx(x)``,
-  however high ``RATIO(x)`` is set, because the powers give the order of the
-  stations but not their ratio. ``RATIO`` below 16 applies in a held
-  relation as it is, so there a weaker station's pulse can blank the
-  stronger station's window. When both slots of a held relation have
-  ``RATIO`` below 16 and each power exceeds ``(R / 16)^2`` times the
-  other, with ``R`` that slot's own ``RATIO``, each is an interferer of the
-  other. Where the cancel conditions don't hold, both
-  windows are blanked, neither group sends an amplitude, and the two slots
-  stay blanked until software changes a ``RATIO`` or restarts a slot.
-  ``RATIO`` keeps its meaning, blank when the
-  other station exceeds ``RATIO / 16`` of the own amplitude, in a clean
-  relation, whose powers both came from windows free of the other station.
-- A mixed relation pairs a power that holds the other station's pulse with
-  one measured before that station was tracked, or in a group whose window
-  was clear of its pulse. The two powers may come from groups on different
-  sides of the other station's tracking, or, for slots on different GRIs,
-  from groups in which the pulses overlapped differently, so their order is
-  not the order of the stations. A mixed relation is therefore tested at
-  ``RATIO`` like a clean one. The power that holds the other pulse is off by
-  about that pulse's share (``|rho|`` times its amplitude), so a station
-  clearly more than ``RATIO / 16`` times stronger in amplitude is an
-  interferer, and the 16 cap never blanks a window on a power measured
-  without the other pulse.
+Two slots ``x`` and ``y`` whose windows hold each other measure, in one
+*event*, a group of ``x`` and a group of ``y`` whose windows overlap each
+other's pulses,
+``U(x) = |a(x)|^2 + |rho|^2 |a(y)|^2 + K`` and
+``U(y) = |a(y)|^2 + |rho|^2 |a(x)|^2 + K``, where ``a`` is a station's own
+amplitude, ``rho`` is the correlation of the template with the pulse at the
+offset between the two pulses, relative to its peak, with ``|rho| <= 1``, and
+the cross term ``K`` depends on the codes and the carrier phase between the
+pulses in that event. ``K`` is the same in both, so
+``U(y) - U(x) = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)``: the order of two
+powers of one event is the order of the stations, whatever the GRIs, the
+codes and the carrier phase. Two powers from different events hold
+different cross terms, and their order says nothing. The unit therefore
+orders a pair only from powers of one event, and keeps the order until a
+later event of the same pair replaces it.
+
+An uncancelled amplitude of ``x`` of power ``u``, with the held set ``W``
+and the span ``[f, l]`` that it takes, *meets* a slot ``y`` in ``W`` other
+than ``x`` in parity ``c`` when all of these hold:
+
+- ``U_c(y)`` is above 0 and ``x`` is in ``H_c(y)``;
+- ``G_c(y)`` is below 2;
+- the spans intersect: ``(l_c - f) mod 2^32`` and ``(l - f_c) mod 2^32``
+  are both below 2^31, with ``T_c(y) = [f_c, l_c]``.
+
+When ``y`` meets in one parity or both, the amplitude orders the pair from
+``u`` and ``U_c(y)``, with ``c = L(y)`` when ``y`` meets in ``L(y)`` and the
+other parity otherwise: ``y`` is the louder when its power is from a clamped
+beat and ``u`` is not, or when neither or both are clamped and
+``U_c(y) > u``; ``x`` is the louder in the opposite cases, and neither is when
+the two are equal and alike. The order is one fact about the pair, which the
+windows of both slots read: it names ``y`` the louder for the windows of
+``x`` exactly when it names ``x`` the quieter for the windows of ``y``. The
+amplitude of ``x`` that arrives second in an event finds the other's power in
+the tables and orders the pair; the first finds no power of this event and
+leaves the order as it was. The age and the span make sure that a power of
+an earlier group, which a blanked group of ``y`` leaves in the tables, never
+meets. A start token of ``s`` removes the order of every pair with ``s``.
+
+This gives the rule these properties and limits:
+
+- Once a pair has an order, exactly one of its slots, the quieter, has the
+  other as an interferer, or neither when the powers were equal, so two
+  slots never blank each other through their pair. The order stays while the
+  quieter slot is blanked, because its group sends no amplitude, and the
+  louder slot's later amplitudes meet no power of the quieter one.
+- A slot's first group after its start token passes (below), and so does the
+  other slot's window of that event, since it has no interferer with a
+  power. Both amplitudes of that event hold each other, so the pair has its
+  order from the next group on, whatever the GRIs and codes.
+- A pair that holds each other but has no order, because no event of the
+  two has yet been measured on both sides, passes both windows, so that such
+  an event comes about.
+- A third pulse in either window adds its own share and cross terms to that
+  window's power that the other power lacks, so the order of a pair is the
+  order of the stations for two stations per window. With three or more
+  stations in each other's windows the orders of the pairs need not be
+  consistent, and each pair still has exactly one interferer.
+- The order follows the stations only through events in which both windows
+  pass. A quieter station whose power later rises above the louder one's
+  stays blanked against it until software restarts one of the slots, and
+  one that is cancelled is compared on the order of the last event in which
+  it passed uncancelled.
+- A pair without an order is tested on relations that are not held. A clean
+  relation pairs two powers each free of the other station's pulse, so
+  ``RATIO`` keeps its meaning there: blank when the other station exceeds
+  ``RATIO / 16`` of the own amplitude. A mixed relation pairs a power that
+  holds the other station's pulse with one measured before that station was
+  tracked, or in a group whose window was clear of its pulse, and is
+  therefore tested at ``RATIO`` like a clean one. The power that holds the
+  other pulse is off by about that pulse's share (``|rho|`` times its
+  amplitude), so a station clearly more than ``RATIO / 16`` times stronger
+  in amplitude is an interferer. When both slots of a pair without an order
+  have ``RATIO`` below 16 and each clean power exceeds ``(R / 16)^2`` times
+  the other, with ``R`` that slot's own ``RATIO``, each is an interferer of
+  the other and neither sends an amplitude while their windows overlap; no
+  event of the two forms, and software that sets both ``RATIO`` below 16
+  asks for that.
+- r3 pairs the parities that have a power, whatever ``p`` and ``py``, and is
+  used only while neither r1 nor r2 is complete, so it lasts at most until
+  both slots have powers of both parities.
 - A window of a slot without a measured power (``U_0`` and ``U_1`` both 0)
   is neither blanked nor cancelled, because the unit can't tell which of two
   overlapping stations is the stronger before both are measured. A slot's
@@ -1575,15 +1634,14 @@ gives the rule these properties and limits:
   every later group until one sends an uncancelled amplitude. Its first loop
   update, amplitude and group record can hold a stronger station's pulse.
   The overlapping slots join ``W`` as usual, so the next groups of both
-  slots form held relations.
+  slots form held relations and the pair's order.
 
 As an example, take slot ``x`` with ``RATIO`` 48 (3.0, so 9 in power) and a
-slot ``y`` of another station whose next pulse overlaps a window of ``x``,
-with ``U_qy(y) = 2 U_qx(x)`` in relation r1. If the windows of the groups
-that set ``U_qx(x)`` and ``U_qy(y)`` each held the other pulse, the relation
-is held, ``R`` is 16, and ``256 U_qy(y) > 256 U_qx(x)`` makes ``y`` an
-interferer. If either was free of the other pulse, the relation is not held
-and ``y`` is an interferer only once ``U_qy(y) > 9 U_qx(x)``.
+slot ``y`` of another station whose next pulse overlaps a window of ``x``.
+If the pair has an order, ``y`` is an interferer exactly when the order names
+it the louder. If it has none and a relation that is not held has
+``U_qy(y) = 2 U_qx(x)``, ``y`` is an interferer only once
+``U_qy(y) > 9 U_qx(x)``.
 
 Outcome
 ~~~~~~~
@@ -1608,10 +1666,27 @@ Outcome
 The cancel conditions are: the canceller is built (``BUILD[1]``),
 ``XRATE_CTRL.CANCEL_EN`` is 1, ``CANCEL_ALLOWED`` of slot ``x`` is 1, the
 interferer's slot ``y`` is enabled in the active settings and has not been
-disabled by a commit since the interval arrived, and ``y`` is within the
-cancel limit of ``x``. A second interferer, a source slot disabled since its
-pulse was predicted, or a source above the cancel limit therefore blanks the
-pulse.
+disabled by a commit since the interval arrived, neither the cancel
+amplitude ``C_c(y)`` that the request takes (below) nor the power
+``U_qy(y)`` of the interferer's relation comes from a clamped beat
+(``Z_c(y)`` and ``K_qy(y)`` are 0), and ``y`` is within the cancel limit of
+``x``. A second interferer, a source slot disabled since its pulse was
+predicted, a source whose amplitude or power was clamped, or a source above
+the cancel limit therefore blanks the pulse, and a clamped source does so in
+the re-measure groups as well.
+
+Own-power limit
+~~~~~~~~~~~~~~~
+
+Every slot ``s`` keeps one *pair record*: the partner slot, the two powers
+``Rs`` (of ``s``) and ``Rp`` (of the partner) of one event, and whether
+either came from a clamped beat. An uncancelled amplitude of ``x`` whose held
+set ``W`` is exactly ``{y}``, and that meets ``y`` in parity ``c`` (section
+"Order of a pair") where ``H_c(y)`` is exactly ``{x}``, writes the record of
+``x`` (partner ``y``, ``Rs = u``, ``Rp = U_c(y)``) and the record of ``y``
+(partner ``x``, ``Rs = U_c(y)``, ``Rp = u``) in the same cycle as the order.
+A start token of ``s`` empties the record of ``s`` and every record whose
+partner is ``s``.
 
 The cancel limit takes the interferer's relation ``(qx, qy)``, with
 ``Ux = U_qx(x)`` and ``Uy = U_qy(y)``. ``y`` is within the limit when
@@ -1625,8 +1700,9 @@ gives:
    * - interferer's relation
      - within the limit when
    * - held, with ``V_qx(x) > 0`` and ``S_qx(x) = y`` (own-power limit)
-     - ``Uy <= Ux``, or
-       ``64 * (Uy - Ux)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Uy``, or the
+     - the record of ``x`` names ``y``, neither of its powers was clamped,
+       and ``Rp <= Rs`` or
+       ``64 * (Rp - Rs)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Rp``; or the
        window's group is a re-measure group: ``seq mod 16`` is 0 or 1, with
        ``seq`` the group sequence that the window carries (``job.seq``)
    * - held, any other
@@ -1634,20 +1710,38 @@ gives:
    * - not held
      - ``64 * Uy <= RATIO_CANCEL(x)^2 * Ux``
 
-Both sides are exact integers. ``(Uy - Ux)^2`` has 66 bits and the product
-on the right of the own-power limit 80 bits. A cancelled window of ``x``
-measures about ``a(x) (1 - |rho|^2)``, because ``C(y)`` holds ``rho* a(x)``
-and the subtraction takes that part of ``x`` as well, so
-``V(x) = |a(x)|^2 (1 - |rho|^2)^2`` and
-``(Uy - Ux)^2 / (V(x) Uy)`` is about the stations' own power ratio: the
-``(1 - |rho|^2)`` factors cancel. For an amplitude ratio ``Q`` of ``y`` to
-``x`` the own-power limit takes ``(Q^2 - 1)^2 / Q^2`` in place of ``Q^2``,
-within about ``1 +- 2 |rho| / Q``, because the power of ``y`` holds
-``rho a(x)``. A held relation without a cancelled power of ``x`` against
-``y`` in that parity is within the limit, because ``Ux`` holds ``rho a(y)``
-and says nothing about the stations' ratio. The window is then cancelled,
-its amplitude writes ``V_qx(x)``, and the own-power limit decides from then
-on. A cancelled power is used nowhere else.
+Both sides are exact integers. ``(Rp - Rs)^2`` has 66 bits and the product
+on the right of the own-power limit 80 bits. The record's two powers come
+from one event, so ``Rp - Rs = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)`` whatever
+the GRIs and codes (section "Order of a pair"). A cancelled window of ``x``
+measures ``a(x) (1 - |rho'|^2) + e``: ``C(y)`` holds ``rho'* a(x)``, so the
+subtraction takes that part of ``x`` as well, with ``rho'`` the correlation
+at the cancelled group's offset, and ``e`` is the residual that the
+subtraction leaves of ``y``'s pulse (section "Subtraction"), ``r Q |a(x)|``
+for a residual fraction ``r`` and an amplitude ratio ``Q`` of ``y`` to
+``x``. So ``V(x) = |a(x)|^2 |(1 - |rho'|^2) + r Q e^(i phi)|^2`` for some
+phase ``phi``, and, with ``rho' = rho``, as on one GRI, and ``e`` small,
+``(Rp - Rs)^2 / (V(x) Rp)`` is about the stations' own power ratio: the
+``(1 - |rho|^2)`` factors cancel, and the limit takes ``(Q^2 - 1)^2 / Q^2`` in
+place of ``Q^2``, within about ``1 +- 2 |rho| / Q`` because ``Rp`` holds
+``rho a(x)``. On different GRIs ``rho'`` is that of the cancelled group and
+``rho`` that of the record's event, and the estimate of ``Q^2`` is off by
+``((1 - |rho|^2) / (1 - |rho'|^2))^2``. The residual raises ``V(x)``, so a
+residual larger than the one ``RATIO_CANCEL`` is set for makes the source look
+weaker: with ``RATIO_CANCEL = 4 / r`` (below) and the residual fraction ``r``
+that it is set for, the limit passes only where ``r Q <= 1 - |rho|^2``, so
+the residual stays below the weak pulse, against half of it where ``e`` is
+small; a residual fraction that is twice ``r`` or more can pass at any ``Q``.
+Clamped amplitudes are refused above, because their residual has no bound.
+
+A held relation without a cancelled power of ``x`` against ``y`` in that
+parity is within the limit, because ``Ux`` holds ``rho a(y)`` and says
+nothing about the stations' ratio. The window is then cancelled, its
+amplitude writes ``V_qx(x)``, and the own-power limit decides from then on. A
+held relation with a cancelled power but without a record naming ``y`` (three
+stations in each other's windows, or no event of the two alone yet) is within
+the limit only in the re-measure groups. A cancelled power is used nowhere
+else.
 
 A blanked group sends no amplitude, so once the own-power limit refuses,
 ``V_qx(x)`` would keep the value that made it refuse. The re-measure groups
@@ -1661,9 +1755,10 @@ or a changing source has put below its station's true share therefore blanks
 re-measure groups take no part in a relation that is not held or one
 without the own-power limit.
 
-A window that is cancelled leaves ``U_qx(x)`` as it is, so while every group
-of ``x`` is cancelled, the interferer test and both limits use the power of
-the last group of ``x`` that was not cancelled. That power can be older than
+A window that is cancelled leaves ``U_qx(x)`` and the order as they are, so
+while every group of ``x`` is cancelled, the interferer test and both limits
+use the power, the order and the record of the last group of ``x`` that was
+not cancelled. That power can be older than
 the other station's tracking, and the relation is then not held.
 
 The cancel request is:
@@ -1699,11 +1794,25 @@ interval keeps this parity for the test above.
 The cancel amplitude is formed when an amplitude beat arrives, per component
 ``C = clamp(floor((a * CANCEL_GAIN + 2^10) / 2^11), -32767, 32767)`` with the
 beat's component ``a`` and the slot's ``CANCEL_GAIN`` at that time, and is
-kept as ``C_q`` of the beat's parity. Tracking reports a received pulse
+kept as ``C_q`` of the beat's parity. A beat is *clamped* when any of its
+components that the unit takes (loops 0 and 1, and the E channel where it is
+built) is -32767 or 32767, the bounds of tracking's ``sat16s``, or when the
+clamp of ``C`` above changes any component; ``Z_q`` is then 1, and ``K_q``
+is 1 when the beat also sets ``U_q``. Tracking reports a received pulse
 ``A h / 2^15`` as about ``A * E / 2^33``, where ``E`` is the sum of
 ``re^2 + im^2`` over the 64 taps of the slot's template, so software sets
-``CANCEL_GAIN = round(2^44 / E)`` and ``C`` is then close to ``A``. For
-example ``E = 2^34`` gives a gain of 1,024.
+``CANCEL_GAIN = round(2^44 / E)`` and ``C`` is then close to ``A`` for a
+beat that is not clamped. For example ``E = 2^34`` gives a gain of 1,024.
+
+The cancel therefore holds for a source whose amplitude beat stays inside
+the clamp: each part of ``A * E / 2^33`` (the received amplitude's real and
+imaginary parts on each loop and channel) below 32,767 in magnitude; the
+gain rule then keeps ``C`` near ``A``, inside its own clamp. With
+``E = 2^34`` that is a part below 16,383 sample LSBs; with the standard envelope sampled every
+4 us from the pulse start, 32,767 at its peak (``E`` = 22,314,402,477), it is
+a part below 12,614 LSBs, so a pulse of 12,614 LSBs on a loop reaches the
+clamp at a carrier phase of 0 and one of 17,838 LSBs at 45 degrees. A
+stronger source is blanked against, never cancelled.
 
 Subtraction
 ~~~~~~~~~~~
