@@ -1,12 +1,11 @@
 // Blanking and cancel decision for the job stream, in ten stages beside a payload FIFO. A window is
 // compared against the stored intervals of every slot at once, and an overlapping slot of another
-// station is an interferer when its measured power exceeds the window's own times the squared
-// ratio, the two taken from group parities in which the pulses stood in the same relation. The
-// ratio is capped at 1.0 only in a held relation, where each slot's held set names the other. A
-// single interferer is cancelled when the canceller may be used and the source is within the
-// cancel limit, which for a held relation weighs the cancelled power against the difference of the
-// measured ones and gives way in the re-measure groups. Any other outcome with interferers blanks
-// the window.
+// station is an interferer when the pair's order names it the louder, or, for a pair without an
+// order, when its power exceeds the window's own times the squared ratio in a relation that is not
+// held. A single interferer is cancelled when the canceller may be used, neither its amplitude nor
+// its power was clamped, and it is within the cancel limit, which for a held relation weighs the
+// pair record against the cancelled power and gives way in the re-measure groups. Any other
+// outcome with interferers blanks the window.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t        = bg_pkg::bg_job_t,
@@ -56,6 +55,15 @@ module bg_xrate_decide #(
     input logic [Slots-1:0][Parity-1:0] arrived_i,
     input logic [Slots-1:0] latest_i,
     input bg_pkg::bg_cplx16_t [Slots-1:0][Parity-1:0][Chans-1:0] cancel_amp_i,
+    input logic [Slots-1:0][Parity-1:0] measured_clamped_i,
+    input logic [Slots-1:0][Parity-1:0] cancel_clamped_i,
+    input logic [Slots-1:0][Slots-1:0] ordered_i,
+    input logic [Slots-1:0][Slots-1:0] louder_i,
+    input logic [Slots-1:0] record_valid_i,
+    input logic [Slots-1:0][SlotW-1:0] record_partner_i,
+    input logic [Slots-1:0][PowerW-1:0] record_own_i,
+    input logic [Slots-1:0][PowerW-1:0] record_other_i,
+    input logic [Slots-1:0] record_clamped_i,
     output logic token_o,
     output logic token_start_o,
     output logic [SlotW-1:0] token_slot_o,
@@ -64,7 +72,9 @@ module bg_xrate_decide #(
     output logic [Slots-1:0] seen_mask_o,
     output logic seen_parity_o,
     output logic seen_cancel_o,
-    output logic [SlotW-1:0] seen_source_o
+    output logic [SlotW-1:0] seen_source_o,
+    output logic [IdxW-1:0] seen_lo_o,
+    output logic [IdxW-1:0] seen_hi_o
 );
 
   import bg_pkg::*;
@@ -76,7 +86,7 @@ module bg_xrate_decide #(
   // RATIO^2 and RATIO_CANCEL^2 times a power are each made of two partial products
   localparam int unsigned RatioHalfW = RatioSquareW / 2;
   localparam int unsigned LimitHalfW = LimitSquareW / 2;
-  // The own-power limit: (Uy - Ux)^2 and RATIO_CANCEL^2 V Uy, each from four byte products
+  // The own-power limit: (Rp - Rs)^2 and RATIO_CANCEL^2 V Rp, each from four byte products
   localparam int unsigned Bytes = 4;
   localparam int unsigned ByteW = 8;
   localparam int unsigned TopByteW = PowerW - (Bytes - 1) * ByteW;
@@ -93,8 +103,6 @@ module bg_xrate_decide #(
   // Entries further back than this from a window start are dropped, so that an interval that
   // has not been refreshed for 2^31 samples can never appear to overlap after the index wraps
   localparam int unsigned ExpireBits = 24;
-  // RATIO of 1.0 in 2^-4, the highest ratio used against a held station, squared
-  localparam int unsigned RatioOneSquare = 256;
   localparam int unsigned PowerScale = 8;
   // Stages that carry a start token ahead of a reading stage
   localparam int unsigned Stages = 10;
@@ -284,8 +292,7 @@ module bg_xrate_decide #(
   logic [StationW-1:0] s2_station_q;
   logic s2_allow_q;
   logic s2_limit_on_q;
-  logic s2_capped_q;
-  logic [Parity-1:0][PowerW-1:0] s2_measured_q;
+  logic [Parity-1:0] s2_own_powered_q;
   logic [Parity-1:0] s2_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s2_source_q;
   logic [Parity-1:0][Slots-1:0] s2_held_q;
@@ -316,10 +323,9 @@ module bg_xrate_decide #(
       s2_station_q   <= station_i[s1_slot_q];
       s2_allow_q     <= allow_i[s1_slot_q];
       s2_limit_on_q  <= (s1_limit_square != '0);
-      s2_capped_q    <= (s1_ratio_square >= RatioSquareW'(RatioOneSquare));
       // Own tables cleared by a start token ahead are zeroed here, off the table read
       for (int q = 0; q < Parity; q++) begin
-        s2_measured_q[q]      <= s1_cleared_q ? '0 : s1_measured[q];
+        s2_own_powered_q[q]   <= !s1_cleared_q && (s1_measured[q] != '0);
         s2_has_cancelled_q[q] <= !s1_cleared_q && (s1_cancelled[q] != '0);
       end
       s2_source_q               <= s1_cleared_q ? '0 : s1_source;
@@ -374,8 +380,9 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s3_m0_q;
   logic s3_allow_q;
   logic s3_limit_on_q;
-  logic s3_capped_q;
-  logic [Parity-1:0][PowerW-1:0] s3_measured_q;
+  logic [IdxW-1:0] s3_lo_q;
+  logic [IdxW-1:0] s3_hi_q;
+  logic [Parity-1:0] s3_own_powered_q;
   logic [Parity-1:0] s3_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s3_source_q;
   logic [Parity-1:0][Slots-1:0] s3_held_q;
@@ -406,8 +413,9 @@ module bg_xrate_decide #(
       s3_m0_q              <= s2_m0_q;
       s3_allow_q           <= s2_allow_q;
       s3_limit_on_q        <= s2_limit_on_q;
-      s3_capped_q          <= s2_capped_q;
-      s3_measured_q        <= s2_measured_q;
+      s3_lo_q              <= s2_lo_q;
+      s3_hi_q              <= s2_hi_q;
+      s3_own_powered_q     <= s2_own_powered_q;
       s3_has_cancelled_q   <= s2_has_cancelled_q;
       s3_source_q          <= s2_source_q;
       s3_held_q            <= s2_held_q;
@@ -420,11 +428,12 @@ module bg_xrate_decide #(
     end
   end
 
-  // Stage 3: power compares of every parity pair, and the parity of the latest overlapping pulse
+  // Stage 3: power compares of every parity pair, the parity of the latest overlapping pulse, the
+  // window slot's orders and pair record
   logic [Slots-1:0] s3_cleared;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder;
-  logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder_capped;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_held_pair;
+  logic [Slots-1:0][Parity-1:0] s3_power_clamped;
   logic [Slots-1:0][Parity-1:0] s3_powered;
   logic [Slots-1:0][Parity-1:0][PowerW-1:0] s3_other;
   logic [Slots-1:0] s3_pulse_parity;
@@ -446,13 +455,9 @@ module bg_xrate_decide #(
         holds_own = !s3_cleared[s] && held_i[s][qy][s3_slot_q];
         s3_other[s][qy] = other;
         s3_powered[s][qy] = (other != '0);
+        s3_power_clamped[s][qy] = !s3_cleared[s] && measured_clamped_i[s][qy];
         for (int qx = 0; qx < Parity; qx++) begin
-          logic [ThrW-1:0] threshold;
-          // Both compares are kept, and stage 4 picks the capped one for a held pair, so that the
-          // read of y's held set stays off the compare path.
-          threshold = s3_capped_q ? ThrW'({s3_measured_q[qx], PowerScale'(0)}) : s3_threshold_q[qx];
           s3_louder[s][qx][qy] = ThrW'({other, PowerScale'(0)}) > s3_threshold_q[qx];
-          s3_louder_capped[s][qx][qy] = ThrW'({other, PowerScale'(0)}) > threshold;
           s3_held_pair[s][qx][qy] = s3_held_q[qx][s] && holds_own;
         end
       end
@@ -467,6 +472,26 @@ module bg_xrate_decide #(
     end
   end
 
+  // The order and the record are facts about a pair, so a start token ahead of either slot masks
+  // them
+  logic s3_own_cleared;
+  logic [Slots-1:0] s3_ordered;
+  logic [Slots-1:0] s3_order_louder;
+  logic s3_record_valid;
+  logic [SlotW-1:0] s3_record_partner;
+
+  assign s3_own_cleared = s3_cleared[s3_slot_q];
+  assign s3_record_partner = record_partner_i[s3_slot_q];
+  assign s3_record_valid = record_valid_i[s3_slot_q] && !s3_own_cleared
+                           && !s3_cleared[s3_record_partner];
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      s3_ordered[s] = ordered_i[s3_slot_q][s] && !s3_cleared[s] && !s3_own_cleared;
+      s3_order_louder[s] = louder_i[s3_slot_q][s];
+    end
+  end
+
   logic s4_valid_q;
   logic s4_remeasure_q;
   logic s4_start_q;
@@ -478,7 +503,9 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s4_m0_q;
   logic s4_allow_q;
   logic s4_limit_on_q;
-  logic [Parity-1:0][PowerW-1:0] s4_measured_q;
+  logic [IdxW-1:0] s4_lo_q;
+  logic [IdxW-1:0] s4_hi_q;
+  logic [Parity-1:0] s4_own_powered_q;
   logic [Parity-1:0] s4_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s4_source_q;
   logic [Parity-1:0][Slots-1:0] s4_held_q;
@@ -486,12 +513,19 @@ module bg_xrate_decide #(
   logic [Parity-1:0][LimitThrW-1:0] s4_limit_cancelled_q;
   logic [Slots-1:0][KEEP-1:0] s4_overlap_q;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder_q;
-  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder_capped_q;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_held_pair_q;
   logic [Slots-1:0][Parity-1:0] s4_powered_q;
+  logic [Slots-1:0][Parity-1:0] s4_power_clamped_q;
   logic [Slots-1:0][Parity-1:0][PowerW-1:0] s4_other_q;
   logic [Slots-1:0] s4_pulse_parity_q;
   logic [Slots-1:0] s4_near_q;
+  logic [Slots-1:0] s4_ordered_q;
+  logic [Slots-1:0] s4_order_louder_q;
+  logic s4_record_valid_q;
+  logic [SlotW-1:0] s4_record_partner_q;
+  logic [PowerW-1:0] s4_record_own_q;
+  logic [PowerW-1:0] s4_record_other_q;
+  logic s4_record_clamped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,7 +547,9 @@ module bg_xrate_decide #(
       s4_m0_q              <= s3_m0_q;
       s4_allow_q           <= s3_allow_q;
       s4_limit_on_q        <= s3_limit_on_q;
-      s4_measured_q        <= s3_measured_q;
+      s4_lo_q              <= s3_lo_q;
+      s4_hi_q              <= s3_hi_q;
+      s4_own_powered_q     <= s3_own_powered_q;
       s4_has_cancelled_q   <= s3_has_cancelled_q;
       s4_source_q          <= s3_source_q;
       s4_held_q            <= s3_held_q;
@@ -521,41 +557,36 @@ module bg_xrate_decide #(
       s4_limit_cancelled_q <= s3_limit_cancelled_q;
       s4_overlap_q         <= s3_overlap_q;
       s4_louder_q          <= s3_louder;
-      s4_louder_capped_q   <= s3_louder_capped;
       s4_held_pair_q       <= s3_held_pair;
       s4_powered_q         <= s3_powered;
+      s4_power_clamped_q   <= s3_power_clamped;
       s4_other_q           <= s3_other;
       s4_pulse_parity_q    <= s3_pulse_parity;
       s4_near_q            <= s3_near;
+      s4_ordered_q         <= s3_ordered;
+      s4_order_louder_q    <= s3_order_louder;
+      s4_record_valid_q    <= s3_record_valid;
+      s4_record_partner_q  <= s3_record_partner;
+      s4_record_own_q      <= record_own_i[s3_slot_q];
+      s4_record_other_q    <= record_other_i[s3_slot_q];
+      s4_record_clamped_q  <= record_clamped_i[s3_slot_q];
     end
   end
 
-  // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3. The
-  // interferer's relation is the first held one that holds, else the first that holds.
-  logic [Slots-1:0][Parity-1:0][Parity-1:0] s4_louder;
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      for (int qx = 0; qx < Parity; qx++) begin
-        for (int qy = 0; qy < Parity; qy++) begin
-          s4_louder[s][qx][qy] = s4_held_pair_q[s][qx][qy] ? s4_louder_capped_q[s][qx][qy]
-                                                           : s4_louder_q[s][qx][qy];
-        end
-      end
-    end
-  end
-
-  logic [Parity-1:0] s4_own_powered;
+  // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3. A held
+  // relation never holds, and the pair's order, where there is one, decides alone. The
+  // interferer's relation is the first complete held one, else the first that holds, else the
+  // first complete one.
   logic s4_unmeasured;
   logic [Entries-1:0] s4_interferer;
   logic [Slots-1:0] s4_own_parity;
   logic [Slots-1:0] s4_other_parity;
   logic [Slots-1:0] s4_relation_held;
+  logic [Slots-1:0] s4_relation_clamped;
   logic [Slots-1:0][PowerW-1:0] s4_relation_other;
 
   always_comb begin
-    for (int q = 0; q < Parity; q++) s4_own_powered[q] = (s4_measured_q[q] != '0);
-    s4_unmeasured = !(|s4_own_powered);
+    s4_unmeasured = !(|s4_own_powered_q);
     for (int s = 0; s < Slots; s++) begin
       logic p;
       logic py;
@@ -563,38 +594,45 @@ module bg_xrate_decide #(
       logic qb;
       logic complete1;
       logic complete2;
-      logic holds1;
-      logic holds2;
-      logic holds3;
+      logic complete3;
       logic held1;
       logic held2;
       logic held3;
+      logic holds1;
+      logic holds2;
+      logic holds3;
+      logic first;
+      logic louder;
       p = s4_parity_q;
       py = s4_pulse_parity_q[s];
-      qa = !s4_own_powered[0];
+      qa = !s4_own_powered_q[0];
       qb = !s4_powered_q[s][0];
-      complete1 = s4_own_powered[p] && s4_powered_q[s][py];
-      complete2 = s4_own_powered[!p] && s4_powered_q[s][!py];
-      holds1 = complete1 && s4_louder[s][p][py];
-      holds2 = complete2 && s4_louder[s][!p][!py];
-      holds3 = !complete1 && !complete2 && (|s4_powered_q[s]) && s4_louder[s][qa][qb];
-      held1 = holds1 && s4_held_pair_q[s][p][py];
-      held2 = holds2 && s4_held_pair_q[s][!p][!py];
-      held3 = holds3 && s4_held_pair_q[s][qa][qb];
-      if (held1 || (holds1 && !held2)) begin
-        s4_own_parity[s]   = p;
-        s4_other_parity[s] = py;
-      end else if (holds2) begin
-        s4_own_parity[s]   = !p;
-        s4_other_parity[s] = !py;
-      end else begin
+      complete1 = s4_own_powered_q[p] && s4_powered_q[s][py];
+      complete2 = s4_own_powered_q[!p] && s4_powered_q[s][!py];
+      complete3 = !complete1 && !complete2 && s4_own_powered_q[qa] && s4_powered_q[s][qb];
+      held1 = complete1 && s4_held_pair_q[s][p][py];
+      held2 = complete2 && s4_held_pair_q[s][!p][!py];
+      held3 = complete3 && s4_held_pair_q[s][qa][qb];
+      holds1 = complete1 && !s4_held_pair_q[s][p][py] && s4_louder_q[s][p][py];
+      holds2 = complete2 && !s4_held_pair_q[s][!p][!py] && s4_louder_q[s][!p][!py];
+      holds3 = complete3 && !s4_held_pair_q[s][qa][qb] && s4_louder_q[s][qa][qb];
+      first = complete1 && (held1 || (!held2 && (holds1 || !holds2)));
+      if (!complete1 && !complete2) begin
         s4_own_parity[s]   = qa;
         s4_other_parity[s] = qb;
+      end else if (first) begin
+        s4_own_parity[s]   = p;
+        s4_other_parity[s] = py;
+      end else begin
+        s4_own_parity[s]   = !p;
+        s4_other_parity[s] = !py;
       end
-      s4_relation_held[s]  = held1 || held2 || held3;
+      s4_relation_held[s] = held1 || held2 || held3;
       s4_relation_other[s] = s4_other_q[s][s4_other_parity[s]];
+      s4_relation_clamped[s] = s4_power_clamped_q[s][s4_other_parity[s]];
+      louder = s4_ordered_q[s] ? s4_order_louder_q[s] : (holds1 || holds2 || holds3);
       for (int e = 0; e < KEEP; e++) begin
-        s4_interferer[KEEP*s+e] = s4_window_q && s4_overlap_q[s][e] && (holds1 || holds2 || holds3);
+        s4_interferer[KEEP*s+e] = s4_window_q && s4_overlap_q[s][e] && louder;
       end
     end
   end
@@ -610,7 +648,8 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s5_m0_q;
   logic s5_allow_q;
   logic s5_limit_on_q;
-  logic [Parity-1:0][PowerW-1:0] s5_measured_q;
+  logic [IdxW-1:0] s5_lo_q;
+  logic [IdxW-1:0] s5_hi_q;
   logic [Parity-1:0] s5_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s5_source_q;
   logic [Parity-1:0][LimitThrW-1:0] s5_limit_measured_q;
@@ -620,7 +659,13 @@ module bg_xrate_decide #(
   logic [Slots-1:0] s5_relation_held_q;
   logic [Slots-1:0] s5_pulse_parity_q;
   logic [Slots-1:0] s5_near_q;
+  logic [Slots-1:0] s5_relation_clamped_q;
   logic [Slots-1:0][PowerW-1:0] s5_relation_other_q;
+  logic s5_record_valid_q;
+  logic [SlotW-1:0] s5_record_partner_q;
+  logic [PowerW-1:0] s5_record_own_q;
+  logic [PowerW-1:0] s5_record_other_q;
+  logic s5_record_clamped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -632,27 +677,34 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
-      s5_remeasure_q       <= s4_remeasure_q;
-      s5_start_q           <= s4_start_q;
-      s5_token_q           <= s4_token_q;
-      s5_measure_q         <= s4_measure_q;
-      s5_unmeasured_q      <= s4_unmeasured;
-      s5_parity_q          <= s4_parity_q;
-      s5_slot_q            <= s4_slot_q;
-      s5_m0_q              <= s4_m0_q;
-      s5_allow_q           <= s4_allow_q;
-      s5_limit_on_q        <= s4_limit_on_q;
-      s5_measured_q        <= s4_measured_q;
-      s5_has_cancelled_q   <= s4_has_cancelled_q;
-      s5_source_q          <= s4_source_q;
-      s5_limit_measured_q  <= s4_limit_measured_q;
-      s5_limit_cancelled_q <= s4_limit_cancelled_q;
-      s5_interferer_q      <= s4_interferer;
-      s5_own_parity_q      <= s4_own_parity;
-      s5_relation_held_q   <= s4_relation_held;
-      s5_pulse_parity_q    <= s4_pulse_parity_q;
-      s5_near_q            <= s4_near_q;
-      s5_relation_other_q  <= s4_relation_other;
+      s5_remeasure_q        <= s4_remeasure_q;
+      s5_start_q            <= s4_start_q;
+      s5_token_q            <= s4_token_q;
+      s5_measure_q          <= s4_measure_q;
+      s5_unmeasured_q       <= s4_unmeasured;
+      s5_parity_q           <= s4_parity_q;
+      s5_slot_q             <= s4_slot_q;
+      s5_m0_q               <= s4_m0_q;
+      s5_allow_q            <= s4_allow_q;
+      s5_limit_on_q         <= s4_limit_on_q;
+      s5_lo_q               <= s4_lo_q;
+      s5_hi_q               <= s4_hi_q;
+      s5_has_cancelled_q    <= s4_has_cancelled_q;
+      s5_source_q           <= s4_source_q;
+      s5_limit_measured_q   <= s4_limit_measured_q;
+      s5_limit_cancelled_q  <= s4_limit_cancelled_q;
+      s5_interferer_q       <= s4_interferer;
+      s5_own_parity_q       <= s4_own_parity;
+      s5_relation_held_q    <= s4_relation_held;
+      s5_pulse_parity_q     <= s4_pulse_parity_q;
+      s5_near_q             <= s4_near_q;
+      s5_relation_clamped_q <= s4_relation_clamped;
+      s5_relation_other_q   <= s4_relation_other;
+      s5_record_valid_q     <= s4_record_valid_q;
+      s5_record_partner_q   <= s4_record_partner_q;
+      s5_record_own_q       <= s4_record_own_q;
+      s5_record_other_q     <= s4_record_other_q;
+      s5_record_clamped_q   <= s4_record_clamped_q;
     end
   end
 
@@ -666,6 +718,8 @@ module bg_xrate_decide #(
   logic s5_py;
   logic s5_held;
   logic s5_own_limit;
+  logic s5_record_fits;
+  logic s5_clamped;
   logic [PowerW-1:0] s5_other;
 
   assign s5_any   = |s5_interferer_q;
@@ -687,6 +741,8 @@ module bg_xrate_decide #(
   assign s5_py = |(s5_mask & s5_pulse_parity_q);
   assign s5_held = |(s5_mask & s5_relation_held_q);
   assign s5_own_limit = s5_has_cancelled_q[s5_qx] && s5_mask[s5_source_q[s5_qx]] && s5_held;
+  assign s5_record_fits = s5_record_valid_q && s5_mask[s5_record_partner_q] && !s5_record_clamped_q;
+  assign s5_clamped = |(s5_mask & s5_relation_clamped_q);
 
   logic s6_valid_q;
   logic s6_remeasure_q;
@@ -705,8 +761,13 @@ module bg_xrate_decide #(
   logic s6_py_q;
   logic s6_held_q;
   logic s6_own_limit_q;
-  logic [PowerW-1:0] s6_own_q;
+  logic s6_record_fits_q;
+  logic s6_clamped_q;
   logic [PowerW-1:0] s6_other_q;
+  logic [PowerW-1:0] s6_record_own_q;
+  logic [PowerW-1:0] s6_record_other_q;
+  logic [IdxW-1:0] s6_lo_q;
+  logic [IdxW-1:0] s6_hi_q;
   logic [LimitThrW-1:0] s6_limit_measured_q;
   logic [LimitThrW-1:0] s6_limit_cancelled_q;
   logic [Slots-1:0] s6_near_q;
@@ -737,8 +798,13 @@ module bg_xrate_decide #(
       s6_py_q              <= s5_py;
       s6_held_q            <= s5_held;
       s6_own_limit_q       <= s5_own_limit;
-      s6_own_q             <= s5_measured_q[s5_qx];
+      s6_record_fits_q     <= s5_record_fits;
+      s6_clamped_q         <= s5_clamped;
       s6_other_q           <= s5_other;
+      s6_record_own_q      <= s5_record_own_q;
+      s6_record_other_q    <= s5_record_other_q;
+      s6_lo_q              <= s5_lo_q;
+      s6_hi_q              <= s5_hi_q;
       s6_limit_measured_q  <= s5_limit_measured_q[s5_qx];
       s6_limit_cancelled_q <= s5_limit_cancelled_q[s5_qx];
       s6_near_q            <= s5_near_q;
@@ -749,6 +815,7 @@ module bg_xrate_decide #(
   logic [SlotW-1:0] s6_source;
   logic [PtrW-1:0] s6_entry;
   logic s6_amp_parity;
+  logic s6_amp_clamped;
   logic [OffsetW-1:0] s6_sample;
   logic [PowerW:0] s6_difference;
   logic s6_not_above;
@@ -766,12 +833,15 @@ module bg_xrate_decide #(
   // Tap 0 of the source pulse on the 250 kHz grid, floor((16 first + FE_DELAY_Q4) / 64)
   assign s6_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s6_source][s6_entry][OffsetW+1:0], 4'd0})
                                + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
-  assign s6_difference = {1'b0, s6_other_q} - {1'b0, s6_own_q};
+  assign s6_amp_clamped = cancel_clamped_i[s6_source][s6_amp_parity];
+  assign s6_difference = {1'b0, s6_record_other_q} - {1'b0, s6_record_own_q};
   assign s6_not_above = s6_difference[PowerW] || (s6_difference == '0);
   assign s6_plain_within = LimitThrW'({s6_other_q, LimitScale'(0)}) <= s6_limit_measured_q;
+  // A clamped source is refused here, ahead of the limit, so that the re-measure groups blank it
+  // as well
   assign s6_cancellable = CFG.cancel_en && cancel_en_i && s6_allow_q && s6_any_q && !s6_multi_q
                           && !int_gone_i[s6_source][s6_entry] && en_i[s6_source]
-                          && !s6_unmeasured_q;
+                          && !s6_unmeasured_q && !s6_clamped_q && !s6_amp_clamped;
 
   logic s7_valid_q;
   logic s7_remeasure_q;
@@ -787,10 +857,13 @@ module bg_xrate_decide #(
   logic s7_limit_on_q;
   logic s7_held_q;
   logic s7_own_limit_q;
+  logic s7_record_fits_q;
   logic s7_not_above_q;
   logic s7_plain_within_q;
   logic [PowerW-1:0] s7_difference_q;
-  logic [PowerW-1:0] s7_other_q;
+  logic [PowerW-1:0] s7_record_other_q;
+  logic [IdxW-1:0] s7_lo_q;
+  logic [IdxW-1:0] s7_hi_q;
   logic [LimitThrW-1:0] s7_limit_cancelled_q;
   logic [SlotW-1:0] s7_source_q;
   logic s7_code_neg_q;
@@ -821,10 +894,13 @@ module bg_xrate_decide #(
       s7_limit_on_q        <= s6_limit_on_q;
       s7_held_q            <= s6_held_q;
       s7_own_limit_q       <= s6_own_limit_q;
+      s7_record_fits_q     <= s6_record_fits_q;
       s7_not_above_q       <= s6_not_above;
       s7_plain_within_q    <= s6_plain_within;
       s7_difference_q      <= s6_difference[PowerW-1:0];
-      s7_other_q           <= s6_other_q;
+      s7_record_other_q    <= s6_record_other_q;
+      s7_lo_q              <= s6_lo_q;
+      s7_hi_q              <= s6_hi_q;
       s7_limit_cancelled_q <= s6_limit_cancelled_q;
       s7_source_q          <= s6_source;
       s7_code_neg_q        <= int_code_neg_i[s6_source][s6_entry];
@@ -843,7 +919,7 @@ module bg_xrate_decide #(
     for (int i = 0; i < Bytes; i++) begin
       s7_square_part[i] = SquarePartW'(s7_difference_q) * SquarePartW'(byte_of(s7_difference_q, i));
       s7_product_part[i] = ProductPartW'(s7_limit_cancelled_q) *
-          ProductPartW'(byte_of(s7_other_q, i));
+          ProductPartW'(byte_of(s7_record_other_q, i));
     end
   end
 
@@ -862,6 +938,7 @@ module bg_xrate_decide #(
   logic s8_limit_on_q;
   logic s8_held_q;
   logic s8_own_limit_q;
+  logic s8_record_fits_q;
   logic s8_not_above_q;
   logic s8_plain_within_q;
   logic [Bytes-1:0][SquarePartW-1:0] s8_square_part_q;
@@ -871,6 +948,8 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s8_offset_q;
   bg_cplx16_t [Chans-1:0] s8_amp_q;
   logic [Slots-1:0] s8_near_q;
+  logic [IdxW-1:0] s8_lo_q;
+  logic [IdxW-1:0] s8_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -894,6 +973,7 @@ module bg_xrate_decide #(
       s8_limit_on_q     <= s7_limit_on_q;
       s8_held_q         <= s7_held_q;
       s8_own_limit_q    <= s7_own_limit_q;
+      s8_record_fits_q  <= s7_record_fits_q;
       s8_not_above_q    <= s7_not_above_q;
       s8_plain_within_q <= s7_plain_within_q;
       s8_square_part_q  <= s7_square_part;
@@ -903,6 +983,8 @@ module bg_xrate_decide #(
       s8_offset_q       <= s7_offset;
       s8_amp_q          <= s7_amp_q;
       s8_near_q         <= s7_near_q;
+      s8_lo_q           <= s7_lo_q;
+      s8_hi_q           <= s7_hi_q;
     end
   end
 
@@ -932,6 +1014,7 @@ module bg_xrate_decide #(
   logic s9_limit_on_q;
   logic s9_held_q;
   logic s9_own_limit_q;
+  logic s9_record_fits_q;
   logic s9_not_above_q;
   logic s9_plain_within_q;
   logic [SquareW-1:0] s9_square_q;
@@ -941,6 +1024,8 @@ module bg_xrate_decide #(
   logic [OffsetW-1:0] s9_offset_q;
   bg_cplx16_t [Chans-1:0] s9_amp_q;
   logic [Slots-1:0] s9_near_q;
+  logic [IdxW-1:0] s9_lo_q;
+  logic [IdxW-1:0] s9_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -964,6 +1049,7 @@ module bg_xrate_decide #(
       s9_limit_on_q     <= s8_limit_on_q;
       s9_held_q         <= s8_held_q;
       s9_own_limit_q    <= s8_own_limit_q;
+      s9_record_fits_q  <= s8_record_fits_q;
       s9_not_above_q    <= s8_not_above_q;
       s9_plain_within_q <= s8_plain_within_q;
       s9_square_q       <= s8_square;
@@ -973,6 +1059,8 @@ module bg_xrate_decide #(
       s9_offset_q       <= s8_offset_q;
       s9_amp_q          <= s8_amp_q;
       s9_near_q         <= s8_near_q;
+      s9_lo_q           <= s8_lo_q;
+      s9_hi_q           <= s8_hi_q;
     end
   end
 
@@ -986,11 +1074,13 @@ module bg_xrate_decide #(
                          || (ProductW'({s9_square_q, LimitScale'(0)}) <= s9_product_q);
   // Above the cancel limit the canceller's residual would exceed the window's own pulse. A held
   // relation is within it until a cancelled power against the source exists, because its
-  // measured power holds the source's pulse and says nothing about the ratio. A refusal of the
+  // measured power holds the source's pulse and says nothing about the ratio. From then on only
+  // a pair record of the two alone can pass it outside the re-measure groups. A refusal of the
   // own-power limit is never final, because the re-measure groups are cancelled anyway and refresh
   // the cancelled power that a blanked group would leave as it is.
   assign s9_within = !s9_limit_on_q
-                     || (s9_held_q ? (!s9_own_limit_q || s9_own_within || s9_remeasure_q)
+                     || (s9_held_q ? (!s9_own_limit_q || (s9_record_fits_q && s9_own_within)
+                                      || s9_remeasure_q)
                                    : s9_plain_within_q);
   assign s9_cancel = s9_cancellable_q && s9_within;
   // A slot without a measured power passes whatever overlaps it, since we can't yet tell which
@@ -1008,6 +1098,8 @@ module bg_xrate_decide #(
   logic s10_code_neg_q;
   logic [OffsetW-1:0] s10_offset_q;
   bg_cplx16_t [Chans-1:0] s10_amp_q;
+  logic [IdxW-1:0] s10_lo_q;
+  logic [IdxW-1:0] s10_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1029,6 +1121,8 @@ module bg_xrate_decide #(
       s10_code_neg_q <= s9_code_neg_q;
       s10_offset_q   <= s9_offset_q;
       s10_amp_q      <= s9_amp_q;
+      s10_lo_q       <= s9_lo_q;
+      s10_hi_q       <= s9_hi_q;
     end
   end
 
@@ -1103,6 +1197,8 @@ module bg_xrate_decide #(
   assign seen_parity_o = s10_parity_q;
   assign seen_cancel_o = s10_cancel_q;
   assign seen_source_o = s10_source_q;
+  assign seen_lo_o = s10_lo_q;
+  assign seen_hi_o = s10_hi_q;
 
   // Decisions line up with the payload FIFO, which holds every job still in the stages
   logic dec_ready;
@@ -1206,6 +1302,41 @@ module bg_xrate_decide #(
       end
     end
   end
+
+  // The amplitude unit's orders are one fact per pair, and a pair record goes with an order
+  for (genvar s = 0; s < Slots; s++) begin : g_order
+    a_order_one_fact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q
+                     |-> (ordered_i[s3_slot_q][s] == ordered_i[s][s3_slot_q])
+                         && !(louder_i[s3_slot_q][s] && louder_i[s][s3_slot_q])
+                         && (!louder_i[s3_slot_q][s] || ordered_i[s3_slot_q][s]))
+    else $error("order of a pair read differently from its two slots");
+  end
+
+  a_order_not_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_valid_q |-> !ordered_i[s3_slot_q][s3_slot_q])
+  else $error("a slot ordered against itself");
+
+  a_record_has_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_record_valid
+                   |-> (s3_record_partner != s3_slot_q) && s3_ordered[s3_record_partner])
+  else $error("pair record without an order of its pair");
+
+  // The clamp marks read with the source's power and amplitude, carried beside the decision
+  logic [Stages:7] clamped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s6_valid_q) clamped_q[7] <= s6_clamped_q || s6_amp_clamped;
+    if (s7_valid_q) clamped_q[8] <= clamped_q[7];
+    if (s8_valid_q) clamped_q[9] <= clamped_q[8];
+    if (s9_valid_q) clamped_q[10] <= clamped_q[9];
+  end
+
+  a_no_cancel_clamped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s10_valid_q && s10_cancel_q
+                   |-> !clamped_q[10])
+  else $error("cancel request from a clamped amplitude or power");
 
   a_interferer_not_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && s6_any_q && !s6_multi_q
