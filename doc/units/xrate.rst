@@ -181,60 +181,68 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        entry's parity and every slot's ring position; station ids;
        thresholds ``RATIO^2 * U_q(x)`` and the products
        ``RATIO_CANCEL^2 * U_q(x)`` and ``RATIO_CANCEL^2 * V_q(x)`` as sums
-       of their two partial products; expiry of far-past entries
+       of their two partial products; which own ``U_q`` are above 0;
+       expiry of far-past entries
    * - 3
      - ``c + 3``
      - for the 32 slots and the four parity pairs ``(qx, qy)``,
-       ``256 * U_qy(y) > RATIO^2 * U_qx(x)``, and where ``RATIO`` is 16 or
-       more also ``U_qy(y) > U_qx(x)``; bit ``x`` of every slot's ``H_0``
-       and ``H_1``, and for each pair whether it is held (``y`` in
-       ``H_qx(x)`` and ``x`` in ``H_qy(y)``), which picks the capped compare;
-       which ``U_q(y)`` are above 0; ``py`` from the most recent overlapping
-       entry of every slot; the slots that overlap; both ``U_q(y)`` of every
-       slot are kept for the cancel limit
+       ``256 * U_qy(y) > RATIO^2 * U_qx(x)``; bit ``x`` of every slot's
+       ``H_0`` and ``H_1``, and for each pair whether it is held (``y`` in
+       ``H_qx(x)`` and ``x`` in ``H_qy(y)``); which ``U_q(y)`` are above 0,
+       and ``K_0(y)`` and ``K_1(y)``; ``py`` from the most recent
+       overlapping entry of every slot; the slots that overlap; row ``x`` of
+       the orders (whether the pair has one and whether it names ``y`` the
+       louder) and the pair record of ``x``; both ``U_q(y)`` of every slot
+       are kept for the cancel limit
    * - 4
      - ``c + 4``
-     - relations r1, r2 and r3 of every slot, held or not, the interferer's
-       relation (the first held one that holds, else the first that holds)
-       and whether it is held, and the interferer bit of every entry
+     - relations r1, r2 and r3 of every slot, complete, held, and holding
+       at ``RATIO`` when not held; the interferer test of every slot (the
+       order where the pair has one, else a relation that holds); the
+       interferer's relation (the first complete held one, else the first
+       that holds, else the first complete one), whether it is held, and its
+       ``U_qy(y)`` and ``K_qy(y)``; the interferer bit of every entry
    * - 5
      - ``c + 5``
      - interferer count (none, one, more) and the one-hot select; the
        interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
-       ``U_qx``, ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
-       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, and whether
-       the own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``);
-       the interferer's ``U_qy(y)`` from the stage-3 read
+       ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
+       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, whether the
+       own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``), and
+       whether the pair record of ``x`` names ``y`` and is free of clamps;
+       the interferer's ``U_qy(y)`` and ``K_qy(y)`` from the stage-3 read
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
-       ``EN``, and the cancel amplitude, of the parity that
+       ``EN``, and the cancel amplitude with its ``Z``, of the parity that
        ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
-       not held;
-       ``CANCEL_EN``; ``d = Uy - Ux``; the limit
+       not held; ``CANCEL_EN``; the cancel conditions other than the limit;
+       ``d = Rp - Rs`` from the record; the limit
        ``64 * Uy <= RATIO_CANCEL^2 * Ux``; tap-0 sample of the source
    * - 7
      - ``c + 7``
      - partial products of ``d^2``, ``d`` times each of its bytes (bits 7:0,
-       15:8, 23:16 and 32:24), and of ``RATIO_CANCEL^2 * V_qx(x) * Uy``, the
-       47-bit product times each byte of ``Uy``; offset
+       15:8, 23:16 and 32:24), and of ``RATIO_CANCEL^2 * V_qx(x) * Rp``, the
+       47-bit product times each byte of ``Rp``; offset
    * - 8
      - ``c + 8``
      - the 66-bit square and the 80-bit product as sums of their partial
        products
    * - 9
      - ``c + 9``
-     - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Uy``;
-       the cancel limit by the interferer's relation (own-power limit or a
-       re-measure group, always within for a held relation without it,
-       plain limit for one that is not held); cancel conditions; no blank or cancel without a
-       measured power; a token empties its slot's ``W`` and ``Wk``, and a start token clears
+     - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Rp``;
+       the cancel limit by the interferer's relation (the own-power limit
+       with a record that names ``y``, or a re-measure group; always within
+       for a held relation without the own-power limit; the plain limit for
+       one that is not held); no blank or cancel without a measured power; a
+       token empties its slot's pending state, and a start token clears
        every table of its slot
    * - 10
      - ``c + 10``
      - the decision is written into the decision FIFO; an unblanked window
-       adds its overlapping slots to ``W``, sets ``Wq`` to ``p``, and with a
-       cancel request sets ``Wk`` and ``Ws``
+       is reported to the pending state with its overlapping slots, its
+       parity, its span (``lo`` and ``hi`` of the overlap test) and its
+       cancel request
 
 The job is valid on ``job_o`` in cycle ``c + 11`` when the FIFOs are empty,
 and a stream of jobs passes at one per cycle. A start token clears its
@@ -242,9 +250,10 @@ slot's tables when it leaves stage 9. Windows behind it that read the tables
 earlier see the clear through a compare with the tokens in the stages ahead
 (stages 1 to 8 in the handshake cycle for the reads of stage 1, whose results
 stage 2 zeroes, and 4 to 9 for stage 3), so the clear is exact in job order.
-Stage 6 needs no compare, because a single interferer's start token ahead of
-the window would have been in stages 4 to 6 at stage 3 and cleared its
-power there. Every token empties its slot's
+Stage 3 masks an order and the pair record where a start token of either of
+their two slots is ahead. Stage 6 needs no compare, because a single
+interferer's start token ahead of the window would have been in stages 4 to
+6 at stage 3 and cleared its power and its orders there. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
 stage ahead of it, which updates the pending state in the same cycle, so
 that window's slots and cancel flag are dropped while ``Wq`` takes its
@@ -285,10 +294,11 @@ registered, and stage 2 zeroes the products it flags, so the compare stays
 off that path. Stage 3 reads the powers of every slot once and carries them
 to stage 6 (2,112 bits in stage 4, and in stage 5 the 1,056 bits of each
 slot's power in its relation), so that the cancel limit uses the read of the
-interferer test. Stage 3
-keeps both compares of every parity pair, at ``RATIO`` and at the cap, and
-stage 4 picks one by whether the pair is held, so that the read of the other
-slot's held set stays off the compare path. We keep ``RATIO^2`` and
+interferer test. The
+row of the window's slot in the order tables and its pair record are read in
+stage 3 beside the compares, and stage 4 lets a slot's order override its
+relations with one select per slot, so the order stays off the compare path.
+We keep ``RATIO^2`` and
 ``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
 byte or seven bits wide, and split the square and the 80-bit product of the
 own-power limit over stages 7 and 8, because a product of that width in one
