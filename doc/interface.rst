@@ -1867,9 +1867,19 @@ the third cycle after the handshake, and the interferer test and the cancel
 limit both use that read. A
 write of ``XRATE_CTRL`` is treated the same way, from the cycle in which the
 register changes. In the other direction, what a window adds to the pending
-state of ``x`` (``W``, ``Wq``, ``Wk`` and ``Ws``) is taken by an amplitude
-beat of ``x`` accepted eight or more cycles after the window's handshake, and
-not by one accepted earlier.
+state of ``x`` (``W``, ``Wf``, ``Wl``, ``Wq``, ``Wk`` and ``Ws``) is taken by
+an amplitude beat of ``x`` accepted eight or more cycles after the window's
+handshake, and not by one accepted earlier.
+
+An amplitude beat accepted in cycle ``t`` writes its own slot's tables in
+cycle ``t + 2`` and forms its orders and pair records from the other slots'
+``U``, ``H``, ``T``, ``G``, ``K`` and ``L`` as they stand after that cycle. It
+therefore finds every beat accepted before it, also one accepted in cycle
+``t - 1``, so that beats of one event may arrive in consecutive cycles, and
+every token accepted seven or more cycles before it. The orders and records
+are written in cycle ``t + 4``, so a window sees them when its handshake comes two or more cycles after ``t`` and not when
+it comes earlier (the decision reads them once, in the third cycle after the
+handshake, with the measured powers).
 
 .. list-table::
    :header-rows: 1
@@ -1910,17 +1920,24 @@ not by one accepted earlier.
        takes the job. Software must wait 2,000 cycles after the slot shows
        clear in ``SLOT_ENABLED`` before it rewrites that slot's template
    * - token of a slot
-     - the slot's ``W`` and ``Wk`` are empty for every job behind the token,
-       and what the slot's windows ahead of the token added to them is
-       dropped. An amplitude beat of the slot accepted up to six cycles after
-       the token's handshake lands before the emptying, one accepted seven
-       cycles after counts as ahead of the token, and a later one lands
-       after it
+     - the slot's pending state (``W``, ``Wf``, ``Wl`` and ``Wk``) is empty
+       for every job behind the token, and what the slot's windows ahead of
+       the token added to it is dropped. An amplitude beat of the slot
+       accepted up to six cycles after the token's handshake lands before the
+       emptying, one accepted seven cycles after counts as ahead of the token,
+       and a later one lands after it. The token adds 1 to ``G_0`` and
+       ``G_1`` in the same cycle, after a beat that counts as ahead of it, so
+       an amplitude of another slot accepted seven or more cycles after the
+       token's handshake reads the raised age
    * - start token of a slot
-     - in addition, every table of that slot (``U``, ``H``, ``V``, ``S``,
-       ``C``, ``A``, ``L``, ``P`` and ``Wq``) becomes 0 or empty for every job
-       behind the token. An amplitude beat of the slot accepted seven cycles
-       after the token's handshake counts as behind it
+     - in addition, every table of that slot (``U``, ``H``, ``T``, ``G``,
+       ``K``, ``V``, ``S``, ``C``, ``Z``, ``A``, ``L``, ``P`` and ``Wq``),
+       the order of every pair with the slot, its pair record and every
+       record that names it become 0 or empty for every job behind the token.
+       An amplitude beat of the slot accepted seven cycles after the token's
+       handshake counts as behind it. No beat, whenever it is accepted,
+       forms an order or a record with the slot from a power that the slot
+       measured before the token
    * - stored interval far in the past
      - an interval whose ``last`` is more than 2^24 samples before a passing
        window's ``lo`` is dropped, so it can never seem to overlap after the
