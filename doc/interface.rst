@@ -1406,7 +1406,10 @@ A complete relation that is not held holds when
 
 ``256 * U_qy(y) > R^2 * U_qx(x)``,
 
-with ``R = RATIO(x)`` (``XRATE[7:0]``); a held relation never holds. The pair
+with ``R = RATIO(x)`` (``XRATE[7:0]``), or when ``K_qy(y)`` is 1 and
+``K_qx(x)`` is 0 (section "Held stations": a clamped power is below its
+station's, so it exceeds any ratio of an unclamped one); a held relation never
+holds. The pair
 ``(x, y)`` can also have an *order*, formed from two powers measured in one
 event (section "Held stations"). ``y`` is an *interferer* of the window when
 
@@ -1463,6 +1466,9 @@ All are 0 or empty after reset and after the slot's start token.
    * - ``C_q(s)``
      - cancel amplitude of all three channels from the last amplitude of
        parity ``q``, cancelled or not
+   * - ``K_q(s)``
+     - 1 when the amplitude that set ``U_q(s)`` had a loop part at the clamp
+       (below)
    * - ``Z_q(s)``
      - 1 when the amplitude that formed ``C_q(s)`` was clamped (below)
    * - ``A_q(s)``
@@ -1473,8 +1479,7 @@ All are 0 or empty after reset and after the slot's start token.
      - power of the last amplitude of ``s`` of either parity, which only the
        gate of ``bg_null`` uses (nulling section)
 
-and, for every pair of slots, the order of section "Order of a pair", and for
-every slot one pair record of section "Own-power limit".
+and, for every pair of slots, the order of section "Order of a pair".
 
 An amplitude belongs to the group of the slot's windows before it, and the
 unit gathers what those windows leave behind in pending state:
@@ -1506,10 +1511,10 @@ unit gathers what those windows leave behind in pending state:
 An amplitude beat of ``s`` with power ``u`` is of parity ``q = Wq(s)``. It
 sets ``P(s) = u`` and ``L(s) = q``, forms ``C_q(s)`` and ``Z_q(s)`` by the
 gain rule (below) and sets ``A_q(s)``. When ``Wk(s)`` is 1 it sets
-``V_q(s) = u`` and ``S_q(s) = Ws(s)`` and leaves ``U_q``, ``H_q``, ``T_q`` and
-``G_q`` as they are, and otherwise it sets ``U_q(s) = u``, ``H_q(s) = W(s)``,
-``T_q(s) = [Wf(s), Wl(s)]``, ``G_q(s) = 0`` and ``V_q(s) = 0``, and forms
-orders (below). It then empties ``W(s)``, ``Wf(s)``, ``Wl(s)`` and ``Wk(s)``.
+``V_q(s) = u`` and ``S_q(s) = Ws(s)`` and leaves ``U_q``, ``H_q``, ``T_q``,
+``G_q`` and ``K_q`` as they are, and otherwise it sets ``U_q(s) = u``,
+``H_q(s) = W(s)``, ``T_q(s) = [Wf(s), Wl(s)]``, ``G_q(s) = 0``, ``K_q(s)``
+and ``V_q(s) = 0``, and forms and removes orders (below). It then empties ``W(s)``, ``Wf(s)``, ``Wl(s)`` and ``Wk(s)``.
 Every token of ``s`` adds 1 to ``G_0(s)`` and ``G_1(s)`` up to 2. When a
 group's amplitude arrives before the slot's next token, ``H_q(s)`` names
 exactly the slots that overlapped the unblanked windows of the group that set
@@ -1573,9 +1578,9 @@ than ``x`` in parity ``c`` when all of these hold:
 
 When ``y`` meets in one parity or both, the amplitude orders the pair from
 ``u`` and ``U_c(y)``, with ``c = L(y)`` when ``y`` meets in ``L(y)`` and the
-other parity otherwise: ``y`` is the louder when its power is from a clamped
-beat and ``u`` is not, or when neither or both are clamped and
-``U_c(y) > u``; ``x`` is the louder in the opposite cases, and neither is when
+other parity otherwise: ``y`` is the louder when ``K_c(y)`` is 1 and the
+amplitude of ``x`` has no loop part at the clamp, or when neither or both
+are clamped and ``U_c(y) > u``; ``x`` is the louder in the opposite cases, and neither is when
 the two are equal and alike. The order is one fact about the pair, which the
 windows of both slots read: it names ``y`` the louder for the windows of
 ``x`` exactly when it names ``x`` the quieter for the windows of ``y``. The
@@ -1583,7 +1588,10 @@ amplitude of ``x`` that arrives second in an event finds the other's power in
 the tables and orders the pair; the first finds no power of this event and
 leaves the order as it was. The age and the span make sure that a power of
 an earlier group, which a blanked group of ``y`` leaves in the tables, never
-meets. A start token of ``s`` removes the order of every pair with ``s``.
+meets. The same uncancelled amplitude removes the order of every pair
+``(x, z)`` whose ``z`` is not in ``W``: the two no longer overlap, and a later
+crossing orders them afresh. A start token of ``s`` removes the order of
+every pair with ``s``.
 
 This gives the rule these properties and limits:
 
@@ -1595,20 +1603,35 @@ This gives the rule these properties and limits:
 - A slot's first group after its start token passes (below), and so does the
   other slot's window of that event, since it has no interferer with a
   power. Both amplitudes of that event hold each other, so the pair has its
-  order from the next group on, whatever the GRIs and codes.
+  order from the next group on, whatever the GRIs and codes, unless the other
+  slot's window of that event is cancelled or blanked against a third slot
+  or its amplitude loses its held set to a pause; the pair is then ordered
+  by its first later event in which both windows pass uncancelled.
 - A pair that holds each other but has no order, because no event of the
   two has yet been measured on both sides, passes both windows, so that such
   an event comes about.
+- ``K`` is the same in both powers when the two amplitudes are normalised
+  alike: ``amp_o`` is the mean over the group's pulses, so the two slots need
+  the same pulse count ``N``, every pulse of each group overlapping the other
+  station's alike, and templates of the same energy ``E``. Otherwise the
+  cross terms differ by the ratio of the normalisations, and for a pair with
+  a large ``|rho|`` and close amplitudes the order can name the quieter
+  station the louder (for ``N`` 8 against 1, ``|a(x)| = 1.5 |a(y)|`` and
+  ``rho`` 0.9, at some carrier phases). The pair then still has exactly one
+  interferer.
 - A third pulse in either window adds its own share and cross terms to that
   window's power that the other power lacks, so the order of a pair is the
   order of the stations for two stations per window. With three or more
   stations in each other's windows the orders of the pairs need not be
-  consistent, and each pair still has exactly one interferer.
+  consistent: three pairs can name each slot the quieter of one other, and
+  all three are then blanked while they overlap. Each pair still has exactly
+  one interferer.
 - The order follows the stations only through events in which both windows
-  pass. A quieter station whose power later rises above the louder one's
-  stays blanked against it until software restarts one of the slots, and
-  one that is cancelled is compared on the order of the last event in which
-  it passed uncancelled.
+  pass. A quieter station whose power later rises above the louder one's,
+  or one that noise put below a station of nearly the same power, stays
+  blanked against it while the two overlap, until software restarts one of
+  the slots; one that is cancelled is compared on the order of the last
+  event in which it passed uncancelled.
 - A pair without an order is tested on relations that are not held. A clean
   relation pairs two powers each free of the other station's pulse, so
   ``RATIO`` keeps its meaning there: blank when the other station exceeds
@@ -1622,8 +1645,11 @@ This gives the rule these properties and limits:
   have ``RATIO`` below 16 and each clean power exceeds ``(R / 16)^2`` times
   the other, with ``R`` that slot's own ``RATIO``, each is an interferer of
   the other and neither sends an amplitude while their windows overlap; no
-  event of the two forms, and software that sets both ``RATIO`` below 16
-  asks for that.
+  event of the two forms. Two slots have clean powers and overlapping windows
+  only when their pulses have moved together (different GRIs, for as long as
+  they cross) or software has widened the guard or moved a slot; on one GRI
+  a pair whose windows overlap from the start has its order from its first
+  common group.
 - r3 pairs the parities that have a power, whatever ``p`` and ``py``, and is
   used only while neither r1 nor r2 is complete, so it lasts at most until
   both slots have powers of both parities.
@@ -1675,18 +1701,8 @@ predicted, a source whose amplitude or power was clamped, or a source above
 the cancel limit therefore blanks the pulse, and a clamped source does so in
 the re-measure groups as well.
 
-Own-power limit
-~~~~~~~~~~~~~~~
-
-Every slot ``s`` keeps one *pair record*: the partner slot, the two powers
-``Rs`` (of ``s``) and ``Rp`` (of the partner) of one event, and whether
-either came from a clamped beat. An uncancelled amplitude of ``x`` whose held
-set ``W`` is exactly ``{y}``, and that meets ``y`` in parity ``c`` (section
-"Order of a pair") where ``H_c(y)`` is exactly ``{x}``, writes the record of
-``x`` (partner ``y``, ``Rs = u``, ``Rp = U_c(y)``) and the record of ``y``
-(partner ``x``, ``Rs = U_c(y)``, ``Rp = u``) in the same cycle as the order.
-A start token of ``s`` empties the record of ``s`` and every record whose
-partner is ``s``.
+Cancel limit
+~~~~~~~~~~~~
 
 The cancel limit takes the interferer's relation ``(qx, qy)``, with
 ``Ux = U_qx(x)`` and ``Uy = U_qy(y)``. ``y`` is within the limit when
@@ -1699,51 +1715,42 @@ gives:
 
    * - interferer's relation
      - within the limit when
-   * - held, with ``V_qx(x) > 0`` and ``S_qx(x) = y`` (own-power limit)
-     - the record of ``x`` names ``y``, neither of its powers was clamped,
-       and ``Rp <= Rs`` or
-       ``64 * (Rp - Rs)^2 <= RATIO_CANCEL(x)^2 * V_qx(x) * Rp``; or the
-       window's group is a re-measure group: ``seq mod 16`` is 0 or 1, with
-       ``seq`` the group sequence that the window carries (``job.seq``)
+   * - held, with ``V_qx(x) > 0`` and ``S_qx(x) = y``
+     - ``64 * Uy <= RATIO_CANCEL(x)^2 * V_qx(x)``, or the window's group is a
+       re-measure group: ``seq mod 16`` is 0 or 1, with ``seq`` the group
+       sequence that the window carries (``job.seq``)
    * - held, any other
      - always
    * - not held
      - ``64 * Uy <= RATIO_CANCEL(x)^2 * Ux``
 
-Both sides are exact integers. ``(Rp - Rs)^2`` has 66 bits and the product
-on the right of the own-power limit 80 bits. The record's two powers come
-from one event, so ``Rp - Rs = (|a(y)|^2 - |a(x)|^2) (1 - |rho|^2)`` whatever
-the GRIs and codes (section "Order of a pair"). A cancelled window of ``x``
-measures ``a(x) (1 - |rho'|^2) + e``: ``C(y)`` holds ``rho'* a(x)``, so the
-subtraction takes that part of ``x`` as well, with ``rho'`` the correlation
-at the cancelled group's offset, and ``e`` is the residual that the
-subtraction leaves of ``y``'s pulse (section "Subtraction"), ``r Q |a(x)|``
-for a residual fraction ``r`` and an amplitude ratio ``Q`` of ``y`` to
-``x``. So ``V(x) = |a(x)|^2 |(1 - |rho'|^2) + r Q e^(i phi)|^2`` for some
-phase ``phi``, and, with ``rho' = rho``, as on one GRI, and ``e`` small,
-``(Rp - Rs)^2 / (V(x) Rp)`` is about the stations' own power ratio: the
-``(1 - |rho|^2)`` factors cancel, and the limit takes ``(Q^2 - 1)^2 / Q^2`` in
-place of ``Q^2``, within about ``1 +- 2 |rho| / Q`` because ``Rp`` holds
-``rho a(x)``. On different GRIs ``rho'`` is that of the cancelled group and
-``rho`` that of the record's event, and the estimate of ``Q^2`` is off by
-``((1 - |rho|^2) / (1 - |rho'|^2))^2``. The residual raises ``V(x)``, so a
-residual larger than the one ``RATIO_CANCEL`` is set for makes the source look
-weaker: with ``RATIO_CANCEL = 4 / r`` (below) and the residual fraction ``r``
-that it is set for, the limit passes only where ``r Q <= 1 - |rho|^2``, so
-the residual stays below the weak pulse, against half of it where ``e`` is
-small; a residual fraction that is twice ``r`` or more can pass at any ``Q``.
-Clamped amplitudes are refused above, because their residual has no bound.
+Both sides are exact integers of at most 47 bits. The limit weighs the
+source's power against a power of ``x`` free of ``y``'s pulse: the clean or
+mixed ``Ux`` where the relation is not held, and the cancelled power where it
+is held. A cancelled window of ``x`` measures
+``a(x) (1 - |rho|^2) + e``: ``C(y)`` holds ``rho* a(x)``, so the subtraction
+takes that part of ``x`` as well, and ``e`` is the residual that the
+subtraction leaves of ``y``'s pulse (section "Subtraction"), ``r |a(y)|`` for
+a residual fraction ``r``. ``Uy`` is ``|a(y)|^2`` within a factor
+``(1 +- |rho| / Q)^2`` for an amplitude ratio ``Q`` of ``y`` to ``x``. With
+``RATIO_CANCEL`` set to ``4 / r`` for the residual fraction ``r`` that the
+geometry leaves (below), the held limit passes only where
+``|e| <= |a(x)| (1 - |rho|^2)``: the residual is at most what the cancel
+leaves of the weak pulse. The limit for a relation that is not held passes
+only where ``r Q <= 1 / 2``, a residual of at most half the weak pulse. Both
+trust the residual fraction that ``RATIO_CANCEL`` is set for: the cancelled
+power holds the residual, so a residual of twice that fraction or more, from
+a carrier phase that moves faster than was allowed for, can pass at any
+``Q`` in a held relation. Clamped amplitudes and powers are refused before
+the limit (section "Outcome"), because their residual has no bound.
 
 A held relation without a cancelled power of ``x`` against ``y`` in that
 parity is within the limit, because ``Ux`` holds ``rho a(y)`` and says
 nothing about the stations' ratio. The window is then cancelled, its
-amplitude writes ``V_qx(x)``, and the own-power limit decides from then on. A
-held relation with a cancelled power but without a record naming ``y`` (three
-stations in each other's windows, or no event of the two alone yet) is within
-the limit only in the re-measure groups. A cancelled power is used nowhere
-else.
+amplitude writes ``V_qx(x)``, and the limit decides from then on. A
+cancelled power is used nowhere else.
 
-A blanked group sends no amplitude, so once the own-power limit refuses,
+A blanked group sends no amplitude, so once the held limit refuses,
 ``V_qx(x)`` would keep the value that made it refuse. The re-measure groups
 avoid that. They are two consecutive groups, one of each parity, so in every
 16 groups each parity's cancelled power is measured again and the limit
@@ -1753,12 +1760,12 @@ the residual that the limit would have refused. A cancelled power that noise
 or a changing source has put below its station's true share therefore blanks
 ``x`` at most until the next re-measure group of that parity. The
 re-measure groups take no part in a relation that is not held or one
-without the own-power limit.
+without a cancelled power against the source.
 
 A window that is cancelled leaves ``U_qx(x)`` and the order as they are, so
 while every group of ``x`` is cancelled, the interferer test and both limits
-use the power, the order and the record of the last group of ``x`` that was
-not cancelled. That power can be older than
+use the power and the order of the last group of ``x`` that was not
+cancelled. That power can be older than
 the other station's tracking, and the relation is then not held.
 
 The cancel request is:
@@ -1794,11 +1801,12 @@ interval keeps this parity for the test above.
 The cancel amplitude is formed when an amplitude beat arrives, per component
 ``C = clamp(floor((a * CANCEL_GAIN + 2^10) / 2^11), -32767, 32767)`` with the
 beat's component ``a`` and the slot's ``CANCEL_GAIN`` at that time, and is
-kept as ``C_q`` of the beat's parity. A beat is *clamped* when any of its
-components that the unit takes (loops 0 and 1, and the E channel where it is
-built) is -32767 or 32767, the bounds of tracking's ``sat16s``, or when the
-clamp of ``C`` above changes any component; ``Z_q`` is then 1, and ``K_q``
-is 1 when the beat also sets ``U_q``. Tracking reports a received pulse
+kept as ``C_q`` of the beat's parity. A loop part (re or im of loop 0 or
+1) is *at the clamp* when it is -32767 or 32767, the bounds of tracking's
+``sat16s``. ``K_q`` of a beat that sets ``U_q`` is 1 when a loop part is at
+the clamp, so the E channel never changes a blanking decision. ``Z_q`` is 1
+when a loop part or, where the E channel is built, an E part is at the
+clamp, or when the clamp of ``C`` above changes any component. Tracking reports a received pulse
 ``A h / 2^15`` as about ``A * E / 2^33``, where ``E`` is the sum of
 ``re^2 + im^2`` over the 64 taps of the slot's template, so software sets
 ``CANCEL_GAIN = round(2^44 / E)`` and ``C`` is then close to ``A`` for a
@@ -1846,7 +1854,9 @@ and a spacing that is not a multiple of 10 samples leaves the carrier of
 single pulses off the mean in the same way. The residual in the weak window
 is that fraction times the amplitude ratio, so ``RATIO_CANCEL`` should be set
 near ``4 / r`` (in 2^-3) for a residual fraction ``r``, which blanks where
-the residual would exceed half the weak pulse. For a relation that is not
+the residual would exceed half the weak pulse in a relation that is not held,
+and what the cancel leaves of the weak pulse in a held one (section "Cancel
+limit"). For a relation that is not
 held that gives 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34
 (4.2) for 11.8 %, and for a held relation at 23.5 % it gives 17 (2.1). The
 canceller adds 5 cycles to every window and does not change the correlator's
@@ -1872,13 +1882,13 @@ an amplitude beat of ``x`` accepted eight or more cycles after the window's
 handshake, and not by one accepted earlier.
 
 An amplitude beat accepted in cycle ``t`` writes its own slot's tables in
-cycle ``t + 2`` and forms its orders and pair records from the other slots'
+cycle ``t + 2`` and forms and removes its orders from the other slots'
 ``U``, ``H``, ``T``, ``G``, ``K`` and ``L`` as they stand after that cycle. It
 therefore finds every beat accepted before it, also one accepted in cycle
 ``t - 1``, so that beats of one event may arrive in consecutive cycles, and
-every token accepted seven or more cycles before it. The orders and records
-are written in cycle ``t + 4``, so a window sees them when its handshake comes two or more cycles after ``t`` and not when
-it comes earlier (the decision reads them once, in the third cycle after the
+every token accepted seven or more cycles before it. The orders are written
+in cycle ``t + 4``, so a window sees them when its handshake comes two or
+more cycles after ``t`` and not when it comes earlier (the decision reads them once, in the third cycle after the
 handshake, with the measured powers).
 
 .. list-table::
@@ -1932,12 +1942,11 @@ handshake, with the measured powers).
    * - start token of a slot
      - in addition, every table of that slot (``U``, ``H``, ``T``, ``G``,
        ``K``, ``V``, ``S``, ``C``, ``Z``, ``A``, ``L``, ``P`` and ``Wq``),
-       the order of every pair with the slot, its pair record and every
-       record that names it become 0 or empty for every job behind the token.
-       An amplitude beat of the slot accepted seven cycles after the token's
-       handshake counts as behind it. No beat, whenever it is accepted,
-       forms an order or a record with the slot from a power that the slot
-       measured before the token
+       and the order of every pair with the slot become 0 or empty for every
+       job behind the token. An amplitude beat of the slot accepted seven
+       cycles after the token's handshake counts as behind it. No beat,
+       whenever it is accepted, forms an order with the slot from a power that
+       the slot measured before the token
    * - stored interval far in the past
      - an interval whose ``last`` is more than 2^24 samples before a passing
        window's ``lo`` is dropped, so it can never seem to overlap after the
