@@ -1604,9 +1604,11 @@ This gives the rule these properties and limits:
   other slot's window of that event, since it has no interferer with a
   power. Both amplitudes of that event hold each other, so the pair has its
   order from the next group on, whatever the GRIs and codes, unless the other
-  slot's window of that event is cancelled or blanked against a third slot
-  or its amplitude loses its held set to a pause; the pair is then ordered
-  by its first later event in which both windows pass uncancelled.
+  slot's window of that event is cancelled or blanked against a third slot,
+  passes the unit ahead of the slot's start token (a restart, where the old
+  order still decides it), or its amplitude loses its held set to a pause;
+  the pair is then ordered by its first later event in which both windows
+  pass uncancelled.
 - A pair that holds each other but has no order, because no event of the
   two has yet been measured on both sides, passes both windows, so that such
   an event comes about.
@@ -1631,7 +1633,12 @@ This gives the rule these properties and limits:
   or one that noise put below a station of nearly the same power, stays
   blanked against it while the two overlap, until software restarts one of
   the slots; one that is cancelled is compared on the order of the last
-  event in which it passed uncancelled.
+  event in which it passed uncancelled. Noise decides the order of an event
+  whose two powers are close: stations of nearly the same power, or pulses
+  less than about ten samples apart, where ``|rho|`` is near 1 and
+  ``1 - |rho|^2`` is small. A station that a noisy event named the quieter
+  stays blanked in the same way, and so does a station whose louder partner
+  goes off the air while its slot stays enabled.
 - A pair without an order is tested on relations that are not held. A clean
   relation pairs two powers each free of the other station's pulse, so
   ``RATIO`` keeps its meaning there: blank when the other station exceeds
@@ -1727,16 +1734,19 @@ gives:
 Both sides are exact integers of at most 47 bits. The limit weighs the
 source's power against a power of ``x`` free of ``y``'s pulse: the clean or
 mixed ``Ux`` where the relation is not held, and the cancelled power where it
-is held. A cancelled window of ``x`` measures
-``a(x) (1 - |rho|^2) + e``: ``C(y)`` holds ``rho* a(x)``, so the subtraction
-takes that part of ``x`` as well, and ``e`` is the residual that the
-subtraction leaves of ``y``'s pulse (section "Subtraction"), ``r |a(y)|`` for
-a residual fraction ``r``. ``Uy`` is ``|a(y)|^2`` within a factor
+is held. A cancelled window of ``x`` measures ``a'(x) + e``. ``a'(x)`` is what
+the cancel leaves of ``x``: ``C(y)`` holds ``rho* a(x)``, so the subtraction
+takes that part of ``x`` as well, which leaves ``a(x) (1 - |rho|^2)`` where
+the carrier of ``x`` repeats from group to group and
+``a(x) (1 - |rho|^2 e^(-2 i alpha))`` where it moves by ``alpha`` a group,
+because a held relation takes an amplitude of ``y`` two groups old. ``e`` is
+the residual that the subtraction leaves of ``y``'s pulse (section
+"Subtraction"), ``r |a(y)|`` for a residual fraction ``r``. ``Uy`` is ``|a(y)|^2`` within a factor
 ``(1 +- |rho| / Q)^2`` for an amplitude ratio ``Q`` of ``y`` to ``x``. With
 ``RATIO_CANCEL`` set to ``4 / r`` for the residual fraction ``r`` that the
 geometry leaves (below), the held limit passes only where
-``|e| <= |a(x)| (1 - |rho|^2)``: the residual is at most what the cancel
-leaves of the weak pulse. The limit for a relation that is not held passes
+``|e| <= |a'(x)|``: the residual is at most what the cancel leaves of the
+weak pulse. The limit for a relation that is not held passes
 only where ``r Q <= 1 / 2``, a residual of at most half the weak pulse. Both
 trust the residual fraction that ``RATIO_CANCEL`` is set for: the cancelled
 power holds the residual, so a residual of twice that fraction or more, from
@@ -1816,11 +1826,11 @@ The cancel therefore holds for a source whose amplitude beat stays inside
 the clamp: each part of ``A * E / 2^33`` (the received amplitude's real and
 imaginary parts on each loop and channel) below 32,767 in magnitude; the
 gain rule then keeps ``C`` near ``A``, inside its own clamp. With
-``E = 2^34`` that is a part below 16,383 sample LSBs; with the standard envelope sampled every
+``E = 2^34`` that is a part up to 16,383 sample LSBs; with the standard envelope sampled every
 4 us from the pulse start, 32,767 at its peak (``E`` = 22,314,402,477), it is
-a part below 12,614 LSBs, so a pulse of 12,614 LSBs on a loop reaches the
-clamp at a carrier phase of 0 and one of 17,838 LSBs at 45 degrees. A
-stronger source is blanked against, never cancelled.
+a part up to 12,613 LSBs, so a pulse on a loop reaches the clamp above 12,613
+LSBs at a carrier phase of 0 and above 17,838 LSBs at 45 degrees. A stronger
+source is blanked against, never cancelled.
 
 Subtraction
 ~~~~~~~~~~~
