@@ -1826,9 +1826,9 @@ The cancel therefore holds for a source whose amplitude beat stays inside
 the clamp: each part of ``A * E / 2^33`` (the received amplitude's real and
 imaginary parts on each loop and channel) below 32,767 in magnitude; the
 gain rule then keeps ``C`` near ``A``, inside its own clamp. With
-``E = 2^34`` that is a part up to 16,383 sample LSBs; with the standard envelope sampled every
-4 us from the pulse start, 32,767 at its peak (``E`` = 22,314,402,477), it is
-a part up to 12,613 LSBs, so a pulse on a loop reaches the clamp above 12,613
+``E = 2^34`` that is a part up to 16,383 sample LSBs; with the standard
+envelope sampled every 4 us from the pulse start, 32,767 at its peak
+(``E`` = 22,314,402,477), it is a part up to 12,613 LSBs, so a pulse on a loop reaches the clamp above 12,613
 LSBs at a carrier phase of 0 and above 17,838 LSBs at 45 degrees. A stronger
 source is blanked against, never cancelled.
 
