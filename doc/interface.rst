@@ -1421,7 +1421,8 @@ interferer when the pair has no order and none of the three relations is
 complete. The *interferer's relation*, which the cancel limit and the cancel
 amplitude use, is the first of r1, r2 and r3 (r3 only where it is used) that
 is complete and held, or, when none is, the first that holds, or, when none
-holds, the first that is complete. The powers are
+holds, the first that is complete, or, when none is complete (an order can
+outlive a power of 0), the parities of r3, not held. The powers are
 ``re0^2 + im0^2 + re1^2 + im1^2`` of an amplitude beat (``amp_o`` of the
 tracking section). The E channel's amplitude takes no part in them, so the
 E channel never changes a blanking decision. Both pulses of one station can
@@ -1816,7 +1817,8 @@ kept as ``C_q`` of the beat's parity. A loop part (re or im of loop 0 or
 ``sat16s``. ``K_q`` of a beat that sets ``U_q`` is 1 when a loop part is at
 the clamp, so the E channel never changes a blanking decision. ``Z_q`` is 1
 when a loop part or, where the E channel is built, an E part is at the
-clamp, or when the clamp of ``C`` above changes any component. Tracking reports a received pulse
+clamp, or when, where the canceller is built, the clamp of ``C`` above
+changes any component. Tracking reports a received pulse
 ``A h / 2^15`` as about ``A * E / 2^33``, where ``E`` is the sum of
 ``re^2 + im^2`` over the 64 taps of the slot's template, so software sets
 ``CANCEL_GAIN = round(2^44 / E)`` and ``C`` is then close to ``A`` for a
