@@ -178,11 +178,6 @@ module bg_xrate #(
   logic [Slots-1:0][Parity-1:0] cancel_clamped;
   logic [Slots-1:0][Slots-1:0] ordered;
   logic [Slots-1:0][Slots-1:0] louder;
-  logic [Slots-1:0] record_valid;
-  logic [Slots-1:0][BG_SLOT_W-1:0] record_partner;
-  logic [Slots-1:0][BG_POWER_W-1:0] record_own;
-  logic [Slots-1:0][BG_POWER_W-1:0] record_other;
-  logic [Slots-1:0] record_clamped;
 
   bg_xrate_amp #(
       .CFG  (CFG),
@@ -217,12 +212,7 @@ module bg_xrate #(
       .measured_clamped_o(measured_clamped),
       .cancel_clamped_o  (cancel_clamped),
       .ordered_o         (ordered),
-      .louder_o          (louder),
-      .record_valid_o    (record_valid),
-      .record_partner_o  (record_partner),
-      .record_own_o      (record_own),
-      .record_other_o    (record_other),
-      .record_clamped_o  (record_clamped)
+      .louder_o          (louder)
   );
 
   // Decision
@@ -267,11 +257,6 @@ module bg_xrate #(
       .cancel_clamped_i  (cancel_clamped),
       .ordered_i         (ordered),
       .louder_i          (louder),
-      .record_valid_i    (record_valid),
-      .record_partner_i  (record_partner),
-      .record_own_i      (record_own),
-      .record_other_i    (record_other),
-      .record_clamped_i  (record_clamped),
       .token_o           (token),
       .token_start_o     (token_start),
       .token_slot_o      (token_slot),

@@ -1,9 +1,9 @@
-// Per-slot amplitude tables, kept per group parity, and the order and record of every pair of
-// slots. Each beat from tracking gives a power over loops 0 and 1, a per-channel cancel amplitude
+// Per-slot amplitude tables, kept per group parity, and the order of every pair of slots. Each beat from tracking gives a power over loops 0 and 1, a per-channel cancel amplitude
 // and a clamp flag, written two cycles later into the parity of the slot's last unblanked window.
 // A group with a cancelled window sets the cancelled power and its source, any other group the
-// measured power with its held set, span and age, and then orders the pair with every held slot
-// whose own measured power came from the same event; that takes two more cycles. The windows that
+// measured power with its held set, span and age, then orders the pair with every held slot whose
+// own measured power came from the same event and drops the order of every slot it did not hold;
+// that takes two more cycles. The windows that
 // the decision lets through gather in pending state until the slot's next beat, every token
 // empties it and ages the slot's powers, and a start token clears the whole slot.
 module bg_xrate_amp #(
@@ -49,12 +49,7 @@ module bg_xrate_amp #(
     output logic               [Slots-1:0][Parity-1:0]             measured_clamped_o,
     output logic               [Slots-1:0][Parity-1:0]             cancel_clamped_o,
     output logic               [Slots-1:0][ Slots-1:0]             ordered_o,
-    output logic               [Slots-1:0][ Slots-1:0]             louder_o,
-    output logic               [Slots-1:0]                         record_valid_o,
-    output logic               [Slots-1:0][ SlotW-1:0]             record_partner_o,
-    output logic               [Slots-1:0][PowerW-1:0]             record_own_o,
-    output logic               [Slots-1:0][PowerW-1:0]             record_other_o,
-    output logic               [Slots-1:0]                         record_clamped_o
+    output logic               [Slots-1:0][ Slots-1:0]             louder_o
 );
 
   import bg_pkg::*;
@@ -115,13 +110,13 @@ module bg_xrate_amp #(
   logic [SlotW-1:0] a2_slot_q;
   logic [PowerParts-1:0][30:0] a2_square_q;
   logic signed [Parts-1:0][ProdW-1:0] a2_scaled_q;
+  logic a2_loop_bound_q;
   logic a2_bound_q;
-  logic bound;
+  logic [Parts-1:0] at_bound;
 
   always_comb begin
-    bound = 1'b0;
     for (int i = 0; i < Parts; i++) begin
-      bound |= (a1_part_q[i] == 16'(AmpMax)) || (a1_part_q[i] == 16'(-AmpMax));
+      at_bound[i] = (a1_part_q[i] == 16'(AmpMax)) || (a1_part_q[i] == 16'(-AmpMax));
     end
   end
 
@@ -135,8 +130,9 @@ module bg_xrate_amp #(
 
   always_ff @(posedge clk_i) begin
     if (a1_valid_q) begin
-      a2_slot_q  <= a1_slot_q;
-      a2_bound_q <= bound;
+      a2_slot_q <= a1_slot_q;
+      a2_loop_bound_q <= |at_bound[PowerParts-1:0];
+      a2_bound_q <= |at_bound;
       for (int i = 0; i < PowerParts; i++) begin
         a2_square_q[i] <= 31'($signed(a1_part_q[i]) * $signed(a1_part_q[i]));
       end
@@ -282,7 +278,7 @@ module bg_xrate_amp #(
             measured_o[s][parity[s]]         <= power;
             held_o[s][parity[s]]             <= mask[s];
             cancelled_o[s][parity[s]]        <= '0;
-            measured_clamped_o[s][parity[s]] <= clamped;
+            measured_clamped_o[s][parity[s]] <= a2_loop_bound_q;
             span_q[s][parity[s]]             <= span[s];
             age[parity[s]] = '0;
           end
@@ -312,7 +308,8 @@ module bg_xrate_amp #(
     end
   end
 
-  // Order stage 1: the uncancelled beat with its held set and span, as its own tables take them
+  // Order stage 1: the uncancelled beat with its held set and span, as its own tables take them. A
+  // beat with an empty held set still walks the stages, to drop the orders of its slot.
   logic o1_valid_q;
   logic [SlotW-1:0] o1_slot_q;
   logic [PowerW-1:0] o1_power_q;
@@ -324,7 +321,7 @@ module bg_xrate_amp #(
     if (!rst_ni) begin
       o1_valid_q <= 1'b0;
     end else begin
-      o1_valid_q <= a2_valid_q && !cancel[a2_slot_q] && (mask[a2_slot_q] != '0);
+      o1_valid_q <= a2_valid_q && !cancel[a2_slot_q];
     end
   end
 
@@ -332,7 +329,7 @@ module bg_xrate_amp #(
     if (a2_valid_q) begin
       o1_slot_q    <= a2_slot_q;
       o1_power_q   <= power;
-      o1_clamped_q <= clamped;
+      o1_clamped_q <= a2_loop_bound_q;
       o1_mask_q    <= mask[a2_slot_q];
       o1_span_q    <= span[a2_slot_q];
     end
@@ -342,14 +339,9 @@ module bg_xrate_amp #(
   logic [Slots-1:0][Parity-1:0] meets;
   logic [Slots-1:0][Parity-1:0] above;
   logic [Slots-1:0][Parity-1:0] below;
-  logic [Parity-1:0] exact;
-  logic [Parity-1:0][PowerW-1:0] other;
-  logic sole;
-  logic [SlotW-1:0] partner;
   logic [Slots-1:0] own_onehot;
 
   always_comb begin
-    logic [Parity-1:0][Slots-1:0] other_held;
     own_onehot = Slots'(1) << o1_slot_q;
     for (int y = 0; y < Slots; y++) begin
       for (int c = 0; c < Parity; c++) begin
@@ -364,30 +356,11 @@ module bg_xrate_amp #(
         below[y][c] = measured_o[y][c] < o1_power_q;
       end
     end
-
-    // Select by the held set, which is one-hot where it is used
-    sole = (o1_mask_q != '0) && ((o1_mask_q & (o1_mask_q - Slots'(1))) == '0);
-    partner = '0;
-    other_held = '0;
-    other = '0;
-    for (int y = 0; y < Slots; y++) begin
-      if (o1_mask_q[y]) begin
-        partner |= SlotW'(y);
-        for (int c = 0; c < Parity; c++) begin
-          other_held[c] |= held_o[y][c];
-          other[c] |= measured_o[y][c];
-        end
-      end
-    end
-    for (int c = 0; c < Parity; c++) begin
-      exact[c] = sole && (other_held[c] == own_onehot);
-    end
   end
 
   // Order stage 2, which a start token of either slot since the read drops
   logic o2_valid_q;
   logic [SlotW-1:0] o2_slot_q;
-  logic [PowerW-1:0] o2_power_q;
   logic o2_clamped_q;
   logic [Slots-1:0] o2_mask_q;
   logic [Slots-1:0] o2_live_q;
@@ -396,9 +369,6 @@ module bg_xrate_amp #(
   logic [Slots-1:0][Parity-1:0] o2_below_q;
   logic [Slots-1:0][Parity-1:0] o2_clamped_other_q;
   logic [Slots-1:0] o2_latest_q;
-  logic [Parity-1:0] o2_exact_q;
-  logic [Parity-1:0][PowerW-1:0] o2_other_q;
-  logic [SlotW-1:0] o2_partner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,7 +381,6 @@ module bg_xrate_amp #(
   always_ff @(posedge clk_i) begin
     if (o1_valid_q) begin
       o2_slot_q          <= o1_slot_q;
-      o2_power_q         <= o1_power_q;
       o2_clamped_q       <= o1_clamped_q;
       o2_mask_q          <= o1_mask_q;
       o2_live_q          <= ~start;
@@ -420,44 +389,36 @@ module bg_xrate_amp #(
       o2_below_q         <= below;
       o2_clamped_other_q <= measured_clamped_o;
       o2_latest_q        <= latest_o;
-      o2_exact_q         <= exact;
-      o2_other_q         <= other;
-      o2_partner_q       <= partner;
     end
   end
 
   logic [Slots-1:0] live;
+  logic own_live;
   logic [Slots-1:0] pair_write;
+  logic [Slots-1:0] pair_clear;
   logic [Slots-1:0] other_louder;
   logic [Slots-1:0] own_louder;
   logic [Slots-1:0] own_slot;
-  logic [Slots-1:0] choice;
-  logic [Slots-1:0] choice_clamped;
-  logic record_write;
-  logic record_parity;
-  logic record_flag;
-  logic [PowerW-1:0] record_power;
 
+  // A start token of the beat's slot since the read drops the whole write, which the token's own
+  // clear covers. A slot outside the held set is cleared whatever its tokens, because no newer
+  // order of the pair can have been written.
   always_comb begin
     live = o2_live_q & ~start;
     own_slot = Slots'(1) << o2_slot_q;
+    own_live = o2_valid_q && (|(live & own_slot));
     for (int y = 0; y < Slots; y++) begin
       logic c;
+      logic other_clamped;
       logic level;
       c = o2_meets_q[y][o2_latest_q[y]] ? o2_latest_q[y] : !o2_latest_q[y];
-      choice[y] = c;
-      choice_clamped[y] = o2_clamped_other_q[y][c];
-      level = choice_clamped[y] == o2_clamped_q;
-      pair_write[y] = o2_valid_q && (|(live & own_slot)) && live[y] && (|o2_meets_q[y]);
-      other_louder[y] = (choice_clamped[y] && !o2_clamped_q) || (level && o2_above_q[y][c]);
-      own_louder[y] = (o2_clamped_q && !choice_clamped[y]) || (level && o2_below_q[y][c]);
+      other_clamped = o2_clamped_other_q[y][c];
+      level = other_clamped == o2_clamped_q;
+      pair_write[y] = own_live && live[y] && (|o2_meets_q[y]);
+      pair_clear[y] = own_live && !o2_mask_q[y] && !own_slot[y];
+      other_louder[y] = (other_clamped && !o2_clamped_q) || (level && o2_above_q[y][c]);
+      own_louder[y] = (o2_clamped_q && !other_clamped) || (level && o2_below_q[y][c]);
     end
-
-    // The held set is the partner alone here, so these selects are one-hot
-    record_parity = |(choice & o2_mask_q);
-    record_write  = |(pair_write & o2_mask_q) && o2_exact_q[record_parity];
-    record_flag   = o2_clamped_q || (|(choice_clamped & o2_mask_q));
-    record_power  = o2_other_q[record_parity];
   end
 
   // Orders, one entry per pair of slots
@@ -488,6 +449,10 @@ module bg_xrate_amp #(
           ordered_q <= 1'b1;
           low_q     <= own_louder[i];
           high_q    <= other_louder[i];
+        end else if ((own_slot[i] && pair_clear[j]) || (own_slot[j] && pair_clear[i])) begin
+          ordered_q <= 1'b0;
+          low_q     <= 1'b0;
+          high_q    <= 1'b0;
         end
       end
 
@@ -495,42 +460,6 @@ module bg_xrate_amp #(
       assign ordered_o[j][i] = ordered_q;
       assign louder_o[i][j]  = low_q;
       assign louder_o[j][i]  = high_q;
-    end
-  end
-
-  // Pair records
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_valid_o   <= '0;
-      record_partner_o <= '0;
-      record_own_o     <= '0;
-      record_other_o   <= '0;
-      record_clamped_o <= '0;
-    end else begin
-      for (int s = 0; s < Slots; s++) begin
-        logic gone;
-        gone = start[s] || (record_valid_o[s] && token_i && token_start_i
-                            && (token_slot_i == record_partner_o[s]));
-        if (record_write && own_slot[s]) begin
-          record_valid_o[s]   <= 1'b1;
-          record_partner_o[s] <= o2_partner_q;
-          record_own_o[s]     <= o2_power_q;
-          record_other_o[s]   <= record_power;
-          record_clamped_o[s] <= record_flag;
-        end else if (record_write && o2_mask_q[s]) begin
-          record_valid_o[s]   <= 1'b1;
-          record_partner_o[s] <= o2_slot_q;
-          record_own_o[s]     <= record_power;
-          record_other_o[s]   <= o2_power_q;
-          record_clamped_o[s] <= record_flag;
-        end else if (gone) begin
-          record_valid_o[s]   <= 1'b0;
-          record_partner_o[s] <= '0;
-          record_own_o[s]     <= '0;
-          record_other_o[s]   <= '0;
-          record_clamped_o[s] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -562,15 +491,33 @@ module bg_xrate_amp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pair_write & ~o2_mask_q) == '0)
   else $error("an order was written for a slot outside the held set");
 
+  // The beat's slot and held set, to check its drops after the write
+  logic dropped_q;
+  logic [SlotW-1:0] dropped_slot_q;
+  logic [Slots-1:0] dropped_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= 1'b0;
+    end else begin
+      dropped_q <= own_live;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dropped_slot_q <= o2_slot_q;
+    dropped_mask_q <= o2_mask_q;
+  end
+
+  a_order_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dropped_q |-> (ordered_o[dropped_slot_q] & ~dropped_mask_q) == '0)
+  else $error("an order outlived a beat that did not hold the other slot");
+
   for (genvar i = 0; i < Slots; i++) begin : g_check_row
     a_no_own_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !ordered_o[i][i] && !louder_o[i][i])
     else $error("a slot has an order with itself");
-
-    a_record_partner :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     record_valid_o[i] |-> record_partner_o[i] != SlotW'(i))
-    else $error("a pair record names its own slot");
 
     for (genvar j = 0; j < Slots; j++) begin : g_check_pair
       a_ordered_symmetric :
