@@ -1896,9 +1896,10 @@ cycle ``t + 2`` and forms and removes its orders from the other slots'
 ``U``, ``H``, ``T``, ``G``, ``K`` and ``L`` as they stand after that cycle. It
 therefore finds every beat accepted before it, also one accepted in cycle
 ``t - 1``, so that beats of one event may arrive in consecutive cycles, and
-every token accepted seven or more cycles before it. The orders are written
-in cycle ``t + 4``, so a window sees them when its handshake comes two or
-more cycles after ``t`` and not when it comes earlier (the decision reads them once, in the third cycle after the
+every token accepted seven or more cycles before it. The orders it forms and
+the ones it removes are written together in cycle ``t + 4``, so a window sees
+them when its handshake comes two or more cycles after ``t`` and not when it
+comes earlier (the decision reads them once, in the third cycle after the
 handshake, with the measured powers).
 
 .. list-table::
