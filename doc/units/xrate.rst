@@ -34,16 +34,15 @@ The unit has five parts, each a module of its own:
        and ring position per slot
    * - ``bg_xrate_amp``
      - the per-slot tables below, computed from the amplitude stream in a
-       two-stage pipeline, the pending state, and the order and pair record
-       of every pair of slots, formed two cycles after the tables
+       two-stage pipeline, the pending state, and the order of every pair of
+       slots, formed two cycles after the tables
    * - ``bg_xrate_decide``
      - the decision pipeline and the job FIFOs
    * - ``bg_xrate_cancel``
      - the subtraction on the sample feed (canceller build only)
 
 The tables of ``bg_xrate_amp`` are those of the interface sections "Held
-stations", "Order of a pair" and "Own-power limit", one entry per slot or per
-pair of slots:
+stations" and "Order of a pair", one entry per slot or per pair of slots:
 
 .. list-table::
    :header-rows: 1
@@ -66,10 +65,11 @@ pair of slots:
      - age of ``U_q`` in the slot's tokens, up to 2, for the meet test
    * - ``K_0``, ``K_1``
      - 2 x 1
-     - ``U_q`` from a clamped beat: the order and the cancel conditions
+     - ``U_q`` from a beat with a loop part at tracking's clamp: the
+       relation test, the order and the cancel conditions
    * - ``V_0``, ``V_1``, ``S_0``, ``S_1``
      - 2 x 33, 2 x 5
-     - own-power limit (canceller build)
+     - cancel limit of a held relation (canceller build)
    * - ``C_0``, ``C_1``, ``Z_0``, ``Z_1``
      - 2 x 96, 2 x 1
      - cancel request and whether its amplitude was clamped (canceller
@@ -90,9 +90,6 @@ pair of slots:
    * - ``Wf``, ``Wl``
      - 64, and 1 for whether a window has joined
      - pending span, taken with ``W``
-   * - pair record
-     - 1, 5, 2 x 33, 1
-     - own-power limit: valid, partner, ``Rs``, ``Rp`` and the clamp flag
    * - order
      - 3 per pair
      - whether the pair has an order, and which of the two it names the
@@ -103,18 +100,21 @@ Amplitude pipeline
 
 A beat taken on the amplitude port in cycle ``t`` is registered with its
 slot's ``CANCEL_GAIN``, and in ``t + 1`` the four squares of the loop parts
-and the six gain products are formed, together with a flag for any part at
-tracking's bound of -32,767 or 32,767. In ``t + 2`` the power and the rounded
-and clamped cancel amplitude are finished, the beat is flagged clamped when a
-part was at the bound or the gain rule's clamp changed a product, and the
-tables of the slot are written. ``Z_q`` follows every beat, and ``K_q``,
-``T_q`` and ``G_q = 0`` follow ``U_q`` on uncancelled beats. The pending
+and the six gain products are formed, together with two flags: a loop part at
+tracking's bound of -32,767 or 32,767, and any part at it. In ``t + 2`` the
+power and the rounded and clamped cancel amplitude are finished and the
+tables of the slot are written. ``Z_q`` follows every beat and is set when
+any part was at the bound or the gain rule's clamp changed a product. ``K_q``
+takes the loop flag alone, so the E channel never changes a blanking
+decision, and follows ``U_q`` with ``T_q`` and ``G_q = 0`` on uncancelled
+beats. The pending
 span keeps the ``lo`` of the first window that joins after the slot's last
 token or beat and the ``hi`` of the latest, and is emptied with ``W``. Every
 plain token raises both ages of its slot by one, up to 2, after a beat in
 the same cycle, and a start token clears them.
 
-An uncancelled beat with a nonempty held set then walks two order stages:
+Every uncancelled beat then walks two order stages, also one with an empty
+held set, because it drops the orders of the slots it did not hold:
 
 .. list-table::
    :header-rows: 1
@@ -129,14 +129,14 @@ An uncancelled beat with a nonempty held set then walks two order stages:
        ``t + 2``: whether ``y`` meets the beat's slot ``x`` (``y`` held,
        ``U_c(y) > 0``, bit ``x`` of ``H_c(y)``, ``G_c(y) < 2`` and both span
        differences below 2^31), and the compares ``U_c(y) > u`` and
-       ``U_c(y) < u``; with the held set as a one-hot select, the partner
-       slot, its two powers and whether its ``H_c`` is exactly ``{x}``
+       ``U_c(y) < u``
    * - o2
      - ``t + 4``
-     - per ``y`` the parity ``c`` (``L(y)`` when ``y`` meets there), the
-       clamp flags and compares of that parity, and the louder of the two;
-       the orders of the pairs ``(x, y)`` and, for a held set of one slot,
-       both pair records are written at the end of the cycle
+     - per ``y`` the parity ``c`` (``L(y)`` when ``y`` meets there),
+       ``K_c(y)`` against the beat's loop flag, the compares of that parity,
+       and the louder of the two; at the end of the cycle the order of every
+       pair ``(x, y)`` with a ``y`` that meets is written, and that of every
+       pair with a ``y`` outside the held set is cleared
 
 Reading in ``t + 3`` rather than in the write cycle costs one stage but
 keeps the 33-bit compares and span differences in a stage of their own,
@@ -144,20 +144,21 @@ behind only the table registers, and it makes the second beat of an event
 find the first even when the two come in consecutive cycles. The o1 and o2
 stages hold one beat each, so the port keeps taking a beat every cycle. A
 start token of ``x`` or ``y`` in ``t + 3`` or ``t + 4`` came after the read
-and drops the write of that pair and its records (a start token in ``t + 2``
-has already cleared the tables that o1 reads), so no order is ever formed
-from a power measured before a start token. In the write cycle the start
-token's own clear of its row, column and records wins, and a record is
-cleared by a start token of its partner unless the same cycle writes it
-anew.
+and drops the write of that pair (a start token in ``t + 2`` has already
+cleared the tables that o1 reads), so no order is ever formed from a power
+measured before a start token. A start token of ``x`` drops the clears as
+well, since it clears the whole row itself, while the clear of a pair with a
+``y`` outside the held set needs no such check: no newer order of that pair
+can have been written before it. In the write cycle the start token's own
+clear of its row and column wins.
 
 Each order is kept once per pair, as an ``ordered`` bit and two ``louder``
 bits, and both directions of ``ordered_o`` and ``louder_o`` are wired from
 it, so the order is symmetric and has no diagonal by construction. The
 assertions at the end of the module check the symmetry, that no pair names
-both slots the louder, that a louder bit stands only with an order, that a
-record never names its own slot and that orders are written only towards
-held slots.
+both slots the louder, that a louder bit stands only with an order, that
+orders are written only towards held slots, and that after a beat's write
+its slot has no order with a slot outside its held set.
 
 Ports
 -----
@@ -455,7 +456,7 @@ Reset
 
 ``rst_ni`` clears the settings copy, the interval entries and their marks,
 the pulse counters, parities and ring positions, every table of every slot,
-the orders, the pair records, the pending state and the order stages, the stage valids, both FIFOs, the canceller's valids
+the orders, the pending state and the order stages, the stage valids, both FIFOs, the canceller's valids
 and ``gate_valid_o``. Jobs and feed beats in flight are dropped. The interval
 values and parities and the payload data are not cleared, because every use
 is qualified by a cleared valid bit.
