@@ -1,11 +1,11 @@
 // Blanking and cancel decision for the job stream, in ten stages beside a payload FIFO. A window is
 // compared against the stored intervals of every slot at once, and an overlapping slot of another
 // station is an interferer when the pair's order names it the louder, or, for a pair without an
-// order, when its power exceeds the window's own times the squared ratio in a relation that is not
-// held. A single interferer is cancelled when the canceller may be used, neither its amplitude nor
-// its power was clamped, and it is within the cancel limit, which for a held relation weighs the
-// pair record against the cancelled power and gives way in the re-measure groups. Any other
-// outcome with interferers blanks the window.
+// order, when its power exceeds the window's own times the squared ratio, or is clamped where the
+// own is not, in a relation that is not held. A single interferer is cancelled when the canceller
+// may be used, neither its amplitude nor its power was clamped, and it is within the cancel limit,
+// which for a held relation weighs the source's power against the cancelled one and gives way in
+// the re-measure groups. Any other outcome with interferers blanks the window.
 module bg_xrate_decide #(
     parameter  bg_pkg::bg_cfg_t CFG          = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             job_t        = bg_pkg::bg_job_t,
@@ -59,11 +59,6 @@ module bg_xrate_decide #(
     input logic [Slots-1:0][Parity-1:0] cancel_clamped_i,
     input logic [Slots-1:0][Slots-1:0] ordered_i,
     input logic [Slots-1:0][Slots-1:0] louder_i,
-    input logic [Slots-1:0] record_valid_i,
-    input logic [Slots-1:0][SlotW-1:0] record_partner_i,
-    input logic [Slots-1:0][PowerW-1:0] record_own_i,
-    input logic [Slots-1:0][PowerW-1:0] record_other_i,
-    input logic [Slots-1:0] record_clamped_i,
     output logic token_o,
     output logic token_start_o,
     output logic [SlotW-1:0] token_slot_o,
@@ -86,14 +81,6 @@ module bg_xrate_decide #(
   // RATIO^2 and RATIO_CANCEL^2 times a power are each made of two partial products
   localparam int unsigned RatioHalfW = RatioSquareW / 2;
   localparam int unsigned LimitHalfW = LimitSquareW / 2;
-  // The own-power limit: (Rp - Rs)^2 and RATIO_CANCEL^2 V Rp, each from four byte products
-  localparam int unsigned Bytes = 4;
-  localparam int unsigned ByteW = 8;
-  localparam int unsigned TopByteW = PowerW - (Bytes - 1) * ByteW;
-  localparam int unsigned SquarePartW = PowerW + TopByteW;
-  localparam int unsigned ProductPartW = LimitThrW + TopByteW;
-  localparam int unsigned SquareW = 2 * PowerW;
-  localparam int unsigned ProductW = LimitThrW + PowerW;
   // The cancel limit counts in eighths, so the source side is scaled by 8^2
   localparam int unsigned LimitScale = 6;
   localparam int unsigned FeDelay = FE_DELAY_Q4 / 16;
@@ -115,11 +102,6 @@ module bg_xrate_decide #(
     logic       blank;
     bg_cancel_t cancel;
   } decision_t;
-
-  function automatic logic [TopByteW-1:0] byte_of(logic [PowerW-1:0] value, int unsigned i);
-    if (i == Bytes - 1) return value[PowerW-1:(Bytes-1)*ByteW];
-    return TopByteW'(value[i*ByteW+:ByteW]);
-  endfunction
 
   // Job payload. It is kept in two FIFOs of half the job's width, because synthesis limits the size
   // of a memory that it infers from one FIFO, and the two move together.
@@ -293,6 +275,7 @@ module bg_xrate_decide #(
   logic s2_allow_q;
   logic s2_limit_on_q;
   logic [Parity-1:0] s2_own_powered_q;
+  logic [Parity-1:0] s2_own_clamped_q;
   logic [Parity-1:0] s2_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s2_source_q;
   logic [Parity-1:0][Slots-1:0] s2_held_q;
@@ -326,6 +309,7 @@ module bg_xrate_decide #(
       // Own tables cleared by a start token ahead are zeroed here, off the table read
       for (int q = 0; q < Parity; q++) begin
         s2_own_powered_q[q]   <= !s1_cleared_q && (s1_measured[q] != '0);
+        s2_own_clamped_q[q]   <= !s1_cleared_q && measured_clamped_i[s1_slot_q][q];
         s2_has_cancelled_q[q] <= !s1_cleared_q && (s1_cancelled[q] != '0);
       end
       s2_source_q               <= s1_cleared_q ? '0 : s1_source;
@@ -383,6 +367,7 @@ module bg_xrate_decide #(
   logic [IdxW-1:0] s3_lo_q;
   logic [IdxW-1:0] s3_hi_q;
   logic [Parity-1:0] s3_own_powered_q;
+  logic [Parity-1:0] s3_own_clamped_q;
   logic [Parity-1:0] s3_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s3_source_q;
   logic [Parity-1:0][Slots-1:0] s3_held_q;
@@ -416,6 +401,7 @@ module bg_xrate_decide #(
       s3_lo_q              <= s2_lo_q;
       s3_hi_q              <= s2_hi_q;
       s3_own_powered_q     <= s2_own_powered_q;
+      s3_own_clamped_q     <= s2_own_clamped_q;
       s3_has_cancelled_q   <= s2_has_cancelled_q;
       s3_source_q          <= s2_source_q;
       s3_held_q            <= s2_held_q;
@@ -428,8 +414,8 @@ module bg_xrate_decide #(
     end
   end
 
-  // Stage 3: power compares of every parity pair, the parity of the latest overlapping pulse, the
-  // window slot's orders and pair record
+  // Stage 3: power compares of every parity pair, the parity of the latest overlapping pulse and the
+  // window slot's orders
   logic [Slots-1:0] s3_cleared;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_held_pair;
@@ -472,18 +458,12 @@ module bg_xrate_decide #(
     end
   end
 
-  // The order and the record are facts about a pair, so a start token ahead of either slot masks
-  // them
+  // An order is a fact about a pair, so a start token ahead of either slot masks it
   logic s3_own_cleared;
   logic [Slots-1:0] s3_ordered;
   logic [Slots-1:0] s3_order_louder;
-  logic s3_record_valid;
-  logic [SlotW-1:0] s3_record_partner;
 
   assign s3_own_cleared = s3_cleared[s3_slot_q];
-  assign s3_record_partner = record_partner_i[s3_slot_q];
-  assign s3_record_valid = record_valid_i[s3_slot_q] && !s3_own_cleared
-                           && !s3_cleared[s3_record_partner];
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -506,6 +486,7 @@ module bg_xrate_decide #(
   logic [IdxW-1:0] s4_lo_q;
   logic [IdxW-1:0] s4_hi_q;
   logic [Parity-1:0] s4_own_powered_q;
+  logic [Parity-1:0] s4_own_clamped_q;
   logic [Parity-1:0] s4_has_cancelled_q;
   logic [Parity-1:0][SlotW-1:0] s4_source_q;
   logic [Parity-1:0][Slots-1:0] s4_held_q;
@@ -521,11 +502,6 @@ module bg_xrate_decide #(
   logic [Slots-1:0] s4_near_q;
   logic [Slots-1:0] s4_ordered_q;
   logic [Slots-1:0] s4_order_louder_q;
-  logic s4_record_valid_q;
-  logic [SlotW-1:0] s4_record_partner_q;
-  logic [PowerW-1:0] s4_record_own_q;
-  logic [PowerW-1:0] s4_record_other_q;
-  logic s4_record_clamped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,6 +526,7 @@ module bg_xrate_decide #(
       s4_lo_q              <= s3_lo_q;
       s4_hi_q              <= s3_hi_q;
       s4_own_powered_q     <= s3_own_powered_q;
+      s4_own_clamped_q     <= s3_own_clamped_q;
       s4_has_cancelled_q   <= s3_has_cancelled_q;
       s4_source_q          <= s3_source_q;
       s4_held_q            <= s3_held_q;
@@ -565,16 +542,12 @@ module bg_xrate_decide #(
       s4_near_q            <= s3_near;
       s4_ordered_q         <= s3_ordered;
       s4_order_louder_q    <= s3_order_louder;
-      s4_record_valid_q    <= s3_record_valid;
-      s4_record_partner_q  <= s3_record_partner;
-      s4_record_own_q      <= record_own_i[s3_slot_q];
-      s4_record_other_q    <= record_other_i[s3_slot_q];
-      s4_record_clamped_q  <= record_clamped_i[s3_slot_q];
     end
   end
 
-  // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3. A held
-  // relation never holds, and the pair's order, where there is one, decides alone. The
+  // Stage 4: relations r1 (p, py), r2 (1 - p, 1 - py) and, when neither is complete, r3. A relation
+  // that is not held also holds where y's power is clamped and x's is not, a held relation never
+  // holds, and the pair's order, where there is one, decides alone. The
   // interferer's relation is the first complete held one, else the first that holds, else the
   // first complete one.
   logic s4_unmeasured;
@@ -598,6 +571,9 @@ module bg_xrate_decide #(
       logic held1;
       logic held2;
       logic held3;
+      logic above1;
+      logic above2;
+      logic above3;
       logic holds1;
       logic holds2;
       logic holds3;
@@ -613,9 +589,12 @@ module bg_xrate_decide #(
       held1 = complete1 && s4_held_pair_q[s][p][py];
       held2 = complete2 && s4_held_pair_q[s][!p][!py];
       held3 = complete3 && s4_held_pair_q[s][qa][qb];
-      holds1 = complete1 && !s4_held_pair_q[s][p][py] && s4_louder_q[s][p][py];
-      holds2 = complete2 && !s4_held_pair_q[s][!p][!py] && s4_louder_q[s][!p][!py];
-      holds3 = complete3 && !s4_held_pair_q[s][qa][qb] && s4_louder_q[s][qa][qb];
+      above1 = s4_louder_q[s][p][py] || (s4_power_clamped_q[s][py] && !s4_own_clamped_q[p]);
+      above2 = s4_louder_q[s][!p][!py] || (s4_power_clamped_q[s][!py] && !s4_own_clamped_q[!p]);
+      above3 = s4_louder_q[s][qa][qb] || (s4_power_clamped_q[s][qb] && !s4_own_clamped_q[qa]);
+      holds1 = complete1 && !s4_held_pair_q[s][p][py] && above1;
+      holds2 = complete2 && !s4_held_pair_q[s][!p][!py] && above2;
+      holds3 = complete3 && !s4_held_pair_q[s][qa][qb] && above3;
       first = complete1 && (held1 || (!held2 && (holds1 || !holds2)));
       if (!complete1 && !complete2) begin
         s4_own_parity[s]   = qa;
@@ -661,11 +640,6 @@ module bg_xrate_decide #(
   logic [Slots-1:0] s5_near_q;
   logic [Slots-1:0] s5_relation_clamped_q;
   logic [Slots-1:0][PowerW-1:0] s5_relation_other_q;
-  logic s5_record_valid_q;
-  logic [SlotW-1:0] s5_record_partner_q;
-  logic [PowerW-1:0] s5_record_own_q;
-  logic [PowerW-1:0] s5_record_other_q;
-  logic s5_record_clamped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -700,11 +674,6 @@ module bg_xrate_decide #(
       s5_near_q             <= s4_near_q;
       s5_relation_clamped_q <= s4_relation_clamped;
       s5_relation_other_q   <= s4_relation_other;
-      s5_record_valid_q     <= s4_record_valid_q;
-      s5_record_partner_q   <= s4_record_partner_q;
-      s5_record_own_q       <= s4_record_own_q;
-      s5_record_other_q     <= s4_record_other_q;
-      s5_record_clamped_q   <= s4_record_clamped_q;
     end
   end
 
@@ -718,7 +687,6 @@ module bg_xrate_decide #(
   logic s5_py;
   logic s5_held;
   logic s5_own_limit;
-  logic s5_record_fits;
   logic s5_clamped;
   logic [PowerW-1:0] s5_other;
 
@@ -741,7 +709,6 @@ module bg_xrate_decide #(
   assign s5_py = |(s5_mask & s5_pulse_parity_q);
   assign s5_held = |(s5_mask & s5_relation_held_q);
   assign s5_own_limit = s5_has_cancelled_q[s5_qx] && s5_mask[s5_source_q[s5_qx]] && s5_held;
-  assign s5_record_fits = s5_record_valid_q && s5_mask[s5_record_partner_q] && !s5_record_clamped_q;
   assign s5_clamped = |(s5_mask & s5_relation_clamped_q);
 
   logic s6_valid_q;
@@ -761,11 +728,8 @@ module bg_xrate_decide #(
   logic s6_py_q;
   logic s6_held_q;
   logic s6_own_limit_q;
-  logic s6_record_fits_q;
   logic s6_clamped_q;
   logic [PowerW-1:0] s6_other_q;
-  logic [PowerW-1:0] s6_record_own_q;
-  logic [PowerW-1:0] s6_record_other_q;
   logic [IdxW-1:0] s6_lo_q;
   logic [IdxW-1:0] s6_hi_q;
   logic [LimitThrW-1:0] s6_limit_measured_q;
@@ -798,11 +762,8 @@ module bg_xrate_decide #(
       s6_py_q              <= s5_py;
       s6_held_q            <= s5_held;
       s6_own_limit_q       <= s5_own_limit;
-      s6_record_fits_q     <= s5_record_fits;
       s6_clamped_q         <= s5_clamped;
       s6_other_q           <= s5_other;
-      s6_record_own_q      <= s5_record_own_q;
-      s6_record_other_q    <= s5_record_other_q;
       s6_lo_q              <= s5_lo_q;
       s6_hi_q              <= s5_hi_q;
       s6_limit_measured_q  <= s5_limit_measured_q[s5_qx];
@@ -817,8 +778,7 @@ module bg_xrate_decide #(
   logic s6_amp_parity;
   logic s6_amp_clamped;
   logic [OffsetW-1:0] s6_sample;
-  logic [PowerW:0] s6_difference;
-  logic s6_not_above;
+  logic s6_held_within;
   logic s6_plain_within;
   logic s6_cancellable;
 
@@ -834,8 +794,7 @@ module bg_xrate_decide #(
   assign s6_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s6_source][s6_entry][OffsetW+1:0], 4'd0})
                                + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
   assign s6_amp_clamped = cancel_clamped_i[s6_source][s6_amp_parity];
-  assign s6_difference = {1'b0, s6_record_other_q} - {1'b0, s6_record_own_q};
-  assign s6_not_above = s6_difference[PowerW] || (s6_difference == '0);
+  assign s6_held_within = LimitThrW'({s6_other_q, LimitScale'(0)}) <= s6_limit_cancelled_q;
   assign s6_plain_within = LimitThrW'({s6_other_q, LimitScale'(0)}) <= s6_limit_measured_q;
   // A clamped source is refused here, ahead of the limit, so that the re-measure groups blank it
   // as well
@@ -857,14 +816,10 @@ module bg_xrate_decide #(
   logic s7_limit_on_q;
   logic s7_held_q;
   logic s7_own_limit_q;
-  logic s7_record_fits_q;
-  logic s7_not_above_q;
   logic s7_plain_within_q;
-  logic [PowerW-1:0] s7_difference_q;
-  logic [PowerW-1:0] s7_record_other_q;
+  logic s7_held_within_q;
   logic [IdxW-1:0] s7_lo_q;
   logic [IdxW-1:0] s7_hi_q;
-  logic [LimitThrW-1:0] s7_limit_cancelled_q;
   logic [SlotW-1:0] s7_source_q;
   logic s7_code_neg_q;
   logic [OffsetW-1:0] s7_place_q;
@@ -881,47 +836,33 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s6_valid_q) begin
-      s7_remeasure_q       <= s6_remeasure_q;
-      s7_start_q           <= s6_start_q;
-      s7_token_q           <= s6_token_q;
-      s7_measure_q         <= s6_measure_q;
-      s7_unmeasured_q      <= s6_unmeasured_q;
-      s7_parity_q          <= s6_parity_q;
-      s7_slot_q            <= s6_slot_q;
-      s7_m0_q              <= s6_m0_q;
-      s7_any_q             <= s6_any_q;
-      s7_cancellable_q     <= s6_cancellable;
-      s7_limit_on_q        <= s6_limit_on_q;
-      s7_held_q            <= s6_held_q;
-      s7_own_limit_q       <= s6_own_limit_q;
-      s7_record_fits_q     <= s6_record_fits_q;
-      s7_not_above_q       <= s6_not_above;
-      s7_plain_within_q    <= s6_plain_within;
-      s7_difference_q      <= s6_difference[PowerW-1:0];
-      s7_record_other_q    <= s6_record_other_q;
-      s7_lo_q              <= s6_lo_q;
-      s7_hi_q              <= s6_hi_q;
-      s7_limit_cancelled_q <= s6_limit_cancelled_q;
-      s7_source_q          <= s6_source;
-      s7_code_neg_q        <= int_code_neg_i[s6_source][s6_entry];
-      s7_place_q           <= s6_sample;
-      s7_amp_q             <= cancel_amp_i[s6_source][s6_amp_parity];
-      s7_near_q            <= s6_near_q;
+      s7_remeasure_q    <= s6_remeasure_q;
+      s7_start_q        <= s6_start_q;
+      s7_token_q        <= s6_token_q;
+      s7_measure_q      <= s6_measure_q;
+      s7_unmeasured_q   <= s6_unmeasured_q;
+      s7_parity_q       <= s6_parity_q;
+      s7_slot_q         <= s6_slot_q;
+      s7_m0_q           <= s6_m0_q;
+      s7_any_q          <= s6_any_q;
+      s7_cancellable_q  <= s6_cancellable;
+      s7_limit_on_q     <= s6_limit_on_q;
+      s7_held_q         <= s6_held_q;
+      s7_own_limit_q    <= s6_own_limit_q;
+      s7_plain_within_q <= s6_plain_within;
+      s7_held_within_q  <= s6_held_within;
+      s7_lo_q           <= s6_lo_q;
+      s7_hi_q           <= s6_hi_q;
+      s7_source_q       <= s6_source;
+      s7_code_neg_q     <= int_code_neg_i[s6_source][s6_entry];
+      s7_place_q        <= s6_sample;
+      s7_amp_q          <= cancel_amp_i[s6_source][s6_amp_parity];
+      s7_near_q         <= s6_near_q;
     end
   end
 
-  // Stage 7: byte products of the own-power limit, and the offset
-  logic [Bytes-1:0][SquarePartW-1:0] s7_square_part;
-  logic [Bytes-1:0][ProductPartW-1:0] s7_product_part;
+  // Stage 7: offset
   logic [OffsetW-1:0] s7_offset;
-
-  always_comb begin
-    for (int i = 0; i < Bytes; i++) begin
-      s7_square_part[i] = SquarePartW'(s7_difference_q) * SquarePartW'(byte_of(s7_difference_q, i));
-      s7_product_part[i] = ProductPartW'(s7_limit_cancelled_q) *
-          ProductPartW'(byte_of(s7_record_other_q, i));
-    end
-  end
 
   assign s7_offset = s7_place_q - s7_m0_q;
 
@@ -938,11 +879,8 @@ module bg_xrate_decide #(
   logic s8_limit_on_q;
   logic s8_held_q;
   logic s8_own_limit_q;
-  logic s8_record_fits_q;
-  logic s8_not_above_q;
   logic s8_plain_within_q;
-  logic [Bytes-1:0][SquarePartW-1:0] s8_square_part_q;
-  logic [Bytes-1:0][ProductPartW-1:0] s8_product_part_q;
+  logic s8_held_within_q;
   logic [SlotW-1:0] s8_source_q;
   logic s8_code_neg_q;
   logic [OffsetW-1:0] s8_offset_q;
@@ -973,11 +911,8 @@ module bg_xrate_decide #(
       s8_limit_on_q     <= s7_limit_on_q;
       s8_held_q         <= s7_held_q;
       s8_own_limit_q    <= s7_own_limit_q;
-      s8_record_fits_q  <= s7_record_fits_q;
-      s8_not_above_q    <= s7_not_above_q;
       s8_plain_within_q <= s7_plain_within_q;
-      s8_square_part_q  <= s7_square_part;
-      s8_product_part_q <= s7_product_part;
+      s8_held_within_q  <= s7_held_within_q;
       s8_source_q       <= s7_source_q;
       s8_code_neg_q     <= s7_code_neg_q;
       s8_offset_q       <= s7_offset;
@@ -985,19 +920,6 @@ module bg_xrate_decide #(
       s8_near_q         <= s7_near_q;
       s8_lo_q           <= s7_lo_q;
       s8_hi_q           <= s7_hi_q;
-    end
-  end
-
-  // Stage 8: the square and the product from their byte products
-  logic [ SquareW-1:0] s8_square;
-  logic [ProductW-1:0] s8_product;
-
-  always_comb begin
-    s8_square  = '0;
-    s8_product = '0;
-    for (int i = 0; i < Bytes; i++) begin
-      s8_square  = s8_square + (SquareW'(s8_square_part_q[i]) << (i * ByteW));
-      s8_product = s8_product + (ProductW'(s8_product_part_q[i]) << (i * ByteW));
     end
   end
 
@@ -1014,11 +936,8 @@ module bg_xrate_decide #(
   logic s9_limit_on_q;
   logic s9_held_q;
   logic s9_own_limit_q;
-  logic s9_record_fits_q;
-  logic s9_not_above_q;
   logic s9_plain_within_q;
-  logic [SquareW-1:0] s9_square_q;
-  logic [ProductW-1:0] s9_product_q;
+  logic s9_held_within_q;
   logic [SlotW-1:0] s9_source_q;
   logic s9_code_neg_q;
   logic [OffsetW-1:0] s9_offset_q;
@@ -1049,11 +968,8 @@ module bg_xrate_decide #(
       s9_limit_on_q     <= s8_limit_on_q;
       s9_held_q         <= s8_held_q;
       s9_own_limit_q    <= s8_own_limit_q;
-      s9_record_fits_q  <= s8_record_fits_q;
-      s9_not_above_q    <= s8_not_above_q;
       s9_plain_within_q <= s8_plain_within_q;
-      s9_square_q       <= s8_square;
-      s9_product_q      <= s8_product;
+      s9_held_within_q  <= s8_held_within_q;
       s9_source_q       <= s8_source_q;
       s9_code_neg_q     <= s8_code_neg_q;
       s9_offset_q       <= s8_offset_q;
@@ -1065,22 +981,17 @@ module bg_xrate_decide #(
   end
 
   // Stage 9: cancel limit and outcome
-  logic s9_own_within;
   logic s9_within;
   logic s9_cancel;
   logic s9_blank;
 
-  assign s9_own_within = s9_not_above_q
-                         || (ProductW'({s9_square_q, LimitScale'(0)}) <= s9_product_q);
-  // Above the cancel limit the canceller's residual would exceed the window's own pulse. A held
-  // relation is within it until a cancelled power against the source exists, because its
-  // measured power holds the source's pulse and says nothing about the ratio. From then on only
-  // a pair record of the two alone can pass it outside the re-measure groups. A refusal of the
-  // own-power limit is never final, because the re-measure groups are cancelled anyway and refresh
-  // the cancelled power that a blanked group would leave as it is.
+  // Above the cancel limit the canceller's residual would exceed what the cancel leaves of the
+  // window's own pulse. A held relation is within it until a cancelled power against the source
+  // exists, because its measured power holds the source's pulse and says nothing about the ratio.
+  // A refusal of the held limit is never final, because the re-measure groups are cancelled anyway
+  // and refresh the cancelled power that a blanked group would leave as it is.
   assign s9_within = !s9_limit_on_q
-                     || (s9_held_q ? (!s9_own_limit_q || (s9_record_fits_q && s9_own_within)
-                                      || s9_remeasure_q)
+                     || (s9_held_q ? (!s9_own_limit_q || s9_held_within_q || s9_remeasure_q)
                                    : s9_plain_within_q);
   assign s9_cancel = s9_cancellable_q && s9_within;
   // A slot without a measured power passes whatever overlaps it, since we can't yet tell which
@@ -1303,7 +1214,7 @@ module bg_xrate_decide #(
     end
   end
 
-  // The amplitude unit's orders are one fact per pair, and a pair record goes with an order
+  // The amplitude unit's orders are one fact per pair
   for (genvar s = 0; s < Slots; s++) begin : g_order
     a_order_one_fact :
     assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q
@@ -1317,11 +1228,6 @@ module bg_xrate_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s3_valid_q |-> !ordered_i[s3_slot_q][s3_slot_q])
   else $error("a slot ordered against itself");
-
-  a_record_has_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_record_valid
-                   |-> (s3_record_partner != s3_slot_q) && s3_ordered[s3_record_partner])
-  else $error("pair record without an order of its pair");
 
   // The clamp marks read with the source's power and amplitude, carried beside the decision
   logic [Stages:7] clamped_q;
