@@ -258,7 +258,7 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        ``RATIO_CANCEL^2``; station id, ``CANCEL_ALLOWED`` and
        ``RATIO_CANCEL``; whether the window's group is a re-measure group
        (``seq mod 16`` below 2), and whether a start token of the window's
-       slot was in stages 1 to 8 at the handshake
+       slot was in stages 1 to 8 at the handshake; own ``K_0`` and ``K_1``
    * - 2
      - ``c + 2``
      - overlap of the 128 stored intervals against the span, with each
@@ -276,12 +276,12 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        and ``K_0(y)`` and ``K_1(y)``; ``py`` from the most recent
        overlapping entry of every slot; the slots that overlap; row ``x`` of
        the orders (whether the pair has one and whether it names ``y`` the
-       louder) and the pair record of ``x``; both ``U_q(y)`` of every slot
-       are kept for the cancel limit
+       louder); both ``U_q(y)`` of every slot are kept for the cancel limit
    * - 4
      - ``c + 4``
      - relations r1, r2 and r3 of every slot, complete, held, and holding
-       at ``RATIO`` when not held; the interferer test of every slot (the
+       when not held (at ``RATIO``, or ``K_qy(y)`` 1 and ``K_qx(x)`` 0);
+       the interferer test of every slot (the
        order where the pair has one, else a relation that holds); the
        interferer's relation (the first complete held one, else the first
        that holds, else the first complete one), whether it is held, and its
@@ -291,33 +291,29 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
      - interferer count (none, one, more) and the one-hot select; the
        interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
        ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
-       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, whether the
-       own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``), and
-       whether the pair record of ``x`` names ``y`` and is free of clamps;
-       the interferer's ``U_qy(y)`` and ``K_qy(y)`` from the stage-3 read
+       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, and whether
+       the held limit on the cancelled power applies (held, ``V_qx > 0`` and
+       ``S_qx = y``); the interferer's ``U_qy(y)`` and ``K_qy(y)`` from the
+       stage-3 read
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
        ``EN``, and the cancel amplitude with its ``Z``, of the parity that
        ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
        not held; ``CANCEL_EN``; the cancel conditions other than the limit;
-       ``d = Rp - Rs`` from the record; the limit
-       ``64 * Uy <= RATIO_CANCEL^2 * Ux``; tap-0 sample of the source
+       the limits ``64 * Uy <= RATIO_CANCEL^2 * Ux`` and
+       ``64 * Uy <= RATIO_CANCEL^2 * V_qx(x)``; tap-0 sample of the source
    * - 7
      - ``c + 7``
-     - partial products of ``d^2``, ``d`` times each of its bytes (bits 7:0,
-       15:8, 23:16 and 32:24), and of ``RATIO_CANCEL^2 * V_qx(x) * Rp``, the
-       47-bit product times each byte of ``Rp``; offset
+     - offset
    * - 8
      - ``c + 8``
-     - the 66-bit square and the 80-bit product as sums of their partial
-       products
+     - none, the job is carried
    * - 9
      - ``c + 9``
-     - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Rp``;
-       the cancel limit by the interferer's relation (the own-power limit
-       with a record that names ``y``, or a re-measure group; always within
-       for a held relation without the own-power limit; the plain limit for
+     - the cancel limit by the interferer's relation (the held limit on the
+       cancelled power, or a re-measure group; always within for a held
+       relation without a cancelled power against ``y``; the plain limit for
        one that is not held); no blank or cancel without a measured power; a
        token empties its slot's pending state, and a start token clears
        every table of its slot
@@ -334,8 +330,8 @@ slot's tables when it leaves stage 9. Windows behind it that read the tables
 earlier see the clear through a compare with the tokens in the stages ahead
 (stages 1 to 8 in the handshake cycle for the reads of stage 1, whose results
 stage 2 zeroes, and 4 to 9 for stage 3), so the clear is exact in job order.
-Stage 3 masks an order and the pair record where a start token of either of
-their two slots is ahead. Stage 6 needs no compare, because a single
+Stage 3 masks an order where a start token of either of its two slots is
+ahead. Stage 6 needs no compare, because a single
 interferer's start token ahead of the window would have been in stages 4 to
 6 at stage 3 and cleared its power and its orders there. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
@@ -380,14 +376,13 @@ off that path. Stage 3 reads the powers of every slot once and carries them
 to stage 6 (2,112 bits in stage 4, and in stage 5 the 1,056 bits of each
 slot's power in its relation), so that the cancel limit uses the read of the
 interferer test. The
-row of the window's slot in the order tables and its pair record are read in
-stage 3 beside the compares, and stage 4 lets a slot's order override its
-relations with one select per slot, so the order stays off the compare path.
-We keep ``RATIO^2`` and
-``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
-byte or seven bits wide, and split the square and the 80-bit product of the
-own-power limit over stages 7 and 8, because a product of that width in one
-stage would set the clock. Most of the registers hold the tables (747 bits a
+row of the window's slot in the order tables is read in stage 3 beside the
+compares, and stage 4 lets a slot's order override its relations with one
+select per slot, so the order stays off the compare path. We keep
+``RATIO^2`` and ``RATIO_CANCEL^2`` per slot so that the own products of
+stage 1 are each one byte or seven bits wide. Stages 7 and 8 hold no
+arithmetic since the held limit became one compare, and are kept so that the
+timing of the tables against the job stream stays as the interface gives it. Most of the registers hold the tables (747 bits a
 slot with the pending state and the pair record, 23,904 for 32 slots, of which
 6,144 are the cancel amplitudes of both parities and 4,096 the spans), the
 1,488 bits of the pair orders, the 8,192 bits of the four intervals per slot and the twelve-entry
