@@ -364,11 +364,11 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 229,125 cells, 52,675
-of them registers, and meets the 3,125 ps clock with 20 ps to spare by the
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 214,751 cells, 49,337
+of them registers, and meets the 3,125 ps clock with 45 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
 have about 917 ps). The latest path is stage 1's product of an own
-``V_q`` with seven bits of ``RATIO_CANCEL^2``, behind the select of the
+``U_q`` with seven bits of ``RATIO_CANCEL^2``, behind the select of the
 window's slot.
 The compare with the start tokens ahead is made in the handshake cycle and
 registered, and stage 2 zeroes the products it flags, so the compare stays
@@ -382,8 +382,9 @@ select per slot, so the order stays off the compare path. We keep
 ``RATIO^2`` and ``RATIO_CANCEL^2`` per slot so that the own products of
 stage 1 are each one byte or seven bits wide. Stages 7 and 8 hold no
 arithmetic since the held limit became one compare, and are kept so that the
-timing of the tables against the job stream stays as the interface gives it. Most of the registers hold the tables (747 bits a
-slot with the pending state and the pair record, 23,904 for 32 slots, of which
+timing of the tables against the job stream stays as the interface gives it.
+Most of the registers hold the tables (674 bits a slot with the pending
+state, 21,568 for 32 slots, of which
 6,144 are the cancel amplitudes of both parities and 4,096 the spans), the
 1,488 bits of the pair orders, the 8,192 bits of the four intervals per slot and the twelve-entry
 payload FIFO (5,064 bits, kept as two halves because synthesis limits the
