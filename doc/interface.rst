@@ -1724,7 +1724,7 @@ gives:
    * - interferer's relation
      - within the limit when
    * - held, with ``V_qx(x) > 0`` and ``S_qx(x) = y``
-     - ``64 * Uy <= RATIO_CANCEL(x)^2 * V_qx(x)``, or the window's group is a
+     - ``49 * Uy <= RATIO_CANCEL(x)^2 * V_qx(x)``, or the window's group is a
        re-measure group: ``seq mod 16`` is 0 or 1, with ``seq`` the group
        sequence that the window carries (``job.seq``)
    * - held, any other
@@ -1746,8 +1746,9 @@ the residual that the subtraction leaves of ``y``'s pulse (section
 ``(1 +- |rho| / Q)^2`` for an amplitude ratio ``Q`` of ``y`` to ``x``. With
 ``RATIO_CANCEL`` set to ``4 / r`` for the residual fraction ``r`` that the
 geometry leaves (below), the held limit passes only where
-``|e| <= |a'(x)|``: the residual is at most what the cancel leaves of the
-weak pulse. The limit for a relation that is not held passes
+``|e| <= 4/3 |a'(x)|``: ``sqrt(V)`` is at most ``|a'(x)| + |e|`` and must
+reach ``7/4 |e|``, so the residual is at most four thirds of what the cancel
+leaves of the weak pulse. The limit for a relation that is not held passes
 only where ``r Q <= 1 / 2``, a residual of at most half the weak pulse. Both
 trust the residual fraction that ``RATIO_CANCEL`` is set for: the cancelled
 power holds the residual, so a residual of twice that fraction or more, from
@@ -1867,8 +1868,8 @@ single pulses off the mean in the same way. The residual in the weak window
 is that fraction times the amplitude ratio, so ``RATIO_CANCEL`` should be set
 near ``4 / r`` (in 2^-3) for a residual fraction ``r``, which blanks where
 the residual would exceed half the weak pulse in a relation that is not held,
-and what the cancel leaves of the weak pulse in a held one (section "Cancel
-limit"). For a relation that is not
+and four thirds of what the cancel leaves of the weak pulse in a held one
+(section "Cancel limit"). For a relation that is not
 held that gives 100 (12.5) for a repeating phase, 63 (7.9) for 6 % and 34
 (4.2) for 11.8 %, and for a held relation at 23.5 % it gives 17 (2.1). The
 canceller adds 5 cycles to every window and does not change the correlator's

@@ -301,11 +301,11 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        ``EN``, and the cancel amplitude with its ``Z``, of the parity that
        ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
        not held; ``CANCEL_EN``; the cancel conditions other than the limit;
-       the limits ``64 * Uy <= RATIO_CANCEL^2 * Ux`` and
-       ``64 * Uy <= RATIO_CANCEL^2 * V_qx(x)``; tap-0 sample of the source
+       the plain limit ``64 * Uy <= RATIO_CANCEL^2 * Ux`` and the product
+       ``49 * Uy`` of the held limit; tap-0 sample of the source
    * - 7
      - ``c + 7``
-     - offset
+     - offset; the held limit ``49 * Uy <= RATIO_CANCEL^2 * V_qx(x)``
    * - 8
      - ``c + 8``
      - none, the job is carried

@@ -81,8 +81,10 @@ module bg_xrate_decide #(
   // RATIO^2 and RATIO_CANCEL^2 times a power are each made of two partial products
   localparam int unsigned RatioHalfW = RatioSquareW / 2;
   localparam int unsigned LimitHalfW = LimitSquareW / 2;
-  // The cancel limit counts in eighths, so the source side is scaled by 8^2
+  // The cancel limit counts in eighths, so the source side is scaled by 8^2, and in a held relation
+  // by 7^2, (7/4)^2 times the source's power against the cancelled one
   localparam int unsigned LimitScale = 6;
+  localparam int unsigned HeldScale = 49;
   localparam int unsigned FeDelay = FE_DELAY_Q4 / 16;
   localparam int unsigned WindowExtra = 14;
   // Low bits of the 250 kHz index that the offset needs
@@ -778,7 +780,7 @@ module bg_xrate_decide #(
   logic s6_amp_parity;
   logic s6_amp_clamped;
   logic [OffsetW-1:0] s6_sample;
-  logic s6_held_within;
+  logic [LimitThrW-1:0] s6_held_source;
   logic s6_plain_within;
   logic s6_cancellable;
 
@@ -794,7 +796,7 @@ module bg_xrate_decide #(
   assign s6_sample = OffsetW'(((OffsetW + 6)'({int_first_i[s6_source][s6_entry][OffsetW+1:0], 4'd0})
                                + (OffsetW + 6)'(FE_DELAY_Q4)) >> 6);
   assign s6_amp_clamped = cancel_clamped_i[s6_source][s6_amp_parity];
-  assign s6_held_within = LimitThrW'({s6_other_q, LimitScale'(0)}) <= s6_limit_cancelled_q;
+  assign s6_held_source = LimitThrW'(s6_other_q) * LimitThrW'(HeldScale);
   assign s6_plain_within = LimitThrW'({s6_other_q, LimitScale'(0)}) <= s6_limit_measured_q;
   // A clamped source is refused here, ahead of the limit, so that the re-measure groups blank it
   // as well
@@ -817,7 +819,8 @@ module bg_xrate_decide #(
   logic s7_held_q;
   logic s7_own_limit_q;
   logic s7_plain_within_q;
-  logic s7_held_within_q;
+  logic [LimitThrW-1:0] s7_held_source_q;
+  logic [LimitThrW-1:0] s7_limit_cancelled_q;
   logic [IdxW-1:0] s7_lo_q;
   logic [IdxW-1:0] s7_hi_q;
   logic [SlotW-1:0] s7_source_q;
@@ -836,35 +839,38 @@ module bg_xrate_decide #(
 
   always_ff @(posedge clk_i) begin
     if (s6_valid_q) begin
-      s7_remeasure_q    <= s6_remeasure_q;
-      s7_start_q        <= s6_start_q;
-      s7_token_q        <= s6_token_q;
-      s7_measure_q      <= s6_measure_q;
-      s7_unmeasured_q   <= s6_unmeasured_q;
-      s7_parity_q       <= s6_parity_q;
-      s7_slot_q         <= s6_slot_q;
-      s7_m0_q           <= s6_m0_q;
-      s7_any_q          <= s6_any_q;
-      s7_cancellable_q  <= s6_cancellable;
-      s7_limit_on_q     <= s6_limit_on_q;
-      s7_held_q         <= s6_held_q;
-      s7_own_limit_q    <= s6_own_limit_q;
-      s7_plain_within_q <= s6_plain_within;
-      s7_held_within_q  <= s6_held_within;
-      s7_lo_q           <= s6_lo_q;
-      s7_hi_q           <= s6_hi_q;
-      s7_source_q       <= s6_source;
-      s7_code_neg_q     <= int_code_neg_i[s6_source][s6_entry];
-      s7_place_q        <= s6_sample;
-      s7_amp_q          <= cancel_amp_i[s6_source][s6_amp_parity];
-      s7_near_q         <= s6_near_q;
+      s7_remeasure_q       <= s6_remeasure_q;
+      s7_start_q           <= s6_start_q;
+      s7_token_q           <= s6_token_q;
+      s7_measure_q         <= s6_measure_q;
+      s7_unmeasured_q      <= s6_unmeasured_q;
+      s7_parity_q          <= s6_parity_q;
+      s7_slot_q            <= s6_slot_q;
+      s7_m0_q              <= s6_m0_q;
+      s7_any_q             <= s6_any_q;
+      s7_cancellable_q     <= s6_cancellable;
+      s7_limit_on_q        <= s6_limit_on_q;
+      s7_held_q            <= s6_held_q;
+      s7_own_limit_q       <= s6_own_limit_q;
+      s7_plain_within_q    <= s6_plain_within;
+      s7_held_source_q     <= s6_held_source;
+      s7_limit_cancelled_q <= s6_limit_cancelled_q;
+      s7_lo_q              <= s6_lo_q;
+      s7_hi_q              <= s6_hi_q;
+      s7_source_q          <= s6_source;
+      s7_code_neg_q        <= int_code_neg_i[s6_source][s6_entry];
+      s7_place_q           <= s6_sample;
+      s7_amp_q             <= cancel_amp_i[s6_source][s6_amp_parity];
+      s7_near_q            <= s6_near_q;
     end
   end
 
-  // Stage 7: offset
+  // Stage 7: offset and the held limit
   logic [OffsetW-1:0] s7_offset;
+  logic s7_held_within;
 
   assign s7_offset = s7_place_q - s7_m0_q;
+  assign s7_held_within = s7_held_source_q <= s7_limit_cancelled_q;
 
   logic s8_valid_q;
   logic s8_remeasure_q;
@@ -912,7 +918,7 @@ module bg_xrate_decide #(
       s8_held_q         <= s7_held_q;
       s8_own_limit_q    <= s7_own_limit_q;
       s8_plain_within_q <= s7_plain_within_q;
-      s8_held_within_q  <= s7_held_within_q;
+      s8_held_within_q  <= s7_held_within;
       s8_source_q       <= s7_source_q;
       s8_code_neg_q     <= s7_code_neg_q;
       s8_offset_q       <= s7_offset;
