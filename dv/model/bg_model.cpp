@@ -516,7 +516,7 @@ void BgModel::Impl::do_window(unsigned s) {
     // an amplitude that the model took recently may reach the block only after this window
     for (const XrAmp& a : xr_amp_old) {
       BgXrate alt = xrate;
-      alt.set_power_state(a.slot, a.old);
+      alt.undo(a.old);
       if (alt.decide(s, j.parity, j.seq, j.m0, j.ntaps) != xd) {
         warn("slot " + std::to_string(s) + " seq " + std::to_string(j.seq) + " pulse " + std::to_string(p) +
              ": cross-rate outcome depends on when slot " + std::to_string(a.slot) + "'s amplitude arrives");
@@ -993,7 +993,7 @@ void BgModel::Impl::group_done(const BgGroup& g) {
   if (update_hook) update_hook(upd);
   const unsigned s = g.hdr.slot;
   if (g.amp_valid) {
-    xr_amp_old.push_back({s, samples_pushed, xrate.power_state(s), xr_queue_samples(600)});
+    xr_amp_old.push_back({s, samples_pushed, xrate.take_undo(s), xr_queue_samples(600)});
     BgGroup gc = g;
     xr_event([gc, s](BgXrate& x) { x.amp(s, gc.amp_re, gc.amp_im); });
   }

@@ -345,7 +345,7 @@ struct BgModel::Impl {
   struct XrAmp {
     unsigned slot;
     uint64_t n;
-    BgXrate::Power old;
+    BgXrate::Undo old;
     uint64_t q;
   };
   std::deque<XrAmp> xr_amp_old;  // amplitudes replaced recently, with their old values

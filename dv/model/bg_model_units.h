@@ -329,8 +329,8 @@ class BgXrate {
     const int32_t r3[3] = {re[0], re[1], 0}, i3[3] = {im[0], im[1], 0};
     amp(slot, r3, i3);
   }
-  // a token passes: every token empties W and the pending cancel flag, one with start set clears
-  // every table of the slot
+  // a token passes: every token empties the pending state and ages U, one with start set clears
+  // every table of the slot, its orders and the pair records that name it
   void token(unsigned slot, bool start);
   // Decision for a window of `slot` in a group of parity `parity` (job.parity); tokens and lost
   // windows are not passed here
@@ -350,20 +350,38 @@ class BgXrate {
   }
 
   // Per-slot amplitude tables: P and the parity L of the last beat, and per group parity q the
-  // measured power U, its held set H, the cancelled power V with its source S, the cancel amplitude
-  // C and whether a beat of that parity arrived; pending W with the parity of the last unblanked
-  // window and whether a cancelled window was added (with its source)
+  // measured power U with its held set H, span T, age G and clamp mark K, the cancelled power V
+  // with its source S, the cancel amplitude C with its clamp mark Z and whether a beat of that
+  // parity arrived; pending W with its span, the parity of the last unblanked window and whether a
+  // cancelled window was added (with its source)
   struct Power {
     uint64_t p = 0;
     uint64_t u[2] = {0, 0}, v[2] = {0, 0};
     uint32_t held[2] = {0, 0};
+    uint32_t span_first[2] = {0, 0}, span_last[2] = {0, 0};
+    unsigned age[2] = {0, 0};
+    bool u_clamped[2] = {false, false}, c_clamped[2] = {false, false};
     unsigned src[2] = {0, 0};
     BgCplx16 c[2][3];
     bool arrived[2] = {false, false};
     bool last = false;  // parity of the last beat
     uint32_t pending = 0;
+    uint32_t pending_first = 0, pending_last = 0;
+    bool pending_joined = false;  // an unblanked window since the last token or beat
     bool pending_parity = false, pending_cancel = false;
     unsigned pending_src = 0;
+  };
+  // Order of a pair as the windows of one slot read it
+  enum class Order : uint8_t { kNone, kOtherLouder, kOwnLouder, kEven };
+  // Pair record of the own-power limit: partner, own power Rs, partner's power Rp of one event
+  struct Record {
+    bool valid = false;
+    unsigned partner = 0;
+    uint64_t own = 0, other = 0;
+    bool clamped = false;
+    bool operator==(const Record& o) const {
+      return valid == o.valid && partner == o.partner && own == o.own && other == o.other && clamped == o.clamped;
+    }
   };
   uint64_t power(unsigned slot) const { return a_[slot & 31].p; }
   uint64_t measured(unsigned slot, unsigned q) const { return a_[slot & 31].u[q & 1]; }
@@ -376,8 +394,22 @@ class BgXrate {
   // unblanked windows of s since its last amplitude or token (bit y for slot y)
   uint32_t held(unsigned slot, unsigned q) const { return a_[slot & 31].held[q & 1]; }
   uint32_t pending(unsigned slot) const { return a_[slot & 31].pending; }
+  // the order of pair (x, y) as the windows of x read it
+  Order order(unsigned x, unsigned y) const { return order_[x & 31][y & 31]; }
+  const Record& record(unsigned slot) const { return rec_[slot & 31]; }
   const Power& power_state(unsigned slot) const { return a_[slot & 31]; }
   void set_power_state(unsigned slot, const Power& p) { a_[slot & 31] = p; }
+
+  // What one amplitude beat of a slot may change: its own tables, the orders of its pairs and the
+  // pair records. take_undo before the beat, undo to see the tables as if it had not arrived.
+  struct Undo {
+    unsigned slot = 0;
+    Power power;
+    Order row[32] = {}, col[32] = {};
+    Record rec[32];
+  };
+  Undo take_undo(unsigned slot) const;
+  void undo(const Undo& u);
 
  private:
   struct Entry {
@@ -400,6 +432,11 @@ class BgXrate {
   Entry e_[32][kEntries];
   unsigned next_[32] = {};
   Power a_[32];
+  Order order_[32][32] = {};
+  Record rec_[32];
+
+  void form_orders(unsigned x, uint64_t u, bool clamped);
+  void drop_pairs(unsigned s);
 };
 
 // Notch bank (notch bank section): both loops and the E channel, one sample at a time

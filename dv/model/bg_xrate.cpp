@@ -25,6 +25,8 @@ void BgXrate::reset() {
     for (auto& e : e_[s]) e = Entry();
     next_[s] = 0;
     a_[s] = Power();
+    rec_[s] = Record();
+    for (auto& o : order_[s]) o = Order::kNone;
   }
 }
 
@@ -89,11 +91,15 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
   Power& a = a_[s];
   const unsigned q = a.pending_parity ? 1 : 0;
   uint64_t p = 0;
+  bool clamped = false;
   for (int l = 0; l < 3; l++) {
     // the E channel takes no part in the power
     if (l < 2) p += uint64_t(int64_t(re[l]) * re[l]) + uint64_t(int64_t(im[l]) * im[l]);
+    // a beat at tracking's sat16s bound, or one whose cancel amplitude the clamp changes, is clamped
     auto scale = [&](int32_t v) {
-      return int16_t(clamp((int64_t(v) * gain_[s] + (1 << 10)) >> 11, -32767, 32767));
+      const int64_t c = (int64_t(v) * gain_[s] + (1 << 10)) >> 11;
+      if (v >= 32767 || v <= -32767 || c > 32767 || c < -32767) clamped = true;
+      return int16_t(clamp(c, -32767, 32767));
     };
     a.c[q][l].re = scale(re[l]);
     a.c[q][l].im = scale(im[l]);
@@ -101,6 +107,7 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
   a.p = p;
   a.last = q != 0;
   a.arrived[q] = true;
+  a.c_clamped[q] = clamped;
   if (a.pending_cancel) {
     // a group with a cancelled window: its power is kept apart from the measured one
     a.v[q] = p;
@@ -109,20 +116,102 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
     // the measured power holds the slots that overlapped the windows it was measured in
     a.u[q] = p;
     a.held[q] = a.pending;
+    a.span_first[q] = a.pending_first;
+    a.span_last[q] = a.pending_last;
+    a.age[q] = 0;
+    a.u_clamped[q] = clamped;
     a.v[q] = 0;
+    form_orders(s, p, clamped);
   }
   a.pending = 0;
+  a.pending_first = a.pending_last = 0;
+  a.pending_joined = false;
   a.pending_cancel = false;
+}
+
+void BgXrate::form_orders(unsigned x, uint64_t u, bool clamped) {
+  const Power& ax = a_[x];
+  const uint32_t w = ax.pending, f = ax.pending_first, l = ax.pending_last;
+  for (uint32_t rest = w & ~(1u << x); rest; rest &= rest - 1) {
+    const unsigned y = unsigned(__builtin_ctz(rest));
+    const Power& ay = a_[y];
+    // y meets in parity c with a power of this event: x held, not aged out by two tokens, spans
+    // intersecting
+    bool meets[2];
+    for (unsigned c = 0; c < 2; c++)
+      meets[c] = ay.u[c] != 0 && ((ay.held[c] >> x) & 1) && ay.age[c] < 2 && below_half(ay.span_last[c] - f) &&
+                 below_half(l - ay.span_first[c]);
+    if (!meets[0] && !meets[1]) continue;
+    const unsigned ly = ay.last ? 1 : 0;
+    const unsigned c = meets[ly] ? ly : 1 - ly;
+    const uint64_t uy = ay.u[c];
+    const bool ky = ay.u_clamped[c];
+
+    // a clamped power is the louder against one that is not, otherwise the larger
+    Order for_x = Order::kEven;
+    if ((ky && !clamped) || (ky == clamped && uy > u))
+      for_x = Order::kOtherLouder;
+    else if ((clamped && !ky) || (ky == clamped && u > uy))
+      for_x = Order::kOwnLouder;
+    order_[x][y] = for_x;
+    order_[y][x] = for_x == Order::kOtherLouder ? Order::kOwnLouder
+                   : for_x == Order::kOwnLouder ? Order::kOtherLouder
+                                                : Order::kEven;
+
+    // the pair record, only from an event of the two alone
+    if (w == (1u << y) && ay.held[c] == (1u << x)) {
+      rec_[x] = Record{true, y, u, uy, clamped || ky};
+      rec_[y] = Record{true, x, uy, u, clamped || ky};
+    }
+  }
+}
+
+void BgXrate::drop_pairs(unsigned s) {
+  for (unsigned k = 0; k < 32; k++) {
+    order_[s][k] = order_[k][s] = Order::kNone;
+    if (rec_[k].valid && rec_[k].partner == s) rec_[k] = Record();
+  }
+  rec_[s] = Record();
 }
 
 void BgXrate::token(unsigned slot, bool start) {
   const unsigned s = slot & 31;
   if (start) {
     a_[s] = Power();
+    drop_pairs(s);
     return;
   }
-  a_[s].pending = 0;
-  a_[s].pending_cancel = false;
+  Power& a = a_[s];
+  a.pending = 0;
+  a.pending_first = a.pending_last = 0;
+  a.pending_joined = false;
+  a.pending_cancel = false;
+  for (unsigned q = 0; q < 2; q++)
+    if (a.age[q] < 2) a.age[q]++;
+}
+
+BgXrate::Undo BgXrate::take_undo(unsigned slot) const {
+  Undo u;
+  u.slot = slot & 31;
+  u.power = a_[u.slot];
+  for (unsigned k = 0; k < 32; k++) {
+    u.row[k] = order_[u.slot][k];
+    u.col[k] = order_[k][u.slot];
+    u.rec[k] = rec_[k];
+  }
+  return u;
+}
+
+void BgXrate::undo(const Undo& u) {
+  const unsigned s = u.slot;
+  a_[s] = u.power;
+  for (unsigned k = 0; k < 32; k++) {
+    order_[s][k] = u.row[k];
+    order_[k][s] = u.col[k];
+  }
+  // the records that a beat of s can write: its own and its partner's
+  for (unsigned k = 0; k < 32; k++)
+    if (k == s || (rec_[k].valid && rec_[k].partner == s) || (u.rec[k].valid && u.rec[k].partner == s)) rec_[k] = u.rec[k];
 }
 
 BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32_t m0, unsigned ntaps) {
@@ -134,6 +223,15 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
   const uint32_t lo = 4 * m0 - kFeDelay - guard_;
   const uint32_t hi = 4 * (m0 + 14 + nt) + 3 - kFeDelay + guard_;
   const bool measured_x = ax.u[0] != 0 || ax.u[1] != 0;
+
+  // an unblanked window joins the pending state: its overlapping slots and its span
+  auto join = [&](uint32_t overlap) {
+    ax.pending |= overlap;
+    if (!ax.pending_joined) ax.pending_first = lo;
+    ax.pending_last = hi;
+    ax.pending_joined = true;
+    ax.pending_parity = parity;
+  };
 
   // relation chosen for each interferer slot: parities of x and y, their measured powers, and
   // whether it is held (each held set names the other slot)
@@ -172,30 +270,43 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
     auto make = [&](unsigned qx, unsigned qy) {
       return Rel{qx, qy, ax.u[qx], ay.u[qy], ((ax.held[qx] >> y) & 1) && ((ay.held[qy] >> x) & 1)};
     };
-    // complete: both powers measured; one that is not held (clean or mixed) is tested at RATIO
     auto complete = [&](const Rel& r) { return r.ux != 0 && r.uy != 0; };
+    // only a complete relation that is not held is tested, at RATIO as set
     auto holds = [&](const Rel& r) {
-      const unsigned ratio = r.held && ratio_[x] > 16 ? 16 : ratio_[x];
-      return u128(256) * r.uy > u128(ratio) * ratio * r.ux;
+      return complete(r) && !r.held && u128(256) * r.uy > u128(ratio_[x]) * ratio_[x] * r.ux;
     };
     // r1: this window's parity against y's; r2: both other parities; r3: the parities of the first
     // measured powers, only when neither r1 nor r2 is complete
     const unsigned qy1 = py ? 1 : 0;
     Rel cand[2];
     unsigned n = 0;
-    const Rel r1 = make(px, qy1), r2 = make(1 - px, 1 - qy1);
-    if (complete(r1)) cand[n++] = r1;
-    if (complete(r2)) cand[n++] = r2;
-    if (n == 0) {
-      const Rel r3 = make(ax.u[0] != 0 ? 0 : 1, ay.u[0] != 0 ? 0 : 1);
-      if (complete(r3)) cand[n++] = r3;
+    cand[n++] = make(px, qy1);
+    cand[n++] = make(1 - px, 1 - qy1);
+    if (!complete(cand[0]) && !complete(cand[1])) {
+      n = 0;
+      cand[n++] = make(ax.u[0] != 0 ? 0 : 1, ay.u[0] != 0 ? 0 : 1);
     }
-    // the interferer's relation: the first held one that holds, else the first that holds
+
+    // the pair's order decides alone; without one, any relation that holds
+    bool interferer = false;
+    const Order ord = order_[x][y];
+    if (ord != Order::kNone) {
+      interferer = ord == Order::kOtherLouder;
+    } else {
+      for (unsigned i = 0; i < n; i++) interferer = interferer || holds(cand[i]);
+    }
+    if (!interferer) continue;
+
+    // the interferer's relation: the first complete and held, else the first that holds, else
+    // the first complete
     int chosen = -1;
-    for (unsigned i = 0; i < n; i++)
-      if (holds(cand[i]) && (chosen < 0 || (cand[i].held && !cand[chosen].held))) chosen = int(i);
-    if (chosen < 0) continue;
-    rel[y] = cand[chosen];
+    for (unsigned i = 0; i < n && chosen < 0; i++)
+      if (complete(cand[i]) && cand[i].held) chosen = int(i);
+    for (unsigned i = 0; i < n && chosen < 0; i++)
+      if (holds(cand[i])) chosen = int(i);
+    for (unsigned i = 0; i < n && chosen < 0; i++)
+      if (complete(cand[i])) chosen = int(i);
+    rel[y] = cand[chosen < 0 ? 0 : chosen];
     // every overlapping interval of an interferer slot counts
     count += hits;
     ys = y;
@@ -204,8 +315,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
   d.interferers = count;
   d.overlap = overlap;
   if (count == 0) {
-    ax.pending |= overlap;
-    ax.pending_parity = parity;
+    join(overlap);
     return d;
   }
 
@@ -218,26 +328,33 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
     within = u128(64) * r.uy <= rc2 * r.ux;
   } else if (!within) {
     if (ax.v[r.qx] != 0 && ax.src[r.qx] == ys) {
-      // own-power limit: (Uy - Ux)^2 against the cancelled power of x times Uy, lifted in the two
+      // own-power limit on the pair record against the cancelled power of x, lifted in the two
       // re-measure groups of every 16 so that a refusing V_qx is measured again
-      if (r.uy <= r.ux || (seq & 15) < 2) {
+      const Record& rc = rec_[x];
+      if ((seq & 15) < 2) {
         within = true;
-      } else {
-        const u128 diff = r.uy - r.ux;
-        within = u128(64) * diff * diff <= rc2 * ax.v[r.qx] * r.uy;
+      } else if (rc.valid && rc.partner == ys && !rc.clamped) {
+        if (rc.other <= rc.own) {
+          within = true;
+        } else {
+          const u128 diff = rc.other - rc.own;
+          within = u128(64) * diff * diff <= rc2 * ax.v[r.qx] * rc.other;
+        }
       }
     } else {
       // no cancelled power of x against y in this parity yet: cancel once to measure one
       within = true;
     }
   }
-  const bool can = built_ && cancel_en_ && allowed_[x] && en_[ys] && !e.disabled && within;
+  const Power& ay = a_[ys];
+  const unsigned qy = e.parity ? 1 : 0;
+  // held: the amplitude of the interfering pulse's parity (the other one before it came);
+  // not held: the source's last amplitude
+  const unsigned c = r.held ? (ay.arrived[qy] ? qy : 1 - qy) : (ay.last ? 1 : 0);
+  // a clamped amplitude or power of the source is never cancelled, re-measure groups included
+  const bool clamped = ay.c_clamped[c] || ay.u_clamped[r.qy];
+  const bool can = built_ && cancel_en_ && allowed_[x] && en_[ys] && !e.disabled && !clamped && within;
   if (count == 1 && can) {
-    const Power& ay = a_[ys];
-    const unsigned qy = e.parity ? 1 : 0;
-    // held: the amplitude of the interfering pulse's parity (the other one before it came);
-    // not held: the source's last amplitude
-    const unsigned c = r.held ? (ay.arrived[qy] ? qy : 1 - qy) : (ay.last ? 1 : 0);
     d.cancel.en = true;
     d.cancel.slot = ys;
     d.cancel.code_neg = e.code;
@@ -246,8 +363,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
     d.cancel.amp[0] = ay.c[c][0];
     d.cancel.amp[1] = ay.c[c][1];
     d.cancel.amp[2] = ay.c[c][2];
-    ax.pending |= overlap;
-    ax.pending_parity = parity;
+    join(overlap);
     ax.pending_cancel = true;
     ax.pending_src = ys;
   } else {
