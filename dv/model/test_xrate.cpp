@@ -301,18 +301,20 @@ int main() {
       set_amp(y, 1, 1500, 1, 0, 0);
       ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "not held: one above blanks");
     }
-    // RATIO below 16 stays: RATIO 8 (0.5) on a held slot blanks from a quarter of P(x) up
+    // the event of y's beat 62,500 against P(x) 250,000 turns the order; RATIO takes no part in it
     {
       BgXrate y = x;
       words(w, true, 1, 1, 0, 8, false, 0);
       y.commit(0, w);
-      amp_y(y, 250, 0);  // 62,500 = P(x) / 4: 256 * 62,500 = 64 * 250,000
-      ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, kSeq, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
-      // y's own window would now be blanked by x, whose power is above it, so y's next power is set
+      amp_y(y, 250, 0);
+      ck.expect(y.order(0, 1) == BgXrate::Order::kOwnLouder && y.order(1, 0) == BgXrate::Order::kOtherLouder,
+                "y's beat meets P(x) of the same span: x is the louder");
+      ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, kSeq, 1000, 64).blank, "ordered, RATIO 8: x passes");
+      // a power written without an event leaves the order as it was
       BgXrate::Power pw = y.power_state(1);
       pw.u[0] = 62501;
       y.set_power_state(1, pw);
-      ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "held, RATIO 8: one above blanks");
+      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank, "ordered: U(y) above a quarter of P(x) still passes");
     }
     // P(y) 0 is never an interferer, even at RATIO 0
     {
@@ -340,8 +342,11 @@ int main() {
     {
       BgXrate y = x;
       set_amp(y, 0, 500, 0, 0, 0);
-      set_amp(y, 1, 1, 0, 0, 0);  // P(y) 1: no longer an interferer
+      set_amp(y, 1, 1, 0, 0, 0);  // a beat of y without a window: no event, the order stays
       ck.expect(y.pending(0) == 0, "W empty after the beat");
+      ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "the order still names y the louder over P(y) 1");
+      y.token(1, true);
+      ck.expect(y.order(0, 1) == BgXrate::Order::kNone, "a start token of y removes the order");
       ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
       y.token(0, true);
       ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0, "the start token drops W and H");
@@ -396,57 +401,82 @@ int main() {
     base.interval(1, 6000, 6255);
     base.interval(0, 3945, 4200);
     base.interval(0, 5945, 6200);
-    // Y's window of parity 0 has m0 1014 (span 4001 to 4316), parity 1 m0 1514
+    BgXrate base16 = base;
+    words(w, true, 1, 1, 0, 16, false, 0);
+    base16.commit(0, w);
+    words(w, true, 2, 1, 0, 16, false, 0);
+    base16.commit(1, w);
+    // Y's window of parity 0 has m0 1014 (span 4001 to 4316), parity 1 m0 1514. Clean tables at
+    // RATIO 16: each relation compares its own two powers
     {
-      BgXrate t = base;
-      put(t, 0, 0, ux0, 0x2);
-      put(t, 1, 0, uy0, 0x1);
-      put(t, 1, 1, uy1, 0x1);
+      BgXrate t = base16;
+      put(t, 0, 0, ux0, 0x0);
+      put(t, 1, 0, uy0, 0x0);
+      put(t, 1, 1, uy1, 0x0);
       ck.expect(t.decide(0, true, kSeq, 1500, 64).blank, "X parity 1 with U_1(X) 0: r2 (U_0 of both) blanks");
       ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "X parity 0: r1 blanks");
       ck.expect(!t.decide(1, true, kSeq, 1514, 64).blank && !t.decide(1, false, kSeq, 1014, 64).blank,
                 "Y is never blanked, its U_1 below X's U_0 notwithstanding");
-      put(t, 0, 1, ux1, 0x2);
+      put(t, 0, 1, ux1, 0x0);
       ck.expect(t.decide(0, true, kSeq, 1500, 64).blank && t.decide(0, false, kSeq, 1000, 64).blank, "both relations complete");
       ck.expect(!t.decide(1, true, kSeq, 1514, 64).blank && !t.decide(1, false, kSeq, 1014, 64).blank, "Y passes in both");
     }
     // opposite parity alignment: X's parity 0 window holds Y's parity 1 pulse. r1 = (0, 1) compares
     // U_0(X) 817.7 M with U_1(Y) 773.8 M and fails, r2 = (1, 0) compares U_1(X) with U_0(Y) and holds
     {
+      BgXrate t = base16;
+      put(t, 0, 0, ux0, 0x0);
+      put(t, 0, 1, ux1, 0x0);
+      put(t, 1, 0, uy0, 0x0);
+      put(t, 1, 1, uy1, 0x0);
+      ck.expect(t.decide(0, false, kSeq, 1500, 64).blank, "r1 fails, r2 holds: blank");
+      BgXrate u = base16;
+      put(u, 0, 0, ux0, 0x0);
+      put(u, 1, 0, uy0, 0x0);
+      put(u, 1, 1, uy1, 0x0);
+      ck.expect(!u.decide(0, false, kSeq, 1500, 64).blank, "r1 complete and fails, r2 incomplete: pass");
+    }
+    // the same powers in held tables and no order: a held relation never holds, both pass
+    {
       BgXrate t = base;
       put(t, 0, 0, ux0, 0x2);
       put(t, 0, 1, ux1, 0x2);
       put(t, 1, 0, uy0, 0x1);
       put(t, 1, 1, uy1, 0x1);
-      ck.expect(t.decide(0, false, kSeq, 1500, 64).blank, "r1 fails, r2 holds: blank");
-      BgXrate u = base;
-      put(u, 0, 0, ux0, 0x2);
-      put(u, 1, 0, uy0, 0x1);
-      put(u, 1, 1, uy1, 0x1);
-      ck.expect(!u.decide(0, false, kSeq, 1500, 64).blank, "r1 complete and fails, r2 incomplete: pass");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank && !t.decide(0, true, kSeq, 1500, 64).blank &&
+                    !t.decide(0, false, kSeq, 1500, 64).blank,
+                "held, no order: X passes in every relation");
+      ck.expect(!t.decide(1, false, kSeq, 1014, 64).blank && !t.decide(1, true, kSeq, 1514, 64).blank,
+                "held, no order: Y passes");
+      words(w, true, 1, 1, 0, 0, false, 0);
+      t.commit(0, w);
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "held, no order: RATIO 0 passes too");
     }
     // r3: neither relation complete, the only powers there are compared
     {
-      BgXrate t = base;
-      put(t, 0, 1, 1000, 0x2);
-      put(t, 1, 1, 1001, 0x1);
+      BgXrate t = base16;
+      put(t, 0, 1, 1000, 0x0);
+      put(t, 1, 1, 1001, 0x0);
       // X's parity 0 window over Y's parity 0 pulse: r1 (0, 0) is incomplete, r2 (1, 1) complete
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r2 complete: held, one above blanks");
-      BgXrate u = base;
-      put(u, 0, 1, 1000, 0x2);
-      put(u, 1, 0, 1001, 0x1);
-      ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "r3 (1, 0): held, one above blanks");
-      put(u, 1, 0, 1000, 0x1);
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r2 complete: clean, one above blanks");
+      BgXrate u = base16;
+      put(u, 0, 1, 1000, 0x0);
+      put(u, 1, 0, 1001, 0x0);
+      ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "r3 (1, 0): clean, one above blanks");
+      put(u, 1, 0, 1000, 0x0);
       ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "r3 at equality passes");
-      BgXrate v = base;
-      put(v, 0, 1, 1000, 0x2);
+      put(u, 1, 0, 1001, 0x1);
+      put(u, 0, 1, 1000, 0x2);
+      ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "r3 held, no order: passes");
+      BgXrate v = base16;
+      put(v, 0, 1, 1000, 0x0);
       ck.expect(!v.decide(0, false, kSeq, 1000, 64).blank, "y without a measured power is no interferer");
-      BgXrate z = base;
-      put(z, 1, 0, 1000000, 0x1);
+      BgXrate z = base16;
+      put(z, 1, 0, 1000000, 0x0);
       ck.expect(!z.decide(0, false, kSeq, 1000, 64).blank && z.pending(0) == 0x2, "x without a measured power passes");
     }
     // held, clean and mixed relations: RATIO 48 applies to a clean one and to a mixed one, in which
-    // exactly one held set names the other slot, and 16 to a held one
+    // exactly one held set names the other slot, and a held one never holds
     {
       BgXrate t = base;
       put(t, 0, 0, 1000, 0x0);
@@ -481,16 +511,16 @@ int main() {
         ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "mixed at RATIO 255: 254,003 passes");
         put(u, 1, 0, 254004, 0x0);
         ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "mixed at RATIO 255: 254,004 blanks");
-        put(u, 1, 0, 1001, 0x1);
-        ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "held at RATIO 255: capped at 16, one above blanks");
+        put(u, 1, 0, 100000, 0x1);
+        ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "held at RATIO 255, no order: no cap of 16, passes");
       }
-      put(t, 1, 0, 1001, 0x1);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "held: ratio 16, one above blanks");
+      put(t, 1, 0, 1000000, 0x1);
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "held, no order: 1,000 times passes");
       // a mixed r1 and a held r2: r2 decides
       put(t, 0, 1, 1000, 0x2);
       put(t, 1, 1, 1001, 0x1);
       put(t, 1, 0, 5000, 0x0);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed, r2 held and holding: blank");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed below RATIO, r2 held one above: pass");
       put(t, 1, 1, 1000, 0x1);
       ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed below RATIO, r2 held at equality: pass");
       put(t, 1, 0, 9001, 0x0);
@@ -586,6 +616,21 @@ int main() {
           ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000 after the re-measure group: within");
         }
       }
+      // the limit takes the record, Rs 10,000 and Rp 1,562,500, not the tables
+      {
+        BgXrate r = t;
+        BgXrate::Power ry = r.power_state(1);
+        ry.u[0] = 10000;
+        r.set_power_state(1, ry);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "V 9,872 and U(y) = U(x) in the tables: the record blanks");
+        BgXrate::Power rx = r.power_state(0);
+        rx.v[0] = 9873;
+        rx.u[0] = 1;
+        ry.u[0] = 4000000000u;
+        r.set_power_state(0, rx);
+        r.set_power_state(1, ry);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,873 whatever the tables: the record cancels");
+      }
       pw.src[0] = 5;
       t.set_power_state(0, pw);
       ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V from another source: held, within");
@@ -626,8 +671,13 @@ int main() {
       words(w, true, 1, 1, 0, 8, true, 0);
       w[15] |= 1u << 9;
       t.commit(0, w);
-      amp_y(t, 99, 0);  // U_0(y) 9,801 <= U_0(x), above a quarter of it
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "U(y) <= U(x): own-power limit holds at RATIO_CANCEL 1");
+      amp_y(t, 99, 0);  // U_0(y) 9,801 < U_0(x): an event of both that names x the louder
+      d = t.decide(0, false, kSeq, 1000, 64);
+      ck.expect(t.order(0, 1) == BgXrate::Order::kOwnLouder && !d.blank && !d.cancel.en,
+                "y's beat below U(x) in one event: y is no interferer");
+      ck.expect(t.record(0).valid && t.record(0).partner == 1 && t.record(0).own == 10000 && t.record(0).other == 9801 &&
+                    t.record(1).own == 9801 && t.record(1).other == 10000 && t.record(1).partner == 0,
+                "the event of the two alone writes both records");
     }
     // an uncancelled beat of the parity clears V
     {
@@ -650,8 +700,9 @@ int main() {
     }
   }
 
-  // own-power limit on 66- and 80-bit products: U(y) 4 x 32767^2, U(x) 1, RATIO_CANCEL 127; V at
-  // ceil(64 (U(y) - 1)^2 / (127^2 U(y))) = 17,041,425 cancels, one less blanks
+  // own-power limit on wide products: Rp = U(y) = 4 x 32766^2 (the largest power of a beat that is
+  // not clamped), Rs = U(x) = 1, RATIO_CANCEL 127; V at ceil(64 (Rp - 1)^2 / (127^2 Rp)) =
+  // 17,040,384 = 4128^2 cancels, one less blanks
   {
     BgXrate x(true);
     x.set_glb(0, true);
@@ -663,16 +714,18 @@ int main() {
     x.interval(1, 4000, 4255);
     x.interval(0, 3990, 4245);
     x.decide(1, false, kSeq, 1000, 64);
-    set_amp(x, 1, 32767, 32767, 32767, 32767);
+    set_amp(x, 1, 32766, 32766, 32766, 32766);
     x.decide(0, false, kSeq, 1000, 64);
     set_amp(x, 0, 1, 0, 0, 0);
+    ck.expect(x.record(0).other == 4294443024u && x.record(0).own == 1 && !x.record(0).clamped,
+              "record of x: Rp 4 x 32766^2, Rs 1, not clamped");
     ck.expect(x.decide(0, false, kSeq, 1000, 64).cancel.en, "held, first cancel: within");
     BgXrate t = x;
-    set_amp(t, 0, 4128, 32, 4, 1);
-    ck.expect(t.cancelled(0, 0) == 17041425 && t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 17,041,425: cancel");
+    set_amp(t, 0, 4128, 0, 0, 0);
+    ck.expect(t.cancelled(0, 0) == 17040384 && t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 17,040,384: cancel");
     BgXrate u = x;
-    set_amp(u, 0, 4128, 32, 4, 0);
-    ck.expect(u.cancelled(0, 0) == 17041424 && u.decide(0, false, kSeq, 1000, 64).blank, "V 17,041,424: blank");
+    set_amp(u, 0, 4127, 89, 18, 3);
+    ck.expect(u.cancelled(0, 0) == 17040383 && u.decide(0, false, kSeq, 1000, 64).blank, "V 17,040,383: blank");
   }
 
   // cancel amplitude: in a clean relation the source's last one, in a held relation the one of
@@ -684,15 +737,22 @@ int main() {
     x.commit(0, w);
     words(w, true, 2, 1, 0, 48, false, 2048);
     x.commit(1, w);
+    x.interval(1, 4000, 4255);  // parity 0
+    x.interval(1, 6000, 6255);  // parity 1
+    x.interval(0, 3990, 4245);
+    // an event of both orders the pair (y the louder), then the tables are set by hand
+    x.decide(1, false, kSeq, 1000, 64);
+    set_amp(x, 1, 1000, 0, 0, 0);  // C_0 1,000, L 0
+    x.decide(0, false, kSeq, 1000, 64);
+    set_amp(x, 0, 10, 0, 0, 0);
+    ck.expect(x.order(0, 1) == BgXrate::Order::kOtherLouder, "the event names y the louder");
     BgXrate::Power px;
     px.u[0] = px.u[1] = 100;
     x.set_power_state(0, px);
-    x.interval(1, 4000, 4255);  // parity 0
-    x.interval(1, 6000, 6255);  // parity 1
-    set_amp(x, 1, 1000, 0, 0, 0);  // W parity 0 (no window yet): C_0 1,000, L 0
     BgXrateDecision d = x.decide(0, true, kSeq, 1500, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "clean, parity 1 pulse: the last amplitude C_0");
     BgXrate::Power py = x.power_state(1);
+    py.held[0] = 0;
     py.c[1][0].re = 2000;
     py.arrived[1] = true;
     py.u[1] = 4000000;
@@ -717,6 +777,426 @@ int main() {
     x.set_power_state(1, py);
     d = x.decide(0, true, kSeq, 1500, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "held, parity 1 pulse before a parity 1 beat: C_0");
+  }
+
+  // Order of a pair. At place k slot 0 (X) has its pulse at 3990 + 8000 k and slot 1 (Y) at
+  // 4000 + 8000 k, and both windows at m0 1000 + 2000 k span 3945 + 8000 k to 4260 + 8000 k, so
+  // each window holds the other station's pulse of its own place only
+  using Order = BgXrate::Order;
+  auto pair_base = [&](unsigned ratio) {
+    BgXrate t(true);
+    words(w, true, 1, 1, 0, ratio, false, 0);
+    t.commit(0, w);
+    words(w, true, 2, 1, 0, ratio, false, 0);
+    t.commit(1, w);
+    return t;
+  };
+  auto place = [](BgXrate& t, uint32_t k) {
+    t.interval(0, 3990 + 8000 * k, 4245 + 8000 * k);
+    t.interval(1, 4000 + 8000 * k, 4255 + 8000 * k);
+  };
+  // one event at place k: both windows, then the beat of the first slot and that of the other
+  auto event = [&](BgXrate& t, uint32_t k, unsigned first, const int32_t (&a)[4], const int32_t (&b)[4]) {
+    t.decide(1, k & 1, kSeq, 1000 + 2000 * k, 64);
+    t.decide(0, k & 1, kSeq, 1000 + 2000 * k, 64);
+    set_amp(t, first, a[0], a[1], a[2], a[3]);
+    set_amp(t, 1 - first, b[0], b[1], b[2], b[3]);
+  };
+
+  // The defect report's case on different GRIs: Y's pulse and window drift by 10 and 8 samples a
+  // group against X's. Group 0 passes both; X's beat (1,299,600) comes first and finds no power of
+  // Y, Y's beat (1,440,000) meets it and names Y the louder. From then on every window of X is
+  // blanked and every window of Y passes, although Y's later powers (980,100 and 1,081,600) lie
+  // below X's power of group 0, which the old pairs of parities would have compared. Y's later
+  // beats meet no power of X: T_0(X) ends at 4260 and Y's span of group k starts at 3945 + 8008 k
+  {
+    BgXrate t = pair_base(48);
+    auto place_drift = [](BgXrate& u, uint32_t k) {
+      u.interval(0, 3990 + 8000 * k, 4245 + 8000 * k);
+      u.interval(1, 4000 + 8010 * k, 4255 + 8010 * k);
+    };
+    place_drift(t, 0);
+    const BgXrateDecision dy = t.decide(1, false, kSeq, 1000, 64), dx = t.decide(0, false, kSeq, 1000, 64);
+    ck.expect(!dy.blank && !dx.blank && t.pending(0) == 0x2 && t.pending(1) == 0x1, "group 0: both pass and hold each other");
+    set_amp(t, 0, 1140, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kNone, "the first beat of the event finds no power of Y");
+    set_amp(t, 1, 1200, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.order(1, 0) == Order::kOwnLouder, "the second beat names Y the louder");
+    ck.expect(t.record(0).valid && t.record(0).partner == 1 && t.record(0).own == 1299600 && t.record(0).other == 1440000,
+              "record of X from the event of the two alone");
+    bool x_blanked = true, y_passed = true;
+    for (uint32_t k = 1; k <= 7; k++) {
+      t.token(0, false);
+      t.token(1, false);
+      place_drift(t, k);
+      x_blanked = x_blanked && t.decide(0, k & 1, kSeq, 1000 + 2000 * k, 64).blank;
+      const BgXrateDecision d = t.decide(1, k & 1, kSeq, 1000 + 2002 * k, 64);
+      y_passed = y_passed && !d.blank && !d.cancel.en;
+      if (k & 1)
+        set_amp(t, 1, 990, 0, 0, 0);
+      else
+        set_amp(t, 1, 1040, 0, 0, 0);
+    }
+    ck.expect(x_blanked, "groups 1 to 7: every window of X is blanked");
+    ck.expect(y_passed, "groups 1 to 7: no window of Y is blanked");
+    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.measured(0, 0) == 1299600 && t.measured(0, 1) == 0 &&
+                  t.measured(1, 0) == 1081600 && t.measured(1, 1) == 980100,
+              "the order stays, X's tables keep group 0");
+    // the report's tables of group 7 with its order: X's U_1 1,022,698,074 above Y's U_1 979,797,767,
+    // X's U_0 551,809,285 below Y's U_0 1,081,359,126, all held
+    BgXrate::Power px = t.power_state(0), py = t.power_state(1);
+    px.u[0] = 551809285;
+    px.u[1] = 1022698074;
+    px.held[0] = px.held[1] = 0x2;
+    py.u[0] = 1081359126;
+    py.u[1] = 979797767;
+    py.held[0] = py.held[1] = 0x1;
+    t.set_power_state(0, px);
+    t.set_power_state(1, py);
+    t.token(0, false);
+    t.token(1, false);
+    place_drift(t, 8);
+    ck.expect(t.decide(0, false, kSeq, 17000, 64).blank && !t.decide(1, false, kSeq, 17016, 64).blank,
+              "report's tables, ordered: X blanked, Y passes");
+    // the same tables in a pair without an order: both pass until an event orders them
+    BgXrate u = pair_base(48);
+    u.set_power_state(0, px);
+    u.set_power_state(1, py);
+    place_drift(u, 8);
+    ck.expect(!u.decide(0, false, kSeq, 17000, 64).blank && !u.decide(1, false, kSeq, 17016, 64).blank,
+              "report's tables, no order: neither blanks the other");
+  }
+
+  // a stale power never meets: X's power with two tokens of X since its beat, or a span apart
+  {
+    for (unsigned tokens = 0; tokens <= 2; tokens++) {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      t.decide(1, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1000, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      for (unsigned n = 0; n < tokens; n++) t.token(0, false);
+      set_amp(t, 1, 2000, 0, 0, 0);
+      ck.expect(t.order(0, 1) == (tokens < 2 ? Order::kOtherLouder : Order::kNone),
+                "age " + std::to_string(tokens) + (tokens < 2 ? ": meets" : ": does not meet"));
+    }
+    // spans meeting in one sample: T_0(X) ends at 4260, Y's window of m0 1079 starts at 4261 - GUARD
+    for (unsigned guard = 0; guard <= 1; guard++) {
+      BgXrate t = pair_base(48);
+      t.interval(0, 3990, 4400);
+      t.interval(1, 4000, 4255);
+      t.decide(0, false, kSeq, 1000, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      t.set_glb(guard, false);
+      t.decide(1, false, kSeq, 1079, 64);
+      ck.expect(t.pending(1) == 0x1, "Y's window of m0 1079 holds X's pulse");
+      set_amp(t, 1, 2000, 0, 0, 0);
+      ck.expect(t.order(1, 0) == (guard ? Order::kOwnLouder : Order::kNone),
+                guard ? "spans sharing sample 4260 meet" : "spans one sample apart do not meet");
+    }
+    // the other way round: Y's span 4261 - GUARD to 4576 + GUARD first, X's beat over 3945 to 4260
+    for (unsigned guard = 0; guard <= 1; guard++) {
+      BgXrate t = pair_base(48);
+      t.interval(0, 3990, 4400);
+      t.interval(1, 4000, 4255);
+      t.set_glb(guard, false);
+      t.decide(1, false, kSeq, 1079, 64);
+      set_amp(t, 1, 2000, 0, 0, 0);
+      t.set_glb(0, false);
+      t.decide(0, false, kSeq, 1000, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      ck.expect(t.order(0, 1) == (guard ? Order::kOtherLouder : Order::kNone),
+                guard ? "X's span ending on Y's first sample meets" : "X's span ending one sample before Y's does not meet");
+    }
+    // a group of two windows: T runs from the first window's lo to the last window's hi
+    {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      t.decide(1, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1500, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      ck.expect(t.power_state(0).span_first[0] == 3945 && t.power_state(0).span_last[0] == 6260, "T_0(X) 3945 to 6260");
+      set_amp(t, 1, 2000, 0, 0, 0);
+      ck.expect(t.order(0, 1) == Order::kOtherLouder, "Y's beat meets the group's first window");
+    }
+    // a beat of Y in its next group at its next place meets no power of X's blanked group
+    BgXrate t = pair_base(48);
+    place(t, 0);
+    event(t, 0, 1, {1000, 0, 0, 0}, {2000, 0, 0, 0});
+    ck.expect(t.order(0, 1) == Order::kOwnLouder, "place 0: X the louder");
+    t.token(0, false);
+    t.token(1, false);
+    place(t, 1);
+    ck.expect(!t.decide(0, true, kSeq, 3000, 64).blank && t.decide(1, true, kSeq, 3000, 64).blank, "place 1: Y blanked");
+    set_amp(t, 0, 10, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kOwnLouder && t.measured(0, 1) == 100, "X's weak beat meets no power of Y: the order stays");
+    t.token(1, true);
+    ck.expect(t.order(0, 1) == Order::kNone && t.order(1, 0) == Order::kNone && !t.record(0).valid && !t.record(1).valid,
+              "a start token of Y removes the order and both records");
+  }
+
+  // clamp precedence and equal powers; X's beat first, Y's meets it
+  {
+    struct Case {
+      int32_t x[4], y[4];
+      Order for_x;
+      const char* what;
+    };
+    const Case cases[] = {
+        {{32767, 0, 0, 0}, {20000, 20000, 20000, 20000}, Order::kOwnLouder, "clamped X 1.07e9 louder than Y 1.6e9"},
+        {{32767, 0, 0, 0}, {32767, 100, 0, 0}, Order::kOtherLouder, "both clamped: the larger power"},
+        {{30000, 30000, 0, 0}, {0, 0, 32767, 0}, Order::kOtherLouder, "clamped Y 1.07e9 louder than X 1.8e9"},
+        {{0, -32767, 0, 0}, {0, 0, 0, 32767}, Order::kEven, "both clamped and equal: neither"},
+        {{1000, 0, 0, 0}, {0, 0, 0, 1000}, Order::kEven, "equal powers: neither"},
+        {{1000, 0, 0, 0}, {0, 0, 0, 1001}, Order::kOtherLouder, "one above: Y"},
+        {{1000, 1, 0, 0}, {0, 0, 0, 1000}, Order::kOwnLouder, "one below: X"},
+    };
+    for (const Case& c : cases) {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      event(t, 0, 0, c.x, c.y);
+      const Order back = c.for_x == Order::kOwnLouder ? Order::kOtherLouder
+                         : c.for_x == Order::kOtherLouder ? Order::kOwnLouder
+                                                          : Order::kEven;
+      ck.expect(t.order(0, 1) == c.for_x && t.order(1, 0) == back, std::string(c.what) + ": order");
+      t.token(0, false);
+      t.token(1, false);
+      place(t, 1);
+      const bool bx = t.decide(0, true, kSeq, 3000, 64).blank, by = t.decide(1, true, kSeq, 3000, 64).blank;
+      ck.expect(bx == (c.for_x == Order::kOtherLouder) && by == (c.for_x == Order::kOwnLouder),
+                std::string(c.what) + ": only the quieter is blanked");
+    }
+    // a clamped E channel makes the beat clamped, although it takes no part in the power
+    {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      t.decide(1, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1000, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      const int32_t re[3] = {100, 0, 32767}, im[3] = {0, 0, 0};
+      t.amp(1, re, im);
+      ck.expect(t.measured(1, 0) == 10000 && t.order(0, 1) == Order::kOtherLouder, "E at 32767: Y's power 10,000 is the louder");
+    }
+    // with an order of equal powers RATIO takes no part: clean tables at RATIO 0 still pass
+    {
+      BgXrate t = pair_base(0);
+      place(t, 0);
+      event(t, 0, 0, {1000, 0, 0, 0}, {0, 0, 0, 1000});
+      BgXrate::Power px = t.power_state(0), py = t.power_state(1);
+      px.held[0] = py.held[0] = 0;
+      px.u[0] = 1;
+      t.set_power_state(0, px);
+      t.set_power_state(1, py);
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "equal order, clean tables at RATIO 0: pass");
+      BgXrate u = pair_base(0);
+      u.set_power_state(0, px);
+      u.set_power_state(1, py);
+      place(u, 0);
+      ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "the same tables without an order blank at RATIO 0");
+    }
+  }
+
+  // Pair records: only an event of the two alone writes them, and the own-power limit takes the
+  // record, not the tables. Slot 2 (Z, another station, never measured) has a pulse at place 1,
+  // and at place 0 too when `z_first`. Place 0: equal powers 10,000; place 1 with Z: Y 2,250,000
+  // against X 1,000,000 orders Y the louder but writes no record; place 2: X cancelled against Y
+  // (held, no cancelled power yet), cancelled power 9; place 4: the own-power limit
+  {
+    auto run = [&](bool z_first) {
+      BgXrate t(true);
+      t.set_glb(0, true);
+      words(w, true, 1, 1, 0, 48, true, 0);
+      w[15] |= 100u << 9;
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 48, false, 1024);
+      t.commit(1, w);
+      words(w, true, 3, 1, 0, 48, false, 0);
+      t.commit(2, w);
+      place(t, 0);
+      if (z_first) t.interval(2, 4100, 4355);
+      event(t, 0, 1, {100, 0, 0, 0}, {0, 0, 100, 0});
+      ck.expect(t.order(0, 1) == Order::kEven, "place 0: equal powers");
+      ck.expect(t.record(0).valid == !z_first && t.record(1).valid == !z_first,
+                z_first ? "W of two slots: no record" : "the two alone: both records");
+      for (unsigned s = 0; s < 2; s++) t.token(s, false);
+      place(t, 1);
+      t.interval(2, 12100, 12355);
+      event(t, 1, 1, {1500, 0, 0, 0}, {1000, 0, 0, 0});
+      ck.expect(t.order(0, 1) == Order::kOtherLouder && t.pending(0) == 0 && t.held(0, 1) == 0x6 && t.held(1, 1) == 0x5,
+                "place 1 with Z: Y the louder");
+      ck.expect(t.record(0).valid == !z_first && (z_first || (t.record(0).own == 10000 && t.record(0).other == 10000)),
+                "place 1 with Z: the record stays");
+      for (unsigned s = 0; s < 2; s++) t.token(s, false);
+      place(t, 2);
+      const BgXrateDecision d = t.decide(0, false, kSeq, 5000, 64);
+      // C_0(Y) = floor((100 * 1024 + 1024) / 2048) = 50
+      ck.expect(d.cancel.en && d.cancel.slot == 1 && d.cancel.amp[0].re == 50, "place 2: held, no cancelled power: cancel");
+      set_amp(t, 0, 3, 0, 0, 0);
+      ck.expect(t.cancelled(0, 0) == 9 && t.cancel_source(0, 0) == 1, "place 2: V_0 9 from Y");
+      for (unsigned s = 0; s < 2; s++) t.token(s, false);
+      place(t, 3);
+      for (unsigned s = 0; s < 2; s++) t.token(s, false);
+      place(t, 4);
+      return t;
+    };
+    // with the record of place 0: Rp 10,000 <= Rs 10,000, within
+    BgXrate t = run(false);
+    ck.expect(t.decide(0, false, kSeq, 9000, 64).cancel.en, "record naming Y with Rp <= Rs: cancel");
+    // without a record: within only in the re-measure groups
+    BgXrate u = run(true);
+    for (const uint16_t seq : {15, 16, 17, 18}) {
+      BgXrate r = u;
+      const bool remeasure = (seq & 15) < 2;
+      const BgXrateDecision d = r.decide(0, false, seq, 9000, 64);
+      ck.expect(d.cancel.en == remeasure && d.blank == !remeasure,
+                "no record, seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
+    }
+  }
+
+  // the parity of Y's power: L(Y) when Y meets in it, the other parity otherwise. Y's tables hold
+  // X in both parities over X's span, with U_0 500 and U_1 2,000; X's beat has power 1,000
+  for (unsigned variant = 0; variant < 3; variant++) {
+    BgXrate t = pair_base(48);
+    place(t, 0);
+    t.decide(0, false, kSeq, 1000, 64);
+    BgXrate::Power py;
+    py.u[0] = 500;
+    py.u[1] = 2000;
+    py.held[0] = py.held[1] = 0x1;
+    py.span_first[0] = py.span_first[1] = 3945;
+    py.span_last[0] = py.span_last[1] = 4260;
+    py.arrived[0] = py.arrived[1] = true;
+    py.last = variant != 0;
+    if (variant == 2) py.age[1] = 2;
+    t.set_power_state(1, py);
+    set_amp(t, 0, 30, 10, 0, 0);
+    const Order want = variant == 1 ? Order::kOtherLouder : Order::kOwnLouder;
+    const char* what[3] = {"L(Y) 0: U_0 500, X the louder", "L(Y) 1: U_1 2,000, Y the louder",
+                           "L(Y) 1 aged out: U_0 500, X the louder"};
+    ck.expect(t.measured(0, 0) == 1000 && t.order(0, 1) == want, what[variant]);
+  }
+
+  // a record needs H_c(Y) exactly {X} as well: Z's pulse at 4270 lies in Y's window (m0 1010,
+  // 3985 to 4300) and not in X's (3945 to 4260)
+  for (unsigned with_z = 0; with_z < 2; with_z++) {
+    BgXrate t = pair_base(48);
+    words(w, true, 3, 1, 0, 48, false, 0);
+    t.commit(2, w);
+    place(t, 0);
+    if (with_z) t.interval(2, 4270, 4400);
+    t.decide(1, false, kSeq, 1010, 64);
+    t.decide(0, false, kSeq, 1000, 64);
+    set_amp(t, 1, 2000, 0, 0, 0);
+    set_amp(t, 0, 1000, 0, 0, 0);
+    ck.expect(t.pending(0) == 0 && t.held(0, 0) == 0x2 && t.held(1, 0) == (with_z ? 0x5u : 0x1u) &&
+                  t.order(0, 1) == Order::kOtherLouder && t.record(0).valid == !with_z && t.record(1).valid == !with_z,
+              with_z ? "H_0(Y) {X, Z}: order, no record" : "H_0(Y) {X}: order and records");
+  }
+
+  // a record with a clamped power refuses the own-power limit outside the re-measure groups, also
+  // when the relation's powers are not clamped. Event at place 0: Y 32767^2 (clamped) or 32766^2
+  // against X 10,000. Then by hand: U_1(Y) 2,000,000 not clamped, U_1(X) 10,000 with V_1 10^9 from
+  // Y, so 64 (1,073,610,756 - 10,000)^2 = 7.4e19 <= 100^2 x 10^9 x 1,073,610,756 = 1.07e22
+  for (unsigned clamped = 0; clamped < 2; clamped++) {
+    BgXrate t(true);
+    t.set_glb(0, true);
+    words(w, true, 1, 1, 0, 48, true, 0);
+    w[15] |= 100u << 9;
+    t.commit(0, w);
+    words(w, true, 2, 1, 0, 48, false, 1024);
+    t.commit(1, w);
+    place(t, 0);
+    event(t, 0, 1, {clamped ? 32767 : 32766, 0, 0, 0}, {100, 0, 0, 0});
+    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.record(0).valid && t.record(0).clamped == (clamped != 0),
+              clamped ? "record of a clamped event" : "record of an event without a clamp");
+    BgXrate::Power px = t.power_state(0), py = t.power_state(1);
+    py.u[1] = 2000000;
+    py.held[1] = 0x1;
+    py.u_clamped[1] = py.c_clamped[1] = false;
+    py.arrived[1] = true;
+    py.c[1][0] = {500, 0};
+    px.u[1] = 10000;
+    px.held[1] = 0x2;
+    px.v[1] = 1000000000;
+    px.src[1] = 1;
+    t.set_power_state(0, px);
+    t.set_power_state(1, py);
+    t.token(0, false);
+    t.token(1, false);
+    place(t, 1);
+    BgXrate r = t;
+    BgXrateDecision d = t.decide(0, true, kSeq, 3000, 64);
+    ck.expect(clamped ? (d.blank && !d.cancel.en) : (d.cancel.en && d.cancel.amp[0].re == 500),
+              clamped ? "clamped record: blank" : "record without a clamp: within, cancel with C_1");
+    d = r.decide(0, true, 16, 3000, 64);
+    ck.expect(d.cancel.en, "re-measure group: cancel either way");
+  }
+
+  // no cancel from a clamped beat: tracking's bound 32767 on any loop or E component, or a cancel
+  // amplitude that the clamp changes. X (U 100, clean) against Y at RATIO 0, RATIO_CANCEL 0
+  {
+    auto clamp_case = [&](unsigned gain, int32_t r0, int32_t e, uint16_t seq) {
+      BgXrate t(true);
+      t.set_glb(0, true);
+      words(w, true, 1, 1, 0, 0, true, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 0, false, gain);
+      t.commit(1, w);
+      set_amp(t, 0, 10, 0, 0, 0);
+      const int32_t re[3] = {r0, 0, e}, im[3] = {0, 0, 0};
+      t.amp(1, re, im);
+      t.interval(1, 4000, 4255);
+      return t.decide(0, false, seq, 1000, 64);
+    };
+    struct Case {
+      unsigned gain;
+      int32_t r0, e;
+      bool cancel;
+      int16_t amp;
+      const char* what;
+    };
+    const Case cases[] = {
+        {4096, 16000, 0, true, 32000, "gain 4096, 16,000: C 32,000"},
+        {4096, 16384, 0, false, 0, "gain 4096, 16,384: C 32,768 clamped"},
+        {2049, 32751, 0, true, 32767, "gain 2049, 32,751: C 32,767 unchanged"},
+        {2049, 32752, 0, false, 0, "gain 2049, 32,752: C 32,768 clamped"},
+        {2049, -32751, 0, true, -32767, "gain 2049, -32,751: C -32,767 unchanged"},
+        {2049, -32752, 0, false, 0, "gain 2049, -32,752: C -32,768 clamped"},
+        {2048, 32766, 0, true, 32766, "32,766 on loop 0"},
+        {2048, 32767, 0, false, 0, "32,767 on loop 0"},
+        {2048, -32767, 0, false, 0, "-32,767 on loop 0"},
+        {2048, 100, 32766, true, 100, "E 32,766"},
+        {2048, 100, 32767, false, 0, "E 32,767"},
+    };
+    for (const Case& c : cases) {
+      const BgXrateDecision d = clamp_case(c.gain, c.r0, c.e, kSeq);
+      ck.expect(d.cancel.en == c.cancel && d.blank == !c.cancel && (!c.cancel || d.cancel.amp[0].re == c.amp),
+                std::string(c.what) + (c.cancel ? ": cancel" : ": blank"));
+      if (!c.cancel) ck.expect(clamp_case(c.gain, c.r0, c.e, 0).blank, std::string(c.what) + ": blank in a re-measure group");
+    }
+    // K of the relation's power and Z of the cancel amplitude apart: Y's parity 0 beat sets U_0, its
+    // parity 1 beat is the last (L 1), so a clean relation (0, 0) takes K_0 and C_1
+    auto split_case = [&](int32_t p0, int32_t p1) {
+      BgXrate t(true);
+      t.set_glb(0, true);
+      words(w, true, 1, 1, 0, 0, true, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 0, false, 2048);
+      t.commit(1, w);
+      set_amp(t, 0, 10, 0, 0, 0);
+      set_amp(t, 1, p0, 0, 0, 0);
+      t.decide(1, true, kSeq, 50000, 64);
+      set_amp(t, 1, p1, 0, 0, 0);
+      t.interval(1, 4000, 4255);
+      return t.decide(0, false, kSeq, 1000, 64);
+    };
+    BgXrateDecision d = split_case(32767, 100);
+    ck.expect(d.blank && !d.cancel.en, "clamped U_0 (K), cancel amplitude C_1 not clamped: blank");
+    d = split_case(100, 32767);
+    ck.expect(d.blank && !d.cancel.en, "U_0 not clamped, clamped C_1 (Z): blank");
+    d = split_case(100, 32766);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 32766, "neither clamped: cancel with C_1");
   }
 
   // canceller arithmetic
