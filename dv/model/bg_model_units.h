@@ -330,7 +330,7 @@ class BgXrate {
     amp(slot, r3, i3);
   }
   // a token passes: every token empties the pending state and ages U, one with start set clears
-  // every table of the slot, its orders and the pair records that name it
+  // every table of the slot and the orders of its pairs
   void token(unsigned slot, bool start);
   // Decision for a window of `slot` in a group of parity `parity` (job.parity); tokens and lost
   // windows are not passed here
@@ -350,7 +350,7 @@ class BgXrate {
   }
 
   // Per-slot amplitude tables: P and the parity L of the last beat, and per group parity q the
-  // measured power U with its held set H, span T, age G and clamp mark K, the cancelled power V
+  // measured power U with its held set H, span T, age G and clamp mark K (loop parts only), the cancelled power V
   // with its source S, the cancel amplitude C with its clamp mark Z and whether a beat of that
   // parity arrived; pending W with its span, the parity of the last unblanked window and whether a
   // cancelled window was added (with its source)
@@ -373,16 +373,6 @@ class BgXrate {
   };
   // Order of a pair as the windows of one slot read it
   enum class Order : uint8_t { kNone, kOtherLouder, kOwnLouder, kEven };
-  // Pair record of the own-power limit: partner, own power Rs, partner's power Rp of one event
-  struct Record {
-    bool valid = false;
-    unsigned partner = 0;
-    uint64_t own = 0, other = 0;
-    bool clamped = false;
-    bool operator==(const Record& o) const {
-      return valid == o.valid && partner == o.partner && own == o.own && other == o.other && clamped == o.clamped;
-    }
-  };
   uint64_t power(unsigned slot) const { return a_[slot & 31].p; }
   uint64_t measured(unsigned slot, unsigned q) const { return a_[slot & 31].u[q & 1]; }
   uint64_t cancelled(unsigned slot, unsigned q) const { return a_[slot & 31].v[q & 1]; }
@@ -396,17 +386,15 @@ class BgXrate {
   uint32_t pending(unsigned slot) const { return a_[slot & 31].pending; }
   // the order of pair (x, y) as the windows of x read it
   Order order(unsigned x, unsigned y) const { return order_[x & 31][y & 31]; }
-  const Record& record(unsigned slot) const { return rec_[slot & 31]; }
   const Power& power_state(unsigned slot) const { return a_[slot & 31]; }
   void set_power_state(unsigned slot, const Power& p) { a_[slot & 31] = p; }
 
-  // What one amplitude beat of a slot may change: its own tables, the orders of its pairs and the
-  // pair records. take_undo before the beat, undo to see the tables as if it had not arrived.
+  // What one amplitude beat of a slot may change: its own tables and the orders of its pairs.
+  // take_undo before the beat, undo to see the tables as if it had not arrived.
   struct Undo {
     unsigned slot = 0;
     Power power;
     Order row[32] = {}, col[32] = {};
-    Record rec[32];
   };
   Undo take_undo(unsigned slot) const;
   void undo(const Undo& u);
@@ -433,9 +421,8 @@ class BgXrate {
   unsigned next_[32] = {};
   Power a_[32];
   Order order_[32][32] = {};
-  Record rec_[32];
 
-  void form_orders(unsigned x, uint64_t u, bool clamped);
+  void form_orders(unsigned x, uint64_t u, bool loop_clamped);
   void drop_pairs(unsigned s);
 };
 

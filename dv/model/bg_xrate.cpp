@@ -25,7 +25,6 @@ void BgXrate::reset() {
     for (auto& e : e_[s]) e = Entry();
     next_[s] = 0;
     a_[s] = Power();
-    rec_[s] = Record();
     for (auto& o : order_[s]) o = Order::kNone;
   }
 }
@@ -91,14 +90,17 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
   Power& a = a_[s];
   const unsigned q = a.pending_parity ? 1 : 0;
   uint64_t p = 0;
-  bool clamped = false;
+  bool clamped = false, loop_clamped = false;
   for (int l = 0; l < 3; l++) {
     // the E channel takes no part in the power
     if (l < 2) p += uint64_t(int64_t(re[l]) * re[l]) + uint64_t(int64_t(im[l]) * im[l]);
-    // a beat at tracking's sat16s bound, or one whose cancel amplitude the clamp changes, is clamped
+    // a part at tracking's sat16s bound, or a cancel amplitude that the clamp changes, marks C;
+    // only the loop parts mark U, so the E channel never changes a blanking decision
     auto scale = [&](int32_t v) {
       const int64_t c = (int64_t(v) * gain_[s] + (1 << 10)) >> 11;
-      if (v >= 32767 || v <= -32767 || c > 32767 || c < -32767) clamped = true;
+      const bool bound = v >= 32767 || v <= -32767;
+      if (bound || c > 32767 || c < -32767) clamped = true;
+      if (bound && l < 2) loop_clamped = true;
       return int16_t(clamp(c, -32767, 32767));
     };
     a.c[q][l].re = scale(re[l]);
@@ -119,9 +121,9 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
     a.span_first[q] = a.pending_first;
     a.span_last[q] = a.pending_last;
     a.age[q] = 0;
-    a.u_clamped[q] = clamped;
+    a.u_clamped[q] = loop_clamped;
     a.v[q] = 0;
-    form_orders(s, p, clamped);
+    form_orders(s, p, loop_clamped);
   }
   a.pending = 0;
   a.pending_first = a.pending_last = 0;
@@ -129,9 +131,14 @@ void BgXrate::amp(unsigned slot, const int32_t (&re)[3], const int32_t (&im)[3])
   a.pending_cancel = false;
 }
 
-void BgXrate::form_orders(unsigned x, uint64_t u, bool clamped) {
+void BgXrate::form_orders(unsigned x, uint64_t u, bool loop_clamped) {
   const Power& ax = a_[x];
   const uint32_t w = ax.pending, f = ax.pending_first, l = ax.pending_last;
+
+  // pairs that no longer overlap lose their order
+  for (unsigned z = 0; z < 32; z++)
+    if (z != x && !((w >> z) & 1)) order_[x][z] = order_[z][x] = Order::kNone;
+
   for (uint32_t rest = w & ~(1u << x); rest; rest &= rest - 1) {
     const unsigned y = unsigned(__builtin_ctz(rest));
     const Power& ay = a_[y];
@@ -147,31 +154,21 @@ void BgXrate::form_orders(unsigned x, uint64_t u, bool clamped) {
     const uint64_t uy = ay.u[c];
     const bool ky = ay.u_clamped[c];
 
-    // a clamped power is the louder against one that is not, otherwise the larger
+    // a power with a loop part at the clamp is the louder against one without, otherwise the larger
     Order for_x = Order::kEven;
-    if ((ky && !clamped) || (ky == clamped && uy > u))
+    if ((ky && !loop_clamped) || (ky == loop_clamped && uy > u))
       for_x = Order::kOtherLouder;
-    else if ((clamped && !ky) || (ky == clamped && u > uy))
+    else if ((loop_clamped && !ky) || (ky == loop_clamped && u > uy))
       for_x = Order::kOwnLouder;
     order_[x][y] = for_x;
     order_[y][x] = for_x == Order::kOtherLouder ? Order::kOwnLouder
                    : for_x == Order::kOwnLouder ? Order::kOtherLouder
                                                 : Order::kEven;
-
-    // the pair record, only from an event of the two alone
-    if (w == (1u << y) && ay.held[c] == (1u << x)) {
-      rec_[x] = Record{true, y, u, uy, clamped || ky};
-      rec_[y] = Record{true, x, uy, u, clamped || ky};
-    }
   }
 }
 
 void BgXrate::drop_pairs(unsigned s) {
-  for (unsigned k = 0; k < 32; k++) {
-    order_[s][k] = order_[k][s] = Order::kNone;
-    if (rec_[k].valid && rec_[k].partner == s) rec_[k] = Record();
-  }
-  rec_[s] = Record();
+  for (unsigned k = 0; k < 32; k++) order_[s][k] = order_[k][s] = Order::kNone;
 }
 
 void BgXrate::token(unsigned slot, bool start) {
@@ -197,7 +194,6 @@ BgXrate::Undo BgXrate::take_undo(unsigned slot) const {
   for (unsigned k = 0; k < 32; k++) {
     u.row[k] = order_[u.slot][k];
     u.col[k] = order_[k][u.slot];
-    u.rec[k] = rec_[k];
   }
   return u;
 }
@@ -209,9 +205,6 @@ void BgXrate::undo(const Undo& u) {
     order_[s][k] = u.row[k];
     order_[k][s] = u.col[k];
   }
-  // the records that a beat of s can write: its own and its partner's
-  for (unsigned k = 0; k < 32; k++)
-    if (k == s || (rec_[k].valid && rec_[k].partner == s) || (u.rec[k].valid && u.rec[k].partner == s)) rec_[k] = u.rec[k];
 }
 
 BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32_t m0, unsigned ntaps) {
@@ -271,9 +264,11 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
       return Rel{qx, qy, ax.u[qx], ay.u[qy], ((ax.held[qx] >> y) & 1) && ((ay.held[qy] >> x) & 1)};
     };
     auto complete = [&](const Rel& r) { return r.ux != 0 && r.uy != 0; };
-    // only a complete relation that is not held is tested, at RATIO as set
+    // only a complete relation that is not held is tested, at RATIO as set; a clamped power of y
+    // exceeds any ratio of an unclamped one of x
     auto holds = [&](const Rel& r) {
-      return complete(r) && !r.held && u128(256) * r.uy > u128(ratio_[x]) * ratio_[x] * r.ux;
+      return complete(r) && !r.held &&
+             (u128(256) * r.uy > u128(ratio_[x]) * ratio_[x] * r.ux || (ay.u_clamped[r.qy] && !ax.u_clamped[r.qx]));
     };
     // r1: this window's parity against y's; r2: both other parities; r3: the parities of the first
     // measured powers, only when neither r1 nor r2 is complete
@@ -328,19 +323,9 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
     within = u128(64) * r.uy <= rc2 * r.ux;
   } else if (!within) {
     if (ax.v[r.qx] != 0 && ax.src[r.qx] == ys) {
-      // own-power limit on the pair record against the cancelled power of x, lifted in the two
-      // re-measure groups of every 16 so that a refusing V_qx is measured again
-      const Record& rc = rec_[x];
-      if ((seq & 15) < 2) {
-        within = true;
-      } else if (rc.valid && rc.partner == ys && !rc.clamped) {
-        if (rc.other <= rc.own) {
-          within = true;
-        } else {
-          const u128 diff = rc.other - rc.own;
-          within = u128(64) * diff * diff <= rc2 * ax.v[r.qx] * rc.other;
-        }
-      }
+      // the source against the cancelled power of x, lifted in the two re-measure groups of every
+      // 16 so that a refusing V_qx is measured again
+      within = (seq & 15) < 2 || u128(64) * r.uy <= rc2 * ax.v[r.qx];
     } else {
       // no cancelled power of x against y in this parity yet: cancel once to measure one
       within = true;
