@@ -338,16 +338,27 @@ int main() {
       y.token(1, false);
       ck.expect(y.power(1) == 1, "a plain token of another slot leaves this one alone");
     }
-    // W starts again only from unblanked windows after the beat; a start token drops it
+    // a start token of y removes the order
+    {
+      BgXrate y = x;
+      ck.expect(y.order(0, 1) == BgXrate::Order::kOtherLouder, "the last event names y the louder");
+      y.token(1, true);
+      ck.expect(y.order(0, 1) == BgXrate::Order::kNone && y.order(1, 0) == BgXrate::Order::kNone,
+                "a start token of y removes the order");
+    }
+    // W starts again only from unblanked windows after the beat; a start token drops it. x's beat
+    // takes W {y, 2} of its last passing window and meets U_0(y) 250,001 again; y's next beat comes
+    // without a window, so its empty W removes the order of (x, y)
     {
       BgXrate y = x;
       set_amp(y, 0, 500, 0, 0, 0);
-      set_amp(y, 1, 1, 0, 0, 0);  // a beat of y without a window: no event, the order stays
-      ck.expect(y.pending(0) == 0, "W empty after the beat");
-      ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "the order still names y the louder over P(y) 1");
-      y.token(1, true);
-      ck.expect(y.order(0, 1) == BgXrate::Order::kNone, "a start token of y removes the order");
-      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
+      ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0x6 && y.order(0, 1) == BgXrate::Order::kOtherLouder,
+                "x's beat with y in W keeps y the louder");
+      set_amp(y, 1, 1, 0, 0, 0);
+      ck.expect(y.held(1, 0) == 0 && y.order(0, 1) == BgXrate::Order::kNone && y.order(1, 0) == BgXrate::Order::kNone,
+                "y's beat with W empty removes the order of (x, y)");
+      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank && y.pending(0) == 0x6,
+                "without the order P(y) 1 passes, and the window adds its slots to W");
       y.token(0, true);
       ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0, "the start token drops W and H");
     }
@@ -556,8 +567,8 @@ int main() {
   }
 
   // Cancelled windows: the beat of their group writes V and S, keeps U and H. A held relation
-  // without a cancelled power of x against y is within the limit, later ones take the own-power
-  // limit; a clean relation takes the plain limit on U(x)
+  // without a cancelled power of x against y is within the limit, later ones weigh U(y) against
+  // that cancelled power; a clean relation takes the plain limit on U(x)
   {
     BgXrate x(true);
     x.set_glb(0, true);
@@ -588,26 +599,26 @@ int main() {
     ck.expect(x.cancelled(0, 0) == 9 && x.cancel_source(0, 0) == 1 && x.measured(0, 0) == 10000 &&
                   x.held(0, 0) == 0x2 && x.power(0) == 9,
               "a cancelled group writes V and S and keeps U and H");
-    // own-power limit: 64 (1,562,500 - 10,000)^2 = 1.5426e14 > 10,000 * 9 * 1,562,500 = 1.406e11: blank
+    // held limit: 64 x 1,562,500 = 10^8 > 100^2 x 9: blank
     d = x.decide(0, false, kSeq, 1000, 64);
-    ck.expect(d.blank && !d.cancel.en, "own-power limit: 12.4 times in amplitude with V 9 blanks");
-    // V at the limit: ceil(64 * 1,552,500^2 / (10,000 * 1,562,500)) = 9,873
+    ck.expect(d.blank && !d.cancel.en, "held limit: U(y) 1,562,500 against V 9 blanks");
+    // V at the limit: 64 x 1,562,500 = 100^2 x 10,000
     {
       BgXrate t = x;
       BgXrate::Power pw = t.power_state(0);
-      pw.v[0] = 9873;
+      pw.v[0] = 10000;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,873: within the own-power limit");
-      pw.v[0] = 9872;
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000: within the held limit");
+      pw.v[0] = 9999;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "V 9,872: beyond it");
-      // re-measure groups (seq mod 16 of 0 or 1) cancel although the own-power limit refuses
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "V 9,999: beyond it");
+      // re-measure groups (seq mod 16 of 0 or 1) cancel although the held limit refuses
       for (const uint16_t seq : {15, 16, 17, 18, 0xFFFF, 0, 1, 2, 0x1230, 0x123F}) {
         BgXrate r = t;
         const bool remeasure = (seq & 15) < 2;
         d = r.decide(0, false, seq, 1000, 64);
         ck.expect(d.cancel.en == remeasure && d.blank == !remeasure && d.cancel.slot == (remeasure ? 1u : 0u),
-                  "V 9,872 at seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
+                  "V 9,999 at seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
         if (remeasure) {
           // the re-measure group's beat writes a fresh V, and the next group decides on it
           set_amp(r, 0, 100, 0, 0, 0);
@@ -616,20 +627,25 @@ int main() {
           ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000 after the re-measure group: within");
         }
       }
-      // the limit takes the record, Rs 10,000 and Rp 1,562,500, not the tables
+      // the held limit takes U_0(y) and V, never U(x): with V 9,999 the edge is U(y) 1,562,343
+      // (64 x 1,562,343 = 99,989,952 <= 99,990,000), whatever U_0(x)
       {
         BgXrate r = t;
-        BgXrate::Power ry = r.power_state(1);
-        ry.u[0] = 10000;
+        BgXrate::Power rx = r.power_state(0), ry = r.power_state(1);
+        ry.u[0] = 1562343;
         r.set_power_state(1, ry);
-        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "V 9,872 and U(y) = U(x) in the tables: the record blanks");
-        BgXrate::Power rx = r.power_state(0);
-        rx.v[0] = 9873;
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,999, U(y) 1,562,343: within");
+        ry.u[0] = 1562344;
+        r.set_power_state(1, ry);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "V 9,999, U(y) 1,562,344: beyond");
+        rx.u[0] = 4000000000u;
+        r.set_power_state(0, rx);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "U(x) 4e9 does not lift the held limit");
         rx.u[0] = 1;
-        ry.u[0] = 4000000000u;
+        ry.u[0] = 1562343;
         r.set_power_state(0, rx);
         r.set_power_state(1, ry);
-        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,873 whatever the tables: the record cancels");
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "U(x) 1 does not tighten it");
       }
       pw.src[0] = 5;
       t.set_power_state(0, pw);
@@ -665,7 +681,7 @@ int main() {
       t.set_power_state(0, pw);
       ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "mixed (x holds y): plain limit, cancels at its edge");
     }
-    // Uy <= Ux: within the own-power limit whatever V
+    // y's beat below U(x) in one event orders the pair, and y is no interferer whatever V
     {
       BgXrate t = x;
       words(w, true, 1, 1, 0, 8, true, 0);
@@ -673,11 +689,9 @@ int main() {
       t.commit(0, w);
       amp_y(t, 99, 0);  // U_0(y) 9,801 < U_0(x): an event of both that names x the louder
       d = t.decide(0, false, kSeq, 1000, 64);
-      ck.expect(t.order(0, 1) == BgXrate::Order::kOwnLouder && !d.blank && !d.cancel.en,
+      ck.expect(t.order(0, 1) == BgXrate::Order::kOwnLouder && t.order(1, 0) == BgXrate::Order::kOtherLouder &&
+                    !d.blank && !d.cancel.en,
                 "y's beat below U(x) in one event: y is no interferer");
-      ck.expect(t.record(0).valid && t.record(0).partner == 1 && t.record(0).own == 10000 && t.record(0).other == 9801 &&
-                    t.record(1).own == 9801 && t.record(1).other == 10000 && t.record(1).partner == 0,
-                "the event of the two alone writes both records");
     }
     // an uncancelled beat of the parity clears V
     {
@@ -700,9 +714,9 @@ int main() {
     }
   }
 
-  // own-power limit on wide products: Rp = U(y) = 4 x 32766^2 (the largest power of a beat that is
-  // not clamped), Rs = U(x) = 1, RATIO_CANCEL 127; V at ceil(64 (Rp - 1)^2 / (127^2 Rp)) =
-  // 17,040,384 = 4128^2 cancels, one less blanks
+  // held limit on wide products: U(y) = 4 x 32766^2 (the largest power of a beat that is not
+  // clamped), RATIO_CANCEL 127; 64 U(y) = 274,844,353,536 = 127^2 x 17,040,384, so V 4128^2 cancels
+  // and one less blanks
   {
     BgXrate x(true);
     x.set_glb(0, true);
@@ -717,8 +731,8 @@ int main() {
     set_amp(x, 1, 32766, 32766, 32766, 32766);
     x.decide(0, false, kSeq, 1000, 64);
     set_amp(x, 0, 1, 0, 0, 0);
-    ck.expect(x.record(0).other == 4294443024u && x.record(0).own == 1 && !x.record(0).clamped,
-              "record of x: Rp 4 x 32766^2, Rs 1, not clamped");
+    ck.expect(x.measured(1, 0) == 4294443024u && !x.power_state(1).u_clamped[0] && x.order(0, 1) == BgXrate::Order::kOtherLouder,
+              "U_0(y) 4 x 32766^2, not clamped, the louder");
     ck.expect(x.decide(0, false, kSeq, 1000, 64).cancel.en, "held, first cancel: within");
     BgXrate t = x;
     set_amp(t, 0, 4128, 0, 0, 0);
@@ -822,8 +836,6 @@ int main() {
     ck.expect(t.order(0, 1) == Order::kNone, "the first beat of the event finds no power of Y");
     set_amp(t, 1, 1200, 0, 0, 0);
     ck.expect(t.order(0, 1) == Order::kOtherLouder && t.order(1, 0) == Order::kOwnLouder, "the second beat names Y the louder");
-    ck.expect(t.record(0).valid && t.record(0).partner == 1 && t.record(0).own == 1299600 && t.record(0).other == 1440000,
-              "record of X from the event of the two alone");
     bool x_blanked = true, y_passed = true;
     for (uint32_t k = 1; k <= 7; k++) {
       t.token(0, false);
@@ -932,8 +944,7 @@ int main() {
     set_amp(t, 0, 10, 0, 0, 0);
     ck.expect(t.order(0, 1) == Order::kOwnLouder && t.measured(0, 1) == 100, "X's weak beat meets no power of Y: the order stays");
     t.token(1, true);
-    ck.expect(t.order(0, 1) == Order::kNone && t.order(1, 0) == Order::kNone && !t.record(0).valid && !t.record(1).valid,
-              "a start token of Y removes the order and both records");
+    ck.expect(t.order(0, 1) == Order::kNone && t.order(1, 0) == Order::kNone, "a start token of Y removes the order");
   }
 
   // clamp precedence and equal powers; X's beat first, Y's meets it
@@ -967,16 +978,39 @@ int main() {
       ck.expect(bx == (c.for_x == Order::kOtherLouder) && by == (c.for_x == Order::kOwnLouder),
                 std::string(c.what) + ": only the quieter is blanked");
     }
-    // a clamped E channel makes the beat clamped, although it takes no part in the power
+    // K takes the loop parts only: an E part at the clamp marks Z and leaves K 0, so the order
+    // follows the powers, from either side; a loop part at the clamp marks both
+    for (unsigned first = 0; first < 2; first++) {
+      for (unsigned on_loop = 0; on_loop < 2; on_loop++) {
+        BgXrate t = pair_base(48);
+        words(w, true, 2, 1, 0, 48, false, 2048);
+        t.commit(1, w);
+        place(t, 0);
+        t.decide(1, false, kSeq, 1000, 64);
+        t.decide(0, false, kSeq, 1000, 64);
+        const int32_t re[3] = {100, on_loop ? -32767 : 0, on_loop ? 0 : 32767}, im[3] = {0, 0, 0};
+        if (first == 0) set_amp(t, 0, 30000, 30000, 0, 0);
+        t.amp(1, re, im);
+        if (first == 1) set_amp(t, 0, 30000, 30000, 0, 0);
+        // X 1.8e9 unclamped against Y 10,000 (E clamped) or 1,073,686,289 (loop 1 clamped)
+        const BgXrate::Power& py = t.power_state(1);
+        const Order want = on_loop ? Order::kOtherLouder : Order::kOwnLouder;
+        ck.expect(py.c_clamped[0] && py.u_clamped[0] == (on_loop != 0) && t.order(0, 1) == want,
+                  std::string(on_loop ? "loop 1 at -32767" : "E at 32767") + (first ? ", Y first" : ", X first") +
+                      (on_loop ? ": K and Z, Y the louder" : ": Z only, X the louder"));
+      }
+    }
+    // X's own loop clamp against Y's E clamp: X clamped and Y not, so X the louder at any powers
     {
       BgXrate t = pair_base(48);
       place(t, 0);
       t.decide(1, false, kSeq, 1000, 64);
       t.decide(0, false, kSeq, 1000, 64);
-      set_amp(t, 0, 1000, 0, 0, 0);
-      const int32_t re[3] = {100, 0, 32767}, im[3] = {0, 0, 0};
+      const int32_t re[3] = {30000, 30000, 32767}, im[3] = {30000, 30000, 0};
       t.amp(1, re, im);
-      ck.expect(t.measured(1, 0) == 10000 && t.order(0, 1) == Order::kOtherLouder, "E at 32767: Y's power 10,000 is the louder");
+      const int32_t rx[3] = {0, 0, 0}, ix[3] = {32767, 0, 0};
+      t.amp(0, rx, ix);
+      ck.expect(t.order(0, 1) == Order::kOwnLouder, "X at the loop clamp 1.07e9 against Y 3.6e9 with E at 32767: X the louder");
     }
     // with an order of equal powers RATIO takes no part: clean tables at RATIO 0 still pass
     {
@@ -997,61 +1031,55 @@ int main() {
     }
   }
 
-  // Pair records: only an event of the two alone writes them, and the own-power limit takes the
-  // record, not the tables. Slot 2 (Z, another station, never measured) has a pulse at place 1,
-  // and at place 0 too when `z_first`. Place 0: equal powers 10,000; place 1 with Z: Y 2,250,000
-  // against X 1,000,000 orders Y the louder but writes no record; place 2: X cancelled against Y
-  // (held, no cancelled power yet), cancelled power 9; place 4: the own-power limit
-  {
-    auto run = [&](bool z_first) {
-      BgXrate t(true);
-      t.set_glb(0, true);
-      words(w, true, 1, 1, 0, 48, true, 0);
-      w[15] |= 100u << 9;
-      t.commit(0, w);
-      words(w, true, 2, 1, 0, 48, false, 1024);
-      t.commit(1, w);
-      words(w, true, 3, 1, 0, 48, false, 0);
-      t.commit(2, w);
-      place(t, 0);
-      if (z_first) t.interval(2, 4100, 4355);
-      event(t, 0, 1, {100, 0, 0, 0}, {0, 0, 100, 0});
-      ck.expect(t.order(0, 1) == Order::kEven, "place 0: equal powers");
-      ck.expect(t.record(0).valid == !z_first && t.record(1).valid == !z_first,
-                z_first ? "W of two slots: no record" : "the two alone: both records");
-      for (unsigned s = 0; s < 2; s++) t.token(s, false);
-      place(t, 1);
-      t.interval(2, 12100, 12355);
-      event(t, 1, 1, {1500, 0, 0, 0}, {1000, 0, 0, 0});
-      ck.expect(t.order(0, 1) == Order::kOtherLouder && t.pending(0) == 0 && t.held(0, 1) == 0x6 && t.held(1, 1) == 0x5,
-                "place 1 with Z: Y the louder");
-      ck.expect(t.record(0).valid == !z_first && (z_first || (t.record(0).own == 10000 && t.record(0).other == 10000)),
-                "place 1 with Z: the record stays");
-      for (unsigned s = 0; s < 2; s++) t.token(s, false);
-      place(t, 2);
-      const BgXrateDecision d = t.decide(0, false, kSeq, 5000, 64);
-      // C_0(Y) = floor((100 * 1024 + 1024) / 2048) = 50
-      ck.expect(d.cancel.en && d.cancel.slot == 1 && d.cancel.amp[0].re == 50, "place 2: held, no cancelled power: cancel");
-      set_amp(t, 0, 3, 0, 0, 0);
-      ck.expect(t.cancelled(0, 0) == 9 && t.cancel_source(0, 0) == 1, "place 2: V_0 9 from Y");
-      for (unsigned s = 0; s < 2; s++) t.token(s, false);
-      place(t, 3);
-      for (unsigned s = 0; s < 2; s++) t.token(s, false);
-      place(t, 4);
-      return t;
-    };
-    // with the record of place 0: Rp 10,000 <= Rs 10,000, within
-    BgXrate t = run(false);
-    ck.expect(t.decide(0, false, kSeq, 9000, 64).cancel.en, "record naming Y with Rp <= Rs: cancel");
-    // without a record: within only in the re-measure groups
-    BgXrate u = run(true);
-    for (const uint16_t seq : {15, 16, 17, 18}) {
-      BgXrate r = u;
-      const bool remeasure = (seq & 15) < 2;
-      const BgXrateDecision d = r.decide(0, false, seq, 9000, 64);
-      ck.expect(d.cancel.en == remeasure && d.blank == !remeasure,
-                "no record, seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
+  // An uncancelled beat of X removes the order of every pair whose other slot is not in its W, and a
+  // later crossing orders the pair afresh. Place 0: Y the louder. Group 1: X's window (m0 3000,
+  // 11,945 to 12,260) misses Y's pulse at 12,500 and Y's (m0 3125, 12,445 to 12,760) misses X's at
+  // 11,990. In the second run X's window of group 1 is cancelled against Z (slot 2, pulse at
+  // 12,100, clean U_0 16,000,000 at RATIO 0), and its beat writes V and leaves the order
+  for (unsigned cancelled = 0; cancelled < 2; cancelled++) {
+    BgXrate t = pair_base(48);
+    t.set_glb(0, true);
+    words(w, true, 1, 1, 0, cancelled ? 0 : 48, true, 0);
+    t.commit(0, w);
+    words(w, true, 3, 1, 0, 48, false, 1024);
+    t.commit(2, w);
+    set_amp(t, 2, 4000, 0, 0, 0);
+    place(t, 0);
+    event(t, 0, 0, {1000, 0, 0, 0}, {2000, 0, 0, 0});
+    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.order(1, 0) == Order::kOwnLouder, "place 0: Y the louder");
+    for (unsigned s = 0; s < 3; s++) t.token(s, false);
+    t.interval(0, 11990, 12245);
+    t.interval(1, 12500, 12755);
+    if (cancelled) t.interval(2, 12100, 12355);
+    const BgXrateDecision dx = t.decide(0, true, kSeq, 3000, 64);
+    ck.expect(!dx.blank && dx.cancel.en == (cancelled != 0) && t.pending(0) == (cancelled ? 0x4u : 0u),
+              cancelled ? "group 1: X cancelled against Z, W {Z}" : "group 1: X passes with W empty");
+    set_amp(t, 0, 1000, 0, 0, 0);
+    if (cancelled) {
+      ck.expect(t.cancelled(0, 1) == 1000000 && t.order(0, 1) == Order::kOtherLouder && t.order(1, 0) == Order::kOwnLouder,
+                "X's cancelled beat leaves the order of (X, Y)");
+      continue;
     }
+    ck.expect(t.order(0, 1) == Order::kNone && t.order(1, 0) == Order::kNone,
+              "X's beat without Y in W removes the order for both slots");
+    ck.expect(!t.decide(1, true, kSeq, 3125, 64).blank && t.pending(1) == 0, "group 1: Y passes with W empty");
+    set_amp(t, 1, 2000, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kNone, "Y's beat of group 1 forms no order");
+    // place 2: the pair crosses again with X now the louder. Without an order X's window takes r1
+    // (0, 0), held, and r2 (1, 1), clean and 4 times below RATIO 48, so neither blanks
+    for (unsigned s = 0; s < 2; s++) t.token(s, false);
+    place(t, 2);
+    const bool bx = t.decide(0, false, kSeq, 5000, 64).blank, by = t.decide(1, false, kSeq, 5000, 64).blank;
+    ck.expect(!bx && !by, "place 2 without an order: both pass");
+    set_amp(t, 0, 3000, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kNone, "place 2: X's beat meets no power of this event");
+    set_amp(t, 1, 1000, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kOwnLouder && t.order(1, 0) == Order::kOtherLouder,
+              "place 2: Y's beat orders the pair afresh, X the louder");
+    for (unsigned s = 0; s < 2; s++) t.token(s, false);
+    place(t, 3);
+    ck.expect(!t.decide(0, true, kSeq, 7000, 64).blank && t.decide(1, true, kSeq, 7000, 64).blank,
+              "place 3: Y blanked, X passes");
   }
 
   // the parity of Y's power: L(Y) when Y meets in it, the other parity otherwise. Y's tables hold
@@ -1077,8 +1105,22 @@ int main() {
     ck.expect(t.measured(0, 0) == 1000 && t.order(0, 1) == want, what[variant]);
   }
 
-  // a record needs H_c(Y) exactly {X} as well: Z's pulse at 4270 lies in Y's window (m0 1010,
-  // 3985 to 4300) and not in X's (3945 to 4260)
+  // X's power in Y's tables must hold X: Y's window of 16 taps (m0 1000, 3945 to 4068) misses X's
+  // pulse at 4100, X's window (m0 1025, 4045 to 4360) holds Y's pulse at 4000, and the spans meet
+  {
+    BgXrate t = pair_base(48);
+    t.interval(0, 4100, 4355);
+    t.interval(1, 4000, 4255);
+    t.decide(1, false, kSeq, 1000, 16);
+    t.decide(0, false, kSeq, 1025, 64);
+    set_amp(t, 1, 2000, 0, 0, 0);
+    set_amp(t, 0, 1000, 0, 0, 0);
+    ck.expect(t.held(1, 0) == 0 && t.held(0, 0) == 0x2 && t.order(0, 1) == Order::kNone,
+              "H_0(Y) without X: X's beat forms no order");
+  }
+
+  // a third slot in H_c(Y) takes no part in the order: Z's pulse at 4270 lies in Y's window (m0
+  // 1010, 3985 to 4300) and not in X's (3945 to 4260)
   for (unsigned with_z = 0; with_z < 2; with_z++) {
     BgXrate t = pair_base(48);
     words(w, true, 3, 1, 0, 48, false, 0);
@@ -1090,47 +1132,48 @@ int main() {
     set_amp(t, 1, 2000, 0, 0, 0);
     set_amp(t, 0, 1000, 0, 0, 0);
     ck.expect(t.pending(0) == 0 && t.held(0, 0) == 0x2 && t.held(1, 0) == (with_z ? 0x5u : 0x1u) &&
-                  t.order(0, 1) == Order::kOtherLouder && t.record(0).valid == !with_z && t.record(1).valid == !with_z,
-              with_z ? "H_0(Y) {X, Z}: order, no record" : "H_0(Y) {X}: order and records");
+                  t.order(0, 1) == Order::kOtherLouder,
+              with_z ? "H_0(Y) {X, Z}: Y the louder" : "H_0(Y) {X}: Y the louder");
   }
 
-  // a record with a clamped power refuses the own-power limit outside the re-measure groups, also
-  // when the relation's powers are not clamped. Event at place 0: Y 32767^2 (clamped) or 32766^2
-  // against X 10,000. Then by hand: U_1(Y) 2,000,000 not clamped, U_1(X) 10,000 with V_1 10^9 from
-  // Y, so 64 (1,073,610,756 - 10,000)^2 = 7.4e19 <= 100^2 x 10^9 x 1,073,610,756 = 1.07e22
-  for (unsigned clamped = 0; clamped < 2; clamped++) {
-    BgXrate t(true);
-    t.set_glb(0, true);
-    words(w, true, 1, 1, 0, 48, true, 0);
-    w[15] |= 100u << 9;
-    t.commit(0, w);
-    words(w, true, 2, 1, 0, 48, false, 1024);
-    t.commit(1, w);
-    place(t, 0);
-    event(t, 0, 1, {clamped ? 32767 : 32766, 0, 0, 0}, {100, 0, 0, 0});
-    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.record(0).valid && t.record(0).clamped == (clamped != 0),
-              clamped ? "record of a clamped event" : "record of an event without a clamp");
-    BgXrate::Power px = t.power_state(0), py = t.power_state(1);
-    py.u[1] = 2000000;
-    py.held[1] = 0x1;
-    py.u_clamped[1] = py.c_clamped[1] = false;
-    py.arrived[1] = true;
-    py.c[1][0] = {500, 0};
-    px.u[1] = 10000;
-    px.held[1] = 0x2;
-    px.v[1] = 1000000000;
-    px.src[1] = 1;
-    t.set_power_state(0, px);
-    t.set_power_state(1, py);
-    t.token(0, false);
-    t.token(1, false);
-    place(t, 1);
-    BgXrate r = t;
-    BgXrateDecision d = t.decide(0, true, kSeq, 3000, 64);
-    ck.expect(clamped ? (d.blank && !d.cancel.en) : (d.cancel.en && d.cancel.amp[0].re == 500),
-              clamped ? "clamped record: blank" : "record without a clamp: within, cancel with C_1");
-    d = r.decide(0, true, 16, 3000, 64);
-    ck.expect(d.cancel.en, "re-measure group: cancel either way");
+  // A relation that is not held also holds when K_qy(y) is 1 and K_qx(x) is 0, at any RATIO. Clean
+  // tables of one event each, relation (0, 0): X 1.8e9 (or 1,973,676,289 with loop 0 at the clamp)
+  // against Y 1,073,676,289 (loop 0 at the clamp) or 10,000 with E at the clamp
+  {
+    struct Case {
+      unsigned ratio;
+      int32_t x0, y0, ye;
+      bool held, blank;
+      const char* what;
+    };
+    const Case cases[] = {
+        {255, 30000, 32767, 0, false, true, "Y at the loop clamp, X not: blank at RATIO 255"},
+        {48, 30000, -32767, 0, false, true, "Y at -32767, X not: blank at RATIO 48"},
+        {48, 32767, 32767, 0, false, false, "both at the loop clamp: the ratio alone, passes"},
+        {0, 30000, 100, 32767, false, true, "Y's E at the clamp: RATIO 0 blanks"},
+        {1, 30000, 100, 32767, false, false, "Y's E at the clamp: K 0, RATIO 1 passes"},
+        {255, 30000, 32767, 0, true, false, "held relation with Y at the clamp: never holds, passes"},
+    };
+    for (const Case& c : cases) {
+      BgXrate t(true);
+      words(w, true, 1, 1, 0, c.ratio, false, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 48, false, 2048);
+      t.commit(1, w);
+      set_amp(t, 0, c.x0, 30000, 0, 0);
+      const int32_t re[3] = {c.y0, 0, c.ye}, im[3] = {0, 0, 0};
+      t.amp(1, re, im);
+      if (c.held) {
+        BgXrate::Power px = t.power_state(0), py = t.power_state(1);
+        px.held[0] = 0x2;
+        py.held[0] = 0x1;
+        t.set_power_state(0, px);
+        t.set_power_state(1, py);
+      }
+      t.interval(1, 4000, 4255);
+      const BgXrateDecision d = t.decide(0, false, kSeq, 1000, 64);
+      ck.expect(d.blank == c.blank && d.interferers == (c.blank ? 1u : 0u) && t.order(0, 1) == Order::kNone, c.what);
+    }
   }
 
   // no cancel from a clamped beat: tracking's bound 32767 on any loop or E component, or a cancel
@@ -1197,6 +1240,32 @@ int main() {
     ck.expect(d.blank && !d.cancel.en, "U_0 not clamped, clamped C_1 (Z): blank");
     d = split_case(100, 32766);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 32766, "neither clamped: cancel with C_1");
+
+    // every beat that sets U sets K, to 0 as well, and a cancelled beat leaves it. Y: a clamped
+    // beat of parity 0, then one of 100; X: a clamped beat, a window cancelled against Y, a beat
+    // of 10 that writes V, then after a token a beat of 10 that writes U
+    {
+      BgXrate t(true);
+      t.set_glb(0, true);
+      words(w, true, 1, 1, 0, 0, true, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 0, false, 2048);
+      t.commit(1, w);
+      set_amp(t, 1, 32767, 0, 0, 0);
+      ck.expect(t.power_state(1).u_clamped[0], "Y's clamped beat sets K_0");
+      set_amp(t, 1, 100, 0, 0, 0);
+      ck.expect(!t.power_state(1).u_clamped[0] && !t.power_state(1).c_clamped[0], "Y's next beat of parity 0 clears K_0 and Z_0");
+      set_amp(t, 0, 0, 32767, 0, 0);
+      t.interval(1, 4000, 4255);
+      d = t.decide(0, false, kSeq, 1000, 64);
+      ck.expect(d.cancel.en && d.cancel.amp[0].re == 100, "X clamped, Y not: cancel");
+      set_amp(t, 0, 10, 0, 0, 0);
+      ck.expect(t.cancelled(0, 0) == 100 && t.measured(0, 0) == 1073676289 && t.power_state(0).u_clamped[0],
+                "X's cancelled beat writes V and leaves U and K_0");
+      t.token(0, false);
+      set_amp(t, 0, 10, 0, 0, 0);
+      ck.expect(t.measured(0, 0) == 100 && !t.power_state(0).u_clamped[0], "X's uncancelled beat clears K_0");
+    }
   }
 
   // canceller arithmetic
