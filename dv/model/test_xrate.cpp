@@ -301,18 +301,20 @@ int main() {
       set_amp(y, 1, 1500, 1, 0, 0);
       ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "not held: one above blanks");
     }
-    // RATIO below 16 stays: RATIO 8 (0.5) on a held slot blanks from a quarter of P(x) up
+    // the event of y's beat 62,500 against P(x) 250,000 turns the order; RATIO takes no part in it
     {
       BgXrate y = x;
       words(w, true, 1, 1, 0, 8, false, 0);
       y.commit(0, w);
-      amp_y(y, 250, 0);  // 62,500 = P(x) / 4: 256 * 62,500 = 64 * 250,000
-      ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, kSeq, 1000, 64).blank, "held, RATIO 8: a quarter of P(x) passes");
-      // y's own window would now be blanked by x, whose power is above it, so y's next power is set
+      amp_y(y, 250, 0);
+      ck.expect(y.order(0, 1) == BgXrate::Order::kOwnLouder && y.order(1, 0) == BgXrate::Order::kOtherLouder,
+                "y's beat meets P(x) of the same span: x is the louder");
+      ck.expect(y.held(0, 0) == 0x6 && !y.decide(0, false, kSeq, 1000, 64).blank, "ordered, RATIO 8: x passes");
+      // a power written without an event leaves the order as it was
       BgXrate::Power pw = y.power_state(1);
       pw.u[0] = 62501;
       y.set_power_state(1, pw);
-      ck.expect(y.decide(0, false, kSeq, 1000, 64).blank, "held, RATIO 8: one above blanks");
+      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank, "ordered: U(y) above a quarter of P(x) still passes");
     }
     // P(y) 0 is never an interferer, even at RATIO 0
     {
@@ -336,13 +338,27 @@ int main() {
       y.token(1, false);
       ck.expect(y.power(1) == 1, "a plain token of another slot leaves this one alone");
     }
-    // W starts again only from unblanked windows after the beat; a start token drops it
+    // a start token of y removes the order
+    {
+      BgXrate y = x;
+      ck.expect(y.order(0, 1) == BgXrate::Order::kOtherLouder, "the last event names y the louder");
+      y.token(1, true);
+      ck.expect(y.order(0, 1) == BgXrate::Order::kNone && y.order(1, 0) == BgXrate::Order::kNone,
+                "a start token of y removes the order");
+    }
+    // W starts again only from unblanked windows after the beat; a start token drops it. x's beat
+    // takes W {y, 2} of its last passing window and meets U_0(y) 250,001 again; y's next beat comes
+    // without a window, so its empty W removes the order of (x, y)
     {
       BgXrate y = x;
       set_amp(y, 0, 500, 0, 0, 0);
-      set_amp(y, 1, 1, 0, 0, 0);  // P(y) 1: no longer an interferer
-      ck.expect(y.pending(0) == 0, "W empty after the beat");
-      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank && y.pending(0) == 0x6, "an unblanked window adds its slots to W");
+      ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0x6 && y.order(0, 1) == BgXrate::Order::kOtherLouder,
+                "x's beat with y in W keeps y the louder");
+      set_amp(y, 1, 1, 0, 0, 0);
+      ck.expect(y.held(1, 0) == 0 && y.order(0, 1) == BgXrate::Order::kNone && y.order(1, 0) == BgXrate::Order::kNone,
+                "y's beat with W empty removes the order of (x, y)");
+      ck.expect(!y.decide(0, false, kSeq, 1000, 64).blank && y.pending(0) == 0x6,
+                "without the order P(y) 1 passes, and the window adds its slots to W");
       y.token(0, true);
       ck.expect(y.pending(0) == 0 && y.held(0, 0) == 0, "the start token drops W and H");
     }
@@ -396,57 +412,82 @@ int main() {
     base.interval(1, 6000, 6255);
     base.interval(0, 3945, 4200);
     base.interval(0, 5945, 6200);
-    // Y's window of parity 0 has m0 1014 (span 4001 to 4316), parity 1 m0 1514
+    BgXrate base16 = base;
+    words(w, true, 1, 1, 0, 16, false, 0);
+    base16.commit(0, w);
+    words(w, true, 2, 1, 0, 16, false, 0);
+    base16.commit(1, w);
+    // Y's window of parity 0 has m0 1014 (span 4001 to 4316), parity 1 m0 1514. Clean tables at
+    // RATIO 16: each relation compares its own two powers
     {
-      BgXrate t = base;
-      put(t, 0, 0, ux0, 0x2);
-      put(t, 1, 0, uy0, 0x1);
-      put(t, 1, 1, uy1, 0x1);
+      BgXrate t = base16;
+      put(t, 0, 0, ux0, 0x0);
+      put(t, 1, 0, uy0, 0x0);
+      put(t, 1, 1, uy1, 0x0);
       ck.expect(t.decide(0, true, kSeq, 1500, 64).blank, "X parity 1 with U_1(X) 0: r2 (U_0 of both) blanks");
       ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "X parity 0: r1 blanks");
       ck.expect(!t.decide(1, true, kSeq, 1514, 64).blank && !t.decide(1, false, kSeq, 1014, 64).blank,
                 "Y is never blanked, its U_1 below X's U_0 notwithstanding");
-      put(t, 0, 1, ux1, 0x2);
+      put(t, 0, 1, ux1, 0x0);
       ck.expect(t.decide(0, true, kSeq, 1500, 64).blank && t.decide(0, false, kSeq, 1000, 64).blank, "both relations complete");
       ck.expect(!t.decide(1, true, kSeq, 1514, 64).blank && !t.decide(1, false, kSeq, 1014, 64).blank, "Y passes in both");
     }
     // opposite parity alignment: X's parity 0 window holds Y's parity 1 pulse. r1 = (0, 1) compares
     // U_0(X) 817.7 M with U_1(Y) 773.8 M and fails, r2 = (1, 0) compares U_1(X) with U_0(Y) and holds
     {
+      BgXrate t = base16;
+      put(t, 0, 0, ux0, 0x0);
+      put(t, 0, 1, ux1, 0x0);
+      put(t, 1, 0, uy0, 0x0);
+      put(t, 1, 1, uy1, 0x0);
+      ck.expect(t.decide(0, false, kSeq, 1500, 64).blank, "r1 fails, r2 holds: blank");
+      BgXrate u = base16;
+      put(u, 0, 0, ux0, 0x0);
+      put(u, 1, 0, uy0, 0x0);
+      put(u, 1, 1, uy1, 0x0);
+      ck.expect(!u.decide(0, false, kSeq, 1500, 64).blank, "r1 complete and fails, r2 incomplete: pass");
+    }
+    // the same powers in held tables and no order: a held relation never holds, both pass
+    {
       BgXrate t = base;
       put(t, 0, 0, ux0, 0x2);
       put(t, 0, 1, ux1, 0x2);
       put(t, 1, 0, uy0, 0x1);
       put(t, 1, 1, uy1, 0x1);
-      ck.expect(t.decide(0, false, kSeq, 1500, 64).blank, "r1 fails, r2 holds: blank");
-      BgXrate u = base;
-      put(u, 0, 0, ux0, 0x2);
-      put(u, 1, 0, uy0, 0x1);
-      put(u, 1, 1, uy1, 0x1);
-      ck.expect(!u.decide(0, false, kSeq, 1500, 64).blank, "r1 complete and fails, r2 incomplete: pass");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank && !t.decide(0, true, kSeq, 1500, 64).blank &&
+                    !t.decide(0, false, kSeq, 1500, 64).blank,
+                "held, no order: X passes in every relation");
+      ck.expect(!t.decide(1, false, kSeq, 1014, 64).blank && !t.decide(1, true, kSeq, 1514, 64).blank,
+                "held, no order: Y passes");
+      words(w, true, 1, 1, 0, 0, false, 0);
+      t.commit(0, w);
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "held, no order: RATIO 0 passes too");
     }
     // r3: neither relation complete, the only powers there are compared
     {
-      BgXrate t = base;
-      put(t, 0, 1, 1000, 0x2);
-      put(t, 1, 1, 1001, 0x1);
+      BgXrate t = base16;
+      put(t, 0, 1, 1000, 0x0);
+      put(t, 1, 1, 1001, 0x0);
       // X's parity 0 window over Y's parity 0 pulse: r1 (0, 0) is incomplete, r2 (1, 1) complete
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r2 complete: held, one above blanks");
-      BgXrate u = base;
-      put(u, 0, 1, 1000, 0x2);
-      put(u, 1, 0, 1001, 0x1);
-      ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "r3 (1, 0): held, one above blanks");
-      put(u, 1, 0, 1000, 0x1);
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r2 complete: clean, one above blanks");
+      BgXrate u = base16;
+      put(u, 0, 1, 1000, 0x0);
+      put(u, 1, 0, 1001, 0x0);
+      ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "r3 (1, 0): clean, one above blanks");
+      put(u, 1, 0, 1000, 0x0);
       ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "r3 at equality passes");
-      BgXrate v = base;
-      put(v, 0, 1, 1000, 0x2);
+      put(u, 1, 0, 1001, 0x1);
+      put(u, 0, 1, 1000, 0x2);
+      ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "r3 held, no order: passes");
+      BgXrate v = base16;
+      put(v, 0, 1, 1000, 0x0);
       ck.expect(!v.decide(0, false, kSeq, 1000, 64).blank, "y without a measured power is no interferer");
-      BgXrate z = base;
-      put(z, 1, 0, 1000000, 0x1);
+      BgXrate z = base16;
+      put(z, 1, 0, 1000000, 0x0);
       ck.expect(!z.decide(0, false, kSeq, 1000, 64).blank && z.pending(0) == 0x2, "x without a measured power passes");
     }
     // held, clean and mixed relations: RATIO 48 applies to a clean one and to a mixed one, in which
-    // exactly one held set names the other slot, and 16 to a held one
+    // exactly one held set names the other slot, and a held one never holds
     {
       BgXrate t = base;
       put(t, 0, 0, 1000, 0x0);
@@ -481,16 +522,16 @@ int main() {
         ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "mixed at RATIO 255: 254,003 passes");
         put(u, 1, 0, 254004, 0x0);
         ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "mixed at RATIO 255: 254,004 blanks");
-        put(u, 1, 0, 1001, 0x1);
-        ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "held at RATIO 255: capped at 16, one above blanks");
+        put(u, 1, 0, 100000, 0x1);
+        ck.expect(!u.decide(0, false, kSeq, 1000, 64).blank, "held at RATIO 255, no order: no cap of 16, passes");
       }
-      put(t, 1, 0, 1001, 0x1);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "held: ratio 16, one above blanks");
+      put(t, 1, 0, 1000000, 0x1);
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "held, no order: 1,000 times passes");
       // a mixed r1 and a held r2: r2 decides
       put(t, 0, 1, 1000, 0x2);
       put(t, 1, 1, 1001, 0x1);
       put(t, 1, 0, 5000, 0x0);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed, r2 held and holding: blank");
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed below RATIO, r2 held one above: pass");
       put(t, 1, 1, 1000, 0x1);
       ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "r1 mixed below RATIO, r2 held at equality: pass");
       put(t, 1, 0, 9001, 0x0);
@@ -526,8 +567,8 @@ int main() {
   }
 
   // Cancelled windows: the beat of their group writes V and S, keeps U and H. A held relation
-  // without a cancelled power of x against y is within the limit, later ones take the own-power
-  // limit; a clean relation takes the plain limit on U(x)
+  // without a cancelled power of x against y is within the limit, later ones weigh U(y) against
+  // that cancelled power; a clean relation takes the plain limit on U(x)
   {
     BgXrate x(true);
     x.set_glb(0, true);
@@ -558,26 +599,26 @@ int main() {
     ck.expect(x.cancelled(0, 0) == 9 && x.cancel_source(0, 0) == 1 && x.measured(0, 0) == 10000 &&
                   x.held(0, 0) == 0x2 && x.power(0) == 9,
               "a cancelled group writes V and S and keeps U and H");
-    // own-power limit: 64 (1,562,500 - 10,000)^2 = 1.5426e14 > 10,000 * 9 * 1,562,500 = 1.406e11: blank
+    // held limit: 64 x 1,562,500 = 10^8 > 100^2 x 9: blank
     d = x.decide(0, false, kSeq, 1000, 64);
-    ck.expect(d.blank && !d.cancel.en, "own-power limit: 12.4 times in amplitude with V 9 blanks");
-    // V at the limit: ceil(64 * 1,552,500^2 / (10,000 * 1,562,500)) = 9,873
+    ck.expect(d.blank && !d.cancel.en, "held limit: U(y) 1,562,500 against V 9 blanks");
+    // V at the limit: 64 x 1,562,500 = 100^2 x 10,000
     {
       BgXrate t = x;
       BgXrate::Power pw = t.power_state(0);
-      pw.v[0] = 9873;
+      pw.v[0] = 10000;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,873: within the own-power limit");
-      pw.v[0] = 9872;
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000: within the held limit");
+      pw.v[0] = 9999;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "V 9,872: beyond it");
-      // re-measure groups (seq mod 16 of 0 or 1) cancel although the own-power limit refuses
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "V 9,999: beyond it");
+      // re-measure groups (seq mod 16 of 0 or 1) cancel although the held limit refuses
       for (const uint16_t seq : {15, 16, 17, 18, 0xFFFF, 0, 1, 2, 0x1230, 0x123F}) {
         BgXrate r = t;
         const bool remeasure = (seq & 15) < 2;
         d = r.decide(0, false, seq, 1000, 64);
         ck.expect(d.cancel.en == remeasure && d.blank == !remeasure && d.cancel.slot == (remeasure ? 1u : 0u),
-                  "V 9,872 at seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
+                  "V 9,999 at seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
         if (remeasure) {
           // the re-measure group's beat writes a fresh V, and the next group decides on it
           set_amp(r, 0, 100, 0, 0, 0);
@@ -585,6 +626,26 @@ int main() {
                     "re-measure beat writes V " + std::to_string(seq));
           ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000 after the re-measure group: within");
         }
+      }
+      // the held limit takes U_0(y) and V, never U(x): with V 9,999 the edge is U(y) 1,562,343
+      // (64 x 1,562,343 = 99,989,952 <= 99,990,000), whatever U_0(x)
+      {
+        BgXrate r = t;
+        BgXrate::Power rx = r.power_state(0), ry = r.power_state(1);
+        ry.u[0] = 1562343;
+        r.set_power_state(1, ry);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,999, U(y) 1,562,343: within");
+        ry.u[0] = 1562344;
+        r.set_power_state(1, ry);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "V 9,999, U(y) 1,562,344: beyond");
+        rx.u[0] = 4000000000u;
+        r.set_power_state(0, rx);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "U(x) 4e9 does not lift the held limit");
+        rx.u[0] = 1;
+        ry.u[0] = 1562343;
+        r.set_power_state(0, rx);
+        r.set_power_state(1, ry);
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "U(x) 1 does not tighten it");
       }
       pw.src[0] = 5;
       t.set_power_state(0, pw);
@@ -620,14 +681,17 @@ int main() {
       t.set_power_state(0, pw);
       ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "mixed (x holds y): plain limit, cancels at its edge");
     }
-    // Uy <= Ux: within the own-power limit whatever V
+    // y's beat below U(x) in one event orders the pair, and y is no interferer whatever V
     {
       BgXrate t = x;
       words(w, true, 1, 1, 0, 8, true, 0);
       w[15] |= 1u << 9;
       t.commit(0, w);
-      amp_y(t, 99, 0);  // U_0(y) 9,801 <= U_0(x), above a quarter of it
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "U(y) <= U(x): own-power limit holds at RATIO_CANCEL 1");
+      amp_y(t, 99, 0);  // U_0(y) 9,801 < U_0(x): an event of both that names x the louder
+      d = t.decide(0, false, kSeq, 1000, 64);
+      ck.expect(t.order(0, 1) == BgXrate::Order::kOwnLouder && t.order(1, 0) == BgXrate::Order::kOtherLouder &&
+                    !d.blank && !d.cancel.en,
+                "y's beat below U(x) in one event: y is no interferer");
     }
     // an uncancelled beat of the parity clears V
     {
@@ -650,8 +714,9 @@ int main() {
     }
   }
 
-  // own-power limit on 66- and 80-bit products: U(y) 4 x 32767^2, U(x) 1, RATIO_CANCEL 127; V at
-  // ceil(64 (U(y) - 1)^2 / (127^2 U(y))) = 17,041,425 cancels, one less blanks
+  // held limit on wide products: U(y) = 4 x 32766^2 (the largest power of a beat that is not
+  // clamped), RATIO_CANCEL 127; 64 U(y) = 274,844,353,536 = 127^2 x 17,040,384, so V 4128^2 cancels
+  // and one less blanks
   {
     BgXrate x(true);
     x.set_glb(0, true);
@@ -663,16 +728,18 @@ int main() {
     x.interval(1, 4000, 4255);
     x.interval(0, 3990, 4245);
     x.decide(1, false, kSeq, 1000, 64);
-    set_amp(x, 1, 32767, 32767, 32767, 32767);
+    set_amp(x, 1, 32766, 32766, 32766, 32766);
     x.decide(0, false, kSeq, 1000, 64);
     set_amp(x, 0, 1, 0, 0, 0);
+    ck.expect(x.measured(1, 0) == 4294443024u && !x.power_state(1).u_clamped[0] && x.order(0, 1) == BgXrate::Order::kOtherLouder,
+              "U_0(y) 4 x 32766^2, not clamped, the louder");
     ck.expect(x.decide(0, false, kSeq, 1000, 64).cancel.en, "held, first cancel: within");
     BgXrate t = x;
-    set_amp(t, 0, 4128, 32, 4, 1);
-    ck.expect(t.cancelled(0, 0) == 17041425 && t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 17,041,425: cancel");
+    set_amp(t, 0, 4128, 0, 0, 0);
+    ck.expect(t.cancelled(0, 0) == 17040384 && t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 17,040,384: cancel");
     BgXrate u = x;
-    set_amp(u, 0, 4128, 32, 4, 0);
-    ck.expect(u.cancelled(0, 0) == 17041424 && u.decide(0, false, kSeq, 1000, 64).blank, "V 17,041,424: blank");
+    set_amp(u, 0, 4127, 89, 18, 3);
+    ck.expect(u.cancelled(0, 0) == 17040383 && u.decide(0, false, kSeq, 1000, 64).blank, "V 17,040,383: blank");
   }
 
   // cancel amplitude: in a clean relation the source's last one, in a held relation the one of
@@ -684,15 +751,22 @@ int main() {
     x.commit(0, w);
     words(w, true, 2, 1, 0, 48, false, 2048);
     x.commit(1, w);
+    x.interval(1, 4000, 4255);  // parity 0
+    x.interval(1, 6000, 6255);  // parity 1
+    x.interval(0, 3990, 4245);
+    // an event of both orders the pair (y the louder), then the tables are set by hand
+    x.decide(1, false, kSeq, 1000, 64);
+    set_amp(x, 1, 1000, 0, 0, 0);  // C_0 1,000, L 0
+    x.decide(0, false, kSeq, 1000, 64);
+    set_amp(x, 0, 10, 0, 0, 0);
+    ck.expect(x.order(0, 1) == BgXrate::Order::kOtherLouder, "the event names y the louder");
     BgXrate::Power px;
     px.u[0] = px.u[1] = 100;
     x.set_power_state(0, px);
-    x.interval(1, 4000, 4255);  // parity 0
-    x.interval(1, 6000, 6255);  // parity 1
-    set_amp(x, 1, 1000, 0, 0, 0);  // W parity 0 (no window yet): C_0 1,000, L 0
     BgXrateDecision d = x.decide(0, true, kSeq, 1500, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "clean, parity 1 pulse: the last amplitude C_0");
     BgXrate::Power py = x.power_state(1);
+    py.held[0] = 0;
     py.c[1][0].re = 2000;
     py.arrived[1] = true;
     py.u[1] = 4000000;
@@ -717,6 +791,481 @@ int main() {
     x.set_power_state(1, py);
     d = x.decide(0, true, kSeq, 1500, 64);
     ck.expect(d.cancel.en && d.cancel.amp[0].re == 1000, "held, parity 1 pulse before a parity 1 beat: C_0");
+  }
+
+  // Order of a pair. At place k slot 0 (X) has its pulse at 3990 + 8000 k and slot 1 (Y) at
+  // 4000 + 8000 k, and both windows at m0 1000 + 2000 k span 3945 + 8000 k to 4260 + 8000 k, so
+  // each window holds the other station's pulse of its own place only
+  using Order = BgXrate::Order;
+  auto pair_base = [&](unsigned ratio) {
+    BgXrate t(true);
+    words(w, true, 1, 1, 0, ratio, false, 0);
+    t.commit(0, w);
+    words(w, true, 2, 1, 0, ratio, false, 0);
+    t.commit(1, w);
+    return t;
+  };
+  auto place = [](BgXrate& t, uint32_t k) {
+    t.interval(0, 3990 + 8000 * k, 4245 + 8000 * k);
+    t.interval(1, 4000 + 8000 * k, 4255 + 8000 * k);
+  };
+  // one event at place k: both windows, then the beat of the first slot and that of the other
+  auto event = [&](BgXrate& t, uint32_t k, unsigned first, const int32_t (&a)[4], const int32_t (&b)[4]) {
+    t.decide(1, k & 1, kSeq, 1000 + 2000 * k, 64);
+    t.decide(0, k & 1, kSeq, 1000 + 2000 * k, 64);
+    set_amp(t, first, a[0], a[1], a[2], a[3]);
+    set_amp(t, 1 - first, b[0], b[1], b[2], b[3]);
+  };
+
+  // The defect report's case on different GRIs: Y's pulse and window drift by 10 and 8 samples a
+  // group against X's. Group 0 passes both; X's beat (1,299,600) comes first and finds no power of
+  // Y, Y's beat (1,440,000) meets it and names Y the louder. From then on every window of X is
+  // blanked and every window of Y passes, although Y's later powers (980,100 and 1,081,600) lie
+  // below X's power of group 0, which the old pairs of parities would have compared. Y's later
+  // beats meet no power of X: T_0(X) ends at 4260 and Y's span of group k starts at 3945 + 8008 k
+  {
+    BgXrate t = pair_base(48);
+    auto place_drift = [](BgXrate& u, uint32_t k) {
+      u.interval(0, 3990 + 8000 * k, 4245 + 8000 * k);
+      u.interval(1, 4000 + 8010 * k, 4255 + 8010 * k);
+    };
+    place_drift(t, 0);
+    const BgXrateDecision dy = t.decide(1, false, kSeq, 1000, 64), dx = t.decide(0, false, kSeq, 1000, 64);
+    ck.expect(!dy.blank && !dx.blank && t.pending(0) == 0x2 && t.pending(1) == 0x1, "group 0: both pass and hold each other");
+    set_amp(t, 0, 1140, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kNone, "the first beat of the event finds no power of Y");
+    set_amp(t, 1, 1200, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.order(1, 0) == Order::kOwnLouder, "the second beat names Y the louder");
+    bool x_blanked = true, y_passed = true;
+    for (uint32_t k = 1; k <= 7; k++) {
+      t.token(0, false);
+      t.token(1, false);
+      place_drift(t, k);
+      x_blanked = x_blanked && t.decide(0, k & 1, kSeq, 1000 + 2000 * k, 64).blank;
+      const BgXrateDecision d = t.decide(1, k & 1, kSeq, 1000 + 2002 * k, 64);
+      y_passed = y_passed && !d.blank && !d.cancel.en;
+      if (k & 1)
+        set_amp(t, 1, 990, 0, 0, 0);
+      else
+        set_amp(t, 1, 1040, 0, 0, 0);
+    }
+    ck.expect(x_blanked, "groups 1 to 7: every window of X is blanked");
+    ck.expect(y_passed, "groups 1 to 7: no window of Y is blanked");
+    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.measured(0, 0) == 1299600 && t.measured(0, 1) == 0 &&
+                  t.measured(1, 0) == 1081600 && t.measured(1, 1) == 980100,
+              "the order stays, X's tables keep group 0");
+    // the report's tables of group 7 with its order: X's U_1 1,022,698,074 above Y's U_1 979,797,767,
+    // X's U_0 551,809,285 below Y's U_0 1,081,359,126, all held
+    BgXrate::Power px = t.power_state(0), py = t.power_state(1);
+    px.u[0] = 551809285;
+    px.u[1] = 1022698074;
+    px.held[0] = px.held[1] = 0x2;
+    py.u[0] = 1081359126;
+    py.u[1] = 979797767;
+    py.held[0] = py.held[1] = 0x1;
+    t.set_power_state(0, px);
+    t.set_power_state(1, py);
+    t.token(0, false);
+    t.token(1, false);
+    place_drift(t, 8);
+    ck.expect(t.decide(0, false, kSeq, 17000, 64).blank && !t.decide(1, false, kSeq, 17016, 64).blank,
+              "report's tables, ordered: X blanked, Y passes");
+    // the same tables in a pair without an order: both pass until an event orders them
+    BgXrate u = pair_base(48);
+    u.set_power_state(0, px);
+    u.set_power_state(1, py);
+    place_drift(u, 8);
+    ck.expect(!u.decide(0, false, kSeq, 17000, 64).blank && !u.decide(1, false, kSeq, 17016, 64).blank,
+              "report's tables, no order: neither blanks the other");
+  }
+
+  // a stale power never meets: X's power with two tokens of X since its beat, or a span apart
+  {
+    for (unsigned tokens = 0; tokens <= 2; tokens++) {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      t.decide(1, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1000, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      for (unsigned n = 0; n < tokens; n++) t.token(0, false);
+      set_amp(t, 1, 2000, 0, 0, 0);
+      ck.expect(t.order(0, 1) == (tokens < 2 ? Order::kOtherLouder : Order::kNone),
+                "age " + std::to_string(tokens) + (tokens < 2 ? ": meets" : ": does not meet"));
+    }
+    // spans meeting in one sample: T_0(X) ends at 4260, Y's window of m0 1079 starts at 4261 - GUARD
+    for (unsigned guard = 0; guard <= 1; guard++) {
+      BgXrate t = pair_base(48);
+      t.interval(0, 3990, 4400);
+      t.interval(1, 4000, 4255);
+      t.decide(0, false, kSeq, 1000, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      t.set_glb(guard, false);
+      t.decide(1, false, kSeq, 1079, 64);
+      ck.expect(t.pending(1) == 0x1, "Y's window of m0 1079 holds X's pulse");
+      set_amp(t, 1, 2000, 0, 0, 0);
+      ck.expect(t.order(1, 0) == (guard ? Order::kOwnLouder : Order::kNone),
+                guard ? "spans sharing sample 4260 meet" : "spans one sample apart do not meet");
+    }
+    // the other way round: Y's span 4261 - GUARD to 4576 + GUARD first, X's beat over 3945 to 4260
+    for (unsigned guard = 0; guard <= 1; guard++) {
+      BgXrate t = pair_base(48);
+      t.interval(0, 3990, 4400);
+      t.interval(1, 4000, 4255);
+      t.set_glb(guard, false);
+      t.decide(1, false, kSeq, 1079, 64);
+      set_amp(t, 1, 2000, 0, 0, 0);
+      t.set_glb(0, false);
+      t.decide(0, false, kSeq, 1000, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      ck.expect(t.order(0, 1) == (guard ? Order::kOtherLouder : Order::kNone),
+                guard ? "X's span ending on Y's first sample meets" : "X's span ending one sample before Y's does not meet");
+    }
+    // a group of two windows: T runs from the first window's lo to the last window's hi
+    {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      t.decide(1, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1500, 64);
+      set_amp(t, 0, 1000, 0, 0, 0);
+      ck.expect(t.power_state(0).span_first[0] == 3945 && t.power_state(0).span_last[0] == 6260, "T_0(X) 3945 to 6260");
+      set_amp(t, 1, 2000, 0, 0, 0);
+      ck.expect(t.order(0, 1) == Order::kOtherLouder, "Y's beat meets the group's first window");
+    }
+    // a beat of Y in its next group at its next place meets no power of X's blanked group
+    BgXrate t = pair_base(48);
+    place(t, 0);
+    event(t, 0, 1, {1000, 0, 0, 0}, {2000, 0, 0, 0});
+    ck.expect(t.order(0, 1) == Order::kOwnLouder, "place 0: X the louder");
+    t.token(0, false);
+    t.token(1, false);
+    place(t, 1);
+    ck.expect(!t.decide(0, true, kSeq, 3000, 64).blank && t.decide(1, true, kSeq, 3000, 64).blank, "place 1: Y blanked");
+    set_amp(t, 0, 10, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kOwnLouder && t.measured(0, 1) == 100, "X's weak beat meets no power of Y: the order stays");
+    t.token(1, true);
+    ck.expect(t.order(0, 1) == Order::kNone && t.order(1, 0) == Order::kNone, "a start token of Y removes the order");
+  }
+
+  // clamp precedence and equal powers; X's beat first, Y's meets it
+  {
+    struct Case {
+      int32_t x[4], y[4];
+      Order for_x;
+      const char* what;
+    };
+    const Case cases[] = {
+        {{32767, 0, 0, 0}, {20000, 20000, 20000, 20000}, Order::kOwnLouder, "clamped X 1.07e9 louder than Y 1.6e9"},
+        {{32767, 0, 0, 0}, {32767, 100, 0, 0}, Order::kOtherLouder, "both clamped: the larger power"},
+        {{30000, 30000, 0, 0}, {0, 0, 32767, 0}, Order::kOtherLouder, "clamped Y 1.07e9 louder than X 1.8e9"},
+        {{0, -32767, 0, 0}, {0, 0, 0, 32767}, Order::kEven, "both clamped and equal: neither"},
+        {{1000, 0, 0, 0}, {0, 0, 0, 1000}, Order::kEven, "equal powers: neither"},
+        {{1000, 0, 0, 0}, {0, 0, 0, 1001}, Order::kOtherLouder, "one above: Y"},
+        {{1000, 1, 0, 0}, {0, 0, 0, 1000}, Order::kOwnLouder, "one below: X"},
+    };
+    for (const Case& c : cases) {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      event(t, 0, 0, c.x, c.y);
+      const Order back = c.for_x == Order::kOwnLouder ? Order::kOtherLouder
+                         : c.for_x == Order::kOtherLouder ? Order::kOwnLouder
+                                                          : Order::kEven;
+      ck.expect(t.order(0, 1) == c.for_x && t.order(1, 0) == back, std::string(c.what) + ": order");
+      t.token(0, false);
+      t.token(1, false);
+      place(t, 1);
+      const bool bx = t.decide(0, true, kSeq, 3000, 64).blank, by = t.decide(1, true, kSeq, 3000, 64).blank;
+      ck.expect(bx == (c.for_x == Order::kOtherLouder) && by == (c.for_x == Order::kOwnLouder),
+                std::string(c.what) + ": only the quieter is blanked");
+    }
+    // K takes the loop parts only: an E part at the clamp marks Z and leaves K 0, so the order
+    // follows the powers, from either side; a loop part at the clamp marks both
+    for (unsigned first = 0; first < 2; first++) {
+      for (unsigned on_loop = 0; on_loop < 2; on_loop++) {
+        BgXrate t = pair_base(48);
+        words(w, true, 2, 1, 0, 48, false, 2048);
+        t.commit(1, w);
+        place(t, 0);
+        t.decide(1, false, kSeq, 1000, 64);
+        t.decide(0, false, kSeq, 1000, 64);
+        const int32_t re[3] = {100, on_loop ? -32767 : 0, on_loop ? 0 : 32767}, im[3] = {0, 0, 0};
+        if (first == 0) set_amp(t, 0, 30000, 30000, 0, 0);
+        t.amp(1, re, im);
+        if (first == 1) set_amp(t, 0, 30000, 30000, 0, 0);
+        // X 1.8e9 unclamped against Y 10,000 (E clamped) or 1,073,686,289 (loop 1 clamped)
+        const BgXrate::Power& py = t.power_state(1);
+        const Order want = on_loop ? Order::kOtherLouder : Order::kOwnLouder;
+        ck.expect(py.c_clamped[0] && py.u_clamped[0] == (on_loop != 0) && t.order(0, 1) == want,
+                  std::string(on_loop ? "loop 1 at -32767" : "E at 32767") + (first ? ", Y first" : ", X first") +
+                      (on_loop ? ": K and Z, Y the louder" : ": Z only, X the louder"));
+      }
+    }
+    // X's own loop clamp against Y's E clamp: X clamped and Y not, so X the louder at any powers
+    {
+      BgXrate t = pair_base(48);
+      place(t, 0);
+      t.decide(1, false, kSeq, 1000, 64);
+      t.decide(0, false, kSeq, 1000, 64);
+      const int32_t re[3] = {30000, 30000, 32767}, im[3] = {30000, 30000, 0};
+      t.amp(1, re, im);
+      const int32_t rx[3] = {0, 0, 0}, ix[3] = {32767, 0, 0};
+      t.amp(0, rx, ix);
+      ck.expect(t.order(0, 1) == Order::kOwnLouder, "X at the loop clamp 1.07e9 against Y 3.6e9 with E at 32767: X the louder");
+    }
+    // with an order of equal powers RATIO takes no part: clean tables at RATIO 0 still pass
+    {
+      BgXrate t = pair_base(0);
+      place(t, 0);
+      event(t, 0, 0, {1000, 0, 0, 0}, {0, 0, 0, 1000});
+      BgXrate::Power px = t.power_state(0), py = t.power_state(1);
+      px.held[0] = py.held[0] = 0;
+      px.u[0] = 1;
+      t.set_power_state(0, px);
+      t.set_power_state(1, py);
+      ck.expect(!t.decide(0, false, kSeq, 1000, 64).blank, "equal order, clean tables at RATIO 0: pass");
+      BgXrate u = pair_base(0);
+      u.set_power_state(0, px);
+      u.set_power_state(1, py);
+      place(u, 0);
+      ck.expect(u.decide(0, false, kSeq, 1000, 64).blank, "the same tables without an order blank at RATIO 0");
+    }
+  }
+
+  // An uncancelled beat of X removes the order of every pair whose other slot is not in its W, and a
+  // later crossing orders the pair afresh. Place 0: Y the louder. Group 1: X's window (m0 3000,
+  // 11,945 to 12,260) misses Y's pulse at 12,500 and Y's (m0 3125, 12,445 to 12,760) misses X's at
+  // 11,990. In the second run X's window of group 1 is cancelled against Z (slot 2, pulse at
+  // 12,100, clean U_0 16,000,000 at RATIO 0), and its beat writes V and leaves the order
+  for (unsigned cancelled = 0; cancelled < 2; cancelled++) {
+    BgXrate t = pair_base(48);
+    t.set_glb(0, true);
+    words(w, true, 1, 1, 0, cancelled ? 0 : 48, true, 0);
+    t.commit(0, w);
+    words(w, true, 3, 1, 0, 48, false, 1024);
+    t.commit(2, w);
+    set_amp(t, 2, 4000, 0, 0, 0);
+    place(t, 0);
+    event(t, 0, 0, {1000, 0, 0, 0}, {2000, 0, 0, 0});
+    ck.expect(t.order(0, 1) == Order::kOtherLouder && t.order(1, 0) == Order::kOwnLouder, "place 0: Y the louder");
+    for (unsigned s = 0; s < 3; s++) t.token(s, false);
+    t.interval(0, 11990, 12245);
+    t.interval(1, 12500, 12755);
+    if (cancelled) t.interval(2, 12100, 12355);
+    const BgXrateDecision dx = t.decide(0, true, kSeq, 3000, 64);
+    ck.expect(!dx.blank && dx.cancel.en == (cancelled != 0) && t.pending(0) == (cancelled ? 0x4u : 0u),
+              cancelled ? "group 1: X cancelled against Z, W {Z}" : "group 1: X passes with W empty");
+    set_amp(t, 0, 1000, 0, 0, 0);
+    if (cancelled) {
+      ck.expect(t.cancelled(0, 1) == 1000000 && t.order(0, 1) == Order::kOtherLouder && t.order(1, 0) == Order::kOwnLouder,
+                "X's cancelled beat leaves the order of (X, Y)");
+      continue;
+    }
+    ck.expect(t.order(0, 1) == Order::kNone && t.order(1, 0) == Order::kNone,
+              "X's beat without Y in W removes the order for both slots");
+    ck.expect(!t.decide(1, true, kSeq, 3125, 64).blank && t.pending(1) == 0, "group 1: Y passes with W empty");
+    set_amp(t, 1, 2000, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kNone, "Y's beat of group 1 forms no order");
+    // place 2: the pair crosses again with X now the louder. Without an order X's window takes r1
+    // (0, 0), held, and r2 (1, 1), clean and 4 times below RATIO 48, so neither blanks
+    for (unsigned s = 0; s < 2; s++) t.token(s, false);
+    place(t, 2);
+    const bool bx = t.decide(0, false, kSeq, 5000, 64).blank, by = t.decide(1, false, kSeq, 5000, 64).blank;
+    ck.expect(!bx && !by, "place 2 without an order: both pass");
+    set_amp(t, 0, 3000, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kNone, "place 2: X's beat meets no power of this event");
+    set_amp(t, 1, 1000, 0, 0, 0);
+    ck.expect(t.order(0, 1) == Order::kOwnLouder && t.order(1, 0) == Order::kOtherLouder,
+              "place 2: Y's beat orders the pair afresh, X the louder");
+    for (unsigned s = 0; s < 2; s++) t.token(s, false);
+    place(t, 3);
+    ck.expect(!t.decide(0, true, kSeq, 7000, 64).blank && t.decide(1, true, kSeq, 7000, 64).blank,
+              "place 3: Y blanked, X passes");
+  }
+
+  // the parity of Y's power: L(Y) when Y meets in it, the other parity otherwise. Y's tables hold
+  // X in both parities over X's span, with U_0 500 and U_1 2,000; X's beat has power 1,000
+  for (unsigned variant = 0; variant < 3; variant++) {
+    BgXrate t = pair_base(48);
+    place(t, 0);
+    t.decide(0, false, kSeq, 1000, 64);
+    BgXrate::Power py;
+    py.u[0] = 500;
+    py.u[1] = 2000;
+    py.held[0] = py.held[1] = 0x1;
+    py.span_first[0] = py.span_first[1] = 3945;
+    py.span_last[0] = py.span_last[1] = 4260;
+    py.arrived[0] = py.arrived[1] = true;
+    py.last = variant != 0;
+    if (variant == 2) py.age[1] = 2;
+    t.set_power_state(1, py);
+    set_amp(t, 0, 30, 10, 0, 0);
+    const Order want = variant == 1 ? Order::kOtherLouder : Order::kOwnLouder;
+    const char* what[3] = {"L(Y) 0: U_0 500, X the louder", "L(Y) 1: U_1 2,000, Y the louder",
+                           "L(Y) 1 aged out: U_0 500, X the louder"};
+    ck.expect(t.measured(0, 0) == 1000 && t.order(0, 1) == want, what[variant]);
+  }
+
+  // X's power in Y's tables must hold X: Y's window of 16 taps (m0 1000, 3945 to 4068) misses X's
+  // pulse at 4100, X's window (m0 1025, 4045 to 4360) holds Y's pulse at 4000, and the spans meet
+  {
+    BgXrate t = pair_base(48);
+    t.interval(0, 4100, 4355);
+    t.interval(1, 4000, 4255);
+    t.decide(1, false, kSeq, 1000, 16);
+    t.decide(0, false, kSeq, 1025, 64);
+    set_amp(t, 1, 2000, 0, 0, 0);
+    set_amp(t, 0, 1000, 0, 0, 0);
+    ck.expect(t.held(1, 0) == 0 && t.held(0, 0) == 0x2 && t.order(0, 1) == Order::kNone,
+              "H_0(Y) without X: X's beat forms no order");
+  }
+
+  // a third slot in H_c(Y) takes no part in the order: Z's pulse at 4270 lies in Y's window (m0
+  // 1010, 3985 to 4300) and not in X's (3945 to 4260)
+  for (unsigned with_z = 0; with_z < 2; with_z++) {
+    BgXrate t = pair_base(48);
+    words(w, true, 3, 1, 0, 48, false, 0);
+    t.commit(2, w);
+    place(t, 0);
+    if (with_z) t.interval(2, 4270, 4400);
+    t.decide(1, false, kSeq, 1010, 64);
+    t.decide(0, false, kSeq, 1000, 64);
+    set_amp(t, 1, 2000, 0, 0, 0);
+    set_amp(t, 0, 1000, 0, 0, 0);
+    ck.expect(t.pending(0) == 0 && t.held(0, 0) == 0x2 && t.held(1, 0) == (with_z ? 0x5u : 0x1u) &&
+                  t.order(0, 1) == Order::kOtherLouder,
+              with_z ? "H_0(Y) {X, Z}: Y the louder" : "H_0(Y) {X}: Y the louder");
+  }
+
+  // A relation that is not held also holds when K_qy(y) is 1 and K_qx(x) is 0, at any RATIO. Clean
+  // tables of one event each, relation (0, 0): X 1.8e9 (or 1,973,676,289 with loop 0 at the clamp)
+  // against Y 1,073,676,289 (loop 0 at the clamp) or 10,000 with E at the clamp
+  {
+    struct Case {
+      unsigned ratio;
+      int32_t x0, y0, ye;
+      bool held, blank;
+      const char* what;
+    };
+    const Case cases[] = {
+        {255, 30000, 32767, 0, false, true, "Y at the loop clamp, X not: blank at RATIO 255"},
+        {48, 30000, -32767, 0, false, true, "Y at -32767, X not: blank at RATIO 48"},
+        {48, 32767, 32767, 0, false, false, "both at the loop clamp: the ratio alone, passes"},
+        {0, 30000, 100, 32767, false, true, "Y's E at the clamp: RATIO 0 blanks"},
+        {1, 30000, 100, 32767, false, false, "Y's E at the clamp: K 0, RATIO 1 passes"},
+        {255, 30000, 32767, 0, true, false, "held relation with Y at the clamp: never holds, passes"},
+    };
+    for (const Case& c : cases) {
+      BgXrate t(true);
+      words(w, true, 1, 1, 0, c.ratio, false, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 48, false, 2048);
+      t.commit(1, w);
+      set_amp(t, 0, c.x0, 30000, 0, 0);
+      const int32_t re[3] = {c.y0, 0, c.ye}, im[3] = {0, 0, 0};
+      t.amp(1, re, im);
+      if (c.held) {
+        BgXrate::Power px = t.power_state(0), py = t.power_state(1);
+        px.held[0] = 0x2;
+        py.held[0] = 0x1;
+        t.set_power_state(0, px);
+        t.set_power_state(1, py);
+      }
+      t.interval(1, 4000, 4255);
+      const BgXrateDecision d = t.decide(0, false, kSeq, 1000, 64);
+      ck.expect(d.blank == c.blank && d.interferers == (c.blank ? 1u : 0u) && t.order(0, 1) == Order::kNone, c.what);
+    }
+  }
+
+  // no cancel from a clamped beat: tracking's bound 32767 on any loop or E component, or a cancel
+  // amplitude that the clamp changes. X (U 100, clean) against Y at RATIO 0, RATIO_CANCEL 0
+  {
+    auto clamp_case = [&](unsigned gain, int32_t r0, int32_t e, uint16_t seq) {
+      BgXrate t(true);
+      t.set_glb(0, true);
+      words(w, true, 1, 1, 0, 0, true, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 0, false, gain);
+      t.commit(1, w);
+      set_amp(t, 0, 10, 0, 0, 0);
+      const int32_t re[3] = {r0, 0, e}, im[3] = {0, 0, 0};
+      t.amp(1, re, im);
+      t.interval(1, 4000, 4255);
+      return t.decide(0, false, seq, 1000, 64);
+    };
+    struct Case {
+      unsigned gain;
+      int32_t r0, e;
+      bool cancel;
+      int16_t amp;
+      const char* what;
+    };
+    const Case cases[] = {
+        {4096, 16000, 0, true, 32000, "gain 4096, 16,000: C 32,000"},
+        {4096, 16384, 0, false, 0, "gain 4096, 16,384: C 32,768 clamped"},
+        {2049, 32751, 0, true, 32767, "gain 2049, 32,751: C 32,767 unchanged"},
+        {2049, 32752, 0, false, 0, "gain 2049, 32,752: C 32,768 clamped"},
+        {2049, -32751, 0, true, -32767, "gain 2049, -32,751: C -32,767 unchanged"},
+        {2049, -32752, 0, false, 0, "gain 2049, -32,752: C -32,768 clamped"},
+        {2048, 32766, 0, true, 32766, "32,766 on loop 0"},
+        {2048, 32767, 0, false, 0, "32,767 on loop 0"},
+        {2048, -32767, 0, false, 0, "-32,767 on loop 0"},
+        {2048, 100, 32766, true, 100, "E 32,766"},
+        {2048, 100, 32767, false, 0, "E 32,767"},
+    };
+    for (const Case& c : cases) {
+      const BgXrateDecision d = clamp_case(c.gain, c.r0, c.e, kSeq);
+      ck.expect(d.cancel.en == c.cancel && d.blank == !c.cancel && (!c.cancel || d.cancel.amp[0].re == c.amp),
+                std::string(c.what) + (c.cancel ? ": cancel" : ": blank"));
+      if (!c.cancel) ck.expect(clamp_case(c.gain, c.r0, c.e, 0).blank, std::string(c.what) + ": blank in a re-measure group");
+    }
+    // K of the relation's power and Z of the cancel amplitude apart: Y's parity 0 beat sets U_0, its
+    // parity 1 beat is the last (L 1), so a clean relation (0, 0) takes K_0 and C_1
+    auto split_case = [&](int32_t p0, int32_t p1) {
+      BgXrate t(true);
+      t.set_glb(0, true);
+      words(w, true, 1, 1, 0, 0, true, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 0, false, 2048);
+      t.commit(1, w);
+      set_amp(t, 0, 10, 0, 0, 0);
+      set_amp(t, 1, p0, 0, 0, 0);
+      t.decide(1, true, kSeq, 50000, 64);
+      set_amp(t, 1, p1, 0, 0, 0);
+      t.interval(1, 4000, 4255);
+      return t.decide(0, false, kSeq, 1000, 64);
+    };
+    BgXrateDecision d = split_case(32767, 100);
+    ck.expect(d.blank && !d.cancel.en, "clamped U_0 (K), cancel amplitude C_1 not clamped: blank");
+    d = split_case(100, 32767);
+    ck.expect(d.blank && !d.cancel.en, "U_0 not clamped, clamped C_1 (Z): blank");
+    d = split_case(100, 32766);
+    ck.expect(d.cancel.en && d.cancel.amp[0].re == 32766, "neither clamped: cancel with C_1");
+
+    // every beat that sets U sets K, to 0 as well, and a cancelled beat leaves it. Y: a clamped
+    // beat of parity 0, then one of 100; X: a clamped beat, a window cancelled against Y, a beat
+    // of 10 that writes V, then after a token a beat of 10 that writes U
+    {
+      BgXrate t(true);
+      t.set_glb(0, true);
+      words(w, true, 1, 1, 0, 0, true, 0);
+      t.commit(0, w);
+      words(w, true, 2, 1, 0, 0, false, 2048);
+      t.commit(1, w);
+      set_amp(t, 1, 32767, 0, 0, 0);
+      ck.expect(t.power_state(1).u_clamped[0], "Y's clamped beat sets K_0");
+      set_amp(t, 1, 100, 0, 0, 0);
+      ck.expect(!t.power_state(1).u_clamped[0] && !t.power_state(1).c_clamped[0], "Y's next beat of parity 0 clears K_0 and Z_0");
+      set_amp(t, 0, 0, 32767, 0, 0);
+      t.interval(1, 4000, 4255);
+      d = t.decide(0, false, kSeq, 1000, 64);
+      ck.expect(d.cancel.en && d.cancel.amp[0].re == 100, "X clamped, Y not: cancel");
+      set_amp(t, 0, 10, 0, 0, 0);
+      ck.expect(t.cancelled(0, 0) == 100 && t.measured(0, 0) == 1073676289 && t.power_state(0).u_clamped[0],
+                "X's cancelled beat writes V and leaves U and K_0");
+      t.token(0, false);
+      set_amp(t, 0, 10, 0, 0, 0);
+      ck.expect(t.measured(0, 0) == 100 && !t.power_state(0).u_clamped[0], "X's uncancelled beat clears K_0");
+    }
   }
 
   // canceller arithmetic
