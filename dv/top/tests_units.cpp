@@ -638,6 +638,232 @@ BG_TEST(top_xrate_cancel_own, 60000000) { xrate_relation(env, args, 2); }
 BG_TEST(top_xrate_cancel_beyond, 60000000) { xrate_relation(env, args, 3); }
 BG_TEST(top_xrate_cancel_remeasure, 60000000) { xrate_relation(env, args, 4); }
 
+// Two held stations on different GRIs. No noise, DIV 32, no converter latency, the standard
+// template, one pulse each and one slot each at RATIO 48 without the canceller. X reads 2,500 and
+// 750 LSB on the loops (GRI 2,000, codes 0xBAF9 and 0xC616), Y of another station id 12,000 and
+// 3,600 (23 times X's power, codes 0x90DC and 0x06A2) on GRI 2,000 plus a fraction, so that Y moves
+// later against X by that fraction every group and the carrier phase between the pulses turns.
+// Both slots start on their stations' tracking points in one commit, Y `delay` samples after X,
+// with a guard of 0 to 64. Y's pulse lies in X's windows and X's in Y's in every group of the run.
+// The drift (0.3 to 0.7 samples a group) and the delay (25 to 47 samples) are drawn from the seed
+// unless +drift+N and +delay+N give them in thousandths of a sample. Both first groups pass; from
+// group 1 on every window of X must be blanked and no window of Y.
+BG_TEST(top_xrate_gri_drift, 60000000) {
+  Rng rng(args.seed * 6007 + 11);
+  const long drift_arg = args.opt("drift", -1), delay_arg = args.opt("delay", -1);
+  const double drift = drift_arg >= 0 ? drift_arg / 1000.0 : std::round(300 + 400 * rng.uniform()) / 1000.0;
+  const double delay = delay_arg >= 0 ? delay_arg / 1000.0 : std::round(250 + 220 * rng.uniform()) / 10.0;
+  const unsigned groups = unsigned(args.opt("groups", 20));
+  const unsigned guard = unsigned(rng.range(0, 64));
+
+  Fleet f;
+  f.adc_lat = 0;
+  SlotCfg x, y;
+  x.slot = 0;
+  x.station = 1;
+  x.pulses = 1;
+  x.gri = 2000;
+  x.bearing = std::atan2(750.0, 2500.0);
+  x.code_a = 0xBAF9;
+  x.code_b = 0xC616;
+  x.xrate = xrate_word(48, false, x.track_pt);
+  y = x;
+  y.slot = 1;
+  y.station = 2;
+  y.gri_frac = uint32_t(std::llround(drift * 4294967296.0));
+  y.code_a = 0x90DC;
+  y.code_b = 0x06A2;
+  f.add(x, std::hypot(2500.0, 750.0));
+  f.add(y, std::hypot(12000.0, 3600.0));
+  f.sigma = 0;
+  const uint64_t base = fleet_prepare(env, args, f);
+  env.write(kXrateCtrl, guard, 0);
+
+  // each station's group 0 is the first group of its slot, so that no pulse is on the air before
+  const double toa_x = double(base) + 10 * rng.uniform();
+  printf("guard %u, GRI_FRAC 0x%08x (%.3f samples a group), X's first tracking point %.4f, Y %.3f samples later\n",
+         guard, y.gri_frac, drift, toa_x, delay);
+  bgsynth::Synth* syn = f.syn.get();
+  f.source.assign(2, -1);
+  for (unsigned s = 0; s < 2; s++) {
+    const double t = toa_x + (s ? delay : 0.0);
+    f.slots[s].start = uint64_t(std::floor(t));
+    f.slots[s].start_frac = uint32_t(std::llround((t - std::floor(t)) * 4294967296.0) & 0xFFFFFFFFu);
+    f.source[s] = int(syn->add(station_for(f.slots[s], f.amplitude[s])));
+  }
+  syn->set_noise(0, 0);
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
+  fleet_watch(env, f);
+  for (unsigned s = 0; s < 2; s++) {
+    write_slot(env, f.slots[s], true);
+    env.sb().expect[s] = SlotExpect{1, 0, false};
+  }
+  commit(env, 3);
+  fleet_run(env, 3, groups, 2000ull * 32 * (groups + 6), "records of both slots");
+
+  const uint64_t x0 = f.slots[0].start, y0 = f.slots[1].start;
+  unsigned checked[2] = {0, 0}, failed[2] = {0, 0};
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() >= 2 || !f.rec_start.count(i)) continue;
+    const uint64_t g = f.rec_start.at(i);
+    double err = 0;
+    const bool known = fleet_err(f, i, &err);
+    const bool cancelled = (r.flags() & BgRecord::kCancelled) != 0;
+    printf("slot %c start %llu: blanked %u accumulated %u flags 0x%03x cycle %d carrier TOA error %s%.1f ns\n",
+           r.slot() ? 'Y' : 'X', (unsigned long long)g, r.blanked(), r.accumulated(), r.flags(), r.cycle(),
+           known ? "" : "(unknown) ", err);
+    const bool first = g < (r.slot() ? y0 : x0) + 1000;
+    checked[r.slot()]++;
+    char m[200];
+    bool ok;
+    if (r.slot() == 1) {
+      ok = r.blanked() == 0 && !cancelled;
+      snprintf(m, sizeof m, "Y's group at %llu: blanked %u cancelled %d, expected neither (Y is the stronger station)",
+               (unsigned long long)g, r.blanked(), cancelled);
+    } else if (first) {
+      ok = r.blanked() == 0 && !cancelled;
+      snprintf(m, sizeof m, "X's first group at %llu: blanked %u cancelled %d, expected neither (no power of Y yet)",
+               (unsigned long long)g, r.blanked(), cancelled);
+    } else {
+      ok = r.blanked() == 1 && !cancelled;
+      snprintf(m, sizeof m, "X's group at %llu: blanked %u cancelled %d, expected blanked", (unsigned long long)g,
+               r.blanked(), cancelled);
+    }
+    failed[r.slot()] += !ok;
+    expect(env, ok, m);
+  }
+  printf("X: %u records, %u against the rule; Y: %u records, %u against the rule\n", checked[0], failed[0],
+         checked[1], failed[1]);
+  expect(env, checked[0] >= groups && checked[1] >= groups, "records of both slots checked");
+  if (env.rtl()) fleet_finish(env, f);
+}
+
+// A source whose amplitude beat is clamped. Canceller build, CANCEL_EN, guard 0, no noise, DIV 32,
+// no converter latency. Both slots take the standard envelope sampled every 4 us from the pulse
+// start with 32,767 at its peak (E = 22,314,402,477) and CANCEL_GAIN 788, one pulse, all code bits
+// 0, GRI 2,000. Y (30,000 and 9,000 LSB on the loops) is enabled first and has one record, then X
+// (1,000 and 300 LSB, another station id) with RATIO 48, CANCEL_ALLOWED 1 and RATIO_CANCEL 100,
+// its tracking point `delay` samples before Y's (+delay+N in thousandths, default 50.1). Y's beat
+// on loop 0 is about 2.6 times the tracking clamp, so every window of X after its first must be
+// blanked, never cancelled, re-measure groups included, and no window of Y blanked or cancelled.
+// +inside+1 puts Y at 12,000 and 3,600 and X at 400 and 120 (Y again 30 times X), whose beats stay
+// inside the clamp. The own-power limit (12.5) then refuses, so X's groups 1 and 2 (the first
+// cancel of each parity) and its re-measure groups must be cancelled and every other group blanked.
+BG_TEST(top_xrate_cancel_clamp, 60000000) {
+  const bool inside = args.opt("inside", 0) != 0;
+  const double delay = args.opt("delay", 50100) / 1000.0;
+  const unsigned groups = unsigned(args.opt("groups", 20));
+  const double y0_loop = inside ? 12000 : 30000, x0_loop = inside ? 400 : 1000;
+  if (!env.config().cancel_en) {
+    expect(env, false, "the test needs the canceller build");
+    return;
+  }
+  Rng rng(args.seed * 7907 + 5);
+
+  std::array<uint32_t, 64> tmpl{};
+  for (unsigned j = 0; j < 64; j++)
+    tmpl[j] = uint32_t(uint16_t(int16_t(std::lround(32767 * bgsynth::envelope(4.0 * j)))));
+  const uint32_t gain = 788;
+
+  Fleet f;
+  f.adc_lat = 0;
+  SlotCfg x, y;
+  x.slot = 0;
+  x.station = 1;
+  x.pulses = 1;
+  x.gri = 2000;
+  x.bearing = std::atan2(300.0, 1000.0);
+  x.code_a = 0;
+  x.code_b = 0;
+  x.xrate = 48u | (1u << 8) | (100u << 9) | (gain << 16);
+  y = x;
+  y.slot = 1;
+  y.station = 2;
+  y.xrate = 48u | (1u << 8) | (gain << 16);
+  f.add(x, x0_loop / std::cos(x.bearing));
+  f.add(y, y0_loop / std::cos(y.bearing));
+  f.sigma = 0;
+  const uint64_t base = fleet_prepare(env, args, f);
+  for (unsigned s = 0; s < 2; s++) write_template(env, s, tmpl);
+  env.write(kXrateCtrl, 1u << 16, 0);
+
+  const double toa_y = double(base) + 10 * rng.uniform();
+  printf("Y %.0f LSB on loop 0 with its first tracking point at %.4f, X %.0f LSB %.3f samples earlier\n", y0_loop,
+         toa_y, x0_loop, delay);
+  bgsynth::Synth* syn = f.syn.get();
+  f.source.assign(2, -1);
+  for (unsigned s = 0; s < 2; s++) {
+    bgsynth::Station st = station_for(f.slots[s], f.amplitude[s]);
+    st.first_toa = toa_y - (s ? 0.0 : delay);
+    f.source[s] = int(syn->add(st));
+  }
+  syn->set_noise(0, 0);
+  env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
+  fleet_watch(env, f);
+  auto place = [&](unsigned s, uint64_t lead) {
+    const bgsynth::Station& st = syn->station(size_t(f.source[s]));
+    int64_t k = std::max<int64_t>(int64_t(std::ceil((double(env.strobes() + lead) - st.first_toa) / st.gri)), 0);
+    double t = st.toa(k);
+    f.slots[s].start = uint64_t(std::floor(t));
+    f.slots[s].start_frac = uint32_t(std::llround((t - std::floor(t)) * 4294967296.0) & 0xFFFFFFFFu);
+  };
+  auto enable = [&](unsigned s) {
+    write_slot(env, f.slots[s], true);
+    env.sb().expect[s] = SlotExpect{1, 0, false};
+    commit(env, 1u << s);
+  };
+  place(1, 6000);
+  enable(1);
+  fleet_run(env, 2, 1, 2000ull * 32 * 8, "one record of Y");
+  place(0, 4000);
+  avoid_open_commit(env, 0);
+  enable(0);
+  fleet_run(env, 1, groups, 2000ull * 32 * (groups + 6), "records of X");
+
+  const uint64_t x0 = f.slots[0].start;
+  unsigned checked[2] = {0, 0}, cancelled_x = 0, blanked_x = 0, remeasure = 0;
+  for (size_t i = 0; i < env.sb().written.size(); i++) {
+    const BgRecord& r = env.sb().written[i];
+    if (r.type() != 1 || r.slot() >= 2 || !f.rec_start.count(i)) continue;
+    const uint64_t g = f.rec_start.at(i);
+    double err = 0;
+    const bool known = fleet_err(f, i, &err);
+    const bool cancelled = (r.flags() & BgRecord::kCancelled) != 0;
+    printf("slot %c start %llu sequence %u: blanked %u accumulated %u flags 0x%03x cycle %d carrier TOA error "
+           "%s%.1f ns\n", r.slot() ? 'Y' : 'X', (unsigned long long)g, r.seq(), r.blanked(), r.accumulated(),
+           r.flags(), r.cycle(), known ? "" : "(unknown) ", err);
+    char m[200];
+    if (r.slot() == 1) {
+      checked[1]++;
+      snprintf(m, sizeof m, "Y's group at %llu: blanked %u cancelled %d, expected neither (Y is the stronger station)",
+               (unsigned long long)g, r.blanked(), cancelled);
+      expect(env, r.blanked() == 0 && !cancelled, m);
+      continue;
+    }
+    if (g < x0 + 1000) continue;
+    checked[0]++;
+    cancelled_x += cancelled && r.blanked() == 0;
+    blanked_x += r.blanked() != 0;
+    // X's groups 1 and 2 are the first of each parity after its first group
+    const bool early = g < x0 + 5000, remeasure_group = (r.seq() & 15) < 2;
+    remeasure += remeasure_group;
+    const bool want_cancel = inside && (early || remeasure_group);
+    snprintf(m, sizeof m, "X's group at %llu (sequence %u): blanked %u cancelled %d, expected %s", (unsigned long long)g,
+             r.seq(), r.blanked(), cancelled,
+             !inside ? "blanked (Y's beat clamped)"
+                     : (early ? "cancelled (first cancel of its parity)"
+                              : (remeasure_group ? "cancelled (re-measure group)" : "blanked (beyond the limit)")));
+    expect(env, want_cancel ? r.blanked() == 0 && cancelled : r.blanked() == 1 && !cancelled, m);
+  }
+  printf("X after its first group: %u records, %u cancelled, %u blanked, %u re-measure groups\n", checked[0],
+         cancelled_x, blanked_x, remeasure);
+  expect(env, checked[0] + 1 >= groups, "records of slot X checked");
+  expect(env, checked[1] >= groups, "records of slot Y checked");
+  if (inside) expect(env, remeasure >= 2, "re-measure groups of X checked");
+  if (env.rtl()) fleet_finish(env, f);
+}
+
 // ---------------------------------------------------------------------------------------------
 // Data pulses at every nominal offset with noise: each pulse record against the model, and its
 // best offset, carrier phase and time offset against the synthesizer's
