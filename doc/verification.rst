@@ -443,6 +443,33 @@ still 1,000 ns, except where a test sets DIV itself.
        its second on whose sequence mod 16 is 0 or 1 must be cancelled and
        not blanked, and every record must match the model. Here the own-power
        limit refuses X's other groups from its group 3 on
+   * - ``top_xrate_gri_drift``
+     - the pair of ``top_xrate_codes`` on different GRIs: X on GRI 2,000 with
+       codes 0xBAF9 and 0xC616, Y on GRI 2,000 plus a fraction with codes
+       0x90DC and 0x06A2, so that Y moves later against X by that fraction
+       every group and the carrier phase between the pulses turns. Both
+       slots start on their stations' tracking points in one commit, at a
+       guard drawn from 0 to 64. Both first groups must pass, and from
+       group 1 to group 19 every window of X must be blanked and no window
+       of Y, with every record against the model. The first entry of each
+       build runs 0.563 samples a group (``GRI_FRAC`` 0x9020C49C) with Y 25.3
+       samples after X, and ``_2`` and ``_3`` draw 0.3 to 0.7 samples a group and
+       25 to 47 samples from the seed. Three runs in each build
+   * - ``top_xrate_cancel_clamp``
+     - default build, ``CANCEL_EN`` set, both slots with the standard
+       envelope sampled every 4 us from the pulse start, 32,767 at its peak,
+       and ``CANCEL_GAIN`` 788. Y at 30,000 and 9,000 LSB starts first and
+       has one record before X's first window. X at 1,000 and 300 LSB, with
+       ``CANCEL_ALLOWED`` and ``RATIO_CANCEL`` 100, lies 50.1 samples before
+       Y (54.4 in ``_544``). Y's beat on loop 0 lies beyond tracking's clamp,
+       so every group of X after its first must be blanked and none
+       cancelled, re-measure groups included, and every window of Y must
+       pass. ``_inside`` puts Y at 12,000 and 3,600 and X at 400 and 120,
+       inside the clamp and beyond the own-power limit: X's groups 1 and 2
+       and its re-measure groups must be cancelled and every other group
+       blanked. The first two also run with ``+model_only``. ``_inside``
+       runs on the block only, because the model marks the outcome of X's
+       group 2 as open and a model-only run refuses open outcomes
    * - ``top_ppm_offsets``
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the

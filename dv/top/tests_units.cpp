@@ -742,7 +742,7 @@ BG_TEST(top_xrate_gri_drift, 60000000) {
 // A source whose amplitude beat is clamped. Canceller build, CANCEL_EN, guard 0, no noise, DIV 32,
 // no converter latency. Both slots take the standard envelope sampled every 4 us from the pulse
 // start with 32,767 at its peak (E = 22,314,402,477) and CANCEL_GAIN 788, one pulse, all code bits
-// 0, GRI 2,000. Y (30,000 and 9,000 LSB on the loops) is enabled first and has one record, then X
+// 0, GRI 2,000. Y (30,000 and 9,000 LSB on the loops) starts first and has one record, then X
 // (1,000 and 300 LSB, another station id) with RATIO 48, CANCEL_ALLOWED 1 and RATIO_CANCEL 100,
 // its tracking point `delay` samples before Y's (+delay+N in thousandths, default 50.1). Y's beat
 // on loop 0 is about 2.6 times the tracking clamp, so every window of X after its first must be
@@ -788,7 +788,7 @@ BG_TEST(top_xrate_cancel_clamp, 60000000) {
   for (unsigned s = 0; s < 2; s++) write_template(env, s, tmpl);
   env.write(kXrateCtrl, 1u << 16, 0);
 
-  const double toa_y = double(base) + 10 * rng.uniform();
+  const double toa_y = double(base) + 2000 + 10 * rng.uniform();
   printf("Y %.0f LSB on loop 0 with its first tracking point at %.4f, X %.0f LSB %.3f samples earlier\n", y0_loop,
          toa_y, x0_loop, delay);
   bgsynth::Synth* syn = f.syn.get();
@@ -801,24 +801,19 @@ BG_TEST(top_xrate_cancel_clamp, 60000000) {
   syn->set_noise(0, 0);
   env.adc().source = [syn](uint64_t n, int16_t* a, int16_t* b, int16_t*) { syn->sample(n, a, b); };
   fleet_watch(env, f);
-  auto place = [&](unsigned s, uint64_t lead) {
+  // One commit, with Y's start on its group 0 and X's on its group 1, so that Y has one record
+  // before X's first window. A commit while a slot runs would keep the run off the model alone.
+  for (unsigned s = 0; s < 2; s++) {
     const bgsynth::Station& st = syn->station(size_t(f.source[s]));
-    int64_t k = std::max<int64_t>(int64_t(std::ceil((double(env.strobes() + lead) - st.first_toa) / st.gri)), 0);
-    double t = st.toa(k);
+    const double t = st.toa(s ? 0 : 1);
     f.slots[s].start = uint64_t(std::floor(t));
     f.slots[s].start_frac = uint32_t(std::llround((t - std::floor(t)) * 4294967296.0) & 0xFFFFFFFFu);
-  };
-  auto enable = [&](unsigned s) {
     write_slot(env, f.slots[s], true);
     env.sb().expect[s] = SlotExpect{1, 0, false};
-    commit(env, 1u << s);
-  };
-  place(1, 6000);
-  enable(1);
+  }
+  commit(env, 3);
   fleet_run(env, 2, 1, 2000ull * 32 * 8, "one record of Y");
-  place(0, 4000);
-  avoid_open_commit(env, 0);
-  enable(0);
+  expect(env, slot_records(env, 0) == 0, "Y's first record ahead of X's first");
   fleet_run(env, 1, groups, 2000ull * 32 * (groups + 6), "records of X");
 
   const uint64_t x0 = f.slots[0].start;
