@@ -467,9 +467,10 @@ still 1,000 ns, except where a test sets DIV itself.
        pass. ``_inside`` puts Y at 12,000 and 3,600 and X at 400 and 120,
        inside the clamp and beyond the own-power limit: X's groups 1 and 2
        and its re-measure groups must be cancelled and every other group
-       blanked. The first two also run with ``+model_only``. ``_inside``
-       runs on the block only, because the model marks the outcome of X's
-       group 2 as open and a model-only run refuses open outcomes
+       blanked. The first two scenes also run on the model alone
+       (``+model_only``, outside the list). ``_inside`` does not, because the
+       model marks the outcome of X's group 2 as open and a model-only run
+       refuses open outcomes
    * - ``top_ppm_offsets``
      - pulses 3 and 7 carry data at each of eight nominal offsets (0, +-1,
        +-2, +-3 and 4.5 samples) with noise: every pulse record against the
