@@ -159,10 +159,10 @@ the reference:
      - EQUIVALENT (exit 0)
      - 26
    * - ``bg_xrate``
-     - ``3e0646f``
+     - ``ea863b5``
      - 0
      - EQUIVALENT (exit 0)
-     - 110
+     - 162
    * - ``bg_null``
      - ``f95a459``
      - 0
@@ -209,8 +209,9 @@ Results
 Every unit was laid out with ``make pnr UNIT=<unit> PNR_CORES=3``, one or two
 runs at a time on the shared machine. The RTL column names the commit each
 layout was synthesized from. ``bg_notch`` (with the stack correction of its
-delay report) and ``bg_xrate`` (with its powers kept per group parity) were
-laid out again on ``4aad90f`` and ``3e0646f``, ``bg_xrate`` with four cores,
+delay report) and ``bg_xrate`` (with the order of each pair of slots and the
+held cancel limit on the cancelled power) were laid out again on ``4aad90f``
+and ``ea863b5``, ``bg_xrate`` with four cores,
 and each other unit's RTL is the same at ``f95a459``. The settings are those of ``syn/pnr`` at commit ``56cdf63``. The
 layouts run before that commit had the same settings, since its only change is
 the scheduler's halo, so each row can be run again on them.
@@ -287,16 +288,16 @@ is wall time for synthesis and the whole flow.
      - 0
      - 2.1
    * - ``bg_xrate``
-     - ``3e0646f``
-     - 232,638
+     - ``ea863b5``
+     - 277,933
      - 0
-     - 32,169
-     - 51.7
-     - 217.8 / 938.2
-     - 45.1 / 6.2
+     - 38,345
+     - 51.6
+     - 398.1 / 942.3
+     - 43.2 / 4.7
      - 0
      - 0
-     - 5.2
+     - 5.6
    * - ``bg_null``
      - ``f95a459``
      - 51,811

@@ -7,8 +7,9 @@ E-field channel and adaptive nulling. The `VERSION` register reads
 reset and the scheduler's tick history in a RAM, and mends of release
 1.1's ECD correction behind notches (a per-slot notch share `NS`), the
 cross-rate interferer test (held sets beside the powers, then powers kept
-per group parity and compared in matching relations, with an own-power
-cancel limit), the notch delay report behind notches stacked near a guard
+per group parity, then the order of each pair from the two powers of one
+event, with the held cancel limit on the cancelled power and no cancel from
+a clamped amplitude), the notch delay report behind notches stacked near a guard
 band edge, windows after a `SCHED_EN` pause, the nulling gate's interval store, the handoff of a peak
 whose first start lies before sample 0 and the acquisition reader at short
 fold lengths. Sky-wave delay estimation
@@ -189,9 +190,10 @@ Every unit was laid out again after the unit SDC began to hold outputs to
 125 ps: `bg_tbase`, `bg_fe`, `bg_corr`, `bg_ppm` and `bg_host` on
 `1379739`, `bg_acq` and `bg_track` on `2b60a1f`, `bg_sched`, `bg_ecd` and
 `bg_null` on `f95a459`, and, after the mends of the cross-rate decisions and
-the notch report, `bg_notch` on `4aad90f` and `bg_xrate` on `3e0646f`, both
-at their first attempt (`bg_xrate` 232,638 cells, setup 217.8 ps at WC,
-hold 6.2 ps at BC; `bg_notch` 70,333 cells, 239.0 ps and 6.4 ps). Each
+the notch report, `bg_notch` on `4aad90f`, and, after the order of each
+pair of slots and the clamp refusal, `bg_xrate` on `ea863b5`, both at their
+first attempt (`bg_xrate` 277,933 cells, setup 398.1 ps at WC, hold 4.7 ps
+at BC, 5.6 minutes; `bg_notch` 70,333 cells, 239.0 ps and 6.4 ps). Each
 unit's RTL is the same at those commits and at this one, and `make
 equiv-pnr` proved each routed netlist equal to its RTL. No script or patch
 of an ECO or a metal change exists in the tree or its history, so none is
@@ -310,20 +312,23 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   two groups old, so a moving phase leaves twice the angle there (23.5 % at
   6.75 degrees a group, cross-rate section "Subtraction"). A per-slot cancel
   limit blanks instead where that would exceed the slot's own pulse.
-- Between held stations the cancel limit is taken on an estimate of the
-  stations' own power ratio, `64 (U(y) - U(x))^2 <= RATIO_CANCEL^2 V(x) U(y)`
-  with the weak slot's cancelled power `V`, which holds within about
-  `1 +- 2|rho|/Q` of the ratio (`Q` the amplitude ratio) and reads
-  `(Q^2 - 1)^2 / Q^2` for `Q^2`. Near the limit this can refuse a pair that
-  is inside it: with `Q` 2, `rho` -0.7 and `RATIO_CANCEL` 17 (2.1) the
-  estimate reads about 2.3 and the weak slot is blanked in 14 of every 16
-  groups (`xrate_remeasure`). A refused held slot sends no amplitude, so the
-  limit is taken again on fresh powers in the two re-measure groups of every
-  16 (`seq mod 16` of 0 or 1), where the window is cancelled anyway: a held
-  station truly beyond its limit is cancelled in 2 of every 16 groups with
-  the residual the limit would have refused, and a refusal never lasts
-  longer than 16 groups. The first cancel of a held pair, before a cancelled
-  power exists, is allowed whatever the ratio.
+- Between held stations the cancel limit weighs the source's power against
+  the weak slot's cancelled power `V`, `49 U(y) <= RATIO_CANCEL^2 V(x)`.
+  `V` holds what the cancel leaves of the weak pulse (`1 - |rho|^2` of it for
+  a repeating carrier phase) and the residual, so with `RATIO_CANCEL` set to
+  `4 / r` for the residual fraction `r` of the geometry the residual stays
+  at most four thirds of what is left; a residual of twice that fraction or
+  more, from a carrier phase that moves faster than was allowed for, can
+  pass whatever the ratio (cross-rate section "Cancel limit"). A refused
+  held slot sends no amplitude, so the limit is taken again on a fresh `V`
+  in the two re-measure groups of every 16 (`seq mod 16` of 0 or 1), where
+  the window is cancelled anyway: a held station beyond its limit is
+  cancelled in 2 of every 16 groups with the residual the limit would have
+  refused. The first cancel of a held pair, before a cancelled power exists,
+  is allowed whatever the ratio. A source whose amplitude beat reaches
+  tracking's 16-bit clamp (a loop part of `A E / 2^33` at 32,767: above
+  12,613 LSBs at a carrier phase of 0 with the standard template) is never
+  cancelled; its pulse is blanked.
 - The ECD's notch correction subtracts `NS`/32 of the loop-weighted group
   delay, where software sets `NS` from what its fit reads through the slot's
   notch set (ECD section "Notch correction", `ecd_notch_fit` in `make test`
@@ -342,26 +347,26 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   width 0 behaves the same way (the same test with `+stack+0 +ns+28`, run
   once by hand); the floating-point study puts both sets within the margin.
   The difference between the study and the block has not been traced.
-- The cross-rate unit keeps each slot's measured powers per group parity
-  and compares two slots' powers only in a matching relation (the window's
-  parity against the other pulse's, or both others), which gives the
-  stations' order for two stations on one GRI whatever their phase codes.
-  It does not hold for a third pulse in either window, and for slots on
-  different GRIs the relation changes from group to group and the rule is
-  approximate. In a held relation (each power holds the other pulse)
-  `RATIO` above 16 acts as 16, because such powers give the order of the
-  stations but not their ratio, and `RATIO` below 16 lets a weaker
-  station's pulse blank the stronger's window; two held slots both set
-  below 16 with close powers can blank each other until software changes a
-  `RATIO` or restarts a slot. A slot's windows are neither blanked nor
-  cancelled until its first measured amplitude, so its first group after
-  enabling next to a stronger overlapping station can carry that station's
-  pulse in its loop update and group record. Before the stronger station's
-  slot is enabled, a slot tracked alone with that station's pulse in its
-  windows takes it into its loop (`top_xrate_codes_late` checks the slot
-  from the stronger slot's first measurement on). The cross-rate unit grew
-  from 101,156 to 180,390 cells in synthesis for this (`make synth
-  TOP=bg_xrate LIST=rtl/xrate.f`).
+- The cross-rate unit orders two held stations from the two powers of one
+  event, a group of each whose windows hold each other's pulses, where the
+  cross term is the same in both; the order then decides alone and stays
+  until a later such event or until the pair stops overlapping. It is the
+  stations' order for two stations per window with the same pulse count and
+  template energy; with different counts or energies, close amplitudes and a
+  large overlap it can name the quieter station the louder, and with three
+  stations in each other's windows the orders of the pairs can form a
+  cycle that blanks all three while they overlap. Noise decides the order
+  of an event whose powers are close (near-equal stations, or pulses less
+  than about ten samples apart), and a station that an event named the
+  quieter stays blanked while the pair overlaps, also when its power later
+  rises. `RATIO` acts only on a pair without an order. A slot's windows are
+  neither blanked nor cancelled until its first measured amplitude, so its
+  first group after enabling next to a stronger overlapping station can
+  carry that station's pulse in its loop update and group record. Before
+  the stronger station's slot is enabled, a slot tracked alone with that
+  station's pulse in its windows takes it into its loop
+  (`top_xrate_codes_late` checks the slot from the stronger slot's first
+  measurement on).
 - A decision that the specification leaves open ("Where requests meet")
   is marked by the model, and `top_slots32_mixed` may excuse the later
   records of a slot whose open decision differs on the block. The test
