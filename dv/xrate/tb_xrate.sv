@@ -48,6 +48,20 @@ module tb_xrate #(
   int unsigned seen_camp_other = 0;
   int unsigned seen_camp_latest = 0;
   int unsigned seen_latest = 0;
+  int unsigned seen_clamped_beat = 0;
+  int unsigned seen_aged = 0;
+  int unsigned seen_apart = 0;
+  int unsigned seen_order = 0;
+  int unsigned seen_order_equal = 0;
+  int unsigned seen_order_clamp = 0;
+  int unsigned seen_order_other = 0;
+  int unsigned seen_order_incomplete = 0;
+  int unsigned seen_order_quiet = 0;
+  int unsigned seen_record = 0;
+  int unsigned seen_no_record = 0;
+  int unsigned seen_unordered_pass = 0;
+  int unsigned seen_clamp_refused = 0;
+  int unsigned seen_clamp_remeasure = 0;
   int unsigned settled_checked = 0;
   int unsigned gates_checked = 0;
   int unsigned gates_powered = 0;
@@ -150,11 +164,30 @@ module tb_xrate #(
   int m_src[Slots][2];
   bit m_arrived[Slots][2];
   int m_camp[Slots][2][6];
+  // Span and age of each measured power, and the clamp marks of the cancel amplitude (Z) and of
+  // the measured power (K)
+  int unsigned m_span_first[Slots][2];
+  int unsigned m_span_last[Slots][2];
+  int m_age[Slots][2];
+  bit m_zclamp[Slots][2];
+  bit m_kclamp[Slots][2];
   // Pending state since the slot's last amplitude
   bit [Slots-1:0] m_pending[Slots];
   bit m_wpar[Slots];
   bit m_wk[Slots];
   int m_ws[Slots];
+  bit m_wjoined[Slots];
+  int unsigned m_wfirst[Slots];
+  int unsigned m_wlast[Slots];
+  // Order of each pair, one fact for both slots: m_above[x][y] names y the louder for x's windows
+  bit m_ordered[Slots][Slots];
+  bit m_above[Slots][Slots];
+  // Pair record of each slot
+  bit m_rec_valid[Slots];
+  int m_rec_partner[Slots];
+  longint m_rec_own[Slots];
+  longint m_rec_other[Slots];
+  bit m_rec_clamped[Slots];
   // Gate beats due, in interval order
   bg_gate_t m_gates[$];
   int m_guard;
@@ -169,12 +202,32 @@ module tb_xrate #(
       m_canc[s][q] = 0;
       m_src[s][q] = 0;
       m_arrived[s][q] = 0;
+      m_span_first[s][q] = 0;
+      m_span_last[s][q] = 0;
+      m_age[s][q] = 0;
+      m_zclamp[s][q] = 0;
+      m_kclamp[s][q] = 0;
       for (int i = 0; i < 6; i++) m_camp[s][q][i] = 0;
     end
     m_pending[s] = '0;
     m_wpar[s] = 0;
     m_wk[s] = 0;
     m_ws[s] = 0;
+    m_wjoined[s] = 0;
+    m_wfirst[s] = 0;
+    m_wlast[s] = 0;
+    for (int o = 0; o < Slots; o++) begin
+      m_ordered[s][o] = 0;
+      m_ordered[o][s] = 0;
+      m_above[s][o] = 0;
+      m_above[o][s] = 0;
+      if (m_rec_valid[o] && m_rec_partner[o] == s) m_rec_valid[o] = 0;
+    end
+    m_rec_valid[s] = 0;
+    m_rec_partner[s] = 0;
+    m_rec_own[s] = 0;
+    m_rec_other[s] = 0;
+    m_rec_clamped[s] = 0;
   endfunction
 
   function automatic void model_reset();
@@ -260,30 +313,88 @@ module tb_xrate #(
     return q;
   endfunction
 
+  function automatic bit at_clamp(int value);
+    return value == 32767 || value == -32767;
+  endfunction
+
   // The E channel's parts take the gain but stay out of the power. The beat is of the parity of
   // the slot's last unblanked window, and a group with a cancelled window sets the cancelled power.
+  // An uncancelled beat orders its slot against every held slot whose power of this event it
+  // meets, and writes the pair record when both held sets name only the other slot.
   function automatic void model_amp(int slot, int parts[4], int e_re = 0, int e_im = 0);
     int all[6] = '{parts[0], parts[1], parts[2], parts[3], e_re, e_im};
     int q = m_wpar[slot];
     longint u = 0;
+    bit clamped = 0;
     for (int i = 0; i < 4; i++) u += longint'(parts[i]) * longint'(parts[i]);
+    for (int i = 0; i < 6; i++) begin
+      if ((i < 4 || EBuilt) && at_clamp(all[i])) clamped = 1;
+    end
     m_power[slot] = u;
     m_last[slot] = q;
     m_arrived[slot][q] = 1;
     for (int i = 0; i < 6; i++) begin
-      m_camp[slot][q][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
-          clamp_amp(floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
+      longint raw = floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048);
+      m_camp[slot][q][i] = (CancelBuilt && (i < 4 || EBuilt)) ? clamp_amp(raw) : 0;
+      if (CancelBuilt && (i < 4 || EBuilt) && longint'(m_camp[slot][q][i]) != raw) clamped = 1;
     end
+    m_zclamp[slot][q] = clamped;
+    if (clamped) seen_clamped_beat++;
     if (m_wk[slot]) begin
       m_canc[slot][q] = u;
       m_src[slot][q]  = m_ws[slot];
     end else begin
+      for (int y = 0; y < Slots; y++) begin
+        bit meet[2];
+        if (y == slot || !m_pending[slot][y]) continue;
+        for (int c = 0; c < 2; c++) begin
+          meet[c] = m_meas[y][c] > 0 && m_held[y][c][slot] && m_age[y][c] < 2
+              && spans_meet(m_span_first[y][c], m_span_last[y][c], m_wfirst[slot], m_wlast[slot]);
+          if (m_meas[y][c] > 0 && m_held[y][c][slot] && m_age[y][c] >= 2) seen_aged++;
+          if (m_meas[y][c] > 0 && m_held[y][c][slot] && m_age[y][c] < 2 && !meet[c]) seen_apart++;
+        end
+        if (meet[0] || meet[1]) begin
+          int c = meet[m_last[y]] ? m_last[y] : !m_last[y];
+          longint uy = m_meas[y][c];
+          bit ky = m_kclamp[y][c];
+          bit y_louder = (ky && !clamped) || (ky == clamped && uy > u);
+          bit x_louder = (clamped && !ky) || (ky == clamped && u > uy);
+          m_ordered[slot][y] = 1;
+          m_ordered[y][slot] = 1;
+          m_above[slot][y] = y_louder;
+          m_above[y][slot] = x_louder;
+          seen_order++;
+          if (!y_louder && !x_louder) seen_order_equal++;
+          if (ky != clamped) seen_order_clamp++;
+          if (c != m_last[y]) seen_order_other++;
+          if (m_pending[slot] == (Slots'(1) << y) && m_held[y][c] == (Slots'(1) << slot)) begin
+            m_rec_valid[slot] = 1;
+            m_rec_partner[slot] = y;
+            m_rec_own[slot] = u;
+            m_rec_other[slot] = uy;
+            m_rec_clamped[slot] = clamped || ky;
+            m_rec_valid[y] = 1;
+            m_rec_partner[y] = slot;
+            m_rec_own[y] = uy;
+            m_rec_other[y] = u;
+            m_rec_clamped[y] = clamped || ky;
+            seen_record++;
+          end
+        end
+      end
       m_meas[slot][q] = u;
       m_held[slot][q] = m_pending[slot];
+      m_span_first[slot][q] = m_wfirst[slot];
+      m_span_last[slot][q] = m_wlast[slot];
+      m_age[slot][q] = 0;
+      m_kclamp[slot][q] = clamped;
       m_canc[slot][q] = 0;
     end
     m_pending[slot] = '0;
     m_wk[slot] = 0;
+    m_wjoined[slot] = 0;
+    m_wfirst[slot] = 0;
+    m_wlast[slot] = 0;
   endfunction
 
   function automatic bit overlap(int unsigned first, int unsigned last, int unsigned lo,
@@ -293,67 +404,79 @@ module tb_xrate #(
     return (a < 32'h8000_0000) && (b < 32'h8000_0000);
   endfunction
 
+  // Two spans [f1, l1] and [f2, l2] intersect, modulo 2^32
+  function automatic bit spans_meet(int unsigned f1, int unsigned l1, int unsigned f2,
+                                    int unsigned l2);
+    int unsigned a = l1 - f2;
+    int unsigned b = l2 - f1;
+    return (a < 32'h8000_0000) && (b < 32'h8000_0000);
+  endfunction
+
   // A complete relation (qx, qy) is held when each held set names the other slot, and not held
   // (clean or mixed) otherwise
   function automatic bit is_held(int x, int y, int qx, int qy);
     return m_held[x][qx][y] && m_held[y][qy][x];
   endfunction
 
-  // One complete relation (qx, qy): the ratio drops to 1.0 in a held relation
-  function automatic bit holds(int x, int y, int qx, int qy, output bit wide);
+  function automatic bit complete(int x, int y, int qx, int qy);
+    return m_meas[x][qx] > 0 && m_meas[y][qy] > 0;
+  endfunction
+
+  // A complete relation that is not held, at RATIO; a held one never holds
+  function automatic bit holds(int x, int y, int qx, int qy);
     longint r = longint'(m_ratio[x]);
-    if (is_held(x, y, qx, qy) && r > 16) r = 16;
-    wide = !(m_meas[y][qy] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_meas[x][qx]);
+    if (!complete(x, y, qx, qy) || is_held(x, y, qx, qy)) return 0;
     return m_meas[y][qy] * 256 > r * r * m_meas[x][qx];
   endfunction
 
   // Interferer test of slot y against a window of x of parity p, with py the parity of y's latest
-  // overlapping pulse. Gives the interferer's relation, the first held one that holds, else the
-  // first that holds (which: 1, 2 or 3), and whether it is held.
+  // overlapping pulse: the pair's order where it has one, else r1, r2 and r3 where used. Gives the
+  // interferer's relation (which: 1, 2 or 3, 0 for none), the first complete held one, else the
+  // first that holds, else the first complete one, and whether it is held. by_order is set when
+  // the order names y while no relation holds.
   function automatic bit louder(int x, int y, bit p, bit py, output int qx, output int qy,
-                                output int which, output bit wide, output bit held);
-    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0;
-    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0;
-    bit w1 = 0;
-    bit w2 = 0;
-    bit w3 = 0;
-    bit h1 = c1 && holds(x, y, p, py, w1);
-    bit h2 = c2 && holds(x, y, !p, !py, w2);
-    bit h3 = 0;
-    int q3x = (m_meas[x][0] > 0) ? 0 : 1;
-    int q3y = (m_meas[y][0] > 0) ? 0 : 1;
-    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0)) begin
-      h3 = holds(x, y, q3x, q3y, w3);
+                                output int which, output bit by_order, output bit held);
+    int rqx[3];
+    int rqy[3];
+    bit used[3];
+    bit h[3];
+    bit any_holds = 0;
+    bit interferer;
+    rqx[0] = p;
+    rqy[0] = py;
+    rqx[1] = !p;
+    rqy[1] = !py;
+    rqx[2] = (m_meas[x][0] > 0) ? 0 : 1;
+    rqy[2] = (m_meas[y][0] > 0) ? 0 : 1;
+    used[0] = 1;
+    used[1] = 1;
+    used[2] = !complete(x, y, rqx[0], rqy[0]) && !complete(x, y, rqx[1], rqy[1]);
+    for (int r = 0; r < 3; r++) begin
+      h[r] = used[r] && holds(x, y, rqx[r], rqy[r]);
+      if (h[r]) any_holds = 1;
     end
+    interferer = m_ordered[x][y] ? m_above[x][y] : any_holds;
+    by_order = m_ordered[x][y] && m_above[x][y] && !any_holds;
     which = 0;
-    wide = 0;
-    held = 0;
-    qx = p;
-    qy = py;
-    if (h1 && is_held(x, y, p, py)) which = 1;
-    else if (h2 && is_held(x, y, !p, !py)) which = 2;
-    else if (h3 && is_held(x, y, q3x, q3y)) which = 3;
-    else if (h1) which = 1;
-    else if (h2) which = 2;
-    else if (h3) which = 3;
-    if (which == 2) begin
-      qx = !p;
-      qy = !py;
+    for (int r = 0; r < 3 && which == 0; r++) begin
+      if (used[r] && complete(x, y, rqx[r], rqy[r]) && is_held(x, y, rqx[r], rqy[r]))
+        which = r + 1;
     end
-    if (which == 3) begin
-      qx = q3x;
-      qy = q3y;
+    for (int r = 0; r < 3 && which == 0; r++) if (h[r]) which = r + 1;
+    for (int r = 0; r < 3 && which == 0; r++) begin
+      if (used[r] && complete(x, y, rqx[r], rqy[r])) which = r + 1;
     end
-    if (which != 0) begin
-      wide = (which == 1) ? w1 : ((which == 2) ? w2 : w3);
-      held = is_held(x, y, qx, qy);
-    end
-    return which != 0;
+    qx = (which == 0) ? p : rqx[which-1];
+    qy = (which == 0) ? py : rqy[which-1];
+    held = (which != 0) && is_held(x, y, qx, qy);
+    if (interferer && which == 0) seen_order_incomplete++;
+    return interferer;
   endfunction
 
   // Cancel limit of source y for x in relation (qx, qy), in exact integers: the own-power limit
-  // for a held relation with a cancelled power against y, which a re-measure group overrides,
-  // within for a held relation without one, and the plain limit for a relation that is not held
+  // on x's pair record for a held relation with a cancelled power against y, which a re-measure
+  // group overrides, within for a held relation without one, and the plain limit for a relation
+  // that is not held
   function automatic bit within_limit(int x, int y, int qx, int qy, bit held, bit remeasure,
                                       output bit own);
     logic [127:0] ux = 128'(m_meas[x][qx]);
@@ -364,8 +487,20 @@ module tb_xrate #(
     if (held) begin
       if (!(m_canc[x][qx] > 0 && m_src[x][qx] == y)) return 1;
       own = 1;
-      if (uy <= ux) return 1;
-      if (64 * (uy - ux) * (uy - ux) <= lsq * 128'(m_canc[x][qx]) * uy) return 1;
+      if (m_rec_valid[x] && m_rec_partner[x] == y && !m_rec_clamped[x]) begin
+        logic [127:0] rs = 128'(m_rec_own[x]);
+        logic [127:0] rp = 128'(m_rec_other[x]);
+        if (rp <= rs) begin
+          seen_not_above++;
+          return 1;
+        end
+        if (64 * (rp - rs) * (rp - rs) <= lsq * 128'(m_canc[x][qx]) * rp) begin
+          if (64 * rp > lsq * 128'(m_canc[x][qx])) seen_alone_refuses++;
+          return 1;
+        end
+      end else begin
+        seen_no_record++;
+      end
       if (remeasure) seen_remeasure++;
       return remeasure;
     end
@@ -388,21 +523,25 @@ module tb_xrate #(
     bit [Slots-1:0] hist_near = '0;
     bit py[Slots];
     bit hist_py[Slots];
-    int kinds[Slots];
     bit is_louder[Slots];
     int rel_qx[Slots];
     int rel_qy[Slots];
     int which[Slots];
-    bit wide[Slots];
+    bit by_order[Slots];
     bit rel_held[Slots];
-    bit any_wide = 0;
+    bit any_by_order = 0;
     bit own;
     out.cancel = '0;
-    // Every token empties the slot's pending set, and a start token clears its whole entry
+    // Every token empties the slot's pending state and ages its powers, and a start token clears
+    // its whole entry, its orders and the records that name it
     if (job.kind == BG_JOB_TOKEN) begin
       if (m_pending[x] != '0) seen_emptied++;
       m_pending[x] = '0;
       m_wk[x] = 0;
+      m_wjoined[x] = 0;
+      m_wfirst[x] = 0;
+      m_wlast[x] = 0;
+      for (int q = 0; q < 2; q++) if (m_age[x][q] < 2) m_age[x][q]++;
     end
     if (job.kind == BG_JOB_TOKEN && job.start) begin
       model_clear(x);
@@ -441,14 +580,14 @@ module tb_xrate #(
       end
     end
     for (int y = 0; y < Slots; y++) begin
-      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y], wide[y],
-                                       rel_held[y]);
+      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y],
+                                       by_order[y], rel_held[y]);
       for (int i = 0; i < m_entries[y].size(); i++) begin
         if (is_louder[y] && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
           count++;
           src = y;
           src_entry = i;
-          if (wide[y]) any_wide = 1;
+          if (by_order[y]) any_by_order = 1;
         end
       end
     end
@@ -457,9 +596,9 @@ module tb_xrate #(
       int hqx;
       int hqy;
       int hwhich;
-      bit hwide;
+      bit hby;
       bit hheld;
-      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hwide, hheld)) begin
+      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hby, hheld)) begin
         for (int i = 0; i < m_history[y].size(); i++) begin
           int signed after = int'(m_history[y][i].last - lo);
           if (after >= -(1 << 24) && overlap(m_history[y][i].first, m_history[y][i].last, lo, hi))
@@ -485,8 +624,16 @@ module tb_xrate #(
       if (next_to_measured) seen_unmeasured++;
       count = 0;
     end
+    // A held pair without an order passes
+    for (int y = 0; y < Slots; y++) begin
+      if (near[y] && !m_ordered[x][y] && count == 0 && (m_meas[x][0] > 0 || m_meas[x][1] > 0)
+          && which[y] != 0 && rel_held[y])
+        seen_unordered_pass++;
+      if (near[y] && m_ordered[x][y] && !m_above[x][y] && (m_meas[x][0] > 0 || m_meas[x][1] > 0))
+        seen_order_quiet++;
+    end
     if (count != 0) begin
-      if (any_wide) seen_held++;
+      if (any_by_order) seen_held++;
       if (count > 1) seen_multi++;
       if (which[src] == 2) seen_r2++;
       if (which[src] == 3) seen_r3++;
@@ -494,21 +641,24 @@ module tb_xrate #(
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
         && !m_entries[src][src_entry].gone) begin
       bit remeasure = (job.seq % 16) < 2;
-      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src], remeasure, own);
+      // a held relation takes the source's amplitude of the relation, any other its latest
+      bit c = !rel_held[src] ? m_last[src] : (m_arrived[src][py[src]] ? py[src] : !py[src]);
+      bit clamped = m_zclamp[src][c] || m_kclamp[src][rel_qy[src]];
+      bit ok = !clamped && within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src],
+                                        remeasure, own);
+      if (clamped) begin
+        own = 0;
+        seen_clamp_refused++;
+        if (remeasure) seen_clamp_remeasure++;
+      end
       if (own) seen_own_limit++;
       if (own && !ok) seen_own_refused++;
-      if (own && m_meas[src][rel_qy[src]] <= m_meas[x][rel_qx[src]]) seen_not_above++;
-      if (own && ok && 128'(m_meas[src][rel_qy[src]]) * 64
-          > 128'(m_limit[x] * m_limit[x]) * 128'(m_canc[x][rel_qx[src]]))
-        seen_alone_refuses++;
-      if (!own && m_limit[x] != 0) seen_plain_limit++;
+      if (!clamped && !own && m_limit[x] != 0) seen_plain_limit++;
       if (!ok) seen_limit++;
       if (ok) begin
         // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
         int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4)
             >> 6;
-        // a held relation takes the source's amplitude of the relation, any other its latest
-        bit c = !rel_held[src] ? m_last[src] : (m_arrived[src][py[src]] ? py[src] : !py[src]);
         if (rel_held[src] && c != py[src]) seen_camp_other++;
         if (!rel_held[src]) seen_camp_latest++;
         out.cancel.en = 1;
@@ -531,10 +681,14 @@ module tb_xrate #(
       seen_blank++;
     end
     if (job.blank) out.cancel = '0;
-    // Every window that leaves unblanked adds its overlapping slots to the pending state
+    // Every window that leaves unblanked adds its overlapping slots and its span to the pending
+    // state
     if (!out.blank) begin
       m_pending[x] |= near;
       m_wpar[x] = p;
+      if (!m_wjoined[x]) m_wfirst[x] = lo;
+      m_wjoined[x] = 1;
+      m_wlast[x] = hi;
       if (out.cancel.en) begin
         m_wk[x] = 1;
         m_ws[x] = src;
@@ -602,12 +756,23 @@ module tb_xrate #(
     idle(2);
   endtask
 
-  // The E channel's amplitude is drawn here, extremes included, in every build
-  task automatic send_amp(int slot, int parts[4]);
-    int e_re = $urandom_range(65534) - 32767;
-    int e_im = $urandom_range(65534) - 32767;
-    if ($urandom_range(7) == 0) e_re = ($urandom_range(1) == 0) ? 32767 : -32767;
+  // The E channel's amplitude is drawn here in every build. A beat at the clamp is a clamped
+  // beat where the E channel is built, so the extremes are drawn only with wild_e; the other
+  // tests keep the E channel and its gain product inside the clamp.
+  bit wild_e = 0;
+
+  task automatic draw_e(output int e_re, output int e_im);
+    int span = wild_e ? 32767 : 15000;
+    e_re = int'($urandom_range(2 * span)) - span;
+    e_im = int'($urandom_range(2 * span)) - span;
+    if (wild_e && $urandom_range(7) == 0) e_re = ($urandom_range(1) == 0) ? 32767 : -32767;
     if ($urandom_range(3) == 0) e_im = e_im / 64;
+  endtask
+
+  task automatic send_amp(int slot, int parts[4]);
+    int e_re;
+    int e_im;
+    draw_e(e_re, e_im);
     amp_valid = 1;
     amp.slot = BG_SLOT_W'(slot);
     amp.amp0.re = 16'(parts[0]);
@@ -1221,10 +1386,13 @@ module tb_xrate #(
   endtask
 
   // A token empties the pending set: the overlaps of a group that sends no amplitude, or of a
-  // window just ahead of the token, must not reach the held set. The weak slot x has RATIO 255
-  // and the strong slot y of another station about 23 times its power, so a window of x that
-  // overlaps y passes when y is not held and is blanked when it is. Each step's outcome is
-  // checked here as well as by the model, job by job.
+  // window just ahead of the token, must not reach the held set. The weak slot x has RATIO 255 and
+  // the strong slot y of another station about 23 times its power. y's power holds x and its
+  // window lies next to x's, so an amplitude of x whose held set names y meets y's power and
+  // orders the pair, and the next window of x is blanked. Without y in the held set the relation
+  // is not held and x passes at RATIO 255. A start token of y removes the order, and y is
+  // measured again holding x. Each step's outcome is checked here as well as by the model, job by
+  // job.
   task automatic expect_outcome(int slot, bit blank, string step);
     settled_checked++;
     if (last_decided.blank != blank) begin
@@ -1242,9 +1410,10 @@ module tb_xrate #(
     bg_job_t jobs[$];
     send_commit(x, ctrl_word(1, 0, 8'h40 + x, 1), 0, xrate_word(255, 0, 0));
     send_commit(y, ctrl_word(1, 0, 8'h40 + y, 1), 0, xrate_word(48, 0, 0));
+    // y measured holding x, its window 160 samples after x's
+    send_interval(x, lo + 200, lo + 455);
     send_jobs('{token_job(y, 1)});
-    send_interval(x, lo + 20_150, lo + 20_405);
-    send_window(y, m0 + 5000, 64);
+    send_window(y, m0 + 40, 64);
     send_amp(y, strong_amp);
     send_amp(x, weak_amp);
     send_interval(y, lo + 100, lo + 355);
@@ -1269,6 +1438,10 @@ module tb_xrate #(
     jobs = '{token_job(x, 0), window_job(x, free_m0, 64)};
     send_jobs(jobs);
     send_amp(x, weak_amp);
+    // y measured again holding x, without an order
+    send_jobs('{token_job(y, 1)});
+    send_window(y, m0 + 40, 64);
+    send_amp(y, strong_amp);
     // a window right ahead of a token in one burst: the token drops what it added
     jobs = '{token_job(x, 0), window_job(x, m0, 64), token_job(x, 0)};
     send_jobs(jobs);
@@ -1312,7 +1485,7 @@ module tb_xrate #(
     run_hold_case(8, 9, 48, 1, 100, 0, 3, 11, 32'd500_000, weak_code, strong_code, -70);
   endtask
 
-  // A power as the sum of four squares, each part within 16 bits
+  // A power as the sum of four squares, each part inside the clamp
   function automatic longint isqrt(longint n);
     longint r = longint'($sqrt(real'(n)));
     while (r * r > n) r--;
@@ -1321,7 +1494,7 @@ module tb_xrate #(
   endfunction
 
   function automatic void power_parts(longint n, output int parts[4]);
-    longint top = 32767;
+    longint top = 32766;
     longint a0 = (isqrt(n) > top) ? top : isqrt(n);
     for (longint a = a0; a >= 0 && a > a0 - 256; a--) begin
       longint r1 = n - a * a;
@@ -1378,21 +1551,32 @@ module tb_xrate #(
     end
   endtask
 
-  // Window A of a pair overlaps the source's interval, window C nothing. The setup leaves x with
-  // a measured power ux (holding y when held), a cancelled power v from a window cancelled
-  // against y, and an empty pending set.
-  task automatic limit_setup(int x, int y, int unsigned base, int ratio, longint ux, longint v,
-                             longint uy_setup, bit held);
+  // One event of a held pair at a fresh place: both slots start, x's window overlaps y's interval
+  // and y's window, 80 samples later, overlaps x's, so both pass, x measures rs and y measures rp,
+  // which orders the pair and writes both records. The next window of x is cancelled (held, no
+  // cancelled power yet), its beat sets V = v, and x takes RATIO_CANCEL limit. Without held, y is
+  // measured clean and x's first window lies apart, so the relation is clean.
+  task automatic limit_setup(int x, int y, int unsigned base, int ratio, int limit, longint rs,
+                             longint rp, longint v, bit held);
     int unsigned m0 = base / 4;
     int unsigned lo = (m0 << 2) - FeDelay;
     send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, 127));
     send_commit(y, ctrl_word(1, 0, 8'h50 + y, 1), 0, xrate_word(48, 0, 2048));
-    if (held) hold_power(y, x, uy_setup, m0 + 8000);
-    else send_power(y, uy_setup);
+    send_jobs('{token_job(x, 1), token_job(y, 1)});
     send_interval(y, lo + 150, lo + 405);
-    send_window(x, held ? m0 : m0 + 4000, 64);
-    expect_result(x, 0, "first window, no measured power");
-    send_power(x, ux);
+    if (held) begin
+      send_interval(x, lo + 230, lo + 485);
+      send_window(x, m0, 64);
+      expect_result(x, 0, "first window, no measured power");
+      send_power(x, rs);
+      send_window(y, m0 + 20, 64);
+      send_power(y, rp);
+    end else begin
+      send_power(y, rp);
+      send_window(x, m0 + 4000, 64);
+      expect_result(x, 0, "first window, no measured power");
+      send_power(x, rs);
+    end
     send_jobs('{token_job(x, 0)});
     send_window(x, m0, 64);
     expect_result(x, 2, held ? "setup cancel, held without a cancelled power"
@@ -1400,16 +1584,17 @@ module tb_xrate #(
     // a blanked group sends no amplitude
     if (CancelBuilt) send_power(x, v);
     send_jobs('{token_job(x, 0)});
+    send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, limit));
   endtask
 
   // Largest source power within the own-power limit, by bisection in exact integers
-  function automatic longint own_bound(longint ux, longint v, int limit);
+  function automatic longint own_bound(longint rs, longint v, int limit);
     logic [127:0] lsq = 128'(limit * limit);
-    longint low = ux + 1;
-    longint high = 64'd4_294_705_156;
+    longint low = rs + 1;
+    longint high = 64'd4_294_443_024;
     while (low < high) begin
       longint mid = (low + high + 1) / 2;
-      logic [127:0] d = 128'(mid - ux);
+      logic [127:0] d = 128'(mid - rs);
       if (64 * d * d <= lsq * 128'(v) * 128'(mid)) low = mid;
       else high = mid - 1;
     end
@@ -1418,62 +1603,97 @@ module tb_xrate #(
 
   task automatic run_limit();
     longint bound;
+    int unsigned m0;
+    int unsigned lo;
     set_glb(0, 1);
-    // RATIO_CANCEL 8: (Uy - Ux)^2 = V Uy exactly at Uy = 4e8, Ux = 1e8, V = 2.25e8
-    limit_setup(1, 2, 32'd100_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 1);
-    send_commit(1, ctrl_word(1, 0, 8'h51, 1), 0, xrate_word(16, 1, 2048, 8));
-    hold_power(2, 1, 64'd400_000_000, 32'd100_000 / 4 + 8000);
+    // RATIO_CANCEL 8: (Rp - Rs)^2 = V Rp exactly at Rp = 4e8, Rs = 1e8, V = 2.25e8
+    limit_setup(1, 2, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd225_000_000, 1);
     send_window(1, 32'd100_000 / 4, 64);
     expect_result(1, 2, "own limit at its boundary");
-    hold_power(2, 1, 64'd400_000_001, 32'd100_000 / 4 + 8000);
-    send_window(1, 32'd100_000 / 4, 64);
+    limit_setup(1, 2, 32'd140_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd225_000_000, 1);
+    send_window(1, 32'd140_000 / 4, 64);
     expect_result(1, 1, "own limit one step beyond");
     send_jobs('{token_job(1, 0)});
-    send_window(1, 32'd100_000 / 4, 64, 0, 32'd16);
+    send_window(1, 32'd140_000 / 4, 64, 0, 32'd16);
     expect_result(1, 2, "own limit one step beyond, in a re-measure group");
     // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
-    limit_setup(3, 4, 32'd200_000, 16, 64'd1_000_000, 64'd16_666_000, 64'd100_000_000, 1);
     bound = own_bound(64'd1_000_000, 64'd16_666_000, 127);
-    hold_power(4, 3, bound, 32'd200_000 / 4 + 8000);
+    limit_setup(3, 4, 32'd200_000, 16, 127, 64'd1_000_000, bound, 64'd16_666_000, 1);
     send_window(3, 32'd200_000 / 4, 64);
     expect_result(3, 2, "own limit at 127, largest power within");
-    hold_power(4, 3, bound + 1, 32'd200_000 / 4 + 8000);
-    send_window(3, 32'd200_000 / 4, 64);
+    limit_setup(3, 4, 32'd240_000, 16, 127, 64'd1_000_000, bound + 1, 64'd16_666_000, 1);
+    send_window(3, 32'd240_000 / 4, 64);
     expect_result(3, 1, "own limit at 127, one above");
-    // A source not above the window's power is within whatever V is (RATIO 8, not capped)
-    limit_setup(5, 6, 32'd300_000, 8, 64'd80_000_000, 64'd1, 64'd160_000_000, 1);
-    hold_power(6, 5, 64'd80_000_000, 32'd300_000 / 4 + 8000);
-    send_window(5, 32'd300_000 / 4, 64);
-    expect_result(5, 2, "source equal to the window's power");
-    hold_power(6, 5, 64'd40_000_000, 32'd300_000 / 4 + 8000);
-    send_window(5, 32'd300_000 / 4, 64);
-    expect_result(5, 2, "source below the window's power");
-    // A held relation whose source is not the one S names is within the limit: z is held,
-    // below x while y is cancelled, and S names y
+    // A record whose source is not above the own power is within whatever V is. Equal powers
+    // write the record and no louder slot; a later event with a third slot z in x's held set
+    // names y the louder and writes no record, so x is cancelled against y on the old record.
+    m0 = 32'd300_000 / 4;
+    lo = (m0 << 2) - FeDelay;
+    send_commit(5, ctrl_word(1, 0, 8'h55, 1), 0, xrate_word(8, 1, 2048, 127));
+    send_commit(6, ctrl_word(1, 0, 8'h56, 1), 0, xrate_word(48, 0, 2048));
+    send_commit(16, ctrl_word(1, 0, 8'h66, 1), 0, xrate_word(48, 0, 2048));
+    send_jobs('{token_job(5, 1), token_job(6, 1), token_job(16, 1)});
+    send_interval(6, lo + 150, lo + 405);
+    send_interval(5, lo + 230, lo + 485);
+    send_window(5, m0, 64);
+    send_power(5, 64'd80_000_000);
+    send_window(6, m0 + 20, 64);
+    send_power(6, 64'd80_000_000);
+    m0 += 2000;
+    lo += 8000;
+    send_interval(6, lo + 150, lo + 405);
+    send_interval(16, lo + 100, lo + 355);
+    send_interval(5, lo + 230, lo + 485);
+    send_jobs('{token_job(5, 0), token_job(6, 0)});
+    send_window(5, m0, 64);
+    expect_result(5, 0, "equal powers, z unmeasured");
+    send_power(5, 64'd80_000_000);
+    send_window(6, m0 + 20, 64);
+    expect_result(6, 0, "equal powers");
+    send_power(6, 64'd160_000_000);
+    send_jobs('{token_job(5, 0)});
+    send_window(5, m0, 64);
+    expect_result(5, 2, "y louder without a record of the event, no cancelled power");
+    if (CancelBuilt) send_power(5, 64'd1);
+    send_jobs('{token_job(5, 0)});
+    send_commit(5, ctrl_word(1, 0, 8'h55, 1), 0, xrate_word(8, 1, 2048, 8));
+    send_window(5, m0, 64);
+    expect_result(5, 2, "source not above the own power on the record");
+    // A held relation whose source is not the one S names is within the limit: z is held and
+    // quieter while x is cancelled against y, and S names y. Then z is measured again louder, in
+    // an event of a parity 1 window of x apart from y, and y holds x without an order.
+    m0 = 32'd400_000 / 4;
+    lo = (m0 << 2) - FeDelay;
     send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 127));
     send_commit(8, ctrl_word(1, 0, 8'h58, 1), 0, xrate_word(48, 0, 2048));
     send_commit(9, ctrl_word(1, 0, 8'h59, 1), 0, xrate_word(48, 0, 2048));
-    hold_power(8, 7, 64'd200_000_000, 32'd400_000 / 4 + 8000);
-    hold_power(9, 7, 64'd50_000_000, 32'd400_000 / 4 + 9000);
-    send_interval(8, 32'd400_000 - FeDelay + 150, 32'd400_000 - FeDelay + 405);
-    send_interval(9, 32'd400_000 - FeDelay + 100, 32'd400_000 - FeDelay + 355);
-    send_window(7, 32'd400_000 / 4, 64);
+    send_jobs('{token_job(7, 1)});
+    send_interval(8, lo + 150, lo + 405);
+    hold_power(8, 7, 64'd200_000_000, m0 + 20);
+    send_interval(9, lo + 100, lo + 355);
+    hold_power(9, 7, 64'd50_000_000, m0 + 25);
+    send_window(7, m0, 64);
     expect_result(7, 0, "first window, no measured power");
     send_power(7, 64'd100_000_000);
     send_jobs('{token_job(7, 0)});
-    send_window(7, 32'd400_000 / 4, 64);
-    expect_result(7, 2, "cancel against y, z held and below");
+    send_window(7, m0, 64);
+    expect_result(7, 2, "cancel against y, z held and quieter");
     if (CancelBuilt) send_power(7, 64'd225_000_000);
     send_jobs('{token_job(7, 0)});
     send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 8));
-    hold_power(8, 7, 64'd50_000_000, 32'd400_000 / 4 + 8000);
-    hold_power(9, 7, 64'd400_000_000, 32'd400_000 / 4 + 9000);
-    send_window(7, 32'd400_000 / 4, 64);
+    send_interval(9, lo + 12_100, lo + 12_355);
+    hold_power(9, 7, 64'd400_000_000, m0 + 3025);
+    send_jobs('{token_job(7, 0)});
+    send_window(7, m0 + 3000, 64, 1);
+    expect_result(7, 0, "parity 1 window with z, held without an order");
+    send_power(7, 64'd100_000_000);
+    hold_power(8, 7, 64'd50_000_000, m0 + 20);
+    send_jobs('{token_job(7, 0)});
+    send_window(7, m0, 64);
     expect_result(7, 2, "z not the cancel source: held relation within");
     // The plain limit in a clean relation
-    limit_setup(10, 11, 32'd500_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 0);
-    send_commit(10, ctrl_word(1, 0, 8'h5a, 1), 0, xrate_word(16, 1, 2048, 8));
-    send_power(11, 64'd400_000_000);
+    limit_setup(10, 11, 32'd500_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd225_000_000,
+                0);
     send_window(10, 32'd500_000 / 4, 64);
     expect_result(10, 1, "clean relation: plain limit refuses");
     // The hold pair at RATIO_CANCEL 50, where the cancelled power alone would refuse
@@ -1572,18 +1792,18 @@ module tb_xrate #(
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "clean relation, latest amplitude against a pulse of parity 1");
     // a held relation takes the amplitude of the pulse's parity, or the other parity's while that
-    // one has none
+    // one has none; the source's windows lie next to x's, so the two amplitudes order the pair
     send_jobs('{token_job(7, 1)});
-    hold_power(8, 7, 64'd13_000_000, far / 4 + 7000);
+    hold_power(8, 7, 64'd13_000_000, m0 + 15_040);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 0, "first window, no measured power");
     send_power(7, 64'd1_000_000);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "held relation, parity 0 amplitude for a pulse of parity 1");
-    hold_power(8, 7, 64'd9_000_000, far / 4 + 7000, 1, 0);
+    hold_power(8, 7, 64'd9_000_000, m0 + 15_040, 1, 0);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "held relation, amplitude of the pulse's parity");
-    hold_power(8, 7, 64'd11_000_000, far / 4 + 7000, 0, 0);
+    hold_power(8, 7, 64'd11_000_000, m0 + 15_040, 0, 0);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "held relation, the pulse's parity rather than the latest");
   endtask
@@ -1594,9 +1814,10 @@ module tb_xrate #(
   task automatic burst_with_beat(bg_job_t jobs[$], int anchor, int k, int slot, longint power,
                                  int ahead);
     int parts[4];
-    int e_re = $urandom_range(65534) - 32767;
-    int e_im = $urandom_range(65534) - 32767;
+    int e_re;
+    int e_im;
     int last = anchor + k;
+    draw_e(e_re, e_im);
     power_parts(power, parts);
     foreach (jobs[i]) begin
       if (i == ahead) model_amp(slot, parts, e_re, e_im);
@@ -1638,7 +1859,7 @@ module tb_xrate #(
     set_glb(0, 0);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
     send_commit(y, ctrl_word(1, 0, 8'h72, 1), 0, xrate_word(48, 0, 2048));
-    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    hold_power(y, x, 64'd140_000_000, m0 + 40);
     // intervals far from x's windows for the gate stream, then the one that x's windows overlap
     for (int k = 1; k <= 4; k++) send_interval(y, lo - 10_000 * k, lo - 10_000 * k + 255);
     send_interval(y, lo + 150, lo + 405);
@@ -1660,7 +1881,7 @@ module tb_xrate #(
       expect_result(x, (k <= 6) ? 0 : 1, $sformatf("beat %0d cycles after a start token", k));
     end
     // a window's pending update: a beat eight cycles after the window takes its slots and parity
-    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    hold_power(y, x, 64'd140_000_000, m0 + 40);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
     for (int k = 7; k <= 8; k++) begin
       send_jobs('{token_job(x, 1)});
@@ -1691,20 +1912,22 @@ module tb_xrate #(
     send_power(x, weak_power);
     send_window(x, m0, 64, 0);
     expect_result(x, 0, "beat after a token kept the window's parity");
-    // a token between a cancelled window and its beat: the beat is a measured one with nothing held
-    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    // a token between a cancelled window and its beat: the beat is a measured one with nothing
+    // held, so the relation is not held and the plain limit refuses at RATIO_CANCEL 32, where the
+    // own-power limit on the pair record would let the window be cancelled
+    hold_power(y, x, 64'd140_000_000, m0 + 40);
     set_glb(0, 1);
-    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048));
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048, 32));
     send_jobs('{token_job(x, 1)});
     send_window(x, m0, 64, 0);
-    send_power(x, weak_power);
+    send_power(x, 64'd50_000_000);
     send_jobs('{token_job(x, 0)});
     send_window(x, m0, 64, 0);
     expect_result(x, 2, "held pair cancelled");
     send_jobs('{token_job(x, 0)});
-    send_power(x, weak_power / 4);
+    send_power(x, weak_power);
     send_window(x, m0, 64, 0);
-    expect_result(x, 0, "token emptied the cancel flag");
+    expect_result(x, 1, "token emptied the cancel flag");
   endtask
 
   // Ratio and guard boundaries, one window at a time
@@ -2069,6 +2292,8 @@ module tb_xrate #(
     model_reset();
     m_guard = 0;
     m_cancel_en = 0;
+    wild_e = (TEST == "random" || TEST == "reset" || TEST == "burst" || TEST == "collide"
+              || TEST == "dense");
     idle(4);
     rst_n = 1;
     idle(2);
@@ -2159,8 +2384,8 @@ module tb_xrate #(
         end
       end
       "limit": begin
-        if (settled_checked != 57 || (CancelBuilt && (seen_remeasure != 1 || seen_own_limit < 20 || seen_own_refused != 2
-            || seen_not_above != 2 || seen_plain_limit < 4 || seen_alone_refuses < 15))) begin
+        if (settled_checked != 62 || (CancelBuilt && (seen_remeasure != 1 || seen_own_limit < 20 || seen_own_refused != 2
+            || seen_not_above != 1 || seen_plain_limit < 4 || seen_alone_refuses < 15))) begin
           $error("%s: scenario too weak: settled %0d own %0d refused %0d not above %0d plain %0d alone %0d",
                  NAME, settled_checked, seen_own_limit, seen_own_refused, seen_not_above,
                  seen_plain_limit, seen_alone_refuses);
