@@ -2131,6 +2131,452 @@ module tb_xrate #(
     send_window(1, 12250 + 250 * 6, 64);
   endtask
 
+  // Two beats in consecutive cycles, first s1 then s2
+  task automatic send_amp_pair(int s1, int p1[4], int s2, int p2[4]);
+    int e_re[2];
+    int e_im[2];
+    int slot[2] = '{s1, s2};
+    draw_e(e_re[0], e_im[0]);
+    draw_e(e_re[1], e_im[1]);
+    for (int b = 0; b < 2; b++) begin
+      int parts[4];
+      if (b == 0) parts = p1;
+      else parts = p2;
+      amp_valid = 1;
+      amp.slot = BG_SLOT_W'(slot[b]);
+      amp.amp0.re = 16'(parts[0]);
+      amp.amp0.im = 16'(parts[1]);
+      amp.amp1.re = 16'(parts[2]);
+      amp.amp1.im = 16'(parts[3]);
+      amp.amp2.re = 16'(e_re[b]);
+      amp.amp2.im = 16'(e_im[b]);
+      @(posedge clk);
+      if (!amp_ready) begin
+        $error("%s: back-to-back beat %0d held back", NAME, b);
+        errors++;
+        while (!amp_ready) @(posedge clk);
+      end
+      model_amp(slot[b], parts, e_re[b], e_im[b]);
+      @(negedge clk);
+    end
+    amp_valid = 0;
+    idle(3);
+  endtask
+
+  // A beat with the E channel's parts given
+  task automatic send_amp_e(int slot, int parts[4], int e_re, int e_im);
+    amp_valid = 1;
+    amp.slot = BG_SLOT_W'(slot);
+    amp.amp0.re = 16'(parts[0]);
+    amp.amp0.im = 16'(parts[1]);
+    amp.amp1.re = 16'(parts[2]);
+    amp.amp1.im = 16'(parts[3]);
+    amp.amp2.re = 16'(e_re);
+    amp.amp2.im = 16'(e_im);
+    @(posedge clk);
+    while (!amp_ready) @(posedge clk);
+    @(negedge clk);
+    amp_valid = 0;
+    model_amp(slot, parts, e_re, e_im);
+    idle(3);
+  endtask
+
+  function automatic int outcome_of(bg_job_t job);
+    return job.blank ? 1 : (job.cancel.en ? 2 : 0);
+  endfunction
+
+  task automatic expect_seen(int slot, int seen, int want, string step);
+    if (want == 2 && !CancelBuilt) want = 1;
+    settled_checked++;
+    if (seen != want) begin
+      $error("%s: slot %0d %s: outcome %0d, want %0d (0 pass, 1 blank, 2 cancel)", NAME, slot, step,
+             seen, want);
+      errors++;
+    end
+  endtask
+
+  // One event of slots x and y at m0 with a token of each ahead of it: x's window overlaps a new
+  // interval of y, y's window 80 samples later overlaps a new interval of x, and the outcomes are
+  // checked against want_x and want_y (-1 not checked). The slots whose windows were not blanked
+  // then send the given amplitudes, y first with y_first, back to back with together.
+  task automatic pair_event(int x, int y, int unsigned m0, int parts_x[4], int parts_y[4],
+                            int want_x, int want_y, string step, bit y_first = 0,
+                            bit together = 0, bit send_x = 1, bit send_y = 1);
+    int unsigned lo = (m0 << 2) - FeDelay;
+    int out_x;
+    int out_y;
+    send_jobs('{token_job(x, 0), token_job(y, 0)});
+    send_interval(y, lo + 150, lo + 405);
+    send_interval(x, lo + 230, lo + 485);
+    send_window(x, m0, 64);
+    out_x = outcome_of(last_decided);
+    send_window(y, m0 + 20, 64);
+    out_y = outcome_of(last_decided);
+    if (want_x >= 0) expect_seen(x, out_x, want_x, step);
+    if (want_y >= 0) expect_seen(y, out_y, want_y, step);
+    send_x = send_x && out_x != 1;
+    send_y = send_y && out_y != 1;
+    if (send_x && send_y && together) begin
+      if (y_first) send_amp_pair(y, parts_y, x, parts_x);
+      else send_amp_pair(x, parts_x, y, parts_y);
+    end else if (y_first) begin
+      if (send_y) send_amp(y, parts_y);
+      if (send_x) send_amp(x, parts_x);
+    end else begin
+      if (send_x) send_amp(x, parts_x);
+      if (send_y) send_amp(y, parts_y);
+    end
+  endtask
+
+  // Orders of a pair: formed by the second amplitude of an event in either order, back to back,
+  // neither louder for equal powers, a clamped beat the louder, never from a power of age 2 or a
+  // span apart, and removed by a start token
+  task automatic run_order();
+    int quiet[4] = '{2500, 40, 750, -30};
+    int loud[4] = '{12000, -150, 3600, 90};
+    int at_top[4] = '{32767, 0, 0, 0};
+    int at_bottom[4] = '{-32767, 100, 0, 0};
+    int big[4] = '{30000, 20000, 10000, 0};
+    int a = 0;
+    int b = 1;
+    int unsigned m0 = 32'd100_000 / 4;
+    int unsigned lo;
+    set_glb(0, 0);
+    send_commit(a, ctrl_word(1, 0, 8'h20, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h21, 1), 0, xrate_word(255, 0, 2048));
+    // back to back, a first, then b first
+    for (int i = 0; i < 2; i++) begin
+      send_jobs('{token_job(a, 1), token_job(b, 1)});
+      pair_event(a, b, m0, quiet, loud, 0, 0, "first event", i, 1);
+      m0 += 2000;
+      pair_event(a, b, m0, quiet, loud, 1, 0, i ? "ordered, b's beat first" : "ordered, a's beat first");
+      m0 += 2000;
+      pair_event(a, b, m0, quiet, loud, 1, 0, "order kept while a is blanked");
+      m0 += 2000;
+    end
+    // equal powers name neither, even at RATIO 0
+    send_commit(a, ctrl_word(1, 0, 8'h20, 1), 0, xrate_word(0, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h21, 1), 0, xrate_word(0, 0, 2048));
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, loud, loud, 0, 0, "first event, equal powers", 0, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, loud, loud, 0, 0, "equal powers, neither louder");
+    m0 += 2000;
+    send_commit(a, ctrl_word(1, 0, 8'h20, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h21, 1), 0, xrate_word(255, 0, 2048));
+    // a clamped beat is the louder whatever the powers; two clamped beats go by power
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, at_top, big, 0, 0, "first event, a clamped", 1, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, at_top, big, 0, 1, "a clamped, b louder in power");
+    m0 += 2000;
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, at_top, at_bottom, 0, 0, "first event, both clamped", 0, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, at_top, at_bottom, 1, 0, "both clamped, b above in power");
+    m0 += 2000;
+    // a power of age 2 never meets, one of age 1 does
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "first event, a's beat late", 0, 0, 0, 1);
+    send_jobs('{token_job(b, 0)});
+    send_jobs('{token_job(b, 0)});
+    send_amp(a, quiet);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 0, 0, "b's power of age 2 met nothing", 0, 0, 0, 1);
+    send_jobs('{token_job(b, 0)});
+    send_amp(a, quiet);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "b's power of age 1 met");
+    m0 += 2000;
+    // spans apart never meet
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    lo = (m0 << 2) - FeDelay;
+    send_interval(b, lo + 150, lo + 405);
+    send_interval(a, lo + 12_230, lo + 12_485);
+    send_window(a, m0, 64);
+    expect_seen(a, outcome_of(last_decided), 0, "first window, b's window apart");
+    send_window(b, m0 + 3020, 64);
+    expect_seen(b, outcome_of(last_decided), 0, "first window apart");
+    send_amp(a, quiet);
+    send_amp(b, loud);
+    m0 += 4000;
+    pair_event(a, b, m0, quiet, loud, 0, 0, "spans apart met nothing", 0, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered after an event together");
+    m0 += 2000;
+    // a start token of either slot removes the order
+    send_jobs('{token_job(a, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "start token of the quieter slot");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered again");
+    m0 += 2000;
+    send_jobs('{token_job(b, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "start token of the louder slot");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered once more");
+  endtask
+
+  // Two stations on GRIs that differ by drift_q4 / 16 samples a group, y offset_q4 / 16 samples
+  // after x at group 0 and about 4.8 times stronger in amplitude, so each pulse lies in the other
+  // slot's windows in every group. A window that passes holds the other pulse with
+  // rho = (128 - d) / 128 at the offset d and the carrier turned by 36 degrees a sample of offset,
+  // y's window with the conjugate, so the cross term of one event is the same in both and changes
+  // from group to group. Every window carries its group number as its sequence. From the group after
+  // both slots have started, every window of x must be blanked (cancelled with cancel_x) and no
+  // window of y.
+  task automatic run_gri_case(int x, int y, int start_x, int start_y, int offset_q4,
+                              int drift_q4, int groups, int unsigned base, bit cancel_x = 0);
+    localparam int TrackPt = 30;
+    event_t events[$];
+    int settle = ((start_x > start_y) ? start_x : start_y) + 1;
+    int want_weak = (cancel_x && CancelBuilt) ? 2 : 1;
+    int outcome[Slots][int];
+    int own_x[4] = '{2500, 40, 750, -30};
+    int own_y[4] = '{12000, -150, 3600, 90};
+    for (int k = 0; k < groups; k++) begin
+      for (int i = 0; i < 2; i++) begin
+        int s = i ? y : x;
+        if ((s == x && k >= start_x) || (s == y && k >= start_y)) begin
+          event_t ev = '{default: 0};
+          longint t0_q4 = 16 * (longint'(base) + 2000 * k - TrackPt)
+              + ((s == y) ? offset_q4 + drift_q4 * k : 0);
+          int unsigned t0 = int'(t0_q4 / 16);
+          int unsigned m0 = int'((t0_q4 + FeDelayQ4) / 64) - 8;
+          ev.slot  = s;
+          ev.group = k;
+          if (k == ((s == x) ? start_x : start_y)) begin
+            ev.kind   = 4;
+            ev.time_n = longint'(t0) - 600;
+            events.push_back(ev);
+          end
+          ev.kind   = 1;
+          ev.start  = (k == ((s == x) ? start_x : start_y));
+          ev.time_n = longint'(t0) - 500;
+          events.push_back(ev);
+          ev.kind   = 0;
+          ev.start  = 0;
+          ev.first  = t0;
+          ev.last   = t0 + 255;
+          ev.time_n = longint'(t0) - 384;
+          events.push_back(ev);
+          ev.kind = 2;
+          ev.m0 = m0;
+          ev.time_n = 4 * (longint'(m0) + 78) + 8;
+          events.push_back(ev);
+          ev.kind = 3;
+          ev.time_n += 20;
+          events.push_back(ev);
+        end
+      end
+    end
+    foreach (events[i]) events[i].order = i;
+    events.sort() with (item.time_n * 4096 + item.order);
+    foreach (events[i]) begin
+      int s = events[i].slot;
+      int k = events[i].group;
+      case (events[i].kind)
+        4: begin
+          if (s == x) begin
+            send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), 0, xrate_word(48, cancel_x, 2048));
+          end else begin
+            send_commit(y, ctrl_word(1, 0, 8'h31 + y, 1), 0, xrate_word(48, 0, 2048));
+          end
+        end
+        0: send_interval(s, events[i].first, events[i].last);
+        1: send_jobs('{token_job(s, events[i].start)});
+        2: begin
+          send_window(s, events[i].m0, 64, (k - ((s == x) ? start_x : start_y)) % 2, k);
+          outcome[s][k] = outcome_of(last_decided);
+          if (k >= settle) begin
+            expect_seen(s, outcome[s][k], (s == x) ? want_weak : 0,
+                        $sformatf("group %0d, GRIs apart", k));
+          end
+        end
+        default: begin
+          if (outcome[s][k] != 1) begin
+            int parts[4];
+            int other_on = (s == x) ? (k >= start_y) : (k >= start_x);
+            real d = real'(offset_q4 + drift_q4 * k) / 16.0;
+            real rho = (128.0 - d) / 128.0;
+            real phi = 2.0 * 3.14159265358979 * d / 10.0;
+            real wr = rho * $cos(phi);
+            real wi = (s == x) ? rho * $sin(phi) : -rho * $sin(phi);
+            int own[4];
+            int oth[4];
+            if (s == x) begin
+              own = own_x;
+              oth = own_y;
+            end else begin
+              own = own_y;
+              oth = own_x;
+            end
+            // a cancelled window keeps its own station
+            if (outcome[s][k] == 2) other_on = 0;
+            for (int l = 0; l < 2; l++) begin
+              real re = real'(oth[2*l]) * wr - real'(oth[2*l+1]) * wi;
+              real im = real'(oth[2*l]) * wi + real'(oth[2*l+1]) * wr;
+              parts[2*l] = own[2*l] + (other_on ? int'(re) : 0) + int'($urandom_range(20)) - 10;
+              parts[2*l+1] = own[2*l+1] + (other_on ? int'(im) : 0) + int'($urandom_range(20)) - 10;
+            end
+            send_amp(s, parts);
+          end
+        end
+      endcase
+    end
+  endtask
+
+  task automatic run_gri();
+    set_glb(0, 1);
+    // the reported geometry: y 25.3 samples after x, 0.563 samples later each group
+    run_gri_case(0, 1, 0, 0, 405, 9, 20, 32'd100_000);
+    run_gri_case(2, 3, 0, 0, 752, 11, 20, 32'd200_000);
+    run_gri_case(4, 5, 0, 0, 752, -11, 20, 32'd300_000);
+    // x tracked first, y enabled later; y tracked first, x enabled later and cancelled
+    run_gri_case(6, 7, 0, 3, 480, 5, 20, 32'd400_000);
+    run_gri_case(8, 9, 3, 0, 405, 9, 20, 32'd500_000, 1);
+  endtask
+
+  // Pair records: an event of two slots whose held sets name only each other writes both; a
+  // window that held a third slot writes none, and x is then cancelled against a cancelled power
+  // only in the re-measure groups; a start token of the partner empties the record
+  task automatic run_record();
+    int unsigned m0;
+    int unsigned lo;
+    set_glb(0, 1);
+    // the record decides: RATIO_CANCEL 8 at Rp = 4e8 + 1, Rs = 1e8, V = 2.25e8 refuses
+    limit_setup(0, 1, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd225_000_000, 1);
+    send_window(0, 32'd100_000 / 4, 64);
+    expect_result(0, 1, "record beyond the own limit");
+    send_jobs('{token_job(0, 0)});
+    send_window(0, 32'd100_000 / 4, 64, 0, 32'd17);
+    expect_result(0, 2, "record beyond the own limit, re-measure group");
+    // x's window also holds z (no power), so the event writes no record
+    for (int side = 0; side < 2; side++) begin
+      int x = 2 + 3 * side;
+      int y = 3 + 3 * side;
+      int z = 4 + 3 * side;
+      m0 = (32'd200_000 + 32'd40_000 * side) / 4;
+      lo = (m0 << 2) - FeDelay;
+      send_commit(x, ctrl_word(1, 0, 8'h60 + x, 1), 0, xrate_word(16, 1, 2048, 127));
+      send_commit(y, ctrl_word(1, 0, 8'h60 + y, 1), 0, xrate_word(48, 0, 2048));
+      send_commit(z, ctrl_word(1, 0, 8'h60 + z, 1), 0, xrate_word(48, 0, 2048));
+      send_jobs('{token_job(x, 1), token_job(y, 1), token_job(z, 1)});
+      send_interval(y, lo + 150, lo + 405);
+      send_interval(x, lo + 230, lo + 485);
+      // side 0: z in x's window only; side 1: z in y's window only
+      if (side == 0) send_interval(z, lo - 200, lo + 55);
+      else send_interval(z, lo + 330, lo + 585);
+      send_window(x, m0, 64);
+      expect_result(x, 0, "first window, no measured power");
+      send_power(x, 64'd100_000_000);
+      send_window(y, m0 + 20, 64);
+      send_power(y, 64'd120_000_000);
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64);
+      expect_result(x, 2, "held, no cancelled power yet");
+      if (CancelBuilt) send_power(x, 64'd90_000_000);
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64);
+      expect_result(x, 1, side ? "no record, z held by y" : "no record, z held by x");
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64, 0, 32'd16);
+      expect_result(x, 2, "no record, re-measure group");
+    end
+    // a start token of the partner empties the record: y is measured again in a parity 1 event
+    // of x with z in x's window, which orders the pair and writes no record
+    limit_setup(8, 9, 32'd300_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd225_000_000, 1);
+    send_window(8, 32'd300_000 / 4, 64);
+    expect_result(8, 2, "record within the own limit");
+    send_commit(10, ctrl_word(1, 0, 8'h6a, 1), 0, xrate_word(48, 0, 2048));
+    send_jobs('{token_job(9, 1), token_job(10, 1)});
+    send_commit(9, ctrl_word(1, 1, 8'h59, 1), 0, xrate_word(48, 0, 2048));
+    m0 = 32'd340_000 / 4;
+    lo = (m0 << 2) - FeDelay;
+    send_interval(9, lo + 150, lo + 405);
+    send_interval(8, lo + 230, lo + 485);
+    send_interval(10, lo - 200, lo + 55);
+    send_jobs('{token_job(8, 0)});
+    send_window(8, m0, 64, 1);
+    expect_result(8, 0, "parity 1 window, y restarted");
+    send_power(8, 64'd100_000_000);
+    send_window(9, m0 + 20, 64);
+    send_power(9, 64'd400_000_000);
+    send_jobs('{token_job(8, 0)});
+    send_window(8, m0, 64, 0);
+    expect_result(8, 1, "record emptied by the partner's start token");
+  endtask
+
+  // Clamped beats of the source: a part at 32767 or -32767, a gain product beyond the clamp, or
+  // the E channel at the clamp where it is built, refuse the cancel in every group; K follows the
+  // relation's power and Z the amplitude that the request takes
+  task automatic run_clamp();
+    int quiet[4] = '{2500, 40, 750, -30};
+    int clamped_parts[5][4] = '{
+        '{32767, 0, 100, 0},
+        '{100, -32767, 0, 0},
+        '{20000, 100, 0, 0},
+        '{12000, -150, 3600, 90},
+        '{12000, 32767, 3600, 90}
+    };
+    int clean[4] = '{12000, -150, 3600, 90};
+    int x;
+    int y;
+    int unsigned m0;
+    int unsigned lo;
+    set_glb(0, 1);
+    for (int i = 0; i < 5; i++) begin
+      bit e_clamp = (i == 3);
+      int want = (e_clamp && !EBuilt) ? 2 : 1;
+      x = 2 * i;
+      y = 2 * i + 1;
+      m0 = (32'd100_000 + 32'd20_000 * i) / 4;
+      lo = (m0 << 2) - FeDelay;
+      send_commit(x, ctrl_word(1, 0, 8'h30 + x, 1), 0, xrate_word(16, 1, 2048, 0));
+      send_commit(y, ctrl_word(1, 0, 8'h30 + y, 1), 0, xrate_word(48, 0, (i == 2) ? 4096 : 2048));
+      send_jobs('{token_job(x, 1), token_job(y, 1)});
+      set_power(x, 0, 64'd6_000_000, m0 + 3000);
+      send_amp_e(y, clamped_parts[i], e_clamp ? 32767 : 500, e_clamp ? -200 : 300);
+      send_interval(y, lo + 150, lo + 405);
+      send_window(x, m0, 64);
+      expect_result(x, want, $sformatf("clean relation, clamped source %0d", i));
+      send_window(x, m0, 64, 0, 32'd16);
+      expect_result(x, want, $sformatf("clean relation, clamped source %0d, re-measure group", i));
+    end
+    // K of the relation's power: y clamped in parity 0 and clean in parity 1
+    x = 10;
+    y = 11;
+    m0 = 32'd300_000 / 4;
+    lo = (m0 << 2) - FeDelay;
+    send_commit(x, ctrl_word(1, 0, 8'h3a, 1), 0, xrate_word(16, 1, 2048, 0));
+    send_commit(y, ctrl_word(1, 0, 8'h3b, 1), 0, xrate_word(48, 0, 2048));
+    send_jobs('{token_job(x, 1), token_job(y, 1)});
+    set_power(x, 0, 64'd6_000_000, m0 + 3000);
+    send_window(y, m0 + 6000, 64, 0);
+    send_amp_e(y, clamped_parts[0], 500, 300);
+    send_window(y, m0 + 6000, 64, 1);
+    send_amp_e(y, clean, 500, 300);
+    send_interval(y, lo + 150, lo + 405);
+    send_window(x, m0, 64);
+    expect_result(x, 1, "relation's power clamped (parity 0 pulse)");
+    send_interval(y, lo + 8150, lo + 8405);
+    send_window(x, m0 + 2000, 64);
+    expect_result(x, 2, "relation's power clean (parity 1 pulse)");
+    // a held pair whose louder slot was clamped: no cancel, also in re-measure groups
+    x = 12;
+    y = 13;
+    m0 = 32'd400_000 / 4;
+    lo = (m0 << 2) - FeDelay;
+    send_commit(x, ctrl_word(1, 0, 8'h3c, 1), 0, xrate_word(48, 1, 2048, 127));
+    send_commit(y, ctrl_word(1, 0, 8'h3d, 1), 0, xrate_word(48, 0, 2048));
+    send_jobs('{token_job(x, 1), token_job(y, 1)});
+    pair_event(x, y, m0, quiet, clamped_parts[0], 0, 0, "first event, y clamped");
+    for (int k = 0; k < 4; k++) begin
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64, 0, k < 2 ? 32'd16 + k : 32'd5 + k);
+      expect_result(x, 1, k < 2 ? "held, y clamped, re-measure group" : "held, y clamped");
+    end
+  endtask
+
   // Random settings, intervals, amplitudes and job bursts around one moving sample time
   task automatic run_random(int steps);
     int unsigned now = 32'hffff_0000 + $urandom_range(1000);
@@ -2318,6 +2764,10 @@ module tb_xrate #(
       "early":   run_early();
       "mixed":   run_mixed();
       "remeasure": run_remeasure();
+      "order":   run_order();
+      "gri":     run_gri();
+      "record":  run_record();
+      "clamp":   run_clamp();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -2434,6 +2884,40 @@ module tb_xrate #(
           errors++;
         end
       end
+      "order": begin
+        if (settled_checked != 44 || seen_order < 10 || seen_order_equal < 1 || seen_order_clamp < 1
+            || seen_aged < 1 || seen_apart < 1) begin
+          $error("%s: scenario too weak: checked %0d orders %0d equal %0d clamped %0d aged %0d apart %0d",
+                 NAME, settled_checked, seen_order, seen_order_equal, seen_order_clamp, seen_aged,
+                 seen_apart);
+          errors++;
+        end
+      end
+      "gri": begin
+        if (settled_checked != 178 || seen_order < 5 || seen_blank < 60
+            || (CancelBuilt && seen_cancel < 15)) begin
+          $error("%s: scenario too weak: checked %0d orders %0d blank %0d cancel %0d", NAME,
+                 settled_checked, seen_order, seen_blank, seen_cancel);
+          errors++;
+        end
+      end
+      "record": begin
+        if (settled_checked != 17 || seen_record < 2
+            || (CancelBuilt && (seen_no_record < 4 || seen_remeasure < 3))) begin
+          $error("%s: scenario too weak: checked %0d records %0d without record %0d re-measure %0d",
+                 NAME, settled_checked, seen_record, seen_no_record, seen_remeasure);
+          errors++;
+        end
+      end
+      "clamp": begin
+        if (settled_checked != 18 || seen_clamped_beat < 5
+            || (CancelBuilt && (seen_clamp_refused < 14 || seen_clamp_remeasure < 6))) begin
+          $error("%s: scenario too weak: checked %0d clamped beats %0d refused %0d re-measure %0d",
+                 NAME, settled_checked, seen_clamped_beat, seen_clamp_refused,
+                 seen_clamp_remeasure);
+          errors++;
+        end
+      end
       "pending": begin
         if (settled_checked != 14) begin
           $error("%s: scenario too weak: checked %0d", NAME, settled_checked);
@@ -2482,6 +2966,12 @@ module tb_xrate #(
         NAME, checked, seen_blank, seen_cancel, seen_cancel_e, seen_multi, seen_r6, seen_clear,
         seen_limit, seen_missed, seen_held, seen_unmeasured, settled_checked, gates_checked,
         gates_powered, gates_skipped);
+    $display(
+        "%s: orders %0d (equal %0d, by a clamped beat %0d, other parity %0d), aged %0d, apart %0d, records %0d, own limit without record %0d, clamped beats %0d (refused %0d, in re-measure groups %0d), by order alone %0d, quieter windows %0d, unordered held passes %0d, order without a complete relation %0d",
+        NAME, seen_order, seen_order_equal, seen_order_clamp, seen_order_other, seen_aged,
+        seen_apart, seen_record, seen_no_record, seen_clamped_beat, seen_clamp_refused,
+        seen_clamp_remeasure, seen_held, seen_order_quiet, seen_unordered_pass,
+        seen_order_incomplete);
     $display(
         "%s: relations r2 %0d r3 %0d, own limit %0d (refused %0d, not above %0d, cancelled power alone refuses %0d, re-measure %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
         NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused, seen_not_above,

@@ -21,3 +21,7 @@ dv/xrate/tb_xrate_stale.sv
 dv/xrate/tb_xrate_early.sv
 dv/xrate/tb_xrate_mixed.sv
 dv/xrate/tb_xrate_remeasure.sv
+dv/xrate/tb_xrate_order.sv
+dv/xrate/tb_xrate_gri.sv
+dv/xrate/tb_xrate_record.sv
+dv/xrate/tb_xrate_clamp.sv
