@@ -34,14 +34,16 @@ The unit has five parts, each a module of its own:
        and ring position per slot
    * - ``bg_xrate_amp``
      - the per-slot tables below, computed from the amplitude stream in a
-       two-stage pipeline, and the pending state
+       two-stage pipeline, the pending state, and the order and pair record
+       of every pair of slots, formed two cycles after the tables
    * - ``bg_xrate_decide``
      - the decision pipeline and the job FIFOs
    * - ``bg_xrate_cancel``
      - the subtraction on the sample feed (canceller build only)
 
-The tables of ``bg_xrate_amp`` are those of the interface section "Held
-stations", one entry per slot:
+The tables of ``bg_xrate_amp`` are those of the interface sections "Held
+stations", "Order of a pair" and "Own-power limit", one entry per slot or per
+pair of slots:
 
 .. list-table::
    :header-rows: 1
@@ -52,29 +54,110 @@ stations", one entry per slot:
      - use
    * - ``U_0``, ``U_1``
      - 2 x 33
-     - interferer test and cancel limit
+     - interferer test, cancel limit and the order of a pair
    * - ``H_0``, ``H_1``
      - 2 x 32
-     - whether a relation is held, and the ratio cap
+     - whether a relation is held, and whether a beat meets the slot
+   * - ``T_0``, ``T_1``
+     - 2 x 64
+     - span of the windows behind ``U_q``, for the meet test
+   * - ``G_0``, ``G_1``
+     - 2 x 2
+     - age of ``U_q`` in the slot's tokens, up to 2, for the meet test
+   * - ``K_0``, ``K_1``
+     - 2 x 1
+     - ``U_q`` from a clamped beat: the order and the cancel conditions
    * - ``V_0``, ``V_1``, ``S_0``, ``S_1``
      - 2 x 33, 2 x 5
      - own-power limit (canceller build)
-   * - ``C_0``, ``C_1``
-     - 2 x 96
-     - cancel request (canceller build, the E channel's part with it only)
+   * - ``C_0``, ``C_1``, ``Z_0``, ``Z_1``
+     - 2 x 96, 2 x 1
+     - cancel request and whether its amplitude was clamped (canceller
+       build, the E channel's part with it only)
    * - ``A_0``, ``A_1``
      - 2 x 1
      - parity of the cancel amplitude in a held relation
    * - ``L``
      - 1
-     - parity of the cancel amplitude in a relation that is not held (kept
-       in both builds)
+     - parity of the cancel amplitude in a relation that is not held, and
+       the parity a beat meets first (kept in both builds)
    * - ``P``
      - 33
      - gate stream (kept with the E channel only)
    * - ``W``, ``Wq``, ``Wk``, ``Ws``
      - 32, 1, 1, 5
      - pending state, taken by the next amplitude beat
+   * - ``Wf``, ``Wl``
+     - 64, and 1 for whether a window has joined
+     - pending span, taken with ``W``
+   * - pair record
+     - 1, 5, 2 x 33, 1
+     - own-power limit: valid, partner, ``Rs``, ``Rp`` and the clamp flag
+   * - order
+     - 3 per pair
+     - whether the pair has an order, and which of the two it names the
+       louder; 496 pairs
+
+Amplitude pipeline
+------------------
+
+A beat taken on the amplitude port in cycle ``t`` is registered with its
+slot's ``CANCEL_GAIN``, and in ``t + 1`` the four squares of the loop parts
+and the six gain products are formed, together with a flag for any part at
+tracking's bound of -32,767 or 32,767. In ``t + 2`` the power and the rounded
+and clamped cancel amplitude are finished, the beat is flagged clamped when a
+part was at the bound or the gain rule's clamp changed a product, and the
+tables of the slot are written. ``Z_q`` follows every beat, and ``K_q``,
+``T_q`` and ``G_q = 0`` follow ``U_q`` on uncancelled beats. The pending
+span keeps the ``lo`` of the first window that joins after the slot's last
+token or beat and the ``hi`` of the latest, and is emptied with ``W``. Every
+plain token raises both ages of its slot by one, up to 2, after a beat in
+the same cycle, and a start token clears them.
+
+An uncancelled beat with a nonempty held set then walks two order stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - stage
+     - cycle
+     - work
+   * - o1
+     - ``t + 3``
+     - for every slot ``y`` and parity ``c``, from the tables as written in
+       ``t + 2``: whether ``y`` meets the beat's slot ``x`` (``y`` held,
+       ``U_c(y) > 0``, bit ``x`` of ``H_c(y)``, ``G_c(y) < 2`` and both span
+       differences below 2^31), and the compares ``U_c(y) > u`` and
+       ``U_c(y) < u``; with the held set as a one-hot select, the partner
+       slot, its two powers and whether its ``H_c`` is exactly ``{x}``
+   * - o2
+     - ``t + 4``
+     - per ``y`` the parity ``c`` (``L(y)`` when ``y`` meets there), the
+       clamp flags and compares of that parity, and the louder of the two;
+       the orders of the pairs ``(x, y)`` and, for a held set of one slot,
+       both pair records are written at the end of the cycle
+
+Reading in ``t + 3`` rather than in the write cycle costs one stage but
+keeps the 33-bit compares and span differences in a stage of their own,
+behind only the table registers, and it makes the second beat of an event
+find the first even when the two come in consecutive cycles. The o1 and o2
+stages hold one beat each, so the port keeps taking a beat every cycle. A
+start token of ``x`` or ``y`` in ``t + 3`` or ``t + 4`` came after the read
+and drops the write of that pair and its records (a start token in ``t + 2``
+has already cleared the tables that o1 reads), so no order is ever formed
+from a power measured before a start token. In the write cycle the start
+token's own clear of its row, column and records wins, and a record is
+cleared by a start token of its partner unless the same cycle writes it
+anew.
+
+Each order is kept once per pair, as an ``ordered`` bit and two ``louder``
+bits, and both directions of ``ordered_o`` and ``louder_o`` are wired from
+it, so the order is symmetric and has no diagonal by construction. The
+assertions at the end of the module check the symmetry, that no pair names
+both slots the louder, that a louder bit stands only with an order, that a
+record never names its own slot and that orders are written only towards
+held slots.
 
 Ports
 -----
@@ -181,60 +264,68 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        entry's parity and every slot's ring position; station ids;
        thresholds ``RATIO^2 * U_q(x)`` and the products
        ``RATIO_CANCEL^2 * U_q(x)`` and ``RATIO_CANCEL^2 * V_q(x)`` as sums
-       of their two partial products; expiry of far-past entries
+       of their two partial products; which own ``U_q`` are above 0;
+       expiry of far-past entries
    * - 3
      - ``c + 3``
      - for the 32 slots and the four parity pairs ``(qx, qy)``,
-       ``256 * U_qy(y) > RATIO^2 * U_qx(x)``, and where ``RATIO`` is 16 or
-       more also ``U_qy(y) > U_qx(x)``; bit ``x`` of every slot's ``H_0``
-       and ``H_1``, and for each pair whether it is held (``y`` in
-       ``H_qx(x)`` and ``x`` in ``H_qy(y)``), which picks the capped compare;
-       which ``U_q(y)`` are above 0; ``py`` from the most recent overlapping
-       entry of every slot; the slots that overlap; both ``U_q(y)`` of every
-       slot are kept for the cancel limit
+       ``256 * U_qy(y) > RATIO^2 * U_qx(x)``; bit ``x`` of every slot's
+       ``H_0`` and ``H_1``, and for each pair whether it is held (``y`` in
+       ``H_qx(x)`` and ``x`` in ``H_qy(y)``); which ``U_q(y)`` are above 0,
+       and ``K_0(y)`` and ``K_1(y)``; ``py`` from the most recent
+       overlapping entry of every slot; the slots that overlap; row ``x`` of
+       the orders (whether the pair has one and whether it names ``y`` the
+       louder) and the pair record of ``x``; both ``U_q(y)`` of every slot
+       are kept for the cancel limit
    * - 4
      - ``c + 4``
-     - relations r1, r2 and r3 of every slot, held or not, the interferer's
-       relation (the first held one that holds, else the first that holds)
-       and whether it is held, and the interferer bit of every entry
+     - relations r1, r2 and r3 of every slot, complete, held, and holding
+       at ``RATIO`` when not held; the interferer test of every slot (the
+       order where the pair has one, else a relation that holds); the
+       interferer's relation (the first complete held one, else the first
+       that holds, else the first complete one), whether it is held, and its
+       ``U_qy(y)`` and ``K_qy(y)``; the interferer bit of every entry
    * - 5
      - ``c + 5``
      - interferer count (none, one, more) and the one-hot select; the
        interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
-       ``U_qx``, ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
-       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, and whether
-       the own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``);
-       the interferer's ``U_qy(y)`` from the stage-3 read
+       ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
+       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, whether the
+       own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``), and
+       whether the pair record of ``x`` names ``y`` and is free of clamps;
+       the interferer's ``U_qy(y)`` and ``K_qy(y)`` from the stage-3 read
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
-       ``EN``, and the cancel amplitude, of the parity that
+       ``EN``, and the cancel amplitude with its ``Z``, of the parity that
        ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
-       not held;
-       ``CANCEL_EN``; ``d = Uy - Ux``; the limit
+       not held; ``CANCEL_EN``; the cancel conditions other than the limit;
+       ``d = Rp - Rs`` from the record; the limit
        ``64 * Uy <= RATIO_CANCEL^2 * Ux``; tap-0 sample of the source
    * - 7
      - ``c + 7``
      - partial products of ``d^2``, ``d`` times each of its bytes (bits 7:0,
-       15:8, 23:16 and 32:24), and of ``RATIO_CANCEL^2 * V_qx(x) * Uy``, the
-       47-bit product times each byte of ``Uy``; offset
+       15:8, 23:16 and 32:24), and of ``RATIO_CANCEL^2 * V_qx(x) * Rp``, the
+       47-bit product times each byte of ``Rp``; offset
    * - 8
      - ``c + 8``
      - the 66-bit square and the 80-bit product as sums of their partial
        products
    * - 9
      - ``c + 9``
-     - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Uy``;
-       the cancel limit by the interferer's relation (own-power limit or a
-       re-measure group, always within for a held relation without it,
-       plain limit for one that is not held); cancel conditions; no blank or cancel without a
-       measured power; a token empties its slot's ``W`` and ``Wk``, and a start token clears
+     - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Rp``;
+       the cancel limit by the interferer's relation (the own-power limit
+       with a record that names ``y``, or a re-measure group; always within
+       for a held relation without the own-power limit; the plain limit for
+       one that is not held); no blank or cancel without a measured power; a
+       token empties its slot's pending state, and a start token clears
        every table of its slot
    * - 10
      - ``c + 10``
      - the decision is written into the decision FIFO; an unblanked window
-       adds its overlapping slots to ``W``, sets ``Wq`` to ``p``, and with a
-       cancel request sets ``Wk`` and ``Ws``
+       is reported to the pending state with its overlapping slots, its
+       parity, its span (``lo`` and ``hi`` of the overlap test) and its
+       cancel request
 
 The job is valid on ``job_o`` in cycle ``c + 11`` when the FIFOs are empty,
 and a stream of jobs passes at one per cycle. A start token clears its
@@ -242,9 +333,10 @@ slot's tables when it leaves stage 9. Windows behind it that read the tables
 earlier see the clear through a compare with the tokens in the stages ahead
 (stages 1 to 8 in the handshake cycle for the reads of stage 1, whose results
 stage 2 zeroes, and 4 to 9 for stage 3), so the clear is exact in job order.
-Stage 6 needs no compare, because a single interferer's start token ahead of
-the window would have been in stages 4 to 6 at stage 3 and cleared its
-power there. Every token empties its slot's
+Stage 3 masks an order and the pair record where a start token of either of
+their two slots is ahead. Stage 6 needs no compare, because a single
+interferer's start token ahead of the window would have been in stages 4 to
+6 at stage 3 and cleared its power and its orders there. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
 stage ahead of it, which updates the pending state in the same cycle, so
 that window's slots and cancel flag are dropped while ``Wq`` takes its
@@ -285,10 +377,11 @@ registered, and stage 2 zeroes the products it flags, so the compare stays
 off that path. Stage 3 reads the powers of every slot once and carries them
 to stage 6 (2,112 bits in stage 4, and in stage 5 the 1,056 bits of each
 slot's power in its relation), so that the cancel limit uses the read of the
-interferer test. Stage 3
-keeps both compares of every parity pair, at ``RATIO`` and at the cap, and
-stage 4 picks one by whether the pair is held, so that the read of the other
-slot's held set stays off the compare path. We keep ``RATIO^2`` and
+interferer test. The
+row of the window's slot in the order tables and its pair record are read in
+stage 3 beside the compares, and stage 4 lets a slot's order override its
+relations with one select per slot, so the order stays off the compare path.
+We keep ``RATIO^2`` and
 ``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
 byte or seven bits wide, and split the square and the 80-bit product of the
 own-power limit over stages 7 and 8, because a product of that width in one
@@ -359,8 +452,8 @@ Reset
 -----
 
 ``rst_ni`` clears the settings copy, the interval entries and their marks,
-the pulse counters, parities and ring positions, every table of every slot
-and the pending state, the stage valids, both FIFOs, the canceller's valids
+the pulse counters, parities and ring positions, every table of every slot,
+the orders, the pair records, the pending state and the order stages, the stage valids, both FIFOs, the canceller's valids
 and ``gate_valid_o``. Jobs and feed beats in flight are dropped. The interval
 values and parities and the payload data are not cleared, because every use
 is qualified by a cleared valid bit.
