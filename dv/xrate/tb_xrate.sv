@@ -2577,6 +2577,11 @@ module tb_xrate #(
     end
   endtask
 
+  // A cancel gain that keeps most beats inside the clamp, and one in eight anywhere
+  function automatic int random_gain();
+    return ($urandom_range(7) == 0) ? int'($urandom_range(65535)) : int'($urandom_range(2048));
+  endfunction
+
   // Random settings, intervals, amplitudes and job bursts around one moving sample time
   task automatic run_random(int steps);
     int unsigned now = 32'hffff_0000 + $urandom_range(1000);
@@ -2585,7 +2590,7 @@ module tb_xrate #(
     set_glb($urandom_range(64), 1);
     for (int s = 0; s < used; s++) begin
       send_commit(s, ctrl_word(1, 0, $urandom_range(3), $urandom_range(1, 16)), $urandom,
-                  xrate_word($urandom_range(64), $urandom_range(1), $urandom));
+                  xrate_word($urandom_range(64), $urandom_range(1), random_gain()));
     end
     for (int i = 0; i < steps; i++) begin
       int pick = $urandom_range(99);
@@ -2618,7 +2623,7 @@ module tb_xrate #(
         int limit = ($urandom_range(1) == 0) ? 0 : $urandom_range(127);
         int ratio = $urandom_range(64);
         bit allow = $urandom_range(3) != 0;
-        send_commit(slot, ctrl, $urandom, xrate_word(ratio, allow, $urandom, limit));
+        send_commit(slot, ctrl, $urandom, xrate_word(ratio, allow, random_gain(), limit));
       end else begin
         set_glb($urandom_range(300), $urandom_range(3) != 0);
       end
