@@ -42,7 +42,6 @@ module tb_xrate #(
   int unsigned seen_own_limit = 0;
   int unsigned seen_own_refused = 0;
   int unsigned seen_remeasure = 0;
-  int unsigned seen_not_above = 0;
   int unsigned seen_alone_refuses = 0;
   int unsigned seen_plain_limit = 0;
   int unsigned seen_camp_other = 0;
@@ -57,8 +56,9 @@ module tb_xrate #(
   int unsigned seen_order_other = 0;
   int unsigned seen_order_incomplete = 0;
   int unsigned seen_order_quiet = 0;
-  int unsigned seen_record = 0;
-  int unsigned seen_no_record = 0;
+  int unsigned seen_order_removed = 0;
+  int unsigned seen_order_eclamp = 0;
+  int unsigned seen_clamp_holds = 0;
   int unsigned seen_unordered_pass = 0;
   int unsigned seen_clamp_refused = 0;
   int unsigned seen_clamp_remeasure = 0;
@@ -182,12 +182,6 @@ module tb_xrate #(
   // Order of each pair, one fact for both slots: m_above[x][y] names y the louder for x's windows
   bit m_ordered[Slots][Slots];
   bit m_above[Slots][Slots];
-  // Pair record of each slot
-  bit m_rec_valid[Slots];
-  int m_rec_partner[Slots];
-  longint m_rec_own[Slots];
-  longint m_rec_other[Slots];
-  bit m_rec_clamped[Slots];
   // Gate beats due, in interval order
   bg_gate_t m_gates[$];
   int m_guard;
@@ -221,13 +215,7 @@ module tb_xrate #(
       m_ordered[o][s] = 0;
       m_above[s][o] = 0;
       m_above[o][s] = 0;
-      if (m_rec_valid[o] && m_rec_partner[o] == s) m_rec_valid[o] = 0;
     end
-    m_rec_valid[s] = 0;
-    m_rec_partner[s] = 0;
-    m_rec_own[s] = 0;
-    m_rec_other[s] = 0;
-    m_rec_clamped[s] = 0;
   endfunction
 
   function automatic void model_reset();
@@ -320,15 +308,18 @@ module tb_xrate #(
   // The E channel's parts take the gain but stay out of the power. The beat is of the parity of
   // the slot's last unblanked window, and a group with a cancelled window sets the cancelled power.
   // An uncancelled beat orders its slot against every held slot whose power of this event it
-  // meets, and writes the pair record when both held sets name only the other slot.
+  // meets, after it drops the order of every pair whose other slot is not in its held set. K takes
+  // the loop parts only.
   function automatic void model_amp(int slot, int parts[4], int e_re = 0, int e_im = 0);
     int all[6] = '{parts[0], parts[1], parts[2], parts[3], e_re, e_im};
     int q = m_wpar[slot];
     longint u = 0;
     bit clamped = 0;
+    bit kx = 0;
     for (int i = 0; i < 4; i++) u += longint'(parts[i]) * longint'(parts[i]);
     for (int i = 0; i < 6; i++) begin
       if ((i < 4 || EBuilt) && at_clamp(all[i])) clamped = 1;
+      if (i < 4 && at_clamp(all[i])) kx = 1;
     end
     m_power[slot] = u;
     m_last[slot] = q;
@@ -344,6 +335,14 @@ module tb_xrate #(
       m_canc[slot][q] = u;
       m_src[slot][q]  = m_ws[slot];
     end else begin
+      for (int z = 0; z < Slots; z++) begin
+        if (z == slot || m_pending[slot][z]) continue;
+        if (m_ordered[slot][z]) seen_order_removed++;
+        m_ordered[slot][z] = 0;
+        m_ordered[z][slot] = 0;
+        m_above[slot][z] = 0;
+        m_above[z][slot] = 0;
+      end
       for (int y = 0; y < Slots; y++) begin
         bit meet[2];
         if (y == slot || !m_pending[slot][y]) continue;
@@ -357,29 +356,17 @@ module tb_xrate #(
           int c = meet[m_last[y]] ? m_last[y] : !m_last[y];
           longint uy = m_meas[y][c];
           bit ky = m_kclamp[y][c];
-          bit y_louder = (ky && !clamped) || (ky == clamped && uy > u);
-          bit x_louder = (clamped && !ky) || (ky == clamped && u > uy);
+          bit y_louder = (ky && !kx) || (ky == kx && uy > u);
+          bit x_louder = (kx && !ky) || (ky == kx && u > uy);
           m_ordered[slot][y] = 1;
           m_ordered[y][slot] = 1;
           m_above[slot][y] = y_louder;
           m_above[y][slot] = x_louder;
           seen_order++;
           if (!y_louder && !x_louder) seen_order_equal++;
-          if (ky != clamped) seen_order_clamp++;
+          if (ky != kx) seen_order_clamp++;
+          if (clamped && !kx) seen_order_eclamp++;
           if (c != m_last[y]) seen_order_other++;
-          if (m_pending[slot] == (Slots'(1) << y) && m_held[y][c] == (Slots'(1) << slot)) begin
-            m_rec_valid[slot] = 1;
-            m_rec_partner[slot] = y;
-            m_rec_own[slot] = u;
-            m_rec_other[slot] = uy;
-            m_rec_clamped[slot] = clamped || ky;
-            m_rec_valid[y] = 1;
-            m_rec_partner[y] = slot;
-            m_rec_own[y] = uy;
-            m_rec_other[y] = u;
-            m_rec_clamped[y] = clamped || ky;
-            seen_record++;
-          end
         end
       end
       m_meas[slot][q] = u;
@@ -387,7 +374,7 @@ module tb_xrate #(
       m_span_first[slot][q] = m_wfirst[slot];
       m_span_last[slot][q] = m_wlast[slot];
       m_age[slot][q] = 0;
-      m_kclamp[slot][q] = clamped;
+      m_kclamp[slot][q] = kx;
       m_canc[slot][q] = 0;
     end
     m_pending[slot] = '0;
@@ -426,6 +413,10 @@ module tb_xrate #(
   function automatic bit holds(int x, int y, int qx, int qy);
     longint r = longint'(m_ratio[x]);
     if (!complete(x, y, qx, qy) || is_held(x, y, qx, qy)) return 0;
+    if (m_kclamp[y][qy] && !m_kclamp[x][qx]) begin
+      if (!(m_meas[y][qy] * 256 > r * r * m_meas[x][qx])) seen_clamp_holds++;
+      return 1;
+    end
     return m_meas[y][qy] * 256 > r * r * m_meas[x][qx];
   endfunction
 
@@ -466,17 +457,17 @@ module tb_xrate #(
     for (int r = 0; r < 3 && which == 0; r++) begin
       if (used[r] && complete(x, y, rqx[r], rqy[r])) which = r + 1;
     end
-    qx = (which == 0) ? p : rqx[which-1];
-    qy = (which == 0) ? py : rqy[which-1];
+    // none complete: r3's parities, not held
+    qx = (which == 0) ? rqx[2] : rqx[which-1];
+    qy = (which == 0) ? rqy[2] : rqy[which-1];
     held = (which != 0) && is_held(x, y, qx, qy);
     if (interferer && which == 0) seen_order_incomplete++;
     return interferer;
   endfunction
 
-  // Cancel limit of source y for x in relation (qx, qy), in exact integers: the own-power limit
-  // on x's pair record for a held relation with a cancelled power against y, which a re-measure
-  // group overrides, within for a held relation without one, and the plain limit for a relation
-  // that is not held
+  // Cancel limit of source y for x in relation (qx, qy), in exact integers: the held limit on
+  // the cancelled power against y, which a re-measure group overrides, within for a held relation
+  // without one, and the plain limit for a relation that is not held
   function automatic bit within_limit(int x, int y, int qx, int qy, bit held, bit remeasure,
                                       output bit own);
     logic [127:0] ux = 128'(m_meas[x][qx]);
@@ -487,19 +478,9 @@ module tb_xrate #(
     if (held) begin
       if (!(m_canc[x][qx] > 0 && m_src[x][qx] == y)) return 1;
       own = 1;
-      if (m_rec_valid[x] && m_rec_partner[x] == y && !m_rec_clamped[x]) begin
-        logic [127:0] rs = 128'(m_rec_own[x]);
-        logic [127:0] rp = 128'(m_rec_other[x]);
-        if (rp <= rs) begin
-          seen_not_above++;
-          return 1;
-        end
-        if (64 * (rp - rs) * (rp - rs) <= lsq * 128'(m_canc[x][qx]) * rp) begin
-          if (64 * rp > lsq * 128'(m_canc[x][qx])) seen_alone_refuses++;
-          return 1;
-        end
-      end else begin
-        seen_no_record++;
+      if (64 * uy <= lsq * 128'(m_canc[x][qx])) begin
+        if (64 * uy > lsq * ux) seen_alone_refuses++;
+        return 1;
       end
       if (remeasure) seen_remeasure++;
       return remeasure;
@@ -533,7 +514,7 @@ module tb_xrate #(
     bit own;
     out.cancel = '0;
     // Every token empties the slot's pending state and ages its powers, and a start token clears
-    // its whole entry, its orders and the records that name it
+    // its whole entry and its orders
     if (job.kind == BG_JOB_TOKEN) begin
       if (m_pending[x] != '0) seen_emptied++;
       m_pending[x] = '0;
@@ -1553,7 +1534,7 @@ module tb_xrate #(
 
   // One event of a held pair at a fresh place: both slots start, x's window overlaps y's interval
   // and y's window, 80 samples later, overlaps x's, so both pass, x measures rs and y measures rp,
-  // which orders the pair and writes both records. The next window of x is cancelled (held, no
+  // which orders the pair. The next window of x is cancelled (held, no
   // cancelled power yet), its beat sets V = v, and x takes RATIO_CANCEL limit. Without held, y is
   // measured clean and x's first window lies apart, so the relation is clean.
   task automatic limit_setup(int x, int y, int unsigned base, int ratio, int limit, longint rs,
@@ -1587,18 +1568,9 @@ module tb_xrate #(
     send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, limit));
   endtask
 
-  // Largest source power within the own-power limit, by bisection in exact integers
-  function automatic longint own_bound(longint rs, longint v, int limit);
-    logic [127:0] lsq = 128'(limit * limit);
-    longint low = rs + 1;
-    longint high = 64'd4_294_443_024;
-    while (low < high) begin
-      longint mid = (low + high + 1) / 2;
-      logic [127:0] d = 128'(mid - rs);
-      if (64 * d * d <= lsq * 128'(v) * 128'(mid)) low = mid;
-      else high = mid - 1;
-    end
-    return low;
+  // Largest source power within the held limit
+  function automatic longint held_bound(longint v, int limit);
+    return (longint'(limit) * longint'(limit) * v) / 64;
   endfunction
 
   task automatic run_limit();
@@ -1606,27 +1578,27 @@ module tb_xrate #(
     int unsigned m0;
     int unsigned lo;
     set_glb(0, 1);
-    // RATIO_CANCEL 8: (Rp - Rs)^2 = V Rp exactly at Rp = 4e8, Rs = 1e8, V = 2.25e8
-    limit_setup(1, 2, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd225_000_000, 1);
+    // RATIO_CANCEL 8: 64 Uy = 64 V exactly at Uy = V = 4e8, far above Ux = 1e8
+    limit_setup(1, 2, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd400_000_000, 1);
     send_window(1, 32'd100_000 / 4, 64);
-    expect_result(1, 2, "own limit at its boundary");
-    limit_setup(1, 2, 32'd140_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd225_000_000, 1);
+    expect_result(1, 2, "held limit at its boundary");
+    limit_setup(1, 2, 32'd140_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd400_000_000, 1);
     send_window(1, 32'd140_000 / 4, 64);
-    expect_result(1, 1, "own limit one step beyond");
+    expect_result(1, 1, "held limit one step beyond");
     send_jobs('{token_job(1, 0)});
     send_window(1, 32'd140_000 / 4, 64, 0, 32'd16);
-    expect_result(1, 2, "own limit one step beyond, in a re-measure group");
+    expect_result(1, 2, "held limit one step beyond, in a re-measure group");
     // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
-    bound = own_bound(64'd1_000_000, 64'd16_666_000, 127);
+    bound = held_bound(64'd16_666_000, 127);
     limit_setup(3, 4, 32'd200_000, 16, 127, 64'd1_000_000, bound, 64'd16_666_000, 1);
     send_window(3, 32'd200_000 / 4, 64);
-    expect_result(3, 2, "own limit at 127, largest power within");
+    expect_result(3, 2, "held limit at 127, largest power within");
     limit_setup(3, 4, 32'd240_000, 16, 127, 64'd1_000_000, bound + 1, 64'd16_666_000, 1);
     send_window(3, 32'd240_000 / 4, 64);
-    expect_result(3, 1, "own limit at 127, one above");
-    // A record whose source is not above the own power is within whatever V is. Equal powers
-    // write the record and no louder slot; a later event with a third slot z in x's held set
-    // names y the louder and writes no record, so x is cancelled against y on the old record.
+    expect_result(3, 1, "held limit at 127, one above");
+    // Equal powers give no louder slot; a later event with a third slot z in x's held set names
+    // y the louder. The held limit then weighs y against x's cancelled power alone: V = 1 refuses
+    // whatever the order of the equal event was.
     m0 = 32'd300_000 / 4;
     lo = (m0 << 2) - FeDelay;
     send_commit(5, ctrl_word(1, 0, 8'h55, 1), 0, xrate_word(8, 1, 2048, 127));
@@ -1653,12 +1625,12 @@ module tb_xrate #(
     send_power(6, 64'd160_000_000);
     send_jobs('{token_job(5, 0)});
     send_window(5, m0, 64);
-    expect_result(5, 2, "y louder without a record of the event, no cancelled power");
+    expect_result(5, 2, "y louder, no cancelled power");
     if (CancelBuilt) send_power(5, 64'd1);
     send_jobs('{token_job(5, 0)});
     send_commit(5, ctrl_word(1, 0, 8'h55, 1), 0, xrate_word(8, 1, 2048, 8));
     send_window(5, m0, 64);
-    expect_result(5, 2, "source not above the own power on the record");
+    expect_result(5, 1, "held limit on a cancelled power of 1 refuses");
     // A held relation whose source is not the one S names is within the limit: z is held and
     // quieter while x is cancelled against y, and S names y. Then z is measured again louder, in
     // an event of a parity 1 window of x apart from y, and y holds x without an order.
@@ -1914,7 +1886,7 @@ module tb_xrate #(
     expect_result(x, 0, "beat after a token kept the window's parity");
     // a token between a cancelled window and its beat: the beat is a measured one with nothing
     // held, so the relation is not held and the plain limit refuses at RATIO_CANCEL 32, where the
-    // own-power limit on the pair record would let the window be cancelled
+    // held limit on the cancelled power would let the window be cancelled
     hold_power(y, x, 64'd140_000_000, m0 + 40);
     set_glb(0, 1);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048, 32));
@@ -2436,25 +2408,37 @@ module tb_xrate #(
     run_gri_case(8, 9, 3, 0, 405, 9, 20, 32'd500_000, 1);
   endtask
 
-  // Pair records: an event of two slots whose held sets name only each other writes both; a
-  // window that held a third slot writes none, and x is then cancelled against a cancelled power
-  // only in the re-measure groups; a start token of the partner empties the record
-  task automatic run_record();
+  // The held limit weighs the source against x's cancelled power, whatever x's own power: in a
+  // re-measure group it passes, and three slots in each other's windows change nothing. An order
+  // ends when the pair stops overlapping and forms again at a later crossing. An E part at the
+  // clamp leaves the order to the powers. A clamped power of y holds against an unclamped one of
+  // x below RATIO.
+  localparam int HeldlimitChecks = 24;
+  task automatic run_heldlimit();
+    int quiet[4] = '{2500, 40, 750, -30};
+    int loud[4] = '{12000, -150, 3600, 90};
+    int at_top[4] = '{32767, 0, 0, 0};
+    int below_top[4] = '{32766, 0, 0, 0};
     int unsigned m0;
     int unsigned lo;
+    int a;
+    int b;
     set_glb(0, 1);
-    // the record decides: RATIO_CANCEL 8 at Rp = 4e8 + 1, Rs = 1e8, V = 2.25e8 refuses
-    limit_setup(0, 1, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd225_000_000, 1);
+    // V far below Ux: 64 Uy = 64.0000001 V refuses, V = Uy passes
+    limit_setup(0, 1, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd400_000_000, 1);
     send_window(0, 32'd100_000 / 4, 64);
-    expect_result(0, 1, "record beyond the own limit");
+    expect_result(0, 1, "held limit one above V");
     send_jobs('{token_job(0, 0)});
     send_window(0, 32'd100_000 / 4, 64, 0, 32'd17);
-    expect_result(0, 2, "record beyond the own limit, re-measure group");
-    // x's window also holds z (no power), so the event writes no record
+    expect_result(0, 2, "held limit one above V, re-measure group");
+    limit_setup(2, 3, 32'd140_000, 16, 16, 64'd10_000_000, 64'd400_000_000, 64'd100_000_000, 1);
+    send_window(2, 32'd140_000 / 4, 64);
+    expect_result(2, 2, "held limit within on V, plain limit would refuse");
+    // a third slot held by x or by y: the limit still takes V
     for (int side = 0; side < 2; side++) begin
-      int x = 2 + 3 * side;
-      int y = 3 + 3 * side;
-      int z = 4 + 3 * side;
+      int x = 4 + 3 * side;
+      int y = 5 + 3 * side;
+      int z = 6 + 3 * side;
       m0 = (32'd200_000 + 32'd40_000 * side) / 4;
       lo = (m0 << 2) - FeDelay;
       send_commit(x, ctrl_word(1, 0, 8'h60 + x, 1), 0, xrate_word(16, 1, 2048, 127));
@@ -2463,7 +2447,6 @@ module tb_xrate #(
       send_jobs('{token_job(x, 1), token_job(y, 1), token_job(z, 1)});
       send_interval(y, lo + 150, lo + 405);
       send_interval(x, lo + 230, lo + 485);
-      // side 0: z in x's window only; side 1: z in y's window only
       if (side == 0) send_interval(z, lo - 200, lo + 55);
       else send_interval(z, lo + 330, lo + 585);
       send_window(x, m0, 64);
@@ -2474,36 +2457,68 @@ module tb_xrate #(
       send_jobs('{token_job(x, 0)});
       send_window(x, m0, 64);
       expect_result(x, 2, "held, no cancelled power yet");
-      if (CancelBuilt) send_power(x, 64'd90_000_000);
-      send_jobs('{token_job(x, 0)});
+      if (CancelBuilt) send_power(x, 64'd10_000);
+      send_jobs('{token_job(x, 0), token_job(x, 0)});
       send_window(x, m0, 64);
-      expect_result(x, 1, side ? "no record, z held by y" : "no record, z held by x");
-      send_jobs('{token_job(x, 0)});
-      send_window(x, m0, 64, 0, 32'd16);
-      expect_result(x, 2, "no record, re-measure group");
+      expect_result(x, 1, side ? "z held by y, V refuses" : "z held by x, V refuses");
     end
-    // a start token of the partner empties the record: y is measured again in a parity 1 event
-    // of x with z in x's window, which orders the pair and writes no record
-    limit_setup(8, 9, 32'd300_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd225_000_000, 1);
-    send_window(8, 32'd300_000 / 4, 64);
-    expect_result(8, 2, "record within the own limit");
-    send_commit(10, ctrl_word(1, 0, 8'h6a, 1), 0, xrate_word(48, 0, 2048));
-    send_jobs('{token_job(9, 1), token_job(10, 1)});
-    send_commit(9, ctrl_word(1, 1, 8'h59, 1), 0, xrate_word(48, 0, 2048));
-    m0 = 32'd340_000 / 4;
+    // the order ends when x's window no longer holds y and forms again at the next crossing
+    a = 12;
+    b = 13;
+    m0 = 32'd300_000 / 4;
+    send_commit(a, ctrl_word(1, 0, 8'h6c, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h6d, 1), 0, xrate_word(255, 0, 2048));
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "first event");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered");
+    m0 += 2000;
+    send_jobs('{token_job(a, 0)});
+    send_window(a, m0 + 1000, 64);
+    expect_result(a, 0, "window apart from b");
+    send_amp(a, quiet);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 0, 0, "order removed, held without an order passes");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "order formed again at the later crossing");
+    m0 += 2000;
+    // an E part at the clamp is no clamp of the order: the louder power of b decides
+    a = 14;
+    b = 15;
+    send_commit(a, ctrl_word(1, 0, 8'h6e, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h6f, 1), 0, xrate_word(255, 0, 2048));
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
     lo = (m0 << 2) - FeDelay;
-    send_interval(9, lo + 150, lo + 405);
-    send_interval(8, lo + 230, lo + 485);
-    send_interval(10, lo - 200, lo + 55);
-    send_jobs('{token_job(8, 0)});
-    send_window(8, m0, 64, 1);
-    expect_result(8, 0, "parity 1 window, y restarted");
-    send_power(8, 64'd100_000_000);
-    send_window(9, m0 + 20, 64);
-    send_power(9, 64'd400_000_000);
-    send_jobs('{token_job(8, 0)});
-    send_window(8, m0, 64, 0);
-    expect_result(8, 1, "record emptied by the partner's start token");
+    send_interval(b, lo + 150, lo + 405);
+    send_interval(a, lo + 230, lo + 485);
+    send_window(a, m0, 64);
+    send_window(b, m0 + 20, 64);
+    send_amp(b, loud);
+    send_amp_e(a, quiet, 32767, -32767);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "E part at the clamp, b louder");
+    m0 += 2000;
+    // a clamped power of y exceeds RATIO 255 of an unclamped power of x, which it does not in
+    // power; one step inside the clamp it does not hold
+    for (int k = 0; k < 2; k++) begin
+      a = 16 + 2 * k;
+      b = 17 + 2 * k;
+      lo = (m0 << 2) - FeDelay;
+      send_commit(a, ctrl_word(1, 0, 8'h70 + a, 1), 0, xrate_word(255, 1, 2048, 0));
+      send_commit(b, ctrl_word(1, 0, 8'h70 + b, 1), 0, xrate_word(48, 0, 2048));
+      send_jobs('{token_job(a, 1), token_job(b, 1)});
+      set_power(a, 0, 64'd6_000_000, m0 + 3000);
+      send_window(b, m0 + 6000, 64, 0);
+      send_amp_e(b, k ? below_top : at_top, 500, 300);
+      send_interval(b, lo + 150, lo + 405);
+      send_window(a, m0, 64);
+      expect_result(a, k ? 0 : 1, k ? "power one step inside the clamp, below RATIO"
+                    : "clamped power exceeds RATIO");
+      send_window(a, m0, 64, 0, 32'd16);
+      expect_result(a, k ? 0 : 1, k ? "inside the clamp, re-measure group"
+                    : "clamped power, re-measure group");
+      m0 += 4000;
+    end
   endtask
 
   // Clamped beats of the source: a part at 32767 or -32767, a gain product beyond the clamp, or
@@ -2771,7 +2786,7 @@ module tb_xrate #(
       "remeasure": run_remeasure();
       "order":   run_order();
       "gri":     run_gri();
-      "record":  run_record();
+      "heldlimit": run_heldlimit();
       "clamp":   run_clamp();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
@@ -2839,11 +2854,10 @@ module tb_xrate #(
         end
       end
       "limit": begin
-        if (settled_checked != 62 || (CancelBuilt && (seen_remeasure != 1 || seen_own_limit < 20 || seen_own_refused != 2
-            || seen_not_above != 1 || seen_plain_limit < 4 || seen_alone_refuses < 15))) begin
-          $error("%s: scenario too weak: settled %0d own %0d refused %0d not above %0d plain %0d alone %0d",
-                 NAME, settled_checked, seen_own_limit, seen_own_refused, seen_not_above,
-                 seen_plain_limit, seen_alone_refuses);
+        if (settled_checked != 62 || (CancelBuilt && (seen_remeasure != 1 || seen_own_limit < 20 || seen_own_refused < 2
+            || seen_plain_limit < 4))) begin
+          $error("%s: scenario too weak: settled %0d held limit %0d refused %0d plain %0d",
+                 NAME, settled_checked, seen_own_limit, seen_own_refused, seen_plain_limit);
           errors++;
         end
       end
@@ -2906,11 +2920,11 @@ module tb_xrate #(
           errors++;
         end
       end
-      "record": begin
-        if (settled_checked != 17 || seen_record < 2
-            || (CancelBuilt && (seen_no_record < 4 || seen_remeasure < 3))) begin
-          $error("%s: scenario too weak: checked %0d records %0d without record %0d re-measure %0d",
-                 NAME, settled_checked, seen_record, seen_no_record, seen_remeasure);
+      "heldlimit": begin
+        if (settled_checked != HeldlimitChecks || seen_order_removed < 1
+            || (CancelBuilt && (seen_own_refused < 2 || seen_remeasure < 1 || seen_clamp_holds < 1))) begin
+          $error("%s: scenario too weak: checked %0d orders removed %0d held refused %0d re-measure %0d clamp holds %0d",
+                 NAME, settled_checked, seen_order_removed, seen_own_refused, seen_remeasure, seen_clamp_holds);
           errors++;
         end
       end
@@ -2972,14 +2986,14 @@ module tb_xrate #(
         seen_limit, seen_missed, seen_held, seen_unmeasured, settled_checked, gates_checked,
         gates_powered, gates_skipped);
     $display(
-        "%s: orders %0d (equal %0d, by a clamped beat %0d, other parity %0d), aged %0d, apart %0d, records %0d, own limit without record %0d, clamped beats %0d (refused %0d, in re-measure groups %0d), by order alone %0d, quieter windows %0d, unordered held passes %0d, order without a complete relation %0d",
-        NAME, seen_order, seen_order_equal, seen_order_clamp, seen_order_other, seen_aged,
-        seen_apart, seen_record, seen_no_record, seen_clamped_beat, seen_clamp_refused,
+        "%s: orders %0d (equal %0d, by a clamped beat %0d, E clamp only %0d, other parity %0d, removed %0d), aged %0d, apart %0d, clamped power holds %0d, clamped beats %0d (refused %0d, in re-measure groups %0d), by order alone %0d, quieter windows %0d, unordered held passes %0d, order without a complete relation %0d",
+        NAME, seen_order, seen_order_equal, seen_order_clamp, seen_aged,
+        seen_order_eclamp, seen_order_other, seen_order_removed, seen_apart, seen_clamp_holds, seen_clamped_beat, seen_clamp_refused,
         seen_clamp_remeasure, seen_held, seen_order_quiet, seen_unordered_pass,
         seen_order_incomplete);
     $display(
-        "%s: relations r2 %0d r3 %0d, own limit %0d (refused %0d, not above %0d, cancelled power alone refuses %0d, re-measure %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
-        NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused, seen_not_above,
+        "%s: relations r2 %0d r3 %0d, held limit %0d (refused %0d, passes where the plain limit would refuse %0d, re-measure %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
+        NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused,
         seen_alone_refuses, seen_remeasure, seen_plain_limit, seen_camp_other, seen_latest);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);

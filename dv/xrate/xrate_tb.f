@@ -23,5 +23,5 @@ dv/xrate/tb_xrate_mixed.sv
 dv/xrate/tb_xrate_remeasure.sv
 dv/xrate/tb_xrate_order.sv
 dv/xrate/tb_xrate_gri.sv
-dv/xrate/tb_xrate_record.sv
+dv/xrate/tb_xrate_heldlimit.sv
 dv/xrate/tb_xrate_clamp.sv
