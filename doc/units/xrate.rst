@@ -34,16 +34,15 @@ The unit has five parts, each a module of its own:
        and ring position per slot
    * - ``bg_xrate_amp``
      - the per-slot tables below, computed from the amplitude stream in a
-       two-stage pipeline, the pending state, and the order and pair record
-       of every pair of slots, formed two cycles after the tables
+       two-stage pipeline, the pending state, and the order of every pair of
+       slots, formed two cycles after the tables
    * - ``bg_xrate_decide``
      - the decision pipeline and the job FIFOs
    * - ``bg_xrate_cancel``
      - the subtraction on the sample feed (canceller build only)
 
 The tables of ``bg_xrate_amp`` are those of the interface sections "Held
-stations", "Order of a pair" and "Own-power limit", one entry per slot or per
-pair of slots:
+stations" and "Order of a pair", one entry per slot or per pair of slots:
 
 .. list-table::
    :header-rows: 1
@@ -66,10 +65,11 @@ pair of slots:
      - age of ``U_q`` in the slot's tokens, up to 2, for the meet test
    * - ``K_0``, ``K_1``
      - 2 x 1
-     - ``U_q`` from a clamped beat: the order and the cancel conditions
+     - ``U_q`` from a beat with a loop part at tracking's clamp: the
+       relation test, the order and the cancel conditions
    * - ``V_0``, ``V_1``, ``S_0``, ``S_1``
      - 2 x 33, 2 x 5
-     - own-power limit (canceller build)
+     - cancel limit of a held relation (canceller build)
    * - ``C_0``, ``C_1``, ``Z_0``, ``Z_1``
      - 2 x 96, 2 x 1
      - cancel request and whether its amplitude was clamped (canceller
@@ -90,9 +90,6 @@ pair of slots:
    * - ``Wf``, ``Wl``
      - 64, and 1 for whether a window has joined
      - pending span, taken with ``W``
-   * - pair record
-     - 1, 5, 2 x 33, 1
-     - own-power limit: valid, partner, ``Rs``, ``Rp`` and the clamp flag
    * - order
      - 3 per pair
      - whether the pair has an order, and which of the two it names the
@@ -103,18 +100,21 @@ Amplitude pipeline
 
 A beat taken on the amplitude port in cycle ``t`` is registered with its
 slot's ``CANCEL_GAIN``, and in ``t + 1`` the four squares of the loop parts
-and the six gain products are formed, together with a flag for any part at
-tracking's bound of -32,767 or 32,767. In ``t + 2`` the power and the rounded
-and clamped cancel amplitude are finished, the beat is flagged clamped when a
-part was at the bound or the gain rule's clamp changed a product, and the
-tables of the slot are written. ``Z_q`` follows every beat, and ``K_q``,
-``T_q`` and ``G_q = 0`` follow ``U_q`` on uncancelled beats. The pending
+and the six gain products are formed, together with two flags: a loop part at
+tracking's bound of -32,767 or 32,767, and any part at it. In ``t + 2`` the
+power and the rounded and clamped cancel amplitude are finished and the
+tables of the slot are written. ``Z_q`` follows every beat and is set when
+any part was at the bound or the gain rule's clamp changed a product. ``K_q``
+takes the loop flag alone, so the E channel never changes a blanking
+decision, and follows ``U_q`` with ``T_q`` and ``G_q = 0`` on uncancelled
+beats. The pending
 span keeps the ``lo`` of the first window that joins after the slot's last
 token or beat and the ``hi`` of the latest, and is emptied with ``W``. Every
 plain token raises both ages of its slot by one, up to 2, after a beat in
 the same cycle, and a start token clears them.
 
-An uncancelled beat with a nonempty held set then walks two order stages:
+Every uncancelled beat then walks two order stages, also one with an empty
+held set, because it drops the orders of the slots it did not hold:
 
 .. list-table::
    :header-rows: 1
@@ -129,14 +129,14 @@ An uncancelled beat with a nonempty held set then walks two order stages:
        ``t + 2``: whether ``y`` meets the beat's slot ``x`` (``y`` held,
        ``U_c(y) > 0``, bit ``x`` of ``H_c(y)``, ``G_c(y) < 2`` and both span
        differences below 2^31), and the compares ``U_c(y) > u`` and
-       ``U_c(y) < u``; with the held set as a one-hot select, the partner
-       slot, its two powers and whether its ``H_c`` is exactly ``{x}``
+       ``U_c(y) < u``
    * - o2
      - ``t + 4``
-     - per ``y`` the parity ``c`` (``L(y)`` when ``y`` meets there), the
-       clamp flags and compares of that parity, and the louder of the two;
-       the orders of the pairs ``(x, y)`` and, for a held set of one slot,
-       both pair records are written at the end of the cycle
+     - per ``y`` the parity ``c`` (``L(y)`` when ``y`` meets there),
+       ``K_c(y)`` against the beat's loop flag, the compares of that parity,
+       and the louder of the two; at the end of the cycle the order of every
+       pair ``(x, y)`` with a ``y`` that meets is written, and that of every
+       pair with a ``y`` outside the held set is cleared
 
 Reading in ``t + 3`` rather than in the write cycle costs one stage but
 keeps the 33-bit compares and span differences in a stage of their own,
@@ -144,20 +144,21 @@ behind only the table registers, and it makes the second beat of an event
 find the first even when the two come in consecutive cycles. The o1 and o2
 stages hold one beat each, so the port keeps taking a beat every cycle. A
 start token of ``x`` or ``y`` in ``t + 3`` or ``t + 4`` came after the read
-and drops the write of that pair and its records (a start token in ``t + 2``
-has already cleared the tables that o1 reads), so no order is ever formed
-from a power measured before a start token. In the write cycle the start
-token's own clear of its row, column and records wins, and a record is
-cleared by a start token of its partner unless the same cycle writes it
-anew.
+and drops the write of that pair (a start token in ``t + 2`` has already
+cleared the tables that o1 reads), so no order is ever formed from a power
+measured before a start token. A start token of ``x`` drops the clears as
+well, since it clears the whole row itself, while the clear of a pair with a
+``y`` outside the held set needs no such check: no newer order of that pair
+can have been written before it. In the write cycle the start token's own
+clear of its row and column wins.
 
 Each order is kept once per pair, as an ``ordered`` bit and two ``louder``
 bits, and both directions of ``ordered_o`` and ``louder_o`` are wired from
 it, so the order is symmetric and has no diagonal by construction. The
 assertions at the end of the module check the symmetry, that no pair names
-both slots the louder, that a louder bit stands only with an order, that a
-record never names its own slot and that orders are written only towards
-held slots.
+both slots the louder, that a louder bit stands only with an order, that
+orders are written only towards held slots, and that after a beat's write
+its slot has no order with a slot outside its held set.
 
 Ports
 -----
@@ -257,7 +258,7 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        ``RATIO_CANCEL^2``; station id, ``CANCEL_ALLOWED`` and
        ``RATIO_CANCEL``; whether the window's group is a re-measure group
        (``seq mod 16`` below 2), and whether a start token of the window's
-       slot was in stages 1 to 8 at the handshake
+       slot was in stages 1 to 8 at the handshake; own ``K_0`` and ``K_1``
    * - 2
      - ``c + 2``
      - overlap of the 128 stored intervals against the span, with each
@@ -275,12 +276,12 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
        and ``K_0(y)`` and ``K_1(y)``; ``py`` from the most recent
        overlapping entry of every slot; the slots that overlap; row ``x`` of
        the orders (whether the pair has one and whether it names ``y`` the
-       louder) and the pair record of ``x``; both ``U_q(y)`` of every slot
-       are kept for the cancel limit
+       louder); both ``U_q(y)`` of every slot are kept for the cancel limit
    * - 4
      - ``c + 4``
      - relations r1, r2 and r3 of every slot, complete, held, and holding
-       at ``RATIO`` when not held; the interferer test of every slot (the
+       when not held (at ``RATIO``, or ``K_qy(y)`` 1 and ``K_qx(x)`` 0);
+       the interferer test of every slot (the
        order where the pair has one, else a relation that holds); the
        interferer's relation (the first complete held one, else the first
        that holds, else the first complete one), whether it is held, and its
@@ -290,33 +291,29 @@ handshake cycle, ``x`` the window's slot and ``p`` its parity):
      - interferer count (none, one, more) and the one-hot select; the
        interferer's ``py`` and relation ``(qx, qy)``; by ``qx`` the own
        ``V_qx``, ``S_qx``, ``RATIO_CANCEL^2 * U_qx`` and
-       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, whether the
-       own-power limit applies (held, ``V_qx > 0`` and ``S_qx = y``), and
-       whether the pair record of ``x`` names ``y`` and is free of clamps;
-       the interferer's ``U_qy(y)`` and ``K_qy(y)`` from the stage-3 read
+       ``RATIO_CANCEL^2 * V_qx``; whether the relation is held, and whether
+       the held limit on the cancelled power applies (held, ``V_qx > 0`` and
+       ``S_qx = y``); the interferer's ``U_qy(y)`` and ``K_qy(y)`` from the
+       stage-3 read
    * - 6
      - ``c + 6``
      - the interferer's entry (first sample, code bit, disabled mark), its
        ``EN``, and the cancel amplitude with its ``Z``, of the parity that
        ``A_py(y)`` picks in a held relation and of ``L(y)`` in one that is
        not held; ``CANCEL_EN``; the cancel conditions other than the limit;
-       ``d = Rp - Rs`` from the record; the limit
-       ``64 * Uy <= RATIO_CANCEL^2 * Ux``; tap-0 sample of the source
+       the limits ``64 * Uy <= RATIO_CANCEL^2 * Ux`` and
+       ``64 * Uy <= RATIO_CANCEL^2 * V_qx(x)``; tap-0 sample of the source
    * - 7
      - ``c + 7``
-     - partial products of ``d^2``, ``d`` times each of its bytes (bits 7:0,
-       15:8, 23:16 and 32:24), and of ``RATIO_CANCEL^2 * V_qx(x) * Rp``, the
-       47-bit product times each byte of ``Rp``; offset
+     - offset
    * - 8
      - ``c + 8``
-     - the 66-bit square and the 80-bit product as sums of their partial
-       products
+     - none, the job is carried
    * - 9
      - ``c + 9``
-     - the own-power compare ``64 * d^2 <= RATIO_CANCEL^2 * V_qx(x) * Rp``;
-       the cancel limit by the interferer's relation (the own-power limit
-       with a record that names ``y``, or a re-measure group; always within
-       for a held relation without the own-power limit; the plain limit for
+     - the cancel limit by the interferer's relation (the held limit on the
+       cancelled power, or a re-measure group; always within for a held
+       relation without a cancelled power against ``y``; the plain limit for
        one that is not held); no blank or cancel without a measured power; a
        token empties its slot's pending state, and a start token clears
        every table of its slot
@@ -333,8 +330,8 @@ slot's tables when it leaves stage 9. Windows behind it that read the tables
 earlier see the clear through a compare with the tokens in the stages ahead
 (stages 1 to 8 in the handshake cycle for the reads of stage 1, whose results
 stage 2 zeroes, and 4 to 9 for stage 3), so the clear is exact in job order.
-Stage 3 masks an order and the pair record where a start token of either of
-their two slots is ahead. Stage 6 needs no compare, because a single
+Stage 3 masks an order where a start token of either of its two slots is
+ahead. Stage 6 needs no compare, because a single
 interferer's start token ahead of the window would have been in stages 4 to
 6 at stage 3 and cleared its power and its orders there. Every token empties its slot's
 ``W`` and ``Wk`` when it leaves stage 9. The token wins over the window one
@@ -367,27 +364,29 @@ without it, and windows of 16 own taps with all 64 source taps every 93
 cycles.
 
 Synthesis of the unit alone at the ASAP7 slow corner (``make synth
-TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 180,390 cells, 41,365
-of them registers, and meets the 3,125 ps clock with 10 ps to spare by the
+TOP=bg_xrate LIST=rtl/xrate.f``, default build) gives 214,751 cells, 49,337
+of them registers, and meets the 3,125 ps clock with 45 ps to spare by the
 synthesis estimate, which trades spare time for area (a build for speed would
 have about 917 ps). The latest path is stage 1's product of an own
-``U_q`` with a byte of ``RATIO^2``, behind the select of the window's slot.
+``U_q`` with seven bits of ``RATIO_CANCEL^2``, behind the select of the
+window's slot.
 The compare with the start tokens ahead is made in the handshake cycle and
 registered, and stage 2 zeroes the products it flags, so the compare stays
 off that path. Stage 3 reads the powers of every slot once and carries them
 to stage 6 (2,112 bits in stage 4, and in stage 5 the 1,056 bits of each
 slot's power in its relation), so that the cancel limit uses the read of the
 interferer test. The
-row of the window's slot in the order tables and its pair record are read in
-stage 3 beside the compares, and stage 4 lets a slot's order override its
-relations with one select per slot, so the order stays off the compare path.
-We keep ``RATIO^2`` and
-``RATIO_CANCEL^2`` per slot so that the own products of stage 1 are each one
-byte or seven bits wide, and split the square and the 80-bit product of the
-own-power limit over stages 7 and 8, because a product of that width in one
-stage would set the clock. Most of the registers hold the tables (473 bits a
-slot, 15,136 for 32 slots, of which 6,144 are the cancel amplitudes of both
-parities), the 8,192 bits of the four intervals per slot and the twelve-entry
+row of the window's slot in the order tables is read in stage 3 beside the
+compares, and stage 4 lets a slot's order override its relations with one
+select per slot, so the order stays off the compare path. We keep
+``RATIO^2`` and ``RATIO_CANCEL^2`` per slot so that the own products of
+stage 1 are each one byte or seven bits wide. Stages 7 and 8 hold no
+arithmetic since the held limit became one compare, and are kept so that the
+timing of the tables against the job stream stays as the interface gives it.
+Most of the registers hold the tables (674 bits a slot with the pending
+state, 21,568 for 32 slots, of which
+6,144 are the cancel amplitudes of both parities and 4,096 the spans), the
+1,488 bits of the pair orders, the 8,192 bits of the four intervals per slot and the twelve-entry
 payload FIFO (5,064 bits, kept as two halves because synthesis limits the
 size of one inferred memory).
 
@@ -453,7 +452,7 @@ Reset
 
 ``rst_ni`` clears the settings copy, the interval entries and their marks,
 the pulse counters, parities and ring positions, every table of every slot,
-the orders, the pair records, the pending state and the order stages, the stage valids, both FIFOs, the canceller's valids
+the orders, the pending state and the order stages, the stage valids, both FIFOs, the canceller's valids
 and ``gate_valid_o``. Jobs and feed beats in flight are dropped. The interval
 values and parities and the payload data are not cleared, because every use
 is qualified by a cleared valid bit.
