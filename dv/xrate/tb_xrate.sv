@@ -2413,7 +2413,7 @@ module tb_xrate #(
   // ends when the pair stops overlapping and forms again at a later crossing. An E part at the
   // clamp leaves the order to the powers. A clamped power of y holds against an unclamped one of
   // x below RATIO.
-  localparam int HeldlimitChecks = 24;
+  localparam int HeldlimitChecks = 28;
   task automatic run_heldlimit();
     int quiet[4] = '{2500, 40, 750, -30};
     int loud[4] = '{12000, -150, 3600, 90};
@@ -2509,7 +2509,8 @@ module tb_xrate #(
       send_jobs('{token_job(a, 1), token_job(b, 1)});
       set_power(a, 0, 64'd6_000_000, m0 + 3000);
       send_window(b, m0 + 6000, 64, 0);
-      send_amp_e(b, k ? below_top : at_top, 500, 300);
+      if (k) send_amp_e(b, below_top, 500, 300);
+      else send_amp_e(b, at_top, 500, 300);
       send_interval(b, lo + 150, lo + 405);
       send_window(a, m0, 64);
       expect_result(a, k ? 0 : 1, k ? "power one step inside the clamp, below RATIO"
