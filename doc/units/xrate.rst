@@ -552,17 +552,21 @@ and the reduced build requires none.
      - the cancel limit on held pairs set up with ``V``, ``S`` and ``H`` of
        one parity (the source's power holding the window's slot): the first
        cancel of a held relation without a cancelled power, a source exactly
-       at ``64 (Uy - Ux)^2 = RATIO_CANCEL^2 V Uy`` (cancelled) and one power
-       step above it (blanked) at ``RATIO_CANCEL`` 8, the largest source power
-       within the limit and one above it at 127 with powers near 2^32, the
-       window one step beyond in a re-measure group (cancelled),
-       ``Uy <= Ux`` with a tiny ``V`` (cancelled), a held source other than
-       the one ``S`` names (cancelled), and the plain limit of a clean
-       relation (blanked); then the pair of ``xrate_hold``, with all code bits
-       0 and with the codes of ``xrate_flip``, at ``RATIO_CANCEL`` 50, where
-       ``64 Uy > RATIO_CANCEL^2 V`` in every group after the first cancel,
-       must be cancelled in every group after its first (blanked in the
-       reduced build)
+       at ``49 Uy = RATIO_CANCEL^2 V`` (``Uy`` 6.4e8, ``V`` 4.9e8,
+       cancelled) and one power step above it (blanked) at ``RATIO_CANCEL``
+       8, the largest source power within the limit and one above it at 127
+       with powers near 2^32, the window one step beyond in a re-measure
+       group (cancelled), equal powers followed by a cancelled power of 1
+       (blanked), a held source other than the one ``S`` names (cancelled),
+       and the plain limit of a clean relation (blanked); then the pair of
+       ``xrate_hold`` at ``RATIO_CANCEL`` 50, where ``V`` is about 0.36 of
+       the weak slot's own power: with all code bits 0 the source's power
+       holds the weak pulse in phase, so ``49 Uy > RATIO_CANCEL^2 V`` and the
+       weak slot is cancelled in its two groups without ``V`` and blanked
+       from then on, and with the codes of ``xrate_flip`` the source's power
+       holds it out of phase and is within the limit, so the weak slot is
+       cancelled in every group after its first (blanked in the reduced
+       build)
    * - ``xrate_parity``
      - the parity kept with each interval: two overlapping intervals of one
        station of different parities, with the most recent first and last in
@@ -576,7 +580,9 @@ and the reduced build requires none.
      - amplitude beats six, seven and eight cycles after a plain token and a
        start token, a beat in the cycle of a window's pending update, a
        window, a token and a beat meeting in one cycle, and a token between a
-       cancelled window and its amplitude; each case is judged by the outcome
+       cancelled window and its amplitude (the beat is a measured power that
+       removes the pair's order, so the window passes, where a cancelled
+       power would fail the held limit and blank it); each case is judged by the outcome
        of a later window that differs with the parity and the table that the
        beat wrote, against a strong slot whose power holds the weak one where
        the case turns on the held set and a clean one where it turns on
@@ -594,8 +600,8 @@ and the reduced build requires none.
        as its sequence, stations 55 samples apart (``rho = -0.7``), the
        strong slot tracked first and the weak one enabled at group 3: at
        ``RATIO_CANCEL`` 17 an amplitude ratio of 2 (all code bits 0) and of 4
-       (codes of ``xrate_flip``), where the own-power limit refuses from group
-       6, so the weak slot must be cancelled in groups 4, 5, 16, 17, 32 and 33
+       (codes of ``xrate_flip``), where the held limit refuses from group 6
+       (``49 Uy`` at least 1.1 times ``RATIO_CANCEL^2 V``), so the weak slot must be cancelled in groups 4, 5, 16, 17, 32 and 33
        and blanked in all others up to 35; at ``RATIO_CANCEL`` 40 a ratio of
        2 whose strong signal rises to 18,000 LSB at group 8, so that the
        cancelled powers of groups 8 and 9 are too low and the weak slot must
@@ -631,6 +637,16 @@ and the reduced build requires none.
        slot's next overlapping window must pass (only the strong side holds
        the other), and once an amplitude follows a passing window it must be
        blanked
+   * - ``xrate_heldlimit``
+     - the held limit against ``V`` alone: a source one power step above
+       ``49 Uy = 64 V`` at ``RATIO_CANCEL`` 8 (``Uy`` 522,448,980 against
+       ``V`` 4e8, blanked, and cancelled in a re-measure group), ``V`` a
+       quarter of ``Uy`` where the plain limit on ``Ux`` would refuse
+       (cancelled), a third slot held by either side with a tiny ``V``
+       (blanked), an order removed when the window stops holding the source
+       and formed again at the next crossing, an E part at the clamp that
+       does not decide the order, and a clamped power that exceeds
+       ``RATIO`` 255 where one step inside the clamp does not
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in

@@ -478,7 +478,7 @@ module tb_xrate #(
     if (held) begin
       if (!(m_canc[x][qx] > 0 && m_src[x][qx] == y)) return 1;
       own = 1;
-      if (64 * uy <= lsq * 128'(m_canc[x][qx])) begin
+      if (49 * uy <= lsq * 128'(m_canc[x][qx])) begin
         if (64 * uy > lsq * ux) seen_alone_refuses++;
         return 1;
       end
@@ -1570,7 +1570,7 @@ module tb_xrate #(
 
   // Largest source power within the held limit
   function automatic longint held_bound(longint v, int limit);
-    return (longint'(limit) * longint'(limit) * v) / 64;
+    return (longint'(limit) * longint'(limit) * v) / 49;
   endfunction
 
   task automatic run_limit();
@@ -1578,22 +1578,22 @@ module tb_xrate #(
     int unsigned m0;
     int unsigned lo;
     set_glb(0, 1);
-    // RATIO_CANCEL 8: 64 Uy = 64 V exactly at Uy = V = 4e8, far above Ux = 1e8
-    limit_setup(1, 2, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd400_000_000, 1);
+    // RATIO_CANCEL 8: 49 Uy = 64 V exactly at Uy = 6.4e8 and V = 4.9e8, far above Ux = 1e8
+    limit_setup(1, 2, 32'd100_000, 16, 8, 64'd100_000_000, 64'd640_000_000, 64'd490_000_000, 1);
     send_window(1, 32'd100_000 / 4, 64);
     expect_result(1, 2, "held limit at its boundary");
-    limit_setup(1, 2, 32'd140_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd400_000_000, 1);
+    limit_setup(1, 2, 32'd140_000, 16, 8, 64'd100_000_000, 64'd640_000_001, 64'd490_000_000, 1);
     send_window(1, 32'd140_000 / 4, 64);
     expect_result(1, 1, "held limit one step beyond");
     send_jobs('{token_job(1, 0)});
     send_window(1, 32'd140_000 / 4, 64, 0, 32'd16);
     expect_result(1, 2, "held limit one step beyond, in a re-measure group");
     // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
-    bound = held_bound(64'd16_666_000, 127);
-    limit_setup(3, 4, 32'd200_000, 16, 127, 64'd1_000_000, bound, 64'd16_666_000, 1);
+    bound = held_bound(64'd12_760_000, 127);
+    limit_setup(3, 4, 32'd200_000, 16, 127, 64'd1_000_000, bound, 64'd12_760_000, 1);
     send_window(3, 32'd200_000 / 4, 64);
     expect_result(3, 2, "held limit at 127, largest power within");
-    limit_setup(3, 4, 32'd240_000, 16, 127, 64'd1_000_000, bound + 1, 64'd16_666_000, 1);
+    limit_setup(3, 4, 32'd240_000, 16, 127, 64'd1_000_000, bound + 1, 64'd12_760_000, 1);
     send_window(3, 32'd240_000 / 4, 64);
     expect_result(3, 1, "held limit at 127, one above");
     // Equal powers give no louder slot; a later event with a third slot z in x's held set names
@@ -1668,8 +1668,14 @@ module tb_xrate #(
                 0);
     send_window(10, 32'd500_000 / 4, 64);
     expect_result(10, 1, "clean relation: plain limit refuses");
-    // The hold pair at RATIO_CANCEL 50, where the cancelled power alone would refuse
-    run_hold_case(12, 13, 48, 1, 50, 3, 0, 12, 32'd600_000);
+    // The hold pair at RATIO_CANCEL 50. Both cases weigh x's parity 0 cancelled power V, about
+    // 0.60^2 of x's own power (2.47e6), against y's power through r1 or r2. x enabled at group 3
+    // meets y's power with the weak pulse in phase (2.01e8): 49 Uy = 9.9e9 is above 2500 V =
+    // 6.2e9, so x is cancelled in groups 4 and 5 without V and blanked from group 6. Started
+    // together with the codes of the flip, y's parity 0 power holds the weak pulse out of phase
+    // (1.185e8): 49 Uy = 5.8e9 is within, so x is cancelled in every group after the first.
+    run_hold_case(12, 13, 48, 1, 50, 3, 0, 12, 32'd600_000, 0, 0, 63, 60, 2500, 12000, 0, -1, -1,
+                  0, -1, 0, 6, 12);
     run_hold_case(14, 15, 48, 1, 50, 0, 0, 12, 32'd700_000, 32'h0001_0000, 32'h0001_0001);
   endtask
 
@@ -1884,9 +1890,10 @@ module tb_xrate #(
     send_power(x, weak_power);
     send_window(x, m0, 64, 0);
     expect_result(x, 0, "beat after a token kept the window's parity");
-    // a token between a cancelled window and its beat: the beat is a measured one with nothing
-    // held, so the relation is not held and the plain limit refuses at RATIO_CANCEL 32, where the
-    // held limit on the cancelled power would let the window be cancelled
+    // a token between a cancelled window and its beat: the beat is a measured power of 6e6 with
+    // nothing held, which removes the pair's order, and y at 23 times is below RATIO 255, so the
+    // window passes. Had the beat been taken as the cancelled power, the order would stay and the
+    // held limit would refuse (49 Uy = 6.9e9 above 1024 V = 6.1e9), so the window would be blanked.
     hold_power(y, x, 64'd140_000_000, m0 + 40);
     set_glb(0, 1);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048, 32));
@@ -1899,7 +1906,7 @@ module tb_xrate #(
     send_jobs('{token_job(x, 0)});
     send_power(x, weak_power);
     send_window(x, m0, 64, 0);
-    expect_result(x, 1, "token emptied the cancel flag");
+    expect_result(x, 0, "token emptied the cancel flag");
   endtask
 
   // Ratio and guard boundaries, one window at a time
@@ -2424,8 +2431,9 @@ module tb_xrate #(
     int a;
     int b;
     set_glb(0, 1);
-    // V far below Ux: 64 Uy = 64.0000001 V refuses, V = Uy passes
-    limit_setup(0, 1, 32'd100_000, 16, 8, 64'd100_000_000, 64'd400_000_001, 64'd400_000_000, 1);
+    // V above Ux: 49 Uy one step above 64 V refuses (largest within 522,448,979), a re-measure
+    // group passes, and V = Uy / 4 passes where the plain limit on Ux would refuse
+    limit_setup(0, 1, 32'd100_000, 16, 8, 64'd100_000_000, 64'd522_448_980, 64'd400_000_000, 1);
     send_window(0, 32'd100_000 / 4, 64);
     expect_result(0, 1, "held limit one above V");
     send_jobs('{token_job(0, 0)});
