@@ -42,12 +42,26 @@ module tb_xrate #(
   int unsigned seen_own_limit = 0;
   int unsigned seen_own_refused = 0;
   int unsigned seen_remeasure = 0;
-  int unsigned seen_not_above = 0;
   int unsigned seen_alone_refuses = 0;
   int unsigned seen_plain_limit = 0;
   int unsigned seen_camp_other = 0;
   int unsigned seen_camp_latest = 0;
   int unsigned seen_latest = 0;
+  int unsigned seen_clamped_beat = 0;
+  int unsigned seen_aged = 0;
+  int unsigned seen_apart = 0;
+  int unsigned seen_order = 0;
+  int unsigned seen_order_equal = 0;
+  int unsigned seen_order_clamp = 0;
+  int unsigned seen_order_other = 0;
+  int unsigned seen_order_incomplete = 0;
+  int unsigned seen_order_quiet = 0;
+  int unsigned seen_order_removed = 0;
+  int unsigned seen_order_eclamp = 0;
+  int unsigned seen_clamp_holds = 0;
+  int unsigned seen_unordered_pass = 0;
+  int unsigned seen_clamp_refused = 0;
+  int unsigned seen_clamp_remeasure = 0;
   int unsigned settled_checked = 0;
   int unsigned gates_checked = 0;
   int unsigned gates_powered = 0;
@@ -150,11 +164,24 @@ module tb_xrate #(
   int m_src[Slots][2];
   bit m_arrived[Slots][2];
   int m_camp[Slots][2][6];
+  // Span and age of each measured power, and the clamp marks of the cancel amplitude (Z) and of
+  // the measured power (K)
+  int unsigned m_span_first[Slots][2];
+  int unsigned m_span_last[Slots][2];
+  int m_age[Slots][2];
+  bit m_zclamp[Slots][2];
+  bit m_kclamp[Slots][2];
   // Pending state since the slot's last amplitude
   bit [Slots-1:0] m_pending[Slots];
   bit m_wpar[Slots];
   bit m_wk[Slots];
   int m_ws[Slots];
+  bit m_wjoined[Slots];
+  int unsigned m_wfirst[Slots];
+  int unsigned m_wlast[Slots];
+  // Order of each pair, one fact for both slots: m_above[x][y] names y the louder for x's windows
+  bit m_ordered[Slots][Slots];
+  bit m_above[Slots][Slots];
   // Gate beats due, in interval order
   bg_gate_t m_gates[$];
   int m_guard;
@@ -169,12 +196,26 @@ module tb_xrate #(
       m_canc[s][q] = 0;
       m_src[s][q] = 0;
       m_arrived[s][q] = 0;
+      m_span_first[s][q] = 0;
+      m_span_last[s][q] = 0;
+      m_age[s][q] = 0;
+      m_zclamp[s][q] = 0;
+      m_kclamp[s][q] = 0;
       for (int i = 0; i < 6; i++) m_camp[s][q][i] = 0;
     end
     m_pending[s] = '0;
     m_wpar[s] = 0;
     m_wk[s] = 0;
     m_ws[s] = 0;
+    m_wjoined[s] = 0;
+    m_wfirst[s] = 0;
+    m_wlast[s] = 0;
+    for (int o = 0; o < Slots; o++) begin
+      m_ordered[s][o] = 0;
+      m_ordered[o][s] = 0;
+      m_above[s][o] = 0;
+      m_above[o][s] = 0;
+    end
   endfunction
 
   function automatic void model_reset();
@@ -260,30 +301,87 @@ module tb_xrate #(
     return q;
   endfunction
 
+  function automatic bit at_clamp(int value);
+    return value == 32767 || value == -32767;
+  endfunction
+
   // The E channel's parts take the gain but stay out of the power. The beat is of the parity of
   // the slot's last unblanked window, and a group with a cancelled window sets the cancelled power.
+  // An uncancelled beat orders its slot against every held slot whose power of this event it
+  // meets, after it drops the order of every pair whose other slot is not in its held set. K takes
+  // the loop parts only.
   function automatic void model_amp(int slot, int parts[4], int e_re = 0, int e_im = 0);
     int all[6] = '{parts[0], parts[1], parts[2], parts[3], e_re, e_im};
     int q = m_wpar[slot];
     longint u = 0;
+    bit clamped = 0;
+    bit kx = 0;
     for (int i = 0; i < 4; i++) u += longint'(parts[i]) * longint'(parts[i]);
+    for (int i = 0; i < 6; i++) begin
+      if ((i < 4 || EBuilt) && at_clamp(all[i])) clamped = 1;
+      if (i < 4 && at_clamp(all[i])) kx = 1;
+    end
     m_power[slot] = u;
     m_last[slot] = q;
     m_arrived[slot][q] = 1;
     for (int i = 0; i < 6; i++) begin
-      m_camp[slot][q][i] = (CancelBuilt && (i < 4 || EBuilt)) ?
-          clamp_amp(floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048)) : 0;
+      longint raw = floor_div(longint'(all[i]) * longint'(m_gain[slot]) + 1024, 2048);
+      m_camp[slot][q][i] = (CancelBuilt && (i < 4 || EBuilt)) ? clamp_amp(raw) : 0;
+      if (CancelBuilt && (i < 4 || EBuilt) && longint'(m_camp[slot][q][i]) != raw) clamped = 1;
     end
+    m_zclamp[slot][q] = clamped;
+    if (clamped) seen_clamped_beat++;
     if (m_wk[slot]) begin
       m_canc[slot][q] = u;
       m_src[slot][q]  = m_ws[slot];
     end else begin
+      for (int z = 0; z < Slots; z++) begin
+        if (z == slot || m_pending[slot][z]) continue;
+        if (m_ordered[slot][z]) seen_order_removed++;
+        m_ordered[slot][z] = 0;
+        m_ordered[z][slot] = 0;
+        m_above[slot][z] = 0;
+        m_above[z][slot] = 0;
+      end
+      for (int y = 0; y < Slots; y++) begin
+        bit meet[2];
+        if (y == slot || !m_pending[slot][y]) continue;
+        for (int c = 0; c < 2; c++) begin
+          meet[c] = m_meas[y][c] > 0 && m_held[y][c][slot] && m_age[y][c] < 2
+              && spans_meet(m_span_first[y][c], m_span_last[y][c], m_wfirst[slot], m_wlast[slot]);
+          if (m_meas[y][c] > 0 && m_held[y][c][slot] && m_age[y][c] >= 2) seen_aged++;
+          if (m_meas[y][c] > 0 && m_held[y][c][slot] && m_age[y][c] < 2 && !meet[c]) seen_apart++;
+        end
+        if (meet[0] || meet[1]) begin
+          int c = meet[m_last[y]] ? m_last[y] : !m_last[y];
+          longint uy = m_meas[y][c];
+          bit ky = m_kclamp[y][c];
+          bit y_louder = (ky && !kx) || (ky == kx && uy > u);
+          bit x_louder = (kx && !ky) || (ky == kx && u > uy);
+          m_ordered[slot][y] = 1;
+          m_ordered[y][slot] = 1;
+          m_above[slot][y] = y_louder;
+          m_above[y][slot] = x_louder;
+          seen_order++;
+          if (!y_louder && !x_louder) seen_order_equal++;
+          if (ky != kx) seen_order_clamp++;
+          if (clamped && !kx) seen_order_eclamp++;
+          if (c != m_last[y]) seen_order_other++;
+        end
+      end
       m_meas[slot][q] = u;
       m_held[slot][q] = m_pending[slot];
+      m_span_first[slot][q] = m_wfirst[slot];
+      m_span_last[slot][q] = m_wlast[slot];
+      m_age[slot][q] = 0;
+      m_kclamp[slot][q] = kx;
       m_canc[slot][q] = 0;
     end
     m_pending[slot] = '0;
     m_wk[slot] = 0;
+    m_wjoined[slot] = 0;
+    m_wfirst[slot] = 0;
+    m_wlast[slot] = 0;
   endfunction
 
   function automatic bit overlap(int unsigned first, int unsigned last, int unsigned lo,
@@ -293,67 +391,83 @@ module tb_xrate #(
     return (a < 32'h8000_0000) && (b < 32'h8000_0000);
   endfunction
 
+  // Two spans [f1, l1] and [f2, l2] intersect, modulo 2^32
+  function automatic bit spans_meet(int unsigned f1, int unsigned l1, int unsigned f2,
+                                    int unsigned l2);
+    int unsigned a = l1 - f2;
+    int unsigned b = l2 - f1;
+    return (a < 32'h8000_0000) && (b < 32'h8000_0000);
+  endfunction
+
   // A complete relation (qx, qy) is held when each held set names the other slot, and not held
   // (clean or mixed) otherwise
   function automatic bit is_held(int x, int y, int qx, int qy);
     return m_held[x][qx][y] && m_held[y][qy][x];
   endfunction
 
-  // One complete relation (qx, qy): the ratio drops to 1.0 in a held relation
-  function automatic bit holds(int x, int y, int qx, int qy, output bit wide);
+  function automatic bit complete(int x, int y, int qx, int qy);
+    return m_meas[x][qx] > 0 && m_meas[y][qy] > 0;
+  endfunction
+
+  // A complete relation that is not held, at RATIO; a held one never holds
+  function automatic bit holds(int x, int y, int qx, int qy);
     longint r = longint'(m_ratio[x]);
-    if (is_held(x, y, qx, qy) && r > 16) r = 16;
-    wide = !(m_meas[y][qy] * 256 > longint'(m_ratio[x] * m_ratio[x]) * m_meas[x][qx]);
+    if (!complete(x, y, qx, qy) || is_held(x, y, qx, qy)) return 0;
+    if (m_kclamp[y][qy] && !m_kclamp[x][qx]) begin
+      if (!(m_meas[y][qy] * 256 > r * r * m_meas[x][qx])) seen_clamp_holds++;
+      return 1;
+    end
     return m_meas[y][qy] * 256 > r * r * m_meas[x][qx];
   endfunction
 
   // Interferer test of slot y against a window of x of parity p, with py the parity of y's latest
-  // overlapping pulse. Gives the interferer's relation, the first held one that holds, else the
-  // first that holds (which: 1, 2 or 3), and whether it is held.
+  // overlapping pulse: the pair's order where it has one, else r1, r2 and r3 where used. Gives the
+  // interferer's relation (which: 1, 2 or 3, 0 for none), the first complete held one, else the
+  // first that holds, else the first complete one, and whether it is held. by_order is set when
+  // the order names y while no relation holds.
   function automatic bit louder(int x, int y, bit p, bit py, output int qx, output int qy,
-                                output int which, output bit wide, output bit held);
-    bit c1 = m_meas[x][p] > 0 && m_meas[y][py] > 0;
-    bit c2 = m_meas[x][!p] > 0 && m_meas[y][!py] > 0;
-    bit w1 = 0;
-    bit w2 = 0;
-    bit w3 = 0;
-    bit h1 = c1 && holds(x, y, p, py, w1);
-    bit h2 = c2 && holds(x, y, !p, !py, w2);
-    bit h3 = 0;
-    int q3x = (m_meas[x][0] > 0) ? 0 : 1;
-    int q3y = (m_meas[y][0] > 0) ? 0 : 1;
-    if (!c1 && !c2 && (m_meas[y][0] > 0 || m_meas[y][1] > 0)) begin
-      h3 = holds(x, y, q3x, q3y, w3);
+                                output int which, output bit by_order, output bit held);
+    int rqx[3];
+    int rqy[3];
+    bit used[3];
+    bit h[3];
+    bit any_holds = 0;
+    bit interferer;
+    rqx[0] = p;
+    rqy[0] = py;
+    rqx[1] = !p;
+    rqy[1] = !py;
+    rqx[2] = (m_meas[x][0] > 0) ? 0 : 1;
+    rqy[2] = (m_meas[y][0] > 0) ? 0 : 1;
+    used[0] = 1;
+    used[1] = 1;
+    used[2] = !complete(x, y, rqx[0], rqy[0]) && !complete(x, y, rqx[1], rqy[1]);
+    for (int r = 0; r < 3; r++) begin
+      h[r] = used[r] && holds(x, y, rqx[r], rqy[r]);
+      if (h[r]) any_holds = 1;
     end
+    interferer = m_ordered[x][y] ? m_above[x][y] : any_holds;
+    by_order = m_ordered[x][y] && m_above[x][y] && !any_holds;
     which = 0;
-    wide = 0;
-    held = 0;
-    qx = p;
-    qy = py;
-    if (h1 && is_held(x, y, p, py)) which = 1;
-    else if (h2 && is_held(x, y, !p, !py)) which = 2;
-    else if (h3 && is_held(x, y, q3x, q3y)) which = 3;
-    else if (h1) which = 1;
-    else if (h2) which = 2;
-    else if (h3) which = 3;
-    if (which == 2) begin
-      qx = !p;
-      qy = !py;
+    for (int r = 0; r < 3 && which == 0; r++) begin
+      if (used[r] && complete(x, y, rqx[r], rqy[r]) && is_held(x, y, rqx[r], rqy[r]))
+        which = r + 1;
     end
-    if (which == 3) begin
-      qx = q3x;
-      qy = q3y;
+    for (int r = 0; r < 3 && which == 0; r++) if (h[r]) which = r + 1;
+    for (int r = 0; r < 3 && which == 0; r++) begin
+      if (used[r] && complete(x, y, rqx[r], rqy[r])) which = r + 1;
     end
-    if (which != 0) begin
-      wide = (which == 1) ? w1 : ((which == 2) ? w2 : w3);
-      held = is_held(x, y, qx, qy);
-    end
-    return which != 0;
+    // none complete: r3's parities, not held
+    qx = (which == 0) ? rqx[2] : rqx[which-1];
+    qy = (which == 0) ? rqy[2] : rqy[which-1];
+    held = (which != 0) && is_held(x, y, qx, qy);
+    if (interferer && which == 0) seen_order_incomplete++;
+    return interferer;
   endfunction
 
-  // Cancel limit of source y for x in relation (qx, qy), in exact integers: the own-power limit
-  // for a held relation with a cancelled power against y, which a re-measure group overrides,
-  // within for a held relation without one, and the plain limit for a relation that is not held
+  // Cancel limit of source y for x in relation (qx, qy), in exact integers: the held limit on
+  // the cancelled power against y, which a re-measure group overrides, within for a held relation
+  // without one, and the plain limit for a relation that is not held
   function automatic bit within_limit(int x, int y, int qx, int qy, bit held, bit remeasure,
                                       output bit own);
     logic [127:0] ux = 128'(m_meas[x][qx]);
@@ -364,8 +478,10 @@ module tb_xrate #(
     if (held) begin
       if (!(m_canc[x][qx] > 0 && m_src[x][qx] == y)) return 1;
       own = 1;
-      if (uy <= ux) return 1;
-      if (64 * (uy - ux) * (uy - ux) <= lsq * 128'(m_canc[x][qx]) * uy) return 1;
+      if (49 * uy <= lsq * 128'(m_canc[x][qx])) begin
+        if (64 * uy > lsq * ux) seen_alone_refuses++;
+        return 1;
+      end
       if (remeasure) seen_remeasure++;
       return remeasure;
     end
@@ -388,21 +504,25 @@ module tb_xrate #(
     bit [Slots-1:0] hist_near = '0;
     bit py[Slots];
     bit hist_py[Slots];
-    int kinds[Slots];
     bit is_louder[Slots];
     int rel_qx[Slots];
     int rel_qy[Slots];
     int which[Slots];
-    bit wide[Slots];
+    bit by_order[Slots];
     bit rel_held[Slots];
-    bit any_wide = 0;
+    bit any_by_order = 0;
     bit own;
     out.cancel = '0;
-    // Every token empties the slot's pending set, and a start token clears its whole entry
+    // Every token empties the slot's pending state and ages its powers, and a start token clears
+    // its whole entry and its orders
     if (job.kind == BG_JOB_TOKEN) begin
       if (m_pending[x] != '0) seen_emptied++;
       m_pending[x] = '0;
       m_wk[x] = 0;
+      m_wjoined[x] = 0;
+      m_wfirst[x] = 0;
+      m_wlast[x] = 0;
+      for (int q = 0; q < 2; q++) if (m_age[x][q] < 2) m_age[x][q]++;
     end
     if (job.kind == BG_JOB_TOKEN && job.start) begin
       model_clear(x);
@@ -441,14 +561,14 @@ module tb_xrate #(
       end
     end
     for (int y = 0; y < Slots; y++) begin
-      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y], wide[y],
-                                       rel_held[y]);
+      is_louder[y] = near[y] && louder(x, y, p, py[y], rel_qx[y], rel_qy[y], which[y],
+                                       by_order[y], rel_held[y]);
       for (int i = 0; i < m_entries[y].size(); i++) begin
         if (is_louder[y] && overlap(m_entries[y][i].first, m_entries[y][i].last, lo, hi)) begin
           count++;
           src = y;
           src_entry = i;
-          if (wide[y]) any_wide = 1;
+          if (by_order[y]) any_by_order = 1;
         end
       end
     end
@@ -457,9 +577,9 @@ module tb_xrate #(
       int hqx;
       int hqy;
       int hwhich;
-      bit hwide;
+      bit hby;
       bit hheld;
-      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hwide, hheld)) begin
+      if (hist_near[y] && louder(x, y, p, hist_py[y], hqx, hqy, hwhich, hby, hheld)) begin
         for (int i = 0; i < m_history[y].size(); i++) begin
           int signed after = int'(m_history[y][i].last - lo);
           if (after >= -(1 << 24) && overlap(m_history[y][i].first, m_history[y][i].last, lo, hi))
@@ -485,8 +605,16 @@ module tb_xrate #(
       if (next_to_measured) seen_unmeasured++;
       count = 0;
     end
+    // A held pair without an order passes
+    for (int y = 0; y < Slots; y++) begin
+      if (near[y] && !m_ordered[x][y] && count == 0 && (m_meas[x][0] > 0 || m_meas[x][1] > 0)
+          && which[y] != 0 && rel_held[y])
+        seen_unordered_pass++;
+      if (near[y] && m_ordered[x][y] && !m_above[x][y] && (m_meas[x][0] > 0 || m_meas[x][1] > 0))
+        seen_order_quiet++;
+    end
     if (count != 0) begin
-      if (any_wide) seen_held++;
+      if (any_by_order) seen_held++;
       if (count > 1) seen_multi++;
       if (which[src] == 2) seen_r2++;
       if (which[src] == 3) seen_r3++;
@@ -494,21 +622,24 @@ module tb_xrate #(
     if (count == 1 && CancelBuilt && m_cancel_en && m_allow[x] && m_en[src]
         && !m_entries[src][src_entry].gone) begin
       bit remeasure = (job.seq % 16) < 2;
-      bit ok = within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src], remeasure, own);
+      // a held relation takes the source's amplitude of the relation, any other its latest
+      bit c = !rel_held[src] ? m_last[src] : (m_arrived[src][py[src]] ? py[src] : !py[src]);
+      bit clamped = m_zclamp[src][c] || m_kclamp[src][rel_qy[src]];
+      bit ok = !clamped && within_limit(x, src, rel_qx[src], rel_qy[src], rel_held[src],
+                                        remeasure, own);
+      if (clamped) begin
+        own = 0;
+        seen_clamp_refused++;
+        if (remeasure) seen_clamp_remeasure++;
+      end
       if (own) seen_own_limit++;
       if (own && !ok) seen_own_refused++;
-      if (own && m_meas[src][rel_qy[src]] <= m_meas[x][rel_qx[src]]) seen_not_above++;
-      if (own && ok && 128'(m_meas[src][rel_qy[src]]) * 64
-          > 128'(m_limit[x] * m_limit[x]) * 128'(m_canc[x][rel_qx[src]]))
-        seen_alone_refuses++;
-      if (!own && m_limit[x] != 0) seen_plain_limit++;
+      if (!clamped && !own && m_limit[x] != 0) seen_plain_limit++;
       if (!ok) seen_limit++;
       if (ok) begin
         // bits 21 to 6 of 16 * first + FE_DELAY_Q4 depend on the low 22 bits of first only
         int unsigned place = (((m_entries[src][src_entry].first & 32'h3f_ffff) << 4) + FeDelayQ4)
             >> 6;
-        // a held relation takes the source's amplitude of the relation, any other its latest
-        bit c = !rel_held[src] ? m_last[src] : (m_arrived[src][py[src]] ? py[src] : !py[src]);
         if (rel_held[src] && c != py[src]) seen_camp_other++;
         if (!rel_held[src]) seen_camp_latest++;
         out.cancel.en = 1;
@@ -531,10 +662,14 @@ module tb_xrate #(
       seen_blank++;
     end
     if (job.blank) out.cancel = '0;
-    // Every window that leaves unblanked adds its overlapping slots to the pending state
+    // Every window that leaves unblanked adds its overlapping slots and its span to the pending
+    // state
     if (!out.blank) begin
       m_pending[x] |= near;
       m_wpar[x] = p;
+      if (!m_wjoined[x]) m_wfirst[x] = lo;
+      m_wjoined[x] = 1;
+      m_wlast[x] = hi;
       if (out.cancel.en) begin
         m_wk[x] = 1;
         m_ws[x] = src;
@@ -602,12 +737,23 @@ module tb_xrate #(
     idle(2);
   endtask
 
-  // The E channel's amplitude is drawn here, extremes included, in every build
-  task automatic send_amp(int slot, int parts[4]);
-    int e_re = $urandom_range(65534) - 32767;
-    int e_im = $urandom_range(65534) - 32767;
-    if ($urandom_range(7) == 0) e_re = ($urandom_range(1) == 0) ? 32767 : -32767;
+  // The E channel's amplitude is drawn here in every build. A beat at the clamp is a clamped
+  // beat where the E channel is built, so the extremes are drawn only with wild_e; the other
+  // tests keep the E channel and its gain product inside the clamp.
+  bit wild_e = 0;
+
+  task automatic draw_e(output int e_re, output int e_im);
+    int span = wild_e ? 32767 : 15000;
+    e_re = int'($urandom_range(2 * span)) - span;
+    e_im = int'($urandom_range(2 * span)) - span;
+    if (wild_e && $urandom_range(7) == 0) e_re = ($urandom_range(1) == 0) ? 32767 : -32767;
     if ($urandom_range(3) == 0) e_im = e_im / 64;
+  endtask
+
+  task automatic send_amp(int slot, int parts[4]);
+    int e_re;
+    int e_im;
+    draw_e(e_re, e_im);
     amp_valid = 1;
     amp.slot = BG_SLOT_W'(slot);
     amp.amp0.re = 16'(parts[0]);
@@ -1221,10 +1367,13 @@ module tb_xrate #(
   endtask
 
   // A token empties the pending set: the overlaps of a group that sends no amplitude, or of a
-  // window just ahead of the token, must not reach the held set. The weak slot x has RATIO 255
-  // and the strong slot y of another station about 23 times its power, so a window of x that
-  // overlaps y passes when y is not held and is blanked when it is. Each step's outcome is
-  // checked here as well as by the model, job by job.
+  // window just ahead of the token, must not reach the held set. The weak slot x has RATIO 255 and
+  // the strong slot y of another station about 23 times its power. y's power holds x and its
+  // window lies next to x's, so an amplitude of x whose held set names y meets y's power and
+  // orders the pair, and the next window of x is blanked. Without y in the held set the relation
+  // is not held and x passes at RATIO 255. A start token of y removes the order, and y is
+  // measured again holding x. Each step's outcome is checked here as well as by the model, job by
+  // job.
   task automatic expect_outcome(int slot, bit blank, string step);
     settled_checked++;
     if (last_decided.blank != blank) begin
@@ -1242,9 +1391,10 @@ module tb_xrate #(
     bg_job_t jobs[$];
     send_commit(x, ctrl_word(1, 0, 8'h40 + x, 1), 0, xrate_word(255, 0, 0));
     send_commit(y, ctrl_word(1, 0, 8'h40 + y, 1), 0, xrate_word(48, 0, 0));
+    // y measured holding x, its window 160 samples after x's
+    send_interval(x, lo + 200, lo + 455);
     send_jobs('{token_job(y, 1)});
-    send_interval(x, lo + 20_150, lo + 20_405);
-    send_window(y, m0 + 5000, 64);
+    send_window(y, m0 + 40, 64);
     send_amp(y, strong_amp);
     send_amp(x, weak_amp);
     send_interval(y, lo + 100, lo + 355);
@@ -1269,6 +1419,10 @@ module tb_xrate #(
     jobs = '{token_job(x, 0), window_job(x, free_m0, 64)};
     send_jobs(jobs);
     send_amp(x, weak_amp);
+    // y measured again holding x, without an order
+    send_jobs('{token_job(y, 1)});
+    send_window(y, m0 + 40, 64);
+    send_amp(y, strong_amp);
     // a window right ahead of a token in one burst: the token drops what it added
     jobs = '{token_job(x, 0), window_job(x, m0, 64), token_job(x, 0)};
     send_jobs(jobs);
@@ -1312,7 +1466,7 @@ module tb_xrate #(
     run_hold_case(8, 9, 48, 1, 100, 0, 3, 11, 32'd500_000, weak_code, strong_code, -70);
   endtask
 
-  // A power as the sum of four squares, each part within 16 bits
+  // A power as the sum of four squares, each part inside the clamp
   function automatic longint isqrt(longint n);
     longint r = longint'($sqrt(real'(n)));
     while (r * r > n) r--;
@@ -1321,7 +1475,7 @@ module tb_xrate #(
   endfunction
 
   function automatic void power_parts(longint n, output int parts[4]);
-    longint top = 32767;
+    longint top = 32766;
     longint a0 = (isqrt(n) > top) ? top : isqrt(n);
     for (longint a = a0; a >= 0 && a > a0 - 256; a--) begin
       longint r1 = n - a * a;
@@ -1378,21 +1532,32 @@ module tb_xrate #(
     end
   endtask
 
-  // Window A of a pair overlaps the source's interval, window C nothing. The setup leaves x with
-  // a measured power ux (holding y when held), a cancelled power v from a window cancelled
-  // against y, and an empty pending set.
-  task automatic limit_setup(int x, int y, int unsigned base, int ratio, longint ux, longint v,
-                             longint uy_setup, bit held);
+  // One event of a held pair at a fresh place: both slots start, x's window overlaps y's interval
+  // and y's window, 80 samples later, overlaps x's, so both pass, x measures rs and y measures rp,
+  // which orders the pair. The next window of x is cancelled (held, no
+  // cancelled power yet), its beat sets V = v, and x takes RATIO_CANCEL limit. Without held, y is
+  // measured clean and x's first window lies apart, so the relation is clean.
+  task automatic limit_setup(int x, int y, int unsigned base, int ratio, int limit, longint rs,
+                             longint rp, longint v, bit held);
     int unsigned m0 = base / 4;
     int unsigned lo = (m0 << 2) - FeDelay;
     send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, 127));
     send_commit(y, ctrl_word(1, 0, 8'h50 + y, 1), 0, xrate_word(48, 0, 2048));
-    if (held) hold_power(y, x, uy_setup, m0 + 8000);
-    else send_power(y, uy_setup);
+    send_jobs('{token_job(x, 1), token_job(y, 1)});
     send_interval(y, lo + 150, lo + 405);
-    send_window(x, held ? m0 : m0 + 4000, 64);
-    expect_result(x, 0, "first window, no measured power");
-    send_power(x, ux);
+    if (held) begin
+      send_interval(x, lo + 230, lo + 485);
+      send_window(x, m0, 64);
+      expect_result(x, 0, "first window, no measured power");
+      send_power(x, rs);
+      send_window(y, m0 + 20, 64);
+      send_power(y, rp);
+    end else begin
+      send_power(y, rp);
+      send_window(x, m0 + 4000, 64);
+      expect_result(x, 0, "first window, no measured power");
+      send_power(x, rs);
+    end
     send_jobs('{token_job(x, 0)});
     send_window(x, m0, 64);
     expect_result(x, 2, held ? "setup cancel, held without a cancelled power"
@@ -1400,84 +1565,117 @@ module tb_xrate #(
     // a blanked group sends no amplitude
     if (CancelBuilt) send_power(x, v);
     send_jobs('{token_job(x, 0)});
+    send_commit(x, ctrl_word(1, 0, 8'h50 + x, 1), 0, xrate_word(ratio, 1, 2048, limit));
   endtask
 
-  // Largest source power within the own-power limit, by bisection in exact integers
-  function automatic longint own_bound(longint ux, longint v, int limit);
-    logic [127:0] lsq = 128'(limit * limit);
-    longint low = ux + 1;
-    longint high = 64'd4_294_705_156;
-    while (low < high) begin
-      longint mid = (low + high + 1) / 2;
-      logic [127:0] d = 128'(mid - ux);
-      if (64 * d * d <= lsq * 128'(v) * 128'(mid)) low = mid;
-      else high = mid - 1;
-    end
-    return low;
+  // Largest source power within the held limit
+  function automatic longint held_bound(longint v, int limit);
+    return (longint'(limit) * longint'(limit) * v) / 49;
   endfunction
 
   task automatic run_limit();
     longint bound;
+    int unsigned m0;
+    int unsigned lo;
     set_glb(0, 1);
-    // RATIO_CANCEL 8: (Uy - Ux)^2 = V Uy exactly at Uy = 4e8, Ux = 1e8, V = 2.25e8
-    limit_setup(1, 2, 32'd100_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 1);
-    send_commit(1, ctrl_word(1, 0, 8'h51, 1), 0, xrate_word(16, 1, 2048, 8));
-    hold_power(2, 1, 64'd400_000_000, 32'd100_000 / 4 + 8000);
+    // RATIO_CANCEL 8: 49 Uy = 64 V exactly at Uy = 6.4e8 and V = 4.9e8, far above Ux = 1e8
+    limit_setup(1, 2, 32'd100_000, 16, 8, 64'd100_000_000, 64'd640_000_000, 64'd490_000_000, 1);
     send_window(1, 32'd100_000 / 4, 64);
-    expect_result(1, 2, "own limit at its boundary");
-    hold_power(2, 1, 64'd400_000_001, 32'd100_000 / 4 + 8000);
-    send_window(1, 32'd100_000 / 4, 64);
-    expect_result(1, 1, "own limit one step beyond");
+    expect_result(1, 2, "held limit at its boundary");
+    limit_setup(1, 2, 32'd140_000, 16, 8, 64'd100_000_000, 64'd640_000_001, 64'd490_000_000, 1);
+    send_window(1, 32'd140_000 / 4, 64);
+    expect_result(1, 1, "held limit one step beyond");
     send_jobs('{token_job(1, 0)});
-    send_window(1, 32'd100_000 / 4, 64, 0, 32'd16);
-    expect_result(1, 2, "own limit one step beyond, in a re-measure group");
+    send_window(1, 32'd140_000 / 4, 64, 0, 32'd16);
+    expect_result(1, 2, "held limit one step beyond, in a re-measure group");
     // RATIO_CANCEL 127 with powers near 2^32: the largest source power within, and one above
-    limit_setup(3, 4, 32'd200_000, 16, 64'd1_000_000, 64'd16_666_000, 64'd100_000_000, 1);
-    bound = own_bound(64'd1_000_000, 64'd16_666_000, 127);
-    hold_power(4, 3, bound, 32'd200_000 / 4 + 8000);
+    bound = held_bound(64'd12_760_000, 127);
+    limit_setup(3, 4, 32'd200_000, 16, 127, 64'd1_000_000, bound, 64'd12_760_000, 1);
     send_window(3, 32'd200_000 / 4, 64);
-    expect_result(3, 2, "own limit at 127, largest power within");
-    hold_power(4, 3, bound + 1, 32'd200_000 / 4 + 8000);
-    send_window(3, 32'd200_000 / 4, 64);
-    expect_result(3, 1, "own limit at 127, one above");
-    // A source not above the window's power is within whatever V is (RATIO 8, not capped)
-    limit_setup(5, 6, 32'd300_000, 8, 64'd80_000_000, 64'd1, 64'd160_000_000, 1);
-    hold_power(6, 5, 64'd80_000_000, 32'd300_000 / 4 + 8000);
-    send_window(5, 32'd300_000 / 4, 64);
-    expect_result(5, 2, "source equal to the window's power");
-    hold_power(6, 5, 64'd40_000_000, 32'd300_000 / 4 + 8000);
-    send_window(5, 32'd300_000 / 4, 64);
-    expect_result(5, 2, "source below the window's power");
-    // A held relation whose source is not the one S names is within the limit: z is held,
-    // below x while y is cancelled, and S names y
+    expect_result(3, 2, "held limit at 127, largest power within");
+    limit_setup(3, 4, 32'd240_000, 16, 127, 64'd1_000_000, bound + 1, 64'd12_760_000, 1);
+    send_window(3, 32'd240_000 / 4, 64);
+    expect_result(3, 1, "held limit at 127, one above");
+    // Equal powers give no louder slot; a later event with a third slot z in x's held set names
+    // y the louder. The held limit then weighs y against x's cancelled power alone: V = 1 refuses
+    // whatever the order of the equal event was.
+    m0 = 32'd300_000 / 4;
+    lo = (m0 << 2) - FeDelay;
+    send_commit(5, ctrl_word(1, 0, 8'h55, 1), 0, xrate_word(8, 1, 2048, 127));
+    send_commit(6, ctrl_word(1, 0, 8'h56, 1), 0, xrate_word(48, 0, 2048));
+    send_commit(16, ctrl_word(1, 0, 8'h66, 1), 0, xrate_word(48, 0, 2048));
+    send_jobs('{token_job(5, 1), token_job(6, 1), token_job(16, 1)});
+    send_interval(6, lo + 150, lo + 405);
+    send_interval(5, lo + 230, lo + 485);
+    send_window(5, m0, 64);
+    send_power(5, 64'd80_000_000);
+    send_window(6, m0 + 20, 64);
+    send_power(6, 64'd80_000_000);
+    m0 += 2000;
+    lo += 8000;
+    send_interval(6, lo + 150, lo + 405);
+    send_interval(16, lo + 100, lo + 355);
+    send_interval(5, lo + 230, lo + 485);
+    send_jobs('{token_job(5, 0), token_job(6, 0)});
+    send_window(5, m0, 64);
+    expect_result(5, 0, "equal powers, z unmeasured");
+    send_power(5, 64'd80_000_000);
+    send_window(6, m0 + 20, 64);
+    expect_result(6, 0, "equal powers");
+    send_power(6, 64'd160_000_000);
+    send_jobs('{token_job(5, 0)});
+    send_window(5, m0, 64);
+    expect_result(5, 2, "y louder, no cancelled power");
+    if (CancelBuilt) send_power(5, 64'd1);
+    send_jobs('{token_job(5, 0)});
+    send_commit(5, ctrl_word(1, 0, 8'h55, 1), 0, xrate_word(8, 1, 2048, 8));
+    send_window(5, m0, 64);
+    expect_result(5, 1, "held limit on a cancelled power of 1 refuses");
+    // A held relation whose source is not the one S names is within the limit: z is held and
+    // quieter while x is cancelled against y, and S names y. Then z is measured again louder, in
+    // an event of a parity 1 window of x apart from y, and y holds x without an order.
+    m0 = 32'd400_000 / 4;
+    lo = (m0 << 2) - FeDelay;
     send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 127));
     send_commit(8, ctrl_word(1, 0, 8'h58, 1), 0, xrate_word(48, 0, 2048));
     send_commit(9, ctrl_word(1, 0, 8'h59, 1), 0, xrate_word(48, 0, 2048));
-    hold_power(8, 7, 64'd200_000_000, 32'd400_000 / 4 + 8000);
-    hold_power(9, 7, 64'd50_000_000, 32'd400_000 / 4 + 9000);
-    send_interval(8, 32'd400_000 - FeDelay + 150, 32'd400_000 - FeDelay + 405);
-    send_interval(9, 32'd400_000 - FeDelay + 100, 32'd400_000 - FeDelay + 355);
-    send_window(7, 32'd400_000 / 4, 64);
+    send_jobs('{token_job(7, 1)});
+    send_interval(8, lo + 150, lo + 405);
+    hold_power(8, 7, 64'd200_000_000, m0 + 20);
+    send_interval(9, lo + 100, lo + 355);
+    hold_power(9, 7, 64'd50_000_000, m0 + 25);
+    send_window(7, m0, 64);
     expect_result(7, 0, "first window, no measured power");
     send_power(7, 64'd100_000_000);
     send_jobs('{token_job(7, 0)});
-    send_window(7, 32'd400_000 / 4, 64);
-    expect_result(7, 2, "cancel against y, z held and below");
+    send_window(7, m0, 64);
+    expect_result(7, 2, "cancel against y, z held and quieter");
     if (CancelBuilt) send_power(7, 64'd225_000_000);
     send_jobs('{token_job(7, 0)});
     send_commit(7, ctrl_word(1, 0, 8'h57, 1), 0, xrate_word(16, 1, 2048, 8));
-    hold_power(8, 7, 64'd50_000_000, 32'd400_000 / 4 + 8000);
-    hold_power(9, 7, 64'd400_000_000, 32'd400_000 / 4 + 9000);
-    send_window(7, 32'd400_000 / 4, 64);
+    send_interval(9, lo + 12_100, lo + 12_355);
+    hold_power(9, 7, 64'd400_000_000, m0 + 3025);
+    send_jobs('{token_job(7, 0)});
+    send_window(7, m0 + 3000, 64, 1);
+    expect_result(7, 0, "parity 1 window with z, held without an order");
+    send_power(7, 64'd100_000_000);
+    hold_power(8, 7, 64'd50_000_000, m0 + 20);
+    send_jobs('{token_job(7, 0)});
+    send_window(7, m0, 64);
     expect_result(7, 2, "z not the cancel source: held relation within");
     // The plain limit in a clean relation
-    limit_setup(10, 11, 32'd500_000, 16, 64'd100_000_000, 64'd225_000_000, 64'd200_000_000, 0);
-    send_commit(10, ctrl_word(1, 0, 8'h5a, 1), 0, xrate_word(16, 1, 2048, 8));
-    send_power(11, 64'd400_000_000);
+    limit_setup(10, 11, 32'd500_000, 16, 8, 64'd100_000_000, 64'd400_000_000, 64'd225_000_000,
+                0);
     send_window(10, 32'd500_000 / 4, 64);
     expect_result(10, 1, "clean relation: plain limit refuses");
-    // The hold pair at RATIO_CANCEL 50, where the cancelled power alone would refuse
-    run_hold_case(12, 13, 48, 1, 50, 3, 0, 12, 32'd600_000);
+    // The hold pair at RATIO_CANCEL 50. Both cases weigh x's parity 0 cancelled power V, about
+    // 0.60^2 of x's own power (2.47e6), against y's power through r1 or r2. x enabled at group 3
+    // meets y's power with the weak pulse in phase (2.01e8): 49 Uy = 9.9e9 is above 2500 V =
+    // 6.2e9, so x is cancelled in groups 4 and 5 without V and blanked from group 6. Started
+    // together with the codes of the flip, y's parity 0 power holds the weak pulse out of phase
+    // (1.185e8): 49 Uy = 5.8e9 is within, so x is cancelled in every group after the first.
+    run_hold_case(12, 13, 48, 1, 50, 3, 0, 12, 32'd600_000, 0, 0, 63, 60, 2500, 12000, 0, -1, -1,
+                  0, -1, 0, 6, 12);
     run_hold_case(14, 15, 48, 1, 50, 0, 0, 12, 32'd700_000, 32'h0001_0000, 32'h0001_0001);
   endtask
 
@@ -1572,18 +1770,18 @@ module tb_xrate #(
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "clean relation, latest amplitude against a pulse of parity 1");
     // a held relation takes the amplitude of the pulse's parity, or the other parity's while that
-    // one has none
+    // one has none; the source's windows lie next to x's, so the two amplitudes order the pair
     send_jobs('{token_job(7, 1)});
-    hold_power(8, 7, 64'd13_000_000, far / 4 + 7000);
+    hold_power(8, 7, 64'd13_000_000, m0 + 15_040);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 0, "first window, no measured power");
     send_power(7, 64'd1_000_000);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "held relation, parity 0 amplitude for a pulse of parity 1");
-    hold_power(8, 7, 64'd9_000_000, far / 4 + 7000, 1, 0);
+    hold_power(8, 7, 64'd9_000_000, m0 + 15_040, 1, 0);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "held relation, amplitude of the pulse's parity");
-    hold_power(8, 7, 64'd11_000_000, far / 4 + 7000, 0, 0);
+    hold_power(8, 7, 64'd11_000_000, m0 + 15_040, 0, 0);
     send_window(7, m0 + 15_000, 64, 0);
     expect_result(7, 2, "held relation, the pulse's parity rather than the latest");
   endtask
@@ -1594,9 +1792,10 @@ module tb_xrate #(
   task automatic burst_with_beat(bg_job_t jobs[$], int anchor, int k, int slot, longint power,
                                  int ahead);
     int parts[4];
-    int e_re = $urandom_range(65534) - 32767;
-    int e_im = $urandom_range(65534) - 32767;
+    int e_re;
+    int e_im;
     int last = anchor + k;
+    draw_e(e_re, e_im);
     power_parts(power, parts);
     foreach (jobs[i]) begin
       if (i == ahead) model_amp(slot, parts, e_re, e_im);
@@ -1638,7 +1837,7 @@ module tb_xrate #(
     set_glb(0, 0);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
     send_commit(y, ctrl_word(1, 0, 8'h72, 1), 0, xrate_word(48, 0, 2048));
-    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    hold_power(y, x, 64'd140_000_000, m0 + 40);
     // intervals far from x's windows for the gate stream, then the one that x's windows overlap
     for (int k = 1; k <= 4; k++) send_interval(y, lo - 10_000 * k, lo - 10_000 * k + 255);
     send_interval(y, lo + 150, lo + 405);
@@ -1660,7 +1859,7 @@ module tb_xrate #(
       expect_result(x, (k <= 6) ? 0 : 1, $sformatf("beat %0d cycles after a start token", k));
     end
     // a window's pending update: a beat eight cycles after the window takes its slots and parity
-    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    hold_power(y, x, 64'd140_000_000, m0 + 40);
     send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 0, 2048));
     for (int k = 7; k <= 8; k++) begin
       send_jobs('{token_job(x, 1)});
@@ -1691,18 +1890,21 @@ module tb_xrate #(
     send_power(x, weak_power);
     send_window(x, m0, 64, 0);
     expect_result(x, 0, "beat after a token kept the window's parity");
-    // a token between a cancelled window and its beat: the beat is a measured one with nothing held
-    hold_power(y, x, 64'd140_000_000, m0 + 6000);
+    // a token between a cancelled window and its beat: the beat is a measured power of 6e6 with
+    // nothing held, which removes the pair's order, and y at 23 times is below RATIO 255, so the
+    // window passes. Had the beat been taken as the cancelled power, the order would stay and the
+    // held limit would refuse (49 Uy = 6.9e9 above 1024 V = 6.1e9), so the window would be blanked.
+    hold_power(y, x, 64'd140_000_000, m0 + 40);
     set_glb(0, 1);
-    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048));
+    send_commit(x, ctrl_word(1, 0, 8'h71, 1), 0, xrate_word(255, 1, 2048, 32));
     send_jobs('{token_job(x, 1)});
     send_window(x, m0, 64, 0);
-    send_power(x, weak_power);
+    send_power(x, 64'd50_000_000);
     send_jobs('{token_job(x, 0)});
     send_window(x, m0, 64, 0);
     expect_result(x, 2, "held pair cancelled");
     send_jobs('{token_job(x, 0)});
-    send_power(x, weak_power / 4);
+    send_power(x, weak_power);
     send_window(x, m0, 64, 0);
     expect_result(x, 0, "token emptied the cancel flag");
   endtask
@@ -1908,6 +2110,502 @@ module tb_xrate #(
     send_window(1, 12250 + 250 * 6, 64);
   endtask
 
+  // Two beats in consecutive cycles, first s1 then s2
+  task automatic send_amp_pair(int s1, int p1[4], int s2, int p2[4]);
+    int e_re[2];
+    int e_im[2];
+    int slot[2] = '{s1, s2};
+    draw_e(e_re[0], e_im[0]);
+    draw_e(e_re[1], e_im[1]);
+    for (int b = 0; b < 2; b++) begin
+      int parts[4];
+      if (b == 0) parts = p1;
+      else parts = p2;
+      amp_valid = 1;
+      amp.slot = BG_SLOT_W'(slot[b]);
+      amp.amp0.re = 16'(parts[0]);
+      amp.amp0.im = 16'(parts[1]);
+      amp.amp1.re = 16'(parts[2]);
+      amp.amp1.im = 16'(parts[3]);
+      amp.amp2.re = 16'(e_re[b]);
+      amp.amp2.im = 16'(e_im[b]);
+      @(posedge clk);
+      if (!amp_ready) begin
+        $error("%s: back-to-back beat %0d held back", NAME, b);
+        errors++;
+        while (!amp_ready) @(posedge clk);
+      end
+      model_amp(slot[b], parts, e_re[b], e_im[b]);
+      @(negedge clk);
+    end
+    amp_valid = 0;
+    idle(3);
+  endtask
+
+  // A beat with the E channel's parts given
+  task automatic send_amp_e(int slot, int parts[4], int e_re, int e_im);
+    amp_valid = 1;
+    amp.slot = BG_SLOT_W'(slot);
+    amp.amp0.re = 16'(parts[0]);
+    amp.amp0.im = 16'(parts[1]);
+    amp.amp1.re = 16'(parts[2]);
+    amp.amp1.im = 16'(parts[3]);
+    amp.amp2.re = 16'(e_re);
+    amp.amp2.im = 16'(e_im);
+    @(posedge clk);
+    while (!amp_ready) @(posedge clk);
+    @(negedge clk);
+    amp_valid = 0;
+    model_amp(slot, parts, e_re, e_im);
+    idle(3);
+  endtask
+
+  function automatic int outcome_of(bg_job_t job);
+    return job.blank ? 1 : (job.cancel.en ? 2 : 0);
+  endfunction
+
+  task automatic expect_seen(int slot, int seen, int want, string step);
+    if (want == 2 && !CancelBuilt) want = 1;
+    settled_checked++;
+    if (seen != want) begin
+      $error("%s: slot %0d %s: outcome %0d, want %0d (0 pass, 1 blank, 2 cancel)", NAME, slot, step,
+             seen, want);
+      errors++;
+    end
+  endtask
+
+  // One event of slots x and y at m0 with a token of each ahead of it: x's window overlaps a new
+  // interval of y, y's window 80 samples later overlaps a new interval of x, and the outcomes are
+  // checked against want_x and want_y (-1 not checked). The slots whose windows were not blanked
+  // then send the given amplitudes, y first with y_first, back to back with together.
+  task automatic pair_event(int x, int y, int unsigned m0, int parts_x[4], int parts_y[4],
+                            int want_x, int want_y, string step, bit y_first = 0,
+                            bit together = 0, bit send_x = 1, bit send_y = 1);
+    int unsigned lo = (m0 << 2) - FeDelay;
+    int out_x;
+    int out_y;
+    send_jobs('{token_job(x, 0), token_job(y, 0)});
+    send_interval(y, lo + 150, lo + 405);
+    send_interval(x, lo + 230, lo + 485);
+    send_window(x, m0, 64);
+    out_x = outcome_of(last_decided);
+    send_window(y, m0 + 20, 64);
+    out_y = outcome_of(last_decided);
+    if (want_x >= 0) expect_seen(x, out_x, want_x, step);
+    if (want_y >= 0) expect_seen(y, out_y, want_y, step);
+    send_x = send_x && out_x != 1;
+    send_y = send_y && out_y != 1;
+    if (send_x && send_y && together) begin
+      if (y_first) send_amp_pair(y, parts_y, x, parts_x);
+      else send_amp_pair(x, parts_x, y, parts_y);
+    end else if (y_first) begin
+      if (send_y) send_amp(y, parts_y);
+      if (send_x) send_amp(x, parts_x);
+    end else begin
+      if (send_x) send_amp(x, parts_x);
+      if (send_y) send_amp(y, parts_y);
+    end
+  endtask
+
+  // Orders of a pair: formed by the second amplitude of an event in either order, back to back,
+  // neither louder for equal powers, a clamped beat the louder, never from a power of age 2 or a
+  // span apart, and removed by a start token
+  task automatic run_order();
+    int quiet[4] = '{2500, 40, 750, -30};
+    int loud[4] = '{12000, -150, 3600, 90};
+    int at_top[4] = '{32767, 0, 0, 0};
+    int at_bottom[4] = '{-32767, 100, 0, 0};
+    int big[4] = '{30000, 20000, 10000, 0};
+    int a = 0;
+    int b = 1;
+    int unsigned m0 = 32'd100_000 / 4;
+    int unsigned lo;
+    set_glb(0, 0);
+    send_commit(a, ctrl_word(1, 0, 8'h20, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h21, 1), 0, xrate_word(255, 0, 2048));
+    // back to back, a first, then b first
+    for (int i = 0; i < 2; i++) begin
+      send_jobs('{token_job(a, 1), token_job(b, 1)});
+      pair_event(a, b, m0, quiet, loud, 0, 0, "first event", i, 1);
+      m0 += 2000;
+      pair_event(a, b, m0, quiet, loud, 1, 0, i ? "ordered, b's beat first" : "ordered, a's beat first");
+      m0 += 2000;
+      pair_event(a, b, m0, quiet, loud, 1, 0, "order kept while a is blanked");
+      m0 += 2000;
+    end
+    // equal powers name neither, even at RATIO 0
+    send_commit(a, ctrl_word(1, 0, 8'h20, 1), 0, xrate_word(0, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h21, 1), 0, xrate_word(0, 0, 2048));
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, loud, loud, 0, 0, "first event, equal powers", 0, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, loud, loud, 0, 0, "equal powers, neither louder");
+    m0 += 2000;
+    send_commit(a, ctrl_word(1, 0, 8'h20, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h21, 1), 0, xrate_word(255, 0, 2048));
+    // a clamped beat is the louder whatever the powers; two clamped beats go by power
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, at_top, big, 0, 0, "first event, a clamped", 1, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, at_top, big, 0, 1, "a clamped, b louder in power");
+    m0 += 2000;
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, at_top, at_bottom, 0, 0, "first event, both clamped", 0, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, at_top, at_bottom, 1, 0, "both clamped, b above in power");
+    m0 += 2000;
+    // a power of age 2 never meets, one of age 1 does
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "first event, a's beat late", 0, 0, 0, 1);
+    send_jobs('{token_job(b, 0)});
+    send_jobs('{token_job(b, 0)});
+    send_amp(a, quiet);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 0, 0, "b's power of age 2 met nothing", 0, 0, 0, 1);
+    send_jobs('{token_job(b, 0)});
+    send_amp(a, quiet);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "b's power of age 1 met");
+    m0 += 2000;
+    // spans apart never meet
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    lo = (m0 << 2) - FeDelay;
+    send_interval(b, lo + 150, lo + 405);
+    send_interval(a, lo + 12_230, lo + 12_485);
+    send_window(a, m0, 64);
+    expect_seen(a, outcome_of(last_decided), 0, "first window, b's window apart");
+    send_window(b, m0 + 3020, 64);
+    expect_seen(b, outcome_of(last_decided), 0, "first window apart");
+    send_amp(a, quiet);
+    send_amp(b, loud);
+    m0 += 4000;
+    pair_event(a, b, m0, quiet, loud, 0, 0, "spans apart met nothing", 0, 1);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered after an event together");
+    m0 += 2000;
+    // a start token of either slot removes the order
+    send_jobs('{token_job(a, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "start token of the quieter slot");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered again");
+    m0 += 2000;
+    send_jobs('{token_job(b, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "start token of the louder slot");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered once more");
+  endtask
+
+  // Two stations on GRIs that differ by drift_q4 / 16 samples a group, y offset_q4 / 16 samples
+  // after x at group 0 and about 4.8 times stronger in amplitude, so each pulse lies in the other
+  // slot's windows in every group. A window that passes holds the other pulse with
+  // rho = (128 - d) / 128 at the offset d and the carrier turned by 36 degrees a sample of offset,
+  // y's window with the conjugate, so the cross term of one event is the same in both and changes
+  // from group to group. Every window carries its group number as its sequence. From the group after
+  // both slots have started, every window of x must be blanked (cancelled with cancel_x) and no
+  // window of y.
+  task automatic run_gri_case(int x, int y, int start_x, int start_y, int offset_q4,
+                              int drift_q4, int groups, int unsigned base, bit cancel_x = 0);
+    localparam int TrackPt = 30;
+    event_t events[$];
+    int settle = ((start_x > start_y) ? start_x : start_y) + 1;
+    int want_weak = (cancel_x && CancelBuilt) ? 2 : 1;
+    int outcome[Slots][int];
+    int own_x[4] = '{2500, 40, 750, -30};
+    int own_y[4] = '{12000, -150, 3600, 90};
+    for (int k = 0; k < groups; k++) begin
+      for (int i = 0; i < 2; i++) begin
+        int s = i ? y : x;
+        if ((s == x && k >= start_x) || (s == y && k >= start_y)) begin
+          event_t ev = '{default: 0};
+          longint t0_q4 = 16 * (longint'(base) + 2000 * k - TrackPt)
+              + ((s == y) ? offset_q4 + drift_q4 * k : 0);
+          int unsigned t0 = int'(t0_q4 / 16);
+          int unsigned m0 = int'((t0_q4 + FeDelayQ4) / 64) - 8;
+          ev.slot  = s;
+          ev.group = k;
+          if (k == ((s == x) ? start_x : start_y)) begin
+            ev.kind   = 4;
+            ev.time_n = longint'(t0) - 600;
+            events.push_back(ev);
+          end
+          ev.kind   = 1;
+          ev.start  = (k == ((s == x) ? start_x : start_y));
+          ev.time_n = longint'(t0) - 500;
+          events.push_back(ev);
+          ev.kind   = 0;
+          ev.start  = 0;
+          ev.first  = t0;
+          ev.last   = t0 + 255;
+          ev.time_n = longint'(t0) - 384;
+          events.push_back(ev);
+          ev.kind = 2;
+          ev.m0 = m0;
+          ev.time_n = 4 * (longint'(m0) + 78) + 8;
+          events.push_back(ev);
+          ev.kind = 3;
+          ev.time_n += 20;
+          events.push_back(ev);
+        end
+      end
+    end
+    foreach (events[i]) events[i].order = i;
+    events.sort() with (item.time_n * 4096 + item.order);
+    foreach (events[i]) begin
+      int s = events[i].slot;
+      int k = events[i].group;
+      case (events[i].kind)
+        4: begin
+          if (s == x) begin
+            send_commit(x, ctrl_word(1, 0, 8'h31 + x, 1), 0, xrate_word(48, cancel_x, 2048));
+          end else begin
+            send_commit(y, ctrl_word(1, 0, 8'h31 + y, 1), 0, xrate_word(48, 0, 2048));
+          end
+        end
+        0: send_interval(s, events[i].first, events[i].last);
+        1: send_jobs('{token_job(s, events[i].start)});
+        2: begin
+          send_window(s, events[i].m0, 64, (k - ((s == x) ? start_x : start_y)) % 2, k);
+          outcome[s][k] = outcome_of(last_decided);
+          if (k >= settle) begin
+            expect_seen(s, outcome[s][k], (s == x) ? want_weak : 0,
+                        $sformatf("group %0d, GRIs apart", k));
+          end
+        end
+        default: begin
+          if (outcome[s][k] != 1) begin
+            int parts[4];
+            int other_on = (s == x) ? (k >= start_y) : (k >= start_x);
+            real d = real'(offset_q4 + drift_q4 * k) / 16.0;
+            real rho = (128.0 - d) / 128.0;
+            real phi = 2.0 * 3.14159265358979 * d / 10.0;
+            real wr = rho * $cos(phi);
+            real wi = (s == x) ? rho * $sin(phi) : -rho * $sin(phi);
+            int own[4];
+            int oth[4];
+            if (s == x) begin
+              own = own_x;
+              oth = own_y;
+            end else begin
+              own = own_y;
+              oth = own_x;
+            end
+            // a cancelled window keeps its own station
+            if (outcome[s][k] == 2) other_on = 0;
+            for (int l = 0; l < 2; l++) begin
+              real re = real'(oth[2*l]) * wr - real'(oth[2*l+1]) * wi;
+              real im = real'(oth[2*l]) * wi + real'(oth[2*l+1]) * wr;
+              parts[2*l] = own[2*l] + (other_on ? int'(re) : 0) + int'($urandom_range(20)) - 10;
+              parts[2*l+1] = own[2*l+1] + (other_on ? int'(im) : 0) + int'($urandom_range(20)) - 10;
+            end
+            send_amp(s, parts);
+          end
+        end
+      endcase
+    end
+  endtask
+
+  task automatic run_gri();
+    set_glb(0, 1);
+    // the reported geometry: y 25.3 samples after x, 0.563 samples later each group
+    run_gri_case(0, 1, 0, 0, 405, 9, 20, 32'd100_000);
+    run_gri_case(2, 3, 0, 0, 752, 11, 20, 32'd200_000);
+    run_gri_case(4, 5, 0, 0, 752, -11, 20, 32'd300_000);
+    // x tracked first, y enabled later; y tracked first, x enabled later and cancelled
+    run_gri_case(6, 7, 0, 3, 480, 5, 20, 32'd400_000);
+    run_gri_case(8, 9, 3, 0, 405, 9, 20, 32'd500_000, 1);
+  endtask
+
+  // The held limit weighs the source against x's cancelled power, whatever x's own power: in a
+  // re-measure group it passes, and three slots in each other's windows change nothing. An order
+  // ends when the pair stops overlapping and forms again at a later crossing. An E part at the
+  // clamp leaves the order to the powers. A clamped power of y holds against an unclamped one of
+  // x below RATIO.
+  localparam int HeldlimitChecks = 28;
+  task automatic run_heldlimit();
+    int quiet[4] = '{2500, 40, 750, -30};
+    int loud[4] = '{12000, -150, 3600, 90};
+    int at_top[4] = '{32767, 0, 0, 0};
+    int below_top[4] = '{32766, 0, 0, 0};
+    int unsigned m0;
+    int unsigned lo;
+    int a;
+    int b;
+    set_glb(0, 1);
+    // V above Ux: 49 Uy one step above 64 V refuses (largest within 522,448,979), a re-measure
+    // group passes, and V = Uy / 4 passes where the plain limit on Ux would refuse
+    limit_setup(0, 1, 32'd100_000, 16, 8, 64'd100_000_000, 64'd522_448_980, 64'd400_000_000, 1);
+    send_window(0, 32'd100_000 / 4, 64);
+    expect_result(0, 1, "held limit one above V");
+    send_jobs('{token_job(0, 0)});
+    send_window(0, 32'd100_000 / 4, 64, 0, 32'd17);
+    expect_result(0, 2, "held limit one above V, re-measure group");
+    limit_setup(2, 3, 32'd140_000, 16, 16, 64'd10_000_000, 64'd400_000_000, 64'd100_000_000, 1);
+    send_window(2, 32'd140_000 / 4, 64);
+    expect_result(2, 2, "held limit within on V, plain limit would refuse");
+    // a third slot held by x or by y: the limit still takes V
+    for (int side = 0; side < 2; side++) begin
+      int x = 4 + 3 * side;
+      int y = 5 + 3 * side;
+      int z = 6 + 3 * side;
+      m0 = (32'd200_000 + 32'd40_000 * side) / 4;
+      lo = (m0 << 2) - FeDelay;
+      send_commit(x, ctrl_word(1, 0, 8'h60 + x, 1), 0, xrate_word(16, 1, 2048, 127));
+      send_commit(y, ctrl_word(1, 0, 8'h60 + y, 1), 0, xrate_word(48, 0, 2048));
+      send_commit(z, ctrl_word(1, 0, 8'h60 + z, 1), 0, xrate_word(48, 0, 2048));
+      send_jobs('{token_job(x, 1), token_job(y, 1), token_job(z, 1)});
+      send_interval(y, lo + 150, lo + 405);
+      send_interval(x, lo + 230, lo + 485);
+      if (side == 0) send_interval(z, lo - 200, lo + 55);
+      else send_interval(z, lo + 330, lo + 585);
+      send_window(x, m0, 64);
+      expect_result(x, 0, "first window, no measured power");
+      send_power(x, 64'd100_000_000);
+      send_window(y, m0 + 20, 64);
+      send_power(y, 64'd120_000_000);
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64);
+      expect_result(x, 2, "held, no cancelled power yet");
+      if (CancelBuilt) send_power(x, 64'd10_000);
+      send_jobs('{token_job(x, 0), token_job(x, 0)});
+      send_window(x, m0, 64);
+      expect_result(x, 1, side ? "z held by y, V refuses" : "z held by x, V refuses");
+    end
+    // the order ends when x's window no longer holds y and forms again at the next crossing
+    a = 12;
+    b = 13;
+    m0 = 32'd300_000 / 4;
+    send_commit(a, ctrl_word(1, 0, 8'h6c, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h6d, 1), 0, xrate_word(255, 0, 2048));
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    pair_event(a, b, m0, quiet, loud, 0, 0, "first event");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "ordered");
+    m0 += 2000;
+    send_jobs('{token_job(a, 0)});
+    send_window(a, m0 + 1000, 64);
+    expect_result(a, 0, "window apart from b");
+    send_amp(a, quiet);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 0, 0, "order removed, held without an order passes");
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "order formed again at the later crossing");
+    m0 += 2000;
+    // an E part at the clamp is no clamp of the order: the louder power of b decides
+    a = 14;
+    b = 15;
+    send_commit(a, ctrl_word(1, 0, 8'h6e, 1), 0, xrate_word(255, 0, 2048));
+    send_commit(b, ctrl_word(1, 0, 8'h6f, 1), 0, xrate_word(255, 0, 2048));
+    send_jobs('{token_job(a, 1), token_job(b, 1)});
+    lo = (m0 << 2) - FeDelay;
+    send_interval(b, lo + 150, lo + 405);
+    send_interval(a, lo + 230, lo + 485);
+    send_window(a, m0, 64);
+    send_window(b, m0 + 20, 64);
+    send_amp(b, loud);
+    send_amp_e(a, quiet, 32767, -32767);
+    m0 += 2000;
+    pair_event(a, b, m0, quiet, loud, 1, 0, "E part at the clamp, b louder");
+    m0 += 2000;
+    // a clamped power of y exceeds RATIO 255 of an unclamped power of x, which it does not in
+    // power; one step inside the clamp it does not hold
+    for (int k = 0; k < 2; k++) begin
+      a = 16 + 2 * k;
+      b = 17 + 2 * k;
+      lo = (m0 << 2) - FeDelay;
+      send_commit(a, ctrl_word(1, 0, 8'h70 + a, 1), 0, xrate_word(255, 1, 2048, 0));
+      send_commit(b, ctrl_word(1, 0, 8'h70 + b, 1), 0, xrate_word(48, 0, 2048));
+      send_jobs('{token_job(a, 1), token_job(b, 1)});
+      set_power(a, 0, 64'd6_000_000, m0 + 3000);
+      send_window(b, m0 + 6000, 64, 0);
+      if (k) send_amp_e(b, below_top, 500, 300);
+      else send_amp_e(b, at_top, 500, 300);
+      send_interval(b, lo + 150, lo + 405);
+      send_window(a, m0, 64);
+      expect_result(a, k ? 0 : 1, k ? "power one step inside the clamp, below RATIO"
+                    : "clamped power exceeds RATIO");
+      send_window(a, m0, 64, 0, 32'd16);
+      expect_result(a, k ? 0 : 1, k ? "inside the clamp, re-measure group"
+                    : "clamped power, re-measure group");
+      m0 += 4000;
+    end
+  endtask
+
+  // Clamped beats of the source: a part at 32767 or -32767, a gain product beyond the clamp, or
+  // the E channel at the clamp where it is built, refuse the cancel in every group; K follows the
+  // relation's power and Z the amplitude that the request takes
+  task automatic run_clamp();
+    int quiet[4] = '{2500, 40, 750, -30};
+    int clamped_parts[5][4] = '{
+        '{32767, 0, 100, 0},
+        '{100, -32767, 0, 0},
+        '{20000, 100, 0, 0},
+        '{12000, -150, 3600, 90},
+        '{12000, 32767, 3600, 90}
+    };
+    int clean[4] = '{12000, -150, 3600, 90};
+    int x;
+    int y;
+    int unsigned m0;
+    int unsigned lo;
+    set_glb(0, 1);
+    for (int i = 0; i < 5; i++) begin
+      bit e_clamp = (i == 3);
+      int want = (e_clamp && !EBuilt) ? 2 : 1;
+      x = 2 * i;
+      y = 2 * i + 1;
+      m0 = (32'd100_000 + 32'd20_000 * i) / 4;
+      lo = (m0 << 2) - FeDelay;
+      send_commit(x, ctrl_word(1, 0, 8'h30 + x, 1), 0, xrate_word(16, 1, 2048, 0));
+      send_commit(y, ctrl_word(1, 0, 8'h30 + y, 1), 0, xrate_word(48, 0, (i == 2) ? 4096 : 2048));
+      send_jobs('{token_job(x, 1), token_job(y, 1)});
+      set_power(x, 0, 64'd6_000_000, m0 + 3000);
+      send_amp_e(y, clamped_parts[i], e_clamp ? 32767 : 500, e_clamp ? -200 : 300);
+      send_interval(y, lo + 150, lo + 405);
+      send_window(x, m0, 64);
+      expect_result(x, want, $sformatf("clean relation, clamped source %0d", i));
+      send_window(x, m0, 64, 0, 32'd16);
+      expect_result(x, want, $sformatf("clean relation, clamped source %0d, re-measure group", i));
+    end
+    // K of the relation's power: y clamped in parity 0 and clean in parity 1
+    x = 10;
+    y = 11;
+    m0 = 32'd300_000 / 4;
+    lo = (m0 << 2) - FeDelay;
+    send_commit(x, ctrl_word(1, 0, 8'h3a, 1), 0, xrate_word(16, 1, 2048, 0));
+    send_commit(y, ctrl_word(1, 0, 8'h3b, 1), 0, xrate_word(48, 0, 2048));
+    send_jobs('{token_job(x, 1), token_job(y, 1)});
+    set_power(x, 0, 64'd6_000_000, m0 + 3000);
+    send_window(y, m0 + 6000, 64, 0);
+    send_amp_e(y, clamped_parts[0], 500, 300);
+    send_window(y, m0 + 6000, 64, 1);
+    send_amp_e(y, clean, 500, 300);
+    send_interval(y, lo + 150, lo + 405);
+    send_window(x, m0, 64);
+    expect_result(x, 1, "relation's power clamped (parity 0 pulse)");
+    send_interval(y, lo + 8150, lo + 8405);
+    send_window(x, m0 + 2000, 64);
+    expect_result(x, 2, "relation's power clean (parity 1 pulse)");
+    // a held pair whose louder slot was clamped: no cancel, also in re-measure groups
+    x = 12;
+    y = 13;
+    m0 = 32'd400_000 / 4;
+    lo = (m0 << 2) - FeDelay;
+    send_commit(x, ctrl_word(1, 0, 8'h3c, 1), 0, xrate_word(48, 1, 2048, 127));
+    send_commit(y, ctrl_word(1, 0, 8'h3d, 1), 0, xrate_word(48, 0, 2048));
+    send_jobs('{token_job(x, 1), token_job(y, 1)});
+    pair_event(x, y, m0, quiet, clamped_parts[0], 0, 0, "first event, y clamped");
+    for (int k = 0; k < 4; k++) begin
+      send_jobs('{token_job(x, 0)});
+      send_window(x, m0, 64, 0, k < 2 ? 32'd16 + k : 32'd5 + k);
+      expect_result(x, 1, k < 2 ? "held, y clamped, re-measure group" : "held, y clamped");
+    end
+  endtask
+
+  // A cancel gain that keeps most beats inside the clamp, and one in eight anywhere
+  function automatic int random_gain();
+    return ($urandom_range(7) == 0) ? int'($urandom_range(65535)) : int'($urandom_range(2048));
+  endfunction
+
   // Random settings, intervals, amplitudes and job bursts around one moving sample time
   task automatic run_random(int steps);
     int unsigned now = 32'hffff_0000 + $urandom_range(1000);
@@ -1916,7 +2614,7 @@ module tb_xrate #(
     set_glb($urandom_range(64), 1);
     for (int s = 0; s < used; s++) begin
       send_commit(s, ctrl_word(1, 0, $urandom_range(3), $urandom_range(1, 16)), $urandom,
-                  xrate_word($urandom_range(64), $urandom_range(1), $urandom));
+                  xrate_word($urandom_range(64), $urandom_range(1), random_gain()));
     end
     for (int i = 0; i < steps; i++) begin
       int pick = $urandom_range(99);
@@ -1949,7 +2647,7 @@ module tb_xrate #(
         int limit = ($urandom_range(1) == 0) ? 0 : $urandom_range(127);
         int ratio = $urandom_range(64);
         bit allow = $urandom_range(3) != 0;
-        send_commit(slot, ctrl, $urandom, xrate_word(ratio, allow, $urandom, limit));
+        send_commit(slot, ctrl, $urandom, xrate_word(ratio, allow, random_gain(), limit));
       end else begin
         set_glb($urandom_range(300), $urandom_range(3) != 0);
       end
@@ -2069,6 +2767,8 @@ module tb_xrate #(
     model_reset();
     m_guard = 0;
     m_cancel_en = 0;
+    wild_e = (TEST == "random" || TEST == "reset" || TEST == "burst" || TEST == "collide"
+              || TEST == "dense");
     idle(4);
     rst_n = 1;
     idle(2);
@@ -2093,6 +2793,10 @@ module tb_xrate #(
       "early":   run_early();
       "mixed":   run_mixed();
       "remeasure": run_remeasure();
+      "order":   run_order();
+      "gri":     run_gri();
+      "heldlimit": run_heldlimit();
+      "clamp":   run_clamp();
       default: begin
         $error("%s: unknown test %s", NAME, TEST);
         errors++;
@@ -2159,11 +2863,10 @@ module tb_xrate #(
         end
       end
       "limit": begin
-        if (settled_checked != 57 || (CancelBuilt && (seen_remeasure != 1 || seen_own_limit < 20 || seen_own_refused != 2
-            || seen_not_above != 2 || seen_plain_limit < 4 || seen_alone_refuses < 15))) begin
-          $error("%s: scenario too weak: settled %0d own %0d refused %0d not above %0d plain %0d alone %0d",
-                 NAME, settled_checked, seen_own_limit, seen_own_refused, seen_not_above,
-                 seen_plain_limit, seen_alone_refuses);
+        if (settled_checked != 62 || (CancelBuilt && (seen_remeasure != 1 || seen_own_limit < 20 || seen_own_refused < 2
+            || seen_plain_limit < 4))) begin
+          $error("%s: scenario too weak: settled %0d held limit %0d refused %0d plain %0d",
+                 NAME, settled_checked, seen_own_limit, seen_own_refused, seen_plain_limit);
           errors++;
         end
       end
@@ -2206,6 +2909,40 @@ module tb_xrate #(
       "mixed": begin
         if (settled_checked != 7) begin
           $error("%s: scenario too weak: checked %0d", NAME, settled_checked);
+          errors++;
+        end
+      end
+      "order": begin
+        if (settled_checked != 44 || seen_order < 10 || seen_order_equal < 1 || seen_order_clamp < 1
+            || seen_aged < 1 || seen_apart < 1) begin
+          $error("%s: scenario too weak: checked %0d orders %0d equal %0d clamped %0d aged %0d apart %0d",
+                 NAME, settled_checked, seen_order, seen_order_equal, seen_order_clamp, seen_aged,
+                 seen_apart);
+          errors++;
+        end
+      end
+      "gri": begin
+        if (settled_checked != 178 || seen_order < 5 || seen_blank < 60
+            || (CancelBuilt && seen_cancel < 15)) begin
+          $error("%s: scenario too weak: checked %0d orders %0d blank %0d cancel %0d", NAME,
+                 settled_checked, seen_order, seen_blank, seen_cancel);
+          errors++;
+        end
+      end
+      "heldlimit": begin
+        if (settled_checked != HeldlimitChecks || seen_order_removed < 1
+            || (CancelBuilt && (seen_own_refused < 2 || seen_remeasure < 1 || seen_clamp_holds < 1))) begin
+          $error("%s: scenario too weak: checked %0d orders removed %0d held refused %0d re-measure %0d clamp holds %0d",
+                 NAME, settled_checked, seen_order_removed, seen_own_refused, seen_remeasure, seen_clamp_holds);
+          errors++;
+        end
+      end
+      "clamp": begin
+        if (settled_checked != 18 || seen_clamped_beat < 5
+            || (CancelBuilt && (seen_clamp_refused < 14 || seen_clamp_remeasure < 6))) begin
+          $error("%s: scenario too weak: checked %0d clamped beats %0d refused %0d re-measure %0d",
+                 NAME, settled_checked, seen_clamped_beat, seen_clamp_refused,
+                 seen_clamp_remeasure);
           errors++;
         end
       end
@@ -2258,8 +2995,14 @@ module tb_xrate #(
         seen_limit, seen_missed, seen_held, seen_unmeasured, settled_checked, gates_checked,
         gates_powered, gates_skipped);
     $display(
-        "%s: relations r2 %0d r3 %0d, own limit %0d (refused %0d, not above %0d, cancelled power alone refuses %0d, re-measure %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
-        NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused, seen_not_above,
+        "%s: orders %0d (equal %0d, by a clamped beat %0d, E clamp only %0d, other parity %0d, removed %0d), aged %0d, apart %0d, clamped power holds %0d, clamped beats %0d (refused %0d, in re-measure groups %0d), by order alone %0d, quieter windows %0d, unordered held passes %0d, order without a complete relation %0d",
+        NAME, seen_order, seen_order_equal, seen_order_clamp, seen_aged,
+        seen_order_eclamp, seen_order_other, seen_order_removed, seen_apart, seen_clamp_holds, seen_clamped_beat, seen_clamp_refused,
+        seen_clamp_remeasure, seen_held, seen_order_quiet, seen_unordered_pass,
+        seen_order_incomplete);
+    $display(
+        "%s: relations r2 %0d r3 %0d, held limit %0d (refused %0d, passes where the plain limit would refuse %0d, re-measure %0d), plain limit %0d, other-parity amplitude %0d, mixed parities %0d",
+        NAME, seen_r2, seen_r3, seen_own_limit, seen_own_refused,
         seen_alone_refuses, seen_remeasure, seen_plain_limit, seen_camp_other, seen_latest);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $display("FAIL %s errors %0d checked %0d", NAME, errors, checked);
