@@ -325,7 +325,7 @@ BgXrateDecision BgXrate::decide(unsigned slot, bool parity, uint16_t seq, uint32
     if (ax.v[r.qx] != 0 && ax.src[r.qx] == ys) {
       // the source against the cancelled power of x, lifted in the two re-measure groups of every
       // 16 so that a refusing V_qx is measured again
-      within = (seq & 15) < 2 || u128(64) * r.uy <= rc2 * ax.v[r.qx];
+      within = (seq & 15) < 2 || u128(49) * r.uy <= rc2 * ax.v[r.qx];
     } else {
       // no cancelled power of x against y in this parity yet: cancel once to measure one
       within = true;

@@ -599,26 +599,27 @@ int main() {
     ck.expect(x.cancelled(0, 0) == 9 && x.cancel_source(0, 0) == 1 && x.measured(0, 0) == 10000 &&
                   x.held(0, 0) == 0x2 && x.power(0) == 9,
               "a cancelled group writes V and S and keeps U and H");
-    // held limit: 64 x 1,562,500 = 10^8 > 100^2 x 9: blank
+    // held limit: 49 x 1,562,500 = 76,562,500 > 100^2 x 9: blank
     d = x.decide(0, false, kSeq, 1000, 64);
     ck.expect(d.blank && !d.cancel.en, "held limit: U(y) 1,562,500 against V 9 blanks");
-    // V at the limit: 64 x 1,562,500 = 100^2 x 10,000
+    // V at the limit: 49 x 1,562,500 = 76,562,500 <= 100^2 x 7,657 = 76,570,000, and
+    // 100^2 x 7,656 = 76,560,000 is below it
     {
       BgXrate t = x;
       BgXrate::Power pw = t.power_state(0);
-      pw.v[0] = 10000;
+      pw.v[0] = 7657;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000: within the held limit");
-      pw.v[0] = 9999;
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 7,657: within the held limit");
+      pw.v[0] = 7656;
       t.set_power_state(0, pw);
-      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "V 9,999: beyond it");
+      ck.expect(t.decide(0, false, kSeq, 1000, 64).blank, "V 7,656: beyond it");
       // re-measure groups (seq mod 16 of 0 or 1) cancel although the held limit refuses
       for (const uint16_t seq : {15, 16, 17, 18, 0xFFFF, 0, 1, 2, 0x1230, 0x123F}) {
         BgXrate r = t;
         const bool remeasure = (seq & 15) < 2;
         d = r.decide(0, false, seq, 1000, 64);
         ck.expect(d.cancel.en == remeasure && d.blank == !remeasure && d.cancel.slot == (remeasure ? 1u : 0u),
-                  "V 9,999 at seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
+                  "V 7,656 at seq " + std::to_string(seq) + (remeasure ? ": re-measure group cancels" : ": blanks"));
         if (remeasure) {
           // the re-measure group's beat writes a fresh V, and the next group decides on it
           set_amp(r, 0, 100, 0, 0, 0);
@@ -627,22 +628,22 @@ int main() {
           ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 10,000 after the re-measure group: within");
         }
       }
-      // the held limit takes U_0(y) and V, never U(x): with V 9,999 the edge is U(y) 1,562,343
-      // (64 x 1,562,343 = 99,989,952 <= 99,990,000), whatever U_0(x)
+      // the held limit takes U_0(y) and V, never U(x): with V 7,656 the edge is U(y) 1,562,448
+      // (49 x 1,562,448 = 76,559,952 <= 76,560,000 < 49 x 1,562,449), whatever U_0(x)
       {
         BgXrate r = t;
         BgXrate::Power rx = r.power_state(0), ry = r.power_state(1);
-        ry.u[0] = 1562343;
+        ry.u[0] = 1562448;
         r.set_power_state(1, ry);
-        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 9,999, U(y) 1,562,343: within");
-        ry.u[0] = 1562344;
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "V 7,656, U(y) 1,562,448: within");
+        ry.u[0] = 1562449;
         r.set_power_state(1, ry);
-        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "V 9,999, U(y) 1,562,344: beyond");
+        ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "V 7,656, U(y) 1,562,449: beyond");
         rx.u[0] = 4000000000u;
         r.set_power_state(0, rx);
         ck.expect(r.decide(0, false, kSeq, 1000, 64).blank, "U(x) 4e9 does not lift the held limit");
         rx.u[0] = 1;
-        ry.u[0] = 1562343;
+        ry.u[0] = 1562448;
         r.set_power_state(0, rx);
         r.set_power_state(1, ry);
         ck.expect(r.decide(0, false, kSeq, 1000, 64).cancel.en, "U(x) 1 does not tighten it");
@@ -715,7 +716,7 @@ int main() {
   }
 
   // held limit on wide products: U(y) = 4 x 32766^2 (the largest power of a beat that is not
-  // clamped), RATIO_CANCEL 127; 64 U(y) = 274,844,353,536 = 127^2 x 17,040,384, so V 4128^2 cancels
+  // clamped), RATIO_CANCEL 127; 49 U(y) = 210,427,708,176 = 127^2 x 13,046,544, so V 3612^2 cancels
   // and one less blanks
   {
     BgXrate x(true);
@@ -735,11 +736,11 @@ int main() {
               "U_0(y) 4 x 32766^2, not clamped, the louder");
     ck.expect(x.decide(0, false, kSeq, 1000, 64).cancel.en, "held, first cancel: within");
     BgXrate t = x;
-    set_amp(t, 0, 4128, 0, 0, 0);
-    ck.expect(t.cancelled(0, 0) == 17040384 && t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 17,040,384: cancel");
+    set_amp(t, 0, 3612, 0, 0, 0);
+    ck.expect(t.cancelled(0, 0) == 13046544 && t.decide(0, false, kSeq, 1000, 64).cancel.en, "V 13,046,544: cancel");
     BgXrate u = x;
-    set_amp(u, 0, 4127, 89, 18, 3);
-    ck.expect(u.cancelled(0, 0) == 17040383 && u.decide(0, false, kSeq, 1000, 64).blank, "V 17,040,383: blank");
+    set_amp(u, 0, 3611, 83, 18, 3);
+    ck.expect(u.cancelled(0, 0) == 13046543 && u.decide(0, false, kSeq, 1000, 64).blank, "V 13,046,543: blank");
   }
 
   // cancel amplitude: in a clean relation the source's last one, in a held relation the one of
