@@ -401,8 +401,8 @@ still 1,000 ns, except where a test sets DIV itself.
        ``top_xrate_cancel_first_5877`` places both stations 5.877 samples
        into a carrier cycle instead of at a drawn place, where a cancelled
        window's power lies more than 156 times below Y's while the stations
-       are 23 times apart, so X stays cancelled only through the own-power
-       cancel limit
+       are 23 times apart, so X stays cancelled only through the held
+       cancel limit, which weighs Y's power against X's cancelled power
    * - ``top_xrate_weak_first``
      - the pair with Y 55 samples after X, X's slot tracked first while Y
        is on the air, and Y's slot enabled after two records of X. From Y's
@@ -430,7 +430,8 @@ still 1,000 ns, except where a test sets DIV itself.
        with its cancel gain, then X with ``CANCEL_ALLOWED`` and
        ``RATIO_CANCEL`` 100, X 6.75 samples after a multiple of 20 and Y
        exactly 60 samples after X: every group of X after its first must be
-       cancelled and none blanked, on the own-power cancel limit. Four seeds
+       cancelled and none blanked, within the held cancel limit on X's
+       cancelled power. Four seeds
    * - ``top_xrate_cancel_beyond``
      - the scene of ``top_xrate_cancel_own`` with Y 40 times X in amplitude,
        beyond the limit of 12.5: X's groups 1 and 2 must be cancelled (a
@@ -441,8 +442,9 @@ still 1,000 ns, except where a test sets DIV itself.
        on the loops, Y twice that and 55 samples after X (``rho`` about
        -0.7), X at ``RATIO_CANCEL`` 17, over 36 groups: every group of X from
        its second on whose sequence mod 16 is 0 or 1 must be cancelled and
-       not blanked, and every record must match the model. Here the own-power
-       limit refuses X's other groups from its group 3 on
+       not blanked, and every record must match the model. Here the held
+       cancel limit on X's cancelled power refuses X's other groups from its
+       group 3 on
    * - ``top_xrate_gri_drift``
      - the pair of ``top_xrate_codes`` on different GRIs: X on GRI 2,000 with
        codes 0xBAF9 and 0xC616, Y on GRI 2,000 plus a fraction with codes
@@ -453,8 +455,8 @@ still 1,000 ns, except where a test sets DIV itself.
        group 1 to group 19 every window of X must be blanked and no window
        of Y, with every record against the model. The first entry of each
        build runs 0.563 samples a group (``GRI_FRAC`` 0x9020C49C) with Y 25.3
-       samples after X, and ``_2`` and ``_3`` draw 0.3 to 0.7 samples a group and
-       25 to 47 samples from the seed. Three runs in each build
+       samples after X, and ``_3`` draws 0.3 to 0.7 samples a group and 25 to
+       47 samples from the seed. Two runs in each build
    * - ``top_xrate_cancel_clamp``
      - default build, ``CANCEL_EN`` set, both slots with the standard
        envelope sampled every 4 us from the pulse start, 32,767 at its peak,
@@ -465,7 +467,8 @@ still 1,000 ns, except where a test sets DIV itself.
        so every group of X after its first must be blanked and none
        cancelled, re-measure groups included, and every window of Y must
        pass. ``_inside`` puts Y at 12,000 and 3,600 and X at 400 and 120,
-       inside the clamp and beyond the own-power limit: X's groups 1 and 2
+       inside the clamp and beyond the held cancel limit on X's cancelled
+       power: X's groups 1 and 2
        and its re-measure groups must be cancelled and every other group
        blanked. The first two scenes also run on the model alone
        (``+model_only``, outside the list). ``_inside`` does not, because the
@@ -809,7 +812,8 @@ in its unit section, and the cross-rate ones run in both builds.
        one passing from the group after both have started, started in the
        orders of ``xrate_hold`` and with the strong slot three groups late
    * - ``xrate_limit``
-     - the own-power cancel limit at equality and one power step above it,
+     - the held cancel limit on the cancelled power at equality and one
+       power step above it,
        near 2^32 and with a tiny cancelled power, a source other than the
        one that set the cancelled power, the plain limit of a clean
        relation, and held pairs cancelled (blanked in the reduced build) in
@@ -2705,7 +2709,7 @@ after its synthesis lint was cleaned:
    * - M69 to M74
      - placed on the mended lines
      - in ``bg_xrate_decide`` whether a relation is held (M69), the
-       own-power limit's compare (M70) and the parity of the cancel
+       held cancel limit's compare (M70) and the parity of the cancel
        amplitude (M71); in ``bg_xrate_amp`` the pending cancel flag ``Wk``
        (M72); the stack gate's bound ``CH`` in ``bg_notch_dly`` (M73) and
        the sum of the cubic's pair terms in ``bg_notch_cubic`` (M74)

@@ -251,7 +251,8 @@ int main() {
     // Y tracked first with its cancel gain, then X with CANCEL_ALLOWED and RATIO_CANCEL 100, all
     // code bits 0, X 6.75 samples after a multiple of 20 and Y 60 after X: every group of X after
     // its first is cancelled. With Y 40 times X in amplitude X is cancelled in its groups 1 and 2
-    // (no cancelled power of the parity yet) and blanked from then on (own-power limit).
+    // (no cancelled power of the parity yet) and blanked from then on (the held cancel limit on
+    // its cancelled power).
     for (int beyond = 0; beyond < 2; beyond++) {
       Station x{0, 1, 2000.0, 12006.75, beyond ? 300.0 : 2500.0, 0x0, 0x0, 1};
       Station y{1, 2, 2000.0, 6066.75, 12000.0, 0x0, 0x0, 1};
@@ -262,12 +263,12 @@ int main() {
       if (!beyond) {
         const Tally tx = tally(r, 0, 1);
         ck.expect(tx.records >= 8 && tx.cancelled == tx.records,
-                  "own-power limit: " + std::to_string(tx.cancelled) + " of " + std::to_string(tx.records) +
+                  "held cancel limit: " + std::to_string(tx.cancelled) + " of " + std::to_string(tx.records) +
                       " groups of X cancelled");
       } else {
         const Tally t12 = tally(r, 0, 1), tx = tally(r, 0, 3);
         ck.expect(t12.cancelled == 2 && tx.records >= 6 && tx.blanked == tx.records,
-                  "beyond the own-power limit: groups 1 and 2 cancelled, then " + std::to_string(tx.blanked) + " of " +
+                  "beyond the held cancel limit: groups 1 and 2 cancelled, then " + std::to_string(tx.blanked) + " of " +
                       std::to_string(tx.records) + " blanked");
       }
     }

@@ -818,7 +818,7 @@ int main() {
     set_amp(t, 1 - first, b[0], b[1], b[2], b[3]);
   };
 
-  // The defect report's case on different GRIs: Y's pulse and window drift by 10 and 8 samples a
+  // Held stations on different GRIs: Y's pulse and window drift by 10 and 8 samples a
   // group against X's. Group 0 passes both; X's beat (1,299,600) comes first and finds no power of
   // Y, Y's beat (1,440,000) meets it and names Y the louder. From then on every window of X is
   // blanked and every window of Y passes, although Y's later powers (980,100 and 1,081,600) lie
@@ -855,7 +855,7 @@ int main() {
     ck.expect(t.order(0, 1) == Order::kOtherLouder && t.measured(0, 0) == 1299600 && t.measured(0, 1) == 0 &&
                   t.measured(1, 0) == 1081600 && t.measured(1, 1) == 980100,
               "the order stays, X's tables keep group 0");
-    // the report's tables of group 7 with its order: X's U_1 1,022,698,074 above Y's U_1 979,797,767,
+    // the tables of group 7 of such a pair, with its order: X's U_1 1,022,698,074 above Y's U_1 979,797,767,
     // X's U_0 551,809,285 below Y's U_0 1,081,359,126, all held
     BgXrate::Power px = t.power_state(0), py = t.power_state(1);
     px.u[0] = 551809285;
@@ -870,14 +870,14 @@ int main() {
     t.token(1, false);
     place_drift(t, 8);
     ck.expect(t.decide(0, false, kSeq, 17000, 64).blank && !t.decide(1, false, kSeq, 17016, 64).blank,
-              "report's tables, ordered: X blanked, Y passes");
+              "group 7's tables, ordered: X blanked, Y passes");
     // the same tables in a pair without an order: both pass until an event orders them
     BgXrate u = pair_base(48);
     u.set_power_state(0, px);
     u.set_power_state(1, py);
     place_drift(u, 8);
     ck.expect(!u.decide(0, false, kSeq, 17000, 64).blank && !u.decide(1, false, kSeq, 17016, 64).blank,
-              "report's tables, no order: neither blanks the other");
+              "group 7's tables, no order: neither blanks the other");
   }
 
   // a stale power never meets: X's power with two tokens of X since its beat, or a span apart
