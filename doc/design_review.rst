@@ -269,13 +269,15 @@ weaknesses rather than from a test). Each is fixed in both.
        cancelling tracked worse than blanking.
      - A per-slot cancel limit (``RATIO_CANCEL``) blanks instead of
        cancelling where the residual would exceed the slot's own pulse, and
-       the suppression figures are stated. The limit compares the stations'
-       own powers: the measured powers of the interferer's relation where
-       it is not held, and where it is held the slot's cancelled power
-       against that source (the own-power limit), a held relation without
-       one being within the limit.
-     - ``xrate_second``, ``xrate_suppression``, ``xrate_limit`` (own-power
-       limit at equality and one step above), ``xrate_lock``,
+       the suppression figures are stated. The limit weighs the source's
+       power against a power of the slot free of its pulse: the measured
+       power of the interferer's relation where it is not held, and where it
+       is held the slot's cancelled power against that source (the held
+       limit), a held relation without one being within the limit. A source
+       whose amplitude reached tracking's clamp is never cancelled.
+     - ``xrate_second``, ``xrate_suppression``, ``xrate_limit`` (held
+       limit at equality and one step above), ``xrate_heldlimit``,
+       ``xrate_clamp``, ``top_xrate_cancel_clamp``, ``xrate_lock``,
        ``xrate_early``, ``xrate_mixed`` (plain limit), top tests
        ``top_xrate_cancel_own`` (four seeds), ``top_xrate_cancel_beyond`` and
        ``top_xrate_cancel_first_5877``

@@ -647,6 +647,24 @@ and the reduced build requires none.
        and formed again at the next crossing, an E part at the clamp that
        does not decide the order, and a clamped power that exceeds
        ``RATIO`` 255 where one step inside the clamp does not
+   * - ``xrate_order``
+     - the order of a pair: formed by the second amplitude of an event
+       whichever slot sends first, also in consecutive cycles; neither
+       louder for equal powers; a beat with a loop part at the clamp the
+       louder; no order from a power of age 2 or with a span apart; a start
+       token removes it
+   * - ``xrate_gri``
+     - two held slots on different GRIs whose powers of different events
+       disagree (one 25.3 samples after the other, 0.563 samples later each
+       group, and four more geometries, two with one slot started three
+       groups late): from the
+       group after both have powers every window of the quieter slot is
+       blanked or cancelled and no window of the louder one is blanked
+   * - ``xrate_clamp``
+     - a source whose beat has a part at -32767 or 32767, or whose gain
+       product passes the clamp of ``C``: its pulse is blanked, never
+       cancelled, also in re-measure groups, and an E part at the clamp
+       refuses it where the E channel is built
    * - ``xrate_feed``
      - the canceller alone: 600 windows of random tap counts, offsets, code
        signs, amplitudes and samples (with extremes that saturate), gaps in

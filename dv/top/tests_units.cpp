@@ -455,11 +455,11 @@ BG_TEST(top_xrate_weak_first, 60000000) { xrate_pair(env, args, 2); }
 //   2  canceller build, CANCEL_EN: Y tracked first with its cancel gain, then X with CANCEL_ALLOWED
 //      and RATIO_CANCEL 100; all code bits 0, X 6.75 samples after a multiple of 20 and Y exactly 60
 //      after X; every group of X after its first must be cancelled
-//   3  as 2 with Y 40 times X in amplitude, beyond the own-power cancel limit of 12.5: once X has a
+//   3  as 2 with Y 40 times X in amplitude, beyond the held cancel limit at 12.5: once X has a
 //      cancelled power of each parity (its groups 1 and 2, cancelled because a held pair without
 //      one is within the limit), every group of X must be blanked and none cancelled
 //   4  as 2 with X at 6,000 and 1,800 LSB and Y at twice that, Y 55 samples after X (rho about
-//      -0.7) and RATIO_CANCEL 17: the own-power limit may refuse, but every re-measure group of X
+//      -0.7) and RATIO_CANCEL 17: the held cancel limit may refuse, but every re-measure group of X
 //      (sequence mod 16 of 0 or 1) after its first group must be cancelled
 static void xrate_relation(Env& env, const Args& args, unsigned scene) {
   const unsigned groups = unsigned(args.opt("groups", scene == 1 ? 8 : (scene == 4 ? 36 : 10)));
@@ -748,7 +748,7 @@ BG_TEST(top_xrate_gri_drift, 60000000) {
 // on loop 0 is about 2.6 times the tracking clamp, so every window of X after its first must be
 // blanked, never cancelled, re-measure groups included, and no window of Y blanked or cancelled.
 // +inside+1 puts Y at 12,000 and 3,600 and X at 400 and 120 (Y again 30 times X), whose beats stay
-// inside the clamp. The own-power limit (12.5) then refuses, so X's groups 1 and 2 (the first
+// inside the clamp. The held cancel limit (12.5) then refuses, so X's groups 1 and 2 (the first
 // cancel of each parity) and its re-measure groups must be cancelled and every other group blanked.
 BG_TEST(top_xrate_cancel_clamp, 60000000) {
   const bool inside = args.opt("inside", 0) != 0;

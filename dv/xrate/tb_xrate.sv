@@ -1292,7 +1292,7 @@ module tb_xrate #(
     run_hold_case(2, 3, 48, 1, 100, 0, 2, 14, 32'd200_000, 0, 0, 10, 151, 700, 10_500, 0, 5, 1);
   endtask
 
-  // A held pair under the own-power limit, y tracked first and x enabled in group 3, at the loop
+  // A held pair under the held cancel limit, y tracked first and x enabled in group 3, at the loop
   // amplitudes' ratio Q and rho = -0.7, over 36 groups whose sequence starts at 0. At Q 2 and
   // RATIO_CANCEL 17 (2.1) the limit's estimate of the ratio is about 2.3, and at Q 4 the pair is
   // truly beyond it, so in both x is cancelled in its first two groups after the first, and from

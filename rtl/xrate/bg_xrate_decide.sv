@@ -1200,7 +1200,7 @@ module bg_xrate_decide #(
   a_own_limit_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s6_valid_q && s6_own_limit_q |-> s6_held_q)
-  else $error("own-power limit outside a held relation");
+  else $error("held cancel limit outside a held relation");
 
   for (genvar s = 0; s < Slots; s++) begin : g_held_relation
     a_held_relation_named :
