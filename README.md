@@ -231,16 +231,17 @@ logic changed: `bg_sched` with its tick history in a two-port RAM and the
 late-window and catch-up rules (49,760 cells, 13,414 registers, 10,746 um^2,
 9 ps), `bg_notch` with its guard band (45,640 cells, 7,350 um^2, 19 ps),
 `bg_track` with nulling before lock (2 ps), `bg_ecd` with the notch share
-(55,144 cells, 12,339 registers, 8,053 um^2, 18 ps), `bg_xrate` with its
-powers kept per group parity (180,390 cells, 41,365 registers, 10 ps),
+(55,144 cells, 12,339 registers, 8,053 um^2, 18 ps), `bg_xrate` with the
+order of each pair of slots (214,251 cells, 49,476 registers, 4 ps, in the
+synthesis step of `make pnr`),
 `bg_notch` with the stack correction (57,196 cells, 12,912 registers,
 8,465 um^2, 25 ps), `bg_null` with
 the gate's entries per slot (42,306 cells, 8,939 registers, 6,282 um^2,
 8 ps) and `bg_acq` (65,979 cells, 11,395 registers, 190,475 um^2, 57 ps).
-The whole block, `make synth` on the RTL of this commit, gives 858,974
-cells, 194,236 registers and 325,341 um^2, and its layout estimate meets
-3,125 ps with 24 ps to spare (latest path in `bg_xrate`, from the slot
-select of decision stage 1 to a partial product of the cancel limit). On the
+The whole block, `make synth` on the RTL of `ea863b5`, gives 899,104
+cells, 202,347 registers and 330,930 um^2, and its layout estimate meets
+3,125 ps with 60 ps to spare (latest path in `bg_xrate`, from the slot
+select of decision stage 1 to a partial product of the plain cancel limit). On the
 previous landing's RTL the same target missed by 18 ps on the acquisition
 handoff divider, whose RTL is unchanged; the estimate of the whole block
 moves with changes elsewhere.
