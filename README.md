@@ -183,7 +183,7 @@ Targets).
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 96.5 % lines, 95.9 % branches (default build alone 96.4 % and 94.6 %, reduced alone 90.4 % and 83.7 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024), every output held to the 125 ps that every input assumes | 12 of 12 units meet every target, each on RTL that this commit keeps unchanged: every net routed, no router violation, no negative setup or hold slack at either corner, and every port bit with its own minimum and maximum delay. Thinnest setup 25.7 ps (`bg_track`, WC), thinnest hold 0.6 ps (`bg_acq`, BC). `bg_sched` met at its second attempt (15 um macro halo; the first left 3 router violations at a register file). Per-unit figures and the RTL commit of each layout in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 12 of 12 proved EQUIVALENT (exit 0); a copy of the `bg_null` netlist with one AND2 turned into an OR2 gave NOT-EQUIVALENT | `make equiv-pnr` |
-| gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of this change's RTL (854,991 cells, layout build, estimate met with 20 ps) with all 4 records equal to the model's and to the RTL run's; 719,094 cycles in 2,460 s beside other runs | `make netlist-sim` |
+| gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of the RTL of `ea863b5` (890,608 cells, layout build; the synthesis estimate misses 3,125 ps by 31 ps on the acquisition handoff divider, whose RTL is unchanged) with all 4 records equal to the model's and to the RTL run's; 719,094 cycles in 1,797 s beside other runs | `make netlist-sim` |
 | reset of the bg_top netlist from unknown state | 2,000 cycles, no unknown control output; a planted X is caught at cycle 345 | `make netlist-xcheck` |
 
 Every unit was laid out again after the unit SDC began to hold outputs to
