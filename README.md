@@ -179,7 +179,7 @@ Targets).
 | the same pass with 8 and 4 taps (SUM8, SUM4) | 320,731 and 179,015 cycles | `make test` (`acq_full_modes`) |
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
-| mutants | 74 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1, 6 over the mends of the cross-rate sets, the gate, the scheduler's late windows, the notch share and the handoff's distance, 6 over the per-parity cross-rate decisions and the notch stack correction): 65 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
+| mutants | 78 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1, 6 over the mends of the cross-rate sets, the gate, the scheduler's late windows, the notch share and the handoff's distance, 6 over the per-parity cross-rate decisions and the notch stack correction, 4 over the order of a pair, its removal and the clamp refusal): 69 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
 | line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 96.5 % lines, 95.9 % branches (default build alone 96.4 % and 94.6 %, reduced alone 90.4 % and 83.7 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024), every output held to the 125 ps that every input assumes | 12 of 12 units meet every target, each on RTL that this commit keeps unchanged: every net routed, no router violation, no negative setup or hold slack at either corner, and every port bit with its own minimum and maximum delay. Thinnest setup 25.7 ps (`bg_track`, WC), thinnest hold 0.6 ps (`bg_acq`, BC). `bg_sched` met at its second attempt (15 um macro halo; the first left 3 router violations at a register file). Per-unit figures and the RTL commit of each layout in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 12 of 12 proved EQUIVALENT (exit 0); a copy of the `bg_null` netlist with one AND2 turned into an OR2 gave NOT-EQUIVALENT | `make equiv-pnr` |
