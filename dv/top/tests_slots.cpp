@@ -166,8 +166,10 @@ static void mixed_fleet(Fleet& f, uint64_t base) {
 BG_TEST(top_slots32_mixed, 400000000) {
   Fleet f;
   // near-equal interferers held in each other's windows make open cross-rate decisions; on this
-  // seed none of them differs on the block, so no slot is excused
-  env.sb().max_excused_slots = unsigned(args.opt("excused", 0));
+  // seed one of them differs on the block (slot 25's first window of sequence 52, which slot 3's
+  // amplitude orders in the model and reaches the block 141 cycles after the window), so one slot
+  // may be excused
+  env.sb().max_excused_slots = unsigned(args.opt("excused", 1));
   mixed_fleet(f, 0);
   uint64_t base = fleet_prepare(env, args, f);
   for (auto& c : f.slots) c.start += base;

@@ -371,7 +371,12 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
 - A decision that the specification leaves open ("Where requests meet")
   is marked by the model, and `top_slots32_mixed` may excuse the later
   records of a slot whose open decision differs on the block. The test
-  allows none now, and none is needed in either build (`dv/top/README.rst`).
+  allows one, and one is needed in both builds: slot 25's first window of
+  sequence 52 is blanked in the model, where slot 3's amplitude arrives
+  ahead of it and orders the pair, and passes on the block, where that
+  amplitude comes 141 cycles after the window (`dv/top/README.rst`). The
+  model keeps only its first 1,000 warnings, so the warning of a later open
+  decision is not printed; the mark itself is kept.
 - Nine mutants survive their tests and pass as proved equivalent. M08, M14,
   M32, M36, M42, M50, M52 and M62 are proved on the synthesized netlist of
   the mutated module (M62 writes one entry past the end of a stage register,
