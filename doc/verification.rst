@@ -2148,7 +2148,12 @@ run of the tree with the per-parity cross-rate decisions and the notch stack
 correction (commit ``74b6952``), alone on the machine, took 37.1 minutes on
 8 cores and 272.6 core-minutes over every step, over the budget of 200:
 258.3 for the tests of both builds (492 runs), 12.9 for the mutants (74
-rows) and under 1 for every other step. The last
+rows) and under 1 for every other step. The clean-clone run of the tree
+with the order of a pair in the cross-rate unit (commit ``6ad4fc4``), alone on
+the machine with an empty HOME, took 44.7 minutes on 8 cores and 335.4
+core-minutes over every step: 325.2 for the tests of both builds (507 runs),
+9.2 for the mutants (78 rows) and under 1 for every other step, and closed
+with 584 passed, 6 failed (the six listed known issues). The last
 clean-clone run of release 1.0, alone on the machine, took 13.3
 minutes on 8 cores and 94.6 core-minutes over every step (tests 91.9, mutants
 1.8, the rest under 1), within the budget of 45 minutes and 200

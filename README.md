@@ -147,7 +147,7 @@ Targets).
 | figure | value | target |
 | --- | --- | --- |
 | lint, elab, tests of both builds, coverage and mutants | lint, elab and coverage passed, the tests gave 491 passed and the 6 listed known failures (`notch_stack_relative`, `target_cycle_id`, `top_null_ungated`, `target_null_rms_e`, `target_null_bias`, `top_ecd_notch_stack3`), and the mutants 74 passed, 0 failed: 565 passed, 6 failed and exit 0 in one run of `bash .ci/run` on a clean clone of commit `74b6952` with an empty HOME (the commits after it change the README only). Release 1.1: 452 passed, 3 failed (the known issues of then) | `bash .ci/run` |
-| cost of `bash .ci/run` on 8 cores | 37.1 minutes and 272.6 core-minutes over every step (budget: 45 minutes and 200 core-minutes: the core-minutes are missed, see Known issues); tests 258.3 (492 runs), mutants 12.9, the rest under 1 each, with no other load on the machine. The previous landing: 20.2 minutes and 147.6 core-minutes | `bash .ci/run` |
+| cost of `bash .ci/run` on 8 cores | 44.7 minutes and 335.4 core-minutes over every step on commit `6ad4fc4` (budget: 45 minutes and 200 core-minutes: the core-minutes are missed, see Known issues); tests 325.2 (507 runs), mutants 9.2, the rest under 1 each, with no other load on the machine; closing line 584 passed, 6 failed (the six listed known issues). The previous landing: 37.1 minutes and 272.6 core-minutes | `bash .ci/run` |
 | carrier TOA RMS after 64 groups at 10 dB, 16 trials | 13.3 ns at group 64, 20.3 ns over groups 64 to 95 (requirement: at most 40 ns) | `make test` (`target_toa_rms`, model; 4 trials on the RTL) |
 | the same, every trial on the RTL | 13.3 ns and 20.3 ns, all 16 rows equal to the model's | `make targets` |
 | carrier TOA bias, no noise, 40 phase and fraction combinations | worst 0.53 ns (requirement: at most 5 ns) | `make test` (`target_toa_bias`, model; 10 combinations on the RTL) |
@@ -180,7 +180,7 @@ Targets).
 | 32 slots at DIV 32 | no window lost, duplicated or late, every record equal to the model's | `make test` (`top_slots32_*`) |
 | formal proofs: job queue FIFO at 4 and 5 entries (flop and RAM), ring pointer, scheduler admission at 4 slots with 4 and 5 entries, whole ring writer | 8 of 8 proved, unbounded | `make test` (suite `formal`) |
 | mutants | 78 drawn (12 over `bg_null` and the lines changed for the E channel, 8 over the lines changed since release 1.1, 6 over the mends of the cross-rate sets, the gate, the scheduler's late windows, the notch share and the handoff's distance, 6 over the per-parity cross-rate decisions and the notch stack correction, 4 over the order of a pair, its removal and the clamp refusal): 69 killed, 9 survive their tests and are proved equivalent (8 on the netlist, 1 on the RTL) | `make mutants` |
-| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 96.5 % lines, 95.9 % branches (default build alone 96.4 % and 94.6 %, reduced alone 90.4 % and 83.7 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
+| line and branch coverage of `rtl/` from the test runs of both builds and the RAM testbenches, with the E channel and nulling | 96.6 % lines, 96.0 % branches (default build alone 96.5 % and 94.7 %, reduced alone 90.6 % and 84.0 %); every cover point of the plan reached except `axi.b_in_stall_window`, which no legal run can reach | `make coverage` (in `bash .ci/run`) |
 | layout of every unit at 3,125 ps, WC and BC corners, layout build (fold depth 1,024), every output held to the 125 ps that every input assumes | 12 of 12 units meet every target, each on RTL that this commit keeps unchanged: every net routed, no router violation, no negative setup or hold slack at either corner, and every port bit with its own minimum and maximum delay. Thinnest setup 25.7 ps (`bg_track`, WC), thinnest hold 0.6 ps (`bg_acq`, BC). `bg_sched` met at its second attempt (15 um macro halo; the first left 3 router violations at a register file). Per-unit figures and the RTL commit of each layout in `doc/layout.rst` | `make pnr` |
 | equivalence of each unit's routed netlist with its RTL | 12 of 12 proved EQUIVALENT (exit 0); a copy of the `bg_null` netlist with one AND2 turned into an OR2 gave NOT-EQUIVALENT | `make equiv-pnr` |
 | gate-level simulation of bg_top at fold depth 1,024 | `top_null_short` (seed 1: a NULL slot beside a 20 dB interferer with the E channel live, nulling in RUN, its fourth record adaptive) passes on the synthesized netlist of the RTL of `ea863b5` (890,608 cells, layout build; the synthesis estimate misses 3,125 ps by 31 ps on the acquisition handoff divider, whose RTL is unchanged) with all 4 records equal to the model's and to the RTL run's; 719,094 cycles in 1,797 s beside other runs | `make netlist-sim` |
@@ -474,15 +474,15 @@ Each of these is listed, where a test shows it, in `dv/known_failures.txt`.
   model runs are in the verification plan, section "Bias under a nulled
   CW".
 - The CI budget of 200 core-minutes is missed: one clean-clone run of
-  `bash .ci/run` on 8 cores with nothing else running took 272.6
-  core-minutes and 37.1 minutes (within the 45), against 147.6 and 20.2 on
-  the previous landing. The new tests of the cross-rate and notch mends
-  cost about 10 of the difference. Most of the rest is every top-level run
-  taking longer on the larger cross-rate unit (232,638 cells after layout
-  against 129,240): `top_acq_handoff` took 645 s of CPU against 344 s, and
-  the plain harness build 732 s against about 520. Not traced further, and
-  no test was cut for it. A 2-core machine was not measured; at this CPU
-  figure it would need about 136 minutes, more than CI's two hours.
+  `bash .ci/run` (commit `6ad4fc4`) on 8 cores with nothing else running took
+  335.4 core-minutes and 44.7 minutes (just within the 45), against 272.6
+  and 37.1 on the previous landing and 147.6 and 20.2 on the one before.
+  The tests of the order of a pair add 15 runs (seven top-level entries,
+  four unit tests in two builds); the rest of the growth is every
+  top-level run taking longer on the larger cross-rate unit (277,933 cells
+  after layout, against 232,638 and 129,240 before). Not traced further,
+  and no test was cut for it. A 2-core machine was not measured; at this
+  CPU figure it would need about 168 minutes, more than CI's two hours.
 - The accuracy figures of `make test` come from the reference model alone;
   the RTL runs a named subset of the same trials (46 of 298) record for
   record, and `make targets` (every trial on the RTL, about 350
