@@ -1,11 +1,11 @@
-// Per-slot amplitude tables, kept per group parity, and the order of every pair of slots. Each beat from tracking gives a power over loops 0 and 1, a per-channel cancel amplitude
-// and a clamp flag, written two cycles later into the parity of the slot's last unblanked window.
-// A group with a cancelled window sets the cancelled power and its source, any other group the
-// measured power with its held set, span and age, then orders the pair with every held slot whose
-// own measured power came from the same event and drops the order of every slot it did not hold;
-// that takes two more cycles. The windows that
-// the decision lets through gather in pending state until the slot's next beat, every token
-// empties it and ages the slot's powers, and a start token clears the whole slot.
+// Per-slot amplitude tables, kept per group parity, and the order of every pair of slots. Each
+// beat from tracking gives a power over loops 0 and 1, a per-channel cancel amplitude and clamp
+// flags, written two cycles later into the parity of the slot's last unblanked window. A group
+// with a cancelled window sets the cancelled power and its source, any other group the measured
+// power with its held set, span and age, then orders the pair with every held slot whose power came
+// from the same event and drops the order of every slot it did not hold, two cycles later. Windows
+// the decision lets through gather in pending state until the slot's next beat; every token empties
+// it and ages the slot's powers, and a start token clears the whole slot.
 module bg_xrate_amp #(
     parameter  bg_pkg::bg_cfg_t CFG    = bg_pkg::BG_CFG_DEFAULT,
     parameter  type             amp_t  = bg_pkg::bg_amp_t,

@@ -416,8 +416,8 @@ module bg_xrate_decide #(
     end
   end
 
-  // Stage 3: power compares of every parity pair, the parity of the latest overlapping pulse and the
-  // window slot's orders
+  // Stage 3: power compares of every parity pair, the parity of the latest overlapping pulse and
+  // the window slot's orders
   logic [Slots-1:0] s3_cleared;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_louder;
   logic [Slots-1:0][Parity-1:0][Parity-1:0] s3_held_pair;

@@ -194,7 +194,8 @@ the notch report, `bg_notch` on `4aad90f`, and, after the order of each
 pair of slots and the clamp refusal, `bg_xrate` on `ea863b5`, both at their
 first attempt (`bg_xrate` 277,933 cells, setup 398.1 ps at WC, hold 4.7 ps
 at BC, 5.6 minutes; `bg_notch` 70,333 cells, 239.0 ps and 6.4 ps). Each
-unit's RTL is the same at those commits and at this one, and `make
+unit's RTL is the same at those commits and at this one (two comments of
+`bg_xrate` reflowed since), and `make
 equiv-pnr` proved each routed netlist equal to its RTL. No script or patch
 of an ECO or a metal change exists in the tree or its history, so none is
 kept. `make targets` has not run on this RTL; its rows
